@@ -1,0 +1,3 @@
++incdir+.
+../pkg/nhn_pkg.sv
+nhn_rst_sync.sv

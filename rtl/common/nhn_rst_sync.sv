@@ -1,0 +1,8 @@
+// Reset synchronizer
+
+module nhn_rst_sync (
+  input  logic clk_i,
+  input  logic rst_ni,
+  output logic rst_no
+);
+endmodule

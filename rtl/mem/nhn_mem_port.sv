@@ -1,0 +1,77 @@
+// AXI4 memory port
+
+module nhn_mem_port
+  import nhn_pkg::*;
+(
+  input  logic                    clk_i,
+  input  logic                    rst_ni,
+  // Tracker reads
+  input  logic                    mrd_req_valid_i,
+  input  mem_req_t                mrd_req_i,
+  output logic                    mrd_req_ready_o,
+  output logic                    mrd_beat_valid_o,
+  output mem_rd_beat_t            mrd_beat_o,
+  input  logic                    mrd_beat_ready_i,
+  output logic                    mrd_done_valid_o,
+  output mem_done_t               mrd_done_o,
+  // Tracker writes, data read from the data buffer
+  input  logic                    mwr_req_valid_i,
+  input  mem_req_t                mwr_req_i,
+  output logic                    mwr_req_ready_o,
+  output logic                    buf_rd_valid_o,
+  output buf_rd_req_t             buf_rd_o,
+  input  logic                    buf_rd_ready_i,
+  input  beat_t                   buf_rd_data_i,
+  output logic                    mwr_done_valid_o,
+  output mem_done_t               mwr_done_o,
+  // Metadata cache reads and writes
+  input  logic                    md_rd_req_valid_i,
+  input  mem_req_t                md_rd_req_i,
+  output logic                    md_rd_req_ready_o,
+  output logic                    md_rd_beat_valid_o,
+  output mem_rd_beat_t            md_rd_beat_o,
+  output logic                    md_rd_done_valid_o,
+  output mem_done_t               md_rd_done_o,
+  input  logic                    md_wr_req_valid_i,
+  input  mem_req_t                md_wr_req_i,
+  input  line_data_t              md_wr_data_i,
+  output logic                    md_wr_req_ready_o,
+  output logic                    md_wr_done_valid_o,
+  output mem_done_t               md_wr_done_o,
+  // Write-failure records
+  output line_addr_t              wfail_addr_o,
+  input  logic                    wfail_hit_i,
+  // AXI4 master
+  output logic                    m_axi_awvalid_o,
+  input  logic                    m_axi_awready_i,
+  output axi_id_t                 m_axi_awid_o,
+  output axi_addr_t               m_axi_awaddr_o,
+  output logic [7:0]              m_axi_awlen_o,
+  output logic [2:0]              m_axi_awsize_o,
+  output logic [1:0]              m_axi_awburst_o,
+  output logic                    m_axi_wvalid_o,
+  input  logic                    m_axi_wready_i,
+  output logic [AxiDataW-1:0]     m_axi_wdata_o,
+  output logic [AxiStrbW-1:0]     m_axi_wstrb_o,
+  output logic                    m_axi_wlast_o,
+  input  logic                    m_axi_bvalid_i,
+  output logic                    m_axi_bready_o,
+  input  axi_id_t                 m_axi_bid_i,
+  input  logic [1:0]              m_axi_bresp_i,
+  output logic                    m_axi_arvalid_o,
+  input  logic                    m_axi_arready_i,
+  output axi_id_t                 m_axi_arid_o,
+  output axi_addr_t               m_axi_araddr_o,
+  output logic [7:0]              m_axi_arlen_o,
+  output logic [2:0]              m_axi_arsize_o,
+  output logic [1:0]              m_axi_arburst_o,
+  input  logic                    m_axi_rvalid_i,
+  output logic                    m_axi_rready_o,
+  input  axi_id_t                 m_axi_rid_i,
+  input  logic [AxiDataW-1:0]     m_axi_rdata_i,
+  input  logic [1:0]              m_axi_rresp_i,
+  input  logic                    m_axi_rlast_i,
+  // Status
+  output logic                    idle_o
+);
+endmodule

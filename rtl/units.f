@@ -1,0 +1,10 @@
+port/nhn_port.sv
+port/nhn_trk_supply.sv
+sf/nhn_sf_victim.sv
+sf/nhn_sf.sv
+pipe/nhn_req_pipe.sv
+txn/nhn_txn.sv
+mem/nhn_mem_port.sv
+err/nhn_err_unit.sv
+regs/nhn_regs.sv
+top/nhn_top.sv
