@@ -1,0 +1,202 @@
+Design review
+=============
+
+The plan of Naturalist-HN was reviewed before design work by reviewers who
+had only the requirements and the plan. They worked concrete cases through
+it and reported the faults they could show. The plan was then fixed. A
+second reading of the plan against the requirements added the cases in the
+second table. Each row names the test or run that covers it. A row marked
+planned has no such test yet, and the known-issues list carries it.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 10 30 16
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A write that overflows a minor counter locks its page while a read of
+       another line of the page waits behind it in the counter serializer
+       and holds that line's CAM entry. The re-encryption of that line waits
+       on the CAM, so the three wait on each other. The overflowing line
+       would also be re-encrypted and then written with the same counter
+     - critical
+     - A tracker takes its counter before any memory access. Re-encryption
+       bypasses the line CAM under the page lock. Trackers holding a counter
+       drain first. The overflowing line is skipped
+     - planned (counter serializer not built)
+   * - 2
+     - With retried requests queued, every freed tracker becomes a grant.
+       Victims then find no spare and granted requests stall, so the block
+       deadlocks
+     - critical
+     - Freed trackers refill the internal reserve first, then the
+       sequencer, then grants, then new requests. Victims use the reserve
+     - supply unit test; top-level saturation test
+   * - 3
+     - In recovery every request but WriteBack is retried, the retry queue
+       never empties and flush WriteBacks are retried too
+     - critical
+     - WriteBack and Evict bypass the retry queue in recovery
+     - planned (recovery not built)
+   * - 4
+     - A WriteBack suspended by recovery either blocks FlushDone or is
+       dropped after the filter clear
+     - critical
+     - WriteBack and Evict are never suspended and get WriteGo in flush
+       mode. WriteData carries a valid flag
+     - planned (recovery not built)
+   * - 5
+     - A late snoop response is dropped after the timeout while the filter
+       already names the requester, so later readers see stale memory and a
+       former owner keeps write permission
+     - high
+     - The timed-out tracker repairs the entry (silent cores kept,
+       requester removed, poison set) before it retires
+     - transaction unit timeout test; top-level snoop timeout test
+   * - 6
+     - A region initialized 65,536 times wraps its epoch and repeats counter
+       triples
+     - high
+     - The epoch saturates and further initialization is refused and
+       recorded
+     - planned (region initialization not built)
+   * - 7
+     - A data write that fails twice is only recorded, so later reads return
+       stale data without poison
+     - high
+     - A read that matches a valid write-failure record returns poison
+       without a memory access
+     - memory port unit test; top-level SLVERR test
+   * - 8
+     - Under four-core streaming the sequencer holds at most eight
+       trackers, so a page re-encryption takes about 1,400 cycles
+     - high
+     - The sequencer takes freed trackers ahead of grants until it holds 24
+     - planned (sequencer not built)
+   * - 9
+     - R reads and D writes collide on one bank a quarter of the time and
+       Retry answered from A costs slots, so streaming misses 0.40 lines per
+       cycle
+     - high
+     - A prefers a bank that differs from the operation in C. Retry is
+       answered at the port
+     - pipeline unit test (one operation per cycle); top-level streaming test
+   * - 10
+     - Counting every register between D and the snoop output gives a
+       15-cycle forward
+     - medium
+     - D writes the first snoop straight into the snoop output register.
+       SnpData carries the dirty flag and final state
+     - top-level forward latency test
+   * - 11
+     - With SnpData ahead of SnpResp the state of a forwarded line is
+       unknown, so dirty data can be granted as E and lost
+     - high
+     - SnpData carries the dirty flag and final state
+     - transaction unit forward tests; top-level forward tests
+   * - 12
+     - A CAM hit found in R names a tracker that retires before D, so the
+       request joins a dead or reused wait list
+     - high
+     - The carried hit follows its line to the waiter that takes over, or
+       is dropped and the request becomes active
+     - pipeline model; pipeline unit test
+   * - 13
+     - A handed-over waiter has no way recorded, so a miss victimizes its
+       line and two trackers become active on it
+     - high
+     - The head waiter inherits the retiring tracker's set and way
+     - pipeline model; pipeline unit test
+   * - 14
+     - A metadata line written back twice on two AXI IDs can land out of
+       order and lock down a region with no attack
+     - medium
+     - A line with a write-back in flight is not changed or written again
+       until BRESP
+     - planned (metadata cache not built)
+   * - 15
+     - Clearing the filter through the pipeline takes 2,048 cycles, four
+       times the stated time to first credit
+     - low
+     - The clear runs outside the pipeline and writes all four banks each
+       cycle
+     - snoop filter unit test; top-level reset test
+   * - 16
+     - During a re-encryption, port requests to the locked page hold every
+       port tracker and every reserve tracker is a victim on that page
+     - critical
+     - The sequencer may use the reserve, and a victim is never a line of
+       the locked page
+     - planned (sequencer not built)
+
+Second reading
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 10 30 16
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 17
+     - A re-encrypted page holds lines written under different key IDs, and
+       no metadata records which. The sequencer re-encrypts every line with
+       the key ID of the overflowing write, so another tenant's line is
+       silently corrupted
+     - critical
+     - Each page gets a key ID line (64 six-bit key IDs) that every data
+       write updates and the leaf MAC covers. The sequencer uses each line's
+       own key ID
+     - planned (sequencer not built)
+   * - 18
+     - A victim's back-invalidation times out. Its way already holds another
+       line, so there is no entry to repair and no requester to poison, and
+       a later reader gets stale memory without poison. Poison of an
+       ordinary timeout is lost in the same way when its entry is evicted
+     - high
+     - Timed-out victims and evicted poisoned entries move to a small table
+       of poisoned lines outside the filter, which D checks. The region is
+       locked down when the table is full
+     - planned
+   * - 19
+     - A victim's dirty data of a region under initialization is written
+       back after the purge finished, so old tenant data reaches the new
+       region
+     - high
+     - Victim trackers drop dirty data of an initializing region. After the
+       purge the sequencer waits again until no tracker, walk or metadata
+       write-back of the region remains
+     - planned (region initialization not built)
+   * - 20
+     - WriteBacks served in a locked region fetch a stale leaf from DRAM and
+       reuse a counter value
+     - high
+     - In a locked region WriteBack completes its handshake but its data,
+       and dirty data from snoops and victims, is discarded. No counter is
+       taken
+     - planned (counters not built)
+   * - 21
+     - During recovery a WriteBack joins the wait list behind a suspended
+       waiter of its line, so FlushDone never comes
+     - critical
+     - In flush mode WriteBack and Evict pass suspended waiters and wait
+       only for a tracker still draining on the line
+     - planned (recovery not built)
+   * - 22
+     - A caching read that ends in poison leaves the requester in the
+       filter, so in an encrypted region the entry's owner key ID blocks the
+       rightful tenant
+     - high
+     - The tracker of a caching read that ends in poison removes the
+       requester from the entry before it retires
+     - planned
