@@ -1,27 +1,247 @@
 // Snoop filter array
 
+`include "nhn_assert.svh"
+
 module nhn_sf
   import nhn_pkg::*;
 (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
-  // Clear of every set
-  input  logic                        clear_req_i,
-  output logic                        busy_o,
-  // Stage R read, data in stage E
-  input  logic                        rd_en_i,
-  input  sf_set_t                     rd_set_i,
-  output sf_set_entries_t             rd_entries_o,
-  output sf_way_mask_t                rd_ce_o,
-  output sf_way_mask_t                rd_ue_o,
-  // Stage D write
-  input  logic                        wr_en_i,
-  input  sf_set_t                     wr_set_i,
-  input  sf_set_entries_t             wr_entries_i,
-  // Scrubber
-  input  logic [ScrubIntervalW-1:0]   scrub_interval_i,
-  output logic                        scrub_req_o,
-  output sf_set_t                     scrub_set_o,
-  input  logic                        scrub_ack_i
+    input  logic                                 clk_i,
+    // The assertions' disable clause is a synchronous use of the asynchronous reset
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                 rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // Clear of every set
+    input  logic                                 clear_req_i,
+    output logic                                 busy_o,
+    // Stage R read, data in stage E
+    input  logic                                 rd_en_i,
+    input  sf_set_t                              rd_set_i,
+    output sf_set_entries_t                      rd_entries_o,
+    output sf_way_mask_t                         rd_ce_o,
+    output sf_way_mask_t                         rd_ue_o,
+    // Stage D write
+    input  logic                                 wr_en_i,
+    input  sf_set_t                              wr_set_i,
+    input  sf_set_entries_t                      wr_entries_i,
+    // Scrubber
+    input  logic            [ScrubIntervalW-1:0] scrub_interval_i,
+    output logic                                 scrub_req_o,
+    output sf_set_t                              scrub_set_o,
+    input  logic                                 scrub_ack_i
 );
+
+  localparam int unsigned BankDepth = SfSets / SfBanks;
+  localparam int unsigned RowAddrW = SfSetW - SfBankW;
+
+  typedef logic [RowAddrW-1:0] row_addr_t;
+  typedef logic [SfCodeW-1:0] sf_code_t;
+  typedef logic [SfRowW-1:0] sf_row_t;
+  typedef logic [ScrubIntervalW-1:0] scrub_count_t;
+
+  localparam row_addr_t LastRow = row_addr_t'(BankDepth - 1);
+  localparam scrub_count_t ScrubDue = scrub_count_t'(1);
+
+  function automatic row_addr_t set_row(sf_set_t set);
+    return row_addr_t'(set >> SfBankW);
+  endfunction
+
+  logic      busy_d;
+  logic      busy_q;
+  row_addr_t clear_row_d;
+  row_addr_t clear_row_q;
+
+  // Sweep every row of all banks at once
+  always_comb begin
+    busy_d      = busy_q;
+    clear_row_d = clear_row_q;
+    if (clear_req_i) begin
+      busy_d      = 1'b1;
+      clear_row_d = '0;
+    end else if (busy_q) begin
+      clear_row_d = clear_row_q + 1'b1;
+      if (clear_row_q == LastRow) begin
+        busy_d = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q      <= 1'b1;
+      clear_row_q <= '0;
+    end else begin
+      busy_q      <= busy_d;
+      clear_row_q <= clear_row_d;
+    end
+  end
+
+  assign busy_o = busy_q;
+
+  sf_row_t  wr_row;
+  sf_code_t clear_code;
+  sf_row_t  clear_row;
+
+  // Encode the written set
+  for (genvar w = 0; w < SfWays; w++) begin : g_enc
+    nhn_secded_enc #(
+        .DataW(SfEntryW)
+    ) u_enc (
+        .data_i(wr_entries_i[w]),
+        .code_o(wr_row[w*SfCodeW+:SfCodeW])
+    );
+  end
+
+  // Encode the invalid entry once, which reduces to constants
+  nhn_secded_enc #(
+      .DataW(SfEntryW)
+  ) u_clear_enc (
+      .data_i(SfEntryW'(0)),
+      .code_o(clear_code)
+  );
+
+  assign clear_row = {SfWays{clear_code}};
+
+  sf_row_t [SfBanks-1:0] bank_rdata;
+
+  // Drive each bank from the clear, the write or the read
+  for (genvar b = 0; b < SfBanks; b++) begin : g_bank
+    logic      rd_sel;
+    logic      wr_sel;
+    logic      en;
+    logic      we;
+    row_addr_t addr;
+    sf_row_t   wdata;
+
+    assign rd_sel = rd_en_i && (set_bank(rd_set_i) == sf_bank_t'(b));
+    assign wr_sel = wr_en_i && (set_bank(wr_set_i) == sf_bank_t'(b));
+    assign en     = rd_sel || wr_sel || busy_q;
+    assign we     = wr_sel || busy_q;
+    assign wdata  = busy_q ? clear_row : wr_row;
+
+    always_comb begin
+      if (busy_q) begin
+        addr = clear_row_q;
+      end else if (wr_sel) begin
+        addr = set_row(wr_set_i);
+      end else begin
+        addr = set_row(rd_set_i);
+      end
+    end
+
+    nhn_ram_sp #(
+        .Depth(BankDepth),
+        .Width(SfRowW)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .en_i   (en),
+        .we_i   (we),
+        .addr_i (addr),
+        .wdata_i(wdata),
+        .rdata_o(bank_rdata[b])
+    );
+  end
+
+  sf_bank_t rd_bank_q;
+  sf_row_t  rd_row;
+
+  // Remember which bank answers in E
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_bank_q <= '0;
+    end else begin
+      if (rd_en_i) begin
+        rd_bank_q <= set_bank(rd_set_i);
+      end
+    end
+  end
+
+  assign rd_row = bank_rdata[rd_bank_q];
+
+  // Correct every way of the set read
+  for (genvar w = 0; w < SfWays; w++) begin : g_dec
+    nhn_secded_dec #(
+        .DataW(SfEntryW)
+    ) u_dec (
+        .code_i(rd_row[w*SfCodeW+:SfCodeW]),
+        .data_o(rd_entries_o[w]),
+        .ce_o  (rd_ce_o[w]),
+        .ue_o  (rd_ue_o[w])
+    );
+  end
+
+  logic         scrub_run_d;
+  logic         scrub_run_q;
+  scrub_count_t scrub_count_d;
+  scrub_count_t scrub_count_q;
+  sf_set_t      scrub_set_d;
+  sf_set_t      scrub_set_q;
+  logic         scrub_take;
+
+  assign scrub_req_o = scrub_run_q && (scrub_count_q == ScrubDue);
+  assign scrub_set_o = scrub_set_q;
+  assign scrub_take  = scrub_req_o && scrub_ack_i;
+
+  // Count down one interval, then hold the request until taken
+  always_comb begin
+    scrub_run_d   = scrub_run_q;
+    scrub_count_d = scrub_count_q;
+    scrub_set_d   = scrub_set_q;
+
+    if (scrub_take) begin
+      scrub_set_d = scrub_set_q + 1'b1;
+    end
+
+    if (clear_req_i || busy_q) begin
+      scrub_run_d = 1'b0;
+    end else if (!scrub_run_q || scrub_take) begin
+      scrub_run_d   = scrub_interval_i != '0;
+      scrub_count_d = scrub_interval_i;
+    end else if (!scrub_req_o) begin
+      if (scrub_interval_i == '0) begin
+        scrub_run_d = 1'b0;
+      end else begin
+        scrub_count_d = scrub_count_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_run_q   <= 1'b0;
+      scrub_count_q <= '0;
+      scrub_set_q   <= '0;
+    end else begin
+      scrub_run_q   <= scrub_run_d;
+      scrub_count_q <= scrub_count_d;
+      scrub_set_q   <= scrub_set_d;
+    end
+  end
+
+  // Check the build parameters
+  `NHN_ASSERT_INIT(BanksPow2, SfBanks == (1 << SfBankW))
+  `NHN_ASSERT_INIT(SetsPow2, SfSets == (1 << SfSetW))
+  `NHN_ASSERT_INIT(ClearCycles, SfClearCycles == BankDepth)
+
+  // Check the pipeline contract
+  `NHN_ASSERT(NoReadWhileBusy, busy_o |-> !rd_en_i, clk_i, rst_ni)
+  `NHN_ASSERT(NoWriteWhileBusy, busy_o |-> !wr_en_i, clk_i, rst_ni)
+  `NHN_ASSERT(NoBankConflict, rd_en_i && wr_en_i |-> set_bank(rd_set_i) != set_bank(wr_set_i),
+              clk_i, rst_ni)
+
+  // Check the scrub handshake, which a clear may withdraw because no scrub runs while busy
+  `NHN_ASSERT_HANDSHAKE(ScrubReq, scrub_req_o, scrub_ack_i || clear_req_i, scrub_set_o, clk_i,
+                        rst_ni)
+  `NHN_ASSERT(ScrubAckOnReq, scrub_ack_i |-> scrub_req_o, clk_i, rst_ni)
+  `NHN_ASSERT(ScrubIdleWhileBusy, busy_o |-> !scrub_req_o, clk_i, rst_ni)
+
+  // Check for unknown values
+  `NHN_ASSERT_KNOWN(ControlKnown, {clear_req_i, rd_en_i, wr_en_i, scrub_ack_i, scrub_interval_i},
+                    clk_i, rst_ni)
+  `NHN_ASSERT(ReadSetKnown, rd_en_i |-> !$isunknown(rd_set_i), clk_i, rst_ni)
+  `NHN_ASSERT(WriteKnown, wr_en_i |-> !$isunknown({wr_set_i, wr_entries_i}), clk_i, rst_ni)
+  `NHN_ASSERT_KNOWN(StatusKnown, {busy_o, scrub_req_o}, clk_i, rst_ni)
+  `NHN_ASSERT(ScrubSetKnown, scrub_req_o |-> !$isunknown(scrub_set_o), clk_i, rst_ni)
+  `NHN_ASSERT(ReadDataKnown, rd_en_i |=> !$isunknown({rd_entries_o, rd_ce_o, rd_ue_o}), clk_i,
+              rst_ni)
+
 endmodule
