@@ -1,0 +1,50 @@
+// SECDED encoder
+
+`include "nhn_assert.svh"
+
+module nhn_secded_enc #(
+    parameter int unsigned DataW = 32
+) (
+    input  logic [                                DataW-1:0] data_i,
+    output logic [DataW+nhn_pkg::secded_parity_w(DataW)-1:0] code_o
+);
+
+  localparam int unsigned ParityW = nhn_pkg::secded_parity_w(DataW);
+  localparam int unsigned HammingW = ParityW - 1;
+
+  typedef logic [HammingW-1:0][DataW-1:0] cover_t;
+
+  // Data bit i sits at the (i+1)th Hamming position that is not a power of
+  // two; check bit j covers every position with bit j set.
+  function automatic cover_t cover_masks();
+    cover_t      masks;
+    int unsigned position;
+    masks    = '0;
+    position = 1;
+    for (int unsigned i = 0; i < DataW; i++) begin
+      position++;
+      while ((position & (position - 1)) == 0) position++;
+      for (int unsigned j = 0; j < HammingW; j++) begin
+        masks[j][i] = position[j];
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam cover_t CoverMasks = cover_masks();
+
+  logic [HammingW-1:0] hamming;
+
+  // Hamming check bits
+  always_comb begin
+    for (int unsigned j = 0; j < HammingW; j++) begin
+      hamming[j] = ^(data_i & CoverMasks[j]);
+    end
+  end
+
+  // Data, check bits, then overall parity
+  assign code_o = {^{data_i, hamming}, hamming, data_i};
+
+  `NHN_ASSERT_INIT(data_width_nonzero, DataW > 0)
+
+endmodule
