@@ -1,0 +1,28 @@
+// ASAP7 fakeram7_2048x39 simulation model
+
+module fakeram7_2048x39 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [10:0] addr_in,
+    input  logic [38:0] wd_in,
+    output logic [38:0] rd_out
+);
+
+  nhn_macro_ram_model #(
+      .Depth(2048),
+      .Width(39)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+  task automatic flip_bit(input logic [10:0] addr, input logic [5:0] bit_index);
+    u_model.flip_bit(addr, bit_index);
+  endtask
+
+endmodule

@@ -1,0 +1,28 @@
+// ASAP7 fakeram7_64x256 simulation model
+
+module fakeram7_64x256 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  5:0] addr_in,
+    input  logic [255:0] wd_in,
+    output logic [255:0] rd_out
+);
+
+  nhn_macro_ram_model #(
+      .Depth(64),
+      .Width(256)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+  task automatic flip_bit(input logic [5:0] addr, input logic [7:0] bit_index);
+    u_model.flip_bit(addr, bit_index);
+  endtask
+
+endmodule
