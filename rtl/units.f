@@ -1,3 +1,5 @@
+port/nhn_link_in.sv
+port/nhn_link_out.sv
 port/nhn_port.sv
 port/nhn_trk_supply.sv
 sf/nhn_sf_victim.sv

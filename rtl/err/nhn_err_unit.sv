@@ -1,30 +1,270 @@
 // Error unit
 
+`include "nhn_assert.svh"
+
 module nhn_err_unit
   import nhn_pkg::*;
 (
-  input  logic                                     clk_i,
-  input  logic                                     rst_ni,
-  // Reports
-  input  logic        [NumErrSources-1:0]          err_valid_i,
-  input  err_report_t [NumErrSources-1:0]          err_i,
-  // Records
-  output err_record_t [NumErrRecords-1:0]          records_o,
-  output logic        [ErrCountW-1:0]              overflow_count_o,
-  output logic        [ErrCountW-1:0]              correctable_count_o,
-  input  logic        [NumErrRecords-1:0]          record_clear_i,
-  input  logic                                     overflow_clear_i,
-  // Interrupt
-  input  logic        [NumErrClasses-1:0]          irq_enable_i,
-  output logic                                     irq_o,
-  // Lockdown
-  input  logic        [NumKeyIds-1:0]              keyid_policy_i,
-  input  logic        [NumKeyIds-1:0]              keyid_unlock_i,
-  output logic        [NumKeyIds-1:0]              keyid_locked_o,
-  input  logic        [NumRegions-1:0]             region_unlock_i,
-  output logic        [NumRegions-1:0]             region_locked_o,
-  // Write-failure match
-  input  line_addr_t                               wfail_addr_i,
-  output logic                                     wfail_hit_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    // Reports
+    input  logic        [NumErrSources-1:0] err_valid_i,
+    input  err_report_t [NumErrSources-1:0] err_i,
+    // Records
+    output err_record_t [NumErrRecords-1:0] records_o,
+    output logic        [    ErrCountW-1:0] overflow_count_o,
+    output logic        [    ErrCountW-1:0] correctable_count_o,
+    input  logic        [NumErrRecords-1:0] record_clear_i,
+    input  logic                            overflow_clear_i,
+    // Interrupt
+    input  logic        [NumErrClasses-1:0] irq_enable_i,
+    output logic                            irq_o,
+    // Lockdown
+    input  logic        [    NumKeyIds-1:0] keyid_policy_i,
+    input  logic        [    NumKeyIds-1:0] keyid_unlock_i,
+    output logic        [    NumKeyIds-1:0] keyid_locked_o,
+    input  logic        [   NumRegions-1:0] region_unlock_i,
+    output logic        [   NumRegions-1:0] region_locked_o,
+    // Write-failure match
+    input  line_addr_t                      wfail_addr_i,
+    output logic                            wfail_hit_o
 );
+
+  localparam int unsigned SourceDepth = 4;
+  localparam int unsigned SourceCountW = $clog2(SourceDepth + 1);
+  localparam int unsigned ReportW = $bits(err_report_t);
+  localparam int unsigned SourceIdxW = NumErrSources > 1 ? $clog2(NumErrSources) : 1;
+  localparam int unsigned LostW = $clog2(NumErrSources + 2);
+
+  typedef logic [ErrCountW-1:0] err_count_t;
+  typedef logic [NumErrRecords-1:0] record_mask_t;
+
+  // Saturating add of a small amount
+  function automatic err_count_t add_sat(err_count_t value, logic [LostW-1:0] amount);
+    logic [ErrCountW:0] sum;
+    sum = {1'b0, value} + (ErrCountW + 1)'(amount);
+    return sum[ErrCountW] ? '1 : sum[ErrCountW-1:0];
+  endfunction
+
+  // Source queues
+  logic         [NumErrSources-1:0] source_ready;
+  logic         [NumErrSources-1:0] source_valid;
+  logic         [NumErrSources-1:0] source_pop;
+  logic         [NumErrSources-1:0] source_drop;
+  err_report_t  [NumErrSources-1:0] source_head;
+  logic         [   SourceIdxW-1:0] pick_idx;
+  logic                             pick_valid;
+
+  // Report in process
+  logic                             report_valid_q;
+  err_report_t                      report_q;
+
+  // Records
+  err_record_t  [NumErrRecords-1:0] records_q;
+  record_mask_t                     live;
+  record_mask_t                     match;
+  record_mask_t                     alloc;
+  logic                             report_lost;
+  logic         [        LostW-1:0] lost_count;
+  err_count_t                       overflow_q;
+  err_count_t                       correctable_q;
+  logic                             irq_q;
+
+  // Lockdown
+  logic         [    NumKeyIds-1:0] keyid_lock_set;
+  logic         [   NumRegions-1:0] region_lock_set;
+  logic         [    NumKeyIds-1:0] keyid_locked_q;
+  logic         [   NumRegions-1:0] region_locked_q;
+
+  // Queue each source, counting a report that finds its queue full
+  for (genvar s = 0; s < NumErrSources; s++) begin : g_source
+    logic [ReportW-1:0] head_bits;
+    logic [SourceCountW-1:0] fill;
+
+    nhn_fifo #(
+        .Width(ReportW),
+        .Depth(SourceDepth)
+    ) u_fifo (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(err_valid_i[s] && source_ready[s]),
+        .push_data_i (err_i[s]),
+        .push_ready_o(source_ready[s]),
+        .pop_valid_o (source_valid[s]),
+        .pop_data_o  (head_bits),
+        .pop_ready_i (source_pop[s]),
+        .count_o     (fill)
+    );
+
+    assign source_head[s] = err_report_t'(head_bits);
+    assign source_drop[s] = err_valid_i[s] && !source_ready[s];
+
+    `NHN_ASSERT(report_has_class, err_valid_i[s] |-> err_i[s].cls != ErrNone, clk_i, rst_ni)
+    `NHN_ASSERT(drop_only_full, source_drop[s] |-> fill == SourceCountW'(SourceDepth), clk_i,
+                rst_ni)
+  end
+
+  // Drain one report per cycle in round robin
+  nhn_rr_arb #(
+      .N(NumErrSources)
+  ) u_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (source_valid),
+      .advance_i(pick_valid),
+      .gnt_o    (source_pop),
+      .gnt_idx_o(pick_idx),
+      .valid_o  (pick_valid)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_valid_q <= 1'b0;
+      report_q       <= '0;
+    end else begin
+      report_valid_q <= pick_valid;
+      if (pick_valid) begin
+        report_q <= source_head[pick_idx];
+      end
+    end
+  end
+
+  // Match the report against records that stay valid this cycle. A record
+  // cleared in the same cycle no longer matches, so the report opens a new one.
+  always_comb begin
+    for (int n = 0; n < NumErrRecords; n++) begin
+      live[n] = records_q[n].valid && !record_clear_i[n];
+      match[n] = live[n] && (records_q[n].cls == report_q.cls) &&
+          (records_q[n].addr == report_q.addr);
+    end
+  end
+
+  // Take the lowest free record when nothing matches
+  always_comb begin
+    alloc = '0;
+    if (report_valid_q && (match == '0)) begin
+      alloc = ~live & (~(~live) + 1'b1);
+    end
+  end
+
+  assign report_lost = report_valid_q && (match == '0) && (live == '1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      records_q <= '0;
+    end else begin
+      for (int n = 0; n < NumErrRecords; n++) begin
+        if (alloc[n]) begin
+          records_q[n].valid <= 1'b1;
+          records_q[n].cls   <= report_q.cls;
+          records_q[n].addr  <= report_q.addr;
+          records_q[n].keyid <= report_q.keyid;
+          records_q[n].port  <= report_q.port;
+          records_q[n].count <= err_count_t'(1);
+        end else if (record_clear_i[n]) begin
+          records_q[n] <= '0;
+        end else if (report_valid_q && match[n]) begin
+          records_q[n].count <= add_sat(records_q[n].count, LostW'(1));
+        end
+      end
+    end
+  end
+
+  assign records_o = records_q;
+
+  // Counters
+  always_comb begin
+    lost_count = LostW'(report_lost);
+    for (int s = 0; s < NumErrSources; s++) begin
+      lost_count = lost_count + LostW'(source_drop[s]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overflow_q    <= '0;
+      correctable_q <= '0;
+    end else begin
+      overflow_q <= add_sat(overflow_clear_i ? '0 : overflow_q, lost_count);
+      if (report_valid_q && (report_q.cls == ErrCorrectable)) begin
+        correctable_q <= add_sat(correctable_q, LostW'(1));
+      end
+    end
+  end
+
+  assign overflow_count_o    = overflow_q;
+  assign correctable_count_o = correctable_q;
+
+  // Interrupt level
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= 1'b0;
+      for (int n = 0; n < NumErrRecords; n++) begin
+        if (records_q[n].valid && irq_enable_i[records_q[n].cls]) begin
+          irq_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // Lock on arrival, ahead of the queues, so a report lost to a full queue
+  // still locks. A lock and an unlock in one cycle leave the lock set.
+  always_comb begin
+    keyid_lock_set  = '0;
+    region_lock_set = '0;
+    for (int s = 0; s < NumErrSources; s++) begin
+      if (err_valid_i[s] && (err_i[s].cls == ErrDataMac) && keyid_policy_i[err_i[s].keyid]) begin
+        keyid_lock_set[err_i[s].keyid] = 1'b1;
+      end
+      if (err_valid_i[s] && ((err_i[s].cls == ErrTreeMac) ||
+                             (err_i[s].cls == ErrMdUncorrectable))) begin
+        region_lock_set[line_region(err_i[s].addr)] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      keyid_locked_q  <= '0;
+      region_locked_q <= '0;
+    end else begin
+      keyid_locked_q  <= (keyid_locked_q & ~keyid_unlock_i) | keyid_lock_set;
+      region_locked_q <= (region_locked_q & ~region_unlock_i) | region_lock_set;
+    end
+  end
+
+  assign keyid_locked_o  = keyid_locked_q;
+  assign region_locked_o = region_locked_q;
+
+  // Write-failure match
+  always_comb begin
+    wfail_hit_o = 1'b0;
+    for (int n = 0; n < NumErrRecords; n++) begin
+      if (records_q[n].valid && (records_q[n].cls == ErrMemWrite) &&
+          (records_q[n].addr == wfail_addr_i)) begin
+        wfail_hit_o = 1'b1;
+      end
+    end
+  end
+
+  // Record invariants
+  `NHN_ASSERT_ONEHOT0(alloc_onehot, alloc, clk_i, rst_ni)
+  `NHN_ASSERT_ONEHOT0(match_onehot, match, clk_i, rst_ni)
+
+  for (genvar n = 0; n < NumErrRecords; n++) begin : g_record_check
+    `NHN_ASSERT(valid_has_count, records_q[n].valid |-> records_q[n].count != '0, clk_i, rst_ni)
+    `NHN_ASSERT(valid_has_class, records_q[n].valid |-> records_q[n].cls != ErrNone, clk_i, rst_ni)
+    for (genvar m = n + 1; m < NumErrRecords; m++) begin : g_pair
+      `NHN_ASSERT(no_duplicate,
+                  !(records_q[n].valid && records_q[m].valid &&
+                    (records_q[n].cls == records_q[m].cls) &&
+                    (records_q[n].addr == records_q[m].addr)),
+                  clk_i, rst_ni)
+    end
+  end
+
 endmodule

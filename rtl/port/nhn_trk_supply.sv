@@ -1,30 +1,261 @@
 // Tracker supply and retry queue
 
+`include "nhn_assert.svh"
+
 module nhn_trk_supply
   import nhn_pkg::*;
 (
-  input  logic       clk_i,
-  input  logic       rst_ni,
-  // Freed trackers
-  input  trk_mask_t  trk_release_i,
-  // Stage A takes a tracker for a port request
-  output logic       a_new_avail_o,
-  output trk_idx_t   a_trk_idx_o,
-  input  logic       a_take_i,
-  input  logic       a_take_granted_i,
-  input  port_idx_t  a_take_port_i,
-  // Stage D takes a reserve tracker for a victim
-  output logic       d_rsv_avail_o,
-  output trk_idx_t   d_rsv_idx_o,
-  input  logic       d_take_rsv_i,
-  // Ports
-  output port_mask_t new_ok_o,
-  output port_mask_t grant_ok_o,
-  input  port_mask_t retry_i,
-  output port_mask_t credit_grant_o,
-  // Sequencer and recovery
-  input  logic       seq_active_i,
-  input  logic       flush_mode_i,
-  output logic [TrkIdxW:0] free_count_o
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    // Freed trackers
+    input  trk_mask_t              trk_release_i,
+    // Stage A takes a tracker for a port request
+    output logic                   a_new_avail_o,
+    output trk_idx_t               a_trk_idx_o,
+    input  logic                   a_take_i,
+    input  logic                   a_take_granted_i,
+    input  port_idx_t              a_take_port_i,
+    // Stage D takes a reserve tracker for a victim
+    output logic                   d_rsv_avail_o,
+    output trk_idx_t               d_rsv_idx_o,
+    input  logic                   d_take_rsv_i,
+    // Ports
+    output port_mask_t             new_ok_o,
+    output port_mask_t             grant_ok_o,
+    input  port_mask_t             retry_i,
+    output port_mask_t             credit_grant_o,
+    // Sequencer and recovery
+    input  logic                   seq_active_i,
+    input  logic                   flush_mode_i,
+    output logic       [TrkIdxW:0] free_count_o
 );
+
+  localparam int unsigned CountW = TrkIdxW + 1;
+  localparam int unsigned LimitW = CountW + 1;
+  localparam int unsigned MaxRetried = 16;
+  localparam int unsigned RetryDepth = NumPorts * MaxRetried;
+  localparam int unsigned RetryCountW = $clog2(RetryDepth + 1);
+  localparam int unsigned GrantW = $clog2(MaxRetried + 1);
+
+  typedef logic [CountW-1:0] count_t;
+  typedef logic [GrantW-1:0] grant_count_t;
+
+  // Pool
+  trk_mask_t                      free_q;
+  trk_mask_t                      take_mask;
+  count_t                         free_count_q;
+  count_t                         release_count;
+
+  // Grants
+  grant_count_t [   NumPorts-1:0] grants_q;
+  count_t                         grant_total_q;
+  logic         [     LimitW-1:0] port_limit;
+  logic                           above_limit;
+  logic                           granted_take;
+  logic                           grant_now;
+  port_mask_t                     grant_vec;
+  port_mask_t                     credit_grant_q;
+
+  // Retry queue: a head register and a FIFO of same-cycle retry sets
+  port_mask_t                     head_q;
+  port_mask_t                     head_rest;
+  logic                           head_done;
+  logic                           head_direct;
+  logic                           fifo_push;
+  logic                           fifo_push_ready;
+  logic                           fifo_valid;
+  port_mask_t                     fifo_head;
+  logic                           fifo_pop;
+  logic         [RetryCountW-1:0] fifo_count;
+
+  // Count the bits of a tracker mask with a balanced adder tree
+  function automatic count_t count_ones(trk_mask_t mask);
+    count_t [NumTrackers-1:0] level;
+    for (int t = 0; t < NumTrackers; t++) begin
+      level[t] = count_t'(mask[t]);
+    end
+    for (int width = NumTrackers / 2; width >= 1; width = width / 2) begin
+      for (int t = 0; t < width; t++) begin
+        level[t] = level[2*t] + level[2*t+1];
+      end
+    end
+    return level[0];
+  endfunction
+
+  // Offer the lowest free tracker to A and the highest to D
+  always_comb begin
+    a_trk_idx_o = '0;
+    for (int t = NumTrackers - 1; t >= 0; t--) begin
+      if (free_q[t]) begin
+        a_trk_idx_o = trk_idx_t'(t);
+      end
+    end
+  end
+
+  always_comb begin
+    d_rsv_idx_o = '0;
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (free_q[t]) begin
+        d_rsv_idx_o = trk_idx_t'(t);
+      end
+    end
+  end
+
+  // Keep the reserve, the sequencer share and the promised trackers back
+  assign port_limit = LimitW'(InternalReserve) + LimitW'(grant_total_q) +
+      (seq_active_i ? LimitW'(SequencerReserve) : '0);
+  assign above_limit = LimitW'(free_count_q) > port_limit;
+
+  assign a_new_avail_o = above_limit && (head_q == '0) && !flush_mode_i;
+  assign new_ok_o = {NumPorts{a_new_avail_o}};
+  assign d_rsv_avail_o = free_count_q > grant_total_q;
+  assign free_count_o = free_count_q;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_grant_ok
+    assign grant_ok_o[p] = grants_q[p] != '0;
+  end
+
+  // Update the pool
+  always_comb begin
+    take_mask = '0;
+    if (a_take_i) begin
+      take_mask[a_trk_idx_o] = 1'b1;
+    end
+    if (d_take_rsv_i) begin
+      take_mask[d_rsv_idx_o] = 1'b1;
+    end
+  end
+
+  assign release_count = count_ones(trk_release_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q       <= '1;
+      free_count_q <= count_t'(NumTrackers);
+    end else begin
+      free_q       <= (free_q & ~take_mask) | trk_release_i;
+      free_count_q <= free_count_q + release_count - count_t'(a_take_i) - count_t'(d_take_rsv_i);
+    end
+  end
+
+  // Grant the head of the retry queue, lowest port first within one cycle
+  assign grant_now    = above_limit && (head_q != '0) && !flush_mode_i;
+  assign grant_vec    = grant_now ? (head_q & (~head_q + 1'b1)) : '0;
+  assign granted_take = a_take_i && a_take_granted_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grants_q       <= '0;
+      grant_total_q  <= '0;
+      credit_grant_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        grants_q[p] <= grants_q[p] + grant_count_t'(grant_vec[p]) -
+            grant_count_t'(granted_take && (a_take_port_i == port_idx_t'(p)));
+      end
+      grant_total_q  <= grant_total_q + count_t'(grant_now) - count_t'(granted_take);
+      credit_grant_q <= grant_vec;
+    end
+  end
+
+  assign credit_grant_o = credit_grant_q;
+
+  // Refill the head from the FIFO, or straight from the ports when it is empty
+  assign head_rest   = head_q & ~grant_vec;
+  assign head_done   = head_rest == '0;
+  assign head_direct = head_done && !fifo_valid;
+  assign fifo_pop    = head_done && fifo_valid;
+  assign fifo_push   = (retry_i != '0) && !head_direct;
+
+  nhn_fifo #(
+      .Width(NumPorts),
+      .Depth(RetryDepth)
+  ) u_retry_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(fifo_push),
+      .push_data_i (retry_i),
+      .push_ready_o(fifo_push_ready),
+      .pop_valid_o (fifo_valid),
+      .pop_data_o  (fifo_head),
+      .pop_ready_i (fifo_pop),
+      .count_o     (fifo_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+    end else if (!head_done) begin
+      head_q <= head_rest;
+    end else if (fifo_valid) begin
+      head_q <= fifo_head;
+    end else begin
+      head_q <= retry_i;
+    end
+  end
+
+  // Pool and grants
+  `NHN_ASSERT(a_take_allowed,
+              a_take_i |-> (a_take_granted_i ? grant_ok_o[a_take_port_i] : a_new_avail_o), clk_i,
+              rst_ni)
+  `NHN_ASSERT(a_take_port_known, a_take_i |-> a_take_port_i < port_idx_t'(NumPorts), clk_i, rst_ni)
+  `NHN_ASSERT(d_take_allowed, d_take_rsv_i |-> d_rsv_avail_o, clk_i, rst_ni)
+  `NHN_ASSERT(takes_within_free, count_t'(a_take_i) + count_t'(d_take_rsv_i) <= free_count_q,
+              clk_i, rst_ni)
+  `NHN_ASSERT(takes_distinct, a_take_i && d_take_rsv_i |-> a_trk_idx_o != d_rsv_idx_o, clk_i,
+              rst_ni)
+  `NHN_ASSERT(release_only_busy, (trk_release_i & free_q) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(free_count_matches, free_count_q == count_t'($countones(free_q)), clk_i, rst_ni)
+  `NHN_ASSERT(grants_covered, grant_total_q <= free_count_q, clk_i, rst_ni)
+  `NHN_ASSERT(grant_only_above_reserve,
+              grant_now |-> free_count_q > count_t'(InternalReserve) + grant_total_q, clk_i, rst_ni)
+  `NHN_ASSERT_ONEHOT0(grant_onehot, grant_vec, clk_i, rst_ni)
+
+  // Retry queue
+  `NHN_ASSERT(retry_fifo_no_overflow, fifo_push |-> fifo_push_ready, clk_i, rst_ni)
+  `NHN_ASSERT(retry_head_filled, fifo_count != '0 |-> head_q != '0, clk_i, rst_ni)
+  `NHN_ASSERT(no_grant_in_flush, flush_mode_i |-> grant_vec == '0 && !a_new_avail_o, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Check the totals and the wait of every queued retry
+  localparam int unsigned WaitBound = (NumPorts - 1) * MaxRetried;
+
+  logic        [NumPorts-1:0][RetryCountW-1:0] queued_q;
+  logic        [NumPorts-1:0][RetryCountW-1:0] waited_q;
+  int unsigned                                 grant_sum;
+
+  always_comb begin
+    grant_sum = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      grant_sum += 32'(grants_q[p]);
+    end
+  end
+
+  // Count grants to other ports while a port has retries queued
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+      waited_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        queued_q[p] <= queued_q[p] + RetryCountW'(retry_i[p]) - RetryCountW'(grant_vec[p]);
+        if (grant_vec[p] || queued_q[p] == '0) begin
+          waited_q[p] <= '0;
+        end else if (grant_vec != '0) begin
+          waited_q[p] <= waited_q[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_check
+    `NHN_ASSERT(grant_count_bounded, grants_q[p] <= grant_count_t'(MaxRetried), clk_i, rst_ni)
+    `NHN_ASSERT(queued_bounded, queued_q[p] <= RetryCountW'(MaxRetried), clk_i, rst_ni)
+    `NHN_ASSERT(grant_only_queued, grant_vec[p] |-> queued_q[p] != '0, clk_i, rst_ni)
+    `NHN_ASSERT(wait_bounded, waited_q[p] <= RetryCountW'(WaitBound), clk_i, rst_ni)
+  end
+
+  `NHN_ASSERT(grant_total_matches, grant_sum == 32'(grant_total_q), clk_i, rst_ni)
+`endif
+
 endmodule
