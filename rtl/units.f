@@ -1,3 +1,4 @@
+mem/nhn_mem_pkg.sv
 port/nhn_link_in.sv
 port/nhn_link_out.sv
 port/nhn_port.sv
@@ -6,6 +7,8 @@ sf/nhn_sf_victim.sv
 sf/nhn_sf.sv
 pipe/nhn_req_pipe.sv
 txn/nhn_txn.sv
+mem/nhn_mem_rd.sv
+mem/nhn_mem_wr.sv
 mem/nhn_mem_port.sv
 err/nhn_err_unit.sv
 regs/nhn_regs.sv

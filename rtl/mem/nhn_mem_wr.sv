@@ -1,0 +1,406 @@
+// Memory port write path
+
+`include "nhn_assert.svh"
+
+module nhn_mem_wr
+  import nhn_pkg::*;
+  import nhn_mem_pkg::*;
+(
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic        enable_i,
+    // Tracker writes, data read from the data buffer
+    input  logic        mwr_req_valid_i,
+    input  mem_req_t    mwr_req_i,
+    output logic        mwr_req_ready_o,
+    output logic        buf_rd_valid_o,
+    output buf_rd_req_t buf_rd_o,
+    input  logic        buf_rd_ready_i,
+    input  beat_t       buf_rd_data_i,
+    output logic        mwr_done_valid_o,
+    output mem_done_t   mwr_done_o,
+    // Metadata writes with their line
+    input  logic        md_wr_req_valid_i,
+    input  mem_req_t    md_wr_req_i,
+    input  line_data_t  md_wr_data_i,
+    output logic        md_wr_req_ready_o,
+    output logic        md_wr_done_valid_o,
+    output mem_done_t   md_wr_done_o,
+    // Address, write data and response channels
+    output logic        aw_valid_o,
+    output mem_ax_t     aw_o,
+    input  logic        aw_ready_i,
+    output logic        w_valid_o,
+    output mem_w_t      w_o,
+    input  logic        w_ready_i,
+    input  logic        b_valid_i,
+    input  mem_b_t      b_i,
+    output logic        b_ready_o,
+    // Status
+    output logic        idle_o
+);
+
+  localparam int unsigned NumRequesters = 2;
+  localparam int unsigned ReqTrk = 0;
+  localparam int unsigned ReqMd = 1;
+  localparam int unsigned CmdCountW = $clog2(ReqQueueDepth + 1);
+  localparam int unsigned AxCountW = $clog2(AddrQueueDepth + 1);
+  localparam int unsigned WCountW = $clog2(WQueueDepth + 1);
+  localparam int unsigned BCountW = $clog2(RespQueueDepth + 1);
+
+  // Request arbitration
+  logic         [NumRequesters-1:0] req_valid;
+  logic         [NumRequesters-1:0] req_gnt;
+  logic                             req_gnt_idx;
+  logic                             req_any;
+  logic                             req_take;
+  mem_owner_e                       req_owner;
+  trk_idx_t                         req_slot;
+  axi_line_t                        req_line;
+
+  // ID pool and per-ID table
+  axi_id_mask_t                     free_q;
+  axi_id_mask_t                     retry_q;
+  axi_id_mask_t                     retried_q;
+  mem_owner_t                       owner_q          [NumAxiIds];
+  axi_line_t                        line_q           [NumAxiIds];
+  axi_id_t                          alloc_id;
+  axi_id_t                          retry_id;
+  logic                             id_avail;
+  logic                             retry_valid;
+  axi_id_mask_t                     alloc_mask;
+  axi_id_mask_t                     retry_issue_mask;
+  axi_id_mask_t                     b_mask;
+
+  // Command queue
+  logic                             cmd_push_valid;
+  logic                             cmd_push_ready;
+  logic                             cmd_push;
+  mem_wcmd_t                        cmd_push_data;
+  logic                             cmd_valid;
+  mem_wcmd_t                        cmd;
+  logic                             cmd_pop;
+  logic         [    CmdCountW-1:0] cmd_count;
+
+  // Beat sequencer
+  logic                             cur_valid_q;
+  mem_wcmd_t                        cur_q;
+  logic                             cur_beat_q;
+  logic                             w_room;
+  logic                             beat_go;
+  logic                             beat_fire;
+  logic                             cur_end;
+
+  // Beat data one cycle after its read
+  logic                             pend_valid_q;
+  mem_owner_e                       pend_owner_q;
+  logic                             pend_last_q;
+  beat_t        [ BeatsPerLine-1:0] md_rdata;
+  mem_w_t                           w_push_data;
+  logic                             w_push_ready;
+  logic         [      WCountW-1:0] w_count;
+
+  // Address queue
+  logic                             aw_push;
+  logic                             aw_push_ready;
+  mem_ax_t                          aw_push_data;
+  logic         [     AxCountW-1:0] aw_count;
+
+  // Write responses
+  logic                             b_head_valid;
+  mem_b_t                           b_head;
+  logic                             b_push_ready;
+  logic         [      BCountW-1:0] b_count;
+  mem_owner_t                       b_owner;
+  logic                             b_err;
+  logic                             b_retry;
+  logic                             b_done;
+
+  // Completions
+  logic                             trk_done_valid_q;
+  mem_done_t                        trk_done_q;
+  logic                             md_done_valid_q;
+  mem_done_t                        md_done_q;
+
+  // Pick tracker or metadata in turn
+  assign req_valid = {md_wr_req_valid_i, mwr_req_valid_i};
+
+  nhn_rr_arb #(
+      .N(NumRequesters)
+  ) u_req_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (req_valid),
+      .advance_i(req_take),
+      .gnt_o    (req_gnt),
+      .gnt_idx_o(req_gnt_idx),
+      .valid_o  (req_any)
+  );
+
+  // Choose IDs
+  assign alloc_id = lowest_id(free_q);
+  assign id_avail = |free_q;
+  assign retry_id = lowest_id(retry_q);
+  assign retry_valid = |retry_q;
+
+  // A new request needs an ID and waits while a retry is queued
+  assign req_take = enable_i && req_any && id_avail && !retry_valid && cmd_push_ready;
+  assign mwr_req_ready_o = enable_i && req_gnt[ReqTrk] && id_avail && !retry_valid &&
+                           cmd_push_ready;
+  assign md_wr_req_ready_o = enable_i && req_gnt[ReqMd] && id_avail && !retry_valid &&
+                             cmd_push_ready;
+
+  always_comb begin
+    if (req_gnt_idx == 1'(ReqMd)) begin
+      req_owner = OwnerMd;
+      req_slot  = md_wr_req_i.slot;
+      req_line  = md_wr_req_i.addr[AxiAddrW-1:LineOffsetW];
+    end else begin
+      req_owner = OwnerTrk;
+      req_slot  = mwr_req_i.slot;
+      req_line  = mwr_req_i.addr[AxiAddrW-1:LineOffsetW];
+    end
+  end
+
+  // Queue new writes and retries
+  assign cmd_push_valid = retry_valid || (enable_i && req_any && id_avail);
+  assign cmd_push       = cmd_push_valid && cmd_push_ready;
+
+  always_comb begin
+    if (retry_valid) begin
+      cmd_push_data = '{
+          id: retry_id,
+          owner: owner_q[retry_id].owner,
+          slot: owner_q[retry_id].slot,
+          line: line_q[retry_id]
+      };
+    end else begin
+      cmd_push_data = '{id: alloc_id, owner: req_owner, slot: req_slot, line: req_line};
+    end
+  end
+
+  nhn_fifo #(
+      .Width($bits(mem_wcmd_t)),
+      .Depth(ReqQueueDepth)
+  ) u_cmd_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(cmd_push_valid),
+      .push_data_i (cmd_push_data),
+      .push_ready_o(cmd_push_ready),
+      .pop_valid_o (cmd_valid),
+      .pop_data_o  (cmd),
+      .pop_ready_i (cmd_pop),
+      .count_o     (cmd_count)
+  );
+
+  // Hold metadata lines by MSHR for the write and its retry
+  for (genvar b = 0; b < BeatsPerLine; b++) begin : g_md_line
+    nhn_ram_1r1w #(
+        .Depth(NumMdMshrs),
+        .Width(BeatW)
+    ) u_md_line (
+        .clk_i    (clk_i),
+        .wr_en_i  (req_take && (req_owner == OwnerMd)),
+        .wr_addr_i(md_wr_req_i.slot[MdMshrW-1:0]),
+        .wr_data_i(md_wr_data_i[b*BeatW+:BeatW]),
+        .rd_en_i  (beat_fire && (cur_q.owner == OwnerMd) && (cur_beat_q == 1'(b))),
+        .rd_addr_i(cur_q.slot[MdMshrW-1:0]),
+        .rd_data_o(md_rdata[b])
+    );
+  end
+
+  // Read one beat per cycle while the W queue has room for its data
+  assign w_room = (32'(w_count) + 32'(pend_valid_q)) < WQueueDepth;
+  assign beat_go = cur_valid_q && w_room && (cur_beat_q || aw_push_ready);
+  assign buf_rd_valid_o = beat_go && (cur_q.owner == OwnerTrk);
+  assign buf_rd_o = '{slot: cur_q.slot, beat: cur_beat_q};
+  assign beat_fire = beat_go && ((cur_q.owner == OwnerMd) || buf_rd_ready_i);
+  assign cur_end = beat_fire && cur_beat_q;
+  assign cmd_pop = cmd_valid && (!cur_valid_q || cur_end);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q <= 1'b0;
+      cur_q       <= '0;
+      cur_beat_q  <= 1'b0;
+    end else if (cmd_pop) begin
+      cur_valid_q <= 1'b1;
+      cur_q       <= cmd;
+      cur_beat_q  <= 1'b0;
+    end else if (cur_end) begin
+      cur_valid_q <= 1'b0;
+      cur_beat_q  <= 1'b0;
+    end else if (beat_fire) begin
+      cur_beat_q <= 1'b1;
+    end
+  end
+
+  // Send the address with the first beat
+  assign aw_push      = beat_fire && !cur_beat_q;
+  assign aw_push_data = '{id: cur_q.id, line: cur_q.line};
+
+  nhn_fifo #(
+      .Width($bits(mem_ax_t)),
+      .Depth(AddrQueueDepth)
+  ) u_aw_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(aw_push),
+      .push_data_i (aw_push_data),
+      .push_ready_o(aw_push_ready),
+      .pop_valid_o (aw_valid_o),
+      .pop_data_o  (aw_o),
+      .pop_ready_i (aw_ready_i),
+      .count_o     (aw_count)
+  );
+
+  // Capture the beat a cycle after its read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_valid_q <= 1'b0;
+      pend_owner_q <= OwnerTrk;
+      pend_last_q  <= 1'b0;
+    end else begin
+      pend_valid_q <= beat_fire;
+      if (beat_fire) begin
+        pend_owner_q <= cur_q.owner;
+        pend_last_q  <= cur_beat_q;
+      end
+    end
+  end
+
+  always_comb begin
+    w_push_data.last = pend_last_q;
+    if (pend_owner_q == OwnerTrk) begin
+      w_push_data.data = buf_rd_data_i;
+    end else begin
+      w_push_data.data = md_rdata[pend_last_q];
+    end
+  end
+
+  nhn_fifo #(
+      .Width($bits(mem_w_t)),
+      .Depth(WQueueDepth)
+  ) u_w_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(pend_valid_q),
+      .push_data_i (w_push_data),
+      .push_ready_o(w_push_ready),
+      .pop_valid_o (w_valid_o),
+      .pop_data_o  (w_o),
+      .pop_ready_i (w_ready_i),
+      .count_o     (w_count)
+  );
+
+  // Register write responses
+  assign b_ready_o = enable_i && b_push_ready;
+
+  nhn_fifo #(
+      .Width($bits(mem_b_t)),
+      .Depth(RespQueueDepth)
+  ) u_b_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(b_valid_i && enable_i),
+      .push_data_i (b_i),
+      .push_ready_o(b_push_ready),
+      .pop_valid_o (b_head_valid),
+      .pop_data_o  (b_head),
+      .pop_ready_i (1'b1),
+      .count_o     (b_count)
+  );
+
+  // Finish or retry on the response
+  assign b_owner          = owner_q[b_head.id];
+  assign b_err            = b_head.resp[AxiRespErrBit];
+  assign b_retry          = b_head_valid && b_err && !retried_q[b_head.id];
+  assign b_done           = b_head_valid && !b_retry;
+
+  assign alloc_mask       = req_take ? axi_id_mask_t'(1) << alloc_id : '0;
+  assign retry_issue_mask = (cmd_push && retry_valid) ? axi_id_mask_t'(1) << retry_id : '0;
+  assign b_mask           = b_head_valid ? axi_id_mask_t'(1) << b_head.id : '0;
+
+  // Update the ID pool
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q    <= '1;
+      retry_q   <= '0;
+      retried_q <= '0;
+    end else begin
+      free_q    <= (free_q & ~alloc_mask) | (b_done ? b_mask : '0);
+      retry_q   <= (retry_q & ~retry_issue_mask) | (b_retry ? b_mask : '0);
+      retried_q <= (retried_q & ~alloc_mask) | (b_retry ? b_mask : '0);
+    end
+  end
+
+  // Record the owner of a new ID
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < NumAxiIds; i++) begin
+        owner_q[i] <= '{owner: OwnerTrk, slot: '0};
+      end
+    end else if (req_take) begin
+      owner_q[alloc_id] <= '{owner: req_owner, slot: req_slot};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_take) begin
+      line_q[alloc_id] <= req_line;
+    end
+  end
+
+  // Signal completions
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trk_done_valid_q <= 1'b0;
+      trk_done_q       <= '0;
+      md_done_valid_q  <= 1'b0;
+      md_done_q        <= '0;
+    end else begin
+      trk_done_valid_q <= b_done && (b_owner.owner == OwnerTrk);
+      md_done_valid_q  <= b_done && (b_owner.owner == OwnerMd);
+      if (b_done && (b_owner.owner == OwnerTrk)) begin
+        trk_done_q <= '{slot: b_owner.slot, err: b_err};
+      end
+      if (b_done && (b_owner.owner == OwnerMd)) begin
+        md_done_q <= '{slot: b_owner.slot, err: b_err};
+      end
+    end
+  end
+
+  assign mwr_done_valid_o = trk_done_valid_q;
+  assign mwr_done_o = trk_done_q;
+  assign md_wr_done_valid_o = md_done_valid_q;
+  assign md_wr_done_o = md_done_q;
+
+  assign idle_o = (&free_q) && (cmd_count == '0) && (aw_count == '0) && (w_count == '0) &&
+                  (b_count == '0) && !cur_valid_q && !pend_valid_q && !trk_done_valid_q &&
+                  !md_done_valid_q;
+
+  // Requester handshakes and addresses
+  `NHN_ASSERT_HANDSHAKE(mwr_req_stable, mwr_req_valid_i, mwr_req_ready_o, mwr_req_i, clk_i, rst_ni)
+  `NHN_ASSERT_HANDSHAKE(md_wr_req_stable, md_wr_req_valid_i, md_wr_req_ready_o, {
+                        md_wr_req_i, md_wr_data_i}, clk_i, rst_ni)
+  `NHN_ASSERT(mwr_req_line_aligned, mwr_req_valid_i |-> mwr_req_i.addr[LineOffsetW-1:0] == '0,
+              clk_i, rst_ni)
+  `NHN_ASSERT(mwr_req_data_space, mwr_req_valid_i |-> mwr_req_i.addr[AxiAddrW-1:PhysAddrW] == '0,
+              clk_i, rst_ni)
+  `NHN_ASSERT(md_wr_req_line_aligned,
+              md_wr_req_valid_i |-> md_wr_req_i.addr[LineOffsetW-1:0] == '0, clk_i, rst_ni)
+  `NHN_ASSERT(md_wr_slot_is_mshr, md_wr_req_valid_i |-> 32'(md_wr_req_i.slot) < NumMdMshrs, clk_i,
+              rst_ni)
+
+  // Data buffer reads hold until taken
+  `NHN_ASSERT_HANDSHAKE(buf_rd_stable, buf_rd_valid_o, buf_rd_ready_i, buf_rd_o, clk_i, rst_ni)
+
+  // Pool and queue consistency
+  `NHN_ASSERT(b_has_owner, b_head_valid |-> !free_q[b_head.id] && !retry_q[b_head.id], clk_i,
+              rst_ni)
+  `NHN_ASSERT(retry_not_free, (retry_q & free_q) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(w_queue_has_room, pend_valid_q |-> w_push_ready, clk_i, rst_ni)
+  `NHN_ASSERT_KNOWN(done_known, {trk_done_valid_q, md_done_valid_q}, clk_i, rst_ni)
+
+endmodule
