@@ -42,8 +42,19 @@ module nhn_fifo #(
   assign pop_valid_o  = count_q != '0;
   assign push         = push_valid_i && push_ready_o;
   assign pop          = pop_valid_o && pop_ready_i;
-  assign pop_data_o   = storage_q[rd_ptr_q];
   assign count_o      = count_q;
+
+  // Read through a mux over the existing slots only. An indexed read would
+  // reach past the array when Depth is not a power of two, where simulation
+  // and netlist could differ.
+  always_comb begin
+    pop_data_o = '0;
+    for (int unsigned slot = 0; slot < Depth; slot++) begin
+      if (rd_ptr_q == ptr_t'(slot)) begin
+        pop_data_o = storage_q[slot];
+      end
+    end
+  end
 
   // Pointers and occupancy
   always_ff @(posedge clk_i or negedge rst_ni) begin
