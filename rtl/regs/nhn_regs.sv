@@ -1,42 +1,355 @@
 // APB4 register block
 
+`include "nhn_assert.svh"
+
 module nhn_regs
   import nhn_pkg::*;
 (
-  input  logic                                     clk_i,
-  input  logic                                     rst_ni,
-  // APB4 slave
-  input  logic                                     psel_i,
-  input  logic                                     penable_i,
-  input  logic                                     pwrite_i,
-  input  logic        [ApbAddrW-1:0]               paddr_i,
-  input  logic        [ApbDataW-1:0]               pwdata_i,
-  input  logic        [ApbDataW/8-1:0]             pstrb_i,
-  input  logic        [2:0]                        pprot_i,
-  output logic        [ApbDataW-1:0]               prdata_o,
-  output logic                                     pready_o,
-  output logic                                     pslverr_o,
-  // Status
-  input  logic                                     init_done_i,
-  input  logic                                     idle_i,
-  // Configuration
-  output logic        [SnpTimeoutW-1:0]            snp_timeout_o,
-  output logic        [ScrubIntervalW-1:0]         scrub_interval_o,
-  output axi_addr_t                                md_base_o,
-  output keyid_t                                   tree_keyid_o,
-  output region_mode_e [NumRegions-1:0]            region_mode_o,
-  output logic        [NumKeyIds-1:0]              keyid_policy_o,
-  // Error unit
-  input  err_record_t [NumErrRecords-1:0]          records_i,
-  input  logic        [ErrCountW-1:0]              overflow_count_i,
-  input  logic        [ErrCountW-1:0]              correctable_count_i,
-  output logic        [NumErrRecords-1:0]          record_clear_o,
-  output logic                                     overflow_clear_o,
-  output logic        [NumErrClasses-1:0]          irq_enable_o,
-  input  logic                                     irq_i,
-  input  logic        [NumKeyIds-1:0]              keyid_locked_i,
-  output logic        [NumKeyIds-1:0]              keyid_unlock_o,
-  input  logic        [NumRegions-1:0]             region_locked_i,
-  output logic        [NumRegions-1:0]             region_unlock_o
+    input  logic                              clk_i,
+    // The assertions' disable clause is a synchronous use of the asynchronous reset
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                              rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // APB4 slave
+    input  logic                              psel_i,
+    input  logic                              penable_i,
+    input  logic                              pwrite_i,
+    input  logic         [      ApbAddrW-1:0] paddr_i,
+    input  logic         [      ApbDataW-1:0] pwdata_i,
+    input  logic         [    ApbDataW/8-1:0] pstrb_i,
+    input  logic         [               2:0] pprot_i,
+    output logic         [      ApbDataW-1:0] prdata_o,
+    output logic                              pready_o,
+    output logic                              pslverr_o,
+    // Status
+    input  logic                              init_done_i,
+    input  logic                              idle_i,
+    // Configuration
+    output logic         [   SnpTimeoutW-1:0] snp_timeout_o,
+    output logic         [ScrubIntervalW-1:0] scrub_interval_o,
+    output axi_addr_t                         md_base_o,
+    output keyid_t                            tree_keyid_o,
+    output region_mode_e [    NumRegions-1:0] region_mode_o,
+    output logic         [     NumKeyIds-1:0] keyid_policy_o,
+    // Error unit
+    input  err_record_t  [ NumErrRecords-1:0] records_i,
+    input  logic         [     ErrCountW-1:0] overflow_count_i,
+    input  logic         [     ErrCountW-1:0] correctable_count_i,
+    output logic         [ NumErrRecords-1:0] record_clear_o,
+    output logic                              overflow_clear_o,
+    output logic         [ NumErrClasses-1:0] irq_enable_o,
+    input  logic                              irq_i,
+    input  logic         [     NumKeyIds-1:0] keyid_locked_i,
+    output logic         [     NumKeyIds-1:0] keyid_unlock_o,
+    input  logic         [    NumRegions-1:0] region_locked_i,
+    output logic         [    NumRegions-1:0] region_unlock_o
 );
+
+  typedef logic [ApbAddrW-1:0] apb_addr_t;
+  typedef logic [ApbDataW-1:0] apb_data_t;
+  typedef logic [ApbDataW/8-1:0] apb_strb_t;
+
+  // Register offsets
+  localparam apb_addr_t OffId = 12'h000;
+  localparam apb_addr_t OffVersion = 12'h004;
+  localparam apb_addr_t OffStatus = 12'h008;
+  localparam apb_addr_t OffCtrl = 12'h00C;
+  localparam apb_addr_t OffSnpTimeout = 12'h010;
+  localparam apb_addr_t OffScrubInterval = 12'h014;
+  localparam apb_addr_t OffMdBaseLo = 12'h018;
+  localparam apb_addr_t OffMdBaseHi = 12'h01C;
+  localparam apb_addr_t OffTreeKeyid = 12'h020;
+  localparam apb_addr_t OffErrOverflow = 12'h028;
+  localparam apb_addr_t OffCeCount = 12'h02C;
+  localparam apb_addr_t OffIrqEnable = 12'h030;
+  localparam apb_addr_t OffIrqStatus = 12'h034;
+  localparam apb_addr_t OffKeyidLockLo = 12'h040;
+  localparam apb_addr_t OffKeyidLockHi = 12'h044;
+  localparam apb_addr_t OffRegionLockLo = 12'h048;
+  localparam apb_addr_t OffRegionLockHi = 12'h04C;
+  localparam apb_addr_t OffKeyidPolicyLo = 12'h050;
+  localparam apb_addr_t OffKeyidPolicyHi = 12'h054;
+
+  // Region mode window, four words of 16 two-bit fields
+  localparam apb_addr_t RegionModeBase = 12'h100;
+  localparam int unsigned RegionModeWords = 4;
+  localparam int unsigned ModesPerWord = NumRegions / RegionModeWords;
+  localparam int unsigned ModeFieldW = $bits(region_mode_e);
+
+  // Error record window, four words per record
+  localparam apb_addr_t ErrWindowBase = 12'h400;
+  localparam int unsigned ErrRecordStride = 16;
+  localparam int unsigned ErrWordInfo = 0;
+  localparam int unsigned ErrWordAddrLo = 1;
+  localparam int unsigned ErrWordAddrHi = 2;
+  localparam int unsigned ErrWordCount = 3;
+
+  // Address bits of the windows
+  localparam int unsigned WordLsb = $clog2(ApbDataW / 8);
+  localparam int unsigned ModeWindowLsb = WordLsb + $clog2(RegionModeWords);
+  localparam int unsigned RecordLsb = $clog2(ErrRecordStride);
+  localparam int unsigned ErrWindowLsb = RecordLsb + $clog2(NumErrRecords);
+
+  // Constant and reset values
+  localparam apb_data_t IdValue = 32'h4E48_4E01;
+  localparam apb_data_t VersionValue = 32'h0001_0000;
+  localparam logic [SnpTimeoutW-1:0] SnpTimeoutReset = SnpTimeoutW'('h1000);
+  localparam logic [ScrubIntervalW-1:0] ScrubIntervalReset = ScrubIntervalW'('h400);
+
+  // Field positions
+  localparam int unsigned MdBaseLoW = ApbDataW - LineOffsetW;
+  localparam int unsigned MdBaseHiW = AxiAddrW - ApbDataW;
+  localparam int unsigned InfoClassLsb = 4;
+  localparam int unsigned InfoPortLsb = 8;
+  localparam int unsigned InfoKeyidLsb = 16;
+  localparam int unsigned AddrLoLineW = ApbDataW - LineOffsetW;
+  localparam int unsigned AddrHiLineW = LineAddrW - AddrLoLineW;
+  localparam int unsigned LockWordW = ApbDataW;
+
+  // Register storage
+  logic                                       ready_q;
+  logic                                       scrub_en_q;
+  logic         [            SnpTimeoutW-1:0] snp_timeout_q;
+  logic         [         ScrubIntervalW-1:0] scrub_interval_q;
+  logic         [     AxiAddrW-1:LineOffsetW] md_base_q;
+  keyid_t                                     tree_keyid_q;
+  logic         [          NumErrClasses-1:0] irq_enable_q;
+  logic         [              NumKeyIds-1:0] keyid_policy_q;
+  region_mode_e [             NumRegions-1:0] region_mode_q;
+
+  // Access decode
+  logic                                       access;
+  logic                                       capture;
+  logic                                       write;
+  apb_data_t                                  byte_mask;
+  apb_data_t                                  read_data;
+  logic                                       mapped;
+  logic                                       region_window;
+  logic                                       err_window;
+  logic         [$clog2(RegionModeWords)-1:0] mode_word;
+  logic         [  $clog2(NumErrRecords)-1:0] err_index;
+  logic         [      RecordLsb-WordLsb-1:0] err_word;
+  logic         [          NumErrClasses-1:0] irq_status;
+  apb_data_t                                  prdata_q;
+  logic                                       pslverr_q;
+  logic                                       unused_pprot;
+
+  // Protection attributes are not checked
+  assign unused_pprot = ^pprot_i;
+
+  // Hold PREADY low until the cycle after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign pready_o = ready_q;
+  assign access   = psel_i && penable_i && ready_q;
+  assign write    = access && pwrite_i;
+  // Read data and the error flag are taken in every cycle of a transfer
+  // before its last, so they come from flops in the access phase.
+  assign capture  = psel_i && !access;
+
+  for (genvar i = 0; i < ApbDataW / 8; i++) begin : g_byte_mask
+    assign byte_mask[8*i+:8] = {8{pstrb_i[i]}};
+  end
+
+  // Decode the windows
+  assign region_window = (paddr_i[ApbAddrW-1:ModeWindowLsb] ==
+                          RegionModeBase[ApbAddrW-1:ModeWindowLsb]) &&
+                         (paddr_i[WordLsb-1:0] == '0);
+  assign mode_word = paddr_i[ModeWindowLsb-1:WordLsb];
+  assign err_window = (paddr_i[ApbAddrW-1:ErrWindowLsb] ==
+                       ErrWindowBase[ApbAddrW-1:ErrWindowLsb]) &&
+                      (paddr_i[WordLsb-1:0] == '0);
+  assign err_index = paddr_i[ErrWindowLsb-1:RecordLsb];
+  assign err_word = paddr_i[RecordLsb-1:WordLsb];
+
+  // Summarize valid records by class
+  always_comb begin
+    irq_status = '0;
+    for (int n = 0; n < NumErrRecords; n++) begin
+      if (records_i[n].valid) begin
+        irq_status[records_i[n].cls] = 1'b1;
+      end
+    end
+  end
+
+  // Read mux
+  always_comb begin
+    read_data = '0;
+    mapped = 1'b1;
+    unique case (paddr_i)
+      OffId: read_data = IdValue;
+      OffVersion: read_data = VersionValue;
+      OffStatus: read_data = apb_data_t'({irq_i, idle_i, init_done_i});
+      OffCtrl: read_data = apb_data_t'(scrub_en_q);
+      OffSnpTimeout: read_data = apb_data_t'(snp_timeout_q);
+      OffScrubInterval: read_data = apb_data_t'(scrub_interval_q);
+      OffMdBaseLo: read_data = {md_base_q[ApbDataW-1:LineOffsetW], LineOffsetW'(0)};
+      OffMdBaseHi: read_data = apb_data_t'(md_base_q[AxiAddrW-1:ApbDataW]);
+      OffTreeKeyid: read_data = apb_data_t'(tree_keyid_q);
+      OffErrOverflow: read_data = apb_data_t'(overflow_count_i);
+      OffCeCount: read_data = apb_data_t'(correctable_count_i);
+      OffIrqEnable: read_data = apb_data_t'(irq_enable_q);
+      OffIrqStatus: read_data = apb_data_t'(irq_status);
+      OffKeyidLockLo: read_data = keyid_locked_i[0+:LockWordW];
+      OffKeyidLockHi: read_data = keyid_locked_i[LockWordW+:LockWordW];
+      OffRegionLockLo: read_data = region_locked_i[0+:LockWordW];
+      OffRegionLockHi: read_data = region_locked_i[LockWordW+:LockWordW];
+      OffKeyidPolicyLo: read_data = keyid_policy_q[0+:LockWordW];
+      OffKeyidPolicyHi: read_data = keyid_policy_q[LockWordW+:LockWordW];
+      default: begin
+        if (region_window) begin
+          read_data = region_mode_q[mode_word*ModesPerWord+:ModesPerWord];
+        end else if (err_window) begin
+          unique case (err_word)
+            2'(ErrWordInfo): begin
+              read_data[0] = records_i[err_index].valid;
+              read_data[InfoClassLsb+:$bits(err_class_e)] = records_i[err_index].cls;
+              read_data[InfoPortLsb+:PortIdxW] = records_i[err_index].port;
+              read_data[InfoKeyidLsb+:KeyIdW] = records_i[err_index].keyid;
+            end
+            2'(ErrWordAddrLo): begin
+              read_data = {records_i[err_index].addr[AddrLoLineW-1:0], LineOffsetW'(0)};
+            end
+            2'(ErrWordAddrHi): begin
+              read_data = apb_data_t'(records_i[err_index].addr[AddrLoLineW+:AddrHiLineW]);
+            end
+            2'(ErrWordCount): begin
+              read_data = apb_data_t'(records_i[err_index].count);
+            end
+            default: ;
+          endcase
+        end else begin
+          mapped = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  // Take read data and the error flag ahead of the access phase
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prdata_q  <= '0;
+      pslverr_q <= 1'b0;
+    end else if (capture) begin
+      prdata_q  <= pwrite_i ? '0 : read_data;
+      pslverr_q <= !mapped;
+    end else if (access) begin
+      pslverr_q <= 1'b0;
+    end
+  end
+
+  assign prdata_o  = prdata_q;
+  assign pslverr_o = pslverr_q;
+
+  // Read-write registers, byte strobes honoured
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_en_q       <= 1'b1;
+      snp_timeout_q    <= SnpTimeoutReset;
+      scrub_interval_q <= ScrubIntervalReset;
+      md_base_q        <= MdBaseReset[AxiAddrW-1:LineOffsetW];
+      tree_keyid_q     <= '0;
+      irq_enable_q     <= '0;
+      keyid_policy_q   <= '0;
+    end else if (write) begin
+      unique case (paddr_i)
+        OffCtrl: begin
+          if (pstrb_i[0]) scrub_en_q <= pwdata_i[0];
+        end
+        OffSnpTimeout: begin
+          snp_timeout_q <= SnpTimeoutW'(merge(apb_data_t'(snp_timeout_q)));
+        end
+        OffScrubInterval: begin
+          scrub_interval_q <= ScrubIntervalW'(merge(apb_data_t'(scrub_interval_q)));
+        end
+        OffMdBaseLo: begin
+          md_base_q[ApbDataW-1:LineOffsetW] <= MdBaseLoW
+              '(merge({md_base_q[ApbDataW-1:LineOffsetW], LineOffsetW'(0)}) >> LineOffsetW);
+        end
+        OffMdBaseHi: begin
+          md_base_q[AxiAddrW-1:ApbDataW] <=
+              MdBaseHiW'(merge(apb_data_t'(md_base_q[AxiAddrW-1:ApbDataW])));
+        end
+        OffTreeKeyid: begin
+          tree_keyid_q <= KeyIdW'(merge(apb_data_t'(tree_keyid_q)));
+        end
+        OffIrqEnable: begin
+          irq_enable_q <= NumErrClasses'(merge(apb_data_t'(irq_enable_q)));
+        end
+        OffKeyidPolicyLo: begin
+          keyid_policy_q[0+:LockWordW] <= merge(keyid_policy_q[0+:LockWordW]);
+        end
+        OffKeyidPolicyHi: begin
+          keyid_policy_q[LockWordW+:LockWordW] <= merge(keyid_policy_q[LockWordW+:LockWordW]);
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Region modes, where a field written with 3 keeps its value
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      region_mode_q <= {NumRegions{ModePlain}};
+    end else if (write && region_window) begin
+      for (int i = 0; i < ModesPerWord; i++) begin
+        if (pstrb_i[i*ModeFieldW/8] &&
+            (region_mode_e'(pwdata_i[i*ModeFieldW+:ModeFieldW]) != ModeReserved)) begin
+          region_mode_q[mode_word*ModesPerWord+i] <=
+              region_mode_e'(pwdata_i[i*ModeFieldW+:ModeFieldW]);
+        end
+      end
+    end
+  end
+
+  // Clear and unlock pulses in the access cycle
+  always_comb begin
+    record_clear_o   = '0;
+    overflow_clear_o = write && (paddr_i == OffErrOverflow);
+    keyid_unlock_o   = '0;
+    if (write && err_window && (err_word == 2'(ErrWordInfo)) && pstrb_i[0] && pwdata_i[0]) begin
+      record_clear_o[err_index] = 1'b1;
+    end
+    if (write && (paddr_i == OffKeyidLockLo)) begin
+      keyid_unlock_o[0+:LockWordW] = pwdata_i & byte_mask;
+    end
+    if (write && (paddr_i == OffKeyidLockHi)) begin
+      keyid_unlock_o[LockWordW+:LockWordW] = pwdata_i & byte_mask;
+    end
+  end
+
+  // Configuration outputs
+  assign snp_timeout_o    = snp_timeout_q;
+  assign scrub_interval_o = scrub_en_q ? scrub_interval_q : '0;
+  assign md_base_o        = {md_base_q, LineOffsetW'(0)};
+  assign tree_keyid_o     = tree_keyid_q;
+  assign region_mode_o    = region_mode_q;
+  assign keyid_policy_o   = keyid_policy_q;
+  assign irq_enable_o     = irq_enable_q;
+
+  // Lock release belongs to region initialization
+  assign region_unlock_o  = '0;
+
+  // Merge written bytes over a register's old value
+  function automatic apb_data_t merge(apb_data_t old);
+    return (old & ~byte_mask) | (pwdata_i & byte_mask);
+  endfunction
+
+  `NHN_ASSERT_KNOWN(apb_control_known, {psel_i, penable_i}, clk_i, rst_ni)
+  `NHN_ASSERT(access_follows_setup, psel_i && penable_i && ready_q |-> $past(psel_i), clk_i, rst_ni)
+  `NHN_ASSERT(request_stable, psel_i && penable_i |-> $stable
+                              ({paddr_i, pwrite_i, pwdata_i, pstrb_i}), clk_i, rst_ni)
+  `NHN_ASSERT(read_strobes_low, psel_i && !pwrite_i |-> pstrb_i == '0, clk_i, rst_ni)
+  `NHN_ASSERT_ONEHOT0(one_record_clear, record_clear_o, clk_i, rst_ni)
+
+  for (genvar r = 0; r < NumRegions; r++) begin : g_mode_check
+    `NHN_ASSERT(mode_never_reserved, region_mode_q[r] != ModeReserved, clk_i, rst_ni)
+  end
+
 endmodule
