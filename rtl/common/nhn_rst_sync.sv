@@ -10,7 +10,11 @@ module nhn_rst_sync (
 
   localparam int unsigned Stages = 2;
 
+  // The last stage drives asynchronous resets while the stages shift
+  // synchronously, which is the purpose of this module
+  /* verilator lint_off SYNCASYNCNET */
   logic [Stages-1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   // Assert at once, release after two rising edges
   always_ff @(posedge clk_i or negedge rst_ni) begin
