@@ -1,3 +1,4 @@
+pipe/nhn_pipe_pkg.sv
 mem/nhn_mem_pkg.sv
 port/nhn_link_in.sv
 port/nhn_link_out.sv
@@ -5,6 +6,9 @@ port/nhn_port.sv
 port/nhn_trk_supply.sv
 sf/nhn_sf_victim.sv
 sf/nhn_sf.sv
+pipe/nhn_pipe_pick.sv
+pipe/nhn_pipe_own.sv
+pipe/nhn_pipe_decide.sv
 pipe/nhn_req_pipe.sv
 txn/nhn_txn.sv
 mem/nhn_mem_rd.sv

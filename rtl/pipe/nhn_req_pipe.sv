@@ -1,68 +1,531 @@
 // Request pipeline
 
+`include "nhn_assert.svh"
+
 module nhn_req_pipe
   import nhn_pkg::*;
+  import nhn_pipe_pkg::*;
 (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
-  // Ports
-  input  port_mask_t                        port_req_valid_i,
-  input  req_info_t    [NumPorts-1:0]       port_req_i,
-  input  port_mask_t                        port_req_granted_i,
-  output port_mask_t                        port_req_ready_o,
-  // Tracker supply
-  input  logic                              a_new_avail_i,
-  input  trk_idx_t                          a_trk_idx_i,
-  output logic                              a_take_o,
-  output logic                              a_take_granted_o,
-  output port_idx_t                         a_take_port_o,
-  input  logic                              d_rsv_avail_i,
-  input  trk_idx_t                          d_rsv_idx_i,
-  output logic                              d_take_rsv_o,
-  // Woken waiters and filter repairs from the trackers
-  input  logic                              wake_valid_i,
-  input  trk_idx_t                          wake_trk_i,
-  input  req_info_t                         wake_req_i,
-  output logic                              wake_ready_o,
-  input  logic                              repair_valid_i,
-  input  trk_idx_t                          repair_trk_i,
-  input  line_addr_t                        repair_addr_i,
-  input  repair_info_t                      repair_i,
-  output logic                              repair_ready_o,
-  output logic                              repair_done_o,
-  output trk_idx_t                          repair_done_trk_o,
-  // Line CAM and busy ways from the trackers
-  input  trk_mask_t                         cam_valid_i,
-  input  line_addr_t   [NumTrackers-1:0]    cam_addr_i,
-  input  trk_mask_t                         way_valid_i,
-  input  sf_set_t      [NumTrackers-1:0]    trk_set_i,
-  input  sf_way_t      [NumTrackers-1:0]    trk_way_i,
-  input  trk_mask_t                         retire_i,
-  input  trk_mask_t                         handover_valid_i,
-  input  trk_idx_t     [NumTrackers-1:0]    handover_idx_i,
-  // Stage D to the trackers
-  output logic                              alloc_valid_o,
-  output trk_alloc_t                        alloc_o,
-  // Snoop filter
-  output logic                              sf_rd_en_o,
-  output sf_set_t                           sf_rd_set_o,
-  input  sf_set_entries_t                   sf_rd_entries_i,
-  input  sf_way_mask_t                      sf_rd_ce_i,
-  input  sf_way_mask_t                      sf_rd_ue_i,
-  output logic                              sf_wr_en_o,
-  output sf_set_t                           sf_wr_set_o,
-  output sf_set_entries_t                   sf_wr_entries_o,
-  input  logic                              sf_busy_i,
-  input  logic                              scrub_req_i,
-  input  sf_set_t                           scrub_set_i,
-  output logic                              scrub_ack_o,
-  // Region and key ID state
-  input  region_mode_e [NumRegions-1:0]     region_mode_i,
-  input  logic         [NumRegions-1:0]     region_locked_i,
-  input  logic         [NumKeyIds-1:0]      keyid_locked_i,
-  // Errors and status
-  output logic                              err_valid_o,
-  output err_report_t                       err_o,
-  output logic                              idle_o
+    input  logic                              clk_i,
+    // The assertions' disable clause is a synchronous use of the asynchronous reset
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                              rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // Ports
+    input  port_mask_t                        port_req_valid_i,
+    input  req_info_t       [   NumPorts-1:0] port_req_i,
+    input  port_mask_t                        port_req_granted_i,
+    output port_mask_t                        port_req_ready_o,
+    // Tracker supply
+    input  logic                              a_new_avail_i,
+    input  trk_idx_t                          a_trk_idx_i,
+    output logic                              a_take_o,
+    output logic                              a_take_granted_o,
+    output port_idx_t                         a_take_port_o,
+    input  logic                              d_rsv_avail_i,
+    input  trk_idx_t                          d_rsv_idx_i,
+    output logic                              d_take_rsv_o,
+    // Woken waiters and filter repairs from the trackers
+    input  logic                              wake_valid_i,
+    input  trk_idx_t                          wake_trk_i,
+    input  req_info_t                         wake_req_i,
+    output logic                              wake_ready_o,
+    input  logic                              repair_valid_i,
+    input  trk_idx_t                          repair_trk_i,
+    input  line_addr_t                        repair_addr_i,
+    input  repair_info_t                      repair_i,
+    output logic                              repair_ready_o,
+    output logic                              repair_done_o,
+    output trk_idx_t                          repair_done_trk_o,
+    // Line CAM and busy ways from the trackers
+    input  trk_mask_t                         cam_valid_i,
+    input  line_addr_t      [NumTrackers-1:0] cam_addr_i,
+    input  trk_mask_t                         way_valid_i,
+    input  sf_set_t         [NumTrackers-1:0] trk_set_i,
+    input  sf_way_t         [NumTrackers-1:0] trk_way_i,
+    input  trk_mask_t                         retire_i,
+    input  trk_mask_t                         handover_valid_i,
+    input  trk_idx_t        [NumTrackers-1:0] handover_idx_i,
+    // Stage D to the trackers
+    output logic                              alloc_valid_o,
+    output trk_alloc_t                        alloc_o,
+    // Snoop filter
+    output logic                              sf_rd_en_o,
+    output sf_set_t                           sf_rd_set_o,
+    input  sf_set_entries_t                   sf_rd_entries_i,
+    input  sf_way_mask_t                      sf_rd_ce_i,
+    input  sf_way_mask_t                      sf_rd_ue_i,
+    output logic                              sf_wr_en_o,
+    output sf_set_t                           sf_wr_set_o,
+    output sf_set_entries_t                   sf_wr_entries_o,
+    input  logic                              sf_busy_i,
+    input  logic                              scrub_req_i,
+    input  sf_set_t                           scrub_set_i,
+    output logic                              scrub_ack_o,
+    // Region and key ID state
+    input  region_mode_e    [ NumRegions-1:0] region_mode_i,
+    input  logic            [ NumRegions-1:0] region_locked_i,
+    input  logic            [  NumKeyIds-1:0] keyid_locked_i,
+    // Errors and status
+    output logic                              err_valid_o,
+    output err_report_t                       err_o,
+    output logic                              idle_o
 );
+
+  // Stage registers
+  stage_op_t                           r_q;
+  stage_op_t                           e_q;
+  stage_op_t                           c_q;
+  stage_op_t                           d_q;
+  cam_hit_t                            e_hit_q;
+  cam_hit_t                            c_hit_q;
+  cam_hit_t                            d_hit_q;
+  sf_set_entries_t                     c_entries_q;
+  sf_way_mask_t                        c_ce_q;
+  sf_way_mask_t                        c_ue_q;
+  sf_way_mask_t                        c_busy_q;
+  sf_set_entries_t                     d_entries_q;
+  decision_t                           d_dec_q;
+  set_report_t                         d_report_q;
+  logic                                d_ce_any_q;
+  logic                                d_may_write_q;
+  sf_way_t                             start_way_q;
+  logic                                err_valid_q;
+  err_report_t                         err_q;
+
+  // Stage A
+  logic            [NumHeldStages-1:0] held_valid;
+  sf_set_t         [NumHeldStages-1:0] held_set;
+  logic                                r_stall;
+  logic                                r_advance;
+  logic                                r_open;
+  logic                                c_writes;
+  stage_op_t                           pick;
+
+  // Stage R
+  logic                                r_lookup;
+  trk_mask_t                           r_cam_match;
+  cam_hit_t                            r_hit;
+
+  // Stage E
+  sf_way_mask_t                        e_busy;
+  sf_set_entries_t                     e_entries;
+
+  // Stage C
+  sf_tag_t                             c_tag;
+  logic                                c_lookup;
+  logic                                c_hit;
+  sf_way_t                             c_hit_way;
+  logic                                c_free;
+  sf_way_t                             c_free_way;
+  logic                                c_victim;
+  sf_way_t                             c_victim_way;
+  victim_info_t                        c_victim_info;
+  logic                                c_locked;
+  logic                                c_mismatch;
+  decision_t                           c_dec;
+  sf_way_mask_t                        c_ce;
+  sf_way_t                             c_ce_way;
+  set_report_t                         c_report;
+
+  // Stage D
+  logic                                d_alloc_op;
+  cam_hit_t                            d_hit;
+  logic                                d_active;
+  logic                                d_park;
+  logic                                d_take_victim;
+  logic                                d_apply;
+  trk_alloc_t                          alloc;
+  logic                                err_valid_d;
+  err_report_t                         err_d;
+
+  // Move a carried hit to the waiter that takes over its line, or drop it
+  function automatic cam_hit_t follow_line(cam_hit_t hit, trk_mask_t retire,
+                                           trk_mask_t handover_valid,
+                                           trk_idx_t [NumTrackers-1:0] handover_idx);
+    cam_hit_t moved;
+    moved = hit;
+    if (hit.valid && retire[hit.trk]) begin
+      moved.valid = handover_valid[hit.trk];
+      moved.trk   = handover_idx[hit.trk];
+    end
+    return moved;
+  endfunction
+
+  // Operations that hold their set
+  assign held_valid = {r_q.valid, e_q.valid, c_q.valid, d_q.valid};
+  assign held_set = {r_q.set, e_q.set, c_q.set, d_q.set};
+
+  // Stall R and A for a write in D to the bank that R reads, from registered state only
+  assign r_stall = r_q.valid && d_q.valid && d_may_write_q && (set_bank(
+      r_q.set
+  ) == set_bank(
+      d_q.set
+  ));
+  assign r_advance = r_q.valid && !r_stall;
+  assign r_open = !r_q.valid || !r_stall;
+
+  // Prefer another bank than C when C will likely write
+  assign c_writes = c_q.valid && ((c_ce_q & ~c_ue_q) != '0 || c_q.op.src == OpRepair ||
+      (c_q.op.src inside {OpPort, OpWake} && c_q.op.req.op != ReqReadOnce));
+
+  nhn_pipe_pick u_pick (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .enter_i           (r_open && !sf_busy_i),
+      .held_valid_i      (held_valid),
+      .held_set_i        (held_set),
+      .c_writes_i        (c_writes),
+      .c_bank_i          (set_bank(c_q.set)),
+      .port_req_valid_i  (port_req_valid_i),
+      .port_req_i        (port_req_i),
+      .port_req_granted_i(port_req_granted_i),
+      .port_req_ready_o  (port_req_ready_o),
+      .a_new_avail_i     (a_new_avail_i),
+      .a_trk_idx_i       (a_trk_idx_i),
+      .a_take_o          (a_take_o),
+      .a_take_granted_o  (a_take_granted_o),
+      .a_take_port_o     (a_take_port_o),
+      .wake_valid_i      (wake_valid_i),
+      .wake_trk_i        (wake_trk_i),
+      .wake_req_i        (wake_req_i),
+      .wake_ready_o      (wake_ready_o),
+      .repair_valid_i    (repair_valid_i),
+      .repair_trk_i      (repair_trk_i),
+      .repair_addr_i     (repair_addr_i),
+      .repair_i          (repair_i),
+      .repair_ready_o    (repair_ready_o),
+      .scrub_req_i       (scrub_req_i),
+      .scrub_set_i       (scrub_set_i),
+      .scrub_ack_o       (scrub_ack_o),
+      .pick_o            (pick)
+  );
+
+  // Read the filter in R
+  assign sf_rd_en_o = r_advance;
+  assign sf_rd_set_o = r_q.set;
+
+  // Compare the line with every active tracker
+  assign r_lookup = r_q.op.src inside {OpPort, OpWake};
+
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      r_cam_match[t] = r_lookup && cam_valid_i[t] && (cam_addr_i[t] == r_q.op.req.addr);
+    end
+  end
+
+  // Apply this cycle's retirements to the fresh hit
+  always_comb begin
+    r_hit = '0;
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (r_cam_match[t] && (!retire_i[t] || handover_valid_i[t])) begin
+        r_hit.valid = 1'b1;
+        r_hit.trk   = r_hit.trk | (retire_i[t] ? handover_idx_i[t] : trk_idx_t'(t));
+      end
+    end
+  end
+
+  // Mark the ways held by other trackers in this set, a cycle early and so conservatively
+  always_comb begin
+    e_busy = '0;
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (way_valid_i[t] && (trk_set_i[t] == e_q.set) && (trk_idx_t'(t) != e_q.op.trk)) begin
+        e_busy[trk_way_i[t]] = 1'b1;
+      end
+    end
+  end
+
+  // Treat an uncorrectable way as invalid
+  always_comb begin
+    for (int w = 0; w < SfWays; w++) begin
+      e_entries[w] = sf_rd_ue_i[w] ? sf_entry_t'('0) : sf_rd_entries_i[w];
+    end
+  end
+
+  // Select ways in C
+  assign c_tag    = line_tag(c_q.op.req.addr);
+  assign c_lookup = c_q.op.src inside {OpPort, OpWake};
+
+  nhn_sf_victim u_victim (
+      .entries_i   (c_entries_q),
+      .tag_i       (c_tag),
+      .busy_i      (c_busy_q),
+      .start_way_i (start_way_q),
+      .hit_o       (c_hit),
+      .hit_way_o   (c_hit_way),
+      .free_o      (c_free),
+      .free_way_o  (c_free_way),
+      .victim_o    (c_victim),
+      .victim_way_o(c_victim_way)
+  );
+
+  nhn_pipe_own u_own (
+      .op_i           (c_q.op.req.op),
+      .addr_i         (c_q.op.req.addr),
+      .keyid_i        (c_q.op.req.keyid),
+      .hit_i          (c_hit),
+      .entry_owner_i  (c_entries_q[c_hit_way].owner),
+      .region_mode_i  (region_mode_i),
+      .region_locked_i(region_locked_i),
+      .keyid_locked_i (keyid_locked_i),
+      .locked_o       (c_locked),
+      .mismatch_o     (c_mismatch)
+  );
+
+  nhn_pipe_decide u_decide (
+      .src_i        (c_q.op.src),
+      .op_i         (c_q.op.req.op),
+      .addr_i       (c_q.op.req.addr),
+      .keyid_i      (c_q.op.req.keyid),
+      .port_i       (c_q.op.req.port),
+      .mask_i       (c_q.op.req.mask),
+      .repair_i     (c_q.op.repair),
+      .hit_i        (c_hit && c_lookup),
+      .hit_way_i    (c_hit_way),
+      .entry_i      (c_entries_q[c_hit_way]),
+      .free_i       (c_free),
+      .free_way_i   (c_free_way),
+      .victim_i     (c_victim),
+      .victim_way_i (c_victim_way),
+      .victim_info_i(c_victim_info),
+      .locked_i     (c_locked && c_lookup),
+      .mismatch_i   (c_mismatch && c_lookup),
+      .decision_o   (c_dec)
+  );
+
+  // Describe the victim with its line address rebuilt from tag and set
+  always_comb begin
+    c_victim_info           = '0;
+    c_victim_info.addr      = {c_entries_q[c_victim_way].tag, c_q.set};
+    c_victim_info.holders   = c_entries_q[c_victim_way].presence;
+    c_victim_info.is_unique = c_entries_q[c_victim_way].is_unique;
+    c_victim_info.owner     = c_entries_q[c_victim_way].owner;
+    c_victim_info.poison    = c_entries_q[c_victim_way].poison;
+  end
+
+  // Report the first uncorrectable way, else the first corrected way
+  assign c_ce = c_ce_q & ~c_ue_q;
+
+  always_comb begin
+    c_ce_way = '0;
+    for (int w = SfWays - 1; w >= 0; w--) begin
+      if (c_ce[w]) begin
+        c_ce_way = sf_way_t'(w);
+      end
+    end
+  end
+
+  always_comb begin
+    c_report = '0;
+    if (c_ue_q != '0) begin
+      c_report.valid = 1'b1;
+      c_report.cls   = ErrSfUncorrectable;
+      c_report.addr  = {sf_tag_t'('0), c_q.set};
+    end else if (c_ce != '0) begin
+      c_report.valid = 1'b1;
+      c_report.cls   = ErrCorrectable;
+      c_report.addr  = {c_entries_q[c_ce_way].tag, c_q.set};
+    end
+  end
+
+  // Decide in D with this cycle's retirements and reserve
+  assign d_alloc_op = d_q.valid && (d_q.op.src inside {OpPort, OpWake});
+  assign d_hit = follow_line(d_hit_q, retire_i, handover_valid_i, handover_idx_i);
+  assign d_active = !d_hit.valid || (d_hit.trk == d_q.op.trk);
+  assign d_park = d_dec_q.no_way || (d_dec_q.need_victim && !d_rsv_avail_i);
+  assign d_take_victim = d_alloc_op && d_active && d_dec_q.need_victim && d_rsv_avail_i;
+  assign d_apply = d_q.valid && d_active && !d_park && d_dec_q.wr_valid;
+
+  always_comb begin
+    alloc                = '0;
+    alloc.trk            = d_q.op.trk;
+    alloc.kind           = !d_active ? AllocWait : (d_park ? AllocPark : AllocActive);
+    alloc.line_trk       = d_hit.trk;
+    alloc.req            = d_q.op.req;
+    alloc.flow           = d_dec_q.flow;
+    alloc.snp_targets    = d_dec_q.snp_targets;
+    alloc.snp_op         = d_dec_q.snp_op;
+    alloc.fwd            = d_dec_q.fwd;
+    alloc.owner          = d_dec_q.owner;
+    alloc.mem_read       = d_dec_q.mem_read;
+    alloc.grant_state    = d_dec_q.grant_state;
+    alloc.poison         = d_dec_q.poison;
+    alloc.err            = d_dec_q.err;
+    alloc.set            = d_q.set;
+    alloc.way            = d_dec_q.way;
+    alloc.way_valid      = d_dec_q.way_valid && d_active && !d_park;
+    alloc.holders_before = d_dec_q.holders_before;
+    alloc.unique_before  = d_dec_q.unique_before;
+    alloc.owner_before   = d_dec_q.owner_before;
+    alloc.victim         = d_dec_q.victim;
+    alloc.victim.valid   = d_take_victim;
+    alloc.victim.trk     = d_rsv_idx_i;
+  end
+
+  assign alloc_valid_o = d_alloc_op;
+  assign alloc_o       = alloc;
+  assign d_take_rsv_o  = d_take_victim;
+
+  // Write the whole set with the decided way and every corrected way
+  assign sf_wr_en_o    = d_q.valid && (d_apply || d_ce_any_q);
+  assign sf_wr_set_o   = d_q.set;
+
+  always_comb begin
+    for (int w = 0; w < SfWays; w++) begin
+      sf_wr_entries_o[w] = (d_apply && (d_dec_q.wr_way == sf_way_t'(w))) ? d_dec_q.wr_entry :
+          d_entries_q[w];
+    end
+  end
+
+  assign repair_done_o     = d_q.valid && (d_q.op.src == OpRepair);
+  assign repair_done_trk_o = d_q.op.trk;
+
+  // Report one error per cycle: uncorrectable, then the operation's own, then correctable
+  always_comb begin
+    err_valid_d = 1'b0;
+    err_d       = '0;
+    err_d.keyid = d_q.op.req.keyid;
+    err_d.port  = d_q.op.req.port;
+    if (d_q.valid && d_report_q.valid && (d_report_q.cls == ErrSfUncorrectable)) begin
+      err_valid_d = 1'b1;
+      err_d.cls   = d_report_q.cls;
+      err_d.addr  = d_report_q.addr;
+    end else if (d_alloc_op && d_active && d_dec_q.report) begin
+      err_valid_d = 1'b1;
+      err_d.cls   = d_dec_q.report_cls;
+      err_d.addr  = d_q.op.req.addr;
+    end else if (d_q.valid && d_report_q.valid) begin
+      err_valid_d = 1'b1;
+      err_d.cls   = d_report_q.cls;
+      err_d.addr  = d_report_q.addr;
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_o       = err_q;
+  assign idle_o      = !(r_q.valid || e_q.valid || c_q.valid || d_q.valid);
+
+  // Advance the stages
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_q           <= '0;
+      e_q           <= '0;
+      c_q           <= '0;
+      d_q           <= '0;
+      e_hit_q       <= '0;
+      c_hit_q       <= '0;
+      d_hit_q       <= '0;
+      c_entries_q   <= '0;
+      c_ce_q        <= '0;
+      c_ue_q        <= '0;
+      c_busy_q      <= '0;
+      d_entries_q   <= '0;
+      d_dec_q       <= '0;
+      d_report_q    <= '0;
+      d_ce_any_q    <= 1'b0;
+      d_may_write_q <= 1'b0;
+      start_way_q   <= '0;
+      err_valid_q   <= 1'b0;
+      err_q         <= '0;
+    end else begin
+      if (r_open) begin
+        r_q <= pick;
+      end
+
+      e_q           <= '{valid: r_advance, op: r_q.op, set: r_q.set};
+      e_hit_q       <= r_hit;
+
+      c_q           <= e_q;
+      c_hit_q       <= follow_line(e_hit_q, retire_i, handover_valid_i, handover_idx_i);
+      c_entries_q   <= e_entries;
+      c_ce_q        <= e_q.valid ? sf_rd_ce_i : '0;
+      c_ue_q        <= e_q.valid ? sf_rd_ue_i : '0;
+      c_busy_q      <= e_busy;
+
+      d_q           <= c_q;
+      d_hit_q       <= follow_line(c_hit_q, retire_i, handover_valid_i, handover_idx_i);
+      d_entries_q   <= c_entries_q;
+      d_dec_q       <= c_dec;
+      d_report_q    <= c_report;
+      d_ce_any_q    <= c_ce != '0;
+      d_may_write_q <= c_q.valid && (c_dec.wr_valid || c_ce != '0);
+
+      // Rotate the search start after each way taken
+      if (d_alloc_op && d_active && !d_park && d_dec_q.takes_way) begin
+        start_way_q <= start_way_q + 1'b1;
+      end
+
+      err_valid_q <= err_valid_d;
+      err_q       <= err_d;
+    end
+  end
+
+  // One operation per set in R to D
+  for (genvar a = 0; a < NumHeldStages; a++) begin : g_interlock
+    for (genvar b = a + 1; b < NumHeldStages; b++) begin : g_pair
+      `NHN_ASSERT(set_interlock, held_valid[a] && held_valid[b] |-> held_set[a] != held_set[b],
+                  clk_i, rst_ni)
+    end
+  end
+
+  // Filter access
+  `NHN_ASSERT(no_bank_conflict, sf_rd_en_o && sf_wr_en_o |-> set_bank(sf_rd_set_o) != set_bank(
+                                sf_wr_set_o), clk_i, rst_ni)
+  `NHN_ASSERT(idle_while_busy, sf_busy_i |-> !sf_rd_en_o && !sf_wr_en_o && !pick.valid, clk_i,
+              rst_ni)
+  `NHN_ASSERT(data_after_read, e_q.valid |-> $past(sf_rd_en_o) && $past(sf_rd_set_o) == e_q.set,
+              clk_i, rst_ni)
+
+  // Line CAM contract
+  `NHN_ASSERT_ONEHOT0(one_cam_hit, r_cam_match, clk_i, rst_ni)
+  `NHN_ASSERT(retire_only_active, (retire_i & ~cam_valid_i) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(handover_only_on_retire, (handover_valid_i & ~retire_i) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(carried_hit_active_e, e_q.valid && e_hit_q.valid |-> cam_valid_i[e_hit_q.trk], clk_i,
+              rst_ni)
+  `NHN_ASSERT(carried_hit_active_c, c_q.valid && c_hit_q.valid |-> cam_valid_i[c_hit_q.trk], clk_i,
+              rst_ni)
+  `NHN_ASSERT(carried_hit_active_d, d_q.valid && d_hit_q.valid |-> cam_valid_i[d_hit_q.trk], clk_i,
+              rst_ni)
+
+  // Allocation
+  `NHN_ASSERT(alloc_with_tracker,
+              alloc_valid_o && d_q.op.src == OpPort |-> !cam_valid_i[alloc.trk], clk_i, rst_ni)
+  `NHN_ASSERT(victim_with_reserve, d_take_rsv_o |-> d_rsv_avail_i && alloc.kind == AllocActive,
+              clk_i, rst_ni)
+  `NHN_ASSERT(victim_tracker_idle, d_take_rsv_o |-> !cam_valid_i[d_rsv_idx_i], clk_i, rst_ni)
+  `NHN_ASSERT(victim_way_valid, d_take_rsv_o |-> d_entries_q[d_dec_q.way].valid, clk_i, rst_ni)
+  `NHN_ASSERT(way_only_when_active, alloc_valid_o && alloc.way_valid |-> alloc.kind == AllocActive,
+              clk_i, rst_ni)
+  `NHN_ASSERT(wait_names_other,
+              alloc_valid_o && alloc.kind == AllocWait |-> alloc.line_trk != alloc.trk, clk_i,
+              rst_ni)
+
+  // Scrubber handshake, which a clear may withdraw
+  `NHN_ASSERT(scrub_request_hold, scrub_req_i && !scrub_ack_o |=> scrub_req_i || sf_busy_i, clk_i,
+              rst_ni)
+  `NHN_ASSERT(scrub_set_hold, scrub_req_i && !scrub_ack_o |=> !scrub_req_i || $stable(scrub_set_i),
+              clk_i, rst_ni)
+
+  // Outputs
+  `NHN_ASSERT_KNOWN(control_known, {port_req_ready_o, a_take_o, d_take_rsv_o, wake_ready_o,
+                                    repair_ready_o, repair_done_o, alloc_valid_o, sf_rd_en_o,
+                                    sf_wr_en_o, scrub_ack_o, err_valid_o, idle_o}, clk_i, rst_ni)
+  `NHN_ASSERT(alloc_known, alloc_valid_o |-> !$isunknown(alloc_o), clk_i, rst_ni)
+  `NHN_ASSERT(write_known, sf_wr_en_o |-> !$isunknown({sf_wr_set_o, sf_wr_entries_o}), clk_i,
+              rst_ni)
+  `NHN_ASSERT(error_known, err_valid_o |-> !$isunknown(err_o), clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  sf_way_mask_t c_match;
+
+  // Check that a line sits in one way at most
+  always_comb begin
+    for (int w = 0; w < SfWays; w++) begin
+      c_match[w] = c_entries_q[w].valid && (c_entries_q[w].tag == c_tag);
+    end
+  end
+
+  `NHN_ASSERT_ONEHOT0(one_filter_hit, c_q.valid && c_lookup ? c_match : '0, clk_i, rst_ni)
+`endif
+
 endmodule

@@ -1,0 +1,61 @@
+// Request pipeline types
+
+package nhn_pipe_pkg;
+
+  import nhn_pkg::*;
+
+  // Stages that hold an operation after A
+  localparam int unsigned NumHeldStages = 4;
+
+  // Bank-aware picks in a row before the round-robin winner is taken as it is
+  localparam int unsigned BankSkipLimit = 3;
+  localparam int unsigned BankSkipW = 2;
+
+  // Line CAM hit carried from R to D
+  typedef struct packed {
+    logic     valid;
+    trk_idx_t trk;
+  } cam_hit_t;
+
+  // Operation held in a stage register
+  typedef struct packed {
+    logic     valid;
+    pipe_op_t op;
+    sf_set_t  set;
+  } stage_op_t;
+
+  // Error found in the set read, reported in D whatever the decision
+  typedef struct packed {
+    logic       valid;
+    err_class_e cls;
+    line_addr_t addr;
+  } set_report_t;
+
+  // Outcome decided in C for an operation that becomes the active tracker
+  typedef struct packed {
+    flow_e flow;
+    core_mask_t   snp_targets;
+    snp_op_e      snp_op;
+    logic         fwd;
+    core_idx_t    owner;
+    logic         mem_read;
+    cache_state_e grant_state;
+    logic         poison;
+    logic         err;
+    sf_way_t      way;
+    logic         way_valid;
+    logic         takes_way;
+    logic         no_way;
+    logic         need_victim;
+    victim_info_t victim;
+    core_mask_t   holders_before;
+    logic         unique_before;
+    keyid_t       owner_before;
+    logic         wr_valid;
+    sf_way_t      wr_way;
+    sf_entry_t    wr_entry;
+    logic         report;
+    err_class_e   report_cls;
+  } decision_t;
+
+endpackage
