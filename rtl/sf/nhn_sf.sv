@@ -141,28 +141,32 @@ module nhn_sf
     );
   end
 
-  sf_bank_t rd_bank_q;
-  sf_row_t  rd_row;
+  logic [SfBanks-1:0] rd_sel_q;
 
-  // Remember which bank answers in E
+  // Hold the bank select one-hot, so that stage E starts with a plain AND-OR
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_bank_q <= '0;
-    end else begin
-      if (rd_en_i) begin
-        rd_bank_q <= set_bank(rd_set_i);
-      end
+      rd_sel_q <= '0;
+    end else if (rd_en_i) begin
+      rd_sel_q <= SfBanks'(1) << set_bank(rd_set_i);
     end
   end
 
-  assign rd_row = bank_rdata[rd_bank_q];
-
-  // Correct every way of the set read
+  // Select each way from the bank read and correct it
   for (genvar w = 0; w < SfWays; w++) begin : g_dec
+    sf_code_t code;
+
+    always_comb begin
+      code = '0;
+      for (int b = 0; b < SfBanks; b++) begin
+        code = code | (bank_rdata[b][w*SfCodeW+:SfCodeW] & {SfCodeW{rd_sel_q[b]}});
+      end
+    end
+
     nhn_secded_dec #(
         .DataW(SfEntryW)
     ) u_dec (
-        .code_i(rd_row[w*SfCodeW+:SfCodeW]),
+        .code_i(code),
         .data_o(rd_entries_o[w]),
         .ce_o  (rd_ce_o[w]),
         .ue_o  (rd_ue_o[w])
