@@ -6,10 +6,7 @@ module nhn_sf
   import nhn_pkg::*;
 (
     input  logic                                 clk_i,
-    // The assertions' disable clause is a synchronous use of the asynchronous reset
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                                 rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     // Clear of every set
     input  logic                                 clear_req_i,
     output logic                                 busy_o,
