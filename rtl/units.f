@@ -1,5 +1,6 @@
 pipe/nhn_pipe_pkg.sv
 mem/nhn_mem_pkg.sv
+txn/nhn_txn_pkg.sv
 port/nhn_link_in.sv
 port/nhn_link_out.sv
 port/nhn_port.sv
@@ -10,6 +11,12 @@ pipe/nhn_pipe_pick.sv
 pipe/nhn_pipe_own.sv
 pipe/nhn_pipe_decide.sv
 pipe/nhn_req_pipe.sv
+txn/nhn_txn_pick.sv
+txn/nhn_trk_wait.sv
+txn/nhn_trk_table.sv
+txn/nhn_snoop_eng.sv
+txn/nhn_data_buf.sv
+txn/nhn_txn_out.sv
 txn/nhn_txn.sv
 mem/nhn_mem_rd.sv
 mem/nhn_mem_wr.sv

@@ -1,75 +1,416 @@
 // Transaction unit: trackers, snoop engine and data buffer
 
+`include "nhn_assert.svh"
+
 module nhn_txn
   import nhn_pkg::*;
 (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
-  // Stage D
-  input  logic                              alloc_valid_i,
-  input  trk_alloc_t                        alloc_i,
-  // Line CAM and busy ways
-  output trk_mask_t                         cam_valid_o,
-  output line_addr_t   [NumTrackers-1:0]    cam_addr_o,
-  output trk_mask_t                         way_valid_o,
-  output sf_set_t      [NumTrackers-1:0]    trk_set_o,
-  output sf_way_t      [NumTrackers-1:0]    trk_way_o,
-  output trk_mask_t                         retire_o,
-  output trk_mask_t                         handover_valid_o,
-  output trk_idx_t     [NumTrackers-1:0]    handover_idx_o,
-  // Re-entry at stage A
-  output logic                              wake_valid_o,
-  output trk_idx_t                          wake_trk_o,
-  output req_info_t                         wake_req_o,
-  input  logic                              wake_ready_i,
-  output logic                              repair_valid_o,
-  output trk_idx_t                          repair_trk_o,
-  output line_addr_t                        repair_addr_o,
-  output repair_info_t                      repair_o,
-  input  logic                              repair_ready_i,
-  input  logic                              repair_done_i,
-  input  trk_idx_t                          repair_done_trk_i,
-  // Tracker supply
-  output trk_mask_t                         trk_release_o,
-  // Ports
-  input  port_mask_t                        arsp_in_valid_i,
-  input  arsp_msg_t    [NumPorts-1:0]       arsp_in_i,
-  output port_mask_t                        arsp_in_ready_o,
-  input  port_mask_t                        adat_in_valid_i,
-  input  adat_msg_t    [NumPorts-1:0]       adat_in_i,
-  output port_mask_t                        adat_in_ready_o,
-  output core_mask_t                        snp_out_valid_o,
-  output snp_msg_t     [NumCores-1:0]       snp_out_o,
-  input  core_mask_t                        snp_out_ready_i,
-  output port_mask_t                        hrsp_out_valid_o,
-  output hrsp_msg_t    [NumPorts-1:0]       hrsp_out_o,
-  input  port_mask_t                        hrsp_out_ready_i,
-  output port_mask_t                        hdat_out_valid_o,
-  output hdat_msg_t    [NumPorts-1:0]       hdat_out_o,
-  input  port_mask_t                        hdat_out_ready_i,
-  // Memory port
-  output logic                              mrd_req_valid_o,
-  output mem_req_t                          mrd_req_o,
-  input  logic                              mrd_req_ready_i,
-  input  logic                              mrd_beat_valid_i,
-  input  mem_rd_beat_t                      mrd_beat_i,
-  output logic                              mrd_beat_ready_o,
-  input  logic                              mrd_done_valid_i,
-  input  mem_done_t                         mrd_done_i,
-  output logic                              mwr_req_valid_o,
-  output mem_req_t                          mwr_req_o,
-  input  logic                              mwr_req_ready_i,
-  input  logic                              buf_rd_valid_i,
-  input  buf_rd_req_t                       buf_rd_i,
-  output logic                              buf_rd_ready_o,
-  output beat_t                             buf_rd_data_o,
-  input  logic                              mwr_done_valid_i,
-  input  mem_done_t                         mwr_done_i,
-  // Configuration
-  input  logic [SnpTimeoutW-1:0]            snp_timeout_i,
-  // Errors and status
-  output logic                              err_valid_o,
-  output err_report_t                       err_o,
-  output logic                              idle_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    // Stage D
+    input  logic                           alloc_valid_i,
+    input  trk_alloc_t                     alloc_i,
+    // Line CAM and busy ways
+    output trk_mask_t                      cam_valid_o,
+    output line_addr_t   [NumTrackers-1:0] cam_addr_o,
+    output trk_mask_t                      way_valid_o,
+    output sf_set_t      [NumTrackers-1:0] trk_set_o,
+    output sf_way_t      [NumTrackers-1:0] trk_way_o,
+    output trk_mask_t                      retire_o,
+    output trk_mask_t                      handover_valid_o,
+    output trk_idx_t     [NumTrackers-1:0] handover_idx_o,
+    // Re-entry at stage A
+    output logic                           wake_valid_o,
+    output trk_idx_t                       wake_trk_o,
+    output req_info_t                      wake_req_o,
+    input  logic                           wake_ready_i,
+    output logic                           repair_valid_o,
+    output trk_idx_t                       repair_trk_o,
+    output line_addr_t                     repair_addr_o,
+    output repair_info_t                   repair_o,
+    input  logic                           repair_ready_i,
+    input  logic                           repair_done_i,
+    input  trk_idx_t                       repair_done_trk_i,
+    // Tracker supply
+    output trk_mask_t                      trk_release_o,
+    // Ports
+    input  port_mask_t                     arsp_in_valid_i,
+    input  arsp_msg_t    [   NumPorts-1:0] arsp_in_i,
+    output port_mask_t                     arsp_in_ready_o,
+    input  port_mask_t                     adat_in_valid_i,
+    input  adat_msg_t    [   NumPorts-1:0] adat_in_i,
+    output port_mask_t                     adat_in_ready_o,
+    output core_mask_t                     snp_out_valid_o,
+    output snp_msg_t     [   NumCores-1:0] snp_out_o,
+    input  core_mask_t                     snp_out_ready_i,
+    output port_mask_t                     hrsp_out_valid_o,
+    output hrsp_msg_t    [   NumPorts-1:0] hrsp_out_o,
+    input  port_mask_t                     hrsp_out_ready_i,
+    output port_mask_t                     hdat_out_valid_o,
+    output hdat_msg_t    [   NumPorts-1:0] hdat_out_o,
+    input  port_mask_t                     hdat_out_ready_i,
+    // Memory port
+    output logic                           mrd_req_valid_o,
+    output mem_req_t                       mrd_req_o,
+    input  logic                           mrd_req_ready_i,
+    input  logic                           mrd_beat_valid_i,
+    input  mem_rd_beat_t                   mrd_beat_i,
+    output logic                           mrd_beat_ready_o,
+    input  logic                           mrd_done_valid_i,
+    input  mem_done_t                      mrd_done_i,
+    output logic                           mwr_req_valid_o,
+    output mem_req_t                       mwr_req_o,
+    input  logic                           mwr_req_ready_i,
+    input  logic                           buf_rd_valid_i,
+    input  buf_rd_req_t                    buf_rd_i,
+    output logic                           buf_rd_ready_o,
+    output beat_t                          buf_rd_data_o,
+    input  logic                           mwr_done_valid_i,
+    input  mem_done_t                      mwr_done_i,
+    // Configuration
+    input  logic         [SnpTimeoutW-1:0] snp_timeout_i,
+    // Errors and status
+    output logic                           err_valid_o,
+    output err_report_t                    err_o,
+    output logic                           idle_o
 );
+
+  import nhn_txn_pkg::*;
+
+  // Tracker state
+  req_info_t     [ NumTrackers-1:0] req;
+  trk_dat_view_t [ NumTrackers-1:0] dat_view;
+  cd_view_t      [ NumTrackers-1:0] cd_view;
+  trk_mask_t                        fin;
+  trk_mask_t                        run;
+  trk_mask_t                        held;
+  trk_mask_t                        retire;
+  trk_mask_t                        way_valid;
+  sf_way_t       [ NumTrackers-1:0] trk_way;
+  line_addr_t    [ NumTrackers-1:0] trk_addr;
+  byte_mask_t    [ NumTrackers-1:0] trk_mask;
+
+  // Snoop engine
+  trk_gen_t      [ NumTrackers-1:0] gen;
+  snp_view_t     [ NumTrackers-1:0] snp_view;
+  logic                             snp_idle;
+
+  // Data buffer and outputs
+  dat_event_t    [ NumTrackers-1:0] dat_ev;
+  trk_mask_t                        merge_busy;
+  port_mask_t                       byp_ok;
+  port_mask_t                       lock_valid;
+  trk_idx_t      [    NumPorts-1:0] lock_trk;
+  port_mask_t                       byp_cand;
+  port_mask_t                       byp_valid;
+  hdat_msg_t     [    NumPorts-1:0] byp_msg;
+  port_mask_t                       rd_req;
+  buf_addr_t     [    NumPorts-1:0] rd_addr;
+  port_mask_t                       rd_gnt;
+  beat_t         [BeatsPerLine-1:0] rd_data;
+  port_mask_t                       cd_issue;
+  trk_idx_t      [    NumPorts-1:0] cd_issue_trk;
+  port_mask_t                       cd_issue_beat;
+  port_mask_t                       out_idle;
+
+  // Output picks
+  trk_mask_t                        mrd_want;
+  mem_req_t      [ NumTrackers-1:0] mrd_data;
+  trk_mask_t                        mrd_take;
+  trk_mask_t                        mwr_want;
+  mem_req_t      [ NumTrackers-1:0] mwr_data;
+  trk_mask_t                        mwr_take;
+  trk_mask_t                        err_want;
+  err_report_t   [ NumTrackers-1:0] err_data;
+  trk_mask_t                        err_take;
+  trk_mask_t                        rep_want;
+  repair_msg_t   [ NumTrackers-1:0] rep_data;
+  trk_mask_t                        rep_take;
+  repair_msg_t                      rep_msg;
+  trk_mask_t     [    NumPorts-1:0] hrsp_want;
+  hrsp_msg_t     [ NumTrackers-1:0] hrsp_data;
+  trk_mask_t     [    NumPorts-1:0] hrsp_port_take;
+  trk_mask_t                        hrsp_take;
+  logic                             err_out_valid;
+  err_report_t                      err_out;
+
+  // Index outputs of the picks are not needed, the payloads carry the tracker
+  /* verilator lint_off UNUSEDSIGNAL */
+  trk_idx_t                         mrd_idx;
+  trk_idx_t                         mwr_idx;
+  trk_idx_t                         err_idx;
+  trk_idx_t                         rep_idx;
+  trk_idx_t      [    NumPorts-1:0] hrsp_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      trk_addr[t] = req[t].addr;
+      trk_mask[t] = req[t].mask;
+    end
+  end
+
+  // Requests and flows
+  nhn_trk_table u_table (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .alloc_valid_i    (alloc_valid_i),
+      .alloc_i          (alloc_i),
+      .retire_i         (retire),
+      .way_valid_i      (way_valid),
+      .trk_way_i        (trk_way),
+      .snp_i            (snp_view),
+      .ev_i             (dat_ev),
+      .merge_busy_i     (merge_busy),
+      .arsp_in_valid_i  (arsp_in_valid_i),
+      .arsp_in_i        (arsp_in_i),
+      .cd_issue_i       (cd_issue),
+      .cd_issue_trk_i   (cd_issue_trk),
+      .cd_issue_beat_i  (cd_issue_beat),
+      .mrd_done_valid_i (mrd_done_valid_i),
+      .mrd_done_i       (mrd_done_i),
+      .mwr_done_valid_i (mwr_done_valid_i),
+      .mwr_done_i       (mwr_done_i),
+      .repair_done_i    (repair_done_i),
+      .repair_done_trk_i(repair_done_trk_i),
+      .mrd_want_o       (mrd_want),
+      .mrd_data_o       (mrd_data),
+      .mrd_take_i       (mrd_take),
+      .mwr_want_o       (mwr_want),
+      .mwr_data_o       (mwr_data),
+      .mwr_take_i       (mwr_take),
+      .err_want_o       (err_want),
+      .err_data_o       (err_data),
+      .err_take_i       (err_take),
+      .rep_want_o       (rep_want),
+      .rep_data_o       (rep_data),
+      .rep_take_i       (rep_take),
+      .hrsp_want_o      (hrsp_want),
+      .hrsp_data_o      (hrsp_data),
+      .hrsp_take_i      (hrsp_take),
+      .req_o            (req),
+      .view_o           (dat_view),
+      .cd_o             (cd_view),
+      .fin_o            (fin),
+      .run_o            (run)
+  );
+
+  // Line CAM, wait lists and wake-up
+  nhn_trk_wait u_wait (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .alloc_valid_i   (alloc_valid_i),
+      .alloc_i         (alloc_i),
+      .fin_i           (fin),
+      .req_i           (req),
+      .cam_valid_o     (cam_valid_o),
+      .way_valid_o     (way_valid),
+      .trk_set_o       (trk_set_o),
+      .trk_way_o       (trk_way),
+      .retire_o        (retire),
+      .handover_valid_o(handover_valid_o),
+      .handover_idx_o  (handover_idx_o),
+      .wake_valid_o    (wake_valid_o),
+      .wake_trk_o      (wake_trk_o),
+      .wake_req_o      (wake_req_o),
+      .wake_ready_i    (wake_ready_i),
+      .held_o          (held)
+  );
+
+  assign cam_addr_o    = trk_addr;
+  assign way_valid_o   = way_valid;
+  assign trk_way_o     = trk_way;
+  assign retire_o      = retire;
+  assign trk_release_o = retire;
+
+  // Snoops
+  nhn_snoop_eng u_snoop (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .alloc_valid_i  (alloc_valid_i),
+      .alloc_i        (alloc_i),
+      .addr_i         (trk_addr),
+      .snp_timeout_i  (snp_timeout_i),
+      .arsp_in_valid_i(arsp_in_valid_i),
+      .arsp_in_i      (arsp_in_i),
+      .dat_ev_i       (dat_ev),
+      .snp_out_valid_o(snp_out_valid_o),
+      .snp_out_o      (snp_out_o),
+      .snp_out_ready_i(snp_out_ready_i),
+      .gen_o          (gen),
+      .view_o         (snp_view),
+      .idle_o         (snp_idle)
+  );
+
+  // Responses and CompAcks are always taken
+  assign arsp_in_ready_o = '1;
+
+  // Data buffer
+  nhn_data_buf u_buf (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .view_i          (dat_view),
+      .snp_i           (snp_view),
+      .gen_i           (gen),
+      .mask_i          (trk_mask),
+      .adat_in_valid_i (adat_in_valid_i),
+      .adat_in_i       (adat_in_i),
+      .adat_in_ready_o (adat_in_ready_o),
+      .mrd_beat_valid_i(mrd_beat_valid_i),
+      .mrd_beat_i      (mrd_beat_i),
+      .mrd_beat_ready_o(mrd_beat_ready_o),
+      .buf_rd_valid_i  (buf_rd_valid_i),
+      .buf_rd_i        (buf_rd_i),
+      .buf_rd_ready_o  (buf_rd_ready_o),
+      .buf_rd_data_o   (buf_rd_data_o),
+      .byp_ok_i        (byp_ok),
+      .lock_valid_i    (lock_valid),
+      .lock_trk_i      (lock_trk),
+      .byp_cand_o      (byp_cand),
+      .byp_valid_o     (byp_valid),
+      .byp_msg_o       (byp_msg),
+      .rd_req_i        (rd_req),
+      .rd_addr_i       (rd_addr),
+      .rd_gnt_o        (rd_gnt),
+      .rd_data_o       (rd_data),
+      .ev_o            (dat_ev),
+      .merge_busy_o    (merge_busy)
+  );
+
+  // Per-port outputs
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    nhn_txn_out #(
+        .PortIdx(port_idx_t'(p))
+    ) u_out (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .cd_i            (cd_view),
+        .byp_cand_i      (byp_cand[p]),
+        .byp_valid_i     (byp_valid[p]),
+        .byp_msg_i       (byp_msg[p]),
+        .byp_ok_o        (byp_ok[p]),
+        .lock_valid_o    (lock_valid[p]),
+        .lock_trk_o      (lock_trk[p]),
+        .rd_req_o        (rd_req[p]),
+        .rd_addr_o       (rd_addr[p]),
+        .rd_gnt_i        (rd_gnt[p]),
+        .rd_data_i       (rd_data),
+        .issue_o         (cd_issue[p]),
+        .issue_trk_o     (cd_issue_trk[p]),
+        .issue_beat_o    (cd_issue_beat[p]),
+        .hdat_out_valid_o(hdat_out_valid_o[p]),
+        .hdat_out_o      (hdat_out_o[p]),
+        .hdat_out_ready_i(hdat_out_ready_i[p]),
+        .idle_o          (out_idle[p])
+    );
+
+    nhn_txn_pick #(
+        .N    (NumTrackers),
+        .Width($bits(hrsp_msg_t))
+    ) u_hrsp_pick (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .req_i  (hrsp_want[p]),
+        .data_i (hrsp_data),
+        .take_o (hrsp_port_take[p]),
+        .valid_o(hrsp_out_valid_o[p]),
+        .data_o (hrsp_out_o[p]),
+        .idx_o  (hrsp_idx[p]),
+        .ready_i(hrsp_out_ready_i[p])
+    );
+  end
+
+  always_comb begin
+    hrsp_take = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      hrsp_take = hrsp_take | hrsp_port_take[p];
+    end
+  end
+
+  // Memory requests
+  nhn_txn_pick #(
+      .N    (NumTrackers),
+      .Width($bits(mem_req_t))
+  ) u_mrd_pick (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (mrd_want),
+      .data_i (mrd_data),
+      .take_o (mrd_take),
+      .valid_o(mrd_req_valid_o),
+      .data_o (mrd_req_o),
+      .idx_o  (mrd_idx),
+      .ready_i(mrd_req_ready_i)
+  );
+
+  nhn_txn_pick #(
+      .N    (NumTrackers),
+      .Width($bits(mem_req_t))
+  ) u_mwr_pick (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (mwr_want),
+      .data_i (mwr_data),
+      .take_o (mwr_take),
+      .valid_o(mwr_req_valid_o),
+      .data_o (mwr_req_o),
+      .idx_o  (mwr_idx),
+      .ready_i(mwr_req_ready_i)
+  );
+
+  // Filter repairs
+  nhn_txn_pick #(
+      .N    (NumTrackers),
+      .Width($bits(repair_msg_t))
+  ) u_rep_pick (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (rep_want),
+      .data_i (rep_data),
+      .take_o (rep_take),
+      .valid_o(repair_valid_o),
+      .data_o (rep_msg),
+      .idx_o  (rep_idx),
+      .ready_i(repair_ready_i)
+  );
+
+  assign repair_trk_o  = rep_msg.trk;
+  assign repair_addr_o = rep_msg.addr;
+  assign repair_o      = rep_msg.info;
+
+  // Error reports, one per cycle
+  nhn_txn_pick #(
+      .N    (NumTrackers),
+      .Width($bits(err_report_t))
+  ) u_err_pick (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (err_want),
+      .data_i (err_data),
+      .take_o (err_take),
+      .valid_o(err_out_valid),
+      .data_o (err_out),
+      .idx_o  (err_idx),
+      .ready_i(1'b1)
+  );
+
+  assign err_valid_o = err_out_valid;
+  assign err_o = err_out;
+
+  assign idle_o = (run == '0) && (held == '0) && (cam_valid_o == '0) && snp_idle &&
+      (out_idle == '1) && !mrd_req_valid_o && !mwr_req_valid_o && !repair_valid_o &&
+      !wake_valid_o && !err_out_valid && (hrsp_out_valid_o == '0);
+
+  `NHN_ASSERT(release_only_when_done, (trk_release_o & ~run) == '0, clk_i, rst_ni)
+  `NHN_ASSERT_KNOWN(alloc_valid_known, alloc_valid_i, clk_i, rst_ni)
+  `NHN_ASSERT_KNOWN(retire_known, retire_o, clk_i, rst_ni)
+  `NHN_ASSERT_HANDSHAKE(mrd_req_stable, mrd_req_valid_o, mrd_req_ready_i, mrd_req_o, clk_i, rst_ni)
+  `NHN_ASSERT_HANDSHAKE(mwr_req_stable, mwr_req_valid_o, mwr_req_ready_i, mwr_req_o, clk_i, rst_ni)
+  `NHN_ASSERT_HANDSHAKE(repair_stable, repair_valid_o, repair_ready_i, {
+                        repair_trk_o, repair_addr_o, repair_o}, clk_i, rst_ni)
+  for (genvar p = 0; p < NumPorts; p++) begin : g_check
+    `NHN_ASSERT_HANDSHAKE(hrsp_out_stable, hrsp_out_valid_o[p], hrsp_out_ready_i[p], hrsp_out_o[p],
+                          clk_i, rst_ni)
+  end
+
 endmodule

@@ -1,0 +1,405 @@
+// Data buffer, beat steering and forwarding bypass
+
+`include "nhn_assert.svh"
+
+module nhn_data_buf
+  import nhn_pkg::*;
+  import nhn_txn_pkg::*;
+(
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    // Tracker state
+    input  trk_dat_view_t [ NumTrackers-1:0] view_i,
+    input  snp_view_t     [ NumTrackers-1:0] snp_i,
+    input  trk_gen_t      [ NumTrackers-1:0] gen_i,
+    input  byte_mask_t    [ NumTrackers-1:0] mask_i,
+    // Agent data
+    input  port_mask_t                       adat_in_valid_i,
+    input  adat_msg_t     [    NumPorts-1:0] adat_in_i,
+    output port_mask_t                       adat_in_ready_o,
+    // Memory port
+    input  logic                             mrd_beat_valid_i,
+    input  mem_rd_beat_t                     mrd_beat_i,
+    output logic                             mrd_beat_ready_o,
+    input  logic                             buf_rd_valid_i,
+    input  buf_rd_req_t                      buf_rd_i,
+    output logic                             buf_rd_ready_o,
+    output beat_t                            buf_rd_data_o,
+    // Port outputs
+    input  port_mask_t                       byp_ok_i,
+    input  port_mask_t                       lock_valid_i,
+    input  trk_idx_t      [    NumPorts-1:0] lock_trk_i,
+    output port_mask_t                       byp_cand_o,
+    output port_mask_t                       byp_valid_o,
+    output hdat_msg_t     [    NumPorts-1:0] byp_msg_o,
+    input  port_mask_t                       rd_req_i,
+    input  buf_addr_t     [    NumPorts-1:0] rd_addr_i,
+    output port_mask_t                       rd_gnt_o,
+    output beat_t         [BeatsPerLine-1:0] rd_data_o,
+    // Tracker events
+    output dat_event_t    [ NumTrackers-1:0] ev_o,
+    output trk_mask_t                        merge_busy_o
+);
+
+  typedef struct packed {
+    logic      valid;
+    trk_idx_t  slot;
+    beat_sel_t sel;
+    beat_t     data;
+  } merge_t;
+
+  // Steering of each agent beat
+  trk_dat_view_t [    NumPorts-1:0]                            pv;
+  snp_view_t     [    NumPorts-1:0]                            ps;
+  port_mask_t                                                  snp_ok;
+  port_mask_t                                                  wd_ok;
+  port_mask_t                                                  fwd;
+  port_mask_t                                                  fwd_fit;
+  port_mask_t                                                  byp_win;
+  port_mask_t                                                  copy;
+  port_mask_t                                                  capture;
+  port_mask_t                                                  base;
+  port_mask_t                                                  need_wr;
+  port_mask_t                                                  merge;
+  beat_sel_t     [    NumPorts-1:0]                            merge_sel;
+  port_mask_t                                                  accept;
+
+  // Memory beat
+  logic                                                        mem_merge;
+  logic                                                        mem_accept;
+
+  // Write ports
+  merge_t        [BeatsPerLine-1:0]                            mw_q;
+  merge_t        [BeatsPerLine-1:0]                            mw_d;
+  port_mask_t    [BeatsPerLine-1:0]                            wr_req;
+  port_mask_t    [BeatsPerLine-1:0]                            wr_gnt;
+  logic          [BeatsPerLine-1:0]                            wr_any;
+
+  // The arbiters' grant vectors are used, not their indices
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [BeatsPerLine-1:0][     $clog2(NumPorts)-1:0] wr_idx;
+  logic          [BeatsPerLine-1:0][$clog2(NumBufReaders)-1:0] rd_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  port_mask_t    [BeatsPerLine-1:0]                            wr_adat;
+  logic          [BeatsPerLine-1:0]                            wr_mem_req;
+  logic          [BeatsPerLine-1:0]                            wr_mem;
+  logic          [BeatsPerLine-1:0]                            favor_adat_q;
+  logic          [BeatsPerLine-1:0]                            ram_we;
+  trk_idx_t      [BeatsPerLine-1:0]                            ram_waddr;
+  beat_t         [BeatsPerLine-1:0]                            ram_wdata;
+  logic          [BeatsPerLine-1:0]                            merge_rd;
+  trk_idx_t      [BeatsPerLine-1:0]                            merge_slot;
+
+  // Read ports
+  logic          [BeatsPerLine-1:0][        NumBufReaders-1:0] rd_req;
+  logic          [BeatsPerLine-1:0][        NumBufReaders-1:0] rd_gnt;
+  logic          [BeatsPerLine-1:0]                            rd_any;
+  logic          [BeatsPerLine-1:0]                            ram_re;
+  trk_idx_t      [BeatsPerLine-1:0]                            ram_raddr;
+  logic                                                        buf_beat_q;
+
+  // Look up the tracker of every beat
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      pv[p] = view_i[adat_in_i[p].trk];
+      ps[p] = snp_i[adat_in_i[p].trk];
+    end
+  end
+
+  // Classify agent beats
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      trk_idx_t  t;
+      logic      b;
+      port_idx_t r;
+      t = adat_in_i[p].trk;
+      b = adat_in_i[p].beat;
+      r = pv[p].port;
+
+      snp_ok[p] = adat_in_valid_i[p] && (adat_in_i[p].op == AdatSnpData) && pv[p].run &&
+          is_core_port(port_idx_t'(p)) && ps[p].accept[p%NumCores] &&
+          (adat_in_i[p].gen == gen_i[t]) && !ps[p].dat_rcvd[b];
+      wd_ok[p] = adat_in_valid_i[p] && (adat_in_i[p].op == AdatWriteData) && pv[p].run &&
+          pv[p].wd_want[b] && (pv[p].port == port_idx_t'(p));
+
+      fwd[p] = snp_ok[p] && (pv[p].snp_mode == SdForward);
+      copy[p] = fwd[p] && pv[p].fwd_copy && adat_in_i[p].dirty;
+      capture[p] = snp_ok[p] && (pv[p].snp_mode == SdCapture) && adat_in_i[p].dirty;
+      base[p] = snp_ok[p] && (pv[p].snp_mode == SdBase);
+      fwd_fit[p] = byp_ok_i[r] &&
+          (b ? (lock_valid_i[r] && lock_trk_i[r] == t && pv[p].cd_first_out) : !lock_valid_i[r]);
+
+      merge[p] = (base[p] && pv[p].base_merge[b]) ||
+          (wd_ok[p] && pv[p].wd_unique && pv[p].wd_merge[b]);
+      merge_sel[p] = base[p] ? ~beat_slice(mask_i[t], b) : beat_slice(mask_i[t], b);
+    end
+  end
+
+  // One forward per requester port and cycle, lowest agent port first
+  always_comb begin
+    byp_win    = '0;
+    byp_cand_o = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (fwd[p] && fwd_fit[p] && !byp_cand_o[pv[p].port]) begin
+        byp_win[p] = 1'b1;
+      end
+      if (fwd[p] && fwd_fit[p]) begin
+        byp_cand_o[pv[p].port] = 1'b1;
+      end
+    end
+  end
+
+  // Beats that need the slot
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      need_wr[p] = copy[p] || capture[p] || base[p] || (fwd[p] && !byp_win[p]) ||
+          (wd_ok[p] && (pv[p].wd_unique || adat_in_i[p].valid));
+    end
+  end
+
+  // Memory beats merge over write data already in a WriteUnique slot
+  assign mem_merge = view_i[mrd_beat_i.slot].base_merge[mrd_beat_i.beat];
+
+  // Arbitrate each bank's write port
+  for (genvar b = 0; b < BeatsPerLine; b++) begin : g_wr
+    logic contended;
+
+    always_comb begin
+      for (int p = 0; p < NumPorts; p++) begin
+        wr_req[b][p] = adat_in_valid_i[p] && need_wr[p] && (adat_in_i[p].beat == 1'(b)) &&
+            (!mw_q[b].valid || merge[p]);
+      end
+    end
+
+    assign wr_mem_req[b] = mrd_beat_valid_i && (mrd_beat_i.beat == 1'(b)) &&
+        (!mw_q[b].valid || mem_merge);
+
+    nhn_rr_arb #(
+        .N(NumPorts)
+    ) u_wr_arb (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .req_i    (wr_req[b]),
+        .advance_i(wr_adat[b] != '0),
+        .gnt_o    (wr_gnt[b]),
+        .gnt_idx_o(wr_idx[b]),
+        .valid_o  (wr_any[b])
+    );
+
+    // Memory goes first unless an agent beat lost to it last time
+    assign contended  = wr_mem_req[b] && wr_any[b];
+    assign wr_mem[b]  = wr_mem_req[b] && !(contended && favor_adat_q[b]);
+    assign wr_adat[b] = wr_mem[b] ? '0 : wr_gnt[b];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        favor_adat_q[b] <= 1'b0;
+      end else if (contended) begin
+        favor_adat_q[b] <= wr_mem[b];
+      end
+    end
+
+    // Write directly, or read now and write the merge next cycle
+    always_comb begin
+      mw_d[b]       = '0;
+      ram_we[b]     = mw_q[b].valid;
+      ram_waddr[b]  = mw_q[b].slot;
+      ram_wdata[b]  = merge_beat(mw_q[b].data, rd_data_o[b], mw_q[b].sel);
+      merge_rd[b]   = 1'b0;
+      merge_slot[b] = '0;
+      if (wr_mem[b]) begin
+        if (mem_merge) begin
+          mw_d[b] = '{
+              valid: 1'b1,
+              slot: mrd_beat_i.slot,
+              sel: ~beat_slice(mask_i[mrd_beat_i.slot], 1'(b)),
+              data: mrd_beat_i.data
+          };
+          merge_rd[b] = 1'b1;
+          merge_slot[b] = mrd_beat_i.slot;
+        end else begin
+          ram_we[b]    = 1'b1;
+          ram_waddr[b] = mrd_beat_i.slot;
+          ram_wdata[b] = mrd_beat_i.data;
+        end
+      end
+      for (int p = 0; p < NumPorts; p++) begin
+        if (wr_adat[b][p]) begin
+          if (merge[p]) begin
+            mw_d[b] = '{
+                valid: 1'b1,
+                slot: adat_in_i[p].trk,
+                sel: merge_sel[p],
+                data: adat_in_i[p].data
+            };
+            merge_rd[b] = 1'b1;
+            merge_slot[b] = adat_in_i[p].trk;
+          end else begin
+            ram_we[b]    = 1'b1;
+            ram_waddr[b] = adat_in_i[p].trk;
+            ram_wdata[b] = adat_in_i[p].data;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        mw_q[b] <= '0;
+      end else begin
+        mw_q[b] <= mw_d[b];
+      end
+    end
+
+    // Arbitrate the read port, a merge first
+    always_comb begin
+      for (int p = 0; p < NumPorts; p++) begin
+        rd_req[b][p] = rd_req_i[p] && (rd_addr_i[p].beat == 1'(b));
+      end
+      rd_req[b][BufReaderMem] = buf_rd_valid_i && (buf_rd_i.beat == 1'(b));
+    end
+
+    logic [NumBufReaders-1:0] rd_arb_gnt;
+
+    nhn_rr_arb #(
+        .N(NumBufReaders)
+    ) u_rd_arb (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .req_i    (rd_req[b]),
+        .advance_i(!merge_rd[b]),
+        .gnt_o    (rd_arb_gnt),
+        .gnt_idx_o(rd_idx[b]),
+        .valid_o  (rd_any[b])
+    );
+
+    assign rd_gnt[b] = merge_rd[b] ? '0 : rd_arb_gnt;
+
+    always_comb begin
+      ram_re[b]    = merge_rd[b] || rd_any[b];
+      ram_raddr[b] = merge_slot[b];
+      if (!merge_rd[b]) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          if (rd_arb_gnt[p]) ram_raddr[b] = rd_addr_i[p].slot;
+        end
+        if (rd_arb_gnt[BufReaderMem]) ram_raddr[b] = buf_rd_i.slot;
+      end
+    end
+
+    nhn_ram_1r1w #(
+        .Depth(NumTrackers),
+        .Width(BeatW)
+    ) u_ram (
+        .clk_i    (clk_i),
+        .wr_en_i  (ram_we[b]),
+        .wr_addr_i(ram_waddr[b]),
+        .wr_data_i(ram_wdata[b]),
+        .rd_en_i  (ram_re[b]),
+        .rd_addr_i(ram_raddr[b]),
+        .rd_data_o(rd_data_o[b])
+    );
+  end
+
+  // Accept what can be placed this cycle
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      adat_in_ready_o[p] = !need_wr[p] || wr_adat[adat_in_i[p].beat][p];
+      accept[p]          = adat_in_valid_i[p] && adat_in_ready_o[p];
+    end
+  end
+
+  assign mrd_beat_ready_o = wr_mem[mrd_beat_i.beat];
+  assign mem_accept       = mrd_beat_valid_i && mrd_beat_ready_o;
+
+  // Forward accepted beats to the requester's output
+  always_comb begin
+    byp_valid_o = '0;
+    byp_msg_o   = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (byp_win[p] && accept[p]) begin
+        byp_valid_o[pv[p].port]      = 1'b1;
+        byp_msg_o[pv[p].port].txn_id = pv[p].txn_id;
+        byp_msg_o[pv[p].port].trk    = adat_in_i[p].trk;
+        byp_msg_o[pv[p].port].state  = adat_in_i[p].dirty ? pv[p].fwd_dirty : pv[p].fwd_clean;
+        byp_msg_o[pv[p].port].poison = 1'b0;
+        byp_msg_o[pv[p].port].beat   = adat_in_i[p].beat;
+        byp_msg_o[pv[p].port].data   = adat_in_i[p].data;
+      end
+    end
+  end
+
+  // Memory port reads
+  always_comb begin
+    rd_gnt_o = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      rd_gnt_o[p] = rd_gnt[rd_addr_i[p].beat][p];
+    end
+  end
+
+  assign buf_rd_ready_o = rd_gnt[buf_rd_i.beat][BufReaderMem];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_beat_q <= 1'b0;
+    end else if (buf_rd_valid_i && buf_rd_ready_o) begin
+      buf_beat_q <= buf_rd_i.beat;
+    end
+  end
+
+  assign buf_rd_data_o = rd_data_o[buf_beat_q];
+
+  // Events by tracker
+  always_comb begin
+    ev_o         = '0;
+    merge_busy_o = '0;
+    for (int t = 0; t < NumTrackers; t++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (accept[p] && adat_in_i[p].trk == trk_idx_t'(t)) begin
+          if (snp_ok[p]) begin
+            ev_o[t].snp_beat[adat_in_i[p].beat] = 1'b1;
+            ev_o[t].snp_fwd[adat_in_i[p].beat]  = byp_win[p];
+            ev_o[t].snp_slot[adat_in_i[p].beat] = need_wr[p];
+            ev_o[t].snp_dirty                   = adat_in_i[p].dirty;
+            ev_o[t].snp_state                   = adat_in_i[p].state;
+            ev_o[t].snp_src                     = core_idx_t'(p % NumCores);
+          end
+          if (wd_ok[p]) begin
+            ev_o[t].wd_beat[adat_in_i[p].beat] = 1'b1;
+            ev_o[t].wd_valid                   = adat_in_i[p].valid;
+          end
+        end
+      end
+      if (mem_accept && mrd_beat_i.slot == trk_idx_t'(t)) begin
+        ev_o[t].mem_beat[mrd_beat_i.beat] = 1'b1;
+      end
+      for (int b = 0; b < BeatsPerLine; b++) begin
+        if ((mw_q[b].valid && mw_q[b].slot == trk_idx_t'(t)) ||
+            (merge_rd[b] && merge_slot[b] == trk_idx_t'(t))) begin
+          merge_busy_o[t] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Slots are written only for running trackers, and read only by one reader per bank
+  for (genvar b = 0; b < BeatsPerLine; b++) begin : g_check
+    `NHN_ASSERT(write_own_slot, ram_we[b] && !mw_q[b].valid |-> view_i[ram_waddr[b]].run, clk_i,
+                rst_ni)
+    `NHN_ASSERT_ONEHOT0(one_write_source, {wr_mem[b], wr_adat[b]}, clk_i, rst_ni)
+    `NHN_ASSERT_ONEHOT0(one_reader, {merge_rd[b], rd_gnt[b]}, clk_i, rst_ni)
+  end
+
+  // SnpData of another generation is neither stored nor forwarded
+  for (genvar p = 0; p < NumPorts; p++) begin : g_gen_check
+    `NHN_ASSERT(stale_snp_data_dropped,
+                adat_in_valid_i[p] && adat_in_i[p].op == AdatSnpData &&
+                adat_in_i[p].gen != gen_i[adat_in_i[p].trk] |-> !need_wr[p] && !byp_win[p],
+                clk_i, rst_ni)
+  end
+
+  `NHN_ASSERT(buf_read_busy_slot, buf_rd_valid_i |-> view_i[buf_rd_i.slot].run, clk_i, rst_ni)
+  `NHN_ASSERT_HANDSHAKE(mrd_beat_hold, mrd_beat_valid_i, mrd_beat_ready_o, mrd_beat_i, clk_i,
+                        rst_ni)
+  `NHN_ASSERT_HANDSHAKE(buf_rd_hold, buf_rd_valid_i, buf_rd_ready_o, buf_rd_i, clk_i, rst_ni)
+
+endmodule

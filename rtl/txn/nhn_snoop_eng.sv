@@ -1,0 +1,319 @@
+// Snoop engine: snoop queues, response collection, timeouts
+
+`include "nhn_assert.svh"
+
+module nhn_snoop_eng
+  import nhn_pkg::*;
+  import nhn_txn_pkg::*;
+(
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    // Stage D, of which the snoop fields are used here
+    input  logic                         alloc_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  trk_alloc_t                   alloc_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Tracker lines
+    input  line_addr_t [NumTrackers-1:0] addr_i,
+    input  logic       [SnpTimeoutW-1:0] snp_timeout_i,
+    // Responses and data beats
+    input  port_mask_t                   arsp_in_valid_i,
+    input  arsp_msg_t  [   NumPorts-1:0] arsp_in_i,
+    input  dat_event_t [NumTrackers-1:0] dat_ev_i,
+    // Snoop outputs
+    output core_mask_t                   snp_out_valid_o,
+    output snp_msg_t   [   NumCores-1:0] snp_out_o,
+    input  core_mask_t                   snp_out_ready_i,
+    // Tracker state
+    output trk_gen_t   [NumTrackers-1:0] gen_o,
+    output snp_view_t  [NumTrackers-1:0] view_o,
+    output logic                         idle_o
+);
+
+  localparam int unsigned SnpW = $bits(snp_msg_t);
+  localparam int unsigned QueueCountW = $clog2(SnpQueueDepth + 1);
+
+  typedef logic [SnpTimeoutW-1:0] tick_t;
+
+  // Per-tracker snoop state
+  trk_gen_t     [NumTrackers-1:0] gen_q;
+  snp_op_e      [NumTrackers-1:0] op_q;
+  core_mask_t   [NumTrackers-1:0] targets_q;
+  core_mask_t   [NumTrackers-1:0] pend_q;
+  core_mask_t   [NumTrackers-1:0] todo_q;
+  trk_mask_t                      fwd_seen_q;
+  beat_mask_t   [NumTrackers-1:0] rcvd_q;
+  core_idx_t    [NumTrackers-1:0] src_q;
+  cache_state_e [NumTrackers-1:0] state_q;
+  trk_mask_t                      dirty_q;
+  tick_t        [NumTrackers-1:0] deadline_q;
+  trk_mask_t                      armed_q;
+  trk_mask_t                      tmo_q;
+  tick_t                          now_q;
+
+  // Responses decoded per tracker and core
+  core_mask_t   [NumTrackers-1:0] rsp_hit;
+  core_mask_t   [NumTrackers-1:0] rsp_fwd;
+  trk_mask_t                      fire;
+
+  // Snoops of this cycle's allocation
+  logic                           alloc_active;
+  logic                           alloc_victim;
+  snp_msg_t                       req_snp;
+  snp_msg_t                       vic_snp;
+  core_mask_t                     req_byp;
+  core_mask_t                     vic_byp;
+  core_mask_t                     byp_take;
+  core_mask_t                     req_byp_taken;
+  core_mask_t                     vic_byp_taken;
+  snp_msg_t     [   NumCores-1:0] byp_snp;
+
+  // Queues
+  core_mask_t                     q_push_ready;
+  core_mask_t                     q_valid;
+  snp_msg_t     [   NumCores-1:0] q_head;
+  core_mask_t                     q_push;
+  snp_msg_t     [   NumCores-1:0] q_push_msg;
+  trk_mask_t    [   NumCores-1:0] todo_req;
+  trk_mask_t    [   NumCores-1:0] todo_gnt;
+  trk_idx_t     [   NumCores-1:0] todo_idx;
+  core_mask_t                     todo_any;
+  trk_mask_t    [   NumCores-1:0] todo_clear;
+  core_mask_t                     todo_left;
+
+  assign alloc_active = alloc_valid_i && (alloc_i.kind == AllocActive);
+  assign alloc_victim = alloc_valid_i && alloc_i.victim.valid;
+
+  // Snoop messages straight from stage D, with the generation it starts
+  always_comb begin
+    req_snp      = '0;
+    req_snp.op   = alloc_i.snp_op;
+    req_snp.addr = alloc_i.req.addr;
+    req_snp.trk  = alloc_i.trk;
+    req_snp.gen  = gen_q[alloc_i.trk] + trk_gen_t'(1);
+    vic_snp      = '0;
+    vic_snp.op   = SnpCleanInvalid;
+    vic_snp.addr = alloc_i.victim.addr;
+    vic_snp.trk  = alloc_i.victim.trk;
+    vic_snp.gen  = gen_q[alloc_i.victim.trk] + trk_gen_t'(1);
+  end
+
+  assign req_byp = alloc_active ? alloc_i.snp_targets : '0;
+  assign vic_byp = alloc_victim ? alloc_i.victim.holders : '0;
+
+  // Write the first snoop into an idle output register, requester first
+  for (genvar c = 0; c < NumCores; c++) begin : g_core
+    assign byp_take[c]        = !q_valid[c] && snp_out_ready_i[c] && (req_byp[c] || vic_byp[c]);
+    assign req_byp_taken[c]   = byp_take[c] && req_byp[c];
+    assign vic_byp_taken[c]   = byp_take[c] && !req_byp[c];
+    assign byp_snp[c]         = req_byp[c] ? req_snp : vic_snp;
+
+    assign snp_out_valid_o[c] = q_valid[c] || byp_take[c];
+    assign snp_out_o[c]       = q_valid[c] ? q_head[c] : byp_snp[c];
+
+    // Queue the rest by tracker
+    always_comb begin
+      for (int t = 0; t < NumTrackers; t++) begin
+        todo_req[c][t] = todo_q[t][c];
+      end
+    end
+
+    nhn_rr_arb #(
+        .N(NumTrackers)
+    ) u_todo_arb (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .req_i    (todo_req[c]),
+        .advance_i(q_push[c]),
+        .gnt_o    (todo_gnt[c]),
+        .gnt_idx_o(todo_idx[c]),
+        .valid_o  (todo_any[c])
+    );
+
+    assign q_push[c]     = todo_any[c] && q_push_ready[c];
+    assign todo_clear[c] = q_push[c] ? todo_gnt[c] : '0;
+
+    always_comb begin
+      q_push_msg[c]      = '0;
+      q_push_msg[c].op   = op_q[todo_idx[c]];
+      q_push_msg[c].addr = addr_i[todo_idx[c]];
+      q_push_msg[c].trk  = todo_idx[c];
+      q_push_msg[c].gen  = gen_q[todo_idx[c]];
+    end
+
+    // The queue's own flags give its state
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [QueueCountW-1:0] q_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    nhn_fifo #(
+        .Width(SnpW),
+        .Depth(SnpQueueDepth)
+    ) u_queue (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(q_push[c]),
+        .push_data_i (q_push_msg[c]),
+        .push_ready_o(q_push_ready[c]),
+        .pop_valid_o (q_valid[c]),
+        .pop_data_o  (q_head[c]),
+        .pop_ready_i (snp_out_ready_i[c]),
+        .count_o     (q_count)
+    );
+
+    assign todo_left[c] = todo_any[c];
+  end
+
+  // Responses with the tracker's generation and an outstanding snoop
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      for (int c = 0; c < NumCores; c++) begin
+        rsp_hit[t][c] = arsp_in_valid_i[c] && (arsp_in_i[c].op == ArspSnpResp) &&
+            (arsp_in_i[c].trk == trk_idx_t'(t)) && (arsp_in_i[c].gen == gen_q[t]) &&
+            pend_q[t][c] && !tmo_q[t];
+        rsp_fwd[t][c] = rsp_hit[t][c] && arsp_in_i[c].fwd;
+      end
+    end
+  end
+
+  // Time out outstanding snoops
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      logic outstanding;
+      outstanding = (pend_q[t] != '0) || (fwd_seen_q[t] && rcvd_q[t] != 2'b11) ||
+          (rcvd_q[t] == 2'b01) || (rcvd_q[t] == 2'b10);
+      fire[t] = armed_q[t] && !tmo_q[t] && (now_q == deadline_q[t]) && outstanding;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_q      <= '0;
+      op_q       <= '{default: SnpInvalidate};
+      targets_q  <= '0;
+      pend_q     <= '0;
+      todo_q     <= '0;
+      fwd_seen_q <= '0;
+      rcvd_q     <= '0;
+      src_q      <= '0;
+      state_q    <= '{default: StateI};
+      dirty_q    <= '0;
+      deadline_q <= '0;
+      armed_q    <= '0;
+      tmo_q      <= '0;
+      now_q      <= '0;
+    end else begin
+      now_q <= now_q + tick_t'(1);
+
+      for (int t = 0; t < NumTrackers; t++) begin
+        pend_q[t]     <= pend_q[t] & ~rsp_hit[t];
+        fwd_seen_q[t] <= fwd_seen_q[t] || (rsp_fwd[t] != '0);
+        if (dat_ev_i[t].snp_beat != '0) begin
+          rcvd_q[t]  <= rcvd_q[t] | dat_ev_i[t].snp_beat;
+          src_q[t]   <= dat_ev_i[t].snp_src;
+          state_q[t] <= dat_ev_i[t].snp_state;
+          dirty_q[t] <= dat_ev_i[t].snp_dirty;
+        end
+        if (fire[t]) begin
+          tmo_q[t] <= 1'b1;
+        end
+        for (int c = 0; c < NumCores; c++) begin
+          if (todo_clear[c][t]) begin
+            todo_q[t][c] <= 1'b0;
+          end
+        end
+      end
+
+      // Start the snoops of a new allocation
+      if (alloc_valid_i) begin
+        gen_q[alloc_i.trk] <= gen_q[alloc_i.trk] + trk_gen_t'(1);
+        op_q[alloc_i.trk] <= alloc_i.snp_op;
+        targets_q[alloc_i.trk] <= alloc_active ? alloc_i.snp_targets : '0;
+        pend_q[alloc_i.trk] <= alloc_active ? alloc_i.snp_targets : '0;
+        todo_q[alloc_i.trk] <= alloc_active ? alloc_i.snp_targets & ~req_byp_taken : '0;
+        fwd_seen_q[alloc_i.trk] <= 1'b0;
+        rcvd_q[alloc_i.trk] <= '0;
+        dirty_q[alloc_i.trk] <= 1'b0;
+        tmo_q[alloc_i.trk] <= 1'b0;
+        deadline_q[alloc_i.trk] <= now_q + snp_timeout_i;
+        armed_q[alloc_i.trk]    <= alloc_active && (alloc_i.snp_targets != '0) &&
+            (snp_timeout_i != '0);
+      end
+
+      if (alloc_victim) begin
+        gen_q[alloc_i.victim.trk]      <= gen_q[alloc_i.victim.trk] + trk_gen_t'(1);
+        op_q[alloc_i.victim.trk]       <= SnpCleanInvalid;
+        targets_q[alloc_i.victim.trk]  <= alloc_i.victim.holders;
+        pend_q[alloc_i.victim.trk]     <= alloc_i.victim.holders;
+        todo_q[alloc_i.victim.trk]     <= alloc_i.victim.holders & ~vic_byp_taken;
+        fwd_seen_q[alloc_i.victim.trk] <= 1'b0;
+        rcvd_q[alloc_i.victim.trk]     <= '0;
+        dirty_q[alloc_i.victim.trk]    <= 1'b0;
+        tmo_q[alloc_i.victim.trk]      <= 1'b0;
+        deadline_q[alloc_i.victim.trk] <= now_q + snp_timeout_i;
+        armed_q[alloc_i.victim.trk]    <= (alloc_i.victim.holders != '0) && (snp_timeout_i != '0);
+      end
+    end
+  end
+
+  // Tracker view
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      view_o[t].done      = pend_q[t] == '0;
+      view_o[t].data      = rcvd_q[t] == 2'b11;
+      view_o[t].nodata    = (pend_q[t] == '0) && !fwd_seen_q[t] && (rcvd_q[t] == '0);
+      view_o[t].tmo       = tmo_q[t];
+      view_o[t].tmo_fire  = fire[t];
+      view_o[t].targets   = targets_q[t];
+      view_o[t].silent    = pend_q[t];
+      view_o[t].accept    = tmo_q[t] ? '0 : targets_q[t];
+      view_o[t].dat_rcvd  = rcvd_q[t];
+      view_o[t].dat_src   = src_q[t];
+      view_o[t].dat_state = state_q[t];
+      view_o[t].dat_dirty = dirty_q[t];
+    end
+  end
+
+  assign gen_o  = gen_q;
+  assign idle_o = (q_valid == '0) && (todo_left == '0);
+
+  // Every core answers exactly once per snoop
+  for (genvar c = 0; c < NumCores; c++) begin : g_check
+    `NHN_ASSERT_HANDSHAKE(snp_out_stable, snp_out_valid_o[c], snp_out_ready_i[c], snp_out_o[c],
+                          clk_i, rst_ni)
+    `NHN_ASSERT(bypass_only_when_ready, byp_take[c] |-> snp_out_ready_i[c], clk_i, rst_ni)
+  end
+
+  // A response with another generation leaves the tracker untouched
+`ifndef SYNTHESIS
+  core_mask_t                stale_q;
+  trk_idx_t   [NumCores-1:0] stale_trk_q;
+  core_mask_t                stale_pend_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q      <= '0;
+      stale_trk_q  <= '0;
+      stale_pend_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCores; c++) begin
+        stale_q[c] <= arsp_in_valid_i[c] && (arsp_in_i[c].op == ArspSnpResp) &&
+            (arsp_in_i[c].gen != gen_q[arsp_in_i[c].trk]) &&
+            !(alloc_valid_i && alloc_i.trk == arsp_in_i[c].trk) &&
+            !(alloc_victim && alloc_i.victim.trk == arsp_in_i[c].trk);
+        stale_trk_q[c] <= arsp_in_i[c].trk;
+        stale_pend_q[c] <= pend_q[arsp_in_i[c].trk][c];
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_gen_check
+    `NHN_ASSERT(stale_response_dropped, stale_q[c] |-> pend_q[stale_trk_q[c]][c] == stale_pend_q[c],
+                clk_i, rst_ni)
+  end
+`endif
+
+  `NHN_ASSERT(victim_and_request_differ,
+              alloc_victim && alloc_active |-> alloc_i.victim.trk != alloc_i.trk, clk_i, rst_ni)
+
+endmodule

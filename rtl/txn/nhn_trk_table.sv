@@ -1,0 +1,589 @@
+// Tracker table: requests and flows
+
+`include "nhn_assert.svh"
+
+module nhn_trk_table
+  import nhn_pkg::*;
+  import nhn_txn_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    // Stage D
+    input  logic                            alloc_valid_i,
+    input  trk_alloc_t                      alloc_i,
+    // Line state
+    input  trk_mask_t                       retire_i,
+    input  trk_mask_t                       way_valid_i,
+    input  sf_way_t       [NumTrackers-1:0] trk_way_i,
+    // Snoops and data
+    input  snp_view_t     [NumTrackers-1:0] snp_i,
+    input  dat_event_t    [NumTrackers-1:0] ev_i,
+    input  trk_mask_t                       merge_busy_i,
+    input  port_mask_t                      arsp_in_valid_i,
+    input  arsp_msg_t     [   NumPorts-1:0] arsp_in_i,
+    input  port_mask_t                      cd_issue_i,
+    input  trk_idx_t      [   NumPorts-1:0] cd_issue_trk_i,
+    input  port_mask_t                      cd_issue_beat_i,
+    // Memory completions
+    input  logic                            mrd_done_valid_i,
+    input  mem_done_t                       mrd_done_i,
+    input  logic                            mwr_done_valid_i,
+    input  mem_done_t                       mwr_done_i,
+    input  logic                            repair_done_i,
+    input  trk_idx_t                        repair_done_trk_i,
+    // Requests to the output picks and what they took
+    output trk_mask_t                       mrd_want_o,
+    output mem_req_t      [NumTrackers-1:0] mrd_data_o,
+    input  trk_mask_t                       mrd_take_i,
+    output trk_mask_t                       mwr_want_o,
+    output mem_req_t      [NumTrackers-1:0] mwr_data_o,
+    input  trk_mask_t                       mwr_take_i,
+    output trk_mask_t                       err_want_o,
+    output err_report_t   [NumTrackers-1:0] err_data_o,
+    input  trk_mask_t                       err_take_i,
+    output trk_mask_t                       rep_want_o,
+    output repair_msg_t   [NumTrackers-1:0] rep_data_o,
+    input  trk_mask_t                       rep_take_i,
+    output trk_mask_t     [   NumPorts-1:0] hrsp_want_o,
+    output hrsp_msg_t     [NumTrackers-1:0] hrsp_data_o,
+    input  trk_mask_t                       hrsp_take_i,
+    // Tracker state
+    output req_info_t     [NumTrackers-1:0] req_o,
+    output trk_dat_view_t [NumTrackers-1:0] view_o,
+    output cd_view_t      [NumTrackers-1:0] cd_o,
+    output trk_mask_t                       fin_o,
+    output trk_mask_t                       run_o
+);
+
+  typedef logic [NumErrKinds-1:0] err_kinds_t;
+
+  typedef struct packed {
+    logic         run;
+    logic         victim;
+    flow_e flow;
+    logic         fwd;
+    snp_op_e      snp_op;
+    cache_state_e grant;
+    logic         poison;
+    logic         need_ack;
+    logic         full_mask;
+    core_mask_t   holders_before;
+    logic         unique_before;
+    keyid_t       owner_before;
+    logic         src_owner;
+    logic         mrd_todo;
+    logic         mrd_busy;
+    logic         mrd_done;
+    logic         mrd_err;
+    beat_mask_t   beat_in;
+    beat_mask_t   base_in;
+    beat_mask_t   wd_in;
+    logic         wd_exp;
+    logic         wd_bad;
+    logic         copy;
+    logic         wgo_todo;
+    logic         comp_todo;
+    logic         comp_err;
+    cache_state_e comp_state;
+    logic         cd_todo;
+    logic         cd_go;
+    logic         cd_zero;
+    cache_state_e cd_state;
+    beat_mask_t   cd_out;
+    logic         ack_rcvd;
+    logic         mwr_started;
+    logic         mwr_todo;
+    logic         mwr_busy;
+    logic         mwr_err;
+    err_kinds_t   err_todo;
+    logic         rep_todo;
+    logic         rep_busy;
+    logic         aborted;
+  } trk_state_t;
+
+  trk_state_t [NumTrackers-1:0] trk_q;
+  trk_state_t [NumTrackers-1:0] trk_d;
+  req_info_t  [NumTrackers-1:0] req_q;
+  req_info_t  [NumTrackers-1:0] req_d;
+
+  // Derived per tracker
+  trk_mask_t                    is_read;
+  trk_mask_t                    is_unique_wr;
+  trk_mask_t                    is_writeback;
+  trk_mask_t                    mwr_want;
+  trk_mask_t                    comp_go;
+  trk_mask_t                    fin;
+  err_kinds_t [NumTrackers-1:0] err_pick;
+
+  // Requester ports and their key ID for a victim
+  function automatic port_idx_t lowest_core(core_mask_t holders);
+    port_idx_t port;
+    port = '0;
+    for (int c = NumCores - 1; c >= 0; c--) begin
+      if (holders[c]) port = port_idx_t'(c);
+    end
+    return port;
+  endfunction
+
+  // Start a flow from stage D. The line, way and victim fields are the CAM's.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic trk_state_t start_flow(trk_alloc_t a);
+    /* verilator lint_on UNUSEDSIGNAL */
+    trk_state_t s;
+    s = '0;
+    s.run = 1'b1;
+    s.flow = a.flow;
+    s.fwd = a.fwd;
+    s.snp_op = a.snp_op;
+    s.grant = a.grant_state;
+    s.poison = a.poison;
+    s.need_ack = is_core_port(a.req.port) &&
+        (a.req.op == ReqReadShared || a.req.op == ReqReadUnique || a.req.op == ReqCleanUnique);
+    s.full_mask = &a.req.mask;
+    s.holders_before = a.holders_before;
+    s.unique_before = a.unique_before;
+    s.owner_before = a.owner_before;
+    s.comp_state = StateI;
+    s.comp_err = a.err;
+    s.cd_state = StateI;
+    case (a.flow)
+      FlowRead, FlowReadOnce: begin
+        s.cd_todo  = 1'b1;
+        s.cd_state = (a.flow == FlowReadOnce) ? StateI : a.grant_state;
+        if (a.fwd) begin
+          s.src_owner = 1'b1;
+        end else if (a.poison) begin
+          s.cd_zero  = 1'b1;
+          s.cd_state = StateI;
+        end else begin
+          s.mrd_todo = 1'b1;
+        end
+      end
+      FlowCleanUnique: begin
+        s.comp_todo  = 1'b1;
+        s.comp_state = StateE;
+      end
+      FlowWriteUnique: begin
+        s.wgo_todo  = 1'b1;
+        s.wd_exp    = 1'b1;
+        s.comp_todo = 1'b1;
+        if (!(&a.req.mask)) begin
+          if (a.snp_op == SnpCleanInvalid && a.snp_targets != '0) begin
+            s.src_owner = 1'b1;
+          end else begin
+            s.mrd_todo = 1'b1;
+          end
+        end
+      end
+      FlowWriteBack, FlowFlushWriteBack: begin
+        s.wgo_todo = 1'b1;
+        s.wd_exp   = 1'b1;
+      end
+      FlowPoisonData: begin
+        s.cd_todo  = 1'b1;
+        s.cd_go    = 1'b1;
+        s.cd_zero  = 1'b1;
+        s.cd_state = StateI;
+      end
+      FlowErrorComp: begin
+        s.comp_todo = 1'b1;
+        s.comp_err  = 1'b1;
+      end
+      default: begin
+        s.comp_todo = 1'b1;
+      end
+    endcase
+    return s;
+  endfunction
+
+  // Back-invalidate a victim line and write back its dirty data
+  function automatic trk_state_t start_victim(core_mask_t holders, logic is_unique, keyid_t owner);
+    trk_state_t v;
+    v                = '0;
+    v.run            = 1'b1;
+    v.victim         = 1'b1;
+    v.flow           = FlowRead;
+    v.snp_op         = SnpCleanInvalid;
+    v.src_owner      = holders != '0;
+    v.holders_before = holders;
+    v.unique_before  = is_unique;
+    v.owner_before   = owner;
+    return v;
+  endfunction
+
+  // A victim reports errors under its owner key ID and lowest holder
+  function automatic req_info_t victim_req(line_addr_t addr, keyid_t owner, core_mask_t holders);
+    req_info_t r;
+    r       = '0;
+    r.op    = ReqEvict;
+    r.addr  = addr;
+    r.keyid = owner;
+    r.port  = lowest_core(holders);
+    return r;
+  endfunction
+
+  // Flow classes
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      is_read[t] = !trk_q[t].victim && (trk_q[t].flow == FlowRead || trk_q[t].flow == FlowReadOnce);
+      is_unique_wr[t] = !trk_q[t].victim && trk_q[t].flow == FlowWriteUnique;
+      is_writeback[t] = !trk_q[t].victim &&
+          (trk_q[t].flow == FlowWriteBack || trk_q[t].flow == FlowFlushWriteBack);
+    end
+  end
+
+  // Conditions that start the memory write and the Comp
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+
+      mwr_want[t] = trk_q[t].run && !trk_q[t].mwr_started && !merge_busy_i[t] && (
+          (trk_q[t].victim && snp_i[t].data && snp_i[t].dat_dirty && trk_q[t].beat_in == 2'b11 && !trk_q[t].aborted) ||
+          (is_read[t] && trk_q[t].copy && trk_q[t].beat_in == 2'b11) ||
+          (is_unique_wr[t] && trk_q[t].wd_in == 2'b11 && (trk_q[t].full_mask || trk_q[t].base_in == 2'b11) &&
+           !trk_q[t].aborted && !trk_q[t].mrd_err) ||
+          (is_writeback[t] && trk_q[t].wd_in == 2'b11 && !trk_q[t].wd_bad));
+
+      comp_go[t] = trk_q[t].run && trk_q[t].comp_todo && !trk_q[t].wgo_todo;
+      if (trk_q[t].flow == FlowCleanUnique) begin
+        comp_go[t] = comp_go[t] && (snp_i[t].done || snp_i[t].tmo);
+      end else if (is_unique_wr[t]) begin
+        comp_go[t] = comp_go[t] && (snp_i[t].done || snp_i[t].tmo) && !mwr_want[t] && !trk_q[t].mwr_todo &&
+            !trk_q[t].mwr_busy && (trk_q[t].mwr_started || trk_q[t].aborted || trk_q[t].mrd_err);
+      end
+    end
+  end
+
+  // Next state of every tracker
+  always_comb begin
+    trk_d = trk_q;
+    req_d = req_q;
+
+    for (int t = 0; t < NumTrackers; t++) begin
+      trk_state_t n;
+      logic       ack;
+      beat_mask_t issued;
+      n   = trk_q[t];
+
+      ack = 1'b0;
+      for (int p = 0; p < NumCores; p++) begin
+        if (arsp_in_valid_i[p] && arsp_in_i[p].op == ArspCompAck &&
+            arsp_in_i[p].trk == trk_idx_t'(t) && req_q[t].port == port_idx_t'(p)) begin
+          ack = 1'b1;
+        end
+      end
+
+      issued = '0;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (cd_issue_i[p] && cd_issue_trk_i[p] == trk_idx_t'(t)) begin
+          issued[cd_issue_beat_i[p]] = 1'b1;
+        end
+      end
+
+      if (trk_q[t].run) begin
+        // Snoop data
+        if (ev_i[t].snp_beat != '0 && is_read[t] && trk_q[t].fwd) begin
+          n.cd_go = 1'b1;
+          if (trk_q[t].cd_out == '0) begin
+            n.cd_state = (trk_q[t].flow == FlowReadOnce) ? StateI :
+                (trk_q[t].snp_op == SnpShared) ? StateS : (ev_i[t].snp_dirty ? StateM : StateE);
+          end
+          if (trk_q[t].flow == FlowRead && trk_q[t].snp_op == SnpShared && ev_i[t].snp_dirty) begin
+            n.copy = 1'b1;
+          end
+        end
+        if (is_unique_wr[t]) begin
+          n.base_in = trk_q[t].base_in | ev_i[t].snp_slot | ev_i[t].mem_beat;
+        end else begin
+          n.beat_in = trk_q[t].beat_in | ev_i[t].snp_slot | ev_i[t].mem_beat;
+        end
+        n.cd_out = trk_q[t].cd_out | ev_i[t].snp_fwd | issued;
+
+        // Write data
+        n.wd_in  = trk_q[t].wd_in | ev_i[t].wd_beat;
+        if (ev_i[t].wd_beat != '0 && !ev_i[t].wd_valid) begin
+          n.wd_bad = 1'b1;
+        end
+
+        // Outcome of the snoop that could supply data
+        if (trk_q[t].src_owner) begin
+          if (snp_i[t].data) begin
+            n.src_owner = 1'b0;
+          end else if (snp_i[t].nodata) begin
+            n.src_owner = 1'b0;
+            if (is_read[t] && trk_q[t].poison) begin
+              n.cd_zero  = 1'b1;
+              n.cd_state = StateI;
+            end else if (is_read[t] || is_unique_wr[t]) begin
+              n.mrd_todo = 1'b1;
+              n.cd_state = (trk_q[t].flow == FlowReadOnce) ? StateI : trk_q[t].grant;
+            end
+          end else if (snp_i[t].tmo) begin
+            n.src_owner = 1'b0;
+          end
+        end
+
+        // Memory read
+        if (mrd_take_i[t]) begin
+          n.mrd_todo = 1'b0;
+          n.mrd_busy = 1'b1;
+        end
+        if (mrd_done_valid_i && mrd_done_i.slot == trk_idx_t'(t)) begin
+          n.mrd_busy = 1'b0;
+          n.mrd_done = 1'b1;
+          n.mrd_err  = mrd_done_i.err;
+          if (mrd_done_i.err) begin
+            n.err_todo[ErrKindMemRead] = 1'b1;
+            n.comp_err                 = 1'b1;
+          end
+        end
+
+        // CompData from the slot or poisoned
+        if (trk_q[t].cd_todo && !trk_q[t].cd_go && (trk_q[t].cd_zero || trk_q[t].mrd_done) && (snp_i[t].done || snp_i[t].tmo)) begin
+          n.cd_go = 1'b1;
+          if (trk_q[t].mrd_err) begin
+            n.cd_zero  = 1'b1;
+            n.cd_state = StateI;
+          end
+        end
+        if (trk_q[t].cd_out == 2'b11) begin
+          n.cd_todo = 1'b0;
+        end
+
+        // Snoop timeout
+        if (snp_i[t].tmo_fire) begin
+          n.err_todo[ErrKindTimeout] = 1'b1;
+          n.rep_todo                 = !trk_q[t].victim && way_valid_i[t];
+          n.comp_err                 = 1'b1;
+          n.aborted                  = !(trk_q[t].victim && snp_i[t].data);
+          if (trk_q[t].cd_todo && !(trk_q[t].fwd && snp_i[t].data)) begin
+            n.cd_zero = 1'b1;
+            n.cd_go   = 1'b1;
+            if (trk_q[t].cd_out == '0) begin
+              n.cd_state = StateI;
+            end
+          end
+          if (trk_q[t].mrd_todo && !mrd_take_i[t]) begin
+            n.mrd_todo = 1'b0;
+          end
+        end
+
+        // Memory write
+        if (mwr_want[t]) begin
+          n.mwr_started = 1'b1;
+          n.mwr_todo    = 1'b1;
+        end
+        if (mwr_take_i[t]) begin
+          n.mwr_todo = 1'b0;
+          n.mwr_busy = 1'b1;
+        end
+        if (mwr_done_valid_i && mwr_done_i.slot == trk_idx_t'(t)) begin
+          n.mwr_busy = 1'b0;
+          if (mwr_done_i.err) begin
+            n.mwr_err                   = 1'b1;
+            n.comp_err                  = 1'b1;
+            n.err_todo[ErrKindMemWrite] = 1'b1;
+          end
+        end
+
+        // Responses, WriteGo first
+        if (hrsp_take_i[t]) begin
+          if (trk_q[t].wgo_todo) begin
+            n.wgo_todo = 1'b0;
+          end else begin
+            n.comp_todo = 1'b0;
+          end
+        end
+
+        if (ack) begin
+          n.ack_rcvd = 1'b1;
+        end
+
+        // Error reports and the filter repair
+        if (err_take_i[t]) begin
+          n.err_todo = n.err_todo & ~err_pick[t];
+        end
+        if (rep_take_i[t]) begin
+          n.rep_todo = 1'b0;
+          n.rep_busy = 1'b1;
+        end
+        if (repair_done_i && repair_done_trk_i == trk_idx_t'(t)) begin
+          n.rep_busy = 1'b0;
+        end
+      end
+
+      // Release
+      if (retire_i[t]) begin
+        n = '0;
+      end
+      trk_d[t] = n;
+    end
+
+    // Allocation from stage D
+    if (alloc_valid_i) begin
+      req_d[alloc_i.trk] = alloc_i.req;
+      if (alloc_i.kind == AllocActive) begin
+        trk_d[alloc_i.trk] = start_flow(alloc_i);
+      end else begin
+        trk_d[alloc_i.trk] = '0;
+      end
+    end
+
+    // Victim hand-off
+    if (alloc_valid_i && alloc_i.victim.valid) begin
+      trk_d[alloc_i.victim.trk] =
+          start_victim(alloc_i.victim.holders, alloc_i.victim.is_unique, alloc_i.victim.owner);
+      req_d[alloc_i.victim.trk] =
+          victim_req(alloc_i.victim.addr, alloc_i.victim.owner, alloc_i.victim.holders);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trk_q <= '0;
+      req_q <= '0;
+    end else begin
+      trk_q <= trk_d;
+      req_q <= req_d;
+    end
+  end
+
+  // Done when nothing is owed or outstanding
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      fin[t] = trk_q[t].run && !trk_q[t].src_owner && !trk_q[t].mrd_todo && !trk_q[t].mrd_busy && !trk_q[t].cd_todo &&
+          !trk_q[t].wgo_todo && !trk_q[t].comp_todo && (!trk_q[t].wd_exp || trk_q[t].wd_in == 2'b11) && !mwr_want[t] &&
+          !trk_q[t].mwr_todo && !trk_q[t].mwr_busy && (!trk_q[t].need_ack || trk_q[t].ack_rcvd) && (snp_i[t].done || snp_i[t].tmo) &&
+          (trk_q[t].err_todo == '0) && !trk_q[t].rep_todo && !trk_q[t].rep_busy && !merge_busy_i[t];
+    end
+  end
+
+  assign fin_o = fin;
+
+  // Requests to the output picks
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      core_mask_t  requester;
+      core_mask_t  keep;
+      logic        has_line;
+      hrsp_msg_t   h;
+      err_report_t er;
+      requester     = core_bit(req_q[t].port);
+
+      run_o[t]      = trk_q[t].run;
+      mrd_want_o[t] = trk_q[t].run && trk_q[t].mrd_todo;
+      mrd_data_o[t] = '{slot: trk_idx_t'(t), addr: line_axi_addr(req_q[t].addr)};
+      mwr_want_o[t] = trk_q[t].run && trk_q[t].mwr_todo;
+      mwr_data_o[t] = '{slot: trk_idx_t'(t), addr: line_axi_addr(req_q[t].addr)};
+
+      // Oldest kind of error first
+      err_pick[t]   = '0;
+      if (trk_q[t].err_todo[ErrKindTimeout]) begin
+        err_pick[t][ErrKindTimeout] = 1'b1;
+      end else if (trk_q[t].err_todo[ErrKindMemRead]) begin
+        err_pick[t][ErrKindMemRead] = 1'b1;
+      end else if (trk_q[t].err_todo[ErrKindMemWrite]) begin
+        err_pick[t][ErrKindMemWrite] = 1'b1;
+      end
+      er.cls = err_pick[t][ErrKindTimeout] ? ErrSnpTimeout :
+          err_pick[t][ErrKindMemRead] ? ErrMemRead : ErrMemWrite;
+      er.addr = req_q[t].addr;
+      er.keyid = req_q[t].keyid;
+      er.port = req_q[t].port;
+      err_want_o[t] = trk_q[t].run && (trk_q[t].err_todo != '0);
+      err_data_o[t] = er;
+
+      // Repair: silent cores as before, the requester only if it has the line
+      keep = trk_q[t].holders_before & ~(snp_i[t].targets & ~snp_i[t].silent);
+      if (snp_i[t].data) begin
+        keep[snp_i[t].dat_src] = snp_i[t].dat_state != StateI;
+      end
+      has_line = trk_q[t].fwd && snp_i[t].data && trk_q[t].flow == FlowRead && !trk_q[t].victim;
+      rep_want_o[t] = trk_q[t].run && trk_q[t].rep_todo;
+      rep_data_o[t].trk = trk_idx_t'(t);
+      rep_data_o[t].addr = req_q[t].addr;
+      rep_data_o[t].info.way = trk_way_i[t];
+      rep_data_o[t].info.presence = (keep & ~requester) | (has_line ? requester : '0);
+      rep_data_o[t].info.is_unique = has_line ? (trk_q[t].cd_state != StateS) : trk_q[t].unique_before;
+      rep_data_o[t].info.owner = (has_line && trk_q[t].cd_state != StateS) ? req_q[t].keyid : trk_q[t].owner_before;
+
+      // WriteGo or Comp
+      h = '0;
+      h.txn_id = req_q[t].txn_id;
+      h.trk = trk_idx_t'(t);
+      if (trk_q[t].wgo_todo) begin
+        h.op    = HrspWriteGo;
+        h.state = StateI;
+      end else begin
+        h.op    = HrspComp;
+        h.state = trk_q[t].comp_err ? StateI : trk_q[t].comp_state;
+        h.err   = trk_q[t].comp_err;
+      end
+      hrsp_data_o[t] = h;
+      for (int p = 0; p < NumPorts; p++) begin
+        hrsp_want_o[p][t] = (trk_q[t].wgo_todo || comp_go[t]) && trk_q[t].run &&
+            (req_q[t].port == port_idx_t'(p));
+      end
+
+    end
+  end
+
+  // Tracker views for beat steering and CompData
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      view_o[t].run = trk_q[t].run;
+      view_o[t].port = req_q[t].port;
+      view_o[t].txn_id = req_q[t].txn_id;
+      if (trk_q[t].victim) begin
+        view_o[t].snp_mode = SdCapture;
+      end else if (is_read[t] && trk_q[t].fwd) begin
+        view_o[t].snp_mode = SdForward;
+      end else if (is_unique_wr[t] && !trk_q[t].full_mask && trk_q[t].snp_op == SnpCleanInvalid) begin
+        view_o[t].snp_mode = SdBase;
+      end else begin
+        view_o[t].snp_mode = SdDrop;
+      end
+      view_o[t].fwd_copy = trk_q[t].flow == FlowRead && trk_q[t].snp_op == SnpShared;
+      view_o[t].fwd_clean = (trk_q[t].flow == FlowReadOnce) ? StateI :
+          (trk_q[t].snp_op == SnpShared) ? StateS : StateE;
+      view_o[t].fwd_dirty = (trk_q[t].flow == FlowReadOnce) ? StateI :
+          (trk_q[t].snp_op == SnpShared) ? StateS : StateM;
+      view_o[t].wd_want = trk_q[t].wd_exp ? ~trk_q[t].wd_in : '0;
+      view_o[t].wd_unique = is_unique_wr[t];
+      view_o[t].wd_merge = (is_unique_wr[t] && !trk_q[t].full_mask) ? trk_q[t].base_in : '0;
+      view_o[t].base_merge = is_unique_wr[t] ? trk_q[t].wd_in : '0;
+      view_o[t].cd_first_out = trk_q[t].cd_out[0];
+
+      // CompData beats
+      cd_o[t].beat = trk_q[t].cd_out[0];
+      cd_o[t].zero = trk_q[t].cd_zero;
+      cd_o[t].req    = trk_q[t].run && trk_q[t].cd_todo && trk_q[t].cd_go && (trk_q[t].cd_out != 2'b11) &&
+          (trk_q[t].cd_zero || trk_q[t].beat_in[trk_q[t].cd_out[0]]);
+      cd_o[t].port = req_q[t].port;
+      cd_o[t].txn_id = req_q[t].txn_id;
+      cd_o[t].state = trk_q[t].cd_zero ? StateI : trk_q[t].cd_state;
+    end
+  end
+
+  assign req_o = req_q;
+
+  // A tracker leaves only when its flow is done
+  `NHN_ASSERT(retire_when_done, (retire_i & ~fin) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(alloc_idle_tracker, alloc_valid_i |-> !trk_q[alloc_i.trk].run, clk_i, rst_ni)
+  `NHN_ASSERT(victim_idle_tracker,
+              alloc_valid_i && alloc_i.victim.valid |-> !trk_q[alloc_i.victim.trk].run, clk_i,
+              rst_ni)
+  `NHN_ASSERT(
+      read_has_source,
+      alloc_valid_i && alloc_i.kind == AllocActive && (alloc_i.flow == FlowRead || alloc_i.flow == FlowReadOnce) |-> alloc_i.fwd || alloc_i.mem_read || alloc_i.poison,
+      clk_i, rst_ni)
+  `NHN_ASSERT(mrd_done_for_read, mrd_done_valid_i |-> trk_q[mrd_done_i.slot].mrd_busy, clk_i,
+              rst_ni)
+  `NHN_ASSERT(mwr_done_for_write, mwr_done_valid_i |-> trk_q[mwr_done_i.slot].mwr_busy, clk_i,
+              rst_ni)
+  `NHN_ASSERT(repair_done_for_repair, repair_done_i |-> trk_q[repair_done_trk_i].rep_busy, clk_i,
+              rst_ni)
+  `NHN_ASSERT(repair_with_way, (rep_want_o & ~way_valid_i) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(no_slot_use_after_release,
+              (retire_i & (mrd_want_o | mwr_want_o | merge_busy_i)) == '0, clk_i, rst_ni)
+
+endmodule

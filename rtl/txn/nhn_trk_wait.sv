@@ -1,0 +1,356 @@
+// Line CAM, wait lists and wake-up
+
+`include "nhn_assert.svh"
+
+module nhn_trk_wait
+  import nhn_pkg::*;
+  import nhn_txn_pkg::*;
+(
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    // Stage D, of which the line and way fields are used here
+    input  logic                         alloc_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  trk_alloc_t                   alloc_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Flows that are done
+    input  trk_mask_t                    fin_i,
+    input  req_info_t  [NumTrackers-1:0] req_i,
+    // Line CAM and busy ways
+    output trk_mask_t                    cam_valid_o,
+    output trk_mask_t                    way_valid_o,
+    output sf_set_t    [NumTrackers-1:0] trk_set_o,
+    output sf_way_t    [NumTrackers-1:0] trk_way_o,
+    output trk_mask_t                    retire_o,
+    output trk_mask_t                    handover_valid_o,
+    output trk_idx_t   [NumTrackers-1:0] handover_idx_o,
+    // Re-entry at stage A
+    output logic                         wake_valid_o,
+    output trk_idx_t                     wake_trk_o,
+    output req_info_t                    wake_req_o,
+    input  logic                         wake_ready_i,
+    // Trackers held here
+    output trk_mask_t                    held_o
+);
+
+  typedef enum logic [2:0] {
+    PhIdle    = 3'd0,
+    PhWait    = 3'd1,
+    PhPark    = 3'd2,
+    PhWoken   = 3'd3,
+    PhReenter = 3'd4
+  } phase_e;
+
+  phase_e    [NumTrackers-1:0] phase_q;
+  phase_e    [NumTrackers-1:0] phase_d;
+  trk_mask_t                   cam_q;
+  trk_mask_t                   cam_d;
+  trk_mask_t                   has_next_q;
+  trk_mask_t                   has_next_d;
+  trk_idx_t  [NumTrackers-1:0] next_q;
+  trk_idx_t  [NumTrackers-1:0] next_d;
+  trk_idx_t  [NumTrackers-1:0] tail_q;
+  trk_idx_t  [NumTrackers-1:0] tail_d;
+  sf_set_t   [NumTrackers-1:0] set_q;
+  sf_set_t   [NumTrackers-1:0] set_d;
+  sf_way_t   [NumTrackers-1:0] way_q;
+  sf_way_t   [NumTrackers-1:0] way_d;
+  trk_mask_t                   wvalid_q;
+  trk_mask_t                   wvalid_d;
+
+  // Hand-over, one per cycle
+  trk_mask_t                   ho_want;
+  trk_mask_t                   ho_gnt;
+  // Grant vectors select the sources, so the indices stay unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  trk_idx_t                    ho_src;
+  trk_idx_t                    wake_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                        ho_valid;
+  trk_idx_t                    ho_dst;
+  trk_idx_t                    ho_tail;
+  sf_set_t                     ho_set;
+  sf_way_t                     ho_way;
+  logic                        ho_wvalid;
+  trk_mask_t                   retire;
+  logic                        any_retire;
+
+  // Append behind the line's owner
+  logic                        append;
+  trk_idx_t                    owner;
+  trk_idx_t                    owner_tail;
+  trk_idx_t                    append_after;
+
+  // Wake-up
+  trk_mask_t                   woken;
+  trk_mask_t                   wake_take;
+  wake_msg_t [NumTrackers-1:0] wake_data;
+  wake_msg_t                   wake_msg;
+
+  // Pick one retiring owner with waiters per cycle
+  assign ho_want = fin_i & has_next_q;
+
+  nhn_rr_arb #(
+      .N(NumTrackers)
+  ) u_ho_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (ho_want),
+      .advance_i(1'b1),
+      .gnt_o    (ho_gnt),
+      .gnt_idx_o(ho_src),
+      .valid_o  (ho_valid)
+  );
+
+  assign retire     = (fin_i & ~has_next_q) | ho_gnt;
+  assign any_retire = retire != '0;
+
+  always_comb begin
+    ho_dst    = '0;
+    ho_tail   = '0;
+    ho_set    = '0;
+    ho_way    = '0;
+    ho_wvalid = 1'b0;
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (ho_gnt[t]) begin
+        ho_dst    = ho_dst | next_q[t];
+        ho_tail   = ho_tail | tail_q[t];
+        ho_set    = ho_set | set_q[t];
+        ho_way    = ho_way | way_q[t];
+        ho_wvalid = ho_wvalid | wvalid_q[t];
+      end
+    end
+  end
+
+  // Find the last tracker of the line after this cycle's hand-over
+  assign append = alloc_valid_i && (alloc_i.kind == AllocWait);
+  assign owner  = alloc_i.line_trk;
+
+  always_comb begin
+    owner_tail = '0;
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (owner == trk_idx_t'(t)) begin
+        owner_tail = tail_q[t];
+      end
+    end
+  end
+
+  assign append_after = (ho_valid && ho_dst == owner) ? ho_tail : owner_tail;
+
+  // Next state of every tracker
+  always_comb begin
+    phase_d    = phase_q;
+    cam_d      = cam_q;
+    has_next_d = has_next_q;
+    next_d     = next_q;
+    tail_d     = tail_q;
+    set_d      = set_q;
+    way_d      = way_q;
+    wvalid_d   = wvalid_q;
+
+    for (int t = 0; t < NumTrackers; t++) begin
+      // Leave the CAM
+      if (retire[t]) begin
+        cam_d[t]      = 1'b0;
+        has_next_d[t] = 1'b0;
+        wvalid_d[t]   = 1'b0;
+      end
+
+      // Take over the line
+      if (ho_valid && ho_dst == trk_idx_t'(t)) begin
+        cam_d[t]    = 1'b1;
+        tail_d[t]   = ho_tail;
+        set_d[t]    = ho_set;
+        way_d[t]    = ho_way;
+        wvalid_d[t] = ho_wvalid;
+        phase_d[t]  = PhWoken;
+      end
+
+      // Wake parked trackers on any retirement
+      if (phase_q[t] == PhPark && any_retire) begin
+        phase_d[t] = PhWoken;
+      end
+
+      if (wake_take[t]) begin
+        phase_d[t] = PhReenter;
+      end
+    end
+
+    // Allocation from stage D
+    if (alloc_valid_i) begin
+      case (alloc_i.kind)
+        AllocWait: begin
+          phase_d[alloc_i.trk]    = PhWait;
+          has_next_d[alloc_i.trk] = 1'b0;
+        end
+        AllocPark: begin
+          phase_d[alloc_i.trk] = any_retire ? PhWoken : PhPark;
+          if (cam_q[alloc_i.trk]) begin
+            set_d[alloc_i.trk]    = alloc_i.set;
+            way_d[alloc_i.trk]    = alloc_i.way;
+            wvalid_d[alloc_i.trk] = alloc_i.way_valid;
+          end
+        end
+        default: begin
+          phase_d[alloc_i.trk] = PhIdle;
+          if (!cam_q[alloc_i.trk]) begin
+            has_next_d[alloc_i.trk] = 1'b0;
+            tail_d[alloc_i.trk]     = alloc_i.trk;
+          end
+          cam_d[alloc_i.trk]    = 1'b1;
+          set_d[alloc_i.trk]    = alloc_i.set;
+          way_d[alloc_i.trk]    = alloc_i.way;
+          wvalid_d[alloc_i.trk] = alloc_i.way_valid;
+        end
+      endcase
+
+      // Link the new waiter behind the last one
+      if (append) begin
+        next_d[append_after]     = alloc_i.trk;
+        has_next_d[append_after] = 1'b1;
+        tail_d[owner]            = alloc_i.trk;
+      end
+    end
+
+    // Victim hand-off: active at once, without a way
+    if (alloc_valid_i && alloc_i.victim.valid) begin
+      phase_d[alloc_i.victim.trk]    = PhIdle;
+      cam_d[alloc_i.victim.trk]      = 1'b1;
+      has_next_d[alloc_i.victim.trk] = 1'b0;
+      tail_d[alloc_i.victim.trk]     = alloc_i.victim.trk;
+      set_d[alloc_i.victim.trk]      = line_set(alloc_i.victim.addr);
+      way_d[alloc_i.victim.trk]      = '0;
+      wvalid_d[alloc_i.victim.trk]   = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q    <= '{default: PhIdle};
+      cam_q      <= '0;
+      has_next_q <= '0;
+      next_q     <= '0;
+      tail_q     <= '0;
+      set_q      <= '0;
+      way_q      <= '0;
+      wvalid_q   <= '0;
+    end else begin
+      phase_q    <= phase_d;
+      cam_q      <= cam_d;
+      has_next_q <= has_next_d;
+      next_q     <= next_d;
+      tail_q     <= tail_d;
+      set_q      <= set_d;
+      way_q      <= way_d;
+      wvalid_q   <= wvalid_d;
+    end
+  end
+
+  // Send woken trackers back to stage A
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      woken[t]     = phase_q[t] == PhWoken;
+      wake_data[t] = '{trk: trk_idx_t'(t), req: req_i[t]};
+    end
+  end
+
+  nhn_txn_pick #(
+      .N    (NumTrackers),
+      .Width($bits(wake_msg_t))
+  ) u_wake_pick (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (woken),
+      .data_i (wake_data),
+      .take_o (wake_take),
+      .valid_o(wake_valid_o),
+      .data_o (wake_msg),
+      .idx_o  (wake_idx),
+      .ready_i(wake_ready_i)
+  );
+
+  assign wake_trk_o = wake_msg.trk;
+  assign wake_req_o = wake_msg.req;
+
+  // Outputs
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      held_o[t] = phase_q[t] != PhIdle;
+    end
+  end
+
+  assign cam_valid_o      = cam_q;
+  assign way_valid_o      = cam_q & wvalid_q;
+  assign trk_set_o        = set_q;
+  assign trk_way_o        = way_q;
+  assign retire_o         = retire;
+  assign handover_valid_o = ho_gnt;
+  assign handover_idx_o   = next_q;
+
+  // Checks of the lists and the CAM
+`ifndef SYNTHESIS
+  logic       list_ok;
+  logic       cam_unique_ok;
+  line_addr_t new_addr;
+  logic       new_entry;
+
+  always_comb begin
+    list_ok = 1'b1;
+    for (int w = 0; w < NumTrackers; w++) begin
+      int preds;
+      preds = 0;
+      for (int t = 0; t < NumTrackers; t++) begin
+        if (has_next_q[t] && next_q[t] == trk_idx_t'(w) && (cam_q[t] || phase_q[t] == PhWait)) begin
+          preds++;
+        end
+      end
+      if (phase_q[w] == PhWait && preds != 1) list_ok = 1'b0;
+      if (phase_q[w] != PhWait && preds != 0) list_ok = 1'b0;
+      if (has_next_q[w] && next_q[w] == trk_idx_t'(w)) list_ok = 1'b0;
+      if (has_next_q[w] && !(cam_q[w] || phase_q[w] == PhWait)) list_ok = 1'b0;
+    end
+  end
+
+  // A line enters the CAM only where no other active tracker holds it
+  always_comb begin
+    new_entry     = 1'b0;
+    new_addr      = '0;
+    cam_unique_ok = 1'b1;
+    if (alloc_valid_i && alloc_i.kind == AllocActive && !cam_q[alloc_i.trk]) begin
+      new_entry = 1'b1;
+      new_addr  = alloc_i.req.addr;
+      for (int t = 0; t < NumTrackers; t++) begin
+        if (cam_q[t] && !retire[t] && req_i[t].addr == new_addr) cam_unique_ok = 1'b0;
+      end
+    end
+    if (alloc_valid_i && alloc_i.victim.valid) begin
+      for (int t = 0; t < NumTrackers; t++) begin
+        if (cam_q[t] && !retire[t] && req_i[t].addr == alloc_i.victim.addr) begin
+          cam_unique_ok = 1'b0;
+        end
+      end
+      if (new_entry && new_addr == alloc_i.victim.addr) cam_unique_ok = 1'b0;
+    end
+  end
+
+  `NHN_ASSERT(wait_list_integrity, list_ok, clk_i, rst_ni)
+  `NHN_ASSERT(one_active_per_line, cam_unique_ok, clk_i, rst_ni)
+`endif
+
+  `NHN_ASSERT(retire_only_active, (fin_i & ~cam_q) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(append_behind_owner,
+              append |-> cam_q[owner] && !retire[owner] && owner != alloc_i.trk, clk_i, rst_ni)
+  `NHN_ASSERT(wait_not_in_cam, append |-> !cam_q[alloc_i.trk], clk_i, rst_ni)
+  `NHN_ASSERT(alloc_held_only_on_reentry,
+              alloc_valid_i && held_o[alloc_i.trk] |-> phase_q[alloc_i.trk] == PhReenter, clk_i,
+              rst_ni)
+  `NHN_ASSERT(
+      victim_free,
+      alloc_valid_i && alloc_i.victim.valid |-> !held_o[alloc_i.victim.trk] && !cam_q[alloc_i.victim.trk] && alloc_i.victim.trk != alloc_i.trk,
+      clk_i, rst_ni)
+  `NHN_ASSERT(handover_to_waiter, ho_valid |-> phase_q[ho_dst] == PhWait, clk_i, rst_ni)
+  `NHN_ASSERT(woken_only_here, (wake_take & ~woken) == '0, clk_i, rst_ni)
+  `NHN_ASSERT_HANDSHAKE(wake_stable, wake_valid_o, wake_ready_i, {wake_trk_o, wake_req_o}, clk_i,
+                        rst_ni)
+
+endmodule

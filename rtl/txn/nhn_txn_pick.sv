@@ -1,0 +1,80 @@
+// Tracker pick into an output register
+
+`include "nhn_assert.svh"
+
+module nhn_txn_pick
+  import nhn_pkg::*;
+#(
+    parameter int unsigned N = NumTrackers,
+    parameter int unsigned Width = 8
+) (
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic [                      N-1:0]            req_i,
+    input  logic [                      N-1:0][Width-1:0] data_i,
+    output logic [                      N-1:0]            take_o,
+    output logic                                          valid_o,
+    output logic [                  Width-1:0]            data_o,
+    output logic [(N > 1 ? $clog2(N) : 1)-1:0]            idx_o,
+    input  logic                                          ready_i
+);
+
+  localparam int unsigned IdxW = (N > 1) ? $clog2(N) : 1;
+
+  logic [    N-1:0] gnt;
+  logic [ IdxW-1:0] gnt_idx;
+  logic             any;
+  logic             load;
+  logic [Width-1:0] pick_data;
+  logic             valid_q;
+  logic [Width-1:0] data_q;
+  logic [ IdxW-1:0] idx_q;
+
+  nhn_rr_arb #(
+      .N(N)
+  ) u_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (req_i),
+      .advance_i(load),
+      .gnt_o    (gnt),
+      .gnt_idx_o(gnt_idx),
+      .valid_o  (any)
+  );
+
+  // Load when the register empties
+  assign load   = any && (!valid_q || ready_i);
+  assign take_o = load ? gnt : '0;
+
+  always_comb begin
+    pick_data = '0;
+    for (int i = 0; i < N; i++) begin
+      pick_data = pick_data | (gnt[i] ? data_i[i] : '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+      data_q  <= '0;
+      idx_q   <= '0;
+    end else begin
+      if (load) begin
+        valid_q <= 1'b1;
+        data_q  <= pick_data;
+        idx_q   <= gnt_idx;
+      end else if (ready_i) begin
+        valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign valid_o = valid_q;
+  assign data_o  = data_q;
+  assign idx_o   = idx_q;
+
+  `NHN_ASSERT_HANDSHAKE(out_stable, valid_o, ready_i, {data_o, idx_o}, clk_i, rst_ni)
+  `NHN_ASSERT_ONEHOT0(take_onehot, take_o, clk_i, rst_ni)
+  `NHN_ASSERT(take_requested, (take_o & ~req_i) == '0, clk_i, rst_ni)
+
+endmodule
