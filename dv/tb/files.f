@@ -1,0 +1,12 @@
+tb_pkg.sv
+tb_ref_pkg.sv
+tb_link_bfm.sv
+tb_core_bfm.sv
+tb_io_bfm.sv
+tb_axi_mem.sv
+tb_axi_check.sv
+tb_link_check.sv
+tb_crypto_model.sv
+tb_apb_bfm.sv
+tb_tests.sv
+tb_top.sv

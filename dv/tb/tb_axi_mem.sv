@@ -1,0 +1,324 @@
+// AXI4 memory slave with latency, reordering, errors and an attacker port
+
+module tb_axi_mem
+  import nhn_pkg::*;
+  import tb_pkg::*;
+(
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     awvalid_i,
+    output logic                     awready_o,
+    input  axi_id_t                  awid_i,
+    input  axi_addr_t                awaddr_i,
+    input  logic      [         7:0] awlen_i,
+    input  logic      [         2:0] awsize_i,
+    input  logic      [         1:0] awburst_i,
+    input  logic                     wvalid_i,
+    output logic                     wready_o,
+    input  logic      [AxiDataW-1:0] wdata_i,
+    input  logic      [AxiStrbW-1:0] wstrb_i,
+    input  logic                     wlast_i,
+    output logic                     bvalid_o,
+    input  logic                     bready_i,
+    output axi_id_t                  bid_o,
+    output logic      [         1:0] bresp_o,
+    input  logic                     arvalid_i,
+    output logic                     arready_o,
+    input  axi_id_t                  arid_i,
+    input  axi_addr_t                araddr_i,
+    input  logic      [         7:0] arlen_i,
+    input  logic      [         2:0] arsize_i,
+    input  logic      [         1:0] arburst_i,
+    output logic                     rvalid_o,
+    input  logic                     rready_i,
+    output axi_id_t                  rid_o,
+    output logic      [AxiDataW-1:0] rdata_o,
+    output logic      [         1:0] rresp_o,
+    output logic                     rlast_o
+);
+
+  localparam int unsigned WriteAhead = 8;
+
+  typedef struct {
+    axi_id_t         id;
+    line_addr_t      addr;
+    longint unsigned ready;
+    int unsigned     beat;
+    logic [1:0]      resp;
+    line_data_t      data;
+  } read_t;
+
+  typedef struct {
+    axi_id_t    id;
+    line_addr_t addr;
+  } aw_t;
+
+  typedef struct {
+    logic [AxiDataW-1:0] data;
+    logic                last;
+  } w_beat_t;
+
+  typedef struct {
+    axi_id_t         id;
+    line_addr_t      addr;
+    longint unsigned ready;
+    logic [1:0]      resp;
+  } bresp_t;
+
+  typedef struct {
+    bit          write;
+    line_addr_t  addr;
+    logic [1:0]  resp;
+    int unsigned count;
+  } err_rule_t;
+
+  // Storage and attacker copies
+  line_data_t mem[line_addr_t];
+  line_data_t saved[line_addr_t];
+
+  // Knobs
+  int unsigned rd_lat_min;
+  int unsigned rd_lat_max;
+  int unsigned wr_lat_min;
+  int unsigned wr_lat_max;
+  bit reorder;
+  bit interleave;
+  int unsigned stall_pct;
+  err_rule_t rules[$];
+
+  // State
+  read_t reads[$];
+  aw_t aws[$];
+  w_beat_t wbeats[$];
+  bresp_t bresps[$];
+  int r_cur;
+  int b_cur;
+
+  // Statistics
+  int unsigned rd_count[line_addr_t];
+  int unsigned wr_count[line_addr_t];
+  int unsigned reads_total;
+  int unsigned writes_total;
+  int unsigned errors_injected;
+  int unsigned max_reads_out;
+
+  initial begin
+    rd_lat_min = 60;
+    rd_lat_max = 60;
+    wr_lat_min = 60;
+    wr_lat_max = 60;
+    reorder = 0;
+    interleave = 0;
+    stall_pct = 0;
+  end
+
+  function automatic line_data_t peek(line_addr_t addr);
+    if (mem.exists(addr)) return mem[addr];
+    return init_line(addr);
+  endfunction
+
+  function automatic void set_latency(int unsigned rmin, int unsigned rmax, int unsigned wmin,
+                                      int unsigned wmax);
+    rd_lat_min = rmin;
+    rd_lat_max = (rmax < rmin) ? rmin : rmax;
+    wr_lat_min = wmin;
+    wr_lat_max = (wmax < wmin) ? wmin : wmax;
+  endfunction
+
+  // Answer the next count transfers of a line with an error response
+  function automatic void inject(bit write, line_addr_t addr, logic [1:0] resp, int unsigned count);
+    err_rule_t r;
+    r.write = write;
+    r.addr  = addr;
+    r.resp  = resp;
+    r.count = count;
+    rules.push_back(r);
+  endfunction
+
+  function automatic logic [1:0] take_rule(bit write, line_addr_t addr);
+    foreach (rules[i]) begin
+      if (rules[i].write == write && rules[i].addr == addr && rules[i].count != 0) begin
+        rules[i].count--;
+        errors_injected++;
+        return rules[i].resp;
+      end
+    end
+    return AxiOkay;
+  endfunction
+
+  function automatic void clear_rules();
+    rules.delete();
+  endfunction
+
+  function automatic int unsigned rules_left();
+    int unsigned n = 0;
+    foreach (rules[i]) n += rules[i].count;
+    return n;
+  endfunction
+
+  // Attacker port
+  function automatic void attack_rewrite(line_addr_t addr, line_data_t data);
+    mem[addr] = data;
+  endfunction
+
+  function automatic void attack_save(line_addr_t addr);
+    saved[addr] = peek(addr);
+  endfunction
+
+  function automatic void attack_replay(line_addr_t addr);
+    if (saved.exists(addr)) mem[addr] = saved[addr];
+  endfunction
+
+  function automatic bit idle();
+    return reads.size() == 0 && aws.size() == 0 && wbeats.size() == 0 && bresps.size() == 0;
+  endfunction
+
+  function automatic bit stall();
+    return $urandom_range(0, 99) < stall_pct;
+  endfunction
+
+  function automatic line_addr_t addr_line(axi_addr_t a);
+    return a[PhysAddrW-1:LineOffsetW];
+  endfunction
+
+  // Pick the next transfer among those that are due
+  function automatic int pick_read();
+    int due[$];
+    foreach (reads[i]) begin
+      if (!interleave && reads[i].beat == 1) return i;
+    end
+    if (!reorder) return (reads.size() != 0 && reads[0].ready <= cycle) ? 0 : -1;
+    foreach (reads[i]) if (reads[i].ready <= cycle) due.push_back(i);
+    if (due.size() == 0) return -1;
+    return due[$urandom_range(0, due.size()-1)];
+  endfunction
+
+  function automatic int pick_bresp();
+    int due[$];
+    if (!reorder) return (bresps.size() != 0 && bresps[0].ready <= cycle) ? 0 : -1;
+    foreach (bresps[i]) if (bresps[i].ready <= cycle) due.push_back(i);
+    if (due.size() == 0) return -1;
+    return due[$urandom_range(0, due.size()-1)];
+  endfunction
+
+  // Read address and data
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arready_o <= 1'b0;
+      rvalid_o <= 1'b0;
+      rid_o <= '0;
+      rdata_o <= '0;
+      rresp_o <= '0;
+      rlast_o <= 1'b0;
+      reads.delete();
+      r_cur = -1;
+    end else begin
+      if (arvalid_i && arready_o) begin
+        read_t r;
+        r.id = arid_i;
+        r.addr = addr_line(araddr_i);
+        r.ready = cycle + $urandom_range(rd_lat_min, rd_lat_max);
+        r.beat = 0;
+        r.resp = take_rule(1'b0, r.addr);
+        r.data = (r.resp == AxiOkay) ? peek(r.addr) : {16{32'hBAD0_BAD0}};
+        reads.push_back(r);
+        if (!rd_count.exists(r.addr)) rd_count[r.addr] = 0;
+        rd_count[r.addr]++;
+        reads_total++;
+        if (reads.size() > max_reads_out) max_reads_out = reads.size();
+        tb_debug($sformatf("axi: AR id %0d line %h resp %0d", r.id, r.addr, r.resp));
+      end
+      arready_o <= !stall();
+
+      // Retire the beat that was accepted, then offer the next
+      if (rvalid_o && rready_i) begin
+        reads[r_cur].beat++;
+        if (reads[r_cur].beat == BeatsPerLine) reads.delete(r_cur);
+        r_cur = -1;
+      end
+      if (!(rvalid_o && !rready_i)) begin
+        r_cur = pick_read();
+        if (r_cur >= 0) begin
+          rvalid_o <= 1'b1;
+          rid_o <= reads[r_cur].id;
+          rdata_o <= reads[r_cur].data[reads[r_cur].beat*BeatW+:BeatW];
+          rresp_o <= reads[r_cur].resp;
+          rlast_o <= (reads[r_cur].beat == BeatsPerLine - 1);
+        end else begin
+          rvalid_o <= 1'b0;
+          rdata_o  <= {8{$urandom()}};
+        end
+      end
+    end
+  end
+
+  // Write address, data and response
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      awready_o <= 1'b0;
+      wready_o <= 1'b0;
+      bvalid_o <= 1'b0;
+      bid_o <= '0;
+      bresp_o <= '0;
+      aws.delete();
+      wbeats.delete();
+      bresps.delete();
+      b_cur = -1;
+    end else begin
+      if (awvalid_i && awready_o) begin
+        aw_t a;
+        a.id   = awid_i;
+        a.addr = addr_line(awaddr_i);
+        aws.push_back(a);
+      end
+      if (wvalid_i && wready_o) begin
+        w_beat_t w;
+        w.data = wdata_i;
+        w.last = wlast_i;
+        wbeats.push_back(w);
+      end
+      awready_o <= !stall();
+      wready_o  <= !stall() && wbeats.size() < WriteAhead;
+
+      // Complete a write once its address and both beats are in
+      if (aws.size() != 0 && wbeats.size() >= BeatsPerLine) begin
+        aw_t a;
+        line_data_t d;
+        bresp_t b;
+        a = aws.pop_front();
+        d[0+:BeatW] = wbeats.pop_front().data;
+        d[BeatW+:BeatW] = wbeats.pop_front().data;
+        b.id = a.id;
+        b.addr = a.addr;
+        b.ready = cycle + $urandom_range(wr_lat_min, wr_lat_max);
+        b.resp = take_rule(1'b1, a.addr);
+        if (!wr_count.exists(a.addr)) wr_count[a.addr] = 0;
+        wr_count[a.addr]++;
+        writes_total++;
+        if (b.resp == AxiOkay) begin
+          mem[a.addr] = d;
+          tb_ref_pkg::mem_write(a.addr, d);
+        end
+        bresps.push_back(b);
+        tb_debug($sformatf("axi: write id %0d line %h resp %0d", a.id, a.addr, b.resp));
+      end
+
+      if (bvalid_o && bready_i) begin
+        if (bresps[b_cur].resp == AxiOkay) tb_ref_pkg::mem_bresp(bresps[b_cur].addr);
+        bresps.delete(b_cur);
+        b_cur = -1;
+      end
+      if (!(bvalid_o && !bready_i)) begin
+        b_cur = pick_bresp();
+        if (b_cur >= 0) begin
+          bvalid_o <= 1'b1;
+          bid_o <= bresps[b_cur].id;
+          bresp_o <= bresps[b_cur].resp;
+        end else begin
+          bvalid_o <= 1'b0;
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,1722 @@
+// Top-level test sequences
+
+module tb_tests;
+  import nhn_pkg::*;
+  import tb_pkg::*;
+
+  localparam int None = -1;
+
+  line_addr_t  fresh_base = line_addr_t'(30'h0040_0000);
+  int unsigned fresh_count;
+
+  // Lines spread over sets and banks
+  function automatic line_addr_t fresh_line();
+    fresh_count++;
+    return fresh_base + line_addr_t'(fresh_count * 37);
+  endfunction
+
+  function automatic int unsigned rd_count(line_addr_t a);
+    return tb_top.u_mem.rd_count.exists(a) ? tb_top.u_mem.rd_count[a] : 0;
+  endfunction
+
+  function automatic int unsigned wr_count(line_addr_t a);
+    return tb_top.u_mem.wr_count.exists(a) ? tb_top.u_mem.wr_count[a] : 0;
+  endfunction
+
+  function automatic int unsigned snoop_mark();
+    return tb_top.snoop_log.size();
+  endfunction
+
+  task automatic request(input int unsigned a, input req_op_e op, input line_addr_t addr,
+                         output tb_result_t r);
+    tb_top.agent_req(a, op, addr, '0, '0, 0, r);
+  endtask
+
+  task automatic request_raw(input int unsigned a, input req_op_e op, input line_addr_t addr,
+                             output tb_result_t r);
+    tb_top.agent_req(a, op, addr, '0, '0, 1, r);
+  endtask
+
+  task automatic write_unique(input int unsigned a, input line_addr_t addr, input byte_mask_t mask,
+                              input line_data_t data, output tb_result_t r);
+    tb_top.agent_req(a, ReqWriteUnique, addr, mask, data, 0, r);
+  endtask
+
+  // Check how a request completed
+  function automatic void expect_result(string name, tb_result_t r, bit data, bit comp,
+                                        cache_state_e state);
+    tb_check(r.done && !r.aborted, {name, ": did not complete"});
+    if (!r.done) return;
+    tb_check(r.got_data == data, $sformatf(
+             "%s: CompData %0s", name, data ? "missing" : "not expected"));
+    tb_check(r.got_comp == comp, $sformatf("%s: Comp %0s", name, comp ? "missing" : "not expected"
+             ));
+    tb_check(r.state == state, $sformatf(
+             "%s: granted %s, expected %s", name, state_name(r.state), state_name(state)));
+    tb_check(!r.poison && !r.err, $sformatf("%s: poison %0d err %0d", name, r.poison, r.err));
+  endfunction
+
+  function automatic void expect_state(string name, int unsigned c, line_addr_t a,
+                                       cache_state_e state);
+    cache_state_e s = tb_top.core_state(c, a);
+    tb_check(s == state, $sformatf(
+             "%s: core %0d holds %s, expected %s", name, c, state_name(s), state_name(state)));
+  endfunction
+
+  // Compare the snoops for one line since a mark with the expected op per core
+  function automatic void expect_snoops(string name, int unsigned mark, line_addr_t addr,
+                                        int expected[NumCores]);
+    int seen[NumCores];
+    int unsigned count[NumCores];
+    for (int c = 0; c < NumCores; c++) begin
+      seen[c]  = None;
+      count[c] = 0;
+    end
+    for (int i = mark; i < tb_top.snoop_log.size(); i++) begin
+      tb_snoop_t s = tb_top.snoop_log[i];
+      if (s.addr != addr) continue;
+      count[s.core]++;
+      seen[s.core] = int'(s.op);
+    end
+    for (int c = 0; c < NumCores; c++) begin
+      if (expected[c] == None) begin
+        tb_check(count[c] == 0, $sformatf(
+                 "%s: unexpected %s to core %0d", name, snp_name(snp_op_e'(seen[c])), c));
+      end else begin
+        tb_check(count[c] == 1 && seen[c] == expected[c], $sformatf(
+                 "%s: core %0d got %0d snoops (last %s), expected one %s",
+                 name,
+                 c,
+                 count[c],
+                 (count[c] != 0) ? snp_name(
+                     snp_op_e'(seen[c])
+                 ) : "none",
+                 snp_name(
+                     snp_op_e'(expected[c])
+                 )
+                 ));
+      end
+    end
+  endfunction
+
+  // Wait until a given snoop has left the block
+  task automatic wait_snoop(input int unsigned mark, input int unsigned core,
+                            input line_addr_t addr, input snp_op_e op, input int unsigned limit);
+    for (int unsigned i = 0; i < limit; i++) begin
+      for (int j = mark; j < tb_top.snoop_log.size(); j++) begin
+        if (tb_top.snoop_log[j].core == core && tb_top.snoop_log[j].addr == addr &&
+            tb_top.snoop_log[j].op == op)
+          return;
+      end
+      @(posedge tb_top.clk);
+    end
+    tb_error($sformatf(
+             "no %s to core %0d for line %h within %0d cycles", snp_name(op), core, addr, limit));
+  endtask
+
+  task automatic load(input int unsigned c, input line_addr_t a, output tb_result_t r);
+    tb_top.core_load(c, a, r);
+  endtask
+
+  task automatic store(input int unsigned c, input line_addr_t a, output tb_result_t r);
+    tb_top.core_store(c, a, r);
+  endtask
+
+  // Bring a line to Shared in the listed cores
+  task automatic make_shared(input line_addr_t a, input int unsigned cores[$]);
+    tb_result_t r;
+    foreach (cores[i]) load(cores[i], a, r);
+    foreach (cores[i]) begin
+      expect_state($sformatf("setup shared %h", a), cores[i], a,
+                   (cores.size() > 1) ? StateS : StateE);
+    end
+  endtask
+
+  // Bring a line to Unique in one core, clean or dirty
+  task automatic make_unique(input line_addr_t a, input int unsigned owner, input bit dirty);
+    tb_result_t r;
+    if (dirty) store(owner, a, r);
+    else load(owner, a, r);
+    expect_state($sformatf("setup unique %h", a), owner, a, dirty ? StateM : StateE);
+  endtask
+
+  function automatic void all_backpressure_off();
+    for (int a = 0; a < NumAgents; a++) tb_top.agent_backpressure(a, 4, 0, 0);
+    for (int c = 0; c < NumCores; c++) tb_top.core_snoop_knobs(c, 0, 0, 0);
+  endfunction
+
+  task automatic finish_traffic();
+    tb_top.quiesce(20000);
+    tb_top.flush_all();
+    tb_top.quiesce(20000);
+    tb_top.check_memory_image();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Bring-up: one read, one store, one forward
+  task automatic test_smoke();
+    tb_result_t  r;
+    line_addr_t  a = fresh_line();
+    int unsigned mark;
+    tb_info("smoke: ReadShared from core 0");
+    request(0, ReqReadShared, a, r);
+    expect_result("smoke ReadShared", r, 1, 0, StateE);
+    store(0, a, r);
+    tb_info("smoke: forwarded ReadShared from core 1");
+    mark = snoop_mark();
+    request(1, ReqReadShared, a, r);
+    expect_result("smoke forward", r, 1, 0, StateS);
+    expect_snoops("smoke forward", mark, a, '{int'(SnpShared), None, None, None});
+    expect_state("smoke forward", 0, a, StateS);
+    finish_traffic();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Every request in every filter state
+  task automatic test_req_states();
+    tb_result_t  r;
+    line_addr_t  a;
+    int unsigned mark;
+    int unsigned rd0;
+    int unsigned wr0;
+    line_data_t  d;
+
+    tb_info("req_states: ReadShared");
+    a = fresh_line();
+    rd0 = rd_count(a);
+    mark = snoop_mark();
+    request(0, ReqReadShared, a, r);
+    expect_result("ReadShared absent", r, 1, 0, StateE);
+    expect_snoops("ReadShared absent", mark, a, '{None, None, None, None});
+    tb_check(rd_count(a) > rd0, "ReadShared absent: no memory read");
+
+    a = fresh_line();
+    make_shared(a, '{1, 2});
+    rd0  = rd_count(a);
+    mark = snoop_mark();
+    request(0, ReqReadShared, a, r);
+    expect_result("ReadShared shared", r, 1, 0, StateS);
+    expect_snoops("ReadShared shared", mark, a, '{None, None, None, None});
+    tb_check(rd_count(a) > rd0, "ReadShared shared: no memory read");
+    expect_state("ReadShared shared", 1, a, StateS);
+
+    a = fresh_line();
+    make_unique(a, 1, 0);
+    mark = snoop_mark();
+    wr0  = wr_count(a);
+    request(0, ReqReadShared, a, r);
+    expect_result("ReadShared unique clean", r, 1, 0, StateS);
+    expect_snoops("ReadShared unique clean", mark, a, '{None, int'(SnpShared), None, None});
+    expect_state("ReadShared unique clean", 1, a, StateS);
+    tb_check(wr_count(a) == wr0, "ReadShared unique clean: memory written for clean data");
+
+    a = fresh_line();
+    make_unique(a, 1, 1);
+    mark = snoop_mark();
+    wr0  = wr_count(a);
+    request(0, ReqReadShared, a, r);
+    expect_result("ReadShared unique dirty", r, 1, 0, StateS);
+    expect_snoops("ReadShared unique dirty", mark, a, '{None, int'(SnpShared), None, None});
+    expect_state("ReadShared unique dirty", 1, a, StateS);
+    tb_top.quiesce(5000);
+    tb_check(wr_count(a) > wr0, "ReadShared unique dirty: dirty data not written to memory");
+    tb_check(tb_top.u_mem.peek(a) == tb_ref_pkg::latest(a),
+             "ReadShared unique dirty: memory does not hold the forwarded data");
+
+    a = fresh_line();
+    make_unique(a, 1, 0);
+    mark = snoop_mark();
+    rd0  = rd_count(a);
+    request_raw(1, ReqReadShared, a, r);
+    expect_result("ReadShared by the unique holder", r, 1, 0, StateE);
+    expect_snoops("ReadShared by the unique holder", mark, a, '{None, None, None, None});
+    tb_check(rd_count(a) > rd0, "ReadShared by the unique holder: no memory read");
+    mark = snoop_mark();
+    request(2, ReqReadShared, a, r);
+    expect_result("ReadShared after holder reread", r, 1, 0, StateS);
+    expect_snoops("ReadShared after holder reread", mark, a, '{None, int'(SnpShared), None, None});
+
+    tb_info("req_states: ReadUnique");
+    a = fresh_line();
+    mark = snoop_mark();
+    rd0 = rd_count(a);
+    request(0, ReqReadUnique, a, r);
+    expect_result("ReadUnique absent", r, 1, 0, StateE);
+    expect_snoops("ReadUnique absent", mark, a, '{None, None, None, None});
+    tb_check(rd_count(a) > rd0, "ReadUnique absent: no memory read");
+
+    a = fresh_line();
+    make_shared(a, '{1, 2});
+    mark = snoop_mark();
+    rd0  = rd_count(a);
+    request(0, ReqReadUnique, a, r);
+    expect_result("ReadUnique shared", r, 1, 0, StateE);
+    expect_snoops("ReadUnique shared", mark, a,
+                  '{None, int'(SnpInvalidate), int'(SnpInvalidate), None});
+    tb_check(rd_count(a) > rd0, "ReadUnique shared: no memory read");
+    expect_state("ReadUnique shared", 1, a, StateI);
+    expect_state("ReadUnique shared", 2, a, StateI);
+
+    a = fresh_line();
+    make_shared(a, '{0, 1});
+    mark = snoop_mark();
+    request_raw(0, ReqReadUnique, a, r);
+    expect_result("ReadUnique by a sharer", r, 1, 0, StateE);
+    expect_snoops("ReadUnique by a sharer", mark, a, '{None, int'(SnpInvalidate), None, None});
+    tb_top.core_evict(0, a, r);
+
+    a = fresh_line();
+    make_unique(a, 1, 0);
+    mark = snoop_mark();
+    request(0, ReqReadUnique, a, r);
+    expect_result("ReadUnique unique clean", r, 1, 0, StateE);
+    expect_snoops("ReadUnique unique clean", mark, a, '{None, int'(SnpUnique), None, None});
+    expect_state("ReadUnique unique clean", 1, a, StateI);
+
+    a = fresh_line();
+    make_unique(a, 1, 1);
+    mark = snoop_mark();
+    request(0, ReqReadUnique, a, r);
+    expect_result("ReadUnique unique dirty", r, 1, 0, StateM);
+    expect_snoops("ReadUnique unique dirty", mark, a, '{None, int'(SnpUnique), None, None});
+    expect_state("ReadUnique unique dirty", 1, a, StateI);
+
+    tb_info("req_states: CleanUnique");
+    a = fresh_line();
+    make_shared(a, '{0, 1, 2});
+    mark = snoop_mark();
+    rd0  = rd_count(a);
+    request(0, ReqCleanUnique, a, r);
+    expect_result("CleanUnique present", r, 0, 1, StateE);
+    expect_snoops("CleanUnique present", mark, a,
+                  '{None, int'(SnpInvalidate), int'(SnpInvalidate), None});
+    expect_state("CleanUnique present", 0, a, StateE);
+    tb_check(rd_count(a) == rd0, "CleanUnique present: memory read");
+
+    tb_info("req_states: ReadOnce");
+    a = fresh_line();
+    mark = snoop_mark();
+    request(PortDma, ReqReadOnce, a, r);
+    expect_result("ReadOnce absent", r, 1, 0, StateI);
+    expect_snoops("ReadOnce absent", mark, a, '{None, None, None, None});
+    mark = snoop_mark();
+    request(0, ReqReadShared, a, r);
+    expect_result("ReadOnce absent leaves no entry", r, 1, 0, StateE);
+    expect_snoops("ReadOnce absent leaves no entry", mark, a, '{None, None, None, None});
+
+    a = fresh_line();
+    make_shared(a, '{1, 2});
+    mark = snoop_mark();
+    request(PortDma, ReqReadOnce, a, r);
+    expect_result("ReadOnce shared", r, 1, 0, StateI);
+    expect_snoops("ReadOnce shared", mark, a, '{None, None, None, None});
+    expect_state("ReadOnce shared", 1, a, StateS);
+
+    a = fresh_line();
+    make_unique(a, 1, 0);
+    mark = snoop_mark();
+    request(PortDma, ReqReadOnce, a, r);
+    expect_result("ReadOnce unique clean", r, 1, 0, StateI);
+    expect_snoops("ReadOnce unique clean", mark, a, '{None, int'(SnpOnce), None, None});
+    expect_state("ReadOnce unique clean", 1, a, StateE);
+
+    a = fresh_line();
+    make_unique(a, 1, 1);
+    mark = snoop_mark();
+    request(0, ReqReadOnce, a, r);
+    expect_result("ReadOnce unique dirty", r, 1, 0, StateI);
+    expect_snoops("ReadOnce unique dirty", mark, a, '{None, int'(SnpOnce), None, None});
+    expect_state("ReadOnce unique dirty", 1, a, StateM);
+    expect_state("ReadOnce unique dirty", 0, a, StateI);
+
+    tb_info("req_states: WriteUnique");
+    a = fresh_line();
+    mark = snoop_mark();
+    wr0 = wr_count(a);
+    write_unique(PortDma, a, 64'h0000_0000_FF00_00F0, random_line(), r);
+    expect_result("WriteUnique absent", r, 0, 1, StateI);
+    expect_snoops("WriteUnique absent", mark, a, '{None, None, None, None});
+    tb_check(wr_count(a) > wr0, "WriteUnique absent: no memory write");
+
+    a = fresh_line();
+    make_shared(a, '{1, 2});
+    mark = snoop_mark();
+    write_unique(PortDma, a, 64'h00FF_0000_0000_0001, random_line(), r);
+    expect_result("WriteUnique shared", r, 0, 1, StateI);
+    expect_snoops("WriteUnique shared", mark, a,
+                  '{None, int'(SnpInvalidate), int'(SnpInvalidate), None});
+    expect_state("WriteUnique shared", 1, a, StateI);
+    mark = snoop_mark();
+    request(3, ReqReadShared, a, r);
+    expect_result("WriteUnique shared removes the entry", r, 1, 0, StateE);
+    expect_snoops("WriteUnique shared removes the entry", mark, a, '{None, None, None, None});
+
+    a = fresh_line();
+    make_unique(a, 1, 1);
+    mark = snoop_mark();
+    write_unique(PortDebug, a, 64'hF000_0000_0000_000F, random_line(), r);
+    expect_result("WriteUnique unique dirty", r, 0, 1, StateI);
+    expect_snoops("WriteUnique unique dirty", mark, a, '{None, int'(SnpCleanInvalid), None, None});
+    expect_state("WriteUnique unique dirty", 1, a, StateI);
+    mark = snoop_mark();
+    request(3, ReqReadShared, a, r);
+    expect_result("WriteUnique unique removes the entry", r, 1, 0, StateE);
+    expect_snoops("WriteUnique unique removes the entry", mark, a, '{None, None, None, None});
+
+    tb_info("req_states: WriteBack");
+    a = fresh_line();
+    make_unique(a, 0, 1);
+    wr0 = wr_count(a);
+    tb_top.core_evict(0, a, r);
+    tb_check(r.got_writego && !r.got_comp, "WriteBack by the holder: no WriteGo");
+    tb_top.quiesce(5000);
+    tb_check(wr_count(a) > wr0, "WriteBack by the holder: no memory write");
+    mark = snoop_mark();
+    request(1, ReqReadShared, a, r);
+    expect_result("WriteBack removes the entry", r, 1, 0, StateE);
+    expect_snoops("WriteBack removes the entry", mark, a, '{None, None, None, None});
+
+    a = fresh_line();
+    request_raw(0, ReqWriteBack, a, r);
+    tb_check(r.got_comp && !r.got_writego && r.state == StateI,
+             "WriteBack with the entry absent: expected Comp with I");
+
+    a = fresh_line();
+    make_unique(a, 1, 0);
+    request_raw(0, ReqWriteBack, a, r);
+    tb_check(r.got_comp && !r.got_writego && r.state == StateI,
+             "WriteBack by a non-holder: expected Comp with I");
+    mark = snoop_mark();
+    request(2, ReqReadShared, a, r);
+    expect_result("WriteBack by a non-holder keeps the holder", r, 1, 0, StateS);
+    expect_snoops("WriteBack by a non-holder keeps the holder", mark, a,
+                  '{None, int'(SnpShared), None, None});
+
+    tb_info("req_states: Evict");
+    a = fresh_line();
+    request_raw(0, ReqEvict, a, r);
+    tb_check(r.got_comp && r.state == StateI, "Evict with the entry absent: expected Comp with I");
+
+    a = fresh_line();
+    make_shared(a, '{0, 1, 2});
+    tb_top.core_evict(0, a, r);
+    tb_check(r.got_comp && r.state == StateI, "Evict of a shared line: expected Comp with I");
+    mark = snoop_mark();
+    request(3, ReqReadUnique, a, r);
+    expect_result("Evict clears the sharer", r, 1, 0, StateE);
+    expect_snoops("Evict clears the sharer", mark, a,
+                  '{None, int'(SnpInvalidate), int'(SnpInvalidate), None});
+
+    a = fresh_line();
+    make_unique(a, 0, 0);
+    tb_top.core_evict(0, a, r);
+    tb_check(r.got_comp && r.state == StateI, "Evict by the holder: expected Comp with I");
+    mark = snoop_mark();
+    request(1, ReqReadShared, a, r);
+    expect_result("Evict by the holder removes the entry", r, 1, 0, StateE);
+    expect_snoops("Evict by the holder removes the entry", mark, a, '{None, None, None, None});
+
+    a = fresh_line();
+    make_unique(a, 1, 1);
+    request_raw(0, ReqEvict, a, r);
+    tb_check(r.got_comp && r.state == StateI, "Evict by a non-holder: expected Comp with I");
+    mark = snoop_mark();
+    request(2, ReqReadShared, a, r);
+    expect_result("Evict by a non-holder keeps the holder", r, 1, 0, StateS);
+    expect_snoops("Evict by a non-holder keeps the holder", mark, a,
+                  '{None, int'(SnpShared), None, None});
+
+    finish_traffic();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Requests a port may not send
+  task automatic test_protocol_err();
+    tb_result_t r;
+    req_op_e ops[$] = '{
+        ReqReadShared,
+        ReqReadUnique,
+        ReqCleanUnique,
+        ReqWriteBack,
+        ReqEvict,
+        ReqReserved
+    };
+    for (int p = PortDma; p <= PortDebug; p++) begin
+      foreach (ops[i]) begin
+        line_addr_t  a = fresh_line();
+        int unsigned rd0 = rd_count(a);
+        tb_info($sformatf("protocol_err: %s from port %0d", op_name(ops[i]), p));
+        request_raw(p, ops[i], a, r);
+        tb_check(r.done && r.got_comp && r.err && !r.got_data, $sformatf(
+                 "%s from port %0d: expected an error Comp", op_name(ops[i]), p));
+        tb_check(rd_count(a) == rd0, $sformatf("%s from port %0d: memory read", op_name(ops[i]), p
+                 ));
+        tb_ref_pkg::expect_record(ErrProtocol, a, tb_top.agent_keyid(p), port_idx_t'(p));
+      end
+    end
+    begin
+      line_addr_t a = fresh_line();
+      tb_info("protocol_err: reserved opcode from core 2");
+      tb_ref_pkg::poison_allowed[a] = 1;
+      request_raw(2, ReqReserved, a, r);
+      tb_check(r.done && r.got_comp && r.err && !r.got_data,
+               "reserved opcode from core 2: expected an error Comp");
+      tb_ref_pkg::expect_record(ErrProtocol, a, tb_top.agent_keyid(2), port_idx_t'(2));
+    end
+    tb_top.quiesce(5000);
+    tb_top.check_records();
+    tb_top.u_apb.write(RegIrqEnable, 32'(1 << ErrProtocol));
+    tb_top.wait_cycles(4);
+    tb_check(tb_top.irq === 1'b1, "interrupt low with protocol records and the class enabled");
+    while (tb_ref_pkg::records.size() != 0)
+      tb_top.clear_record(tb_ref_pkg::records[0].cls, tb_ref_pkg::records[0].addr);
+    tb_top.wait_cycles(4);
+    tb_check(tb_top.irq === 1'b0, "interrupt high after every record was cleared");
+    tb_top.check_records();
+    finish_traffic();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Evict and WriteBack crossing a snoop to the same core and line
+  task automatic crossing_case(input string name, input int unsigned requester, input req_op_e op,
+                               input bit owner_dirty, input bit owner_shared, input snp_op_e snoop);
+    tb_result_t  rr;
+    tb_result_t  rv;
+    line_addr_t  a = fresh_line();
+    int unsigned mark;
+    tb_info({"crossing: ", name});
+    if (owner_shared) make_shared(a, '{1, 2});
+    else make_unique(a, 1, owner_dirty);
+    tb_top.core_snoop_knobs(1, 1, 0, 0);
+    mark = snoop_mark();
+    fork
+      begin
+        if (op == ReqWriteUnique) write_unique(requester, a, random_mask(), random_line(), rr);
+        else request(requester, op, a, rr);
+      end
+      begin
+        wait_snoop(mark, 1, a, snoop, 2000);
+        tb_top.core_evict(1, a, rv);
+      end
+      begin
+        wait_snoop(mark, 1, a, snoop, 2000);
+        tb_top.wait_cycles(30);
+        tb_top.core_snoop_knobs(1, 0, 0, 0);
+      end
+    join
+    tb_check(rv.done && rv.got_comp && !rv.got_writego && rv.state == StateI, {
+             name, ": crossing WriteBack or Evict did not get Comp with I"});
+    tb_check(rr.done && !rr.poison && !rr.err, {name, ": request did not complete cleanly"});
+    tb_top.quiesce(5000);
+  endtask
+
+  task automatic test_crossing();
+    tb_result_t  r;
+    int unsigned mark;
+    line_addr_t  a;
+
+    crossing_case("Evict crosses SnpUnique", 0, ReqReadUnique, 0, 0, SnpUnique);
+    crossing_case("WriteBack crosses SnpShared", 0, ReqReadShared, 1, 0, SnpShared);
+    crossing_case("WriteBack crosses SnpUnique", 0, ReqReadUnique, 1, 0, SnpUnique);
+    crossing_case("WriteBack crosses SnpCleanInvalid", PortDma, ReqWriteUnique, 1, 0,
+                  SnpCleanInvalid);
+    crossing_case("Evict crosses SnpInvalidate", 0, ReqReadUnique, 0, 1, SnpInvalidate);
+    crossing_case("Evict crosses SnpOnce", PortDma, ReqReadOnce, 0, 0, SnpOnce);
+    crossing_case("WriteBack crosses SnpOnce", PortDebug, ReqReadOnce, 1, 0, SnpOnce);
+
+    // The crossing WriteBack clears the presence bit left by SnpShared
+    tb_info("crossing: presence after a crossing WriteBack");
+    a = fresh_line();
+    make_unique(a, 1, 1);
+    tb_top.core_snoop_knobs(1, 1, 0, 0);
+    mark = snoop_mark();
+    fork
+      request(0, ReqReadShared, a, r);
+      begin
+        tb_result_t rv;
+        wait_snoop(mark, 1, a, SnpShared, 2000);
+        tb_top.core_evict(1, a, rv);
+      end
+      begin
+        wait_snoop(mark, 1, a, SnpShared, 2000);
+        tb_top.wait_cycles(30);
+        tb_top.core_snoop_knobs(1, 0, 0, 0);
+      end
+    join
+    expect_result("crossing WriteBack, reader", r, 1, 0, StateS);
+    mark = snoop_mark();
+    request(2, ReqReadUnique, a, r);
+    expect_result("crossing WriteBack, later ReadUnique", r, 1, 0, StateE);
+    expect_snoops("crossing WriteBack, later ReadUnique", mark, a,
+                  '{int'(SnpInvalidate), None, None, None});
+    finish_traffic();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // CleanUnique whose line was taken by an earlier snoop
+  task automatic test_cleanunique_lost();
+    tb_result_t  r0;
+    tb_result_t  r1;
+    line_addr_t  a = fresh_line();
+    int unsigned mark;
+
+    tb_info("cleanunique_lost: core 0 upgrades while core 1's upgrade invalidates it");
+    make_shared(a, '{0, 1});
+    tb_top.core_snoop_knobs(0, 1, 0, 0);
+    mark = snoop_mark();
+    fork
+      store(1, a, r1);
+      begin
+        wait_snoop(mark, 0, a, SnpInvalidate, 2000);
+        store(0, a, r0);
+      end
+      begin
+        wait_snoop(mark, 0, a, SnpInvalidate, 2000);
+        tb_top.wait_cycles(20);
+        tb_top.core_snoop_knobs(0, 0, 0, 0);
+      end
+    join
+    expect_result("cleanunique_lost winner", r1, 0, 1, StateE);
+    expect_result("cleanunique_lost loser", r0, 1, 0, StateM);
+    expect_state("cleanunique_lost", 0, a, StateM);
+    expect_state("cleanunique_lost", 1, a, StateI);
+
+    tb_info("cleanunique_lost: three sharers upgrade in the same cycle");
+    for (int round = 0; round < 4; round++) begin
+      tb_result_t rs[3];
+      int unsigned comps = 0;
+      int unsigned datas = 0;
+      a = fresh_line();
+      make_shared(a, '{0, 1, 2});
+      fork
+        store(0, a, rs[0]);
+        store(1, a, rs[1]);
+        store(2, a, rs[2]);
+      join
+      for (int i = 0; i < 3; i++) begin
+        tb_check(rs[i].done && !rs[i].poison && !rs[i].err, $sformatf(
+                 "cleanunique race %0d: core %0d did not complete", round, i));
+        if (rs[i].got_comp) comps++;
+        if (rs[i].got_data) datas++;
+      end
+      tb_check(
+          comps == 1 && datas == 2, $sformatf(
+          "cleanunique race %0d: %0d Comp and %0d CompData, expected 1 and 2", round, comps, datas
+          ));
+    end
+    finish_traffic();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // ReadOnce served by forwarding from the unique holder
+  task automatic test_readonce_fwd();
+    tb_result_t  r;
+    line_addr_t  a;
+    int unsigned mark;
+
+    tb_info("readonce_fwd: DMA ReadOnce of a clean unique line");
+    a = fresh_line();
+    make_unique(a, 1, 0);
+    mark = snoop_mark();
+    request(PortDma, ReqReadOnce, a, r);
+    expect_result("ReadOnce clean", r, 1, 0, StateI);
+    expect_snoops("ReadOnce clean", mark, a, '{None, int'(SnpOnce), None, None});
+    expect_state("ReadOnce clean", 1, a, StateE);
+
+    tb_info("readonce_fwd: ReadOnce of a dirty line, holder keeps writing");
+    a = fresh_line();
+    make_unique(a, 2, 1);
+    for (int i = 0; i < 3; i++) begin
+      mark = snoop_mark();
+      request((i == 1) ? 0 : PortDebug, ReqReadOnce, a, r);
+      expect_result($sformatf("ReadOnce dirty %0d", i), r, 1, 0, StateI);
+      expect_snoops($sformatf("ReadOnce dirty %0d", i), mark, a,
+                    '{None, None, int'(SnpOnce), None});
+      expect_state($sformatf("ReadOnce dirty %0d", i), 2, a, StateM);
+      store(2, a, r);
+    end
+
+    tb_info("readonce_fwd: ReadOnce racing the holder's stores");
+    a = fresh_line();
+    make_unique(a, 3, 1);
+    fork
+      for (int i = 0; i < 6; i++) request(PortDma, ReqReadOnce, a, r);
+      for (int i = 0; i < 6; i++) begin
+        tb_result_t rs;
+        store(3, a, rs);
+        tb_top.wait_cycles($urandom_range(0, 20));
+      end
+    join
+    finish_traffic();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // WriteUnique with partial and full masks in every filter state
+  task automatic wu_case(input string name, input int unsigned agent, input int unsigned setup,
+                         input byte_mask_t mask);
+    tb_result_t r;
+    line_addr_t a = fresh_line();
+    int unsigned mark;
+    int unsigned rd0;
+    int expected[NumCores] = '{None, None, None, None};
+    tb_info({"writeunique: ", name});
+    case (setup)
+      1: begin
+        make_shared(a, '{1, 2});
+        expected[1] = int'(SnpInvalidate);
+        expected[2] = int'(SnpInvalidate);
+      end
+      2: begin
+        make_unique(a, 1, 0);
+        expected[1] = int'(SnpCleanInvalid);
+      end
+      3: begin
+        make_unique(a, 1, 1);
+        expected[1] = int'(SnpCleanInvalid);
+      end
+      default: ;
+    endcase
+    mark = snoop_mark();
+    rd0  = rd_count(a);
+    write_unique(agent, a, mask, random_line(), r);
+    expect_result(name, r, 0, 1, StateI);
+    tb_check(r.got_writego, {name, ": no WriteGo"});
+    expect_snoops(name, mark, a, expected);
+    if (mask == '1) tb_check(rd_count(a) == rd0, {name, ": full-mask write read memory"});
+    mark = snoop_mark();
+    request(3, ReqReadShared, a, r);
+    expect_result({name, ", later read"}, r, 1, 0, StateE);
+    expect_snoops({name, ", later read"}, mark, a, '{None, None, None, None});
+  endtask
+
+  task automatic test_writeunique();
+    byte_mask_t masks[4] = '{
+        64'h0000_0000_0000_0001,
+        64'h8000_0000_0000_0000,
+        64'h0F0F_0000_FFFF_0000,
+        '1
+    };
+    for (int s = 0; s < 4; s++) begin
+      for (int m = 0; m < 4; m++) begin
+        wu_case($sformatf("state %0d mask %h", s, masks[m]), (m % 2) ? PortDebug : PortDma, s,
+                masks[m]);
+      end
+    end
+    wu_case("core 2, partial", 2, 0, 64'h00FF_FF00_0000_FF00);
+    wu_case("core 0, full over shared", 0, 1, '1);
+
+    tb_info("writeunique: DMA and debug write one line at once");
+    for (int round = 0; round < 4; round++) begin
+      tb_result_t r1;
+      tb_result_t r2;
+      tb_result_t r3;
+      line_addr_t a = fresh_line();
+      make_unique(a, 1, 1);
+      fork
+        write_unique(PortDma, a, random_mask(), random_line(), r1);
+        write_unique(PortDebug, a, random_mask(), random_line(), r2);
+        store(1, a, r3);
+      join
+      tb_check(r1.done && r2.done && !r1.err && !r2.err, "concurrent WriteUnique failed");
+    end
+    finish_traffic();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Snoop filter victims: fill one set past its 16 ways
+  task automatic test_sf_victim();
+    tb_result_t r;
+    sf_set_t set = sf_set_t'(12'h5A4);
+    line_addr_t lines[$];
+    int unsigned victims = 0;
+    int unsigned held;
+
+    for (int t = 0; t < 24; t++) lines.push_back(set_line(set, t + 8));
+    for (int t = 0; t < 24; t++) begin
+      int unsigned mark = snoop_mark();
+      int unsigned c = t % 2;
+      if (t % 3 == 0) store(c, lines[t], r);
+      else load(c, lines[t], r);
+      tb_check(r.done && !r.poison, $sformatf("sf_victim: fill %0d failed", t));
+      tb_top.wait_cycles(200);
+      for (int i = mark; i < tb_top.snoop_log.size(); i++) begin
+        tb_snoop_t s = tb_top.snoop_log[i];
+        if (line_set(s.addr) != set) continue;
+        tb_check(s.op == SnpCleanInvalid, $sformatf(
+                 "sf_victim: %s for line %h", snp_name(s.op), s.addr));
+        tb_check(s.addr != lines[t], "sf_victim: the new line was chosen as victim");
+        victims++;
+      end
+      if (t >= SfWays) begin
+        tb_check(victims == t + 1 - SfWays, $sformatf(
+                 "sf_victim: %0d back-invalidations after %0d lines, expected %0d",
+                 victims,
+                 t + 1,
+                 t + 1 - SfWays
+                 ));
+      end else begin
+        tb_check(victims == 0, $sformatf(
+                 "sf_victim: back-invalidation with %0d lines in the set", t + 1));
+      end
+    end
+
+    // Inclusion: the cores hold no more lines of the set than it has ways
+    held = 0;
+    foreach (lines[i]) begin
+      for (int c = 0; c < NumCores; c++) if (tb_top.core_state(c, lines[i]) != StateI) held++;
+    end
+    tb_check(held <= SfWays, $sformatf("sf_victim: cores hold %0d lines of one set", held));
+    tb_info($sformatf("sf_victim: %0d back-invalidations, %0d lines held", victims, held));
+
+    // Every line reads back its latest data
+    foreach (lines[i]) begin
+      request(PortDma, ReqReadOnce, lines[i], r);
+      tb_check(r.done && !r.poison, $sformatf("sf_victim: ReadOnce of %h failed", lines[i]));
+    end
+    for (int i = 0; i < 24; i++) begin
+      store(2 + i % 2, lines[i], r);
+    end
+    finish_traffic();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Back-invalidation racing the same core's dirty WriteBack
+  task automatic test_victim_wb_race();
+    tb_result_t r;
+    tb_result_t rv;
+    sf_set_t set = sf_set_t'(12'h2C8);
+    line_addr_t lines[$];
+    line_addr_t victim;
+    int unsigned mark;
+    bit found;
+
+    for (int t = 0; t < SfWays; t++) begin
+      lines.push_back(set_line(set, t + 3));
+      store(0, lines[t], r);
+    end
+    tb_info("victim_wb_race: core 0 holds every way of the set dirty");
+    tb_top.core_snoop_knobs(0, 1, 0, 0);
+    mark = snoop_mark();
+    fork
+      begin
+        request(1, ReqReadShared, set_line(set, 40), r);
+      end
+      begin
+        found = 0;
+        for (int i = 0; i < 3000 && !found; i++) begin
+          for (int j = mark; j < tb_top.snoop_log.size(); j++) begin
+            if (tb_top.snoop_log[j].core == 0 && tb_top.snoop_log[j].op == SnpCleanInvalid) begin
+              victim = tb_top.snoop_log[j].addr;
+              found  = 1;
+            end
+          end
+          if (!found) @(posedge tb_top.clk);
+        end
+        tb_check(found, "victim_wb_race: no back-invalidation to core 0");
+        if (found) begin
+          tb_info($sformatf("victim_wb_race: victim %h, core 0 writes it back", victim));
+          fork
+            tb_top.core_evict(0, victim, rv);
+            begin
+              tb_top.wait_cycles(30);
+              tb_top.core_snoop_knobs(0, 0, 0, 0);
+            end
+          join
+        end else begin
+          tb_top.core_snoop_knobs(0, 0, 0, 0);
+        end
+      end
+    join
+    tb_check(r.done && !r.poison, "victim_wb_race: the new read failed");
+    if (found) begin
+      tb_check(rv.done && rv.got_comp && !rv.got_writego && rv.state == StateI,
+               "victim_wb_race: the crossing WriteBack did not get Comp with I");
+      tb_top.quiesce(5000);
+      tb_check(tb_top.u_mem.peek(victim) == tb_ref_pkg::latest(victim),
+               "victim_wb_race: the victim's dirty data is not in memory");
+      expect_state("victim_wb_race", 0, victim, StateI);
+    end
+    finish_traffic();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Retry and CreditGrant under saturation
+  task automatic test_retry_fairness();
+    int unsigned peak = 0;
+    bit done = 0;
+    int unsigned retry_ports[$];
+    longint unsigned retry_times[$];
+    int unsigned grant_ports[$];
+    int unsigned i;
+    int unsigned weights[7] = '{0, 0, 1, 0, 0, 0, 0};
+
+    tb_top.u_mem.set_latency(400, 500, 60, 60);
+    for (int a = 0; a < NumAgents; a++) tb_top.agent_limits(a, MaxOutstanding, 0);
+    tb_info("retry_fairness: six agents with 16 requests each against 64 trackers");
+    fork
+      begin
+        fork
+          tb_top.core_stream(0, line_addr_t'(30'h0100_0000), 160, ReqReadShared);
+          tb_top.core_stream(1, line_addr_t'(30'h0110_0000), 160, ReqReadShared);
+          tb_top.core_stream(2, line_addr_t'(30'h0120_0000), 160, ReqReadOnce);
+          tb_top.core_stream(3, line_addr_t'(30'h0130_0000), 160, ReqReadUnique);
+          begin
+            line_addr_t pool[$];
+            for (int n = 0; n < 200; n++) pool.push_back(line_addr_t'(30'h0140_0000 + n));
+            tb_top.agent_random(PortDma, 160, pool, 0, weights);
+          end
+          begin
+            line_addr_t pool[$];
+            for (int n = 0; n < 200; n++) pool.push_back(line_addr_t'(30'h0150_0000 + n));
+            tb_top.agent_random(PortDebug, 160, pool, 0, weights);
+          end
+        join
+        done = 1;
+      end
+      while (!done) begin
+        int unsigned total = 0;
+        for (int a = 0; a < NumAgents; a++) total += tb_top.agent_outstanding(a);
+        if (total > peak) peak = total;
+        @(posedge tb_top.clk);
+      end
+    join
+    tb_top.quiesce(20000);
+    tb_info($sformatf(
+            "retry_fairness: peak %0d outstanding, %0d Retry, %0d CreditGrant",
+            peak,
+            tb_top.retries_total,
+            tb_top.grants_total
+            ));
+    tb_check(peak > NumTrackers - InternalReserve, $sformatf(
+             "retry_fairness: only %0d requests outstanding", peak));
+    tb_check(tb_top.retries_total > 0, "retry_fairness: no Retry under saturation");
+    tb_check(
+        tb_top.retries_total == tb_top.grants_total, $sformatf(
+        "retry_fairness: %0d Retry but %0d CreditGrant", tb_top.retries_total, tb_top.grants_total
+        ));
+
+    // Grants follow the order of the Retries; same-cycle Retries may go either way
+    foreach (tb_top.grant_log[k]) begin
+      if (tb_top.grant_log[k].msg.op == HrspRetry) begin
+        retry_ports.push_back(tb_top.grant_log[k].port);
+        retry_times.push_back(tb_top.grant_log[k].t);
+      end else begin
+        grant_ports.push_back(tb_top.grant_log[k].port);
+      end
+    end
+    i = 0;
+    while (i < retry_ports.size() && i < grant_ports.size()) begin
+      int unsigned j = i;
+      int unsigned want[NumPorts];
+      int unsigned got[NumPorts];
+      for (int p = 0; p < NumPorts; p++) begin
+        want[p] = 0;
+        got[p]  = 0;
+      end
+      while (j < retry_ports.size() && retry_times[j] == retry_times[i]) begin
+        want[retry_ports[j]]++;
+        if (j < grant_ports.size()) got[grant_ports[j]]++;
+        j++;
+      end
+      if (want != got) begin
+        tb_error($sformatf(
+                 "retry_fairness: grants %0d to %0d do not follow the Retry order", i, j - 1));
+        break;
+      end
+      i = j;
+    end
+    check_count++;
+    for (int a = 0; a < NumAgents; a++) tb_top.agent_limits(a, 8, 0);
+    tb_top.u_mem.set_latency(60, 60, 60, 60);
+    finish_traffic();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // AXI error responses
+  task automatic test_axi_rd_err_once();
+    tb_result_t  r;
+    line_addr_t  a = fresh_line();
+    int unsigned rd0 = rd_count(a);
+    tb_info("axi_rd_err_once: one SLVERR on a ReadShared");
+    tb_top.u_mem.inject(0, a, AxiSlvErr, 1);
+    request(0, ReqReadShared, a, r);
+    expect_result("read after one SLVERR", r, 1, 0, StateE);
+    tb_check(rd_count(a) == rd0 + 2, $sformatf(
+             "read after one SLVERR: %0d memory reads", rd_count(a) - rd0));
+    tb_info("axi_rd_err_once: one DECERR on a ReadOnce");
+    a = fresh_line();
+    tb_top.u_mem.inject(0, a, AxiDecErr, 1);
+    request(PortDma, ReqReadOnce, a, r);
+    expect_result("ReadOnce after one DECERR", r, 1, 0, StateI);
+    tb_top.check_records();
+    finish_traffic();
+  endtask
+
+  task automatic test_axi_rd_err_twice();
+    tb_result_t r;
+    line_addr_t a = fresh_line();
+    line_addr_t b = fresh_line();
+    tb_info("axi_rd_err_twice: two SLVERR on a ReadShared");
+    tb_top.u_apb.write(RegIrqEnable, 32'(1 << ErrMemRead));
+    tb_ref_pkg::poison_allowed[a] = 1;
+    tb_top.u_mem.inject(0, a, AxiSlvErr, 2);
+    request(0, ReqReadShared, a, r);
+    tb_check(r.done && r.got_data && r.poison && r.state == StateI,
+             "read after two SLVERR: expected poisoned CompData");
+    expect_state("read after two SLVERR", 0, a, StateI);
+    tb_ref_pkg::expect_record(ErrMemRead, a, tb_top.agent_keyid(0), 0);
+
+    tb_info("axi_rd_err_twice: two DECERR on a ReadOnce");
+    tb_ref_pkg::poison_allowed[b] = 1;
+    tb_top.u_mem.inject(0, b, AxiDecErr, 2);
+    request(PortDma, ReqReadOnce, b, r);
+    tb_check(r.done && r.got_data && r.poison && r.state == StateI,
+             "ReadOnce after two DECERR: expected poisoned CompData");
+    tb_ref_pkg::expect_record(ErrMemRead, b, tb_top.agent_keyid(PortDma), PortDma);
+    tb_top.quiesce(5000);
+    tb_top.check_records();
+    tb_check(tb_top.irq === 1'b1, "interrupt low with a memory read record");
+
+    tb_info("axi_rd_err_twice: records cleared, the lines read normally again");
+    tb_top.clear_record(ErrMemRead, a);
+    tb_top.clear_record(ErrMemRead, b);
+    tb_top.wait_cycles(4);
+    tb_check(tb_top.irq === 1'b0, "interrupt high after the records were cleared");
+    tb_ref_pkg::poison_allowed.delete(a);
+    tb_ref_pkg::poison_allowed.delete(b);
+    request(2, ReqReadShared, a, r);
+    tb_check(r.done && !r.poison && r.got_data, "read of a line after a cleared read error");
+    request(PortDebug, ReqReadOnce, b, r);
+    tb_check(r.done && !r.poison && r.got_data, "ReadOnce of a line after a cleared read error");
+    tb_top.check_records();
+    finish_traffic();
+  endtask
+
+  task automatic test_axi_wr_err_once();
+    tb_result_t  r;
+    line_addr_t  a = fresh_line();
+    line_addr_t  b = fresh_line();
+    int unsigned wr0;
+    tb_info("axi_wr_err_once: one SLVERR on a WriteBack");
+    make_unique(a, 0, 1);
+    wr0 = wr_count(a);
+    tb_top.u_mem.inject(1, a, AxiSlvErr, 1);
+    tb_top.core_evict(0, a, r);
+    tb_check(r.done && r.got_writego, "WriteBack with one SLVERR: no WriteGo");
+    tb_top.quiesce(5000);
+    tb_check(wr_count(a) == wr0 + 2, $sformatf(
+             "WriteBack with one SLVERR: %0d memory writes", wr_count(a) - wr0));
+    tb_check(tb_top.u_mem.peek(a) == tb_ref_pkg::latest(a),
+             "WriteBack with one SLVERR: memory does not hold the data");
+
+    tb_info("axi_wr_err_once: one DECERR on a partial WriteUnique");
+    make_unique(b, 1, 1);
+    tb_top.u_mem.inject(1, b, AxiDecErr, 1);
+    write_unique(PortDma, b, 64'h00F0_0000_0000_0F00, random_line(), r);
+    expect_result("WriteUnique with one DECERR", r, 0, 1, StateI);
+    request(2, ReqReadShared, b, r);
+    expect_result("read after WriteUnique with one DECERR", r, 1, 0, StateE);
+    tb_top.check_records();
+    finish_traffic();
+  endtask
+
+  task automatic test_axi_wr_err_twice();
+    tb_result_t  r;
+    line_addr_t  a = fresh_line();
+    line_addr_t  b = fresh_line();
+    int unsigned rd0;
+    tb_info("axi_wr_err_twice: two SLVERR on a WriteBack");
+    make_unique(a, 0, 1);
+    tb_ref_pkg::poison_allowed[a] = 1;
+    tb_top.u_mem.inject(1, a, AxiSlvErr, 2);
+    tb_top.core_evict(0, a, r);
+    tb_check(r.done && r.got_writego, "WriteBack with two SLVERR: no WriteGo");
+    tb_top.quiesce(5000);
+    tb_ref_pkg::poison_required[a] = 1;
+    tb_ref_pkg::expect_record(ErrMemWrite, a, tb_top.agent_keyid(0), 0);
+    tb_top.check_records();
+
+    tb_info("axi_wr_err_twice: a read of the failed line is poisoned without a memory read");
+    rd0 = rd_count(a);
+    request(1, ReqReadShared, a, r);
+    tb_check(r.done && r.got_data && r.poison && r.state == StateI,
+             "read of a line whose write failed twice: expected poison");
+    tb_check(rd_count(a) == rd0, "read of a line whose write failed twice: memory was read");
+    request(PortDebug, ReqReadOnce, a, r);
+    tb_check(r.done && r.got_data && r.poison,
+             "ReadOnce of a line whose write failed twice: expected poison");
+    tb_check(rd_count(a) == rd0, "ReadOnce of a line whose write failed twice: memory was read");
+    tb_ref_pkg::expect_record(ErrMemWrite, a, tb_top.agent_keyid(0), 0);
+    tb_ref_pkg::expect_record(ErrMemWrite, a, tb_top.agent_keyid(0), 0);
+
+    tb_info("axi_wr_err_twice: two DECERR on a WriteUnique");
+    tb_ref_pkg::poison_allowed[b] = 1;
+    tb_top.u_mem.inject(1, b, AxiDecErr, 2);
+    write_unique(PortDma, b, '1, random_line(), r);
+    tb_check(r.done && r.got_comp && r.err, "WriteUnique with two DECERR: expected an error Comp");
+    tb_ref_pkg::poison_required[b] = 1;
+    tb_ref_pkg::expect_record(ErrMemWrite, b, tb_top.agent_keyid(PortDma), PortDma);
+    tb_top.quiesce(5000);
+    tb_top.check_records();
+
+    tb_info("axi_wr_err_twice: records cleared, reads return what memory holds");
+    tb_top.clear_record(ErrMemWrite, a);
+    tb_top.clear_record(ErrMemWrite, b);
+    tb_ref_pkg::poison_required.delete(a);
+    tb_ref_pkg::poison_required.delete(b);
+    tb_ref_pkg::poison_allowed.delete(a);
+    tb_ref_pkg::poison_allowed.delete(b);
+    tb_ref_pkg::rebase(a, tb_top.u_mem.peek(a));
+    tb_ref_pkg::rebase(b, tb_top.u_mem.peek(b));
+    rd0 = rd_count(a);
+    request(2, ReqReadShared, a, r);
+    tb_check(r.done && !r.poison && r.got_data, "read after the write record was cleared");
+    tb_check(rd_count(a) > rd0, "read after the write record was cleared: no memory read");
+    request(PortDebug, ReqReadOnce, b, r);
+    tb_check(r.done && !r.poison && r.got_data, "ReadOnce after the write record was cleared");
+    tb_top.check_records();
+    finish_traffic();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Two cores read one line whose memory read fails
+  task automatic test_two_reader_poison();
+    tb_result_t r0;
+    tb_result_t r1;
+    line_addr_t a = fresh_line();
+    tb_info("two_reader_poison: cores 0 and 1 read a line that always answers SLVERR");
+    tb_ref_pkg::poison_allowed[a] = 1;
+    tb_top.u_mem.inject(0, a, AxiSlvErr, 1000);
+    fork
+      request(0, ReqReadShared, a, r0);
+      request(1, ReqReadShared, a, r1);
+    join
+    tb_check(r0.done && r0.poison && r0.state == StateI, "two_reader_poison: core 0 not poisoned");
+    tb_check(r1.done && r1.poison && r1.state == StateI, "two_reader_poison: core 1 not poisoned");
+    tb_top.u_mem.clear_rules();
+    tb_ref_pkg::expect_record(ErrMemRead, a, '0, '0, 0);
+    tb_ref_pkg::records[0].count = 2;
+    tb_top.quiesce(5000);
+    tb_top.check_records();
+    finish_traffic();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Snoop response later than the timeout, and one never sent
+  task automatic test_snoop_timeout();
+    tb_result_t r;
+    line_addr_t a = fresh_line();
+    line_addr_t b = fresh_line();
+    line_data_t d;
+    localparam int unsigned Timeout = 64;
+
+    tb_top.u_apb.write(RegSnpTimeout, Timeout);
+    tb_top.u_apb.write(RegIrqEnable, 32'(1 << ErrSnpTimeout));
+
+    tb_info("snoop_timeout: the M owner answers SnpUnique after the timeout");
+    make_unique(a, 1, 1);
+    tb_ref_pkg::poison_allowed[a] = 1;
+    tb_top.core_snoop_fault(1, 0, 8 * Timeout);
+    request(0, ReqReadUnique, a, r);
+    tb_check(r.done && r.got_data && r.poison && r.state == StateI,
+             "late snoop response: the requester is not poisoned");
+    tb_check(r.t_done - r.t_issue >= Timeout, "late snoop response: poison before the timeout");
+    tb_ref_pkg::expect_record(ErrSnpTimeout, a, tb_top.agent_keyid(0), 0);
+    tb_top.wait_cycles(10 * Timeout);
+    expect_state("late snoop response", 1, a, StateI);
+
+    // The owner's data is lost, so a read from memory must be poisoned
+    tb_ref_pkg::poison_required[a] = 1;
+    request(2, ReqReadShared, a, r);
+    tb_check(r.done && r.poison, "read after a lost owner response: expected poison");
+    request(PortDebug, ReqReadOnce, a, r);
+    tb_check(r.done && r.poison, "ReadOnce after a lost owner response: expected poison");
+
+    tb_info("snoop_timeout: a full-mask WriteUnique clears the poison");
+    write_unique(PortDma, a, '1, random_line(), r);
+    expect_result("WriteUnique over a poisoned entry", r, 0, 1, StateI);
+    tb_ref_pkg::poison_allowed.delete(a);
+    request(3, ReqReadShared, a, r);
+    tb_check(r.done && !r.poison && r.got_data, "read after the full-mask WriteUnique");
+
+    tb_info("snoop_timeout: the M owner never answers");
+    make_unique(b, 1, 1);
+    tb_ref_pkg::poison_allowed[b] = 1;
+    tb_top.core_snoop_fault(1, 1, 0);
+    request(0, ReqReadShared, b, r);
+    tb_check(r.done && r.got_data && r.poison && r.state == StateI,
+             "dropped snoop response: the requester is not poisoned");
+    tb_ref_pkg::expect_record(ErrSnpTimeout, b, tb_top.agent_keyid(0), 0);
+    expect_state("dropped snoop response", 1, b, StateM);
+
+    // The silent owner stays listed, so a later reader is served from it
+    tb_ref_pkg::poison_allowed.delete(b);
+    request(2, ReqReadShared, b, r);
+    tb_check(r.done && !r.poison && r.got_data,
+             "read after a dropped response: the listed owner's data was not forwarded");
+    tb_top.quiesce(5000);
+    tb_top.check_records();
+    tb_check(tb_top.irq === 1'b1, "interrupt low with snoop timeout records");
+    tb_top.u_apb.write(RegSnpTimeout, 32'h1000);
+    finish_traffic();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Correctable error in a stored filter entry
+  task automatic test_sf_correctable();
+    tb_result_t r;
+    sf_set_t set = sf_set_t'(12'h3A0);
+    line_addr_t lines[$];
+    logic [31:0] ce;
+    logic [31:0] info;
+    logic [31:0] lo;
+    logic [31:0] hi;
+    bit found = 0;
+    for (int t = 0; t < SfWays; t++) begin
+      lines.push_back(set_line(set, t + 5));
+      load(t % NumCores, lines[t], r);
+    end
+    tb_top.u_apb.write(RegCtrl, 32'h0);
+`ifdef NHN_TB_SF_RAM0
+    begin
+      int unsigned bit_index = $urandom_range(0, SfRowW - 1);
+      tb_info($sformatf("sf_correctable: flip bit %0d of set %h", bit_index, set));
+      `NHN_TB_SF_RAM0.flip_bit(set >> SfBankW, bit_index);
+    end
+`else
+    tb_error("sf_correctable: the filter RAM instance path is not known (NHN_TB_SF_RAM0)");
+`endif
+    for (int t = 0; t < SfWays; t++) begin
+      request(PortDma, ReqReadOnce, lines[t], r);
+      tb_check(r.done && !r.poison, $sformatf("sf_correctable: ReadOnce %0d failed", t));
+    end
+    for (int t = 0; t < SfWays; t++) store((t + 1) % NumCores, lines[t], r);
+    tb_top.u_apb.read(RegCeCount, ce);
+    tb_check(ce[15:0] == 1, $sformatf("sf_correctable: CE_COUNT %0d, expected 1", ce[15:0]));
+    for (int n = 0; n < NumErrRecords; n++) begin
+      tb_top.u_apb.read(RegErrInfo0 + ErrRecordStride * n, info);
+      if (!info[0]) continue;
+      tb_top.u_apb.read(RegErrInfo0 + ErrRecordStride * n + 4, lo);
+      tb_top.u_apb.read(RegErrInfo0 + ErrRecordStride * n + 8, hi);
+      tb_check(info[7:4] == ErrCorrectable && !found, $sformatf(
+               "sf_correctable: record of class %0d", info[7:4]));
+      tb_check(line_set({hi[3:0], lo[31:6]}) == set, $sformatf(
+               "sf_correctable: record names line %h outside the set", {hi[3:0], lo[31:6]}));
+      found = 1;
+    end
+    tb_check(found, "sf_correctable: no correctable record");
+    finish_traffic();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Random mixed traffic with credit backpressure
+  task automatic random_traffic(input int unsigned core_ops, input int unsigned io_ops,
+                                input bit pressure);
+    line_addr_t pool[$];
+    sf_set_t hot_set = sf_set_t'($urandom());
+    int unsigned core_weights[7] = '{30, 28, 8, 6, 10, 6, 12};
+    int unsigned io_weights[7] = '{0, 0, 6, 4, 0, 0, 0};
+
+    // Lines of one set force victims; the rest spread out
+    for (int t = 0; t < 24; t++) pool.push_back(set_line(hot_set, t + 1));
+    for (int t = 0; t < 40; t++) pool.push_back(line_addr_t'(30'h0200_0000 + t * 5));
+    if (pressure) begin
+      for (int a = 0; a < NumAgents; a++) begin
+        int unsigned dmax = $urandom_range(0, 12);
+        tb_top.agent_backpressure(a, $urandom_range(1, 8), 0, dmax);
+        tb_top.agent_limits(a, $urandom_range(4, MaxOutstanding), 1);
+      end
+      for (int c = 0; c < NumCores; c++) tb_top.core_snoop_knobs(c, 0, $urandom_range(0, 8), 0);
+      tb_top.u_mem.set_latency(20, 120, 20, 120);
+      tb_top.u_mem.reorder = 1;
+      tb_top.u_mem.interleave = 1;
+      tb_top.u_mem.stall_pct = 10;
+    end
+    tb_info($sformatf("random traffic: %0d operations per core, %0d per I/O port", core_ops, io_ops
+            ));
+    fork
+      tb_top.agent_random(0, core_ops, pool, 6, core_weights);
+      tb_top.agent_random(1, core_ops, pool, 6, core_weights);
+      tb_top.agent_random(2, core_ops, pool, 6, core_weights);
+      tb_top.agent_random(3, core_ops, pool, 6, core_weights);
+      tb_top.agent_random(PortDma, io_ops, pool, 10, io_weights);
+      tb_top.agent_random(PortDebug, io_ops, pool, 20, io_weights);
+      begin
+        int unsigned last = 0;
+        while (last == 0 || tb_ref_pkg::reads_checked != last) begin
+          last = tb_ref_pkg::reads_checked;
+          tb_top.wait_cycles(2000);
+          tb_info($sformatf(
+                  "random traffic: %0d reads checked, %0d stores",
+                  tb_ref_pkg::reads_checked,
+                  tb_ref_pkg::stores_done
+                  ));
+        end
+      end
+    join_any
+  endtask
+
+  task automatic test_random_mixed();
+    random_traffic(400, 150, 1);
+    tb_top.quiesce(50000);
+    tb_top.flush_all();
+    tb_top.quiesce(20000);
+    tb_top.check_memory_image();
+    tb_top.check_records();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Reset in mid-traffic, then an access in the first cycle after it
+  task automatic test_reset_traffic();
+    tb_result_t r[4];
+    logic [31:0] status;
+    longint unsigned init_seen = 0;
+    longint unsigned release_at;
+    line_addr_t a[4];
+
+    fork
+      random_traffic(100000, 100000, 1);
+      tb_top.wait_cycles(3000);
+    join_any
+    disable fork;
+    tb_info("reset_traffic: reset in mid-traffic");
+    all_backpressure_off();
+    tb_top.reset_dut(8);
+    release_at = tb_top.release_cycle;
+    for (int i = 0; i < 4; i++) a[i] = fresh_line();
+    fork
+      // Requests wait for the first credits
+      request(0, ReqReadShared, a[0], r[0]);
+      request(1, ReqReadUnique, a[1], r[1]);
+      request(PortDma, ReqReadOnce, a[2], r[2]);
+      write_unique(PortDebug, a[3], random_mask(), random_line(), r[3]);
+      begin
+        tb_top.u_apb.read(RegStatus, status);
+        tb_check(tb_top.u_apb.last_wait_states >= SyncCycles, $sformatf(
+                 "reset_traffic: APB access completed %0d cycles after reset",
+                 tb_top.u_apb.last_wait_states
+                 ));
+        while (init_seen == 0) begin
+          tb_top.u_apb.read(RegStatus, status);
+          if (status[0]) init_seen = tb_top.u_apb.last_done;
+          else if (tb_top.first_credit != 0)
+            tb_error("reset_traffic: credit returned before INIT_DONE");
+          if (cycle > release_at + 4 * SfClearCycles) begin
+            tb_error("reset_traffic: INIT_DONE never set");
+            break;
+          end
+        end
+      end
+    join
+    tb_info($sformatf(
+            "reset_traffic: INIT_DONE seen %0d cycles after release, first credit %0d",
+            init_seen - release_at,
+            tb_top.first_credit - release_at
+            ));
+    tb_check(init_seen >= release_at + SyncCycles + SfClearCycles,
+             "reset_traffic: INIT_DONE before the clear could end");
+    expect_result("first ReadShared after reset", r[0], 1, 0, StateE);
+    expect_result("first ReadUnique after reset", r[1], 1, 0, StateE);
+    expect_result("first ReadOnce after reset", r[2], 1, 0, StateI);
+    expect_result("first WriteUnique after reset", r[3], 0, 1, StateI);
+    random_traffic(150, 60, 1);
+    tb_top.quiesce(50000);
+    tb_top.flush_all();
+    tb_top.quiesce(20000);
+    tb_top.check_memory_image();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Random start state of the block
+  task automatic check_random_start();
+    tb_top.wait_cycles(8);
+    if ($isunknown(
+            {
+              tb_top.req_credit,
+              tb_top.hrsp_valid,
+              tb_top.snp_valid,
+              tb_top.pready,
+              tb_top.arvalid,
+              tb_top.awvalid,
+              tb_top.irq
+            }
+        ))
+      tb_error("random_start: outputs unknown before reset, so the random start is not active");
+    else tb_info("random_start: outputs known before the first reset");
+    check_count++;
+  endtask
+
+  task automatic test_random_start();
+    tb_top.u_apb.expect_reg(RegId, IdValue, '1, "ID");
+    tb_top.u_apb.expect_reg(RegCtrl, 32'h1, '1, "CTRL");
+    tb_top.u_apb.expect_reg(RegSnpTimeout, 32'h1000, '1, "SNP_TIMEOUT");
+    tb_top.u_apb.expect_reg(RegErrInfo0, 32'h0, '1, "ERR_INFO_0");
+    random_traffic(150, 60, 1);
+    tb_top.quiesce(50000);
+    tb_top.flush_all();
+    tb_top.quiesce(20000);
+    tb_top.check_memory_image();
+    tb_top.check_records();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Register reset values and access
+  task automatic test_reg_reset();
+    typedef struct {
+      logic [ApbAddrW-1:0] addr;
+      string name;
+      logic [31:0] reset;
+      logic [31:0] rw;
+    } reg_t;
+    reg_t regs[$];
+    logic [31:0] data;
+    logic [ApbAddrW-1:0] holes[$] = '{
+        12'h024,
+        12'h038,
+        12'h03C,
+        12'h058,
+        12'h0FC,
+        12'h110,
+        12'h200,
+        12'h3FC,
+        12'h500,
+        12'hFFC
+    };
+    regs.push_back('{RegId, "ID", IdValue, 32'h0});
+    regs.push_back('{RegVersion, "VERSION", VersionValue, 32'h0});
+    regs.push_back('{RegCtrl, "CTRL", 32'h1, 32'h1});
+    regs.push_back('{RegSnpTimeout, "SNP_TIMEOUT", 32'h1000, 32'hFFFF});
+    regs.push_back('{RegScrubInterval, "SCRUB_INTERVAL", 32'h400, 32'hFF_FFFF});
+    regs.push_back('{RegMdBaseLo, "MD_BASE_LO", 32'h0, 32'hFFFF_FFC0});
+    regs.push_back('{RegMdBaseHi, "MD_BASE_HI", 32'h10, 32'hFF});
+    regs.push_back('{RegTreeKeyid, "TREE_KEYID", 32'h0, 32'h3F});
+    regs.push_back('{RegIrqEnable, "IRQ_ENABLE", 32'h0, 32'hFFFF});
+    regs.push_back('{RegIrqStatus, "IRQ_STATUS", 32'h0, 32'h0});
+    regs.push_back('{RegKeyidLockLo, "KEYID_LOCK_LO", 32'h0, 32'h0});
+    regs.push_back('{RegKeyidLockHi, "KEYID_LOCK_HI", 32'h0, 32'h0});
+    regs.push_back('{RegRegionLockLo, "REGION_LOCK_LO", 32'h0, 32'h0});
+    regs.push_back('{RegRegionLockHi, "REGION_LOCK_HI", 32'h0, 32'h0});
+    regs.push_back('{RegKeyidPolicyLo, "KEYID_POLICY_LO", 32'h0, 32'hFFFF_FFFF});
+    regs.push_back('{RegKeyidPolicyHi, "KEYID_POLICY_HI", 32'h0, 32'hFFFF_FFFF});
+    for (int w = 0; w < 4; w++)
+      regs.push_back('{RegRegionMode0 + 4 * w, $sformatf("REGION_MODE_%0d", w), 32'h0, 32'h0});
+    for (int n = 0; n < NumErrRecords; n++) begin
+      for (int k = 0; k < 4; k++)
+      regs.push_back('{RegErrInfo0 + ErrRecordStride * n + 4 * k, $sformatf("ERR_%0d_%0d", n, k),
+                     32'h0, 32'h0});
+    end
+
+    tb_info("reg_reset: reset values");
+    foreach (regs[i]) tb_top.u_apb.expect_reg(regs[i].addr, regs[i].reset, '1, regs[i].name);
+    tb_top.u_apb.expect_reg(RegStatus, 32'h3, '1, "STATUS after the clear, idle");
+    tb_top.u_apb.expect_reg(RegErrOverflow, 32'h0, '1, "ERR_OVERFLOW");
+    tb_top.u_apb.expect_reg(RegCeCount, 32'h0, '1, "CE_COUNT");
+    tb_check(tb_top.u_apb.last_wait_states == 0, "reg_reset: APB wait states after the clear");
+
+    tb_info("reg_reset: write and read back");
+    foreach (regs[i]) begin
+      logic [31:0] pattern = $urandom();
+      tb_top.u_apb.write(regs[i].addr, pattern);
+      tb_top.u_apb.expect_reg(regs[i].addr, (pattern & regs[i].rw) | (regs[i].reset & ~regs[i].rw),
+                              '1, {regs[i].name, " after a write"});
+      tb_check(tb_top.u_apb.last_wait_states == 0, {"reg_reset: wait states on ", regs[i].name});
+      tb_top.u_apb.write(regs[i].addr, regs[i].reset);
+    end
+
+    tb_info("reg_reset: region modes, where 3 keeps the old value");
+    for (int w = 0; w < 4; w++) begin
+      logic [31:0] modes = '0;
+      for (int i = 0; i < 16; i++) modes[2*i+:2] = 2'($urandom_range(0, 2));
+      tb_top.u_apb.write(RegRegionMode0 + 4 * w, modes);
+      tb_top.u_apb.expect_reg(RegRegionMode0 + 4 * w, modes, '1, $sformatf("REGION_MODE_%0d", w));
+      tb_top.u_apb.write(RegRegionMode0 + 4 * w, 32'hFFFF_FFFF);
+      tb_top.u_apb.expect_reg(RegRegionMode0 + 4 * w, modes, '1, $sformatf(
+                              "REGION_MODE_%0d after writing 3", w));
+      tb_top.u_apb.write(RegRegionMode0 + 4 * w, 32'h0);
+    end
+
+    tb_info("reg_reset: unlisted addresses answer PSLVERR");
+    foreach (holes[i]) begin
+      bit slverr;
+      tb_top.u_apb.access(1'b0, holes[i], '0, '0, data, slverr);
+      tb_check(slverr, $sformatf("reg_reset: read of %h without PSLVERR", holes[i]));
+      tb_top.u_apb.access(1'b1, holes[i], 32'hFFFF_FFFF, '1, data, slverr);
+      tb_check(slverr, $sformatf("reg_reset: write of %h without PSLVERR", holes[i]));
+    end
+    foreach (regs[i]) tb_top.u_apb.expect_reg(regs[i].addr, regs[i].reset, '1, regs[i].name);
+    tb_check(tb_top.irq === 1'b0, "reg_reset: interrupt high with no record");
+    finish_traffic();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Plaintext streaming reads from four cores
+  task automatic test_perf_stream();
+    localparam int unsigned LinesPerCore = 1024;
+    localparam int unsigned Total = NumCores * LinesPerCore;
+    localparam int unsigned Skip = Total / 8;
+    longint unsigned t0 = 0;
+    longint unsigned t1 = 0;
+    int unsigned base_count = tb_top.lines_delivered;
+    real rate;
+    all_backpressure_off();
+    for (int c = 0; c < NumCores; c++) tb_top.agent_limits(c, MaxOutstanding, 0);
+    tb_top.u_mem.set_latency(60, 60, 60, 60);
+    tb_info("perf_stream: four cores stream ReadShared over their own regions");
+    fork
+      tb_top.core_stream(0, line_addr_t'(30'h0300_0000), LinesPerCore, ReqReadShared);
+      tb_top.core_stream(1, line_addr_t'(30'h0310_0000), LinesPerCore, ReqReadShared);
+      tb_top.core_stream(2, line_addr_t'(30'h0320_0000), LinesPerCore, ReqReadShared);
+      tb_top.core_stream(3, line_addr_t'(30'h0330_0000), LinesPerCore, ReqReadShared);
+      begin
+        while (tb_top.lines_delivered - base_count < Skip) @(posedge tb_top.clk);
+        t0 = cycle;
+        while (tb_top.lines_delivered - base_count < Total - Skip) @(posedge tb_top.clk);
+        t1 = cycle;
+      end
+    join
+    rate = real'(Total - 2 * Skip) / real'(t1 - t0);
+    tb_info($sformatf(
+            "perf_stream: %0d lines in %0d cycles, %.3f lines per cycle (target 0.40)",
+            Total - 2 * Skip,
+            t1 - t0,
+            rate
+            ));
+    tb_check(rate >= 0.40, $sformatf("perf_stream: %.3f lines per cycle is below 0.40", rate));
+    finish_traffic();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Unloaded cache-to-cache forward latency
+  task automatic forward_once(input string name, input int unsigned requester, input req_op_e op,
+                              input bit dirty, output int unsigned latency);
+    tb_result_t r;
+    line_addr_t a = fresh_line();
+    longint unsigned t_req = 0;
+    longint unsigned t_snp = 0;
+    longint unsigned t_sd = 0;
+    longint unsigned t_cd = 0;
+    make_unique(a, 1, dirty);
+    tb_top.quiesce(5000);
+    tb_top.clear_logs();
+    tb_top.log_enable = 1;
+    request(requester, op, a, r);
+    tb_top.log_enable = 0;
+    foreach (tb_top.req_log[i]) begin
+      if (t_req == 0 && tb_top.req_log[i].port == requester && tb_top.req_log[i].msg.addr == a)
+        t_req = tb_top.req_log[i].t;
+    end
+    foreach (tb_top.snoop_log[i]) begin
+      if (t_snp == 0 && tb_top.snoop_log[i].core == 1 && tb_top.snoop_log[i].addr == a)
+        t_snp = tb_top.snoop_log[i].t;
+    end
+    foreach (tb_top.adat_log[i]) begin
+      if (t_sd == 0 && tb_top.adat_log[i].port == 1 && tb_top.adat_log[i].msg.op == AdatSnpData)
+        t_sd = tb_top.adat_log[i].t;
+    end
+    foreach (tb_top.hdat_log[i]) begin
+      if (tb_top.hdat_log[i].port == requester && tb_top.hdat_log[i].msg.beat == 1'b1)
+        t_cd = tb_top.hdat_log[i].t;
+    end
+    if (t_req == 0 || t_snp == 0 || t_sd == 0 || t_cd == 0 || !r.got_data) begin
+      tb_error($sformatf("perf_fwd %s: forward not observed", name));
+      latency = 1000;
+      return;
+    end
+    latency = int'(t_snp - t_req) + int'(t_cd - t_sd);
+    tb_info($sformatf(
+            "perf_fwd %s: request to snoop %0d, SnpData to last CompData %0d, total %0d",
+            name,
+            t_snp - t_req,
+            t_cd - t_sd,
+            latency
+            ));
+  endtask
+
+  task automatic test_perf_fwd();
+    int unsigned worst = 0;
+    int unsigned lat;
+    all_backpressure_off();
+    tb_top.core_snoop_knobs(1, 0, 0, 1);
+    forward_once("ReadShared clean", 0, ReqReadShared, 0, lat);
+    if (lat > worst) worst = lat;
+    forward_once("ReadShared dirty", 2, ReqReadShared, 1, lat);
+    if (lat > worst) worst = lat;
+    forward_once("ReadUnique clean", 3, ReqReadUnique, 0, lat);
+    if (lat > worst) worst = lat;
+    forward_once("ReadUnique dirty", 0, ReqReadUnique, 1, lat);
+    if (lat > worst) worst = lat;
+    forward_once("ReadOnce dirty", PortDma, ReqReadOnce, 1, lat);
+    if (lat > worst) worst = lat;
+    tb_core_response_first(lat);
+    if (lat > worst) worst = lat;
+    tb_info($sformatf("perf_fwd: worst forward latency %0d cycles (target 14)", worst));
+    tb_check(worst <= 14, $sformatf("perf_fwd: forward latency %0d exceeds 14 cycles", worst));
+    finish_traffic();
+  endtask
+
+  // The same forward with SnpResp sent ahead of SnpData
+  task automatic tb_core_response_first(output int unsigned lat);
+    tb_top.core_snoop_knobs(1, 0, 0, 2);
+    forward_once("ReadShared dirty, response first", 3, ReqReadShared, 1, lat);
+    tb_top.core_snoop_knobs(1, 0, 0, 1);
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Crypto engine model self-test, and the idle engine port
+  task automatic test_crypto_model();
+    typedef struct {
+      cry_req_t        req;
+      longint unsigned t;
+    } sent_t;
+    sent_t sent[$];
+    cry_rsp_t rsps[$];
+    longint unsigned rsp_t[$];
+    line_data_t plain = random_line();
+    axi_addr_t addr = axi_addr_t'(40'h12_3456_7880);
+    logic [CryptoCtrW-1:0] ctr = {24'h1, 64'h0000_0042_0000_0007};
+    tb_result_t r;
+
+    tb_top.u_crypto_probe.load_key(6'd1, 128'h0123_4567_89AB_CDEF_FEDC_BA98_7654_3210);
+    tb_top.u_crypto_probe.load_key(6'd2, 128'h0F1E_2D3C_4B5A_6978_8796_A5B4_C3D2_E1F0);
+    tb_info("crypto_model: 12 back-to-back requests");
+    fork
+      begin
+        cry_req_t q;
+        for (int i = 0; i < 12; i++) begin
+          sent_t s;
+          q.op = cry_op_e'(i % 3);
+          q.keyid = (i < 9) ? 6'd1 : 6'd2;
+          q.addr = addr + axi_addr_t'((i / 6) * 64);
+          q.counter = ctr + CryptoCtrW'(i / 3 % 2);
+          q.data = plain;
+          @(posedge tb_top.clk);
+          tb_top.probe_req_valid <= 1'b1;
+          tb_top.probe_req <= q;
+          s.req = q;
+          s.t   = cycle;
+          sent.push_back(s);
+        end
+        @(posedge tb_top.clk);
+        tb_top.probe_req_valid <= 1'b0;
+      end
+      begin
+        for (int i = 0; i < 60; i++) begin
+          @(posedge tb_top.clk);
+          if (tb_top.probe_rsp_valid) begin
+            rsps.push_back(tb_top.probe_rsp);
+            rsp_t.push_back(cycle);
+          end
+        end
+      end
+    join
+    tb_check(rsps.size() == sent.size(), $sformatf(
+             "crypto_model: %0d responses to %0d requests", rsps.size(), sent.size()));
+    foreach (rsps[i]) begin
+      if (i >= sent.size()) break;
+      tb_check(rsp_t[i] - 1 - sent[i].t == CryptoLatency, $sformatf(
+               "crypto_model: response %0d after %0d cycles", i, rsp_t[i] - 1 - sent[i].t));
+    end
+    if (rsps.size() >= 12) begin
+      // Requests 0..2 use one key, address and counter: encrypt, decrypt, MAC
+      tb_check(rsps[0].data != plain, "crypto_model: ciphertext equals plaintext");
+      tb_check(rsps[1].data == rsps[0].data, "crypto_model: keystream differs between operations");
+      tb_check(rsps[0].mac != rsps[1].mac, "crypto_model: MAC over input and output agree");
+      tb_check(rsps[2].data == plain && rsps[2].mac == rsps[1].mac,
+               "crypto_model: MAC only differs from decrypt's MAC over the same input");
+      tb_check((rsps[0].data ^ rsps[1].data ^ plain) == plain,
+               "crypto_model: encrypt is not an involution of decrypt");
+      tb_check(rsps[3].data != rsps[0].data, "crypto_model: counter does not change keystream");
+      tb_check(rsps[6].data != rsps[0].data, "crypto_model: address does not change keystream");
+      tb_check(rsps[9].data != rsps[6].data, "crypto_model: key does not change keystream");
+      tb_check(rsps[9].mac != rsps[6].mac, "crypto_model: key does not change the tag");
+    end
+    begin
+      cry_req_t q;
+      cry_rsp_t o1;
+      cry_rsp_t o2;
+      q.op = CryEncrypt;
+      q.keyid = 6'd1;
+      q.addr = addr;
+      q.counter = ctr;
+      q.data = plain;
+      o1 = tb_top.u_crypto_probe.compute(q);
+      q.op = CryDecrypt;
+      q.data = o1.data;
+      o2 = tb_top.u_crypto_probe.compute(q);
+      tb_check(o2.data == plain, "crypto_model: decrypt does not invert encrypt");
+      tb_check(o2.mac == o1.mac, "crypto_model: decrypt tag differs from the encrypt tag");
+    end
+
+    tb_info("crypto_model: the block's engine port stays idle under traffic");
+    random_traffic(60, 20, 0);
+    tb_top.quiesce(20000);
+    tb_check(tb_top.u_crypto.requests == 0, $sformatf(
+             "crypto_model: the block sent %0d engine requests", tb_top.u_crypto.requests));
+    finish_traffic();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Attacker port on plaintext lines: the block returns what memory holds
+  task automatic test_attack_plain();
+    tb_result_t r;
+    line_addr_t a = fresh_line();
+    line_addr_t b = fresh_line();
+    line_data_t fake = random_line();
+    tb_info("attack_plain: replay an older copy of a written line");
+    store(0, a, r);
+    tb_top.core_flush(0);
+    tb_top.u_mem.attack_save(a);
+    store(1, a, r);
+    tb_top.core_flush(1);
+    tb_top.quiesce(2000);
+    tb_check(tb_top.u_mem.peek(a) == tb_ref_pkg::latest(a), "attack_plain: write not in memory");
+    tb_top.u_mem.attack_replay(a);
+    tb_check(tb_top.u_mem.peek(a) != tb_ref_pkg::latest(a), "attack_plain: replay changed nothing");
+    tb_ref_pkg::rebase(a, tb_top.u_mem.peek(a));
+    request(PortDma, ReqReadOnce, a, r);
+    expect_result("ReadOnce of a replayed plaintext line", r, 1, 0, StateI);
+    tb_check(r.data == tb_top.u_mem.peek(a), "attack_plain: replayed line not returned");
+
+    tb_info("attack_plain: rewrite a line in memory");
+    tb_top.u_mem.attack_rewrite(b, fake);
+    tb_ref_pkg::rebase(b, fake);
+    request(2, ReqReadShared, b, r);
+    expect_result("read of a rewritten plaintext line", r, 1, 0, StateE);
+    tb_check(r.data == fake, "attack_plain: rewritten line not returned");
+    finish_traffic();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  task automatic run(input string name);
+    tb_top.wait_ready();
+    case (name)
+      "smoke": test_smoke();
+      "req_states": test_req_states();
+      "protocol_err": test_protocol_err();
+      "crossing": test_crossing();
+      "cleanunique_lost": test_cleanunique_lost();
+      "readonce_fwd": test_readonce_fwd();
+      "writeunique": test_writeunique();
+      "sf_victim": test_sf_victim();
+      "victim_wb_race": test_victim_wb_race();
+      "retry_fairness": test_retry_fairness();
+      "axi_rd_err_once": test_axi_rd_err_once();
+      "axi_rd_err_twice": test_axi_rd_err_twice();
+      "axi_wr_err_once": test_axi_wr_err_once();
+      "axi_wr_err_twice": test_axi_wr_err_twice();
+      "two_reader_poison": test_two_reader_poison();
+      "snoop_timeout": test_snoop_timeout();
+      "sf_correctable": test_sf_correctable();
+      "random_mixed": test_random_mixed();
+      "reset_traffic": test_reset_traffic();
+      "random_start": test_random_start();
+      "reg_reset": test_reg_reset();
+      "perf_stream": test_perf_stream();
+      "perf_fwd": test_perf_fwd();
+      "crypto_model": test_crypto_model();
+      "attack_plain": test_attack_plain();
+      default: tb_error({"unknown test ", name});
+    endcase
+  endtask
+
+endmodule
