@@ -1,0 +1,2 @@
+nhn_pipe_ref_pkg.sv
+nhn_pipe_tb.sv

@@ -1,0 +1,301 @@
+// Request pipeline reference outcomes
+
+package nhn_pipe_ref_pkg;
+
+  import nhn_pkg::*;
+
+  // Outcome of a request that becomes the active tracker of its line
+  typedef struct {
+    flow_e flow;
+    core_mask_t   targets;
+    snp_op_e      snp_op;
+    bit           fwd;
+    core_idx_t    holder;
+    bit           mem_read;
+    cache_state_e grant;
+    bit           poison;
+    bit           err;
+    bit           needs_way;
+    bit           writes;
+    sf_entry_t    entry;
+    bit           report;
+    err_class_e   report_cls;
+  } ref_outcome_t;
+
+  // Line's entry as the request finds it
+  typedef struct {
+    bit        found;
+    sf_entry_t entry;
+  } ref_line_t;
+
+  function automatic bit is_core(port_idx_t port);
+    return int'(port) < NumCores;
+  endfunction
+
+  function automatic core_mask_t core_bit(port_idx_t port);
+    return is_core(port) ? core_mask_t'(1 << port) : core_mask_t'(0);
+  endfunction
+
+  function automatic core_idx_t only_core(core_mask_t mask);
+    for (int c = 0; c < NumCores; c++) begin
+      if (mask[c]) return core_idx_t'(c);
+    end
+    return '0;
+  endfunction
+
+  function automatic sf_entry_t new_unique(req_info_t req);
+    sf_entry_t entry;
+    entry           = '0;
+    entry.valid     = 1'b1;
+    entry.is_unique = 1'b1;
+    entry.presence  = core_bit(req.port);
+    entry.owner     = req.keyid;
+    entry.tag       = line_tag(req.addr);
+    return entry;
+  endfunction
+
+  // Entry after a core leaves it: removed when no core and no poison is left
+  function automatic sf_entry_t without_core(sf_entry_t entry, port_idx_t port);
+    sf_entry_t left;
+    left          = entry;
+    left.presence = entry.presence & ~core_bit(port);
+    if (left.presence == '0) begin
+      left.is_unique = 1'b0;
+      if (!entry.poison) left = '0;
+    end
+    return left;
+  endfunction
+
+  // A poisoned line read from memory returns poison with nothing else done
+  function automatic ref_outcome_t poisoned_read(ref_outcome_t base);
+    ref_outcome_t out;
+    out          = base;
+    out.flow     = FlowPoisonData;
+    out.poison   = 1'b1;
+    out.mem_read = 1'b0;
+    out.grant    = StateI;
+    out.targets  = '0;
+    out.writes   = 1'b0;
+    return out;
+  endfunction
+
+  // Miss, or an entry that lists no core: memory, grant E, entry Unique {R}
+  function automatic ref_outcome_t caching_miss(ref_outcome_t base, req_info_t req,
+                                                ref_line_t line);
+    ref_outcome_t out;
+    out = base;
+    if (line.found && line.entry.poison) return poisoned_read(out);
+    out.flow      = FlowRead;
+    out.mem_read  = 1'b1;
+    out.grant     = StateE;
+    out.writes    = 1'b1;
+    out.entry     = new_unique(req);
+    out.needs_way = !line.found;
+    return out;
+  endfunction
+
+  // Decide a request on its line's entry
+  function automatic ref_outcome_t decide(req_info_t req, ref_line_t line, bit keyid_locked,
+                                          bit region_locked, region_mode_e mode);
+    ref_outcome_t out;
+    core_mask_t   me;
+    core_mask_t   cores;
+    bit           held_unique;
+    bit           held_shared;
+    bit           mine;
+    bit           poisoned;
+    bit           full;
+    bit           may_send;
+
+    me = core_bit(req.port);
+    cores = line.found ? line.entry.presence : '0;
+    held_unique = line.found && line.entry.is_unique && cores != '0;
+    held_shared = line.found && !line.entry.is_unique && cores != '0;
+    mine = (cores & me) != '0;
+    poisoned = line.found && line.entry.poison;
+    full = &req.mask;
+
+    out = '{
+        flow : FlowRead,
+        targets: '0,
+        snp_op: SnpInvalidate,
+        fwd: 1'b0,
+        holder: only_core(cores),
+        mem_read: 1'b0,
+        grant: StateI,
+        poison: 1'b0,
+        err: 1'b0,
+        needs_way: 1'b0,
+        writes: 1'b0,
+        entry: line.entry,
+        report: 1'b0,
+        report_cls: ErrNone
+    };
+
+    // Requests a port may not send
+    case (req.op)
+      ReqReadOnce, ReqWriteUnique: may_send = 1'b1;
+      ReqReadShared, ReqReadUnique, ReqCleanUnique, ReqWriteBack, ReqEvict:
+      may_send = is_core(req.port);
+      default: may_send = 1'b0;
+    endcase
+    if (!may_send) begin
+      out.flow       = FlowErrorComp;
+      out.err        = 1'b1;
+      out.report     = 1'b1;
+      out.report_cls = ErrProtocol;
+      return out;
+    end
+
+    // Locked key ID or region, and a foreign owner in an encrypted region
+    if (req.op != ReqWriteBack && req.op != ReqEvict) begin
+      bit locked;
+      bit foreign;
+      locked  = keyid_locked || region_locked;
+      foreign = line.found && mode != ModePlain && line.entry.owner != req.keyid;
+      if (locked || foreign) begin
+        if (req.op == ReqWriteUnique || req.op == ReqCleanUnique) begin
+          out.flow = FlowErrorComp;
+          out.err  = 1'b1;
+        end else begin
+          out.flow   = FlowPoisonData;
+          out.poison = 1'b1;
+        end
+        if (!locked) begin
+          out.report     = 1'b1;
+          out.report_cls = ErrOwnership;
+        end
+        return out;
+      end
+    end
+
+    case (req.op)
+      ReqReadShared: begin
+        if (held_unique && !mine) begin
+          out.targets         = cores;
+          out.snp_op          = SnpShared;
+          out.fwd             = 1'b1;
+          out.grant           = StateS;
+          out.poison          = poisoned;
+          out.writes          = 1'b1;
+          out.entry.is_unique = 1'b0;
+          out.entry.presence  = cores | me;
+        end else if (held_unique) begin
+          out.mem_read = 1'b1;
+          out.grant    = StateE;
+          if (poisoned) out = poisoned_read(out);
+        end else if (held_shared) begin
+          out.mem_read       = 1'b1;
+          out.grant          = StateS;
+          out.writes         = 1'b1;
+          out.entry.presence = cores | me;
+          if (poisoned) out = poisoned_read(out);
+        end else begin
+          out = caching_miss(out, req, line);
+        end
+      end
+
+      ReqReadUnique, ReqCleanUnique: begin
+        out.grant = StateE;
+        if (req.op == ReqCleanUnique && mine) begin
+          out.flow = FlowCleanUnique;
+          if (held_shared) begin
+            out.targets         = cores & ~me;
+            out.writes          = 1'b1;
+            out.entry.is_unique = 1'b1;
+            out.entry.presence  = me;
+            out.entry.owner     = req.keyid;
+          end
+        end else if (held_unique && !mine) begin
+          out.targets        = cores;
+          out.snp_op         = SnpUnique;
+          out.fwd            = 1'b1;
+          out.poison         = poisoned;
+          out.writes         = 1'b1;
+          out.entry.presence = me;
+          out.entry.owner    = req.keyid;
+        end else if (held_unique) begin
+          out.mem_read = 1'b1;
+          if (poisoned) out = poisoned_read(out);
+        end else if (held_shared) begin
+          out.targets         = cores & ~me;
+          out.mem_read        = 1'b1;
+          out.writes          = 1'b1;
+          out.entry.is_unique = 1'b1;
+          out.entry.presence  = me;
+          out.entry.owner     = req.keyid;
+          if (poisoned) out = poisoned_read(out);
+        end else begin
+          out = caching_miss(out, req, line);
+        end
+      end
+
+      ReqReadOnce: begin
+        out.flow = FlowReadOnce;
+        if (held_unique) begin
+          out.targets = cores;
+          out.snp_op  = SnpOnce;
+          out.fwd     = 1'b1;
+          out.poison  = poisoned;
+        end else begin
+          out.mem_read = 1'b1;
+          if (poisoned) out = poisoned_read(out);
+        end
+      end
+
+      ReqWriteUnique: begin
+        out.flow     = FlowWriteUnique;
+        out.mem_read = !full;
+        out.targets  = cores;
+        out.snp_op   = held_unique ? SnpCleanInvalid : SnpInvalidate;
+        out.poison   = poisoned && !full;
+        out.writes   = line.found;
+        if (poisoned && !full) begin
+          out.entry.presence  = '0;
+          out.entry.is_unique = 1'b0;
+        end else begin
+          out.entry = '0;
+        end
+      end
+
+      ReqWriteBack: begin
+        if (held_unique && mine) begin
+          out.flow   = FlowWriteBack;
+          out.writes = 1'b1;
+          out.entry  = '0;
+        end else begin
+          out.flow   = FlowWriteBackLost;
+          out.writes = mine;
+          out.entry  = without_core(line.entry, req.port);
+        end
+      end
+
+      ReqEvict: begin
+        out.flow   = FlowEvict;
+        out.writes = mine;
+        out.entry  = without_core(line.entry, req.port);
+      end
+
+      default: ;
+    endcase
+    return out;
+  endfunction
+
+  // Compare two entries, ignoring the contents of invalid ones
+  function automatic bit same_entry(sf_entry_t a, sf_entry_t b);
+    return (a.valid == b.valid) && (!a.valid || a == b);
+  endfunction
+
+  function automatic string entry_text(sf_entry_t e);
+    if (!e.valid) return "invalid";
+    return $sformatf(
+        "%s{%b} owner %0d%s tag %h",
+        e.is_unique ? "Unique" : "Shared",
+        e.presence,
+        e.owner,
+        e.poison ? " poisoned" : "",
+        e.tag
+    );
+  endfunction
+
+endpackage

@@ -1,0 +1,2169 @@
+// Request pipeline unit testbench
+
+module nhn_pipe_tb;
+
+  import nhn_pkg::*;
+  import nhn_pipe_ref_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 300000;
+  localparam int unsigned HistoryDepth = 8;
+  localparam int unsigned StageDelayD = 3;
+  localparam int unsigned ReserveTrackers = InternalReserve;
+  localparam int unsigned RowsPerBank = SfSets / SfBanks;
+  localparam int unsigned NoCycle = 0;
+
+  // Clock and reset
+  logic                                 clk;
+  logic                                 rst_n;
+
+  // Ports
+  port_mask_t                           port_req_valid;
+  req_info_t       [      NumPorts-1:0] port_req;
+  port_mask_t                           port_req_granted;
+  port_mask_t                           port_req_ready;
+
+  // Tracker supply
+  logic                                 a_new_avail;
+  trk_idx_t                             a_trk_idx;
+  logic                                 a_take;
+  logic                                 a_take_granted;
+  port_idx_t                            a_take_port;
+  logic                                 d_rsv_avail;
+  trk_idx_t                             d_rsv_idx;
+  logic                                 d_take_rsv;
+
+  // Trackers
+  logic                                 wake_valid;
+  trk_idx_t                             wake_trk;
+  req_info_t                            wake_req;
+  logic                                 wake_ready;
+  logic                                 repair_valid;
+  trk_idx_t                             repair_trk;
+  line_addr_t                           repair_addr;
+  repair_info_t                         repair;
+  logic                                 repair_ready;
+  logic                                 repair_done;
+  trk_idx_t                             repair_done_trk;
+  trk_mask_t                            cam_valid;
+  line_addr_t      [   NumTrackers-1:0] cam_addr;
+  trk_mask_t                            way_valid;
+  sf_set_t         [   NumTrackers-1:0] trk_set_out;
+  sf_way_t         [   NumTrackers-1:0] trk_way_out;
+  trk_mask_t                            retire;
+  trk_mask_t                            handover_valid;
+  trk_idx_t        [   NumTrackers-1:0] handover_idx;
+  logic                                 alloc_valid;
+  trk_alloc_t                           alloc;
+
+  // Snoop filter
+  logic                                 sf_rd_en;
+  sf_set_t                              sf_rd_set;
+  sf_set_entries_t                      sf_rd_entries;
+  sf_way_mask_t                         sf_rd_ce;
+  sf_way_mask_t                         sf_rd_ue;
+  logic                                 sf_wr_en;
+  sf_set_t                              sf_wr_set;
+  sf_set_entries_t                      sf_wr_entries;
+  logic                                 sf_busy;
+  logic                                 scrub_req;
+  sf_set_t                              scrub_set;
+  logic                                 scrub_ack;
+  logic            [ScrubIntervalW-1:0] scrub_interval;
+
+  // Region and key ID state
+  region_mode_e    [    NumRegions-1:0] region_mode;
+  logic            [    NumRegions-1:0] region_locked;
+  logic            [     NumKeyIds-1:0] keyid_locked;
+
+  // Errors and status
+  logic                                 err_valid;
+  err_report_t                          err;
+  logic                                 idle;
+
+  nhn_req_pipe u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .port_req_valid_i  (port_req_valid),
+      .port_req_i        (port_req),
+      .port_req_granted_i(port_req_granted),
+      .port_req_ready_o  (port_req_ready),
+      .a_new_avail_i     (a_new_avail),
+      .a_trk_idx_i       (a_trk_idx),
+      .a_take_o          (a_take),
+      .a_take_granted_o  (a_take_granted),
+      .a_take_port_o     (a_take_port),
+      .d_rsv_avail_i     (d_rsv_avail),
+      .d_rsv_idx_i       (d_rsv_idx),
+      .d_take_rsv_o      (d_take_rsv),
+      .wake_valid_i      (wake_valid),
+      .wake_trk_i        (wake_trk),
+      .wake_req_i        (wake_req),
+      .wake_ready_o      (wake_ready),
+      .repair_valid_i    (repair_valid),
+      .repair_trk_i      (repair_trk),
+      .repair_addr_i     (repair_addr),
+      .repair_i          (repair),
+      .repair_ready_o    (repair_ready),
+      .repair_done_o     (repair_done),
+      .repair_done_trk_o (repair_done_trk),
+      .cam_valid_i       (cam_valid),
+      .cam_addr_i        (cam_addr),
+      .way_valid_i       (way_valid),
+      .trk_set_i         (trk_set_out),
+      .trk_way_i         (trk_way_out),
+      .retire_i          (retire),
+      .handover_valid_i  (handover_valid),
+      .handover_idx_i    (handover_idx),
+      .alloc_valid_o     (alloc_valid),
+      .alloc_o           (alloc),
+      .sf_rd_en_o        (sf_rd_en),
+      .sf_rd_set_o       (sf_rd_set),
+      .sf_rd_entries_i   (sf_rd_entries),
+      .sf_rd_ce_i        (sf_rd_ce),
+      .sf_rd_ue_i        (sf_rd_ue),
+      .sf_wr_en_o        (sf_wr_en),
+      .sf_wr_set_o       (sf_wr_set),
+      .sf_wr_entries_o   (sf_wr_entries),
+      .sf_busy_i         (sf_busy),
+      .scrub_req_i       (scrub_req),
+      .scrub_set_i       (scrub_set),
+      .scrub_ack_o       (scrub_ack),
+      .region_mode_i     (region_mode),
+      .region_locked_i   (region_locked),
+      .keyid_locked_i    (keyid_locked),
+      .err_valid_o       (err_valid),
+      .err_o             (err),
+      .idle_o            (idle)
+  );
+
+  nhn_sf u_sf (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .clear_req_i     (1'b0),
+      .busy_o          (sf_busy),
+      .rd_en_i         (sf_rd_en),
+      .rd_set_i        (sf_rd_set),
+      .rd_entries_o    (sf_rd_entries),
+      .rd_ce_o         (sf_rd_ce),
+      .rd_ue_o         (sf_rd_ue),
+      .wr_en_i         (sf_wr_en),
+      .wr_set_i        (sf_wr_set),
+      .wr_entries_i    (sf_wr_entries),
+      .scrub_interval_i(scrub_interval),
+      .scrub_req_o     (scrub_req),
+      .scrub_set_o     (scrub_set),
+      .scrub_ack_i     (scrub_ack)
+  );
+
+  // Encoder for writing whole sets behind the pipeline's back
+  sf_set_entries_t              preload_data;
+  logic            [SfRowW-1:0] preload_row;
+
+  for (genvar w = 0; w < SfWays; w++) begin : g_preload_enc
+    nhn_secded_enc #(
+        .DataW(SfEntryW)
+    ) u_enc (
+        .data_i(preload_data[w]),
+        .code_o(preload_row[w*SfCodeW+:SfCodeW])
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // Models
+
+  typedef enum int {
+    TrkFree,
+    TrkPipe,
+    TrkActive,
+    TrkWait,
+    TrkPark,
+    TrkWoken
+  } trk_state_e;
+
+  typedef struct {
+    pipe_src_e    src;
+    int           trk;
+    sf_set_t      set;
+    req_info_t    req;
+    repair_info_t repair;
+    longint       pick_cycle;
+    longint       read_cycle;
+    sf_way_mask_t ce;
+    sf_way_mask_t ue;
+  } flight_t;
+
+  typedef struct {
+    bit          valid;
+    err_report_t report;
+  } expected_report_t;
+
+  typedef struct {
+    bit          seen;
+    alloc_kind_e kind;
+    trk_idx_t    line_trk;
+    flow_e flow;
+    bit          victim;
+    sf_way_t     way;
+    bit          way_valid;
+    longint      cycle;
+  } last_alloc_t;
+
+  // Trackers
+  trk_state_e  trk_state      [NumTrackers];
+  bit          trk_cam        [NumTrackers];
+  line_addr_t  trk_line       [NumTrackers];
+  req_info_t   trk_req        [NumTrackers];
+  bit          trk_way_valid  [NumTrackers];
+  sf_set_t     trk_set        [NumTrackers];
+  sf_way_t     trk_way        [NumTrackers];
+  longint      trk_retire_at  [NumTrackers];
+  bit          trk_repairing  [NumTrackers];
+  bit          trk_victim     [NumTrackers];
+  bit          wake_hold      [NumTrackers];
+  last_alloc_t last_alloc     [NumTrackers];
+  longint      trk_read_cycle [NumTrackers];
+  int          waiters        [NumTrackers] [$];
+  int          wake_q         [          $];
+  bit          wake_shown;
+
+  // Ports and supply
+  req_info_t   port_q         [   NumPorts] [$];
+  bit          port_granted_q [   NumPorts] [$];
+  bit          port_hold      [   NumPorts];
+  longint      port_pick_cycle[   NumPorts];
+  int          port_pick_trk  [   NumPorts];
+  int          promise        [   NumPorts];
+  int          promised_total;
+  bit          rsv_block;
+
+  // Repairs
+  typedef struct {
+    int           trk;
+    repair_info_t info;
+  } repair_req_t;
+  repair_req_t                       repair_q        [            $];
+  bit                                repair_shown;
+
+  // Filter model and injected faults per set
+  sf_set_entries_t                   model           [       SfSets];
+  sf_way_mask_t                      inj_ce          [       SfSets];
+  sf_way_mask_t                      inj_ue          [       SfSets];
+
+  // Operations between A and D
+  flight_t                           flight          [            $];
+  bit                                read_last;
+  sf_set_t                           read_last_set;
+  flight_t                           read_last_op;
+  expected_report_t                  report_due;
+
+  // Inputs seen by the pipeline in recent cycles
+  bit                                hist_retire     [ HistoryDepth];
+  trk_mask_t                         hist_way_valid  [ HistoryDepth];
+  sf_set_t                           hist_set        [ HistoryDepth] [NumTrackers];
+  sf_way_t                           hist_way        [ HistoryDepth] [NumTrackers];
+  logic             [ NumKeyIds-1:0] hist_keyid_lock [ HistoryDepth];
+  logic             [NumRegions-1:0] hist_region_lock[ HistoryDepth];
+  region_mode_e     [NumRegions-1:0] hist_mode       [ HistoryDepth];
+
+  // Knobs
+  int                                life_min;
+  int                                life_max;
+
+  // Results
+  longint                            cycle;
+  bit                                started;
+  int unsigned                       errors;
+  int unsigned                       checks;
+  int unsigned                       picks;
+  int unsigned                       stall_cycles;
+  int unsigned                       reports_seen;
+  int unsigned                       allocs_active;
+  int unsigned                       allocs_wait;
+  int unsigned                       allocs_park;
+  int unsigned                       victims;
+  int unsigned                       writebacks_ce;
+  int unsigned                       repairs_done;
+  int unsigned                       count_by_class  [NumErrClasses];
+  string                             test_name;
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and watchdog
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    wait (cycle == WatchdogCycles);
+    fail($sformatf("watchdog expired after %0d cycles", WatchdogCycles));
+  end
+
+  task automatic fail(string msg);
+    errors++;
+    $display("TEST FAILED: %s at cycle %0d", msg, cycle);
+    $error("%s", msg);
+    $finish;
+  endtask
+
+  task automatic expect_equal(string what, longint actual, longint expected);
+    if (actual != expected) begin
+      fail($sformatf("%s is %0d, expected %0d", what, actual, expected));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Tracker helpers
+
+  function automatic int cam_owner(line_addr_t line);
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (trk_cam[t] && trk_line[t] == line) return t;
+    end
+    return -1;
+  endfunction
+
+  function automatic int free_count();
+    int count;
+    count = 0;
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (trk_state[t] == TrkFree) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int lowest_free();
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (trk_state[t] == TrkFree) return t;
+    end
+    return 0;
+  endfunction
+
+  function automatic int highest_free();
+    for (int t = NumTrackers - 1; t >= 0; t--) begin
+      if (trk_state[t] == TrkFree) return t;
+    end
+    return 0;
+  endfunction
+
+  function automatic longint pick_life();
+    return cycle + 1 + longint'($urandom_range(life_max, life_min));
+  endfunction
+
+  // Make a tracker active on a line without the pipeline, for tests that need busy ways
+  function automatic int fake_active(line_addr_t line, bit has_way, sf_way_t way,
+                                     longint retire_at);
+    int t;
+    t = highest_free();
+    if (trk_state[t] != TrkFree) return -1;
+    trk_state[t]     = TrkActive;
+    trk_cam[t]       = 1'b1;
+    trk_line[t]      = line;
+    trk_req[t]       = '0;
+    trk_req[t].addr  = line;
+    trk_way_valid[t] = has_way;
+    trk_set[t]       = line_set(line);
+    trk_way[t]       = way;
+    trk_retire_at[t] = retire_at;
+    trk_victim[t]    = 1'b0;
+    return t;
+  endfunction
+
+  // Remove a tracker from every state, as a retirement without the pipeline would
+  function automatic void free_tracker(int t);
+    trk_state[t]     = TrkFree;
+    trk_cam[t]       = 1'b0;
+    trk_way_valid[t] = 1'b0;
+    trk_victim[t]    = 1'b0;
+    trk_repairing[t] = 1'b0;
+    trk_retire_at[t] = -1;
+    wake_hold[t]     = 1'b0;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Filter model helpers
+
+  function automatic sf_way_mask_t valid_ways(sf_set_t set);
+    sf_way_mask_t mask;
+    for (int w = 0; w < SfWays; w++) mask[w] = model[set][w].valid && !inj_ue[set][w];
+    return mask;
+  endfunction
+
+  // Find a line's entry, ignoring uncorrectable ways
+  function automatic int find_way(line_addr_t line);
+    sf_set_t set;
+    set = line_set(line);
+    for (int w = 0; w < SfWays; w++) begin
+      if (model[set][w].valid && !inj_ue[set][w] && model[set][w].tag == line_tag(line)) return w;
+    end
+    return -1;
+  endfunction
+
+  function automatic int hist_index(longint at);
+    return int'(at % HistoryDepth);
+  endfunction
+
+  // Ways held by other trackers in the inputs of a past cycle
+  function automatic sf_way_mask_t busy_at(longint at, sf_set_t set, int own);
+    sf_way_mask_t busy;
+    int           h;
+    busy = '0;
+    h    = hist_index(at);
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (t != own && hist_way_valid[h][t] && hist_set[h][t] == set) busy[hist_way[h][t]] = 1'b1;
+    end
+    return busy;
+  endfunction
+
+  function automatic core_mask_t entry_holders(int way, sf_set_t set);
+    return (way >= 0) ? model[set][way].presence : '0;
+  endfunction
+
+  // Write a whole set into the RAM behind the pipeline, between cycles
+  task automatic preload_set(sf_set_t set, sf_set_entries_t entries);
+    int row;
+    row          = int'(set) / SfBanks;
+    preload_data = entries;
+    #1;
+    case (set_bank(
+        set
+    ))
+      2'd0: u_sf.g_bank[0].u_ram.g_flop.mem_q[row] = preload_row;
+      2'd1: u_sf.g_bank[1].u_ram.g_flop.mem_q[row] = preload_row;
+      2'd2: u_sf.g_bank[2].u_ram.g_flop.mem_q[row] = preload_row;
+      default: u_sf.g_bank[3].u_ram.g_flop.mem_q[row] = preload_row;
+    endcase
+    model[set]  = entries;
+    inj_ce[set] = '0;
+    inj_ue[set] = '0;
+  endtask
+
+  // Flip stored bits of one way: one bit is correctable, two are not
+  task automatic inject(sf_set_t set, int way, int flips);
+    int row;
+    int first;
+    int second;
+    row   = int'(set) / SfBanks;
+    first = $urandom_range(SfCodeW - 1);
+    do second = $urandom_range(SfCodeW - 1); while (second == first);
+    for (int f = 0; f < flips; f++) begin
+      int bit_index;
+      bit_index = way * SfCodeW + (f == 0 ? first : second);
+      case (set_bank(
+          set
+      ))
+        2'd0: u_sf.g_bank[0].u_ram.flip_bit(row, bit_index);
+        2'd1: u_sf.g_bank[1].u_ram.flip_bit(row, bit_index);
+        2'd2: u_sf.g_bank[2].u_ram.flip_bit(row, bit_index);
+        default: u_sf.g_bank[3].u_ram.flip_bit(row, bit_index);
+      endcase
+      // Let the RAM model apply the flip, because it keeps only the last request of a time step
+      #0;
+    end
+    if (flips == 1) inj_ce[set][way] = 1'b1;
+    else inj_ue[set][way] = 1'b1;
+  endtask
+
+  function automatic bit set_in_flight(sf_set_t set);
+    foreach (flight[i]) begin
+      if (flight[i].set == set) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Monitor: check each cycle's outputs against the models, then update them
+
+  function automatic bit retired_since(longint from);
+    for (longint at = from; at <= cycle; at++) begin
+      if (hist_retire[hist_index(at)]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Record the inputs that the pipeline saw in this cycle
+  task automatic take_snapshot();
+    int h;
+    h                   = hist_index(cycle);
+    hist_retire[h]      = retire != '0;
+    hist_way_valid[h]   = way_valid;
+    hist_keyid_lock[h]  = keyid_locked;
+    hist_region_lock[h] = region_locked;
+    hist_mode[h]        = region_mode;
+    for (int t = 0; t < NumTrackers; t++) begin
+      hist_set[h][t] = trk_set_out[t];
+      hist_way[h][t] = trk_way_out[t];
+    end
+  endtask
+
+  // Check the pick against every operation still in R to D
+  task automatic check_interlock(sf_set_t set, string who);
+    foreach (flight[i]) begin
+      if (flight[i].set == set) begin
+        fail($sformatf("%s picked for set %0d while an operation of that set is in flight", who, set
+             ));
+      end
+    end
+  endtask
+
+  // Retire the trackers that the model retired in this cycle
+  task automatic apply_retirements();
+    bit any;
+    any = 1'b0;
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (retire[t]) begin
+        if (trk_state[t] != TrkActive) fail($sformatf("tracker %0d retired while not active", t));
+        if (waiters[t].size() != 0) begin
+          int w;
+          w                = waiters[t].pop_front();
+          trk_cam[w]       = 1'b1;
+          trk_line[w]      = trk_line[t];
+          trk_way_valid[w] = trk_way_valid[t];
+          trk_set[w]       = trk_set[t];
+          trk_way[w]       = trk_way[t];
+          trk_state[w]     = TrkWoken;
+          waiters[w]       = waiters[t];
+          waiters[t].delete();
+          wake_q.push_back(w);
+        end
+        free_tracker(t);
+        any = 1'b1;
+      end
+    end
+    if (any) begin
+      for (int t = 0; t < NumTrackers; t++) begin
+        if (trk_state[t] == TrkPark) begin
+          trk_state[t] = TrkWoken;
+          wake_q.push_back(t);
+        end
+      end
+    end
+  endtask
+
+  // Check the operation in D
+  task automatic check_d_stage();
+    flight_t          op;
+    bit               changed;
+    expected_report_t op_report;
+    expected_report_t due;
+
+    due = '{valid: 1'b0, report: '0};
+    if (flight.size() == 0 || flight[0].read_cycle < 0 ||
+        flight[0].read_cycle + StageDelayD != cycle) begin
+      if (alloc_valid) fail("allocation without an operation in D");
+      if (repair_done) fail("repair done without an operation in D");
+      if (sf_wr_en) fail("filter write without an operation in D");
+      if (d_take_rsv) fail("reserve taken without an operation in D");
+      report_due = due;
+      return;
+    end
+    op        = flight.pop_front();
+    changed   = 1'b0;
+    op_report = due;
+    checks++;
+
+    // Report an uncorrectable way before anything else, else the lowest corrected way
+    if (op.ue != '0) begin
+      due.valid       = 1'b1;
+      due.report.cls  = ErrSfUncorrectable;
+      due.report.addr = {sf_tag_t'(0), op.set};
+    end else if (op.ce != '0) begin
+      int lowest;
+      lowest = 0;
+      for (int w = SfWays - 1; w >= 0; w--) if (op.ce[w]) lowest = w;
+      due.valid       = 1'b1;
+      due.report.cls  = ErrCorrectable;
+      due.report.addr = {model[op.set][lowest].tag, op.set};
+    end
+
+    // An uncorrectable way counts as invalid from its first read on
+    for (int w = 0; w < SfWays; w++) begin
+      if (op.ue[w]) model[op.set][w] = '0;
+    end
+
+    case (op.src)
+      OpPort, OpWake: check_alloc(op, changed, op_report);
+      OpRepair: begin
+        sf_entry_t entry;
+        if (alloc_valid) fail("allocation for a repair");
+        if (!repair_done || repair_done_trk != trk_idx_t'(op.trk)) begin
+          fail($sformatf("repair of tracker %0d not done in D", op.trk));
+        end
+        entry                        = '0;
+        entry.valid                  = 1'b1;
+        entry.is_unique              = op.repair.is_unique;
+        entry.presence               = op.repair.presence;
+        entry.owner                  = op.repair.owner;
+        entry.poison                 = 1'b1;
+        entry.tag                    = line_tag(op.req.addr);
+        model[op.set][op.repair.way] = entry;
+        trk_repairing[op.trk]        = 1'b0;
+        trk_retire_at[op.trk]        = pick_life();
+        changed                      = 1'b1;
+        repairs_done++;
+      end
+      default: begin
+        if (alloc_valid) fail("allocation for a scrub");
+      end
+    endcase
+    if (op.src != OpRepair && repair_done) fail("repair done for another operation");
+
+    if (op_report.valid && op.ue == '0) due = op_report;
+    if (due.valid) begin
+      due.report.keyid = op.req.keyid;
+      due.report.port  = op.req.port;
+    end
+    report_due = due;
+
+    // Check the whole-set write
+    if (changed || op.ce != '0) begin
+      if (!sf_wr_en || sf_wr_set != op.set) begin
+        fail($sformatf(
+             "set %0d not written in D (change %0b, corrected ways %h)", op.set, changed, op.ce));
+      end
+      for (int w = 0; w < SfWays; w++) begin
+        if (!same_entry(sf_wr_entries[w], model[op.set][w])) begin
+          fail($sformatf(
+               "set %0d way %0d written %s, expected %s",
+               op.set,
+               w,
+               entry_text(
+                   sf_wr_entries[w]
+               ),
+               entry_text(
+                   model[op.set][w]
+               )
+               ));
+        end
+      end
+      if (op.ce != '0) writebacks_ce++;
+      inj_ce[op.set] = '0;
+      inj_ue[op.set] = '0;
+    end else if (sf_wr_en) begin
+      fail($sformatf("set %0d written in D without a change or a correction", sf_wr_set));
+    end
+  endtask
+
+  // Check an allocation against the reference outcome and update the models
+  task automatic check_alloc(input flight_t op, output bit changed,
+                             output expected_report_t op_report);
+    int           owner;
+    int           way;
+    int           h;
+    ref_line_t    line;
+    ref_outcome_t want;
+    alloc_kind_e  kind;
+    bit           victim;
+    int           new_way;
+    bit           new_way_valid;
+    sf_way_mask_t busy;
+    sf_way_mask_t valid;
+    sf_way_mask_t free_ways;
+    sf_way_mask_t victim_ways;
+    region_t      region;
+    string        who;
+
+    changed = 1'b0;
+    op_report = '{valid: 1'b0, report: '0};
+    who = $sformatf("tracker %0d op %0d port %0d line %h", op.trk, op.req.op, op.req.port,
+                    op.req.addr);
+    if (!alloc_valid) fail($sformatf("no allocation in D for %s", who));
+    if (alloc.trk != trk_idx_t'(op.trk))
+      fail($sformatf("allocation names tracker %0d for %s", alloc.trk, who));
+    if (alloc.req != op.req) fail($sformatf("allocation carries another request for %s", who));
+    if (alloc.set != op.set) fail($sformatf("allocation set %0d for %s", alloc.set, who));
+
+    // Wait behind the line's active tracker after this cycle's retirements
+    owner = cam_owner(op.req.addr);
+    if (owner >= 0 && owner != op.trk) begin
+      if (alloc.kind != AllocWait || alloc.line_trk != trk_idx_t'(owner)) begin
+        fail($sformatf(
+             "%s: kind %0d behind %0d, expected a wait behind tracker %0d",
+             who,
+             alloc.kind,
+             alloc.line_trk,
+             owner
+             ));
+      end
+      if (d_take_rsv || alloc.victim.valid) fail($sformatf("%s: victim while waiting", who));
+      if (alloc.way_valid) fail($sformatf("%s: way reported while waiting", who));
+      trk_state[op.trk] = TrkWait;
+      waiters[owner].push_back(op.trk);
+      last_alloc[op.trk] = '{1'b1, AllocWait, trk_idx_t'(owner), alloc.flow, 1'b0, '0, 1'b0, cycle};
+      allocs_wait++;
+      return;
+    end
+
+    // Decide on the filter state with the locks that C saw
+    way = find_way(op.req.addr);
+    line.found = way >= 0;
+    line.entry = line.found ? model[op.set][way] : sf_entry_t'(0);
+    region = line_region(op.req.addr);
+    h = hist_index(cycle - 1);
+    want = decide(
+        op.req,
+        line,
+        hist_keyid_lock[h][op.req.keyid],
+        hist_region_lock[h][region],
+        hist_mode[h][region]
+    );
+
+    kind = AllocActive;
+    victim = 1'b0;
+    new_way = way;
+    new_way_valid = line.found;
+    if (want.needs_way) begin
+      busy        = busy_at(cycle - 2, op.set, op.trk);
+      valid       = valid_ways(op.set);
+      free_ways   = ~valid & ~busy;
+      victim_ways = valid & ~busy;
+      if (free_ways != '0) begin
+        if (!alloc.way_valid || !free_ways[alloc.way]) begin
+          fail($sformatf(
+               "%s: way %0d (valid %0b) is not one of the free ways %h",
+               who,
+               alloc.way,
+               alloc.way_valid,
+               free_ways
+               ));
+        end
+        new_way       = alloc.way;
+        new_way_valid = 1'b1;
+      end else if (victim_ways != '0 && d_rsv_avail) begin
+        if (!alloc.way_valid || !victim_ways[alloc.way]) begin
+          fail($sformatf(
+               "%s: victim way %0d is not one of %h (busy %h)", who, alloc.way, victim_ways, busy));
+        end
+        victim        = 1'b1;
+        new_way       = alloc.way;
+        new_way_valid = 1'b1;
+      end else begin
+        kind          = AllocPark;
+        new_way_valid = 1'b0;
+      end
+    end
+
+    if (alloc.kind != kind) begin
+      fail($sformatf(
+           "%s: kind %0d, expected %0d (entry %s)", who, alloc.kind, kind, entry_text(line.entry)));
+    end
+    if (alloc.victim.valid != victim || d_take_rsv != victim) begin
+      fail($sformatf(
+           "%s: victim %0b take %0b, expected %0b", who, alloc.victim.valid, d_take_rsv, victim));
+    end
+    last_alloc[op.trk] = '{
+        1'b1,
+        kind,
+        alloc.line_trk,
+        alloc.flow,
+        victim,
+        alloc.way,
+        alloc.way_valid,
+        cycle
+    };
+
+    // Park, woken at once by a retirement since the operation was in E
+    if (kind == AllocPark) begin
+      if (alloc.way_valid) fail($sformatf("%s: way reported while parked", who));
+      if (retired_since(cycle - 2)) begin
+        trk_state[op.trk] = TrkWoken;
+        wake_q.push_back(op.trk);
+      end else begin
+        trk_state[op.trk] = TrkPark;
+      end
+      allocs_park++;
+      return;
+    end
+
+    // Outcome
+    if (alloc.flow != want.flow) begin
+      fail($sformatf(
+           "%s: flow %0d, expected %0d (entry %s)",
+           who,
+           alloc.flow,
+           want.flow,
+           entry_text(
+               line.entry
+           )
+           ));
+    end
+    if (alloc.snp_targets != want.targets) begin
+      fail($sformatf(
+           "%s: snoop targets %b, expected %b (entry %s)",
+           who,
+           alloc.snp_targets,
+           want.targets,
+           entry_text(
+               line.entry
+           )
+           ));
+    end
+    if (want.targets != '0 && alloc.snp_op != want.snp_op) begin
+      fail($sformatf("%s: snoop %0d, expected %0d", who, alloc.snp_op, want.snp_op));
+    end
+    if (alloc.fwd != want.fwd) fail($sformatf("%s: forward %0b", who, alloc.fwd));
+    if ((want.fwd || (want.targets != '0 && want.snp_op == SnpCleanInvalid)) &&
+        alloc.owner != want.holder) begin
+      fail($sformatf("%s: holder %0d, expected %0d", who, alloc.owner, want.holder));
+    end
+    if (alloc.mem_read != want.mem_read)
+      fail($sformatf("%s: memory read %0b", who, alloc.mem_read));
+    if (alloc.grant_state != want.grant) begin
+      fail($sformatf("%s: grant %0d, expected %0d", who, alloc.grant_state, want.grant));
+    end
+    if (alloc.poison != want.poison) fail($sformatf("%s: poison %0b", who, alloc.poison));
+    if (alloc.err != want.err) fail($sformatf("%s: error %0b", who, alloc.err));
+    if (alloc.way_valid != new_way_valid || (new_way_valid && alloc.way != sf_way_t'(new_way))) begin
+      fail($sformatf(
+           "%s: way %0d valid %0b, expected %0d valid %0b",
+           who,
+           alloc.way,
+           alloc.way_valid,
+           new_way,
+           new_way_valid
+           ));
+    end
+    if (alloc.holders_before != (line.found ? line.entry.presence : '0) ||
+        alloc.unique_before != (line.found && line.entry.is_unique) ||
+        alloc.owner_before != (line.found ? line.entry.owner : '0)) begin
+      fail($sformatf("%s: entry before the decision reported wrongly", who));
+    end
+
+    // Hand the victim to the reserve tracker
+    if (victim) begin
+      sf_entry_t old;
+      int        vt;
+      old = model[op.set][new_way];
+      vt  = int'(d_rsv_idx);
+      if (alloc.victim.trk != d_rsv_idx)
+        fail($sformatf("%s: victim tracker %0d", who, alloc.victim.trk));
+      if (alloc.victim.addr != {old.tag, op.set} || alloc.victim.holders != old.presence ||
+          alloc.victim.is_unique != old.is_unique || alloc.victim.owner != old.owner ||
+          alloc.victim.poison != old.poison) begin
+        fail($sformatf("%s: victim info does not match %s", who, entry_text(old)));
+      end
+      if (cam_owner(alloc.victim.addr) >= 0) begin
+        fail($sformatf(
+             "%s: victim line %h has tracker %0d in flight",
+             who,
+             alloc.victim.addr,
+             cam_owner(
+                 alloc.victim.addr
+             )
+             ));
+      end
+      if (trk_state[vt] != TrkFree) fail($sformatf("victim tracker %0d not free", vt));
+      trk_state[vt]     = TrkActive;
+      trk_cam[vt]       = 1'b1;
+      trk_line[vt]      = alloc.victim.addr;
+      trk_req[vt]       = '0;
+      trk_req[vt].addr  = alloc.victim.addr;
+      trk_way_valid[vt] = 1'b0;
+      trk_victim[vt]    = 1'b1;
+      trk_retire_at[vt] = pick_life();
+      victims++;
+    end
+
+    // Update the filter and the tracker
+    if (want.writes) begin
+      model[op.set][new_way] = want.entry;
+      changed = 1'b1;
+    end
+    trk_state[op.trk]     = TrkActive;
+    trk_cam[op.trk]       = 1'b1;
+    trk_line[op.trk]      = op.req.addr;
+    trk_way_valid[op.trk] = new_way_valid;
+    trk_set[op.trk]       = op.set;
+    trk_way[op.trk]       = sf_way_t'(new_way);
+    trk_retire_at[op.trk] = pick_life();
+    allocs_active++;
+
+    if (want.report) begin
+      op_report.valid       = 1'b1;
+      op_report.report.cls  = want.report_cls;
+      op_report.report.addr = op.req.addr;
+    end
+  endtask
+
+  // Check the set read in the cycle before
+  task automatic check_read();
+    if (!read_last) return;
+    for (int w = 0; w < SfWays; w++) begin
+      if (read_last_op.ue[w]) begin
+        if (!sf_rd_ue[w])
+          fail($sformatf("set %0d way %0d: uncorrectable error not flagged", read_last_set, w));
+      end else begin
+        if (sf_rd_ue[w])
+          fail($sformatf("set %0d way %0d: unexpected uncorrectable flag", read_last_set, w));
+        if (sf_rd_ce[w] != read_last_op.ce[w]) begin
+          fail($sformatf(
+               "set %0d way %0d: correctable flag %0b, expected %0b",
+               read_last_set,
+               w,
+               sf_rd_ce[w],
+               read_last_op.ce[w]
+               ));
+        end
+        if (!same_entry(sf_rd_entries[w], model[read_last_set][w])) begin
+          fail($sformatf(
+               "set %0d way %0d reads %s, model holds %s",
+               read_last_set,
+               w,
+               entry_text(
+                   sf_rd_entries[w]
+               ),
+               entry_text(
+                   model[read_last_set][w]
+               )
+               ));
+        end
+      end
+    end
+  endtask
+
+  // Give this cycle's read to the operation in R
+  task automatic note_read();
+    read_last = 1'b0;
+    if (!sf_rd_en) return;
+    foreach (flight[i]) begin
+      if (flight[i].read_cycle < 0) begin
+        if (flight[i].set != sf_rd_set) begin
+          fail($sformatf("read of set %0d, operation in R has set %0d", sf_rd_set, flight[i].set));
+        end
+        flight[i].read_cycle = cycle;
+        if (flight[i].src != OpScrub) trk_read_cycle[flight[i].trk] = cycle;
+        flight[i].ce = inj_ce[sf_rd_set] & ~inj_ue[sf_rd_set];
+        flight[i].ue = inj_ue[sf_rd_set];
+        stall_cycles += int'(cycle - flight[i].pick_cycle - 1);
+        read_last     = 1'b1;
+        read_last_set = sf_rd_set;
+        read_last_op  = flight[i];
+        return;
+      end
+    end
+    fail("filter read without an operation in R");
+  endtask
+
+  function automatic flight_t new_flight(pipe_src_e src, int trk, sf_set_t set, req_info_t req);
+    flight_t op;
+    op            = '{default: '0};
+    op.src        = src;
+    op.trk        = trk;
+    op.set        = set;
+    op.req        = req;
+    op.pick_cycle = cycle;
+    op.read_cycle = -1;
+    return op;
+  endfunction
+
+  // Check the pick of this cycle against every operation in R to D
+  task automatic check_pick_interlock();
+    if (wake_ready) check_interlock(line_set(wake_req.addr), "woken waiter");
+    if (repair_ready) check_interlock(line_set(repair_addr), "repair");
+    if (scrub_ack) check_interlock(scrub_set, "scrub");
+    for (int p = 0; p < NumPorts; p++) begin
+      if (port_req_ready[p]) check_interlock(line_set(port_req[p].addr), "port request");
+    end
+    if (($countones(port_req_ready) + wake_ready + repair_ready + scrub_ack) > 1) begin
+      fail("more than one operation picked in a cycle");
+    end
+    if (sf_busy && (port_req_ready != '0 || wake_ready || repair_ready || scrub_ack)) begin
+      fail("operation picked while the filter is busy");
+    end
+  endtask
+
+  // Move the picked candidate into the pipeline models
+  task automatic note_picks();
+    if (wake_ready) begin
+      int t;
+      if (!wake_valid) fail("wake ready without valid");
+      t = wake_q.pop_front();
+      if (trk_idx_t'(t) != wake_trk) fail("woken tracker out of order");
+      trk_state[t] = TrkPipe;
+      wake_shown   = 1'b0;
+      flight.push_back(new_flight(OpWake, t, line_set(trk_req[t].addr), trk_req[t]));
+      picks++;
+    end
+    if (repair_ready) begin
+      repair_req_t r;
+      req_info_t   req;
+      flight_t     op;
+      if (!repair_valid) fail("repair ready without valid");
+      r            = repair_q.pop_front();
+      repair_shown = 1'b0;
+      req          = '0;
+      req.addr     = trk_line[r.trk];
+      op           = new_flight(OpRepair, r.trk, line_set(req.addr), req);
+      op.repair    = r.info;
+      flight.push_back(op);
+      picks++;
+    end
+    if (scrub_ack) begin
+      if (!scrub_req) fail("scrub acknowledged without a request");
+      flight.push_back(new_flight(OpScrub, 0, scrub_set, '0));
+      picks++;
+    end
+    if (port_req_ready != '0) begin
+      int p;
+      int t;
+      p = 0;
+      for (int i = 0; i < NumPorts; i++) if (port_req_ready[i]) p = i;
+      if (!port_req_valid[p]) fail($sformatf("port %0d picked without a request", p));
+      if (!a_take || a_take_port != port_idx_t'(p)) fail("pick without the matching tracker take");
+      if (a_take_granted != port_req_granted[p]) fail("granted flag of the take is wrong");
+      t = int'(a_trk_idx);
+      if (trk_state[t] != TrkFree) fail($sformatf("tracker %0d taken while busy", t));
+      if (a_take_granted) begin
+        promise[p]--;
+        promised_total--;
+      end else if (!a_new_avail) begin
+        fail("new tracker taken while none is offered");
+      end
+      trk_state[t] = TrkPipe;
+      trk_req[t]   = port_req[p];
+      void'(port_q[p].pop_front());
+      void'(port_granted_q[p].pop_front());
+      port_pick_cycle[p] = cycle;
+      port_pick_trk[p]   = t;
+      last_alloc[t].seen = 1'b0;
+      flight.push_back(new_flight(OpPort, t, line_set(port_req[p].addr), port_req[p]));
+      picks++;
+    end else if (a_take) begin
+      fail("tracker taken without a port pick");
+    end
+  endtask
+
+  // Compare the registered error report with the one due from D
+  task automatic check_report();
+    if (err_valid != report_due.valid) begin
+      fail($sformatf(
+           "error report valid %0b, expected %0b (class %0d)",
+           err_valid,
+           report_due.valid,
+           report_due.report.cls
+           ));
+    end
+    if (err_valid) begin
+      if (err != report_due.report) begin
+        fail($sformatf(
+             "error report class %0d addr %h keyid %0d port %0d, expected %0d %h %0d %0d",
+             err.cls,
+             err.addr,
+             err.keyid,
+             err.port,
+             report_due.report.cls,
+             report_due.report.addr,
+             report_due.report.keyid,
+             report_due.report.port
+             ));
+      end
+      reports_seen++;
+      count_by_class[err.cls]++;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (started) begin
+      if (idle != (flight.size() == 0)) begin
+        fail($sformatf("idle %0b with %0d operations in R to D", idle, flight.size()));
+      end
+      take_snapshot();
+      check_report();
+      check_pick_interlock();
+      apply_retirements();
+      check_d_stage();
+      check_read();
+      note_read();
+      note_picks();
+    end
+    cycle <= cycle + 1;
+  end
+
+  // --------------------------------------------------------------------------
+  // Driver: present this cycle's inputs from the models
+
+  task automatic drive_inputs();
+    int count;
+    for (int t = 0; t < NumTrackers; t++) begin
+      cam_valid[t]   = trk_cam[t];
+      cam_addr[t]    = trk_line[t];
+      way_valid[t]   = trk_way_valid[t];
+      trk_set_out[t] = trk_set[t];
+      trk_way_out[t] = trk_way[t];
+    end
+
+    // Retire active trackers whose time has come, handing the line to the head waiter
+    retire         = '0;
+    handover_valid = '0;
+    handover_idx   = '0;
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (trk_state[t] == TrkActive && !trk_repairing[t] && trk_retire_at[t] >= 0 &&
+          trk_retire_at[t] <= cycle) begin
+        retire[t] = 1'b1;
+        if (waiters[t].size() != 0) begin
+          handover_valid[t] = 1'b1;
+          handover_idx[t]   = trk_idx_t'(waiters[t][0]);
+        end
+      end
+    end
+
+    // Offer the lowest free tracker to A and the highest to D
+    count       = free_count();
+    a_trk_idx   = trk_idx_t'(lowest_free());
+    d_rsv_idx   = trk_idx_t'(highest_free());
+    a_new_avail = count > int'(ReserveTrackers) + promised_total;
+    d_rsv_avail = !rsv_block && count > promised_total;
+
+    // Present the head of the wake queue and keep it until taken
+    if (!wake_shown && wake_q.size() != 0 && !wake_hold[wake_q[0]]) wake_shown = 1'b1;
+    wake_valid = wake_shown;
+    wake_trk   = wake_shown ? trk_idx_t'(wake_q[0]) : '0;
+    wake_req   = wake_shown ? trk_req[wake_q[0]] : '0;
+
+    if (!repair_shown && repair_q.size() != 0) repair_shown = 1'b1;
+    repair_valid = repair_shown;
+    repair_trk   = repair_shown ? trk_idx_t'(repair_q[0].trk) : '0;
+    repair_addr  = repair_shown ? trk_line[repair_q[0].trk] : '0;
+    repair       = repair_shown ? repair_q[0].info : '0;
+
+    for (int p = 0; p < NumPorts; p++) begin
+      port_req_valid[p]   = port_q[p].size() != 0 && !port_hold[p];
+      port_req[p]         = port_req_valid[p] ? port_q[p][0] : '0;
+      port_req_granted[p] = port_req_valid[p] && port_granted_q[p][0] && promise[p] > 0;
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (started) drive_inputs();
+  end
+
+  // --------------------------------------------------------------------------
+  // Test helpers
+
+  // Let the monitor run, then act between the clock edge and the driver
+  task automatic tick(int n = 1);
+    repeat (n) begin
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  task automatic reset_models();
+    for (int t = 0; t < NumTrackers; t++) begin
+      free_tracker(t);
+      waiters[t].delete();
+      last_alloc[t] = '{default: '0};
+      trk_line[t]   = '0;
+      trk_req[t]    = '0;
+      trk_set[t]    = '0;
+      trk_way[t]    = '0;
+    end
+    wake_q.delete();
+    repair_q.delete();
+    flight.delete();
+    wake_shown   = 1'b0;
+    repair_shown = 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      port_q[p].delete();
+      port_granted_q[p].delete();
+      port_hold[p] = 1'b0;
+      promise[p]   = 0;
+    end
+    promised_total = 0;
+    rsv_block      = 1'b0;
+    for (int s = 0; s < SfSets; s++) begin
+      model[s]  = '0;
+      inj_ce[s] = '0;
+      inj_ue[s] = '0;
+    end
+    for (int h = 0; h < HistoryDepth; h++) begin
+      hist_retire[h]      = 1'b0;
+      hist_way_valid[h]   = '0;
+      hist_keyid_lock[h]  = '0;
+      hist_region_lock[h] = '0;
+      hist_mode[h]        = '{default: ModePlain};
+    end
+    read_last      = 1'b0;
+    report_due     = '{valid: 1'b0, report: '0};
+    keyid_locked   = '0;
+    region_locked  = '0;
+    region_mode    = '{default: ModePlain};
+    scrub_interval = '0;
+    life_min       = 2;
+    life_max       = 12;
+  endtask
+
+  // Reset the pipeline and wait for the filter clear
+  task automatic start_dut();
+    started = 1'b0;
+    reset_models();
+    drive_inputs();
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n   = 1'b1;
+    started = 1'b1;
+    while (sf_busy) tick();
+    tick();
+    $display("[%0d] filter clear done", cycle);
+  endtask
+
+  function automatic line_addr_t line_of(int tag, sf_set_t set);
+    return {sf_tag_t'(tag), set};
+  endfunction
+
+  task automatic send(int port, req_op_e op, line_addr_t addr, int keyid = 1, byte_mask_t mask = '1,
+                      bit granted = 1'b0);
+    req_info_t req;
+    req        = '0;
+    req.op     = op;
+    req.addr   = addr;
+    req.keyid  = keyid_t'(keyid);
+    req.txn_id = txn_id_t'($urandom);
+    req.port   = port_idx_t'(port);
+    req.mask   = mask;
+    if (granted) begin
+      promise[port]++;
+      promised_total++;
+    end
+    port_q[port].push_back(req);
+    port_granted_q[port].push_back(granted);
+  endtask
+
+  function automatic bit ports_empty();
+    for (int p = 0; p < NumPorts; p++) begin
+      if (port_q[p].size() != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic dump_state();
+    for (int p = 0; p < NumPorts; p++) begin
+      if (port_q[p].size() != 0) begin
+        $display("  port %0d: %0d queued, head line %h", p, port_q[p].size(), port_q[p][0].addr);
+      end
+    end
+    $display("  %0d in flight, %0d to wake (shown %0b), %0d repairs", flight.size(), wake_q.size(),
+             wake_shown, repair_q.size());
+    foreach (wake_q[i])
+      $display("  wake %0d: tracker %0d hold %0b", i, wake_q[i], wake_hold[wake_q[i]]);
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (trk_state[t] != TrkFree) begin
+        $display("  tracker %0d: state %0d cam %0b line %h way %0b/%0d retire at %0d", t,
+                 trk_state[t], trk_cam[t], trk_line[t], trk_way_valid[t], trk_way[t],
+                 trk_retire_at[t]);
+      end
+    end
+  endtask
+
+  // Wait until nothing is queued or in flight
+  task automatic wait_quiet(int limit = 20000);
+    int waited;
+    waited = 0;
+    do begin
+      tick();
+      if (++waited > limit) begin
+        dump_state();
+        fail("the pipeline did not settle");
+      end
+    end while (!ports_empty() || flight.size() != 0 || wake_q.size() != 0 || repair_q.size() != 0);
+  endtask
+
+  // Retire every held tracker and wait until all are free
+  task automatic drain(int limit = 40000);
+    int waited;
+    waited = 0;
+    forever begin
+      wait_quiet(limit);
+      for (int t = 0; t < NumTrackers; t++) begin
+        if (trk_state[t] == TrkActive && (trk_retire_at[t] < 0 || trk_retire_at[t] > cycle)) begin
+          trk_retire_at[t] = cycle;
+        end
+      end
+      if (free_count() == NumTrackers && ports_empty() && flight.size() == 0 && wake_q.size() == 0)
+        break;
+      if (parked_only()) kick();
+      tick();
+      if (++waited > limit) fail("trackers did not drain");
+    end
+  endtask
+
+  function automatic bit parked_only();
+    bit parked;
+    parked = 1'b0;
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (trk_state[t] == TrkActive) return 1'b0;
+      if (trk_state[t] == TrkPark) parked = 1'b1;
+    end
+    return parked;
+  endfunction
+
+  // Wake parked trackers with a retirement that the pipeline does not see otherwise
+  task automatic kick();
+    int t;
+    t = fake_active(line_of(32'h7ffff, 0), 1'b0, '0, cycle);
+    if (t < 0) fail("no tracker left to kick parked trackers");
+  endtask
+
+  // Wait for the next pick of a port and return its tracker
+  task automatic await_pick(int port, output int trk, output longint at);
+    int waited;
+    waited = 0;
+    while (port_q[port].size() != 0) begin
+      tick();
+      if (++waited > 2000) fail($sformatf("port %0d never picked", port));
+    end
+    trk = port_pick_trk[port];
+    at  = port_pick_cycle[port];
+  endtask
+
+  task automatic await_alloc(int trk);
+    int waited;
+    waited = 0;
+    while (!last_alloc[trk].seen) begin
+      tick();
+      if (++waited > 2000) fail($sformatf("tracker %0d never allocated", trk));
+    end
+  endtask
+
+  task automatic hold_all_active();
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (trk_state[t] == TrkActive) trk_retire_at[t] = -1;
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Every request in every filter state
+
+  typedef enum int {
+    StAbsent,
+    StFullVictim,
+    StFullNoReserve,
+    StFullBusy,
+    StFullInvalidBusy,
+    StUniqueMine,
+    StUniqueOther,
+    StSharedMine,
+    StSharedMineOther,
+    StSharedOthers,
+    StEmptyPoisoned,
+    StEmptyClean,
+    StUniqueMinePoisoned,
+    StUniqueOtherPoisoned,
+    StSharedMineOtherPoisoned,
+    StSharedOthersPoisoned,
+    NumStates
+  } table_state_e;
+
+  typedef enum int {
+    ModNone,
+    ModKeyLocked,
+    ModRegionLocked,
+    ModEncryptSameOwner,
+    ModIntegrityForeign,
+    NumMods
+  } table_mod_e;
+
+  localparam int unsigned TableKeyId = 5;
+  localparam int unsigned ForeignKeyId = 9;
+
+  sf_set_t table_next_set;
+  int      table_fakes    [$];
+
+  function automatic sf_entry_t table_entry(line_addr_t line, bit is_unique, core_mask_t cores,
+                                            bit poison, int owner);
+    sf_entry_t entry;
+    entry           = '0;
+    entry.valid     = 1'b1;
+    entry.is_unique = is_unique;
+    entry.presence  = cores;
+    entry.owner     = keyid_t'(owner);
+    entry.poison    = poison;
+    entry.tag       = line_tag(line);
+    return entry;
+  endfunction
+
+  // Build the set for one case and the trackers that hold its ways
+  task automatic table_setup(table_state_e state, int port, line_addr_t line, int owner);
+    sf_set_entries_t entries;
+    sf_set_t         set;
+    core_mask_t      mine;
+    core_mask_t      other;
+    core_mask_t      third;
+    int              way;
+
+    set     = line_set(line);
+    mine    = core_mask_t'(1 << (port % NumCores));
+    other   = core_mask_t'(1 << ((port + 1) % NumCores));
+    third   = core_mask_t'(1 << ((port + 2) % NumCores));
+    entries = '0;
+    way     = $urandom_range(SfWays - 1);
+
+    case (state)
+      StFullVictim, StFullNoReserve, StFullBusy, StFullInvalidBusy: begin
+        for (int w = 0; w < SfWays; w++) begin
+          entries[w] =
+              table_entry(line_of(32'h300 + w, set), 1'b1, core_mask_t'(1 << (w % 4)), 1'b0, owner);
+        end
+        if (state == StFullInvalidBusy) entries[way] = '0;
+      end
+      StUniqueMine: entries[way] = table_entry(line, 1'b1, mine, 1'b0, owner);
+      StUniqueOther: entries[way] = table_entry(line, 1'b1, other, 1'b0, owner);
+      StSharedMine: entries[way] = table_entry(line, 1'b0, mine, 1'b0, owner);
+      StSharedMineOther: entries[way] = table_entry(line, 1'b0, mine | other, 1'b0, owner);
+      StSharedOthers: entries[way] = table_entry(line, 1'b0, other | third, 1'b0, owner);
+      StEmptyPoisoned: entries[way] = table_entry(line, 1'b0, '0, 1'b1, owner);
+      StEmptyClean: entries[way] = table_entry(line, 1'b0, '0, 1'b0, owner);
+      StUniqueMinePoisoned: entries[way] = table_entry(line, 1'b1, mine, 1'b1, owner);
+      StUniqueOtherPoisoned: entries[way] = table_entry(line, 1'b1, other, 1'b1, owner);
+      StSharedMineOtherPoisoned: entries[way] = table_entry(line, 1'b0, mine | other, 1'b1, owner);
+      StSharedOthersPoisoned: entries[way] = table_entry(line, 1'b0, other | third, 1'b1, owner);
+      default: ;
+    endcase
+
+    // Fill the other ways of a hit case with unrelated lines, some of them held
+    if (state >= StUniqueMine) begin
+      for (int w = 0; w < SfWays; w++) begin
+        if (w != way && $urandom_range(1)) begin
+          entries[w] = table_entry(line_of(32'h400 + w, set), 1'b0, other, 1'b0, owner);
+        end
+      end
+    end
+    preload_set(set, entries);
+
+    // Hold ways with trackers that the pipeline sees as busy
+    table_fakes.delete();
+    if (state == StFullBusy) begin
+      for (int w = 0; w < SfWays; w++) begin
+        table_fakes.push_back(fake_active(line_of(32'h300 + w, set), 1'b1, sf_way_t'(w), -1));
+      end
+    end else if (state == StFullInvalidBusy) begin
+      table_fakes.push_back(fake_active(line_of(32'h3ff, set), 1'b1, sf_way_t'(way), -1));
+    end else if (state >= StUniqueMine) begin
+      for (int w = 0; w < SfWays; w++) begin
+        if (w != way && entries[w].valid && $urandom_range(1)) begin
+          table_fakes.push_back(fake_active(line_of(entries[w].tag, set), 1'b1, sf_way_t'(w), -1));
+        end
+      end
+    end
+    rsv_block = state == StFullNoReserve;
+  endtask
+
+  task automatic table_case(table_state_e state, table_mod_e mod, int port, req_op_e op,
+                            bit partial);
+    line_addr_t line;
+    region_t    region;
+    int         owner;
+    byte_mask_t mask;
+
+    table_next_set = table_next_set + 1'b1;
+    line           = line_of(32'h100 + (int'(table_next_set) % 64) * 32'h800, table_next_set);
+    region         = line_region(line);
+    owner          = (mod == ModIntegrityForeign) ? ForeignKeyId : TableKeyId;
+    mask           = partial ? byte_mask_t'({$urandom, $urandom}) & ~byte_mask_t'(1) : '1;
+
+    table_setup(state, port, line, owner);
+    case (mod)
+      ModKeyLocked: keyid_locked[TableKeyId] = 1'b1;
+      ModRegionLocked: region_locked[region] = 1'b1;
+      ModEncryptSameOwner: region_mode[region] = ModeEncrypt;
+      ModIntegrityForeign: region_mode[region] = ModeIntegrity;
+      default: ;
+    endcase
+    tick(2);
+
+    send(port, op, line, TableKeyId, mask);
+    wait_quiet();
+
+    // Let parked requests finish once the ways are free and the reserve is back
+    rsv_block = 1'b0;
+    foreach (table_fakes[i]) trk_retire_at[table_fakes[i]] = cycle;
+    if (state == StFullNoReserve) kick();
+    wait_quiet();
+    keyid_locked  = '0;
+    region_locked = '0;
+    region_mode   = '{default: ModePlain};
+    tick(2);
+  endtask
+
+  task automatic test_table();
+    req_op_e ops   [8];
+    int      ports [4];
+    int      cases;
+    ops = '{
+        ReqReadShared,
+        ReqReadUnique,
+        ReqCleanUnique,
+        ReqReadOnce,
+        ReqWriteUnique,
+        ReqWriteBack,
+        ReqEvict,
+        ReqReserved
+    };
+    ports = '{0, 3, PortDma, PortDebug};
+    cases = 0;
+    table_next_set = '0;
+
+    foreach (ports[i]) begin
+      for (int st = 0; st < NumStates; st++) begin
+        foreach (ops[o]) begin
+          table_case(table_state_e'(st), ModNone, ports[i], ops[o], 1'b0);
+          cases++;
+          if (ops[o] == ReqWriteUnique) begin
+            table_case(table_state_e'(st), ModNone, ports[i], ops[o], 1'b1);
+            cases++;
+          end
+        end
+      end
+      $display("[%0d] table: port %0d done, %0d cases so far", cycle, ports[i], cases);
+    end
+
+    // Lockdown and ownership on a miss, a Unique and a Shared entry
+    foreach (ports[i]) begin
+      for (int md = 1; md < NumMods; md++) begin
+        foreach (ops[o]) begin
+          table_case(StAbsent, table_mod_e'(md), ports[i], ops[o], 1'b0);
+          table_case(StUniqueOther, table_mod_e'(md), ports[i], ops[o], 1'b0);
+          table_case(StSharedMineOther, table_mod_e'(md), ports[i], ops[o], 1'b1);
+          cases += 3;
+        end
+      end
+    end
+    $display("[%0d] table: %0d cases, %0d active, %0d parked, %0d victims", cycle, cases,
+             allocs_active, allocs_park, victims);
+    drain();
+    if (count_by_class[ErrProtocol] == 0 || count_by_class[ErrOwnership] == 0 || victims == 0 ||
+        allocs_park == 0) begin
+      fail("the table did not reach every outcome");
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Operations on one set and one line
+
+  task automatic test_interlock();
+    sf_set_t    set;
+    line_addr_t line;
+    longint     first;
+    int         picks_before;
+
+    // Different lines of one set from every port at once
+    set = sf_set_t'(17);
+    for (int round = 0; round < 4; round++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        req_op_e op;
+        op = (p < NumCores) ? ReqReadShared : ReqReadOnce;
+        send(p, op, line_of(32'h500 + round * NumPorts + p, set), p);
+      end
+    end
+    picks_before = picks;
+    first = cycle;
+    wait_quiet();
+    $display("[%0d] interlock: %0d operations on one set took %0d cycles", cycle,
+             picks - picks_before, cycle - first);
+    if (cycle - first < (picks - picks_before) * (StageDelayD + 2)) begin
+      fail("operations of one set overlapped in R to D");
+    end
+
+    // One line from every port: the first goes active, the rest wait behind it in pick order
+    life_min = 40;
+    life_max = 60;
+    line     = line_of(32'h600, sf_set_t'(18));
+    for (int p = 0; p < NumPorts; p++) begin
+      send(p, (p < NumCores) ? ReqReadShared : ReqReadOnce, line, 3);
+      send(p, (p < NumCores) ? ReqReadUnique : ReqWriteUnique, line, 3);
+    end
+    wait_quiet();
+    if (allocs_wait < 2 * NumPorts - 1) fail("requests to one busy line did not wait");
+    life_min = 2;
+    life_max = 12;
+    drain();
+
+    // Two sets interleaved keep one operation per cycle when the banks differ
+    picks_before = picks;
+    first = cycle;
+    for (int i = 0; i < 40; i++) begin
+      send(0, ReqReadShared, line_of(32'h700 + i, sf_set_t'(40 + 2 * i)), 1);
+      send(1, ReqReadShared, line_of(32'h700 + i, sf_set_t'(41 + 2 * i)), 1);
+    end
+    wait_quiet();
+    $display("[%0d] interlock: %0d operations on distinct sets took %0d cycles", cycle,
+             picks - picks_before, cycle - first);
+    drain();
+  endtask
+
+  // A carried hit whose tracker retires while the request is in R, E, C or D
+  task automatic test_retire_stages();
+    int coverage[4][2];
+    int tag;
+    tag      = 32'h800;
+    life_min = 5000;
+    life_max = 5000;
+    for (int stage = 0; stage < 4; stage++) begin
+      for (int with_waiter = 0; with_waiter < 2; with_waiter++) begin
+        for (int repeat_case = 0; repeat_case < 3; repeat_case++) begin
+          line_addr_t line;
+          int         owner;
+          int         waiter;
+          int         late;
+          longint     at;
+          line = line_of(tag++, sf_set_t'(100 + stage * 8 + with_waiter * 4 + repeat_case));
+
+          // Make the line busy, optionally with a waiter behind it
+          send(0, ReqReadShared, line, 1);
+          await_pick(0, owner, at);
+          wait_quiet();
+          trk_retire_at[owner] = -1;
+          waiter = -1;
+          if (with_waiter != 0) begin
+            send(1, ReqReadShared, line, 1);
+            await_pick(1, waiter, at);
+            wait_quiet();
+            if (last_alloc[waiter].kind != AllocWait) fail("second request did not wait");
+          end
+
+          // Retire the owner while the third request is in the chosen stage
+          send(2, ReqReadUnique, line, 1);
+          await_pick(2, late, at);
+          trk_retire_at[owner] = at + 1 + stage;
+          wait_quiet();
+          if (trk_read_cycle[late] == at + 1) begin
+            coverage[stage][with_waiter]++;
+          end
+          if (with_waiter != 0) begin
+            if (last_alloc[late].kind != AllocWait || last_alloc[late].line_trk != waiter) begin
+              fail($sformatf("stage %0d: hit did not move to waiter %0d", stage, waiter));
+            end
+          end else if (last_alloc[late].kind != AllocActive) begin
+            fail($sformatf("stage %0d: request with a dropped hit did not become active", stage));
+          end
+          life_min = 2;
+          life_max = 4;
+          drain();
+          life_min = 5000;
+          life_max = 5000;
+        end
+      end
+    end
+    life_min = 2;
+    life_max = 12;
+    for (int stage = 0; stage < 4; stage++) begin
+      $display("[%0d] retire in stage %0d: %0d without waiter, %0d with waiter", cycle, stage,
+               coverage[stage][0], coverage[stage][1]);
+      if (coverage[stage][0] == 0 || coverage[stage][1] == 0) begin
+        fail($sformatf("retirement in stage %0d not reached", stage));
+      end
+    end
+  endtask
+
+  // A handed-over waiter keeps its line's way out of victim choice
+  task automatic test_handover_way();
+    sf_set_t         set;
+    sf_set_entries_t entries;
+    line_addr_t      line;
+    line_addr_t      others  [SfWays];
+    int              fakes   [SfWays];
+    int              wb;
+    int              first;
+    int              second;
+    int              late;
+    int              xway;
+    longint          at;
+
+    for (int variant = 0; variant < 2; variant++) begin
+      set = sf_set_t'(300 + variant);
+      line = line_of(32'h900, set);
+      xway = 6;
+
+      // Fifteen held lines and the line itself, Unique in core 0
+      entries = '0;
+      for (int w = 0; w < SfWays; w++) begin
+        others[w] = line_of(32'ha00 + w, set);
+        if (w == xway) entries[w] = table_entry(line, 1'b1, 4'b0001, 1'b0, 1);
+        else entries[w] = table_entry(others[w], 1'b0, 4'b0010, 1'b0, 1);
+      end
+      preload_set(set, entries);
+      for (int w = 0; w < SfWays; w++) begin
+        fakes[w] = -1;
+        if (w != xway && !(variant == 1 && w == 11)) begin
+          fakes[w] = fake_active(others[w], 1'b1, sf_way_t'(w), -1);
+        end
+      end
+
+      // The WriteBack removes the line, two readers wait behind it
+      life_min = 5000;
+      life_max = 5000;
+      send(0, ReqWriteBack, line, 1);
+      await_pick(0, wb, at);
+      wait_quiet();
+      send(1, ReqReadShared, line, 1);
+      await_pick(1, first, at);
+      send(2, ReqReadShared, line, 1);
+      await_pick(2, second, at);
+      wait_quiet();
+
+      // The first reader allocates the freed way, then hands over to the second, held at A
+      trk_retire_at[wb] = cycle;
+      wait_quiet();
+      if (last_alloc[first].kind != AllocActive || !last_alloc[first].way_valid) begin
+        fail("first reader did not allocate");
+      end
+      wake_hold[second]    = 1'b1;
+      trk_retire_at[first] = cycle;
+      tick(3);
+      if (!trk_cam[second] || !trk_way_valid[second] ||
+          trk_way[second] != last_alloc[first].way) begin
+        fail("the waiter did not inherit set and way");
+      end
+
+      // A miss in the set must not take the line's way
+      send(3, ReqReadShared, line_of(32'hb00, set), 1);
+      await_pick(3, late, at);
+      await_alloc(late);
+      if (variant == 0) begin
+        if (last_alloc[late].kind != AllocPark) fail("miss in a fully held set did not park");
+      end else if (last_alloc[late].kind != AllocActive || last_alloc[late].way != 11) begin
+        fail($sformatf("miss took way %0d, expected the only unheld way 11", last_alloc[late].way));
+      end
+      $display("[%0d] handover: variant %0d, the miss got kind %0d way %0d", cycle, variant,
+               last_alloc[late].kind, last_alloc[late].way);
+
+      // Let the waiter in: it finds the line Unique in core 1 and forwards from it
+      wake_hold[second] = 1'b0;
+      wait_quiet();
+      if (last_alloc[second].kind != AllocActive || last_alloc[second].flow != FlowRead) begin
+        fail("handed-over waiter was not served");
+      end
+      for (int w = 0; w < SfWays; w++) if (fakes[w] >= 0) trk_retire_at[fakes[w]] = cycle;
+      life_min = 2;
+      life_max = 12;
+      drain();
+    end
+  endtask
+
+  // Victim choice around held ways, parking and the reserve
+  task automatic test_victim();
+    for (int iter = 0; iter < 60; iter++) begin
+      sf_set_t         set;
+      sf_set_entries_t entries;
+      int              fakes   [$];
+      int              late;
+      int              freed;
+      longint          at;
+      int              mode;
+
+      set  = sf_set_t'(500 + iter);
+      mode = iter % 4;
+      for (int w = 0; w < SfWays; w++) begin
+        entries[w] = table_entry(line_of(32'hc00 + w, set), w % 3 == 0, core_mask_t'(1 << (w % 4)),
+                                 w == 5, 2);
+      end
+      preload_set(set, entries);
+
+      // Hold a random subset, every way, or none with the reserve blocked
+      fakes.delete();
+      freed = -1;
+      for (int w = 0; w < SfWays; w++) begin
+        if (mode == 1 || (mode == 0 && $urandom_range(3) != 0)) begin
+          fakes.push_back(fake_active(line_of(32'hc00 + w, set), 1'b1, sf_way_t'(w), -1));
+        end
+      end
+      if (mode == 0 && fakes.size() == SfWays) begin
+        freed = SfWays - 1;
+        trk_retire_at[fakes.pop_back()] = cycle;
+        tick(4);
+      end
+      rsv_block = mode == 2;
+
+      send(iter % NumCores, ReqReadUnique, line_of(32'hd00 + iter, set), 2);
+      await_pick(iter % NumCores, late, at);
+      wait_quiet();
+      if (mode == 1 || mode == 2) begin
+        if (last_alloc[late].kind != AllocPark) fail("miss did not park");
+        // Free one way or the reserve, then wake the parked request
+        rsv_block = 1'b0;
+        if (mode == 1) begin
+          freed = $urandom_range(SfWays - 1);
+          trk_retire_at[fakes[freed]] = cycle;
+        end else begin
+          kick();
+        end
+        wait_quiet();
+        if (last_alloc[late].kind != AllocActive || !last_alloc[late].victim) begin
+          fail("parked request did not take a victim after the wake");
+        end
+        if (mode == 1 && last_alloc[late].way != freed) begin
+          fail($sformatf("victim way %0d, expected the freed way %0d", last_alloc[late].way, freed
+               ));
+        end
+      end else if (!last_alloc[late].victim) begin
+        fail("miss in a full set took no victim");
+      end
+
+      // A request to the victim line waits behind the victim tracker
+      if (mode == 3) begin
+        send(3, ReqReadShared, line_of(32'hc00 + last_alloc[late].way, set), 2);
+        wait_quiet();
+      end
+      foreach (fakes[i]) trk_retire_at[fakes[i]] = cycle;
+      drain();
+    end
+    $display("[%0d] victim: %0d victims, %0d parks", cycle, victims, allocs_park);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // One operation per cycle across sets
+
+  localparam int unsigned MeasureCycles = 20000;
+  localparam real OpsPerCycleTarget = 0.80;
+
+  task automatic stream(int ports, bit random_sets, bit evicts, int cycles, output real rate,
+                        output int stalls);
+    line_addr_t held          [NumCores][$];
+    int         tag;
+    int         next_set;
+    longint     start;
+    int         picks_before;
+    int         stalls_before;
+    tag           = 32'h1000;
+    next_set      = 0;
+    start         = cycle;
+    picks_before  = picks;
+    stalls_before = stall_cycles;
+    for (int c = 0; c < cycles; c++) begin
+      for (int p = 0; p < ports; p++) begin
+        while (port_q[p].size() < 2) begin
+          line_addr_t line;
+          if (evicts && held[p].size() >= 16 && $urandom_range(1) == 1) begin
+            send(p, ReqEvict, held[p].pop_front(), p);
+          end else begin
+            line = line_of(tag++, sf_set_t'(random_sets ? $urandom_range(SfSets - 1) : next_set++));
+            send(p, ReqReadShared, line, p);
+            if (evicts) held[p].push_back(line);
+          end
+        end
+      end
+      tick();
+    end
+    rate   = real'(picks - picks_before) / real'(cycle - start);
+    stalls = stall_cycles - stalls_before;
+    for (int p = 0; p < ports; p++) port_q[p].delete();
+  endtask
+
+  task automatic test_throughput();
+    real rate;
+    int  stalls;
+    life_min = 8;
+    life_max = 24;
+
+    stream(NumCores, 1'b1, 1'b1, MeasureCycles, rate, stalls);
+    $display(
+        "[%0d] throughput: four cores, random sets: %0.3f operations per cycle, %0d R stalls (target %0.2f)",
+        cycle, rate, stalls, OpsPerCycleTarget);
+    if (rate < OpsPerCycleTarget) fail($sformatf("%0.3f operations per cycle", rate));
+    drain();
+
+    // Reads from one port to consecutive sets never meet a write to their bank
+    stream(1, 1'b0, 1'b0, MeasureCycles / 4, rate, stalls);
+    $display(
+        "[%0d] throughput: one core, reads to consecutive sets: %0.3f operations per cycle, %0d R stalls",
+        cycle, rate, stalls);
+    if (stalls != 0 || rate < 0.99)
+      fail($sformatf("%0.3f operations per cycle from one port", rate));
+    drain();
+
+    // One port alone cannot steer around the bank of its own Evicts
+    stream(1, 1'b1, 1'b1, MeasureCycles / 4, rate, stalls);
+    $display(
+        "[%0d] throughput: one core, reads and Evicts to random sets: %0.3f operations per cycle, %0d R stalls",
+        cycle, rate, stalls);
+    drain();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Requests a port may not send
+
+  task automatic test_protocol();
+    req_op_e     core_only      [5];
+    int unsigned records_before;
+    int          sent;
+    core_only      = '{ReqReadShared, ReqReadUnique, ReqCleanUnique, ReqWriteBack, ReqEvict};
+    records_before = count_by_class[ErrProtocol];
+    sent           = 0;
+    for (int p = PortDma; p <= PortDebug; p++) begin
+      foreach (core_only[i]) begin
+        send(p, core_only[i], line_of(32'he00 + sent, sf_set_t'(800 + sent)), p);
+        sent++;
+      end
+      send(p, ReqReserved, line_of(32'he00 + sent, sf_set_t'(800 + sent)), p);
+      sent++;
+      send(p, ReqReadOnce, line_of(32'he80 + p, sf_set_t'(900 + p)), p);
+      send(p, ReqWriteUnique, line_of(32'he90 + p, sf_set_t'(910 + p)), p, '1);
+    end
+    for (int p = 0; p < NumCores; p++) begin
+      send(p, ReqReserved, line_of(32'he00 + sent, sf_set_t'(800 + sent)), p);
+      sent++;
+    end
+    wait_quiet();
+    drain();
+    $display("[%0d] protocol: %0d error Comps with a protocol record", cycle,
+             count_by_class[ErrProtocol] - records_before);
+    expect_equal("protocol records", count_by_class[ErrProtocol] - records_before, sent);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Correctable and uncorrectable filter errors
+
+  task automatic ecc_case(sf_set_t set, sf_way_mask_t ce_ways, sf_way_mask_t ue_ways, int port,
+                          req_op_e op, line_addr_t line);
+    sf_set_entries_t entries;
+    for (int w = 0; w < SfWays; w++) begin
+      entries[w] = (w % 2 == 0) ? table_entry(line_of(32'hf00 + w, set), 1'b1, 4'b0100, 1'b0, 3) :
+          sf_entry_t'(0);
+    end
+    preload_set(set, entries);
+    for (int w = 0; w < SfWays; w++) begin
+      if (ce_ways[w]) inject(set, w, 1);
+      if (ue_ways[w]) inject(set, w, 2);
+    end
+    send(port, op, line, 7);
+    wait_quiet();
+  endtask
+
+  task automatic test_ecc();
+    int unsigned ce_before;
+    int unsigned ue_before;
+    int unsigned wb_before;
+    sf_set_t     scrub_next;
+    ce_before = count_by_class[ErrCorrectable];
+    ue_before = count_by_class[ErrSfUncorrectable];
+    wb_before = writebacks_ce;
+
+    ecc_case(sf_set_t'(1000), 16'h0010, 16'h0000, 2, ReqReadShared, line_of(32'h1, 1000));
+    ecc_case(sf_set_t'(1001), 16'h0204, 16'h0000, 1, ReqReadShared, line_of(32'hf02, 1001));
+    ecc_case(sf_set_t'(1002), 16'h0000, 16'h0040, 2, ReqReadShared, line_of(32'hf06, 1002));
+    ecc_case(sf_set_t'(1003), 16'h0002, 16'h0000, PortDma, ReqReadShared, line_of(32'h3, 1003));
+    ecc_case(sf_set_t'(1004), 16'h0080, 16'h0010, 0, ReqReadUnique, line_of(32'hf04, 1004));
+    ecc_case(sf_set_t'(1005), 16'h1000, 16'h0000, PortDebug, ReqReadOnce, line_of(32'h5, 1005));
+    ecc_case(sf_set_t'(1006), 16'h0000, 16'h0008, 3, ReqReadOnce, line_of(32'h6, 1006));
+    drain();
+
+    // Read each set again: the corrected ways read clean, the unwritten uncorrectable way does not
+    for (int s = 1000; s <= 1006; s++) send(0, ReqReadOnce, line_of(32'h77, sf_set_t'(s)), 7);
+    wait_quiet();
+    drain();
+    $display("[%0d] ecc: %0d correctable and %0d uncorrectable records, %0d write-backs", cycle,
+             count_by_class[ErrCorrectable] - ce_before,
+             count_by_class[ErrSfUncorrectable] - ue_before, writebacks_ce - wb_before);
+    expect_equal("correctable records", count_by_class[ErrCorrectable] - ce_before, 3);
+    expect_equal("uncorrectable records", count_by_class[ErrSfUncorrectable] - ue_before, 4);
+    expect_equal("correction write-backs", writebacks_ce - wb_before, 5);
+
+    // Let the scrubber find correctable errors in the sets it visits next
+    ce_before      = count_by_class[ErrCorrectable];
+    scrub_interval = ScrubIntervalW'(4);
+    tick(2);
+    scrub_next = scrub_set;
+    for (int k = 2; k < 6; k++) begin
+      sf_set_t set;
+      set = scrub_next + sf_set_t'(k);
+      if (!set_in_flight(set)) inject(set, $urandom_range(SfWays - 1), 1);
+    end
+    tick(100);
+    scrub_interval = '0;
+    wait_quiet();
+    $display("[%0d] ecc: the scrubber corrected %0d sets", cycle,
+             count_by_class[ErrCorrectable] - ce_before);
+    expect_equal("scrub records", count_by_class[ErrCorrectable] - ce_before, 4);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Filter repair after a snoop timeout
+
+  task automatic test_repair();
+    for (int i = 0; i < 24; i++) begin
+      line_addr_t   line;
+      int           t;
+      longint       at;
+      repair_info_t info;
+      core_mask_t   cores;
+      line     = line_of(32'h1100 + i, sf_set_t'(1100 + i));
+      life_min = 5000;
+      life_max = 5000;
+      send(i % NumCores, (i % 3 == 0) ? ReqReadUnique : ReqReadShared, line, 4);
+      await_pick(i % NumCores, t, at);
+      wait_quiet();
+      trk_retire_at[t] = -1;
+
+      // Rewrite the entry as poisoned with the holders before the snoop
+      case (i % 4)
+        0: cores = '0;
+        1: cores = core_mask_t'(1 << ((i + 1) % NumCores));
+        default: cores = core_mask_t'($urandom_range(15));
+      endcase
+      info.way       = trk_way[t];
+      info.presence  = cores;
+      info.is_unique = (i % 4 == 1);
+      info.owner     = keyid_t'(4);
+      repair_q.push_back('{t, info});
+      trk_repairing[t] = 1'b1;
+
+      // A later request finds the poisoned entry
+      send((i + 2) % NumPorts, (i % 2 == 0) ? ReqReadShared : ReqReadOnce, line, 4);
+      life_min = 2;
+      life_max = 12;
+      wait_quiet();
+      drain();
+    end
+    expect_equal("repairs", repairs_done, 24);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Random traffic on a few hot sets
+
+  task automatic test_random();
+    int      cycles;
+    int      hot_sets;
+    int      tags;
+    bit      with_ue;
+    sf_set_t sets        [$];
+    longint  block_until;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 30000;
+    if (!$value$plusargs("sets=%d", hot_sets)) hot_sets = 12;
+    if (!$value$plusargs("tags=%d", tags)) tags = 40;
+    with_ue = $test$plusargs("ue");
+    for (int i = 0; i < hot_sets; i++) sets.push_back(sf_set_t'($urandom_range(SfSets - 1)));
+    life_min       = 2;
+    life_max       = 40;
+    scrub_interval = ScrubIntervalW'(25);
+    block_until    = 0;
+
+    for (int c = 0; c < cycles; c++) begin
+      // New requests
+      for (int p = 0; p < NumPorts; p++) begin
+        if (port_q[p].size() < 3 && $urandom_range(3) == 0) begin
+          req_op_e    op;
+          line_addr_t line;
+          byte_mask_t mask;
+          int         pick;
+          pick = $urandom_range(99);
+          if (p >= NumCores && pick < 85) op = (pick % 2 == 0) ? ReqReadOnce : ReqWriteUnique;
+          else if (pick < 2) op = ReqReserved;
+          else if (pick < 35) op = ReqReadShared;
+          else if (pick < 50) op = ReqReadUnique;
+          else if (pick < 58) op = ReqCleanUnique;
+          else if (pick < 68) op = ReqReadOnce;
+          else if (pick < 76) op = ReqWriteUnique;
+          else if (pick < 86) op = ReqWriteBack;
+          else op = ReqEvict;
+          line = line_of($urandom_range(tags - 1) * 32'h2001 % (1 << SfTagW),
+                         sets[$urandom_range(hot_sets-1)]);
+          mask = $urandom_range(1) ? '1 : byte_mask_t'({$urandom, $urandom});
+          send(p, op, line, $urandom_range(3), mask, promised_total < 4 && $urandom_range(15) == 0);
+        end
+      end
+
+      // Reserve, locks and region modes
+      if (rsv_block && cycle >= block_until) rsv_block = 1'b0;
+      if (!rsv_block && $urandom_range(99) == 0) begin
+        rsv_block   = 1'b1;
+        block_until = cycle + $urandom_range(40, 5);
+      end
+      if ($urandom_range(299) == 0) keyid_locked[$urandom_range(3)] ^= 1'b1;
+      if ($urandom_range(299) == 0) region_locked[$urandom_range(NumRegions-1)] ^= 1'b1;
+      if ($urandom_range(199) == 0) begin
+        region_mode[line_region(line_of($urandom_range(tags-1)*32'h2001%(1<<SfTagW), 0))] =
+            region_mode_e'($urandom_range(2));
+      end
+
+      // Repairs of trackers that hold their line's way
+      if ($urandom_range(149) == 0) begin
+        int t;
+        t = $urandom_range(NumTrackers - 1);
+        if (trk_state[t] == TrkActive && trk_way_valid[t] && !trk_victim[t] && !trk_repairing[t] &&
+            trk_retire_at[t] > cycle + 2 &&
+            (!model[trk_set[t]][trk_way[t]].valid ||
+             model[trk_set[t]][trk_way[t]].tag == line_tag(
+                trk_line[t]
+            ))) begin
+          repair_info_t info;
+          info.way = trk_way[t];
+          info.is_unique = $urandom_range(1);
+          info.presence = info.is_unique ? core_mask_t'(1 << $urandom_range(3)) :
+              core_mask_t'($urandom_range(15));
+          info.owner = keyid_t'($urandom_range(3));
+          repair_q.push_back('{t, info});
+          trk_repairing[t] = 1'b1;
+        end
+      end
+
+      // Faults in sets that no operation holds
+      if ($urandom_range(99) == 0) begin
+        sf_set_t set;
+        int      way;
+        set = sets[$urandom_range(hot_sets-1)];
+        way = $urandom_range(SfWays - 1);
+        if (!set_in_flight(set) && !inj_ce[set][way] && !inj_ue[set][way]) begin
+          inject(set, way, (with_ue && $urandom_range(19) == 0) ? 2 : 1);
+        end
+      end
+
+      if (c % 5000 == 0) begin
+        $display(
+            "[%0d] random: %0d picks, %0d active, %0d waits, %0d parks, %0d victims, %0d reports",
+            cycle, picks, allocs_active, allocs_wait, allocs_park, victims, reports_seen);
+      end
+      tick();
+    end
+    rsv_block      = 1'b0;
+    scrub_interval = '0;
+    keyid_locked   = '0;
+    region_locked  = '0;
+    drain();
+    if (allocs_wait == 0 || allocs_park == 0 || victims == 0 || repairs_done == 0 ||
+        writebacks_ce == 0) begin
+      fail($sformatf(
+           "random traffic missed an event: %0d waits, %0d parks, %0d victims, %0d repairs, %0d corrections",
+           allocs_wait,
+           allocs_park,
+           victims,
+           repairs_done,
+           writebacks_ce
+           ));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Test selection
+
+  initial begin
+    cycle   = 0;
+    started = 1'b0;
+    rst_n   = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "table";
+    $display("[0] pipeline test %s", test_name);
+    start_dut();
+    case (test_name)
+      "table": test_table();
+      "interlock": test_interlock();
+      "retire_stages": test_retire_stages();
+      "handover_way": test_handover_way();
+      "victim": test_victim();
+      "throughput": test_throughput();
+      "protocol": test_protocol();
+      "ecc": test_ecc();
+      "repair": test_repair();
+      "random": test_random();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    drain();
+    tick(4);
+    $display("[%0d] %0d checks, %0d picks, %0d active, %0d waits, %0d parks, %0d victims", cycle,
+             checks, picks, allocs_active, allocs_wait, allocs_park, victims);
+    $display("[%0d] %0d reports, %0d correction write-backs, %0d repairs, %0d R stall cycles",
+             cycle, reports_seen, writebacks_ce, repairs_done, stall_cycles);
+    if (errors == 0 && checks != 0) $display("TEST PASSED");
+    else fail("no operation was checked");
+    $finish;
+  end
+
+endmodule
