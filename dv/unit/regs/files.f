@@ -1,0 +1,2 @@
+nhn_regs_header.c
+nhn_regs_tb.sv
