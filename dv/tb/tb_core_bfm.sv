@@ -163,6 +163,31 @@ module tb_core_bfm
     return line_txn.exists(addr) || wb_buf.exists(addr) || evict_out.exists(addr);
   endfunction
 
+  function automatic void dump();
+    foreach (txns[id])
+    $display(
+        "    txn %0d: %s %h issued at %0d, WriteGo %0d, beats %0d",
+        id,
+        op_name(
+            txns[id].op
+        ),
+        txns[id].addr,
+        txns[id].t_issue,
+        txns[id].got_writego,
+        txns[id].beats
+    );
+    foreach (snoop_jobs[i])
+    $display(
+        "    snoop %s %h trk %0d waiting",
+        snp_name(
+            snoop_jobs[i].msg.op
+        ),
+        snoop_jobs[i].msg.addr,
+        snoop_jobs[i].msg.trk
+    );
+    u_link.dump();
+  endfunction
+
   function automatic int unsigned outstanding();
     return txns.size();
   endfunction

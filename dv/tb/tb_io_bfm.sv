@@ -86,6 +86,22 @@ module tb_io_bfm
     random_keyid = 0;
   end
 
+  function automatic void dump();
+    foreach (txns[id])
+    $display(
+        "    txn %0d: %s %h issued at %0d, WriteGo %0d, beats %0d",
+        id,
+        op_name(
+            txns[id].op
+        ),
+        txns[id].addr,
+        txns[id].t_issue,
+        txns[id].got_writego,
+        txns[id].beats
+    );
+    u_link.dump();
+  endfunction
+
   function automatic int unsigned outstanding();
     return txns.size();
   endfunction

@@ -87,6 +87,10 @@ module tb_link_bfm
   int unsigned requests_sent;
   longint unsigned first_req_credit;
 
+  // Cycles since reset release; credits wait out the block's reset synchronizer
+  int unsigned since_reset;
+  bit early_credits;
+
   logic hdat_expect_beat1;
   txn_id_t hdat_last_txn;
 
@@ -99,6 +103,7 @@ module tb_link_bfm
       pop_hold[i] = 0;
     end
     junk_idle = 1;
+    early_credits = 0;
   end
 
   // Queue messages for sending
@@ -140,6 +145,14 @@ module tb_link_bfm
     return req_q.size() == 0 && arsp_q.size() == 0 && adat_q.size() == 0 && retry_q.size() == 0 &&
         snp_buf.size() == 0 && hrsp_buf.size() == 0 && hdat_buf.size() == 0 &&
         snp_app.size() == 0 && hrsp_app.size() == 0 && hdat_app.size() == 0;
+  endfunction
+
+  function automatic void dump();
+    $display("    link: credits req %0d rsp %0d data %0d; queued req %0d rsp %0d data %0d",
+             req_cred, arsp_cred, adat_cred, req_q.size(), arsp_q.size(), adat_q.size());
+    $display("    link: buffered snp %0d rsp %0d data %0d; home holds %0d %0d %0d credits",
+             snp_buf.size(), hrsp_buf.size(), hdat_buf.size(), in_home[ChSnp], in_home[ChHrsp],
+             in_home[ChHdat]);
   endfunction
 
   // Change the credit behaviour of one home-to-agent channel
@@ -291,8 +304,10 @@ module tb_link_bfm
       hrsp_app.delete();
       hdat_app.delete();
       hdat_expect_beat1 = 1'b0;
+      since_reset = 0;
     end else begin
       logic [NumRx-1:0] pulse;
+      if (since_reset < SyncCycles) since_reset++;
 
       // Capture arrivals
       if (HasSnoop && snp_valid_i) begin
@@ -334,6 +349,14 @@ module tb_link_bfm
         end
         occupancy[ChHdat]++;
         hdat_buf.push_back(rx);
+        tb_debug($sformatf(
+                 "port %0d: CompData beat %0d txn %0d state %0d poison %0d",
+                 PortIndex,
+                 hdat_i.beat,
+                 hdat_i.txn_id,
+                 hdat_i.state,
+                 hdat_i.poison
+                 ));
       end
 
       // Consume one message per channel and cycle
@@ -369,12 +392,13 @@ module tb_link_bfm
             ready_credits[ch]++;
           end
         end
-        pulse[ch] = (ready_credits[ch] != 0);
+        pulse[ch] = (ready_credits[ch] != 0) && (early_credits || since_reset >= SyncCycles);
         if (pulse[ch]) begin
           ready_credits[ch]--;
           in_home[ch]++;
         end
       end
+      if (pulse[ChHdat]) tb_debug($sformatf("port %0d: data credit returned", PortIndex));
       snp_credit_o  <= pulse[ChSnp];
       hrsp_credit_o <= pulse[ChHrsp];
       hdat_credit_o <= pulse[ChHdat];

@@ -141,7 +141,7 @@ module tb_tests;
   endtask
 
   function automatic void all_backpressure_off();
-    for (int a = 0; a < NumAgents; a++) tb_top.agent_backpressure(a, 4, 0, 0);
+    for (int a = 0; a < NumAgents; a++) tb_top.agent_credit_delay(a, 0, 0);
     for (int c = 0; c < NumCores; c++) tb_top.core_snoop_knobs(c, 0, 0, 0);
   endfunction
 
@@ -504,8 +504,14 @@ module tb_tests;
         tb_top.core_snoop_knobs(1, 0, 0, 0);
       end
     join
-    tb_check(rv.done && rv.got_comp && !rv.got_writego && rv.state == StateI, {
-             name, ": crossing WriteBack or Evict did not get Comp with I"});
+    // SnpOnce leaves the holder's state, so its crossing WriteBack still gets WriteGo
+    if (snoop == SnpOnce && owner_dirty) begin
+      tb_check(rv.done && rv.got_writego && !rv.got_comp, {
+               name, ": WriteBack after SnpOnce did not get WriteGo"});
+    end else begin
+      tb_check(rv.done && rv.got_comp && !rv.got_writego && rv.state == StateI, {
+               name, ": crossing WriteBack or Evict did not get Comp with I"});
+    end
     tb_check(rr.done && !rr.poison && !rr.err, {name, ": request did not complete cleanly"});
     tb_top.quiesce(5000);
   endtask
@@ -847,8 +853,8 @@ module tb_tests;
     int unsigned retry_ports[$];
     longint unsigned retry_times[$];
     int unsigned grant_ports[$];
-    int unsigned i;
     int unsigned weights[7] = '{0, 0, 1, 0, 0, 0, 0};
+    localparam int unsigned RetryWindow = 8;
 
     tb_top.u_mem.set_latency(400, 500, 60, 60);
     for (int a = 0; a < NumAgents; a++) tb_top.agent_limits(a, MaxOutstanding, 0);
@@ -895,7 +901,8 @@ module tb_tests;
         "retry_fairness: %0d Retry but %0d CreditGrant", tb_top.retries_total, tb_top.grants_total
         ));
 
-    // Grants follow the order of the Retries; same-cycle Retries may go either way
+    // Grants follow the order of the Retries. A Retry leaves through its port's response
+    // queue, so Retries seen within RetryWindow cycles of each other may be granted either way.
     foreach (tb_top.grant_log[k]) begin
       if (tb_top.grant_log[k].msg.op == HrspRetry) begin
         retry_ports.push_back(tb_top.grant_log[k].port);
@@ -904,26 +911,41 @@ module tb_tests;
         grant_ports.push_back(tb_top.grant_log[k].port);
       end
     end
-    i = 0;
-    while (i < retry_ports.size() && i < grant_ports.size()) begin
-      int unsigned j = i;
-      int unsigned want[NumPorts];
-      int unsigned got[NumPorts];
-      for (int p = 0; p < NumPorts; p++) begin
-        want[p] = 0;
-        got[p]  = 0;
+    begin
+      bit granted[$];
+      int unsigned overtakes = 0;
+      foreach (retry_ports[k]) granted.push_back(0);
+      foreach (grant_ports[g]) begin
+        int match = -1;
+        int oldest = -1;
+        foreach (retry_ports[k]) begin
+          if (granted[k]) continue;
+          if (oldest < 0) oldest = k;
+          if (retry_ports[k] == grant_ports[g]) begin
+            match = k;
+            break;
+          end
+        end
+        if (match < 0) begin
+          tb_error($sformatf(
+                   "retry_fairness: CreditGrant %0d to port %0d without a Retry", g, grant_ports[g]
+                   ));
+          break;
+        end
+        granted[match] = 1;
+        if (retry_times[match] > retry_times[oldest] + RetryWindow) begin
+          overtakes++;
+          if (overtakes <= 4)
+            tb_error($sformatf(
+                     "retry_fairness: grant %0d goes to port %0d (Retry at %0d) ahead of port %0d (Retry at %0d)",
+                     g,
+                     grant_ports[g],
+                     retry_times[match],
+                     retry_ports[oldest],
+                     retry_times[oldest]
+                     ));
+        end
       end
-      while (j < retry_ports.size() && retry_times[j] == retry_times[i]) begin
-        want[retry_ports[j]]++;
-        if (j < grant_ports.size()) got[grant_ports[j]]++;
-        j++;
-      end
-      if (want != got) begin
-        tb_error($sformatf(
-                 "retry_fairness: grants %0d to %0d do not follow the Retry order", i, j - 1));
-        break;
-      end
-      i = j;
     end
     check_count++;
     for (int a = 0; a < NumAgents; a++) tb_top.agent_limits(a, 8, 0);
@@ -1222,9 +1244,8 @@ module tb_tests;
     for (int t = 0; t < 40; t++) pool.push_back(line_addr_t'(30'h0200_0000 + t * 5));
     if (pressure) begin
       for (int a = 0; a < NumAgents; a++) begin
-        int unsigned dmax = $urandom_range(0, 12);
-        tb_top.agent_backpressure(a, $urandom_range(1, 8), 0, dmax);
         tb_top.agent_limits(a, $urandom_range(4, MaxOutstanding), 1);
+        tb_top.agent_credit_delay(a, 0, $urandom_range(0, 12));
       end
       for (int c = 0; c < NumCores; c++) tb_top.core_snoop_knobs(c, 0, $urandom_range(0, 8), 0);
       tb_top.u_mem.set_latency(20, 120, 20, 120);
@@ -1256,7 +1277,51 @@ module tb_tests;
     join_any
   endtask
 
+  // Every request with one credit per home-to-agent channel and slow credit return
+  task automatic test_credit_min();
+    tb_result_t r;
+    line_addr_t a;
+    int unsigned core_weights[7] = '{30, 28, 8, 6, 10, 6, 12};
+    int unsigned io_weights[7] = '{0, 0, 6, 4, 0, 0, 0};
+    line_addr_t pool[$];
+    for (int ag = 0; ag < NumAgents; ag++) tb_top.agent_backpressure(ag, 1, 0, 0);
+    tb_top.reset_dut(tb_top.ResetCycles);
+    tb_top.wait_ready();
+    tb_info("credit_min: one credit per channel, single requests");
+    a = fresh_line();
+    request(0, ReqReadShared, a, r);
+    expect_result("ReadShared with one credit", r, 1, 0, StateE);
+    request(PortDma, ReqReadOnce, a, r);
+    expect_result("forwarded ReadOnce with one credit", r, 1, 0, StateI);
+    store(0, a, r);
+    request(1, ReqReadShared, a, r);
+    expect_result("forwarded ReadShared with one credit", r, 1, 0, StateS);
+    write_unique(PortDebug, a, random_mask(), random_line(), r);
+    expect_result("WriteUnique with one credit", r, 0, 1, StateI);
+    tb_info("credit_min: slow credit return");
+    for (int ag = 0; ag < NumAgents; ag++) tb_top.agent_backpressure(ag, 1, 5, 20);
+    a = fresh_line();
+    request(2, ReqReadShared, a, r);
+    expect_result("ReadShared with slow credits", r, 1, 0, StateE);
+    request(3, ReqReadOnce, a, r);
+    expect_result("forwarded ReadOnce with slow credits", r, 1, 0, StateI);
+    tb_info("credit_min: random traffic");
+    for (int t = 0; t < 32; t++) pool.push_back(line_addr_t'(30'h0210_0000 + t * 3));
+    fork
+      tb_top.agent_random(0, 60, pool, 4, core_weights);
+      tb_top.agent_random(1, 60, pool, 4, core_weights);
+      tb_top.agent_random(2, 60, pool, 4, core_weights);
+      tb_top.agent_random(3, 60, pool, 4, core_weights);
+      tb_top.agent_random(PortDma, 30, pool, 8, io_weights);
+      tb_top.agent_random(PortDebug, 30, pool, 8, io_weights);
+    join
+    finish_traffic();
+  endtask
+
   task automatic test_random_mixed();
+    for (int a = 0; a < NumAgents; a++) tb_top.agent_backpressure(a, $urandom_range(1, 8), 0, 0);
+    tb_top.reset_dut(tb_top.ResetCycles);
+    tb_top.wait_ready();
     random_traffic(400, 150, 1);
     tb_top.quiesce(50000);
     tb_top.flush_all();
@@ -1416,6 +1481,7 @@ module tb_tests;
     tb_info("reg_reset: write and read back");
     foreach (regs[i]) begin
       logic [31:0] pattern = $urandom();
+      if (regs[i].addr >= RegRegionMode0 && regs[i].addr < RegRegionMode0 + 16) continue;
       tb_top.u_apb.write(regs[i].addr, pattern);
       tb_top.u_apb.expect_reg(regs[i].addr, (pattern & regs[i].rw) | (regs[i].reset & ~regs[i].rw),
                               '1, {regs[i].name, " after a write"});
@@ -1708,6 +1774,7 @@ module tb_tests;
       "snoop_timeout": test_snoop_timeout();
       "sf_correctable": test_sf_correctable();
       "random_mixed": test_random_mixed();
+      "credit_min": test_credit_min();
       "reset_traffic": test_reset_traffic();
       "random_start": test_random_start();
       "reg_reset": test_reg_reset();

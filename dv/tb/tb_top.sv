@@ -574,36 +574,18 @@ module tb_top;
   end
 
   function automatic void report_outstanding();
-    for (int c = 0; c < NumCores; c++) begin
-      case (c)
-        0:
-        $display(
-            "  core 0: %0d outstanding, %0d retried",
-            gen_core[0].u_bfm.outstanding(),
-            gen_core[0].u_bfm.u_link.retried_unsent()
-        );
-        1:
-        $display(
-            "  core 1: %0d outstanding, %0d retried",
-            gen_core[1].u_bfm.outstanding(),
-            gen_core[1].u_bfm.u_link.retried_unsent()
-        );
-        2:
-        $display(
-            "  core 2: %0d outstanding, %0d retried",
-            gen_core[2].u_bfm.outstanding(),
-            gen_core[2].u_bfm.u_link.retried_unsent()
-        );
-        default:
-        $display(
-            "  core 3: %0d outstanding, %0d retried",
-            gen_core[3].u_bfm.outstanding(),
-            gen_core[3].u_bfm.u_link.retried_unsent()
-        );
-      endcase
-    end
-    $display("  dma: %0d outstanding, debug: %0d outstanding", u_dma.outstanding(),
-             u_dbg.outstanding());
+    $display("  core 0:");
+    gen_core[0].u_bfm.dump();
+    $display("  core 1:");
+    gen_core[1].u_bfm.dump();
+    $display("  core 2:");
+    gen_core[2].u_bfm.dump();
+    $display("  core 3:");
+    gen_core[3].u_bfm.dump();
+    $display("  dma:");
+    u_dma.dump();
+    $display("  debug:");
+    u_dbg.dump();
     $display("  memory: %0d reads and %0d writes pending", u_mem.reads.size(), u_mem.bresps.size());
   endfunction
 
@@ -748,6 +730,28 @@ module tb_top;
         3: gen_core[3].u_bfm.u_link.set_backpressure(ch, size, dmin, dmax);
         4: u_dma.u_link.set_backpressure(ch, size, dmin, dmax);
         default: u_dbg.u_link.set_backpressure(ch, size, dmin, dmax);
+      endcase
+    end
+  endfunction
+
+  // Credit return delay only, keeping each buffer's size
+  function automatic void agent_credit_delay(int unsigned a, int unsigned dmin, int unsigned dmax);
+    for (int ch = 0; ch < 3; ch++) begin
+      case (a)
+        0:
+        gen_core[0].u_bfm.u_link.set_backpressure(ch, gen_core[0].u_bfm.u_link.buf_size[ch], dmin,
+                                                  dmax);
+        1:
+        gen_core[1].u_bfm.u_link.set_backpressure(ch, gen_core[1].u_bfm.u_link.buf_size[ch], dmin,
+                                                  dmax);
+        2:
+        gen_core[2].u_bfm.u_link.set_backpressure(ch, gen_core[2].u_bfm.u_link.buf_size[ch], dmin,
+                                                  dmax);
+        3:
+        gen_core[3].u_bfm.u_link.set_backpressure(ch, gen_core[3].u_bfm.u_link.buf_size[ch], dmin,
+                                                  dmax);
+        4: u_dma.u_link.set_backpressure(ch, u_dma.u_link.buf_size[ch], dmin, dmax);
+        default: u_dbg.u_link.set_backpressure(ch, u_dbg.u_link.buf_size[ch], dmin, dmax);
       endcase
     end
   endfunction
