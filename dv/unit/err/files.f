@@ -1,0 +1,1 @@
+nhn_err_unit_tb.sv

@@ -1,0 +1,622 @@
+// Error unit testbench
+
+module nhn_err_unit_tb;
+  import nhn_pkg::*;
+
+  localparam int unsigned SourceDepth = 4;
+  localparam int unsigned CountMax = (1 << ErrCountW) - 1;
+  localparam int unsigned WatchdogCycles = 600000;
+
+  logic                            clk;
+  logic                            rst_n;
+  logic        [NumErrSources-1:0] err_valid;
+  err_report_t [NumErrSources-1:0] err;
+  err_record_t [NumErrRecords-1:0] records;
+  logic        [    ErrCountW-1:0] overflow_count;
+  logic        [    ErrCountW-1:0] correctable_count;
+  logic        [NumErrRecords-1:0] record_clear;
+  logic                            overflow_clear;
+  logic        [NumErrClasses-1:0] irq_enable;
+  logic                            irq;
+  logic        [    NumKeyIds-1:0] keyid_policy;
+  logic        [    NumKeyIds-1:0] keyid_unlock;
+  logic        [    NumKeyIds-1:0] keyid_locked;
+  logic        [   NumRegions-1:0] region_unlock;
+  logic        [   NumRegions-1:0] region_locked;
+  line_addr_t                      wfail_addr;
+  logic                            wfail_hit;
+
+  nhn_err_unit u_dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .err_valid_i        (err_valid),
+      .err_i              (err),
+      .records_o          (records),
+      .overflow_count_o   (overflow_count),
+      .correctable_count_o(correctable_count),
+      .record_clear_i     (record_clear),
+      .overflow_clear_i   (overflow_clear),
+      .irq_enable_i       (irq_enable),
+      .irq_o              (irq),
+      .keyid_policy_i     (keyid_policy),
+      .keyid_unlock_i     (keyid_unlock),
+      .keyid_locked_o     (keyid_locked),
+      .region_unlock_i    (region_unlock),
+      .region_locked_o    (region_locked),
+      .wfail_addr_i       (wfail_addr),
+      .wfail_hit_o        (wfail_hit)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Reference model
+  err_report_t                     model_queue         [NumErrSources] [$];
+  int                              model_pointer;
+  bit                              model_stage_valid;
+  err_report_t                     model_stage;
+  err_record_t                     model_records       [NumErrRecords];
+  int                              model_overflow;
+  int                              model_correctable;
+  bit                              model_irq;
+  logic        [    NumKeyIds-1:0] model_keyid_locked;
+  logic        [   NumRegions-1:0] model_region_locked;
+
+  // Stimulus for the next cycle
+  logic        [NumErrSources-1:0] next_valid;
+  err_report_t [NumErrSources-1:0] next_report;
+  logic        [NumErrRecords-1:0] next_clear;
+  logic                            next_overflow_clear;
+  line_addr_t                      next_wfail_addr;
+  logic        [    NumKeyIds-1:0] next_keyid_unlock;
+  logic        [   NumRegions-1:0] next_region_unlock;
+  logic        [NumErrClasses-1:0] cfg_irq_enable;
+  logic        [    NumKeyIds-1:0] cfg_keyid_policy;
+
+  longint                          cycle;
+  int                              errors;
+  string                           test_name;
+  longint                          n_reports;
+  longint                          n_drops;
+  longint                          n_lost;
+  longint                          n_merges;
+  line_addr_t                      address_pool        [            8];
+
+  task automatic fail(string msg);
+    errors++;
+    $display("TEST FAILED: cycle %0d: %s", cycle, msg);
+    $error("%s", msg);
+    if (errors > 20) $finish;
+  endtask
+
+  function automatic int sat_add(int value, int amount);
+    return (value + amount > CountMax) ? CountMax : value + amount;
+  endfunction
+
+  function automatic string show(err_record_t record);
+    return $sformatf(
+        "valid %b class %0d addr %h keyid %0d port %0d count %0d",
+        record.valid,
+        record.cls,
+        record.addr,
+        record.keyid,
+        record.port,
+        record.count
+    );
+  endfunction
+
+  // Compare every output with the model at the start of a cycle
+  task automatic check_outputs();
+    logic expected_hit;
+    for (int n = 0; n < NumErrRecords; n++) begin
+      if (records[n] !== model_records[n]) begin
+        fail($sformatf("record %0d: %s, expected %s", n, show(records[n]), show(model_records[n])));
+      end
+    end
+    if (overflow_count !== ErrCountW'(model_overflow)) begin
+      fail($sformatf("overflow %0d, expected %0d", overflow_count, model_overflow));
+    end
+    if (correctable_count !== ErrCountW'(model_correctable)) begin
+      fail($sformatf("correctable %0d, expected %0d", correctable_count, model_correctable));
+    end
+    if (irq !== model_irq) fail($sformatf("irq %b, expected %b", irq, model_irq));
+    if (keyid_locked !== model_keyid_locked) begin
+      fail($sformatf("keyid_locked %h, expected %h", keyid_locked, model_keyid_locked));
+    end
+    if (region_locked !== model_region_locked) begin
+      fail($sformatf("region_locked %h, expected %h", region_locked, model_region_locked));
+    end
+    expected_hit = 1'b0;
+    for (int n = 0; n < NumErrRecords; n++) begin
+      if (model_records[n].valid && model_records[n].cls == ErrMemWrite &&
+          model_records[n].addr == wfail_addr) begin
+        expected_hit = 1'b1;
+      end
+    end
+    if (wfail_hit !== expected_hit)
+      fail($sformatf("wfail_hit %b, expected %b", wfail_hit, expected_hit));
+  endtask
+
+  // Advance the model by the cycle whose inputs are now driven
+  task automatic update_model(int occupancy[NumErrSources]);
+    bit          pick_valid;
+    err_report_t pick;
+    bit          live       [NumErrRecords];
+    int          matched;
+    int          free_slot;
+    int          lost;
+    bit          irq_next;
+
+    // Interrupt from the records at the start of the cycle
+    irq_next = 1'b0;
+    for (int n = 0; n < NumErrRecords; n++) begin
+      if (model_records[n].valid && irq_enable[model_records[n].cls]) irq_next = 1'b1;
+    end
+
+    // Drain one queued report in round robin
+    pick_valid = 1'b0;
+    for (int k = 0; k < NumErrSources; k++) begin
+      int s;
+      s = (model_pointer + k) % NumErrSources;
+      if (!pick_valid && model_queue[s].size() > 0) begin
+        pick_valid = 1'b1;
+        pick = model_queue[s].pop_front();
+        model_pointer = (s + 1) % NumErrSources;
+      end
+    end
+
+    // Record the report drained in the previous cycle
+    lost = 0;
+    for (int n = 0; n < NumErrRecords; n++) live[n] = model_records[n].valid && !record_clear[n];
+    if (model_stage_valid) begin
+      matched   = -1;
+      free_slot = -1;
+      for (int n = 0; n < NumErrRecords; n++) begin
+        if (live[n] && model_records[n].cls == model_stage.cls &&
+            model_records[n].addr == model_stage.addr) begin
+          matched = n;
+        end
+        if (!live[n] && free_slot < 0) free_slot = n;
+      end
+      if (model_stage.cls == ErrCorrectable) model_correctable = sat_add(model_correctable, 1);
+      if (matched >= 0) begin
+        model_records[matched].count = ErrCountW'(sat_add(model_records[matched].count, 1));
+        n_merges++;
+      end else if (free_slot >= 0) begin
+        model_records[free_slot].valid = 1'b1;
+        model_records[free_slot].cls = model_stage.cls;
+        model_records[free_slot].addr = model_stage.addr;
+        model_records[free_slot].keyid = model_stage.keyid;
+        model_records[free_slot].port = model_stage.port;
+        model_records[free_slot].count = ErrCountW'(1);
+        live[free_slot] = 1'b1;
+      end else begin
+        lost++;
+        n_lost++;
+      end
+    end
+    for (int n = 0; n < NumErrRecords; n++) begin
+      if (record_clear[n] && !live[n]) model_records[n] = '0;
+    end
+
+    // Queue the new reports. A queue that held four at the start of the
+    // cycle refuses the push even when it is drained in the same cycle.
+    for (int s = 0; s < NumErrSources; s++) begin
+      if (err_valid[s]) begin
+        n_reports++;
+        if (occupancy[s] >= SourceDepth) begin
+          lost++;
+          n_drops++;
+        end else begin
+          model_queue[s].push_back(err[s]);
+        end
+      end
+    end
+    model_overflow = sat_add(overflow_clear ? 0 : model_overflow, lost);
+
+    // Locks from the reports as they arrive
+    model_keyid_locked = model_keyid_locked & ~keyid_unlock;
+    model_region_locked = model_region_locked & ~region_unlock;
+    for (int s = 0; s < NumErrSources; s++) begin
+      if (err_valid[s] && err[s].cls == ErrDataMac && keyid_policy[err[s].keyid]) begin
+        model_keyid_locked[err[s].keyid] = 1'b1;
+      end
+      if (err_valid[s] && (err[s].cls == ErrTreeMac || err[s].cls == ErrMdUncorrectable)) begin
+        model_region_locked[line_region(err[s].addr)] = 1'b1;
+      end
+    end
+
+    model_stage_valid = pick_valid;
+    model_stage = pick;
+    model_irq = irq_next;
+  endtask
+
+  task automatic step();
+    int occupancy[NumErrSources];
+    @(posedge clk);
+    #1;
+    cycle++;
+    err_valid           = next_valid;
+    err                 = next_report;
+    record_clear        = next_clear;
+    overflow_clear      = next_overflow_clear;
+    wfail_addr          = next_wfail_addr;
+    keyid_unlock        = next_keyid_unlock;
+    irq_enable          = cfg_irq_enable;
+    keyid_policy        = cfg_keyid_policy;
+    region_unlock       = next_region_unlock;
+    next_valid          = '0;
+    next_clear          = '0;
+    next_overflow_clear = 1'b0;
+    next_keyid_unlock   = '0;
+    next_region_unlock  = '0;
+    #1;
+    check_outputs();
+
+    for (int s = 0; s < NumErrSources; s++) occupancy[s] = model_queue[s].size();
+    update_model(occupancy);
+  endtask
+
+  task automatic idle(int count);
+    repeat (count) step();
+  endtask
+
+  function automatic err_report_t make_report(err_class_e cls, line_addr_t addr, int keyid,
+                                              int port);
+    err_report_t report;
+    report.cls   = cls;
+    report.addr  = addr;
+    report.keyid = keyid_t'(keyid);
+    report.port  = port_idx_t'(port);
+    return report;
+  endfunction
+
+  // Queue one report for the next cycle
+  task automatic report(int source, err_class_e cls, line_addr_t addr, int keyid = 0, int port = 0);
+    next_valid[source]  = 1'b1;
+    next_report[source] = make_report(cls, addr, keyid, port);
+  endtask
+
+  task automatic expect_true(bit condition, string msg);
+    if (!condition) fail(msg);
+  endtask
+
+  function automatic int find_record(err_class_e cls, line_addr_t addr);
+    for (int n = 0; n < NumErrRecords; n++) begin
+      if (records[n].valid && records[n].cls == cls && records[n].addr == addr) return n;
+    end
+    return -1;
+  endfunction
+
+  task automatic reset_all();
+    rst_n               = 1'b0;
+    err_valid           = '0;
+    err                 = '0;
+    record_clear        = '0;
+    overflow_clear      = 1'b0;
+    irq_enable          = '0;
+    keyid_policy        = '0;
+    keyid_unlock        = '0;
+    region_unlock       = '0;
+    wfail_addr          = '0;
+    next_valid          = '0;
+    next_report         = '0;
+    next_clear          = '0;
+    next_overflow_clear = 1'b0;
+    next_wfail_addr     = '0;
+    next_keyid_unlock   = '0;
+    next_region_unlock  = '0;
+    cfg_irq_enable      = '0;
+    cfg_keyid_policy    = '0;
+    for (int s = 0; s < NumErrSources; s++) model_queue[s].delete();
+    for (int n = 0; n < NumErrRecords; n++) model_records[n] = '0;
+    model_pointer       = 0;
+    model_stage_valid   = 1'b0;
+    model_stage         = '0;
+    model_overflow      = 0;
+    model_correctable   = 0;
+    model_irq           = 1'b0;
+    model_keyid_locked  = '0;
+    model_region_locked = '0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+  endtask
+
+  // Two reports of one line and class give one record with a count of 2
+  task automatic test_merge();
+    int n;
+    $display("merge: one record per class and line");
+    report(0, ErrDataMac, 30'h123_4567, 5, 1);
+    report(1, ErrDataMac, 30'h123_4567, 9, 3);
+    step();
+    idle(5);
+    n = find_record(ErrDataMac, 30'h123_4567);
+    expect_true(n == 0 && records[0].count == 2 && records[1].valid == 1'b0,
+                "two reports of one line merge into record 0 with count 2");
+    expect_true(records[0].keyid == 5 && records[0].port == 1, "record keeps the first report");
+    report(2, ErrMemRead, 30'h123_4567);
+    step();
+    report(2, ErrDataMac, 30'h123_4568);
+    step();
+    idle(5);
+    expect_true(
+        records[1].valid && records[1].cls == ErrMemRead && records[2].valid &&
+                records[2].addr == 30'h123_4568,
+        "other class or line opens a new record");
+    for (int k = 0; k < 5; k++) begin
+      report(k % 3, ErrMemRead, 30'h123_4567);
+      step();
+    end
+    idle(5);
+    expect_true(records[1].count == 6 && !records[3].valid, "repeated merges count up");
+    next_clear[1] = 1'b1;
+    step();
+    idle(2);
+    expect_true(!records[1].valid && records[1] == '0, "cleared record reads zero");
+    report(0, ErrMemRead, 30'h123_4567);
+    step();
+    idle(4);
+    expect_true(records[1].valid && records[1].count == 1, "cleared slot reused from count 1");
+  endtask
+
+  // A report that meets a clear of its record in one cycle opens a fresh record
+  task automatic test_clear_race();
+    $display("clear: clear and merge in one cycle");
+    reset_all();
+    report(0, ErrSnpTimeout, 30'h77);
+    step();
+    idle(4);
+    report(1, ErrSnpTimeout, 30'h77);
+    step();
+    step();
+    next_clear[0] = 1'b1;
+    step();
+    idle(3);
+    expect_true(records[0].valid && records[0].count == 1, "report after the clear counts 1");
+  endtask
+
+  // Sixteen records, then overflow; a full queue also overflows
+  task automatic test_overflow();
+    $display("overflow: records full, queue full, clear");
+    reset_all();
+    for (int k = 0; k < NumErrRecords; k++) begin
+      report(0, ErrProtocol, line_addr_t'(k + 100), k, 4);
+      step();
+    end
+    idle(4);
+    expect_true(records[15].valid && overflow_count == 0, "sixteen records in use");
+    report(1, ErrProtocol, 30'h999);
+    step();
+    report(1, ErrProtocol, 30'd104);
+    step();
+    idle(4);
+    expect_true(overflow_count == 1, "seventeenth distinct error overflows");
+    expect_true(records[4].count == 2, "merge still works with every record in use");
+    next_overflow_clear = 1'b1;
+    step();
+    idle(1);
+    expect_true(overflow_count == 0, "overflow clear");
+
+    // Three sources every cycle fill the one-per-cycle drain
+    for (int c = 0; c < 20; c++) begin
+      for (int s = 0; s < NumErrSources; s++) report(s, ErrProtocol, line_addr_t'(100 + s));
+      step();
+    end
+    idle(20);
+    $display("  %0d reports dropped at full queues", n_drops);
+    expect_true(n_drops >= 30 && overflow_count == n_drops, "full queues count overflow");
+    expect_true(records[0].count + records[1].count + records[2].count == 60 - n_drops + 3,
+                "every accepted report merged");
+    report(0, ErrProtocol, 30'h5555);
+    step();
+    step();
+    next_overflow_clear = 1'b1;
+    step();
+    idle(4);
+    expect_true(overflow_count == 1, "an overflow in the cycle of the clear still counts");
+  endtask
+
+  // The interrupt follows each enabled class
+  task automatic test_irq();
+    $display("irq: one class at a time");
+    reset_all();
+    for (int c = 1; c <= int'(ErrProtocol); c++) begin
+      cfg_irq_enable = '0;
+      cfg_irq_enable[c] = 1'b1;
+      report(c % 3, err_class_e'(c), line_addr_t'(c));
+      step();
+      idle(5);
+      expect_true(irq, $sformatf("interrupt for class %0d", c));
+      cfg_irq_enable = ~cfg_irq_enable;
+      idle(3);
+      expect_true(!irq, $sformatf("no interrupt with class %0d disabled", c));
+      cfg_irq_enable = '0;
+      cfg_irq_enable[c] = 1'b1;
+      idle(3);
+      expect_true(irq, $sformatf("interrupt for class %0d enabled again", c));
+      next_clear = '1;
+      step();
+      idle(3);
+      expect_true(!irq, $sformatf("interrupt falls after clear (%0d)", c));
+    end
+    cfg_irq_enable = '0;
+  endtask
+
+  // Key ID and region lockdown, and unlock
+  task automatic test_lockdown();
+    $display("lockdown: key IDs and regions");
+    reset_all();
+    cfg_keyid_policy = '0;
+    cfg_keyid_policy[7] = 1'b1;
+    report(0, ErrDataMac, 30'h10, 7);
+    report(1, ErrDataMac, 30'h11, 8);
+    report(2, ErrOwnership, 30'h12, 9);
+    step();
+    idle(2);
+    expect_true(keyid_locked == (64'd1 << 7), "only the key ID with policy set is locked");
+    report(0, ErrTreeMac, {6'd3, 24'h5});
+    report(1, ErrMdUncorrectable, {6'd40, 24'h5});
+    report(2, ErrMemRead, {6'd41, 24'h5});
+    step();
+    idle(2);
+    expect_true(region_locked == ((64'd1 << 3) | (64'd1 << 40)),
+                "tree MAC and metadata errors lock");
+    next_keyid_unlock[7]  = 1'b1;
+    next_region_unlock[3] = 1'b1;
+    step();
+    idle(2);
+    expect_true(keyid_locked == '0 && region_locked == (64'd1 << 40), "unlock");
+    report(0, ErrDataMac, 30'h13, 7);
+    next_keyid_unlock[7] = 1'b1;
+    step();
+    idle(2);
+    expect_true(keyid_locked == (64'd1 << 7), "a lock in the cycle of the unlock stays");
+
+    // Lock even when the report is lost to a full queue
+    for (int c = 0; c < 8; c++) begin
+      for (int s = 0; s < NumErrSources; s++) report(s, ErrProtocol, 30'h1);
+      step();
+    end
+    report(2, ErrTreeMac, {6'd60, 24'h1});
+    step();
+    idle(2);
+    expect_true(region_locked[60], "lock from a report lost to a full queue");
+    idle(20);
+  endtask
+
+  // Reads match a valid write-failure record
+  task automatic test_wfail();
+    $display("wfail: write-failure match");
+    reset_all();
+    report(2, ErrMemWrite, 30'h2000);
+    report(1, ErrMemRead, 30'h3000);
+    step();
+    next_wfail_addr = 30'h2000;
+    idle(4);
+    expect_true(wfail_hit, "hit on the failed write's line");
+    next_wfail_addr = 30'h3000;
+    idle(1);
+    expect_true(!wfail_hit, "no hit on a memory read record");
+    next_wfail_addr = 30'h2001;
+    idle(1);
+    expect_true(!wfail_hit, "no hit on another line");
+    next_wfail_addr = 30'h2000;
+    next_clear[find_record(ErrMemWrite, 30'h2000)] = 1'b1;
+    step();
+    idle(1);
+    expect_true(!wfail_hit, "no hit after clear");
+  endtask
+
+  // Counters saturate at their maximum
+  task automatic test_saturate();
+    $display("saturate: record count, correctable count and overflow");
+    reset_all();
+    for (int c = 0; c < CountMax + 100; c++) begin
+      report(c % 3, ErrCorrectable, 30'h42);
+      step();
+      if (c % 20000 == 19999) $display("  %0d correctable reports", c + 1);
+    end
+    idle(10);
+    expect_true(records[0].count == CountMax && correctable_count == CountMax,
+                "count and correctable count saturate");
+    for (int k = 1; k < NumErrRecords; k++) begin
+      report(0, ErrProtocol, line_addr_t'(k));
+      step();
+    end
+    idle(6);
+    for (int c = 0; c < CountMax / 3 + 100; c++) begin
+      for (int s = 0; s < NumErrSources; s++) report(s, ErrProtocol, line_addr_t'(1000 + c));
+      step();
+    end
+    idle(20);
+    expect_true(overflow_count == CountMax, "overflow saturates");
+  endtask
+
+  // Random reports, clears and controls against the model
+  task automatic test_random(int count);
+    $display("random: %0d cycles", count);
+    for (int k = 0; k < 8; k++) address_pool[k] = line_addr_t'({$urandom, $urandom});
+    for (int c = 0; c < count; c++) begin
+      int intensity;
+      intensity = (c / 2000) % 4;
+      for (int s = 0; s < NumErrSources; s++) begin
+        if ($urandom_range(99) < 10 + intensity * 25) begin
+          report(s, err_class_e'($urandom_range(10, 1)), address_pool[$urandom_range(7)],
+                 $urandom_range(63), $urandom_range(5));
+        end
+      end
+      if ($urandom_range(99) < 8) next_clear[$urandom_range(15)] = 1'b1;
+      if ($urandom_range(999) < 3) next_clear = '1;
+      next_overflow_clear = $urandom_range(299) == 0;
+      next_wfail_addr = address_pool[$urandom_range(7)];
+      if ($urandom_range(99) < 3) next_keyid_unlock[$urandom_range(63)] = 1'b1;
+      if ($urandom_range(99) < 3) next_region_unlock = {$urandom, $urandom};
+      if ($urandom_range(99) < 2) cfg_irq_enable = NumErrClasses'($urandom);
+      if ($urandom_range(99) < 2) cfg_keyid_policy = {$urandom, $urandom};
+      step();
+      if (c % 10000 == 9999) begin
+        $display("  cycle %0d: reports %0d, merges %0d, lost %0d, dropped %0d", c + 1, n_reports,
+                 n_merges, n_lost, n_drops);
+      end
+    end
+    idle(30);
+    if (count >= 8000 && (n_merges == 0 || n_lost == 0 || n_drops == 0)) begin
+      fail("random run missed merges or overflow");
+    end
+  endtask
+
+  // Reset under traffic, then a report in the first cycle after it
+  task automatic test_reset();
+    for (int round = 0; round < 4; round++) begin
+      $display("reset: round %0d", round);
+      test_random(1500);
+      @(posedge clk);
+      #1 rst_n = 1'b0;
+      #2;
+      if (records != '0 || overflow_count != 0 || correctable_count != 0 || irq ||
+          keyid_locked != '0 || region_locked != '0) begin
+        fail("state not cleared by reset");
+      end
+      reset_all();
+      report(round % 3, ErrTreeMac, 30'h3fff_0000, 1, 1);
+      step();
+      idle(4);
+      expect_true(records[0].valid && records[0].cls == ErrTreeMac && region_locked[63],
+                  "report in the first cycle after reset");
+    end
+  endtask
+
+  initial begin
+    cycle  = 0;
+    errors = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    reset_all();
+    case (test_name)
+      "directed": begin
+        test_merge();
+        test_clear_race();
+        test_overflow();
+        test_irq();
+        test_lockdown();
+        test_wfail();
+      end
+      "saturate": test_saturate();
+      "random": test_random(40000);
+      "reset": test_reset();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    $display("reports %0d, merges %0d, lost %0d, dropped %0d", n_reports, n_merges, n_lost,
+             n_drops);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(longint'(WatchdogCycles) * 10);
+    $display("TEST FAILED: watchdog after %0d cycles", WatchdogCycles);
+    $error("watchdog");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+nhn_trk_supply_tb.sv

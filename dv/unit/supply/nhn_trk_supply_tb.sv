@@ -1,0 +1,614 @@
+// Tracker supply testbench
+
+module nhn_trk_supply_tb;
+  import nhn_pkg::*;
+
+  localparam int unsigned MaxRetried = 16;
+  localparam int unsigned RetryQueueDepth = NumPorts * MaxRetried;
+  localparam int unsigned WatchdogCycles = 400000;
+
+  logic                   clk;
+  logic                   rst_n;
+  trk_mask_t              trk_release;
+  logic                   a_new_avail;
+  trk_idx_t               a_trk_idx;
+  logic                   a_take;
+  logic                   a_take_granted;
+  port_idx_t              a_take_port;
+  logic                   d_rsv_avail;
+  trk_idx_t               d_rsv_idx;
+  logic                   d_take_rsv;
+  port_mask_t             new_ok;
+  port_mask_t             grant_ok;
+  port_mask_t             retry;
+  port_mask_t             credit_grant;
+  logic                   seq_active;
+  logic                   flush_mode;
+  logic       [TrkIdxW:0] free_count;
+
+  nhn_trk_supply u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .trk_release_i   (trk_release),
+      .a_new_avail_o   (a_new_avail),
+      .a_trk_idx_o     (a_trk_idx),
+      .a_take_i        (a_take),
+      .a_take_granted_i(a_take_granted),
+      .a_take_port_i   (a_take_port),
+      .d_rsv_avail_o   (d_rsv_avail),
+      .d_rsv_idx_o     (d_rsv_idx),
+      .d_take_rsv_i    (d_take_rsv),
+      .new_ok_o        (new_ok),
+      .grant_ok_o      (grant_ok),
+      .retry_i         (retry),
+      .credit_grant_o  (credit_grant),
+      .seq_active_i    (seq_active),
+      .flush_mode_i    (flush_mode),
+      .free_count_o    (free_count)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Reference model of the supply
+  typedef struct {
+    int port;
+    int ticket;
+    longint cycle;
+    int ahead;
+    longint grants_at_push;
+  } retry_entry_t;
+
+  bit           model_busy          [NumTrackers];
+  int           model_grants        [   NumPorts];
+  int           model_grant_total;
+  retry_entry_t model_queue         [          $];
+  port_mask_t   model_credit_grant;
+  longint       model_grants_issued;
+  int           model_tickets;
+
+  // Environment state
+  int           life                [NumTrackers];
+  int           port_queue          [   NumPorts] [$];
+  int           waiting_grant       [   NumPorts];
+  int           ungranted_queued    [   NumPorts];
+
+  // Knobs
+  string        test_name;
+  bit           seq_next;
+  bit           flush_next;
+  int           p_new;
+  bit           bursty;
+  int           p_ready;
+  int           p_victim;
+  int           max_life;
+  int           cycles;
+
+  // Statistics
+  longint       cycle;
+  longint       retries_seen;
+  longint       grants_seen;
+  longint       takes_new;
+  longint       takes_granted;
+  longint       takes_victim;
+  longint       max_wait_cycles;
+  int           max_ahead;
+  int           max_queue;
+  int           min_spare;
+  int           victim_wait;
+  int           max_victim_wait;
+  int           errors;
+
+  task automatic fail(string msg);
+    errors++;
+    $display("TEST FAILED: cycle %0d: %s", cycle, msg);
+    $error("%s", msg);
+  endtask
+
+  function automatic int model_free();
+    int count;
+    count = 0;
+    for (int t = 0; t < NumTrackers; t++) if (!model_busy[t]) count++;
+    return count;
+  endfunction
+
+  function automatic int model_lowest_free();
+    for (int t = 0; t < NumTrackers; t++) if (!model_busy[t]) return t;
+    return -1;
+  endfunction
+
+  function automatic int model_highest_free();
+    for (int t = NumTrackers - 1; t >= 0; t--) if (!model_busy[t]) return t;
+    return -1;
+  endfunction
+
+  function automatic int model_limit();
+    return InternalReserve + (seq_active ? SequencerReserve : 0) + model_grant_total;
+  endfunction
+
+  function automatic bit model_new_ok();
+    return model_queue.size() == 0 && !flush_mode && model_free() > model_limit();
+  endfunction
+
+  function automatic bit model_grant_now();
+    return model_queue.size() != 0 && !flush_mode && model_free() > model_limit();
+  endfunction
+
+  // Compare every output with the model
+  task automatic check_outputs();
+    int free_now;
+    free_now = model_free();
+    if (free_count !== (TrkIdxW + 1)'(free_now)) begin
+      fail($sformatf("free_count %0d, expected %0d", free_count, free_now));
+    end
+    if (free_now > 0 && a_trk_idx !== trk_idx_t'(model_lowest_free())) begin
+      fail($sformatf("a_trk_idx %0d, expected lowest free %0d", a_trk_idx, model_lowest_free()));
+    end
+    if (free_now > 0 && d_rsv_idx !== trk_idx_t'(model_highest_free())) begin
+      fail($sformatf("d_rsv_idx %0d, expected highest free %0d", d_rsv_idx, model_highest_free()));
+    end
+    if (a_new_avail !== model_new_ok()) begin
+      fail($sformatf(
+           "a_new_avail %b, expected %b (free %0d, grants %0d, queue %0d)",
+           a_new_avail,
+           model_new_ok(),
+           free_now,
+           model_grant_total,
+           model_queue.size()
+           ));
+    end
+    if (new_ok !== {NumPorts{model_new_ok()}}) begin
+      fail($sformatf("new_ok %b differs from a_new_avail", new_ok));
+    end
+    if (d_rsv_avail !== (free_now > model_grant_total)) begin
+      fail($sformatf(
+           "d_rsv_avail %b, free %0d, grants %0d", d_rsv_avail, free_now, model_grant_total));
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      if (grant_ok[p] !== (model_grants[p] > 0)) begin
+        fail($sformatf("grant_ok[%0d] %b, model grants %0d", p, grant_ok[p], model_grants[p]));
+      end
+    end
+    if (credit_grant !== model_credit_grant) begin
+      fail($sformatf("credit_grant %b, expected %b", credit_grant, model_credit_grant));
+    end
+  endtask
+
+  // Advance the model by one cycle of the inputs now driven
+  task automatic update_model();
+    port_mask_t next_grant;
+    int         a_index;
+    int         d_index;
+
+    // Grant the queue head
+    next_grant = '0;
+    if (model_grant_now()) begin
+      retry_entry_t entry;
+      entry = model_queue.pop_front();
+      if (model_grants_issued - entry.grants_at_push != longint'(entry.ahead)) begin
+        fail($sformatf(
+             "port %0d retry %0d granted after %0d grants with %0d ahead",
+             entry.port,
+             entry.ticket,
+             model_grants_issued - entry.grants_at_push,
+             entry.ahead
+             ));
+      end
+      if (cycle - entry.cycle > max_wait_cycles) max_wait_cycles = cycle - entry.cycle;
+      model_grants[entry.port]++;
+      model_grant_total++;
+      model_grants_issued++;
+      next_grant[entry.port] = 1'b1;
+    end
+
+    // Takes
+    a_index = model_lowest_free();
+    d_index = model_highest_free();
+    if (a_take) begin
+      model_busy[a_index] = 1'b1;
+      if (a_take_granted) begin
+        model_grants[a_take_port]--;
+        model_grant_total--;
+      end
+    end
+    if (d_take_rsv) model_busy[d_index] = 1'b1;
+
+    // Releases
+    for (int t = 0; t < NumTrackers; t++) if (trk_release[t]) model_busy[t] = 1'b0;
+
+    // Retries in port order
+    for (int p = 0; p < NumPorts; p++) begin
+      if (retry[p]) begin
+        retry_entry_t entry;
+        entry.port = p;
+        entry.ticket = model_tickets++;
+        entry.cycle = cycle;
+        entry.ahead = model_queue.size();
+        entry.grants_at_push = model_grants_issued;
+        if (entry.ahead > max_ahead) max_ahead = entry.ahead;
+        model_queue.push_back(entry);
+      end
+    end
+    if (model_queue.size() > RetryQueueDepth) fail("retry queue beyond its depth");
+    if (model_queue.size() > max_queue) max_queue = model_queue.size();
+    model_credit_grant = next_grant;
+  endtask
+
+  task automatic reset_all();
+    rst_n          = 1'b0;
+    trk_release    = '0;
+    a_take         = 1'b0;
+    a_take_granted = 1'b0;
+    a_take_port    = '0;
+    d_take_rsv     = 1'b0;
+    retry          = '0;
+    seq_active     = 1'b0;
+    flush_mode     = 1'b0;
+    seq_next       = 1'b0;
+    flush_next     = 1'b0;
+    for (int t = 0; t < NumTrackers; t++) begin
+      model_busy[t] = 1'b0;
+      life[t] = 0;
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      model_grants[p] = 0;
+      port_queue[p].delete();
+      waiting_grant[p] = 0;
+      ungranted_queued[p] = 0;
+    end
+    model_grant_total = 0;
+    model_queue.delete();
+    model_credit_grant = '0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+  endtask
+
+  // Directed cycle: drive the given inputs, check, and step the model
+  task automatic step(trk_mask_t release_mask, bit take, bit take_granted, int take_port,
+                      bit take_victim, port_mask_t retry_mask);
+    @(posedge clk);
+    #1;
+    cycle++;
+    seq_active = seq_next;
+    flush_mode = flush_next;
+    #1;
+    check_outputs();
+    trk_release    = release_mask;
+    a_take         = take;
+    a_take_granted = take_granted;
+    a_take_port    = port_idx_t'(take_port);
+    d_take_rsv     = take_victim;
+    retry          = retry_mask;
+    #1;
+    update_model();
+  endtask
+
+  task automatic idle(int count);
+    repeat (count) step('0, 0, 0, 0, 0, '0);
+  endtask
+
+  // Take every tracker: port requests down to the reserve, then victims
+  task automatic fill_pool();
+    while (model_new_ok()) step('0, 1, 0, 0, 0, '0);
+    while (model_free() > model_grant_total) step('0, 0, 0, 0, 1, '0);
+  endtask
+
+  task automatic expect_true(bit condition, string msg);
+    if (!condition) fail(msg);
+  endtask
+
+  // Random environment: agents, stage A, stage D and tracker lifetimes
+  task automatic random_cycle();
+    trk_mask_t  release_mask;
+    port_mask_t retry_mask;
+    port_mask_t offered;
+    bit         offer_granted[NumPorts];
+    int         pick;
+    int         count;
+
+    @(posedge clk);
+    #1;
+    cycle++;
+    seq_active = seq_next;
+    flush_mode = flush_next;
+    #1;
+    check_outputs();
+
+    // Agents see CreditGrant and send one retried request again
+    for (int p = 0; p < NumPorts; p++) begin
+      if (credit_grant[p]) begin
+        grants_seen++;
+        if (waiting_grant[p] == 0) fail($sformatf("port %0d granted without a retry", p));
+        waiting_grant[p]--;
+        port_queue[p].push_back(1);
+      end
+    end
+
+    // Agents issue new requests within the retried-request limit
+    for (int p = 0; p < NumPorts; p++) begin
+      if ($urandom_range(
+              99
+          ) < p_new && waiting_grant[p] + ungranted_queued[p] < MaxRetried &&
+              port_queue[p].size() < 4) begin
+        port_queue[p].push_back(0);
+        ungranted_queued[p]++;
+      end
+    end
+
+    // Ports offer their heads or answer Retry
+    retry_mask = '0;
+    offered    = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (port_queue[p].size() != 0) begin
+        bit granted;
+        granted = port_queue[p][0] == 1 && grant_ok[p];
+        if (port_queue[p][0] == 1 && !grant_ok[p])
+          fail($sformatf("port %0d resend without grant", p));
+        if (granted || new_ok[p]) begin
+          offered[p] = 1'b1;
+          offer_granted[p] = granted;
+        end else begin
+          retry_mask[p] = 1'b1;
+          void'(port_queue[p].pop_front());
+          ungranted_queued[p]--;
+          waiting_grant[p]++;
+          retries_seen++;
+        end
+      end
+    end
+
+    // Stage A takes one offered request
+    a_take = 1'b0;
+    a_take_granted = 1'b0;
+    a_take_port = '0;
+    if (offered != '0 && $urandom_range(99) < p_ready) begin
+      count = $countones(offered);
+      pick  = $urandom_range(count - 1);
+      for (int p = 0; p < NumPorts; p++) begin
+        if (offered[p]) begin
+          if (pick == 0) begin
+            a_take = 1'b1;
+            a_take_granted = offer_granted[p];
+            a_take_port = port_idx_t'(p);
+            if (port_queue[p][0] == 0) ungranted_queued[p]--;
+            void'(port_queue[p].pop_front());
+            life[a_trk_idx] = 1 + $urandom_range(max_life);
+            if (offer_granted[p]) takes_granted++;
+            else takes_new++;
+          end
+          pick--;
+        end
+      end
+    end
+
+    // Stage D takes a reserve tracker for a victim
+    d_take_rsv = 1'b0;
+    if (victim_wait > 0 || $urandom_range(99) < p_victim) begin
+      if (d_rsv_avail) begin
+        d_take_rsv = 1'b1;
+        life[d_rsv_idx] = 1 + $urandom_range(max_life);
+        takes_victim++;
+        if (victim_wait > max_victim_wait) max_victim_wait = victim_wait;
+        victim_wait = 0;
+      end else begin
+        victim_wait++;
+      end
+    end
+
+    // Trackers retire
+    release_mask = '0;
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (!(a_take && t == a_trk_idx) && !(d_take_rsv && t == d_rsv_idx) && life[t] > 0) begin
+        if (life[t] == 1) release_mask[t] = 1'b1;
+        life[t]--;
+      end
+    end
+
+    trk_release = release_mask;
+    retry       = retry_mask;
+    #1;
+    if (model_free() - model_grant_total < min_spare) min_spare = model_free() - model_grant_total;
+    update_model();
+  endtask
+
+  // Reset state, one take from each side, and several releases at once
+  task automatic test_basic();
+    $display("basic: reset state and takes");
+    step('0, 0, 0, 0, 0, '0);
+    expect_true(free_count == 64 && a_trk_idx == 0 && d_rsv_idx == 63, "reset offers");
+    step('0, 1, 0, 0, 1, '0);
+    step('0, 1, 0, 0, 1, '0);
+    idle(1);
+    expect_true(a_trk_idx == 2 && d_rsv_idx == 61 && free_count == 60, "offers after takes");
+    step(64'h8000_0000_0000_0003, 0, 0, 0, 0, '0);
+    step('0, 0, 0, 0, 0, '0);
+    expect_true(a_trk_idx == 0 && d_rsv_idx == 63 && free_count == 63, "offers after releases");
+    idle(2);
+  endtask
+
+  // Freed trackers refill the reserve before any grant (design review finding 2)
+  task automatic test_reserve();
+    $display("reserve: empty pool, retries queued, trackers freed one at a time");
+    fill_pool();
+    idle(1);
+    expect_true(model_free() == 0 && !d_rsv_avail && !a_new_avail, "pool empty");
+    step('0, 0, 0, 0, 0, 6'b100101);
+    step('0, 0, 0, 0, 0, 6'b000010);
+    expect_true(!new_ok[3], "new requests held while the retry queue is not empty");
+    for (int t = 0; t < InternalReserve; t++) begin
+      trk_mask_t one;
+      one = '0;
+      one[t] = 1'b1;
+      step(one, 0, 0, 0, 0, '0);
+      idle(2);
+      expect_true(d_rsv_avail && grant_ok == '0, $sformatf("tracker %0d went to the reserve", t));
+    end
+    step(64'h100, 0, 0, 0, 0, '0);
+    idle(3);
+    expect_true(grant_ok == 6'b000001, "the ninth free tracker is granted to the oldest retry");
+    step(64'h200, 0, 0, 0, 0, '0);
+    idle(3);
+    expect_true(grant_ok == 6'b000101, "one more grant, keeping eight spare beyond the grants");
+    step(64'hffff_ffff_ffff_fc00, 0, 0, 0, 0, '0);
+    idle(6);
+    expect_true(grant_ok == 6'b100111 && model_queue.size() == 0, "remaining retries granted");
+    step('0, 1, 1, 0, 0, '0);
+    step('0, 1, 1, 2, 0, '0);
+    step('0, 1, 1, 5, 0, '0);
+    step('0, 1, 1, 1, 0, '0);
+    idle(1);
+    expect_true(grant_ok == '0 && model_grant_total == 0, "grants consumed");
+    idle(2);
+  endtask
+
+  // Flush mode makes no grant and takes no new request
+  task automatic test_flush();
+    $display("flush: no grants and no new requests");
+    reset_all();
+    step('0, 0, 0, 0, 0, 6'b001000);
+    flush_next = 1'b1;
+    idle(20);
+    expect_true(!a_new_avail && grant_ok == '0 && d_rsv_avail, "flush holds grants");
+    flush_next = 1'b0;
+    idle(3);
+    expect_true(grant_ok == 6'b001000, "grant after flush");
+    step('0, 1, 1, 3, 0, '0);
+    idle(2);
+  endtask
+
+  // The sequencer share raises the limit for ports and grants
+  task automatic test_sequencer();
+    $display("sequencer: share of 24 held back from ports");
+    reset_all();
+    seq_next = 1'b1;
+    idle(1);
+    while (model_new_ok()) step('0, 1, 0, 0, 0, '0);
+    expect_true(model_free() == InternalReserve + SequencerReserve, "ports stop at 32 free");
+    step('0, 0, 0, 0, 0, 6'b010000);
+    idle(3);
+    expect_true(grant_ok == '0, "no grant inside the sequencer share");
+    seq_next = 1'b0;
+    idle(3);
+    expect_true(grant_ok == 6'b010000, "grant once the share is released");
+    step('0, 1, 1, 4, 0, '0);
+    idle(2);
+  endtask
+
+  // Random traffic against the model
+  task automatic test_random();
+    $display("%s: %0d cycles, new %0d%%, ready %0d%%, victim %0d%%, life up to %0d", test_name,
+             cycles, p_new, p_ready, p_victim, max_life);
+    min_spare = NumTrackers;
+    for (int c = 0; c < cycles; c++) begin
+      if (bursty && c % 3000 == 0) p_new = $urandom_range(70, 2);
+      random_cycle();
+      if (c % 20000 == 19999) begin
+        $display(
+            "  cycle %0d: retries %0d, grants %0d, new takes %0d, granted takes %0d, victims %0d",
+            c + 1, retries_seen, grants_seen, takes_new, takes_granted, takes_victim);
+      end
+      if (errors > 10) break;
+    end
+
+    // Drain: stop new requests and let every retried request finish
+    p_new = 0;
+    p_victim = 0;
+    for (int c = 0; c < 20000; c++) begin
+      bit busy;
+      random_cycle();
+      busy = model_queue.size() != 0 || model_grant_total != 0 || credit_grant != '0;
+      for (int p = 0; p < NumPorts; p++) begin
+        busy |= port_queue[p].size() != 0 || waiting_grant[p] != 0;
+      end
+      if (!busy) break;
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      if (waiting_grant[p] != 0 || port_queue[p].size() != 0) begin
+        fail($sformatf(
+             "port %0d still holds %0d retried requests after the drain", p, waiting_grant[p]));
+      end
+    end
+    $display("  retries %0d, grants %0d, new takes %0d, granted takes %0d, victims %0d",
+             retries_seen, grants_seen, takes_new, takes_granted, takes_victim);
+    $display("  longest wait %0d cycles, most ahead %0d, deepest queue %0d, least spare %0d",
+             max_wait_cycles, max_ahead, max_queue, min_spare);
+    $display("  longest victim wait %0d cycles", max_victim_wait);
+    if (retries_seen != grants_seen) fail("every retry must be granted");
+    if (test_name == "saturate" && (retries_seen < 1000 || max_ahead < 20)) begin
+      fail("saturation did not build a retry queue");
+    end
+    if (max_ahead > RetryQueueDepth - 1) fail("retry queue deeper than its bound");
+  endtask
+
+  // Reset in mid-traffic, then a take in the first cycle after it
+  task automatic test_reset();
+    for (int round = 0; round < 4; round++) begin
+      $display("reset: round %0d, traffic then reset", round);
+      p_new = 80;
+      p_victim = 20;
+      for (int c = 0; c < 3000; c++) random_cycle();
+      if (model_queue.size() == 0 && round == 0) fail("no retry queued before the reset");
+      @(posedge clk);
+      #1 rst_n = 1'b0;
+      trk_release = '0;
+      a_take = 1'b0;
+      d_take_rsv = 1'b0;
+      retry = '0;
+      #2;
+      if (credit_grant != '0 || grant_ok != '0 || free_count != 64) begin
+        fail("outputs not idle in reset");
+      end
+      reset_all();
+      step('0, 1, 0, 0, 1, '0);
+      step('0, 1, 0, 0, 0, '0);
+      idle(1);
+      expect_true(free_count == 61 && a_trk_idx == 2 && d_rsv_idx == 62, "takes after reset");
+      step(64'h8000_0000_0000_0003, 0, 0, 0, 0, '0);
+    end
+  endtask
+
+  initial begin
+    cycle  = 0;
+    errors = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    p_new = 50;
+    p_ready = 70;
+    p_victim = 5;
+    max_life = 110;
+    cycles = 50000;
+    reset_all();
+    case (test_name)
+      "directed": begin
+        test_basic();
+        test_reserve();
+        test_flush();
+        test_sequencer();
+      end
+      "random": begin
+        bursty = 1'b1;
+        test_random();
+      end
+      "saturate": begin
+        p_new = 90;
+        p_ready = 90;
+        p_victim = 30;
+        max_life = 150;
+        cycles = 60000;
+        test_random();
+      end
+      "reset": test_reset();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(longint'(WatchdogCycles) * 10);
+    $display("TEST FAILED: watchdog after %0d cycles", WatchdogCycles);
+    $error("watchdog");
+    $finish;
+  end
+
+endmodule
