@@ -1,0 +1,41 @@
+# Tool commands of the make targets
+#
+# Each command is a make function. Its arguments are, where used: $(1) the
+# macros to define, $(2) the file list, $(3) the top module.
+
+# Lint, and the reset rule again with assertions left out. $(4) is the
+# Verilator waiver file.
+LINT_VERILATOR = verilator --lint-only -Wall --top-module $(3) \
+  $(addprefix +define+,$(1)) $(4) -F $(2)
+LINT_RESETS = verilator --lint-only -Wall -Wno-lint -Wno-style \
+  -Wwarn-SYNCASYNCNET --top-module $(3) $(addprefix +define+,$(1) NHN_NO_ASSERT) -F $(2)
+LINT_SLANG = slang -Werror --top $(3) $(addprefix -D,$(1)) -F $(2)
+
+# Synthesis lint. It refuses latches, loops, undriven and multiply driven nets
+# and what it would have to guess, such as an empty module. $(4) lists the
+# macro models, which are read as trusted library cells.
+ELAB = gatesyn --no-guess lint --rules chip --no-latches --top $(3) \
+  $(addprefix -D,$(1)) $(addprefix --ours ,$(4)) -F $(2)
+
+# Unit and top-level tests
+TEST_RUNNER = tools/run_tests.sh
+
+# Synthesis and timing: $(4) the SDC, $(5) the output folder
+SYNTH = gatesyn tools/synth.tcl $(3) $(2) $(4) $(5) $(1)
+
+# Line and branch coverage: build the testbench files $(4) into folder $(5),
+# run it with seed $(6) and plusargs $(7) into data file $(8), and summarize
+# the data files $(9) over the RTL into folder $(5)
+COVERAGE_BUILD = verilator --binary --timing --assert --coverage-line \
+  -Wno-fatal -Wno-lint -Wno-style --top-module $(3) $(addprefix +define+,$(1)) \
+  -j 0 -F $(2) -F $(4) -Mdir $(5) -o sim
+COVERAGE_RUN = $(5)/sim +verilator+seed+$(6) +verilator+rand+reset+2 \
+  +verilator+coverage+file+$(8) $(7)
+COVERAGE_SUMMARY = verilator_coverage --write-info $(5)/all.info $(9) && \
+  lcov --quiet --rc branch_coverage=1 --ignore-errors unused \
+    --extract $(5)/all.info '*/rtl/*' --output-file $(5)/rtl.info && \
+  lcov --rc branch_coverage=1 --summary $(5)/rtl.info
+
+# Formatting
+FORMAT = verible-verilog-format --inplace
+FORMAT_CHECK = verible-verilog-format --verify
