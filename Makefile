@@ -1,0 +1,128 @@
+# Naturalist-HN build and check targets
+#
+# The commands of the tools stand in tools/tools.mk.
+
+SHELL := /bin/bash
+
+include tools/tools.mk
+
+TOP := nhn_top
+FILE_LIST := rtl/nhn.f
+BUILD := build
+SDC := syn/nhn.sdc
+
+# Shipped configurations and the macros that select them
+CONFIGS := default layout
+DEFINES_default :=
+DEFINES_layout := NHN_LAYOUT
+DEFINES_macros := NHN_ASAP7_MACROS
+
+LINT_WAIVERS := rtl/common/lint_waivers.vlt
+MACRO_MODELS := $(addprefix rtl/macros/,$(shell cat rtl/macros/macros.f))
+TB_DIR := dv/tb
+TB_TOP := tb_top
+SV_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
+
+# Run a step with its output in a log, and show the log if the step fails
+define run_step
+	@mkdir -p $(dir $(3))
+	@start=$$(date +%s); echo "$(1) ..."; \
+	if $(2) > $(3) 2>&1; then \
+	  echo "$(1): passed in $$(( $$(date +%s) - start )) s"; \
+	else \
+	  cat $(3); echo "$(1): FAILED, log in $(3)"; exit 1; \
+	fi
+endef
+
+.PHONY: ci lint test elab model synth pnr coverage fmt fmt-check
+
+# Run every step, then fail if any failed
+ci:
+	@rm -f $(BUILD)/test/summary.txt
+	@failed=""; \
+	$(MAKE) --no-print-directory -k lint || failed="$$failed lint"; \
+	$(MAKE) --no-print-directory test || failed="$$failed test"; \
+	$(MAKE) --no-print-directory -k elab || failed="$$failed elab"; \
+	echo "ci: $${failed:+failed:}$${failed:-lint, test and elab passed}"; \
+	cat $(BUILD)/test/summary.txt 2>/dev/null || echo "test: no summary"; \
+	test -z "$$failed"
+
+# Lint
+LINT_STEPS := $(foreach c,$(CONFIGS),lint-verilator-$(c) lint-resets-$(c) lint-slang-$(c))
+
+lint: $(LINT_STEPS)
+
+lint-verilator-%:
+	$(call run_step,lint: Verilator -Wall ($*),$(call LINT_VERILATOR,$(DEFINES_$*),$(FILE_LIST),$(TOP),$(LINT_WAIVERS)),$(BUILD)/lint/verilator-$*.log)
+
+lint-resets-%:
+	$(call run_step,lint: resets without assertions ($*),$(call LINT_RESETS,$(DEFINES_$*),$(FILE_LIST),$(TOP)),$(BUILD)/lint/resets-$*.log)
+
+lint-slang-%:
+	$(call run_step,lint: slang ($*),$(call LINT_SLANG,$(DEFINES_$*),$(FILE_LIST),$(TOP)),$(BUILD)/lint/slang-$*.log)
+
+# Unit and top-level tests
+test:
+	@mkdir -p $(BUILD)/test
+	@TEST_OUT=$(CURDIR)/$(BUILD)/test $(TEST_RUNNER) | tee $(BUILD)/test/run.txt; \
+	status=$${PIPESTATUS[0]}; tail -n 1 $(BUILD)/test/run.txt > $(BUILD)/test/summary.txt; \
+	exit $$status
+
+# Synthesis lint of the shipped configurations and of the macro mapping
+ELAB_STEPS := $(foreach c,$(CONFIGS) macros,elab-$(c))
+
+elab: $(ELAB_STEPS)
+
+elab-%:
+	$(call run_step,elab: synthesis lint ($*),$(call ELAB,$(DEFINES_$*),$(FILE_LIST),$(TOP),$(if $(filter macros,$*),$(MACRO_MODELS))),$(BUILD)/elab/$*.log)
+
+# Protocol and pipeline models
+model:
+	$(MAKE) -C dv/model
+
+# Full-size synthesis with RAM macros, timed at the slow corner
+synth:
+	@mkdir -p $(BUILD)/synth
+	@start=$$(date +%s); \
+	if $(call SYNTH,$(DEFINES_macros),$(FILE_LIST),$(TOP),$(SDC),$(BUILD)/synth) > $(BUILD)/synth/synth.log 2>&1; then \
+	  cat $(BUILD)/synth/summary.rpt; \
+	  echo "synth: passed in $$(( $$(date +%s) - start )) s, reports in $(BUILD)/synth"; \
+	else \
+	  tail -n 40 $(BUILD)/synth/synth.log; \
+	  echo "synth: FAILED, log in $(BUILD)/synth/synth.log"; exit 1; \
+	fi
+
+pnr:
+	@echo "pnr: the layout flow is not built yet"; exit 1
+
+# Line and branch coverage of the top-level testbench, reported and not gated
+COVERAGE_DIR := $(BUILD)/coverage
+
+coverage:
+	@if [ ! -f $(TB_DIR)/files.f ] || [ ! -f $(TB_DIR)/tests.list ]; then \
+	  echo "coverage: $(TB_DIR)/files.f and $(TB_DIR)/tests.list are needed, and the top-level testbench is not there yet"; \
+	  exit 1; \
+	fi
+	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
+	$(call run_step,coverage: build $(TB_TOP),$(call COVERAGE_BUILD,,$(FILE_LIST),$(TB_TOP),$(TB_DIR)/files.f,$(COVERAGE_DIR)),$(COVERAGE_DIR)/build.log)
+	@failed=0; \
+	while read -r name top seed expect extra; do \
+	  case "$$name" in ''|'#'*) continue ;; esac; \
+	  [ "$$top" = "$(TB_TOP)" ] || continue; \
+	  if $(call COVERAGE_RUN,,,,,$(COVERAGE_DIR),$$seed,$$extra,$(COVERAGE_DIR)/$$name.dat) > $(COVERAGE_DIR)/$$name.log 2>&1 \
+	     && grep -qx 'TEST PASSED' $(COVERAGE_DIR)/$$name.log; then \
+	    echo "coverage: $$name passed"; \
+	  else \
+	    echo "coverage: $$name FAILED, log in $(COVERAGE_DIR)/$$name.log"; failed=1; \
+	  fi; \
+	done < $(TB_DIR)/tests.list; \
+	ls $(COVERAGE_DIR)/*.dat > /dev/null 2>&1 || { echo "coverage: no coverage data"; exit 1; }; \
+	$(call COVERAGE_SUMMARY,,,,,$(COVERAGE_DIR),,,,$(COVERAGE_DIR)/*.dat) || exit 1; \
+	exit $$failed
+
+# Formatting
+fmt:
+	$(FORMAT) $(SV_FILES)
+
+fmt-check:
+	@$(FORMAT_CHECK) $(SV_FILES) || { echo "fmt-check: the files above differ from their formatted text"; exit 1; }

@@ -1,0 +1,39 @@
+# Naturalist-HN timing constraints
+#
+# Times are in picoseconds and loads in femtofarads, the units of the ASAP7
+# cell libraries.
+
+# One clock at 450 MHz
+set period 2220
+create_clock -name clk_i -period $period [get_ports clk_i]
+
+# Leave 60 ps for jitter and for the skew the clock tree will add
+set_clock_uncertainty 60 [get_clocks clk_i]
+
+# Agents, memory, registers and the crypto engine launch from flops just
+# outside the block and capture in flops just outside it. Each side of a port
+# gets 30% of the cycle (666 ps) for its logic and wire.
+set io_max [expr {0.3 * $period}]
+
+# The fastest input is a flop's clock-to-output (about 40 ps at the slow
+# corner) with no logic in front. The receiving flops outside need no hold
+# margin beyond their own, so outputs may change right after the edge.
+set input_min 40
+set output_min 0
+
+set_input_delay -max $io_max -clock clk_i [all_inputs -no_clocks]
+set_input_delay -min $input_min -clock clk_i [all_inputs -no_clocks]
+set_output_delay -max $io_max -clock clk_i [all_outputs]
+set_output_delay -min $output_min -clock clk_i [all_outputs]
+
+# Inputs are driven by a two-finger buffer and outputs see about four gate
+# inputs and a short wire
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 4 [all_outputs]
+
+# The reset input is asynchronous and released through the synchronizer
+set_false_path -from [get_ports rst_ni]
+
+# The synchronized reset is one unbuffered net until placement buffers it, so
+# its recovery and removal checks are left to layout
+set_false_path -to [all_registers -async_pins]
