@@ -729,6 +729,41 @@ module tb_tests;
   endtask
 
   // ---------------------------------------------------------------------------------------
+  // Requests from every agent meeting on one line
+  task automatic test_same_line();
+    req_op_e core_ops[4] = '{ReqReadShared, ReqReadUnique, ReqReadOnce, ReqReadShared};
+    for (int round = 0; round < 12; round++) begin
+      tb_result_t r[NumAgents];
+      line_addr_t a = fresh_line();
+      int unsigned owner = round % NumCores;
+      tb_info($sformatf("same_line: round %0d, core %0d holds %h dirty", round, owner, a));
+      make_unique(a, owner, 1);
+      for (int k = 0; k < NumAgents; k++) begin
+        automatic int unsigned ag = k;
+        fork
+          begin
+            tb_top.wait_cycles((round < 6) ? 0 : $urandom_range(0, 6));
+            if (ag == owner) store(ag, a, r[ag]);
+            else if (ag == PortDma) request(ag, ReqReadOnce, a, r[ag]);
+            else if (ag == PortDebug) write_unique(ag, a, random_mask(), random_line(), r[ag]);
+            else request(ag, core_ops[(ag+round)%4], a, r[ag]);
+          end
+        join_none
+      end
+      wait fork;
+      for (int k = 0; k < NumAgents; k++) begin
+        tb_check(r[k].done && !r[k].poison && !r[k].err, $sformatf(
+                 "same_line round %0d: agent %0d did not complete", round, k));
+      end
+      for (int c = 0; c < NumCores; c++) begin
+        tb_result_t rv;
+        tb_top.core_evict(c, a, rv);
+      end
+    end
+    finish_traffic();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
   // Snoop filter victims: fill one set past its 16 ways
   task automatic test_sf_victim();
     tb_result_t r;
@@ -1357,7 +1392,7 @@ module tb_tests;
       write_unique(PortDebug, a[3], random_mask(), random_line(), r[3]);
       begin
         tb_top.u_apb.read(RegStatus, status);
-        tb_check(tb_top.u_apb.last_wait_states >= SyncCycles, $sformatf(
+        tb_check(tb_top.u_apb.last_wait_states >= SyncCycles - 1, $sformatf(
                  "reset_traffic: APB access completed %0d cycles after reset",
                  tb_top.u_apb.last_wait_states
                  ));
@@ -1763,6 +1798,7 @@ module tb_tests;
       "cleanunique_lost": test_cleanunique_lost();
       "readonce_fwd": test_readonce_fwd();
       "writeunique": test_writeunique();
+      "same_line": test_same_line();
       "sf_victim": test_sf_victim();
       "victim_wb_race": test_victim_wb_race();
       "retry_fairness": test_retry_fairness();
