@@ -66,6 +66,7 @@ module nhn_err_unit
   record_mask_t                     alloc;
   logic                             report_lost;
   logic         [        LostW-1:0] lost_count;
+  logic         [        LostW-1:0] lost_count_q;
   err_count_t                       overflow_q;
   err_count_t                       correctable_q;
   logic                             irq_q;
@@ -180,12 +181,16 @@ module nhn_err_unit
     end
   end
 
+  // Count lost reports one cycle late, which keeps the record match out of
+  // the counter's carry path
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      lost_count_q  <= '0;
       overflow_q    <= '0;
       correctable_q <= '0;
     end else begin
-      overflow_q <= add_sat(overflow_clear_i ? '0 : overflow_q, lost_count);
+      lost_count_q <= lost_count;
+      overflow_q   <= add_sat(overflow_clear_i ? '0 : overflow_q, lost_count_q);
       if (report_valid_q && (report_q.cls == ErrCorrectable)) begin
         correctable_q <= add_sat(correctable_q, LostW'(1));
       end

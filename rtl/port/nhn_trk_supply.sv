@@ -42,6 +42,8 @@ module nhn_trk_supply
 
   // Pool
   trk_mask_t                      free_q;
+  trk_mask_t                      a_pick;
+  trk_mask_t                      d_pick;
   trk_mask_t                      take_mask;
   count_t                         free_count_q;
   count_t                         release_count;
@@ -82,24 +84,41 @@ module nhn_trk_supply
     return level[0];
   endfunction
 
-  // Offer the lowest free tracker to A and the highest to D
-  always_comb begin
-    a_trk_idx_o = '0;
-    for (int t = NumTrackers - 1; t >= 0; t--) begin
-      if (free_q[t]) begin
-        a_trk_idx_o = trk_idx_t'(t);
-      end
+  // Lowest and highest set bit, with a doubling prefix OR for log depth
+  function automatic trk_mask_t lowest_one(trk_mask_t bits);
+    trk_mask_t below;
+    below = bits << 1;
+    for (int shift = 1; shift < NumTrackers; shift = shift * 2) begin
+      below = below | (below << shift);
     end
-  end
+    return bits & ~below;
+  endfunction
 
-  always_comb begin
-    d_rsv_idx_o = '0;
+  function automatic trk_mask_t highest_one(trk_mask_t bits);
+    trk_mask_t above;
+    above = bits >> 1;
+    for (int shift = 1; shift < NumTrackers; shift = shift * 2) begin
+      above = above | (above >> shift);
+    end
+    return bits & ~above;
+  endfunction
+
+  function automatic trk_idx_t encode(trk_mask_t onehot);
+    trk_idx_t index;
+    index = '0;
     for (int t = 0; t < NumTrackers; t++) begin
-      if (free_q[t]) begin
-        d_rsv_idx_o = trk_idx_t'(t);
+      if (onehot[t]) begin
+        index = index | trk_idx_t'(t);
       end
     end
-  end
+    return index;
+  endfunction
+
+  // Offer the lowest free tracker to A and the highest to D
+  assign a_pick = lowest_one(free_q);
+  assign d_pick = highest_one(free_q);
+  assign a_trk_idx_o = encode(a_pick);
+  assign d_rsv_idx_o = encode(d_pick);
 
   // Keep the reserve, the sequencer share and the promised trackers back
   assign port_limit = LimitW'(InternalReserve) + LimitW'(grant_total_q) +
@@ -116,15 +135,7 @@ module nhn_trk_supply
   end
 
   // Update the pool
-  always_comb begin
-    take_mask = '0;
-    if (a_take_i) begin
-      take_mask[a_trk_idx_o] = 1'b1;
-    end
-    if (d_take_rsv_i) begin
-      take_mask[d_rsv_idx_o] = 1'b1;
-    end
-  end
+  assign take_mask = (a_take_i ? a_pick : '0) | (d_take_rsv_i ? d_pick : '0);
 
   assign release_count = count_ones(trk_release_i);
 

@@ -57,6 +57,7 @@ module nhn_err_unit_tb;
   err_report_t                     model_stage;
   err_record_t                     model_records       [NumErrRecords];
   int                              model_overflow;
+  int                              model_lost_prev;
   int                              model_correctable;
   bit                              model_irq;
   logic        [    NumKeyIds-1:0] model_keyid_locked;
@@ -212,7 +213,8 @@ module nhn_err_unit_tb;
         end
       end
     end
-    model_overflow = sat_add(overflow_clear ? 0 : model_overflow, lost);
+    model_overflow = sat_add(overflow_clear ? 0 : model_overflow, model_lost_prev);
+    model_lost_prev = lost;
 
     // Locks from the reports as they arrive
     model_keyid_locked = model_keyid_locked & ~keyid_unlock;
@@ -314,6 +316,7 @@ module nhn_err_unit_tb;
     model_stage_valid   = 1'b0;
     model_stage         = '0;
     model_overflow      = 0;
+    model_lost_prev     = 0;
     model_correctable   = 0;
     model_irq           = 1'b0;
     model_keyid_locked  = '0;
@@ -408,6 +411,7 @@ module nhn_err_unit_tb;
     expect_true(records[0].count + records[1].count + records[2].count == 60 - n_drops + 3,
                 "every accepted report merged");
     report(0, ErrProtocol, 30'h5555);
+    step();
     step();
     step();
     next_overflow_clear = 1'b1;
