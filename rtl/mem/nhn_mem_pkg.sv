@@ -66,8 +66,18 @@ package nhn_mem_pkg;
   typedef struct packed {
     axi_id_t    id;
     logic [1:0] resp;
+    logic       last;
     beat_t      data;
   } mem_r_t;
+
+  // Read beat with its owner looked up on arrival
+  typedef struct packed {
+    axi_id_t    id;
+    mem_owner_t owner;
+    logic [1:0] resp;
+    logic       last;
+    beat_t      data;
+  } mem_r_owned_t;
 
   typedef struct packed {
     logic  last;

@@ -69,7 +69,6 @@ module nhn_mem_rd
   axi_id_mask_t                     retry_q;
   axi_id_mask_t                     retried_q;
   axi_id_mask_t                     err_q;
-  axi_id_mask_t                     beat_q;
   mem_owner_t                       owner_q          [NumAxiIds];
   axi_line_t                        line_q           [NumAxiIds];
   axi_id_t                          alloc_id;
@@ -90,7 +89,8 @@ module nhn_mem_rd
 
   // Read data
   logic                             r_head_valid;
-  mem_r_t                           r_head;
+  mem_r_owned_t                     r_push_data;
+  mem_r_owned_t                     r_head;
   logic                             r_push_ready;
   logic         [      RCountW-1:0] r_count;
   mem_owner_t                       r_owner;
@@ -202,19 +202,27 @@ module nhn_mem_rd
   // A poisoned read waits while the head beat could complete a tracker read,
   // because both would need the done output in the same cycle.
   assign poison_done = cand_poison && !r_trk_last;
-  assign cand_pop    = issue_new || poison_done;
+  assign cand_pop = issue_new || poison_done;
 
-  // Register read beats
-  assign r_ready_o   = enable_i && r_push_ready;
+  // Register read beats with their owner. The owner of an ID is written
+  // before its AR is issued, so it is settled when a beat arrives.
+  assign r_ready_o = enable_i && r_push_ready;
+  assign r_push_data = '{
+          id: r_i.id,
+          owner: owner_q[r_i.id],
+          resp: r_i.resp,
+          last: r_i.last,
+          data: r_i.data
+      };
 
   nhn_fifo #(
-      .Width($bits(mem_r_t)),
+      .Width($bits(mem_r_owned_t)),
       .Depth(RespQueueDepth)
   ) u_r_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(r_valid_i && enable_i),
-      .push_data_i (r_i),
+      .push_data_i (r_push_data),
       .push_ready_o(r_push_ready),
       .pop_valid_o (r_head_valid),
       .pop_data_o  (r_head),
@@ -223,8 +231,8 @@ module nhn_mem_rd
   );
 
   // Steer each beat by its ID
-  assign r_owner            = owner_q[r_head.id];
-  assign r_beat             = beat_q[r_head.id];
+  assign r_owner            = r_head.owner;
+  assign r_beat             = r_head.last;
   assign r_err              = r_head.resp[AxiRespErrBit];
 
   assign mrd_beat_valid_o   = r_head_valid && (r_owner.owner == OwnerTrk);
@@ -252,12 +260,10 @@ module nhn_mem_rd
       retry_q   <= '0;
       retried_q <= '0;
       err_q     <= '0;
-      beat_q    <= '0;
     end else begin
       free_q    <= (free_q & ~alloc_mask) | (r_done ? r_mask : '0);
       retry_q   <= (retry_q & ~retry_issue_mask) | (r_retry ? r_mask : '0);
       retried_q <= (retried_q & ~alloc_mask) | (r_retry ? r_mask : '0);
-      beat_q    <= beat_q ^ r_mask;
       if (r_last) begin
         err_q <= err_q & ~r_mask;
       end else if (r_pop && r_err) begin
@@ -330,7 +336,8 @@ module nhn_mem_rd
   // Pool consistency
   `NHN_ASSERT(r_beat_has_owner, r_head_valid |-> !free_q[r_head.id] && !retry_q[r_head.id], clk_i,
               rst_ni)
-  `NHN_ASSERT(alloc_id_clean, issue_new |-> !beat_q[alloc_id] && !err_q[alloc_id], clk_i, rst_ni)
+  `NHN_ASSERT(alloc_id_clean, issue_new |-> !err_q[alloc_id], clk_i, rst_ni)
+  `NHN_ASSERT(r_owner_current, r_head_valid |-> r_head.owner == owner_q[r_head.id], clk_i, rst_ni)
   `NHN_ASSERT(retry_not_free, (retry_q & free_q) == '0, clk_i, rst_ni)
   `NHN_ASSERT_ONEHOT0(done_one_source, {r_done && (r_owner.owner == OwnerTrk), poison_done}, clk_i,
                       rst_ni)

@@ -62,6 +62,9 @@ module nhn_mem_wr
   axi_id_mask_t                     free_q;
   axi_id_mask_t                     retry_q;
   axi_id_mask_t                     retried_q;
+  axi_id_mask_t                     free_d;
+  axi_id_mask_t                     retry_d;
+  logic                             take_ok_q;
   mem_owner_t                       owner_q          [NumAxiIds];
   axi_line_t                        line_q           [NumAxiIds];
   axi_id_t                          alloc_id;
@@ -143,12 +146,11 @@ module nhn_mem_wr
   assign retry_id = lowest_id(retry_q);
   assign retry_valid = |retry_q;
 
-  // A new request needs an ID and waits while a retry is queued
-  assign req_take = enable_i && req_any && id_avail && !retry_valid && cmd_push_ready;
-  assign mwr_req_ready_o = enable_i && req_gnt[ReqTrk] && id_avail && !retry_valid &&
-                           cmd_push_ready;
-  assign md_wr_req_ready_o = enable_i && req_gnt[ReqMd] && id_avail && !retry_valid &&
-                             cmd_push_ready;
+  // A new request needs an ID and waits while a retry is queued. Both are
+  // known a cycle ahead, so the ready outputs come almost straight from flops.
+  assign req_take = enable_i && req_any && take_ok_q && cmd_push_ready;
+  assign mwr_req_ready_o = enable_i && req_gnt[ReqTrk] && take_ok_q && cmd_push_ready;
+  assign md_wr_req_ready_o = enable_i && req_gnt[ReqMd] && take_ok_q && cmd_push_ready;
 
   always_comb begin
     if (req_gnt_idx == 1'(ReqMd)) begin
@@ -323,15 +325,20 @@ module nhn_mem_wr
   assign b_mask           = b_head_valid ? axi_id_mask_t'(1) << b_head.id : '0;
 
   // Update the ID pool
+  assign free_d           = (free_q & ~alloc_mask) | (b_done ? b_mask : '0);
+  assign retry_d          = (retry_q & ~retry_issue_mask) | (b_retry ? b_mask : '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_q    <= '1;
       retry_q   <= '0;
       retried_q <= '0;
+      take_ok_q <= 1'b0;
     end else begin
-      free_q    <= (free_q & ~alloc_mask) | (b_done ? b_mask : '0);
-      retry_q   <= (retry_q & ~retry_issue_mask) | (b_retry ? b_mask : '0);
+      free_q    <= free_d;
+      retry_q   <= retry_d;
       retried_q <= (retried_q & ~alloc_mask) | (b_retry ? b_mask : '0);
+      take_ok_q <= (free_d != '0) && (retry_d == '0);
     end
   end
 
@@ -400,6 +407,7 @@ module nhn_mem_wr
   `NHN_ASSERT(b_has_owner, b_head_valid |-> !free_q[b_head.id] && !retry_q[b_head.id], clk_i,
               rst_ni)
   `NHN_ASSERT(retry_not_free, (retry_q & free_q) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(take_ok_current, enable_i |-> take_ok_q == (id_avail && !retry_valid), clk_i, rst_ni)
   `NHN_ASSERT(w_queue_has_room, pend_valid_q |-> w_push_ready, clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(done_known, {trk_done_valid_q, md_done_valid_q}, clk_i, rst_ni)
 
