@@ -54,6 +54,7 @@ module nhn_err_unit
   err_report_t  [NumErrSources-1:0] source_head;
   logic         [   SourceIdxW-1:0] pick_idx;
   logic                             pick_valid;
+  err_report_t                      pick_report;
 
   // Report in process
   logic                             report_valid_q;
@@ -118,6 +119,16 @@ module nhn_err_unit
       .valid_o  (pick_valid)
   );
 
+  // Select the granted head with an AND-OR mux
+  always_comb begin
+    pick_report = '0;
+    for (int s = 0; s < NumErrSources; s++) begin
+      if (source_pop[s]) begin
+        pick_report = pick_report | source_head[s];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       report_valid_q <= 1'b0;
@@ -125,7 +136,7 @@ module nhn_err_unit
     end else begin
       report_valid_q <= pick_valid;
       if (pick_valid) begin
-        report_q <= source_head[pick_idx];
+        report_q <= pick_report;
       end
     end
   end
@@ -257,6 +268,8 @@ module nhn_err_unit
   end
 
   // Record invariants
+  `NHN_ASSERT(pick_index_matches, pick_valid |-> pick_idx < SourceIdxW'(NumErrSources), clk_i,
+              rst_ni)
   `NHN_ASSERT_ONEHOT0(alloc_onehot, alloc, clk_i, rst_ni)
   `NHN_ASSERT_ONEHOT0(match_onehot, match, clk_i, rst_ni)
 
