@@ -1,0 +1,1105 @@
+// Transaction unit testbench
+
+module nhn_txn_tb;
+  import nhn_pkg::*;
+  import txn_tb_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 20000;
+  localparam int unsigned IdleQuietCycles = 8;
+
+  // Clock and reset
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Stage D
+  logic                           alloc_valid;
+  trk_alloc_t                     alloc;
+  // Line CAM
+  trk_mask_t                      cam_valid;
+  line_addr_t   [NumTrackers-1:0] cam_addr;
+  trk_mask_t                      way_valid;
+  sf_set_t      [NumTrackers-1:0] trk_set;
+  sf_way_t      [NumTrackers-1:0] trk_way;
+  trk_mask_t                      retire;
+  trk_mask_t                      handover_valid;
+  trk_idx_t     [NumTrackers-1:0] handover_idx;
+  // Wake and repair
+  logic                           wake_valid;
+  trk_idx_t                       wake_trk;
+  req_info_t                      wake_req;
+  logic                           wake_ready;
+  logic                           repair_valid;
+  trk_idx_t                       repair_trk;
+  line_addr_t                     repair_addr;
+  repair_info_t                   repair;
+  logic                           repair_ready;
+  logic                           repair_done;
+  trk_idx_t                       repair_done_trk;
+  trk_mask_t                      trk_release;
+  // Ports
+  port_mask_t                     arsp_valid;
+  arsp_msg_t    [   NumPorts-1:0] arsp;
+  port_mask_t                     arsp_ready;
+  port_mask_t                     adat_valid;
+  adat_msg_t    [   NumPorts-1:0] adat;
+  port_mask_t                     adat_ready;
+  core_mask_t                     snp_valid;
+  snp_msg_t     [   NumCores-1:0] snp;
+  core_mask_t                     snp_ready;
+  port_mask_t                     hrsp_valid;
+  hrsp_msg_t    [   NumPorts-1:0] hrsp;
+  port_mask_t                     hrsp_ready;
+  port_mask_t                     hdat_valid;
+  hdat_msg_t    [   NumPorts-1:0] hdat;
+  port_mask_t                     hdat_ready;
+  // Memory port
+  logic                           mrd_req_valid;
+  mem_req_t                       mrd_req;
+  logic                           mrd_req_ready;
+  logic                           mrd_beat_valid;
+  mem_rd_beat_t                   mrd_beat;
+  logic                           mrd_beat_ready;
+  logic                           mrd_done_valid;
+  mem_done_t                      mrd_done;
+  logic                           mwr_req_valid;
+  mem_req_t                       mwr_req;
+  logic                           mwr_req_ready;
+  logic                           buf_rd_valid;
+  buf_rd_req_t                    buf_rd;
+  logic                           buf_rd_ready;
+  beat_t                          buf_rd_data;
+  logic                           mwr_done_valid;
+  mem_done_t                      mwr_done;
+  // Configuration and status
+  logic         [SnpTimeoutW-1:0] snp_timeout;
+  logic                           err_valid;
+  err_report_t                    err;
+  logic                           idle;
+
+  nhn_txn u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .alloc_valid_i    (alloc_valid),
+      .alloc_i          (alloc),
+      .cam_valid_o      (cam_valid),
+      .cam_addr_o       (cam_addr),
+      .way_valid_o      (way_valid),
+      .trk_set_o        (trk_set),
+      .trk_way_o        (trk_way),
+      .retire_o         (retire),
+      .handover_valid_o (handover_valid),
+      .handover_idx_o   (handover_idx),
+      .wake_valid_o     (wake_valid),
+      .wake_trk_o       (wake_trk),
+      .wake_req_o       (wake_req),
+      .wake_ready_i     (wake_ready),
+      .repair_valid_o   (repair_valid),
+      .repair_trk_o     (repair_trk),
+      .repair_addr_o    (repair_addr),
+      .repair_o         (repair),
+      .repair_ready_i   (repair_ready),
+      .repair_done_i    (repair_done),
+      .repair_done_trk_i(repair_done_trk),
+      .trk_release_o    (trk_release),
+      .arsp_in_valid_i  (arsp_valid),
+      .arsp_in_i        (arsp),
+      .arsp_in_ready_o  (arsp_ready),
+      .adat_in_valid_i  (adat_valid),
+      .adat_in_i        (adat),
+      .adat_in_ready_o  (adat_ready),
+      .snp_out_valid_o  (snp_valid),
+      .snp_out_o        (snp),
+      .snp_out_ready_i  (snp_ready),
+      .hrsp_out_valid_o (hrsp_valid),
+      .hrsp_out_o       (hrsp),
+      .hrsp_out_ready_i (hrsp_ready),
+      .hdat_out_valid_o (hdat_valid),
+      .hdat_out_o       (hdat),
+      .hdat_out_ready_i (hdat_ready),
+      .mrd_req_valid_o  (mrd_req_valid),
+      .mrd_req_o        (mrd_req),
+      .mrd_req_ready_i  (mrd_req_ready),
+      .mrd_beat_valid_i (mrd_beat_valid),
+      .mrd_beat_i       (mrd_beat),
+      .mrd_beat_ready_o (mrd_beat_ready),
+      .mrd_done_valid_i (mrd_done_valid),
+      .mrd_done_i       (mrd_done),
+      .mwr_req_valid_o  (mwr_req_valid),
+      .mwr_req_o        (mwr_req),
+      .mwr_req_ready_i  (mwr_req_ready),
+      .buf_rd_valid_i   (buf_rd_valid),
+      .buf_rd_i         (buf_rd),
+      .buf_rd_ready_o   (buf_rd_ready),
+      .buf_rd_data_o    (buf_rd_data),
+      .mwr_done_valid_i (mwr_done_valid),
+      .mwr_done_i       (mwr_done),
+      .snp_timeout_i    (snp_timeout),
+      .err_valid_o      (err_valid),
+      .err_o            (err),
+      .idle_o           (idle)
+  );
+
+  // ------------------------------------------------------------------------
+  // Testbench state
+  // ------------------------------------------------------------------------
+
+  int unsigned cycle;
+  int unsigned errors;
+  string       test_name;
+
+  // Memory model
+  line_data_t  mem              [line_addr_t];
+  bit          mem_rd_err       [line_addr_t];
+  bit          mem_wr_err       [line_addr_t];
+  int unsigned mrd_count        [line_addr_t];
+  int unsigned mwr_count        [line_addr_t];
+  int unsigned mwr_done_cycle   [line_addr_t];
+  rd_job_t     rd_jobs          [          $];
+  int          rd_cur;
+  mem_done_t   rd_done_q        [          $];
+  wr_job_t     wr_jobs          [          $];
+  int          wr_cur;
+  int          buf_cap_job;
+  int          buf_cap_beat;
+  int unsigned rd_lat_min;
+  int unsigned rd_lat_max;
+  int unsigned wr_lat_min;
+  int unsigned wr_lat_max;
+  int unsigned mem_ready_pct;
+
+  // Core models
+  cline_t      cache            [   NumCores] [line_addr_t];
+  snp_knob_t   knob             [   NumCores];
+  snp_msg_t    snp_log          [   NumCores] [          $];
+  int unsigned snp_cycle        [   NumCores] [          $];
+  int unsigned rsp_cycle        [   NumCores] [          $];
+
+  // Agent outputs per port
+  arsp_item_t  arsp_q           [   NumPorts] [          $];
+  adat_item_t  adat_q           [   NumPorts] [          $];
+  int          adat_cur         [   NumPorts];
+  int          adat_beat        [   NumPorts];
+  bit          adat_shown       [   NumPorts];
+  int unsigned adat_valid_pct;
+  int unsigned snp_ready_pct;
+  int unsigned snp_data_in_cycle[   NumCores] [          $];
+
+  // Requester models per port
+  exp_cd_t     exp_cd           [   NumPorts] [   txn_id_t];
+  exp_comp_t   exp_comp         [   NumPorts] [   txn_id_t];
+  exp_wgo_t    exp_wgo          [   NumPorts] [   txn_id_t];
+  req_op_e     sent_op          [   NumPorts] [   txn_id_t];
+  cd_seen_t    cd_seen          [   NumPorts] [   txn_id_t];
+  int unsigned comp_cycle       [   NumPorts] [   txn_id_t];
+  bit          hdat_open        [   NumPorts];
+  hdat_msg_t   hdat_first       [   NumPorts];
+  int unsigned hdat_first_cycle [   NumPorts];
+  int unsigned hdat_ready_pct   [   NumPorts];
+  bit          hdat_block       [   NumPorts];
+  bit          hrsp_block       [   NumPorts];
+  int unsigned ack_delay;
+  int unsigned bypass_beats;
+  int unsigned slot_beats;
+
+  // Stage D model
+  trk_alloc_t  alloc_q          [          $];
+  int          alloc_on_handover[          $];
+  trk_mask_t   handover_seen;
+  trk_idx_t    handover_to      [NumTrackers];
+  int unsigned release_cycle    [NumTrackers];
+  int unsigned retire_count;
+  trk_idx_t    woken_q          [          $];
+  int unsigned alloc_cycle      [NumTrackers];
+  trk_gen_t    last_gen         [NumTrackers];
+
+  // Line CAM and wait list model
+  bit          tb_cam           [NumTrackers];
+  line_addr_t  tb_addr          [NumTrackers];
+  sf_set_t     tb_set           [NumTrackers];
+  sf_way_t     tb_way           [NumTrackers];
+  bit          tb_wv            [NumTrackers];
+  int          tb_list          [NumTrackers] [          $];
+  bit          tb_parked        [NumTrackers];
+  req_info_t   tb_req           [NumTrackers];
+  bit          tb_busy          [NumTrackers];
+  int          snp_open         [NumTrackers];
+  bit          ack_seen         [NumTrackers];
+  bit          tmo_line         [line_addr_t];
+  bit          victim_free      [NumTrackers];
+  line_data_t  mem_expect       [line_addr_t];
+
+  // Errors and repairs
+  err_report_t exp_err          [          $];
+  exp_rep_t    exp_rep          [          $];
+  int unsigned repair_delay;
+  int          rep_pending_trk  [          $];
+  int unsigned rep_pending_due  [          $];
+  int unsigned wake_ready_pct;
+
+  // ------------------------------------------------------------------------
+  // Checks and utilities
+  // ------------------------------------------------------------------------
+
+  task automatic fail(string msg);
+    errors++;
+    $display("[%0d] TEST FAILED: %s: %s", cycle, test_name, msg);
+    $error("%s", msg);
+  endtask
+
+  task automatic check(bit cond, string msg);
+    if (!cond) fail(msg);
+  endtask
+
+  function automatic trk_alloc_t mk_alloc(trk_idx_t trk, req_op_e op, line_addr_t addr,
+                                          port_idx_t port, txn_id_t txn, flow_e flow);
+    trk_alloc_t a;
+    a             = '0;
+    a.trk         = trk;
+    a.kind        = AllocActive;
+    a.req.op      = op;
+    a.req.addr    = addr;
+    a.req.keyid   = keyid_t'(port + 8);
+    a.req.txn_id  = txn;
+    a.req.port    = port;
+    a.req.mask    = '1;
+    a.flow        = flow;
+    a.snp_op      = SnpInvalidate;
+    a.grant_state = StateI;
+    a.set         = line_set(addr);
+    a.way         = sf_way_t'(trk % SfWays);
+    a.way_valid   = 1'b1;
+    return a;
+  endfunction
+
+  // Queue an allocation for the next free cycle
+  task automatic push_alloc(trk_alloc_t a);
+    alloc_q.push_back(a);
+    alloc_on_handover.push_back(-1);
+    sent_op[a.req.port][a.req.txn_id] = a.req.op;
+  endtask
+
+  // Queue an allocation for the cycle in which a line is handed to a tracker
+  task automatic push_alloc_on_handover(trk_alloc_t a, trk_idx_t new_owner);
+    alloc_q.push_back(a);
+    alloc_on_handover.push_back(int'(new_owner));
+    sent_op[a.req.port][a.req.txn_id] = a.req.op;
+  endtask
+
+  // Queue an allocation for a cycle in which some tracker retires
+  task automatic push_alloc_on_retire(trk_alloc_t a);
+    alloc_q.push_back(a);
+    alloc_on_handover.push_back(-2);
+    sent_op[a.req.port][a.req.txn_id] = a.req.op;
+  endtask
+
+  task automatic expect_cd(port_idx_t p, txn_id_t txn, cache_state_e state, bit poison,
+                           line_data_t data);
+    exp_cd[p][txn] = '{valid: 1'b1, state: state, poison: poison, data: data};
+  endtask
+
+  task automatic expect_comp(port_idx_t p, txn_id_t txn, cache_state_e state, bit err_bit);
+    exp_comp[p][txn] = '{valid: 1'b1, state: state, err: err_bit};
+  endtask
+
+  task automatic expect_wgo(port_idx_t p, txn_id_t txn, line_data_t data, bit data_valid);
+    exp_wgo[p][txn] = '{valid: 1'b1, data: data, data_valid: data_valid};
+  endtask
+
+  task automatic expect_err(err_class_e cls, line_addr_t addr, keyid_t keyid, port_idx_t port);
+    exp_err.push_back('{cls: cls, addr: addr, keyid: keyid, port: port});
+  endtask
+
+  task automatic set_line(int core, line_addr_t addr, cache_state_e state, line_data_t data);
+    cache[core][addr] = '{state: state, data: data};
+  endtask
+
+  task automatic wait_cycles(int unsigned n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // Wait until a tracker was released
+  task automatic wait_release(trk_idx_t t, int unsigned after);
+    int unsigned start;
+    start = cycle;
+    while (release_cycle[t] <= after) begin
+      @(posedge clk);
+      if (cycle - start > WatchdogCycles) begin
+        fail($sformatf("tracker %0d never released", t));
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_woken(trk_idx_t t);
+    int unsigned start;
+    start = cycle;
+    forever begin
+      foreach (woken_q[i]) begin
+        if (woken_q[i] == t) begin
+          woken_q.delete(i);
+          return;
+        end
+      end
+      @(posedge clk);
+      if (cycle - start > WatchdogCycles) begin
+        fail($sformatf("tracker %0d never woken", t));
+        return;
+      end
+    end
+  endtask
+
+  function automatic bit models_quiet();
+    if (alloc_q.size() != 0 || rd_jobs.size() != 0 || rd_done_q.size() != 0) return 0;
+    if (wr_jobs.size() != 0 || rep_pending_trk.size() != 0) return 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (arsp_q[p].size() != 0 || adat_q[p].size() != 0 || hdat_open[p]) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Wait for the unit and every model to drain, then check what is left
+  task automatic drain();
+    int unsigned start;
+    int unsigned quiet;
+    start = cycle;
+    quiet = 0;
+    while (quiet < IdleQuietCycles) begin
+      @(posedge clk);
+      quiet = (idle && models_quiet()) ? quiet + 1 : 0;
+      if (cycle - start > WatchdogCycles) begin
+        fail("watchdog: unit did not drain");
+        break;
+      end
+    end
+    foreach (exp_cd[p, t]) fail($sformatf("CompData to port %0d txn %0d missing", p, t));
+    foreach (exp_comp[p, t]) fail($sformatf("Comp to port %0d txn %0d missing", p, t));
+    foreach (exp_wgo[p, t]) fail($sformatf("WriteGo to port %0d txn %0d missing", p, t));
+    for (int p = 0; p < NumPorts; p++) begin
+      exp_cd[p].delete();
+      exp_comp[p].delete();
+      exp_wgo[p].delete();
+    end
+    $display("[%0d] drained, %0d retirements, %0d CompData beats forwarded, %0d from slots", cycle,
+             retire_count, bypass_beats, slot_beats);
+    foreach (exp_err[i]) begin
+      fail($sformatf("error report class %0d addr %h missing", exp_err[i].cls, exp_err[i].addr));
+    end
+    exp_err.delete();
+    foreach (exp_rep[i]) fail($sformatf("repair of tracker %0d missing", exp_rep[i].trk));
+    exp_rep.delete();
+  endtask
+
+  task automatic check_mem(line_addr_t addr, line_data_t data, string what);
+    if (!mem.exists(addr) || mem[addr] !== data) begin
+      fail($sformatf("%s: memory line %h differs", what, addr));
+    end
+  endtask
+
+  function automatic int unsigned writes_of(line_addr_t addr);
+    return mwr_count.exists(addr) ? mwr_count[addr] : 0;
+  endfunction
+
+  function automatic int unsigned reads_of(line_addr_t addr);
+    return mrd_count.exists(addr) ? mrd_count[addr] : 0;
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Core models: snoop answers
+  // ------------------------------------------------------------------------
+
+  task automatic queue_line(int p, int unsigned due, adat_msg_t hdr, line_data_t data);
+    adat_q[p].push_back('{due: due, hdr: hdr, data: data});
+  endtask
+
+  task automatic core_snoop(int c, snp_msg_t s);
+    cline_t       line;
+    bit           holds;
+    bit           dirty;
+    bit           send_data;
+    cache_state_e final_state;
+    arsp_msg_t    rsp;
+    adat_msg_t    hdr;
+    int unsigned  rsp_due;
+    int unsigned  dat_due;
+
+    holds = cache[c].exists(s.addr) && cache[c][s.addr].state != StateI;
+    if (holds) line = cache[c][s.addr];
+    else line = '{state: StateI, data: '0};
+    dirty = holds && line.state == StateM;
+
+    // Final state and data by snoop type
+    send_data = 1'b0;
+    final_state = StateI;
+    case (s.op)
+      SnpShared: begin
+        send_data   = holds;
+        final_state = holds ? StateS : StateI;
+      end
+      SnpUnique: begin
+        send_data = holds;
+      end
+      SnpOnce: begin
+        send_data   = holds;
+        final_state = line.state;
+      end
+      SnpCleanInvalid: begin
+        send_data = dirty;
+      end
+      default: ;
+    endcase
+
+    rsp       = '0;
+    rsp.op    = ArspSnpResp;
+    rsp.trk   = s.trk;
+    rsp.gen   = s.gen;
+    rsp.state = final_state;
+    rsp.fwd   = send_data;
+    rsp.dirty = send_data && dirty;
+    hdr       = '0;
+    hdr.op    = AdatSnpData;
+    hdr.trk   = s.trk;
+    hdr.gen   = s.gen;
+    hdr.state = final_state;
+    hdr.dirty = dirty;
+
+    dat_due   = cycle + knob[c].delay + (knob[c].data_first ? 0 : 2);
+    rsp_due   = cycle + knob[c].delay + (knob[c].data_first ? 3 : 0) + knob[c].late;
+    if (send_data && !knob[c].drop_data) queue_line(c, dat_due, hdr, line.data);
+    if (!knob[c].drop_resp) arsp_q[c].push_back('{due: rsp_due, msg: rsp});
+
+    // Update the cache: a dirty line shared with the requester is written home
+    if (holds) begin
+      if (final_state == StateI) cache[c].delete(s.addr);
+      else if (s.op == SnpShared) cache[c][s.addr].state = StateS;
+    end
+  endtask
+
+  // ------------------------------------------------------------------------
+  // Per-cycle drive, stage D, observe
+  // ------------------------------------------------------------------------
+
+  function automatic int pick_due_arsp(int p);
+    int best;
+    best = -1;
+    foreach (arsp_q[p][i]) begin
+      if (arsp_q[p][i].due <= cycle && (best < 0 || arsp_q[p][i].due < arsp_q[p][best].due)) begin
+        best = i;
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic int pick_due_adat(int p);
+    int best;
+    best = -1;
+    foreach (adat_q[p][i]) begin
+      if (adat_q[p][i].due <= cycle && (best < 0 || adat_q[p][i].due < adat_q[p][best].due)) begin
+        best = i;
+      end
+    end
+    return best;
+  endfunction
+
+  int arsp_cur[NumPorts];
+
+  task automatic drive_models();
+    // Agent responses and data
+    for (int p = 0; p < NumPorts; p++) begin
+      arsp_cur[p]   = pick_due_arsp(p);
+      arsp_valid[p] = arsp_cur[p] >= 0;
+      arsp[p]       = arsp_cur[p] >= 0 ? arsp_q[p][arsp_cur[p]].msg : '0;
+
+      if (adat_cur[p] < 0) begin
+        adat_cur[p]  = pick_due_adat(p);
+        adat_beat[p] = 0;
+      end
+      // A beat once offered stays until taken
+      if (adat_cur[p] >= 0 && !adat_shown[p]) adat_shown[p] = $urandom_range(99) < adat_valid_pct;
+      adat_valid[p] = adat_cur[p] >= 0 && adat_shown[p];
+      adat[p]       = '0;
+      if (adat_cur[p] >= 0) begin
+        adat[p]      = adat_q[p][adat_cur[p]].hdr;
+        adat[p].beat = adat_beat[p][0];
+        adat[p].data = adat_q[p][adat_cur[p]].data[adat_beat[p]*BeatW+:BeatW];
+      end
+
+      hdat_ready[p] = !hdat_block[p] && ($urandom_range(99) < hdat_ready_pct[p]);
+      hrsp_ready[p] = !hrsp_block[p] && ($urandom_range(99) < 90);
+    end
+    for (int c = 0; c < NumCores; c++) snp_ready[c] = $urandom_range(99) < snp_ready_pct;
+
+    // Memory reads: requests, one beat, completions
+    mrd_req_ready = $urandom_range(99) < mem_ready_pct;
+    if (rd_cur < 0) begin
+      int due[$];
+      foreach (rd_jobs[i]) if (rd_jobs[i].due <= cycle) due.push_back(i);
+      if (due.size() != 0) rd_cur = due[$urandom_range(due.size()-1)];
+    end
+    mrd_beat_valid = rd_cur >= 0;
+    mrd_beat       = '0;
+    if (rd_cur >= 0) begin
+      mrd_beat.slot = rd_jobs[rd_cur].slot;
+      mrd_beat.beat = rd_jobs[rd_cur].next_beat[0];
+      mrd_beat.data = rd_jobs[rd_cur].data[rd_jobs[rd_cur].next_beat*BeatW+:BeatW];
+    end
+    mrd_done_valid = rd_done_q.size() != 0;
+    mrd_done       = mrd_done_valid ? rd_done_q[0] : '0;
+
+    // Memory writes: requests, buffer reads, completions
+    mwr_req_ready  = $urandom_range(99) < mem_ready_pct;
+    buf_rd_valid   = 1'b0;
+    buf_rd         = '0;
+    if (wr_cur < 0) begin
+      foreach (wr_jobs[i]) begin
+        if (wr_jobs[i].next_beat < 2) begin
+          wr_cur = i;
+          break;
+        end
+      end
+    end
+    if (wr_cur >= 0 && buf_cap_job < 0) begin
+      buf_rd_valid = 1'b1;
+      buf_rd.slot  = wr_jobs[wr_cur].slot;
+      buf_rd.beat  = wr_jobs[wr_cur].next_beat[0];
+    end
+    mwr_done_valid = 1'b0;
+    mwr_done       = '0;
+    foreach (wr_jobs[i]) begin
+      if (wr_jobs[i].next_beat == 2 && wr_jobs[i].due <= cycle) begin
+        mwr_done_valid = 1'b1;
+        mwr_done       = '{slot: wr_jobs[i].slot, err: wr_jobs[i].err};
+        if (!wr_jobs[i].err) mem[wr_jobs[i].addr] = wr_jobs[i].data;
+        mwr_done_cycle[wr_jobs[i].addr] = cycle;
+        wr_jobs.delete(i);
+        if (wr_cur > i) wr_cur--;
+        if (buf_cap_job > i) buf_cap_job--;
+        break;
+      end
+    end
+
+    // Stage D side
+    wake_ready = $urandom_range(99) < wake_ready_pct;
+    repair_ready = $urandom_range(99) < 70;
+    repair_done = 1'b0;
+    repair_done_trk = '0;
+    if (rep_pending_trk.size() != 0 && rep_pending_due[0] <= cycle) begin
+      repair_done     = 1'b1;
+      repair_done_trk = trk_idx_t'(rep_pending_trk.pop_front());
+      void'(rep_pending_due.pop_front());
+    end
+  endtask
+
+  // Stage D: allocations from the script
+  task automatic drive_alloc();
+    alloc_valid = 1'b0;
+    alloc       = '0;
+    if (alloc_q.size() != 0) begin
+      bit go;
+      go = alloc_on_handover[0] == -1;
+      if (alloc_on_handover[0] == -2) go = retire != '0;
+      if (alloc_on_handover[0] >= 0) begin
+        for (int t = 0; t < NumTrackers; t++) begin
+          if (handover_valid[t] && handover_idx[t] == trk_idx_t'(alloc_on_handover[0])) go = 1'b1;
+        end
+      end
+      if (go) begin
+        alloc_valid = 1'b1;
+        alloc       = alloc_q.pop_front();
+        void'(alloc_on_handover.pop_front());
+        alloc_cycle[alloc.trk] = cycle;
+      end
+    end
+  endtask
+
+  // A tracker leaves only with every snoop answered, its CompAck in and its
+  // memory accesses complete
+  task automatic check_release(int t);
+    check(snp_open[t] == 0 || tmo_line.exists(tb_addr[t]), $sformatf(
+          "tracker %0d released with %0d snoop responses outstanding", t, snp_open[t]));
+    check(!acks(tb_req[t].op, tb_req[t].port) || ack_seen[t], $sformatf(
+          "tracker %0d released before its CompAck", t));
+    foreach (rd_jobs[i])
+      check(rd_jobs[i].slot != t, $sformatf("tracker %0d released with a read", t));
+    foreach (rd_done_q[i])
+      check(rd_done_q[i].slot != t, $sformatf("tracker %0d released before its read done", t));
+    foreach (wr_jobs[i])
+      check(wr_jobs[i].slot != t, $sformatf("tracker %0d released with a write", t));
+  endtask
+
+  // Compare the CAM outputs with the model, then apply this cycle's changes
+  task automatic observe_cam();
+    bit any_retire;
+    for (int t = 0; t < NumTrackers; t++) begin
+      check(cam_valid[t] == tb_cam[t], $sformatf("tracker %0d CAM valid %0d", t, cam_valid[t]));
+      if (tb_cam[t] && cam_valid[t]) begin
+        check(cam_addr[t] == tb_addr[t], $sformatf("tracker %0d CAM address", t));
+        check(way_valid[t] == tb_wv[t], $sformatf("tracker %0d way valid %0d", t, way_valid[t]));
+        if (tb_wv[t]) begin
+          check(trk_set[t] == tb_set[t] && trk_way[t] == tb_way[t], $sformatf(
+                "tracker %0d set %0d way %0d", t, trk_set[t], trk_way[t]));
+        end
+      end
+    end
+
+    // Retirements and hand-overs
+    any_retire = 1'b0;
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (retire[t]) begin
+        int head;
+        any_retire = 1'b1;
+        retire_count++;
+        check(tb_cam[t], $sformatf("tracker %0d retires without the line", t));
+        head = tb_list[t].size() != 0 ? tb_list[t][0] : -1;
+        check(handover_valid[t] == (head >= 0), $sformatf(
+              "tracker %0d hand-over %0d, expected %0d", t, handover_valid[t], head));
+        if (head >= 0) begin
+          check(handover_idx[t] == trk_idx_t'(head), $sformatf(
+                "tracker %0d hands over to %0d, expected %0d", t, handover_idx[t], head));
+          handover_seen[t] = 1'b1;
+          handover_to[t]   = trk_idx_t'(head);
+          tb_cam[head]     = 1'b1;
+          tb_addr[head]    = tb_addr[t];
+          tb_set[head]     = tb_set[t];
+          tb_way[head]     = tb_way[t];
+          tb_wv[head]      = tb_wv[t];
+          tb_list[head]    = tb_list[t][1:$];
+        end
+        tb_cam[t] = 1'b0;
+        tb_list[t].delete();
+      end
+      if (trk_release[t]) begin
+        release_cycle[t] = cycle;
+        tb_busy[t]       = 1'b0;
+        check_release(t);
+      end
+    end
+    if (any_retire) begin
+      for (int t = 0; t < NumTrackers; t++) tb_parked[t] = 1'b0;
+    end
+    if (wake_valid && wake_ready) begin
+      check(wake_req == tb_req[wake_trk], $sformatf(
+            "tracker %0d wakes with another request", wake_trk));
+      woken_q.push_back(wake_trk);
+    end
+
+    // Allocation
+    if (alloc_valid) begin
+      tb_req[alloc.trk]   = alloc.req;
+      snp_open[alloc.trk] = 0;
+      ack_seen[alloc.trk] = 1'b0;
+      case (alloc.kind)
+        AllocWait: begin
+          check(tb_cam[alloc.line_trk], "wait behind a tracker that is not active");
+          tb_list[alloc.line_trk].push_back(int'(alloc.trk));
+        end
+        AllocPark: begin
+          tb_parked[alloc.trk] = !any_retire;
+          if (tb_cam[alloc.trk]) begin
+            tb_set[alloc.trk] = alloc.set;
+            tb_way[alloc.trk] = alloc.way;
+            tb_wv[alloc.trk]  = alloc.way_valid;
+          end
+        end
+        default: begin
+          if (!tb_cam[alloc.trk]) begin
+            tb_cam[alloc.trk]  = 1'b1;
+            tb_addr[alloc.trk] = alloc.req.addr;
+            tb_list[alloc.trk].delete();
+          end
+          tb_set[alloc.trk] = alloc.set;
+          tb_way[alloc.trk] = alloc.way;
+          tb_wv[alloc.trk]  = alloc.way_valid;
+        end
+      endcase
+      if (alloc.victim.valid) begin
+        tb_req[alloc.victim.trk]    = '0;
+        tb_req[alloc.victim.trk].op = ReqEvict;
+        snp_open[alloc.victim.trk]  = 0;
+        tb_cam[alloc.victim.trk]    = 1'b1;
+        tb_addr[alloc.victim.trk]   = alloc.victim.addr;
+        tb_set[alloc.victim.trk]    = line_set(alloc.victim.addr);
+        tb_wv[alloc.victim.trk]     = 1'b0;
+        tb_list[alloc.victim.trk].delete();
+      end
+    end
+  endtask
+
+  task automatic observe();
+    // Error reports
+    if (err_valid) begin
+      if (err.cls == ErrSnpTimeout) tmo_line[err.addr] = 1'b1;
+      bit found;
+      found = 1'b0;
+      foreach (exp_err[i]) begin
+        if (!found && exp_err[i] == err) begin
+          exp_err.delete(i);
+          found = 1'b1;
+        end
+      end
+      if (!found) begin
+        fail($sformatf(
+             "unexpected error report class %0d addr %h keyid %0d port %0d",
+             err.cls,
+             err.addr,
+             err.keyid,
+             err.port
+             ));
+      end
+    end
+
+    observe_cam();
+
+    // Snoops
+    for (int c = 0; c < NumCores; c++) begin
+      if (snp_valid[c] && snp_ready[c]) begin
+        snp_log[c].push_back(snp[c]);
+        snp_cycle[c].push_back(cycle);
+        last_gen[snp[c].trk] = snp[c].gen;
+        snp_open[snp[c].trk]++;
+        core_snoop(c, snp[c]);
+      end
+    end
+
+    // Agent responses and data taken
+    for (int p = 0; p < NumPorts; p++) begin
+      if (arsp_valid[p] && arsp_ready[p]) begin
+        if (p < NumCores && arsp[p].op == ArspSnpResp) begin
+          rsp_cycle[p].push_back(cycle);
+          if (arsp[p].gen == last_gen[arsp[p].trk] && snp_open[arsp[p].trk] > 0) begin
+            snp_open[arsp[p].trk]--;
+          end
+        end
+        if (arsp[p].op == ArspCompAck) ack_seen[arsp[p].trk] = 1'b1;
+        arsp_q[p].delete(arsp_cur[p]);
+      end
+      if (adat_valid[p] && adat_ready[p]) begin
+        adat_shown[p] = 1'b0;
+        if (p < NumCores && adat[p].op == AdatSnpData && adat[p].beat == 1'b0) begin
+          snp_data_in_cycle[p].push_back(cycle);
+        end
+        if (adat_beat[p] == 1) begin
+          adat_q[p].delete(adat_cur[p]);
+          adat_cur[p] = -1;
+        end else begin
+          adat_beat[p] = 1;
+        end
+      end
+    end
+
+    // Home responses; a data beat that leaves with its SnpData beat went through the bypass
+    for (int p = 0; p < NumPorts; p++) begin
+      if (hrsp_valid[p] && hrsp_ready[p]) observe_hrsp(p, hrsp[p]);
+      if (hdat_valid[p] && hdat_ready[p]) begin
+        bit bypassed;
+        bypassed = 1'b0;
+        for (int c = 0; c < NumCores; c++) begin
+          if (adat_valid[c] && adat_ready[c] && adat[c].op == AdatSnpData &&
+              adat[c].trk == hdat[p].trk && adat[c].beat == hdat[p].beat) begin
+            bypassed = 1'b1;
+          end
+        end
+        if (bypassed) bypass_beats++;
+        else slot_beats++;
+        observe_hdat(p, hdat[p]);
+      end
+    end
+
+    // Memory port
+    if (mrd_req_valid && mrd_req_ready) begin
+      line_addr_t a;
+      a = mrd_req.addr[PhysAddrW-1:LineOffsetW];
+      check(mrd_req.addr == line_axi_addr(a), "read address not line aligned");
+      mrd_count[a] = reads_of(a) + 1;
+      if (!mem.exists(a)) mem[a] = random_line();
+      rd_jobs.push_back('{slot: mrd_req.slot, addr: a,
+                        due: cycle + $urandom_range(rd_lat_max, rd_lat_min), next_beat: 0,
+                        err: mem_rd_err.exists(a), data: mem[a]});
+    end
+    if (mrd_beat_valid && mrd_beat_ready) begin
+      if (rd_jobs[rd_cur].next_beat == 1) begin
+        rd_done_q.push_back('{slot: rd_jobs[rd_cur].slot, err: rd_jobs[rd_cur].err});
+        rd_jobs.delete(rd_cur);
+      end else begin
+        rd_jobs[rd_cur].next_beat = 1;
+      end
+      rd_cur = -1;
+    end
+    if (mrd_done_valid) void'(rd_done_q.pop_front());
+
+    if (mwr_req_valid && mwr_req_ready) begin
+      line_addr_t a;
+      a = mwr_req.addr[PhysAddrW-1:LineOffsetW];
+      check(mwr_req.addr == line_axi_addr(a), "write address not line aligned");
+      mwr_count[a] = writes_of(a) + 1;
+      wr_jobs.push_back('{slot: mwr_req.slot, addr: a, next_beat: 0, due: 0, data: '0,
+                        err: mem_wr_err.exists(a)});
+    end
+    if (buf_cap_job >= 0) begin
+      wr_jobs[buf_cap_job].data[buf_cap_beat*BeatW+:BeatW] = buf_rd_data;
+      if (buf_cap_beat == 1) begin
+        wr_jobs[buf_cap_job].next_beat = 2;
+        wr_jobs[buf_cap_job].due       = cycle + $urandom_range(wr_lat_max, wr_lat_min);
+        wr_cur                         = -1;
+      end else begin
+        wr_jobs[buf_cap_job].next_beat = 1;
+      end
+      buf_cap_job = -1;
+    end
+    if (buf_rd_valid && buf_rd_ready) begin
+      buf_cap_job  = wr_cur;
+      buf_cap_beat = buf_rd.beat;
+    end
+
+    // Filter repairs
+    if (repair_valid && repair_ready) begin
+      bit found;
+      found = 1'b0;
+      foreach (exp_rep[i]) begin
+        if (!found && exp_rep[i].trk == repair_trk) begin
+          found = 1'b1;
+          check(exp_rep[i].addr == repair_addr, "repair address");
+          check(exp_rep[i].info == repair, $sformatf(
+                "repair of tracker %0d: way %0d presence %b unique %b owner %0d",
+                repair_trk,
+                repair.way,
+                repair.presence,
+                repair.is_unique,
+                repair.owner
+                ));
+          exp_rep.delete(i);
+        end
+      end
+      if (!found) fail($sformatf("unexpected repair for tracker %0d", repair_trk));
+      rep_pending_trk.push_back(int'(repair_trk));
+      rep_pending_due.push_back(cycle + repair_delay);
+    end
+  endtask
+
+  // Home response at a port
+  task automatic observe_hrsp(int p, hrsp_msg_t h);
+    case (h.op)
+      HrspWriteGo: begin
+        if (!exp_wgo[p].exists(h.txn_id)) begin
+          fail($sformatf("unexpected WriteGo to port %0d txn %0d", p, h.txn_id));
+        end else begin
+          adat_msg_t hdr;
+          hdr       = '0;
+          hdr.op    = AdatWriteData;
+          hdr.trk   = h.trk;
+          hdr.valid = exp_wgo[p][h.txn_id].data_valid;
+          queue_line(p, cycle + 1 + $urandom_range(3), hdr, exp_wgo[p][h.txn_id].data);
+          exp_wgo[p].delete(h.txn_id);
+        end
+      end
+      HrspComp: begin
+        comp_cycle[p][h.txn_id] = cycle;
+        if (!exp_comp[p].exists(h.txn_id)) begin
+          fail($sformatf("unexpected Comp to port %0d txn %0d", p, h.txn_id));
+        end else begin
+          check(h.state == exp_comp[p][h.txn_id].state && h.err == exp_comp[p][h.txn_id].err,
+                $sformatf("Comp to port %0d txn %0d: state %0d err %0d", p, h.txn_id, h.state, h.err
+                ));
+          exp_comp[p].delete(h.txn_id);
+          send_ack(p, h.txn_id, h.trk);
+        end
+      end
+      default: fail($sformatf("unexpected response op %0d at port %0d", h.op, p));
+    endcase
+  endtask
+
+  task automatic send_ack(int p, txn_id_t txn, trk_idx_t trk);
+    if (sent_op[p].exists(txn) && acks(sent_op[p][txn], port_idx_t'(p))) begin
+      arsp_msg_t a;
+      a     = '0;
+      a.op  = ArspCompAck;
+      a.trk = trk;
+      arsp_q[p].push_back('{due: cycle + 1 + ack_delay, msg: a});
+    end
+  endtask
+
+  // Home data beat at a port: lines arrive whole, beat 0 first
+  task automatic observe_hdat(int p, hdat_msg_t d);
+    if (!hdat_open[p]) begin
+      check(d.beat == 1'b0, $sformatf("port %0d: line starts with beat 1", p));
+      hdat_open[p]        = 1'b1;
+      hdat_first[p]       = d;
+      hdat_first_cycle[p] = cycle;
+      return;
+    end
+    check(d.beat == 1'b1 && d.trk == hdat_first[p].trk && d.txn_id == hdat_first[p].txn_id,
+          $sformatf("port %0d: beat of another line inside a line", p));
+    hdat_open[p] = 1'b0;
+    cd_seen[p][d.txn_id] = '{
+        first_cycle: hdat_first_cycle[p],
+        last_cycle: cycle,
+        trk: d.trk,
+        txn_id: d.txn_id
+    };
+    if (!exp_cd[p].exists(d.txn_id)) begin
+      fail($sformatf("unexpected CompData to port %0d txn %0d", p, d.txn_id));
+    end else begin
+      exp_cd_t e;
+      e = exp_cd[p][d.txn_id];
+      check(hdat_first[p].state == e.state && d.state == e.state, $sformatf(
+            "CompData to port %0d txn %0d: state %0d, expected %0d",
+            p,
+            d.txn_id,
+            hdat_first[p].state,
+            e.state
+            ));
+      check(hdat_first[p].poison == e.poison && d.poison == e.poison, $sformatf(
+            "CompData to port %0d txn %0d: poison %0d", p, d.txn_id, d.poison));
+      check({d.data, hdat_first[p].data} == (e.poison ? '0 : e.data), $sformatf(
+            "CompData to port %0d txn %0d: data differs", p, d.txn_id));
+      exp_cd[p].delete(d.txn_id);
+      send_ack(p, d.txn_id, d.trk);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      drive_models();
+      #1;
+      drive_alloc();
+      #1;
+      observe();
+    end
+  end
+
+  // ------------------------------------------------------------------------
+  // Reset and defaults
+  // ------------------------------------------------------------------------
+
+  task automatic reset_all();
+    rst_n           = 1'b0;
+    alloc_valid     = 1'b0;
+    alloc           = '0;
+    arsp_valid      = '0;
+    arsp            = '0;
+    adat_valid      = '0;
+    adat            = '0;
+    snp_ready       = '1;
+    hrsp_ready      = '1;
+    hdat_ready      = '1;
+    mrd_req_ready   = 1'b0;
+    mrd_beat_valid  = 1'b0;
+    mrd_beat        = '0;
+    mrd_done_valid  = 1'b0;
+    mrd_done        = '0;
+    mwr_req_ready   = 1'b0;
+    buf_rd_valid    = 1'b0;
+    buf_rd          = '0;
+    mwr_done_valid  = 1'b0;
+    mwr_done        = '0;
+    wake_ready      = 1'b0;
+    repair_ready    = 1'b0;
+    repair_done     = 1'b0;
+    repair_done_trk = '0;
+    snp_timeout     = '0;
+    rd_cur          = -1;
+    wr_cur          = -1;
+    buf_cap_job     = -1;
+    rd_lat_min      = 20;
+    rd_lat_max      = 60;
+    wr_lat_min      = 10;
+    wr_lat_max      = 40;
+    mem_ready_pct   = 80;
+    ack_delay       = 2;
+    repair_delay    = 5;
+    wake_ready_pct  = 80;
+    adat_valid_pct  = 100;
+    snp_ready_pct   = 100;
+    handover_seen   = '0;
+    retire_count    = 0;
+    for (int t = 0; t < NumTrackers; t++) begin
+      tb_cam[t]    = 1'b0;
+      tb_wv[t]     = 1'b0;
+      tb_parked[t] = 1'b0;
+      tb_list[t].delete();
+    end
+    for (int c = 0; c < NumCores; c++) begin
+      knob[c] = '{delay: 3, data_first: 1'b1, drop_resp: 1'b0, drop_data: 1'b0, late: 0};
+      cache[c].delete();
+      snp_log[c].delete();
+      snp_cycle[c].delete();
+      rsp_cycle[c].delete();
+      snp_data_in_cycle[c].delete();
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      adat_cur[p]       = -1;
+      adat_beat[p]      = 0;
+      adat_shown[p]     = 1'b0;
+      hdat_open[p]      = 1'b0;
+      hdat_ready_pct[p] = 100;
+      hdat_block[p]     = 1'b0;
+      hrsp_block[p]     = 1'b0;
+      arsp_q[p].delete();
+      adat_q[p].delete();
+    end
+    for (int t = 0; t < NumTrackers; t++) begin
+      release_cycle[t] = 0;
+      tb_busy[t]       = 1'b0;
+      snp_open[t]      = 0;
+    end
+    alloc_q.delete();
+    alloc_on_handover.delete();
+    rd_jobs.delete();
+    rd_done_q.delete();
+    wr_jobs.delete();
+    rep_pending_trk.delete();
+    rep_pending_due.delete();
+    woken_q.delete();
+    exp_err.delete();
+    exp_rep.delete();
+    for (int p = 0; p < NumPorts; p++) begin
+      exp_cd[p].delete();
+      exp_comp[p].delete();
+      exp_wgo[p].delete();
+    end
+    repeat (3) @(posedge clk);
+    #2 rst_n = 1'b1;
+    @(posedge clk);
+  endtask
+
+  // ------------------------------------------------------------------------
+  // Tests
+  // ------------------------------------------------------------------------
+
+  `include "txn_tests.svh"
+
+  initial begin
+    int unsigned seed;
+    errors = 0;
+    cycle  = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "read_mem";
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    $display("Transaction unit test %s", test_name);
+    reset_all();
+    run_test(test_name);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $error("%0d errors", errors);
+    end
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    #(10 * 400000);
+    $display("TEST FAILED: watchdog after %0d cycles", cycle);
+    $error("watchdog");
+    $finish;
+  end
+
+endmodule

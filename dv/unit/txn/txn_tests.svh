@@ -1,0 +1,1082 @@
+// Directed tests of the transaction unit, included in the testbench module
+
+// Lines on distinct sets
+localparam line_addr_t LineA = 30'h0001_0101;
+localparam line_addr_t LineB = 30'h0002_0202;
+localparam line_addr_t LineC = 30'h0003_0303;
+localparam line_addr_t LineD = 30'h0004_0404;
+localparam line_addr_t LineE = 30'h0005_0505;
+localparam line_addr_t LineF = 30'h0006_0606;
+localparam line_addr_t LineV = 30'h0007_0707;
+localparam line_addr_t LineW = 30'h0008_0808;
+localparam line_addr_t LineX = 30'h0009_0909;
+localparam line_addr_t LineY = 30'h000a_0a0a;
+
+function automatic keyid_t key_of(port_idx_t port);
+  return keyid_t'(port + 8);
+endfunction
+
+// Read from memory, with and without invalidations
+task automatic test_read_mem();
+  trk_alloc_t x;
+  mem[LineA] = random_line();
+  mem[LineB] = random_line();
+  mem[LineC] = random_line();
+
+  $display("ReadShared miss: memory, grant E");
+  x             = mk_alloc(1, ReqReadShared, LineA, 0, 8'h11, FlowRead);
+  x.mem_read    = 1'b1;
+  x.grant_state = StateE;
+  expect_cd(0, 8'h11, StateE, 1'b0, mem[LineA]);
+  push_alloc(x);
+
+  $display("ReadUnique over two sharers: CompData after the last SnpResp");
+  set_line(0, LineB, StateS, mem[LineB]);
+  set_line(2, LineB, StateS, mem[LineB]);
+  knob[2].delay = 120;
+  x             = mk_alloc(2, ReqReadUnique, LineB, 1, 8'h21, FlowRead);
+  x.mem_read    = 1'b1;
+  x.grant_state = StateE;
+  x.snp_targets = 4'b0101;
+  x.snp_op      = SnpInvalidate;
+  expect_cd(1, 8'h21, StateE, 1'b0, mem[LineB]);
+  push_alloc(x);
+
+  $display("ReadOnce from the DMA port: CompData I, no CompAck");
+  x          = mk_alloc(3, ReqReadOnce, LineC, 4, 8'h31, FlowReadOnce);
+  x.mem_read = 1'b1;
+  expect_cd(4, 8'h31, StateI, 1'b0, mem[LineC]);
+  push_alloc(x);
+
+  drain();
+  check(cd_seen[1][8'h21].first_cycle > rsp_cycle[2][0], "CompData before the last SnpResp");
+  check(snp_log[0].size() == 1 && snp_log[2].size() == 1, "two invalidations");
+  check(snp_log[1].size() == 0 && snp_log[3].size() == 0, "no snoop to other cores");
+  check(snp_log[0][0].op == SnpInvalidate && snp_log[0][0].trk == 2 && snp_log[0][0].addr == LineB,
+        "snoop fields");
+  check(reads_of(LineA) == 1 && reads_of(LineB) == 1 && reads_of(LineC) == 1, "one read each");
+  check(writes_of(LineA) + writes_of(LineB) + writes_of(LineC) == 0, "no writes");
+  check(release_cycle[1] > cd_seen[0][8'h11].last_cycle + ack_delay, "release after CompAck");
+  check(release_cycle[3] != 0, "ReadOnce released");
+endtask
+
+// Forward of dirty data, with the latency through the unit
+task automatic test_fwd_dirty();
+  trk_alloc_t x;
+  line_data_t d;
+  line_data_t e;
+  mem[LineA] = random_line();
+  mem[LineB] = random_line();
+  d          = random_line();
+  e          = random_line();
+
+  $display("ReadShared, owner in M: CompData S, dirty data also to memory");
+  set_line(0, LineA, StateM, d);
+  x             = mk_alloc(5, ReqReadShared, LineA, 1, 8'h51, FlowRead);
+  x.fwd         = 1'b1;
+  x.owner       = 0;
+  x.snp_targets = 4'b0001;
+  x.snp_op      = SnpShared;
+  x.grant_state = StateS;
+  expect_cd(1, 8'h51, StateS, 1'b0, d);
+  push_alloc(x);
+  drain();
+  check_mem(LineA, d, "dirty forward to a sharer");
+  check(writes_of(LineA) == 1 && reads_of(LineA) == 0, "one write, no read");
+  check(cache[0][LineA].state == StateS, "owner ends in S");
+  check(snp_cycle[0][0] == alloc_cycle[5], "snoop leaves in the allocation cycle");
+  check(cd_seen[1][8'h51].first_cycle == snp_data_in_cycle[0][0],
+        "first CompData beat leaves in the cycle its SnpData beat arrives");
+  check(cd_seen[1][8'h51].last_cycle == cd_seen[1][8'h51].first_cycle + 1, "beats back to back");
+  $display("Forward through the unit: allocation to snoop %0d cycles, SnpData to CompData %0d",
+           snp_cycle[0][0] - alloc_cycle[5],
+           cd_seen[1][8'h51].first_cycle - snp_data_in_cycle[0][0]);
+
+  $display("ReadUnique, owner in M: CompData M, no memory write");
+  set_line(3, LineB, StateM, e);
+  knob[3].data_first = 1'b0;
+  x                  = mk_alloc(6, ReqReadUnique, LineB, 2, 8'h61, FlowRead);
+  x.fwd              = 1'b1;
+  x.owner            = 3;
+  x.snp_targets      = 4'b1000;
+  x.snp_op           = SnpUnique;
+  x.grant_state      = StateE;
+  expect_cd(2, 8'h61, StateM, 1'b0, e);
+  push_alloc(x);
+  drain();
+  check(writes_of(LineB) == 0 && reads_of(LineB) == 0, "no memory access");
+  check(!cache[3].exists(LineB), "owner invalidated");
+endtask
+
+// Forward of clean data, and owners that answer without data
+task automatic test_fwd_clean();
+  trk_alloc_t x;
+  mem[LineA] = random_line();
+  mem[LineB] = random_line();
+  mem[LineC] = random_line();
+  mem[LineD] = random_line();
+
+  $display("ReadShared, owner in E: CompData S");
+  set_line(0, LineA, StateE, mem[LineA]);
+  x             = mk_alloc(7, ReqReadShared, LineA, 1, 8'h71, FlowRead);
+  x.fwd         = 1'b1;
+  x.owner       = 0;
+  x.snp_targets = 4'b0001;
+  x.snp_op      = SnpShared;
+  x.grant_state = StateS;
+  expect_cd(1, 8'h71, StateS, 1'b0, mem[LineA]);
+  push_alloc(x);
+
+  $display("ReadUnique, owner in E, SnpResp first: CompData E");
+  set_line(2, LineB, StateE, mem[LineB]);
+  knob[2].data_first = 1'b0;
+  x                  = mk_alloc(8, ReqReadUnique, LineB, 3, 8'h81, FlowRead);
+  x.fwd              = 1'b1;
+  x.owner            = 2;
+  x.snp_targets      = 4'b0100;
+  x.snp_op           = SnpUnique;
+  x.grant_state      = StateE;
+  expect_cd(3, 8'h81, StateE, 1'b0, mem[LineB]);
+  push_alloc(x);
+
+  $display("ReadShared, owner lost the line: memory, grant S");
+  x             = mk_alloc(9, ReqReadShared, LineC, 0, 8'h91, FlowRead);
+  x.fwd         = 1'b1;
+  x.owner       = 1;
+  x.snp_targets = 4'b0010;
+  x.snp_op      = SnpShared;
+  x.grant_state = StateS;
+  expect_cd(0, 8'h91, StateS, 1'b0, mem[LineC]);
+  push_alloc(x);
+
+  $display("ReadUnique, owner lost the line: memory, grant E");
+  x             = mk_alloc(10, ReqReadUnique, LineD, 2, 8'ha1, FlowRead);
+  x.fwd         = 1'b1;
+  x.owner       = 3;
+  x.snp_targets = 4'b1000;
+  x.snp_op      = SnpUnique;
+  x.grant_state = StateE;
+  expect_cd(2, 8'ha1, StateE, 1'b0, mem[LineD]);
+  push_alloc(x);
+
+  drain();
+  check(writes_of(LineA) + writes_of(LineB) == 0, "no memory write for clean data");
+  check(reads_of(LineA) + reads_of(LineB) == 0, "no memory read with data forwarded");
+  check(reads_of(LineC) == 1 && reads_of(LineD) == 1, "memory read without owner data");
+endtask
+
+// Forward to a requester whose output is stalled
+task automatic test_fwd_stall();
+  trk_alloc_t x;
+  line_data_t d;
+  mem[LineA] = random_line();
+  mem[LineB] = random_line();
+  d          = random_line();
+
+  $display("ReadShared, dirty, requester output blocked");
+  set_line(0, LineA, StateM, d);
+  hdat_block[1] = 1'b1;
+  x             = mk_alloc(11, ReqReadShared, LineA, 1, 8'hb1, FlowRead);
+  x.fwd         = 1'b1;
+  x.owner       = 0;
+  x.snp_targets = 4'b0001;
+  x.snp_op      = SnpShared;
+  x.grant_state = StateS;
+  expect_cd(1, 8'hb1, StateS, 1'b0, d);
+  push_alloc(x);
+  while (snp_data_in_cycle[0].size() == 0) @(posedge clk);
+  wait_cycles(30);
+  check(!cd_seen[1].exists(8'hb1), "CompData sent while blocked");
+  hdat_block[1] = 1'b0;
+
+  $display("ReadUnique, clean, requester output ready 30 percent of cycles");
+  set_line(2, LineB, StateE, mem[LineB]);
+  hdat_ready_pct[3] = 30;
+  x                 = mk_alloc(12, ReqReadUnique, LineB, 3, 8'hc1, FlowRead);
+  x.fwd             = 1'b1;
+  x.owner           = 2;
+  x.snp_targets     = 4'b0100;
+  x.snp_op          = SnpUnique;
+  x.grant_state     = StateE;
+  expect_cd(3, 8'hc1, StateE, 1'b0, mem[LineB]);
+  push_alloc(x);
+  drain();
+  check_mem(LineA, d, "dirty copy written while the requester waited");
+  check(writes_of(LineA) == 1 && writes_of(LineB) == 0, "writes");
+endtask
+
+// ReadOnce with a forward: the holder keeps its line
+task automatic test_readonce_fwd();
+  trk_alloc_t x;
+  line_data_t d;
+  mem[LineA] = random_line();
+  mem[LineB] = random_line();
+  d          = random_line();
+
+  $display("ReadOnce, holder in M: CompData I, holder keeps M, no write");
+  set_line(1, LineA, StateM, d);
+  x             = mk_alloc(13, ReqReadOnce, LineA, 4, 8'hd1, FlowReadOnce);
+  x.fwd         = 1'b1;
+  x.owner       = 1;
+  x.snp_targets = 4'b0010;
+  x.snp_op      = SnpOnce;
+  expect_cd(4, 8'hd1, StateI, 1'b0, d);
+  push_alloc(x);
+
+  $display("ReadOnce from the debug port, holder in E");
+  set_line(2, LineB, StateE, mem[LineB]);
+  x             = mk_alloc(14, ReqReadOnce, LineB, 5, 8'he1, FlowReadOnce);
+  x.fwd         = 1'b1;
+  x.owner       = 2;
+  x.snp_targets = 4'b0100;
+  x.snp_op      = SnpOnce;
+  expect_cd(5, 8'he1, StateI, 1'b0, mem[LineB]);
+  push_alloc(x);
+
+  drain();
+  check(cache[1][LineA].state == StateM && cache[2][LineB].state == StateE, "holders keep state");
+  check(writes_of(LineA) + writes_of(LineB) + reads_of(LineA) + reads_of(LineB) == 0,
+        "no memory access");
+endtask
+
+// One WriteUnique: expected memory from the reference merge
+task automatic write_unique(trk_idx_t t, line_addr_t addr, port_idx_t port, txn_id_t txn,
+                            byte_mask_t mask, int holder, cache_state_e holder_state,
+                            core_mask_t sharers, output line_data_t expected);
+  trk_alloc_t x;
+  line_data_t w;
+  line_data_t base;
+  w = random_line();
+  if (!mem.exists(addr)) mem[addr] = random_line();
+  base = mem[addr];
+  x = mk_alloc(t, ReqWriteUnique, addr, port, txn, FlowWriteUnique);
+  x.req.mask = mask;
+  x.mem_read = !(&mask);
+  if (holder >= 0) begin
+    line_data_t d;
+    d = (holder_state == StateM) ? random_line() : mem[addr];
+    set_line(holder, addr, holder_state, d);
+    if (holder_state == StateM) base = d;
+    x.snp_targets = core_mask_t'(1) << holder;
+    x.snp_op      = SnpCleanInvalid;
+  end else if (sharers != '0) begin
+    for (int c = 0; c < NumCores; c++) if (sharers[c]) set_line(c, addr, StateS, mem[addr]);
+    x.snp_targets = sharers;
+    x.snp_op      = SnpInvalidate;
+  end
+  expected = merge_line(mask, w, base);
+  expect_wgo(port, txn, w, 1'b1);
+  expect_comp(port, txn, StateI, 1'b0);
+  push_alloc(x);
+endtask
+
+task automatic test_write_unique();
+  line_data_t exp_a;
+  line_data_t exp_b;
+  line_data_t exp_c;
+  line_data_t exp_d;
+  line_data_t exp_e;
+  line_data_t exp_f;
+  line_data_t exp_g;
+  line_data_t exp_h;
+  line_data_t exp_i;
+  line_data_t exp_j;
+
+  $display("WriteUnique: partial over memory, full over memory");
+  write_unique(20, LineA, 4, 8'h01, random_mask(), -1, StateI, '0, exp_a);
+  write_unique(21, LineB, 4, 8'h02, '1, -1, StateI, '0, exp_b);
+  $display("WriteUnique: partial and full over dirty data");
+  write_unique(22, LineC, 5, 8'h03, random_mask(), 2, StateM, '0, exp_c);
+  write_unique(23, LineD, 0, 8'h04, '1, 3, StateM, '0, exp_d);
+  $display("WriteUnique: partial over a clean holder, partial over sharers");
+  write_unique(24, LineE, 1, 8'h05, random_mask(), 0, StateE, '0, exp_e);
+  write_unique(25, LineF, 4, 8'h06, random_mask(), -1, StateI, 4'b1010, exp_f);
+  drain();
+
+  $display("WriteUnique: base data before the write data");
+  hrsp_block[5] = 1'b1;
+  write_unique(26, LineV, 5, 8'h07, random_mask(), 1, StateM, '0, exp_g);
+  write_unique(27, LineX, 5, 8'h08, random_mask(), -1, StateI, '0, exp_h);
+  wait_cycles(100);
+  hrsp_block[5] = 1'b0;
+  drain();
+
+  $display("WriteUnique: full mask over a slow sharer, Comp after its SnpResp");
+  knob[0].delay = 90;
+  write_unique(29, LineY, 4, 8'h0a, '1, -1, StateI, 4'b0001, exp_j);
+  drain();
+  knob[0].delay = 3;
+  check(comp_cycle[4][8'h0a] > rsp_cycle[0][$], "Comp after the invalidation");
+  check_mem(LineY, exp_j, "full mask over a sharer");
+
+  $display("WriteUnique: dirty data after the write data");
+  knob[3].delay = 40;
+  write_unique(28, LineW, 4, 8'h09, random_mask(), 3, StateM, '0, exp_i);
+  drain();
+
+  check_mem(LineA, exp_a, "partial over memory");
+  check_mem(LineB, exp_b, "full over memory");
+  check_mem(LineC, exp_c, "partial over dirty data");
+  check_mem(LineD, exp_d, "full over dirty data");
+  check_mem(LineE, exp_e, "partial over a clean holder");
+  check_mem(LineF, exp_f, "partial over sharers");
+  check_mem(LineV, exp_g, "dirty base data first");
+  check_mem(LineX, exp_h, "memory base data first");
+  check_mem(LineW, exp_i, "dirty base data last");
+  check(reads_of(LineA) == 1 && reads_of(LineB) == 0, "memory read only for a partial mask");
+  check(reads_of(LineC) == 0 && reads_of(LineD) == 0 && reads_of(LineV) == 0,
+        "no memory read over dirty data");
+  check(reads_of(LineE) == 1 && reads_of(LineF) == 1, "memory read without dirty data");
+  check(writes_of(LineA) == 1 && writes_of(LineC) == 1 && writes_of(LineF) == 1, "one write each");
+  check(comp_cycle[4][8'h01] > mwr_done_cycle[LineA], "Comp after the write completed");
+  check(comp_cycle[5][8'h03] > mwr_done_cycle[LineC], "Comp after the write completed");
+  check(!cache[2].exists(LineC) && !cache[3].exists(LineB) && !cache[1].exists(LineF),
+        "holders invalidated");
+endtask
+
+// WriteBack, lost WriteBack, Evict and the one-message flows
+task automatic test_writeback();
+  trk_alloc_t x;
+  line_data_t w;
+  line_data_t old;
+  w          = random_line();
+  mem[LineA] = random_line();
+  mem[LineB] = random_line();
+  old        = mem[LineB];
+
+  $display("WriteBack with valid data");
+  x = mk_alloc(30, ReqWriteBack, LineA, 1, 8'h31, FlowWriteBack);
+  expect_wgo(1, 8'h31, w, 1'b1);
+  push_alloc(x);
+
+  $display("WriteBack whose data is flagged invalid");
+  x = mk_alloc(31, ReqWriteBack, LineB, 2, 8'h32, FlowWriteBack);
+  expect_wgo(2, 8'h32, random_line(), 1'b0);
+  push_alloc(x);
+
+  $display("Lost WriteBack, Evict, error Comp, poisoned data, CleanUnique");
+  x = mk_alloc(32, ReqWriteBack, LineC, 0, 8'h33, FlowWriteBackLost);
+  expect_comp(0, 8'h33, StateI, 1'b0);
+  push_alloc(x);
+  x = mk_alloc(33, ReqEvict, LineD, 3, 8'h34, FlowEvict);
+  expect_comp(3, 8'h34, StateI, 1'b0);
+  push_alloc(x);
+  x     = mk_alloc(34, ReqReadShared, LineE, 4, 8'h35, FlowErrorComp);
+  x.err = 1'b1;
+  expect_comp(4, 8'h35, StateI, 1'b1);
+  push_alloc(x);
+  x     = mk_alloc(35, ReqCleanUnique, LineF, 0, 8'h36, FlowErrorComp);
+  x.err = 1'b1;
+  expect_comp(0, 8'h36, StateI, 1'b1);
+  push_alloc(x);
+  x        = mk_alloc(36, ReqReadShared, LineV, 3, 8'h37, FlowPoisonData);
+  x.poison = 1'b1;
+  expect_cd(3, 8'h37, StateI, 1'b1, '0);
+  push_alloc(x);
+  set_line(2, LineW, StateS, '0);
+  x             = mk_alloc(37, ReqCleanUnique, LineW, 1, 8'h38, FlowCleanUnique);
+  x.snp_targets = 4'b0100;
+  x.grant_state = StateE;
+  expect_comp(1, 8'h38, StateE, 1'b0);
+  push_alloc(x);
+
+  drain();
+  check_mem(LineA, w, "WriteBack data");
+  check_mem(LineB, old, "invalid WriteBack data dropped");
+  check(writes_of(LineA) == 1 && writes_of(LineB) == 0, "writes");
+  check(comp_cycle[1][8'h38] > rsp_cycle[2][0], "CleanUnique Comp after the SnpResp");
+  for (int t = 30; t <= 37; t++) check(release_cycle[t] != 0, $sformatf("tracker %0d released", t));
+endtask
+
+// Victim back-invalidation
+task automatic test_victim();
+  trk_alloc_t x;
+  line_data_t d;
+  mem[LineA] = random_line();
+  mem[LineB] = random_line();
+  mem[LineC] = random_line();
+  mem[LineV] = random_line();
+  mem[LineW] = random_line();
+  d          = random_line();
+
+  $display("Caching miss with a dirty victim");
+  set_line(3, LineV, StateM, d);
+  x                  = mk_alloc(10, ReqReadShared, LineA, 0, 8'h41, FlowRead);
+  x.mem_read         = 1'b1;
+  x.grant_state      = StateE;
+  x.victim.valid     = 1'b1;
+  x.victim.trk       = 60;
+  x.victim.addr      = LineV;
+  x.victim.holders   = 4'b1000;
+  x.victim.is_unique = 1'b1;
+  x.victim.owner     = 6'd5;
+  expect_cd(0, 8'h41, StateE, 1'b0, mem[LineA]);
+  push_alloc(x);
+  drain();
+  check_mem(LineV, d, "victim dirty data");
+  check(writes_of(LineV) == 1, "victim written once");
+  check(
+      snp_log[3].size() == 1 && snp_log[3][0].op == SnpCleanInvalid &&
+        snp_log[3][0].trk == 60 && snp_log[3][0].addr == LineV,
+      "victim snoop");
+  check(snp_cycle[3][0] == alloc_cycle[10], "victim snoop in the allocation cycle");
+
+  $display("Clean shared victim, and a victim snoop to the requester's snooped core");
+  set_line(0, LineW, StateS, mem[LineW]);
+  set_line(1, LineW, StateS, mem[LineW]);
+  set_line(1, LineB, StateS, mem[LineB]);
+  x                  = mk_alloc(11, ReqReadUnique, LineB, 2, 8'h42, FlowRead);
+  x.mem_read         = 1'b1;
+  x.grant_state      = StateE;
+  x.snp_targets      = 4'b0010;
+  x.snp_op           = SnpInvalidate;
+  x.victim.valid     = 1'b1;
+  x.victim.trk       = 61;
+  x.victim.addr      = LineW;
+  x.victim.holders   = 4'b0011;
+  x.victim.is_unique = 1'b0;
+  expect_cd(2, 8'h42, StateE, 1'b0, mem[LineB]);
+  push_alloc(x);
+  drain();
+  check(writes_of(LineW) == 0, "clean victim not written");
+  check(snp_log[1].size() == 2, "both snoops reach core 1");
+  check(!cache[0].exists(LineW) && !cache[1].exists(LineW), "victim holders invalidated");
+  check(release_cycle[61] != 0 && release_cycle[60] != 0, "victims released");
+endtask
+
+// Three trackers on one line
+task automatic test_waitlist();
+  trk_alloc_t x;
+  mem[LineA] = random_line();
+  ack_delay  = 25;
+
+  $display("Active tracker with two waiters");
+  x             = mk_alloc(1, ReqReadUnique, LineA, 0, 8'h01, FlowRead);
+  x.mem_read    = 1'b1;
+  x.grant_state = StateE;
+  x.way         = 4'd7;
+  expect_cd(0, 8'h01, StateE, 1'b0, mem[LineA]);
+  push_alloc(x);
+  x          = mk_alloc(2, ReqReadShared, LineA, 1, 8'h02, FlowRead);
+  x.kind     = AllocWait;
+  x.line_trk = 1;
+  push_alloc(x);
+  x          = mk_alloc(3, ReqReadShared, LineA, 2, 8'h03, FlowRead);
+  x.kind     = AllocWait;
+  x.line_trk = 1;
+  push_alloc(x);
+
+  $display("Head waiter takes over, re-enters and runs");
+  wait_woken(2);
+  check(handover_seen[1] && handover_to[1] == 2, "hand-over to the first waiter");
+  x             = mk_alloc(2, ReqReadShared, LineA, 1, 8'h02, FlowRead);
+  x.mem_read    = 1'b1;
+  x.grant_state = StateS;
+  x.way         = 4'd7;
+  expect_cd(1, 8'h02, StateS, 1'b0, mem[LineA]);
+  push_alloc(x);
+
+  wait_woken(3);
+  check(handover_seen[2] && handover_to[2] == 3, "hand-over to the second waiter");
+  x             = mk_alloc(3, ReqReadShared, LineA, 2, 8'h03, FlowRead);
+  x.mem_read    = 1'b1;
+  x.grant_state = StateS;
+  x.way         = 4'd9;
+  expect_cd(2, 8'h03, StateS, 1'b0, mem[LineA]);
+  push_alloc(x);
+  drain();
+  check(release_cycle[1] < release_cycle[2] && release_cycle[2] < release_cycle[3],
+        "trackers retire in order");
+  check(!handover_seen[3], "no hand-over from the last tracker");
+endtask
+
+// Append behind the new owner in the cycle of the hand-over
+task automatic test_same_cycle_append();
+  trk_alloc_t x;
+  mem[LineA] = random_line();
+  ack_delay  = 20;
+
+  $display("Append to a list of one in the hand-over cycle");
+  x             = mk_alloc(1, ReqReadUnique, LineA, 0, 8'h01, FlowRead);
+  x.mem_read    = 1'b1;
+  x.grant_state = StateE;
+  expect_cd(0, 8'h01, StateE, 1'b0, mem[LineA]);
+  push_alloc(x);
+  x          = mk_alloc(2, ReqReadShared, LineA, 1, 8'h02, FlowRead);
+  x.kind     = AllocWait;
+  x.line_trk = 1;
+  push_alloc(x);
+  x          = mk_alloc(4, ReqReadShared, LineA, 2, 8'h04, FlowRead);
+  x.kind     = AllocWait;
+  x.line_trk = 2;
+  push_alloc_on_handover(x, 2);
+
+  wait_woken(2);
+  x             = mk_alloc(2, ReqReadShared, LineA, 1, 8'h02, FlowRead);
+  x.mem_read    = 1'b1;
+  x.grant_state = StateS;
+  expect_cd(1, 8'h02, StateS, 1'b0, mem[LineA]);
+  push_alloc(x);
+  wait_woken(4);
+  check(handover_to[2] == 4, "appended tracker follows the new owner");
+  x             = mk_alloc(4, ReqReadShared, LineA, 2, 8'h04, FlowRead);
+  x.mem_read    = 1'b1;
+  x.grant_state = StateS;
+  expect_cd(2, 8'h04, StateS, 1'b0, mem[LineA]);
+  push_alloc(x);
+  drain();
+
+  $display("Append to a list of two in the hand-over cycle");
+  handover_seen = '0;
+  x             = mk_alloc(5, ReqReadUnique, LineB, 0, 8'h05, FlowRead);
+  x.mem_read    = 1'b1;
+  x.grant_state = StateE;
+  if (!mem.exists(LineB)) mem[LineB] = random_line();
+  expect_cd(0, 8'h05, StateE, 1'b0, mem[LineB]);
+  push_alloc(x);
+  for (int t = 6; t <= 7; t++) begin
+    x = mk_alloc(trk_idx_t'(t), ReqEvict, LineB, port_idx_t'(t - 5), txn_id_t'(t), FlowEvict);
+    x.kind = AllocWait;
+    x.line_trk = 5;
+    push_alloc(x);
+  end
+  x          = mk_alloc(8, ReqEvict, LineB, 3, 8'h08, FlowEvict);
+  x.kind     = AllocWait;
+  x.line_trk = 6;
+  push_alloc_on_handover(x, 6);
+  for (int t = 6; t <= 8; t++) begin
+    wait_woken(trk_idx_t'(t));
+    x = mk_alloc(trk_idx_t'(t), ReqEvict, LineB, port_idx_t'(t == 8 ? 3 : t - 5), txn_id_t'(t),
+                 FlowEvict);
+    expect_comp(port_idx_t'(t == 8 ? 3 : t - 5), txn_id_t'(t), StateI, 1'b0);
+    push_alloc(x);
+  end
+  drain();
+  check(handover_to[5] == 6 && handover_to[6] == 7 && handover_to[7] == 8, "list order 5, 6, 7, 8");
+endtask
+
+// Park until a retirement, then wake
+task automatic test_park_wake();
+  trk_alloc_t x;
+  mem[LineA] = random_line();
+
+  $display("Parked tracker waits for a retirement");
+  x      = mk_alloc(5, ReqReadShared, LineA, 0, 8'h05, FlowRead);
+  x.kind = AllocPark;
+  push_alloc(x);
+  wait_cycles(60);
+  check(woken_q.size() == 0, "parked tracker woken without a retirement");
+  x = mk_alloc(6, ReqEvict, LineB, 1, 8'h06, FlowEvict);
+  expect_comp(1, 8'h06, StateI, 1'b0);
+  push_alloc(x);
+  wait_woken(5);
+  check(release_cycle[6] != 0, "woken after the retirement");
+  x             = mk_alloc(5, ReqReadShared, LineA, 0, 8'h05, FlowRead);
+  x.mem_read    = 1'b1;
+  x.grant_state = StateE;
+  expect_cd(0, 8'h05, StateE, 1'b0, mem[LineA]);
+  push_alloc(x);
+  drain();
+
+  $display("Park in the cycle of a retirement wakes at once");
+  x = mk_alloc(9, ReqEvict, LineC, 2, 8'h09, FlowEvict);
+  expect_comp(2, 8'h09, StateI, 1'b0);
+  push_alloc(x);
+  x      = mk_alloc(7, ReqReadShared, LineD, 3, 8'h07, FlowRead);
+  x.kind = AllocPark;
+  push_alloc_on_retire(x);
+  wait_woken(7);
+  x             = mk_alloc(7, ReqReadShared, LineD, 3, 8'h07, FlowRead);
+  x.mem_read    = 1'b1;
+  x.grant_state = StateE;
+  if (!mem.exists(LineD)) mem[LineD] = random_line();
+  expect_cd(3, 8'h07, StateE, 1'b0, mem[LineD]);
+  push_alloc(x);
+  drain();
+endtask
+
+// Snoop timeouts, repairs and late answers
+task automatic test_snoop_timeout();
+  trk_alloc_t x;
+  line_data_t d;
+  trk_gen_t   old_gen;
+  snp_timeout = 40;
+  mem[LineA]  = random_line();
+  mem[LineB]  = random_line();
+  mem[LineV]  = random_line();
+  d           = random_line();
+
+  $display("Owner never answers: poisoned CompData, record, repair");
+  set_line(0, LineA, StateM, d);
+  knob[0].drop_resp = 1'b1;
+  knob[0].drop_data = 1'b1;
+  x                 = mk_alloc(12, ReqReadShared, LineA, 1, 8'h12, FlowRead);
+  x.fwd             = 1'b1;
+  x.owner           = 0;
+  x.snp_targets     = 4'b0001;
+  x.snp_op          = SnpShared;
+  x.grant_state     = StateS;
+  x.way             = 4'd3;
+  x.holders_before  = 4'b0001;
+  x.unique_before   = 1'b1;
+  x.owner_before    = 6'd3;
+  expect_cd(1, 8'h12, StateI, 1'b1, '0);
+  expect_err(ErrSnpTimeout, LineA, key_of(1), 1);
+  exp_rep.push_back('{trk: 12, addr: LineA,
+                    info: '{way: 4'd3, presence: 4'b0001, is_unique: 1'b1, owner: 6'd3}});
+  push_alloc(x);
+  drain();
+  check(cd_seen[1][8'h12].first_cycle >= alloc_cycle[12] + 40, "poison only after the timeout");
+  old_gen = last_gen[12];
+
+  $display("Late answer with the old generation is dropped");
+  knob[0].drop_resp = 1'b0;
+  knob[0].drop_data = 1'b0;
+  knob[0].delay     = 30;
+  set_line(0, LineB, StateE, mem[LineB]);
+  x             = mk_alloc(12, ReqReadShared, LineB, 3, 8'h13, FlowRead);
+  x.fwd         = 1'b1;
+  x.owner       = 0;
+  x.snp_targets = 4'b0001;
+  x.snp_op      = SnpShared;
+  x.grant_state = StateS;
+  expect_cd(3, 8'h13, StateS, 1'b0, mem[LineB]);
+  push_alloc(x);
+  while (snp_log[0].size() < 2) @(posedge clk);
+  check(last_gen[12] != old_gen, "new generation");
+  begin
+    arsp_msg_t r;
+    adat_msg_t h;
+    r       = '0;
+    r.op    = ArspSnpResp;
+    r.trk   = 12;
+    r.gen   = old_gen;
+    r.state = StateS;
+    r.fwd   = 1'b1;
+    r.dirty = 1'b1;
+    arsp_q[0].push_back('{due: cycle + 2, msg: r});
+    h       = '0;
+    h.op    = AdatSnpData;
+    h.trk   = 12;
+    h.gen   = old_gen;
+    h.state = StateS;
+    h.dirty = 1'b1;
+    queue_line(0, cycle + 1, h, d);
+  end
+  drain();
+  check(writes_of(LineB) == 0, "stale dirty data not written");
+  check(cd_seen[3][8'h13].first_cycle >= snp_cycle[0][1] + 30,
+        "CompData waited for the real answer");
+  knob[0].delay = 3;
+
+  $display("CleanUnique whose sharer never answers: Comp with err");
+  knob[2].delay     = 3;
+  knob[2].drop_resp = 1'b1;
+  set_line(2, LineC, StateS, '0);
+  x                = mk_alloc(13, ReqCleanUnique, LineC, 0, 8'h14, FlowCleanUnique);
+  x.snp_targets    = 4'b0100;
+  x.grant_state    = StateE;
+  x.way            = 4'd4;
+  x.holders_before = 4'b0101;
+  x.unique_before  = 1'b0;
+  x.owner_before   = 6'd9;
+  expect_comp(0, 8'h14, StateI, 1'b1);
+  expect_err(ErrSnpTimeout, LineC, key_of(0), 0);
+  exp_rep.push_back('{trk: 13, addr: LineC,
+                    info: '{way: 4'd4, presence: 4'b0100, is_unique: 1'b0, owner: 6'd9}});
+  push_alloc(x);
+  drain();
+  knob[2].drop_resp = 1'b0;
+
+  $display("Forwarded data arrives, SnpResp never does: data kept, requester listed");
+  set_line(1, LineD, StateM, d);
+  knob[1].drop_resp = 1'b1;
+  x                 = mk_alloc(14, ReqReadUnique, LineD, 2, 8'h15, FlowRead);
+  x.fwd             = 1'b1;
+  x.owner           = 1;
+  x.snp_targets     = 4'b0010;
+  x.snp_op          = SnpUnique;
+  x.grant_state     = StateE;
+  x.way             = 4'd5;
+  x.holders_before  = 4'b0010;
+  x.unique_before   = 1'b1;
+  x.owner_before    = 6'd1;
+  expect_cd(2, 8'h15, StateM, 1'b0, d);
+  expect_err(ErrSnpTimeout, LineD, key_of(2), 2);
+  exp_rep.push_back('{trk: 14, addr: LineD,
+                    info: '{way: 4'd5, presence: 4'b0100, is_unique: 1'b1, owner: key_of(2)}});
+  push_alloc(x);
+  drain();
+  knob[1].drop_resp = 1'b0;
+
+  $display("Data complete but held for a blocked requester at the timeout: data kept");
+  set_line(1, LineF, StateM, d);
+  knob[1].drop_resp = 1'b1;
+  hdat_block[0]     = 1'b1;
+  x                 = mk_alloc(16, ReqReadShared, LineF, 0, 8'h17, FlowRead);
+  x.fwd             = 1'b1;
+  x.owner           = 1;
+  x.snp_targets     = 4'b0010;
+  x.snp_op          = SnpShared;
+  x.grant_state     = StateS;
+  x.way             = 4'd6;
+  x.holders_before  = 4'b0010;
+  x.unique_before   = 1'b1;
+  x.owner_before    = 6'd1;
+  expect_cd(0, 8'h17, StateS, 1'b0, d);
+  expect_err(ErrSnpTimeout, LineF, key_of(0), 0);
+  exp_rep.push_back('{trk: 16, addr: LineF,
+                    info: '{way: 4'd6, presence: 4'b0011, is_unique: 1'b0, owner: 6'd1}});
+  push_alloc(x);
+  wait_cycles(70);
+  hdat_block[0] = 1'b0;
+  drain();
+  knob[1].drop_resp = 1'b0;
+  check_mem(LineF, d, "dirty data of a timed-out forward written");
+
+  $display("Victim whose holder never answers: record, no repair");
+  set_line(3, LineV, StateM, d);
+  knob[3].drop_resp  = 1'b1;
+  knob[3].drop_data  = 1'b1;
+  x                  = mk_alloc(15, ReqReadShared, LineE, 0, 8'h16, FlowRead);
+  x.mem_read         = 1'b1;
+  x.grant_state      = StateE;
+  x.victim.valid     = 1'b1;
+  x.victim.trk       = 62;
+  x.victim.addr      = LineV;
+  x.victim.holders   = 4'b1000;
+  x.victim.is_unique = 1'b1;
+  x.victim.owner     = 6'd7;
+  if (!mem.exists(LineE)) mem[LineE] = random_line();
+  expect_cd(0, 8'h16, StateE, 1'b0, mem[LineE]);
+  expect_err(ErrSnpTimeout, LineV, 6'd7, 3);
+  push_alloc(x);
+  drain();
+  check(writes_of(LineV) == 0, "timed-out victim writes nothing");
+  check(release_cycle[62] != 0, "timed-out victim released");
+endtask
+
+// Memory errors
+task automatic test_mem_error();
+  trk_alloc_t x;
+  line_data_t exp_b;
+  line_data_t exp_d;
+  line_data_t old_b;
+  mem[LineA] = random_line();
+  mem[LineB] = random_line();
+  mem[LineC] = random_line();
+  mem[LineD] = random_line();
+  old_b      = mem[LineB];
+
+  $display("Read error: poisoned CompData and a record");
+  mem_rd_err[LineA] = 1'b1;
+  x                 = mk_alloc(40, ReqReadShared, LineA, 2, 8'h40, FlowRead);
+  x.mem_read        = 1'b1;
+  x.grant_state     = StateE;
+  expect_cd(2, 8'h40, StateI, 1'b1, '0);
+  expect_err(ErrMemRead, LineA, key_of(2), 2);
+  push_alloc(x);
+
+  $display("Write error on a WriteUnique: Comp with err and a record");
+  mem_wr_err[LineB] = 1'b1;
+  write_unique(41, LineB, 4, 8'h41, random_mask(), -1, StateI, '0, exp_b);
+  expect_comp(4, 8'h41, StateI, 1'b1);
+  expect_err(ErrMemWrite, LineB, key_of(4), 4);
+
+  $display("Write error on a WriteBack: record only");
+  mem_wr_err[LineC] = 1'b1;
+  x                 = mk_alloc(42, ReqWriteBack, LineC, 1, 8'h42, FlowWriteBack);
+  expect_wgo(1, 8'h42, random_line(), 1'b1);
+  expect_err(ErrMemWrite, LineC, key_of(1), 1);
+  push_alloc(x);
+
+  $display("Read error under a WriteUnique merge: Comp with err, nothing written");
+  mem_rd_err[LineD] = 1'b1;
+  write_unique(43, LineD, 5, 8'h43, random_mask(), -1, StateI, '0, exp_d);
+  expect_comp(5, 8'h43, StateI, 1'b1);
+  expect_err(ErrMemRead, LineD, key_of(5), 5);
+  drain();
+  check_mem(LineB, old_b, "failed write leaves memory");
+  check(writes_of(LineD) == 0, "no write after a failed base read");
+endtask
+
+// Many lines to one port: forwards and memory data never interleave
+task automatic test_port_contention();
+  trk_alloc_t x;
+
+  $display("Pairs of forwards to one port, with gaps between SnpData beats");
+  adat_valid_pct = 50;
+  for (int round = 0; round < 16; round++) begin
+    for (int i = 0; i < 2; i++) begin
+      line_addr_t a;
+      line_data_t d;
+      txn_id_t    txn;
+      a   = line_addr_t'(32'h9000 + round * 2 + i);
+      d   = random_line();
+      txn = txn_id_t'(200 + round * 2 + i);
+      set_line(i, a, StateM, d);
+      knob[i].delay = $urandom_range(1, 3);
+      x             = mk_alloc(trk_idx_t'(2 + i), ReqReadOnce, a, 5, txn, FlowReadOnce);
+      x.fwd         = 1'b1;
+      x.owner       = core_idx_t'(i);
+      x.snp_targets = core_mask_t'(1) << i;
+      x.snp_op      = SnpOnce;
+      expect_cd(5, txn, StateI, 1'b0, d);
+      push_alloc(x);
+    end
+    drain();
+  end
+
+  $display("Memory data and forwards to one port under backpressure");
+  hdat_ready_pct[4] = 60;
+  adat_valid_pct    = 60;
+  rd_lat_min        = 1;
+  rd_lat_max        = 6;
+  for (int round = 0; round < 4; round++) begin
+    for (int i = 0; i < 48; i++) begin
+      line_addr_t a;
+      int         holder;
+      txn_id_t    txn;
+      a      = line_addr_t'(32'h100 + round * 32'h1000 + i * 32'h41);
+      holder = $urandom_range(5);
+      txn    = txn_id_t'(round * 48 + i);
+      mem[a] = random_line();
+      x      = mk_alloc(trk_idx_t'(8 + i), ReqReadOnce, a, 4, txn, FlowReadOnce);
+      if (holder < NumCores) begin
+        line_data_t d;
+        d = random_line();
+        set_line(holder, a, StateM, d);
+        knob[holder].delay = $urandom_range(1, 6);
+        x.fwd              = 1'b1;
+        x.owner            = core_idx_t'(holder);
+        x.snp_targets      = core_mask_t'(1) << holder;
+        x.snp_op           = SnpOnce;
+        expect_cd(4, txn, StateI, 1'b0, d);
+      end else begin
+        x.mem_read = 1'b1;
+        expect_cd(4, txn, StateI, 1'b0, mem[a]);
+      end
+      push_alloc(x);
+    end
+    drain();
+  end
+endtask
+
+// Random independent transactions on fresh lines, many in flight
+task automatic random_one(trk_idx_t t, line_addr_t a, ref int unsigned txn_next[NumPorts],
+                          ref int unsigned victims);
+  trk_alloc_t x;
+  line_data_t d;
+  line_data_t w;
+  int         kind;
+  port_idx_t  core;
+  port_idx_t  any;
+  int         other;
+  txn_id_t    txn;
+  byte_mask_t mask;
+
+  core   = port_idx_t'($urandom_range(NumCores - 1));
+  any    = port_idx_t'($urandom_range(NumPorts - 1));
+  other  = (int'(core) + 1 + $urandom_range(NumCores - 2)) % NumCores;
+  d      = random_line();
+  w      = random_line();
+  mem[a] = random_line();
+  for (int c = 0; c < NumCores; c++) knob[c].delay = $urandom_range(1, 12);
+  for (int c = 0; c < NumCores; c++) knob[c].data_first = $urandom_range(1);
+  kind = $urandom_range(11);
+  case (kind)
+    0, 1: begin
+      txn = txn_id_t'(txn_next[core]++);
+      x = mk_alloc(t, $urandom_range(1) ? ReqReadShared : ReqReadUnique, a, core, txn, FlowRead);
+      x.mem_read = 1'b1;
+      x.grant_state = (x.req.op == ReqReadShared) ? StateS : StateE;
+      expect_cd(core, txn, x.grant_state, 1'b0, mem[a]);
+    end
+    2, 3: begin
+      bit dirty;
+      txn   = txn_id_t'(txn_next[core]++);
+      dirty = $urandom_range(1);
+      set_line(other, a, dirty ? StateM : StateE, dirty ? d : mem[a]);
+      x = mk_alloc(t, $urandom_range(1) ? ReqReadShared : ReqReadUnique, a, core, txn, FlowRead);
+      x.fwd = 1'b1;
+      x.owner = core_idx_t'(other);
+      x.snp_targets = core_mask_t'(1) << other;
+      x.snp_op = (x.req.op == ReqReadShared) ? SnpShared : SnpUnique;
+      x.grant_state = (x.req.op == ReqReadShared) ? StateS : StateE;
+      expect_cd(core, txn, (x.req.op == ReqReadShared) ? StateS : (dirty ? StateM : StateE), 1'b0,
+                dirty ? d : mem[a]);
+      if (dirty && x.req.op == ReqReadShared) mem_expect[a] = d;
+    end
+    4: begin
+      bit held;
+      txn  = txn_id_t'(txn_next[any]++);
+      held = $urandom_range(1);
+      if (held) set_line(other, a, StateM, d);
+      x = mk_alloc(t, ReqReadOnce, a, any, txn, FlowReadOnce);
+      if (held) begin
+        x.fwd         = 1'b1;
+        x.owner       = core_idx_t'(other);
+        x.snp_targets = core_mask_t'(1) << other;
+        x.snp_op      = SnpOnce;
+      end else begin
+        x.mem_read = 1'b1;
+      end
+      expect_cd(any, txn, StateI, 1'b0, held ? d : mem[a]);
+    end
+    5, 6: begin
+      line_data_t e;
+      int         holder;
+      txn    = txn_id_t'(txn_next[any]++);
+      mask   = ($urandom_range(3) == 0) ? '1 : random_mask();
+      holder = ($urandom_range(1) == 0) ? other : -1;
+      write_unique(t, a, any, txn, mask, holder, StateM, '0, e);
+      mem_expect[a] = e;
+    end
+    7: begin
+      bit valid;
+      txn = txn_id_t'(txn_next[core]++);
+      valid = $urandom_range(3) != 0;
+      x = mk_alloc(t, ReqWriteBack, a, core, txn, FlowWriteBack);
+      expect_wgo(core, txn, w, valid);
+      mem_expect[a] = valid ? w : mem[a];
+    end
+    8: begin
+      txn = txn_id_t'(txn_next[core]++);
+      x   = mk_alloc(t, ReqEvict, a, core, txn, FlowEvict);
+      expect_comp(core, txn, StateI, 1'b0);
+    end
+    9: begin
+      txn = txn_id_t'(txn_next[core]++);
+      set_line(other, a, StateS, mem[a]);
+      x = mk_alloc(t, ReqCleanUnique, a, core, txn, FlowCleanUnique);
+      x.snp_targets = core_mask_t'(1) << other;
+      x.grant_state = StateE;
+      expect_comp(core, txn, StateE, 1'b0);
+    end
+    default: begin
+      txn = txn_id_t'(txn_next[any]++);
+      x = mk_alloc(t, ReqReadShared, a, any, txn, FlowPoisonData);
+      x.poison = 1'b1;
+      expect_cd(any, txn, StateI, 1'b1, '0);
+    end
+  endcase
+
+  // Now and then a dirty victim rides along
+  if (kind != 5 && kind != 6 && $urandom_range(7) == 0 && victims < 8) begin
+    line_addr_t v;
+    trk_idx_t   vt;
+    int         holder;
+    v      = a | line_addr_t'(30'h2000_0000);
+    holder = $urandom_range(NumCores - 1);
+    vt     = trk_idx_t'(56 + victims);
+    if (victim_free[vt]) begin
+      mem[v] = random_line();
+      d      = random_line();
+      set_line(holder, v, StateM, d);
+      x.victim.valid     = 1'b1;
+      x.victim.trk       = vt;
+      x.victim.addr      = v;
+      x.victim.holders   = core_mask_t'(1) << holder;
+      x.victim.is_unique = 1'b1;
+      x.victim.owner     = 6'd2;
+      mem_expect[v]      = d;
+      victim_free[vt]    = 1'b0;
+      victims++;
+    end
+  end
+  if (kind != 5 && kind != 6) push_alloc(x);
+endtask
+
+task automatic test_random();
+  int unsigned txn_next[NumPorts];
+  int unsigned victims;
+  int unsigned done;
+  trk_idx_t    t;
+  for (int p = 0; p < NumPorts; p++) txn_next[p] = 0;
+  for (int i = 56; i < NumTrackers; i++) victim_free[i] = 1'b1;
+  victims        = 0;
+  mem_ready_pct  = 70;
+  adat_valid_pct = 70;
+  snp_ready_pct  = 70;
+  rd_lat_min     = 5;
+  rd_lat_max     = 80;
+  for (int p = 0; p < NumPorts; p++) hdat_ready_pct[p] = $urandom_range(50, 100);
+
+  $display("600 random transactions on fresh lines");
+  for (int n = 0; n < 600; n++) begin
+    // Throttle the snoop outputs hard for the first third
+    snp_ready_pct = (n < 200) ? 15 : 80;
+    // Take a free tracker from 0 to 55
+    forever begin
+      t = trk_idx_t'($urandom_range(55));
+      if (!tb_busy[t] && alloc_q.size() < 2) break;
+      @(posedge clk);
+    end
+    tb_busy[t] = 1'b1;
+    random_one(t, line_addr_t'(32'h0100_0000 + n * 32'h11), txn_next, victims);
+    if (victims == 8) begin
+      drain();
+      victims = 0;
+      for (int i = 56; i < NumTrackers; i++) victim_free[i] = 1'b1;
+    end
+  end
+  drain();
+  foreach (mem_expect[a]) check_mem(a, mem_expect[a], "random");
+endtask
+
+// Reset in the middle of traffic, then a transaction in the first cycles after it
+task automatic test_reset_traffic();
+  int unsigned txn_next[NumPorts];
+  int unsigned victims;
+  trk_idx_t    t;
+  for (int p = 0; p < NumPorts; p++) txn_next[p] = 0;
+  for (int i = 56; i < NumTrackers; i++) victim_free[i] = 1'b1;
+  victims = 0;
+
+  $display("Random traffic, reset while it runs");
+  for (int n = 0; n < 80; n++) begin
+    forever begin
+      t = trk_idx_t'($urandom_range(55));
+      if (!tb_busy[t] && alloc_q.size() < 2) break;
+      @(posedge clk);
+    end
+    tb_busy[t] = 1'b1;
+    random_one(t, line_addr_t'(32'h0200_0000 + n * 32'h11), txn_next, victims);
+  end
+  wait_cycles(20);
+  check(!idle, "traffic in flight before the reset");
+  reset_all();
+
+  $display("Every output quiet after the reset");
+  check(cam_valid == '0 && snp_valid == '0 && hrsp_valid == '0 && hdat_valid == '0,
+        "link outputs after reset");
+  check(!mrd_req_valid && !mwr_req_valid && !err_valid && !wake_valid && !repair_valid,
+        "request outputs after reset");
+  check(idle, "idle after reset");
+  mem_expect.delete();
+
+  $display("Transactions right after the reset");
+  test_fwd_dirty();
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "read_mem":          test_read_mem();
+    "fwd_dirty":         test_fwd_dirty();
+    "fwd_clean":         test_fwd_clean();
+    "fwd_stall":         test_fwd_stall();
+    "readonce_fwd":      test_readonce_fwd();
+    "write_unique":      test_write_unique();
+    "writeback":         test_writeback();
+    "victim":            test_victim();
+    "waitlist":          test_waitlist();
+    "same_cycle_append": test_same_cycle_append();
+    "park_wake":         test_park_wake();
+    "snoop_timeout":     test_snoop_timeout();
+    "mem_error":         test_mem_error();
+    "port_contention":   test_port_contention();
+    "random":            test_random();
+    "reset_traffic":     test_reset_traffic();
+    default:             fail($sformatf("no test named %s", name));
+  endcase
+endtask
