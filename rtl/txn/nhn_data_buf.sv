@@ -55,6 +55,7 @@ module nhn_data_buf
   port_mask_t                                                  wd_ok;
   port_mask_t                                                  fwd;
   port_mask_t                                                  fwd_fit;
+  port_mask_t    [    NumPorts-1:0]                            to_port;
   port_mask_t                                                  byp_win;
   port_mask_t                                                  copy;
   port_mask_t                                                  capture;
@@ -126,8 +127,14 @@ module nhn_data_buf
       copy[p] = fwd[p] && pv[p].fwd_copy && adat_in_i[p].dirty;
       capture[p] = snp_ok[p] && (pv[p].snp_mode == SdCapture) && adat_in_i[p].dirty;
       base[p] = snp_ok[p] && (pv[p].snp_mode == SdBase);
-      fwd_fit[p] = byp_ok_i[r] &&
-          (b ? (lock_valid_i[r] && lock_trk_i[r] == t && pv[p].cd_first_out) : !lock_valid_i[r]);
+      fwd_fit[p] = 1'b0;
+      for (int q = 0; q < NumPorts; q++) begin
+        to_port[p][q] = r == port_idx_t'(q);
+        if (to_port[p][q] && byp_ok_i[q]) begin
+          fwd_fit[p] = b ? (lock_valid_i[q] && lock_trk_i[q] == t && pv[p].cd_first_out) :
+              !lock_valid_i[q];
+        end
+      end
 
       merge[p] = (base[p] && pv[p].base_merge[b]) ||
           (wd_ok[p] && pv[p].wd_unique && pv[p].wd_merge[b]);
@@ -139,12 +146,12 @@ module nhn_data_buf
   always_comb begin
     byp_win    = '0;
     byp_cand_o = '0;
-    for (int p = 0; p < NumPorts; p++) begin
-      if (fwd[p] && fwd_fit[p] && !byp_cand_o[pv[p].port]) begin
-        byp_win[p] = 1'b1;
-      end
-      if (fwd[p] && fwd_fit[p]) begin
-        byp_cand_o[pv[p].port] = 1'b1;
+    for (int q = 0; q < NumPorts; q++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (fwd[p] && fwd_fit[p] && to_port[p][q]) begin
+          byp_win[p]    = !byp_cand_o[q];
+          byp_cand_o[q] = 1'b1;
+        end
       end
     end
   end
@@ -315,15 +322,17 @@ module nhn_data_buf
   always_comb begin
     byp_valid_o = '0;
     byp_msg_o   = '0;
-    for (int p = 0; p < NumPorts; p++) begin
-      if (byp_win[p] && accept[p]) begin
-        byp_valid_o[pv[p].port]      = 1'b1;
-        byp_msg_o[pv[p].port].txn_id = pv[p].txn_id;
-        byp_msg_o[pv[p].port].trk    = adat_in_i[p].trk;
-        byp_msg_o[pv[p].port].state  = adat_in_i[p].dirty ? pv[p].fwd_dirty : pv[p].fwd_clean;
-        byp_msg_o[pv[p].port].poison = 1'b0;
-        byp_msg_o[pv[p].port].beat   = adat_in_i[p].beat;
-        byp_msg_o[pv[p].port].data   = adat_in_i[p].data;
+    for (int q = 0; q < NumPorts; q++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (byp_win[p] && accept[p] && to_port[p][q]) begin
+          byp_valid_o[q]      = 1'b1;
+          byp_msg_o[q].txn_id = pv[p].txn_id;
+          byp_msg_o[q].trk    = adat_in_i[p].trk;
+          byp_msg_o[q].state  = adat_in_i[p].dirty ? pv[p].fwd_dirty : pv[p].fwd_clean;
+          byp_msg_o[q].poison = 1'b0;
+          byp_msg_o[q].beat   = adat_in_i[p].beat;
+          byp_msg_o[q].data   = adat_in_i[p].data;
+        end
       end
     end
   end
