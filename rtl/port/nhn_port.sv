@@ -191,6 +191,9 @@ module nhn_port
     end
   end
 
+  // Retry and CreditGrant alternate, starting with Retry after reset. That
+  // also keeps every CreditGrant behind a Retry that it answers, because a
+  // grant can pass a queued Retry only right after a Retry went out.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       local_turn_q <= 1'b0;
@@ -303,15 +306,21 @@ module nhn_port
   end
 
 `ifndef SYNTHESIS
-  logic init_seen_q;
+  logic                 init_seen_q;
+  logic [GrantCountW:0] retries_unanswered_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      init_seen_q <= 1'b0;
+      init_seen_q          <= 1'b0;
+      retries_unanswered_q <= '0;
     end else begin
       init_seen_q <= init_seen_q || init_done_i;
+      retries_unanswered_q <= retries_unanswered_q + (GrantCountW + 1)'(retry_load) -
+          (GrantCountW + 1)'(grant_load);
     end
   end
+
+  `NHN_ASSERT(grant_behind_retry, grant_load |-> retries_unanswered_q != '0, clk_i, rst_ni)
 `endif
 
   // Requests and pipeline

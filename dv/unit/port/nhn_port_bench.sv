@@ -155,6 +155,8 @@ module nhn_port_bench #(
   int                      agent_out_avail                                [3];
   req_msg_t                agent_retried                                  [$];
   int                      agent_tokens;
+  int                      retries_received;
+  int                      grants_received;
   int                      agent_unresolved;
   txn_id_t                 agent_next_txn;
   int                      agent_seq                                      [3];
@@ -253,6 +255,8 @@ module nhn_port_bench #(
       link_credits[ch] = 0;
     end
     agent_retried.delete();
+    retries_received = 0;
+    grants_received = 0;
     agent_tokens = 0;
     agent_unresolved = 0;
     req_fifo.delete();
@@ -548,11 +552,14 @@ module nhn_port_bench #(
         if (cycle - retry_cycle[0] > max_retry_latency) max_retry_latency = cycle - retry_cycle[0];
         void'(retry_expect.pop_front());
         void'(retry_cycle.pop_front());
+        retries_received++;
       end
       HrspCreditGrant: begin
         if (grants_expected == 0) fail("CreditGrant without credit_grant_i");
         else grants_expected--;
         if (hrsp.txn_id !== '0 || hrsp.err !== 1'b0) fail("CreditGrant fields not zero");
+        if (grants_received >= retries_received) fail("CreditGrant ahead of its Retry");
+        grants_received++;
         agent_tokens++;
         grant_wait = 0;
       end
