@@ -7,10 +7,7 @@ module nhn_req_pipe
   import nhn_pipe_pkg::*;
 (
     input  logic                              clk_i,
-    // The assertions' disable clause is a synchronous use of the asynchronous reset
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                              rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     // Ports
     input  port_mask_t                        port_req_valid_i,
     input  req_info_t       [   NumPorts-1:0] port_req_i,
@@ -96,6 +93,8 @@ module nhn_req_pipe
   // Stage A
   logic            [NumHeldStages-1:0] held_valid;
   sf_set_t         [NumHeldStages-1:0] held_set;
+  sf_bank_t                            r_bank;
+  sf_bank_t                            d_bank;
   logic                                r_stall;
   logic                                r_advance;
   logic                                r_open;
@@ -157,11 +156,9 @@ module nhn_req_pipe
   assign held_set = {r_q.set, e_q.set, c_q.set, d_q.set};
 
   // Stall R and A for a write in D to the bank that R reads, from registered state only
-  assign r_stall = r_q.valid && d_q.valid && d_may_write_q && (set_bank(
-      r_q.set
-  ) == set_bank(
-      d_q.set
-  ));
+  assign r_bank = set_bank(r_q.set);
+  assign d_bank = set_bank(d_q.set);
+  assign r_stall = r_q.valid && d_q.valid && d_may_write_q && (r_bank == d_bank);
   assign r_advance = r_q.valid && !r_stall;
   assign r_open = !r_q.valid || !r_stall;
 
@@ -516,6 +513,7 @@ module nhn_req_pipe
   `NHN_ASSERT(error_known, err_valid_o |-> !$isunknown(err_o), clk_i, rst_ni)
 
 `ifndef SYNTHESIS
+`ifndef NHN_NO_ASSERT
   sf_way_mask_t c_match;
 
   // Check that a line sits in one way at most
@@ -526,6 +524,7 @@ module nhn_req_pipe
   end
 
   `NHN_ASSERT_ONEHOT0(one_filter_hit, c_q.valid && c_lookup ? c_match : '0, clk_i, rst_ni)
+`endif
 `endif
 
 endmodule
