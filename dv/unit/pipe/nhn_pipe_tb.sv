@@ -945,8 +945,7 @@ module nhn_pipe_tb;
 
   function automatic flight_t new_flight(pipe_src_e src, int trk, sf_set_t set, req_info_t req);
     flight_t op;
-    op            = '{default: '0};
-    op.src        = src;
+    op            = '{src: src, default: '0};
     op.trk        = trk;
     op.set        = set;
     op.req        = req;
@@ -1151,7 +1150,7 @@ module nhn_pipe_tb;
     for (int t = 0; t < NumTrackers; t++) begin
       free_tracker(t);
       waiters[t].delete();
-      last_alloc[t] = '{default: '0};
+      last_alloc[t] = '{kind: AllocActive, flow: FlowRead, default: '0};
       trk_line[t]   = '0;
       trk_req[t]    = '0;
       trk_set[t]    = '0;
@@ -1836,7 +1835,9 @@ module nhn_pipe_tb;
           if (evicts && held[p].size() >= 16 && $urandom_range(1) == 1) begin
             send(p, ReqEvict, held[p].pop_front(), p);
           end else begin
-            line = line_of(tag++, sf_set_t'(random_sets ? $urandom_range(SfSets - 1) : next_set++));
+            line = line_of(tag, sf_set_t'(random_sets ? $urandom_range(SfSets - 1) : next_set));
+            tag++;
+            next_set++;
             send(p, ReqReadShared, line, p);
             if (evicts) held[p].push_back(line);
           end
