@@ -42,10 +42,10 @@ module nhn_data_buf
 );
 
   typedef struct packed {
-    logic      valid;
-    trk_idx_t  slot;
-    beat_sel_t sel;
-    beat_t     data;
+    logic     valid;
+    trk_idx_t slot;
+    logic     base;
+    beat_t    data;
   } merge_t;
 
   // Steering of each agent beat
@@ -62,7 +62,6 @@ module nhn_data_buf
   port_mask_t                                                  base;
   port_mask_t                                                  need_wr;
   port_mask_t                                                  merge;
-  beat_sel_t     [    NumPorts-1:0]                            merge_sel;
   port_mask_t                                                  accept;
 
   // Memory beat
@@ -72,6 +71,7 @@ module nhn_data_buf
   // Write ports
   merge_t        [BeatsPerLine-1:0]                            mw_q;
   merge_t        [BeatsPerLine-1:0]                            mw_d;
+  beat_sel_t     [BeatsPerLine-1:0]                            mw_sel;
   port_mask_t    [BeatsPerLine-1:0]                            wr_req;
   port_mask_t    [BeatsPerLine-1:0]                            wr_gnt;
   logic          [BeatsPerLine-1:0]                            wr_any;
@@ -138,7 +138,6 @@ module nhn_data_buf
 
       merge[p] = (base[p] && pv[p].base_merge[b]) ||
           (wd_ok[p] && pv[p].wd_unique && pv[p].wd_merge[b]);
-      merge_sel[p] = base[p] ? ~beat_slice(mask_i[t], b) : beat_slice(mask_i[t], b);
     end
   end
 
@@ -206,22 +205,21 @@ module nhn_data_buf
       end
     end
 
+    // Bytes a merge takes from the incoming beat: the mask for write data, the
+    // rest for base data. The mask is looked up by the registered slot.
+    assign mw_sel[b] = beat_slice(mask_i[mw_q[b].slot], 1'(b)) ^ {BeatBytes{mw_q[b].base}};
+
     // Write directly, or read now and write the merge next cycle
     always_comb begin
       mw_d[b]       = '0;
       ram_we[b]     = mw_q[b].valid;
       ram_waddr[b]  = mw_q[b].slot;
-      ram_wdata[b]  = merge_beat(mw_q[b].data, rd_data_o[b], mw_q[b].sel);
+      ram_wdata[b]  = merge_beat(mw_q[b].data, rd_data_o[b], mw_sel[b]);
       merge_rd[b]   = 1'b0;
       merge_slot[b] = '0;
       if (wr_mem[b]) begin
         if (mem_merge) begin
-          mw_d[b] = '{
-              valid: 1'b1,
-              slot: mrd_beat_i.slot,
-              sel: ~beat_slice(mask_i[mrd_beat_i.slot], 1'(b)),
-              data: mrd_beat_i.data
-          };
+          mw_d[b] = '{valid: 1'b1, slot: mrd_beat_i.slot, base: 1'b1, data: mrd_beat_i.data};
           merge_rd[b] = 1'b1;
           merge_slot[b] = mrd_beat_i.slot;
         end else begin
@@ -236,7 +234,7 @@ module nhn_data_buf
             mw_d[b] = '{
                 valid: 1'b1,
                 slot: adat_in_i[p].trk,
-                sel: merge_sel[p],
+                base: base[p],
                 data: adat_in_i[p].data
             };
             merge_rd[b] = 1'b1;
