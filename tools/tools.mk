@@ -38,4 +38,4 @@ COVERAGE_SUMMARY = verilator_coverage --write-info $(5)/all.info $(9) && \
 
 # Formatting
 FORMAT = verible-verilog-format --inplace
-FORMAT_CHECK = verible-verilog-format --verify
+FORMAT_CHECK = verible-verilog-format --verify --inplace
