@@ -75,6 +75,8 @@ module nhn_pipe_pick
   logic                       override;
   port_mask_t                 port_gnt;
   port_idx_t                  port_idx;
+  req_info_t                  port_req;
+  logic                       port_granted;
   logic                       take_wake;
   logic                       take_repair;
   logic                       take_port;
@@ -131,6 +133,18 @@ module nhn_pipe_pick
   assign port_gnt = override ? alt_gnt : rr_gnt;
   assign port_idx = override ? alt_idx : rr_idx;
 
+  // Select the winner's request with its one-hot grant
+  always_comb begin
+    port_req     = '0;
+    port_granted = 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (port_gnt[p]) begin
+        port_req     = req_info_t'(port_req | port_req_i[p]);
+        port_granted = port_granted | port_req_granted_i[p];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       skip_q <= '0;
@@ -150,7 +164,7 @@ module nhn_pipe_pick
   assign scrub_ack_o      = take_scrub;
   assign port_req_ready_o = take_port ? port_gnt : '0;
   assign a_take_o         = take_port;
-  assign a_take_granted_o = take_port && port_req_granted_i[port_idx];
+  assign a_take_granted_o = take_port && port_granted;
   assign a_take_port_o    = port_idx;
 
   // Build the operation for R
@@ -173,10 +187,10 @@ module nhn_pipe_pick
       pick_o.valid       = 1'b1;
       pick_o.op.src      = OpPort;
       pick_o.op.trk      = a_trk_idx_i;
-      pick_o.op.granted  = port_req_granted_i[port_idx];
-      pick_o.op.req      = port_req_i[port_idx];
+      pick_o.op.granted  = port_granted;
+      pick_o.op.req      = port_req;
       pick_o.op.req.port = port_idx;
-      pick_o.set         = port_set[port_idx];
+      pick_o.set         = line_set(port_req.addr);
     end else if (take_scrub) begin
       pick_o.valid        = 1'b1;
       pick_o.op.src       = OpScrub;
@@ -188,12 +202,12 @@ module nhn_pipe_pick
   // One pick per cycle, only of a candidate that asks and whose set is free
   `NHN_ASSERT_ONEHOT0(one_pick, {take_wake, take_repair, take_port, take_scrub}, clk_i, rst_ni)
   `NHN_ASSERT_ONEHOT0(one_port, port_req_ready_o, clk_i, rst_ni)
-  `NHN_ASSERT(port_pick_offered, take_port |-> port_ok[port_idx], clk_i, rst_ni)
+  `NHN_ASSERT(port_pick_offered, take_port |-> (port_gnt & ~port_ok) == '0, clk_i, rst_ni)
   `NHN_ASSERT(pick_set_free, pick_o.valid |-> !set_held(pick_o.set, held_valid_i, held_set_i),
               clk_i, rst_ni)
   `NHN_ASSERT(take_has_tracker, a_take_o |-> a_take_granted_o || a_new_avail_i, clk_i, rst_ni)
-  `NHN_ASSERT(override_other_bank, take_port && override |-> port_other_bank[port_idx], clk_i,
-              rst_ni)
+  `NHN_ASSERT(override_other_bank, take_port && override |-> (port_gnt & ~port_other_bank) == '0,
+              clk_i, rst_ni)
 
   // Handshakes of the trackers and the scrubber
   `NHN_ASSERT_HANDSHAKE(wake_request, wake_valid_i, wake_ready_o, {wake_trk_i, wake_req_i}, clk_i,
