@@ -338,9 +338,10 @@ module nhn_trk_wait
 `endif
 
   `NHN_ASSERT(retire_only_active, (fin_i & ~cam_q) == '0, clk_i, rst_ni)
-  `NHN_ASSERT(append_behind_owner,
-              append |-> (cam_q[owner] || (ho_valid && ho_dst == owner)) && !retire[owner] &&
-              owner != alloc_i.trk, clk_i, rst_ni)
+  `NHN_ASSERT(
+      append_behind_owner,
+      append |-> (cam_q[owner] || (ho_valid && ho_dst == owner)) && !retire[owner] && owner != alloc_i.trk,
+      clk_i, rst_ni)
   `NHN_ASSERT(wait_not_in_cam, append |-> !cam_q[alloc_i.trk], clk_i, rst_ni)
   `NHN_ASSERT(alloc_held_only_on_reentry,
               alloc_valid_i && held_o[alloc_i.trk] |-> phase_q[alloc_i.trk] == PhReenter, clk_i,
