@@ -9,8 +9,6 @@ module nhn_pipe_tb;
   localparam int unsigned HistoryDepth = 8;
   localparam int unsigned StageDelayD = 3;
   localparam int unsigned ReserveTrackers = InternalReserve;
-  localparam int unsigned RowsPerBank = SfSets / SfBanks;
-  localparam int unsigned NoCycle = 0;
 
   // Clock and reset
   logic                                 clk;
