@@ -222,7 +222,6 @@ module nhn_regs
             2'(ErrWordCount): begin
               read_data = apb_data_t'(records_i[err_index].count);
             end
-            default: ;
           endcase
         end else begin
           mapped = 1'b0;
