@@ -70,7 +70,7 @@ run_one() {
   local log=$out/$name.log start end status verdict
   start=$(date +%s.%N)
   # shellcheck disable=SC2086
-  timeout "$time_limit" poppy sim $cache_option --timescale 1ns/1ps \
+  timeout "$time_limit" poppy sim $cache_option --threads 1 --timescale 1ns/1ps \
     -F rtl/nhn.f -F "$dir/files.f" --top "$top" --seed "$seed" $extra > "$log" 2>&1
   status=$?
   end=$(date +%s.%N)
