@@ -6,10 +6,7 @@ module nhn_mem_port
   import nhn_pkg::*;
 (
     input  logic                        clk_i,
-    // The assertions' disable clause is a synchronous use of the asynchronous reset
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                        rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     // Tracker reads
     input  logic                        mrd_req_valid_i,
     input  mem_req_t                    mrd_req_i,

@@ -6,10 +6,7 @@ module nhn_regs
   import nhn_pkg::*;
 (
     input  logic                              clk_i,
-    // The assertions' disable clause is a synchronous use of the asynchronous reset
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                              rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     // APB4 slave
     input  logic                              psel_i,
     input  logic                              penable_i,
