@@ -37,7 +37,7 @@ module nhn_fifo #(
     return (ptr == LastSlot) ? '0 : ptr + ptr_t'(1);
   endfunction
 
-  // Flow control
+  // Derive flow control from the occupancy
   assign push_ready_o = count_q != Full;
   assign pop_valid_o  = count_q != '0;
   assign push         = push_valid_i && push_ready_o;
@@ -56,7 +56,7 @@ module nhn_fifo #(
     end
   end
 
-  // Pointers and occupancy
+  // Advance the pointers and occupancy
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_ptr_q <= '0;
@@ -77,7 +77,7 @@ module nhn_fifo #(
     end
   end
 
-  // Storage
+  // Write the pushed entry
   always_ff @(posedge clk_i) begin
     if (push) begin
       storage_q[wr_ptr_q] <= push_data_i;

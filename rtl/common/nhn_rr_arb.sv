@@ -23,7 +23,7 @@ module nhn_rr_arb #(
   function automatic vec_t above_lowest(vec_t bits);
     vec_t below;
     below = bits << 1;
-    for (int shift = 1; shift < N; shift = shift * 2) begin
+    for (int unsigned shift = 1; shift < N; shift = shift * 2) begin
       below = below | (below << shift);
     end
     return below;
@@ -37,7 +37,7 @@ module nhn_rr_arb #(
   vec_t            masked_req;
   logic [IdxW-1:0] idx;
 
-  // Requests at or after the pointer win first
+  // Let requests at or after the pointer win first
   assign masked_req = req_i & mask_q;
   assign gnt_o      = (masked_req != '0) ? lowest_one(masked_req) : lowest_one(req_i);
   assign valid_o    = req_i != '0;
@@ -45,7 +45,7 @@ module nhn_rr_arb #(
   // Encode the grant
   always_comb begin
     idx = '0;
-    for (int i = 0; i < N; i++) begin
+    for (int unsigned i = 0; i < N; i++) begin
       if (gnt_o[i]) begin
         idx = idx | IdxW'(i);
       end

@@ -54,7 +54,7 @@ module nhn_secded_dec #(
   assign data    = code_i[DataW-1:0];
   assign hamming = code_i[DataW+:HammingW];
 
-  // Syndrome and overall parity
+  // Compute the syndrome and overall parity
   always_comb begin
     for (int unsigned j = 0; j < HammingW; j++) begin
       syndrome[j] = hamming[j] ^ (^(data & CoverMasks[j]));

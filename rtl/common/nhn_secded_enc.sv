@@ -15,7 +15,7 @@ module nhn_secded_enc #(
   typedef logic [HammingW-1:0][DataW-1:0] cover_t;
 
   // Data bit i sits at the (i+1)th Hamming position that is not a power of
-  // two; check bit j covers every position with bit j set.
+  // two, and check bit j covers every position with bit j set
   function automatic cover_t cover_masks();
     cover_t      masks;
     int unsigned position;
@@ -35,14 +35,14 @@ module nhn_secded_enc #(
 
   logic [HammingW-1:0] hamming;
 
-  // Hamming check bits
+  // Compute the Hamming check bits
   always_comb begin
     for (int unsigned j = 0; j < HammingW; j++) begin
       hamming[j] = ^(data_i & CoverMasks[j]);
     end
   end
 
-  // Data, check bits, then overall parity
+  // Append the check bits and the overall parity
   assign code_o = {^{data_i, hamming}, hamming, data_i};
 
   `NHN_ASSERT_INIT(data_width_nonzero, DataW > 0)
