@@ -16,6 +16,8 @@ module nhn_err_unit
     output logic        [    ErrCountW-1:0] correctable_count_o,
     input  logic        [NumErrRecords-1:0] record_clear_i,
     input  logic                            overflow_clear_i,
+    input  logic                            correctable_clear_i,
+    input  logic        [         SfWayW:0] correctable_extra_i,
     // Interrupt
     input  logic        [NumErrClasses-1:0] irq_enable_i,
     output logic                            irq_o,
@@ -35,12 +37,13 @@ module nhn_err_unit
   localparam int unsigned ReportW = $bits(err_report_t);
   localparam int unsigned SourceIdxW = NumErrSources > 1 ? $clog2(NumErrSources) : 1;
   localparam int unsigned LostW = $clog2(NumErrSources + 2);
+  localparam int unsigned AmountW = LostW > SfWayW + 1 ? LostW : SfWayW + 1;
 
   typedef logic [ErrCountW-1:0] err_count_t;
   typedef logic [NumErrRecords-1:0] record_mask_t;
 
   // Saturating add of a small amount
-  function automatic err_count_t add_sat(err_count_t value, logic [LostW-1:0] amount);
+  function automatic err_count_t add_sat(err_count_t value, logic [AmountW-1:0] amount);
     logic [ErrCountW:0] sum;
     sum = {1'b0, value} + (ErrCountW + 1)'(amount);
     return sum[ErrCountW] ? '1 : sum[ErrCountW-1:0];
@@ -176,7 +179,7 @@ module nhn_err_unit
         end else if (record_clear_i[n]) begin
           records_q[n] <= '0;
         end else if (report_valid_q && match[n]) begin
-          records_q[n].count <= add_sat(records_q[n].count, LostW'(1));
+          records_q[n].count <= add_sat(records_q[n].count, AmountW'(1));
         end
       end
     end
@@ -201,10 +204,12 @@ module nhn_err_unit
       correctable_q <= '0;
     end else begin
       lost_count_q <= lost_count;
-      overflow_q   <= add_sat(overflow_clear_i ? '0 : overflow_q, lost_count_q);
-      if (report_valid_q && (report_q.cls == ErrCorrectable)) begin
-        correctable_q <= add_sat(correctable_q, LostW'(1));
-      end
+      overflow_q <= add_sat(overflow_clear_i ? '0 : overflow_q, AmountW'(lost_count_q));
+      correctable_q <= add_sat(
+          correctable_clear_i ? '0 : correctable_q,
+          AmountW'(correctable_extra_i) +
+                               AmountW'(report_valid_q && (report_q.cls == ErrCorrectable))
+      );
     end
   end
 

@@ -66,6 +66,7 @@ module nhn_req_pipe
     // Errors and status
     output logic                              err_valid_o,
     output err_report_t                       err_o,
+    output logic            [       SfWayW:0] ce_extra_o,
     output logic                              idle_o
 );
 
@@ -85,6 +86,8 @@ module nhn_req_pipe
   decision_t                           d_dec_q;
   set_report_t                         d_report_q;
   logic                                d_ce_any_q;
+  logic            [         SfWayW:0] d_ce_count_q;
+  logic            [         SfWayW:0] ce_extra_q;
   logic                                d_may_write_q;
   sf_way_t                             start_way_q;
   logic                                err_valid_q;
@@ -125,6 +128,8 @@ module nhn_req_pipe
   decision_t                           c_dec;
   sf_way_mask_t                        c_ce;
   sf_way_t                             c_ce_way;
+  logic            [         SfWayW:0] c_ce_count;
+  logic            [         SfWayW:0] ce_extra_d;
   set_report_t                         c_report;
 
   // Stage D
@@ -313,6 +318,13 @@ module nhn_req_pipe
   end
 
   always_comb begin
+    c_ce_count = '0;
+    for (int w = 0; w < SfWays; w++) begin
+      c_ce_count = c_ce_count + (SfWayW + 1)'(c_ce[w]);
+    end
+  end
+
+  always_comb begin
     c_report = '0;
     if (c_ue_q != '0) begin
       c_report.valid = 1'b1;
@@ -398,9 +410,14 @@ module nhn_req_pipe
     end
   end
 
+  // Count the corrected ways that the one report of this cycle leaves out
+  assign ce_extra_d = !d_q.valid ? '0 :
+      d_ce_count_q - (SfWayW + 1)'(err_valid_d && (err_d.cls == ErrCorrectable));
+
   assign err_valid_o = err_valid_q;
-  assign err_o       = err_q;
-  assign idle_o      = !(r_q.valid || e_q.valid || c_q.valid || d_q.valid);
+  assign err_o = err_q;
+  assign ce_extra_o = ce_extra_q;
+  assign idle_o = !(r_q.valid || e_q.valid || c_q.valid || d_q.valid);
 
   // Advance the stages
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -420,6 +437,8 @@ module nhn_req_pipe
       d_dec_q       <= '0;
       d_report_q    <= '0;
       d_ce_any_q    <= 1'b0;
+      d_ce_count_q  <= '0;
+      ce_extra_q    <= '0;
       d_may_write_q <= 1'b0;
       start_way_q   <= '0;
       err_valid_q   <= 1'b0;
@@ -445,6 +464,7 @@ module nhn_req_pipe
       d_dec_q       <= c_dec;
       d_report_q    <= c_report;
       d_ce_any_q    <= c_ce != '0;
+      d_ce_count_q  <= c_q.valid ? c_ce_count : '0;
       d_may_write_q <= c_q.valid && (c_dec.wr_valid || c_ce != '0);
 
       // Rotate the search start after each way taken
@@ -454,6 +474,7 @@ module nhn_req_pipe
 
       err_valid_q <= err_valid_d;
       err_q       <= err_d;
+      ce_extra_q  <= ce_extra_d;
     end
   end
 

@@ -34,6 +34,7 @@ module nhn_regs
     input  logic         [     ErrCountW-1:0] correctable_count_i,
     output logic         [ NumErrRecords-1:0] record_clear_o,
     output logic                              overflow_clear_o,
+    output logic                              correctable_clear_o,
     output logic         [ NumErrClasses-1:0] irq_enable_o,
     input  logic                              irq_i,
     input  logic         [     NumKeyIds-1:0] keyid_locked_i,
@@ -306,9 +307,10 @@ module nhn_regs
 
   // Clear and unlock pulses in the access cycle
   always_comb begin
-    record_clear_o   = '0;
+    record_clear_o = '0;
     overflow_clear_o = write && (paddr_i == OffErrOverflow);
-    keyid_unlock_o   = '0;
+    correctable_clear_o = write && (paddr_i == OffCeCount);
+    keyid_unlock_o = '0;
     if (write && err_window && (err_word == 2'(ErrWordInfo)) && pstrb_i[0] && pwdata_i[0]) begin
       record_clear_o[err_index] = 1'b1;
     end

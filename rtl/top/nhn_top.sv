@@ -5,225 +5,228 @@
 module nhn_top
   import nhn_pkg::*;
 (
-  input  logic                             clk_i,
-  input  logic                             rst_ni,
-  // Request channel, agent to home
-  input  port_mask_t                       req_valid_i,
-  input  req_msg_t     [NumPorts-1:0]      req_i,
-  output port_mask_t                       req_credit_o,
-  // Response channel, agent to home
-  input  port_mask_t                       arsp_valid_i,
-  input  arsp_msg_t    [NumPorts-1:0]      arsp_i,
-  output port_mask_t                       arsp_credit_o,
-  // Data channel, agent to home
-  input  port_mask_t                       adat_valid_i,
-  input  adat_msg_t    [NumPorts-1:0]      adat_i,
-  output port_mask_t                       adat_credit_o,
-  // Snoop channel, home to core
-  output core_mask_t                       snp_valid_o,
-  output snp_msg_t     [NumCores-1:0]      snp_o,
-  input  core_mask_t                       snp_credit_i,
-  // Response channel, home to agent
-  output port_mask_t                       hrsp_valid_o,
-  output hrsp_msg_t    [NumPorts-1:0]      hrsp_o,
-  input  port_mask_t                       hrsp_credit_i,
-  // Data channel, home to agent
-  output port_mask_t                       hdat_valid_o,
-  output hdat_msg_t    [NumPorts-1:0]      hdat_o,
-  input  port_mask_t                       hdat_credit_i,
-  // AXI4 master
-  output logic                             m_axi_awvalid_o,
-  input  logic                             m_axi_awready_i,
-  output axi_id_t                          m_axi_awid_o,
-  output axi_addr_t                        m_axi_awaddr_o,
-  output logic         [7:0]               m_axi_awlen_o,
-  output logic         [2:0]               m_axi_awsize_o,
-  output logic         [1:0]               m_axi_awburst_o,
-  output logic                             m_axi_wvalid_o,
-  input  logic                             m_axi_wready_i,
-  output logic         [AxiDataW-1:0]      m_axi_wdata_o,
-  output logic         [AxiStrbW-1:0]      m_axi_wstrb_o,
-  output logic                             m_axi_wlast_o,
-  input  logic                             m_axi_bvalid_i,
-  output logic                             m_axi_bready_o,
-  input  axi_id_t                          m_axi_bid_i,
-  input  logic         [1:0]               m_axi_bresp_i,
-  output logic                             m_axi_arvalid_o,
-  input  logic                             m_axi_arready_i,
-  output axi_id_t                          m_axi_arid_o,
-  output axi_addr_t                        m_axi_araddr_o,
-  output logic         [7:0]               m_axi_arlen_o,
-  output logic         [2:0]               m_axi_arsize_o,
-  output logic         [1:0]               m_axi_arburst_o,
-  input  logic                             m_axi_rvalid_i,
-  output logic                             m_axi_rready_o,
-  input  axi_id_t                          m_axi_rid_i,
-  input  logic         [AxiDataW-1:0]      m_axi_rdata_i,
-  input  logic         [1:0]               m_axi_rresp_i,
-  input  logic                             m_axi_rlast_i,
-  // Crypto engine
-  output logic                             cry_req_valid_o,
-  output cry_req_t                         cry_req_o,
-  input  logic                             cry_rsp_valid_i,
-  input  cry_rsp_t                         cry_rsp_i,
-  // APB4 slave
-  input  logic                             psel_i,
-  input  logic                             penable_i,
-  input  logic                             pwrite_i,
-  input  logic         [ApbAddrW-1:0]      paddr_i,
-  input  logic         [ApbDataW-1:0]      pwdata_i,
-  input  logic         [ApbDataW/8-1:0]    pstrb_i,
-  input  logic         [2:0]               pprot_i,
-  output logic         [ApbDataW-1:0]      prdata_o,
-  output logic                             pready_o,
-  output logic                             pslverr_o,
-  // Interrupt
-  output logic                             irq_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    // Request channel, agent to home
+    input  port_mask_t                  req_valid_i,
+    input  req_msg_t   [  NumPorts-1:0] req_i,
+    output port_mask_t                  req_credit_o,
+    // Response channel, agent to home
+    input  port_mask_t                  arsp_valid_i,
+    input  arsp_msg_t  [  NumPorts-1:0] arsp_i,
+    output port_mask_t                  arsp_credit_o,
+    // Data channel, agent to home
+    input  port_mask_t                  adat_valid_i,
+    input  adat_msg_t  [  NumPorts-1:0] adat_i,
+    output port_mask_t                  adat_credit_o,
+    // Snoop channel, home to core
+    output core_mask_t                  snp_valid_o,
+    output snp_msg_t   [  NumCores-1:0] snp_o,
+    input  core_mask_t                  snp_credit_i,
+    // Response channel, home to agent
+    output port_mask_t                  hrsp_valid_o,
+    output hrsp_msg_t  [  NumPorts-1:0] hrsp_o,
+    input  port_mask_t                  hrsp_credit_i,
+    // Data channel, home to agent
+    output port_mask_t                  hdat_valid_o,
+    output hdat_msg_t  [  NumPorts-1:0] hdat_o,
+    input  port_mask_t                  hdat_credit_i,
+    // AXI4 master
+    output logic                        m_axi_awvalid_o,
+    input  logic                        m_axi_awready_i,
+    output axi_id_t                     m_axi_awid_o,
+    output axi_addr_t                   m_axi_awaddr_o,
+    output logic       [           7:0] m_axi_awlen_o,
+    output logic       [           2:0] m_axi_awsize_o,
+    output logic       [           1:0] m_axi_awburst_o,
+    output logic                        m_axi_wvalid_o,
+    input  logic                        m_axi_wready_i,
+    output logic       [  AxiDataW-1:0] m_axi_wdata_o,
+    output logic       [  AxiStrbW-1:0] m_axi_wstrb_o,
+    output logic                        m_axi_wlast_o,
+    input  logic                        m_axi_bvalid_i,
+    output logic                        m_axi_bready_o,
+    input  axi_id_t                     m_axi_bid_i,
+    input  logic       [           1:0] m_axi_bresp_i,
+    output logic                        m_axi_arvalid_o,
+    input  logic                        m_axi_arready_i,
+    output axi_id_t                     m_axi_arid_o,
+    output axi_addr_t                   m_axi_araddr_o,
+    output logic       [           7:0] m_axi_arlen_o,
+    output logic       [           2:0] m_axi_arsize_o,
+    output logic       [           1:0] m_axi_arburst_o,
+    input  logic                        m_axi_rvalid_i,
+    output logic                        m_axi_rready_o,
+    input  axi_id_t                     m_axi_rid_i,
+    input  logic       [  AxiDataW-1:0] m_axi_rdata_i,
+    input  logic       [           1:0] m_axi_rresp_i,
+    input  logic                        m_axi_rlast_i,
+    // Crypto engine
+    output logic                        cry_req_valid_o,
+    output cry_req_t                    cry_req_o,
+    input  logic                        cry_rsp_valid_i,
+    input  cry_rsp_t                    cry_rsp_i,
+    // APB4 slave
+    input  logic                        psel_i,
+    input  logic                        penable_i,
+    input  logic                        pwrite_i,
+    input  logic       [  ApbAddrW-1:0] paddr_i,
+    input  logic       [  ApbDataW-1:0] pwdata_i,
+    input  logic       [ApbDataW/8-1:0] pstrb_i,
+    input  logic       [           2:0] pprot_i,
+    output logic       [  ApbDataW-1:0] prdata_o,
+    output logic                        pready_o,
+    output logic                        pslverr_o,
+    // Interrupt
+    output logic                        irq_o
 );
 
-  logic rst_n;
+  logic                                 rst_n;
 
   // Port and pipeline
-  port_mask_t                    port_req_valid;
-  req_info_t  [NumPorts-1:0]     port_req;
-  port_mask_t                    port_req_granted;
-  port_mask_t                    port_req_ready;
-  port_mask_t                    new_ok;
-  port_mask_t                    grant_ok;
-  port_mask_t                    port_retry;
-  port_mask_t                    credit_grant;
+  port_mask_t                           port_req_valid;
+  req_info_t       [      NumPorts-1:0] port_req;
+  port_mask_t                           port_req_granted;
+  port_mask_t                           port_req_ready;
+  port_mask_t                           new_ok;
+  port_mask_t                           grant_ok;
+  port_mask_t                           port_retry;
+  port_mask_t                           credit_grant;
 
   // Port and transaction unit
-  port_mask_t                    arsp_in_valid;
-  arsp_msg_t  [NumPorts-1:0]     arsp_in;
-  port_mask_t                    arsp_in_ready;
-  port_mask_t                    adat_in_valid;
-  adat_msg_t  [NumPorts-1:0]     adat_in;
-  port_mask_t                    adat_in_ready;
-  core_mask_t                    snp_out_valid;
-  snp_msg_t   [NumCores-1:0]     snp_out;
-  core_mask_t                    snp_out_ready;
-  port_mask_t                    hrsp_out_valid;
-  hrsp_msg_t  [NumPorts-1:0]     hrsp_out;
-  port_mask_t                    hrsp_out_ready;
-  port_mask_t                    hdat_out_valid;
-  hdat_msg_t  [NumPorts-1:0]     hdat_out;
-  port_mask_t                    hdat_out_ready;
+  port_mask_t                           arsp_in_valid;
+  arsp_msg_t       [      NumPorts-1:0] arsp_in;
+  port_mask_t                           arsp_in_ready;
+  port_mask_t                           adat_in_valid;
+  adat_msg_t       [      NumPorts-1:0] adat_in;
+  port_mask_t                           adat_in_ready;
+  core_mask_t                           snp_out_valid;
+  snp_msg_t        [      NumCores-1:0] snp_out;
+  core_mask_t                           snp_out_ready;
+  port_mask_t                           hrsp_out_valid;
+  hrsp_msg_t       [      NumPorts-1:0] hrsp_out;
+  port_mask_t                           hrsp_out_ready;
+  port_mask_t                           hdat_out_valid;
+  hdat_msg_t       [      NumPorts-1:0] hdat_out;
+  port_mask_t                           hdat_out_ready;
 
   // Tracker supply
-  trk_mask_t                     trk_release;
-  logic                          a_new_avail;
-  trk_idx_t                      a_trk_idx;
-  logic                          a_take;
-  logic                          a_take_granted;
-  port_idx_t                     a_take_port;
-  logic                          d_rsv_avail;
-  trk_idx_t                      d_rsv_idx;
-  logic                          d_take_rsv;
-  logic [TrkIdxW:0]              free_count;
+  trk_mask_t                            trk_release;
+  logic                                 a_new_avail;
+  trk_idx_t                             a_trk_idx;
+  logic                                 a_take;
+  logic                                 a_take_granted;
+  port_idx_t                            a_take_port;
+  logic                                 d_rsv_avail;
+  trk_idx_t                             d_rsv_idx;
+  logic                                 d_take_rsv;
+  logic            [         TrkIdxW:0] free_count;
 
   // Pipeline and transaction unit
-  logic                          wake_valid;
-  trk_idx_t                      wake_trk;
-  req_info_t                     wake_req;
-  logic                          wake_ready;
-  logic                          repair_valid;
-  trk_idx_t                      repair_trk;
-  line_addr_t                    repair_addr;
-  repair_info_t                  repair;
-  logic                          repair_ready;
-  logic                          repair_done;
-  trk_idx_t                      repair_done_trk;
-  trk_mask_t                     cam_valid;
-  line_addr_t [NumTrackers-1:0]  cam_addr;
-  trk_mask_t                     way_valid;
-  sf_set_t    [NumTrackers-1:0]  trk_set;
-  sf_way_t    [NumTrackers-1:0]  trk_way;
-  trk_mask_t                     retire;
-  trk_mask_t                     handover_valid;
-  trk_idx_t   [NumTrackers-1:0]  handover_idx;
-  logic                          alloc_valid;
-  trk_alloc_t                    alloc;
+  logic                                 wake_valid;
+  trk_idx_t                             wake_trk;
+  req_info_t                            wake_req;
+  logic                                 wake_ready;
+  logic                                 repair_valid;
+  trk_idx_t                             repair_trk;
+  line_addr_t                           repair_addr;
+  repair_info_t                         repair;
+  logic                                 repair_ready;
+  logic                                 repair_done;
+  trk_idx_t                             repair_done_trk;
+  trk_mask_t                            cam_valid;
+  line_addr_t      [   NumTrackers-1:0] cam_addr;
+  trk_mask_t                            way_valid;
+  sf_set_t         [   NumTrackers-1:0] trk_set;
+  sf_way_t         [   NumTrackers-1:0] trk_way;
+  trk_mask_t                            retire;
+  trk_mask_t                            handover_valid;
+  trk_idx_t        [   NumTrackers-1:0] handover_idx;
+  logic                                 alloc_valid;
+  trk_alloc_t                           alloc;
 
   // Snoop filter
-  logic                          sf_busy;
-  logic                          sf_rd_en;
-  sf_set_t                       sf_rd_set;
-  sf_set_entries_t               sf_rd_entries;
-  sf_way_mask_t                  sf_rd_ce;
-  sf_way_mask_t                  sf_rd_ue;
-  logic                          sf_wr_en;
-  sf_set_t                       sf_wr_set;
-  sf_set_entries_t               sf_wr_entries;
-  logic                          scrub_req;
-  sf_set_t                       scrub_set;
-  logic                          scrub_ack;
+  logic                                 sf_busy;
+  logic                                 sf_rd_en;
+  sf_set_t                              sf_rd_set;
+  sf_set_entries_t                      sf_rd_entries;
+  sf_way_mask_t                         sf_rd_ce;
+  sf_way_mask_t                         sf_rd_ue;
+  logic                                 sf_wr_en;
+  sf_set_t                              sf_wr_set;
+  sf_set_entries_t                      sf_wr_entries;
+  logic                                 scrub_req;
+  sf_set_t                              scrub_set;
+  logic                                 scrub_ack;
 
   // Memory port
-  logic                          mrd_req_valid;
-  mem_req_t                      mrd_req;
-  logic                          mrd_req_ready;
-  logic                          mrd_beat_valid;
-  mem_rd_beat_t                  mrd_beat;
-  logic                          mrd_beat_ready;
-  logic                          mrd_done_valid;
-  mem_done_t                     mrd_done;
-  logic                          mwr_req_valid;
-  mem_req_t                      mwr_req;
-  logic                          mwr_req_ready;
-  logic                          buf_rd_valid;
-  buf_rd_req_t                   buf_rd;
-  logic                          buf_rd_ready;
-  beat_t                         buf_rd_data;
-  logic                          mwr_done_valid;
-  mem_done_t                     mwr_done;
-  line_addr_t                    wfail_addr;
-  logic                          wfail_hit;
+  logic                                 mrd_req_valid;
+  mem_req_t                             mrd_req;
+  logic                                 mrd_req_ready;
+  logic                                 mrd_beat_valid;
+  mem_rd_beat_t                         mrd_beat;
+  logic                                 mrd_beat_ready;
+  logic                                 mrd_done_valid;
+  mem_done_t                            mrd_done;
+  logic                                 mwr_req_valid;
+  mem_req_t                             mwr_req;
+  logic                                 mwr_req_ready;
+  logic                                 buf_rd_valid;
+  buf_rd_req_t                          buf_rd;
+  logic                                 buf_rd_ready;
+  beat_t                                buf_rd_data;
+  logic                                 mwr_done_valid;
+  mem_done_t                            mwr_done;
+  line_addr_t                           wfail_addr;
+  logic                                 wfail_hit;
 
   // Metadata cache requests, not yet built
-  logic                          md_rd_req_ready;
-  logic                          md_rd_beat_valid;
-  mem_rd_beat_t                  md_rd_beat;
-  logic                          md_rd_done_valid;
-  mem_done_t                     md_rd_done;
-  logic                          md_wr_req_ready;
-  logic                          md_wr_done_valid;
-  mem_done_t                     md_wr_done;
+  logic                                 md_rd_req_ready;
+  logic                                 md_rd_beat_valid;
+  mem_rd_beat_t                         md_rd_beat;
+  logic                                 md_rd_done_valid;
+  mem_done_t                            md_rd_done;
+  logic                                 md_wr_req_ready;
+  logic                                 md_wr_done_valid;
+  mem_done_t                            md_wr_done;
 
   // Errors
-  logic        [NumErrSources-1:0] err_valid;
-  err_report_t [NumErrSources-1:0] err;
-  err_record_t [NumErrRecords-1:0] records;
-  logic [ErrCountW-1:0]          overflow_count;
-  logic [ErrCountW-1:0]          correctable_count;
-  logic [NumErrRecords-1:0]      record_clear;
-  logic                          overflow_clear;
-  logic [NumErrClasses-1:0]      irq_enable;
-  logic                          irq;
-  logic [NumKeyIds-1:0]          keyid_policy;
-  logic [NumKeyIds-1:0]          keyid_unlock;
-  logic [NumKeyIds-1:0]          keyid_locked;
-  logic [NumRegions-1:0]         region_unlock;
-  logic [NumRegions-1:0]         region_locked;
+  logic            [ NumErrSources-1:0] err_valid;
+  err_report_t     [ NumErrSources-1:0] err;
+  err_record_t     [ NumErrRecords-1:0] records;
+  logic            [     ErrCountW-1:0] overflow_count;
+  logic            [     ErrCountW-1:0] correctable_count;
+  logic            [ NumErrRecords-1:0] record_clear;
+  logic                                 overflow_clear;
+  logic                                 correctable_clear;
+  logic            [          SfWayW:0] correctable_extra;
+  logic            [ NumErrClasses-1:0] irq_enable;
+  logic                                 irq;
+  logic            [     NumKeyIds-1:0] keyid_policy;
+  logic            [     NumKeyIds-1:0] keyid_unlock;
+  logic            [     NumKeyIds-1:0] keyid_locked;
+  logic            [    NumRegions-1:0] region_unlock;
+  logic            [    NumRegions-1:0] region_locked;
 
   // Configuration
-  logic [SnpTimeoutW-1:0]        snp_timeout;
-  logic [ScrubIntervalW-1:0]     scrub_interval;
-  axi_addr_t                     md_base;
-  keyid_t                        tree_keyid;
-  region_mode_e [NumRegions-1:0] region_mode;
+  logic            [   SnpTimeoutW-1:0] snp_timeout;
+  logic            [ScrubIntervalW-1:0] scrub_interval;
+  axi_addr_t                            md_base;
+  keyid_t                               tree_keyid;
+  region_mode_e    [    NumRegions-1:0] region_mode;
+  region_mode_e    [    NumRegions-1:0] region_mode_active;
 
   // Status
-  logic                          init_done_q;
-  logic                          pipe_idle;
-  logic                          txn_idle;
-  logic                          mem_idle;
+  logic                                 init_done_q;
+  logic                                 pipe_idle;
+  logic                                 txn_idle;
+  logic                                 mem_idle;
 
   // Reset release
   nhn_rst_sync u_rst_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .rst_no(rst_n)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
   );
 
   // Mark the end of the post-reset clear
@@ -247,11 +250,11 @@ module nhn_top
     logic     snp_out_ready_p;
 
     if (IsCore) begin : g_core
-      assign snp_valid_o[p]  = snp_valid;
-      assign snp_o[p]        = snp;
-      assign snp_credit      = snp_credit_i[p];
-      assign snp_out_valid_p = snp_out_valid[p];
-      assign snp_out_p       = snp_out[p];
+      assign snp_valid_o[p]   = snp_valid;
+      assign snp_o[p]         = snp;
+      assign snp_credit       = snp_credit_i[p];
+      assign snp_out_valid_p  = snp_out_valid[p];
+      assign snp_out_p        = snp_out[p];
       assign snp_out_ready[p] = snp_out_ready_p;
     end else begin : g_io
       assign snp_credit      = 1'b0;
@@ -260,286 +263,291 @@ module nhn_top
     end
 
     nhn_port #(
-      .PortIdx(port_idx_t'(p)),
-      .IsCore (IsCore)
+        .PortIdx(port_idx_t'(p)),
+        .IsCore (IsCore)
     ) u_port (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_n),
-      .init_done_i       (init_done_q),
-      .req_valid_i       (req_valid_i[p]),
-      .req_i             (req_i[p]),
-      .req_credit_o      (req_credit_o[p]),
-      .arsp_valid_i      (arsp_valid_i[p]),
-      .arsp_i            (arsp_i[p]),
-      .arsp_credit_o     (arsp_credit_o[p]),
-      .adat_valid_i      (adat_valid_i[p]),
-      .adat_i            (adat_i[p]),
-      .adat_credit_o     (adat_credit_o[p]),
-      .snp_valid_o       (snp_valid),
-      .snp_o             (snp),
-      .snp_credit_i      (snp_credit),
-      .hrsp_valid_o      (hrsp_valid_o[p]),
-      .hrsp_o            (hrsp_o[p]),
-      .hrsp_credit_i     (hrsp_credit_i[p]),
-      .hdat_valid_o      (hdat_valid_o[p]),
-      .hdat_o            (hdat_o[p]),
-      .hdat_credit_i     (hdat_credit_i[p]),
-      .pipe_req_valid_o  (port_req_valid[p]),
-      .pipe_req_o        (port_req[p]),
-      .pipe_req_granted_o(port_req_granted[p]),
-      .pipe_req_ready_i  (port_req_ready[p]),
-      .new_ok_i          (new_ok[p]),
-      .grant_ok_i        (grant_ok[p]),
-      .retry_o           (port_retry[p]),
-      .credit_grant_i    (credit_grant[p]),
-      .arsp_in_valid_o   (arsp_in_valid[p]),
-      .arsp_in_o         (arsp_in[p]),
-      .arsp_in_ready_i   (arsp_in_ready[p]),
-      .adat_in_valid_o   (adat_in_valid[p]),
-      .adat_in_o         (adat_in[p]),
-      .adat_in_ready_i   (adat_in_ready[p]),
-      .snp_out_valid_i   (snp_out_valid_p),
-      .snp_out_i         (snp_out_p),
-      .snp_out_ready_o   (snp_out_ready_p),
-      .hrsp_out_valid_i  (hrsp_out_valid[p]),
-      .hrsp_out_i        (hrsp_out[p]),
-      .hrsp_out_ready_o  (hrsp_out_ready[p]),
-      .hdat_out_valid_i  (hdat_out_valid[p]),
-      .hdat_out_i        (hdat_out[p]),
-      .hdat_out_ready_o  (hdat_out_ready[p])
+        .clk_i             (clk_i),
+        .rst_ni            (rst_n),
+        .init_done_i       (init_done_q),
+        .req_valid_i       (req_valid_i[p]),
+        .req_i             (req_i[p]),
+        .req_credit_o      (req_credit_o[p]),
+        .arsp_valid_i      (arsp_valid_i[p]),
+        .arsp_i            (arsp_i[p]),
+        .arsp_credit_o     (arsp_credit_o[p]),
+        .adat_valid_i      (adat_valid_i[p]),
+        .adat_i            (adat_i[p]),
+        .adat_credit_o     (adat_credit_o[p]),
+        .snp_valid_o       (snp_valid),
+        .snp_o             (snp),
+        .snp_credit_i      (snp_credit),
+        .hrsp_valid_o      (hrsp_valid_o[p]),
+        .hrsp_o            (hrsp_o[p]),
+        .hrsp_credit_i     (hrsp_credit_i[p]),
+        .hdat_valid_o      (hdat_valid_o[p]),
+        .hdat_o            (hdat_o[p]),
+        .hdat_credit_i     (hdat_credit_i[p]),
+        .pipe_req_valid_o  (port_req_valid[p]),
+        .pipe_req_o        (port_req[p]),
+        .pipe_req_granted_o(port_req_granted[p]),
+        .pipe_req_ready_i  (port_req_ready[p]),
+        .new_ok_i          (new_ok[p]),
+        .grant_ok_i        (grant_ok[p]),
+        .retry_o           (port_retry[p]),
+        .credit_grant_i    (credit_grant[p]),
+        .arsp_in_valid_o   (arsp_in_valid[p]),
+        .arsp_in_o         (arsp_in[p]),
+        .arsp_in_ready_i   (arsp_in_ready[p]),
+        .adat_in_valid_o   (adat_in_valid[p]),
+        .adat_in_o         (adat_in[p]),
+        .adat_in_ready_i   (adat_in_ready[p]),
+        .snp_out_valid_i   (snp_out_valid_p),
+        .snp_out_i         (snp_out_p),
+        .snp_out_ready_o   (snp_out_ready_p),
+        .hrsp_out_valid_i  (hrsp_out_valid[p]),
+        .hrsp_out_i        (hrsp_out[p]),
+        .hrsp_out_ready_o  (hrsp_out_ready[p]),
+        .hdat_out_valid_i  (hdat_out_valid[p]),
+        .hdat_out_i        (hdat_out[p]),
+        .hdat_out_ready_o  (hdat_out_ready[p])
     );
   end
 
   // Tracker supply and retry queue
   nhn_trk_supply u_trk_supply (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_n),
-    .trk_release_i   (trk_release),
-    .a_new_avail_o   (a_new_avail),
-    .a_trk_idx_o     (a_trk_idx),
-    .a_take_i        (a_take),
-    .a_take_granted_i(a_take_granted),
-    .a_take_port_i   (a_take_port),
-    .d_rsv_avail_o   (d_rsv_avail),
-    .d_rsv_idx_o     (d_rsv_idx),
-    .d_take_rsv_i    (d_take_rsv),
-    .new_ok_o        (new_ok),
-    .grant_ok_o      (grant_ok),
-    .retry_i         (port_retry),
-    .credit_grant_o  (credit_grant),
-    .seq_active_i    (1'b0),
-    .flush_mode_i    (1'b0),
-    .free_count_o    (free_count)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .trk_release_i   (trk_release),
+      .a_new_avail_o   (a_new_avail),
+      .a_trk_idx_o     (a_trk_idx),
+      .a_take_i        (a_take),
+      .a_take_granted_i(a_take_granted),
+      .a_take_port_i   (a_take_port),
+      .d_rsv_avail_o   (d_rsv_avail),
+      .d_rsv_idx_o     (d_rsv_idx),
+      .d_take_rsv_i    (d_take_rsv),
+      .new_ok_o        (new_ok),
+      .grant_ok_o      (grant_ok),
+      .retry_i         (port_retry),
+      .credit_grant_o  (credit_grant),
+      .seq_active_i    (1'b0),
+      .flush_mode_i    (1'b0),
+      .free_count_o    (free_count)
   );
 
   // Request pipeline
   nhn_req_pipe u_req_pipe (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_n),
-    .port_req_valid_i  (port_req_valid),
-    .port_req_i        (port_req),
-    .port_req_granted_i(port_req_granted),
-    .port_req_ready_o  (port_req_ready),
-    .a_new_avail_i     (a_new_avail),
-    .a_trk_idx_i       (a_trk_idx),
-    .a_take_o          (a_take),
-    .a_take_granted_o  (a_take_granted),
-    .a_take_port_o     (a_take_port),
-    .d_rsv_avail_i     (d_rsv_avail),
-    .d_rsv_idx_i       (d_rsv_idx),
-    .d_take_rsv_o      (d_take_rsv),
-    .wake_valid_i      (wake_valid),
-    .wake_trk_i        (wake_trk),
-    .wake_req_i        (wake_req),
-    .wake_ready_o      (wake_ready),
-    .repair_valid_i    (repair_valid),
-    .repair_trk_i      (repair_trk),
-    .repair_addr_i     (repair_addr),
-    .repair_i          (repair),
-    .repair_ready_o    (repair_ready),
-    .repair_done_o     (repair_done),
-    .repair_done_trk_o (repair_done_trk),
-    .cam_valid_i       (cam_valid),
-    .cam_addr_i        (cam_addr),
-    .way_valid_i       (way_valid),
-    .trk_set_i         (trk_set),
-    .trk_way_i         (trk_way),
-    .retire_i          (retire),
-    .handover_valid_i  (handover_valid),
-    .handover_idx_i    (handover_idx),
-    .alloc_valid_o     (alloc_valid),
-    .alloc_o           (alloc),
-    .sf_rd_en_o        (sf_rd_en),
-    .sf_rd_set_o       (sf_rd_set),
-    .sf_rd_entries_i   (sf_rd_entries),
-    .sf_rd_ce_i        (sf_rd_ce),
-    .sf_rd_ue_i        (sf_rd_ue),
-    .sf_wr_en_o        (sf_wr_en),
-    .sf_wr_set_o       (sf_wr_set),
-    .sf_wr_entries_o   (sf_wr_entries),
-    .sf_busy_i         (sf_busy),
-    .scrub_req_i       (scrub_req),
-    .scrub_set_i       (scrub_set),
-    .scrub_ack_o       (scrub_ack),
-    .region_mode_i     (region_mode),
-    .region_locked_i   (region_locked),
-    .keyid_locked_i    (keyid_locked),
-    .err_valid_o       (err_valid[ErrSrcPipe]),
-    .err_o             (err[ErrSrcPipe]),
-    .idle_o            (pipe_idle)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .port_req_valid_i  (port_req_valid),
+      .port_req_i        (port_req),
+      .port_req_granted_i(port_req_granted),
+      .port_req_ready_o  (port_req_ready),
+      .a_new_avail_i     (a_new_avail),
+      .a_trk_idx_i       (a_trk_idx),
+      .a_take_o          (a_take),
+      .a_take_granted_o  (a_take_granted),
+      .a_take_port_o     (a_take_port),
+      .d_rsv_avail_i     (d_rsv_avail),
+      .d_rsv_idx_i       (d_rsv_idx),
+      .d_take_rsv_o      (d_take_rsv),
+      .wake_valid_i      (wake_valid),
+      .wake_trk_i        (wake_trk),
+      .wake_req_i        (wake_req),
+      .wake_ready_o      (wake_ready),
+      .repair_valid_i    (repair_valid),
+      .repair_trk_i      (repair_trk),
+      .repair_addr_i     (repair_addr),
+      .repair_i          (repair),
+      .repair_ready_o    (repair_ready),
+      .repair_done_o     (repair_done),
+      .repair_done_trk_o (repair_done_trk),
+      .cam_valid_i       (cam_valid),
+      .cam_addr_i        (cam_addr),
+      .way_valid_i       (way_valid),
+      .trk_set_i         (trk_set),
+      .trk_way_i         (trk_way),
+      .retire_i          (retire),
+      .handover_valid_i  (handover_valid),
+      .handover_idx_i    (handover_idx),
+      .alloc_valid_o     (alloc_valid),
+      .alloc_o           (alloc),
+      .sf_rd_en_o        (sf_rd_en),
+      .sf_rd_set_o       (sf_rd_set),
+      .sf_rd_entries_i   (sf_rd_entries),
+      .sf_rd_ce_i        (sf_rd_ce),
+      .sf_rd_ue_i        (sf_rd_ue),
+      .sf_wr_en_o        (sf_wr_en),
+      .sf_wr_set_o       (sf_wr_set),
+      .sf_wr_entries_o   (sf_wr_entries),
+      .sf_busy_i         (sf_busy),
+      .scrub_req_i       (scrub_req),
+      .scrub_set_i       (scrub_set),
+      .scrub_ack_o       (scrub_ack),
+      .region_mode_i     (region_mode_active),
+      .region_locked_i   (region_locked),
+      .keyid_locked_i    (keyid_locked),
+      .err_valid_o       (err_valid[ErrSrcPipe]),
+      .err_o             (err[ErrSrcPipe]),
+      .ce_extra_o        (correctable_extra),
+      .idle_o            (pipe_idle)
   );
 
   // Snoop filter
   nhn_sf u_sf (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_n),
-    .clear_req_i     (1'b0),
-    .busy_o          (sf_busy),
-    .rd_en_i         (sf_rd_en),
-    .rd_set_i        (sf_rd_set),
-    .rd_entries_o    (sf_rd_entries),
-    .rd_ce_o         (sf_rd_ce),
-    .rd_ue_o         (sf_rd_ue),
-    .wr_en_i         (sf_wr_en),
-    .wr_set_i        (sf_wr_set),
-    .wr_entries_i    (sf_wr_entries),
-    .scrub_interval_i(scrub_interval),
-    .scrub_req_o     (scrub_req),
-    .scrub_set_o     (scrub_set),
-    .scrub_ack_i     (scrub_ack)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .clear_req_i     (1'b0),
+      .busy_o          (sf_busy),
+      .rd_en_i         (sf_rd_en),
+      .rd_set_i        (sf_rd_set),
+      .rd_entries_o    (sf_rd_entries),
+      .rd_ce_o         (sf_rd_ce),
+      .rd_ue_o         (sf_rd_ue),
+      .wr_en_i         (sf_wr_en),
+      .wr_set_i        (sf_wr_set),
+      .wr_entries_i    (sf_wr_entries),
+      .scrub_interval_i(scrub_interval),
+      .scrub_req_o     (scrub_req),
+      .scrub_set_o     (scrub_set),
+      .scrub_ack_i     (scrub_ack)
   );
 
   // Trackers, snoop engine and data buffer
   nhn_txn u_txn (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_n),
-    .alloc_valid_i    (alloc_valid),
-    .alloc_i          (alloc),
-    .cam_valid_o      (cam_valid),
-    .cam_addr_o       (cam_addr),
-    .way_valid_o      (way_valid),
-    .trk_set_o        (trk_set),
-    .trk_way_o        (trk_way),
-    .retire_o         (retire),
-    .handover_valid_o (handover_valid),
-    .handover_idx_o   (handover_idx),
-    .wake_valid_o     (wake_valid),
-    .wake_trk_o       (wake_trk),
-    .wake_req_o       (wake_req),
-    .wake_ready_i     (wake_ready),
-    .repair_valid_o   (repair_valid),
-    .repair_trk_o     (repair_trk),
-    .repair_addr_o    (repair_addr),
-    .repair_o         (repair),
-    .repair_ready_i   (repair_ready),
-    .repair_done_i    (repair_done),
-    .repair_done_trk_i(repair_done_trk),
-    .trk_release_o    (trk_release),
-    .arsp_in_valid_i  (arsp_in_valid),
-    .arsp_in_i        (arsp_in),
-    .arsp_in_ready_o  (arsp_in_ready),
-    .adat_in_valid_i  (adat_in_valid),
-    .adat_in_i        (adat_in),
-    .adat_in_ready_o  (adat_in_ready),
-    .snp_out_valid_o  (snp_out_valid),
-    .snp_out_o        (snp_out),
-    .snp_out_ready_i  (snp_out_ready),
-    .hrsp_out_valid_o (hrsp_out_valid),
-    .hrsp_out_o       (hrsp_out),
-    .hrsp_out_ready_i (hrsp_out_ready),
-    .hdat_out_valid_o (hdat_out_valid),
-    .hdat_out_o       (hdat_out),
-    .hdat_out_ready_i (hdat_out_ready),
-    .mrd_req_valid_o  (mrd_req_valid),
-    .mrd_req_o        (mrd_req),
-    .mrd_req_ready_i  (mrd_req_ready),
-    .mrd_beat_valid_i (mrd_beat_valid),
-    .mrd_beat_i       (mrd_beat),
-    .mrd_beat_ready_o (mrd_beat_ready),
-    .mrd_done_valid_i (mrd_done_valid),
-    .mrd_done_i       (mrd_done),
-    .mwr_req_valid_o  (mwr_req_valid),
-    .mwr_req_o        (mwr_req),
-    .mwr_req_ready_i  (mwr_req_ready),
-    .buf_rd_valid_i   (buf_rd_valid),
-    .buf_rd_i         (buf_rd),
-    .buf_rd_ready_o   (buf_rd_ready),
-    .buf_rd_data_o    (buf_rd_data),
-    .mwr_done_valid_i (mwr_done_valid),
-    .mwr_done_i       (mwr_done),
-    .snp_timeout_i    (snp_timeout),
-    .err_valid_o      (err_valid[ErrSrcTxn]),
-    .err_o            (err[ErrSrcTxn]),
-    .idle_o           (txn_idle)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .alloc_valid_i    (alloc_valid),
+      .alloc_i          (alloc),
+      .cam_valid_o      (cam_valid),
+      .cam_addr_o       (cam_addr),
+      .way_valid_o      (way_valid),
+      .trk_set_o        (trk_set),
+      .trk_way_o        (trk_way),
+      .retire_o         (retire),
+      .handover_valid_o (handover_valid),
+      .handover_idx_o   (handover_idx),
+      .wake_valid_o     (wake_valid),
+      .wake_trk_o       (wake_trk),
+      .wake_req_o       (wake_req),
+      .wake_ready_i     (wake_ready),
+      .repair_valid_o   (repair_valid),
+      .repair_trk_o     (repair_trk),
+      .repair_addr_o    (repair_addr),
+      .repair_o         (repair),
+      .repair_ready_i   (repair_ready),
+      .repair_done_i    (repair_done),
+      .repair_done_trk_i(repair_done_trk),
+      .trk_release_o    (trk_release),
+      .arsp_in_valid_i  (arsp_in_valid),
+      .arsp_in_i        (arsp_in),
+      .arsp_in_ready_o  (arsp_in_ready),
+      .adat_in_valid_i  (adat_in_valid),
+      .adat_in_i        (adat_in),
+      .adat_in_ready_o  (adat_in_ready),
+      .snp_out_valid_o  (snp_out_valid),
+      .snp_out_o        (snp_out),
+      .snp_out_ready_i  (snp_out_ready),
+      .hrsp_out_valid_o (hrsp_out_valid),
+      .hrsp_out_o       (hrsp_out),
+      .hrsp_out_ready_i (hrsp_out_ready),
+      .hdat_out_valid_o (hdat_out_valid),
+      .hdat_out_o       (hdat_out),
+      .hdat_out_ready_i (hdat_out_ready),
+      .mrd_req_valid_o  (mrd_req_valid),
+      .mrd_req_o        (mrd_req),
+      .mrd_req_ready_i  (mrd_req_ready),
+      .mrd_beat_valid_i (mrd_beat_valid),
+      .mrd_beat_i       (mrd_beat),
+      .mrd_beat_ready_o (mrd_beat_ready),
+      .mrd_done_valid_i (mrd_done_valid),
+      .mrd_done_i       (mrd_done),
+      .mwr_req_valid_o  (mwr_req_valid),
+      .mwr_req_o        (mwr_req),
+      .mwr_req_ready_i  (mwr_req_ready),
+      .buf_rd_valid_i   (buf_rd_valid),
+      .buf_rd_i         (buf_rd),
+      .buf_rd_ready_o   (buf_rd_ready),
+      .buf_rd_data_o    (buf_rd_data),
+      .mwr_done_valid_i (mwr_done_valid),
+      .mwr_done_i       (mwr_done),
+      .snp_timeout_i    (snp_timeout),
+      .err_valid_o      (err_valid[ErrSrcTxn]),
+      .err_o            (err[ErrSrcTxn]),
+      .idle_o           (txn_idle)
   );
 
   // Memory port
   nhn_mem_port u_mem_port (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_n),
-    .mrd_req_valid_i   (mrd_req_valid),
-    .mrd_req_i         (mrd_req),
-    .mrd_req_ready_o   (mrd_req_ready),
-    .mrd_beat_valid_o  (mrd_beat_valid),
-    .mrd_beat_o        (mrd_beat),
-    .mrd_beat_ready_i  (mrd_beat_ready),
-    .mrd_done_valid_o  (mrd_done_valid),
-    .mrd_done_o        (mrd_done),
-    .mwr_req_valid_i   (mwr_req_valid),
-    .mwr_req_i         (mwr_req),
-    .mwr_req_ready_o   (mwr_req_ready),
-    .buf_rd_valid_o    (buf_rd_valid),
-    .buf_rd_o          (buf_rd),
-    .buf_rd_ready_i    (buf_rd_ready),
-    .buf_rd_data_i     (buf_rd_data),
-    .mwr_done_valid_o  (mwr_done_valid),
-    .mwr_done_o        (mwr_done),
-    .md_rd_req_valid_i (1'b0),
-    .md_rd_req_i       ('0),
-    .md_rd_req_ready_o (md_rd_req_ready),
-    .md_rd_beat_valid_o(md_rd_beat_valid),
-    .md_rd_beat_o      (md_rd_beat),
-    .md_rd_done_valid_o(md_rd_done_valid),
-    .md_rd_done_o      (md_rd_done),
-    .md_wr_req_valid_i (1'b0),
-    .md_wr_req_i       ('0),
-    .md_wr_data_i      ('0),
-    .md_wr_req_ready_o (md_wr_req_ready),
-    .md_wr_done_valid_o(md_wr_done_valid),
-    .md_wr_done_o      (md_wr_done),
-    .wfail_addr_o      (wfail_addr),
-    .wfail_hit_i       (wfail_hit),
-    .m_axi_awvalid_o   (m_axi_awvalid_o),
-    .m_axi_awready_i   (m_axi_awready_i),
-    .m_axi_awid_o      (m_axi_awid_o),
-    .m_axi_awaddr_o    (m_axi_awaddr_o),
-    .m_axi_awlen_o     (m_axi_awlen_o),
-    .m_axi_awsize_o    (m_axi_awsize_o),
-    .m_axi_awburst_o   (m_axi_awburst_o),
-    .m_axi_wvalid_o    (m_axi_wvalid_o),
-    .m_axi_wready_i    (m_axi_wready_i),
-    .m_axi_wdata_o     (m_axi_wdata_o),
-    .m_axi_wstrb_o     (m_axi_wstrb_o),
-    .m_axi_wlast_o     (m_axi_wlast_o),
-    .m_axi_bvalid_i    (m_axi_bvalid_i),
-    .m_axi_bready_o    (m_axi_bready_o),
-    .m_axi_bid_i       (m_axi_bid_i),
-    .m_axi_bresp_i     (m_axi_bresp_i),
-    .m_axi_arvalid_o   (m_axi_arvalid_o),
-    .m_axi_arready_i   (m_axi_arready_i),
-    .m_axi_arid_o      (m_axi_arid_o),
-    .m_axi_araddr_o    (m_axi_araddr_o),
-    .m_axi_arlen_o     (m_axi_arlen_o),
-    .m_axi_arsize_o    (m_axi_arsize_o),
-    .m_axi_arburst_o   (m_axi_arburst_o),
-    .m_axi_rvalid_i    (m_axi_rvalid_i),
-    .m_axi_rready_o    (m_axi_rready_o),
-    .m_axi_rid_i       (m_axi_rid_i),
-    .m_axi_rdata_i     (m_axi_rdata_i),
-    .m_axi_rresp_i     (m_axi_rresp_i),
-    .m_axi_rlast_i     (m_axi_rlast_i),
-    .idle_o            (mem_idle)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .mrd_req_valid_i   (mrd_req_valid),
+      .mrd_req_i         (mrd_req),
+      .mrd_req_ready_o   (mrd_req_ready),
+      .mrd_beat_valid_o  (mrd_beat_valid),
+      .mrd_beat_o        (mrd_beat),
+      .mrd_beat_ready_i  (mrd_beat_ready),
+      .mrd_done_valid_o  (mrd_done_valid),
+      .mrd_done_o        (mrd_done),
+      .mwr_req_valid_i   (mwr_req_valid),
+      .mwr_req_i         (mwr_req),
+      .mwr_req_ready_o   (mwr_req_ready),
+      .buf_rd_valid_o    (buf_rd_valid),
+      .buf_rd_o          (buf_rd),
+      .buf_rd_ready_i    (buf_rd_ready),
+      .buf_rd_data_i     (buf_rd_data),
+      .mwr_done_valid_o  (mwr_done_valid),
+      .mwr_done_o        (mwr_done),
+      .md_rd_req_valid_i (1'b0),
+      .md_rd_req_i       ('0),
+      .md_rd_req_ready_o (md_rd_req_ready),
+      .md_rd_beat_valid_o(md_rd_beat_valid),
+      .md_rd_beat_o      (md_rd_beat),
+      .md_rd_done_valid_o(md_rd_done_valid),
+      .md_rd_done_o      (md_rd_done),
+      .md_wr_req_valid_i (1'b0),
+      .md_wr_req_i       ('0),
+      .md_wr_data_i      ('0),
+      .md_wr_req_ready_o (md_wr_req_ready),
+      .md_wr_done_valid_o(md_wr_done_valid),
+      .md_wr_done_o      (md_wr_done),
+      .wfail_addr_o      (wfail_addr),
+      .wfail_hit_i       (wfail_hit),
+      .m_axi_awvalid_o   (m_axi_awvalid_o),
+      .m_axi_awready_i   (m_axi_awready_i),
+      .m_axi_awid_o      (m_axi_awid_o),
+      .m_axi_awaddr_o    (m_axi_awaddr_o),
+      .m_axi_awlen_o     (m_axi_awlen_o),
+      .m_axi_awsize_o    (m_axi_awsize_o),
+      .m_axi_awburst_o   (m_axi_awburst_o),
+      .m_axi_wvalid_o    (m_axi_wvalid_o),
+      .m_axi_wready_i    (m_axi_wready_i),
+      .m_axi_wdata_o     (m_axi_wdata_o),
+      .m_axi_wstrb_o     (m_axi_wstrb_o),
+      .m_axi_wlast_o     (m_axi_wlast_o),
+      .m_axi_bvalid_i    (m_axi_bvalid_i),
+      .m_axi_bready_o    (m_axi_bready_o),
+      .m_axi_bid_i       (m_axi_bid_i),
+      .m_axi_bresp_i     (m_axi_bresp_i),
+      .m_axi_arvalid_o   (m_axi_arvalid_o),
+      .m_axi_arready_i   (m_axi_arready_i),
+      .m_axi_arid_o      (m_axi_arid_o),
+      .m_axi_araddr_o    (m_axi_araddr_o),
+      .m_axi_arlen_o     (m_axi_arlen_o),
+      .m_axi_arsize_o    (m_axi_arsize_o),
+      .m_axi_arburst_o   (m_axi_arburst_o),
+      .m_axi_rvalid_i    (m_axi_rvalid_i),
+      .m_axi_rready_o    (m_axi_rready_o),
+      .m_axi_rid_i       (m_axi_rid_i),
+      .m_axi_rdata_i     (m_axi_rdata_i),
+      .m_axi_rresp_i     (m_axi_rresp_i),
+      .m_axi_rlast_i     (m_axi_rlast_i),
+      .idle_o            (mem_idle)
   );
+
+  // Keep every region in plaintext until region initialization exists. The
+  // stored modes only read back, so the ownership check stays inactive.
+  assign region_mode_active   = '{default: ModePlain};
 
   // Metadata and crypto requests are not built yet
   assign err_valid[ErrSrcMem] = 1'b0;
@@ -549,61 +557,64 @@ module nhn_top
 
   // Error unit
   nhn_err_unit u_err_unit (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_n),
-    .err_valid_i        (err_valid),
-    .err_i              (err),
-    .records_o          (records),
-    .overflow_count_o   (overflow_count),
-    .correctable_count_o(correctable_count),
-    .record_clear_i     (record_clear),
-    .overflow_clear_i   (overflow_clear),
-    .irq_enable_i       (irq_enable),
-    .irq_o              (irq),
-    .keyid_policy_i     (keyid_policy),
-    .keyid_unlock_i     (keyid_unlock),
-    .keyid_locked_o     (keyid_locked),
-    .region_unlock_i    (region_unlock),
-    .region_locked_o    (region_locked),
-    .wfail_addr_i       (wfail_addr),
-    .wfail_hit_o        (wfail_hit)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .err_valid_i        (err_valid),
+      .err_i              (err),
+      .records_o          (records),
+      .overflow_count_o   (overflow_count),
+      .correctable_count_o(correctable_count),
+      .record_clear_i     (record_clear),
+      .overflow_clear_i   (overflow_clear),
+      .correctable_clear_i(correctable_clear),
+      .correctable_extra_i(correctable_extra),
+      .irq_enable_i       (irq_enable),
+      .irq_o              (irq),
+      .keyid_policy_i     (keyid_policy),
+      .keyid_unlock_i     (keyid_unlock),
+      .keyid_locked_o     (keyid_locked),
+      .region_unlock_i    (region_unlock),
+      .region_locked_o    (region_locked),
+      .wfail_addr_i       (wfail_addr),
+      .wfail_hit_o        (wfail_hit)
   );
 
   assign irq_o = irq;
 
   // Registers
   nhn_regs u_regs (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_n),
-    .psel_i             (psel_i),
-    .penable_i          (penable_i),
-    .pwrite_i           (pwrite_i),
-    .paddr_i            (paddr_i),
-    .pwdata_i           (pwdata_i),
-    .pstrb_i            (pstrb_i),
-    .pprot_i            (pprot_i),
-    .prdata_o           (prdata_o),
-    .pready_o           (pready_o),
-    .pslverr_o          (pslverr_o),
-    .init_done_i        (init_done_q),
-    .idle_i             (pipe_idle && txn_idle && mem_idle),
-    .snp_timeout_o      (snp_timeout),
-    .scrub_interval_o   (scrub_interval),
-    .md_base_o          (md_base),
-    .tree_keyid_o       (tree_keyid),
-    .region_mode_o      (region_mode),
-    .keyid_policy_o     (keyid_policy),
-    .records_i          (records),
-    .overflow_count_i   (overflow_count),
-    .correctable_count_i(correctable_count),
-    .record_clear_o     (record_clear),
-    .overflow_clear_o   (overflow_clear),
-    .irq_enable_o       (irq_enable),
-    .irq_i              (irq),
-    .keyid_locked_i     (keyid_locked),
-    .keyid_unlock_o     (keyid_unlock),
-    .region_locked_i    (region_locked),
-    .region_unlock_o    (region_unlock)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .psel_i             (psel_i),
+      .penable_i          (penable_i),
+      .pwrite_i           (pwrite_i),
+      .paddr_i            (paddr_i),
+      .pwdata_i           (pwdata_i),
+      .pstrb_i            (pstrb_i),
+      .pprot_i            (pprot_i),
+      .prdata_o           (prdata_o),
+      .pready_o           (pready_o),
+      .pslverr_o          (pslverr_o),
+      .init_done_i        (init_done_q),
+      .idle_i             (pipe_idle && txn_idle && mem_idle),
+      .snp_timeout_o      (snp_timeout),
+      .scrub_interval_o   (scrub_interval),
+      .md_base_o          (md_base),
+      .tree_keyid_o       (tree_keyid),
+      .region_mode_o      (region_mode),
+      .keyid_policy_o     (keyid_policy),
+      .records_i          (records),
+      .overflow_count_i   (overflow_count),
+      .correctable_count_i(correctable_count),
+      .record_clear_o     (record_clear),
+      .overflow_clear_o   (overflow_clear),
+      .correctable_clear_o(correctable_clear),
+      .irq_enable_o       (irq_enable),
+      .irq_i              (irq),
+      .keyid_locked_i     (keyid_locked),
+      .keyid_unlock_o     (keyid_unlock),
+      .region_locked_i    (region_locked),
+      .region_unlock_o    (region_unlock)
   );
 
   // Invariants

@@ -16,6 +16,8 @@ module nhn_err_unit_tb;
   logic        [    ErrCountW-1:0] correctable_count;
   logic        [NumErrRecords-1:0] record_clear;
   logic                            overflow_clear;
+  logic                            correctable_clear;
+  logic        [         SfWayW:0] correctable_extra;
   logic        [NumErrClasses-1:0] irq_enable;
   logic                            irq;
   logic        [    NumKeyIds-1:0] keyid_policy;
@@ -36,6 +38,8 @@ module nhn_err_unit_tb;
       .correctable_count_o(correctable_count),
       .record_clear_i     (record_clear),
       .overflow_clear_i   (overflow_clear),
+      .correctable_clear_i(correctable_clear),
+      .correctable_extra_i(correctable_extra),
       .irq_enable_i       (irq_enable),
       .irq_o              (irq),
       .keyid_policy_i     (keyid_policy),
@@ -51,11 +55,11 @@ module nhn_err_unit_tb;
   always #5 clk = ~clk;
 
   // Reference model
-  err_report_t                     model_queue         [NumErrSources] [$];
+  err_report_t                     model_queue            [NumErrSources] [$];
   int                              model_pointer;
   bit                              model_stage_valid;
   err_report_t                     model_stage;
-  err_record_t                     model_records       [NumErrRecords];
+  err_record_t                     model_records          [NumErrRecords];
   int                              model_overflow;
   int                              model_lost_prev;
   int                              model_correctable;
@@ -68,6 +72,8 @@ module nhn_err_unit_tb;
   err_report_t [NumErrSources-1:0] next_report;
   logic        [NumErrRecords-1:0] next_clear;
   logic                            next_overflow_clear;
+  logic                            next_correctable_clear;
+  logic        [         SfWayW:0] next_correctable_extra;
   line_addr_t                      next_wfail_addr;
   logic        [    NumKeyIds-1:0] next_keyid_unlock;
   logic        [   NumRegions-1:0] next_region_unlock;
@@ -81,7 +87,7 @@ module nhn_err_unit_tb;
   longint                          n_drops;
   longint                          n_lost;
   longint                          n_merges;
-  line_addr_t                      address_pool        [            8];
+  line_addr_t                      address_pool           [            8];
 
   task automatic fail(string msg);
     errors++;
@@ -179,7 +185,6 @@ module nhn_err_unit_tb;
         end
         if (!live[n] && free_slot < 0) free_slot = n;
       end
-      if (model_stage.cls == ErrCorrectable) model_correctable = sat_add(model_correctable, 1);
       if (matched >= 0) begin
         model_records[matched].count = ErrCountW'(sat_add(model_records[matched].count, 1));
         n_merges++;
@@ -196,6 +201,10 @@ module nhn_err_unit_tb;
         n_lost++;
       end
     end
+    model_correctable = sat_add(
+        correctable_clear ? 0 : model_correctable,
+        int'(correctable_extra) + int'(model_stage_valid && model_stage.cls == ErrCorrectable)
+    );
     for (int n = 0; n < NumErrRecords; n++) begin
       if (record_clear[n] && !live[n]) model_records[n] = '0;
     end
@@ -238,20 +247,24 @@ module nhn_err_unit_tb;
     @(posedge clk);
     #1;
     cycle++;
-    err_valid           = next_valid;
-    err                 = next_report;
-    record_clear        = next_clear;
-    overflow_clear      = next_overflow_clear;
-    wfail_addr          = next_wfail_addr;
-    keyid_unlock        = next_keyid_unlock;
-    irq_enable          = cfg_irq_enable;
-    keyid_policy        = cfg_keyid_policy;
-    region_unlock       = next_region_unlock;
-    next_valid          = '0;
-    next_clear          = '0;
-    next_overflow_clear = 1'b0;
-    next_keyid_unlock   = '0;
-    next_region_unlock  = '0;
+    err_valid              = next_valid;
+    err                    = next_report;
+    record_clear           = next_clear;
+    overflow_clear         = next_overflow_clear;
+    correctable_clear      = next_correctable_clear;
+    correctable_extra      = next_correctable_extra;
+    wfail_addr             = next_wfail_addr;
+    keyid_unlock           = next_keyid_unlock;
+    irq_enable             = cfg_irq_enable;
+    keyid_policy           = cfg_keyid_policy;
+    region_unlock          = next_region_unlock;
+    next_valid             = '0;
+    next_clear             = '0;
+    next_overflow_clear    = 1'b0;
+    next_correctable_clear = 1'b0;
+    next_correctable_extra = '0;
+    next_keyid_unlock      = '0;
+    next_region_unlock     = '0;
     #1;
     check_outputs();
 
@@ -291,25 +304,29 @@ module nhn_err_unit_tb;
   endfunction
 
   task automatic reset_all();
-    rst_n               = 1'b0;
-    err_valid           = '0;
-    err                 = '0;
-    record_clear        = '0;
-    overflow_clear      = 1'b0;
-    irq_enable          = '0;
-    keyid_policy        = '0;
-    keyid_unlock        = '0;
-    region_unlock       = '0;
-    wfail_addr          = '0;
-    next_valid          = '0;
-    next_report         = '0;
-    next_clear          = '0;
-    next_overflow_clear = 1'b0;
-    next_wfail_addr     = '0;
-    next_keyid_unlock   = '0;
-    next_region_unlock  = '0;
-    cfg_irq_enable      = '0;
-    cfg_keyid_policy    = '0;
+    rst_n                  = 1'b0;
+    err_valid              = '0;
+    err                    = '0;
+    record_clear           = '0;
+    overflow_clear         = 1'b0;
+    correctable_clear      = 1'b0;
+    correctable_extra      = '0;
+    irq_enable             = '0;
+    keyid_policy           = '0;
+    keyid_unlock           = '0;
+    region_unlock          = '0;
+    wfail_addr             = '0;
+    next_valid             = '0;
+    next_report            = '0;
+    next_clear             = '0;
+    next_overflow_clear    = 1'b0;
+    next_correctable_clear = 1'b0;
+    next_correctable_extra = '0;
+    next_wfail_addr        = '0;
+    next_keyid_unlock      = '0;
+    next_region_unlock     = '0;
+    cfg_irq_enable         = '0;
+    cfg_keyid_policy       = '0;
     for (int s = 0; s < NumErrSources; s++) model_queue[s].delete();
     for (int n = 0; n < NumErrRecords; n++) model_records[n] = '0;
     model_pointer       = 0;
@@ -418,6 +435,24 @@ module nhn_err_unit_tb;
     step();
     idle(4);
     expect_true(overflow_count == 1, "an overflow in the cycle of the clear still counts");
+
+    // Count corrected ways left out of reports, then clear the count
+    begin
+      int ce_start;
+      ce_start = int'(correctable_count);
+      next_correctable_extra = 5;
+      step();
+      report(0, ErrCorrectable, 30'h77);
+      next_correctable_extra = 2;
+      step();
+      idle(4);
+      expect_true(int'(correctable_count) == ce_start + 8,
+                  "corrected ways counted with and without reports");
+      next_correctable_clear = 1'b1;
+      step();
+      idle(1);
+      expect_true(correctable_count == 0, "correctable clear");
+    end
   endtask
 
   // The interrupt follows each enabled class
@@ -552,6 +587,8 @@ module nhn_err_unit_tb;
       if ($urandom_range(99) < 8) next_clear[$urandom_range(15)] = 1'b1;
       if ($urandom_range(999) < 3) next_clear = '1;
       next_overflow_clear = $urandom_range(299) == 0;
+      next_correctable_clear = $urandom_range(199) == 0;
+      if ($urandom_range(99) < 5) next_correctable_extra = (SfWayW + 1)'($urandom_range(SfWays));
       next_wfail_addr = address_pool[$urandom_range(7)];
       if ($urandom_range(99) < 3) next_keyid_unlock[$urandom_range(63)] = 1'b1;
       if ($urandom_range(99) < 3) next_region_unlock = {$urandom, $urandom};

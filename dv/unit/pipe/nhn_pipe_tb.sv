@@ -75,6 +75,9 @@ module nhn_pipe_tb;
 
   // Errors and status
   logic                                 err_valid;
+  logic            [          SfWayW:0] ce_extra;
+  int unsigned                          ce_ways_total;
+  int unsigned                          ce_extra_total;
   err_report_t                          err;
   logic                                 idle;
 
@@ -131,6 +134,7 @@ module nhn_pipe_tb;
       .keyid_locked_i    (keyid_locked),
       .err_valid_o       (err_valid),
       .err_o             (err),
+      .ce_extra_o        (ce_extra),
       .idle_o            (idle)
   );
 
@@ -554,7 +558,8 @@ module nhn_pipe_tb;
       report_due = due;
       return;
     end
-    op        = flight.pop_front();
+    op = flight.pop_front();
+    ce_ways_total += $countones(op.ce & ~op.ue);
     changed   = 1'b0;
     op_report = due;
     checks++;
@@ -1031,6 +1036,7 @@ module nhn_pipe_tb;
 
   // Compare the registered error report with the one due from D
   task automatic check_report();
+    ce_extra_total += ce_extra;
     if (err_valid != report_due.valid) begin
       fail($sformatf(
            "error report valid %0b, expected %0b (class %0d)",
@@ -2156,6 +2162,14 @@ module nhn_pipe_tb;
     endcase
     drain();
     tick(4);
+    if (count_by_class[ErrCorrectable] + ce_extra_total != ce_ways_total) begin
+      fail($sformatf(
+           "%0d corrected ways, but %0d reports and %0d counted apart",
+           ce_ways_total,
+           count_by_class[ErrCorrectable],
+           ce_extra_total
+           ));
+    end
     $display("[%0d] %0d checks, %0d picks, %0d active, %0d waits, %0d parks, %0d victims", cycle,
              checks, picks, allocs_active, allocs_wait, allocs_park, victims);
     $display("[%0d] %0d reports, %0d correction write-backs, %0d repairs, %0d R stall cycles",

@@ -63,6 +63,7 @@ module nhn_regs_tb;
   logic            [     ErrCountW-1:0] correctable_count;
   logic            [ NumErrRecords-1:0] record_clear;
   logic                                 overflow_clear;
+  logic                                 correctable_clear;
   logic            [ NumErrClasses-1:0] irq_enable;
   logic                                 irq;
   logic            [     NumKeyIds-1:0] keyid_locked;
@@ -96,6 +97,7 @@ module nhn_regs_tb;
       .correctable_count_i(correctable_count),
       .record_clear_o     (record_clear),
       .overflow_clear_o   (overflow_clear),
+      .correctable_clear_o(correctable_clear),
       .irq_enable_o       (irq_enable),
       .irq_i              (irq),
       .keyid_locked_i     (keyid_locked),
@@ -105,18 +107,20 @@ module nhn_regs_tb;
   );
 
   // Register map as written in the interface specification
-  reg_desc_t         regs          [            $];
+  reg_desc_t         regs             [            $];
 
   // Model state
-  data_t             rw_value      [       addr_t];
-  logic        [1:0] mode_model    [   NumRegions];
+  data_t             rw_value         [       addr_t];
+  logic        [1:0] mode_model       [   NumRegions];
 
   // Pulses seen and expected, per bit
-  int unsigned       clear_seen    [NumErrRecords];
-  int unsigned       clear_want    [NumErrRecords];
-  int unsigned       unlock_seen   [    NumKeyIds];
-  int unsigned       unlock_want   [    NumKeyIds];
+  int unsigned       clear_seen       [NumErrRecords];
+  int unsigned       clear_want       [NumErrRecords];
+  int unsigned       unlock_seen      [    NumKeyIds];
+  int unsigned       unlock_want      [    NumKeyIds];
   int unsigned       overflow_seen;
+  int unsigned       correctable_seen;
+  int unsigned       correctable_want;
   int unsigned       overflow_want;
 
   int unsigned       errors;
@@ -256,6 +260,7 @@ module nhn_regs_tb;
       end
       AccClear: begin
         if (addr == 12'h028) overflow_want++;
+        if (addr == 12'h02C) correctable_want++;
       end
       AccW1c: begin
         if (addr == 12'h040 || addr == 12'h044) begin
@@ -278,6 +283,7 @@ module nhn_regs_tb;
       for (int n = 0; n < NumErrRecords; n++) if (record_clear[n]) clear_seen[n]++;
       for (int k = 0; k < NumKeyIds; k++) if (keyid_unlock[k]) unlock_seen[k]++;
       if (overflow_clear) overflow_seen++;
+      if (correctable_clear) correctable_seen++;
       if (region_unlock != '0) fail("region unlock pulsed");
     end
   end
@@ -287,6 +293,10 @@ module nhn_regs_tb;
     @(negedge clk);
     if (overflow_seen != overflow_want) begin
       fail($sformatf("%s: %0d overflow clears, expected %0d", where, overflow_seen, overflow_want));
+    end
+    if (correctable_seen != correctable_want) begin
+      fail($sformatf(
+           "%s: %0d correctable clears, expected %0d", where, correctable_seen, correctable_want));
     end
     foreach (clear_seen[n]) begin
       if (clear_seen[n] != clear_want[n]) begin
@@ -734,6 +744,8 @@ module nhn_regs_tb;
     slverrs = 0;
     overflow_seen = 0;
     overflow_want = 0;
+    correctable_seen = 0;
+    correctable_want = 0;
     foreach (clear_seen[n]) begin
       clear_seen[n] = 0;
       clear_want[n] = 0;
