@@ -9,3 +9,9 @@ lint_off -rule SYNCASYNCNET
 // return one field of it
 lint_off -rule UNUSEDSIGNAL -file "*/nhn_pkg.sv" -match "Bits of function variable are not used: 'addr'*"
 lint_off -rule UNUSEDSIGNAL -file "*/nhn_pkg.sv" -match "Bits of function variable are not used: 'set'*"
+
+// The DMA and debug ports have no snoop channel, so the top level leaves the
+// snoop outputs of their port instances unread
+lint_off -rule UNUSEDSIGNAL -file "*/nhn_top.sv" -match "Signal is not used: 'snp'*"
+lint_off -rule UNUSEDSIGNAL -file "*/nhn_top.sv" -match "Signal is not used: 'snp_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*/nhn_top.sv" -match "Signal is not used: 'snp_out_ready_p'*"
