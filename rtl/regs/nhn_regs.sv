@@ -132,6 +132,16 @@ module nhn_regs
   logic                                       pslverr_q;
   logic                                       unused_pprot;
 
+  // Clear and unlock pulses
+  logic         [          NumErrRecords-1:0] record_clear_d;
+  logic         [          NumErrRecords-1:0] record_clear_q;
+  logic                                       overflow_clear_d;
+  logic                                       overflow_clear_q;
+  logic                                       correctable_clear_d;
+  logic                                       correctable_clear_q;
+  logic         [              NumKeyIds-1:0] keyid_unlock_d;
+  logic         [              NumKeyIds-1:0] keyid_unlock_q;
+
   // Protection attributes are not checked
   assign unused_pprot = ^pprot_i;
 
@@ -305,34 +315,55 @@ module nhn_regs
     end
   end
 
-  // Clear and unlock pulses in the access cycle
+  // Decode clear and unlock pulses in the setup phase, so that the access
+  // phase only gates flops with the handshake
   always_comb begin
-    record_clear_o = '0;
-    overflow_clear_o = write && (paddr_i == OffErrOverflow);
-    correctable_clear_o = write && (paddr_i == OffCeCount);
-    keyid_unlock_o = '0;
-    if (write && err_window && (err_word == 2'(ErrWordInfo)) && pstrb_i[0] && pwdata_i[0]) begin
-      record_clear_o[err_index] = 1'b1;
+    record_clear_d      = '0;
+    overflow_clear_d    = paddr_i == OffErrOverflow;
+    correctable_clear_d = paddr_i == OffCeCount;
+    keyid_unlock_d      = '0;
+    if (err_window && (err_word == 2'(ErrWordInfo)) && pstrb_i[0] && pwdata_i[0]) begin
+      record_clear_d[err_index] = 1'b1;
     end
-    if (write && (paddr_i == OffKeyidLockLo)) begin
-      keyid_unlock_o[0+:LockWordW] = pwdata_i & byte_mask;
+    if (paddr_i == OffKeyidLockLo) begin
+      keyid_unlock_d[0+:LockWordW] = pwdata_i & byte_mask;
     end
-    if (write && (paddr_i == OffKeyidLockHi)) begin
-      keyid_unlock_o[LockWordW+:LockWordW] = pwdata_i & byte_mask;
+    if (paddr_i == OffKeyidLockHi) begin
+      keyid_unlock_d[LockWordW+:LockWordW] = pwdata_i & byte_mask;
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_clear_q      <= '0;
+      overflow_clear_q    <= 1'b0;
+      correctable_clear_q <= 1'b0;
+      keyid_unlock_q      <= '0;
+    end else if (capture) begin
+      record_clear_q      <= record_clear_d;
+      overflow_clear_q    <= overflow_clear_d;
+      correctable_clear_q <= correctable_clear_d;
+      keyid_unlock_q      <= keyid_unlock_d;
+    end
+  end
+
+  // Pulse in the access cycle
+  assign record_clear_o      = write ? record_clear_q : '0;
+  assign overflow_clear_o    = write && overflow_clear_q;
+  assign correctable_clear_o = write && correctable_clear_q;
+  assign keyid_unlock_o      = write ? keyid_unlock_q : '0;
+
   // Configuration outputs
-  assign snp_timeout_o    = snp_timeout_q;
-  assign scrub_interval_o = scrub_en_q ? scrub_interval_q : '0;
-  assign md_base_o        = {md_base_q, LineOffsetW'(0)};
-  assign tree_keyid_o     = tree_keyid_q;
-  assign region_mode_o    = region_mode_q;
-  assign keyid_policy_o   = keyid_policy_q;
-  assign irq_enable_o     = irq_enable_q;
+  assign snp_timeout_o       = snp_timeout_q;
+  assign scrub_interval_o    = scrub_en_q ? scrub_interval_q : '0;
+  assign md_base_o           = {md_base_q, LineOffsetW'(0)};
+  assign tree_keyid_o        = tree_keyid_q;
+  assign region_mode_o       = region_mode_q;
+  assign keyid_policy_o      = keyid_policy_q;
+  assign irq_enable_o        = irq_enable_q;
 
   // Lock release belongs to region initialization
-  assign region_unlock_o  = '0;
+  assign region_unlock_o     = '0;
 
   // Merge written bytes over a register's old value
   function automatic apb_data_t merge(apb_data_t old);
