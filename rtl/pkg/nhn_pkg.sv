@@ -172,8 +172,8 @@ package nhn_pkg;
 
   // Response channel, agent to home
   typedef enum logic [1:0] {
-    ArspSnpResp = 2'd0,
-    ArspCompAck = 2'd1,
+    ArspSnpResp   = 2'd0,
+    ArspCompAck   = 2'd1,
     ArspFlushDone = 2'd2
   } arsp_op_e;
 
@@ -199,7 +199,7 @@ package nhn_pkg;
   // Data channel, agent to home
   typedef enum logic {
     AdatWriteData = 1'b0,
-    AdatSnpData = 1'b1
+    AdatSnpData   = 1'b1
   } adat_op_e;
 
   typedef struct packed {
@@ -248,10 +248,10 @@ package nhn_pkg;
 
   // Pipeline operation sources
   typedef enum logic [1:0] {
-    OpPort = 2'd0,
-    OpWake = 2'd1,
+    OpPort   = 2'd0,
+    OpWake   = 2'd1,
     OpRepair = 2'd2,
-    OpScrub = 2'd3
+    OpScrub  = 2'd3
   } pipe_src_e;
 
   // Request as held by the pipeline and the trackers
@@ -297,8 +297,8 @@ package nhn_pkg;
 
   typedef enum logic [1:0] {
     AllocActive = 2'd0,
-    AllocWait = 2'd1,
-    AllocPark = 2'd2
+    AllocWait   = 2'd1,
+    AllocPark   = 2'd2
   } alloc_kind_e;
 
   // Victim back-invalidation
@@ -318,7 +318,7 @@ package nhn_pkg;
     alloc_kind_e  kind;
     trk_idx_t     line_trk;
     req_info_t    req;
-    flow_e        flow;
+    flow_e flow;
     core_mask_t   snp_targets;
     snp_op_e      snp_op;
     logic         fwd;
@@ -383,11 +383,11 @@ package nhn_pkg;
   } err_report_t;
 
   typedef struct packed {
-    logic       valid;
-    err_class_e cls;
-    line_addr_t addr;
-    keyid_t     keyid;
-    port_idx_t  port;
+    logic                 valid;
+    err_class_e           cls;
+    line_addr_t           addr;
+    keyid_t               keyid;
+    port_idx_t            port;
     logic [ErrCountW-1:0] count;
   } err_record_t;
 
@@ -399,15 +399,15 @@ package nhn_pkg;
   } cry_op_e;
 
   typedef struct packed {
-    cry_op_e    op;
-    keyid_t     keyid;
-    axi_addr_t  addr;
+    cry_op_e               op;
+    keyid_t                keyid;
+    axi_addr_t             addr;
     logic [CryptoCtrW-1:0] counter;
-    line_data_t data;
+    line_data_t            data;
   } cry_req_t;
 
   typedef struct packed {
-    line_data_t     data;
+    line_data_t      data;
     logic [MacW-1:0] mac;
   } cry_rsp_t;
 
