@@ -379,9 +379,11 @@ module nhn_data_buf
       if (mem_accept && mrd_beat_i.slot == trk_idx_t'(t)) begin
         ev_o[t].mem_beat[mrd_beat_i.beat] = 1'b1;
       end
+      // Only the registered merge counts. A merge that starts this cycle brings
+      // a beat the tracker has not yet counted, so its flow cannot be done, and
+      // leaving it out keeps the agent inputs off the retirement path.
       for (int b = 0; b < BeatsPerLine; b++) begin
-        if ((mw_q[b].valid && mw_q[b].slot == trk_idx_t'(t)) ||
-            (merge_rd[b] && merge_slot[b] == trk_idx_t'(t))) begin
+        if (mw_q[b].valid && mw_q[b].slot == trk_idx_t'(t)) begin
           merge_busy_o[t] = 1'b1;
         end
       end

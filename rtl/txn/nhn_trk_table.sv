@@ -106,6 +106,17 @@ module nhn_trk_table
   req_info_t  [NumTrackers-1:0] req_q;
   req_info_t  [NumTrackers-1:0] req_d;
 
+  // Beats of last cycle, applied one cycle late to keep the agent inputs off
+  // the tracker registers. The views add them in, so steering sees them at once.
+  dat_event_t [NumTrackers-1:0] ev_q;
+  beat_mask_t [NumTrackers-1:0] issued;
+  beat_mask_t [NumTrackers-1:0] issued_q;
+  trk_mask_t                    pending;
+  beat_mask_t [NumTrackers-1:0] wd_in_now;
+  beat_mask_t [NumTrackers-1:0] base_in_now;
+  beat_mask_t [NumTrackers-1:0] beat_in_now;
+  beat_mask_t [NumTrackers-1:0] cd_out_now;
+
   // Derived per tracker
   trk_mask_t                    is_read;
   trk_mask_t                    is_unique_wr;
@@ -261,7 +272,6 @@ module nhn_trk_table
     for (int t = 0; t < NumTrackers; t++) begin
       trk_state_t n;
       logic       ack;
-      beat_mask_t issued;
       n   = trk_q[t];
 
       ack = 1'b0;
@@ -272,35 +282,28 @@ module nhn_trk_table
         end
       end
 
-      issued = '0;
-      for (int p = 0; p < NumPorts; p++) begin
-        if (cd_issue_i[p] && cd_issue_trk_i[p] == trk_idx_t'(t)) begin
-          issued[cd_issue_beat_i[p]] = 1'b1;
-        end
-      end
-
       if (trk_q[t].run) begin
         // Snoop data
-        if (ev_i[t].snp_beat != '0 && is_read[t] && trk_q[t].fwd) begin
+        if (ev_q[t].snp_beat != '0 && is_read[t] && trk_q[t].fwd) begin
           n.cd_go = 1'b1;
           if (trk_q[t].cd_out == '0) begin
             n.cd_state = (trk_q[t].flow == FlowReadOnce) ? StateI :
-                (trk_q[t].snp_op == SnpShared) ? StateS : (ev_i[t].snp_dirty ? StateM : StateE);
+                (trk_q[t].snp_op == SnpShared) ? StateS : (ev_q[t].snp_dirty ? StateM : StateE);
           end
-          if (trk_q[t].flow == FlowRead && trk_q[t].snp_op == SnpShared && ev_i[t].snp_dirty) begin
+          if (trk_q[t].flow == FlowRead && trk_q[t].snp_op == SnpShared && ev_q[t].snp_dirty) begin
             n.copy = 1'b1;
           end
         end
         if (is_unique_wr[t]) begin
-          n.base_in = trk_q[t].base_in | ev_i[t].snp_slot | ev_i[t].mem_beat;
+          n.base_in = trk_q[t].base_in | ev_q[t].snp_slot | ev_q[t].mem_beat;
         end else begin
-          n.beat_in = trk_q[t].beat_in | ev_i[t].snp_slot | ev_i[t].mem_beat;
+          n.beat_in = trk_q[t].beat_in | ev_q[t].snp_slot | ev_q[t].mem_beat;
         end
-        n.cd_out = trk_q[t].cd_out | ev_i[t].snp_fwd | issued;
+        n.cd_out = trk_q[t].cd_out | ev_q[t].snp_fwd | issued_q[t];
 
         // Write data
-        n.wd_in  = trk_q[t].wd_in | ev_i[t].wd_beat;
-        if (ev_i[t].wd_beat != '0 && !ev_i[t].wd_valid) begin
+        n.wd_in  = trk_q[t].wd_in | ev_q[t].wd_beat;
+        if (ev_q[t].wd_beat != '0 && !ev_q[t].wd_valid) begin
           n.wd_bad = 1'b1;
         end
 
@@ -447,10 +450,46 @@ module nhn_trk_table
     end
   end
 
+  // CompData beats taken from the slots this cycle
+  always_comb begin
+    issued = '0;
+    for (int t = 0; t < NumTrackers; t++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (cd_issue_i[p] && cd_issue_trk_i[p] == trk_idx_t'(t)) begin
+          issued[t][cd_issue_beat_i[p]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ev_q     <= '0;
+      issued_q <= '0;
+    end else begin
+      ev_q     <= ev_i;
+      issued_q <= issued;
+    end
+  end
+
+  // Beat state including last cycle's beats
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      beat_mask_t slot_beats;
+      slot_beats = ev_q[t].snp_slot | ev_q[t].mem_beat;
+      pending[t] = (ev_q[t].snp_beat | ev_q[t].snp_fwd | slot_beats | ev_q[t].wd_beat |
+                    issued_q[t]) != '0;
+      wd_in_now[t] = trk_q[t].wd_in | ev_q[t].wd_beat;
+      base_in_now[t] = trk_q[t].base_in | (is_unique_wr[t] ? slot_beats : '0);
+      beat_in_now[t] = trk_q[t].beat_in | (is_unique_wr[t] ? '0 : slot_beats);
+      cd_out_now[t] = trk_q[t].cd_out | ev_q[t].snp_fwd | issued_q[t];
+    end
+  end
+
   // Done when nothing is owed or outstanding
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
-      fin[t] = trk_q[t].run && !trk_q[t].src_owner && !trk_q[t].mrd_todo && !trk_q[t].mrd_busy && !trk_q[t].cd_todo &&
+      fin[t] = trk_q[t].run && !pending[t] && !trk_q[t].src_owner && !trk_q[t].mrd_todo && !trk_q[t].mrd_busy && !trk_q[t].cd_todo &&
           !trk_q[t].wgo_todo && !trk_q[t].comp_todo && (!trk_q[t].wd_exp || trk_q[t].wd_in == 2'b11) && !mwr_want[t] &&
           !trk_q[t].mwr_todo && !trk_q[t].mwr_busy && (!trk_q[t].need_ack || trk_q[t].ack_rcvd) && (snp_i[t].done || snp_i[t].tmo) &&
           (trk_q[t].err_todo == '0) && !trk_q[t].rep_todo && !trk_q[t].rep_busy && !merge_busy_i[t];
@@ -547,17 +586,17 @@ module nhn_trk_table
           (trk_q[t].snp_op == SnpShared) ? StateS : StateE;
       view_o[t].fwd_dirty = (trk_q[t].flow == FlowReadOnce) ? StateI :
           (trk_q[t].snp_op == SnpShared) ? StateS : StateM;
-      view_o[t].wd_want = trk_q[t].wd_exp ? ~trk_q[t].wd_in : '0;
+      view_o[t].wd_want = trk_q[t].wd_exp ? ~wd_in_now[t] : '0;
       view_o[t].wd_unique = is_unique_wr[t];
-      view_o[t].wd_merge = (is_unique_wr[t] && !trk_q[t].full_mask) ? trk_q[t].base_in : '0;
-      view_o[t].base_merge = is_unique_wr[t] ? trk_q[t].wd_in : '0;
-      view_o[t].cd_first_out = trk_q[t].cd_out[0];
+      view_o[t].wd_merge = (is_unique_wr[t] && !trk_q[t].full_mask) ? base_in_now[t] : '0;
+      view_o[t].base_merge = is_unique_wr[t] ? wd_in_now[t] : '0;
+      view_o[t].cd_first_out = cd_out_now[t][0];
 
       // CompData beats
-      cd_o[t].beat = trk_q[t].cd_out[0];
+      cd_o[t].beat = cd_out_now[t][0];
       cd_o[t].zero = trk_q[t].cd_zero;
-      cd_o[t].req    = trk_q[t].run && trk_q[t].cd_todo && trk_q[t].cd_go && (trk_q[t].cd_out != 2'b11) &&
-          (trk_q[t].cd_zero || trk_q[t].beat_in[trk_q[t].cd_out[0]]);
+      cd_o[t].req    = trk_q[t].run && trk_q[t].cd_todo && trk_q[t].cd_go && (cd_out_now[t] != 2'b11) &&
+          (trk_q[t].cd_zero || beat_in_now[t][cd_out_now[t][0]]);
       cd_o[t].port = req_q[t].port;
       cd_o[t].txn_id = req_q[t].txn_id;
       cd_o[t].state = trk_q[t].cd_zero ? StateI : trk_q[t].cd_state;
