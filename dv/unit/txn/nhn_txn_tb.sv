@@ -6,6 +6,7 @@ module nhn_txn_tb;
 
   localparam int unsigned WatchdogCycles = 20000;
   localparam int unsigned IdleQuietCycles = 8;
+  localparam int unsigned HeldDue = 32'hffff_ffff;
 
   // Clock and reset
   logic clk;
@@ -187,6 +188,7 @@ module nhn_txn_tb;
   bit          adat_shown       [   NumPorts];
   int unsigned adat_valid_pct;
   int unsigned snp_ready_pct;
+  int unsigned race_mode;
   int unsigned snp_data_in_cycle[   NumCores] [          $];
 
   // Requester models per port
@@ -816,9 +818,31 @@ module nhn_txn_tb;
       check(mrd_req.addr == line_axi_addr(a), "read address not line aligned");
       mrd_count[a] = reads_of(a) + 1;
       if (!mem.exists(a)) mem[a] = random_line();
-      rd_jobs.push_back('{slot: mrd_req.slot, addr: a,
-                        due: cycle + $urandom_range(rd_lat_max, rd_lat_min), next_beat: 0,
-                        err: mem_rd_err.exists(a), data: mem[a]});
+      rd_jobs.push_back(
+          '{slot: mrd_req.slot, addr: a,
+          due: (race_mode == 2) ? HeldDue : cycle + $urandom_range(rd_lat_max, rd_lat_min),
+          next_beat: 0, err: mem_rd_err.exists(a), data: mem[a]});
+    end
+    // Race modes: one source of a WriteUnique merge lands the cycle after the other
+    if (race_mode == 1 && mrd_beat_valid && mrd_beat_ready) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        foreach (adat_q[p][i]) begin
+          if (adat_q[p][i].due == HeldDue && adat_q[p][i].hdr.trk == mrd_beat.slot) begin
+            adat_q[p][i].due = cycle + 1;
+          end
+        end
+      end
+    end
+    if (race_mode == 2) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (adat_valid[p] && adat_ready[p] && adat[p].op == AdatWriteData) begin
+          foreach (rd_jobs[i]) begin
+            if (rd_jobs[i].due == HeldDue && rd_jobs[i].slot == adat[p].trk) begin
+              rd_jobs[i].due = cycle + 1;
+            end
+          end
+        end
+      end
     end
     if (mrd_beat_valid && mrd_beat_ready) begin
       if (rd_jobs[rd_cur].next_beat == 1) begin
@@ -892,7 +916,9 @@ module nhn_txn_tb;
           hdr.op    = AdatWriteData;
           hdr.trk   = h.trk;
           hdr.valid = exp_wgo[p][h.txn_id].data_valid;
-          queue_line(p, cycle + 1 + $urandom_range(3), hdr, exp_wgo[p][h.txn_id].data);
+          // In race mode 1 the write data waits for the slot's first memory beat
+          queue_line(p, (race_mode == 1) ? HeldDue : cycle + 1 + $urandom_range(3), hdr,
+                     exp_wgo[p][h.txn_id].data);
           exp_wgo[p].delete(h.txn_id);
         end
       end

@@ -1059,6 +1059,26 @@ task automatic test_reset_traffic();
   test_fwd_dirty();
 endtask
 
+// WriteUnique merges whose two sources arrive in consecutive cycles
+task automatic test_wu_race();
+  line_data_t expected[16];
+  for (int mode = 1; mode <= 2; mode++) begin
+    $display(
+        "Race mode %0d: %s", mode,
+        mode == 1 ? "write data one cycle after memory data" : "memory data one cycle after write data");
+    race_mode = mode;
+    for (int i = 0; i < 8; i++) begin
+      write_unique(trk_idx_t'(40 + i), line_addr_t'(32'h5000 + mode * 32'h100 + i), 4,
+                   txn_id_t'(mode * 16 + i), random_mask(), -1, StateI, '0, expected[(mode-1)*8+i]);
+    end
+    drain();
+    for (int i = 0; i < 8; i++) begin
+      check_mem(line_addr_t'(32'h5000 + mode * 32'h100 + i), expected[(mode-1)*8+i], "race");
+    end
+  end
+  race_mode = 0;
+endtask
+
 task automatic run_test(string name);
   case (name)
     "read_mem":          test_read_mem();
@@ -1077,6 +1097,7 @@ task automatic run_test(string name);
     "port_contention":   test_port_contention();
     "random":            test_random();
     "reset_traffic":     test_reset_traffic();
+    "wu_race":           test_wu_race();
     default:             fail($sformatf("no test named %s", name));
   endcase
 endtask
