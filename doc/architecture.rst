@@ -108,6 +108,8 @@ Allocation
    whose active tracker is ``line_trk`` (after this cycle's retirements).
    ``AllocPark`` holds the tracker until any tracker retires and then wakes
    it, used when a caching miss finds every way busy or no reserve tracker.
+   Because D decides on a busy-way mask taken in E, a retirement in either
+   of the two cycles before the park also wakes the tracker at once.
    A victim hand-off (``victim.valid``) activates reserve tracker
    ``victim.trk`` on ``victim.addr`` in the same cycle. The victim tracker
    holds no way, because the requester reuses it at once.

@@ -33,6 +33,9 @@ module nhn_trk_wait
     output trk_mask_t                    held_o
 );
 
+  // Cycles from the busy-way mask in stage E to the park decision in D
+  localparam int unsigned ParkWindow = 2;
+
   typedef enum logic [2:0] {
     PhIdle    = 3'd0,
     PhWait    = 3'd1,
@@ -74,6 +77,8 @@ module nhn_trk_wait
   logic                        ho_wvalid;
   trk_mask_t                   retire;
   logic                        any_retire;
+  logic      [ ParkWindow-1:0] retire_recent_q;
+  logic                        park_wakes;
 
   // Append behind the line's owner
   logic                        append;
@@ -104,6 +109,10 @@ module nhn_trk_wait
 
   assign retire     = (fin_i & ~has_next_q) | ho_gnt;
   assign any_retire = retire != '0;
+
+  // Stage D parks on a busy-way mask taken in stage E, so retirements since
+  // then must wake the parked tracker too
+  assign park_wakes = any_retire || (retire_recent_q != '0);
 
   always_comb begin
     ho_dst    = '0;
@@ -184,7 +193,7 @@ module nhn_trk_wait
           has_next_d[alloc_i.trk] = 1'b0;
         end
         AllocPark: begin
-          phase_d[alloc_i.trk] = any_retire ? PhWoken : PhPark;
+          phase_d[alloc_i.trk] = park_wakes ? PhWoken : PhPark;
           if (cam_q[alloc_i.trk]) begin
             set_d[alloc_i.trk]    = alloc_i.set;
             way_d[alloc_i.trk]    = alloc_i.way;
@@ -226,23 +235,25 @@ module nhn_trk_wait
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q    <= '{default: PhIdle};
-      cam_q      <= '0;
-      has_next_q <= '0;
-      next_q     <= '0;
-      tail_q     <= '0;
-      set_q      <= '0;
-      way_q      <= '0;
-      wvalid_q   <= '0;
+      phase_q         <= '{default: PhIdle};
+      cam_q           <= '0;
+      has_next_q      <= '0;
+      next_q          <= '0;
+      tail_q          <= '0;
+      set_q           <= '0;
+      way_q           <= '0;
+      wvalid_q        <= '0;
+      retire_recent_q <= '0;
     end else begin
-      phase_q    <= phase_d;
-      cam_q      <= cam_d;
-      has_next_q <= has_next_d;
-      next_q     <= next_d;
-      tail_q     <= tail_d;
-      set_q      <= set_d;
-      way_q      <= way_d;
-      wvalid_q   <= wvalid_d;
+      retire_recent_q <= {retire_recent_q[ParkWindow-2:0], any_retire};
+      phase_q         <= phase_d;
+      cam_q           <= cam_d;
+      has_next_q      <= has_next_d;
+      next_q          <= next_d;
+      tail_q          <= tail_d;
+      set_q           <= set_d;
+      way_q           <= way_d;
+      wvalid_q        <= wvalid_d;
     end
   end
 
