@@ -121,7 +121,10 @@ module tb_core_bfm
   int unsigned poisons_seen;
   int unsigned errors_seen;
 
+  int unsigned seed_base;
+
   initial begin
+    seed_base = $urandom() ^ (32'(CoreIndex + 1) * 32'h9E37_79B9);
     max_outstanding = 8;
     next_txn = '0;
     keyid = keyid_t'(CoreIndex + 1);
@@ -416,6 +419,7 @@ module tb_core_bfm
     end
     t   = txns[m.txn_id];
     who = $sformatf("core %0d %s %h", CoreIndex, op_name(t.op), t.addr);
+    tb_debug($sformatf("%s: %0s trk %0d", who, (m.op == HrspWriteGo) ? "WriteGo" : "Comp", m.trk));
     if (m.op == HrspWriteGo) begin
       case (t.op)
         ReqWriteUnique: begin
@@ -675,7 +679,14 @@ module tb_core_bfm
   endtask
 
   // Process what the link received
+  bit seeded_1;
+
   always @(posedge clk_i or negedge rst_ni) begin
+    // Give every process of every instance a stream of its own
+    if (!seeded_1) begin
+      process::self().srandom(seed_base + 1);
+      seeded_1 = 1;
+    end
     if (!rst_ni) begin
       for (int s = 0; s < CacheSets; s++)
       for (int w = 0; w < CacheWays; w++) begin
@@ -713,9 +724,7 @@ module tb_core_bfm
                      input line_data_t data, input bit raw, output tb_result_t res);
     txn_id_t id;
     int unsigned epoch = reset_epoch;
-    res = '{default: 0};
-    res.op = op;
-    res.addr = addr;
+    res = empty_result(op, addr);
     while (!try_issue(
         op, addr, mask, data, raw, 0, id
     )) begin
@@ -746,7 +755,7 @@ module tb_core_bfm
     cache_state_e st;
     txn_id_t id;
     int unsigned epoch = reset_epoch;
-    res = '{default: 0};
+    res = empty_result(ReqReadShared, addr);
     forever begin
       st = state_of(addr);
       if (!line_busy(addr) && st inside {StateE, StateM}) begin
@@ -789,7 +798,7 @@ module tb_core_bfm
 
   // Load: a hit is checked, a miss is filled with ReadShared
   task automatic load(input line_addr_t addr, output tb_result_t res);
-    res = '{default: 0};
+    res = empty_result(ReqReadShared, addr);
     if (!line_busy(addr) && state_of(addr) != StateI) begin
       check_hit(addr);
       res.done  = 1;
@@ -803,7 +812,7 @@ module tb_core_bfm
   // Give up one line and wait until it is gone
   task automatic evict(input line_addr_t addr, output tb_result_t res);
     cache_state_e st = state_of(addr);
-    res = '{default: 0};
+    res = empty_result(ReqReadShared, addr);
     if (st == StateI) begin
       res.done = 1;
       return;
@@ -906,5 +915,71 @@ module tb_core_bfm
       if (reset_epoch != epoch) return;
     end
   endtask
+
+  // Commands from the tests, each run in a thread of its own
+  tb_cmd_t cmd_q[$];
+  tb_result_t cmd_results[int unsigned];
+  int unsigned cmd_count;
+  line_addr_t cmd_pool[$];
+
+  function automatic int unsigned post(tb_cmd_t c);
+    c.id = cmd_count;
+    cmd_count++;
+    cmd_q.push_back(c);
+    return c.id;
+  endfunction
+
+  function automatic bit cmd_finished(int unsigned id);
+    return cmd_results.exists(id);
+  endfunction
+
+  function automatic tb_result_t cmd_result(int unsigned id);
+    tb_result_t r = cmd_results[id];
+    cmd_results.delete(id);
+    return r;
+  endfunction
+
+  function automatic void set_pool(line_addr_t pool[$]);
+    cmd_pool = pool;
+  endfunction
+
+  task automatic run_cmd(tb_cmd_t c);
+    tb_result_t r = empty_result(c.op, c.addr);
+    case (c.kind)
+      CmdReq:   req(c.op, c.addr, c.mask, c.data, c.raw, r);
+      CmdStore: store(c.addr, r);
+      CmdLoad:  load(c.addr, r);
+      CmdEvict: evict(c.addr, r);
+      CmdFlush: begin
+        flush();
+        r.done = 1;
+      end
+      CmdStream: begin
+        stream(c.addr, c.count, c.op);
+        r.done = 1;
+      end
+      CmdRandom: begin
+        run_random(c.count, cmd_pool, c.gap, c.weights);
+        r.done = 1;
+      end
+      default:  tb_error($sformatf("agent: command %0d not supported", c.kind));
+    endcase
+    cmd_results[c.id] = r;
+  endtask
+
+  initial begin
+    cmd_count = 0;
+    #0 process::self().srandom(seed_base + 100);
+    forever begin
+      @(posedge clk_i);
+      while (cmd_q.size() != 0) begin
+        tb_cmd_t c;
+        c = cmd_q.pop_front();
+        fork
+          run_cmd(c);
+        join_none
+      end
+    end
+  end
 
 endmodule

@@ -79,7 +79,10 @@ module tb_io_bfm
   int unsigned poisons_seen;
   int unsigned errors_seen;
 
+  int unsigned seed_base;
+
   initial begin
+    seed_base = $urandom() ^ (32'(PortIndex + 1) * 32'h9E37_79B9);
     max_outstanding = 8;
     next_txn = '0;
     keyid = keyid_t'(PortIndex + 1);
@@ -189,6 +192,7 @@ module tb_io_bfm
     end
     t   = txns[m.txn_id];
     who = $sformatf("port %0d %s %h", PortIndex, op_name(t.op), t.addr);
+    tb_debug($sformatf("%s: %0s trk %0d", who, (m.op == HrspWriteGo) ? "WriteGo" : "Comp", m.trk));
     if (m.op == HrspWriteGo) begin
       if (t.op != ReqWriteUnique || t.got_writego) begin
         tb_error({who, ": unexpected WriteGo"});
@@ -239,7 +243,14 @@ module tb_io_bfm
     finish(m.txn_id, 1, 0, 0);
   endfunction
 
+  bit seeded_1;
+
   always @(posedge clk_i or negedge rst_ni) begin
+    // Give every process of every instance a stream of its own
+    if (!seeded_1) begin
+      process::self().srandom(seed_base + 1);
+      seeded_1 = 1;
+    end
     if (!rst_ni) begin
       txns.delete();
       line_txn.delete();
@@ -253,9 +264,7 @@ module tb_io_bfm
                      input line_data_t data, input bit raw, output tb_result_t res);
     txn_id_t id;
     int unsigned epoch = reset_epoch;
-    res = '{default: 0};
-    res.op = op;
-    res.addr = addr;
+    res = empty_result(op, addr);
     while (!try_issue(
         op, addr, mask, data, id
     )) begin
@@ -308,5 +317,60 @@ module tb_io_bfm
       if (reset_epoch != epoch) return;
     end
   endtask
+
+  // Commands from the tests, each run in a thread of its own
+  tb_cmd_t cmd_q[$];
+  tb_result_t cmd_results[int unsigned];
+  int unsigned cmd_count;
+  line_addr_t cmd_pool[$];
+
+  function automatic int unsigned post(tb_cmd_t c);
+    c.id = cmd_count;
+    cmd_count++;
+    cmd_q.push_back(c);
+    return c.id;
+  endfunction
+
+  function automatic bit cmd_finished(int unsigned id);
+    return cmd_results.exists(id);
+  endfunction
+
+  function automatic tb_result_t cmd_result(int unsigned id);
+    tb_result_t r = cmd_results[id];
+    cmd_results.delete(id);
+    return r;
+  endfunction
+
+  function automatic void set_pool(line_addr_t pool[$]);
+    cmd_pool = pool;
+  endfunction
+
+  task automatic run_cmd(tb_cmd_t c);
+    tb_result_t r = empty_result(c.op, c.addr);
+    case (c.kind)
+      CmdReq:  req(c.op, c.addr, c.mask, c.data, c.raw, r);
+      CmdRandom: begin
+        run_random(c.count, cmd_pool, c.gap, c.weights);
+        r.done = 1;
+      end
+      default: tb_error($sformatf("agent: command %0d not supported", c.kind));
+    endcase
+    cmd_results[c.id] = r;
+  endtask
+
+  initial begin
+    cmd_count = 0;
+    #0 process::self().srandom(seed_base + 100);
+    forever begin
+      @(posedge clk_i);
+      while (cmd_q.size() != 0) begin
+        tb_cmd_t c;
+        c = cmd_q.pop_front();
+        fork
+          run_cmd(c);
+        join_none
+      end
+    end
+  end
 
 endmodule

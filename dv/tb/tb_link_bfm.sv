@@ -94,7 +94,10 @@ module tb_link_bfm
   logic hdat_expect_beat1;
   txn_id_t hdat_last_txn;
 
+  int unsigned seed_base;
+
   initial begin
+    seed_base = $urandom() ^ (32'(PortIndex + 1) * 32'h85EB_CA6B);
     for (int i = 0; i < NumRx; i++) begin
       buf_size[i] = 4;
       delay_min[i] = 0;
@@ -168,7 +171,14 @@ module tb_link_bfm
   endfunction
 
   // Drive the request channel
+  bit seeded_1;
+
   always @(posedge clk_i or negedge rst_ni) begin
+    // Give every process of every instance a stream of its own
+    if (!seeded_1) begin
+      process::self().srandom(seed_base + 1);
+      seeded_1 = 1;
+    end
     if (!rst_ni) begin
       req_valid_o <= 1'b0;
       req_o <= '0;
@@ -200,7 +210,14 @@ module tb_link_bfm
   end
 
   // Drive the agent response channel
+  bit seeded_2;
+
   always @(posedge clk_i or negedge rst_ni) begin
+    // Give every process of every instance a stream of its own
+    if (!seeded_2) begin
+      process::self().srandom(seed_base + 2);
+      seeded_2 = 1;
+    end
     if (!rst_ni) begin
       arsp_valid_o <= 1'b0;
       arsp_o <= '0;
@@ -225,7 +242,14 @@ module tb_link_bfm
   end
 
   // Drive the agent data channel
+  bit seeded_3;
+
   always @(posedge clk_i or negedge rst_ni) begin
+    // Give every process of every instance a stream of its own
+    if (!seeded_3) begin
+      process::self().srandom(seed_base + 3);
+      seeded_3 = 1;
+    end
     if (!rst_ni) begin
       adat_valid_o <= 1'b0;
       adat_o <= '0;
@@ -286,7 +310,14 @@ module tb_link_bfm
   endfunction
 
   // Receive home-to-agent channels and return credits
+  bit seeded_4;
+
   always @(posedge clk_i or negedge rst_ni) begin
+    // Give every process of every instance a stream of its own
+    if (!seeded_4) begin
+      process::self().srandom(seed_base + 4);
+      seeded_4 = 1;
+    end
     if (!rst_ni) begin
       snp_credit_o  <= 1'b0;
       hrsp_credit_o <= 1'b0;

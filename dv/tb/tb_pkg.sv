@@ -68,6 +68,30 @@ package tb_pkg;
     int unsigned     retries;
   } tb_result_t;
 
+  // Command from a test to an agent
+  typedef enum int unsigned {
+    CmdReq,
+    CmdStore,
+    CmdLoad,
+    CmdEvict,
+    CmdFlush,
+    CmdStream,
+    CmdRandom
+  } tb_cmd_e;
+
+  typedef struct {
+    tb_cmd_e     kind;
+    int unsigned id;
+    req_op_e     op;
+    line_addr_t  addr;
+    byte_mask_t  mask;
+    line_data_t  data;
+    bit          raw;
+    int unsigned count;
+    int unsigned gap;
+    int unsigned weights[7];
+  } tb_cmd_t;
+
   // One snoop seen at the block's snoop output
   typedef struct {
     int unsigned     core;
@@ -87,6 +111,40 @@ package tb_pkg;
     int unsigned count;
     bit          check_id;
   } tb_record_t;
+
+  function automatic tb_result_t empty_result(req_op_e op, line_addr_t addr);
+    tb_result_t r;
+    r.op = op;
+    r.addr = addr;
+    r.done = 0;
+    r.aborted = 0;
+    r.got_data = 0;
+    r.got_comp = 0;
+    r.got_writego = 0;
+    r.state = StateI;
+    r.poison = 0;
+    r.err = 0;
+    r.data = '0;
+    r.t_issue = cycle;
+    r.t_done = 0;
+    r.retries = 0;
+    return r;
+  endfunction
+
+  function automatic tb_cmd_t make_cmd(tb_cmd_e kind, req_op_e op, line_addr_t addr);
+    tb_cmd_t c;
+    c.kind = kind;
+    c.id = 0;
+    c.op = op;
+    c.addr = addr;
+    c.mask = '0;
+    c.data = '0;
+    c.raw = 0;
+    c.count = 0;
+    c.gap = 0;
+    for (int i = 0; i < 7; i++) c.weights[i] = 0;
+    return c;
+  endfunction
 
   // Report a mismatch
   function automatic void tb_error(string msg);

@@ -208,6 +208,8 @@ package tb_ref_pkg;
       tb_error($sformatf("agent %0d WriteUnique %h: Comp for an unknown write", agent, addr));
       return;
     end
+    tb_debug($sformatf(
+             "reference: WriteUnique of agent %0d txn %0d to %h completed", agent, txn, addr));
     if (!err) begin
       tb_check(write_uniques[addr][idx].committed, $sformatf(
                "agent %0d WriteUnique %h: Comp before its memory write", agent, addr));
@@ -231,6 +233,12 @@ package tb_ref_pkg;
                 base, write_uniques[addr][i].mask, write_uniques[addr][i].data
             ) == data) begin
           write_uniques[addr][i].committed = 1;
+          tb_debug($sformatf(
+                   "reference: WriteUnique of agent %0d txn %0d to %h reached memory",
+                   write_uniques[addr][i].agent,
+                   write_uniques[addr][i].txn,
+                   addr
+                   ));
           if (data != base) push_version(addr, data);
           poison_required.delete(addr);
           check_count++;

@@ -764,6 +764,41 @@ module tb_tests;
   endtask
 
   // ---------------------------------------------------------------------------------------
+  // WriteUnique from every agent at once, to different lines and then to one line
+  task automatic test_wu_race();
+    for (int round = 0; round < 16; round++) begin
+      tb_result_t r[NumAgents];
+      line_addr_t lines[NumAgents];
+      bit one_line = (round >= 8);
+      lines[0] = fresh_line();
+      for (int k = 1; k < NumAgents; k++) lines[k] = one_line ? lines[0] : fresh_line();
+      tb_info($sformatf("wu_race: round %0d, %0s", round, one_line ? "one line" : "six lines"));
+      for (int k = 0; k < NumAgents; k++) begin
+        automatic int unsigned ag = k;
+        fork
+          begin
+            tb_top.wait_cycles((round % 4 == 0) ? 0 : $urandom_range(0, 3));
+            write_unique(ag, lines[ag], (round % 2) ? '1 : random_mask(), random_line(), r[ag]);
+          end
+        join_none
+      end
+      wait fork;
+      for (int k = 0; k < NumAgents; k++) begin
+        tb_check(r[k].done && r[k].got_comp && !r[k].err, $sformatf(
+                 "wu_race round %0d: agent %0d did not complete", round, k));
+      end
+      for (int k = 0; k < NumAgents; k++) begin
+        tb_result_t rr;
+        request(k % NumCores, ReqReadShared, lines[k], rr);
+        tb_check(rr.done && rr.got_data && !rr.poison, $sformatf(
+                 "wu_race round %0d: read of %h failed", round, lines[k]));
+        tb_top.core_flush(k % NumCores);
+      end
+    end
+    finish_traffic();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
   // Snoop filter victims: fill one set past its 16 ways
   task automatic test_sf_victim();
     tb_result_t r;
@@ -887,13 +922,15 @@ module tb_tests;
     bit done = 0;
     int unsigned retry_ports[$];
     longint unsigned retry_times[$];
+    longint unsigned retry_out[$];
     int unsigned grant_ports[$];
     int unsigned weights[7] = '{0, 0, 1, 0, 0, 0, 0};
-    localparam int unsigned RetryWindow = 8;
 
     tb_top.u_mem.set_latency(400, 500, 60, 60);
     for (int a = 0; a < NumAgents; a++) tb_top.agent_limits(a, MaxOutstanding, 0);
     tb_info("retry_fairness: six agents with 16 requests each against 64 trackers");
+    tb_top.clear_logs();
+    tb_top.log_enable = 1;
     fork
       begin
         fork
@@ -936,28 +973,49 @@ module tb_tests;
         "retry_fairness: %0d Retry but %0d CreditGrant", tb_top.retries_total, tb_top.grants_total
         ));
 
-    // Grants follow the order of the Retries. A Retry leaves through its port's response
-    // queue, so Retries seen within RetryWindow cycles of each other may be granted either way.
-    foreach (tb_top.grant_log[k]) begin
-      if (tb_top.grant_log[k].msg.op == HrspRetry) begin
-        retry_ports.push_back(tb_top.grant_log[k].port);
-        retry_times.push_back(tb_top.grant_log[k].t);
-      end else begin
-        grant_ports.push_back(tb_top.grant_log[k].port);
+    // Grants follow the order of the Retries. A Retry is decided between its request's arrival
+    // on req_i and its own departure on hrsp_o, so Retry A is certainly queued ahead of Retry B
+    // when A left before B's request arrived, and then A's grant must come first.
+    begin
+      longint unsigned arrival[NumPorts][txn_id_t];
+      int unsigned k = 0;
+      foreach (tb_top.grant_log[g]) begin
+        int unsigned e_port = tb_top.grant_log[g].port;
+        hrsp_msg_t e_msg = tb_top.grant_log[g].msg;
+        longint unsigned e_t = tb_top.grant_log[g].t;
+        while (k < tb_top.req_log.size() && tb_top.req_log[k].t <= e_t) begin
+          if (!tb_top.req_log[k].msg.granted)
+            arrival[tb_top.req_log[k].port][tb_top.req_log[k].msg.txn_id] = tb_top.req_log[k].t;
+          k++;
+        end
+        if (e_msg.op == HrspRetry) begin
+          retry_ports.push_back(e_port);
+          retry_out.push_back(e_t);
+          if (arrival[e_port].exists(e_msg.txn_id))
+            retry_times.push_back(arrival[e_port][e_msg.txn_id]);
+          else begin
+            tb_error($sformatf(
+                     "retry_fairness: Retry of txn %0d on port %0d without its request",
+                     e_msg.txn_id,
+                     e_port
+                     ));
+            retry_times.push_back(e_t);
+          end
+        end else begin
+          grant_ports.push_back(e_port);
+        end
       end
     end
     begin
       bit granted[$];
       int unsigned overtakes = 0;
-      foreach (retry_ports[k]) granted.push_back(0);
+      foreach (retry_ports[n]) granted.push_back(0);
       foreach (grant_ports[g]) begin
         int match = -1;
-        int oldest = -1;
-        foreach (retry_ports[k]) begin
-          if (granted[k]) continue;
-          if (oldest < 0) oldest = k;
-          if (retry_ports[k] == grant_ports[g]) begin
-            match = k;
+        int ahead = -1;
+        foreach (retry_ports[n]) begin
+          if (!granted[n] && retry_ports[n] == grant_ports[g]) begin
+            match = n;
             break;
           end
         end
@@ -967,22 +1025,46 @@ module tb_tests;
                    ));
           break;
         end
+        foreach (retry_ports[n]) begin
+          if (!granted[n] && n != match && retry_out[n] < retry_times[match]) begin
+            ahead = n;
+            break;
+          end
+        end
         granted[match] = 1;
-        if (retry_times[match] > retry_times[oldest] + RetryWindow) begin
+        if (ahead >= 0) begin
           overtakes++;
+          // Show the waiting Retries of both ports for the first case
+          if (overtakes == 1) begin
+            foreach (retry_ports[q]) begin
+              if (retry_ports[q] inside {grant_ports[g], retry_ports[ahead]} &&
+                  (!granted[q] || q == match) && retry_out[q] < retry_times[match] + 300)
+                $display(
+                    "    retry %0d: port %0d, request at %0d, Retry at %0d%s",
+                    q,
+                    retry_ports[q],
+                    retry_times[q],
+                    retry_out[q],
+                    (q == match) ? ", granted now" : ""
+                );
+            end
+          end
           if (overtakes <= 4)
             tb_error($sformatf(
-                     "retry_fairness: grant %0d goes to port %0d (Retry at %0d) ahead of port %0d (Retry at %0d)",
+                     "retry_fairness: grant %0d goes to port %0d (request at %0d) although port %0d was retried at %0d",
                      g,
                      grant_ports[g],
                      retry_times[match],
-                     retry_ports[oldest],
-                     retry_times[oldest]
+                     retry_ports[ahead],
+                     retry_out[ahead]
                      ));
         end
       end
+      tb_info($sformatf(
+              "retry_fairness: %0d grants checked, %0d out of order", grant_ports.size(), overtakes
+              ));
     end
-    check_count++;
+    tb_top.log_enable = 0;
     for (int a = 0; a < NumAgents; a++) tb_top.agent_limits(a, 8, 0);
     tb_top.u_mem.set_latency(60, 60, 60, 60);
     finish_traffic();
@@ -1788,38 +1870,275 @@ module tb_tests;
   endtask
 
   // ---------------------------------------------------------------------------------------
+  // Each test runs in a process of its own once run() names it
+  string selected;
+  bit started;
+  bit finished;
+  string known[$] = '{
+      "wu_race",
+      "smoke",
+      "req_states",
+      "protocol_err",
+      "crossing",
+      "cleanunique_lost",
+      "readonce_fwd",
+      "writeunique",
+      "same_line",
+      "sf_victim",
+      "victim_wb_race",
+      "retry_fairness",
+      "axi_rd_err_once",
+      "axi_rd_err_twice",
+      "axi_wr_err_once",
+      "axi_wr_err_twice",
+      "two_reader_poison",
+      "snoop_timeout",
+      "sf_correctable",
+      "random_mixed",
+      "credit_min",
+      "reset_traffic",
+      "random_start",
+      "reg_reset",
+      "perf_stream",
+      "perf_fwd",
+      "crypto_model",
+      "attack_plain"
+  };
+
   task automatic run(input string name);
     tb_top.wait_ready();
-    case (name)
-      "smoke": test_smoke();
-      "req_states": test_req_states();
-      "protocol_err": test_protocol_err();
-      "crossing": test_crossing();
-      "cleanunique_lost": test_cleanunique_lost();
-      "readonce_fwd": test_readonce_fwd();
-      "writeunique": test_writeunique();
-      "same_line": test_same_line();
-      "sf_victim": test_sf_victim();
-      "victim_wb_race": test_victim_wb_race();
-      "retry_fairness": test_retry_fairness();
-      "axi_rd_err_once": test_axi_rd_err_once();
-      "axi_rd_err_twice": test_axi_rd_err_twice();
-      "axi_wr_err_once": test_axi_wr_err_once();
-      "axi_wr_err_twice": test_axi_wr_err_twice();
-      "two_reader_poison": test_two_reader_poison();
-      "snoop_timeout": test_snoop_timeout();
-      "sf_correctable": test_sf_correctable();
-      "random_mixed": test_random_mixed();
-      "credit_min": test_credit_min();
-      "reset_traffic": test_reset_traffic();
-      "random_start": test_random_start();
-      "reg_reset": test_reg_reset();
-      "perf_stream": test_perf_stream();
-      "perf_fwd": test_perf_fwd();
-      "crypto_model": test_crypto_model();
-      "attack_plain": test_attack_plain();
-      default: tb_error({"unknown test ", name});
-    endcase
+    if (!(name inside {known})) begin
+      tb_error({"unknown test ", name});
+      return;
+    end
+    selected = name;
+    started  = 1;
+    wait (finished);
   endtask
+
+  initial begin
+    wait (started);
+    if (selected == "wu_race") begin
+      test_wu_race();
+      finished = 1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (selected == "smoke") begin
+      test_smoke();
+      finished = 1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (selected == "req_states") begin
+      test_req_states();
+      finished = 1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (selected == "protocol_err") begin
+      test_protocol_err();
+      finished = 1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (selected == "crossing") begin
+      test_crossing();
+      finished = 1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (selected == "cleanunique_lost") begin
+      test_cleanunique_lost();
+      finished = 1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (selected == "readonce_fwd") begin
+      test_readonce_fwd();
+      finished = 1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (selected == "writeunique") begin
+      test_writeunique();
+      finished = 1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (selected == "same_line") begin
+      test_same_line();
+      finished = 1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (selected == "sf_victim") begin
+      test_sf_victim();
+      finished = 1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (selected == "victim_wb_race") begin
+      test_victim_wb_race();
+      finished = 1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (selected == "retry_fairness") begin
+      test_retry_fairness();
+      finished = 1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (selected == "axi_rd_err_once") begin
+      test_axi_rd_err_once();
+      finished = 1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (selected == "axi_rd_err_twice") begin
+      test_axi_rd_err_twice();
+      finished = 1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (selected == "axi_wr_err_once") begin
+      test_axi_wr_err_once();
+      finished = 1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (selected == "axi_wr_err_twice") begin
+      test_axi_wr_err_twice();
+      finished = 1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (selected == "two_reader_poison") begin
+      test_two_reader_poison();
+      finished = 1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (selected == "snoop_timeout") begin
+      test_snoop_timeout();
+      finished = 1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (selected == "sf_correctable") begin
+      test_sf_correctable();
+      finished = 1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (selected == "random_mixed") begin
+      test_random_mixed();
+      finished = 1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (selected == "credit_min") begin
+      test_credit_min();
+      finished = 1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (selected == "reset_traffic") begin
+      test_reset_traffic();
+      finished = 1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (selected == "random_start") begin
+      test_random_start();
+      finished = 1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (selected == "reg_reset") begin
+      test_reg_reset();
+      finished = 1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (selected == "perf_stream") begin
+      test_perf_stream();
+      finished = 1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (selected == "perf_fwd") begin
+      test_perf_fwd();
+      finished = 1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (selected == "crypto_model") begin
+      test_crypto_model();
+      finished = 1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (selected == "attack_plain") begin
+      test_attack_plain();
+      finished = 1;
+    end
+  end
+
 
 endmodule

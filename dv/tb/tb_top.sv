@@ -590,54 +590,108 @@ module tb_top;
   endfunction
 
   // Agent dispatch
+  // Hand a command to an agent and wait for its outcome
+  function automatic int unsigned post_cmd(int unsigned a, tb_cmd_t c);
+    case (a)
+      0: return gen_core[0].u_bfm.post(c);
+      1: return gen_core[1].u_bfm.post(c);
+      2: return gen_core[2].u_bfm.post(c);
+      3: return gen_core[3].u_bfm.post(c);
+      4: return u_dma.post(c);
+      default: return u_dbg.post(c);
+    endcase
+  endfunction
+
+  function automatic bit cmd_finished(int unsigned a, int unsigned id);
+    case (a)
+      0: return gen_core[0].u_bfm.cmd_finished(id);
+      1: return gen_core[1].u_bfm.cmd_finished(id);
+      2: return gen_core[2].u_bfm.cmd_finished(id);
+      3: return gen_core[3].u_bfm.cmd_finished(id);
+      4: return u_dma.cmd_finished(id);
+      default: return u_dbg.cmd_finished(id);
+    endcase
+  endfunction
+
+  function automatic tb_result_t cmd_result(int unsigned a, int unsigned id);
+    case (a)
+      0: return gen_core[0].u_bfm.cmd_result(id);
+      1: return gen_core[1].u_bfm.cmd_result(id);
+      2: return gen_core[2].u_bfm.cmd_result(id);
+      3: return gen_core[3].u_bfm.cmd_result(id);
+      4: return u_dma.cmd_result(id);
+      default: return u_dbg.cmd_result(id);
+    endcase
+  endfunction
+
+  function automatic void set_pool(int unsigned a, line_addr_t pool[$]);
+    case (a)
+      0: gen_core[0].u_bfm.set_pool(pool);
+      1: gen_core[1].u_bfm.set_pool(pool);
+      2: gen_core[2].u_bfm.set_pool(pool);
+      3: gen_core[3].u_bfm.set_pool(pool);
+      4: u_dma.set_pool(pool);
+      default: u_dbg.set_pool(pool);
+    endcase
+  endfunction
+
+  task automatic run_cmd(input int unsigned a, input tb_cmd_t c, output tb_result_t r);
+    int unsigned id = post_cmd(a, c);
+    while (!cmd_finished(a, id)) @(posedge clk);
+    r = cmd_result(a, id);
+  endtask
+
   task automatic agent_req(input int unsigned a, input req_op_e op, input line_addr_t addr,
                            input byte_mask_t mask, input line_data_t data, input bit raw,
                            output tb_result_t res);
-    case (a)
-      0: gen_core[0].u_bfm.req(op, addr, mask, data, raw, res);
-      1: gen_core[1].u_bfm.req(op, addr, mask, data, raw, res);
-      2: gen_core[2].u_bfm.req(op, addr, mask, data, raw, res);
-      3: gen_core[3].u_bfm.req(op, addr, mask, data, raw, res);
-      4: u_dma.req(op, addr, mask, data, raw, res);
-      default: u_dbg.req(op, addr, mask, data, raw, res);
-    endcase
+    tb_cmd_t c = make_cmd(CmdReq, op, addr);
+    c.mask = mask;
+    c.data = data;
+    c.raw  = raw;
+    run_cmd(a, c, res);
   endtask
 
   task automatic core_store(input int unsigned c, input line_addr_t addr, output tb_result_t res);
-    case (c)
-      0: gen_core[0].u_bfm.store(addr, res);
-      1: gen_core[1].u_bfm.store(addr, res);
-      2: gen_core[2].u_bfm.store(addr, res);
-      default: gen_core[3].u_bfm.store(addr, res);
-    endcase
+    run_cmd(c, make_cmd(CmdStore, ReqReadUnique, addr), res);
   endtask
 
   task automatic core_load(input int unsigned c, input line_addr_t addr, output tb_result_t res);
-    case (c)
-      0: gen_core[0].u_bfm.load(addr, res);
-      1: gen_core[1].u_bfm.load(addr, res);
-      2: gen_core[2].u_bfm.load(addr, res);
-      default: gen_core[3].u_bfm.load(addr, res);
-    endcase
+    run_cmd(c, make_cmd(CmdLoad, ReqReadShared, addr), res);
   endtask
 
   task automatic core_evict(input int unsigned c, input line_addr_t addr, output tb_result_t res);
-    case (c)
-      0: gen_core[0].u_bfm.evict(addr, res);
-      1: gen_core[1].u_bfm.evict(addr, res);
-      2: gen_core[2].u_bfm.evict(addr, res);
-      default: gen_core[3].u_bfm.evict(addr, res);
-    endcase
+    run_cmd(c, make_cmd(CmdEvict, ReqEvict, addr), res);
   endtask
 
   task automatic core_flush(input int unsigned c);
-    case (c)
-      0: gen_core[0].u_bfm.flush();
-      1: gen_core[1].u_bfm.flush();
-      2: gen_core[2].u_bfm.flush();
-      default: gen_core[3].u_bfm.flush();
-    endcase
+    tb_result_t res;
+    run_cmd(c, make_cmd(CmdFlush, ReqEvict, '0), res);
   endtask
+
+  task automatic core_stream(input int unsigned c, input line_addr_t base, input int unsigned lines,
+                             input req_op_e op);
+    tb_result_t res;
+    tb_cmd_t cmd = make_cmd(CmdStream, op, base);
+    cmd.count = lines;
+    run_cmd(c, cmd, res);
+  endtask
+
+  task automatic agent_random(input int unsigned a, input int unsigned ops,
+                              input line_addr_t pool[$], input int unsigned gap_max,
+                              input int unsigned weights[7]);
+    tb_result_t res;
+    tb_cmd_t cmd = make_cmd(CmdRandom, ReqReadShared, '0);
+    cmd.count = ops;
+    cmd.gap = gap_max;
+    cmd.weights = weights;
+    set_pool(a, pool);
+    run_cmd(a, cmd, res);
+  endtask
+
+
+
+
+
 
   function automatic cache_state_e core_state(int unsigned c, line_addr_t addr);
     case (c)
@@ -796,28 +850,7 @@ module tb_top;
     endcase
   endfunction
 
-  task automatic agent_random(input int unsigned a, input int unsigned ops,
-                              input line_addr_t pool[$], input int unsigned gap_max,
-                              input int unsigned weights[7]);
-    case (a)
-      0: gen_core[0].u_bfm.run_random(ops, pool, gap_max, weights);
-      1: gen_core[1].u_bfm.run_random(ops, pool, gap_max, weights);
-      2: gen_core[2].u_bfm.run_random(ops, pool, gap_max, weights);
-      3: gen_core[3].u_bfm.run_random(ops, pool, gap_max, weights);
-      4: u_dma.run_random(ops, pool, gap_max, weights);
-      default: u_dbg.run_random(ops, pool, gap_max, weights);
-    endcase
-  endtask
 
-  task automatic core_stream(input int unsigned c, input line_addr_t base, input int unsigned lines,
-                             input req_op_e op);
-    case (c)
-      0: gen_core[0].u_bfm.stream(base, lines, op);
-      1: gen_core[1].u_bfm.stream(base, lines, op);
-      2: gen_core[2].u_bfm.stream(base, lines, op);
-      default: gen_core[3].u_bfm.stream(base, lines, op);
-    endcase
-  endtask
 
   task automatic wait_cycles(input int unsigned n);
     repeat (n) @(posedge clk);
