@@ -68,7 +68,14 @@ module nhn_pipe_decide
   endfunction
 
   assign from_core = is_core_port(port_i);
-  assign requester = from_core ? core_mask_t'(1) << port_i[CoreIdxW-1:0] : '0;
+  // A removal names its core in the repair, every other operation in its port
+  always_comb begin
+    if (src_i == OpRepair) begin
+      requester = repair_i.remove ? core_mask_t'(1) << repair_i.core : '0;
+    end else begin
+      requester = from_core ? core_mask_t'(1) << port_i[CoreIdxW-1:0] : '0;
+    end
+  end
   assign full_mask = &mask_i;
 
   // Reject what a port may not send
@@ -316,11 +323,17 @@ module nhn_pipe_decide
     // Maintenance operations only rewrite the set
     case (src_i)
       OpRepair: begin
-        d          = quiet(d, 1'b0, '0);
-        d.report   = 1'b0;
-        d.wr_valid = 1'b1;
-        d.wr_way   = repair_i.way;
-        d.wr_entry = repair_entry;
+        d        = quiet(d, 1'b0, '0);
+        d.report = 1'b0;
+        if (!repair_i.remove) begin
+          d.wr_valid = 1'b1;
+          d.wr_way   = repair_i.way;
+          d.wr_entry = repair_entry;
+        end else if (hit_i) begin
+          d.wr_valid = 1'b1;
+          d.wr_way   = hit_way_i;
+          d.wr_entry = dropped_entry;
+        end
       end
       OpScrub: begin
         d        = quiet(d, 1'b0, '0);

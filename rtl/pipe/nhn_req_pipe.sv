@@ -245,8 +245,9 @@ module nhn_req_pipe
   end
 
   // Select ways in C
-  assign c_tag    = line_tag(c_q.op.req.addr);
-  assign c_lookup = c_q.op.src inside {OpPort, OpWake};
+  assign c_tag = line_tag(c_q.op.req.addr);
+  assign c_lookup = (c_q.op.src inside {OpPort, OpWake}) ||
+      ((c_q.op.src == OpRepair) && c_q.op.repair.remove);
 
   nhn_sf_victim u_victim (
       .entries_i   (c_entries_q),

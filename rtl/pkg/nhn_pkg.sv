@@ -264,8 +264,10 @@ package nhn_pkg;
     byte_mask_t mask;
   } req_info_t;
 
-  // Filter repair after a snoop timeout
+  // Filter repair after a snoop timeout, or removal of a poisoned requester
   typedef struct packed {
+    logic       remove;
+    core_idx_t  core;
     sf_way_t    way;
     core_mask_t presence;
     logic       is_unique;
@@ -351,6 +353,7 @@ package nhn_pkg;
   typedef struct packed {
     trk_idx_t slot;
     logic     err;
+    logic     wfail;
   } mem_done_t;
 
   typedef struct packed {

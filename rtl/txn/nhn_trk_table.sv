@@ -334,9 +334,14 @@ module nhn_trk_table
           n.mrd_busy = 1'b0;
           n.mrd_done = 1'b1;
           n.mrd_err  = mrd_done_i.err;
+          // A read refused for a failed write merges into the write's record
           if (mrd_done_i.err) begin
-            n.err_todo[ErrKindMemRead] = 1'b1;
-            n.comp_err                 = 1'b1;
+            if (mrd_done_i.wfail) begin
+              n.err_todo[ErrKindMemWrite] = 1'b1;
+            end else begin
+              n.err_todo[ErrKindMemRead] = 1'b1;
+            end
+            n.comp_err = 1'b1;
           end
         end
 
@@ -540,6 +545,8 @@ module nhn_trk_table
       rep_want_o[t] = trk_q[t].run && trk_q[t].rep_todo;
       rep_data_o[t].trk = trk_idx_t'(t);
       rep_data_o[t].addr = req_q[t].addr;
+      rep_data_o[t].info.remove = 1'b0;
+      rep_data_o[t].info.core = '0;
       rep_data_o[t].info.way = trk_way_i[t];
       rep_data_o[t].info.presence = (keep & ~requester) | (has_line ? requester : '0);
       rep_data_o[t].info.is_unique = has_line ? (trk_q[t].cd_state != StateS) : trk_q[t].unique_before;
@@ -621,6 +628,7 @@ module nhn_trk_table
               rst_ni)
   `NHN_ASSERT(repair_done_for_repair, repair_done_i |-> trk_q[repair_done_trk_i].rep_busy, clk_i,
               rst_ni)
+  `NHN_ASSERT(write_done_not_refused, mwr_done_valid_i |-> !mwr_done_i.wfail, clk_i, rst_ni)
   `NHN_ASSERT(repair_with_way, (rep_want_o & ~way_valid_i) == '0, clk_i, rst_ni)
   `NHN_ASSERT(no_slot_use_after_release,
               (retire_i & (mrd_want_o | mwr_want_o | merge_busy_i)) == '0, clk_i, rst_ni)

@@ -2005,6 +2005,7 @@ module nhn_pipe_tb;
         1: cores = core_mask_t'(1 << ((i + 1) % NumCores));
         default: cores = core_mask_t'($urandom_range(15));
       endcase
+      info           = '0;
       info.way       = trk_way[t];
       info.presence  = cores;
       info.is_unique = (i % 4 == 1);
@@ -2091,6 +2092,7 @@ module nhn_pipe_tb;
                 trk_line[t]
             ))) begin
           repair_info_t info;
+          info = '0;
           info.way = trk_way[t];
           info.is_unique = $urandom_range(1);
           info.presence = info.is_unique ? core_mask_t'(1 << $urandom_range(3)) :

@@ -623,7 +623,7 @@ task automatic test_snoop_timeout();
   expect_cd(1, 8'h12, StateI, 1'b1, '0);
   expect_err(ErrSnpTimeout, LineA, key_of(1), 1);
   exp_rep.push_back('{trk: 12, addr: LineA,
-                    info: '{way: 4'd3, presence: 4'b0001, is_unique: 1'b1, owner: 6'd3}});
+                    info: '{remove: 1'b0, core: '0, way: 4'd3, presence: 4'b0001, is_unique: 1'b1, owner: 6'd3}});
   push_alloc(x);
   drain();
   check(cd_seen[1][8'h12].first_cycle >= alloc_cycle[12] + 40, "poison only after the timeout");
@@ -683,7 +683,7 @@ task automatic test_snoop_timeout();
   expect_comp(0, 8'h14, StateI, 1'b1);
   expect_err(ErrSnpTimeout, LineC, key_of(0), 0);
   exp_rep.push_back('{trk: 13, addr: LineC,
-                    info: '{way: 4'd4, presence: 4'b0100, is_unique: 1'b0, owner: 6'd9}});
+                    info: '{remove: 1'b0, core: '0, way: 4'd4, presence: 4'b0100, is_unique: 1'b0, owner: 6'd9}});
   push_alloc(x);
   drain();
   knob[2].drop_resp = 1'b0;
@@ -704,7 +704,7 @@ task automatic test_snoop_timeout();
   expect_cd(2, 8'h15, StateM, 1'b0, d);
   expect_err(ErrSnpTimeout, LineD, key_of(2), 2);
   exp_rep.push_back('{trk: 14, addr: LineD,
-                    info: '{way: 4'd5, presence: 4'b0100, is_unique: 1'b1, owner: key_of(2)}});
+                    info: '{remove: 1'b0, core: '0, way: 4'd5, presence: 4'b0100, is_unique: 1'b1, owner: key_of(2)}});
   push_alloc(x);
   drain();
   knob[1].drop_resp = 1'b0;
@@ -726,7 +726,7 @@ task automatic test_snoop_timeout();
   expect_cd(0, 8'h17, StateS, 1'b0, d);
   expect_err(ErrSnpTimeout, LineF, key_of(0), 0);
   exp_rep.push_back('{trk: 16, addr: LineF,
-                    info: '{way: 4'd6, presence: 4'b0011, is_unique: 1'b0, owner: 6'd1}});
+                    info: '{remove: 1'b0, core: '0, way: 4'd6, presence: 4'b0011, is_unique: 1'b0, owner: 6'd1}});
   push_alloc(x);
   wait_cycles(70);
   hdat_block[0] = 1'b0;
