@@ -4,6 +4,21 @@ module tb_tests;
   import nhn_pkg::*;
   import tb_pkg::*;
 
+
+  // Register under test and its writable bits
+  typedef struct {
+    logic [ApbAddrW-1:0] addr;
+    string name;
+    logic [31:0] reset;
+    logic [31:0] rw;
+  } reg_t;
+
+  // Crypto request sent by the model self-test
+  typedef struct {
+    cry_req_t        req;
+    longint unsigned t;
+  } sent_t;
+
   localparam int None = -1;
 
   line_addr_t  fresh_base = line_addr_t'(30'h0040_0000);
@@ -477,9 +492,43 @@ module tb_tests;
   endtask
 
   // ---------------------------------------------------------------------------------------
+  // Seventeen distinct errors: sixteen records and one overflow
+  task automatic test_record_overflow();
+    tb_result_t r;
+    logic [31:0] overflow;
+    line_addr_t first;
+    tb_info("record_overflow: 18 protocol errors on distinct lines");
+    for (int n = 0; n < NumErrRecords + 2; n++) begin
+      line_addr_t a = fresh_line();
+      if (n == 0) first = a;
+      request_raw((n % 2) ? PortDebug : PortDma, ReqReadShared, a, r);
+      tb_check(r.done && r.err, $sformatf("record_overflow: request %0d without an error Comp", n));
+      tb_ref_pkg::expect_record(ErrProtocol, a, tb_top.agent_keyid((n % 2) ? PortDebug : PortDma),
+                                port_idx_t'((n % 2) ? PortDebug : PortDma));
+    end
+    tb_top.check_records();
+    tb_info("record_overflow: a repeat of a recorded error merges, then clearing frees a record");
+    request_raw(PortDma, ReqReadShared, first, r);
+    tb_ref_pkg::expect_record(ErrProtocol, first, tb_top.agent_keyid(PortDma), PortDma);
+    tb_top.clear_record(ErrProtocol, first);
+    begin
+      line_addr_t a = fresh_line();
+      request_raw(PortDebug, ReqEvict, a, r);
+      tb_ref_pkg::expect_record(ErrProtocol, a, tb_top.agent_keyid(PortDebug), PortDebug);
+    end
+    tb_top.check_records();
+    tb_top.u_apb.write(RegErrOverflow, 32'h1);
+    tb_ref_pkg::record_overflow = 0;
+    tb_top.u_apb.read(RegErrOverflow, overflow);
+    tb_check(overflow[15:0] == 0, "record_overflow: a write did not clear ERR_OVERFLOW");
+    finish_traffic();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
   // Evict and WriteBack crossing a snoop to the same core and line
   task automatic crossing_case(input string name, input int unsigned requester, input req_op_e op,
-                               input bit owner_dirty, input bit owner_shared, input snp_op_e snoop);
+                               input bit owner_dirty, input bit owner_shared, input snp_op_e snoop,
+                               input cache_state_e grant);
     tb_result_t  rr;
     tb_result_t  rv;
     line_addr_t  a = fresh_line();
@@ -513,6 +562,8 @@ module tb_tests;
                name, ": crossing WriteBack or Evict did not get Comp with I"});
     end
     tb_check(rr.done && !rr.poison && !rr.err, {name, ": request did not complete cleanly"});
+    tb_check(rr.state == grant, $sformatf(
+             "%s: granted %s, expected %s", name, state_name(rr.state), state_name(grant)));
     tb_top.quiesce(5000);
   endtask
 
@@ -521,14 +572,15 @@ module tb_tests;
     int unsigned mark;
     line_addr_t  a;
 
-    crossing_case("Evict crosses SnpUnique", 0, ReqReadUnique, 0, 0, SnpUnique);
-    crossing_case("WriteBack crosses SnpShared", 0, ReqReadShared, 1, 0, SnpShared);
-    crossing_case("WriteBack crosses SnpUnique", 0, ReqReadUnique, 1, 0, SnpUnique);
+    crossing_case("Evict crosses SnpUnique", 0, ReqReadUnique, 0, 0, SnpUnique, StateE);
+    crossing_case("WriteBack crosses SnpShared", 0, ReqReadShared, 1, 0, SnpShared, StateS);
+    crossing_case("WriteBack crosses SnpUnique", 0, ReqReadUnique, 1, 0, SnpUnique, StateM);
     crossing_case("WriteBack crosses SnpCleanInvalid", PortDma, ReqWriteUnique, 1, 0,
-                  SnpCleanInvalid);
-    crossing_case("Evict crosses SnpInvalidate", 0, ReqReadUnique, 0, 1, SnpInvalidate);
-    crossing_case("Evict crosses SnpOnce", PortDma, ReqReadOnce, 0, 0, SnpOnce);
-    crossing_case("WriteBack crosses SnpOnce", PortDebug, ReqReadOnce, 1, 0, SnpOnce);
+                  SnpCleanInvalid, StateI);
+    crossing_case("Evict crosses SnpInvalidate", 0, ReqReadUnique, 0, 1, SnpInvalidate, StateE);
+    crossing_case("Evict crosses SnpShared", 2, ReqReadShared, 0, 0, SnpShared, StateS);
+    crossing_case("Evict crosses SnpOnce", PortDma, ReqReadOnce, 0, 0, SnpOnce, StateI);
+    crossing_case("WriteBack crosses SnpOnce", PortDebug, ReqReadOnce, 1, 0, SnpOnce, StateI);
 
     // The crossing WriteBack clears the presence bit left by SnpShared
     tb_info("crossing: presence after a crossing WriteBack");
@@ -1293,6 +1345,30 @@ module tb_tests;
     request(2, ReqReadShared, b, r);
     tb_check(r.done && !r.poison && r.got_data,
              "read after a dropped response: the listed owner's data was not forwarded");
+    tb_info("snoop_timeout: WriteUnique whose SnpCleanInvalid is dropped");
+    begin
+      line_addr_t c = fresh_line();
+      make_unique(c, 2, 1);
+      tb_ref_pkg::poison_allowed[c] = 1;
+      tb_top.core_snoop_fault(2, 1, 0);
+      write_unique(PortDma, c, random_mask(), random_line(), r);
+      tb_check(r.done && r.got_comp && r.err,
+               "WriteUnique with a dropped snoop response: expected an error Comp");
+      tb_ref_pkg::expect_record(ErrSnpTimeout, c, tb_top.agent_keyid(PortDma), PortDma);
+      tb_top.core_flush(2);
+      tb_ref_pkg::poison_allowed.delete(c);
+    end
+    tb_info("snoop_timeout: CleanUnique whose SnpInvalidate is dropped");
+    begin
+      line_addr_t c = fresh_line();
+      make_shared(c, '{0, 3});
+      tb_ref_pkg::poison_allowed[c] = 1;
+      tb_top.core_snoop_fault(3, 1, 0);
+      request(0, ReqCleanUnique, c, r);
+      tb_check(r.done && r.got_comp && r.err,
+               "CleanUnique with a dropped snoop response: expected an error Comp");
+      tb_ref_pkg::expect_record(ErrSnpTimeout, c, tb_top.agent_keyid(0), 0);
+    end
     tb_top.quiesce(5000);
     tb_top.check_records();
     tb_check(tb_top.irq === 1'b1, "interrupt low with snoop timeout records");
@@ -1357,8 +1433,12 @@ module tb_tests;
     int unsigned io_weights[7] = '{0, 0, 6, 4, 0, 0, 0};
 
     // Lines of one set force victims; the rest spread out
-    for (int t = 0; t < 24; t++) pool.push_back(set_line(hot_set, t + 1));
-    for (int t = 0; t < 40; t++) pool.push_back(line_addr_t'(30'h0200_0000 + t * 5));
+    int unsigned hot = 24;
+    int unsigned spread = 40;
+    void'($value$plusargs("hot_lines=%d", hot));
+    void'($value$plusargs("spread_lines=%d", spread));
+    for (int t = 0; t < hot; t++) pool.push_back(set_line(hot_set, t + 1));
+    for (int t = 0; t < spread; t++) pool.push_back(line_addr_t'(30'h0200_0000 + t * 5));
     if (pressure) begin
       for (int a = 0; a < NumAgents; a++) begin
         tb_top.agent_limits(a, $urandom_range(4, MaxOutstanding), 1);
@@ -1436,10 +1516,17 @@ module tb_tests;
   endtask
 
   task automatic test_random_mixed();
+    int unsigned interval;
+    int unsigned ops = 400;
+    if ($value$plusargs("scrub_interval=%d", interval)) begin
+      tb_info($sformatf("random_mixed: scrub every %0d cycles", interval));
+      tb_top.u_apb.write(RegScrubInterval, interval);
+    end
     for (int a = 0; a < NumAgents; a++) tb_top.agent_backpressure(a, $urandom_range(1, 8), 0, 0);
     tb_top.reset_dut(tb_top.ResetCycles);
     tb_top.wait_ready();
-    random_traffic(400, 150, 1);
+    void'($value$plusargs("ops=%d", ops));
+    random_traffic(ops, ops * 3 / 8, 1);
     tb_top.quiesce(50000);
     tb_top.flush_all();
     tb_top.quiesce(20000);
@@ -1544,12 +1631,6 @@ module tb_tests;
   // ---------------------------------------------------------------------------------------
   // Register reset values and access
   task automatic test_reg_reset();
-    typedef struct {
-      logic [ApbAddrW-1:0] addr;
-      string name;
-      logic [31:0] reset;
-      logic [31:0] rw;
-    } reg_t;
     reg_t regs[$];
     logic [31:0] data;
     logic [ApbAddrW-1:0] holes[$] = '{
@@ -1747,10 +1828,6 @@ module tb_tests;
   // ---------------------------------------------------------------------------------------
   // Crypto engine model self-test, and the idle engine port
   task automatic test_crypto_model();
-    typedef struct {
-      cry_req_t        req;
-      longint unsigned t;
-    } sent_t;
     sent_t sent[$];
     cry_rsp_t rsps[$];
     longint unsigned rsp_t[$];
@@ -1875,6 +1952,7 @@ module tb_tests;
   bit started;
   bit finished;
   string known[$] = '{
+      "record_overflow",
       "wu_race",
       "smoke",
       "req_states",
@@ -1915,6 +1993,14 @@ module tb_tests;
     started  = 1;
     wait (finished);
   endtask
+
+  initial begin
+    wait (started);
+    if (selected == "record_overflow") begin
+      test_record_overflow();
+      finished = 1;
+    end
+  end
 
   initial begin
     wait (started);
