@@ -10,6 +10,7 @@ LINT_VERILATOR = verilator --lint-only -Wall --top-module $(3) \
 LINT_RESETS = verilator --lint-only -Wall -Wno-lint -Wno-style \
   -Wwarn-SYNCASYNCNET --top-module $(3) $(addprefix +define+,$(1) NHN_NO_ASSERT) -F $(2)
 LINT_SLANG = slang -Werror --top $(3) $(addprefix -D,$(1)) -F $(2)
+PARSE_CHECK = slang -q --top $(3) $(addprefix -D,$(1)) -F $(2)
 
 # Synthesis lint. It refuses latches, loops, undriven and multiply driven nets
 # and what it would have to guess, such as an empty module. $(4) lists the
