@@ -34,7 +34,7 @@ define run_step
 	fi
 endef
 
-.PHONY: ci lint test elab model synth pnr coverage fmt fmt-check
+.PHONY: ci lint test elab model synth pnr coverage mutants parse-check fmt fmt-check
 
 # Run every step, then fail if any failed
 ci:
@@ -43,7 +43,8 @@ ci:
 	$(MAKE) --no-print-directory -k lint || failed="$$failed lint"; \
 	$(MAKE) --no-print-directory test || failed="$$failed test"; \
 	$(MAKE) --no-print-directory -k elab || failed="$$failed elab"; \
-	echo "ci: $${failed:+failed:}$${failed:-lint, test and elab passed}"; \
+	$(MAKE) --no-print-directory mutants || failed="$$failed mutants"; \
+	echo "ci: $${failed:+failed:}$${failed:-lint, test, elab and mutants passed}"; \
 	cat $(BUILD)/test/summary.txt 2>/dev/null || echo "test: no summary"; \
 	test -z "$$failed"
 
@@ -91,6 +92,14 @@ synth:
 	  tail -n 40 $(BUILD)/synth/synth.log; \
 	  echo "synth: FAILED, log in $(BUILD)/synth/synth.log"; exit 1; \
 	fi
+
+# Deliberate one-line test bugs, each run on a copy of the tree against its test
+mutants:
+	@python3 dv/mutants/run.py
+
+# Parse and elaborate the design, for mutants that may not build
+parse-check:
+	@$(call PARSE_CHECK,,$(FILE_LIST),$(TOP))
 
 pnr:
 	@echo "pnr: the layout flow is not built yet"; exit 1

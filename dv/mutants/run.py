@@ -1,0 +1,117 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run its test."""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = pathlib.Path(__file__).with_name("mutants.tsv")
+COPIED = ["Makefile", "rtl", "dv", "tools", "include"]
+
+
+def find_test(name):
+    """Return the directory and tests.list line of a test name."""
+    for listing in sorted((ROOT / "dv").rglob("tests.list")):
+        for line in listing.read_text().splitlines():
+            words = line.split()
+            if words and words[0] == name:
+                return listing.parent.relative_to(ROOT), words
+    return None, None
+
+
+def run_mutant(row, work, time_limit):
+    """Build one mutant copy, check that it parses, run its test."""
+    copy = work / row["id"]
+    shutil.rmtree(copy, ignore_errors=True)
+    copy.mkdir(parents=True)
+    for name in COPIED:
+        source = ROOT / name
+        if source.is_dir():
+            shutil.copytree(source, copy / name)
+        elif source.exists():
+            shutil.copy2(source, copy / name)
+
+    # Apply the change on its line, which must still hold the old text
+    target = copy / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        return row, "line gone", ""
+    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+
+    # Keep only the mutant's own test
+    test_dir, words = find_test(row["test"])
+    if test_dir is None:
+        return row, "no such test", ""
+    for listing in (copy / "dv").rglob("tests.list"):
+        listing.unlink()
+    words[3] = "pass"
+    (copy / test_dir / "tests.list").write_text(" ".join(words) + "\n")
+
+    # A mutant that does not build is no kill
+    parse = subprocess.run(["make", "-s", "-C", str(copy), "parse-check"],
+                           capture_output=True, text=True)
+    if parse.returncode != 0:
+        return row, "does not build", parse.stdout[-400:] + parse.stderr[-400:]
+
+    env = dict(os.environ, TEST_OUT=str(copy / "out"), TEST_JOBS="1",
+               TEST_TIME_LIMIT=str(time_limit))
+    result = subprocess.run(["bash", "tools/run_tests.sh"], cwd=copy, env=env,
+                            capture_output=True, text=True)
+    log = (copy / "out" / f"{row['test']}.log")
+    text = log.read_text(errors="replace") if log.exists() else ""
+    if "wall-clock limit" in text:
+        return row, "time-out", ""
+    closing = result.stdout.strip().splitlines()[-1] if result.stdout.strip() else ""
+    if closing == "1 passed, 0 failed":
+        return row, "survived", ""
+    if closing == "0 passed, 1 failed":
+        shutil.rmtree(copy, ignore_errors=True)
+        return row, "killed", ""
+    return row, "no result", closing
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--time-limit", type=int, default=300)
+    parser.add_argument("--units", nargs="*", help="run only these units")
+    args = parser.parse_args()
+
+    lines = [line for line in TABLE.read_text().splitlines(keepends=True) if not line.startswith("#")]
+    rows = list(csv.DictReader(lines, delimiter="\t"))
+    if args.units:
+        rows = [r for r in rows if r["unit"] in args.units]
+    if not rows:
+        sys.exit("mutants: no rows to run")
+    work = ROOT / "build" / "mutants" / "work"
+    print(f"mutants: running {len(rows)} deliberate test bugs on {args.jobs} jobs", flush=True)
+
+    outcomes = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_mutant, r, work, args.time_limit) for r in rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, verdict, detail = future.result()
+            outcomes[row["id"]] = verdict
+            print(f"mutant {row['id']:>3} {verdict:<14} {row['file']}:{row['line']} by {row['test']}", flush=True)
+            if detail:
+                print("    " + detail.replace("\n", "\n    "), flush=True)
+
+    killed = sum(v == "killed" for v in outcomes.values())
+    bad = {k: v for k, v in outcomes.items() if v != "killed"}
+    for key in sorted(bad, key=int):
+        print(f"not killed: mutant {key} ({bad[key]})")
+    print(f"mutants: {killed} killed of {len(outcomes)}")
+    sys.exit(0 if not bad else 1)
+
+
+if __name__ == "__main__":
+    main()
