@@ -55,6 +55,7 @@ module tb_link_bfm
   int unsigned delay_min[NumRx];
   int unsigned delay_max[NumRx];
   bit credit_hold[NumRx];
+  bit arsp_hold;
   bit pop_hold[NumRx];
   bit junk_idle;
 
@@ -230,7 +231,7 @@ module tb_link_bfm
           tb_error($sformatf(
                    "port %0d: response credits exceed the buffer of %0d", PortIndex, ArspCredits));
       end
-      if (arsp_q.size() != 0 && arsp_cred != 0) begin
+      if (arsp_q.size() != 0 && arsp_cred != 0 && !arsp_hold) begin
         arsp_o <= arsp_q.pop_front();
         arsp_valid_o <= 1'b1;
         arsp_cred--;

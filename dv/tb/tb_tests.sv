@@ -492,6 +492,67 @@ module tb_tests;
   endtask
 
   // ---------------------------------------------------------------------------------------
+  // No snoop reaches a core for a line before that core's CompAck
+  task automatic test_compack_order();
+    req_op_e first_ops[3] = '{ReqReadShared, ReqReadUnique, ReqCleanUnique};
+    req_op_e later_ops[3] = '{ReqReadUnique, ReqReadShared, ReqReadOnce};
+    for (int round = 0; round < 3; round++) begin
+      tb_result_t r0;
+      tb_result_t r1;
+      line_addr_t a = fresh_line();
+      longint unsigned ack_t = 0;
+      longint unsigned snoop_t = 0;
+      tb_info($sformatf(
+              "compack_order: core 0 %s, CompAck held, then %s from %0s",
+              op_name(
+                  first_ops[round]
+              ),
+              op_name(
+                  later_ops[round]
+              ),
+              (later_ops[round] == ReqReadOnce) ? "the DMA port" : "core 1"
+              ));
+      if (first_ops[round] == ReqCleanUnique) make_shared(a, '{0, 2});
+      tb_top.quiesce(2000);
+      tb_top.clear_logs();
+      tb_top.log_enable = 1;
+      tb_top.core_response_hold(0, 1);
+      fork
+        request(0, first_ops[round], a, r0);
+        begin
+          while (!r0.done) @(posedge tb_top.clk);
+          request((later_ops[round] == ReqReadOnce) ? PortDma : 1, later_ops[round], a, r1);
+        end
+        begin
+          while (!r0.done) @(posedge tb_top.clk);
+          tb_top.wait_cycles(150);
+          tb_top.core_response_hold(0, 0);
+        end
+      join
+      tb_top.log_enable = 0;
+      foreach (tb_top.arsp_log[i]) begin
+        if (ack_t == 0 && tb_top.arsp_log[i].port == 0 && tb_top.arsp_log[i].msg.op == ArspCompAck)
+          ack_t = tb_top.arsp_log[i].t;
+      end
+      foreach (tb_top.snoop_log[i]) begin
+        if (snoop_t == 0 && tb_top.snoop_log[i].core == 0 && tb_top.snoop_log[i].addr == a)
+          snoop_t = tb_top.snoop_log[i].t;
+      end
+      tb_check(r0.done && r1.done && !r0.poison && !r1.poison, $sformatf(
+               "compack_order round %0d: a request did not complete", round));
+      tb_check(ack_t != 0 && snoop_t != 0, $sformatf(
+               "compack_order round %0d: CompAck or snoop not seen", round));
+      tb_check(snoop_t > ack_t, $sformatf(
+               "compack_order round %0d: snoop to core 0 at %0d before its CompAck at %0d",
+               round,
+               snoop_t,
+               ack_t
+               ));
+    end
+    finish_traffic();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
   // Seventeen distinct errors: sixteen records and one overflow
   task automatic test_record_overflow();
     tb_result_t r;
@@ -1952,6 +2013,7 @@ module tb_tests;
   bit started;
   bit finished;
   string known[$] = '{
+      "compack_order",
       "record_overflow",
       "wu_race",
       "smoke",
@@ -1993,6 +2055,14 @@ module tb_tests;
     started  = 1;
     wait (finished);
   endtask
+
+  initial begin
+    wait (started);
+    if (selected == "compack_order") begin
+      test_compack_order();
+      finished = 1;
+    end
+  end
 
   initial begin
     wait (started);

@@ -810,6 +810,16 @@ module tb_top;
     end
   endfunction
 
+  // Hold the agent response channel, which delays CompAck and snoop responses
+  function automatic void core_response_hold(int unsigned c, bit hold);
+    case (c)
+      0: gen_core[0].u_bfm.u_link.arsp_hold = hold;
+      1: gen_core[1].u_bfm.u_link.arsp_hold = hold;
+      2: gen_core[2].u_bfm.u_link.arsp_hold = hold;
+      default: gen_core[3].u_bfm.u_link.arsp_hold = hold;
+    endcase
+  endfunction
+
   function automatic void agent_limits(int unsigned a, int unsigned max_out, bit rand_keyid);
     case (a)
       0: begin
