@@ -123,6 +123,12 @@ Wake and repair
    tracker whose snoop timed out asks D to rewrite its entry (``repair_*``):
    D writes the way with the given presence, state and owner and the poison
    flag set, then pulses ``repair_done_o`` for that tracker, which then
+   retires. A caching read from a core whose CompData ends poisoned for any
+   other reason (a failed or refused memory read, or a forward from a
+   poisoned entry without data) sends a removal instead, with ``remove`` set
+   and ``core`` naming the requester. D clears that core's presence bit in the
+   entry it finds by tag, frees the entry when no holder and no poison
+   remain, and pulses ``repair_done_o`` the same way before the tracker
    retires.
 
 Tracker supply

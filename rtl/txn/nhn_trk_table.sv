@@ -98,6 +98,7 @@ module nhn_trk_table
     err_kinds_t   err_todo;
     logic         rep_todo;
     logic         rep_busy;
+    logic         rep_remove;
     logic         aborted;
   } trk_state_t;
 
@@ -121,6 +122,7 @@ module nhn_trk_table
   trk_mask_t                    is_read;
   trk_mask_t                    is_unique_wr;
   trk_mask_t                    is_writeback;
+  trk_mask_t                    is_caching;
   trk_mask_t                    mwr_want;
   trk_mask_t                    comp_go;
   trk_mask_t                    fin;
@@ -240,6 +242,7 @@ module nhn_trk_table
       is_unique_wr[t] = !trk_q[t].victim && trk_q[t].flow == FlowWriteUnique;
       is_writeback[t] = !trk_q[t].victim &&
           (trk_q[t].flow == FlowWriteBack || trk_q[t].flow == FlowFlushWriteBack);
+      is_caching[t] = !trk_q[t].victim && trk_q[t].flow == FlowRead && trk_q[t].need_ack;
     end
   end
 
@@ -352,6 +355,12 @@ module nhn_trk_table
             n.cd_zero  = 1'b1;
             n.cd_state = StateI;
           end
+          // Stage D listed a caching requester that now gets poison, so take it out
+          // of the entry again. A timeout's own repair has already done so.
+          if (is_caching[t] && (trk_q[t].mrd_err || trk_q[t].cd_zero) && !snp_i[t].tmo) begin
+            n.rep_todo   = 1'b1;
+            n.rep_remove = 1'b1;
+          end
         end
         if (trk_q[t].cd_out == 2'b11) begin
           n.cd_todo = 1'b0;
@@ -361,6 +370,7 @@ module nhn_trk_table
         if (snp_i[t].tmo_fire) begin
           n.err_todo[ErrKindTimeout] = 1'b1;
           n.rep_todo                 = !trk_q[t].victim && way_valid_i[t];
+          n.rep_remove               = 1'b0;
           n.comp_err                 = 1'b1;
           n.aborted                  = !(trk_q[t].victim && snp_i[t].data);
           if (trk_q[t].cd_todo && !(trk_q[t].fwd && snp_i[t].data)) begin
@@ -542,15 +552,19 @@ module nhn_trk_table
         keep[snp_i[t].dat_src] = snp_i[t].dat_state != StateI;
       end
       has_line = trk_q[t].fwd && snp_i[t].data && trk_q[t].flow == FlowRead && !trk_q[t].victim;
-      rep_want_o[t] = trk_q[t].run && trk_q[t].rep_todo;
+      rep_want_o[t] = trk_q[t].run && trk_q[t].rep_todo && !trk_q[t].rep_busy;
       rep_data_o[t].trk = trk_idx_t'(t);
       rep_data_o[t].addr = req_q[t].addr;
-      rep_data_o[t].info.remove = 1'b0;
-      rep_data_o[t].info.core = '0;
-      rep_data_o[t].info.way = trk_way_i[t];
-      rep_data_o[t].info.presence = (keep & ~requester) | (has_line ? requester : '0);
-      rep_data_o[t].info.is_unique = has_line ? (trk_q[t].cd_state != StateS) : trk_q[t].unique_before;
-      rep_data_o[t].info.owner = (has_line && trk_q[t].cd_state != StateS) ? req_q[t].keyid : trk_q[t].owner_before;
+      rep_data_o[t].info = '0;
+      if (trk_q[t].rep_remove) begin
+        rep_data_o[t].info.remove = 1'b1;
+        rep_data_o[t].info.core   = req_q[t].port[CoreIdxW-1:0];
+      end else begin
+        rep_data_o[t].info.way = trk_way_i[t];
+        rep_data_o[t].info.presence = (keep & ~requester) | (has_line ? requester : '0);
+        rep_data_o[t].info.is_unique = has_line ? (trk_q[t].cd_state != StateS) : trk_q[t].unique_before;
+        rep_data_o[t].info.owner = (has_line && trk_q[t].cd_state != StateS) ? req_q[t].keyid : trk_q[t].owner_before;
+      end
 
       // WriteGo or Comp
       h = '0;
@@ -629,7 +643,12 @@ module nhn_trk_table
   `NHN_ASSERT(repair_done_for_repair, repair_done_i |-> trk_q[repair_done_trk_i].rep_busy, clk_i,
               rst_ni)
   `NHN_ASSERT(write_done_not_refused, mwr_done_valid_i |-> !mwr_done_i.wfail, clk_i, rst_ni)
-  `NHN_ASSERT(repair_with_way, (rep_want_o & ~way_valid_i) == '0, clk_i, rst_ni)
+  for (genvar t = 0; t < NumTrackers; t++) begin : g_check
+    `NHN_ASSERT(repair_with_way, rep_want_o[t] && !trk_q[t].rep_remove |-> way_valid_i[t], clk_i,
+                rst_ni)
+    `NHN_ASSERT(removal_of_core,
+                rep_want_o[t] && trk_q[t].rep_remove |-> is_core_port(req_q[t].port), clk_i, rst_ni)
+  end
   `NHN_ASSERT(no_slot_use_after_release,
               (retire_i & (mrd_want_o | mwr_want_o | merge_busy_i)) == '0, clk_i, rst_ni)
 

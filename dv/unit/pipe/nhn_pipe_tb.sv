@@ -285,6 +285,7 @@ module nhn_pipe_tb;
   int unsigned                       victims;
   int unsigned                       writebacks_ce;
   int unsigned                       repairs_done;
+  int unsigned                       removals_done;
   int unsigned                       count_by_class  [NumErrClasses];
   string                             test_name;
 
@@ -587,21 +588,32 @@ module nhn_pipe_tb;
       OpPort, OpWake: check_alloc(op, changed, op_report);
       OpRepair: begin
         sf_entry_t entry;
+        int        way;
         if (alloc_valid) fail("allocation for a repair");
         if (!repair_done || repair_done_trk != trk_idx_t'(op.trk)) begin
           fail($sformatf("repair of tracker %0d not done in D", op.trk));
         end
-        entry                        = '0;
-        entry.valid                  = 1'b1;
-        entry.is_unique              = op.repair.is_unique;
-        entry.presence               = op.repair.presence;
-        entry.owner                  = op.repair.owner;
-        entry.poison                 = 1'b1;
-        entry.tag                    = line_tag(op.req.addr);
-        model[op.set][op.repair.way] = entry;
-        trk_repairing[op.trk]        = 1'b0;
-        trk_retire_at[op.trk]        = pick_life();
-        changed                      = 1'b1;
+        if (op.repair.remove) begin
+          // Take one core out of the line's entry, wherever the entry is
+          way = find_way(op.req.addr);
+          if (way >= 0) begin
+            model[op.set][way] = without_core(model[op.set][way], port_idx_t'(op.repair.core));
+            changed            = 1'b1;
+          end
+          removals_done++;
+        end else begin
+          entry                        = '0;
+          entry.valid                  = 1'b1;
+          entry.is_unique              = op.repair.is_unique;
+          entry.presence               = op.repair.presence;
+          entry.owner                  = op.repair.owner;
+          entry.poison                 = 1'b1;
+          entry.tag                    = line_tag(op.req.addr);
+          model[op.set][op.repair.way] = entry;
+          changed                      = 1'b1;
+        end
+        trk_repairing[op.trk] = 1'b0;
+        trk_retire_at[op.trk] = pick_life();
         repairs_done++;
       end
       default: begin
@@ -2024,6 +2036,83 @@ module nhn_pipe_tb;
   endtask
 
   // --------------------------------------------------------------------------
+  // Removal of a poisoned requester from its line's entry
+
+  task automatic removal_case(line_addr_t line, sf_entry_t found_entry, int core,
+                              sf_entry_t left_entry);
+    sf_set_entries_t entries;
+    sf_set_t         set;
+    int              t;
+    set        = line_set(line);
+    entries    = '0;
+    entries[3] = table_entry(line_of(32'h0333, set), 1'b0, 4'b1111, 1'b0, 2);
+    entries[9] = found_entry;
+    preload_set(set, entries);
+    t = fake_active(line, 1'b1, 4'd9, -1);
+    if (t < 0) fail("no tracker for a removal");
+    trk_req[t].port = port_idx_t'(core);
+    repair_q.push_back('{t, '{remove: 1'b1, core: core_idx_t'(core), default: '0}});
+    trk_repairing[t] = 1'b1;
+    wait_quiet();
+    if (!same_entry(model[set][9], left_entry)) begin
+      fail($sformatf(
+           "removal of core %0d: entry %s, expected %s",
+           core,
+           entry_text(
+               model[set][9]
+           ),
+           entry_text(
+               left_entry
+           )
+           ));
+    end
+    if (!same_entry(model[set][3], entries[3])) fail("removal changed another way");
+    drain();
+  endtask
+
+  task automatic test_removal();
+    line_addr_t line;
+    sf_entry_t  found_entry;
+    sf_entry_t  left_entry;
+
+    $display("[%0d] removal: one of two sharers leaves", cycle);
+    line = line_of(32'h0401, sf_set_t'(401));
+    found_entry = table_entry(line, 1'b0, 4'b0101, 1'b0, 3);
+    left_entry = table_entry(line, 1'b0, 4'b0001, 1'b0, 3);
+    removal_case(line, found_entry, 2, left_entry);
+
+    $display("[%0d] removal: the only holder leaves, the entry is freed", cycle);
+    line = line_of(32'h0402, sf_set_t'(402));
+    removal_case(line, table_entry(line, 1'b1, 4'b1000, 1'b0, 4), 3, '0);
+
+    $display("[%0d] removal: the only holder of a poisoned entry leaves, the entry stays", cycle);
+    line = line_of(32'h0403, sf_set_t'(403));
+    removal_case(line, table_entry(line, 1'b1, 4'b0010, 1'b1, 5), 1, table_entry(
+                 line, 1'b0, 4'b0000, 1'b1, 5));
+
+    $display("[%0d] removal: a poisoned shared entry keeps its other holder", cycle);
+    line = line_of(32'h0404, sf_set_t'(404));
+    removal_case(line, table_entry(line, 1'b0, 4'b0011, 1'b1, 6), 0, table_entry(
+                 line, 1'b0, 4'b0010, 1'b1, 6));
+
+    $display("[%0d] removal: a core that is not listed changes nothing", cycle);
+    line = line_of(32'h0405, sf_set_t'(405));
+    removal_case(line, table_entry(line, 1'b0, 4'b0110, 1'b0, 7), 0, table_entry(
+                 line, 1'b0, 4'b0110, 1'b0, 7));
+
+    $display("[%0d] removal: the line has no entry, nothing is written", cycle);
+    line = line_of(32'h0406, sf_set_t'(406));
+    removal_case(line, '0, 1, '0);
+
+    $display("[%0d] removal: a later read of the freed line misses", cycle);
+    line = line_of(32'h0402, sf_set_t'(402));
+    send(0, ReqReadShared, line, 4);
+    wait_quiet();
+    drain();
+    expect_equal("removals", removals_done, 6);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Random traffic on a few hot sets
 
   task automatic test_random();
@@ -2103,6 +2192,19 @@ module nhn_pipe_tb;
         end
       end
 
+      // Removals of a requester whose caching read ended in poison
+      if ($urandom_range(149) == 0) begin
+        int t;
+        t = $urandom_range(NumTrackers - 1);
+        if (trk_state[t] == TrkActive && !trk_victim[t] && !trk_repairing[t] &&
+            trk_retire_at[t] > cycle + 2 && trk_req[t].port < NumCores &&
+            trk_req[t].op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique}) begin
+          repair_q.push_back('{t, '{remove: 1'b1, core: core_idx_t'(trk_req[t].port), default: '0}
+                             });
+          trk_repairing[t] = 1'b1;
+        end
+      end
+
       // Faults in sets that no operation holds
       if ($urandom_range(99) == 0) begin
         sf_set_t set;
@@ -2127,7 +2229,7 @@ module nhn_pipe_tb;
     region_locked  = '0;
     drain();
     if (allocs_wait == 0 || allocs_park == 0 || victims == 0 || repairs_done == 0 ||
-        writebacks_ce == 0) begin
+        removals_done == 0 || writebacks_ce == 0) begin
       fail($sformatf(
            "random traffic missed an event: %0d waits, %0d parks, %0d victims, %0d repairs, %0d corrections",
            allocs_wait,
@@ -2159,6 +2261,7 @@ module nhn_pipe_tb;
       "protocol": test_protocol();
       "ecc": test_ecc();
       "repair": test_repair();
+      "removal": test_removal();
       "random": test_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -156,6 +156,7 @@ module nhn_txn_tb;
   // Memory model
   line_data_t  mem              [line_addr_t];
   bit          mem_rd_err       [line_addr_t];
+  bit          mem_rd_wfail     [line_addr_t];
   bit          mem_wr_err       [line_addr_t];
   int unsigned mrd_count        [line_addr_t];
   int unsigned mwr_count        [line_addr_t];
@@ -239,6 +240,7 @@ module nhn_txn_tb;
   err_report_t exp_err          [          $];
   exp_rep_t    exp_rep          [          $];
   int unsigned repair_delay;
+  int unsigned repair_done_cycle[NumTrackers];
   int          rep_pending_trk  [          $];
   int unsigned rep_pending_due  [          $];
   int unsigned wake_ready_pct;
@@ -590,8 +592,9 @@ module nhn_txn_tb;
     repair_done = 1'b0;
     repair_done_trk = '0;
     if (rep_pending_trk.size() != 0 && rep_pending_due[0] <= cycle) begin
-      repair_done     = 1'b1;
-      repair_done_trk = trk_idx_t'(rep_pending_trk.pop_front());
+      repair_done                        = 1'b1;
+      repair_done_trk                    = trk_idx_t'(rep_pending_trk.pop_front());
+      repair_done_cycle[repair_done_trk] = cycle;
       void'(rep_pending_due.pop_front());
     end
   endtask
@@ -631,6 +634,10 @@ module nhn_txn_tb;
       check(rd_done_q[i].slot != t, $sformatf("tracker %0d released before its read done", t));
     foreach (wr_jobs[i])
       check(wr_jobs[i].slot != t, $sformatf("tracker %0d released with a write", t));
+    foreach (rep_pending_trk[i])
+      check(rep_pending_trk[i] != t, $sformatf("tracker %0d released before its repair", t));
+    foreach (exp_rep[i])
+      check(exp_rep[i].trk != t, $sformatf("tracker %0d released without its repair", t));
   endtask
 
   // Compare the CAM outputs with the model, then apply this cycle's changes
@@ -821,7 +828,8 @@ module nhn_txn_tb;
       rd_jobs.push_back(
           '{slot: mrd_req.slot, addr: a,
           due: (race_mode == 2) ? HeldDue : cycle + $urandom_range(rd_lat_max, rd_lat_min),
-          next_beat: 0, err: mem_rd_err.exists(a), data: mem[a]});
+          next_beat: 0, err: mem_rd_err.exists(a) || mem_rd_wfail.exists(a),
+          wfail: mem_rd_wfail.exists(a), data: mem[a]});
     end
     // Race modes: one source of a WriteUnique merge lands the cycle after the other
     if (race_mode == 1 && mrd_beat_valid && mrd_beat_ready) begin
@@ -846,8 +854,8 @@ module nhn_txn_tb;
     end
     if (mrd_beat_valid && mrd_beat_ready) begin
       if (rd_jobs[rd_cur].next_beat == 1) begin
-        rd_done_q.push_back('{slot: rd_jobs[rd_cur].slot, err: rd_jobs[rd_cur].err, wfail: 1'b0
-                            });
+        rd_done_q.push_back('{slot: rd_jobs[rd_cur].slot, err: rd_jobs[rd_cur].err,
+                            wfail: rd_jobs[rd_cur].wfail});
         rd_jobs.delete(rd_cur);
       end else begin
         rd_jobs[rd_cur].next_beat = 1;
@@ -1073,9 +1081,10 @@ module nhn_txn_tb;
       adat_q[p].delete();
     end
     for (int t = 0; t < NumTrackers; t++) begin
-      release_cycle[t] = 0;
-      tb_busy[t]       = 1'b0;
-      snp_open[t]      = 0;
+      release_cycle[t]     = 0;
+      repair_done_cycle[t] = 0;
+      tb_busy[t]           = 1'b0;
+      snp_open[t]          = 0;
     end
     alloc_q.delete();
     alloc_on_handover.delete();

@@ -65,6 +65,7 @@ package txn_tb_pkg;
     int unsigned due;
     int          next_beat;
     bit          err;
+    bit          wfail;
     line_data_t  data;
   } rd_job_t;
 

@@ -623,7 +623,15 @@ task automatic test_snoop_timeout();
   expect_cd(1, 8'h12, StateI, 1'b1, '0);
   expect_err(ErrSnpTimeout, LineA, key_of(1), 1);
   exp_rep.push_back('{trk: 12, addr: LineA,
-                    info: '{remove: 1'b0, core: '0, way: 4'd3, presence: 4'b0001, is_unique: 1'b1, owner: 6'd3}});
+                    info: '{
+                        remove: 1'b0,
+                        core: '0,
+                        way: 4'd3,
+                        presence: 4'b0001,
+                        is_unique: 1'b1,
+                        owner: 6'd3
+                    }
+                    });
   push_alloc(x);
   drain();
   check(cd_seen[1][8'h12].first_cycle >= alloc_cycle[12] + 40, "poison only after the timeout");
@@ -683,7 +691,15 @@ task automatic test_snoop_timeout();
   expect_comp(0, 8'h14, StateI, 1'b1);
   expect_err(ErrSnpTimeout, LineC, key_of(0), 0);
   exp_rep.push_back('{trk: 13, addr: LineC,
-                    info: '{remove: 1'b0, core: '0, way: 4'd4, presence: 4'b0100, is_unique: 1'b0, owner: 6'd9}});
+                    info: '{
+                        remove: 1'b0,
+                        core: '0,
+                        way: 4'd4,
+                        presence: 4'b0100,
+                        is_unique: 1'b0,
+                        owner: 6'd9
+                    }
+                    });
   push_alloc(x);
   drain();
   knob[2].drop_resp = 1'b0;
@@ -704,7 +720,15 @@ task automatic test_snoop_timeout();
   expect_cd(2, 8'h15, StateM, 1'b0, d);
   expect_err(ErrSnpTimeout, LineD, key_of(2), 2);
   exp_rep.push_back('{trk: 14, addr: LineD,
-                    info: '{remove: 1'b0, core: '0, way: 4'd5, presence: 4'b0100, is_unique: 1'b1, owner: key_of(2)}});
+                    info: '{
+                        remove: 1'b0,
+                        core: '0,
+                        way: 4'd5,
+                        presence: 4'b0100,
+                        is_unique: 1'b1,
+                        owner: key_of(2)
+                    }
+                    });
   push_alloc(x);
   drain();
   knob[1].drop_resp = 1'b0;
@@ -726,7 +750,15 @@ task automatic test_snoop_timeout();
   expect_cd(0, 8'h17, StateS, 1'b0, d);
   expect_err(ErrSnpTimeout, LineF, key_of(0), 0);
   exp_rep.push_back('{trk: 16, addr: LineF,
-                    info: '{remove: 1'b0, core: '0, way: 4'd6, presence: 4'b0011, is_unique: 1'b0, owner: 6'd1}});
+                    info: '{
+                        remove: 1'b0,
+                        core: '0,
+                        way: 4'd6,
+                        presence: 4'b0011,
+                        is_unique: 1'b0,
+                        owner: 6'd1
+                    }
+                    });
   push_alloc(x);
   wait_cycles(70);
   hdat_block[0] = 1'b0;
@@ -768,13 +800,14 @@ task automatic test_mem_error();
   mem[LineD] = random_line();
   old_b      = mem[LineB];
 
-  $display("Read error: poisoned CompData and a record");
+  $display("Read error: poisoned CompData, a record and the requester taken out of the entry");
   mem_rd_err[LineA] = 1'b1;
   x                 = mk_alloc(40, ReqReadShared, LineA, 2, 8'h40, FlowRead);
   x.mem_read        = 1'b1;
   x.grant_state     = StateE;
   expect_cd(2, 8'h40, StateI, 1'b1, '0);
   expect_err(ErrMemRead, LineA, key_of(2), 2);
+  expect_removal(40, LineA, 2);
   push_alloc(x);
 
   $display("Write error on a WriteUnique: Comp with err and a record");
@@ -798,6 +831,153 @@ task automatic test_mem_error();
   drain();
   check_mem(LineB, old_b, "failed write leaves memory");
   check(writes_of(LineD) == 0, "no write after a failed base read");
+endtask
+
+function automatic exp_rep_t removal(trk_idx_t t, line_addr_t addr, port_idx_t port);
+  exp_rep_t r;
+  r             = '0;
+  r.trk         = t;
+  r.addr        = addr;
+  r.info.remove = 1'b1;
+  r.info.core   = core_idx_t'(port);
+  return r;
+endfunction
+
+task automatic expect_removal(trk_idx_t t, line_addr_t addr, port_idx_t port);
+  exp_rep.push_back(removal(t, addr, port));
+endtask
+
+// A caching read that ends in poison leaves the filter entry before it retires
+task automatic test_poison_cleanup();
+  trk_alloc_t x;
+  mem[LineA] = random_line();
+  mem[LineB] = random_line();
+  mem[LineC] = random_line();
+  mem[LineD] = random_line();
+  mem[LineE] = random_line();
+  mem[LineF] = random_line();
+  mem[LineV] = random_line();
+  repair_delay = 9;
+  ack_delay    = 1;
+
+  $display("ReadShared miss, memory read fails: removal of core 1 before release");
+  mem_rd_err[LineA] = 1'b1;
+  x                 = mk_alloc(20, ReqReadShared, LineA, 1, 8'h20, FlowRead);
+  x.mem_read        = 1'b1;
+  x.grant_state     = StateE;
+  expect_cd(1, 8'h20, StateI, 1'b1, '0);
+  expect_err(ErrMemRead, LineA, key_of(1), 1);
+  expect_removal(20, LineA, 1);
+  push_alloc(x);
+  drain();
+  check(repair_done_cycle[20] != 0, "removal done");
+  check(release_cycle[20] > repair_done_cycle[20], "release after the removal is done");
+  check(release_cycle[20] > cd_seen[1][8'h20].last_cycle + ack_delay, "release after CompAck");
+
+  $display("ReadUnique over sharers, memory read fails: removal of core 3 only");
+  mem_rd_err[LineB] = 1'b1;
+  set_line(0, LineB, StateS, mem[LineB]);
+  set_line(2, LineB, StateS, mem[LineB]);
+  x             = mk_alloc(21, ReqReadUnique, LineB, 3, 8'h21, FlowRead);
+  x.mem_read    = 1'b1;
+  x.grant_state = StateE;
+  x.snp_targets = 4'b0101;
+  x.snp_op      = SnpInvalidate;
+  expect_cd(3, 8'h21, StateI, 1'b1, '0);
+  expect_err(ErrMemRead, LineB, key_of(3), 3);
+  expect_removal(21, LineB, 3);
+  push_alloc(x);
+  drain();
+  check(release_cycle[21] > repair_done_cycle[21], "release after the removal is done");
+
+  $display("CleanUnique served as ReadUnique, read refused for a failed write: removal");
+  mem_rd_wfail[LineC] = 1'b1;
+  x                   = mk_alloc(22, ReqCleanUnique, LineC, 0, 8'h22, FlowRead);
+  x.mem_read          = 1'b1;
+  x.grant_state       = StateE;
+  expect_cd(0, 8'h22, StateI, 1'b1, '0);
+  expect_err(ErrMemWrite, LineC, key_of(0), 0);
+  expect_removal(22, LineC, 0);
+  push_alloc(x);
+  drain();
+  check(release_cycle[22] > repair_done_cycle[22], "release after the removal is done");
+
+  $display("Forward whose owner has no data, memory read fails: removal");
+  mem_rd_err[LineD] = 1'b1;
+  x                 = mk_alloc(23, ReqReadShared, LineD, 2, 8'h23, FlowRead);
+  x.fwd             = 1'b1;
+  x.owner           = 1;
+  x.snp_targets     = 4'b0010;
+  x.snp_op          = SnpShared;
+  x.grant_state     = StateS;
+  expect_cd(2, 8'h23, StateI, 1'b1, '0);
+  expect_err(ErrMemRead, LineD, key_of(2), 2);
+  expect_removal(23, LineD, 2);
+  push_alloc(x);
+  drain();
+  check(reads_of(LineD) == 1, "memory read after a forward without data");
+
+  $display("Forward on a poisoned entry whose owner has no data: poison and removal");
+  x             = mk_alloc(24, ReqReadUnique, LineE, 3, 8'h24, FlowRead);
+  x.fwd         = 1'b1;
+  x.poison      = 1'b1;
+  x.owner       = 0;
+  x.snp_targets = 4'b0001;
+  x.snp_op      = SnpUnique;
+  x.grant_state = StateE;
+  expect_cd(3, 8'h24, StateI, 1'b1, '0);
+  expect_removal(24, LineE, 3);
+  push_alloc(x);
+  drain();
+  check(reads_of(LineE) == 0, "no memory read for a poisoned entry");
+
+  $display("Memory read error on a ReadOnce and on a DMA read: no removal");
+  mem_rd_err[LineF] = 1'b1;
+  x                 = mk_alloc(25, ReqReadOnce, LineF, 1, 8'h25, FlowReadOnce);
+  x.mem_read        = 1'b1;
+  expect_cd(1, 8'h25, StateI, 1'b1, '0);
+  expect_err(ErrMemRead, LineF, key_of(1), 1);
+  push_alloc(x);
+  drain();
+
+  $display("Good read: no removal");
+  x             = mk_alloc(26, ReqReadShared, LineV, 1, 8'h26, FlowRead);
+  x.mem_read    = 1'b1;
+  x.grant_state = StateS;
+  expect_cd(1, 8'h26, StateS, 1'b0, mem[LineV]);
+  push_alloc(x);
+  drain();
+
+  $display("Silent sharer times out while the memory read fails: the timeout repair only");
+  snp_timeout       = 30;
+  mem_rd_err[LineA] = 1'b1;
+  rd_lat_min        = 50;
+  rd_lat_max        = 60;
+  set_line(2, LineA, StateS, mem[LineA]);
+  knob[2].drop_resp = 1'b1;
+  x                 = mk_alloc(27, ReqReadUnique, LineA, 0, 8'h27, FlowRead);
+  x.mem_read        = 1'b1;
+  x.grant_state     = StateE;
+  x.snp_targets     = 4'b0100;
+  x.way             = 4'd7;
+  x.holders_before  = 4'b0101;
+  x.owner_before    = 6'd2;
+  expect_cd(0, 8'h27, StateI, 1'b1, '0);
+  expect_err(ErrSnpTimeout, LineA, key_of(0), 0);
+  expect_err(ErrMemRead, LineA, key_of(0), 0);
+  exp_rep.push_back('{trk: 27, addr: LineA,
+                    info: '{
+                        remove: 1'b0,
+                        core: '0,
+                        way: 4'd7,
+                        presence: 4'b0100,
+                        is_unique: 1'b0,
+                        owner: 6'd2
+                    }
+                    });
+  push_alloc(x);
+  drain();
+  knob[2].drop_resp = 1'b0;
 endtask
 
 // Many lines to one port: forwards and memory data never interleave
@@ -1094,6 +1274,7 @@ task automatic run_test(string name);
     "park_wake":         test_park_wake();
     "snoop_timeout":     test_snoop_timeout();
     "mem_error":         test_mem_error();
+    "poison_cleanup":    test_poison_cleanup();
     "port_contention":   test_port_contention();
     "random":            test_random();
     "reset_traffic":     test_reset_traffic();
