@@ -25,6 +25,20 @@ def find_test(name):
     return None, None
 
 
+def prove_equivalent(row, copy):
+    """Try to prove a surviving mutant's module equal to the original one."""
+    top = pathlib.Path(row["file"]).stem
+    script = copy / "equiv.eqy"
+    sections = []
+    for name, tree in (("gold", ROOT), ("gate", copy)):
+        sections.append(f"[{name}]\nread_slang -F {tree / 'rtl' / 'nhn.f'} --top {top} -DSYNTHESIS\n"
+                        f"prep -top {top}\n")
+    script.write_text("\n".join(sections) + "\n[strategy sat]\nuse sat\ndepth 5\n")
+    result = subprocess.run(["timeout", "600", "eqy", "-f", str(script), "-d", str(copy / "equiv")],
+                            capture_output=True, text=True)
+    return result.returncode == 0 and "DONE (PASS" in result.stdout
+
+
 def run_mutant(row, work, time_limit):
     """Build one mutant copy, check that it parses, run its test."""
     copy = work / row["id"]
@@ -72,6 +86,8 @@ def run_mutant(row, work, time_limit):
         return row, "time-out", ""
     closing = result.stdout.strip().splitlines()[-1] if result.stdout.strip() else ""
     if closing == "1 passed, 0 failed":
+        if prove_equivalent(row, copy):
+            return row, "equivalent", ""
         return row, "survived", ""
     if closing == "0 passed, 1 failed":
         shutil.rmtree(copy, ignore_errors=True)
@@ -106,10 +122,11 @@ def main():
                 print("    " + detail.replace("\n", "\n    "), flush=True)
 
     killed = sum(v == "killed" for v in outcomes.values())
-    bad = {k: v for k, v in outcomes.items() if v != "killed"}
+    equivalent = sum(v == "equivalent" for v in outcomes.values())
+    bad = {k: v for k, v in outcomes.items() if v not in ("killed", "equivalent")}
     for key in sorted(bad, key=int):
         print(f"not killed: mutant {key} ({bad[key]})")
-    print(f"mutants: {killed} killed of {len(outcomes)}")
+    print(f"mutants: {killed} killed and {equivalent} proved equivalent of {len(outcomes)}")
     sys.exit(0 if not bad else 1)
 
 
