@@ -1036,6 +1036,7 @@ module tb_tests;
     int unsigned retry_ports[$];
     longint unsigned retry_times[$];
     longint unsigned retry_out[$];
+    localparam int unsigned GrantSkew = 8;
     int unsigned grant_ports[$];
     int unsigned weights[7] = '{0, 0, 1, 0, 0, 0, 0};
 
@@ -1119,15 +1120,20 @@ module tb_tests;
         end
       end
     end
+    // Match each CreditGrant to its port's oldest waiting Retry, then look for a grant that went
+    // ahead of a Retry certainly queued before it by more than GrantSkew cycles (each port's
+    // response output can hold a grant behind its own messages).
     begin
-      bit granted[$];
+      longint unsigned granted_at[$];
+      longint unsigned grant_t[$];
       int unsigned overtakes = 0;
-      foreach (retry_ports[n]) granted.push_back(0);
+      foreach (tb_top.grant_log[q])
+      if (tb_top.grant_log[q].msg.op == HrspCreditGrant) grant_t.push_back(tb_top.grant_log[q].t);
+      foreach (retry_ports[n]) granted_at.push_back(0);
       foreach (grant_ports[g]) begin
         int match = -1;
-        int ahead = -1;
         foreach (retry_ports[n]) begin
-          if (!granted[n] && retry_ports[n] == grant_ports[g]) begin
+          if (granted_at[n] == 0 && retry_ports[n] == grant_ports[g]) begin
             match = n;
             break;
           end
@@ -1138,39 +1144,26 @@ module tb_tests;
                    ));
           break;
         end
-        foreach (retry_ports[n]) begin
-          if (!granted[n] && n != match && retry_out[n] < retry_times[match]) begin
-            ahead = n;
+        granted_at[match] = grant_t[g];
+      end
+      foreach (retry_ports[b]) begin
+        if (granted_at[b] == 0) continue;
+        foreach (retry_ports[a]) begin
+          if (a == b || retry_out[a] >= retry_times[b]) continue;
+          if (granted_at[a] == 0 || granted_at[a] > granted_at[b] + GrantSkew) begin
+            overtakes++;
+            if (overtakes <= 4)
+              tb_error($sformatf(
+                       "retry_fairness: port %0d (request at %0d) granted at %0d, ahead of port %0d (Retry at %0d) granted at %0d",
+                       retry_ports[b],
+                       retry_times[b],
+                       granted_at[b],
+                       retry_ports[a],
+                       retry_out[a],
+                       granted_at[a]
+                       ));
             break;
           end
-        end
-        granted[match] = 1;
-        if (ahead >= 0) begin
-          overtakes++;
-          // Show the waiting Retries of both ports for the first case
-          if (overtakes == 1) begin
-            foreach (retry_ports[q]) begin
-              if (retry_ports[q] inside {grant_ports[g], retry_ports[ahead]} &&
-                  (!granted[q] || q == match) && retry_out[q] < retry_times[match] + 300)
-                $display(
-                    "    retry %0d: port %0d, request at %0d, Retry at %0d%s",
-                    q,
-                    retry_ports[q],
-                    retry_times[q],
-                    retry_out[q],
-                    (q == match) ? ", granted now" : ""
-                );
-            end
-          end
-          if (overtakes <= 4)
-            tb_error($sformatf(
-                     "retry_fairness: grant %0d goes to port %0d (request at %0d) although port %0d was retried at %0d",
-                     g,
-                     grant_ports[g],
-                     retry_times[match],
-                     retry_ports[ahead],
-                     retry_out[ahead]
-                     ));
         end
       end
       tb_info($sformatf(
