@@ -1485,6 +1485,7 @@ module tb_tests;
     sf_set_t hot_set = sf_set_t'($urandom());
     int unsigned core_weights[7] = '{30, 28, 8, 6, 10, 6, 12};
     int unsigned io_weights[7] = '{0, 0, 6, 4, 0, 0, 0};
+    bit traffic_done = 0;
 
     // Lines of one set force victims; the rest spread out
     int unsigned hot = 24;
@@ -1507,25 +1508,35 @@ module tb_tests;
     tb_info($sformatf("random traffic: %0d operations per core, %0d per I/O port", core_ops, io_ops
             ));
     fork
-      tb_top.agent_random(0, core_ops, pool, 6, core_weights);
-      tb_top.agent_random(1, core_ops, pool, 6, core_weights);
-      tb_top.agent_random(2, core_ops, pool, 6, core_weights);
-      tb_top.agent_random(3, core_ops, pool, 6, core_weights);
-      tb_top.agent_random(PortDma, io_ops, pool, 10, io_weights);
-      tb_top.agent_random(PortDebug, io_ops, pool, 20, io_weights);
       begin
-        int unsigned last = 0;
-        while (last == 0 || tb_ref_pkg::reads_checked != last) begin
-          last = tb_ref_pkg::reads_checked;
-          tb_top.wait_cycles(2000);
+        fork
+          tb_top.agent_random(0, core_ops, pool, 6, core_weights);
+          tb_top.agent_random(1, core_ops, pool, 6, core_weights);
+          tb_top.agent_random(2, core_ops, pool, 6, core_weights);
+          tb_top.agent_random(3, core_ops, pool, 6, core_weights);
+          tb_top.agent_random(PortDma, io_ops, pool, 10, io_weights);
+          tb_top.agent_random(PortDebug, io_ops, pool, 20, io_weights);
+        join
+        traffic_done = 1;
+      end
+      while (!traffic_done) begin
+        logic [31:0] status;
+        tb_top.wait_cycles(500);
+
+        // The block is not idle while it waits for a memory read
+        if (tb_top.u_mem.reads.size() != 0 && !traffic_done) begin
+          tb_top.u_apb.read(RegStatus, status);
+          if (tb_top.u_mem.reads.size() != 0)
+            tb_check(!status[1], "random traffic: STATUS.IDLE set with a memory read outstanding");
+        end
+        if (cycle % 2000 < 500)
           tb_info($sformatf(
                   "random traffic: %0d reads checked, %0d stores",
                   tb_ref_pkg::reads_checked,
                   tb_ref_pkg::stores_done
                   ));
-        end
       end
-    join_any
+    join
   endtask
 
   // Every request with one credit per home-to-agent channel and slow credit return
