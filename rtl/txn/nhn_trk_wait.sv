@@ -61,12 +61,19 @@ module nhn_trk_wait
   trk_mask_t                   wvalid_q;
   trk_mask_t                   wvalid_d;
 
+  // Retirements decided a cycle ahead, so that the pipeline reads them from flops
+  trk_mask_t                   retire_q;
+  trk_mask_t                   leave_d;
+  trk_mask_t                   ho_q;
+  trk_mask_t                   wvalid_out_q;
+
   // Hand-over, one per cycle
   trk_mask_t                   ho_want;
   trk_mask_t                   ho_gnt;
   // Grant vectors select the sources, so the indices stay unused
   /* verilator lint_off UNUSEDSIGNAL */
   trk_idx_t                    ho_src;
+  logic                        ho_any;
   trk_idx_t                    wake_idx;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                        ho_valid;
@@ -92,8 +99,16 @@ module nhn_trk_wait
   wake_msg_t [NumTrackers-1:0] wake_data;
   wake_msg_t                   wake_msg;
 
-  // Pick one retiring owner with waiters per cycle
-  assign ho_want = fin_i & has_next_q;
+  // Retire what was decided last cycle
+  assign retire     = retire_q;
+  assign any_retire = retire != '0;
+  assign ho_valid   = ho_q != '0;
+
+  // Decide next cycle's retirements, one owner with waiters per cycle. A done
+  // tracker without waiters leaves only if stage D appends none this cycle, and
+  // one that gets its first waiter now hands its line over a cycle later.
+  assign leave_d    = fin_i & ~retire & ~has_next_d;
+  assign ho_want    = fin_i & ~retire & has_next_q;
 
   nhn_rr_arb #(
       .N(NumTrackers)
@@ -104,11 +119,8 @@ module nhn_trk_wait
       .advance_i(1'b1),
       .gnt_o    (ho_gnt),
       .gnt_idx_o(ho_src),
-      .valid_o  (ho_valid)
+      .valid_o  (ho_any)
   );
-
-  assign retire     = (fin_i & ~has_next_q) | ho_gnt;
-  assign any_retire = retire != '0;
 
   // Stage D parks on a busy-way mask taken in stage E, so retirements since
   // then must wake the parked tracker too
@@ -121,7 +133,7 @@ module nhn_trk_wait
     ho_way    = '0;
     ho_wvalid = 1'b0;
     for (int t = 0; t < NumTrackers; t++) begin
-      if (ho_gnt[t]) begin
+      if (ho_q[t]) begin
         ho_dst    = ho_dst | next_q[t];
         ho_tail   = ho_tail | tail_q[t];
         ho_set    = ho_set | set_q[t];
@@ -244,7 +256,13 @@ module nhn_trk_wait
       way_q           <= '0;
       wvalid_q        <= '0;
       retire_recent_q <= '0;
+      retire_q        <= '0;
+      ho_q            <= '0;
+      wvalid_out_q    <= '0;
     end else begin
+      retire_q        <= leave_d | ho_gnt;
+      ho_q            <= ho_gnt;
+      wvalid_out_q    <= cam_d & wvalid_d;
       retire_recent_q <= {retire_recent_q[ParkWindow-2:0], any_retire};
       phase_q         <= phase_d;
       cam_q           <= cam_d;
@@ -291,11 +309,11 @@ module nhn_trk_wait
   end
 
   assign cam_valid_o      = cam_q;
-  assign way_valid_o      = cam_q & wvalid_q;
+  assign way_valid_o      = wvalid_out_q;
   assign trk_set_o        = set_q;
   assign trk_way_o        = way_q;
   assign retire_o         = retire;
-  assign handover_valid_o = ho_gnt;
+  assign handover_valid_o = ho_q;
   assign handover_idx_o   = next_q;
 
   // Checks of the lists and the CAM
@@ -349,6 +367,9 @@ module nhn_trk_wait
 `endif
 
   `NHN_ASSERT(retire_only_active, (fin_i & ~cam_q) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(retire_only_done, (retire & ~fin_i) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(handover_with_waiter, (ho_q & ~has_next_q) == '0, clk_i, rst_ni)
+  `NHN_ASSERT_ONEHOT0(one_handover, ho_q, clk_i, rst_ni)
   `NHN_ASSERT(
       append_behind_owner,
       append |-> (cam_q[owner] || (ho_valid && ho_dst == owner)) && !retire[owner] && owner != alloc_i.trk,
