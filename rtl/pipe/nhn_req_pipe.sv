@@ -78,6 +78,9 @@ module nhn_req_pipe
   cam_hit_t                            e_hit_q;
   cam_hit_t                            c_hit_q;
   cam_hit_t                            d_hit_q;
+  trk_mask_t                           d_hit_mask_q;
+  logic                                d_self_q;
+  sf_way_mask_t                        d_wr_sel_q;
   sf_set_entries_t                     c_entries_q;
   sf_way_mask_t                        c_ce_q;
   sf_way_mask_t                        c_ue_q;
@@ -134,8 +137,17 @@ module nhn_req_pipe
 
   // Stage D
   logic                                d_alloc_op;
+  cam_hit_t                            c_hit_next;
+  trk_mask_t                           c_hit_mask;
+  sf_way_mask_t                        c_wr_sel;
+  trk_mask_t                           d_moved_here;
+  logic                                d_hit_leaves;
+  logic                                d_hit_moves;
+  logic                                d_hit_comes;
+  trk_idx_t                            d_moved_to;
   cam_hit_t                            d_hit;
   logic                                d_active;
+  logic                                d_place;
   logic                                d_park;
   logic                                d_take_victim;
   logic                                d_apply;
@@ -338,13 +350,44 @@ module nhn_req_pipe
     end
   end
 
+  // Carry the hit into D as a mask, and the decided way as a one-hot select, so
+  // that D applies its own cycle's retirements with a few gates
+  assign c_hit_next = follow_line(c_hit_q, retire_i, handover_valid_i, handover_idx_i);
+
+  always_comb begin
+    c_hit_mask = '0;
+    if (c_hit_next.valid) begin
+      c_hit_mask[c_hit_next.trk] = 1'b1;
+    end
+    c_wr_sel = '0;
+    if (c_q.valid && c_dec.wr_valid) begin
+      c_wr_sel[c_dec.wr_way] = 1'b1;
+    end
+  end
+
   // Decide in D with this cycle's retirements and reserve
   assign d_alloc_op = d_q.valid && (d_q.op.src inside {OpPort, OpWake});
-  assign d_hit = follow_line(d_hit_q, retire_i, handover_valid_i, handover_idx_i);
-  assign d_active = !d_hit.valid || (d_hit.trk == d_q.op.trk);
+
+  always_comb begin
+    d_moved_to = '0;
+    for (int t = 0; t < NumTrackers; t++) begin
+      d_moved_here[t] = handover_valid_i[t] && (handover_idx_i[t] == d_q.op.trk);
+      if (d_hit_mask_q[t] && handover_valid_i[t]) begin
+        d_moved_to = d_moved_to | handover_idx_i[t];
+      end
+    end
+  end
+
+  assign d_hit_leaves = (d_hit_mask_q & retire_i) != '0;
+  assign d_hit_moves = (d_hit_mask_q & handover_valid_i) != '0;
+  assign d_hit_comes = (d_hit_mask_q & d_moved_here) != '0;
+  assign d_hit.valid = d_hit_q.valid && !(d_hit_leaves && !d_hit_moves);
+  assign d_hit.trk = d_hit_moves ? d_moved_to : d_hit_q.trk;
+  assign d_active = !d_hit_q.valid || d_self_q || (d_hit_leaves && (!d_hit_moves || d_hit_comes));
   assign d_park = d_dec_q.no_way || (d_dec_q.need_victim && !d_rsv_avail_i);
+  assign d_place = d_active && !d_park;
   assign d_take_victim = d_alloc_op && d_active && d_dec_q.need_victim && d_rsv_avail_i;
-  assign d_apply = d_q.valid && d_active && !d_park && d_dec_q.wr_valid;
+  assign d_apply = d_q.valid && d_place && d_dec_q.wr_valid;
 
   always_comb begin
     alloc                = '0;
@@ -363,7 +406,7 @@ module nhn_req_pipe
     alloc.err            = d_dec_q.err;
     alloc.set            = d_q.set;
     alloc.way            = d_dec_q.way;
-    alloc.way_valid      = d_dec_q.way_valid && d_active && !d_park;
+    alloc.way_valid      = d_dec_q.way_valid && d_place;
     alloc.holders_before = d_dec_q.holders_before;
     alloc.unique_before  = d_dec_q.unique_before;
     alloc.owner_before   = d_dec_q.owner_before;
@@ -382,8 +425,7 @@ module nhn_req_pipe
 
   always_comb begin
     for (int w = 0; w < SfWays; w++) begin
-      sf_wr_entries_o[w] = (d_apply && (d_dec_q.wr_way == sf_way_t'(w))) ? d_dec_q.wr_entry :
-          d_entries_q[w];
+      sf_wr_entries_o[w] = (d_wr_sel_q[w] && d_place) ? d_dec_q.wr_entry : d_entries_q[w];
     end
   end
 
@@ -430,6 +472,9 @@ module nhn_req_pipe
       e_hit_q       <= '0;
       c_hit_q       <= '0;
       d_hit_q       <= '0;
+      d_hit_mask_q  <= '0;
+      d_self_q      <= 1'b0;
+      d_wr_sel_q    <= '0;
       c_entries_q   <= '0;
       c_ce_q        <= '0;
       c_ue_q        <= '0;
@@ -460,7 +505,10 @@ module nhn_req_pipe
       c_busy_q      <= e_busy;
 
       d_q           <= c_q;
-      d_hit_q       <= follow_line(c_hit_q, retire_i, handover_valid_i, handover_idx_i);
+      d_hit_q       <= c_hit_next;
+      d_hit_mask_q  <= c_hit_mask;
+      d_self_q      <= c_hit_next.valid && (c_hit_next.trk == c_q.op.trk);
+      d_wr_sel_q    <= c_wr_sel;
       d_entries_q   <= c_entries_q;
       d_dec_q       <= c_dec;
       d_report_q    <= c_report;
@@ -469,7 +517,7 @@ module nhn_req_pipe
       d_may_write_q <= c_q.valid && (c_dec.wr_valid || c_ce != '0);
 
       // Rotate the search start after each way taken
-      if (d_alloc_op && d_active && !d_park && d_dec_q.takes_way) begin
+      if (d_alloc_op && d_place && d_dec_q.takes_way) begin
         start_way_q <= start_way_q + 1'b1;
       end
 
@@ -503,6 +551,22 @@ module nhn_req_pipe
               rst_ni)
   `NHN_ASSERT(carried_hit_active_c, c_q.valid && c_hit_q.valid |-> cam_valid_i[c_hit_q.trk], clk_i,
               rst_ni)
+  `NHN_ASSERT(
+      write_select_matches,
+      d_wr_sel_q == (d_q.valid && d_dec_q.wr_valid ? sf_way_mask_t'(1) << d_dec_q.wr_way : '0),
+      clk_i, rst_ni)
+  `NHN_ASSERT(hit_mask_matches,
+              d_hit_mask_q == (d_hit_q.valid ? trk_mask_t'(1) << d_hit_q.trk : '0), clk_i, rst_ni)
+`ifndef SYNTHESIS
+  cam_hit_t d_hit_check;
+
+  assign d_hit_check = follow_line(d_hit_q, retire_i, handover_valid_i, handover_idx_i);
+`endif
+
+  `NHN_ASSERT(
+      hit_follows_line,
+      d_q.valid |-> d_hit.valid == d_hit_check.valid && (!d_hit.valid || d_hit.trk == d_hit_check.trk),
+      clk_i, rst_ni)
   `NHN_ASSERT(carried_hit_active_d, d_q.valid && d_hit_q.valid |-> cam_valid_i[d_hit_q.trk], clk_i,
               rst_ni)
 
