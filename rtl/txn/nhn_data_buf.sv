@@ -29,7 +29,6 @@ module nhn_data_buf
     input  port_mask_t                       byp_ok_i,
     input  port_mask_t                       lock_valid_i,
     input  trk_idx_t      [    NumPorts-1:0] lock_trk_i,
-    output port_mask_t                       byp_cand_o,
     output port_mask_t                       byp_valid_o,
     output hdat_msg_t     [    NumPorts-1:0] byp_msg_o,
     input  port_mask_t                       rd_req_i,
@@ -48,13 +47,19 @@ module nhn_data_buf
     beat_t    data;
   } merge_t;
 
+  // Per-tracker conditions from registered state, looked up by each beat
+  beat_mask_t    [ NumTrackers-1:0][             NumCores-1:0] snp_open;
+  beat_mask_t    [ NumTrackers-1:0]                            fit;
+
   // Steering of each agent beat
   trk_dat_view_t [    NumPorts-1:0]                            pv;
-  snp_view_t     [    NumPorts-1:0]                            ps;
   port_mask_t                                                  snp_ok;
   port_mask_t                                                  wd_ok;
   port_mask_t                                                  fwd;
   port_mask_t                                                  fwd_fit;
+  port_mask_t                                                  byp_try;
+  port_mask_t                                                  byp_cand;
+  port_mask_t                                                  byp_taken;
   port_mask_t    [    NumPorts-1:0]                            to_port;
   port_mask_t                                                  byp_win;
   port_mask_t                                                  copy;
@@ -74,6 +79,7 @@ module nhn_data_buf
   beat_sel_t     [BeatsPerLine-1:0]                            mw_sel;
   port_mask_t    [BeatsPerLine-1:0]                            wr_req;
   port_mask_t    [BeatsPerLine-1:0]                            wr_gnt;
+  port_mask_t    [BeatsPerLine-1:0]                            wr_copy;
   logic          [BeatsPerLine-1:0]                            wr_any;
 
   // The arbiters' grant vectors are used, not their indices
@@ -99,27 +105,51 @@ module nhn_data_buf
   trk_idx_t      [BeatsPerLine-1:0]                            ram_raddr;
   logic                                                        buf_beat_q;
 
+  // Find, for every tracker, which SnpData beats it still takes from each core and
+  // whether its requester's output can take a forwarded beat now. Each beat then
+  // looks up single bits, which keeps the agent inputs off wide multiplexers.
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      port_idx_t r;
+      logic      out_ok;
+      logic      locked;
+      logic      locked_here;
+      r           = view_i[t].port;
+      out_ok      = 1'b0;
+      locked      = 1'b0;
+      locked_here = 1'b0;
+      for (int q = 0; q < NumPorts; q++) begin
+        if (r == port_idx_t'(q)) begin
+          out_ok      = byp_ok_i[q];
+          locked      = lock_valid_i[q];
+          locked_here = lock_trk_i[q] == trk_idx_t'(t);
+        end
+      end
+      for (int c = 0; c < NumCores; c++) begin
+        snp_open[t][c] = (view_i[t].run && snp_i[t].accept[c]) ? ~snp_i[t].dat_rcvd : '0;
+      end
+      fit[t][0] = out_ok && !locked;
+      fit[t][1] = out_ok && locked && locked_here && view_i[t].cd_first_out;
+    end
+  end
+
   // Look up the tracker of every beat
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       pv[p] = view_i[adat_in_i[p].trk];
-      ps[p] = snp_i[adat_in_i[p].trk];
     end
   end
 
   // Classify agent beats
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      trk_idx_t  t;
-      logic      b;
-      port_idx_t r;
+      trk_idx_t t;
+      logic     b;
       t = adat_in_i[p].trk;
       b = adat_in_i[p].beat;
-      r = pv[p].port;
 
-      snp_ok[p] = adat_in_valid_i[p] && (adat_in_i[p].op == AdatSnpData) && pv[p].run &&
-          is_core_port(port_idx_t'(p)) && ps[p].accept[p%NumCores] &&
-          (adat_in_i[p].gen == gen_i[t]) && !ps[p].dat_rcvd[b];
+      snp_ok[p] = adat_in_valid_i[p] && (adat_in_i[p].op == AdatSnpData) && is_core_port(
+          port_idx_t'(p)) && snp_open[t][p%NumCores][b] && (adat_in_i[p].gen == gen_i[t]);
       wd_ok[p] = adat_in_valid_i[p] && (adat_in_i[p].op == AdatWriteData) && pv[p].run &&
           pv[p].wd_want[b] && (pv[p].port == port_idx_t'(p));
 
@@ -127,13 +157,10 @@ module nhn_data_buf
       copy[p] = fwd[p] && pv[p].fwd_copy && adat_in_i[p].dirty;
       capture[p] = snp_ok[p] && (pv[p].snp_mode == SdCapture) && adat_in_i[p].dirty;
       base[p] = snp_ok[p] && (pv[p].snp_mode == SdBase);
-      fwd_fit[p] = 1'b0;
+      // A forward that also goes to the slot needs its bank's write port this cycle
+      fwd_fit[p] = fit[t][b] && !(copy[p] && mw_q[b].valid);
       for (int q = 0; q < NumPorts; q++) begin
-        to_port[p][q] = r == port_idx_t'(q);
-        if (to_port[p][q] && byp_ok_i[q]) begin
-          fwd_fit[p] = b ? (lock_valid_i[q] && lock_trk_i[q] == t && pv[p].cd_first_out) :
-              !lock_valid_i[q];
-        end
+        to_port[p][q] = pv[p].port == port_idx_t'(q);
       end
 
       merge[p] = (base[p] && pv[p].base_merge[b]) ||
@@ -141,15 +168,32 @@ module nhn_data_buf
     end
   end
 
+  // Let at most one forward that also writes the slot try each bank, lowest agent port
+  // first, so that a forward never waits for the write arbiter
+  always_comb begin
+    byp_try = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      byp_try[p] = fwd[p] && fwd_fit[p];
+    end
+    byp_cand = byp_try;
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int o = 0; o < p; o++) begin
+        if (copy[p] && byp_try[o] && copy[o] && (adat_in_i[o].beat == adat_in_i[p].beat)) begin
+          byp_cand[p] = 1'b0;
+        end
+      end
+    end
+  end
+
   // One forward per requester port and cycle, lowest agent port first
   always_comb begin
-    byp_win    = '0;
-    byp_cand_o = '0;
+    byp_win   = '0;
+    byp_taken = '0;
     for (int q = 0; q < NumPorts; q++) begin
       for (int p = 0; p < NumPorts; p++) begin
-        if (fwd[p] && fwd_fit[p] && to_port[p][q]) begin
-          byp_win[p]    = !byp_cand_o[q];
-          byp_cand_o[q] = 1'b1;
+        if (byp_cand[p] && to_port[p][q]) begin
+          byp_win[p]   = !byp_taken[q];
+          byp_taken[q] = 1'b1;
         end
       end
     end
@@ -170,10 +214,12 @@ module nhn_data_buf
   for (genvar b = 0; b < BeatsPerLine; b++) begin : g_wr
     logic contended;
 
+    // A forward that also writes the slot takes the bank at once, the rest arbitrate
     always_comb begin
       for (int p = 0; p < NumPorts; p++) begin
+        wr_copy[b][p] = byp_win[p] && copy[p] && (adat_in_i[p].beat == 1'(b));
         wr_req[b][p] = adat_in_valid_i[p] && need_wr[p] && (adat_in_i[p].beat == 1'(b)) &&
-            (!mw_q[b].valid || merge[p]);
+            (!mw_q[b].valid || merge[p]) && !byp_win[p];
       end
     end
 
@@ -194,8 +240,8 @@ module nhn_data_buf
 
     // Memory goes first unless an agent beat lost to it last time
     assign contended  = wr_mem_req[b] && wr_any[b];
-    assign wr_mem[b]  = wr_mem_req[b] && !(contended && favor_adat_q[b]);
-    assign wr_adat[b] = wr_mem[b] ? '0 : wr_gnt[b];
+    assign wr_mem[b]  = wr_mem_req[b] && !(contended && favor_adat_q[b]) && (wr_copy[b] == '0);
+    assign wr_adat[b] = (wr_copy[b] != '0) ? wr_copy[b] : (wr_mem[b] ? '0 : wr_gnt[b]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -316,13 +362,13 @@ module nhn_data_buf
   assign mrd_beat_ready_o = wr_mem[mrd_beat_i.beat];
   assign mem_accept       = mrd_beat_valid_i && mrd_beat_ready_o;
 
-  // Forward accepted beats to the requester's output
+  // Forward the winning beats to the requester's output, which every winner can take
   always_comb begin
     byp_valid_o = '0;
     byp_msg_o   = '0;
     for (int q = 0; q < NumPorts; q++) begin
       for (int p = 0; p < NumPorts; p++) begin
-        if (byp_win[p] && accept[p] && to_port[p][q]) begin
+        if (byp_win[p] && to_port[p][q]) begin
           byp_valid_o[q]      = 1'b1;
           byp_msg_o[q].txn_id = pv[p].txn_id;
           byp_msg_o[q].trk    = adat_in_i[p].trk;
@@ -404,6 +450,12 @@ module nhn_data_buf
                 adat_in_valid_i[p] && adat_in_i[p].op == AdatSnpData &&
                 adat_in_i[p].gen != gen_i[adat_in_i[p].trk] |-> !need_wr[p] && !byp_win[p],
                 clk_i, rst_ni)
+  end
+
+  `NHN_ASSERT(forward_accepted, (byp_win & ~accept) == '0, clk_i, rst_ni)
+  for (genvar b = 0; b < BeatsPerLine; b++) begin : g_copy_check
+    `NHN_ASSERT_ONEHOT0(one_copy_per_bank, wr_copy[b], clk_i, rst_ni)
+    `NHN_ASSERT(copy_bank_free, wr_copy[b] != '0 |-> !mw_q[b].valid, clk_i, rst_ni)
   end
 
   `NHN_ASSERT(buf_read_busy_slot, buf_rd_valid_i |-> view_i[buf_rd_i.slot].run, clk_i, rst_ni)

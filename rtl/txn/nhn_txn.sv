@@ -101,7 +101,6 @@ module nhn_txn
   port_mask_t                       byp_ok;
   port_mask_t                       lock_valid;
   trk_idx_t      [    NumPorts-1:0] lock_trk;
-  port_mask_t                       byp_cand;
   port_mask_t                       byp_valid;
   hdat_msg_t     [    NumPorts-1:0] byp_msg;
   port_mask_t                       rd_req;
@@ -266,7 +265,6 @@ module nhn_txn
       .byp_ok_i        (byp_ok),
       .lock_valid_i    (lock_valid),
       .lock_trk_i      (lock_trk),
-      .byp_cand_o      (byp_cand),
       .byp_valid_o     (byp_valid),
       .byp_msg_o       (byp_msg),
       .rd_req_i        (rd_req),
@@ -285,7 +283,6 @@ module nhn_txn
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .cd_i            (cd_view),
-        .byp_cand_i      (byp_cand[p]),
         .byp_valid_i     (byp_valid[p]),
         .byp_msg_i       (byp_msg[p]),
         .byp_ok_o        (byp_ok[p]),

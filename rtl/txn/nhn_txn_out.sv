@@ -13,7 +13,6 @@ module nhn_txn_out
     // CompData owed by the trackers
     input  cd_view_t  [ NumTrackers-1:0] cd_i,
     // Forwarded beats from the data buffer
-    input  logic                         byp_cand_i,
     input  logic                         byp_valid_i,
     input  hdat_msg_t                    byp_msg_i,
     output logic                         byp_ok_o,
@@ -43,18 +42,31 @@ module nhn_txn_out
   logic      read_zero_q;
   hdat_msg_t read_msg;
 
-  // Line being sent
+  // Line being sent, and the next line picked a cycle ahead
   logic      lock_valid_q;
   trk_idx_t  lock_trk_q;
+  logic      next_valid_q;
+  trk_idx_t  next_trk_q;
 
-  // Pick of the next beat
-  trk_mask_t eligible;
-  trk_mask_t gnt;
-  trk_idx_t  gnt_idx;
-  logic      any;
-  cd_view_t  pick;
+  // Beat to send from the slot: the second beat of the line being sent, else the
+  // first beat of the next line
+  trk_idx_t  sel_trk;
+  cd_view_t  sel;
+  logic      want;
+  logic      slot_first;
   logic      accepted;
   logic      can_issue;
+
+  // Pick of the next line
+  trk_mask_t eligible;
+  // The arbiter's index names the pick, so its grant vector stays unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  trk_mask_t gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  trk_idx_t  gnt_idx;
+  logic      any;
+  logic      next_taken;
+  logic      next_load;
 
   // Present the staged beat, the beat read last cycle, or a forwarded beat
   always_comb begin
@@ -63,19 +75,40 @@ module nhn_txn_out
   end
 
   assign hdat_out_valid_o = stage_valid_q || read_valid_q || byp_valid_i;
-  assign hdat_out_o       = stage_valid_q ? stage_q : (read_valid_q ? read_msg : byp_msg_i);
-  assign accepted         = hdat_out_valid_o && hdat_out_ready_i;
-  assign byp_ok_o         = !stage_valid_q && !read_valid_q && hdat_out_ready_i;
+  assign hdat_out_o = stage_valid_q ? stage_q : (read_valid_q ? read_msg : byp_msg_i);
+  assign accepted = hdat_out_valid_o && hdat_out_ready_i;
 
-  // Read the next beat when the output is free next cycle
+  // Look up the tracker of the beat due, from registered indices only
+  assign sel_trk = lock_valid_q ? lock_trk_q : next_trk_q;
+  assign sel = cd_i[sel_trk];
+  assign want             = (lock_valid_q || next_valid_q) && sel.req && (sel.port == PortIdx) &&
+      (sel.beat == lock_valid_q);
+
+  // A first beat from the slot goes ahead of forwards, so that the output decides
+  // without the agent inputs. The second beat of a line is either in the slot or
+  // forwarded, never both.
+  assign slot_first = !lock_valid_q && want;
+  assign byp_ok_o = !stage_valid_q && !read_valid_q && hdat_out_ready_i && !slot_first;
+
+  // Read the beat when the output is free next cycle
+  assign can_issue = (stage_valid_q || read_valid_q) ? accepted : 1'b1;
+  assign rd_req_o = can_issue && want && !sel.zero;
+  assign rd_addr_o = '{slot: sel_trk, beat: sel.beat};
+  assign issue_o = can_issue && want && (sel.zero || rd_gnt_i);
+  assign issue_trk_o = sel_trk;
+  assign issue_beat_o = sel.beat;
+
+  // Pick the next line among trackers whose first beat is ready
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
-      eligible[t] = cd_i[t].req && (cd_i[t].port == PortIdx) &&
-          (lock_valid_q ? (lock_trk_q == trk_idx_t'(t)) : !cd_i[t].beat);
+      eligible[t] = cd_i[t].req && (cd_i[t].port == PortIdx) && !cd_i[t].beat &&
+          !(next_valid_q && (next_trk_q == trk_idx_t'(t))) &&
+          !(lock_valid_q && (lock_trk_q == trk_idx_t'(t)));
     end
   end
 
-  assign can_issue = (stage_valid_q || read_valid_q ? accepted : 1'b1) && !byp_cand_i;
+  assign next_taken = issue_o && !lock_valid_q;
+  assign next_load  = any && (!next_valid_q || next_taken);
 
   nhn_rr_arb #(
       .N(NumTrackers)
@@ -83,24 +116,11 @@ module nhn_txn_out
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (eligible),
-      .advance_i(issue_o),
+      .advance_i(next_load),
       .gnt_o    (gnt),
       .gnt_idx_o(gnt_idx),
       .valid_o  (any)
   );
-
-  always_comb begin
-    pick = '0;
-    for (int t = 0; t < NumTrackers; t++) begin
-      pick = pick | (gnt[t] ? cd_i[t] : '0);
-    end
-  end
-
-  assign rd_req_o     = can_issue && any && !pick.zero;
-  assign rd_addr_o    = '{slot: gnt_idx, beat: pick.beat};
-  assign issue_o      = can_issue && any && (pick.zero || rd_gnt_i);
-  assign issue_trk_o  = gnt_idx;
-  assign issue_beat_o = pick.beat;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -111,6 +131,8 @@ module nhn_txn_out
       read_zero_q   <= 1'b0;
       lock_valid_q  <= 1'b0;
       lock_trk_q    <= '0;
+      next_valid_q  <= 1'b0;
+      next_trk_q    <= '0;
     end else begin
       // Keep a read beat the port did not take
       if (read_valid_q && !accepted) begin
@@ -122,32 +144,41 @@ module nhn_txn_out
 
       read_valid_q <= issue_o;
       if (issue_o) begin
-        read_q.txn_id <= pick.txn_id;
-        read_q.trk    <= gnt_idx;
-        read_q.state  <= pick.state;
-        read_q.poison <= pick.zero;
-        read_q.beat   <= pick.beat;
+        read_q.txn_id <= sel.txn_id;
+        read_q.trk    <= sel_trk;
+        read_q.state  <= sel.state;
+        read_q.poison <= sel.zero;
+        read_q.beat   <= sel.beat;
         read_q.data   <= '0;
-        read_zero_q   <= pick.zero;
+        read_zero_q   <= sel.zero;
       end
 
       // Hold the port for the second beat of a line
       if (issue_o) begin
-        lock_valid_q <= !pick.beat;
-        lock_trk_q   <= gnt_idx;
+        lock_valid_q <= !sel.beat;
+        lock_trk_q   <= sel_trk;
       end else if (byp_valid_i) begin
         lock_valid_q <= !byp_msg_i.beat;
         lock_trk_q   <= byp_msg_i.trk;
+      end
+
+      // Hold the next line until its first beat leaves
+      if (next_load) begin
+        next_valid_q <= 1'b1;
+        next_trk_q   <= gnt_idx;
+      end else if (next_taken) begin
+        next_valid_q <= 1'b0;
       end
     end
   end
 
   assign lock_valid_o = lock_valid_q;
   assign lock_trk_o   = lock_trk_q;
-  assign idle_o       = !stage_valid_q && !read_valid_q && !lock_valid_q;
+  assign idle_o       = !stage_valid_q && !read_valid_q && !lock_valid_q && !next_valid_q;
 
   `NHN_ASSERT(forward_into_free_output, byp_valid_i |-> byp_ok_o, clk_i, rst_ni)
   `NHN_ASSERT(forward_blocks_reads, byp_valid_i |-> !issue_o, clk_i, rst_ni)
+  `NHN_ASSERT(next_stays_due, next_valid_q && !lock_valid_q |-> want, clk_i, rst_ni)
   `NHN_ASSERT(stage_or_read, !(stage_valid_q && read_valid_q), clk_i, rst_ni)
   `NHN_ASSERT(
       second_beat_of_locked_line,
