@@ -31,7 +31,6 @@ module nhn_snoop_eng
 );
 
   localparam int unsigned SnpW = $bits(snp_msg_t);
-  localparam int unsigned QueueCountW = $clog2(SnpQueueDepth + 1);
 
   typedef logic [SnpTimeoutW-1:0] tick_t;
 
@@ -68,16 +67,12 @@ module nhn_snoop_eng
   core_mask_t                     vic_byp_taken;
   snp_msg_t     [   NumCores-1:0] byp_snp;
 
-  // Queues
-  core_mask_t                     q_push_ready;
+  // Snoops not sent straight from stage D wait in their tracker and are picked
+  // into one register per core
+  snp_msg_t     [NumTrackers-1:0] todo_msg;
   core_mask_t                     q_valid;
   snp_msg_t     [   NumCores-1:0] q_head;
-  core_mask_t                     q_push;
-  snp_msg_t     [   NumCores-1:0] q_push_msg;
   trk_mask_t    [   NumCores-1:0] todo_req;
-  trk_mask_t    [   NumCores-1:0] todo_gnt;
-  trk_idx_t     [   NumCores-1:0] todo_idx;
-  core_mask_t                     todo_any;
   trk_mask_t    [   NumCores-1:0] todo_clear;
   core_mask_t                     todo_left;
 
@@ -111,57 +106,45 @@ module nhn_snoop_eng
     assign snp_out_valid_o[c] = q_valid[c] || byp_take[c];
     assign snp_out_o[c]       = q_valid[c] ? q_head[c] : byp_snp[c];
 
-    // Queue the rest by tracker
+    // Pick the rest by tracker
     always_comb begin
       for (int t = 0; t < NumTrackers; t++) begin
         todo_req[c][t] = todo_q[t][c];
       end
     end
 
-    nhn_rr_arb #(
-        .N(NumTrackers)
-    ) u_todo_arb (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .req_i    (todo_req[c]),
-        .advance_i(q_push[c]),
-        .gnt_o    (todo_gnt[c]),
-        .gnt_idx_o(todo_idx[c]),
-        .valid_o  (todo_any[c])
-    );
-
-    assign q_push[c]     = todo_any[c] && q_push_ready[c];
-    assign todo_clear[c] = q_push[c] ? todo_gnt[c] : '0;
-
-    always_comb begin
-      q_push_msg[c]      = '0;
-      q_push_msg[c].op   = op_q[todo_idx[c]];
-      q_push_msg[c].addr = addr_i[todo_idx[c]];
-      q_push_msg[c].trk  = todo_idx[c];
-      q_push_msg[c].gen  = gen_q[todo_idx[c]];
-    end
-
-    // The queue's own flags give its state
+    // The pick's index is carried in the message
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [QueueCountW-1:0] q_count;
+    trk_idx_t todo_idx;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    nhn_fifo #(
-        .Width(SnpW),
-        .Depth(SnpQueueDepth)
-    ) u_queue (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_valid_i(q_push[c]),
-        .push_data_i (q_push_msg[c]),
-        .push_ready_o(q_push_ready[c]),
-        .pop_valid_o (q_valid[c]),
-        .pop_data_o  (q_head[c]),
-        .pop_ready_i (snp_out_ready_i[c]),
-        .count_o     (q_count)
+    nhn_txn_pick #(
+        .N    (NumTrackers),
+        .Width(SnpW)
+    ) u_todo_pick (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .req_i  (todo_req[c]),
+        .data_i (todo_msg),
+        .take_o (todo_clear[c]),
+        .valid_o(q_valid[c]),
+        .data_o (q_head[c]),
+        .idx_o  (todo_idx),
+        .ready_i(snp_out_ready_i[c])
     );
 
-    assign todo_left[c] = todo_any[c];
+    assign todo_left[c] = todo_req[c] != '0;
+  end
+
+  // Snoop of every tracker as it would be queued
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      todo_msg[t]      = '0;
+      todo_msg[t].op   = op_q[t];
+      todo_msg[t].addr = addr_i[t];
+      todo_msg[t].trk  = trk_idx_t'(t);
+      todo_msg[t].gen  = gen_q[t];
+    end
   end
 
   // Responses with the tracker's generation and an outstanding snoop

@@ -4,7 +4,6 @@ package nhn_txn_pkg;
 
   import nhn_pkg::*;
 
-  localparam int unsigned SnpQueueDepth = 4;
   localparam int unsigned NumErrKinds = 3;
   localparam int unsigned ErrKindTimeout = 0;
   localparam int unsigned ErrKindMemRead = 1;
