@@ -74,9 +74,10 @@ module nhn_data_buf
   logic                                                        mem_accept;
 
   // Write ports
+  merge_t        [BeatsPerLine-1:0]                            mr_q;
+  merge_t        [BeatsPerLine-1:0]                            mr_d;
   merge_t        [BeatsPerLine-1:0]                            mw_q;
-  merge_t        [BeatsPerLine-1:0]                            mw_d;
-  beat_sel_t     [BeatsPerLine-1:0]                            mw_sel;
+  beat_sel_t     [BeatsPerLine-1:0]                            mw_sel_q;
   port_mask_t    [BeatsPerLine-1:0]                            wr_req;
   port_mask_t    [BeatsPerLine-1:0]                            wr_gnt;
   port_mask_t    [BeatsPerLine-1:0]                            wr_copy;
@@ -251,23 +252,20 @@ module nhn_data_buf
       end
     end
 
-    // Bytes a merge takes from the incoming beat: the mask for write data, the
-    // rest for base data. The mask is looked up by the registered slot.
-    assign mw_sel[b] = beat_slice(mask_i[mw_q[b].slot], 1'(b)) ^ {BeatBytes{mw_q[b].base}};
+    // Write directly, or hold a merge, read its slot next cycle and write the
+    // merged beat the cycle after. The merge read comes from a register, so the
+    // agent inputs stay off the read port.
+    assign merge_rd[b]   = mr_q[b].valid;
+    assign merge_slot[b] = mr_q[b].slot;
 
-    // Write directly, or read now and write the merge next cycle
     always_comb begin
-      mw_d[b]       = '0;
-      ram_we[b]     = mw_q[b].valid;
-      ram_waddr[b]  = mw_q[b].slot;
-      ram_wdata[b]  = merge_beat(mw_q[b].data, rd_data_o[b], mw_sel[b]);
-      merge_rd[b]   = 1'b0;
-      merge_slot[b] = '0;
+      mr_d[b]      = '0;
+      ram_we[b]    = mw_q[b].valid;
+      ram_waddr[b] = mw_q[b].slot;
+      ram_wdata[b] = merge_beat(mw_q[b].data, rd_data_o[b], mw_sel_q[b]);
       if (wr_mem[b]) begin
         if (mem_merge) begin
-          mw_d[b] = '{valid: 1'b1, slot: mrd_beat_i.slot, base: 1'b1, data: mrd_beat_i.data};
-          merge_rd[b] = 1'b1;
-          merge_slot[b] = mrd_beat_i.slot;
+          mr_d[b] = '{valid: 1'b1, slot: mrd_beat_i.slot, base: 1'b1, data: mrd_beat_i.data};
         end else begin
           ram_we[b]    = 1'b1;
           ram_waddr[b] = mrd_beat_i.slot;
@@ -277,14 +275,12 @@ module nhn_data_buf
       for (int p = 0; p < NumPorts; p++) begin
         if (wr_adat[b][p]) begin
           if (merge[p]) begin
-            mw_d[b] = '{
+            mr_d[b] = '{
                 valid: 1'b1,
                 slot: adat_in_i[p].trk,
                 base: base[p],
                 data: adat_in_i[p].data
             };
-            merge_rd[b] = 1'b1;
-            merge_slot[b] = adat_in_i[p].trk;
           end else begin
             ram_we[b]    = 1'b1;
             ram_waddr[b] = adat_in_i[p].trk;
@@ -296,9 +292,15 @@ module nhn_data_buf
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        mw_q[b] <= '0;
+        mr_q[b]     <= '0;
+        mw_q[b]     <= '0;
+        mw_sel_q[b] <= '0;
       end else begin
-        mw_q[b] <= mw_d[b];
+        mr_q[b] <= mr_d[b];
+        mw_q[b] <= mr_q[b];
+        // Bytes a merge takes from the held beat: the mask for write data, the rest
+        // for base data
+        mw_sel_q[b] <= beat_slice(mask_i[mr_q[b].slot], 1'(b)) ^ {BeatBytes{mr_q[b].base}};
       end
     end
 
@@ -425,11 +427,12 @@ module nhn_data_buf
       if (mem_accept && mrd_beat_i.slot == trk_idx_t'(t)) begin
         ev_o[t].mem_beat[mrd_beat_i.beat] = 1'b1;
       end
-      // Only the registered merge counts. A merge that starts this cycle brings
-      // a beat the tracker has not yet counted, so its flow cannot be done, and
-      // leaving it out keeps the agent inputs off the retirement path.
+      // Only the held merges count. A merge that starts this cycle brings a beat
+      // the tracker has not yet counted, so its flow cannot be done, and leaving
+      // it out keeps the agent inputs off the retirement path.
       for (int b = 0; b < BeatsPerLine; b++) begin
-        if (mw_q[b].valid && mw_q[b].slot == trk_idx_t'(t)) begin
+        if ((mr_q[b].valid && mr_q[b].slot == trk_idx_t'(t)) ||
+            (mw_q[b].valid && mw_q[b].slot == trk_idx_t'(t))) begin
           merge_busy_o[t] = 1'b1;
         end
       end
@@ -442,6 +445,8 @@ module nhn_data_buf
                 rst_ni)
     `NHN_ASSERT_ONEHOT0(one_write_source, {wr_mem[b], wr_adat[b]}, clk_i, rst_ni)
     `NHN_ASSERT_ONEHOT0(one_reader, {merge_rd[b], rd_gnt[b]}, clk_i, rst_ni)
+    `NHN_ASSERT(merge_reads_settled_slot,
+                mr_q[b].valid && ram_we[b] |-> ram_waddr[b] != mr_q[b].slot, clk_i, rst_ni)
   end
 
   // SnpData of another generation is neither stored nor forwarded

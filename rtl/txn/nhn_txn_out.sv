@@ -35,38 +35,42 @@ module nhn_txn_out
 );
 
   // Beat waiting for the port, and beat being read
-  logic      stage_valid_q;
-  hdat_msg_t stage_q;
-  logic      read_valid_q;
-  hdat_msg_t read_q;
-  logic      read_zero_q;
-  hdat_msg_t read_msg;
+  logic         stage_valid_q;
+  hdat_msg_t    stage_q;
+  logic         read_valid_q;
+  hdat_msg_t    read_q;
+  logic         read_zero_q;
+  hdat_msg_t    read_msg;
 
   // Line being sent, and the next line picked a cycle ahead
-  logic      lock_valid_q;
-  trk_idx_t  lock_trk_q;
-  logic      next_valid_q;
-  trk_idx_t  next_trk_q;
+  logic         lock_valid_q;
+  trk_idx_t     lock_trk_q;
+  logic         next_valid_q;
+  trk_idx_t     next_trk_q;
 
   // Beat to send from the slot: the second beat of the line being sent, else the
   // first beat of the next line
-  trk_idx_t  sel_trk;
-  cd_view_t  sel;
-  logic      want;
-  logic      slot_first;
-  logic      accepted;
-  logic      can_issue;
+  trk_mask_t    due_first;
+  trk_mask_t    due_second;
+  trk_idx_t     sel_trk;
+  txn_id_t      sel_txn_id;
+  cache_state_e sel_state;
+  logic         sel_zero;
+  logic         want;
+  logic         slot_first;
+  logic         accepted;
+  logic         can_issue;
 
   // Pick of the next line
-  trk_mask_t eligible;
+  trk_mask_t    eligible;
   // The arbiter's index names the pick, so its grant vector stays unused
   /* verilator lint_off UNUSEDSIGNAL */
-  trk_mask_t gnt;
+  trk_mask_t    gnt;
   /* verilator lint_on UNUSEDSIGNAL */
-  trk_idx_t  gnt_idx;
-  logic      any;
-  logic      next_taken;
-  logic      next_load;
+  trk_idx_t     gnt_idx;
+  logic         any;
+  logic         next_taken;
+  logic         next_load;
 
   // Present the staged beat, the beat read last cycle, or a forwarded beat
   always_comb begin
@@ -78,25 +82,34 @@ module nhn_txn_out
   assign hdat_out_o = stage_valid_q ? stage_q : (read_valid_q ? read_msg : byp_msg_i);
   assign accepted = hdat_out_valid_o && hdat_out_ready_i;
 
-  // Look up the tracker of the beat due, from registered indices only
+  // Look up the beat due by registered indices only, one bit per tracker
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      due_first[t]  = cd_i[t].req && (cd_i[t].port == PortIdx) && !cd_i[t].beat;
+      due_second[t] = cd_i[t].req && (cd_i[t].port == PortIdx) && cd_i[t].beat;
+    end
+  end
+
+  assign want = lock_valid_q ? due_second[lock_trk_q] : (next_valid_q && due_first[next_trk_q]);
+  assign sel_zero = lock_valid_q ? cd_i[lock_trk_q].zero : cd_i[next_trk_q].zero;
   assign sel_trk = lock_valid_q ? lock_trk_q : next_trk_q;
-  assign sel = cd_i[sel_trk];
-  assign want             = (lock_valid_q || next_valid_q) && sel.req && (sel.port == PortIdx) &&
-      (sel.beat == lock_valid_q);
+  assign sel_txn_id = cd_i[sel_trk].txn_id;
+  assign sel_state = cd_i[sel_trk].state;
 
   // A first beat from the slot goes ahead of forwards, so that the output decides
-  // without the agent inputs. The second beat of a line is either in the slot or
-  // forwarded, never both.
-  assign slot_first = !lock_valid_q && want;
+  // without the agent inputs. A picked line stays due until its first beat
+  // leaves, so the registered pick says it. The second beat of a line is either
+  // in the slot or forwarded, never both.
+  assign slot_first = !lock_valid_q && next_valid_q;
   assign byp_ok_o = !stage_valid_q && !read_valid_q && hdat_out_ready_i && !slot_first;
 
   // Read the beat when the output is free next cycle
   assign can_issue = (stage_valid_q || read_valid_q) ? accepted : 1'b1;
-  assign rd_req_o = can_issue && want && !sel.zero;
-  assign rd_addr_o = '{slot: sel_trk, beat: sel.beat};
-  assign issue_o = can_issue && want && (sel.zero || rd_gnt_i);
+  assign rd_req_o = can_issue && want && !sel_zero;
+  assign rd_addr_o = '{slot: sel_trk, beat: lock_valid_q};
+  assign issue_o = can_issue && want && (sel_zero || rd_gnt_i);
   assign issue_trk_o = sel_trk;
-  assign issue_beat_o = sel.beat;
+  assign issue_beat_o = lock_valid_q;
 
   // Pick the next line among trackers whose first beat is ready
   always_comb begin
@@ -144,18 +157,18 @@ module nhn_txn_out
 
       read_valid_q <= issue_o;
       if (issue_o) begin
-        read_q.txn_id <= sel.txn_id;
+        read_q.txn_id <= sel_txn_id;
         read_q.trk    <= sel_trk;
-        read_q.state  <= sel.state;
-        read_q.poison <= sel.zero;
-        read_q.beat   <= sel.beat;
+        read_q.state  <= sel_state;
+        read_q.poison <= sel_zero;
+        read_q.beat   <= lock_valid_q;
         read_q.data   <= '0;
-        read_zero_q   <= sel.zero;
+        read_zero_q   <= sel_zero;
       end
 
       // Hold the port for the second beat of a line
       if (issue_o) begin
-        lock_valid_q <= !sel.beat;
+        lock_valid_q <= !lock_valid_q;
         lock_trk_q   <= sel_trk;
       end else if (byp_valid_i) begin
         lock_valid_q <= !byp_msg_i.beat;
