@@ -259,31 +259,35 @@ module tb_core_bfm
   // Give up a cached line with WriteBack or Evict
   function automatic txn_id_t give_up(int unsigned s, int w);
     line_addr_t addr = cache[s][w].addr;
-    txn_id_t id;
+    req_op_e op = ReqEvict;
+    line_data_t d = '0;
     if (cache[s][w].state == StateM) begin
       wb_entry_t e;
       e.data = cache[s][w].data;
       e.taken = 0;
       wb_buf[addr] = e;
-      set_state(s, w, StateI);
-      id = send(ReqWriteBack, addr, '0, e.data, 0, 0);
+      op = ReqWriteBack;
+      d = e.data;
     end else begin
       evict_out[addr] = 1;
-      set_state(s, w, StateI);
-      id = send(ReqEvict, addr, '0, '0, 0, 0);
     end
-    return id;
+    set_state(s, w, StateI);
+    return send(op, addr, '0, d, 0, 0);
   endfunction
 
   // Issue a request if the cache and the line allow it now
+  // Issue a request if the cache and the line allow it now. Every path ends in one call of
+  // send, which keeps the code that the simulators generate small.
   function automatic bit try_issue(req_op_e op, line_addr_t addr, byte_mask_t mask,
                                    line_data_t data, bit raw, bit store_after, output txn_id_t id);
     int w;
+    int victim = -1;
     int unsigned s = cache_set(addr);
     if (!rst_ni || flushing) return 0;
     if (line_busy(addr)) return 0;
     if (outstanding() + 2 > max_outstanding) return 0;
     if (u_link.retried_unsent() >= MaxOutstanding) return 0;
+    w = find_way(addr);
     if (raw) begin
       if (op == ReqWriteBack) begin
         wb_entry_t e;
@@ -291,48 +295,53 @@ module tb_core_bfm
         e.taken = 1;
         wb_buf[addr] = e;
       end
-      id = send(op, addr, mask, data, 1, 0);
-      return 1;
-    end
-    w = find_way(addr);
-    case (op)
-      ReqReadShared, ReqReadUnique: begin
-        int victim_ways[$];
-        if (w >= 0) return 0;
-        for (int i = 0; i < CacheWays; i++) begin
-          if (cache[s][i].state == StateI && !cache[s][i].pend) begin
-            w = i;
-            break;
-          end
-        end
-        if (w < 0) begin
+      store_after = 0;
+    end else begin
+      case (op)
+        ReqReadShared, ReqReadUnique: begin
+          int victim_ways[$];
+          if (w >= 0) return 0;
           for (int i = 0; i < CacheWays; i++) begin
-            if (!cache[s][i].pend && !line_busy(cache[s][i].addr)) victim_ways.push_back(i);
+            if (cache[s][i].state == StateI && !cache[s][i].pend) begin
+              w = i;
+              break;
+            end
           end
-          if (victim_ways.size() == 0) return 0;
-          w = victim_ways[$urandom_range(0, victim_ways.size()-1)];
-          void'(give_up(s, w));
+          if (w < 0) begin
+            for (int i = 0; i < CacheWays; i++) begin
+              if (!cache[s][i].pend && !line_busy(cache[s][i].addr)) victim_ways.push_back(i);
+            end
+            if (victim_ways.size() == 0) return 0;
+            w = victim_ways[$urandom_range(0, victim_ways.size()-1)];
+            victim = w;
+          end
         end
-        cache[s][w].addr = addr;
-        cache[s][w].pend = 1;
-        cache[s][w].state = StateI;
-        id = send(op, addr, mask, data, 0, store_after);
-      end
-      ReqCleanUnique: begin
-        if (w < 0 || cache[s][w].state != StateS || cache[s][w].pend) return 0;
-        cache[s][w].pend = 1;
-        id = send(op, addr, mask, data, 0, store_after);
-      end
-      ReqReadOnce, ReqWriteUnique: begin
-        if (w >= 0) return 0;
-        id = send(op, addr, mask, data, 0, 0);
-      end
-      ReqWriteBack, ReqEvict: begin
-        if (w < 0 || cache[s][w].pend || cache[s][w].state == StateI) return 0;
-        id = give_up(s, w);
-      end
-      default: return 0;
-    endcase
+        ReqCleanUnique: begin
+          if (w < 0 || cache[s][w].state != StateS || cache[s][w].pend) return 0;
+        end
+        ReqReadOnce, ReqWriteUnique: begin
+          if (w >= 0) return 0;
+          store_after = 0;
+        end
+        ReqWriteBack, ReqEvict: begin
+          if (w < 0 || cache[s][w].pend || cache[s][w].state == StateI) return 0;
+          victim = w;
+        end
+        default: return 0;
+      endcase
+    end
+
+    // Give up the victim or the line itself
+    if (victim >= 0) id = give_up(s, victim);
+    if (!raw && op inside {ReqWriteBack, ReqEvict}) return 1;
+
+    // Reserve the way for a fill
+    if (!raw && op inside {ReqReadShared, ReqReadUnique}) begin
+      cache[s][w].addr  = addr;
+      cache[s][w].state = StateI;
+    end
+    if (!raw && op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique}) cache[s][w].pend = 1;
+    id = send(op, addr, mask, data, raw, store_after);
     return 1;
   endfunction
 
@@ -764,14 +773,12 @@ module tb_core_bfm
         res.state = StateM;
         return;
       end
-      if (!line_busy(addr) && st == StateS && try_issue(ReqCleanUnique, addr, '0, '0, 0, 1, id))
-        break;
       if (!line_busy(
               addr
-          ) && st == StateI && find_way(
+          ) && (st == StateS || find_way(
               addr
-          ) < 0 && try_issue(
-              ReqReadUnique, addr, '0, '0, 0, 1, id
+          ) < 0) && try_issue(
+              (st == StateS) ? ReqCleanUnique : ReqReadUnique, addr, '0, '0, 0, 1, id
           ))
         break;
       @(posedge clk_i);
@@ -884,24 +891,36 @@ module tb_core_bfm
       end
       st = state_of(addr);
       if (!line_busy(addr)) begin
+        bit issue = 1;
+        bit store_after = 0;
+        req_op_e op = ReqReadShared;
+        byte_mask_t mask = '0;
+        line_data_t data = '0;
         case (kind)
           0: begin
-            if (st != StateI) check_hit(addr);
-            else void'(try_issue(ReqReadShared, addr, '0, '0, 0, 0, id));
+            issue = (st == StateI);
+            if (!issue) check_hit(addr);
           end
           1: begin
-            if (st inside {StateE, StateM}) store_line(addr);
-            else if (st == StateS) void'(try_issue(ReqCleanUnique, addr, '0, '0, 0, 1, id));
-            else void'(try_issue(ReqReadUnique, addr, '0, '0, 0, 1, id));
+            issue = !(st inside {StateE, StateM});
+            if (!issue) store_line(addr);
+            op = (st == StateS) ? ReqCleanUnique : ReqReadUnique;
+            store_after = 1;
           end
-          2: void'(try_issue(ReqReadOnce, addr, '0, '0, 0, 0, id));
-          3: void'(try_issue(ReqWriteUnique, addr, random_mask(), random_line(), 0, 0, id));
+          2: op = ReqReadOnce;
+          3: begin
+            op   = ReqWriteUnique;
+            mask = random_mask();
+            data = random_line();
+          end
           4: begin
-            if (st != StateI) void'(try_issue(ReqEvict, addr, '0, '0, 0, 0, id));
+            op = ReqEvict;
+            issue = (st != StateI);
           end
-          5: void'(try_issue(ReqReadUnique, addr, '0, '0, 0, 0, id));
-          default: ;
+          5: op = ReqReadUnique;
+          default: issue = 0;
         endcase
+        if (issue) void'(try_issue(op, addr, mask, data, 0, store_after, id));
       end
       repeat ($urandom_range(
           0, gap_max

@@ -302,9 +302,13 @@ module tb_io_bfm
         if (reset_epoch != epoch) return;
       end
       addr = pool[$urandom_range(0, pool.size()-1)];
-      if ($urandom_range(0, weights[2] + weights[3] - 1) < weights[2])
+      if ($urandom_range(0, weights[2] + weights[3] - 1) < weights[2]) begin
         void'(try_issue(ReqReadOnce, addr, '0, '0, id));
-      else void'(try_issue(ReqWriteUnique, addr, random_mask(), random_line(), id));
+      end else begin
+        byte_mask_t mask = random_mask();
+        line_data_t data = random_line();
+        void'(try_issue(ReqWriteUnique, addr, mask, data, id));
+      end
       repeat ($urandom_range(
           0, gap_max
       )) begin
