@@ -167,7 +167,6 @@ module tb_tests;
     tb_top.check_memory_image();
   endtask
 
-  // ---------------------------------------------------------------------------------------
   // Bring-up: one read, one store, one forward
   task automatic test_smoke();
     tb_result_t  r;
@@ -186,7 +185,6 @@ module tb_tests;
     finish_traffic();
   endtask
 
-  // ---------------------------------------------------------------------------------------
   // Every request in every filter state
   task automatic test_req_states();
     tb_result_t  r;
@@ -444,7 +442,6 @@ module tb_tests;
     finish_traffic();
   endtask
 
-  // ---------------------------------------------------------------------------------------
   // Requests a port may not send
   task automatic test_protocol_err();
     tb_result_t r;
@@ -491,7 +488,6 @@ module tb_tests;
     finish_traffic();
   endtask
 
-  // ---------------------------------------------------------------------------------------
   // No snoop reaches a core for a line before that core's CompAck
   task automatic test_compack_order();
     req_op_e first_ops[3] = '{ReqReadShared, ReqReadUnique, ReqCleanUnique};
@@ -552,7 +548,6 @@ module tb_tests;
     finish_traffic();
   endtask
 
-  // ---------------------------------------------------------------------------------------
   // Seventeen distinct errors: sixteen records and one overflow
   task automatic test_record_overflow();
     tb_result_t r;
@@ -585,7 +580,6 @@ module tb_tests;
     finish_traffic();
   endtask
 
-  // ---------------------------------------------------------------------------------------
   // Evict and WriteBack crossing a snoop to the same core and line
   task automatic crossing_case(input string name, input int unsigned requester, input req_op_e op,
                                input bit owner_dirty, input bit owner_shared, input snp_op_e snoop,
@@ -671,7 +665,6 @@ module tb_tests;
     finish_traffic();
   endtask
 
-  // ---------------------------------------------------------------------------------------
   // CleanUnique whose line was taken by an earlier snoop
   task automatic test_cleanunique_lost();
     tb_result_t  r0;
@@ -726,7 +719,6 @@ module tb_tests;
     finish_traffic();
   endtask
 
-  // ---------------------------------------------------------------------------------------
   // ReadOnce served by forwarding from the unique holder
   task automatic test_readonce_fwd();
     tb_result_t  r;
@@ -769,7 +761,6 @@ module tb_tests;
     finish_traffic();
   endtask
 
-  // ---------------------------------------------------------------------------------------
   // WriteUnique with partial and full masks in every filter state
   task automatic wu_case(input string name, input int unsigned agent, input int unsigned setup,
                          input byte_mask_t mask);
@@ -841,7 +832,6 @@ module tb_tests;
     finish_traffic();
   endtask
 
-  // ---------------------------------------------------------------------------------------
   // Requests from every agent meeting on one line
   task automatic test_same_line();
     req_op_e core_ops[4] = '{ReqReadShared, ReqReadUnique, ReqReadOnce, ReqReadShared};
@@ -876,7 +866,6 @@ module tb_tests;
     finish_traffic();
   endtask
 
-  // ---------------------------------------------------------------------------------------
   // WriteUnique from every agent at once, to different lines and then to one line
   task automatic test_wu_race();
     for (int round = 0; round < 16; round++) begin
@@ -911,7 +900,6 @@ module tb_tests;
     finish_traffic();
   endtask
 
-  // ---------------------------------------------------------------------------------------
   // Snoop filter victims: fill one set past its 16 ways
   task automatic test_sf_victim();
     tb_result_t r;
@@ -968,7 +956,6 @@ module tb_tests;
     finish_traffic();
   endtask
 
-  // ---------------------------------------------------------------------------------------
   // Back-invalidation racing the same core's dirty WriteBack
   task automatic test_victim_wb_race();
     tb_result_t r;
@@ -1028,7 +1015,6 @@ module tb_tests;
     finish_traffic();
   endtask
 
-  // ---------------------------------------------------------------------------------------
   // Retry and CreditGrant under saturation
   task automatic test_retry_fairness();
     int unsigned peak = 0;
@@ -1176,7 +1162,6 @@ module tb_tests;
     finish_traffic();
   endtask
 
-  // ---------------------------------------------------------------------------------------
   // AXI error responses
   task automatic test_axi_rd_err_once();
     tb_result_t  r;
@@ -1323,7 +1308,6 @@ module tb_tests;
     finish_traffic();
   endtask
 
-  // ---------------------------------------------------------------------------------------
   // Two cores read one line whose memory read fails
   task automatic test_two_reader_poison();
     tb_result_t r0;
@@ -1346,7 +1330,6 @@ module tb_tests;
     finish_traffic();
   endtask
 
-  // ---------------------------------------------------------------------------------------
   // Snoop response later than the timeout, and one never sent
   task automatic test_snoop_timeout();
     tb_result_t r;
@@ -1430,7 +1413,6 @@ module tb_tests;
     finish_traffic();
   endtask
 
-  // ---------------------------------------------------------------------------------------
   // Correctable error in a stored filter entry
   task automatic test_sf_correctable();
     tb_result_t r;
@@ -1477,7 +1459,6 @@ module tb_tests;
     finish_traffic();
   endtask
 
-  // ---------------------------------------------------------------------------------------
   // Random mixed traffic with credit backpressure
   task automatic random_traffic(input int unsigned core_ops, input int unsigned io_ops,
                                 input bit pressure);
@@ -1599,7 +1580,6 @@ module tb_tests;
     tb_top.check_records();
   endtask
 
-  // ---------------------------------------------------------------------------------------
   // Reset in mid-traffic, then an access in the first cycle after it
   task automatic test_reset_traffic();
     tb_result_t r[4];
@@ -1660,7 +1640,6 @@ module tb_tests;
     tb_top.check_memory_image();
   endtask
 
-  // ---------------------------------------------------------------------------------------
   // Random start state of the block
   task automatic check_random_start();
     tb_top.wait_cycles(8);
@@ -1693,7 +1672,6 @@ module tb_tests;
     tb_top.check_records();
   endtask
 
-  // ---------------------------------------------------------------------------------------
   // Register reset values and access
   task automatic test_reg_reset();
     reg_t regs[$];
@@ -1777,7 +1755,6 @@ module tb_tests;
     finish_traffic();
   endtask
 
-  // ---------------------------------------------------------------------------------------
   // Plaintext streaming reads from four cores
   task automatic test_perf_stream();
     localparam int unsigned LinesPerCore = 1024;
@@ -1814,7 +1791,6 @@ module tb_tests;
     finish_traffic();
   endtask
 
-  // ---------------------------------------------------------------------------------------
   // Unloaded cache-to-cache forward latency
   task automatic forward_once(input string name, input int unsigned requester, input req_op_e op,
                               input bit dirty, output int unsigned latency);
@@ -1890,7 +1866,6 @@ module tb_tests;
     tb_top.core_snoop_knobs(1, 0, 0, 1);
   endtask
 
-  // ---------------------------------------------------------------------------------------
   // Crypto engine model self-test, and the idle engine port
   task automatic test_crypto_model();
     sent_t sent[$];
@@ -1980,7 +1955,6 @@ module tb_tests;
     finish_traffic();
   endtask
 
-  // ---------------------------------------------------------------------------------------
   // Attacker port on plaintext lines: the block returns what memory holds
   task automatic test_attack_plain();
     tb_result_t r;
@@ -2011,7 +1985,6 @@ module tb_tests;
     finish_traffic();
   endtask
 
-  // ---------------------------------------------------------------------------------------
   // Each test runs in a process of its own once run() names it
   string selected;
   bit started;
