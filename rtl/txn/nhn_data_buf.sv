@@ -37,7 +37,8 @@ module nhn_data_buf
     output beat_t         [BeatsPerLine-1:0] rd_data_o,
     // Tracker events
     output dat_event_t    [ NumTrackers-1:0] ev_o,
-    output trk_mask_t                        merge_busy_o
+    output trk_mask_t                        merge_busy_o,
+    output logic                             busy_o
 );
 
   typedef struct packed {
@@ -51,8 +52,16 @@ module nhn_data_buf
   beat_mask_t    [ NumTrackers-1:0][             NumCores-1:0] snp_open;
   beat_mask_t    [ NumTrackers-1:0]                            fit;
 
+  // Agent beats held for one cycle, with their tracker decoded
+  port_mask_t                                                  held_valid_q;
+  adat_msg_t     [    NumPorts-1:0]                            held_q;
+  trk_mask_t     [    NumPorts-1:0]                            held_trk_q;
+
   // Steering of each agent beat
   trk_dat_view_t [    NumPorts-1:0]                            pv;
+  beat_mask_t    [    NumPorts-1:0]                            p_open;
+  beat_mask_t    [    NumPorts-1:0]                            p_fit;
+  trk_gen_t      [    NumPorts-1:0]                            p_gen;
   port_mask_t                                                  snp_ok;
   port_mask_t                                                  wd_ok;
   port_mask_t                                                  fwd;
@@ -134,32 +143,61 @@ module nhn_data_buf
     end
   end
 
-  // Look up the tracker of every beat
+  // Take each agent beat into a register first, so that the link buffers stay off
+  // the steering logic
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= '0;
+      held_q       <= '0;
+      held_trk_q   <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (adat_in_ready_o[p]) begin
+          held_valid_q[p] <= adat_in_valid_i[p];
+          if (adat_in_valid_i[p]) begin
+            held_q[p]     <= adat_in_i[p];
+            held_trk_q[p] <= trk_mask_t'(1) << adat_in_i[p].trk;
+          end
+        end
+      end
+    end
+  end
+
+  // Look up the tracker of every beat by its decoded index
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      pv[p] = view_i[adat_in_i[p].trk];
+      pv[p]     = '0;
+      p_open[p] = '0;
+      p_fit[p]  = '0;
+      p_gen[p]  = '0;
+      for (int t = 0; t < NumTrackers; t++) begin
+        if (held_trk_q[p][t]) begin
+          pv[p]     = trk_dat_view_t'(pv[p] | view_i[t]);
+          p_open[p] = p_open[p] | snp_open[t][p%NumCores];
+          p_fit[p]  = p_fit[p] | fit[t];
+          p_gen[p]  = p_gen[p] | gen_i[t];
+        end
+      end
     end
   end
 
   // Classify agent beats
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      trk_idx_t t;
-      logic     b;
-      t = adat_in_i[p].trk;
-      b = adat_in_i[p].beat;
+      logic b;
+      b = held_q[p].beat;
 
-      snp_ok[p] = adat_in_valid_i[p] && (adat_in_i[p].op == AdatSnpData) && is_core_port(
-          port_idx_t'(p)) && snp_open[t][p%NumCores][b] && (adat_in_i[p].gen == gen_i[t]);
-      wd_ok[p] = adat_in_valid_i[p] && (adat_in_i[p].op == AdatWriteData) && pv[p].run &&
+      snp_ok[p] = held_valid_q[p] && (held_q[p].op == AdatSnpData) &&
+          is_core_port(port_idx_t'(p)) && p_open[p][b] && (held_q[p].gen == p_gen[p]);
+      wd_ok[p] = held_valid_q[p] && (held_q[p].op == AdatWriteData) && pv[p].run &&
           pv[p].wd_want[b] && (pv[p].port == port_idx_t'(p));
 
       fwd[p] = snp_ok[p] && (pv[p].snp_mode == SdForward);
-      copy[p] = fwd[p] && pv[p].fwd_copy && adat_in_i[p].dirty;
-      capture[p] = snp_ok[p] && (pv[p].snp_mode == SdCapture) && adat_in_i[p].dirty;
+      copy[p] = fwd[p] && pv[p].fwd_copy && held_q[p].dirty;
+      capture[p] = snp_ok[p] && (pv[p].snp_mode == SdCapture) && held_q[p].dirty;
       base[p] = snp_ok[p] && (pv[p].snp_mode == SdBase);
       // A forward that also goes to the slot needs its bank's write port this cycle
-      fwd_fit[p] = fit[t][b] && !(copy[p] && mw_q[b].valid);
+      fwd_fit[p] = p_fit[p][b] && !(copy[p] && (mw_q[b].valid || wr_mem[b]));
       for (int q = 0; q < NumPorts; q++) begin
         to_port[p][q] = pv[p].port == port_idx_t'(q);
       end
@@ -179,7 +217,7 @@ module nhn_data_buf
     byp_cand = byp_try;
     for (int p = 0; p < NumPorts; p++) begin
       for (int o = 0; o < p; o++) begin
-        if (copy[p] && byp_try[o] && copy[o] && (adat_in_i[o].beat == adat_in_i[p].beat)) begin
+        if (copy[p] && byp_try[o] && copy[o] && (held_q[o].beat == held_q[p].beat)) begin
           byp_cand[p] = 1'b0;
         end
       end
@@ -204,7 +242,7 @@ module nhn_data_buf
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       need_wr[p] = copy[p] || capture[p] || base[p] || (fwd[p] && !byp_win[p]) ||
-          (wd_ok[p] && (pv[p].wd_unique || adat_in_i[p].valid));
+          (wd_ok[p] && (pv[p].wd_unique || held_q[p].valid));
     end
   end
 
@@ -218,8 +256,8 @@ module nhn_data_buf
     // A forward that also writes the slot takes the bank at once, the rest arbitrate
     always_comb begin
       for (int p = 0; p < NumPorts; p++) begin
-        wr_copy[b][p] = byp_win[p] && copy[p] && (adat_in_i[p].beat == 1'(b));
-        wr_req[b][p] = adat_in_valid_i[p] && need_wr[p] && (adat_in_i[p].beat == 1'(b)) &&
+        wr_copy[b][p] = byp_win[p] && copy[p] && (held_q[p].beat == 1'(b));
+        wr_req[b][p] = held_valid_q[p] && need_wr[p] && (held_q[p].beat == 1'(b)) &&
             (!mw_q[b].valid || merge[p]) && !byp_win[p];
       end
     end
@@ -239,16 +277,18 @@ module nhn_data_buf
         .valid_o  (wr_any[b])
     );
 
-    // Memory goes first unless an agent beat lost to it last time
-    assign contended  = wr_mem_req[b] && wr_any[b];
-    assign wr_mem[b]  = wr_mem_req[b] && !(contended && favor_adat_q[b]) && (wr_copy[b] == '0);
+    // Memory goes first unless an agent beat lost to it last time. The choice
+    // comes from the memory side and a register only, so that memory beats never
+    // wait for the agent inputs.
+    assign wr_mem[b]  = wr_mem_req[b] && !favor_adat_q[b];
+    assign contended  = wr_mem[b] && wr_any[b];
     assign wr_adat[b] = (wr_copy[b] != '0) ? wr_copy[b] : (wr_mem[b] ? '0 : wr_gnt[b]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         favor_adat_q[b] <= 1'b0;
-      end else if (contended) begin
-        favor_adat_q[b] <= wr_mem[b];
+      end else begin
+        favor_adat_q[b] <= contended;
       end
     end
 
@@ -275,16 +315,11 @@ module nhn_data_buf
       for (int p = 0; p < NumPorts; p++) begin
         if (wr_adat[b][p]) begin
           if (merge[p]) begin
-            mr_d[b] = '{
-                valid: 1'b1,
-                slot: adat_in_i[p].trk,
-                base: base[p],
-                data: adat_in_i[p].data
-            };
+            mr_d[b] = '{valid: 1'b1, slot: held_q[p].trk, base: base[p], data: held_q[p].data};
           end else begin
             ram_we[b]    = 1'b1;
-            ram_waddr[b] = adat_in_i[p].trk;
-            ram_wdata[b] = adat_in_i[p].data;
+            ram_waddr[b] = held_q[p].trk;
+            ram_wdata[b] = held_q[p].data;
           end
         end
       end
@@ -356,8 +391,8 @@ module nhn_data_buf
   // Accept what can be placed this cycle
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      adat_in_ready_o[p] = !need_wr[p] || wr_adat[adat_in_i[p].beat][p];
-      accept[p]          = adat_in_valid_i[p] && adat_in_ready_o[p];
+      accept[p]          = held_valid_q[p] && (!need_wr[p] || wr_adat[held_q[p].beat][p]);
+      adat_in_ready_o[p] = !held_valid_q[p] || accept[p];
     end
   end
 
@@ -373,11 +408,11 @@ module nhn_data_buf
         if (byp_win[p] && to_port[p][q]) begin
           byp_valid_o[q]      = 1'b1;
           byp_msg_o[q].txn_id = pv[p].txn_id;
-          byp_msg_o[q].trk    = adat_in_i[p].trk;
-          byp_msg_o[q].state  = adat_in_i[p].dirty ? pv[p].fwd_dirty : pv[p].fwd_clean;
+          byp_msg_o[q].trk    = held_q[p].trk;
+          byp_msg_o[q].state  = held_q[p].dirty ? pv[p].fwd_dirty : pv[p].fwd_clean;
           byp_msg_o[q].poison = 1'b0;
-          byp_msg_o[q].beat   = adat_in_i[p].beat;
-          byp_msg_o[q].data   = adat_in_i[p].data;
+          byp_msg_o[q].beat   = held_q[p].beat;
+          byp_msg_o[q].data   = held_q[p].data;
         end
       end
     end
@@ -409,18 +444,18 @@ module nhn_data_buf
     merge_busy_o = '0;
     for (int t = 0; t < NumTrackers; t++) begin
       for (int p = 0; p < NumPorts; p++) begin
-        if (accept[p] && adat_in_i[p].trk == trk_idx_t'(t)) begin
+        if (accept[p] && held_trk_q[p][t]) begin
           if (snp_ok[p]) begin
-            ev_o[t].snp_beat[adat_in_i[p].beat] = 1'b1;
-            ev_o[t].snp_fwd[adat_in_i[p].beat]  = byp_win[p];
-            ev_o[t].snp_slot[adat_in_i[p].beat] = need_wr[p];
-            ev_o[t].snp_dirty                   = adat_in_i[p].dirty;
-            ev_o[t].snp_state                   = adat_in_i[p].state;
-            ev_o[t].snp_src                     = core_idx_t'(p % NumCores);
+            ev_o[t].snp_beat[held_q[p].beat] = 1'b1;
+            ev_o[t].snp_fwd[held_q[p].beat]  = byp_win[p];
+            ev_o[t].snp_slot[held_q[p].beat] = need_wr[p];
+            ev_o[t].snp_dirty                = held_q[p].dirty;
+            ev_o[t].snp_state                = held_q[p].state;
+            ev_o[t].snp_src                  = core_idx_t'(p % NumCores);
           end
           if (wd_ok[p]) begin
-            ev_o[t].wd_beat[adat_in_i[p].beat] = 1'b1;
-            ev_o[t].wd_valid                   = adat_in_i[p].valid;
+            ev_o[t].wd_beat[held_q[p].beat] = 1'b1;
+            ev_o[t].wd_valid                = held_q[p].valid;
           end
         end
       end
@@ -439,6 +474,13 @@ module nhn_data_buf
     end
   end
 
+  always_comb begin
+    busy_o = held_valid_q != '0;
+    for (int b = 0; b < BeatsPerLine; b++) begin
+      busy_o = busy_o || mr_q[b].valid || mw_q[b].valid;
+    end
+  end
+
   // Slots are written only for running trackers, and read only by one reader per bank
   for (genvar b = 0; b < BeatsPerLine; b++) begin : g_check
     `NHN_ASSERT(write_own_slot, ram_we[b] && !mw_q[b].valid |-> view_i[ram_waddr[b]].run, clk_i,
@@ -452,15 +494,15 @@ module nhn_data_buf
   // SnpData of another generation is neither stored nor forwarded
   for (genvar p = 0; p < NumPorts; p++) begin : g_gen_check
     `NHN_ASSERT(stale_snp_data_dropped,
-                adat_in_valid_i[p] && adat_in_i[p].op == AdatSnpData &&
-                adat_in_i[p].gen != gen_i[adat_in_i[p].trk] |-> !need_wr[p] && !byp_win[p],
+                held_valid_q[p] && held_q[p].op == AdatSnpData &&
+                held_q[p].gen != gen_i[held_q[p].trk] |-> !need_wr[p] && !byp_win[p],
                 clk_i, rst_ni)
   end
 
   `NHN_ASSERT(forward_accepted, (byp_win & ~accept) == '0, clk_i, rst_ni)
   for (genvar b = 0; b < BeatsPerLine; b++) begin : g_copy_check
     `NHN_ASSERT_ONEHOT0(one_copy_per_bank, wr_copy[b], clk_i, rst_ni)
-    `NHN_ASSERT(copy_bank_free, wr_copy[b] != '0 |-> !mw_q[b].valid, clk_i, rst_ni)
+    `NHN_ASSERT(copy_bank_free, wr_copy[b] != '0 |-> !mw_q[b].valid && !wr_mem[b], clk_i, rst_ni)
   end
 
   `NHN_ASSERT(buf_read_busy_slot, buf_rd_valid_i |-> view_i[buf_rd_i.slot].run, clk_i, rst_ni)

@@ -98,6 +98,7 @@ module nhn_txn
   // Data buffer and outputs
   dat_event_t    [ NumTrackers-1:0] dat_ev;
   trk_mask_t                        merge_busy;
+  logic                             buf_busy;
   port_mask_t                       byp_ok;
   port_mask_t                       lock_valid;
   trk_idx_t      [    NumPorts-1:0] lock_trk;
@@ -272,7 +273,8 @@ module nhn_txn
       .rd_gnt_o        (rd_gnt),
       .rd_data_o       (rd_data),
       .ev_o            (dat_ev),
-      .merge_busy_o    (merge_busy)
+      .merge_busy_o    (merge_busy),
+      .busy_o          (buf_busy)
   );
 
   // Per-port outputs
@@ -394,7 +396,7 @@ module nhn_txn
   assign err_valid_o = err_out_valid;
   assign err_o = err_out;
 
-  assign idle_o = (run == '0) && (held == '0) && (cam_valid_o == '0) && snp_idle &&
+  assign idle_o = (run == '0) && (held == '0) && (cam_valid_o == '0) && snp_idle && !buf_busy &&
       (out_idle == '1) && !mrd_req_valid_o && !mwr_req_valid_o && !repair_valid_o &&
       !wake_valid_o && !err_out_valid && (hrsp_out_valid_o == '0);
 

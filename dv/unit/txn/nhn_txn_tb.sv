@@ -207,6 +207,9 @@ module nhn_txn_tb;
   bit          hrsp_block       [   NumPorts];
   int unsigned ack_delay;
   int unsigned bypass_beats;
+  bit          snp_taken_last   [   NumCores];
+  trk_idx_t    snp_taken_trk    [   NumCores];
+  bit          snp_taken_beat   [   NumCores];
   int unsigned slot_beats;
 
   // Stage D model
@@ -807,8 +810,8 @@ module nhn_txn_tb;
         bit bypassed;
         bypassed = 1'b0;
         for (int c = 0; c < NumCores; c++) begin
-          if (adat_valid[c] && adat_ready[c] && adat[c].op == AdatSnpData &&
-              adat[c].trk == hdat[p].trk && adat[c].beat == hdat[p].beat) begin
+          if (snp_taken_last[c] && snp_taken_trk[c] == hdat[p].trk &&
+              snp_taken_beat[c] == hdat[p].beat) begin
             bypassed = 1'b1;
           end
         end
@@ -816,6 +819,14 @@ module nhn_txn_tb;
         else slot_beats++;
         observe_hdat(p, hdat[p]);
       end
+    end
+
+    // The unit holds an agent beat for one cycle, so a forwarded beat leaves the
+    // cycle after its SnpData beat was taken
+    for (int c = 0; c < NumCores; c++) begin
+      snp_taken_last[c] = adat_valid[c] && adat_ready[c] && adat[c].op == AdatSnpData;
+      snp_taken_trk[c]  = adat[c].trk;
+      snp_taken_beat[c] = adat[c].beat;
     end
 
     // Memory port
@@ -1062,6 +1073,7 @@ module nhn_txn_tb;
       tb_list[t].delete();
     end
     for (int c = 0; c < NumCores; c++) begin
+      snp_taken_last[c] = 1'b0;
       knob[c] = '{delay: 3, data_first: 1'b1, drop_resp: 1'b0, drop_data: 1'b0, late: 0};
       cache[c].delete();
       snp_log[c].delete();
