@@ -1585,6 +1585,7 @@ module tb_tests;
     tb_result_t r[4];
     logic [31:0] status;
     longint unsigned init_seen = 0;
+    longint unsigned last_zero = 0;
     longint unsigned release_at;
     line_addr_t a[4];
 
@@ -1613,8 +1614,7 @@ module tb_tests;
         while (init_seen == 0) begin
           tb_top.u_apb.read(RegStatus, status);
           if (status[0]) init_seen = tb_top.u_apb.last_done;
-          else if (tb_top.first_credit != 0)
-            tb_error("reset_traffic: credit returned before INIT_DONE");
+          else last_zero = tb_top.u_apb.last_done;
           if (cycle > release_at + 4 * SfClearCycles) begin
             tb_error("reset_traffic: INIT_DONE never set");
             break;
@@ -1629,6 +1629,12 @@ module tb_tests;
             ));
     tb_check(init_seen >= release_at + SyncCycles + SfClearCycles,
              "reset_traffic: INIT_DONE before the clear could end");
+    tb_check(tb_top.first_credit > last_zero, $sformatf(
+             "reset_traffic: credit at %0d while STATUS still read INIT_DONE 0 at %0d",
+             tb_top.first_credit,
+             last_zero
+             ));
+
     expect_result("first ReadShared after reset", r[0], 1, 0, StateE);
     expect_result("first ReadUnique after reset", r[1], 1, 0, StateE);
     expect_result("first ReadOnce after reset", r[2], 1, 0, StateI);

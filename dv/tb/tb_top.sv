@@ -1058,7 +1058,8 @@ module tb_top;
     release_cycle = 0;
     log_enable = 0;
     cycle = 0;
-    rst_n = random_start ? 1'b1 : 1'b0;
+    // Start high so that the first reset has a falling edge whatever the start state
+    rst_n = 1'b1;
     tb_info($sformatf("test %s", test_name));
     if (random_start) u_tests.check_random_start();
     reset_dut(ResetCycles);
