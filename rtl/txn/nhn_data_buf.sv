@@ -50,7 +50,7 @@ module nhn_data_buf
 
   // Per-tracker conditions from registered state, looked up by each beat
   beat_mask_t    [ NumTrackers-1:0][             NumCores-1:0] snp_open;
-  beat_mask_t    [ NumTrackers-1:0]                            fit;
+  beat_mask_t    [    NumPorts-1:0][             NumPorts-1:0] port_fit;
 
   // Agent beats held for one cycle, with their tracker decoded
   port_mask_t                                                  held_valid_q;
@@ -60,7 +60,6 @@ module nhn_data_buf
   // Steering of each agent beat
   trk_dat_view_t [    NumPorts-1:0]                            pv;
   beat_mask_t    [    NumPorts-1:0]                            p_open;
-  beat_mask_t    [    NumPorts-1:0]                            p_fit;
   trk_gen_t      [    NumPorts-1:0]                            p_gen;
   port_mask_t                                                  snp_ok;
   port_mask_t                                                  wd_ok;
@@ -85,6 +84,9 @@ module nhn_data_buf
   // Write ports
   merge_t        [BeatsPerLine-1:0]                            mr_q;
   merge_t        [BeatsPerLine-1:0]                            mr_d;
+  trk_mask_t     [BeatsPerLine-1:0]                            mr_slots_q;
+  trk_mask_t     [BeatsPerLine-1:0]                            mr_slots_d;
+  trk_mask_t     [BeatsPerLine-1:0]                            mw_slots_q;
   merge_t        [BeatsPerLine-1:0]                            mw_q;
   beat_sel_t     [BeatsPerLine-1:0]                            mw_sel_q;
   port_mask_t    [BeatsPerLine-1:0]                            wr_req;
@@ -115,31 +117,24 @@ module nhn_data_buf
   trk_idx_t      [BeatsPerLine-1:0]                            ram_raddr;
   logic                                                        buf_beat_q;
 
-  // Find, for every tracker, which SnpData beats it still takes from each core and
-  // whether its requester's output can take a forwarded beat now. Each beat then
-  // looks up single bits, which keeps the agent inputs off wide multiplexers.
+  // Find, for every tracker, which SnpData beats it still takes from each core, so
+  // that each beat looks up single bits
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
-      port_idx_t r;
-      logic      out_ok;
-      logic      locked;
-      logic      locked_here;
-      r           = view_i[t].port;
-      out_ok      = 1'b0;
-      locked      = 1'b0;
-      locked_here = 1'b0;
-      for (int q = 0; q < NumPorts; q++) begin
-        if (r == port_idx_t'(q)) begin
-          out_ok      = byp_ok_i[q];
-          locked      = lock_valid_i[q];
-          locked_here = lock_trk_i[q] == trk_idx_t'(t);
-        end
-      end
       for (int c = 0; c < NumCores; c++) begin
         snp_open[t][c] = (view_i[t].run && snp_i[t].accept[c]) ? ~snp_i[t].dat_rcvd : '0;
       end
-      fit[t][0] = out_ok && !locked;
-      fit[t][1] = out_ok && locked && locked_here && view_i[t].cd_first_out;
+    end
+  end
+
+  // Find, for every held beat and requester port, whether the port can take it as
+  // a forward now: a first beat on a free port, a second beat behind its first
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int q = 0; q < NumPorts; q++) begin
+        port_fit[p][q][0] = byp_ok_i[q] && !lock_valid_i[q];
+        port_fit[p][q][1] = byp_ok_i[q] && lock_valid_i[q] && (lock_trk_i[q] == held_q[p].trk);
+      end
     end
   end
 
@@ -168,13 +163,11 @@ module nhn_data_buf
     for (int p = 0; p < NumPorts; p++) begin
       pv[p]     = '0;
       p_open[p] = '0;
-      p_fit[p]  = '0;
       p_gen[p]  = '0;
       for (int t = 0; t < NumTrackers; t++) begin
         if (held_trk_q[p][t]) begin
           pv[p]     = trk_dat_view_t'(pv[p] | view_i[t]);
           p_open[p] = p_open[p] | snp_open[t][p%NumCores];
-          p_fit[p]  = p_fit[p] | fit[t];
           p_gen[p]  = p_gen[p] | gen_i[t];
         end
       end
@@ -197,10 +190,14 @@ module nhn_data_buf
       capture[p] = snp_ok[p] && (pv[p].snp_mode == SdCapture) && held_q[p].dirty;
       base[p] = snp_ok[p] && (pv[p].snp_mode == SdBase);
       // A forward that also goes to the slot needs its bank's write port this cycle
-      fwd_fit[p] = p_fit[p][b] && !(copy[p] && (mw_q[b].valid || wr_mem[b]));
+      fwd_fit[p] = 1'b0;
       for (int q = 0; q < NumPorts; q++) begin
         to_port[p][q] = pv[p].port == port_idx_t'(q);
+        if (to_port[p][q]) begin
+          fwd_fit[p] = port_fit[p][q][b] && (!b || pv[p].cd_first_out);
+        end
       end
+      fwd_fit[p] = fwd_fit[p] && !(copy[p] && (mw_q[b].valid || wr_mem[b]));
 
       merge[p] = (base[p] && pv[p].base_merge[b]) ||
           (wd_ok[p] && pv[p].wd_unique && pv[p].wd_merge[b]);
@@ -299,13 +296,15 @@ module nhn_data_buf
     assign merge_slot[b] = mr_q[b].slot;
 
     always_comb begin
-      mr_d[b]      = '0;
-      ram_we[b]    = mw_q[b].valid;
-      ram_waddr[b] = mw_q[b].slot;
-      ram_wdata[b] = merge_beat(mw_q[b].data, rd_data_o[b], mw_sel_q[b]);
+      mr_d[b]       = '0;
+      mr_slots_d[b] = '0;
+      ram_we[b]     = mw_q[b].valid;
+      ram_waddr[b]  = mw_q[b].slot;
+      ram_wdata[b]  = merge_beat(mw_q[b].data, rd_data_o[b], mw_sel_q[b]);
       if (wr_mem[b]) begin
         if (mem_merge) begin
           mr_d[b] = '{valid: 1'b1, slot: mrd_beat_i.slot, base: 1'b1, data: mrd_beat_i.data};
+          mr_slots_d[b] = trk_mask_t'(1) << mrd_beat_i.slot;
         end else begin
           ram_we[b]    = 1'b1;
           ram_waddr[b] = mrd_beat_i.slot;
@@ -316,6 +315,7 @@ module nhn_data_buf
         if (wr_adat[b][p]) begin
           if (merge[p]) begin
             mr_d[b] = '{valid: 1'b1, slot: held_q[p].trk, base: base[p], data: held_q[p].data};
+            mr_slots_d[b] = held_trk_q[p];
           end else begin
             ram_we[b]    = 1'b1;
             ram_waddr[b] = held_q[p].trk;
@@ -327,15 +327,19 @@ module nhn_data_buf
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        mr_q[b]     <= '0;
-        mw_q[b]     <= '0;
-        mw_sel_q[b] <= '0;
+        mr_q[b]       <= '0;
+        mr_slots_q[b] <= '0;
+        mw_slots_q[b] <= '0;
+        mw_q[b]       <= '0;
+        mw_sel_q[b]   <= '0;
       end else begin
-        mr_q[b] <= mr_d[b];
-        mw_q[b] <= mr_q[b];
+        mr_q[b]       <= mr_d[b];
+        mw_q[b]       <= mr_q[b];
+        mr_slots_q[b] <= mr_slots_d[b];
+        mw_slots_q[b] <= mr_slots_q[b];
         // Bytes a merge takes from the held beat: the mask for write data, the rest
         // for base data
-        mw_sel_q[b] <= beat_slice(mask_i[mr_q[b].slot], 1'(b)) ^ {BeatBytes{mr_q[b].base}};
+        mw_sel_q[b]   <= beat_slice(mask_i[mr_q[b].slot], 1'(b)) ^ {BeatBytes{mr_q[b].base}};
       end
     end
 
@@ -466,10 +470,7 @@ module nhn_data_buf
       // the tracker has not yet counted, so its flow cannot be done, and leaving
       // it out keeps the agent inputs off the retirement path.
       for (int b = 0; b < BeatsPerLine; b++) begin
-        if ((mr_q[b].valid && mr_q[b].slot == trk_idx_t'(t)) ||
-            (mw_q[b].valid && mw_q[b].slot == trk_idx_t'(t))) begin
-          merge_busy_o[t] = 1'b1;
-        end
+        merge_busy_o[t] = merge_busy_o[t] || mr_slots_q[b][t] || mw_slots_q[b][t];
       end
     end
   end
@@ -487,6 +488,10 @@ module nhn_data_buf
                 rst_ni)
     `NHN_ASSERT_ONEHOT0(one_write_source, {wr_mem[b], wr_adat[b]}, clk_i, rst_ni)
     `NHN_ASSERT_ONEHOT0(one_reader, {merge_rd[b], rd_gnt[b]}, clk_i, rst_ni)
+    `NHN_ASSERT(merge_slots_match,
+                mr_slots_q[b] == (mr_q[b].valid ? trk_mask_t'(1) << mr_q[b].slot :
+                '0) && mw_slots_q[b] == (mw_q[b].valid ? trk_mask_t'(1) << mw_q[b].slot : '0),
+                clk_i, rst_ni)
     `NHN_ASSERT(merge_reads_settled_slot,
                 mr_q[b].valid && ram_we[b] |-> ram_waddr[b] != mr_q[b].slot, clk_i, rst_ni)
   end

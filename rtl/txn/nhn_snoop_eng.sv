@@ -19,7 +19,8 @@ module nhn_snoop_eng
     // Responses and data beats
     input  port_mask_t                   arsp_in_valid_i,
     input  arsp_msg_t  [   NumPorts-1:0] arsp_in_i,
-    input  dat_event_t [NumTrackers-1:0] dat_ev_i,
+    // Data beats of last cycle, as the trackers hold them
+    input  dat_event_t [NumTrackers-1:0] ev_q_i,
     // Snoop outputs
     output core_mask_t                   snp_out_valid_o,
     output snp_msg_t   [   NumCores-1:0] snp_out_o,
@@ -45,6 +46,13 @@ module nhn_snoop_eng
   core_idx_t    [NumTrackers-1:0] src_q;
   cache_state_e [NumTrackers-1:0] state_q;
   trk_mask_t                      dirty_q;
+
+  // Data state including last cycle's beats, which are applied from a register to
+  // keep the agent inputs off these flops
+  beat_mask_t   [NumTrackers-1:0] rcvd_now;
+  core_idx_t    [NumTrackers-1:0] src_now;
+  cache_state_e [NumTrackers-1:0] state_now;
+  trk_mask_t                      dirty_now;
   tick_t        [NumTrackers-1:0] deadline_q;
   trk_mask_t                      armed_q;
   trk_mask_t                      tmo_q;
@@ -159,12 +167,27 @@ module nhn_snoop_eng
     end
   end
 
+  // Add last cycle's data beats
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      rcvd_now[t]  = rcvd_q[t] | ev_q_i[t].snp_beat;
+      src_now[t]   = src_q[t];
+      state_now[t] = state_q[t];
+      dirty_now[t] = dirty_q[t];
+      if (ev_q_i[t].snp_beat != '0) begin
+        src_now[t]   = ev_q_i[t].snp_src;
+        state_now[t] = ev_q_i[t].snp_state;
+        dirty_now[t] = ev_q_i[t].snp_dirty;
+      end
+    end
+  end
+
   // Time out outstanding snoops
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
       logic outstanding;
-      outstanding = (pend_q[t] != '0) || (fwd_seen_q[t] && rcvd_q[t] != 2'b11) ||
-          (rcvd_q[t] == 2'b01) || (rcvd_q[t] == 2'b10);
+      outstanding = (pend_q[t] != '0) || (fwd_seen_q[t] && rcvd_now[t] != 2'b11) ||
+          (rcvd_now[t] == 2'b01) || (rcvd_now[t] == 2'b10);
       fire[t] = armed_q[t] && !tmo_q[t] && (now_q == deadline_q[t]) && outstanding;
     end
   end
@@ -191,12 +214,10 @@ module nhn_snoop_eng
       for (int t = 0; t < NumTrackers; t++) begin
         pend_q[t]     <= pend_q[t] & ~rsp_hit[t];
         fwd_seen_q[t] <= fwd_seen_q[t] || (rsp_fwd[t] != '0);
-        if (dat_ev_i[t].snp_beat != '0) begin
-          rcvd_q[t]  <= rcvd_q[t] | dat_ev_i[t].snp_beat;
-          src_q[t]   <= dat_ev_i[t].snp_src;
-          state_q[t] <= dat_ev_i[t].snp_state;
-          dirty_q[t] <= dat_ev_i[t].snp_dirty;
-        end
+        rcvd_q[t]     <= rcvd_now[t];
+        src_q[t]      <= src_now[t];
+        state_q[t]    <= state_now[t];
+        dirty_q[t]    <= dirty_now[t];
         if (fire[t]) begin
           tmo_q[t] <= 1'b1;
         end
@@ -243,17 +264,17 @@ module nhn_snoop_eng
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
       view_o[t].done      = pend_q[t] == '0;
-      view_o[t].data      = rcvd_q[t] == 2'b11;
-      view_o[t].nodata    = (pend_q[t] == '0) && !fwd_seen_q[t] && (rcvd_q[t] == '0);
+      view_o[t].data      = rcvd_now[t] == 2'b11;
+      view_o[t].nodata    = (pend_q[t] == '0) && !fwd_seen_q[t] && (rcvd_now[t] == '0);
       view_o[t].tmo       = tmo_q[t];
       view_o[t].tmo_fire  = fire[t];
       view_o[t].targets   = targets_q[t];
       view_o[t].silent    = pend_q[t];
       view_o[t].accept    = tmo_q[t] ? '0 : targets_q[t];
-      view_o[t].dat_rcvd  = rcvd_q[t];
-      view_o[t].dat_src   = src_q[t];
-      view_o[t].dat_state = state_q[t];
-      view_o[t].dat_dirty = dirty_q[t];
+      view_o[t].dat_rcvd  = rcvd_now[t];
+      view_o[t].dat_src   = src_now[t];
+      view_o[t].dat_state = state_now[t];
+      view_o[t].dat_dirty = dirty_now[t];
     end
   end
 

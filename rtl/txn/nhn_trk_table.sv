@@ -52,7 +52,8 @@ module nhn_trk_table
     output trk_dat_view_t [NumTrackers-1:0] view_o,
     output cd_view_t      [NumTrackers-1:0] cd_o,
     output trk_mask_t                       fin_o,
-    output trk_mask_t                       run_o
+    output trk_mask_t                       run_o,
+    output dat_event_t    [NumTrackers-1:0] ev_q_o
 );
 
   typedef logic [NumErrKinds-1:0] err_kinds_t;
@@ -624,7 +625,8 @@ module nhn_trk_table
     end
   end
 
-  assign req_o = req_q;
+  assign req_o  = req_q;
+  assign ev_q_o = ev_q;
 
   // A tracker leaves only when its flow is done
   `NHN_ASSERT(retire_when_done, (retire_i & ~fin) == '0, clk_i, rst_ni)

@@ -97,6 +97,7 @@ module nhn_txn
 
   // Data buffer and outputs
   dat_event_t    [ NumTrackers-1:0] dat_ev;
+  dat_event_t    [ NumTrackers-1:0] dat_ev_q;
   trk_mask_t                        merge_busy;
   logic                             buf_busy;
   port_mask_t                       byp_ok;
@@ -192,7 +193,8 @@ module nhn_txn
       .view_o           (dat_view),
       .cd_o             (cd_view),
       .fin_o            (fin),
-      .run_o            (run)
+      .run_o            (run),
+      .ev_q_o           (dat_ev_q)
   );
 
   // Line CAM, wait lists and wake-up
@@ -233,7 +235,7 @@ module nhn_txn
       .snp_timeout_i  (snp_timeout_i),
       .arsp_in_valid_i(arsp_in_valid_i),
       .arsp_in_i      (arsp_in_i),
-      .dat_ev_i       (dat_ev),
+      .ev_q_i         (dat_ev_q),
       .snp_out_valid_o(snp_out_valid_o),
       .snp_out_o      (snp_out_o),
       .snp_out_ready_i(snp_out_ready_i),
