@@ -51,8 +51,10 @@ module tb_apb_bfm
     pprot_o <= 3'b010;
     @(posedge clk_i);
     penable_o <= 1'b1;
+
+    // Sample in mid-cycle, where every simulator sees the access phase values
     forever begin
-      @(posedge clk_i);
+      @(negedge clk_i);
       if (pready_i === 1'b1) break;
       waits++;
       if (waits > MaxWait) begin
@@ -62,6 +64,7 @@ module tb_apb_bfm
     end
     rdata  = prdata_i;
     slverr = (pslverr_i === 1'b1);
+    @(posedge clk_i);
     psel_o <= 1'b0;
     penable_o <= 1'b0;
     last_wait_states = waits;

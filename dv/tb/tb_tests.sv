@@ -1648,7 +1648,6 @@ module tb_tests;
 
   // Random start state of the block
   task automatic check_random_start();
-    tb_top.wait_cycles(8);
     if ($isunknown(
             {
               tb_top.req_credit,

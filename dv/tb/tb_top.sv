@@ -47,8 +47,12 @@ module tb_top;
   string test_name;
   bit random_start;
 
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
+  // Hold the clock for the first cycle so that reset falls before any clock edge
+  initial begin
+    clk = 1'b0;
+    #2;
+    forever #1 clk = ~clk;
+  end
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -1060,8 +1064,10 @@ module tb_top;
     cycle = 0;
     // Start high so that the first reset has a falling edge whatever the start state
     rst_n = 1'b1;
+    #1;
     tb_info($sformatf("test %s", test_name));
     if (random_start) u_tests.check_random_start();
+    #1 rst_n = 1'b0;
     reset_dut(ResetCycles);
     u_tests.run(test_name);
     finish_test();
