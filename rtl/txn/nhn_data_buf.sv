@@ -235,10 +235,12 @@ module nhn_data_buf
     end
   end
 
-  // Beats that need the slot
+  // Beats that need the slot. A forward that tries the bypass and loses its
+  // requester port to a lower agent port waits a cycle instead, so that the write
+  // arbiter does not wait for the bypass decision.
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      need_wr[p] = copy[p] || capture[p] || base[p] || (fwd[p] && !byp_win[p]) ||
+      need_wr[p] = copy[p] || capture[p] || base[p] || (fwd[p] && !byp_try[p]) ||
           (wd_ok[p] && (pv[p].wd_unique || held_q[p].valid));
     end
   end
@@ -255,7 +257,7 @@ module nhn_data_buf
       for (int p = 0; p < NumPorts; p++) begin
         wr_copy[b][p] = byp_win[p] && copy[p] && (held_q[p].beat == 1'(b));
         wr_req[b][p] = held_valid_q[p] && need_wr[p] && (held_q[p].beat == 1'(b)) &&
-            (!mw_q[b].valid || merge[p]) && !byp_win[p];
+            (!mw_q[b].valid || merge[p]) && !byp_try[p];
       end
     end
 
@@ -395,7 +397,8 @@ module nhn_data_buf
   // Accept what can be placed this cycle
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      accept[p]          = held_valid_q[p] && (!need_wr[p] || wr_adat[held_q[p].beat][p]);
+      accept[p] = held_valid_q[p] &&
+          (byp_try[p] ? byp_win[p] : (!need_wr[p] || wr_adat[held_q[p].beat][p]));
       adat_in_ready_o[p] = !held_valid_q[p] || accept[p];
     end
   end

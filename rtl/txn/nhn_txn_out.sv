@@ -80,7 +80,9 @@ module nhn_txn_out
 
   assign hdat_out_valid_o = stage_valid_q || read_valid_q || byp_valid_i;
   assign hdat_out_o = stage_valid_q ? stage_q : (read_valid_q ? read_msg : byp_msg_i);
-  assign accepted = hdat_out_valid_o && hdat_out_ready_i;
+  // A staged or read beat goes ahead of any forward, so whether it leaves needs
+  // only the port's ready, not the forwarding logic
+  assign accepted = (stage_valid_q || read_valid_q) && hdat_out_ready_i;
 
   // Look up the beat due by registered indices only, one bit per tracker
   always_comb begin
@@ -104,24 +106,20 @@ module nhn_txn_out
   assign byp_ok_o = !stage_valid_q && !read_valid_q && hdat_out_ready_i && !slot_first;
 
   // Read the beat when the output is free next cycle
-  assign can_issue = (stage_valid_q || read_valid_q) ? accepted : 1'b1;
+  assign can_issue = !(stage_valid_q || read_valid_q) || accepted;
   assign rd_req_o = can_issue && want && !sel_zero;
   assign rd_addr_o = '{slot: sel_trk, beat: lock_valid_q};
   assign issue_o = can_issue && want && (sel_zero || rd_gnt_i);
   assign issue_trk_o = sel_trk;
   assign issue_beat_o = lock_valid_q;
 
-  // Pick the next line among trackers whose first beat is ready
-  always_comb begin
-    for (int t = 0; t < NumTrackers; t++) begin
-      eligible[t] = cd_i[t].req && (cd_i[t].port == PortIdx) && !cd_i[t].beat &&
-          !(next_valid_q && (next_trk_q == trk_idx_t'(t))) &&
-          !(lock_valid_q && (lock_trk_q == trk_idx_t'(t)));
-    end
-  end
-
+  // Pick the next line among trackers whose first beat is ready, while no line is
+  // picked. A line takes two cycles, so a pick made in the cycle after the first
+  // beat of the last one leaves still follows its second beat without a gap. The
+  // lines being sent have their first beat out, so the pick needs no exclusions.
+  assign eligible = due_first;
   assign next_taken = issue_o && !lock_valid_q;
-  assign next_load  = any && (!next_valid_q || next_taken);
+  assign next_load = any && !next_valid_q;
 
   nhn_rr_arb #(
       .N(NumTrackers)
