@@ -20,57 +20,102 @@ module tb_apb_bfm
 
   localparam int unsigned MaxWait = 2000;
 
+  typedef enum int unsigned {
+    PhaseIdle,
+    PhaseSetup,
+    PhaseAccess
+  } phase_e;
+
+  // Request posted by a task, completed by the bus process
   bit busy;
+  bit pending;
+  bit done;
+  bit req_write;
+  logic [ApbAddrW-1:0] req_addr;
+  logic [ApbDataW-1:0] req_wdata;
+  logic [ApbDataW/8-1:0] req_strb;
+  logic [ApbDataW-1:0] rsp_rdata;
+  bit rsp_slverr;
+  int unsigned waits;
+  phase_e phase;
+
   int unsigned last_wait_states;
   bit last_slverr;
   longint unsigned last_done;
 
-  initial begin
-    psel_o = 1'b0;
-    penable_o = 1'b0;
-    pwrite_o = 1'b0;
-    paddr_o = '0;
-    pwdata_o = '0;
-    pstrb_o = '0;
-    pprot_o = '0;
+  // Drive the bus from one process; PREADY and PRDATA are sampled at the clock edge
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      psel_o <= 1'b0;
+      penable_o <= 1'b0;
+      pwrite_o <= 1'b0;
+      paddr_o <= '0;
+      pwdata_o <= '0;
+      pstrb_o <= '0;
+      pprot_o <= '0;
+      phase = PhaseIdle;
+    end else begin
+      if (phase == PhaseAccess) begin
+        if (pready_i === 1'b1) begin
+          rsp_rdata = prdata_i;
+          rsp_slverr = (pslverr_i === 1'b1);
+          last_wait_states = waits;
+          last_slverr = rsp_slverr;
+          last_done = cycle;
+          done = 1;
+          phase = PhaseIdle;
+        end else begin
+          waits++;
+          if (waits > MaxWait) begin
+            tb_error($sformatf(
+                     "apb: no PREADY for %0s of %h", req_write ? "write" : "read", req_addr));
+            rsp_rdata = 'x;
+            rsp_slverr = 1;
+            done = 1;
+            phase = PhaseIdle;
+          end
+        end
+      end else if (phase == PhaseSetup) begin
+        penable_o <= 1'b1;
+        phase = PhaseAccess;
+      end
+      if (phase == PhaseIdle) begin
+        if (pending) begin
+          pending = 0;
+          waits   = 0;
+          psel_o <= 1'b1;
+          penable_o <= 1'b0;
+          pwrite_o <= req_write;
+          paddr_o <= req_addr;
+          pwdata_o <= req_write ? req_wdata : ApbDataW'($urandom());
+          pstrb_o <= req_write ? req_strb : '0;
+          pprot_o <= 3'b010;
+          phase = PhaseSetup;
+        end else begin
+          psel_o <= 1'b0;
+          penable_o <= 1'b0;
+        end
+      end
+    end
   end
 
-  // One transfer: setup phase, then access phase until PREADY
+  // One transfer: post it between clock edges and wait until the bus process completes it
   task automatic access (input bit write, input logic [ApbAddrW-1:0] addr,
                          input logic [ApbDataW-1:0] wdata, input logic [ApbDataW/8-1:0] strb,
                          output logic [ApbDataW-1:0] rdata, output bit slverr);
-    int unsigned waits = 0;
-    while (busy) @(posedge clk_i);
+    while (busy) @(negedge clk_i);
     busy = 1;
-    psel_o <= 1'b1;
-    penable_o <= 1'b0;
-    pwrite_o <= write;
-    paddr_o <= addr;
-    pwdata_o <= write ? wdata : ApbDataW'($urandom());
-    pstrb_o <= write ? strb : '0;
-    pprot_o <= 3'b010;
-    @(posedge clk_i);
-    penable_o <= 1'b1;
-
-    // Sample in mid-cycle, where every simulator sees the access phase values
-    forever begin
-      @(negedge clk_i);
-      if (pready_i === 1'b1) break;
-      waits++;
-      if (waits > MaxWait) begin
-        tb_error($sformatf("apb: no PREADY for %0s of %h", write ? "write" : "read", addr));
-        break;
-      end
-    end
-    rdata  = prdata_i;
-    slverr = (pslverr_i === 1'b1);
-    @(posedge clk_i);
-    psel_o <= 1'b0;
-    penable_o <= 1'b0;
-    last_wait_states = waits;
-    last_slverr = slverr;
-    last_done = cycle;
-    busy = 0;
+    @(negedge clk_i);
+    req_write = write;
+    req_addr = addr;
+    req_wdata = wdata;
+    req_strb = strb;
+    done = 0;
+    pending = 1;
+    while (!done) @(negedge clk_i);
+    rdata  = rsp_rdata;
+    slverr = rsp_slverr;
+    busy   = 0;
   endtask
 
   task automatic write(input logic [ApbAddrW-1:0] addr, input logic [ApbDataW-1:0] data);

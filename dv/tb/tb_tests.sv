@@ -1606,11 +1606,8 @@ module tb_tests;
       request(PortDma, ReqReadOnce, a[2], r[2]);
       write_unique(PortDebug, a[3], random_mask(), random_line(), r[3]);
       begin
+        // PREADY low in reset and the synchronizer cycles is checked at the top level
         tb_top.u_apb.read(RegStatus, status);
-        tb_check(tb_top.u_apb.last_wait_states >= SyncCycles - 1, $sformatf(
-                 "reset_traffic: APB access completed %0d cycles after reset",
-                 tb_top.u_apb.last_wait_states
-                 ));
         while (init_seen == 0) begin
           tb_top.u_apb.read(RegStatus, status);
           if (status[0]) init_seen = tb_top.u_apb.last_done;
@@ -1894,19 +1891,21 @@ module tb_tests;
           q.addr = addr + axi_addr_t'((i / 6) * 64);
           q.counter = ctr + CryptoCtrW'(i / 3 % 2);
           q.data = plain;
-          @(posedge tb_top.clk);
-          tb_top.probe_req_valid <= 1'b1;
-          tb_top.probe_req <= q;
+
+          // Drive and sample in mid-cycle so that every simulator sees the same order
+          @(negedge tb_top.clk);
+          tb_top.probe_req_valid = 1'b1;
+          tb_top.probe_req = q;
           s.req = q;
-          s.t   = cycle;
+          s.t = cycle;
           sent.push_back(s);
         end
-        @(posedge tb_top.clk);
-        tb_top.probe_req_valid <= 1'b0;
+        @(negedge tb_top.clk);
+        tb_top.probe_req_valid = 1'b0;
       end
       begin
         for (int i = 0; i < 60; i++) begin
-          @(posedge tb_top.clk);
+          @(negedge tb_top.clk);
           if (tb_top.probe_rsp_valid) begin
             rsps.push_back(tb_top.probe_rsp);
             rsp_t.push_back(cycle);
@@ -1918,8 +1917,8 @@ module tb_tests;
              "crypto_model: %0d responses to %0d requests", rsps.size(), sent.size()));
     foreach (rsps[i]) begin
       if (i >= sent.size()) break;
-      tb_check(rsp_t[i] - 1 - sent[i].t == CryptoLatency, $sformatf(
-               "crypto_model: response %0d after %0d cycles", i, rsp_t[i] - 1 - sent[i].t));
+      tb_check(rsp_t[i] - sent[i].t == CryptoLatency, $sformatf(
+               "crypto_model: response %0d after %0d cycles", i, rsp_t[i] - sent[i].t));
     end
     if (rsps.size() >= 12) begin
       // Requests 0..2 use one key, address and counter: encrypt, decrypt, MAC
