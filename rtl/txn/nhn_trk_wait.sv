@@ -63,6 +63,7 @@ module nhn_trk_wait
 
   // Retirements decided a cycle ahead, so that the pipeline reads them from flops
   trk_mask_t                   retire_q;
+  trk_mask_t                   done_q;
   trk_mask_t                   leave_d;
   trk_mask_t                   ho_q;
   trk_mask_t                   wvalid_out_q;
@@ -104,11 +105,12 @@ module nhn_trk_wait
   assign any_retire = retire != '0;
   assign ho_valid   = ho_q != '0;
 
-  // Decide next cycle's retirements, one owner with waiters per cycle. A done
-  // tracker without waiters leaves only if stage D appends none this cycle, and
-  // one that gets its first waiter now hands its line over a cycle later.
-  assign leave_d    = fin_i & ~retire & ~has_next_d;
-  assign ho_want    = fin_i & ~retire & has_next_q;
+  // Decide next cycle's retirements, one owner with waiters per cycle, from the
+  // done flags of last cycle. A tracker stays done until it retires. A done tracker
+  // without waiters leaves only if stage D appends none this cycle, and one that
+  // gets its first waiter now hands its line over a cycle later.
+  assign leave_d    = done_q & ~retire & ~has_next_d;
+  assign ho_want    = done_q & ~retire & has_next_q;
 
   nhn_rr_arb #(
       .N(NumTrackers)
@@ -257,10 +259,12 @@ module nhn_trk_wait
       wvalid_q        <= '0;
       retire_recent_q <= '0;
       retire_q        <= '0;
+      done_q          <= '0;
       ho_q            <= '0;
       wvalid_out_q    <= '0;
     end else begin
       retire_q        <= leave_d | ho_gnt;
+      done_q          <= fin_i & ~retire;
       ho_q            <= ho_gnt;
       wvalid_out_q    <= cam_d & wvalid_d;
       retire_recent_q <= {retire_recent_q[ParkWindow-2:0], any_retire};
@@ -368,6 +372,7 @@ module nhn_trk_wait
 
   `NHN_ASSERT(retire_only_active, (fin_i & ~cam_q) == '0, clk_i, rst_ni)
   `NHN_ASSERT(retire_only_done, (retire & ~fin_i) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(done_stays_done, (done_q & ~fin_i) == '0, clk_i, rst_ni)
   `NHN_ASSERT(handover_with_waiter, (ho_q & ~has_next_q) == '0, clk_i, rst_ni)
   `NHN_ASSERT_ONEHOT0(one_handover, ho_q, clk_i, rst_ni)
   `NHN_ASSERT(

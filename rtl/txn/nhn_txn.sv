@@ -307,7 +307,8 @@ module nhn_txn
 
     nhn_txn_pick #(
         .N    (NumTrackers),
-        .Width($bits(hrsp_msg_t))
+        .Width($bits(hrsp_msg_t)),
+        .Lag  (1'b1)
     ) u_hrsp_pick (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),

@@ -63,6 +63,8 @@ module nhn_txn_out
 
   // Pick of the next line
   trk_mask_t    eligible;
+  trk_mask_t    due_first_q;
+  trk_mask_t    taken_q;
   // The arbiter's index names the pick, so its grant vector stays unused
   /* verilator lint_off UNUSEDSIGNAL */
   trk_mask_t    gnt;
@@ -113,11 +115,12 @@ module nhn_txn_out
   assign issue_trk_o = sel_trk;
   assign issue_beat_o = lock_valid_q;
 
-  // Pick the next line among trackers whose first beat is ready, while no line is
-  // picked. A line takes two cycles, so a pick made in the cycle after the first
-  // beat of the last one leaves still follows its second beat without a gap. The
-  // lines being sent have their first beat out, so the pick needs no exclusions.
-  assign eligible = due_first;
+  // Pick the next line among trackers whose first beat was ready last cycle, while
+  // no line is picked. A line takes two cycles, so a pick made in the cycle after
+  // the first beat of the last one leaves still follows its second beat without a
+  // gap. A first beat stays ready until it leaves, and the line whose first beat
+  // left last cycle is the only stale one, so it is masked.
+  assign eligible = due_first_q & ~taken_q;
   assign next_taken = issue_o && !lock_valid_q;
   assign next_load = any && !next_valid_q;
 
@@ -144,7 +147,12 @@ module nhn_txn_out
       lock_trk_q    <= '0;
       next_valid_q  <= 1'b0;
       next_trk_q    <= '0;
+      due_first_q   <= '0;
+      taken_q       <= '0;
     end else begin
+      due_first_q <= due_first;
+      taken_q     <= next_taken ? trk_mask_t'(1) << next_trk_q : '0;
+
       // Keep a read beat the port did not take
       if (read_valid_q && !accepted) begin
         stage_valid_q <= 1'b1;

@@ -5,8 +5,11 @@
 module nhn_txn_pick
   import nhn_pkg::*;
 #(
-    parameter int unsigned N = NumTrackers,
-    parameter int unsigned Width = 8
+    parameter int unsigned N     = NumTrackers,
+    parameter int unsigned Width = 8,
+    // Arbitrate on last cycle's requests, for requests that come from deep logic.
+    // A request must then stay up until taken.
+    parameter bit          Lag   = 1'b0
 ) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
@@ -21,6 +24,7 @@ module nhn_txn_pick
 
   localparam int unsigned IdxW = (N > 1) ? $clog2(N) : 1;
 
+  logic [    N-1:0] req;
   logic [    N-1:0] gnt;
   logic [ IdxW-1:0] gnt_idx;
   logic             any;
@@ -30,12 +34,32 @@ module nhn_txn_pick
   logic [Width-1:0] data_q;
   logic [ IdxW-1:0] idx_q;
 
+  // Leave out the one taken last cycle, whose request is stale
+  if (Lag) begin : g_lag
+    logic [N-1:0] req_q;
+    logic [N-1:0] take_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        req_q  <= '0;
+        take_q <= '0;
+      end else begin
+        req_q  <= req_i;
+        take_q <= take_o;
+      end
+    end
+
+    assign req = req_q & ~take_q;
+  end else begin : g_now
+    assign req = req_i;
+  end
+
   nhn_rr_arb #(
       .N(N)
   ) u_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (req_i),
+      .req_i    (req),
       .advance_i(load),
       .gnt_o    (gnt),
       .gnt_idx_o(gnt_idx),
