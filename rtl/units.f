@@ -11,6 +11,7 @@ pipe/nhn_pipe_pick.sv
 pipe/nhn_pipe_own.sv
 pipe/nhn_pipe_decide.sv
 pipe/nhn_req_pipe.sv
+txn/nhn_txn_arb.sv
 txn/nhn_txn_pick.sv
 txn/nhn_trk_wait.sv
 txn/nhn_trk_table.sv

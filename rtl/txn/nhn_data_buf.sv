@@ -50,6 +50,7 @@ module nhn_data_buf
 
   // Per-tracker conditions from registered state, looked up by each beat
   beat_mask_t    [ NumTrackers-1:0][             NumCores-1:0] snp_open;
+  port_mask_t    [ NumTrackers-1:0]                            req_port;
   beat_mask_t    [    NumPorts-1:0][             NumPorts-1:0] port_fit;
 
   // Agent beats held for one cycle, with their tracker decoded
@@ -60,6 +61,7 @@ module nhn_data_buf
   // Steering of each agent beat
   trk_dat_view_t [    NumPorts-1:0]                            pv;
   beat_mask_t    [    NumPorts-1:0]                            p_open;
+  port_mask_t    [    NumPorts-1:0]                            p_port;
   trk_gen_t      [    NumPorts-1:0]                            p_gen;
   port_mask_t                                                  snp_ok;
   port_mask_t                                                  wd_ok;
@@ -117,12 +119,15 @@ module nhn_data_buf
   trk_idx_t      [BeatsPerLine-1:0]                            ram_raddr;
   logic                                                        buf_beat_q;
 
-  // Find, for every tracker, which SnpData beats it still takes from each core, so
-  // that each beat looks up single bits
+  // Find, for every tracker, which SnpData beats it still takes from each core and
+  // its requester port decoded, so that each beat looks up single bits
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
       for (int c = 0; c < NumCores; c++) begin
         snp_open[t][c] = (view_i[t].run && snp_i[t].accept[c]) ? ~snp_i[t].dat_rcvd : '0;
+      end
+      for (int q = 0; q < NumPorts; q++) begin
+        req_port[t][q] = view_i[t].port == port_idx_t'(q);
       end
     end
   end
@@ -163,11 +168,13 @@ module nhn_data_buf
     for (int p = 0; p < NumPorts; p++) begin
       pv[p]     = '0;
       p_open[p] = '0;
+      p_port[p] = '0;
       p_gen[p]  = '0;
       for (int t = 0; t < NumTrackers; t++) begin
         if (held_trk_q[p][t]) begin
           pv[p]     = trk_dat_view_t'(pv[p] | view_i[t]);
           p_open[p] = p_open[p] | snp_open[t][p%NumCores];
+          p_port[p] = p_port[p] | req_port[t];
           p_gen[p]  = p_gen[p] | gen_i[t];
         end
       end
@@ -183,7 +190,7 @@ module nhn_data_buf
       snp_ok[p] = held_valid_q[p] && (held_q[p].op == AdatSnpData) &&
           is_core_port(port_idx_t'(p)) && p_open[p][b] && (held_q[p].gen == p_gen[p]);
       wd_ok[p] = held_valid_q[p] && (held_q[p].op == AdatWriteData) && pv[p].run &&
-          pv[p].wd_want[b] && (pv[p].port == port_idx_t'(p));
+          pv[p].wd_want[b] && p_port[p][p];
 
       fwd[p] = snp_ok[p] && (pv[p].snp_mode == SdForward);
       copy[p] = fwd[p] && pv[p].fwd_copy && held_q[p].dirty;
@@ -192,7 +199,7 @@ module nhn_data_buf
       // A forward that also goes to the slot needs its bank's write port this cycle
       fwd_fit[p] = 1'b0;
       for (int q = 0; q < NumPorts; q++) begin
-        to_port[p][q] = pv[p].port == port_idx_t'(q);
+        to_port[p][q] = p_port[p][q];
         if (to_port[p][q]) begin
           fwd_fit[p] = port_fit[p][q][b] && (!b || pv[p].cd_first_out);
         end

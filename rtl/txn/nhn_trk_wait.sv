@@ -44,61 +44,63 @@ module nhn_trk_wait
     PhReenter = 3'd4
   } phase_e;
 
-  phase_e    [NumTrackers-1:0] phase_q;
-  phase_e    [NumTrackers-1:0] phase_d;
-  trk_mask_t                   cam_q;
-  trk_mask_t                   cam_d;
-  trk_mask_t                   has_next_q;
-  trk_mask_t                   has_next_d;
-  trk_idx_t  [NumTrackers-1:0] next_q;
-  trk_idx_t  [NumTrackers-1:0] next_d;
-  trk_idx_t  [NumTrackers-1:0] tail_q;
-  trk_idx_t  [NumTrackers-1:0] tail_d;
-  sf_set_t   [NumTrackers-1:0] set_q;
-  sf_set_t   [NumTrackers-1:0] set_d;
-  sf_way_t   [NumTrackers-1:0] way_q;
-  sf_way_t   [NumTrackers-1:0] way_d;
-  trk_mask_t                   wvalid_q;
-  trk_mask_t                   wvalid_d;
+  phase_e    [             NumTrackers-1:0]                   phase_q;
+  phase_e    [             NumTrackers-1:0]                   phase_d;
+  trk_mask_t                                                  cam_q;
+  trk_mask_t                                                  cam_d;
+  trk_mask_t                                                  has_next_q;
+  trk_mask_t                                                  has_next_d;
+  trk_idx_t  [             NumTrackers-1:0]                   next_q;
+  trk_idx_t  [             NumTrackers-1:0]                   next_d;
+  trk_idx_t  [             NumTrackers-1:0]                   tail_q;
+  trk_idx_t  [             NumTrackers-1:0]                   tail_d;
+  sf_set_t   [             NumTrackers-1:0]                   set_q;
+  sf_set_t   [             NumTrackers-1:0]                   set_d;
+  sf_way_t   [             NumTrackers-1:0]                   way_q;
+  sf_way_t   [             NumTrackers-1:0]                   way_d;
+  trk_mask_t                                                  wvalid_q;
+  trk_mask_t                                                  wvalid_d;
 
   // Retirements decided a cycle ahead, so that the pipeline reads them from flops
-  trk_mask_t                   retire_q;
-  trk_mask_t                   done_q;
-  trk_mask_t                   leave_d;
-  trk_mask_t                   ho_q;
-  trk_mask_t                   wvalid_out_q;
+  trk_mask_t                                                  retire_q;
+  trk_mask_t                                                  done_q;
+  trk_mask_t                                                  leave_d;
+  trk_mask_t                                                  ho_q;
+  trk_mask_t                                                  wvalid_out_q;
 
   // Hand-over, one per cycle
-  trk_mask_t                   ho_want;
-  trk_mask_t                   ho_gnt;
+  trk_mask_t                                                  ho_want;
+  trk_mask_t                                                  ho_gnt;
   // Grant vectors select the sources, so the indices stay unused
   /* verilator lint_off UNUSEDSIGNAL */
-  trk_idx_t                    ho_src;
-  logic                        ho_any;
-  trk_idx_t                    wake_idx;
+  trk_idx_t                                                   ho_src;
+  logic      [NumTrackers/TrkGroupSize-1:0]                   ho_group_gnt;
+  logic      [NumTrackers/TrkGroupSize-1:0][TrkGroupSize-1:0] ho_inner_gnt;
+  logic                                                       ho_any;
+  trk_idx_t                                                   wake_idx;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                        ho_valid;
-  trk_idx_t                    ho_dst;
-  trk_idx_t                    ho_tail;
-  sf_set_t                     ho_set;
-  sf_way_t                     ho_way;
-  logic                        ho_wvalid;
-  trk_mask_t                   retire;
-  logic                        any_retire;
-  logic      [ ParkWindow-1:0] retire_recent_q;
-  logic                        park_wakes;
+  logic                                                       ho_valid;
+  trk_idx_t                                                   ho_dst;
+  trk_idx_t                                                   ho_tail;
+  sf_set_t                                                    ho_set;
+  sf_way_t                                                    ho_way;
+  logic                                                       ho_wvalid;
+  trk_mask_t                                                  retire;
+  logic                                                       any_retire;
+  logic      [              ParkWindow-1:0]                   retire_recent_q;
+  logic                                                       park_wakes;
 
   // Append behind the line's owner
-  logic                        append;
-  trk_idx_t                    owner;
-  trk_idx_t                    owner_tail;
-  trk_idx_t                    append_after;
+  logic                                                       append;
+  trk_idx_t                                                   owner;
+  trk_idx_t                                                   owner_tail;
+  trk_idx_t                                                   append_after;
 
   // Wake-up
-  trk_mask_t                   woken;
-  trk_mask_t                   wake_take;
-  wake_msg_t [NumTrackers-1:0] wake_data;
-  wake_msg_t                   wake_msg;
+  trk_mask_t                                                  woken;
+  trk_mask_t                                                  wake_take;
+  wake_msg_t [             NumTrackers-1:0]                   wake_data;
+  wake_msg_t                                                  wake_msg;
 
   // Retire what was decided last cycle
   assign retire     = retire_q;
@@ -112,16 +114,19 @@ module nhn_trk_wait
   assign leave_d    = done_q & ~retire & ~has_next_d;
   assign ho_want    = done_q & ~retire & has_next_q;
 
-  nhn_rr_arb #(
-      .N(NumTrackers)
+  nhn_txn_arb #(
+      .N        (NumTrackers),
+      .GroupSize(TrkGroupSize)
   ) u_ho_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (ho_want),
-      .advance_i(1'b1),
-      .gnt_o    (ho_gnt),
-      .gnt_idx_o(ho_src),
-      .valid_o  (ho_any)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (ho_want),
+      .advance_i  (1'b1),
+      .gnt_o      (ho_gnt),
+      .gnt_idx_o  (ho_src),
+      .valid_o    (ho_any),
+      .group_gnt_o(ho_group_gnt),
+      .inner_gnt_o(ho_inner_gnt)
   );
 
   // Stage D parks on a busy-way mask taken in stage E, so retirements since

@@ -35,44 +35,46 @@ module nhn_txn_out
 );
 
   // Beat waiting for the port, and beat being read
-  logic         stage_valid_q;
-  hdat_msg_t    stage_q;
-  logic         read_valid_q;
-  hdat_msg_t    read_q;
-  logic         read_zero_q;
-  hdat_msg_t    read_msg;
+  logic                                                          stage_valid_q;
+  hdat_msg_t                                                     stage_q;
+  logic                                                          read_valid_q;
+  hdat_msg_t                                                     read_q;
+  logic                                                          read_zero_q;
+  hdat_msg_t                                                     read_msg;
 
   // Line being sent, and the next line picked a cycle ahead
-  logic         lock_valid_q;
-  trk_idx_t     lock_trk_q;
-  logic         next_valid_q;
-  trk_idx_t     next_trk_q;
+  logic                                                          lock_valid_q;
+  trk_idx_t                                                      lock_trk_q;
+  logic                                                          next_valid_q;
+  trk_idx_t                                                      next_trk_q;
 
   // Beat to send from the slot: the second beat of the line being sent, else the
   // first beat of the next line
-  trk_mask_t    due_first;
-  trk_mask_t    due_second;
-  trk_idx_t     sel_trk;
-  txn_id_t      sel_txn_id;
-  cache_state_e sel_state;
-  logic         sel_zero;
-  logic         want;
-  logic         slot_first;
-  logic         accepted;
-  logic         can_issue;
+  trk_mask_t                                                     due_first;
+  trk_mask_t                                                     due_second;
+  trk_idx_t                                                      sel_trk;
+  txn_id_t                                                       sel_txn_id;
+  cache_state_e                                                  sel_state;
+  logic                                                          sel_zero;
+  logic                                                          want;
+  logic                                                          slot_first;
+  logic                                                          accepted;
+  logic                                                          can_issue;
 
   // Pick of the next line
-  trk_mask_t    eligible;
-  trk_mask_t    due_first_q;
-  trk_mask_t    taken_q;
-  // The arbiter's index names the pick, so its grant vector stays unused
+  trk_mask_t                                                     eligible;
+  trk_mask_t                                                     due_first_q;
+  trk_mask_t                                                     taken_q;
+  // The arbiter's index names the pick, so its grant vectors stay unused
   /* verilator lint_off UNUSEDSIGNAL */
-  trk_mask_t    gnt;
+  trk_mask_t                                                     gnt;
+  logic         [NumTrackers/TrkGroupSize-1:0]                   group_gnt;
+  logic         [NumTrackers/TrkGroupSize-1:0][TrkGroupSize-1:0] inner_gnt;
   /* verilator lint_on UNUSEDSIGNAL */
-  trk_idx_t     gnt_idx;
-  logic         any;
-  logic         next_taken;
-  logic         next_load;
+  trk_idx_t                                                      gnt_idx;
+  logic                                                          any;
+  logic                                                          next_taken;
+  logic                                                          next_load;
 
   // Present the staged beat, the beat read last cycle, or a forwarded beat
   always_comb begin
@@ -124,16 +126,19 @@ module nhn_txn_out
   assign next_taken = issue_o && !lock_valid_q;
   assign next_load = any && !next_valid_q;
 
-  nhn_rr_arb #(
-      .N(NumTrackers)
+  nhn_txn_arb #(
+      .N        (NumTrackers),
+      .GroupSize(TrkGroupSize)
   ) u_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (eligible),
-      .advance_i(next_load),
-      .gnt_o    (gnt),
-      .gnt_idx_o(gnt_idx),
-      .valid_o  (any)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (eligible),
+      .advance_i  (next_load),
+      .gnt_o      (gnt),
+      .gnt_idx_o  (gnt_idx),
+      .valid_o    (any),
+      .group_gnt_o(group_gnt),
+      .inner_gnt_o(inner_gnt)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

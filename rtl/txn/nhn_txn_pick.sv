@@ -23,16 +23,20 @@ module nhn_txn_pick
 );
 
   localparam int unsigned IdxW = (N > 1) ? $clog2(N) : 1;
+  localparam int unsigned GroupSize = nhn_txn_pkg::TrkGroupSize;
+  localparam int unsigned Groups = N / GroupSize;
 
-  logic [    N-1:0] req;
-  logic [    N-1:0] gnt;
-  logic [ IdxW-1:0] gnt_idx;
-  logic             any;
-  logic             load;
-  logic [Width-1:0] pick_data;
-  logic             valid_q;
-  logic [Width-1:0] data_q;
-  logic [ IdxW-1:0] idx_q;
+  logic [     N-1:0]                req;
+  logic [     N-1:0]                gnt;
+  logic [Groups-1:0]                group_gnt;
+  logic [Groups-1:0][GroupSize-1:0] inner_gnt;
+  logic [  IdxW-1:0]                gnt_idx;
+  logic                             any;
+  logic                             load;
+  logic [ Width-1:0]                pick_data;
+  logic                             valid_q;
+  logic [ Width-1:0]                data_q;
+  logic [  IdxW-1:0]                idx_q;
 
   // Leave out the one taken last cycle, whose request is stale
   if (Lag) begin : g_lag
@@ -54,26 +58,35 @@ module nhn_txn_pick
     assign req = req_i;
   end
 
-  nhn_rr_arb #(
-      .N(N)
+  nhn_txn_arb #(
+      .N        (N),
+      .GroupSize(GroupSize)
   ) u_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (req),
-      .advance_i(load),
-      .gnt_o    (gnt),
-      .gnt_idx_o(gnt_idx),
-      .valid_o  (any)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (req),
+      .advance_i  (load),
+      .gnt_o      (gnt),
+      .gnt_idx_o  (gnt_idx),
+      .valid_o    (any),
+      .group_gnt_o(group_gnt),
+      .inner_gnt_o(inner_gnt)
   );
 
   // Load when the register empties
   assign load   = any && (!valid_q || ready_i);
   assign take_o = load ? gnt : '0;
 
+  // Select the payload within every group, then between the groups
   always_comb begin
     pick_data = '0;
-    for (int i = 0; i < N; i++) begin
-      pick_data = pick_data | (gnt[i] ? data_i[i] : '0);
+    for (int g = 0; g < Groups; g++) begin
+      logic [Width-1:0] group_data;
+      group_data = '0;
+      for (int i = 0; i < GroupSize; i++) begin
+        group_data = group_data | (inner_gnt[g][i] ? data_i[g*GroupSize+i] : '0);
+      end
+      pick_data = pick_data | (group_gnt[g] ? group_data : '0);
     end
   end
 

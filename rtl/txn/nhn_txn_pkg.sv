@@ -4,6 +4,9 @@ package nhn_txn_pkg;
 
   import nhn_pkg::*;
 
+  // Trackers per group of the two-level arbiters
+  localparam int unsigned TrkGroupSize = 8;
+
   localparam int unsigned NumErrKinds = 3;
   localparam int unsigned ErrKindTimeout = 0;
   localparam int unsigned ErrKindMemRead = 1;
