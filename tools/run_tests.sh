@@ -3,8 +3,10 @@
 #
 # A line reads: <name> <top module> <seed> <pass|known-fail> [words ...]
 # The extra words go to the simulator's command line (plusargs, or +define+
-# for a build of its own). A test passes when the simulator exits 0 and its
-# log holds the line TEST PASSED and no TEST FAILED.
+# for a build of its own), except random-state:MODULE, which starts that
+# module's flops from random values drawn from the test's seed. A test passes
+# when the simulator exits 0 and its log holds the line TEST PASSED and no
+# TEST FAILED.
 
 set -u -o pipefail
 
@@ -69,6 +71,15 @@ run_one() {
   local name=$1 dir=$2 top=$3 seed=$4 expect=$5 extra=$6
   local log=$out/$name.log start end status verdict
   start=$(date +%s.%N)
+  # A word random-state:MODULE starts MODULE's flops from random values
+  local words=() word
+  for word in $extra; do
+    case $word in
+      random-state:*) words+=("--two-state=random:$seed" "--two-state-module" "${word#random-state:}") ;;
+      *) words+=("$word") ;;
+    esac
+  done
+  extra=${words[*]}
   # shellcheck disable=SC2086
   timeout "$time_limit" poppy sim $cache_option --threads 1 --timescale 1ns/1ps \
     -F rtl/nhn.f -F "$dir/files.f" --top "$top" --seed "$seed" $extra > "$log" 2>&1
