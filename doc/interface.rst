@@ -33,11 +33,12 @@ credit output is low, ``pready_o`` is low, and the AXI ready outputs
 (``m_axi_bready_o``, ``m_axi_rready_o``) are low. After release the block
 clears the snoop filter, which takes ``SfSets / 4`` cycles (512 at full size,
 64 in the layout configuration). Only then does each port return its initial
-credits, one credit per channel per cycle, so the request channel of a port
-has all four of its credits back four cycles after the clear ends.
-``STATUS.INIT_DONE`` reads 1 from the cycle after the clear ends. A request
-can therefore never be sent before the clear has finished, because no agent
-holds a credit before then.
+credits, one credit per channel per cycle. ``STATUS.INIT_DONE`` reads 1 from
+the cycle after the clear ends, and the four credits of each channel arrive
+in the four cycles after that. A request can therefore never be sent before
+the clear has finished, because no agent holds a credit before then. An
+agent must not return its own initial credits before the two synchronizer
+cycles have passed, because the block ignores credits while it is in reset.
 
 Reset clears every tracker, queue, credit counter, error record and lock,
 and returns every register to its reset value. The home node assumes that
@@ -599,6 +600,31 @@ Crypto engine port
        after the request. The block never stalls it
 
 The engine port is idle in this release (``cry_req_valid_o`` is low).
+
+Rules for memory protection
+---------------------------
+
+Memory protection is not built in this release. The rules below bind its
+design and its tests.
+
+- Each 4 KiB page has a key ID line in metadata that holds the key ID of
+  each of its 64 data lines (six bits each). Every data write updates it,
+  and the page's leaf MAC covers it. A page re-encryption decrypts and
+  encrypts each line with that line's own key ID.
+- A victim tracker drops the dirty data of a line whose region is being
+  initialized. After the purge of a region, the initialization waits again
+  until no tracker, walk or metadata write-back of the region is in flight,
+  and only then invalidates its metadata and raises its epoch.
+- In a locked region, a WriteBack completes with the normal handshake but
+  its data is discarded, and so is dirty data from snoops and victims of the
+  region. No counter is taken and no data is written until the region is
+  initialized again.
+- During the recovery sequence, a WriteBack or Evict passes waiters of its
+  line that were suspended by the recovery, and waits only for a tracker
+  that is still draining on the line.
+- A caching read that ends in poison removes its requester from the line's
+  filter entry before its tracker retires, so a poisoned read never leaves an
+  owner key ID behind. This release does so for poison from memory errors.
 
 APB4 slave and interrupt
 ------------------------
