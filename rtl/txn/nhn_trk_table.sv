@@ -21,8 +21,7 @@ module nhn_trk_table
     input  trk_mask_t                       merge_busy_i,
     input  port_mask_t                      arsp_in_valid_i,
     input  arsp_msg_t     [   NumPorts-1:0] arsp_in_i,
-    input  port_mask_t                      cd_issue_i,
-    input  trk_idx_t      [   NumPorts-1:0] cd_issue_trk_i,
+    input  trk_mask_t     [   NumPorts-1:0] cd_issue_mask_i,
     input  port_mask_t                      cd_issue_beat_i,
     // Memory completions
     input  logic                            mrd_done_valid_i,
@@ -471,7 +470,7 @@ module nhn_trk_table
     issued = '0;
     for (int t = 0; t < NumTrackers; t++) begin
       for (int p = 0; p < NumPorts; p++) begin
-        if (cd_issue_i[p] && cd_issue_trk_i[p] == trk_idx_t'(t)) begin
+        if (cd_issue_mask_i[p][t]) begin
           issued[t][cd_issue_beat_i[p]] = 1'b1;
         end
       end

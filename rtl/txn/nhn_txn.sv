@@ -109,8 +109,7 @@ module nhn_txn
   buf_addr_t     [    NumPorts-1:0] rd_addr;
   port_mask_t                       rd_gnt;
   beat_t         [BeatsPerLine-1:0] rd_data;
-  port_mask_t                       cd_issue;
-  trk_idx_t      [    NumPorts-1:0] cd_issue_trk;
+  trk_mask_t     [    NumPorts-1:0] cd_issue_mask;
   port_mask_t                       cd_issue_beat;
   port_mask_t                       out_idle;
 
@@ -165,8 +164,7 @@ module nhn_txn
       .merge_busy_i     (merge_busy),
       .arsp_in_valid_i  (arsp_in_valid_i),
       .arsp_in_i        (arsp_in_i),
-      .cd_issue_i       (cd_issue),
-      .cd_issue_trk_i   (cd_issue_trk),
+      .cd_issue_mask_i  (cd_issue_mask),
       .cd_issue_beat_i  (cd_issue_beat),
       .mrd_done_valid_i (mrd_done_valid_i),
       .mrd_done_i       (mrd_done_i),
@@ -296,8 +294,7 @@ module nhn_txn
         .rd_addr_o       (rd_addr[p]),
         .rd_gnt_i        (rd_gnt[p]),
         .rd_data_i       (rd_data),
-        .issue_o         (cd_issue[p]),
-        .issue_trk_o     (cd_issue_trk[p]),
+        .issue_mask_o    (cd_issue_mask[p]),
         .issue_beat_o    (cd_issue_beat[p]),
         .hdat_out_valid_o(hdat_out_valid_o[p]),
         .hdat_out_o      (hdat_out_o[p]),

@@ -24,8 +24,7 @@ module nhn_txn_out
     input  logic                         rd_gnt_i,
     input  beat_t     [BeatsPerLine-1:0] rd_data_i,
     // Beats taken from the slots
-    output logic                         issue_o,
-    output trk_idx_t                     issue_trk_o,
+    output trk_mask_t                    issue_mask_o,
     output logic                         issue_beat_o,
     // Port
     output logic                         hdat_out_valid_o,
@@ -45,14 +44,18 @@ module nhn_txn_out
   // Line being sent, and the next line picked a cycle ahead
   logic                                                          lock_valid_q;
   trk_idx_t                                                      lock_trk_q;
+  trk_mask_t                                                     lock_mask_q;
   logic                                                          next_valid_q;
   trk_idx_t                                                      next_trk_q;
+  trk_mask_t                                                     next_mask_q;
 
   // Beat to send from the slot: the second beat of the line being sent, else the
   // first beat of the next line
   trk_mask_t                                                     due_first;
   trk_mask_t                                                     due_second;
   trk_idx_t                                                      sel_trk;
+  trk_mask_t                                                     sel_mask;
+  trk_mask_t                                                     zero;
   txn_id_t                                                       sel_txn_id;
   cache_state_e                                                  sel_state;
   logic                                                          sel_zero;
@@ -60,14 +63,15 @@ module nhn_txn_out
   logic                                                          slot_first;
   logic                                                          accepted;
   logic                                                          can_issue;
+  logic                                                          issue;
 
   // Pick of the next line
   trk_mask_t                                                     eligible;
   trk_mask_t                                                     due_first_q;
   trk_mask_t                                                     taken_q;
-  // The arbiter's index names the pick, so its grant vectors stay unused
-  /* verilator lint_off UNUSEDSIGNAL */
   trk_mask_t                                                     gnt;
+  // The arbiter's grant and index name the pick, so its split grants stay unused
+  /* verilator lint_off UNUSEDSIGNAL */
   logic         [NumTrackers/TrkGroupSize-1:0]                   group_gnt;
   logic         [NumTrackers/TrkGroupSize-1:0][TrkGroupSize-1:0] inner_gnt;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -88,17 +92,20 @@ module nhn_txn_out
   // only the port's ready, not the forwarding logic
   assign accepted = (stage_valid_q || read_valid_q) && hdat_out_ready_i;
 
-  // Look up the beat due by registered indices only, one bit per tracker
+  // Look up the beat due by registered one-hot picks, one bit per tracker
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
       due_first[t]  = cd_i[t].req && (cd_i[t].port == PortIdx) && !cd_i[t].beat;
       due_second[t] = cd_i[t].req && (cd_i[t].port == PortIdx) && cd_i[t].beat;
+      zero[t]       = cd_i[t].zero;
     end
   end
 
-  assign want = lock_valid_q ? due_second[lock_trk_q] : (next_valid_q && due_first[next_trk_q]);
-  assign sel_zero = lock_valid_q ? cd_i[lock_trk_q].zero : cd_i[next_trk_q].zero;
+  assign want = lock_valid_q ? ((due_second & lock_mask_q) != '0) :
+      (next_valid_q && ((due_first & next_mask_q) != '0));
+  assign sel_zero = ((lock_valid_q ? lock_mask_q : next_mask_q) & zero) != '0;
   assign sel_trk = lock_valid_q ? lock_trk_q : next_trk_q;
+  assign sel_mask = lock_valid_q ? lock_mask_q : next_mask_q;
   assign sel_txn_id = cd_i[sel_trk].txn_id;
   assign sel_state = cd_i[sel_trk].state;
 
@@ -113,8 +120,8 @@ module nhn_txn_out
   assign can_issue = !(stage_valid_q || read_valid_q) || accepted;
   assign rd_req_o = can_issue && want && !sel_zero;
   assign rd_addr_o = '{slot: sel_trk, beat: lock_valid_q};
-  assign issue_o = can_issue && want && (sel_zero || rd_gnt_i);
-  assign issue_trk_o = sel_trk;
+  assign issue = can_issue && want && (sel_zero || rd_gnt_i);
+  assign issue_mask_o = issue ? sel_mask : '0;
   assign issue_beat_o = lock_valid_q;
 
   // Pick the next line among trackers whose first beat was ready last cycle, while
@@ -123,7 +130,7 @@ module nhn_txn_out
   // gap. A first beat stays ready until it leaves, and the line whose first beat
   // left last cycle is the only stale one, so it is masked.
   assign eligible = due_first_q & ~taken_q;
-  assign next_taken = issue_o && !lock_valid_q;
+  assign next_taken = issue && !lock_valid_q;
   assign next_load = any && !next_valid_q;
 
   nhn_txn_arb #(
@@ -150,13 +157,15 @@ module nhn_txn_out
       read_zero_q   <= 1'b0;
       lock_valid_q  <= 1'b0;
       lock_trk_q    <= '0;
+      lock_mask_q   <= '0;
       next_valid_q  <= 1'b0;
       next_trk_q    <= '0;
+      next_mask_q   <= '0;
       due_first_q   <= '0;
       taken_q       <= '0;
     end else begin
       due_first_q <= due_first;
-      taken_q     <= next_taken ? trk_mask_t'(1) << next_trk_q : '0;
+      taken_q     <= next_taken ? next_mask_q : '0;
 
       // Keep a read beat the port did not take
       if (read_valid_q && !accepted) begin
@@ -166,8 +175,8 @@ module nhn_txn_out
         stage_valid_q <= 1'b0;
       end
 
-      read_valid_q <= issue_o;
-      if (issue_o) begin
+      read_valid_q <= issue;
+      if (issue) begin
         read_q.txn_id <= sel_txn_id;
         read_q.trk    <= sel_trk;
         read_q.state  <= sel_state;
@@ -178,18 +187,21 @@ module nhn_txn_out
       end
 
       // Hold the port for the second beat of a line
-      if (issue_o) begin
+      if (issue) begin
         lock_valid_q <= !lock_valid_q;
         lock_trk_q   <= sel_trk;
+        lock_mask_q  <= sel_mask;
       end else if (byp_valid_i) begin
         lock_valid_q <= !byp_msg_i.beat;
         lock_trk_q   <= byp_msg_i.trk;
+        lock_mask_q  <= trk_mask_t'(1) << byp_msg_i.trk;
       end
 
       // Hold the next line until its first beat leaves
       if (next_load) begin
         next_valid_q <= 1'b1;
         next_trk_q   <= gnt_idx;
+        next_mask_q  <= gnt;
       end else if (next_taken) begin
         next_valid_q <= 1'b0;
       end
@@ -201,7 +213,11 @@ module nhn_txn_out
   assign idle_o       = !stage_valid_q && !read_valid_q && !lock_valid_q && !next_valid_q;
 
   `NHN_ASSERT(forward_into_free_output, byp_valid_i |-> byp_ok_o, clk_i, rst_ni)
-  `NHN_ASSERT(forward_blocks_reads, byp_valid_i |-> !issue_o, clk_i, rst_ni)
+  `NHN_ASSERT(forward_blocks_reads, byp_valid_i |-> !issue, clk_i, rst_ni)
+  `NHN_ASSERT(
+      masks_match_indices,
+      (!lock_valid_q || lock_mask_q == trk_mask_t'(1) << lock_trk_q) && (!next_valid_q || next_mask_q == trk_mask_t'(1) << next_trk_q),
+      clk_i, rst_ni)
   `NHN_ASSERT(next_stays_due, next_valid_q && !lock_valid_q |-> want, clk_i, rst_ni)
   `NHN_ASSERT(stage_or_read, !(stage_valid_q && read_valid_q), clk_i, rst_ni)
   `NHN_ASSERT(
