@@ -34,7 +34,7 @@ COVERAGE_RUN = $(5)/sim +verilator+seed+$(6) +verilator+rand+reset+2 \
   +verilator+coverage+file+$(8) $(7)
 COVERAGE_SUMMARY = verilator_coverage --write-info $(5)/all.info $(9) && \
   lcov --quiet --rc branch_coverage=1 --ignore-errors unused \
-    --extract $(5)/all.info '*/rtl/*' --output-file $(5)/rtl.info && \
+    --extract $(5)/all.info 'rtl/*' '*/rtl/*' --output-file $(5)/rtl.info && \
   lcov --rc branch_coverage=1 --summary $(5)/rtl.info
 
 # Formatting
