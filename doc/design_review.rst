@@ -38,7 +38,8 @@ Plan review
      - critical
      - Freed trackers refill the internal reserve first, then the
        sequencer, then grants, then new requests. Victims use the reserve
-     - supply unit test; top-level saturation test
+     - supply unit tests ``supply_saturate``, ``supply_random``; top-level
+       test ``retry_fairness``
    * - 3
      - In recovery every request but WriteBack is retried, the retry queue
        never empties and flush WriteBacks are retried too
@@ -59,7 +60,7 @@ Plan review
      - high
      - The timed-out tracker repairs the entry (silent cores kept,
        requester removed, poison set) before it retires
-     - transaction unit timeout test; top-level snoop timeout test
+     - ``txn_snoop_timeout``; top-level ``snoop_timeout``
    * - 6
      - A region initialized 65,536 times wraps its epoch and repeats counter
        triples
@@ -73,7 +74,7 @@ Plan review
      - high
      - A read that matches a valid write-failure record returns poison
        without a memory access
-     - memory port unit test; top-level SLVERR test
+     - ``mem_wfail_seed5``; top-level ``axi_wr_err_twice``
    * - 8
      - Under four-core streaming the sequencer holds at most eight
        trackers, so a page re-encryption takes about 1,400 cycles
@@ -87,33 +88,34 @@ Plan review
      - high
      - A prefers a bank that differs from the operation in C. Retry is
        answered at the port
-     - pipeline unit test (one operation per cycle); top-level streaming test
+     - ``pipe_throughput``; top-level ``perf_stream``
    * - 10
      - Counting every register between D and the snoop output gives a
        15-cycle forward
      - medium
      - D writes the first snoop straight into the snoop output register.
        SnpData carries the dirty flag and final state
-     - top-level forward latency test
+     - top-level ``perf_fwd`` (SnpResp before and after SnpData)
    * - 11
      - With SnpData ahead of SnpResp the state of a forwarded line is
        unknown, so dirty data can be granted as E and lost
      - high
      - SnpData carries the dirty flag and final state
-     - transaction unit forward tests; top-level forward tests
+     - ``txn_fwd_dirty``, ``txn_fwd_stall``; top-level ``perf_fwd``,
+       ``readonce_fwd``
    * - 12
      - A CAM hit found in R names a tracker that retires before D, so the
        request joins a dead or reused wait list
      - high
      - The carried hit follows its line to the waiter that takes over, or
        is dropped and the request becomes active
-     - pipeline model; pipeline unit test
+     - pipeline model; ``pipe_retire_stages``
    * - 13
      - A handed-over waiter has no way recorded, so a miss victimizes its
        line and two trackers become active on it
      - high
      - The head waiter inherits the retiring tracker's set and way
-     - pipeline model; pipeline unit test
+     - pipeline model; ``pipe_handover_way``
    * - 14
      - A metadata line written back twice on two AXI IDs can land out of
        order and lock down a region with no attack
@@ -127,7 +129,8 @@ Plan review
      - low
      - The clear runs outside the pipeline and writes all four banks each
        cycle
-     - snoop filter unit test; top-level reset test
+     - ``sf_clear``; top-level ``smoke`` and ``reset_traffic`` (first credit
+       516 cycles after release)
    * - 16
      - During a re-encryption, port requests to the locked page hold every
        port tracker and every reserve tracker is a victim on that page
@@ -167,7 +170,7 @@ Second reading
      - Timed-out victims and evicted poisoned entries move to a small table
        of poisoned lines outside the filter, which D checks. The region is
        locked down when the table is full
-     - planned
+     - planned (not built, listed as a known issue)
    * - 19
      - A victim's dirty data of a region under initialization is written
        back after the purge finished, so old tenant data reaches the new
@@ -199,4 +202,5 @@ Second reading
      - high
      - The tracker of a caching read that ends in poison removes the
        requester from the entry before it retires
-     - planned
+     - ``txn_poison_cleanup``, ``pipe_removal`` (poison from memory errors
+       and from forwards without data)

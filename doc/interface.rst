@@ -498,8 +498,9 @@ Poison and errors
 -----------------
 
 Poison on a read is CompData with ``poison`` set, zero data and state I. The
-requester must not cache the line. Error records are described in the
-register map.
+requester must not cache the line, and the home node removes it from the
+line's filter entry before the line is released to the next request. Error
+records are described in the register map.
 
 .. list-table::
    :header-rows: 1
