@@ -1414,6 +1414,11 @@ module tb_tests;
   endtask
 
   // Correctable error in a stored filter entry
+  // Reach the filter RAM of bank 0 for fault injection
+`ifndef NHN_TB_SF_RAM0
+`define NHN_TB_SF_RAM0 tb_top.dut.u_sf.g_bank[0].u_ram
+`endif
+
   task automatic test_sf_correctable();
     tb_result_t r;
     sf_set_t set = sf_set_t'(12'h3A0);
@@ -1428,15 +1433,11 @@ module tb_tests;
       load(t % NumCores, lines[t], r);
     end
     tb_top.u_apb.write(RegCtrl, 32'h0);
-`ifdef NHN_TB_SF_RAM0
     begin
       int unsigned bit_index = $urandom_range(0, SfRowW - 1);
       tb_info($sformatf("sf_correctable: flip bit %0d of set %h", bit_index, set));
       `NHN_TB_SF_RAM0.flip_bit(set >> SfBankW, bit_index);
     end
-`else
-    tb_error("sf_correctable: the filter RAM instance path is not known (NHN_TB_SF_RAM0)");
-`endif
     for (int t = 0; t < SfWays; t++) begin
       request(PortDma, ReqReadOnce, lines[t], r);
       tb_check(r.done && !r.poison, $sformatf("sf_correctable: ReadOnce %0d failed", t));
