@@ -38,8 +38,12 @@ Features not built
        poison. A poisoned entry chosen as a victim loses its poison flag
    * - Layout flow (``make pnr``)
      - Not built; the target says so and fails
-   * - Formal proofs in CI and the coverage gate
-     - Not in CI. Coverage is reported by ``make coverage`` and not gated
+   * - Protocol models (``make model``)
+     - The Murphi message and pipeline models are not in the repository yet,
+       so ``make model`` fails, and no model counterexample has become a
+       test
+   * - Formal proofs (``make formal``) and the coverage gate
+     - Not built. Coverage is reported by ``make coverage`` and not gated
 
 Failing tests
 -------------
