@@ -89,11 +89,11 @@ as caught.
 Protocol models and proofs
 --------------------------
 
-The coherence protocol and the request pipeline are model-checked with
-Murphi models in ``dv/model`` (``make model``, outside CI). The models and
-what they leave out are described in the protocol model document. Formal
-proofs of the tracker supply, line ownership and the error unit are in
-``dv/formal``.
+The coherence protocol and the request pipeline are to be model-checked
+with Murphi models in ``dv/model`` (``make model``, outside CI), and the
+tracker supply, line ownership and the error unit are to get SymbiYosys
+proofs. Neither is in the repository yet, and the known-issues list
+carries both.
 
 Coverage
 --------
