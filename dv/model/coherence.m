@@ -1,0 +1,1846 @@
+-- Naturalist-HN coherence messages
+
+const
+  NumCores: 3;
+  MaxInFlight: 2;
+  MaxRequests: 5;
+  MaxTimeouts: 0;
+  Recovery: false;
+  NumLines: 2;
+  NumTrackers: 3;
+  Reserve: 1;
+  FilterWays: 1;
+  TableSize: 1;
+  ChanDepth: 3;
+  RetryDepth: 6;
+
+type
+  Core: scalarset(NumCores);
+  Line: scalarset(NumLines);
+  Trk: scalarset(NumTrackers);
+  -- Ways of the set, then the slots of the poisoned-line table
+  Way: 0..FilterWays+TableSize-1;
+  Slot: 0..ChanDepth-1;
+  Fill: 0..ChanDepth;
+  TrkCount: 0..NumTrackers;
+
+  CacheState: enum {I, S, E, M};
+
+  ReqOp: enum {
+    ReadShared, ReadUnique, CleanUnique, ReadOnce, WriteUnique, WriteBack, Evict
+  };
+
+  MsgOp: enum {
+    Request,
+    SnpShared, SnpUnique, SnpOnce, SnpInvalidate, SnpCleanInvalid, SnpFlushAll,
+    Comp, WriteGo, Retry, CreditGrant,
+    CompData,
+    SnpResp, CompAck, FlushDone,
+    WriteData, SnpData
+  };
+
+  -- Fields that a message kind does not use stay undefined
+  Msg: record
+    op: MsgOp;
+    req: ReqOp;
+    line: Line;
+    trk: Trk;
+    granted: boolean;
+    state: CacheState;
+    dirty: boolean;
+    fwd: boolean;
+    poison: boolean;
+    valid: boolean;
+    fresh: boolean;
+    late: boolean;
+  end;
+
+  Chan: record
+    n: Fill;
+    q: array[Slot] of Msg;
+  end;
+
+  ReqPhase: enum {Sent, Retried, WaitComp};
+  WbState: enum {WbDirty, WbTaken};
+
+  CoreLine: record
+    state: CacheState;
+    fresh: boolean;
+    busy: boolean;
+    op: ReqOp;
+    phase: ReqPhase;
+    wb: WbState;
+    wbFresh: boolean;
+  end;
+
+  Entry: record
+    valid: boolean;
+    line: Line;
+    unique: boolean;
+    pres: array[Core] of boolean;
+  end;
+
+  TrkPhase: enum {Free, Waiting, Ready, Parked, Suspended, Busy};
+
+  Tracker: record
+    phase: TrkPhase;
+    victim: boolean;
+    flush: boolean;
+    core: Core;
+    line: Line;
+    op: ReqOp;
+    kick: boolean;
+    hasWay: boolean;
+    way: Way;
+    pend: array[Core] of boolean;
+    owner: Core;
+    ownerSent: boolean;
+    dataIn: boolean;
+    dataFresh: boolean;
+    fwd: boolean;
+    replied: boolean;
+    ack: boolean;
+    wdata: boolean;
+    poison: boolean;
+    before: Entry;
+    repair: boolean;
+    silent: array[Core] of boolean;
+    bypass: boolean;
+    unlist: boolean;
+    upgrade: boolean;
+  end;
+
+  HomeMode: enum {Normal, Drain, Flush};
+
+var
+  cache: array[Core] of array[Line] of CoreLine;
+  coreGrants: array[Core] of TrkCount;
+  coreFlush: array[Core] of boolean;
+  reqCh: array[Core] of Chan;
+  snpCh: array[Core] of Chan;
+  hrspCh: array[Core] of Chan;
+  hdatCh: array[Core] of Chan;
+  arspCh: array[Core] of Chan;
+  adatCh: array[Core] of Chan;
+  mem: array[Line] of boolean;
+  poisoned: array[Line] of boolean;
+  sf: array[Way] of Entry;
+  trk: array[Trk] of Tracker;
+  cam: array[Line] of Trk;
+  waitN: array[Line] of TrkCount;
+  waitQ: array[Line] of array[0..NumTrackers-1] of Trk;
+  retryN: 0..RetryDepth;
+  retryQ: array[0..RetryDepth-1] of Core;
+  grantsOut: TrkCount;
+  mode: HomeMode;
+  flushWait: array[Core] of boolean;
+  timeouts: 0..MaxTimeouts;
+  idle: boolean;
+  budget: 0..MaxRequests+1;
+
+------------------------------------------------------------------------------
+-- Channels
+
+procedure Push(var ch: Chan; m: Msg);
+begin
+  assert ch.n < ChanDepth "channel overflow";
+  ch.q[ch.n] := m;
+  ch.n := ch.n + 1;
+end;
+
+procedure Pop(var ch: Chan);
+begin
+  for i: 0..ChanDepth-2 do
+    if i + 1 < ch.n then
+      ch.q[i] := ch.q[i + 1];
+    end;
+  end;
+  ch.n := ch.n - 1;
+  undefine ch.q[ch.n];
+end;
+
+function Room(ch: Chan): boolean;
+begin
+  return ch.n < ChanDepth;
+end;
+
+-- Stage D waits while a snoop channel has no credit
+function SnoopRoom(): boolean;
+begin
+  for c: Core do
+    if !Room(snpCh[c]) then
+      return false;
+    end;
+  end;
+  return true;
+end;
+
+------------------------------------------------------------------------------
+-- Data freshness
+
+-- Write memory. Nothing reads a poisoned line's memory, so it is left
+-- undefined until a WriteBack clears the poison
+procedure SetMem(l: Line; v: boolean);
+begin
+  if poisoned[l] then
+    undefine mem[l];
+  else
+    mem[l] := v;
+  end;
+end;
+
+-- Mark every copy of a line stale, ahead of a new write
+procedure StaleAll(l: Line);
+begin
+  SetMem(l, false);
+  for c: Core do
+    if cache[c][l].state != I then
+      cache[c][l].fresh := false;
+    end;
+    if cache[c][l].busy & cache[c][l].op = WriteBack & cache[c][l].wb = WbDirty then
+      cache[c][l].wbFresh := false;
+    end;
+    for i: Slot do
+      if i < hdatCh[c].n & hdatCh[c].q[i].line = l & !isundefined(hdatCh[c].q[i].fresh) then
+        hdatCh[c].q[i].fresh := false;
+      end;
+      if i < adatCh[c].n & adatCh[c].q[i].line = l & !isundefined(adatCh[c].q[i].fresh) then
+        adatCh[c].q[i].fresh := false;
+      end;
+    end;
+  end;
+  for t: Trk do
+    if trk[t].phase = Busy & trk[t].line = l & !isundefined(trk[t].dataIn) then
+      if trk[t].dataIn then
+        trk[t].dataFresh := false;
+      end;
+    end;
+  end;
+end;
+
+------------------------------------------------------------------------------
+-- Snoop filter
+
+function Lookup(l: Line): boolean;
+begin
+  for w: Way do
+    if sf[w].valid & sf[w].line = l then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+function WayOf(l: Line): Way;
+begin
+  for w: Way do
+    if sf[w].valid & sf[w].line = l then
+      return w;
+    end;
+  end;
+  error "no entry";
+end;
+
+function WayBusy(w: Way): boolean;
+begin
+  for t: Trk do
+    if trk[t].phase != Free & trk[t].hasWay & trk[t].way = w then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+-- A tracker may reuse the way it holds itself
+function WayBusyFor(w: Way; t: Trk): boolean;
+begin
+  for u: Trk do
+    if u != t & trk[u].phase != Free & trk[u].hasWay & trk[u].way = w then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+procedure ClearEntry(w: Way);
+begin
+  undefine sf[w];
+  sf[w].valid := false;
+end;
+
+function PresEmpty(w: Way): boolean;
+begin
+  for c: Core do
+    if sf[w].pres[c] then
+      return false;
+    end;
+  end;
+  return true;
+end;
+
+------------------------------------------------------------------------------
+-- Messages from the home node
+
+procedure SendSnoop(c: Core; op: MsgOp; t: Trk; l: Line);
+var m: Msg;
+begin
+  undefine m;
+  m.op := op;
+  m.trk := t;
+  m.line := l;
+  m.late := false;
+  Push(snpCh[c], m);
+end;
+
+procedure SendComp(c: Core; l: Line; t: Trk; st: CacheState; err: boolean);
+var m: Msg;
+begin
+  undefine m;
+  m.op := Comp;
+  m.line := l;
+  m.trk := t;
+  m.state := st;
+  m.poison := err;
+  Push(hrspCh[c], m);
+end;
+
+procedure SendWriteGo(c: Core; l: Line; t: Trk);
+var m: Msg;
+begin
+  undefine m;
+  m.op := WriteGo;
+  m.line := l;
+  m.trk := t;
+  Push(hrspCh[c], m);
+end;
+
+procedure SendRetry(c: Core; l: Line);
+var m: Msg;
+begin
+  undefine m;
+  m.op := Retry;
+  m.line := l;
+  Push(hrspCh[c], m);
+end;
+
+procedure SendGrant(c: Core);
+var m: Msg;
+begin
+  undefine m;
+  m.op := CreditGrant;
+  Push(hrspCh[c], m);
+end;
+
+-- Send CompData, checking a ReadOnce result where it is taken
+procedure SendData(t: Trk; st: CacheState; poison: boolean; fresh: boolean);
+var m: Msg;
+begin
+  undefine m;
+  m.op := CompData;
+  m.line := trk[t].line;
+  m.trk := t;
+  m.state := st;
+  m.poison := poison;
+  if trk[t].op = ReadOnce then
+    assert poison | fresh "ReadOnce returns stale data";
+  else
+    m.fresh := fresh;
+  end;
+  Push(hdatCh[trk[t].core], m);
+  trk[t].replied := true;
+
+  trk[t].unlist := poison & trk[t].op != ReadOnce;
+end;
+
+------------------------------------------------------------------------------
+-- Tracker supply
+
+function FreeCount(): TrkCount;
+var n: TrkCount;
+begin
+  n := 0;
+  for t: Trk do
+    if trk[t].phase = Free then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+function TakeFree(): Trk;
+begin
+  for t: Trk do
+    if trk[t].phase = Free then
+      return t;
+    end;
+  end;
+  error "no free tracker";
+end;
+
+procedure Release(t: Trk);
+begin
+  undefine trk[t];
+  trk[t].phase := Free;
+end;
+
+procedure RetryPush(c: Core);
+begin
+  assert retryN < RetryDepth "retry queue overflow";
+  retryQ[retryN] := c;
+  retryN := retryN + 1;
+end;
+
+------------------------------------------------------------------------------
+-- Line CAM and wait lists
+
+procedure WaitPush(l: Line; t: Trk);
+begin
+  assert waitN[l] < NumTrackers "wait list overflow";
+  waitQ[l][waitN[l]] := t;
+  waitN[l] := waitN[l] + 1;
+  trk[t].phase := Waiting;
+end;
+
+-- Retire an active tracker, hand its CAM entry and way to the head waiter
+procedure Retire(t: Trk);
+var l: Line;
+    h: Trk;
+begin
+  l := trk[t].line;
+  if trk[t].bypass then
+    Release(t);
+    return;
+  end;
+  assert cam[l] = t "retiring tracker is not in the CAM";
+  if waitN[l] > 0 then
+    h := waitQ[l][0];
+    for i: 0..NumTrackers-2 do
+      if i + 1 < waitN[l] then
+        waitQ[l][i] := waitQ[l][i + 1];
+      end;
+    end;
+    waitN[l] := waitN[l] - 1;
+    undefine waitQ[l][waitN[l]];
+    cam[l] := h;
+    trk[h].phase := Ready;
+    trk[h].hasWay := trk[t].hasWay;
+    if trk[t].hasWay then
+      trk[h].way := trk[t].way;
+    end;
+  else
+    undefine cam[l];
+  end;
+  Release(t);
+  for p: Trk do
+    if trk[p].phase = Parked then
+      trk[p].kick := true;
+    end;
+  end;
+end;
+
+------------------------------------------------------------------------------
+-- Tracker progress
+
+function SnoopsDone(t: Trk): boolean;
+begin
+  for c: Core do
+    if trk[t].pend[c] then
+      return false;
+    end;
+  end;
+  return !(trk[t].ownerSent & !trk[t].dataIn);
+end;
+
+function SnoopQueued(t: Trk): boolean;
+begin
+  for c: Core do
+    for i: Slot do
+      if i < snpCh[c].n & !isundefined(snpCh[c].q[i].trk) then
+        if snpCh[c].q[i].trk = t then
+          return true;
+        end;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+-- Read memory into the tracker's slot
+procedure ReadMem(t: Trk);
+begin
+  trk[t].dataIn := true;
+  if poisoned[trk[t].line] then
+    trk[t].poison := true;
+    trk[t].dataFresh := false;
+  else
+    trk[t].dataFresh := mem[trk[t].line];
+  end;
+end;
+
+-- Send what is ready and retire when nothing is left
+procedure Advance(t: Trk);
+var l: Line;
+    base: boolean;
+begin
+  l := trk[t].line;
+  if !SnoopsDone(t) then
+    return;
+  end;
+
+  -- Replies that wait for every snoop response
+  if !trk[t].replied & !trk[t].victim then
+    switch trk[t].op
+    case ReadShared, ReadUnique, ReadOnce:
+      if !trk[t].dataIn then
+        ReadMem(t);
+      end;
+      if trk[t].op = ReadShared then
+        SendData(t, S, trk[t].poison, trk[t].dataFresh);
+      elsif trk[t].op = ReadUnique then
+        SendData(t, E, trk[t].poison, trk[t].dataFresh);
+      else
+        SendData(t, I, trk[t].poison, trk[t].dataFresh);
+      end;
+      if trk[t].op != ReadOnce then
+        trk[t].ack := true;
+      end;
+    case CleanUnique:
+      SendComp(trk[t].core, l, t, E, false);
+      trk[t].replied := true;
+      trk[t].ack := true;
+    case WriteUnique:
+      if trk[t].wdata then
+        return;
+      end;
+      -- Merge the partial write over the current line. A write whose snoop
+      -- timed out is dropped, because the silent core
+      -- may still read or write back its own copy
+      if !trk[t].poison then
+        if trk[t].dataIn then
+          base := trk[t].dataFresh;
+        else
+          base := !poisoned[l] & mem[l];
+        end;
+        StaleAll(l);
+        SetMem(l, base);
+      end;
+      SendComp(trk[t].core, l, t, I, trk[t].poison);
+      trk[t].replied := true;
+    else
+      error "tracker has no reply to send";
+    end;
+  end;
+
+  -- Drop what is no longer read, so that equal states meet
+  if trk[t].ack | trk[t].wdata | trk[t].repair then
+    if !trk[t].repair then
+      undefine trk[t].before;
+    end;
+    undefine trk[t].owner;
+    undefine trk[t].fwd;
+    trk[t].ownerSent := false;
+    if trk[t].replied then
+      undefine trk[t].dataIn;
+      undefine trk[t].dataFresh;
+      undefine trk[t].poison;
+    end;
+    return;
+  end;
+  Retire(t);
+end;
+
+------------------------------------------------------------------------------
+-- Decision
+
+procedure Suspend(t: Trk);
+begin
+  trk[t].phase := Suspended;
+end;
+
+procedure FlushServe(t: Trk);
+begin
+  trk[t].phase := Busy;
+  if isundefined(trk[t].bypass) then
+    trk[t].bypass := false;
+  end;
+  trk[t].repair := false;
+  trk[t].victim := false;
+  trk[t].ownerSent := false;
+  trk[t].dataIn := false;
+  trk[t].ack := false;
+  trk[t].wdata := false;
+  for c: Core do
+    trk[t].pend[c] := false;
+  end;
+  trk[t].flush := true;
+  trk[t].replied := true;
+  if trk[t].op = WriteBack then
+    SendWriteGo(trk[t].core, trk[t].line, t);
+    trk[t].wdata := true;
+  else
+    SendComp(trk[t].core, trk[t].line, t, I, false);
+    Retire(t);
+  end;
+end;
+
+procedure StartRecovery();
+begin
+  mode := Drain;
+end;
+
+function InSet(w: Way): boolean;
+begin
+  return w < FilterWays;
+end;
+
+function TableFree(): boolean;
+begin
+  for w: Way do
+    if !InSet(w) & !sf[w].valid & !WayBusy(w) then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+-- Put a timed-out victim's line into the poisoned-line table
+procedure TableAlloc(t: Trk);
+begin
+  for w: Way do
+    if !InSet(w) & !sf[w].valid & !WayBusy(w) then
+      undefine sf[w];
+      sf[w].valid := true;
+      sf[w].line := trk[t].line;
+      sf[w].unique := false;
+      for c: Core do
+        sf[w].pres[c] := false;
+      end;
+      trk[t].hasWay := true;
+      trk[t].way := w;
+      return;
+    end;
+  end;
+  error "poisoned-line table full";
+end;
+
+-- Give a caching miss a way: a free one, or a victim moved to a reserve tracker
+function AllocWay(t: Trk): boolean;
+var v: Trk;
+    vl: Line;
+begin
+  for w: Way do
+    if InSet(w) & !sf[w].valid & !WayBusyFor(w, t) then
+      undefine sf[w];
+      sf[w].valid := true;
+      sf[w].line := trk[t].line;
+      sf[w].unique := false;
+      for c: Core do
+        sf[w].pres[c] := false;
+      end;
+      trk[t].hasWay := true;
+      trk[t].way := w;
+      return true;
+    end;
+  end;
+  for w: Way do
+    if InSet(w) & sf[w].valid & !WayBusy(w) & FreeCount() > grantsOut then
+      vl := sf[w].line;
+      assert isundefined(cam[vl]) "victim line already has an active tracker";
+      v := TakeFree();
+      undefine trk[v];
+      trk[v].phase := Busy;
+      trk[v].bypass := false;
+      trk[v].victim := true;
+      trk[v].flush := false;
+      trk[v].line := vl;
+      trk[v].hasWay := false;
+      trk[v].ownerSent := false;
+      trk[v].dataIn := false;
+      trk[v].replied := true;
+      trk[v].ack := false;
+      trk[v].wdata := false;
+      trk[v].poison := false;
+      trk[v].before := sf[w];
+      trk[v].repair := false;
+      cam[vl] := v;
+      for c: Core do
+        trk[v].pend[c] := sf[w].pres[c];
+        if sf[w].pres[c] then
+          SendSnoop(c, SnpCleanInvalid, v, vl);
+          if sf[w].unique then
+            trk[v].owner := c;
+          end;
+        end;
+      end;
+      sf[w].line := trk[t].line;
+      sf[w].unique := false;
+      for c: Core do
+        sf[w].pres[c] := false;
+      end;
+      trk[t].hasWay := true;
+      trk[t].way := w;
+      Advance(v);
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+-- A woken waiter keeps its CAM entry and way while parked, so that its
+-- line's waiters stay behind it
+procedure Park(t: Trk; holder: boolean);
+var l: Line;
+begin
+  l := trk[t].line;
+  assert cam[l] = t;
+  trk[t].phase := Parked;
+  trk[t].kick := false;
+  if !holder then
+    undefine cam[l];
+  end;
+end;
+
+-- Snoop every listed core except the requester
+procedure SnoopOthers(t: Trk; w: Way; op: MsgOp);
+begin
+  for c: Core do
+    if sf[w].pres[c] & c != trk[t].core then
+      trk[t].pend[c] := true;
+      SendSnoop(c, op, t, trk[t].line);
+    end;
+  end;
+end;
+
+function Others(t: Trk; w: Way): boolean;
+begin
+  for c: Core do
+    if sf[w].pres[c] & c != trk[t].core then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+function UniqueOther(t: Trk; w: Way): boolean;
+begin
+  return sf[w].unique & Others(t, w);
+end;
+
+function OtherCore(t: Trk; w: Way): Core;
+begin
+  for c: Core do
+    if sf[w].pres[c] & c != trk[t].core then
+      return c;
+    end;
+  end;
+  error "no other core";
+end;
+
+procedure SetOnly(w: Way; c: Core; unique: boolean);
+begin
+  for d: Core do
+    sf[w].pres[d] := d = c;
+  end;
+  sf[w].unique := unique;
+end;
+
+-- Decide the outcome of an active tracker in stage D
+procedure Decide(t: Trk; ue: boolean; holder: boolean);
+var l: Line;
+    r: Core;
+    w: Way;
+    hit: boolean;
+    o: Core;
+begin
+  l := trk[t].line;
+  r := trk[t].core;
+  assert cam[l] = t "deciding tracker is not in the CAM";
+
+  -- Recovery
+  if mode = Normal & ue & Recovery then
+    StartRecovery();
+  end;
+  if mode != Normal then
+    if trk[t].op = WriteBack | trk[t].op = Evict then
+      FlushServe(t);
+    else
+      Suspend(t);
+    end;
+    return;
+  end;
+
+  trk[t].phase := Busy;
+  trk[t].bypass := false;
+  trk[t].flush := false;
+  trk[t].victim := false;
+  trk[t].ownerSent := false;
+  trk[t].dataIn := false;
+  trk[t].replied := false;
+  trk[t].ack := false;
+  trk[t].wdata := false;
+  trk[t].poison := false;
+  trk[t].fwd := false;
+  trk[t].repair := false;
+  trk[t].unlist := false;
+  trk[t].upgrade := trk[t].op = CleanUnique;
+  for c: Core do
+    trk[t].pend[c] := false;
+  end;
+  hit := Lookup(l);
+  if hit then
+    w := WayOf(l);
+    trk[t].hasWay := true;
+    trk[t].way := w;
+    trk[t].before := sf[w];
+  else
+    undefine trk[t].before;
+    trk[t].before.valid := false;
+  end;
+
+  -- CleanUnique from a core that lost its copy is served as ReadUnique. A
+  -- repair may list a core that already lost its copy, so a poisoned line
+  -- is served the same way
+  if trk[t].op = CleanUnique then
+    if !hit | poisoned[l] then
+      trk[t].op := ReadUnique;
+    elsif !sf[w].pres[r] then
+      trk[t].op := ReadUnique;
+    end;
+  end;
+
+  switch trk[t].op
+  case ReadShared:
+    if hit & UniqueOther(t, w) then
+      o := OtherCore(t, w);
+      trk[t].owner := o;
+      trk[t].fwd := true;
+      trk[t].pend[o] := true;
+      SendSnoop(o, SnpShared, t, l);
+      sf[w].unique := false;
+      sf[w].pres[r] := true;
+    elsif hit & Others(t, w) then
+      ReadMem(t);
+      sf[w].pres[r] := true;
+      sf[w].unique := false;
+    elsif hit then
+      ReadMem(t);
+      SetOnly(w, r, true);
+    elsif AllocWay(t) then
+      ReadMem(t);
+      SetOnly(trk[t].way, r, true);
+    else
+      Park(t, holder);
+      return;
+    end;
+    if !trk[t].fwd then
+      if Lookup(l) & !sf[WayOf(l)].unique then
+        SendData(t, S, trk[t].poison, trk[t].dataFresh);
+      else
+        SendData(t, E, trk[t].poison, trk[t].dataFresh);
+      end;
+      trk[t].ack := true;
+    end;
+
+  case ReadUnique:
+    if hit & UniqueOther(t, w) then
+      o := OtherCore(t, w);
+      trk[t].owner := o;
+      trk[t].fwd := true;
+      trk[t].pend[o] := true;
+      SendSnoop(o, SnpUnique, t, l);
+      SetOnly(w, r, true);
+    elsif hit & Others(t, w) then
+      SnoopOthers(t, w, SnpInvalidate);
+      ReadMem(t);
+      SetOnly(w, r, true);
+    elsif hit then
+      ReadMem(t);
+      SetOnly(w, r, true);
+    elsif AllocWay(t) then
+      ReadMem(t);
+      SetOnly(trk[t].way, r, true);
+    else
+      Park(t, holder);
+      return;
+    end;
+
+  case CleanUnique:
+    SnoopOthers(t, w, SnpInvalidate);
+    SetOnly(w, r, true);
+
+  case ReadOnce:
+    if hit & UniqueOther(t, w) then
+      o := OtherCore(t, w);
+      trk[t].owner := o;
+      trk[t].fwd := true;
+      trk[t].pend[o] := true;
+      SendSnoop(o, SnpOnce, t, l);
+    end;
+
+  case WriteUnique:
+    if hit then
+      if UniqueOther(t, w) then
+        o := OtherCore(t, w);
+        trk[t].owner := o;
+        trk[t].pend[o] := true;
+        SendSnoop(o, SnpCleanInvalid, t, l);
+      else
+        SnoopOthers(t, w, SnpInvalidate);
+      end;
+      ClearEntry(w);
+    end;
+    SendWriteGo(r, l, t);
+    trk[t].wdata := true;
+
+  case WriteBack:
+    if hit & sf[w].unique & sf[w].pres[r] then
+      ClearEntry(w);
+      SendWriteGo(r, l, t);
+      trk[t].wdata := true;
+    else
+      if hit then
+        sf[w].pres[r] := false;
+        if PresEmpty(w) then
+          ClearEntry(w);
+        end;
+      end;
+      SendComp(r, l, t, I, false);
+    end;
+    trk[t].replied := true;
+
+  case Evict:
+    if hit then
+      sf[w].pres[r] := false;
+      if PresEmpty(w) then
+        ClearEntry(w);
+      end;
+    end;
+    SendComp(r, l, t, I, false);
+    trk[t].replied := true;
+  end;
+
+  Advance(t);
+end;
+
+-- Take a tracker into stage A: CAM compare, then wait or decide
+procedure Enter(t: Trk; ue: boolean);
+var l: Line;
+begin
+  l := trk[t].line;
+  if isundefined(cam[l]) then
+    cam[l] := t;
+
+    -- Record the hit way at once, so that it stays busy even if the
+    -- operation is suspended
+    trk[t].hasWay := Lookup(l);
+    if trk[t].hasWay then
+      trk[t].way := WayOf(l);
+    else
+      undefine trk[t].way;
+    end;
+    Decide(t, ue, false);
+  elsif cam[l] = t then
+    Decide(t, ue, true);
+  elsif mode != Normal & (trk[t].op = WriteBack | trk[t].op = Evict) &
+        trk[cam[l]].phase = Suspended then
+    trk[t].hasWay := false;
+    undefine trk[t].way;
+    trk[t].bypass := true;
+    FlushServe(t);
+  else
+    WaitPush(l, t);
+  end;
+end;
+
+-- Take a tracker out of the middle of its line's wait list
+procedure WaitRemove(l: Line; t: Trk);
+var j: 0..NumTrackers;
+begin
+  j := 0;
+  for i: 0..NumTrackers-1 do
+    if i < waitN[l] then
+      if waitQ[l][i] != t then
+        waitQ[l][j] := waitQ[l][i];
+        j := j + 1;
+      end;
+    end;
+  end;
+  assert j + 1 = waitN[l] "tracker not in the wait list";
+  waitN[l] := j;
+  undefine waitQ[l][j];
+end;
+
+------------------------------------------------------------------------------
+-- Filter repair after a snoop timeout
+
+procedure Repair(t: Trk; silent: array[Core] of boolean);
+var l: Line;
+    w: Way;
+    had: Entry;
+    n: 0..NumCores;
+    uniq: boolean;
+begin
+  l := trk[t].line;
+  if Lookup(l) then
+    w := WayOf(l);
+    had := sf[w];
+  elsif trk[t].hasWay then
+    w := trk[t].way;
+    undefine had;
+    had.valid := false;
+  else
+    error "filter repair has no way";
+  end;
+  undefine sf[w];
+  sf[w].valid := true;
+  sf[w].line := l;
+  n := 0;
+  uniq := false;
+
+  -- Silent cores as before the snoop, answered cores as written in D. The
+  -- requester of a CleanUnique may still hold its copy, so it stays listed
+  -- until its CompAck; any other requester holds nothing
+  for c: Core do
+    if silent[c] then
+      sf[w].pres[c] := trk[t].before.valid & trk[t].before.pres[c];
+    elsif !trk[t].victim & c = trk[t].core then
+      sf[w].pres[c] := trk[t].upgrade & had.valid & had.pres[c];
+    else
+      sf[w].pres[c] := had.valid & had.pres[c];
+    end;
+    if sf[w].pres[c] then
+      n := n + 1;
+      if (trk[t].before.valid & trk[t].before.unique & trk[t].before.pres[c]) |
+         (had.valid & had.unique & had.pres[c]) then
+        uniq := true;
+      end;
+    end;
+  end;
+  sf[w].unique := uniq & n = 1;
+  if n = 0 then
+    ClearEntry(w);
+  end;
+end;
+
+-- Cores with a request of their own outstanding
+function InFlight(): 0..NumCores;
+var n: 0..NumCores;
+begin
+  n := 0;
+  for c: Core do
+    if exists l: Line do cache[c][l].busy end then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+------------------------------------------------------------------------------
+-- Start state
+
+startstate
+begin
+  undefine cache;
+  for c: Core do
+    for l: Line do
+      cache[c][l].state := I;
+      cache[c][l].busy := false;
+    end;
+    coreGrants[c] := 0;
+    coreFlush[c] := false;
+    flushWait[c] := false;
+    undefine reqCh[c];
+    reqCh[c].n := 0;
+    undefine snpCh[c];
+    snpCh[c].n := 0;
+    undefine hrspCh[c];
+    hrspCh[c].n := 0;
+    undefine hdatCh[c];
+    hdatCh[c].n := 0;
+    undefine arspCh[c];
+    arspCh[c].n := 0;
+    undefine adatCh[c];
+    adatCh[c].n := 0;
+  end;
+  for l: Line do
+    mem[l] := true;
+    poisoned[l] := false;
+    undefine cam[l];
+    waitN[l] := 0;
+    undefine waitQ[l];
+  end;
+  for w: Way do
+    ClearEntry(w);
+  end;
+  for t: Trk do
+    Release(t);
+  end;
+  retryN := 0;
+  undefine retryQ;
+  grantsOut := 0;
+  mode := Normal;
+  timeouts := 0;
+  budget := MaxRequests;
+  idle := false;
+end;
+
+------------------------------------------------------------------------------
+-- Cores
+
+ruleset c: Core; l: Line do
+
+  -- Issue a request
+  ruleset op: ReqOp do
+    rule "core issues request"
+      forall k: Line do !cache[c][k].busy end & Room(reqCh[c]) & !coreFlush[c] &
+      InFlight() < MaxInFlight & (MaxRequests = 0 | budget > 0) &
+      (((op = ReadShared | op = ReadUnique | op = ReadOnce | op = WriteUnique) &
+        cache[c][l].state = I) |
+       (op = CleanUnique & cache[c][l].state = S) |
+       (op = WriteBack & cache[c][l].state = M) |
+       (op = Evict & (cache[c][l].state = S | cache[c][l].state = E)))
+    ==>
+    var m: Msg;
+    begin
+      if MaxRequests > 0 then
+        budget := budget - 1;
+      end;
+      if op = WriteBack then
+        cache[c][l].wb := WbDirty;
+        cache[c][l].wbFresh := cache[c][l].fresh;
+      end;
+      if op = WriteBack | op = Evict then
+        cache[c][l].state := I;
+        undefine cache[c][l].fresh;
+      end;
+      cache[c][l].busy := true;
+      cache[c][l].op := op;
+      cache[c][l].phase := Sent;
+      undefine m;
+      m.op := Request;
+      m.req := op;
+      m.line := l;
+      m.granted := false;
+      Push(reqCh[c], m);
+    end;
+  end;
+
+  -- Resend a retried request with its credit
+  rule "core resends with grant"
+    cache[c][l].busy & cache[c][l].phase = Retried & coreGrants[c] > 0 & Room(reqCh[c])
+  ==>
+  var m: Msg;
+  begin
+    coreGrants[c] := coreGrants[c] - 1;
+    cache[c][l].phase := Sent;
+    undefine m;
+    m.op := Request;
+    m.req := cache[c][l].op;
+    m.line := l;
+    m.granted := true;
+    Push(reqCh[c], m);
+  end;
+
+end;
+
+ruleset c: Core do
+
+  -- Take a home response, storing at once after an upgrade or never
+  ruleset store: boolean do
+  rule "core takes response"
+    hrspCh[c].n > 0 & Room(arspCh[c]) & Room(adatCh[c]) &
+    (!store | (hrspCh[c].q[0].op = Comp & !hrspCh[c].q[0].poison &
+               cache[c][hrspCh[c].q[0].line].busy &
+               cache[c][hrspCh[c].q[0].line].op = CleanUnique))
+  ==>
+  var m: Msg;
+      l: Line;
+      d: Msg;
+  begin
+    m := hrspCh[c].q[0];
+    Pop(hrspCh[c]);
+    if m.op = CreditGrant then
+      coreGrants[c] := coreGrants[c] + 1;
+    else
+      l := m.line;
+      assert cache[c][l].busy & cache[c][l].phase != Retried "response without a request";
+      switch m.op
+      case Retry:
+        assert cache[c][l].phase = Sent "Retry in wrong phase";
+        cache[c][l].phase := Retried;
+      case WriteGo:
+        assert cache[c][l].phase = Sent "WriteGo in wrong phase";
+        undefine d;
+        d.op := WriteData;
+        d.line := l;
+        d.trk := m.trk;
+        switch cache[c][l].op
+        case WriteBack:
+          d.valid := cache[c][l].wb = WbDirty;
+          if d.valid then
+            d.fresh := cache[c][l].wbFresh;
+          end;
+          cache[c][l].busy := false;
+          undefine cache[c][l].op;
+          undefine cache[c][l].phase;
+          undefine cache[c][l].wb;
+          undefine cache[c][l].wbFresh;
+        case WriteUnique:
+          d.valid := true;
+          d.fresh := true;
+          cache[c][l].phase := WaitComp;
+        else
+          error "WriteGo for a request without data";
+        end;
+        Push(adatCh[c], d);
+      case Comp:
+        switch cache[c][l].op
+        case CleanUnique:
+          assert cache[c][l].phase = Sent "Comp in wrong phase";
+          assert cache[c][l].state = S "CleanUnique completes without a copy";
+          if !m.poison then
+            cache[c][l].state := E;
+            if store then
+              StaleAll(l);
+              cache[c][l].state := M;
+              cache[c][l].fresh := true;
+            end;
+          end;
+          undefine d;
+          d.op := CompAck;
+          d.trk := m.trk;
+          Push(arspCh[c], d);
+        case WriteUnique:
+          assert cache[c][l].phase = WaitComp "Comp before WriteData";
+        case WriteBack:
+          assert cache[c][l].phase = Sent "Comp in wrong phase";
+          assert cache[c][l].wb = WbTaken "WriteBack dropped with dirty data";
+        case Evict:
+          assert cache[c][l].phase = Sent "Comp in wrong phase";
+        else
+          error "Comp for a read";
+        end;
+        cache[c][l].busy := false;
+        undefine cache[c][l].op;
+        undefine cache[c][l].phase;
+        undefine cache[c][l].wb;
+        undefine cache[c][l].wbFresh;
+      else
+        error "unexpected message on the response channel";
+      end;
+    end;
+  end;
+  end;
+
+  -- Take read data, and store to an owned line at once or never
+  ruleset store: boolean do
+  rule "core takes CompData"
+    hdatCh[c].n > 0 & Room(arspCh[c]) &
+    (!store | (!hdatCh[c].q[0].poison & (hdatCh[c].q[0].state = E | hdatCh[c].q[0].state = M)))
+  ==>
+  var m: Msg;
+      l: Line;
+      d: Msg;
+  begin
+    m := hdatCh[c].q[0];
+    Pop(hdatCh[c]);
+    l := m.line;
+    assert cache[c][l].busy & cache[c][l].phase = Sent "CompData without a read";
+    switch cache[c][l].op
+    case ReadOnce:
+    case ReadShared, ReadUnique, CleanUnique:
+      assert cache[c][l].state = I | cache[c][l].op = CleanUnique "CompData for a line already held";
+      if m.poison then
+        cache[c][l].state := I;
+        undefine cache[c][l].fresh;
+      else
+        assert m.fresh "read returns stale data";
+        cache[c][l].state := m.state;
+        cache[c][l].fresh := m.fresh;
+        if store then
+          StaleAll(l);
+          cache[c][l].state := M;
+          cache[c][l].fresh := m.fresh;
+        end;
+      end;
+      undefine d;
+      d.op := CompAck;
+      d.trk := m.trk;
+      Push(arspCh[c], d);
+    else
+      error "CompData for a write";
+    end;
+    cache[c][l].busy := false;
+    undefine cache[c][l].op;
+    undefine cache[c][l].phase;
+  end;
+  end;
+
+  -- Answer a snoop
+  rule "core takes snoop"
+    snpCh[c].n > 0 & Room(arspCh[c]) & Room(adatCh[c]) &
+    (snpCh[c].q[0].op != SnpFlushAll | reqCh[c].n + NumLines <= ChanDepth)
+  ==>
+  var m: Msg;
+      l: Line;
+      r: Msg;
+      d: Msg;
+      st: CacheState;
+      wbHeld: boolean;
+      send: boolean;
+      dirty: boolean;
+      fresh: boolean;
+      fin: CacheState;
+  begin
+    m := snpCh[c].q[0];
+    Pop(snpCh[c]);
+
+    -- Flush of the whole cache
+    if m.op = SnpFlushAll then
+      for k: Line do
+        if cache[c][k].state = M then
+          assert !cache[c][k].busy;
+          cache[c][k].wb := WbDirty;
+          cache[c][k].wbFresh := cache[c][k].fresh;
+          cache[c][k].busy := true;
+          cache[c][k].op := WriteBack;
+          cache[c][k].phase := Sent;
+          undefine r;
+          r.op := Request;
+          r.req := WriteBack;
+          r.line := k;
+          r.granted := false;
+          Push(reqCh[c], r);
+        end;
+        -- A clean line with its own request outstanding goes without an
+        -- Evict, and that request later finds the core absent
+        if (cache[c][k].state = S | cache[c][k].state = E) & !cache[c][k].busy then
+          cache[c][k].busy := true;
+          cache[c][k].op := Evict;
+          cache[c][k].phase := Sent;
+          undefine r;
+          r.op := Request;
+          r.req := Evict;
+          r.line := k;
+          r.granted := false;
+          Push(reqCh[c], r);
+        end;
+        if cache[c][k].state != I then
+          cache[c][k].state := I;
+          undefine cache[c][k].fresh;
+        end;
+      end;
+      coreFlush[c] := true;
+      return;
+    end;
+
+    l := m.line;
+    st := cache[c][l].state;
+    wbHeld := cache[c][l].busy & cache[c][l].op = WriteBack & cache[c][l].wb = WbDirty;
+    send := false;
+    dirty := false;
+    fin := I;
+
+    switch m.op
+    case SnpShared, SnpUnique, SnpOnce:
+      if st = E | st = M then
+        send := true;
+        dirty := st = M;
+        fresh := cache[c][l].fresh;
+        if m.op = SnpShared then
+          fin := S;
+        elsif m.op = SnpOnce then
+          fin := st;
+        end;
+      elsif wbHeld then
+        send := true;
+        dirty := true;
+        fresh := cache[c][l].wbFresh;
+
+        -- SnpOnce leaves the buffer entry, whose WriteData stays valid
+        if m.op = SnpOnce then
+          fin := M;
+        else
+          cache[c][l].wb := WbTaken;
+          undefine cache[c][l].wbFresh;
+        end;
+      elsif st = S & m.op != SnpUnique then
+        fin := S;
+      end;
+    case SnpCleanInvalid:
+      if st = M then
+        send := true;
+        dirty := true;
+        fresh := cache[c][l].fresh;
+      elsif wbHeld then
+        send := true;
+        dirty := true;
+        fresh := cache[c][l].wbFresh;
+        cache[c][l].wb := WbTaken;
+        undefine cache[c][l].wbFresh;
+      end;
+    case SnpInvalidate:
+      assert st != M & !wbHeld "SnpInvalidate drops dirty data";
+    else
+      error "unexpected snoop";
+    end;
+
+    if fin = I & st != I then
+      cache[c][l].state := I;
+      undefine cache[c][l].fresh;
+    elsif fin = S then
+      if st != I then
+        cache[c][l].state := S;
+      end;
+    end;
+
+    -- Data first, then the response, on separate channels
+    if send then
+      undefine d;
+      d.op := SnpData;
+      d.line := l;
+      d.trk := m.trk;
+      d.dirty := dirty;
+      d.late := m.late;
+
+      -- A SnpOnce forward is ordered at the snoop, so check it here
+      if m.op = SnpOnce then
+        assert fresh "SnpOnce forwards stale data";
+      else
+        d.fresh := fresh;
+      end;
+      Push(adatCh[c], d);
+    end;
+    undefine r;
+    r.op := SnpResp;
+    r.trk := m.trk;
+    r.fwd := send;
+    r.late := m.late;
+    Push(arspCh[c], r);
+  end;
+
+  -- Finish a flush
+  rule "core sends FlushDone"
+    coreFlush[c] & Room(arspCh[c]) &
+    forall l: Line do !(cache[c][l].busy & (cache[c][l].op = WriteBack | cache[c][l].op = Evict)) end
+  ==>
+  var m: Msg;
+  begin
+    coreFlush[c] := false;
+    undefine m;
+    m.op := FlushDone;
+    Push(arspCh[c], m);
+  end;
+
+end;
+
+------------------------------------------------------------------------------
+-- Home node
+
+ruleset c: Core do
+
+  -- Take a request from the port
+  ruleset ue: boolean do
+    rule "home takes request"
+      reqCh[c].n > 0 & SnoopRoom() &
+      (reqCh[c].q[0].granted |
+       !(reqCh[c].q[0].req = WriteBack | reqCh[c].q[0].req = Evict) |
+       (mode = Normal & FreeCount() > Reserve + grantsOut) |
+       (mode != Normal & FreeCount() > grantsOut))
+    ==>
+    var m: Msg;
+        t: Trk;
+        take: boolean;
+    begin
+      m := reqCh[c].q[0];
+      Pop(reqCh[c]);
+      take := false;
+      if m.granted then
+        assert grantsOut > 0 & FreeCount() > 0 "granted request finds no tracker";
+        grantsOut := grantsOut - 1;
+        take := true;
+      elsif m.req = WriteBack | m.req = Evict then
+
+        -- WriteBack and Evict wait at the port for a tracker and are never
+        -- retried, so that a flush never waits for a grant
+        take := true;
+      elsif mode != Normal then
+        take := false;
+      else
+        take := retryN = 0 & FreeCount() > Reserve + grantsOut;
+      end;
+      if take then
+        t := TakeFree();
+        undefine trk[t];
+        trk[t].core := c;
+        trk[t].line := m.line;
+        trk[t].op := m.req;
+        trk[t].hasWay := false;
+        Enter(t, ue);
+      else
+        SendRetry(c, m.line);
+        RetryPush(c);
+      end;
+    end;
+  end;
+
+  -- Grant a credit to the head of the retry queue
+  rule "home grants credit"
+    mode = Normal & retryN > 0 & retryQ[0] = c & FreeCount() > Reserve + grantsOut & Room(hrspCh[c])
+  ==>
+  begin
+    for i: 0..RetryDepth-2 do
+      if i + 1 < retryN then
+        retryQ[i] := retryQ[i + 1];
+      end;
+    end;
+    retryN := retryN - 1;
+    undefine retryQ[retryN];
+    grantsOut := grantsOut + 1;
+    SendGrant(c);
+  end;
+
+  -- Take an agent response
+  rule "home takes response"
+    arspCh[c].n > 0
+  ==>
+  var m: Msg;
+      t: Trk;
+      w: Way;
+  begin
+    m := arspCh[c].q[0];
+    Pop(arspCh[c]);
+    switch m.op
+    case FlushDone:
+      assert mode = Flush & flushWait[c] "unexpected FlushDone";
+      flushWait[c] := false;
+    case CompAck:
+      t := m.trk;
+      assert trk[t].phase = Busy & trk[t].core = c & trk[t].ack "unexpected CompAck";
+      trk[t].ack := false;
+
+      -- Take a poisoned reader out of the entry once it has dropped the line
+      if trk[t].unlist & Lookup(trk[t].line) then
+        w := WayOf(trk[t].line);
+        sf[w].pres[c] := false;
+        if PresEmpty(w) then
+          ClearEntry(w);
+        end;
+      end;
+      Advance(t);
+    case SnpResp:
+      if !m.late then
+        t := m.trk;
+        assert trk[t].phase = Busy & trk[t].pend[c] "unexpected SnpResp";
+        trk[t].pend[c] := false;
+        if m.fwd then
+          assert !isundefined(trk[t].owner) & trk[t].owner = c "data from a core that is not the owner";
+          trk[t].ownerSent := true;
+        end;
+        Advance(t);
+      end;
+    else
+      error "unexpected message on the agent response channel";
+    end;
+  end;
+
+  -- Take agent data
+  rule "home takes data"
+    adatCh[c].n > 0
+  ==>
+  var m: Msg;
+      t: Trk;
+      l: Line;
+  begin
+    m := adatCh[c].q[0];
+    Pop(adatCh[c]);
+    t := m.trk;
+    switch m.op
+    case WriteData:
+      assert trk[t].phase = Busy & trk[t].core = c & trk[t].wdata "unexpected WriteData";
+      l := trk[t].line;
+      trk[t].wdata := false;
+      if trk[t].op = WriteBack then
+        if m.valid then
+          poisoned[l] := false;
+          mem[l] := m.fresh;
+        end;
+      else
+        assert m.valid "WriteUnique data flagged invalid";
+      end;
+      Advance(t);
+    case SnpData:
+      if !m.late then
+        assert trk[t].phase = Busy & !isundefined(trk[t].owner) & trk[t].owner = c & !trk[t].dataIn
+          "unexpected SnpData";
+        l := trk[t].line;
+        trk[t].dataIn := true;
+        if !isundefined(m.fresh) then
+          trk[t].dataFresh := m.fresh;
+        else
+          trk[t].dataFresh := true;
+        end;
+        if trk[t].victim then
+          if m.dirty then
+            SetMem(l, m.fresh);
+          end;
+        elsif trk[t].fwd then
+          switch trk[t].op
+          case ReadShared:
+            if m.dirty then
+              SetMem(l, m.fresh);
+            end;
+            SendData(t, S, false, m.fresh);
+            trk[t].ack := true;
+          case ReadUnique:
+            if m.dirty then
+              SendData(t, M, false, m.fresh);
+            else
+              SendData(t, E, false, m.fresh);
+            end;
+            trk[t].ack := true;
+          case ReadOnce:
+            SendData(t, I, false, true);
+          else
+            error "forward for a request without data";
+          end;
+        end;
+        Advance(t);
+      end;
+    else
+      error "unexpected message on the agent data channel";
+    end;
+  end;
+
+end;
+
+ruleset t: Trk do
+
+  -- Re-enter stage A: a woken waiter, a parked request or a replayed one
+  ruleset ue: boolean do
+    rule "home re-enters tracker"
+      (trk[t].phase = Ready | (trk[t].phase = Parked & trk[t].kick)) & SnoopRoom()
+    ==>
+    begin
+      Enter(t, ue);
+    end;
+  end;
+
+  -- Time out the outstanding snoop responses of a tracker. A core must take
+  -- every snoop within the timeout, so the timeout only covers responses
+  -- lost or late on their way back
+  rule "home times out snoop"
+    timeouts < MaxTimeouts & trk[t].phase = Busy & !SnoopsDone(t) & !SnoopQueued(t)
+  ==>
+  var silent: array[Core] of boolean;
+      l: Line;
+      anySilent: boolean;
+      lost: boolean;
+  begin
+    l := trk[t].line;
+    timeouts := timeouts + 1;
+
+    -- A core has answered once its SnpResp or its SnpData has arrived
+    anySilent := false;
+    for c: Core do
+      silent[c] := trk[t].pend[c] & !(!isundefined(trk[t].owner) & trk[t].owner = c & trk[t].dataIn);
+      if silent[c] then
+        anySilent := true;
+      end;
+    end;
+    lost := trk[t].ownerSent & !trk[t].dataIn;
+
+    -- Drop whatever is still on its way for this tracker
+    for c: Core do
+      trk[t].pend[c] := false;
+      for i: Slot do
+        if i < snpCh[c].n & !isundefined(snpCh[c].q[i].trk) then
+          if snpCh[c].q[i].trk = t then
+            snpCh[c].q[i].late := true;
+          end;
+        end;
+        if i < arspCh[c].n & !isundefined(arspCh[c].q[i].trk) & !isundefined(arspCh[c].q[i].late) then
+          if arspCh[c].q[i].trk = t & arspCh[c].q[i].op = SnpResp then
+            arspCh[c].q[i].late := true;
+          end;
+        end;
+        if i < adatCh[c].n & adatCh[c].q[i].op = SnpData then
+          if adatCh[c].q[i].trk = t then
+            adatCh[c].q[i].late := true;
+          end;
+        end;
+      end;
+    end;
+    trk[t].ownerSent := false;
+
+    if anySilent | lost then
+      poisoned[l] := true;
+      undefine mem[l];
+
+      -- Repair the entry, which for a victim needs a way of its own
+      if trk[t].victim then
+        trk[t].repair := true;
+        trk[t].silent := silent;
+      else
+        Repair(t, silent);
+      end;
+
+      -- Poison the requester
+      if !trk[t].victim & !trk[t].replied then
+        switch trk[t].op
+        case ReadShared, ReadUnique, ReadOnce:
+          SendData(t, I, true, false);
+          if trk[t].op != ReadOnce then
+            trk[t].ack := true;
+          end;
+        case CleanUnique:
+          SendComp(trk[t].core, l, t, I, true);
+          trk[t].replied := true;
+          trk[t].ack := true;
+        case WriteUnique:
+          trk[t].poison := true;
+        else
+          error "timeout on a request without snoops";
+        end;
+      end;
+      trk[t].dataIn := true;
+      trk[t].dataFresh := false;
+    end;
+    Advance(t);
+  end;
+
+end;
+
+ruleset t: Trk do
+
+  -- Let a flush-mode WriteBack or Evict pass a suspended holder of its line
+  rule "home passes suspended holder"
+    mode != Normal & trk[t].phase = Waiting &
+    (trk[t].op = WriteBack | trk[t].op = Evict) &
+    trk[cam[trk[t].line]].phase = Suspended
+  ==>
+  begin
+    WaitRemove(trk[t].line, t);
+    trk[t].hasWay := false;
+    undefine trk[t].way;
+    trk[t].bypass := true;
+    FlushServe(t);
+  end;
+
+  -- Write a timed-out victim's repair into the poisoned-line table, because
+  -- its way already holds another line
+  rule "home writes victim repair"
+    trk[t].phase = Busy & trk[t].repair & TableFree()
+  ==>
+  begin
+    TableAlloc(t);
+    Repair(t, trk[t].silent);
+    trk[t].repair := false;
+    undefine trk[t].silent;
+    Advance(t);
+  end;
+
+end;
+
+-- Send SnpFlushAll once every active tracker has drained
+rule "home starts flush"
+  mode = Drain &
+  forall t: Trk do
+    trk[t].phase = Free | trk[t].phase = Waiting | trk[t].phase = Suspended |
+    (trk[t].phase = Parked & !trk[t].kick) | (trk[t].phase = Busy & trk[t].flush)
+  end &
+  forall c: Core do Room(snpCh[c]) end
+==>
+var m: Msg;
+begin
+  mode := Flush;
+  for c: Core do
+    undefine m;
+    m.op := SnpFlushAll;
+    Push(snpCh[c], m);
+    flushWait[c] := true;
+  end;
+end;
+
+-- Clear the filter after every FlushDone and every flush-mode WriteBack,
+-- whose WriteData can arrive after the FlushDone, then replay the suspended
+-- requests
+rule "home ends recovery"
+  mode = Flush & forall c: Core do !flushWait[c] end &
+  forall t: Trk do !(trk[t].phase = Busy & trk[t].flush) end
+==>
+begin
+  assert forall c: Core do forall l: Line do cache[c][l].state = I end end
+    "a core holds a line when the filter is cleared";
+  for w: Way do
+    ClearEntry(w);
+  end;
+  for t: Trk do
+    if trk[t].phase = Suspended then
+      trk[t].phase := Ready;
+    end;
+  end;
+  mode := Normal;
+end;
+
+function Quiescent(): boolean;
+begin
+  return mode = Normal & retryN = 0 & grantsOut = 0 &
+    forall c: Core do
+      reqCh[c].n = 0 & snpCh[c].n = 0 & hrspCh[c].n = 0 & hdatCh[c].n = 0 &
+      arspCh[c].n = 0 & adatCh[c].n = 0 & coreGrants[c] = 0 &
+      forall l: Line do !cache[c][l].busy end
+    end &
+    forall t: Trk do trk[t].phase = Free end;
+end;
+
+-- Let a quiescent state step, so that the deadlock check flags only a state
+-- with work outstanding and no step left
+rule "system idles"
+  Quiescent()
+==>
+begin
+  idle := !idle;
+end;
+
+------------------------------------------------------------------------------
+-- Properties
+
+invariant "one writer or many readers"
+  forall l: Line do
+    forall c: Core do
+      (cache[c][l].state = E | cache[c][l].state = M) ->
+        forall d: Core do d = c | cache[d][l].state = I end
+    end
+  end;
+
+invariant "cached lines are fresh"
+  forall l: Line do
+    forall c: Core do
+      cache[c][l].state != I -> cache[c][l].fresh
+    end
+  end;
+
+-- Stage D writes the final state at once, so a snooped core is listed by
+-- the snooping tracker until it answers. Recovery decides nothing from the
+-- filter and clears it, so it is checked outside recovery only
+invariant "every cached line is listed in the filter"
+  mode = Normal ->
+  forall l: Line do
+    forall c: Core do
+      cache[c][l].state != I ->
+        (exists w: Way do sf[w].valid & sf[w].line = l & sf[w].pres[c] end |
+         exists t: Trk do
+           trk[t].phase = Busy & trk[t].line = l &
+           (trk[t].pend[c] | (trk[t].repair & trk[t].silent[c]))
+         end)
+    end
+  end;
+
+invariant "one filter entry per line"
+  forall v: Way do
+    forall w: Way do
+      (v != w & sf[v].valid & sf[w].valid) -> sf[v].line != sf[w].line
+    end
+  end;
+
