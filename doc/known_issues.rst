@@ -39,9 +39,10 @@ Features not built
    * - Layout flow (``make pnr``)
      - Not built; the target says so and fails
    * - Protocol models (``make model``)
-     - The Murphi message and pipeline models are not in the repository yet,
-       so ``make model`` fails, and no model counterexample has become a
-       test
+     - The Murphi message model (``dv/model/coherence.m``) is in the
+       repository without its make rule, run record or documentation, and
+       the pipeline model is not. ``make model`` is not known to pass, no
+       model result is claimed, and no counterexample has become a test
    * - Formal proofs (``make formal``) and the coverage gate
      - Not built. Coverage is reported by ``make coverage`` and not gated
 

@@ -92,8 +92,8 @@ Protocol models and proofs
 The coherence protocol and the request pipeline are to be model-checked
 with Murphi models in ``dv/model`` (``make model``, outside CI), and the
 tracker supply, line ownership and the error unit are to get SymbiYosys
-proofs. Neither is in the repository yet, and the known-issues list
-carries both.
+proofs. Only the message model's source is in the repository so far, and
+the known-issues list carries the rest.
 
 Coverage
 --------

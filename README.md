@@ -42,7 +42,7 @@ make ci
 
 It runs `lint` (Verilator and slang on both shipped sizes), `test` (every
 unit and top-level test), `elab` (synthesis lint) and `mutants`. Other
-targets are `model` (protocol models, not yet in the repository), `synth` (full-size synthesis and
+targets are `model` (protocol models, not complete yet), `synth` (full-size synthesis and
 timing), `coverage` and `fmt`. `tools/README.rst` lists the tool that runs
 each step and its version. The layout size is selected with the macro
 `NHN_LAYOUT` (256 snoop filter sets).
