@@ -76,4 +76,4 @@ interface, region initialization, recovery sequence and event counters.
 | cache-to-cache forward | at most 14 cycles | 10 | `make test` (`perf_fwd`) |
 | first credit after reset release | after the 512-cycle clear | 516 cycles | `make test` (`smoke`) |
 | clock at the ASAP7 slow corner, full size | 450 MHz | +5 ps slack on the layout estimate, -201 ps on an ideal clock (no layout run) | `make synth` |
-| RTL line and branch coverage, top-level tests | reported, not gated yet | 96.4% of lines, 98.1% of branches | `make coverage` |
+| RTL line and branch coverage, top-level tests | reported, not gated yet | 96.4% of lines, 98.1% of branches, from a run in which `sf_correctable` could not reach its RAM (fixed since, not rerun) | `make coverage` |
