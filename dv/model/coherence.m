@@ -107,7 +107,6 @@ type
     silent: array[Core] of boolean;
     bypass: boolean;
     unlist: boolean;
-    upgrade: boolean;
   end;
 
   HomeMode: enum {Normal, Drain, Flush};
@@ -136,7 +135,7 @@ var
   flushWait: array[Core] of boolean;
   timeouts: 0..MaxTimeouts;
   idle: boolean;
-  budget: 0..MaxRequests+1;
+  budget: 0..MaxRequests;
 
 ------------------------------------------------------------------------------
 -- Channels
@@ -782,7 +781,6 @@ begin
   trk[t].fwd := false;
   trk[t].repair := false;
   trk[t].unlist := false;
-  trk[t].upgrade := trk[t].op = CleanUnique;
   for c: Core do
     trk[t].pend[c] := false;
   end;
@@ -997,14 +995,13 @@ begin
   n := 0;
   uniq := false;
 
-  -- Silent cores as before the snoop, answered cores as written in D. The
-  -- requester of a CleanUnique may still hold its copy, so it stays listed
-  -- until its CompAck; any other requester holds nothing
+  -- Silent cores as before the snoop, answered cores as written in D, and
+  -- the requester removed, since poison or an error Comp leaves it nothing
   for c: Core do
     if silent[c] then
       sf[w].pres[c] := trk[t].before.valid & trk[t].before.pres[c];
     elsif !trk[t].victim & c = trk[t].core then
-      sf[w].pres[c] := trk[t].upgrade & had.valid & had.pres[c];
+      sf[w].pres[c] := false;
     else
       sf[w].pres[c] := had.valid & had.pres[c];
     end;
@@ -1093,7 +1090,7 @@ ruleset c: Core; l: Line do
   ruleset op: ReqOp do
     rule "core issues request"
       forall k: Line do !cache[c][k].busy end & Room(reqCh[c]) & !coreFlush[c] &
-      InFlight() < MaxInFlight & (MaxRequests = 0 | budget > 0) &
+      InFlight() < MaxInFlight & budget > 0 &
       (((op = ReadShared | op = ReadUnique | op = ReadOnce | op = WriteUnique) &
         cache[c][l].state = I) |
        (op = CleanUnique & cache[c][l].state = S) |
@@ -1102,9 +1099,7 @@ ruleset c: Core; l: Line do
     ==>
     var m: Msg;
     begin
-      if MaxRequests > 0 then
-        budget := budget - 1;
-      end;
+      budget := budget - 1;
       if op = WriteBack then
         cache[c][l].wb := WbDirty;
         cache[c][l].wbFresh := cache[c][l].fresh;
@@ -1198,7 +1193,10 @@ ruleset c: Core do
         case CleanUnique:
           assert cache[c][l].phase = Sent "Comp in wrong phase";
           assert cache[c][l].state = S "CleanUnique completes without a copy";
-          if !m.poison then
+          if m.poison then
+            cache[c][l].state := I;
+            undefine cache[c][l].fresh;
+          else
             cache[c][l].state := E;
             if store then
               StaleAll(l);
@@ -1794,10 +1792,10 @@ begin
     forall t: Trk do trk[t].phase = Free end;
 end;
 
--- Let a quiescent state step, so that the deadlock check flags only a state
+-- Let the end of a run step, so that the deadlock check flags only a state
 -- with work outstanding and no step left
 rule "system idles"
-  Quiescent()
+  budget = 0 & Quiescent()
 ==>
 begin
   idle := !idle;
@@ -1822,8 +1820,10 @@ invariant "cached lines are fresh"
   end;
 
 -- Stage D writes the final state at once, so a snooped core is listed by
--- the snooping tracker until it answers. Recovery decides nothing from the
--- filter and clears it, so it is checked outside recovery only
+-- the snooping tracker until it answers. A requester may be unlisted while
+-- its own tracker still holds the line, because it drops a poisoned or
+-- failed line before the CompAck. Recovery decides nothing from the filter
+-- and clears it, so it is checked outside recovery only
 invariant "every cached line is listed in the filter"
   mode = Normal ->
   forall l: Line do
@@ -1832,7 +1832,8 @@ invariant "every cached line is listed in the filter"
         (exists w: Way do sf[w].valid & sf[w].line = l & sf[w].pres[c] end |
          exists t: Trk do
            trk[t].phase = Busy & trk[t].line = l &
-           (trk[t].pend[c] | (trk[t].repair & trk[t].silent[c]))
+           (trk[t].pend[c] | (trk[t].repair & trk[t].silent[c]) |
+            (!trk[t].victim & !trk[t].flush & trk[t].core = c))
          end)
     end
   end;

@@ -10,7 +10,7 @@ const
   NumPorts: 2;
   Reserve: 1;
   SeqShare: 1;
-  MaxRequests: 5;
+  MaxRequests: 4;
 
 type
   Trk: scalarset(NumTrackers);
@@ -786,10 +786,10 @@ begin
     forall p: Port do port[p].phase = Idle end;
 end;
 
--- Let a quiescent state step, so that the deadlock check flags a state that
+-- Let the end of a run step, so that the deadlock check flags a state that
 -- has work outstanding but only clock cycles that change nothing
 rule "pipeline idles"
-  Quiescent()
+  budget = 0 & Quiescent()
 ==>
 begin
   idle := !idle;

@@ -1,0 +1,484 @@
+Protocol and pipeline models
+============================
+
+Two Murphi models check the coherence protocol and the request pipeline of
+Naturalist-HN at the smallest sizes at which requests collide. The message
+model (``dv/model/coherence.m``) holds the cores, the channels and the home
+node with its snoop filter, and treats every message that a state does not
+expect as an error. The pipeline model (``dv/model/pipeline.m``) runs stages
+A, R, E, C and D cycle by cycle with the line CAM, the wait lists, the busy
+ways, the page lock and the tracker supply. Both are checked with rumur.
+
+Running the models
+------------------
+
+You run every model with ``make model``, in the configurations below. It
+fails if a search reports an error or does not finish. Each run sets some
+constants over the defaults in its model file. The generated checkers and
+their logs go to ``build/model``, or to the folder you give as
+``BUILD=<dir>``, and a failing run's log holds its full counterexample
+trace.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Constants
+     - States
+     - Search
+   * - ``coherence-three``
+     - 3 cores, 3 trackers, at most 2 cores with a request in flight, 5
+       requests per run, no faults
+     - 4,267,925
+     - 77 s
+   * - ``coherence-timeout``
+     - 2 cores, 4 trackers, one snoop timeout, 4 requests per run
+     - 1,498,753
+     - 24 s
+   * - ``coherence-recovery``
+     - 2 cores, 3 trackers, any number of uncorrectable filter entries, 5
+       requests per run
+     - 1,945,223
+     - 22 s
+   * - ``pipeline-four``
+     - 4 trackers, 4 requests per run
+     - 1,552,303
+     - 19 s
+   * - ``pipeline-deep``
+     - 3 trackers, 5 requests per run
+     - 1,834,135
+     - 16 s
+
+The times are the searches as ``make model`` printed them on an 8-core
+machine shared with other jobs (load average about 8). The five checkers are
+generated and compiled in parallel first, which took about 57 s, and the
+searches then run one at a time. The whole ``make model`` took 216 s, so the
+message model needs about 3 minutes and the pipeline model about 1.5.
+
+Both models end every run after a fixed number of requests. A run that ends
+with nothing outstanding may step forever, and rumur's deadlock check then
+flags every other state that has no step that changes it. This is the
+"no deadlock" property: every state has a successor or is quiescent.
+
+Message model
+-------------
+
+The model has three cores and two lines that share one set of one way, so
+that every caching miss on the other line takes a victim. A table of
+poisoned lines outside the set has one slot. Each channel is a FIFO per core
+and direction: request, snoop, home response, home data, agent response and
+agent data. Messages on one channel stay in order, and nothing orders two
+channels. A line moves as one data message.
+
+The home node takes a request, compares the CAM, reads the filter and
+decides in one step, as stage D would. A request that finds its line busy
+joins the line's wait list and is decided again when it is woken. The home
+node writes the expected final state at once, sends the first snoops, reads
+memory, and then reacts to each response as it arrives. Memory reads and
+writes complete at once, which is safe because a tracker holds its line
+until its write is done.
+
+It covers every request (ReadShared, ReadUnique, CleanUnique, ReadOnce,
+WriteUnique, WriteBack, Evict), every snoop (SnpShared, SnpUnique, SnpOnce,
+SnpInvalidate, SnpCleanInvalid, SnpFlushAll) and every response (Comp,
+WriteGo, Retry, CreditGrant, CompData, SnpResp, SnpData with its dirty flag,
+CompAck, FlushDone, WriteData with its valid flag). Retry and CreditGrant run
+with three trackers and a reserve of one. A core answers snoops from its
+writeback buffer, and a WriteBack or Evict can cross any snoop.
+
+Faults are nondeterministic events:
+
+- A snoop timeout can fire for a tracker with a response outstanding once
+  the silent core has taken the snoop. A response that arrives later is
+  marked and dropped, as the generation compare would drop it.
+- An uncorrectable filter entry can be found at any decision. It starts the
+  recovery sequence: suspended waiters, WriteBack and Evict in flush mode,
+  SnpFlushAll, FlushDone, the filter clear and the replay.
+
+Data is one bit per copy of a line that says whether it holds the latest
+write. A write marks every other copy stale, so the model checks these
+properties:
+
+- one writer or many readers per line;
+- every cached copy holds the latest write, and every read that does not
+  return poison returns it (a ReadOnce is checked where its data is taken,
+  at the memory read or at the owner's snoop);
+- every cached line is listed in the filter, except while a snoop to that
+  core is outstanding or the core's own request on the line is in flight,
+  and outside recovery;
+- no deadlock.
+
+What the message model leaves out:
+
+- key IDs, the ownership check, region modes and locks, counters, MACs and
+  the crypto path;
+- AXI errors, memory latency and the error records (poison is one mark per
+  line, cleared only by a WriteBack with valid data, and the table of
+  poisoned lines is never full);
+- link credits, except that stage D waits while a snoop channel is full;
+- the DMA and debug ports (a core sends ReadOnce and WriteUnique from I in
+  their place), more than one request per core, and the full-mask
+  WriteUnique, whose merge check the partial mask covers;
+- stores after a line is installed (a core stores when it takes E or M, or
+  never);
+- a generation that wraps: a late response is always recognized;
+- faults with three cores, and more than one snoop timeout per run.
+
+Pipeline model
+--------------
+
+The model has two sets of one way, two lines per set and pages of two lines
+placed so that the lines of a set lie on different pages, as at full size.
+Four trackers (three in ``pipeline-deep``), a reserve of one and a
+sequencer share of one serve two ports. A request either needs a filter entry (a caching read) or removes one
+(WriteBack, Evict, WriteUnique). A removal that misses stands for a ReadOnce,
+an active tracker without a way.
+
+Each rule is one clock cycle. Stage A picks a woken waiter first, then any
+port that can take a tracker. It holds every candidate whose set is in R, E,
+C or D. Stage R compares the CAM, C builds the busy-way mask and chooses a
+free way, a victim or a park, and D waits, activates, takes a victim tracker
+from the reserve or parks. Both sets share one bank, so a filter write in D
+stalls R and A. An active tracker may retire in any cycle, one per cycle.
+Its CAM entry, set and way pass to the head waiter, and every carried hit
+on it moves with them. A port without a tracker answers Retry and joins the
+retry queue, and the supply grants trackers in the order reserve, sequencer,
+grants, new requests.
+
+A page lock can start at any active write. Every tracker active on the
+locked page then waits until the sequencer has run its line operation, and
+C chooses no victim on the locked page.
+
+The model checks that a line has at most one active tracker, that two
+trackers never hold one way, that every operation in E, C or D carries the
+current CAM holder of its line, that every waiter waits behind an active
+tracker, and that no state deadlocks. Removing the carried-hit move, the way
+inheritance or the set interlock from a copy of the model makes
+``pipeline-four`` fail (checked by hand).
+
+What the pipeline model leaves out:
+
+- presence, state and ECC of filter entries (stage E is only a delay),
+  filter repairs and the scrubber at stage A;
+- snoops, memory and every other part of a transaction's flow (an active
+  tracker may retire in any cycle);
+- a preference among ports, since both sets share one bank;
+- counters (a page lock blocks every tracker on the page), region
+  initialization, and more than one sequencer operation per lock;
+- more than one retirement per cycle.
+
+Counterexamples
+---------------
+
+Each counterexample below was found by a run of the models while they were
+built, and is written as a directed test. Cores are C0 to C2. A and B are
+two lines of one set that is full, so a miss on one evicts the other. The
+outcome is the one the rules in the next section give. Where the last column
+says model, the model's check was stricter than the design needs and was
+corrected, and the test still holds.
+
+.. list-table:: Message model
+   :header-rows: 1
+   :widths: 4 48 36 12
+
+   * - #
+     - Stimulus
+     - Expected
+     - Resolved by
+   * - M1
+     - C1 ReadShared A (gets E). C2 ReadShared B, which evicts A. C1 takes
+       the SnpCleanInvalid only after C2 has its data
+     - C1 answers SnpResp I, C2 gets B in E, a later ReadShared A gets E
+       from memory
+     - model
+   * - M2
+     - C1 ReadShared A (E). C2 ReadUnique A. C1 is slow to take the
+       SnpUnique
+     - C2 gets the forwarded line in E (M if C1 had written it)
+     - model
+   * - M3
+     - C1 ReadShared A (E). C2 ReadShared B evicts A. Drop C1's SnpResp to
+       the SnpCleanInvalid
+     - snoop-timeout record for A. A enters the table of poisoned lines with
+       C1 listed. Reads of A from memory return poison until a WriteBack of
+       A with valid data
+     - R6
+   * - M4
+     - C1 ReadShared A (E). C0 ReadOnce A (SnpOnce to C1). C1 stores to A
+       right after forwarding
+     - C0's data is C1's line before the store
+     - model
+   * - M5
+     - C1 ReadShared A (E). C0 WriteUnique A with a partial mask. C0 sends
+       its WriteData. Drop C1's response to the SnpCleanInvalid
+     - WriteGo, then Comp with ``err``. Nothing is written. A is poisoned
+     - R7
+   * - M6
+     - C1 ReadShared A (E). C0 ReadShared A. C1's SnpData arrives, its
+       SnpResp is dropped
+     - C0 gets CompData S with the data and stays listed. A snoop-timeout
+       record is written, and A is not poisoned
+     - R3
+   * - M7
+     - C0 holds A. C2 ReadShared B evicts A. C1's ReadShared A is suspended
+       by an uncorrectable entry. The victim times out
+     - the recovery drain completes and C1's request replays
+     - R6
+   * - M8
+     - C0 and C1 hold A in S. C1 CleanUnique A. Drop C0's SnpResp
+     - C1 gets Comp with ``err`` and drops A. C0 stays listed. A is
+       poisoned
+     - model, R9
+   * - M9
+     - C1 holds A in M. C0 ReadOnce A. C1's SnpResp arrives, its SnpData is
+       dropped. Then C2 WriteUnique A
+     - C0 gets poison. C1 stays the Unique holder, so C2's WriteUnique sends
+       it SnpCleanInvalid, not SnpInvalidate
+     - R4
+   * - M10
+     - C1 holds A in M. C0 WriteUnique A. C1's SnpResp arrives, its SnpData
+       is dropped. Then C2 ReadOnce A
+     - C0 gets Comp with ``err``. C2 gets poison, although A has no filter
+       entry
+     - R5
+   * - M11
+     - C1 holds A in M and sends WriteBack A. Before its WriteGo, C2
+       ReadOnce A, then C0 ReadOnce A
+     - both ReadOnce get C1's data. C1's WriteData is valid and memory
+       holds its line
+     - R11
+   * - M12
+     - C0 and C1 hold A in S. C1 CleanUnique A, held behind another request
+       on A. An uncorrectable entry starts recovery
+     - on SnpFlushAll C1 drops A without an Evict. After recovery its
+       CleanUnique gets CompData E
+     - R12
+   * - M13
+     - C1 ReadShared A (E). C1 Evict A while its CompAck is outstanding. C2
+       and then C0 ReadShared A, which wait behind the Evict
+     - the Evict removes A's entry. C2 reuses the way it inherited and gets
+       E. C0 follows after C2's CompAck
+     - R17, R18
+   * - M14
+     - Every tracker but the reserve is busy and the retry queue is not
+       empty. C0 Evict A. An uncorrectable entry starts recovery
+     - the Evict is never retried. It waits for a tracker, completes, and
+       recovery ends
+     - R15
+   * - M15
+     - as M7, with the victim's response dropped during the drain
+     - as M7
+     - R6
+   * - M16
+     - C0 holds every line of a full set. C1's misses evict them one by one.
+       Drop every C0 response
+     - each victim's line enters the table. No repair evicts another line
+     - R6
+   * - M17
+     - C1 holds A in E. C0 ReadShared A. C1 answers, then sends CleanUnique
+       A. Drop C1's answers
+     - C1's CleanUnique is served as ReadUnique and gets poisoned CompData
+     - R8
+   * - M18
+     - as M17, checking the filter between the poisoned CompData and the
+       CompAck
+     - C1 leaves the entry before the tracker retires
+     - model
+   * - M19
+     - C1 is listed as owner of A and takes snoops slowly. C0 ReadOnce A
+       several times, each timing out
+     - each ReadOnce gets poison. The home node sends no snoop to C1 without
+       a credit
+     - model
+   * - M20
+     - C1 holds A in M. C0 ReadOnce A is suspended by an uncorrectable
+       entry. C1's flush WriteBack gets WriteGo, C1 sends FlushDone, its
+       WriteData is delayed
+     - recovery ends only after the WriteData. C0's ReadOnce returns C1's
+       data
+     - R14
+   * - M21
+     - C0 holds A in M. C0 ReadShared B evicts A. C0 sends WriteBack A and
+       takes the SnpCleanInvalid only after the timeout, after WriteBack,
+       a new ReadShared A and a store
+     - outside the design's guarantee (R2): the old snoop invalidates the new
+       copy and the write is lost without poison
+     - R2
+   * - M22
+     - C1 holds A in M. C0 ReadShared A is suspended by recovery. C1 sends
+       FlushDone right after its flush WriteBack
+     - not allowed (R13). With it, C0 reads stale memory
+     - R13
+
+.. list-table:: Pipeline model
+   :header-rows: 1
+   :widths: 4 48 36 12
+
+   * - #
+     - Stimulus
+     - Expected
+     - Resolved by
+   * - P1
+     - A caching miss chooses a victim in C. In the next cycle a write on
+       the victim's page overflows and locks the page
+     - the victim runs on the locked page and waits for its counter. The
+       block does not deadlock
+     - R20
+   * - P2
+     - The only busy way's tracker retires in the cycle in which a caching
+       miss of its set is in C
+     - the miss parks in D and is woken at once, then takes the way
+     - R19
+   * - P3
+     - A woken waiter misses in a set whose ways are all busy, with another
+       waiter behind it
+     - the woken waiter parks and keeps its CAM entry. The waiter behind it
+       follows after it
+     - R18
+   * - P4
+     - A WriteBack removes A's entry and retires. The head waiter, a
+       ReadShared A, inherits the way
+     - the ReadShared reuses the inherited way and does not park
+     - R17
+
+Decisions
+---------
+
+The models forced these rules or chose them where the documents were silent.
+The last column names the run that fails when the rule is reverted in a copy
+of the model. Those reverts were run by hand and are not part of
+``make model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 75 20
+
+   * - #
+     - Rule
+     - Revert fails in
+   * - R1
+     - Messages on one channel arrive in the order they are sent. Nothing
+       orders two channels.
+     - modelling choice
+   * - R2
+     - The snoop timeout covers responses lost on the way back. An agent
+       must take every snoop within ``SNP_TIMEOUT`` cycles, so the register
+       must exceed the worst snoop latency of every agent. A core that takes
+       a snoop after its timeout can lose a write without poison (M21).
+     - none of the runs (M21 needs six requests)
+   * - R3
+     - A snooped core has answered once its SnpResp or its SnpData has
+       arrived. A timeout in which every snooped core has answered and no
+       announced data is missing writes a record but no repair and no
+       poison, and the requester keeps what it got.
+     - ``coherence-timeout``
+   * - R4
+     - The repair lists every core that has not answered as before the
+       snoop and every other core as stage D wrote it, and removes the
+       requester. The entry is Unique only if exactly one core is left and it
+       was Unique before the snoop or in D's write. A repair is made when a
+       core has not answered or when data announced by a SnpResp with ``fwd``
+       did not arrive.
+     - ``coherence-timeout``
+   * - R5
+     - Such a timeout poisons its line until a WriteBack with valid data (or
+       a full-mask WriteUnique) writes it. The mark survives every removal of
+       the entry (Evict or WriteBack emptying it, WriteUnique, victim, a
+       repair that leaves no core, the recovery clear) and is kept in the
+       table of poisoned lines while the line has no entry. A memory read of
+       a poisoned line returns poison.
+     - not reverted (M10 shows the failure)
+   * - R6
+     - A timed-out victim's line enters the table of poisoned lines with the
+       cores that did not answer listed as before the snoop. Stage D reads a
+       table entry as the line's filter entry, a table entry is never a
+       victim, and it leaves the table when no core is listed. A repair never
+       takes a victim.
+     - not reverted (M3, M15 and M16 show the failures)
+   * - R7
+     - A WriteUnique whose snoop times out drops its WriteData, writes
+       nothing and completes with ``err``.
+     - none (under R2 the merge would also be safe)
+   * - R8
+     - A CleanUnique to a poisoned line is served as ReadUnique, whatever the
+       requester's presence bit says, because a repair can list a core that
+       has lost its copy.
+     - ``coherence-timeout``
+   * - R9
+     - A CleanUnique answered with an error Comp leaves the requester without
+       its copy (it caches nothing), and the repair removes it.
+     - ``coherence-timeout``
+   * - R10
+     - A caching read that ends in poison removes its requester from the
+       entry when its CompAck arrives, before the tracker retires.
+     - none (it matters for the owner key ID, which the model leaves out)
+   * - R11
+     - A SnpOnce that hits a line in the writeback buffer forwards it and
+       leaves the buffer entry. The later WriteData is sent with ``valid``
+       high.
+     - ``coherence-three``
+   * - R12
+     - On SnpFlushAll a core invalidates every line. It sends WriteBack for
+       a dirty line and Evict for a clean one, except that a clean line with
+       the core's own request outstanding is dropped without an Evict. That
+       request then finds the core absent.
+     - not reverted (M12)
+   * - R13
+     - A core sends FlushDone only after every WriteBack it has sent got its
+       WriteGo and its WriteData went out, and every Evict got its Comp.
+     - ``coherence-recovery``
+   * - R14
+     - Recovery clears the filter and replays the suspended waiters only
+       after every FlushDone has arrived and every flush-mode WriteBack and
+       Evict has retired.
+     - ``coherence-recovery``
+   * - R15
+     - WriteBack and Evict are never answered Retry. Without a tracker they
+       wait at the port, ahead of grants, and take one while the pool holds
+       more than the reserve and the outstanding grants, whatever the retry
+       queue holds.
+     - ``coherence-recovery``
+   * - R16
+     - A request with ``granted`` set that arrives during recovery takes its
+       reserved tracker and becomes a suspended waiter (or is served in flush
+       mode if it is a WriteBack or Evict). It is never retried.
+     - not reverted
+   * - R17
+     - The busy-way mask of an operation leaves out the way held by its own
+       tracker, so a woken waiter can reuse the way it inherited.
+     - ``coherence-three``, ``pipeline-four``
+   * - R18
+     - A woken waiter that parks keeps its CAM entry and its way, and the
+       waiters of its line stay behind it. A request without a CAM entry
+       holds none while parked.
+     - ``pipeline-four``
+   * - R19
+     - A request parked in D is woken by any retirement from the cycle in
+       which it was in C, so a retirement during its C or D cycle sends it
+       back to A at once.
+     - ``pipeline-four``, ``pipeline-deep``
+   * - R20
+     - Stage C chooses no victim on the page locked in that cycle. A lock
+       that starts between C and D leaves the victim on the locked page,
+       where it waits for its counter. This cannot deadlock, because the
+       victim's requester is in the same set and therefore on another page.
+       D does not check the page again.
+     - none (both pipeline runs pass with it)
+   * - R21
+     - In flush mode a WriteBack or Evict passes a suspended holder of its
+       line, and one already waiting behind it, and waits only for a tracker
+       still draining on the line.
+     - ``coherence-recovery``
+   * - R22
+     - Every operation records its hit way in C, including one that is then
+       suspended.
+     - none (with R6 no victim is taken during recovery)
+   * - R23
+     - A ReadShared that finds a Shared entry listing only the requester is
+       served like a miss: memory, grant E, entry Unique {R}.
+     - modelling choice
+
+The message model's three-core run has at most two requests in flight, so
+it does not reach the case of R18, and its timeout run ends after four
+requests, so it does not reach M21. Both cases were found before those limits
+were set.

@@ -1,0 +1,65 @@
+# Protocol and pipeline models
+
+BUILD ?= ../../build/model
+RUMUR ?= rumur
+CC ?= cc
+CFLAGS ?= -O2 -mcx16
+LDLIBS ?= -lpthread
+
+# Each run is a model with some constants set over the defaults in its file
+RUNS := coherence-three coherence-timeout coherence-recovery pipeline-four pipeline-deep
+
+coherence-three.model := coherence
+coherence-three.set :=
+coherence-timeout.model := coherence
+coherence-timeout.set := NumCores=2 NumTrackers=4 MaxTimeouts=1 MaxRequests=4
+coherence-recovery.model := coherence
+coherence-recovery.set := NumCores=2 Recovery=true
+pipeline-four.model := pipeline
+pipeline-four.set :=
+pipeline-deep.model := pipeline
+pipeline-deep.set := NumTrackers=3 MaxRequests=5
+
+.PHONY: all checkers clean $(RUNS)
+.SECONDARY:
+.SECONDEXPANSION:
+
+# Build the checkers in parallel, then run them one at a time, since each
+# search already uses every core
+all:
+	@$(MAKE) --no-print-directory -j $(words $(RUNS)) checkers
+	@$(MAKE) --no-print-directory -j 1 $(RUNS)
+	@echo "model: every run passed"
+
+checkers: $(addprefix $(BUILD)/,$(RUNS))
+
+# Set the run's constants, and fail if one of them is not in the model
+$(BUILD)/%.m: $$($$*.model).m Makefile
+	@mkdir -p $(BUILD)
+	@cp $< $@.tmp
+	@for pair in $($*.set); do \
+	  name=$${pair%%=*}; value=$${pair#*=}; \
+	  sed -i "s/^  $$name: .*;/  $$name: $$value;/" $@.tmp; \
+	  grep -q "^  $$name: $$value;" $@.tmp || { echo "$*: no constant $$name"; exit 1; }; \
+	done
+	@mv $@.tmp $@
+
+$(BUILD)/%: $(BUILD)/%.m
+	@echo "$*: building the checker ..."
+	@$(RUMUR) --quiet --colour off --output $@.c $<
+	@$(CC) $(CFLAGS) -o $@ $@.c $(LDLIBS)
+
+# Run the verifier, and pass only a search that finished without an error
+$(RUNS): %: $(BUILD)/%
+	@echo "$*: checking with $(or $($*.set),the constants in $($*.model).m) ..."
+	@start=$$(date +%s); \
+	if $(abspath $<) > $<.log 2>&1 && grep -q "No error found" $<.log && \
+	   grep -qE "^[[:space:]]*[0-9]+ states, [0-9]+ rules fired" $<.log; then \
+	  echo "$*: passed, $$(grep -oE '[0-9]+ states' $<.log | tail -1) in $$(( $$(date +%s) - start )) s"; \
+	else \
+	  grep -A2 "error trace for" $<.log; \
+	  echo "$*: FAILED, log in $<.log"; exit 1; \
+	fi
+
+clean:
+	rm -rf $(BUILD)
