@@ -512,8 +512,7 @@ begin
         return;
       end;
       -- Merge the partial write over the current line. A write whose snoop
-      -- timed out is dropped, because the silent core
-      -- may still read or write back its own copy
+      -- timed out is dropped and answered with an error Comp
       if !trk[t].poison then
         if trk[t].dataIn then
           base := trk[t].dataFresh;
@@ -1675,7 +1674,8 @@ ruleset t: Trk do
       poisoned[l] := true;
       undefine mem[l];
 
-      -- Repair the entry, which for a victim needs a way of its own
+      -- Repair the entry. A victim's way already holds another line, so its
+      -- repair goes to the poisoned-line table
       if trk[t].victim then
         trk[t].repair := true;
         trk[t].silent := silent;
