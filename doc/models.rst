@@ -68,7 +68,10 @@ that every caching miss on the other line takes a victim. A table of
 poisoned lines outside the set has one slot. Each channel is a FIFO per core
 and direction: request, snoop, home response, home data, agent response and
 agent data. Messages on one channel stay in order, and nothing orders two
-channels. A line moves as one data message.
+channels. A line moves as one data message. A copy of the model in which
+cores take their snoops in any order also passed in the ``coherence-three``
+and ``coherence-recovery`` configurations (run by hand), so no result here
+relies on the order of the snoop channel.
 
 The home node takes a request, compares the CAM, reads the filter and
 decides in one step, as stage D would. A request that finds its line busy
