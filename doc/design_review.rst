@@ -109,13 +109,13 @@ Plan review
      - high
      - The carried hit follows its line to the waiter that takes over, or
        is dropped and the request becomes active
-     - ``pipe_retire_stages``; pipeline model planned
+     - ``pipe_retire_stages``; pipeline model (``make model``)
    * - 13
      - A handed-over waiter has no way recorded, so a miss victimizes its
        line and two trackers become active on it
      - high
      - The head waiter inherits the retiring tracker's set and way
-     - ``pipe_handover_way``; pipeline model planned
+     - ``pipe_handover_way``; pipeline model (``make model``)
    * - 14
      - A metadata line written back twice on two AXI IDs can land out of
        order and lock down a region with no attack

@@ -38,11 +38,17 @@ Features not built
        poison. A poisoned entry chosen as a victim loses its poison flag
    * - Layout flow (``make pnr``)
      - Not built; the target says so and fails
-   * - Protocol models (``make model``)
-     - The Murphi message model (``dv/model/coherence.m``) is in the
-       repository without its make rule, run record or documentation, and
-       the pipeline model is not. ``make model`` is not known to pass, no
-       model result is claimed, and no counterexample has become a test
+   * - Rules forced by the protocol models
+     - ``make model`` passes, but the interface specification does not yet
+       carry the rules the models forced on snoop timeouts, poisoned lines,
+       SnpOnce to a writeback buffer, SnpFlushAll and FlushDone, and
+       WriteBack and Evict never answered Retry, and the RTL and testbench
+       do not yet follow all of them. No model counterexample has become a
+       directed test yet. The protocol model document lists both
+   * - Snoop latency beyond SNP_TIMEOUT
+     - A core that takes a snoop later than the timeout can lose a write
+       without poison, so the register must exceed every agent's snoop
+       latency
    * - Formal proofs (``make formal``) and the coverage gate
      - Not built. Coverage is reported by ``make coverage`` and not gated
 

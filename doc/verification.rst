@@ -90,10 +90,10 @@ Protocol models and proofs
 --------------------------
 
 The coherence protocol and the request pipeline are to be model-checked
-with Murphi models in ``dv/model`` (``make model``, outside CI), and the
-tracker supply, line ownership and the error unit are to get SymbiYosys
-proofs. Only the message model's source is in the repository so far, and
-the known-issues list carries the rest.
+with Murphi models in ``dv/model`` (``make model``, outside CI). The protocol
+model document gives their sizes, run times, what they leave out and the
+rules they forced. The tracker supply, line ownership and the error unit are
+to get SymbiYosys proofs, which are not in the repository yet.
 
 Coverage
 --------

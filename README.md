@@ -28,6 +28,7 @@ SystemVerilog.
 | `doc/interface.rst` | ports, messages, request outcomes, errors, register map |
 | `doc/architecture.rst` | units and the contracts between them |
 | `doc/verification.rst` | testbenches, tests, mutants, coverage |
+| `doc/models.rst` | protocol and pipeline models |
 | `doc/design_review.rst` | review findings and what covers them |
 | `doc/known_issues.rst` | failing tests, missed targets, features not built |
 | `include/nhn_regs.h` | register header for software |
@@ -42,7 +43,7 @@ make ci
 
 It runs `lint` (Verilator and slang on both shipped sizes), `test` (every
 unit and top-level test), `elab` (synthesis lint) and `mutants`. Other
-targets are `model` (protocol models, not complete yet), `synth` (full-size synthesis and
+targets are `model` (protocol models), `synth` (full-size synthesis and
 timing), `coverage` and `fmt`. `tools/README.rst` lists the tool that runs
 each step and its version. The layout size is selected with the macro
 `NHN_LAYOUT` (256 snoop filter sets).
