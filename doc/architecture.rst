@@ -160,3 +160,111 @@ Data buffer
 The buffer holds one line slot per tracker, indexed by tracker number, in two
 1R1W banks of 64 by 256 bits, one per beat. Memory read beats, write data and
 snoop data are written by beat. CompData and AXI write data are read by beat.
+
+Memory protection
+-----------------
+
+Memory protection sits between the trackers and the memory port. The
+trackers keep their plaintext flows and issue the same memory reads and
+writes for every region. The data path unit takes each of them, passes those
+of plaintext regions to the memory port unchanged, and runs those of
+encrypted regions through counters, the crypto engine and MACs before it
+answers the tracker. Counters, MAC lines, key ID lines and tree nodes live in
+the metadata subsystem, which holds only trusted lines.
+
+.. code-block:: text
+
+   nhn_txn --read/write/buffer--> nhn_mp_data --read/write/buffer--> nhn_mem_port
+                                   |  counter and MAC requests            ^
+                                   v                                      |
+                                  nhn_ctr_ser --metadata ops--> nhn_md ----+ metadata reads, writes
+   nhn_mp_data, nhn_md --crypto clients--> nhn_cry_if --> crypto engine
+   nhn_region_init --> purge in stage A to D, region ops of nhn_md, nhn_mp_state
+   nhn_mp_state: region modes and states, epochs and root counters with SECDED
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``nhn_mp_data``
+     - the data path: per-operation table, counter and MAC requests, a line
+       buffer for ciphertext, decrypt and encrypt requests, MAC compare
+       results, answers to the trackers
+   * - ``nhn_ctr_ser``
+     - the counter serializer: every counter read and increment and every
+       data MAC access, in arrival order, turned into metadata operations;
+       counters composed with the region epoch
+   * - ``nhn_md``
+     - the metadata subsystem: the metadata cache (tags and data with SECDED,
+       MSHRs, write-back) and the tree walker (fetch and update walks)
+   * - ``nhn_cry_if``
+     - the crypto interface: one request per cycle from its clients, issue
+       tags, results routed back in order, MAC compare
+   * - ``nhn_mp_state``
+     - region modes and states, region epochs and the eight root counters,
+       each with SECDED
+   * - ``nhn_region_init``
+     - the region initialization sequencer and the metadata
+       clean-and-invalidate command
+
+Types, layout helpers and counter compositions are in ``nhn_mp_pkg``.
+
+Tracker side of the data path
+   The trackers issue ``mrd_req`` and ``mwr_req`` (``mem_req_t``: slot, AXI
+   address and the key ID that owns the data) and read their data buffer slot
+   through ``buf_rd``. ``nhn_mp_data`` looks up the region of each request.
+   A plaintext request passes to the memory port in the same cycle, and its
+   beats, buffer reads and done events pass back unchanged. For an encrypted
+   region the unit answers the tracker itself: it writes plaintext beats into
+   the slot through the ``mrd_beat`` path and reports ``mrd_done``, or it
+   serves the memory port's ``buf_rd`` of the slot from its own line buffer
+   and reports ``mwr_done`` after the write response and the MAC update.
+   ``mem_done_t.mp_fail`` with ``err`` means that memory protection failed
+   the transfer and has recorded it, so the tracker poisons without a record
+   of its own. A write to a region that is initializing or locked is
+   discarded and reported done without error.
+
+Counter serializer port
+   ``ctr_req_t`` and ``ctr_rsp_t``, ``mac_req_t`` and ``mac_rsp_t``, each a
+   valid and ready request and a valid-only response matched by tag. The data
+   path takes a counter before it issues any memory access for the line. An
+   increment returns the new counter and, in the same operation, records the
+   writer's key ID in the page's key ID line. A minor counter at 127 is not
+   increased: the response has ``overflow`` set and the write is refused, so
+   no counter value is used twice (until page re-encryption is built). All
+   operations on one leaf line complete in arrival order.
+
+Metadata operations
+   ``md_req_t`` and ``md_rsp_t`` on a valid and ready port per client
+   (serializer, region initialization). Operations on one line complete in
+   arrival order, and responses to different lines may come back in any
+   order. A line of a verified kind (leaf, key ID line, node) is returned only
+   once it is trusted. A miss parks the operation on the line's MSHR until the
+   walker installs the line. ``MdOpIncrMinor``, ``MdOpSetKeyId`` and
+   ``MdOpSetWord`` are read-modify-writes done in the cache's own pipeline,
+   with forwarding, so back-to-back operations on one line do not wait for a
+   round trip. ``md_region_busy_o`` marks every region with a walk, a fetch or
+   a metadata write-back in flight.
+
+Crypto clients
+   ``cry_client_req_t`` and ``cry_client_rsp_t``. A client asks only when it
+   has room for the result, because the engine cannot be stalled. The
+   interface grants one client per cycle, keeps a FIFO of issue tags and
+   hands each result, with its MAC compare, back to its client.
+
+Metadata layout and counters
+   Lines are counted from MD_BASE: data MAC lines, leaf counter lines, leaf
+   MAC lines, key ID lines and tree levels 1 to 7, at the bases in
+   ``nhn_mp_pkg``. A leaf holds the 64-bit major counter in bits 63 to 0 and
+   minor ``i`` in bits ``64 + 7i`` upwards. A node holds counter ``i`` in bits
+   ``56i`` upwards and its MAC in bits 511 to 448. A key ID line holds key ID
+   ``i`` in bits ``6i`` upwards and its MAC in bits 511 to 448. A MAC line
+   holds MAC ``i`` in word ``i``. Data lines are encrypted with the counter
+   (epoch, major, minor). Leaves and nodes of levels 1 to 6 are MACed under
+   TREE_KEYID with (epoch, parent counter), level 7 with the root counter
+   alone. A key ID line is MACed with (epoch, version), where the version is
+   the low 59 bits of its leaf's major counter followed by the 13-bit sum of
+   its minors. Every data write raises one minor, so the version rises with
+   every change of the key ID line, and the line is checked against its
+   trusted leaf. The leaf MAC covers the key ID line through that version.

@@ -1,3 +1,4 @@
+pkg/nhn_mp_pkg.sv
 pipe/nhn_pipe_pkg.sv
 mem/nhn_mem_pkg.sv
 txn/nhn_txn_pkg.sv

@@ -35,3 +35,10 @@ lint_off -rule UNUSEDPARAM -file "*/nhn_pkg.sv" -match "Parameter is not used: '
 lint_off -rule UNUSEDPARAM -file "*/nhn_pkg.sv" -match "Parameter is not used: 'PageAddrW'*"
 lint_off -rule UNUSEDPARAM -file "*/nhn_pkg.sv" -match "Parameter is not used: 'PortDma'*"
 lint_off -rule UNUSEDPARAM -file "*/nhn_pkg.sv" -match "Parameter is not used: 'PortDebug'*"
+
+// The field helpers of the memory protection package take a whole line or
+// address and return one field of it
+lint_off -rule UNUSEDSIGNAL -file "*/nhn_mp_pkg.sv" -match "Bits of function variable are not used: *"
+
+// Layout constants of the memory protection package that only some units use
+lint_off -rule UNUSEDPARAM -file "*/nhn_mp_pkg.sv" -match "Parameter is not used: *"

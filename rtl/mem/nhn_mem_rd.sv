@@ -300,12 +300,12 @@ module nhn_mem_rd
       trk_done_valid_q <= (r_done && (r_owner.owner == OwnerTrk)) || poison_done;
       md_done_valid_q  <= r_done && (r_owner.owner == OwnerMd);
       if (r_done && (r_owner.owner == OwnerTrk)) begin
-        trk_done_q <= '{slot: r_owner.slot, err: r_line_err, wfail: 1'b0};
+        trk_done_q <= '{slot: r_owner.slot, err: r_line_err, wfail: 1'b0, mp_fail: 1'b0};
       end else if (poison_done) begin
-        trk_done_q <= '{slot: cand.slot, err: 1'b1, wfail: 1'b1};
+        trk_done_q <= '{slot: cand.slot, err: 1'b1, wfail: 1'b1, mp_fail: 1'b0};
       end
       if (r_done && (r_owner.owner == OwnerMd)) begin
-        md_done_q <= '{slot: r_owner.slot, err: r_line_err, wfail: 1'b0};
+        md_done_q <= '{slot: r_owner.slot, err: r_line_err, wfail: 1'b0, mp_fail: 1'b0};
       end
     end
   end

@@ -370,10 +370,10 @@ module nhn_mem_wr
       trk_done_valid_q <= b_done && (b_owner.owner == OwnerTrk);
       md_done_valid_q  <= b_done && (b_owner.owner == OwnerMd);
       if (b_done && (b_owner.owner == OwnerTrk)) begin
-        trk_done_q <= '{slot: b_owner.slot, err: b_err, wfail: 1'b0};
+        trk_done_q <= '{slot: b_owner.slot, err: b_err, wfail: 1'b0, mp_fail: 1'b0};
       end
       if (b_done && (b_owner.owner == OwnerMd)) begin
-        md_done_q <= '{slot: b_owner.slot, err: b_err, wfail: 1'b0};
+        md_done_q <= '{slot: b_owner.slot, err: b_err, wfail: 1'b0, mp_fail: 1'b0};
       end
     end
   end

@@ -75,10 +75,13 @@ package nhn_pkg;
   // Error unit
   localparam int unsigned NumErrRecords = 16;
   localparam int unsigned ErrCountW = 16;
-  localparam int unsigned NumErrSources = 3;
+  localparam int unsigned NumErrSources = 6;
   localparam int unsigned ErrSrcPipe = 0;
   localparam int unsigned ErrSrcTxn = 1;
   localparam int unsigned ErrSrcMem = 2;
+  localparam int unsigned ErrSrcData = 3;
+  localparam int unsigned ErrSrcMd = 4;
+  localparam int unsigned ErrSrcInit = 5;
 
   // Registers
   localparam int unsigned ApbAddrW = 12;
@@ -338,10 +341,11 @@ package nhn_pkg;
     victim_info_t victim;
   } trk_alloc_t;
 
-  // Memory port requests from the trackers
+  // Memory port requests. keyid is the key ID that owns the line's data.
   typedef struct packed {
     trk_idx_t  slot;
     axi_addr_t addr;
+    keyid_t    keyid;
   } mem_req_t;
 
   typedef struct packed {
@@ -350,10 +354,13 @@ package nhn_pkg;
     beat_t    data;
   } mem_rd_beat_t;
 
+  // err: the transfer failed. wfail: a read refused for a failed write.
+  // mp_fail: memory protection failed the transfer and has recorded it.
   typedef struct packed {
     trk_idx_t slot;
     logic     err;
     logic     wfail;
+    logic     mp_fail;
   } mem_done_t;
 
   typedef struct packed {

@@ -552,6 +552,12 @@ module nhn_top
   // Metadata and crypto requests are not built yet
   assign err_valid[ErrSrcMem] = 1'b0;
   assign err[ErrSrcMem]       = '0;
+  assign err_valid[ErrSrcData] = 1'b0;
+  assign err[ErrSrcData]       = '0;
+  assign err_valid[ErrSrcMd]   = 1'b0;
+  assign err[ErrSrcMd]         = '0;
+  assign err_valid[ErrSrcInit] = 1'b0;
+  assign err[ErrSrcInit]       = '0;
   assign cry_req_valid_o      = 1'b0;
   assign cry_req_o            = '0;
 

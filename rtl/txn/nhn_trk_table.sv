@@ -338,10 +338,11 @@ module nhn_trk_table
           n.mrd_done = 1'b1;
           n.mrd_err  = mrd_done_i.err;
           // A read refused for a failed write merges into the write's record
+          // Memory protection records its own failures
           if (mrd_done_i.err) begin
             if (mrd_done_i.wfail) begin
               n.err_todo[ErrKindMemWrite] = 1'b1;
-            end else begin
+            end else if (!mrd_done_i.mp_fail) begin
               n.err_todo[ErrKindMemRead] = 1'b1;
             end
             n.comp_err = 1'b1;
@@ -399,7 +400,7 @@ module nhn_trk_table
           if (mwr_done_i.err) begin
             n.mwr_err                   = 1'b1;
             n.comp_err                  = 1'b1;
-            n.err_todo[ErrKindMemWrite] = 1'b1;
+            n.err_todo[ErrKindMemWrite] = !mwr_done_i.mp_fail;
           end
         end
 
@@ -525,9 +526,9 @@ module nhn_trk_table
 
       run_o[t]      = trk_q[t].run;
       mrd_want_o[t] = trk_q[t].run && trk_q[t].mrd_todo;
-      mrd_data_o[t] = '{slot: trk_idx_t'(t), addr: line_axi_addr(req_q[t].addr)};
+      mrd_data_o[t] = '{slot: trk_idx_t'(t), addr: line_axi_addr(req_q[t].addr), keyid: req_q[t].keyid};
       mwr_want_o[t] = trk_q[t].run && trk_q[t].mwr_todo;
-      mwr_data_o[t] = '{slot: trk_idx_t'(t), addr: line_axi_addr(req_q[t].addr)};
+      mwr_data_o[t] = '{slot: trk_idx_t'(t), addr: line_axi_addr(req_q[t].addr), keyid: req_q[t].keyid};
 
       // Oldest kind of error first
       err_pick[t]   = '0;
