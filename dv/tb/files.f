@@ -9,4 +9,6 @@ tb_link_check.sv
 tb_crypto_model.sv
 tb_apb_bfm.sv
 tb_tests.sv
+tb_mp_tests.sv
+tb_cex_tests.sv
 tb_top.sv

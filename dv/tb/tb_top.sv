@@ -1049,6 +1049,8 @@ module tb_top;
   endtask
 
   tb_tests u_tests ();
+  tb_mp_tests u_mp_tests ();
+  tb_cex_tests u_cex_tests ();
 
   // Start: optional random state, reset, then the test
   initial begin
@@ -1069,7 +1071,13 @@ module tb_top;
     if (random_start) u_tests.check_random_start();
     #1 rst_n = 1'b0;
     reset_dut(ResetCycles);
-    u_tests.run(test_name);
+    if (u_mp_tests.has(test_name)) begin
+      u_mp_tests.run(test_name);
+    end else if (u_cex_tests.has(test_name)) begin
+      u_cex_tests.run(test_name);
+    end else begin
+      u_tests.run(test_name);
+    end
     finish_test();
   end
 

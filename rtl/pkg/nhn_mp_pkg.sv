@@ -56,6 +56,11 @@ package nhn_mp_pkg;
   localparam int unsigned MdTagW = 6;
   localparam int unsigned CryTagW = 6;
 
+  // Metadata subsystem clients
+  localparam int unsigned NumMdClients = 2;
+  localparam int unsigned MdClientSer = 0;
+  localparam int unsigned MdClientInit = 1;
+
   // Crypto interface clients
   localparam int unsigned NumCryClients = 3;
   localparam int unsigned CryClientData = 0;
