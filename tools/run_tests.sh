@@ -56,6 +56,7 @@ for list in "${lists[@]}"; do
       continue
     fi
     seen[$name]=$list
+    [[ -n ${TEST_ONLY:-} && ! $name =~ ${TEST_ONLY} ]] && continue
     lines+=("$name|$dir|$top|$seed|$expect|$extra")
   done < "$list"
 done
