@@ -579,7 +579,7 @@ module nhn_txn_tb;
     foreach (wr_jobs[i]) begin
       if (wr_jobs[i].next_beat == 2 && wr_jobs[i].due <= cycle) begin
         mwr_done_valid = 1'b1;
-        mwr_done       = '{slot: wr_jobs[i].slot, err: wr_jobs[i].err, wfail: 1'b0};
+        mwr_done       = '{slot: wr_jobs[i].slot, err: wr_jobs[i].err, wfail: 1'b0, mp_fail: 1'b0};
         if (!wr_jobs[i].err) mem[wr_jobs[i].addr] = wr_jobs[i].data;
         mwr_done_cycle[wr_jobs[i].addr] = cycle;
         wr_jobs.delete(i);
@@ -866,7 +866,7 @@ module nhn_txn_tb;
     if (mrd_beat_valid && mrd_beat_ready) begin
       if (rd_jobs[rd_cur].next_beat == 1) begin
         rd_done_q.push_back('{slot: rd_jobs[rd_cur].slot, err: rd_jobs[rd_cur].err,
-                            wfail: rd_jobs[rd_cur].wfail});
+                            wfail: rd_jobs[rd_cur].wfail, mp_fail: 1'b0});
         rd_jobs.delete(rd_cur);
       end else begin
         rd_jobs[rd_cur].next_beat = 1;
