@@ -1,0 +1,1 @@
+nhn_cry_if.sv
