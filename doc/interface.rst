@@ -91,6 +91,10 @@ no snoop channel. Each channel is a vector indexed by port at the top level.
      - ``hdat_msg_t``
      - set by the agent
 
+Messages on one channel arrive in the order in which they were sent.
+Nothing orders two channels, so a message can overtake one that was sent
+earlier on another channel.
+
 Credits
 ~~~~~~~
 
@@ -311,7 +315,8 @@ A core sends CompAck for every Comp or CompData that answers its
 ReadShared, ReadUnique or CleanUnique, including poisoned and error answers.
 Ports 4 and 5 never send CompAck. Until the CompAck arrives the line stays
 ordered behind the request, so no snoop for it can reach the core before its
-data.
+data. A core whose CleanUnique is answered with ``err`` drops its copy of the
+line, and the home node no longer lists it.
 
 Outcome by filter state
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -329,7 +334,8 @@ home node passes it to the requester as CompData.
      - Unique in core O (O not R)
    * - ReadShared
      - memory, grant E, entry Unique {R}
-     - memory, grant S, R added
+     - memory, grant S, R added. If the entry lists only R: memory, grant
+       E, entry Unique {R}
      - SnpShared to O with forward, grant S, entry Shared {O, R}. Dirty
        data is also written to memory
    * - ReadUnique
@@ -338,11 +344,11 @@ home node passes it to the requester as CompData.
        Unique {R}
      - SnpUnique to O with forward, grant M if the data was dirty,
        otherwise E, entry Unique {R}
-   * - CleanUnique, R present
+   * - CleanUnique, R present and the line not poisoned
      - not possible
      - SnpInvalidate to every sharer but R, Comp with E, entry Unique {R}
      - not possible
-   * - CleanUnique, R absent
+   * - CleanUnique, R absent or the line poisoned
      - served as ReadUnique
      - served as ReadUnique
      - served as ReadUnique
@@ -392,6 +398,12 @@ Further rules:
 - A request from a core that the filter already lists as the Unique holder
   (ReadShared, ReadUnique) is served from memory like a miss, and the entry
   stays Unique {R}.
+- A CleanUnique for a poisoned line is served as ReadUnique whatever the
+  presence vector says, because a snoop timeout repair can list a core that
+  has lost its copy. It therefore gets poisoned CompData.
+- A WriteUnique with a partial mask to a poisoned line merges its bytes over
+  memory data that is not valid. It completes with Comp without ``err``, and
+  the line stays poisoned.
 
 Snoops and snoop responses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -427,9 +439,28 @@ in either order.
      - I for every line
 
 A core that does not hold the line answers SnpResp with state I and ``fwd``
-low. A line in the core's writeback buffer (WriteBack sent, WriteGo not yet
-received) is held: the core answers from the buffer (dirty) and then sends
-WriteData with ``valid`` low when the WriteGo arrives.
+low. The home node acts on the ``fwd`` and ``dirty`` flags, and the final
+state in SnpResp and SnpData is carried for checking only. SnpInvalidate
+goes only to cores listed as sharers, so it never finds a line in M or in a
+writeback buffer.
+
+A line in a core's writeback buffer (WriteBack sent, neither WriteGo nor
+Comp received yet) counts as held dirty:
+
+- SnpOnce forwards it and leaves it in the buffer, so the WriteData that
+  follows the WriteGo is sent with ``valid`` high.
+- SnpShared, SnpUnique and SnpCleanInvalid forward it as dirty data and take
+  it out of the buffer. If a WriteGo later arrives for that WriteBack, the
+  core answers it with WriteData flagged invalid.
+
+On SnpFlushAll a core invalidates every line it holds. It sends a WriteBack
+for each dirty line and an Evict for each clean one, except that a clean
+line for which it has its own request outstanding (a CleanUnique) is dropped
+without an Evict, and that request then finds the core absent. SnpFlushAll
+gets no SnpResp. The core sends FlushDone only when every WriteBack it has
+sent has got either its Comp or its WriteGo followed by the WriteData, and
+every Evict it has sent has got its Comp. The home node sends SnpFlushAll
+only in the recovery sequence.
 
 Forwarding
 ~~~~~~~~~~
@@ -450,10 +481,11 @@ Retry and CreditGrant
 ~~~~~~~~~~~~~~~~~~~~~
 
 The home node has 64 trackers. Eight are kept in reserve for internal work
-(victim back-invalidations). When a request arrives without ``granted`` and
-no tracker can be given to new requests, or while earlier retried requests
-are still waiting for their grant, the port answers Retry with the request's
-``txn_id`` and drops it. Retry is sent on the home response channel and the
+(victim back-invalidations). When a ReadShared, ReadUnique, CleanUnique,
+ReadOnce or WriteUnique arrives without ``granted`` and no tracker can be
+given to new requests, or while earlier retried requests are still waiting
+for their grant, the port answers Retry with the request's ``txn_id`` and
+drops it. Retry is sent on the home response channel and the
 request channel's credit is returned as usual. The home node then queues the
 port, and when a tracker becomes free for the head of the queue it reserves
 it for that port and sends CreditGrant. The agent must then send one
@@ -463,6 +495,13 @@ so a retried request waits for at most the retries queued before it. An
 agent may hold at most 16 retried requests that it has not yet sent again. A
 request with ``granted`` set that finds no grant reserved for its port is
 treated as a request without it.
+
+WriteBack and Evict are never answered Retry, so that a core can always give
+up its lines. When no tracker is free for one, it waits at the head of its
+port's request buffer, and the requests behind it on that port wait with it.
+It takes a tracker as soon as one is free beyond the reserve and the
+trackers already promised to grants, ahead of the next grant and whatever
+the retry queue holds.
 
 Order where requests meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -478,6 +517,11 @@ Order where requests meet
 - Requests to different lines of one set, page or region are not ordered
   against each other. A request can be delayed by a busy set (every way held
   by a transaction), which it waits out.
+- A caching request that finds its set busy is not yet ordered. It returns
+  to the pipeline when any transaction retires, so a later request to its
+  line can be ordered ahead of it. A request that was already waiting on its
+  line keeps its place in that case, and the requests behind it stay behind
+  it.
 - A CompAck, WriteData or snoop response is always accepted and never waits
   on another request.
 - A WriteBack or Evict that crosses a snoop to the same core and line is
@@ -491,16 +535,23 @@ Evictions from the snoop filter
 A caching request that misses in a full set takes a victim way whose line
 has no transaction in flight. The victim's holders receive SnpCleanInvalid
 and any dirty data is written to memory. The request does not wait for
-this. If every way of the set is held by a transaction in flight, the
-request waits until one retires.
+this. If every way of the set is held by a transaction in flight, or no
+reserve tracker is free for the victim, the request waits until any
+transaction retires and then tries again.
+
+A caching request that waited behind a WriteBack, Evict or WriteUnique that
+removed its line's entry reuses the way that entry held, so it takes no
+victim even in a full set.
 
 Poison and errors
 -----------------
 
 Poison on a read is CompData with ``poison`` set, zero data and state I. The
-requester must not cache the line, and the home node removes it from the
-line's filter entry before the line is released to the next request. Error
-records are described in the register map.
+requester must not cache the line. When the request was a caching read from
+a core, the home node removes the requester from the line's filter entry
+after its CompAck arrives and before the next request to the line is
+served, so a poisoned read never leaves the requester listed, nor its key ID
+as the line's owner. Error records are described in the register map.
 
 .. list-table::
    :header-rows: 1
@@ -512,14 +563,13 @@ records are described in the register map.
      - nothing, the entry is corrected and written back
      - correctable (1), and CE_COUNT rises
    * - uncorrectable snoop filter entry
-     - see known issues: the recovery sequence is not built
+     - the recovery sequence below
      - filter uncorrectable (2)
    * - request a port may not send
      - Comp with ``err``
      - protocol (10)
    * - snoop response later than SNP_TIMEOUT cycles
-     - poisoned CompData (or Comp with ``err`` for a CleanUnique or
-       WriteUnique); the entry is repaired and marked poisoned
+     - as described under snoop timeouts below
      - snoop timeout (9)
    * - AXI SLVERR or DECERR on a read, twice
      - poisoned CompData
@@ -543,16 +593,95 @@ one record and counts it. Two readers of one bad line therefore get two
 poisons and one record with a count of 2. With all 16 records valid, a new
 error only raises ERR_OVERFLOW.
 
-A snoop timeout repairs the filter entry before the tracker retires. Cores
-that did not answer stay listed as before the snoop, the requester is
-removed, and the poison flag is set. A later request that would take data
-from memory for the line gets poison until a WriteBack or a full-mask
-WriteUnique writes the line. A response that arrives after its tracker
-retired carries an old generation and is dropped.
+Snoop timeouts
+~~~~~~~~~~~~~~
+
+The timeout is there for responses lost on the way back, not for slow
+agents. Each agent must answer every snoop within SNP_TIMEOUT cycles, so the
+register must exceed the worst snoop latency of every agent. A core that
+answers a snoop after its timeout can lose a write without poison. The timer
+of a transaction starts when its tracker is allocated, so the time a snoop
+waits for a snoop credit counts against it.
+
+A snooped core has answered once its SnpResp or its SnpData has arrived.
+When the timer expires, the outcome depends on what is missing:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Missing at the timeout
+     - Outcome
+   * - nothing announced is missing (every snooped core has answered, and
+       every SnpResp with ``fwd`` has its SnpData)
+     - a snoop timeout record only. The requester keeps what it got and the
+       entry is not repaired or poisoned
+   * - a core has not answered, or a SnpResp with ``fwd`` arrived without
+       its SnpData
+     - a record, a repair of the entry and poison for the line. A read
+       that has not yet got its data gets poisoned CompData. A CleanUnique
+       gets Comp with ``err``. A WriteUnique drops its WriteData, writes
+       nothing and gets Comp with ``err``
+
+The repair lists every core that has not answered as it was listed before
+the snoop and every other core as the decision wrote it, and it removes the
+requester. The entry is Unique only if exactly one core is left and that
+core was Unique before the snoop or in the decision's write. The poison flag
+is set, and the tracker retires only after the repair is written. A response
+that arrives after its tracker retired carries an old generation and is
+dropped.
+
+Poisoned lines
+~~~~~~~~~~~~~~
+
+A line poisoned by a snoop timeout stays poisoned until a WriteBack with
+valid data or a full-mask WriteUnique writes it. Until then every request
+that would take the line's data from memory gets poison. The mark survives
+every removal of the line's filter entry: an Evict or WriteBack that empties
+it, a WriteUnique, a victim eviction, a repair that leaves no core and the
+clear of the recovery sequence.
+
+While a poisoned line has no filter entry, its mark is kept in a table of
+poisoned lines outside the filter. The line of a victim whose
+back-invalidation times out also enters the table, with the cores that did
+not answer listed as before the snoop. The decision reads a table entry as
+the line's filter entry, a table entry is never chosen as a victim, and a
+repair never takes a victim. A line leaves the table when no core is listed
+in it and its poison is cleared. When the table is full, the region of a
+line that cannot enter it is locked down. The table of poisoned lines is not
+built in this release.
 
 The correctable record's address is the line address of the corrected
 entry. Key ID and port are those of the operation that read it (zero for
 the scrubber).
+
+Recovery from an uncorrectable filter entry
+-------------------------------------------
+
+An uncorrectable snoop filter entry, found by a request or by the scrubber,
+starts the recovery sequence. It empties every core's cache and rebuilds the
+filter empty, and agents see it as follows:
+
+1. The failing request and every request behind it in the pipeline are
+   suspended, except WriteBack and Evict. So is a request with ``granted``
+   set that arrives during the sequence, which takes its reserved tracker.
+   Suspended requests are served after the sequence and are never retried.
+2. Every other new request, except WriteBack and Evict, is answered Retry.
+   No CreditGrant is sent until the end.
+3. Transactions already active complete as usual.
+4. WriteBack and Evict are served in flush mode without consulting the
+   filter. A WriteBack always gets WriteGo and its WriteData is written if
+   it is flagged valid. An Evict gets Comp. They pass the suspended
+   requests of their line, also when they were already waiting behind them
+   before the sequence began, and wait only for a transaction still active
+   on the line.
+5. When the active transactions have completed, every core gets SnpFlushAll
+   and answers with its WriteBacks, its Evicts and then FlushDone.
+6. After every FlushDone has arrived and every flush-mode WriteBack and
+   Evict has completed, the filter is cleared (as after reset), the
+   suspended requests are served in their order and grants resume. A region
+   initialization that was interrupted restarts its purge.
+
+The recovery sequence is not built in this release.
 
 AXI4 memory port
 ----------------
@@ -620,12 +749,6 @@ design and its tests.
   its data is discarded, and so is dirty data from snoops and victims of the
   region. No counter is taken and no data is written until the region is
   initialized again.
-- During the recovery sequence, a WriteBack or Evict passes waiters of its
-  line that were suspended by the recovery, and waits only for a tracker
-  that is still draining on the line.
-- A caching read that ends in poison removes its requester from the line's
-  filter entry before its tracker retires, so a poisoned read never leaves an
-  owner key ID behind. This release does so for poison from memory errors.
 
 APB4 slave and interrupt
 ------------------------
