@@ -5,9 +5,13 @@ Naturalist-HN is the home node of a cluster of four cores, a DMA agent and a
 debug port. Every agent connects to it through one coherent port with four
 credited channels. The home node keeps an inclusive snoop filter of the
 cores' caches, orders all requests to a line, snoops the cores, forwards
-data between them and reads and writes DRAM through one AXI4 master.
-Software configures it through an APB4 slave. This document gives what you
-see at the ports and registers, and the outcome of every request.
+data between them and reads and writes DRAM through one AXI4 master. In
+regions that software sets to encrypt-only or integrity mode it also
+encrypts every line through an external crypto engine, keeps replay
+counters and MACs in a metadata area of DRAM, and protects them with an
+integrity tree whose root is on chip. Software configures it through an
+APB4 slave. This document gives what you see at the ports and registers,
+and the outcome of every request.
 
 All types named here are defined in the package ``nhn_pkg``.
 
@@ -44,6 +48,18 @@ Reset clears every tracker, queue, credit counter, error record and lock,
 and returns every register to its reset value. The home node assumes that
 every agent's cache is empty after reset, so agents must be reset with it.
 Snoop filter contents are invalid after the clear.
+
+Reset also returns memory protection to its starting state. Every region is
+plaintext and active with epoch 0, the eight root counters are 0, and no
+region initialization or metadata clean-and-invalidate is running. The
+metadata cache is emptied during the filter clear, and its dirty lines are
+dropped without being written. The metadata in DRAM is therefore stale after
+a reset, so a region must be initialized again before it is used in an
+encrypted mode. Because epochs and root counters restart at zero, counter
+values used before the reset will be used again, so firmware must load new
+keys into the crypto engine after every reset and before it initializes an
+encrypted region. Crypto engine answers that arrive before the clear ends
+are ignored.
 
 Coherent ports
 --------------
@@ -273,8 +289,11 @@ line, and a core issues no request for a line while its WriteBack or Evict
 of that line is outstanding. Requests to different lines complete in any
 order. The outcome depends on the snoop filter entry of the line, read when
 the request is ordered. An entry is either absent, Shared (one or more cores
-in S, listed in its presence vector) or Unique (exactly one core in E or M;
-E to M is silent). The entry also holds the owner key ID and a poison flag.
+in S, listed in its presence vector) or Unique (exactly one core in E or M,
+where E to M is silent). The entry also holds the owner key ID and a
+poison flag. Before the outcome is decided, a request passes the checks in
+Rules for memory protection (locks, region initialization and ownership),
+which can refuse it.
 
 Message sequences
 ~~~~~~~~~~~~~~~~~
@@ -551,40 +570,110 @@ requester must not cache the line. When the request was a caching read from
 a core, the home node removes the requester from the line's filter entry
 after its CompAck arrives and before the next request to the line is
 served, so a poisoned read never leaves the requester listed, nor its key ID
-as the line's owner. Error records are described in the register map.
+as the line's owner.
+
+A request that is refused gets poisoned CompData if it is a ReadShared,
+ReadUnique or ReadOnce, and Comp with ``err`` and no WriteGo if it is a
+CleanUnique or WriteUnique. WriteBack and Evict are never refused.
+
+A request fails when a counter, MAC or metadata line that it needs cannot
+be trusted, or its data fails a check. A failed read gets poisoned CompData.
+A failed WriteUnique gets Comp with ``err`` and its data is not written.
+Whether it got WriteGo before the failure is free, and an agent that gets
+WriteGo sends its WriteData as usual. A failed WriteBack completes its
+handshake and its data is discarded, and so is the dirty data of a failed
+victim or snoop capture.
+
+The table gives every error. Locked regions and key IDs are described in
+Rules for memory protection.
 
 .. list-table::
    :header-rows: 1
+   :widths: 30 30 20 20
 
    * - Event
      - What the requester sees
      - Record class
-   * - correctable snoop filter error (pipeline or scrub)
+     - Lockdown
+   * - correctable snoop filter error (request or scrub)
      - nothing, the entry is corrected and written back
      - correctable (1), and CE_COUNT rises
+     - none
+   * - correctable error in the metadata cache, an epoch or a root counter
+     - nothing, the word is corrected
+     - correctable (1), and CE_COUNT rises
+     - none
    * - uncorrectable snoop filter entry
-     - the recovery sequence below
+     - the recovery sequence
      - filter uncorrectable (2)
+     - none
+   * - uncorrectable data in a clean metadata line
+     - nothing, the line is fetched again
+     - metadata uncorrectable (3)
+     - none
+   * - uncorrectable data in a dirty metadata line, an epoch or a root
+       counter
+     - requests that need it fail
+     - metadata uncorrectable (3)
+     - the regions the line covers, the region of the epoch, or the eight
+       regions of the root counter
+   * - uncorrectable metadata cache tag
+     - requests that need the line fail
+     - metadata uncorrectable (3)
+     - every encrypted region
+   * - data MAC mismatch on a memory read of a data line, including the
+       read of a partial WriteUnique (integrity mode)
+     - the request fails
+     - data MAC (4)
+     - the requester's key ID, if its KEYID_POLICY bit is set
+   * - MAC mismatch of a leaf counter line, key ID line or node
+     - every request waiting on it fails
+     - tree MAC (5)
+     - the regions the line covers
+   * - key ID differs from the line's owner (encrypted region)
+     - refused, with no snoop and the filter unchanged
+     - ownership (6)
+     - none
+   * - AXI SLVERR or DECERR on a data read, twice
+     - poisoned CompData
+     - memory read (7)
+     - none
+   * - AXI SLVERR or DECERR on a metadata read, twice
+     - every request waiting on the line fails
+     - memory read (7)
+     - none
+   * - AXI SLVERR or DECERR on a data write, twice, or a data write that
+       finds its minor counter at 127
+     - nothing for a WriteBack, Comp with ``err`` for a WriteUnique
+     - memory write (8)
+     - none
+   * - read of a line with a valid memory write record
+     - poisoned CompData without a memory access
+     - merged into the write record
+     - none
+   * - AXI SLVERR or DECERR on a metadata write, twice
+     - nothing
+     - memory write (8)
+     - the regions the line covers
+   * - snoop response later than SNP_TIMEOUT cycles
+     - as described under snoop timeouts
+     - snoop timeout (9)
+     - none
    * - request a port may not send
      - Comp with ``err``
      - protocol (10)
-   * - snoop response later than SNP_TIMEOUT cycles
-     - as described under snoop timeouts below
-     - snoop timeout (9)
-   * - AXI SLVERR or DECERR on a read, twice
-     - poisoned CompData
-     - memory read (7)
-   * - AXI SLVERR or DECERR on a write, twice
-     - nothing for a WriteBack; the WriteUnique's Comp has ``err`` set
-     - memory write (8)
-   * - read of a line whose write failed twice (valid record)
-     - poisoned CompData without a memory access
-     - merged into the write record
-   * - read that would take data from memory for a poisoned entry
+     - none
+   * - region initialization of a region whose epoch is 0xFFFF
+     - nothing, the region is unchanged
+     - initialization refused (11)
+     - none
+   * - request that would take data from memory for a poisoned line
      - poisoned CompData
      - none
-   * - request with a locked key ID (except WriteBack and Evict)
-     - poisoned CompData, or Comp with ``err``
+     - none
+   * - request with a locked key ID, or to a locked or initializing region
+     - refused (WriteBack and Evict are served)
+     - none
      - none
 
 A single AXI error response is retried once from the same address and
@@ -592,6 +681,33 @@ data. A record merges an error with the same class and line address into
 one record and counts it. Two readers of one bad line therefore get two
 poisons and one record with a count of 2. With all 16 records valid, a new
 error only raises ERR_OVERFLOW.
+
+A record's address, key ID and port depend on where the error was found:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Error found in
+     - Address
+     - Key ID and port
+   * - a request's data line (classes 4, 6, 7, 8, 9 and 10)
+     - the line
+     - the request's. For a victim, the owner key ID of its entry and the
+       lowest core the entry lists
+   * - a snoop filter entry (classes 1 and 2)
+     - the entry's line
+     - those of the request that read it, zero for the scrubber
+   * - a metadata line, an epoch or a root counter (classes 1, 3, 5, 7 and
+       8)
+     - the first data line that the failing line, epoch or root counter
+       covers, as given in Address layout
+     - zero
+   * - a metadata cache tag (class 3)
+     - zero
+     - zero
+   * - a refused initialization (class 11)
+     - the first line of the region
+     - zero
 
 Snoop timeouts
 ~~~~~~~~~~~~~~
@@ -638,7 +754,8 @@ valid data or a full-mask WriteUnique writes it. Until then every request
 that would take the line's data from memory gets poison. The mark survives
 every removal of the line's filter entry: an Evict or WriteBack that empties
 it, a WriteUnique, a victim eviction, a repair that leaves no core and the
-clear of the recovery sequence.
+clear of the recovery sequence. The purge of a region initialization clears
+the marks of the region's lines.
 
 While a poisoned line has no filter entry, its mark is kept in a table of
 poisoned lines outside the filter. The line of a victim whose
@@ -649,10 +766,6 @@ repair never takes a victim. A line leaves the table when no core is listed
 in it and its poison is cleared. When the table is full, the region of a
 line that cannot enter it is locked down. The table of poisoned lines is not
 built in this release.
-
-The correctable record's address is the line address of the corrected
-entry. Key ID and port are those of the operation that read it (zero for
-the scrubber).
 
 Recovery from an uncorrectable filter entry
 -------------------------------------------
@@ -694,22 +807,157 @@ AXI4 memory port
    * - address, data, ID
      - 40, 256 and 5 bits
    * - bursts
-     - every transfer is one line: INCR, ``awlen``/``arlen`` 1, size 5
-       (32 bytes), ``wstrb`` all ones
+     - every transfer is one line, data or metadata: INCR, ``awlen`` and
+       ``arlen`` 1, size 5 (32 bytes), ``wstrb`` all ones
    * - outstanding
      - at most one transaction per ID in each direction, up to 32 reads and
        32 writes
    * - read responses
      - accepted in any order and with beats interleaved across IDs
    * - write order
-     - a write's line stays ordered until its BRESP, so no later read of
-       that line is issued before it
+     - no read and no second write of an address is issued while a write to
+       it waits for its BRESP
    * - errors
-     - SLVERR or DECERR is retried once, then reported as above
+     - SLVERR or DECERR is retried once, then reported as in Poison and
+       errors
 
-Data lines sit at AXI addresses equal to their physical address, below
-64 GiB. Metadata will start at MD_BASE (reset 64 GiB) and is not accessed in
-this release.
+Address layout
+~~~~~~~~~~~~~~
+
+A physical address has 36 bits. Bits 35 to 6 give the line address ``L``,
+bits 35 to 12 the page ``P`` (4 KiB, 64 lines) and bits 35 to 30 the region
+``R`` (1 GiB, 64 regions). Data lines sit at AXI addresses equal to their
+physical address.
+
+The metadata of encrypted regions sits in one area that starts at MD_BASE.
+Its lines are numbered from 0 at MD_BASE, so metadata line ``n`` is at AXI
+address MD_BASE + 64n. The area holds 0xA449248 lines (about 10.3 GiB). You
+must place it below 1 TiB and clear of every data line in use, as the reset
+value of 64 GiB does. Set MD_BASE and TREE_KEYID after a reset, before you
+initialize the first encrypted region, and leave them unchanged until the
+next reset.
+
+In the table, divisions round down and ``mod`` is the remainder.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 26 30 26
+
+   * - Kind
+     - Lines from MD_BASE
+     - Line for data line ``L``, page ``P``
+     - Word or slot within the line
+   * - data MAC line
+     - 0x0000000 to 0x7FFFFFF
+     - L / 8
+     - word L mod 8
+   * - leaf counter line
+     - 0x8000000 to 0x8FFFFFF
+     - 0x8000000 + P
+     - minor counter L mod 64
+   * - leaf MAC line
+     - 0x9000000 to 0x91FFFFF
+     - 0x9000000 + P / 8
+     - word P mod 8
+   * - key ID line
+     - 0x9200000 to 0xA1FFFFF
+     - 0x9200000 + P
+     - key ID L mod 64
+   * - node, level 1
+     - 0xA200000 to 0xA3FFFFF
+     - 0xA200000 + P / 8
+     - counter P mod 8
+   * - node, level 2
+     - 0xA400000 to 0xA43FFFF
+     - 0xA400000 + P / 64
+     - counter (P / 8) mod 8
+   * - node, level 3
+     - 0xA440000 to 0xA447FFF
+     - 0xA440000 + P / 512
+     - counter (P / 64) mod 8
+   * - node, level 4
+     - 0xA448000 to 0xA448FFF
+     - 0xA448000 + P / 4096
+     - counter (P / 512) mod 8
+   * - node, level 5
+     - 0xA449000 to 0xA4491FF
+     - 0xA449000 + P / 32768
+     - counter (P / 4096) mod 8
+   * - node, level 6
+     - 0xA449200 to 0xA44923F
+     - 0xA449200 + R
+     - counter (P / 32768) mod 8
+   * - node, level 7
+     - 0xA449240 to 0xA449247
+     - 0xA449240 + R / 8
+     - counter R mod 8
+
+A node of level ``k`` with index ``m`` (its line minus the level's first
+line) has eight counters. Counter ``s`` covers node 8m + s of level k - 1,
+and in level 1 it covers the leaf counter line of page 8m + s. Root counter
+``n``, on chip, covers level-7 node ``n``. The counter that covers a line is
+its parent counter. The level-6 node of a region holds the region's whole
+subtree, and level-7 node ``n`` covers regions 8n to 8n + 7. Every other
+metadata line covers data of one region only.
+
+A line is 512 bits, byte ``i`` in bits 8i + 7 to 8i, and the AXI beat at
+the lower address carries bits 255 to 0. The metadata lines hold these
+fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Bits
+     - Field
+   * - data MAC line
+     - 64w + 63 to 64w (w = 0 to 7)
+     - word ``w``, the data MAC of the line's data line ``w``
+   * - leaf counter line
+     - 63 to 0
+     - major counter of the page
+   * -
+     - 64 + 7i + 6 to 64 + 7i (i = 0 to 63)
+     - minor counter of line ``i`` of the page
+   * - leaf MAC line
+     - 64w + 63 to 64w (w = 0 to 7)
+     - word ``w``, the MAC of the line's leaf counter line ``w``
+   * - key ID line
+     - 6i + 5 to 6i (i = 0 to 63)
+     - key ID of line ``i`` of the page
+   * -
+     - 447 to 384
+     - zero
+   * -
+     - 511 to 448
+     - MAC of the key ID line
+   * - node
+     - 56s + 55 to 56s (s = 0 to 7)
+     - counter ``s``
+   * -
+     - 511 to 448
+     - MAC of the node
+
+An error record of a metadata line, epoch or root counter names the first
+data line that it covers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Failing line or counter
+     - First data line covered
+   * - data MAC line ``j``
+     - 8 × j
+   * - leaf counter line or key ID line of page ``P``
+     - 64 × P
+   * - leaf MAC line ``j``
+     - 512 × j
+   * - node of level ``k`` with index ``m``
+     - 2^(3k + 6) × m
+   * - epoch of region ``R``
+     - 2^24 × R
+   * - root counter ``n``
+     - 2^27 × n
 
 Crypto engine port
 ------------------
@@ -722,33 +970,457 @@ Crypto engine port
      - Description
    * - ``cry_req_valid_o``, ``cry_req_o``
      - out
-     - ``cry_req_t``: operation, key ID, address, counter (88 bits), line
-       data. One request per cycle at most
+     - one request, ``cry_req_t``
    * - ``cry_rsp_valid_i``, ``cry_rsp_i``
      - in
-     - ``cry_rsp_t``: line data and 64-bit MAC, in request order, 16 cycles
-       after the request. The block never stalls it
+     - one answer, ``cry_rsp_t``
 
-The engine port is idle in this release (``cry_req_valid_o`` is low).
+.. list-table:: ``cry_req_t``
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``op``
+     - 2
+     - ``cry_op_e``: encrypt (0), decrypt (1) or MAC only (2)
+   * - ``keyid``
+     - 6
+     - key ID whose key the engine uses
+   * - ``addr``
+     - 40
+     - AXI address of the line
+   * - ``counter``
+     - 88
+     - counter, composed as in Rules for memory protection
+   * - ``data``
+     - 512
+     - the line
+
+.. list-table:: ``cry_rsp_t``
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``data``
+     - 512
+     - encrypt: the ciphertext. Decrypt: the plaintext. MAC only: not used
+   * - ``mac``
+     - 64
+     - encrypt: MAC over the ciphertext it produced. Decrypt: MAC over the
+       ciphertext it was given. MAC only: MAC over the line it was given
+
+The block sends at most one request per cycle, with ``cry_req_valid_o`` high
+for one cycle. The engine answers each request exactly 16 cycles later (a
+request in cycle N is answered in cycle N + 16), in request order, with
+``cry_rsp_valid_i`` high for one cycle. The block matches answers to
+requests by their order, takes every answer in the cycle it arrives and
+never stalls the engine. The engine holds one key per key ID, which
+firmware loads through the engine's own interface. The block only names the
+key ID.
 
 Rules for memory protection
 ---------------------------
 
-Memory protection is not built in this release. The rules below bind its
-design and its tests.
+Region modes
+~~~~~~~~~~~~
 
-- Each 4 KiB page has a key ID line in metadata that holds the key ID of
-  each of its 64 data lines (six bits each). Every data write updates it,
-  and the page's leaf MAC covers it. A page re-encryption decrypts and
-  encrypts each line with that line's own key ID.
-- A victim tracker drops the dirty data of a line whose region is being
-  initialized. After the purge of a region, the initialization waits again
-  until no tracker, walk or metadata write-back of the region is in flight,
-  and only then invalidates its metadata and raises its epoch.
-- In a locked region, a WriteBack completes with the normal handshake but
-  its data is discarded, and so is dirty data from snoops and victims of the
-  region. No counter is taken and no data is written until the region is
-  initialized again.
+Each 1 GiB region has a mode, set only by its initialization.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Data in DRAM
+     - Counters, key ID lines and tree
+     - Data MAC
+     - Ownership check
+   * - plaintext (0)
+     - as written
+     - none
+     - none
+     - no
+   * - encrypt-only (1)
+     - ciphertext
+     - yes
+     - none
+     - yes
+   * - integrity (2)
+     - ciphertext
+     - yes
+     - yes
+     - yes
+
+In a plaintext region reads and writes pass to DRAM unchanged, and a key ID
+matters only for the key ID lock. Encrypt-only mode protects the counters
+with the tree but has no data MAC, so a change to a data line in DRAM
+decrypts to wrong plaintext without an error. Integrity mode adds the data
+MAC. A region is also either active or initializing, and it can be locked
+down.
+
+Checks before the outcome
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A request passes these checks when it is ordered, in this order. The first
+that applies decides, and a request that passes all of them gets the outcome
+of Requests and their outcomes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Outcome
+     - Record
+   * - the port may not send the request
+     - Comp with ``err``
+     - protocol (10)
+   * - the requester's key ID is locked, or the region is locked or
+       initializing (WriteBack and Evict excepted)
+     - refused
+     - none
+   * - in an encrypted region, the line's filter entry lists a core and
+       its owner key ID differs from the request's (WriteBack and Evict
+       excepted)
+     - refused, with no snoop and the filter unchanged
+     - ownership (6)
+
+The owner key ID of an entry is the key ID of the request that created it.
+Sharers added later have passed the check, so they carry the same key ID.
+
+Reads and writes in an encrypted region
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each data line has a 7-bit minor counter in its page's leaf counter line,
+beside the page's 64-bit major counter. After its region's initialization
+every counter is zero.
+
+A read from memory fetches the line's counter and, in integrity mode, its
+data MAC, reads the ciphertext and decrypts it under the requester's key ID.
+In integrity mode the MAC that the engine returns is compared with the
+stored data MAC, and a mismatch fails the read. A line whose minor counter
+is 0 has not been written since the initialization, so a read of it returns
+a zero line without a memory access, a decrypt or a MAC check.
+
+A write to memory raises the line's minor counter by one, encrypts the line
+under the new counter and the writer's key ID, writes the ciphertext and, in
+integrity mode, stores the MAC that the engine returned in the line's data
+MAC word. It also records the writer's key ID in the page's key ID line.
+The writer's key ID is the request's, and for a victim's write-back the
+owner key ID of its filter entry. Writes are WriteBacks with valid data,
+WriteUniques, dirty data captured from a snoop and victim write-backs, and
+each takes one increment. WriteData flagged invalid takes none. A partial
+WriteUnique first reads the line as above (a zero line at minor counter 0)
+and merges its bytes over it.
+
+A line therefore decrypts correctly only under the key ID it was written
+with. A read under another key ID returns wrong plaintext without an error
+in encrypt-only mode, and fails with a data MAC record in integrity mode.
+A full-mask WriteUnique reads nothing, so it can write a line under a new
+key ID.
+
+A minor counter of 127 cannot rise. A write that finds it at 127 is not
+done. It is recorded as a memory write failure of the line (class 8), so
+reads of the line return poison while that record is valid. A WriteUnique
+that finds its line at 127 fails as described in Poison and errors, and a
+WriteBack completes its handshake. A line can thus be written 127 times
+after its region's initialization, and once you clear the record, reads
+return the data of the 127th write. The major counter stays 0, because page
+re-encryption, which would raise it and let such a write go ahead, is not
+built in this release.
+
+No key ID, address and counter triple is encrypted twice between two
+resets. Every write uses a new minor counter, a write that is not done uses
+none, and an initialization raises the epoch that every counter contains.
+
+Metadata and the tree
+~~~~~~~~~~~~~~~~~~~~~
+
+Counters, MACs and key IDs live in the metadata area and are cached in the
+block. A metadata line in the cache is trusted. A leaf counter line, key ID
+line or node read from DRAM is trusted only after its MAC has been checked
+against its parent counter, which must be trusted first, so a walk checks
+from the top down and stops at the first cached ancestor or the root.
+Data MAC lines and leaf MAC lines have no MAC of their own, because a
+replayed MAC fails against the current counter.
+
+A leaf counter line or node whose parent counter is zero has not been
+written since its region was initialized. The block takes it as all zeros
+and trusted without reading DRAM, and it does the same for a key ID line
+whose leaf counter line is all zero. After an initialization no metadata of
+the region is read from DRAM until some of it has been written back.
+
+Metadata lines are written back when they are evicted from the cache and
+by a clean-and-invalidate. Writing back a leaf counter line or a node first
+raises its parent counter by one, and the line is then MACed under the new
+value. Between two resets no leaf counter line or node is therefore written
+to DRAM twice with a MAC under the same counter. The values of node and
+root counters depend on the order of evictions, which is free, so a test
+checks that each line in DRAM verifies against its parent rather than the
+values. The leaf counters, key
+IDs and data MACs in DRAM after a clean-and-invalidate follow from the
+writes alone.
+
+What the engine receives
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 16 18 16 18
+
+   * - Work
+     - Operation
+     - Key ID
+     - Address
+     - Counter
+     - Data
+   * - read of a data line from memory
+     - decrypt
+     - the requester's
+     - the line's physical address
+     - data counter
+     - the ciphertext
+   * - write of a data line
+     - encrypt
+     - the writer's
+     - the line's physical address
+     - data counter after the increment
+     - the plaintext
+   * - check or write-back of a leaf counter line
+     - MAC only
+     - TREE_KEYID
+     - the line's AXI address
+     - tree counter
+     - the leaf counter line
+   * - check or write-back of a node of level 1 to 6
+     - MAC only
+     - TREE_KEYID
+     - the line's AXI address
+     - tree counter
+     - the node with bits 511 to 448 zero
+   * - check or write-back of a node of level 7
+     - MAC only
+     - TREE_KEYID
+     - the line's AXI address
+     - level-7 counter
+     - the node with bits 511 to 448 zero
+   * - check or write-back of a key ID line
+     - MAC only
+     - TREE_KEYID
+     - the line's AXI address
+     - key ID line counter
+     - the key ID line with bits 511 to 448 zero
+
+The counter has 88 bits, composed from the most significant bit down.
+``epoch`` is the epoch of the region that the line belongs to.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Fields, most significant first
+     - Bits
+   * - data counter
+     - zero (1 bit), epoch (16), the page's major counter (64), the line's
+       minor counter (7)
+     - 87, 86 to 71, 70 to 7, 6 to 0
+   * - tree counter
+     - epoch (16), zero (16), parent counter (56)
+     - 87 to 72, 71 to 56, 55 to 0
+   * - level-7 counter
+     - zero (32), root counter (56)
+     - 87 to 56, 55 to 0
+   * - key ID line counter
+     - epoch (16), the low bits of the page's major counter (59), the sum
+       of the page's 64 minor counters (13)
+     - 87 to 72, 71 to 13, 12 to 0
+
+The MAC of a leaf counter line is stored in its leaf MAC line word, and the
+MAC of a node or key ID line in its own bits 511 to 448. A key ID line is
+MACed with the counters that its leaf counter line holds at that time.
+Every data write raises one minor counter, so the key ID line counter rises
+with every change of the line.
+
+Region initialization
+~~~~~~~~~~~~~~~~~~~~~
+
+You change a region's mode only by initializing it, which also wipes its
+contents. You write REGION_INIT with the region, the new mode and START
+set. Then:
+
+1. The write starts an initialization only when none is running and the
+   mode is not 3. Any other write to REGION_INIT is ignored. From the start
+   until the initialization ends, REGION_INIT bit 31 and STATUS.INIT_BUSY
+   read 1.
+2. If the region's epoch is 0xFFFF, the initialization is refused. It writes
+   an initialization refused record (class 11) and ends, and the region
+   keeps its mode, epoch, lock and contents. Otherwise the region becomes
+   initializing, which its bit in REGION_INIT_LO or REGION_INIT_HI shows.
+3. The block waits until no transaction, walk or metadata write-back of the
+   region is in flight.
+4. The purge back-invalidates every line of the region that the filter
+   lists, with SnpCleanInvalid to its holders, and drops the dirty data
+   they return. Victims of the region drop their dirty data too, and the
+   poison marks of the region's lines are cleared. The block then waits
+   again until no transaction, walk or metadata write-back of the region is
+   in flight, and drops the region's cached metadata (its data MAC, leaf
+   counter, leaf MAC and key ID lines and its nodes of levels 1 to 6)
+   without writing it back.
+5. The region's epoch rises by one. For an encrypted mode, the region's
+   level-6 node becomes all zero in the cache. The region becomes active in
+   its new mode, its REGION_LOCK bit clears, REGION_MODE shows the new mode,
+   and its initializing bit and INIT_BUSY clear.
+
+While a region is initializing, its requests get these outcomes and make no
+error record:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Outcome
+   * - ReadShared, ReadUnique, ReadOnce
+     - poisoned CompData
+   * - CleanUnique, WriteUnique
+     - Comp with ``err``, no WriteGo
+   * - WriteBack
+     - WriteGo or Comp as usual, and the WriteData is discarded
+   * - Evict
+     - Comp as usual
+
+After an initialization to encrypt-only or integrity mode every line of the
+region reads as zeros until it is written. After an initialization to
+plaintext, lines read what DRAM holds. An initialization keeps the error
+records, so a read that matches a valid memory write record still returns
+poison. Its time grows with the number of the region's lines cached in the
+cores and in the metadata cache, not with the region's size.
+
+The epoch saturates, so a region can be initialized 65,535 times after a
+reset. Only a reset reopens it after that.
+
+Locked regions and key IDs
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A key ID is locked down by a data MAC mismatch on a read under it when its
+KEYID_POLICY bit is set. It stays locked until you write 1 to its KEYID_LOCK
+bit. A region is locked down by the errors that the error table lists. It
+stays locked until it is initialized again.
+
+In a locked region a WriteBack completes with the normal handshake but its
+data is discarded, and so is dirty data from snoops and from victims of the
+region. No counter is taken and nothing of the region is written to DRAM.
+Every other request to the region is refused. A WriteBack under a locked key
+ID to a region that is not locked is written as usual.
+
+An initialization does not rebuild level-7 nodes or root counters. A region
+that was locked down because of a level-7 node or a root counter can
+therefore lock down again after its initialization, when the block next
+reads that node, and only a reset recovers it.
+
+Failures in memory protection
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The error table in Poison and errors gives the class and lockdown of each
+failure. These rules complete it:
+
+- A data MAC mismatch fails only the read that found it, and each later
+  read of the line checks again.
+- When a leaf counter line, key ID line or node fails its MAC check, every
+  request waiting on it fails and the line is not installed. A walk checks
+  from the top down, so when several lines on one path were changed, the
+  record names the highest of them. Requests that meet on the failing line
+  can produce more than one report, so the record's count is one or more.
+- A metadata read that fails twice on AXI fails the requests waiting on it,
+  without lockdown. The line is not installed, so the next request fetches
+  it again.
+
+Metadata clean-and-invalidate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Writing 1 to MD_CMD bit 0 starts a metadata clean-and-invalidate if none is
+running. It writes every dirty metadata line back to DRAM and empties the
+metadata cache. Each write-back raises a parent counter, so the command
+works up the tree and ends with every level in DRAM consistent with the
+root counters. MD_CMD bit 0 and STATUS.MD_CMD_BUSY read 1 until it ends.
+Requests that run meanwhile are served and can bring lines back into the
+cache, so for a complete clean you stop traffic and wait for STATUS.IDLE
+before you start it. Firmware runs it before the block is powered down.
+
+Because a cached metadata line is trusted, a change to DRAM is found only
+when the changed line is next read from DRAM. To test a DRAM fault, you
+write the data, run a clean-and-invalidate with no other traffic and wait
+for it to end, change DRAM through the memory model, and then access the
+line. Data lines are not cached in the block, so a change to a data line
+is found at its next read without the command.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change in DRAM
+     - Found at
+     - Class
+   * - data line, or a data line replayed with its data MAC (integrity
+       mode)
+     - the next read of the line
+     - data MAC (4)
+   * - data line (encrypt-only mode)
+     - never, the read returns wrong plaintext
+     - none
+   * - data MAC word (integrity mode)
+     - the next read of its line
+     - data MAC (4)
+   * - leaf counter line or leaf MAC word, or both replayed
+     - the next read or write of the page
+     - tree MAC (5)
+   * - key ID line
+     - the next write to the page
+     - tree MAC (5)
+   * - node, or a node replayed with the lines below it
+     - the next access below it
+     - tree MAC (5)
+
+Order where memory protection work meets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Where requests meet
+     - Outcome
+   * - one data line
+     - Requests are served one at a time in the line's order. Each write
+       raises the minor counter by one, and a read uses the counter of the
+       last write ordered before it
+   * - lines of one page (one leaf counter line and one key ID line)
+     - Counter operations complete in arrival order, and operations that
+       arrive in the same cycle in tracker index order. Each line has its
+       own minor counter and key ID field, so the values do not depend on
+       that order. The order of their crypto requests and memory writes is
+       free
+   * - lines of different pages
+     - Counter operations proceed independently, in any order
+   * - lines of one data MAC line, pages of one leaf MAC line, children of
+       one node
+     - Each update changes only its own word or counter. The order is free
+   * - one metadata line needed by several requests
+     - The line is fetched and checked once. Every waiting request gets the
+       same outcome, and on a failure each of them fails
+   * - one metadata line written back again
+     - The second write is issued only after the first one's BRESP, as the
+       AXI write order gives
+   * - the crypto engine
+     - One request per cycle. Which request goes first is free
+   * - a region initialization and requests to the region
+     - A request ordered before the region became initializing is served
+       in the old mode, and the initialization waits for it. A request that
+       arrives within a few cycles of the START write can fall on either
+       side, so a test must accept both outcomes
+   * - a region initialization and a clean-and-invalidate
+     - Both can run at the same time, in any order
+   * - a lockdown and requests in flight
+     - A request ordered before the lockdown is served or fails by its own
+       checks. A request ordered after it is refused, or served as a locked
+       region's WriteBack or Evict
 
 APB4 slave and interrupt
 ------------------------
@@ -784,7 +1456,11 @@ reserved bits read 0.
      - STATUS
      - RO
      - 0
-     - [0] INIT_DONE, [1] IDLE (no operation in flight), [2] IRQ
+     - [0] INIT_DONE, [1] IDLE (no request, snoop, memory access, walk,
+       metadata write-back, initialization or clean-and-invalidate in
+       flight), [2] IRQ, [3] INIT_BUSY (a region initialization is
+       running), [4] MD_CMD_BUSY (a metadata clean-and-invalidate is
+       running)
    * - 0x00C
      - CTRL
      - RW
@@ -846,18 +1522,55 @@ reserved bits read 0.
      - REGION_LOCK_LO, REGION_LOCK_HI
      - RO
      - 0
-     - regions 31 to 0 and 63 to 32 locked down
+     - regions 31 to 0 and 63 to 32 locked down. A bit clears when the
+       region's initialization completes
    * - 0x050, 0x054
      - KEYID_POLICY_LO, KEYID_POLICY_HI
      - RW
      - 0
      - a data MAC error locks down the key ID
-   * - 0x100 + 4w (w = 0 to 3)
-     - REGION_MODE_w
+   * - 0x058
+     - REGION_INIT
      - RW
      - 0
+     - [5:0] REGION, [9:8] MODE, [31] START. Writing START as 1 starts an
+       initialization of REGION in MODE when none is running and MODE is
+       not 3, and any other write is ignored. Reads return the REGION and
+       MODE of the last initialization started, and in [31] whether an
+       initialization is running
+   * - 0x05C
+     - MD_CMD
+     - RW
+     - 0
+     - [0] CLEAN_INV. Writing 1 starts a metadata clean-and-invalidate when
+       none is running. Reads 1 while one runs
+   * - 0x100 + 4w (w = 0 to 3)
+     - REGION_MODE_w
+     - RO
+     - 0
      - two bits per region, region 16w + i at bits [2i+1:2i]: 0 plaintext,
-       1 encrypt-only, 2 integrity. A write of 3 keeps the old value
+       1 encrypt-only, 2 integrity. The mode in force, which changes when
+       an initialization of the region completes
+   * - 0x110, 0x114
+     - REGION_INIT_LO, REGION_INIT_HI
+     - RO
+     - 0
+     - regions 31 to 0 and 63 to 32 initializing
+   * - 0x200 + 4r (r = 0 to 63)
+     - EPOCH_r
+     - RO
+     - 0
+     - [15:0] epoch of region ``r``
+   * - 0x300 + 8n (n = 0 to 7)
+     - ROOT_LO_n
+     - RO
+     - 0
+     - [31:0] root counter ``n`` bits 31 to 0
+   * - 0x304 + 8n
+     - ROOT_HI_n
+     - RO
+     - 0
+     - [23:0] root counter ``n`` bits 55 to 32
    * - 0x400 + 16n (n = 0 to 15)
      - ERR_INFO_n
      - RW1C
@@ -882,8 +1595,27 @@ reserved bits read 0.
 
 Error classes are 1 correctable, 2 filter uncorrectable, 3 metadata
 uncorrectable, 4 data MAC, 5 tree MAC, 6 ownership, 7 memory read, 8 memory
-write, 9 snoop timeout and 10 protocol.
+write, 9 snoop timeout, 10 protocol and 11 initialization refused.
 
-Region modes are stored and read back in this release. A region always
-behaves as plaintext, because region initialization, the counters and the
-crypto path are not built yet.
+Not in this release
+-------------------
+
+These parts of the design are not built in this release:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - What this release does instead
+   * - page re-encryption
+     - the major counter stays 0, and a write that finds its minor counter
+       at 127 is not done and is recorded
+   * - the recovery sequence
+     - an uncorrectable filter entry is recorded and the entry is dropped
+   * - the table of poisoned lines
+     - a poisoned line keeps its mark in its filter entry, which loses it
+       when the entry is chosen as a victim, and a victim whose
+       back-invalidation times out is recorded and its data dropped
+   * - event counters
+     - requests refused for locks or initialization are not counted, and
+       only CE_COUNT and ERR_OVERFLOW count errors
