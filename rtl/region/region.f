@@ -1,0 +1,2 @@
+nhn_mp_state.sv
+nhn_region_init.sv
