@@ -25,9 +25,29 @@ def find_test(name):
     return None, None
 
 
+def locate(copy, row):
+    """Return the file and line index that hold a mutant's old text."""
+    target = copy / row["file"]
+    if target.exists():
+        lines = target.read_text().splitlines()
+        number = int(row["line"]) - 1
+        if number < len(lines) and lines[number].strip() == row["old"]:
+            return target, number
+    places = []
+    files = [target] if target.exists() else []
+    files += sorted(p for p in target.parent.glob("*.sv") if p != target)
+    for path in files:
+        for index, text in enumerate(path.read_text().splitlines()):
+            if text.strip() == row["old"]:
+                places.append((path, index))
+        if path == target and places:
+            break
+    return places[0] if len(places) == 1 else (None, None)
+
+
 def prove_equivalent(row, copy):
     """Try to prove a surviving mutant's module equal to the original one."""
-    top = pathlib.Path(row["file"]).stem
+    top = pathlib.Path(row.get("where", row["file"]).split(":")[0]).stem
     script = copy / "equiv.eqy"
     sections = []
     for name, tree in (("gold", ROOT), ("gate", copy)):
@@ -51,12 +71,15 @@ def run_mutant(row, work, time_limit):
         elif source.exists():
             shutil.copy2(source, copy / name)
 
-    # Apply the change on its line, which must still hold the old text
-    target = copy / row["file"]
-    lines = target.read_text().splitlines(keepends=True)
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
+    # Apply the change on its line, which must still hold the old text. Edits
+    # above a drawn line move it, so a line that no longer holds the text is
+    # looked up by its text, first in its file and then in the other files of
+    # its folder, and taken only where that text stands exactly once.
+    target, number = locate(copy, row)
+    if target is None:
         return row, "line gone", ""
+    lines = target.read_text().splitlines(keepends=True)
+    row["where"] = f"{target.relative_to(copy)}:{number + 1}"
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
@@ -117,7 +140,10 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             row, verdict, detail = future.result()
             outcomes[row["id"]] = verdict
-            print(f"mutant {row['id']:>3} {verdict:<14} {row['file']}:{row['line']} by {row['test']}", flush=True)
+            moved = row.get("where", f"{row['file']}:{row['line']}")
+            note = "" if moved == f"{row['file']}:{row['line']}" else f" (now at {moved})"
+            print(f"mutant {row['id']:>3} {verdict:<14} {row['file']}:{row['line']}{note} by {row['test']}",
+                  flush=True)
             if detail:
                 print("    " + detail.replace("\n", "\n    "), flush=True)
 
