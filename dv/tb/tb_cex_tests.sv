@@ -1,19 +1,1557 @@
 // Protocol model counterexample sequences
 
+// Run one statement, or read one value, on the core model that c names
+`define CEX_ON_CORE(c, what) \
+  case (c) \
+    0: tb_top.gen_core[0].u_bfm.what; \
+    1: tb_top.gen_core[1].u_bfm.what; \
+    2: tb_top.gen_core[2].u_bfm.what; \
+    default: tb_top.gen_core[3].u_bfm.what; \
+  endcase
+
+`define CEX_FROM_CORE(c, lhs, what) \
+  case (c) \
+    0: lhs = tb_top.gen_core[0].u_bfm.what; \
+    1: lhs = tb_top.gen_core[1].u_bfm.what; \
+    2: lhs = tb_top.gen_core[2].u_bfm.what; \
+    default: lhs = tb_top.gen_core[3].u_bfm.what; \
+  endcase
+
+`ifndef NHN_TB_SF_RAM0
+`define NHN_TB_SF_RAM0 tb_top.dut.u_sf.g_bank[0].u_ram
+`endif
+
 module tb_cex_tests;
   import nhn_pkg::*;
   import tb_pkg::*;
 
+  localparam int None = -1;
+  localparam int unsigned Timeout = 64;
+  localparam int unsigned CacheSets = 8;
+  localparam int unsigned CacheWays = 4;
+
   // Tests of this module
-  string known[$] = '{};
+  string known[$] = '{
+      "cex_victim_late_snoop",
+      "cex_slow_forward",
+      "cex_victim_timeout",
+      "cex_readonce_store",
+      "cex_wu_timeout",
+      "cex_fwd_resp_lost",
+      "cex_recovery_victim_timeout",
+      "cex_cleanunique_timeout",
+      "cex_readonce_data_lost",
+      "cex_wu_data_lost",
+      "cex_readonce_wb_buffer",
+      "cex_recovery_cleanunique",
+      "cex_evict_before_compack",
+      "cex_recovery_evict_saturated",
+      "cex_recovery_drain_timeout",
+      "cex_victims_all_silent",
+      "cex_cleanunique_after_drop",
+      "cex_poison_removal_order",
+      "cex_slow_owner_credits",
+      "cex_recovery_late_writedata",
+      "cex_snoop_beyond_timeout",
+      "cex_recovery_flushdone_order",
+      "cex_victim_page_lock",
+      "cex_park_retire_same_cycle",
+      "cex_woken_waiter_parks",
+      "cex_writeback_way_inherit"
+  };
 
   function automatic bit has(input string name);
     return name inside {known};
   endfunction
 
-  task automatic run(input string name);
-    tb_top.wait_ready();
-    tb_error({"no sequence for test ", name});
+  // Snoops answered here instead of by the core model, and how a flush
+  // delays its write data
+  bit by_hand[NumCores];
+  bit auto_answer[NumCores];
+  int unsigned flush_data_delay[NumCores];
+  int unsigned flushes_done[NumCores];
+
+  // Short names for the shared helpers
+  task automatic request(input int unsigned a, input req_op_e op, input line_addr_t addr,
+                         output tb_result_t r);
+    tb_top.agent_req(a, op, addr, '0, '0, 0, r);
   endtask
 
+  task automatic write_unique(input int unsigned a, input line_addr_t addr, input byte_mask_t mask,
+                              input line_data_t data, output tb_result_t r);
+    tb_top.agent_req(a, ReqWriteUnique, addr, mask, data, 0, r);
+  endtask
+
+  function automatic int unsigned snoop_mark();
+    return tb_top.snoop_log.size();
+  endfunction
+
+  function automatic int unsigned rd_count(line_addr_t a);
+    return tb_top.u_mem.rd_count.exists(a) ? tb_top.u_mem.rd_count[a] : 0;
+  endfunction
+
+  function automatic int unsigned wr_count(line_addr_t a);
+    return tb_top.u_mem.wr_count.exists(a) ? tb_top.u_mem.wr_count[a] : 0;
+  endfunction
+
+  function automatic line_data_t core_data(int unsigned c, line_addr_t a);
+    line_data_t d;
+    `CEX_FROM_CORE(c, d, data_of(a))
+    return d;
+  endfunction
+
+  // Count the snoops of one kind to one core for a line since a mark
+  function automatic int unsigned snoops_of(int unsigned mark, int unsigned core, line_addr_t addr,
+                                            snp_op_e op);
+    int unsigned n = 0;
+    for (int i = mark; i < tb_top.snoop_log.size(); i++) begin
+      if (tb_top.snoop_log[i].core == core && tb_top.snoop_log[i].addr == addr &&
+          tb_top.snoop_log[i].op == op)
+        n++;
+    end
+    return n;
+  endfunction
+
+  function automatic int unsigned set_snoops(int unsigned mark, sf_set_t set, snp_op_e op);
+    int unsigned n = 0;
+    for (int i = mark; i < tb_top.snoop_log.size(); i++) begin
+      if (line_set(tb_top.snoop_log[i].addr) == set && tb_top.snoop_log[i].op == op) n++;
+    end
+    return n;
+  endfunction
+
+  function automatic int unsigned flush_snoops(int unsigned mark, int unsigned core);
+    int unsigned n = 0;
+    for (int i = mark; i < tb_top.snoop_log.size(); i++) begin
+      if (tb_top.snoop_log[i].core == core && tb_top.snoop_log[i].op == SnpFlushAll) n++;
+    end
+    return n;
+  endfunction
+
+  function automatic int unsigned retries_to(int unsigned port, txn_id_t txn, longint unsigned t0);
+    int unsigned n = 0;
+    foreach (tb_top.grant_log[i]) begin
+      if (tb_top.grant_log[i].t >= t0 && tb_top.grant_log[i].port == port &&
+          tb_top.grant_log[i].msg.op == HrspRetry && tb_top.grant_log[i].msg.txn_id == txn)
+        n++;
+    end
+    return n;
+  endfunction
+
+  // Snoop timeout and interrupt for the timeout cases
+  task automatic short_timeout();
+    tb_top.u_apb.write(RegSnpTimeout, Timeout);
+    tb_top.u_apb.write(RegIrqEnable, 32'(1 << ErrSnpTimeout));
+  endtask
+
+  // Switch a core between its own snoop answers and the answers given here
+  function automatic void hand_snoops(int unsigned c, bit on);
+    by_hand[c] = on;
+    tb_top.core_snoop_knobs(c, on, 0, 0);
+  endfunction
+
+  // Wait for the next snoop of a core that answers by hand and take it
+  task automatic take_snoop(input int unsigned c, input snp_op_e op, input line_addr_t addr,
+                            input int unsigned limit, output snp_msg_t sn, output bit ok);
+    int unsigned n;
+    ok = 0;
+    sn = '0;
+    for (int unsigned i = 0; i < limit; i++) begin
+      `CEX_FROM_CORE(c, n, snoop_jobs.size())
+      if (n != 0) begin
+        `CEX_FROM_CORE(c, sn, snoop_jobs[0].msg)
+        `CEX_ON_CORE(c, snoop_jobs.delete(0))
+        ok = 1;
+        break;
+      end
+      @(posedge tb_top.clk);
+    end
+    tb_check(ok, $sformatf("no snoop reached core %0d within %0d cycles", c, limit));
+    if (ok) begin
+      tb_check(sn.op == op && sn.addr == addr, $sformatf(
+               "core %0d got %s %h, expected %s %h", c, snp_name(sn.op), sn.addr, snp_name(op), addr
+               ));
+    end
+  endtask
+
+  // Answer a snoop as the core model would, leaving out the response or the
+  // data where a case loses them on the way back
+  function automatic void answer(int unsigned c, snp_msg_t sn, bit send_resp, bit send_data);
+    int w;
+    int unsigned s;
+    bit held = 0;
+    bit in_wb = 0;
+    bit taken = 1;
+    bit dirty;
+    bit fwd = 0;
+    cache_state_e st;
+    cache_state_e final_state = StateI;
+    line_data_t d = '0;
+    arsp_msg_t r;
+
+    `CEX_FROM_CORE(c, w, find_way(sn.addr))
+    `CEX_FROM_CORE(c, s, cache_set(sn.addr))
+    st = tb_top.core_state(c, sn.addr);
+    if (st != StateI) begin
+      held = 1;
+      `CEX_FROM_CORE(c, d, data_of(sn.addr))
+    end else begin
+      `CEX_FROM_CORE(c, in_wb, wb_buf.exists(sn.addr))
+      if (in_wb) begin
+        `CEX_FROM_CORE(c, taken, wb_buf[sn.addr].taken)
+      end
+      if (in_wb && !taken) begin
+        held = 1;
+        st   = StateM;
+        `CEX_FROM_CORE(c, d, wb_buf[sn.addr].data)
+      end else begin
+        in_wb = 0;
+      end
+    end
+    dirty = st == StateM;
+    if (held) begin
+      case (sn.op)
+        SnpShared: begin
+          final_state = StateS;
+          fwd = 1;
+        end
+        SnpUnique: fwd = 1;
+        SnpOnce: begin
+          final_state = st;
+          fwd = 1;
+        end
+        SnpCleanInvalid: fwd = dirty;
+        default: ;
+      endcase
+      if (in_wb) begin
+        if (sn.op != SnpOnce) begin
+          `CEX_ON_CORE(c, wb_buf[sn.addr].taken = 1)
+        end
+      end else if (final_state != st) begin
+        `CEX_ON_CORE(c, set_state(s, w, final_state))
+      end
+    end
+    tb_info($sformatf(
+            "core %0d: %s %h by hand, %s -> %s%0s%0s",
+            c,
+            snp_name(
+                sn.op
+            ),
+            sn.addr,
+            state_name(
+                st
+            ),
+            state_name(
+                final_state
+            ),
+            (fwd && !send_data) ? ", SnpData lost" : "",
+            send_resp ? "" : ", SnpResp lost"
+            ));
+    r = '0;
+    r.op = ArspSnpResp;
+    r.trk = sn.trk;
+    r.gen = sn.gen;
+    r.state = held ? final_state : StateI;
+    r.fwd = fwd;
+    r.dirty = fwd & dirty;
+    if (fwd && send_data) begin
+      `CEX_ON_CORE(c, u_link.send_line(AdatSnpData, sn.trk, sn.gen, 1'b1, final_state, dirty, d))
+    end
+    if (send_resp) begin
+      `CEX_ON_CORE(c, u_link.send_arsp(r))
+    end
+  endfunction
+
+  // SnpFlushAll: write back dirty lines and evict clean ones, drop a clean
+  // line that has the core's own request outstanding, and send FlushDone once
+  // every WriteBack's data has gone out and every Evict has its Comp
+  task automatic flush_by_hand(input int unsigned c, input snp_msg_t sn);
+    txn_id_t ids[$];
+    int unsigned saved_credits = 0;
+    arsp_msg_t r;
+    tb_info($sformatf("core %0d: SnpFlushAll by hand", c));
+    if (flush_data_delay[c] != 0) begin
+      `CEX_FROM_CORE(c, saved_credits, u_link.adat_cred)
+      `CEX_ON_CORE(c, u_link.adat_cred = 0)
+    end
+    for (int s = 0; s < CacheSets; s++) begin
+      for (int w = 0; w < CacheWays; w++) begin
+        cache_state_e st;
+        bit pend;
+        txn_id_t id;
+        `CEX_FROM_CORE(c, st, cache[s][w].state)
+        `CEX_FROM_CORE(c, pend, cache[s][w].pend)
+        if (st == StateI) continue;
+        if (pend) begin
+          `CEX_ON_CORE(c, set_state(s, w, StateI))
+          continue;
+        end
+        `CEX_FROM_CORE(c, id, give_up(s, w))
+        ids.push_back(id);
+      end
+    end
+    forever begin
+      bit open = 0;
+      foreach (ids[i]) begin
+        bit e;
+        `CEX_FROM_CORE(c, e, txns.exists(ids[i]))
+        open |= e;
+      end
+      if (!open) break;
+      @(posedge tb_top.clk);
+    end
+    r = '0;
+    r.op = ArspFlushDone;
+    r.trk = sn.trk;
+    r.gen = sn.gen;
+    `CEX_ON_CORE(c, u_link.send_arsp(r))
+    flushes_done[c]++;
+    if (flush_data_delay[c] != 0) begin
+      tb_info($sformatf(
+              "core %0d: FlushDone sent, write data held for %0d cycles", c, flush_data_delay[c]));
+      tb_top.wait_cycles(flush_data_delay[c]);
+      `CEX_ON_CORE(c, u_link.adat_cred += saved_credits)
+    end
+  endtask
+
+  // Answer every snoop of the cores that are set to answer here
+  initial begin
+    forever begin
+      @(posedge tb_top.clk);
+      for (int c = 0; c < NumCores; c++) begin
+        int unsigned n;
+        if (!auto_answer[c]) continue;
+        `CEX_FROM_CORE(c, n, snoop_jobs.size())
+        while (n != 0) begin
+          snp_msg_t sn;
+          `CEX_FROM_CORE(c, sn, snoop_jobs[0].msg)
+          `CEX_ON_CORE(c, snoop_jobs.delete(0))
+          if (sn.op == SnpFlushAll) begin
+            automatic int unsigned core = c;
+            automatic snp_msg_t flush = sn;
+            fork
+              flush_by_hand(core, flush);
+            join_none
+          end else begin
+            answer(c, sn, 1, 1);
+          end
+          n--;
+        end
+      end
+    end
+  end
+
+  function automatic void auto_snoops(int unsigned c, bit on);
+    hand_snoops(c, on);
+    auto_answer[c] = on;
+  endfunction
+
+  // Fill count ways of a set from one core and keep their trackers busy by
+  // holding the core's CompAcks until release_acks
+  task automatic fill_busy(input int unsigned c, input sf_set_t set, input int unsigned first_tag,
+                           input int unsigned count, output line_addr_t lines[$]);
+    tb_result_t rs[$];
+    lines.delete();
+    for (int unsigned t = 0; t < count; t++) lines.push_back(set_line(set, first_tag + t));
+    tb_top.core_response_hold(c, 1);
+    foreach (lines[i]) begin
+      tb_result_t r;
+      request(c, ReqReadShared, lines[i], r);
+      tb_check(r.done && r.got_data && !r.poison, $sformatf(
+               "fill of %h from core %0d failed", lines[i], c));
+    end
+    tb_info($sformatf("core %0d holds %0d lines of set %h with CompAck held", c, count, set));
+  endtask
+
+  function automatic void release_acks(int unsigned c);
+    tb_top.core_response_hold(c, 0);
+  endfunction
+
+  // Make one entry of a set uncorrectable: two bits of the first way's code
+  task automatic break_set(input sf_set_t set);
+    tb_check(set_bank(set) == '0, "break_set: the test must use a set of bank 0");
+    tb_info($sformatf("uncorrectable entry written into set %h", set));
+    `NHN_TB_SF_RAM0.flip_bit(set >> SfBankW, 0);
+    // The RAM model keeps only the last flip of a time step
+    #0;
+    `NHN_TB_SF_RAM0.flip_bit(set >> SfBankW, 1);
+    #0;
+  endtask
+
+  // Check that one record of a class names a line of a set
+  task automatic expect_set_record(input err_class_e cls, input sf_set_t set);
+    bit found = 0;
+    for (int n = 0; n < NumErrRecords; n++) begin
+      logic [31:0] info;
+      logic [31:0] lo;
+      logic [31:0] hi;
+      tb_top.u_apb.read(RegErrInfo0 + ErrRecordStride * n, info);
+      if (!info[0] || info[7:4] != cls) continue;
+      tb_top.u_apb.read(RegErrInfo0 + ErrRecordStride * n + 4, lo);
+      tb_top.u_apb.read(RegErrInfo0 + ErrRecordStride * n + 8, hi);
+      if (line_set({hi[3:0], lo[31:6]}) == set) found = 1;
+    end
+    tb_check(found, $sformatf("no record of class %0d for set %h", cls, set));
+  endtask
+
+  // Wait for a request started in another process
+  task automatic wait_done(input string name, ref tb_result_t r, input int unsigned limit);
+    for (int unsigned i = 0; i < limit && !r.done; i++) @(posedge tb_top.clk);
+    tb_check(r.done, $sformatf("%s: no answer within %0d cycles", name, limit));
+  endtask
+
+  task automatic finish_traffic();
+    for (int c = 0; c < NumCores; c++) begin
+      if (auto_answer[c]) auto_snoops(c, 0);
+      else if (by_hand[c]) hand_snoops(c, 0);
+    end
+    tb_top.u_tests.finish_traffic();
+  endtask
+
+  // M1: the back-invalidation of A is taken only after the new owner of the
+  // way has its data
+  task automatic test_victim_late_snoop();
+    tb_result_t r;
+    sf_set_t set = sf_set_t'(12'h1A4);
+    line_addr_t a = set_line(set, 1);
+    line_addr_t b = set_line(set, 2);
+    line_addr_t fill[$];
+    int unsigned mark;
+    int unsigned rd0;
+
+    fill_busy(3, set, 16, SfWays - 1, fill);
+    request(1, ReqReadShared, a, r);
+    tb_top.u_tests.expect_result("M1 core 1 ReadShared A", r, 1, 0, StateE);
+    hand_snoops(1, 1);
+    tb_top.clear_logs();
+    tb_top.log_enable = 1;
+    mark = snoop_mark();
+    tb_info("M1: core 2 ReadShared B evicts A, core 1 holds the SnpCleanInvalid");
+    request(2, ReqReadShared, b, r);
+    tb_top.u_tests.expect_result("M1 core 2 ReadShared B", r, 1, 0, StateE);
+    tb_check(snoops_of(mark, 1, a, SnpCleanInvalid) == 1,
+             "M1: no SnpCleanInvalid of A to core 1 before core 2 had its data");
+    begin
+      snp_msg_t sn;
+      bit ok;
+      take_snoop(1, SnpCleanInvalid, a, 100, sn, ok);
+      if (ok) answer(1, sn, 1, 1);
+    end
+    tb_top.wait_cycles(100);
+    begin
+      int unsigned answers = 0;
+      bit clean_i = 1;
+      foreach (tb_top.arsp_log[i]) begin
+        if (tb_top.arsp_log[i].port != 1) continue;
+        answers++;
+        clean_i &= tb_top.arsp_log[i].msg.op == ArspSnpResp &&
+            tb_top.arsp_log[i].msg.state == StateI && !tb_top.arsp_log[i].msg.fwd;
+      end
+      tb_check(answers == 1 && clean_i, "M1: core 1 did not answer SnpResp I");
+    end
+    tb_top.u_tests.expect_state("M1", 1, a, StateI);
+    tb_top.log_enable = 0;
+    hand_snoops(1, 0);
+    release_acks(3);
+    tb_top.quiesce(5000);
+
+    tb_info("M1: a later ReadShared A is served from memory");
+    mark = snoop_mark();
+    rd0  = rd_count(a);
+    request(0, ReqReadShared, a, r);
+    tb_top.u_tests.expect_result("M1 core 0 ReadShared A", r, 1, 0, StateE);
+    tb_check(snoops_of(mark, 1, a, SnpCleanInvalid) + snoops_of(mark, 1, a, SnpShared) == 0,
+             "M1: the later ReadShared A snooped core 1");
+    tb_check(rd_count(a) == rd0 + 1, "M1: the later ReadShared A did not read memory");
+    tb_top.check_records();
+    finish_traffic();
+  endtask
+
+  // M2: a forward whose owner is slow to take the SnpUnique
+  task automatic test_slow_forward();
+    for (int dirty = 0; dirty < 2; dirty++) begin
+      tb_result_t  r;
+      line_addr_t  a = line_addr_t'(30'h0051_0000 + dirty * 64 + 3);
+      line_data_t  d;
+      int unsigned mark;
+      tb_info($sformatf(
+              "M2: core 1 holds A %0s, core 2 ReadUnique A, core 1 slow", dirty ? "dirty" : "clean"
+              ));
+      tb_top.u_tests.make_unique(a, 1, dirty);
+      d = core_data(1, a);
+      tb_top.core_snoop_knobs(1, 1, 0, 0);
+      mark = snoop_mark();
+      fork
+        request(2, ReqReadUnique, a, r);
+        begin
+          tb_top.u_tests.wait_snoop(mark, 1, a, SnpUnique, 2000);
+          tb_top.wait_cycles(200);
+          tb_top.core_snoop_knobs(1, 0, 0, 0);
+        end
+      join
+      tb_top.u_tests.expect_result("M2 ReadUnique", r, 1, 0, dirty ? StateM : StateE);
+      tb_check(r.data == d, "M2: the requester did not get the owner's line");
+      tb_top.u_tests.expect_snoops("M2", mark, a, '{None, int'(SnpUnique), None, None});
+      tb_top.u_tests.expect_state("M2", 1, a, StateI);
+    end
+    finish_traffic();
+  endtask
+
+  // M3: a back-invalidation whose response is lost, so the line enters the
+  // table of poisoned lines with its silent holder listed. The table is not
+  // built yet, and this case fails until it is.
+  task automatic test_victim_timeout();
+    tb_result_t r;
+    sf_set_t set = sf_set_t'(12'h2B0);
+    line_addr_t a = set_line(set, 1);
+    line_addr_t b = set_line(set, 2);
+    line_addr_t fill[$];
+    int unsigned mark;
+
+    short_timeout();
+    fill_busy(3, set, 16, SfWays - 1, fill);
+    request(1, ReqReadShared, a, r);
+    tb_top.u_tests.expect_result("M3 core 1 ReadShared A", r, 1, 0, StateE);
+    hand_snoops(1, 1);
+    tb_ref_pkg::poison_allowed[a] = 1;
+    tb_info("M3: core 2 ReadShared B evicts A, core 1's SnpResp is lost");
+    fork
+      request(2, ReqReadShared, b, r);
+      begin
+        snp_msg_t sn;
+        bit ok;
+        take_snoop(1, SnpCleanInvalid, a, 2000, sn, ok);
+        if (ok) answer(1, sn, 0, 1);
+      end
+    join
+    tb_top.u_tests.expect_result("M3 core 2 ReadShared B", r, 1, 0, StateE);
+    hand_snoops(1, 0);
+    tb_top.wait_cycles(4 * Timeout);
+    release_acks(3);
+    tb_top.quiesce(5000);
+    tb_ref_pkg::expect_record(ErrSnpTimeout, a, '0, '0, 0);
+    tb_top.check_records();
+
+    tb_info("M3: reads of A are poisoned, and A's table entry still lists core 1");
+    tb_ref_pkg::poison_required[a] = 1;
+    mark = snoop_mark();
+    request(0, ReqReadShared, a, r);
+    tb_check(r.done && r.got_data && r.poison,
+             "M3: ReadShared A after the lost response not poisoned");
+    tb_check(snoops_of(mark, 1, a, SnpShared) == 1,
+             "M3: ReadShared A did not snoop core 1, which the table lists");
+    request(PortDma, ReqReadOnce, a, r);
+    tb_check(r.done && r.got_data && r.poison,
+             "M3: ReadOnce A after the lost response not poisoned");
+
+    tb_info("M3: a full-line write of A ends the poison");
+    write_unique(PortDebug, a, '1, random_line(), r);
+    tb_top.u_tests.expect_result("M3 full WriteUnique A", r, 0, 1, StateI);
+    tb_ref_pkg::poison_required.delete(a);
+    tb_ref_pkg::poison_allowed.delete(a);
+    request(0, ReqReadShared, a, r);
+    tb_check(r.done && r.got_data && !r.poison, "M3: read after the full-line write poisoned");
+    finish_traffic();
+  endtask
+
+  // M4: the owner stores right after forwarding a SnpOnce
+  task automatic test_readonce_store();
+    tb_result_t r;
+    line_addr_t a = line_addr_t'(30'h0052_0011);
+    line_data_t d;
+    int unsigned mark;
+    snp_msg_t sn;
+    bit ok;
+
+    tb_top.u_tests.make_unique(a, 1, 0);
+    d = core_data(1, a);
+    hand_snoops(1, 1);
+    mark = snoop_mark();
+    tb_info("M4: core 0 ReadOnce A, core 1 forwards and stores at once");
+    r.done = 0;
+    fork
+      request(0, ReqReadOnce, a, r);
+    join_none
+    take_snoop(1, SnpOnce, a, 2000, sn, ok);
+    if (ok) begin
+      tb_result_t rs;
+      answer(1, sn, 1, 1);
+      tb_top.core_store(1, a, rs);
+    end
+    wait_done("M4 ReadOnce", r, 2000);
+    tb_top.u_tests.expect_result("M4 ReadOnce", r, 1, 0, StateI);
+    tb_check(r.data == d, "M4: ReadOnce did not return the owner's line from before its store");
+    tb_check(core_data(1, a) != d, "M4: the store did not change the line");
+    tb_top.u_tests.expect_snoops("M4", mark, a, '{None, int'(SnpOnce), None, None});
+    tb_top.u_tests.expect_state("M4", 1, a, StateM);
+    hand_snoops(1, 0);
+    finish_traffic();
+  endtask
+
+  // M5: a WriteUnique whose SnpCleanInvalid response is lost
+  task automatic test_wu_timeout();
+    tb_result_t  r;
+    line_addr_t  a = line_addr_t'(30'h0053_0021);
+    int unsigned wr0;
+    int unsigned mark;
+
+    short_timeout();
+    tb_top.u_tests.make_unique(a, 1, 0);
+    hand_snoops(1, 1);
+    tb_ref_pkg::poison_allowed[a] = 1;
+    wr0 = wr_count(a);
+    tb_info("M5: core 0 WriteUnique A with a partial mask, core 1's SnpResp is lost");
+    fork
+      write_unique(0, a, 64'h0000_FFFF_0000_00F0, random_line(), r);
+      begin
+        snp_msg_t sn;
+        bit ok;
+        take_snoop(1, SnpCleanInvalid, a, 2000, sn, ok);
+        if (ok) answer(1, sn, 0, 1);
+      end
+    join
+    tb_check(r.done && r.got_writego, "M5: no WriteGo");
+    tb_check(r.got_comp && r.err, "M5: the WriteUnique did not end with Comp and err");
+    tb_top.wait_cycles(200);
+    tb_check(wr_count(a) == wr0, "M5: the failed WriteUnique wrote memory");
+    tb_ref_pkg::expect_record(ErrSnpTimeout, a, tb_top.agent_keyid(0), 0);
+    hand_snoops(1, 0);
+
+    tb_info("M5: A is poisoned");
+    tb_ref_pkg::poison_required[a] = 1;
+    request(2, ReqReadShared, a, r);
+    tb_check(r.done && r.got_data && r.poison, "M5: a read of A is not poisoned");
+    request(PortDma, ReqReadOnce, a, r);
+    tb_check(r.done && r.got_data && r.poison, "M5: a ReadOnce of A is not poisoned");
+    write_unique(PortDma, a, '1, random_line(), r);
+    tb_top.u_tests.expect_result("M5 full WriteUnique", r, 0, 1, StateI);
+    tb_ref_pkg::poison_required.delete(a);
+    tb_ref_pkg::poison_allowed.delete(a);
+    mark = snoop_mark();
+    request(3, ReqReadShared, a, r);
+    tb_check(r.done && r.got_data && !r.poison, "M5: read after the full-line write poisoned");
+    tb_top.check_records();
+    finish_traffic();
+  endtask
+
+  // M6: the owner's SnpData arrives and its SnpResp is lost
+  task automatic test_fwd_resp_lost();
+    tb_result_t  r;
+    line_addr_t  a = line_addr_t'(30'h0054_0031);
+    line_data_t  d;
+    int unsigned mark;
+
+    short_timeout();
+    tb_top.u_tests.make_unique(a, 1, 0);
+    d = core_data(1, a);
+    hand_snoops(1, 1);
+    tb_info("M6: core 0 ReadShared A, core 1 forwards, its SnpResp is lost");
+    fork
+      request(0, ReqReadShared, a, r);
+      begin
+        snp_msg_t sn;
+        bit ok;
+        take_snoop(1, SnpShared, a, 2000, sn, ok);
+        if (ok) answer(1, sn, 0, 1);
+      end
+    join
+    tb_top.u_tests.expect_result("M6 ReadShared", r, 1, 0, StateS);
+    tb_check(r.data == d, "M6: the requester did not get the owner's line");
+    tb_top.wait_cycles(4 * Timeout);
+    hand_snoops(1, 0);
+    tb_ref_pkg::expect_record(ErrSnpTimeout, a, tb_top.agent_keyid(0), 0);
+    tb_top.quiesce(2000);
+    tb_top.check_records();
+
+    tb_info("M6: A is not poisoned, and both sharers stay listed");
+    request(PortDma, ReqReadOnce, a, r);
+    tb_top.u_tests.expect_result("M6 later ReadOnce", r, 1, 0, StateI);
+    mark = snoop_mark();
+    write_unique(PortDebug, a, '1, random_line(), r);
+    tb_top.u_tests.expect_result("M6 full WriteUnique", r, 0, 1, StateI);
+    tb_top.u_tests.expect_snoops("M6 full WriteUnique", mark, a,
+                                 '{int'(SnpInvalidate), int'(SnpInvalidate), None, None});
+    finish_traffic();
+  endtask
+
+  // Recovery from an uncorrectable entry found behind a victim (M7), or
+  // with the victim's response lost during the drain (M15). The recovery
+  // sequence is not built yet, and these cases fail until it is.
+  task automatic recovery_victim(input string name, input bit lost_in_drain);
+    tb_result_t r;
+    tb_result_t rb;
+    sf_set_t set = sf_set_t'(12'h3C4);
+    line_addr_t a = set_line(set, 1);
+    line_addr_t b = set_line(set, 2);
+    line_addr_t fill[$];
+    line_data_t d;
+    int unsigned mark;
+    snp_msg_t sn;
+    bit ok;
+
+    // The victim must still wait for core 0 when recovery starts
+    tb_top.u_apb.write(RegSnpTimeout, 1000);
+    fill_busy(3, set, 16, SfWays - 1, fill);
+    tb_top.u_tests.make_unique(a, 0, 0);
+    d = core_data(0, a);
+    tb_ref_pkg::poison_allowed[a] = 1;
+    hand_snoops(0, 1);
+    for (int c = 1; c < NumCores; c++) auto_snoops(c, 1);
+    mark = snoop_mark();
+    tb_info({name, ": core 2 ReadShared B evicts A held by core 0"});
+    rb.done = 0;
+    fork
+      request(2, ReqReadShared, b, rb);
+    join_none
+    take_snoop(0, SnpCleanInvalid, a, 2000, sn, ok);
+    wait_done({name, " ReadShared B"}, rb, 2000);
+    release_acks(3);
+
+    tb_info({name, ": core 1 ReadShared A meets an uncorrectable entry of A's set"});
+    break_set(set);
+    r.done = 0;
+    fork
+      request(1, ReqReadShared, a, r);
+    join_none
+    if (lost_in_drain) begin
+      tb_top.wait_cycles(100);
+      tb_check(!r.done, {name, ": core 1's ReadShared A was not suspended"});
+      if (ok) answer(0, sn, 0, 1);
+    end else begin
+      tb_info({name, ": core 0 never takes the SnpCleanInvalid"});
+    end
+    auto_snoops(0, 1);
+    wait_done({name, " ReadShared A"}, r, 20000);
+    tb_check(r.done && r.got_data && !r.poison && r.state inside {StateS, StateE}, {
+             name, ": core 1's ReadShared A did not replay cleanly"});
+    for (int c = 0; c < NumCores; c++) begin
+      tb_check(flush_snoops(mark, c) == 1, $sformatf(
+               "%s: core %0d got %0d SnpFlushAll", name, c, flush_snoops(mark, c)));
+    end
+    tb_top.quiesce(5000);
+    tb_ref_pkg::expect_record(ErrSnpTimeout, a, '0, '0, 0);
+    expect_set_record(ErrSfUncorrectable, set);
+    finish_traffic();
+  endtask
+
+  // M8: a CleanUnique whose SnpInvalidate response is lost
+  task automatic test_cleanunique_timeout();
+    tb_result_t  r;
+    line_addr_t  a = line_addr_t'(30'h0055_0041);
+    int unsigned mark;
+
+    short_timeout();
+    tb_top.u_tests.make_shared(a, '{0, 1});
+    hand_snoops(0, 1);
+    tb_ref_pkg::poison_allowed[a] = 1;
+    tb_info("M8: core 1 CleanUnique A, core 0's SnpResp is lost");
+    fork
+      request(1, ReqCleanUnique, a, r);
+      begin
+        snp_msg_t sn;
+        bit ok;
+        take_snoop(0, SnpInvalidate, a, 2000, sn, ok);
+        if (ok) answer(0, sn, 0, 1);
+      end
+    join
+    tb_check(r.done && r.got_comp && r.err && !r.got_data,
+             "M8: the CleanUnique did not end with Comp and err");
+    tb_top.u_tests.expect_state("M8", 1, a, StateI);
+    tb_ref_pkg::expect_record(ErrSnpTimeout, a, tb_top.agent_keyid(1), 1);
+    hand_snoops(0, 0);
+
+    tb_info("M8: A is poisoned, core 0 stays listed and core 1 does not");
+    tb_ref_pkg::poison_required[a] = 1;
+    request(2, ReqReadUnique, a, r);
+    tb_check(r.done && r.got_data && r.poison, "M8: a ReadUnique of A is not poisoned");
+    mark = snoop_mark();
+    write_unique(PortDma, a, '1, random_line(), r);
+    tb_top.u_tests.expect_result("M8 full WriteUnique", r, 0, 1, StateI);
+    tb_top.u_tests.expect_snoops("M8 full WriteUnique", mark, a,
+                                 '{int'(SnpInvalidate), None, None, None});
+    tb_ref_pkg::poison_required.delete(a);
+    tb_ref_pkg::poison_allowed.delete(a);
+    request(3, ReqReadShared, a, r);
+    tb_check(r.done && r.got_data && !r.poison, "M8: read after the full-line write poisoned");
+    tb_top.check_records();
+    finish_traffic();
+  endtask
+
+  // M9: SnpResp of a SnpOnce arrives, its SnpData is lost
+  task automatic test_readonce_data_lost();
+    tb_result_t  r;
+    line_addr_t  a = line_addr_t'(30'h0056_0051);
+    int unsigned mark;
+
+    short_timeout();
+    tb_top.u_tests.make_unique(a, 1, 1);
+    hand_snoops(1, 1);
+    tb_ref_pkg::poison_allowed[a] = 1;
+    tb_info("M9: core 0 ReadOnce A, core 1 answers, its SnpData is lost");
+    fork
+      request(0, ReqReadOnce, a, r);
+      begin
+        snp_msg_t sn;
+        bit ok;
+        take_snoop(1, SnpOnce, a, 2000, sn, ok);
+        if (ok) answer(1, sn, 1, 0);
+      end
+    join
+    tb_check(r.done && r.got_data && r.poison, "M9: the ReadOnce is not poisoned");
+    tb_ref_pkg::expect_record(ErrSnpTimeout, a, tb_top.agent_keyid(0), 0);
+    tb_top.u_tests.expect_state("M9", 1, a, StateM);
+    hand_snoops(1, 0);
+
+    tb_info("M9: core 1 stays the unique holder, so a WriteUnique sends it SnpCleanInvalid");
+    mark = snoop_mark();
+    write_unique(2, a, 64'h00FF_0000_0000_FF00, random_line(), r);
+    tb_check(r.done && r.got_writego && r.got_comp, "M9: the WriteUnique did not complete");
+    tb_top.u_tests.expect_snoops("M9 WriteUnique", mark, a,
+                                 '{None, int'(SnpCleanInvalid), None, None});
+    tb_top.u_tests.expect_state("M9 WriteUnique", 1, a, StateI);
+    tb_top.check_records();
+    finish_traffic();
+  endtask
+
+  // M10: a WriteUnique whose holder's dirty SnpData is lost
+  task automatic test_wu_data_lost();
+    tb_result_t  r;
+    line_addr_t  a = line_addr_t'(30'h0057_0061);
+    int unsigned mark;
+    int unsigned rd0;
+
+    short_timeout();
+    tb_top.u_tests.make_unique(a, 1, 1);
+    hand_snoops(1, 1);
+    tb_ref_pkg::poison_allowed[a] = 1;
+    tb_info("M10: core 0 WriteUnique A, core 1 answers, its SnpData is lost");
+    fork
+      write_unique(0, a, 64'h0000_0000_FFFF_0000, random_line(), r);
+      begin
+        snp_msg_t sn;
+        bit ok;
+        take_snoop(1, SnpCleanInvalid, a, 2000, sn, ok);
+        if (ok) answer(1, sn, 1, 0);
+      end
+    join
+    tb_check(r.done && r.got_comp && r.err, "M10: the WriteUnique did not end with Comp and err");
+    tb_ref_pkg::expect_record(ErrSnpTimeout, a, tb_top.agent_keyid(0), 0);
+    hand_snoops(1, 0);
+
+    tb_info("M10: a ReadOnce of A is poisoned although A has no filter entry");
+    tb_ref_pkg::poison_required[a] = 1;
+    mark = snoop_mark();
+    rd0 = rd_count(a);
+    request(2, ReqReadOnce, a, r);
+    tb_check(r.done && r.got_data && r.poison, "M10: the ReadOnce of A is not poisoned");
+    tb_top.u_tests.expect_snoops("M10 ReadOnce", mark, a, '{None, None, None, None});
+    write_unique(PortDma, a, '1, random_line(), r);
+    tb_top.u_tests.expect_result("M10 full WriteUnique", r, 0, 1, StateI);
+    tb_ref_pkg::poison_required.delete(a);
+    tb_ref_pkg::poison_allowed.delete(a);
+    request(3, ReqReadShared, a, r);
+    tb_check(r.done && r.got_data && !r.poison, "M10: read after the full-line write poisoned");
+    tb_top.check_records();
+    finish_traffic();
+  endtask
+
+  // M11: two SnpOnce hit the owner's writeback buffer before its WriteGo
+  task automatic test_readonce_wb_buffer();
+    tb_result_t r2;
+    tb_result_t r0;
+    tb_result_t rw;
+    line_addr_t a = line_addr_t'(30'h0058_0071);
+    line_data_t d;
+    int unsigned mark;
+    bit valid_seen = 0;
+
+    tb_top.u_tests.make_unique(a, 1, 1);
+    d = core_data(1, a);
+    tb_top.core_snoop_knobs(1, 1, 0, 0);
+    tb_top.clear_logs();
+    tb_top.log_enable = 1;
+    mark = snoop_mark();
+    tb_info("M11: core 2 and core 0 ReadOnce A, then core 1 WriteBack A");
+    r2.done = 0;
+    r0.done = 0;
+    rw.done = 0;
+    fork
+      request(2, ReqReadOnce, a, r2);
+    join_none
+    tb_top.u_tests.wait_snoop(mark, 1, a, SnpOnce, 2000);
+    fork
+      request(0, ReqReadOnce, a, r0);
+    join_none
+    tb_top.wait_cycles(40);
+    fork
+      tb_top.core_evict(1, a, rw);
+    join_none
+    tb_top.wait_cycles(40);
+    tb_top.core_snoop_knobs(1, 0, 0, 0);
+    wait_done("M11 core 2 ReadOnce", r2, 3000);
+    wait_done("M11 core 0 ReadOnce", r0, 3000);
+    wait_done("M11 WriteBack", rw, 3000);
+    tb_top.u_tests.expect_result("M11 core 2 ReadOnce", r2, 1, 0, StateI);
+    tb_top.u_tests.expect_result("M11 core 0 ReadOnce", r0, 1, 0, StateI);
+    tb_check(r2.data == d && r0.data == d, "M11: a ReadOnce did not return core 1's line");
+    tb_check(snoops_of(mark, 1, a, SnpOnce) == 2, $sformatf(
+             "M11: core 1 got %0d SnpOnce, expected 2", snoops_of(mark, 1, a, SnpOnce)));
+    tb_check(rw.got_writego, "M11: the WriteBack did not get WriteGo");
+    tb_top.quiesce(2000);
+    foreach (tb_top.adat_log[i]) begin
+      if (tb_top.adat_log[i].port == 1 && tb_top.adat_log[i].msg.op == AdatWriteData &&
+          tb_top.adat_log[i].msg.valid)
+        valid_seen = 1;
+    end
+    tb_check(valid_seen, "M11: core 1's WriteData was not valid");
+    tb_check(tb_top.u_mem.peek(a) == d, "M11: memory does not hold core 1's line");
+    tb_top.log_enable = 0;
+    finish_traffic();
+  endtask
+
+  // M12: a CleanUnique waiting on its line when recovery starts, which needs
+  // the recovery sequence
+  task automatic test_recovery_cleanunique();
+    tb_result_t r;
+    tb_result_t ro;
+    sf_set_t set = sf_set_t'(12'h4A8);
+    line_addr_t a = set_line(set, 3);
+    int unsigned mark;
+    int unsigned evicts0 = tb_top.gen_core[1].u_bfm.issued[ReqEvict];
+
+    tb_top.u_tests.make_shared(a, '{0, 1});
+    for (int c = 0; c < NumCores; c++) auto_snoops(c, 1);
+    tb_top.u_mem.set_latency(300, 300, 60, 60);
+    mark = snoop_mark();
+    tb_info("M12: the DMA ReadOnce A holds the line, core 1 CleanUnique A waits behind it");
+    ro.done = 0;
+    r.done  = 0;
+    fork
+      request(PortDma, ReqReadOnce, a, ro);
+    join_none
+    tb_top.wait_cycles(30);
+    fork
+      request(1, ReqCleanUnique, a, r);
+    join_none
+    tb_top.wait_cycles(30);
+    break_set(set);
+    wait_done("M12 ReadOnce", ro, 5000);
+    wait_done("M12 CleanUnique", r, 20000);
+    tb_top.u_mem.set_latency(60, 60, 60, 60);
+    tb_check(r.done && r.got_data && !r.got_comp && !r.poison && r.state == StateE,
+             "M12: the CleanUnique did not end with CompData E after recovery");
+    for (int c = 0; c < NumCores; c++) begin
+      tb_check(flush_snoops(mark, c) == 1, $sformatf(
+               "M12: core %0d got %0d SnpFlushAll", c, flush_snoops(mark, c)));
+    end
+    tb_check(tb_top.gen_core[1].u_bfm.issued[ReqEvict] == evicts0,
+             "M12: core 1 sent an Evict for the line its CleanUnique waits on");
+    expect_set_record(ErrSfUncorrectable, set);
+    finish_traffic();
+  endtask
+
+  // M13: Evict while the CompAck of the same core's read is held, with two
+  // readers waiting behind it in a set whose other ways are busy
+  task automatic test_evict_before_compack();
+    tb_result_t r1;
+    tb_result_t re;
+    tb_result_t r2;
+    tb_result_t r0;
+    sf_set_t set = sf_set_t'(12'h5B0);
+    line_addr_t a = set_line(set, 1);
+    line_addr_t fill[$];
+    int unsigned mark;
+
+    fill_busy(3, set, 16, SfWays - 1, fill);
+    tb_top.core_response_hold(1, 1);
+    request(1, ReqReadShared, a, r1);
+    tb_top.u_tests.expect_result("M13 core 1 ReadShared A", r1, 1, 0, StateE);
+    mark = snoop_mark();
+    tb_info("M13: core 1 Evict A with its CompAck held, then core 2 and core 0 ReadShared A");
+    re.done = 0;
+    r2.done = 0;
+    r0.done = 0;
+    fork
+      request(1, ReqEvict, a, re);
+    join_none
+    tb_top.wait_cycles(30);
+    fork
+      request(2, ReqReadShared, a, r2);
+    join_none
+    tb_top.wait_cycles(30);
+    fork
+      request(0, ReqReadShared, a, r0);
+    join_none
+    tb_top.wait_cycles(60);
+    tb_check(!re.done && !r2.done && !r0.done, "M13: a request passed the held CompAck");
+    release_acks(1);
+    wait_done("M13 Evict", re, 2000);
+    wait_done("M13 core 2 ReadShared", r2, 2000);
+    wait_done("M13 core 0 ReadShared", r0, 2000);
+    tb_check(re.got_comp && re.state == StateI && !re.err, "M13: the Evict did not get Comp I");
+    tb_top.u_tests.expect_result("M13 core 2 ReadShared", r2, 1, 0, StateE);
+    tb_top.u_tests.expect_result("M13 core 0 ReadShared", r0, 1, 0, StateS);
+    tb_check(r2.t_done < r0.t_done, "M13: core 0 was served before core 2");
+    tb_check(set_snoops(mark, set, SnpCleanInvalid) == 0,
+             "M13: core 2 took a victim instead of the way it inherited");
+    tb_top.u_tests.expect_snoops("M13", mark, a, '{None, None, int'(SnpShared), None});
+    release_acks(3);
+    finish_traffic();
+  endtask
+
+  // M14: an Evict while every port tracker is busy and retries wait, then
+  // recovery, which is not built yet
+  task automatic test_recovery_evict_saturated();
+    tb_result_t re;
+    sf_set_t set = sf_set_t'(12'h6C0);
+    line_addr_t a = set_line(set, 1);
+    longint unsigned t0;
+    bit streams_done = 0;
+    int unsigned mark;
+    int unsigned weights[7] = '{0, 0, 1, 0, 0, 0, 0};
+    txn_id_t evict_txn;
+
+    tb_top.u_tests.make_unique(a, 0, 0);
+    for (int c = 0; c < NumCores; c++) auto_snoops(c, 1);
+    for (int ag = 1; ag < NumAgents; ag++) tb_top.agent_limits(ag, MaxOutstanding, 0);
+    tb_top.u_mem.set_latency(1500, 1500, 60, 60);
+    tb_top.clear_logs();
+    mark = snoop_mark();
+    t0   = cycle;
+    tb_info("M14: five agents saturate the trackers with ReadOnce");
+    fork
+      begin
+        fork
+          tb_top.core_stream(1, line_addr_t'(30'h0110_0000), 48, ReqReadOnce);
+          tb_top.core_stream(2, line_addr_t'(30'h0120_0000), 48, ReqReadOnce);
+          tb_top.core_stream(3, line_addr_t'(30'h0130_0000), 48, ReqReadOnce);
+          begin
+            line_addr_t pool[$];
+            for (int n = 0; n < 64; n++) pool.push_back(line_addr_t'(30'h0140_0000 + n));
+            tb_top.agent_random(PortDma, 48, pool, 0, weights);
+          end
+          begin
+            line_addr_t pool[$];
+            for (int n = 0; n < 64; n++) pool.push_back(line_addr_t'(30'h0150_0000 + n));
+            tb_top.agent_random(PortDebug, 48, pool, 0, weights);
+          end
+        join
+        streams_done = 1;
+      end
+      begin
+        int unsigned i = 0;
+        while (tb_top.retries_total <= tb_top.grants_total && i < 20000) begin
+          @(posedge tb_top.clk);
+          i++;
+        end
+        tb_check(tb_top.retries_total > tb_top.grants_total,
+                 "M14: the retry queue never held a port");
+        tb_info("M14: retries wait; core 0 Evict A into a set with an uncorrectable entry");
+        break_set(set);
+        evict_txn = tb_top.gen_core[0].u_bfm.next_txn;
+        tb_top.core_evict(0, a, re);
+        tb_check(re.done && re.got_comp && !re.err && re.state == StateI,
+                 "M14: the Evict did not complete with Comp I");
+      end
+    join
+    tb_top.quiesce(20000);
+    tb_check(retries_to(0, evict_txn, t0) == 0, "M14: the Evict was answered Retry");
+    tb_check(flush_snoops(mark, 0) == 1, "M14: recovery sent no SnpFlushAll to core 0");
+    tb_top.u_mem.set_latency(60, 60, 60, 60);
+    for (int ag = 1; ag < NumAgents; ag++) tb_top.agent_limits(ag, 8, 0);
+    expect_set_record(ErrSfUncorrectable, set);
+    finish_traffic();
+  endtask
+
+  // M16: every back-invalidation of one core's lines loses its response.
+  // It needs the table of poisoned lines, which is not built yet.
+  task automatic test_victims_all_silent();
+    tb_result_t r;
+    sf_set_t set = sf_set_t'(12'h7D0);
+    line_addr_t lines[$];
+    line_addr_t misses[$];
+    line_addr_t victims[$];
+    int unsigned mark;
+    localparam int unsigned Misses = 2;
+
+    short_timeout();
+    for (int unsigned t = 0; t < SfWays; t++) begin
+      lines.push_back(set_line(set, 16 + t));
+      request(0, ReqReadShared, lines[t], r);
+      tb_check(r.done && r.got_data && !r.poison, "M16: fill failed");
+    end
+    for (int unsigned t = 0; t < Misses; t++) misses.push_back(set_line(set, 40 + t));
+    hand_snoops(0, 1);
+    foreach (lines[i]) tb_ref_pkg::poison_allowed[lines[i]] = 1;
+    tb_top.core_response_hold(1, 1);
+    mark = snoop_mark();
+    tb_info("M16: core 1 misses evict core 0's lines, every response of core 0 is lost");
+    foreach (misses[i]) begin
+      tb_result_t rm;
+      rm.done = 0;
+      fork
+        request(1, ReqReadShared, misses[i], rm);
+      join_none
+      for (int unsigned k = 0; k < 2000; k++) begin
+        int unsigned n;
+        `CEX_FROM_CORE(0, n, snoop_jobs.size())
+        if (n != 0) break;
+        @(posedge tb_top.clk);
+      end
+      begin
+        snp_msg_t sn;
+        `CEX_FROM_CORE(0, sn, snoop_jobs[0].msg)
+        `CEX_ON_CORE(0, snoop_jobs.delete(0))
+        tb_check(sn.op == SnpCleanInvalid && line_set(sn.addr) == set, $sformatf(
+                 "M16: core 0 got %s %h", snp_name(sn.op), sn.addr));
+        victims.push_back(sn.addr);
+        answer(0, sn, 0, 0);
+      end
+      wait_done("M16 miss", rm, 2000);
+      tb_check(rm.got_data && !rm.poison, "M16: a miss of core 1 failed");
+    end
+    tb_top.wait_cycles(4 * Timeout);
+    release_acks(1);
+    hand_snoops(0, 0);
+    tb_top.quiesce(5000);
+    tb_check(
+        set_snoops(mark, set, SnpCleanInvalid) == Misses, $sformatf(
+        "M16: %0d back-invalidations for %0d misses", set_snoops(mark, set, SnpCleanInvalid), Misses
+        ));
+    foreach (victims[i]) tb_ref_pkg::expect_record(ErrSnpTimeout, victims[i], '0, '0, 0);
+    tb_top.check_records();
+
+    tb_info("M16: every silent victim's line reads as poisoned");
+    foreach (victims[i]) begin
+      tb_ref_pkg::poison_required[victims[i]] = 1;
+      request(PortDma, ReqReadOnce, victims[i], r);
+      tb_check(r.done && r.got_data && r.poison, $sformatf(
+               "M16: ReadOnce of silent victim %h not poisoned", victims[i]));
+      write_unique(PortDebug, victims[i], '1, random_line(), r);
+      tb_ref_pkg::poison_required.delete(victims[i]);
+    end
+    foreach (lines[i]) tb_ref_pkg::poison_allowed.delete(lines[i]);
+    finish_traffic();
+  endtask
+
+  // M17 and M18: the owner's answers to SnpShared are lost and it then sends
+  // CleanUnique, which is served as ReadUnique and poisoned
+  task automatic cleanunique_after_drop(input string name, input bit check_removal);
+    tb_result_t r0;
+    tb_result_t r1;
+    tb_result_t r2;
+    line_addr_t a = line_addr_t'(30'h0059_0081);
+    int unsigned mark;
+    snp_msg_t sn;
+    bit ok;
+
+    short_timeout();
+    tb_top.u_tests.make_unique(a, 1, 0);
+    hand_snoops(1, 1);
+    tb_ref_pkg::poison_allowed[a] = 1;
+    tb_info({name, ": core 0 ReadShared A, core 1 answers and both answers are lost"});
+    r0.done = 0;
+    r1.done = 0;
+    fork
+      request(0, ReqReadShared, a, r0);
+    join_none
+    take_snoop(1, SnpShared, a, 2000, sn, ok);
+    if (ok) answer(1, sn, 0, 0);
+    tb_top.u_tests.expect_state(name, 1, a, StateS);
+    if (check_removal) tb_top.core_response_hold(1, 1);
+    fork
+      request(1, ReqCleanUnique, a, r1);
+    join_none
+    wait_done({name, " ReadShared"}, r0, 2000);
+    tb_check(r0.got_data && r0.poison, {name, ": core 0's ReadShared is not poisoned"});
+    wait_done({name, " CleanUnique"}, r1, 2000);
+    tb_check(r1.got_data && !r1.got_comp && r1.poison, {
+             name, ": the CleanUnique was not served as ReadUnique with poison"});
+    tb_top.u_tests.expect_state(name, 1, a, StateI);
+    tb_ref_pkg::expect_record(ErrSnpTimeout, a, tb_top.agent_keyid(0), 0);
+    hand_snoops(1, 0);
+
+    if (check_removal) begin
+      tb_info({name, ": with core 1's CompAck held, core 2 ReadUnique A waits"});
+      tb_ref_pkg::poison_required[a] = 1;
+      mark = snoop_mark();
+      r2.done = 0;
+      fork
+        request(2, ReqReadUnique, a, r2);
+      join_none
+      tb_top.wait_cycles(100);
+      tb_check(!r2.done, {name, ": core 2's ReadUnique passed the held CompAck"});
+      release_acks(1);
+      wait_done({name, " ReadUnique"}, r2, 2000);
+      tb_check(r2.got_data && r2.poison, {name, ": core 2's ReadUnique is not poisoned"});
+      tb_top.u_tests.expect_snoops({name, " ReadUnique"}, mark, a, '{None, None, None, None});
+      tb_ref_pkg::poison_required.delete(a);
+    end
+    tb_top.quiesce(2000);
+    tb_top.check_records();
+    write_unique(PortDma, a, '1, random_line(), r2);
+    tb_ref_pkg::poison_allowed.delete(a);
+    finish_traffic();
+  endtask
+
+  // M19: the listed owner takes snoops slowly, with one snoop credit
+  task automatic test_slow_owner_credits();
+    tb_result_t r;
+    line_addr_t a = line_addr_t'(30'h005A_0091);
+    localparam int unsigned Reads = 6;
+
+    // Core 1 stops taking snoops, so its four snoop credits run out
+    short_timeout();
+    tb_top.u_tests.make_unique(a, 1, 1);
+    tb_top.gen_core[1].u_bfm.u_link.pop_hold[0] = 1;
+    tb_ref_pkg::poison_allowed[a] = 1;
+    tb_info("M19: core 0 ReadOnce A six times while core 1 takes no snoop");
+    for (int i = 0; i < Reads; i++) begin
+      request(0, ReqReadOnce, a, r);
+      tb_check(r.done && r.got_data && r.poison, $sformatf("M19: ReadOnce %0d is not poisoned", i));
+      tb_ref_pkg::expect_record(ErrSnpTimeout, a, tb_top.agent_keyid(0), 0);
+    end
+    tb_top.gen_core[1].u_bfm.u_link.pop_hold[0] = 0;
+    tb_top.quiesce(5000);
+    tb_top.u_tests.expect_state("M19", 1, a, StateM);
+    tb_top.check_records();
+    tb_ref_pkg::poison_allowed.delete(a);
+    finish_traffic();
+  endtask
+
+  // Recovery with a suspended read of a line that the owner holds dirty:
+  // FlushDone ahead of the WriteData on the ports (M20) or after it (M22).
+  // Both need the recovery sequence, which is not built yet.
+  task automatic recovery_dirty_owner(input string name, input req_op_e op, input bit data_late);
+    tb_result_t r;
+    sf_set_t set = sf_set_t'(12'h3E8);
+    line_addr_t a = set_line(set, 5);
+    line_data_t d;
+    int unsigned mark;
+
+    tb_top.u_tests.make_unique(a, 1, 1);
+    d = core_data(1, a);
+    for (int c = 0; c < NumCores; c++) auto_snoops(c, 1);
+    if (data_late) flush_data_delay[1] = 100;
+    mark = snoop_mark();
+    tb_info($sformatf(
+            "%s: core 0 %s A meets an uncorrectable entry, core 1 holds A dirty", name, op_name(op)
+            ));
+    break_set(set);
+    request(0, op, a, r);
+    tb_check(flushes_done[1] == 1, {name, ": core 1 was not flushed before the read replayed"});
+    tb_check(r.done && r.got_data && !r.poison, {name, ": the suspended read did not replay"});
+    tb_check(r.data == d, {name, ": the replayed read did not return core 1's line"});
+    for (int c = 0; c < NumCores; c++) begin
+      tb_check(flush_snoops(mark, c) == 1, $sformatf(
+               "%s: core %0d got %0d SnpFlushAll", name, c, flush_snoops(mark, c)));
+    end
+    tb_check(tb_top.u_mem.peek(a) == d, {name, ": memory does not hold core 1's line"});
+    flush_data_delay[1] = 0;
+    expect_set_record(ErrSfUncorrectable, set);
+    finish_traffic();
+  endtask
+
+  // M21: the owner takes a back-invalidation late, around its timeout. Past
+  // the timeout the WriteBack keeps its data only through the table of
+  // poisoned lines, which is not built yet.
+  task automatic snoop_late(input string name, input sf_set_t set, input int unsigned late,
+                            input bit beyond);
+    tb_result_t r;
+    tb_result_t rw;
+    line_addr_t a = set_line(set, 1);
+    line_addr_t b = set_line(set, 2);
+    line_addr_t fill[$];
+    int unsigned mark;
+
+    fill_busy(3, set, 16, SfWays - 1, fill);
+    tb_top.u_tests.make_unique(a, 0, 1);
+    tb_top.core_snoop_fault(0, 0, late);
+    mark = snoop_mark();
+    tb_info(
+        $sformatf(
+        "%s: core 0 ReadShared B evicts its dirty A and takes the snoop %0d cycles late", name, late
+        ));
+    request(0, ReqReadShared, b, r);
+    tb_top.u_tests.expect_result({name, " ReadShared B"}, r, 1, 0, StateE);
+    tb_top.u_tests.wait_snoop(mark, 0, a, SnpCleanInvalid, 100);
+    tb_top.core_evict(0, a, rw);
+    tb_check(rw.done && !rw.err, {name, ": the WriteBack of A did not complete"});
+    // Free ways of the set, so that the new read of A takes no victim
+    release_acks(3);
+    tb_top.core_flush(3);
+    request(0, ReqReadShared, a, r);
+    tb_check(r.done && r.got_data && !r.poison, {name, ": the new ReadShared A failed"});
+    tb_top.core_store(0, a, r);
+    tb_top.wait_cycles(late + 100);
+    tb_top.quiesce(5000);
+    if (beyond) begin
+      // Outside the guarantee: the late snoop may invalidate the new copy and
+      // lose the store, so the line is taken from memory again
+      tb_ref_pkg::expect_record(ErrSnpTimeout, a, '0, '0, 0);
+      tb_info($sformatf(
+              "%s: core 0 holds A in %s, the store %0s memory",
+              name,
+              state_name(
+                  tb_top.core_state(0, a)
+              ),
+              (tb_top.u_mem.peek(
+                  a
+              ) == tb_ref_pkg::latest(
+                  a
+              )) ? "reached" : "did not reach"
+              ));
+      if (tb_top.core_state(0, a) == StateI) tb_ref_pkg::rebase(a, tb_top.u_mem.peek(a));
+    end else begin
+      tb_check(rw.got_comp && !rw.got_writego && rw.state == StateI, {
+               name, ": the WriteBack that crossed the snoop did not get Comp I"});
+      tb_top.u_tests.expect_state(name, 0, a, StateM);
+    end
+    tb_top.check_records();
+  endtask
+
+  task automatic test_snoop_beyond_timeout();
+    tb_top.u_apb.write(RegSnpTimeout, 256);
+    snoop_late("M21 within the timeout", sf_set_t'(12'h1C8), 150, 0);
+    snoop_late("M21 beyond the timeout", sf_set_t'(12'h1D8), 600, 1);
+    finish_traffic();
+  endtask
+
+  // P1: a victim chosen on a page whose write overflows its minor counter.
+  // It needs the counters, the page lock, page re-encryption and region
+  // initialization, none of which is built yet. The register map has no
+  // initialization command yet, so the region is only given its mode.
+  task automatic test_victim_page_lock();
+    tb_result_t r;
+    tb_result_t rv;
+    // Region 5 in encrypt-only mode, page P of lines x and v
+    line_addr_t page_base = line_addr_t'({6'd5, 24'h0012_40});
+    line_addr_t x = page_base + line_addr_t'(7);
+    line_addr_t v = page_base + line_addr_t'(20);
+    sf_set_t set = line_set(v);
+    line_addr_t fill[$];
+    line_addr_t m = set_line(set, 99);
+    line_data_t v_cipher;
+    localparam int unsigned MinorWrites = 127;
+
+    tb_top.u_apb.write(RegRegionMode0, 32'(1 << 10));
+    tb_info("P1: 127 writes bring line x to the last minor counter value");
+    for (int i = 0; i < MinorWrites; i++) begin
+      write_unique(PortDma, x, '1, random_line(), r);
+      tb_check(r.done && r.got_comp && !r.err, "P1: a write of x failed");
+    end
+    tb_check(tb_top.u_mem.peek(x) != tb_ref_pkg::latest(x),
+             "P1: memory holds line x of an encrypt-only region in plaintext");
+    tb_top.u_tests.make_unique(v, 1, 1);
+    tb_top.core_flush(1);
+    tb_top.u_tests.make_unique(v, 1, 1);
+    fill_busy(3, set, 16, SfWays - 1, fill);
+    v_cipher = tb_top.u_mem.peek(v);
+
+    tb_info("P1: a miss in v's set takes v as victim while a write of x overflows");
+    fork
+      request(2, ReqReadShared, m, r);
+      write_unique(PortDma, x, '1, random_line(), rv);
+    join
+    tb_check(r.done && r.got_data && !r.poison, "P1: the miss did not complete");
+    tb_check(rv.done && rv.got_comp && !rv.err, "P1: the overflowing write did not complete");
+    release_acks(3);
+    tb_top.quiesce(20000);
+    tb_check(tb_top.u_mem.peek(v) != tb_ref_pkg::latest(v),
+             "P1: memory holds victim v of an encrypt-only region in plaintext");
+    tb_check(tb_top.u_mem.peek(v) != v_cipher,
+             "P1: v was not written again with the page's new counter");
+    request(PortDma, ReqReadOnce, v, r);
+    tb_check(r.done && r.got_data && !r.poison, "P1: ReadOnce of v failed");
+    request(PortDma, ReqReadOnce, x, r);
+    tb_check(r.done && r.got_data && !r.poison, "P1: ReadOnce of x failed");
+    tb_top.u_apb.write(RegRegionMode0, 32'h0);
+    tb_top.quiesce(5000);
+    tb_top.flush_all();
+    tb_top.quiesce(5000);
+  endtask
+
+  // P2: the only busy way that could free retires around the cycle in which
+  // a miss of its set is in stage C
+  task automatic test_park_retire_same_cycle();
+    for (int unsigned offset = 0; offset < 8; offset++) begin
+      tb_result_t r;
+      tb_result_t r1;
+      sf_set_t set = sf_set_t'(12'h120 + offset * 16);
+      line_addr_t fill[$];
+      line_addr_t one = set_line(set, 1);
+      line_addr_t m = set_line(set, 2);
+      int unsigned mark;
+      int unsigned sent0;
+
+      fill_busy(0, set, 16, SfWays - 1, fill);
+      tb_top.core_response_hold(1, 1);
+      request(1, ReqReadShared, one, r1);
+      tb_check(r1.done && r1.got_data, "P2: fill from core 1 failed");
+      mark = snoop_mark();
+      tb_info($sformatf(
+              "P2: core 2 misses in the busy set, core 1's CompAck %0d cycles later", offset));
+      r.done = 0;
+      sent0  = tb_top.gen_core[2].u_bfm.u_link.requests_sent;
+      fork
+        request(2, ReqReadShared, m, r);
+      join_none
+      while (tb_top.gen_core[2].u_bfm.u_link.requests_sent == sent0) @(posedge tb_top.clk);
+      tb_top.wait_cycles(offset);
+      release_acks(1);
+      wait_done($sformatf("P2 offset %0d miss", offset), r, 2000);
+      tb_check(r.got_data && !r.poison && r.state == StateE, $sformatf(
+               "P2 offset %0d: the parked miss did not take the freed way", offset));
+      tb_check(snoops_of(mark, 1, one, SnpCleanInvalid) == 1, $sformatf(
+               "P2 offset %0d: the freed way's line was not back-invalidated", offset));
+      release_acks(0);
+      tb_top.quiesce(5000);
+      tb_top.flush_all();
+      tb_top.quiesce(5000);
+    end
+    finish_traffic();
+  endtask
+
+  // P3: a woken waiter misses in a set whose ways are all busy, with a
+  // second waiter behind it
+  task automatic test_woken_waiter_parks();
+    tb_result_t ro;
+    tb_result_t r2;
+    tb_result_t r3;
+    tb_result_t r1;
+    sf_set_t set = sf_set_t'(12'h2E0);
+    line_addr_t fill[$];
+    line_addr_t one = set_line(set, 1);
+    line_addr_t x = set_line(set, 2);
+    int unsigned mark;
+
+    fill_busy(0, set, 16, SfWays - 1, fill);
+    tb_top.core_response_hold(1, 1);
+    request(1, ReqReadShared, one, r1);
+    tb_top.u_mem.set_latency(300, 300, 60, 60);
+    mark = snoop_mark();
+    tb_info("P3: DMA ReadOnce x holds the line, core 2 and core 3 ReadShared x wait");
+    ro.done = 0;
+    r2.done = 0;
+    r3.done = 0;
+    fork
+      request(PortDma, ReqReadOnce, x, ro);
+    join_none
+    tb_top.wait_cycles(20);
+    fork
+      request(2, ReqReadShared, x, r2);
+    join_none
+    tb_top.wait_cycles(20);
+    fork
+      request(3, ReqReadShared, x, r3);
+    join_none
+    wait_done("P3 ReadOnce", ro, 2000);
+    tb_top.wait_cycles(100);
+    tb_check(!r2.done && !r3.done, "P3: a ReadShared of x completed in a set with every way busy");
+    tb_top.u_mem.set_latency(60, 60, 60, 60);
+    release_acks(1);
+    wait_done("P3 core 2 ReadShared", r2, 2000);
+    wait_done("P3 core 3 ReadShared", r3, 2000);
+    tb_top.u_tests.expect_result("P3 core 2", r2, 1, 0, StateE);
+    tb_top.u_tests.expect_result("P3 core 3", r3, 1, 0, StateS);
+    tb_check(r2.t_done < r3.t_done, "P3: the waiter behind was served first");
+    tb_top.u_tests.expect_snoops("P3", mark, x, '{None, None, int'(SnpShared), None});
+    release_acks(0);
+    finish_traffic();
+  endtask
+
+  // P4: the head waiter behind a WriteBack inherits its way in a set whose
+  // other ways are busy
+  task automatic test_writeback_way_inherit();
+    tb_result_t r;
+    tb_result_t rw;
+    sf_set_t set = sf_set_t'(12'h3F0);
+    line_addr_t fill[$];
+    line_addr_t a = set_line(set, 1);
+    line_data_t d;
+    int unsigned mark;
+
+    fill_busy(0, set, 16, SfWays - 1, fill);
+    tb_top.u_tests.make_unique(a, 1, 1);
+    d = core_data(1, a);
+    tb_top.gen_core[1].u_bfm.u_link.pop_hold[1] = 1;
+    mark = snoop_mark();
+    tb_info("P4: core 1 WriteBack A waits for its WriteGo, core 2 ReadShared A waits behind it");
+    rw.done = 0;
+    r.done  = 0;
+    fork
+      tb_top.core_evict(1, a, rw);
+    join_none
+    tb_top.wait_cycles(40);
+    fork
+      request(2, ReqReadShared, a, r);
+    join_none
+    tb_top.wait_cycles(40);
+    tb_top.gen_core[1].u_bfm.u_link.pop_hold[1] = 0;
+    wait_done("P4 WriteBack", rw, 2000);
+    wait_done("P4 ReadShared", r, 2000);
+    tb_check(rw.got_writego, "P4: the WriteBack did not get WriteGo");
+    tb_top.u_tests.expect_result("P4 ReadShared", r, 1, 0, StateE);
+    tb_check(r.data == d, "P4: the ReadShared did not get the written-back line");
+    tb_check(set_snoops(mark, set, SnpCleanInvalid) == 0,
+             "P4: the ReadShared took a victim instead of the inherited way");
+    release_acks(0);
+    finish_traffic();
+  endtask
+
+  // Each test runs in a process of its own once run() names it
+  string selected;
+  bit started;
+  bit finished;
+
+  task automatic run(input string name);
+    tb_top.wait_ready();
+    for (int c = 0; c < NumCores; c++) begin
+      by_hand[c] = 0;
+      auto_answer[c] = 0;
+      flush_data_delay[c] = 0;
+      flushes_done[c] = 0;
+    end
+    selected = name;
+    started  = 1;
+    wait (finished);
+  endtask
+
+  initial begin
+    wait (started);
+    case (selected)
+      "cex_victim_late_snoop": test_victim_late_snoop();
+      "cex_slow_forward": test_slow_forward();
+      "cex_victim_timeout": test_victim_timeout();
+      "cex_readonce_store": test_readonce_store();
+      "cex_wu_timeout": test_wu_timeout();
+      "cex_fwd_resp_lost": test_fwd_resp_lost();
+      "cex_recovery_victim_timeout": recovery_victim("M7", 0);
+      "cex_cleanunique_timeout": test_cleanunique_timeout();
+      "cex_readonce_data_lost": test_readonce_data_lost();
+      "cex_wu_data_lost": test_wu_data_lost();
+      "cex_readonce_wb_buffer": test_readonce_wb_buffer();
+      "cex_recovery_cleanunique": test_recovery_cleanunique();
+      "cex_evict_before_compack": test_evict_before_compack();
+      "cex_recovery_evict_saturated": test_recovery_evict_saturated();
+      "cex_recovery_drain_timeout": recovery_victim("M15", 1);
+      "cex_victims_all_silent": test_victims_all_silent();
+      "cex_cleanunique_after_drop": cleanunique_after_drop("M17", 0);
+      "cex_poison_removal_order": cleanunique_after_drop("M18", 1);
+      "cex_slow_owner_credits": test_slow_owner_credits();
+      "cex_recovery_late_writedata": recovery_dirty_owner("M20", ReqReadOnce, 1);
+      "cex_snoop_beyond_timeout": test_snoop_beyond_timeout();
+      "cex_recovery_flushdone_order": recovery_dirty_owner("M22", ReqReadShared, 0);
+      "cex_victim_page_lock": test_victim_page_lock();
+      "cex_park_retire_same_cycle": test_park_retire_same_cycle();
+      "cex_woken_waiter_parks": test_woken_waiter_parks();
+      "cex_writeback_way_inherit": test_writeback_way_inherit();
+      default: tb_error({"no sequence for test ", selected});
+    endcase
+    finished = 1;
+  end
+
 endmodule
+
+`undef CEX_ON_CORE
+`undef CEX_FROM_CORE
