@@ -2,6 +2,7 @@
 
 module tb_axi_mem
   import nhn_pkg::*;
+  import nhn_mp_pkg::*;
   import tb_pkg::*;
 (
     input  logic                     clk_i,
@@ -39,9 +40,12 @@ module tb_axi_mem
 
   localparam int unsigned WriteAhead = 8;
 
+  // Line index of any AXI address; data lines below 64 GiB also go by their line address
+  typedef logic [AxiAddrW-LineOffsetW-1:0] axi_line_t;
+
   typedef struct {
     axi_id_t         id;
-    line_addr_t      addr;
+    axi_line_t       addr;
     longint unsigned ready;
     int unsigned     beat;
     logic [1:0]      resp;
@@ -49,8 +53,8 @@ module tb_axi_mem
   } read_t;
 
   typedef struct {
-    axi_id_t    id;
-    line_addr_t addr;
+    axi_id_t   id;
+    axi_line_t addr;
   } aw_t;
 
   typedef struct {
@@ -60,7 +64,7 @@ module tb_axi_mem
 
   typedef struct {
     axi_id_t         id;
-    line_addr_t      addr;
+    axi_line_t       addr;
     longint unsigned ready;
     logic [1:0]      resp;
   } bresp_t;
@@ -72,9 +76,11 @@ module tb_axi_mem
     int unsigned count;
   } err_rule_t;
 
-  // Storage and attacker copies
+  // Storage and attacker copies: data lines, and lines above the data (metadata)
   line_data_t mem[line_addr_t];
   line_data_t saved[line_addr_t];
+  line_data_t high_mem[axi_line_t];
+  line_data_t high_saved[axi_line_t];
 
   // Knobs
   int unsigned rd_lat_min;
@@ -97,6 +103,8 @@ module tb_axi_mem
   // Statistics
   int unsigned rd_count[line_addr_t];
   int unsigned wr_count[line_addr_t];
+  int unsigned high_rd_count[axi_line_t];
+  int unsigned high_wr_count[axi_line_t];
   int unsigned reads_total;
   int unsigned writes_total;
   int unsigned errors_injected;
@@ -117,6 +125,50 @@ module tb_axi_mem
     return init_line(addr);
   endfunction
 
+  function automatic bit is_high(axi_line_t line);
+    return line[AxiAddrW-LineOffsetW-1-:AxiAddrW-PhysAddrW] != '0;
+  endfunction
+
+  // Contents of any line by AXI line index; never-written lines hold stale patterns
+  function automatic line_data_t peek_line(axi_line_t line);
+    if (!is_high(line)) return peek(line_addr_t'(line));
+    if (high_mem.exists(line)) return high_mem[line];
+    return ~init_line(line_addr_t'(line));
+  endfunction
+
+  function automatic void store_line(axi_line_t line, line_data_t data);
+    if (is_high(line)) high_mem[line] = data;
+    else mem[line_addr_t'(line)] = data;
+  endfunction
+
+  function automatic void count_access(bit write, axi_line_t line);
+    if (is_high(line)) begin
+      if (write) begin
+        if (!high_wr_count.exists(line)) high_wr_count[line] = 0;
+        high_wr_count[line]++;
+      end else begin
+        if (!high_rd_count.exists(line)) high_rd_count[line] = 0;
+        high_rd_count[line]++;
+      end
+    end else if (write) begin
+      if (!wr_count.exists(line_addr_t'(line))) wr_count[line_addr_t'(line)] = 0;
+      wr_count[line_addr_t'(line)]++;
+    end else begin
+      if (!rd_count.exists(line_addr_t'(line))) rd_count[line_addr_t'(line)] = 0;
+      rd_count[line_addr_t'(line)]++;
+    end
+  endfunction
+
+  function automatic int unsigned reads_of(axi_line_t line);
+    if (is_high(line)) return high_rd_count.exists(line) ? high_rd_count[line] : 0;
+    return rd_count.exists(line_addr_t'(line)) ? rd_count[line_addr_t'(line)] : 0;
+  endfunction
+
+  function automatic int unsigned writes_of(axi_line_t line);
+    if (is_high(line)) return high_wr_count.exists(line) ? high_wr_count[line] : 0;
+    return wr_count.exists(line_addr_t'(line)) ? wr_count[line_addr_t'(line)] : 0;
+  endfunction
+
   function automatic void set_latency(int unsigned rmin, int unsigned rmax, int unsigned wmin,
                                       int unsigned wmax);
     rd_lat_min = rmin;
@@ -135,7 +187,9 @@ module tb_axi_mem
     rules.push_back(r);
   endfunction
 
-  function automatic logic [1:0] take_rule(bit write, line_addr_t addr);
+  function automatic logic [1:0] take_rule(bit write, axi_line_t line);
+    line_addr_t addr = line_addr_t'(line);
+    if (is_high(line)) return AxiOkay;
     foreach (rules[i]) begin
       if (rules[i].write == write && rules[i].addr == addr && rules[i].count != 0) begin
         rules[i].count--;
@@ -169,6 +223,150 @@ module tb_axi_mem
     if (saved.exists(addr)) mem[addr] = saved[addr];
   endfunction
 
+  // Attacker port on any line by AXI line index
+  function automatic void save_line(axi_line_t line);
+    if (is_high(line)) high_saved[line] = peek_line(line);
+    else saved[line_addr_t'(line)] = peek_line(line);
+  endfunction
+
+  function automatic void replay_line(axi_line_t line);
+    if (is_high(line)) begin
+      if (high_saved.exists(line)) high_mem[line] = high_saved[line];
+      else tb_error($sformatf("attacker: no saved copy of line %h", line));
+    end else begin
+      if (saved.exists(line_addr_t'(line))) mem[line_addr_t'(line)] = saved[line_addr_t'(line)];
+      else tb_error($sformatf("attacker: no saved copy of line %h", line));
+    end
+  endfunction
+
+  function automatic void flip_line_bit(axi_line_t line, int unsigned bit_index);
+    line_data_t d = peek_line(line);
+    d[bit_index] = ~d[bit_index];
+    store_line(line, d);
+  endfunction
+
+  // Metadata lines, placed from MD_BASE as software set it
+  function automatic axi_line_t md_line_index(md_line_t line);
+    return addr_line(md_axi_addr(tb_ref_pkg::md_base, line));
+  endfunction
+
+  function automatic line_data_t md_peek(md_line_t line);
+    return peek_line(md_line_index(line));
+  endfunction
+
+  function automatic void md_poke(md_line_t line, line_data_t data);
+    store_line(md_line_index(line), data);
+  endfunction
+
+  function automatic void md_save(md_line_t line);
+    save_line(md_line_index(line));
+  endfunction
+
+  function automatic void md_replay(md_line_t line);
+    replay_line(md_line_index(line));
+  endfunction
+
+  function automatic void md_flip(md_line_t line, int unsigned bit_index);
+    flip_line_bit(md_line_index(line), bit_index);
+  endfunction
+
+  function automatic int unsigned md_reads(md_line_t line);
+    return reads_of(md_line_index(line));
+  endfunction
+
+  function automatic int unsigned md_writes(md_line_t line);
+    return writes_of(md_line_index(line));
+  endfunction
+
+  // Where each field of a data line's metadata sits
+  function automatic md_line_t dmac_line_of(line_addr_t addr);
+    return md_dmac_line(addr);
+  endfunction
+
+  function automatic int unsigned dmac_bit_of(line_addr_t addr);
+    return MacW * int'(addr[MdWordW-1:0]);
+  endfunction
+
+  function automatic md_line_t leaf_line_of(line_addr_t addr);
+    return md_leaf_line(line_page(addr));
+  endfunction
+
+  function automatic int unsigned minor_bit_of(line_addr_t addr);
+    return MajorW + MinorW * int'(line_in_page(addr));
+  endfunction
+
+  function automatic md_line_t lmac_line_of(line_addr_t addr);
+    return md_lmac_line(line_page(addr));
+  endfunction
+
+  function automatic int unsigned lmac_bit_of(line_addr_t addr);
+    page_addr_t page = line_page(addr);
+    return MacW * int'(page[MdWordW-1:0]);
+  endfunction
+
+  function automatic md_line_t kid_line_of(line_addr_t addr);
+    return md_kid_line(line_page(addr));
+  endfunction
+
+  function automatic md_line_t node_line_of(int unsigned level, line_addr_t addr);
+    return md_node_line(tree_level_t'(level), line_page(addr));
+  endfunction
+
+  function automatic int unsigned node_ctr_bit_of(int unsigned level, line_addr_t addr);
+    return NodeCtrW * int'(md_node_slot(tree_level_t'(level), line_page(addr)));
+  endfunction
+
+  localparam int unsigned NodeMacBit = LineW - MacW;
+
+  // Fields as DRAM holds them
+  function automatic minor_t dram_minor(line_addr_t addr);
+    return leaf_minor(md_peek(leaf_line_of(addr)), line_in_page(addr));
+  endfunction
+
+  function automatic major_t dram_major(line_addr_t addr);
+    return leaf_major(md_peek(leaf_line_of(addr)));
+  endfunction
+
+  function automatic keyid_t dram_keyid(line_addr_t addr);
+    return kid_keyid(md_peek(kid_line_of(addr)), line_in_page(addr));
+  endfunction
+
+  function automatic mac_t dram_dmac(line_addr_t addr);
+    return mac_word(md_peek(dmac_line_of(addr)), md_word_idx_t'(addr[MdWordW-1:0]));
+  endfunction
+
+  function automatic node_ctr_t dram_node_ctr(int unsigned level, line_addr_t addr);
+    return node_ctr(md_peek(node_line_of(level, addr)),
+                    md_node_slot(tree_level_t'(level), line_page(addr)));
+  endfunction
+
+  // Flip one bit of a data line or of one of its metadata fields
+  function automatic void flip_data(line_addr_t addr, int unsigned bit_index);
+    flip_line_bit(axi_line_t'(addr), bit_index);
+  endfunction
+
+  function automatic void flip_dmac(line_addr_t addr, int unsigned bit_index);
+    md_flip(dmac_line_of(addr), dmac_bit_of(addr) + bit_index);
+  endfunction
+
+  function automatic void flip_minor(line_addr_t addr, int unsigned bit_index);
+    md_flip(leaf_line_of(addr), minor_bit_of(addr) + bit_index);
+  endfunction
+
+  function automatic void flip_lmac(line_addr_t addr, int unsigned bit_index);
+    md_flip(lmac_line_of(addr), lmac_bit_of(addr) + bit_index);
+  endfunction
+
+  function automatic void flip_node_ctr(int unsigned level, line_addr_t addr,
+                                        int unsigned bit_index);
+    md_flip(node_line_of(level, addr), node_ctr_bit_of(level, addr) + bit_index);
+  endfunction
+
+  function automatic void flip_node_mac(int unsigned level, line_addr_t addr,
+                                        int unsigned bit_index);
+    md_flip(node_line_of(level, addr), NodeMacBit + bit_index);
+  endfunction
+
   function automatic bit idle();
     return reads.size() == 0 && aws.size() == 0 && wbeats.size() == 0 && bresps.size() == 0;
   endfunction
@@ -177,8 +375,8 @@ module tb_axi_mem
     return $urandom_range(0, 99) < stall_pct;
   endfunction
 
-  function automatic line_addr_t addr_line(axi_addr_t a);
-    return a[PhysAddrW-1:LineOffsetW];
+  function automatic axi_line_t addr_line(axi_addr_t a);
+    return a[AxiAddrW-1:LineOffsetW];
   endfunction
 
   // Pick the next transfer among those that are due
@@ -220,10 +418,9 @@ module tb_axi_mem
         r.ready = cycle + $urandom_range(rd_lat_min, rd_lat_max);
         r.beat = 0;
         r.resp = take_rule(1'b0, r.addr);
-        r.data = (r.resp == AxiOkay) ? peek(r.addr) : {16{32'hBAD0_BAD0}};
+        r.data = (r.resp == AxiOkay) ? peek_line(r.addr) : {16{32'hBAD0_BAD0}};
         reads.push_back(r);
-        if (!rd_count.exists(r.addr)) rd_count[r.addr] = 0;
-        rd_count[r.addr]++;
+        count_access(1'b0, r.addr);
         reads_total++;
         if (reads.size() > max_reads_out) max_reads_out = reads.size();
         tb_debug($sformatf("axi: AR id %0d line %h resp %0d", r.id, r.addr, r.resp));
@@ -292,19 +489,19 @@ module tb_axi_mem
         b.addr = a.addr;
         b.ready = cycle + $urandom_range(wr_lat_min, wr_lat_max);
         b.resp = take_rule(1'b1, a.addr);
-        if (!wr_count.exists(a.addr)) wr_count[a.addr] = 0;
-        wr_count[a.addr]++;
+        count_access(1'b1, a.addr);
         writes_total++;
         if (b.resp == AxiOkay) begin
-          mem[a.addr] = d;
-          tb_ref_pkg::mem_write(a.addr, d);
+          store_line(a.addr, d);
+          tb_ref_pkg::mem_write_axi({a.addr, LineOffsetW'(0)}, d);
         end
         bresps.push_back(b);
         tb_debug($sformatf("axi: write id %0d line %h resp %0d", a.id, a.addr, b.resp));
       end
 
       if (bvalid_o && bready_i) begin
-        if (bresps[b_cur].resp == AxiOkay) tb_ref_pkg::mem_bresp(bresps[b_cur].addr);
+        if (bresps[b_cur].resp == AxiOkay && !is_high(bresps[b_cur].addr))
+          tb_ref_pkg::mem_bresp(line_addr_t'(bresps[b_cur].addr));
         bresps.delete(b_cur);
         b_cur = -1;
       end

@@ -3,7 +3,10 @@
 module tb_crypto_model
   import nhn_pkg::*;
   import tb_pkg::*;
-(
+#(
+    // Log encryptions for the reference model and fail on a repeated counter
+    parameter bit Audit = 1'b1
+) (
     input  logic     clk_i,
     input  logic     rst_ni,
     input  logic     req_valid_i,
@@ -12,44 +15,43 @@ module tb_crypto_model
     output cry_rsp_t rsp_o
 );
 
-  localparam int unsigned KeyW = 128;
+  localparam int unsigned KeyW = CipherKeyW;
 
   typedef struct {
     cry_rsp_t        rsp;
     longint unsigned due;
   } job_t;
 
+  // Key value, address and counter of one encryption
+  typedef logic [KeyW+AxiAddrW+CryptoCtrW-1:0] triple_t;
+
+  typedef struct {
+    keyid_t          keyid;
+    longint unsigned t;
+  } use_t;
+
   logic [KeyW-1:0] keys[NumKeyIds];
   bit key_loaded[NumKeyIds];
   job_t jobs[$];
+  use_t used[triple_t];
   int unsigned requests;
   int unsigned responses;
+  int unsigned encryptions;
+  int unsigned op_count[4];
 
   function automatic void load_key(keyid_t keyid, logic [KeyW-1:0] key);
     keys[keyid] = key;
     key_loaded[keyid] = 1;
   endfunction
 
-  // Keystream of one line: eight mixed words of key, address, counter and index
   function automatic line_data_t keystream(logic [KeyW-1:0] key, axi_addr_t addr,
                                            logic [CryptoCtrW-1:0] counter);
-    line_data_t ks;
-    logic [63:0] seed;
-    seed = mix64(key[63:0] ^ mix64(key[127:64] ^ 64'(addr)));
-    seed = mix64(seed ^ counter[63:0]) ^ mix64(64'(counter[CryptoCtrW-1:64]) + 64'h5EED);
-    for (int i = 0; i < LineW / 64; i++)
-    ks[i*64+:64] = mix64(seed + 64'(i) * 64'hA24B_AED4_963E_E407);
-    return ks;
+    return cipher_keystream(key, addr, counter);
   endfunction
 
-  // Tag over key, address, counter and data
   function automatic logic [MacW-1:0] tag(logic [KeyW-1:0] key, axi_addr_t addr,
                                           logic [CryptoCtrW-1:0] counter, line_data_t data);
-    logic [63:0] h;
-    h = mix64(key[127:64] ^ 64'h7A6_0000 ^ 64'(addr)) ^ mix64(key[63:0] ^ counter[63:0]);
-    h = mix64(h ^ 64'(counter[CryptoCtrW-1:64]));
-    for (int i = 0; i < LineW / 64; i++) h = mix64(h ^ data[i*64+:64]);
-    return h;
+    return cipher_tag(key, addr, counter, data);
   endfunction
 
   function automatic cry_rsp_t compute(cry_req_t r);
@@ -73,6 +75,29 @@ module tb_crypto_model
     return o;
   endfunction
 
+  // Refuse a second encryption under one key, address and counter
+  function automatic void audit_encryption(cry_req_t r, cry_rsp_t o);
+    triple_t t = {keys[r.keyid], r.addr, r.counter};
+    encryptions++;
+    if (used.exists(t)) begin
+      tb_error($sformatf(
+               "crypto: key ID %0d address %h counter %h encrypted twice (first at cycle %0d, key ID %0d)",
+               r.keyid,
+               r.addr,
+               r.counter,
+               used[t].t,
+               used[t].keyid
+               ));
+    end else begin
+      use_t u;
+      u.keyid = r.keyid;
+      u.t = cycle;
+      used[t] = u;
+      check_count++;
+    end
+    tb_ref_pkg::log_encryption(r.keyid, r.addr, r.counter, r.data, o.data, o.mac);
+  endfunction
+
   // Accept one request per cycle and answer in order after the fixed latency
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -89,6 +114,8 @@ module tb_crypto_model
         j.due = cycle + CryptoLatency - 1;
         jobs.push_back(j);
         requests++;
+        op_count[req_i.op]++;
+        if (Audit && req_i.op == CryEncrypt) audit_encryption(req_i, j.rsp);
       end
       if (jobs.size() != 0 && jobs[0].due == cycle) begin
         rsp_valid_o <= 1'b1;

@@ -2,18 +2,1267 @@
 
 module tb_mp_tests;
   import nhn_pkg::*;
+  import nhn_mp_pkg::*;
   import tb_pkg::*;
 
+  localparam int None = -1;
+
+  // Regions of the tests: two in one level-7 subtree, one in another
+  localparam region_t RegionEnc = 6'd5;
+  localparam region_t RegionInt = 6'd6;
+  localparam region_t RegionPlain = 6'd7;
+  localparam region_t RegionFar = 6'd13;
+  localparam keyid_t TreeKey = 6'd63;
+
   // Tests of this module
-  string known[$] = '{};
+  string known[$] = '{
+      "mp_enc_basic",
+      "mp_int_basic",
+      "mp_mixed_random",
+      "mp_ownership",
+      "mp_wrong_key",
+      "mp_attack_data",
+      "mp_attack_mac",
+      "mp_attack_counter",
+      "mp_attack_node",
+      "mp_replay_line",
+      "mp_replay_counter",
+      "mp_two_reader_poison",
+      "mp_same_cycle_wb",
+      "mp_epoch_saturation",
+      "mp_init_victim_drop",
+      "mp_reset_walk",
+      "mp_keyid_line",
+      "mp_poison_cleanup",
+      "mp_perf_int_stream",
+      "mp_overflow"
+  };
 
   function automatic bit has(input string name);
     return name inside {known};
   endfunction
 
+  int unsigned fresh_count[NumRegions];
+
+  // Lines spread over sets and pages of a region
+  function automatic line_addr_t fresh_line(region_t r);
+    fresh_count[r]++;
+    return {r, 24'(24'h01_0000 + fresh_count[r] * 37)};
+  endfunction
+
+  // Line idx of page p of a region
+  function automatic line_addr_t page_line(region_t r, int unsigned page, int unsigned idx);
+    return {r, 18'(page), 6'(idx)};
+  endfunction
+
+  function automatic string mode_name(region_mode_e mode);
+    case (mode)
+      ModePlain: return "plaintext";
+      ModeEncrypt: return "encrypt-only";
+      ModeIntegrity: return "integrity";
+      default: return "reserved";
+    endcase
+  endfunction
+
+  // Requests
+  task automatic request(input int unsigned a, input req_op_e op, input line_addr_t addr,
+                         output tb_result_t r);
+    tb_top.agent_req(a, op, addr, '0, '0, 0, r);
+  endtask
+
+  task automatic write_unique(input int unsigned a, input line_addr_t addr, input byte_mask_t mask,
+                              input line_data_t data, output tb_result_t r);
+    tb_top.agent_req(a, ReqWriteUnique, addr, mask, data, 0, r);
+  endtask
+
+  task automatic load(input int unsigned c, input line_addr_t a, output tb_result_t r);
+    tb_top.core_load(c, a, r);
+  endtask
+
+  task automatic store(input int unsigned c, input line_addr_t a, output tb_result_t r);
+    tb_top.core_store(c, a, r);
+  endtask
+
+  task automatic evict(input int unsigned c, input line_addr_t a);
+    tb_result_t r;
+    tb_top.core_evict(c, a, r);
+  endtask
+
+  // Write a line from a core and push it to memory
+  task automatic write_line(input int unsigned c, input line_addr_t a);
+    tb_result_t r;
+    store(c, a, r);
+    tb_check(r.done && !r.poison && !r.err, $sformatf("store of %h by core %0d failed", a, c));
+    evict(c, a);
+  endtask
+
+  // Outcomes
+  function automatic void expect_result(string name, tb_result_t r, bit data, bit comp,
+                                        cache_state_e state);
+    tb_check(r.done && !r.aborted, {name, ": did not complete"});
+    if (!r.done) return;
+    tb_check(r.got_data == data, $sformatf(
+             "%s: CompData %0s", name, data ? "missing" : "not expected"));
+    tb_check(r.got_comp == comp, $sformatf("%s: Comp %0s", name, comp ? "missing" : "not expected"
+             ));
+    tb_check(r.state == state, $sformatf(
+             "%s: granted %s, expected %s", name, state_name(r.state), state_name(state)));
+    tb_check(!r.poison && !r.err, $sformatf("%s: poison %0d err %0d", name, r.poison, r.err));
+  endfunction
+
+  function automatic void expect_poison(string name, tb_result_t r);
+    tb_check(r.done && !r.aborted, {name, ": did not complete"});
+    tb_check(r.poison || r.err, $sformatf("%s: neither poisoned nor an error Comp", name));
+    tb_check(r.data == '0, $sformatf("%s: data returned with poison", name));
+  endfunction
+
+  function automatic void expect_state(string name, int unsigned c, line_addr_t a,
+                                       cache_state_e state);
+    cache_state_e s = tb_top.core_state(c, a);
+    tb_check(s == state, $sformatf(
+             "%s: core %0d holds %s, expected %s", name, c, state_name(s), state_name(state)));
+  endfunction
+
+  function automatic int unsigned snoop_mark();
+    return tb_top.snoop_log.size();
+  endfunction
+
+  // Number of snoops for a line to a core since a mark
+  function automatic int unsigned snoops_to(int unsigned mark, int unsigned core, line_addr_t addr);
+    int unsigned n = 0;
+    for (int i = mark; i < tb_top.snoop_log.size(); i++)
+    if (tb_top.snoop_log[i].core == core && tb_top.snoop_log[i].addr == addr) n++;
+    return n;
+  endfunction
+
+  function automatic int unsigned rd_count(line_addr_t a);
+    return tb_top.u_mem.rd_count.exists(a) ? tb_top.u_mem.rd_count[a] : 0;
+  endfunction
+
+  function automatic int unsigned wr_count(line_addr_t a);
+    return tb_top.u_mem.wr_count.exists(a) ? tb_top.u_mem.wr_count[a] : 0;
+  endfunction
+
+  // Set-up: keys in the engine, metadata key, every agent on one key ID
+  task automatic mp_start(input keyid_t keyid);
+    tb_top.mp_load_keys();
+    tb_top.mp_set_tree_keyid(TreeKey);
+    for (int a = 0; a < NumAgents; a++) tb_top.agent_set_keyid(a, keyid);
+  endtask
+
+  task automatic init_region(input region_t r, input region_mode_e mode);
+    int unsigned cycles;
+    tb_top.mp_region_init(r, mode, cycles);
+    tb_info($sformatf(
+            "region %0d initialized to %s in %0d cycles, epoch %0d",
+            r,
+            mode_name(
+                mode
+            ),
+            cycles,
+            tb_ref_pkg::mp_epoch[r]
+            ));
+  endtask
+
+  task automatic finish_traffic();
+    tb_top.quiesce(40000);
+    tb_top.flush_all();
+    tb_top.quiesce(40000);
+    tb_top.check_memory_image();
+  endtask
+
+  // End of a test: caches and metadata to DRAM, then DRAM, records and locks
+  task automatic finish_mp();
+    finish_traffic();
+    tb_top.mp_md_clean_inv();
+    tb_top.quiesce(20000);
+    tb_top.mp_check_md_image();
+    tb_top.check_records();
+    tb_top.mp_check_locks();
+  endtask
+
+  // DRAM holds the model's ciphertext of a written line, not its plaintext
+  function automatic void expect_ciphertext(string name, line_addr_t a);
+    line_data_t mem = tb_top.u_mem.peek(a);
+    if (!tb_ref_pkg::mp_lines.exists(a)) begin
+      tb_error($sformatf("%s: line %h was never written to memory", name, a));
+      return;
+    end
+    tb_check(tb_ref_pkg::mp_lines[a].plain == tb_ref_pkg::latest(a), $sformatf(
+             "%s: the latest value of %h did not reach memory", name, a));
+    tb_check(mem != tb_ref_pkg::latest(a), $sformatf("%s: DRAM holds the plaintext of %h", name, a
+             ));
+    tb_check(mem == tb_ref_pkg::mp_lines[a].cipher, $sformatf(
+             "%s: DRAM of %h is not the model's ciphertext", name, a));
+  endfunction
+
+  // A line that another region's failure must not affect still works
+  task automatic check_region_works(input string name, input int unsigned writer,
+                                    input int unsigned reader, input region_t r);
+    tb_result_t res;
+    line_addr_t a = fresh_line(r);
+    store(writer, a, res);
+    tb_check(res.done && !res.poison && !res.err, $sformatf(
+             "%s: store in region %0d failed", name, r));
+    evict(writer, a);
+    request(reader, ReqReadShared, a, res);
+    expect_result($sformatf("%s: read back in region %0d", name, r), res, 1, 0, StateE);
+    evict(reader, a);
+  endtask
+
+  // Basic flows of one encrypted mode
+  task automatic basic_flows(input region_mode_e mode);
+    string tag = (mode == ModeEncrypt) ? "mp_enc_basic" : "mp_int_basic";
+    region_t r = (mode == ModeEncrypt) ? RegionEnc : RegionInt;
+    tb_result_t res;
+    tb_result_t res2;
+    line_addr_t z[3];
+    line_addr_t a = fresh_line(r);
+    line_addr_t b = fresh_line(r);
+    line_addr_t c = fresh_line(r);
+    line_addr_t d = fresh_line(r);
+    line_addr_t e = fresh_line(r);
+    line_addr_t p = fresh_line(RegionPlain);
+    int unsigned reads0;
+    int unsigned writes0;
+    int unsigned mark;
+    byte_mask_t mask;
+    line_data_t data;
+    logic [31:0] modes;
+
+    mp_start(6'd9);
+    init_region(r, mode);
+    tb_top.u_apb.read(RegRegionMode0 + 4 * (r / 16), modes);
+    tb_check(
+        modes[2*(r%16)+:2] == 2'(mode), $sformatf(
+        "%s: REGION_MODE shows %0d for region %0d, expected %0d", tag, modes[2*(r%16)+:2], r, mode
+        ));
+
+    tb_info($sformatf("%s: never-written lines read as zeros without a memory access", tag));
+    for (int i = 0; i < 3; i++) z[i] = fresh_line(r);
+    reads0  = tb_top.u_mem.reads_total;
+    writes0 = tb_top.u_mem.writes_total;
+    request(0, ReqReadShared, z[0], res);
+    expect_result({tag, ": ReadShared of a never-written line"}, res, 1, 0, StateE);
+    tb_check(res.data == '0, {tag, ": ReadShared of a never-written line is not zero"});
+    request(1, ReqReadUnique, z[1], res);
+    expect_result({tag, ": ReadUnique of a never-written line"}, res, 1, 0, StateE);
+    tb_check(res.data == '0, {tag, ": ReadUnique of a never-written line is not zero"});
+    request(PortDma, ReqReadOnce, z[2], res);
+    expect_result({tag, ": ReadOnce of a never-written line"}, res, 1, 0, StateI);
+    tb_check(res.data == '0, {tag, ": ReadOnce of a never-written line is not zero"});
+    tb_check(tb_top.u_mem.reads_total == reads0 && tb_top.u_mem.writes_total == writes0, $sformatf(
+             "%s: never-written reads made %0d memory reads and %0d writes",
+             tag,
+             tb_top.u_mem.reads_total - reads0,
+             tb_top.u_mem.writes_total - writes0
+             ));
+    evict(0, z[0]);
+    evict(1, z[1]);
+
+    tb_info($sformatf("%s: WriteBack, then DRAM holds ciphertext", tag));
+    write_line(0, a);
+    tb_top.quiesce(5000);
+    expect_ciphertext({tag, ": WriteBack"}, a);
+
+    tb_info($sformatf("%s: ReadShared of the written line by two other cores", tag));
+    request(2, ReqReadShared, a, res);
+    expect_result({tag, ": ReadShared after WriteBack"}, res, 1, 0, StateE);
+    request(3, ReqReadShared, a, res);
+    expect_result({tag, ": second ReadShared"}, res, 1, 0, StateS);
+
+    tb_info($sformatf("%s: ReadUnique over sharers, store, then forwards", tag));
+    mark = snoop_mark();
+    store(1, a, res);
+    tb_check(snoops_to(mark, 2, a) == 1 && snoops_to(mark, 3, a) == 1, $sformatf(
+             "%s: ReadUnique over sharers did not invalidate both", tag));
+    mark = snoop_mark();
+    request(0, ReqReadShared, a, res);
+    expect_result({tag, ": forwarded ReadShared of dirty data"}, res, 1, 0, StateS);
+    tb_check(snoops_to(mark, 1, a) == 1, {tag, ": forwarded ReadShared sent no snoop to core 1"});
+    tb_top.quiesce(5000);
+    expect_ciphertext({tag, ": dirty forward written to memory"}, a);
+    store(2, b, res);
+    mark = snoop_mark();
+    request(PortDebug, ReqReadOnce, b, res);
+    expect_result({tag, ": ReadOnce forwarded from the owner"}, res, 1, 0, StateI);
+    tb_check(snoops_to(mark, 2, b) == 1, {tag, ": ReadOnce sent no SnpOnce"});
+    mark = snoop_mark();
+    request(3, ReqReadUnique, b, res);
+    expect_result({tag, ": forwarded ReadUnique of dirty data"}, res, 1, 0, StateM);
+    evict(3, b);
+
+    tb_info($sformatf("%s: WriteUnique with full and partial masks", tag));
+    data = random_line();
+    write_unique(PortDma, c, '1, data, res);
+    expect_result({tag, ": full WriteUnique of a never-written line"}, res, 0, 1, StateI);
+    mask = random_mask();
+    write_unique(PortDebug, d, mask, random_line(), res);
+    expect_result({tag, ": partial WriteUnique of a never-written line"}, res, 0, 1, StateI);
+    write_unique(PortDma, c, random_mask(), random_line(), res);
+    expect_result({tag, ": partial WriteUnique of a written line"}, res, 0, 1, StateI);
+    store(0, e, res);
+    write_unique(PortDebug, e, random_mask(), random_line(), res);
+    expect_result({tag, ": partial WriteUnique of a dirty line"}, res, 0, 1, StateI);
+    expect_state({tag, ": partial WriteUnique of a dirty line"}, 0, e, StateI);
+    tb_top.quiesce(5000);
+    expect_ciphertext({tag, ": full WriteUnique"}, c);
+    expect_ciphertext({tag, ": partial WriteUnique"}, d);
+    expect_ciphertext({tag, ": partial WriteUnique over dirty data"}, e);
+
+    tb_info($sformatf("%s: read back through other cores after eviction", tag));
+    tb_top.flush_all();
+    tb_top.quiesce(5000);
+    request(1, ReqReadShared, c, res);
+    expect_result({tag, ": read back of the WriteUnique line"}, res, 1, 0, StateE);
+    request(2, ReqReadShared, d, res);
+    expect_result({tag, ": read back of the partial WriteUnique line"}, res, 1, 0, StateE);
+    request(3, ReqReadShared, a, res);
+    expect_result({tag, ": read back of the forwarded line"}, res, 1, 0, StateE);
+    request(PortDma, ReqReadOnce, e, res2);
+    expect_result({tag, ": ReadOnce of the merged line"}, res2, 1, 0, StateI);
+
+    tb_info($sformatf("%s: a plaintext region keeps plaintext in DRAM", tag));
+    write_line(0, p);
+    tb_top.quiesce(5000);
+    tb_check(tb_top.u_mem.peek(p) == tb_ref_pkg::latest(p), {
+             tag, ": plaintext region line not stored as plaintext"});
+    tb_check(!tb_ref_pkg::mp_lines.exists(p), {tag, ": plaintext line counted as encrypted"});
+
+    tb_info($sformatf("%s: metadata clean-and-invalidate, then reads fetch it again", tag));
+    tb_top.flush_all();
+    tb_top.quiesce(5000);
+    tb_top.mp_md_clean_inv();
+    tb_top.mp_check_md_image();
+    request(2, ReqReadShared, a, res);
+    expect_result({tag, ": read after clean-and-invalidate"}, res, 1, 0, StateE);
+    request(PortDma, ReqReadOnce, c, res);
+    expect_result({tag, ": ReadOnce after clean-and-invalidate"}, res, 1, 0, StateI);
+    finish_mp();
+  endtask
+
+  task automatic test_mp_enc_basic();
+    basic_flows(ModeEncrypt);
+  endtask
+
+  task automatic test_mp_int_basic();
+    basic_flows(ModeIntegrity);
+  endtask
+
+  // Random traffic over regions of every mode, one key ID per pool of encrypted lines
+  task automatic test_mp_mixed_random();
+    localparam int unsigned NumKeys = 3;
+    keyid_t keys[NumKeys] = '{6'd11, 6'd12, 6'd13};
+    int unsigned agent_key_idx[NumAgents] = '{0, 0, 1, 2, 1, 0};
+    line_addr_t pools[NumKeys][$];
+    line_addr_t shared[$];
+    sf_set_t hot_set = sf_set_t'($urandom());
+    int unsigned core_weights[7] = '{30, 28, 8, 6, 10, 6, 12};
+    int unsigned io_weights[7] = '{0, 0, 6, 4, 0, 0, 0};
+    int unsigned ops = 300;
+    bit traffic_done = 0;
+    void'($value$plusargs("ops=%d", ops));
+
+    mp_start(6'd0);
+    for (int a = 0; a < NumAgents; a++) tb_top.agent_set_keyid(a, keys[agent_key_idx[a]]);
+    init_region(RegionEnc, ModeEncrypt);
+    init_region(RegionInt, ModeIntegrity);
+    init_region(RegionPlain, ModePlain);
+
+    // Hot lines share one filter set across regions, so victims hit encrypted lines too
+    for (int k = 0; k < NumKeys; k++) begin
+      for (int t = 0; t < 5; t++) begin
+        pools[k].push_back({RegionEnc, 24'({sf_tag_t'(t * 8 + k + 1), hot_set})});
+        pools[k].push_back({RegionInt, 24'({sf_tag_t'(t * 8 + k + 1), hot_set})});
+      end
+      for (int t = 0; t < 10; t++) begin
+        pools[k].push_back(page_line(RegionEnc, 40 + k, t * 6));
+        pools[k].push_back(page_line(RegionInt, 40 + k, t * 5 + 1));
+      end
+      pools[k].push_back(page_line(RegionInt, 50, k * 2));
+      pools[k].push_back(page_line(RegionEnc, 50, k * 2));
+    end
+    for (int t = 0; t < 6; t++)
+      shared.push_back({RegionPlain, 24'({sf_tag_t'(t * 8 + 7), hot_set})});
+    for (int t = 0; t < 10; t++) shared.push_back(line_addr_t'(30'h0200_0000 + t * 5));
+
+    for (int a = 0; a < NumAgents; a++) begin
+      tb_top.agent_limits(a, $urandom_range(4, MaxOutstanding), 0);
+      tb_top.agent_credit_delay(a, 0, $urandom_range(0, 12));
+    end
+    for (int c = 0; c < NumCores; c++) tb_top.core_snoop_knobs(c, 0, $urandom_range(0, 8), 0);
+    tb_top.u_mem.set_latency(20, 120, 20, 120);
+    tb_top.u_mem.reorder = 1;
+    tb_top.u_mem.interleave = 1;
+    tb_top.u_mem.stall_pct = 10;
+
+    tb_info(
+        $sformatf(
+        "mp_mixed_random: %0d operations per core over three modes and %0d key IDs", ops, NumKeys));
+    fork
+      begin
+        fork
+          begin
+            line_addr_t pool[$] = {pools[agent_key_idx[0]], shared};
+            tb_top.agent_random(0, ops, pool, 6, core_weights);
+          end
+          begin
+            line_addr_t pool[$] = {pools[agent_key_idx[1]], shared};
+            tb_top.agent_random(1, ops, pool, 6, core_weights);
+          end
+          begin
+            line_addr_t pool[$] = {pools[agent_key_idx[2]], shared};
+            tb_top.agent_random(2, ops, pool, 6, core_weights);
+          end
+          begin
+            line_addr_t pool[$] = {pools[agent_key_idx[3]], shared};
+            tb_top.agent_random(3, ops, pool, 6, core_weights);
+          end
+          begin
+            line_addr_t pool[$] = {pools[agent_key_idx[PortDma]], shared};
+            tb_top.agent_random(PortDma, ops * 3 / 8, pool, 10, io_weights);
+          end
+          begin
+            line_addr_t pool[$] = {pools[agent_key_idx[PortDebug]], shared};
+            tb_top.agent_random(PortDebug, ops * 3 / 8, pool, 20, io_weights);
+          end
+        join
+        traffic_done = 1;
+      end
+      while (!traffic_done) begin
+        tb_top.wait_cycles(2000);
+        tb_info($sformatf(
+                "mp_mixed_random: %0d reads checked, %0d stores, %0d encrypted writes",
+                tb_ref_pkg::reads_checked,
+                tb_ref_pkg::stores_done,
+                tb_ref_pkg::enc_writes_seen
+                ));
+      end
+    join
+    tb_check(tb_ref_pkg::enc_writes_seen != 0, "mp_mixed_random: no encrypted line was written");
+    tb_info($sformatf(
+            "mp_mixed_random: %0d engine requests, %0d encryptions",
+            tb_top.u_crypto.requests,
+            tb_top.u_crypto.encryptions
+            ));
+    finish_mp();
+  endtask
+
+  // A request under another key ID than the cached owner's
+  task automatic ownership_case(input region_mode_e mode);
+    region_t r = (mode == ModeEncrypt) ? RegionEnc : RegionInt;
+    string tag = $sformatf("mp_ownership (%s)", mode_name(mode));
+    line_addr_t a = fresh_line(r);
+    tb_result_t res;
+    int unsigned mark;
+    int unsigned reads0;
+    keyid_t owner = 6'd21;
+    keyid_t other = 6'd22;
+
+    tb_top.agent_set_keyid(0, owner);
+    tb_top.agent_set_keyid(3, owner);
+    tb_top.agent_set_keyid(1, other);
+    tb_top.agent_set_keyid(2, other);
+    tb_top.agent_set_keyid(PortDma, other);
+    write_line(0, a);
+    tb_info($sformatf("%s: core 0 caches a line under key ID %0d", tag, owner));
+    request(0, ReqReadShared, a, res);
+    expect_result({tag, ": owner ReadShared"}, res, 1, 0, StateE);
+
+    tb_info($sformatf("%s: requests under key ID %0d are poisoned, no snoop", tag, other));
+    tb_ref_pkg::poison_allowed[a] = 1;
+    mark = snoop_mark();
+    reads0 = rd_count(a);
+    request(1, ReqReadShared, a, res);
+    expect_poison({tag, ": ReadShared under another key ID"}, res);
+    tb_ref_pkg::expect_record(ErrOwnership, a, other, 3'd1);
+    request(2, ReqReadUnique, a, res);
+    expect_poison({tag, ": ReadUnique under another key ID"}, res);
+    tb_ref_pkg::expect_record(ErrOwnership, a, other, 3'd1);
+    request(PortDma, ReqReadOnce, a, res);
+    expect_poison({tag, ": ReadOnce under another key ID"}, res);
+    tb_ref_pkg::expect_record(ErrOwnership, a, other, 3'd1);
+    write_unique(PortDma, a, '1, random_line(), res);
+    tb_check(
+        res.done && res.err && !res.got_writego, $sformatf(
+        "%s: WriteUnique under another key ID: err %0d WriteGo %0d", tag, res.err, res.got_writego
+        ));
+    tb_ref_pkg::expect_record(ErrOwnership, a, other, 3'd1);
+    tb_check(snoop_mark() == mark, $sformatf(
+             "%s: %0d snoops sent for requests under another key ID", tag, snoop_mark() - mark));
+    tb_check(rd_count(a) == reads0, {tag, ": memory read for a request under another key ID"});
+    expect_state({tag, ": owner keeps the line"}, 0, a, StateE);
+    expect_state({tag, ": poisoned requester"}, 1, a, StateI);
+    expect_state({tag, ": poisoned requester"}, 2, a, StateI);
+    tb_ref_pkg::poison_allowed.delete(a);
+
+    tb_info($sformatf("%s: the filter entry is unchanged, the owner's key ID shares it", tag));
+    mark = snoop_mark();
+    request(3, ReqReadShared, a, res);
+    expect_result({tag, ": ReadShared under the owner's key ID"}, res, 1, 0, StateS);
+    tb_check(snoops_to(mark, 0, a) == 1, {tag, ": no snoop to the owner"});
+    expect_state({tag, ": owner after sharing"}, 0, a, StateS);
+    tb_top.quiesce(5000);
+    tb_top.check_records();
+    tb_top.flush_all();
+  endtask
+
+  task automatic test_mp_ownership();
+    tb_result_t res;
+    line_addr_t p = fresh_line(RegionPlain);
+    mp_start(6'd20);
+    init_region(RegionEnc, ModeEncrypt);
+    init_region(RegionInt, ModeIntegrity);
+    ownership_case(ModeEncrypt);
+    ownership_case(ModeIntegrity);
+
+    tb_info("mp_ownership: plaintext regions have no ownership check");
+    store(0, p, res);
+    request(1, ReqReadShared, p, res);
+    expect_result("mp_ownership: plaintext ReadShared under another key ID", res, 1, 0, StateS);
+    finish_mp();
+  endtask
+
+  // Reads under another key ID than the line's writer
+  task automatic test_mp_wrong_key();
+    tb_result_t res;
+    line_addr_t a = fresh_line(RegionEnc);
+    line_addr_t b = fresh_line(RegionInt);
+    line_addr_t c = fresh_line(RegionInt);
+    keyid_t key_a = 6'd30;
+    keyid_t key_b = 6'd31;
+    logic [31:0] locks;
+    mp_start(key_a);
+    init_region(RegionEnc, ModeEncrypt);
+    init_region(RegionInt, ModeIntegrity);
+    tb_top.agent_set_keyid(1, key_b);
+    tb_top.agent_set_keyid(PortDma, key_b);
+
+    tb_info("mp_wrong_key: encrypt-only, written under one key ID and read under another");
+    write_line(0, a);
+    tb_top.quiesce(2000);
+    request(1, ReqReadShared, a, res);
+    expect_result("mp_wrong_key: ReadShared under another key ID", res, 1, 0, StateE);
+    tb_check(res.data == tb_ref_pkg::mp_cross_data(a, key_b) && res.data != tb_ref_pkg::latest(a),
+             "mp_wrong_key: encrypt-only read under another key ID is not its decryption");
+    evict(1, a);
+    request(PortDma, ReqReadOnce, a, res);
+    expect_result("mp_wrong_key: ReadOnce under another key ID", res, 1, 0, StateI);
+    tb_check(res.data == tb_ref_pkg::mp_cross_data(a, key_b),
+             "mp_wrong_key: ReadOnce under another key ID is not its decryption");
+
+    tb_info("mp_wrong_key: the other key ID overwrites the line, the first reads it back");
+    write_line(1, a);
+    tb_top.quiesce(2000);
+    tb_check(tb_ref_pkg::mp_lines[a].keyid == key_b, "mp_wrong_key: line not written under key B");
+    request(2, ReqReadShared, a, res);
+    expect_result("mp_wrong_key: read back under the first key ID", res, 1, 0, StateE);
+    tb_check(res.data == tb_ref_pkg::mp_cross_data(a, key_a),
+             "mp_wrong_key: read back under the first key ID is not its decryption");
+    evict(2, a);
+
+    tb_info("mp_wrong_key: integrity, a read under another key ID fails its data MAC");
+    write_line(0, b);
+    tb_top.quiesce(2000);
+    request(1, ReqReadShared, b, res);
+    expect_poison("mp_wrong_key: integrity ReadShared under another key ID", res);
+    tb_ref_pkg::expect_record(ErrDataMac, b, key_b, 3'd1);
+    request(PortDma, ReqReadOnce, b, res);
+    expect_poison("mp_wrong_key: integrity ReadOnce under another key ID", res);
+    tb_ref_pkg::expect_record(ErrDataMac, b, key_b, 3'(PortDma));
+    request(2, ReqReadShared, b, res);
+    expect_result("mp_wrong_key: integrity read under the writer's key ID", res, 1, 0, StateE);
+    evict(2, b);
+    tb_top.check_records();
+    tb_top.u_apb.read(RegKeyidLockLo, locks);
+    tb_check(locks == 0, $sformatf("mp_wrong_key: KEYID_LOCK_LO %h without a policy bit", locks));
+
+    tb_info("mp_wrong_key: with its policy bit set, a data MAC error locks key ID B down");
+    tb_top.u_apb.write(RegKeyidPolicyLo, 32'(1) << key_b);
+    write_line(0, c);
+    tb_top.quiesce(2000);
+    request(1, ReqReadShared, c, res);
+    expect_poison("mp_wrong_key: read under key ID B with the policy bit", res);
+    tb_ref_pkg::expect_record(ErrDataMac, c, key_b, 3'd1);
+    tb_top.u_apb.read(RegKeyidLockLo, locks);
+    tb_check(locks == (32'(1) << key_b), $sformatf(
+             "mp_wrong_key: KEYID_LOCK_LO %h, expected key ID %0d", locks, key_b));
+    tb_ref_pkg::poison_allowed[a] = 1;
+    request(1, ReqReadShared, a, res);
+    expect_poison("mp_wrong_key: request under a locked key ID", res);
+    tb_ref_pkg::poison_allowed.delete(a);
+    check_region_works("mp_wrong_key: key ID A after B's lockdown", 0, 2, RegionInt);
+    tb_top.check_records();
+    tb_top.u_apb.write(RegKeyidLockLo, 32'(1) << key_b);
+    tb_top.u_apb.read(RegKeyidLockLo, locks);
+    tb_check(locks == 0, $sformatf("mp_wrong_key: KEYID_LOCK_LO %h after the unlock", locks));
+    tb_top.u_apb.write(RegKeyidPolicyLo, 32'h0);
+    request(1, ReqReadShared, a, res);
+    expect_result("mp_wrong_key: key ID B after the unlock", res, 1, 0, StateE);
+    finish_mp();
+  endtask
+
+  // Attacks on DRAM after a metadata clean-and-invalidate
+  typedef enum int unsigned {
+    AttackData,
+    AttackMac,
+    AttackCounter,
+    AttackNode,
+    AttackReplayLine,
+    AttackReplayCounter
+  } attack_e;
+
+  function automatic string attack_name(attack_e kind);
+    case (kind)
+      AttackData: return "mp_attack_data";
+      AttackMac: return "mp_attack_mac";
+      AttackCounter: return "mp_attack_counter";
+      AttackNode: return "mp_attack_node";
+      AttackReplayLine: return "mp_replay_line";
+      default: return "mp_replay_counter";
+    endcase
+  endfunction
+
+  // The model learns what an attacker left in DRAM for an encrypt-only line
+  function automatic void model_rewritten(line_addr_t a);
+    tb_ref_pkg::mp_line_t m = tb_ref_pkg::mp_lines[a];
+    line_data_t mem = tb_top.u_mem.peek(a);
+    m.plain = mem ^
+        cipher_keystream(tb_ref_pkg::mp_keys[m.keyid], tb_ref_pkg::mp_data_addr(a), m.ctr);
+    m.cipher = mem;
+    tb_ref_pkg::mp_lines[a] = m;
+    tb_ref_pkg::rebase(a, m.plain);
+    tb_ref_pkg::versions[a][0].keyid = m.keyid;
+    tb_ref_pkg::versions[a][0].key_known = 1;
+  endfunction
+
+  // Tree failures lock down the region, or every region under a level-7 node
+  function automatic void model_tree_lock(region_t r, int unsigned level);
+    if (level == TreeLevels) begin
+      for (int i = 0; i < TreeArity; i++) tb_ref_pkg::mp_locked[{r[RegionW-1:3], 3'(i)}] = 1;
+    end else begin
+      tb_ref_pkg::mp_locked[r] = 1;
+    end
+  endfunction
+
+  task automatic attack_case(input attack_e kind, input region_mode_e mode,
+                             input int unsigned level);
+    string tag = $sformatf(
+        "%s (%s%s)",
+        attack_name(
+            kind
+        ),
+        mode_name(
+            mode
+        ),
+        (kind == AttackNode) ? $sformatf(
+            ", level %0d", level
+        ) : ""
+    );
+    region_t r = (mode == ModeEncrypt) ? RegionEnc : RegionInt;
+    line_addr_t a = fresh_line(r);
+    line_addr_t neighbour = a + 1;
+    line_addr_t lines[$];
+    int unsigned bit_index = $urandom_range(0, LineW - 1);
+    bit tree_fail = kind inside {AttackCounter, AttackNode, AttackReplayCounter};
+    bit mac_fail = (mode == ModeIntegrity) && kind inside {AttackData, AttackMac, AttackReplayLine};
+    tb_result_t res;
+    keyid_t keyid = tb_top.agent_keyid(0);
+
+    tb_info($sformatf("%s: write a line and its neighbour, then push metadata to DRAM", tag));
+    write_line(0, a);
+    write_line(0, neighbour);
+    tb_top.quiesce(5000);
+    tb_top.mp_md_clean_inv();
+    if (kind inside {AttackReplayLine, AttackReplayCounter}) begin
+      tb_top.u_mem.attack_save(a);
+      tb_top.u_mem.md_save(tb_top.u_mem.dmac_line_of(a));
+      tb_top.u_mem.md_save(tb_top.u_mem.leaf_line_of(a));
+      tb_top.u_mem.md_save(tb_top.u_mem.lmac_line_of(a));
+      tb_top.u_mem.md_save(tb_top.u_mem.kid_line_of(a));
+      tb_info($sformatf("%s: saved the line and its counter set, now write it again", tag));
+      write_line(1, a);
+      tb_top.quiesce(5000);
+      tb_top.mp_md_clean_inv();
+    end
+
+    case (kind)
+      AttackData: begin
+        tb_info($sformatf("%s: flip data bit %0d of line %h in DRAM", tag, bit_index, a));
+        tb_top.u_mem.flip_data(a, bit_index);
+      end
+      AttackMac: begin
+        bit_index = $urandom_range(0, MacW - 1);
+        tb_info($sformatf("%s: flip bit %0d of the data MAC of line %h", tag, bit_index, a));
+        tb_top.u_mem.flip_dmac(a, bit_index);
+      end
+      AttackCounter: begin
+        bit_index = $urandom_range(0, MinorW - 1);
+        tb_info($sformatf("%s: flip bit %0d of the minor counter of line %h", tag, bit_index, a));
+        tb_top.u_mem.flip_minor(a, bit_index);
+      end
+      AttackNode: begin
+        bit_index = $urandom_range(0, 5);
+        tb_info($sformatf(
+                "%s: flip bit %0d of the level-%0d counter over line %h", tag, bit_index, level, a
+                ));
+        tb_top.u_mem.flip_node_ctr(level, a, bit_index);
+      end
+      AttackReplayLine: begin
+        tb_info($sformatf("%s: replay the old data and data MAC of line %h", tag, a));
+        tb_top.u_mem.attack_replay(a);
+        tb_top.u_mem.md_replay(tb_top.u_mem.dmac_line_of(a));
+      end
+      default: begin
+        tb_info($sformatf(
+                "%s: replay the old data, MAC, counter, leaf MAC and key ID lines of %h", tag, a));
+        tb_top.u_mem.attack_replay(a);
+        tb_top.u_mem.md_replay(tb_top.u_mem.dmac_line_of(a));
+        tb_top.u_mem.md_replay(tb_top.u_mem.leaf_line_of(a));
+        tb_top.u_mem.md_replay(tb_top.u_mem.lmac_line_of(a));
+        tb_top.u_mem.md_replay(tb_top.u_mem.kid_line_of(a));
+      end
+    endcase
+
+    // Expected outcome of the next read
+    if (tree_fail || mac_fail) begin
+      tb_ref_pkg::poison_required[a] = 1;
+    end else begin
+      model_rewritten(a);
+    end
+    request(2, ReqReadShared, a, res);
+    if (tree_fail) begin
+      expect_poison({tag, ": read after the attack"}, res);
+      tb_ref_pkg::expect_record(ErrTreeMac, a, keyid, 3'd2);
+      model_tree_lock(r, (kind == AttackNode) ? level : 1);
+      tb_ref_pkg::poison_allowed[neighbour] = 1;
+      request(3, ReqReadShared, neighbour, res);
+      expect_poison({tag, ": read of another line of the locked region"}, res);
+    end else if (mac_fail) begin
+      expect_poison({tag, ": read after the attack"}, res);
+      tb_ref_pkg::expect_record(ErrDataMac, a, keyid, 3'd2);
+      request(3, ReqReadShared, neighbour, res);
+      expect_result({tag, ": neighbour line of the failed line"}, res, 1, 0, StateE);
+      evict(3, neighbour);
+    end else begin
+      expect_result({tag, ": encrypt-only read after the attack"}, res, 1, 0, StateE);
+      evict(2, a);
+    end
+    tb_top.quiesce(5000);
+    tb_top.check_records();
+    tb_top.mp_check_locks();
+
+    tb_info($sformatf("%s: other regions keep working", tag));
+    check_region_works(tag, 1, 3, RegionFar);
+    if (!tree_fail || level < TreeLevels)
+      check_region_works(tag, 1, 3, (r == RegionEnc) ? RegionInt : RegionEnc);
+    if (tree_fail) begin
+      // Forget the locked region's lines; they stay poisoned until it is initialized again
+      tb_ref_pkg::region_lines(r, lines);
+      foreach (lines[i]) tb_ref_pkg::poison_allowed[lines[i]] = 1;
+    end
+    tb_top.quiesce(5000);
+    tb_top.check_records();
+  endtask
+
+  task automatic attack_test(input attack_e kind);
+    mp_start(6'd40);
+    tb_top.agent_set_keyid(2, 6'd40);
+    init_region(RegionEnc, ModeEncrypt);
+    init_region(RegionInt, ModeIntegrity);
+    init_region(RegionFar, ModeIntegrity);
+    case (kind)
+      AttackNode: begin
+        attack_case(kind, ModeIntegrity, 1 + $urandom_range(0, RegionLevel - 1));
+        init_region(RegionInt, ModeIntegrity);
+        attack_case(kind, ModeEncrypt, TreeLevels);
+      end
+      AttackCounter, AttackReplayCounter: begin
+        attack_case(kind, ModeIntegrity, 1);
+        attack_case(kind, ModeEncrypt, 1);
+      end
+      default: begin
+        attack_case(kind, ModeIntegrity, 0);
+        attack_case(kind, ModeEncrypt, 0);
+      end
+    endcase
+    finish_mp();
+  endtask
+
+  // Two cores read one line whose MAC fails
+  task automatic test_mp_two_reader_poison();
+    tb_result_t r1;
+    tb_result_t r2;
+    line_addr_t a = fresh_line(RegionInt);
+    mp_start(6'd44);
+    init_region(RegionInt, ModeIntegrity);
+    write_line(0, a);
+    tb_top.quiesce(2000);
+    tb_top.mp_md_clean_inv();
+    tb_top.u_mem.flip_dmac(a, 17);
+    tb_ref_pkg::poison_required[a] = 1;
+    tb_info("mp_two_reader_poison: cores 1 and 2 read a line whose data MAC fails");
+    fork
+      request(1, ReqReadShared, a, r1);
+      request(2, ReqReadShared, a, r2);
+    join
+    expect_poison("mp_two_reader_poison: core 1", r1);
+    expect_poison("mp_two_reader_poison: core 2", r2);
+    tb_ref_pkg::expect_record(ErrDataMac, a, 6'd44, '0, 0);
+    tb_ref_pkg::expect_record(ErrDataMac, a, 6'd44, '0, 0);
+    tb_top.quiesce(2000);
+    tb_top.check_records();
+    finish_mp();
+  endtask
+
+  // Same-cycle writebacks of two lines under one counter line
+  task automatic test_mp_same_cycle_wb();
+    line_addr_t a = page_line(RegionInt, 77, 3);
+    line_addr_t b = page_line(RegionInt, 77, 41);
+    tb_result_t res;
+    bit same = 0;
+    mp_start(6'd45);
+    init_region(RegionInt, ModeIntegrity);
+    write_line(0, a);
+    write_line(1, b);
+    tb_top.quiesce(2000);
+    tb_top.mp_md_clean_inv();
+    tb_check(tb_top.u_mem.dram_minor(a) == 1 && tb_top.u_mem.dram_minor(b) == 1,
+             "mp_same_cycle_wb: minors are not 1 after the first writes");
+    for (int attempt = 0; attempt < 4 && !same; attempt++) begin
+      int unsigned t_a = 0;
+      int unsigned t_b = 0;
+      minor_t ma = tb_ref_pkg::mp_minor(a);
+      minor_t mb = tb_ref_pkg::mp_minor(b);
+      store(0, a, res);
+      store(1, b, res);
+      tb_top.clear_logs();
+      tb_top.log_enable = 1;
+      tb_info($sformatf("mp_same_cycle_wb: attempt %0d, WriteBacks from cores 0 and 1", attempt));
+      fork
+        evict(0, a);
+        evict(1, b);
+      join
+      tb_top.log_enable = 0;
+      foreach (tb_top.req_log[i]) begin
+        if (tb_top.req_log[i].msg.op != ReqWriteBack) continue;
+        if (tb_top.req_log[i].msg.addr == a) t_a = tb_top.req_log[i].t;
+        if (tb_top.req_log[i].msg.addr == b) t_b = tb_top.req_log[i].t;
+      end
+      same = (t_a == t_b) && t_a != 0;
+      tb_info($sformatf("mp_same_cycle_wb: WriteBacks arrived at cycles %0d and %0d", t_a, t_b));
+      tb_top.quiesce(2000);
+      tb_top.mp_md_clean_inv();
+      tb_check(tb_top.u_mem.dram_minor(a) == ma + 1 && tb_top.u_mem.dram_minor(b) == mb + 1,
+               $sformatf(
+               "mp_same_cycle_wb: DRAM minors %0d and %0d, expected %0d and %0d",
+               tb_top.u_mem.dram_minor(
+                   a
+               ),
+               tb_top.u_mem.dram_minor(
+                   b
+               ),
+               ma + 1,
+               mb + 1
+               ));
+    end
+    tb_check(same, "mp_same_cycle_wb: the two WriteBacks never arrived in one cycle");
+    request(2, ReqReadShared, a, res);
+    expect_result("mp_same_cycle_wb: read back of the first line", res, 1, 0, StateE);
+    request(3, ReqReadShared, b, res);
+    expect_result("mp_same_cycle_wb: read back of the second line", res, 1, 0, StateE);
+    finish_mp();
+  endtask
+
+  // Epoch saturation: the refusal at the maximum epoch
+  task automatic test_mp_epoch_saturation();
+    int unsigned cycles;
+    int unsigned total = 0;
+    int unsigned count = 8;
+    epoch_t epoch;
+    mp_start(6'd46);
+    void'($value$plusargs("inits=%d", count));
+    tb_info($sformatf("mp_epoch_saturation: %0d initializations of an idle region", count));
+    for (int i = 0; i < count; i++) begin
+      tb_top.mp_region_init(RegionInt, (i % 2) ? ModeEncrypt : ModeIntegrity, cycles);
+      total += cycles;
+      if (i < 4 || i % 1000 == 0)
+        tb_info($sformatf("mp_epoch_saturation: initialization %0d took %0d cycles", i, cycles));
+    end
+    tb_top.mp_read_epoch(RegionInt, epoch);
+    tb_info($sformatf(
+            "mp_epoch_saturation: %0d cycles per initialization, epoch %0d; 65535 would take %0d cycles",
+            total / count,
+            epoch,
+            (total / count) * 65535
+            ));
+    if (tb_ref_pkg::mp_epoch[RegionInt] != EpochMax) begin
+      tb_error({
+               "mp_epoch_saturation: the maximum epoch was not reached, so the refusal is ",
+               "unchecked; a test hook that sets a region's epoch is needed"
+               });
+    end else begin
+      tb_top.mp_region_init(RegionInt, ModeIntegrity, cycles);
+      tb_top.mp_read_epoch(RegionInt, epoch);
+      tb_check(epoch == EpochMax, $sformatf(
+               "mp_epoch_saturation: epoch %0d after the refusal", epoch));
+    end
+    tb_top.check_records();
+  endtask
+
+  // Initializing a region drops the dirty data that cores hold for it
+  task automatic test_mp_init_victim_drop();
+    line_addr_t a = fresh_line(RegionInt);
+    line_addr_t b = fresh_line(RegionInt);
+    line_addr_t c = fresh_line(RegionInt);
+    line_addr_t keep = fresh_line(RegionEnc);
+    line_data_t mem_a;
+    line_data_t mem_b;
+    int unsigned wr_a;
+    int unsigned wr_b;
+    int unsigned wr_c;
+    int unsigned mark;
+    tb_result_t res;
+    int unsigned cores[$] = '{2, 3};
+    mp_start(6'd47);
+    init_region(RegionInt, ModeIntegrity);
+    init_region(RegionEnc, ModeEncrypt);
+    write_line(0, a);
+    write_line(0, keep);
+    store(0, keep, res);
+    tb_top.quiesce(2000);
+    tb_info("mp_init_victim_drop: dirty lines in cores 0 and 1, a shared line in cores 2 and 3");
+    store(0, a, res);
+    store(1, b, res);
+    foreach (cores[i]) request(cores[i], ReqReadShared, c, res);
+    tb_top.quiesce(2000);
+    mem_a = tb_top.u_mem.peek(a);
+    mem_b = tb_top.u_mem.peek(b);
+    wr_a  = wr_count(a);
+    wr_b  = wr_count(b);
+    wr_c  = wr_count(c);
+    mark  = snoop_mark();
+    init_region(RegionInt, ModeIntegrity);
+    tb_top.quiesce(2000);
+    for (int k = 0; k < NumCores; k++) begin
+      expect_state("mp_init_victim_drop: after initialization", k, a, StateI);
+      expect_state("mp_init_victim_drop: after initialization", k, b, StateI);
+      expect_state("mp_init_victim_drop: after initialization", k, c, StateI);
+    end
+    tb_check(snoops_to(mark, 0, a) == 1 && snoops_to(mark, 1, b) == 1,
+             "mp_init_victim_drop: the purge did not snoop the dirty holders");
+    tb_check(wr_count(a) == wr_a && wr_count(b) == wr_b && wr_count(c) == wr_c,
+             "mp_init_victim_drop: the purge wrote dropped data to memory");
+    tb_check(tb_top.u_mem.peek(a) == mem_a && tb_top.u_mem.peek(b) == mem_b,
+             "mp_init_victim_drop: DRAM changed by the initialization");
+    expect_state("mp_init_victim_drop: line of another region", 0, keep, StateM);
+
+    tb_info("mp_init_victim_drop: the region's lines read as zeros");
+    request(2, ReqReadShared, a, res);
+    expect_result("mp_init_victim_drop: read of the dropped line", res, 1, 0, StateE);
+    tb_check(res.data == '0, "mp_init_victim_drop: dropped line does not read as zeros");
+    request(3, ReqReadShared, b, res);
+    expect_result("mp_init_victim_drop: read of the second dropped line", res, 1, 0, StateE);
+    tb_check(res.data == '0, "mp_init_victim_drop: second dropped line does not read as zeros");
+    request(PortDma, ReqReadOnce, c, res);
+    expect_result("mp_init_victim_drop: read of the shared line", res, 1, 0, StateI);
+    tb_check(res.data == '0, "mp_init_victim_drop: shared line does not read as zeros");
+    finish_mp();
+  endtask
+
+  // Random traffic over the encrypted regions, for the reset test
+  task automatic encrypted_traffic(input int unsigned ops);
+    line_addr_t pool[$];
+    int unsigned weights[7] = '{30, 30, 8, 8, 10, 6, 8};
+    int unsigned io_weights[7] = '{0, 0, 6, 6, 0, 0, 0};
+    for (int t = 0; t < 48; t++) begin
+      pool.push_back(page_line(RegionEnc, 3 * t, t % 64));
+      pool.push_back(page_line(RegionInt, 5 * t + 1, (t * 7) % 64));
+    end
+    fork
+      tb_top.agent_random(0, ops, pool, 4, weights);
+      tb_top.agent_random(1, ops, pool, 4, weights);
+      tb_top.agent_random(2, ops, pool, 4, weights);
+      tb_top.agent_random(3, ops, pool, 4, weights);
+      tb_top.agent_random(PortDma, ops / 2, pool, 6, io_weights);
+    join
+  endtask
+
+  // Reset during encrypted traffic, then re-initialization and zero reads
+  task automatic test_mp_reset_walk();
+    tb_result_t res;
+    line_addr_t written[$];
+    epoch_t epoch;
+    logic [31:0] modes;
+    int unsigned reset_at = 2500;
+    void'($value$plusargs("reset_at=%d", reset_at));
+    mp_start(6'd48);
+    init_region(RegionEnc, ModeEncrypt);
+    init_region(RegionInt, ModeIntegrity);
+    tb_top.u_mem.set_latency(20, 150, 20, 150);
+    tb_top.u_mem.reorder = 1;
+    tb_info($sformatf("mp_reset_walk: encrypted traffic, reset after %0d cycles", reset_at));
+    fork
+      encrypted_traffic(100000);
+      tb_top.wait_cycles(reset_at);
+    join_any
+    disable fork;
+    tb_info($sformatf(
+            "mp_reset_walk: reset with %0d encrypted writes done and %0d memory reads pending",
+            tb_ref_pkg::enc_writes_seen,
+            tb_top.u_mem.reads.size()
+            ));
+    tb_check(tb_ref_pkg::enc_writes_seen != 0,
+             "mp_reset_walk: no encrypted write before the reset");
+    foreach (tb_ref_pkg::mp_lines[addr]) written.push_back(addr);
+    tb_top.reset_dut(8);
+    tb_top.wait_ready();
+
+    tb_info("mp_reset_walk: after reset every region is plaintext with epoch 0");
+    tb_top.u_apb.read(RegRegionMode0, modes);
+    tb_check(modes == 0, $sformatf("mp_reset_walk: REGION_MODE_0 %h after reset", modes));
+    tb_top.mp_read_epoch(RegionInt, epoch);
+    tb_check(epoch == 0, $sformatf(
+             "mp_reset_walk: EPOCH of region %0d is %0d after reset", RegionInt, epoch));
+    tb_top.mp_check_locks();
+
+    tb_info("mp_reset_walk: new keys, regions initialized again, written lines read as zeros");
+    tb_top.mp_load_keys();
+    tb_top.mp_set_tree_keyid(TreeKey);
+    init_region(RegionEnc, ModeEncrypt);
+    init_region(RegionInt, ModeIntegrity);
+    foreach (written[i]) begin
+      if (i >= 16) break;
+      request(PortDma, ReqReadOnce, written[i], res);
+      expect_result("mp_reset_walk: read of a line written before the reset", res, 1, 0, StateI);
+      tb_check(res.data == '0, $sformatf(
+               "mp_reset_walk: line %h written before the reset does not read as zeros", written[i]
+               ));
+    end
+    tb_info("mp_reset_walk: traffic after the re-initialization");
+    encrypted_traffic(120);
+    finish_mp();
+  endtask
+
+  // Every data write records its key ID in the page's key ID line
+  task automatic test_mp_keyid_line();
+    keyid_t keys[NumAgents] = '{6'd3, 6'd7, 6'd12, 6'd40, 6'd21, 6'd33};
+    tb_result_t res;
+    mp_start(6'd0);
+    init_region(RegionInt, ModeIntegrity);
+    init_region(RegionEnc, ModeEncrypt);
+    for (int a = 0; a < NumAgents; a++) tb_top.agent_set_keyid(a, keys[a]);
+    tb_info("mp_keyid_line: six key IDs write lines of one page in each encrypted region");
+    for (int k = 0; k < NumCores; k++) begin
+      write_line(k, page_line(RegionInt, 9, 2 * k));
+      write_line(k, page_line(RegionEnc, 9, 2 * k + 1));
+    end
+    write_unique(PortDma, page_line(RegionInt, 9, 20), '1, random_line(), res);
+    write_unique(PortDebug, page_line(RegionEnc, 9, 21), '1, random_line(), res);
+    tb_top.quiesce(5000);
+    tb_top.mp_md_clean_inv();
+    tb_top.mp_check_md_image();
+    for (int k = 0; k < NumCores; k++) begin
+      tb_check(tb_top.u_mem.dram_keyid(page_line(RegionInt, 9, 2 * k)) == keys[k], $sformatf(
+               "mp_keyid_line: line %0d of the integrity page shows key ID %0d, expected %0d",
+               2 * k,
+               tb_top.u_mem.dram_keyid(
+                   page_line(RegionInt, 9, 2 * k)
+               ),
+               keys[k]
+               ));
+    end
+
+    tb_info("mp_keyid_line: another key ID overwrites line 0 with a full WriteUnique");
+    tb_top.agent_set_keyid(PortDma, keys[1]);
+    write_unique(PortDma, page_line(RegionInt, 9, 0), '1, random_line(), res);
+    expect_result("mp_keyid_line: full WriteUnique under another key ID", res, 0, 1, StateI);
+    tb_top.quiesce(5000);
+    tb_top.mp_md_clean_inv();
+    tb_check(tb_top.u_mem.dram_keyid(page_line(RegionInt, 9, 0)) == keys[1], $sformatf(
+             "mp_keyid_line: overwritten line shows key ID %0d, expected %0d",
+             tb_top.u_mem.dram_keyid(
+                 page_line(RegionInt, 9, 0)
+             ),
+             keys[1]
+             ));
+    request(1, ReqReadShared, page_line(RegionInt, 9, 0), res);
+    expect_result("mp_keyid_line: read under the new writer's key ID", res, 1, 0, StateE);
+    finish_mp();
+  endtask
+
+  // A caching read poisoned by a MAC failure leaves no filter entry behind
+  task automatic test_mp_poison_cleanup();
+    line_addr_t  a = fresh_line(RegionInt);
+    line_addr_t  b = fresh_line(RegionInt);
+    tb_result_t  res;
+    int unsigned mark;
+    mp_start(6'd50);
+    tb_top.agent_set_keyid(1, 6'd51);
+    init_region(RegionInt, ModeIntegrity);
+    write_line(0, a);
+    write_line(0, b);
+    tb_top.quiesce(2000);
+
+    tb_info("mp_poison_cleanup: ReadShared under another key ID fails its data MAC");
+    request(1, ReqReadShared, a, res);
+    expect_poison("mp_poison_cleanup: ReadShared under another key ID", res);
+    tb_ref_pkg::expect_record(ErrDataMac, a, 6'd51, 3'd1);
+    mark = snoop_mark();
+    request(2, ReqReadUnique, a, res);
+    expect_result("mp_poison_cleanup: ReadUnique under the writer's key ID", res, 1, 0, StateE);
+    tb_check(snoops_to(mark, 1, a) == 0, "mp_poison_cleanup: the poisoned reader was snooped");
+    evict(2, a);
+
+    tb_info("mp_poison_cleanup: ReadUnique of a line whose MAC was flipped in DRAM");
+    tb_top.mp_md_clean_inv();
+    tb_top.u_mem.md_save(tb_top.u_mem.dmac_line_of(b));
+    tb_top.u_mem.flip_dmac(b, 5);
+    tb_ref_pkg::poison_required[b] = 1;
+    request(3, ReqReadUnique, b, res);
+    expect_poison("mp_poison_cleanup: ReadUnique with a bad MAC", res);
+    tb_ref_pkg::expect_record(ErrDataMac, b, 6'd50, 3'd3);
+    tb_ref_pkg::poison_required.delete(b);
+    tb_top.mp_md_clean_inv();
+    tb_top.u_mem.md_replay(tb_top.u_mem.dmac_line_of(b));
+    mark = snoop_mark();
+    request(0, ReqReadShared, b, res);
+    expect_result("mp_poison_cleanup: read after the MAC was restored", res, 1, 0, StateE);
+    tb_check(snoops_to(mark, 3, b) == 0, "mp_poison_cleanup: the poisoned reader was snooped");
+    finish_mp();
+  endtask
+
+  // Write lines from one agent with a window of outstanding requests
+  task automatic fill_lines(input int unsigned a, input line_addr_t base, input int unsigned lines);
+    int unsigned ids[$];
+    for (int unsigned n = 0; n < lines; n++) begin
+      tb_cmd_t c = make_cmd(CmdReq, ReqWriteUnique, base + line_addr_t'(n));
+      c.mask = '1;
+      c.data = random_line();
+      while (ids.size() >= 8) begin
+        tb_result_t r;
+        @(posedge tb_top.clk);
+        while (ids.size() != 0 && tb_top.cmd_finished(
+            a, ids[0]
+        )) begin
+          r = tb_top.cmd_result(a, ids.pop_front());
+          tb_check(r.done && !r.err, $sformatf("fill: WriteUnique of agent %0d failed", a));
+        end
+      end
+      ids.push_back(tb_top.post_cmd(a, c));
+    end
+    while (ids.size() != 0) begin
+      @(posedge tb_top.clk);
+      while (ids.size() != 0 && tb_top.cmd_finished(
+          a, ids[0]
+      ))
+      void'(tb_top.cmd_result(a, ids.pop_front()));
+    end
+  endtask
+
+  // Integrity streaming reads from four cores with counters cached
+  task automatic test_mp_perf_int_stream();
+    localparam int unsigned LinesPerCore = 512;
+    localparam int unsigned Total = NumCores * LinesPerCore;
+    localparam int unsigned Skip = Total / 8;
+    line_addr_t base[NumCores];
+    longint unsigned t0 = 0;
+    longint unsigned t1 = 0;
+    int unsigned count0;
+    real rate;
+    tb_result_t res;
+    mp_start(6'd52);
+    init_region(RegionInt, ModeIntegrity);
+    for (int c = 0; c < NumCores; c++) base[c] = page_line(RegionInt, 64 + 16 * c, 0);
+    for (int a = 0; a < NumAgents; a++) tb_top.agent_credit_delay(a, 0, 0);
+    tb_top.u_mem.set_latency(60, 60, 60, 60);
+    tb_info($sformatf("mp_perf_int_stream: write %0d lines", Total));
+    fork
+      fill_lines(0, base[0], LinesPerCore);
+      fill_lines(1, base[1], LinesPerCore);
+      fill_lines(2, base[2], LinesPerCore);
+      fill_lines(3, base[3], LinesPerCore);
+    join
+    tb_top.quiesce(5000);
+
+    tb_info("mp_perf_int_stream: bring every leaf counter line into the metadata cache");
+    for (int c = 0; c < NumCores; c++) begin
+      for (int p = 0; p < LinesPerCore / LinesPerPage; p++) begin
+        request(PortDma, ReqReadOnce, base[c] + line_addr_t'(p * LinesPerPage + 63), res);
+      end
+    end
+    for (int c = 0; c < NumCores; c++) tb_top.agent_limits(c, MaxOutstanding, 0);
+    count0 = tb_top.lines_delivered;
+    tb_info("mp_perf_int_stream: four cores stream ReadShared");
+    fork
+      tb_top.core_stream(0, base[0], LinesPerCore, ReqReadShared);
+      tb_top.core_stream(1, base[1], LinesPerCore, ReqReadShared);
+      tb_top.core_stream(2, base[2], LinesPerCore, ReqReadShared);
+      tb_top.core_stream(3, base[3], LinesPerCore, ReqReadShared);
+      begin
+        while (tb_top.lines_delivered - count0 < Skip) @(posedge tb_top.clk);
+        t0 = cycle;
+        while (tb_top.lines_delivered - count0 < Total - Skip) @(posedge tb_top.clk);
+        t1 = cycle;
+      end
+    join
+    rate = real'(Total - 2 * Skip) / real'(t1 - t0);
+    tb_info($sformatf(
+            "mp_perf_int_stream: %0d lines in %0d cycles, %.3f lines per cycle (target 0.30)",
+            Total - 2 * Skip,
+            t1 - t0,
+            rate
+            ));
+    tb_check(rate >= 0.30, $sformatf("mp_perf_int_stream: %.3f lines per cycle is below 0.30", rate
+             ));
+    finish_mp();
+  endtask
+
+  // Minor counter overflow: the write that finds 127 is refused
+  task automatic test_mp_overflow();
+    line_addr_t a = fresh_line(RegionInt);
+    tb_result_t res;
+    mp_start(6'd53);
+    init_region(RegionInt, ModeIntegrity);
+    tb_info("mp_overflow: 127 writes to one line");
+    for (int i = 0; i < MinorMax; i++) begin
+      if (i % 8 == 7) write_line(i % NumCores, a);
+      else write_unique((i % 2) ? PortDma : PortDebug, a, '1, random_line(), res);
+      if (i % 32 == 31)
+        tb_info($sformatf("mp_overflow: %0d writes, minor %0d", i + 1, tb_ref_pkg::mp_minor(a)));
+    end
+    tb_top.quiesce(2000);
+    tb_check(tb_ref_pkg::mp_minor(a) == MinorMax, $sformatf(
+             "mp_overflow: minor %0d after 127 writes", tb_ref_pkg::mp_minor(a)));
+    tb_error("mp_overflow: the outcome of the write that finds minor 127 is not specified yet");
+    finish_mp();
+  endtask
+
   task automatic run(input string name);
     tb_top.wait_ready();
-    tb_error({"no sequence for test ", name});
+    case (name)
+      "mp_enc_basic": test_mp_enc_basic();
+      "mp_int_basic": test_mp_int_basic();
+      "mp_mixed_random": test_mp_mixed_random();
+      "mp_ownership": test_mp_ownership();
+      "mp_wrong_key": test_mp_wrong_key();
+      "mp_attack_data": attack_test(AttackData);
+      "mp_attack_mac": attack_test(AttackMac);
+      "mp_attack_counter": attack_test(AttackCounter);
+      "mp_attack_node": attack_test(AttackNode);
+      "mp_replay_line": attack_test(AttackReplayLine);
+      "mp_replay_counter": attack_test(AttackReplayCounter);
+      "mp_two_reader_poison": test_mp_two_reader_poison();
+      "mp_same_cycle_wb": test_mp_same_cycle_wb();
+      "mp_epoch_saturation": test_mp_epoch_saturation();
+      "mp_init_victim_drop": test_mp_init_victim_drop();
+      "mp_reset_walk": test_mp_reset_walk();
+      "mp_keyid_line": test_mp_keyid_line();
+      "mp_poison_cleanup": test_mp_poison_cleanup();
+      "mp_perf_int_stream": test_mp_perf_int_stream();
+      "mp_overflow": test_mp_overflow();
+      default: tb_error({"no sequence for test ", name});
+    endcase
   endtask
 
 endmodule

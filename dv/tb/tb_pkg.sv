@@ -30,7 +30,10 @@ package tb_pkg;
   localparam logic [ApbAddrW-1:0] RegRegionLockHi = 12'h04C;
   localparam logic [ApbAddrW-1:0] RegKeyidPolicyLo = 12'h050;
   localparam logic [ApbAddrW-1:0] RegKeyidPolicyHi = 12'h054;
+  localparam logic [ApbAddrW-1:0] RegRegionInit = 12'h058;
+  localparam logic [ApbAddrW-1:0] RegMdCmd = 12'h05C;
   localparam logic [ApbAddrW-1:0] RegRegionMode0 = 12'h100;
+  localparam logic [ApbAddrW-1:0] RegEpoch0 = 12'h200;
   localparam logic [ApbAddrW-1:0] RegErrInfo0 = 12'h400;
   localparam int unsigned ErrRecordStride = 16;
 
@@ -258,6 +261,41 @@ package tb_pkg;
       StateE:  return "E";
       default: return "M";
     endcase
+  endfunction
+
+  // Stand-in cipher shared by the engine model and the reference model
+  localparam int unsigned CipherKeyW = 128;
+
+  typedef logic [CipherKeyW-1:0] cipher_key_t;
+
+  // Keystream of one line: eight mixed words of key, address, counter and index
+  function automatic line_data_t cipher_keystream(cipher_key_t key, axi_addr_t addr,
+                                                  logic [CryptoCtrW-1:0] counter);
+    line_data_t ks;
+    logic [63:0] seed;
+    seed = mix64(key[63:0] ^ mix64(key[127:64] ^ 64'(addr)));
+    seed = mix64(seed ^ counter[63:0]) ^ mix64(64'(counter[CryptoCtrW-1:64]) + 64'h5EED);
+    for (int i = 0; i < LineW / 64; i++)
+    ks[i*64+:64] = mix64(seed + 64'(i) * 64'hA24B_AED4_963E_E407);
+    return ks;
+  endfunction
+
+  // Tag over key, address, counter and data
+  function automatic logic [MacW-1:0] cipher_tag(cipher_key_t key, axi_addr_t addr,
+                                                 logic [CryptoCtrW-1:0] counter, line_data_t data);
+    logic [63:0] h;
+    h = mix64(key[127:64] ^ 64'h7A6_0000 ^ 64'(addr)) ^ mix64(key[63:0] ^ counter[63:0]);
+    h = mix64(h ^ 64'(counter[CryptoCtrW-1:64]));
+    for (int i = 0; i < LineW / 64; i++) h = mix64(h ^ data[i*64+:64]);
+    return h;
+  endfunction
+
+  // Key of a key ID, new for every reset so that counters that restart never meet an old key
+  function automatic cipher_key_t test_key(keyid_t keyid, int unsigned generation);
+    return {
+      mix64({32'h4B45_5900 | 32'(keyid), 32'(generation)}),
+      mix64({32'(generation) ^ 32'h5A5A_0000, 32'(keyid)})
+    };
   endfunction
 
   // Byte address of a line, as software sees it in the records

@@ -2,12 +2,15 @@
 
 package tb_ref_pkg;
   import nhn_pkg::*;
+  import nhn_mp_pkg::*;
   import tb_pkg::*;
 
-  // Every value a line has held, oldest first
+  // Every value a line has held, oldest first, with the key ID that wrote it
   typedef struct {
     line_data_t      data;
     longint unsigned start;
+    keyid_t          keyid;
+    bit              key_known;
   } version_t;
 
   // WriteUnique between its request and its Comp
@@ -40,12 +43,72 @@ package tb_ref_pkg;
   int unsigned stores_done;
   int unsigned mem_writes_seen;
 
+  // What DRAM holds for a written line of an encrypted region
+  typedef struct {
+    keyid_t          keyid;
+    minor_t          minor;
+    cry_ctr_t        ctr;
+    line_data_t      plain;
+    line_data_t      cipher;
+    mac_t            mac;
+    longint unsigned t;
+  } mp_line_t;
+
+  // One encryption seen by the engine model
+  typedef struct {
+    keyid_t     keyid;
+    cry_ctr_t   ctr;
+    line_data_t plain;
+    line_data_t cipher;
+    mac_t       mac;
+  } enc_rec_t;
+
+  localparam int unsigned EncLogDepth = 16;
+
+  // Region modes, locks and epochs as software set them
+  region_mode_e mp_mode[NumRegions];
+  bit mp_initializing[NumRegions];
+  bit mp_locked[NumRegions];
+  epoch_t mp_epoch[NumRegions];
+  bit mp_crypto_expected;
+
+  // Keys, metadata placement and each agent's key ID
+  cipher_key_t mp_keys[NumKeyIds];
+  bit mp_key_valid[NumKeyIds];
+  axi_addr_t md_base = MdBaseReset;
+  keyid_t tree_keyid;
+  keyid_t agent_key[NumAgents];
+  bit agent_key_known[NumAgents];
+
+  // DRAM state of encrypted lines, and recent encryptions by engine address
+  mp_line_t mp_lines[line_addr_t];
+  enc_rec_t enc_log[axi_addr_t][$];
+  int unsigned md_writes_seen;
+  int unsigned enc_writes_seen;
+  int unsigned cross_reads_checked;
+
+  function automatic bit mp_encrypted(line_addr_t addr);
+    return mp_mode[line_region(addr)] inside {ModeEncrypt, ModeIntegrity};
+  endfunction
+
+  function automatic bit mp_integrity(line_addr_t addr);
+    return mp_mode[line_region(addr)] == ModeIntegrity;
+  endfunction
+
+  // A line of an encrypted region reads as zeros until its first write
   function automatic void touch(line_addr_t addr);
     version_t v;
     if (versions.exists(addr)) return;
-    v.data  = init_line(addr);
+    v.data = mp_encrypted(addr) ? '0 : init_line(addr);
     v.start = 0;
+    v.keyid = '0;
+    v.key_known = 0;
     versions[addr].push_back(v);
+  endfunction
+
+  function automatic version_t latest_version(line_addr_t addr);
+    touch(addr);
+    return versions[addr][versions[addr].size()-1];
   endfunction
 
   function automatic line_data_t latest(line_addr_t addr);
@@ -53,11 +116,14 @@ package tb_ref_pkg;
     return versions[addr][versions[addr].size()-1].data;
   endfunction
 
-  function automatic void push_version(line_addr_t addr, line_data_t data);
+  function automatic void push_version(line_addr_t addr, line_data_t data, keyid_t keyid = '0,
+                                       bit key_known = 0);
     version_t v;
     touch(addr);
-    v.data  = data;
+    v.data = data;
     v.start = cycle;
+    v.keyid = keyid;
+    v.key_known = key_known;
     versions[addr].push_back(v);
     if (versions[addr].size() > VersionDepth) void'(versions[addr].pop_front());
   endfunction
@@ -65,8 +131,10 @@ package tb_ref_pkg;
   // Replace the history of a line by what memory holds
   function automatic void rebase(line_addr_t addr, line_data_t data);
     version_t v;
-    v.data  = data;
+    v.data = data;
     v.start = cycle;
+    v.keyid = '0;
+    v.key_known = 0;
     versions[addr].delete();
     versions[addr].push_back(v);
   endfunction
@@ -104,6 +172,77 @@ package tb_ref_pkg;
     end
   endfunction
 
+  // Engine address of a data line
+  function automatic axi_addr_t mp_data_addr(line_addr_t addr);
+    return line_axi_addr(addr);
+  endfunction
+
+  // Counter of a line's next write
+  function automatic cry_ctr_t mp_next_ctr(line_addr_t addr);
+    minor_t minor = mp_lines.exists(addr) ? mp_lines[addr].minor : '0;
+    return data_ctr(mp_epoch[line_region(addr)], '0, minor + minor_t'(1));
+  endfunction
+
+  function automatic minor_t mp_minor(line_addr_t addr);
+    return mp_lines.exists(addr) ? mp_lines[addr].minor : '0;
+  endfunction
+
+  // What a key ID reads from DRAM for a line that another key ID wrote
+  function automatic line_data_t mp_cross_data(line_addr_t addr, keyid_t keyid);
+    mp_line_t m = mp_lines[addr];
+    return m.cipher ^ cipher_keystream(mp_keys[keyid], mp_data_addr(addr), m.ctr);
+  endfunction
+
+  // The line's value in DRAM was written under another key ID than the reader's
+  function automatic bit mp_cross(line_addr_t addr, keyid_t keyid);
+    version_t v;
+    if (!mp_encrypted(addr) || !mp_lines.exists(addr) || mp_lines[addr].keyid == keyid) return 0;
+    v = latest_version(addr);
+    return !v.key_known || v.keyid != keyid;
+  endfunction
+
+  // Value a key ID sees: the latest value, or DRAM read under its own key
+  function automatic line_data_t mp_view(line_addr_t addr, keyid_t keyid, bit known);
+    version_t v = latest_version(addr);
+    if (known && mp_cross(addr, keyid)) return mp_cross_data(addr, keyid);
+    return v.data;
+  endfunction
+
+  // Another core caches the line under a different key ID
+  function automatic bit mp_other_owner(int unsigned agent, line_addr_t addr, keyid_t keyid);
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      if (c == agent || !agent_key_known[c]) continue;
+      if (core_state[c].exists(addr) && agent_key[c] != keyid) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Why memory protection must poison a read by this agent, or an empty string
+  function automatic string mp_poison_reason(int unsigned agent, line_addr_t addr);
+    region_t r = line_region(addr);
+    keyid_t  k = agent_key[agent];
+    if (mp_initializing[r]) return "region initializing";
+    if (!mp_encrypted(addr)) return "";
+    if (mp_locked[r]) return "region locked";
+    if (!agent_key_known[agent]) return "";
+    if (mp_other_owner(agent, addr, k)) return "line cached under another key ID";
+    if (mp_integrity(addr) && mp_cross(addr, k)) return "data MAC of another key ID";
+    return "";
+  endfunction
+
+  // Engine model: remember recent encryptions of each address
+  function automatic void log_encryption(keyid_t keyid, axi_addr_t addr, cry_ctr_t ctr,
+                                         line_data_t plain, line_data_t cipher, mac_t mac);
+    enc_rec_t e;
+    e.keyid = keyid;
+    e.ctr = ctr;
+    e.plain = plain;
+    e.cipher = cipher;
+    e.mac = mac;
+    enc_log[addr].push_back(e);
+    if (enc_log[addr].size() > EncLogDepth) void'(enc_log[addr].pop_front());
+  endfunction
+
   // Check that a line read between t_issue and now carries a value the line held then
   function automatic bit read_matches(line_addr_t addr, line_data_t data, longint unsigned t_issue);
     int n;
@@ -120,6 +259,8 @@ package tb_ref_pkg;
   function automatic void check_read(int unsigned agent, req_op_e op, line_addr_t addr,
                                      line_data_t data, cache_state_e state, bit poison,
                                      longint unsigned t_issue);
+    string  mp_reason = mp_poison_reason(agent, addr);
+    keyid_t keyid = agent_key[agent];
     reads_checked++;
     if (poison) begin
       tb_check(data == '0, $sformatf(
@@ -127,12 +268,44 @@ package tb_ref_pkg;
       tb_check(
           state == StateI, $sformatf(
           "agent %0d %s %h: poison granted state %s", agent, op_name(op), addr, state_name(state)));
-      tb_check(poison_allowed.exists(addr) || poison_required.exists(addr), $sformatf(
-               "agent %0d %s %h: unexpected poison", agent, op_name(op), addr));
+      tb_check(poison_allowed.exists(addr) || poison_required.exists(addr) || mp_reason != "",
+               $sformatf("agent %0d %s %h: unexpected poison", agent, op_name(op), addr));
       return;
     end
     tb_check(!poison_required.exists(addr), $sformatf(
              "agent %0d %s %h: data returned where poison is required", agent, op_name(op), addr));
+    if (mp_reason != "") begin
+      tb_error($sformatf(
+               "agent %0d %s %h: data returned where poison is required (%s)",
+               agent,
+               op_name(
+                   op
+               ),
+               addr,
+               mp_reason
+               ));
+      return;
+    end
+
+    // A key ID reads another key ID's line of an encrypt-only region through its own key
+    if (agent_key_known[agent] && mp_cross(addr, keyid)) begin
+      cross_reads_checked++;
+      if (data != mp_cross_data(addr, keyid)) begin
+        tb_error($sformatf(
+                 "agent %0d %s %h: key ID %0d read of key ID %0d's line is not its decryption",
+                 agent,
+                 op_name(
+                     op
+                 ),
+                 addr,
+                 keyid,
+                 mp_lines[addr].keyid
+                 ));
+        $display("  seen     %h", data);
+        $display("  expected %h", mp_cross_data(addr, keyid));
+      end else check_count++;
+      return;
+    end
     if (!read_matches(addr, data, t_issue)) begin
       tb_error(
           $sformatf(
@@ -146,18 +319,19 @@ package tb_ref_pkg;
   // Check the data a core holds with write permission
   function automatic void check_owned(int unsigned core, line_addr_t addr, line_data_t data,
                                       string what);
-    if (data != latest(addr)) begin
+    line_data_t expected = mp_view(addr, agent_key[core], agent_key_known[core]);
+    if (data != expected) begin
       tb_error($sformatf("core %0d line %h: %s holds data that is not the latest", core, addr, what
                ));
       $display("  seen     %h", data);
-      $display("  expected %h", latest(addr));
+      $display("  expected %h", expected);
     end else check_count++;
   endfunction
 
   // Check a shared copy unless a write to the line is in flight
   function automatic void check_shared(int unsigned core, line_addr_t addr, line_data_t data);
     if (invalidating.exists(addr) && invalidating[addr] != 0) return;
-    if (data != latest(addr))
+    if (data != mp_view(addr, agent_key[core], agent_key_known[core]))
       tb_error($sformatf("core %0d line %h: stale shared copy", core, addr));
     else check_count++;
   endfunction
@@ -169,7 +343,7 @@ package tb_ref_pkg;
     tb_check(s inside {StateE, StateM}, $sformatf(
              "core %0d stores to %h in state %s", core, addr, state_name(s)));
     check_owned(core, addr, old_data, "a store");
-    push_version(addr, new_data);
+    push_version(addr, new_data, agent_key[core], agent_key_known[core]);
     stores_done++;
   endfunction
 
@@ -223,23 +397,37 @@ package tb_ref_pkg;
     inval_end(addr);
   endfunction
 
-  // A write reached memory: a WriteUnique merge or the current value
-  function automatic void mem_write(line_addr_t addr, line_data_t data);
-    line_data_t base = latest(addr);
+  // A write reached memory: a WriteUnique merge or the current value. For an encrypted line
+  // the plaintext is compared, and the key ID must be the one that wrote the value.
+  function automatic void mem_write_as(line_addr_t addr, line_data_t data, keyid_t keyid,
+                                       bit encrypted);
+    version_t   v = latest_version(addr);
+    line_data_t base = encrypted ? mp_view(addr, keyid, 1) : v.data;
     mem_writes_seen++;
     if (write_uniques.exists(addr)) begin
       for (int i = 0; i < write_uniques[addr].size(); i++) begin
+        int unsigned agent = write_uniques[addr][i].agent;
+        line_data_t  wbase = base;
+        if (encrypted && agent_key_known[agent]) wbase = mp_view(addr, agent_key[agent], 1);
         if (!write_uniques[addr][i].committed && merge_line(
-                base, write_uniques[addr][i].mask, write_uniques[addr][i].data
+                wbase, write_uniques[addr][i].mask, write_uniques[addr][i].data
             ) == data) begin
           write_uniques[addr][i].committed = 1;
           tb_debug($sformatf(
                    "reference: WriteUnique of agent %0d txn %0d to %h reached memory",
-                   write_uniques[addr][i].agent,
+                   agent,
                    write_uniques[addr][i].txn,
                    addr
                    ));
-          if (data != base) push_version(addr, data);
+          if (encrypted && agent_key_known[agent])
+            tb_check(keyid == agent_key[agent], $sformatf(
+                     "line %h: WriteUnique of key ID %0d encrypted under key ID %0d",
+                     addr,
+                     agent_key[agent],
+                     keyid
+                     ));
+          if (data != v.data || (encrypted && (!v.key_known || v.keyid != keyid)))
+            push_version(addr, data, agent_key[agent], agent_key_known[agent]);
           poison_required.delete(addr);
           check_count++;
           return;
@@ -247,12 +435,95 @@ package tb_ref_pkg;
       end
     end
     if (data == base) begin
+      if (encrypted && v.key_known)
+        tb_check(keyid == v.keyid, $sformatf(
+                 "line %h: written under key ID %0d, but key ID %0d wrote its value",
+                 addr,
+                 keyid,
+                 v.keyid
+                 ));
       check_count++;
       return;
     end
     tb_error($sformatf("memory write of line %h with data the line never held", addr));
     $display("  written  %h", data);
     $display("  latest   %h", base);
+  endfunction
+
+  function automatic void mem_write(line_addr_t addr, line_data_t data);
+    mem_write_as(addr, data, '0, 0);
+  endfunction
+
+  // A data write of an encrypted region: find the encryption behind it, check its counter
+  // and plaintext, and record what DRAM now holds
+  function automatic void mp_data_write(line_addr_t addr, line_data_t data);
+    axi_addr_t a = mp_data_addr(addr);
+    region_t r = line_region(addr);
+    cry_ctr_t expected_ctr = mp_next_ctr(addr);
+    enc_rec_t e;
+    mp_line_t m;
+    bit found = 0;
+    enc_writes_seen++;
+    if (mp_locked[r]) tb_error($sformatf("data write of line %h in locked region %0d", addr, r));
+    if (enc_log.exists(a)) begin
+      for (int i = enc_log[a].size() - 1; i >= 0; i--) begin
+        if (enc_log[a][i].cipher == data) begin
+          e = enc_log[a][i];
+          found = 1;
+          break;
+        end
+      end
+    end
+    if (!found) begin
+      tb_error(
+          $sformatf(
+          "encrypted line %h written with data that no encryption of its address produced", addr));
+      if (data == latest(addr)) $display("  the write holds the plaintext");
+      return;
+    end
+    tb_check(e.ctr == expected_ctr, $sformatf(
+             "line %h written with counter %h, expected %h (epoch %0d, minor %0d)",
+             addr,
+             e.ctr,
+             expected_ctr,
+             mp_epoch[r],
+             mp_minor(
+                 addr
+             ) + 1
+             ));
+    mem_write_as(addr, e.plain, e.keyid, 1);
+    m.keyid = e.keyid;
+    m.minor = mp_minor(addr) + minor_t'(1);
+    m.ctr = expected_ctr;
+    m.plain = e.plain;
+    m.cipher = e.plain ^ cipher_keystream(mp_keys[e.keyid], a, expected_ctr);
+    m.mac = cipher_tag(mp_keys[e.keyid], a, expected_ctr, m.cipher);
+    m.t = cycle;
+    tb_check(m.cipher == data, $sformatf(
+             "line %h: DRAM holds %h..., the model's encryption gives %h...",
+             addr,
+             data[63:0],
+             m.cipher[63:0]
+             ));
+    mp_lines[addr] = m;
+  endfunction
+
+  // Every write the memory accepted, by AXI address
+  function automatic void mem_write_axi(axi_addr_t a, line_data_t data);
+    longint unsigned md_lo = longint'(md_base);
+    longint unsigned md_hi = md_lo + (longint'(MdEnd) << LineOffsetW);
+    line_addr_t addr;
+    if (longint'(a) >= md_lo && longint'(a) < md_hi) begin
+      md_writes_seen++;
+      return;
+    end
+    if (a[AxiAddrW-1:PhysAddrW] != '0) begin
+      tb_error($sformatf("memory write at %h, outside data lines and metadata", a));
+      return;
+    end
+    addr = a[PhysAddrW-1:LineOffsetW];
+    if (mp_encrypted(addr)) mp_data_write(addr, data);
+    else mem_write(addr, data);
   endfunction
 
   function automatic void mem_bresp(line_addr_t addr);
@@ -294,6 +565,27 @@ package tb_ref_pkg;
     end
   endfunction
 
+  // Region initialization finished: new mode and epoch, and every line of the region reads as
+  // zeros (encrypted) or as DRAM holds it (plaintext, rebased by the caller)
+  function automatic void mp_region_done(region_t r, region_mode_e mode);
+    line_addr_t lines[$];
+    mp_mode[r] = mode;
+    mp_initializing[r] = 0;
+    mp_locked[r] = 0;
+    if (mp_epoch[r] != EpochMax) mp_epoch[r]++;
+    foreach (mp_lines[addr]) if (line_region(addr) == r) lines.push_back(addr);
+    foreach (lines[i]) mp_lines.delete(lines[i]);
+    lines.delete();
+    foreach (versions[addr]) if (line_region(addr) == r) lines.push_back(addr);
+    foreach (lines[i]) versions.delete(lines[i]);
+  endfunction
+
+  // Lines of a region that the model tracks
+  function automatic void region_lines(region_t r, ref line_addr_t lines[$]);
+    lines.delete();
+    foreach (versions[addr]) if (line_region(addr) == r) lines.push_back(addr);
+  endfunction
+
   // Forget every agent's state after a reset of the block and its agents
   function automatic void reset_model();
     for (int unsigned c = 0; c < NumCores; c++) core_state[c].delete();
@@ -303,6 +595,16 @@ package tb_ref_pkg;
     poison_required.delete();
     records.delete();
     record_overflow = 0;
+    for (int r = 0; r < NumRegions; r++) begin
+      mp_mode[r] = ModePlain;
+      mp_initializing[r] = 0;
+      mp_locked[r] = 0;
+      mp_epoch[r] = '0;
+    end
+    mp_lines.delete();
+    mp_crypto_expected = 0;
+    md_base = MdBaseReset;
+    tree_keyid = '0;
   endfunction
 
 endpackage

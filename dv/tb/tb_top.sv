@@ -2,6 +2,7 @@
 
 module tb_top;
   import nhn_pkg::*;
+  import nhn_mp_pkg::*;
   import tb_pkg::*;
 
   localparam int unsigned ResetCycles = 20;
@@ -350,7 +351,9 @@ module tb_top;
     probe_req = '0;
   end
 
-  tb_crypto_model u_crypto_probe (
+  tb_crypto_model #(
+      .Audit(1'b0)
+  ) u_crypto_probe (
       .clk_i      (clk),
       .rst_ni     (bfm_rst_n),
       .req_valid_i(probe_req_valid),
@@ -451,10 +454,11 @@ module tb_top;
     if ($bits(snp_valid) != NumCores) tb_error("snoop channel is not limited to the cores");
   end
 
-  // The engine port stays idle in this release
+  // Plaintext regions use no crypto, so the engine stays idle until a region is encrypted
   crypto_idle :
-  assert property (@(posedge clk) disable iff (!bfm_rst_n) cry_req_valid === 1'b0)
-  else tb_error("crypto request sent although the engine port is idle in this release");
+  assert property (@(posedge clk) disable iff (!bfm_rst_n)
+    cry_req_valid === 1'b0 || tb_ref_pkg::mp_crypto_expected)
+  else tb_error("crypto request sent although no region was initialized to an encrypted mode");
 
   // Outputs are idle in reset and for the synchronizer cycles after it
   always @(posedge clk) begin
@@ -825,6 +829,7 @@ module tb_top;
   endfunction
 
   function automatic void agent_limits(int unsigned a, int unsigned max_out, bit rand_keyid);
+    tb_ref_pkg::agent_key_known[a] = !rand_keyid;
     case (a)
       0: begin
         gen_core[0].u_bfm.max_outstanding = max_out;
@@ -851,6 +856,19 @@ module tb_top;
         u_dbg.random_keyid = rand_keyid;
       end
     endcase
+  endfunction
+
+  // Give an agent a key ID and tell the reference model
+  function automatic void agent_set_keyid(int unsigned a, keyid_t keyid);
+    case (a)
+      0: gen_core[0].u_bfm.keyid = keyid;
+      1: gen_core[1].u_bfm.keyid = keyid;
+      2: gen_core[2].u_bfm.keyid = keyid;
+      3: gen_core[3].u_bfm.keyid = keyid;
+      4: u_dma.keyid = keyid;
+      default: u_dbg.keyid = keyid;
+    endcase
+    tb_ref_pkg::agent_key[a] = keyid;
   endfunction
 
   function automatic keyid_t agent_keyid(int unsigned a);
@@ -896,22 +914,168 @@ module tb_top;
   // Compare memory with the latest value of every line the test touched
   function automatic void check_memory_image();
     int unsigned n = 0;
+    int unsigned encrypted = 0;
     int unsigned bad = 0;
     foreach (tb_ref_pkg::versions[addr]) begin
+      line_data_t expected = tb_ref_pkg::latest(addr);
+      string why = "";
       if (tb_ref_pkg::poison_required.exists(addr)) continue;
       n++;
-      if (u_mem.peek(addr) != tb_ref_pkg::latest(addr)) begin
+      if (tb_ref_pkg::mp_encrypted(addr)) begin
+        // DRAM holds the model's encryption of the latest value, or nothing was written
+        tb_ref_pkg::version_t v = tb_ref_pkg::latest_version(addr);
+        encrypted++;
+        if (!tb_ref_pkg::mp_lines.exists(addr)) begin
+          if (v.data != '0) why = "the latest value never reached memory";
+        end else begin
+          tb_ref_pkg::mp_line_t m = tb_ref_pkg::mp_lines[addr];
+          expected = m.cipher;
+          if (m.plain != v.data || (v.key_known && m.keyid != v.keyid))
+            why = $sformatf("memory holds an older value (key ID %0d)", m.keyid);
+          else if (u_mem.peek(addr) != m.cipher) why = "ciphertext differs from the model's";
+        end
+      end else if (u_mem.peek(addr) != expected) begin
+        why = "differs from the reference";
+      end
+      if (why != "") begin
         bad++;
         if (bad <= 8) begin
-          tb_error($sformatf("memory image: line %h differs from the reference", addr));
+          tb_error($sformatf("memory image: line %h %s", addr, why));
           $display("  memory   %h", u_mem.peek(addr));
-          $display("  expected %h", tb_ref_pkg::latest(addr));
+          $display("  expected %h", expected);
         end
       end
     end
     check_count++;
-    tb_info($sformatf("memory image: %0d lines compared, %0d differ", n, bad));
+    tb_info($sformatf(
+            "memory image: %0d lines compared (%0d encrypted), %0d differ", n, encrypted, bad));
     if (bad > 8) tb_error($sformatf("memory image: %0d lines differ in all", bad));
+  endfunction
+
+  // Memory protection set-up: a new key for every key ID, in the engine and the model
+  function automatic void mp_load_keys();
+    for (int k = 0; k < NumKeyIds; k++) begin
+      cipher_key_t key = test_key(keyid_t'(k), reset_epoch);
+      u_crypto.load_key(keyid_t'(k), key);
+      tb_ref_pkg::mp_keys[k] = key;
+      tb_ref_pkg::mp_key_valid[k] = 1;
+    end
+  endfunction
+
+  task automatic mp_set_tree_keyid(input keyid_t keyid);
+    u_apb.write(RegTreeKeyid, 32'(keyid));
+    tb_ref_pkg::tree_keyid = keyid;
+  endtask
+
+  task automatic mp_set_md_base(input axi_addr_t base);
+    u_apb.write(RegMdBaseLo, {base[31:LineOffsetW], LineOffsetW'(0)});
+    u_apb.write(RegMdBaseHi, 32'(base[AxiAddrW-1:32]));
+    tb_ref_pkg::md_base = {base[AxiAddrW-1:LineOffsetW], LineOffsetW'(0)};
+  endtask
+
+  task automatic mp_read_epoch(input region_t r, output epoch_t epoch);
+    logic [31:0] data;
+    u_apb.read(RegEpoch0 + 4 * ApbAddrW'(r), data);
+    epoch = data[EpochW-1:0];
+  endtask
+
+  // Start a region initialization and wait until START reads 0
+  task automatic mp_region_init(input region_t r, input region_mode_e mode,
+                                output int unsigned cycles);
+    localparam int unsigned PollLimit = 200000;
+    logic [31:0] data;
+    longint unsigned t0;
+    line_addr_t lines[$];
+    epoch_t epoch;
+    bit refuse = tb_ref_pkg::mp_epoch[r] == EpochMax;
+    if (mode != ModePlain) tb_ref_pkg::mp_crypto_expected = 1;
+    tb_ref_pkg::mp_initializing[r] = 1;
+    t0 = cycle;
+    u_apb.write(RegRegionInit, {1'b1, 21'h0, 2'(mode), 2'b00, 6'(r)});
+    forever begin
+      u_apb.read(RegRegionInit, data);
+      if (!data[31]) break;
+      if (cycle - t0 > PollLimit) begin
+        tb_error($sformatf("region %0d initialization still running after %0d cycles", r, PollLimit
+                 ));
+        break;
+      end
+    end
+    cycles = int'(cycle - t0);
+    tb_debug($sformatf("region %0d initialization took %0d cycles", r, cycles));
+
+    // Update the model, and read the new epoch back
+    if (refuse) begin
+      tb_ref_pkg::mp_initializing[r] = 0;
+    end else begin
+      tb_ref_pkg::mp_region_done(r, mode);
+      if (mode == ModePlain) begin
+        tb_ref_pkg::region_lines(r, lines);
+        foreach (lines[i]) tb_ref_pkg::rebase(lines[i], u_mem.peek(lines[i]));
+      end
+    end
+    mp_read_epoch(r, epoch);
+    tb_check(
+        epoch == tb_ref_pkg::mp_epoch[r], $sformatf(
+        "EPOCH_%0d reads %0d after initialization, expected %0d", r, epoch, tb_ref_pkg::mp_epoch[r]
+        ));
+  endtask
+
+  // Write back and drop every metadata line, and wait for the command to finish
+  task automatic mp_md_clean_inv();
+    localparam int unsigned PollLimit = 100000;
+    logic [31:0] data;
+    longint unsigned t0 = cycle;
+    u_apb.write(RegMdCmd, 32'h1);
+    forever begin
+      u_apb.read(RegMdCmd, data);
+      if (!data[0]) break;
+      if (cycle - t0 > PollLimit) begin
+        tb_error($sformatf("metadata clean-and-invalidate still running after %0d cycles", PollLimit
+                 ));
+        break;
+      end
+    end
+    tb_debug($sformatf("metadata clean-and-invalidate took %0d cycles", cycle - t0));
+  endtask
+
+  // Region and key ID locks against the model
+  task automatic mp_check_locks();
+    logic [31:0] lo;
+    logic [31:0] hi;
+    logic [NumRegions-1:0] expected;
+    for (int r = 0; r < NumRegions; r++) expected[r] = tb_ref_pkg::mp_locked[r];
+    u_apb.read(RegRegionLockLo, lo);
+    u_apb.read(RegRegionLockHi, hi);
+    tb_check({hi, lo} == expected, $sformatf("REGION_LOCK reads %h, expected %h", {hi, lo}, expected
+             ));
+  endtask
+
+  // After a metadata clean-and-invalidate: counters, key IDs and MACs of written lines in DRAM
+  function automatic void mp_check_md_image();
+    int unsigned n = 0;
+    int unsigned bad = 0;
+    foreach (tb_ref_pkg::mp_lines[addr]) begin
+      tb_ref_pkg::mp_line_t m = tb_ref_pkg::mp_lines[addr];
+      string why = "";
+      if (tb_ref_pkg::mp_locked[line_region(addr)] || tb_ref_pkg::poison_required.exists(addr))
+        continue;
+      n++;
+      if (u_mem.dram_minor(addr) != m.minor)
+        why = $sformatf("minor counter %0d, expected %0d", u_mem.dram_minor(addr), m.minor);
+      else if (u_mem.dram_major(addr) != '0)
+        why = $sformatf("major counter %0d, expected 0", u_mem.dram_major(addr));
+      else if (u_mem.dram_keyid(addr) != m.keyid)
+        why = $sformatf("key ID line holds %0d, expected %0d", u_mem.dram_keyid(addr), m.keyid);
+      else if (tb_ref_pkg::mp_integrity(addr) && u_mem.dram_dmac(addr) != m.mac)
+        why = $sformatf("data MAC %h, expected %h", u_mem.dram_dmac(addr), m.mac);
+      if (why != "") begin
+        bad++;
+        if (bad <= 8) tb_error($sformatf("metadata image: line %h: %s", addr, why));
+      end
+    end
+    check_count++;
+    tb_info($sformatf("metadata image: %0d written lines compared, %0d differ", n, bad));
   endfunction
 
   // Compare the error records with the expected ones
@@ -1068,6 +1232,10 @@ module tb_top;
     rst_n = 1'b1;
     #1;
     tb_info($sformatf("test %s", test_name));
+    for (int a = 0; a < NumAgents; a++) begin
+      tb_ref_pkg::agent_key[a] = agent_keyid(a);
+      tb_ref_pkg::agent_key_known[a] = 1;
+    end
     if (random_start) u_tests.check_random_start();
     #1 rst_n = 1'b0;
     reset_dut(ResetCycles);
