@@ -1,0 +1,1411 @@
+// Memory protection data path unit testbench
+
+module nhn_mp_data_tb;
+  import nhn_pkg::*;
+  import nhn_mp_pkg::*;
+  import nhn_mp_tb_pkg::*;
+
+  localparam longint unsigned WatchdogCycles = 400000;
+  localparam int unsigned MaxErrors = 20;
+
+  // Regions of the tests
+  localparam region_t RegPlain = 6'd0;
+  localparam region_t RegEncrypt = 6'd1;
+  localparam region_t RegIntegrity = 6'd2;
+  localparam region_t RegInit = 6'd3;
+  localparam region_t RegLocked = 6'd4;
+  localparam region_t RegPlain2 = 6'd5;
+
+  typedef struct {
+    mem_done_t  done;
+    line_data_t data;
+    logic [1:0] beats;
+  } result_t;
+
+  logic                             clk;
+  logic                             rst_n;
+  longint unsigned                  cycle;
+  int unsigned                      errors;
+  string                            test_name;
+
+  // Tracker side
+  logic                             mrd_req_valid;
+  mem_req_t                         mrd_req;
+  logic                             mrd_req_ready;
+  logic                             mrd_beat_valid;
+  mem_rd_beat_t                     mrd_beat;
+  logic                             mrd_beat_ready;
+  logic                             mrd_done_valid;
+  mem_done_t                        mrd_done;
+  logic                             mwr_req_valid;
+  mem_req_t                         mwr_req;
+  logic                             mwr_req_ready;
+  logic                             mwr_done_valid;
+  mem_done_t                        mwr_done;
+  logic                             buf_rd_valid;
+  buf_rd_req_t                      buf_rd;
+  logic                             buf_rd_ready;
+  beat_t                            buf_rd_data;
+
+  // Memory port side
+  logic                             mem_rd_req_valid;
+  mem_req_t                         mem_rd_req;
+  logic                             mem_rd_req_ready;
+  logic                             mem_beat_valid;
+  mem_rd_beat_t                     mem_beat;
+  logic                             mem_beat_ready;
+  logic                             mem_rd_done_valid;
+  mem_done_t                        mem_rd_done;
+  logic                             mem_wr_req_valid;
+  mem_req_t                         mem_wr_req;
+  logic                             mem_wr_req_ready;
+  logic                             mem_buf_valid;
+  buf_rd_req_t                      mem_buf;
+  logic                             mem_buf_ready;
+  beat_t                            mem_buf_data;
+  logic                             mem_wr_done_valid;
+  mem_done_t                        mem_wr_done;
+
+  // Counter serializer side
+  logic                             ctr_req_valid;
+  ctr_req_t                         ctr_req;
+  logic                             ctr_req_ready;
+  logic                             ctr_rsp_valid;
+  ctr_rsp_t                         ctr_rsp;
+  logic                             mac_req_valid;
+  mac_req_t                         mac_req;
+  logic                             mac_req_ready;
+  logic                             mac_rsp_valid;
+  mac_rsp_t                         mac_rsp;
+
+  // Crypto client
+  logic                             cry_valid;
+  cry_client_req_t                  cry_req;
+  logic                             cry_ready;
+  logic                             cry_rsp_valid;
+  cry_client_rsp_t                  cry_rsp;
+
+  // Region state and status
+  region_mode_e    [NumRegions-1:0] region_mode;
+  region_mask_t                     region_init;
+  region_mask_t                     region_locked;
+  logic                             err_valid;
+  err_report_t                      err;
+  region_mask_t                     region_busy;
+  logic                             idle;
+
+  // Knobs of the stand-ins, in percent or cycles
+  int unsigned                      mem_latency = 60;
+  int unsigned                      mem_jitter = 8;
+  int unsigned                      mem_write_latency = 40;
+  int unsigned                      p_mem_req_ready = 80;
+  int unsigned                      p_mem_buf_issue = 80;
+  int unsigned                      p_beat_ready = 80;
+  int unsigned                      p_buf_ready = 80;
+  int unsigned                      p_ctr_ready = 80;
+  int unsigned                      p_mac_ready = 80;
+  int unsigned                      p_cry_ready = 80;
+  int unsigned                      cry_jitter = 3;
+  int unsigned                      ctr_latency_min = 2;
+  int unsigned                      ctr_latency_max = 10;
+  bit                               check_passthrough = 0;
+  bit                               beat_interleave = 1;
+
+  function automatic bit chance(int unsigned percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle, msg);
+    if (errors >= MaxErrors) begin
+      $display("TEST FAILED: %0d errors", errors);
+      $finish;
+    end
+  endfunction
+
+  function automatic axi_addr_t addr_of(line_addr_t line);
+    return line_axi_addr(line);
+  endfunction
+
+  function automatic line_addr_t line_of(axi_addr_t addr);
+    return addr[PhysAddrW-1:LineOffsetW];
+  endfunction
+
+  function automatic bit region_plain(region_t region);
+    return region_mode[region] == ModePlain && !region_init[region] && !region_locked[region];
+  endfunction
+
+  function automatic bit region_blocked(region_t region);
+    return region_init[region] || region_locked[region];
+  endfunction
+
+  // Clock, reset and cycle count
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) cycle <= 0;
+    else cycle <= cycle + 1;
+  end
+
+  nhn_mp_data dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .mrd_req_valid_i     (mrd_req_valid),
+      .mrd_req_i           (mrd_req),
+      .mrd_req_ready_o     (mrd_req_ready),
+      .mrd_beat_valid_o    (mrd_beat_valid),
+      .mrd_beat_o          (mrd_beat),
+      .mrd_beat_ready_i    (mrd_beat_ready),
+      .mrd_done_valid_o    (mrd_done_valid),
+      .mrd_done_o          (mrd_done),
+      .mwr_req_valid_i     (mwr_req_valid),
+      .mwr_req_i           (mwr_req),
+      .mwr_req_ready_o     (mwr_req_ready),
+      .mwr_done_valid_o    (mwr_done_valid),
+      .mwr_done_o          (mwr_done),
+      .buf_rd_valid_o      (buf_rd_valid),
+      .buf_rd_o            (buf_rd),
+      .buf_rd_ready_i      (buf_rd_ready),
+      .buf_rd_data_i       (buf_rd_data),
+      .mem_mrd_req_valid_o (mem_rd_req_valid),
+      .mem_mrd_req_o       (mem_rd_req),
+      .mem_mrd_req_ready_i (mem_rd_req_ready),
+      .mem_mrd_beat_valid_i(mem_beat_valid),
+      .mem_mrd_beat_i      (mem_beat),
+      .mem_mrd_beat_ready_o(mem_beat_ready),
+      .mem_mrd_done_valid_i(mem_rd_done_valid),
+      .mem_mrd_done_i      (mem_rd_done),
+      .mem_mwr_req_valid_o (mem_wr_req_valid),
+      .mem_mwr_req_o       (mem_wr_req),
+      .mem_mwr_req_ready_i (mem_wr_req_ready),
+      .mem_buf_rd_valid_i  (mem_buf_valid),
+      .mem_buf_rd_i        (mem_buf),
+      .mem_buf_rd_ready_o  (mem_buf_ready),
+      .mem_buf_rd_data_o   (mem_buf_data),
+      .mem_mwr_done_valid_i(mem_wr_done_valid),
+      .mem_mwr_done_i      (mem_wr_done),
+      .ctr_req_valid_o     (ctr_req_valid),
+      .ctr_req_o           (ctr_req),
+      .ctr_req_ready_i     (ctr_req_ready),
+      .ctr_rsp_valid_i     (ctr_rsp_valid),
+      .ctr_rsp_i           (ctr_rsp),
+      .mac_req_valid_o     (mac_req_valid),
+      .mac_req_o           (mac_req),
+      .mac_req_ready_i     (mac_req_ready),
+      .mac_rsp_valid_i     (mac_rsp_valid),
+      .mac_rsp_i           (mac_rsp),
+      .cry_valid_o         (cry_valid),
+      .cry_o               (cry_req),
+      .cry_ready_i         (cry_ready),
+      .cry_rsp_valid_i     (cry_rsp_valid),
+      .cry_rsp_i           (cry_rsp),
+      .region_mode_i       (region_mode),
+      .region_init_i       (region_init),
+      .region_locked_i     (region_locked),
+      .err_valid_o         (err_valid),
+      .err_o               (err),
+      .region_busy_o       (region_busy),
+      .idle_o              (idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Memory port stand-in: sparse memory, read latency with interleaved beats,
+  // buffer reads for writes, error injection
+
+  typedef struct {
+    trk_idx_t        slot;
+    line_addr_t      line;
+    longint unsigned due;
+    int unsigned     sent;
+    bit              err;
+    bit              wfail;
+    line_data_t      data;
+  } rd_job_t;
+
+  typedef struct {
+    mem_done_t       done;
+    longint unsigned due;
+  } done_job_t;
+
+  typedef struct {
+    trk_idx_t   slot;
+    line_addr_t line;
+  } wr_cmd_t;
+
+  typedef struct {
+    wr_cmd_t         cmd;
+    line_data_t      data;
+    bit              err;
+    longint unsigned due;
+  } wr_job_t;
+
+  line_data_t        mem          [line_addr_t];
+  int unsigned       mem_reads    [line_addr_t];
+  int unsigned       mem_writes   [line_addr_t];
+  int unsigned       inject_rd_err[line_addr_t];
+  int unsigned       inject_wr_err[line_addr_t];
+  bit                inject_wfail [line_addr_t];
+  rd_job_t           rd_jobs      [int];
+  int                rd_next_id;
+  int                beat_job;
+  done_job_t         rd_dones     [          $];
+  wr_cmd_t           wr_cmds      [          $];
+  bit                wr_active;
+  wr_cmd_t           wr_cur;
+  int unsigned       wr_asked;
+  bit                wr_land;
+  bit                wr_land_beat;
+  line_data_t        wr_data;
+  logic        [1:0] wr_have;
+  wr_job_t           wr_jobs      [          $];
+  done_job_t         wr_dones     [          $];
+  int unsigned       mem_rd_count;
+  int unsigned       mem_wr_count;
+
+  function automatic line_data_t mem_get(line_addr_t line);
+    if (!mem.exists(line)) mem[line] = init_line(line);
+    return mem[line];
+  endfunction
+
+  // Pop the earliest due done event, one per cycle
+  function automatic bit pop_due(ref done_job_t jobs[$], output mem_done_t done);
+    int best;
+    best = -1;
+    foreach (jobs[i]) begin
+      if (jobs[i].due <= cycle && (best < 0 || jobs[i].due < jobs[best].due)) best = i;
+    end
+    if (best < 0) return 0;
+    done = jobs[best].done;
+    jobs.delete(best);
+    return 1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mem_rd_req_ready  <= 1'b0;
+      mem_beat_valid    <= 1'b0;
+      mem_beat          <= '0;
+      mem_rd_done_valid <= 1'b0;
+      mem_rd_done       <= '0;
+      rd_jobs.delete();
+      rd_dones.delete();
+      beat_job = -1;
+    end else begin
+      // Accept a read
+      if (mem_rd_req_valid && mem_rd_req_ready) begin
+        rd_job_t job;
+        job.slot = mem_rd_req.slot;
+        job.line = line_of(mem_rd_req.addr);
+        if (mem_rd_req.addr[LineOffsetW-1:0] != '0 || mem_rd_req.addr[AxiAddrW-1:PhysAddrW] != '0)
+          fail($sformatf("memory read address %h outside the data lines", mem_rd_req.addr));
+        job.due   = cycle + mem_latency + $urandom_range(mem_jitter);
+        job.sent  = 0;
+        job.err   = 1'b0;
+        job.wfail = 1'b0;
+        job.data  = mem_get(job.line);
+        if (inject_wfail.exists(job.line) && inject_wfail[job.line]) begin
+          job.wfail = 1'b1;
+          job.due   = cycle + 2;
+        end else if (inject_rd_err.exists(job.line) && inject_rd_err[job.line] != 0) begin
+          inject_rd_err[job.line]--;
+          job.err  = 1'b1;
+          job.data = random_line();
+        end
+        if (mem_reads.exists(job.line)) mem_reads[job.line]++;
+        else mem_reads[job.line] = 1;
+        mem_rd_count++;
+        if (job.wfail) begin
+          rd_dones.push_back('{done: '{slot: job.slot, err: 1'b1, wfail: 1'b1, mp_fail: 1'b0},
+                             due: job.due});
+        end else begin
+          rd_jobs[rd_next_id] = job;
+          rd_next_id++;
+        end
+      end
+      mem_rd_req_ready <= chance(p_mem_req_ready);
+
+      // Present beats one at a time, interleaved over the reads that are due
+      if (mem_beat_valid && mem_beat_ready) begin
+        rd_jobs[beat_job].sent++;
+        if (rd_jobs[beat_job].sent == 2) begin
+          rd_dones.push_back('{
+                             done: '{
+                                 slot: rd_jobs[beat_job].slot,
+                                 err: rd_jobs[beat_job].err,
+                                 wfail: 1'b0,
+                                 mp_fail: 1'b0
+                             },
+                             due: cycle + 1 + $urandom_range(2)});
+          rd_jobs.delete(beat_job);
+        end
+        beat_job = -1;
+      end
+      if (beat_job < 0) begin
+        int ready_ids[$];
+        ready_ids.delete();
+        foreach (rd_jobs[j]) begin
+          if (rd_jobs[j].due <= cycle) ready_ids.push_back(j);
+        end
+        if (ready_ids.size() != 0) begin
+          rd_job_t job;
+          beat_job = ready_ids[$urandom_range(ready_ids.size()-1)];
+          // Without interleaving, finish a started line first, then the oldest
+          if (!beat_interleave) begin
+            foreach (ready_ids[k]) begin
+              if (rd_jobs[ready_ids[k]].sent > rd_jobs[beat_job].sent ||
+                  (rd_jobs[ready_ids[k]].sent == rd_jobs[beat_job].sent &&
+                   rd_jobs[ready_ids[k]].due < rd_jobs[beat_job].due))
+                beat_job = ready_ids[k];
+            end
+          end
+          job = rd_jobs[beat_job];
+          mem_beat_valid <= 1'b1;
+          mem_beat <= '{
+              slot: job.slot,
+              beat: job.sent[0],
+              data: job.data[job.sent*BeatW+:BeatW]
+          };
+        end else begin
+          mem_beat_valid <= 1'b0;
+        end
+      end
+
+      // Done events, valid for one cycle each
+      begin
+        mem_done_t done;
+        if (pop_due(rd_dones, done)) begin
+          mem_rd_done_valid <= 1'b1;
+          mem_rd_done       <= done;
+        end else begin
+          mem_rd_done_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mem_wr_req_ready  <= 1'b0;
+      mem_buf_valid     <= 1'b0;
+      mem_buf           <= '0;
+      mem_wr_done_valid <= 1'b0;
+      mem_wr_done       <= '0;
+      wr_cmds.delete();
+      wr_jobs.delete();
+      wr_dones.delete();
+      wr_active = 0;
+      wr_land   = 0;
+    end else begin
+      // Accept a write
+      if (mem_wr_req_valid && mem_wr_req_ready) begin
+        if (mem_wr_req.addr[LineOffsetW-1:0] != '0 || mem_wr_req.addr[AxiAddrW-1:PhysAddrW] != '0)
+          fail($sformatf("memory write address %h outside the data lines", mem_wr_req.addr));
+        wr_cmds.push_back('{slot: mem_wr_req.slot, line: line_of(mem_wr_req.addr)});
+        mem_wr_count++;
+      end
+      mem_wr_req_ready <= chance(p_mem_req_ready) && wr_cmds.size() < 4;
+
+      // Take the beat read in the last cycle
+      if (wr_land) begin
+        wr_data[wr_land_beat*BeatW+:BeatW] = mem_buf_data;
+        wr_have[wr_land_beat] = 1'b1;
+        wr_land = 0;
+        if (wr_have == 2'b11) begin
+          wr_job_t job;
+          job.cmd  = wr_cur;
+          job.data = wr_data;
+          job.err  = 1'b0;
+          if (inject_wr_err.exists(wr_cur.line) && inject_wr_err[wr_cur.line] != 0) begin
+            inject_wr_err[wr_cur.line]--;
+            job.err = 1'b1;
+          end
+          job.due = cycle + mem_write_latency + $urandom_range(mem_jitter);
+          wr_jobs.push_back(job);
+          wr_active = 0;
+        end
+      end
+
+      // Read the slot's beats through the buffer port
+      if (mem_buf_valid && mem_buf_ready) begin
+        wr_land      = 1;
+        wr_land_beat = mem_buf.beat;
+        wr_asked++;
+      end
+      if (!wr_active && wr_cmds.size() != 0 && !wr_land) begin
+        wr_cur    = wr_cmds.pop_front();
+        wr_active = 1;
+        wr_asked  = 0;
+        wr_have   = '0;
+      end
+      if (mem_buf_valid && !mem_buf_ready) begin
+        // Hold the request until taken
+      end else if (wr_active && wr_asked < 2 && chance(p_mem_buf_issue)) begin
+        mem_buf_valid <= 1'b1;
+        mem_buf       <= '{slot: wr_cur.slot, beat: wr_asked[0]};
+      end else begin
+        mem_buf_valid <= 1'b0;
+      end
+
+      // Complete writes after the response latency
+      for (int i = 0; i < wr_jobs.size(); i++) begin
+        if (wr_jobs[i].due <= cycle) begin
+          if (!wr_jobs[i].err) begin
+            mem[wr_jobs[i].cmd.line] = wr_jobs[i].data;
+            if (mem_writes.exists(wr_jobs[i].cmd.line)) mem_writes[wr_jobs[i].cmd.line]++;
+            else mem_writes[wr_jobs[i].cmd.line] = 1;
+          end
+          wr_dones.push_back('{
+                             done: '{
+                                 slot: wr_jobs[i].cmd.slot,
+                                 err: wr_jobs[i].err,
+                                 wfail: 1'b0,
+                                 mp_fail: 1'b0
+                             },
+                             due: cycle});
+          wr_jobs.delete(i);
+          break;
+        end
+      end
+      begin
+        mem_done_t done;
+        if (pop_due(wr_dones, done)) begin
+          mem_wr_done_valid <= 1'b1;
+          mem_wr_done       <= done;
+        end else begin
+          mem_wr_done_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Counter serializer stand-in: counters and data MACs per line
+
+  typedef struct {
+    ctr_rsp_t        rsp;
+    longint unsigned due;
+  } ctr_job_t;
+
+  typedef struct {
+    mac_rsp_t        rsp;
+    longint unsigned due;
+  } mac_job_t;
+
+  minor_t      minor          [line_addr_t];
+  major_t      major          [page_addr_t];
+  epoch_t      epoch          [ NumRegions];
+  keyid_t      owner_kid      [line_addr_t];
+  mac_t        mac_store      [line_addr_t];
+  bit          inject_ctr_fail[line_addr_t];
+  bit          inject_mac_fail[line_addr_t];
+  ctr_job_t    ctr_jobs       [          $];
+  mac_job_t    mac_jobs       [          $];
+  ctr_req_t    ctr_expect     [          $];
+  int unsigned ctr_reads;
+  int unsigned ctr_incrs;
+  int unsigned mac_reads;
+  int unsigned mac_writes;
+
+  function automatic minor_t minor_of(line_addr_t line);
+    return minor.exists(line) ? minor[line] : '0;
+  endfunction
+
+  function automatic major_t major_of(line_addr_t line);
+    page_addr_t page;
+    page = line_page(line);
+    if (!major.exists(page)) major[page] = {$urandom(), $urandom()};
+    return major[page];
+  endfunction
+
+  function automatic cry_ctr_t ctr_of(line_addr_t line);
+    return data_ctr(epoch[line_region(line)], major_of(line), minor_of(line));
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctr_req_ready <= 1'b0;
+      ctr_rsp_valid <= 1'b0;
+      ctr_rsp       <= '0;
+      mac_req_ready <= 1'b0;
+      mac_rsp_valid <= 1'b0;
+      mac_rsp       <= '0;
+      ctr_jobs.delete();
+      mac_jobs.delete();
+    end else begin
+      // Counter requests, answered out of order after a random latency
+      if (ctr_req_valid && ctr_req_ready) begin
+        ctr_job_t   job;
+        line_addr_t line;
+        line = ctr_req.line;
+        if (region_plain(line_region(line)) || region_blocked(line_region(line)))
+          fail($sformatf("counter request for line %h of a plaintext or blocked region", line));
+        if (ctr_expect.size() == 0) begin
+          fail($sformatf("counter request for line %h that no tracker request asked for", line));
+        end else begin
+          ctr_req_t want;
+          want = ctr_expect.pop_front();
+          if (want.line != line || want.op != ctr_req.op || want.keyid != ctr_req.keyid)
+            fail($sformatf("counter request %p out of order, expected %p", ctr_req, want));
+        end
+        job.rsp = '0;
+        job.rsp.tag = ctr_req.tag;
+        if (inject_ctr_fail.exists(line) && inject_ctr_fail[line]) begin
+          job.rsp.fail = 1'b1;
+        end else if (ctr_req.op == CtrRead) begin
+          ctr_reads++;
+          job.rsp.ctr  = ctr_of(line);
+          job.rsp.zero = minor_of(line) == '0;
+        end else begin
+          ctr_incrs++;
+          if (minor_of(line) == MinorMax) begin
+            job.rsp.overflow = 1'b1;
+          end else begin
+            minor[line] = minor_of(line) + 1'b1;
+            owner_kid[line] = ctr_req.keyid;
+            job.rsp.ctr = ctr_of(line);
+          end
+        end
+        job.due = cycle + $urandom_range(ctr_latency_max, ctr_latency_min);
+        ctr_jobs.push_back(job);
+      end
+      ctr_req_ready <= chance(p_ctr_ready);
+      begin
+        int best;
+        best = -1;
+        foreach (ctr_jobs[i]) begin
+          if (ctr_jobs[i].due <= cycle && (best < 0 || ctr_jobs[i].due < ctr_jobs[best].due))
+            best = i;
+        end
+        if (best >= 0) begin
+          ctr_rsp_valid <= 1'b1;
+          ctr_rsp       <= ctr_jobs[best].rsp;
+          ctr_jobs.delete(best);
+        end else begin
+          ctr_rsp_valid <= 1'b0;
+        end
+      end
+
+      // Data MAC requests
+      if (mac_req_valid && mac_req_ready) begin
+        mac_job_t   job;
+        line_addr_t line;
+        line = mac_req.line;
+        if (region_mode[line_region(line)] != ModeIntegrity)
+          fail($sformatf("data MAC request for line %h outside an integrity region", line));
+        job.rsp = '0;
+        job.rsp.tag = mac_req.tag;
+        if (inject_mac_fail.exists(line) && inject_mac_fail[line]) begin
+          job.rsp.fail = 1'b1;
+        end else if (mac_req.op == MacRead) begin
+          mac_reads++;
+          job.rsp.mac = mac_store.exists(line) ? mac_store[line] : 64'h0BAD_0BAD_0BAD_0BAD;
+        end else begin
+          mac_writes++;
+          mac_store[line] = mac_req.mac;
+        end
+        job.due = cycle + $urandom_range(ctr_latency_max, ctr_latency_min);
+        mac_jobs.push_back(job);
+      end
+      mac_req_ready <= chance(p_mac_ready);
+      begin
+        int best;
+        best = -1;
+        foreach (mac_jobs[i]) begin
+          if (mac_jobs[i].due <= cycle && (best < 0 || mac_jobs[i].due < mac_jobs[best].due))
+            best = i;
+        end
+        if (best >= 0) begin
+          mac_rsp_valid <= 1'b1;
+          mac_rsp       <= mac_jobs[best].rsp;
+          mac_jobs.delete(best);
+        end else begin
+          mac_rsp_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Crypto engine stand-in behind a client port that is not always granted
+
+  typedef struct {
+    cry_client_rsp_t rsp;
+    longint unsigned due;
+  } cry_job_t;
+
+  cry_job_t        cry_jobs          [$];
+  longint unsigned cry_last_due;
+  bit              cry_used          [string];
+  int unsigned     cry_encrypts;
+  int unsigned     cry_decrypts;
+  int unsigned     cry_in_flight_max;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cry_ready     <= 1'b0;
+      cry_rsp_valid <= 1'b0;
+      cry_rsp       <= '0;
+      cry_jobs.delete();
+      cry_last_due = 0;
+    end else begin
+      if (cry_valid && cry_ready) begin
+        cry_job_t   job;
+        line_data_t ks;
+        string      triple;
+        ks = keystream(cry_req.req.keyid, cry_req.req.addr, cry_req.req.counter);
+        job.rsp = '0;
+        job.rsp.tag = cry_req.tag;
+        job.rsp.data = cry_req.req.data ^ ks;
+        case (cry_req.req.op)
+          CryEncrypt: begin
+            cry_encrypts++;
+            job.rsp.mac =
+                data_tag(cry_req.req.keyid, cry_req.req.addr, cry_req.req.counter, job.rsp.data);
+            triple =
+                $sformatf("%h/%h/%h", cry_req.req.keyid, cry_req.req.addr, cry_req.req.counter);
+            if (cry_used.exists(triple))
+              fail($sformatf("key ID, address and counter %s encrypted twice", triple));
+            cry_used[triple] = 1;
+            if (cry_req.check) fail("encrypt request with a MAC check");
+          end
+          CryDecrypt: begin
+            cry_decrypts++;
+            job.rsp.mac = data_tag(cry_req.req.keyid, cry_req.req.addr, cry_req.req.counter,
+                                   cry_req.req.data);
+          end
+          default: fail($sformatf("crypto operation %0d from the data path", cry_req.req.op));
+        endcase
+        job.rsp.mac_ok = !cry_req.check || job.rsp.mac == cry_req.expect_mac;
+        job.due = cycle + CryptoLatency + $urandom_range(cry_jitter);
+        if (job.due <= cry_last_due) job.due = cry_last_due + 1;
+        cry_last_due = job.due;
+        cry_jobs.push_back(job);
+        if (cry_jobs.size() > cry_in_flight_max) cry_in_flight_max = cry_jobs.size();
+      end
+      cry_ready <= chance(p_cry_ready);
+      if (cry_jobs.size() != 0 && cry_jobs[0].due <= cycle) begin
+        cry_rsp_valid <= 1'b1;
+        cry_rsp       <= cry_jobs.pop_front().rsp;
+      end else begin
+        cry_rsp_valid <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tracker stand-in: requests into slots, the data buffer, beats and done
+
+  typedef struct {
+    bit         busy;
+    bit         write;
+    bit         accepted;
+    bit         done;
+    line_addr_t line;
+    line_data_t got;
+    logic [1:0] beats;
+    mem_done_t  result;
+  } slot_t;
+
+  slot_t       slots       [NumTrackers];
+  bit          slot_taken  [NumTrackers];
+  line_data_t  trk_buf     [NumTrackers];
+  mem_req_t    rd_queue    [          $];
+  mem_req_t    wr_queue    [          $];
+  bit          line_busy   [line_addr_t];
+  err_report_t err_log     [          $];
+  int unsigned reads_done;
+  int unsigned writes_done;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mrd_req_valid  <= 1'b0;
+      mrd_req        <= '0;
+      mwr_req_valid  <= 1'b0;
+      mwr_req        <= '0;
+      mrd_beat_ready <= 1'b0;
+      buf_rd_ready   <= 1'b0;
+      buf_rd_data    <= '0;
+    end else begin
+      // Requests, held until taken
+      if (mrd_req_valid && mrd_req_ready) begin
+        void'(rd_queue.pop_front());
+        slots[mrd_req.slot].accepted = 1;
+        if (!region_plain(
+                line_region(line_of(mrd_req.addr))
+            ) && !region_blocked(
+                line_region(line_of(mrd_req.addr))
+            ))
+          ctr_expect.push_back('{op: CtrRead, line: line_of(mrd_req.addr), keyid: mrd_req.keyid,
+                               tag: '0});
+      end
+      if (mwr_req_valid && mwr_req_ready) begin
+        void'(wr_queue.pop_front());
+        slots[mwr_req.slot].accepted = 1;
+        if (!region_plain(
+                line_region(line_of(mwr_req.addr))
+            ) && !region_blocked(
+                line_region(line_of(mwr_req.addr))
+            ))
+          ctr_expect.push_back('{op: CtrIncr, line: line_of(mwr_req.addr), keyid: mwr_req.keyid,
+                               tag: '0});
+      end
+      mrd_req_valid <= rd_queue.size() != 0;
+      if (rd_queue.size() != 0) mrd_req <= rd_queue[0];
+      mwr_req_valid <= wr_queue.size() != 0;
+      if (wr_queue.size() != 0) mwr_req <= wr_queue[0];
+
+      // Read beats into the slot
+      if (mrd_beat_valid && mrd_beat_ready) begin
+        trk_idx_t s;
+        s = mrd_beat.slot;
+        if (!slots[s].busy || slots[s].write || !slots[s].accepted)
+          fail($sformatf("read beat for slot %0d, which has no read", s));
+        else if (slots[s].beats[mrd_beat.beat])
+          fail($sformatf("second copy of beat %0d for slot %0d", mrd_beat.beat, s));
+        slots[s].beats[mrd_beat.beat] = 1'b1;
+        slots[s].got[mrd_beat.beat*BeatW+:BeatW] = mrd_beat.data;
+      end
+      mrd_beat_ready <= chance(p_beat_ready);
+
+      // Done events
+      if (mrd_done_valid) begin
+        trk_idx_t s;
+        s = mrd_done.slot;
+        if (!slots[s].busy || slots[s].write || !slots[s].accepted || slots[s].done)
+          fail($sformatf("read done for slot %0d, which has no read outstanding", s));
+        slots[s].done   = 1;
+        slots[s].result = mrd_done;
+      end
+      if (mwr_done_valid) begin
+        trk_idx_t s;
+        s = mwr_done.slot;
+        if (!slots[s].busy || !slots[s].write || !slots[s].accepted || slots[s].done)
+          fail($sformatf("write done for slot %0d, which has no write outstanding", s));
+        slots[s].done   = 1;
+        slots[s].result = mwr_done;
+      end
+
+      // Data buffer reads, data in the next cycle
+      if (buf_rd_valid && buf_rd_ready) begin
+        if (!slots[buf_rd.slot].busy || !slots[buf_rd.slot].write)
+          fail($sformatf("buffer read of slot %0d, which holds no write", buf_rd.slot));
+        buf_rd_data <= trk_buf[buf_rd.slot][buf_rd.beat*BeatW+:BeatW];
+      end else begin
+        buf_rd_data <= {8{$urandom()}};
+      end
+      buf_rd_ready <= chance(p_buf_ready);
+
+      // Error reports
+      if (err_valid) err_log.push_back(err);
+    end
+  end
+
+  // Take a free slot at random
+  task automatic get_slot(output trk_idx_t slot);
+    forever begin
+      int unsigned free[$];
+      for (int s = 0; s < NumTrackers; s++) begin
+        if (!slot_taken[s]) free.push_back(s);
+      end
+      if (free.size() != 0) begin
+        slot = trk_idx_t'(free[$urandom_range(free.size()-1)]);
+        slot_taken[slot] = 1;
+        return;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // Hold a line so that one operation at a time works on it, as the line CAM does
+  task automatic lock_line(input line_addr_t line);
+    while (line_busy.exists(line) && line_busy[line]) @(posedge clk);
+    line_busy[line] = 1;
+  endtask
+
+  function automatic void unlock_line(line_addr_t line);
+    line_busy[line] = 0;
+  endfunction
+
+  task automatic run_op(input trk_idx_t slot, input bit write, input line_addr_t line,
+                        input keyid_t keyid, input line_data_t data, output result_t res);
+    slots[slot] = '{
+        busy: 1,
+        write: write,
+        accepted: 0,
+        done: 0,
+        line: line,
+        got: '0,
+        beats: '0,
+        result: '0
+    };
+    if (write) begin
+      trk_buf[slot] = data;
+      wr_queue.push_back('{slot: slot, addr: addr_of(line), keyid: keyid});
+    end else begin
+      rd_queue.push_back('{slot: slot, addr: addr_of(line), keyid: keyid});
+    end
+    while (!slots[slot].done) @(posedge clk);
+    res.done  = slots[slot].result;
+    res.data  = slots[slot].got;
+    res.beats = slots[slot].beats;
+    if (!write && !(res.done.err && res.done.wfail) && res.beats != 2'b11)
+      fail($sformatf("read of line %h in slot %0d done after beats %b", line, slot, res.beats));
+    slots[slot].busy = 0;
+    if (write) writes_done++;
+    else reads_done++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reference: plaintext of every line and its key ID
+
+  line_data_t ref_data[line_addr_t];
+  keyid_t     ref_kid [line_addr_t];
+
+  function automatic line_data_t ref_read(line_addr_t line);
+    if (ref_data.exists(line)) return ref_data[line];
+    if (region_mode[line_region(line)] == ModePlain) return init_line(line);
+    return '0;
+  endfunction
+
+  function automatic keyid_t kid_of(line_addr_t line);
+    return ref_kid.exists(line) ? ref_kid[line] : keyid_t'(line[3:0]);
+  endfunction
+
+  // Check that DRAM holds the line encrypted with its current counter
+  function automatic void check_stored(line_addr_t line);
+    region_t    region;
+    line_data_t cipher;
+    cry_ctr_t   ctr;
+    region = line_region(line);
+    if (region_mode[region] == ModePlain) begin
+      if (mem_get(line) !== ref_read(line))
+        fail($sformatf("plaintext line %h differs in DRAM", line));
+      return;
+    end
+    ctr = ctr_of(line);
+    cipher = ref_read(line) ^ keystream(kid_of(line), addr_of(line), ctr);
+    if (mem_get(line) !== cipher)
+      fail($sformatf("line %h in DRAM is not its plaintext under counter %h", line, ctr));
+    if (mem_get(line) === ref_read(line)) fail($sformatf("line %h stored in plaintext", line));
+    if (region_mode[region] == ModeIntegrity && mac_store[line] !== data_tag(
+            kid_of(line), addr_of(line), ctr, cipher
+        ))
+      fail($sformatf("data MAC of line %h does not match its ciphertext", line));
+  endfunction
+
+  // Write a line and check the outcome the model expects
+  task automatic write_line(input line_addr_t line, input keyid_t keyid, input line_data_t data);
+    trk_idx_t slot;
+    result_t  res;
+    region_t  region;
+    bit       overflow;
+    region = line_region(line);
+    lock_line(line);
+    get_slot(slot);
+    overflow = !region_plain(region) && !region_blocked(region) && minor_of(line) == MinorMax;
+    run_op(slot, 1'b1, line, keyid, data, res);
+    if (region_blocked(region)) begin
+      if (res.done.err || res.done.mp_fail)
+        fail($sformatf("discarded write of %h done with error", line));
+    end else if (overflow) begin
+      if (!res.done.err || !res.done.mp_fail)
+        fail($sformatf("write of %h at the last minor counter done without refusal", line));
+    end else if (res.done.err && !(inject_wr_err.exists(line))) begin
+      fail($sformatf("write of %h done with error %p", line, res.done));
+    end else if (!res.done.err) begin
+      ref_data[line] = data;
+      ref_kid[line]  = keyid;
+      check_stored(line);
+    end
+    slot_taken[slot] = 0;
+    unlock_line(line);
+  endtask
+
+  // Read a line and compare with the model
+  task automatic read_line(input line_addr_t line, output result_t res);
+    trk_idx_t slot;
+    lock_line(line);
+    get_slot(slot);
+    run_op(slot, 1'b0, line, kid_of(line), '0, res);
+    slot_taken[slot] = 0;
+    unlock_line(line);
+  endtask
+
+  task automatic read_check(input line_addr_t line);
+    result_t res;
+    region_t region;
+    region = line_region(line);
+    read_line(line, res);
+    if (region_blocked(region)) begin
+      if (!res.done.err || !res.done.mp_fail || res.data != '0)
+        fail($sformatf("read of %h in a blocked region gave %p", line, res.done));
+    end else if (res.done.err) begin
+      fail($sformatf("read of %h done with error %p", line, res.done));
+    end else if (res.data !== ref_read(line)) begin
+      fail($sformatf("read of %h returned %h, expected %h", line, res.data, ref_read(line)));
+    end
+  endtask
+
+  // Random traffic from several agents over a set of regions and pages
+  task automatic random_traffic(input region_t regions[$], input int unsigned agents,
+                                input int unsigned ops, input int unsigned pages,
+                                input int unsigned write_percent);
+    for (int a = 0; a < agents; a++) begin
+      fork
+        begin
+          for (int n = 0; n < ops; n++) begin
+            region_t    region;
+            line_addr_t line;
+            region = regions[$urandom_range(regions.size()-1)];
+            line   = make_line(region, $urandom_range(pages - 1), $urandom_range(LinesPerPage - 1));
+            if (chance(write_percent)) begin
+              write_line(line, keyid_t'($urandom()), random_line());
+            end else begin
+              read_check(line);
+            end
+          end
+        end
+      join_none
+    end
+    wait fork;
+  endtask
+
+  // Wait until the unit is idle and every stand-in has drained
+  task automatic drain();
+    int unsigned quiet;
+    quiet = 0;
+    while (quiet < 20) begin
+      @(posedge clk);
+      if (idle && rd_jobs.size() == 0 && rd_dones.size() == 0 && wr_jobs.size() == 0 &&
+          wr_dones.size() == 0 && !wr_active && ctr_jobs.size() == 0 && mac_jobs.size() == 0 &&
+          cry_jobs.size() == 0 && rd_queue.size() == 0 && wr_queue.size() == 0)
+        quiet++;
+      else quiet = 0;
+    end
+    if (region_busy != '0) fail($sformatf("region busy %h while idle", region_busy));
+    if (ctr_expect.size() != 0) fail($sformatf("%0d counter requests missing", ctr_expect.size()));
+  endtask
+
+  function automatic int unsigned count_errs(err_class_e cls, line_addr_t line);
+    int unsigned n;
+    n = 0;
+    foreach (err_log[i]) begin
+      if (err_log[i].cls == cls && err_log[i].addr == line) n++;
+    end
+    return n;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Same-cycle pass-through of plaintext traffic
+
+  always @(negedge clk) begin
+    if (rst_n && check_passthrough) begin
+      if (mem_rd_req_valid !== mrd_req_valid || mrd_req_ready !== mem_rd_req_ready ||
+          (mrd_req_valid && mem_rd_req !== mrd_req))
+        fail("read request not passed through in the same cycle");
+      if (mwr_req_valid !== mem_wr_req_valid || mwr_req_ready !== mem_wr_req_ready ||
+          (mwr_req_valid && mem_wr_req !== mwr_req))
+        fail("write request not passed through in the same cycle");
+      if (mrd_beat_valid !== mem_beat_valid || mem_beat_ready !== mrd_beat_ready ||
+          (mem_beat_valid && mrd_beat !== mem_beat))
+        fail("read beat not passed through in the same cycle");
+      if (mrd_done_valid !== mem_rd_done_valid || (mrd_done_valid && mrd_done !== mem_rd_done))
+        fail("read done not passed through in the same cycle");
+      if (mwr_done_valid !== mem_wr_done_valid || (mwr_done_valid && mwr_done !== mem_wr_done))
+        fail("write done not passed through in the same cycle");
+      if (buf_rd_valid !== mem_buf_valid || mem_buf_ready !== buf_rd_ready ||
+          (buf_rd_valid && buf_rd !== mem_buf) || mem_buf_data !== buf_rd_data)
+        fail("buffer read not passed through in the same cycle");
+      if (ctr_req_valid !== 1'b0 || mac_req_valid !== 1'b0 || cry_valid !== 1'b0)
+        fail("plaintext traffic reached the serializer or the crypto engine");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tests
+
+  task automatic setup_regions();
+    region_mode               = '{default: ModePlain};
+    region_init               = '0;
+    region_locked             = '0;
+    region_mode[RegEncrypt]   = ModeEncrypt;
+    region_mode[RegIntegrity] = ModeIntegrity;
+    region_mode[RegInit]      = ModeIntegrity;
+    region_init[RegInit]      = 1'b1;
+    region_mode[RegLocked]    = ModeEncrypt;
+    region_locked[RegLocked]  = 1'b1;
+    for (int r = 0; r < NumRegions; r++) epoch[r] = epoch_t'($urandom());
+  endtask
+
+  task automatic test_plain();
+    region_t regions[$] = '{RegPlain, RegPlain2};
+    check_passthrough = 1;
+    $display("plain: random plaintext traffic with backpressure, checked cycle by cycle");
+    random_traffic(regions, 16, 60, 4, 40);
+    drain();
+    $display("plain: %0d reads and %0d writes", reads_done, writes_done);
+  endtask
+
+  task automatic test_rw(input region_t region, input string name);
+    line_addr_t lines[$];
+    $display("%s: write lines, read them back, overwrite and read again", name);
+    for (int i = 0; i < 24; i++) lines.push_back(make_line(region, i / 8, (i * 5) % LinesPerPage));
+    foreach (lines[i]) begin
+      automatic line_addr_t l = lines[i];
+      fork
+        write_line(l, keyid_t'(i + 3), random_line());
+      join_none
+    end
+    wait fork;
+    foreach (lines[i]) begin
+      automatic line_addr_t l = lines[i];
+      fork
+        read_check(l);
+      join_none
+    end
+    wait fork;
+    foreach (lines[i]) begin
+      automatic line_addr_t l = lines[i];
+      fork
+        begin
+          write_line(l, keyid_t'(i + 9), random_line());
+          read_check(l);
+        end
+      join_none
+    end
+    wait fork;
+    drain();
+    if (cry_encrypts != 48) fail($sformatf("%0d encrypts for 48 writes", cry_encrypts));
+    if (region == RegIntegrity && mac_writes != 48)
+      fail($sformatf("%0d MAC writes for 48 writes", mac_writes));
+    if (region == RegEncrypt && (mac_reads + mac_writes) != 0)
+      fail("data MAC traffic in an encrypt-only region");
+    $display("%s: %0d encrypts, %0d decrypts, %0d MAC reads, %0d MAC writes", name, cry_encrypts,
+             cry_decrypts, mac_reads, mac_writes);
+  endtask
+
+  line_addr_t lines_of_zero[$];
+
+  task automatic test_zero();
+    result_t res;
+    line_addr_t line;
+    $display("zero: lines never written read as zeros without a memory access");
+    foreach (lines_of_zero[i]) begin
+      line = lines_of_zero[i];
+      read_line(line, res);
+      if (res.done.err || res.data != '0 || res.beats != 2'b11)
+        fail($sformatf("read of unwritten line %h gave %p", line, res.done));
+    end
+    drain();
+    if (mem_rd_count != 0 || cry_decrypts != 0 || mac_reads != 0)
+      fail($sformatf(
+           "zero reads used memory %0d, crypto %0d, MAC %0d", mem_rd_count, cry_decrypts, mac_reads
+           ));
+    // A written line next to them reads back, and its neighbours stay zero
+    line = make_line(RegIntegrity, 0, 1);
+    write_line(line, 6'd5, random_line());
+    read_check(line);
+    read_line(make_line(RegIntegrity, 0, 2), res);
+    if (res.done.err || res.data != '0) fail("neighbour of a written line does not read as zero");
+    drain();
+  endtask
+
+  task automatic test_mac_flip();
+    line_addr_t line;
+    result_t res;
+    $display("mac_flip: a flipped data MAC poisons the read and is reported");
+    line = make_line(RegIntegrity, 3, 7);
+    write_line(line, 6'd11, random_line());
+    mac_store[line][17] = !mac_store[line][17];
+    for (int i = 0; i < 2; i++) begin
+      read_line(line, res);
+      if (!res.done.err || !res.done.mp_fail || res.done.wfail || res.data != '0)
+        fail($sformatf("read with a bad MAC gave %p data %h", res.done, res.data));
+    end
+    drain();
+    if (count_errs(ErrDataMac, line) != 2)
+      fail($sformatf("%0d data MAC reports for two bad reads", count_errs(ErrDataMac, line)));
+    foreach (err_log[i]) begin
+      if (err_log[i].keyid != 6'd11 || err_log[i].port != '0)
+        fail($sformatf("report %p names the wrong key ID or port", err_log[i]));
+    end
+    // Rewriting the line repairs it
+    write_line(line, 6'd11, random_line());
+    read_check(line);
+    drain();
+    if (err_log.size() != 2) fail("extra error reports");
+  endtask
+
+  task automatic test_cipher_flip();
+    line_addr_t line;
+    result_t res;
+    line_data_t flipped;
+    $display("cipher_flip: a flipped ciphertext bit poisons under integrity only");
+    line = make_line(RegIntegrity, 1, 9);
+    write_line(line, 6'd21, random_line());
+    mem[line][300] = !mem[line][300];
+    read_line(line, res);
+    if (!res.done.err || !res.done.mp_fail || res.data != '0)
+      fail($sformatf("integrity read of a flipped line gave %p", res.done));
+    line = make_line(RegEncrypt, 1, 9);
+    write_line(line, 6'd22, random_line());
+    mem[line][300] = !mem[line][300];
+    read_line(line, res);
+    flipped = ref_read(line);
+    flipped[300] = !flipped[300];
+    if (res.done.err || res.data !== flipped)
+      fail($sformatf("encrypt-only read of a flipped line gave %p %h", res.done, res.data));
+    drain();
+    if (count_errs(ErrDataMac, make_line(RegIntegrity, 1, 9)) != 1 || err_log.size() != 1)
+      fail($sformatf("%0d error reports for one bad MAC", err_log.size()));
+  endtask
+
+  task automatic test_mem_error();
+    line_addr_t line;
+    result_t res;
+    $display("mem_error: memory errors reach the tracker as from the memory port");
+    line = make_line(RegIntegrity, 2, 4);
+    write_line(line, 6'd7, random_line());
+    inject_rd_err[line] = 1;
+    read_line(line, res);
+    if (!res.done.err || res.done.mp_fail || res.done.wfail)
+      fail($sformatf("read error gave %p", res.done));
+    read_check(line);
+    inject_wfail[line] = 1;
+    read_line(line, res);
+    if (!res.done.err || !res.done.wfail || res.done.mp_fail)
+      fail($sformatf("read of a failed write gave %p", res.done));
+    inject_wfail[line] = 0;
+    line = make_line(RegEncrypt, 2, 5);
+    write_line(line, 6'd8, random_line());
+    inject_wr_err[line] = 1;
+    begin
+      trk_idx_t slot;
+      lock_line(line);
+      get_slot(slot);
+      run_op(slot, 1'b1, line, 6'd8, random_line(), res);
+      slot_taken[slot] = 0;
+      unlock_line(line);
+    end
+    if (!res.done.err || res.done.mp_fail) fail($sformatf("write error gave %p", res.done));
+    // Plaintext errors pass unchanged
+    line = make_line(RegPlain, 0, 3);
+    inject_rd_err[line] = 1;
+    read_line(line, res);
+    if (!res.done.err || res.done.mp_fail)
+      fail($sformatf("plaintext read error gave %p", res.done));
+    drain();
+    if (err_log.size() != 0) fail("memory errors reported by the data path");
+  endtask
+
+  task automatic test_init_discard();
+    line_addr_t line;
+    result_t res;
+    int unsigned writes_before;
+    $display("init_discard: writes to initializing and locked regions are dropped");
+    writes_before = mem_wr_count;
+    for (int i = 0; i < 8; i++) begin
+      write_line(make_line(RegInit, 0, i), 6'd1, random_line());
+      write_line(make_line(RegLocked, 0, i), 6'd1, random_line());
+    end
+    for (int i = 0; i < 4; i++) begin
+      read_check(make_line(RegInit, 0, i));
+      read_check(make_line(RegLocked, 0, i));
+    end
+    drain();
+    if (mem_wr_count != writes_before || mem_rd_count != 0 || ctr_incrs != 0 || ctr_reads != 0)
+      fail("a discarded request reached memory or the serializer");
+    if (err_log.size() != 0) fail("discarded requests were reported");
+  endtask
+
+  task automatic test_overflow();
+    line_addr_t line;
+    line_data_t old;
+    $display("overflow: a write at the last minor counter is refused and reported");
+    line = make_line(RegIntegrity, 5, 12);
+    write_line(line, 6'd3, random_line());
+    old = mem_get(line);
+    minor[line] = MinorMax;
+    // Keep DRAM consistent with the raised counter, as the serializer would
+    mem[line] = ref_read(line) ^ keystream(kid_of(line), addr_of(line), ctr_of(line));
+    mac_store[line] = data_tag(kid_of(line), addr_of(line), ctr_of(line), mem[line]);
+    old = mem[line];
+    write_line(line, 6'd3, random_line());
+    if (mem[line] !== old || minor[line] != MinorMax) fail("refused write changed DRAM or counter");
+    read_check(line);
+    drain();
+    if (count_errs(ErrMemWrite, line) != 1 || err_log.size() != 1)
+      fail($sformatf("%0d reports for one refused write", err_log.size()));
+  endtask
+
+  task automatic test_page_writes();
+    $display("page_writes: back-to-back writes to every line of one page");
+    p_mem_req_ready = 100;
+    p_ctr_ready = 100;
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < LinesPerPage; i++) begin
+        automatic line_addr_t l = make_line(RegIntegrity, 9, i);
+        fork
+          write_line(l, keyid_t'(i), random_line());
+        join_none
+      end
+      wait fork;
+    end
+    for (int i = 0; i < LinesPerPage; i++) begin
+      automatic line_addr_t l = make_line(RegIntegrity, 9, i);
+      fork
+        read_check(l);
+      join_none
+    end
+    wait fork;
+    drain();
+    for (int i = 0; i < LinesPerPage; i++) begin
+      if (minor_of(make_line(RegIntegrity, 9, i)) != 3)
+        fail($sformatf(
+             "line %0d of the page has minor %0d after three writes",
+             i,
+             minor_of(
+                 make_line(RegIntegrity, 9, i)
+             )
+             ));
+    end
+  endtask
+
+  task automatic test_md_fail();
+    line_addr_t line;
+    result_t res;
+    $display("md_fail: counter and MAC failures poison without a report of the data path");
+    line = make_line(RegIntegrity, 6, 1);
+    write_line(line, 6'd2, random_line());
+    inject_ctr_fail[line] = 1;
+    read_line(line, res);
+    if (!res.done.err || !res.done.mp_fail || res.data != '0) fail("counter failure not poisoned");
+    begin
+      trk_idx_t slot;
+      lock_line(line);
+      get_slot(slot);
+      run_op(slot, 1'b1, line, 6'd2, random_line(), res);
+      slot_taken[slot] = 0;
+      unlock_line(line);
+    end
+    if (!res.done.err || !res.done.mp_fail) fail("counter failure on a write not refused");
+    inject_ctr_fail[line] = 0;
+    inject_mac_fail[line] = 1;
+    read_line(line, res);
+    if (!res.done.err || !res.done.mp_fail || res.data != '0) fail("MAC failure not poisoned");
+    inject_mac_fail[line] = 0;
+    read_check(line);
+    drain();
+    if (err_log.size() != 0) fail("metadata failures reported by the data path");
+  endtask
+
+  task automatic test_mixed(input bit stress);
+    region_t regions[$] = '{RegPlain, RegEncrypt, RegIntegrity, RegInit, RegLocked};
+    if (stress) begin
+      p_cry_ready  = 50;
+      cry_jitter   = 6;
+      p_beat_ready = 60;
+      p_buf_ready  = 60;
+      mem_latency  = 30;
+    end
+    $display("mixed: random traffic over every kind of region, %0d agents", stress ? 48 : 24);
+    random_traffic(regions, stress ? 48 : 24, 50, 3, 50);
+    drain();
+    $display("mixed: %0d reads, %0d writes, up to %0d crypto requests in flight", reads_done,
+             writes_done, cry_in_flight_max);
+    foreach (ref_data[l]) check_stored(l);
+  endtask
+
+  task automatic test_throughput();
+    int unsigned     lines;
+    longint unsigned start;
+    real             rate;
+    line_addr_t      pool  [$];
+    $display("throughput: integrity reads of written lines, 60-cycle memory");
+    mem_latency = 60;
+    mem_jitter = 0;
+    beat_interleave = 0;
+    p_mem_req_ready = 100;
+    p_beat_ready = 100;
+    p_buf_ready = 100;
+    p_ctr_ready = 100;
+    p_mac_ready = 100;
+    p_cry_ready = 100;
+    cry_jitter = 0;
+    ctr_latency_min = 3;
+    ctr_latency_max = 3;
+    lines = 640;
+    // Place encrypted lines in DRAM directly, as a writer would have left them
+    for (int i = 0; i < lines; i++) begin
+      line_addr_t l;
+      l = make_line(RegIntegrity, i / LinesPerPage, i % LinesPerPage);
+      minor[l] = 7'd1;
+      ref_data[l] = random_line();
+      ref_kid[l] = keyid_t'(i);
+      mem[l] = ref_data[l] ^ keystream(ref_kid[l], addr_of(l), ctr_of(l));
+      mac_store[l] = data_tag(ref_kid[l], addr_of(l), ctr_of(l), mem[l]);
+      pool.push_back(l);
+    end
+    start = cycle;
+    for (int a = 0; a < NumTrackers; a++) begin
+      automatic int agent = a;
+      fork
+        for (int i = agent; i < lines; i += NumTrackers) read_check(pool[i]);
+      join_none
+    end
+    wait fork;
+    rate = real'(lines) / real'(cycle - start);
+    $display("throughput: %0d lines in %0d cycles, %0.3f lines per cycle (target 0.30)", lines,
+             cycle - start, rate);
+    if (rate < 0.30) fail($sformatf("encrypted read throughput %0.3f below 0.30", rate));
+    drain();
+  endtask
+
+  // Watchdog
+  initial begin
+    #(2 * WatchdogCycles);
+    $display("TEST FAILED: watchdog after %0d cycles", WatchdogCycles);
+    $finish;
+  end
+
+  initial begin
+    errors = 0;
+    rst_n = 1'b0;
+    rd_next_id = 0;
+    beat_job = -1;
+    setup_regions();
+    for (int s = 0; s < NumTrackers; s++) slot_taken[s] = 0;
+    for (int i = 0; i < 6; i++) lines_of_zero.push_back(make_line(RegIntegrity, 0, 10 + i));
+    for (int i = 0; i < 6; i++) lines_of_zero.push_back(make_line(RegEncrypt, 0, 10 + i));
+    if (!$value$plusargs("test=%s", test_name)) test_name = "plain";
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+    $display("mpdata test %s", test_name);
+    case (test_name)
+      "plain": test_plain();
+      "encrypt": test_rw(RegEncrypt, "encrypt");
+      "integrity": test_rw(RegIntegrity, "integrity");
+      "zero": test_zero();
+      "mac_flip": test_mac_flip();
+      "cipher_flip": test_cipher_flip();
+      "mem_error": test_mem_error();
+      "init_discard": test_init_discard();
+      "overflow": test_overflow();
+      "page_writes": test_page_writes();
+      "md_fail": test_md_fail();
+      "mixed": test_mixed(0);
+      "crypto_order": test_mixed(1);
+      "throughput": test_throughput();
+      default: fail({"unknown test ", test_name});
+    endcase
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

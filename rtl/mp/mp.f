@@ -1,0 +1,4 @@
+nhn_mp_data_pkg.sv
+nhn_mp_pick.sv
+nhn_mp_lbuf.sv
+nhn_mp_data.sv

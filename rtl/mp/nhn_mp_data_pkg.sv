@@ -1,0 +1,65 @@
+// Memory protection data path types
+
+package nhn_mp_data_pkg;
+
+  import nhn_pkg::*;
+  import nhn_mp_pkg::*;
+
+  // Operation table
+  localparam int unsigned NumOps = 40;
+  localparam int unsigned OpIdxW = $clog2(NumOps);
+
+  // Counter requests queued toward the serializer
+  localparam int unsigned CtrQueueDepth = 2;
+
+  typedef logic [OpIdxW-1:0] op_idx_t;
+  typedef logic [NumOps-1:0] op_mask_t;
+
+  // Steps of one operation. A read goes Ctr, Mem, Decrypt, Cry, Beat0,
+  // Beat1, Done. A write goes Ctr, Fetch, Encrypt, Cry, Mem, Done. Err holds
+  // an entry whose done has gone until its error report has gone too.
+  typedef enum logic [3:0] {
+    PhFree    = 4'd0,
+    PhCtr     = 4'd1,
+    PhFetch   = 4'd2,
+    PhEncrypt = 4'd3,
+    PhMem     = 4'd4,
+    PhDecrypt = 4'd5,
+    PhCry     = 4'd6,
+    PhBeat0   = 4'd7,
+    PhBeat1   = 4'd8,
+    PhDone    = 4'd9,
+    PhErr     = 4'd10
+  } op_phase_e;
+
+  // zero: the beats to deliver are zeros. discard: a request to an
+  // initializing or locked region, which takes no counter. done_err,
+  // done_wfail and done_mp_fail: the done event to report.
+  typedef struct packed {
+    op_phase_e  phase;
+    logic       write;
+    logic       integrity;
+    logic       discard;
+    trk_idx_t   slot;
+    line_addr_t line;
+    keyid_t     keyid;
+    logic       zero;
+    logic       mem_todo;
+    logic       mem_busy;
+    logic       mac_todo;
+    logic       mac_busy;
+    logic       done_err;
+    logic       done_wfail;
+    logic       done_mp_fail;
+    logic       err_todo;
+    err_class_e err_cls;
+  } op_t;
+
+  // Line of a data request, whose address lies below the metadata
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic line_addr_t req_line(mem_req_t req);
+    return req.addr[PhysAddrW-1:LineOffsetW];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage
