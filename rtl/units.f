@@ -10,6 +10,7 @@ sf/nhn_sf_victim.sv
 sf/nhn_sf.sv
 pipe/nhn_pipe_pick.sv
 pipe/nhn_pipe_own.sv
+pipe/nhn_pipe_purge.sv
 pipe/nhn_pipe_decide.sv
 pipe/nhn_req_pipe.sv
 txn/nhn_txn_arb.sv

@@ -25,6 +25,11 @@ module nhn_pipe_decide
     // Lockdown and ownership
     input  logic         locked_i,
     input  logic         mismatch_i,
+    // Region purge way, described by victim_info_i
+    input  logic         purge_i,
+    input  logic         purge_take_i,
+    input  sf_way_t      purge_way_i,
+    input  logic         purge_more_i,
     output decision_t    decision_o
 );
 
@@ -338,6 +343,18 @@ module nhn_pipe_decide
       OpScrub: begin
         d        = quiet(d, 1'b0, '0);
         d.report = 1'b0;
+        // Move a purged line to a reserve tracker as a victim and free its way
+        if (purge_i) begin
+          d.purge_more = purge_more_i;
+          if (purge_take_i) begin
+            d.way         = purge_way_i;
+            d.need_victim = 1'b1;
+            d.victim      = victim_info_i;
+            d.wr_valid    = 1'b1;
+            d.wr_way      = purge_way_i;
+            d.wr_entry    = '0;
+          end
+        end
       end
       default: ;
     endcase

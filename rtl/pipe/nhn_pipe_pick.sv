@@ -27,7 +27,7 @@ module nhn_pipe_pick
     output logic                             a_take_o,
     output logic                             a_take_granted_o,
     output port_idx_t                        a_take_port_o,
-    // Woken waiters, filter repairs and scrubs
+    // Woken waiters, filter repairs, scrubs and region purges
     input  logic                             wake_valid_i,
     input  trk_idx_t                         wake_trk_i,
     input  req_info_t                        wake_req_i,
@@ -40,13 +40,19 @@ module nhn_pipe_pick
     input  logic                             scrub_req_i,
     input  sf_set_t                          scrub_set_i,
     output logic                             scrub_ack_o,
+    input  logic                             purge_req_i,
+    input  sf_set_t                          purge_set_i,
+    input  region_t                          purge_region_i,
+    output logic                             purge_ack_o,
     // Operation entering R
     output stage_op_t                        pick_o
 );
 
   typedef logic [BankSkipW-1:0] skip_count_t;
+  typedef logic [PurgeWaitW-1:0] purge_wait_t;
 
   localparam skip_count_t SkipLimit = skip_count_t'(BankSkipLimit);
+  localparam purge_wait_t PurgeLimit = purge_wait_t'(PurgeWaitLimit);
 
   function automatic logic set_held(sf_set_t set, logic [NumHeldStages-1:0] valid,
                                     sf_set_t [NumHeldStages-1:0] sets);
@@ -64,6 +70,10 @@ module nhn_pipe_pick
   logic                       wake_ok;
   logic                       repair_ok;
   logic                       scrub_ok;
+  logic                       purge_ok;
+  logic                       purge_first;
+  logic                       in_turn;
+  logic                       others_idle;
   port_mask_t                 port_ok;
   port_mask_t                 port_other_bank;
   port_mask_t                 alternates;
@@ -81,7 +91,9 @@ module nhn_pipe_pick
   logic                       take_repair;
   logic                       take_port;
   logic                       take_scrub;
+  logic                       take_purge;
   skip_count_t                skip_q;
+  purge_wait_t                purge_wait_q;
 
   // Hold every candidate whose set is in R to D
   assign wake_set   = line_set(wake_req_i.addr);
@@ -89,6 +101,7 @@ module nhn_pipe_pick
   assign wake_ok    = wake_valid_i && !set_held(wake_set, held_valid_i, held_set_i);
   assign repair_ok  = repair_valid_i && !set_held(repair_set, held_valid_i, held_set_i);
   assign scrub_ok   = scrub_req_i && !set_held(scrub_set_i, held_valid_i, held_set_i);
+  assign purge_ok   = purge_req_i && !set_held(purge_set_i, held_valid_i, held_set_i);
 
   // Offer a port only with a tracker for it
   always_comb begin
@@ -153,15 +166,33 @@ module nhn_pipe_pick
     end
   end
 
-  // Pick woken waiters, then repairs, then ports, then the scrubber
-  assign take_wake        = enter_i && wake_ok;
-  assign take_repair      = enter_i && !wake_ok && repair_ok;
-  assign take_port        = enter_i && !wake_ok && !repair_ok && rr_valid;
-  assign take_scrub       = enter_i && !wake_ok && !repair_ok && !rr_valid && scrub_ok;
+  // Let a purge that has yielded for PurgeWaitLimit cycles go ahead of every other candidate, so
+  // that busy ports cannot stall a region initialization
+  assign purge_first = purge_ok && (purge_wait_q == PurgeLimit);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      purge_wait_q <= '0;
+    end else if (!purge_req_i || take_purge) begin
+      purge_wait_q <= '0;
+    end else if (purge_wait_q != PurgeLimit) begin
+      purge_wait_q <= purge_wait_q + 1'b1;
+    end
+  end
+
+  // Pick woken waiters, then repairs, then ports, then the scrubber, then purges
+  assign in_turn          = enter_i && !purge_first;
+  assign others_idle      = !wake_ok && !repair_ok && !rr_valid && !scrub_ok;
+  assign take_wake        = in_turn && wake_ok;
+  assign take_repair      = in_turn && !wake_ok && repair_ok;
+  assign take_port        = in_turn && !wake_ok && !repair_ok && rr_valid;
+  assign take_scrub       = in_turn && !wake_ok && !repair_ok && !rr_valid && scrub_ok;
+  assign take_purge       = enter_i && purge_ok && (purge_first || others_idle);
 
   assign wake_ready_o     = take_wake;
   assign repair_ready_o   = take_repair;
   assign scrub_ack_o      = take_scrub;
+  assign purge_ack_o      = take_purge;
   assign port_req_ready_o = take_port ? port_gnt : '0;
   assign a_take_o         = take_port;
   assign a_take_granted_o = take_port && port_granted;
@@ -196,11 +227,19 @@ module nhn_pipe_pick
       pick_o.op.src       = OpScrub;
       pick_o.op.scrub_set = scrub_set_i;
       pick_o.set          = scrub_set_i;
+    end else if (take_purge) begin
+      pick_o.valid        = 1'b1;
+      pick_o.op.src       = OpScrub;
+      pick_o.op.scrub_set = purge_set_i;
+      pick_o.set          = purge_set_i;
+      pick_o.purge        = 1'b1;
+      pick_o.region       = purge_region_i;
     end
   end
 
   // One pick per cycle, only of a candidate that asks and whose set is free
-  `NHN_ASSERT_ONEHOT0(one_pick, {take_wake, take_repair, take_port, take_scrub}, clk_i, rst_ni)
+  `NHN_ASSERT_ONEHOT0(one_pick, {take_wake, take_repair, take_port, take_scrub, take_purge}, clk_i,
+                      rst_ni)
   `NHN_ASSERT_ONEHOT0(one_port, port_req_ready_o, clk_i, rst_ni)
   `NHN_ASSERT(port_pick_offered, take_port |-> (port_gnt & ~port_ok) == '0, clk_i, rst_ni)
   `NHN_ASSERT(pick_set_free, pick_o.valid |-> !set_held(pick_o.set, held_valid_i, held_set_i),
@@ -215,9 +254,14 @@ module nhn_pipe_pick
   `NHN_ASSERT_HANDSHAKE(repair_request, repair_valid_i, repair_ready_o, {
                         repair_trk_i, repair_addr_i, repair_i}, clk_i, rst_ni)
   `NHN_ASSERT(scrub_ack_on_request, scrub_ack_o |-> scrub_req_i, clk_i, rst_ni)
+  `NHN_ASSERT(purge_ack_on_request, purge_ack_o |-> purge_req_i, clk_i, rst_ni)
+  `NHN_ASSERT(purge_first_taken, enter_i && purge_first |-> purge_ack_o, clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(candidates_known, {port_req_valid_i, wake_valid_i, repair_valid_i, scrub_req_i,
-                                       enter_i}, clk_i, rst_ni)
+                                       purge_req_i, enter_i}, clk_i, rst_ni)
+  `NHN_ASSERT(purge_known, purge_req_i |-> !$isunknown({purge_set_i, purge_region_i}), clk_i,
+              rst_ni)
 
   `NHN_ASSERT_INIT(skip_limit_fits, BankSkipLimit < (1 << BankSkipW))
+  `NHN_ASSERT_INIT(purge_limit_fits, PurgeWaitLimit < (1 << PurgeWaitW))
 
 endmodule

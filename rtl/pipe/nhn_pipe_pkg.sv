@@ -11,17 +11,24 @@ package nhn_pipe_pkg;
   localparam int unsigned BankSkipLimit = 3;
   localparam int unsigned BankSkipW = 2;
 
+  // Cycles a waiting purge yields to other candidates before it goes first
+  localparam int unsigned PurgeWaitLimit = 4;
+  localparam int unsigned PurgeWaitW = 3;
+
   // Line CAM hit carried from R to D
   typedef struct packed {
     logic     valid;
     trk_idx_t trk;
   } cam_hit_t;
 
-  // Operation held in a stage register
+  // Operation held in a stage register. A region purge travels as a
+  // maintenance operation (OpScrub) with purge set.
   typedef struct packed {
     logic     valid;
     pipe_op_t op;
     sf_set_t  set;
+    logic     purge;
+    region_t  region;
   } stage_op_t;
 
   // Error found in the set read, reported in D whatever the decision
@@ -56,6 +63,7 @@ package nhn_pipe_pkg;
     sf_entry_t    wr_entry;
     logic         report;
     err_class_e   report_cls;
+    logic         purge_more;
   } decision_t;
 
 endpackage

@@ -59,6 +59,13 @@ module nhn_req_pipe
     input  logic                              scrub_req_i,
     input  sf_set_t                           scrub_set_i,
     output logic                              scrub_ack_o,
+    // Region purge
+    input  logic                              purge_req_i,
+    input  sf_set_t                           purge_set_i,
+    input  region_t                           purge_region_i,
+    output logic                              purge_ack_o,
+    output logic                              purge_done_o,
+    output logic                              purge_more_o,
     // Region and key ID state
     input  region_mode_e    [ NumRegions-1:0] region_mode_i,
     input  logic            [ NumRegions-1:0] region_locked_i,
@@ -108,11 +115,13 @@ module nhn_req_pipe
   stage_op_t                           pick;
 
   // Stage R
+  stage_op_t                           r_pass;
   logic                                r_lookup;
   trk_mask_t                           r_cam_match;
   cam_hit_t                            r_hit;
 
   // Stage E
+  logic                                e_tracked;
   sf_way_mask_t                        e_busy;
   sf_set_entries_t                     e_entries;
 
@@ -126,6 +135,10 @@ module nhn_req_pipe
   logic                                c_victim;
   sf_way_t                             c_victim_way;
   victim_info_t                        c_victim_info;
+  sf_way_t                             c_out_way;
+  logic                                c_purge_take;
+  sf_way_t                             c_purge_way;
+  logic                                c_purge_more;
   logic                                c_locked;
   logic                                c_mismatch;
   decision_t                           c_dec;
@@ -137,6 +150,7 @@ module nhn_req_pipe
 
   // Stage D
   logic                                d_alloc_op;
+  logic                                d_purge;
   cam_hit_t                            c_hit_next;
   trk_mask_t                           c_hit_mask;
   sf_way_mask_t                        c_wr_sel;
@@ -180,7 +194,7 @@ module nhn_req_pipe
   assign r_open = !r_q.valid || !r_stall;
 
   // Prefer another bank than C when C will likely write
-  assign c_writes = c_q.valid && ((c_ce_q & ~c_ue_q) != '0 || c_q.op.src == OpRepair ||
+  assign c_writes = c_q.valid && ((c_ce_q & ~c_ue_q) != '0 || c_q.op.src == OpRepair || c_q.purge ||
       (c_q.op.src inside {OpPort, OpWake} && c_q.op.req.op != ReqReadOnce));
 
   nhn_pipe_pick u_pick (
@@ -212,12 +226,21 @@ module nhn_req_pipe
       .scrub_req_i       (scrub_req_i),
       .scrub_set_i       (scrub_set_i),
       .scrub_ack_o       (scrub_ack_o),
+      .purge_req_i       (purge_req_i),
+      .purge_set_i       (purge_set_i),
+      .purge_region_i    (purge_region_i),
+      .purge_ack_o       (purge_ack_o),
       .pick_o            (pick)
   );
 
   // Read the filter in R
-  assign sf_rd_en_o = r_advance;
+  assign sf_rd_en_o  = r_advance;
   assign sf_rd_set_o = r_q.set;
+
+  always_comb begin
+    r_pass       = r_q;
+    r_pass.valid = r_advance;
+  end
 
   // Compare the line with every active tracker
   assign r_lookup = r_q.op.src inside {OpPort, OpWake};
@@ -239,11 +262,15 @@ module nhn_req_pipe
     end
   end
 
-  // Mark the ways held by other trackers in this set, a cycle early and so conservatively
+  // Mark the ways held by other trackers in this set, a cycle early and so conservatively. An
+  // operation without a tracker (scrub, purge) sees every held way.
+  assign e_tracked = e_q.op.src inside {OpPort, OpWake, OpRepair};
+
   always_comb begin
     e_busy = '0;
     for (int t = 0; t < NumTrackers; t++) begin
-      if (way_valid_i[t] && (trk_set_i[t] == e_q.set) && (trk_idx_t'(t) != e_q.op.trk)) begin
+      if (way_valid_i[t] && (trk_set_i[t] == e_q.set) &&
+          !(e_tracked && (trk_idx_t'(t) == e_q.op.trk))) begin
         e_busy[trk_way_i[t]] = 1'b1;
       end
     end
@@ -272,6 +299,16 @@ module nhn_req_pipe
       .free_way_o  (c_free_way),
       .victim_o    (c_victim),
       .victim_way_o(c_victim_way)
+  );
+
+  nhn_pipe_purge u_purge (
+      .entries_i(c_entries_q),
+      .set_i    (c_q.set),
+      .busy_i   (c_busy_q),
+      .region_i (c_q.region),
+      .take_o   (c_purge_take),
+      .way_o    (c_purge_way),
+      .more_o   (c_purge_more)
   );
 
   nhn_pipe_own u_own (
@@ -305,17 +342,23 @@ module nhn_req_pipe
       .victim_info_i(c_victim_info),
       .locked_i     (c_locked && c_lookup),
       .mismatch_i   (c_mismatch && c_lookup),
+      .purge_i      (c_q.purge),
+      .purge_take_i (c_purge_take),
+      .purge_way_i  (c_purge_way),
+      .purge_more_i (c_purge_more),
       .decision_o   (c_dec)
   );
 
-  // Describe the victim with its line address rebuilt from tag and set
+  // Describe the victim or purged line with its address rebuilt from tag and set
+  assign c_out_way = c_q.purge ? c_purge_way : c_victim_way;
+
   always_comb begin
     c_victim_info           = '0;
-    c_victim_info.addr      = {c_entries_q[c_victim_way].tag, c_q.set};
-    c_victim_info.holders   = c_entries_q[c_victim_way].presence;
-    c_victim_info.is_unique = c_entries_q[c_victim_way].is_unique;
-    c_victim_info.owner     = c_entries_q[c_victim_way].owner;
-    c_victim_info.poison    = c_entries_q[c_victim_way].poison;
+    c_victim_info.addr      = {c_entries_q[c_out_way].tag, c_q.set};
+    c_victim_info.holders   = c_entries_q[c_out_way].presence;
+    c_victim_info.is_unique = c_entries_q[c_out_way].is_unique;
+    c_victim_info.owner     = c_entries_q[c_out_way].owner;
+    c_victim_info.poison    = c_entries_q[c_out_way].poison;
   end
 
   // Report the first uncorrectable way, else the first corrected way
@@ -367,6 +410,7 @@ module nhn_req_pipe
 
   // Decide in D with this cycle's retirements and reserve
   assign d_alloc_op = d_q.valid && (d_q.op.src inside {OpPort, OpWake});
+  assign d_purge = d_q.valid && d_q.purge;
 
   always_comb begin
     d_moved_to = '0;
@@ -386,7 +430,8 @@ module nhn_req_pipe
   assign d_active = !d_hit_q.valid || d_self_q || (d_hit_leaves && (!d_hit_moves || d_hit_comes));
   assign d_park = d_dec_q.no_way || (d_dec_q.need_victim && !d_rsv_avail_i);
   assign d_place = d_active && !d_park;
-  assign d_take_victim = d_alloc_op && d_active && d_dec_q.need_victim && d_rsv_avail_i;
+  assign d_take_victim = (d_alloc_op || d_purge) && d_active && d_dec_q.need_victim &&
+      d_rsv_avail_i;
   assign d_apply = d_q.valid && d_place && d_dec_q.wr_valid;
 
   always_comb begin
@@ -431,6 +476,10 @@ module nhn_req_pipe
 
   assign repair_done_o     = d_q.valid && (d_q.op.src == OpRepair);
   assign repair_done_trk_o = d_q.op.trk;
+
+  // Finish a purge, asking for the set again while a region line may be left in it
+  assign purge_done_o      = d_purge;
+  assign purge_more_o      = d_purge && (d_dec_q.purge_more || d_park);
 
   // Report one error per cycle: uncorrectable, then the operation's own, then correctable
   always_comb begin
@@ -494,7 +543,7 @@ module nhn_req_pipe
         r_q <= pick;
       end
 
-      e_q           <= '{valid: r_advance, op: r_q.op, set: r_q.set};
+      e_q           <= r_pass;
       e_hit_q       <= r_hit;
 
       c_q           <= e_q;
@@ -575,6 +624,18 @@ module nhn_req_pipe
               alloc_valid_o && d_q.op.src == OpPort |-> !cam_valid_i[alloc.trk], clk_i, rst_ni)
   `NHN_ASSERT(victim_with_reserve, d_take_rsv_o |-> d_rsv_avail_i && alloc.kind == AllocActive,
               clk_i, rst_ni)
+  `NHN_ASSERT(victim_with_operation, alloc_o.victim.valid |-> alloc_valid_o || purge_done_o, clk_i,
+              rst_ni)
+  `NHN_ASSERT(purge_without_allocation, purge_done_o |-> !alloc_valid_o && !repair_done_o, clk_i,
+              rst_ni)
+`ifndef SYNTHESIS
+  region_t d_victim_region;
+
+  assign d_victim_region = line_region(alloc_o.victim.addr);
+`endif
+
+  `NHN_ASSERT(purge_victim_in_region, d_purge && d_take_rsv_o |-> d_victim_region == d_q.region,
+              clk_i, rst_ni)
   `NHN_ASSERT(victim_tracker_idle, d_take_rsv_o |-> !cam_valid_i[d_rsv_idx_i], clk_i, rst_ni)
   `NHN_ASSERT(victim_way_valid, d_take_rsv_o |-> d_entries_q[d_dec_q.way].valid, clk_i, rst_ni)
   `NHN_ASSERT(way_only_when_active, alloc_valid_o && alloc.way_valid |-> alloc.kind == AllocActive,
@@ -589,11 +650,27 @@ module nhn_req_pipe
   `NHN_ASSERT(scrub_set_hold, scrub_req_i && !scrub_ack_o |=> !scrub_req_i || $stable(scrub_set_i),
               clk_i, rst_ni)
 
+  // Purge handshake, which a clear may withdraw
+`ifndef SYNTHESIS
+  logic                      purge_waits;
+  logic [SfSetW+RegionW-1:0] purge_target;
+
+  assign purge_waits  = purge_req_i && !purge_ack_o;
+  assign purge_target = {purge_set_i, purge_region_i};
+`endif
+
+  `NHN_ASSERT(purge_request_hold, purge_waits |=> purge_req_i || sf_busy_i, clk_i, rst_ni)
+  `NHN_ASSERT(purge_target_hold, purge_waits |=> !purge_req_i || $stable(purge_target), clk_i,
+              rst_ni)
+
   // Outputs
   `NHN_ASSERT_KNOWN(control_known, {port_req_ready_o, a_take_o, d_take_rsv_o, wake_ready_o,
                                     repair_ready_o, repair_done_o, alloc_valid_o, sf_rd_en_o,
-                                    sf_wr_en_o, scrub_ack_o, err_valid_o, idle_o}, clk_i, rst_ni)
-  `NHN_ASSERT(alloc_known, alloc_valid_o |-> !$isunknown(alloc_o), clk_i, rst_ni)
+                                    sf_wr_en_o, scrub_ack_o, purge_ack_o, purge_done_o,
+                                    purge_more_o, alloc_o.victim.valid, err_valid_o, idle_o},
+                    clk_i, rst_ni)
+  `NHN_ASSERT(alloc_known, alloc_valid_o || alloc_o.victim.valid |-> !$isunknown(alloc_o), clk_i,
+              rst_ni)
   `NHN_ASSERT(write_known, sf_wr_en_o |-> !$isunknown({sf_wr_set_o, sf_wr_entries_o}), clk_i,
               rst_ni)
   `NHN_ASSERT(error_known, err_valid_o |-> !$isunknown(err_o), clk_i, rst_ni)

@@ -85,7 +85,7 @@ module nhn_snoop_eng
   core_mask_t                     todo_left;
 
   assign alloc_active = alloc_valid_i && (alloc_i.kind == AllocActive);
-  assign alloc_victim = alloc_valid_i && alloc_i.victim.valid;
+  assign alloc_victim = alloc_i.victim.valid;
 
   // Snoop messages straight from stage D, with the generation it starts
   always_comb begin

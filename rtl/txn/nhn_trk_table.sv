@@ -447,8 +447,8 @@ module nhn_trk_table
       end
     end
 
-    // Victim hand-off
-    if (alloc_valid_i && alloc_i.victim.valid) begin
+    // Victim hand-off, also from a purge without an allocation
+    if (alloc_i.victim.valid) begin
       trk_d[alloc_i.victim.trk] =
           start_victim(alloc_i.victim.holders, alloc_i.victim.is_unique, alloc_i.victim.owner);
       req_d[alloc_i.victim.trk] =
@@ -522,16 +522,24 @@ module nhn_trk_table
       logic        has_line;
       hrsp_msg_t   h;
       err_report_t er;
-      requester     = core_bit(req_q[t].port);
+      requester = core_bit(req_q[t].port);
 
-      run_o[t]      = trk_q[t].run;
+      run_o[t] = trk_q[t].run;
       mrd_want_o[t] = trk_q[t].run && trk_q[t].mrd_todo;
-      mrd_data_o[t] = '{slot: trk_idx_t'(t), addr: line_axi_addr(req_q[t].addr), keyid: req_q[t].keyid};
+      mrd_data_o[t] = '{
+          slot: trk_idx_t'(t),
+          addr: line_axi_addr(req_q[t].addr),
+          keyid: req_q[t].keyid
+      };
       mwr_want_o[t] = trk_q[t].run && trk_q[t].mwr_todo;
-      mwr_data_o[t] = '{slot: trk_idx_t'(t), addr: line_axi_addr(req_q[t].addr), keyid: req_q[t].keyid};
+      mwr_data_o[t] = '{
+          slot: trk_idx_t'(t),
+          addr: line_axi_addr(req_q[t].addr),
+          keyid: req_q[t].keyid
+      };
 
       // Oldest kind of error first
-      err_pick[t]   = '0;
+      err_pick[t] = '0;
       if (trk_q[t].err_todo[ErrKindTimeout]) begin
         err_pick[t][ErrKindTimeout] = 1'b1;
       end else if (trk_q[t].err_todo[ErrKindMemRead]) begin
@@ -631,8 +639,7 @@ module nhn_trk_table
   // A tracker leaves only when its flow is done
   `NHN_ASSERT(retire_when_done, (retire_i & ~fin) == '0, clk_i, rst_ni)
   `NHN_ASSERT(alloc_idle_tracker, alloc_valid_i |-> !trk_q[alloc_i.trk].run, clk_i, rst_ni)
-  `NHN_ASSERT(victim_idle_tracker,
-              alloc_valid_i && alloc_i.victim.valid |-> !trk_q[alloc_i.victim.trk].run, clk_i,
+  `NHN_ASSERT(victim_idle_tracker, alloc_i.victim.valid |-> !trk_q[alloc_i.victim.trk].run, clk_i,
               rst_ni)
   `NHN_ASSERT(
       read_has_source,

@@ -240,8 +240,8 @@ module nhn_trk_wait
       end
     end
 
-    // Victim hand-off: active at once, without a way
-    if (alloc_valid_i && alloc_i.victim.valid) begin
+    // Victim hand-off, also from a purge without an allocation: active at once, without a way
+    if (alloc_i.victim.valid) begin
       phase_d[alloc_i.victim.trk]    = PhIdle;
       cam_d[alloc_i.victim.trk]      = 1'b1;
       has_next_d[alloc_i.victim.trk] = 1'b0;
@@ -361,7 +361,7 @@ module nhn_trk_wait
         if (cam_q[t] && !retire[t] && req_i[t].addr == new_addr) cam_unique_ok = 1'b0;
       end
     end
-    if (alloc_valid_i && alloc_i.victim.valid) begin
+    if (alloc_i.victim.valid) begin
       for (int t = 0; t < NumTrackers; t++) begin
         if (cam_q[t] && !retire[t] && req_i[t].addr == alloc_i.victim.addr) begin
           cam_unique_ok = 1'b0;
@@ -390,7 +390,7 @@ module nhn_trk_wait
               rst_ni)
   `NHN_ASSERT(
       victim_free,
-      alloc_valid_i && alloc_i.victim.valid |-> !held_o[alloc_i.victim.trk] && !cam_q[alloc_i.victim.trk] && alloc_i.victim.trk != alloc_i.trk,
+      alloc_i.victim.valid |-> !held_o[alloc_i.victim.trk] && !cam_q[alloc_i.victim.trk] && !(alloc_valid_i && alloc_i.victim.trk == alloc_i.trk),
       clk_i, rst_ni)
   `NHN_ASSERT(handover_to_waiter, ho_valid |-> phase_q[ho_dst] == PhWait, clk_i, rst_ni)
   `NHN_ASSERT(woken_only_here, (wake_take & ~woken) == '0, clk_i, rst_ni)

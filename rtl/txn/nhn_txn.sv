@@ -401,7 +401,7 @@ module nhn_txn
       !wake_valid_o && !err_out_valid && (hrsp_out_valid_o == '0);
 
   `NHN_ASSERT(release_only_when_done, (trk_release_o & ~run) == '0, clk_i, rst_ni)
-  `NHN_ASSERT_KNOWN(alloc_valid_known, alloc_valid_i, clk_i, rst_ni)
+  `NHN_ASSERT_KNOWN(alloc_valid_known, {alloc_valid_i, alloc_i.victim.valid}, clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(retire_known, retire_o, clk_i, rst_ni)
   `NHN_ASSERT_HANDSHAKE(mrd_req_stable, mrd_req_valid_o, mrd_req_ready_i, mrd_req_o, clk_i, rst_ni)
   `NHN_ASSERT_HANDSHAKE(mwr_req_stable, mwr_req_valid_o, mwr_req_ready_i, mwr_req_o, clk_i, rst_ni)

@@ -68,6 +68,14 @@ module nhn_pipe_tb;
   logic                                 scrub_ack;
   logic            [ScrubIntervalW-1:0] scrub_interval;
 
+  // Region purge
+  logic                                 purge_req;
+  sf_set_t                              purge_set;
+  region_t                              purge_region;
+  logic                                 purge_ack;
+  logic                                 purge_done;
+  logic                                 purge_more;
+
   // Region and key ID state
   region_mode_e    [    NumRegions-1:0] region_mode;
   logic            [    NumRegions-1:0] region_locked;
@@ -129,6 +137,12 @@ module nhn_pipe_tb;
       .scrub_req_i       (scrub_req),
       .scrub_set_i       (scrub_set),
       .scrub_ack_o       (scrub_ack),
+      .purge_req_i       (purge_req),
+      .purge_set_i       (purge_set),
+      .purge_region_i    (purge_region),
+      .purge_ack_o       (purge_ack),
+      .purge_done_o      (purge_done),
+      .purge_more_o      (purge_more),
       .region_mode_i     (region_mode),
       .region_locked_i   (region_locked),
       .keyid_locked_i    (keyid_locked),
@@ -192,6 +206,8 @@ module nhn_pipe_tb;
     longint       read_cycle;
     sf_way_mask_t ce;
     sf_way_mask_t ue;
+    bit           purge;
+    region_t      region;
   } flight_t;
 
   typedef struct {
@@ -243,29 +259,47 @@ module nhn_pipe_tb;
     int           trk;
     repair_info_t info;
   } repair_req_t;
-  repair_req_t                       repair_q        [            $];
-  bit                                repair_shown;
+  repair_req_t repair_q     [$];
+  bit          repair_shown;
+
+  // Purge sequencer: sets to send, sets sent and not done, and what was purged
+  typedef struct {
+    sf_set_t set;
+    region_t region;
+  } purge_req_t;
+  purge_req_t                        purge_q          [            $];
+  purge_req_t                        purge_sent       [            $];
+  bit                                purge_shown;
+  longint                            purge_shown_at;
+  longint                            purge_wait_max;
+  bit                                purge_hold;
+  int unsigned                       purges_done;
+  int unsigned                       purges_more;
+  int unsigned                       purged_lines;
+  int unsigned                       purge_no_reserve;
+  int unsigned                       purge_busy_seen;
+  core_mask_t                        purged_holders   [  line_addr_t];
 
   // Filter model and injected faults per set
-  sf_set_entries_t                   model           [       SfSets];
-  sf_way_mask_t                      inj_ce          [       SfSets];
-  sf_way_mask_t                      inj_ue          [       SfSets];
+  sf_set_entries_t                   model            [       SfSets];
+  sf_way_mask_t                      inj_ce           [       SfSets];
+  sf_way_mask_t                      inj_ue           [       SfSets];
 
   // Operations between A and D
-  flight_t                           flight          [            $];
+  flight_t                           flight           [            $];
   bit                                read_last;
   sf_set_t                           read_last_set;
   flight_t                           read_last_op;
   expected_report_t                  report_due;
 
   // Inputs seen by the pipeline in recent cycles
-  bit                                hist_retire     [ HistoryDepth];
-  trk_mask_t                         hist_way_valid  [ HistoryDepth];
-  sf_set_t                           hist_set        [ HistoryDepth] [NumTrackers];
-  sf_way_t                           hist_way        [ HistoryDepth] [NumTrackers];
-  logic             [ NumKeyIds-1:0] hist_keyid_lock [ HistoryDepth];
-  logic             [NumRegions-1:0] hist_region_lock[ HistoryDepth];
-  region_mode_e     [NumRegions-1:0] hist_mode       [ HistoryDepth];
+  bit                                hist_retire      [ HistoryDepth];
+  trk_mask_t                         hist_way_valid   [ HistoryDepth];
+  sf_set_t                           hist_set         [ HistoryDepth] [NumTrackers];
+  sf_way_t                           hist_way         [ HistoryDepth] [NumTrackers];
+  logic             [ NumKeyIds-1:0] hist_keyid_lock  [ HistoryDepth];
+  logic             [NumRegions-1:0] hist_region_lock [ HistoryDepth];
+  region_mode_e     [NumRegions-1:0] hist_mode        [ HistoryDepth];
 
   // Knobs
   int                                life_min;
@@ -286,7 +320,7 @@ module nhn_pipe_tb;
   int unsigned                       writebacks_ce;
   int unsigned                       repairs_done;
   int unsigned                       removals_done;
-  int unsigned                       count_by_class  [NumErrClasses];
+  int unsigned                       count_by_class   [NumErrClasses];
   string                             test_name;
 
   // --------------------------------------------------------------------------
@@ -556,6 +590,8 @@ module nhn_pipe_tb;
       if (repair_done) fail("repair done without an operation in D");
       if (sf_wr_en) fail("filter write without an operation in D");
       if (d_take_rsv) fail("reserve taken without an operation in D");
+      if (alloc.victim.valid) fail("victim without an operation in D");
+      if (purge_done) fail("purge done without an operation in D");
       report_due = due;
       return;
     end
@@ -617,10 +653,16 @@ module nhn_pipe_tb;
         repairs_done++;
       end
       default: begin
-        if (alloc_valid) fail("allocation for a scrub");
+        if (op.purge) begin
+          check_purge(op, changed);
+        end else begin
+          if (alloc_valid) fail("allocation for a scrub");
+          if (d_take_rsv || alloc.victim.valid) fail("victim for a scrub");
+        end
       end
     endcase
     if (op.src != OpRepair && repair_done) fail("repair done for another operation");
+    if (!op.purge && purge_done) fail("purge done for another operation");
 
     if (op_report.valid && op.ue == '0) due = op_report;
     if (due.valid) begin
@@ -844,39 +886,7 @@ module nhn_pipe_tb;
     end
 
     // Hand the victim to the reserve tracker
-    if (victim) begin
-      sf_entry_t old;
-      int        vt;
-      old = model[op.set][new_way];
-      vt  = int'(d_rsv_idx);
-      if (alloc.victim.trk != d_rsv_idx)
-        fail($sformatf("%s: victim tracker %0d", who, alloc.victim.trk));
-      if (alloc.victim.addr != {old.tag, op.set} || alloc.victim.holders != old.presence ||
-          alloc.victim.is_unique != old.is_unique || alloc.victim.owner != old.owner ||
-          alloc.victim.poison != old.poison) begin
-        fail($sformatf("%s: victim info does not match %s", who, entry_text(old)));
-      end
-      if (cam_owner(alloc.victim.addr) >= 0) begin
-        fail($sformatf(
-             "%s: victim line %h has tracker %0d in flight",
-             who,
-             alloc.victim.addr,
-             cam_owner(
-                 alloc.victim.addr
-             )
-             ));
-      end
-      if (trk_state[vt] != TrkFree) fail($sformatf("victim tracker %0d not free", vt));
-      trk_state[vt]     = TrkActive;
-      trk_cam[vt]       = 1'b1;
-      trk_line[vt]      = alloc.victim.addr;
-      trk_req[vt]       = '0;
-      trk_req[vt].addr  = alloc.victim.addr;
-      trk_way_valid[vt] = 1'b0;
-      trk_victim[vt]    = 1'b1;
-      trk_retire_at[vt] = pick_life();
-      victims++;
-    end
+    if (victim) take_victim(who, op.set, new_way);
 
     // Update the filter and the tracker
     if (want.writes) begin
@@ -896,6 +906,108 @@ module nhn_pipe_tb;
       op_report.valid       = 1'b1;
       op_report.report.cls  = want.report_cls;
       op_report.report.addr = op.req.addr;
+    end
+  endtask
+
+  // Check a victim hand-off against the entry it replaces and start the victim tracker
+  task automatic take_victim(string who, sf_set_t set, int way);
+    sf_entry_t old;
+    int        vt;
+    old = model[set][way];
+    vt  = int'(d_rsv_idx);
+    if (alloc.victim.trk != d_rsv_idx)
+      fail($sformatf("%s: victim tracker %0d", who, alloc.victim.trk));
+    if (alloc.victim.addr != {old.tag, set} || alloc.victim.holders != old.presence ||
+        alloc.victim.is_unique != old.is_unique || alloc.victim.owner != old.owner ||
+        alloc.victim.poison != old.poison) begin
+      fail($sformatf("%s: victim info does not match %s", who, entry_text(old)));
+    end
+    if (cam_owner(alloc.victim.addr) >= 0) begin
+      fail($sformatf(
+           "%s: victim line %h has tracker %0d in flight",
+           who,
+           alloc.victim.addr,
+           cam_owner(
+               alloc.victim.addr
+           )
+           ));
+    end
+    if (trk_state[vt] != TrkFree) fail($sformatf("victim tracker %0d not free", vt));
+    trk_state[vt]     = TrkActive;
+    trk_cam[vt]       = 1'b1;
+    trk_line[vt]      = alloc.victim.addr;
+    trk_req[vt]       = '0;
+    trk_req[vt].addr  = alloc.victim.addr;
+    trk_way_valid[vt] = 1'b0;
+    trk_victim[vt]    = 1'b1;
+    trk_retire_at[vt] = pick_life();
+    victims++;
+  endtask
+
+  // Ways of a set whose line lies in a region, ignoring uncorrectable ways
+  function automatic sf_way_mask_t region_ways(sf_set_t set, region_t region);
+    sf_way_mask_t mask;
+    for (int w = 0; w < SfWays; w++) begin
+      mask[w] = model[set][w].valid && !inj_ue[set][w] &&
+          line_region({model[set][w].tag, set}) == region;
+    end
+    return mask;
+  endfunction
+
+  // Check a purge in D: the lowest unheld way of the region becomes a victim and is cleared
+  task automatic check_purge(input flight_t op, output bit changed);
+    sf_way_mask_t mine;
+    sf_way_mask_t busy;
+    sf_way_mask_t free_ways;
+    bit           more;
+    int           way;
+    string        who;
+    changed = 1'b0;
+    who     = $sformatf("purge of set %0d region %0d", op.set, op.region);
+    if (alloc_valid) fail($sformatf("%s: allocation", who));
+    if (!purge_done) fail($sformatf("%s: not done in D", who));
+    if (purge_sent.size() == 0 || purge_sent[0].set != op.set) begin
+      fail($sformatf("%s: done out of order", who));
+    end
+    busy      = busy_at(cycle - 2, op.set, -1);
+    mine      = region_ways(op.set, op.region);
+    free_ways = mine & ~busy;
+    more      = (mine & busy) != '0;
+    way       = -1;
+    for (int w = SfWays - 1; w >= 0; w--) if (free_ways[w]) way = w;
+    if (more) purge_busy_seen++;
+    if (way >= 0) begin
+      more = more || $countones(free_ways) > 1;
+      if (d_rsv_avail) begin
+        line_addr_t line;
+        if (!d_take_rsv || !alloc.victim.valid)
+          fail($sformatf("%s: no victim for way %0d", who, way));
+        line = {model[op.set][way].tag, op.set};
+        take_victim(who, op.set, way);
+        purged_holders[line] = model[op.set][way].presence;
+        model[op.set][way]   = '0;
+        changed              = 1'b1;
+        purged_lines++;
+      end else begin
+        if (d_take_rsv || alloc.victim.valid) fail($sformatf("%s: victim without a reserve", who));
+        more = 1'b1;
+        purge_no_reserve++;
+      end
+    end else if (d_take_rsv || alloc.victim.valid) begin
+      fail($sformatf("%s: victim with no region way left (busy %h)", who, busy));
+    end
+    if (purge_more != more) begin
+      fail($sformatf(
+           "%s: more %0b, expected %0b (region ways %h, busy %h)", who, purge_more, more, mine, busy
+           ));
+    end
+
+    // Send the set again while a line of the region may be left
+    void'(purge_sent.pop_front());
+    purges_done++;
+    if (more) begin
+      purges_more++;
+      purge_q.push_back('{set: op.set, region: op.region});
     end
   endtask
 
@@ -974,13 +1086,15 @@ module nhn_pipe_tb;
     if (wake_ready) check_interlock(line_set(wake_req.addr), "woken waiter");
     if (repair_ready) check_interlock(line_set(repair_addr), "repair");
     if (scrub_ack) check_interlock(scrub_set, "scrub");
+    if (purge_ack) check_interlock(purge_set, "purge");
     for (int p = 0; p < NumPorts; p++) begin
       if (port_req_ready[p]) check_interlock(line_set(port_req[p].addr), "port request");
     end
-    if (($countones(port_req_ready) + wake_ready + repair_ready + scrub_ack) > 1) begin
+    if (($countones(port_req_ready) + wake_ready + repair_ready + scrub_ack + purge_ack) > 1) begin
       fail("more than one operation picked in a cycle");
     end
-    if (sf_busy && (port_req_ready != '0 || wake_ready || repair_ready || scrub_ack)) begin
+    if (sf_busy && (port_req_ready != '0 || wake_ready || repair_ready || scrub_ack || purge_ack))
+    begin
       fail("operation picked while the filter is busy");
     end
   endtask
@@ -1014,6 +1128,22 @@ module nhn_pipe_tb;
     if (scrub_ack) begin
       if (!scrub_req) fail("scrub acknowledged without a request");
       flight.push_back(new_flight(OpScrub, 0, scrub_set, '0));
+      picks++;
+    end
+    if (purge_ack) begin
+      flight_t op;
+      if (!purge_req || !purge_shown) fail("purge acknowledged without a request");
+      if (purge_set != purge_q[0].set || purge_region != purge_q[0].region) begin
+        fail("purge acknowledged for another set");
+      end
+      purge_wait_max = (cycle - purge_shown_at > purge_wait_max) ? cycle - purge_shown_at :
+          purge_wait_max;
+      purge_sent.push_back(purge_q.pop_front());
+      purge_shown = 1'b0;
+      op          = new_flight(OpScrub, 0, purge_set, '0);
+      op.purge    = 1'b1;
+      op.region   = purge_region;
+      flight.push_back(op);
       picks++;
     end
     if (port_req_ready != '0) begin
@@ -1134,6 +1264,15 @@ module nhn_pipe_tb;
     wake_trk   = wake_shown ? trk_idx_t'(wake_q[0]) : '0;
     wake_req   = wake_shown ? trk_req[wake_q[0]] : '0;
 
+    // Present the head purge and keep it until taken
+    if (!purge_shown && purge_q.size() != 0 && !purge_hold) begin
+      purge_shown    = 1'b1;
+      purge_shown_at = cycle;
+    end
+    purge_req    = purge_shown;
+    purge_set    = purge_shown ? purge_q[0].set : '0;
+    purge_region = purge_shown ? purge_q[0].region : '0;
+
     if (!repair_shown && repair_q.size() != 0) repair_shown = 1'b1;
     repair_valid = repair_shown;
     repair_trk   = repair_shown ? trk_idx_t'(repair_q[0].trk) : '0;
@@ -1177,6 +1316,12 @@ module nhn_pipe_tb;
     flight.delete();
     wake_shown   = 1'b0;
     repair_shown = 1'b0;
+    purge_q.delete();
+    purge_sent.delete();
+    purged_holders.delete();
+    purge_shown    = 1'b0;
+    purge_hold     = 1'b0;
+    purge_wait_max = 0;
     for (int p = 0; p < NumPorts; p++) begin
       port_q[p].delete();
       port_granted_q[p].delete();
@@ -1280,7 +1425,8 @@ module nhn_pipe_tb;
         dump_state();
         fail("the pipeline did not settle");
       end
-    end while (!ports_empty() || flight.size() != 0 || wake_q.size() != 0 || repair_q.size() != 0);
+    end while (!ports_empty() || flight.size() != 0 || wake_q.size() != 0 || repair_q.size() != 0 ||
+               purge_q.size() != 0 || purge_sent.size() != 0);
   endtask
 
   // Retire every held tracker and wait until all are free
@@ -2113,6 +2259,177 @@ module nhn_pipe_tb;
   endtask
 
   // --------------------------------------------------------------------------
+  // Region purge
+
+  // Cycles from a purge request to its pick while every port streams, from the
+  // purge's own wait limit plus a held set and a bank stall
+  localparam int unsigned PurgeWaitBound = 12;
+
+  function automatic line_addr_t region_line(region_t region, int low, sf_set_t set);
+    return {region, (SfTagW - RegionW)'(low), set};
+  endfunction
+
+  task automatic purge_all_sets(region_t region);
+    for (int s = 0; s < SfSets; s++) purge_q.push_back('{set: sf_set_t'(s), region: region});
+  endtask
+
+  task automatic check_region_gone(region_t region);
+    for (int s = 0; s < SfSets; s++) begin
+      if (region_ways(sf_set_t'(s), region) != '0) begin
+        fail($sformatf(
+             "set %0d still holds lines of region %0d (ways %h)",
+             s,
+             region,
+             region_ways(
+                 sf_set_t'(s), region
+             )
+             ));
+      end
+    end
+  endtask
+
+  task automatic test_purge();
+    region_t     region;
+    region_t     other;
+    line_addr_t  pool          [$];
+    line_addr_t  filled        [$];
+    int          fakes         [$];
+    int unsigned purged_before;
+    int unsigned more_before;
+    longint      start;
+    longint      block_until;
+    int          removed;
+
+    region = region_t'(5);
+    other  = region_t'(9);
+
+    // Fill a spread of sets with lines of the region, of another region and free ways
+    for (int i = 0; i < 96; i++) begin
+      sf_set_t         set;
+      sf_set_entries_t entries;
+      set     = sf_set_t'((i * 37 + 3) % SfSets);
+      entries = '0;
+      for (int w = 0; w < SfWays; w++) begin
+        int         kind;
+        bit         is_unique;
+        core_mask_t cores;
+        line_addr_t line;
+        kind = $urandom_range(3);
+        if (kind == 0) continue;
+        line = region_line(kind == 1 ? other : region, i * SfWays + w, set);
+        is_unique = $urandom_range(1);
+        cores = is_unique ? core_mask_t'(1 << $urandom_range(NumCores - 1)) :
+            core_mask_t'($urandom_range(15));
+        entries[w] = table_entry(line, is_unique, cores, $urandom_range(7) == 0, $urandom_range(3));
+        pool.push_back(line);
+        if (kind != 1) filled.push_back(line);
+        if (kind != 1 && fakes.size() < 16 && $urandom_range(9) == 0) begin
+          fakes.push_back(fake_active(line, 1'b1, sf_way_t'(w), cycle + $urandom_range(3000, 300)));
+        end
+      end
+      preload_set(set, entries);
+      if ($urandom_range(3) == 0) inject(set, $urandom_range(SfWays - 1), 1);
+    end
+    $display("[%0d] purge: %0d lines filled, %0d of region %0d, %0d held by trackers", cycle,
+             pool.size(), filled.size(), region, fakes.size());
+
+    // Purge every set while every port sends requests to the filled lines. The region is
+    // initializing, so the pipeline refuses new entries in it.
+    region_locked[region] = 1'b1;
+    tick(2);
+    purge_all_sets(region);
+    start       = cycle;
+    block_until = 0;
+    while (purge_q.size() != 0 || purge_sent.size() != 0) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (port_q[p].size() < 2 && $urandom_range(3) == 0) begin
+          req_op_e op;
+          op = req_op_e'($urandom_range(ReqEvict));
+          if (p >= NumCores && $urandom_range(3) != 0)
+            op = $urandom_range(1) ? ReqReadOnce : ReqWriteUnique;
+          send(p, op, pool[$urandom_range(pool.size()-1)], $urandom_range(3), $urandom_range(1
+               ) ? '1 : byte_mask_t'({$urandom, $urandom}));
+        end
+      end
+      if (rsv_block && cycle >= block_until) rsv_block = 1'b0;
+      if (!rsv_block && $urandom_range(199) == 0) begin
+        rsv_block   = 1'b1;
+        block_until = cycle + $urandom_range(60, 10);
+      end
+      purge_hold = $urandom_range(7) == 0;
+      if (cycle % 4000 == 0) begin
+        $display("[%0d] purge: %0d purges done, %0d again, %0d lines purged, %0d sets left", cycle,
+                 purges_done, purges_more, purged_lines, purge_q.size());
+      end
+      if (cycle - start > 100000) begin
+        dump_state();
+        fail("the purge did not finish");
+      end
+      tick();
+    end
+    purge_hold = 1'b0;
+    rsv_block  = 1'b0;
+    wait_quiet();
+    drain();
+    $display(
+        "[%0d] purge: region %0d in %0d cycles, %0d purges, %0d again (%0d held ways, %0d without reserve), %0d lines purged",
+        cycle, region, cycle - start, purges_done, purges_more, purge_busy_seen, purge_no_reserve,
+        purged_lines);
+
+    // Every line of the region is gone, each purged one handed to a victim with all its holders
+    check_region_gone(region);
+    removed = 0;
+    foreach (filled[i]) begin
+      if (!purged_holders.exists(filled[i])) removed++;
+    end
+    $display("[%0d] purge: %0d region lines went to victims, %0d were removed by requests first",
+             cycle, filled.size() - removed, removed);
+    if (purged_lines == 0 || purge_busy_seen == 0 || purge_no_reserve == 0) begin
+      fail("the purge missed a case: lines purged, held ways, no reserve");
+    end
+    foreach (purged_holders[line]) begin
+      if (line_region(line) != region) fail($sformatf("line %h purged outside the region", line));
+    end
+
+    // A second pass reads every set through the pipeline and finds nothing
+    purged_before = purged_lines;
+    more_before   = purges_more;
+    purge_all_sets(region);
+    wait_quiet();
+    expect_equal("lines purged by a second pass", purged_lines - purged_before, 0);
+    expect_equal("sets sent again by a second pass", purges_more - more_before, 0);
+    region_locked[region] = 1'b0;
+
+    // Purges keep a slot while every port streams requests
+    life_min              = 8;
+    life_max              = 24;
+    purge_wait_max        = 0;
+    purged_before         = purges_done;
+    start                 = cycle;
+    purge_all_sets(other);
+    while (purge_q.size() != 0 || purge_sent.size() != 0) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        while (port_q[p].size() < 2) begin
+          send(p, p < NumCores ? ReqReadShared : ReqReadOnce, line_of(
+               $urandom_range(32'hffff, 32'h1000), sf_set_t'($urandom_range(SfSets - 1))), p);
+        end
+      end
+      if (cycle - start > 100000) fail("the purge under streaming did not finish");
+      tick();
+    end
+    for (int p = 0; p < NumPorts; p++) port_q[p].delete();
+    $display(
+        "[%0d] purge: region %0d under streaming ports, %0d purges in %0d cycles, longest wait %0d cycles (bound %0d)",
+        cycle, other, purges_done - purged_before, cycle - start, purge_wait_max, PurgeWaitBound);
+    if (purge_wait_max > PurgeWaitBound)
+      fail($sformatf("a purge waited %0d cycles", purge_wait_max));
+    life_min = 2;
+    life_max = 12;
+    drain();
+    check_region_gone(other);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Random traffic on a few hot sets
 
   task automatic test_random();
@@ -2263,6 +2580,7 @@ module nhn_pipe_tb;
       "repair": test_repair();
       "removal": test_removal();
       "random": test_random();
+      "purge": test_purge();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     drain();
