@@ -159,6 +159,14 @@ module nhn_top
   sf_set_t                              scrub_set;
   logic                                 scrub_ack;
 
+  // The region initialization sequencer is not connected yet, so its purge
+  // answers stay unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                 purge_ack;
+  logic                                 purge_done;
+  logic                                 purge_more;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Memory port
   logic                                 mrd_req_valid;
   mem_req_t                             mrd_req;
@@ -384,6 +392,12 @@ module nhn_top
       .scrub_req_i       (scrub_req),
       .scrub_set_i       (scrub_set),
       .scrub_ack_o       (scrub_ack),
+      .purge_req_i       (1'b0),
+      .purge_set_i       ('0),
+      .purge_region_i    ('0),
+      .purge_ack_o       (purge_ack),
+      .purge_done_o      (purge_done),
+      .purge_more_o      (purge_more),
       .region_mode_i     (region_mode_active),
       .region_locked_i   (region_locked),
       .keyid_locked_i    (keyid_locked),
