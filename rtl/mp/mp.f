@@ -2,3 +2,4 @@ nhn_mp_data_pkg.sv
 nhn_mp_pick.sv
 nhn_mp_lbuf.sv
 nhn_mp_data.sv
+nhn_ctr_ser.sv

@@ -57,6 +57,69 @@ package nhn_mp_data_pkg;
 
   // Line of a data request, whose address lies below the metadata
   /* verilator lint_off UNUSEDSIGNAL */
+  // Counter serializer: metadata operations in flight, one tag each
+  localparam int unsigned NumSerTags = 1 << MdTagW;
+  localparam int unsigned MdQueueDepth = 2;
+
+  // Requesters of the serializer, in the order of their arbiter inputs
+  localparam int unsigned NumSerSources = 2;
+  localparam int unsigned SerSrcCtr = 0;
+  localparam int unsigned SerSrcMac = 1;
+
+  typedef logic [NumSerTags-1:0] ser_tag_mask_t;
+
+  typedef enum logic [2:0] {
+    SerCtrRead  = 3'd0,
+    SerCtrIncr  = 3'd1,
+    SerMacRead  = 3'd2,
+    SerMacWrite = 3'd3,
+    SerSetKeyId = 3'd4
+  } ser_kind_e;
+
+  // One operation of the serializer. value: the MAC of a MAC write.
+  typedef struct packed {
+    ser_kind_e  kind;
+    mp_tag_t    up_tag;
+    line_addr_t line;
+    keyid_t     keyid;
+    mac_t       value;
+  } ser_op_t;
+
+  // Metadata operation that carries out a serializer operation
+  function automatic md_req_t ser_md_req(ser_op_t op, md_tag_t tag);
+    md_req_t req;
+    req        = '0;
+    req.tag    = tag;
+    req.region = line_region(op.line);
+    req.idx    = line_in_page(op.line);
+    case (op.kind)
+      SerCtrIncr: begin
+        req.op   = MdOpIncrMinor;
+        req.line = md_leaf_line(line_page(op.line));
+      end
+      SerMacRead: begin
+        req.op   = MdOpRead;
+        req.line = md_dmac_line(op.line);
+      end
+      SerMacWrite: begin
+        req.op    = MdOpSetWord;
+        req.line  = md_dmac_line(op.line);
+        req.idx   = page_line_t'(op.line[MdWordW-1:0]);
+        req.value = op.value;
+      end
+      SerSetKeyId: begin
+        req.op    = MdOpSetKeyId;
+        req.line  = md_kid_line(line_page(op.line));
+        req.value = md_word_t'(op.keyid);
+      end
+      default: begin
+        req.op   = MdOpRead;
+        req.line = md_leaf_line(line_page(op.line));
+      end
+    endcase
+    return req;
+  endfunction
+
   function automatic line_addr_t req_line(mem_req_t req);
     return req.addr[PhysAddrW-1:LineOffsetW];
   endfunction

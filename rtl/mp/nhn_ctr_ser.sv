@@ -1,0 +1,270 @@
+// Counter serializer
+
+`include "nhn_assert.svh"
+
+module nhn_ctr_ser
+  import nhn_pkg::*;
+  import nhn_mp_pkg::*;
+(
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    // Counter and data MAC requests from the data path
+    input  logic                      ctr_req_valid_i,
+    input  ctr_req_t                  ctr_req_i,
+    output logic                      ctr_req_ready_o,
+    output logic                      ctr_rsp_valid_o,
+    output ctr_rsp_t                  ctr_rsp_o,
+    input  logic                      mac_req_valid_i,
+    input  mac_req_t                  mac_req_i,
+    output logic                      mac_req_ready_o,
+    output logic                      mac_rsp_valid_o,
+    output mac_rsp_t                  mac_rsp_o,
+    // Region epochs
+    input  epoch_t   [NumRegions-1:0] epoch_i,
+    // Metadata client port
+    output logic                      md_req_valid_o,
+    output md_req_t                   md_req_o,
+    input  logic                      md_req_ready_i,
+    input  logic                      md_rsp_valid_i,
+    input  md_rsp_t                   md_rsp_i,
+    // Status
+    output logic                      idle_o
+);
+
+  import nhn_mp_data_pkg::*;
+
+  localparam int unsigned MdCountW = $clog2(MdQueueDepth + 1);
+  localparam int unsigned KidCountW = $clog2(NumSerTags + 1);
+  localparam int unsigned SrcIdxW = (NumSerSources > 1) ? $clog2(NumSerSources) : 1;
+
+  // Operations in flight by metadata tag
+  ser_tag_mask_t                     busy_q;
+  ser_tag_mask_t                     alloc_mask;
+  ser_tag_mask_t                     free_mask;
+  ser_kind_e                         kind_q          [NumSerTags];
+  mp_tag_t                           up_tag_q        [NumSerTags];
+  line_addr_t                        line_q          [NumSerTags];
+  keyid_t                            keyid_q         [NumSerTags];
+  logic                              free_any;
+  md_tag_t                           free_tag;
+
+  // Requesters
+  logic          [NumSerSources-1:0] src_valid;
+  ser_op_t       [NumSerSources-1:0] src_op;
+  logic          [NumSerSources-1:0] src_gnt;
+  logic          [      SrcIdxW-1:0] src_idx;
+  logic                              src_any;
+
+  // Key ID updates that follow an increment, in the order of the increments
+  logic                              kid_push;
+  logic                              kid_push_ready;
+  logic                              kid_valid;
+  md_tag_t                           kid_tag;
+  logic          [    KidCountW-1:0] kid_count;
+  ser_op_t                           kid_op;
+
+  // Metadata requests
+  logic                              issue_kid;
+  logic                              issue_new;
+  logic                              mdq_push;
+  logic                              mdq_push_ready;
+  md_req_t                           mdq_data;
+  logic          [     MdCountW-1:0] mdq_count;
+
+  // Metadata responses
+  md_tag_t                           rsp_tag;
+  ser_kind_e                         rsp_kind;
+  line_addr_t                        rsp_line;
+  logic                              rsp_ctr;
+  logic                              rsp_mac;
+  logic                              rsp_incr_ok;
+  minor_t                            rsp_minor;
+  logic                              ctr_rsp_valid_q;
+  ctr_rsp_t                          ctr_rsp_q;
+  logic                              mac_rsp_valid_q;
+  mac_rsp_t                          mac_rsp_q;
+
+  // Gather the requests of each source
+  assign src_valid[SerSrcCtr] = ctr_req_valid_i;
+  assign src_op[SerSrcCtr] = '{
+          kind: (ctr_req_i.op == CtrIncr) ? SerCtrIncr : SerCtrRead,
+          up_tag: ctr_req_i.tag,
+          line: ctr_req_i.line,
+          keyid: ctr_req_i.keyid,
+          value: '0
+      };
+  assign src_valid[SerSrcMac] = mac_req_valid_i;
+  assign src_op[SerSrcMac] = '{
+          kind: (mac_req_i.op == MacWrite) ? SerMacWrite : SerMacRead,
+          up_tag: mac_req_i.tag,
+          line: mac_req_i.line,
+          keyid: '0,
+          value: mac_req_i.mac
+      };
+
+  nhn_rr_arb #(
+      .N(NumSerSources)
+  ) u_src_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (src_valid),
+      .advance_i(issue_new),
+      .gnt_o    (src_gnt),
+      .gnt_idx_o(src_idx),
+      .valid_o  (src_any)
+  );
+
+  // Take the lowest free tag
+  always_comb begin
+    free_tag = '0;
+    for (int t = NumSerTags - 1; t >= 0; t--) begin
+      if (!busy_q[t]) free_tag = md_tag_t'(t);
+    end
+  end
+
+  assign free_any = busy_q != '1;
+
+  // Issue a key ID update first, then a new request. Each goes out with its
+  // own tag, and requests of one source keep their order.
+  assign kid_op = '{
+          kind: SerSetKeyId,
+          up_tag: up_tag_q[kid_tag],
+          line: line_q[kid_tag],
+          keyid: keyid_q[kid_tag],
+          value: '0
+      };
+  assign issue_kid = kid_valid && mdq_push_ready;
+  assign issue_new = !kid_valid && src_any && free_any && mdq_push_ready;
+  assign mdq_push = issue_kid || issue_new;
+  assign mdq_data = issue_kid ? ser_md_req(kid_op, kid_tag) : ser_md_req(src_op[src_idx], free_tag);
+
+  assign ctr_req_ready_o = issue_new && src_gnt[SerSrcCtr];
+  assign mac_req_ready_o = issue_new && src_gnt[SerSrcMac];
+
+  nhn_fifo #(
+      .Width($bits(md_req_t)),
+      .Depth(MdQueueDepth)
+  ) u_md_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(mdq_push),
+      .push_data_i (mdq_data),
+      .push_ready_o(mdq_push_ready),
+      .pop_valid_o (md_req_valid_o),
+      .pop_data_o  (md_req_o),
+      .pop_ready_i (md_req_ready_i),
+      .count_o     (mdq_count)
+  );
+
+  // Look up the operation of a response
+  assign rsp_tag = md_rsp_i.tag;
+  assign rsp_kind = kind_q[rsp_tag];
+  assign rsp_line = line_q[rsp_tag];
+  assign rsp_ctr = md_rsp_valid_i && (rsp_kind == SerCtrRead || rsp_kind == SerCtrIncr);
+  assign rsp_mac = md_rsp_valid_i && (rsp_kind == SerMacRead || rsp_kind == SerMacWrite);
+  assign rsp_incr_ok = md_rsp_valid_i && (rsp_kind == SerCtrIncr) && !md_rsp_i.fail &&
+      !md_rsp_i.overflow;
+  assign rsp_minor = leaf_minor(md_rsp_i.data, line_in_page(rsp_line));
+
+  // A successful increment keeps its tag for the key ID update
+  assign kid_push = rsp_incr_ok;
+
+  nhn_fifo #(
+      .Width(MdTagW),
+      .Depth(NumSerTags)
+  ) u_kid_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(kid_push),
+      .push_data_i (rsp_tag),
+      .push_ready_o(kid_push_ready),
+      .pop_valid_o (kid_valid),
+      .pop_data_o  (kid_tag),
+      .pop_ready_i (issue_kid),
+      .count_o     (kid_count)
+  );
+
+  // Allocate and free tags
+  assign alloc_mask = issue_new ? ser_tag_mask_t'(1) << free_tag : '0;
+  assign free_mask  = (md_rsp_valid_i && !rsp_incr_ok) ? ser_tag_mask_t'(1) << rsp_tag : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+      for (int t = 0; t < NumSerTags; t++) begin
+        kind_q[t] <= SerCtrRead;
+      end
+    end else begin
+      busy_q <= (busy_q | alloc_mask) & ~free_mask;
+      if (issue_new) begin
+        kind_q[free_tag] <= src_op[src_idx].kind;
+      end
+      if (rsp_incr_ok) begin
+        kind_q[rsp_tag] <= SerSetKeyId;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_new) begin
+      up_tag_q[free_tag] <= src_op[src_idx].up_tag;
+      line_q[free_tag]   <= src_op[src_idx].line;
+      keyid_q[free_tag]  <= src_op[src_idx].keyid;
+    end
+  end
+
+  // Answer the data path a cycle after the metadata response
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctr_rsp_valid_q <= 1'b0;
+      ctr_rsp_q       <= '0;
+      mac_rsp_valid_q <= 1'b0;
+      mac_rsp_q       <= '0;
+    end else begin
+      ctr_rsp_valid_q <= rsp_ctr;
+      mac_rsp_valid_q <= rsp_mac;
+      if (rsp_ctr) begin
+        ctr_rsp_q <= '{
+            tag: up_tag_q[rsp_tag],
+            ctr: data_ctr(epoch_i[line_region(rsp_line)], leaf_major(md_rsp_i.data), rsp_minor),
+            zero: (rsp_kind == SerCtrRead) && !md_rsp_i.fail && (rsp_minor == '0),
+            fail: md_rsp_i.fail,
+            overflow: (rsp_kind == SerCtrIncr) && !md_rsp_i.fail && md_rsp_i.overflow
+        };
+      end
+      if (rsp_mac) begin
+        mac_rsp_q <= '{
+            tag: up_tag_q[rsp_tag],
+            mac: mac_word(md_rsp_i.data, rsp_line[MdWordW-1:0]),
+            fail: md_rsp_i.fail
+        };
+      end
+    end
+  end
+
+  assign ctr_rsp_valid_o = ctr_rsp_valid_q;
+  assign ctr_rsp_o = ctr_rsp_q;
+  assign mac_rsp_valid_o = mac_rsp_valid_q;
+  assign mac_rsp_o = mac_rsp_q;
+
+  assign idle_o = (busy_q == '0) && (mdq_count == '0) && (kid_count == '0) && !ctr_rsp_valid_q &&
+      !mac_rsp_valid_q;
+
+  // Handshakes
+  `NHN_ASSERT_HANDSHAKE(ctr_req_hold, ctr_req_valid_i, ctr_req_ready_o, ctr_req_i, clk_i, rst_ni)
+  `NHN_ASSERT_HANDSHAKE(mac_req_hold, mac_req_valid_i, mac_req_ready_o, mac_req_i, clk_i, rst_ni)
+  `NHN_ASSERT_HANDSHAKE(md_req_hold, md_req_valid_o, md_req_ready_i, md_req_o, clk_i, rst_ni)
+  `NHN_ASSERT_KNOWN(valid_known, {ctr_req_ready_o, mac_req_ready_o, ctr_rsp_valid_o,
+                                  mac_rsp_valid_o, md_req_valid_o}, clk_i, rst_ni)
+
+  // Tags
+  `NHN_ASSERT_INIT(tags_fit, NumSerTags == (1 << MdTagW))
+  `NHN_ASSERT(rsp_for_busy_tag, md_rsp_valid_i |-> busy_q[rsp_tag], clk_i, rst_ni)
+  `NHN_ASSERT(kid_queue_room, kid_push |-> kid_push_ready, clk_i, rst_ni)
+  `NHN_ASSERT(kid_tag_busy, kid_valid |-> busy_q[kid_tag] && kind_q[kid_tag] == SerSetKeyId, clk_i,
+              rst_ni)
+  `NHN_ASSERT(overflow_only_on_increment,
+              md_rsp_valid_i && md_rsp_i.overflow |-> rsp_kind == SerCtrIncr, clk_i, rst_ni)
+  `NHN_ASSERT(new_tag_free, issue_new |-> !busy_q[free_tag], clk_i, rst_ni)
+
+endmodule
