@@ -417,16 +417,25 @@ module nhn_err_unit_tb;
     idle(1);
     expect_true(overflow_count == 0, "overflow clear");
 
-    // Three sources every cycle fill the one-per-cycle drain
-    for (int c = 0; c < 20; c++) begin
-      for (int s = 0; s < NumErrSources; s++) report(s, ErrProtocol, line_addr_t'(100 + s));
-      step();
+    // Every source in every cycle fills the one-per-cycle drain
+    begin
+      int merged_before;
+      int merged;
+      merged_before = 0;
+      for (int s = 0; s < NumErrSources; s++) merged_before += int'(records[s].count);
+      for (int c = 0; c < 20; c++) begin
+        for (int s = 0; s < NumErrSources; s++) report(s, ErrProtocol, line_addr_t'(100 + s));
+        step();
+      end
+      // Drain every queue, four reports deep
+      idle(4 * NumErrSources + 4);
+      $display("  %0d reports dropped at full queues", n_drops);
+      expect_true(n_drops >= 30 && overflow_count == n_drops, "full queues count overflow");
+      merged = 0;
+      for (int s = 0; s < NumErrSources; s++) merged += int'(records[s].count);
+      expect_true(merged == merged_before + 20 * NumErrSources - int'(n_drops),
+                  "every accepted report merged");
     end
-    idle(20);
-    $display("  %0d reports dropped at full queues", n_drops);
-    expect_true(n_drops >= 30 && overflow_count == n_drops, "full queues count overflow");
-    expect_true(records[0].count + records[1].count + records[2].count == 60 - n_drops + 3,
-                "every accepted report merged");
     report(0, ErrProtocol, 30'h5555);
     step();
     step();
@@ -521,6 +530,57 @@ module nhn_err_unit_tb;
     idle(2);
     expect_true(region_locked[60], "lock from a report lost to a full queue");
     idle(20);
+  endtask
+
+  // Reports of one cycle from every source: each is recorded, merged or
+  // counted as overflow, none lost to another source's report
+  task automatic test_concurrent();
+    int     total;
+    int     recorded;
+    longint drops_before;
+    $display("concurrent: every source reports in the same cycles");
+    reset_all();
+    total = 0;
+    for (int c = 0; c < 3; c++) begin
+      for (int s = 0; s < NumErrSources; s++) begin
+        report(s, ErrMemRead, line_addr_t'(1000 + 10 * c + s), s, s);
+        total++;
+      end
+      step();
+    end
+    idle(30);
+    recorded = 0;
+    for (int n = 0; n < NumErrRecords; n++)
+      recorded += records[n].valid ? int'(records[n].count) : 0;
+    expect_true(
+        recorded == NumErrRecords && int'(overflow_count) == total - NumErrRecords, $sformatf(
+        "%0d recorded and %0d overflowed of %0d distinct reports", recorded, overflow_count, total
+        ));
+    for (int s = 0; s < NumErrSources; s++) begin
+      expect_true(find_record(ErrMemRead, line_addr_t'(1000 + s)) >= 0, $sformatf(
+                  "first report of source %0d recorded", s));
+    end
+
+    // Merges across sources in one cycle, then a burst past the queues
+    reset_all();
+    drops_before = n_drops;
+    total = 0;
+    for (int c = 0; c < 12; c++) begin
+      for (int s = 0; s < NumErrSources; s++) begin
+        report(s, ErrDataMac, line_addr_t'(2000 + (c + s) % 5));
+        total++;
+      end
+      step();
+    end
+    idle(100);
+    recorded = 0;
+    for (int n = 0; n < NumErrRecords; n++)
+      recorded += records[n].valid ? int'(records[n].count) : 0;
+    expect_true(recorded + int'(overflow_count) == total, $sformatf(
+                "%0d merged and %0d overflowed of %0d reports", recorded, overflow_count, total));
+    expect_true(overflow_count == n_drops - drops_before,
+                "only reports that found their queue full overflow");
+    $display("  %0d reports: %0d in records, %0d overflow", total, recorded, overflow_count);
   endtask
 
   // Reads match a valid write-failure record
@@ -640,6 +700,7 @@ module nhn_err_unit_tb;
         test_irq();
         test_lockdown();
         test_wfail();
+        test_concurrent();
       end
       "saturate": test_saturate();
       "random": test_random(40000);
