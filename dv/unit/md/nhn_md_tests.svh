@@ -1,0 +1,310 @@
+// Directed and random tests of the metadata subsystem
+
+page_addr_t pages[$];
+
+// Pages in a few regions, some of them on one leaf set so that lines evict
+function automatic void pick_pages(int unsigned count, int unsigned collide);
+  pages.delete();
+  for (int i = 0; i < count; i++) begin
+    int unsigned rest;
+    rest = $urandom_range(18'h3FFFF);
+    if (i < collide) rest = (rest & ~32'hF) | 32'h5;
+    pages.push_back(page_of(region_t'(3 + i % 3), rest));
+  end
+endfunction
+
+task automatic read_pages(bit kid);
+  foreach (pages[i]) begin
+    send(0, MdOpRead, md_leaf_line(pages[i]));
+    if (kid && !no_kid) send(0, MdOpRead, md_kid_line(pages[i]));
+  end
+  drain();
+endtask
+
+task automatic test_lazy();
+  pick_pages(24, 8);
+  read_pages(1'b1);
+  if (mem_reads != 0) fail($sformatf("%0d memory reads for never-written pages", mem_reads));
+  expect_no_reports();
+endtask
+
+task automatic test_incr();
+  pick_pages(40, 16);
+  for (int n = 0; n < 800; n++) begin
+    int unsigned p;
+    p = $urandom_range(pages.size() - 1);
+    write_line(pages[p], page_line_t'($urandom_range(63)), keyid_t'($urandom));
+    if ($urandom_range(7) == 0)
+      send(0, MdOpRead, md_leaf_line(pages[$urandom_range(pages.size()-1)]));
+  end
+  drain();
+  $display("TB: read back after %0d writes", mem_writes);
+  read_pages(1'b1);
+  clean_invalidate();
+  $display("TB: read back from memory");
+  read_pages(1'b1);
+  expect_no_reports();
+endtask
+
+task automatic test_b2b();
+  page_addr_t page;
+  page = page_of(region_t'(7), 18'h123);
+
+  // Back-to-back increments of one minor, past its maximum
+  send(0, MdOpSetKeyId, md_kid_line(page), 6'd9, 64'd3);
+  for (int n = 0; n < 130; n++) send(0, MdOpIncrMinor, md_leaf_line(page), 6'd9);
+  drain();
+
+  // Same-cycle operations on both clients, on the leaf and the key ID line
+  for (int n = 0; n < 20; n++) begin
+    fork
+      send(0, MdOpIncrMinor, md_leaf_line(page), page_line_t'(n));
+      send(1, MdOpSetKeyId, md_kid_line(page), page_line_t'(n), md_word_t'(n));
+    join
+  end
+  drain();
+  clean_invalidate();
+  send(0, MdOpRead, md_leaf_line(page));
+  send(0, MdOpRead, md_kid_line(page));
+  drain();
+  expect_no_reports();
+endtask
+
+task automatic test_kidmac();
+  pick_pages(16, 4);
+  foreach (pages[i]) begin
+    for (int j = 0; j < 4; j++)
+    write_line(pages[i], page_line_t'($urandom_range(63)), keyid_t'($urandom));
+    send(0, MdOpSetWord, md_dmac_line({pages[i], 6'd8}), page_line_t'(i % 8), {$urandom, $urandom});
+  end
+  drain();
+  foreach (pages[i]) send(0, MdOpRead, md_dmac_line({pages[i], 6'd8}));
+  read_pages(1'b1);
+  clean_invalidate();
+  foreach (pages[i]) send(0, MdOpRead, md_dmac_line({pages[i], 6'd8}));
+  read_pages(1'b1);
+  expect_no_reports();
+endtask
+
+// Change one stored bit of a line in memory
+task automatic flip_memory(md_line_t line, int unsigned bit_index);
+  line_data_t d;
+  d = mem_line(line);
+  d[bit_index] = !d[bit_index];
+  mem[line] = d;
+endtask
+
+task automatic expect_fail_read(md_line_t line);
+  expect_fail_all = 1'b1;
+  send(0, MdOpRead, line);
+  drain();
+  expect_fail_all = 1'b0;
+endtask
+
+task automatic test_attack();
+  page_addr_t victim[4];
+  for (int i = 0; i < 4; i++) begin
+    victim[i] = page_of(region_t'(10 + i), 18'h2A00 + 18'(i));
+    for (int j = 0; j < 3; j++) write_line(victim[i], page_line_t'(j), keyid_t'(j + 1));
+  end
+  drain();
+  clean_invalidate();
+
+  // Leaf, level-1 node, key ID line and leaf MAC line
+  flip_memory(md_leaf_line(victim[0]), 70);
+  flip_memory(md_node_line(tree_level_t'(1), victim[1]), 3);
+  flip_memory(md_kid_line(victim[2]), 6);
+  flip_memory(md_lmac_line(victim[3]), 64 * int'(victim[3][2:0]) + 1);
+
+  expect_fail_read(md_leaf_line(victim[0]));
+  expect_reports(ErrTreeMac, 1, md_first_data(md_leaf_line(victim[0])), 1'b1);
+  expect_fail_read(md_leaf_line(victim[1]));
+  expect_reports(ErrTreeMac, 1, md_first_data(md_node_line(tree_level_t'(1), victim[1])), 1'b1);
+  expect_fail_read(md_kid_line(victim[2]));
+  expect_reports(ErrTreeMac, 1, md_first_data(md_kid_line(victim[2])), 1'b1);
+  expect_fail_read(md_leaf_line(victim[3]));
+  expect_reports(ErrTreeMac, 1, md_first_data(md_leaf_line(victim[3])), 1'b1);
+  for (int i = 0; i < 4; i++) begin
+    if (!region_locked[10+i]) fail($sformatf("region %0d not locked", 10 + i));
+  end
+  if (region_locked[9] || region_locked[14]) fail("a region without a fault was locked");
+endtask
+
+task automatic test_replay();
+  page_addr_t page;
+  line_data_t old_leaf;
+  line_data_t old_lmac;
+  page = page_of(region_t'(20), 18'h77);
+  for (int j = 0; j < 5; j++) write_line(page, page_line_t'(j), 6'd4);
+  drain();
+  clean_invalidate();
+  old_leaf = mem_line(md_leaf_line(page));
+  old_lmac = mem_line(md_lmac_line(page));
+  for (int j = 0; j < 5; j++) write_line(page, page_line_t'(j), 6'd4);
+  drain();
+  clean_invalidate();
+  mem[md_leaf_line(page)] = old_leaf;
+  mem[md_lmac_line(page)] = old_lmac;
+  expect_fail_read(md_leaf_line(page));
+  expect_reports(ErrTreeMac, 1, md_first_data(md_leaf_line(page)), 1'b1);
+  if (!region_locked[20]) fail("region 20 not locked after a replay");
+endtask
+
+task automatic test_late_bresp();
+  wr_latency_max = 600;
+  pick_pages(30, 16);
+  for (int n = 0; n < 500; n++) begin
+    write_line(pages[$urandom_range(pages.size()-1)], page_line_t'($urandom_range(63)),
+               keyid_t'($urandom));
+  end
+  read_pages(1'b1);
+  clean_invalidate();
+  wr_latency_max = 30;
+  read_pages(1'b1);
+  expect_no_reports();
+endtask
+
+// Flip stored bits of the cache arrays
+task automatic flip_data(md_set_t set, md_way_t way, int unsigned word, int unsigned bit_index);
+  // Let the RAM model apply each flip before the next one
+  u_dut.u_pipe.u_data_ram.flip_bit({set, way}, word * MdWordCodeW + bit_index);
+  #1;
+endtask
+
+task automatic flip_tag(md_set_t set, md_way_t way, int unsigned bit_index);
+  u_dut.u_pipe.u_tag_ram.flip_bit(set, int'(way) * MdTagCodeW + bit_index);
+  #1;
+endtask
+
+task automatic test_secded();
+  page_addr_t page;
+  md_set_t set;
+  int unsigned reads_before;
+  page = page_of(region_t'(30), 18'h1000);
+  set  = md_line_set(md_leaf_line(page));
+  for (int j = 0; j < 4; j++) write_line(page, page_line_t'(j), 6'd2);
+  drain();
+  clean_invalidate();
+  send(0, MdOpRead, md_leaf_line(page));
+  send(0, MdOpRead, md_kid_line(page));
+  drain();
+
+  // Single flips in every way of the set: corrected and reported
+  for (int w = 0; w < MdWays; w++) flip_data(set, md_way_t'(w), 2, 5);
+  send(0, MdOpRead, md_leaf_line(page));
+  send(0, MdOpRead, md_kid_line(page));
+  drain();
+  expect_reports(ErrCorrectable, 1, '0, 1'b0);
+
+  // Double flips in a clean line: dropped and fetched again
+  reads_before = mem_reads;
+  for (int w = 0; w < MdWays; w++) begin
+    flip_data(set, md_way_t'(w), 1, 3);
+    flip_data(set, md_way_t'(w), 1, 9);
+  end
+  send(0, MdOpRead, md_leaf_line(page));
+  drain();
+  if (mem_reads == reads_before) fail("uncorrectable clean line was not fetched again");
+  if (region_locked[30]) fail("uncorrectable clean line locked its region");
+
+  // Single tag flip: corrected
+  reports.delete();
+  for (int w = 0; w < MdWays; w++) flip_tag(set, md_way_t'(w), 4);
+  send(0, MdOpRead, md_leaf_line(page));
+  drain();
+  expect_reports(ErrCorrectable, 1, '0, 1'b0);
+
+  // Double flip in a dirty line: fail and lock its region
+  reports.delete();
+  write_line(page, 6'd7, 6'd2);
+  drain();
+  for (int w = 0; w < MdWays; w++) begin
+    flip_data(set, md_way_t'(w), 0, 3);
+    flip_data(set, md_way_t'(w), 0, 4);
+  end
+  expect_fail_read(md_leaf_line(page));
+  expect_reports(ErrMdUncorrectable, 1, '0, 1'b0);
+  if (!region_locked[30]) fail("uncorrectable dirty line did not lock its region");
+
+  // Double tag flip: every region locked
+  reports.delete();
+  flip_tag(set ^ md_set_t'(1), md_way_t'(0), 2);
+  flip_tag(set ^ md_set_t'(1), md_way_t'(0), 7);
+  expect_fail_all = 1'b1;
+  send(0, MdOpRead, md_leaf_line(page_addr_t'(page ^ page_addr_t'(1))));
+  drain();
+  expect_fail_all = 1'b0;
+  expect_reports(ErrMdUncorrectable, 1, '0, 1'b0);
+  if (region_locked != '1) fail("uncorrectable tag did not lock every region");
+endtask
+
+task automatic test_random();
+  pick_pages(48, 12);
+  for (int round = 0; round < 3; round++) begin
+    for (int n = 0; n < 500; n++) begin
+      int unsigned p;
+      p = $urandom_range(pages.size() - 1);
+      case ($urandom_range(
+          9
+      ))
+        0, 1: send(0, MdOpRead, md_leaf_line(pages[p]));
+        2: if (!no_kid) send(0, MdOpRead, md_kid_line(pages[p]));
+        3:
+        send(0, MdOpSetWord, md_dmac_line({pages[p], 6'(n)}), page_line_t'(n % 8), {
+             $urandom, $urandom});
+        4: send(0, MdOpRead, md_dmac_line({pages[p], 6'(n)}));
+        default: write_line(pages[p], page_line_t'($urandom_range(63)), keyid_t'($urandom));
+      endcase
+      if ($urandom_range(15) == 0) repeat ($urandom_range(30)) @(posedge clk);
+    end
+    drain();
+    read_pages(1'b1);
+    if (round != 2) clean_invalidate();
+  end
+  expect_no_reports();
+endtask
+
+task automatic test_region();
+  page_addr_t page;
+  page = page_of(region_t'(40), 18'h55);
+  for (int j = 0; j < 4; j++) write_line(page, page_line_t'(j), 6'd1);
+  drain();
+
+  // Initialize the region again: drop its lines, new epoch, zero node
+  send(1, MdOpInvRegion, '0, '0, '0, region_t'(40));
+  drain();
+  epoch[40] = epoch[40] + 1;
+  send(1, MdOpZeroNode, '0, '0, '0, region_t'(40));
+  drain();
+  foreach (model[line]) begin
+    if (md_line_kind(line) != MdKindNode && md_line_region(line) == region_t'(40)) begin
+      model.delete(line);
+    end
+  end
+  send(0, MdOpRead, md_leaf_line(page));
+  send(0, MdOpRead, md_kid_line(page));
+  drain();
+  for (int j = 0; j < 4; j++) write_line(page, page_line_t'(j), 6'd1);
+  drain();
+  clean_invalidate();
+  send(0, MdOpRead, md_leaf_line(page));
+  send(0, MdOpRead, md_kid_line(page));
+  drain();
+  expect_no_reports();
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "lazy": test_lazy();
+    "incr": test_incr();
+    "b2b": test_b2b();
+    "kidmac": test_kidmac();
+    "attack": test_attack();
+    "replay": test_replay();
+    "late_bresp": test_late_bresp();
+    "secded": test_secded();
+    "random": test_random();
+    "region": test_region();
+    default: fail($sformatf("unknown test %s", name));
+  endcase
+endtask

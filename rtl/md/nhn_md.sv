@@ -1,0 +1,394 @@
+// Metadata subsystem
+
+`include "nhn_assert.svh"
+
+module nhn_md
+  import nhn_pkg::*;
+  import nhn_mp_pkg::*;
+  import nhn_mem_pkg::*;
+  import nhn_md_pkg::*;
+(
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    // Clients
+    input  logic            [NumMdClients-1:0] req_valid_i,
+    input  md_req_t         [NumMdClients-1:0] req_i,
+    output logic            [NumMdClients-1:0] req_ready_o,
+    output logic            [NumMdClients-1:0] rsp_valid_o,
+    output md_rsp_t         [NumMdClients-1:0] rsp_o,
+    // Crypto client
+    output logic                               cry_valid_o,
+    output cry_client_req_t                    cry_o,
+    input  logic                               cry_ready_i,
+    input  logic                               cry_rsp_valid_i,
+    input  cry_client_rsp_t                    cry_rsp_i,
+    // Memory port
+    output logic                               md_rd_req_valid_o,
+    output mem_req_t                           md_rd_req_o,
+    input  logic                               md_rd_req_ready_i,
+    input  logic                               md_rd_beat_valid_i,
+    input  mem_rd_beat_t                       md_rd_beat_i,
+    input  logic                               md_rd_done_valid_i,
+    input  mem_done_t                          md_rd_done_i,
+    output logic                               md_wr_req_valid_o,
+    output mem_req_t                           md_wr_req_o,
+    input  logic                               md_wr_req_ready_i,
+    input  logic                               md_wr_done_valid_i,
+    input  mem_done_t                          md_wr_done_i,
+    input  logic                               md_buf_rd_valid_i,
+    input  buf_rd_req_t                        md_buf_rd_i,
+    output beat_t                              md_buf_rd_data_o,
+    // Configuration and state
+    input  axi_addr_t                          md_base_i,
+    input  keyid_t                             tree_keyid_i,
+    input  epoch_t          [  NumRegions-1:0] epoch_i,
+    input  region_mask_t                       region_locked_i,
+    input  node_ctr_t       [    NumRoots-1:0] root_i,
+    output logic                               root_incr_valid_o,
+    output root_idx_t                          root_incr_idx_o,
+    // Status
+    output region_mask_t                       region_busy_o,
+    output logic                               idle_o,
+    // Errors
+    output logic                               err_valid_o,
+    output err_report_t                        err_o,
+    output region_mask_t                       region_lock_o
+);
+
+  localparam int unsigned ClientQueueDepth = 2;
+  localparam int unsigned ErrQueueCountW = $clog2(ErrQueueDepth + 1);
+
+  // Client queues
+  logic         [  NumMdClients-1:0] head_valid;
+  md_req_t      [  NumMdClients-1:0] head;
+  logic         [  NumMdClients-1:0] head_pop;
+  logic         [  NumMdClients-1:0] head_region_op;
+  logic         [  NumMdClients-1:0] client_valid;
+  md_op_t       [  NumMdClients-1:0] client_op;
+  logic         [  NumMdClients-1:0] client_ready;
+  logic         [  NumMdClients-1:0] queue_empty;
+
+  // Sequencer
+  logic                              seq_req_valid;
+  logic                              seq_req_client;
+  logic                              seq_req_ready;
+  logic                              seq_valid;
+  md_op_t                            seq_op;
+  logic                              seq_urgent;
+  logic                              seq_hold;
+  logic                              seq_ready;
+
+  // Issue and pipeline
+  logic                              replay_valid;
+  md_op_t                            replay_op;
+  logic                              replay_ready;
+  logic                              install_valid;
+  md_op_t                            install_op;
+  logic                              install_ready;
+  logic                              walk_valid;
+  md_op_t                            walk_op;
+  logic                              walk_ready;
+  logic                              issue_valid;
+  md_op_t                            issue_op;
+  logic                              issue_ready;
+  logic         [     PipeDepth-1:0] busy_valid;
+  md_set_t      [     PipeDepth-1:0] busy_set;
+  logic                              sweep_found;
+
+  // MSHRs and parking
+  mshr_mask_t                        mshr_valid;
+  md_line_t     [    NumMdMshrs-1:0] mshr_line;
+  mshr_mask_t                        mshr_ready;
+  mshr_mask_t                        mshr_fail;
+  mshr_mask_t                        mshr_dirty;
+  mshr_mask_t                        mshr_client;
+  line_data_t   [    NumMdMshrs-1:0] mshr_data;
+  logic         [         MdMshrW:0] mshr_free;
+  mshr_mask_t                        park_empty;
+  logic         [           ParkW:0] park_free;
+  logic                              mshr_cmd_valid;
+  md_mshr_cmd_t                      mshr_cmd;
+  logic                              park_push;
+  md_mshr_t                          park_mshr;
+  md_op_t                            park_op;
+  logic                              walk_rsp_valid;
+  md_walk_rsp_t                      walk_rsp;
+
+  // Errors
+  logic                              pipe_err_valid;
+  err_report_t                       pipe_err;
+  region_mask_t                      pipe_lock;
+  logic                              mshr_err_valid;
+  err_report_t                       mshr_err;
+  logic                              mshr_err_ready;
+  region_mask_t                      mshr_lock;
+  logic                              err_head_valid;
+  err_report_t                       err_head;
+  logic                              err_head_pop;
+  logic         [ErrQueueCountW-1:0] err_count;
+  logic                              err_push_ready;
+  logic                              err_pick_mshr_q;
+
+  // Queue client requests
+  for (genvar c = 0; c < NumMdClients; c++) begin : g_client
+    logic [ClientQueueDepth == 1 ? 1 : $clog2(ClientQueueDepth + 1)-1:0] count;
+
+    nhn_fifo #(
+        .Width($bits(md_req_t)),
+        .Depth(ClientQueueDepth)
+    ) u_queue (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(req_valid_i[c]),
+        .push_data_i (req_i[c]),
+        .push_ready_o(req_ready_o[c]),
+        .pop_valid_o (head_valid[c]),
+        .pop_data_o  (head[c]),
+        .pop_ready_i (head_pop[c]),
+        .count_o     (count)
+    );
+
+    assign queue_empty[c] = count == '0;
+    assign head_region_op[c] = head[c].op == MdOpInvRegion || head[c].op == MdOpCleanInv;
+    assign client_valid[c] = head_valid[c] && !head_region_op[c];
+
+    // Turn the request into a line access
+    always_comb begin
+      client_op[c]        = '0;
+      client_op[c].pop    = PopAccess;
+      client_op[c].dst    = (c == MdClientInit) ? DstInit : DstSer;
+      client_op[c].tag    = head[c].tag;
+      client_op[c].line   = head[c].line;
+      client_op[c].idx    = head[c].idx;
+      client_op[c].value  = head[c].value;
+      client_op[c].region = head[c].region;
+      case (head[c].op)
+        MdOpIncrMinor: client_op[c].acc = AccIncrMinor;
+        MdOpSetKeyId: client_op[c].acc = AccSetKeyId;
+        MdOpSetWord: client_op[c].acc = AccSetWord;
+        MdOpZeroNode: begin
+          client_op[c].acc  = AccZero;
+          client_op[c].line = MdNodeBase[RegionLevel] + md_line_t'(head[c].region);
+        end
+        default: client_op[c].acc = AccRead;
+      endcase
+    end
+
+    assign head_pop[c] = client_ready[c] ||
+        (seq_req_valid && seq_req_ready && seq_req_client == 1'(c));
+  end
+
+  // Region operations go to the sequencer, the initialization client first
+  assign seq_req_valid  = head_valid[MdClientInit] && head_region_op[MdClientInit] ||
+                          head_valid[MdClientSer] && head_region_op[MdClientSer];
+  assign seq_req_client = (head_valid[MdClientInit] && head_region_op[MdClientInit]) ?
+      1'(MdClientInit) : 1'(MdClientSer);
+
+  nhn_md_seq u_seq (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .req_valid_i   (seq_req_valid),
+      .req_op_i      (head[seq_req_client].op),
+      .req_region_i  (head[seq_req_client].region),
+      .req_tag_i     (head[seq_req_client].tag),
+      .req_dst_i     (seq_req_client == 1'(MdClientInit) ? DstInit : DstSer),
+      .req_ready_o   (seq_req_ready),
+      .op_valid_o    (seq_valid),
+      .op_o          (seq_op),
+      .urgent_o      (seq_urgent),
+      .hold_clients_o(seq_hold),
+      .op_ready_i    (seq_ready),
+      .sweep_found_i (sweep_found),
+      .busy_valid_i  (busy_valid),
+      .mshr_free_i   (mshr_free)
+  );
+
+  nhn_md_issue u_issue (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .seq_valid_i       (seq_valid),
+      .seq_op_i          (seq_op),
+      .seq_urgent_i      (seq_urgent),
+      .seq_hold_clients_i(seq_hold),
+      .seq_ready_o       (seq_ready),
+      .replay_valid_i    (replay_valid),
+      .replay_op_i       (replay_op),
+      .replay_ready_o    (replay_ready),
+      .install_valid_i   (install_valid),
+      .install_op_i      (install_op),
+      .install_ready_o   (install_ready),
+      .walk_valid_i      (walk_valid),
+      .walk_op_i         (walk_op),
+      .walk_ready_o      (walk_ready),
+      .client_valid_i    (client_valid),
+      .client_op_i       (client_op),
+      .client_ready_o    (client_ready),
+      .mshr_free_i       (mshr_free),
+      .park_free_i       (park_free),
+      .err_count_i       (err_count),
+      .busy_valid_i      (busy_valid),
+      .busy_set_i        (busy_set),
+      .issue_valid_o     (issue_valid),
+      .issue_op_o        (issue_op),
+      .issue_ready_i     (issue_ready)
+  );
+
+  nhn_md_pipe u_pipe (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .issue_valid_i   (issue_valid),
+      .issue_op_i      (issue_op),
+      .issue_ready_o   (issue_ready),
+      .busy_valid_o    (busy_valid),
+      .busy_set_o      (busy_set),
+      .mshr_valid_i    (mshr_valid),
+      .mshr_line_i     (mshr_line),
+      .mshr_ready_i    (mshr_ready),
+      .mshr_fail_i     (mshr_fail),
+      .mshr_dirty_i    (mshr_dirty),
+      .mshr_client_i   (mshr_client),
+      .mshr_data_i     (mshr_data),
+      .park_empty_i    (park_empty),
+      .mshr_cmd_valid_o(mshr_cmd_valid),
+      .mshr_cmd_o      (mshr_cmd),
+      .park_push_o     (park_push),
+      .park_mshr_o     (park_mshr),
+      .park_op_o       (park_op),
+      .rsp_valid_o     (rsp_valid_o),
+      .rsp_o           (rsp_o),
+      .walk_rsp_valid_o(walk_rsp_valid),
+      .walk_rsp_o      (walk_rsp),
+      .sweep_found_o   (sweep_found),
+      .region_locked_i (region_locked_i),
+      .err_valid_o     (pipe_err_valid),
+      .err_o           (pipe_err),
+      .region_lock_o   (pipe_lock)
+  );
+
+  nhn_md_park u_park (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (park_push),
+      .push_mshr_i   (park_mshr),
+      .push_op_i     (park_op),
+      .replay_want_i (mshr_ready | mshr_fail),
+      .replay_fail_i (mshr_fail),
+      .replay_valid_o(replay_valid),
+      .replay_op_o   (replay_op),
+      .replay_ready_i(replay_ready),
+      .empty_o       (park_empty),
+      .free_o        (park_free)
+  );
+
+  nhn_md_mshr u_mshr (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .md_base_i        (md_base_i),
+      .tree_keyid_i     (tree_keyid_i),
+      .epoch_i          (epoch_i),
+      .root_i           (root_i),
+      .root_incr_valid_o(root_incr_valid_o),
+      .root_incr_idx_o  (root_incr_idx_o),
+      .cmd_valid_i      (mshr_cmd_valid),
+      .cmd_i            (mshr_cmd),
+      .walk_rsp_valid_i (walk_rsp_valid),
+      .walk_rsp_i       (walk_rsp),
+      .busy_valid_i     (busy_valid),
+      .busy_set_i       (busy_set),
+      .issue_valid_i    (issue_valid && issue_ready),
+      .issue_set_i      (md_line_set(issue_op.line)),
+      .valid_o          (mshr_valid),
+      .line_o           (mshr_line),
+      .ready_o          (mshr_ready),
+      .fail_o           (mshr_fail),
+      .dirty_o          (mshr_dirty),
+      .client_o         (mshr_client),
+      .data_o           (mshr_data),
+      .free_o           (mshr_free),
+      .park_empty_i     (park_empty),
+      .park_free_i      (park_free),
+      .walk_valid_o     (walk_valid),
+      .walk_op_o        (walk_op),
+      .walk_ready_i     (walk_ready),
+      .install_valid_o  (install_valid),
+      .install_op_o     (install_op),
+      .install_ready_i  (install_ready),
+      .rd_req_valid_o   (md_rd_req_valid_o),
+      .rd_req_o         (md_rd_req_o),
+      .rd_req_ready_i   (md_rd_req_ready_i),
+      .rd_beat_valid_i  (md_rd_beat_valid_i),
+      .rd_beat_i        (md_rd_beat_i),
+      .rd_done_valid_i  (md_rd_done_valid_i),
+      .rd_done_i        (md_rd_done_i),
+      .wr_req_valid_o   (md_wr_req_valid_o),
+      .wr_req_o         (md_wr_req_o),
+      .wr_req_ready_i   (md_wr_req_ready_i),
+      .wr_done_valid_i  (md_wr_done_valid_i),
+      .wr_done_i        (md_wr_done_i),
+      .buf_rd_valid_i   (md_buf_rd_valid_i),
+      .buf_rd_i         (md_buf_rd_i),
+      .buf_rd_data_o    (md_buf_rd_data_o),
+      .cry_valid_o      (cry_valid_o),
+      .cry_o            (cry_o),
+      .cry_ready_i      (cry_ready_i),
+      .cry_rsp_valid_i  (cry_rsp_valid_i),
+      .cry_rsp_i        (cry_rsp_i),
+      .err_valid_o      (mshr_err_valid),
+      .err_o            (mshr_err),
+      .err_ready_i      (mshr_err_ready),
+      .region_lock_o    (mshr_lock),
+      .region_busy_o    (region_busy_o)
+  );
+
+  // Queue pipeline reports; the issue stage keeps room for every operation
+  nhn_fifo #(
+      .Width($bits(err_report_t)),
+      .Depth(ErrQueueDepth)
+  ) u_err_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(pipe_err_valid),
+      .push_data_i (pipe_err),
+      .push_ready_o(err_push_ready),
+      .pop_valid_o (err_head_valid),
+      .pop_data_o  (err_head),
+      .pop_ready_i (err_head_pop),
+      .count_o     (err_count)
+  );
+
+  // Alternate between queued pipeline reports and MSHR reports
+  logic take_mshr;
+
+  assign take_mshr = mshr_err_valid && (!err_head_valid || !err_pick_mshr_q);
+  assign mshr_err_ready = take_mshr;
+  assign err_head_pop = err_head_valid && !take_mshr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_o     <= 1'b0;
+      err_o           <= '0;
+      err_pick_mshr_q <= 1'b0;
+      region_lock_o   <= '0;
+    end else begin
+      err_valid_o <= take_mshr || err_head_valid;
+      if (take_mshr) begin
+        err_o           <= mshr_err;
+        err_pick_mshr_q <= 1'b1;
+      end else if (err_head_valid) begin
+        err_o           <= err_head;
+        err_o.keyid     <= tree_keyid_i;
+        err_pick_mshr_q <= 1'b0;
+      end
+      region_lock_o <= pipe_lock | mshr_lock;
+    end
+  end
+
+  assign idle_o = (&queue_empty) && !seq_hold && busy_valid == '0 && !issue_valid &&
+      32'(mshr_free) == NumMdMshrs && park_empty == '1 && err_count == '0 && !mshr_err_valid &&
+      !err_valid_o && !walk_valid;
+
+  `NHN_ASSERT(err_queue_room, pipe_err_valid |-> err_push_ready, clk_i, rst_ni)
+  `NHN_ASSERT_KNOWN(rsp_valid_known, rsp_valid_o, clk_i, rst_ni)
+  `NHN_ASSERT_KNOWN(err_valid_known, err_valid_o, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,797 @@
+// Metadata MSHRs and tree walks
+
+`include "nhn_assert.svh"
+
+module nhn_md_mshr
+  import nhn_pkg::*;
+  import nhn_mp_pkg::*;
+  import nhn_mem_pkg::*;
+  import nhn_md_pkg::*;
+(
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    // Configuration
+    input  axi_addr_t                        md_base_i,
+    input  keyid_t                           tree_keyid_i,
+    input  epoch_t          [NumRegions-1:0] epoch_i,
+    input  node_ctr_t       [  NumRoots-1:0] root_i,
+    output logic                             root_incr_valid_o,
+    output root_idx_t                        root_incr_idx_o,
+    // Commands and results from the pipeline
+    input  logic                             cmd_valid_i,
+    input  md_mshr_cmd_t                     cmd_i,
+    input  logic                             walk_rsp_valid_i,
+    input  md_walk_rsp_t                     walk_rsp_i,
+    // Pipeline occupancy, so that no entry frees under an operation
+    input  logic            [ PipeDepth-1:0] busy_valid_i,
+    input  md_set_t         [ PipeDepth-1:0] busy_set_i,
+    input  logic                             issue_valid_i,
+    input  md_set_t                          issue_set_i,
+    // State seen by the pipeline
+    output mshr_mask_t                       valid_o,
+    output md_line_t        [NumMdMshrs-1:0] line_o,
+    output mshr_mask_t                       ready_o,
+    output mshr_mask_t                       fail_o,
+    output mshr_mask_t                       dirty_o,
+    output mshr_mask_t                       client_o,
+    output line_data_t      [NumMdMshrs-1:0] data_o,
+    output logic            [     MdMshrW:0] free_o,
+    input  mshr_mask_t                       park_empty_i,
+    input  logic            [       ParkW:0] park_free_i,
+    // Walk accesses and installs
+    output logic                             walk_valid_o,
+    output md_op_t                           walk_op_o,
+    input  logic                             walk_ready_i,
+    output logic                             install_valid_o,
+    output md_op_t                           install_op_o,
+    input  logic                             install_ready_i,
+    // Memory port
+    output logic                             rd_req_valid_o,
+    output mem_req_t                         rd_req_o,
+    input  logic                             rd_req_ready_i,
+    input  logic                             rd_beat_valid_i,
+    input  mem_rd_beat_t                     rd_beat_i,
+    input  logic                             rd_done_valid_i,
+    // Done events use slot and err only, the crypto result its tag and MAC
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mem_done_t                        rd_done_i,
+    output logic                             wr_req_valid_o,
+    output mem_req_t                         wr_req_o,
+    input  logic                             wr_req_ready_i,
+    input  logic                             wr_done_valid_i,
+    input  mem_done_t                        wr_done_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                             buf_rd_valid_i,
+    input  buf_rd_req_t                      buf_rd_i,
+    output beat_t                            buf_rd_data_o,
+    // Crypto client
+    output logic                             cry_valid_o,
+    output cry_client_req_t                  cry_o,
+    input  logic                             cry_ready_i,
+    input  logic                             cry_rsp_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cry_client_rsp_t                  cry_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Errors
+    output logic                             err_valid_o,
+    output err_report_t                      err_o,
+    input  logic                             err_ready_i,
+    output region_mask_t                     region_lock_o,
+    output region_mask_t                     region_busy_o
+);
+
+  typedef enum logic [3:0] {
+    MsIdle,
+    MsFetch,
+    MsVerify,
+    MsReady,
+    MsFail,
+    MsUpdCtr,
+    MsUpdMac,
+    MsUpdMacWr,
+    MsWrite,
+    MsDone
+  } ms_state_e;
+
+  ms_state_e                     state_q      [NumMdMshrs];
+  md_line_t     [NumMdMshrs-1:0] line_q;
+  line_data_t   [NumMdMshrs-1:0] data_q;
+  mshr_mask_t                    dirty_q;
+  mshr_mask_t                    client_q;
+  region_mask_t                  regions_q    [NumMdMshrs];
+  region_t                       region_q     [NumMdMshrs];
+  mshr_mask_t                    rd_pend_q;
+  mshr_mask_t                    rd_busy_q;
+  mshr_mask_t                    rd_err_q;
+  mshr_mask_t                    wr_busy_q;
+  mshr_mask_t                    ctr_valid_q;
+  walk_value_t                   ctr_q        [NumMdMshrs];
+  mshr_mask_t                    mac_valid_q;
+  mac_t                          mac_q        [NumMdMshrs];
+  mshr_mask_t                    op_busy_q;
+  mshr_mask_t                    cry_busy_q;
+  mshr_mask_t                    rep_pend_q;
+  err_class_e                    rep_cls_q    [NumMdMshrs];
+
+  // Requests of each entry
+  mshr_mask_t                    want_rd;
+  mshr_mask_t                    want_wr;
+  mshr_mask_t                    want_cry;
+  mshr_mask_t                    want_op;
+  mshr_mask_t                    want_root;
+  mshr_mask_t                    want_install;
+  md_op_t       [NumMdMshrs-1:0] entry_op;
+  mshr_mask_t                    set_busy;
+
+  function automatic md_op_t walk_access(md_acc_e acc, md_line_t line, page_line_t idx,
+                                         md_field_e field, md_word_t value, md_mshr_t dest);
+    md_op_t op;
+    op       = '0;
+    op.pop   = PopAccess;
+    op.acc   = acc;
+    op.dst   = DstWalk;
+    op.mshr  = dest;
+    op.field = field;
+    op.line  = line;
+    op.idx   = idx;
+    op.value = value;
+    return op;
+  endfunction
+
+  function automatic logic needs_ctr(md_line_t line);
+    md_kind_e kind;
+    kind = md_line_kind(line);
+    return kind == MdKindLeaf || kind == MdKindKeyId || kind == MdKindNode;
+  endfunction
+
+  function automatic page_line_t lmac_word(md_line_t line);
+    return page_line_t'(md_line_page(line) & page_addr_t'(TreeArity - 1));
+  endfunction
+
+  // Per-entry requests
+  always_comb begin
+    for (int m = 0; m < NumMdMshrs; m++) begin
+      md_kind_e kind;
+      logic     lazy;
+      kind = md_line_kind(line_q[m]);
+      lazy = ctr_valid_q[m] && ctr_q[m] == '0;
+      // Read memory only once the parent counter says the line was written
+      want_rd[m] = state_q[m] == MsFetch && rd_pend_q[m] && !lazy &&
+          (ctr_valid_q[m] || !needs_ctr(line_q[m]));
+      want_wr[m] = state_q[m] == MsWrite && !wr_busy_q[m];
+      want_cry[m] = (state_q[m] == MsVerify || state_q[m] == MsUpdMac) && !cry_busy_q[m];
+      want_op[m] = 1'b0;
+      want_root[m] = state_q[m] == MsUpdCtr && md_is_top(line_q[m]);
+      want_install[m] = state_q[m] == MsReady && park_empty_i[m];
+      entry_op[m] = '0;
+      case (state_q[m])
+        MsFetch: begin
+          if (needs_ctr(line_q[m]) && !ctr_valid_q[m]) begin
+            want_op[m] = !op_busy_q[m];
+            entry_op[m] = walk_access(
+              AccRead,
+              md_parent_line(
+                line_q[m]
+              ),
+              page_line_t'(md_parent_slot(
+                line_q[m]
+              )),
+              kind == MdKindKeyId ? FieldVersion : FieldCtr,
+              '0,
+              md_mshr_t'(m)
+            );
+          end else if (kind == MdKindLeaf && !lazy && !mac_valid_q[m]) begin
+            want_op[m] = !op_busy_q[m];
+            entry_op[m] = walk_access(
+              AccRead,
+              md_lmac_line(
+                md_line_page(line_q[m])
+              ),
+              lmac_word(
+                line_q[m]
+              ),
+              FieldMac,
+              '0,
+              md_mshr_t'(m)
+            );
+          end
+        end
+        MsUpdCtr: begin
+          if (!md_is_top(line_q[m])) begin
+            want_op[m] = !op_busy_q[m];
+            if (kind == MdKindKeyId) begin
+              entry_op[m] = walk_access(AccRead, md_parent_line(line_q[m]), '0, FieldVersion, '0,
+                                        md_mshr_t'(m));
+            end else begin
+              entry_op[m] = walk_access(
+                AccIncrCtr,
+                md_parent_line(
+                  line_q[m]
+                ),
+                page_line_t'(md_parent_slot(
+                  line_q[m]
+                )),
+                FieldCtr,
+                '0,
+                md_mshr_t'(m)
+              );
+            end
+          end
+        end
+        MsUpdMacWr: begin
+          want_op[m] = !op_busy_q[m];
+          entry_op[m] = walk_access(
+            AccSetWord,
+            md_lmac_line(
+              md_line_page(line_q[m])
+            ),
+            lmac_word(
+              line_q[m]
+            ),
+            FieldNone,
+            mac_q[m],
+            md_mshr_t'(m)
+          );
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Entries whose set has an operation in the pipeline must not free
+  always_comb begin
+    for (int m = 0; m < NumMdMshrs; m++) begin
+      set_busy[m] = issue_valid_i && issue_set_i == md_line_set(line_q[m]);
+      for (int s = 0; s < PipeDepth; s++) begin
+        if (busy_valid_i[s] && busy_set_i[s] == md_line_set(line_q[m])) set_busy[m] = 1'b1;
+      end
+    end
+  end
+
+  // Walk accesses that the issue stage can take now. Offering only those
+  // keeps a walk that waits for MSHRs from blocking one that frees them.
+  /* verilator lint_off UNUSEDSIGNAL */
+  mshr_mask_t op_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  md_mshr_t   op_idx;
+  logic       op_any;
+  logic       walk_load;
+  mshr_mask_t op_ok;
+  int         inflight;
+  int         spare;
+
+  function automatic int unsigned walk_reserve(md_line_t line);
+    if (md_line_kind(line) != MdKindNode) return TreeLevels;
+    return TreeLevels - int'(md_line_level(line));
+  endfunction
+
+  always_comb begin
+    inflight = 0;
+    for (int s = 0; s < PipeDepth; s++) inflight += int'(busy_valid_i[s]);
+    spare = int'(free_o) - inflight;
+    for (int m = 0; m < NumMdMshrs; m++) begin
+      op_ok[m] = want_op[m] && spare > int'(walk_reserve(entry_op[m].line)) &&
+          int'(park_free_i) > inflight;
+      for (int s = 0; s < PipeDepth; s++) begin
+        if (busy_valid_i[s] && busy_set_i[s] == md_line_set(entry_op[m].line)) op_ok[m] = 1'b0;
+      end
+    end
+  end
+
+  nhn_rr_arb #(
+      .N(NumMdMshrs)
+  ) u_op_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (op_ok),
+      .advance_i(walk_load),
+      .gnt_o    (op_gnt),
+      .gnt_idx_o(op_idx),
+      .valid_o  (op_any)
+  );
+
+  assign walk_load    = op_any && walk_ready_i;
+  assign walk_valid_o = op_any;
+  assign walk_op_o    = entry_op[op_idx];
+
+  // Installs
+  /* verilator lint_off UNUSEDSIGNAL */
+  mshr_mask_t inst_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  md_mshr_t   inst_idx;
+
+  nhn_rr_arb #(
+      .N(NumMdMshrs)
+  ) u_install_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (want_install),
+      .advance_i(install_ready_i),
+      .gnt_o    (inst_gnt),
+      .gnt_idx_o(inst_idx),
+      .valid_o  (install_valid_o)
+  );
+
+  always_comb begin
+    install_op_o      = '0;
+    install_op_o.pop  = PopInstall;
+    install_op_o.line = line_q[inst_idx];
+    install_op_o.mshr = inst_idx;
+  end
+
+  // Root counters: a level-7 write-back raises its root counter directly
+  md_mshr_t root_entry;
+  logic     root_any;
+
+  always_comb begin
+    root_any   = want_root != '0;
+    root_entry = '0;
+    for (int m = NumMdMshrs - 1; m >= 0; m--) begin
+      if (want_root[m]) root_entry = md_mshr_t'(m);
+    end
+  end
+
+  assign root_incr_valid_o = root_any;
+  assign root_incr_idx_o   = root_idx_t'(md_node_index(line_q[root_entry]));
+
+  // Memory reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  mshr_mask_t rd_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  md_mshr_t   rd_idx;
+  logic       rd_any;
+  logic       rd_load;
+
+  nhn_rr_arb #(
+      .N(NumMdMshrs)
+  ) u_rd_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (want_rd),
+      .advance_i(rd_load),
+      .gnt_o    (rd_gnt),
+      .gnt_idx_o(rd_idx),
+      .valid_o  (rd_any)
+  );
+
+  assign rd_load = rd_any && (!rd_req_valid_o || rd_req_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_req_valid_o <= 1'b0;
+      rd_req_o       <= '0;
+    end else if (rd_load) begin
+      rd_req_valid_o <= 1'b1;
+      rd_req_o <= '{
+          slot: trk_idx_t'(rd_idx),
+          addr: md_axi_addr(md_base_i, line_q[rd_idx]),
+          keyid: tree_keyid_i
+      };
+    end else if (rd_req_ready_i) begin
+      rd_req_valid_o <= 1'b0;
+    end
+  end
+
+  // Memory writes
+  /* verilator lint_off UNUSEDSIGNAL */
+  mshr_mask_t wr_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  md_mshr_t   wr_idx;
+  logic       wr_any;
+  logic       wr_load;
+
+  nhn_rr_arb #(
+      .N(NumMdMshrs)
+  ) u_wr_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (want_wr),
+      .advance_i(wr_load),
+      .gnt_o    (wr_gnt),
+      .gnt_idx_o(wr_idx),
+      .valid_o  (wr_any)
+  );
+
+  assign wr_load = wr_any && (!wr_req_valid_o || wr_req_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_req_valid_o <= 1'b0;
+      wr_req_o       <= '0;
+    end else if (wr_load) begin
+      wr_req_valid_o <= 1'b1;
+      wr_req_o <= '{
+          slot: trk_idx_t'(wr_idx),
+          addr: md_axi_addr(md_base_i, line_q[wr_idx]),
+          keyid: tree_keyid_i
+      };
+    end else if (wr_req_ready_i) begin
+      wr_req_valid_o <= 1'b0;
+    end
+  end
+
+  // The memory port reads write-back beats with a fixed one-cycle latency
+  always_ff @(posedge clk_i) begin
+    if (buf_rd_valid_i) begin
+      buf_rd_data_o <= data_q[md_mshr_t'(buf_rd_i.slot)][buf_rd_i.beat*BeatW+:BeatW];
+    end
+  end
+
+  // Crypto requests: verify a fetched line or MAC a write-back
+  /* verilator lint_off UNUSEDSIGNAL */
+  mshr_mask_t      cry_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  md_mshr_t        cry_idx;
+  logic            cry_any;
+  logic            cry_load;
+  cry_client_req_t cry_next;
+
+  nhn_rr_arb #(
+      .N(NumMdMshrs)
+  ) u_cry_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (want_cry),
+      .advance_i(cry_load),
+      .gnt_o    (cry_gnt),
+      .gnt_idx_o(cry_idx),
+      .valid_o  (cry_any)
+  );
+
+  assign cry_load = cry_any && (!cry_valid_o || cry_ready_i);
+
+  always_comb begin
+    md_line_t   line;
+    line_data_t data;
+    md_kind_e   kind;
+    cry_ctr_t   counter;
+    line = line_q[cry_idx];
+    data = data_q[cry_idx];
+    kind = md_line_kind(line);
+    if (kind == MdKindKeyId) begin
+      counter = kid_ctr(epoch_i[region_q[cry_idx]], ctr_q[cry_idx]);
+    end else if (md_is_top(line)) begin
+      counter = node_ctr_root(node_ctr_t'(ctr_q[cry_idx]));
+    end else begin
+      counter = node_ctr_region(epoch_i[region_q[cry_idx]], node_ctr_t'(ctr_q[cry_idx]));
+    end
+    if (kind != MdKindLeaf) data[LineW-1-:MacW] = '0;
+    cry_next = '{
+        req: '{
+            op: CryMac,
+            keyid: tree_keyid_i,
+            addr: md_axi_addr(md_base_i, line),
+            counter: counter,
+            data: data
+        },
+        tag: cry_tag_t'(cry_idx),
+        check: state_q[cry_idx] == MsVerify,
+        expect_mac: (kind == MdKindLeaf) ? mac_q[cry_idx] : line_mac(data_q[cry_idx])
+    };
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cry_valid_o <= 1'b0;
+      cry_o       <= '0;
+    end else if (cry_load) begin
+      cry_valid_o <= 1'b1;
+      cry_o       <= cry_next;
+    end else if (cry_ready_i) begin
+      cry_valid_o <= 1'b0;
+    end
+  end
+
+  // Error reports, one entry at a time
+  /* verilator lint_off UNUSEDSIGNAL */
+  mshr_mask_t rep_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  md_mshr_t   rep_idx;
+
+  nhn_rr_arb #(
+      .N(NumMdMshrs)
+  ) u_rep_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (rep_pend_q),
+      .advance_i(err_ready_i),
+      .gnt_o    (rep_gnt),
+      .gnt_idx_o(rep_idx),
+      .valid_o  (err_valid_o)
+  );
+
+  assign err_o = '{
+          cls: rep_cls_q[rep_idx],
+          addr: md_first_data(line_q[rep_idx]),
+          keyid: tree_keyid_i,
+          port: '0
+      };
+
+  // Regions to lock on a tree MAC failure or a lost write-back
+  region_mask_t lock;
+
+  always_comb begin
+    lock = '0;
+    for (int m = 0; m < NumMdMshrs; m++) begin
+      if (state_q[m] == MsVerify && cry_rsp_valid_i && !cry_rsp_i.mac_ok &&
+          md_mshr_t'(cry_rsp_i.tag) == md_mshr_t'(m)) begin
+        lock = lock | regions_q[m];
+      end
+      if (state_q[m] == MsWrite && wr_done_valid_i && wr_done_i.err &&
+          md_mshr_t'(wr_done_i.slot) == md_mshr_t'(m)) begin
+        lock = lock | regions_q[m];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      region_lock_o <= '0;
+    end else begin
+      region_lock_o <= lock;
+    end
+  end
+
+  // Entry state
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int m = 0; m < NumMdMshrs; m++) begin
+        state_q[m]   <= MsIdle;
+        line_q[m]    <= '0;
+        regions_q[m] <= '0;
+        region_q[m]  <= '0;
+        ctr_q[m]     <= '0;
+        mac_q[m]     <= '0;
+        rep_cls_q[m] <= ErrNone;
+      end
+      dirty_q     <= '0;
+      client_q    <= '0;
+      rd_pend_q   <= '0;
+      rd_busy_q   <= '0;
+      rd_err_q    <= '0;
+      wr_busy_q   <= '0;
+      ctr_valid_q <= '0;
+      mac_valid_q <= '0;
+      op_busy_q   <= '0;
+      cry_busy_q  <= '0;
+      rep_pend_q  <= '0;
+    end else begin
+      for (int m = 0; m < NumMdMshrs; m++) begin
+        md_kind_e kind;
+        logic     deps_ready;
+        kind = md_line_kind(line_q[m]);
+
+        // Requests taken
+        if (rd_load && rd_idx == md_mshr_t'(m)) begin
+          rd_pend_q[m] <= 1'b0;
+          rd_busy_q[m] <= 1'b1;
+        end
+        if (wr_load && wr_idx == md_mshr_t'(m)) wr_busy_q[m] <= 1'b1;
+        if (walk_load && op_idx == md_mshr_t'(m)) op_busy_q[m] <= 1'b1;
+        if (cry_load && cry_idx == md_mshr_t'(m)) cry_busy_q[m] <= 1'b1;
+        if (err_valid_o && err_ready_i && rep_idx == md_mshr_t'(m)) rep_pend_q[m] <= 1'b0;
+
+        // Fill
+        if (rd_done_valid_i && md_mshr_t'(rd_done_i.slot) == md_mshr_t'(m)) begin
+          rd_busy_q[m] <= 1'b0;
+          rd_err_q[m]  <= rd_done_i.err;
+        end
+
+        case (state_q[m])
+          MsFetch: begin
+            if (walk_rsp_valid_i && walk_rsp_i.idx == md_mshr_t'(m)) begin
+              op_busy_q[m] <= 1'b0;
+              if (walk_rsp_i.fail) begin
+                state_q[m] <= MsFail;
+              end else if (!ctr_valid_q[m]) begin
+                ctr_valid_q[m] <= 1'b1;
+                ctr_q[m]       <= walk_rsp_i.value;
+              end else begin
+                mac_valid_q[m] <= 1'b1;
+                mac_q[m]       <= mac_t'(walk_rsp_i.value);
+              end
+            end
+            deps_ready = !needs_ctr(line_q[m]) ||
+                (ctr_valid_q[m] && (kind != MdKindLeaf || ctr_q[m] == '0 || mac_valid_q[m]));
+            if (!(walk_rsp_valid_i && walk_rsp_i.idx == md_mshr_t'(m)) && deps_ready &&
+                !rd_busy_q[m] && !(rd_pend_q[m] && !(needs_ctr(
+                    line_q[m]
+                ) && ctr_q[m] == '0))) begin
+              if (needs_ctr(line_q[m]) && ctr_q[m] == '0) begin
+                // A zero parent counter: the line was never written
+                data_q[m]  <= '0;
+                state_q[m] <= MsReady;
+              end else if (rd_err_q[m]) begin
+                state_q[m]    <= MsFail;
+                rep_pend_q[m] <= 1'b1;
+                rep_cls_q[m]  <= ErrMemRead;
+              end else if (!needs_ctr(line_q[m])) begin
+                state_q[m] <= MsReady;
+              end else begin
+                state_q[m] <= MsVerify;
+              end
+            end
+          end
+          MsVerify: begin
+            if (cry_rsp_valid_i && md_mshr_t'(cry_rsp_i.tag) == md_mshr_t'(m)) begin
+              cry_busy_q[m] <= 1'b0;
+              if (cry_rsp_i.mac_ok) begin
+                // A trusted line keeps no MAC, which is made again on write-back
+                if (kind != MdKindLeaf) data_q[m][LineW-1-:MacW] <= '0;
+                state_q[m] <= MsReady;
+              end else begin
+                state_q[m]    <= MsFail;
+                rep_pend_q[m] <= 1'b1;
+                rep_cls_q[m]  <= ErrTreeMac;
+              end
+            end
+          end
+          MsFail: begin
+            if (park_empty_i[m] && !rep_pend_q[m] && !set_busy[m] && !rd_busy_q[m] &&
+                !op_busy_q[m]) begin
+              state_q[m] <= MsIdle;
+            end
+          end
+          MsDone: begin
+            if (!park_empty_i[m]) state_q[m] <= MsReady;
+            else if (!set_busy[m]) state_q[m] <= MsIdle;
+          end
+          MsUpdCtr: begin
+            if (root_any && root_entry == md_mshr_t'(m)) begin
+              ctr_q[m]   <= walk_value_t'(node_ctr_t'(root_i[root_incr_idx_o] + node_ctr_t'(1)));
+              state_q[m] <= MsUpdMac;
+            end
+            if (walk_rsp_valid_i && walk_rsp_i.idx == md_mshr_t'(m)) begin
+              op_busy_q[m] <= 1'b0;
+              ctr_q[m]     <= walk_rsp_i.value;
+              state_q[m]   <= walk_rsp_i.fail ? MsFail : MsUpdMac;
+            end
+          end
+          MsUpdMac: begin
+            if (cry_rsp_valid_i && md_mshr_t'(cry_rsp_i.tag) == md_mshr_t'(m)) begin
+              cry_busy_q[m] <= 1'b0;
+              if (kind == MdKindLeaf) begin
+                mac_q[m]   <= cry_rsp_i.mac;
+                state_q[m] <= MsUpdMacWr;
+              end else begin
+                data_q[m][LineW-1-:MacW] <= cry_rsp_i.mac;
+                state_q[m] <= MsWrite;
+              end
+            end
+          end
+          MsUpdMacWr: begin
+            if (walk_rsp_valid_i && walk_rsp_i.idx == md_mshr_t'(m)) begin
+              op_busy_q[m] <= 1'b0;
+              state_q[m]   <= walk_rsp_i.fail ? MsFail : MsWrite;
+            end
+          end
+          MsWrite: begin
+            if (wr_done_valid_i && md_mshr_t'(wr_done_i.slot) == md_mshr_t'(m)) begin
+              wr_busy_q[m] <= 1'b0;
+              state_q[m]   <= MsDone;
+              dirty_q[m]   <= 1'b0;
+              if (kind == MdKindNode || kind == MdKindKeyId) data_q[m][LineW-1-:MacW] <= '0;
+              if (wr_done_i.err) begin
+                // The line is lost to memory, so its regions are locked
+                rep_pend_q[m] <= 1'b1;
+                rep_cls_q[m]  <= ErrMemWrite;
+                state_q[m]    <= MsFail;
+              end
+            end
+          end
+          default: ;
+        endcase
+
+        // Commands from the pipeline
+        if (cmd_valid_i && cmd_i.idx == md_mshr_t'(m)) begin
+          case (cmd_i.cmd)
+            MshrFetch: begin
+              state_q[m]     <= MsFetch;
+              line_q[m]      <= cmd_i.line;
+              regions_q[m]   <= md_line_regions(cmd_i.line);
+              region_q[m]    <= md_line_region(cmd_i.line);
+              dirty_q[m]     <= 1'b0;
+              client_q[m]    <= cmd_i.client;
+              rd_pend_q[m]   <= 1'b1;
+              rd_err_q[m]    <= 1'b0;
+              mac_valid_q[m] <= 1'b0;
+              op_busy_q[m]   <= 1'b0;
+              ctr_valid_q[m] <= md_is_top(cmd_i.line);
+              ctr_q[m]       <= walk_value_t'(root_i[root_idx_t'(md_node_index(cmd_i.line))]);
+            end
+            MshrZero: begin
+              state_q[m]   <= MsReady;
+              line_q[m]    <= cmd_i.line;
+              regions_q[m] <= md_line_regions(cmd_i.line);
+              region_q[m]  <= md_line_region(cmd_i.line);
+              data_q[m]    <= '0;
+              dirty_q[m]   <= 1'b1;
+              client_q[m]  <= cmd_i.client;
+            end
+            MshrApply: begin
+              data_q[m]  <= cmd_i.data;
+              dirty_q[m] <= cmd_i.dirty;
+            end
+            MshrEvict: begin
+              line_q[m]    <= cmd_i.line;
+              regions_q[m] <= md_line_regions(cmd_i.line);
+              region_q[m]  <= md_line_region(cmd_i.line);
+              data_q[m]    <= cmd_i.data;
+              dirty_q[m]   <= 1'b1;
+              client_q[m]  <= 1'b0;
+              op_busy_q[m] <= 1'b0;
+              if (md_line_kind(
+                      cmd_i.line
+                  ) == MdKindDataMac || md_line_kind(
+                      cmd_i.line
+                  ) == MdKindLeafMac) begin
+                state_q[m] <= MsWrite;
+              end else begin
+                state_q[m] <= MsUpdCtr;
+              end
+            end
+            MshrRelease: begin
+              state_q[m] <= MsIdle;
+            end
+            default: ;
+          endcase
+        end
+
+        // Fill beats
+        if (rd_beat_valid_i && md_mshr_t'(rd_beat_i.slot) == md_mshr_t'(m) &&
+            state_q[m] == MsFetch) begin
+          data_q[m][rd_beat_i.beat*BeatW+:BeatW] <= rd_beat_i.data;
+        end
+      end
+    end
+  end
+
+  // Outputs to the pipeline
+  always_comb begin
+    free_o        = '0;
+    region_busy_o = '0;
+    for (int m = 0; m < NumMdMshrs; m++) begin
+      valid_o[m] = state_q[m] != MsIdle;
+      ready_o[m] = state_q[m] == MsReady;
+      fail_o[m]  = state_q[m] == MsFail;
+      free_o += (MdMshrW + 1)'(state_q[m] == MsIdle);
+      if (state_q[m] != MsIdle) region_busy_o = region_busy_o | regions_q[m];
+    end
+  end
+
+  assign line_o   = line_q;
+  assign dirty_o  = dirty_q;
+  assign client_o = client_q;
+  assign data_o   = data_q;
+
+  // No line twice, and commands only where they fit the state
+  for (genvar a = 0; a < NumMdMshrs; a++) begin : g_unique
+    for (genvar b = a + 1; b < NumMdMshrs; b++) begin : g_pair
+      `NHN_ASSERT(line_once,
+                  !(state_q[a] != MsIdle && state_q[b] != MsIdle && line_q[a] == line_q[b]), clk_i,
+                  rst_ni)
+    end
+  end
+
+  `NHN_ASSERT(
+      alloc_idle,
+      cmd_valid_i && (cmd_i.cmd == MshrFetch || cmd_i.cmd == MshrZero) |-> state_q[cmd_i.idx] == MsIdle,
+      clk_i, rst_ni)
+  `NHN_ASSERT(apply_ready, cmd_valid_i && cmd_i.cmd == MshrApply |-> state_q[cmd_i.idx] == MsReady,
+              clk_i, rst_ni)
+  `NHN_ASSERT(install_ready,
+              cmd_valid_i && cmd_i.cmd == MshrRelease |-> state_q[cmd_i.idx] == MsReady, clk_i,
+              rst_ni)
+  `NHN_ASSERT(writeback_held, state_q[wr_done_i.slot[MdMshrW-1:0]] == MsWrite || !wr_done_valid_i,
+              clk_i, rst_ni)
+  `NHN_ASSERT(fill_expected, rd_beat_valid_i |-> rd_busy_q[rd_beat_i.slot[MdMshrW-1:0]], clk_i,
+              rst_ni)
+  `NHN_ASSERT(crypto_expected, cry_rsp_valid_i |-> cry_busy_q[cry_rsp_i.tag[MdMshrW-1:0]], clk_i,
+              rst_ni)
+  `NHN_ASSERT(walk_rsp_expected, walk_rsp_valid_i |-> op_busy_q[walk_rsp_i.idx], clk_i, rst_ni)
+  `NHN_ASSERT_HANDSHAKE(rd_req_stable, rd_req_valid_o, rd_req_ready_i, rd_req_o, clk_i, rst_ni)
+  `NHN_ASSERT_HANDSHAKE(wr_req_stable, wr_req_valid_o, wr_req_ready_i, wr_req_o, clk_i, rst_ni)
+  `NHN_ASSERT_HANDSHAKE(cry_stable, cry_valid_o, cry_ready_i, cry_o, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,137 @@
+// Operations parked on MSHRs
+
+`include "nhn_assert.svh"
+
+module nhn_md_park
+  import nhn_pkg::*;
+  import nhn_mp_pkg::*;
+  import nhn_mem_pkg::*;
+  import nhn_md_pkg::*;
+(
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    // Append to a line's list
+    input  logic                 push_i,
+    input  md_mshr_t             push_mshr_i,
+    input  md_op_t               push_op_i,
+    // Replay from the head of a list whose line is trusted or failed
+    input  mshr_mask_t           replay_want_i,
+    input  mshr_mask_t           replay_fail_i,
+    output logic                 replay_valid_o,
+    output md_op_t               replay_op_o,
+    input  logic                 replay_ready_i,
+    // Status
+    output mshr_mask_t           empty_o,
+    output logic       [ParkW:0] free_o
+);
+
+  logic       [NumParks-1:0] used_q;
+  logic       [NumParks-1:0] linked_q;
+  park_idx_t                 next_q    [  NumParks];
+  md_op_t                    op_q      [  NumParks];
+  mshr_mask_t                listed_q;
+  park_idx_t                 head_q    [NumMdMshrs];
+  park_idx_t                 tail_q    [NumMdMshrs];
+
+  mshr_mask_t                want;
+  /* verilator lint_off UNUSEDSIGNAL */
+  mshr_mask_t                gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  md_mshr_t                  sel;
+  logic                      any;
+  logic                      pop;
+  park_idx_t                 pop_entry;
+  park_idx_t                 slot;
+  logic                      emptied;
+
+  // Pick one list to replay
+  assign want = replay_want_i & listed_q;
+
+  nhn_rr_arb #(
+      .N(NumMdMshrs)
+  ) u_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (want),
+      .advance_i(pop),
+      .gnt_o    (gnt),
+      .gnt_idx_o(sel),
+      .valid_o  (any)
+  );
+
+  assign pop_entry = head_q[sel];
+  assign pop = any && replay_ready_i;
+  assign replay_valid_o = any;
+
+  always_comb begin
+    replay_op_o        = op_q[pop_entry];
+    replay_op_o.replay = 1'b1;
+    replay_op_o.fail   = replay_fail_i[sel];
+  end
+
+  // Lowest free entry
+  always_comb begin
+    slot = '0;
+    for (int e = NumParks - 1; e >= 0; e--) begin
+      if (!used_q[e]) slot = park_idx_t'(e);
+    end
+  end
+
+  assign emptied = pop && sel == push_mshr_i && !linked_q[pop_entry];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q   <= '0;
+      linked_q <= '0;
+      listed_q <= '0;
+      for (int m = 0; m < NumMdMshrs; m++) begin
+        head_q[m] <= '0;
+        tail_q[m] <= '0;
+      end
+      for (int e = 0; e < NumParks; e++) begin
+        next_q[e] <= '0;
+      end
+    end else begin
+      // Unlink the replayed head
+      if (pop) begin
+        used_q[pop_entry] <= 1'b0;
+        if (linked_q[pop_entry]) begin
+          head_q[sel] <= next_q[pop_entry];
+        end else begin
+          listed_q[sel] <= 1'b0;
+        end
+      end
+
+      // Append at the tail
+      if (push_i) begin
+        used_q[slot] <= 1'b1;
+        linked_q[slot] <= 1'b0;
+        tail_q[push_mshr_i] <= slot;
+        if (listed_q[push_mshr_i] && !emptied) begin
+          next_q[tail_q[push_mshr_i]]   <= slot;
+          linked_q[tail_q[push_mshr_i]] <= 1'b1;
+        end else begin
+          head_q[push_mshr_i]   <= slot;
+          listed_q[push_mshr_i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push_i) begin
+      op_q[slot] <= push_op_i;
+    end
+  end
+
+  assign empty_o = ~listed_q;
+
+  always_comb begin
+    free_o = '0;
+    for (int e = 0; e < NumParks; e++) free_o += (ParkW + 1)'(!used_q[e]);
+  end
+
+  `NHN_ASSERT(push_has_room, push_i |-> !used_q[slot], clk_i, rst_ni)
+  `NHN_ASSERT(replay_when_listed, pop |-> listed_q[sel] && used_q[pop_entry], clk_i, rst_ni)
+
+endmodule

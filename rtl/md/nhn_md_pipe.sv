@@ -1,0 +1,798 @@
+// Metadata cache pipeline
+
+`include "nhn_assert.svh"
+
+module nhn_md_pipe
+  import nhn_pkg::*;
+  import nhn_mp_pkg::*;
+  import nhn_mem_pkg::*;
+  import nhn_md_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    // Issue
+    input  logic                            issue_valid_i,
+    input  md_op_t                          issue_op_i,
+    output logic                            issue_ready_o,
+    output logic         [   PipeDepth-1:0] busy_valid_o,
+    output md_set_t      [   PipeDepth-1:0] busy_set_o,
+    // MSHR table
+    input  mshr_mask_t                      mshr_valid_i,
+    input  md_line_t     [  NumMdMshrs-1:0] mshr_line_i,
+    input  mshr_mask_t                      mshr_ready_i,
+    input  mshr_mask_t                      mshr_fail_i,
+    input  mshr_mask_t                      mshr_dirty_i,
+    input  mshr_mask_t                      mshr_client_i,
+    input  line_data_t   [  NumMdMshrs-1:0] mshr_data_i,
+    input  mshr_mask_t                      park_empty_i,
+    output logic                            mshr_cmd_valid_o,
+    output md_mshr_cmd_t                    mshr_cmd_o,
+    // Parking
+    output logic                            park_push_o,
+    output md_mshr_t                        park_mshr_o,
+    output md_op_t                          park_op_o,
+    // Results
+    output logic         [NumMdClients-1:0] rsp_valid_o,
+    output md_rsp_t      [NumMdClients-1:0] rsp_o,
+    output logic                            walk_rsp_valid_o,
+    output md_walk_rsp_t                    walk_rsp_o,
+    output logic                            sweep_found_o,
+    // Configuration
+    input  region_mask_t                    region_locked_i,
+    // Errors
+    output logic                            err_valid_o,
+    output err_report_t                     err_o,
+    output region_mask_t                    region_lock_o
+);
+
+  typedef enum logic [2:0] {
+    ActNone,
+    ActCache,
+    ActMshr,
+    ActPark,
+    ActFetch,
+    ActZeroNew,
+    ActFail
+  } act_e;
+
+  typedef logic [MdWordsPerLine-1:0][MdWordCodeW-1:0] data_code_t;
+  typedef logic [MdWays-1:0][MdTagCodeW-1:0] tag_code_t;
+
+  // Stage registers
+  logic                              p1_valid_q;
+  md_op_t                            p1_op_q;
+  logic                              p1_held_q;
+  tag_code_t                         p1_hold_q;
+  logic                              p2_valid_q;
+  md_op_t                            p2_op_q;
+  md_tag_row_t                       p2_row_q;
+  md_way_mask_t                      p2_ce_q;
+  md_way_mask_t                      p2_ue_q;
+  logic                              p2_mshr_hit_q;
+  md_mshr_t                          p2_mshr_q;
+  logic                              p2_mshr_ready_q;
+  logic                              p2_mshr_fail_q;
+  logic                              p2_park_empty_q;
+  logic                              p3_valid_q;
+  md_op_t                            p3_op_q;
+  md_mshr_t                          p3_mshr_q;
+  act_e                              p3_act_q;
+  md_way_t                           p3_way_q;
+  logic                              p3_read_q;
+  logic                              p3_dirty_q;
+  md_tag_row_t                       p3_row_q;
+  logic                              p3_wr_tag_q;
+  logic                              p3_evict_q;
+  md_line_t                          p3_evict_line_q;
+  logic                              p3_tag_ce_q;
+  logic                              p3_tag_ue_q;
+  md_line_t                          p3_tag_err_line_q;
+  logic                              p4_valid_q;
+  md_op_t                            p4_op_q;
+  md_mshr_t                          p4_mshr_q;
+  act_e                              p4_act_q;
+  md_set_t                           p4_set_q;
+  md_way_t                           p4_way_q;
+  md_tag_row_t                       p4_row_q;
+  logic                              p4_wr_tag_q;
+  logic                              p4_wr_data_q;
+  line_data_t                        p4_line_q;
+  logic                              p4_modified_q;
+  logic                              p4_overflow_q;
+  walk_value_t                       p4_value_q;
+  logic                              p4_evict_q;
+  md_line_t                          p4_evict_line_q;
+  line_data_t                        p4_evict_data_q;
+  logic                              p4_err_q;
+  err_class_e                        p4_err_cls_q;
+  line_addr_t                        p4_err_addr_q;
+  region_mask_t                      p4_lock_q;
+
+  // Stage control
+  logic                              p1_move;
+  logic                              p2_stall;
+  logic                              p2_read;
+  md_way_t                           p2_read_way;
+
+  // Tag array
+  logic                              tag_en;
+  logic                              tag_we;
+  md_set_t                           tag_addr;
+  tag_code_t                         tag_wdata;
+  tag_code_t                         tag_rdata;
+  tag_code_t                         p1_code;
+  md_tag_row_t                       p1_row;
+  md_way_mask_t                      p1_ce;
+  md_way_mask_t                      p1_ue;
+  logic                              p1_mshr_hit;
+  md_mshr_t                          p1_mshr;
+
+  // Data array
+  logic                              data_en;
+  logic                              data_we;
+  logic         [ MdSetW+MdWayW-1:0] data_addr;
+  data_code_t                        data_wdata;
+  data_code_t                        data_rdata;
+  line_data_t                        p3_ram_line;
+  logic         [MdWordsPerLine-1:0] p3_word_ce;
+  logic         [MdWordsPerLine-1:0] p3_word_ue;
+
+  function automatic md_line_t way_line(md_ctag_t tag, md_set_t set);
+    return {tag, set};
+  endfunction
+
+  // Apply an access to a trusted line
+  function automatic line_data_t apply_line(md_acc_e acc, page_line_t idx, md_word_t value,
+                                            line_data_t line, output logic modified,
+                                            output logic overflow);
+    line_data_t result;
+    result   = line;
+    modified = 1'b0;
+    overflow = 1'b0;
+    case (acc)
+      AccIncrMinor: begin
+        if (leaf_minor(line, idx) == MinorMax) begin
+          overflow = 1'b1;
+        end else begin
+          result[MajorW+MinorW*idx+:MinorW] = leaf_minor(line, idx) + minor_t'(1);
+          modified = 1'b1;
+        end
+      end
+      AccSetKeyId: begin
+        result[KeyIdW*idx+:KeyIdW] = value[KeyIdW-1:0];
+        modified = 1'b1;
+      end
+      AccSetWord: begin
+        result[MacW*idx[MdWordW-1:0]+:MacW] = value;
+        modified = 1'b1;
+      end
+      AccZero: begin
+        result   = '0;
+        modified = 1'b1;
+      end
+      AccIncrCtr: begin
+        result[NodeCtrW*idx[TreeSlotW-1:0]+:NodeCtrW] = node_ctr(line, tree_slot_t'(idx)) +
+            node_ctr_t'(1);
+        modified = 1'b1;
+      end
+      default: ;
+    endcase
+    return result;
+  endfunction
+
+  function automatic walk_value_t walk_field(md_field_e field, md_word_idx_t idx, line_data_t line);
+    case (field)
+      FieldCtr: return walk_value_t'(node_ctr(line, tree_slot_t'(idx)));
+      FieldMac: return walk_value_t'(mac_word(line, md_word_idx_t'(idx)));
+      FieldVersion: return leaf_version(line);
+      default: return '0;
+    endcase
+  endfunction
+
+  // Pipeline occupancy for the issue interlock
+  assign busy_valid_o = {p4_valid_q, p3_valid_q, p2_valid_q, p1_valid_q};
+  assign busy_set_o = {
+    p4_set_q, md_line_set(p3_op_q.line), md_line_set(p2_op_q.line), md_line_set(p1_op_q.line)
+  };
+
+  assign p1_move = p1_valid_q && !(p2_valid_q && p2_stall);
+  assign issue_ready_o = (!p1_valid_q || p1_move) && !p4_wr_tag_q;
+
+  // Tag array: reads at issue, writes from the last stage
+  assign tag_we = p4_valid_q && p4_wr_tag_q;
+  assign tag_en = tag_we || (issue_valid_i && issue_ready_o);
+  assign tag_addr = tag_we ? p4_set_q : md_line_set(issue_op_i.line);
+
+  for (genvar w = 0; w < MdWays; w++) begin : g_tag_code
+    nhn_secded_enc #(
+        .DataW(MdTagEntryW)
+    ) u_enc (
+        .data_i(p4_row_q[w]),
+        .code_o(tag_wdata[w])
+    );
+
+    nhn_secded_dec #(
+        .DataW(MdTagEntryW)
+    ) u_dec (
+        .code_i(p1_code[w]),
+        .data_o(p1_row[w]),
+        .ce_o  (p1_ce[w]),
+        .ue_o  (p1_ue[w])
+    );
+  end
+
+  nhn_ram_sp #(
+      .Depth(MdSets),
+      .Width(MdTagRowW)
+  ) u_tag_ram (
+      .clk_i  (clk_i),
+      .en_i   (tag_en),
+      .we_i   (tag_we),
+      .addr_i (tag_addr),
+      .wdata_i(tag_wdata),
+      .rdata_o(tag_rdata)
+  );
+
+  // Stage 1: decode the tag row and look up the MSHRs
+  assign p1_code = p1_held_q ? p1_hold_q : tag_rdata;
+
+  always_comb begin
+    p1_mshr_hit = 1'b0;
+    p1_mshr     = '0;
+    for (int m = 0; m < NumMdMshrs; m++) begin
+      if (mshr_valid_i[m] && mshr_line_i[m] == p1_op_q.line) begin
+        p1_mshr_hit = 1'b1;
+        p1_mshr     = md_mshr_t'(m);
+      end
+    end
+    if (p1_op_q.pop == PopInstall) begin
+      p1_mshr_hit = 1'b0;
+      p1_mshr     = p1_op_q.mshr;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_valid_q <= 1'b0;
+      p1_op_q    <= '0;
+      p1_held_q  <= 1'b0;
+    end else begin
+      if (issue_valid_i && issue_ready_o) begin
+        p1_valid_q <= 1'b1;
+        p1_op_q    <= issue_op_i;
+      end else if (p1_move) begin
+        p1_valid_q <= 1'b0;
+      end
+      p1_held_q <= p1_valid_q && !p1_move;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p1_valid_q && !p1_move && !p1_held_q) begin
+      p1_hold_q <= tag_rdata;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p2_valid_q <= 1'b0;
+      p2_op_q    <= '0;
+    end else if (!(p2_valid_q && p2_stall)) begin
+      p2_valid_q <= p1_move;
+      if (p1_move) begin
+        p2_op_q <= p1_op_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p1_move) begin
+      p2_row_q        <= p1_row;
+      p2_ce_q         <= (p1_op_q.pop == PopClear) ? '0 : p1_ce;
+      p2_ue_q         <= (p1_op_q.pop == PopClear) ? '0 : p1_ue;
+      p2_mshr_hit_q   <= p1_mshr_hit;
+      p2_mshr_q       <= p1_mshr;
+      p2_mshr_ready_q <= mshr_ready_i[p1_mshr];
+      p2_mshr_fail_q  <= mshr_fail_i[p1_mshr];
+      p2_park_empty_q <= park_empty_i[p1_mshr];
+    end
+  end
+
+  // Stage 2: compare tags, choose the action and the data read
+  md_set_t      p2_set;
+  md_way_mask_t p2_usable;
+  md_way_mask_t p2_hit_mask;
+  logic         p2_hit;
+  md_way_t      p2_hit_way;
+  act_e         p2_act;
+  md_way_t      p2_way;
+  logic         p2_dirty;
+  md_tag_row_t  p2_new_row;
+  logic         p2_wr_tag;
+  logic         p2_evict;
+  md_line_t     p2_evict_line;
+  logic         p2_locked;
+  logic         p2_tag_ce;
+  md_line_t     p2_tag_err_line;
+
+  assign p2_set = md_line_set(p2_op_q.line);
+
+  always_comb begin
+    p2_usable   = '0;
+    p2_hit_mask = '0;
+    for (int w = 0; w < MdWays; w++) begin
+      p2_usable[w]   = p2_row_q[w].valid && !p2_ue_q[w];
+      p2_hit_mask[w] = p2_usable[w] && p2_row_q[w].tag == md_line_ctag(p2_op_q.line);
+    end
+    p2_hit     = p2_hit_mask != '0;
+    p2_hit_way = '0;
+    for (int w = MdWays - 1; w >= 0; w--) begin
+      if (p2_hit_mask[w]) p2_hit_way = md_way_t'(w);
+    end
+  end
+
+  // Address of the first corrected tag, for its report
+  always_comb begin
+    p2_tag_ce       = p2_ce_q != '0;
+    p2_tag_err_line = '0;
+    for (int w = MdWays - 1; w >= 0; w--) begin
+      if (p2_ce_q[w]) p2_tag_err_line = way_line(p2_row_q[w].tag, p2_set);
+    end
+  end
+
+  assign p2_locked = region_locked_i[md_line_region(p2_op_q.line)] && !md_is_top(p2_op_q.line);
+
+  always_comb begin
+    md_way_mask_t invalid_ways;
+    md_way_mask_t clean_ways;
+    md_way_mask_t mac_ways;
+    md_way_mask_t dirty_ways;
+    md_way_mask_t pick;
+    pick          = '0;
+    p2_act        = ActNone;
+    p2_way        = p2_hit_way;
+    p2_read       = 1'b0;
+    p2_dirty      = 1'b0;
+    p2_new_row    = p2_row_q;
+    p2_wr_tag     = p2_tag_ce || (p2_ue_q != '0);
+    p2_evict      = 1'b0;
+    p2_evict_line = '0;
+
+    // Ways with an uncorrectable tag are dropped
+    for (int w = 0; w < MdWays; w++) begin
+      if (p2_ue_q[w]) p2_new_row[w] = '0;
+    end
+
+    for (int w = 0; w < MdWays; w++) begin
+      invalid_ways[w] = !p2_usable[w];
+      clean_ways[w] = p2_usable[w] && !p2_row_q[w].dirty;
+      dirty_ways[w] = p2_usable[w] && p2_row_q[w].dirty;
+      mac_ways[w]     = dirty_ways[w] && (p2_row_q[w].kind == MdKindDataMac ||
+                                          p2_row_q[w].kind == MdKindLeafMac);
+    end
+
+    case (p2_op_q.pop)
+      PopAccess: begin
+        if (p2_op_q.fail || p2_locked) begin
+          p2_act = ActFail;
+        end else if (p2_hit) begin
+          p2_act   = ActCache;
+          p2_read  = 1'b1;
+          p2_dirty = p2_row_q[p2_hit_way].dirty;
+        end else if (p2_mshr_hit_q) begin
+          if (p2_op_q.replay || (p2_mshr_ready_q && p2_park_empty_q)) begin
+            p2_act = p2_mshr_fail_q ? ActFail : ActMshr;
+          end else begin
+            p2_act = ActPark;
+          end
+        end else if (p2_op_q.acc == AccZero) begin
+          p2_act = ActZeroNew;
+        end else begin
+          p2_act = ActFetch;
+        end
+      end
+      PopInstall: begin
+        // Invalid, then clean, then for client lines a dirty MAC line, then
+        // any dirty line
+        pick = '0;
+        if (invalid_ways != '0) pick = invalid_ways;
+        else if (clean_ways != '0) pick = clean_ways;
+        else if (mshr_client_i[p2_mshr_q] && mac_ways != '0) pick = mac_ways;
+        else if (mshr_client_i[p2_mshr_q]) pick = dirty_ways;
+        p2_act = ActNone;
+        for (int w = MdWays - 1; w >= 0; w--) begin
+          if (pick[w]) p2_way = md_way_t'(w);
+        end
+        if (pick != '0) begin
+          p2_act = ActCache;
+          p2_new_row[p2_way] = '{
+              valid: 1'b1,
+              dirty: mshr_dirty_i[p2_mshr_q],
+              kind: md_line_kind(p2_op_q.line),
+              tag: md_line_ctag(p2_op_q.line)
+          };
+          p2_wr_tag = 1'b1;
+          if (dirty_ways[p2_way]) begin
+            p2_read       = 1'b1;
+            p2_evict      = 1'b1;
+            p2_evict_line = way_line(p2_row_q[p2_way].tag, p2_set);
+          end
+        end
+      end
+      PopSweep: begin
+        if (p2_op_q.clean) begin
+          // Write back one dirty way and drop the clean ones
+          pick = dirty_ways;
+          for (int w = MdWays - 1; w >= 0; w--) begin
+            if (pick[w]) p2_way = md_way_t'(w);
+          end
+          for (int w = 0; w < MdWays; w++) begin
+            if (clean_ways[w]) p2_new_row[w].valid = 1'b0;
+          end
+          if (pick != '0) begin
+            p2_read                  = 1'b1;
+            p2_evict                 = 1'b1;
+            p2_evict_line            = way_line(p2_row_q[p2_way].tag, p2_set);
+            p2_new_row[p2_way].valid = 1'b0;
+          end
+          p2_wr_tag = p2_wr_tag || (p2_usable != '0);
+        end else begin
+          // Drop the region's lines without write-back
+          for (int w = 0; w < MdWays; w++) begin
+            if (p2_usable[w] && md_line_region(
+                    way_line(p2_row_q[w].tag, p2_set)
+                ) == p2_op_q.region && !md_is_top(
+                    way_line(p2_row_q[w].tag, p2_set)
+                )) begin
+              p2_new_row[w].valid = 1'b0;
+              p2_wr_tag = 1'b1;
+            end
+          end
+        end
+      end
+      PopClear: begin
+        p2_new_row = '0;
+        p2_wr_tag  = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  assign p2_read_way = p2_way;
+  assign p2_stall = p2_read && p4_valid_q && p4_wr_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p3_valid_q <= 1'b0;
+      p3_op_q    <= '0;
+      p3_act_q   <= ActNone;
+    end else begin
+      p3_valid_q <= p2_valid_q && !p2_stall;
+      if (p2_valid_q && !p2_stall) begin
+        p3_op_q  <= p2_op_q;
+        p3_act_q <= p2_act;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p2_valid_q && !p2_stall) begin
+      p3_mshr_q         <= p2_mshr_q;
+      p3_way_q          <= p2_way;
+      p3_read_q         <= p2_read;
+      p3_dirty_q        <= p2_dirty;
+      p3_row_q          <= p2_new_row;
+      p3_wr_tag_q       <= p2_wr_tag;
+      p3_evict_q        <= p2_evict;
+      p3_evict_line_q   <= p2_evict_line;
+      p3_tag_ce_q       <= p2_tag_ce;
+      p3_tag_ue_q       <= p2_ue_q != '0;
+      p3_tag_err_line_q <= p2_tag_err_line;
+    end
+  end
+
+  // Data array: reads in stage 2, writes from the last stage
+  assign data_we   = p4_valid_q && p4_wr_data_q;
+  assign data_en   = data_we || (p2_valid_q && p2_read && !p2_stall);
+  assign data_addr = data_we ? {p4_set_q, p4_way_q} : {p2_set, p2_read_way};
+
+  for (genvar i = 0; i < MdWordsPerLine; i++) begin : g_data_code
+    nhn_secded_enc #(
+        .DataW(MdWordBits)
+    ) u_enc (
+        .data_i(p4_line_q[i*MdWordBits+:MdWordBits]),
+        .code_o(data_wdata[i])
+    );
+
+    nhn_secded_dec #(
+        .DataW(MdWordBits)
+    ) u_dec (
+        .code_i(data_rdata[i]),
+        .data_o(p3_ram_line[i*MdWordBits+:MdWordBits]),
+        .ce_o  (p3_word_ce[i]),
+        .ue_o  (p3_word_ue[i])
+    );
+  end
+
+  nhn_ram_sp #(
+      .Depth(MdLines),
+      .Width(MdDataRowW)
+  ) u_data_ram (
+      .clk_i  (clk_i),
+      .en_i   (data_en),
+      .we_i   (data_we),
+      .addr_i (data_addr),
+      .wdata_i(data_wdata),
+      .rdata_o(data_rdata)
+  );
+
+  // Stage 3: correct the data and apply the access
+  line_data_t   p3_line;
+  line_data_t   p3_new_line;
+  logic         p3_modified;
+  logic         p3_overflow;
+  logic         p3_data_ce;
+  logic         p3_data_ue;
+  act_e         p3_act;
+  md_tag_row_t  p3_row;
+  logic         p3_wr_tag;
+  logic         p3_wr_data;
+  logic         p3_evict;
+  logic         p3_err;
+  err_class_e   p3_err_cls;
+  line_addr_t   p3_err_addr;
+  region_mask_t p3_lock;
+  line_data_t   p3_out_line;
+  md_line_t     p3_report_line;
+
+  assign p3_data_ce = p3_read_q && (p3_word_ce != '0);
+  assign p3_data_ue = p3_read_q && (p3_word_ue != '0);
+  assign p3_line = (p3_act_q == ActMshr) ? mshr_data_i[p3_mshr_q] : p3_ram_line;
+
+  always_comb begin
+    p3_new_line =
+        apply_line(p3_op_q.acc, p3_op_q.idx, p3_op_q.value, p3_line, p3_modified, p3_overflow);
+  end
+
+  always_comb begin
+    p3_act         = p3_act_q;
+    p3_row         = p3_row_q;
+    p3_wr_tag      = p3_wr_tag_q;
+    p3_wr_data     = 1'b0;
+    p3_evict       = p3_evict_q;
+    p3_out_line    = p3_new_line;
+    p3_err         = 1'b0;
+    p3_err_cls     = ErrNone;
+    p3_lock        = '0;
+    p3_report_line = p3_op_q.line;
+
+    if (p3_act_q == ActCache && p3_op_q.pop == PopAccess) begin
+      if (p3_data_ue) begin
+        p3_row[p3_way_q].valid = 1'b0;
+        p3_wr_tag = 1'b1;
+        if (p3_dirty_q) begin
+          p3_act  = ActFail;
+          p3_lock = md_line_regions(p3_op_q.line);
+        end else begin
+          p3_act = ActFetch;
+        end
+      end else begin
+        p3_wr_data = p3_modified || p3_data_ce;
+        if (p3_modified && !p3_dirty_q) begin
+          p3_row[p3_way_q].dirty = 1'b1;
+          p3_wr_tag = 1'b1;
+        end
+      end
+    end
+
+    // An installed line comes from its MSHR, and a dirty victim leaves
+    if (p3_op_q.pop == PopInstall && p3_act_q == ActCache) begin
+      p3_wr_data  = 1'b1;
+      p3_out_line = mshr_data_i[p3_mshr_q];
+    end
+
+    // A victim whose data cannot be corrected is lost with its region
+    if (p3_evict_q) begin
+      p3_report_line = p3_evict_line_q;
+      if (p3_data_ue) begin
+        p3_evict = 1'b0;
+        p3_lock  = md_line_regions(p3_evict_line_q);
+      end
+    end
+
+    // One report per operation, the most severe first
+    if (p3_data_ue && (p3_dirty_q || p3_evict_q)) begin
+      p3_err = 1'b1;
+      p3_err_cls = ErrMdUncorrectable;
+    end else if (p3_tag_ue_q) begin
+      p3_err = 1'b1;
+      p3_err_cls = ErrMdUncorrectable;
+      p3_lock = '1;
+    end else if (p3_data_ue) begin
+      p3_err = 1'b1;
+      p3_err_cls = ErrMdUncorrectable;
+    end else if (p3_tag_ce_q) begin
+      p3_err = 1'b1;
+      p3_err_cls = ErrCorrectable;
+      p3_report_line = p3_tag_err_line_q;
+    end else if (p3_data_ce) begin
+      p3_err = 1'b1;
+      p3_err_cls = ErrCorrectable;
+    end
+    if (p3_tag_ue_q) p3_lock = '1;
+    p3_err_addr = md_first_data(p3_report_line);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p4_valid_q   <= 1'b0;
+      p4_op_q      <= '0;
+      p4_act_q     <= ActNone;
+      p4_set_q     <= '0;
+      p4_wr_tag_q  <= 1'b0;
+      p4_wr_data_q <= 1'b0;
+      p4_evict_q   <= 1'b0;
+      p4_err_q     <= 1'b0;
+      p4_lock_q    <= '0;
+    end else begin
+      p4_valid_q <= p3_valid_q;
+      if (p3_valid_q) begin
+        p4_op_q      <= p3_op_q;
+        p4_act_q     <= p3_act;
+        p4_set_q     <= md_line_set(p3_op_q.line);
+        p4_wr_tag_q  <= p3_wr_tag;
+        p4_wr_data_q <= p3_wr_data;
+        p4_evict_q   <= p3_evict;
+        p4_err_q     <= p3_err;
+        p4_lock_q    <= p3_lock;
+      end else begin
+        p4_wr_tag_q  <= 1'b0;
+        p4_wr_data_q <= 1'b0;
+        p4_evict_q   <= 1'b0;
+        p4_err_q     <= 1'b0;
+        p4_lock_q    <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p3_valid_q) begin
+      p4_mshr_q       <= p3_mshr_q;
+      p4_way_q        <= p3_way_q;
+      p4_row_q        <= p3_row;
+      p4_line_q       <= p3_out_line;
+      p4_modified_q   <= p3_modified;
+      p4_overflow_q   <= p3_overflow;
+      p4_value_q      <= walk_field(p3_op_q.field, p3_op_q.idx[MdWordW-1:0], p3_new_line);
+      p4_evict_line_q <= p3_evict_line_q;
+      p4_evict_data_q <= p3_ram_line;
+      p4_err_cls_q    <= p3_err_cls;
+      p4_err_addr_q   <= p3_err_addr;
+    end
+  end
+
+  // Stage 4: write, answer, park and hand lines to the MSHRs
+  md_mshr_t p4_free_mshr;
+  logic     p4_respond;
+  logic     p4_fail;
+
+  always_comb begin
+    p4_free_mshr = '0;
+    for (int m = NumMdMshrs - 1; m >= 0; m--) begin
+      if (!mshr_valid_i[m]) p4_free_mshr = md_mshr_t'(m);
+    end
+  end
+
+  assign p4_fail = p4_act_q == ActFail;
+  assign p4_respond = p4_valid_q && (p4_op_q.pop == PopDone || (p4_op_q.pop == PopAccess &&
+      (p4_act_q == ActCache || p4_act_q == ActMshr || p4_act_q == ActFail ||
+       p4_act_q == ActZeroNew)));
+
+  always_comb begin
+    rsp_valid_o = '0;
+    rsp_o = '0;
+    for (int c = 0; c < NumMdClients; c++) begin
+      rsp_o[c] = '{
+          tag: p4_op_q.tag,
+          data: p4_fail ? '0 : p4_line_q,
+          fail: p4_fail,
+          overflow: p4_overflow_q && !p4_fail && p4_op_q.pop == PopAccess
+      };
+    end
+    if (p4_respond && p4_op_q.dst == DstSer) rsp_valid_o[MdClientSer] = 1'b1;
+    if (p4_respond && p4_op_q.dst == DstInit) rsp_valid_o[MdClientInit] = 1'b1;
+  end
+
+  assign walk_rsp_valid_o = p4_respond && p4_op_q.dst == DstWalk;
+  assign walk_rsp_o = '{idx: p4_op_q.mshr, value: p4_value_q, fail: p4_fail};
+
+  // Park on the line's MSHR, which a miss allocates first
+  assign park_push_o = p4_valid_q && (p4_act_q == ActPark || p4_act_q == ActFetch);
+  assign park_mshr_o = (p4_act_q == ActFetch) ? p4_free_mshr : p4_mshr_q;
+  always_comb begin
+    park_op_o        = p4_op_q;
+    park_op_o.replay = 1'b0;
+  end
+
+  // MSHR commands
+  always_comb begin
+    mshr_cmd_valid_o = 1'b0;
+    mshr_cmd_o = '{
+        cmd: MshrNone,
+        idx: p4_mshr_q,
+        line: p4_op_q.line,
+        data: p4_line_q,
+        dirty: 1'b0,
+        client: p4_op_q.dst != DstWalk
+    };
+    if (p4_valid_q) begin
+      case (p4_act_q)
+        ActFetch: begin
+          mshr_cmd_valid_o = 1'b1;
+          mshr_cmd_o.cmd   = MshrFetch;
+          mshr_cmd_o.idx   = p4_free_mshr;
+        end
+        ActZeroNew: begin
+          mshr_cmd_valid_o = 1'b1;
+          mshr_cmd_o.cmd   = MshrZero;
+          mshr_cmd_o.idx   = p4_free_mshr;
+          mshr_cmd_o.data  = '0;
+          mshr_cmd_o.dirty = 1'b1;
+        end
+        ActMshr: begin
+          mshr_cmd_valid_o = p4_modified_q;
+          mshr_cmd_o.cmd   = MshrApply;
+          mshr_cmd_o.dirty = 1'b1;
+        end
+        default: ;
+      endcase
+      if (p4_op_q.pop == PopInstall) begin
+        mshr_cmd_valid_o  = 1'b1;
+        mshr_cmd_o.client = 1'b0;
+        if (p4_evict_q) begin
+          mshr_cmd_o.cmd   = MshrEvict;
+          mshr_cmd_o.line  = p4_evict_line_q;
+          mshr_cmd_o.data  = p4_evict_data_q;
+          mshr_cmd_o.dirty = 1'b1;
+        end else if (p4_act_q == ActCache || !mshr_dirty_i[p4_mshr_q]) begin
+          mshr_cmd_o.cmd = MshrRelease;
+        end else begin
+          // No clean way: write the line back from its MSHR at once
+          mshr_cmd_o.cmd   = MshrEvict;
+          mshr_cmd_o.data  = mshr_data_i[p4_mshr_q];
+          mshr_cmd_o.dirty = 1'b1;
+        end
+      end
+      if (p4_op_q.pop == PopSweep && p4_evict_q) begin
+        mshr_cmd_valid_o = 1'b1;
+        mshr_cmd_o.cmd = MshrEvict;
+        mshr_cmd_o.idx = p4_free_mshr;
+        mshr_cmd_o.line = p4_evict_line_q;
+        mshr_cmd_o.data = p4_evict_data_q;
+        mshr_cmd_o.dirty = 1'b1;
+        mshr_cmd_o.client = 1'b0;
+      end
+    end
+  end
+
+  assign sweep_found_o = p4_valid_q && p4_op_q.pop == PopSweep && p4_wr_tag_q;
+
+  assign err_valid_o = p4_valid_q && p4_err_q;
+  assign err_o = '{cls: p4_err_cls_q, addr: p4_err_addr_q, keyid: '0, port: '0};
+  assign region_lock_o = p4_valid_q ? p4_lock_q : '0;
+
+  // Stage invariants
+  `NHN_ASSERT(install_misses, p2_valid_q && p2_op_q.pop == PopInstall |-> !p2_hit, clk_i, rst_ni)
+  `NHN_ASSERT(one_hit_way, p2_valid_q |-> $onehot0(p2_hit_mask), clk_i, rst_ni)
+  `NHN_ASSERT(line_in_cache_or_mshr,
+              p2_valid_q && p2_op_q.pop == PopAccess && p2_hit |-> !p2_mshr_hit_q, clk_i, rst_ni)
+  `NHN_ASSERT(
+      alloc_has_free_mshr,
+      p4_valid_q && (p4_act_q == ActFetch || p4_act_q == ActZeroNew || (p4_op_q.pop == PopSweep && p4_evict_q)) |-> !mshr_valid_i[p4_free_mshr],
+      clk_i, rst_ni)
+  `NHN_ASSERT(no_read_write_clash, !(data_we && p2_valid_q && p2_read && !p2_stall), clk_i, rst_ni)
+  `NHN_ASSERT(no_tag_clash, !(tag_we && issue_valid_i && issue_ready_o), clk_i, rst_ni)
+  `NHN_ASSERT_KNOWN(stage_valid_known, {p1_valid_q, p2_valid_q, p3_valid_q, p4_valid_q}, clk_i,
+                    rst_ni)
+
+endmodule

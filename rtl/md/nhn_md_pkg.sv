@@ -1,0 +1,262 @@
+// Metadata subsystem types
+
+package nhn_md_pkg;
+
+  import nhn_pkg::*;
+  import nhn_mp_pkg::*;
+  import nhn_mem_pkg::*;
+
+  // Cache shape
+  localparam int unsigned MdWays = 8;
+  localparam int unsigned MdWayW = 3;
+  localparam int unsigned MdLines = MdCacheBytes / LineBytes;
+  localparam int unsigned MdSets = MdLines / MdWays;
+  localparam int unsigned MdSetW = $clog2(MdSets);
+  localparam int unsigned MdCacheTagW = MdLineW - MdSetW;
+
+  // SECDED words of the data array, one line per row
+  localparam int unsigned MdWordCodeW = MdWordBits + secded_parity_w(MdWordBits);
+  localparam int unsigned MdDataRowW = MdWordCodeW * MdWordsPerLine;
+
+  // Parked operations, shared by all MSHRs
+  localparam int unsigned NumParks = 32;
+  localparam int unsigned ParkW = $clog2(NumParks);
+
+  // Free MSHRs kept back from client misses, so that every walk can climb
+  // to the root, and free park entries kept back for walk operations
+  localparam int unsigned ClientMshrReserve = TreeLevels + 1;
+  localparam int unsigned ClientParkReserve = NumMdMshrs;
+
+  // Pipeline stages after issue that hold an operation
+  localparam int unsigned PipeDepth = 4;
+
+  // Error reports waiting for the output
+  localparam int unsigned ErrQueueDepth = 8;
+
+  typedef logic [MdSetW-1:0] md_set_t;
+  typedef logic [MdWayW-1:0] md_way_t;
+  typedef logic [MdWays-1:0] md_way_mask_t;
+  typedef logic [MdCacheTagW-1:0] md_ctag_t;
+  typedef logic [ParkW-1:0] park_idx_t;
+  typedef logic [NumMdMshrs-1:0] mshr_mask_t;
+  typedef logic [KidVersionW-1:0] kid_version_t;
+
+  // Value handed to a walk: a node counter, a MAC word or a key ID version
+  typedef logic [KidVersionW-1:0] walk_value_t;
+
+  // Tag entry
+  typedef struct packed {
+    logic     valid;
+    logic     dirty;
+    md_kind_e kind;
+    md_ctag_t tag;
+  } md_tag_entry_t;
+
+  localparam int unsigned MdTagEntryW = $bits(md_tag_entry_t);
+  localparam int unsigned MdTagCodeW = MdTagEntryW + secded_parity_w(MdTagEntryW);
+  localparam int unsigned MdTagRowW = MdTagCodeW * MdWays;
+
+  typedef md_tag_entry_t [MdWays-1:0] md_tag_row_t;
+
+  // Pipeline operations
+  typedef enum logic [2:0] {
+    PopAccess  = 3'd0,
+    PopInstall = 3'd1,
+    PopSweep   = 3'd2,
+    PopClear   = 3'd3,
+    PopDone    = 3'd4
+  } md_pop_e;
+
+  // Accesses to one line
+  typedef enum logic [2:0] {
+    AccRead      = 3'd0,
+    AccIncrMinor = 3'd1,
+    AccSetKeyId  = 3'd2,
+    AccSetWord   = 3'd3,
+    AccZero      = 3'd4,
+    AccIncrCtr   = 3'd5
+  } md_acc_e;
+
+  // Receiver of the result
+  typedef enum logic [1:0] {
+    DstSer  = 2'd0,
+    DstInit = 2'd1,
+    DstWalk = 2'd2
+  } md_dst_e;
+
+  // Field of the line that a walk takes from its access
+  typedef enum logic [1:0] {
+    FieldNone    = 2'd0,
+    FieldCtr     = 2'd1,
+    FieldMac     = 2'd2,
+    FieldVersion = 2'd3
+  } md_field_e;
+
+  typedef struct packed {
+    md_pop_e    pop;
+    md_acc_e    acc;
+    md_dst_e    dst;
+    md_tag_t    tag;
+    md_mshr_t   mshr;
+    md_field_e  field;
+    md_line_t   line;
+    page_line_t idx;
+    md_word_t   value;
+    region_t    region;
+    logic       clean;
+    logic       replay;
+    logic       fail;
+  } md_op_t;
+
+  // Commands from the pipeline to the MSHR table
+  typedef enum logic [2:0] {
+    MshrNone    = 3'd0,
+    MshrFetch   = 3'd1,
+    MshrZero    = 3'd2,
+    MshrApply   = 3'd3,
+    MshrEvict   = 3'd4,
+    MshrRelease = 3'd5
+  } md_mshr_cmd_e;
+
+  // Fetch: a missing line. Zero: a trusted all-zero dirty line. Apply: the
+  // line after an access. Evict: write the given dirty line back. Release:
+  // the line went into the cache.
+  typedef struct packed {
+    md_mshr_cmd_e cmd;
+    md_mshr_t     idx;
+    md_line_t     line;
+    line_data_t   data;
+    logic         dirty;
+    logic         client;
+  } md_mshr_cmd_t;
+
+  // Result of a walk access
+  typedef struct packed {
+    md_mshr_t    idx;
+    walk_value_t value;
+    logic        fail;
+  } md_walk_rsp_t;
+
+  // Line kind and tree level
+  function automatic md_kind_e md_line_kind(md_line_t line);
+    if (line < MdLeafBase) return MdKindDataMac;
+    if (line < MdLmacBase) return MdKindLeaf;
+    if (line < MdKidBase) return MdKindLeafMac;
+    if (line < MdNodeBase[1]) return MdKindKeyId;
+    return MdKindNode;
+  endfunction
+
+  function automatic tree_level_t md_line_level(md_line_t line);
+    tree_level_t level;
+    level = '0;
+    for (int k = 1; k <= TreeLevels; k++) begin
+      if (line >= MdNodeBase[k]) level = tree_level_t'(k);
+    end
+    return level;
+  endfunction
+
+  // Index of a node within its level
+  function automatic md_line_t md_node_index(md_line_t line);
+    md_line_t index;
+    index = '0;
+    for (int k = 1; k <= TreeLevels; k++) begin
+      if (line >= MdNodeBase[k]) index = line - MdNodeBase[k];
+    end
+    return index;
+  endfunction
+
+  // Page of a leaf or key ID line
+  function automatic page_addr_t md_line_page(md_line_t line);
+    if (line < MdLmacBase) return page_addr_t'(line - MdLeafBase);
+    return page_addr_t'(line - MdKidBase);
+  endfunction
+
+  // First data line that a metadata line covers
+  function automatic line_addr_t md_first_data(md_line_t line);
+    md_kind_e   kind;
+    md_line_t   offset;
+    line_addr_t first;
+    kind  = md_line_kind(line);
+    first = '0;
+    case (kind)
+      MdKindDataMac: first = line_addr_t'(line) << MdWordW;
+      MdKindLeaf: begin
+        offset = line - MdLeafBase;
+        first  = line_addr_t'(offset) << PageLineW;
+      end
+      MdKindLeafMac: begin
+        offset = line - MdLmacBase;
+        first  = line_addr_t'(offset) << (PageLineW + MdWordW);
+      end
+      MdKindKeyId: begin
+        offset = line - MdKidBase;
+        first  = line_addr_t'(offset) << PageLineW;
+      end
+      default: begin
+        for (int k = 1; k <= TreeLevels; k++) begin
+          if (md_line_level(line) == tree_level_t'(k)) begin
+            first = line_addr_t'(md_node_index(line)) << (PageLineW + TreeSlotW * k);
+          end
+        end
+      end
+    endcase
+    return first;
+  endfunction
+
+  function automatic region_t md_line_region(md_line_t line);
+    return line_region(md_first_data(line));
+  endfunction
+
+  // Regions that a line covers: eight for a level-7 node, otherwise one
+  function automatic region_mask_t md_line_regions(md_line_t line);
+    region_mask_t mask;
+    mask = region_mask_t'(1) << md_line_region(line);
+    if (md_line_kind(line) == MdKindNode && md_line_level(line) == tree_level_t'(TreeLevels)) begin
+      mask = region_mask_t'(8'hFF) << md_line_region(line);
+    end
+    return mask;
+  endfunction
+
+  function automatic logic md_is_top(md_line_t line);
+    return md_line_kind(line) == MdKindNode && md_line_level(line) == tree_level_t'(TreeLevels);
+  endfunction
+
+  // Parent of a leaf or node, and the counter slot that covers the line
+  function automatic md_line_t md_parent_line(md_line_t line);
+    if (md_line_kind(line) == MdKindLeaf) return md_node_line(tree_level_t'(1), md_line_page(line));
+    if (md_line_kind(line) == MdKindKeyId) return md_leaf_line(md_line_page(line));
+    for (int k = 1; k < TreeLevels; k++) begin
+      if (md_line_level(line) == tree_level_t'(k)) begin
+        return MdNodeBase[k+1] + (md_node_index(line) >> TreeSlotW);
+      end
+    end
+    return '0;
+  endfunction
+
+  function automatic tree_slot_t md_parent_slot(md_line_t line);
+    if (md_line_kind(line) == MdKindLeaf) return tree_slot_t'(md_line_page(line));
+    return tree_slot_t'(md_node_index(line));
+  endfunction
+
+  // Key ID version of a leaf: low major bits and the sum of the minors
+  function automatic kid_version_t leaf_version(line_data_t data);
+    logic [MinorSumW-1:0] sum;
+    sum = '0;
+    for (int i = 0; i < LinesPerPage; i++) begin
+      sum = sum + MinorSumW'(leaf_minor(data, page_line_t'(i)));
+    end
+    return {data[KidMajorW-1:0], sum};
+  endfunction
+
+  // Set and tag of a line, each taking one field of it
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic md_set_t md_line_set(md_line_t line);
+    return line[MdSetW-1:0];
+  endfunction
+
+  function automatic md_ctag_t md_line_ctag(md_line_t line);
+    return line[MdLineW-1:MdSetW];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage
