@@ -14,6 +14,10 @@ module tb_mp_tests;
   localparam region_t RegionFar = 6'd13;
   localparam keyid_t TreeKey = 6'd63;
 
+  // Metadata area at 40 GiB, clear of the data lines the tests use (+md_base=0 keeps the reset
+  // value of 64 GiB)
+  localparam axi_addr_t MdBaseTest = 40'h0A_0000_0000;
+
   // Tests of this module
   string known[$] = '{
       "mp_enc_basic",
@@ -144,9 +148,16 @@ module tb_mp_tests;
   endfunction
 
   // Set-up: keys in the engine, metadata key, every agent on one key ID
-  task automatic mp_start(input keyid_t keyid);
+  task automatic mp_setup_block();
+    longint unsigned base = MdBaseTest;
+    void'($value$plusargs("md_base=%h", base));
     tb_top.mp_load_keys();
+    if (base != 0) tb_top.mp_set_md_base(axi_addr_t'(base));
     tb_top.mp_set_tree_keyid(TreeKey);
+  endtask
+
+  task automatic mp_start(input keyid_t keyid);
+    mp_setup_block();
     for (int a = 0; a < NumAgents; a++) tb_top.agent_set_keyid(a, keyid);
   endtask
 
@@ -177,6 +188,7 @@ module tb_mp_tests;
     tb_top.mp_md_clean_inv();
     tb_top.quiesce(20000);
     tb_top.mp_check_md_image();
+    tb_top.mp_check_tree();
     tb_top.check_records();
     tb_top.mp_check_locks();
   endtask
@@ -636,6 +648,13 @@ module tb_mp_tests;
     tb_ref_pkg::versions[a][0].key_known = 1;
   endfunction
 
+  // First data line that a failing leaf (level 0) or node covers
+  function automatic line_addr_t tree_first_line(line_addr_t a, int unsigned level);
+    page_addr_t page = line_page(a);
+    page_addr_t mask = '1;
+    return {page & (mask << (TreeSlotW * level)), PageLineW'(0)};
+  endfunction
+
   // Tree failures lock down the region, or every region under a level-7 node
   function automatic void model_tree_lock(region_t r, int unsigned level);
     if (level == TreeLevels) begin
@@ -665,6 +684,7 @@ module tb_mp_tests;
     line_addr_t lines[$];
     int unsigned bit_index = $urandom_range(0, LineW - 1);
     bit tree_fail = kind inside {AttackCounter, AttackNode, AttackReplayCounter};
+    int unsigned fail_level = (kind == AttackNode) ? level : 0;
     bit mac_fail = (mode == ModeIntegrity) && kind inside {AttackData, AttackMac, AttackReplayLine};
     tb_result_t res;
     keyid_t keyid = tb_top.agent_keyid(0);
@@ -733,8 +753,8 @@ module tb_mp_tests;
     request(2, ReqReadShared, a, res);
     if (tree_fail) begin
       expect_poison({tag, ": read after the attack"}, res);
-      tb_ref_pkg::expect_record(ErrTreeMac, a, keyid, 3'd2);
-      model_tree_lock(r, (kind == AttackNode) ? level : 1);
+      tb_ref_pkg::expect_record_at_least(ErrTreeMac, tree_first_line(a, fail_level), '0, '0);
+      model_tree_lock(r, fail_level);
       tb_ref_pkg::poison_allowed[neighbour] = 1;
       request(3, ReqReadShared, neighbour, res);
       expect_poison({tag, ": read of another line of the locked region"}, res);
@@ -754,7 +774,7 @@ module tb_mp_tests;
 
     tb_info($sformatf("%s: other regions keep working", tag));
     check_region_works(tag, 1, 3, RegionFar);
-    if (!tree_fail || level < TreeLevels)
+    if (!tree_fail || fail_level < TreeLevels)
       check_region_works(tag, 1, 3, (r == RegionEnc) ? RegionInt : RegionEnc);
     if (tree_fail) begin
       // Forget the locked region's lines; they stay poisoned until it is initialized again
@@ -778,8 +798,9 @@ module tb_mp_tests;
         attack_case(kind, ModeEncrypt, TreeLevels);
       end
       AttackCounter, AttackReplayCounter: begin
-        attack_case(kind, ModeIntegrity, 1);
-        attack_case(kind, ModeEncrypt, 1);
+        attack_case(kind, ModeIntegrity, 0);
+        init_region(RegionInt, ModeIntegrity);
+        attack_case(kind, ModeEncrypt, 0);
       end
       default: begin
         attack_case(kind, ModeIntegrity, 0);
@@ -874,40 +895,48 @@ module tb_mp_tests;
     finish_mp();
   endtask
 
-  // Epoch saturation: the refusal at the maximum epoch
+  // Epoch saturation: the initialization after the 65,535th is refused and recorded. EPOCH_r is
+  // read-only, so the maximum is reached only by initializations (+inits=65535 runs them all).
   task automatic test_mp_epoch_saturation();
     int unsigned cycles;
-    int unsigned total = 0;
-    int unsigned count = 8;
+    longint unsigned total = 0;
+    int unsigned count = 16;
     epoch_t epoch;
+    logic [31:0] modes;
     mp_start(6'd46);
     void'($value$plusargs("inits=%d", count));
     tb_info($sformatf("mp_epoch_saturation: %0d initializations of an idle region", count));
     for (int i = 0; i < count; i++) begin
       tb_top.mp_region_init(RegionInt, (i % 2) ? ModeEncrypt : ModeIntegrity, cycles);
       total += cycles;
-      if (i < 4 || i % 1000 == 0)
+      if (i < 4 || i % 4096 == 0)
         tb_info($sformatf("mp_epoch_saturation: initialization %0d took %0d cycles", i, cycles));
     end
-    tb_top.mp_read_epoch(RegionInt, epoch);
     tb_info($sformatf(
-            "mp_epoch_saturation: %0d cycles per initialization, epoch %0d; 65535 would take %0d cycles",
+            "mp_epoch_saturation: %0d cycles per initialization, so 65,535 take about %0d cycles",
             total / count,
-            epoch,
             (total / count) * 65535
             ));
     if (tb_ref_pkg::mp_epoch[RegionInt] != EpochMax) begin
-      tb_error({
-               "mp_epoch_saturation: the maximum epoch was not reached, so the refusal is ",
-               "unchecked; a test hook that sets a region's epoch is needed"
-               });
+      tb_error($sformatf(
+               "mp_epoch_saturation: epoch %0d, the refusal at 0xFFFF is not reached (needs +inits=%0d)",
+               tb_ref_pkg::mp_epoch[RegionInt],
+               count + EpochMax - tb_ref_pkg::mp_epoch[RegionInt]
+               ));
     end else begin
+      tb_info("mp_epoch_saturation: one more initialization is refused");
       tb_top.mp_region_init(RegionInt, ModeIntegrity, cycles);
       tb_top.mp_read_epoch(RegionInt, epoch);
       tb_check(epoch == EpochMax, $sformatf(
                "mp_epoch_saturation: epoch %0d after the refusal", epoch));
+      tb_top.u_apb.read(RegRegionMode0 + 4 * (RegionInt / 16), modes);
+      tb_check(modes[2*(RegionInt%16)+:2] == 2'(tb_ref_pkg::mp_mode[RegionInt]), $sformatf(
+               "mp_epoch_saturation: refused initialization changed the mode to %0d",
+               modes[2*(RegionInt%16)+:2]
+               ));
     end
     tb_top.check_records();
+    tb_top.mp_check_locks();
   endtask
 
   // Initializing a region drops the dirty data that cores hold for it
@@ -1027,8 +1056,7 @@ module tb_mp_tests;
     tb_top.mp_check_locks();
 
     tb_info("mp_reset_walk: new keys, regions initialized again, written lines read as zeros");
-    tb_top.mp_load_keys();
-    tb_top.mp_set_tree_keyid(TreeKey);
+    mp_setup_block();
     init_region(RegionEnc, ModeEncrypt);
     init_region(RegionInt, ModeIntegrity);
     foreach (written[i]) begin
@@ -1218,23 +1246,75 @@ module tb_mp_tests;
     finish_mp();
   endtask
 
-  // Minor counter overflow: the write that finds 127 is refused
+  // Minor counter overflow: the write that finds 127 is not done and is recorded
   task automatic test_mp_overflow();
     line_addr_t a = fresh_line(RegionInt);
+    keyid_t keyid = 6'd53;
     tb_result_t res;
-    mp_start(6'd53);
+    tb_ref_pkg::mp_line_t last;
+    int unsigned encryptions;
+    int unsigned reads;
+    int unsigned writes;
+    mp_start(keyid);
     init_region(RegionInt, ModeIntegrity);
-    tb_info("mp_overflow: 127 writes to one line");
+    tb_info("mp_overflow: 127 writes to one line, by WriteUnique and WriteBack");
     for (int i = 0; i < MinorMax; i++) begin
-      if (i % 8 == 7) write_line(i % NumCores, a);
-      else write_unique((i % 2) ? PortDma : PortDebug, a, '1, random_line(), res);
+      if (i % 8 == 7) begin
+        write_line(i % NumCores, a);
+      end else begin
+        write_unique((i % 2) ? PortDma : PortDebug, a, '1, random_line(), res);
+        expect_result("mp_overflow: WriteUnique", res, 0, 1, StateI);
+      end
       if (i % 32 == 31)
         tb_info($sformatf("mp_overflow: %0d writes, minor %0d", i + 1, tb_ref_pkg::mp_minor(a)));
     end
     tb_top.quiesce(2000);
     tb_check(tb_ref_pkg::mp_minor(a) == MinorMax, $sformatf(
              "mp_overflow: minor %0d after 127 writes", tb_ref_pkg::mp_minor(a)));
-    tb_error("mp_overflow: the outcome of the write that finds minor 127 is not specified yet");
+    last = tb_ref_pkg::mp_lines[a];
+
+    tb_info("mp_overflow: the 128th write, a WriteUnique, fails and is recorded");
+    tb_ref_pkg::poison_allowed[a] = 1;
+    encryptions = tb_top.u_crypto.encryptions;
+    writes = wr_count(a);
+    write_unique(PortDma, a, '1, random_line(), res);
+    tb_check(res.done && res.err, "mp_overflow: WriteUnique at minor 127 completed without err");
+    tb_ref_pkg::expect_record(ErrMemWrite, a, keyid, 3'(PortDma));
+    tb_top.quiesce(2000);
+    tb_check(tb_top.u_crypto.encryptions == encryptions && wr_count(a) == writes,
+             "mp_overflow: the refused WriteUnique encrypted or wrote the line");
+
+    tb_info("mp_overflow: reads get poison while the record is valid");
+    reads = rd_count(a);
+    request(1, ReqReadShared, a, res);
+    expect_poison("mp_overflow: read with a valid write record", res);
+    tb_ref_pkg::expect_record(ErrMemWrite, a, keyid, 3'(PortDma));
+    tb_check(rd_count(a) == reads, "mp_overflow: a read with a valid write record read memory");
+    tb_top.check_records();
+    tb_top.clear_record(ErrMemWrite, a);
+    request(1, ReqReadShared, a, res);
+    expect_result("mp_overflow: read after the record was cleared", res, 1, 0, StateE);
+    tb_check(res.data == last.plain, "mp_overflow: read does not return the 127th write");
+
+    tb_info("mp_overflow: a WriteBack at minor 127 completes its handshake and is dropped");
+    store(1, a, res);
+    evict(1, a);
+    tb_ref_pkg::expect_record(ErrMemWrite, a, keyid, 3'd1);
+    tb_top.quiesce(2000);
+    tb_check(tb_top.u_crypto.encryptions == encryptions && wr_count(a) == writes,
+             "mp_overflow: the refused WriteBack encrypted or wrote the line");
+    tb_ref_pkg::rebase(a, last.plain);
+    tb_ref_pkg::versions[a][0].keyid = keyid;
+    tb_ref_pkg::versions[a][0].key_known = 1;
+    request(PortDma, ReqReadOnce, a, res);
+    expect_poison("mp_overflow: ReadOnce with a valid write record", res);
+    tb_ref_pkg::expect_record(ErrMemWrite, a, keyid, 3'd1);
+    tb_top.check_records();
+    tb_top.clear_record(ErrMemWrite, a);
+    tb_ref_pkg::poison_allowed.delete(a);
+    request(2, ReqReadShared, a, res);
+    expect_result("mp_overflow: read after the second record was cleared", res, 1, 0, StateE);
+    tb_check(res.data == last.plain, "mp_overflow: the dropped WriteBack changed the line");
     finish_mp();
   endtask
 

@@ -33,9 +33,20 @@ package tb_pkg;
   localparam logic [ApbAddrW-1:0] RegRegionInit = 12'h058;
   localparam logic [ApbAddrW-1:0] RegMdCmd = 12'h05C;
   localparam logic [ApbAddrW-1:0] RegRegionMode0 = 12'h100;
+  localparam logic [ApbAddrW-1:0] RegRegionInitLo = 12'h110;
+  localparam logic [ApbAddrW-1:0] RegRegionInitHi = 12'h114;
   localparam logic [ApbAddrW-1:0] RegEpoch0 = 12'h200;
+  localparam logic [ApbAddrW-1:0] RegRootLo0 = 12'h300;
   localparam logic [ApbAddrW-1:0] RegErrInfo0 = 12'h400;
   localparam int unsigned ErrRecordStride = 16;
+
+  // STATUS fields
+  localparam int unsigned StatusIdle = 1;
+  localparam int unsigned StatusInitBusy = 3;
+  localparam int unsigned StatusMdCmdBusy = 4;
+
+  // Record class of a refused region initialization
+  localparam logic [3:0] ErrInitRefused = 4'd11;
 
   localparam logic [31:0] IdValue = 32'h4E48_4E01;
   localparam logic [31:0] VersionValue = 32'h0001_0000;
@@ -113,6 +124,7 @@ package tb_pkg;
     port_idx_t   port;
     int unsigned count;
     bit          check_id;
+    bit          count_at_least;
   } tb_record_t;
 
   function automatic tb_result_t empty_result(req_op_e op, line_addr_t addr);

@@ -553,7 +553,17 @@ package tb_ref_pkg;
     r.port = port;
     r.count = 1;
     r.check_id = check_id;
+    r.count_at_least = 0;
     records.push_back(r);
+  endfunction
+
+  // A record whose count may be higher, because requests that meet on one failing
+  // metadata line can each report it
+  function automatic void expect_record_at_least(err_class_e cls, line_addr_t addr, keyid_t keyid,
+                                                 port_idx_t port);
+    expect_record(cls, addr, keyid, port);
+    foreach (records[i])
+    if (records[i].cls == cls && records[i].addr == addr) records[i].count_at_least = 1;
   endfunction
 
   function automatic void clear_record(err_class_e cls, line_addr_t addr);

@@ -1007,6 +1007,7 @@ module tb_top;
     // Update the model, and read the new epoch back
     if (refuse) begin
       tb_ref_pkg::mp_initializing[r] = 0;
+      tb_ref_pkg::expect_record(err_class_e'(ErrInitRefused), {r, 24'h0}, '0, '0);
     end else begin
       tb_ref_pkg::mp_region_done(r, mode);
       if (mode == ModePlain) begin
@@ -1021,11 +1022,29 @@ module tb_top;
         ));
   endtask
 
-  // Write back and drop every metadata line, and wait for the command to finish
+  // Wait until STATUS reads a bit as given
+  task automatic mp_wait_status(input int unsigned field, input bit value, input string what,
+                                input int unsigned limit);
+    logic [31:0] data;
+    longint unsigned t0 = cycle;
+    forever begin
+      u_apb.read(RegStatus, data);
+      if (data[field] == value) return;
+      if (cycle - t0 > limit) begin
+        tb_error($sformatf("%s: STATUS bit %0d not %0d within %0d cycles", what, field, value, limit
+                 ));
+        return;
+      end
+    end
+  endtask
+
+  // Write back and drop every metadata line once the block is idle, and wait for the end
   task automatic mp_md_clean_inv();
     localparam int unsigned PollLimit = 100000;
     logic [31:0] data;
-    longint unsigned t0 = cycle;
+    longint unsigned t0;
+    mp_wait_status(StatusIdle, 1'b1, "clean-and-invalidate", 20000);
+    t0 = cycle;
     u_apb.write(RegMdCmd, 32'h1);
     forever begin
       u_apb.read(RegMdCmd, data);
@@ -1036,7 +1055,111 @@ module tb_top;
         break;
       end
     end
+    u_apb.read(RegStatus, data);
+    tb_check(!data[StatusMdCmdBusy], "STATUS.MD_CMD_BUSY set after the clean-and-invalidate ended");
     tb_debug($sformatf("metadata clean-and-invalidate took %0d cycles", cycle - t0));
+  endtask
+
+  task automatic mp_read_root(input int unsigned n, output node_ctr_t root);
+    logic [31:0] lo;
+    logic [31:0] hi;
+    u_apb.read(RegRootLo0 + ApbAddrW'(8 * n), lo);
+    u_apb.read(RegRootLo0 + ApbAddrW'(8 * n + 4), hi);
+    root = {hi[NodeCtrW-33:0], lo};
+  endtask
+
+  // After a clean-and-invalidate every metadata line on the path of a written page verifies
+  // against its parent counter, and level-7 nodes against the root counters
+  task automatic mp_check_tree();
+    bit pages[page_addr_t];
+    bit seen[md_line_t];
+    node_ctr_t roots[NumRoots];
+    int unsigned n = 0;
+    int unsigned bad = 0;
+    cipher_key_t key = tb_ref_pkg::mp_keys[tb_ref_pkg::tree_keyid];
+    for (int i = 0; i < NumRoots; i++) mp_read_root(i, roots[i]);
+    foreach (tb_ref_pkg::mp_lines[addr]) begin
+      if (tb_ref_pkg::mp_locked[line_region(addr)]) continue;
+      pages[line_page(addr)] = 1;
+    end
+    foreach (pages[page]) begin
+      region_t r = page[PageAddrW-1-:RegionW];
+      epoch_t epoch = tb_ref_pkg::mp_epoch[r];
+      line_data_t leaf = u_mem.md_peek(md_leaf_line(page));
+      line_data_t kid = u_mem.md_peek(md_kid_line(page));
+      line_data_t parent_line;
+      node_ctr_t parent;
+      logic [MinorSumW-1:0] sum = '0;
+      mac_t mac;
+      string why;
+
+      // Leaf counter line against its level-1 counter, MAC in the leaf MAC line
+      parent = u_mem.dram_node_ctr(1, {page, PageLineW'(0)});
+      mac = mac_word(u_mem.md_peek(md_lmac_line(page)), md_word_idx_t'(page[MdWordW-1:0]));
+      n++;
+      if (parent == '0 || mac != cipher_tag(
+              key,
+              md_axi_addr(
+                  tb_ref_pkg::md_base, md_leaf_line(page)
+              ),
+              node_ctr_region(
+                  epoch, parent
+              ),
+              leaf
+          )) begin
+        bad++;
+        tb_error($sformatf(
+                 "tree: leaf counter line of page %h does not verify (parent %0d)", page, parent));
+      end
+
+      // Key ID line against the counters of its leaf
+      for (int i = 0; i < LinesPerPage; i++) sum += MinorSumW'(leaf_minor(leaf, page_line_t'(i)));
+      n++;
+      if (line_mac(
+              kid
+          ) != cipher_tag(
+              key,
+              md_axi_addr(
+                  tb_ref_pkg::md_base, md_kid_line(page)
+              ),
+              kid_ctr(
+                  epoch, {leaf_major(leaf) [KidMajorW-1:0], sum}
+              ),
+              {64'h0, kid[LineW-MacW-1:0]}
+          )) begin
+        bad++;
+        tb_error($sformatf("tree: key ID line of page %h does not verify", page));
+      end
+
+      // Nodes of levels 1 to 7, each once
+      for (int k = 1; k <= TreeLevels; k++) begin
+        md_line_t   line = md_node_line(tree_level_t'(k), page);
+        line_data_t node = u_mem.md_peek(line);
+        cry_ctr_t   ctr;
+        if (seen.exists(line)) continue;
+        seen[line] = 1;
+        if (k < TreeLevels) begin
+          parent = u_mem.dram_node_ctr(k + 1, {page, PageLineW'(0)});
+          ctr = node_ctr_region(epoch, parent);
+        end else begin
+          parent = roots[page[PageAddrW-1-:RootIdxW]];
+          ctr = node_ctr_root(parent);
+        end
+        n++;
+        if (parent == '0 || line_mac(
+                node
+            ) != cipher_tag(
+                key, md_axi_addr(tb_ref_pkg::md_base, line), ctr, {64'h0, node[LineW-MacW-1:0]}
+            )) begin
+          bad++;
+          tb_error($sformatf(
+                   "tree: level-%0d node over page %h does not verify (parent %0d)", k, page, parent
+                   ));
+        end
+      end
+    end
+    check_count++;
+    tb_info($sformatf("tree: %0d metadata lines verified against their parents, %0d fail", n, bad));
   endtask
 
   // Region and key ID locks against the model
@@ -1104,12 +1227,13 @@ module tb_top;
         if (!matched[i] && r.cls == err_class_e'(info[7:4]) && r.addr == addr) begin
           matched[i] = 1;
           found = 1;
-          tb_check(count[15:0] == r.count, $sformatf(
-                   "record %0d (class %0d line %h): count %0d, expected %0d",
+          tb_check(count[15:0] == r.count || (r.count_at_least && count[15:0] > r.count), $sformatf(
+                   "record %0d (class %0d line %h): count %0d, expected %0s%0d",
                    n,
                    info[7:4],
                    addr,
                    count[15:0],
+                   r.count_at_least ? "at least " : "",
                    r.count
                    ));
           if (r.check_id) begin
