@@ -37,6 +37,8 @@ module nhn_ctr_ser
   localparam int unsigned KidCountW = $clog2(NumSerTags + 1);
   localparam int unsigned SrcIdxW = (NumSerSources > 1) ? $clog2(NumSerSources) : 1;
 
+  logic                              enable_q;
+
   // Operations in flight by metadata tag
   ser_tag_mask_t                     busy_q;
   ser_tag_mask_t                     alloc_mask;
@@ -83,6 +85,15 @@ module nhn_ctr_ser
   ctr_rsp_t                          ctr_rsp_q;
   logic                              mac_rsp_valid_q;
   mac_rsp_t                          mac_rsp_q;
+
+  // Take nothing until the cycle after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+    end else begin
+      enable_q <= 1'b1;
+    end
+  end
 
   // Gather the requests of each source
   assign src_valid[SerSrcCtr] = ctr_req_valid_i;
@@ -134,7 +145,7 @@ module nhn_ctr_ser
           value: '0
       };
   assign issue_kid = kid_valid && mdq_push_ready;
-  assign issue_new = !kid_valid && src_any && free_any && mdq_push_ready;
+  assign issue_new = enable_q && !kid_valid && src_any && free_any && mdq_push_ready;
   assign mdq_push = issue_kid || issue_new;
   assign mdq_data = issue_kid ? ser_md_req(kid_op, kid_tag) : ser_md_req(src_op[src_idx], free_tag);
 

@@ -76,6 +76,8 @@ module nhn_mp_data
 
   localparam int unsigned CtrCountW = $clog2(CtrQueueDepth + 1);
 
+  logic                        enable_q;
+
   // Operation table
   op_t       [     NumOps-1:0] op_q;
   op_t       [     NumOps-1:0] op_d;
@@ -184,6 +186,15 @@ module nhn_mp_data
   op_idx_t                     dlv_idx;
   logic                        lbuf_idle;
 
+  // Take nothing of our own until the cycle after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+    end else begin
+      enable_q <= 1'b1;
+    end
+  end
+
   // Classify tracker requests by the region of their line
   assign rd_region  = line_region(req_line(mrd_req_i));
   assign wr_region  = line_region(req_line(mwr_req_i));
@@ -217,8 +228,8 @@ module nhn_mp_data
   assign rd_own = mrd_req_valid_i && !rd_pass;
   assign wr_own = mwr_req_valid_i && !wr_pass;
   assign wr_first = wr_own && (!rd_own || (mwr_req_i.slot < mrd_req_i.slot));
-  assign take_rd = rd_own && !wr_first && free_any && (rd_blocked || ctr_push_ready);
-  assign take_wr = wr_own && wr_first && free_any && (wr_blocked || ctr_push_ready);
+  assign take_rd = enable_q && rd_own && !wr_first && free_any && (rd_blocked || ctr_push_ready);
+  assign take_wr = enable_q && wr_own && wr_first && free_any && (wr_blocked || ctr_push_ready);
   assign take_any = take_rd || take_wr;
   assign take_write = take_wr;
   assign take_req = take_wr ? mwr_req_i : mrd_req_i;
@@ -715,6 +726,9 @@ module nhn_mp_data
   `NHN_ASSERT(mrd_req_data_space, mrd_req_valid_i |-> mrd_req_i.addr[AxiAddrW-1:PhysAddrW] == '0,
               clk_i, rst_ni)
   `NHN_ASSERT(mwr_req_data_space, mwr_req_valid_i |-> mwr_req_i.addr[AxiAddrW-1:PhysAddrW] == '0,
+              clk_i, rst_ni)
+
+  `NHN_ASSERT(nothing_taken_before_enable, !enable_q |-> !mrd_req_ready_o && !mwr_req_ready_o,
               clk_i, rst_ni)
 
   // No slot owned twice, and every answer for an operation that waits for it

@@ -483,6 +483,141 @@ module nhn_mp_data_tb;
   end
 
   // ---------------------------------------------------------------------------
+  // Counter serializer side
+
+  epoch_t      [NumRegions-1:0] epoch;
+  ctr_req_t                     ctr_expect [$];
+  int unsigned                  ctr_reads;
+  int unsigned                  ctr_incrs;
+  int unsigned                  mac_reads;
+  int unsigned                  mac_writes;
+
+  // Check and count what the data path asks of the serializer
+  always @(posedge clk) begin
+    if (rst_n && ctr_req_valid && ctr_req_ready) begin
+      line_addr_t line;
+      line = ctr_req.line;
+      if (region_plain(line_region(line)) || region_blocked(line_region(line)))
+        fail($sformatf("counter request for line %h of a plaintext or blocked region", line));
+      if (ctr_expect.size() == 0) begin
+        fail($sformatf("counter request for line %h that no tracker request asked for", line));
+      end else begin
+        ctr_req_t want;
+        want = ctr_expect.pop_front();
+        if (want.line != line || want.op != ctr_req.op || want.keyid != ctr_req.keyid)
+          fail($sformatf("counter request %p out of order, expected %p", ctr_req, want));
+      end
+      if (ctr_req.op == CtrRead) ctr_reads++;
+      else ctr_incrs++;
+    end
+    if (rst_n && mac_req_valid && mac_req_ready) begin
+      if (region_mode[line_region(mac_req.line)] != ModeIntegrity)
+        fail($sformatf("data MAC request for line %h outside an integrity region", mac_req.line));
+      if (mac_req.op == MacRead) mac_reads++;
+      else mac_writes++;
+    end
+  end
+
+`ifdef MPDATA_REAL_SER
+  // ---------------------------------------------------------------------------
+  // Counter serializer with a metadata model behind it
+
+  logic    md_req_valid;
+  md_req_t md_req;
+  logic    md_req_ready;
+  logic    md_rsp_valid;
+  md_rsp_t md_rsp;
+  logic    ser_idle;
+
+  nhn_ctr_ser u_ser (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .ctr_req_valid_i(ctr_req_valid),
+      .ctr_req_i      (ctr_req),
+      .ctr_req_ready_o(ctr_req_ready),
+      .ctr_rsp_valid_o(ctr_rsp_valid),
+      .ctr_rsp_o      (ctr_rsp),
+      .mac_req_valid_i(mac_req_valid),
+      .mac_req_i      (mac_req),
+      .mac_req_ready_o(mac_req_ready),
+      .mac_rsp_valid_o(mac_rsp_valid),
+      .mac_rsp_o      (mac_rsp),
+      .epoch_i        (epoch),
+      .md_req_valid_o (md_req_valid),
+      .md_req_o       (md_req),
+      .md_req_ready_i (md_req_ready),
+      .md_rsp_valid_i (md_rsp_valid),
+      .md_rsp_i       (md_rsp),
+      .idle_o         (ser_idle)
+  );
+
+  nhn_md_model u_md (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .md_req_valid_i(md_req_valid),
+      .md_req_i      (md_req),
+      .md_req_ready_o(md_req_ready),
+      .md_rsp_valid_o(md_rsp_valid),
+      .md_rsp_o      (md_rsp)
+  );
+
+  // Counter and MAC state lives in the metadata model
+  function automatic major_t major_of(line_addr_t line);
+    md_line_t   leaf_line;
+    line_data_t leaf;
+    leaf_line = md_leaf_line(line_page(line));
+    if (!u_md.lines.exists(leaf_line)) begin
+      leaf = '0;
+      leaf[MajorW-1:0] = {$urandom(), $urandom()};
+      u_md.lines[leaf_line] = leaf;
+    end
+    return leaf_major(u_md.lines[leaf_line]);
+  endfunction
+
+  function automatic minor_t minor_of(line_addr_t line);
+    void'(major_of(line));
+    return leaf_minor(u_md.lines[md_leaf_line(line_page(line))], line_in_page(line));
+  endfunction
+
+  function automatic void set_minor(line_addr_t line, minor_t value);
+    line_data_t leaf;
+    void'(major_of(line));
+    leaf = u_md.lines[md_leaf_line(line_page(line))];
+    leaf[MajorW+MinorW*line_in_page(line)+:MinorW] = value;
+    u_md.lines[md_leaf_line(line_page(line))] = leaf;
+  endfunction
+
+  function automatic mac_t mac_of(line_addr_t line);
+    return mac_word(u_md.get(md_dmac_line(line)), line[MdWordW-1:0]);
+  endfunction
+
+  function automatic void set_mac(line_addr_t line, mac_t value);
+    line_data_t data;
+    data = u_md.get(md_dmac_line(line));
+    data[MacW*line[MdWordW-1:0]+:MacW] = value;
+    u_md.lines[md_dmac_line(line)] = data;
+  endfunction
+
+  // A failure covers the whole leaf or MAC line
+  function automatic void set_ctr_fail(line_addr_t line, bit value);
+    u_md.fail_line[md_leaf_line(line_page(line))] = value;
+  endfunction
+
+  function automatic void set_mac_fail(line_addr_t line, bit value);
+    u_md.fail_line[md_dmac_line(line)] = value;
+  endfunction
+
+  function automatic bit ser_drained();
+    return ser_idle && u_md.jobs.size() == 0;
+  endfunction
+
+  // The writer's key ID is recorded in the page's key ID line
+  function automatic void check_owner(line_addr_t line, keyid_t keyid);
+    if (kid_keyid(u_md.get(md_kid_line(line_page(line))), line_in_page(line)) != keyid)
+      fail($sformatf("key ID line does not name %0d as the writer of %h", keyid, line));
+  endfunction
+`else
+  // ---------------------------------------------------------------------------
   // Counter serializer stand-in: counters and data MACs per line
 
   typedef struct {
@@ -495,23 +630,21 @@ module nhn_mp_data_tb;
     longint unsigned due;
   } mac_job_t;
 
-  minor_t      minor          [line_addr_t];
-  major_t      major          [page_addr_t];
-  epoch_t      epoch          [ NumRegions];
-  keyid_t      owner_kid      [line_addr_t];
-  mac_t        mac_store      [line_addr_t];
-  bit          inject_ctr_fail[line_addr_t];
-  bit          inject_mac_fail[line_addr_t];
-  ctr_job_t    ctr_jobs       [          $];
-  mac_job_t    mac_jobs       [          $];
-  ctr_req_t    ctr_expect     [          $];
-  int unsigned ctr_reads;
-  int unsigned ctr_incrs;
-  int unsigned mac_reads;
-  int unsigned mac_writes;
+  minor_t   minor          [line_addr_t];
+  major_t   major          [page_addr_t];
+  keyid_t   owner_kid      [line_addr_t];
+  mac_t     mac_store      [line_addr_t];
+  bit       inject_ctr_fail[line_addr_t];
+  bit       inject_mac_fail[line_addr_t];
+  ctr_job_t ctr_jobs       [          $];
+  mac_job_t mac_jobs       [          $];
 
   function automatic minor_t minor_of(line_addr_t line);
     return minor.exists(line) ? minor[line] : '0;
+  endfunction
+
+  function automatic void set_minor(line_addr_t line, minor_t value);
+    minor[line] = value;
   endfunction
 
   function automatic major_t major_of(line_addr_t line);
@@ -521,8 +654,29 @@ module nhn_mp_data_tb;
     return major[page];
   endfunction
 
-  function automatic cry_ctr_t ctr_of(line_addr_t line);
-    return data_ctr(epoch[line_region(line)], major_of(line), minor_of(line));
+  function automatic mac_t mac_of(line_addr_t line);
+    return mac_store.exists(line) ? mac_store[line] : 64'h0BAD_0BAD_0BAD_0BAD;
+  endfunction
+
+  function automatic void set_mac(line_addr_t line, mac_t value);
+    mac_store[line] = value;
+  endfunction
+
+  function automatic void set_ctr_fail(line_addr_t line, bit value);
+    inject_ctr_fail[line] = value;
+  endfunction
+
+  function automatic void set_mac_fail(line_addr_t line, bit value);
+    inject_mac_fail[line] = value;
+  endfunction
+
+  function automatic bit ser_drained();
+    return ctr_jobs.size() == 0 && mac_jobs.size() == 0;
+  endfunction
+
+  function automatic void check_owner(line_addr_t line, keyid_t keyid);
+    if (owner_kid[line] != keyid)
+      fail($sformatf("serializer did not get %0d as the writer of %h", keyid, line));
   endfunction
 
   always @(posedge clk) begin
@@ -541,33 +695,19 @@ module nhn_mp_data_tb;
         ctr_job_t   job;
         line_addr_t line;
         line = ctr_req.line;
-        if (region_plain(line_region(line)) || region_blocked(line_region(line)))
-          fail($sformatf("counter request for line %h of a plaintext or blocked region", line));
-        if (ctr_expect.size() == 0) begin
-          fail($sformatf("counter request for line %h that no tracker request asked for", line));
-        end else begin
-          ctr_req_t want;
-          want = ctr_expect.pop_front();
-          if (want.line != line || want.op != ctr_req.op || want.keyid != ctr_req.keyid)
-            fail($sformatf("counter request %p out of order, expected %p", ctr_req, want));
-        end
         job.rsp = '0;
         job.rsp.tag = ctr_req.tag;
         if (inject_ctr_fail.exists(line) && inject_ctr_fail[line]) begin
           job.rsp.fail = 1'b1;
         end else if (ctr_req.op == CtrRead) begin
-          ctr_reads++;
           job.rsp.ctr  = ctr_of(line);
           job.rsp.zero = minor_of(line) == '0;
+        end else if (minor_of(line) == MinorMax) begin
+          job.rsp.overflow = 1'b1;
         end else begin
-          ctr_incrs++;
-          if (minor_of(line) == MinorMax) begin
-            job.rsp.overflow = 1'b1;
-          end else begin
-            minor[line] = minor_of(line) + 1'b1;
-            owner_kid[line] = ctr_req.keyid;
-            job.rsp.ctr = ctr_of(line);
-          end
+          minor[line] = minor_of(line) + 1'b1;
+          owner_kid[line] = ctr_req.keyid;
+          job.rsp.ctr = ctr_of(line);
         end
         job.due = cycle + $urandom_range(ctr_latency_max, ctr_latency_min);
         ctr_jobs.push_back(job);
@@ -594,17 +734,13 @@ module nhn_mp_data_tb;
         mac_job_t   job;
         line_addr_t line;
         line = mac_req.line;
-        if (region_mode[line_region(line)] != ModeIntegrity)
-          fail($sformatf("data MAC request for line %h outside an integrity region", line));
         job.rsp = '0;
         job.rsp.tag = mac_req.tag;
         if (inject_mac_fail.exists(line) && inject_mac_fail[line]) begin
           job.rsp.fail = 1'b1;
         end else if (mac_req.op == MacRead) begin
-          mac_reads++;
-          job.rsp.mac = mac_store.exists(line) ? mac_store[line] : 64'h0BAD_0BAD_0BAD_0BAD;
+          job.rsp.mac = mac_of(line);
         end else begin
-          mac_writes++;
           mac_store[line] = mac_req.mac;
         end
         job.due = cycle + $urandom_range(ctr_latency_max, ctr_latency_min);
@@ -628,6 +764,11 @@ module nhn_mp_data_tb;
       end
     end
   end
+`endif
+
+  function automatic cry_ctr_t ctr_of(line_addr_t line);
+    return data_ctr(epoch[line_region(line)], major_of(line), minor_of(line));
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Crypto engine stand-in behind a client port that is not always granted
@@ -891,7 +1032,10 @@ module nhn_mp_data_tb;
     if (mem_get(line) !== cipher)
       fail($sformatf("line %h in DRAM is not its plaintext under counter %h", line, ctr));
     if (mem_get(line) === ref_read(line)) fail($sformatf("line %h stored in plaintext", line));
-    if (region_mode[region] == ModeIntegrity && mac_store[line] !== data_tag(
+    if (ref_kid.exists(line)) check_owner(line, ref_kid[line]);
+    if (region_mode[region] == ModeIntegrity && mac_of(
+            line
+        ) !== data_tag(
             kid_of(line), addr_of(line), ctr, cipher
         ))
       fail($sformatf("data MAC of line %h does not match its ciphertext", line));
@@ -953,7 +1097,7 @@ module nhn_mp_data_tb;
   // Random traffic from several agents over a set of regions and pages
   task automatic random_traffic(input region_t regions[$], input int unsigned agents,
                                 input int unsigned ops, input int unsigned pages,
-                                input int unsigned write_percent);
+                                input int unsigned write_percent, input int unsigned page_base = 0);
     for (int a = 0; a < agents; a++) begin
       fork
         begin
@@ -961,7 +1105,8 @@ module nhn_mp_data_tb;
             region_t    region;
             line_addr_t line;
             region = regions[$urandom_range(regions.size()-1)];
-            line   = make_line(region, $urandom_range(pages - 1), $urandom_range(LinesPerPage - 1));
+            line = make_line(region, page_base + $urandom_range(pages - 1),
+                             $urandom_range(LinesPerPage - 1));
             if (chance(write_percent)) begin
               write_line(line, keyid_t'($urandom()), random_line());
             end else begin
@@ -981,7 +1126,7 @@ module nhn_mp_data_tb;
     while (quiet < 20) begin
       @(posedge clk);
       if (idle && rd_jobs.size() == 0 && rd_dones.size() == 0 && wr_jobs.size() == 0 &&
-          wr_dones.size() == 0 && !wr_active && ctr_jobs.size() == 0 && mac_jobs.size() == 0 &&
+          wr_dones.size() == 0 && !wr_active && ser_drained() &&
           cry_jobs.size() == 0 && rd_queue.size() == 0 && wr_queue.size() == 0)
         quiet++;
       else quiet = 0;
@@ -1120,7 +1265,7 @@ module nhn_mp_data_tb;
     $display("mac_flip: a flipped data MAC poisons the read and is reported");
     line = make_line(RegIntegrity, 3, 7);
     write_line(line, 6'd11, random_line());
-    mac_store[line][17] = !mac_store[line][17];
+    set_mac(line, mac_of(line) ^ (mac_t'(1) << 17));
     for (int i = 0; i < 2; i++) begin
       read_line(line, res);
       if (!res.done.err || !res.done.mp_fail || res.done.wfail || res.data != '0)
@@ -1229,13 +1374,14 @@ module nhn_mp_data_tb;
     line = make_line(RegIntegrity, 5, 12);
     write_line(line, 6'd3, random_line());
     old = mem_get(line);
-    minor[line] = MinorMax;
+    set_minor(line, MinorMax);
     // Keep DRAM consistent with the raised counter, as the serializer would
     mem[line] = ref_read(line) ^ keystream(kid_of(line), addr_of(line), ctr_of(line));
-    mac_store[line] = data_tag(kid_of(line), addr_of(line), ctr_of(line), mem[line]);
+    set_mac(line, data_tag(kid_of(line), addr_of(line), ctr_of(line), mem[line]));
     old = mem[line];
     write_line(line, 6'd3, random_line());
-    if (mem[line] !== old || minor[line] != MinorMax) fail("refused write changed DRAM or counter");
+    if (mem[line] !== old || minor_of(line) != MinorMax)
+      fail("refused write changed DRAM or counter");
     read_check(line);
     drain();
     if (count_errs(ErrMemWrite, line) != 1 || err_log.size() != 1)
@@ -1281,7 +1427,7 @@ module nhn_mp_data_tb;
     $display("md_fail: counter and MAC failures poison without a report of the data path");
     line = make_line(RegIntegrity, 6, 1);
     write_line(line, 6'd2, random_line());
-    inject_ctr_fail[line] = 1;
+    set_ctr_fail(line, 1);
     read_line(line, res);
     if (!res.done.err || !res.done.mp_fail || res.data != '0) fail("counter failure not poisoned");
     begin
@@ -1293,30 +1439,42 @@ module nhn_mp_data_tb;
       unlock_line(line);
     end
     if (!res.done.err || !res.done.mp_fail) fail("counter failure on a write not refused");
-    inject_ctr_fail[line] = 0;
-    inject_mac_fail[line] = 1;
+    set_ctr_fail(line, 0);
+    set_mac_fail(line, 1);
     read_line(line, res);
     if (!res.done.err || !res.done.mp_fail || res.data != '0) fail("MAC failure not poisoned");
-    inject_mac_fail[line] = 0;
+    set_mac_fail(line, 0);
     read_check(line);
     drain();
     if (err_log.size() != 0) fail("metadata failures reported by the data path");
   endtask
 
-  task automatic test_mixed(input bit stress);
+  task automatic test_mixed();
     region_t regions[$] = '{RegPlain, RegEncrypt, RegIntegrity, RegInit, RegLocked};
-    if (stress) begin
-      p_cry_ready  = 50;
-      cry_jitter   = 6;
-      p_beat_ready = 60;
-      p_buf_ready  = 60;
-      mem_latency  = 30;
-    end
-    $display("mixed: random traffic over every kind of region, %0d agents", stress ? 48 : 24);
-    random_traffic(regions, stress ? 48 : 24, 50, 3, 50);
+    $display("mixed: random traffic over every kind of region, 24 agents");
+    random_traffic(regions, 24, 50, 3, 50);
     drain();
     $display("mixed: %0d reads, %0d writes, up to %0d crypto requests in flight", reads_done,
              writes_done, cry_in_flight_max);
+    foreach (ref_data[l]) check_stored(l);
+  endtask
+
+  // Many crypto results in flight, late by different amounts, while the
+  // trackers and the crypto port push back
+  task automatic test_crypto_order();
+    region_t regions[$] = '{RegEncrypt, RegIntegrity, RegPlain};
+    p_cry_ready  = 90;
+    cry_jitter   = 32;
+    p_beat_ready = 70;
+    p_buf_ready  = 70;
+    mem_latency  = 10;
+    $display("crypto_order: 64 agents, crypto results up to %0d cycles late", cry_jitter);
+    random_traffic(regions, NumTrackers, 40, 4, 40);
+    drain();
+    $display("crypto_order: %0d reads, %0d writes, up to %0d crypto requests in flight",
+             reads_done, writes_done, cry_in_flight_max);
+    if (cry_in_flight_max <= CryptoLatency)
+      fail($sformatf("only %0d crypto requests in flight", cry_in_flight_max));
     foreach (ref_data[l]) check_stored(l);
   endtask
 
@@ -1338,16 +1496,21 @@ module nhn_mp_data_tb;
     cry_jitter = 0;
     ctr_latency_min = 3;
     ctr_latency_max = 3;
+`ifdef MPDATA_REAL_SER
+    u_md.p_ready = 100;
+    u_md.latency_min = 3;
+    u_md.latency_max = 3;
+`endif
     lines = 640;
     // Place encrypted lines in DRAM directly, as a writer would have left them
     for (int i = 0; i < lines; i++) begin
       line_addr_t l;
       l = make_line(RegIntegrity, i / LinesPerPage, i % LinesPerPage);
-      minor[l] = 7'd1;
+      set_minor(l, 7'd1);
       ref_data[l] = random_line();
       ref_kid[l] = keyid_t'(i);
       mem[l] = ref_data[l] ^ keystream(ref_kid[l], addr_of(l), ctr_of(l));
-      mac_store[l] = data_tag(ref_kid[l], addr_of(l), ctr_of(l), mem[l]);
+      set_mac(l, data_tag(ref_kid[l], addr_of(l), ctr_of(l), mem[l]));
       pool.push_back(l);
     end
     start = cycle;
@@ -1363,6 +1526,45 @@ module nhn_mp_data_tb;
              cycle - start, rate);
     if (rate < 0.30) fail($sformatf("encrypted read throughput %0.3f below 0.30", rate));
     drain();
+  endtask
+
+  // Reset in the middle of traffic, checked idle while held, then used at once
+  task automatic test_reset();
+    region_t regions[$] = '{RegPlain, RegEncrypt, RegIntegrity, RegInit};
+    $display("reset: reset in the middle of traffic, then traffic on fresh pages");
+    fork
+      random_traffic(regions, 32, 1000, 3, 50);
+    join_none
+    repeat (1500) @(posedge clk);
+    disable fork;
+    $display("reset: reset with %0d reads and %0d writes done", reads_done, writes_done);
+    rst_n = 1'b0;
+    repeat (6) begin
+      @(negedge clk);
+      if (mrd_req_ready || mwr_req_ready || mrd_beat_valid || mrd_done_valid || mwr_done_valid ||
+          buf_rd_valid || mem_rd_req_valid || mem_wr_req_valid || ctr_req_valid ||
+          mac_req_valid || cry_valid || err_valid || region_busy != '0 || !idle)
+        fail("unit not idle in reset");
+    end
+    // Forget the operations that reset cut off. Their lines are not used again.
+    for (int t = 0; t < NumTrackers; t++) begin
+      slot_taken[t] = 0;
+      slots[t].busy = 0;
+    end
+    rd_queue.delete();
+    wr_queue.delete();
+    ctr_expect.delete();
+    line_busy.delete();
+    @(posedge clk);
+    rst_n = 1'b1;
+    fork
+      write_line(make_line(RegIntegrity, 10, 0), 6'd9, random_line());
+      read_check(make_line(RegPlain, 10, 1));
+      read_check(make_line(RegEncrypt, 10, 2));
+    join
+    random_traffic(regions, 32, 30, 3, 50, 10);
+    drain();
+    $display("reset: %0d reads and %0d writes in all", reads_done, writes_done);
   endtask
 
   // Watchdog
@@ -1398,9 +1600,10 @@ module nhn_mp_data_tb;
       "overflow": test_overflow();
       "page_writes": test_page_writes();
       "md_fail": test_md_fail();
-      "mixed": test_mixed(0);
-      "crypto_order": test_mixed(1);
+      "mixed": test_mixed();
+      "crypto_order": test_crypto_order();
       "throughput": test_throughput();
+      "reset": test_reset();
       default: fail({"unknown test ", test_name});
     endcase
     if (errors == 0) $display("TEST PASSED");
