@@ -6,7 +6,7 @@ package nhn_mp_data_pkg;
   import nhn_mp_pkg::*;
 
   // Operation table
-  localparam int unsigned NumOps = 40;
+  localparam int unsigned NumOps = 64;
   localparam int unsigned OpIdxW = $clog2(NumOps);
 
   // Counter requests queued toward the serializer
