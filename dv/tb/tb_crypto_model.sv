@@ -116,6 +116,8 @@ module tb_crypto_model
         requests++;
         op_count[req_i.op]++;
         if (Audit && req_i.op == CryEncrypt) audit_encryption(req_i, j.rsp);
+        if (Audit && req_i.op == CryMac)
+          tb_ref_pkg::log_mac(req_i.keyid, req_i.addr, req_i.counter, req_i.data, j.rsp.mac);
       end
       if (jobs.size() != 0 && jobs[0].due == cycle) begin
         rsp_valid_o <= 1'b1;

@@ -1116,6 +1116,23 @@ module tb_mp_tests;
              ));
     request(1, ReqReadShared, page_line(RegionInt, 9, 0), res);
     expect_result("mp_keyid_line: read under the new writer's key ID", res, 1, 0, StateE);
+    evict(1, page_line(RegionInt, 9, 0));
+
+    tb_info("mp_keyid_line: a changed key ID line is found at the next write to its page");
+    tb_top.quiesce(2000);
+    tb_top.mp_md_clean_inv();
+    tb_top.u_mem.md_flip(tb_top.u_mem.kid_line_of(page_line(RegionEnc, 9, 0)), 6 * 3 + 1);
+    request(2, ReqReadShared, page_line(RegionEnc, 9, 5), res);
+    expect_result("mp_keyid_line: a read of the page needs no key ID line", res, 1, 0, StateE);
+    evict(2, page_line(RegionEnc, 9, 5));
+    tb_ref_pkg::poison_allowed[page_line(RegionEnc, 9, 7)] = 1;
+    write_unique(PortDebug, page_line(RegionEnc, 9, 7), '1, random_line(), res);
+    tb_check(res.done && res.err, "mp_keyid_line: write with a changed key ID line did not fail");
+    tb_ref_pkg::expect_record_at_least(ErrTreeMac, page_line(RegionEnc, 9, 0), '0, '0);
+    tb_ref_pkg::mp_locked[RegionEnc] = 1;
+    tb_top.quiesce(2000);
+    tb_top.check_records();
+    tb_top.mp_check_locks();
     finish_mp();
   endtask
 

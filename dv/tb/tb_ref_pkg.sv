@@ -85,6 +85,18 @@ package tb_ref_pkg;
   enc_rec_t enc_log[axi_addr_t][$];
   int unsigned md_writes_seen;
   int unsigned enc_writes_seen;
+
+  // MAC-only operations by address, and the counters under which each leaf counter line and
+  // node has been written to DRAM since the last reset
+  typedef struct {
+    keyid_t     keyid;
+    cry_ctr_t   ctr;
+    line_data_t data;
+    mac_t       mac;
+  } mac_rec_t;
+
+  mac_rec_t mac_log[axi_addr_t][$];
+  bit md_written[axi_addr_t][cry_ctr_t];
   int unsigned cross_reads_checked;
 
   function automatic bit mp_encrypted(line_addr_t addr);
@@ -228,6 +240,55 @@ package tb_ref_pkg;
     if (mp_other_owner(agent, addr, k)) return "line cached under another key ID";
     if (mp_integrity(addr) && mp_cross(addr, k)) return "data MAC of another key ID";
     return "";
+  endfunction
+
+  function automatic void log_mac(keyid_t keyid, axi_addr_t addr, cry_ctr_t ctr, line_data_t data,
+                                  mac_t mac);
+    mac_rec_t m;
+    m.keyid = keyid;
+    m.ctr   = ctr;
+    m.data  = data;
+    m.mac   = mac;
+    mac_log[addr].push_back(m);
+    if (mac_log[addr].size() > EncLogDepth) void'(mac_log[addr].pop_front());
+  endfunction
+
+  // A leaf counter line, key ID line or node reaches DRAM: it was MACed under TREE_KEYID, and a
+  // leaf counter line or node never twice under one counter
+  function automatic void md_write(axi_addr_t a, line_data_t data);
+    longint unsigned line = (longint'(a) - longint'(md_base)) >> LineOffsetW;
+    bit is_leaf = line >= longint'(MdLeafBase) && line < longint'(MdLmacBase);
+    bit is_kid = line >= longint'(MdKidBase) && line < longint'(MdNodeBase[1]);
+    bit is_node = line >= longint'(MdNodeBase[1]) && line < longint'(MdEnd);
+    string kind = is_leaf ? "leaf counter line" : (is_kid ? "key ID line" : "node");
+    line_data_t body = data;
+    mac_rec_t m;
+    bit found = 0;
+    md_writes_seen++;
+    if (!(is_leaf || is_kid || is_node)) return;
+    if (!is_leaf) body[LineW-1-:MacW] = '0;
+    if (mac_log.exists(a)) begin
+      for (int i = mac_log[a].size() - 1; i >= 0; i--) begin
+        if (mac_log[a][i].data == body && (is_leaf || mac_log[a][i].mac == line_mac(data))) begin
+          m = mac_log[a][i];
+          found = 1;
+          break;
+        end
+      end
+    end
+    if (!found) begin
+      tb_error($sformatf("%s %h written to DRAM without a MAC operation over its contents", kind, a
+               ));
+      return;
+    end
+    tb_check(m.keyid == tree_keyid, $sformatf(
+             "%s %h MACed under key ID %0d, TREE_KEYID is %0d", kind, a, m.keyid, tree_keyid));
+    if (is_kid) return;
+    if (md_written.exists(a) && md_written[a].exists(m.ctr))
+      tb_error($sformatf("%s %h written to DRAM twice with a MAC under counter %h", kind, a, m.ctr
+               ));
+    else check_count++;
+    md_written[a][m.ctr] = 1;
   endfunction
 
   // Engine model: remember recent encryptions of each address
@@ -514,7 +575,7 @@ package tb_ref_pkg;
     longint unsigned md_hi = md_lo + (longint'(MdEnd) << LineOffsetW);
     line_addr_t addr;
     if (longint'(a) >= md_lo && longint'(a) < md_hi) begin
-      md_writes_seen++;
+      md_write(a, data);
       return;
     end
     if (a[AxiAddrW-1:PhysAddrW] != '0) begin
@@ -612,6 +673,7 @@ package tb_ref_pkg;
       mp_epoch[r] = '0;
     end
     mp_lines.delete();
+    md_written.delete();
     mp_crypto_expected = 0;
     md_base = MdBaseReset;
     tree_keyid = '0;

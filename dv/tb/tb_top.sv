@@ -1003,6 +1003,11 @@ module tb_top;
     end
     cycles = int'(cycle - t0);
     tb_debug($sformatf("region %0d initialization took %0d cycles", r, cycles));
+    u_apb.read(RegStatus, data);
+    tb_check(!data[StatusInitBusy], $sformatf(
+             "STATUS.INIT_BUSY set after the initialization of region %0d ended", r));
+    u_apb.read((r < 32) ? RegRegionInitLo : RegRegionInitHi, data);
+    tb_check(!data[r%32], $sformatf("region %0d still shows initializing after its end", r));
 
     // Update the model, and read the new epoch back
     if (refuse) begin
