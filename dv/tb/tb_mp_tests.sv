@@ -996,7 +996,71 @@ module tb_mp_tests;
     request(PortDma, ReqReadOnce, c, res);
     expect_result("mp_init_victim_drop: read of the shared line", res, 1, 0, StateI);
     tb_check(res.data == '0, "mp_init_victim_drop: shared line does not read as zeros");
+    tb_top.flush_all();
+    victim_during_init();
     finish_mp();
+  endtask
+
+  // Sixteen dirty lines of the region fill one filter set. While the region initializes,
+  // misses of another region in that set take them as victims, and the cores give them up
+  // with WriteBacks; every copy of their data must be dropped.
+  task automatic victim_during_init();
+    sf_set_t set = sf_set_t'($urandom());
+    line_addr_t dirty[$];
+    line_addr_t other[$];
+    int unsigned writes[$];
+    int unsigned cycles;
+    for (int c = 0; c < NumCores; c++) begin
+      for (int j = 0; j < 4; j++) begin
+        dirty.push_back({RegionInt, 24'({sf_tag_t'(64 + c + 8 * j), set})});
+        other.push_back({RegionEnc, 24'({sf_tag_t'(128 + c + 8 * j), set})});
+      end
+    end
+    tb_info("mp_init_victim_drop: 16 dirty lines of the region fill one filter set");
+    foreach (dirty[i]) write_line(i / 4, dirty[i]);
+    tb_top.quiesce(2000);
+    foreach (dirty[i]) begin
+      tb_result_t res;
+      store(i / 4, dirty[i], res);
+      writes.push_back(wr_count(dirty[i]));
+    end
+    tb_top.quiesce(2000);
+    tb_info("mp_init_victim_drop: initialize while misses of another region need victims");
+    fork
+      tb_top.mp_region_init(RegionInt, ModeIntegrity, cycles);
+      begin
+        // Start the misses after the region is surely initializing
+        tb_top.wait_cycles(40);
+        fork
+          for (int j = 0; j < 4; j++) begin
+            tb_result_t res;
+            load(0, other[j], res);
+          end
+          for (int j = 4; j < 8; j++) begin
+            tb_result_t res;
+            load(1, other[j], res);
+          end
+          for (int j = 8; j < 12; j++) begin
+            tb_result_t res;
+            load(2, other[j], res);
+          end
+          for (int j = 12; j < 16; j++) begin
+            tb_result_t res;
+            load(3, other[j], res);
+          end
+        join
+      end
+    join
+    tb_top.quiesce(5000);
+    tb_info($sformatf("mp_init_victim_drop: initialization took %0d cycles", cycles));
+    foreach (dirty[i]) begin
+      for (int k = 0; k < NumCores; k++) begin
+        expect_state("mp_init_victim_drop: purged line", k, dirty[i], StateI);
+      end
+      tb_check(wr_count(dirty[i]) == writes[i], $sformatf(
+               "mp_init_victim_drop: dirty data of %h written during the initialization", dirty[i]
+               ));
+    end
   endtask
 
   // Random traffic over the encrypted regions, for the reset test
