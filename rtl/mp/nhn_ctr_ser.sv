@@ -34,7 +34,6 @@ module nhn_ctr_ser
   import nhn_mp_data_pkg::*;
 
   localparam int unsigned MdCountW = $clog2(MdQueueDepth + 1);
-  localparam int unsigned KidCountW = $clog2(NumSerTags + 1);
   localparam int unsigned SrcIdxW = (NumSerSources > 1) ? $clog2(NumSerSources) : 1;
 
   logic                              enable_q;
@@ -46,23 +45,27 @@ module nhn_ctr_ser
   ser_kind_e                         kind_q          [NumSerTags];
   mp_tag_t                           up_tag_q        [NumSerTags];
   line_addr_t                        line_q          [NumSerTags];
-  keyid_t                            keyid_q         [NumSerTags];
   logic                              free_any;
   md_tag_t                           free_tag;
 
   // Requesters
   logic          [NumSerSources-1:0] src_valid;
   ser_op_t       [NumSerSources-1:0] src_op;
-  logic          [NumSerSources-1:0] src_gnt;
   logic          [      SrcIdxW-1:0] src_idx;
   logic                              src_any;
 
-  // Key ID updates that follow an increment, in the order of the increments
-  logic                              kid_push;
-  logic                              kid_push_ready;
-  logic                              kid_valid;
-  md_tag_t                           kid_tag;
-  logic          [    KidCountW-1:0] kid_count;
+  // The arbiter's index is used, its one-hot grant is not
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [NumSerSources-1:0] src_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Request picked this cycle. An increment sends its key ID update first and
+  // then holds the arbiter until the increment itself has gone.
+  logic                              kid_sent_q;
+  logic          [      SrcIdxW-1:0] pick_src;
+  logic                              pick_valid;
+  ser_op_t                           pick_op;
+  logic                              need_kid;
   ser_op_t                           kid_op;
 
   // Metadata requests
@@ -79,7 +82,6 @@ module nhn_ctr_ser
   line_addr_t                        rsp_line;
   logic                              rsp_ctr;
   logic                              rsp_mac;
-  logic                              rsp_incr_ok;
   minor_t                            rsp_minor;
   logic                              ctr_rsp_valid_q;
   ctr_rsp_t                          ctr_rsp_q;
@@ -119,7 +121,7 @@ module nhn_ctr_ser
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (src_valid),
-      .advance_i(issue_new),
+      .advance_i(issue_new && (pick_src == src_idx)),
       .gnt_o    (src_gnt),
       .gnt_idx_o(src_idx),
       .valid_o  (src_any)
@@ -135,22 +137,28 @@ module nhn_ctr_ser
 
   assign free_any = busy_q != '1;
 
-  // Issue a key ID update first, then a new request. Each goes out with its
-  // own tag, and requests of one source keep their order.
+  // Send the key ID update of an increment ahead of the increment. The key ID
+  // line is checked against its leaf's version, so it must be read before the
+  // increment raises that version. Each goes out with its own tag, and
+  // requests of one source keep their order.
+  assign pick_src = kid_sent_q ? SrcIdxW'(SerSrcCtr) : src_idx;
+  assign pick_valid = kid_sent_q ? ctr_req_valid_i : src_any;
+  assign pick_op = src_op[pick_src];
+  assign need_kid = pick_valid && (pick_op.kind == SerCtrIncr) && !kid_sent_q;
   assign kid_op = '{
           kind: SerSetKeyId,
-          up_tag: up_tag_q[kid_tag],
-          line: line_q[kid_tag],
-          keyid: keyid_q[kid_tag],
+          up_tag: pick_op.up_tag,
+          line: pick_op.line,
+          keyid: pick_op.keyid,
           value: '0
       };
-  assign issue_kid = kid_valid && mdq_push_ready;
-  assign issue_new = enable_q && !kid_valid && src_any && free_any && mdq_push_ready;
+  assign issue_kid = enable_q && need_kid && free_any && mdq_push_ready;
+  assign issue_new = enable_q && pick_valid && !need_kid && free_any && mdq_push_ready;
   assign mdq_push = issue_kid || issue_new;
-  assign mdq_data = issue_kid ? ser_md_req(kid_op, kid_tag) : ser_md_req(src_op[src_idx], free_tag);
+  assign mdq_data = issue_kid ? ser_md_req(kid_op, free_tag) : ser_md_req(pick_op, free_tag);
 
-  assign ctr_req_ready_o = issue_new && src_gnt[SerSrcCtr];
-  assign mac_req_ready_o = issue_new && src_gnt[SerSrcMac];
+  assign ctr_req_ready_o = issue_new && (pick_src == SrcIdxW'(SerSrcCtr));
+  assign mac_req_ready_o = issue_new && (pick_src == SrcIdxW'(SerSrcMac));
 
   nhn_fifo #(
       .Width($bits(md_req_t)),
@@ -173,54 +181,36 @@ module nhn_ctr_ser
   assign rsp_line = line_q[rsp_tag];
   assign rsp_ctr = md_rsp_valid_i && (rsp_kind == SerCtrRead || rsp_kind == SerCtrIncr);
   assign rsp_mac = md_rsp_valid_i && (rsp_kind == SerMacRead || rsp_kind == SerMacWrite);
-  assign rsp_incr_ok = md_rsp_valid_i && (rsp_kind == SerCtrIncr) && !md_rsp_i.fail &&
-      !md_rsp_i.overflow;
   assign rsp_minor = leaf_minor(md_rsp_i.data, line_in_page(rsp_line));
 
-  // A successful increment keeps its tag for the key ID update
-  assign kid_push = rsp_incr_ok;
-
-  nhn_fifo #(
-      .Width(MdTagW),
-      .Depth(NumSerTags)
-  ) u_kid_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(kid_push),
-      .push_data_i (rsp_tag),
-      .push_ready_o(kid_push_ready),
-      .pop_valid_o (kid_valid),
-      .pop_data_o  (kid_tag),
-      .pop_ready_i (issue_kid),
-      .count_o     (kid_count)
-  );
-
   // Allocate and free tags
-  assign alloc_mask = issue_new ? ser_tag_mask_t'(1) << free_tag : '0;
-  assign free_mask  = (md_rsp_valid_i && !rsp_incr_ok) ? ser_tag_mask_t'(1) << rsp_tag : '0;
+  assign alloc_mask = mdq_push ? ser_tag_mask_t'(1) << free_tag : '0;
+  assign free_mask = md_rsp_valid_i ? ser_tag_mask_t'(1) << rsp_tag : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q <= '0;
+      busy_q     <= '0;
+      kid_sent_q <= 1'b0;
       for (int t = 0; t < NumSerTags; t++) begin
         kind_q[t] <= SerCtrRead;
       end
     end else begin
       busy_q <= (busy_q | alloc_mask) & ~free_mask;
-      if (issue_new) begin
-        kind_q[free_tag] <= src_op[src_idx].kind;
+      if (issue_kid) begin
+        kid_sent_q <= 1'b1;
+      end else if (issue_new) begin
+        kid_sent_q <= 1'b0;
       end
-      if (rsp_incr_ok) begin
-        kind_q[rsp_tag] <= SerSetKeyId;
+      if (mdq_push) begin
+        kind_q[free_tag] <= issue_kid ? SerSetKeyId : pick_op.kind;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue_new) begin
-      up_tag_q[free_tag] <= src_op[src_idx].up_tag;
-      line_q[free_tag]   <= src_op[src_idx].line;
-      keyid_q[free_tag]  <= src_op[src_idx].keyid;
+    if (mdq_push) begin
+      up_tag_q[free_tag] <= pick_op.up_tag;
+      line_q[free_tag]   <= pick_op.line;
     end
   end
 
@@ -258,7 +248,7 @@ module nhn_ctr_ser
   assign mac_rsp_valid_o = mac_rsp_valid_q;
   assign mac_rsp_o = mac_rsp_q;
 
-  assign idle_o = (busy_q == '0) && (mdq_count == '0) && (kid_count == '0) && !ctr_rsp_valid_q &&
+  assign idle_o = (busy_q == '0) && (mdq_count == '0) && !kid_sent_q && !ctr_rsp_valid_q &&
       !mac_rsp_valid_q;
 
   // Handshakes
@@ -271,9 +261,8 @@ module nhn_ctr_ser
   // Tags
   `NHN_ASSERT_INIT(tags_fit, NumSerTags == (1 << MdTagW))
   `NHN_ASSERT(rsp_for_busy_tag, md_rsp_valid_i |-> busy_q[rsp_tag], clk_i, rst_ni)
-  `NHN_ASSERT(kid_queue_room, kid_push |-> kid_push_ready, clk_i, rst_ni)
-  `NHN_ASSERT(kid_tag_busy, kid_valid |-> busy_q[kid_tag] && kind_q[kid_tag] == SerSetKeyId, clk_i,
-              rst_ni)
+  `NHN_ASSERT(kid_before_increment, kid_sent_q |-> ctr_req_valid_i && ctr_req_i.op == CtrIncr,
+              clk_i, rst_ni)
   `NHN_ASSERT(overflow_only_on_increment,
               md_rsp_valid_i && md_rsp_i.overflow |-> rsp_kind == SerCtrIncr, clk_i, rst_ni)
   `NHN_ASSERT(new_tag_free, issue_new |-> !busy_q[free_tag], clk_i, rst_ni)

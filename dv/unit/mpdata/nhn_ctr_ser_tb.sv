@@ -143,6 +143,8 @@ module nhn_ctr_ser_tb;
     rsp = '0;
     rsp.tag = req.tag;
     void'(major_of(req.line));
+    // The key ID update goes ahead of every increment, whatever its outcome
+    if (req.op == CtrIncr) ref_kid[req.line] = req.keyid;
     if (page_fails(req.line)) begin
       rsp.fail = 1'b1;
       rsp.ctr  = 'x;
@@ -154,7 +156,6 @@ module nhn_ctr_ser_tb;
       rsp.ctr      = 'x;
     end else begin
       ref_minor[req.line] = minor_of(req.line) + 1'b1;
-      ref_kid[req.line] = req.keyid;
       rsp.ctr = data_ctr(epoch[line_region(req.line)], major_of(req.line), minor_of(req.line));
     end
     return rsp;
@@ -304,7 +305,7 @@ module nhn_ctr_ser_tb;
       if (mac_word(u_md.get(md_dmac_line(l)), l[MdWordW-1:0]) != ref_mac[l])
         fail($sformatf("data MAC of line %h differs", l));
     end
-    if (u_md.op_count[MdOpSetKeyId] != u_md.op_count[MdOpIncrMinor] - overflows - failed_incrs)
+    if (u_md.op_count[MdOpSetKeyId] != u_md.op_count[MdOpIncrMinor])
       fail($sformatf(
            "%0d key ID updates for %0d increments, %0d overflows, %0d failures",
            u_md.op_count[MdOpSetKeyId],
@@ -375,7 +376,7 @@ module nhn_ctr_ser_tb;
   endtask
 
   task automatic test_fail();
-    $display("fail: a failing leaf fails its counters and takes no key ID update");
+    $display("fail: a failing leaf fails its counters, and each increment still sends its key ID update");
     fail_page[line_page(make_line(Region, 6, 0))] = 1;
     void'(major_of(make_line(Region, 6, 0)));
     u_md.fail_line[md_leaf_line(line_page(make_line(Region, 6, 0)))] = 1;
