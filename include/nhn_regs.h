@@ -23,14 +23,27 @@
 #define NHN_REGION_LOCK_HI_OFFSET     0x04Cu
 #define NHN_KEYID_POLICY_LO_OFFSET    0x050u
 #define NHN_KEYID_POLICY_HI_OFFSET    0x054u
+#define NHN_REGION_INIT_OFFSET        0x058u
+#define NHN_MD_CMD_OFFSET             0x05Cu
+#define NHN_REGION_INIT_LO_OFFSET     0x110u
+#define NHN_REGION_INIT_HI_OFFSET     0x114u
 
-/* Region mode words, w = 0 to 3, region 16w + i at bits [2i+1:2i] */
+/* Region mode words, read-only, w = 0 to 3, region 16w + i at bits [2i+1:2i] */
 #define NHN_REGION_MODE_COUNT         4u
 #define NHN_REGION_MODE_OFFSET(w)     (0x100u + 4u * (unsigned)(w))
 #define NHN_REGION_MODE_SHIFT(i)      (2u * (unsigned)(i))
 #define NHN_REGION_MODE_MASK(i)       (0x3u << NHN_REGION_MODE_SHIFT(i))
 #define NHN_REGION_MODE_WORD(region)  ((unsigned)(region) / 16u)
 #define NHN_REGION_MODE_FIELD(region) ((unsigned)(region) % 16u)
+
+/* Region epochs, r = 0 to 63 */
+#define NHN_EPOCH_COUNT               64u
+#define NHN_EPOCH_OFFSET(r)           (0x200u + 4u * (unsigned)(r))
+
+/* Root counters, n = 0 to 7: bits 31 to 0 in ROOT_LO, bits 55 to 32 in ROOT_HI */
+#define NHN_ROOT_COUNT                8u
+#define NHN_ROOT_LO_OFFSET(n)         (0x300u + 8u * (unsigned)(n))
+#define NHN_ROOT_HI_OFFSET(n)         (0x304u + 8u * (unsigned)(n))
 
 /* Error records, n = 0 to 15 */
 #define NHN_ERR_RECORD_COUNT          16u
@@ -57,6 +70,10 @@
 #define NHN_REGION_LOCK_RESET         0x00000000u
 #define NHN_KEYID_POLICY_RESET        0x00000000u
 #define NHN_REGION_MODE_RESET         0x00000000u
+#define NHN_REGION_INIT_RESET         0x00000000u
+#define NHN_MD_CMD_RESET              0x00000000u
+#define NHN_EPOCH_RESET               0x00000000u
+#define NHN_ROOT_RESET                0x00000000u
 #define NHN_ERR_INFO_RESET            0x00000000u
 #define NHN_ERR_ADDR_LO_RESET         0x00000000u
 #define NHN_ERR_ADDR_HI_RESET         0x00000000u
@@ -75,10 +92,33 @@
 #define NHN_STATUS_IDLE_MASK          0x00000002u
 #define NHN_STATUS_IRQ_SHIFT          2u
 #define NHN_STATUS_IRQ_MASK           0x00000004u
+#define NHN_STATUS_INIT_BUSY_SHIFT    3u
+#define NHN_STATUS_INIT_BUSY_MASK     0x00000008u
+#define NHN_STATUS_MD_CMD_BUSY_SHIFT  4u
+#define NHN_STATUS_MD_CMD_BUSY_MASK   0x00000010u
 
 /* CTRL */
 #define NHN_CTRL_SCRUB_EN_SHIFT       0u
 #define NHN_CTRL_SCRUB_EN_MASK        0x00000001u
+
+/* REGION_INIT: writing 1 to START initializes REGION in MODE unless an
+   initialization is running; START reads 1 while one runs */
+#define NHN_REGION_INIT_REGION_SHIFT  0u
+#define NHN_REGION_INIT_REGION_MASK   0x0000003Fu
+#define NHN_REGION_INIT_MODE_SHIFT    8u
+#define NHN_REGION_INIT_MODE_MASK     0x00000300u
+#define NHN_REGION_INIT_START_SHIFT   31u
+#define NHN_REGION_INIT_START_MASK    0x80000000u
+
+/* MD_CMD: writing 1 to CLEAN_INV writes back and invalidates the metadata
+   cache unless that is running; CLEAN_INV reads 1 while it runs */
+#define NHN_MD_CMD_CLEAN_INV_SHIFT    0u
+#define NHN_MD_CMD_CLEAN_INV_MASK     0x00000001u
+
+/* EPOCH_r and ROOT_HI_n fields */
+#define NHN_EPOCH_MASK                0x0000FFFFu
+#define NHN_ROOT_LO_MASK              0xFFFFFFFFu
+#define NHN_ROOT_HI_MASK              0x00FFFFFFu
 
 /* SNP_TIMEOUT, cycles, 0 disables the timeout */
 #define NHN_SNP_TIMEOUT_SHIFT         0u
@@ -148,5 +188,6 @@
 #define NHN_ERR_MEM_WRITE             8u
 #define NHN_ERR_SNP_TIMEOUT           9u
 #define NHN_ERR_PROTOCOL              10u
+#define NHN_ERR_INIT_REFUSED          11u
 
 #endif /* NHN_REGS_H */

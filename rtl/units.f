@@ -24,6 +24,10 @@ txn/nhn_txn.sv
 mem/nhn_mem_rd.sv
 mem/nhn_mem_wr.sv
 mem/nhn_mem_port.sv
+-F cry/cry.f
+-F region/region.f
+-F md/md.f
+-F mp/mp.f
 err/nhn_err_unit.sv
 regs/nhn_regs.sv
 top/nhn_top.sv

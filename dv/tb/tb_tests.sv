@@ -1683,10 +1683,10 @@ module tb_tests;
         12'h024,
         12'h038,
         12'h03C,
-        12'h058,
+        12'h060,
         12'h0FC,
-        12'h110,
-        12'h200,
+        12'h118,
+        12'h340,
         12'h3FC,
         12'h500,
         12'hFFC
@@ -1709,6 +1709,14 @@ module tb_tests;
     regs.push_back('{RegKeyidPolicyHi, "KEYID_POLICY_HI", 32'h0, 32'hFFFF_FFFF});
     for (int w = 0; w < 4; w++)
       regs.push_back('{RegRegionMode0 + 4 * w, $sformatf("REGION_MODE_%0d", w), 32'h0, 32'h0});
+    regs.push_back('{12'h110, "REGION_INIT_LO", 32'h0, 32'h0});
+    regs.push_back('{12'h114, "REGION_INIT_HI", 32'h0, 32'h0});
+    for (int r = 0; r < NumRegions; r++)
+      regs.push_back('{12'h200 + 4 * r, $sformatf("EPOCH_%0d", r), 32'h0, 32'h0});
+    for (int n = 0; n < 8; n++) begin
+      regs.push_back('{12'h300 + 8 * n, $sformatf("ROOT_LO_%0d", n), 32'h0, 32'h0});
+      regs.push_back('{12'h304 + 8 * n, $sformatf("ROOT_HI_%0d", n), 32'h0, 32'h0});
+    end
     for (int n = 0; n < NumErrRecords; n++) begin
       for (int k = 0; k < 4; k++)
       regs.push_back('{RegErrInfo0 + ErrRecordStride * n + 4 * k, $sformatf("ERR_%0d_%0d", n, k),
@@ -1718,6 +1726,8 @@ module tb_tests;
     tb_info("reg_reset: reset values");
     foreach (regs[i]) tb_top.u_apb.expect_reg(regs[i].addr, regs[i].reset, '1, regs[i].name);
     tb_top.u_apb.expect_reg(RegStatus, 32'h3, '1, "STATUS after the clear, idle");
+    tb_top.u_apb.expect_reg(12'h058, 32'h0, '1, "REGION_INIT");
+    tb_top.u_apb.expect_reg(12'h05C, 32'h0, '1, "MD_CMD");
     tb_top.u_apb.expect_reg(RegErrOverflow, 32'h0, '1, "ERR_OVERFLOW");
     tb_top.u_apb.expect_reg(RegCeCount, 32'h0, '1, "CE_COUNT");
     tb_check(tb_top.u_apb.last_wait_states == 0, "reg_reset: APB wait states after the clear");
@@ -1733,16 +1743,13 @@ module tb_tests;
       tb_top.u_apb.write(regs[i].addr, regs[i].reset);
     end
 
-    tb_info("reg_reset: region modes, where 3 keeps the old value");
+    tb_info("reg_reset: region modes are read-only and change only by initialization");
     for (int w = 0; w < 4; w++) begin
       logic [31:0] modes = '0;
       for (int i = 0; i < 16; i++) modes[2*i+:2] = 2'($urandom_range(0, 2));
       tb_top.u_apb.write(RegRegionMode0 + 4 * w, modes);
-      tb_top.u_apb.expect_reg(RegRegionMode0 + 4 * w, modes, '1, $sformatf("REGION_MODE_%0d", w));
-      tb_top.u_apb.write(RegRegionMode0 + 4 * w, 32'hFFFF_FFFF);
-      tb_top.u_apb.expect_reg(RegRegionMode0 + 4 * w, modes, '1, $sformatf(
-                              "REGION_MODE_%0d after writing 3", w));
-      tb_top.u_apb.write(RegRegionMode0 + 4 * w, 32'h0);
+      tb_top.u_apb.expect_reg(RegRegionMode0 + 4 * w, 32'h0, '1, $sformatf(
+                              "REGION_MODE_%0d after a write", w));
     end
 
     tb_info("reg_reset: unlisted addresses answer PSLVERR");

@@ -25,6 +25,7 @@ module nhn_err_unit
     input  logic        [    NumKeyIds-1:0] keyid_policy_i,
     input  logic        [    NumKeyIds-1:0] keyid_unlock_i,
     output logic        [    NumKeyIds-1:0] keyid_locked_o,
+    input  logic        [   NumRegions-1:0] region_lock_i,
     input  logic        [   NumRegions-1:0] region_unlock_i,
     output logic        [   NumRegions-1:0] region_locked_o,
     // Write-failure match
@@ -233,10 +234,11 @@ module nhn_err_unit
   assign irq_o = irq_q;
 
   // Lock on arrival, ahead of the queues, so a report lost to a full queue
-  // still locks. A lock and an unlock in one cycle leave the lock set.
+  // still locks. A lock and an unlock in one cycle leave the lock set. Lost
+  // root counters and epochs lock their regions through region_lock_i.
   always_comb begin
     keyid_lock_set  = '0;
-    region_lock_set = '0;
+    region_lock_set = region_lock_i;
     for (int s = 0; s < NumErrSources; s++) begin
       if (err_valid_i[s] && (err_i[s].cls == ErrDataMac) && keyid_policy_i[err_i[s].keyid]) begin
         keyid_lock_set[err_i[s].keyid] = 1'b1;

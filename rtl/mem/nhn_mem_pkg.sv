@@ -7,7 +7,7 @@ package nhn_mem_pkg;
   // ID pool
   localparam int unsigned NumAxiIds = 1 << AxiIdW;
 
-  // Metadata MSHRs, one write-back data slot each
+  // Metadata MSHRs, each holding its write-back line until the response
   localparam int unsigned NumMdMshrs = 16;
   localparam int unsigned MdMshrW = $clog2(NumMdMshrs);
 

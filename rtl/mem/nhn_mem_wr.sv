@@ -19,11 +19,13 @@ module nhn_mem_wr
     input  beat_t       buf_rd_data_i,
     output logic        mwr_done_valid_o,
     output mem_done_t   mwr_done_o,
-    // Metadata writes with their line
+    // Metadata writes, data read from the MSHR that holds the line
     input  logic        md_wr_req_valid_i,
     input  mem_req_t    md_wr_req_i,
-    input  line_data_t  md_wr_data_i,
     output logic        md_wr_req_ready_o,
+    output logic        md_buf_rd_valid_o,
+    output buf_rd_req_t md_buf_rd_o,
+    input  beat_t       md_buf_rd_data_i,
     output logic        md_wr_done_valid_o,
     output mem_done_t   md_wr_done_o,
     // Address, write data and response channels
@@ -98,7 +100,6 @@ module nhn_mem_wr
   logic                             pend_valid_q;
   mem_owner_e                       pend_owner_q;
   logic                             pend_last_q;
-  beat_t        [ BeatsPerLine-1:0] md_rdata;
   mem_w_t                           w_push_data;
   logic                             w_push_ready;
   logic         [      WCountW-1:0] w_count;
@@ -196,27 +197,16 @@ module nhn_mem_wr
       .count_o     (cmd_count)
   );
 
-  // Hold metadata lines by MSHR for the write and its retry
-  for (genvar b = 0; b < BeatsPerLine; b++) begin : g_md_line
-    nhn_ram_1r1w #(
-        .Depth(NumMdMshrs),
-        .Width(BeatW)
-    ) u_md_line (
-        .clk_i    (clk_i),
-        .wr_en_i  (req_take && (req_owner == OwnerMd)),
-        .wr_addr_i(md_wr_req_i.slot[MdMshrW-1:0]),
-        .wr_data_i(md_wr_data_i[b*BeatW+:BeatW]),
-        .rd_en_i  (beat_fire && (cur_q.owner == OwnerMd) && (cur_beat_q == 1'(b))),
-        .rd_addr_i(cur_q.slot[MdMshrW-1:0]),
-        .rd_data_o(md_rdata[b])
-    );
-  end
-
   // Read one beat per cycle while the W queue has room for its data
   assign w_room = (32'(w_count) + 32'(pend_valid_q)) < WQueueDepth;
   assign beat_go = cur_valid_q && w_room && (cur_beat_q || aw_push_ready);
   assign buf_rd_valid_o = beat_go && (cur_q.owner == OwnerTrk);
   assign buf_rd_o = '{slot: cur_q.slot, beat: cur_beat_q};
+
+  // The MSHR keeps a metadata line until its write response, so a retry
+  // reads it again from there
+  assign md_buf_rd_valid_o = beat_fire && (cur_q.owner == OwnerMd);
+  assign md_buf_rd_o = '{slot: cur_q.slot, beat: cur_beat_q};
   assign beat_fire = beat_go && ((cur_q.owner == OwnerMd) || buf_rd_ready_i);
   assign cur_end = beat_fire && cur_beat_q;
   assign cmd_pop = cmd_valid && (!cur_valid_q || cur_end);
@@ -277,7 +267,7 @@ module nhn_mem_wr
     if (pend_owner_q == OwnerTrk) begin
       w_push_data.data = buf_rd_data_i;
     end else begin
-      w_push_data.data = md_rdata[pend_last_q];
+      w_push_data.data = md_buf_rd_data_i;
     end
   end
 
@@ -389,8 +379,8 @@ module nhn_mem_wr
 
   // Requester handshakes and addresses
   `NHN_ASSERT_HANDSHAKE(mwr_req_stable, mwr_req_valid_i, mwr_req_ready_o, mwr_req_i, clk_i, rst_ni)
-  `NHN_ASSERT_HANDSHAKE(md_wr_req_stable, md_wr_req_valid_i, md_wr_req_ready_o, {
-                        md_wr_req_i, md_wr_data_i}, clk_i, rst_ni)
+  `NHN_ASSERT_HANDSHAKE(md_wr_req_stable, md_wr_req_valid_i, md_wr_req_ready_o, md_wr_req_i, clk_i,
+                        rst_ni)
   `NHN_ASSERT(mwr_req_line_aligned, mwr_req_valid_i |-> mwr_req_i.addr[LineOffsetW-1:0] == '0,
               clk_i, rst_ni)
   `NHN_ASSERT(mwr_req_data_space, mwr_req_valid_i |-> mwr_req_i.addr[AxiAddrW-1:PhysAddrW] == '0,

@@ -4,6 +4,7 @@
 
 module nhn_regs
   import nhn_pkg::*;
+  import nhn_mp_pkg::*;
 (
     input  logic                              clk_i,
     input  logic                              rst_ni,
@@ -26,8 +27,19 @@ module nhn_regs
     output logic         [ScrubIntervalW-1:0] scrub_interval_o,
     output axi_addr_t                         md_base_o,
     output keyid_t                            tree_keyid_o,
-    output region_mode_e [    NumRegions-1:0] region_mode_o,
     output logic         [     NumKeyIds-1:0] keyid_policy_o,
+    // Region initialization and metadata commands
+    output logic                              init_cmd_o,
+    output region_t                           init_cmd_region_o,
+    output region_mode_e                      init_cmd_mode_o,
+    input  logic                              init_busy_i,
+    output logic                              clean_cmd_o,
+    input  logic                              clean_busy_i,
+    // Region state
+    input  region_mode_e [    NumRegions-1:0] region_mode_i,
+    input  region_mask_t                      region_init_i,
+    input  epoch_t       [    NumRegions-1:0] epoch_i,
+    input  node_ctr_t    [      NumRoots-1:0] root_i,
     // Error unit
     input  err_record_t  [ NumErrRecords-1:0] records_i,
     input  logic         [     ErrCountW-1:0] overflow_count_i,
@@ -67,12 +79,21 @@ module nhn_regs
   localparam apb_addr_t OffRegionLockHi = 12'h04C;
   localparam apb_addr_t OffKeyidPolicyLo = 12'h050;
   localparam apb_addr_t OffKeyidPolicyHi = 12'h054;
+  localparam apb_addr_t OffRegionInit = 12'h058;
+  localparam apb_addr_t OffMdCmd = 12'h05C;
+  localparam apb_addr_t OffRegionInitLo = 12'h110;
+  localparam apb_addr_t OffRegionInitHi = 12'h114;
 
   // Region mode window, four words of 16 two-bit fields
   localparam apb_addr_t RegionModeBase = 12'h100;
   localparam int unsigned RegionModeWords = 4;
   localparam int unsigned ModesPerWord = NumRegions / RegionModeWords;
   localparam int unsigned ModeFieldW = $bits(region_mode_e);
+
+  // Epoch window, one word per region, and root window, two words per root
+  localparam apb_addr_t EpochBase = 12'h200;
+  localparam apb_addr_t RootBase = 12'h300;
+  localparam int unsigned RootStride = 8;
 
   // Error record window, four words per record
   localparam apb_addr_t ErrWindowBase = 12'h400;
@@ -87,6 +108,9 @@ module nhn_regs
   localparam int unsigned ModeWindowLsb = WordLsb + $clog2(RegionModeWords);
   localparam int unsigned RecordLsb = $clog2(ErrRecordStride);
   localparam int unsigned ErrWindowLsb = RecordLsb + $clog2(NumErrRecords);
+  localparam int unsigned EpochWindowLsb = WordLsb + RegionW;
+  localparam int unsigned RootLsb = $clog2(RootStride);
+  localparam int unsigned RootWindowLsb = RootLsb + RootIdxW;
 
   // Constant and reset values
   localparam apb_data_t IdValue = 32'h4E48_4E01;
@@ -103,6 +127,10 @@ module nhn_regs
   localparam int unsigned AddrLoLineW = ApbDataW - LineOffsetW;
   localparam int unsigned AddrHiLineW = LineAddrW - AddrLoLineW;
   localparam int unsigned LockWordW = ApbDataW;
+  localparam int unsigned InitModeLsb = 8;
+  localparam int unsigned InitStartBit = 31;
+  localparam int unsigned StatusInitBusy = 3;
+  localparam int unsigned StatusCleanBusy = 4;
 
   // Register storage
   logic                                       ready_q;
@@ -113,7 +141,8 @@ module nhn_regs
   keyid_t                                     tree_keyid_q;
   logic         [          NumErrClasses-1:0] irq_enable_q;
   logic         [              NumKeyIds-1:0] keyid_policy_q;
-  region_mode_e [             NumRegions-1:0] region_mode_q;
+  region_t                                    init_region_q;
+  region_mode_e                               init_mode_q;
 
   // Access decode
   logic                                       access;
@@ -124,6 +153,13 @@ module nhn_regs
   logic                                       mapped;
   logic                                       region_window;
   logic                                       err_window;
+  logic                                       epoch_window;
+  logic                                       root_window;
+  region_t                                    epoch_index;
+  root_idx_t                                  root_index;
+  logic                                       root_high;
+  apb_data_t                                  status;
+  apb_data_t                                  init_read;
   logic         [$clog2(RegionModeWords)-1:0] mode_word;
   logic         [  $clog2(NumErrRecords)-1:0] err_index;
   logic         [      RecordLsb-WordLsb-1:0] err_word;
@@ -141,6 +177,12 @@ module nhn_regs
   logic                                       correctable_clear_q;
   logic         [              NumKeyIds-1:0] keyid_unlock_d;
   logic         [              NumKeyIds-1:0] keyid_unlock_q;
+  logic                                       init_cmd_d;
+  logic                                       init_cmd_q;
+  logic                                       clean_cmd_d;
+  logic                                       clean_cmd_q;
+  region_t                                    init_region_next;
+  region_mode_e                               init_mode_next;
 
   // Protection attributes are not checked
   assign unused_pprot = ^pprot_i;
@@ -175,6 +217,29 @@ module nhn_regs
                       (paddr_i[WordLsb-1:0] == '0);
   assign err_index = paddr_i[ErrWindowLsb-1:RecordLsb];
   assign err_word = paddr_i[RecordLsb-1:WordLsb];
+  assign epoch_window = (paddr_i[ApbAddrW-1:EpochWindowLsb] ==
+                         EpochBase[ApbAddrW-1:EpochWindowLsb]) &&
+                        (paddr_i[WordLsb-1:0] == '0);
+  assign epoch_index = paddr_i[EpochWindowLsb-1:WordLsb];
+  assign root_window = (paddr_i[ApbAddrW-1:RootWindowLsb] ==
+                        RootBase[ApbAddrW-1:RootWindowLsb]) &&
+                       (paddr_i[WordLsb-1:0] == '0);
+  assign root_index = paddr_i[RootWindowLsb-1:RootLsb];
+  assign root_high = paddr_i[WordLsb];
+
+  // Status and the initialization command word
+  always_comb begin
+    status = '0;
+    status[0] = init_done_i;
+    status[1] = idle_i;
+    status[2] = irq_i;
+    status[StatusInitBusy] = init_busy_i;
+    status[StatusCleanBusy] = clean_busy_i;
+    init_read = '0;
+    init_read[RegionW-1:0] = init_region_q;
+    init_read[InitModeLsb+:ModeFieldW] = init_mode_q;
+    init_read[InitStartBit] = init_busy_i;
+  end
 
   // Summarize valid records by class
   always_comb begin
@@ -193,7 +258,7 @@ module nhn_regs
     unique case (paddr_i)
       OffId: read_data = IdValue;
       OffVersion: read_data = VersionValue;
-      OffStatus: read_data = apb_data_t'({irq_i, idle_i, init_done_i});
+      OffStatus: read_data = status;
       OffCtrl: read_data = apb_data_t'(scrub_en_q);
       OffSnpTimeout: read_data = apb_data_t'(snp_timeout_q);
       OffScrubInterval: read_data = apb_data_t'(scrub_interval_q);
@@ -210,9 +275,18 @@ module nhn_regs
       OffRegionLockHi: read_data = region_locked_i[LockWordW+:LockWordW];
       OffKeyidPolicyLo: read_data = keyid_policy_q[0+:LockWordW];
       OffKeyidPolicyHi: read_data = keyid_policy_q[LockWordW+:LockWordW];
+      OffRegionInit: read_data = init_read;
+      OffMdCmd: read_data = apb_data_t'(clean_busy_i);
+      OffRegionInitLo: read_data = region_init_i[0+:LockWordW];
+      OffRegionInitHi: read_data = region_init_i[LockWordW+:LockWordW];
       default: begin
         if (region_window) begin
-          read_data = region_mode_q[mode_word*ModesPerWord+:ModesPerWord];
+          read_data = region_mode_i[mode_word*ModesPerWord+:ModesPerWord];
+        end else if (epoch_window) begin
+          read_data = apb_data_t'(epoch_i[epoch_index]);
+        end else if (root_window) begin
+          read_data = root_high ? apb_data_t'(root_i[root_index][NodeCtrW-1:ApbDataW]) :
+              root_i[root_index][ApbDataW-1:0];
         end else if (err_window) begin
           unique case (err_word)
             2'(ErrWordInfo): begin
@@ -300,28 +374,30 @@ module nhn_regs
     end
   end
 
-  // Region modes, where a field written with 3 keeps its value
+  // Region and mode of the initialization command, kept for reading back
+  assign init_region_next = pstrb_i[0] ? pwdata_i[RegionW-1:0] : init_region_q;
+  assign init_mode_next = pstrb_i[InitModeLsb/8] ?
+      region_mode_e'(pwdata_i[InitModeLsb+:ModeFieldW]) : init_mode_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      region_mode_q <= {NumRegions{ModePlain}};
-    end else if (write && region_window) begin
-      for (int i = 0; i < ModesPerWord; i++) begin
-        if (pstrb_i[i*ModeFieldW/8] &&
-            (region_mode_e'(pwdata_i[i*ModeFieldW+:ModeFieldW]) != ModeReserved)) begin
-          region_mode_q[mode_word*ModesPerWord+i] <=
-              region_mode_e'(pwdata_i[i*ModeFieldW+:ModeFieldW]);
-        end
-      end
+      init_region_q <= '0;
+      init_mode_q   <= ModePlain;
+    end else if (write && (paddr_i == OffRegionInit)) begin
+      init_region_q <= init_region_next;
+      init_mode_q   <= init_mode_next;
     end
   end
 
   // Decode clear and unlock pulses in the setup phase, so that the access
   // phase only gates flops with the handshake
   always_comb begin
-    record_clear_d      = '0;
-    overflow_clear_d    = paddr_i == OffErrOverflow;
+    record_clear_d = '0;
+    overflow_clear_d = paddr_i == OffErrOverflow;
     correctable_clear_d = paddr_i == OffCeCount;
-    keyid_unlock_d      = '0;
+    keyid_unlock_d = '0;
+    init_cmd_d = (paddr_i == OffRegionInit) && pstrb_i[InitStartBit/8] && pwdata_i[InitStartBit];
+    clean_cmd_d = (paddr_i == OffMdCmd) && pstrb_i[0] && pwdata_i[0];
     if (err_window && (err_word == 2'(ErrWordInfo)) && pstrb_i[0] && pwdata_i[0]) begin
       record_clear_d[err_index] = 1'b1;
     end
@@ -339,11 +415,15 @@ module nhn_regs
       overflow_clear_q    <= 1'b0;
       correctable_clear_q <= 1'b0;
       keyid_unlock_q      <= '0;
+      init_cmd_q          <= 1'b0;
+      clean_cmd_q         <= 1'b0;
     end else if (capture) begin
       record_clear_q      <= record_clear_d;
       overflow_clear_q    <= overflow_clear_d;
       correctable_clear_q <= correctable_clear_d;
       keyid_unlock_q      <= keyid_unlock_d;
+      init_cmd_q          <= init_cmd_d;
+      clean_cmd_q         <= clean_cmd_d;
     end
   end
 
@@ -353,16 +433,23 @@ module nhn_regs
   assign correctable_clear_o = write && correctable_clear_q;
   assign keyid_unlock_o      = write ? keyid_unlock_q : '0;
 
+  // Start commands, which the sequencer ignores while it is busy. The
+  // command carries the fields being written, so the sequencer is busy in
+  // the setup phase of the next transfer.
+  assign init_cmd_o          = write && init_cmd_q;
+  assign init_cmd_region_o   = init_region_next;
+  assign init_cmd_mode_o     = init_mode_next;
+  assign clean_cmd_o         = write && clean_cmd_q;
+
   // Configuration outputs
   assign snp_timeout_o       = snp_timeout_q;
   assign scrub_interval_o    = scrub_en_q ? scrub_interval_q : '0;
   assign md_base_o           = {md_base_q, LineOffsetW'(0)};
   assign tree_keyid_o        = tree_keyid_q;
-  assign region_mode_o       = region_mode_q;
   assign keyid_policy_o      = keyid_policy_q;
   assign irq_enable_o        = irq_enable_q;
 
-  // Lock release belongs to region initialization
+  // Region initialization releases region locks itself
   assign region_unlock_o     = '0;
 
   // Merge written bytes over a register's old value
@@ -377,8 +464,6 @@ module nhn_regs
   `NHN_ASSERT(read_strobes_low, psel_i && !pwrite_i |-> pstrb_i == '0, clk_i, rst_ni)
   `NHN_ASSERT_ONEHOT0(one_record_clear, record_clear_o, clk_i, rst_ni)
 
-  for (genvar r = 0; r < NumRegions; r++) begin : g_mode_check
-    `NHN_ASSERT(mode_never_reserved, region_mode_q[r] != ModeReserved, clk_i, rst_ni)
-  end
+  `NHN_ASSERT_KNOWN(busy_known, {init_busy_i, clean_busy_i}, clk_i, rst_ni)
 
 endmodule

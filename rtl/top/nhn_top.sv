@@ -4,6 +4,7 @@
 
 module nhn_top
   import nhn_pkg::*;
+  import nhn_mp_pkg::*;
 (
     input  logic                        clk_i,
     input  logic                        rst_ni,
@@ -159,13 +160,91 @@ module nhn_top
   sf_set_t                              scrub_set;
   logic                                 scrub_ack;
 
-  // The region initialization sequencer is not connected yet, so its purge
-  // answers stay unread
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Region purge
+  logic                                 purge_req;
+  sf_set_t                              purge_set;
+  region_t                              purge_region;
   logic                                 purge_ack;
   logic                                 purge_done;
   logic                                 purge_more;
+
+  // Region state and initialization
+  logic                                 init_cmd;
+  region_t                              init_cmd_region;
+  region_mode_e                         init_cmd_mode;
+  logic                                 init_busy;
+  logic                                 clean_cmd;
+  logic                                 clean_busy;
+  logic                                 init_start;
+  logic                                 init_raise;
+  logic                                 init_finish;
+  region_t                              init_region;
+  region_mode_e                         init_mode;
+  logic                                 init_raise_ready;
+  region_mask_t                         init_unlock;
+  region_mask_t                         region_init;
+  epoch_t          [    NumRegions-1:0] epoch;
+  node_ctr_t       [      NumRoots-1:0] root;
+  logic                                 state_err_valid;
+  err_report_t                          state_err;
+  region_mask_t                         state_lock;
+  region_mask_t                         region_trk_busy_q;
+  logic                                 cry_idle;
+
+  // Metadata subsystem clients
+  logic            [  NumMdClients-1:0] md_req_valid;
+  md_req_t         [  NumMdClients-1:0] md_req;
+  logic            [  NumMdClients-1:0] md_req_ready;
+  logic            [  NumMdClients-1:0] md_rsp_valid;
+  md_rsp_t         [  NumMdClients-1:0] md_rsp;
+  logic                                 root_incr_valid;
+  root_idx_t                            root_incr_idx;
+  region_mask_t                         md_region_busy;
+  region_mask_t                         md_lock;
+  logic                                 md_idle;
+
+  // Crypto clients; the re-encryption sequencer's is not built
+  logic            [ NumCryClients-1:0] cry_client_valid;
+  cry_client_req_t [ NumCryClients-1:0] cry_client_req;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [ NumCryClients-1:0] cry_client_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic            [ NumCryClients-1:0] cry_client_rsp_valid;
+  cry_client_rsp_t [ NumCryClients-1:0] cry_client_rsp;
+
+  // Data path to the memory port
+  logic                                 mem_mrd_req_valid;
+  mem_req_t                             mem_mrd_req;
+  logic                                 mem_mrd_req_ready;
+  logic                                 mem_mrd_beat_valid;
+  mem_rd_beat_t                         mem_mrd_beat;
+  logic                                 mem_mrd_beat_ready;
+  logic                                 mem_mrd_done_valid;
+  mem_done_t                            mem_mrd_done;
+  logic                                 mem_mwr_req_valid;
+  mem_req_t                             mem_mwr_req;
+  logic                                 mem_mwr_req_ready;
+  logic                                 mem_buf_rd_valid;
+  buf_rd_req_t                          mem_buf_rd;
+  logic                                 mem_buf_rd_ready;
+  beat_t                                mem_buf_rd_data;
+  logic                                 mem_mwr_done_valid;
+  mem_done_t                            mem_mwr_done;
+
+  // Data path and counter serializer
+  logic                                 ctr_req_valid;
+  ctr_req_t                             ctr_req;
+  logic                                 ctr_req_ready;
+  logic                                 ctr_rsp_valid;
+  ctr_rsp_t                             ctr_rsp;
+  logic                                 mac_req_valid;
+  mac_req_t                             mac_req;
+  logic                                 mac_req_ready;
+  logic                                 mac_rsp_valid;
+  mac_rsp_t                             mac_rsp;
+  region_mask_t                         data_region_busy;
+  logic                                 data_idle;
+  logic                                 ser_idle;
 
   // Memory port
   logic                                 mrd_req_valid;
@@ -188,7 +267,14 @@ module nhn_top
   line_addr_t                           wfail_addr;
   logic                                 wfail_hit;
 
-  // Metadata cache requests, not yet built
+  // Metadata reads and writes
+  logic                                 md_rd_req_valid;
+  mem_req_t                             md_rd_req;
+  logic                                 md_wr_req_valid;
+  mem_req_t                             md_wr_req;
+  logic                                 md_buf_rd_valid;
+  buf_rd_req_t                          md_buf_rd;
+  beat_t                                md_buf_rd_data;
   logic                                 md_rd_req_ready;
   logic                                 md_rd_beat_valid;
   mem_rd_beat_t                         md_rd_beat;
@@ -222,7 +308,6 @@ module nhn_top
   axi_addr_t                            md_base;
   keyid_t                               tree_keyid;
   region_mode_e    [    NumRegions-1:0] region_mode;
-  region_mode_e    [    NumRegions-1:0] region_mode_active;
 
   // Status
   logic                                 init_done_q;
@@ -392,14 +477,14 @@ module nhn_top
       .scrub_req_i       (scrub_req),
       .scrub_set_i       (scrub_set),
       .scrub_ack_o       (scrub_ack),
-      .purge_req_i       (1'b0),
-      .purge_set_i       ('0),
-      .purge_region_i    ('0),
+      .purge_req_i       (purge_req),
+      .purge_set_i       (purge_set),
+      .purge_region_i    (purge_region),
       .purge_ack_o       (purge_ack),
       .purge_done_o      (purge_done),
       .purge_more_o      (purge_more),
-      .region_mode_i     (region_mode_active),
-      .region_locked_i   (region_locked),
+      .region_mode_i     (region_mode),
+      .region_locked_i   (region_locked | region_init),
       .keyid_locked_i    (keyid_locked),
       .err_valid_o       (err_valid[ErrSrcPipe]),
       .err_o             (err[ErrSrcPipe]),
@@ -491,37 +576,167 @@ module nhn_top
       .idle_o           (txn_idle)
   );
 
+  // Memory protection data path between the trackers and the memory port
+  nhn_mp_data u_mp_data (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .mrd_req_valid_i     (mrd_req_valid),
+      .mrd_req_i           (mrd_req),
+      .mrd_req_ready_o     (mrd_req_ready),
+      .mrd_beat_valid_o    (mrd_beat_valid),
+      .mrd_beat_o          (mrd_beat),
+      .mrd_beat_ready_i    (mrd_beat_ready),
+      .mrd_done_valid_o    (mrd_done_valid),
+      .mrd_done_o          (mrd_done),
+      .mwr_req_valid_i     (mwr_req_valid),
+      .mwr_req_i           (mwr_req),
+      .mwr_req_ready_o     (mwr_req_ready),
+      .mwr_done_valid_o    (mwr_done_valid),
+      .mwr_done_o          (mwr_done),
+      .buf_rd_valid_o      (buf_rd_valid),
+      .buf_rd_o            (buf_rd),
+      .buf_rd_ready_i      (buf_rd_ready),
+      .buf_rd_data_i       (buf_rd_data),
+      .mem_mrd_req_valid_o (mem_mrd_req_valid),
+      .mem_mrd_req_o       (mem_mrd_req),
+      .mem_mrd_req_ready_i (mem_mrd_req_ready),
+      .mem_mrd_beat_valid_i(mem_mrd_beat_valid),
+      .mem_mrd_beat_i      (mem_mrd_beat),
+      .mem_mrd_beat_ready_o(mem_mrd_beat_ready),
+      .mem_mrd_done_valid_i(mem_mrd_done_valid),
+      .mem_mrd_done_i      (mem_mrd_done),
+      .mem_mwr_req_valid_o (mem_mwr_req_valid),
+      .mem_mwr_req_o       (mem_mwr_req),
+      .mem_mwr_req_ready_i (mem_mwr_req_ready),
+      .mem_buf_rd_valid_i  (mem_buf_rd_valid),
+      .mem_buf_rd_i        (mem_buf_rd),
+      .mem_buf_rd_ready_o  (mem_buf_rd_ready),
+      .mem_buf_rd_data_o   (mem_buf_rd_data),
+      .mem_mwr_done_valid_i(mem_mwr_done_valid),
+      .mem_mwr_done_i      (mem_mwr_done),
+      .ctr_req_valid_o     (ctr_req_valid),
+      .ctr_req_o           (ctr_req),
+      .ctr_req_ready_i     (ctr_req_ready),
+      .ctr_rsp_valid_i     (ctr_rsp_valid),
+      .ctr_rsp_i           (ctr_rsp),
+      .mac_req_valid_o     (mac_req_valid),
+      .mac_req_o           (mac_req),
+      .mac_req_ready_i     (mac_req_ready),
+      .mac_rsp_valid_i     (mac_rsp_valid),
+      .mac_rsp_i           (mac_rsp),
+      .cry_valid_o         (cry_client_valid[CryClientData]),
+      .cry_o               (cry_client_req[CryClientData]),
+      .cry_ready_i         (cry_client_ready[CryClientData]),
+      .cry_rsp_valid_i     (cry_client_rsp_valid[CryClientData]),
+      .cry_rsp_i           (cry_client_rsp[CryClientData]),
+      .region_mode_i       (region_mode),
+      .region_init_i       (region_init),
+      .region_locked_i     (region_locked),
+      .err_valid_o         (err_valid[ErrSrcData]),
+      .err_o               (err[ErrSrcData]),
+      .region_busy_o       (data_region_busy),
+      .idle_o              (data_idle)
+  );
+
+  // Counter serializer
+  nhn_ctr_ser u_ctr_ser (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .ctr_req_valid_i(ctr_req_valid),
+      .ctr_req_i      (ctr_req),
+      .ctr_req_ready_o(ctr_req_ready),
+      .ctr_rsp_valid_o(ctr_rsp_valid),
+      .ctr_rsp_o      (ctr_rsp),
+      .mac_req_valid_i(mac_req_valid),
+      .mac_req_i      (mac_req),
+      .mac_req_ready_o(mac_req_ready),
+      .mac_rsp_valid_o(mac_rsp_valid),
+      .mac_rsp_o      (mac_rsp),
+      .epoch_i        (epoch),
+      .md_req_valid_o (md_req_valid[MdClientSer]),
+      .md_req_o       (md_req[MdClientSer]),
+      .md_req_ready_i (md_req_ready[MdClientSer]),
+      .md_rsp_valid_i (md_rsp_valid[MdClientSer]),
+      .md_rsp_i       (md_rsp[MdClientSer]),
+      .idle_o         (ser_idle)
+  );
+
+  // Metadata cache and tree walker
+  nhn_md u_md (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .req_valid_i       (md_req_valid),
+      .req_i             (md_req),
+      .req_ready_o       (md_req_ready),
+      .rsp_valid_o       (md_rsp_valid),
+      .rsp_o             (md_rsp),
+      .cry_valid_o       (cry_client_valid[CryClientMd]),
+      .cry_o             (cry_client_req[CryClientMd]),
+      .cry_ready_i       (cry_client_ready[CryClientMd]),
+      .cry_rsp_valid_i   (cry_client_rsp_valid[CryClientMd]),
+      .cry_rsp_i         (cry_client_rsp[CryClientMd]),
+      .md_rd_req_valid_o (md_rd_req_valid),
+      .md_rd_req_o       (md_rd_req),
+      .md_rd_req_ready_i (md_rd_req_ready),
+      .md_rd_beat_valid_i(md_rd_beat_valid),
+      .md_rd_beat_i      (md_rd_beat),
+      .md_rd_done_valid_i(md_rd_done_valid),
+      .md_rd_done_i      (md_rd_done),
+      .md_wr_req_valid_o (md_wr_req_valid),
+      .md_wr_req_o       (md_wr_req),
+      .md_wr_req_ready_i (md_wr_req_ready),
+      .md_wr_done_valid_i(md_wr_done_valid),
+      .md_wr_done_i      (md_wr_done),
+      .md_buf_rd_valid_i (md_buf_rd_valid),
+      .md_buf_rd_i       (md_buf_rd),
+      .md_buf_rd_data_o  (md_buf_rd_data),
+      .md_base_i         (md_base),
+      .tree_keyid_i      (tree_keyid),
+      .epoch_i           (epoch),
+      .region_locked_i   (region_locked),
+      .root_i            (root),
+      .root_incr_valid_o (root_incr_valid),
+      .root_incr_idx_o   (root_incr_idx),
+      .region_busy_o     (md_region_busy),
+      .idle_o            (md_idle),
+      .err_valid_o       (err_valid[ErrSrcMd]),
+      .err_o             (err[ErrSrcMd]),
+      .region_lock_o     (md_lock)
+  );
+
   // Memory port
   nhn_mem_port u_mem_port (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
-      .mrd_req_valid_i   (mrd_req_valid),
-      .mrd_req_i         (mrd_req),
-      .mrd_req_ready_o   (mrd_req_ready),
-      .mrd_beat_valid_o  (mrd_beat_valid),
-      .mrd_beat_o        (mrd_beat),
-      .mrd_beat_ready_i  (mrd_beat_ready),
-      .mrd_done_valid_o  (mrd_done_valid),
-      .mrd_done_o        (mrd_done),
-      .mwr_req_valid_i   (mwr_req_valid),
-      .mwr_req_i         (mwr_req),
-      .mwr_req_ready_o   (mwr_req_ready),
-      .buf_rd_valid_o    (buf_rd_valid),
-      .buf_rd_o          (buf_rd),
-      .buf_rd_ready_i    (buf_rd_ready),
-      .buf_rd_data_i     (buf_rd_data),
-      .mwr_done_valid_o  (mwr_done_valid),
-      .mwr_done_o        (mwr_done),
-      .md_rd_req_valid_i (1'b0),
-      .md_rd_req_i       ('0),
+      .mrd_req_valid_i   (mem_mrd_req_valid),
+      .mrd_req_i         (mem_mrd_req),
+      .mrd_req_ready_o   (mem_mrd_req_ready),
+      .mrd_beat_valid_o  (mem_mrd_beat_valid),
+      .mrd_beat_o        (mem_mrd_beat),
+      .mrd_beat_ready_i  (mem_mrd_beat_ready),
+      .mrd_done_valid_o  (mem_mrd_done_valid),
+      .mrd_done_o        (mem_mrd_done),
+      .mwr_req_valid_i   (mem_mwr_req_valid),
+      .mwr_req_i         (mem_mwr_req),
+      .mwr_req_ready_o   (mem_mwr_req_ready),
+      .buf_rd_valid_o    (mem_buf_rd_valid),
+      .buf_rd_o          (mem_buf_rd),
+      .buf_rd_ready_i    (mem_buf_rd_ready),
+      .buf_rd_data_i     (mem_buf_rd_data),
+      .mwr_done_valid_o  (mem_mwr_done_valid),
+      .mwr_done_o        (mem_mwr_done),
+      .md_rd_req_valid_i (md_rd_req_valid),
+      .md_rd_req_i       (md_rd_req),
       .md_rd_req_ready_o (md_rd_req_ready),
       .md_rd_beat_valid_o(md_rd_beat_valid),
       .md_rd_beat_o      (md_rd_beat),
       .md_rd_done_valid_o(md_rd_done_valid),
       .md_rd_done_o      (md_rd_done),
-      .md_wr_req_valid_i (1'b0),
-      .md_wr_req_i       ('0),
-      .md_wr_data_i      ('0),
+      .md_wr_req_valid_i (md_wr_req_valid),
+      .md_wr_req_i       (md_wr_req),
+      .md_buf_rd_valid_o (md_buf_rd_valid),
+      .md_buf_rd_o       (md_buf_rd),
+      .md_buf_rd_data_i  (md_buf_rd_data),
       .md_wr_req_ready_o (md_wr_req_ready),
       .md_wr_done_valid_o(md_wr_done_valid),
       .md_wr_done_o      (md_wr_done),
@@ -559,21 +774,102 @@ module nhn_top
       .idle_o            (mem_idle)
   );
 
-  // Keep every region in plaintext until region initialization exists. The
-  // stored modes only read back, so the ownership check stays inactive.
-  assign region_mode_active   = '{default: ModePlain};
-
-  // Metadata and crypto requests are not built yet
+  // The memory port reports its errors through the trackers and the
+  // metadata subsystem
   assign err_valid[ErrSrcMem] = 1'b0;
   assign err[ErrSrcMem]       = '0;
-  assign err_valid[ErrSrcData] = 1'b0;
-  assign err[ErrSrcData]       = '0;
-  assign err_valid[ErrSrcMd]   = 1'b0;
-  assign err[ErrSrcMd]         = '0;
-  assign err_valid[ErrSrcInit] = 1'b0;
-  assign err[ErrSrcInit]       = '0;
-  assign cry_req_valid_o      = 1'b0;
-  assign cry_req_o            = '0;
+
+  // Regions with an active tracker, from the line CAM
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      region_trk_busy_q <= '0;
+    end else begin
+      region_trk_busy_q <= '0;
+      for (int t = 0; t < NumTrackers; t++) begin
+        if (cam_valid[t]) begin
+          region_trk_busy_q[line_region(cam_addr[t])] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Region modes, states, epochs and root counters
+  nhn_mp_state u_mp_state (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .init_start_i      (init_start),
+      .init_raise_i      (init_raise),
+      .init_finish_i     (init_finish),
+      .init_region_i     (init_region),
+      .init_mode_i       (init_mode),
+      .init_raise_ready_o(init_raise_ready),
+      .root_incr_valid_i (root_incr_valid),
+      .root_incr_idx_i   (root_incr_idx),
+      .region_mode_o     (region_mode),
+      .region_init_o     (region_init),
+      .epoch_o           (epoch),
+      .root_o            (root),
+      .err_valid_o       (state_err_valid),
+      .err_o             (state_err),
+      .region_lock_o     (state_lock)
+  );
+
+  // Region initialization and the metadata clean-and-invalidate command
+  nhn_region_init u_region_init (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .init_cmd_i        (init_cmd),
+      .init_cmd_region_i (init_cmd_region),
+      .init_cmd_mode_i   (init_cmd_mode),
+      .init_busy_o       (init_busy),
+      .clean_cmd_i       (clean_cmd),
+      .clean_busy_o      (clean_busy),
+      .epoch_i           (epoch),
+      .init_start_o      (init_start),
+      .init_raise_o      (init_raise),
+      .init_finish_o     (init_finish),
+      .init_region_o     (init_region),
+      .init_mode_o       (init_mode),
+      .init_raise_ready_i(init_raise_ready),
+      .region_unlock_o   (init_unlock),
+      .region_trk_busy_i (region_trk_busy_q),
+      .md_region_busy_i  (md_region_busy),
+      .data_region_busy_i(data_region_busy),
+      .purge_req_o       (purge_req),
+      .purge_set_o       (purge_set),
+      .purge_region_o    (purge_region),
+      .purge_ack_i       (purge_ack),
+      .purge_done_i      (purge_done),
+      .purge_more_i      (purge_more),
+      .md_req_valid_o    (md_req_valid[MdClientInit]),
+      .md_req_o          (md_req[MdClientInit]),
+      .md_req_ready_i    (md_req_ready[MdClientInit]),
+      .md_rsp_valid_i    (md_rsp_valid[MdClientInit]),
+      .md_rsp_i          (md_rsp[MdClientInit]),
+      .state_err_valid_i (state_err_valid),
+      .state_err_i       (state_err),
+      .err_valid_o       (err_valid[ErrSrcInit]),
+      .err_o             (err[ErrSrcInit])
+  );
+
+  // Crypto engine interface; the re-encryption sequencer's client is not built
+  assign cry_client_valid[CryClientSeq] = 1'b0;
+  assign cry_client_req[CryClientSeq]   = '0;
+
+  nhn_cry_if u_cry_if (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .req_valid_i    (cry_client_valid),
+      .req_i          (cry_client_req),
+      .req_ready_o    (cry_client_ready),
+      .rsp_valid_o    (cry_client_rsp_valid),
+      .rsp_o          (cry_client_rsp),
+      .cry_req_valid_o(cry_req_valid_o),
+      .cry_req_o      (cry_req_o),
+      .cry_rsp_valid_i(cry_rsp_valid_i),
+      .cry_rsp_i      (cry_rsp_i),
+      .idle_o         (cry_idle)
+  );
 
   // Error unit
   nhn_err_unit u_err_unit (
@@ -593,7 +889,8 @@ module nhn_top
       .keyid_policy_i     (keyid_policy),
       .keyid_unlock_i     (keyid_unlock),
       .keyid_locked_o     (keyid_locked),
-      .region_unlock_i    (region_unlock),
+      .region_lock_i      (state_lock | md_lock),
+      .region_unlock_i    (region_unlock | init_unlock),
       .region_locked_o    (region_locked),
       .wfail_addr_i       (wfail_addr),
       .wfail_hit_o        (wfail_hit)
@@ -603,38 +900,48 @@ module nhn_top
 
   // Registers
   nhn_regs u_regs (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_n),
-      .psel_i             (psel_i),
-      .penable_i          (penable_i),
-      .pwrite_i           (pwrite_i),
-      .paddr_i            (paddr_i),
-      .pwdata_i           (pwdata_i),
-      .pstrb_i            (pstrb_i),
-      .pprot_i            (pprot_i),
-      .prdata_o           (prdata_o),
-      .pready_o           (pready_o),
-      .pslverr_o          (pslverr_o),
-      .init_done_i        (init_done_q),
-      .idle_i             (pipe_idle && txn_idle && mem_idle),
-      .snp_timeout_o      (snp_timeout),
-      .scrub_interval_o   (scrub_interval),
-      .md_base_o          (md_base),
-      .tree_keyid_o       (tree_keyid),
-      .region_mode_o      (region_mode),
-      .keyid_policy_o     (keyid_policy),
-      .records_i          (records),
-      .overflow_count_i   (overflow_count),
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .psel_i(psel_i),
+      .penable_i(penable_i),
+      .pwrite_i(pwrite_i),
+      .paddr_i(paddr_i),
+      .pwdata_i(pwdata_i),
+      .pstrb_i(pstrb_i),
+      .pprot_i(pprot_i),
+      .prdata_o(prdata_o),
+      .pready_o(pready_o),
+      .pslverr_o(pslverr_o),
+      .init_done_i(init_done_q),
+      .idle_i(pipe_idle && txn_idle && mem_idle && data_idle && ser_idle && md_idle && cry_idle &&
+              !init_busy && !clean_busy),
+      .snp_timeout_o(snp_timeout),
+      .scrub_interval_o(scrub_interval),
+      .md_base_o(md_base),
+      .tree_keyid_o(tree_keyid),
+      .keyid_policy_o(keyid_policy),
+      .init_cmd_o(init_cmd),
+      .init_cmd_region_o(init_cmd_region),
+      .init_cmd_mode_o(init_cmd_mode),
+      .init_busy_i(init_busy),
+      .clean_cmd_o(clean_cmd),
+      .clean_busy_i(clean_busy),
+      .region_mode_i(region_mode),
+      .region_init_i(region_init),
+      .epoch_i(epoch),
+      .root_i(root),
+      .records_i(records),
+      .overflow_count_i(overflow_count),
       .correctable_count_i(correctable_count),
-      .record_clear_o     (record_clear),
-      .overflow_clear_o   (overflow_clear),
+      .record_clear_o(record_clear),
+      .overflow_clear_o(overflow_clear),
       .correctable_clear_o(correctable_clear),
-      .irq_enable_o       (irq_enable),
-      .irq_i              (irq),
-      .keyid_locked_i     (keyid_locked),
-      .keyid_unlock_o     (keyid_unlock),
-      .region_locked_i    (region_locked),
-      .region_unlock_o    (region_unlock)
+      .irq_enable_o(irq_enable),
+      .irq_i(irq),
+      .keyid_locked_i(keyid_locked),
+      .keyid_unlock_o(keyid_unlock),
+      .region_locked_i(region_locked),
+      .region_unlock_o(region_unlock)
   );
 
   // Invariants

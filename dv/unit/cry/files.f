@@ -1,5 +1,3 @@
-# Crypto interface RTL, listed here until the unit list carries it
-../../../rtl/cry/nhn_cry_if.sv
 # Test
 ../../tb/tb_pkg.sv
 cry_engine_model.sv

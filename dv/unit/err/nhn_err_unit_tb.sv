@@ -23,6 +23,7 @@ module nhn_err_unit_tb;
   logic        [    NumKeyIds-1:0] keyid_policy;
   logic        [    NumKeyIds-1:0] keyid_unlock;
   logic        [    NumKeyIds-1:0] keyid_locked;
+  logic        [   NumRegions-1:0] region_lock;
   logic        [   NumRegions-1:0] region_unlock;
   logic        [   NumRegions-1:0] region_locked;
   line_addr_t                      wfail_addr;
@@ -45,6 +46,7 @@ module nhn_err_unit_tb;
       .keyid_policy_i     (keyid_policy),
       .keyid_unlock_i     (keyid_unlock),
       .keyid_locked_o     (keyid_locked),
+      .region_lock_i      (region_lock),
       .region_unlock_i    (region_unlock),
       .region_locked_o    (region_locked),
       .wfail_addr_i       (wfail_addr),
@@ -77,6 +79,7 @@ module nhn_err_unit_tb;
   line_addr_t                      next_wfail_addr;
   logic        [    NumKeyIds-1:0] next_keyid_unlock;
   logic        [   NumRegions-1:0] next_region_unlock;
+  logic        [   NumRegions-1:0] next_region_lock;
   logic        [NumErrClasses-1:0] cfg_irq_enable;
   logic        [    NumKeyIds-1:0] cfg_keyid_policy;
 
@@ -227,7 +230,7 @@ module nhn_err_unit_tb;
 
     // Locks from the reports as they arrive
     model_keyid_locked = model_keyid_locked & ~keyid_unlock;
-    model_region_locked = model_region_locked & ~region_unlock;
+    model_region_locked = (model_region_locked & ~region_unlock) | region_lock;
     for (int s = 0; s < NumErrSources; s++) begin
       if (err_valid[s] && err[s].cls == ErrDataMac && keyid_policy[err[s].keyid]) begin
         model_keyid_locked[err[s].keyid] = 1'b1;
@@ -258,6 +261,7 @@ module nhn_err_unit_tb;
     irq_enable             = cfg_irq_enable;
     keyid_policy           = cfg_keyid_policy;
     region_unlock          = next_region_unlock;
+    region_lock            = next_region_lock;
     next_valid             = '0;
     next_clear             = '0;
     next_overflow_clear    = 1'b0;
@@ -265,6 +269,7 @@ module nhn_err_unit_tb;
     next_correctable_extra = '0;
     next_keyid_unlock      = '0;
     next_region_unlock     = '0;
+    next_region_lock       = '0;
     #1;
     check_outputs();
 
@@ -315,6 +320,7 @@ module nhn_err_unit_tb;
     keyid_policy           = '0;
     keyid_unlock           = '0;
     region_unlock          = '0;
+    region_lock            = '0;
     wfail_addr             = '0;
     next_valid             = '0;
     next_report            = '0;
@@ -325,6 +331,7 @@ module nhn_err_unit_tb;
     next_wfail_addr        = '0;
     next_keyid_unlock      = '0;
     next_region_unlock     = '0;
+    next_region_lock       = '0;
     cfg_irq_enable         = '0;
     cfg_keyid_policy       = '0;
     for (int s = 0; s < NumErrSources; s++) model_queue[s].delete();
@@ -530,6 +537,17 @@ module nhn_err_unit_tb;
     idle(2);
     expect_true(region_locked[60], "lock from a report lost to a full queue");
     idle(20);
+
+    // Regions locked by the lock input, and a lock meeting an unlock
+    next_region_lock = 64'hFF00;
+    step();
+    idle(1);
+    expect_true(region_locked[15:8] == 8'hFF, "eight regions locked by the input");
+    next_region_lock   = 64'h100;
+    next_region_unlock = 64'h300;
+    step();
+    idle(1);
+    expect_true(region_locked[8] && !region_locked[9], "a lock in the cycle of the unlock stays");
   endtask
 
   // Reports of one cycle from every source: each is recorded, merged or
@@ -652,6 +670,7 @@ module nhn_err_unit_tb;
       next_wfail_addr = address_pool[$urandom_range(7)];
       if ($urandom_range(99) < 3) next_keyid_unlock[$urandom_range(63)] = 1'b1;
       if ($urandom_range(99) < 3) next_region_unlock = {$urandom, $urandom};
+      if ($urandom_range(99) < 3) next_region_lock = {$urandom, $urandom} & {$urandom, $urandom};
       if ($urandom_range(99) < 2) cfg_irq_enable = NumErrClasses'($urandom);
       if ($urandom_range(99) < 2) cfg_keyid_policy = {$urandom, $urandom};
       step();

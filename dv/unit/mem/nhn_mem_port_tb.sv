@@ -71,7 +71,9 @@ module nhn_mem_port_tb;
   mem_done_t                        md_rd_done;
   logic                             md_wr_req_valid;
   mem_req_t                         md_wr_req;
-  line_data_t                       md_wr_data;
+  logic                             md_buf_rd_valid;
+  buf_rd_req_t                      md_buf_rd;
+  beat_t                            md_buf_rd_data;
   logic                             md_wr_req_ready;
   logic                             md_wr_done_valid;
   mem_done_t                        md_wr_done;
@@ -143,8 +145,10 @@ module nhn_mem_port_tb;
       .md_rd_done_o      (md_rd_done),
       .md_wr_req_valid_i (md_wr_req_valid),
       .md_wr_req_i       (md_wr_req),
-      .md_wr_data_i      (md_wr_data),
       .md_wr_req_ready_o (md_wr_req_ready),
+      .md_buf_rd_valid_o (md_buf_rd_valid),
+      .md_buf_rd_o       (md_buf_rd),
+      .md_buf_rd_data_i  (md_buf_rd_data),
       .md_wr_done_valid_o(md_wr_done_valid),
       .md_wr_done_o      (md_wr_done),
       .wfail_addr_o      (wfail_addr),
@@ -545,6 +549,21 @@ module nhn_mem_port_tb;
         buf_rd_data <= random_beat();
       end
 
+      // Metadata write data comes from the MSHR a cycle after its request
+      if (md_buf_rd_valid) begin
+        int unsigned s;
+        s = md_buf_rd.slot;
+        if (s >= NumMdSlots || !md_slot[s].busy || !md_slot[s].accepted ||
+            md_slot[s].op.ch != ChMdWr) begin
+          fail($sformatf("MSHR read of slot %0d without a metadata write", s));
+          md_buf_rd_data <= random_beat();
+        end else begin
+          md_buf_rd_data <= md_slot[s].op.data[md_buf_rd.beat*BeatW+:BeatW];
+        end
+      end else begin
+        md_buf_rd_data <= random_beat();
+      end
+
       // Completions
       if (mrd_done_valid) finish_op(ChTrkRd, mrd_done.err, mrd_done.slot);
       if (mwr_done_valid) finish_op(ChTrkWr, mwr_done.err, mwr_done.slot);
@@ -591,7 +610,6 @@ module nhn_mem_port_tb;
         taken = take_op(ChMdWr, req);
         md_wr_req_valid <= taken;
         md_wr_req       <= req;
-        md_wr_data      <= taken ? md_slot[req.slot].op.data : random_line();
       end
 
       mrd_beat_ready <= $urandom_range(99) < beat_ready_pct;
@@ -955,10 +973,10 @@ module nhn_mem_port_tb;
     mwr_req          = '0;
     md_rd_req        = '0;
     md_wr_req        = '0;
-    md_wr_data       = '0;
     mrd_beat_ready   = 1'b0;
     buf_rd_ready     = 1'b0;
     buf_rd_data      = '0;
+    md_buf_rd_data   = '0;
     rst_n            = 1'b0;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";

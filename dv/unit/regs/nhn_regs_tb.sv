@@ -2,6 +2,7 @@
 
 module nhn_regs_tb;
   import nhn_pkg::*;
+  import nhn_mp_pkg::*;
 
   import "DPI-C" function longint nhn_header_constant(input string name);
   import "DPI-C" function int unsigned nhn_header_indexed(
@@ -12,6 +13,8 @@ module nhn_regs_tb;
   localparam longint unsigned WatchdogCycles = 400000;
   localparam int unsigned NumModeWords = 4;
   localparam int unsigned ModesPerWord = 16;
+  localparam int unsigned NumEpochs = 64;
+  localparam int unsigned NumRootWords = 8;
 
   typedef logic [ApbAddrW-1:0] addr_t;
   typedef logic [ApbDataW-1:0] data_t;
@@ -57,6 +60,15 @@ module nhn_regs_tb;
   axi_addr_t                            md_base;
   keyid_t                               tree_keyid;
   region_mode_e    [    NumRegions-1:0] region_mode;
+  region_mask_t                         region_init;
+  epoch_t          [    NumRegions-1:0] epoch;
+  node_ctr_t       [      NumRoots-1:0] root;
+  logic                                 init_cmd;
+  region_t                              init_cmd_region;
+  region_mode_e                         init_cmd_mode;
+  logic                                 init_busy;
+  logic                                 clean_cmd;
+  logic                                 clean_busy;
   logic            [     NumKeyIds-1:0] keyid_policy;
   err_record_t     [ NumErrRecords-1:0] records;
   logic            [     ErrCountW-1:0] overflow_count;
@@ -90,8 +102,17 @@ module nhn_regs_tb;
       .scrub_interval_o   (scrub_interval),
       .md_base_o          (md_base),
       .tree_keyid_o       (tree_keyid),
-      .region_mode_o      (region_mode),
       .keyid_policy_o     (keyid_policy),
+      .init_cmd_o         (init_cmd),
+      .init_cmd_region_o  (init_cmd_region),
+      .init_cmd_mode_o    (init_cmd_mode),
+      .init_busy_i        (init_busy),
+      .clean_cmd_o        (clean_cmd),
+      .clean_busy_i       (clean_busy),
+      .region_mode_i      (region_mode),
+      .region_init_i      (region_init),
+      .epoch_i            (epoch),
+      .root_i             (root),
       .records_i          (records),
       .overflow_count_i   (overflow_count),
       .correctable_count_i(correctable_count),
@@ -111,7 +132,11 @@ module nhn_regs_tb;
 
   // Model state
   data_t             rw_value         [       addr_t];
-  logic        [1:0] mode_model       [   NumRegions];
+  // Initialization commands expected, as {region, mode}, and clean commands
+  logic        [7:0] init_want        [            $];
+  int unsigned       init_seen;
+  int unsigned       clean_seen;
+  int unsigned       clean_want;
 
   // Pulses seen and expected, per bit
   int unsigned       clear_seen       [NumErrRecords];
@@ -175,8 +200,19 @@ module nhn_regs_tb;
     add_reg("REGION_LOCK_HI", 12'h04C, AccRo, 0, 0);
     add_reg("KEYID_POLICY_LO", 12'h050, AccRw, 0, 32'hFFFF_FFFF);
     add_reg("KEYID_POLICY_HI", 12'h054, AccRw, 0, 32'hFFFF_FFFF);
+    add_reg("REGION_INIT", 12'h058, AccRw, 0, 32'h0000_033F);
+    add_reg("MD_CMD", 12'h05C, AccRw, 0, 32'h0);
     for (int w = 0; w < NumModeWords; w++) begin
-      add_reg($sformatf("REGION_MODE_%0d", w), addr_t'(12'h100 + 4 * w), AccRw, 0, '1);
+      add_reg($sformatf("REGION_MODE_%0d", w), addr_t'(12'h100 + 4 * w), AccRo, 0, 0);
+    end
+    add_reg("REGION_INIT_LO", 12'h110, AccRo, 0, 0);
+    add_reg("REGION_INIT_HI", 12'h114, AccRo, 0, 0);
+    for (int r = 0; r < NumEpochs; r++) begin
+      add_reg($sformatf("EPOCH_%0d", r), addr_t'(12'h200 + 4 * r), AccRo, 0, 0);
+    end
+    for (int n = 0; n < NumRootWords; n++) begin
+      add_reg($sformatf("ROOT_LO_%0d", n), addr_t'(12'h300 + 8 * n), AccRo, 0, 0);
+      add_reg($sformatf("ROOT_HI_%0d", n), addr_t'(12'h304 + 8 * n), AccRo, 0, 0);
     end
     for (int n = 0; n < NumErrRecords; n++) begin
       add_reg($sformatf("ERR_INFO_%0d", n), addr_t'(12'h400 + 16 * n), AccW1c, 0, 0);
@@ -193,7 +229,6 @@ module nhn_regs_tb;
 
   function automatic void model_reset();
     foreach (regs[i]) if (regs[i].access == AccRw) rw_value[regs[i].offset] = regs[i].reset;
-    foreach (mode_model[r]) mode_model[r] = 2'd0;
   endfunction
 
   function automatic data_t strobe_mask(strb_t strb);
@@ -209,8 +244,14 @@ module nhn_regs_tb;
     i = find_reg(addr);
     value = 0;
     if (addr >= 12'h100 && addr < 12'h110) begin
-      for (int f = 0; f < ModesPerWord; f++) value[2*f+:2] = mode_model[(addr-12'h100)/4*16+f];
+      for (int f = 0; f < ModesPerWord; f++) value[2*f+:2] = region_mode[(addr-12'h100)/4*16+f];
       return value;
+    end
+    if (addr >= 12'h200 && addr < 12'h300) return {16'd0, epoch[(addr-12'h200)/4]};
+    if (addr >= 12'h300 && addr < 12'h340) begin
+      node_ctr_t counter;
+      counter = root[(addr-12'h300)/8];
+      return (addr % 8 == 0) ? counter[31:0] : {8'd0, counter[55:32]};
     end
     if (addr >= 12'h400) begin
       err_record_t rec;
@@ -226,7 +267,11 @@ module nhn_regs_tb;
     case (addr)
       12'h000: value = 32'h4E48_4E01;
       12'h004: value = 32'h0001_0000;
-      12'h008: value = {29'd0, irq, idle, init_done};
+      12'h008: value = {27'd0, clean_busy, init_busy, irq, idle, init_done};
+      12'h058: value = rw_value[addr] | {init_busy, 31'd0};
+      12'h05C: value = {31'd0, clean_busy};
+      12'h110: value = region_init[31:0];
+      12'h114: value = region_init[63:32];
       12'h028: value = {16'd0, overflow_count};
       12'h02C: value = {16'd0, correctable_count};
       12'h034: begin
@@ -248,12 +293,12 @@ module nhn_regs_tb;
     i = find_reg(addr);
     if (i < 0) return;
     mask = strobe_mask(strb);
-    if (addr >= 12'h100 && addr < 12'h110) begin
-      for (int f = 0; f < ModesPerWord; f++) begin
-        if (strb[f/4] && data[2*f+:2] != 2'd3) mode_model[(addr-12'h100)/4*16+f] = data[2*f+:2];
-      end
-      return;
+    if (addr == 12'h058 && strb[3] && data[31]) begin
+      data_t merged;
+      merged = ((rw_value[addr] & ~mask) | (data & mask)) & regs[i].rw_mask;
+      init_want.push_back({merged[9:8], merged[5:0]});
     end
+    if (addr == 12'h05C && strb[0] && data[0]) clean_want++;
     case (regs[i].access)
       AccRw: begin
         rw_value[addr] = ((rw_value[addr] & ~mask) | (data & mask)) & regs[i].rw_mask;
@@ -285,12 +330,36 @@ module nhn_regs_tb;
       if (overflow_clear) overflow_seen++;
       if (correctable_clear) correctable_seen++;
       if (region_unlock != '0) fail("region unlock pulsed");
+      if (clean_cmd) clean_seen++;
+      if (init_cmd) begin
+        init_seen++;
+        if (init_want.size() == 0) begin
+          fail("initialization command without a START write");
+        end else if ({init_cmd_mode, init_cmd_region} !== init_want[0]) begin
+          fail($sformatf(
+               "initialization of region %0d mode %0d, expected region %0d mode %0d",
+               init_cmd_region,
+               init_cmd_mode,
+               init_want[0][5:0],
+               init_want[0][7:6]
+               ));
+          void'(init_want.pop_front());
+        end else begin
+          void'(init_want.pop_front());
+        end
+      end
     end
   end
 
   task automatic check_pulses(string where);
     @(negedge clk);
     @(negedge clk);
+    if (init_want.size() != 0) begin
+      fail($sformatf("%s: %0d initialization commands missing", where, init_want.size()));
+    end
+    if (clean_seen != clean_want) begin
+      fail($sformatf("%s: %0d clean commands, expected %0d", where, clean_seen, clean_want));
+    end
     if (overflow_seen != overflow_want) begin
       fail($sformatf("%s: %0d overflow clears, expected %0d", where, overflow_seen, overflow_want));
     end
@@ -332,12 +401,6 @@ module nhn_regs_tb;
     if (tree_keyid !== rw_value[12'h020][5:0]) fail({where, ": tree_keyid_o"});
     if (irq_enable !== rw_value[12'h030][15:0]) fail({where, ": irq_enable_o"});
     if (keyid_policy !== {rw_value[12'h054], rw_value[12'h050]}) fail({where, ": keyid_policy_o"});
-    for (int r = 0; r < NumRegions; r++) begin
-      if (region_mode[r] !== region_mode_e'(mode_model[r])) begin
-        fail($sformatf(
-             "%s: region_mode_o[%0d] %0d, expected %0d", where, r, region_mode[r], mode_model[r]));
-      end
-    end
   endfunction
 
   // One APB transfer. The setup phase starts at a falling edge and the
@@ -412,6 +475,14 @@ module nhn_regs_tb;
     correctable_count = ErrCountW'($urandom);
     keyid_locked      = {$urandom, $urandom};
     region_locked     = {$urandom, $urandom};
+    init_busy         = 1'($urandom);
+    clean_busy        = 1'($urandom);
+    region_init       = {$urandom, $urandom};
+    for (int r = 0; r < NumRegions; r++) begin
+      region_mode[r] = region_mode_e'($urandom_range(2));
+      epoch[r] = epoch_t'($urandom);
+    end
+    for (int n = 0; n < NumRoots; n++) root[n] = {$urandom, $urandom};
   endfunction
 
   function automatic void zero_inputs();
@@ -423,6 +494,12 @@ module nhn_regs_tb;
     correctable_count = '0;
     keyid_locked      = '0;
     region_locked     = '0;
+    init_busy         = 1'b0;
+    clean_busy        = 1'b0;
+    region_init       = '0;
+    region_mode       = '0;
+    epoch             = '0;
+    root              = '0;
   endfunction
 
   // Every register reads its reset value with the inputs at their reset state
@@ -504,7 +581,8 @@ module nhn_regs_tb;
     write_reg(12'h00C, 32'h1);
     check_outputs("scrub on");
 
-    // A field written with 3 keeps its mode, its neighbours change
+    // Region modes show the mode in force and ignore writes
+    random_inputs();
     for (int w = 0; w < NumModeWords; w++) begin
       write_reg(addr_t'(12'h100 + 4 * w), 32'h9999_9999);
       write_reg(addr_t'(12'h100 + 4 * w), 32'hFFFF_FFFF);
@@ -512,6 +590,7 @@ module nhn_regs_tb;
       read_reg(addr_t'(12'h100 + 4 * w), data);
       check_outputs("region modes");
     end
+    zero_inputs();
     $display("[%0d] read-write registers, strobes and region modes checked", cycle);
   endtask
 
@@ -566,14 +645,31 @@ module nhn_regs_tb;
     read_reg(12'h02C, data);
     check_pulses("counter clears");
 
+    // Initialization and clean commands, with the fields they carry
+    for (int k = 0; k < 60; k++) begin
+      init_busy  = 1'($urandom);
+      clean_busy = 1'($urandom);
+      write_reg(12'h058, $urandom, strb_t'($urandom));
+      read_reg(12'h058, data);
+      write_reg(12'h058, {1'b1, 21'($urandom), 2'($urandom), 2'($urandom), 6'($urandom)});
+      write_reg(12'h058, 32'h0000_0215);
+      write_reg(12'h05C, $urandom, strb_t'($urandom));
+      read_reg(12'h05C, data);
+      read_reg(12'h008, data);
+    end
+    zero_inputs();
+    check_pulses("commands");
+
     // Back to back, every pulse one cycle wide
     for (int k = 0; k < 40; k++) begin
       addr_t a;
       int unsigned pick;
-      pick = $urandom_range(2);
+      pick = $urandom_range(4);
       case (pick)
         0: a = addr_t'(12'h400 + 16 * $urandom_range(15));
         1: a = addr_t'(12'h040 + 4 * $urandom_range(1));
+        2: a = 12'h058;
+        3: a = 12'h05C;
         default: a = 12'h028;
       endcase
       psel    = 1'b1;
@@ -727,6 +823,33 @@ module nhn_regs_tb;
     expect_header("NHN_ERR_MEM_WRITE", 8);
     expect_header("NHN_ERR_SNP_TIMEOUT", 9);
     expect_header("NHN_ERR_PROTOCOL", 10);
+    expect_header("NHN_ERR_INIT_REFUSED", 11);
+
+    // Region initialization, metadata command and region state
+    expect_header("NHN_STATUS_INIT_BUSY_SHIFT", 3);
+    expect_header("NHN_STATUS_INIT_BUSY_MASK", 32'h8);
+    expect_header("NHN_STATUS_MD_CMD_BUSY_SHIFT", 4);
+    expect_header("NHN_STATUS_MD_CMD_BUSY_MASK", 32'h10);
+    expect_header("NHN_REGION_INIT_REGION_SHIFT", 0);
+    expect_header("NHN_REGION_INIT_REGION_MASK", 32'h3F);
+    expect_header("NHN_REGION_INIT_MODE_SHIFT", 8);
+    expect_header("NHN_REGION_INIT_MODE_MASK", 32'h300);
+    expect_header("NHN_REGION_INIT_START_SHIFT", 31);
+    expect_header("NHN_REGION_INIT_START_MASK", 32'h8000_0000);
+    expect_header("NHN_MD_CMD_CLEAN_INV_SHIFT", 0);
+    expect_header("NHN_MD_CMD_CLEAN_INV_MASK", 32'h1);
+    expect_header("NHN_EPOCH_COUNT", NumEpochs);
+    expect_header("NHN_EPOCH_MASK", 32'hFFFF);
+    expect_header("NHN_EPOCH_RESET", 0);
+    expect_header("NHN_ROOT_COUNT", NumRootWords);
+    expect_header("NHN_ROOT_LO_MASK", 32'hFFFF_FFFF);
+    expect_header("NHN_ROOT_HI_MASK", 32'h00FF_FFFF);
+    expect_header("NHN_ROOT_RESET", 0);
+    for (int r = 0; r < NumEpochs; r++) expect_indexed("EPOCH_OFFSET", r, 32'h200 + 4 * r);
+    for (int n = 0; n < NumRootWords; n++) begin
+      expect_indexed("ROOT_LO_OFFSET", n, 32'h300 + 8 * n);
+      expect_indexed("ROOT_HI_OFFSET", n, 32'h304 + 8 * n);
+    end
     $display("[%0d] register header matches the register map", cycle);
   endtask
 
