@@ -175,10 +175,17 @@ module tb_mp_tests;
             ));
   endtask
 
+  // Wait until the agents and the memory are quiet and the block reports IDLE, because
+  // encrypted writes reach memory well after their agent has finished
+  task automatic settle(input int unsigned limit);
+    tb_top.quiesce(limit);
+    tb_top.mp_wait_status(StatusIdle, 1'b1, "settle", limit);
+  endtask
+
   task automatic finish_traffic();
-    tb_top.quiesce(40000);
+    settle(40000);
     tb_top.flush_all();
-    tb_top.quiesce(40000);
+    settle(40000);
     tb_top.check_memory_image();
   endtask
 
@@ -186,7 +193,7 @@ module tb_mp_tests;
   task automatic finish_mp();
     finish_traffic();
     tb_top.mp_md_clean_inv();
-    tb_top.quiesce(20000);
+    settle(20000);
     tb_top.mp_check_md_image();
     tb_top.mp_check_tree();
     tb_top.check_records();
@@ -274,7 +281,7 @@ module tb_mp_tests;
 
     tb_info($sformatf("%s: WriteBack, then DRAM holds ciphertext", tag));
     write_line(0, a);
-    tb_top.quiesce(5000);
+    settle(5000);
     expect_ciphertext({tag, ": WriteBack"}, a);
 
     tb_info($sformatf("%s: ReadShared of the written line by two other cores", tag));
@@ -292,7 +299,7 @@ module tb_mp_tests;
     request(0, ReqReadShared, a, res);
     expect_result({tag, ": forwarded ReadShared of dirty data"}, res, 1, 0, StateS);
     tb_check(snoops_to(mark, 1, a) == 1, {tag, ": forwarded ReadShared sent no snoop to core 1"});
-    tb_top.quiesce(5000);
+    settle(5000);
     expect_ciphertext({tag, ": dirty forward written to memory"}, a);
     store(2, b, res);
     mark = snoop_mark();
@@ -317,14 +324,14 @@ module tb_mp_tests;
     write_unique(PortDebug, e, random_mask(), random_line(), res);
     expect_result({tag, ": partial WriteUnique of a dirty line"}, res, 0, 1, StateI);
     expect_state({tag, ": partial WriteUnique of a dirty line"}, 0, e, StateI);
-    tb_top.quiesce(5000);
+    settle(5000);
     expect_ciphertext({tag, ": full WriteUnique"}, c);
     expect_ciphertext({tag, ": partial WriteUnique"}, d);
     expect_ciphertext({tag, ": partial WriteUnique over dirty data"}, e);
 
     tb_info($sformatf("%s: read back through other cores after eviction", tag));
     tb_top.flush_all();
-    tb_top.quiesce(5000);
+    settle(5000);
     request(1, ReqReadShared, c, res);
     expect_result({tag, ": read back of the WriteUnique line"}, res, 1, 0, StateE);
     request(2, ReqReadShared, d, res);
@@ -336,14 +343,14 @@ module tb_mp_tests;
 
     tb_info($sformatf("%s: a plaintext region keeps plaintext in DRAM", tag));
     write_line(0, p);
-    tb_top.quiesce(5000);
+    settle(5000);
     tb_check(tb_top.u_mem.peek(p) == tb_ref_pkg::latest(p), {
              tag, ": plaintext region line not stored as plaintext"});
     tb_check(!tb_ref_pkg::mp_lines.exists(p), {tag, ": plaintext line counted as encrypted"});
 
     tb_info($sformatf("%s: metadata clean-and-invalidate, then reads fetch it again", tag));
     tb_top.flush_all();
-    tb_top.quiesce(5000);
+    settle(5000);
     tb_top.mp_md_clean_inv();
     tb_top.mp_check_md_image();
     request(2, ReqReadShared, a, res);
@@ -514,7 +521,7 @@ module tb_mp_tests;
     expect_result({tag, ": ReadShared under the owner's key ID"}, res, 1, 0, StateS);
     tb_check(snoops_to(mark, 0, a) == 1, {tag, ": no snoop to the owner"});
     expect_state({tag, ": owner after sharing"}, 0, a, StateS);
-    tb_top.quiesce(5000);
+    settle(5000);
     tb_top.check_records();
     tb_top.flush_all();
   endtask
@@ -552,7 +559,7 @@ module tb_mp_tests;
 
     tb_info("mp_wrong_key: encrypt-only, written under one key ID and read under another");
     write_line(0, a);
-    tb_top.quiesce(2000);
+    settle(2000);
     request(1, ReqReadShared, a, res);
     expect_result("mp_wrong_key: ReadShared under another key ID", res, 1, 0, StateE);
     tb_check(res.data == tb_ref_pkg::mp_cross_data(a, key_b) && res.data != tb_ref_pkg::latest(a),
@@ -565,7 +572,7 @@ module tb_mp_tests;
 
     tb_info("mp_wrong_key: the other key ID overwrites the line, the first reads it back");
     write_line(1, a);
-    tb_top.quiesce(2000);
+    settle(2000);
     tb_check(tb_ref_pkg::mp_lines[a].keyid == key_b, "mp_wrong_key: line not written under key B");
     request(2, ReqReadShared, a, res);
     expect_result("mp_wrong_key: read back under the first key ID", res, 1, 0, StateE);
@@ -575,7 +582,7 @@ module tb_mp_tests;
 
     tb_info("mp_wrong_key: integrity, a read under another key ID fails its data MAC");
     write_line(0, b);
-    tb_top.quiesce(2000);
+    settle(2000);
     request(1, ReqReadShared, b, res);
     expect_poison("mp_wrong_key: integrity ReadShared under another key ID", res);
     tb_ref_pkg::expect_record(ErrDataMac, b, key_b, 3'd1);
@@ -592,7 +599,7 @@ module tb_mp_tests;
     tb_info("mp_wrong_key: with its policy bit set, a data MAC error locks key ID B down");
     tb_top.u_apb.write(RegKeyidPolicyLo, 32'(1) << key_b);
     write_line(0, c);
-    tb_top.quiesce(2000);
+    settle(2000);
     request(1, ReqReadShared, c, res);
     expect_poison("mp_wrong_key: read under key ID B with the policy bit", res);
     tb_ref_pkg::expect_record(ErrDataMac, c, key_b, 3'd1);
@@ -692,7 +699,7 @@ module tb_mp_tests;
     tb_info($sformatf("%s: write a line and its neighbour, then push metadata to DRAM", tag));
     write_line(0, a);
     write_line(0, neighbour);
-    tb_top.quiesce(5000);
+    settle(5000);
     tb_top.mp_md_clean_inv();
     if (kind inside {AttackReplayLine, AttackReplayCounter}) begin
       tb_top.u_mem.attack_save(a);
@@ -702,7 +709,7 @@ module tb_mp_tests;
       tb_top.u_mem.md_save(tb_top.u_mem.kid_line_of(a));
       tb_info($sformatf("%s: saved the line and its counter set, now write it again", tag));
       write_line(1, a);
-      tb_top.quiesce(5000);
+      settle(5000);
       tb_top.mp_md_clean_inv();
     end
 
@@ -768,7 +775,7 @@ module tb_mp_tests;
       expect_result({tag, ": encrypt-only read after the attack"}, res, 1, 0, StateE);
       evict(2, a);
     end
-    tb_top.quiesce(5000);
+    settle(5000);
     tb_top.check_records();
     tb_top.mp_check_locks();
 
@@ -781,7 +788,7 @@ module tb_mp_tests;
       tb_ref_pkg::region_lines(r, lines);
       foreach (lines[i]) tb_ref_pkg::poison_allowed[lines[i]] = 1;
     end
-    tb_top.quiesce(5000);
+    settle(5000);
     tb_top.check_records();
   endtask
 
@@ -818,7 +825,7 @@ module tb_mp_tests;
     mp_start(6'd44);
     init_region(RegionInt, ModeIntegrity);
     write_line(0, a);
-    tb_top.quiesce(2000);
+    settle(2000);
     tb_top.mp_md_clean_inv();
     tb_top.u_mem.flip_dmac(a, 17);
     tb_ref_pkg::poison_required[a] = 1;
@@ -831,7 +838,7 @@ module tb_mp_tests;
     expect_poison("mp_two_reader_poison: core 2", r2);
     tb_ref_pkg::expect_record(ErrDataMac, a, 6'd44, '0, 0);
     tb_ref_pkg::expect_record(ErrDataMac, a, 6'd44, '0, 0);
-    tb_top.quiesce(2000);
+    settle(2000);
     tb_top.check_records();
     finish_mp();
   endtask
@@ -846,7 +853,7 @@ module tb_mp_tests;
     init_region(RegionInt, ModeIntegrity);
     write_line(0, a);
     write_line(1, b);
-    tb_top.quiesce(2000);
+    settle(2000);
     tb_top.mp_md_clean_inv();
     tb_check(tb_top.u_mem.dram_minor(a) == 1 && tb_top.u_mem.dram_minor(b) == 1,
              "mp_same_cycle_wb: minors are not 1 after the first writes");
@@ -872,7 +879,7 @@ module tb_mp_tests;
       end
       same = (t_a == t_b) && t_a != 0;
       tb_info($sformatf("mp_same_cycle_wb: WriteBacks arrived at cycles %0d and %0d", t_a, t_b));
-      tb_top.quiesce(2000);
+      settle(2000);
       tb_top.mp_md_clean_inv();
       tb_check(tb_top.u_mem.dram_minor(a) == ma + 1 && tb_top.u_mem.dram_minor(b) == mb + 1,
                $sformatf(
@@ -959,12 +966,12 @@ module tb_mp_tests;
     write_line(0, a);
     write_line(0, keep);
     store(0, keep, res);
-    tb_top.quiesce(2000);
+    settle(2000);
     tb_info("mp_init_victim_drop: dirty lines in cores 0 and 1, a shared line in cores 2 and 3");
     store(0, a, res);
     store(1, b, res);
     foreach (cores[i]) request(cores[i], ReqReadShared, c, res);
-    tb_top.quiesce(2000);
+    settle(2000);
     mem_a = tb_top.u_mem.peek(a);
     mem_b = tb_top.u_mem.peek(b);
     wr_a  = wr_count(a);
@@ -972,7 +979,7 @@ module tb_mp_tests;
     wr_c  = wr_count(c);
     mark  = snoop_mark();
     init_region(RegionInt, ModeIntegrity);
-    tb_top.quiesce(2000);
+    settle(2000);
     for (int k = 0; k < NumCores; k++) begin
       expect_state("mp_init_victim_drop: after initialization", k, a, StateI);
       expect_state("mp_init_victim_drop: after initialization", k, b, StateI);
@@ -1018,13 +1025,13 @@ module tb_mp_tests;
     end
     tb_info("mp_init_victim_drop: 16 dirty lines of the region fill one filter set");
     foreach (dirty[i]) write_line(i / 4, dirty[i]);
-    tb_top.quiesce(2000);
+    settle(2000);
     foreach (dirty[i]) begin
       tb_result_t res;
       store(i / 4, dirty[i], res);
       writes.push_back(wr_count(dirty[i]));
     end
-    tb_top.quiesce(2000);
+    settle(2000);
     tb_info("mp_init_victim_drop: initialize while misses of another region need victims");
     fork
       tb_top.mp_region_init(RegionInt, ModeIntegrity, cycles);
@@ -1051,7 +1058,7 @@ module tb_mp_tests;
         join
       end
     join
-    tb_top.quiesce(5000);
+    settle(5000);
     tb_info($sformatf("mp_init_victim_drop: initialization took %0d cycles", cycles));
     foreach (dirty[i]) begin
       for (int k = 0; k < NumCores; k++) begin
@@ -1151,7 +1158,7 @@ module tb_mp_tests;
     end
     write_unique(PortDma, page_line(RegionInt, 9, 20), '1, random_line(), res);
     write_unique(PortDebug, page_line(RegionEnc, 9, 21), '1, random_line(), res);
-    tb_top.quiesce(5000);
+    settle(5000);
     tb_top.mp_md_clean_inv();
     tb_top.mp_check_md_image();
     for (int k = 0; k < NumCores; k++) begin
@@ -1169,7 +1176,7 @@ module tb_mp_tests;
     tb_top.agent_set_keyid(PortDma, keys[1]);
     write_unique(PortDma, page_line(RegionInt, 9, 0), '1, random_line(), res);
     expect_result("mp_keyid_line: full WriteUnique under another key ID", res, 0, 1, StateI);
-    tb_top.quiesce(5000);
+    settle(5000);
     tb_top.mp_md_clean_inv();
     tb_check(tb_top.u_mem.dram_keyid(page_line(RegionInt, 9, 0)) == keys[1], $sformatf(
              "mp_keyid_line: overwritten line shows key ID %0d, expected %0d",
@@ -1183,7 +1190,7 @@ module tb_mp_tests;
     evict(1, page_line(RegionInt, 9, 0));
 
     tb_info("mp_keyid_line: a changed key ID line is found at the next write to its page");
-    tb_top.quiesce(2000);
+    settle(2000);
     tb_top.mp_md_clean_inv();
     tb_top.u_mem.md_flip(tb_top.u_mem.kid_line_of(page_line(RegionEnc, 9, 0)), 6 * 3 + 1);
     request(2, ReqReadShared, page_line(RegionEnc, 9, 5), res);
@@ -1194,7 +1201,7 @@ module tb_mp_tests;
     tb_check(res.done && res.err, "mp_keyid_line: write with a changed key ID line did not fail");
     tb_ref_pkg::expect_record_at_least(ErrTreeMac, page_line(RegionEnc, 9, 0), '0, '0);
     tb_ref_pkg::mp_locked[RegionEnc] = 1;
-    tb_top.quiesce(2000);
+    settle(2000);
     tb_top.check_records();
     tb_top.mp_check_locks();
     finish_mp();
@@ -1211,7 +1218,7 @@ module tb_mp_tests;
     init_region(RegionInt, ModeIntegrity);
     write_line(0, a);
     write_line(0, b);
-    tb_top.quiesce(2000);
+    settle(2000);
 
     tb_info("mp_poison_cleanup: ReadShared under another key ID fails its data MAC");
     request(1, ReqReadShared, a, res);
@@ -1258,6 +1265,8 @@ module tb_mp_tests;
           tb_check(r.done && !r.err, $sformatf("fill: WriteUnique of agent %0d failed", a));
         end
       end
+      // Post between clock edges, one per cycle, so that the agent takes each command apart
+      @(negedge tb_top.clk);
       ids.push_back(tb_top.post_cmd(a, c));
     end
     while (ids.size() != 0) begin
@@ -1292,7 +1301,7 @@ module tb_mp_tests;
       fill_lines(2, base[2], LinesPerCore);
       fill_lines(3, base[3], LinesPerCore);
     join
-    tb_top.quiesce(5000);
+    settle(5000);
 
     tb_info("mp_perf_int_stream: bring every leaf counter line into the metadata cache");
     for (int c = 0; c < NumCores; c++) begin
@@ -1349,7 +1358,7 @@ module tb_mp_tests;
       if (i % 32 == 31)
         tb_info($sformatf("mp_overflow: %0d writes, minor %0d", i + 1, tb_ref_pkg::mp_minor(a)));
     end
-    tb_top.quiesce(2000);
+    settle(2000);
     tb_check(tb_ref_pkg::mp_minor(a) == MinorMax, $sformatf(
              "mp_overflow: minor %0d after 127 writes", tb_ref_pkg::mp_minor(a)));
     last = tb_ref_pkg::mp_lines[a];
@@ -1361,7 +1370,7 @@ module tb_mp_tests;
     write_unique(PortDma, a, '1, random_line(), res);
     tb_check(res.done && res.err, "mp_overflow: WriteUnique at minor 127 completed without err");
     tb_ref_pkg::expect_record(ErrMemWrite, a, keyid, 3'(PortDma));
-    tb_top.quiesce(2000);
+    settle(2000);
     tb_check(tb_top.u_crypto.encryptions == encryptions && wr_count(a) == writes,
              "mp_overflow: the refused WriteUnique encrypted or wrote the line");
 
@@ -1381,7 +1390,7 @@ module tb_mp_tests;
     store(1, a, res);
     evict(1, a);
     tb_ref_pkg::expect_record(ErrMemWrite, a, keyid, 3'd1);
-    tb_top.quiesce(2000);
+    settle(2000);
     tb_check(tb_top.u_crypto.encryptions == encryptions && wr_count(a) == writes,
              "mp_overflow: the refused WriteBack encrypted or wrote the line");
     tb_ref_pkg::rebase(a, last.plain);
