@@ -365,7 +365,8 @@ module nhn_md_mshr
       rd_req_o <= '{
           slot: trk_idx_t'(rd_idx),
           addr: md_axi_addr(md_base_i, line_q[rd_idx]),
-          keyid: tree_keyid_i
+          keyid: tree_keyid_i,
+          port: '0
       };
     end else if (rd_req_ready_i) begin
       rd_req_valid_o <= 1'b0;
@@ -403,7 +404,8 @@ module nhn_md_mshr
       wr_req_o <= '{
           slot: trk_idx_t'(wr_idx),
           addr: md_axi_addr(md_base_i, line_q[wr_idx]),
-          keyid: tree_keyid_i
+          keyid: tree_keyid_i,
+          port: '0
       };
     end else if (wr_req_ready_i) begin
       wr_req_valid_o <= 1'b0;
@@ -503,7 +505,7 @@ module nhn_md_mshr
   assign err_o = '{
           cls: rep_cls_q[rep_idx],
           addr: md_first_data(line_q[rep_idx]),
-          keyid: tree_keyid_i,
+          keyid: '0,
           port: '0
       };
 

@@ -248,7 +248,8 @@ module nhn_mp_data
       mem_mrd_req_o = '{
           slot: op_q[my_rd_idx].slot,
           addr: line_axi_addr(op_q[my_rd_idx].line),
-          keyid: op_q[my_rd_idx].keyid
+          keyid: op_q[my_rd_idx].keyid,
+          port: op_q[my_rd_idx].port
       };
     end else begin
       mem_mrd_req_o = mrd_req_i;
@@ -257,7 +258,8 @@ module nhn_mp_data
       mem_mwr_req_o = '{
           slot: op_q[my_wr_idx].slot,
           addr: line_axi_addr(op_q[my_wr_idx].line),
-          keyid: op_q[my_wr_idx].keyid
+          keyid: op_q[my_wr_idx].keyid,
+          port: op_q[my_wr_idx].port
       };
     end else begin
       mem_mwr_req_o = mwr_req_i;
@@ -464,7 +466,7 @@ module nhn_mp_data
           cls: op_q[err_idx].err_cls,
           addr: op_q[err_idx].line,
           keyid: op_q[err_idx].keyid,
-          port: '0
+          port: op_q[err_idx].port
       };
 
   // Line buffer, beats, buffer reads and crypto requests
@@ -529,6 +531,7 @@ module nhn_mp_data
         op_d[i].slot = take_req.slot;
         op_d[i].line = req_line(take_req);
         op_d[i].keyid = take_req.keyid;
+        op_d[i].port = take_req.port;
         op_d[i].err_cls = ErrNone;
         if (!take_blocked) begin
           op_d[i].phase = PhCtr;

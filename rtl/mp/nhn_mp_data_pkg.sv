@@ -43,6 +43,7 @@ package nhn_mp_data_pkg;
     trk_idx_t   slot;
     line_addr_t line;
     keyid_t     keyid;
+    port_idx_t  port;
     logic       zero;
     logic       mem_todo;
     logic       mem_busy;

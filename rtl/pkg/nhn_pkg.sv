@@ -341,11 +341,13 @@ package nhn_pkg;
     victim_info_t victim;
   } trk_alloc_t;
 
-  // Memory port requests. keyid is the key ID that owns the line's data.
+  // Memory port requests. keyid is the key ID that owns the line's data and
+  // port the agent whose request it serves, for error records.
   typedef struct packed {
     trk_idx_t  slot;
     axi_addr_t addr;
     keyid_t    keyid;
+    port_idx_t port;
   } mem_req_t;
 
   typedef struct packed {

@@ -529,13 +529,15 @@ module nhn_trk_table
       mrd_data_o[t] = '{
           slot: trk_idx_t'(t),
           addr: line_axi_addr(req_q[t].addr),
-          keyid: req_q[t].keyid
+          keyid: req_q[t].keyid,
+          port: req_q[t].port
       };
       mwr_want_o[t] = trk_q[t].run && trk_q[t].mwr_todo;
       mwr_data_o[t] = '{
           slot: trk_idx_t'(t),
           addr: line_axi_addr(req_q[t].addr),
-          keyid: req_q[t].keyid
+          keyid: req_q[t].keyid,
+          port: req_q[t].port
       };
 
       // Oldest kind of error first
