@@ -376,7 +376,6 @@ module nhn_md
         err_pick_mshr_q <= 1'b1;
       end else if (err_head_valid) begin
         err_o           <= err_head;
-        err_o.keyid     <= tree_keyid_i;
         err_pick_mshr_q <= 1'b0;
       end
       region_lock_o <= pipe_lock | mshr_lock;

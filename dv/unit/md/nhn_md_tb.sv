@@ -338,7 +338,7 @@ module nhn_md_tb;
     if (rst_n && err_valid) begin
       reports.push_back(err);
       $display("TB: report class %0d address %h @%0d", err.cls, err.addr, cycle);
-      if (err.keyid != TreeKeyId) fail("report without TREE_KEYID");
+      if (err.keyid != '0 || err.port != '0) fail("report with key ID or port");
     end
   end
 
