@@ -42,9 +42,9 @@ module nhn_ctr_ser
   ser_tag_mask_t                     busy_q;
   ser_tag_mask_t                     alloc_mask;
   ser_tag_mask_t                     free_mask;
-  ser_kind_e                         kind_q          [NumSerTags];
-  mp_tag_t                           up_tag_q        [NumSerTags];
-  line_addr_t                        line_q          [NumSerTags];
+  ser_kind_e                         kind_q              [NumSerTags];
+  mp_tag_t                           up_tag_q            [NumSerTags];
+  line_addr_t                        line_q              [NumSerTags];
   logic                              free_any;
   md_tag_t                           free_tag;
 
@@ -84,6 +84,32 @@ module nhn_ctr_ser
   logic                              rsp_mac;
   minor_t                            rsp_minor;
   logic                              ctr_rsp_valid_q;
+  logic                              ctr_answer;
+  md_tag_t                           ctr_answer_tag;
+  major_t                            ctr_answer_major;
+  minor_t                            ctr_answer_minor;
+  logic                              ctr_answer_fail;
+  logic                              ctr_answer_overflow;
+
+  // Pairs of a key ID update and its increment. The key ID tag stays busy
+  // until the increment is answered, so the pair can be found by tag.
+  md_tag_t                           kid_tag_q;
+  md_tag_t                           kid_of_q            [NumSerTags];
+  md_tag_t                           incr_of_q           [NumSerTags];
+  ser_tag_mask_t                     kid_linked_q;
+  ser_tag_mask_t                     kid_done_q;
+  ser_tag_mask_t                     kid_fail_q;
+  ser_tag_mask_t                     held_q;
+  major_t                            held_major_q        [NumSerTags];
+  minor_t                            held_minor_q        [NumSerTags];
+  ser_tag_mask_t                     held_fail_q;
+  ser_tag_mask_t                     held_overflow_q;
+  logic                              rsp_kid;
+  logic                              rsp_incr;
+  md_tag_t                           rsp_pair;
+  logic                              rsp_pair_done;
+  logic                              release_held;
+  md_tag_t                           release_tag;
   ctr_rsp_t                          ctr_rsp_q;
   logic                              mac_rsp_valid_q;
   mac_rsp_t                          mac_rsp_q;
@@ -180,12 +206,107 @@ module nhn_ctr_ser
   assign rsp_kind = kind_q[rsp_tag];
   assign rsp_line = line_q[rsp_tag];
   assign rsp_ctr = md_rsp_valid_i && (rsp_kind == SerCtrRead || rsp_kind == SerCtrIncr);
+  assign rsp_kid = md_rsp_valid_i && (rsp_kind == SerSetKeyId);
+  assign rsp_incr = md_rsp_valid_i && (rsp_kind == SerCtrIncr);
   assign rsp_mac = md_rsp_valid_i && (rsp_kind == SerMacRead || rsp_kind == SerMacWrite);
   assign rsp_minor = leaf_minor(md_rsp_i.data, line_in_page(rsp_line));
 
+  // Answer an increment only once its key ID update has completed, and fail
+  // it when the update failed. A key ID line that fails its check must fail
+  // the write that needed it.
+  assign rsp_pair = rsp_incr ? kid_of_q[rsp_tag] : incr_of_q[rsp_tag];
+  assign rsp_pair_done = kid_done_q[rsp_pair];
+  assign release_held = rsp_kid && kid_linked_q[rsp_tag] && held_q[rsp_pair];
+  assign release_tag = rsp_pair;
+
+  always_comb begin
+    ctr_answer = 1'b0;
+    ctr_answer_tag = rsp_tag;
+    ctr_answer_major = leaf_major(md_rsp_i.data);
+    ctr_answer_minor = rsp_minor;
+    ctr_answer_fail = md_rsp_i.fail;
+    ctr_answer_overflow = (rsp_kind == SerCtrIncr) && !md_rsp_i.fail && md_rsp_i.overflow;
+    if (release_held) begin
+      ctr_answer = 1'b1;
+      ctr_answer_tag = release_tag;
+      ctr_answer_major = held_major_q[release_tag];
+      ctr_answer_minor = held_minor_q[release_tag];
+      ctr_answer_fail = held_fail_q[release_tag] || md_rsp_i.fail;
+      ctr_answer_overflow = held_overflow_q[release_tag] && !ctr_answer_fail;
+    end else if (rsp_incr) begin
+      ctr_answer = rsp_pair_done;
+      ctr_answer_fail = md_rsp_i.fail || kid_fail_q[rsp_pair];
+      ctr_answer_overflow = !ctr_answer_fail && md_rsp_i.overflow;
+    end else if (rsp_ctr) begin
+      ctr_answer = 1'b1;
+    end
+  end
+
   // Allocate and free tags
   assign alloc_mask = mdq_push ? ser_tag_mask_t'(1) << free_tag : '0;
-  assign free_mask = md_rsp_valid_i ? ser_tag_mask_t'(1) << rsp_tag : '0;
+
+  always_comb begin
+    free_mask = '0;
+    if (rsp_kid) begin
+      if (release_held) begin
+        free_mask[rsp_tag] = 1'b1;
+        free_mask[release_tag] = 1'b1;
+      end
+    end else if (rsp_incr) begin
+      if (rsp_pair_done) begin
+        free_mask[rsp_tag]  = 1'b1;
+        free_mask[rsp_pair] = 1'b1;
+      end
+    end else if (md_rsp_valid_i) begin
+      free_mask[rsp_tag] = 1'b1;
+    end
+  end
+
+  // Track the pairs
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kid_tag_q       <= '0;
+      kid_linked_q    <= '0;
+      kid_done_q      <= '0;
+      kid_fail_q      <= '0;
+      held_q          <= '0;
+      held_fail_q     <= '0;
+      held_overflow_q <= '0;
+    end else begin
+      if (issue_kid) begin
+        kid_tag_q              <= free_tag;
+        kid_done_q[free_tag]   <= 1'b0;
+        kid_fail_q[free_tag]   <= 1'b0;
+        kid_linked_q[free_tag] <= 1'b0;
+      end
+      if (issue_new && pick_op.kind == SerCtrIncr) begin
+        kid_linked_q[kid_tag_q] <= 1'b1;
+      end
+      if (rsp_kid) begin
+        kid_done_q[rsp_tag] <= 1'b1;
+        kid_fail_q[rsp_tag] <= md_rsp_i.fail;
+      end
+      if (rsp_incr && !rsp_pair_done) begin
+        held_q[rsp_tag]          <= 1'b1;
+        held_fail_q[rsp_tag]     <= md_rsp_i.fail;
+        held_overflow_q[rsp_tag] <= md_rsp_i.overflow;
+      end
+      if (release_held) begin
+        held_q[release_tag] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_new && pick_op.kind == SerCtrIncr) begin
+      kid_of_q[free_tag]   <= kid_tag_q;
+      incr_of_q[kid_tag_q] <= free_tag;
+    end
+    if (rsp_incr && !rsp_pair_done) begin
+      held_major_q[rsp_tag] <= leaf_major(md_rsp_i.data);
+      held_minor_q[rsp_tag] <= rsp_minor;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -222,15 +343,19 @@ module nhn_ctr_ser
       mac_rsp_valid_q <= 1'b0;
       mac_rsp_q       <= '0;
     end else begin
-      ctr_rsp_valid_q <= rsp_ctr;
+      ctr_rsp_valid_q <= ctr_answer;
       mac_rsp_valid_q <= rsp_mac;
-      if (rsp_ctr) begin
+      if (ctr_answer) begin
         ctr_rsp_q <= '{
-            tag: up_tag_q[rsp_tag],
-            ctr: data_ctr(epoch_i[line_region(rsp_line)], leaf_major(md_rsp_i.data), rsp_minor),
+            tag: up_tag_q[ctr_answer_tag],
+            ctr:
+            data_ctr
+            (
+                epoch_i[line_region(line_q[ctr_answer_tag])], ctr_answer_major, ctr_answer_minor
+            ),
             zero: (rsp_kind == SerCtrRead) && !md_rsp_i.fail && (rsp_minor == '0),
-            fail: md_rsp_i.fail,
-            overflow: (rsp_kind == SerCtrIncr) && !md_rsp_i.fail && md_rsp_i.overflow
+            fail: ctr_answer_fail,
+            overflow: ctr_answer_overflow
         };
       end
       if (rsp_mac) begin
@@ -266,5 +391,7 @@ module nhn_ctr_ser
   `NHN_ASSERT(overflow_only_on_increment,
               md_rsp_valid_i && md_rsp_i.overflow |-> rsp_kind == SerCtrIncr, clk_i, rst_ni)
   `NHN_ASSERT(new_tag_free, issue_new |-> !busy_q[free_tag], clk_i, rst_ni)
+  `NHN_ASSERT(kid_answered_once, rsp_kid |-> !kid_done_q[rsp_tag], clk_i, rst_ni)
+  `NHN_ASSERT(held_once, rsp_incr |-> !held_q[rsp_tag], clk_i, rst_ni)
 
 endmodule

@@ -137,6 +137,11 @@ module nhn_ctr_ser_tb;
     return fail_page.exists(line_page(line)) && fail_page[line_page(line)];
   endfunction
 
+  function automatic bit kid_fails(line_addr_t line);
+    return u_md.fail_line.exists(md_kid_line(line_page(line))) &&
+        u_md.fail_line[md_kid_line(line_page(line))];
+  endfunction
+
   // Apply an accepted request to the reference and return the answer it expects
   function automatic ctr_rsp_t expect_ctr(ctr_req_t req);
     ctr_rsp_t rsp;
@@ -144,8 +149,13 @@ module nhn_ctr_ser_tb;
     rsp.tag = req.tag;
     void'(major_of(req.line));
     // The key ID update goes ahead of every increment, whatever its outcome
-    if (req.op == CtrIncr) ref_kid[req.line] = req.keyid;
-    if (page_fails(req.line)) begin
+    if (req.op == CtrIncr && !kid_fails(req.line)) ref_kid[req.line] = req.keyid;
+    if (req.op == CtrIncr && kid_fails(req.line) && !page_fails(req.line)) begin
+      // Fail the increment, although the leaf has taken it
+      if (minor_of(req.line) != MinorMax) ref_minor[req.line] = minor_of(req.line) + 1'b1;
+      rsp.fail = 1'b1;
+      rsp.ctr  = 'x;
+    end else if (page_fails(req.line)) begin
       rsp.fail = 1'b1;
       rsp.ctr  = 'x;
     end else if (req.op == CtrRead) begin
@@ -376,7 +386,8 @@ module nhn_ctr_ser_tb;
   endtask
 
   task automatic test_fail();
-    $display("fail: a failing leaf fails its counters, and each increment still sends its key ID update");
+    $display(
+        "fail: a failing leaf fails its counters, and each increment still sends its key ID update");
     fail_page[line_page(make_line(Region, 6, 0))] = 1;
     void'(major_of(make_line(Region, 6, 0)));
     u_md.fail_line[md_leaf_line(line_page(make_line(Region, 6, 0)))] = 1;
@@ -393,6 +404,21 @@ module nhn_ctr_ser_tb;
     foreach (ref_minor[l])
       if (line_page(l) == line_page(make_line(Region, 6, 0))) fail("failed page counted");
     check_lines();
+  endtask
+
+  task automatic test_kid_fail();
+    int unsigned failed0 = failed_incrs;
+    $display("kid_fail: a failing key ID line fails the increments of its page, not its reads");
+    u_md.fail_line[md_kid_line(line_page(make_line(Region, 9, 0)))] = 1;
+    for (int i = 0; i < 8; i++) begin
+      push_ctr(i % 2 ? CtrIncr : CtrRead, make_line(Region, 9, i), 6'd3);
+      push_ctr(CtrIncr, make_line(Region, 10, i), 6'd4);
+    end
+    drain();
+    u_md.fail_line.delete();
+    check_lines();
+    if (failed_incrs - failed0 != 4)
+      fail($sformatf("%0d failed increments, expected four", failed_incrs - failed0));
   endtask
 
   task automatic test_inflight();
@@ -437,6 +463,7 @@ module nhn_ctr_ser_tb;
       "same_page": test_same_page();
       "overflow": test_overflow();
       "fail": test_fail();
+      "kid_fail": test_kid_fail();
       "inflight": test_inflight();
       default: fail({"unknown test ", test_name});
     endcase
