@@ -312,6 +312,7 @@ module nhn_md_pipe
   logic         p2_evict;
   md_line_t     p2_evict_line;
   logic         p2_locked;
+  logic         p2_zero;
   logic         p2_tag_ce;
   md_line_t     p2_tag_err_line;
 
@@ -340,7 +341,14 @@ module nhn_md_pipe
     end
   end
 
-  assign p2_locked = region_locked_i[md_line_region(p2_op_q.line)] && !md_is_top(p2_op_q.line);
+  // Let the zero node of an initialization through, because the region's lock
+  // clears only after it
+  assign p2_zero = p2_op_q.acc == AccZero;
+  assign p2_locked = region_locked_i[md_line_region(
+      p2_op_q.line
+  )] && !md_is_top(
+      p2_op_q.line
+  ) && !p2_zero;
 
   always_comb begin
     md_way_mask_t invalid_ways;

@@ -49,6 +49,8 @@ module nhn_md_tb;
   axi_addr_t                          md_base;
   epoch_t          [  NumRegions-1:0] epoch;
   region_mask_t                       region_locked;
+  region_mask_t                       lock_set = '0;
+  region_mask_t                       lock_clear = '0;
   node_ctr_t       [    NumRoots-1:0] root;
   logic                               root_incr_valid;
   root_idx_t                          root_incr_idx;
@@ -327,7 +329,7 @@ module nhn_md_tb;
       region_locked <= '0;
     end else begin
       if (root_incr_valid) root[root_incr_idx] <= root[root_incr_idx] + 1;
-      region_locked <= region_locked | region_lock;
+      region_locked <= (region_locked | region_lock | lock_set) & ~lock_clear;
     end
   end
 

@@ -293,6 +293,46 @@ task automatic test_region();
   expect_no_reports();
 endtask
 
+// A locked region is initialized: its zero node must be installed although
+// the lock clears only after it
+task automatic test_region_locked();
+  page_addr_t page;
+  page = page_of(region_t'(41), 18'h1234);
+  for (int j = 0; j < 4; j++) write_line(page, page_line_t'(j), 6'd2);
+  drain();
+  clean_invalidate();
+
+  // Lock the region and initialize it again
+  lock_set[41] = 1'b1;
+  repeat (2) @(posedge clk);
+  lock_set[41] = 1'b0;
+  send(1, MdOpInvRegion, '0, '0, '0, region_t'(41));
+  drain();
+  epoch[41] = epoch[41] + 1;
+  send(1, MdOpZeroNode, '0, '0, '0, region_t'(41));
+  drain();
+  lock_clear[41] = 1'b1;
+  repeat (2) @(posedge clk);
+  lock_clear[41] = 1'b0;
+  foreach (model[line]) begin
+    if (md_line_kind(line) != MdKindNode && md_line_region(line) == region_t'(41)) begin
+      model.delete(line);
+    end
+  end
+
+  // Read the page before and after the metadata reaches DRAM
+  send(0, MdOpRead, md_leaf_line(page));
+  send(0, MdOpRead, md_kid_line(page));
+  drain();
+  for (int j = 0; j < 4; j++) write_line(page, page_line_t'(j), 6'd3);
+  drain();
+  clean_invalidate();
+  send(0, MdOpRead, md_leaf_line(page));
+  send(0, MdOpRead, md_kid_line(page));
+  drain();
+  expect_no_reports();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "lazy": test_lazy();
@@ -305,6 +345,7 @@ task automatic run_test(string name);
     "secded": test_secded();
     "random": test_random();
     "region": test_region();
+    "region_locked": test_region_locked();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
