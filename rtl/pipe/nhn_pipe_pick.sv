@@ -67,13 +67,14 @@ module nhn_pipe_pick
   sf_set_t                    wake_set;
   sf_set_t                    repair_set;
   sf_set_t     [NumPorts-1:0] port_set;
+  logic                       wake_free;
+  logic                       repair_free;
+  logic                       scrub_free;
   logic                       wake_ok;
   logic                       repair_ok;
   logic                       scrub_ok;
   logic                       purge_ok;
   logic                       purge_first;
-  logic                       in_turn;
-  logic                       others_idle;
   port_mask_t                 port_ok;
   port_mask_t                 port_other_bank;
   port_mask_t                 alternates;
@@ -96,19 +97,26 @@ module nhn_pipe_pick
   purge_wait_t                purge_wait_q;
 
   // Hold every candidate whose set is in R to D
-  assign wake_set   = line_set(wake_req_i.addr);
-  assign repair_set = line_set(repair_addr_i);
-  assign wake_ok    = wake_valid_i && !set_held(wake_set, held_valid_i, held_set_i);
-  assign repair_ok  = repair_valid_i && !set_held(repair_set, held_valid_i, held_set_i);
-  assign scrub_ok   = scrub_req_i && !set_held(scrub_set_i, held_valid_i, held_set_i);
-  assign purge_ok   = purge_req_i && !set_held(purge_set_i, held_valid_i, held_set_i);
+  assign wake_set    = line_set(wake_req_i.addr);
+  assign repair_set  = line_set(repair_addr_i);
+  assign wake_free   = !set_held(wake_set, held_valid_i, held_set_i);
+  assign repair_free = !set_held(repair_set, held_valid_i, held_set_i);
+  assign scrub_free  = !set_held(scrub_set_i, held_valid_i, held_set_i);
+  assign purge_ok    = purge_req_i && !set_held(purge_set_i, held_valid_i, held_set_i);
+
+  // Hold every other candidate once a purge has yielded PurgeWaitLimit cycles, so that busy
+  // ports cannot stall a region initialization
+  assign purge_first = purge_ok && (purge_wait_q == PurgeLimit);
+  assign wake_ok     = wake_valid_i && wake_free && !purge_first;
+  assign repair_ok   = repair_valid_i && repair_free && !purge_first;
+  assign scrub_ok    = scrub_req_i && scrub_free && !purge_first;
 
   // Offer a port only with a tracker for it
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       port_set[p] = line_set(port_req_i[p].addr);
       port_ok[p] = port_req_valid_i[p] && (port_req_granted_i[p] || a_new_avail_i) &&
-          !set_held(port_set[p], held_valid_i, held_set_i);
+          !purge_first && !set_held(port_set[p], held_valid_i, held_set_i);
       port_other_bank[p] = set_bank(port_set[p]) != c_bank_i;
     end
   end
@@ -166,10 +174,7 @@ module nhn_pipe_pick
     end
   end
 
-  // Let a purge that has yielded for PurgeWaitLimit cycles go ahead of every other candidate, so
-  // that busy ports cannot stall a region initialization
-  assign purge_first = purge_ok && (purge_wait_q == PurgeLimit);
-
+  // Count the cycles that a waiting purge has yielded
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       purge_wait_q <= '0;
@@ -181,13 +186,11 @@ module nhn_pipe_pick
   end
 
   // Pick woken waiters, then repairs, then ports, then the scrubber, then purges
-  assign in_turn          = enter_i && !purge_first;
-  assign others_idle      = !wake_ok && !repair_ok && !rr_valid && !scrub_ok;
-  assign take_wake        = in_turn && wake_ok;
-  assign take_repair      = in_turn && !wake_ok && repair_ok;
-  assign take_port        = in_turn && !wake_ok && !repair_ok && rr_valid;
-  assign take_scrub       = in_turn && !wake_ok && !repair_ok && !rr_valid && scrub_ok;
-  assign take_purge       = enter_i && purge_ok && (purge_first || others_idle);
+  assign take_wake        = enter_i && wake_ok;
+  assign take_repair      = enter_i && !wake_ok && repair_ok;
+  assign take_port        = enter_i && !wake_ok && !repair_ok && rr_valid;
+  assign take_scrub       = enter_i && !wake_ok && !repair_ok && !rr_valid && scrub_ok;
+  assign take_purge       = enter_i && !wake_ok && !repair_ok && !rr_valid && !scrub_ok && purge_ok;
 
   assign wake_ready_o     = take_wake;
   assign repair_ready_o   = take_repair;
