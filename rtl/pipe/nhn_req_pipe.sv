@@ -126,24 +126,8 @@ module nhn_req_pipe
   sf_set_entries_t                     e_entries;
 
   // Stage C
-  sf_tag_t                             c_tag;
-  logic                                c_lookup;
-  logic                                c_hit;
-  sf_way_t                             c_hit_way;
-  logic                                c_free;
-  sf_way_t                             c_free_way;
-  logic                                c_victim;
-  sf_way_t                             c_victim_way;
-  victim_info_t                        c_victim_info;
-  sf_way_t                             c_out_way;
-  logic                                c_purge_take;
-  sf_way_t                             c_purge_way;
-  logic                                c_purge_more;
-  logic                                c_locked;
-  logic                                c_mismatch;
   decision_t                           c_dec;
   sf_way_mask_t                        c_ce;
-  sf_way_t                             c_ce_way;
   logic            [         SfWayW:0] c_ce_count;
   logic            [         SfWayW:0] ce_extra_d;
   set_report_t                         c_report;
@@ -283,115 +267,24 @@ module nhn_req_pipe
     end
   end
 
-  // Select ways in C
-  assign c_tag = line_tag(c_q.op.req.addr);
-  assign c_lookup = (c_q.op.src inside {OpPort, OpWake}) ||
-      ((c_q.op.src == OpRepair) && c_q.op.repair.remove);
-
-  nhn_sf_victim u_victim (
-      .entries_i   (c_entries_q),
-      .tag_i       (c_tag),
-      .busy_i      (c_busy_q),
-      .start_way_i (start_way_q),
-      .hit_o       (c_hit),
-      .hit_way_o   (c_hit_way),
-      .free_o      (c_free),
-      .free_way_o  (c_free_way),
-      .victim_o    (c_victim),
-      .victim_way_o(c_victim_way)
-  );
-
-  nhn_pipe_purge u_purge (
-      .entries_i(c_entries_q),
-      .set_i    (c_q.set),
-      .busy_i   (c_busy_q),
-      .region_i (c_q.region),
-      .take_o   (c_purge_take),
-      .way_o    (c_purge_way),
-      .more_o   (c_purge_more)
-  );
-
-  nhn_pipe_own u_own (
-      .op_i           (c_q.op.req.op),
-      .addr_i         (c_q.op.req.addr),
-      .keyid_i        (c_q.op.req.keyid),
-      .hit_i          (c_hit),
-      .entry_owner_i  (c_entries_q[c_hit_way].owner),
+  // Select ways and decide in C
+  nhn_pipe_select u_select (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .c_i            (c_q),
+      .entries_i      (c_entries_q),
+      .ce_i           (c_ce_q),
+      .ue_i           (c_ue_q),
+      .busy_i         (c_busy_q),
+      .start_way_i    (start_way_q),
       .region_mode_i  (region_mode_i),
       .region_locked_i(region_locked_i),
       .keyid_locked_i (keyid_locked_i),
-      .locked_o       (c_locked),
-      .mismatch_o     (c_mismatch)
+      .dec_o          (c_dec),
+      .report_o       (c_report),
+      .ce_o           (c_ce),
+      .ce_count_o     (c_ce_count)
   );
-
-  nhn_pipe_decide u_decide (
-      .src_i        (c_q.op.src),
-      .op_i         (c_q.op.req.op),
-      .addr_i       (c_q.op.req.addr),
-      .keyid_i      (c_q.op.req.keyid),
-      .port_i       (c_q.op.req.port),
-      .mask_i       (c_q.op.req.mask),
-      .repair_i     (c_q.op.repair),
-      .hit_i        (c_hit && c_lookup),
-      .hit_way_i    (c_hit_way),
-      .entry_i      (c_entries_q[c_hit_way]),
-      .free_i       (c_free),
-      .free_way_i   (c_free_way),
-      .victim_i     (c_victim),
-      .victim_way_i (c_victim_way),
-      .victim_info_i(c_victim_info),
-      .locked_i     (c_locked && c_lookup),
-      .mismatch_i   (c_mismatch && c_lookup),
-      .purge_i      (c_q.purge),
-      .purge_take_i (c_purge_take),
-      .purge_way_i  (c_purge_way),
-      .purge_more_i (c_purge_more),
-      .decision_o   (c_dec)
-  );
-
-  // Describe the victim or purged line with its address rebuilt from tag and set
-  assign c_out_way = c_q.purge ? c_purge_way : c_victim_way;
-
-  always_comb begin
-    c_victim_info           = '0;
-    c_victim_info.addr      = {c_entries_q[c_out_way].tag, c_q.set};
-    c_victim_info.holders   = c_entries_q[c_out_way].presence;
-    c_victim_info.is_unique = c_entries_q[c_out_way].is_unique;
-    c_victim_info.owner     = c_entries_q[c_out_way].owner;
-    c_victim_info.poison    = c_entries_q[c_out_way].poison;
-  end
-
-  // Report the first uncorrectable way, else the first corrected way
-  assign c_ce = c_ce_q & ~c_ue_q;
-
-  always_comb begin
-    c_ce_way = '0;
-    for (int w = SfWays - 1; w >= 0; w--) begin
-      if (c_ce[w]) begin
-        c_ce_way = sf_way_t'(w);
-      end
-    end
-  end
-
-  always_comb begin
-    c_ce_count = '0;
-    for (int w = 0; w < SfWays; w++) begin
-      c_ce_count = c_ce_count + (SfWayW + 1)'(c_ce[w]);
-    end
-  end
-
-  always_comb begin
-    c_report = '0;
-    if (c_ue_q != '0) begin
-      c_report.valid = 1'b1;
-      c_report.cls   = ErrSfUncorrectable;
-      c_report.addr  = {sf_tag_t'('0), c_q.set};
-    end else if (c_ce != '0) begin
-      c_report.valid = 1'b1;
-      c_report.cls   = ErrCorrectable;
-      c_report.addr  = {c_entries_q[c_ce_way].tag, c_q.set};
-    end
-  end
 
   // Carry the hit into D as a mask, and the decided way as a one-hot select, so
   // that D applies its own cycle's retirements with a few gates
@@ -674,20 +567,5 @@ module nhn_req_pipe
   `NHN_ASSERT(write_known, sf_wr_en_o |-> !$isunknown({sf_wr_set_o, sf_wr_entries_o}), clk_i,
               rst_ni)
   `NHN_ASSERT(error_known, err_valid_o |-> !$isunknown(err_o), clk_i, rst_ni)
-
-`ifndef SYNTHESIS
-`ifndef NHN_NO_ASSERT
-  sf_way_mask_t c_match;
-
-  // Check that a line sits in one way at most
-  always_comb begin
-    for (int w = 0; w < SfWays; w++) begin
-      c_match[w] = c_entries_q[w].valid && (c_entries_q[w].tag == c_tag);
-    end
-  end
-
-  `NHN_ASSERT_ONEHOT0(one_filter_hit, c_q.valid && c_lookup ? c_match : '0, clk_i, rst_ni)
-`endif
-`endif
 
 endmodule

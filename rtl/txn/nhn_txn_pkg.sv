@@ -19,6 +19,161 @@ package nhn_txn_pkg;
   typedef logic [1:0] beat_mask_t;
   typedef logic [BeatBytes-1:0] beat_sel_t;
 
+  // Flow state of a tracker
+  typedef logic [NumErrKinds-1:0] err_kinds_t;
+
+  typedef struct packed {
+    logic         run;
+    logic         victim;
+    flow_e flow;
+    logic         fwd;
+    snp_op_e      snp_op;
+    cache_state_e grant;
+    logic         poison;
+    logic         need_ack;
+    logic         full_mask;
+    core_mask_t   holders_before;
+    logic         unique_before;
+    keyid_t       owner_before;
+    logic         src_owner;
+    logic         mrd_todo;
+    logic         mrd_busy;
+    logic         mrd_done;
+    logic         mrd_err;
+    beat_mask_t   beat_in;
+    beat_mask_t   base_in;
+    beat_mask_t   wd_in;
+    logic         wd_exp;
+    logic         wd_bad;
+    logic         copy;
+    logic         wgo_todo;
+    logic         comp_todo;
+    logic         comp_err;
+    cache_state_e comp_state;
+    logic         cd_todo;
+    logic         cd_go;
+    logic         cd_zero;
+    cache_state_e cd_state;
+    beat_mask_t   cd_out;
+    logic         ack_rcvd;
+    logic         mwr_started;
+    logic         mwr_todo;
+    logic         mwr_busy;
+    logic         mwr_err;
+    err_kinds_t   err_todo;
+    logic         rep_todo;
+    logic         rep_busy;
+    logic         rep_remove;
+    logic         aborted;
+  } trk_state_t;
+
+  // Requester ports and their key ID for a victim
+  function automatic port_idx_t lowest_core(core_mask_t holders);
+    port_idx_t port;
+    port = '0;
+    for (int c = NumCores - 1; c >= 0; c--) begin
+      if (holders[c]) port = port_idx_t'(c);
+    end
+    return port;
+  endfunction
+
+  // Start a flow from stage D. The line, way and victim fields are the CAM's.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic trk_state_t start_flow(trk_alloc_t a);
+    /* verilator lint_on UNUSEDSIGNAL */
+    trk_state_t s;
+    s = '0;
+    s.run = 1'b1;
+    s.flow = a.flow;
+    s.fwd = a.fwd;
+    s.snp_op = a.snp_op;
+    s.grant = a.grant_state;
+    s.poison = a.poison;
+    s.need_ack = is_core_port(a.req.port) &&
+        (a.req.op == ReqReadShared || a.req.op == ReqReadUnique || a.req.op == ReqCleanUnique);
+    s.full_mask = &a.req.mask;
+    s.holders_before = a.holders_before;
+    s.unique_before = a.unique_before;
+    s.owner_before = a.owner_before;
+    s.comp_state = StateI;
+    s.comp_err = a.err;
+    s.cd_state = StateI;
+    case (a.flow)
+      FlowRead, FlowReadOnce: begin
+        s.cd_todo  = 1'b1;
+        s.cd_state = (a.flow == FlowReadOnce) ? StateI : a.grant_state;
+        if (a.fwd) begin
+          s.src_owner = 1'b1;
+        end else if (a.poison) begin
+          s.cd_zero  = 1'b1;
+          s.cd_state = StateI;
+        end else begin
+          s.mrd_todo = 1'b1;
+        end
+      end
+      FlowCleanUnique: begin
+        s.comp_todo  = 1'b1;
+        s.comp_state = StateE;
+      end
+      FlowWriteUnique: begin
+        s.wgo_todo  = 1'b1;
+        s.wd_exp    = 1'b1;
+        s.comp_todo = 1'b1;
+        if (!(&a.req.mask)) begin
+          if (a.snp_op == SnpCleanInvalid && a.snp_targets != '0) begin
+            s.src_owner = 1'b1;
+          end else begin
+            s.mrd_todo = 1'b1;
+          end
+        end
+      end
+      FlowWriteBack, FlowFlushWriteBack: begin
+        s.wgo_todo = 1'b1;
+        s.wd_exp   = 1'b1;
+      end
+      FlowPoisonData: begin
+        s.cd_todo  = 1'b1;
+        s.cd_go    = 1'b1;
+        s.cd_zero  = 1'b1;
+        s.cd_state = StateI;
+      end
+      FlowErrorComp: begin
+        s.comp_todo = 1'b1;
+        s.comp_err  = 1'b1;
+      end
+      default: begin
+        s.comp_todo = 1'b1;
+      end
+    endcase
+    return s;
+  endfunction
+
+  // Back-invalidate a victim line and write back its dirty data
+  function automatic trk_state_t start_victim(core_mask_t holders, logic is_unique, keyid_t owner);
+    trk_state_t v;
+    v                = '0;
+    v.run            = 1'b1;
+    v.victim         = 1'b1;
+    v.flow           = FlowRead;
+    v.snp_op         = SnpCleanInvalid;
+    v.src_owner      = holders != '0;
+    v.holders_before = holders;
+    v.unique_before  = is_unique;
+    v.owner_before   = owner;
+    return v;
+  endfunction
+
+  // A victim reports errors under its owner key ID and lowest holder
+  function automatic req_info_t victim_req(line_addr_t addr, keyid_t owner, core_mask_t holders);
+    req_info_t r;
+    r       = '0;
+    r.op    = ReqEvict;
+    r.addr  = addr;
+    r.keyid = owner;
+    r.port  = lowest_core(holders);
+    return r;
+  endfunction
+
   // What a tracker does with SnpData
   typedef enum logic [1:0] {
     SdDrop    = 2'd0,

@@ -1,0 +1,172 @@
+// Request pipeline stage C
+
+`include "nhn_assert.svh"
+
+module nhn_pipe_select
+  import nhn_pkg::*;
+  import nhn_pipe_pkg::*;
+(
+    // Clock and reset of the checks
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    // Operation and its corrected set
+    input  stage_op_t                        c_i,
+    input  sf_set_entries_t                  entries_i,
+    input  sf_way_mask_t                     ce_i,
+    input  sf_way_mask_t                     ue_i,
+    input  sf_way_mask_t                     busy_i,
+    input  sf_way_t                          start_way_i,
+    // Region and key ID state
+    input  region_mode_e    [NumRegions-1:0] region_mode_i,
+    input  logic            [NumRegions-1:0] region_locked_i,
+    input  logic            [ NumKeyIds-1:0] keyid_locked_i,
+    // Decision and the set's errors
+    output decision_t                        dec_o,
+    output set_report_t                      report_o,
+    output sf_way_mask_t                     ce_o,
+    output logic            [      SfWayW:0] ce_count_o
+);
+
+  sf_tag_t      tag;
+  logic         lookup;
+  logic         hit;
+  sf_way_t      hit_way;
+  logic         free;
+  sf_way_t      free_way;
+  logic         victim;
+  sf_way_t      victim_way;
+  victim_info_t victim_info;
+  sf_way_t      out_way;
+  logic         purge_take;
+  sf_way_t      purge_way;
+  logic         purge_more;
+  logic         locked;
+  logic         mismatch;
+  sf_way_t      ce_way;
+
+  // Select ways
+  assign tag = line_tag(c_i.op.req.addr);
+  assign lookup = (c_i.op.src inside {OpPort, OpWake}) ||
+      ((c_i.op.src == OpRepair) && c_i.op.repair.remove);
+
+  nhn_sf_victim u_victim (
+      .entries_i   (entries_i),
+      .tag_i       (tag),
+      .busy_i      (busy_i),
+      .start_way_i (start_way_i),
+      .hit_o       (hit),
+      .hit_way_o   (hit_way),
+      .free_o      (free),
+      .free_way_o  (free_way),
+      .victim_o    (victim),
+      .victim_way_o(victim_way)
+  );
+
+  nhn_pipe_purge u_purge (
+      .entries_i(entries_i),
+      .set_i    (c_i.set),
+      .busy_i   (busy_i),
+      .region_i (c_i.region),
+      .take_o   (purge_take),
+      .way_o    (purge_way),
+      .more_o   (purge_more)
+  );
+
+  nhn_pipe_own u_own (
+      .op_i           (c_i.op.req.op),
+      .addr_i         (c_i.op.req.addr),
+      .keyid_i        (c_i.op.req.keyid),
+      .hit_i          (hit),
+      .entry_owner_i  (entries_i[hit_way].owner),
+      .region_mode_i  (region_mode_i),
+      .region_locked_i(region_locked_i),
+      .keyid_locked_i (keyid_locked_i),
+      .locked_o       (locked),
+      .mismatch_o     (mismatch)
+  );
+
+  nhn_pipe_decide u_decide (
+      .src_i        (c_i.op.src),
+      .op_i         (c_i.op.req.op),
+      .addr_i       (c_i.op.req.addr),
+      .keyid_i      (c_i.op.req.keyid),
+      .port_i       (c_i.op.req.port),
+      .mask_i       (c_i.op.req.mask),
+      .repair_i     (c_i.op.repair),
+      .hit_i        (hit && lookup),
+      .hit_way_i    (hit_way),
+      .entry_i      (entries_i[hit_way]),
+      .free_i       (free),
+      .free_way_i   (free_way),
+      .victim_i     (victim),
+      .victim_way_i (victim_way),
+      .victim_info_i(victim_info),
+      .locked_i     (locked && lookup),
+      .mismatch_i   (mismatch && lookup),
+      .purge_i      (c_i.purge),
+      .purge_take_i (purge_take),
+      .purge_way_i  (purge_way),
+      .purge_more_i (purge_more),
+      .decision_o   (dec_o)
+  );
+
+  // Describe the victim or purged line with its address rebuilt from tag and set
+  assign out_way = c_i.purge ? purge_way : victim_way;
+
+  always_comb begin
+    victim_info           = '0;
+    victim_info.addr      = {entries_i[out_way].tag, c_i.set};
+    victim_info.holders   = entries_i[out_way].presence;
+    victim_info.is_unique = entries_i[out_way].is_unique;
+    victim_info.owner     = entries_i[out_way].owner;
+    victim_info.poison    = entries_i[out_way].poison;
+  end
+
+  // Report the first uncorrectable way, else the first corrected way
+  assign ce_o = ce_i & ~ue_i;
+
+  always_comb begin
+    ce_way = '0;
+    for (int w = SfWays - 1; w >= 0; w--) begin
+      if (ce_o[w]) begin
+        ce_way = sf_way_t'(w);
+      end
+    end
+  end
+
+  always_comb begin
+    ce_count_o = '0;
+    for (int w = 0; w < SfWays; w++) begin
+      ce_count_o = ce_count_o + (SfWayW + 1)'(ce_o[w]);
+    end
+  end
+
+  always_comb begin
+    report_o = '0;
+    if (ue_i != '0) begin
+      report_o.valid = 1'b1;
+      report_o.cls   = ErrSfUncorrectable;
+      report_o.addr  = {sf_tag_t'('0), c_i.set};
+    end else if (ce_o != '0) begin
+      report_o.valid = 1'b1;
+      report_o.cls   = ErrCorrectable;
+      report_o.addr  = {entries_i[ce_way].tag, c_i.set};
+    end
+  end
+
+`ifndef SYNTHESIS
+`ifndef NHN_NO_ASSERT
+  sf_way_mask_t match;
+
+  // Check that a line sits in one way at most
+  always_comb begin
+    for (int w = 0; w < SfWays; w++) begin
+      match[w] = entries_i[w].valid && (entries_i[w].tag == tag);
+    end
+  end
+
+  `NHN_ASSERT_ONEHOT0(one_filter_hit, c_i.valid && lookup ? match : '0, clk_i, rst_ni)
+`endif
+`endif
+
+endmodule
