@@ -39,7 +39,8 @@ module tb_mp_tests;
       "mp_keyid_line",
       "mp_poison_cleanup",
       "mp_perf_int_stream",
-      "mp_overflow"
+      "mp_overflow",
+      "mp_reinit_clean"
   };
 
   function automatic bit has(input string name);
@@ -388,11 +389,12 @@ module tb_mp_tests;
     init_region(RegionInt, ModeIntegrity);
     init_region(RegionPlain, ModePlain);
 
-    // Hot lines share one filter set across regions, so victims hit encrypted lines too
+    // Hot lines share one filter set across regions, so victims hit encrypted lines too. Their
+    // tags start at 16, above the pages of each key ID, so no line is in two pools.
     for (int k = 0; k < NumKeys; k++) begin
       for (int t = 0; t < 5; t++) begin
-        pools[k].push_back({RegionEnc, 24'({sf_tag_t'(t * 8 + k + 1), hot_set})});
-        pools[k].push_back({RegionInt, 24'({sf_tag_t'(t * 8 + k + 1), hot_set})});
+        pools[k].push_back({RegionEnc, 24'({sf_tag_t'(16 + t * 8 + k), hot_set})});
+        pools[k].push_back({RegionInt, 24'({sf_tag_t'(16 + t * 8 + k), hot_set})});
       end
       for (int t = 0; t < 10; t++) begin
         pools[k].push_back(page_line(RegionEnc, 40 + k, t * 6));
@@ -402,7 +404,7 @@ module tb_mp_tests;
       pools[k].push_back(page_line(RegionEnc, 50, k * 2));
     end
     for (int t = 0; t < 6; t++)
-      shared.push_back({RegionPlain, 24'({sf_tag_t'(t * 8 + 7), hot_set})});
+      shared.push_back({RegionPlain, 24'({sf_tag_t'(16 + t * 8 + 7), hot_set})});
     for (int t = 0; t < 10; t++) shared.push_back(line_addr_t'(30'h0200_0000 + t * 5));
 
     for (int a = 0; a < NumAgents; a++) begin
@@ -1408,6 +1410,57 @@ module tb_mp_tests;
     finish_mp();
   endtask
 
+  // A region initialized again, with a clean-and-invalidate before and after, reads as zeros
+  task automatic test_mp_reinit_clean();
+    line_addr_t a = fresh_line(RegionInt);
+    line_addr_t b = fresh_line(RegionInt);
+    tb_result_t res;
+    mp_start(6'd54);
+    init_region(RegionInt, ModeIntegrity);
+    tb_info("mp_reinit_clean: write a line, push its metadata to DRAM, initialize again");
+    write_line(0, a);
+    settle(2000);
+    tb_top.mp_md_clean_inv();
+    init_region(RegionInt, ModeIntegrity);
+    tb_top.mp_md_clean_inv();
+    tb_info("mp_reinit_clean: the written line and a never-written line read as zeros");
+    request(1, ReqReadShared, a, res);
+    expect_result("mp_reinit_clean: read of the line written before", res, 1, 0, StateE);
+    tb_check(res.data == '0, "mp_reinit_clean: line written before does not read as zeros");
+    request(2, ReqReadShared, b, res);
+    expect_result("mp_reinit_clean: read of a never-written line", res, 1, 0, StateE);
+    tb_info("mp_reinit_clean: write and read back in the new epoch");
+    write_line(3, b);
+    tb_top.flush_all();
+    settle(2000);
+    tb_top.mp_md_clean_inv();
+    request(0, ReqReadShared, b, res);
+    expect_result("mp_reinit_clean: read back in the new epoch", res, 1, 0, StateE);
+    evict(0, b);
+
+    tb_info("mp_reinit_clean: a tree failure locks the region, which is initialized again");
+    settle(2000);
+    tb_top.mp_md_clean_inv();
+    tb_top.u_mem.flip_minor(b, 1);
+    tb_ref_pkg::poison_required[b] = 1;
+    request(1, ReqReadShared, b, res);
+    expect_poison("mp_reinit_clean: read with a changed counter", res);
+    tb_ref_pkg::expect_record_at_least(ErrTreeMac, tree_first_line(b, 0), '0, '0);
+    tb_ref_pkg::mp_locked[RegionInt] = 1;
+    settle(2000);
+    tb_top.mp_check_locks();
+    tb_ref_pkg::poison_required.delete(b);
+    init_region(RegionInt, ModeIntegrity);
+    tb_top.mp_check_locks();
+    tb_top.mp_md_clean_inv();
+    request(2, ReqReadShared, b, res);
+    expect_result("mp_reinit_clean: read after the lockdown and initialization", res, 1, 0, StateE);
+    tb_check(res.data == '0, "mp_reinit_clean: line does not read as zeros after the lockdown");
+    request(3, ReqReadShared, fresh_line(RegionInt), res);
+    expect_result("mp_reinit_clean: never-written line after the lockdown", res, 1, 0, StateE);
+    finish_mp();
+  endtask
+
   task automatic run(input string name);
     tb_top.wait_ready();
     case (name)
@@ -1431,6 +1484,7 @@ module tb_mp_tests;
       "mp_poison_cleanup": test_mp_poison_cleanup();
       "mp_perf_int_stream": test_mp_perf_int_stream();
       "mp_overflow": test_mp_overflow();
+      "mp_reinit_clean": test_mp_reinit_clean();
       default: tb_error({"no sequence for test ", name});
     endcase
   endtask
