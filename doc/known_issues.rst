@@ -13,49 +13,86 @@ Features not built
 
    * - Feature
      - State
-   * - Metadata cache, tree walker, counter serializer, crypto interface
-     - Not built. Every region behaves as plaintext. The crypto request
-       output and the metadata requests of the memory port are tied
-       inactive at the top level, and the ownership check sees every region
-       as plaintext
-   * - Region initialization, epochs, root counters
-     - Not built. REGION_MODE registers store and read back only. The rules
-       of the interface specification's memory protection section (design
-       review 17, 19 and 20) are not yet implemented
-   * - Recovery sequence for an uncorrectable filter entry
+   * - Page re-encryption on minor counter overflow, page lock, the
+       sequencer's tracker share (design review 1, 8, 16 and the sequencer
+       part of 17)
+     - Not built. A write that finds its minor counter at 127 is refused and
+       recorded as a memory write failure of the line, so no counter value
+       is used twice and later reads of the line return poison while the
+       record is valid. The supply's sequencer input is tied low, and its
+       share is a flat 24. The crypto interface's sequencer client is tied
+       off
+   * - Recovery sequence for an uncorrectable filter entry (design review
+       3, 4, 21)
      - Not built. The error is recorded and the entry is treated as
        invalid, which can lose track of a cached line. The flush mode of the
-       tracker supply only stops grants, and the rule of design review 21 is
-       not implemented
-   * - Page lock and the sequencer's tracker share
-     - Not built. The supply's sequencer input is tied low, and its share is
-       a flat 24 that does not yet shrink by the trackers the sequencer holds
-   * - Event counters
-     - Not built
+       tracker supply only stops grants, and the filter's clear request is
+       tied low
    * - Table of poisoned lines outside the filter (design review 18)
      - Not built. A victim whose back-invalidation times out is recorded and
        its data dropped, and a later reader can get stale memory without
        poison. A poisoned entry chosen as a victim loses its poison flag
+   * - Event counters
+     - Not built. The interface specification lists them as not in this
+       release
+   * - Rules forced by the protocol models that the RTL does not follow yet
+     - WriteBack and Evict are still answered Retry when no tracker is free
+       (R15), a snoop timeout does not tell a lost SnpResp from lost data
+       (R3) or keep a core that answered (R4), a CleanUnique to a poisoned
+       line is not served as ReadUnique (R8), and a ReadShared that finds a
+       Shared entry listing only the requester is not granted E (R23). The
+       interface specification states each rule
    * - Layout flow (``make pnr``)
      - Not built; the target says so and fails
-   * - Rules forced by the protocol models
-     - ``make model`` passes, but the interface specification does not yet
-       carry the rules the models forced on snoop timeouts, poisoned lines,
-       SnpOnce to a writeback buffer, SnpFlushAll and FlushDone, and
-       WriteBack and Evict never answered Retry, and the RTL and testbench
-       do not yet follow all of them. No model counterexample has become a
-       directed test yet. The protocol model document lists both
-   * - Snoop latency beyond SNP_TIMEOUT
-     - A core that takes a snoop later than the timeout can lose a write
-       without poison, so the register must exceed every agent's snoop
-       latency
-   * - Formal proofs (``make formal``) and the coverage gate
-     - Not built. Coverage is reported by ``make coverage`` and not gated
+   * - Coverage gate and the counter order proof
+     - Coverage is reported by ``make coverage`` and not gated. No formal
+       proof covers the counter serializer yet
 
 Failing tests
 -------------
 
-None. Every test in the lists passes.
+Each stands in its ``tests.list`` as ``known-fail``, so ``make test`` runs it
+and counts it apart.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``cex_victim_timeout``, ``cex_victims_all_silent``,
+       ``cex_snoop_beyond_timeout``
+     - The table of poisoned lines is not built, so a read after a silent
+       back-invalidation gets stale memory without poison
+   * - ``cex_fwd_resp_lost``, ``cex_readonce_data_lost``
+     - Rules R3 and R4 of the snoop timeout are not followed
+   * - ``cex_cleanunique_after_drop``, ``cex_poison_removal_order``
+     - Rule R8 is not followed: a CleanUnique to a poisoned line is granted
+       E instead of being served as ReadUnique
+   * - ``cex_recovery_victim_timeout``, ``cex_recovery_cleanunique``,
+       ``cex_recovery_drain_timeout``, ``cex_recovery_late_writedata``,
+       ``cex_recovery_flushdone_order``
+     - The recovery sequence is not built
+   * - ``cex_recovery_evict_saturated``
+     - Rule R15 is not followed: the Evict is answered Retry
+   * - ``cex_victim_page_lock``
+     - The page lock and page re-encryption are not built; the sequence also
+       predates the region initialization command
+   * - ``mp_mixed_random``
+     - A key ID line evicted between its key ID update and the increment of
+       its leaf keeps, in DRAM, a MAC under the leaf's old version. Its next
+       fetch fails the tree MAC check, so the region is locked down with no
+       attack. The metadata cache must keep the key ID line until the
+       increment is done
+   * - ``md_incr_layout_seed2``, ``md_late_bresp_layout_seed1``,
+       ``md_random_layout_seed2``
+     - The same key ID line eviction, which the small layout cache hits
+       often
+   * - ``mp_perf_int_stream``
+     - 0.247 lines per cycle against 0.30 (see Missed targets)
+   * - ``mp_epoch_saturation``
+     - The refusal needs 65,535 initializations, about 142 million cycles.
+       The test needs a way to preset the epoch, which the testbench does
+       not have yet
 
 Missed targets
 --------------
@@ -66,41 +103,17 @@ Missed targets
    * - Target
      - Best figure
      - Reason and next step
+   * - Integrity streaming from four cores with counters cached, at least
+       0.30 lines per cycle (``mp_perf_int_stream`` in ``make test``)
+     - 0.247 lines per cycle
+     - The metadata cache holds an operation whose set is still in its
+       pipeline, so operations on one line issue about every other cycle.
+       Each line needs a counter read and a data MAC read. The next step is
+       the forwarding of back-to-back operations on one line in the
+       metadata pipeline
    * - 450 MHz at the ASAP7 slow corner, full size (``make synth``)
-     - +5 ps on the synthesis tool's layout estimate, which ``make synth``
-       checks. On an ideal clock the design misses by 201 ps
-     - No layout has been run, so the figure is an estimate. The ideal-clock
-       groups that fail, and the RTL change planned for each, are listed
-       below
-
-.. list-table:: Paths that miss on an ideal clock (``make synth``)
-   :header-rows: 1
-
-   * - Path group
-     - Slack
-     - Planned RTL change
-   * - APB inputs to the error unit's counters and records
-     - -201 ps
-     - Give the error unit registered clear pulses and keep a read that
-       follows a clear consistent by stalling it one cycle
-   * - Tracker state to the data buffer's beat steering
-     - -163 ps
-     - Classify each agent beat as it enters the held register and
-       arbitrate it the next cycle
-   * - Tracker state to CompData issue
-     - -67 ps
-     - Register the per-port due bits and give CompData reads fixed read
-       slots
-   * - Hand-over flops through stage D to the filter RAM write data
-     - -66 ps
-     - Encode the new entry in stage C, with the filter taking pre-encoded
-       rows
-   * - Tracker state to the slot merge register
-     - -40 ps
-     - As for the beat steering
-   * - Stage C victim choice
-     - -25 ps
-     - Find the free and victim ways in stage E
+     - SYNTH_FIGURE
+     - SYNTH_REASON
 
 Weaknesses
 ----------
@@ -110,40 +123,79 @@ Weaknesses
 
    * - Weakness
      - Reason
-   * - A write-failure record becomes visible to the memory port about three
-       cycles after its report
-     - A read of the same line issued inside that window is not refused.
-       The line's next tracker normally starts later than that, but nothing
-       enforces it
-   * - A write failure is only counted as overflow when all 16 records are
-       valid
-     - Later reads of that line are then not poisoned. The specification
-       has no second store for write failures
-   * - Correctable errors take error records
-     - A scrubber that finds many can push serious errors into overflow.
-       Locks still apply, because they are taken on arrival
-   * - Tracker generations are four bits
-     - A snoop response delayed across 16 reallocations of its tracker
-       would be taken as current
+   * - A write refused at minor counter 127 still records its key ID in the
+       key ID line
+     - The key ID update goes ahead of the increment, so that the key ID
+       line is checked before its leaf's version rises. The line then names
+       a key ID whose data was never written, which matters once page
+       re-encryption uses the key ID line
+   * - The metadata cache serves one operation per set about every five
+       cycles and has no forwarding
+     - Back-to-back operations on one line wait for the previous one to
+       leave the pipeline
+   * - A cold tree walk reads one missing level after another
+     - The walk issues a DRAM read only once the parent counter is known, so
+       that a zero parent gives a zero child without a read
+   * - The victim order of the metadata cache lacks the tier "dirty leaf or
+       node whose parent is cached"
+     - Lines fetched for walks take an invalid or clean way, and otherwise a
+       clean line is dropped or a dirty one is written back at once
+   * - Operations on a metadata line whose write-back is in flight wait for
+       its BRESP
+     - The plan lets them read the line from its MSHR
+   * - Invalidating a region's metadata does not look at MSHRs and keeps
+       level-7 nodes
+     - The initialization waits until no walk or write-back of the region is
+       in flight, so no MSHR holds one of its lines then
+   * - Clean-and-invalidate holds every client operation while it runs
+     - Firmware uses it when the block is quiet
+   * - ``nhn_md_pipe.sv`` and ``nhn_md_mshr.sv`` are about 800 lines each
+     - To be split along the pipeline stages and the MSHR commands
+   * - The data path stages a write's plaintext in one line register
+     - Encrypted writes are taken about one per five cycles. Write
+       throughput has not been measured
+   * - A data path read retried after an AXI error is not tested with four
+       beats
+     - The unit test's memory sends two beats per read
+   * - A data MAC write that fails after the data write succeeded reports
+       the write as failed
+     - The line in DRAM then holds the new data under a MAC that does not
+       match, so its next read is poisoned
+   * - Requests to an initializing region take trackers to return poison
+     - A steady flood of them keeps the region busy and can delay its
+       initialization
    * - A snoop timeout between the two beats of a forwarded line
      - Beat 0 carries data and beat 1 goes out poisoned with state I
    * - The snoop timer starts at allocation
      - Time that a snoop waits in its queue for a credit counts against the
        timeout
+   * - Tracker generations are four bits
+     - A snoop response delayed across 16 reallocations of its tracker
+       would be taken as current
+   * - Snoop latency beyond SNP_TIMEOUT
+     - A core that takes a snoop later than the timeout can lose a write
+       without poison, so the register must exceed every agent's snoop
+       latency
+   * - A write-failure record becomes visible to the memory port about three
+       cycles after its report
+     - A read of the same line issued inside that window is not refused
+   * - A write failure is only counted as overflow when all 16 records are
+       valid
+     - Later reads of that line are then not poisoned. The table of
+       poisoned lines will hold them
+   * - Correctable errors take error records
+     - A scrubber that finds many can push serious errors into overflow.
+       Locks still apply, because they are taken on arrival
+   * - Several extra error reports of one pipeline cycle are counted but not
+       recorded
+     - Stage D records one report per cycle. The error unit itself records,
+       merges or counts every report of one cycle from different sources
    * - A WriteUnique with a Unique holder reads memory only after the holder
        answers without data
      - Correct, but slower than reading in parallel
    * - The AXI memory must be reset with the block
      - A response left over from before a reset would be taken for a new
        transaction on that ID (the assertions flag it)
-   * - The memory port keeps a copy of each metadata write line
-     - 8,192 flops that a read path into the metadata MSHRs would remove.
-       The metadata paths are tested at unit level only, because they are
-       tied off at the top
    * - The reset synchronizer's assertion fires when the clock runs before
        the first reset
      - The testbench asserts reset before the first clock edge
-   * - Several extra error reports of one pipeline cycle are counted but not
-       recorded
-     - Stage D records one report per cycle. Extra corrected ways are added
-       to CE_COUNT, other reports of that cycle are lost
