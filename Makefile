@@ -34,7 +34,7 @@ define run_step
 	fi
 endef
 
-.PHONY: ci lint test elab model synth pnr coverage mutants parse-check fmt fmt-check
+.PHONY: ci lint test elab model formal synth pnr coverage mutants parse-check fmt fmt-check
 
 # Run every step, then fail if any failed
 ci:
@@ -80,6 +80,10 @@ elab-%:
 # Protocol and pipeline models
 model:
 	$(MAKE) -C dv/model
+
+# Formal proofs of the tracker supply, the transaction unit and the error unit
+formal:
+	$(MAKE) -C dv/formal BUILD=$(CURDIR)/$(BUILD)/formal
 
 # Full-size synthesis with RAM macros, timed at the slow corner
 synth:
