@@ -176,29 +176,34 @@ Counterexamples
 Each counterexample below was found by a run of the models while they were
 built, and is written as a directed test. Cores are C0 to C2. A and B are
 two lines of one set that is full, so a miss on one evicts the other. The
-outcome is the one the rules in the next section give. Where the last column
-says model, the model's check was stricter than the design needs and was
-corrected, and the test still holds.
+outcome is the one the rules in the next section give. Where the resolved-by
+column says model, the model's check was stricter than the design needs and
+was corrected, and the test still holds. The last column names the top-level
+test, and the verification document says how the tests build each case and
+which of them fail today.
 
 .. list-table:: Message model
    :header-rows: 1
-   :widths: 4 48 36 12
+   :widths: 4 40 30 10 16
 
    * - #
      - Stimulus
      - Expected
      - Resolved by
+     - Test
    * - M1
      - C1 ReadShared A (gets E). C2 ReadShared B, which evicts A. C1 takes
        the SnpCleanInvalid only after C2 has its data
      - C1 answers SnpResp I, C2 gets B in E, a later ReadShared A gets E
        from memory
      - model
+     - ``cex_victim_late_snoop``
    * - M2
      - C1 ReadShared A (E). C2 ReadUnique A. C1 is slow to take the
        SnpUnique
      - C2 gets the forwarded line in E (M if C1 had written it)
      - model
+     - ``cex_slow_forward``
    * - M3
      - C1 ReadShared A (E). C2 ReadShared B evicts A. Drop C1's SnpResp to
        the SnpCleanInvalid
@@ -206,93 +211,110 @@ corrected, and the test still holds.
        C1 listed. Reads of A from memory return poison until a WriteBack of
        A with valid data
      - R6
+     - ``cex_victim_timeout``
    * - M4
      - C1 ReadShared A (E). C0 ReadOnce A (SnpOnce to C1). C1 stores to A
        right after forwarding
      - C0's data is C1's line before the store
      - model
+     - ``cex_readonce_store``
    * - M5
      - C1 ReadShared A (E). C0 WriteUnique A with a partial mask. C0 sends
        its WriteData. Drop C1's response to the SnpCleanInvalid
      - WriteGo, then Comp with ``err``. Nothing is written. A is poisoned
      - R7
+     - ``cex_wu_timeout``
    * - M6
      - C1 ReadShared A (E). C0 ReadShared A. C1's SnpData arrives, its
        SnpResp is dropped
      - C0 gets CompData S with the data and stays listed. A snoop-timeout
        record is written, and A is not poisoned
      - R3
+     - ``cex_fwd_resp_lost``
    * - M7
      - C0 holds A. C2 ReadShared B evicts A. C1's ReadShared A is suspended
        by an uncorrectable entry. The victim times out
      - the recovery drain completes and C1's request replays
      - R6
+     - ``cex_recovery_victim_timeout``
    * - M8
      - C0 and C1 hold A in S. C1 CleanUnique A. Drop C0's SnpResp
      - C1 gets Comp with ``err`` and drops A. C0 stays listed. A is
        poisoned
      - model, R9
+     - ``cex_cleanunique_timeout``
    * - M9
      - C1 holds A in M. C0 ReadOnce A. C1's SnpResp arrives, its SnpData is
        dropped. Then C2 WriteUnique A
      - C0 gets poison. C1 stays the Unique holder, so C2's WriteUnique sends
        it SnpCleanInvalid, not SnpInvalidate
      - R4
+     - ``cex_readonce_data_lost``
    * - M10
      - C1 holds A in M. C0 WriteUnique A. C1's SnpResp arrives, its SnpData
        is dropped. Then C2 ReadOnce A
      - C0 gets Comp with ``err``. C2 gets poison, although A has no filter
        entry
      - R5
+     - ``cex_wu_data_lost``
    * - M11
      - C1 holds A in M and sends WriteBack A. Before its WriteGo, C2
        ReadOnce A, then C0 ReadOnce A
      - both ReadOnce get C1's data. C1's WriteData is valid and memory
        holds its line
      - R11
+     - ``cex_readonce_wb_buffer``
    * - M12
      - C0 and C1 hold A in S. C1 CleanUnique A, held behind another request
        on A. An uncorrectable entry starts recovery
      - on SnpFlushAll C1 drops A without an Evict. After recovery its
        CleanUnique gets CompData E
      - R12
+     - ``cex_recovery_cleanunique``
    * - M13
      - C1 ReadShared A (E). C1 Evict A while its CompAck is outstanding. C2
        and then C0 ReadShared A, which wait behind the Evict
      - the Evict removes A's entry. C2 reuses the way it inherited and gets
        E. C0 follows after C2's CompAck
      - R17, R18
+     - ``cex_evict_before_compack``
    * - M14
      - Every tracker but the reserve is busy and the retry queue is not
        empty. C0 Evict A. An uncorrectable entry starts recovery
      - the Evict is never retried. It waits for a tracker, completes, and
        recovery ends
      - R15
+     - ``cex_recovery_evict_saturated``
    * - M15
      - as M7, with the victim's response dropped during the drain
      - as M7
      - R6
+     - ``cex_recovery_drain_timeout``
    * - M16
      - C0 holds every line of a full set. C1's misses evict them one by one.
        Drop every C0 response
      - each victim's line enters the table. No repair evicts another line
      - R6
+     - ``cex_victims_all_silent``
    * - M17
      - C1 holds A in E. C0 ReadShared A. C1 answers, then sends CleanUnique
        A. Drop C1's answers
      - C1's CleanUnique is served as ReadUnique and gets poisoned CompData
      - R8
+     - ``cex_cleanunique_after_drop``
    * - M18
      - as M17, checking the filter between the poisoned CompData and the
        CompAck
      - C1 leaves the entry before the tracker retires
      - model
+     - ``cex_poison_removal_order``
    * - M19
      - C1 is listed as owner of A and takes snoops slowly. C0 ReadOnce A
        several times, each timing out
      - each ReadOnce gets poison. The home node sends no snoop to C1 without
        a credit
      - model
+     - ``cex_slow_owner_credits``
    * - M20
      - C1 holds A in M. C0 ReadOnce A is suspended by an uncorrectable
        entry. C1's flush WriteBack gets WriteGo, C1 sends FlushDone, its
@@ -300,6 +322,7 @@ corrected, and the test still holds.
      - recovery ends only after the WriteData. C0's ReadOnce returns C1's
        data
      - R14
+     - ``cex_recovery_late_writedata``
    * - M21
      - C0 holds A in M. C0 ReadShared B evicts A. C0 sends WriteBack A and
        takes the SnpCleanInvalid only after the timeout, after WriteBack,
@@ -307,42 +330,49 @@ corrected, and the test still holds.
      - outside the design's guarantee (R2): the old snoop invalidates the new
        copy and the write is lost without poison
      - R2
+     - ``cex_snoop_beyond_timeout``
    * - M22
      - C1 holds A in M. C0 ReadShared A is suspended by recovery. C1 sends
        FlushDone right after its flush WriteBack
      - not allowed (R13). With it, C0 reads stale memory
      - R13
+     - ``cex_recovery_flushdone_order``
 
 .. list-table:: Pipeline model
    :header-rows: 1
-   :widths: 4 48 36 12
+   :widths: 4 40 30 10 16
 
    * - #
      - Stimulus
      - Expected
      - Resolved by
+     - Test
    * - P1
      - A caching miss chooses a victim in C. In the next cycle a write on
        the victim's page overflows and locks the page
      - the victim runs on the locked page and waits for its counter. The
        block does not deadlock
      - R20
+     - ``cex_victim_page_lock``
    * - P2
      - The only busy way's tracker retires in the cycle in which a caching
        miss of its set is in C
      - the miss parks in D and is woken at once, then takes the way
      - R19
+     - ``cex_park_retire_same_cycle``
    * - P3
      - A woken waiter misses in a set whose ways are all busy, with another
        waiter behind it
      - the woken waiter parks and keeps its CAM entry. The waiter behind it
        follows after it
      - R18
+     - ``cex_woken_waiter_parks``
    * - P4
      - A WriteBack removes A's entry and retires. The head waiter, a
        ReadShared A, inherits the way
      - the ReadShared reuses the inherited way and does not park
      - R17
+     - ``cex_writeback_way_inherit``
 
 Decisions
 ---------

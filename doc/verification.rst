@@ -86,14 +86,211 @@ proof of its module, and it passes only if the proof succeeds. A mutant
 that builds with errors or runs into the wall-clock limit is never counted
 as caught.
 
-Protocol models and proofs
---------------------------
+Protocol models
+---------------
 
-The coherence protocol and the request pipeline are to be model-checked
-with Murphi models in ``dv/model`` (``make model``, outside CI). The protocol
+The coherence protocol and the request pipeline are model-checked with
+Murphi models in ``dv/model`` (``make model``, outside CI). The protocol
 model document gives their sizes, run times, what they leave out and the
-rules they forced. The tracker supply, line ownership and the error unit are
-to get SymbiYosys proofs, which are not in the repository yet.
+rules they forced.
+
+Counterexample tests
+--------------------
+
+Every counterexample of the models is a directed top-level test in
+``dv/cex/tests.list``, and the protocol model document names the test of
+each. ``make test`` runs them with the rest. You can run them alone with
+``TEST_ONLY='^cex_' tools/run_tests.sh``. The sequences are in
+``dv/tb/tb_cex_tests.sv`` and use the top-level testbench as it is, with
+these additions:
+
+- A response or data lost on the way back is made by taking the snoop from
+  the core model, applying it to the core's cache as the core would, and
+  leaving out the SnpResp or the SnpData. A core that never takes a snoop
+  keeps its line.
+- A full set in which line A is the victim is made by another core that
+  fills the other 15 ways and holds its CompAcks, so those ways stay busy
+  and A is the only line that can be evicted.
+- An uncorrectable filter entry is two flipped bits of one way in the filter
+  RAM of A's set.
+- In the recovery cases every core answers SnpFlushAll as rules R12 and R13
+  state. The core model's own flush waits for all of its requests, which a
+  suspended request never completes.
+- A same-cycle case of the pipeline model (P2) is swept over eight cycles
+  between the miss's arrival and the retirement.
+- The timeout cases set ``SNP_TIMEOUT`` to 64 cycles (1,000 in the recovery
+  cases, so that the victim still waits when recovery starts, and 256 in
+  M21).
+
+Twelve tests pass. The fourteen below fail and stand in ``dv/cex/tests.list``
+as known failures. Each fails at the first check that needs the missing
+feature or rule, and the rest of its sequence still runs to the end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 6 64
+
+   * - Test
+     - Case
+     - Cause
+   * - ``cex_victim_timeout``
+     - M3
+     - The table of poisoned lines is not built. A read of A after the
+       silent back-invalidation gets memory data without poison and snoops
+       no core.
+   * - ``cex_victims_all_silent``
+     - M16
+     - As M3, for each silent victim.
+   * - ``cex_snoop_beyond_timeout``
+     - M21
+     - As M3. The WriteBack that waits behind the timed-out victim gets Comp
+       with I, so its dirty data is lost before the late snoop arrives and
+       the next read of A returns stale data.
+   * - ``cex_fwd_resp_lost``
+     - M6
+     - Rule R3 is not followed. The owner's SnpData arrived and only its
+       SnpResp was lost, yet the timeout repairs and poisons the entry, so a
+       later ReadOnce of A gets poison.
+   * - ``cex_readonce_data_lost``
+     - M9
+     - Rule R4 is not followed. The repair removes C1, which answered the
+       SnpOnce with SnpResp, while C1 still holds A in M. A later WriteUnique
+       sends no SnpCleanInvalid and merges its bytes over stale memory.
+   * - ``cex_cleanunique_after_drop``
+     - M17
+     - Rule R8 is not followed. The CleanUnique to the poisoned line gets
+       Comp with E instead of poisoned CompData.
+   * - ``cex_poison_removal_order``
+     - M18
+     - As M17. The removal of the poisoned requester cannot be seen while
+       the CleanUnique is granted E.
+   * - ``cex_recovery_victim_timeout``
+     - M7
+     - The recovery sequence is not built. No SnpFlushAll is sent and the
+       uncorrectable entry is dropped, so two cores end up holding A in E.
+   * - ``cex_recovery_drain_timeout``
+     - M15
+     - As M7.
+   * - ``cex_recovery_cleanunique``
+     - M12
+     - As M7. The CleanUnique is granted E while C0 still holds A in S.
+   * - ``cex_recovery_late_writedata``
+     - M20
+     - As M7. The suspended ReadOnce returns stale memory while C1 holds A
+       dirty.
+   * - ``cex_recovery_flushdone_order``
+     - M22
+     - As M20, with a ReadShared.
+   * - ``cex_recovery_evict_saturated``
+     - M14
+     - Rule R15 is not followed: the Evict is answered Retry while earlier
+       retries wait. The recovery sequence is not built either.
+   * - ``cex_victim_page_lock``
+     - P1
+     - Counters, the page lock, page re-encryption, the crypto path and
+       region initialization are not built, so memory holds the lines of an
+       encrypt-only region in plaintext. The register map has no region
+       initialization command yet, so the test only sets the region's mode.
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs in ``dv/formal`` and fails
+unless every one passes. A proof that fails, stays undecided or runs past
+its limit of 15 minutes counts as failed. The results, with the kind of
+proof and its time, go to ``build/formal``. Each proof harness binds the
+unit as it is, with free inputs that follow the unit's contract as
+assumptions. The same properties are written as concurrent assertions,
+which ``dv/formal/nhn_props_bind.sv`` binds into the units, and the
+simulations in ``dv/formal/tests.list`` run them in the unit testbenches and
+the top-level testbench with ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 18 12
+
+   * - Proof
+     - Properties
+     - Kind
+     - Time
+   * - ``nhn_trk_supply pool``
+     - Takes stay within the free trackers and never take a busy one. The
+       internal reserve and the promised trackers never go to new requests,
+       and promised trackers never go to victims. Grants are one-hot and
+       match the promised counts. Grants are assumed to answer Retries,
+       which the order proof checks.
+     - induction, k = 2
+     - 97 s
+   * - ``nhn_trk_supply order``
+     - Grants follow a reference FIFO of the Retries and no Retry is
+       dropped. A retried request sees at most 80 grants to other ports, and
+       a grant goes out in the cycle after a tracker is free for the queue.
+       The pool properties also hold.
+     - bounded, depth 9
+     - 82 s
+   * - ``nhn_trk_supply reach``
+     - A grant after three or more grants to other ports
+     - cover, depth 10
+     - 4 s
+   * - ``nhn_txn lines``
+     - At most one active tracker per line. A hand-over goes only to a
+       waiter of the same line. Only active trackers retire.
+     - bounded, depth 6
+     - 142 s
+   * - ``nhn_txn reach``
+     - A wait-list append and a victim, each in the cycle of a hand-over
+     - cover, depth 8
+     - 109 s
+   * - ``nhn_err_unit unique``
+     - No two valid records share class and line
+     - induction, k = 2
+     - 27 s
+   * - ``nhn_err_unit account``
+     - Every report is counted in a record or in ERR_OVERFLOW, or is still
+       in the unit, and none is left in the unit seven quiet cycles later.
+       One source sends reports.
+     - bounded, depth 14
+     - 117 s
+   * - ``nhn_err_unit reach``
+     - ERR_OVERFLOW rising after a record merged a second report
+     - cover, depth 24
+     - 6 s
+
+The times are from one ``make formal`` on an 8-core machine shared with
+other jobs (load average about 11), which took 586 s in all. That is too
+long for the CI time budget, so ``make formal`` runs outside CI, like
+``make model``. In one run Yices did not finish the last step of ``nhn_txn
+lines`` within the 15-minute limit, so that proof uses Bitwuzla, which takes
+about two minutes.
+
+The supply's cover of its reserve edge (a new request taking a tracker while
+nine are free) is left out of ``nhn_trk_supply reach``. It needs 55 takes
+from a full pool, about 30 cycles, and the cover search did not get past 19
+cycles in 15 minutes. The edge is reached in the simulations
+``formal_supply_saturate``, ``formal_supply_random`` and
+``formal_top_retries``, which a run with a temporary print showed and which
+no check of the suite repeats.
+
+A bounded proof holds for every input sequence of its depth from reset and
+says nothing about longer runs. An induction proof holds for every reachable
+state. A cover run shows that the listed cases are reachable within its
+depth, so that the checks above are not vacuous.
+
+The requirements ask for three properties:
+
+- One active tracker per line is proved for the transaction unit to depth
+  6, with four lines, the data path cut away and every tracker flow allowed
+  to finish in any cycle. It is bounded only.
+- The arrival order of counter increments is not proved, because the
+  counter serializer is not built yet.
+- The grant of every retried request within a bound is proved in part. The
+  order proof shows to depth 9 that grants follow a reference FIFO of the
+  Retries, that a retried request sees at most 80 grants to other ports
+  (five ports with 16 retried requests each) and that a grant goes out in
+  the next cycle whenever a tracker is free for the queue. Nine cycles hold at
+  most nine grants, so the 80-grant bound itself is never reached in the
+  proof, and it rests on the FIFO order. The pool proof, which assumes that
+  grants answer Retries, holds for every reachable state.
 
 Coverage
 --------
