@@ -1,0 +1,1 @@
+nhn_pipetxn_tb.sv
