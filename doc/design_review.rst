@@ -30,7 +30,9 @@ Plan review
      - A tracker takes its counter before any memory access. Re-encryption
        bypasses the line CAM under the page lock. Trackers holding a counter
        drain first. The overflowing line is skipped
-     - planned (counter serializer not built)
+     - planned (page re-encryption not built). Until then a write at minor
+       counter 127 is refused: ``mpdata_ctrser_overflow_seed23``, top-level
+       ``mp_overflow``
    * - 2
      - With retried requests queued, every freed tracker becomes a grant.
        Victims then find no spare and granted requests stall, so the block
@@ -67,7 +69,9 @@ Plan review
      - high
      - The epoch saturates and further initialization is refused and
        recorded
-     - planned (region initialization not built)
+     - ``region_init_refuse_seed4``; top-level ``mp_epoch_saturation`` is a
+       known failure, because reaching the maximum epoch takes 65,535
+       initializations
    * - 7
      - A data write that fails twice is only recorded, so later reads return
        stale data without poison
@@ -122,7 +126,8 @@ Plan review
      - medium
      - A line with a write-back in flight is not changed or written again
        until BRESP
-     - planned (metadata cache not built)
+     - ``md_late_bresp_layout_nokid_seed1`` (write responses up to 600
+       cycles late, reordered)
    * - 15
      - Clearing the filter through the pipeline takes 2,048 cycles, four
        times the stated time to first credit
@@ -160,7 +165,8 @@ Second reading
      - Each page gets a key ID line (64 six-bit key IDs) that every data
        write updates and the leaf MAC covers. The sequencer uses each line's
        own key ID
-     - planned (sequencer not built)
+     - key ID lines: ``md_kidmac_seed1``, top-level ``mp_keyid_line``; the
+       sequencer part is planned (sequencer not built)
    * - 18
      - A victim's back-invalidation times out. Its way already holds another
        line, so there is no entry to repair and no requester to poison, and
@@ -179,7 +185,8 @@ Second reading
      - Victim trackers drop dirty data of an initializing region. After the
        purge the sequencer waits again until no tracker, walk or metadata
        write-back of the region remains
-     - planned (region initialization not built)
+     - ``region_init_sequence_seed1``, ``mpdata_init_discard_seed8``; top-level
+       ``mp_init_victim_drop``
    * - 20
      - WriteBacks served in a locked region fetch a stale leaf from DRAM and
        reuse a counter value
@@ -187,7 +194,9 @@ Second reading
      - In a locked region WriteBack completes its handshake but its data,
        and dirty data from snoops and victims, is discarded. No counter is
        taken
-     - planned (counters not built)
+     - ``mpdata_init_discard_seed8`` (the data path discards writes of an
+       initializing or locked region without a counter); no top-level test
+       of a locked region's WriteBack yet
    * - 21
      - During recovery a WriteBack joins the wait list behind a suspended
        waiter of its line, so FlushDone never comes
@@ -203,4 +212,5 @@ Second reading
      - The tracker of a caching read that ends in poison removes the
        requester from the entry before it retires
      - ``txn_poison_cleanup``, ``pipe_removal`` (poison from memory errors
-       and from forwards without data)
+       and from forwards without data); top-level ``mp_poison_cleanup``
+       (poison from a data MAC failure)

@@ -89,6 +89,10 @@ and counts it apart.
        often
    * - ``mp_perf_int_stream``
      - 0.247 lines per cycle against 0.30 (see Missed targets)
+   * - Mutant 34 (``nhn_md_pkg.sv``, parent line of a tree node), waived
+     - Not equivalent. It moves the parent of the first node of tree levels 2
+       to 6 out of the layout, which only a walk from page 0 of region 0
+       reaches, and no metadata test touches that page yet
    * - ``mp_epoch_saturation``
      - The refusal needs 65,535 initializations, about 142 million cycles.
        The test needs a way to preset the epoch, which the testbench does

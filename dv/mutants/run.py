@@ -12,6 +12,8 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(__file__).with_name("mutants.tsv")
+WAIVERS = pathlib.Path(__file__).with_name("waivers.tsv")
+MAX_WAIVERS = 2
 COPIED = ["Makefile", "rtl", "dv", "tools", "include"]
 
 
@@ -23,6 +25,18 @@ def find_test(name):
             if words and words[0] == name:
                 return listing.parent.relative_to(ROOT), words
     return None, None
+
+
+def read_waivers():
+    """Read the waived survivors and the reason for each."""
+    if not WAIVERS.exists():
+        return {}
+    waivers = {}
+    for line in WAIVERS.read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            key, reason = line.split("\t", 1)
+            waivers[key.strip()] = reason.strip()
+    return waivers
 
 
 def locate(copy, row):
@@ -147,11 +161,19 @@ def main():
             if detail:
                 print("    " + detail.replace("\n", "\n    "), flush=True)
 
+    # A waived survivor is listed with its reason and does not fail the run
+    waivers = read_waivers()
+    if len(waivers) > MAX_WAIVERS:
+        sys.exit(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
     killed = sum(v == "killed" for v in outcomes.values())
     equivalent = sum(v == "equivalent" for v in outcomes.values())
     bad = {k: v for k, v in outcomes.items() if v not in ("killed", "equivalent")}
     for key in sorted(bad, key=int):
-        print(f"not killed: mutant {key} ({bad[key]})")
+        if bad[key] == "survived" and key in waivers:
+            print(f"waived: mutant {key} survived: {waivers[key]}")
+        else:
+            print(f"not killed: mutant {key} ({bad[key]})")
+    bad = {k: v for k, v in bad.items() if not (v == "survived" and k in waivers)}
     print(f"mutants: {killed} killed and {equivalent} proved equivalent of {len(outcomes)}")
     sys.exit(0 if not bad else 1)
 

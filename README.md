@@ -4,8 +4,10 @@ Naturalist-HN is a directory home node with an inclusive snoop filter for a
 security enclave cluster of four cores, a DMA agent and a debug port. It
 orders every coherent access in one request pipeline, keeps a 16-way snoop
 filter of 2,048 sets, runs up to 64 transactions in trackers, forwards data
-between cores and reaches DRAM through one AXI4 master. It is written in
-SystemVerilog.
+between cores and reaches DRAM through one AXI4 master. Each 1 GiB region of
+DRAM is plaintext, encrypt-only or encrypted with integrity, with counters
+and an integrity tree kept by the block and an external crypto engine. It is
+written in SystemVerilog.
 
 ```
  cores 0-3, DMA, debug: request, response and data channels (credited)
@@ -16,7 +18,14 @@ SystemVerilog.
  |   v  |                  v     |                   lists, snoop    |
  |  nhn_trk_supply      nhn_sf (4 banks, SECDED)     engine, buffer  |
  |  (retry queue)                                        |           |
- |                                                  nhn_mem_port ------> AXI4
+ |                                                       |           |
+ |  nhn_region_init, nhn_mp_state          nhn_mp_data (data path)   |
+ |  (initialization, epochs, roots)          |        |              |
+ |                          nhn_ctr_ser <----+        v              |
+ |                               |              nhn_mem_port ------------> AXI4
+ |                               v                    ^              |
+ |                  nhn_md (metadata cache, walker) --+              |
+ |                  nhn_cry_if <--- data path, nhn_md ------------------> crypto
  |  APB4 --> nhn_regs <--> nhn_err_unit ------------------------------> irq
  +--------------------------------------------------------------------+
 ```
@@ -50,7 +59,7 @@ each step and its version. The layout size is selected with the macro
 
 ## Features
 
-Built and tested in this release, in plaintext mode:
+Built and tested in this release:
 
 - six credited coherent ports with Retry and CreditGrant answered at the
   port and a retry queue served in arrival order
@@ -64,10 +73,19 @@ Built and tested in this release, in plaintext mode:
   SLVERR and DECERR
 - error unit with 16 records, merging, overflow, lockdown and interrupt
 - APB4 registers and a C register header
+- memory protection for encrypt-only and integrity regions: the data path
+  between the trackers and the memory port, the counter serializer, the
+  metadata cache with SECDED and 16 MSHRs, the tree walker with verified
+  fetch walks and update walks, lazy zero lines, the crypto interface with
+  MAC compare, per-page key ID lines, the ownership check, data and tree MAC
+  failures with poison, records and lockdown
+- region initialization with purge, epochs that saturate, root counters and
+  epochs with SECDED, and the metadata clean-and-invalidate command
 
-Not built yet: the metadata cache, tree walker, counter serializer, crypto
-interface, region initialization, recovery sequence and event counters.
-`doc/known_issues.rst` lists these and every known weakness.
+Not built yet: page re-encryption on minor counter overflow (such a write is
+refused and recorded), the recovery sequence, the table of poisoned lines
+and the event counters. `doc/known_issues.rst` lists these, every failing
+test and every known weakness.
 
 ## Results
 
@@ -75,6 +93,7 @@ interface, region initialization, recovery sequence and event counters.
 | --- | --- | --- | --- |
 | plaintext streaming, four cores, 60-cycle memory | at least 0.40 lines per cycle | 0.49 | `make test` (`perf_stream`) |
 | cache-to-cache forward | at most 14 cycles | 10 | `make test` (`perf_fwd`) |
+| integrity streaming, four cores, counters cached, 60-cycle memory | at least 0.30 lines per cycle | 0.247 (missed, see known issues) | `make test` (`mp_perf_int_stream`) |
 | first credit after reset release | after the 512-cycle clear | 516 cycles | `make test` (`smoke`) |
-| clock at the ASAP7 slow corner, full size | 450 MHz | +5 ps slack on the layout estimate, -201 ps on an ideal clock (no layout run) | `make synth` |
-| RTL line and branch coverage, top-level tests | reported, not gated yet | 96.4% of lines, 98.1% of branches, from a run in which `sf_correctable` could not reach its RAM (fixed since, not rerun) | `make coverage` |
+| clock at the ASAP7 slow corner, full size | 450 MHz | SYNTH_README | `make synth` |
+| RTL line and branch coverage, top-level tests | reported, not gated yet | not rerun since memory protection landed; the last run, before it, gave 96.4% of lines and 98.1% of branches of the plaintext RTL | `make coverage` |
