@@ -187,10 +187,10 @@ feature or rule, and the rest of its sequence still runs to the end.
        retries wait. The recovery sequence is not built either.
    * - ``cex_victim_page_lock``
      - P1
-     - Counters, the page lock, page re-encryption, the crypto path and
-       region initialization are not built, so memory holds the lines of an
-       encrypt-only region in plaintext. The register map has no region
-       initialization command yet, so the test only sets the region's mode.
+     - The page lock and page re-encryption are not built. The write that
+       finds its minor counter at 127 is refused with ``err`` and a memory
+       write record, the page's other lines keep their old ciphertext, and
+       reads of the line return poison.
 
 Formal proofs
 -------------

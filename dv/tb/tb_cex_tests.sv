@@ -1318,57 +1318,70 @@ module tb_cex_tests;
   endtask
 
   // P1: a victim chosen on a page whose write overflows its minor counter.
-  // It needs the counters, the page lock, page re-encryption and region
-  // initialization, none of which is built yet. The register map has no
-  // initialization command yet, so the region is only given its mode.
+  // The overflowing write must lock the page and re-encrypt it, which is not
+  // built yet, so this case fails until it is.
+  task automatic wait_idle(input string name);
+    tb_top.quiesce(20000);
+    tb_top.mp_wait_status(StatusIdle, 1'b1, name, 20000);
+  endtask
+
   task automatic test_victim_page_lock();
     tb_result_t r;
     tb_result_t rv;
-    // Region 5 in encrypt-only mode, page P of lines x and v
-    line_addr_t page_base = line_addr_t'({6'd5, 24'h0012_40});
+    localparam region_t Region = 5;
+    // Page P holds lines x, v and w of the encrypt-only region
+    line_addr_t page_base = line_addr_t'({Region, 24'h0012_40});
     line_addr_t x = page_base + line_addr_t'(7);
     line_addr_t v = page_base + line_addr_t'(20);
+    line_addr_t w = page_base + line_addr_t'(33);
     sf_set_t set = line_set(v);
     line_addr_t fill[$];
     line_addr_t m = set_line(set, 99);
-    line_data_t v_cipher;
+    line_data_t w_cipher;
+    int unsigned cycles;
     localparam int unsigned MinorWrites = 127;
 
-    tb_top.u_apb.write(RegRegionMode0, 32'(1 << 10));
-    tb_info("P1: 127 writes bring line x to the last minor counter value");
+    tb_top.mp_load_keys();
+    tb_top.mp_set_md_base(40'h0A_0000_0000);
+    tb_top.mp_set_tree_keyid(6'd63);
+    for (int a = 0; a < NumAgents; a++) tb_top.agent_set_keyid(a, 6'd7);
+    tb_top.mp_region_init(Region, ModeEncrypt, cycles);
+    tb_info($sformatf("P1: region %0d initialized to encrypt-only in %0d cycles", Region, cycles));
+
+    tb_info("P1: line w written once, line x written 127 times up to the last minor value");
+    write_unique(PortDma, w, '1, random_line(), r);
+    tb_check(r.done && r.got_comp && !r.err, "P1: the write of w failed");
     for (int i = 0; i < MinorWrites; i++) begin
       write_unique(PortDma, x, '1, random_line(), r);
-      tb_check(r.done && r.got_comp && !r.err, "P1: a write of x failed");
+      tb_check(r.done && r.got_comp && !r.err, $sformatf("P1: write %0d of x failed", i + 1));
     end
-    tb_check(tb_top.u_mem.peek(x) != tb_ref_pkg::latest(x),
-             "P1: memory holds line x of an encrypt-only region in plaintext");
     tb_top.u_tests.make_unique(v, 1, 1);
     tb_top.core_flush(1);
     tb_top.u_tests.make_unique(v, 1, 1);
+    wait_idle("P1 set-up");
+    w_cipher = tb_top.u_mem.peek(w);
     fill_busy(3, set, 16, SfWays - 1, fill);
-    v_cipher = tb_top.u_mem.peek(v);
 
-    tb_info("P1: a miss in v's set takes v as victim while a write of x overflows");
+    tb_info("P1: a miss in v's set takes v as victim while the 128th write of x overflows");
     fork
       request(2, ReqReadShared, m, r);
       write_unique(PortDma, x, '1, random_line(), rv);
     join
     tb_check(r.done && r.got_data && !r.poison, "P1: the miss did not complete");
-    tb_check(rv.done && rv.got_comp && !rv.err, "P1: the overflowing write did not complete");
+    tb_check(rv.done && rv.got_comp && !rv.err, "P1: the overflowing write of x did not complete");
     release_acks(3);
-    tb_top.quiesce(20000);
-    tb_check(tb_top.u_mem.peek(v) != tb_ref_pkg::latest(v),
-             "P1: memory holds victim v of an encrypt-only region in plaintext");
-    tb_check(tb_top.u_mem.peek(v) != v_cipher,
-             "P1: v was not written again with the page's new counter");
-    request(PortDma, ReqReadOnce, v, r);
-    tb_check(r.done && r.got_data && !r.poison, "P1: ReadOnce of v failed");
+    wait_idle("P1 overflow");
+    tb_check(tb_top.u_mem.peek(w) != w_cipher,
+             "P1: line w was not written again under the page's new counter");
     request(PortDma, ReqReadOnce, x, r);
-    tb_check(r.done && r.got_data && !r.poison, "P1: ReadOnce of x failed");
-    tb_top.u_apb.write(RegRegionMode0, 32'h0);
-    tb_top.quiesce(5000);
+    tb_check(r.done && r.got_data && !r.poison, "P1: ReadOnce of x after the overflow failed");
+    request(PortDma, ReqReadOnce, v, r);
+    tb_check(r.done && r.got_data && !r.poison, "P1: ReadOnce of victim v failed");
+    request(PortDma, ReqReadOnce, w, r);
+    tb_check(r.done && r.got_data && !r.poison, "P1: ReadOnce of w failed");
     tb_top.flush_all();
-    tb_top.quiesce(5000);
+    wait_idle("P1 end");
+    tb_top.check_records();
   endtask
 
   // P2: the only busy way that could free retires around the cycle in which
