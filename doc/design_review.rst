@@ -185,8 +185,8 @@ Second reading
      - Victim trackers drop dirty data of an initializing region. After the
        purge the sequencer waits again until no tracker, walk or metadata
        write-back of the region remains
-     - ``region_init_sequence_seed1``, ``mpdata_init_discard_seed8``; top-level
-       ``mp_init_victim_drop``
+     - ``region_init_sequence_seed1``, ``mpdata_init_discard_seed8``,
+       ``pipe_purge``; top-level ``mp_init_victim_drop``
    * - 20
      - WriteBacks served in a locked region fetch a stale leaf from DRAM and
        reuse a counter value

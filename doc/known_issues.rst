@@ -116,8 +116,40 @@ Missed targets
        the forwarding of back-to-back operations on one line in the
        metadata pipeline
    * - 450 MHz at the ASAP7 slow corner, full size (``make synth``)
-     - SYNTH_FIGURE
-     - SYNTH_REASON
+     - Not measured with memory protection. Before it landed: +5 ps on the
+       synthesis tool's layout estimate, -201 ps on an ideal clock
+     - The full-size synthesis with every unit has not completed yet. The
+       ideal-clock groups below are those of the plaintext design, with the
+       RTL change planned for each
+
+.. list-table:: Paths that miss on an ideal clock (``make synth``)
+   :header-rows: 1
+
+   * - Path group
+     - Slack
+     - Planned RTL change
+   * - APB inputs to the error unit's counters and records
+     - -201 ps
+     - Give the error unit registered clear pulses and keep a read that
+       follows a clear consistent by stalling it one cycle
+   * - Tracker state to the data buffer's beat steering
+     - -163 ps
+     - Classify each agent beat as it enters the held register and
+       arbitrate it the next cycle
+   * - Tracker state to CompData issue
+     - -67 ps
+     - Register the per-port due bits and give CompData reads fixed read
+       slots
+   * - Hand-over flops through stage D to the filter RAM write data
+     - -66 ps
+     - Encode the new entry in stage C, with the filter taking pre-encoded
+       rows
+   * - Tracker state to the slot merge register
+     - -40 ps
+     - As for the beat steering
+   * - Stage C victim choice
+     - -25 ps
+     - Find the free and victim ways in stage E
 
 Weaknesses
 ----------

@@ -47,15 +47,18 @@ def locate(copy, row):
         number = int(row["line"]) - 1
         if number < len(lines) and lines[number].strip() == row["old"]:
             return target, number
+    # In its own file the occurrence nearest to the drawn line is taken
+    number = int(row["line"]) - 1
+    if target.exists():
+        own = [index for index, text in enumerate(target.read_text().splitlines())
+               if text.strip() == row["old"]]
+        if own:
+            return target, min(own, key=lambda index: (abs(index - number), index))
     places = []
-    files = [target] if target.exists() else []
-    files += sorted(p for p in target.parent.glob("*.sv") if p != target)
-    for path in files:
+    for path in sorted(p for p in target.parent.glob("*.sv") if p != target):
         for index, text in enumerate(path.read_text().splitlines()):
             if text.strip() == row["old"]:
                 places.append((path, index))
-        if path == target and places:
-            break
     return places[0] if len(places) == 1 else (None, None)
 
 
@@ -87,8 +90,8 @@ def run_mutant(row, work, time_limit):
 
     # Apply the change on its line, which must still hold the old text. Edits
     # above a drawn line move it, so a line that no longer holds the text is
-    # looked up by its text, first in its file and then in the other files of
-    # its folder, and taken only where that text stands exactly once.
+    # looked up by its text: in its own file the nearest occurrence, in the
+    # other files of its folder only an occurrence that stands alone.
     target, number = locate(copy, row)
     if target is None:
         return row, "line gone", ""
