@@ -1,5 +1,7 @@
 // Register file macro model with one read and one write port
 
+`include "nhn_assert.svh"
+
 module nhn_macro_rf_model #(
     parameter int unsigned Depth = 64,
     parameter int unsigned Width = 64
@@ -21,8 +23,6 @@ module nhn_macro_rf_model #(
   always @(posedge wclk) begin
     if (wen_in === 1'b1) begin
       mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
-    end else if (wen_in !== 1'b0) begin
-      mem[waddr_in] <= 'x;
     end
   end
 
@@ -30,10 +30,12 @@ module nhn_macro_rf_model #(
   always @(posedge rclk) begin
     if (ren_in === 1'b1) begin
       rdata_out <= mem[raddr_in];
-    end else if (ren_in !== 1'b0) begin
-      rdata_out <= 'x;
     end
   end
+
+  // Unknown enables fail here instead of being written as x
+  `NHN_ASSERT(write_enable_known, !$isunknown(wen_in), wclk, 1'b1)
+  `NHN_ASSERT(read_enable_known, !$isunknown(ren_in), rclk, 1'b1)
 
   task automatic flip_bit(input logic [$clog2(Depth)-1:0] addr,
                           input logic [$clog2(Width)-1:0] bit_index);
