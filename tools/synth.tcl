@@ -71,7 +71,7 @@ report_cell_usage > $out_dir/cells.rpt
 report_memories > $out_dir/memories.rpt
 report_wns -max > $out_dir/wns.rpt
 report_tns -max > $out_dir/tns.rpt
-report_checks -path_delay max -group_path_count 20 -format end > $out_dir/worst_ends.rpt
+report_checks -path_delay max -group_path_count 1000 -format end > $out_dir/worst_ends.rpt
 report_checks -path_delay max -path_count 5 > $out_dir/worst_paths.rpt
 report_estimate -path_count 4 > $out_dir/estimate.rpt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out_dir/design_rules.rpt
