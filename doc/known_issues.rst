@@ -116,11 +116,11 @@ Missed targets
        the forwarding of back-to-back operations on one line in the
        metadata pipeline
    * - 450 MHz at the ASAP7 slow corner, full size (``make synth``)
-     - Not measured with memory protection. Before it landed: +5 ps on the
-       synthesis tool's layout estimate, -201 ps on an ideal clock
-     - The full-size synthesis with every unit has not completed yet. The
-       ideal-clock groups below are those of the plaintext design, with the
-       RTL change planned for each
+     - -151 ps on the synthesis tool's layout estimate, -664 ps on an ideal
+       clock, with every unit of the block in (517,515 cells, 56 macros)
+     - No layout has been run. The paths below miss on an ideal clock, most
+       of them in the metadata subsystem, which landed without a timing
+       pass. Each has its planned RTL change
 
 .. list-table:: Paths that miss on an ideal clock (``make synth``)
    :header-rows: 1
@@ -128,28 +128,41 @@ Missed targets
    * - Path group
      - Slack
      - Planned RTL change
-   * - APB inputs to the error unit's counters and records
-     - -201 ps
-     - Give the error unit registered clear pulses and keep a read that
-       follows a clear consistent by stalling it one cycle
-   * - Tracker state to the data buffer's beat steering
-     - -163 ps
-     - Classify each agent beat as it enters the held register and
-       arbitrate it the next cycle
-   * - Tracker state to CompData issue
-     - -67 ps
-     - Register the per-port due bits and give CompData reads fixed read
-       slots
-   * - Hand-over flops through stage D to the filter RAM write data
-     - -66 ps
-     - Encode the new entry in stage C, with the filter taking pre-encoded
-       rows
-   * - Tracker state to the slot merge register
-     - -40 ps
-     - As for the beat steering
-   * - Stage C victim choice
-     - -25 ps
-     - Find the free and victim ways in stage E
+   * - Metadata MSHR state through the operation arbiter to stage 1 of the
+       metadata pipeline, to the MSHR next state, the arbiter masks, the
+       client queues and the park lists
+     - -664 ps
+     - Register the operation grant and issue from it a cycle later, with
+       the ready checks kept in per-MSHR flops
+   * - Metadata issue to the tag RAM enable and address
+     - -508 ps
+     - Read the tag RAM from the registered issue stage
+   * - Data path line buffer delivery to the ports' CompData lock, the
+       tracker events and the home data output
+     - -463 ps
+     - Register the delivery request, slot and beat in the data path
+   * - Metadata stage 4 to the counter serializer's response register
+     - -366 ps
+     - Register the walk response in the metadata subsystem
+   * - APB inputs to the error unit's records
+     - -324 ps
+     - Register the clear pulses in the error unit
+   * - Metadata data RAM row select through SECDED correction and the
+       read-modify-write field select (the worst path on the layout
+       estimate, -151 ps)
+     - -318 ps
+     - Register the corrected line at the end of stage 3 and apply the
+       operation in a stage of its own
+   * - Metadata park free count to the MSHR state
+     - -244 ps
+     - Keep the free count in a register updated on push and pop
+   * - Tracker state to the data buffer's beat steering, CompData issue and
+       slot merge, stage D to the filter write data, stage C victim choice
+       (from the synthesis before memory protection landed)
+     - -163 to -25 ps
+     - As planned before: classify agent beats as they enter the held
+       register, register the per-port due bits, encode the new entry in
+       stage C, find free and victim ways in stage E
 
 Weaknesses
 ----------
