@@ -68,6 +68,7 @@ module nhn_mp_lbuf
   // Delivery to the trackers
   logic                        show_q;
   op_idx_t                     show_idx_q;
+  trk_idx_t                    show_slot_q;
   logic                        show_beat_q;
   logic                        show_zero_q;
   logic                        show_ram_q;
@@ -145,11 +146,13 @@ module nhn_mp_lbuf
 
   // Show our beat or pass the memory port's. A line is read from both banks
   // at once and shown from the RAM output in the next cycle, which also
-  // copies it into a register for the rest of its delivery.
+  // copies it into a register for the rest of its delivery. The slot is
+  // taken into a register when the line starts, so that a shown beat reaches
+  // the trackers from flops and not through the operation table's mux.
   assign mrd_beat_valid_o = show_q || pt_beat;
   always_comb begin
     if (show_q) begin
-      mrd_beat_o.slot = op_i[show_idx_q].slot;
+      mrd_beat_o.slot = show_slot_q;
       mrd_beat_o.beat = show_beat_q;
       if (show_zero_q) begin
         mrd_beat_o.data = '0;
@@ -193,6 +196,7 @@ module nhn_mp_lbuf
     if (!rst_ni) begin
       show_q      <= 1'b0;
       show_idx_q  <= '0;
+      show_slot_q <= '0;
       show_beat_q <= 1'b0;
       show_zero_q <= 1'b0;
       show_ram_q  <= 1'b0;
@@ -201,6 +205,7 @@ module nhn_mp_lbuf
       if (dlv_start) begin
         show_q      <= 1'b1;
         show_idx_q  <= dlv_idx;
+        show_slot_q <= op_i[dlv_idx].slot;
         show_beat_q <= 1'b0;
         show_zero_q <= dlv_zero;
       end else if (show_last) begin
@@ -465,6 +470,7 @@ module nhn_mp_lbuf
       clk_i, rst_ni)
   `NHN_ASSERT(shown_beat_pending,
               show_q |-> op_i[show_idx_q].phase == (show_beat_q ? PhBeat1 : PhBeat0), clk_i, rst_ni)
+  `NHN_ASSERT(shown_slot_current, show_q |-> show_slot_q == op_i[show_idx_q].slot, clk_i, rst_ni)
   `NHN_ASSERT_ONEHOT0(one_read_per_bank, {dlv_rd, serve_gnt[0]}, clk_i, rst_ni)
   `NHN_ASSERT_ONEHOT0(one_read_per_bank1, {dlv_rd, serve_gnt[1]}, clk_i, rst_ni)
   `NHN_ASSERT(staged_write_pending, stg_valid_q |-> op_i[stg_idx_q].phase == PhEncrypt, clk_i,
