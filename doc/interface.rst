@@ -1592,10 +1592,109 @@ reserved bits read 0.
      - RO
      - 0
      - [15:0] errors merged into the record, saturating
+   * - 0x500 + 4e (e = 0 to 28)
+     - EVT_e
+     - RW
+     - 0
+     - [31:0] count of event ``e``, saturating. Any write clears it
+   * - 0x5FC
+     - EVT_CLEAR
+     - RW
+     - 0
+     - [0] ALL. Writing 1 clears every event counter. Reads 0
 
 Error classes are 1 correctable, 2 filter uncorrectable, 3 metadata
 uncorrectable, 4 data MAC, 5 tree MAC, 6 ownership, 7 memory read, 8 memory
 write, 9 snoop timeout, 10 protocol and 11 initialization refused.
+
+Event counters
+~~~~~~~~~~~~~~
+
+The block counts the events in the table below in 32-bit counters, which
+you read at EVT_e. Every occurrence counts, so several in one cycle (on
+different ports, for example) add several. A counter stops at 0xFFFFFFFF
+instead of wrapping. Any write to EVT_e clears that counter, and writing 1
+to EVT_CLEAR bit 0 clears all of them. Reset clears every counter.
+
+The counters run two cycles behind the events. A read includes every event
+seen at least two cycles before its setup phase. A clear takes effect at the
+end of the write's access phase, and the events of the cycle before the
+access phase are lost with it. Events from the access phase on are counted.
+
+After all traffic has completed, REQ_ACCEPTED_p plus RETRY_p equals the
+number of requests that port ``p`` sent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Name
+     - What counts
+   * - 0 to 5
+     - REQ_ACCEPTED_p
+     - requests of port ``p`` taken to be served, which are those not
+       answered with Retry
+   * - 6 to 11
+     - RETRY_p
+     - Retry responses sent to port ``p``
+   * - 12
+     - CREDIT_GRANT
+     - CreditGrant responses sent to any port
+   * - 13
+     - SNOOP
+     - snoop messages sent to the cores
+   * - 14
+     - FORWARD
+     - SnpResp messages received with ``fwd`` set
+   * - 15
+     - MEM_READ
+     - AXI read bursts at addresses below MD_BASE, counted at the AR
+       handshake
+   * - 16
+     - MEM_WRITE
+     - AXI write bursts at addresses below MD_BASE, counted at the AW
+       handshake
+   * - 17
+     - MD_READ
+     - AXI read bursts at or above MD_BASE
+   * - 18
+     - MD_WRITE
+     - AXI write bursts at or above MD_BASE
+   * - 19
+     - MD_HIT
+     - metadata cache hits. Not counted in this release
+   * - 20
+     - MD_MISS
+     - metadata cache misses. Not counted in this release
+   * - 21
+     - MD_WRITEBACK
+     - metadata cache write-backs. Not counted in this release
+   * - 22
+     - WALK
+     - tree walks. Not counted in this release
+   * - 23
+     - CTR_INCR
+     - minor counter increments taken by the counter serializer, one for
+       each write of a data line to memory in an encrypted region
+   * - 24
+     - REENCRYPT
+     - page re-encryptions. Not counted in this release
+   * - 25
+     - DATA_MAC_FAIL
+     - data MAC mismatches, one per failed read even where error records
+       merge them
+   * - 26
+     - TREE_MAC_FAIL
+     - MAC mismatches of leaf counter lines, key ID lines and nodes
+   * - 27
+     - POISON
+     - poisoned lines sent on the home data channel of any port, one per
+       line
+   * - 28
+     - RECOVERY
+     - recovery sequences. Not counted in this release
+
+The counters that are not counted in this release read 0.
 
 Not in this release
 -------------------

@@ -27,6 +27,7 @@
 #define NHN_MD_CMD_OFFSET             0x05Cu
 #define NHN_REGION_INIT_LO_OFFSET     0x110u
 #define NHN_REGION_INIT_HI_OFFSET     0x114u
+#define NHN_EVT_CLEAR_OFFSET          0x5FCu
 
 /* Region mode words, read-only, w = 0 to 3, region 16w + i at bits [2i+1:2i] */
 #define NHN_REGION_MODE_COUNT         4u
@@ -51,6 +52,10 @@
 #define NHN_ERR_ADDR_LO_OFFSET(n)     (0x404u + 16u * (unsigned)(n))
 #define NHN_ERR_ADDR_HI_OFFSET(n)     (0x408u + 16u * (unsigned)(n))
 #define NHN_ERR_COUNT_OFFSET(n)       (0x40Cu + 16u * (unsigned)(n))
+
+/* Event counters, e = 0 to 28, any write clears one */
+#define NHN_EVT_COUNT                 29u
+#define NHN_EVT_OFFSET(e)             (0x500u + 4u * (unsigned)(e))
 
 /* Reset values */
 #define NHN_ID_RESET                  0x4E484E01u
@@ -78,6 +83,8 @@
 #define NHN_ERR_ADDR_LO_RESET         0x00000000u
 #define NHN_ERR_ADDR_HI_RESET         0x00000000u
 #define NHN_ERR_COUNT_RESET           0x00000000u
+#define NHN_EVT_RESET                 0x00000000u
+#define NHN_EVT_CLEAR_RESET           0x00000000u
 
 /* VERSION */
 #define NHN_VERSION_MAJOR_SHIFT       16u
@@ -171,6 +178,31 @@
 /* ERR_COUNT_n, saturating */
 #define NHN_ERR_COUNT_SHIFT           0u
 #define NHN_ERR_COUNT_MASK            0x0000FFFFu
+
+/* EVT_CLEAR: writing 1 to ALL clears every event counter, reads 0 */
+#define NHN_EVT_CLEAR_ALL_SHIFT       0u
+#define NHN_EVT_CLEAR_ALL_MASK        0x00000001u
+
+/* Event numbers, the counter of event e is at NHN_EVT_OFFSET(e), p = 0 to 5 */
+#define NHN_EVT_REQ_ACCEPTED(p)       (0u + (unsigned)(p))
+#define NHN_EVT_RETRY(p)              (6u + (unsigned)(p))
+#define NHN_EVT_CREDIT_GRANT          12u
+#define NHN_EVT_SNOOP                 13u
+#define NHN_EVT_FORWARD               14u
+#define NHN_EVT_MEM_READ              15u
+#define NHN_EVT_MEM_WRITE             16u
+#define NHN_EVT_MD_READ               17u
+#define NHN_EVT_MD_WRITE              18u
+#define NHN_EVT_MD_HIT                19u
+#define NHN_EVT_MD_MISS               20u
+#define NHN_EVT_MD_WRITEBACK          21u
+#define NHN_EVT_WALK                  22u
+#define NHN_EVT_CTR_INCR              23u
+#define NHN_EVT_REENCRYPT             24u
+#define NHN_EVT_DATA_MAC_FAIL         25u
+#define NHN_EVT_TREE_MAC_FAIL         26u
+#define NHN_EVT_POISON                27u
+#define NHN_EVT_RECOVERY              28u
 
 /* Region modes */
 #define NHN_MODE_PLAINTEXT            0u

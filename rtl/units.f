@@ -30,5 +30,6 @@ mem/nhn_mem_port.sv
 -F md/md.f
 -F mp/mp.f
 err/nhn_err_unit.sv
+-F evt/evt.f
 regs/nhn_regs.sv
 top/nhn_top.sv

@@ -5,6 +5,7 @@
 module nhn_regs
   import nhn_pkg::*;
   import nhn_mp_pkg::*;
+  import nhn_evt_pkg::*;
 (
     input  logic                              clk_i,
     input  logic                              rst_ni,
@@ -52,7 +53,13 @@ module nhn_regs
     input  logic         [     NumKeyIds-1:0] keyid_locked_i,
     output logic         [     NumKeyIds-1:0] keyid_unlock_o,
     input  logic         [    NumRegions-1:0] region_locked_i,
-    output logic         [    NumRegions-1:0] region_unlock_o
+    output logic         [    NumRegions-1:0] region_unlock_o,
+    // Event counters
+    output evt_idx_t                          evt_rd_idx_o,
+    input  evt_ctr_t                          evt_rd_data_i,
+    output logic                              evt_clear_valid_o,
+    output evt_idx_t                          evt_clear_idx_o,
+    output logic                              evt_clear_all_o
 );
 
   typedef logic [ApbAddrW-1:0] apb_addr_t;
@@ -83,6 +90,7 @@ module nhn_regs
   localparam apb_addr_t OffMdCmd = 12'h05C;
   localparam apb_addr_t OffRegionInitLo = 12'h110;
   localparam apb_addr_t OffRegionInitHi = 12'h114;
+  localparam apb_addr_t OffEvtClear = 12'h5FC;
 
   // Region mode window, four words of 16 two-bit fields
   localparam apb_addr_t RegionModeBase = 12'h100;
@@ -103,6 +111,9 @@ module nhn_regs
   localparam int unsigned ErrWordAddrHi = 2;
   localparam int unsigned ErrWordCount = 3;
 
+  // Event counter window, one word per event
+  localparam apb_addr_t EvtBase = 12'h500;
+
   // Address bits of the windows
   localparam int unsigned WordLsb = $clog2(ApbDataW / 8);
   localparam int unsigned ModeWindowLsb = WordLsb + $clog2(RegionModeWords);
@@ -111,6 +122,7 @@ module nhn_regs
   localparam int unsigned EpochWindowLsb = WordLsb + RegionW;
   localparam int unsigned RootLsb = $clog2(RootStride);
   localparam int unsigned RootWindowLsb = RootLsb + RootIdxW;
+  localparam int unsigned EvtWindowLsb = WordLsb + EvtIdxW;
 
   // Constant and reset values
   localparam apb_data_t IdValue = 32'h4E48_4E01;
@@ -155,6 +167,8 @@ module nhn_regs
   logic                                       err_window;
   logic                                       epoch_window;
   logic                                       root_window;
+  logic                                       evt_window;
+  evt_idx_t                                   evt_index;
   region_t                                    epoch_index;
   root_idx_t                                  root_index;
   logic                                       root_high;
@@ -181,6 +195,11 @@ module nhn_regs
   logic                                       init_cmd_q;
   logic                                       clean_cmd_d;
   logic                                       clean_cmd_q;
+  logic                                       evt_clear_d;
+  logic                                       evt_clear_q;
+  logic                                       evt_clear_all_d;
+  logic                                       evt_clear_all_q;
+  evt_idx_t                                   evt_clear_idx_q;
   region_t                                    init_region_next;
   region_mode_e                               init_mode_next;
 
@@ -226,6 +245,9 @@ module nhn_regs
                        (paddr_i[WordLsb-1:0] == '0);
   assign root_index = paddr_i[RootWindowLsb-1:RootLsb];
   assign root_high = paddr_i[WordLsb];
+  assign evt_index = paddr_i[EvtWindowLsb-1:WordLsb];
+  assign evt_window = (paddr_i[ApbAddrW-1:EvtWindowLsb] == EvtBase[ApbAddrW-1:EvtWindowLsb]) &&
+                      (paddr_i[WordLsb-1:0] == '0) && (32'(evt_index) < NumEvents);
 
   // Status and the initialization command word
   always_comb begin
@@ -279,11 +301,14 @@ module nhn_regs
       OffMdCmd: read_data = apb_data_t'(clean_busy_i);
       OffRegionInitLo: read_data = region_init_i[0+:LockWordW];
       OffRegionInitHi: read_data = region_init_i[LockWordW+:LockWordW];
+      OffEvtClear: read_data = '0;
       default: begin
         if (region_window) begin
           read_data = region_mode_i[mode_word*ModesPerWord+:ModesPerWord];
         end else if (epoch_window) begin
           read_data = apb_data_t'(epoch_i[epoch_index]);
+        end else if (evt_window) begin
+          read_data = evt_rd_data_i;
         end else if (root_window) begin
           read_data = root_high ? apb_data_t'(root_i[root_index][NodeCtrW-1:ApbDataW]) :
               root_i[root_index][ApbDataW-1:0];
@@ -398,6 +423,8 @@ module nhn_regs
     keyid_unlock_d = '0;
     init_cmd_d = (paddr_i == OffRegionInit) && pstrb_i[InitStartBit/8] && pwdata_i[InitStartBit];
     clean_cmd_d = (paddr_i == OffMdCmd) && pstrb_i[0] && pwdata_i[0];
+    evt_clear_d = evt_window;
+    evt_clear_all_d = (paddr_i == OffEvtClear) && pstrb_i[0] && pwdata_i[0];
     if (err_window && (err_word == 2'(ErrWordInfo)) && pstrb_i[0] && pwdata_i[0]) begin
       record_clear_d[err_index] = 1'b1;
     end
@@ -417,6 +444,9 @@ module nhn_regs
       keyid_unlock_q      <= '0;
       init_cmd_q          <= 1'b0;
       clean_cmd_q         <= 1'b0;
+      evt_clear_q         <= 1'b0;
+      evt_clear_all_q     <= 1'b0;
+      evt_clear_idx_q     <= '0;
     end else if (capture) begin
       record_clear_q      <= record_clear_d;
       overflow_clear_q    <= overflow_clear_d;
@@ -424,6 +454,9 @@ module nhn_regs
       keyid_unlock_q      <= keyid_unlock_d;
       init_cmd_q          <= init_cmd_d;
       clean_cmd_q         <= clean_cmd_d;
+      evt_clear_q         <= evt_clear_d;
+      evt_clear_all_q     <= evt_clear_all_d;
+      evt_clear_idx_q     <= evt_index;
     end
   end
 
@@ -433,6 +466,11 @@ module nhn_regs
   assign correctable_clear_o = write && correctable_clear_q;
   assign keyid_unlock_o      = write ? keyid_unlock_q : '0;
 
+  // Any write to an event counter clears it
+  assign evt_clear_valid_o   = write && evt_clear_q;
+  assign evt_clear_idx_o     = evt_clear_idx_q;
+  assign evt_clear_all_o     = write && evt_clear_all_q;
+
   // Start commands, which the sequencer ignores while it is busy. The
   // command carries the fields being written, so the sequencer is busy in
   // the setup phase of the next transfer.
@@ -440,6 +478,9 @@ module nhn_regs
   assign init_cmd_region_o   = init_region_next;
   assign init_cmd_mode_o     = init_mode_next;
   assign clean_cmd_o         = write && clean_cmd_q;
+
+  // Counter read index, taken with the read data in the setup phase
+  assign evt_rd_idx_o        = evt_index;
 
   // Configuration outputs
   assign snp_timeout_o       = snp_timeout_q;
@@ -463,6 +504,9 @@ module nhn_regs
                               ({paddr_i, pwrite_i, pwdata_i, pstrb_i}), clk_i, rst_ni)
   `NHN_ASSERT(read_strobes_low, psel_i && !pwrite_i |-> pstrb_i == '0, clk_i, rst_ni)
   `NHN_ASSERT_ONEHOT0(one_record_clear, record_clear_o, clk_i, rst_ni)
+  `NHN_ASSERT(evt_clear_in_range, evt_clear_valid_o |-> 32'(evt_clear_idx_o) < NumEvents, clk_i,
+              rst_ni)
+  `NHN_ASSERT_INIT(evt_window_fits, EvtBase + apb_addr_t'(4 * NumEvents) <= OffEvtClear)
 
   `NHN_ASSERT_KNOWN(busy_known, {init_busy_i, clean_busy_i}, clk_i, rst_ni)
 

@@ -5,6 +5,7 @@
 module nhn_top
   import nhn_pkg::*;
   import nhn_mp_pkg::*;
+  import nhn_evt_pkg::*;
 (
     input  logic                        clk_i,
     input  logic                        rst_ni,
@@ -314,6 +315,17 @@ module nhn_top
   logic                                 pipe_idle;
   logic                                 txn_idle;
   logic                                 mem_idle;
+
+  // Event counters
+  evt_inc_t        [     NumEvents-1:0] evt_inc;
+  logic            [   NumMdEvents-1:0] md_evt;
+  logic            [      MaxFlags-1:0] forward_flags;
+  logic            [      MaxFlags-1:0] poison_flags;
+  evt_idx_t                             evt_rd_idx;
+  evt_ctr_t                             evt_rd_data;
+  logic                                 evt_clear_valid;
+  evt_idx_t                             evt_clear_idx;
+  logic                                 evt_clear_all;
 
   // Reset release
   nhn_rst_sync u_rst_sync (
@@ -941,7 +953,69 @@ module nhn_top
       .keyid_locked_i(keyid_locked),
       .keyid_unlock_o(keyid_unlock),
       .region_locked_i(region_locked),
-      .region_unlock_o(region_unlock)
+      .region_unlock_o(region_unlock),
+      .evt_rd_idx_o(evt_rd_idx),
+      .evt_rd_data_i(evt_rd_data),
+      .evt_clear_valid_o(evt_clear_valid),
+      .evt_clear_idx_o(evt_clear_idx),
+      .evt_clear_all_o(evt_clear_all)
+  );
+
+  // Metadata cache events are not reported yet
+  assign md_evt = '0;
+
+  // Forwarding snoop responses and first beats of poisoned lines
+  always_comb begin
+    forward_flags = '0;
+    poison_flags  = '0;
+    for (int c = 0; c < NumCores; c++) begin
+      forward_flags[c] = arsp_valid_i[c] && (arsp_i[c].op == ArspSnpResp) && arsp_i[c].fwd;
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      poison_flags[p] = hdat_valid_o[p] && hdat_o[p].poison && !hdat_o[p].beat;
+    end
+  end
+
+  // Event counts of this cycle. Page re-encryption and recovery are not
+  // built, so their counts are zero.
+  always_comb begin
+    evt_inc = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      evt_inc[EvtReqAccepted+p] = evt_inc_t'(port_req_valid[p] && port_req_ready[p]);
+      evt_inc[EvtRetry+p]       = evt_inc_t'(port_retry[p]);
+    end
+    evt_inc[EvtCreditGrant] = count_ones(MaxFlags'(credit_grant));
+    evt_inc[EvtSnoop] = count_ones(MaxFlags'(snp_valid_o));
+    evt_inc[EvtForward] = count_ones(forward_flags);
+    evt_inc[EvtMemRead]     = evt_inc_t'(m_axi_arvalid_o && m_axi_arready_i &&
+                                         (m_axi_araddr_o < md_base));
+    evt_inc[EvtMemWrite]    = evt_inc_t'(m_axi_awvalid_o && m_axi_awready_i &&
+                                         (m_axi_awaddr_o < md_base));
+    evt_inc[EvtMdRead]      = evt_inc_t'(m_axi_arvalid_o && m_axi_arready_i &&
+                                         (m_axi_araddr_o >= md_base));
+    evt_inc[EvtMdWrite]     = evt_inc_t'(m_axi_awvalid_o && m_axi_awready_i &&
+                                         (m_axi_awaddr_o >= md_base));
+    evt_inc[EvtMdHit] = evt_inc_t'(md_evt[0]);
+    evt_inc[EvtMdMiss] = evt_inc_t'(md_evt[1]);
+    evt_inc[EvtMdWriteback] = evt_inc_t'(md_evt[2]);
+    evt_inc[EvtWalk] = evt_inc_t'(md_evt[3]);
+    evt_inc[EvtCtrIncr] = evt_inc_t'(ctr_req_valid && ctr_req_ready && (ctr_req.op == CtrIncr));
+    evt_inc[EvtDataMacFail] = evt_inc_t'(err_valid[ErrSrcData] && (err[ErrSrcData].cls == ErrDataMac));
+    evt_inc[EvtTreeMacFail] = evt_inc_t'(err_valid[ErrSrcMd] && (err[ErrSrcMd].cls == ErrTreeMac));
+    evt_inc[EvtPoison] = count_ones(poison_flags);
+    evt_inc[EvtReencrypt] = '0;
+    evt_inc[EvtRecovery] = '0;
+  end
+
+  nhn_evt_ctr u_evt_ctr (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .inc_i        (evt_inc),
+      .rd_idx_i     (evt_rd_idx),
+      .rd_data_o    (evt_rd_data),
+      .clear_valid_i(evt_clear_valid),
+      .clear_idx_i  (evt_clear_idx),
+      .clear_all_i  (evt_clear_all)
   );
 
   // Invariants

@@ -136,6 +136,29 @@ static const struct {
   ENTRY(NHN_ERR_SNP_TIMEOUT),
   ENTRY(NHN_ERR_PROTOCOL),
   ENTRY(NHN_ERR_INIT_REFUSED),
+  ENTRY(NHN_EVT_CLEAR_OFFSET),
+  ENTRY(NHN_EVT_CLEAR_RESET),
+  ENTRY(NHN_EVT_CLEAR_ALL_SHIFT),
+  ENTRY(NHN_EVT_CLEAR_ALL_MASK),
+  ENTRY(NHN_EVT_COUNT),
+  ENTRY(NHN_EVT_RESET),
+  ENTRY(NHN_EVT_CREDIT_GRANT),
+  ENTRY(NHN_EVT_SNOOP),
+  ENTRY(NHN_EVT_FORWARD),
+  ENTRY(NHN_EVT_MEM_READ),
+  ENTRY(NHN_EVT_MEM_WRITE),
+  ENTRY(NHN_EVT_MD_READ),
+  ENTRY(NHN_EVT_MD_WRITE),
+  ENTRY(NHN_EVT_MD_HIT),
+  ENTRY(NHN_EVT_MD_MISS),
+  ENTRY(NHN_EVT_MD_WRITEBACK),
+  ENTRY(NHN_EVT_WALK),
+  ENTRY(NHN_EVT_CTR_INCR),
+  ENTRY(NHN_EVT_REENCRYPT),
+  ENTRY(NHN_EVT_DATA_MAC_FAIL),
+  ENTRY(NHN_EVT_TREE_MAC_FAIL),
+  ENTRY(NHN_EVT_POISON),
+  ENTRY(NHN_EVT_RECOVERY),
 };
 
 /* Value of a named constant, or -1 when the header lacks it */
@@ -163,6 +186,9 @@ unsigned nhn_header_indexed(const char *name, int index) {
   if (strcmp(name, "IRQ_CLASS_BIT") == 0) return NHN_IRQ_CLASS_BIT(index);
   if (strcmp(name, "LOCK_WORD") == 0) return NHN_LOCK_WORD(index);
   if (strcmp(name, "LOCK_BIT") == 0) return NHN_LOCK_BIT(index);
+  if (strcmp(name, "EVT_OFFSET") == 0) return NHN_EVT_OFFSET(index);
+  if (strcmp(name, "EVT_REQ_ACCEPTED") == 0) return NHN_EVT_REQ_ACCEPTED(index);
+  if (strcmp(name, "EVT_RETRY") == 0) return NHN_EVT_RETRY(index);
   return 0xFFFFFFFFu;
 }
 

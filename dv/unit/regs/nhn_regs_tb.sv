@@ -3,6 +3,7 @@
 module nhn_regs_tb;
   import nhn_pkg::*;
   import nhn_mp_pkg::*;
+  import nhn_evt_pkg::*;
 
   import "DPI-C" function longint nhn_header_constant(input string name);
   import "DPI-C" function int unsigned nhn_header_indexed(
@@ -15,6 +16,7 @@ module nhn_regs_tb;
   localparam int unsigned ModesPerWord = 16;
   localparam int unsigned NumEpochs = 64;
   localparam int unsigned NumRootWords = 8;
+  localparam int unsigned NumCounters = 29;
 
   typedef logic [ApbAddrW-1:0] addr_t;
   typedef logic [ApbDataW-1:0] data_t;
@@ -82,6 +84,11 @@ module nhn_regs_tb;
   logic            [     NumKeyIds-1:0] keyid_unlock;
   logic            [    NumRegions-1:0] region_locked;
   logic            [    NumRegions-1:0] region_unlock;
+  evt_idx_t                             evt_rd_idx;
+  evt_ctr_t                             evt_rd_data;
+  logic                                 evt_clear_valid;
+  evt_idx_t                             evt_clear_idx;
+  logic                                 evt_clear_all;
 
   nhn_regs u_dut (
       .clk_i              (clk),
@@ -124,29 +131,49 @@ module nhn_regs_tb;
       .keyid_locked_i     (keyid_locked),
       .keyid_unlock_o     (keyid_unlock),
       .region_locked_i    (region_locked),
-      .region_unlock_o    (region_unlock)
+      .region_unlock_o    (region_unlock),
+      .evt_rd_idx_o       (evt_rd_idx),
+      .evt_rd_data_i      (evt_rd_data),
+      .evt_clear_valid_o  (evt_clear_valid),
+      .evt_clear_idx_o    (evt_clear_idx),
+      .evt_clear_all_o    (evt_clear_all)
   );
 
+  // Event counter values, read through the counter index
+  data_t counter_value[NumCounters];
+
+  always_comb begin
+    if (32'(evt_rd_idx) < NumCounters) begin
+      evt_rd_data = counter_value[evt_rd_idx];
+    end else begin
+      evt_rd_data = 32'hDEAD_BEEF;
+    end
+  end
+
   // Register map as written in the interface specification
-  reg_desc_t         regs             [            $];
+  reg_desc_t         regs              [            $];
 
   // Model state
-  data_t             rw_value         [       addr_t];
+  data_t             rw_value          [       addr_t];
   // Initialization commands expected, as {region, mode}, and clean commands
-  logic        [7:0] init_want        [            $];
+  logic        [7:0] init_want         [            $];
   int unsigned       init_seen;
   int unsigned       clean_seen;
   int unsigned       clean_want;
 
   // Pulses seen and expected, per bit
-  int unsigned       clear_seen       [NumErrRecords];
-  int unsigned       clear_want       [NumErrRecords];
-  int unsigned       unlock_seen      [    NumKeyIds];
-  int unsigned       unlock_want      [    NumKeyIds];
+  int unsigned       clear_seen        [NumErrRecords];
+  int unsigned       clear_want        [NumErrRecords];
+  int unsigned       unlock_seen       [    NumKeyIds];
+  int unsigned       unlock_want       [    NumKeyIds];
   int unsigned       overflow_seen;
   int unsigned       correctable_seen;
   int unsigned       correctable_want;
   int unsigned       overflow_want;
+  int unsigned       counter_clear_seen[  NumCounters];
+  int unsigned       counter_clear_want[  NumCounters];
+  int unsigned       clear_all_seen;
+  int unsigned       clear_all_want;
 
   int unsigned       errors;
   int unsigned       transfers;
@@ -220,6 +247,10 @@ module nhn_regs_tb;
       add_reg($sformatf("ERR_ADDR_HI_%0d", n), addr_t'(12'h408 + 16 * n), AccRo, 0, 0);
       add_reg($sformatf("ERR_COUNT_%0d", n), addr_t'(12'h40C + 16 * n), AccRo, 0, 0);
     end
+    for (int e = 0; e < NumCounters; e++) begin
+      add_reg($sformatf("EVT_%0d", e), addr_t'(12'h500 + 4 * e), AccClear, 0, 0);
+    end
+    add_reg("EVT_CLEAR", 12'h5FC, AccRw, 0, 0);
   endfunction
 
   function automatic int find_reg(addr_t addr);
@@ -253,7 +284,10 @@ module nhn_regs_tb;
       counter = root[(addr-12'h300)/8];
       return (addr % 8 == 0) ? counter[31:0] : {8'd0, counter[55:32]};
     end
-    if (addr >= 12'h400) begin
+    if (addr >= 12'h500 && addr < 12'h500 + 4 * NumCounters) begin
+      return counter_value[(addr-12'h500)/4];
+    end
+    if (addr >= 12'h400 && addr < 12'h500) begin
       err_record_t rec;
       rec = records[(addr-12'h400)/16];
       case ((addr - 12'h400) % 16)
@@ -299,6 +333,7 @@ module nhn_regs_tb;
       init_want.push_back({merged[9:8], merged[5:0]});
     end
     if (addr == 12'h05C && strb[0] && data[0]) clean_want++;
+    if (addr == 12'h5FC && strb[0] && data[0]) clear_all_want++;
     case (regs[i].access)
       AccRw: begin
         rw_value[addr] = ((rw_value[addr] & ~mask) | (data & mask)) & regs[i].rw_mask;
@@ -306,6 +341,7 @@ module nhn_regs_tb;
       AccClear: begin
         if (addr == 12'h028) overflow_want++;
         if (addr == 12'h02C) correctable_want++;
+        if (addr >= 12'h500) counter_clear_want[(addr-12'h500)/4]++;
       end
       AccW1c: begin
         if (addr == 12'h040 || addr == 12'h044) begin
@@ -329,6 +365,11 @@ module nhn_regs_tb;
       for (int k = 0; k < NumKeyIds; k++) if (keyid_unlock[k]) unlock_seen[k]++;
       if (overflow_clear) overflow_seen++;
       if (correctable_clear) correctable_seen++;
+      if (evt_clear_valid) begin
+        if (32'(evt_clear_idx) < NumCounters) counter_clear_seen[evt_clear_idx]++;
+        else fail($sformatf("clear of event counter %0d", evt_clear_idx));
+      end
+      if (evt_clear_all) clear_all_seen++;
       if (region_unlock != '0) fail("region unlock pulsed");
       if (clean_cmd) clean_seen++;
       if (init_cmd) begin
@@ -374,6 +415,21 @@ module nhn_regs_tb;
             "%s: record %0d cleared %0d times, expected %0d", where, n, clear_seen[n], clear_want[n]
             ));
       end
+    end
+    foreach (counter_clear_seen[e]) begin
+      if (counter_clear_seen[e] != counter_clear_want[e]) begin
+        fail($sformatf(
+             "%s: event counter %0d cleared %0d times, expected %0d",
+             where,
+             e,
+             counter_clear_seen[e],
+             counter_clear_want[e]
+             ));
+      end
+    end
+    if (clear_all_seen != clear_all_want) begin
+      fail($sformatf(
+           "%s: %0d clears of all counters, expected %0d", where, clear_all_seen, clear_all_want));
     end
     foreach (unlock_seen[k]) begin
       if (unlock_seen[k] != unlock_want[k]) begin
@@ -483,6 +539,7 @@ module nhn_regs_tb;
       epoch[r] = epoch_t'($urandom);
     end
     for (int n = 0; n < NumRoots; n++) root[n] = {$urandom, $urandom};
+    foreach (counter_value[e]) counter_value[e] = $urandom;
   endfunction
 
   function automatic void zero_inputs();
@@ -500,6 +557,7 @@ module nhn_regs_tb;
     region_mode       = '0;
     epoch             = '0;
     root              = '0;
+    foreach (counter_value[e]) counter_value[e] = '0;
   endfunction
 
   // Every register reads its reset value with the inputs at their reset state
@@ -645,6 +703,20 @@ module nhn_regs_tb;
     read_reg(12'h02C, data);
     check_pulses("counter clears");
 
+    // Event counters clear on any write, all of them on EVT_CLEAR bit 0
+    random_inputs();
+    for (int e = 0; e < NumCounters; e++) begin
+      read_reg(addr_t'(12'h500 + 4 * e), data);
+      write_reg(addr_t'(12'h500 + 4 * e), $urandom, strb_t'($urandom));
+      if (e % 3 == 0) write_reg(addr_t'(12'h500 + 4 * e), 32'h0, 4'b0000);
+    end
+    write_reg(12'h5FC, 32'h1);
+    write_reg(12'h5FC, 32'hFFFF_FFFE);
+    write_reg(12'h5FC, 32'h1, 4'b1110);
+    write_reg(12'h5FC, 32'h8000_0001, 4'b0001);
+    read_reg(12'h5FC, data);
+    check_pulses("event counter clears");
+
     // Initialization and clean commands, with the fields they carry
     for (int k = 0; k < 60; k++) begin
       init_busy  = 1'($urandom);
@@ -664,8 +736,10 @@ module nhn_regs_tb;
     for (int k = 0; k < 40; k++) begin
       addr_t a;
       int unsigned pick;
-      pick = $urandom_range(4);
+      pick = $urandom_range(6);
       case (pick)
+        5: a = addr_t'(12'h500 + 4 * $urandom_range(NumCounters - 1));
+        6: a = 12'h5FC;
         0: a = addr_t'(12'h400 + 16 * $urandom_range(15));
         1: a = addr_t'(12'h040 + 4 * $urandom_range(1));
         2: a = 12'h058;
@@ -850,6 +924,34 @@ module nhn_regs_tb;
       expect_indexed("ROOT_LO_OFFSET", n, 32'h300 + 8 * n);
       expect_indexed("ROOT_HI_OFFSET", n, 32'h304 + 8 * n);
     end
+
+    // Event counters and the event numbers of the specification
+    expect_header("NHN_EVT_COUNT", NumCounters);
+    expect_header("NHN_EVT_RESET", 0);
+    expect_header("NHN_EVT_CLEAR_ALL_SHIFT", 0);
+    expect_header("NHN_EVT_CLEAR_ALL_MASK", 32'h1);
+    for (int e = 0; e < NumCounters; e++) expect_indexed("EVT_OFFSET", e, 32'h500 + 4 * e);
+    for (int p = 0; p < NumPorts; p++) begin
+      expect_indexed("EVT_REQ_ACCEPTED", p, p);
+      expect_indexed("EVT_RETRY", p, 6 + p);
+    end
+    expect_header("NHN_EVT_CREDIT_GRANT", 12);
+    expect_header("NHN_EVT_SNOOP", 13);
+    expect_header("NHN_EVT_FORWARD", 14);
+    expect_header("NHN_EVT_MEM_READ", 15);
+    expect_header("NHN_EVT_MEM_WRITE", 16);
+    expect_header("NHN_EVT_MD_READ", 17);
+    expect_header("NHN_EVT_MD_WRITE", 18);
+    expect_header("NHN_EVT_MD_HIT", 19);
+    expect_header("NHN_EVT_MD_MISS", 20);
+    expect_header("NHN_EVT_MD_WRITEBACK", 21);
+    expect_header("NHN_EVT_WALK", 22);
+    expect_header("NHN_EVT_CTR_INCR", 23);
+    expect_header("NHN_EVT_REENCRYPT", 24);
+    expect_header("NHN_EVT_DATA_MAC_FAIL", 25);
+    expect_header("NHN_EVT_TREE_MAC_FAIL", 26);
+    expect_header("NHN_EVT_POISON", 27);
+    expect_header("NHN_EVT_RECOVERY", 28);
     $display("[%0d] register header matches the register map", cycle);
   endtask
 
@@ -877,6 +979,12 @@ module nhn_regs_tb;
       unlock_seen[k] = 0;
       unlock_want[k] = 0;
     end
+    foreach (counter_clear_seen[e]) begin
+      counter_clear_seen[e] = 0;
+      counter_clear_want[e] = 0;
+    end
+    clear_all_seen = 0;
+    clear_all_want = 0;
     zero_inputs();
     build_map();
     model_reset();

@@ -1,0 +1,1 @@
+nhn_evt_ctr_tb.sv

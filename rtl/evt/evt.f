@@ -1,0 +1,2 @@
+nhn_evt_pkg.sv
+nhn_evt_ctr.sv
