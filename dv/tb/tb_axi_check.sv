@@ -39,16 +39,19 @@ module tb_axi_check
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam int unsigned NumIds = 1 << AxiIdW;
 
+  // Line index of any AXI address, data or metadata
+  typedef logic [AxiAddrW-LineOffsetW-1:0] axi_line_t;
+
   // Outstanding transfers by ID, and lines with a write in flight
   bit rd_busy[NumIds];
   bit wr_busy[NumIds];
-  line_addr_t wr_line[NumIds];
+  axi_line_t wr_line[NumIds];
   int unsigned w_beat;
   int unsigned reads_out;
   int unsigned writes_out;
 
-  function automatic line_addr_t addr_line(axi_addr_t a);
-    return a[PhysAddrW-1:LineOffsetW];
+  function automatic axi_line_t addr_line(axi_addr_t a);
+    return a[AxiAddrW-1:LineOffsetW];
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -72,7 +75,7 @@ module tb_axi_check
         writes_out--;
       end
       if (arvalid_i && arready_i) begin
-        line_addr_t line;
+        axi_line_t line;
         line = addr_line(araddr_i);
         tb_check(!rd_busy[arid_i], $sformatf("axi: read ID %0d reused before completion", arid_i));
         for (int i = 0; i < NumIds; i++) begin
@@ -83,7 +86,7 @@ module tb_axi_check
         reads_out++;
       end
       if (awvalid_i && awready_i) begin
-        line_addr_t line;
+        axi_line_t line;
         line = addr_line(awaddr_i);
         tb_check(!wr_busy[awid_i], $sformatf("axi: write ID %0d reused before completion", awid_i));
         for (int i = 0; i < NumIds; i++) begin
@@ -106,14 +109,14 @@ module tb_axi_check
   ar_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     arvalid_i |-> arlen_i == LineLen && arsize_i == BeatSize && arburst_i == BurstIncr &&
-        araddr_i[LineOffsetW-1:0] == '0 && araddr_i[AxiAddrW-1:PhysAddrW] == '0)
-  else tb_error($sformatf("axi: read %h is not one data line", araddr_i));
+        araddr_i[LineOffsetW-1:0] == '0)
+  else tb_error($sformatf("axi: read %h is not one line", araddr_i));
 
   aw_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     awvalid_i |-> awlen_i == LineLen && awsize_i == BeatSize && awburst_i == BurstIncr &&
-        awaddr_i[LineOffsetW-1:0] == '0 && awaddr_i[AxiAddrW-1:PhysAddrW] == '0)
-  else tb_error($sformatf("axi: write %h is not one data line", awaddr_i));
+        awaddr_i[LineOffsetW-1:0] == '0)
+  else tb_error($sformatf("axi: write %h is not one line", awaddr_i));
 
   w_strobe :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wvalid_i |-> wstrb_i == '1)

@@ -368,8 +368,7 @@ module tb_io_bfm
     forever begin
       @(posedge clk_i);
       while (cmd_q.size() != 0) begin
-        tb_cmd_t c;
-        c = cmd_q.pop_front();
+        automatic tb_cmd_t c = cmd_q.pop_front();
         fork
           run_cmd(c);
         join_none

@@ -14,9 +14,10 @@ module tb_mp_tests;
   localparam region_t RegionFar = 6'd13;
   localparam keyid_t TreeKey = 6'd63;
 
-  // Metadata area at 40 GiB, clear of the data lines the tests use (+md_base=0 keeps the reset
-  // value of 64 GiB)
-  localparam axi_addr_t MdBaseTest = 40'h0A_0000_0000;
+  // Metadata area of the node attack test at 40 GiB, clear of the data lines the tests use. The
+  // others keep the reset value of 64 GiB, and +md_base=HEX moves it for any test.
+  localparam axi_addr_t MdBaseLow = 40'h0A_0000_0000;
+  axi_addr_t md_base_choice = MdBaseReset;
 
   // Tests of this module
   string known[$] = '{
@@ -150,10 +151,10 @@ module tb_mp_tests;
 
   // Set-up: keys in the engine, metadata key, every agent on one key ID
   task automatic mp_setup_block();
-    longint unsigned base = MdBaseTest;
+    longint unsigned base = md_base_choice;
     void'($value$plusargs("md_base=%h", base));
     tb_top.mp_load_keys();
-    if (base != 0) tb_top.mp_set_md_base(axi_addr_t'(base));
+    if (axi_addr_t'(base) != MdBaseReset) tb_top.mp_set_md_base(axi_addr_t'(base));
     tb_top.mp_set_tree_keyid(TreeKey);
   endtask
 
@@ -795,6 +796,7 @@ module tb_mp_tests;
   endtask
 
   task automatic attack_test(input attack_e kind);
+    if (kind == AttackNode) md_base_choice = MdBaseLow;
     mp_start(6'd40);
     tb_top.agent_set_keyid(2, 6'd40);
     init_region(RegionEnc, ModeEncrypt);
