@@ -90,6 +90,33 @@ module nhn_mp_state
   err_report_t                    err_q;
   region_mask_t                   region_lock_q;
 
+`ifndef SYNTHESIS
+  int unsigned preset_region;
+  epoch_t      preset_value;
+  epoch_code_t preset_code;
+  event        preset_request;
+
+  nhn_secded_enc #(
+      .DataW(EpochW)
+  ) u_enc_preset (
+      .data_i(preset_value),
+      .code_o(preset_code)
+  );
+
+  // Load a region's epoch with its check bits, for tests by hierarchical
+  // call. The load lands after the encoder has settled, in the same time
+  // step, so call it away from the clock edge.
+  task automatic preset_epoch(input int unsigned region, input logic [15:0] value);
+    if (region >= NumRegions) begin
+      $error("%m: preset_epoch(%0d, %0d) outside %0d regions", region, value, NumRegions);
+    end else begin
+      preset_region = region;
+      preset_value  = epoch_t'(value);
+      ->>preset_request;
+    end
+  endtask
+`endif
+
   // Keep each epoch and root code word in its own flops and decode it
   for (genvar r = 0; r < NumRegions; r++) begin : g_epoch
     epoch_code_t code_q;
@@ -128,6 +155,19 @@ module nhn_mp_state
         code_q <= write_code;
       end
     end
+
+`ifndef SYNTHESIS
+    // Released at once, the flops keep the preset word until next written.
+    // The linter takes the force for a second driver of the flops.
+    /* verilator lint_off MULTIDRIVEN */
+    always @(preset_request) begin
+      if (preset_region == r) begin
+        force code_q = preset_code;
+        release code_q;
+      end
+    end
+    /* verilator lint_on MULTIDRIVEN */
+`endif
   end
 
   for (genvar n = 0; n < NumRoots; n++) begin : g_root

@@ -410,6 +410,45 @@ module nhn_mp_state_tb;
     if (epoch[9] !== EpochMax) fail("epoch left its maximum");
   endtask
 
+  // The test hook loads a correct code word, and raises go on from it
+  task automatic test_preset();
+    epoch_t value;
+    $display("preset: epochs loaded through the test hook");
+    for (int k = 0; k < 64; k++) begin
+      int unsigned r;
+      r = $urandom_range(NumRegions - 1);
+      case (k % 4)
+        0: value = EpochMax;
+        1: value = EpochMax - 1;
+        2: value = '0;
+        default: value = epoch_t'($urandom);
+      endcase
+      @(negedge clk);
+      u_dut.preset_epoch(r, value);
+      model_epoch[r] = value;
+      #1;
+      if (stored_epoch[r] !== EpochCodeW'(encode(NodeCtrW'(value), EpochW))) begin
+        fail($sformatf("region %0d holds %h after a preset to %h", r, stored_epoch[r], value));
+      end
+      step($urandom_range(0, 2));
+    end
+
+    // Two presets in one cycle, then raises up to the maximum and past it
+    @(negedge clk);
+    u_dut.preset_epoch(20, 16'h1234);
+    #1 u_dut.preset_epoch(21, EpochMax - 1);
+    model_epoch[20] = 16'h1234;
+    model_epoch[21] = EpochMax - 1;
+    step();
+    initialize(21, ModeEncrypt, 1);
+    step();
+    if (epoch[21] !== EpochMax) fail("raise from a preset did not reach the maximum");
+    initialize(21, ModeIntegrity, 0);
+    step(ReportBound);
+    if (epoch[21] !== EpochMax || epoch[20] !== 16'h1234) fail("preset epochs changed");
+    $display("  presets checked, no report raised");
+  endtask
+
   // Single and double flips, one at a time and many together
   task automatic test_faults();
     $display("faults: single and double flips in epochs and roots");
@@ -550,10 +589,15 @@ module nhn_mp_state_tb;
         test_reset_values();
         test_commands();
         test_saturate();
+        test_preset();
         test_faults();
       end
       "random": test_random(20000);
       "reset":  test_reset(5);
+      "preset": begin
+        test_preset();
+        test_random(2000);
+      end
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
     if (errors == 0) $display("TEST PASSED");
