@@ -17,6 +17,7 @@ module nhn_err_unit_formal
     input logic        [    NumKeyIds-1:0] keyid_policy_i,
     input logic        [    NumKeyIds-1:0] keyid_unlock_i,
     input logic        [   NumRegions-1:0] region_unlock_i,
+    input logic        [   NumRegions-1:0] region_lock_i,
     input line_addr_t                      wfail_addr_i
 );
 

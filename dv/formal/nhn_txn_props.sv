@@ -53,7 +53,9 @@ module nhn_txn_props
   assign addr         = alloc_i.req.addr;
   assign alloc_active = alloc_valid_i && alloc_i.kind == AllocActive;
   assign alloc_wait   = alloc_valid_i && alloc_i.kind == AllocWait;
-  assign victim       = alloc_valid_i && alloc_i.victim.valid;
+  // A victim hand-off comes with an active allocation, or alone from a
+  // region purge
+  assign victim       = alloc_i.victim.valid;
   assign victim_trk   = alloc_i.victim.trk;
   assign victim_addr  = alloc_i.victim.addr;
 
@@ -167,8 +169,8 @@ module nhn_txn_props
       !alloc_wait || (alloc_i.line_trk != trk && owner_holds_line));
   env_victim :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
-      !victim || (alloc_active && victim_trk != trk && !busy_q[victim_trk] && !victim_line_held &&
-      victim_addr != addr));
+      !victim || ((!alloc_valid_i || (alloc_active && victim_trk != trk && victim_addr != addr)) &&
+      !busy_q[victim_trk] && !victim_line_held));
 
   // Properties
   one_active_per_line :
@@ -195,8 +197,8 @@ module nhn_txn_props
   `NHN_ASSERT(env_wait_behind_owner, alloc_wait |-> alloc_i.line_trk != trk && owner_holds_line,
               clk_i, rst_ni)
   `NHN_ASSERT(env_victim,
-              victim |-> alloc_active && victim_trk != trk && !busy_q[victim_trk] &&
-              !victim_line_held && victim_addr != addr, clk_i, rst_ni)
+              victim |-> (!alloc_valid_i || (alloc_active && victim_trk != trk &&
+              victim_addr != addr)) && !busy_q[victim_trk] && !victim_line_held, clk_i, rst_ni)
 
   // Properties
   `NHN_ASSERT(one_active_per_line, unique_ok, clk_i, rst_ni)
