@@ -175,6 +175,14 @@ module nhn_pipe_decide
           d.wr_valid           = 1'b1;
           d.wr_entry.is_unique = 1'b0;
           d.wr_entry.presence  = holders | requester;
+        end else if (shared_hit && (others == '0)) begin
+          // Grant E to the only sharer, as on a miss
+          d.mem_read           = 1'b1;
+          d.grant_state        = StateE;
+          d.wr_valid           = 1'b1;
+          d.wr_entry.is_unique = 1'b1;
+          d.wr_entry.presence  = requester;
+          d.wr_entry.owner     = keyid_i;
         end else if (shared_hit) begin
           d.mem_read          = 1'b1;
           d.wr_valid          = 1'b1;
@@ -188,7 +196,8 @@ module nhn_pipe_decide
       end
       ReqReadUnique, ReqCleanUnique: begin
         d.grant_state = StateE;
-        if (op_i == ReqCleanUnique && present) begin
+        // Serve a poisoned line as ReadUnique, since a repair can list a core without its copy
+        if (op_i == ReqCleanUnique && present && !poisoned) begin
           d.flow = FlowCleanUnique;
           if (shared_hit) begin
             d.snp_targets        = others;
@@ -300,6 +309,12 @@ module nhn_pipe_decide
       d        = quiet(d, hit_i, hit_way_i);
       d.flow   = FlowPoisonData;
       d.poison = 1'b1;
+      // Take a listed requester out now, since the tracker holds the line until its CompAck
+      if (present && op_i != ReqReadOnce) begin
+        d.wr_valid = 1'b1;
+        d.wr_way   = hit_way_i;
+        d.wr_entry = dropped_entry;
+      end
     end
 
     // Refuse locked key IDs and regions, then key ID mismatches

@@ -73,16 +73,17 @@ module nhn_pipe_select
   );
 
   nhn_pipe_own u_own (
-      .op_i           (c_i.op.req.op),
-      .addr_i         (c_i.op.req.addr),
-      .keyid_i        (c_i.op.req.keyid),
-      .hit_i          (hit),
-      .entry_owner_i  (entries_i[hit_way].owner),
-      .region_mode_i  (region_mode_i),
-      .region_locked_i(region_locked_i),
-      .keyid_locked_i (keyid_locked_i),
-      .locked_o       (locked),
-      .mismatch_o     (mismatch)
+      .op_i            (c_i.op.req.op),
+      .addr_i          (c_i.op.req.addr),
+      .keyid_i         (c_i.op.req.keyid),
+      .hit_i           (hit),
+      .entry_owner_i   (entries_i[hit_way].owner),
+      .entry_presence_i(entries_i[hit_way].presence),
+      .region_mode_i   (region_mode_i),
+      .region_locked_i (region_locked_i),
+      .keyid_locked_i  (keyid_locked_i),
+      .locked_o        (locked),
+      .mismatch_o      (mismatch)
   );
 
   nhn_pipe_decide u_decide (

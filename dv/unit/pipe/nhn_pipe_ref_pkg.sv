@@ -152,7 +152,7 @@ package nhn_pipe_ref_pkg;
       bit locked;
       bit foreign;
       locked  = keyid_locked || region_locked;
-      foreign = line.found && mode != ModePlain && line.entry.owner != req.keyid;
+      foreign = cores != '0 && mode != ModePlain && line.entry.owner != req.keyid;
       if (locked || foreign) begin
         if (req.op == ReqWriteUnique || req.op == ReqCleanUnique) begin
           out.flow = FlowErrorComp;
@@ -184,6 +184,14 @@ package nhn_pipe_ref_pkg;
           out.mem_read = 1'b1;
           out.grant    = StateE;
           if (poisoned) out = poisoned_read(out);
+        end else if (held_shared && cores == me) begin
+          out.mem_read        = 1'b1;
+          out.grant           = StateE;
+          out.writes          = 1'b1;
+          out.entry.is_unique = 1'b1;
+          out.entry.presence  = me;
+          out.entry.owner     = req.keyid;
+          if (poisoned) out = poisoned_read(out);
         end else if (held_shared) begin
           out.mem_read       = 1'b1;
           out.grant          = StateS;
@@ -197,7 +205,8 @@ package nhn_pipe_ref_pkg;
 
       ReqReadUnique, ReqCleanUnique: begin
         out.grant = StateE;
-        if (req.op == ReqCleanUnique && mine) begin
+        // A poisoned line is served as ReadUnique whatever the presence says
+        if (req.op == ReqCleanUnique && mine && !poisoned) begin
           out.flow = FlowCleanUnique;
           if (held_shared) begin
             out.targets         = cores & ~me;
@@ -278,6 +287,12 @@ package nhn_pipe_ref_pkg;
 
       default: ;
     endcase
+
+    // A caching read that gets poison leaves the entry it was listed in
+    if (out.flow == FlowPoisonData && req.op != ReqReadOnce && mine) begin
+      out.writes = 1'b1;
+      out.entry  = without_core(line.entry, req.port);
+    end
     return out;
   endfunction
 

@@ -1685,7 +1685,8 @@ module nhn_pipe_tb;
           table_case(StAbsent, table_mod_e'(md), ports[i], ops[o], 1'b0);
           table_case(StUniqueOther, table_mod_e'(md), ports[i], ops[o], 1'b0);
           table_case(StSharedMineOther, table_mod_e'(md), ports[i], ops[o], 1'b1);
-          cases += 3;
+          table_case(StEmptyPoisoned, table_mod_e'(md), ports[i], ops[o], 1'b1);
+          cases += 4;
         end
       end
     end
