@@ -1688,7 +1688,7 @@ module tb_tests;
         12'h118,
         12'h340,
         12'h3FC,
-        12'h500,
+        12'h574,
         12'hFFC
     };
     regs.push_back('{RegId, "ID", IdValue, 32'h0});
