@@ -1715,6 +1715,7 @@ These parts of the design are not built in this release:
      - a poisoned line keeps its mark in its filter entry, which loses it
        when the entry is chosen as a victim, and a victim whose
        back-invalidation times out is recorded and its data dropped
-   * - event counters
-     - requests refused for locks or initialization are not counted, and
-       only CE_COUNT and ERR_OVERFLOW count errors
+   * - some event counters
+     - metadata hits, misses, write-backs and walks, page re-encryptions
+       and recovery sequences read 0, and requests refused for locks or
+       initialization are not counted
