@@ -2,6 +2,7 @@ nhn_md_pkg.sv
 nhn_md_issue.sv
 nhn_md_pipe.sv
 nhn_md_park.sv
+nhn_md_pin.sv
 nhn_md_mshr.sv
 nhn_md_seq.sv
 nhn_md.sv

@@ -67,6 +67,20 @@ module nhn_md
   md_op_t       [  NumMdClients-1:0] client_op;
   logic         [  NumMdClients-1:0] client_ready;
   logic         [  NumMdClients-1:0] queue_empty;
+  logic         [  NumMdClients-1:0] client_wait;
+  logic                              region_wait;
+
+  // Key ID line pins
+  logic         [       NumPins-1:0] pin_valid;
+  logic         [       NumPins-1:0] pin_done;
+  md_line_t     [       NumPins-1:0] pin_line;
+  page_addr_t   [       NumPins-1:0] pin_page;
+  logic                              pin_full;
+  logic                              client_done;
+  // The pins use the kind, receiver and line of an answered operation
+  /* verilator lint_off UNUSEDSIGNAL */
+  md_op_t                            client_done_op;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Sequencer
   logic                              seq_req_valid;
@@ -178,9 +192,51 @@ module nhn_md
         (seq_req_valid && seq_req_ready && seq_req_client == 1'(c));
   end
 
-  // Region operations go to the sequencer, the initialization client first
-  assign seq_req_valid  = head_valid[MdClientInit] && head_region_op[MdClientInit] ||
-                          head_valid[MdClientSer] && head_region_op[MdClientSer];
+  // Pin the key ID line of each serializer update until the increment of its
+  // leaf is answered. The line's MAC covers the leaf's version, so the line
+  // must not reach DRAM between the two: its copy there would carry a MAC under
+  // the version before the increment. The increment waits until the update is
+  // answered, so that the line is in the cache before the version rises.
+  always_comb begin
+    client_wait = '0;
+    if (head[MdClientSer].op == MdOpSetKeyId) begin
+      client_wait[MdClientSer] = pin_full || region_wait;
+    end
+    if (head[MdClientSer].op == MdOpIncrMinor) begin
+      for (int p = 0; p < NumPins; p++) begin
+        if (pin_valid[p] && !pin_done[p] && pin_page[p] == md_line_page(
+                head[MdClientSer].line
+            )) begin
+          client_wait[MdClientSer] = 1'b1;
+        end
+      end
+    end
+  end
+
+  nhn_md_pin u_pin (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .set_i(client_ready[MdClientSer] && head[MdClientSer].op == MdOpSetKeyId),
+      .set_line_i(head[MdClientSer].line),
+      .done_i      (client_done && client_done_op.dst == DstSer &&
+                    client_done_op.pop == PopAccess && client_done_op.acc == AccSetKeyId),
+      .done_line_i(client_done_op.line),
+      .clear_i     (client_done && client_done_op.dst == DstSer &&
+                    client_done_op.pop == PopAccess && client_done_op.acc == AccIncrMinor),
+      .clear_page_i(md_line_page(client_done_op.line)),
+      .valid_o(pin_valid),
+      .done_o(pin_done),
+      .line_o(pin_line),
+      .page_o(pin_page),
+      .full_o(pin_full)
+  );
+
+  // Region operations go to the sequencer, the initialization client first.
+  // A sweep must find no pinned line, so new updates wait while a region
+  // operation waits for the pins to clear.
+  assign region_wait = head_valid[MdClientInit] && head_region_op[MdClientInit] ||
+                       head_valid[MdClientSer] && head_region_op[MdClientSer];
+  assign seq_req_valid = region_wait && pin_valid == '0;
   assign seq_req_client = (head_valid[MdClientInit] && head_region_op[MdClientInit]) ?
       1'(MdClientInit) : 1'(MdClientSer);
 
@@ -223,6 +279,7 @@ module nhn_md
       .client_valid_i    (client_valid),
       .client_op_i       (client_op),
       .client_ready_o    (client_ready),
+      .client_wait_i     (client_wait),
       .mshr_free_i       (mshr_free),
       .park_free_i       (park_free),
       .err_count_i       (err_count),
@@ -259,6 +316,10 @@ module nhn_md
       .walk_rsp_valid_o(walk_rsp_valid),
       .walk_rsp_o      (walk_rsp),
       .sweep_found_o   (sweep_found),
+      .client_done_o   (client_done),
+      .client_done_op_o(client_done_op),
+      .pin_valid_i     (pin_valid),
+      .pin_line_i      (pin_line),
       .region_locked_i (region_locked_i),
       .err_valid_o     (pipe_err_valid),
       .err_o           (pipe_err),
@@ -384,7 +445,7 @@ module nhn_md
 
   assign idle_o = (&queue_empty) && !seq_hold && busy_valid == '0 && !issue_valid &&
       32'(mshr_free) == NumMdMshrs && park_empty == '1 && err_count == '0 && !mshr_err_valid &&
-      !err_valid_o && !walk_valid;
+      !err_valid_o && !walk_valid && pin_valid == '0;
 
   `NHN_ASSERT(err_queue_room, pipe_err_valid |-> err_push_ready, clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(rsp_valid_known, rsp_valid_o, clk_i, rst_ni)

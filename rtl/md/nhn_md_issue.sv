@@ -32,6 +32,7 @@ module nhn_md_issue
     input  logic    [           NumMdClients-1:0] client_valid_i,
     input  md_op_t  [           NumMdClients-1:0] client_op_i,
     output logic    [           NumMdClients-1:0] client_ready_o,
+    input  logic    [           NumMdClients-1:0] client_wait_i,
     // Resources
     input  logic    [                  MdMshrW:0] mshr_free_i,
     input  logic    [                    ParkW:0] park_free_i,
@@ -94,7 +95,7 @@ module nhn_md_issue
   endfunction
 
   for (genvar c = 0; c < NumMdClients; c++) begin : g_client_ok
-    assign client_ok[c] = client_valid_i[c] && !seq_hold_clients_i && !set_busy(
+    assign client_ok[c] = client_valid_i[c] && !client_wait_i[c] && !seq_hold_clients_i && !set_busy(
         md_line_set(client_op_i[c].line), busy_valid_i, busy_set_i
     ) && mshr_spare > int'(ClientMshrReserve) && park_spare > int'(ClientParkReserve);
   end

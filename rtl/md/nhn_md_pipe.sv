@@ -37,6 +37,11 @@ module nhn_md_pipe
     output logic                            walk_rsp_valid_o,
     output md_walk_rsp_t                    walk_rsp_o,
     output logic                            sweep_found_o,
+    output logic                            client_done_o,
+    output md_op_t                          client_done_op_o,
+    // Pinned key ID lines, never chosen as victims
+    input  logic         [     NumPins-1:0] pin_valid_i,
+    input  md_line_t     [     NumPins-1:0] pin_line_i,
     // Configuration
     input  region_mask_t                    region_locked_i,
     // Errors
@@ -315,6 +320,8 @@ module nhn_md_pipe
   logic         p2_zero;
   logic         p2_tag_ce;
   md_line_t     p2_tag_err_line;
+  md_way_mask_t p2_pinned;
+  logic         p2_self_pinned;
 
   assign p2_set = md_line_set(p2_op_q.line);
 
@@ -329,6 +336,22 @@ module nhn_md_pipe
     p2_hit_way = '0;
     for (int w = MdWays - 1; w >= 0; w--) begin
       if (p2_hit_mask[w]) p2_hit_way = md_way_t'(w);
+    end
+  end
+
+  // Ways and the installed line held by a pin
+  always_comb begin
+    p2_pinned      = '0;
+    p2_self_pinned = 1'b0;
+    for (int p = 0; p < NumPins; p++) begin
+      for (int w = 0; w < MdWays; w++) begin
+        if (pin_valid_i[p] && p2_usable[w] && pin_line_i[p] == way_line(
+                p2_row_q[w].tag, p2_set
+            )) begin
+          p2_pinned[w] = 1'b1;
+        end
+      end
+      if (pin_valid_i[p] && pin_line_i[p] == p2_op_q.line) p2_self_pinned = 1'b1;
     end
   end
 
@@ -373,8 +396,8 @@ module nhn_md_pipe
 
     for (int w = 0; w < MdWays; w++) begin
       invalid_ways[w] = !p2_usable[w];
-      clean_ways[w] = p2_usable[w] && !p2_row_q[w].dirty;
-      dirty_ways[w] = p2_usable[w] && p2_row_q[w].dirty;
+      clean_ways[w] = p2_usable[w] && !p2_row_q[w].dirty && !p2_pinned[w];
+      dirty_ways[w] = p2_usable[w] && p2_row_q[w].dirty && !p2_pinned[w];
       mac_ways[w]     = dirty_ways[w] && (p2_row_q[w].kind == MdKindDataMac ||
                                           p2_row_q[w].kind == MdKindLeafMac);
     end
@@ -401,12 +424,13 @@ module nhn_md_pipe
       end
       PopInstall: begin
         // Invalid, then clean, then for client lines a dirty MAC line, then
-        // any dirty line
+        // any dirty line. A pinned line must stay, so it takes a dirty way
+        // even after a write-back left its MSHR without the client mark.
         pick = '0;
         if (invalid_ways != '0) pick = invalid_ways;
         else if (clean_ways != '0) pick = clean_ways;
-        else if (mshr_client_i[p2_mshr_q] && mac_ways != '0) pick = mac_ways;
-        else if (mshr_client_i[p2_mshr_q]) pick = dirty_ways;
+        else if ((mshr_client_i[p2_mshr_q] || p2_self_pinned) && mac_ways != '0) pick = mac_ways;
+        else if (mshr_client_i[p2_mshr_q] || p2_self_pinned) pick = dirty_ways;
         p2_act = ActNone;
         for (int w = MdWays - 1; w >= 0; w--) begin
           if (pick[w]) p2_way = md_way_t'(w);
@@ -785,6 +809,9 @@ module nhn_md_pipe
 
   assign sweep_found_o = p4_valid_q && p4_op_q.pop == PopSweep && p4_wr_tag_q;
 
+  assign client_done_o = p4_respond && p4_op_q.dst != DstWalk;
+  assign client_done_op_o = p4_op_q;
+
   assign err_valid_o = p4_valid_q && p4_err_q;
   assign err_o = '{cls: p4_err_cls_q, addr: p4_err_addr_q, keyid: '0, port: '0};
   assign region_lock_o = p4_valid_q ? p4_lock_q : '0;
@@ -798,6 +825,11 @@ module nhn_md_pipe
       alloc_has_free_mshr,
       p4_valid_q && (p4_act_q == ActFetch || p4_act_q == ActZeroNew || (p4_op_q.pop == PopSweep && p4_evict_q)) |-> !mshr_valid_i[p4_free_mshr],
       clk_i, rst_ni)
+  `NHN_ASSERT(pinned_line_finds_way,
+              p2_valid_q && p2_op_q.pop == PopInstall && p2_self_pinned |-> p2_act == ActCache,
+              clk_i, rst_ni)
+  `NHN_ASSERT(no_pin_in_sweep, p2_valid_q && p2_op_q.pop == PopSweep |-> p2_pinned == '0, clk_i,
+              rst_ni)
   `NHN_ASSERT(no_read_write_clash, !(data_we && p2_valid_q && p2_read && !p2_stall), clk_i, rst_ni)
   `NHN_ASSERT(no_tag_clash, !(tag_we && issue_valid_i && issue_ready_o), clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(stage_valid_known, {p1_valid_q, p2_valid_q, p3_valid_q, p4_valid_q}, clk_i,

@@ -27,6 +27,11 @@ package nhn_md_pkg;
   localparam int unsigned ClientMshrReserve = TreeLevels + 1;
   localparam int unsigned ClientParkReserve = NumMdMshrs;
 
+  // Key ID lines held in the cache between their update and the increment
+  // of their leaf. No more than a set's ways, so that a pinned line always
+  // finds a way that is not pinned.
+  localparam int unsigned NumPins = MdWays;
+
   // Pipeline stages after issue that hold an operation
   localparam int unsigned PipeDepth = 4;
 

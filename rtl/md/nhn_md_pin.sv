@@ -1,0 +1,97 @@
+// Key ID line pins
+
+`include "nhn_assert.svh"
+
+module nhn_md_pin
+  import nhn_pkg::*;
+  import nhn_mp_pkg::*;
+  import nhn_md_pkg::*;
+(
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    // Key ID update issued
+    input  logic                     set_i,
+    input  md_line_t                 set_line_i,
+    // Key ID update answered
+    input  logic                     done_i,
+    input  md_line_t                 done_line_i,
+    // Increment of the leaf answered
+    input  logic                     clear_i,
+    input  page_addr_t               clear_page_i,
+    // State
+    output logic       [NumPins-1:0] valid_o,
+    output logic       [NumPins-1:0] done_o,
+    output md_line_t   [NumPins-1:0] line_o,
+    output page_addr_t [NumPins-1:0] page_o,
+    output logic                     full_o
+);
+
+  logic       [NumPins-1:0] valid_q;
+  logic       [NumPins-1:0] done_q;
+  md_line_t   [NumPins-1:0] line_q;
+  page_addr_t [NumPins-1:0] page_q;
+
+  logic       [NumPins-1:0] set_mask;
+  logic       [NumPins-1:0] done_mask;
+  logic       [NumPins-1:0] clear_mask;
+
+  // Take the lowest free entry
+  always_comb begin
+    set_mask = '0;
+    for (int p = NumPins - 1; p >= 0; p--) begin
+      if (!valid_q[p]) set_mask = NumPins'(1) << p;
+    end
+    if (!set_i) set_mask = '0;
+  end
+
+  // Mark the one open pin of the line, and drop one answered pin of the page
+  always_comb begin
+    done_mask  = '0;
+    clear_mask = '0;
+    for (int p = NumPins - 1; p >= 0; p--) begin
+      if (valid_q[p] && !done_q[p] && line_q[p] == done_line_i) done_mask = NumPins'(1) << p;
+      if (valid_q[p] && done_q[p] && page_q[p] == clear_page_i) clear_mask = NumPins'(1) << p;
+    end
+    if (!done_i) done_mask = '0;
+    if (!clear_i) clear_mask = '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      done_q  <= '0;
+    end else begin
+      valid_q <= (valid_q | set_mask) & ~clear_mask;
+      done_q  <= (done_q | done_mask) & ~set_mask;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NumPins; p++) begin
+      if (set_mask[p]) begin
+        line_q[p] <= set_line_i;
+        page_q[p] <= md_line_page(set_line_i);
+      end
+    end
+  end
+
+  assign valid_o = valid_q;
+  assign done_o  = done_q;
+  assign line_o  = line_q;
+  assign page_o  = page_q;
+  assign full_o  = valid_q == '1;
+
+  `NHN_ASSERT(set_has_room, set_i |-> !full_o, clk_i, rst_ni)
+  `NHN_ASSERT(set_key_id_line, set_i |-> md_line_kind(set_line_i) == MdKindKeyId, clk_i, rst_ni)
+  `NHN_ASSERT(done_has_pin, done_i |-> done_mask != '0, clk_i, rst_ni)
+
+  // One open pin per line, because its increment waits for the update
+  for (genvar a = 0; a < NumPins; a++) begin : g_open
+    for (genvar b = a + 1; b < NumPins; b++) begin : g_pair
+      `NHN_ASSERT(open_once,
+                  !(valid_q[a] && !done_q[a] && valid_q[b] && !done_q[b] && line_q[a] == line_q[b]),
+                  clk_i, rst_ni)
+    end
+  end
+
+endmodule
