@@ -64,16 +64,30 @@ module nhn_err_unit
   logic                             report_valid_q;
   err_report_t                      report_q;
 
+  // Clear pulses, taken one cycle after they arrive
+  record_mask_t                     record_clear_q;
+  logic                             overflow_clear_q;
+  logic                             correctable_clear_q;
+
   // Records
   err_record_t  [NumErrRecords-1:0] records_q;
+  err_record_t  [NumErrRecords-1:0] view;
+  record_mask_t                     took_q;
+  keyid_t                           took_keyid_q;
+  port_idx_t                        took_port_q;
   record_mask_t                     live;
   record_mask_t                     match;
   record_mask_t                     alloc;
   logic                             report_lost;
   logic         [        LostW-1:0] lost_count;
   logic         [        LostW-1:0] lost_count_q;
+  logic         [        LostW-1:0] lost_prev_q;
+  logic         [      AmountW-1:0] ce_added;
+  logic         [      AmountW-1:0] ce_added_q;
   err_count_t                       overflow_q;
+  err_count_t                       overflow_now;
   err_count_t                       correctable_q;
+  err_count_t                       correctable_now;
   logic                             irq_q;
 
   // Lockdown
@@ -145,11 +159,46 @@ module nhn_err_unit
     end
   end
 
-  // Match the report against records that stay valid this cycle. A record
-  // cleared in the same cycle no longer matches, so the report opens a new one.
+  // Register the clear pulses, which keeps the register decode out of the
+  // record update. A clear takes effect in the cycle after its pulse.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_clear_q      <= '0;
+      overflow_clear_q    <= 1'b0;
+      correctable_clear_q <= 1'b0;
+    end else begin
+      record_clear_q      <= record_clear_i;
+      overflow_clear_q    <= overflow_clear_i;
+      correctable_clear_q <= correctable_clear_i;
+    end
+  end
+
+  // Show a record whose clear is pending as already cleared, so that a
+  // register read in the cycle after the clear sees the new value. A report
+  // that the record took in the cycle of the clear pulse is not lost: it
+  // stays as a fresh record with a count of 1.
   always_comb begin
     for (int n = 0; n < NumErrRecords; n++) begin
-      live[n] = records_q[n].valid && !record_clear_i[n];
+      view[n] = records_q[n];
+      if (record_clear_q[n]) begin
+        view[n] = '0;
+        if (took_q[n]) begin
+          view[n].valid = 1'b1;
+          view[n].cls   = records_q[n].cls;
+          view[n].addr  = records_q[n].addr;
+          view[n].keyid = took_keyid_q;
+          view[n].port  = took_port_q;
+          view[n].count = err_count_t'(1);
+        end
+      end
+    end
+  end
+
+  // Match the report against the records shown this cycle. A record whose
+  // clear is pending no longer matches, so the report opens a new one.
+  always_comb begin
+    for (int n = 0; n < NumErrRecords; n++) begin
+      live[n] = view[n].valid;
       match[n] = live[n] && (records_q[n].cls == report_q.cls) &&
           (records_q[n].addr == report_q.addr);
     end
@@ -177,16 +226,31 @@ module nhn_err_unit
           records_q[n].keyid <= report_q.keyid;
           records_q[n].port  <= report_q.port;
           records_q[n].count <= err_count_t'(1);
-        end else if (record_clear_i[n]) begin
-          records_q[n] <= '0;
         end else if (report_valid_q && match[n]) begin
-          records_q[n].count <= add_sat(records_q[n].count, AmountW'(1));
+          records_q[n]       <= view[n];
+          records_q[n].count <= add_sat(view[n].count, AmountW'(1));
+        end else begin
+          records_q[n] <= view[n];
         end
       end
     end
   end
 
-  assign records_o = records_q;
+  // Note the record that took the report, for a clear pulse in this cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      took_q <= '0;
+    end else begin
+      took_q <= alloc | (report_valid_q ? match : '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    took_keyid_q <= report_q.keyid;
+    took_port_q  <= report_q.port;
+  end
+
+  assign records_o = view;
 
   // Counters
   always_comb begin
@@ -196,26 +260,34 @@ module nhn_err_unit
     end
   end
 
+  assign ce_added = AmountW'(correctable_extra_i) +
+      AmountW'(report_valid_q && (report_q.cls == ErrCorrectable));
+
+  // Start a count again from what was added in the cycle of its clear pulse.
+  // The counts then read as if the clear had taken effect with its pulse.
+  assign overflow_now = overflow_clear_q ? err_count_t'(lost_prev_q) : overflow_q;
+  assign correctable_now = correctable_clear_q ? err_count_t'(ce_added_q) : correctable_q;
+
   // Count lost reports one cycle late, which keeps the record match out of
   // the counter's carry path
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lost_count_q  <= '0;
+      lost_prev_q   <= '0;
+      ce_added_q    <= '0;
       overflow_q    <= '0;
       correctable_q <= '0;
     end else begin
-      lost_count_q <= lost_count;
-      overflow_q <= add_sat(overflow_clear_i ? '0 : overflow_q, AmountW'(lost_count_q));
-      correctable_q <= add_sat(
-          correctable_clear_i ? '0 : correctable_q,
-          AmountW'(correctable_extra_i) +
-                               AmountW'(report_valid_q && (report_q.cls == ErrCorrectable))
-      );
+      lost_count_q  <= lost_count;
+      lost_prev_q   <= lost_count_q;
+      ce_added_q    <= ce_added;
+      overflow_q    <= add_sat(overflow_now, AmountW'(lost_count_q));
+      correctable_q <= add_sat(correctable_now, ce_added);
     end
   end
 
-  assign overflow_count_o    = overflow_q;
-  assign correctable_count_o = correctable_q;
+  assign overflow_count_o    = overflow_now;
+  assign correctable_count_o = correctable_now;
 
   // Interrupt level
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -224,7 +296,7 @@ module nhn_err_unit
     end else begin
       irq_q <= 1'b0;
       for (int n = 0; n < NumErrRecords; n++) begin
-        if (records_q[n].valid && irq_enable_i[records_q[n].cls]) begin
+        if (view[n].valid && irq_enable_i[view[n].cls]) begin
           irq_q <= 1'b1;
         end
       end
@@ -267,8 +339,7 @@ module nhn_err_unit
   always_comb begin
     wfail_hit_o = 1'b0;
     for (int n = 0; n < NumErrRecords; n++) begin
-      if (records_q[n].valid && (records_q[n].cls == ErrMemWrite) &&
-          (records_q[n].addr == wfail_addr_i)) begin
+      if (view[n].valid && (view[n].cls == ErrMemWrite) && (view[n].addr == wfail_addr_i)) begin
         wfail_hit_o = 1'b1;
       end
     end
@@ -281,13 +352,13 @@ module nhn_err_unit
   `NHN_ASSERT_ONEHOT0(match_onehot, match, clk_i, rst_ni)
 
   for (genvar n = 0; n < NumErrRecords; n++) begin : g_record_check
-    `NHN_ASSERT(valid_has_count, records_q[n].valid |-> records_q[n].count != '0, clk_i, rst_ni)
-    `NHN_ASSERT(valid_has_class, records_q[n].valid |-> records_q[n].cls != ErrNone, clk_i, rst_ni)
+    `NHN_ASSERT(valid_has_count, view[n].valid |-> view[n].count != '0, clk_i, rst_ni)
+    `NHN_ASSERT(valid_has_class, view[n].valid |-> view[n].cls != ErrNone, clk_i, rst_ni)
+    `NHN_ASSERT(took_was_valid, took_q[n] |-> records_q[n].valid, clk_i, rst_ni)
     for (genvar m = n + 1; m < NumErrRecords; m++) begin : g_pair
       `NHN_ASSERT(no_duplicate,
-                  !(records_q[n].valid && records_q[m].valid &&
-                    (records_q[n].cls == records_q[m].cls) &&
-                    (records_q[n].addr == records_q[m].addr)),
+                  !(view[n].valid && view[m].valid && (view[n].cls == view[m].cls) &&
+                    (view[n].addr == view[m].addr)),
                   clk_i, rst_ni)
     end
   end

@@ -90,6 +90,7 @@ module nhn_err_unit_tb;
   longint                          n_drops;
   longint                          n_lost;
   longint                          n_merges;
+  longint                          n_clear_races;
   line_addr_t                      address_pool           [            8];
 
   task automatic fail(string msg);
@@ -152,6 +153,7 @@ module nhn_err_unit_tb;
     bit          pick_valid;
     err_report_t pick;
     bit          live       [NumErrRecords];
+    bit          took       [NumErrRecords];
     int          matched;
     int          free_slot;
     int          lost;
@@ -175,9 +177,13 @@ module nhn_err_unit_tb;
       end
     end
 
-    // Record the report drained in the previous cycle
+    // Record the report drained in the previous cycle. A clear pulse of this
+    // cycle acts on the records of the next one.
     lost = 0;
-    for (int n = 0; n < NumErrRecords; n++) live[n] = model_records[n].valid && !record_clear[n];
+    for (int n = 0; n < NumErrRecords; n++) begin
+      live[n] = model_records[n].valid;
+      took[n] = 1'b0;
+    end
     if (model_stage_valid) begin
       matched   = -1;
       free_slot = -1;
@@ -190,6 +196,7 @@ module nhn_err_unit_tb;
       end
       if (matched >= 0) begin
         model_records[matched].count = ErrCountW'(sat_add(model_records[matched].count, 1));
+        took[matched] = 1'b1;
         n_merges++;
       end else if (free_slot >= 0) begin
         model_records[free_slot].valid = 1'b1;
@@ -198,7 +205,7 @@ module nhn_err_unit_tb;
         model_records[free_slot].keyid = model_stage.keyid;
         model_records[free_slot].port = model_stage.port;
         model_records[free_slot].count = ErrCountW'(1);
-        live[free_slot] = 1'b1;
+        took[free_slot] = 1'b1;
       end else begin
         lost++;
         n_lost++;
@@ -208,8 +215,16 @@ module nhn_err_unit_tb;
         correctable_clear ? 0 : model_correctable,
         int'(correctable_extra) + int'(model_stage_valid && model_stage.cls == ErrCorrectable)
     );
+    // Clear a record, keeping the report it took in this cycle as a fresh one
     for (int n = 0; n < NumErrRecords; n++) begin
-      if (record_clear[n] && !live[n]) model_records[n] = '0;
+      if (record_clear[n] && took[n]) begin
+        model_records[n].keyid = model_stage.keyid;
+        model_records[n].port  = model_stage.port;
+        model_records[n].count = ErrCountW'(1);
+        n_clear_races++;
+      end else if (record_clear[n]) begin
+        model_records[n] = '0;
+      end
     end
 
     // Queue the new reports. A queue that held four at the start of the
@@ -378,6 +393,8 @@ module nhn_err_unit_tb;
     expect_true(records[1].count == 6 && !records[3].valid, "repeated merges count up");
     next_clear[1] = 1'b1;
     step();
+    step();
+    expect_true(records[1] == '0, "cleared record reads zero in the cycle after the clear");
     idle(2);
     expect_true(!records[1].valid && records[1] == '0, "cleared record reads zero");
     report(0, ErrMemRead, 30'h123_4567);
@@ -386,20 +403,33 @@ module nhn_err_unit_tb;
     expect_true(records[1].valid && records[1].count == 1, "cleared slot reused from count 1");
   endtask
 
-  // A report that meets a clear of its record in one cycle opens a fresh record
+  // A report that meets a clear of its record stays as a fresh record, both
+  // in the cycle of the clear pulse and in the next one
   task automatic test_clear_race();
     $display("clear: clear and merge in one cycle");
     reset_all();
     report(0, ErrSnpTimeout, 30'h77);
     step();
     idle(4);
-    report(1, ErrSnpTimeout, 30'h77);
+    report(1, ErrSnpTimeout, 30'h77, 3, 2);
     step();
     step();
     next_clear[0] = 1'b1;
     step();
+    step();
+    expect_true(
+        records[0].valid && records[0].count == 1 && records[0].keyid == 3 && records[0].port == 2,
+        "report in the cycle of the clear reads as a fresh record");
     idle(3);
     expect_true(records[0].valid && records[0].count == 1, "report after the clear counts 1");
+    report(2, ErrSnpTimeout, 30'h77, 4, 1);
+    step();
+    next_clear[0] = 1'b1;
+    step();
+    idle(3);
+    expect_true(
+        records[0].valid && records[0].count == 1 && records[0].keyid == 4 && !records[1].valid,
+        "report in the cycle after the clear opens a fresh record");
   endtask
 
   // Sixteen records, then overflow; a full queue also overflows
@@ -680,8 +710,9 @@ module nhn_err_unit_tb;
       end
     end
     idle(30);
-    if (count >= 8000 && (n_merges == 0 || n_lost == 0 || n_drops == 0)) begin
-      fail("random run missed merges or overflow");
+    $display("  %0d clears met the report of their record", n_clear_races);
+    if (count >= 8000 && (n_merges == 0 || n_lost == 0 || n_drops == 0 || n_clear_races == 0)) begin
+      fail("random run missed merges, overflow or a clear that met a report");
     end
   endtask
 
