@@ -56,7 +56,12 @@ module nhn_snoop_eng
   tick_t        [NumTrackers-1:0] deadline_q;
   trk_mask_t                      armed_q;
   trk_mask_t                      tmo_q;
+  trk_mask_t                      lost_q;
   tick_t                          now_q;
+
+  // Cores that have neither responded nor sent data, and whether anything is lost
+  core_mask_t   [NumTrackers-1:0] silent;
+  trk_mask_t                      lost;
 
   // Responses decoded per tracker and core
   core_mask_t   [NumTrackers-1:0] rsp_hit;
@@ -182,6 +187,18 @@ module nhn_snoop_eng
     end
   end
 
+  // Count a core as answered once its SnpResp or its SnpData has arrived
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      silent[t] = pend_q[t];
+      if (rcvd_now[t] != '0) begin
+        silent[t][src_now[t]] = 1'b0;
+      end
+      lost[t] = (silent[t] != '0) || (fwd_seen_q[t] && rcvd_now[t] != 2'b11) ||
+          (rcvd_now[t] == 2'b01) || (rcvd_now[t] == 2'b10);
+    end
+  end
+
   // Time out outstanding snoops
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
@@ -207,6 +224,7 @@ module nhn_snoop_eng
       deadline_q <= '0;
       armed_q    <= '0;
       tmo_q      <= '0;
+      lost_q     <= '0;
       now_q      <= '0;
     end else begin
       now_q <= now_q + tick_t'(1);
@@ -219,7 +237,8 @@ module nhn_snoop_eng
         state_q[t]    <= state_now[t];
         dirty_q[t]    <= dirty_now[t];
         if (fire[t]) begin
-          tmo_q[t] <= 1'b1;
+          tmo_q[t]  <= 1'b1;
+          lost_q[t] <= lost[t];
         end
         for (int c = 0; c < NumCores; c++) begin
           if (todo_clear[c][t]) begin
@@ -239,6 +258,7 @@ module nhn_snoop_eng
         rcvd_q[alloc_i.trk] <= '0;
         dirty_q[alloc_i.trk] <= 1'b0;
         tmo_q[alloc_i.trk] <= 1'b0;
+        lost_q[alloc_i.trk] <= 1'b0;
         deadline_q[alloc_i.trk] <= now_q + snp_timeout_i;
         armed_q[alloc_i.trk]    <= alloc_active && (alloc_i.snp_targets != '0) &&
             (snp_timeout_i != '0);
@@ -254,6 +274,7 @@ module nhn_snoop_eng
         rcvd_q[alloc_i.victim.trk]     <= '0;
         dirty_q[alloc_i.victim.trk]    <= 1'b0;
         tmo_q[alloc_i.victim.trk]      <= 1'b0;
+        lost_q[alloc_i.victim.trk]     <= 1'b0;
         deadline_q[alloc_i.victim.trk] <= now_q + snp_timeout_i;
         armed_q[alloc_i.victim.trk]    <= (alloc_i.victim.holders != '0) && (snp_timeout_i != '0);
       end
@@ -268,8 +289,9 @@ module nhn_snoop_eng
       view_o[t].nodata    = (pend_q[t] == '0) && !fwd_seen_q[t] && (rcvd_now[t] == '0);
       view_o[t].tmo       = tmo_q[t];
       view_o[t].tmo_fire  = fire[t];
+      view_o[t].lost      = fire[t] ? lost[t] : lost_q[t];
       view_o[t].targets   = targets_q[t];
-      view_o[t].silent    = pend_q[t];
+      view_o[t].silent    = silent[t];
       view_o[t].accept    = tmo_q[t] ? '0 : targets_q[t];
       view_o[t].dat_rcvd  = rcvd_now[t];
       view_o[t].dat_src   = src_now[t];

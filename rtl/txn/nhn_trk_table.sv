@@ -213,13 +213,15 @@ module nhn_trk_table
           n.cd_todo = 1'b0;
         end
 
-        // Snoop timeout
+        // Snoop timeout, which only records when every core has answered and no data is lost
         if (snp_i[t].tmo_fire) begin
           n.err_todo[ErrKindTimeout] = 1'b1;
-          n.rep_todo                 = !trk_q[t].victim && way_valid_i[t];
-          n.rep_remove               = 1'b0;
-          n.comp_err                 = 1'b1;
-          n.aborted                  = !(trk_q[t].victim && snp_i[t].data);
+        end
+        if (snp_i[t].tmo_fire && snp_i[t].lost) begin
+          n.rep_todo   = !trk_q[t].victim && way_valid_i[t];
+          n.rep_remove = 1'b0;
+          n.comp_err   = 1'b1;
+          n.aborted    = !(trk_q[t].victim && snp_i[t].data);
           if (trk_q[t].cd_todo && !(trk_q[t].fwd && snp_i[t].data)) begin
             n.cd_zero = 1'b1;
             n.cd_go   = 1'b1;
@@ -365,7 +367,7 @@ module nhn_trk_table
     for (int t = 0; t < NumTrackers; t++) begin
       core_mask_t  requester;
       core_mask_t  keep;
-      logic        has_line;
+      core_mask_t  d_kept;
       hrsp_msg_t   h;
       err_report_t er;
       requester = core_bit(req_q[t].port);
@@ -403,12 +405,10 @@ module nhn_trk_table
       err_want_o[t] = trk_q[t].run && (trk_q[t].err_todo != '0);
       err_data_o[t] = er;
 
-      // Repair: silent cores as before, the requester only if it has the line
-      keep = trk_q[t].holders_before & ~(snp_i[t].targets & ~snp_i[t].silent);
-      if (snp_i[t].data) begin
-        keep[snp_i[t].dat_src] = snp_i[t].dat_state != StateI;
-      end
-      has_line = trk_q[t].fwd && snp_i[t].data && trk_q[t].flow == FlowRead && !trk_q[t].victim;
+      // Repair: silent cores as before the snoop, the others as stage D wrote them
+      d_kept = (trk_q[t].flow == FlowReadOnce || trk_q[t].snp_op == SnpShared) ?
+          trk_q[t].holders_before : '0;
+      keep = (trk_q[t].holders_before & snp_i[t].silent) | (d_kept & ~snp_i[t].silent);
       rep_want_o[t] = trk_q[t].run && trk_q[t].rep_todo && !trk_q[t].rep_busy;
       rep_data_o[t].trk = trk_idx_t'(t);
       rep_data_o[t].addr = req_q[t].addr;
@@ -418,9 +418,10 @@ module nhn_trk_table
         rep_data_o[t].info.core   = req_q[t].port[CoreIdxW-1:0];
       end else begin
         rep_data_o[t].info.way = trk_way_i[t];
-        rep_data_o[t].info.presence = (keep & ~requester) | (has_line ? requester : '0);
-        rep_data_o[t].info.is_unique = has_line ? (trk_q[t].cd_state != StateS) : trk_q[t].unique_before;
-        rep_data_o[t].info.owner = (has_line && trk_q[t].cd_state != StateS) ? req_q[t].keyid : trk_q[t].owner_before;
+        rep_data_o[t].info.presence = keep & ~requester;
+        rep_data_o[t].info.is_unique = trk_q[t].unique_before &&
+            ((keep & ~requester) == trk_q[t].holders_before);
+        rep_data_o[t].info.owner = trk_q[t].owner_before;
       end
 
       // WriteGo or Comp

@@ -205,6 +205,7 @@ package nhn_txn_pkg;
     logic         nodata;
     logic         tmo;
     logic         tmo_fire;
+    logic         lost;
     core_mask_t   targets;
     core_mask_t   silent;
     core_mask_t   accept;

@@ -704,7 +704,7 @@ task automatic test_snoop_timeout();
   drain();
   knob[2].drop_resp = 1'b0;
 
-  $display("Forwarded data arrives, SnpResp never does: data kept, requester listed");
+  $display("Forwarded data arrives, SnpResp never does: data kept, record only");
   set_line(1, LineD, StateM, d);
   knob[1].drop_resp = 1'b1;
   x                 = mk_alloc(14, ReqReadUnique, LineD, 2, 8'h15, FlowRead);
@@ -719,21 +719,11 @@ task automatic test_snoop_timeout();
   x.owner_before    = 6'd1;
   expect_cd(2, 8'h15, StateM, 1'b0, d);
   expect_err(ErrSnpTimeout, LineD, key_of(2), 2);
-  exp_rep.push_back('{trk: 14, addr: LineD,
-                    info: '{
-                        remove: 1'b0,
-                        core: '0,
-                        way: 4'd5,
-                        presence: 4'b0100,
-                        is_unique: 1'b1,
-                        owner: key_of(2)
-                    }
-                    });
   push_alloc(x);
   drain();
   knob[1].drop_resp = 1'b0;
 
-  $display("Data complete but held for a blocked requester at the timeout: data kept");
+  $display("Data complete but held for a blocked requester at the timeout: record only");
   set_line(1, LineF, StateM, d);
   knob[1].drop_resp = 1'b1;
   hdat_block[0]     = 1'b1;
@@ -749,22 +739,70 @@ task automatic test_snoop_timeout();
   x.owner_before    = 6'd1;
   expect_cd(0, 8'h17, StateS, 1'b0, d);
   expect_err(ErrSnpTimeout, LineF, key_of(0), 0);
-  exp_rep.push_back('{trk: 16, addr: LineF,
-                    info: '{
-                        remove: 1'b0,
-                        core: '0,
-                        way: 4'd6,
-                        presence: 4'b0011,
-                        is_unique: 1'b0,
-                        owner: 6'd1
-                    }
-                    });
   push_alloc(x);
   wait_cycles(70);
   hdat_block[0] = 1'b0;
   drain();
   knob[1].drop_resp = 1'b0;
   check_mem(LineF, d, "dirty data of a timed-out forward written");
+
+  $display("ReadOnce whose owner answers but its data is lost: poison, owner kept Unique");
+  set_line(1, LineW, StateM, d);
+  knob[1].drop_data = 1'b1;
+  x                 = mk_alloc(17, ReqReadOnce, LineW, 0, 8'h18, FlowReadOnce);
+  x.fwd             = 1'b1;
+  x.owner           = 1;
+  x.snp_targets     = 4'b0010;
+  x.snp_op          = SnpOnce;
+  x.way             = 4'd7;
+  x.holders_before  = 4'b0010;
+  x.unique_before   = 1'b1;
+  x.owner_before    = 6'd4;
+  expect_cd(0, 8'h18, StateI, 1'b1, '0);
+  expect_err(ErrSnpTimeout, LineW, key_of(0), 0);
+  exp_rep.push_back('{trk: 17, addr: LineW,
+                    info: '{
+                        remove: 1'b0,
+                        core: '0,
+                        way: 4'd7,
+                        presence: 4'b0010,
+                        is_unique: 1'b1,
+                        owner: 6'd4
+                    }
+                    });
+  push_alloc(x);
+  drain();
+  knob[1].drop_data = 1'b0;
+  check(cache[1][LineW].state == StateM, "owner keeps its line");
+
+  $display("ReadShared whose owner answers with fwd but its data is lost: owner kept Unique");
+  set_line(2, LineX, StateM, d);
+  knob[2].drop_data = 1'b1;
+  x                 = mk_alloc(18, ReqReadShared, LineX, 3, 8'h19, FlowRead);
+  x.fwd             = 1'b1;
+  x.owner           = 2;
+  x.snp_targets     = 4'b0100;
+  x.snp_op          = SnpShared;
+  x.grant_state     = StateS;
+  x.way             = 4'd8;
+  x.holders_before  = 4'b0100;
+  x.unique_before   = 1'b1;
+  x.owner_before    = 6'd5;
+  expect_cd(3, 8'h19, StateI, 1'b1, '0);
+  expect_err(ErrSnpTimeout, LineX, key_of(3), 3);
+  exp_rep.push_back('{trk: 18, addr: LineX,
+                    info: '{
+                        remove: 1'b0,
+                        core: '0,
+                        way: 4'd8,
+                        presence: 4'b0100,
+                        is_unique: 1'b1,
+                        owner: 6'd5
+                    }
+                    });
+  push_alloc(x);
+  drain();
+  knob[2].drop_data = 1'b0;
 
   $display("Victim whose holder never answers: record, no repair");
   set_line(3, LineV, StateM, d);
