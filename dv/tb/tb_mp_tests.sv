@@ -41,7 +41,9 @@ module tb_mp_tests;
       "mp_poison_cleanup",
       "mp_perf_int_stream",
       "mp_overflow",
-      "mp_reinit_clean"
+      "mp_reinit_clean",
+      "mp_locked_region",
+      "mp_evt_counters"
   };
 
   function automatic bit has(input string name);
@@ -1463,6 +1465,454 @@ module tb_mp_tests;
     finish_mp();
   endtask
 
+  // A region locked down by a tree MAC failure writes nothing: a WriteBack completes its
+  // handshake and the dirty data of WriteBacks, snoops and victims is dropped without a counter.
+  // Other requests to the region are refused until it is initialized again.
+  task automatic test_mp_locked_region();
+    line_addr_t bad = page_line(RegionInt, 20, 5);
+    line_addr_t wb = page_line(RegionInt, 21, 9);
+    line_addr_t shared_line = page_line(RegionInt, 22, 3);
+    line_addr_t refused = page_line(RegionInt, 23, 17);
+    sf_set_t set = sf_set_t'({5'd30, 6'd12});
+    line_addr_t dirty[$];
+    line_addr_t other[$];
+    line_addr_t watched[$];
+    line_addr_t lines[$];
+    line_data_t data_before[$];
+    int unsigned data_writes[$];
+    int unsigned enc_before[$];
+    line_data_t md_before[$];
+    int unsigned md_writes_before[$];
+    md_line_t md_watched[$];
+    int unsigned encryptions;
+    int unsigned reads;
+    int unsigned mark;
+    logic [31:0] modes;
+    tb_result_t res;
+    mp_start(6'd57);
+    init_region(RegionInt, ModeIntegrity);
+    init_region(RegionEnc, ModeEncrypt);
+    for (int c = 0; c < NumCores; c++) begin
+      for (int j = 0; j < 4; j++) begin
+        dirty.push_back({RegionInt, 24'({sf_tag_t'(64 + c + 8 * j), set})});
+        other.push_back({RegionEnc, 24'({sf_tag_t'(128 + c + 8 * j), set})});
+      end
+    end
+
+    tb_info("mp_locked_region: write lines of the region, then hold some dirty and one shared");
+    write_line(0, bad);
+    write_line(1, wb);
+    write_line(2, shared_line);
+    write_line(3, refused);
+    foreach (dirty[i]) write_line(i / 4, dirty[i]);
+    settle(5000);
+    store(1, wb, res);
+    tb_check(res.done && !res.poison && !res.err, "mp_locked_region: store of the WriteBack line");
+    request(2, ReqReadShared, shared_line, res);
+    request(3, ReqReadShared, shared_line, res);
+    expect_result("mp_locked_region: second reader of the shared line", res, 1, 0, StateS);
+    foreach (dirty[i]) begin
+      store(i / 4, dirty[i], res);
+      tb_check(res.done && !res.poison && !res.err, $sformatf(
+               "mp_locked_region: store of victim line %h", dirty[i]));
+    end
+    settle(5000);
+    tb_top.mp_md_clean_inv();
+
+    // Record DRAM and the engine's work for every line that must stay untouched
+    watched = {wb, dirty};
+    foreach (watched[i]) begin
+      line_addr_t a = watched[i];
+      data_before.push_back(tb_top.u_mem.peek(a));
+      data_writes.push_back(wr_count(a));
+      enc_before.push_back(tb_ref_pkg::enc_log.exists(tb_ref_pkg::mp_data_addr(a)) ?
+                           tb_ref_pkg::enc_log[tb_ref_pkg::mp_data_addr(a)].size() : 0);
+      md_watched.push_back(tb_top.u_mem.leaf_line_of(a));
+      md_watched.push_back(tb_top.u_mem.kid_line_of(a));
+      md_watched.push_back(tb_top.u_mem.dmac_line_of(a));
+      md_watched.push_back(tb_top.u_mem.lmac_line_of(a));
+    end
+    foreach (md_watched[i]) begin
+      md_before.push_back(tb_top.u_mem.md_peek(md_watched[i]));
+      md_writes_before.push_back(tb_top.u_mem.md_writes(md_watched[i]));
+    end
+    tb_check(tb_top.u_mem.dram_minor(wb) == 1, $sformatf(
+             "mp_locked_region: minor counter of %h is %0d before the lockdown, expected 1",
+             wb,
+             tb_top.u_mem.dram_minor(
+                 wb
+             )
+             ));
+
+    tb_info("mp_locked_region: a changed leaf counter line locks the region down");
+    tb_top.u_mem.flip_minor(bad, 2);
+    tb_ref_pkg::poison_required[bad] = 1;
+    request(0, ReqReadShared, bad, res);
+    expect_poison("mp_locked_region: read with a changed counter", res);
+    tb_ref_pkg::expect_record_at_least(ErrTreeMac, tree_first_line(bad, 0), '0, '0);
+    tb_ref_pkg::mp_locked[RegionInt] = 1;
+    tb_ref_pkg::region_lines(RegionInt, lines);
+    foreach (lines[i]) tb_ref_pkg::poison_allowed[lines[i]] = 1;
+    settle(5000);
+    tb_top.mp_check_locks();
+    tb_top.check_records();
+    encryptions = tb_top.u_crypto.encryptions;
+
+    tb_info("mp_locked_region: a WriteBack completes its handshake and its data is dropped");
+    tb_top.core_evict(1, wb, res);
+    tb_check(res.done && res.got_writego && !res.err && !res.poison, $sformatf(
+             "mp_locked_region: WriteBack done %0d WriteGo %0d err %0d",
+             res.done,
+             res.got_writego,
+             res.err
+             ));
+    expect_state("mp_locked_region: after the WriteBack", 1, wb, StateI);
+
+    tb_info("mp_locked_region: misses of another region take the dirty lines as victims");
+    mark = snoop_mark();
+    fork
+      for (int j = 0; j < 4; j++) begin
+        tb_result_t r;
+        load(0, other[j], r);
+      end
+      for (int j = 4; j < 8; j++) begin
+        tb_result_t r;
+        load(1, other[j], r);
+      end
+      for (int j = 8; j < 12; j++) begin
+        tb_result_t r;
+        load(2, other[j], r);
+      end
+      for (int j = 12; j < 16; j++) begin
+        tb_result_t r;
+        load(3, other[j], r);
+      end
+    join
+    settle(5000);
+    begin
+      int unsigned snooped = 0;
+      foreach (dirty[i]) begin
+        if (snoops_to(mark, i / 4, dirty[i]) == 0) continue;
+        snooped++;
+        expect_state("mp_locked_region: victim line", i / 4, dirty[i], StateI);
+      end
+      tb_info($sformatf("mp_locked_region: %0d of 16 dirty lines were snooped as victims",
+                        snooped));
+      tb_check(snooped != 0, "mp_locked_region: no dirty line of the region became a victim");
+    end
+
+    tb_info("mp_locked_region: other requests to the region are refused");
+    reads = rd_count(refused);
+    request(2, ReqReadShared, refused, res);
+    expect_poison("mp_locked_region: ReadShared", res);
+    tb_check(res.poison && res.got_data, "mp_locked_region: ReadShared did not get poisoned CompData");
+    request(3, ReqReadUnique, refused, res);
+    expect_poison("mp_locked_region: ReadUnique", res);
+    tb_check(res.poison && res.got_data, "mp_locked_region: ReadUnique did not get poisoned CompData");
+    request(PortDma, ReqReadOnce, refused, res);
+    expect_poison("mp_locked_region: ReadOnce", res);
+    tb_check(res.poison && res.got_data, "mp_locked_region: ReadOnce did not get poisoned CompData");
+    tb_check(rd_count(refused) == reads, "mp_locked_region: a refused read read memory");
+    expect_state("mp_locked_region: sharer before its CleanUnique", 3, shared_line, StateS);
+    expect_state("mp_locked_region: sharer before its Evict", 2, shared_line, StateS);
+    store(3, shared_line, res);
+    tb_check(res.done && res.err && !res.got_data, $sformatf(
+             "mp_locked_region: CleanUnique err %0d CompData %0d, expected an error Comp",
+             res.err,
+             res.got_data
+             ));
+    expect_state("mp_locked_region: after the refused CleanUnique", 3, shared_line, StateI);
+    write_unique(PortDebug, refused, '1, random_line(), res);
+    tb_check(res.done && res.err && !res.got_writego, $sformatf(
+             "mp_locked_region: WriteUnique err %0d WriteGo %0d, expected an error Comp alone",
+             res.err,
+             res.got_writego
+             ));
+    tb_top.core_evict(2, shared_line, res);
+    tb_check(res.done && res.got_comp && !res.err, "mp_locked_region: Evict not completed");
+    settle(5000);
+    tb_top.check_records();
+
+    // The cores write back the dirty lines that they still hold
+    tb_top.flush_all();
+    settle(5000);
+    foreach (dirty[i]) expect_state("mp_locked_region: flushed line", i / 4, dirty[i], StateI);
+
+    tb_info("mp_locked_region: nothing of the dropped writes reached DRAM or the engine");
+    tb_top.mp_md_clean_inv();
+    tb_check(tb_top.u_crypto.encryptions == encryptions, $sformatf(
+             "mp_locked_region: %0d encryptions while the region was locked",
+             tb_top.u_crypto.encryptions - encryptions
+             ));
+    foreach (watched[i]) begin
+      line_addr_t a = watched[i];
+      int unsigned encs = tb_ref_pkg::enc_log.exists(tb_ref_pkg::mp_data_addr(a)) ?
+          tb_ref_pkg::enc_log[tb_ref_pkg::mp_data_addr(a)].size() : 0;
+      tb_check(tb_top.u_mem.peek(a) == data_before[i] && wr_count(a) == data_writes[i],
+               $sformatf("mp_locked_region: line %h written in DRAM while locked", a));
+      tb_check(encs == enc_before[i], $sformatf(
+               "mp_locked_region: line %h encrypted while locked", a));
+    end
+    foreach (md_watched[i]) begin
+      tb_check(tb_top.u_mem.md_peek(md_watched[i]) == md_before[i] &&
+                   tb_top.u_mem.md_writes(md_watched[i]) == md_writes_before[i], $sformatf(
+               "mp_locked_region: metadata line %h written while locked", md_watched[i]));
+    end
+    tb_check(tb_top.u_mem.dram_minor(wb) == 1, $sformatf(
+             "mp_locked_region: minor counter of %h is %0d after the dropped WriteBack",
+             wb,
+             tb_top.u_mem.dram_minor(
+                 wb
+             )
+             ));
+    tb_top.mp_check_locks();
+
+    tb_info("mp_locked_region: the region works again after its initialization");
+    tb_ref_pkg::poison_required.delete(bad);
+    foreach (lines[i]) tb_ref_pkg::poison_allowed.delete(lines[i]);
+    init_region(RegionInt, ModeIntegrity);
+    tb_top.mp_check_locks();
+    tb_top.u_apb.read(RegRegionMode0 + 4 * (RegionInt / 16), modes);
+    tb_check(modes[2*(RegionInt%16)+:2] == 2'(ModeIntegrity),
+             "mp_locked_region: REGION_MODE changed by the initialization after the lockdown");
+    request(2, ReqReadShared, wb, res);
+    expect_result("mp_locked_region: read of the dropped line after the initialization", res, 1, 0,
+                  StateE);
+    tb_check(res.data == '0, "mp_locked_region: dropped line does not read as zeros");
+    evict(2, wb);
+    write_line(1, wb);
+    write_line(0, refused);
+    request(3, ReqReadShared, refused, res);
+    expect_result("mp_locked_region: read back after the initialization", res, 1, 0, StateE);
+    evict(3, refused);
+    check_region_works("mp_locked_region: after the initialization", 0, 2, RegionInt);
+    finish_mp();
+  endtask
+
+  // Event counters
+  function automatic string event_name(int unsigned e);
+    case (e)
+      0, 1, 2, 3, 4, 5: return $sformatf("requests accepted on port %0d", e);
+      6, 7, 8, 9, 10, 11: return $sformatf("Retry on port %0d", e - 6);
+      12: return "CreditGrant";
+      13: return "snoops";
+      14: return "SnpResp with fwd";
+      15: return "data line reads";
+      16: return "data line writes";
+      17: return "metadata reads";
+      18: return "metadata writes";
+      19: return "metadata hits";
+      20: return "metadata misses";
+      21: return "metadata write-backs";
+      22: return "metadata walks";
+      23: return "counter increments";
+      24: return "page re-encryptions";
+      25: return "data MAC failures";
+      26: return "tree MAC failures";
+      27: return "poisoned lines";
+      default: return "recovery sequences";
+    endcase
+  endfunction
+
+  task automatic read_event(input int unsigned e, output logic [31:0] value);
+    tb_top.u_apb.read(RegEvt0 + ApbAddrW'(4 * e), value);
+  endtask
+
+  // Errors of one class that the reference model expects, and whether more may have merged
+  function automatic int unsigned expected_errors(err_class_e cls, output bit at_least);
+    int unsigned n = 0;
+    at_least = 0;
+    foreach (tb_ref_pkg::records[i]) begin
+      if (tb_ref_pkg::records[i].cls != cls) continue;
+      n += tb_ref_pkg::records[i].count;
+      at_least |= tb_ref_pkg::records[i].count_at_least;
+    end
+    return n;
+  endfunction
+
+  // Counts taken at the ports, the memory port, the engine and the reference model
+  function automatic longint unsigned expected_event(int unsigned e, output bit at_least);
+    at_least = 0;
+    case (e)
+      0, 1, 2, 3, 4, 5: return tb_top.req_seen[e] - tb_top.evt_seen[EvtRetry+e];
+      23: return tb_top.u_crypto.op_count[CryEncrypt];
+      19, 20, 21, 22, 24, 28: return 0;
+      25: return expected_errors(ErrDataMac, at_least);
+      26: return expected_errors(ErrTreeMac, at_least);
+      default: return tb_top.evt_seen[e];
+    endcase
+  endfunction
+
+  // Compare every counter with its count since the last clear
+  task automatic check_events(input string tag, input longint unsigned base[NumEvents]);
+    int unsigned matched = 0;
+    for (int unsigned e = 0; e < NumEvents; e++) begin
+      logic [31:0] value;
+      bit at_least;
+      longint unsigned expected = expected_event(e, at_least) - base[e];
+      // Extra reports of one failing metadata line are allowed in a count from reset only
+      at_least &= base[e] == 0;
+      if (expected > 64'hFFFF_FFFF) expected = 64'hFFFF_FFFF;
+      read_event(e, value);
+      tb_debug($sformatf("%s: EVT_%0d (%s) %0d, expected %0s%0d", tag, e, event_name(e), value,
+                         at_least ? "at least " : "", expected));
+      if (value == expected || (at_least && value > expected)) matched++;
+      tb_check(value == expected || (at_least && value > expected), $sformatf(
+               "%s: EVT_%0d (%s) reads %0d, expected %0s%0d",
+               tag,
+               e,
+               event_name(
+                   e
+               ),
+               value,
+               at_least ? "at least " : "",
+               expected
+               ));
+    end
+    tb_info($sformatf("%s: %0d of %0d counters match the counts", tag, matched, NumEvents));
+  endtask
+
+  function automatic void event_snapshot(output longint unsigned base[NumEvents]);
+    for (int unsigned e = 0; e < NumEvents; e++) begin
+      bit at_least;
+      base[e] = expected_event(e, at_least);
+    end
+  endfunction
+
+  // Mixed traffic: Retries under saturation, random traffic with forwards over a plaintext and an
+  // integrity region, then a data MAC failure, a tree MAC failure and refused requests
+  task automatic evt_traffic();
+    line_addr_t pool[$];
+    line_addr_t io_pool[$];
+    int unsigned core_weights[7] = '{30, 28, 8, 6, 10, 6, 12};
+    int unsigned io_weights[7] = '{0, 0, 6, 4, 0, 0, 0};
+    int unsigned read_weights[7] = '{0, 0, 1, 0, 0, 0, 0};
+    line_addr_t mac_line = page_line(RegionInt, 60, 7);
+    line_addr_t tree_line = page_line(RegionEnc, 61, 9);
+    line_addr_t lines[$];
+    tb_result_t res;
+
+    tb_info("mp_evt_counters: six agents saturate the trackers with plaintext reads");
+    tb_top.u_mem.set_latency(400, 500, 60, 60);
+    for (int a = 0; a < NumAgents; a++) tb_top.agent_limits(a, MaxOutstanding, 0);
+    for (int n = 0; n < 200; n++) io_pool.push_back(line_addr_t'(30'h0150_0000 + n));
+    fork
+      tb_top.core_stream(0, line_addr_t'(30'h0100_0000), 120, ReqReadShared);
+      tb_top.core_stream(1, line_addr_t'(30'h0110_0000), 120, ReqReadShared);
+      tb_top.core_stream(2, line_addr_t'(30'h0120_0000), 120, ReqReadOnce);
+      tb_top.core_stream(3, line_addr_t'(30'h0130_0000), 120, ReqReadUnique);
+      tb_top.agent_random(PortDma, 120, io_pool, 0, read_weights);
+      tb_top.agent_random(PortDebug, 120, io_pool, 0, read_weights);
+    join
+    settle(40000);
+    tb_check(tb_top.retries_total != 0, "mp_evt_counters: no Retry under saturation");
+    tb_top.flush_all();
+    settle(40000);
+
+    tb_info("mp_evt_counters: random traffic over a plaintext and an integrity region");
+    tb_top.u_mem.set_latency(20, 120, 20, 120);
+    tb_top.u_mem.reorder = 1;
+    for (int c = 0; c < NumCores; c++) tb_top.core_snoop_knobs(c, 0, $urandom_range(0, 6), 0);
+    for (int t = 0; t < 12; t++) begin
+      pool.push_back(page_line(RegionInt, 40 + t % 3, t * 5));
+      pool.push_back(page_line(RegionPlain, 40 + t % 3, t * 5));
+    end
+    fork
+      tb_top.agent_random(0, 150, pool, 4, core_weights);
+      tb_top.agent_random(1, 150, pool, 4, core_weights);
+      tb_top.agent_random(2, 150, pool, 4, core_weights);
+      tb_top.agent_random(3, 150, pool, 4, core_weights);
+      tb_top.agent_random(PortDma, 60, pool, 8, io_weights);
+      tb_top.agent_random(PortDebug, 60, pool, 8, io_weights);
+    join
+    settle(40000);
+    tb_top.flush_all();
+    settle(40000);
+    tb_check(tb_top.evt_seen[EvtSnpFwd] != 0, "mp_evt_counters: no forward in the traffic");
+
+    tb_info("mp_evt_counters: a read under another key ID fails its data MAC");
+    write_line(0, mac_line);
+    settle(5000);
+    tb_top.agent_set_keyid(1, 6'd59);
+    request(1, ReqReadShared, mac_line, res);
+    expect_poison("mp_evt_counters: read under another key ID", res);
+    tb_ref_pkg::expect_record(ErrDataMac, mac_line, 6'd59, 3'd1);
+    tb_top.agent_set_keyid(1, 6'd58);
+
+    tb_info("mp_evt_counters: a changed counter locks the encrypt-only region down");
+    write_line(2, tree_line);
+    settle(5000);
+    tb_top.mp_md_clean_inv();
+    tb_top.u_mem.flip_minor(tree_line, 3);
+    tb_ref_pkg::poison_required[tree_line] = 1;
+    request(3, ReqReadShared, tree_line, res);
+    expect_poison("mp_evt_counters: read with a changed counter", res);
+    tb_ref_pkg::expect_record_at_least(ErrTreeMac, tree_first_line(tree_line, 0), '0, '0);
+    tb_ref_pkg::mp_locked[RegionEnc] = 1;
+    tb_ref_pkg::region_lines(RegionEnc, lines);
+    foreach (lines[i]) tb_ref_pkg::poison_allowed[lines[i]] = 1;
+    tb_ref_pkg::poison_allowed[tree_line + 1] = 1;
+    request(PortDma, ReqReadOnce, tree_line + 1, res);
+    expect_poison("mp_evt_counters: read of the locked region", res);
+    settle(5000);
+  endtask
+
+  task automatic test_mp_evt_counters();
+    longint unsigned zero[NumEvents];
+    longint unsigned base[NumEvents];
+    logic [31:0] value;
+    logic [31:0] following;
+    line_addr_t a = fresh_line(RegionInt);
+    tb_result_t res;
+    foreach (zero[e]) zero[e] = 0;
+    mp_start(6'd58);
+    tb_info("mp_evt_counters: counters after reset");
+    check_events("mp_evt_counters: after reset", zero);
+    init_region(RegionInt, ModeIntegrity);
+    init_region(RegionEnc, ModeEncrypt);
+    evt_traffic();
+    check_events("mp_evt_counters: after the traffic", zero);
+
+    tb_info("mp_evt_counters: a write clears its own counter only");
+    for (int unsigned e = 0; e < NumEvents; e++) begin
+      int unsigned n = (e + 1) % NumEvents;
+      logic [31:0] previous;
+      read_event(n, previous);
+      tb_top.u_apb.write(RegEvt0 + ApbAddrW'(4 * e), $urandom());
+      read_event(e, value);
+      read_event(n, following);
+      tb_check(value == 0, $sformatf("mp_evt_counters: EVT_%0d reads %0d after its write", e, value
+               ));
+      tb_check(e == NumEvents - 1 || following == previous, $sformatf(
+               "mp_evt_counters: a write of EVT_%0d changed EVT_%0d from %0d to %0d",
+               e,
+               n,
+               previous,
+               following
+               ));
+    end
+
+    tb_info("mp_evt_counters: counting resumes after the clear");
+    event_snapshot(base);
+    store(0, a, res);
+    request(1, ReqReadShared, a, res);
+    expect_result("mp_evt_counters: forwarded read after the clear", res, 1, 0, StateS);
+    evict(0, a);
+    evict(1, a);
+    settle(5000);
+    check_events("mp_evt_counters: after the clear by writes", base);
+
+    tb_info("mp_evt_counters: EVT_CLEAR clears every counter");
+    tb_top.u_apb.write(RegEvtClear, 32'h0);
+    check_events("mp_evt_counters: after EVT_CLEAR written with bit 0 low", base);
+    tb_top.u_apb.write(RegEvtClear, 32'h1);
+    tb_top.u_apb.read(RegEvtClear, value);
+    tb_check(value == 0, $sformatf("mp_evt_counters: EVT_CLEAR reads %h", value));
+    event_snapshot(base);
+    check_events("mp_evt_counters: after EVT_CLEAR", base);
+    finish_mp();
+  endtask
+
   task automatic run(input string name);
     tb_top.wait_ready();
     case (name)
@@ -1487,6 +1937,8 @@ module tb_mp_tests;
       "mp_perf_int_stream": test_mp_perf_int_stream();
       "mp_overflow": test_mp_overflow();
       "mp_reinit_clean": test_mp_reinit_clean();
+      "mp_locked_region": test_mp_locked_region();
+      "mp_evt_counters": test_mp_evt_counters();
       default: tb_error({"no sequence for test ", name});
     endcase
   endtask

@@ -38,7 +38,21 @@ package tb_pkg;
   localparam logic [ApbAddrW-1:0] RegEpoch0 = 12'h200;
   localparam logic [ApbAddrW-1:0] RegRootLo0 = 12'h300;
   localparam logic [ApbAddrW-1:0] RegErrInfo0 = 12'h400;
+  localparam logic [ApbAddrW-1:0] RegEvt0 = 12'h500;
+  localparam logic [ApbAddrW-1:0] RegEvtClear = 12'h5FC;
   localparam int unsigned ErrRecordStride = 16;
+
+  // Event counters and the events the testbench counts at the ports
+  localparam int unsigned NumEvents = 29;
+  localparam int unsigned EvtRetry = 6;
+  localparam int unsigned EvtGrant = 12;
+  localparam int unsigned EvtSnoop = 13;
+  localparam int unsigned EvtSnpFwd = 14;
+  localparam int unsigned EvtDataRead = 15;
+  localparam int unsigned EvtDataWrite = 16;
+  localparam int unsigned EvtMdRead = 17;
+  localparam int unsigned EvtMdWrite = 18;
+  localparam int unsigned EvtPoison = 27;
 
   // STATUS fields
   localparam int unsigned StatusIdle = 1;

@@ -560,6 +560,36 @@ module tb_top;
     end
   end
 
+  // Events counted at the ports and the memory port, as the event counters define them
+  longint unsigned req_seen[NumPorts];
+  longint unsigned evt_seen[NumEvents];
+  bit hdat_poison_first[NumPorts];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (req_seen[p]) req_seen[p] = 0;
+      foreach (evt_seen[e]) evt_seen[e] = 0;
+      foreach (hdat_poison_first[p]) hdat_poison_first[p] = 0;
+    end else if (started) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (req_valid[p]) req_seen[p]++;
+        if (hrsp_valid[p] && hrsp_msg[p].op == HrspRetry) evt_seen[EvtRetry+p]++;
+        if (hrsp_valid[p] && hrsp_msg[p].op == HrspCreditGrant) evt_seen[EvtGrant]++;
+        if (arsp_valid[p] && arsp_msg[p].op == ArspSnpResp && arsp_msg[p].fwd)
+          evt_seen[EvtSnpFwd]++;
+        // Count a poisoned line once, at its second beat, whichever beat carried the poison
+        if (hdat_valid[p] && !hdat_msg[p].beat) hdat_poison_first[p] = hdat_msg[p].poison;
+        if (hdat_valid[p] && hdat_msg[p].beat && (hdat_poison_first[p] || hdat_msg[p].poison))
+          evt_seen[EvtPoison]++;
+      end
+      for (int c = 0; c < NumCores; c++) if (snp_valid[c]) evt_seen[EvtSnoop]++;
+      if (arvalid && arready)
+        evt_seen[(araddr >= tb_ref_pkg::md_base) ? EvtMdRead : EvtDataRead]++;
+      if (awvalid && awready)
+        evt_seen[(awaddr >= tb_ref_pkg::md_base) ? EvtMdWrite : EvtDataWrite]++;
+    end
+  end
+
   function automatic void clear_logs();
     req_log.delete();
     hrsp_log.delete();
