@@ -908,48 +908,78 @@ module tb_mp_tests;
     finish_mp();
   endtask
 
-  // Epoch saturation: the initialization after the 65,535th is refused and recorded. EPOCH_r is
-  // read-only, so the maximum is reached only by initializations (+inits=65535 runs them all).
+  // Epoch saturation: once a region's epoch is 0xFFFF, its next initialization is refused and
+  // recorded, and the region keeps its mode, epoch and contents. The test presets the epoch to
+  // 0xFFFE through the region state's simulation hook and initializes once. With +inits=N it
+  // runs N initializations from epoch 0 instead (65,535 reach the maximum).
   task automatic test_mp_epoch_saturation();
     int unsigned cycles;
     longint unsigned total = 0;
-    int unsigned count = 16;
+    int unsigned count = 0;
     epoch_t epoch;
     logic [31:0] modes;
+    line_addr_t a = fresh_line(RegionInt);
+    line_addr_t b = fresh_line(RegionInt);
+    tb_result_t res;
     mp_start(6'd46);
-    void'($value$plusargs("inits=%d", count));
-    tb_info($sformatf("mp_epoch_saturation: %0d initializations of an idle region", count));
-    for (int i = 0; i < count; i++) begin
-      tb_top.mp_region_init(RegionInt, (i % 2) ? ModeEncrypt : ModeIntegrity, cycles);
-      total += cycles;
-      if (i < 4 || i % 4096 == 0)
-        tb_info($sformatf("mp_epoch_saturation: initialization %0d took %0d cycles", i, cycles));
+    if ($value$plusargs("inits=%d", count)) begin
+      tb_info($sformatf("mp_epoch_saturation: %0d initializations of an idle region", count));
+      for (int i = 0; i < count; i++) begin
+        tb_top.mp_region_init(RegionInt, (i % 2) ? ModeEncrypt : ModeIntegrity, cycles);
+        total += cycles;
+        if (i < 4 || i % 4096 == 0)
+          tb_info($sformatf("mp_epoch_saturation: initialization %0d took %0d cycles", i, cycles));
+      end
+      if (count != 0)
+        tb_info($sformatf("mp_epoch_saturation: %0d cycles per initialization", total / count));
+    end else begin
+      tb_info("mp_epoch_saturation: preset the epoch to 0xFFFE, then initialize once");
+      tb_top.dut.u_mp_state.preset_epoch(RegionInt, EpochMax - 1);
+      tb_ref_pkg::mp_epoch[RegionInt] = EpochMax - 1;
+      tb_top.mp_read_epoch(RegionInt, epoch);
+      tb_check(epoch == EpochMax - 1, $sformatf(
+               "mp_epoch_saturation: EPOCH reads %h after the preset, expected fffe", epoch));
+      tb_top.mp_region_init(RegionInt, ModeIntegrity, cycles);
     end
-    tb_info($sformatf(
-            "mp_epoch_saturation: %0d cycles per initialization, so 65,535 take about %0d cycles",
-            total / count,
-            (total / count) * 65535
-            ));
     if (tb_ref_pkg::mp_epoch[RegionInt] != EpochMax) begin
       tb_error($sformatf(
                "mp_epoch_saturation: epoch %0d, the refusal at 0xFFFF is not reached (needs +inits=%0d)",
                tb_ref_pkg::mp_epoch[RegionInt],
                count + EpochMax - tb_ref_pkg::mp_epoch[RegionInt]
                ));
-    end else begin
-      tb_info("mp_epoch_saturation: one more initialization is refused");
-      tb_top.mp_region_init(RegionInt, ModeIntegrity, cycles);
-      tb_top.mp_read_epoch(RegionInt, epoch);
-      tb_check(epoch == EpochMax, $sformatf(
-               "mp_epoch_saturation: epoch %0d after the refusal", epoch));
-      tb_top.u_apb.read(RegRegionMode0 + 4 * (RegionInt / 16), modes);
-      tb_check(modes[2*(RegionInt%16)+:2] == 2'(tb_ref_pkg::mp_mode[RegionInt]), $sformatf(
-               "mp_epoch_saturation: refused initialization changed the mode to %0d",
-               modes[2*(RegionInt%16)+:2]
-               ));
+      return;
     end
-    tb_top.check_records();
+
+    tb_info("mp_epoch_saturation: write lines of the region at epoch 0xFFFF");
+    write_line(0, a);
+    write_unique(PortDma, b, '1, random_line(), res);
+    expect_result("mp_epoch_saturation: WriteUnique at epoch 0xFFFF", res, 0, 1, StateI);
+    store(1, b, res);
+    settle(5000);
+
+    tb_info("mp_epoch_saturation: one more initialization is refused and recorded");
+    tb_top.mp_region_init(RegionInt, ModeEncrypt, cycles);
+    tb_top.mp_read_epoch(RegionInt, epoch);
+    tb_check(epoch == EpochMax, $sformatf("mp_epoch_saturation: epoch %h after the refusal", epoch));
+    tb_top.u_apb.read(RegRegionMode0 + 4 * (RegionInt / 16), modes);
+    tb_check(modes[2*(RegionInt%16)+:2] == 2'(ModeIntegrity), $sformatf(
+             "mp_epoch_saturation: refused initialization changed the mode to %0d",
+             modes[2*(RegionInt%16)+:2]
+             ));
+    tb_check(tb_ref_pkg::mp_mode[RegionInt] == ModeIntegrity,
+             "mp_epoch_saturation: the model changed the mode of a refused initialization");
     tb_top.mp_check_locks();
+    tb_top.check_records();
+
+    tb_info("mp_epoch_saturation: the region keeps its contents and its dirty line");
+    expect_state("mp_epoch_saturation: dirty line after the refusal", 1, b, StateM);
+    request(2, ReqReadShared, a, res);
+    expect_result("mp_epoch_saturation: read after the refusal", res, 1, 0, StateE);
+    evict(2, a);
+    request(3, ReqReadShared, b, res);
+    expect_result("mp_epoch_saturation: forwarded read after the refusal", res, 1, 0, StateS);
+    check_region_works("mp_epoch_saturation: after the refusal", 0, 3, RegionInt);
+    finish_mp();
   endtask
 
   // Initializing a region drops the dirty data that cores hold for it
