@@ -960,7 +960,8 @@ module tb_mp_tests;
     tb_info("mp_epoch_saturation: one more initialization is refused and recorded");
     tb_top.mp_region_init(RegionInt, ModeEncrypt, cycles);
     tb_top.mp_read_epoch(RegionInt, epoch);
-    tb_check(epoch == EpochMax, $sformatf("mp_epoch_saturation: epoch %h after the refusal", epoch));
+    tb_check(epoch == EpochMax, $sformatf("mp_epoch_saturation: epoch %h after the refusal", epoch
+             ));
     tb_top.u_apb.read(RegRegionMode0 + 4 * (RegionInt / 16), modes);
     tb_check(modes[2*(RegionInt%16)+:2] == 2'(ModeIntegrity), $sformatf(
              "mp_epoch_saturation: refused initialization changed the mode to %0d",
@@ -1555,8 +1556,8 @@ module tb_mp_tests;
       line_addr_t a = watched[i];
       data_before.push_back(tb_top.u_mem.peek(a));
       data_writes.push_back(wr_count(a));
-      enc_before.push_back(tb_ref_pkg::enc_log.exists(tb_ref_pkg::mp_data_addr(a)) ?
-                           tb_ref_pkg::enc_log[tb_ref_pkg::mp_data_addr(a)].size() : 0);
+      enc_before.push_back(tb_ref_pkg::enc_log.exists(tb_ref_pkg::mp_data_addr(a)
+                           ) ? tb_ref_pkg::enc_log[tb_ref_pkg::mp_data_addr(a)].size() : 0);
       md_watched.push_back(tb_top.u_mem.leaf_line_of(a));
       md_watched.push_back(tb_top.u_mem.kid_line_of(a));
       md_watched.push_back(tb_top.u_mem.dmac_line_of(a));
@@ -1626,8 +1627,8 @@ module tb_mp_tests;
         snooped++;
         expect_state("mp_locked_region: victim line", i / 4, dirty[i], StateI);
       end
-      tb_info($sformatf("mp_locked_region: %0d of 16 dirty lines were snooped as victims",
-                        snooped));
+      tb_info($sformatf("mp_locked_region: %0d of 16 dirty lines were snooped as victims", snooped
+              ));
       tb_check(snooped != 0, "mp_locked_region: no dirty line of the region became a victim");
     end
 
@@ -1635,13 +1636,16 @@ module tb_mp_tests;
     reads = rd_count(refused);
     request(2, ReqReadShared, refused, res);
     expect_poison("mp_locked_region: ReadShared", res);
-    tb_check(res.poison && res.got_data, "mp_locked_region: ReadShared did not get poisoned CompData");
+    tb_check(res.poison && res.got_data,
+             "mp_locked_region: ReadShared did not get poisoned CompData");
     request(3, ReqReadUnique, refused, res);
     expect_poison("mp_locked_region: ReadUnique", res);
-    tb_check(res.poison && res.got_data, "mp_locked_region: ReadUnique did not get poisoned CompData");
+    tb_check(res.poison && res.got_data,
+             "mp_locked_region: ReadUnique did not get poisoned CompData");
     request(PortDma, ReqReadOnce, refused, res);
     expect_poison("mp_locked_region: ReadOnce", res);
-    tb_check(res.poison && res.got_data, "mp_locked_region: ReadOnce did not get poisoned CompData");
+    tb_check(res.poison && res.got_data,
+             "mp_locked_region: ReadOnce did not get poisoned CompData");
     tb_check(rd_count(refused) == reads, "mp_locked_region: a refused read read memory");
     expect_state("mp_locked_region: sharer before its CleanUnique", 3, shared_line, StateS);
     expect_state("mp_locked_region: sharer before its Evict", 2, shared_line, StateS);
@@ -1676,16 +1680,19 @@ module tb_mp_tests;
              ));
     foreach (watched[i]) begin
       line_addr_t a = watched[i];
-      int unsigned encs = tb_ref_pkg::enc_log.exists(tb_ref_pkg::mp_data_addr(a)) ?
-          tb_ref_pkg::enc_log[tb_ref_pkg::mp_data_addr(a)].size() : 0;
-      tb_check(tb_top.u_mem.peek(a) == data_before[i] && wr_count(a) == data_writes[i],
-               $sformatf("mp_locked_region: line %h written in DRAM while locked", a));
+      int unsigned encs = tb_ref_pkg::enc_log.exists(
+          tb_ref_pkg::mp_data_addr(a)
+      ) ? tb_ref_pkg::enc_log[tb_ref_pkg::mp_data_addr(
+          a
+      )].size() : 0;
+      tb_check(tb_top.u_mem.peek(a) == data_before[i] && wr_count(a) == data_writes[i], $sformatf(
+               "mp_locked_region: line %h written in DRAM while locked", a));
       tb_check(encs == enc_before[i], $sformatf(
                "mp_locked_region: line %h encrypted while locked", a));
     end
     foreach (md_watched[i]) begin
-      tb_check(tb_top.u_mem.md_peek(md_watched[i]) == md_before[i] &&
-                   tb_top.u_mem.md_writes(md_watched[i]) == md_writes_before[i], $sformatf(
+      tb_check(tb_top.u_mem.md_peek(md_watched[i]) == md_before[i] && tb_top.u_mem.md_writes(
+               md_watched[i]) == md_writes_before[i], $sformatf(
                "mp_locked_region: metadata line %h written while locked", md_watched[i]));
     end
     tb_check(tb_top.u_mem.dram_minor(wb) == 1, $sformatf(
@@ -1784,8 +1791,17 @@ module tb_mp_tests;
       at_least &= base[e] == 0;
       if (expected > 64'hFFFF_FFFF) expected = 64'hFFFF_FFFF;
       read_event(e, value);
-      tb_debug($sformatf("%s: EVT_%0d (%s) %0d, expected %0s%0d", tag, e, event_name(e), value,
-                         at_least ? "at least " : "", expected));
+      tb_debug($sformatf(
+               "%s: EVT_%0d (%s) %0d, expected %0s%0d",
+               tag,
+               e,
+               event_name(
+                   e
+               ),
+               value,
+               at_least ? "at least " : "",
+               expected
+               ));
       if (value == expected || (at_least && value > expected)) matched++;
       tb_check(value == expected || (at_least && value > expected), $sformatf(
                "%s: EVT_%0d (%s) reads %0d, expected %0s%0d",
@@ -1881,7 +1897,7 @@ module tb_mp_tests;
     tb_ref_pkg::mp_locked[RegionEnc] = 1;
     tb_ref_pkg::region_lines(RegionEnc, lines);
     foreach (lines[i]) tb_ref_pkg::poison_allowed[lines[i]] = 1;
-    tb_ref_pkg::poison_allowed[tree_line + 1] = 1;
+    tb_ref_pkg::poison_allowed[tree_line+1] = 1;
     request(PortDma, ReqReadOnce, tree_line + 1, res);
     expect_poison("mp_evt_counters: read of the locked region", res);
     settle(5000);

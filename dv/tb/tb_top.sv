@@ -583,10 +583,14 @@ module tb_top;
           evt_seen[EvtPoison]++;
       end
       for (int c = 0; c < NumCores; c++) if (snp_valid[c]) evt_seen[EvtSnoop]++;
-      if (arvalid && arready)
-        evt_seen[(araddr >= tb_ref_pkg::md_base) ? EvtMdRead : EvtDataRead]++;
-      if (awvalid && awready)
-        evt_seen[(awaddr >= tb_ref_pkg::md_base) ? EvtMdWrite : EvtDataWrite]++;
+      if (arvalid && arready) begin
+        if (araddr >= tb_ref_pkg::md_base) evt_seen[EvtMdRead]++;
+        else evt_seen[EvtDataRead]++;
+      end
+      if (awvalid && awready) begin
+        if (awaddr >= tb_ref_pkg::md_base) evt_seen[EvtMdWrite]++;
+        else evt_seen[EvtDataWrite]++;
+      end
     end
   end
 
