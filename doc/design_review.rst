@@ -69,9 +69,8 @@ Plan review
      - high
      - The epoch saturates and further initialization is refused and
        recorded
-     - ``region_init_refuse_seed4``; top-level ``mp_epoch_saturation`` is a
-       known failure, because reaching the maximum epoch takes 65,535
-       initializations
+     - ``region_init_refuse_seed4``; top-level ``mp_epoch_saturation``
+       (epoch preset to 0xFFFE through a simulation-only task)
    * - 7
      - A data write that fails twice is only recorded, so later reads return
        stale data without poison
@@ -195,8 +194,8 @@ Second reading
        and dirty data from snoops and victims, is discarded. No counter is
        taken
      - ``mpdata_init_discard_seed8`` (the data path discards writes of an
-       initializing or locked region without a counter); no top-level test
-       of a locked region's WriteBack yet
+       initializing or locked region without a counter); top-level
+       ``mp_locked_region``
    * - 21
      - During recovery a WriteBack joins the wait list behind a suspended
        waiter of its line, so FlushDone never comes

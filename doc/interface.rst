@@ -1717,5 +1717,5 @@ These parts of the design are not built in this release:
        back-invalidation times out is recorded and its data dropped
    * - some event counters
      - metadata hits, misses, write-backs and walks, page re-encryptions
-       and recovery sequences read 0, and requests refused for locks or
-       initialization are not counted
+       and recovery sequences read 0. A request refused for a lock or an
+       initialization counts as accepted and has no event of its own

@@ -32,9 +32,10 @@ Features not built
      - Not built. A victim whose back-invalidation times out is recorded and
        its data dropped, and a later reader can get stale memory without
        poison. A poisoned entry chosen as a victim loses its poison flag
-   * - Event counters
-     - Not built. The interface specification lists them as not in this
-       release
+   * - Event counters of the metadata subsystem, page re-encryption and
+       recovery
+     - The counters of metadata hits, misses, write-backs and walks,
+       re-encryptions and recoveries read 0
    * - Rules forced by the protocol models that the RTL does not follow yet
      - WriteBack and Evict are still answered Retry when no tracker is free
        (R15), a snoop timeout does not tell a lost SnpResp from lost data
@@ -89,6 +90,12 @@ and counts it apart.
        often
    * - ``mp_perf_int_stream``
      - 0.247 lines per cycle against 0.30 (see Missed targets)
+   * - Mutant 34 (``nhn_md_pkg.sv``, parent line of a tree node), waived
+     - Not equivalent. It moves the parent of the first node of tree levels 2
+       to 6 out of the layout, which only a walk from page 0 of region 0
+       reaches, and no metadata test touches that page yet
+
+Missed targets)
    * - Mutant 34 (``nhn_md_pkg.sv``, parent line of a tree node), waived
      - Not equivalent. It moves the parent of the first node of tree levels 2
        to 6 out of the layout, which only a walk from page 0 of region 0
