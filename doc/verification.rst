@@ -220,48 +220,49 @@ the top-level testbench with ``make test``.
        match the promised counts. Grants are assumed to answer Retries,
        which the order proof checks.
      - induction, k = 2
-     - 97 s
+     - 86 s
    * - ``nhn_trk_supply order``
      - Grants follow a reference FIFO of the Retries and no Retry is
        dropped. A retried request sees at most 80 grants to other ports, and
        a grant goes out in the cycle after a tracker is free for the queue.
        The pool properties also hold.
      - bounded, depth 9
-     - 82 s
+     - 62 s
    * - ``nhn_trk_supply reach``
      - A grant after three or more grants to other ports
      - cover, depth 10
-     - 4 s
+     - 5 s
    * - ``nhn_txn lines``
      - At most one active tracker per line. A hand-over goes only to a
        waiter of the same line. Only active trackers retire.
      - bounded, depth 6
-     - 142 s
+     - 175 s
    * - ``nhn_txn reach``
      - A wait-list append and a victim, each in the cycle of a hand-over
      - cover, depth 8
-     - 109 s
+     - 107 s
    * - ``nhn_err_unit unique``
      - No two valid records share class and line
      - induction, k = 2
-     - 27 s
+     - 32 s
    * - ``nhn_err_unit account``
      - Every report is counted in a record or in ERR_OVERFLOW, or is still
        in the unit, and none is left in the unit seven quiet cycles later.
        One source sends reports.
      - bounded, depth 14
-     - 117 s
+     - 147 s
    * - ``nhn_err_unit reach``
      - ERR_OVERFLOW rising after a record merged a second report
      - cover, depth 24
-     - 6 s
+     - 5 s
 
 The times are from one ``make formal`` on an 8-core machine shared with
-other jobs (load average about 11), which took 586 s in all. That is too
-long for the CI time budget, so ``make formal`` runs outside CI, like
-``make model``. In one run Yices did not finish the last step of ``nhn_txn
-lines`` within the 15-minute limit, so that proof uses Bitwuzla, which takes
-about two minutes.
+other jobs (load average between 50 and 60), which took 619 s in all. An
+earlier run at a load average of about 11 took 586 s. That is too long for
+the CI time budget, so ``make formal`` runs outside CI, like ``make model``.
+In one run Yices did not finish the last step of ``nhn_txn lines`` within
+the 15-minute limit, so that proof uses Bitwuzla, which takes two to three
+minutes.
 
 The supply's cover of its reserve edge (a new request taking a tracker while
 nine are free) is left out of ``nhn_trk_supply reach``. It needs 55 takes
