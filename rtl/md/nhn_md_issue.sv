@@ -40,6 +40,7 @@ module nhn_md_issue
     // Pipeline
     input  logic    [              PipeDepth-1:0] busy_valid_i,
     input  md_set_t [              PipeDepth-1:0] busy_set_i,
+    input  logic    [              PipeDepth-1:0] busy_read_i,
     output logic                                  issue_valid_o,
     output md_op_t                                issue_op_o,
     input  logic                                  issue_ready_i
@@ -77,6 +78,18 @@ module nhn_md_issue
     return busy;
   endfunction
 
+  // An access may follow reads that hit on its set, because they change
+  // neither the tag row nor the line
+  function automatic logic set_blocked(md_set_t set, logic [PipeDepth-1:0] valid,
+                                       md_set_t [PipeDepth-1:0] sets, logic [PipeDepth-1:0] read);
+    logic blocked;
+    blocked = 1'b0;
+    for (int s = 0; s < PipeDepth; s++) begin
+      if (valid[s] && sets[s] == set && !read[s]) blocked = 1'b1;
+    end
+    return blocked;
+  endfunction
+
   // Every operation in flight may still take an MSHR, a park entry and a
   // report slot, so count them all as taken
   always_comb begin
@@ -95,8 +108,9 @@ module nhn_md_issue
   endfunction
 
   for (genvar c = 0; c < NumMdClients; c++) begin : g_client_ok
-    assign client_ok[c] = client_valid_i[c] && !client_wait_i[c] && !seq_hold_clients_i && !set_busy(
-        md_line_set(client_op_i[c].line), busy_valid_i, busy_set_i
+    assign client_ok[c] = client_valid_i[c] && !client_wait_i[c] && !seq_hold_clients_i &&
+        !set_blocked(
+        md_line_set(client_op_i[c].line), busy_valid_i, busy_set_i, busy_read_i
     ) && mshr_spare > int'(ClientMshrReserve) && park_spare > int'(ClientParkReserve);
   end
 
@@ -119,11 +133,11 @@ module nhn_md_issue
     eligible = '0;
     eligible[SrcUrgent] = seq_valid_i && seq_urgent_i;
     eligible[SrcReplay] = replay_valid_i &&
-        !set_busy(md_line_set(replay_op_i.line), busy_valid_i, busy_set_i);
+        !set_blocked(md_line_set(replay_op_i.line), busy_valid_i, busy_set_i, busy_read_i);
     eligible[SrcInstall] = install_valid_i &&
         !set_busy(md_line_set(install_op_i.line), busy_valid_i, busy_set_i);
     eligible[SrcWalk] = walk_valid_i &&
-        !set_busy(md_line_set(walk_op_i.line), busy_valid_i, busy_set_i) &&
+        !set_blocked(md_line_set(walk_op_i.line), busy_valid_i, busy_set_i, busy_read_i) &&
         mshr_spare > int'(walk_reserve(walk_op_i.line)) && park_spare > 0;
     eligible[SrcClient] = client_any;
     eligible[SrcSeq] = seq_valid_i && !seq_urgent_i &&
@@ -159,8 +173,11 @@ module nhn_md_issue
   assign client_ready_o  = take ? client_pick : '0;
 
   `NHN_ASSERT_ONEHOT0(one_source, chosen, clk_i, rst_ni)
-  `NHN_ASSERT(issued_set_idle, issue_valid_o && !chosen[SrcUrgent] |-> !set_busy(
-                               md_line_set(issue_op_o.line), busy_valid_i, busy_set_i), clk_i,
-              rst_ni)
+  `NHN_ASSERT(issued_set_idle,
+              issue_valid_o && !chosen[SrcUrgent] |-> !set_blocked(
+              md_line_set(issue_op_o.line), busy_valid_i, busy_set_i, busy_read_i), clk_i, rst_ni)
+  `NHN_ASSERT(only_accesses_follow_reads,
+              issue_valid_o && (chosen[SrcInstall] || chosen[SrcSeq]) |-> !set_busy(
+              md_line_set(issue_op_o.line), busy_valid_i, busy_set_i), clk_i, rst_ni)
 
 endmodule

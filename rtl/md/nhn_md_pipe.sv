@@ -16,6 +16,7 @@ module nhn_md_pipe
     output logic                            issue_ready_o,
     output logic         [   PipeDepth-1:0] busy_valid_o,
     output md_set_t      [   PipeDepth-1:0] busy_set_o,
+    output logic         [   PipeDepth-1:0] busy_read_o,
     // MSHR table
     input  mshr_mask_t                      mshr_valid_i,
     input  md_line_t     [  NumMdMshrs-1:0] mshr_line_i,
@@ -91,6 +92,7 @@ module nhn_md_pipe
   md_line_t                          p3_evict_line_q;
   logic                              p3_tag_ce_q;
   logic                              p3_tag_ue_q;
+  logic                              p3_hit_read_q;
   md_line_t                          p3_tag_err_line_q;
   logic                              p4_valid_q;
   md_op_t                            p4_op_q;
@@ -101,6 +103,7 @@ module nhn_md_pipe
   md_tag_row_t                       p4_row_q;
   logic                              p4_wr_tag_q;
   logic                              p4_wr_data_q;
+  logic                              p4_hit_read_q;
   line_data_t                        p4_line_q;
   logic                              p4_modified_q;
   logic                              p4_overflow_q;
@@ -194,11 +197,15 @@ module nhn_md_pipe
     endcase
   endfunction
 
-  // Pipeline occupancy for the issue interlock
+  // Pipeline occupancy for the issue interlock. A read that hits in the
+  // cache or a ready MSHR and writes no tag lets accesses to its set follow.
+  logic p2_hit_read;
+
   assign busy_valid_o = {p4_valid_q, p3_valid_q, p2_valid_q, p1_valid_q};
   assign busy_set_o = {
     p4_set_q, md_line_set(p3_op_q.line), md_line_set(p2_op_q.line), md_line_set(p1_op_q.line)
   };
+  assign busy_read_o = {p4_hit_read_q, p3_hit_read_q, p2_hit_read, 1'b0};
 
   assign p1_move = p1_valid_q && !(p2_valid_q && p2_stall);
   assign issue_ready_o = (!p1_valid_q || p1_move) && !p4_wr_tag_q;
@@ -490,6 +497,9 @@ module nhn_md_pipe
     endcase
   end
 
+  assign p2_hit_read = p2_op_q.pop == PopAccess && p2_op_q.acc == AccRead && !p2_wr_tag &&
+      (p2_act == ActCache || p2_act == ActMshr);
+
   assign p2_read_way = p2_way;
   assign p2_stall = p2_read && p4_valid_q && p4_wr_data_q;
 
@@ -498,8 +508,10 @@ module nhn_md_pipe
       p3_valid_q <= 1'b0;
       p3_op_q    <= '0;
       p3_act_q   <= ActNone;
+      p3_hit_read_q <= 1'b0;
     end else begin
-      p3_valid_q <= p2_valid_q && !p2_stall;
+      p3_valid_q    <= p2_valid_q && !p2_stall;
+      p3_hit_read_q <= p2_valid_q && !p2_stall && p2_hit_read;
       if (p2_valid_q && !p2_stall) begin
         p3_op_q  <= p2_op_q;
         p3_act_q <= p2_act;
@@ -576,6 +588,33 @@ module nhn_md_pipe
   region_mask_t p3_lock;
   line_data_t   p3_out_line;
   md_line_t     p3_report_line;
+  md_mshr_t     p3_mshr;
+  md_mshr_t     p4_free_mshr;
+  logic         p3_line_held;
+  md_mshr_t     p3_held_mshr;
+
+  // A line found uncorrectable by an earlier read may already have its fetch
+  // under way, because accesses follow reads that hit. Park on that fetch
+  // instead of allocating a second MSHR for the line.
+  always_comb begin
+    p3_line_held = 1'b0;
+    p3_held_mshr = '0;
+    for (int m = 0; m < NumMdMshrs; m++) begin
+      if (mshr_valid_i[m] && mshr_line_i[m] == p3_op_q.line) begin
+        p3_line_held = 1'b1;
+        p3_held_mshr = md_mshr_t'(m);
+      end
+    end
+    if (p4_valid_q && p4_op_q.line == p3_op_q.line && p4_op_q.pop == PopAccess) begin
+      if (p4_act_q == ActFetch) begin
+        p3_line_held = 1'b1;
+        p3_held_mshr = p4_free_mshr;
+      end else if (p4_act_q == ActPark) begin
+        p3_line_held = 1'b1;
+        p3_held_mshr = p4_mshr_q;
+      end
+    end
+  end
 
   assign p3_data_ce = p3_read_q && (p3_word_ce != '0);
   assign p3_data_ue = p3_read_q && (p3_word_ue != '0);
@@ -597,6 +636,7 @@ module nhn_md_pipe
     p3_err_cls     = ErrNone;
     p3_lock        = '0;
     p3_report_line = p3_op_q.line;
+    p3_mshr        = p3_mshr_q;
 
     if (p3_act_q == ActCache && p3_op_q.pop == PopAccess) begin
       if (p3_data_ue) begin
@@ -605,6 +645,9 @@ module nhn_md_pipe
         if (p3_dirty_q) begin
           p3_act  = ActFail;
           p3_lock = md_line_regions(p3_op_q.line);
+        end else if (p3_line_held) begin
+          p3_act  = ActPark;
+          p3_mshr = p3_held_mshr;
         end else begin
           p3_act = ActFetch;
         end
@@ -657,17 +700,19 @@ module nhn_md_pipe
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p4_valid_q   <= 1'b0;
-      p4_op_q      <= '0;
-      p4_act_q     <= ActNone;
-      p4_set_q     <= '0;
-      p4_wr_tag_q  <= 1'b0;
-      p4_wr_data_q <= 1'b0;
-      p4_evict_q   <= 1'b0;
-      p4_err_q     <= 1'b0;
-      p4_lock_q    <= '0;
+      p4_valid_q    <= 1'b0;
+      p4_op_q       <= '0;
+      p4_act_q      <= ActNone;
+      p4_set_q      <= '0;
+      p4_wr_tag_q   <= 1'b0;
+      p4_wr_data_q  <= 1'b0;
+      p4_evict_q    <= 1'b0;
+      p4_err_q      <= 1'b0;
+      p4_lock_q     <= '0;
+      p4_hit_read_q <= 1'b0;
     end else begin
       p4_valid_q <= p3_valid_q;
+      p4_hit_read_q <= p3_valid_q && p3_hit_read_q && !p3_wr_tag;
       if (p3_valid_q) begin
         p4_op_q      <= p3_op_q;
         p4_act_q     <= p3_act;
@@ -689,7 +734,7 @@ module nhn_md_pipe
 
   always_ff @(posedge clk_i) begin
     if (p3_valid_q) begin
-      p4_mshr_q       <= p3_mshr_q;
+      p4_mshr_q       <= p3_mshr;
       p4_way_q        <= p3_way_q;
       p4_row_q        <= p3_row;
       p4_line_q       <= p3_out_line;
@@ -704,9 +749,8 @@ module nhn_md_pipe
   end
 
   // Stage 4: write, answer, park and hand lines to the MSHRs
-  md_mshr_t p4_free_mshr;
-  logic     p4_respond;
-  logic     p4_fail;
+  logic p4_respond;
+  logic p4_fail;
 
   always_comb begin
     p4_free_mshr = '0;
