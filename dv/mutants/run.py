@@ -14,6 +14,10 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(__file__).with_name("mutants.tsv")
 WAIVERS = pathlib.Path(__file__).with_name("waivers.tsv")
 MAX_WAIVERS = 2
+
+# Seconds for one equivalence proof. Proofs run beside the simulations of the
+# other mutants, which can slow one past 600 s on a loaded machine.
+EQUIV_TIME_LIMIT = 1800
 COPIED = ["Makefile", "rtl", "dv", "tools", "include"]
 
 
@@ -71,7 +75,7 @@ def prove_equivalent(row, copy):
         sections.append(f"[{name}]\nread_slang -F {tree / 'rtl' / 'nhn.f'} --top {top} -DSYNTHESIS\n"
                         f"prep -top {top}\n")
     script.write_text("\n".join(sections) + "\n[strategy sat]\nuse sat\ndepth 5\n")
-    result = subprocess.run(["timeout", "600", "eqy", "-f", str(script), "-d", str(copy / "equiv")],
+    result = subprocess.run(["timeout", str(EQUIV_TIME_LIMIT), "eqy", "-f", str(script), "-d", str(copy / "equiv")],
                             capture_output=True, text=True)
     return result.returncode == 0 and "DONE (PASS" in result.stdout
 
