@@ -122,7 +122,7 @@ these additions:
   cases, so that the victim still waits when recovery starts, and 256 in
   M21).
 
-Twelve tests pass. The fourteen below fail and stand in ``dv/cex/tests.list``
+Sixteen tests pass. The ten below fail and stand in ``dv/cex/tests.list``
 as known failures. Each fails at the first check that needs the missing
 feature or rule, and the rest of its sequence still runs to the end.
 
@@ -146,24 +146,6 @@ feature or rule, and the rest of its sequence still runs to the end.
      - As M3. The WriteBack that waits behind the timed-out victim gets Comp
        with I, so its dirty data is lost before the late snoop arrives and
        the next read of A returns stale data.
-   * - ``cex_fwd_resp_lost``
-     - M6
-     - Rule R3 is not followed. The owner's SnpData arrived and only its
-       SnpResp was lost, yet the timeout repairs and poisons the entry, so a
-       later ReadOnce of A gets poison.
-   * - ``cex_readonce_data_lost``
-     - M9
-     - Rule R4 is not followed. The repair removes C1, which answered the
-       SnpOnce with SnpResp, while C1 still holds A in M. A later WriteUnique
-       sends no SnpCleanInvalid and merges its bytes over stale memory.
-   * - ``cex_cleanunique_after_drop``
-     - M17
-     - Rule R8 is not followed. The CleanUnique to the poisoned line gets
-       Comp with E instead of poisoned CompData.
-   * - ``cex_poison_removal_order``
-     - M18
-     - As M17. The removal of the poisoned requester cannot be seen while
-       the CleanUnique is granted E.
    * - ``cex_recovery_victim_timeout``
      - M7
      - The recovery sequence is not built. No SnpFlushAll is sent and the
