@@ -1,8 +1,10 @@
 nhn_md_pkg.sv
 nhn_md_issue.sv
 nhn_md_pipe.sv
+nhn_md_decide.sv
 nhn_md_park.sv
 nhn_md_pin.sv
+nhn_md_mshr_req.sv
 nhn_md_mshr.sv
 nhn_md_seq.sv
 nhn_md.sv

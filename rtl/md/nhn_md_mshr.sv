@@ -99,15 +99,15 @@ module nhn_md_mshr
   mshr_mask_t                    dirty_q;
   mshr_mask_t                    client_q;
   region_mask_t                  regions_q    [NumMdMshrs];
-  region_t                       region_q     [NumMdMshrs];
+  region_t      [NumMdMshrs-1:0] region_q;
   mshr_mask_t                    rd_pend_q;
   mshr_mask_t                    rd_busy_q;
   mshr_mask_t                    rd_err_q;
   mshr_mask_t                    wr_busy_q;
   mshr_mask_t                    ctr_valid_q;
-  walk_value_t                   ctr_q        [NumMdMshrs];
+  walk_value_t  [NumMdMshrs-1:0] ctr_q;
   mshr_mask_t                    mac_valid_q;
-  mac_t                          mac_q        [NumMdMshrs];
+  mac_t         [NumMdMshrs-1:0] mac_q;
   mshr_mask_t                    op_busy_q;
   mshr_mask_t                    cry_busy_q;
   mshr_mask_t                    rep_pend_q;
@@ -334,155 +334,53 @@ module nhn_md_mshr
   assign root_incr_valid_o = root_any;
   assign root_incr_idx_o   = root_idx_t'(md_node_index(line_q[root_entry]));
 
-  // Memory reads
-  /* verilator lint_off UNUSEDSIGNAL */
-  mshr_mask_t rd_gnt;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Memory and crypto requests
   md_mshr_t   rd_idx;
-  logic       rd_any;
   logic       rd_load;
-
-  nhn_rr_arb #(
-      .N(NumMdMshrs)
-  ) u_rd_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (want_rd),
-      .advance_i(rd_load),
-      .gnt_o    (rd_gnt),
-      .gnt_idx_o(rd_idx),
-      .valid_o  (rd_any)
-  );
-
-  assign rd_load = rd_any && (!rd_req_valid_o || rd_req_ready_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_req_valid_o <= 1'b0;
-      rd_req_o       <= '0;
-    end else if (rd_load) begin
-      rd_req_valid_o <= 1'b1;
-      rd_req_o <= '{
-          slot: trk_idx_t'(rd_idx),
-          addr: md_axi_addr(md_base_i, line_q[rd_idx]),
-          keyid: tree_keyid_i,
-          port: '0
-      };
-    end else if (rd_req_ready_i) begin
-      rd_req_valid_o <= 1'b0;
-    end
-  end
-
-  // Memory writes
-  /* verilator lint_off UNUSEDSIGNAL */
-  mshr_mask_t wr_gnt;
-  /* verilator lint_on UNUSEDSIGNAL */
   md_mshr_t   wr_idx;
-  logic       wr_any;
   logic       wr_load;
-
-  nhn_rr_arb #(
-      .N(NumMdMshrs)
-  ) u_wr_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (want_wr),
-      .advance_i(wr_load),
-      .gnt_o    (wr_gnt),
-      .gnt_idx_o(wr_idx),
-      .valid_o  (wr_any)
-  );
-
-  assign wr_load = wr_any && (!wr_req_valid_o || wr_req_ready_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_req_valid_o <= 1'b0;
-      wr_req_o       <= '0;
-    end else if (wr_load) begin
-      wr_req_valid_o <= 1'b1;
-      wr_req_o <= '{
-          slot: trk_idx_t'(wr_idx),
-          addr: md_axi_addr(md_base_i, line_q[wr_idx]),
-          keyid: tree_keyid_i,
-          port: '0
-      };
-    end else if (wr_req_ready_i) begin
-      wr_req_valid_o <= 1'b0;
-    end
-  end
-
-  // The memory port reads write-back beats with a fixed one-cycle latency
-  always_ff @(posedge clk_i) begin
-    if (buf_rd_valid_i) begin
-      buf_rd_data_o <= data_q[md_mshr_t'(buf_rd_i.slot)][buf_rd_i.beat*BeatW+:BeatW];
-    end
-  end
-
-  // Crypto requests: verify a fetched line or MAC a write-back
-  /* verilator lint_off UNUSEDSIGNAL */
-  mshr_mask_t      cry_gnt;
-  /* verilator lint_on UNUSEDSIGNAL */
-  md_mshr_t        cry_idx;
-  logic            cry_any;
-  logic            cry_load;
-  cry_client_req_t cry_next;
-
-  nhn_rr_arb #(
-      .N(NumMdMshrs)
-  ) u_cry_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (want_cry),
-      .advance_i(cry_load),
-      .gnt_o    (cry_gnt),
-      .gnt_idx_o(cry_idx),
-      .valid_o  (cry_any)
-  );
-
-  assign cry_load = cry_any && (!cry_valid_o || cry_ready_i);
+  md_mshr_t   cry_idx;
+  logic       cry_load;
+  mshr_mask_t verify;
 
   always_comb begin
-    md_line_t   line;
-    line_data_t data;
-    md_kind_e   kind;
-    cry_ctr_t   counter;
-    line = line_q[cry_idx];
-    data = data_q[cry_idx];
-    kind = md_line_kind(line);
-    if (kind == MdKindKeyId) begin
-      counter = kid_ctr(epoch_i[region_q[cry_idx]], ctr_q[cry_idx]);
-    end else if (md_is_top(line)) begin
-      counter = node_ctr_root(node_ctr_t'(ctr_q[cry_idx]));
-    end else begin
-      counter = node_ctr_region(epoch_i[region_q[cry_idx]], node_ctr_t'(ctr_q[cry_idx]));
-    end
-    if (kind != MdKindLeaf) data[LineW-1-:MacW] = '0;
-    cry_next = '{
-        req: '{
-            op: CryMac,
-            keyid: tree_keyid_i,
-            addr: md_axi_addr(md_base_i, line),
-            counter: counter,
-            data: data
-        },
-        tag: cry_tag_t'(cry_idx),
-        check: state_q[cry_idx] == MsVerify,
-        expect_mac: (kind == MdKindLeaf) ? mac_q[cry_idx] : line_mac(data_q[cry_idx])
-    };
+    for (int m = 0; m < NumMdMshrs; m++) verify[m] = state_q[m] == MsVerify;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cry_valid_o <= 1'b0;
-      cry_o       <= '0;
-    end else if (cry_load) begin
-      cry_valid_o <= 1'b1;
-      cry_o       <= cry_next;
-    end else if (cry_ready_i) begin
-      cry_valid_o <= 1'b0;
-    end
-  end
+  nhn_md_mshr_req u_req (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .md_base_i     (md_base_i),
+      .tree_keyid_i  (tree_keyid_i),
+      .epoch_i       (epoch_i),
+      .want_rd_i     (want_rd),
+      .want_wr_i     (want_wr),
+      .want_cry_i    (want_cry),
+      .verify_i      (verify),
+      .line_i        (line_q),
+      .data_i        (data_q),
+      .ctr_i         (ctr_q),
+      .mac_i         (mac_q),
+      .region_i      (region_q),
+      .rd_load_o     (rd_load),
+      .rd_idx_o      (rd_idx),
+      .wr_load_o     (wr_load),
+      .wr_idx_o      (wr_idx),
+      .cry_load_o    (cry_load),
+      .cry_idx_o     (cry_idx),
+      .rd_req_valid_o(rd_req_valid_o),
+      .rd_req_o      (rd_req_o),
+      .rd_req_ready_i(rd_req_ready_i),
+      .wr_req_valid_o(wr_req_valid_o),
+      .wr_req_o      (wr_req_o),
+      .wr_req_ready_i(wr_req_ready_i),
+      .buf_rd_valid_i(buf_rd_valid_i),
+      .buf_rd_i      (buf_rd_i),
+      .buf_rd_data_o (buf_rd_data_o),
+      .cry_valid_o   (cry_valid_o),
+      .cry_o         (cry_o),
+      .cry_ready_i   (cry_ready_i)
+  );
 
   // Error reports, one entry at a time
   /* verilator lint_off UNUSEDSIGNAL */
@@ -792,8 +690,5 @@ module nhn_md_mshr
   `NHN_ASSERT(crypto_expected, cry_rsp_valid_i |-> cry_busy_q[cry_rsp_i.tag[MdMshrW-1:0]], clk_i,
               rst_ni)
   `NHN_ASSERT(walk_rsp_expected, walk_rsp_valid_i |-> op_busy_q[walk_rsp_i.idx], clk_i, rst_ni)
-  `NHN_ASSERT_HANDSHAKE(rd_req_stable, rd_req_valid_o, rd_req_ready_i, rd_req_o, clk_i, rst_ni)
-  `NHN_ASSERT_HANDSHAKE(wr_req_stable, wr_req_valid_o, wr_req_ready_i, wr_req_o, clk_i, rst_ni)
-  `NHN_ASSERT_HANDSHAKE(cry_stable, cry_valid_o, cry_ready_i, cry_o, clk_i, rst_ni)
 
 endmodule

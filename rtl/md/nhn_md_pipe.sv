@@ -51,16 +51,6 @@ module nhn_md_pipe
     output region_mask_t                    region_lock_o
 );
 
-  typedef enum logic [2:0] {
-    ActNone,
-    ActCache,
-    ActMshr,
-    ActPark,
-    ActFetch,
-    ActZeroNew,
-    ActFail
-  } act_e;
-
   typedef logic [MdWordsPerLine-1:0][MdWordCodeW-1:0] data_code_t;
   typedef logic [MdWays-1:0][MdTagCodeW-1:0] tag_code_t;
 
@@ -82,7 +72,7 @@ module nhn_md_pipe
   logic                              p3_valid_q;
   md_op_t                            p3_op_q;
   md_mshr_t                          p3_mshr_q;
-  act_e                              p3_act_q;
+  md_act_e                           p3_act_q;
   md_way_t                           p3_way_q;
   logic                              p3_read_q;
   logic                              p3_dirty_q;
@@ -97,7 +87,7 @@ module nhn_md_pipe
   logic                              p4_valid_q;
   md_op_t                            p4_op_q;
   md_mshr_t                          p4_mshr_q;
-  act_e                              p4_act_q;
+  md_act_e                           p4_act_q;
   md_set_t                           p4_set_q;
   md_way_t                           p4_way_q;
   md_tag_row_t                       p4_row_q;
@@ -145,61 +135,9 @@ module nhn_md_pipe
   logic         [MdWordsPerLine-1:0] p3_word_ce;
   logic         [MdWordsPerLine-1:0] p3_word_ue;
 
-  function automatic md_line_t way_line(md_ctag_t tag, md_set_t set);
-    return {tag, set};
-  endfunction
-
-  // Apply an access to a trusted line
-  function automatic line_data_t apply_line(md_acc_e acc, page_line_t idx, md_word_t value,
-                                            line_data_t line, output logic modified,
-                                            output logic overflow);
-    line_data_t result;
-    result   = line;
-    modified = 1'b0;
-    overflow = 1'b0;
-    case (acc)
-      AccIncrMinor: begin
-        if (leaf_minor(line, idx) == MinorMax) begin
-          overflow = 1'b1;
-        end else begin
-          result[MajorW+MinorW*idx+:MinorW] = leaf_minor(line, idx) + minor_t'(1);
-          modified = 1'b1;
-        end
-      end
-      AccSetKeyId: begin
-        result[KeyIdW*idx+:KeyIdW] = value[KeyIdW-1:0];
-        modified = 1'b1;
-      end
-      AccSetWord: begin
-        result[MacW*idx[MdWordW-1:0]+:MacW] = value;
-        modified = 1'b1;
-      end
-      AccZero: begin
-        result   = '0;
-        modified = 1'b1;
-      end
-      AccIncrCtr: begin
-        result[NodeCtrW*idx[TreeSlotW-1:0]+:NodeCtrW] = node_ctr(line, tree_slot_t'(idx)) +
-            node_ctr_t'(1);
-        modified = 1'b1;
-      end
-      default: ;
-    endcase
-    return result;
-  endfunction
-
-  function automatic walk_value_t walk_field(md_field_e field, md_word_idx_t idx, line_data_t line);
-    case (field)
-      FieldCtr: return walk_value_t'(node_ctr(line, tree_slot_t'(idx)));
-      FieldMac: return walk_value_t'(mac_word(line, md_word_idx_t'(idx)));
-      FieldVersion: return leaf_version(line);
-      default: return '0;
-    endcase
-  endfunction
-
   // Pipeline occupancy for the issue interlock. A read that hits in the
   // cache or a ready MSHR and writes no tag lets accesses to its set follow.
-  logic p2_hit_read;
+  logic                              p2_hit_read;
 
   assign busy_valid_o = {p4_valid_q, p3_valid_q, p2_valid_q, p1_valid_q};
   assign busy_set_o = {
@@ -311,191 +249,48 @@ module nhn_md_pipe
   end
 
   // Stage 2: compare tags, choose the action and the data read
-  md_set_t      p2_set;
-  md_way_mask_t p2_usable;
-  md_way_mask_t p2_hit_mask;
-  logic         p2_hit;
-  md_way_t      p2_hit_way;
-  act_e         p2_act;
-  md_way_t      p2_way;
-  logic         p2_dirty;
-  md_tag_row_t  p2_new_row;
-  logic         p2_wr_tag;
-  logic         p2_evict;
-  md_line_t     p2_evict_line;
-  logic         p2_locked;
-  logic         p2_zero;
-  logic         p2_tag_ce;
-  md_line_t     p2_tag_err_line;
-  md_way_mask_t p2_pinned;
-  logic         p2_self_pinned;
+  md_set_t     p2_set;
+  md_act_e     p2_act;
+  md_way_t     p2_way;
+  logic        p2_dirty;
+  md_tag_row_t p2_new_row;
+  logic        p2_wr_tag;
+  logic        p2_evict;
+  md_line_t    p2_evict_line;
+  logic        p2_tag_ce;
+  md_line_t    p2_tag_err_line;
 
   assign p2_set = md_line_set(p2_op_q.line);
 
-  always_comb begin
-    p2_usable   = '0;
-    p2_hit_mask = '0;
-    for (int w = 0; w < MdWays; w++) begin
-      p2_usable[w]   = p2_row_q[w].valid && !p2_ue_q[w];
-      p2_hit_mask[w] = p2_usable[w] && p2_row_q[w].tag == md_line_ctag(p2_op_q.line);
-    end
-    p2_hit     = p2_hit_mask != '0;
-    p2_hit_way = '0;
-    for (int w = MdWays - 1; w >= 0; w--) begin
-      if (p2_hit_mask[w]) p2_hit_way = md_way_t'(w);
-    end
-  end
-
-  // Ways and the installed line held by a pin
-  always_comb begin
-    p2_pinned      = '0;
-    p2_self_pinned = 1'b0;
-    for (int p = 0; p < NumPins; p++) begin
-      for (int w = 0; w < MdWays; w++) begin
-        if (pin_valid_i[p] && p2_usable[w] && pin_line_i[p] == way_line(
-                p2_row_q[w].tag, p2_set
-            )) begin
-          p2_pinned[w] = 1'b1;
-        end
-      end
-      if (pin_valid_i[p] && pin_line_i[p] == p2_op_q.line) p2_self_pinned = 1'b1;
-    end
-  end
-
-  // Address of the first corrected tag, for its report
-  always_comb begin
-    p2_tag_ce       = p2_ce_q != '0;
-    p2_tag_err_line = '0;
-    for (int w = MdWays - 1; w >= 0; w--) begin
-      if (p2_ce_q[w]) p2_tag_err_line = way_line(p2_row_q[w].tag, p2_set);
-    end
-  end
-
-  // Let the zero node of an initialization through, because the region's lock
-  // clears only after it
-  assign p2_zero = p2_op_q.acc == AccZero;
-  assign p2_locked = region_locked_i[md_line_region(
-      p2_op_q.line
-  )] && !md_is_top(
-      p2_op_q.line
-  ) && !p2_zero;
-
-  always_comb begin
-    md_way_mask_t invalid_ways;
-    md_way_mask_t clean_ways;
-    md_way_mask_t mac_ways;
-    md_way_mask_t dirty_ways;
-    md_way_mask_t pick;
-    pick          = '0;
-    p2_act        = ActNone;
-    p2_way        = p2_hit_way;
-    p2_read       = 1'b0;
-    p2_dirty      = 1'b0;
-    p2_new_row    = p2_row_q;
-    p2_wr_tag     = p2_tag_ce || (p2_ue_q != '0);
-    p2_evict      = 1'b0;
-    p2_evict_line = '0;
-
-    // Ways with an uncorrectable tag are dropped
-    for (int w = 0; w < MdWays; w++) begin
-      if (p2_ue_q[w]) p2_new_row[w] = '0;
-    end
-
-    for (int w = 0; w < MdWays; w++) begin
-      invalid_ways[w] = !p2_usable[w];
-      clean_ways[w] = p2_usable[w] && !p2_row_q[w].dirty && !p2_pinned[w];
-      dirty_ways[w] = p2_usable[w] && p2_row_q[w].dirty && !p2_pinned[w];
-      mac_ways[w]     = dirty_ways[w] && (p2_row_q[w].kind == MdKindDataMac ||
-                                          p2_row_q[w].kind == MdKindLeafMac);
-    end
-
-    case (p2_op_q.pop)
-      PopAccess: begin
-        if (p2_op_q.fail || p2_locked) begin
-          p2_act = ActFail;
-        end else if (p2_hit) begin
-          p2_act   = ActCache;
-          p2_read  = 1'b1;
-          p2_dirty = p2_row_q[p2_hit_way].dirty;
-        end else if (p2_mshr_hit_q) begin
-          if (p2_op_q.replay || (p2_mshr_ready_q && p2_park_empty_q)) begin
-            p2_act = p2_mshr_fail_q ? ActFail : ActMshr;
-          end else begin
-            p2_act = ActPark;
-          end
-        end else if (p2_op_q.acc == AccZero) begin
-          p2_act = ActZeroNew;
-        end else begin
-          p2_act = ActFetch;
-        end
-      end
-      PopInstall: begin
-        // Invalid, then clean, then for client lines a dirty MAC line, then
-        // any dirty line. A pinned line must stay, so it takes a dirty way
-        // even after a write-back left its MSHR without the client mark.
-        pick = '0;
-        if (invalid_ways != '0) pick = invalid_ways;
-        else if (clean_ways != '0) pick = clean_ways;
-        else if ((mshr_client_i[p2_mshr_q] || p2_self_pinned) && mac_ways != '0) pick = mac_ways;
-        else if (mshr_client_i[p2_mshr_q] || p2_self_pinned) pick = dirty_ways;
-        p2_act = ActNone;
-        for (int w = MdWays - 1; w >= 0; w--) begin
-          if (pick[w]) p2_way = md_way_t'(w);
-        end
-        if (pick != '0) begin
-          p2_act = ActCache;
-          p2_new_row[p2_way] = '{
-              valid: 1'b1,
-              dirty: mshr_dirty_i[p2_mshr_q],
-              kind: md_line_kind(p2_op_q.line),
-              tag: md_line_ctag(p2_op_q.line)
-          };
-          p2_wr_tag = 1'b1;
-          if (dirty_ways[p2_way]) begin
-            p2_read       = 1'b1;
-            p2_evict      = 1'b1;
-            p2_evict_line = way_line(p2_row_q[p2_way].tag, p2_set);
-          end
-        end
-      end
-      PopSweep: begin
-        if (p2_op_q.clean) begin
-          // Write back one dirty way and drop the clean ones
-          pick = dirty_ways;
-          for (int w = MdWays - 1; w >= 0; w--) begin
-            if (pick[w]) p2_way = md_way_t'(w);
-          end
-          for (int w = 0; w < MdWays; w++) begin
-            if (clean_ways[w]) p2_new_row[w].valid = 1'b0;
-          end
-          if (pick != '0) begin
-            p2_read                  = 1'b1;
-            p2_evict                 = 1'b1;
-            p2_evict_line            = way_line(p2_row_q[p2_way].tag, p2_set);
-            p2_new_row[p2_way].valid = 1'b0;
-          end
-          p2_wr_tag = p2_wr_tag || (p2_usable != '0);
-        end else begin
-          // Drop the region's lines without write-back
-          for (int w = 0; w < MdWays; w++) begin
-            if (p2_usable[w] && md_line_region(
-                    way_line(p2_row_q[w].tag, p2_set)
-                ) == p2_op_q.region && !md_is_top(
-                    way_line(p2_row_q[w].tag, p2_set)
-                )) begin
-              p2_new_row[w].valid = 1'b0;
-              p2_wr_tag = 1'b1;
-            end
-          end
-        end
-      end
-      PopClear: begin
-        p2_new_row = '0;
-        p2_wr_tag  = 1'b1;
-      end
-      default: ;
-    endcase
-  end
+  nhn_md_decide u_decide (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .valid_i        (p2_valid_q),
+      .op_i           (p2_op_q),
+      .row_i          (p2_row_q),
+      .ce_i           (p2_ce_q),
+      .ue_i           (p2_ue_q),
+      .mshr_hit_i     (p2_mshr_hit_q),
+      .mshr_i         (p2_mshr_q),
+      .mshr_ready_i   (p2_mshr_ready_q),
+      .mshr_fail_i    (p2_mshr_fail_q),
+      .park_empty_i   (p2_park_empty_q),
+      .mshr_client_i  (mshr_client_i),
+      .mshr_dirty_i   (mshr_dirty_i),
+      .region_locked_i(region_locked_i),
+      .pin_valid_i    (pin_valid_i),
+      .pin_line_i     (pin_line_i),
+      .act_o          (p2_act),
+      .way_o          (p2_way),
+      .read_o         (p2_read),
+      .dirty_o        (p2_dirty),
+      .row_o          (p2_new_row),
+      .wr_tag_o       (p2_wr_tag),
+      .evict_o        (p2_evict),
+      .evict_line_o   (p2_evict_line),
+      .tag_ce_o       (p2_tag_ce),
+      .tag_err_line_o (p2_tag_err_line)
+  );
 
   assign p2_hit_read = p2_op_q.pop == PopAccess && p2_op_q.acc == AccRead && !p2_wr_tag &&
       (p2_act == ActCache || p2_act == ActMshr);
@@ -577,7 +372,7 @@ module nhn_md_pipe
   logic         p3_overflow;
   logic         p3_data_ce;
   logic         p3_data_ue;
-  act_e         p3_act;
+  md_act_e      p3_act;
   md_tag_row_t  p3_row;
   logic         p3_wr_tag;
   logic         p3_wr_data;
@@ -622,7 +417,7 @@ module nhn_md_pipe
 
   always_comb begin
     p3_new_line =
-        apply_line(p3_op_q.acc, p3_op_q.idx, p3_op_q.value, p3_line, p3_modified, p3_overflow);
+        md_apply(p3_op_q.acc, p3_op_q.idx, p3_op_q.value, p3_line, p3_modified, p3_overflow);
   end
 
   always_comb begin
@@ -740,7 +535,7 @@ module nhn_md_pipe
       p4_line_q       <= p3_out_line;
       p4_modified_q   <= p3_modified;
       p4_overflow_q   <= p3_overflow;
-      p4_value_q      <= walk_field(p3_op_q.field, p3_op_q.idx[MdWordW-1:0], p3_new_line);
+      p4_value_q      <= md_walk_field(p3_op_q.field, p3_op_q.idx[MdWordW-1:0], p3_new_line);
       p4_evict_line_q <= p3_evict_line_q;
       p4_evict_data_q <= p3_ram_line;
       p4_err_cls_q    <= p3_err_cls;
@@ -861,19 +656,10 @@ module nhn_md_pipe
   assign region_lock_o = p4_valid_q ? p4_lock_q : '0;
 
   // Stage invariants
-  `NHN_ASSERT(install_misses, p2_valid_q && p2_op_q.pop == PopInstall |-> !p2_hit, clk_i, rst_ni)
-  `NHN_ASSERT(one_hit_way, p2_valid_q |-> $onehot0(p2_hit_mask), clk_i, rst_ni)
-  `NHN_ASSERT(line_in_cache_or_mshr,
-              p2_valid_q && p2_op_q.pop == PopAccess && p2_hit |-> !p2_mshr_hit_q, clk_i, rst_ni)
   `NHN_ASSERT(
       alloc_has_free_mshr,
       p4_valid_q && (p4_act_q == ActFetch || p4_act_q == ActZeroNew || (p4_op_q.pop == PopSweep && p4_evict_q)) |-> !mshr_valid_i[p4_free_mshr],
       clk_i, rst_ni)
-  `NHN_ASSERT(pinned_line_finds_way,
-              p2_valid_q && p2_op_q.pop == PopInstall && p2_self_pinned |-> p2_act == ActCache,
-              clk_i, rst_ni)
-  `NHN_ASSERT(no_pin_in_sweep, p2_valid_q && p2_op_q.pop == PopSweep |-> p2_pinned == '0, clk_i,
-              rst_ni)
   `NHN_ASSERT(no_read_write_clash, !(data_we && p2_valid_q && p2_read && !p2_stall), clk_i, rst_ni)
   `NHN_ASSERT(no_tag_clash, !(tag_we && issue_valid_i && issue_ready_o), clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(stage_valid_known, {p1_valid_q, p2_valid_q, p3_valid_q, p4_valid_q}, clk_i,

@@ -113,6 +113,17 @@ package nhn_md_pkg;
     logic       fail;
   } md_op_t;
 
+  // Action of an operation in the pipeline
+  typedef enum logic [2:0] {
+    ActNone,
+    ActCache,
+    ActMshr,
+    ActPark,
+    ActFetch,
+    ActZeroNew,
+    ActFail
+  } md_act_e;
+
   // Commands from the pipeline to the MSHR table
   typedef enum logic [2:0] {
     MshrNone    = 3'd0,
@@ -141,6 +152,11 @@ package nhn_md_pkg;
     walk_value_t value;
     logic        fail;
   } md_walk_rsp_t;
+
+  // Line held in a way of a set
+  function automatic md_line_t md_way_line(md_ctag_t tag, md_set_t set);
+    return {tag, set};
+  endfunction
 
   // Line kind and tree level
   function automatic md_kind_e md_line_kind(md_line_t line);
@@ -251,6 +267,56 @@ package nhn_md_pkg;
       sum = sum + MinorSumW'(leaf_minor(data, page_line_t'(i)));
     end
     return {data[KidMajorW-1:0], sum};
+  endfunction
+
+  // Apply an access to a trusted line
+  function automatic line_data_t md_apply(md_acc_e acc, page_line_t idx, md_word_t value,
+                                          line_data_t line, output logic modified,
+                                          output logic overflow);
+    line_data_t result;
+    result   = line;
+    modified = 1'b0;
+    overflow = 1'b0;
+    case (acc)
+      AccIncrMinor: begin
+        if (leaf_minor(line, idx) == MinorMax) begin
+          overflow = 1'b1;
+        end else begin
+          result[MajorW+MinorW*idx+:MinorW] = leaf_minor(line, idx) + minor_t'(1);
+          modified = 1'b1;
+        end
+      end
+      AccSetKeyId: begin
+        result[KeyIdW*idx+:KeyIdW] = value[KeyIdW-1:0];
+        modified = 1'b1;
+      end
+      AccSetWord: begin
+        result[MacW*idx[MdWordW-1:0]+:MacW] = value;
+        modified = 1'b1;
+      end
+      AccZero: begin
+        result   = '0;
+        modified = 1'b1;
+      end
+      AccIncrCtr: begin
+        result[NodeCtrW*idx[TreeSlotW-1:0]+:NodeCtrW] = node_ctr(line, tree_slot_t'(idx)) +
+            node_ctr_t'(1);
+        modified = 1'b1;
+      end
+      default: ;
+    endcase
+    return result;
+  endfunction
+
+  // Field of a line that a walk takes
+  function automatic walk_value_t md_walk_field(md_field_e field, md_word_idx_t idx,
+                                                line_data_t line);
+    case (field)
+      FieldCtr: return walk_value_t'(node_ctr(line, tree_slot_t'(idx)));
+      FieldMac: return walk_value_t'(mac_word(line, md_word_idx_t'(idx)));
+      FieldVersion: return leaf_version(line);
+      default: return '0;
+    endcase
   endfunction
 
   // Set and tag of a line, each taking one field of it

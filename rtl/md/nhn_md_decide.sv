@@ -1,0 +1,224 @@
+// Metadata cache victim and action choice
+
+`include "nhn_assert.svh"
+
+module nhn_md_decide
+  import nhn_pkg::*;
+  import nhn_mp_pkg::*;
+  import nhn_mem_pkg::*;
+  import nhn_md_pkg::*;
+(
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    // Operation in stage 2 and what stage 1 found
+    input  logic                       valid_i,
+    // The decision uses the kind, line and flags of the operation
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  md_op_t                     op_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  md_tag_row_t                row_i,
+    input  md_way_mask_t               ce_i,
+    input  md_way_mask_t               ue_i,
+    input  logic                       mshr_hit_i,
+    input  md_mshr_t                   mshr_i,
+    input  logic                       mshr_ready_i,
+    input  logic                       mshr_fail_i,
+    input  logic                       park_empty_i,
+    input  mshr_mask_t                 mshr_client_i,
+    input  mshr_mask_t                 mshr_dirty_i,
+    input  region_mask_t               region_locked_i,
+    input  logic         [NumPins-1:0] pin_valid_i,
+    input  md_line_t     [NumPins-1:0] pin_line_i,
+    // Decision
+    output md_act_e                    act_o,
+    output md_way_t                    way_o,
+    output logic                       read_o,
+    output logic                       dirty_o,
+    output md_tag_row_t                row_o,
+    output logic                       wr_tag_o,
+    output logic                       evict_o,
+    output md_line_t                   evict_line_o,
+    output logic                       tag_ce_o,
+    output md_line_t                   tag_err_line_o
+);
+
+  md_set_t      set;
+  logic         hit;
+  md_way_mask_t hit_mask;
+  md_way_mask_t usable;
+  md_way_t      hit_way;
+  logic         locked;
+  logic         zero;
+  md_way_mask_t pinned;
+  logic         self_pinned;
+
+  assign set = md_line_set(op_i.line);
+
+  always_comb begin
+    usable   = '0;
+    hit_mask = '0;
+    for (int w = 0; w < MdWays; w++) begin
+      usable[w]   = row_i[w].valid && !ue_i[w];
+      hit_mask[w] = usable[w] && row_i[w].tag == md_line_ctag(op_i.line);
+    end
+    hit     = hit_mask != '0;
+    hit_way = '0;
+    for (int w = MdWays - 1; w >= 0; w--) begin
+      if (hit_mask[w]) hit_way = md_way_t'(w);
+    end
+  end
+
+  // Ways and the installed line held by a pin
+  always_comb begin
+    pinned      = '0;
+    self_pinned = 1'b0;
+    for (int p = 0; p < NumPins; p++) begin
+      for (int w = 0; w < MdWays; w++) begin
+        if (pin_valid_i[p] && usable[w] && pin_line_i[p] == md_way_line(row_i[w].tag, set)) begin
+          pinned[w] = 1'b1;
+        end
+      end
+      if (pin_valid_i[p] && pin_line_i[p] == op_i.line) self_pinned = 1'b1;
+    end
+  end
+
+  // Address of the first corrected tag, for its report
+  always_comb begin
+    tag_ce_o       = ce_i != '0;
+    tag_err_line_o = '0;
+    for (int w = MdWays - 1; w >= 0; w--) begin
+      if (ce_i[w]) tag_err_line_o = md_way_line(row_i[w].tag, set);
+    end
+  end
+
+  // Let the zero node of an initialization through, because the region's lock
+  // clears only after it
+  assign zero   = op_i.acc == AccZero;
+  assign locked = region_locked_i[md_line_region(op_i.line)] && !md_is_top(op_i.line) && !zero;
+
+  always_comb begin
+    md_way_mask_t invalid_ways;
+    md_way_mask_t clean_ways;
+    md_way_mask_t mac_ways;
+    md_way_mask_t dirty_ways;
+    md_way_mask_t pick;
+    pick         = '0;
+    act_o        = ActNone;
+    way_o        = hit_way;
+    read_o       = 1'b0;
+    dirty_o      = 1'b0;
+    row_o        = row_i;
+    wr_tag_o     = tag_ce_o || (ue_i != '0);
+    evict_o      = 1'b0;
+    evict_line_o = '0;
+
+    // Ways with an uncorrectable tag are dropped
+    for (int w = 0; w < MdWays; w++) begin
+      if (ue_i[w]) row_o[w] = '0;
+    end
+
+    for (int w = 0; w < MdWays; w++) begin
+      invalid_ways[w] = !usable[w];
+      clean_ways[w] = usable[w] && !row_i[w].dirty && !pinned[w];
+      dirty_ways[w] = usable[w] && row_i[w].dirty && !pinned[w];
+      mac_ways[w]     = dirty_ways[w] && (row_i[w].kind == MdKindDataMac ||
+                                          row_i[w].kind == MdKindLeafMac);
+    end
+
+    case (op_i.pop)
+      PopAccess: begin
+        if (op_i.fail || locked) begin
+          act_o = ActFail;
+        end else if (hit) begin
+          act_o   = ActCache;
+          read_o  = 1'b1;
+          dirty_o = row_i[hit_way].dirty;
+        end else if (mshr_hit_i) begin
+          if (op_i.replay || (mshr_ready_i && park_empty_i)) begin
+            act_o = mshr_fail_i ? ActFail : ActMshr;
+          end else begin
+            act_o = ActPark;
+          end
+        end else if (op_i.acc == AccZero) begin
+          act_o = ActZeroNew;
+        end else begin
+          act_o = ActFetch;
+        end
+      end
+      PopInstall: begin
+        // Invalid, then clean, then for client lines a dirty MAC line, then
+        // any dirty line. A pinned line must stay, so it takes a dirty way
+        // even after a write-back left its MSHR without the client mark.
+        pick = '0;
+        if (invalid_ways != '0) pick = invalid_ways;
+        else if (clean_ways != '0) pick = clean_ways;
+        else if ((mshr_client_i[mshr_i] || self_pinned) && mac_ways != '0) pick = mac_ways;
+        else if (mshr_client_i[mshr_i] || self_pinned) pick = dirty_ways;
+        act_o = ActNone;
+        for (int w = MdWays - 1; w >= 0; w--) begin
+          if (pick[w]) way_o = md_way_t'(w);
+        end
+        if (pick != '0) begin
+          act_o = ActCache;
+          row_o[way_o] = '{
+              valid: 1'b1,
+              dirty: mshr_dirty_i[mshr_i],
+              kind: md_line_kind(op_i.line),
+              tag: md_line_ctag(op_i.line)
+          };
+          wr_tag_o = 1'b1;
+          if (dirty_ways[way_o]) begin
+            read_o       = 1'b1;
+            evict_o      = 1'b1;
+            evict_line_o = md_way_line(row_i[way_o].tag, set);
+          end
+        end
+      end
+      PopSweep: begin
+        if (op_i.clean) begin
+          // Write back one dirty way and drop the clean ones
+          pick = dirty_ways;
+          for (int w = MdWays - 1; w >= 0; w--) begin
+            if (pick[w]) way_o = md_way_t'(w);
+          end
+          for (int w = 0; w < MdWays; w++) begin
+            if (clean_ways[w]) row_o[w].valid = 1'b0;
+          end
+          if (pick != '0) begin
+            read_o             = 1'b1;
+            evict_o            = 1'b1;
+            evict_line_o       = md_way_line(row_i[way_o].tag, set);
+            row_o[way_o].valid = 1'b0;
+          end
+          wr_tag_o = wr_tag_o || (usable != '0);
+        end else begin
+          // Drop the region's lines without write-back
+          for (int w = 0; w < MdWays; w++) begin
+            if (usable[w] && md_line_region(
+                    md_way_line(row_i[w].tag, set)
+                ) == op_i.region && !md_is_top(
+                    md_way_line(row_i[w].tag, set)
+                )) begin
+              row_o[w].valid = 1'b0;
+              wr_tag_o = 1'b1;
+            end
+          end
+        end
+      end
+      PopClear: begin
+        row_o = '0;
+        wr_tag_o = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  `NHN_ASSERT(install_misses, valid_i && op_i.pop == PopInstall |-> !hit, clk_i, rst_ni)
+  `NHN_ASSERT(one_hit_way, valid_i |-> $onehot0(hit_mask), clk_i, rst_ni)
+  `NHN_ASSERT(line_in_cache_or_mshr, valid_i && op_i.pop == PopAccess && hit |-> !mshr_hit_i,
+              clk_i, rst_ni)
+  `NHN_ASSERT(pinned_line_finds_way,
+              valid_i && op_i.pop == PopInstall && self_pinned |-> act_o == ActCache, clk_i, rst_ni)
+  `NHN_ASSERT(no_pin_in_sweep, valid_i && op_i.pop == PopSweep |-> pinned == '0, clk_i, rst_ni)
+
+endmodule
