@@ -39,6 +39,7 @@ module nhn_port
     input  logic      new_ok_i,
     input  logic      grant_ok_i,
     output logic      retry_o,
+    output logic      wb_wait_o,
     input  logic      credit_grant_i,
     // Transaction unit
     output logic      arsp_in_valid_o,
@@ -77,6 +78,7 @@ module nhn_port
   logic                        head_granted;
   logic                        head_may_take;
   logic                        head_retry;
+  logic                        head_wb;
 
   // Port-made responses
   logic                        retry_push_ready;
@@ -121,10 +123,12 @@ module nhn_port
 
   assign req_head           = req_msg_t'(req_head_bits);
 
-  // Offer the head or answer it Retry
+  // Offer the head or answer it Retry. A WriteBack or Evict waits at the head for a tracker.
   assign head_granted       = req_head_valid && req_head.granted && grant_ok_i;
+  assign head_wb            = (req_head.op == ReqWriteBack) || (req_head.op == ReqEvict);
   assign head_may_take      = head_granted || new_ok_i;
-  assign head_retry         = req_head_valid && !head_may_take && retry_push_ready;
+  assign head_retry         = req_head_valid && !head_may_take && !head_wb && retry_push_ready;
+  assign wb_wait_o          = req_head_valid && head_wb && !head_granted;
   assign pipe_req_valid_o   = req_head_valid && head_may_take;
   assign pipe_req_granted_o = head_granted;
   assign req_pop            = (pipe_req_valid_o && pipe_req_ready_i) || head_retry;
@@ -328,6 +332,7 @@ module nhn_port
   `NHN_ASSERT(offer_stable, pipe_req_valid_o && !pipe_req_ready_i |=> $stable(pipe_req_o), clk_i,
               rst_ni)
   `NHN_ASSERT(retry_only_without_tracker, retry_o |-> !new_ok_i && !head_granted, clk_i, rst_ni)
+  `NHN_ASSERT(writeback_never_retried, retry_o |-> !head_wb, clk_i, rst_ni)
 
   // Port-made responses
   `NHN_ASSERT(grants_owed_no_overflow,

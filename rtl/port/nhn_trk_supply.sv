@@ -23,6 +23,7 @@ module nhn_trk_supply
     output port_mask_t             new_ok_o,
     output port_mask_t             grant_ok_o,
     input  port_mask_t             retry_i,
+    input  port_mask_t             wb_wait_i,
     output port_mask_t             credit_grant_o,
     // Sequencer and recovery
     input  logic                   seq_active_i,
@@ -53,6 +54,8 @@ module nhn_trk_supply
   count_t                         grant_total_q;
   logic         [     LimitW-1:0] port_limit;
   logic                           above_limit;
+  logic                           new_open;
+  logic                           grant_room;
   logic                           granted_take;
   logic                           grant_now;
   port_mask_t                     grant_vec;
@@ -125,8 +128,10 @@ module nhn_trk_supply
       (seq_active_i ? LimitW'(SequencerReserve) : '0);
   assign above_limit = LimitW'(free_count_q) > port_limit;
 
-  assign a_new_avail_o = above_limit && (head_q == '0) && !flush_mode_i;
-  assign new_ok_o = {NumPorts{a_new_avail_o}};
+  // WriteBack and Evict pass the retry queue and flush mode, so that a core can always give up lines
+  assign new_open = (head_q == '0) && !flush_mode_i;
+  assign a_new_avail_o = above_limit && (new_open || (wb_wait_i != '0));
+  assign new_ok_o = above_limit ? ({NumPorts{new_open}} | wb_wait_i) : '0;
   assign d_rsv_avail_o = free_count_q > grant_total_q;
   assign free_count_o = free_count_q;
 
@@ -149,8 +154,10 @@ module nhn_trk_supply
     end
   end
 
-  // Grant the head of the retry queue, lowest port first within one cycle
-  assign grant_now    = above_limit && (head_q != '0) && !flush_mode_i;
+  // Grant the head of the retry queue, lowest port first within one cycle. A grant leaves one
+  // tracker for a waiting WriteBack or Evict, so that it goes first.
+  assign grant_room   = LimitW'(free_count_q) > port_limit + LimitW'(wb_wait_i != '0);
+  assign grant_now    = grant_room && (head_q != '0) && !flush_mode_i;
   assign grant_vec    = grant_now ? (head_q & (~head_q + 1'b1)) : '0;
   assign granted_take = a_take_i && a_take_granted_i;
 
@@ -209,6 +216,9 @@ module nhn_trk_supply
   `NHN_ASSERT(a_take_allowed,
               a_take_i |-> (a_take_granted_i ? grant_ok_o[a_take_port_i] : a_new_avail_o), clk_i,
               rst_ni)
+  `NHN_ASSERT(a_take_past_queue_is_wb,
+              a_take_i && !a_take_granted_i && !new_open |-> wb_wait_i[a_take_port_i], clk_i,
+              rst_ni)
   `NHN_ASSERT(a_take_port_known, a_take_i |-> a_take_port_i < port_idx_t'(NumPorts), clk_i, rst_ni)
   `NHN_ASSERT(d_take_allowed, d_take_rsv_i |-> d_rsv_avail_o, clk_i, rst_ni)
   `NHN_ASSERT(takes_within_free, count_t'(a_take_i) + count_t'(d_take_rsv_i) <= free_count_q,
@@ -225,7 +235,11 @@ module nhn_trk_supply
   // Retry queue
   `NHN_ASSERT(retry_fifo_no_overflow, fifo_push |-> fifo_push_ready, clk_i, rst_ni)
   `NHN_ASSERT(retry_head_filled, fifo_count != '0 |-> head_q != '0, clk_i, rst_ni)
-  `NHN_ASSERT(no_grant_in_flush, flush_mode_i |-> grant_vec == '0 && !a_new_avail_o, clk_i, rst_ni)
+  `NHN_ASSERT(no_grant_in_flush, flush_mode_i |-> grant_vec == '0 && (new_ok_o & ~wb_wait_i) == '0,
+              clk_i, rst_ni)
+  `NHN_ASSERT(grant_leaves_wb_tracker,
+              grant_now && wb_wait_i != '0 |-> LimitW'(free_count_q) > port_limit + 1'b1, clk_i,
+              rst_ni)
 
 `ifndef SYNTHESIS
   // Check the totals and the wait of every queued retry

@@ -93,6 +93,7 @@ module nhn_top
   port_mask_t                           new_ok;
   port_mask_t                           grant_ok;
   port_mask_t                           port_retry;
+  port_mask_t                           port_wb_wait;
   port_mask_t                           credit_grant;
 
   // Port and transaction unit
@@ -399,6 +400,7 @@ module nhn_top
         .new_ok_i          (new_ok[p]),
         .grant_ok_i        (grant_ok[p]),
         .retry_o           (port_retry[p]),
+        .wb_wait_o         (port_wb_wait[p]),
         .credit_grant_i    (credit_grant[p]),
         .arsp_in_valid_o   (arsp_in_valid[p]),
         .arsp_in_o         (arsp_in[p]),
@@ -434,6 +436,7 @@ module nhn_top
       .new_ok_o        (new_ok),
       .grant_ok_o      (grant_ok),
       .retry_i         (port_retry),
+      .wb_wait_i       (port_wb_wait),
       .credit_grant_o  (credit_grant),
       .seq_active_i    (1'b0),
       .flush_mode_i    (1'b0),

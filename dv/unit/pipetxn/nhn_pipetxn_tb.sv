@@ -19,6 +19,7 @@ module nhn_pipetxn_tb;
   port_mask_t                        new_ok;
   port_mask_t                        grant_ok;
   port_mask_t                        retry;
+  port_mask_t                        wb_wait;
   port_mask_t                        credit_grant;
   logic            [      TrkIdxW:0] free_count;
 
@@ -130,6 +131,7 @@ module nhn_pipetxn_tb;
       .new_ok_o        (new_ok),
       .grant_ok_o      (grant_ok),
       .retry_i         (retry),
+      .wb_wait_i       (wb_wait),
       .credit_grant_o  (credit_grant),
       .seq_active_i    (1'b0),
       .flush_mode_i    (1'b0),
@@ -1044,13 +1046,20 @@ module nhn_pipetxn_tb;
 
   always @(negedge clk) begin
     if (started) begin
+      // A WriteBack or Evict at a head waits for a tracker and is never retried
+      for (int p = 0; p < NumPorts; p++) begin
+        wb_wait[p] = port_q[p].size() != 0 &&
+            port_q[p][0].req.op inside {ReqWriteBack, ReqEvict} &&
+            !(port_q[p][0].granted && grant_ok[p]);
+      end
+      #1;
       for (int p = 0; p < NumPorts; p++) begin
         bit may;
         may = port_q[p].size() != 0 && (new_ok[p] || (port_q[p][0].granted && grant_ok[p]));
         port_req_valid[p] = may;
         port_req[p] = port_q[p].size() != 0 ? port_q[p][0].req : '0;
         port_req_granted[p] = may && port_q[p][0].granted && grant_ok[p];
-        retry[p] = port_q[p].size() != 0 && !may && !port_q[p][0].granted;
+        retry[p] = port_q[p].size() != 0 && !may && !port_q[p][0].granted && !wb_wait[p];
         arsp_valid[p] = arsp_q[p].size() != 0;
         arsp[p] = arsp_valid[p] ? arsp_q[p][0] : '0;
         adat_valid[p] = adat_q[p].size() != 0;
@@ -1187,6 +1196,7 @@ module nhn_pipetxn_tb;
     port_req = '0;
     port_req_granted = '0;
     retry = '0;
+    wb_wait = '0;
     arsp_valid = '0;
     arsp = '0;
     adat_valid = '0;

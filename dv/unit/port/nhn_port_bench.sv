@@ -48,6 +48,7 @@ module nhn_port_bench #(
   logic      new_ok;
   logic      grant_ok;
   logic      retry;
+  logic      wb_wait;
   logic      credit_grant;
   logic      arsp_in_valid;
   arsp_msg_t arsp_in;
@@ -97,6 +98,7 @@ module nhn_port_bench #(
       .new_ok_i          (new_ok),
       .grant_ok_i        (grant_ok),
       .retry_o           (retry),
+      .wb_wait_o         (wb_wait),
       .credit_grant_i    (credit_grant),
       .arsp_in_valid_o   (arsp_in_valid),
       .arsp_in_o         (arsp_in),
@@ -145,6 +147,8 @@ module nhn_port_bench #(
   int                      agent_capacity                                 [3];
   bit                      traffic_on;
   bit                      granted_without_grant;
+  bit                      no_writeback;
+  int                      n_wb_waits;
 
   // Agent state
   int                      agent_in_credits                               [3];
@@ -288,6 +292,8 @@ module nhn_port_bench #(
   // Build a new message for each source
   function automatic req_msg_t new_request();
     req_msg_t msg;
+    msg.op = req_op_e'($urandom_range(7));
+    while (no_writeback && msg.op inside {ReqWriteBack, ReqEvict})
     msg.op = req_op_e'($urandom_range(7));
     msg.addr = line_addr_t'({$urandom, $urandom});
     msg.keyid = keyid_t'($urandom);
@@ -576,6 +582,7 @@ module nhn_port_bench #(
     bit       init_rise;
     bit       head_ready;
     bit       head_may_take;
+    bit       head_wb;
     bit       head_resend;
     req_msg_t head;
     bit       req_pop;
@@ -589,6 +596,11 @@ module nhn_port_bench #(
     head = head_ready ? req_fifo[0].msg : '0;
     head_resend = head_ready && req_fifo[0].resend;
     head_may_take = head_ready && ((head.granted && grant_ok) || new_ok);
+    head_wb = head_ready && head.op inside {ReqWriteBack, ReqEvict};
+    if (wb_wait !== (head_wb && !(head.granted && grant_ok))) begin
+      fail($sformatf("wb_wait %b for a head op %0d", wb_wait, head.op));
+    end
+    if (wb_wait && !new_ok) n_wb_waits++;
     if (pipe_req_valid !== head_may_take) begin
       fail($sformatf("pipe_req_valid %b, expected %b", pipe_req_valid, head_may_take));
     end
@@ -602,7 +614,8 @@ module nhn_port_bench #(
     end
     if (retry && !(head_ready && !head_may_take))
       fail("Retry for a request that may take a tracker");
-    if (head_ready && !head_may_take && !retry && retry_expect.size() == 0) begin
+    if (retry && head_wb) fail("WriteBack or Evict answered Retry");
+    if (head_ready && !head_may_take && !head_wb && !retry && retry_expect.size() == 0) begin
       fail("request without a tracker neither offered nor retried");
     end
     req_pop = 1'b0;
@@ -709,6 +722,11 @@ module nhn_port_bench #(
     cycle++;
     drive_inputs();
     #1;
+    // Without trackers for new requests, the supply still serves a waiting WriteBack or Evict
+    if (new_ok_mode == 1) begin
+      new_ok = wb_wait && chance(30);
+      #1;
+    end
     drive_txn_outputs();
     if (pipe_req_valid) pipe_req_ready = chance(rate_in_ready[ChReq]);
     #1;
@@ -825,6 +843,7 @@ module nhn_port_bench #(
     rate_grant = 0;
     new_ok_mode = 1;
     granted_without_grant = 1'b1;
+    no_writeback = 1'b1;
     start(5);
     run(400);
     if (n_retried != MaxRetried || n_req_taken != 0) begin
@@ -844,6 +863,16 @@ module nhn_port_bench #(
     drain();
     $display("  retried %0d, granted takes %0d, longest Retry latency %0d", n_retried,
              n_req_granted, max_retry_latency);
+
+    $display("retry: WriteBack and Evict wait for a tracker instead");
+    no_writeback = 1'b0;
+    new_ok_mode  = 1;
+    n_wb_waits   = 0;
+    run(3000);
+    new_ok_mode = 0;
+    drain();
+    $display("  %0d cycles with a WriteBack or Evict waiting at the head", n_wb_waits);
+    if (n_wb_waits == 0) fail("no WriteBack or Evict waited at the head");
   endtask
 
   // Every output starved of credits, then released

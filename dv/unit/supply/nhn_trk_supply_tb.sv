@@ -21,6 +21,7 @@ module nhn_trk_supply_tb;
   port_mask_t             new_ok;
   port_mask_t             grant_ok;
   port_mask_t             retry;
+  port_mask_t             wb_wait;
   port_mask_t             credit_grant;
   logic                   seq_active;
   logic                   flush_mode;
@@ -41,6 +42,7 @@ module nhn_trk_supply_tb;
       .new_ok_o        (new_ok),
       .grant_ok_o      (grant_ok),
       .retry_i         (retry),
+      .wb_wait_i       (wb_wait),
       .credit_grant_o  (credit_grant),
       .seq_active_i    (seq_active),
       .flush_mode_i    (flush_mode),
@@ -77,7 +79,9 @@ module nhn_trk_supply_tb;
   string        test_name;
   bit           seq_next;
   bit           flush_next;
+  port_mask_t   wb_next;
   int           p_new;
+  int           p_wb;
   bit           bursty;
   int           p_ready;
   int           p_victim;
@@ -91,6 +95,7 @@ module nhn_trk_supply_tb;
   longint       takes_new;
   longint       takes_granted;
   longint       takes_victim;
+  longint       takes_wb;
   longint       max_wait_cycles;
   int           max_ahead;
   int           max_queue;
@@ -126,12 +131,19 @@ module nhn_trk_supply_tb;
     return InternalReserve + (seq_active ? SequencerReserve : 0) + model_grant_total;
   endfunction
 
+  // A waiting WriteBack or Evict passes the retry queue and flush mode, and holds grants
+  function automatic bit model_new_ok_port(int p);
+    return model_free() > model_limit() && ((model_queue.size() == 0 && !flush_mode) || wb_wait[p]);
+  endfunction
+
   function automatic bit model_new_ok();
-    return model_queue.size() == 0 && !flush_mode && model_free() > model_limit();
+    return model_free() > model_limit() &&
+        ((model_queue.size() == 0 && !flush_mode) || wb_wait != '0);
   endfunction
 
   function automatic bit model_grant_now();
-    return model_queue.size() != 0 && !flush_mode && model_free() > model_limit();
+    return model_queue.size() != 0 && !flush_mode &&
+        model_free() > model_limit() + (wb_wait != '0 ? 1 : 0);
   endfunction
 
   // Compare every output with the model
@@ -157,8 +169,12 @@ module nhn_trk_supply_tb;
            model_queue.size()
            ));
     end
-    if (new_ok !== {NumPorts{model_new_ok()}}) begin
-      fail($sformatf("new_ok %b differs from a_new_avail", new_ok));
+    for (int p = 0; p < NumPorts; p++) begin
+      if (new_ok[p] !== model_new_ok_port(p)) begin
+        fail($sformatf(
+             "new_ok[%0d] %b, expected %b (wb_wait %b)", p, new_ok[p], model_new_ok_port(p), wb_wait
+             ));
+      end
     end
     if (d_rsv_avail !== (free_now > model_grant_total)) begin
       fail($sformatf(
@@ -242,10 +258,12 @@ module nhn_trk_supply_tb;
     a_take_port    = '0;
     d_take_rsv     = 1'b0;
     retry          = '0;
+    wb_wait        = '0;
     seq_active     = 1'b0;
     flush_mode     = 1'b0;
     seq_next       = 1'b0;
     flush_next     = 1'b0;
+    wb_next        = '0;
     for (int t = 0; t < NumTrackers; t++) begin
       model_busy[t] = 1'b0;
       life[t] = 0;
@@ -271,6 +289,7 @@ module nhn_trk_supply_tb;
     cycle++;
     seq_active = seq_next;
     flush_mode = flush_next;
+    wb_wait    = wb_next;
     #1;
     check_outputs();
     trk_release    = release_mask;
@@ -311,8 +330,6 @@ module nhn_trk_supply_tb;
     cycle++;
     seq_active = seq_next;
     flush_mode = flush_next;
-    #1;
-    check_outputs();
 
     // Agents see CreditGrant and send one retried request again
     for (int p = 0; p < NumPorts; p++) begin
@@ -330,10 +347,21 @@ module nhn_trk_supply_tb;
               99
           ) < p_new && waiting_grant[p] + ungranted_queued[p] < MaxRetried &&
               port_queue[p].size() < 4) begin
-        port_queue[p].push_back(0);
-        ungranted_queued[p]++;
+        if ($urandom_range(99) < p_wb) begin
+          port_queue[p].push_back(2);
+        end else begin
+          port_queue[p].push_back(0);
+          ungranted_queued[p]++;
+        end
       end
     end
+
+    // Ports tell which heads are a WriteBack or Evict
+    for (int p = 0; p < NumPorts; p++) begin
+      wb_wait[p] = port_queue[p].size() != 0 && port_queue[p][0] == 2;
+    end
+    #1;
+    check_outputs();
 
     // Ports offer their heads or answer Retry
     retry_mask = '0;
@@ -347,6 +375,8 @@ module nhn_trk_supply_tb;
         if (granted || new_ok[p]) begin
           offered[p] = 1'b1;
           offer_granted[p] = granted;
+        end else if (port_queue[p][0] == 2) begin
+          // A WriteBack or Evict waits at the head
         end else begin
           retry_mask[p] = 1'b1;
           void'(port_queue[p].pop_front());
@@ -370,11 +400,12 @@ module nhn_trk_supply_tb;
             a_take = 1'b1;
             a_take_granted = offer_granted[p];
             a_take_port = port_idx_t'(p);
+            if (offer_granted[p]) takes_granted++;
+            else if (port_queue[p][0] == 2) takes_wb++;
+            else takes_new++;
             if (port_queue[p][0] == 0) ungranted_queued[p]--;
             void'(port_queue[p].pop_front());
             life[a_trk_idx] = 1 + $urandom_range(max_life);
-            if (offer_granted[p]) takes_granted++;
-            else takes_new++;
           end
           pick--;
         end
@@ -494,6 +525,43 @@ module nhn_trk_supply_tb;
     idle(2);
   endtask
 
+  // A WriteBack or Evict waits for a tracker and takes it ahead of queued retries
+  task automatic test_writeback();
+    $display("writeback: saturated pool, retries queued, a WriteBack waits and goes first");
+    reset_all();
+    while (model_new_ok()) step('0, 1, 0, 0, 0, '0);
+    step('0, 0, 0, 0, 0, 6'b000011);
+    wb_next = 6'b000100;
+    idle(3);
+    expect_true(!new_ok[2] && grant_ok == '0, "the WriteBack waits without a free tracker");
+    step(64'h1, 0, 0, 0, 0, '0);
+    idle(3);
+    expect_true(new_ok[2] && !new_ok[3] && grant_ok == '0,
+                "the freed tracker is offered to the WriteBack and not granted");
+    step('0, 1, 0, 2, 0, '0);
+    wb_next = '0;
+    idle(3);
+    expect_true(grant_ok == '0 && model_queue.size() == 2, "the retries still wait");
+    step(64'h2, 0, 0, 0, 0, '0);
+    idle(3);
+    expect_true(grant_ok == 6'b000001, "the next free tracker goes to the oldest retry");
+
+    $display("writeback: flush mode holds grants, not a WriteBack");
+    flush_next = 1'b1;
+    wb_next    = 6'b010000;
+    step(64'hc, 0, 0, 0, 0, '0);
+    idle(3);
+    expect_true(new_ok == 6'b010000 && grant_ok == 6'b000001, "the WriteBack passes flush mode");
+    step('0, 1, 0, 4, 0, '0);
+    wb_next = '0;
+    flush_next = 1'b0;
+    idle(3);
+    expect_true(grant_ok == 6'b000011, "grant after flush mode");
+    step('0, 1, 1, 0, 0, '0);
+    step('0, 1, 1, 1, 0, '0);
+    idle(2);
+  endtask
+
   // Random traffic against the model
   task automatic test_random();
     $display("%s: %0d cycles, new %0d%%, ready %0d%%, victim %0d%%, life up to %0d", test_name,
@@ -530,6 +598,8 @@ module nhn_trk_supply_tb;
     end
     $display("  retries %0d, grants %0d, new takes %0d, granted takes %0d, victims %0d",
              retries_seen, grants_seen, takes_new, takes_granted, takes_victim);
+    $display("  WriteBack and Evict takes %0d", takes_wb);
+    if (p_wb != 0 && takes_wb == 0) fail("no WriteBack or Evict took a tracker");
     $display("  longest wait %0d cycles, most ahead %0d, deepest queue %0d, least spare %0d",
              max_wait_cycles, max_ahead, max_queue, min_spare);
     $display("  longest victim wait %0d cycles", max_victim_wait);
@@ -572,6 +642,7 @@ module nhn_trk_supply_tb;
     errors = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     p_new = 50;
+    p_wb = 20;
     p_ready = 70;
     p_victim = 5;
     max_life = 110;
@@ -583,6 +654,7 @@ module nhn_trk_supply_tb;
         test_reserve();
         test_flush();
         test_sequencer();
+        test_writeback();
       end
       "random": begin
         bursty = 1'b1;
