@@ -123,11 +123,13 @@ Missed targets
        the forwarding of back-to-back operations on one line in the
        metadata pipeline
    * - 450 MHz at the ASAP7 slow corner, full size (``make synth``)
-     - -151 ps on the synthesis tool's layout estimate, -664 ps on an ideal
-       clock, with every unit of the block in (517,515 cells, 56 macros)
-     - No layout has been run. The paths below miss on an ideal clock, most
-       of them in the metadata subsystem, which landed without a timing
-       pass. Each has its planned RTL change
+     - -167 ps on the synthesis tool's layout estimate, -435 ps on an ideal
+       clock, with every unit of the block in (the first run with memory
+       protection gave -151 ps and -664 ps)
+     - No layout has been run. The paths below missed on an ideal clock in
+       the first run. In the second every one of the worst thousand
+       endpoints lies in the metadata subsystem, which landed without a
+       timing pass. Each has its planned RTL change
 
 .. list-table:: Paths that miss on an ideal clock (``make synth``)
    :header-rows: 1
@@ -144,16 +146,9 @@ Missed targets
    * - Metadata issue to the tag RAM enable and address
      - -508 ps
      - Read the tag RAM from the registered issue stage
-   * - Data path line buffer delivery to the ports' CompData lock, the
-       tracker events and the home data output
-     - -463 ps
-     - Register the delivery request, slot and beat in the data path
    * - Metadata stage 4 to the counter serializer's response register
      - -366 ps
      - Register the walk response in the metadata subsystem
-   * - APB inputs to the error unit's records
-     - -324 ps
-     - Register the clear pulses in the error unit
    * - Metadata data RAM row select through SECDED correction and the
        read-modify-write field select (the worst path on the layout
        estimate, -151 ps)
