@@ -202,44 +202,44 @@ the top-level testbench with ``make test``.
        match the promised counts. Grants are assumed to answer Retries,
        which the order proof checks.
      - induction, k = 2
-     - 86 s
+     - 107 s
    * - ``nhn_trk_supply order``
      - Grants follow a reference FIFO of the Retries and no Retry is
        dropped. A retried request sees at most 80 grants to other ports, and
        a grant goes out in the cycle after a tracker is free for the queue.
        The pool properties also hold.
      - bounded, depth 9
-     - 62 s
+     - 75 s
    * - ``nhn_trk_supply reach``
      - A grant after three or more grants to other ports
      - cover, depth 10
-     - 5 s
+     - 3 s
    * - ``nhn_txn lines``
      - At most one active tracker per line. A hand-over goes only to a
        waiter of the same line. Only active trackers retire.
      - bounded, depth 6
-     - 175 s
+     - 124 s
    * - ``nhn_txn reach``
      - A wait-list append and a victim, each in the cycle of a hand-over
      - cover, depth 8
-     - 107 s
+     - 84 s
    * - ``nhn_err_unit unique``
      - No two valid records share class and line
      - induction, k = 2
-     - 32 s
+     - 25 s
    * - ``nhn_err_unit account``
      - Every report is counted in a record or in ERR_OVERFLOW, or is still
        in the unit, and none is left in the unit seven quiet cycles later.
        One source sends reports.
      - bounded, depth 14
-     - 147 s
+     - 221 s
    * - ``nhn_err_unit reach``
      - ERR_OVERFLOW rising after a record merged a second report
      - cover, depth 24
-     - 5 s
+     - 4 s
 
 The times are from one ``make formal`` on an 8-core machine shared with
-other jobs (load average between 50 and 60), which took 619 s in all. An
+other jobs (load average between 20 and 60), which took 643 s in all. An
 earlier run at a load average of about 11 took 586 s. That is too long for
 the CI time budget, so ``make formal`` runs outside CI, like ``make model``.
 In one run Yices did not finish the last step of ``nhn_txn lines`` within
