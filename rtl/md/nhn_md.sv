@@ -52,7 +52,9 @@ module nhn_md
     // Errors
     output logic                               err_valid_o,
     output err_report_t                        err_o,
-    output region_mask_t                       region_lock_o
+    output region_mask_t                       region_lock_o,
+    // Events
+    output logic            [    MdEventW-1:0] evt_o
 );
 
   localparam int unsigned ClientQueueDepth = 2;
@@ -77,6 +79,8 @@ module nhn_md
   page_addr_t   [       NumPins-1:0] pin_page;
   logic                              pin_full;
   logic                              client_done;
+  logic                              lookup_hit;
+  logic                              lookup_miss;
   // The pins use the kind, receiver and line of an answered operation
   /* verilator lint_off UNUSEDSIGNAL */
   md_op_t                            client_done_op;
@@ -320,6 +324,8 @@ module nhn_md
       .walk_rsp_o      (walk_rsp),
       .sweep_found_o   (sweep_found),
       .client_done_o   (client_done),
+      .lookup_hit_o    (lookup_hit),
+      .lookup_miss_o   (lookup_miss),
       .client_done_op_o(client_done_op),
       .pin_valid_i     (pin_valid),
       .pin_line_i      (pin_line),
@@ -443,6 +449,30 @@ module nhn_md
         err_pick_mshr_q <= 1'b0;
       end
       region_lock_o <= pipe_lock | mshr_lock;
+    end
+  end
+
+  // Count hits and misses at the first lookup, write-backs as the memory port
+  // takes them and walks as a client line's fetch takes its MSHR
+  logic walk_start;
+
+  assign walk_start = mshr_cmd_valid && mshr_cmd.cmd == MshrFetch && mshr_cmd.client &&
+      (md_line_kind(
+      mshr_cmd.line
+  ) == MdKindLeaf || md_line_kind(
+      mshr_cmd.line
+  ) == MdKindKeyId || md_line_kind(
+      mshr_cmd.line
+  ) == MdKindNode);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_o <= '0;
+    end else begin
+      evt_o[MdEvtHit]       <= lookup_hit;
+      evt_o[MdEvtMiss]      <= lookup_miss;
+      evt_o[MdEvtWriteback] <= md_wr_req_valid_o && md_wr_req_ready_i;
+      evt_o[MdEvtWalk]      <= walk_start;
     end
   end
 

@@ -39,6 +39,8 @@ module nhn_md_pipe
     output md_walk_rsp_t                    walk_rsp_o,
     output logic                            sweep_found_o,
     output logic                            client_done_o,
+    output logic                            lookup_hit_o,
+    output logic                            lookup_miss_o,
     output md_op_t                          client_done_op_o,
     // Pinned key ID lines, never chosen as victims
     input  logic         [     NumPins-1:0] pin_valid_i,
@@ -647,6 +649,15 @@ module nhn_md_pipe
   end
 
   assign sweep_found_o = p4_valid_q && p4_op_q.pop == PopSweep && p4_wr_tag_q;
+
+  // First lookup of a client access
+  logic p2_lookup;
+
+  assign p2_lookup = p2_valid_q && !p2_stall && p2_op_q.pop == PopAccess && !p2_op_q.replay &&
+      p2_op_q.dst != DstWalk;
+  assign lookup_hit_o = p2_lookup && p2_act == ActCache;
+  assign lookup_miss_o = p2_lookup && (p2_act == ActMshr || p2_act == ActPark ||
+                                       p2_act == ActFetch || p2_act == ActZeroNew);
 
   assign client_done_o = p4_respond && p4_op_q.dst != DstWalk;
   assign client_done_op_o = p4_op_q;

@@ -35,6 +35,13 @@ package nhn_md_pkg;
   // Pipeline stages after issue that hold an operation
   localparam int unsigned PipeDepth = 4;
 
+  // Event outputs
+  localparam int unsigned MdEventW = 4;
+  localparam int unsigned MdEvtHit = 0;
+  localparam int unsigned MdEvtMiss = 1;
+  localparam int unsigned MdEvtWriteback = 2;
+  localparam int unsigned MdEvtWalk = 3;
+
   // Error reports waiting for the output
   localparam int unsigned ErrQueueDepth = 8;
 

@@ -320,6 +320,7 @@ module nhn_top
   // Event counters
   evt_inc_t        [     NumEvents-1:0] evt_inc;
   logic            [   NumMdEvents-1:0] md_evt;
+  logic            [   NumMdEvents-1:0] md_evt_raw;
   logic            [      MaxFlags-1:0] forward_flags;
   logic            [      MaxFlags-1:0] poison_flags;
   evt_idx_t                             evt_rd_idx;
@@ -716,7 +717,8 @@ module nhn_top
       .idle_o            (md_idle),
       .err_valid_o       (err_valid[ErrSrcMd]),
       .err_o             (err[ErrSrcMd]),
-      .region_lock_o     (md_lock)
+      .region_lock_o     (md_lock),
+      .evt_o             (md_evt_raw)
   );
 
   // Memory port

@@ -99,7 +99,8 @@ module nhn_md_tb;
       .idle_o            (idle),
       .err_valid_o       (err_valid),
       .err_o             (err),
-      .region_lock_o     (region_lock)
+      .region_lock_o     (region_lock),
+      .evt_o             (evt)
   );
 
   initial clk = 1'b0;
@@ -108,6 +109,16 @@ module nhn_md_tb;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) cycle <= 0;
     else cycle <= cycle + 1;
+  end
+
+  // Event pulses
+  logic [MdEventW-1:0] evt;
+  int unsigned evt_count[MdEventW];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int e = 0; e < MdEventW; e++) if (evt[e]) evt_count[e]++;
+    end
   end
 
   // Progress and failure accounting
@@ -364,10 +375,12 @@ module nhn_md_tb;
     bit         any;
   } expect_t;
 
-  expect_t     expected        [NumMdClients] [md_tag_t];
-  md_tag_t     line_order      [   md_line_t] [       $];
-  int unsigned outstanding     [NumMdClients];
+  expect_t     expected         [NumMdClients] [md_tag_t];
+  md_tag_t     line_order       [   md_line_t] [       $];
+  int unsigned outstanding      [NumMdClients];
   int unsigned responses;
+  int unsigned failed_responses;
+  int unsigned accesses_sent;
   bit          expect_fail_all;
 
   function automatic expect_t apply_model(md_req_t r);
@@ -408,6 +421,7 @@ module nhn_md_tb;
     req_valid[c] <= 1'b1;
     req[c] <= r;
     do @(posedge clk); while (!req_ready[c]);
+    if (op != MdOpInvRegion && op != MdOpCleanInv) accesses_sent++;
     expected[c][r.tag] = apply_model(r);
     line_order[expected[c][r.tag].line].push_back(r.tag);
     outstanding[c]++;
@@ -421,6 +435,7 @@ module nhn_md_tb;
         if (rsp_valid[c]) begin
           expect_t e;
           responses++;
+          if (rsp[c].fail) failed_responses++;
           if (!expected[c].exists(rsp[c].tag)) begin
             fail($sformatf("client %0d: response with unknown tag %0d", c, rsp[c].tag));
           end else begin
@@ -459,6 +474,31 @@ module nhn_md_tb;
     end
     if (waited >= 100000) fail("drain timed out");
     repeat (5) @(posedge clk);
+  endtask
+
+  // Every access counts once as a hit or a miss, unless it failed at its first
+  // lookup. Every memory write is a write-back. A walk follows a miss, or a hit
+  // on a line whose data cannot be corrected.
+  task automatic check_events();
+    int unsigned looked_up;
+    looked_up = evt_count[MdEvtHit] + evt_count[MdEvtMiss];
+    $display("TB: events: %0d hits, %0d misses, %0d write-backs, %0d walks", evt_count[MdEvtHit],
+             evt_count[MdEvtMiss], evt_count[MdEvtWriteback], evt_count[MdEvtWalk]);
+    if (looked_up > accesses_sent || looked_up + failed_responses < accesses_sent) begin
+      fail($sformatf(
+           "%0d hits and misses for %0d accesses, %0d of them failed",
+           looked_up,
+           accesses_sent,
+           failed_responses
+           ));
+    end
+    if (evt_count[MdEvtWriteback] != mem_writes) begin
+      fail($sformatf(
+           "%0d write-back events for %0d memory writes", evt_count[MdEvtWriteback], mem_writes));
+    end
+    if (evt_count[MdEvtWalk] > looked_up) begin
+      fail($sformatf("%0d walks for %0d lookups", evt_count[MdEvtWalk], looked_up));
+    end
   endtask
 
   // Lines of a page
@@ -548,6 +588,7 @@ module nhn_md_tb;
     run_test(test_name);
     drain();
     if (!idle) fail("not idle at the end");
+    check_events();
     $display("TB: %0d responses, %0d memory reads, %0d writes, %0d crypto requests", responses,
              mem_reads, mem_writes, cry_requests);
     if (errors == 0) $display("TEST PASSED");
