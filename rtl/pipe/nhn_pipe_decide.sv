@@ -55,20 +55,21 @@ module nhn_pipe_decide
   // Clear every action, keeping the hit way reported
   function automatic decision_t quiet(decision_t d, logic hit, sf_way_t hit_way);
     decision_t q;
-    q             = d;
-    q.snp_targets = '0;
-    q.fwd         = 1'b0;
-    q.mem_read    = 1'b0;
-    q.grant_state = StateI;
-    q.poison      = 1'b0;
-    q.err         = 1'b0;
-    q.way         = hit_way;
-    q.way_valid   = hit;
-    q.takes_way   = 1'b0;
-    q.no_way      = 1'b0;
-    q.need_victim = 1'b0;
-    q.victim      = '0;
-    q.wr_valid    = 1'b0;
+    q              = d;
+    q.snp_targets  = '0;
+    q.fwd          = 1'b0;
+    q.mem_read     = 1'b0;
+    q.grant_state  = StateI;
+    q.poison       = 1'b0;
+    q.err          = 1'b0;
+    q.way          = hit_way;
+    q.way_valid    = hit;
+    q.takes_way    = 1'b0;
+    q.no_way       = 1'b0;
+    q.need_victim  = 1'b0;
+    q.victim       = '0;
+    q.wr_valid     = 1'b0;
+    q.lock_refused = 1'b0;
     return q;
   endfunction
 
@@ -327,8 +328,9 @@ module nhn_pipe_decide
         d.flow   = FlowPoisonData;
         d.poison = 1'b1;
       end
-      d.report     = !locked_i;
-      d.report_cls = locked_i ? ErrNone : ErrOwnership;
+      d.report       = !locked_i;
+      d.report_cls   = locked_i ? ErrNone : ErrOwnership;
+      d.lock_refused = locked_i;
     end
 
     // Answer a request the port may not send with an error Comp

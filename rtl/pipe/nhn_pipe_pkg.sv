@@ -63,6 +63,7 @@ package nhn_pipe_pkg;
     sf_entry_t    wr_entry;
     logic         report;
     err_class_e   report_cls;
+    logic         lock_refused;
     logic         purge_more;
   } decision_t;
 

@@ -74,6 +74,7 @@ module nhn_req_pipe
     output logic                              err_valid_o,
     output err_report_t                       err_o,
     output logic            [       SfWayW:0] ce_extra_o,
+    output logic                              lock_refused_o,
     output logic                              idle_o
 );
 
@@ -353,13 +354,16 @@ module nhn_req_pipe
     alloc.victim.trk     = d_rsv_idx_i;
   end
 
-  assign alloc_valid_o = d_alloc_op;
-  assign alloc_o       = alloc;
-  assign d_take_rsv_o  = d_take_victim;
+  assign alloc_valid_o  = d_alloc_op;
+
+  // Count requests answered for a locked key ID or region, or an initializing region
+  assign lock_refused_o = d_alloc_op && d_active && d_dec_q.lock_refused;
+  assign alloc_o        = alloc;
+  assign d_take_rsv_o   = d_take_victim;
 
   // Write the whole set with the decided way and every corrected way
-  assign sf_wr_en_o    = d_q.valid && (d_apply || d_ce_any_q);
-  assign sf_wr_set_o   = d_q.set;
+  assign sf_wr_en_o     = d_q.valid && (d_apply || d_ce_any_q);
+  assign sf_wr_set_o    = d_q.set;
 
   always_comb begin
     for (int w = 0; w < SfWays; w++) begin

@@ -314,6 +314,9 @@ module nhn_top
   // Status
   logic                                 init_done_q;
   logic                                 pipe_idle;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                 lock_refused;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                 txn_idle;
   logic                                 mem_idle;
 
@@ -505,6 +508,7 @@ module nhn_top
       .err_valid_o       (err_valid[ErrSrcPipe]),
       .err_o             (err[ErrSrcPipe]),
       .ce_extra_o        (correctable_extra),
+      .lock_refused_o    (lock_refused),
       .idle_o            (pipe_idle)
   );
 

@@ -20,6 +20,7 @@ package nhn_pipe_ref_pkg;
     sf_entry_t    entry;
     bit           report;
     err_class_e   report_cls;
+    bit           lock_refused;
   } ref_outcome_t;
 
   // Line's entry as the request finds it
@@ -129,7 +130,8 @@ package nhn_pipe_ref_pkg;
         writes: 1'b0,
         entry: line.entry,
         report: 1'b0,
-        report_cls: ErrNone
+        report_cls: ErrNone,
+        lock_refused: 1'b0
     };
 
     // Requests a port may not send
@@ -165,6 +167,7 @@ package nhn_pipe_ref_pkg;
           out.report     = 1'b1;
           out.report_cls = ErrOwnership;
         end
+        out.lock_refused = locked;
         return out;
       end
     end

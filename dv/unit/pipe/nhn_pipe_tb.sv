@@ -88,6 +88,9 @@ module nhn_pipe_tb;
   int unsigned                          ce_extra_total;
   err_report_t                          err;
   logic                                 idle;
+  logic                                 lock_refused;
+  longint                               lock_refusals;
+  longint                               lock_pulses;
 
   nhn_req_pipe u_dut (
       .clk_i             (clk),
@@ -149,6 +152,7 @@ module nhn_pipe_tb;
       .err_valid_o       (err_valid),
       .err_o             (err),
       .ce_extra_o        (ce_extra),
+      .lock_refused_o    (lock_refused),
       .idle_o            (idle)
   );
 
@@ -832,6 +836,10 @@ module nhn_pipe_tb;
     end
 
     // Outcome
+    if (lock_refused !== want.lock_refused) begin
+      fail($sformatf("%s: lock_refused %b, expected %b", who, lock_refused, want.lock_refused));
+    end
+    if (lock_refused) lock_refusals++;
     if (alloc.flow != want.flow) begin
       fail($sformatf(
            "%s: flow %0d, expected %0d (entry %s)",
@@ -1211,6 +1219,7 @@ module nhn_pipe_tb;
       if (idle != (flight.size() == 0)) begin
         fail($sformatf("idle %0b with %0d operations in R to D", idle, flight.size()));
       end
+      if (lock_refused) lock_pulses++;
       take_snapshot();
       check_report();
       check_pick_interlock();
@@ -1694,8 +1703,12 @@ module nhn_pipe_tb;
              allocs_active, allocs_park, victims);
     drain();
     if (count_by_class[ErrProtocol] == 0 || count_by_class[ErrOwnership] == 0 || victims == 0 ||
-        allocs_park == 0) begin
+        allocs_park == 0 || lock_refusals == 0) begin
       fail("the table did not reach every outcome");
+    end
+    $display("[%0d] table: %0d lock refusals", cycle, lock_refusals);
+    if (lock_pulses != lock_refusals) begin
+      fail($sformatf("%0d lock_refused pulses for %0d refusals", lock_pulses, lock_refusals));
     end
   endtask
 

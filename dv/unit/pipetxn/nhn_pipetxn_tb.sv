@@ -198,6 +198,7 @@ module nhn_pipetxn_tb;
       .err_valid_o       (pipe_err_valid),
       .err_o             (pipe_err),
       .ce_extra_o        (ce_extra),
+      .lock_refused_o    (),
       .idle_o            (pipe_idle)
   );
 
