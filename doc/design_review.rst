@@ -32,7 +32,7 @@ Plan review
        drain first. The overflowing line is skipped
      - planned (page re-encryption not built). Until then a write at minor
        counter 127 is refused: ``mpdata_ctrser_overflow_seed23``, top-level
-       ``mp_overflow``
+       ``mp_overflow``; ``cex_victim_page_lock`` is a known failure
    * - 2
      - With retried requests queued, every freed tracker becomes a grant.
        Victims then find no spare and granted requests stall, so the block
@@ -41,20 +41,23 @@ Plan review
      - Freed trackers refill the internal reserve first, then the
        sequencer, then grants, then new requests. Victims use the reserve
      - supply unit tests ``supply_saturate``, ``supply_random``; top-level
-       test ``retry_fairness``
+       test ``retry_fairness``; ``make formal`` (the supply's pool and order
+       proofs)
    * - 3
      - In recovery every request but WriteBack is retried, the retry queue
        never empties and flush WriteBacks are retried too
      - critical
      - WriteBack and Evict bypass the retry queue in recovery
-     - planned (recovery not built)
+     - planned (recovery not built); ``cex_recovery_evict_saturated`` and the
+       other ``cex_recovery_*`` tests are known failures
    * - 4
      - A WriteBack suspended by recovery either blocks FlushDone or is
        dropped after the filter clear
      - critical
      - WriteBack and Evict are never suspended and get WriteGo in flush
        mode. WriteData carries a valid flag
-     - planned (recovery not built)
+     - planned (recovery not built); ``cex_recovery_late_writedata`` is a
+       known failure
    * - 5
      - A late snoop response is dropped after the timeout while the filter
        already names the requester, so later readers see stale memory and a
@@ -112,13 +115,15 @@ Plan review
      - high
      - The carried hit follows its line to the waiter that takes over, or
        is dropped and the request becomes active
-     - ``pipe_retire_stages``; pipeline model (``make model``)
+     - ``pipe_retire_stages``, ``cex_evict_before_compack``,
+       ``cex_woken_waiter_parks``; pipeline model (``make model``)
    * - 13
      - A handed-over waiter has no way recorded, so a miss victimizes its
        line and two trackers become active on it
      - high
      - The head waiter inherits the retiring tracker's set and way
-     - ``pipe_handover_way``; pipeline model (``make model``)
+     - ``pipe_handover_way``, ``cex_writeback_way_inherit``; pipeline model
+       (``make model``)
    * - 14
      - A metadata line written back twice on two AXI IDs can land out of
        order and lock down a region with no attack
@@ -175,7 +180,9 @@ Second reading
      - Timed-out victims and evicted poisoned entries move to a small table
        of poisoned lines outside the filter, which D checks. The region is
        locked down when the table is full
-     - planned (not built, listed as a known issue)
+     - planned (not built); ``cex_victim_timeout``,
+       ``cex_victims_all_silent`` and ``cex_snoop_beyond_timeout`` are known
+       failures
    * - 19
      - A victim's dirty data of a region under initialization is written
        back after the purge finished, so old tenant data reaches the new
@@ -202,7 +209,8 @@ Second reading
      - critical
      - In flush mode WriteBack and Evict pass suspended waiters and wait
        only for a tracker still draining on the line
-     - planned (recovery not built)
+     - planned (recovery not built); ``cex_recovery_flushdone_order`` is a
+       known failure
    * - 22
      - A caching read that ends in poison leaves the requester in the
        filter, so in an encrypted region the entry's owner key ID blocks the

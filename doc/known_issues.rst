@@ -36,18 +36,14 @@ Features not built
        recovery
      - The counters of metadata hits, misses, write-backs and walks,
        re-encryptions and recoveries read 0
-   * - Rules forced by the protocol models that the RTL does not follow yet
-     - WriteBack and Evict are still answered Retry when no tracker is free
-       (R15), a snoop timeout does not tell a lost SnpResp from lost data
-       (R3) or keep a core that answered (R4), a CleanUnique to a poisoned
-       line is not served as ReadUnique (R8), and a ReadShared that finds a
-       Shared entry listing only the requester is not granted E (R23). The
-       interface specification states each rule
    * - Layout flow (``make pnr``)
      - Not built; the target says so and fails
    * - Coverage gate and the counter order proof
      - Coverage is reported by ``make coverage`` and not gated. No formal
-       proof covers the counter serializer yet
+       proof covers the counter serializer yet. ``make formal`` passes its
+       eight proofs in about 11 minutes and runs outside CI. The grant bound
+       is proved only over nine cycles after reset, so the bound itself is
+       never reached in the proof
 
 Failing tests
 -------------
@@ -64,20 +60,15 @@ and counts it apart.
        ``cex_snoop_beyond_timeout``
      - The table of poisoned lines is not built, so a read after a silent
        back-invalidation gets stale memory without poison
-   * - ``cex_fwd_resp_lost``, ``cex_readonce_data_lost``
-     - Rules R3 and R4 of the snoop timeout are not followed
-   * - ``cex_cleanunique_after_drop``, ``cex_poison_removal_order``
-     - Rule R8 is not followed: a CleanUnique to a poisoned line is granted
-       E instead of being served as ReadUnique
    * - ``cex_recovery_victim_timeout``, ``cex_recovery_cleanunique``,
        ``cex_recovery_drain_timeout``, ``cex_recovery_late_writedata``,
        ``cex_recovery_flushdone_order``
      - The recovery sequence is not built
    * - ``cex_recovery_evict_saturated``
-     - Rule R15 is not followed: the Evict is answered Retry
+     - The recovery sequence is not built
    * - ``cex_victim_page_lock``
-     - The page lock and page re-encryption are not built; the sequence also
-       predates the region initialization command
+     - The page lock and page re-encryption are not built, so the write that
+       finds its minor counter at 127 is refused
    * - ``mp_mixed_random``
      - A key ID line evicted between its key ID update and the increment of
        its leaf keeps, in DRAM, a MAC under the leaf's old version. Its next
