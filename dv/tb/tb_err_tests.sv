@@ -123,8 +123,9 @@ module tb_err_tests;
   always @(posedge tb_top.clk) begin
     if (tb_top.arvalid && tb_top.arready) ar_addr[tb_top.arid] = tb_top.araddr;
     if (tb_top.awvalid && tb_top.awready) aw_addr[tb_top.awid] = tb_top.awaddr;
-    if (tb_top.rvalid && tb_top.rready && tb_top.rlast && tb_top.rresp != AxiOkay &&
-        ar_addr.exists(tb_top.rid))
+    if (tb_top.rvalid && tb_top.rready && tb_top.rlast && tb_top.rresp != AxiOkay && ar_addr.exists(
+            tb_top.rid
+        ))
       rd_err_t[ar_addr[tb_top.rid][PhysAddrW-1:LineOffsetW]] = cycle;
     if (tb_top.bvalid && tb_top.bready && tb_top.bresp != AxiOkay && aw_addr.exists(tb_top.bid))
       wr_err_t[aw_addr[tb_top.bid][PhysAddrW-1:LineOffsetW]] = cycle;
@@ -156,7 +157,14 @@ module tb_err_tests;
     distance = int'(decrypt_t[b]) - int'(rd_err_t[a]);
     tb_info($sformatf(
             "offset %0d: second SLVERR of %h at %0d, engine answer for %h at %0d (%0d apart), poisoned CompData %0d apart",
-            offset, a, rd_err_t[a], b, decrypt_t[b], distance, int'(rb.t_done) - int'(ra.t_done)));
+            offset,
+            a,
+            rd_err_t[a],
+            b,
+            decrypt_t[b],
+            distance,
+            int'(rb.t_done) - int'(ra.t_done)
+            ));
     tb_ref_pkg::expect_record(ErrMemRead, a, tb_top.agent_keyid(2), 3'd2);
     tb_ref_pkg::expect_record(ErrDataMac, b, tb_top.agent_keyid(1), 3'd1);
     tb_top.wait_cycles(20);
@@ -193,7 +201,13 @@ module tb_err_tests;
     distance = int'(rc.t_issue + Timeout) - int'(wr_err_t[d]);
     tb_info($sformatf(
             "offset %0d: timeout of %h due at %0d, second SLVERR of %h at %0d (%0d apart)",
-            offset, c, rc.t_issue + Timeout, d, wr_err_t[d], distance));
+            offset,
+            c,
+            rc.t_issue + Timeout,
+            d,
+            wr_err_t[d],
+            distance
+            ));
     tb_ref_pkg::expect_record(ErrSnpTimeout, c, tb_top.agent_keyid(0), 3'd0);
     tb_ref_pkg::expect_record(ErrMemWrite, d, tb_top.agent_keyid(3), 3'd3);
     tb_ref_pkg::poison_required[d] = 1;
@@ -232,9 +246,10 @@ module tb_err_tests;
       if ((distance < 0 ? -distance : distance) < (closest < 0 ? -closest : closest))
         closest = distance;
     end
-    tb_info($sformatf(
-            "err_same_cycle_reports: closest port events of the two failures %0d cycles apart",
-            closest));
+    tb_info(
+        $sformatf(
+        "err_same_cycle_reports: closest port events of the two failures %0d cycles apart", closest
+        ));
     read_event(25, value);
     tb_check(value == mac_fails, $sformatf(
              "DATA_MAC_FAIL reads %0d after %0d failed reads", value, mac_fails));
@@ -289,8 +304,9 @@ module tb_err_tests;
     tb_ref_pkg::poison_required[w] = 1;
     request(1, ReqReadShared, w, r);
     tb_info($sformatf(
-            "err_wfail_records_full: ReadShared got %0s", r.poison ? "poison" :
-            (r.data == old_data ? "the stale memory line" : "other data")));
+            "err_wfail_records_full: ReadShared got %0s",
+            r.poison ? "poison" : (r.data == old_data ? "the stale memory line" : "other data")
+            ));
     tb_check(r.done && r.poison, "ReadShared after a write failure lost to overflow not poisoned");
     request(PortDebug, ReqReadOnce, w, r);
     tb_check(r.done && r.poison, "ReadOnce after a write failure lost to overflow not poisoned");
@@ -321,7 +337,8 @@ module tb_err_tests;
     tb_top.u_tests.make_unique(a, 1, 1);
     tb_top.u_cex_tests.hand_snoops(1, 1);
     tb_ref_pkg::poison_allowed[a] = 1;
-    tb_info("err_victim_timeout_readback: core 2 ReadShared B evicts dirty A, core 1's answer is lost");
+    tb_info(
+        "err_victim_timeout_readback: core 2 ReadShared B evicts dirty A, core 1's answer is lost");
     fork
       request(2, ReqReadShared, b, r);
       begin
@@ -340,8 +357,8 @@ module tb_err_tests;
     tb_info("err_victim_timeout_readback: core 1's dirty data is lost, so reads of A are poisoned");
     tb_ref_pkg::poison_required[a] = 1;
     request(0, ReqReadShared, a, r);
-    tb_info($sformatf("err_victim_timeout_readback: ReadShared A got %0s", r.poison ? "poison" :
-                      "data"));
+    tb_info($sformatf(
+            "err_victim_timeout_readback: ReadShared A got %0s", r.poison ? "poison" : "data"));
     tb_check(r.done && r.got_data && r.poison, "ReadShared A after the lost victim not poisoned");
     request(PortDma, ReqReadOnce, a, r);
     tb_check(r.done && r.got_data && r.poison, "ReadOnce A after the lost victim not poisoned");
@@ -381,10 +398,14 @@ module tb_err_tests;
     join
     tb_check(r.done && r.poison, "ReadOnce X with an unanswered snoop not poisoned");
     tb_ref_pkg::expect_record(ErrSnpTimeout, x, tb_top.agent_keyid(PortDma), PortDma);
-    tb_info($sformatf("err_late_snoop_response: the held snoop has tracker %0d generation %0d",
-                      stale.trk, stale.gen));
+    tb_info($sformatf(
+            "err_late_snoop_response: the held snoop has tracker %0d generation %0d",
+            stale.trk,
+            stale.gen
+            ));
 
-    tb_info("err_late_snoop_response: debug ReadOnce Y of core 1 until the tracker and generation come back");
+    tb_info(
+        "err_late_snoop_response: debug ReadOnce Y of core 1 until the tracker and generation come back");
     while (ok && !hit && tries < MaxTries) begin
       tb_result_t ry;
       tries++;
@@ -398,7 +419,10 @@ module tb_err_tests;
             if (sn.gen == stale.gen) begin
               tb_info($sformatf(
                       "err_late_snoop_response: tracker %0d is back at generation %0d after %0d reallocations seen, the stale answer goes in",
-                      sn.trk, sn.gen, reuses));
+                      sn.trk,
+                      sn.gen,
+                      reuses
+                      ));
               tb_top.u_cex_tests.answer(1, stale, 1, 1);
               tb_top.wait_cycles(30);
               hit = 1;
@@ -407,11 +431,15 @@ module tb_err_tests;
           if (got) tb_top.u_cex_tests.answer(1, sn, 1, 1);
         end
       join
-      tb_check(ry.done && ry.got_data && !ry.poison && ry.data == tb_ref_pkg::latest(y),
-               $sformatf("ReadOnce Y %0d: not the owner's line (poison %0d)", tries, ry.poison));
+      tb_check(ry.done && ry.got_data && !ry.poison && ry.data == tb_ref_pkg::latest(y), $sformatf(
+               "ReadOnce Y %0d: not the owner's line (poison %0d)", tries, ry.poison));
     end
-    tb_check(hit, $sformatf("tracker %0d did not reach generation %0d again within %0d requests",
-                            stale.trk, stale.gen, tries));
+    tb_check(hit, $sformatf(
+             "tracker %0d did not reach generation %0d again within %0d requests",
+             stale.trk,
+             stale.gen,
+             tries
+             ));
     tb_top.u_cex_tests.hand_snoops(1, 0);
     tb_top.quiesce(5000);
     tb_top.u_tests.expect_state("after the stale answer", 1, x, StateM);
@@ -441,11 +469,15 @@ module tb_err_tests;
       sent = snoops_of(mark, 1, a, SnpOnce) != 0;
       tb_info($sformatf(
               "err_snoop_credit_backpressure: ReadOnce %0d poisoned %0d cycles after issue, snoop %0s",
-              i, latency, sent ? "sent" : "still waiting for a credit"));
+              i,
+              latency,
+              sent ? "sent" : "still waiting for a credit"
+              ));
       tb_check(r.done && r.got_data && r.poison, $sformatf("ReadOnce %0d is not poisoned", i));
-      tb_check(latency >= Timeout && latency <= Timeout + Margin, $sformatf(
-               "ReadOnce %0d answered %0d cycles after issue, the timer starts at allocation",
-               i, latency));
+      tb_check(
+          latency >= Timeout && latency <= Timeout + Margin, $sformatf(
+          "ReadOnce %0d answered %0d cycles after issue, the timer starts at allocation", i, latency
+          ));
       if (i >= 4) tb_check(!sent, $sformatf("ReadOnce %0d: snoop sent without a credit", i));
       tb_ref_pkg::expect_record(ErrSnpTimeout, a, tb_top.agent_keyid(0), 3'd0);
     end
@@ -480,12 +512,13 @@ module tb_err_tests;
       store(c, other[c], r);
     end
 
-    tb_info("err_sf_uncorrectable_recovery: core 2 ReadUnique of core 0's line waits on a slow snoop, core 3 waits behind it");
+    tb_info(
+        "err_sf_uncorrectable_recovery: core 2 ReadUnique of core 0's line waits on a slow snoop, core 3 waits behind it");
     tb_top.u_mem.set_latency(10, 10, 300, 300);
     tb_top.core_snoop_knobs(0, 1, 0, 0);
     rw.done = 0;
     rt.done = 0;
-    r.done = 0;
+    r.done  = 0;
     for (int c = 0; c < NumCores; c++) wbs[c].done = 0;
     fork
       request(2, ReqReadUnique, held[0], rw);
@@ -513,23 +546,32 @@ module tb_err_tests;
     wait_done("ReadShared T", r, 20000);
     wait_done("ReadUnique of core 0's line", rw, 20000);
     wait_done("waiting ReadShared", rt, 20000);
-    for (int c = 0; c < NumCores; c++) wait_done($sformatf("WriteBack of core %0d", c), wbs[c], 20000);
+    for (int c = 0; c < NumCores; c++)
+      wait_done($sformatf("WriteBack of core %0d", c), wbs[c], 20000);
     tb_top.quiesce(20000);
     for (int c = 0; c < NumCores; c++) begin
-      tb_info($sformatf("err_sf_uncorrectable_recovery: core %0d got %0d SnpFlushAll", c,
-                        flush_snoops(mark, c)));
+      tb_info(
+          $sformatf(
+          "err_sf_uncorrectable_recovery: core %0d got %0d SnpFlushAll", c, flush_snoops(mark, c)));
       all_flushed &= flush_snoops(mark, c) == 1;
       tb_check(flush_snoops(mark, c) == 1, $sformatf(
-               "core %0d got %0d SnpFlushAll, the recovery sequence flushes every core", c,
-               flush_snoops(mark, c)));
+               "core %0d got %0d SnpFlushAll, the recovery sequence flushes every core",
+               c,
+               flush_snoops(
+                   mark, c
+               )
+               ));
     end
     tb_check(r.got_data && !r.poison, "the suspended ReadShared T did not replay cleanly");
     tb_check(rw.got_data && !rw.poison, "ReadUnique of core 0's line did not complete cleanly");
     tb_check(rt.got_data && !rt.poison, "the waiting ReadShared did not complete cleanly");
     tb_top.u_cex_tests.expect_set_record(ErrSfUncorrectable, set);
-    tb_info($sformatf("err_sf_uncorrectable_recovery: %0s", all_flushed ?
+    tb_info($sformatf(
+            "err_sf_uncorrectable_recovery: %0s",
+            all_flushed ?
                       "the recovery sequence ran" :
-                      "no recovery sequence, the entry was recorded and dropped"));
+                      "no recovery sequence, the entry was recorded and dropped"
+            ));
     tb_top.u_mem.set_latency(10, 10, 10, 10);
     tb_top.u_tests.finish_traffic();
   endtask
@@ -573,11 +615,13 @@ module tb_err_tests;
     tb_top.u_tests.make_unique(ue_line, 1, 0);
     tb_top.u_cex_tests.break_set(ue_set);
     request(PortDma, ReqReadOnce, ue_line, r);
-    tb_check(r.done && r.got_data && !r.poison, "ReadOnce over an uncorrectable clean entry failed");
+    tb_check(r.done && r.got_data && !r.poison,
+             "ReadOnce over an uncorrectable clean entry failed");
     tb_top.u_cex_tests.expect_set_record(ErrSfUncorrectable, ue_set);
     expect_set_line(ErrSfUncorrectable, ue_set, tb_top.agent_keyid(PortDma), PortDma);
 
-    tb_info("err_evt_record_counts: class 3 needs a fault in the metadata cache RAM, not reachable here");
+    tb_info(
+        "err_evt_record_counts: class 3 needs a fault in the metadata cache RAM, not reachable here");
 
     tb_info("err_evt_record_counts: class 4, a read under another key ID fails its data MAC");
     tb_top.u_mp_tests.write_line(0, mac_line);
@@ -660,14 +704,17 @@ module tb_err_tests;
     tb_check(value == n, $sformatf("DATA_MAC_FAIL reads %0d, expected %0d", value, n));
     read_event(26, value);
     tree_fails = tb_top.u_mp_tests.expected_errors(ErrTreeMac, at_least);
-    tb_check(value == tree_fails || (at_least && value > tree_fails), $sformatf(
-             "TREE_MAC_FAIL reads %0d, expected %0s%0d", value, at_least ? "at least " : "",
-             tree_fails));
+    tb_check(
+        value == tree_fails || (at_least && value > tree_fails), $sformatf(
+        "TREE_MAC_FAIL reads %0d, expected %0s%0d", value, at_least ? "at least " : "", tree_fails
+        ));
     read_event(27, value);
-    tb_check(value == tb_top.evt_seen[EvtPoison], $sformatf(
-             "POISON reads %0d, %0d poisoned lines seen at the ports", value,
-             tb_top.evt_seen[EvtPoison]));
-    tb_info($sformatf("err_evt_record_counts: %0d poisoned lines seen", tb_top.evt_seen[EvtPoison]));
+    tb_check(
+        value == tb_top.evt_seen[EvtPoison], $sformatf(
+        "POISON reads %0d, %0d poisoned lines seen at the ports", value, tb_top.evt_seen[EvtPoison]
+        ));
+    tb_info($sformatf("err_evt_record_counts: %0d poisoned lines seen", tb_top.evt_seen[EvtPoison]
+            ));
 
     tb_top.agent_set_keyid(1, 6'd40);
     tb_top.u_apb.write(RegSnpTimeout, 32'h1000);
