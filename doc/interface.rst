@@ -1662,16 +1662,16 @@ number of requests that port ``p`` sent.
      - AXI write bursts at or above MD_BASE
    * - 19
      - MD_HIT
-     - metadata cache hits. Not counted in this release
+     - metadata operations of the counter serializer that found their line in the cache, counted once per operation at its first lookup
    * - 20
      - MD_MISS
-     - metadata cache misses. Not counted in this release
+     - metadata operations of the counter serializer that did not, because the line was fetched, zeroed or already being fetched
    * - 21
      - MD_WRITEBACK
-     - metadata cache write-backs. Not counted in this release
+     - metadata lines written back to memory (each line once, whatever AXI retries it needs)
    * - 22
      - WALK
-     - tree walks. Not counted in this release
+     - fetches of a leaf, key ID line or node started for a serializer operation
    * - 23
      - CTR_INCR
      - minor counter increments taken by the counter serializer, one for
@@ -1716,6 +1716,6 @@ These parts of the design are not built in this release:
        when the entry is chosen as a victim, and a victim whose
        back-invalidation times out is recorded and its data dropped
    * - some event counters
-     - metadata hits, misses, write-backs and walks, page re-encryptions
-       and recovery sequences read 0. A request refused for a lock or an
-       initialization counts as accepted and has no event of its own
+     - page re-encryptions and recovery sequences read 0. A request refused
+       for a lock or an initialization counts as accepted and has no event
+       of its own

@@ -1773,7 +1773,13 @@ module tb_mp_tests;
     case (e)
       0, 1, 2, 3, 4, 5: return tb_top.req_seen[e] - tb_top.evt_seen[EvtRetry+e];
       23: return tb_top.u_crypto.op_count[CryEncrypt];
-      19, 20, 21, 22, 24, 28: return 0;
+      // Metadata write-backs against the metadata write bursts seen on AXI,
+      // which this test never fails. Hits, misses and walks are not seen at
+      // the ports and are checked as relations in check_md_events.
+      21: return tb_top.evt_seen[18];
+      19, 20, 22: return 0;
+      24, 28: return 0;
+      29: return tb_top.u_crypto.op_count[CryDecrypt];
       25: return expected_errors(ErrDataMac, at_least);
       26: return expected_errors(ErrTreeMac, at_least);
       default: return tb_top.evt_seen[e];
@@ -1787,6 +1793,10 @@ module tb_mp_tests;
       logic [31:0] value;
       bit at_least;
       longint unsigned expected = expected_event(e, at_least) - base[e];
+      if (e inside {EvtMdHitIdx, EvtMdMissIdx, EvtWalkIdx}) begin
+        matched++;
+        continue;
+      end
       // Extra reports of one failing metadata line are allowed in a count from reset only
       at_least &= base[e] == 0;
       if (expected > 64'hFFFF_FFFF) expected = 64'hFFFF_FFFF;
@@ -1816,9 +1826,59 @@ module tb_mp_tests;
                ));
     end
     tb_info($sformatf("%s: %0d of %0d counters match the counts", tag, matched, NumEvents));
+    check_md_events(tag, base);
+  endtask
+
+  // Metadata hits, misses and walks since the last clear, checked as relations
+  // with what the ports and the engine saw: every counter increment is two
+  // metadata operations (the key ID update and the increment), every decrypt
+  // needed a counter read, a walk serves at least one miss, and a metadata
+  // read on AXI comes from a miss
+  localparam int unsigned EvtMdHitIdx = 19;
+  localparam int unsigned EvtMdMissIdx = 20;
+  localparam int unsigned EvtWalkIdx = 22;
+  localparam int unsigned DecryptIdx = 29;
+
+  // Decrypts at the last snapshot; a check against a zero base comes first
+  longint unsigned base_decrypt = 0;
+
+  task automatic check_md_events(input string tag, input longint unsigned base[NumEvents]);
+    logic [31:0] hits;
+    logic [31:0] misses;
+    logic [31:0] walks;
+    bit unused;
+    longint unsigned incrs = expected_event(23, unused) - base[23];
+    longint unsigned md_reads = expected_event(17, unused) - base[17];
+    longint unsigned decrypts = expected_event(DecryptIdx, unused) - base_decrypt;
+    read_event(EvtMdHitIdx, hits);
+    read_event(EvtMdMissIdx, misses);
+    read_event(EvtWalkIdx, walks);
+    tb_info($sformatf(
+            "%s: MD_HIT %0d, MD_MISS %0d, WALK %0d for %0d increments, %0d decrypts, %0d metadata reads",
+            tag,
+            hits,
+            misses,
+            walks,
+            incrs,
+            decrypts,
+            md_reads
+            ));
+    tb_check(64'(hits) + 64'(misses) >= 2 * incrs + decrypts, $sformatf(
+             "%s: %0d metadata hits and misses for %0d increments and %0d decrypts",
+             tag,
+             hits,
+             misses,
+             incrs,
+             decrypts
+             ));
+    tb_check(walks <= misses, $sformatf("%s: %0d walks for %0d misses", tag, walks, misses));
+    tb_check(md_reads == 0 || misses != 0, $sformatf(
+             "%s: %0d metadata reads on AXI without a miss", tag, md_reads));
   endtask
 
   function automatic void event_snapshot(output longint unsigned base[NumEvents]);
+    bit unused;
+    base_decrypt = expected_event(DecryptIdx, unused);
     for (int unsigned e = 0; e < NumEvents; e++) begin
       bit at_least;
       base[e] = expected_event(e, at_least);

@@ -323,7 +323,6 @@ module nhn_top
   // Event counters
   evt_inc_t        [     NumEvents-1:0] evt_inc;
   logic            [   NumMdEvents-1:0] md_evt;
-  logic            [   NumMdEvents-1:0] md_evt_raw;
   logic            [      MaxFlags-1:0] forward_flags;
   logic            [      MaxFlags-1:0] poison_flags;
   evt_idx_t                             evt_rd_idx;
@@ -722,7 +721,7 @@ module nhn_top
       .err_valid_o       (err_valid[ErrSrcMd]),
       .err_o             (err[ErrSrcMd]),
       .region_lock_o     (md_lock),
-      .evt_o             (md_evt_raw)
+      .evt_o             (md_evt)
   );
 
   // Memory port
@@ -970,8 +969,6 @@ module nhn_top
       .evt_clear_all_o(evt_clear_all)
   );
 
-  // Metadata cache events are not reported yet
-  assign md_evt = '0;
 
   // Forwarding snoop responses and first beats of poisoned lines
   always_comb begin
