@@ -11,4 +11,5 @@
 ../tb/tb_tests.sv
 ../tb/tb_mp_tests.sv
 ../tb/tb_cex_tests.sv
+../tb/tb_err_tests.sv
 ../tb/tb_top.sv

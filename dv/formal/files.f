@@ -16,6 +16,7 @@
 ../tb/tb_tests.sv
 ../tb/tb_mp_tests.sv
 ../tb/tb_cex_tests.sv
+../tb/tb_err_tests.sv
 ../tb/tb_top.sv
 nhn_trk_supply_props.sv
 nhn_txn_props.sv

@@ -11,6 +11,5 @@ tb_apb_bfm.sv
 tb_tests.sv
 tb_mp_tests.sv
 tb_cex_tests.sv
-+define+NHN_TB_ERR_TESTS
 tb_err_tests.sv
 tb_top.sv

@@ -1378,9 +1378,7 @@ module tb_top;
   tb_tests u_tests ();
   tb_mp_tests u_mp_tests ();
   tb_cex_tests u_cex_tests ();
-`ifdef NHN_TB_ERR_TESTS
   tb_err_tests u_err_tests ();
-`endif
 
   // Start: optional random state, reset, then the test
   initial begin
@@ -1409,10 +1407,8 @@ module tb_top;
       u_mp_tests.run(test_name);
     end else if (u_cex_tests.has(test_name)) begin
       u_cex_tests.run(test_name);
-`ifdef NHN_TB_ERR_TESTS
     end else if (u_err_tests.has(test_name)) begin
       u_err_tests.run(test_name);
-`endif
     end else begin
       u_tests.run(test_name);
     end
