@@ -69,18 +69,21 @@ and counts it apart.
    * - ``cex_victim_page_lock``
      - The page lock and page re-encryption are not built, so the write that
        finds its minor counter at 127 is refused
-   * - ``mp_mixed_random``
-     - A key ID line evicted between its key ID update and the increment of
-       its leaf keeps, in DRAM, a MAC under the leaf's old version. Its next
-       fetch fails the tree MAC check, so the region is locked down with no
-       attack. The metadata cache must keep the key ID line until the
-       increment is done
-   * - ``md_incr_layout_seed2``, ``md_late_bresp_layout_seed1``,
-       ``md_random_layout_seed2``
-     - The same key ID line eviction, which the small layout cache hits
-       often
-   * - ``mp_perf_int_stream``
-     - 0.247 lines per cycle against 0.30 (see Missed targets)
+   * - ``err_wfail_records_full``
+     - With all 16 records valid a data write that fails twice only raises
+       ERR_OVERFLOW, and later reads return the stale line without poison.
+       The table of poisoned lines is not built
+   * - ``err_victim_timeout_readback``
+     - The table of poisoned lines is not built (design review 18)
+   * - ``err_late_snoop_response``
+     - Tracker generations are four bits, so a response held past 16
+       reallocations of its tracker is taken as current and its data
+       forwarded
+   * - ``err_sf_uncorrectable_recovery``
+     - The recovery sequence is not built
+   * - ``err_evt_record_counts``
+     - One uncorrectable filter entry read by one ReadOnce gives a class 2
+       record with a count of 2. Not yet traced
    * - Mutant 34 (``nhn_md_pkg.sv``, parent line of a tree node), waived
      - Not equivalent. It moves the parent of the first node of tree levels 2
        to 6 out of the layout, which only a walk from page 0 of region 0
@@ -105,14 +108,6 @@ Missed targets
    * - Target
      - Best figure
      - Reason and next step
-   * - Integrity streaming from four cores with counters cached, at least
-       0.30 lines per cycle (``mp_perf_int_stream`` in ``make test``)
-     - 0.247 lines per cycle
-     - The metadata cache holds an operation whose set is still in its
-       pipeline, so operations on one line issue about every other cycle.
-       Each line needs a counter read and a data MAC read. The next step is
-       the forwarding of back-to-back operations on one line in the
-       metadata pipeline
    * - 450 MHz at the ASAP7 slow corner, full size (``make synth``)
      - -167 ps on the synthesis tool's layout estimate, -435 ps on an ideal
        clock, with every unit of the block in (the first run with memory
@@ -171,10 +166,11 @@ Weaknesses
        line is checked before its leaf's version rises. The line then names
        a key ID whose data was never written, which matters once page
        re-encryption uses the key ID line
-   * - The metadata cache serves one operation per set about every five
-       cycles and has no forwarding
-     - Back-to-back operations on one line wait for the previous one to
-       leave the pipeline
+   * - Read-modify-writes on one metadata line wait for the previous one to
+       leave the metadata pipeline
+     - Reads that hit let the next access follow every other cycle, but the
+       forwarding of read-modify-write results that the architecture
+       describes is not built
    * - A cold tree walk reads one missing level after another
      - The walk issues a DRAM read only once the parent counter is known, so
        that a zero parent gives a zero child without a read
@@ -191,8 +187,6 @@ Weaknesses
        in flight, so no MSHR holds one of its lines then
    * - Clean-and-invalidate holds every client operation while it runs
      - Firmware uses it when the block is quiet
-   * - ``nhn_md_pipe.sv`` and ``nhn_md_mshr.sv`` are about 800 lines each
-     - To be split along the pipeline stages and the MSHR commands
    * - The data path stages a write's plaintext in one line register
      - Encrypted writes are taken about one per five cycles. Write
        throughput has not been measured
