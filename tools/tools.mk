@@ -26,10 +26,16 @@ SYNTH = gatesyn tools/synth.tcl $(3) $(2) $(4) $(5) $(1)
 
 # Line and branch coverage: build the testbench files $(4) into folder $(5),
 # run it with seed $(6) and plusargs $(7) into data file $(8), and summarize
-# the data files $(9) over the RTL into folder $(5)
+# the data files $(9) over the RTL into folder $(5). IMPURE is turned off
+# because a task of the counterexample tests waits on the clock by its
+# hierarchical name next to a ref argument, which Verilator cannot schedule,
+# and coverage runs none of those tests. The C++ is compiled without
+# optimization because the testbench's tasks end up inlined into one
+# coroutine of about three million lines, which the compiler did not finish
+# in twenty minutes with -Os.
 COVERAGE_BUILD = verilator --binary --timing --assert --coverage-line \
-  -Wno-fatal -Wno-lint -Wno-style --top-module $(3) $(addprefix +define+,$(1)) \
-  -j 0 -F $(2) -F $(4) -Mdir $(5) -o sim
+  -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE -CFLAGS -O0 --top-module $(3) \
+  $(addprefix +define+,$(1)) -j 0 -F $(2) -F $(4) -Mdir $(5) -o sim
 COVERAGE_RUN = $(5)/sim +verilator+seed+$(6) +verilator+rand+reset+2 \
   +verilator+coverage+file+$(8) $(7)
 COVERAGE_SUMMARY = verilator_coverage --write-info $(5)/all.info $(9) && \
