@@ -108,7 +108,9 @@ parse-check:
 pnr:
 	@echo "pnr: the layout flow is not built yet"; exit 1
 
-# Line and branch coverage of the top-level testbench, reported and not gated
+# Line and branch coverage of the top-level testbench, reported and not gated.
+# Each shipped configuration has its own build, and a test runs on the build
+# whose macros match the +define+ words of its line.
 COVERAGE_DIR := $(BUILD)/coverage
 
 coverage:
@@ -117,21 +119,38 @@ coverage:
 	  exit 1; \
 	fi
 	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
-	$(call run_step,coverage: build $(TB_TOP),$(call COVERAGE_BUILD,,$(FILE_LIST),$(TB_TOP),$(TB_DIR)/files.f,$(COVERAGE_DIR)),$(COVERAGE_DIR)/build.log)
-	@failed=0; \
+	@$(MAKE) --no-print-directory $(foreach c,$(CONFIGS),coverage-build-$(c))
+	@passed=0; failed=0; known=0; \
 	while read -r name top seed expect extra; do \
 	  case "$$name" in ''|'#'*) continue ;; esac; \
 	  [ "$$top" = "$(TB_TOP)" ] || continue; \
-	  if $(call COVERAGE_RUN,,,,,$(COVERAGE_DIR),$$seed,$$extra,$(COVERAGE_DIR)/$$name.dat) > $(COVERAGE_DIR)/$$name.log 2>&1 \
-	     && grep -qx 'TEST PASSED' $(COVERAGE_DIR)/$$name.log; then \
-	    echo "coverage: $$name passed"; \
-	  else \
-	    echo "coverage: $$name FAILED, log in $(COVERAGE_DIR)/$$name.log"; failed=1; \
+	  defines=$$(printf '%s\n' $$extra | sed -n 's/^+define+//p' | LC_ALL=C sort | xargs); \
+	  config=""; \
+	  $(foreach c,$(CONFIGS),[ "$$defines" = "$(sort $(DEFINES_$(c)))" ] && config=$(c);) \
+	  log=$(COVERAGE_DIR)/$$name.log; \
+	  if [ -z "$$config" ]; then \
+	    echo "coverage: $$name FAILED, no build defines '$$defines'"; failed=$$((failed + 1)); continue; \
 	  fi; \
+	  if $(call COVERAGE_RUN,,,,,$(COVERAGE_DIR)/$$config,$$seed,$$extra,$(COVERAGE_DIR)/$$name.dat) > $$log 2>&1 \
+	     && grep -qx 'TEST PASSED' $$log && ! grep -q 'TEST FAILED' $$log; then \
+	    result=passed; \
+	  else \
+	    result=failed; \
+	  fi; \
+	  case "$$expect/$$result" in \
+	    pass/passed) echo "coverage: $$name passed ($$config)"; passed=$$((passed + 1)) ;; \
+	    known-fail/failed) echo "coverage: $$name failed as listed, a known failure ($$config)"; known=$$((known + 1)) ;; \
+	    known-fail/passed) echo "coverage: $$name passed, though listed as a known failure ($$config)"; passed=$$((passed + 1)) ;; \
+	    *) echo "coverage: $$name FAILED ($$config), log in $$log"; failed=$$((failed + 1)) ;; \
+	  esac; \
 	done < $(TB_DIR)/tests.list; \
+	echo "coverage: $$passed passed, $$failed failed, $$known known failures"; \
 	ls $(COVERAGE_DIR)/*.dat > /dev/null 2>&1 || { echo "coverage: no coverage data"; exit 1; }; \
 	$(call COVERAGE_SUMMARY,,,,,$(COVERAGE_DIR),,,,$(COVERAGE_DIR)/*.dat) || exit 1; \
-	exit $$failed
+	[ $$failed -eq 0 ]
+
+coverage-build-%:
+	$(call run_step,coverage: build $(TB_TOP) ($*),$(call COVERAGE_BUILD,$(DEFINES_$*),$(FILE_LIST),$(TB_TOP),$(TB_DIR)/files.f,$(COVERAGE_DIR)/$*),$(COVERAGE_DIR)/$*/build.log)
 
 # Formatting
 fmt:
