@@ -11,6 +11,7 @@ module nhn_trk_supply_formal
     input port_idx_t  a_take_port_i,
     input logic       d_take_rsv_i,
     input port_mask_t retry_i,
+    input port_mask_t wb_wait_i,
     input logic       seq_active_i,
     input logic       flush_mode_i,
     input logic       watch_i,

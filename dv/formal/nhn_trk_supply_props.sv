@@ -16,8 +16,10 @@ module nhn_trk_supply_props
     input logic                   d_rsv_avail_o,
     input trk_idx_t               d_rsv_idx_o,
     input logic                   d_take_rsv_i,
+    input port_mask_t             new_ok_o,
     input port_mask_t             grant_ok_o,
     input port_mask_t             retry_i,
+    input port_mask_t             wb_wait_i,
     input port_mask_t             credit_grant_o,
     input logic                   seq_active_i,
     input logic                   flush_mode_i,
@@ -52,6 +54,7 @@ module nhn_trk_supply_props
   port_mask_t                  granted_take;
   limit_t                      promised_total;
   limit_t                      port_limit;
+  logic                        take_room;
   logic                        grant_room;
   logic                        grant_room_q;
 
@@ -108,7 +111,11 @@ module nhn_trk_supply_props
 
   assign port_limit = limit_t'(InternalReserve) + promised_total +
       (seq_active_i ? limit_t'(SequencerReserve) : '0);
-  assign grant_room = (limit_t'(free_count_o) > port_limit) && !flush_mode_i;
+  // A waiting WriteBack or Evict takes a tracker in flush mode too, and a grant leaves it one
+  assign take_room = (limit_t'(free_count_o) > port_limit) &&
+      (!flush_mode_i || wb_wait_i[a_take_port_i]);
+  assign grant_room = (limit_t'(free_count_o) > port_limit + limit_t'(wb_wait_i != '0)) &&
+      !flush_mode_i;
 
   // Retries ahead of the picked one: earlier retries not yet granted, and
   // lower ports retried in the same cycle
@@ -190,7 +197,7 @@ module nhn_trk_supply_props
   assume property (@(posedge clk_i) disable iff (!rst_ni) (trk_release_i & ~busy_q) == '0);
   env_take_allowed :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
-      !a_take_i || (a_take_granted_i ? grant_ok_o[a_take_port_i] : a_new_avail_o));
+      !a_take_i || (a_take_granted_i ? grant_ok_o[a_take_port_i] : new_ok_o[a_take_port_i]));
   env_take_port :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
       !a_take_i || (a_take_port_i < port_idx_t'(NumPorts)));
@@ -221,7 +228,7 @@ module nhn_trk_supply_props
   // The reserve and the promised trackers never go to new requests
   reserve_kept_new :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(a_take_i && !a_take_granted_i) || grant_room);
+      !(a_take_i && !a_take_granted_i) || take_room);
   reserve_kept_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_grant_o == '0 || grant_room_q);
   promised_kept_victim :
@@ -267,8 +274,8 @@ module nhn_trk_supply_props
   // Environment checks: the testbench keeps the contract
   `NHN_ASSERT(env_release_busy, (trk_release_i & ~busy_q) == '0, clk_i, rst_ni)
   `NHN_ASSERT(env_take_allowed,
-              a_take_i |-> (a_take_granted_i ? grant_ok_o[a_take_port_i] : a_new_avail_o), clk_i,
-              rst_ni)
+              a_take_i |-> (a_take_granted_i ? grant_ok_o[a_take_port_i] : new_ok_o[a_take_port_i]),
+              clk_i, rst_ni)
   `NHN_ASSERT(env_take_port, a_take_i |-> a_take_port_i < port_idx_t'(NumPorts), clk_i, rst_ni)
   `NHN_ASSERT(env_victim_allowed, d_take_rsv_i |-> d_rsv_avail_o, clk_i, rst_ni)
   for (genvar p = 0; p < NumPorts; p++) begin : g_env
@@ -287,7 +294,7 @@ module nhn_trk_supply_props
   `NHN_ASSERT(free_count_exact, free_count_o == CountW'(NumTrackers) - busy_count, clk_i, rst_ni)
 
   // The reserve and the promised trackers never go to new requests
-  `NHN_ASSERT(reserve_kept_new, a_take_i && !a_take_granted_i |-> grant_room, clk_i, rst_ni)
+  `NHN_ASSERT(reserve_kept_new, a_take_i && !a_take_granted_i |-> take_room, clk_i, rst_ni)
   `NHN_ASSERT(reserve_kept_grant, credit_grant_o != '0 |-> $past(grant_room), clk_i, rst_ni)
   `NHN_ASSERT(promised_kept_victim, d_take_rsv_i |-> limit_t'(free_count_o) > promised_total,
               clk_i, rst_ni)
