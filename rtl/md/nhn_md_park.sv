@@ -43,6 +43,7 @@ module nhn_md_park
   park_idx_t                 pop_entry;
   park_idx_t                 slot;
   logic                      emptied;
+  logic       [     ParkW:0] free_q;
 
   // Pick one list to replay
   assign want = replay_want_i & listed_q;
@@ -126,12 +127,26 @@ module nhn_md_park
 
   assign empty_o = ~listed_q;
 
-  always_comb begin
-    free_o = '0;
-    for (int e = 0; e < NumParks; e++) free_o += (ParkW + 1)'(!used_q[e]);
+  // Count free entries on push and pop, so the issue checks start from a flop
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= (ParkW + 1)'(NumParks);
+    end else if (push_i != pop) begin
+      free_q <= push_i ? free_q - (ParkW + 1)'(1) : free_q + (ParkW + 1)'(1);
+    end
   end
 
+  assign free_o = free_q;
+
+  function automatic logic [ParkW:0] count_free(logic [NumParks-1:0] used);
+    logic [ParkW:0] count;
+    count = '0;
+    for (int e = 0; e < NumParks; e++) count += (ParkW + 1)'(!used[e]);
+    return count;
+  endfunction
+
   `NHN_ASSERT(push_has_room, push_i |-> !used_q[slot], clk_i, rst_ni)
+  `NHN_ASSERT(free_count_exact, free_q == count_free(used_q), clk_i, rst_ni)
   `NHN_ASSERT(replay_when_listed, pop |-> listed_q[sel] && used_q[pop_entry], clk_i, rst_ni)
 
 endmodule
