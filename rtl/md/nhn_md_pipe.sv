@@ -422,6 +422,21 @@ module nhn_md_pipe
         md_apply(p3_op_q.acc, p3_op_q.idx, p3_op_q.value, p3_line, p3_modified, p3_overflow);
   end
 
+  // Take a walk's field from the line before the access and add the
+  // increment, so the field select does not wait for the updated line. A walk
+  // only reads, or raises the counter that it reads.
+  walk_value_t p3_value;
+  node_ctr_t   p3_next_ctr;
+
+  assign p3_next_ctr = node_ctr(p3_line, tree_slot_t'(p3_op_q.idx)) + node_ctr_t'(1);
+
+  always_comb begin
+    p3_value = md_walk_field(p3_op_q.field, p3_op_q.idx[MdWordW-1:0], p3_line);
+    if (p3_op_q.acc == AccIncrCtr && p3_op_q.field == FieldCtr) begin
+      p3_value = walk_value_t'(p3_next_ctr);
+    end
+  end
+
   always_comb begin
     p3_act         = p3_act_q;
     p3_row         = p3_row_q;
@@ -537,7 +552,7 @@ module nhn_md_pipe
       p4_line_q       <= p3_out_line;
       p4_modified_q   <= p3_modified;
       p4_overflow_q   <= p3_overflow;
-      p4_value_q      <= md_walk_field(p3_op_q.field, p3_op_q.idx[MdWordW-1:0], p3_new_line);
+      p4_value_q      <= p3_value;
       p4_evict_line_q <= p3_evict_line_q;
       p4_evict_data_q <= p3_ram_line;
       p4_err_cls_q    <= p3_err_cls;
@@ -667,6 +682,10 @@ module nhn_md_pipe
   assign region_lock_o = p4_valid_q ? p4_lock_q : '0;
 
   // Stage invariants
+  `NHN_ASSERT(
+      walk_reads_or_counts,
+      walk_rsp_valid_o |-> p4_op_q.acc == AccRead || (p4_op_q.acc == AccIncrCtr && p4_op_q.field == FieldCtr) || (p4_op_q.acc == AccSetWord && p4_op_q.field == FieldNone),
+      clk_i, rst_ni)
   `NHN_ASSERT(
       alloc_has_free_mshr,
       p4_valid_q && (p4_act_q == ActFetch || p4_act_q == ActZeroNew || (p4_op_q.pop == PopSweep && p4_evict_q)) |-> !mshr_valid_i[p4_free_mshr],
