@@ -113,6 +113,8 @@ module nhn_md
   md_set_t      [     PipeDepth-1:0] busy_set;
   logic         [     PipeDepth-1:0] busy_read;
   logic                              sweep_found;
+  logic         [  NumMdClients-1:0] pipe_rsp_valid;
+  md_rsp_t      [  NumMdClients-1:0] pipe_rsp;
 
   // MSHRs and parking
   mshr_mask_t                        mshr_valid;
@@ -318,8 +320,8 @@ module nhn_md
       .park_push_o     (park_push),
       .park_mshr_o     (park_mshr),
       .park_op_o       (park_op),
-      .rsp_valid_o     (rsp_valid_o),
-      .rsp_o           (rsp_o),
+      .rsp_valid_o     (pipe_rsp_valid),
+      .rsp_o           (pipe_rsp),
       .walk_rsp_valid_o(walk_rsp_valid),
       .walk_rsp_o      (walk_rsp),
       .sweep_found_o   (sweep_found),
@@ -334,6 +336,27 @@ module nhn_md
       .err_o           (pipe_err),
       .region_lock_o   (pipe_lock)
   );
+
+  // Register the answers before they leave. Both clients share one answer
+  // register because the pipeline answers one operation per cycle. The pins
+  // act on the pipeline's answer, a cycle before the client sees it.
+  md_rsp_t rsp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_o <= '0;
+    end else begin
+      rsp_valid_o <= pipe_rsp_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pipe_rsp_valid != '0) begin
+      rsp_q <= pipe_rsp[MdClientSer];
+    end
+  end
+
+  assign rsp_o = {NumMdClients{rsp_q}};
 
   nhn_md_park u_park (
       .clk_i         (clk_i),
@@ -478,9 +501,10 @@ module nhn_md
 
   assign idle_o = (&queue_empty) && !seq_hold && busy_valid == '0 && !issue_valid &&
       32'(mshr_free) == NumMdMshrs && park_empty == '1 && err_count == '0 && !mshr_err_valid &&
-      !err_valid_o && !walk_valid && pin_valid == '0;
+      !err_valid_o && !walk_valid && pin_valid == '0 && rsp_valid_o == '0;
 
   `NHN_ASSERT(err_queue_room, pipe_err_valid |-> err_push_ready, clk_i, rst_ni)
+  `NHN_ASSERT_ONEHOT0(one_answer, pipe_rsp_valid, clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(rsp_valid_known, rsp_valid_o, clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(err_valid_known, err_valid_o, clk_i, rst_ni)
 
