@@ -742,9 +742,16 @@ The repair lists every core that has not answered as it was listed before
 the snoop and every other core as the decision wrote it, and it removes the
 requester. The entry is Unique only if exactly one core is left and that
 core was Unique before the snoop or in the decision's write. The poison flag
-is set, and the tracker retires only after the repair is written. A response
-that arrives after its tracker retired carries an old generation and is
-dropped.
+is set, and the tracker retires only after the repair is written.
+
+A late answer is never taken as current. A tracker whose timer expired with
+a SnpResp missing, or with SnpData announced by a SnpResp with ``fwd`` and
+not yet in, completes its transaction and frees its line as usual, but it is
+not used again until every such answer has arrived. Each late answer is
+dropped as it arrives, and the tracker returns to the pool of free trackers
+after the last one. An answer that never arrives keeps its tracker out of
+the pool until reset, so the home node then has one tracker fewer, which
+you see as fewer CreditGrants and more Retry answers under load.
 
 Poisoned lines
 ~~~~~~~~~~~~~~

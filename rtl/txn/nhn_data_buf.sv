@@ -38,6 +38,9 @@ module nhn_data_buf
     // Tracker events
     output dat_event_t    [ NumTrackers-1:0] ev_o,
     output trk_mask_t                        merge_busy_o,
+    // Every SnpData beat taken, current or not
+    output core_mask_t                       snp_take_o,
+    output snp_beat_tag_t [    NumCores-1:0] snp_take_tag_o,
     output logic                             busy_o
 );
 
@@ -483,6 +486,14 @@ module nhn_data_buf
         merge_busy_o[t] = merge_busy_o[t] || mr_slots_q[b][t] || mw_slots_q[b][t];
       end
     end
+  end
+
+  // Report every SnpData beat as it leaves its register, so that the snoop engine
+  // knows when nothing of a snoop is still on its way
+  for (genvar c = 0; c < NumCores; c++) begin : g_snp_take
+    assign snp_take_o[c]         = accept[c] && (held_q[c].op == AdatSnpData);
+    assign snp_take_tag_o[c].trk = held_q[c].trk;
+    assign snp_take_tag_o[c].gen = held_q[c].gen;
   end
 
   always_comb begin

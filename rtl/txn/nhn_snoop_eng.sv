@@ -6,34 +6,40 @@ module nhn_snoop_eng
   import nhn_pkg::*;
   import nhn_txn_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     // Stage D, of which the snoop fields are used here
-    input  logic                         alloc_valid_i,
+    input  logic                            alloc_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  trk_alloc_t                   alloc_i,
+    input  trk_alloc_t                      alloc_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Tracker lines
-    input  line_addr_t [NumTrackers-1:0] addr_i,
-    input  logic       [SnpTimeoutW-1:0] snp_timeout_i,
+    input  line_addr_t    [NumTrackers-1:0] addr_i,
+    input  logic          [SnpTimeoutW-1:0] snp_timeout_i,
     // Responses and data beats
-    input  port_mask_t                   arsp_in_valid_i,
-    input  arsp_msg_t  [   NumPorts-1:0] arsp_in_i,
+    input  port_mask_t                      arsp_in_valid_i,
+    input  arsp_msg_t     [   NumPorts-1:0] arsp_in_i,
     // Data beats of last cycle, as the trackers hold them
-    input  dat_event_t [NumTrackers-1:0] ev_q_i,
+    input  dat_event_t    [NumTrackers-1:0] ev_q_i,
+    // Every SnpData beat taken from a core
+    input  core_mask_t                      snp_take_i,
+    input  snp_beat_tag_t [   NumCores-1:0] snp_take_tag_i,
     // Snoop outputs
-    output core_mask_t                   snp_out_valid_o,
-    output snp_msg_t   [   NumCores-1:0] snp_out_o,
-    input  core_mask_t                   snp_out_ready_i,
+    output core_mask_t                      snp_out_valid_o,
+    output snp_msg_t      [   NumCores-1:0] snp_out_o,
+    input  core_mask_t                      snp_out_ready_i,
     // Tracker state
-    output trk_gen_t   [NumTrackers-1:0] gen_o,
-    output snp_view_t  [NumTrackers-1:0] view_o,
-    output logic                         idle_o
+    output trk_gen_t      [NumTrackers-1:0] gen_o,
+    output snp_view_t     [NumTrackers-1:0] view_o,
+    output trk_mask_t                       owe_o,
+    output logic                            idle_o
 );
 
   localparam int unsigned SnpW = $bits(snp_msg_t);
+  localparam int unsigned BalanceW = 5;
 
   typedef logic [SnpTimeoutW-1:0] tick_t;
+  typedef logic [BalanceW-1:0] balance_t;
 
   // Per-tracker snoop state
   trk_gen_t     [NumTrackers-1:0] gen_q;
@@ -62,6 +68,17 @@ module nhn_snoop_eng
   // Cores that have neither responded nor sent data, and whether anything is lost
   core_mask_t   [NumTrackers-1:0] silent;
   trk_mask_t                      lost;
+
+  // What agents still owe each tracker, kept past its timeout and its retirement:
+  // SnpResps by core, and SnpData beats announced by a SnpResp with fwd less the
+  // beats taken. A tracker is not reused while it is owed anything, so that no
+  // late answer can ever match a later generation.
+  core_mask_t   [NumTrackers-1:0] owe_rsp_q;
+  balance_t     [NumTrackers-1:0] owe_beats_q;
+  core_mask_t   [NumTrackers-1:0] rsp_owed;
+  core_mask_t   [NumTrackers-1:0] rsp_owed_fwd;
+  core_mask_t   [NumTrackers-1:0] beat_owed;
+  trk_mask_t                      owe;
 
   // Responses decoded per tracker and core
   core_mask_t   [NumTrackers-1:0] rsp_hit;
@@ -172,6 +189,21 @@ module nhn_snoop_eng
     end
   end
 
+  // Answers still owed, matched on tracker and generation only
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      owe[t] = (owe_rsp_q[t] != '0) || (owe_beats_q[t] != '0);
+      for (int c = 0; c < NumCores; c++) begin
+        rsp_owed[t][c] = arsp_in_valid_i[c] && (arsp_in_i[c].op == ArspSnpResp) &&
+            (arsp_in_i[c].trk == trk_idx_t'(t)) && (arsp_in_i[c].gen == gen_q[t]) &&
+            owe_rsp_q[t][c];
+        rsp_owed_fwd[t][c] = rsp_owed[t][c] && arsp_in_i[c].fwd;
+        beat_owed[t][c] = snp_take_i[c] && (snp_take_tag_i[c].trk == trk_idx_t'(t)) &&
+            (snp_take_tag_i[c].gen == gen_q[t]) && owe[t];
+      end
+    end
+  end
+
   // Add last cycle's data beats
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
@@ -211,31 +243,43 @@ module nhn_snoop_eng
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gen_q      <= '0;
-      op_q       <= '{default: SnpInvalidate};
-      targets_q  <= '0;
-      pend_q     <= '0;
-      todo_q     <= '0;
-      fwd_seen_q <= '0;
-      rcvd_q     <= '0;
-      src_q      <= '0;
-      state_q    <= '{default: StateI};
-      dirty_q    <= '0;
-      deadline_q <= '0;
-      armed_q    <= '0;
-      tmo_q      <= '0;
-      lost_q     <= '0;
-      now_q      <= '0;
+      gen_q       <= '0;
+      op_q        <= '{default: SnpInvalidate};
+      targets_q   <= '0;
+      pend_q      <= '0;
+      todo_q      <= '0;
+      fwd_seen_q  <= '0;
+      rcvd_q      <= '0;
+      src_q       <= '0;
+      state_q     <= '{default: StateI};
+      dirty_q     <= '0;
+      deadline_q  <= '0;
+      armed_q     <= '0;
+      tmo_q       <= '0;
+      lost_q      <= '0;
+      now_q       <= '0;
+      owe_rsp_q   <= '0;
+      owe_beats_q <= '0;
     end else begin
       now_q <= now_q + tick_t'(1);
 
       for (int t = 0; t < NumTrackers; t++) begin
-        pend_q[t]     <= pend_q[t] & ~rsp_hit[t];
-        fwd_seen_q[t] <= fwd_seen_q[t] || (rsp_fwd[t] != '0);
-        rcvd_q[t]     <= rcvd_now[t];
-        src_q[t]      <= src_now[t];
-        state_q[t]    <= state_now[t];
-        dirty_q[t]    <= dirty_now[t];
+        balance_t announced;
+        balance_t taken;
+        announced = '0;
+        taken     = '0;
+        for (int c = 0; c < NumCores; c++) begin
+          announced = announced + balance_t'({rsp_owed_fwd[t][c], 1'b0});
+          taken     = taken + balance_t'(beat_owed[t][c]);
+        end
+        owe_rsp_q[t]   <= owe_rsp_q[t] & ~rsp_owed[t];
+        owe_beats_q[t] <= owe_beats_q[t] + announced - taken;
+        pend_q[t]      <= pend_q[t] & ~rsp_hit[t];
+        fwd_seen_q[t]  <= fwd_seen_q[t] || (rsp_fwd[t] != '0);
+        rcvd_q[t]      <= rcvd_now[t];
+        src_q[t]       <= src_now[t];
+        state_q[t]     <= state_now[t];
+        dirty_q[t]     <= dirty_now[t];
         if (fire[t]) begin
           tmo_q[t]  <= 1'b1;
           lost_q[t] <= lost[t];
@@ -253,6 +297,7 @@ module nhn_snoop_eng
         op_q[alloc_i.trk] <= alloc_i.snp_op;
         targets_q[alloc_i.trk] <= alloc_active ? alloc_i.snp_targets : '0;
         pend_q[alloc_i.trk] <= alloc_active ? alloc_i.snp_targets : '0;
+        owe_rsp_q[alloc_i.trk] <= alloc_active ? alloc_i.snp_targets : '0;
         todo_q[alloc_i.trk] <= alloc_active ? alloc_i.snp_targets & ~req_byp_taken : '0;
         fwd_seen_q[alloc_i.trk] <= 1'b0;
         rcvd_q[alloc_i.trk] <= '0;
@@ -269,6 +314,7 @@ module nhn_snoop_eng
         op_q[alloc_i.victim.trk]       <= SnpCleanInvalid;
         targets_q[alloc_i.victim.trk]  <= alloc_i.victim.holders;
         pend_q[alloc_i.victim.trk]     <= alloc_i.victim.holders;
+        owe_rsp_q[alloc_i.victim.trk]  <= alloc_i.victim.holders;
         todo_q[alloc_i.victim.trk]     <= alloc_i.victim.holders & ~vic_byp_taken;
         fwd_seen_q[alloc_i.victim.trk] <= 1'b0;
         rcvd_q[alloc_i.victim.trk]     <= '0;
@@ -301,6 +347,7 @@ module nhn_snoop_eng
   end
 
   assign gen_o  = gen_q;
+  assign owe_o  = owe;
   assign idle_o = (q_valid == '0) && (todo_left == '0);
 
   // Every core answers exactly once per snoop
@@ -338,6 +385,10 @@ module nhn_snoop_eng
                 clk_i, rst_ni)
   end
 `endif
+
+  // Only a tracker that is owed nothing starts a snoop
+  `NHN_ASSERT(alloc_owed_nothing, alloc_valid_i |-> !owe[alloc_i.trk], clk_i, rst_ni)
+  `NHN_ASSERT(victim_owed_nothing, alloc_victim |-> !owe[alloc_i.victim.trk], clk_i, rst_ni)
 
   `NHN_ASSERT(victim_and_request_differ,
               alloc_victim && alloc_active |-> alloc_i.victim.trk != alloc_i.trk, clk_i, rst_ni)

@@ -93,6 +93,10 @@ module nhn_txn
   // Snoop engine
   trk_gen_t      [ NumTrackers-1:0] gen;
   snp_view_t     [ NumTrackers-1:0] snp_view;
+  trk_mask_t                        snp_owe;
+  trk_mask_t                        late_q;
+  core_mask_t                       snp_take;
+  snp_beat_tag_t [    NumCores-1:0] snp_take_tag;
   logic                             snp_idle;
 
   // Data buffer and outputs
@@ -221,7 +225,19 @@ module nhn_txn
   assign way_valid_o   = way_valid;
   assign trk_way_o     = trk_way;
   assign retire_o      = retire;
-  assign trk_release_o = retire;
+
+  // Return a tracker to the supply only when no answer to its snoops is still on
+  // its way. A tracker that timed out waits here, out of the free pool, until
+  // every late SnpResp and announced SnpData has arrived and been dropped.
+  assign trk_release_o = (retire | late_q) & ~snp_owe;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_q <= '0;
+    end else begin
+      late_q <= (retire | late_q) & snp_owe;
+    end
+  end
 
   // Snoops
   nhn_snoop_eng u_snoop (
@@ -234,11 +250,14 @@ module nhn_txn
       .arsp_in_valid_i(arsp_in_valid_i),
       .arsp_in_i      (arsp_in_i),
       .ev_q_i         (dat_ev_q),
+      .snp_take_i     (snp_take),
+      .snp_take_tag_i (snp_take_tag),
       .snp_out_valid_o(snp_out_valid_o),
       .snp_out_o      (snp_out_o),
       .snp_out_ready_i(snp_out_ready_i),
       .gen_o          (gen),
       .view_o         (snp_view),
+      .owe_o          (snp_owe),
       .idle_o         (snp_idle)
   );
 
@@ -274,6 +293,8 @@ module nhn_txn
       .rd_data_o       (rd_data),
       .ev_o            (dat_ev),
       .merge_busy_o    (merge_busy),
+      .snp_take_o      (snp_take),
+      .snp_take_tag_o  (snp_take_tag),
       .busy_o          (buf_busy)
   );
 
@@ -400,7 +421,8 @@ module nhn_txn
       (out_idle == '1) && !mrd_req_valid_o && !mwr_req_valid_o && !repair_valid_o &&
       !wake_valid_o && !err_out_valid && (hrsp_out_valid_o == '0);
 
-  `NHN_ASSERT(release_only_when_done, (trk_release_o & ~run) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(release_only_when_done, (trk_release_o & ~(retire | late_q)) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(late_not_running, (late_q & run) == '0, clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(alloc_valid_known, {alloc_valid_i, alloc_i.victim.valid}, clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(retire_known, retire_o, clk_i, rst_ni)
   `NHN_ASSERT_HANDSHAKE(mrd_req_stable, mrd_req_valid_o, mrd_req_ready_i, mrd_req_o, clk_i, rst_ni)

@@ -215,6 +215,12 @@ package nhn_txn_pkg;
     logic         dat_dirty;
   } snp_view_t;
 
+  // SnpData beat taken from a core, by tracker and generation
+  typedef struct packed {
+    trk_idx_t trk;
+    trk_gen_t gen;
+  } snp_beat_tag_t;
+
   // Beats that reached a tracker in one cycle
   typedef struct packed {
     beat_mask_t   snp_beat;

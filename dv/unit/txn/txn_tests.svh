@@ -637,6 +637,35 @@ task automatic test_snoop_timeout();
   check(cd_seen[1][8'h12].first_cycle >= alloc_cycle[12] + 40, "poison only after the timeout");
   old_gen = last_gen[12];
 
+  $display("The timed-out tracker stays out of the pool until its late answer is in");
+  check(release_cycle[12] == 0, "tracker 12 released with its snoop unanswered");
+  begin
+    arsp_msg_t   r;
+    adat_msg_t   h;
+    int unsigned sent;
+    r       = '0;
+    r.op    = ArspSnpResp;
+    r.trk   = 12;
+    r.gen   = old_gen;
+    r.state = StateS;
+    r.fwd   = 1'b1;
+    r.dirty = 1'b1;
+    arsp_q[0].push_back('{due: cycle + 2, msg: r});
+    wait_cycles(20);
+    check(release_cycle[12] == 0, "tracker 12 released before its announced SnpData");
+    h       = '0;
+    h.op    = AdatSnpData;
+    h.trk   = 12;
+    h.gen   = old_gen;
+    h.state = StateS;
+    h.dirty = 1'b1;
+    sent    = cycle;
+    queue_line(0, cycle + 1, h, d);
+    wait_release(12, sent);
+  end
+  drain();
+  check(writes_of(LineA) == 0, "late dirty data not written");
+
   $display("Late answer with the old generation is dropped");
   knob[0].drop_resp = 1'b0;
   knob[0].drop_data = 1'b0;
@@ -823,7 +852,8 @@ task automatic test_snoop_timeout();
   push_alloc(x);
   drain();
   check(writes_of(LineV) == 0, "timed-out victim writes nothing");
-  check(release_cycle[62] != 0, "timed-out victim released");
+  check(!tb_cam[62], "timed-out victim still holds its line");
+  check(release_cycle[62] == 0, "timed-out victim back in the pool with its answer owed");
 endtask
 
 // Memory errors
