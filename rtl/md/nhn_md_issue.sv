@@ -136,9 +136,7 @@ module nhn_md_issue
         !set_blocked(md_line_set(replay_op_i.line), busy_valid_i, busy_set_i, busy_read_i);
     eligible[SrcInstall] = install_valid_i &&
         !set_busy(md_line_set(install_op_i.line), busy_valid_i, busy_set_i);
-    eligible[SrcWalk] = walk_valid_i &&
-        !set_blocked(md_line_set(walk_op_i.line), busy_valid_i, busy_set_i, busy_read_i) &&
-        mshr_spare > int'(walk_reserve(walk_op_i.line)) && park_spare > 0;
+    eligible[SrcWalk] = walk_valid_i;
     eligible[SrcClient] = client_any;
     eligible[SrcSeq] = seq_valid_i && !seq_urgent_i &&
         !set_busy(md_line_set(seq_op_i.line), busy_valid_i, busy_set_i) &&
@@ -172,6 +170,11 @@ module nhn_md_issue
   assign client_pick     = chosen[SrcClient] ? client_gnt : '0;
   assign client_ready_o  = take ? client_pick : '0;
 
+  // The MSHRs offer only walks that pass these checks
+  `NHN_ASSERT(walk_offer_checked, walk_valid_i |-> mshr_spare > int'(walk_reserve(walk_op_i.line
+                                  )) && park_spare > 0 && !set_busy(md_line_set(walk_op_i.line),
+                                                                    busy_valid_i, busy_set_i),
+              clk_i, rst_ni)
   `NHN_ASSERT_ONEHOT0(one_source, chosen, clk_i, rst_ni)
   `NHN_ASSERT(issued_set_idle,
               issue_valid_o && !chosen[SrcUrgent] |-> !set_blocked(
