@@ -57,6 +57,8 @@ module nhn_md_pipe
   typedef logic [MdWays-1:0][MdTagCodeW-1:0] tag_code_t;
 
   // Stage registers
+  logic                              p0_valid_q;
+  md_op_t                            p0_op_q;
   logic                              p1_valid_q;
   md_op_t                            p1_op_q;
   logic                              p1_held_q;
@@ -109,6 +111,7 @@ module nhn_md_pipe
   region_mask_t                      p4_lock_q;
 
   // Stage control
+  logic                              p0_move;
   logic                              p1_move;
   logic                              p2_stall;
   logic                              p2_read;
@@ -140,20 +143,55 @@ module nhn_md_pipe
   // Pipeline occupancy for the issue interlock. A read that hits in the
   // cache or a ready MSHR and writes no tag lets accesses to its set follow.
   logic                              p2_hit_read;
+  logic                              p2_may_hit_read;
 
-  assign busy_valid_o = {p4_valid_q, p3_valid_q, p2_valid_q, p1_valid_q};
+  assign busy_valid_o = {p4_valid_q, p3_valid_q, p2_valid_q, p1_valid_q, p0_valid_q};
   assign busy_set_o = {
-    p4_set_q, md_line_set(p3_op_q.line), md_line_set(p2_op_q.line), md_line_set(p1_op_q.line)
+    p4_set_q,
+    md_line_set(p3_op_q.line),
+    md_line_set(p2_op_q.line),
+    md_line_set(p1_op_q.line),
+    md_line_set(p0_op_q.line)
   };
-  assign busy_read_o = {p4_hit_read_q, p3_hit_read_q, p2_hit_read, 1'b0};
+  assign busy_read_o = {p4_hit_read_q, p3_hit_read_q, p2_may_hit_read, 1'b0, 1'b0};
 
+  // An access issues behind a read in stage 2 before that read's tag compare
+  // is known, and waits in stage 0 unless the read hit. An operation ahead on
+  // the same set in stages 3 and 4 must then be a read that hit, and stage 2
+  // must hold none of them.
+  logic p0_set_wait;
+
+  assign p2_may_hit_read = p2_valid_q && p2_op_q.pop == PopAccess && p2_op_q.acc == AccRead;
+  assign p0_set_wait = (p1_valid_q && md_line_set(
+      p1_op_q.line
+  ) == md_line_set(
+      p0_op_q.line
+  )) || (p2_valid_q && md_line_set(
+      p2_op_q.line
+  ) == md_line_set(
+      p0_op_q.line
+  )) || (p3_valid_q && !p3_hit_read_q && md_line_set(
+      p3_op_q.line
+  ) == md_line_set(
+      p0_op_q.line
+  )) || (p4_valid_q && !p4_hit_read_q && p4_set_q == md_line_set(
+      p0_op_q.line
+  ));
+
+  // Move stage 0 only when stage 1 surely moves or is empty. The check leaves
+  // out the stage 2 decision, so the issue handshake starts from flops, and
+  // it costs a bubble only when stage 4 writes data under a stage 2 that
+  // reads none.
   assign p1_move = p1_valid_q && !(p2_valid_q && p2_stall);
-  assign issue_ready_o = (!p1_valid_q || p1_move) && !p4_wr_tag_q;
+  assign p0_move = p0_valid_q && !p4_wr_tag_q && !p0_set_wait &&
+      (!p1_valid_q || !(p2_valid_q && p4_valid_q && p4_wr_data_q));
+  assign issue_ready_o = !p0_valid_q || p0_move;
 
-  // Tag array: reads at issue, writes from the last stage
+  // Tag array: reads for stage 0 while no tag is written, writes from the
+  // last stage. Stage 1 takes the row read as its operation moved in.
   assign tag_we = p4_valid_q && p4_wr_tag_q;
-  assign tag_en = tag_we || (issue_valid_i && issue_ready_o);
-  assign tag_addr = tag_we ? p4_set_q : md_line_set(issue_op_i.line);
+  assign tag_en = tag_we || p0_valid_q;
+  assign tag_addr = tag_we ? p4_set_q : md_line_set(p0_op_q.line);
 
   for (genvar w = 0; w < MdWays; w++) begin : g_tag_code
     nhn_secded_enc #(
@@ -203,15 +241,30 @@ module nhn_md_pipe
     end
   end
 
+  // Stage 0: registered issue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p0_valid_q <= 1'b0;
+      p0_op_q    <= '0;
+    end else begin
+      if (issue_valid_i && issue_ready_o) begin
+        p0_valid_q <= 1'b1;
+        p0_op_q    <= issue_op_i;
+      end else if (p0_move) begin
+        p0_valid_q <= 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p1_valid_q <= 1'b0;
       p1_op_q    <= '0;
       p1_held_q  <= 1'b0;
     end else begin
-      if (issue_valid_i && issue_ready_o) begin
+      if (p0_move) begin
         p1_valid_q <= 1'b1;
-        p1_op_q    <= issue_op_i;
+        p1_op_q    <= p0_op_q;
       end else if (p1_move) begin
         p1_valid_q <= 1'b0;
       end
@@ -691,8 +744,9 @@ module nhn_md_pipe
       p4_valid_q && (p4_act_q == ActFetch || p4_act_q == ActZeroNew || (p4_op_q.pop == PopSweep && p4_evict_q)) |-> !mshr_valid_i[p4_free_mshr],
       clk_i, rst_ni)
   `NHN_ASSERT(no_read_write_clash, !(data_we && p2_valid_q && p2_read && !p2_stall), clk_i, rst_ni)
-  `NHN_ASSERT(no_tag_clash, !(tag_we && issue_valid_i && issue_ready_o), clk_i, rst_ni)
-  `NHN_ASSERT_KNOWN(stage_valid_known, {p1_valid_q, p2_valid_q, p3_valid_q, p4_valid_q}, clk_i,
-                    rst_ni)
+  `NHN_ASSERT(no_tag_clash, !(tag_we && p0_move), clk_i, rst_ni)
+  `NHN_ASSERT(stage1_room, p0_move |-> !p1_valid_q || p1_move, clk_i, rst_ni)
+  `NHN_ASSERT_KNOWN(stage_valid_known, {p0_valid_q, p1_valid_q, p2_valid_q, p3_valid_q, p4_valid_q
+                    }, clk_i, rst_ni)
 
 endmodule
