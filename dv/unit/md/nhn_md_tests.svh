@@ -333,6 +333,52 @@ task automatic test_region_locked();
   expect_no_reports();
 endtask
 
+// Back-to-back accesses to one set: reads that follow reads ahead of them,
+// and a clean line found uncorrectable under a burst of reads
+task automatic test_set_burst();
+  page_addr_t  page;
+  md_set_t     set;
+  int unsigned reads_before;
+  page = page_of(region_t'(12), 18'h2222);
+  set  = md_line_set(md_leaf_line(page));
+  for (int j = 0; j < 4; j++) write_line(page, page_line_t'(j), 6'd5);
+  drain();
+  clean_invalidate();
+
+  // Reads of one line: the first misses and the rest park or hit
+  $display("TB: read burst on one line");
+  for (int n = 0; n < 32; n++) send(0, MdOpRead, md_leaf_line(page));
+  drain();
+
+  // Reads mixed with writes, and reads of another page's leaf on the same
+  // set from the other client. The two clients never share a line.
+  $display("TB: reads and writes on one set");
+  for (int n = 0; n < 48; n++) begin
+    fork
+      if (n % 6 == 5) write_line(page, page_line_t'(n), keyid_t'(n));
+      else send(0, MdOpRead, md_leaf_line(page));
+      send(1, MdOpRead, md_leaf_line(page_addr_t'(page + page_addr_t'(MdSets))));
+    join
+  end
+  drain();
+
+  // Clean line dropped under a burst of reads, then fetched again
+  $display("TB: uncorrectable clean line under a read burst");
+  clean_invalidate();
+  send(0, MdOpRead, md_leaf_line(page));
+  drain();
+  reads_before = mem_reads;
+  for (int w = 0; w < MdWays; w++) begin
+    flip_data(set, md_way_t'(w), 3, 1);
+    flip_data(set, md_way_t'(w), 3, 6);
+  end
+  for (int n = 0; n < 12; n++) send(0, MdOpRead, md_leaf_line(page));
+  drain();
+  if (mem_reads == reads_before) fail("uncorrectable clean line was not fetched again");
+  expect_reports(ErrMdUncorrectable, 1, '0, 1'b0);
+  if (region_locked[12]) fail("uncorrectable clean line locked its region");
+endtask
+
 task automatic run_test(string name);
   case (name)
     "lazy": test_lazy();
@@ -343,6 +389,7 @@ task automatic run_test(string name);
     "replay": test_replay();
     "late_bresp": test_late_bresp();
     "secded": test_secded();
+    "set_burst": test_set_burst();
     "random": test_random();
     "region": test_region();
     "region_locked": test_region_locked();
