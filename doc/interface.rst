@@ -716,8 +716,11 @@ The timeout is there for responses lost on the way back, not for slow
 agents. Each agent must answer every snoop within SNP_TIMEOUT cycles, so the
 register must exceed the worst snoop latency of every agent. A core that
 answers a snoop after its timeout can lose a write without poison. The timer
-of a transaction starts when its tracker is allocated, so the time a snoop
-waits for a snoop credit counts against it.
+of a transaction starts when the last of its snoops is issued to its core,
+so every snooped core has at least SNP_TIMEOUT cycles from the issue of its
+own snoop, and the time a snoop waits for a snoop credit does not count
+against it. A core that never returns a snoop credit is not timed out, and
+the transaction waits for it.
 
 A snooped core has answered once its SnpResp or its SnpData has arrived.
 When the timer expires, the outcome depends on what is missing:

@@ -61,6 +61,11 @@ module nhn_snoop_eng
   trk_mask_t                      dirty_now;
   tick_t        [NumTrackers-1:0] deadline_q;
   trk_mask_t                      armed_q;
+
+  // Snoops not yet taken by their core. The timer starts when the last one is
+  // taken, so that the wait for a snoop credit never counts against it.
+  core_mask_t   [NumTrackers-1:0] unsent_q;
+  core_mask_t   [NumTrackers-1:0] sent;
   trk_mask_t                      tmo_q;
   trk_mask_t                      lost_q;
   tick_t                          now_q;
@@ -177,6 +182,15 @@ module nhn_snoop_eng
     end
   end
 
+  // Snoops taken from the output registers this cycle
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      for (int c = 0; c < NumCores; c++) begin
+        sent[t][c] = q_valid[c] && snp_out_ready_i[c] && (q_head[c].trk == trk_idx_t'(t));
+      end
+    end
+  end
+
   // Responses with the tracker's generation and an outstanding snoop
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
@@ -255,6 +269,7 @@ module nhn_snoop_eng
       dirty_q     <= '0;
       deadline_q  <= '0;
       armed_q     <= '0;
+      unsent_q    <= '0;
       tmo_q       <= '0;
       lost_q      <= '0;
       now_q       <= '0;
@@ -280,6 +295,11 @@ module nhn_snoop_eng
         src_q[t]       <= src_now[t];
         state_q[t]     <= state_now[t];
         dirty_q[t]     <= dirty_now[t];
+        unsent_q[t]    <= unsent_q[t] & ~sent[t];
+        if (sent[t] != '0) begin
+          deadline_q[t] <= now_q + snp_timeout_i;
+          armed_q[t]    <= ((unsent_q[t] & ~sent[t]) == '0) && (snp_timeout_i != '0);
+        end
         if (fire[t]) begin
           tmo_q[t]  <= 1'b1;
           lost_q[t] <= lost[t];
@@ -304,25 +324,28 @@ module nhn_snoop_eng
         dirty_q[alloc_i.trk] <= 1'b0;
         tmo_q[alloc_i.trk] <= 1'b0;
         lost_q[alloc_i.trk] <= 1'b0;
+        unsent_q[alloc_i.trk] <= alloc_active ? alloc_i.snp_targets & ~req_byp_taken : '0;
         deadline_q[alloc_i.trk] <= now_q + snp_timeout_i;
         armed_q[alloc_i.trk]    <= alloc_active && (alloc_i.snp_targets != '0) &&
-            (snp_timeout_i != '0);
+            ((alloc_i.snp_targets & ~req_byp_taken) == '0) && (snp_timeout_i != '0);
       end
 
       if (alloc_victim) begin
-        gen_q[alloc_i.victim.trk]      <= gen_q[alloc_i.victim.trk] + trk_gen_t'(1);
-        op_q[alloc_i.victim.trk]       <= SnpCleanInvalid;
-        targets_q[alloc_i.victim.trk]  <= alloc_i.victim.holders;
-        pend_q[alloc_i.victim.trk]     <= alloc_i.victim.holders;
-        owe_rsp_q[alloc_i.victim.trk]  <= alloc_i.victim.holders;
-        todo_q[alloc_i.victim.trk]     <= alloc_i.victim.holders & ~vic_byp_taken;
+        gen_q[alloc_i.victim.trk] <= gen_q[alloc_i.victim.trk] + trk_gen_t'(1);
+        op_q[alloc_i.victim.trk] <= SnpCleanInvalid;
+        targets_q[alloc_i.victim.trk] <= alloc_i.victim.holders;
+        pend_q[alloc_i.victim.trk] <= alloc_i.victim.holders;
+        owe_rsp_q[alloc_i.victim.trk] <= alloc_i.victim.holders;
+        todo_q[alloc_i.victim.trk] <= alloc_i.victim.holders & ~vic_byp_taken;
         fwd_seen_q[alloc_i.victim.trk] <= 1'b0;
-        rcvd_q[alloc_i.victim.trk]     <= '0;
-        dirty_q[alloc_i.victim.trk]    <= 1'b0;
-        tmo_q[alloc_i.victim.trk]      <= 1'b0;
-        lost_q[alloc_i.victim.trk]     <= 1'b0;
+        rcvd_q[alloc_i.victim.trk] <= '0;
+        dirty_q[alloc_i.victim.trk] <= 1'b0;
+        tmo_q[alloc_i.victim.trk] <= 1'b0;
+        lost_q[alloc_i.victim.trk] <= 1'b0;
+        unsent_q[alloc_i.victim.trk] <= alloc_i.victim.holders & ~vic_byp_taken;
         deadline_q[alloc_i.victim.trk] <= now_q + snp_timeout_i;
-        armed_q[alloc_i.victim.trk]    <= (alloc_i.victim.holders != '0) && (snp_timeout_i != '0);
+        armed_q[alloc_i.victim.trk]    <= (alloc_i.victim.holders != '0) &&
+            ((alloc_i.victim.holders & ~vic_byp_taken) == '0) && (snp_timeout_i != '0);
       end
     end
   end
@@ -385,6 +408,11 @@ module nhn_snoop_eng
                 clk_i, rst_ni)
   end
 `endif
+
+  // The timer runs only once every snoop has gone out
+  for (genvar t = 0; t < NumTrackers; t++) begin : g_timer_check
+    `NHN_ASSERT(timer_after_issue, armed_q[t] |-> unsent_q[t] == '0, clk_i, rst_ni)
+  end
 
   // Only a tracker that is owed nothing starts a snoop
   `NHN_ASSERT(alloc_owed_nothing, alloc_valid_i |-> !owe[alloc_i.trk], clk_i, rst_ni)

@@ -1327,6 +1327,33 @@ task automatic test_wu_race();
   race_mode = 0;
 endtask
 
+// A snoop that waits for its core's credit longer than the timeout, then is
+// answered in time: the timer counts from the issue, so no timeout
+task automatic test_snoop_credit();
+  trk_alloc_t x;
+  line_data_t d;
+  snp_timeout = 40;
+  d           = random_line();
+
+  $display("Core 0 takes no snoop for 120 cycles, then answers within the timeout");
+  set_line(0, LineA, StateM, d);
+  knob[0].delay = 20;
+  snp_ready_pct = 0;
+  x             = mk_alloc(20, ReqReadShared, LineA, 1, 8'h21, FlowRead);
+  x.fwd         = 1'b1;
+  x.owner       = 0;
+  x.snp_targets = 4'b0001;
+  x.snp_op      = SnpShared;
+  x.grant_state = StateS;
+  expect_cd(1, 8'h21, StateS, 1'b0, d);
+  push_alloc(x);
+  wait_cycles(120);
+  check(snp_log[0].size() == 0, "snoop sent without a credit");
+  snp_ready_pct = 100;
+  drain();
+  check(cd_seen[1][8'h21].first_cycle >= alloc_cycle[20] + 120, "CompData before the snoop");
+endtask
+
 task automatic run_test(string name);
   case (name)
     "read_mem":          test_read_mem();
@@ -1341,6 +1368,7 @@ task automatic run_test(string name);
     "same_cycle_append": test_same_cycle_append();
     "park_wake":         test_park_wake();
     "snoop_timeout":     test_snoop_timeout();
+    "snoop_credit":      test_snoop_credit();
     "mem_error":         test_mem_error();
     "poison_cleanup":    test_poison_cleanup();
     "port_contention":   test_port_contention();
