@@ -76,9 +76,13 @@ and counts it apart.
    * - ``err_victim_timeout_readback``
      - The table of poisoned lines is not built (design review 18)
    * - ``err_late_snoop_response``
-     - Tracker generations are four bits, so a response held past 16
-       reallocations of its tracker is taken as current and its data
-       forwarded
+     - The test waits for its tracker to come back to the held snoop's
+       generation, which the design no longer allows; the test is being
+       brought to the rule of the specification
+   * - ``err_snoop_credit_backpressure``, ``cex_slow_owner_credits``
+     - They check the former rule that the snoop timer starts at
+       allocation, and now run into the cycle watchdog; they are being
+       brought to the specification's rule
    * - ``err_sf_uncorrectable_recovery``
      - The recovery sequence is not built
    * - ``err_evt_record_counts``
@@ -202,12 +206,15 @@ Weaknesses
        initialization
    * - A snoop timeout between the two beats of a forwarded line
      - Beat 0 carries data and beat 1 goes out poisoned with state I
-   * - The snoop timer starts at allocation
-     - Time that a snoop waits in its queue for a credit counts against the
-       timeout
-   * - Tracker generations are four bits
-     - A snoop response delayed across 16 reallocations of its tracker
-       would be taken as current
+   * - A snoop answer that never arrives keeps its tracker out of the free
+       pool until reset
+     - A tracker whose snoop timed out returns only when every late answer
+       has arrived, so that its four-bit generation never meets an old
+       answer. Each answer lost for good costs one tracker, which shows as
+       fewer grants and more Retry answers under load
+   * - A core that never returns a snoop credit is not timed out
+     - The timer starts when the core takes the snoop, so the transaction
+       waits for the credit
    * - Snoop latency beyond SNP_TIMEOUT
      - A core that takes a snoop later than the timeout can lose a write
        without poison, so the register must exceed every agent's snoop
