@@ -257,13 +257,8 @@ module nhn_md_mshr
   logic       op_any;
   logic       walk_load;
   mshr_mask_t op_ok;
-  mshr_mask_t op_req;
   int         inflight;
   int         spare;
-  logic       offer_valid_q;
-  md_mshr_t   offer_idx_q;
-  md_op_t     offer_op_q;
-  logic       offer_ok;
 
   function automatic int unsigned walk_reserve(md_line_t line);
     if (md_line_kind(line) != MdKindNode) return TreeLevels;
@@ -283,52 +278,21 @@ module nhn_md_mshr
     end
   end
 
-  // Choose the next walk offer a cycle ahead, leaving out the entry on offer
-  // now so that a taken access is not offered again
-  always_comb begin
-    op_req = op_ok;
-    if (offer_valid_q) op_req[offer_idx_q] = 1'b0;
-  end
-
   nhn_rr_arb #(
       .N(NumMdMshrs)
   ) u_op_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (op_req),
-      .advance_i(op_any),
+      .req_i    (op_ok),
+      .advance_i(walk_load),
       .gnt_o    (op_gnt),
       .gnt_idx_o(op_idx),
       .valid_o  (op_any)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      offer_valid_q <= 1'b0;
-      offer_idx_q   <= '0;
-    end else begin
-      offer_valid_q <= op_any;
-      offer_idx_q   <= op_idx;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    offer_op_q <= entry_op[op_idx];
-  end
-
-  // Check the registered offer again, because its entry and the pipeline
-  // may have moved on since it was chosen
-  always_comb begin
-    offer_ok = offer_valid_q && want_op[offer_idx_q] &&
-        spare > int'(walk_reserve(offer_op_q.line)) && int'(park_free_i) > inflight;
-    for (int s = 0; s < PipeDepth; s++) begin
-      if (busy_valid_i[s] && busy_set_i[s] == md_line_set(offer_op_q.line)) offer_ok = 1'b0;
-    end
-  end
-
-  assign walk_load    = offer_ok && walk_ready_i;
-  assign walk_valid_o = offer_ok;
-  assign walk_op_o    = offer_op_q;
+  assign walk_load    = op_any && walk_ready_i;
+  assign walk_valid_o = op_any;
+  assign walk_op_o    = entry_op[op_idx];
 
   // Installs
   /* verilator lint_off UNUSEDSIGNAL */
@@ -504,7 +468,7 @@ module nhn_md_mshr
           rd_busy_q[m] <= 1'b1;
         end
         if (wr_load && wr_idx == md_mshr_t'(m)) wr_busy_q[m] <= 1'b1;
-        if (walk_load && offer_idx_q == md_mshr_t'(m)) op_busy_q[m] <= 1'b1;
+        if (walk_load && op_idx == md_mshr_t'(m)) op_busy_q[m] <= 1'b1;
         if (cry_load && cry_idx == md_mshr_t'(m)) cry_busy_q[m] <= 1'b1;
         if (err_valid_o && err_ready_i && rep_idx == md_mshr_t'(m)) rep_pend_q[m] <= 1'b0;
 
@@ -725,7 +689,6 @@ module nhn_md_mshr
               rst_ni)
   `NHN_ASSERT(crypto_expected, cry_rsp_valid_i |-> cry_busy_q[cry_rsp_i.tag[MdMshrW-1:0]], clk_i,
               rst_ni)
-  `NHN_ASSERT(offer_current, walk_valid_o |-> offer_op_q == entry_op[offer_idx_q], clk_i, rst_ni)
   `NHN_ASSERT(walk_rsp_expected, walk_rsp_valid_i |-> op_busy_q[walk_rsp_i.idx], clk_i, rst_ni)
 
 endmodule
