@@ -373,17 +373,17 @@ module tb_err_tests;
     tb_top.u_cex_tests.finish_traffic();
   endtask
 
-  // A snoop response held back until its tracker's generation comes round again
+  // A snoop answer held back past its timeout keeps its tracker out of use until it arrives
   task automatic test_late_snoop_response();
-    localparam int unsigned MaxTries = 1200;
+    localparam int unsigned HeldReads = 40;
+    localparam int unsigned MaxTries = 200;
     tb_result_t r;
     line_addr_t x = line_addr_t'(30'h0071_0013);
     line_addr_t y = line_addr_t'(30'h0071_0457);
     snp_msg_t stale;
     snp_msg_t sn;
     bit ok;
-    bit hit = 0;
-    int unsigned reuses = 0;
+    bit back = 0;
     int unsigned tries = 0;
 
     short_timeout();
@@ -404,9 +404,39 @@ module tb_err_tests;
             stale.gen
             ));
 
-    tb_info(
-        "err_late_snoop_response: debug ReadOnce Y of core 1 until the tracker and generation come back");
-    while (ok && !hit && tries < MaxTries) begin
+    // The tracker stays out of the pool while its answer is missing
+    tb_info($sformatf(
+            "err_late_snoop_response: %0d debug ReadOnces of Y while the answer is held", HeldReads
+            ));
+    for (int i = 0; ok && i < HeldReads; i++) begin
+      tb_result_t ry;
+      fork
+        request(PortDebug, ReqReadOnce, y, ry);
+        begin
+          bit got;
+          tb_top.u_cex_tests.take_snoop(1, SnpOnce, y, 2000, sn, got);
+          if (got) begin
+            tb_check(
+                sn.trk != stale.trk, $sformatf(
+                "ReadOnce Y %0d got tracker %0d, whose snoop answer is still missing", i, sn.trk));
+            tb_top.u_cex_tests.answer(1, sn, 1, 1);
+          end
+        end
+      join
+      tb_check(ry.done && ry.got_data && !ry.poison && ry.data == tb_ref_pkg::latest(y), $sformatf(
+               "ReadOnce Y %0d: not the owner's line (poison %0d)", i, ry.poison));
+    end
+
+    // Deliver the held SnpData and SnpResp, which are dropped
+    tb_info("err_late_snoop_response: core 1 sends the held SnpData and SnpResp");
+    if (ok) tb_top.u_cex_tests.answer(1, stale, 1, 1);
+    tb_top.wait_cycles(30);
+    tb_top.u_tests.expect_state("after the late answer", 1, x, StateM);
+    tb_top.u_tests.expect_state("after the late answer", 1, y, StateM);
+    tb_top.check_records();
+
+    // The tracker comes back into use
+    while (ok && !back && tries < MaxTries) begin
       tb_result_t ry;
       tries++;
       fork
@@ -414,79 +444,152 @@ module tb_err_tests;
         begin
           bit got;
           tb_top.u_cex_tests.take_snoop(1, SnpOnce, y, 2000, sn, got);
-          if (got && sn.trk == stale.trk) begin
-            reuses++;
-            if (sn.gen == stale.gen) begin
-              tb_info($sformatf(
-                      "err_late_snoop_response: tracker %0d is back at generation %0d after %0d reallocations seen, the stale answer goes in",
-                      sn.trk,
-                      sn.gen,
-                      reuses
-                      ));
-              tb_top.u_cex_tests.answer(1, stale, 1, 1);
-              tb_top.wait_cycles(30);
-              hit = 1;
-            end
-          end
+          if (got && sn.trk == stale.trk) back = 1;
           if (got) tb_top.u_cex_tests.answer(1, sn, 1, 1);
         end
       join
       tb_check(ry.done && ry.got_data && !ry.poison && ry.data == tb_ref_pkg::latest(y), $sformatf(
-               "ReadOnce Y %0d: not the owner's line (poison %0d)", tries, ry.poison));
+               "ReadOnce Y %0d after the late answer: not the owner's line (poison %0d)",
+               tries,
+               ry.poison
+               ));
     end
-    tb_check(hit, $sformatf(
-             "tracker %0d did not reach generation %0d again within %0d requests",
-             stale.trk,
-             stale.gen,
-             tries
-             ));
+    tb_check(
+        back, $sformatf(
+        "tracker %0d not used again within %0d requests after its late answer", stale.trk, tries));
+    if (back)
+      tb_info($sformatf(
+              "err_late_snoop_response: tracker %0d used again %0d requests after the late answer",
+              stale.trk,
+              tries
+              ));
     tb_top.u_cex_tests.hand_snoops(1, 0);
     tb_top.quiesce(5000);
-    tb_top.u_tests.expect_state("after the stale answer", 1, x, StateM);
-    tb_top.u_tests.expect_state("after the stale answer", 1, y, StateM);
+    tb_top.u_tests.expect_state("after the late answer", 1, x, StateM);
+    tb_top.u_tests.expect_state("after the late answer", 1, y, StateM);
     tb_top.check_records();
     tb_top.u_tests.finish_traffic();
   endtask
 
-  // Snoops that wait for a credit longer than the timeout
+  // Snoops that wait for a credit longer than the timeout, then a snoop taken and never answered
   task automatic test_snoop_credit_backpressure();
-    localparam int unsigned Reads = 6;
+    localparam int unsigned Reads = 5;
+    localparam int unsigned Hold = 4 * Timeout;
     localparam int unsigned Margin = 40;
+    int unsigned readers[Reads] = '{0, 2, 3, PortDma, PortDebug};
     tb_result_t r;
+    tb_result_t rs[Reads];
     line_addr_t a = fresh_line();
+    line_addr_t b = fresh_line();
+    int unsigned mark;
+    longint unsigned released;
+    snp_msg_t sn;
+    bit ok;
 
     short_timeout();
     tb_top.u_tests.make_unique(a, 1, 1);
-    tb_top.gen_core[1].u_bfm.u_link.pop_hold[0] = 1;
-    tb_ref_pkg::poison_allowed[a] = 1;
-    tb_info("err_snoop_credit_backpressure: core 1 takes no snoop and returns no snoop credit");
-    for (int i = 0; i < Reads; i++) begin
-      int unsigned mark = snoop_mark();
-      longint unsigned latency;
-      bit sent;
+
+    // Use up core 1's snoop credits with answered snoops
+    tb_info("err_snoop_credit_backpressure: core 1 answers its snoops but returns no snoop credit");
+    tb_top.gen_core[1].u_bfm.u_link.credit_hold[0] = 1;
+    for (int i = 0; i < 8 && tb_top.gen_core[1].u_bfm.u_link.in_home[0] != 0; i++) begin
       request(0, ReqReadOnce, a, r);
-      latency = r.t_done - r.t_issue;
-      sent = snoops_of(mark, 1, a, SnpOnce) != 0;
-      tb_info($sformatf(
-              "err_snoop_credit_backpressure: ReadOnce %0d poisoned %0d cycles after issue, snoop %0s",
-              i,
-              latency,
-              sent ? "sent" : "still waiting for a credit"
-              ));
-      tb_check(r.done && r.got_data && r.poison, $sformatf("ReadOnce %0d is not poisoned", i));
       tb_check(
-          latency >= Timeout && latency <= Timeout + Margin, $sformatf(
-          "ReadOnce %0d answered %0d cycles after issue, the timer starts at allocation", i, latency
-          ));
-      if (i >= 4) tb_check(!sent, $sformatf("ReadOnce %0d: snoop sent without a credit", i));
-      tb_ref_pkg::expect_record(ErrSnpTimeout, a, tb_top.agent_keyid(0), 3'd0);
+          r.done && r.got_data && !r.poison && r.data == tb_ref_pkg::latest(a), $sformatf(
+          "ReadOnce %0d with snoop credits left: not the owner's line (poison %0d)", i, r.poison));
     end
-    tb_top.wait_cycles(4 * Timeout);
-    tb_top.gen_core[1].u_bfm.u_link.pop_hold[0] = 0;
-    tb_top.quiesce(5000);
-    tb_top.u_tests.expect_state("after the credits return", 1, a, StateM);
+    tb_check(tb_top.gen_core[1].u_bfm.u_link.in_home[0] == 0,
+             "the home node still holds snoop credits of core 1");
+
+    // Hold the credits for longer than the timeout while the reads wait
+    mark = snoop_mark();
+    foreach (rs[i]) rs[i].done = 0;
+    tb_info($sformatf(
+            "err_snoop_credit_backpressure: %0d ReadOnces wait %0d cycles for a credit", Reads, Hold
+            ));
+    for (int i = 0; i < Reads; i++) begin
+      automatic int k = i;
+      fork
+        request(readers[k], ReqReadOnce, a, rs[k]);
+      join_none
+    end
+    tb_top.wait_cycles(Hold);
+    foreach (rs[i])
+      tb_check(!rs[i].done, $sformatf(
+               "ReadOnce %0d answered %0d cycles after issue while core 1 had no snoop credit (poison %0d)",
+               i,
+               rs[i].t_done - rs[i].t_issue,
+               rs[i].poison
+               ));
+    tb_check(snoops_of(mark, 1, a, SnpOnce) == 0, "snoop sent to core 1 without a credit");
+
+    // Release the credits and expect the owner's line in every read
+    released = cycle;
+    tb_top.gen_core[1].u_bfm.u_link.credit_hold[0] = 0;
+    foreach (rs[i]) wait_done($sformatf("ReadOnce %0d after the credits return", i), rs[i], 2000);
+    foreach (rs[i]) begin
+      tb_info($sformatf(
+              "err_snoop_credit_backpressure: ReadOnce %0d answered %0d cycles after issue, %0d after the credits returned, poison %0d",
+              i,
+              rs[i].t_done - rs[i].t_issue,
+              longint'(rs[i].t_done) - longint'(released),
+              rs[i].poison
+              ));
+      tb_check(rs[i].got_data && !rs[i].poison && rs[i].data == tb_ref_pkg::latest(a), $sformatf(
+               "ReadOnce %0d after a wait for a credit: not the owner's line (poison %0d)",
+               i,
+               rs[i].poison
+               ));
+      tb_check(rs[i].t_done - rs[i].t_issue > Hold, $sformatf(
+               "ReadOnce %0d answered %0d cycles after issue, before the credits returned",
+               i,
+               rs[i].t_done - rs[i].t_issue
+               ));
+    end
+    tb_check(snoops_of(mark, 1, a, SnpOnce) == Reads, $sformatf(
+             "%0d snoops of core 1 for %0d reads", snoops_of(mark, 1, a, SnpOnce), Reads));
     tb_top.check_records();
-    tb_top.u_tests.finish_traffic();
+    tb_top.u_tests.expect_state("after the credits return", 1, a, StateM);
+
+    // A snoop taken and never answered still times out
+    tb_info("err_snoop_credit_backpressure: core 1 takes a SnpOnce and does not answer it");
+    tb_top.u_tests.make_unique(b, 1, 1);
+    tb_top.u_cex_tests.hand_snoops(1, 1);
+    tb_ref_pkg::poison_allowed[b] = 1;
+    mark = snoop_mark();
+    fork
+      request(0, ReqReadOnce, b, r);
+      tb_top.u_cex_tests.take_snoop(1, SnpOnce, b, 2000, sn, ok);
+    join
+    tb_check(snoops_of(mark, 1, b, SnpOnce) == 1, "no SnpOnce of the line to core 1 in the log");
+    if (ok && snoops_of(mark, 1, b, SnpOnce) == 1) begin
+      longint unsigned taken = 0;
+      for (int i = mark; i < tb_top.snoop_log.size(); i++)
+      if (tb_top.snoop_log[i].core == 1 && tb_top.snoop_log[i].addr == b)
+        taken = tb_top.snoop_log[i].t;
+      tb_info($sformatf(
+              "err_snoop_credit_backpressure: ReadOnce poisoned %0d cycles after its snoop was issued",
+              r.t_done - taken
+              ));
+      tb_check(r.done && r.got_data && r.poison,
+               "ReadOnce with an unanswered snoop is not poisoned");
+      tb_check(r.t_done >= taken + Timeout && r.t_done <= taken + Timeout + Margin, $sformatf(
+               "ReadOnce answered %0d cycles after its snoop was issued, expected %0d to %0d",
+               r.t_done - taken,
+               Timeout,
+               Timeout + Margin
+               ));
+      tb_ref_pkg::expect_record(ErrSnpTimeout, b, tb_top.agent_keyid(0), 3'd0);
+
+      // Answer late, the answer is dropped
+      tb_top.u_cex_tests.answer(1, sn, 1, 1);
+    end
+    tb_top.u_cex_tests.hand_snoops(1, 0);
+    tb_top.quiesce(5000);
+    tb_top.u_tests.expect_state("after the late answer", 1, b, StateM);
+    tb_top.check_records();
+    tb_ref_pkg::poison_allowed.delete(b);
+    tb_top.u_cex_tests.finish_traffic();
   endtask
 
   // Uncorrectable filter entry with a waiter, writebacks in flight and dirty lines everywhere
