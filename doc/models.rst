@@ -309,10 +309,12 @@ which of them fail today.
      - model
      - ``cex_poison_removal_order``
    * - M19
-     - C1 is listed as owner of A and takes snoops slowly. C0 ReadOnce A
-       several times, each timing out
-     - each ReadOnce gets poison. The home node sends no snoop to C1 without
-       a credit
+     - C1 is listed as owner of A and stops taking snoops. C0 ReadOnce A
+       six times, one after the other. The first four snoops use C1's
+       credits and time out. C1 takes snoops again after the timeout
+     - the first four ReadOnces get poison. The fifth waits for a credit
+       without timing out, and it and the sixth get C1's line without a
+       record. The home node sends no snoop to C1 without a credit
      - model
      - ``cex_slow_owner_credits``
    * - M20

@@ -122,7 +122,7 @@ these additions:
   cases, so that the victim still waits when recovery starts, and 256 in
   M21).
 
-Sixteen tests pass. The ten below fail and stand in ``dv/cex/tests.list``
+Fifteen tests pass. The eleven below fail and stand in ``dv/cex/tests.list``
 as known failures. Each fails at the first check that needs the missing
 feature or rule, and the rest of its sequence still runs to the end.
 
@@ -163,6 +163,11 @@ feature or rule, and the rest of its sequence still runs to the end.
    * - ``cex_recovery_flushdone_order``
      - M22
      - As M20, with a ReadShared.
+   * - ``cex_slow_owner_credits``
+     - M19
+     - The fifth ReadOnce, which waits for a snoop credit, times out 78
+       cycles after it was issued and gets poison and a record, although
+       its snoop is not yet issued.
    * - ``cex_recovery_evict_saturated``
      - M14
      - Rule R15 is not followed: the Evict is answered Retry while earlier

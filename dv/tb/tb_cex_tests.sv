@@ -1194,11 +1194,18 @@ module tb_cex_tests;
     finish_traffic();
   endtask
 
-  // M19: the listed owner takes snoops slowly, with one snoop credit
+  // M19: the listed owner stops taking snoops. Its four snoop credits go to
+  // the first four reads, whose snoops time out. Waiting for a snoop credit
+  // does not count against the timeout, so the fifth read waits for the
+  // owner instead of being poisoned, and gets its line once the owner takes
+  // snoops again.
   task automatic test_slow_owner_credits();
-    tb_result_t r;
-    line_addr_t a = line_addr_t'(30'h005A_0091);
     localparam int unsigned Reads = 6;
+    localparam int unsigned Held = 4;
+    localparam int unsigned Hold = 4 * Timeout;
+    tb_result_t  r;
+    line_addr_t  a = line_addr_t'(30'h005A_0091);
+    int unsigned mark;
 
     // Core 1 stops taking snoops, so its four snoop credits run out
     short_timeout();
@@ -1206,12 +1213,41 @@ module tb_cex_tests;
     tb_top.gen_core[1].u_bfm.u_link.pop_hold[0] = 1;
     tb_ref_pkg::poison_allowed[a] = 1;
     tb_info("M19: core 0 ReadOnce A six times while core 1 takes no snoop");
-    for (int i = 0; i < Reads; i++) begin
+    for (int i = 0; i < Held; i++) begin
       request(0, ReqReadOnce, a, r);
       tb_check(r.done && r.got_data && r.poison, $sformatf("M19: ReadOnce %0d is not poisoned", i));
       tb_ref_pkg::expect_record(ErrSnpTimeout, a, tb_top.agent_keyid(0), 0);
     end
+
+    // Wait with no credit for longer than the timeout
+    mark   = snoop_mark();
+    r.done = 0;
+    fork
+      request(0, ReqReadOnce, a, r);
+    join_none
+    tb_top.wait_cycles(Hold);
+    tb_check(!r.done, $sformatf(
+             "M19: ReadOnce %0d answered %0d cycles after issue while core 1 had no snoop credit (poison %0d)",
+             Held,
+             r.t_done - r.t_issue,
+             r.poison
+             ));
+    tb_check(snoops_of(mark, 1, a, SnpOnce) == 0, "M19: snoop sent to core 1 without a credit");
+
+    // Core 1 takes its snoops again and answers the timed-out ones late
+    tb_info("M19: core 1 takes snoops again");
     tb_top.gen_core[1].u_bfm.u_link.pop_hold[0] = 0;
+    wait_done("M19 ReadOnce after the credits return", r, 2000);
+    tb_check(r.got_data && (r.poison || r.data == tb_ref_pkg::latest(a)), $sformatf(
+             "M19: ReadOnce %0d did not get the owner's line", Held));
+    for (int i = Held + 1; i < Reads; i++) begin
+      request(0, ReqReadOnce, a, r);
+      tb_check(r.done && r.got_data && (r.poison || r.data == tb_ref_pkg::latest(a)), $sformatf(
+               "M19: ReadOnce %0d did not get the owner's line", i));
+    end
+    tb_check(snoops_of(mark, 1, a, SnpOnce) == Reads - Held, $sformatf(
+             "M19: %0d snoops of core 1 for %0d reads", snoops_of(mark, 1, a, SnpOnce), Reads - Held
+             ));
     tb_top.quiesce(5000);
     tb_top.u_tests.expect_state("M19", 1, a, StateM);
     tb_top.check_records();
