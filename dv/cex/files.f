@@ -12,4 +12,5 @@
 ../tb/tb_mp_tests.sv
 ../tb/tb_cex_tests.sv
 ../tb/tb_err_tests.sv
+../tb/tb_mdflip_tests.sv
 ../tb/tb_top.sv

@@ -17,6 +17,7 @@
 ../tb/tb_mp_tests.sv
 ../tb/tb_cex_tests.sv
 ../tb/tb_err_tests.sv
+../tb/tb_mdflip_tests.sv
 ../tb/tb_top.sv
 nhn_trk_supply_props.sv
 nhn_txn_props.sv

@@ -12,4 +12,5 @@ tb_tests.sv
 tb_mp_tests.sv
 tb_cex_tests.sv
 tb_err_tests.sv
+tb_mdflip_tests.sv
 tb_top.sv

@@ -1379,6 +1379,7 @@ module tb_top;
   tb_mp_tests u_mp_tests ();
   tb_cex_tests u_cex_tests ();
   tb_err_tests u_err_tests ();
+  tb_mdflip_tests u_mdflip_tests ();
 
   // Start: optional random state, reset, then the test
   initial begin
@@ -1409,6 +1410,8 @@ module tb_top;
       u_cex_tests.run(test_name);
     end else if (u_err_tests.has(test_name)) begin
       u_err_tests.run(test_name);
+    end else if (u_mdflip_tests.has(test_name)) begin
+      u_mdflip_tests.run(test_name);
     end else begin
       u_tests.run(test_name);
     end
