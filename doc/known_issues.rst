@@ -75,14 +75,18 @@ and counts it apart.
        The table of poisoned lines is not built
    * - ``err_victim_timeout_readback``
      - The table of poisoned lines is not built (design review 18)
-   * - ``err_late_snoop_response``
-     - The test waits for its tracker to come back to the held snoop's
-       generation, which the design no longer allows; the test is being
-       brought to the rule of the specification
    * - ``err_snoop_credit_backpressure``, ``cex_slow_owner_credits``
-     - They check the former rule that the snoop timer starts at
-       allocation, and now run into the cycle watchdog; they are being
-       brought to the specification's rule
+     - The snoop timer starts when the snoop enters the port's snoop queue,
+       not when it is sent on the link, so a read whose snoop waits for a
+       snoop credit still times out
+   * - ``mp_md_flip_data_double``
+     - An uncorrectable error in a clean metadata line is treated as one in
+       a dirty line: the region is locked down instead of the line being
+       fetched again
+   * - ``mp_md_flip_tag_double``
+     - An uncorrectable metadata tag locks down every region, plaintext ones
+       included, instead of every encrypted region, and its record names a
+       line instead of address zero
    * - ``err_sf_uncorrectable_recovery``
      - The recovery sequence is not built
    * - ``err_evt_record_counts``
