@@ -773,9 +773,13 @@ back-invalidation times out also enters the table, with the cores that did
 not answer listed as before the snoop. The decision reads a table entry as
 the line's filter entry, a table entry is never chosen as a victim, and a
 repair never takes a victim. A line leaves the table when no core is listed
-in it and its poison is cleared. When the table is full, the region of a
-line that cannot enter it is locked down. The table of poisoned lines is not
-built in this release.
+in it and its poison is cleared. The table holds 16 lines. When the table is
+full, the region of a line that cannot enter it is locked down.
+
+A data write that fails twice on AXI, or is refused because it finds its
+minor counter at 127, also enters the line in the table, or sets the poison
+flag of its filter entry. The line is marked before its transaction
+completes, so no later read can reach the old data in memory.
 
 Recovery from an uncorrectable filter entry
 -------------------------------------------
@@ -1721,10 +1725,6 @@ These parts of the design are not built in this release:
        at 127 is not done and is recorded
    * - the recovery sequence
      - an uncorrectable filter entry is recorded and the entry is dropped
-   * - the table of poisoned lines
-     - a poisoned line keeps its mark in its filter entry, which loses it
-       when the entry is chosen as a victim, and a victim whose
-       back-invalidation times out is recorded and its data dropped
    * - some event counters
      - page re-encryptions and recovery sequences read 0. A request refused
        for a lock or an initialization counts as accepted and has no event

@@ -9,6 +9,7 @@ port/nhn_trk_supply.sv
 sf/nhn_sf_victim.sv
 sf/nhn_sf.sv
 pipe/nhn_pipe_pick.sv
+pipe/nhn_pipe_poison.sv
 pipe/nhn_pipe_own.sv
 pipe/nhn_pipe_purge.sv
 pipe/nhn_pipe_decide.sv

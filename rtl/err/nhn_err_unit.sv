@@ -27,10 +27,7 @@ module nhn_err_unit
     output logic        [    NumKeyIds-1:0] keyid_locked_o,
     input  logic        [   NumRegions-1:0] region_lock_i,
     input  logic        [   NumRegions-1:0] region_unlock_i,
-    output logic        [   NumRegions-1:0] region_locked_o,
-    // Write-failure match
-    input  line_addr_t                      wfail_addr_i,
-    output logic                            wfail_hit_o
+    output logic        [   NumRegions-1:0] region_locked_o
 );
 
   localparam int unsigned SourceDepth = 4;
@@ -334,16 +331,6 @@ module nhn_err_unit
 
   assign keyid_locked_o  = keyid_locked_q;
   assign region_locked_o = region_locked_q;
-
-  // Write-failure match
-  always_comb begin
-    wfail_hit_o = 1'b0;
-    for (int n = 0; n < NumErrRecords; n++) begin
-      if (view[n].valid && (view[n].cls == ErrMemWrite) && (view[n].addr == wfail_addr_i)) begin
-        wfail_hit_o = 1'b1;
-      end
-    end
-  end
 
   // Record invariants
   `NHN_ASSERT(pick_index_matches, pick_valid |-> pick_idx < SourceIdxW'(NumErrSources), clk_i,

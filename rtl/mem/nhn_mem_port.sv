@@ -42,9 +42,6 @@ module nhn_mem_port
     input  beat_t                       md_buf_rd_data_i,
     output logic                        md_wr_done_valid_o,
     output mem_done_t                   md_wr_done_o,
-    // Write-failure records
-    output line_addr_t                  wfail_addr_o,
-    input  logic                        wfail_hit_i,
     // AXI4 master
     output logic                        m_axi_awvalid_o,
     input  logic                        m_axi_awready_i,
@@ -122,8 +119,6 @@ module nhn_mem_port
       .md_rd_beat_o(md_rd_beat_o),
       .md_rd_done_valid_o(md_rd_done_valid_o),
       .md_rd_done_o(md_rd_done_o),
-      .wfail_addr_o(wfail_addr_o),
-      .wfail_hit_i(wfail_hit_i),
       .ar_valid_o(ar_valid),
       .ar_o(ar),
       .ar_ready_i(m_axi_arready_i),

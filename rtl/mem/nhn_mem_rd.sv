@@ -27,8 +27,6 @@ module nhn_mem_rd
     output logic         md_rd_done_valid_o,
     output mem_done_t    md_rd_done_o,
     // Write-failure match
-    output line_addr_t   wfail_addr_o,
-    input  logic         wfail_hit_i,
     // Address and read data channels
     output logic         ar_valid_o,
     output mem_ax_t      ar_o,
@@ -61,8 +59,6 @@ module nhn_mem_rd
   logic                             cand_valid;
   mem_cmd_t                         cand;
   logic                             cand_pop;
-  logic                             cand_poison;
-  logic                             poison_done;
 
   // ID pool and per-ID table
   axi_id_mask_t                     free_q;
@@ -101,7 +97,6 @@ module nhn_mem_rd
   logic                             r_last;
   logic                             r_retry;
   logic                             r_done;
-  logic                             r_trk_last;
   axi_id_mask_t                     r_mask;
 
   // Completions
@@ -160,10 +155,6 @@ module nhn_mem_rd
       .count_o     (req_count)
   );
 
-  // Match the candidate against the write-failure records
-  assign wfail_addr_o  = cand.line[LineAddrW-1:0];
-  assign cand_poison   = cand_valid && (cand.owner == OwnerTrk) && wfail_hit_i;
-
   // Choose IDs
   assign alloc_id      = lowest_id(free_q);
   assign id_avail      = |free_q;
@@ -171,7 +162,7 @@ module nhn_mem_rd
   assign retry_valid   = |retry_q;
 
   // Retries go first, then the candidate
-  assign ar_push_valid = retry_valid || (cand_valid && !cand_poison && id_avail);
+  assign ar_push_valid = retry_valid || (cand_valid && id_avail);
   assign ar_push       = ar_push_valid && ar_push_ready;
   assign issue_retry   = ar_push && retry_valid;
   assign issue_new     = ar_push && !retry_valid;
@@ -199,10 +190,7 @@ module nhn_mem_rd
       .count_o     (ar_count)
   );
 
-  // A poisoned read waits while the head beat could complete a tracker read,
-  // because both would need the done output in the same cycle.
-  assign poison_done = cand_poison && !r_trk_last;
-  assign cand_pop = issue_new || poison_done;
+  assign cand_pop = issue_new;
 
   // Register read beats with their owner. The owner of an ID is written
   // before its AR is issued, so it is settled when a beat arrives.
@@ -241,7 +229,6 @@ module nhn_mem_rd
   assign md_rd_beat_o       = '{slot: r_owner.slot, beat: r_beat, data: r_head.data};
 
   assign r_pop              = r_head_valid && ((r_owner.owner == OwnerMd) || mrd_beat_ready_i);
-  assign r_trk_last         = r_head_valid && (r_owner.owner == OwnerTrk) && r_beat;
 
   // Finish or retry after the second beat
   assign r_line_err         = err_q[r_head.id] || r_err;
@@ -297,12 +284,10 @@ module nhn_mem_rd
       md_done_valid_q  <= 1'b0;
       md_done_q        <= '0;
     end else begin
-      trk_done_valid_q <= (r_done && (r_owner.owner == OwnerTrk)) || poison_done;
+      trk_done_valid_q <= r_done && (r_owner.owner == OwnerTrk);
       md_done_valid_q  <= r_done && (r_owner.owner == OwnerMd);
       if (r_done && (r_owner.owner == OwnerTrk)) begin
         trk_done_q <= '{slot: r_owner.slot, err: r_line_err, wfail: 1'b0, mp_fail: 1'b0};
-      end else if (poison_done) begin
-        trk_done_q <= '{slot: cand.slot, err: 1'b1, wfail: 1'b1, mp_fail: 1'b0};
       end
       if (r_done && (r_owner.owner == OwnerMd)) begin
         md_done_q <= '{slot: r_owner.slot, err: r_line_err, wfail: 1'b0, mp_fail: 1'b0};
@@ -339,8 +324,6 @@ module nhn_mem_rd
   `NHN_ASSERT(alloc_id_clean, issue_new |-> !err_q[alloc_id], clk_i, rst_ni)
   `NHN_ASSERT(r_owner_current, r_head_valid |-> r_head.owner == owner_q[r_head.id], clk_i, rst_ni)
   `NHN_ASSERT(retry_not_free, (retry_q & free_q) == '0, clk_i, rst_ni)
-  `NHN_ASSERT_ONEHOT0(done_one_source, {r_done && (r_owner.owner == OwnerTrk), poison_done}, clk_i,
-                      rst_ni)
   `NHN_ASSERT_KNOWN(done_known, {trk_done_valid_q, md_done_valid_q}, clk_i, rst_ni)
 
 endmodule

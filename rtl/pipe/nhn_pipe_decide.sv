@@ -13,6 +13,7 @@ module nhn_pipe_decide
     input  port_idx_t    port_i,
     input  byte_mask_t   mask_i,
     input  repair_info_t repair_i,
+    input  repair_kind_e kind_i,
     // Way selection on the corrected set
     input  logic         hit_i,
     input  sf_way_t      hit_way_i,
@@ -51,6 +52,7 @@ module nhn_pipe_decide
   sf_entry_t  fresh_entry;
   sf_entry_t  dropped_entry;
   sf_entry_t  repair_entry;
+  sf_entry_t  marked_entry;
 
   // Clear every action, keeping the hit way reported
   function automatic decision_t quiet(decision_t d, logic hit, sf_way_t hit_way);
@@ -143,6 +145,17 @@ module nhn_pipe_decide
     repair_entry.owner     = repair_i.owner;
     repair_entry.poison    = 1'b1;
     repair_entry.tag       = line_tag(addr_i);
+
+    // Poison the line where it is, or enter it without holders
+    marked_entry           = entry_i;
+    marked_entry.poison    = 1'b1;
+    if (!hit_i) begin
+      marked_entry       = '0;
+      marked_entry.valid = 1'b1;
+      marked_entry.owner = repair_i.owner;
+      marked_entry.tag   = line_tag(addr_i);
+      marked_entry.poison = 1'b1;
+    end
   end
 
   // Decide
@@ -303,7 +316,7 @@ module nhn_pipe_decide
     end
 
     // Tell the tracker that memory data for the line is poisoned
-    d.poison = poisoned && (d.fwd || (op_i == ReqWriteUnique && !full_mask));
+    d.poison = poisoned && (d.fwd || (op_i == ReqWriteUnique) || (d.flow == FlowWriteBack));
 
     // Poison a read that would take data from memory for a poisoned entry
     if (reads_data && d.mem_read && !d.fwd && poisoned) begin
@@ -347,7 +360,15 @@ module nhn_pipe_decide
       OpRepair: begin
         d        = quiet(d, 1'b0, '0);
         d.report = 1'b0;
-        if (!repair_i.remove) begin
+        if (kind_i == RepairMark) begin
+          d.wr_valid = 1'b1;
+          d.wr_way   = hit_way_i;
+          d.wr_entry = marked_entry;
+        end else if (kind_i == RepairTable) begin
+          d.wr_valid = 1'b1;
+          d.wr_way   = hit_way_i;
+          d.wr_entry = repair_entry;
+        end else if (!repair_i.remove) begin
           d.wr_valid = 1'b1;
           d.wr_way   = repair_i.way;
           d.wr_entry = repair_entry;

@@ -36,6 +36,7 @@ module nhn_pipe_pick
     input  trk_idx_t                         repair_trk_i,
     input  line_addr_t                       repair_addr_i,
     input  repair_info_t                     repair_i,
+    input  repair_kind_e                     repair_kind_i,
     output logic                             repair_ready_o,
     input  logic                             scrub_req_i,
     input  sf_set_t                          scrub_set_i,
@@ -216,6 +217,7 @@ module nhn_pipe_pick
       pick_o.op.trk      = repair_trk_i;
       pick_o.op.req.addr = repair_addr_i;
       pick_o.op.repair   = repair_i;
+      pick_o.kind        = repair_kind_i;
       pick_o.set         = repair_set;
     end else if (take_port) begin
       pick_o.valid       = 1'b1;
@@ -255,7 +257,7 @@ module nhn_pipe_pick
   `NHN_ASSERT_HANDSHAKE(wake_request, wake_valid_i, wake_ready_o, {wake_trk_i, wake_req_i}, clk_i,
                         rst_ni)
   `NHN_ASSERT_HANDSHAKE(repair_request, repair_valid_i, repair_ready_o, {
-                        repair_trk_i, repair_addr_i, repair_i}, clk_i, rst_ni)
+                        repair_trk_i, repair_addr_i, repair_i, repair_kind_i}, clk_i, rst_ni)
   `NHN_ASSERT(scrub_ack_on_request, scrub_ack_o |-> scrub_req_i, clk_i, rst_ni)
   `NHN_ASSERT(purge_ack_on_request, purge_ack_o |-> purge_req_i, clk_i, rst_ni)
   `NHN_ASSERT(purge_first_taken, enter_i && purge_first |-> purge_ack_o, clk_i, rst_ni)

@@ -15,6 +15,20 @@ package nhn_pipe_pkg;
   localparam int unsigned PurgeWaitLimit = 4;
   localparam int unsigned PurgeWaitW = 3;
 
+  // Lines kept poisoned outside the filter
+  localparam int unsigned PoisonEntries = 16;
+  localparam int unsigned PoisonIdxW = $clog2(PoisonEntries);
+
+  typedef logic [PoisonIdxW-1:0] poison_idx_t;
+
+  // Target of a repair from the trackers. RepairEntry writes the filter way
+  // named in the repair, or removes a core when the repair says so.
+  typedef enum logic [1:0] {
+    RepairEntry = 2'd0,
+    RepairTable = 2'd1,
+    RepairMark  = 2'd2
+  } repair_kind_e;
+
   // Line CAM hit carried from R to D
   typedef struct packed {
     logic     valid;
@@ -27,6 +41,7 @@ package nhn_pipe_pkg;
     logic     valid;
     pipe_op_t op;
     sf_set_t  set;
+    repair_kind_e kind;
     logic     purge;
     region_t  region;
   } stage_op_t;
@@ -61,6 +76,9 @@ package nhn_pipe_pkg;
     logic         wr_valid;
     sf_way_t      wr_way;
     sf_entry_t    wr_entry;
+    logic         table_wr;
+    logic         table_new;
+    poison_idx_t  table_slot;
     logic         report;
     err_class_e   report_cls;
     logic         lock_refused;

@@ -16,6 +16,10 @@ module nhn_pipe_select
     input  sf_way_mask_t                     ue_i,
     input  sf_way_mask_t                     busy_i,
     input  sf_way_t                          start_way_i,
+    // Table of poisoned lines
+    input  logic                             table_hit_i,
+    input  poison_idx_t                      table_slot_i,
+    input  sf_entry_t                        table_entry_i,
     // Region and key ID state
     input  region_mode_e    [NumRegions-1:0] region_mode_i,
     input  logic            [NumRegions-1:0] region_locked_i,
@@ -43,11 +47,17 @@ module nhn_pipe_select
   logic         locked;
   logic         mismatch;
   sf_way_t      ce_way;
+  logic         use_table;
+  logic         line_hit;
+  sf_entry_t    line_entry;
+  logic         marks;
+  decision_t    dec;
 
   // Select ways
   assign tag = line_tag(c_i.op.req.addr);
+  assign marks = (c_i.op.src == OpRepair) && (c_i.kind != RepairEntry);
   assign lookup = (c_i.op.src inside {OpPort, OpWake}) ||
-      ((c_i.op.src == OpRepair) && c_i.op.repair.remove);
+      ((c_i.op.src == OpRepair) && c_i.op.repair.remove) || marks;
 
   nhn_sf_victim u_victim (
       .entries_i   (entries_i),
@@ -61,6 +71,11 @@ module nhn_pipe_select
       .victim_o    (victim),
       .victim_way_o(victim_way)
   );
+
+  // Read a line of the table as its filter entry
+  assign use_table  = lookup && !hit && table_hit_i;
+  assign line_hit   = hit || use_table;
+  assign line_entry = use_table ? table_entry_i : entries_i[hit_way];
 
   nhn_pipe_purge u_purge (
       .entries_i(entries_i),
@@ -76,9 +91,9 @@ module nhn_pipe_select
       .op_i            (c_i.op.req.op),
       .addr_i          (c_i.op.req.addr),
       .keyid_i         (c_i.op.req.keyid),
-      .hit_i           (hit),
-      .entry_owner_i   (entries_i[hit_way].owner),
-      .entry_presence_i(entries_i[hit_way].presence),
+      .hit_i           (line_hit),
+      .entry_owner_i   (line_entry.owner),
+      .entry_presence_i(line_entry.presence),
       .region_mode_i   (region_mode_i),
       .region_locked_i (region_locked_i),
       .keyid_locked_i  (keyid_locked_i),
@@ -94,9 +109,10 @@ module nhn_pipe_select
       .port_i       (c_i.op.req.port),
       .mask_i       (c_i.op.req.mask),
       .repair_i     (c_i.op.repair),
-      .hit_i        (hit && lookup),
+      .kind_i       (c_i.kind),
+      .hit_i        (line_hit && lookup),
       .hit_way_i    (hit_way),
-      .entry_i      (entries_i[hit_way]),
+      .entry_i      (line_entry),
       .free_i       (free),
       .free_way_i   (free_way),
       .victim_i     (victim),
@@ -108,8 +124,23 @@ module nhn_pipe_select
       .purge_take_i (purge_take),
       .purge_way_i  (purge_way),
       .purge_more_i (purge_more),
-      .decision_o   (dec_o)
+      .decision_o   (dec)
   );
+
+  // Send a write of a table line, or of a marked line with no entry, to the table
+  always_comb begin
+    dec_o = dec;
+    dec_o.table_slot = table_slot_i;
+    if (use_table) begin
+      dec_o.way_valid = 1'b0;
+      dec_o.table_wr  = dec.wr_valid;
+      dec_o.wr_valid  = 1'b0;
+    end else if (marks && !hit) begin
+      dec_o.table_wr  = dec.wr_valid;
+      dec_o.table_new = dec.wr_valid;
+      dec_o.wr_valid  = 1'b0;
+    end
+  end
 
   // Describe the victim or purged line with its address rebuilt from tag and set
   assign out_way = c_i.purge ? purge_way : victim_way;

@@ -31,6 +31,7 @@ module nhn_req_pipe
     input  trk_idx_t                          repair_trk_i,
     input  line_addr_t                        repair_addr_i,
     input  repair_info_t                      repair_i,
+    input  repair_kind_e                      repair_kind_i,
     output logic                              repair_ready_o,
     output logic                              repair_done_o,
     output trk_idx_t                          repair_done_trk_o,
@@ -75,6 +76,7 @@ module nhn_req_pipe
     output err_report_t                       err_o,
     output logic            [       SfWayW:0] ce_extra_o,
     output logic                              lock_refused_o,
+    output logic            [ NumRegions-1:0] poison_lock_o,
     output logic                              idle_o
 );
 
@@ -82,7 +84,10 @@ module nhn_req_pipe
   stage_op_t                           r_q;
   stage_op_t                           e_q;
   stage_op_t                           c_q;
+  // The repair kind is used up in C
+  /* verilator lint_off UNUSEDSIGNAL */
   stage_op_t                           d_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   cam_hit_t                            e_hit_q;
   cam_hit_t                            c_hit_q;
   cam_hit_t                            d_hit_q;
@@ -154,6 +159,16 @@ module nhn_req_pipe
   logic                                err_valid_d;
   err_report_t                         err_d;
 
+  // Table of poisoned lines
+  logic                                table_hit;
+  poison_idx_t                         table_slot;
+  sf_entry_t                           table_entry;
+  logic                                table_wr;
+  logic                                table_new;
+  line_addr_t                          table_addr;
+  sf_entry_t                           table_wr_entry;
+  logic                                victim_mark;
+
   // Move a carried hit to the waiter that takes over its line, or drop it
   function automatic cam_hit_t follow_line(cam_hit_t hit, trk_mask_t retire,
                                            trk_mask_t handover_valid,
@@ -207,6 +222,7 @@ module nhn_req_pipe
       .repair_trk_i      (repair_trk_i),
       .repair_addr_i     (repair_addr_i),
       .repair_i          (repair_i),
+      .repair_kind_i     (repair_kind_i),
       .repair_ready_o    (repair_ready_o),
       .scrub_req_i       (scrub_req_i),
       .scrub_set_i       (scrub_set_i),
@@ -268,6 +284,25 @@ module nhn_req_pipe
     end
   end
 
+  // Look the line up in the table of poisoned lines in E, for C
+  nhn_pipe_poison u_poison (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .lookup_addr_i (e_q.op.req.addr),
+      .hit_o         (table_hit),
+      .slot_o        (table_slot),
+      .entry_o       (table_entry),
+      .wr_en_i       (table_wr),
+      .wr_new_i      (table_new),
+      .wr_slot_i     (d_dec_q.table_slot),
+      .wr_addr_i     (table_addr),
+      .wr_entry_i    (table_wr_entry),
+      .clear_i       (d_purge),
+      .clear_set_i   (d_q.set),
+      .clear_region_i(d_q.region),
+      .region_lock_o (poison_lock_o)
+  );
+
   // Select ways and decide in C
   nhn_pipe_select u_select (
       .clk_i          (clk_i),
@@ -278,6 +313,9 @@ module nhn_req_pipe
       .ue_i           (c_ue_q),
       .busy_i         (c_busy_q),
       .start_way_i    (start_way_q),
+      .table_hit_i    (table_hit),
+      .table_slot_i   (table_slot),
+      .table_entry_i  (table_entry),
       .region_mode_i  (region_mode_i),
       .region_locked_i(region_locked_i),
       .keyid_locked_i (keyid_locked_i),
@@ -368,6 +406,23 @@ module nhn_req_pipe
   always_comb begin
     for (int w = 0; w < SfWays; w++) begin
       sf_wr_entries_o[w] = (d_wr_sel_q[w] && d_place) ? d_dec_q.wr_entry : d_entries_q[w];
+    end
+  end
+
+  // Write a table line decided in C, or enter a poisoned victim, which would
+  // otherwise lose its mark with its way
+  assign victim_mark = d_take_victim && !d_purge && d_dec_q.victim.poison;
+  assign table_wr = (d_q.valid && d_place && d_dec_q.table_wr) || victim_mark;
+  assign table_new = victim_mark || d_dec_q.table_new;
+  assign table_addr = victim_mark ? d_dec_q.victim.addr : d_q.op.req.addr;
+
+  always_comb begin
+    table_wr_entry = d_dec_q.wr_entry;
+    if (victim_mark) begin
+      table_wr_entry        = '0;
+      table_wr_entry.valid  = 1'b1;
+      table_wr_entry.owner  = d_dec_q.victim.owner;
+      table_wr_entry.poison = 1'b1;
     end
   end
 
@@ -540,6 +595,10 @@ module nhn_req_pipe
   `NHN_ASSERT(wait_names_other,
               alloc_valid_o && alloc.kind == AllocWait |-> alloc.line_trk != alloc.trk, clk_i,
               rst_ni)
+
+  // Table of poisoned lines
+  `NHN_ASSERT(one_table_write, victim_mark |-> !(d_place && d_dec_q.table_wr), clk_i, rst_ni)
+  `NHN_ASSERT(table_or_filter, d_q.valid && d_dec_q.table_wr |-> !d_dec_q.wr_valid, clk_i, rst_ni)
 
   // Scrubber handshake, which a clear may withdraw
   `NHN_ASSERT(scrub_request_hold, scrub_req_i && !scrub_ack_o |=> scrub_req_i || sf_busy_i, clk_i,

@@ -134,6 +134,7 @@ module nhn_top
   trk_idx_t                             repair_trk;
   line_addr_t                           repair_addr;
   repair_info_t                         repair;
+  nhn_pipe_pkg::repair_kind_e           repair_kind;
   logic                                 repair_ready;
   logic                                 repair_done;
   trk_idx_t                             repair_done_trk;
@@ -266,8 +267,7 @@ module nhn_top
   beat_t                                buf_rd_data;
   logic                                 mwr_done_valid;
   mem_done_t                            mwr_done;
-  line_addr_t                           wfail_addr;
-  logic                                 wfail_hit;
+  logic            [    NumRegions-1:0] poison_lock;
 
   // Metadata reads and writes
   logic                                 md_rd_req_valid;
@@ -470,6 +470,7 @@ module nhn_top
       .repair_trk_i      (repair_trk),
       .repair_addr_i     (repair_addr),
       .repair_i          (repair),
+      .repair_kind_i     (repair_kind),
       .repair_ready_o    (repair_ready),
       .repair_done_o     (repair_done),
       .repair_done_trk_o (repair_done_trk),
@@ -508,6 +509,7 @@ module nhn_top
       .err_o             (err[ErrSrcPipe]),
       .ce_extra_o        (correctable_extra),
       .lock_refused_o    (lock_refused),
+      .poison_lock_o     (poison_lock),
       .idle_o            (pipe_idle)
   );
 
@@ -553,6 +555,7 @@ module nhn_top
       .repair_trk_o     (repair_trk),
       .repair_addr_o    (repair_addr),
       .repair_o         (repair),
+      .repair_kind_o    (repair_kind),
       .repair_ready_i   (repair_ready),
       .repair_done_i    (repair_done),
       .repair_done_trk_i(repair_done_trk),
@@ -760,8 +763,6 @@ module nhn_top
       .md_wr_req_ready_o (md_wr_req_ready),
       .md_wr_done_valid_o(md_wr_done_valid),
       .md_wr_done_o      (md_wr_done),
-      .wfail_addr_o      (wfail_addr),
-      .wfail_hit_i       (wfail_hit),
       .m_axi_awvalid_o   (m_axi_awvalid_o),
       .m_axi_awready_i   (m_axi_awready_i),
       .m_axi_awid_o      (m_axi_awid_o),
@@ -909,11 +910,9 @@ module nhn_top
       .keyid_policy_i     (keyid_policy),
       .keyid_unlock_i     (keyid_unlock),
       .keyid_locked_o     (keyid_locked),
-      .region_lock_i      (state_lock | md_lock),
+      .region_lock_i      (state_lock | md_lock | poison_lock),
       .region_unlock_i    (region_unlock | init_unlock),
-      .region_locked_o    (region_locked),
-      .wfail_addr_i       (wfail_addr),
-      .wfail_hit_o        (wfail_hit)
+      .region_locked_o    (region_locked)
   );
 
   assign irq_o = irq;

@@ -5,6 +5,7 @@
 module nhn_trk_table
   import nhn_pkg::*;
   import nhn_txn_pkg::*;
+  import nhn_pipe_pkg::*;
 (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -154,6 +155,10 @@ module nhn_trk_table
         n.wd_in  = trk_q[t].wd_in | ev_q[t].wd_beat;
         if (ev_q[t].wd_beat != '0 && !ev_q[t].wd_valid) begin
           n.wd_bad = 1'b1;
+          // Keep the mark of a poisoned line that a WriteBack without data emptied
+          if (is_writeback[t] && trk_q[t].poison) begin
+            n.mark_todo = 1'b1;
+          end
         end
 
         // Outcome of the snoop that could supply data
@@ -183,14 +188,9 @@ module nhn_trk_table
           n.mrd_busy = 1'b0;
           n.mrd_done = 1'b1;
           n.mrd_err  = mrd_done_i.err;
-          // A read refused for a failed write merges into the write's record
           // Memory protection records its own failures
           if (mrd_done_i.err) begin
-            if (mrd_done_i.wfail) begin
-              n.err_todo[ErrKindMemWrite] = 1'b1;
-            end else if (!mrd_done_i.mp_fail) begin
-              n.err_todo[ErrKindMemRead] = 1'b1;
-            end
+            n.err_todo[ErrKindMemRead] = !mrd_done_i.mp_fail;
             n.comp_err = 1'b1;
           end
         end
@@ -218,8 +218,10 @@ module nhn_trk_table
           n.err_todo[ErrKindTimeout] = 1'b1;
         end
         if (snp_i[t].tmo_fire && snp_i[t].lost) begin
-          n.rep_todo   = !trk_q[t].victim && way_valid_i[t];
+          // A victim or a line without a filter way is repaired in the table
+          n.rep_todo   = 1'b1;
           n.rep_remove = 1'b0;
+          n.rep_table  = trk_q[t].victim || !way_valid_i[t];
           n.comp_err   = 1'b1;
           n.aborted    = !(trk_q[t].victim && snp_i[t].data);
           if (trk_q[t].cd_todo && !(trk_q[t].fwd && snp_i[t].data)) begin
@@ -249,6 +251,7 @@ module nhn_trk_table
             n.mwr_err                   = 1'b1;
             n.comp_err                  = 1'b1;
             n.err_todo[ErrKindMemWrite] = !mwr_done_i.mp_fail;
+            n.mark_todo                 = 1'b1;
           end
         end
 
@@ -270,7 +273,11 @@ module nhn_trk_table
           n.err_todo = n.err_todo & ~err_pick[t];
         end
         if (rep_take_i[t]) begin
-          n.rep_todo = 1'b0;
+          if (trk_q[t].rep_todo) begin
+            n.rep_todo = 1'b0;
+          end else begin
+            n.mark_todo = 1'b0;
+          end
           n.rep_busy = 1'b1;
         end
         if (repair_done_i && repair_done_trk_i == trk_idx_t'(t)) begin
@@ -356,7 +363,7 @@ module nhn_trk_table
       fin[t] = trk_q[t].run && !pending[t] && !trk_q[t].src_owner && !trk_q[t].mrd_todo && !trk_q[t].mrd_busy && !trk_q[t].cd_todo &&
           !trk_q[t].wgo_todo && !trk_q[t].comp_todo && (!trk_q[t].wd_exp || trk_q[t].wd_in == 2'b11) && !mwr_want[t] &&
           !trk_q[t].mwr_todo && !trk_q[t].mwr_busy && (!trk_q[t].need_ack || trk_q[t].ack_rcvd) && (snp_i[t].done || snp_i[t].tmo) &&
-          (trk_q[t].err_todo == '0) && !trk_q[t].rep_todo && !trk_q[t].rep_busy && !merge_busy_i[t];
+          (trk_q[t].err_todo == '0) && !trk_q[t].rep_todo && !trk_q[t].mark_todo && !trk_q[t].rep_busy && !merge_busy_i[t];
     end
   end
 
@@ -370,7 +377,7 @@ module nhn_trk_table
       core_mask_t  d_kept;
       hrsp_msg_t   h;
       err_report_t er;
-      requester = core_bit(req_q[t].port);
+      requester = trk_q[t].victim ? '0 : core_bit(req_q[t].port);
 
       run_o[t] = trk_q[t].run;
       mrd_want_o[t] = trk_q[t].run && trk_q[t].mrd_todo;
@@ -409,11 +416,17 @@ module nhn_trk_table
       d_kept = (trk_q[t].flow == FlowReadOnce || trk_q[t].snp_op == SnpShared) ?
           trk_q[t].holders_before : '0;
       keep = (trk_q[t].holders_before & snp_i[t].silent) | (d_kept & ~snp_i[t].silent);
-      rep_want_o[t] = trk_q[t].run && trk_q[t].rep_todo && !trk_q[t].rep_busy;
+      rep_want_o[t] = trk_q[t].run && (trk_q[t].rep_todo || trk_q[t].mark_todo) &&
+          !trk_q[t].rep_busy;
       rep_data_o[t].trk = trk_idx_t'(t);
       rep_data_o[t].addr = req_q[t].addr;
       rep_data_o[t].info = '0;
-      if (trk_q[t].rep_remove) begin
+      rep_data_o[t].kind = RepairEntry;
+      if (!trk_q[t].rep_todo) begin
+        // Poison the line after a failed data write
+        rep_data_o[t].kind = RepairMark;
+        rep_data_o[t].info.owner = trk_q[t].owner_before;
+      end else if (trk_q[t].rep_remove) begin
         rep_data_o[t].info.remove = 1'b1;
         rep_data_o[t].info.core   = req_q[t].port[CoreIdxW-1:0];
       end else begin
@@ -422,6 +435,10 @@ module nhn_trk_table
         rep_data_o[t].info.is_unique = trk_q[t].unique_before &&
             ((keep & ~requester) == trk_q[t].holders_before);
         rep_data_o[t].info.owner = trk_q[t].owner_before;
+        if (trk_q[t].rep_table) begin
+          rep_data_o[t].kind     = RepairTable;
+          rep_data_o[t].info.way = '0;
+        end
       end
 
       // WriteGo or Comp
@@ -501,11 +518,13 @@ module nhn_trk_table
   `NHN_ASSERT(repair_done_for_repair, repair_done_i |-> trk_q[repair_done_trk_i].rep_busy, clk_i,
               rst_ni)
   `NHN_ASSERT(write_done_not_refused, mwr_done_valid_i |-> !mwr_done_i.wfail, clk_i, rst_ni)
+  `NHN_ASSERT(read_done_not_refused, mrd_done_valid_i |-> !mrd_done_i.wfail, clk_i, rst_ni)
   for (genvar t = 0; t < NumTrackers; t++) begin : g_check
-    `NHN_ASSERT(repair_with_way, rep_want_o[t] && !trk_q[t].rep_remove |-> way_valid_i[t], clk_i,
-                rst_ni)
+    `NHN_ASSERT(repair_with_way,
+                rep_want_o[t] && trk_q[t].rep_todo && !trk_q[t].rep_remove && !trk_q[t].rep_table |-> way_valid_i[t],
+                clk_i, rst_ni)
     `NHN_ASSERT(removal_of_core,
-                rep_want_o[t] && trk_q[t].rep_remove |-> is_core_port(req_q[t].port), clk_i, rst_ni)
+                rep_want_o[t] && trk_q[t].rep_todo && trk_q[t].rep_remove |-> is_core_port(req_q[t].port), clk_i, rst_ni)
   end
   `NHN_ASSERT(no_slot_use_after_release,
               (retire_i & (mrd_want_o | mwr_want_o | merge_busy_i)) == '0, clk_i, rst_ni)

@@ -28,6 +28,7 @@ module nhn_txn
     output trk_idx_t                       repair_trk_o,
     output line_addr_t                     repair_addr_o,
     output repair_info_t                   repair_o,
+    output nhn_pipe_pkg::repair_kind_e     repair_kind_o,
     input  logic                           repair_ready_i,
     input  logic                           repair_done_i,
     input  trk_idx_t                       repair_done_trk_i,
@@ -397,6 +398,7 @@ module nhn_txn
   assign repair_trk_o  = rep_msg.trk;
   assign repair_addr_o = rep_msg.addr;
   assign repair_o      = rep_msg.info;
+  assign repair_kind_o = rep_msg.kind;
 
   // Error reports, one per cycle
   nhn_txn_pick #(
@@ -428,7 +430,7 @@ module nhn_txn
   `NHN_ASSERT_HANDSHAKE(mrd_req_stable, mrd_req_valid_o, mrd_req_ready_i, mrd_req_o, clk_i, rst_ni)
   `NHN_ASSERT_HANDSHAKE(mwr_req_stable, mwr_req_valid_o, mwr_req_ready_i, mwr_req_o, clk_i, rst_ni)
   `NHN_ASSERT_HANDSHAKE(repair_stable, repair_valid_o, repair_ready_i, {
-                        repair_trk_o, repair_addr_o, repair_o}, clk_i, rst_ni)
+                        repair_trk_o, repair_addr_o, repair_o, repair_kind_o}, clk_i, rst_ni)
   for (genvar p = 0; p < NumPorts; p++) begin : g_check
     `NHN_ASSERT_HANDSHAKE(hrsp_out_stable, hrsp_out_valid_o[p], hrsp_out_ready_i[p], hrsp_out_o[p],
                           clk_i, rst_ni)

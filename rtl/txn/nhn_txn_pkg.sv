@@ -64,6 +64,8 @@ package nhn_txn_pkg;
     logic         rep_todo;
     logic         rep_busy;
     logic         rep_remove;
+    logic         rep_table;
+    logic         mark_todo;
     logic         aborted;
   } trk_state_t;
 
@@ -260,6 +262,7 @@ package nhn_txn_pkg;
     trk_idx_t     trk;
     line_addr_t   addr;
     repair_info_t info;
+    nhn_pipe_pkg::repair_kind_e kind;
   } repair_msg_t;
 
   // Bytes of a beat taken from its mask slice

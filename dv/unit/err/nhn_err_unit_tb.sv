@@ -26,8 +26,6 @@ module nhn_err_unit_tb;
   logic        [   NumRegions-1:0] region_lock;
   logic        [   NumRegions-1:0] region_unlock;
   logic        [   NumRegions-1:0] region_locked;
-  line_addr_t                      wfail_addr;
-  logic                            wfail_hit;
 
   nhn_err_unit u_dut (
       .clk_i              (clk),
@@ -48,9 +46,7 @@ module nhn_err_unit_tb;
       .keyid_locked_o     (keyid_locked),
       .region_lock_i      (region_lock),
       .region_unlock_i    (region_unlock),
-      .region_locked_o    (region_locked),
-      .wfail_addr_i       (wfail_addr),
-      .wfail_hit_o        (wfail_hit)
+      .region_locked_o    (region_locked)
   );
 
   initial clk = 1'b0;
@@ -76,7 +72,6 @@ module nhn_err_unit_tb;
   logic                            next_overflow_clear;
   logic                            next_correctable_clear;
   logic        [         SfWayW:0] next_correctable_extra;
-  line_addr_t                      next_wfail_addr;
   logic        [    NumKeyIds-1:0] next_keyid_unlock;
   logic        [   NumRegions-1:0] next_region_unlock;
   logic        [   NumRegions-1:0] next_region_lock;
@@ -118,7 +113,6 @@ module nhn_err_unit_tb;
 
   // Compare every output with the model at the start of a cycle
   task automatic check_outputs();
-    logic expected_hit;
     for (int n = 0; n < NumErrRecords; n++) begin
       if (records[n] !== model_records[n]) begin
         fail($sformatf("record %0d: %s, expected %s", n, show(records[n]), show(model_records[n])));
@@ -137,15 +131,6 @@ module nhn_err_unit_tb;
     if (region_locked !== model_region_locked) begin
       fail($sformatf("region_locked %h, expected %h", region_locked, model_region_locked));
     end
-    expected_hit = 1'b0;
-    for (int n = 0; n < NumErrRecords; n++) begin
-      if (model_records[n].valid && model_records[n].cls == ErrMemWrite &&
-          model_records[n].addr == wfail_addr) begin
-        expected_hit = 1'b1;
-      end
-    end
-    if (wfail_hit !== expected_hit)
-      fail($sformatf("wfail_hit %b, expected %b", wfail_hit, expected_hit));
   endtask
 
   // Advance the model by the cycle whose inputs are now driven
@@ -271,7 +256,6 @@ module nhn_err_unit_tb;
     overflow_clear         = next_overflow_clear;
     correctable_clear      = next_correctable_clear;
     correctable_extra      = next_correctable_extra;
-    wfail_addr             = next_wfail_addr;
     keyid_unlock           = next_keyid_unlock;
     irq_enable             = cfg_irq_enable;
     keyid_policy           = cfg_keyid_policy;
@@ -336,14 +320,12 @@ module nhn_err_unit_tb;
     keyid_unlock           = '0;
     region_unlock          = '0;
     region_lock            = '0;
-    wfail_addr             = '0;
     next_valid             = '0;
     next_report            = '0;
     next_clear             = '0;
     next_overflow_clear    = 1'b0;
     next_correctable_clear = 1'b0;
     next_correctable_extra = '0;
-    next_wfail_addr        = '0;
     next_keyid_unlock      = '0;
     next_region_unlock     = '0;
     next_region_lock       = '0;
@@ -631,29 +613,6 @@ module nhn_err_unit_tb;
     $display("  %0d reports: %0d in records, %0d overflow", total, recorded, overflow_count);
   endtask
 
-  // Reads match a valid write-failure record
-  task automatic test_wfail();
-    $display("wfail: write-failure match");
-    reset_all();
-    report(2, ErrMemWrite, 30'h2000);
-    report(1, ErrMemRead, 30'h3000);
-    step();
-    next_wfail_addr = 30'h2000;
-    idle(4);
-    expect_true(wfail_hit, "hit on the failed write's line");
-    next_wfail_addr = 30'h3000;
-    idle(1);
-    expect_true(!wfail_hit, "no hit on a memory read record");
-    next_wfail_addr = 30'h2001;
-    idle(1);
-    expect_true(!wfail_hit, "no hit on another line");
-    next_wfail_addr = 30'h2000;
-    next_clear[find_record(ErrMemWrite, 30'h2000)] = 1'b1;
-    step();
-    idle(1);
-    expect_true(!wfail_hit, "no hit after clear");
-  endtask
-
   // Counters saturate at their maximum
   task automatic test_saturate();
     $display("saturate: record count, correctable count and overflow");
@@ -697,7 +656,6 @@ module nhn_err_unit_tb;
       next_overflow_clear = $urandom_range(299) == 0;
       next_correctable_clear = $urandom_range(199) == 0;
       if ($urandom_range(99) < 5) next_correctable_extra = (SfWayW + 1)'($urandom_range(SfWays));
-      next_wfail_addr = address_pool[$urandom_range(7)];
       if ($urandom_range(99) < 3) next_keyid_unlock[$urandom_range(63)] = 1'b1;
       if ($urandom_range(99) < 3) next_region_unlock = {$urandom, $urandom};
       if ($urandom_range(99) < 3) next_region_lock = {$urandom, $urandom} & {$urandom, $urandom};
@@ -749,7 +707,6 @@ module nhn_err_unit_tb;
         test_overflow();
         test_irq();
         test_lockdown();
-        test_wfail();
         test_concurrent();
       end
       "saturate": test_saturate();

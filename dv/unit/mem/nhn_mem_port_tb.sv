@@ -27,7 +27,6 @@ module nhn_mem_port_tb;
     int unsigned fails;
     logic [1:0]  fail_beats;
     logic [1:0]  fail_resp;
-    bit          poison;
     line_data_t  data;
   } op_t;
 
@@ -77,8 +76,6 @@ module nhn_mem_port_tb;
   logic                             md_wr_req_ready;
   logic                             md_wr_done_valid;
   mem_done_t                        md_wr_done;
-  line_addr_t                       wfail_addr;
-  logic                             wfail_hit;
   logic                             idle;
 
   // AXI
@@ -151,8 +148,6 @@ module nhn_mem_port_tb;
       .md_buf_rd_data_i  (md_buf_rd_data),
       .md_wr_done_valid_o(md_wr_done_valid),
       .md_wr_done_o      (md_wr_done),
-      .wfail_addr_o      (wfail_addr),
-      .wfail_hit_i       (wfail_hit),
       .m_axi_awvalid_o   (awvalid),
       .m_axi_awready_i   (awready),
       .m_axi_awid_o      (awid),
@@ -220,14 +215,6 @@ module nhn_mem_port_tb;
       .rlast_o  (rlast)
   );
 
-  // Match the candidate read against the records in the same cycle
-  always_comb begin
-    wfail_hit = 1'b0;
-    for (int n = 0; n < NumRecords; n++) begin
-      if (rec_valid[n] && rec_line[n] == wfail_addr) wfail_hit = 1'b1;
-    end
-  end
-
   // Reference state
   line_data_t  ref_mem          [  tb_line_t];
   bit          line_busy        [  tb_line_t];
@@ -238,7 +225,6 @@ module nhn_mem_port_tb;
   slot_t       md_slot          [ NumMdSlots];
   int unsigned issue_left       [NumChannels];
   int unsigned completed        [NumChannels];
-  int unsigned poisoned;
   int unsigned retried;
   int unsigned double_errors;
   int unsigned errors;
@@ -320,8 +306,6 @@ module nhn_mem_port_tb;
   function automatic void queue_op(op_t op);
     if (line_busy.exists(op.line)) fail($sformatf("line %h queued twice", op.line));
     line_busy[op.line] = 1'b1;
-    op.poison = (op.ch == ChTrkRd) && record_hit(op.line);
-    if (op.poison) op.fails = 0;
     if (is_read(op.ch)) begin
       u_mem.rd_fail_left[op.line]  = op.fails;
       u_mem.rd_fail_beats[op.line] = op.fail_beats;
@@ -340,7 +324,6 @@ module nhn_mem_port_tb;
     op.fails      = fails;
     op.fail_beats = 2'b00;
     op.fail_resp  = RespOkay;
-    op.poison     = 1'b0;
     op.data       = random_line();
     return op;
   endfunction
@@ -426,8 +409,8 @@ module nhn_mem_port_tb;
     if (!entry.busy || !entry.accepted || entry.op.ch != ch) begin
       fail($sformatf("done for a slot without an accepted request, %s", what));
     end
-    tries = op.poison ? 0 : (op.fails == 0 ? 1 : 2);
-    want_err = op.poison || op.fails >= 2;
+    tries = op.fails == 0 ? 1 : 2;
+    want_err = op.fails >= 2;
     if (err !== want_err) fail($sformatf("done err %b, expected %b, %s", err, want_err, what));
     if (ax_seen(ch, op.line) - entry.ax_base != tries) begin
       fail($sformatf(
@@ -445,7 +428,6 @@ module nhn_mem_port_tb;
       if (model_line(op.line) !== op.data) fail($sformatf("memory not written, %s", what));
     end
     if (ch == ChTrkWr && want_err) add_record(op.line);
-    if (op.poison) poisoned++;
     if (op.fails == 1) retried++;
     if (op.fails >= 2) double_errors++;
     completed[ch]++;
@@ -691,13 +673,9 @@ module nhn_mem_port_tb;
     fail_twice_pct = 4;
     record_clear_pct = 5;
     run_random(1500, "random traffic");
-    if (retried == 0 || double_errors == 0 || poisoned == 0) begin
+    if (retried == 0 || double_errors == 0) begin
       fail($sformatf(
-           "random traffic missed a case: %0d retried, %0d double errors, %0d poisoned",
-           retried,
-           double_errors,
-           poisoned
-           ));
+           "random traffic missed a case: %0d retried, %0d double errors", retried, double_errors));
     end
   endtask
 
@@ -765,58 +743,27 @@ module nhn_mem_port_tb;
     wait_drained("concurrent errors");
   endtask
 
-  // A data write that failed twice poisons later reads of its line until the
-  // record is cleared, without a memory access
+  // A read of a line whose data write failed twice goes to memory and returns
+  // the old line, since the request pipeline poisons such reads itself
   task automatic test_wfail();
-    op_t         op;
     tb_line_t    bad;
-    tb_line_t    good;
     line_data_t  old_data;
     int unsigned ar_before;
     set_memory(1, 30, 70, 75, 1'b1, 1'b1);
     fail_once_pct = 0;
     fail_twice_pct = 0;
     bad = trk_pool[0];
-    good = trk_pool[1];
     old_data = ref_line(bad);
 
     run_op(make_op(ChTrkWr, bad, 2));
     if (!record_hit(bad)) fail("failed write left no record");
-    run_op(make_op(ChTrkWr, good, 1));
-    if (record_hit(good)) fail("write that succeeded on retry was recorded");
-    $display("[%0d] write to %h failed twice and is recorded", cycle, bad);
+    $display("[%0d] write to %h failed twice", cycle, bad);
 
-    // Reads of the recorded line complete with err and no AR
     ar_before = u_mem.ar_cycles.size();
     run_op(make_op(ChTrkRd, bad, 0));
-    if (u_mem.ar_cycles.size() != ar_before) fail("poisoned read reached AXI");
-    run_op(make_op(ChTrkRd, good, 0));
-
-    // A metadata read whose low address bits match still goes to memory
-    run_op(make_op(ChMdRd, MdLineBit | bad, 0));
-    $display("[%0d] recorded line poisoned without access, metadata read unaffected", cycle);
-
-    // Poisoned reads while a stream of read beats keeps the done output busy
-    for (int i = 0; i < 4; i++) run_op(make_op(ChTrkWr, trk_pool[70+i], 2));
-    set_memory(12, 12, 100, 100, 1'b1, 1'b0);
-    beat_ready_pct = 100;
-    drive_pct = 100;
-    for (int round = 0; round < 8; round++) begin
-      @(negedge clk);
-      for (int i = 0; i < 24; i++) queue_op(make_op(ChTrkRd, trk_pool[2+i], 0));
-      repeat (12 + round) @(negedge clk);
-      for (int i = 0; i < 4; i++) queue_op(make_op(ChTrkRd, trk_pool[70+i], 0));
-      for (int i = 0; i < 24; i++) queue_op(make_op(ChTrkRd, trk_pool[30+i], 0));
-      wait_drained("poison among reads");
-    end
-    if (poisoned != 33) fail($sformatf("%0d poisoned reads, expected 33", poisoned));
-
-    // Software clears the record and the line reads from memory again
-    @(negedge clk);
-    rec_valid = '0;
-    run_op(make_op(ChTrkRd, bad, 0));
+    if (u_mem.ar_cycles.size() != ar_before + 1) fail("read of the failed line did not reach AXI");
     if (ref_line(bad) !== old_data) fail("failed write changed the reference line");
-    $display("[%0d] record cleared, line reads memory again", cycle);
+    $display("[%0d] read of the failed line returned memory", cycle);
   endtask
 
   function automatic void check_back_to_back(string name, longint unsigned stamps[$],
@@ -953,7 +900,6 @@ module nhn_mem_port_tb;
     foreach (md_slot[s]) md_slot[s].busy = 1'b0;
     rec_valid        = '0;
     rec_line         = '0;
-    poisoned         = 0;
     retried          = 0;
     double_errors    = 0;
     errors           = 0;
@@ -995,8 +941,7 @@ module nhn_mem_port_tb;
     endcase
 
     if (u_mem.errors != 0) fail("memory model found protocol errors");
-    $display("[%0d] %0d retried, %0d double errors, %0d poisoned without access", cycle, retried,
-             double_errors, poisoned);
+    $display("[%0d] %0d retried, %0d double errors", cycle, retried, double_errors);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

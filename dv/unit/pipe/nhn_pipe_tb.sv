@@ -39,6 +39,7 @@ module nhn_pipe_tb;
   trk_idx_t                             repair_trk;
   line_addr_t                           repair_addr;
   repair_info_t                         repair;
+  nhn_pipe_pkg::repair_kind_e           repair_kind;
   logic                                 repair_ready;
   logic                                 repair_done;
   trk_idx_t                             repair_done_trk;
@@ -89,6 +90,7 @@ module nhn_pipe_tb;
   err_report_t                          err;
   logic                                 idle;
   logic                                 lock_refused;
+  logic            [    NumRegions-1:0] poison_lock;
   longint                               lock_refusals;
   longint                               lock_pulses;
 
@@ -115,6 +117,7 @@ module nhn_pipe_tb;
       .repair_trk_i      (repair_trk),
       .repair_addr_i     (repair_addr),
       .repair_i          (repair),
+      .repair_kind_i     (repair_kind),
       .repair_ready_o    (repair_ready),
       .repair_done_o     (repair_done),
       .repair_done_trk_o (repair_done_trk),
@@ -153,6 +156,7 @@ module nhn_pipe_tb;
       .err_o             (err),
       .ce_extra_o        (ce_extra),
       .lock_refused_o    (lock_refused),
+      .poison_lock_o     (poison_lock),
       .idle_o            (idle)
   );
 
@@ -1287,6 +1291,7 @@ module nhn_pipe_tb;
     repair_trk   = repair_shown ? trk_idx_t'(repair_q[0].trk) : '0;
     repair_addr  = repair_shown ? trk_line[repair_q[0].trk] : '0;
     repair       = repair_shown ? repair_q[0].info : '0;
+    repair_kind  = nhn_pipe_pkg::RepairEntry;
 
     for (int p = 0; p < NumPorts; p++) begin
       port_req_valid[p]   = port_q[p].size() != 0 && !port_hold[p];

@@ -42,6 +42,7 @@ module nhn_pipetxn_tb;
   trk_idx_t                          repair_trk;
   line_addr_t                        repair_addr;
   repair_info_t                      repair;
+  nhn_pipe_pkg::repair_kind_e repair_kind;
   logic                              repair_ready;
   logic                              repair_done;
   trk_idx_t                          repair_done_trk;
@@ -161,6 +162,7 @@ module nhn_pipetxn_tb;
       .repair_trk_i      (repair_trk),
       .repair_addr_i     (repair_addr),
       .repair_i          (repair),
+      .repair_kind_i     (repair_kind),
       .repair_ready_o    (repair_ready),
       .repair_done_o     (repair_done),
       .repair_done_trk_o (repair_done_trk),
@@ -199,6 +201,7 @@ module nhn_pipetxn_tb;
       .err_o             (pipe_err),
       .ce_extra_o        (ce_extra),
       .lock_refused_o    (),
+      .poison_lock_o     (),
       .idle_o            (pipe_idle)
   );
 
@@ -242,6 +245,7 @@ module nhn_pipetxn_tb;
       .repair_trk_o     (repair_trk),
       .repair_addr_o    (repair_addr),
       .repair_o         (repair),
+      .repair_kind_o    (repair_kind),
       .repair_ready_i   (repair_ready),
       .repair_done_i    (repair_done),
       .repair_done_trk_i(repair_done_trk),

@@ -38,6 +38,7 @@ module nhn_txn_tb;
   trk_idx_t                       repair_trk;
   line_addr_t                     repair_addr;
   repair_info_t                   repair;
+  nhn_pipe_pkg::repair_kind_e repair_kind;
   logic                           repair_ready;
   logic                           repair_done;
   trk_idx_t                       repair_done_trk;
@@ -103,6 +104,7 @@ module nhn_txn_tb;
       .repair_trk_o     (repair_trk),
       .repair_addr_o    (repair_addr),
       .repair_o         (repair),
+      .repair_kind_o    (repair_kind),
       .repair_ready_i   (repair_ready),
       .repair_done_i    (repair_done),
       .repair_done_trk_i(repair_done_trk),

@@ -833,7 +833,7 @@ task automatic test_snoop_timeout();
   drain();
   knob[2].drop_data = 1'b0;
 
-  $display("Victim whose holder never answers: record, no repair");
+  $display("Victim whose holder never answers: record and a repair in the table");
   set_line(3, LineV, StateM, d);
   knob[3].drop_resp  = 1'b1;
   knob[3].drop_data  = 1'b1;
@@ -849,6 +849,15 @@ task automatic test_snoop_timeout();
   if (!mem.exists(LineE)) mem[LineE] = random_line();
   expect_cd(0, 8'h16, StateE, 1'b0, mem[LineE]);
   expect_err(ErrSnpTimeout, LineV, 6'd7, 3);
+  exp_rep.push_back('{trk: 62, addr: LineV,
+                    info: '{
+                        remove: 1'b0,
+                        core: '0,
+                        way: '0,
+                        presence: 4'b1000,
+                        is_unique: 1'b1,
+                        owner: 6'd7
+                    }});
   push_alloc(x);
   drain();
   check(writes_of(LineV) == 0, "timed-out victim writes nothing");
@@ -878,17 +887,19 @@ task automatic test_mem_error();
   expect_removal(40, LineA, 2);
   push_alloc(x);
 
-  $display("Write error on a WriteUnique: Comp with err and a record");
+  $display("Write error on a WriteUnique: Comp with err, a record and a mark of the line");
   mem_wr_err[LineB] = 1'b1;
   write_unique(41, LineB, 4, 8'h41, random_mask(), -1, StateI, '0, exp_b);
   expect_comp(4, 8'h41, StateI, 1'b1);
   expect_err(ErrMemWrite, LineB, key_of(4), 4);
+  exp_rep.push_back('{trk: 41, addr: LineB, info: '0});
 
-  $display("Write error on a WriteBack: record only");
+  $display("Write error on a WriteBack: record and a mark of the line");
   mem_wr_err[LineC] = 1'b1;
   x                 = mk_alloc(42, ReqWriteBack, LineC, 1, 8'h42, FlowWriteBack);
   expect_wgo(1, 8'h42, random_line(), 1'b1);
   expect_err(ErrMemWrite, LineC, key_of(1), 1);
+  exp_rep.push_back('{trk: 42, addr: LineC, info: '0});
   push_alloc(x);
 
   $display("Read error under a WriteUnique merge: Comp with err, nothing written");
@@ -958,13 +969,13 @@ task automatic test_poison_cleanup();
   drain();
   check(release_cycle[21] > repair_done_cycle[21], "release after the removal is done");
 
-  $display("CleanUnique served as ReadUnique, read refused for a failed write: removal");
-  mem_rd_wfail[LineC] = 1'b1;
+  $display("CleanUnique served as ReadUnique, memory read fails: removal");
+  mem_rd_err[LineC] = 1'b1;
   x                   = mk_alloc(22, ReqCleanUnique, LineC, 0, 8'h22, FlowRead);
   x.mem_read          = 1'b1;
   x.grant_state       = StateE;
   expect_cd(0, 8'h22, StateI, 1'b1, '0);
-  expect_err(ErrMemWrite, LineC, key_of(0), 0);
+  expect_err(ErrMemRead, LineC, key_of(0), 0);
   expect_removal(22, LineC, 0);
   push_alloc(x);
   drain();
