@@ -1373,12 +1373,14 @@ module tb_mp_tests;
     finish_mp();
   endtask
 
-  // Minor counter overflow: the write that finds 127 is not done and is recorded
+  // Minor counter overflow: the write that finds 127 is not done, is recorded and poisons the line
   task automatic test_mp_overflow();
     line_addr_t a = fresh_line(RegionInt);
     keyid_t keyid = 6'd53;
     tb_result_t res;
     tb_ref_pkg::mp_line_t last;
+    line_data_t stored;
+    line_data_t fresh_data;
     int unsigned encryptions;
     int unsigned reads;
     int unsigned writes;
@@ -1398,50 +1400,74 @@ module tb_mp_tests;
     settle(2000);
     tb_check(tb_ref_pkg::mp_minor(a) == MinorMax, $sformatf(
              "mp_overflow: minor %0d after 127 writes", tb_ref_pkg::mp_minor(a)));
-    last = tb_ref_pkg::mp_lines[a];
+    last   = tb_ref_pkg::mp_lines[a];
+    stored = tb_top.u_mem.peek(a);
 
-    tb_info("mp_overflow: the 128th write, a WriteUnique, fails and is recorded");
+    // Take the line before it is poisoned, because no core can own it afterwards
+    tb_info("mp_overflow: the 128th write, a WriteBack, completes its handshake and is dropped");
+    store(1, a, res);
+    tb_check(res.done && !res.poison && !res.err, "mp_overflow: store at minor 127 failed");
     tb_ref_pkg::poison_allowed[a] = 1;
     encryptions = tb_top.u_crypto.encryptions;
     writes = wr_count(a);
+    evict(1, a);
+    tb_ref_pkg::expect_record(ErrMemWrite, a, keyid, 3'd1);
+    settle(2000);
+    tb_check(tb_top.u_crypto.encryptions == encryptions && wr_count(a) == writes,
+             "mp_overflow: the refused WriteBack encrypted or wrote the line");
+    tb_check(tb_top.u_mem.peek(a) == stored, "mp_overflow: the dropped WriteBack changed the line");
+    tb_ref_pkg::rebase(a, last.plain);
+    tb_ref_pkg::versions[a][0].keyid = keyid;
+    tb_ref_pkg::versions[a][0].key_known = 1;
+    tb_ref_pkg::poison_required[a] = 1;
+    tb_top.check_records();
+
+    // Reads of a poisoned line leave the write record's count at 1
+    tb_info("mp_overflow: reads get poison without a memory read");
+    reads = rd_count(a);
+    request(1, ReqReadShared, a, res);
+    expect_poison("mp_overflow: read with a valid write record", res);
+    request(PortDma, ReqReadOnce, a, res);
+    expect_poison("mp_overflow: ReadOnce with a valid write record", res);
+    tb_check(rd_count(a) == reads, "mp_overflow: a read of the poisoned line read memory");
+    settle(2000);
+    tb_top.check_records();
+    tb_top.clear_record(ErrMemWrite, a);
+    request(2, ReqReadShared, a, res);
+    expect_poison("mp_overflow: read after the record was cleared", res);
+    tb_check(rd_count(a) == reads, "mp_overflow: a read after the record was cleared read memory");
+
+    tb_info("mp_overflow: a full-line WriteUnique at minor 127 fails, and the line stays poisoned");
     write_unique(PortDma, a, '1, random_line(), res);
     tb_check(res.done && res.err, "mp_overflow: WriteUnique at minor 127 completed without err");
     tb_ref_pkg::expect_record(ErrMemWrite, a, keyid, 3'(PortDma));
     settle(2000);
     tb_check(tb_top.u_crypto.encryptions == encryptions && wr_count(a) == writes,
              "mp_overflow: the refused WriteUnique encrypted or wrote the line");
-
-    tb_info("mp_overflow: reads get poison while the record is valid");
-    reads = rd_count(a);
-    request(1, ReqReadShared, a, res);
-    expect_poison("mp_overflow: read with a valid write record", res);
-    tb_ref_pkg::expect_record(ErrMemWrite, a, keyid, 3'(PortDma));
-    tb_check(rd_count(a) == reads, "mp_overflow: a read with a valid write record read memory");
-    tb_top.check_records();
-    tb_top.clear_record(ErrMemWrite, a);
-    request(1, ReqReadShared, a, res);
-    expect_result("mp_overflow: read after the record was cleared", res, 1, 0, StateE);
-    tb_check(res.data == last.plain, "mp_overflow: read does not return the 127th write");
-
-    tb_info("mp_overflow: a WriteBack at minor 127 completes its handshake and is dropped");
-    store(1, a, res);
-    evict(1, a);
-    tb_ref_pkg::expect_record(ErrMemWrite, a, keyid, 3'd1);
+    tb_check(tb_top.u_mem.peek(a) == stored,
+             "mp_overflow: the refused WriteUnique changed the line");
+    request(PortDebug, ReqReadOnce, a, res);
+    expect_poison("mp_overflow: ReadOnce after the refused WriteUnique", res);
+    tb_check(rd_count(a) == reads, "mp_overflow: a read after the refused WriteUnique read memory");
     settle(2000);
-    tb_check(tb_top.u_crypto.encryptions == encryptions && wr_count(a) == writes,
-             "mp_overflow: the refused WriteBack encrypted or wrote the line");
-    tb_ref_pkg::rebase(a, last.plain);
-    tb_ref_pkg::versions[a][0].keyid = keyid;
-    tb_ref_pkg::versions[a][0].key_known = 1;
-    request(PortDma, ReqReadOnce, a, res);
-    expect_poison("mp_overflow: ReadOnce with a valid write record", res);
-    tb_ref_pkg::expect_record(ErrMemWrite, a, keyid, 3'd1);
     tb_top.check_records();
     tb_top.clear_record(ErrMemWrite, a);
+
+    // No write can succeed at minor 127, so only the purge of an initialization ends the poison
+    tb_info("mp_overflow: initialization clears the poison and the counter, and a write succeeds");
+    init_region(RegionInt, ModeIntegrity);
+    tb_ref_pkg::poison_required.delete(a);
     tb_ref_pkg::poison_allowed.delete(a);
+    request(0, ReqReadShared, a, res);
+    expect_result("mp_overflow: read after the initialization", res, 1, 0, StateE);
+    tb_check(res.data == '0, "mp_overflow: line does not read as zeros after the initialization");
+    evict(0, a);
+    fresh_data = random_line();
+    write_unique(PortDma, a, '1, fresh_data, res);
+    expect_result("mp_overflow: WriteUnique after the initialization", res, 0, 1, StateI);
     request(2, ReqReadShared, a, res);
-    expect_result("mp_overflow: read after the second record was cleared", res, 1, 0, StateE);
-    tb_check(res.data == last.plain, "mp_overflow: the dropped WriteBack changed the line");
+    expect_result("mp_overflow: read after the WriteUnique", res, 1, 0, StateE);
+    tb_check(res.data == fresh_data, "mp_overflow: read does not return the WriteUnique's data");
     finish_mp();
   endtask
 

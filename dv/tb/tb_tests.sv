@@ -1254,6 +1254,8 @@ module tb_tests;
     tb_result_t  r;
     line_addr_t  a = fresh_line();
     line_addr_t  b = fresh_line();
+    line_data_t  new_a = random_line();
+    line_data_t  new_b = random_line();
     int unsigned rd0;
     tb_info("axi_wr_err_twice: two SLVERR on a WriteBack");
     make_unique(a, 0, 1);
@@ -1266,6 +1268,7 @@ module tb_tests;
     tb_ref_pkg::expect_record(ErrMemWrite, a, tb_top.agent_keyid(0), 0);
     tb_top.check_records();
 
+    // Reads of a poisoned line leave the write record's count at 1
     tb_info("axi_wr_err_twice: a read of the failed line is poisoned without a memory read");
     rd0 = rd_count(a);
     request(1, ReqReadShared, a, r);
@@ -1276,8 +1279,8 @@ module tb_tests;
     tb_check(r.done && r.got_data && r.poison,
              "ReadOnce of a line whose write failed twice: expected poison");
     tb_check(rd_count(a) == rd0, "ReadOnce of a line whose write failed twice: memory was read");
-    tb_ref_pkg::expect_record(ErrMemWrite, a, tb_top.agent_keyid(0), 0);
-    tb_ref_pkg::expect_record(ErrMemWrite, a, tb_top.agent_keyid(0), 0);
+    tb_top.quiesce(5000);
+    tb_top.check_records();
 
     tb_info("axi_wr_err_twice: two DECERR on a WriteUnique");
     tb_ref_pkg::poison_allowed[b] = 1;
@@ -1289,21 +1292,42 @@ module tb_tests;
     tb_top.quiesce(5000);
     tb_top.check_records();
 
-    tb_info("axi_wr_err_twice: records cleared, reads return what memory holds");
+    tb_info("axi_wr_err_twice: records cleared, the lines stay poisoned");
     tb_top.clear_record(ErrMemWrite, a);
     tb_top.clear_record(ErrMemWrite, b);
+    tb_top.check_records();
+    rd0 = rd_count(a);
+    request(2, ReqReadShared, a, r);
+    tb_check(r.done && r.got_data && r.poison && r.state == StateI,
+             "read after the write record was cleared: expected poison");
+    tb_check(rd_count(a) == rd0, "read after the write record was cleared: memory was read");
+    rd0 = rd_count(b);
+    request(PortDebug, ReqReadOnce, b, r);
+    tb_check(r.done && r.got_data && r.poison,
+             "ReadOnce after the write record was cleared: expected poison");
+    tb_check(rd_count(b) == rd0, "ReadOnce after the write record was cleared: memory was read");
+    tb_top.quiesce(5000);
+    tb_top.check_records();
+
+    tb_info("axi_wr_err_twice: full-line WriteUniques write the lines and end the poison");
+    tb_ref_pkg::rebase(a, tb_top.u_mem.peek(a));
+    tb_ref_pkg::rebase(b, tb_top.u_mem.peek(b));
+    write_unique(PortDma, a, '1, new_a, r);
+    expect_result("full-line WriteUnique to a poisoned line", r, 0, 1, StateI);
+    write_unique(3, b, '1, new_b, r);
+    expect_result("full-line WriteUnique from a core to a poisoned line", r, 0, 1, StateI);
     tb_ref_pkg::poison_required.delete(a);
     tb_ref_pkg::poison_required.delete(b);
     tb_ref_pkg::poison_allowed.delete(a);
     tb_ref_pkg::poison_allowed.delete(b);
-    tb_ref_pkg::rebase(a, tb_top.u_mem.peek(a));
-    tb_ref_pkg::rebase(b, tb_top.u_mem.peek(b));
     rd0 = rd_count(a);
     request(2, ReqReadShared, a, r);
-    tb_check(r.done && !r.poison && r.got_data, "read after the write record was cleared");
-    tb_check(rd_count(a) > rd0, "read after the write record was cleared: no memory read");
+    expect_result("read after the full-line WriteUnique", r, 1, 0, StateE);
+    tb_check(r.data == new_a, "read after the full-line WriteUnique: not the written data");
+    tb_check(rd_count(a) > rd0, "read after the full-line WriteUnique: no memory read");
     request(PortDebug, ReqReadOnce, b, r);
-    tb_check(r.done && !r.poison && r.got_data, "ReadOnce after the write record was cleared");
+    expect_result("ReadOnce after the full-line WriteUnique", r, 1, 0, StateI);
+    tb_check(r.data == new_b, "ReadOnce after the full-line WriteUnique: not the written data");
     tb_top.check_records();
     finish_traffic();
   endtask
