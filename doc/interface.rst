@@ -644,12 +644,9 @@ Rules for memory protection.
      - none
    * - AXI SLVERR or DECERR on a data write, twice, or a data write that
        finds its minor counter at 127
-     - nothing for a WriteBack, Comp with ``err`` for a WriteUnique
+     - nothing for a WriteBack, Comp with ``err`` for a WriteUnique. The
+       line is poisoned as described in Poisoned lines
      - memory write (8)
-     - none
-   * - read of a line with a valid memory write record
-     - poisoned CompData without a memory access
-     - merged into the write record
      - none
    * - AXI SLVERR or DECERR on a metadata write, twice
      - nothing
