@@ -1131,12 +1131,12 @@ A full-mask WriteUnique reads nothing, so it can write a line under a new
 key ID.
 
 A minor counter of 127 cannot rise. A write that finds it at 127 is not
-done. It is recorded as a memory write failure of the line (class 8), so
-reads of the line return poison while that record is valid. A WriteUnique
-that finds its line at 127 fails as described in Poison and errors, and a
+done. It is recorded as a memory write failure of the line (class 8), and
+the line is poisoned as described in Poisoned lines. A WriteUnique that
+finds its line at 127 fails as described in Poison and errors, and a
 WriteBack completes its handshake. A line can thus be written 127 times
-after its region's initialization, and once you clear the record, reads
-return the data of the 127th write. The major counter stays 0, because page
+after its region's initialization, and its later reads get poison until the
+region is initialized again. The major counter stays 0, because page
 re-encryption, which would raise it and let such a write go ahead, is not
 built in this release.
 
