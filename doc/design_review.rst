@@ -180,9 +180,9 @@ Second reading
      - Timed-out victims and evicted poisoned entries move to a small table
        of poisoned lines outside the filter, which D checks. The region is
        locked down when the table is full
-     - planned (not built); ``cex_victim_timeout``,
-       ``cex_victims_all_silent`` and ``cex_snoop_beyond_timeout`` are known
-       failures
+     - ``cex_victim_timeout``, ``cex_victims_all_silent``,
+       ``cex_snoop_beyond_timeout``, top-level ``err_victim_timeout_readback``
+       and ``err_wfail_records_full``
    * - 19
      - A victim's dirty data of a region under initialization is written
        back after the purge finished, so old tenant data reaches the new

@@ -28,10 +28,6 @@ Features not built
        invalid, which can lose track of a cached line. The flush mode of the
        tracker supply only stops grants, and the filter's clear request is
        tied low
-   * - Table of poisoned lines outside the filter (design review 18)
-     - Not built. A victim whose back-invalidation times out is recorded and
-       its data dropped, and a later reader can get stale memory without
-       poison. A poisoned entry chosen as a victim loses its poison flag
    * - Event counters of the metadata subsystem, page re-encryption and
        recovery
      - The counters of metadata hits, misses, write-backs and walks,
@@ -56,10 +52,6 @@ and counts it apart.
 
    * - Test
      - Reason
-   * - ``cex_victim_timeout``, ``cex_victims_all_silent``,
-       ``cex_snoop_beyond_timeout``
-     - The table of poisoned lines is not built, so a read after a silent
-       back-invalidation gets stale memory without poison
    * - ``cex_recovery_victim_timeout``, ``cex_recovery_cleanunique``,
        ``cex_recovery_drain_timeout``, ``cex_recovery_late_writedata``,
        ``cex_recovery_flushdone_order``
@@ -69,12 +61,6 @@ and counts it apart.
    * - ``cex_victim_page_lock``
      - The page lock and page re-encryption are not built, so the write that
        finds its minor counter at 127 is refused
-   * - ``err_wfail_records_full``
-     - With all 16 records valid a data write that fails twice only raises
-       ERR_OVERFLOW, and later reads return the stale line without poison.
-       The table of poisoned lines is not built
-   * - ``err_victim_timeout_readback``
-     - The table of poisoned lines is not built (design review 18)
    * - ``err_snoop_credit_backpressure``, ``cex_slow_owner_credits``
      - The snoop timer starts when the snoop enters the port's snoop queue,
        not when it is sent on the link, so a read whose snoop waits for a
@@ -223,13 +209,12 @@ Weaknesses
      - A core that takes a snoop later than the timeout can lose a write
        without poison, so the register must exceed every agent's snoop
        latency
-   * - A write-failure record becomes visible to the memory port about three
-       cycles after its report
-     - A read of the same line issued inside that window is not refused
-   * - A write failure is only counted as overflow when all 16 records are
-       valid
-     - Later reads of that line are then not poisoned. The table of
-       poisoned lines will hold them
+   * - Lines of a purged region that the table of poisoned lines still
+       lists are dropped without a back-invalidation
+     - A core can keep such a line after its region's initialization
+   * - A timed-out victim's entry that reaches the table of poisoned lines
+       after the purge has passed its set is not cleared
+     - The line then stays poisoned in its new region until it is written
    * - Correctable errors take error records
      - A scrubber that finds many can push serious errors into overflow.
        Locks still apply, because they are taken on arrival
