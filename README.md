@@ -81,11 +81,14 @@ Built and tested in this release:
   failures with poison, records and lockdown
 - region initialization with purge, epochs that saturate, root counters and
   epochs with SECDED, and the metadata clean-and-invalidate command
+- a table of 16 poisoned lines outside the filter, so that a lost write or a
+  timed-out victim gives poison instead of stale data
+- 29 event counters over APB
 
 Not built yet: page re-encryption on minor counter overflow (such a write is
-refused and recorded), the recovery sequence, the table of poisoned lines
-and the event counters. `doc/known_issues.rst` lists these, every failing
-test and every known weakness.
+refused and recorded) and the recovery sequence for an uncorrectable filter
+entry. `doc/known_issues.rst` lists these, every failing test and every
+known weakness.
 
 ## Results
 
