@@ -283,6 +283,13 @@ The requirements ask for three properties:
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench with Verilator's line and
-branch coverage. It is reported and not gated. See the known-issues list
-for its state.
+``make coverage`` builds the top-level testbench with line and branch
+coverage for each shipped configuration and runs every top-level test of
+``dv/tb/tests.list`` on it. Coverage is reported and not gated in this
+release. The last run covered 97.3% of the RTL lines (3,617 of 3,716) and
+93.8% of its branches (3,442 of 3,668), in the default configuration only,
+with 52 passing tests. The coverage document gives the figures per unit, the
+tests that did not run and the largest gaps in memory protection. The build
+takes about 35 minutes and about 18 GiB of memory for one configuration,
+because the testbench's tasks are compiled into one function, so build the
+two configurations one after the other.
