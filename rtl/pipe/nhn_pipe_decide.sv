@@ -316,7 +316,8 @@ module nhn_pipe_decide
     end
 
     // Tell the tracker that memory data for the line is poisoned
-    d.poison = poisoned && (d.fwd || (op_i == ReqWriteUnique) || (d.flow == FlowWriteBack));
+    d.poison = poisoned && (d.fwd || (op_i == ReqWriteUnique && !full_mask) ||
+                           (d.flow == FlowWriteBack));
 
     // Poison a read that would take data from memory for a poisoned entry
     if (reads_data && d.mem_read && !d.fwd && poisoned) begin
