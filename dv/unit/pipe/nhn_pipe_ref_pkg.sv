@@ -271,8 +271,10 @@ package nhn_pipe_ref_pkg;
       end
 
       ReqWriteBack: begin
+        // The tracker restores the mark if the WriteData comes without valid data
         if (held_unique && mine) begin
           out.flow   = FlowWriteBack;
+          out.poison = poisoned;
           out.writes = 1'b1;
           out.entry  = '0;
         end else begin

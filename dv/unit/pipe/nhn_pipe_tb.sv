@@ -293,6 +293,13 @@ module nhn_pipe_tb;
   sf_way_mask_t                      inj_ce           [       SfSets];
   sf_way_mask_t                      inj_ue           [       SfSets];
 
+  // Table of poisoned lines, and the region locks due from a full table
+  sf_entry_t                         poison_table     [  line_addr_t];
+  logic             [NumRegions-1:0] poison_lock_due;
+  int unsigned                       table_entered;
+  int unsigned                       table_hits;
+  int unsigned                       table_overflows;
+
   // Operations between A and D
   flight_t                           flight           [            $];
   bit                                read_last;
@@ -441,6 +448,23 @@ module nhn_pipe_tb;
       if (model[set][w].valid && !inj_ue[set][w] && model[set][w].tag == line_tag(line)) return w;
     end
     return -1;
+  endfunction
+
+  // Keep a table line while it is poisoned or lists a core
+  function automatic void table_write(line_addr_t line, sf_entry_t entry);
+    if (entry.valid && (entry.poison || entry.presence != '0)) poison_table[line] = entry;
+    else poison_table.delete(line);
+  endfunction
+
+  // Enter a new line, or lock its region down when the table is full
+  function automatic void table_enter(line_addr_t line, sf_entry_t entry);
+    if (poison_table.size() < nhn_pipe_pkg::PoisonEntries) begin
+      table_write(line, entry);
+      table_entered++;
+    end else begin
+      poison_lock_due[line_region(line)] = 1'b1;
+      table_overflows++;
+    end
   endfunction
 
   function automatic int hist_index(longint at);
@@ -643,6 +667,9 @@ module nhn_pipe_tb;
           if (way >= 0) begin
             model[op.set][way] = without_core(model[op.set][way], port_idx_t'(op.repair.core));
             changed            = 1'b1;
+          end else if (poison_table.exists(op.req.addr)) begin
+            table_write(op.req.addr, without_core(poison_table[op.req.addr],
+                                                  port_idx_t'(op.repair.core)));
           end
           removals_done++;
         end else begin
@@ -716,6 +743,8 @@ module nhn_pipe_tb;
     int           h;
     ref_line_t    line;
     ref_outcome_t want;
+    bit           in_table;
+    sf_entry_t    replaced;
     alloc_kind_e  kind;
     bit           victim;
     int           new_way;
@@ -758,10 +787,14 @@ module nhn_pipe_tb;
       return;
     end
 
-    // Decide on the filter state with the locks that C saw
+    // Decide on the filter state with the locks that C saw, reading a table line
+    // as the line's entry when the filter misses
     way = find_way(op.req.addr);
-    line.found = way >= 0;
-    line.entry = line.found ? model[op.set][way] : sf_entry_t'(0);
+    in_table = way < 0 && poison_table.exists(op.req.addr);
+    line.found = way >= 0 || in_table;
+    line.entry = (way >= 0) ? model[op.set][way] : in_table ? poison_table[op.req.addr] :
+        sf_entry_t'(0);
+    if (in_table) table_hits++;
     region = line_region(op.req.addr);
     h = hist_index(cycle - 1);
     want = decide(
@@ -775,7 +808,7 @@ module nhn_pipe_tb;
     kind = AllocActive;
     victim = 1'b0;
     new_way = way;
-    new_way_valid = line.found;
+    new_way_valid = way >= 0;
     if (want.needs_way) begin
       busy        = busy_at(cycle - 2, op.set, op.trk);
       valid       = valid_ways(op.set);
@@ -897,11 +930,25 @@ module nhn_pipe_tb;
       fail($sformatf("%s: entry before the decision reported wrongly", who));
     end
 
-    // Hand the victim to the reserve tracker
-    if (victim) take_victim(who, op.set, new_way);
+    // Hand the victim to the reserve tracker, keeping the mark of a poisoned one in the table
+    if (victim) begin
+      replaced = model[op.set][new_way];
+      take_victim(who, op.set, new_way);
+      if (replaced.poison) begin
+        sf_entry_t marked;
+        marked        = '0;
+        marked.valid  = 1'b1;
+        marked.owner  = replaced.owner;
+        marked.poison = 1'b1;
+        marked.tag    = replaced.tag;
+        table_enter({replaced.tag, op.set}, marked);
+      end
+    end
 
-    // Update the filter and the tracker
-    if (want.writes) begin
+    // Update the filter or the table line, and the tracker
+    if (want.writes && in_table) begin
+      table_write(op.req.addr, want.entry);
+    end else if (want.writes) begin
       model[op.set][new_way] = want.entry;
       changed = 1'b1;
     end
@@ -973,6 +1020,7 @@ module nhn_pipe_tb;
     sf_way_mask_t free_ways;
     bit           more;
     int           way;
+    line_addr_t   cleared [$];
     string        who;
     changed = 1'b0;
     who     = $sformatf("purge of set %0d region %0d", op.set, op.region);
@@ -1013,6 +1061,13 @@ module nhn_pipe_tb;
            "%s: more %0b, expected %0b (region ways %h, busy %h)", who, purge_more, more, mine, busy
            ));
     end
+
+    // Clear the marks of the region's lines of this set
+    cleared.delete();
+    foreach (poison_table[line]) begin
+      if (line_set(line) == op.set && line_region(line) == op.region) cleared.push_back(line);
+    end
+    foreach (cleared[i]) poison_table.delete(cleared[i]);
 
     // Send the set again while a line of the region may be left
     void'(purge_sent.pop_front());
@@ -1228,6 +1283,10 @@ module nhn_pipe_tb;
       check_report();
       check_pick_interlock();
       apply_retirements();
+      if (poison_lock != poison_lock_due) begin
+        fail($sformatf("poison lock %b, expected %b", poison_lock, poison_lock_due));
+      end
+      poison_lock_due = '0;
       check_d_stage();
       check_read();
       note_read();
@@ -1333,6 +1392,8 @@ module nhn_pipe_tb;
     purge_q.delete();
     purge_sent.delete();
     purged_holders.delete();
+    poison_table.delete();
+    poison_lock_due = '0;
     purge_shown    = 1'b0;
     purge_hold     = 1'b0;
     purge_wait_max = 0;
