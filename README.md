@@ -40,6 +40,7 @@ written in SystemVerilog.
 | `doc/models.rst` | protocol and pipeline models |
 | `doc/design_review.rst` | review findings and what covers them |
 | `doc/known_issues.rst` | failing tests, missed targets, features not built |
+| `doc/coverage.rst` | line and branch coverage per unit and its gaps |
 | `include/nhn_regs.h` | register header for software |
 
 ## Building and testing
@@ -99,4 +100,4 @@ known weakness.
 | integrity streaming, four cores, counters cached, 60-cycle memory | at least 0.30 lines per cycle | 0.40 | `make test` (`mp_perf_int_stream`) |
 | first credit after reset release | after the 512-cycle clear | 516 cycles | `make test` (`smoke`) |
 | clock at the ASAP7 slow corner, full size | 450 MHz | -167 ps slack on the layout estimate, -435 ps on an ideal clock (missed, see known issues; no layout run) | `make synth` |
-| RTL line and branch coverage, top-level tests | reported, not gated yet | not rerun since memory protection landed; the last run, before it, gave 96.4% of lines and 98.1% of branches of the plaintext RTL | `make coverage` |
+| RTL line and branch coverage, top-level tests | reported, not gated yet | 97.3% of lines, 93.8% of branches (default configuration, from a run one commit range behind the head; see `doc/coverage.rst`) | `make coverage` |
