@@ -11,88 +11,88 @@ module nhn_pipe_tb;
   localparam int unsigned ReserveTrackers = InternalReserve;
 
   // Clock and reset
-  logic                                 clk;
-  logic                                 rst_n;
+  logic                                            clk;
+  logic                                            rst_n;
 
   // Ports
-  port_mask_t                           port_req_valid;
-  req_info_t       [      NumPorts-1:0] port_req;
-  port_mask_t                           port_req_granted;
-  port_mask_t                           port_req_ready;
+  port_mask_t                                      port_req_valid;
+  req_info_t                  [      NumPorts-1:0] port_req;
+  port_mask_t                                      port_req_granted;
+  port_mask_t                                      port_req_ready;
 
   // Tracker supply
-  logic                                 a_new_avail;
-  trk_idx_t                             a_trk_idx;
-  logic                                 a_take;
-  logic                                 a_take_granted;
-  port_idx_t                            a_take_port;
-  logic                                 d_rsv_avail;
-  trk_idx_t                             d_rsv_idx;
-  logic                                 d_take_rsv;
+  logic                                            a_new_avail;
+  trk_idx_t                                        a_trk_idx;
+  logic                                            a_take;
+  logic                                            a_take_granted;
+  port_idx_t                                       a_take_port;
+  logic                                            d_rsv_avail;
+  trk_idx_t                                        d_rsv_idx;
+  logic                                            d_take_rsv;
 
   // Trackers
-  logic                                 wake_valid;
-  trk_idx_t                             wake_trk;
-  req_info_t                            wake_req;
-  logic                                 wake_ready;
-  logic                                 repair_valid;
-  trk_idx_t                             repair_trk;
-  line_addr_t                           repair_addr;
-  repair_info_t                         repair;
-  nhn_pipe_pkg::repair_kind_e           repair_kind;
-  logic                                 repair_ready;
-  logic                                 repair_done;
-  trk_idx_t                             repair_done_trk;
-  trk_mask_t                            cam_valid;
-  line_addr_t      [   NumTrackers-1:0] cam_addr;
-  trk_mask_t                            way_valid;
-  sf_set_t         [   NumTrackers-1:0] trk_set_out;
-  sf_way_t         [   NumTrackers-1:0] trk_way_out;
-  trk_mask_t                            retire;
-  trk_mask_t                            handover_valid;
-  trk_idx_t        [   NumTrackers-1:0] handover_idx;
-  logic                                 alloc_valid;
-  trk_alloc_t                           alloc;
+  logic                                            wake_valid;
+  trk_idx_t                                        wake_trk;
+  req_info_t                                       wake_req;
+  logic                                            wake_ready;
+  logic                                            repair_valid;
+  trk_idx_t                                        repair_trk;
+  line_addr_t                                      repair_addr;
+  repair_info_t                                    repair;
+  nhn_pipe_pkg::repair_kind_e                      repair_kind;
+  logic                                            repair_ready;
+  logic                                            repair_done;
+  trk_idx_t                                        repair_done_trk;
+  trk_mask_t                                       cam_valid;
+  line_addr_t                 [   NumTrackers-1:0] cam_addr;
+  trk_mask_t                                       way_valid;
+  sf_set_t                    [   NumTrackers-1:0] trk_set_out;
+  sf_way_t                    [   NumTrackers-1:0] trk_way_out;
+  trk_mask_t                                       retire;
+  trk_mask_t                                       handover_valid;
+  trk_idx_t                   [   NumTrackers-1:0] handover_idx;
+  logic                                            alloc_valid;
+  trk_alloc_t                                      alloc;
 
   // Snoop filter
-  logic                                 sf_rd_en;
-  sf_set_t                              sf_rd_set;
-  sf_set_entries_t                      sf_rd_entries;
-  sf_way_mask_t                         sf_rd_ce;
-  sf_way_mask_t                         sf_rd_ue;
-  logic                                 sf_wr_en;
-  sf_set_t                              sf_wr_set;
-  sf_set_entries_t                      sf_wr_entries;
-  logic                                 sf_busy;
-  logic                                 scrub_req;
-  sf_set_t                              scrub_set;
-  logic                                 scrub_ack;
-  logic            [ScrubIntervalW-1:0] scrub_interval;
+  logic                                            sf_rd_en;
+  sf_set_t                                         sf_rd_set;
+  sf_set_entries_t                                 sf_rd_entries;
+  sf_way_mask_t                                    sf_rd_ce;
+  sf_way_mask_t                                    sf_rd_ue;
+  logic                                            sf_wr_en;
+  sf_set_t                                         sf_wr_set;
+  sf_set_entries_t                                 sf_wr_entries;
+  logic                                            sf_busy;
+  logic                                            scrub_req;
+  sf_set_t                                         scrub_set;
+  logic                                            scrub_ack;
+  logic                       [ScrubIntervalW-1:0] scrub_interval;
 
   // Region purge
-  logic                                 purge_req;
-  sf_set_t                              purge_set;
-  region_t                              purge_region;
-  logic                                 purge_ack;
-  logic                                 purge_done;
-  logic                                 purge_more;
+  logic                                            purge_req;
+  sf_set_t                                         purge_set;
+  region_t                                         purge_region;
+  logic                                            purge_ack;
+  logic                                            purge_done;
+  logic                                            purge_more;
 
   // Region and key ID state
-  region_mode_e    [    NumRegions-1:0] region_mode;
-  logic            [    NumRegions-1:0] region_locked;
-  logic            [     NumKeyIds-1:0] keyid_locked;
+  region_mode_e               [    NumRegions-1:0] region_mode;
+  logic                       [    NumRegions-1:0] region_locked;
+  logic                       [     NumKeyIds-1:0] keyid_locked;
 
   // Errors and status
-  logic                                 err_valid;
-  logic            [          SfWayW:0] ce_extra;
-  int unsigned                          ce_ways_total;
-  int unsigned                          ce_extra_total;
-  err_report_t                          err;
-  logic                                 idle;
-  logic                                 lock_refused;
-  logic            [    NumRegions-1:0] poison_lock;
-  longint                               lock_refusals;
-  longint                               lock_pulses;
+  logic                                            err_valid;
+  logic                       [          SfWayW:0] ce_extra;
+  int unsigned                                     ce_ways_total;
+  int unsigned                                     ce_extra_total;
+  err_report_t                                     err;
+  logic                                            idle;
+  logic                                            lock_refused;
+  logic                       [    NumRegions-1:0] poison_lock;
+  longint                                          lock_refusals;
+  longint                                          lock_pulses;
 
   nhn_req_pipe u_dut (
       .clk_i             (clk),
@@ -668,8 +668,8 @@ module nhn_pipe_tb;
             model[op.set][way] = without_core(model[op.set][way], port_idx_t'(op.repair.core));
             changed            = 1'b1;
           end else if (poison_table.exists(op.req.addr)) begin
-            table_write(op.req.addr, without_core(poison_table[op.req.addr],
-                                                  port_idx_t'(op.repair.core)));
+            table_write(op.req.addr, without_core(
+                        poison_table[op.req.addr], port_idx_t'(op.repair.core)));
           end
           removals_done++;
         end else begin
@@ -1020,7 +1020,7 @@ module nhn_pipe_tb;
     sf_way_mask_t free_ways;
     bit           more;
     int           way;
-    line_addr_t   cleared [$];
+    line_addr_t   cleared   [$];
     string        who;
     changed = 1'b0;
     who     = $sformatf("purge of set %0d region %0d", op.set, op.region);
@@ -1394,9 +1394,9 @@ module nhn_pipe_tb;
     purged_holders.delete();
     poison_table.delete();
     poison_lock_due = '0;
-    purge_shown    = 1'b0;
-    purge_hold     = 1'b0;
-    purge_wait_max = 0;
+    purge_shown     = 1'b0;
+    purge_hold      = 1'b0;
+    purge_wait_max  = 0;
     for (int p = 0; p < NumPorts; p++) begin
       port_q[p].delete();
       port_granted_q[p].delete();
@@ -2639,6 +2639,100 @@ module nhn_pipe_tb;
   endtask
 
   // --------------------------------------------------------------------------
+  // Table of poisoned lines
+
+  // Evict a poisoned line as the only victim way left, and return its address
+  task automatic poison_victim(sf_set_t set, int port, output line_addr_t poisoned);
+    sf_set_entries_t entries;
+    int              fakes   [$];
+    int              late;
+    longint          at;
+    int              way;
+
+    way = $urandom_range(SfWays - 1);
+    for (int w = 0; w < SfWays; w++) begin
+      entries[w] = table_entry(line_of(32'he00 + w, set), 1'b0, '0, w == way, 3);
+    end
+    preload_set(set, entries);
+    poisoned = line_of(32'he00 + way, set);
+
+    // Hold every other way so the poisoned line is the victim
+    for (int w = 0; w < SfWays; w++) begin
+      if (w != way) fakes.push_back(fake_active(line_of(32'he00 + w, set), 1'b1, sf_way_t'(w), -1));
+    end
+    send(port, ReqReadUnique, line_of(32'hf00, set), 3);
+    await_pick(port, late, at);
+    wait_quiet();
+    if (last_alloc[late].kind != AllocActive || !last_alloc[late].victim ||
+        last_alloc[late].way != sf_way_t'(way)) begin
+      fail($sformatf("set %0d: the poisoned way %0d was not the victim", set, way));
+    end
+    foreach (fakes[i]) trk_retire_at[fakes[i]] = cycle;
+    drain();
+  endtask
+
+  // Send one request to a line and return the flow it was given
+  task automatic request_flow(int port, req_op_e op, line_addr_t line, output flow_e flow,
+                              output bit way_valid);
+    int     t;
+    longint at;
+    send(port, op, line, 3);
+    await_pick(port, t, at);
+    wait_quiet();
+    if (last_alloc[t].kind != AllocActive) fail($sformatf("request to %h did not go active", line));
+    flow      = last_alloc[t].flow;
+    way_valid = last_alloc[t].way_valid;
+    drain();
+  endtask
+
+  task automatic test_poison_table();
+    line_addr_t lines     [$];
+    line_addr_t line;
+    flow_e      flow;
+    bit         way_valid;
+
+    // A poisoned victim keeps its mark: a read is poisoned without a filter way
+    for (int i = 0; i < 8; i++) begin
+      poison_victim(sf_set_t'(700 + i), i % NumCores, line);
+      lines.push_back(line);
+      if (!poison_table.exists(line)) fail($sformatf("victim line %h is not in the table", line));
+      request_flow((i + 1) % NumCores, (i % 2 == 0) ? ReqReadShared : ReqReadOnce, line, flow,
+                   way_valid);
+      if (flow != FlowPoisonData || way_valid) begin
+        fail($sformatf(
+             "read of the poisoned victim line %h got flow %0d way %0b", line, flow, way_valid));
+      end
+    end
+
+    // A partial WriteUnique leaves the mark, a full-mask one clears it
+    foreach (lines[i]) begin
+      if (i % 2 == 0) begin
+        send(NumCores, ReqWriteUnique, lines[i], 3, byte_mask_t'(64'h00ff));
+        drain();
+        if (!poison_table.exists(lines[i])) fail($sformatf("partial write cleared %h", lines[i]));
+      end
+      send(NumCores + i % 2, ReqWriteUnique, lines[i], 3);
+      drain();
+      if (poison_table.exists(lines[i])) fail($sformatf("full write left %h poisoned", lines[i]));
+      request_flow(i % NumCores, ReqReadShared, lines[i], flow, way_valid);
+      if (flow != FlowRead || !way_valid) begin
+        fail($sformatf(
+             "read of %h after a full write got flow %0d way %0b", lines[i], flow, way_valid));
+      end
+    end
+
+    // Fill the table, then a seventeenth poisoned victim locks its region down
+    for (int i = 0; i <= nhn_pipe_pkg::PoisonEntries; i++) begin
+      poison_victim(sf_set_t'(800 + i), i % NumCores, line);
+    end
+    expect_equal("lines in the table", poison_table.size(), nhn_pipe_pkg::PoisonEntries);
+    expect_equal("table overflows", table_overflows, 1);
+    expect_equal("lines entered", table_entered, 8 + nhn_pipe_pkg::PoisonEntries);
+    $display("[%0d] poison table: %0d lines entered, %0d reads from the table, %0d overflow",
+             cycle, table_entered, table_hits, table_overflows);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Test selection
 
   initial begin
@@ -2661,6 +2755,7 @@ module nhn_pipe_tb;
       "removal": test_removal();
       "random": test_random();
       "purge": test_purge();
+      "poison_table": test_poison_table();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     drain();
