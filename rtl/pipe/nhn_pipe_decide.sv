@@ -150,10 +150,10 @@ module nhn_pipe_decide
     marked_entry           = entry_i;
     marked_entry.poison    = 1'b1;
     if (!hit_i) begin
-      marked_entry       = '0;
-      marked_entry.valid = 1'b1;
-      marked_entry.owner = repair_i.owner;
-      marked_entry.tag   = line_tag(addr_i);
+      marked_entry        = '0;
+      marked_entry.valid  = 1'b1;
+      marked_entry.owner  = repair_i.owner;
+      marked_entry.tag    = line_tag(addr_i);
       marked_entry.poison = 1'b1;
     end
   end
