@@ -81,6 +81,20 @@ module nhn_txn_formal
   err_report_t                      err_o;
   logic                             idle_o;
 
+  // Send every snoop on its link the cycle after the port takes it
+  core_mask_t                       snp_link_valid_i;
+  trk_idx_t     [   NumCores-1:0]   snp_link_trk_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_link_valid_i <= '0;
+      snp_link_trk_i   <= '0;
+    end else begin
+      snp_link_valid_i <= snp_out_valid_o & snp_out_ready_i;
+      for (int c = 0; c < NumCores; c++) snp_link_trk_i[c] <= snp_out_o[c].trk;
+    end
+  end
+
   nhn_txn u_dut (.*);
 
   // Pick a line and a tracker for the checks, free at the start and then held

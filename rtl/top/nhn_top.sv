@@ -106,6 +106,7 @@ module nhn_top
   core_mask_t                           snp_out_valid;
   snp_msg_t        [      NumCores-1:0] snp_out;
   core_mask_t                           snp_out_ready;
+  trk_idx_t        [      NumCores-1:0] snp_link_trk;
   port_mask_t                           hrsp_out_valid;
   hrsp_msg_t       [      NumPorts-1:0] hrsp_out;
   port_mask_t                           hrsp_out_ready;
@@ -361,6 +362,7 @@ module nhn_top
     if (IsCore) begin : g_core
       assign snp_valid_o[p]   = snp_valid;
       assign snp_o[p]         = snp;
+      assign snp_link_trk[p]  = snp.trk;
       assign snp_credit       = snp_credit_i[p];
       assign snp_out_valid_p  = snp_out_valid[p];
       assign snp_out_p        = snp_out[p];
@@ -569,6 +571,8 @@ module nhn_top
       .snp_out_valid_o  (snp_out_valid),
       .snp_out_o        (snp_out),
       .snp_out_ready_i  (snp_out_ready),
+      .snp_link_valid_i (snp_valid_o),
+      .snp_link_trk_i   (snp_link_trk),
       .hrsp_out_valid_o (hrsp_out_valid),
       .hrsp_out_o       (hrsp_out),
       .hrsp_out_ready_i (hrsp_out_ready),

@@ -28,6 +28,9 @@ module nhn_snoop_eng
     output core_mask_t                      snp_out_valid_o,
     output snp_msg_t      [   NumCores-1:0] snp_out_o,
     input  core_mask_t                      snp_out_ready_i,
+    // Snoops sent on the links, after the wait for a credit
+    input  core_mask_t                      snp_link_valid_i,
+    input  trk_idx_t      [   NumCores-1:0] snp_link_trk_i,
     // Tracker state
     output trk_gen_t      [NumTrackers-1:0] gen_o,
     output snp_view_t     [NumTrackers-1:0] view_o,
@@ -62,8 +65,8 @@ module nhn_snoop_eng
   tick_t        [NumTrackers-1:0] deadline_q;
   trk_mask_t                      armed_q;
 
-  // Snoops not yet taken by their core. The timer starts when the last one is
-  // taken, so that the wait for a snoop credit never counts against it.
+  // Snoops not yet sent on their link. The timer starts when the last one
+  // leaves, so that the wait for a snoop credit never counts against it.
   core_mask_t   [NumTrackers-1:0] unsent_q;
   core_mask_t   [NumTrackers-1:0] sent;
   trk_mask_t                      tmo_q;
@@ -182,11 +185,11 @@ module nhn_snoop_eng
     end
   end
 
-  // Snoops taken from the output registers this cycle
+  // Snoops sent on the links this cycle
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
       for (int c = 0; c < NumCores; c++) begin
-        sent[t][c] = q_valid[c] && snp_out_ready_i[c] && (q_head[c].trk == trk_idx_t'(t));
+        sent[t][c] = snp_link_valid_i[c] && (snp_link_trk_i[c] == trk_idx_t'(t));
       end
     end
   end
@@ -324,10 +327,9 @@ module nhn_snoop_eng
         dirty_q[alloc_i.trk] <= 1'b0;
         tmo_q[alloc_i.trk] <= 1'b0;
         lost_q[alloc_i.trk] <= 1'b0;
-        unsent_q[alloc_i.trk] <= alloc_active ? alloc_i.snp_targets & ~req_byp_taken : '0;
+        unsent_q[alloc_i.trk] <= alloc_active ? alloc_i.snp_targets : '0;
         deadline_q[alloc_i.trk] <= now_q + snp_timeout_i;
-        armed_q[alloc_i.trk]    <= alloc_active && (alloc_i.snp_targets != '0) &&
-            ((alloc_i.snp_targets & ~req_byp_taken) == '0) && (snp_timeout_i != '0);
+        armed_q[alloc_i.trk] <= 1'b0;
       end
 
       if (alloc_victim) begin
@@ -342,10 +344,9 @@ module nhn_snoop_eng
         dirty_q[alloc_i.victim.trk] <= 1'b0;
         tmo_q[alloc_i.victim.trk] <= 1'b0;
         lost_q[alloc_i.victim.trk] <= 1'b0;
-        unsent_q[alloc_i.victim.trk] <= alloc_i.victim.holders & ~vic_byp_taken;
+        unsent_q[alloc_i.victim.trk] <= alloc_i.victim.holders;
         deadline_q[alloc_i.victim.trk] <= now_q + snp_timeout_i;
-        armed_q[alloc_i.victim.trk]    <= (alloc_i.victim.holders != '0) &&
-            ((alloc_i.victim.holders & ~vic_byp_taken) == '0) && (snp_timeout_i != '0);
+        armed_q[alloc_i.victim.trk] <= 1'b0;
       end
     end
   end
@@ -412,6 +413,12 @@ module nhn_snoop_eng
   // The timer runs only once every snoop has gone out
   for (genvar t = 0; t < NumTrackers; t++) begin : g_timer_check
     `NHN_ASSERT(timer_after_issue, armed_q[t] |-> unsent_q[t] == '0, clk_i, rst_ni)
+  end
+
+  // Every snoop on a link is one the engine still counts as unsent
+  for (genvar c = 0; c < NumCores; c++) begin : g_link_check
+    `NHN_ASSERT(link_send_unsent, snp_link_valid_i[c] |-> unsent_q[snp_link_trk_i[c]][c], clk_i,
+                rst_ni)
   end
 
   // Only a tracker that is owed nothing starts a snoop

@@ -44,6 +44,8 @@ module nhn_txn
     output core_mask_t                     snp_out_valid_o,
     output snp_msg_t     [   NumCores-1:0] snp_out_o,
     input  core_mask_t                     snp_out_ready_i,
+    input  core_mask_t                     snp_link_valid_i,
+    input  trk_idx_t     [   NumCores-1:0] snp_link_trk_i,
     output port_mask_t                     hrsp_out_valid_o,
     output hrsp_msg_t    [   NumPorts-1:0] hrsp_out_o,
     input  port_mask_t                     hrsp_out_ready_i,
@@ -242,24 +244,26 @@ module nhn_txn
 
   // Snoops
   nhn_snoop_eng u_snoop (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .alloc_valid_i  (alloc_valid_i),
-      .alloc_i        (alloc_i),
-      .addr_i         (trk_addr),
-      .snp_timeout_i  (snp_timeout_i),
-      .arsp_in_valid_i(arsp_in_valid_i),
-      .arsp_in_i      (arsp_in_i),
-      .ev_q_i         (dat_ev_q),
-      .snp_take_i     (snp_take),
-      .snp_take_tag_i (snp_take_tag),
-      .snp_out_valid_o(snp_out_valid_o),
-      .snp_out_o      (snp_out_o),
-      .snp_out_ready_i(snp_out_ready_i),
-      .gen_o          (gen),
-      .view_o         (snp_view),
-      .owe_o          (snp_owe),
-      .idle_o         (snp_idle)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .alloc_valid_i   (alloc_valid_i),
+      .alloc_i         (alloc_i),
+      .addr_i          (trk_addr),
+      .snp_timeout_i   (snp_timeout_i),
+      .arsp_in_valid_i (arsp_in_valid_i),
+      .arsp_in_i       (arsp_in_i),
+      .ev_q_i          (dat_ev_q),
+      .snp_take_i      (snp_take),
+      .snp_take_tag_i  (snp_take_tag),
+      .snp_out_valid_o (snp_out_valid_o),
+      .snp_out_o       (snp_out_o),
+      .snp_out_ready_i (snp_out_ready_i),
+      .snp_link_valid_i(snp_link_valid_i),
+      .snp_link_trk_i  (snp_link_trk_i),
+      .gen_o           (gen),
+      .view_o          (snp_view),
+      .owe_o           (snp_owe),
+      .idle_o          (snp_idle)
   );
 
   // Responses and CompAcks are always taken

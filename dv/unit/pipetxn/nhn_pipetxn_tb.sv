@@ -82,6 +82,8 @@ module nhn_pipetxn_tb;
   core_mask_t                        snp_valid;
   snp_msg_t        [   NumCores-1:0] snp;
   core_mask_t                        snp_ready;
+  core_mask_t                        snp_link_valid;
+  trk_idx_t        [   NumCores-1:0] snp_link_trk;
   port_mask_t                        hrsp_valid;
   hrsp_msg_t       [   NumPorts-1:0] hrsp;
   port_mask_t                        hrsp_ready;
@@ -259,6 +261,8 @@ module nhn_pipetxn_tb;
       .snp_out_valid_o  (snp_valid),
       .snp_out_o        (snp),
       .snp_out_ready_i  (snp_ready),
+      .snp_link_valid_i (snp_link_valid),
+      .snp_link_trk_i   (snp_link_trk),
       .hrsp_out_valid_o (hrsp_valid),
       .hrsp_out_o       (hrsp),
       .hrsp_out_ready_i (hrsp_ready),
@@ -1387,6 +1391,18 @@ module nhn_pipetxn_tb;
     if (errors == 0 && completed != 0 && data_checks != 0) $display("TEST PASSED");
     else fail("nothing was checked");
     $finish;
+  end
+
+  // Send every snoop on its link the cycle after the port takes it. This
+  // process stays last to keep the random streams of the processes above.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_link_valid <= '0;
+      snp_link_trk   <= '0;
+    end else begin
+      snp_link_valid <= snp_valid & snp_ready;
+      for (int c = 0; c < NumCores; c++) snp_link_trk[c] <= snp[c].trk;
+    end
   end
 
 endmodule

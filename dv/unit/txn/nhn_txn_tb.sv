@@ -53,6 +53,8 @@ module nhn_txn_tb;
   core_mask_t                     snp_valid;
   snp_msg_t     [   NumCores-1:0] snp;
   core_mask_t                     snp_ready;
+  core_mask_t                     snp_link_valid;
+  trk_idx_t     [   NumCores-1:0] snp_link_trk;
   port_mask_t                     hrsp_valid;
   hrsp_msg_t    [   NumPorts-1:0] hrsp;
   port_mask_t                     hrsp_ready;
@@ -118,6 +120,8 @@ module nhn_txn_tb;
       .snp_out_valid_o  (snp_valid),
       .snp_out_o        (snp),
       .snp_out_ready_i  (snp_ready),
+      .snp_link_valid_i (snp_link_valid),
+      .snp_link_trk_i   (snp_link_trk),
       .hrsp_out_valid_o (hrsp_valid),
       .hrsp_out_o       (hrsp),
       .hrsp_out_ready_i (hrsp_ready),
@@ -191,6 +195,12 @@ module nhn_txn_tb;
   bit          adat_shown       [   NumPorts];
   int unsigned adat_valid_pct;
   int unsigned snp_ready_pct;
+  // Port snoop register per core, which holds a snoop until a link credit
+  bit          link_full        [   NumCores];
+  snp_msg_t    link_msg         [   NumCores];
+  int unsigned link_credit_pct  [   NumCores];
+  snp_msg_t    link_log         [   NumCores] [          $];
+  int unsigned link_cycle       [   NumCores] [          $];
   int unsigned race_mode;
   int unsigned snp_data_in_cycle[   NumCores] [          $];
 
@@ -540,7 +550,13 @@ module nhn_txn_tb;
       hdat_ready[p] = !hdat_block[p] && ($urandom_range(99) < hdat_ready_pct[p]);
       hrsp_ready[p] = !hrsp_block[p] && ($urandom_range(99) < 90);
     end
-    for (int c = 0; c < NumCores; c++) snp_ready[c] = $urandom_range(99) < snp_ready_pct;
+    // Send a held snoop when the core has a credit, and take the next one when free
+    for (int c = 0; c < NumCores; c++) begin
+      snp_link_valid[c] = link_full[c] && ($urandom_range(99) < link_credit_pct[c]);
+      snp_link_trk[c]   = link_msg[c].trk;
+      snp_ready[c]      = (!link_full[c] || snp_link_valid[c]) &&
+          ($urandom_range(99) < snp_ready_pct);
+    end
 
     // Memory reads: requests, one beat, completions
     mrd_req_ready = $urandom_range(99) < mem_ready_pct;
@@ -768,14 +784,21 @@ module nhn_txn_tb;
 
     observe_cam();
 
-    // Snoops
+    // Snoops taken by the port, and snoops delivered on the link
     for (int c = 0; c < NumCores; c++) begin
+      if (snp_link_valid[c]) begin
+        link_log[c].push_back(link_msg[c]);
+        link_cycle[c].push_back(cycle);
+        link_full[c] = 1'b0;
+        core_snoop(c, link_msg[c]);
+      end
       if (snp_valid[c] && snp_ready[c]) begin
         snp_log[c].push_back(snp[c]);
         snp_cycle[c].push_back(cycle);
         last_gen[snp[c].trk] = snp[c].gen;
         snp_open[snp[c].trk]++;
-        core_snoop(c, snp[c]);
+        link_full[c] = 1'b1;
+        link_msg[c]  = snp[c];
       end
     end
 
@@ -1036,6 +1059,8 @@ module nhn_txn_tb;
     adat_valid      = '0;
     adat            = '0;
     snp_ready       = '1;
+    snp_link_valid  = '0;
+    snp_link_trk    = '0;
     hrsp_ready      = '1;
     hdat_ready      = '1;
     mrd_req_ready   = 1'b0;
@@ -1076,6 +1101,11 @@ module nhn_txn_tb;
     end
     for (int c = 0; c < NumCores; c++) begin
       snp_taken_last[c] = 1'b0;
+      link_full[c] = 1'b0;
+      link_msg[c] = '0;
+      link_credit_pct[c] = 100;
+      link_log[c].delete();
+      link_cycle[c].delete();
       knob[c] = '{delay: 3, data_first: 1'b1, drop_resp: 1'b0, drop_data: 1'b0, late: 0};
       cache[c].delete();
       snp_log[c].delete();

@@ -1365,6 +1365,59 @@ task automatic test_snoop_credit();
   check(cd_seen[1][8'h21].first_cycle >= alloc_cycle[20] + 120, "CompData before the snoop");
 endtask
 
+// Snoops that the port has taken but holds for a link credit longer than the
+// timeout. The timer counts from the send on the link, so no timeout.
+task automatic test_snoop_credit_hold();
+  trk_alloc_t x;
+  line_data_t d;
+  snp_timeout = 40;
+  d           = random_line();
+  mem[LineB]  = random_line();
+
+  $display("Core 0 returns no snoop credit for 150 cycles, then answers within the timeout");
+  set_line(0, LineA, StateM, d);
+  knob[0].delay      = 20;
+  link_credit_pct[0] = 0;
+  x                  = mk_alloc(22, ReqReadShared, LineA, 1, 8'h22, FlowRead);
+  x.fwd              = 1'b1;
+  x.owner            = 0;
+  x.snp_targets      = 4'b0001;
+  x.snp_op           = SnpShared;
+  x.grant_state      = StateS;
+  expect_cd(1, 8'h22, StateS, 1'b0, d);
+  push_alloc(x);
+  wait_cycles(150);
+  check(snp_log[0].size() == 1, "the port holds the snoop");
+  check(snp_cycle[0][0] == alloc_cycle[22], "the port takes the snoop in the allocation cycle");
+  check(link_log[0].size() == 0, "snoop sent on the link without a credit");
+  link_credit_pct[0] = 100;
+  drain();
+  check(link_log[0].size() == 1 && link_cycle[0][0] >= alloc_cycle[22] + 150,
+        "snoop sent on the link after the credit");
+  check(cd_seen[1][8'h22].first_cycle >= link_cycle[0][0] + 20, "CompData before the SnpData");
+
+  $display("Core 2 holds its credit for 150 cycles while core 3 answers at once");
+  set_line(2, LineB, StateS, mem[LineB]);
+  set_line(3, LineB, StateS, mem[LineB]);
+  knob[2].delay      = 20;
+  knob[3].delay      = 3;
+  link_credit_pct[2] = 0;
+  x                  = mk_alloc(23, ReqReadUnique, LineB, 1, 8'h23, FlowRead);
+  x.mem_read         = 1'b1;
+  x.grant_state      = StateE;
+  x.snp_targets      = 4'b1100;
+  x.snp_op           = SnpInvalidate;
+  expect_cd(1, 8'h23, StateE, 1'b0, mem[LineB]);
+  push_alloc(x);
+  wait_cycles(150);
+  check(link_log[3].size() == 1 && link_log[2].size() == 0, "only core 3 has its snoop");
+  check(rsp_cycle[3].size() == 1, "core 3 answered");
+  link_credit_pct[2] = 100;
+  drain();
+  check(link_log[2].size() == 1 && rsp_cycle[2].size() == 1, "core 2 answered after its credit");
+  check(cd_seen[1][8'h23].first_cycle > rsp_cycle[2][0], "CompData before the last SnpResp");
+endtask
+
 task automatic run_test(string name);
   case (name)
     "read_mem":          test_read_mem();
@@ -1380,6 +1433,7 @@ task automatic run_test(string name);
     "park_wake":         test_park_wake();
     "snoop_timeout":     test_snoop_timeout();
     "snoop_credit":      test_snoop_credit();
+    "snoop_credit_hold": test_snoop_credit_hold();
     "mem_error":         test_mem_error();
     "poison_cleanup":    test_poison_cleanup();
     "port_contention":   test_port_contention();
