@@ -61,6 +61,7 @@ module nhn_txn_formal
   trk_idx_t                         repair_trk_o;
   line_addr_t                       repair_addr_o;
   repair_info_t                     repair_o;
+  nhn_pipe_pkg::repair_kind_e       repair_kind_o;
   trk_mask_t                        trk_release_o;
   port_mask_t                       arsp_in_ready_o;
   port_mask_t                       adat_in_ready_o;
