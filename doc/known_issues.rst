@@ -61,10 +61,6 @@ and counts it apart.
    * - ``cex_victim_page_lock``
      - The page lock and page re-encryption are not built, so the write that
        finds its minor counter at 127 is refused
-   * - ``err_snoop_credit_backpressure``, ``cex_slow_owner_credits``
-     - The snoop timer starts when the snoop enters the port's snoop queue,
-       not when it is sent on the link, so a read whose snoop waits for a
-       snoop credit still times out
    * - ``mp_md_flip_data_double``
      - An uncorrectable error in a clean metadata line is treated as one in
        a dirty line: the region is locked down instead of the line being
