@@ -122,7 +122,7 @@ these additions:
   cases, so that the victim still waits when recovery starts, and 256 in
   M21).
 
-Fifteen tests pass. The eleven below fail and stand in ``dv/cex/tests.list``
+Nineteen tests pass. The seven below fail and stand in ``dv/cex/tests.list``
 as known failures. Each fails at the first check that needs the missing
 feature or rule, and the rest of its sequence still runs to the end.
 
@@ -133,19 +133,6 @@ feature or rule, and the rest of its sequence still runs to the end.
    * - Test
      - Case
      - Cause
-   * - ``cex_victim_timeout``
-     - M3
-     - The table of poisoned lines is not built. A read of A after the
-       silent back-invalidation gets memory data without poison and snoops
-       no core.
-   * - ``cex_victims_all_silent``
-     - M16
-     - As M3, for each silent victim.
-   * - ``cex_snoop_beyond_timeout``
-     - M21
-     - As M3. The WriteBack that waits behind the timed-out victim gets Comp
-       with I, so its dirty data is lost before the late snoop arrives and
-       the next read of A returns stale data.
    * - ``cex_recovery_victim_timeout``
      - M7
      - The recovery sequence is not built. No SnpFlushAll is sent and the
@@ -163,15 +150,9 @@ feature or rule, and the rest of its sequence still runs to the end.
    * - ``cex_recovery_flushdone_order``
      - M22
      - As M20, with a ReadShared.
-   * - ``cex_slow_owner_credits``
-     - M19
-     - The fifth ReadOnce, which waits for a snoop credit, times out 78
-       cycles after it was issued and gets poison and a record, although
-       its snoop is not yet issued.
    * - ``cex_recovery_evict_saturated``
      - M14
-     - Rule R15 is not followed: the Evict is answered Retry while earlier
-       retries wait. The recovery sequence is not built either.
+     - The recovery sequence is not built, so no SnpFlushAll reaches core 0.
    * - ``cex_victim_page_lock``
      - P1
      - The page lock and page re-encryption are not built. The write that
