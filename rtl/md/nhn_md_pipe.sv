@@ -73,21 +73,6 @@ module nhn_md_pipe
   logic                              p2_mshr_ready_q;
   logic                              p2_mshr_fail_q;
   logic                              p2_park_empty_q;
-  logic                              pc_valid_q;
-  md_op_t                            pc_op_q;
-  md_mshr_t                          pc_mshr_q;
-  md_act_e                           pc_act_q;
-  md_way_t                           pc_way_q;
-  logic                              pc_read_q;
-  logic                              pc_dirty_q;
-  md_tag_row_t                       pc_row_q;
-  logic                              pc_wr_tag_q;
-  logic                              pc_evict_q;
-  md_line_t                          pc_evict_line_q;
-  logic                              pc_tag_ce_q;
-  logic                              pc_tag_ue_q;
-  logic                              pc_hit_read_q;
-  md_line_t                          pc_tag_err_line_q;
   logic                              p3_valid_q;
   md_op_t                            p3_op_q;
   md_mshr_t                          p3_mshr_q;
@@ -103,10 +88,6 @@ module nhn_md_pipe
   logic                              p3_tag_ue_q;
   logic                              p3_hit_read_q;
   md_line_t                          p3_tag_err_line_q;
-  line_data_t                        p3_ram_line_q;
-  line_data_t                        p3_line_q;
-  logic         [MdWordsPerLine-1:0] p3_word_ce_q;
-  logic         [MdWordsPerLine-1:0] p3_word_ue_q;
   logic                              p4_valid_q;
   md_op_t                            p4_op_q;
   md_mshr_t                          p4_mshr_q;
@@ -155,44 +136,47 @@ module nhn_md_pipe
   logic         [ MdSetW+MdWayW-1:0] data_addr;
   data_code_t                        data_wdata;
   data_code_t                        data_rdata;
-  line_data_t                        pc_ram_line;
-  logic         [MdWordsPerLine-1:0] pc_word_ce;
-  logic         [MdWordsPerLine-1:0] pc_word_ue;
+  line_data_t                        p3_ram_line;
+  logic         [MdWordsPerLine-1:0] p3_word_ce;
+  logic         [MdWordsPerLine-1:0] p3_word_ue;
 
   // Pipeline occupancy for the issue interlock. A read that hits in the
   // cache or a ready MSHR and writes no tag lets accesses to its set follow.
   logic                              p2_hit_read;
   logic                              p2_may_hit_read;
 
-  assign busy_valid_o = {p4_valid_q, p3_valid_q, pc_valid_q, p2_valid_q, p1_valid_q, p0_valid_q};
+  assign busy_valid_o = {p4_valid_q, p3_valid_q, p2_valid_q, p1_valid_q, p0_valid_q};
   assign busy_set_o = {
     p4_set_q,
     md_line_set(p3_op_q.line),
-    md_line_set(pc_op_q.line),
     md_line_set(p2_op_q.line),
     md_line_set(p1_op_q.line),
     md_line_set(p0_op_q.line)
   };
-  assign busy_read_o = {p4_hit_read_q, p3_hit_read_q, pc_hit_read_q, p2_may_hit_read, 1'b0, 1'b0};
+  assign busy_read_o = {p4_hit_read_q, p3_hit_read_q, p2_may_hit_read, 1'b0, 1'b0};
 
   // An access issues behind a read in stage 2 before that read's tag compare
   // is known, and waits in stage 0 unless the read hit. An operation ahead on
-  // the same set after stage 2 must then be a read that hit, and stage 2 must
-  // hold none of them.
-  md_set_t p0_set;
-  logic    p0_set_wait;
+  // the same set in stages 3 and 4 must then be a read that hit, and stage 2
+  // must hold none of them.
+  logic p0_set_wait;
 
-  assign p0_set = md_line_set(p0_op_q.line);
   assign p2_may_hit_read = p2_valid_q && p2_op_q.pop == PopAccess && p2_op_q.acc == AccRead;
-
-  always_comb begin
-    p0_set_wait = 1'b0;
-    if (p1_valid_q && md_line_set(p1_op_q.line) == p0_set) p0_set_wait = 1'b1;
-    if (p2_valid_q && md_line_set(p2_op_q.line) == p0_set) p0_set_wait = 1'b1;
-    if (pc_valid_q && !pc_hit_read_q && md_line_set(pc_op_q.line) == p0_set) p0_set_wait = 1'b1;
-    if (p3_valid_q && !p3_hit_read_q && md_line_set(p3_op_q.line) == p0_set) p0_set_wait = 1'b1;
-    if (p4_valid_q && !p4_hit_read_q && p4_set_q == p0_set) p0_set_wait = 1'b1;
-  end
+  assign p0_set_wait = (p1_valid_q && md_line_set(
+      p1_op_q.line
+  ) == md_line_set(
+      p0_op_q.line
+  )) || (p2_valid_q && md_line_set(
+      p2_op_q.line
+  ) == md_line_set(
+      p0_op_q.line
+  )) || (p3_valid_q && !p3_hit_read_q && md_line_set(
+      p3_op_q.line
+  ) == md_line_set(
+      p0_op_q.line
+  )) || (p4_valid_q && !p4_hit_read_q && p4_set_q == md_line_set(
+      p0_op_q.line
+  ));
 
   // Move stage 0 only when stage 1 surely moves or is empty. The check leaves
   // out the stage 2 decision, so the issue handshake starts from flops, and
@@ -371,75 +355,33 @@ module nhn_md_pipe
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pc_valid_q    <= 1'b0;
-      pc_op_q       <= '0;
-      pc_act_q      <= ActNone;
-      pc_hit_read_q <= 1'b0;
+      p3_valid_q <= 1'b0;
+      p3_op_q    <= '0;
+      p3_act_q   <= ActNone;
+      p3_hit_read_q <= 1'b0;
     end else begin
-      pc_valid_q    <= p2_valid_q && !p2_stall;
-      pc_hit_read_q <= p2_valid_q && !p2_stall && p2_hit_read;
+      p3_valid_q    <= p2_valid_q && !p2_stall;
+      p3_hit_read_q <= p2_valid_q && !p2_stall && p2_hit_read;
       if (p2_valid_q && !p2_stall) begin
-        pc_op_q  <= p2_op_q;
-        pc_act_q <= p2_act;
+        p3_op_q  <= p2_op_q;
+        p3_act_q <= p2_act;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (p2_valid_q && !p2_stall) begin
-      pc_mshr_q         <= p2_mshr_q;
-      pc_way_q          <= p2_way;
-      pc_read_q         <= p2_read;
-      pc_dirty_q        <= p2_dirty;
-      pc_row_q          <= p2_new_row;
-      pc_wr_tag_q       <= p2_wr_tag;
-      pc_evict_q        <= p2_evict;
-      pc_evict_line_q   <= p2_evict_line;
-      pc_tag_ce_q       <= p2_tag_ce;
-      pc_tag_ue_q       <= p2_ue_q != '0;
-      pc_tag_err_line_q <= p2_tag_err_line;
-    end
-  end
-
-  // Correction stage: decode the data row and take the line from the RAM or
-  // from its MSHR, registered before the access is applied
-  line_data_t pc_line;
-
-  assign pc_line = (pc_act_q == ActMshr) ? mshr_data_i[pc_mshr_q] : pc_ram_line;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p3_valid_q    <= 1'b0;
-      p3_op_q       <= '0;
-      p3_act_q      <= ActNone;
-      p3_hit_read_q <= 1'b0;
-    end else begin
-      p3_valid_q    <= pc_valid_q;
-      p3_hit_read_q <= pc_valid_q && pc_hit_read_q;
-      if (pc_valid_q) begin
-        p3_op_q  <= pc_op_q;
-        p3_act_q <= pc_act_q;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (pc_valid_q) begin
-      p3_mshr_q         <= pc_mshr_q;
-      p3_way_q          <= pc_way_q;
-      p3_read_q         <= pc_read_q;
-      p3_dirty_q        <= pc_dirty_q;
-      p3_row_q          <= pc_row_q;
-      p3_wr_tag_q       <= pc_wr_tag_q;
-      p3_evict_q        <= pc_evict_q;
-      p3_evict_line_q   <= pc_evict_line_q;
-      p3_tag_ce_q       <= pc_tag_ce_q;
-      p3_tag_ue_q       <= pc_tag_ue_q;
-      p3_tag_err_line_q <= pc_tag_err_line_q;
-      p3_ram_line_q     <= pc_ram_line;
-      p3_line_q         <= pc_line;
-      p3_word_ce_q      <= pc_word_ce;
-      p3_word_ue_q      <= pc_word_ue;
+      p3_mshr_q         <= p2_mshr_q;
+      p3_way_q          <= p2_way;
+      p3_read_q         <= p2_read;
+      p3_dirty_q        <= p2_dirty;
+      p3_row_q          <= p2_new_row;
+      p3_wr_tag_q       <= p2_wr_tag;
+      p3_evict_q        <= p2_evict;
+      p3_evict_line_q   <= p2_evict_line;
+      p3_tag_ce_q       <= p2_tag_ce;
+      p3_tag_ue_q       <= p2_ue_q != '0;
+      p3_tag_err_line_q <= p2_tag_err_line;
     end
   end
 
@@ -460,9 +402,9 @@ module nhn_md_pipe
         .DataW(MdWordBits)
     ) u_dec (
         .code_i(data_rdata[i]),
-        .data_o(pc_ram_line[i*MdWordBits+:MdWordBits]),
-        .ce_o  (pc_word_ce[i]),
-        .ue_o  (pc_word_ue[i])
+        .data_o(p3_ram_line[i*MdWordBits+:MdWordBits]),
+        .ce_o  (p3_word_ce[i]),
+        .ue_o  (p3_word_ue[i])
     );
   end
 
@@ -478,7 +420,7 @@ module nhn_md_pipe
       .rdata_o(data_rdata)
   );
 
-  // Stage 3: apply the access
+  // Stage 3: correct the data and apply the access
   line_data_t   p3_line;
   line_data_t   p3_new_line;
   logic         p3_modified;
@@ -524,9 +466,9 @@ module nhn_md_pipe
     end
   end
 
-  assign p3_data_ce = p3_read_q && (p3_word_ce_q != '0);
-  assign p3_data_ue = p3_read_q && (p3_word_ue_q != '0);
-  assign p3_line = p3_line_q;
+  assign p3_data_ce = p3_read_q && (p3_word_ce != '0);
+  assign p3_data_ue = p3_read_q && (p3_word_ue != '0);
+  assign p3_line = (p3_act_q == ActMshr) ? mshr_data_i[p3_mshr_q] : p3_ram_line;
 
   always_comb begin
     p3_new_line =
@@ -665,7 +607,7 @@ module nhn_md_pipe
       p4_overflow_q   <= p3_overflow;
       p4_value_q      <= p3_value;
       p4_evict_line_q <= p3_evict_line_q;
-      p4_evict_data_q <= p3_ram_line_q;
+      p4_evict_data_q <= p3_ram_line;
       p4_err_cls_q    <= p3_err_cls;
       p4_err_addr_q   <= p3_err_addr;
     end
@@ -804,7 +746,7 @@ module nhn_md_pipe
   `NHN_ASSERT(no_read_write_clash, !(data_we && p2_valid_q && p2_read && !p2_stall), clk_i, rst_ni)
   `NHN_ASSERT(no_tag_clash, !(tag_we && p0_move), clk_i, rst_ni)
   `NHN_ASSERT(stage1_room, p0_move |-> !p1_valid_q || p1_move, clk_i, rst_ni)
-  `NHN_ASSERT_KNOWN(stage_valid_known, {p0_valid_q, p1_valid_q, p2_valid_q, pc_valid_q, p3_valid_q,
-                                        p4_valid_q}, clk_i, rst_ni)
+  `NHN_ASSERT_KNOWN(stage_valid_known, {p0_valid_q, p1_valid_q, p2_valid_q, p3_valid_q, p4_valid_q
+                    }, clk_i, rst_ni)
 
 endmodule

@@ -33,7 +33,7 @@ package nhn_md_pkg;
   localparam int unsigned NumPins = MdWays;
 
   // Pipeline stages after issue that hold an operation
-  localparam int unsigned PipeDepth = 6;
+  localparam int unsigned PipeDepth = 5;
 
   // Event outputs
   localparam int unsigned MdEventW = 4;
