@@ -31,18 +31,20 @@ module nhn_md_pin
   md_line_t   [NumPins-1:0] line_q;
   page_addr_t [NumPins-1:0] page_q;
 
+  logic       [NumPins-1:0] free_mask;
   logic       [NumPins-1:0] set_mask;
   logic       [NumPins-1:0] done_mask;
   logic       [NumPins-1:0] clear_mask;
 
   // Take the lowest free entry
   always_comb begin
-    set_mask = '0;
+    free_mask = '0;
     for (int p = NumPins - 1; p >= 0; p--) begin
-      if (!valid_q[p]) set_mask = NumPins'(1) << p;
+      if (!valid_q[p]) free_mask = NumPins'(1) << p;
     end
-    if (!set_i) set_mask = '0;
   end
+
+  assign set_mask = set_i ? free_mask : '0;
 
   // Mark the one open pin of the line, and drop one answered pin of the page
   always_comb begin
@@ -66,9 +68,11 @@ module nhn_md_pin
     end
   end
 
+  // Load the line into the lowest free entry on every cycle, so the late issue
+  // grant reaches only the valid and done flags. A free entry's line is unused.
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NumPins; p++) begin
-      if (set_mask[p]) begin
+      if (free_mask[p]) begin
         line_q[p] <= set_line_i;
         page_q[p] <= md_line_page(set_line_i);
       end
