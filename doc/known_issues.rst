@@ -99,13 +99,12 @@ Missed targets
      - Best figure
      - Reason and next step
    * - 450 MHz at the ASAP7 slow corner, full size (``make synth``)
-     - -167 ps on the synthesis tool's layout estimate, -435 ps on an ideal
-       clock, with every unit of the block in (the first run with memory
-       protection gave -151 ps and -664 ps)
-     - No layout has been run. The paths below missed on an ideal clock in
-       the first run. In the second every one of the worst thousand
-       endpoints lies in the metadata subsystem, which landed without a
-       timing pass. Each has its planned RTL change
+     - +1.6 ps on the synthesis tool's layout estimate, -297 ps on an ideal
+       clock, with every unit of the block in (earlier runs with memory
+       protection: -151 ps and -664 ps, then -167 ps and -435 ps)
+     - No layout has been run, so the estimate is not a sign-off figure. The
+       paths below miss on an ideal clock, with the RTL change planned for
+       each
 
 .. list-table:: Paths that miss on an ideal clock (``make synth``)
    :header-rows: 1
@@ -113,27 +112,29 @@ Missed targets
    * - Path group
      - Slack
      - Planned RTL change
-   * - Metadata MSHR state through the operation arbiter to stage 1 of the
-       metadata pipeline, to the MSHR next state, the arbiter masks, the
-       client queues and the park lists
-     - -664 ps
-     - Register the operation grant and issue from it a cycle later, with
-       the ready checks kept in per-MSHR flops
-   * - Metadata issue to the tag RAM enable and address
-     - -508 ps
-     - Read the tag RAM from the registered issue stage
-   * - Metadata stage 4 to the counter serializer's response register
-     - -366 ps
-     - Register the walk response in the metadata subsystem
+   * - Metadata MSHR line and state to the root counter and epoch registers
+       of the region state block, to the MSHR next state and to the park
+       lists
+     - -297 ps
+     - Register the root increment and the region outputs in the metadata
+       subsystem, and keep the MSHR free count in a register
+   * - Metadata MSHR line to stage 0 of the metadata pipeline
+     - -215 ps
+     - As above
+   * - Metadata response register to the counter serializer's response
+       register
+     - -189 ps
+     - Decode the counter from a registered response in the serializer
+   * - Memory port read queue to the snoop engine (the worst path on the
+       layout estimate)
+     - met on the estimate
+     - None needed yet; watch after layout
    * - Metadata data RAM row select through SECDED correction and the
-       read-modify-write field select (the worst path on the layout
-       estimate, -151 ps)
-     - -318 ps
-     - Register the corrected line at the end of stage 3 and apply the
-       operation in a stage of its own
-   * - Metadata park free count to the MSHR state
-     - -244 ps
-     - Keep the free count in a register updated on push and pop
+       field select
+     - within the groups above
+     - The field select now only extracts. Applying the access in a stage of
+       its own is still open, because a first attempt changed which ways
+       report correctable tag errors
    * - Tracker state to the data buffer's beat steering, CompData issue and
        slot merge, stage D to the filter write data, stage C victim choice
        (from the synthesis before memory protection landed)

@@ -97,7 +97,7 @@ known weakness.
 | --- | --- | --- | --- |
 | plaintext streaming, four cores, 60-cycle memory | at least 0.40 lines per cycle | 0.49 | `make test` (`perf_stream`) |
 | cache-to-cache forward | at most 14 cycles | 10 | `make test` (`perf_fwd`) |
-| integrity streaming, four cores, counters cached, 60-cycle memory | at least 0.30 lines per cycle | 0.40 | `make test` (`mp_perf_int_stream`) |
+| integrity streaming, four cores, counters cached, 60-cycle memory | at least 0.30 lines per cycle | 0.37 | `make test` (`mp_perf_int_stream`) |
 | first credit after reset release | after the 512-cycle clear | 516 cycles | `make test` (`smoke`) |
-| clock at the ASAP7 slow corner, full size | 450 MHz | -167 ps slack on the layout estimate, -435 ps on an ideal clock (missed, see known issues; no layout run) | `make synth` |
+| clock at the ASAP7 slow corner, full size | 450 MHz | +1.6 ps slack on the layout estimate, -297 ps on an ideal clock (missed on an ideal clock, see known issues; no layout run) | `make synth` |
 | RTL line and branch coverage, top-level tests | reported, not gated yet | 97.3% of lines, 93.8% of branches (default configuration, from a run one commit range behind the head; see `doc/coverage.rst`) | `make coverage` |
