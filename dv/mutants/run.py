@@ -43,25 +43,30 @@ def read_waivers():
     return waivers
 
 
+def same_code(text, old):
+    """Compare a line with a mutant's old text, white space folded."""
+    return text.split() == old.split()
+
+
 def locate(copy, row):
     """Return the file and line index that hold a mutant's old text."""
     target = copy / row["file"]
     if target.exists():
         lines = target.read_text().splitlines()
         number = int(row["line"]) - 1
-        if number < len(lines) and lines[number].strip() == row["old"]:
+        if number < len(lines) and same_code(lines[number], row["old"]):
             return target, number
     # In its own file the occurrence nearest to the drawn line is taken
     number = int(row["line"]) - 1
     if target.exists():
         own = [index for index, text in enumerate(target.read_text().splitlines())
-               if text.strip() == row["old"]]
+               if same_code(text, row["old"])]
         if own:
             return target, min(own, key=lambda index: (abs(index - number), index))
     places = []
     for path in sorted(p for p in target.parent.glob("*.sv") if p != target):
         for index, text in enumerate(path.read_text().splitlines()):
-            if text.strip() == row["old"]:
+            if same_code(text, row["old"]):
                 places.append((path, index))
     return places[0] if len(places) == 1 else (None, None)
 
@@ -92,10 +97,11 @@ def run_mutant(row, work, time_limit):
         elif source.exists():
             shutil.copy2(source, copy / name)
 
-    # Apply the change on its line, which must still hold the old text. Edits
-    # above a drawn line move it, so a line that no longer holds the text is
-    # looked up by its text: in its own file the nearest occurrence, in the
-    # other files of its folder only an occurrence that stands alone.
+    # Apply the change on its line, which must still hold the old text (white
+    # space folded, since formatting may realign it). Edits above a drawn line
+    # move it, so a line that no longer holds the text is looked up by its
+    # text: in its own file the nearest occurrence, in the other files of its
+    # folder only an occurrence that stands alone.
     target, number = locate(copy, row)
     if target is None:
         return row, "line gone", ""
