@@ -699,7 +699,7 @@ A record's address, key ID and port depend on where the error was found:
      - the first data line that the failing line, epoch or root counter
        covers, as given in Address layout
      - zero
-   * - a metadata cache tag (class 3)
+   * - a metadata cache tag (classes 1 and 3)
      - zero
      - zero
    * - a refused initialization (class 11)

@@ -38,8 +38,7 @@ module nhn_md_decide
     output logic                       wr_tag_o,
     output logic                       evict_o,
     output md_line_t                   evict_line_o,
-    output logic                       tag_ce_o,
-    output md_line_t                   tag_err_line_o
+    output logic                       tag_ce_o
 );
 
   md_set_t      set;
@@ -82,18 +81,11 @@ module nhn_md_decide
     end
   end
 
-  // Address of the first corrected tag, for its report
-  always_comb begin
-    tag_ce_o       = ce_i != '0;
-    tag_err_line_o = '0;
-    for (int w = MdWays - 1; w >= 0; w--) begin
-      if (ce_i[w]) tag_err_line_o = md_way_line(row_i[w].tag, set);
-    end
-  end
+  assign tag_ce_o = ce_i != '0;
 
   // Let the zero node of an initialization through, because the region's lock
   // clears only after it
-  assign zero   = op_i.acc == AccZero;
+  assign zero = op_i.acc == AccZero;
   assign locked = region_locked_i[md_line_region(op_i.line)] && !md_is_top(op_i.line) && !zero;
 
   always_comb begin

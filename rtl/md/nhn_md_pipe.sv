@@ -47,6 +47,7 @@ module nhn_md_pipe
     input  md_line_t     [     NumPins-1:0] pin_line_i,
     // Configuration
     input  region_mask_t                    region_locked_i,
+    input  region_mask_t                    region_encrypted_i,
     // Errors
     output logic                            err_valid_o,
     output err_report_t                     err_o,
@@ -63,6 +64,8 @@ module nhn_md_pipe
   md_op_t                            p1_op_q;
   logic                              p1_held_q;
   tag_code_t                         p1_hold_q;
+  logic                              p1_fwd_q;
+  md_tag_row_t                       p1_fwd_row_q;
   logic                              p2_valid_q;
   md_op_t                            p2_op_q;
   md_tag_row_t                       p2_row_q;
@@ -87,7 +90,6 @@ module nhn_md_pipe
   logic                              p3_tag_ce_q;
   logic                              p3_tag_ue_q;
   logic                              p3_hit_read_q;
-  md_line_t                          p3_tag_err_line_q;
   logic                              p4_valid_q;
   md_op_t                            p4_op_q;
   md_mshr_t                          p4_mshr_q;
@@ -127,6 +129,9 @@ module nhn_md_pipe
   md_tag_row_t                       p1_row;
   md_way_mask_t                      p1_ce;
   md_way_mask_t                      p1_ue;
+  logic                              p1_fwd_now;
+  logic                              p1_fwd;
+  md_tag_row_t                       p1_fwd_row;
   logic                              p1_mshr_hit;
   md_mshr_t                          p1_mshr;
 
@@ -278,6 +283,27 @@ module nhn_md_pipe
     end
   end
 
+  // Forward a tag row written under stage 1. An operation reaches stage 1
+  // behind a read that hit, and that read rewrites the row when its data turns
+  // out uncorrectable, so the row stage 1 read is stale.
+  assign p1_fwd_now = p1_valid_q && tag_we && p4_set_q == md_line_set(p1_op_q.line);
+  assign p1_fwd = p1_fwd_now || p1_fwd_q;
+  assign p1_fwd_row = p1_fwd_now ? p4_row_q : p1_fwd_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_fwd_q <= 1'b0;
+    end else begin
+      p1_fwd_q <= p1_fwd && !p0_move && !p1_move;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p1_fwd_now) begin
+      p1_fwd_row_q <= p4_row_q;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p2_valid_q <= 1'b0;
@@ -292,9 +318,9 @@ module nhn_md_pipe
 
   always_ff @(posedge clk_i) begin
     if (p1_move) begin
-      p2_row_q        <= p1_row;
-      p2_ce_q         <= (p1_op_q.pop == PopClear) ? '0 : p1_ce;
-      p2_ue_q         <= (p1_op_q.pop == PopClear) ? '0 : p1_ue;
+      p2_row_q        <= p1_fwd ? p1_fwd_row : p1_row;
+      p2_ce_q         <= (p1_op_q.pop == PopClear || p1_fwd) ? '0 : p1_ce;
+      p2_ue_q         <= (p1_op_q.pop == PopClear || p1_fwd) ? '0 : p1_ue;
       p2_mshr_hit_q   <= p1_mshr_hit;
       p2_mshr_q       <= p1_mshr;
       p2_mshr_ready_q <= mshr_ready_i[p1_mshr];
@@ -313,7 +339,6 @@ module nhn_md_pipe
   logic        p2_evict;
   md_line_t    p2_evict_line;
   logic        p2_tag_ce;
-  md_line_t    p2_tag_err_line;
 
   assign p2_set = md_line_set(p2_op_q.line);
 
@@ -343,8 +368,7 @@ module nhn_md_pipe
       .wr_tag_o       (p2_wr_tag),
       .evict_o        (p2_evict),
       .evict_line_o   (p2_evict_line),
-      .tag_ce_o       (p2_tag_ce),
-      .tag_err_line_o (p2_tag_err_line)
+      .tag_ce_o       (p2_tag_ce)
   );
 
   assign p2_hit_read = p2_op_q.pop == PopAccess && p2_op_q.acc == AccRead && !p2_wr_tag &&
@@ -371,17 +395,16 @@ module nhn_md_pipe
 
   always_ff @(posedge clk_i) begin
     if (p2_valid_q && !p2_stall) begin
-      p3_mshr_q         <= p2_mshr_q;
-      p3_way_q          <= p2_way;
-      p3_read_q         <= p2_read;
-      p3_dirty_q        <= p2_dirty;
-      p3_row_q          <= p2_new_row;
-      p3_wr_tag_q       <= p2_wr_tag;
-      p3_evict_q        <= p2_evict;
-      p3_evict_line_q   <= p2_evict_line;
-      p3_tag_ce_q       <= p2_tag_ce;
-      p3_tag_ue_q       <= p2_ue_q != '0;
-      p3_tag_err_line_q <= p2_tag_err_line;
+      p3_mshr_q       <= p2_mshr_q;
+      p3_way_q        <= p2_way;
+      p3_read_q       <= p2_read;
+      p3_dirty_q      <= p2_dirty;
+      p3_row_q        <= p2_new_row;
+      p3_wr_tag_q     <= p2_wr_tag;
+      p3_evict_q      <= p2_evict;
+      p3_evict_line_q <= p2_evict_line;
+      p3_tag_ce_q     <= p2_tag_ce;
+      p3_tag_ue_q     <= p2_ue_q != '0;
     end
   end
 
@@ -438,6 +461,7 @@ module nhn_md_pipe
   region_mask_t p3_lock;
   line_data_t   p3_out_line;
   md_line_t     p3_report_line;
+  logic         p3_tag_report;
   md_mshr_t     p3_mshr;
   md_mshr_t     p4_free_mshr;
   logic         p3_line_held;
@@ -525,6 +549,13 @@ module nhn_md_pipe
       end
     end
 
+    // A line dropped by a read just ahead may already be fetched, because
+    // this operation looked up the MSHRs before that fetch started
+    if (p3_act_q == ActFetch && p3_line_held) begin
+      p3_act  = ActPark;
+      p3_mshr = p3_held_mshr;
+    end
+
     // An installed line comes from its MSHR, and a dirty victim leaves
     if (p3_op_q.pop == PopInstall && p3_act_q == ActCache) begin
       p3_wr_data  = 1'b1;
@@ -540,27 +571,32 @@ module nhn_md_pipe
       end
     end
 
-    // One report per operation, the most severe first
+    // One report per operation, the most severe first. A tag error names
+    // no line, because a bad tag may name one the way does not hold.
+    p3_tag_report = 1'b0;
     if (p3_data_ue && (p3_dirty_q || p3_evict_q)) begin
       p3_err = 1'b1;
       p3_err_cls = ErrMdUncorrectable;
     end else if (p3_tag_ue_q) begin
       p3_err = 1'b1;
       p3_err_cls = ErrMdUncorrectable;
-      p3_lock = '1;
+      p3_tag_report = 1'b1;
     end else if (p3_data_ue) begin
       p3_err = 1'b1;
       p3_err_cls = ErrMdUncorrectable;
     end else if (p3_tag_ce_q) begin
       p3_err = 1'b1;
       p3_err_cls = ErrCorrectable;
-      p3_report_line = p3_tag_err_line_q;
+      p3_tag_report = 1'b1;
     end else if (p3_data_ce) begin
       p3_err = 1'b1;
       p3_err_cls = ErrCorrectable;
     end
-    if (p3_tag_ue_q) p3_lock = '1;
-    p3_err_addr = md_first_data(p3_report_line);
+
+    // Lock every encrypted region on a lost tag, because the lines it held
+    // may have been dirty
+    if (p3_tag_ue_q) p3_lock = p3_lock | region_encrypted_i;
+    p3_err_addr = p3_tag_report ? '0 : md_first_data(p3_report_line);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

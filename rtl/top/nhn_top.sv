@@ -720,6 +720,7 @@ module nhn_top
       .tree_keyid_i      (tree_keyid),
       .epoch_i           (epoch),
       .region_locked_i   (region_locked),
+      .region_mode_i     (region_mode),
       .root_i            (root),
       .root_incr_valid_o (root_incr_valid),
       .root_incr_idx_o   (root_incr_idx),

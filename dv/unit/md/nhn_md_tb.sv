@@ -49,6 +49,8 @@ module nhn_md_tb;
   axi_addr_t                          md_base;
   epoch_t          [  NumRegions-1:0] epoch;
   region_mask_t                       region_locked;
+  region_mode_e    [  NumRegions-1:0] region_mode;
+  region_mask_t                       region_encrypted;
   region_mask_t                       lock_set = '0;
   region_mask_t                       lock_clear = '0;
   node_ctr_t       [    NumRoots-1:0] root;
@@ -92,6 +94,7 @@ module nhn_md_tb;
       .tree_keyid_i      (TreeKeyId),
       .epoch_i           (epoch),
       .region_locked_i   (region_locked),
+      .region_mode_i     (region_mode),
       .root_i            (root),
       .root_incr_valid_o (root_incr_valid),
       .root_incr_idx_o   (root_incr_idx),
@@ -330,6 +333,16 @@ module nhn_md_tb;
         cry_rsp_valid <= 1'b1;
         cry_rsp <= cry_jobs.pop_front().rsp;
       end
+    end
+  end
+
+  // Region modes: regions 48 and up are plaintext and hold no metadata
+  always_comb begin
+    for (int r = 0; r < NumRegions; r++) begin
+      if (r >= 48) region_mode[r] = ModePlain;
+      else if (r % 2 == 0) region_mode[r] = ModeIntegrity;
+      else region_mode[r] = ModeEncrypt;
+      region_encrypted[r] = region_mode[r] != ModePlain;
     end
   end
 

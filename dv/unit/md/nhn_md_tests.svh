@@ -207,12 +207,16 @@ task automatic test_secded();
   if (mem_reads == reads_before) fail("uncorrectable clean line was not fetched again");
   if (region_locked[30]) fail("uncorrectable clean line locked its region");
 
-  // Single tag flip: corrected
+  // Single tag flip: corrected, and reported at address zero even for a way
+  // that holds no line
   reports.delete();
   for (int w = 0; w < MdWays; w++) flip_tag(set, md_way_t'(w), 4);
   send(0, MdOpRead, md_leaf_line(page));
   drain();
-  expect_reports(ErrCorrectable, 1, '0, 1'b0);
+  expect_reports(ErrCorrectable, 1, '0, 1'b1);
+  foreach (reports[i]) begin
+    if (reports[i].addr != '0) fail($sformatf("tag error reported at %h", reports[i].addr));
+  end
 
   // Double flip in a dirty line: fail and lock its region
   reports.delete();
@@ -226,7 +230,7 @@ task automatic test_secded();
   expect_reports(ErrMdUncorrectable, 1, '0, 1'b0);
   if (!region_locked[30]) fail("uncorrectable dirty line did not lock its region");
 
-  // Double tag flip: every region locked
+  // Double tag flip: every encrypted region locked, at address zero
   reports.delete();
   flip_tag(set ^ md_set_t'(1), md_way_t'(0), 2);
   flip_tag(set ^ md_set_t'(1), md_way_t'(0), 7);
@@ -234,8 +238,12 @@ task automatic test_secded();
   send(0, MdOpRead, md_leaf_line(page_addr_t'(page ^ page_addr_t'(1))));
   drain();
   expect_fail_all = 1'b0;
-  expect_reports(ErrMdUncorrectable, 1, '0, 1'b0);
-  if (region_locked != '1) fail("uncorrectable tag did not lock every region");
+  expect_reports(ErrMdUncorrectable, 1, '0, 1'b1);
+  if ((region_locked & region_encrypted) != region_encrypted)
+    fail("uncorrectable tag did not lock every encrypted region");
+  if ((region_locked & ~region_encrypted) != '0)
+    fail($sformatf(
+         "uncorrectable tag locked plaintext regions %h", region_locked & ~region_encrypted));
 endtask
 
 task automatic test_random();
@@ -379,6 +387,38 @@ task automatic test_set_burst();
   if (region_locked[12]) fail("uncorrectable clean line locked its region");
 endtask
 
+// Two flips in every word of the data array while every cached line is clean:
+// each line is dropped and fetched again, its parents too
+task automatic test_clean_all();
+  int unsigned reads_before;
+  pick_pages(24, 8);
+  foreach (pages[i]) for (int j = 0; j < 4; j++) write_line(pages[i], page_line_t'(j), 6'd9);
+  drain();
+  clean_invalidate();
+  read_pages(1'b1);
+  reports.delete();
+  reads_before = mem_reads;
+
+  $display("TB: two flips in every data word");
+  for (int s = 0; s < MdSets; s++) begin
+    for (int w = 0; w < MdWays; w++) begin
+      for (int i = 0; i < MdWordsPerLine; i++) begin
+        flip_data(md_set_t'(s), md_way_t'(w), i, 2);
+        flip_data(md_set_t'(s), md_way_t'(w), i, 11);
+      end
+    end
+  end
+  read_pages(1'b1);
+  if (mem_reads == reads_before) fail("uncorrectable clean lines were not fetched again");
+  if (failed_responses != 0) fail($sformatf("%0d failed responses", failed_responses));
+  if (region_locked != '0) fail($sformatf("clean lines locked regions %h", region_locked));
+  expect_reports(ErrMdUncorrectable, 1, '0, 1'b0);
+  foreach (reports[i]) begin
+    if (reports[i].cls != ErrMdUncorrectable)
+      fail($sformatf("report of class %0d", reports[i].cls));
+  end
+endtask
+
 task automatic run_test(string name);
   case (name)
     "lazy": test_lazy();
@@ -389,6 +429,7 @@ task automatic run_test(string name);
     "replay": test_replay();
     "late_bresp": test_late_bresp();
     "secded": test_secded();
+    "clean_all": test_clean_all();
     "set_burst": test_set_burst();
     "random": test_random();
     "region": test_region();
