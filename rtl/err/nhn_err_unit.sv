@@ -312,8 +312,9 @@ module nhn_err_unit
       if (err_valid_i[s] && (err_i[s].cls == ErrDataMac) && keyid_policy_i[err_i[s].keyid]) begin
         keyid_lock_set[err_i[s].keyid] = 1'b1;
       end
-      if (err_valid_i[s] && ((err_i[s].cls == ErrTreeMac) ||
-                             (err_i[s].cls == ErrMdUncorrectable))) begin
+      // Metadata uncorrectable errors lock through region_lock_i, because
+      // only their source knows whether the lost line was dirty
+      if (err_valid_i[s] && (err_i[s].cls == ErrTreeMac)) begin
         region_lock_set[line_region(err_i[s].addr)] = 1'b1;
       end
     end

@@ -235,7 +235,7 @@ module nhn_err_unit_tb;
       if (err_valid[s] && err[s].cls == ErrDataMac && keyid_policy[err[s].keyid]) begin
         model_keyid_locked[err[s].keyid] = 1'b1;
       end
-      if (err_valid[s] && (err[s].cls == ErrTreeMac || err[s].cls == ErrMdUncorrectable)) begin
+      if (err_valid[s] && err[s].cls == ErrTreeMac) begin
         model_region_locked[line_region(err[s].addr)] = 1'b1;
       end
     end
@@ -526,13 +526,13 @@ module nhn_err_unit_tb;
     report(2, ErrMemRead, {6'd41, 24'h5});
     step();
     idle(2);
-    expect_true(region_locked == ((64'd1 << 3) | (64'd1 << 40)),
-                "tree MAC and metadata errors lock");
+    expect_true(region_locked == (64'd1 << 3),
+                "tree MAC errors lock, metadata uncorrectable records do not by themselves");
     next_keyid_unlock[7]  = 1'b1;
     next_region_unlock[3] = 1'b1;
     step();
     idle(2);
-    expect_true(keyid_locked == '0 && region_locked == (64'd1 << 40), "unlock");
+    expect_true(keyid_locked == '0 && region_locked == '0, "unlock");
     report(0, ErrDataMac, 30'h13, 7);
     next_keyid_unlock[7] = 1'b1;
     step();
