@@ -61,19 +61,6 @@ and counts it apart.
    * - ``cex_victim_page_lock``
      - The page lock and page re-encryption are not built, so the write that
        finds its minor counter at 127 is refused
-   * - ``mp_md_flip_data_double``
-     - An uncorrectable error in a clean metadata line is treated as one in
-       a dirty line: the region is locked down instead of the line being
-       fetched again
-   * - ``mp_md_flip_tag_double``
-     - An uncorrectable metadata tag locks down every region, plaintext ones
-       included, instead of every encrypted region, and its record names a
-       line instead of address zero
-   * - ``err_sf_uncorrectable_recovery``
-     - The recovery sequence is not built
-   * - ``err_evt_record_counts``
-     - One uncorrectable filter entry read by one ReadOnce gives a class 2
-       record with a count of 2. Not yet traced
    * - Mutant 34 (``nhn_md_pkg.sv``, parent line of a tree node), waived
      - Not equivalent. It moves the parent of the first node of tree levels 2
        to 6 out of the layout, which only a walk from page 0 of region 0

@@ -233,7 +233,8 @@ module tb_mdflip_tests;
       case (cls)
         ErrCorrectable: begin
           tb_check(allow_ce, $sformatf("%s: correctable record %0d not expected", tag, n));
-          tb_check(covered_first.exists(addr), $sformatf(
+          // Errors found in a metadata tag are recorded at address zero
+          tb_check(addr == '0 || covered_first.exists(addr), $sformatf(
                    "%s: correctable record %0d names line %h, which no cached metadata line covers first",
                    tag,
                    n,
