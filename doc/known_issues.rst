@@ -61,12 +61,24 @@ and counts it apart.
    * - ``cex_victim_page_lock``
      - The page lock and page re-encryption are not built, so the write that
        finds its minor counter at 127 is refused
+   * - Mutant 30 (``nhn_trk_table.sv``, CompData of a timed-out tracker),
+       waived
+     - Since the snoop timeout changes no test kills it. It only changes the
+       CompData fields of a tracker that owes no CompData, which no output
+       reads then (read in the RTL, not proved; the equivalence proof ran
+       over 20 minutes without an answer)
    * - Mutant 34 (``nhn_md_pkg.sv``, parent line of a tree node), waived
      - Not equivalent. It moves the parent of the first node of tree levels 2
        to 6 out of the layout, which only a walk from page 0 of region 0
        reaches, and no metadata test touches that page yet
 
 Missed targets)
+   * - Mutant 30 (``nhn_trk_table.sv``, CompData of a timed-out tracker),
+       waived
+     - Since the snoop timeout changes no test kills it. It only changes the
+       CompData fields of a tracker that owes no CompData, which no output
+       reads then (read in the RTL, not proved; the equivalence proof ran
+       over 20 minutes without an answer)
    * - Mutant 34 (``nhn_md_pkg.sv``, parent line of a tree node), waived
      - Not equivalent. It moves the parent of the first node of tree levels 2
        to 6 out of the layout, which only a walk from page 0 of region 0

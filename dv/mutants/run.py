@@ -136,7 +136,8 @@ def run_mutant(row, work, time_limit):
         return row, "time-out", ""
     closing = result.stdout.strip().splitlines()[-1] if result.stdout.strip() else ""
     if closing == "1 passed, 0 failed":
-        if prove_equivalent(row, copy):
+        # A waived survivor's proof is known not to finish, so it is not tried
+        if row["id"] not in read_waivers() and prove_equivalent(row, copy):
             return row, "equivalent", ""
         return row, "survived", ""
     if closing == "0 passed, 1 failed":
