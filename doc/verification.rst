@@ -84,7 +84,12 @@ add rows. A row leaves the table only when it does not build or its line is
 gone. A mutant that a test does not catch is then given to an equivalence
 proof of its module, and it passes only if the proof succeeds. A mutant
 that builds with errors or runs into the wall-clock limit is never counted
-as caught.
+as caught. Edits above a drawn line move it, so the runner finds a line by
+its text (white space folded), in its file at the occurrence nearest its
+drawn place. At most two survivors may be waived, each with its reason in
+``dv/mutants/waivers.tsv``, and the known-issues list carries them. The
+table holds 42 rows: 30 drawn over the plaintext units and 12 over
+the memory protection units.
 
 Protocol models
 ---------------
