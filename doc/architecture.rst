@@ -28,7 +28,8 @@ Units
      - free tracker pool, internal reserve, grant reservations, retry queue
    * - ``nhn_req_pipe``
      - stages A, R, E, C and D, set interlock, line CAM compare, decision
-       table, ownership check, victim choice
+       table, ownership check, victim choice, region purge, the table of
+       poisoned lines (``nhn_pipe_poison``)
    * - ``nhn_sf``, ``nhn_sf_victim``
      - snoop filter banks with SECDED, post-reset clear, scrubber, way
        selection
@@ -37,13 +38,15 @@ Units
    * - ``nhn_mem_port``
      - AXI4 master, ID pool, read steering, SLVERR and DECERR retry
    * - ``nhn_err_unit``
-     - 16 error records, overflow, lockdown, interrupt, write-failure match
-   * - ``nhn_regs``
-     - APB4 slave and the register map
+     - 16 error records, overflow, key ID and region lockdown, interrupt
+   * - ``nhn_regs``, ``nhn_evt_ctr``
+     - APB4 slave, the register map and the 29 event counters
+   * - memory protection units
+     - described in Memory protection below
 
-The metadata cache, tree walker, counter serializer, crypto interface,
-recovery sequence and event counters are not built yet. Their outputs are
-driven inactive at the top level, and the known-issues list names each.
+The recovery sequence and the page re-encryption sequencer are not built.
+The supply's sequencer input and flush mode and the filter's clear request
+are tied inactive at the top level, and the known-issues list names each.
 
 Request pipeline
 ----------------
@@ -57,8 +60,9 @@ The pipeline takes one operation per cycle.
      - Work
    * - A
      - Pick one candidate in the order woken waiter, filter repair, port
-       request (round robin), scrub. A port request takes the tracker offered
-       by the supply. Hold a candidate whose set matches an operation in R,
+       request (round robin), scrub, region purge. A purge that has waited
+       four cycles goes first. A port request takes the tracker offered by
+       the supply. Hold a candidate whose set matches an operation in R,
        E, C or D, and prefer a port whose bank differs from the operation in C
    * - R
      - Snoop filter bank read. Line CAM compare against the active trackers
@@ -111,8 +115,19 @@ Allocation
    Because D decides on a busy-way mask taken in E, a retirement in either
    of the two cycles before the park also wakes the tracker at once.
    A victim hand-off (``victim.valid``) activates reserve tracker
-   ``victim.trk`` on ``victim.addr`` in the same cycle. The victim tracker
-   holds no way, because the requester reuses it at once.
+   ``victim.trk`` on ``victim.addr`` in the same cycle, with or without an
+   allocation: a region purge hands a victim over without one. The victim
+   tracker holds no way, because the requester reuses it at once.
+
+Poisoned lines
+   The table of poisoned lines holds 16 lines outside the filter with their
+   listed cores, owner and poison. E compares the line with the table and C
+   uses a matching table line as the line's entry when the filter misses,
+   so the usual poisoned-read path serves it. D writes decisions for such a
+   line back to the table. A poisoned victim enters the table in D, and a
+   tracker sends a table repair for a victim whose back-invalidation timed
+   out and a mark for a data write that failed, before it retires. A line
+   that finds the table full locks down its region.
 
 Busy ways
    ``way_valid_o[t]``, ``trk_set_o[t]`` and ``trk_way_o[t]`` give the filter
@@ -143,7 +158,15 @@ sequencer's share and the outstanding grants. A port whose request finds no
 tracker answers Retry itself and its index joins the retry queue. When a
 tracker is free for the head of the queue, it is promised to that port and
 the port sends CreditGrant. The port's next request that carries the granted
-flag takes the promised tracker.
+flag takes the promised tracker. A WriteBack or Evict is never answered
+Retry: it waits at its port's request head and takes any tracker beyond the
+reserve and the outstanding grants, ahead of the retry queue, and a grant
+leaves one tracker for it.
+
+A tracker whose snoop timed out completes its transaction but returns to the
+pool only when every late answer has arrived, so that its four-bit
+generation never meets an old answer. Its snoop timer starts when its last
+snoop leaves on the link.
 
 Snoop filter
 ------------
@@ -223,7 +246,11 @@ Tracker side of the data path
    ``mem_done_t.mp_fail`` with ``err`` means that memory protection failed
    the transfer and has recorded it, so the tracker poisons without a record
    of its own. A write to a region that is initializing or locked is
-   discarded and reported done without error.
+   discarded and reported done without error. The unit keeps one operation
+   entry per tracker, so it never refuses a request, and two pairs of
+   line-buffer RAMs: ciphertext from memory, and results of the engine for
+   delivery and for the memory port's write reads. Beats that it delivers to
+   the trackers leave from flops.
 
 Counter serializer port
    ``ctr_req_t`` and ``ctr_rsp_t``, ``mac_req_t`` and ``mac_rsp_t``, each a
@@ -242,9 +269,12 @@ Metadata operations
    order. A line of a verified kind (leaf, key ID line, node) is returned only
    once it is trusted. A miss parks the operation on the line's MSHR until the
    walker installs the line. ``MdOpIncrMinor``, ``MdOpSetKeyId`` and
-   ``MdOpSetWord`` are read-modify-writes done in the cache's own pipeline,
-   with forwarding, so back-to-back operations on one line do not wait for a
-   round trip. ``md_region_busy_o`` marks every region with a walk, a fetch or
+   ``MdOpSetWord`` are read-modify-writes done in the cache's own pipeline.
+   Reads that hit let the next access to their set follow every other
+   cycle; the forwarding of read-modify-write results is not built. Each
+   ``MdOpSetKeyId`` of the serializer pins its key ID line until the
+   increment of the same page is answered, and the increment waits for it,
+   so that a key ID line never leaves the cache between the two. ``md_region_busy_o`` marks every region with a walk, a fetch or
    a metadata write-back in flight.
 
 Crypto clients
