@@ -326,6 +326,10 @@ module nhn_top
   logic                       [   NumMdEvents-1:0] md_evt;
   logic                       [      MaxFlags-1:0] forward_flags;
   logic                       [      MaxFlags-1:0] poison_flags;
+  logic                                            ar_taken;
+  logic                                            aw_taken;
+  logic                                            ar_metadata;
+  logic                                            aw_metadata;
   evt_idx_t                                        evt_rd_idx;
   evt_ctr_t                                        evt_rd_data;
   logic                                            evt_clear_valid;
@@ -974,6 +978,12 @@ module nhn_top
   );
 
 
+  // AXI bursts, data or metadata by their address against MD_BASE
+  assign ar_taken    = m_axi_arvalid_o && m_axi_arready_i;
+  assign aw_taken    = m_axi_awvalid_o && m_axi_awready_i;
+  assign ar_metadata = m_axi_araddr_o >= md_base;
+  assign aw_metadata = m_axi_awaddr_o >= md_base;
+
   // Forwarding snoop responses and first beats of poisoned lines
   always_comb begin
     forward_flags = '0;
@@ -997,14 +1007,10 @@ module nhn_top
     evt_inc[EvtCreditGrant] = count_ones(MaxFlags'(credit_grant));
     evt_inc[EvtSnoop] = count_ones(MaxFlags'(snp_valid_o));
     evt_inc[EvtForward] = count_ones(forward_flags);
-    evt_inc[EvtMemRead]     = evt_inc_t'(m_axi_arvalid_o && m_axi_arready_i &&
-                                         (m_axi_araddr_o < md_base));
-    evt_inc[EvtMemWrite]    = evt_inc_t'(m_axi_awvalid_o && m_axi_awready_i &&
-                                         (m_axi_awaddr_o < md_base));
-    evt_inc[EvtMdRead]      = evt_inc_t'(m_axi_arvalid_o && m_axi_arready_i &&
-                                         (m_axi_araddr_o >= md_base));
-    evt_inc[EvtMdWrite]     = evt_inc_t'(m_axi_awvalid_o && m_axi_awready_i &&
-                                         (m_axi_awaddr_o >= md_base));
+    evt_inc[EvtMemRead] = evt_inc_t'(ar_taken && !ar_metadata);
+    evt_inc[EvtMemWrite] = evt_inc_t'(aw_taken && !aw_metadata);
+    evt_inc[EvtMdRead] = evt_inc_t'(ar_taken && ar_metadata);
+    evt_inc[EvtMdWrite] = evt_inc_t'(aw_taken && aw_metadata);
     evt_inc[EvtMdHit] = evt_inc_t'(md_evt[0]);
     evt_inc[EvtMdMiss] = evt_inc_t'(md_evt[1]);
     evt_inc[EvtMdWriteback] = evt_inc_t'(md_evt[2]);
