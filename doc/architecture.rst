@@ -298,3 +298,101 @@ Metadata layout and counters
    its minors. Every data write raises one minor, so the version rises with
    every change of the key ID line, and the line is checked against its
    trusted leaf. The leaf MAC covers the key ID line through that version.
+
+Page re-encryption
+------------------
+
+The sequencer (``nhn_reenc_seq``) sits in the counter serializer's unit. An
+increment that finds its minor counter at 127 is held by the serializer, and
+every later operation on the same leaf line stays queued behind it. The
+serializer locks the page and hands the sequencer the leaf line, the page's
+key ID line, the overflowing line and the region's epoch.
+
+Page lock
+   ``page_lock_valid`` and ``page_lock_page`` (a ``page_addr_t``) come from
+   the serializer unit. They are set in the cycle the overflow is found and
+   cleared in the cycle after the held increment is answered. Stage D gives
+   ``AllocPageWait`` to a request on the locked page that would become the
+   active tracker of its line (a CAM miss, a dropped hit or a woken head
+   waiter). A request that hits the CAM joins the wait list as usual, so the
+   order of one line's requests is kept. A tracker in page wait is not in
+   the CAM, and it hands the line to its head waiter as a retiring tracker
+   does. The trackers wake page-waiting trackers in the order they were
+   parked once the lock is cleared, and each re-enters at A. Stage C never
+   chooses a victim whose line is on the locked page.
+
+Draining the page
+   ``nhn_mp_data`` reports ``lock_page_busy`` while any of its operations on
+   the locked page has its counter and has not completed its memory access
+   (read, or write with its BRESP and MAC update). An operation still waiting
+   for its counter is not busy, because it waits behind the held increment.
+   The sequencer starts its line operations when the page is not busy.
+
+Sequencer trackers
+   The supply offers a tracker to the sequencer (``seq_avail``, ``seq_idx``,
+   ``seq_take``) ahead of grants and new port requests, up to 24 held, and
+   from the internal reserve when nothing else is free. The sequencer
+   returns a tracker through ``seq_release``, which the top level merges with
+   the trackers' own releases. ``seq_active`` is high from the lock to the
+   unlock.
+
+Line operations
+   For every line of the page except the overflowing one whose minor is not
+   zero, the sequencer sends ``reenc_req_t`` to ``nhn_mp_data`` on one of its
+   trackers. The data path reads the line on that tracker's slot and AXI
+   ID, decrypts it with ``old_ctr`` (checking its data MAC in integrity
+   mode), encrypts it with ``new_ctr``, writes it and its new MAC, waits for
+   BRESP and answers ``reenc_done_t``. These operations bypass the line CAM.
+   Their MAC reads and writes never wait behind the held increment, because
+   MAC lines are not leaf lines. A line whose MAC fails is written with a MAC
+   that cannot match. A line whose read or write fails twice on AXI is marked
+   in the table of poisoned lines through the pipeline's mark input, and the
+   page is unlocked only after every mark has been written.
+
+End of the sequence
+   When every line operation has completed, the serializer sends
+   ``MdOpRekeyLeaf`` for the leaf, which raises the major counter and sets
+   every minor that is not zero to one. The held increment is then answered
+   with (major + 1, 1), the operations queued behind it proceed and the page
+   is unlocked. One page is re-encrypted at a time. A second overflow waits
+   in the serializer until the first page is unlocked.
+
+Recovery sequence
+-----------------
+
+The recovery controller (``nhn_recovery``) runs the sequence for an
+uncorrectable filter entry.
+
+Start
+   Stage D raises ``rcv_start`` when an operation finds an uncorrectable way
+   in its set (request, scrub or purge). That operation, unless it is a
+   WriteBack or an Evict, gets ``AllocSuspend`` in the same cycle.
+   ``rcv_active`` is high from the next cycle to the end of the sequence.
+
+Suspension and flush mode
+   While ``rcv_active`` is high, stage D gives ``AllocSuspend`` to every
+   request that would become the active tracker of its line except WriteBack
+   and Evict, and decides WriteBack and Evict without the filter (WriteGo for
+   every WriteBack, Comp for every Evict) and writes no filter set. A request
+   that hits the CAM joins the wait list as usual. A suspended tracker is not
+   in the CAM and hands its line to its head waiter, so a WriteBack or Evict
+   waiting behind it passes it. Stage A takes no scrub and no purge
+   operation. The supply grants nothing and opens no new port request, so
+   the ports answer Retry to every request except WriteBack, Evict and those
+   with ``granted`` set.
+
+Drain, flush and clear
+   ``drain_busy`` from the trackers is high while any tracker is active,
+   that is neither free, waiting, parked, page-waiting nor suspended. When it
+   is low, the controller raises ``flush_snp_req`` for every core. The snoop
+   engine sends SnpFlushAll to each core when its snoop output is free and
+   reports ``flush_snp_sent``, and it reports each FlushDone on
+   ``flush_done``. When every core has sent FlushDone and ``drain_busy`` is
+   low again, the controller clears the filter with ``clear_req`` and waits
+   for the clear to end.
+
+End
+   ``rcv_active`` falls, the trackers wake suspended trackers in the order
+   they were suspended, the supply resumes grants and an interrupted region
+   initialization restarts its purge from the first set
+   (``purge_restart``).

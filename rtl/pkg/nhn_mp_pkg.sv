@@ -62,10 +62,9 @@ package nhn_mp_pkg;
   localparam int unsigned MdClientInit = 1;
 
   // Crypto interface clients
-  localparam int unsigned NumCryClients = 3;
+  localparam int unsigned NumCryClients = 2;
   localparam int unsigned CryClientData = 0;
   localparam int unsigned CryClientMd = 1;
-  localparam int unsigned CryClientSeq = 2;
 
   typedef logic [MdLineW-1:0] md_line_t;
   typedef logic [MdWordW-1:0] md_word_idx_t;
@@ -156,9 +155,12 @@ package nhn_mp_pkg;
     MdOpSetWord   = 3'd3,
     MdOpInvRegion = 3'd4,
     MdOpZeroNode  = 3'd5,
-    MdOpCleanInv  = 3'd6
+    MdOpCleanInv  = 3'd6,
+    MdOpRekeyLeaf = 3'd7
   } md_op_e;
 
+  // MdOpRekeyLeaf raises the major counter of a leaf by one and sets every
+  // minor that is not zero to one.
   // idx: minor or key ID index (MdOpIncrMinor, MdOpSetKeyId) or word index
   // (MdOpSetWord). value: the key ID or the word. region: MdOpInvRegion and
   // MdOpZeroNode.
@@ -180,6 +182,26 @@ package nhn_mp_pkg;
     logic       fail;
     logic       overflow;
   } md_rsp_t;
+
+  // Page re-encryption, one line on a tracker taken by the sequencer.
+  // old_ctr and new_ctr are composed with the region epoch. keyid is the
+  // line's entry in the page's key ID line.
+  typedef struct packed {
+    trk_idx_t   slot;
+    line_addr_t line;
+    keyid_t     keyid;
+    cry_ctr_t   old_ctr;
+    cry_ctr_t   new_ctr;
+  } reenc_req_t;
+
+  // fail: the line's data MAC did not match, recorded, and the line was
+  // written with a MAC that cannot match. err: a read or write failed twice
+  // on AXI, recorded, and the line must be marked poisoned.
+  typedef struct packed {
+    trk_idx_t slot;
+    logic     fail;
+    logic     err;
+  } reenc_done_t;
 
   // Crypto interface client request. The client has reserved room for the
   // result before it asks. check: compare the result MAC with expect_mac.

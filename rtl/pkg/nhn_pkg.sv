@@ -300,10 +300,14 @@ package nhn_pkg;
     FlowFlushWriteBack = 4'd9
   } flow_e;
 
-  typedef enum logic [1:0] {
-    AllocActive = 2'd0,
-    AllocWait   = 2'd1,
-    AllocPark   = 2'd2
+  // AllocPageWait: the line's page is locked for re-encryption. AllocSuspend:
+  // held by the recovery sequence until it ends.
+  typedef enum logic [2:0] {
+    AllocActive   = 3'd0,
+    AllocWait     = 3'd1,
+    AllocPark     = 3'd2,
+    AllocPageWait = 3'd3,
+    AllocSuspend  = 3'd4
   } alloc_kind_e;
 
   // Victim back-invalidation

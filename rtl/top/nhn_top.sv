@@ -882,9 +882,7 @@ module nhn_top
       .err_o             (err[ErrSrcInit])
   );
 
-  // Crypto engine interface; the re-encryption sequencer's client is not built
-  assign cry_client_valid[CryClientSeq] = 1'b0;
-  assign cry_client_req[CryClientSeq]   = '0;
+  // Crypto engine interface
 
   nhn_cry_if u_cry_if (
       .clk_i          (clk_i),
