@@ -13,4 +13,6 @@ tb_mp_tests.sv
 tb_cex_tests.sv
 tb_err_tests.sv
 tb_mdflip_tests.sv
+tb_reenc_tests.sv
+tb_rcv_tests.sv
 tb_top.sv

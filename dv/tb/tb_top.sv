@@ -1380,6 +1380,8 @@ module tb_top;
   tb_cex_tests u_cex_tests ();
   tb_err_tests u_err_tests ();
   tb_mdflip_tests u_mdflip_tests ();
+  tb_reenc_tests u_reenc_tests ();
+  tb_rcv_tests u_rcv_tests ();
 
   // Start: optional random state, reset, then the test
   initial begin
@@ -1412,6 +1414,10 @@ module tb_top;
       u_err_tests.run(test_name);
     end else if (u_mdflip_tests.has(test_name)) begin
       u_mdflip_tests.run(test_name);
+    end else if (u_reenc_tests.has(test_name)) begin
+      u_reenc_tests.run(test_name);
+    end else if (u_rcv_tests.has(test_name)) begin
+      u_rcv_tests.run(test_name);
     end else begin
       u_tests.run(test_name);
     end

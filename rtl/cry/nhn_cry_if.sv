@@ -178,8 +178,7 @@ module nhn_cry_if
   `NHN_ASSERT(ready_only_valid, (req_ready_o & ~req_valid_i) == '0, clk_i, rst_ni)
   `NHN_ASSERT(response_has_tag, cry_rsp_valid_i |-> tag_valid, clk_i, rst_ni)
   `NHN_ASSERT(tags_cover_latency, tag_count <= TagCountW'(CryptoLatency + 1), clk_i, rst_ni)
-  `NHN_ASSERT(client_in_range, tag_valid |-> head_tag.client < ClientIdxW'(NumCryClients), clk_i,
-              rst_ni)
+  `NHN_ASSERT(client_in_range, tag_valid |-> int'(head_tag.client) < NumCryClients, clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(request_valid_known, req_valid_i, clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(response_valid_known, cry_rsp_valid_i, clk_i, rst_ni)
 

@@ -271,9 +271,9 @@ module nhn_cry_if_tb;
       to_send[c] = 200;
       wait_drained();
     end
-    tb_info("single: data path and metadata only");
-    rate = '{100, 70, 0};
-    to_send = '{500, 500, 0};
+    tb_info("single: data path and metadata together");
+    rate = '{100, 70};
+    to_send = '{500, 500};
     wait_drained();
   endtask
 
