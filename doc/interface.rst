@@ -597,11 +597,11 @@ Rules for memory protection.
      - Lockdown
    * - correctable snoop filter error (request or scrub)
      - nothing, the entry is corrected and written back
-     - correctable (1), and CE_COUNT rises
+     - none, CE_COUNT rises
      - none
    * - correctable error in the metadata cache, an epoch or a root counter
      - nothing, the word is corrected
-     - correctable (1), and CE_COUNT rises
+     - none, CE_COUNT rises
      - none
    * - uncorrectable snoop filter entry
      - the recovery sequence
@@ -642,8 +642,7 @@ Rules for memory protection.
      - every request waiting on the line fails
      - memory read (7)
      - none
-   * - AXI SLVERR or DECERR on a data write, twice, or a data write that
-       finds its minor counter at 127
+   * - AXI SLVERR or DECERR on a data write, twice
      - nothing for a WriteBack, Comp with ``err`` for a WriteUnique. The
        line is poisoned as described in Poisoned lines
      - memory write (8)
@@ -773,9 +772,8 @@ repair never takes a victim. A line leaves the table when no core is listed
 in it and its poison is cleared. The table holds 16 lines. When the table is
 full, the region of a line that cannot enter it is locked down.
 
-A data write that fails twice on AXI, or is refused because it finds its
-minor counter at 127, also enters the line in the table, or sets the poison
-flag of its filter entry. The line is marked before its transaction
+A data write that fails twice on AXI also enters the line in the table, or
+sets the poison flag of its filter entry. The line is marked before its transaction
 completes, so no later read can reach the old data in memory.
 
 Recovery from an uncorrectable filter entry
@@ -804,6 +802,14 @@ filter empty, and agents see it as follows:
    Evict has completed, the filter is cleared (as after reset), the
    suspended requests are served in their order and grants resume. A region
    initialization that was interrupted restarts its purge.
+
+The scrubber and the purge of a region initialization pause while the
+sequence runs. An uncorrectable entry found by an operation that was already
+in the pipeline when the sequence began is recorded (merged into the first
+record when it is the same line) and starts no second sequence, because the
+clear at the end covers it. A page re-encryption continues through the
+sequence. A reset ends the sequence, and the filter is cleared as after
+every reset. RECOVERY counts each sequence when it begins.
 
 The recovery sequence is not built in this release.
 
@@ -1130,15 +1136,71 @@ in encrypt-only mode, and fails with a data MAC record in integrity mode.
 A full-mask WriteUnique reads nothing, so it can write a line under a new
 key ID.
 
-A minor counter of 127 cannot rise. A write that finds it at 127 is not
-done. It is recorded as a memory write failure of the line (class 8), and
-the line is poisoned as described in Poisoned lines. A WriteUnique that
-finds its line at 127 fails as described in Poison and errors, and a
-WriteBack completes its handshake. A line can thus be written 127 times
-after its region's initialization, and its later reads get poison until the
-region is initialized again. The major counter stays 0, because page
-re-encryption, which would raise it and let such a write go ahead, is not
-built in this release.
+Page re-encryption
+~~~~~~~~~~~~~~~~~~
+
+A minor counter runs from 1 to 127. A write that finds its line's minor
+counter at 127 re-encrypts the line's page (64 lines, one leaf counter line)
+under a raised major counter:
+
+1. The page is locked and the write waits with its tracker.
+2. Requests to the page that the block orders after the lock wait until the
+   page is unlocked and are then served as usual, in their order per line.
+   They are neither answered Retry nor poisoned. Transactions of the page
+   that already hold their counter complete first. Those still waiting for
+   a counter wait behind the overflowing write.
+3. Every other line of the page whose minor counter is not 0 is read,
+   decrypted with (epoch, major, minor) under the key ID that the page's key
+   ID line holds for it, checked against its data MAC in integrity mode,
+   encrypted with (epoch, major + 1, 1) under the same key ID and written
+   with its new data MAC. Lines at minor 0 and the overflowing line are not
+   read.
+4. The leaf counter line then holds major + 1, every minor that was not 0
+   is 1, and the overflowing line's minor is 1. The write is encrypted with
+   (epoch, major + 1, 1) and completes, and the page is unlocked.
+
+The plaintext of every line is unchanged, so every later read returns what
+it would have returned without the re-encryption. Each line keeps its key
+ID, so a page whose lines were written by several tenants reads back
+correctly for each. One page is re-encrypted at a time. A second overflow,
+on any page, waits until the first page is unlocked.
+
+With a 60-cycle memory the re-encryption takes at most 900 cycles, counted
+from the arrival of the overflowing write's last data beat (the request, for
+a WriteUnique whose data came with it) to the write response of the
+overflowing line. Meanwhile reads of other pages keep at least 70% of the
+throughput they have without it.
+
+Errors during a re-encryption are handled per line, and the page is still
+unlocked at the end:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Error on a line of the page
+     - Outcome
+   * - data MAC mismatch (integrity mode)
+     - data MAC record (class 4) with the line's address, its key ID and the
+       overflowing writer's port, and that key ID locked if its
+       KEYID_POLICY bit is set. The line is written with a MAC that cannot
+       match, so every later read of it gets poison and raises the record's
+       count
+   * - read fails twice on AXI
+     - memory read record (class 7). The line is marked poisoned as in
+       Poisoned lines
+   * - write fails twice on AXI
+     - memory write record (class 8). The line is marked poisoned
+
+A region initialization of the region whose page is being re-encrypted
+starts at once, so requests to the region get the outcomes of an
+initializing region, including those that wait for the page. Its step 3
+waits until the re-encryption has ended. Lines that the re-encryption
+writes meanwhile, and the overflowing write, are discarded, because the
+region is initializing. A re-encryption that starts or runs during the
+recovery sequence runs to its end, and WriteBacks and Evicts of the locked
+page wait for the unlock like every other request.
+
+In a locked region no counter is taken, so no re-encryption starts there.
 
 No key ID, address and counter triple is encrypted twice between two
 resets. Every write uses a new minor counter, a write that is not done uses
@@ -1614,7 +1676,7 @@ reserved bits read 0.
      - 0
      - [0] ALL. Writing 1 clears every event counter. Reads 0
 
-Error classes are 1 correctable, 2 filter uncorrectable, 3 metadata
+Error classes are 1 correctable (never recorded), 2 filter uncorrectable, 3 metadata
 uncorrectable, 4 data MAC, 5 tree MAC, 6 ownership, 7 memory read, 8 memory
 write, 9 snoop timeout, 10 protocol and 11 initialization refused.
 

@@ -185,11 +185,12 @@ package nhn_mp_pkg;
 
   // Page re-encryption, one line on a tracker taken by the sequencer.
   // old_ctr and new_ctr are composed with the region epoch. keyid is the
-  // line's entry in the page's key ID line.
+  // line's entry in the page's key ID line, port the overflowing writer's.
   typedef struct packed {
     trk_idx_t   slot;
     line_addr_t line;
     keyid_t     keyid;
+    port_idx_t  port;
     cry_ctr_t   old_ctr;
     cry_ctr_t   new_ctr;
   } reenc_req_t;
