@@ -332,9 +332,9 @@ Sequencer trackers
    The supply offers a tracker to the sequencer (``seq_avail``, ``seq_idx``,
    ``seq_take``) ahead of grants and new port requests, up to 24 held, and
    from the internal reserve when nothing else is free. The sequencer
-   returns a tracker through ``seq_release``, which the top level merges with
-   the trackers' own releases. ``seq_active`` is high from the lock to the
-   unlock.
+   returns a tracker through the supply's ``seq_release`` input, beside the
+   trackers' own releases, so the supply knows how many it holds.
+   ``seq_active`` is high from the lock to the unlock.
 
 Line operations
    For every line of the page except the overflowing one whose minor is not
@@ -344,7 +344,9 @@ Line operations
    mode), encrypts it with ``new_ctr``, writes it and its new MAC, waits for
    BRESP and answers ``reenc_done_t``. These operations bypass the line CAM.
    Their MAC reads and writes never wait behind the held increment, because
-   MAC lines are not leaf lines. A line whose MAC fails is written with a MAC
+   MAC lines are not leaf lines. ``ctr_req_t`` carries the writer's port,
+   which the records of the line operations use. A line whose MAC fails is
+   written with a MAC
    that cannot match. A line whose read or write fails twice on AXI is marked
    in the table of poisoned lines through the pipeline's mark input, and the
    page is unlocked only after every mark has been written.

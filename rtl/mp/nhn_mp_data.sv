@@ -303,6 +303,7 @@ module nhn_mp_data
           op: take_write ? CtrIncr : CtrRead,
           line: req_line(take_req),
           keyid: take_req.keyid,
+          port: take_req.port,
           tag: mp_tag_t'(free_idx)
       };
 

@@ -110,6 +110,7 @@ package nhn_mp_pkg;
     ctr_op_e    op;
     line_addr_t line;
     keyid_t     keyid;
+    port_idx_t  port;
     mp_tag_t    tag;
   } ctr_req_t;
 

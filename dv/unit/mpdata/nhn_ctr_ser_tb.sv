@@ -258,7 +258,7 @@ module nhn_ctr_ser_tb;
   int unsigned next_mac_tag;
 
   function automatic void push_ctr(ctr_op_e op, line_addr_t line, keyid_t keyid);
-    ctr_queue.push_back('{op: op, line: line, keyid: keyid, tag: mp_tag_t'(next_ctr_tag)});
+    ctr_queue.push_back('{op: op, line: line, keyid: keyid, port: '0, tag: mp_tag_t'(next_ctr_tag)});
     next_ctr_tag = (next_ctr_tag + 1) % NumUpTags;
   endfunction
 

@@ -881,7 +881,7 @@ module nhn_mp_data_tb;
                 line_region(line_of(mrd_req.addr))
             ))
           ctr_expect.push_back('{op: CtrRead, line: line_of(mrd_req.addr), keyid: mrd_req.keyid,
-                               tag: '0});
+                               port: mrd_req.port, tag: '0});
       end
       if (mwr_req_valid && mwr_req_ready) begin
         void'(wr_queue.pop_front());
@@ -892,7 +892,7 @@ module nhn_mp_data_tb;
                 line_region(line_of(mwr_req.addr))
             ))
           ctr_expect.push_back('{op: CtrIncr, line: line_of(mwr_req.addr), keyid: mwr_req.keyid,
-                               tag: '0});
+                               port: mwr_req.port, tag: '0});
       end
       mrd_req_valid <= rd_queue.size() != 0;
       if (rd_queue.size() != 0) mrd_req <= rd_queue[0];
