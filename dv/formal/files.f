@@ -18,6 +18,8 @@
 ../tb/tb_cex_tests.sv
 ../tb/tb_err_tests.sv
 ../tb/tb_mdflip_tests.sv
+../tb/tb_reenc_tests.sv
+../tb/tb_rcv_tests.sv
 ../tb/tb_top.sv
 nhn_trk_supply_props.sv
 nhn_txn_props.sv
