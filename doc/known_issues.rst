@@ -72,22 +72,6 @@ and counts it apart.
        to 6 out of the layout, which only a walk from page 0 of region 0
        reaches, and no metadata test touches that page yet
 
-Missed targets)
-   * - Mutant 30 (``nhn_trk_table.sv``, CompData of a timed-out tracker),
-       waived
-     - Since the snoop timeout changes no test kills it. It only changes the
-       CompData fields of a tracker that owes no CompData, which no output
-       reads then (read in the RTL, not proved; the equivalence proof ran
-       over 20 minutes without an answer)
-   * - Mutant 34 (``nhn_md_pkg.sv``, parent line of a tree node), waived
-     - Not equivalent. It moves the parent of the first node of tree levels 2
-       to 6 out of the layout, which only a walk from page 0 of region 0
-       reaches, and no metadata test touches that page yet
-   * - ``mp_epoch_saturation``
-     - The refusal needs 65,535 initializations, about 142 million cycles.
-       The test needs a way to preset the epoch, which the testbench does
-       not have yet
-
 Missed targets
 --------------
 
