@@ -17,6 +17,7 @@ pipe/nhn_pipe_select.sv
 pipe/nhn_req_pipe.sv
 txn/nhn_txn_arb.sv
 txn/nhn_txn_pick.sv
+txn/nhn_trk_hold.sv
 txn/nhn_trk_wait.sv
 txn/nhn_trk_table.sv
 txn/nhn_snoop_eng.sv
@@ -33,4 +34,5 @@ mem/nhn_mem_port.sv
 err/nhn_err_unit.sv
 -F evt/evt.f
 regs/nhn_regs.sv
+-F rcv/rcv.f
 top/nhn_top.sv

@@ -1,0 +1,482 @@
+// Recovery controller testbench
+
+module nhn_recovery_tb;
+  import nhn_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 2000000;
+  localparam int unsigned PipeDepth = 4;
+
+  typedef enum int {
+    PhaseIdle,
+    PhaseDrain,
+    PhaseFlush,
+    PhaseSettle,
+    PhaseClear
+  } phase_e;
+
+  logic       clk;
+  logic       rst_n;
+  logic       rcv_start;
+  logic       rcv_active;
+  logic       rcv_event;
+  logic       drain_busy;
+  logic       pipe_idle;
+  core_mask_t flush_snp_req;
+  core_mask_t flush_snp_sent;
+  core_mask_t flush_done;
+  logic       clear_req;
+  logic       sf_busy;
+  logic       purge_busy;
+  logic       purge_restart;
+
+  nhn_recovery u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .rcv_start_i     (rcv_start),
+      .rcv_active_o    (rcv_active),
+      .rcv_event_o     (rcv_event),
+      .drain_busy_i    (drain_busy),
+      .pipe_idle_i     (pipe_idle),
+      .flush_snp_req_o (flush_snp_req),
+      .flush_snp_sent_i(flush_snp_sent),
+      .flush_done_i    (flush_done),
+      .clear_req_o     (clear_req),
+      .sf_busy_i       (sf_busy),
+      .purge_busy_i    (purge_busy),
+      .purge_restart_o (purge_restart)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Environment: trackers, pipeline, snoop engine, cores, filter and purge
+  int         tracker_life     [       $];
+  int         pipe_age         [       $];
+  int         snoop_delay      [NumCores];
+  int         done_delay       [NumCores];
+  bit         snoop_sent       [NumCores];
+  bit         done_sent        [NumCores];
+  int         sf_clear_left;
+  bit         purge_running;
+
+  // Knobs
+  string      test_name;
+  int         p_pipe;
+  int         p_tracker;
+  int         max_life;
+  int         max_snoop_delay;
+  int         max_done_delay;
+  int         clear_cycles;
+  bit         grants_in_settle;
+
+  // Reference model of the sequence
+  phase_e     model_phase;
+  core_mask_t model_snp_req;
+  core_mask_t model_done;
+  bit         model_purge_seen;
+  bit         model_event;
+  bit         model_restart;
+
+  // Statistics
+  longint     cycle;
+  int         errors;
+  int         sequences;
+  int         restarts;
+  int         snoops_sent      [NumCores];
+  int         dones_sent       [NumCores];
+  int         clears;
+
+  task automatic fail(string msg);
+    errors++;
+    $display("TEST FAILED: cycle %0d: %s", cycle, msg);
+    $error("%s", msg);
+  endtask
+
+  function automatic bit model_active();
+    return model_phase != PhaseIdle;
+  endfunction
+
+  function automatic bit model_clear();
+    return model_phase == PhaseSettle && !drain_busy && pipe_idle;
+  endfunction
+
+  // Compare every output with the model
+  task automatic check_outputs();
+    if (rcv_active !== model_active()) begin
+      fail($sformatf(
+           "rcv_active %b, expected %b in %s", rcv_active, model_active(), model_phase.name()));
+    end
+    if (rcv_event !== model_event)
+      fail($sformatf("rcv_event %b, expected %b", rcv_event, model_event));
+    if (flush_snp_req !== model_snp_req) begin
+      fail($sformatf("flush_snp_req %b, expected %b", flush_snp_req, model_snp_req));
+    end
+    if (clear_req !== model_clear()) begin
+      fail($sformatf(
+           "clear_req %b, expected %b in %s (drain %b, pipe idle %b)",
+           clear_req,
+           model_clear(),
+           model_phase.name(),
+           drain_busy,
+           pipe_idle
+           ));
+    end
+    if (purge_restart !== model_restart) begin
+      fail($sformatf("purge_restart %b, expected %b", purge_restart, model_restart));
+    end
+  endtask
+
+  // Advance the model by one cycle of the inputs now driven
+  task automatic update_model();
+    phase_e     next_phase;
+    core_mask_t next_snp_req;
+    core_mask_t next_done;
+    bit         next_seen;
+    bit         next_restart;
+
+    next_phase   = model_phase;
+    next_snp_req = model_snp_req & ~flush_snp_sent;
+    next_done    = model_done;
+    next_seen    = model_purge_seen || purge_busy;
+    next_restart = 1'b0;
+    case (model_phase)
+      PhaseIdle: begin
+        next_seen = rcv_start && purge_busy;
+        if (rcv_start) next_phase = PhaseDrain;
+      end
+      PhaseDrain: begin
+        if (!drain_busy) begin
+          next_phase   = PhaseFlush;
+          next_snp_req = '1;
+          next_done    = '0;
+        end
+      end
+      PhaseFlush: begin
+        next_done = model_done | flush_done;
+        if (model_done == '1) next_phase = PhaseSettle;
+      end
+      PhaseSettle: begin
+        if (model_clear()) next_phase = PhaseClear;
+      end
+      PhaseClear: begin
+        if (!sf_busy) begin
+          next_phase   = PhaseIdle;
+          next_restart = model_purge_seen;
+        end
+      end
+      default: fail("model phase");
+    endcase
+    model_event      = model_phase == PhaseIdle && rcv_start;
+    model_phase      = next_phase;
+    model_snp_req    = next_snp_req;
+    model_done       = next_done;
+    model_purge_seen = next_seen;
+    model_restart    = next_restart;
+  endtask
+
+  task automatic reset_model();
+    model_phase      = PhaseIdle;
+    model_snp_req    = '0;
+    model_done       = '0;
+    model_purge_seen = 1'b0;
+    model_event      = 1'b0;
+    model_restart    = 1'b0;
+  endtask
+
+  task automatic reset_environment();
+    tracker_life.delete();
+    pipe_age.delete();
+    for (int c = 0; c < NumCores; c++) begin
+      snoop_delay[c] = 0;
+      done_delay[c]  = 0;
+      snoop_sent[c]  = 1'b0;
+      done_sent[c]   = 1'b0;
+    end
+    sf_clear_left  = 0;
+    purge_running  = 1'b0;
+    rcv_start      = 1'b0;
+    drain_busy     = 1'b0;
+    pipe_idle      = 1'b1;
+    flush_snp_sent = '0;
+    flush_done     = '0;
+    sf_busy        = 1'b0;
+    purge_busy     = 1'b0;
+  endtask
+
+  task automatic reset_all();
+    rst_n = 1'b0;
+    reset_environment();
+    reset_model();
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+  endtask
+
+  // Add trackers that stay busy for a while
+  task automatic add_trackers(int count);
+    repeat (count) tracker_life.push_back(1 + $urandom_range(max_life));
+  endtask
+
+  // One cycle of the environment. The filter's busy output includes the
+  // clear request, which holds stage A in that cycle.
+  task automatic env_cycle(bit start_now);
+    bit clear_now;
+
+    @(posedge clk);
+    #1;
+    cycle++;
+
+    // Level inputs of this cycle from the environment's state
+    drain_busy = tracker_life.size() != 0;
+    pipe_idle = pipe_age.size() == 0;
+    purge_busy = purge_running;
+    rcv_start = start_now;
+    flush_done = '0;
+    flush_snp_sent = '0;
+
+    // Snoop engine: send a requested SnpFlushAll after its delay
+    for (int c = 0; c < NumCores; c++) begin
+      if (flush_snp_req[c] && !snoop_sent[c]) begin
+        if (snoop_delay[c] == 0) begin
+          flush_snp_sent[c] = 1'b1;
+          snoop_sent[c] = 1'b1;
+          snoops_sent[c]++;
+          done_delay[c] = $urandom_range(max_done_delay);
+        end else begin
+          snoop_delay[c]--;
+        end
+      end
+    end
+
+    // Cores: WriteBacks busy trackers, then FlushDone
+    for (int c = 0; c < NumCores; c++) begin
+      if (snoop_sent[c] && !done_sent[c] && !flush_snp_sent[c]) begin
+        if (done_delay[c] == 0) begin
+          flush_done[c] = 1'b1;
+          done_sent[c]  = 1'b1;
+          dones_sent[c]++;
+        end else begin
+          done_delay[c]--;
+          if ($urandom_range(99) < 20) add_trackers(1);
+        end
+      end
+    end
+
+    sf_busy = sf_clear_left != 0;
+    #1;
+    clear_now = clear_req;
+    if (clear_now) sf_busy = 1'b1;
+    #1;
+    check_outputs();
+    if (purge_restart) restarts++;
+    update_model();
+
+    // Filter clear runs from the cycle after the request
+    if (clear_now) begin
+      if (sf_clear_left != 0) fail("clear requested while the filter is busy");
+      if (!pipe_idle || drain_busy) fail("clear requested while work is in flight");
+      for (int c = 0; c < NumCores; c++) begin
+        if (!done_sent[c]) fail($sformatf("clear before the FlushDone of core %0d", c));
+      end
+      sf_clear_left = clear_cycles;
+      clears++;
+    end else if (sf_clear_left != 0) begin
+      sf_clear_left--;
+    end
+
+    // Trackers retire
+    for (int i = tracker_life.size() - 1; i >= 0; i--) begin
+      tracker_life[i]--;
+      if (tracker_life[i] == 0) tracker_life.delete(i);
+    end
+
+    // Pipeline: operations move through R to D, and stage A enters while
+    // the filter is not busy. In flush mode new trackers come only from
+    // WriteBacks and Evicts, which this environment adds above.
+    for (int i = pipe_age.size() - 1; i >= 0; i--) begin
+      pipe_age[i]++;
+      if (pipe_age[i] == PipeDepth) begin
+        pipe_age.delete(i);
+        if (!rcv_active && $urandom_range(99) < p_tracker) add_trackers(1);
+      end
+    end
+    if (!sf_busy && $urandom_range(
+            99
+        ) < p_pipe && (model_phase != PhaseSettle || grants_in_settle)) begin
+      pipe_age.push_back(0);
+    end
+  endtask
+
+  // Wait for the end of a sequence, with traffic and no new start
+  task automatic run_to_end(int limit);
+    int count;
+    count = 0;
+    while ((rcv_active || model_active()) && count < limit) begin
+      env_cycle(1'b0);
+      count++;
+    end
+    if (count >= limit) fail($sformatf("sequence not ended after %0d cycles", limit));
+    env_cycle(1'b0);
+  endtask
+
+  // Start one sequence and check what each core saw
+  task automatic one_sequence(int trackers, bit purge);
+    int sent_before[NumCores];
+    int done_before[NumCores];
+    int clears_before;
+
+    for (int c = 0; c < NumCores; c++) begin
+      sent_before[c] = snoops_sent[c];
+      done_before[c] = dones_sent[c];
+      snoop_sent[c]  = 1'b0;
+      done_sent[c]   = 1'b0;
+      snoop_delay[c] = $urandom_range(max_snoop_delay);
+    end
+    clears_before = clears;
+    add_trackers(trackers);
+    purge_running = purge;
+    env_cycle(1'b1);
+    sequences++;
+    run_to_end(200000);
+    purge_running = 1'b0;
+    for (int c = 0; c < NumCores; c++) begin
+      if (snoops_sent[c] != sent_before[c] + 1 || dones_sent[c] != done_before[c] + 1) begin
+        fail($sformatf(
+             "core %0d saw %0d SnpFlushAll and sent %0d FlushDone",
+             c,
+             snoops_sent[c] - sent_before[c],
+             dones_sent[c] - done_before[c]
+             ));
+      end
+    end
+    if (clears != clears_before + 1) fail($sformatf("%0d clears", clears - clears_before));
+  endtask
+
+  task automatic idle(int count);
+    repeat (count) env_cycle(1'b0);
+  endtask
+
+  // Each phase in turn with fixed delays
+  task automatic test_directed();
+    $display("directed: sequence with no work in flight");
+    max_life = 1;
+    max_snoop_delay = 0;
+    max_done_delay = 0;
+    p_pipe = 0;
+    p_tracker = 0;
+    one_sequence(0, 0);
+
+    $display("directed: trackers busy at the start, no SnpFlushAll before they drain");
+    max_life = 60;
+    one_sequence(10, 0);
+
+    $display("directed: FlushDone in a different order from the snoops");
+    max_snoop_delay = 30;
+    max_done_delay  = 80;
+    one_sequence(3, 0);
+
+    $display("directed: interrupted purge restarts at the end");
+    one_sequence(5, 1);
+    if (restarts != 1) fail("purge_restart expected once");
+
+    $display("directed: granted requests keep the pipeline busy before the clear");
+    p_pipe = 60;
+    grants_in_settle = 1'b1;
+    one_sequence(5, 0);
+    grants_in_settle = 1'b0;
+    idle(10);
+  endtask
+
+  // Many sequences with random traffic, delays and purges
+  task automatic test_random();
+    int rounds;
+    rounds = 200;
+    $display("random: %0d sequences", rounds);
+    for (int r = 0; r < rounds; r++) begin
+      p_pipe           = $urandom_range(80);
+      p_tracker        = $urandom_range(50);
+      max_life         = 1 + $urandom_range(200);
+      max_snoop_delay  = $urandom_range(40);
+      max_done_delay   = $urandom_range(300);
+      clear_cycles     = 1 + $urandom_range(600);
+      grants_in_settle = $urandom_range(1);
+      idle($urandom_range(50));
+      one_sequence($urandom_range(30), $urandom_range(1));
+      if (r % 50 == 49) $display("  %0d sequences, %0d purge restarts", r + 1, restarts);
+      if (errors > 10) break;
+    end
+    if (restarts == 0) fail("no purge restart seen");
+  endtask
+
+  // Reset in every phase, then a start in the first cycle after reset
+  task automatic test_reset();
+    for (int phase = PhaseDrain; phase <= PhaseClear; phase++) begin
+      phase_e target;
+      target = phase_e'(phase);
+      $display("reset: in phase %s", target.name());
+      for (int c = 0; c < NumCores; c++) begin
+        snoop_sent[c]  = 1'b0;
+        done_sent[c]   = 1'b0;
+        snoop_delay[c] = 5;
+      end
+      max_life = 40;
+      max_done_delay = 30;
+      add_trackers(4);
+      purge_running = 1'b1;
+      env_cycle(1'b1);
+      while (model_phase != target) env_cycle(1'b0);
+      idle(2);
+      @(posedge clk);
+      #1 rst_n = 1'b0;
+      #1;
+      if (rcv_active || flush_snp_req != '0 || clear_req || purge_restart || rcv_event) begin
+        fail("outputs not idle in reset");
+      end
+      reset_environment();
+      reset_model();
+      repeat (2) @(posedge clk);
+      #1 rst_n = 1'b1;
+      for (int c = 0; c < NumCores; c++) snoop_delay[c] = 2;
+      one_sequence(2, 0);
+      if (purge_restart) fail("purge restart after a reset");
+    end
+  endtask
+
+  initial begin
+    cycle = 0;
+    errors = 0;
+    sequences = 0;
+    restarts = 0;
+    clears = 0;
+    for (int c = 0; c < NumCores; c++) begin
+      snoops_sent[c] = 0;
+      dones_sent[c]  = 0;
+    end
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    p_pipe = 30;
+    p_tracker = 20;
+    max_life = 50;
+    max_snoop_delay = 10;
+    max_done_delay = 100;
+    clear_cycles = SfClearCycles;
+    grants_in_settle = 1'b0;
+    reset_all();
+    case (test_name)
+      "directed": test_directed();
+      "random": test_random();
+      "reset": test_reset();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    $display("%0d sequences, %0d clears, %0d purge restarts", sequences, clears, restarts);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(longint'(WatchdogCycles) * 10);
+    $display("TEST FAILED: watchdog after %0d cycles", WatchdogCycles);
+    $error("watchdog");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+nhn_recovery.sv
