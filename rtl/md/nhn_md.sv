@@ -71,6 +71,7 @@ module nhn_md
   logic         [  NumMdClients-1:0] client_ready;
   logic         [  NumMdClients-1:0] queue_empty;
   logic         [  NumMdClients-1:0] client_wait;
+  logic         [  NumMdClients-1:0] head_touch;
   logic                              region_wait;
 
   // Key ID line pins
@@ -174,7 +175,8 @@ module nhn_md
     assign head_region_op[c] = head[c].op == MdOpInvRegion || head[c].op == MdOpCleanInv;
     assign client_valid[c] = head_valid[c] && !head_region_op[c];
 
-    // Turn the request into a line access
+    // Turn the request into a line access. A serializer rekey first touches
+    // its page's key ID line, which stays at the head of the queue.
     always_comb begin
       client_op[c]        = '0;
       client_op[c].pop    = PopAccess;
@@ -188,29 +190,57 @@ module nhn_md
         MdOpIncrMinor: client_op[c].acc = AccIncrMinor;
         MdOpSetKeyId: client_op[c].acc = AccSetKeyId;
         MdOpSetWord: client_op[c].acc = AccSetWord;
+        MdOpRekeyLeaf: client_op[c].acc = AccRekey;
         MdOpZeroNode: begin
           client_op[c].acc  = AccZero;
           client_op[c].line = MdNodeBase[RegionLevel] + md_line_t'(head[c].region);
         end
         default: client_op[c].acc = AccRead;
       endcase
+      if (c == MdClientSer && head_touch[c]) begin
+        client_op[c].acc  = AccTouch;
+        client_op[c].dst  = DstNone;
+        client_op[c].line = md_kid_line(md_line_page(head[c].line));
+      end
     end
 
-    assign head_pop[c] = client_ready[c] ||
+    assign head_pop[c] = client_ready[c] && !head_touch[c] ||
         (seq_req_valid && seq_req_ready && seq_req_client == 1'(c));
+  end
+
+  // Rekey of the serializer's head: touch issued, rekey next
+  logic touched_q;
+
+  assign head_touch[MdClientSer]  = head[MdClientSer].op == MdOpRekeyLeaf && !touched_q;
+  assign head_touch[MdClientInit] = 1'b0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      touched_q <= 1'b0;
+    end else if (client_ready[MdClientSer] && head[MdClientSer].op == MdOpRekeyLeaf) begin
+      touched_q <= !touched_q;
+    end
   end
 
   // Pin the key ID line of each serializer update until the increment of its
   // leaf is answered. The line's MAC covers the leaf's version, so the line
   // must not reach DRAM between the two: its copy there would carry a MAC under
   // the version before the increment. The increment waits until the update is
-  // answered, so that the line is in the cache before the version rises.
+  // answered, so that the line is in the cache before the version rises. A
+  // rekey pins the line through its touch in the same way, and the touch
+  // makes the line dirty, so that it is written back under the new version.
+  logic     pin_set;
+  md_line_t pin_set_line;
+  logic     pin_done_set;
+  logic     pin_clear;
+
   always_comb begin
     client_wait = '0;
-    if (head[MdClientSer].op == MdOpSetKeyId) begin
+    if (head[MdClientSer].op == MdOpSetKeyId || head_touch[MdClientSer]) begin
       client_wait[MdClientSer] = pin_full || region_wait;
     end
-    if (head[MdClientSer].op == MdOpIncrMinor) begin
+    if (head[MdClientSer].op == MdOpIncrMinor ||
+        head[MdClientSer].op == MdOpRekeyLeaf && !head_touch[MdClientSer]) begin
       for (int p = 0; p < NumPins; p++) begin
         if (pin_valid[p] && !pin_done[p] && pin_page[p] == md_line_page(
                 head[MdClientSer].line
@@ -221,22 +251,30 @@ module nhn_md
     end
   end
 
+  assign pin_set = client_ready[MdClientSer] &&
+      (head[MdClientSer].op == MdOpSetKeyId || head_touch[MdClientSer]);
+  assign pin_set_line = client_op[MdClientSer].line;
+  assign pin_done_set = client_done && client_done_op.pop == PopAccess &&
+      (client_done_op.dst == DstSer && client_done_op.acc == AccSetKeyId ||
+       client_done_op.dst == DstNone && client_done_op.acc == AccTouch);
+  assign pin_clear = client_done && client_done_op.dst == DstSer &&
+      client_done_op.pop == PopAccess &&
+      (client_done_op.acc == AccIncrMinor || client_done_op.acc == AccRekey);
+
   nhn_md_pin u_pin (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .set_i(client_ready[MdClientSer] && head[MdClientSer].op == MdOpSetKeyId),
-      .set_line_i(head[MdClientSer].line),
-      .done_i      (client_done && client_done_op.dst == DstSer &&
-                    client_done_op.pop == PopAccess && client_done_op.acc == AccSetKeyId),
-      .done_line_i(client_done_op.line),
-      .clear_i     (client_done && client_done_op.dst == DstSer &&
-                    client_done_op.pop == PopAccess && client_done_op.acc == AccIncrMinor),
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .set_i       (pin_set),
+      .set_line_i  (pin_set_line),
+      .done_i      (pin_done_set),
+      .done_line_i (client_done_op.line),
+      .clear_i     (pin_clear),
       .clear_page_i(md_line_page(client_done_op.line)),
-      .valid_o(pin_valid),
-      .done_o(pin_done),
-      .line_o(pin_line),
-      .page_o(pin_page),
-      .full_o(pin_full)
+      .valid_o     (pin_valid),
+      .done_o      (pin_done),
+      .line_o      (pin_line),
+      .page_o      (pin_page),
+      .full_o      (pin_full)
   );
 
   // Region operations go to the sequencer, the initialization client first.
@@ -512,6 +550,23 @@ module nhn_md
       32'(mshr_free) == NumMdMshrs && park_empty == '1 && err_count == '0 && !mshr_err_valid &&
       !err_valid_o && !walk_valid && pin_valid == '0 && rsp_valid_o == '0;
 
+  // A rekey finds its key ID line pinned, so the line is cached and dirty
+  // when the leaf's version changes
+  logic rekey_pinned;
+
+  always_comb begin
+    rekey_pinned = 1'b0;
+    for (int p = 0; p < NumPins; p++) begin
+      if (pin_valid[p] && pin_done[p] && pin_page[p] == md_line_page(client_done_op.line)) begin
+        rekey_pinned = 1'b1;
+      end
+    end
+  end
+
+  `NHN_ASSERT(rekey_key_id_pinned, client_done && client_done_op.acc == AccRekey |-> rekey_pinned,
+              clk_i, rst_ni)
+  `NHN_ASSERT(rekey_from_serializer,
+              req_valid_i[MdClientInit] |-> req_i[MdClientInit].op != MdOpRekeyLeaf, clk_i, rst_ni)
   `NHN_ASSERT(err_queue_room, pipe_err_valid |-> err_push_ready, clk_i, rst_ni)
   `NHN_ASSERT_ONEHOT0(one_answer, pipe_rsp_valid, clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(rsp_valid_known, rsp_valid_o, clk_i, rst_ni)

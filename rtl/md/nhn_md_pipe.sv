@@ -758,7 +758,7 @@ module nhn_md_pipe
   logic p2_lookup;
 
   assign p2_lookup = p2_valid_q && !p2_stall && p2_op_q.pop == PopAccess && !p2_op_q.replay &&
-      p2_op_q.dst != DstWalk;
+      (p2_op_q.dst == DstSer || p2_op_q.dst == DstInit);
   assign lookup_hit_o = p2_lookup && p2_act == ActCache;
   assign lookup_miss_o = p2_lookup && (p2_act == ActMshr || p2_act == ActPark ||
                                        p2_act == ActFetch || p2_act == ActZeroNew);

@@ -86,14 +86,18 @@ package nhn_md_pkg;
     AccSetKeyId  = 3'd2,
     AccSetWord   = 3'd3,
     AccZero      = 3'd4,
-    AccIncrCtr   = 3'd5
+    AccIncrCtr   = 3'd5,
+    AccRekey     = 3'd6,
+    AccTouch     = 3'd7
   } md_acc_e;
 
-  // Receiver of the result
+  // Receiver of the result. An access of the subsystem's own, such as the
+  // key ID line touch ahead of a leaf rekey, has none.
   typedef enum logic [1:0] {
     DstSer  = 2'd0,
     DstInit = 2'd1,
-    DstWalk = 2'd2
+    DstWalk = 2'd2,
+    DstNone = 2'd3
   } md_dst_e;
 
   // Field of the line that a walk takes from its access
@@ -310,7 +314,16 @@ package nhn_md_pkg;
             node_ctr_t'(1);
         modified = 1'b1;
       end
-      default: ;
+      AccRekey: begin
+        result[MajorW-1:0] = leaf_major(line) + major_t'(1);
+        for (int i = 0; i < LinesPerPage; i++) begin
+          result[MajorW+MinorW*i+:MinorW] = minor_t'(leaf_minor(line, page_line_t'(i)) != '0);
+        end
+        modified = 1'b1;
+      end
+      // Mark the line dirty without a change, so that it is written back
+      AccTouch: modified = 1'b1;
+      default:  ;
     endcase
     return result;
   endfunction

@@ -412,6 +412,12 @@ module nhn_md_tb;
       end
       MdOpSetKeyId: d[KeyIdW*r.idx+:KeyIdW] = r.value[KeyIdW-1:0];
       MdOpSetWord: d[MacW*r.idx[MdWordW-1:0]+:MacW] = r.value;
+      MdOpRekeyLeaf: begin
+        d[MajorW-1:0] = d[MajorW-1:0] + 1;
+        for (int i = 0; i < LinesPerPage; i++) begin
+          if (d[MajorW+MinorW*i+:MinorW] != '0) d[MajorW+MinorW*i+:MinorW] = 1;
+        end
+      end
       MdOpZeroNode: d = '0;
       MdOpInvRegion, MdOpCleanInv: e.any = 1'b1;
       default: ;

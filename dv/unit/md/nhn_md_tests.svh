@@ -419,6 +419,150 @@ task automatic test_clean_all();
   end
 endtask
 
+// A key ID line in memory must carry the MAC of its model contents under the
+// version of its leaf in the model. Run after a clean-and-invalidate.
+task automatic check_kid_in_memory(page_addr_t page);
+  md_line_t                     kid;
+  line_data_t                   leaf;
+  line_data_t                   body;
+  logic       [KidVersionW-1:0] version;
+  cry_ctr_t                     counter;
+  mac_t                         mac;
+  kid     = md_kid_line(page);
+  leaf    = model_line(md_leaf_line(page));
+  version = model_version(leaf);
+  if (mem_line(md_leaf_line(page)) != leaf && model.exists(md_leaf_line(page))) begin
+    fail($sformatf("leaf of page %h in memory differs from the model", page));
+  end
+  if (!mem.exists(kid)) begin
+    if (version != '0) fail($sformatf("key ID line of page %h never written back", page));
+    return;
+  end
+  body = mem[kid];
+  body[LineW-1-:MacW] = '0;
+  counter = cry_ctr_t'({epoch[md_line_region(kid)], version});
+  mac = model_mac(TreeKeyId, md_base + (axi_addr_t'(kid) << LineOffsetW), counter, body);
+  if (mem[kid][LineW-1-:MacW] != mac) begin
+    fail($sformatf("key ID line of page %h in memory has a MAC under another version", page));
+  end
+  if (body != model_line(kid)) fail($sformatf("key ID line of page %h in memory differs", page));
+endtask
+
+task automatic rekey(page_addr_t page);
+  send(0, MdOpRekeyLeaf, md_leaf_line(page));
+endtask
+
+// Leaf rekeys with the leaf and its key ID line cached, in memory only, never
+// written, and in flight with writes to the same page
+task automatic test_rekey();
+  page_addr_t p[6];
+  for (int i = 0; i < 6; i++) p[i] = page_of(region_t'(14 + i % 2), 18'h0400 + 18'(i * 37));
+
+  $display("TB: rekey of a page held in memory only");
+  for (int j = 0; j < 6; j++) write_line(p[0], page_line_t'(j * 5), keyid_t'(j + 1));
+  drain();
+  clean_invalidate();
+  rekey(p[0]);
+  drain();
+
+  $display("TB: rekey of a cached leaf");
+  for (int j = 0; j < 5; j++) write_line(p[1], page_line_t'(j), 6'd7);
+  drain();
+  clean_invalidate();
+  send(0, MdOpRead, md_leaf_line(p[1]));
+  drain();
+  rekey(p[1]);
+
+  $display("TB: rekey of a cached key ID line");
+  write_line(p[2], 6'd63, 6'd12);
+  drain();
+  clean_invalidate();
+  send(0, MdOpRead, md_kid_line(p[2]));
+  drain();
+  rekey(p[2]);
+
+  $display("TB: rekey of a page never written");
+  rekey(p[3]);
+
+  $display("TB: rekeys between writes of one page");
+  for (int n = 0; n < 6; n++) begin
+    write_line(p[4], page_line_t'(n * 3), keyid_t'(n));
+    rekey(p[4]);
+    write_line(p[4], page_line_t'(n * 3 + 1), keyid_t'(n + 20));
+  end
+  rekey(p[5]);
+  rekey(p[5]);
+  drain();
+
+  $display("TB: read back after the rekeys");
+  for (int i = 0; i < 6; i++) begin
+    send(0, MdOpRead, md_leaf_line(p[i]));
+    send(0, MdOpRead, md_kid_line(p[i]));
+  end
+  drain();
+  clean_invalidate();
+  for (int i = 0; i < 6; i++) check_kid_in_memory(p[i]);
+
+  $display("TB: fetch from memory, key ID line first on odd pages");
+  for (int i = 0; i < 6; i++) begin
+    if (i % 2 == 1) send(0, MdOpRead, md_kid_line(p[i]));
+    send(0, MdOpRead, md_leaf_line(p[i]));
+    if (i % 2 == 0) send(0, MdOpRead, md_kid_line(p[i]));
+  end
+  drain();
+
+  $display("TB: writes and a second rekey after the fetch");
+  for (int i = 0; i < 6; i++) begin
+    write_line(p[i], 6'd9, 6'd3);
+    rekey(p[i]);
+  end
+  drain();
+  clean_invalidate();
+  for (int i = 0; i < 6; i++) check_kid_in_memory(p[i]);
+  read_pages_of(p);
+  expect_no_reports();
+endtask
+
+task automatic read_pages_of(page_addr_t list[6]);
+  foreach (list[i]) begin
+    send(0, MdOpRead, md_kid_line(list[i]));
+    send(0, MdOpRead, md_leaf_line(list[i]));
+  end
+  drain();
+endtask
+
+// Rekeys mixed with writes, reads and evictions of crowded sets, then every
+// key ID line checked in memory
+task automatic test_rekey_random();
+  pick_pages(40, 16);
+  if ($test$plusargs("slow_bresp")) wr_latency_max = 400;
+  for (int round = 0; round < 3; round++) begin
+    for (int n = 0; n < 400; n++) begin
+      int unsigned p;
+      p = $urandom_range(pages.size() - 1);
+      case ($urandom_range(
+          11
+      ))
+        0: send(0, MdOpRead, md_leaf_line(pages[p]));
+        1: send(0, MdOpRead, md_kid_line(pages[p]));
+        2, 3: rekey(pages[p]);
+        4:
+        send(0, MdOpSetWord, md_dmac_line({pages[p], 6'(n)}), page_line_t'(n % 8), {
+             $urandom, $urandom});
+        default: write_line(pages[p], page_line_t'($urandom_range(63)), keyid_t'($urandom));
+      endcase
+      if ($urandom_range(15) == 0) repeat ($urandom_range(30)) @(posedge clk);
+    end
+    drain();
+    read_pages(1'b1);
+    clean_invalidate();
+    $display("TB: round %0d, key ID lines in memory", round);
+    foreach (pages[i]) check_kid_in_memory(pages[i]);
+  end
+  read_pages(1'b1);
+  expect_no_reports();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "lazy": test_lazy();
@@ -434,6 +578,8 @@ task automatic run_test(string name);
     "random": test_random();
     "region": test_region();
     "region_locked": test_region_locked();
+    "rekey": test_rekey();
+    "rekey_random": test_rekey_random();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
