@@ -17,6 +17,7 @@ pipe/nhn_pipe_select.sv
 pipe/nhn_req_pipe.sv
 txn/nhn_txn_arb.sv
 txn/nhn_txn_pick.sv
+txn/nhn_trk_hold.sv
 txn/nhn_trk_wait.sv
 txn/nhn_trk_table.sv
 txn/nhn_snoop_eng.sv

@@ -31,6 +31,10 @@ module nhn_snoop_eng
     // Snoops sent on the links, after the wait for a credit
     input  core_mask_t                      snp_link_valid_i,
     input  trk_idx_t      [   NumCores-1:0] snp_link_trk_i,
+    // Cache flush of the recovery sequence
+    input  core_mask_t                      flush_snp_req_i,
+    output core_mask_t                      flush_snp_sent_o,
+    output core_mask_t                      flush_done_o,
     // Tracker state
     output trk_gen_t      [NumTrackers-1:0] gen_o,
     output snp_view_t     [NumTrackers-1:0] view_o,
@@ -105,6 +109,24 @@ module nhn_snoop_eng
   core_mask_t                     vic_byp_taken;
   snp_msg_t     [   NumCores-1:0] byp_snp;
 
+  // SnpFlushAll per core: requested, then in the port's snoop register, then
+  // sent and waiting for FlushDone. Trackers whose snoop to the core was
+  // queued at the request still go first.
+  core_mask_t                     flush_req_q;
+  core_mask_t                     flush_pend_q;
+  trk_mask_t    [   NumCores-1:0] flush_ahead_q;
+  core_mask_t                     flush_hold;
+  core_mask_t                     flush_go;
+  core_mask_t                     flush_port_q;
+  core_mask_t                     flush_out_q;
+  core_mask_t                     flush_start;
+  core_mask_t                     flush_link;
+  core_mask_t                     flush_done;
+  core_mask_t                     flush_sent_q;
+  core_mask_t                     flush_done_q;
+  core_mask_t                     link_valid;
+  trk_mask_t    [   NumCores-1:0] todo_pick;
+
   // Snoops not sent straight from stage D wait in their tracker and are picked
   // into one register per core
   snp_msg_t     [NumTrackers-1:0] todo_msg;
@@ -134,15 +156,29 @@ module nhn_snoop_eng
   assign req_byp = alloc_active ? alloc_i.snp_targets : '0;
   assign vic_byp = alloc_victim ? alloc_i.victim.holders : '0;
 
-  // Write the first snoop into an idle output register, requester first
+  // Write the first snoop into an idle output register, requester first. A
+  // SnpFlushAll whose earlier snoops have left holds back every later one.
   for (genvar c = 0; c < NumCores; c++) begin : g_core
-    assign byp_take[c]        = !q_valid[c] && snp_out_ready_i[c] && (req_byp[c] || vic_byp[c]);
-    assign req_byp_taken[c]   = byp_take[c] && req_byp[c];
-    assign vic_byp_taken[c]   = byp_take[c] && !req_byp[c];
-    assign byp_snp[c]         = req_byp[c] ? req_snp : vic_snp;
+    assign flush_hold[c] = flush_pend_q[c] && ((flush_ahead_q[c] & todo_req[c]) == '0);
+    assign flush_go[c] = flush_hold[c] && !q_valid[c] && snp_out_ready_i[c];
 
-    assign snp_out_valid_o[c] = q_valid[c] || byp_take[c];
-    assign snp_out_o[c]       = q_valid[c] ? q_head[c] : byp_snp[c];
+    assign byp_take[c] = !q_valid[c] && !flush_hold[c] && snp_out_ready_i[c] &&
+        (req_byp[c] || vic_byp[c]);
+    assign req_byp_taken[c] = byp_take[c] && req_byp[c];
+    assign vic_byp_taken[c] = byp_take[c] && !req_byp[c];
+    assign byp_snp[c] = req_byp[c] ? req_snp : vic_snp;
+
+    assign snp_out_valid_o[c] = q_valid[c] || byp_take[c] || flush_go[c];
+    always_comb begin
+      if (q_valid[c]) begin
+        snp_out_o[c] = q_head[c];
+      end else if (flush_hold[c]) begin
+        snp_out_o[c]    = '0;
+        snp_out_o[c].op = SnpFlushAll;
+      end else begin
+        snp_out_o[c] = byp_snp[c];
+      end
+    end
 
     // Pick the rest by tracker
     always_comb begin
@@ -150,6 +186,7 @@ module nhn_snoop_eng
         todo_req[c][t] = todo_q[t][c];
       end
     end
+    assign todo_pick[c] = flush_hold[c] ? '0 : todo_req[c];
 
     // The pick's index is carried in the message
     /* verilator lint_off UNUSEDSIGNAL */
@@ -162,7 +199,7 @@ module nhn_snoop_eng
     ) u_todo_pick (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .req_i  (todo_req[c]),
+        .req_i  (todo_pick[c]),
         .data_i (todo_msg),
         .take_o (todo_clear[c]),
         .valid_o(q_valid[c]),
@@ -185,11 +222,56 @@ module nhn_snoop_eng
     end
   end
 
+  // Start a flush on a rising request of a core that has none in progress
+  assign flush_start = flush_snp_req_i & ~flush_req_q & ~flush_pend_q & ~flush_port_q & ~flush_out_q;
+
+  // The port's snoop register holds one message, so the first snoop sent on the
+  // link after the SnpFlushAll went into it is the SnpFlushAll
+  assign flush_link = snp_link_valid_i & flush_port_q;
+  assign link_valid = snp_link_valid_i & ~flush_port_q;
+
+  // Take a FlushDone only with a SnpFlushAll outstanding. The trackers have no
+  // error report for an agent response, so a FlushDone without one is dropped
+  // like any stale response.
+  for (genvar c = 0; c < NumCores; c++) begin : g_flush_done
+    assign flush_done[c] = arsp_in_valid_i[c] && (arsp_in_i[c].op == ArspFlushDone) &&
+        flush_out_q[c];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_req_q   <= '0;
+      flush_pend_q  <= '0;
+      flush_ahead_q <= '0;
+      flush_port_q  <= '0;
+      flush_out_q   <= '0;
+      flush_sent_q  <= '0;
+      flush_done_q  <= '0;
+    end else begin
+      flush_req_q  <= flush_snp_req_i;
+      flush_pend_q <= (flush_pend_q | flush_start) & ~flush_go;
+      flush_port_q <= (flush_port_q | flush_go) & ~flush_link;
+      flush_out_q  <= (flush_out_q | flush_link) & ~flush_done;
+      flush_sent_q <= flush_link;
+      flush_done_q <= flush_done;
+      for (int c = 0; c < NumCores; c++) begin
+        if (flush_start[c]) begin
+          flush_ahead_q[c] <= todo_req[c] & ~todo_clear[c];
+        end else begin
+          flush_ahead_q[c] <= flush_ahead_q[c] & ~todo_clear[c];
+        end
+      end
+    end
+  end
+
+  assign flush_snp_sent_o = flush_sent_q;
+  assign flush_done_o     = flush_done_q;
+
   // Snoops sent on the links this cycle
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
       for (int c = 0; c < NumCores; c++) begin
-        sent[t][c] = snp_link_valid_i[c] && (snp_link_trk_i[c] == trk_idx_t'(t));
+        sent[t][c] = link_valid[c] && (snp_link_trk_i[c] == trk_idx_t'(t));
       end
     end
   end
@@ -370,9 +452,10 @@ module nhn_snoop_eng
     end
   end
 
-  assign gen_o  = gen_q;
-  assign owe_o  = owe;
-  assign idle_o = (q_valid == '0) && (todo_left == '0);
+  assign gen_o = gen_q;
+  assign owe_o = owe;
+  assign idle_o = (q_valid == '0) && (todo_left == '0) && (flush_pend_q == '0) &&
+      (flush_port_q == '0);
 
   // Every core answers exactly once per snoop
   for (genvar c = 0; c < NumCores; c++) begin : g_check
@@ -417,8 +500,15 @@ module nhn_snoop_eng
 
   // Every snoop on a link is one the engine still counts as unsent
   for (genvar c = 0; c < NumCores; c++) begin : g_link_check
-    `NHN_ASSERT(link_send_unsent, snp_link_valid_i[c] |-> unsent_q[snp_link_trk_i[c]][c], clk_i,
-                rst_ni)
+    `NHN_ASSERT(link_send_unsent, link_valid[c] |-> unsent_q[snp_link_trk_i[c]][c], clk_i, rst_ni)
+    `NHN_ASSERT(
+        flush_alone_in_port,
+        flush_port_q[c] && !snp_link_valid_i[c] |-> !(snp_out_valid_o[c] && snp_out_ready_i[c]),
+        clk_i, rst_ni)
+    `NHN_ASSERT(flush_holds_later_snoops, flush_hold[c] |-> todo_clear[c] == '0 && !byp_take[c],
+                clk_i, rst_ni)
+    `NHN_ASSERT_ONEHOT0(flush_one_stage, {flush_pend_q[c], flush_port_q[c], flush_out_q[c]}, clk_i,
+                        rst_ni)
   end
 
   // Only a tracker that is owed nothing starts a snoop

@@ -29,19 +29,28 @@ module nhn_trk_wait
     output trk_idx_t                     wake_trk_o,
     output req_info_t                    wake_req_o,
     input  logic                         wake_ready_i,
-    // Trackers held here
-    output trk_mask_t                    held_o
+    // Page lock and recovery
+    input  logic                         page_lock_valid_i,
+    input  logic                         rcv_active_i,
+    // Trackers held here, those that leave the CAM but stay allocated, and
+    // those that count against the drain
+    output trk_mask_t                    held_o,
+    output trk_mask_t                    yield_o,
+    output trk_mask_t                    busy_o,
+    output logic                         hold_pop_o
 );
 
   // Cycles from the busy-way mask in stage E to the park decision in D
   localparam int unsigned ParkWindow = 2;
 
   typedef enum logic [2:0] {
-    PhIdle    = 3'd0,
-    PhWait    = 3'd1,
-    PhPark    = 3'd2,
-    PhWoken   = 3'd3,
-    PhReenter = 3'd4
+    PhIdle     = 3'd0,
+    PhWait     = 3'd1,
+    PhPark     = 3'd2,
+    PhWoken    = 3'd3,
+    PhReenter  = 3'd4,
+    PhPageWait = 3'd5,
+    PhSuspend  = 3'd6
   } phase_e;
 
   phase_e    [             NumTrackers-1:0]                   phase_q;
@@ -64,6 +73,8 @@ module nhn_trk_wait
   // Retirements decided a cycle ahead, so that the pipeline reads them from flops
   trk_mask_t                                                  retire_q;
   trk_mask_t                                                  done_q;
+  trk_mask_t                                                  yield_q;
+  trk_mask_t                                                  leaving;
   trk_mask_t                                                  leave_d;
   trk_mask_t                                                  ho_q;
   trk_mask_t                                                  wvalid_out_q;
@@ -96,6 +107,19 @@ module nhn_trk_wait
   trk_idx_t                                                   owner_tail;
   trk_idx_t                                                   append_after;
 
+  // Page wait and suspension, each woken in its own order
+  logic                                                       hold_page;
+  logic                                                       hold_suspend;
+  logic                                                       yield_new;
+  logic                                                       page_pop;
+  trk_idx_t                                                   page_pop_trk;
+  trk_mask_t                                                  page_member;
+  logic                                                       suspend_pop;
+  trk_idx_t                                                   suspend_pop_trk;
+  trk_mask_t                                                  suspend_member;
+  trk_mask_t                                                  page_phase;
+  trk_mask_t                                                  suspend_phase;
+
   // Wake-up
   trk_mask_t                                                  woken;
   trk_mask_t                                                  wake_take;
@@ -111,8 +135,9 @@ module nhn_trk_wait
   // done flags of last cycle. A tracker stays done until it retires. A done tracker
   // without waiters leaves only if stage D appends none this cycle, and one that
   // gets its first waiter now hands its line over a cycle later.
-  assign leave_d    = done_q & ~retire & ~has_next_d;
-  assign ho_want    = done_q & ~retire & has_next_q;
+  assign leaving    = done_q | yield_q;
+  assign leave_d    = leaving & ~retire & ~has_next_d;
+  assign ho_want    = leaving & ~retire & has_next_q;
 
   nhn_txn_arb #(
       .N        (NumTrackers),
@@ -149,6 +174,39 @@ module nhn_trk_wait
       end
     end
   end
+
+  // Hold for the page lock or the recovery sequence. A tracker that holds its
+  // line's CAM entry (a woken head waiter) gives the line up like a retiring
+  // tracker, but stays allocated.
+  assign hold_page    = alloc_valid_i && (alloc_i.kind == AllocPageWait);
+  assign hold_suspend = alloc_valid_i && (alloc_i.kind == AllocSuspend);
+  assign yield_new    = (hold_page || hold_suspend) && cam_q[alloc_i.trk];
+
+  nhn_trk_hold u_page_hold (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (hold_page),
+      .push_trk_i (alloc_i.trk),
+      .open_i     (!page_lock_valid_i),
+      .cam_i      (cam_q),
+      .wake_take_i(wake_take),
+      .pop_o      (page_pop),
+      .pop_trk_o  (page_pop_trk),
+      .member_o   (page_member)
+  );
+
+  nhn_trk_hold u_suspend_hold (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (hold_suspend),
+      .push_trk_i (alloc_i.trk),
+      .open_i     (!rcv_active_i),
+      .cam_i      (cam_q),
+      .wake_take_i(wake_take),
+      .pop_o      (suspend_pop),
+      .pop_trk_o  (suspend_pop_trk),
+      .member_o   (suspend_member)
+  );
 
   // Find the last tracker of the line after this cycle's hand-over
   assign append = alloc_valid_i && (alloc_i.kind == AllocWait);
@@ -199,6 +257,12 @@ module nhn_trk_wait
         phase_d[t] = PhWoken;
       end
 
+      // Wake held trackers in their order
+      if ((page_pop && page_pop_trk == trk_idx_t'(t)) ||
+          (suspend_pop && suspend_pop_trk == trk_idx_t'(t))) begin
+        phase_d[t] = PhWoken;
+      end
+
       if (wake_take[t]) begin
         phase_d[t] = PhReenter;
       end
@@ -217,6 +281,12 @@ module nhn_trk_wait
             set_d[alloc_i.trk]    = alloc_i.set;
             way_d[alloc_i.trk]    = alloc_i.way;
             wvalid_d[alloc_i.trk] = alloc_i.way_valid;
+          end
+        end
+        AllocPageWait, AllocSuspend: begin
+          phase_d[alloc_i.trk] = hold_page ? PhPageWait : PhSuspend;
+          if (!cam_q[alloc_i.trk]) begin
+            has_next_d[alloc_i.trk] = 1'b0;
           end
         end
         default: begin
@@ -265,11 +335,13 @@ module nhn_trk_wait
       retire_recent_q <= '0;
       retire_q        <= '0;
       done_q          <= '0;
+      yield_q         <= '0;
       ho_q            <= '0;
       wvalid_out_q    <= '0;
     end else begin
       retire_q        <= leave_d | ho_gnt;
       done_q          <= fin_i & ~retire;
+      yield_q         <= (yield_q & ~retire) | (yield_new ? trk_mask_t'(1) << alloc_i.trk : '0);
       ho_q            <= ho_gnt;
       wvalid_out_q    <= cam_d & wvalid_d;
       retire_recent_q <= {retire_recent_q[ParkWindow-2:0], any_retire};
@@ -310,12 +382,20 @@ module nhn_trk_wait
   assign wake_trk_o = wake_msg.trk;
   assign wake_req_o = wake_msg.req;
 
-  // Outputs
+  // Outputs. Held trackers that are not busy wait only for a retirement, the
+  // page unlock or the end of recovery.
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
       held_o[t] = phase_q[t] != PhIdle;
+      page_phase[t] = phase_q[t] == PhPageWait;
+      suspend_phase[t] = phase_q[t] == PhSuspend;
+      busy_o[t] = cam_q[t] || phase_q[t] == PhWait || phase_q[t] == PhWoken ||
+          phase_q[t] == PhReenter;
     end
   end
+
+  assign yield_o          = retire & yield_q;
+  assign hold_pop_o       = page_pop || suspend_pop;
 
   assign cam_valid_o      = cam_q;
   assign way_valid_o      = wvalid_out_q;
@@ -376,7 +456,15 @@ module nhn_trk_wait
 `endif
 
   `NHN_ASSERT(retire_only_active, (fin_i & ~cam_q) == '0, clk_i, rst_ni)
-  `NHN_ASSERT(retire_only_done, (retire & ~fin_i) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(retire_only_done, (retire & ~fin_i & ~yield_q) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(yield_not_running, (yield_q & fin_i) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(yield_held, (yield_q & ~cam_q) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(hold_in_one_queue, (page_member & suspend_member) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(woken_in_no_queue, (woken & (page_member | suspend_member)) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(page_queue_matches_phase, page_member == page_phase, clk_i, rst_ni)
+  `NHN_ASSERT(suspend_queue_matches_phase, suspend_member == suspend_phase, clk_i, rst_ni)
+  `NHN_ASSERT(page_wake_unlocked, page_pop |-> !page_lock_valid_i, clk_i, rst_ni)
+  `NHN_ASSERT(suspend_wake_after_recovery, suspend_pop |-> !rcv_active_i, clk_i, rst_ni)
   `NHN_ASSERT(done_stays_done, (done_q & ~fin_i) == '0, clk_i, rst_ni)
   `NHN_ASSERT(handover_with_waiter, (ho_q & ~has_next_q) == '0, clk_i, rst_ni)
   `NHN_ASSERT_ONEHOT0(one_handover, ho_q, clk_i, rst_ni)

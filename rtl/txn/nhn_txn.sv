@@ -5,77 +5,84 @@
 module nhn_txn
   import nhn_pkg::*;
 (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
     // Stage D
-    input  logic                           alloc_valid_i,
-    input  trk_alloc_t                     alloc_i,
+    input  logic                                         alloc_valid_i,
+    input  trk_alloc_t                                   alloc_i,
     // Line CAM and busy ways
-    output trk_mask_t                      cam_valid_o,
-    output line_addr_t   [NumTrackers-1:0] cam_addr_o,
-    output trk_mask_t                      way_valid_o,
-    output sf_set_t      [NumTrackers-1:0] trk_set_o,
-    output sf_way_t      [NumTrackers-1:0] trk_way_o,
-    output trk_mask_t                      retire_o,
-    output trk_mask_t                      handover_valid_o,
-    output trk_idx_t     [NumTrackers-1:0] handover_idx_o,
+    output trk_mask_t                                    cam_valid_o,
+    output line_addr_t                 [NumTrackers-1:0] cam_addr_o,
+    output trk_mask_t                                    way_valid_o,
+    output sf_set_t                    [NumTrackers-1:0] trk_set_o,
+    output sf_way_t                    [NumTrackers-1:0] trk_way_o,
+    output trk_mask_t                                    retire_o,
+    output trk_mask_t                                    handover_valid_o,
+    output trk_idx_t                   [NumTrackers-1:0] handover_idx_o,
     // Re-entry at stage A
-    output logic                           wake_valid_o,
-    output trk_idx_t                       wake_trk_o,
-    output req_info_t                      wake_req_o,
-    input  logic                           wake_ready_i,
-    output logic                           repair_valid_o,
-    output trk_idx_t                       repair_trk_o,
-    output line_addr_t                     repair_addr_o,
-    output repair_info_t                   repair_o,
-    output nhn_pipe_pkg::repair_kind_e     repair_kind_o,
-    input  logic                           repair_ready_i,
-    input  logic                           repair_done_i,
-    input  trk_idx_t                       repair_done_trk_i,
+    output logic                                         wake_valid_o,
+    output trk_idx_t                                     wake_trk_o,
+    output req_info_t                                    wake_req_o,
+    input  logic                                         wake_ready_i,
+    output logic                                         repair_valid_o,
+    output trk_idx_t                                     repair_trk_o,
+    output line_addr_t                                   repair_addr_o,
+    output repair_info_t                                 repair_o,
+    output nhn_pipe_pkg::repair_kind_e                   repair_kind_o,
+    input  logic                                         repair_ready_i,
+    input  logic                                         repair_done_i,
+    input  trk_idx_t                                     repair_done_trk_i,
     // Tracker supply
-    output trk_mask_t                      trk_release_o,
+    output trk_mask_t                                    trk_release_o,
+    // Page lock and recovery sequence
+    input  logic                                         page_lock_valid_i,
+    input  logic                                         rcv_active_i,
+    output logic                                         drain_busy_o,
+    input  core_mask_t                                   flush_snp_req_i,
+    output core_mask_t                                   flush_snp_sent_o,
+    output core_mask_t                                   flush_done_o,
     // Ports
-    input  port_mask_t                     arsp_in_valid_i,
-    input  arsp_msg_t    [   NumPorts-1:0] arsp_in_i,
-    output port_mask_t                     arsp_in_ready_o,
-    input  port_mask_t                     adat_in_valid_i,
-    input  adat_msg_t    [   NumPorts-1:0] adat_in_i,
-    output port_mask_t                     adat_in_ready_o,
-    output core_mask_t                     snp_out_valid_o,
-    output snp_msg_t     [   NumCores-1:0] snp_out_o,
-    input  core_mask_t                     snp_out_ready_i,
-    input  core_mask_t                     snp_link_valid_i,
-    input  trk_idx_t     [   NumCores-1:0] snp_link_trk_i,
-    output port_mask_t                     hrsp_out_valid_o,
-    output hrsp_msg_t    [   NumPorts-1:0] hrsp_out_o,
-    input  port_mask_t                     hrsp_out_ready_i,
-    output port_mask_t                     hdat_out_valid_o,
-    output hdat_msg_t    [   NumPorts-1:0] hdat_out_o,
-    input  port_mask_t                     hdat_out_ready_i,
+    input  port_mask_t                                   arsp_in_valid_i,
+    input  arsp_msg_t                  [   NumPorts-1:0] arsp_in_i,
+    output port_mask_t                                   arsp_in_ready_o,
+    input  port_mask_t                                   adat_in_valid_i,
+    input  adat_msg_t                  [   NumPorts-1:0] adat_in_i,
+    output port_mask_t                                   adat_in_ready_o,
+    output core_mask_t                                   snp_out_valid_o,
+    output snp_msg_t                   [   NumCores-1:0] snp_out_o,
+    input  core_mask_t                                   snp_out_ready_i,
+    input  core_mask_t                                   snp_link_valid_i,
+    input  trk_idx_t                   [   NumCores-1:0] snp_link_trk_i,
+    output port_mask_t                                   hrsp_out_valid_o,
+    output hrsp_msg_t                  [   NumPorts-1:0] hrsp_out_o,
+    input  port_mask_t                                   hrsp_out_ready_i,
+    output port_mask_t                                   hdat_out_valid_o,
+    output hdat_msg_t                  [   NumPorts-1:0] hdat_out_o,
+    input  port_mask_t                                   hdat_out_ready_i,
     // Memory port
-    output logic                           mrd_req_valid_o,
-    output mem_req_t                       mrd_req_o,
-    input  logic                           mrd_req_ready_i,
-    input  logic                           mrd_beat_valid_i,
-    input  mem_rd_beat_t                   mrd_beat_i,
-    output logic                           mrd_beat_ready_o,
-    input  logic                           mrd_done_valid_i,
-    input  mem_done_t                      mrd_done_i,
-    output logic                           mwr_req_valid_o,
-    output mem_req_t                       mwr_req_o,
-    input  logic                           mwr_req_ready_i,
-    input  logic                           buf_rd_valid_i,
-    input  buf_rd_req_t                    buf_rd_i,
-    output logic                           buf_rd_ready_o,
-    output beat_t                          buf_rd_data_o,
-    input  logic                           mwr_done_valid_i,
-    input  mem_done_t                      mwr_done_i,
+    output logic                                         mrd_req_valid_o,
+    output mem_req_t                                     mrd_req_o,
+    input  logic                                         mrd_req_ready_i,
+    input  logic                                         mrd_beat_valid_i,
+    input  mem_rd_beat_t                                 mrd_beat_i,
+    output logic                                         mrd_beat_ready_o,
+    input  logic                                         mrd_done_valid_i,
+    input  mem_done_t                                    mrd_done_i,
+    output logic                                         mwr_req_valid_o,
+    output mem_req_t                                     mwr_req_o,
+    input  logic                                         mwr_req_ready_i,
+    input  logic                                         buf_rd_valid_i,
+    input  buf_rd_req_t                                  buf_rd_i,
+    output logic                                         buf_rd_ready_o,
+    output beat_t                                        buf_rd_data_o,
+    input  logic                                         mwr_done_valid_i,
+    input  mem_done_t                                    mwr_done_i,
     // Configuration
-    input  logic         [SnpTimeoutW-1:0] snp_timeout_i,
+    input  logic                       [SnpTimeoutW-1:0] snp_timeout_i,
     // Errors and status
-    output logic                           err_valid_o,
-    output err_report_t                    err_o,
-    output logic                           idle_o
+    output logic                                         err_valid_o,
+    output err_report_t                                  err_o,
+    output logic                                         idle_o
 );
 
   import nhn_txn_pkg::*;
@@ -88,6 +95,11 @@ module nhn_txn
   trk_mask_t                        run;
   trk_mask_t                        held;
   trk_mask_t                        retire;
+  trk_mask_t                        yield;
+  trk_mask_t                        free;
+  trk_mask_t                        wait_busy;
+  logic                             hold_pop;
+  logic                             drain_busy_q;
   trk_mask_t                        way_valid;
   sf_way_t       [ NumTrackers-1:0] trk_way;
   line_addr_t    [ NumTrackers-1:0] trk_addr;
@@ -163,7 +175,7 @@ module nhn_txn
       .rst_ni           (rst_ni),
       .alloc_valid_i    (alloc_valid_i),
       .alloc_i          (alloc_i),
-      .retire_i         (retire),
+      .retire_i         (free),
       .way_valid_i      (way_valid),
       .trk_way_i        (trk_way),
       .snp_i            (snp_view),
@@ -204,24 +216,29 @@ module nhn_txn
 
   // Line CAM, wait lists and wake-up
   nhn_trk_wait u_wait (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .alloc_valid_i   (alloc_valid_i),
-      .alloc_i         (alloc_i),
-      .fin_i           (fin),
-      .req_i           (req),
-      .cam_valid_o     (cam_valid_o),
-      .way_valid_o     (way_valid),
-      .trk_set_o       (trk_set_o),
-      .trk_way_o       (trk_way),
-      .retire_o        (retire),
-      .handover_valid_o(handover_valid_o),
-      .handover_idx_o  (handover_idx_o),
-      .wake_valid_o    (wake_valid_o),
-      .wake_trk_o      (wake_trk_o),
-      .wake_req_o      (wake_req_o),
-      .wake_ready_i    (wake_ready_i),
-      .held_o          (held)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .alloc_valid_i    (alloc_valid_i),
+      .alloc_i          (alloc_i),
+      .fin_i            (fin),
+      .req_i            (req),
+      .cam_valid_o      (cam_valid_o),
+      .way_valid_o      (way_valid),
+      .trk_set_o        (trk_set_o),
+      .trk_way_o        (trk_way),
+      .retire_o         (retire),
+      .handover_valid_o (handover_valid_o),
+      .handover_idx_o   (handover_idx_o),
+      .wake_valid_o     (wake_valid_o),
+      .wake_trk_o       (wake_trk_o),
+      .wake_req_o       (wake_req_o),
+      .wake_ready_i     (wake_ready_i),
+      .page_lock_valid_i(page_lock_valid_i),
+      .rcv_active_i     (rcv_active_i),
+      .held_o           (held),
+      .yield_o          (yield),
+      .busy_o           (wait_busy),
+      .hold_pop_o       (hold_pop)
   );
 
   assign cam_addr_o    = trk_addr;
@@ -229,18 +246,35 @@ module nhn_txn
   assign trk_way_o     = trk_way;
   assign retire_o      = retire;
 
+  // A held tracker that gives up its line leaves the CAM but keeps its request
+  assign free          = retire & ~yield;
+
   // Return a tracker to the supply only when no answer to its snoops is still on
   // its way. A tracker that timed out waits here, out of the free pool, until
   // every late SnpResp and announced SnpData has arrived and been dropped.
-  assign trk_release_o = (retire | late_q) & ~snp_owe;
+  assign trk_release_o = (free | late_q) & ~snp_owe;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       late_q <= '0;
     end else begin
-      late_q <= (retire | late_q) & snp_owe;
+      late_q <= (free | late_q) & snp_owe;
     end
   end
+
+  // Drain status, registered. This cycle's allocation, victim and wake of a held
+  // tracker are added in, so the output is low only when no tracker was busy in
+  // the cycle before or is busy in the current one.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_busy_q <= 1'b0;
+    end else begin
+      drain_busy_q <= ((run | wait_busy) != '0) || alloc_valid_i || alloc_i.victim.valid ||
+          hold_pop;
+    end
+  end
+
+  assign drain_busy_o = drain_busy_q;
 
   // Snoops
   nhn_snoop_eng u_snoop (
@@ -260,6 +294,9 @@ module nhn_txn
       .snp_out_ready_i (snp_out_ready_i),
       .snp_link_valid_i(snp_link_valid_i),
       .snp_link_trk_i  (snp_link_trk_i),
+      .flush_snp_req_i (flush_snp_req_i),
+      .flush_snp_sent_o(flush_snp_sent_o),
+      .flush_done_o    (flush_done_o),
       .gen_o           (gen),
       .view_o          (snp_view),
       .owe_o           (snp_owe),
@@ -427,7 +464,8 @@ module nhn_txn
       (out_idle == '1) && !mrd_req_valid_o && !mwr_req_valid_o && !repair_valid_o &&
       !wake_valid_o && !err_out_valid && (hrsp_out_valid_o == '0);
 
-  `NHN_ASSERT(release_only_when_done, (trk_release_o & ~(retire | late_q)) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(release_only_when_done, (trk_release_o & ~(free | late_q)) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(yield_not_running, (yield & run) == '0, clk_i, rst_ni)
   `NHN_ASSERT(late_not_running, (late_q & run) == '0, clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(alloc_valid_known, {alloc_valid_i, alloc_i.victim.valid}, clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(retire_known, retire_o, clk_i, rst_ni)

@@ -43,6 +43,13 @@ module nhn_txn_tb;
   logic                           repair_done;
   trk_idx_t                       repair_done_trk;
   trk_mask_t                      trk_release;
+  // Page lock and recovery
+  logic                           page_lock;
+  logic                           rcv_active;
+  logic                           drain_busy;
+  core_mask_t                     flush_snp_req;
+  core_mask_t                     flush_snp_sent;
+  core_mask_t                     flush_done;
   // Ports
   port_mask_t                     arsp_valid;
   arsp_msg_t    [   NumPorts-1:0] arsp;
@@ -111,6 +118,12 @@ module nhn_txn_tb;
       .repair_done_i    (repair_done),
       .repair_done_trk_i(repair_done_trk),
       .trk_release_o    (trk_release),
+      .page_lock_valid_i(page_lock),
+      .rcv_active_i     (rcv_active),
+      .drain_busy_o     (drain_busy),
+      .flush_snp_req_i  (flush_snp_req),
+      .flush_snp_sent_o (flush_snp_sent),
+      .flush_done_o     (flush_done),
       .arsp_in_valid_i  (arsp_valid),
       .arsp_in_i        (arsp),
       .arsp_in_ready_o  (arsp_ready),
@@ -1052,6 +1065,9 @@ module nhn_txn_tb;
 
   task automatic reset_all();
     rst_n           = 1'b0;
+    page_lock       = 1'b0;
+    rcv_active      = 1'b0;
+    flush_snp_req   = '0;
     alloc_valid     = 1'b0;
     alloc           = '0;
     arsp_valid      = '0;

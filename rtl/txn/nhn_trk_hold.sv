@@ -1,0 +1,89 @@
+// Held tracker queue
+
+`include "nhn_assert.svh"
+
+module nhn_trk_hold
+  import nhn_pkg::*;
+(
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    // Trackers held in arrival order
+    input  logic      push_i,
+    input  trk_idx_t  push_trk_i,
+    // Wake while the hold is open
+    input  logic      open_i,
+    input  trk_mask_t cam_i,
+    input  trk_mask_t wake_take_i,
+    output logic      pop_o,
+    output trk_idx_t  pop_trk_o,
+    // Members, for checks
+    output trk_mask_t member_o
+);
+
+  localparam int unsigned CountW = $clog2(NumTrackers + 1);
+
+  logic                   head_valid;
+  trk_idx_t               head_trk;
+  logic                   push_ready;
+  logic      [CountW-1:0] count;
+
+  // The tracker woken last, until the wake port takes it
+  logic                   woken_q;
+  trk_idx_t               woken_trk_q;
+  logic                   woken_left;
+  trk_mask_t              member_q;
+
+  nhn_fifo #(
+      .Width($bits(trk_idx_t)),
+      .Depth(NumTrackers)
+  ) u_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(push_i),
+      .push_data_i (push_trk_i),
+      .push_ready_o(push_ready),
+      .pop_valid_o (head_valid),
+      .pop_data_o  (head_trk),
+      .pop_ready_i (pop_o),
+      .count_o     (count)
+  );
+
+  // Wake one tracker at a time, so that the wake port keeps the queue order. A
+  // tracker that still holds its line's CAM entry waits until it hands it over.
+  assign woken_left = !woken_q || wake_take_i[woken_trk_q];
+  assign pop_o      = head_valid && open_i && woken_left && !cam_i[head_trk];
+  assign pop_trk_o  = head_trk;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      woken_q     <= 1'b0;
+      woken_trk_q <= '0;
+    end else begin
+      if (pop_o) begin
+        woken_q     <= 1'b1;
+        woken_trk_q <= head_trk;
+      end else if (woken_left) begin
+        woken_q <= 1'b0;
+      end
+    end
+  end
+
+  // Track the members for the checks of the caller
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      member_q <= '0;
+    end else begin
+      member_q <= (member_q & ~(pop_o ? trk_mask_t'(1) << head_trk : '0)) |
+          (push_i ? trk_mask_t'(1) << push_trk_i : '0);
+    end
+  end
+
+  assign member_o = member_q;
+
+  `NHN_ASSERT(no_overflow, push_i |-> push_ready, clk_i, rst_ni)
+  `NHN_ASSERT(push_new_member, push_i |-> !member_q[push_trk_i], clk_i, rst_ni)
+  `NHN_ASSERT(count_matches_members, CountW'($countones(member_q)) == count, clk_i, rst_ni)
+  `NHN_ASSERT(head_is_member, head_valid |-> member_q[head_trk], clk_i, rst_ni)
+  `NHN_ASSERT_KNOWN(open_known, open_i, clk_i, rst_ni)
+
+endmodule
