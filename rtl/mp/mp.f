@@ -2,4 +2,5 @@ nhn_mp_data_pkg.sv
 nhn_mp_pick.sv
 nhn_mp_lbuf.sv
 nhn_mp_data.sv
+nhn_reenc_seq.sv
 nhn_ctr_ser.sv

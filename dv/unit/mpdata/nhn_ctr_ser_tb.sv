@@ -43,27 +43,37 @@ module nhn_ctr_ser_tb;
   logic                             md_rsp_valid;
   md_rsp_t                          md_rsp;
   logic                             idle;
+  logic                             page_lock_valid;
+  page_addr_t                       page_lock_page;
+  logic                             seq_take;
+  trk_mask_t                        seq_release;
+  logic                             seq_active;
+  logic                             reenc_req_valid;
+  reenc_req_t                       reenc_req;
+  logic                             mark_valid;
+  line_addr_t                       mark_addr;
+  logic                             reenc_event;
 
   // Requests waiting to be offered, and what each tag expects
-  ctr_req_t                         ctr_queue     [          $];
-  mac_req_t                         mac_queue     [          $];
-  ctr_expect_t                      ctr_expect    [  NumUpTags];
-  mac_expect_t                      mac_expect    [  NumUpTags];
+  ctr_req_t                         ctr_queue       [          $];
+  mac_req_t                         mac_queue       [          $];
+  ctr_expect_t                      ctr_expect      [  NumUpTags];
+  mac_expect_t                      mac_expect      [  NumUpTags];
   int unsigned                      p_offer = 90;
   int unsigned                      ctr_answers;
   int unsigned                      mac_answers;
   int unsigned                      overflows;
   int unsigned                      failed_incrs;
-  ctr_op_e                          ctr_expect_op [  NumUpTags];
+  ctr_op_e                          ctr_expect_op   [  NumUpTags];
   int unsigned                      in_flight;
   int unsigned                      in_flight_max;
 
   // Reference: leaf and MAC state as of every accepted request
-  minor_t                           ref_minor     [line_addr_t];
-  major_t                           ref_major     [page_addr_t];
-  keyid_t                           ref_kid       [line_addr_t];
-  mac_t                             ref_mac       [line_addr_t];
-  bit                               fail_page     [page_addr_t];
+  minor_t                           ref_minor       [line_addr_t];
+  major_t                           ref_major       [page_addr_t];
+  keyid_t                           ref_kid         [line_addr_t];
+  mac_t                             ref_mac         [line_addr_t];
+  bit                               fail_page       [page_addr_t];
 
   function automatic void fail(string msg);
     errors++;
@@ -85,25 +95,44 @@ module nhn_ctr_ser_tb;
   end
 
   nhn_ctr_ser dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .ctr_req_valid_i(ctr_req_valid),
-      .ctr_req_i      (ctr_req),
-      .ctr_req_ready_o(ctr_req_ready),
-      .ctr_rsp_valid_o(ctr_rsp_valid),
-      .ctr_rsp_o      (ctr_rsp),
-      .mac_req_valid_i(mac_req_valid),
-      .mac_req_i      (mac_req),
-      .mac_req_ready_o(mac_req_ready),
-      .mac_rsp_valid_o(mac_rsp_valid),
-      .mac_rsp_o      (mac_rsp),
-      .epoch_i        (epoch),
-      .md_req_valid_o (md_req_valid),
-      .md_req_o       (md_req),
-      .md_req_ready_i (md_req_ready),
-      .md_rsp_valid_i (md_rsp_valid),
-      .md_rsp_i       (md_rsp),
-      .idle_o         (idle)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .ctr_req_valid_i   (ctr_req_valid),
+      .ctr_req_i         (ctr_req),
+      .ctr_req_ready_o   (ctr_req_ready),
+      .ctr_rsp_valid_o   (ctr_rsp_valid),
+      .ctr_rsp_o         (ctr_rsp),
+      .mac_req_valid_i   (mac_req_valid),
+      .mac_req_i         (mac_req),
+      .mac_req_ready_o   (mac_req_ready),
+      .mac_rsp_valid_o   (mac_rsp_valid),
+      .mac_rsp_o         (mac_rsp),
+      .epoch_i           (epoch),
+      .md_req_valid_o    (md_req_valid),
+      .md_req_o          (md_req),
+      .md_req_ready_i    (md_req_ready),
+      .md_rsp_valid_i    (md_rsp_valid),
+      .md_rsp_i          (md_rsp),
+      .reenc_enable_i    (1'b1),
+      .page_lock_valid_o (page_lock_valid),
+      .page_lock_page_o  (page_lock_page),
+      .seq_avail_i       (1'b0),
+      .seq_idx_i         ('0),
+      .seq_take_o        (seq_take),
+      .seq_release_o     (seq_release),
+      .seq_active_o      (seq_active),
+      .lock_page_busy_i  (1'b0),
+      .reenc_req_valid_o (reenc_req_valid),
+      .reenc_req_o       (reenc_req),
+      .reenc_req_ready_i (1'b0),
+      .reenc_done_valid_i(1'b0),
+      .reenc_done_i      ('0),
+      .mark_valid_o      (mark_valid),
+      .mark_addr_o       (mark_addr),
+      .mark_ready_i      (1'b0),
+      .mark_done_i       (1'b0),
+      .reenc_event_o     (reenc_event),
+      .idle_o            (idle)
   );
 
   nhn_md_model u_md (
@@ -162,8 +191,15 @@ module nhn_ctr_ser_tb;
       rsp.ctr  = data_ctr(epoch[line_region(req.line)], major_of(req.line), minor_of(req.line));
       rsp.zero = minor_of(req.line) == '0;
     end else if (minor_of(req.line) == MinorMax) begin
-      rsp.overflow = 1'b1;
-      rsp.ctr      = 'x;
+      // The page is re-keyed: major counter raised, written minors back to one
+      page_addr_t page;
+      page = line_page(req.line);
+      ref_major[page] = major_of(req.line) + 1'b1;
+      foreach (ref_minor[l]) begin
+        if (line_page(l) == page && ref_minor[l] != '0) ref_minor[l] = minor_t'(1);
+      end
+      ref_minor[req.line] = minor_t'(1);
+      rsp.ctr = data_ctr(epoch[line_region(req.line)], ref_major[page], minor_t'(1));
     end else begin
       ref_minor[req.line] = minor_of(req.line) + 1'b1;
       rsp.ctr = data_ctr(epoch[line_region(req.line)], major_of(req.line), minor_of(req.line));
@@ -258,7 +294,8 @@ module nhn_ctr_ser_tb;
   int unsigned next_mac_tag;
 
   function automatic void push_ctr(ctr_op_e op, line_addr_t line, keyid_t keyid);
-    ctr_queue.push_back('{op: op, line: line, keyid: keyid, port: '0, tag: mp_tag_t'(next_ctr_tag)});
+    ctr_queue.push_back('{op: op, line: line, keyid: keyid, port: '0,
+                        tag: mp_tag_t'(next_ctr_tag)});
     next_ctr_tag = (next_ctr_tag + 1) % NumUpTags;
   endfunction
 
@@ -366,10 +403,25 @@ module nhn_ctr_ser_tb;
     end
   endtask
 
+  // Page lock seen from outside
+  int unsigned lock_rises;
+  page_addr_t  lock_pages [$];
+  int unsigned reenc_reqs;
+
+  always @(posedge clk) begin
+    if (rst_n && page_lock_valid && !$past(page_lock_valid)) begin
+      lock_rises++;
+      lock_pages.push_back(page_lock_page);
+    end
+    if (rst_n && reenc_req_valid) reenc_reqs++;
+    if (rst_n && (seq_take || seq_release != '0 || mark_valid))
+      fail("sequencer used a tracker or a mark without lines to re-encrypt");
+  end
+
   task automatic test_overflow();
     line_addr_t line;
     line_data_t leaf;
-    $display("overflow: an increment at the last minor counter changes nothing");
+    $display("overflow: an increment at the last minor counter re-keys its page");
     line = make_line(Region, 4, 17);
     void'(major_of(line));
     leaf = u_md.get(md_leaf_line(line_page(line)));
@@ -382,7 +434,15 @@ module nhn_ctr_ser_tb;
     push_ctr(CtrIncr, make_line(Region, 4, 18), 6'd6);
     drain();
     check_lines();
-    if (overflows != 1) fail($sformatf("%0d overflows, expected one", overflows));
+    if (overflows != 0) fail($sformatf("%0d answers with overflow set", overflows));
+    if (u_md.op_count[MdOpRekeyLeaf] != 1)
+      fail($sformatf("%0d rekeys, expected one", u_md.op_count[MdOpRekeyLeaf]));
+    if (lock_rises != 1 || lock_pages[0] != line_page(line))
+      fail($sformatf("page locked %0d times, expected once for page %h", lock_rises, line_page(line)
+           ));
+    if (reenc_reqs != 0) fail("line re-encrypted on a page with no other written line");
+    if (page_lock_valid || seq_active) fail("page still locked");
+    $display("overflow: held increment answered after the rekey, page unlocked");
   endtask
 
   task automatic test_fail();

@@ -82,6 +82,14 @@ module nhn_md_model
         if (req.idx >= MdWordsPerLine) error($sformatf("word index %0d", req.idx));
         data[MdWordBits*req.idx[MdWordW-1:0]+:MdWordBits] = req.value;
       end
+      MdOpRekeyLeaf: begin
+        if (req.line < MdLeafBase || req.line >= MdLmacBase)
+          error($sformatf("rekey of line %h outside the leaves", req.line));
+        data[MajorW-1:0] = leaf_major(data) + 1'b1;
+        for (int i = 0; i < LinesPerPage; i++) begin
+          if (leaf_minor(data, page_line_t'(i)) != '0) data[MajorW+MinorW*i+:MinorW] = minor_t'(1);
+        end
+      end
       default:  error($sformatf("operation %0d from the serializer", req.op));
     endcase
     lines[req.line] = data;
