@@ -38,6 +38,9 @@ module nhn_pipe_pick
     input  repair_info_t                     repair_i,
     input  repair_kind_e                     repair_kind_i,
     output logic                             repair_ready_o,
+    input  logic                             mark_valid_i,
+    input  line_addr_t                       mark_addr_i,
+    output logic                             mark_ready_o,
     input  logic                             scrub_req_i,
     input  sf_set_t                          scrub_set_i,
     output logic                             scrub_ack_o,
@@ -45,6 +48,8 @@ module nhn_pipe_pick
     input  sf_set_t                          purge_set_i,
     input  region_t                          purge_region_i,
     output logic                             purge_ack_o,
+    // Recovery sequence, which holds scrubs and purges
+    input  logic                             rcv_hold_i,
     // Operation entering R
     output stage_op_t                        pick_o
 );
@@ -67,12 +72,15 @@ module nhn_pipe_pick
 
   sf_set_t                    wake_set;
   sf_set_t                    repair_set;
+  sf_set_t                    mark_set;
   sf_set_t     [NumPorts-1:0] port_set;
   logic                       wake_free;
   logic                       repair_free;
+  logic                       mark_free;
   logic                       scrub_free;
   logic                       wake_ok;
   logic                       repair_ok;
+  logic                       mark_ok;
   logic                       scrub_ok;
   logic                       purge_ok;
   logic                       purge_first;
@@ -91,6 +99,7 @@ module nhn_pipe_pick
   logic                       port_granted;
   logic                       take_wake;
   logic                       take_repair;
+  logic                       take_mark;
   logic                       take_port;
   logic                       take_scrub;
   logic                       take_purge;
@@ -98,19 +107,22 @@ module nhn_pipe_pick
   purge_wait_t                purge_wait_q;
 
   // Hold every candidate whose set is in R to D
-  assign wake_set    = line_set(wake_req_i.addr);
-  assign repair_set  = line_set(repair_addr_i);
-  assign wake_free   = !set_held(wake_set, held_valid_i, held_set_i);
+  assign wake_set = line_set(wake_req_i.addr);
+  assign repair_set = line_set(repair_addr_i);
+  assign mark_set = line_set(mark_addr_i);
+  assign wake_free = !set_held(wake_set, held_valid_i, held_set_i);
   assign repair_free = !set_held(repair_set, held_valid_i, held_set_i);
-  assign scrub_free  = !set_held(scrub_set_i, held_valid_i, held_set_i);
-  assign purge_ok    = purge_req_i && !set_held(purge_set_i, held_valid_i, held_set_i);
+  assign mark_free = !set_held(mark_set, held_valid_i, held_set_i);
+  assign scrub_free = !set_held(scrub_set_i, held_valid_i, held_set_i);
+  assign purge_ok = purge_req_i && !rcv_hold_i && !set_held(purge_set_i, held_valid_i, held_set_i);
 
   // Hold every other candidate once a purge has yielded PurgeWaitLimit cycles, so that busy
   // ports cannot stall a region initialization
   assign purge_first = purge_ok && (purge_wait_q == PurgeLimit);
-  assign wake_ok     = wake_valid_i && wake_free && !purge_first;
-  assign repair_ok   = repair_valid_i && repair_free && !purge_first;
-  assign scrub_ok    = scrub_req_i && scrub_free && !purge_first;
+  assign wake_ok = wake_valid_i && wake_free && !purge_first;
+  assign repair_ok = repair_valid_i && repair_free && !purge_first;
+  assign mark_ok = mark_valid_i && mark_free && !purge_first;
+  assign scrub_ok = scrub_req_i && scrub_free && !purge_first && !rcv_hold_i;
 
   // Offer a port only with a tracker for it
   always_comb begin
@@ -186,21 +198,24 @@ module nhn_pipe_pick
     end
   end
 
-  // Pick woken waiters, then repairs, then ports, then the scrubber, then purges
-  assign take_wake        = enter_i && wake_ok;
-  assign take_repair      = enter_i && !wake_ok && repair_ok;
-  assign take_port        = enter_i && !wake_ok && !repair_ok && rr_valid;
-  assign take_scrub       = enter_i && !wake_ok && !repair_ok && !rr_valid && scrub_ok;
-  assign take_purge       = enter_i && !wake_ok && !repair_ok && !rr_valid && !scrub_ok && purge_ok;
+  // Pick woken waiters, then repairs, then marks, then ports, then the scrubber, then purges
+  assign take_wake = enter_i && wake_ok;
+  assign take_repair = enter_i && !wake_ok && repair_ok;
+  assign take_mark = enter_i && !wake_ok && !repair_ok && mark_ok;
+  assign take_port = enter_i && !wake_ok && !repair_ok && !mark_ok && rr_valid;
+  assign take_scrub = enter_i && !wake_ok && !repair_ok && !mark_ok && !rr_valid && scrub_ok;
+  assign take_purge = enter_i && !wake_ok && !repair_ok && !mark_ok && !rr_valid && !scrub_ok &&
+      purge_ok;
 
-  assign wake_ready_o     = take_wake;
-  assign repair_ready_o   = take_repair;
-  assign scrub_ack_o      = take_scrub;
-  assign purge_ack_o      = take_purge;
+  assign wake_ready_o = take_wake;
+  assign repair_ready_o = take_repair;
+  assign mark_ready_o = take_mark;
+  assign scrub_ack_o = take_scrub;
+  assign purge_ack_o = take_purge;
   assign port_req_ready_o = take_port ? port_gnt : '0;
-  assign a_take_o         = take_port;
+  assign a_take_o = take_port;
   assign a_take_granted_o = take_port && port_granted;
-  assign a_take_port_o    = port_idx;
+  assign a_take_port_o = port_idx;
 
   // Build the operation for R
   always_comb begin
@@ -219,6 +234,13 @@ module nhn_pipe_pick
       pick_o.op.repair   = repair_i;
       pick_o.kind        = repair_kind_i;
       pick_o.set         = repair_set;
+    end else if (take_mark) begin
+      pick_o.valid       = 1'b1;
+      pick_o.op.src      = OpRepair;
+      pick_o.op.req.addr = mark_addr_i;
+      pick_o.kind        = RepairMark;
+      pick_o.mark        = 1'b1;
+      pick_o.set         = mark_set;
     end else if (take_port) begin
       pick_o.valid       = 1'b1;
       pick_o.op.src      = OpPort;
@@ -243,8 +265,8 @@ module nhn_pipe_pick
   end
 
   // One pick per cycle, only of a candidate that asks and whose set is free
-  `NHN_ASSERT_ONEHOT0(one_pick, {take_wake, take_repair, take_port, take_scrub, take_purge}, clk_i,
-                      rst_ni)
+  `NHN_ASSERT_ONEHOT0(one_pick, {take_wake, take_repair, take_mark, take_port, take_scrub,
+                                 take_purge}, clk_i, rst_ni)
   `NHN_ASSERT_ONEHOT0(one_port, port_req_ready_o, clk_i, rst_ni)
   `NHN_ASSERT(port_pick_offered, take_port |-> (port_gnt & ~port_ok) == '0, clk_i, rst_ni)
   `NHN_ASSERT(pick_set_free, pick_o.valid |-> !set_held(pick_o.set, held_valid_i, held_set_i),
@@ -258,11 +280,15 @@ module nhn_pipe_pick
                         rst_ni)
   `NHN_ASSERT_HANDSHAKE(repair_request, repair_valid_i, repair_ready_o, {
                         repair_trk_i, repair_addr_i, repair_i, repair_kind_i}, clk_i, rst_ni)
+  `NHN_ASSERT_HANDSHAKE(mark_request, mark_valid_i, mark_ready_o, mark_addr_i, clk_i, rst_ni)
   `NHN_ASSERT(scrub_ack_on_request, scrub_ack_o |-> scrub_req_i, clk_i, rst_ni)
+  `NHN_ASSERT(no_maintenance_in_recovery, rcv_hold_i |-> !scrub_ack_o && !purge_ack_o, clk_i,
+              rst_ni)
   `NHN_ASSERT(purge_ack_on_request, purge_ack_o |-> purge_req_i, clk_i, rst_ni)
   `NHN_ASSERT(purge_first_taken, enter_i && purge_first |-> purge_ack_o, clk_i, rst_ni)
-  `NHN_ASSERT_KNOWN(candidates_known, {port_req_valid_i, wake_valid_i, repair_valid_i, scrub_req_i,
-                                       purge_req_i, enter_i}, clk_i, rst_ni)
+  `NHN_ASSERT_KNOWN(candidates_known, {port_req_valid_i, wake_valid_i, repair_valid_i,
+                                       mark_valid_i, scrub_req_i, purge_req_i, enter_i, rcv_hold_i
+                    }, clk_i, rst_ni)
   `NHN_ASSERT(purge_known, purge_req_i |-> !$isunknown({purge_set_i, purge_region_i}), clk_i,
               rst_ni)
 

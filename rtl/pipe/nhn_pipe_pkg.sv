@@ -36,14 +36,16 @@ package nhn_pipe_pkg;
   } cam_hit_t;
 
   // Operation held in a stage register. A region purge travels as a
-  // maintenance operation (OpScrub) with purge set.
+  // maintenance operation (OpScrub) with purge set, and a poison mark of the
+  // re-encryption sequencer as a RepairMark repair with mark set.
   typedef struct packed {
-    logic     valid;
-    pipe_op_t op;
-    sf_set_t  set;
+    logic         valid;
+    pipe_op_t     op;
+    sf_set_t      set;
     repair_kind_e kind;
-    logic     purge;
-    region_t  region;
+    logic         mark;
+    logic         purge;
+    region_t      region;
   } stage_op_t;
 
   // Error found in the set read, reported in D whatever the decision

@@ -9,12 +9,16 @@ module nhn_pipe_select
     // Clock and reset of the checks
     input  logic                             clk_i,
     input  logic                             rst_ni,
-    // Operation and its corrected set
+    // Operation and its corrected set. The sequencer's mark flag is used in D.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  stage_op_t                        c_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  sf_set_entries_t                  entries_i,
     input  sf_way_mask_t                     ce_i,
     input  sf_way_mask_t                     ue_i,
     input  sf_way_mask_t                     busy_i,
+    // Ways whose line is on the page locked for re-encryption
+    input  sf_way_mask_t                     locked_i,
     input  sf_way_t                          start_way_i,
     // Table of poisoned lines
     input  logic                             table_hit_i,
@@ -39,6 +43,7 @@ module nhn_pipe_select
   sf_way_t      free_way;
   logic         victim;
   sf_way_t      victim_way;
+  sf_way_mask_t victim_busy;
   victim_info_t victim_info;
   sf_way_t      out_way;
   logic         purge_take;
@@ -53,16 +58,18 @@ module nhn_pipe_select
   logic         marks;
   decision_t    dec;
 
-  // Select ways
+  // Select ways, never taking a line of the locked page as a victim. Locked
+  // ways hold valid lines, so the free-way search is unchanged.
   assign tag = line_tag(c_i.op.req.addr);
   assign marks = (c_i.op.src == OpRepair) && (c_i.kind != RepairEntry);
   assign lookup = (c_i.op.src inside {OpPort, OpWake}) ||
       ((c_i.op.src == OpRepair) && c_i.op.repair.remove) || marks;
+  assign victim_busy = busy_i | locked_i;
 
   nhn_sf_victim u_victim (
       .entries_i   (entries_i),
       .tag_i       (tag),
-      .busy_i      (busy_i),
+      .busy_i      (victim_busy),
       .start_way_i (start_way_i),
       .hit_o       (hit),
       .hit_way_o   (hit_way),

@@ -5,6 +5,8 @@
 module nhn_req_pipe
   import nhn_pkg::*;
   import nhn_pipe_pkg::*;
+  import nhn_mp_pkg::page_addr_t;
+  import nhn_mp_pkg::line_page;
 (
     input  logic                              clk_i,
     input  logic                              rst_ni,
@@ -35,6 +37,17 @@ module nhn_req_pipe
     output logic                              repair_ready_o,
     output logic                              repair_done_o,
     output trk_idx_t                          repair_done_trk_o,
+    // Poison marks of the re-encryption sequencer
+    input  logic                              mark_valid_i,
+    input  line_addr_t                        mark_addr_i,
+    output logic                              mark_ready_o,
+    output logic                              mark_done_o,
+    // Page locked for re-encryption
+    input  logic                              page_lock_valid_i,
+    input  page_addr_t                        page_lock_page_i,
+    // Recovery sequence
+    output logic                              rcv_start_o,
+    input  logic                              rcv_active_i,
     // Line CAM and busy ways from the trackers
     input  trk_mask_t                         cam_valid_i,
     input  line_addr_t      [NumTrackers-1:0] cam_addr_i,
@@ -132,6 +145,7 @@ module nhn_req_pipe
   sf_set_entries_t                     e_entries;
 
   // Stage C
+  sf_way_mask_t                        c_locked_ways;
   decision_t                           c_dec;
   sf_way_mask_t                        c_ce;
   logic            [         SfWayW:0] c_ce_count;
@@ -151,10 +165,21 @@ module nhn_req_pipe
   trk_idx_t                            d_moved_to;
   cam_hit_t                            d_hit;
   logic                                d_active;
+  logic                                d_uncorrectable;
+  logic                                d_recovery;
+  logic                                d_on_locked_page;
+  logic                                d_victim_locked;
+  logic                                d_exempt;
+  logic                                d_page_wait;
+  logic                                d_suspend;
+  logic                                d_flush;
+  logic                                d_decided;
+  logic                                d_purge_stop;
   logic                                d_place;
   logic                                d_park;
   logic                                d_take_victim;
   logic                                d_apply;
+  flow_e                               flush_flow;
   trk_alloc_t                          alloc;
   logic                                err_valid_d;
   err_report_t                         err_d;
@@ -224,6 +249,9 @@ module nhn_req_pipe
       .repair_i          (repair_i),
       .repair_kind_i     (repair_kind_i),
       .repair_ready_o    (repair_ready_o),
+      .mark_valid_i      (mark_valid_i),
+      .mark_addr_i       (mark_addr_i),
+      .mark_ready_o      (mark_ready_o),
       .scrub_req_i       (scrub_req_i),
       .scrub_set_i       (scrub_set_i),
       .scrub_ack_o       (scrub_ack_o),
@@ -231,6 +259,7 @@ module nhn_req_pipe
       .purge_set_i       (purge_set_i),
       .purge_region_i    (purge_region_i),
       .purge_ack_o       (purge_ack_o),
+      .rcv_hold_i        (rcv_active_i || rcv_start_o),
       .pick_o            (pick)
   );
 
@@ -264,8 +293,8 @@ module nhn_req_pipe
   end
 
   // Mark the ways held by other trackers in this set, a cycle early and so conservatively. An
-  // operation without a tracker (scrub, purge) sees every held way.
-  assign e_tracked = e_q.op.src inside {OpPort, OpWake, OpRepair};
+  // operation without a tracker (scrub, purge, the sequencer's mark) sees every held way.
+  assign e_tracked = (e_q.op.src inside {OpPort, OpWake, OpRepair}) && !e_q.mark;
 
   always_comb begin
     e_busy = '0;
@@ -303,6 +332,14 @@ module nhn_req_pipe
       .region_lock_o (poison_lock_o)
   );
 
+  // Find the ways whose line is on the locked page
+  always_comb begin
+    for (int w = 0; w < SfWays; w++) begin
+      c_locked_ways[w] = page_lock_valid_i && c_entries_q[w].valid &&
+          (line_page({c_entries_q[w].tag, c_q.set}) == page_lock_page_i);
+    end
+  end
+
   // Select ways and decide in C
   nhn_pipe_select u_select (
       .clk_i          (clk_i),
@@ -312,6 +349,7 @@ module nhn_req_pipe
       .ce_i           (c_ce_q),
       .ue_i           (c_ue_q),
       .busy_i         (c_busy_q),
+      .locked_i       (c_locked_ways),
       .start_way_i    (start_way_q),
       .table_hit_i    (table_hit),
       .table_slot_i   (table_slot),
@@ -360,16 +398,58 @@ module nhn_req_pipe
   assign d_hit.valid = d_hit_q.valid && !(d_hit_leaves && !d_hit_moves);
   assign d_hit.trk = d_hit_moves ? d_moved_to : d_hit_q.trk;
   assign d_active = !d_hit_q.valid || d_self_q || (d_hit_leaves && (!d_hit_moves || d_hit_comes));
-  assign d_park = d_dec_q.no_way || (d_dec_q.need_victim && !d_rsv_avail_i);
-  assign d_place = d_active && !d_park;
-  assign d_take_victim = (d_alloc_op || d_purge) && d_active && d_dec_q.need_victim &&
-      d_rsv_avail_i;
+
+  // Start the recovery on an uncorrectable way, unless it runs already
+  assign d_uncorrectable = d_q.valid && d_report_q.valid && (d_report_q.cls == ErrSfUncorrectable);
+  assign rcv_start_o = d_uncorrectable && !rcv_active_i;
+  assign d_recovery = rcv_active_i || d_uncorrectable;
+
+  // Hold a request that would become the active tracker on the locked page, or in recovery.
+  // WriteBack and Evict are served in recovery without the filter.
+  assign d_on_locked_page = page_lock_valid_i && (line_page(d_q.op.req.addr) == page_lock_page_i);
+  assign d_exempt = d_q.op.req.op inside {ReqWriteBack, ReqEvict};
+  assign d_page_wait = d_alloc_op && d_active && d_on_locked_page;
+  assign d_suspend = d_alloc_op && d_active && !d_on_locked_page && d_recovery && !d_exempt;
+  assign d_flush = d_alloc_op && d_active && !d_on_locked_page && d_recovery && d_exempt;
+  assign d_decided = !(d_alloc_op && (d_on_locked_page || d_recovery));
+
+  // End a purge that starts the recovery without touching the set
+  assign d_purge_stop = d_purge && rcv_start_o;
+
+  // Park a request whose victim line was locked after C chose it
+  assign d_victim_locked = d_alloc_op && page_lock_valid_i && (line_page(
+      d_dec_q.victim.addr
+  ) == page_lock_page_i);
+  assign d_park = d_dec_q.no_way || (d_dec_q.need_victim && (!d_rsv_avail_i || d_victim_locked));
+  assign d_place = d_active && !d_park && d_decided && !d_purge_stop;
+  assign d_take_victim = (d_alloc_op || d_purge) && d_place && d_dec_q.need_victim;
   assign d_apply = d_q.valid && d_place && d_dec_q.wr_valid;
 
+  // Answer WriteBack with WriteGo and Evict with Comp in recovery, keeping the
+  // error Comp of a port that may not send them
   always_comb begin
-    alloc                = '0;
-    alloc.trk            = d_q.op.trk;
-    alloc.kind           = !d_active ? AllocWait : (d_park ? AllocPark : AllocActive);
+    if (d_dec_q.flow == FlowErrorComp) begin
+      flush_flow = FlowErrorComp;
+    end else if (d_q.op.req.op == ReqWriteBack) begin
+      flush_flow = FlowFlushWriteBack;
+    end else begin
+      flush_flow = FlowEvict;
+    end
+  end
+
+  always_comb begin
+    alloc      = '0;
+    alloc.trk  = d_q.op.trk;
+    alloc.kind = AllocActive;
+    if (!d_active) begin
+      alloc.kind = AllocWait;
+    end else if (d_on_locked_page) begin
+      alloc.kind = AllocPageWait;
+    end else if (d_recovery && !d_exempt) begin
+      alloc.kind = AllocSuspend;
+    end else if (!d_recovery && d_park) begin
+      alloc.kind = AllocPark;
+    end
     alloc.line_trk       = d_hit.trk;
     alloc.req            = d_q.op.req;
     alloc.flow           = d_dec_q.flow;
@@ -390,12 +470,25 @@ module nhn_req_pipe
     alloc.victim         = d_dec_q.victim;
     alloc.victim.valid   = d_take_victim;
     alloc.victim.trk     = d_rsv_idx_i;
+    if (d_flush) begin
+      alloc.flow           = flush_flow;
+      alloc.snp_targets    = '0;
+      alloc.fwd            = 1'b0;
+      alloc.owner          = '0;
+      alloc.mem_read       = 1'b0;
+      alloc.grant_state    = StateI;
+      alloc.poison         = 1'b0;
+      alloc.err            = flush_flow == FlowErrorComp;
+      alloc.holders_before = '0;
+      alloc.unique_before  = 1'b0;
+      alloc.owner_before   = '0;
+    end
   end
 
   assign alloc_valid_o  = d_alloc_op;
 
   // Count requests answered for a locked key ID or region, or an initializing region
-  assign lock_refused_o = d_alloc_op && d_active && d_dec_q.lock_refused;
+  assign lock_refused_o = d_alloc_op && d_active && d_decided && d_dec_q.lock_refused;
   assign alloc_o        = alloc;
   assign d_take_rsv_o   = d_take_victim;
 
@@ -426,12 +519,14 @@ module nhn_req_pipe
     end
   end
 
-  assign repair_done_o     = d_q.valid && (d_q.op.src == OpRepair);
+  assign repair_done_o = d_q.valid && (d_q.op.src == OpRepair) && !d_q.mark;
   assign repair_done_trk_o = d_q.op.trk;
+  assign mark_done_o = d_q.valid && d_q.mark;
 
   // Finish a purge, asking for the set again while a region line may be left in it
-  assign purge_done_o      = d_purge;
-  assign purge_more_o      = d_purge && (d_dec_q.purge_more || d_park);
+  assign purge_done_o = d_purge;
+  assign purge_more_o      = d_purge && (d_dec_q.purge_more || d_park ||
+                                         (d_purge_stop && d_dec_q.need_victim));
 
   // Report one error per cycle: uncorrectable, then the operation's own, then correctable
   always_comb begin
@@ -443,7 +538,7 @@ module nhn_req_pipe
       err_valid_d = 1'b1;
       err_d.cls   = d_report_q.cls;
       err_d.addr  = d_report_q.addr;
-    end else if (d_alloc_op && d_active && d_dec_q.report) begin
+    end else if (d_alloc_op && d_active && (d_decided || d_flush) && d_dec_q.report) begin
       err_valid_d = 1'b1;
       err_d.cls   = d_dec_q.report_cls;
       err_d.addr  = d_q.op.req.addr;
@@ -596,6 +691,48 @@ module nhn_req_pipe
               alloc_valid_o && alloc.kind == AllocWait |-> alloc.line_trk != alloc.trk, clk_i,
               rst_ni)
 
+  // Page lock
+`ifndef SYNTHESIS
+  logic alloc_on_locked_page;
+  logic victim_on_locked_page;
+
+  assign alloc_on_locked_page = page_lock_valid_i && line_page(
+      alloc_o.req.addr
+  ) == page_lock_page_i;
+  assign victim_on_locked_page = page_lock_valid_i && line_page(
+      alloc_o.victim.addr
+  ) == page_lock_page_i;
+`endif
+
+  `NHN_ASSERT(no_active_on_locked_page,
+              alloc_valid_o && alloc_o.kind == AllocActive |-> !alloc_on_locked_page, clk_i, rst_ni)
+  `NHN_ASSERT(no_victim_on_locked_page,
+              alloc_o.victim.valid && !d_purge |-> !victim_on_locked_page, clk_i, rst_ni)
+  `NHN_ASSERT(page_wait_when_locked,
+              alloc_valid_o && alloc_o.kind == AllocPageWait |-> alloc_on_locked_page, clk_i,
+              rst_ni)
+
+  // Recovery
+  `NHN_ASSERT(no_start_while_active, rcv_start_o |-> !rcv_active_i, clk_i, rst_ni)
+  `NHN_ASSERT(start_on_uncorrectable,
+              rcv_start_o |-> d_q.valid && d_report_q.valid && d_report_q.cls == ErrSfUncorrectable,
+              clk_i, rst_ni)
+  `NHN_ASSERT(suspend_in_recovery,
+              alloc_valid_o && alloc_o.kind == AllocSuspend |-> rcv_active_i || rcv_start_o, clk_i,
+              rst_ni)
+  `NHN_ASSERT(
+      flush_without_filter,
+      d_flush |-> !d_apply && !table_wr && !d_take_rsv_o && !alloc_o.way_valid && alloc_o.snp_targets == '0,
+      clk_i, rst_ni)
+  `NHN_ASSERT(flush_write_only_corrections,
+              d_flush && sf_wr_en_o |-> sf_wr_entries_o == d_entries_q, clk_i, rst_ni)
+  `NHN_ASSERT(
+      held_request_quiet,
+      d_page_wait || d_suspend |-> !d_apply && !table_wr && !d_take_rsv_o && !lock_refused_o,
+      clk_i, rst_ni)
+  `NHN_ASSERT(purge_stop_quiet, d_purge_stop |-> !d_apply && !d_take_rsv_o, clk_i, rst_ni)
+  `NHN_ASSERT(mark_not_repair, mark_done_o |-> !repair_done_o && !alloc_valid_o, clk_i, rst_ni)
+
   // Table of poisoned lines
   `NHN_ASSERT(one_table_write, victim_mark |-> !(d_place && d_dec_q.table_wr), clk_i, rst_ni)
   `NHN_ASSERT(table_or_filter, d_q.valid && d_dec_q.table_wr |-> !d_dec_q.wr_valid, clk_i, rst_ni)
@@ -621,10 +758,10 @@ module nhn_req_pipe
 
   // Outputs
   `NHN_ASSERT_KNOWN(control_known, {port_req_ready_o, a_take_o, d_take_rsv_o, wake_ready_o,
-                                    repair_ready_o, repair_done_o, alloc_valid_o, sf_rd_en_o,
-                                    sf_wr_en_o, scrub_ack_o, purge_ack_o, purge_done_o,
-                                    purge_more_o, alloc_o.victim.valid, err_valid_o, idle_o},
-                    clk_i, rst_ni)
+                                    repair_ready_o, repair_done_o, mark_ready_o, mark_done_o,
+                                    rcv_start_o, alloc_valid_o, sf_rd_en_o, sf_wr_en_o,
+                                    scrub_ack_o, purge_ack_o, purge_done_o, purge_more_o,
+                                    alloc_o.victim.valid, err_valid_o, idle_o}, clk_i, rst_ni)
   `NHN_ASSERT(alloc_known, alloc_valid_o || alloc_o.victim.valid |-> !$isunknown(alloc_o), clk_i,
               rst_ni)
   `NHN_ASSERT(write_known, sf_wr_en_o |-> !$isunknown({sf_wr_set_o, sf_wr_entries_o}), clk_i,

@@ -77,6 +77,17 @@ module nhn_pipe_tb;
   logic                                            purge_done;
   logic                                            purge_more;
 
+  // Poison marks, page lock and recovery
+  logic                                            mark_valid;
+  line_addr_t                                      mark_addr;
+  logic                                            mark_ready;
+  logic                                            mark_done;
+  logic                                            page_lock_valid;
+  nhn_mp_pkg::page_addr_t                          page_lock_page;
+  logic                                            rcv_start;
+  logic                                            rcv_active;
+  logic                                            sf_clear_req;
+
   // Region and key ID state
   region_mode_e               [    NumRegions-1:0] region_mode;
   logic                       [    NumRegions-1:0] region_locked;
@@ -121,6 +132,14 @@ module nhn_pipe_tb;
       .repair_ready_o    (repair_ready),
       .repair_done_o     (repair_done),
       .repair_done_trk_o (repair_done_trk),
+      .mark_valid_i      (mark_valid),
+      .mark_addr_i       (mark_addr),
+      .mark_ready_o      (mark_ready),
+      .mark_done_o       (mark_done),
+      .page_lock_valid_i (page_lock_valid),
+      .page_lock_page_i  (page_lock_page),
+      .rcv_start_o       (rcv_start),
+      .rcv_active_i      (rcv_active),
       .cam_valid_i       (cam_valid),
       .cam_addr_i        (cam_addr),
       .way_valid_i       (way_valid),
@@ -163,7 +182,7 @@ module nhn_pipe_tb;
   nhn_sf u_sf (
       .clk_i           (clk),
       .rst_ni          (rst_n),
-      .clear_req_i     (1'b0),
+      .clear_req_i     (sf_clear_req),
       .busy_o          (sf_busy),
       .rd_en_i         (sf_rd_en),
       .rd_set_i        (sf_rd_set),
@@ -201,8 +220,17 @@ module nhn_pipe_tb;
     TrkActive,
     TrkWait,
     TrkPark,
-    TrkWoken
+    TrkWoken,
+    TrkPageWait,
+    TrkSuspend
   } trk_state_e;
+
+  // Recovery as the recovery controller runs it: drain, clear with every candidate held, end
+  typedef enum int {
+    RcvIdle,
+    RcvDrain,
+    RcvClearing
+  } rcv_phase_e;
 
   typedef struct {
     pipe_src_e    src;
@@ -215,6 +243,7 @@ module nhn_pipe_tb;
     sf_way_mask_t ce;
     sf_way_mask_t ue;
     bit           purge;
+    bit           mark;
     region_t      region;
   } flight_t;
 
@@ -235,32 +264,50 @@ module nhn_pipe_tb;
   } last_alloc_t;
 
   // Trackers
-  trk_state_e  trk_state      [NumTrackers];
-  bit          trk_cam        [NumTrackers];
-  line_addr_t  trk_line       [NumTrackers];
-  req_info_t   trk_req        [NumTrackers];
-  bit          trk_way_valid  [NumTrackers];
-  sf_set_t     trk_set        [NumTrackers];
-  sf_way_t     trk_way        [NumTrackers];
-  longint      trk_retire_at  [NumTrackers];
-  bit          trk_repairing  [NumTrackers];
-  bit          trk_victim     [NumTrackers];
-  bit          wake_hold      [NumTrackers];
-  last_alloc_t last_alloc     [NumTrackers];
-  longint      trk_read_cycle [NumTrackers];
-  int          waiters        [NumTrackers] [$];
-  int          wake_q         [          $];
-  bit          wake_shown;
+  trk_state_e             trk_state      [NumTrackers];
+  bit                     trk_cam        [NumTrackers];
+  line_addr_t             trk_line       [NumTrackers];
+  req_info_t              trk_req        [NumTrackers];
+  bit                     trk_way_valid  [NumTrackers];
+  sf_set_t                trk_set        [NumTrackers];
+  sf_way_t                trk_way        [NumTrackers];
+  longint                 trk_retire_at  [NumTrackers];
+  bit                     trk_repairing  [NumTrackers];
+  bit                     trk_victim     [NumTrackers];
+  bit                     wake_hold      [NumTrackers];
+  last_alloc_t            last_alloc     [NumTrackers];
+  longint                 trk_read_cycle [NumTrackers];
+  int                     waiters        [NumTrackers] [$];
+  int                     wake_q         [          $];
+  bit                     wake_shown;
+
+  // Trackers held by the page lock or the recovery. A woken head waiter that is held
+  // leaves its line at the next cycle, as a retiring tracker does.
+  bit                     trk_leaving    [NumTrackers];
+  int                     page_wait_q    [          $];
+  int                     suspend_q      [          $];
 
   // Ports and supply
-  req_info_t   port_q         [   NumPorts] [$];
-  bit          port_granted_q [   NumPorts] [$];
-  bit          port_hold      [   NumPorts];
-  longint      port_pick_cycle[   NumPorts];
-  int          port_pick_trk  [   NumPorts];
-  int          promise        [   NumPorts];
-  int          promised_total;
-  bit          rsv_block;
+  req_info_t              port_q         [   NumPorts] [$];
+  bit                     port_granted_q [   NumPorts] [$];
+  bit                     port_hold      [   NumPorts];
+  longint                 port_pick_cycle[   NumPorts];
+  int                     port_pick_trk  [   NumPorts];
+  int                     promise        [   NumPorts];
+  int                     promised_total;
+  bit                     rsv_block;
+
+  // Poison marks of the re-encryption sequencer
+  line_addr_t             mark_q         [          $];
+  bit                     mark_shown;
+
+  // Page lock and recovery
+  bit                     lock_on;
+  nhn_mp_pkg::page_addr_t lock_page;
+  rcv_phase_e             rcv_phase;
+  longint                 rcv_min_end;
+  int                     rcv_min_cycles;
+  bit                     clear_now;
 
   // Repairs
   typedef struct {
@@ -275,68 +322,77 @@ module nhn_pipe_tb;
     sf_set_t set;
     region_t region;
   } purge_req_t;
-  purge_req_t                        purge_q          [            $];
-  purge_req_t                        purge_sent       [            $];
-  bit                                purge_shown;
-  longint                            purge_shown_at;
-  longint                            purge_wait_max;
-  bit                                purge_hold;
-  int unsigned                       purges_done;
-  int unsigned                       purges_more;
-  int unsigned                       purged_lines;
-  int unsigned                       purge_no_reserve;
-  int unsigned                       purge_busy_seen;
-  core_mask_t                        purged_holders   [  line_addr_t];
+  purge_req_t                              purge_q          [            $];
+  purge_req_t                              purge_sent       [            $];
+  bit                                      purge_shown;
+  longint                                  purge_shown_at;
+  longint                                  purge_wait_max;
+  bit                                      purge_hold;
+  int unsigned                             purges_done;
+  int unsigned                             purges_more;
+  int unsigned                             purged_lines;
+  int unsigned                             purge_no_reserve;
+  int unsigned                             purge_busy_seen;
+  core_mask_t                              purged_holders   [  line_addr_t];
 
   // Filter model and injected faults per set
-  sf_set_entries_t                   model            [       SfSets];
-  sf_way_mask_t                      inj_ce           [       SfSets];
-  sf_way_mask_t                      inj_ue           [       SfSets];
+  sf_set_entries_t                         model            [       SfSets];
+  sf_way_mask_t                            inj_ce           [       SfSets];
+  sf_way_mask_t                            inj_ue           [       SfSets];
 
   // Table of poisoned lines, and the region locks due from a full table
-  sf_entry_t                         poison_table     [  line_addr_t];
-  logic             [NumRegions-1:0] poison_lock_due;
-  int unsigned                       table_entered;
-  int unsigned                       table_hits;
-  int unsigned                       table_overflows;
+  sf_entry_t                               poison_table     [  line_addr_t];
+  logic                   [NumRegions-1:0] poison_lock_due;
+  int unsigned                             table_entered;
+  int unsigned                             table_hits;
+  int unsigned                             table_overflows;
 
   // Operations between A and D
-  flight_t                           flight           [            $];
-  bit                                read_last;
-  sf_set_t                           read_last_set;
-  flight_t                           read_last_op;
-  expected_report_t                  report_due;
+  flight_t                                 flight           [            $];
+  bit                                      read_last;
+  sf_set_t                                 read_last_set;
+  flight_t                                 read_last_op;
+  expected_report_t                        report_due;
 
   // Inputs seen by the pipeline in recent cycles
-  bit                                hist_retire      [ HistoryDepth];
-  trk_mask_t                         hist_way_valid   [ HistoryDepth];
-  sf_set_t                           hist_set         [ HistoryDepth] [NumTrackers];
-  sf_way_t                           hist_way         [ HistoryDepth] [NumTrackers];
-  logic             [ NumKeyIds-1:0] hist_keyid_lock  [ HistoryDepth];
-  logic             [NumRegions-1:0] hist_region_lock [ HistoryDepth];
-  region_mode_e     [NumRegions-1:0] hist_mode        [ HistoryDepth];
+  bit                                      hist_retire      [ HistoryDepth];
+  trk_mask_t                               hist_way_valid   [ HistoryDepth];
+  sf_set_t                                 hist_set         [ HistoryDepth] [NumTrackers];
+  sf_way_t                                 hist_way         [ HistoryDepth] [NumTrackers];
+  logic                   [ NumKeyIds-1:0] hist_keyid_lock  [ HistoryDepth];
+  logic                   [NumRegions-1:0] hist_region_lock [ HistoryDepth];
+  region_mode_e           [NumRegions-1:0] hist_mode        [ HistoryDepth];
+  bit                                      hist_lock_valid  [ HistoryDepth];
+  nhn_mp_pkg::page_addr_t                  hist_lock_page   [ HistoryDepth];
 
   // Knobs
-  int                                life_min;
-  int                                life_max;
+  int                                      life_min;
+  int                                      life_max;
 
   // Results
-  longint                            cycle;
-  bit                                started;
-  int unsigned                       errors;
-  int unsigned                       checks;
-  int unsigned                       picks;
-  int unsigned                       stall_cycles;
-  int unsigned                       reports_seen;
-  int unsigned                       allocs_active;
-  int unsigned                       allocs_wait;
-  int unsigned                       allocs_park;
-  int unsigned                       victims;
-  int unsigned                       writebacks_ce;
-  int unsigned                       repairs_done;
-  int unsigned                       removals_done;
-  int unsigned                       count_by_class   [NumErrClasses];
-  string                             test_name;
+  longint                                  cycle;
+  bit                                      started;
+  int unsigned                             errors;
+  int unsigned                             checks;
+  int unsigned                             picks;
+  int unsigned                             stall_cycles;
+  int unsigned                             reports_seen;
+  int unsigned                             allocs_active;
+  int unsigned                             allocs_wait;
+  int unsigned                             allocs_park;
+  int unsigned                             victims;
+  int unsigned                             writebacks_ce;
+  int unsigned                             repairs_done;
+  int unsigned                             removals_done;
+  int unsigned                             page_waits;
+  int unsigned                             suspends;
+  int unsigned                             flushes;
+  int unsigned                             rcv_starts;
+  int unsigned                             rcv_clears;
+  int unsigned                             marks_done;
+  int unsigned                             lock_avoided;
+  int unsigned                             count_by_class   [NumErrClasses];
+  string                                   test_name;
 
   // --------------------------------------------------------------------------
   // Clock, reset and watchdog
@@ -429,6 +485,18 @@ module nhn_pipe_tb;
     trk_repairing[t] = 1'b0;
     trk_retire_at[t] = -1;
     wake_hold[t]     = 1'b0;
+    trk_leaving[t]   = 1'b0;
+  endfunction
+
+  // Page of a line, and whether the lock of a past cycle covers it
+  function automatic nhn_mp_pkg::page_addr_t page_of(line_addr_t line);
+    return line[LineAddrW-1:PageLineW];
+  endfunction
+
+  function automatic bit locked_at(longint at, line_addr_t line);
+    int h;
+    h = int'(at % HistoryDepth);
+    return hist_lock_valid[h] && hist_lock_page[h] == page_of(line);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -558,6 +626,8 @@ module nhn_pipe_tb;
     hist_keyid_lock[h]  = keyid_locked;
     hist_region_lock[h] = region_locked;
     hist_mode[h]        = region_mode;
+    hist_lock_valid[h]  = page_lock_valid;
+    hist_lock_page[h]   = page_lock_page;
     for (int t = 0; t < NumTrackers; t++) begin
       hist_set[h][t] = trk_set_out[t];
       hist_way[h][t] = trk_way_out[t];
@@ -580,7 +650,9 @@ module nhn_pipe_tb;
     any = 1'b0;
     for (int t = 0; t < NumTrackers; t++) begin
       if (retire[t]) begin
-        if (trk_state[t] != TrkActive) fail($sformatf("tracker %0d retired while not active", t));
+        if (trk_state[t] != TrkActive && !trk_leaving[t]) begin
+          fail($sformatf("tracker %0d retired while not active", t));
+        end
         if (waiters[t].size() != 0) begin
           int w;
           w                = waiters[t].pop_front();
@@ -594,7 +666,13 @@ module nhn_pipe_tb;
           waiters[t].delete();
           wake_q.push_back(w);
         end
-        free_tracker(t);
+        if (trk_leaving[t]) begin
+          trk_leaving[t]   = 1'b0;
+          trk_cam[t]       = 1'b0;
+          trk_way_valid[t] = 1'b0;
+        end else begin
+          free_tracker(t);
+        end
         any = 1'b1;
       end
     end
@@ -624,6 +702,8 @@ module nhn_pipe_tb;
       if (d_take_rsv) fail("reserve taken without an operation in D");
       if (alloc.victim.valid) fail("victim without an operation in D");
       if (purge_done) fail("purge done without an operation in D");
+      if (mark_done) fail("mark done without an operation in D");
+      if (rcv_start) fail("recovery started without an operation in D");
       report_due = due;
       return;
     end
@@ -632,6 +712,18 @@ module nhn_pipe_tb;
     changed   = 1'b0;
     op_report = due;
     checks++;
+
+    // Start the recovery on an uncorrectable way unless it runs already
+    if (rcv_start != (op.ue != '0 && !rcv_active)) begin
+      fail($sformatf(
+           "rcv_start %0b for an operation of set %0d with uncorrectable ways %h, active %0b",
+           rcv_start,
+           op.set,
+           op.ue,
+           rcv_active
+           ));
+    end
+    if (mark_done != op.mark) fail($sformatf("mark_done %0b in D", mark_done));
 
     // Report an uncorrectable way before anything else, else the lowest corrected way
     if (op.ue != '0) begin
@@ -655,37 +747,15 @@ module nhn_pipe_tb;
     case (op.src)
       OpPort, OpWake: check_alloc(op, changed, op_report);
       OpRepair: begin
-        sf_entry_t entry;
-        int        way;
         if (alloc_valid) fail("allocation for a repair");
-        if (!repair_done || repair_done_trk != trk_idx_t'(op.trk)) begin
-          fail($sformatf("repair of tracker %0d not done in D", op.trk));
-        end
-        if (op.repair.remove) begin
-          // Take one core out of the line's entry, wherever the entry is
-          way = find_way(op.req.addr);
-          if (way >= 0) begin
-            model[op.set][way] = without_core(model[op.set][way], port_idx_t'(op.repair.core));
-            changed            = 1'b1;
-          end else if (poison_table.exists(op.req.addr)) begin
-            table_write(op.req.addr, without_core(
-                        poison_table[op.req.addr], port_idx_t'(op.repair.core)));
-          end
-          removals_done++;
+        if (op.mark) begin
+          check_mark(op, changed);
         end else begin
-          entry                        = '0;
-          entry.valid                  = 1'b1;
-          entry.is_unique              = op.repair.is_unique;
-          entry.presence               = op.repair.presence;
-          entry.owner                  = op.repair.owner;
-          entry.poison                 = 1'b1;
-          entry.tag                    = line_tag(op.req.addr);
-          model[op.set][op.repair.way] = entry;
-          changed                      = 1'b1;
+          if (!repair_done || repair_done_trk != trk_idx_t'(op.trk)) begin
+            fail($sformatf("repair of tracker %0d not done in D", op.trk));
+          end
+          check_repair(op, changed);
         end
-        trk_repairing[op.trk] = 1'b0;
-        trk_retire_at[op.trk] = pick_life();
-        repairs_done++;
       end
       default: begin
         if (op.purge) begin
@@ -697,8 +767,72 @@ module nhn_pipe_tb;
       end
     endcase
     if (op.src != OpRepair && repair_done) fail("repair done for another operation");
+    if (op.mark && repair_done) fail("repair done for a mark");
     if (!op.purge && purge_done) fail("purge done for another operation");
+    finish_d_stage(op, changed, op_report, due);
+  endtask
 
+  // Apply a repair or removal of a tracker to the models
+  task automatic check_repair(input flight_t op, inout bit changed);
+    sf_entry_t entry;
+    int        way;
+    begin
+      if (op.repair.remove) begin
+        // Take one core out of the line's entry, wherever the entry is
+        way = find_way(op.req.addr);
+        if (way >= 0) begin
+          model[op.set][way] = without_core(model[op.set][way], port_idx_t'(op.repair.core));
+          changed            = 1'b1;
+        end else if (poison_table.exists(op.req.addr)) begin
+          table_write(op.req.addr, without_core(
+                      poison_table[op.req.addr], port_idx_t'(op.repair.core)));
+        end
+        removals_done++;
+      end else begin
+        entry                        = '0;
+        entry.valid                  = 1'b1;
+        entry.is_unique              = op.repair.is_unique;
+        entry.presence               = op.repair.presence;
+        entry.owner                  = op.repair.owner;
+        entry.poison                 = 1'b1;
+        entry.tag                    = line_tag(op.req.addr);
+        model[op.set][op.repair.way] = entry;
+        changed                      = 1'b1;
+      end
+      trk_repairing[op.trk] = 1'b0;
+      trk_retire_at[op.trk] = pick_life();
+      repairs_done++;
+    end
+  endtask
+
+  // Poison a line for the re-encryption sequencer: the flag of its entry, else the table
+  task automatic check_mark(input flight_t op, inout bit changed);
+    int        way;
+    sf_entry_t entry;
+    if (repair_done) fail("repair done for a mark");
+    way = find_way(op.req.addr);
+    if (way >= 0) begin
+      model[op.set][way].poison = 1'b1;
+      changed = 1'b1;
+    end else if (poison_table.exists(op.req.addr)) begin
+      entry = poison_table[op.req.addr];
+      entry.poison = 1'b1;
+      table_write(op.req.addr, entry);
+    end else begin
+      entry        = '0;
+      entry.valid  = 1'b1;
+      entry.poison = 1'b1;
+      entry.tag    = line_tag(op.req.addr);
+      table_enter(op.req.addr, entry);
+    end
+    marks_done++;
+  endtask
+
+  // Check the error report and the set write of the operation in D
+  task automatic finish_d_stage(input flight_t op, input bit changed,
+                                input expected_report_t op_report, input expected_report_t due_in);
+    expected_report_t due;
+    due = due_in;
     if (op_report.valid && op.ue == '0) due = op_report;
     if (due.valid) begin
       due.report.keyid = op.req.keyid;
@@ -755,6 +889,9 @@ module nhn_pipe_tb;
     sf_way_mask_t victim_ways;
     region_t      region;
     string        who;
+    bit           recovery;
+    bit           exempt;
+    sf_way_mask_t locked;
 
     changed = 1'b0;
     op_report = '{valid: 1'b0, report: '0};
@@ -787,6 +924,23 @@ module nhn_pipe_tb;
       return;
     end
 
+    // Hold a request on the locked page, then every request but WriteBack and Evict in recovery
+    recovery = rcv_active || op.ue != '0;
+    exempt   = op.req.op inside {ReqWriteBack, ReqEvict};
+    if (locked_at(cycle, op.req.addr) || (recovery && !exempt)) begin
+      kind = locked_at(cycle, op.req.addr) ? AllocPageWait : AllocSuspend;
+      if (alloc.kind != kind) fail($sformatf("%s: kind %0d, expected %0d", who, alloc.kind, kind));
+      if (d_take_rsv || alloc.victim.valid) fail($sformatf("%s: victim while held", who));
+      if (alloc.way_valid) fail($sformatf("%s: way reported while held", who));
+      if (lock_refused) fail($sformatf("%s: lock refusal counted while held", who));
+      hold_tracker(op.trk, kind);
+      return;
+    end
+    if (recovery) begin
+      check_flush(op, who, op_report);
+      return;
+    end
+
     // Decide on the filter state with the locks that C saw, reading a table line
     // as the line's entry when the filter misses
     way = find_way(op.req.addr);
@@ -812,8 +966,10 @@ module nhn_pipe_tb;
     if (want.needs_way) begin
       busy        = busy_at(cycle - 2, op.set, op.trk);
       valid       = valid_ways(op.set);
+      locked      = locked_ways(cycle - 1, op.set);
       free_ways   = ~valid & ~busy;
-      victim_ways = valid & ~busy;
+      victim_ways = valid & ~busy & ~locked;
+      if ((valid & ~busy & locked) != '0 && free_ways == '0) lock_avoided++;
       if (free_ways != '0) begin
         if (!alloc.way_valid || !free_ways[alloc.way]) begin
           fail($sformatf(
@@ -826,6 +982,12 @@ module nhn_pipe_tb;
         end
         new_way       = alloc.way;
         new_way_valid = 1'b1;
+      end else if (victim_ways != '0 && d_rsv_avail && victim_ways[alloc.way] && locked_at(
+              cycle, {model[op.set][alloc.way].tag, op.set}
+          )) begin
+        // A victim line locked after C chose it parks the request
+        kind          = AllocPark;
+        new_way_valid = 1'b0;
       end else if (victim_ways != '0 && d_rsv_avail) begin
         if (!alloc.way_valid || !victim_ways[alloc.way]) begin
           fail($sformatf(
@@ -968,6 +1130,65 @@ module nhn_pipe_tb;
     end
   endtask
 
+  // Ways whose line the lock of a past cycle covers, ignoring uncorrectable ways
+  function automatic sf_way_mask_t locked_ways(longint at, sf_set_t set);
+    sf_way_mask_t mask;
+    for (int w = 0; w < SfWays; w++) begin
+      mask[w] = model[set][w].valid && !inj_ue[set][w] && locked_at(at, {model[set][w].tag, set});
+    end
+    return mask;
+  endfunction
+
+  // Hold a tracker on the page lock or in recovery. A woken head waiter leaves its line at the
+  // next cycle and hands it to its own head waiter.
+  task automatic hold_tracker(int t, alloc_kind_e kind);
+    last_alloc[t] = '{1'b1, kind, alloc.line_trk, alloc.flow, 1'b0, '0, 1'b0, cycle};
+    if (trk_cam[t]) trk_leaving[t] = 1'b1;
+    if (kind == AllocPageWait) begin
+      trk_state[t] = TrkPageWait;
+      page_wait_q.push_back(t);
+      page_waits++;
+    end else begin
+      trk_state[t] = TrkSuspend;
+      suspend_q.push_back(t);
+      suspends++;
+    end
+  endtask
+
+  // Check a WriteBack or Evict served in recovery without the filter
+  task automatic check_flush(input flight_t op, input string who,
+                             inout expected_report_t op_report);
+    flow_e want;
+    bit    illegal;
+    illegal = !is_core(op.req.port);
+    want = illegal ? FlowErrorComp : (op.req.op == ReqWriteBack ? FlowFlushWriteBack : FlowEvict);
+    if (alloc.kind != AllocActive) fail($sformatf("%s: kind %0d in flush mode", who, alloc.kind));
+    if (alloc.flow != want) fail($sformatf("%s: flow %0d, expected %0d", who, alloc.flow, want));
+    if (alloc.err != illegal) fail($sformatf("%s: error %0b in flush mode", who, alloc.err));
+    if (alloc.snp_targets != '0 || alloc.fwd || alloc.mem_read || alloc.poison ||
+        alloc.grant_state != StateI) begin
+      fail($sformatf("%s: flush mode with snoops, a memory read, poison or a grant", who));
+    end
+    if (alloc.way_valid || d_take_rsv || alloc.victim.valid) begin
+      fail($sformatf("%s: way or victim in flush mode", who));
+    end
+    if (lock_refused) fail($sformatf("%s: lock refusal in flush mode", who));
+    last_alloc[op.trk]    = '{1'b1, AllocActive, alloc.line_trk, alloc.flow, 1'b0, '0, 1'b0, cycle};
+    trk_state[op.trk]     = TrkActive;
+    trk_cam[op.trk]       = 1'b1;
+    trk_line[op.trk]      = op.req.addr;
+    trk_way_valid[op.trk] = 1'b0;
+    trk_set[op.trk]       = op.set;
+    trk_retire_at[op.trk] = pick_life();
+    allocs_active++;
+    flushes++;
+    if (illegal) begin
+      op_report.valid       = 1'b1;
+      op_report.report.cls  = ErrProtocol;
+      op_report.report.addr = op.req.addr;
+    end
+  endtask
+
   // Check a victim hand-off against the entry it replaces and start the victim tracker
   task automatic take_victim(string who, sf_set_t set, int way);
     sf_entry_t old;
@@ -1036,9 +1257,14 @@ module nhn_pipe_tb;
     way       = -1;
     for (int w = SfWays - 1; w >= 0; w--) if (free_ways[w]) way = w;
     if (more) purge_busy_seen++;
+    // A purge that starts the recovery ends without a victim and asks for the set again
     if (way >= 0) begin
       more = more || $countones(free_ways) > 1;
-      if (d_rsv_avail) begin
+      if (op.ue != '0 && !rcv_active) begin
+        if (d_take_rsv || alloc.victim.valid)
+          fail($sformatf("%s: victim while starting recovery", who));
+        more = 1'b1;
+      end else if (d_rsv_avail) begin
         line_addr_t line;
         if (!d_take_rsv || !alloc.victim.valid)
           fail($sformatf("%s: no victim for way %0d", who, way));
@@ -1124,7 +1350,7 @@ module nhn_pipe_tb;
           fail($sformatf("read of set %0d, operation in R has set %0d", sf_rd_set, flight[i].set));
         end
         flight[i].read_cycle = cycle;
-        if (flight[i].src != OpScrub) trk_read_cycle[flight[i].trk] = cycle;
+        if (flight[i].src != OpScrub && !flight[i].mark) trk_read_cycle[flight[i].trk] = cycle;
         flight[i].ce = inj_ce[sf_rd_set] & ~inj_ue[sf_rd_set];
         flight[i].ue = inj_ue[sf_rd_set];
         stall_cycles += int'(cycle - flight[i].pick_cycle - 1);
@@ -1152,15 +1378,22 @@ module nhn_pipe_tb;
   task automatic check_pick_interlock();
     if (wake_ready) check_interlock(line_set(wake_req.addr), "woken waiter");
     if (repair_ready) check_interlock(line_set(repair_addr), "repair");
+    if (mark_ready) check_interlock(line_set(mark_addr), "mark");
+    if ((scrub_ack || purge_ack) && (rcv_active || rcv_start)) begin
+      fail("scrub or purge picked in recovery");
+    end
     if (scrub_ack) check_interlock(scrub_set, "scrub");
     if (purge_ack) check_interlock(purge_set, "purge");
     for (int p = 0; p < NumPorts; p++) begin
       if (port_req_ready[p]) check_interlock(line_set(port_req[p].addr), "port request");
     end
-    if (($countones(port_req_ready) + wake_ready + repair_ready + scrub_ack + purge_ack) > 1) begin
+    if (($countones(
+            port_req_ready
+        ) + wake_ready + repair_ready + mark_ready + scrub_ack + purge_ack) > 1) begin
       fail("more than one operation picked in a cycle");
     end
-    if (sf_busy && (port_req_ready != '0 || wake_ready || repair_ready || scrub_ack || purge_ack))
+    if (sf_busy && (port_req_ready != '0 || wake_ready || repair_ready || mark_ready || scrub_ack ||
+                    purge_ack))
     begin
       fail("operation picked while the filter is busy");
     end
@@ -1189,6 +1422,18 @@ module nhn_pipe_tb;
       req.addr     = trk_line[r.trk];
       op           = new_flight(OpRepair, r.trk, line_set(req.addr), req);
       op.repair    = r.info;
+      flight.push_back(op);
+      picks++;
+    end
+    if (mark_ready) begin
+      flight_t   op;
+      req_info_t req;
+      if (!mark_valid) fail("mark ready without valid");
+      req        = '0;
+      req.addr   = mark_q.pop_front();
+      mark_shown = 1'b0;
+      op         = new_flight(OpRepair, 0, line_set(req.addr), req);
+      op.mark    = 1'b1;
       flight.push_back(op);
       picks++;
     end
@@ -1288,6 +1533,12 @@ module nhn_pipe_tb;
       end
       poison_lock_due = '0;
       check_d_stage();
+      if (rcv_start) begin
+        rcv_phase   = RcvDrain;
+        rcv_min_end = cycle + rcv_min_cycles;
+        rcv_starts++;
+        $display("[%0d] recovery started", cycle);
+      end
       check_read();
       note_read();
       note_picks();
@@ -1313,8 +1564,8 @@ module nhn_pipe_tb;
     handover_valid = '0;
     handover_idx   = '0;
     for (int t = 0; t < NumTrackers; t++) begin
-      if (trk_state[t] == TrkActive && !trk_repairing[t] && trk_retire_at[t] >= 0 &&
-          trk_retire_at[t] <= cycle) begin
+      if (trk_leaving[t] || (trk_state[t] == TrkActive && !trk_repairing[t] &&
+                             trk_retire_at[t] >= 0 && trk_retire_at[t] <= cycle)) begin
         retire[t] = 1'b1;
         if (waiters[t].size() != 0) begin
           handover_valid[t] = 1'b1;
@@ -1330,8 +1581,28 @@ module nhn_pipe_tb;
     a_new_avail = count > int'(ReserveTrackers) + promised_total;
     d_rsv_avail = !rsv_block && count > promised_total;
 
+    // Run the recovery: clear the filter once nothing is active, holding every
+    // new candidate in that cycle, then wake the suspended trackers in order
+    clear_now   = 1'b0;
+    if (rcv_phase == RcvDrain && cycle >= rcv_min_end && rcv_drained() && !wake_shown &&
+        !repair_shown && !mark_shown) begin
+      clear_now   = 1'b1;
+      rcv_phase   = RcvClearing;
+      rcv_min_end = cycle + 2;
+      clear_model();
+    end else if (rcv_phase == RcvClearing && cycle >= rcv_min_end && !sf_busy) begin
+      end_recovery();
+    end
+    sf_clear_req    = clear_now;
+    rcv_active      = rcv_phase != RcvIdle;
+    page_lock_valid = lock_on;
+    page_lock_page  = lock_page;
+
     // Present the head of the wake queue and keep it until taken
-    if (!wake_shown && wake_q.size() != 0 && !wake_hold[wake_q[0]]) wake_shown = 1'b1;
+    if (!wake_shown && !clear_now && wake_q.size() != 0 && !wake_hold[wake_q[0]] &&
+        !trk_leaving[wake_q[0]]) begin
+      wake_shown = 1'b1;
+    end
     wake_valid = wake_shown;
     wake_trk   = wake_shown ? trk_idx_t'(wake_q[0]) : '0;
     wake_req   = wake_shown ? trk_req[wake_q[0]] : '0;
@@ -1345,7 +1616,11 @@ module nhn_pipe_tb;
     purge_set    = purge_shown ? purge_q[0].set : '0;
     purge_region = purge_shown ? purge_q[0].region : '0;
 
-    if (!repair_shown && repair_q.size() != 0) repair_shown = 1'b1;
+    if (!mark_shown && !clear_now && mark_q.size() != 0) mark_shown = 1'b1;
+    mark_valid = mark_shown;
+    mark_addr  = mark_shown ? mark_q[0] : '0;
+
+    if (!repair_shown && !clear_now && repair_q.size() != 0) repair_shown = 1'b1;
     repair_valid = repair_shown;
     repair_trk   = repair_shown ? trk_idx_t'(repair_q[0].trk) : '0;
     repair_addr  = repair_shown ? trk_line[repair_q[0].trk] : '0;
@@ -1353,7 +1628,7 @@ module nhn_pipe_tb;
     repair_kind  = nhn_pipe_pkg::RepairEntry;
 
     for (int p = 0; p < NumPorts; p++) begin
-      port_req_valid[p]   = port_q[p].size() != 0 && !port_hold[p];
+      port_req_valid[p]   = port_q[p].size() != 0 && !port_hold[p] && !clear_now;
       port_req[p]         = port_req_valid[p] ? port_q[p][0] : '0;
       port_req_granted[p] = port_req_valid[p] && port_granted_q[p][0] && promise[p] > 0;
     end
@@ -1362,6 +1637,51 @@ module nhn_pipe_tb;
   always @(negedge clk) begin
     if (started) drive_inputs();
   end
+
+  // Nothing is active, waiting or on its way through the pipeline
+  function automatic bit rcv_drained();
+    if (flight.size() != 0) return 1'b0;
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (trk_state[t] inside {TrkActive, TrkWait, TrkWoken, TrkPipe}) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Clear the filter model as the recovery's clear does; the table of poisoned lines stays
+  function automatic void clear_model();
+    for (int s = 0; s < SfSets; s++) begin
+      model[s]  = '0;
+      inj_ce[s] = '0;
+      inj_ue[s] = '0;
+    end
+    rcv_clears++;
+    $display("[%0d] recovery clears the filter", cycle);
+  endfunction
+
+  function automatic void end_recovery();
+    rcv_phase = RcvIdle;
+    foreach (suspend_q[i]) begin
+      trk_state[suspend_q[i]] = TrkWoken;
+      wake_q.push_back(suspend_q[i]);
+    end
+    $display("[%0d] recovery ends, %0d suspended trackers woken", cycle, suspend_q.size());
+    suspend_q.delete();
+  endfunction
+
+  // Lock a page, or unlock it and wake its waiting trackers in order
+  task automatic lock_set(nhn_mp_pkg::page_addr_t page);
+    lock_on   = 1'b1;
+    lock_page = page;
+  endtask
+
+  task automatic lock_release();
+    lock_on = 1'b0;
+    foreach (page_wait_q[i]) begin
+      trk_state[page_wait_q[i]] = TrkWoken;
+      wake_q.push_back(page_wait_q[i]);
+    end
+    page_wait_q.delete();
+  endtask
 
   // --------------------------------------------------------------------------
   // Test helpers
@@ -1387,8 +1707,18 @@ module nhn_pipe_tb;
     wake_q.delete();
     repair_q.delete();
     flight.delete();
-    wake_shown   = 1'b0;
-    repair_shown = 1'b0;
+    page_wait_q.delete();
+    suspend_q.delete();
+    mark_q.delete();
+    mark_shown     = 1'b0;
+    lock_on        = 1'b0;
+    lock_page      = '0;
+    rcv_phase      = RcvIdle;
+    rcv_min_end    = 0;
+    rcv_min_cycles = 20;
+    clear_now      = 1'b0;
+    wake_shown     = 1'b0;
+    repair_shown   = 1'b0;
     purge_q.delete();
     purge_sent.delete();
     purged_holders.delete();
@@ -1416,6 +1746,8 @@ module nhn_pipe_tb;
       hist_keyid_lock[h]  = '0;
       hist_region_lock[h] = '0;
       hist_mode[h]        = '{default: ModePlain};
+      hist_lock_valid[h]  = 1'b0;
+      hist_lock_page[h]   = '0;
     end
     read_last      = 1'b0;
     report_due     = '{valid: 1'b0, report: '0};
@@ -1501,13 +1833,28 @@ module nhn_pipe_tb;
         fail("the pipeline did not settle");
       end
     end while (!ports_empty() || flight.size() != 0 || wake_q.size() != 0 || repair_q.size() != 0 ||
-               purge_q.size() != 0 || purge_sent.size() != 0);
+               mark_q.size() != 0 || purge_q.size() != 0 || purge_sent.size() != 0);
+  endtask
+
+  // Wait until a running recovery has ended and its suspended requests are served
+  task automatic wait_recovery(int limit = 40000);
+    int waited;
+    waited = 0;
+    while (rcv_phase != RcvIdle) begin
+      tick();
+      if (++waited > limit) begin
+        dump_state();
+        fail("the recovery did not end");
+      end
+    end
+    wait_quiet();
   endtask
 
   // Retire every held tracker and wait until all are free
   task automatic drain(int limit = 40000);
     int waited;
     waited = 0;
+    if (lock_on) lock_release();
     forever begin
       wait_quiet(limit);
       for (int t = 0; t < NumTrackers; t++) begin
@@ -2170,6 +2517,7 @@ module nhn_pipe_tb;
     end
     send(port, op, line, 7);
     wait_quiet();
+    wait_recovery();
   endtask
 
   task automatic test_ecc();
@@ -2190,7 +2538,8 @@ module nhn_pipe_tb;
     ecc_case(sf_set_t'(1006), 16'h0000, 16'h0008, 3, ReqReadOnce, line_of(32'h6, 1006));
     drain();
 
-    // Read each set again: the corrected ways read clean, the unwritten uncorrectable way does not
+    // Read each set again: the corrected ways read clean, and the recovery's clear has removed
+    // every uncorrectable way
     for (int s = 1000; s <= 1006; s++) send(0, ReqReadOnce, line_of(32'h77, sf_set_t'(s)), 7);
     wait_quiet();
     drain();
@@ -2198,7 +2547,8 @@ module nhn_pipe_tb;
              count_by_class[ErrCorrectable] - ce_before,
              count_by_class[ErrSfUncorrectable] - ue_before, writebacks_ce - wb_before);
     expect_equal("correctable records", count_by_class[ErrCorrectable] - ce_before, 3);
-    expect_equal("uncorrectable records", count_by_class[ErrSfUncorrectable] - ue_before, 4);
+    expect_equal("uncorrectable records", count_by_class[ErrSfUncorrectable] - ue_before, 3);
+    expect_equal("recoveries", rcv_starts, 3);
     expect_equal("correction write-backs", writebacks_ce - wb_before, 5);
 
     // Let the scrubber find correctable errors in the sets it visits next
@@ -2608,7 +2958,9 @@ module nhn_pipe_tb;
         int      way;
         set = sets[$urandom_range(hot_sets-1)];
         way = $urandom_range(SfWays - 1);
-        if (!set_in_flight(set) && !inj_ce[set][way] && !inj_ue[set][way]) begin
+        if (!set_in_flight(
+                set
+            ) && !inj_ce[set][way] && !inj_ue[set][way] && rcv_phase != RcvClearing) begin
           inject(set, way, (with_ue && $urandom_range(19) == 0) ? 2 : 1);
         end
       end
@@ -2772,6 +3124,9 @@ module nhn_pipe_tb;
              checks, picks, allocs_active, allocs_wait, allocs_park, victims);
     $display("[%0d] %0d reports, %0d correction write-backs, %0d repairs, %0d R stall cycles",
              cycle, reports_seen, writebacks_ce, repairs_done, stall_cycles);
+    $display(
+        "[%0d] %0d page waits, %0d suspensions, %0d flush-mode decisions, %0d recoveries, %0d marks",
+        cycle, page_waits, suspends, flushes, rcv_starts, marks_done);
     if (errors == 0 && checks != 0) $display("TEST PASSED");
     else fail("no operation was checked");
     $finish;
