@@ -61,6 +61,16 @@ module nhn_mp_data
     input  logic                             cry_ready_i,
     input  logic                             cry_rsp_valid_i,
     input  cry_client_rsp_t                  cry_rsp_i,
+    // Page re-encryption line operations
+    input  logic                             reenc_req_valid_i,
+    input  reenc_req_t                       reenc_req_i,
+    output logic                             reenc_req_ready_o,
+    output logic                             reenc_done_valid_o,
+    output reenc_done_t                      reenc_done_o,
+    // Page lock and its drain
+    input  logic                             lock_page_valid_i,
+    input  page_addr_t                       lock_page_i,
+    output logic                             lock_page_busy_o,
     // Region state
     input  region_mode_e    [NumRegions-1:0] region_mode_i,
     input  region_mask_t                     region_init_i,
@@ -80,65 +90,60 @@ module nhn_mp_data
 
   // Operation table
   op_t       [     NumOps-1:0] op_q;
-  op_t       [     NumOps-1:0] op_d;
   cry_ctr_t  [     NumOps-1:0] ctr_q;
   mac_t      [     NumOps-1:0] mac_q;
   op_idx_t   [NumTrackers-1:0] slot_op_q;
-  trk_mask_t                   slot_busy_q;
   trk_mask_t                   rd_owned_q;
   trk_mask_t                   wr_owned_q;
-  op_mask_t                    op_free;
+  trk_mask_t                   slot_busy;
   logic                        free_any;
   op_idx_t                     free_idx;
+  logic                        table_empty;
 
-  // Requests from the trackers
+  // Requests from the trackers and the sequencer
   region_t                     rd_region;
   region_t                     wr_region;
+  region_t                     reenc_region;
   logic                        rd_blocked;
   logic                        wr_blocked;
+  logic                        reenc_blocked;
   logic                        rd_plain;
   logic                        wr_plain;
   logic                        rd_pass;
   logic                        wr_pass;
+  logic                        pt_rd_ready;
+  logic                        pt_wr_ready;
   logic                        rd_own;
   logic                        wr_own;
   logic                        wr_first;
+  logic                        rd_can;
+  logic                        wr_can;
+  logic                        reenc_can;
+  logic                        reenc_favor_q;
   logic                        take_rd;
   logic                        take_wr;
+  logic                        take_reenc;
   logic                        take_any;
   mem_req_t                    take_req;
   logic                        take_write;
   logic                        take_blocked;
   logic                        take_integrity;
+  op_t                         take_op;
+  cry_ctr_t                    take_ctr;
 
   // Counter requests
   logic                        ctr_push;
   logic                        ctr_push_ready;
   ctr_req_t                    ctr_push_data;
   logic      [  CtrCountW-1:0] ctr_count;
-  op_idx_t                     ctr_op;
-  op_idx_t                     mac_op;
-  op_idx_t                     cry_op;
 
   // Memory reads and writes of our own
   op_mask_t                    mrd_want;
   op_mask_t                    mwr_want;
-  logic                        my_rd_valid;
-  op_idx_t                     my_rd_idx;
-  logic                        my_wr_valid;
-  op_idx_t                     my_wr_idx;
-  logic                        sel_my_rd;
-  logic                        sel_my_wr;
   logic                        my_rd_take;
+  op_idx_t                     my_rd_idx;
   logic                        my_wr_take;
-  logic                        rd_lock_q;
-  logic                        rd_lock_mine_q;
-  logic                        wr_lock_q;
-  logic                        wr_lock_mine_q;
-  logic                        rd_favor_mine_q;
-  logic                        wr_favor_mine_q;
-  logic                        pt_rd;
-  logic                        pt_wr;
+  op_idx_t                     my_wr_idx;
 
   // MAC requests
   op_mask_t                    mac_want;
@@ -155,10 +160,13 @@ module nhn_mp_data
   logic                        pt_wr_done;
   op_mask_t                    rd_done_want;
   op_mask_t                    wr_done_want;
+  op_mask_t                    reenc_done_want;
   logic                        rd_done_any;
   logic                        wr_done_any;
+  logic                        reenc_done_any;
   op_idx_t                     rd_done_idx;
   op_idx_t                     wr_done_idx;
+  op_idx_t                     reenc_done_idx;
   logic                        rd_done_take;
   logic                        wr_done_take;
 
@@ -171,6 +179,7 @@ module nhn_mp_data
   /* verilator lint_off UNUSEDSIGNAL */
   op_mask_t                    rd_done_gnt;
   op_mask_t                    wr_done_gnt;
+  op_mask_t                    reenc_done_gnt;
   op_mask_t                    err_gnt;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -182,6 +191,7 @@ module nhn_mp_data
   op_idx_t                     fetch_idx;
   logic                        cry_take;
   op_idx_t                     cry_idx;
+  cry_ctr_t                    new_ctr;
   logic                        dlv_take;
   op_idx_t                     dlv_idx;
   logic                        lbuf_idle;
@@ -195,110 +205,93 @@ module nhn_mp_data
     end
   end
 
-  // Classify tracker requests by the region of their line
-  assign rd_region  = line_region(req_line(mrd_req_i));
-  assign wr_region  = line_region(req_line(mwr_req_i));
+  // Classify requests by the region of their line
+  assign rd_region = line_region(req_line(mrd_req_i));
+  assign wr_region = line_region(req_line(mwr_req_i));
+  assign reenc_region = line_region(reenc_req_i.line);
   assign rd_blocked = region_init_i[rd_region] || region_locked_i[rd_region];
   assign wr_blocked = region_init_i[wr_region] || region_locked_i[wr_region];
-  assign rd_plain   = (region_mode_i[rd_region] == ModePlain) && !rd_blocked;
-  assign wr_plain   = (region_mode_i[wr_region] == ModePlain) && !wr_blocked;
+  assign reenc_blocked = region_init_i[reenc_region] || region_locked_i[reenc_region];
+  assign rd_plain = (region_mode_i[rd_region] == ModePlain) && !rd_blocked;
+  assign wr_plain = (region_mode_i[wr_region] == ModePlain) && !wr_blocked;
 
-  // A plaintext request shown to the memory port stays plaintext until taken
-  assign rd_pass    = rd_plain || (rd_lock_q && !rd_lock_mine_q);
-  assign wr_pass    = wr_plain || (wr_lock_q && !wr_lock_mine_q);
-  assign pt_rd      = mrd_req_valid_i && rd_pass;
-  assign pt_wr      = mwr_req_valid_i && wr_pass;
-
-  // Take one request of our own per cycle, the lower slot first
-  always_comb begin
-    op_free = '0;
-    for (int i = 0; i < NumOps; i++) begin
-      op_free[i] = op_q[i].phase == PhFree;
-    end
-  end
-
-  always_comb begin
-    free_idx = '0;
-    for (int i = NumOps - 1; i >= 0; i--) begin
-      if (op_free[i]) free_idx = op_idx_t'(i);
-    end
-  end
-
-  assign free_any = op_free != '0;
+  // Take one request of our own per cycle, the lower tracker slot first. A
+  // line operation that lost to a tracker goes first next time.
   assign rd_own = mrd_req_valid_i && !rd_pass;
   assign wr_own = mwr_req_valid_i && !wr_pass;
   assign wr_first = wr_own && (!rd_own || (mwr_req_i.slot < mrd_req_i.slot));
-  assign take_rd = enable_q && rd_own && !wr_first && free_any && (rd_blocked || ctr_push_ready);
-  assign take_wr = enable_q && wr_own && wr_first && free_any && (wr_blocked || ctr_push_ready);
-  assign take_any = take_rd || take_wr;
+  assign rd_can = enable_q && rd_own && !wr_first && free_any && (rd_blocked || ctr_push_ready);
+  assign wr_can = enable_q && wr_own && wr_first && free_any && (wr_blocked || ctr_push_ready);
+  assign reenc_can = enable_q && reenc_req_valid_i && free_any;
+  assign take_reenc = reenc_can && (reenc_favor_q || !(rd_can || wr_can));
+  assign take_rd = rd_can && !take_reenc;
+  assign take_wr = wr_can && !take_reenc;
+  assign take_any = take_rd || take_wr || take_reenc;
   assign take_write = take_wr;
   assign take_req = take_wr ? mwr_req_i : mrd_req_i;
   assign take_blocked = take_wr ? wr_blocked : rd_blocked;
   assign take_integrity = take_wr ? (region_mode_i[wr_region] == ModeIntegrity) :
       (region_mode_i[rd_region] == ModeIntegrity);
 
-  // Choose between the trackers' plaintext request and one of our own
-  assign sel_my_rd = rd_lock_q ? rd_lock_mine_q : (my_rd_valid && (!pt_rd || rd_favor_mine_q));
-  assign sel_my_wr = wr_lock_q ? wr_lock_mine_q : (my_wr_valid && (!pt_wr || wr_favor_mine_q));
-
-  assign mem_mrd_req_valid_o = sel_my_rd || pt_rd;
-  assign mem_mwr_req_valid_o = sel_my_wr || pt_wr;
-  always_comb begin
-    if (sel_my_rd) begin
-      mem_mrd_req_o = '{
-          slot: op_q[my_rd_idx].slot,
-          addr: line_axi_addr(op_q[my_rd_idx].line),
-          keyid: op_q[my_rd_idx].keyid,
-          port: op_q[my_rd_idx].port
-      };
-    end else begin
-      mem_mrd_req_o = mrd_req_i;
-    end
-    if (sel_my_wr) begin
-      mem_mwr_req_o = '{
-          slot: op_q[my_wr_idx].slot,
-          addr: line_axi_addr(op_q[my_wr_idx].line),
-          keyid: op_q[my_wr_idx].keyid,
-          port: op_q[my_wr_idx].port
-      };
-    end else begin
-      mem_mwr_req_o = mwr_req_i;
-    end
-  end
-
-  assign my_rd_take = sel_my_rd && mem_mrd_req_ready_i;
-  assign my_wr_take = sel_my_wr && mem_mwr_req_ready_i;
-  assign mrd_req_ready_o = rd_pass ? (!sel_my_rd && mem_mrd_req_ready_i) : take_rd;
-  assign mwr_req_ready_o = wr_pass ? (!sel_my_wr && mem_mwr_req_ready_i) : take_wr;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_lock_q       <= 1'b0;
-      rd_lock_mine_q  <= 1'b0;
-      wr_lock_q       <= 1'b0;
-      wr_lock_mine_q  <= 1'b0;
-      rd_favor_mine_q <= 1'b0;
-      wr_favor_mine_q <= 1'b0;
-    end else begin
-      rd_lock_q      <= mem_mrd_req_valid_o && !mem_mrd_req_ready_i;
-      rd_lock_mine_q <= sel_my_rd;
-      wr_lock_q      <= mem_mwr_req_valid_o && !mem_mwr_req_ready_i;
-      wr_lock_mine_q <= sel_my_wr;
-      if (my_rd_take) begin
-        rd_favor_mine_q <= 1'b0;
-      end else if (my_rd_valid && pt_rd && mem_mrd_req_ready_i) begin
-        rd_favor_mine_q <= 1'b1;
+      reenc_favor_q <= 1'b0;
+    end else if (take_reenc) begin
+      reenc_favor_q <= 1'b0;
+    end else if (reenc_can) begin
+      reenc_favor_q <= 1'b1;
+    end
+  end
+
+  // First step of a new operation. A line operation starts with its read
+  // and takes no counter, and in a region that is initializing or locked it
+  // does nothing.
+  always_comb begin
+    take_op = '0;
+    take_op.err_cls = ErrNone;
+    take_ctr = reenc_req_i.old_ctr;
+    if (take_reenc) begin
+      take_op.reenc = 1'b1;
+      take_op.integrity = region_mode_i[reenc_region] == ModeIntegrity;
+      take_op.discard = reenc_blocked;
+      take_op.slot = reenc_req_i.slot;
+      take_op.line = reenc_req_i.line;
+      take_op.keyid = reenc_req_i.keyid;
+      take_op.port = reenc_req_i.port;
+      if (reenc_blocked) begin
+        take_op.phase = PhDone;
+      end else begin
+        take_op.phase    = PhMem;
+        take_op.mem_todo = 1'b1;
+        take_op.mac_todo = take_op.integrity;
       end
-      if (my_wr_take) begin
-        wr_favor_mine_q <= 1'b0;
-      end else if (my_wr_valid && pt_wr && mem_mwr_req_ready_i) begin
-        wr_favor_mine_q <= 1'b1;
+    end else begin
+      take_op.write = take_write;
+      take_op.integrity = take_integrity;
+      take_op.discard = take_blocked;
+      take_op.slot = take_req.slot;
+      take_op.line = req_line(take_req);
+      take_op.keyid = take_req.keyid;
+      take_op.port = take_req.port;
+      if (!take_blocked) begin
+        take_op.phase = PhCtr;
+      end else if (take_write) begin
+        take_op.phase = PhDone;
+      end else begin
+        take_op.phase        = PhBeat0;
+        take_op.zero         = 1'b1;
+        take_op.done_err     = 1'b1;
+        take_op.done_mp_fail = 1'b1;
       end
     end
   end
 
+  assign mrd_req_ready_o = rd_pass ? pt_rd_ready : take_rd;
+  assign mwr_req_ready_o = wr_pass ? pt_wr_ready : take_wr;
+  assign reenc_req_ready_o = take_reenc;
+
   // Queue counter requests in arrival order
-  assign ctr_push = take_any && !take_blocked;
+  assign ctr_push = (take_rd || take_wr) && !take_blocked;
   assign ctr_push_data = '{
           op: take_write ? CtrIncr : CtrRead,
           line: req_line(take_req),
@@ -322,50 +315,114 @@ module nhn_mp_data
       .count_o     (ctr_count)
   );
 
-  // Steps that wait for a shared resource
-  always_comb begin
-    mrd_want     = '0;
-    mwr_want     = '0;
-    mac_want     = '0;
-    fetch_want   = '0;
-    dec_want     = '0;
-    dlv_want     = '0;
-    rd_done_want = '0;
-    wr_done_want = '0;
-    err_want     = '0;
-    for (int i = 0; i < NumOps; i++) begin
-      mrd_want[i]     = (op_q[i].phase == PhMem) && !op_q[i].write && op_q[i].mem_todo;
-      mwr_want[i]     = (op_q[i].phase == PhMem) && op_q[i].write && op_q[i].mem_todo;
-      mac_want[i]     = (op_q[i].phase == PhMem) && op_q[i].mac_todo;
-      fetch_want[i]   = op_q[i].phase == PhFetch;
-      dec_want[i]     = op_q[i].phase == PhDecrypt;
-      dlv_want[i]     = op_q[i].phase == PhBeat0;
-      rd_done_want[i] = (op_q[i].phase == PhDone) && !op_q[i].write;
-      wr_done_want[i] = (op_q[i].phase == PhDone) && op_q[i].write;
-      err_want[i]     = op_q[i].err_todo;
-    end
-  end
-
-  nhn_mp_pick #(
-      .N(NumOps)
-  ) u_mrd_pick (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (mrd_want),
-      .valid_o(my_rd_valid),
-      .idx_o  (my_rd_idx),
-      .take_i (my_rd_take)
+  // Operation table
+  nhn_mp_optab u_optab (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .take_i           (take_any),
+      .take_op_i        (take_op),
+      .take_ctr_i       (take_ctr),
+      .free_any_o       (free_any),
+      .free_idx_o       (free_idx),
+      .ctr_rsp_valid_i  (ctr_rsp_valid_i),
+      .ctr_rsp_i        (ctr_rsp_i),
+      .mac_take_i       (mac_take),
+      .mac_idx_i        (mac_idx),
+      .mac_rsp_valid_i  (mac_rsp_valid_i),
+      .mac_rsp_i        (mac_rsp_i),
+      .my_rd_take_i     (my_rd_take),
+      .my_rd_idx_i      (my_rd_idx),
+      .my_wr_take_i     (my_wr_take),
+      .my_wr_idx_i      (my_wr_idx),
+      .own_rd_done_i    (own_rd_done),
+      .own_rd_op_i      (own_rd_op),
+      .own_wr_done_i    (own_wr_done),
+      .own_wr_op_i      (own_wr_op),
+      .mem_mrd_done_i   (mem_mrd_done_i),
+      .mem_mwr_done_i   (mem_mwr_done_i),
+      .fetch_take_i     (fetch_take),
+      .fetch_idx_i      (fetch_idx),
+      .cry_take_i       (cry_take),
+      .cry_idx_i        (cry_idx),
+      .new_ctr_i        (new_ctr),
+      .dlv_take_i       (dlv_take),
+      .dlv_idx_i        (dlv_idx),
+      .cry_rsp_valid_i  (cry_rsp_valid_i),
+      .cry_rsp_i        (cry_rsp_i),
+      .rd_done_take_i   (rd_done_take),
+      .rd_done_idx_i    (rd_done_idx),
+      .wr_done_take_i   (wr_done_take),
+      .wr_done_idx_i    (wr_done_idx),
+      .reenc_done_take_i(reenc_done_any),
+      .reenc_done_idx_i (reenc_done_idx),
+      .err_take_i       (err_any),
+      .err_idx_i        (err_idx),
+      .op_o             (op_q),
+      .ctr_o            (ctr_q),
+      .mac_o            (mac_q),
+      .slot_op_o        (slot_op_q),
+      .slot_busy_o      (slot_busy),
+      .rd_owned_o       (rd_owned_q),
+      .wr_owned_o       (wr_owned_q),
+      .mrd_want_o       (mrd_want),
+      .mwr_want_o       (mwr_want),
+      .mac_want_o       (mac_want),
+      .fetch_want_o     (fetch_want),
+      .dec_want_o       (dec_want),
+      .dlv_want_o       (dlv_want),
+      .rd_done_want_o   (rd_done_want),
+      .wr_done_want_o   (wr_done_want),
+      .reenc_done_want_o(reenc_done_want),
+      .err_want_o       (err_want),
+      .region_init_i    (region_init_i),
+      .region_locked_i  (region_locked_i),
+      .lock_page_valid_i(lock_page_valid_i),
+      .lock_page_i      (lock_page_i),
+      .lock_page_busy_o (lock_page_busy_o),
+      .region_busy_o    (region_busy_o),
+      .empty_o          (table_empty)
   );
 
-  nhn_mp_pick #(
-      .N(NumOps)
-  ) u_mwr_pick (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (mwr_want),
-      .valid_o(my_wr_valid),
-      .idx_o  (my_wr_idx),
-      .take_i (my_wr_take)
+  // Memory port requests and done events
+  nhn_mp_mreq u_mreq (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .mrd_req_valid_i     (mrd_req_valid_i),
+      .mrd_req_i           (mrd_req_i),
+      .rd_plain_i          (rd_plain),
+      .mwr_req_valid_i     (mwr_req_valid_i),
+      .mwr_req_i           (mwr_req_i),
+      .wr_plain_i          (wr_plain),
+      .rd_pass_o           (rd_pass),
+      .wr_pass_o           (wr_pass),
+      .pt_rd_ready_o       (pt_rd_ready),
+      .pt_wr_ready_o       (pt_wr_ready),
+      .op_i                (op_q),
+      .mrd_want_i          (mrd_want),
+      .mwr_want_i          (mwr_want),
+      .my_rd_take_o        (my_rd_take),
+      .my_rd_idx_o         (my_rd_idx),
+      .my_wr_take_o        (my_wr_take),
+      .my_wr_idx_o         (my_wr_idx),
+      .mem_mrd_req_valid_o (mem_mrd_req_valid_o),
+      .mem_mrd_req_o       (mem_mrd_req_o),
+      .mem_mrd_req_ready_i (mem_mrd_req_ready_i),
+      .mem_mwr_req_valid_o (mem_mwr_req_valid_o),
+      .mem_mwr_req_o       (mem_mwr_req_o),
+      .mem_mwr_req_ready_i (mem_mwr_req_ready_i),
+      .rd_owned_i          (rd_owned_q),
+      .wr_owned_i          (wr_owned_q),
+      .slot_op_i           (slot_op_q),
+      .mem_mrd_done_valid_i(mem_mrd_done_valid_i),
+      .mem_mrd_done_i      (mem_mrd_done_i),
+      .mem_mwr_done_valid_i(mem_mwr_done_valid_i),
+      .mem_mwr_done_i      (mem_mwr_done_i),
+      .own_rd_done_o       (own_rd_done),
+      .own_rd_op_o         (own_rd_op),
+      .own_wr_done_o       (own_wr_done),
+      .own_wr_op_o         (own_wr_op),
+      .pt_rd_done_o        (pt_rd_done),
+      .pt_wr_done_o        (pt_wr_done)
   );
 
   // Data MAC reads and writes
@@ -388,14 +445,6 @@ module nhn_mp_data
           tag: mp_tag_t'(mac_idx)
       };
   assign mac_take = mac_req_valid_o && mac_req_ready_i;
-
-  // Separate memory port done events of our slots from the rest
-  assign own_rd_done = mem_mrd_done_valid_i && rd_owned_q[mem_mrd_done_i.slot];
-  assign own_wr_done = mem_mwr_done_valid_i && wr_owned_q[mem_mwr_done_i.slot];
-  assign own_rd_op = slot_op_q[mem_mrd_done_i.slot];
-  assign own_wr_op = slot_op_q[mem_mwr_done_i.slot];
-  assign pt_rd_done = mem_mrd_done_valid_i && !own_rd_done;
-  assign pt_wr_done = mem_mwr_done_valid_i && !own_wr_done;
 
   // Report our done events in cycles the memory port leaves free
   nhn_rr_arb #(
@@ -449,6 +498,26 @@ module nhn_mp_data
     end
   end
 
+  // Answer the sequencer, one line operation a cycle
+  nhn_rr_arb #(
+      .N(NumOps)
+  ) u_reenc_done_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (reenc_done_want),
+      .advance_i(reenc_done_any),
+      .gnt_o    (reenc_done_gnt),
+      .gnt_idx_o(reenc_done_idx),
+      .valid_o  (reenc_done_any)
+  );
+
+  assign reenc_done_valid_o = reenc_done_any;
+  assign reenc_done_o = '{
+          slot: op_q[reenc_done_idx].slot,
+          fail: op_q[reenc_done_idx].done_mp_fail,
+          err: op_q[reenc_done_idx].done_err
+      };
+
   // Report errors, one a cycle
   nhn_rr_arb #(
       .N(NumOps)
@@ -483,6 +552,10 @@ module nhn_mp_data
       .rd_owned_i          (rd_owned_q),
       .wr_owned_i          (wr_owned_q),
       .slot_op_i           (slot_op_q),
+      .new_ctr_we_i        (take_reenc),
+      .new_ctr_idx_i       (free_idx),
+      .new_ctr_i           (reenc_req_i.new_ctr),
+      .new_ctr_o           (new_ctr),
       .fetch_take_o        (fetch_take),
       .fetch_idx_o         (fetch_idx),
       .cry_take_o          (cry_take),
@@ -507,255 +580,42 @@ module nhn_mp_data
       .cry_o               (cry_o),
       .cry_ready_i         (cry_ready_i),
       .cry_rsp_valid_i     (cry_rsp_valid_i),
-      .cry_rsp_op_i        (cry_op),
+      .cry_rsp_op_i        (op_idx_t'(cry_rsp_i.tag)),
       .cry_rsp_data_i      (cry_rsp_i.data),
       .idle_o              (lbuf_idle)
   );
 
-  // Next state of every operation
-  assign ctr_op = op_idx_t'(ctr_rsp_i.tag);
-  assign mac_op = op_idx_t'(mac_rsp_i.tag);
-  assign cry_op = op_idx_t'(cry_rsp_i.tag);
-
-  always_comb begin
-    op_d = op_q;
-    for (int i = 0; i < NumOps; i++) begin
-      op_idx_t idx;
-      idx = op_idx_t'(i);
-
-      // New request
-      if (take_any && free_idx == idx) begin
-        op_d[i] = '0;
-        op_d[i].write = take_write;
-        op_d[i].integrity = take_integrity;
-        op_d[i].discard = take_blocked;
-        op_d[i].slot = take_req.slot;
-        op_d[i].line = req_line(take_req);
-        op_d[i].keyid = take_req.keyid;
-        op_d[i].port = take_req.port;
-        op_d[i].err_cls = ErrNone;
-        if (!take_blocked) begin
-          op_d[i].phase = PhCtr;
-        end else if (take_write) begin
-          op_d[i].phase = PhDone;
-        end else begin
-          op_d[i].phase        = PhBeat0;
-          op_d[i].zero         = 1'b1;
-          op_d[i].done_err     = 1'b1;
-          op_d[i].done_mp_fail = 1'b1;
-        end
-      end
-
-      // Counter
-      if (ctr_rsp_valid_i && ctr_op == idx) begin
-        if (op_q[i].write) begin
-          if (ctr_rsp_i.fail || ctr_rsp_i.overflow) begin
-            op_d[i].phase        = PhDone;
-            op_d[i].done_err     = 1'b1;
-            op_d[i].done_mp_fail = 1'b1;
-            op_d[i].err_todo     = !ctr_rsp_i.fail;
-            op_d[i].err_cls      = ErrMemWrite;
-          end else begin
-            op_d[i].phase = PhFetch;
-          end
-        end else if (ctr_rsp_i.fail || ctr_rsp_i.zero) begin
-          op_d[i].phase        = PhBeat0;
-          op_d[i].zero         = 1'b1;
-          op_d[i].done_err     = ctr_rsp_i.fail;
-          op_d[i].done_mp_fail = ctr_rsp_i.fail;
-        end else begin
-          op_d[i].phase    = PhMem;
-          op_d[i].mem_todo = 1'b1;
-          op_d[i].mac_todo = op_q[i].integrity;
-        end
-      end
-
-      // Memory access and data MAC
-      if (my_rd_take && my_rd_idx == idx) begin
-        op_d[i].mem_todo = 1'b0;
-        op_d[i].mem_busy = 1'b1;
-      end
-      if (my_wr_take && my_wr_idx == idx) begin
-        op_d[i].mem_todo = 1'b0;
-        op_d[i].mem_busy = 1'b1;
-      end
-      if (own_rd_done && own_rd_op == idx) begin
-        op_d[i].mem_busy = 1'b0;
-        if (mem_mrd_done_i.err) begin
-          op_d[i].done_err   = 1'b1;
-          op_d[i].done_wfail = mem_mrd_done_i.wfail;
-        end
-      end
-      if (own_wr_done && own_wr_op == idx) begin
-        op_d[i].mem_busy = 1'b0;
-        if (mem_mwr_done_i.err) begin
-          op_d[i].done_err = 1'b1;
-        end
-      end
-      if (mac_take && mac_idx == idx) begin
-        op_d[i].mac_todo = 1'b0;
-        op_d[i].mac_busy = 1'b1;
-      end
-      if (mac_rsp_valid_i && mac_op == idx) begin
-        op_d[i].mac_busy = 1'b0;
-        if (mac_rsp_i.fail) begin
-          op_d[i].done_mp_fail = 1'b1;
-        end
-      end
-
-      // End of the memory step. A memory error goes to the tracker to record,
-      // a metadata failure has been recorded already.
-      if (op_q[i].phase == PhMem && !op_q[i].mem_todo && !op_q[i].mem_busy &&
-          !op_q[i].mac_todo && !op_q[i].mac_busy) begin
-        op_d[i].done_mp_fail = op_q[i].done_mp_fail && !op_q[i].done_err;
-        op_d[i].done_err     = op_q[i].done_err || op_q[i].done_mp_fail;
-        if (op_q[i].write) begin
-          op_d[i].phase = PhDone;
-        end else if (op_q[i].done_err || op_q[i].done_mp_fail) begin
-          op_d[i].phase = PhBeat0;
-          op_d[i].zero  = 1'b1;
-        end else begin
-          op_d[i].phase = PhDecrypt;
-        end
-      end
-
-      // Plaintext fetch and crypto
-      if (fetch_take && fetch_idx == idx) begin
-        op_d[i].phase = PhEncrypt;
-      end
-      if (cry_take && cry_idx == idx) begin
-        op_d[i].phase = PhCry;
-      end
-      if (cry_rsp_valid_i && cry_op == idx) begin
-        if (op_q[i].write) begin
-          op_d[i].phase    = PhMem;
-          op_d[i].mem_todo = 1'b1;
-          op_d[i].mac_todo = op_q[i].integrity;
-        end else if (op_q[i].integrity && !cry_rsp_i.mac_ok) begin
-          op_d[i].phase        = PhBeat0;
-          op_d[i].zero         = 1'b1;
-          op_d[i].done_err     = 1'b1;
-          op_d[i].done_mp_fail = 1'b1;
-          op_d[i].err_todo     = 1'b1;
-          op_d[i].err_cls      = ErrDataMac;
-        end else begin
-          op_d[i].phase = PhBeat0;
-        end
-      end
-
-      // Beats and done
-      if (dlv_take && dlv_idx == idx) begin
-        op_d[i].phase = (op_q[i].phase == PhBeat0) ? PhBeat1 : PhDone;
-      end
-      if (err_any && err_idx == idx) begin
-        op_d[i].err_todo = 1'b0;
-        if (op_q[i].phase == PhErr) begin
-          op_d[i].phase = PhFree;
-        end
-      end
-      if ((rd_done_take && rd_done_idx == idx) || (wr_done_take && wr_done_idx == idx)) begin
-        op_d[i].phase = (op_q[i].err_todo && !(err_any && err_idx == idx)) ? PhErr : PhFree;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      op_q <= '0;
-    end else begin
-      op_q <= op_d;
-    end
-  end
-
-  // Counters and MACs of each operation
-  always_ff @(posedge clk_i) begin
-    for (int i = 0; i < NumOps; i++) begin
-      if (ctr_rsp_valid_i && ctr_op == op_idx_t'(i)) begin
-        ctr_q[i] <= ctr_rsp_i.ctr;
-      end
-      if (mac_rsp_valid_i && mac_op == op_idx_t'(i) && !op_q[i].write) begin
-        mac_q[i] <= mac_rsp_i.mac;
-      end else if (cry_rsp_valid_i && cry_op == op_idx_t'(i) && op_q[i].write) begin
-        mac_q[i] <= cry_rsp_i.mac;
-      end
-    end
-  end
-
-  // Slot map and the slots whose memory traffic we own
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_op_q   <= '0;
-      slot_busy_q <= '0;
-      rd_owned_q  <= '0;
-      wr_owned_q  <= '0;
-    end else begin
-      for (int i = 0; i < NumOps; i++) begin
-        if (op_q[i].phase != PhFree && op_d[i].phase == PhFree) begin
-          slot_busy_q[op_q[i].slot] <= 1'b0;
-        end
-      end
-      if (take_any) begin
-        slot_op_q[take_req.slot]   <= free_idx;
-        slot_busy_q[take_req.slot] <= 1'b1;
-      end
-      if (my_rd_take) rd_owned_q[op_q[my_rd_idx].slot] <= 1'b1;
-      if (own_rd_done) rd_owned_q[mem_mrd_done_i.slot] <= 1'b0;
-      if (my_wr_take) wr_owned_q[op_q[my_wr_idx].slot] <= 1'b1;
-      if (own_wr_done) wr_owned_q[mem_mwr_done_i.slot] <= 1'b0;
-    end
-  end
-
-  // Regions with an encrypted operation in flight
-  always_comb begin
-    region_busy_o = '0;
-    for (int i = 0; i < NumOps; i++) begin
-      if (op_q[i].phase != PhFree && !op_q[i].discard) begin
-        region_busy_o[line_region(op_q[i].line)] = 1'b1;
-      end
-    end
-  end
-
-  assign idle_o = !(|(~op_free)) && (ctr_count == '0) && lbuf_idle && (rd_owned_q == '0) &&
+  assign idle_o = table_empty && (ctr_count == '0) && lbuf_idle && (rd_owned_q == '0) &&
       (wr_owned_q == '0);
 
-  // Handshakes with the trackers, the memory port and the serializer
+  // Handshakes with the trackers, the sequencer and the serializer
   `NHN_ASSERT_HANDSHAKE(mrd_req_hold, mrd_req_valid_i, mrd_req_ready_o, mrd_req_i, clk_i, rst_ni)
   `NHN_ASSERT_HANDSHAKE(mwr_req_hold, mwr_req_valid_i, mwr_req_ready_o, mwr_req_i, clk_i, rst_ni)
-  `NHN_ASSERT_HANDSHAKE(mem_mrd_req_hold, mem_mrd_req_valid_o, mem_mrd_req_ready_i, mem_mrd_req_o,
-                        clk_i, rst_ni)
-  `NHN_ASSERT_HANDSHAKE(mem_mwr_req_hold, mem_mwr_req_valid_o, mem_mwr_req_ready_i, mem_mwr_req_o,
-                        clk_i, rst_ni)
+  `NHN_ASSERT_HANDSHAKE(reenc_req_hold, reenc_req_valid_i, reenc_req_ready_o, reenc_req_i, clk_i,
+                        rst_ni)
   `NHN_ASSERT_HANDSHAKE(ctr_req_hold, ctr_req_valid_o, ctr_req_ready_i, ctr_req_o, clk_i, rst_ni)
   `NHN_ASSERT_HANDSHAKE(mac_req_hold, mac_req_valid_o, mac_req_ready_i, mac_req_o, clk_i, rst_ni)
   `NHN_ASSERT(mrd_req_data_space, mrd_req_valid_i |-> mrd_req_i.addr[AxiAddrW-1:PhysAddrW] == '0,
               clk_i, rst_ni)
   `NHN_ASSERT(mwr_req_data_space, mwr_req_valid_i |-> mwr_req_i.addr[AxiAddrW-1:PhysAddrW] == '0,
               clk_i, rst_ni)
-
-  `NHN_ASSERT(nothing_taken_before_enable, !enable_q |-> !mrd_req_ready_o && !mwr_req_ready_o,
+  `NHN_ASSERT(reenc_region_encrypted,
+              reenc_req_valid_i |-> region_mode_i[reenc_region] != ModePlain || reenc_blocked,
               clk_i, rst_ni)
 
-  // No slot owned twice, and every answer for an operation that waits for it
-  `NHN_ASSERT(slot_taken_once, take_any |-> !slot_busy_q[take_req.slot], clk_i, rst_ni)
-  `NHN_ASSERT(slot_read_or_write, (rd_owned_q & wr_owned_q) == '0, clk_i, rst_ni)
-  `NHN_ASSERT(owned_slot_busy, ((rd_owned_q | wr_owned_q) & ~slot_busy_q) == '0, clk_i, rst_ni)
-  `NHN_ASSERT(my_read_slot_free, my_rd_take |-> !rd_owned_q[op_q[my_rd_idx].slot], clk_i, rst_ni)
-  `NHN_ASSERT(my_write_slot_free, my_wr_take |-> !wr_owned_q[op_q[my_wr_idx].slot], clk_i, rst_ni)
-  `NHN_ASSERT(plain_slot_not_ours, (mrd_req_valid_i && rd_pass) |-> !slot_busy_q[mrd_req_i.slot],
+  `NHN_ASSERT(nothing_taken_before_enable,
+              !enable_q |-> !mrd_req_ready_o && !mwr_req_ready_o && !reenc_req_ready_o, clk_i,
+              rst_ni)
+  `NHN_ASSERT_ONEHOT0(one_take, {take_rd, take_wr, take_reenc}, clk_i, rst_ni)
+
+  // A plaintext request never uses a slot that an operation of ours holds
+  `NHN_ASSERT(plain_slot_not_ours, (mrd_req_valid_i && rd_pass) |-> !slot_busy[mrd_req_i.slot],
               clk_i, rst_ni)
-  `NHN_ASSERT(ctr_rsp_expected, ctr_rsp_valid_i |-> op_q[ctr_op].phase == PhCtr, clk_i, rst_ni)
-  `NHN_ASSERT(ctr_rsp_overflow_on_write,
-              ctr_rsp_valid_i && ctr_rsp_i.overflow |-> op_q[ctr_op].write, clk_i, rst_ni)
-  `NHN_ASSERT(mac_rsp_expected, mac_rsp_valid_i |-> op_q[mac_op].mac_busy, clk_i, rst_ni)
-  `NHN_ASSERT(own_rd_done_expected, own_rd_done |-> op_q[own_rd_op].mem_busy, clk_i, rst_ni)
-  `NHN_ASSERT(own_wr_done_expected, own_wr_done |-> op_q[own_wr_op].mem_busy, clk_i, rst_ni)
-  `NHN_ASSERT(mac_tag_in_range, mac_rsp_valid_i |-> 32'(mac_rsp_i.tag) < NumOps, clk_i, rst_ni)
-  `NHN_ASSERT(ctr_tag_in_range, ctr_rsp_valid_i |-> 32'(ctr_rsp_i.tag) < NumOps, clk_i, rst_ni)
-  `NHN_ASSERT(cry_tag_in_range, cry_rsp_valid_i |-> 32'(cry_rsp_i.tag) < NumOps, clk_i, rst_ni)
   `NHN_ASSERT_ONEHOT0(done_one_per_op_rd, {rd_done_take, pt_rd_done}, clk_i, rst_ni)
   `NHN_ASSERT_ONEHOT0(done_one_per_op_wr, {wr_done_take, pt_wr_done}, clk_i, rst_ni)
-  `NHN_ASSERT_KNOWN(valid_known, {mrd_req_ready_o, mwr_req_ready_o, mem_mrd_req_valid_o,
-                                  mem_mwr_req_valid_o, mrd_done_valid_o, mwr_done_valid_o,
-                                  ctr_req_valid_o, mac_req_valid_o, err_valid_o}, clk_i, rst_ni)
+  `NHN_ASSERT_KNOWN(valid_known, {mrd_req_ready_o, mwr_req_ready_o, reenc_req_ready_o,
+                                  mem_mrd_req_valid_o, mem_mwr_req_valid_o, mrd_done_valid_o,
+                                  mwr_done_valid_o, reenc_done_valid_o, ctr_req_valid_o,
+                                  mac_req_valid_o, err_valid_o, lock_page_busy_o}, clk_i, rst_ni)
 
 endmodule

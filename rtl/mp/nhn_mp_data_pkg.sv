@@ -16,8 +16,10 @@ package nhn_mp_data_pkg;
   typedef logic [NumOps-1:0] op_mask_t;
 
   // Steps of one operation. A read goes Ctr, Mem, Decrypt, Cry, Beat0,
-  // Beat1, Done. A write goes Ctr, Fetch, Encrypt, Cry, Mem, Done. Err holds
-  // an entry whose done has gone until its error report has gone too.
+  // Beat1, Done. A write goes Ctr, Fetch, Encrypt, Cry, Mem, Done. A
+  // re-encryption reads as Mem, Decrypt, Cry, then writes as Fetch, Encrypt,
+  // Cry, Mem, Done, its fetch taking the plaintext from the result bank. Err
+  // holds an entry whose done has gone until its error report has gone too.
   typedef enum logic [3:0] {
     PhFree    = 4'd0,
     PhCtr     = 4'd1,
@@ -34,9 +36,12 @@ package nhn_mp_data_pkg;
 
   // zero: the beats to deliver are zeros. discard: a request to an
   // initializing or locked region, which takes no counter. done_err,
-  // done_wfail and done_mp_fail: the done event to report.
+  // done_wfail and done_mp_fail: the done event to report. reenc: a line
+  // operation of page re-encryption, whose write flag rises after the read
+  // and whose done_mp_fail means that the line gets a MAC that cannot match.
   typedef struct packed {
     op_phase_e  phase;
+    logic       reenc;
     logic       write;
     logic       integrity;
     logic       discard;

@@ -19,6 +19,11 @@ module nhn_mp_lbuf
     input  trk_mask_t                         rd_owned_i,
     input  trk_mask_t                         wr_owned_i,
     input  op_idx_t         [NumTrackers-1:0] slot_op_i,
+    // New counters of line operations, read out with their decrypt
+    input  logic                              new_ctr_we_i,
+    input  op_idx_t                           new_ctr_idx_i,
+    input  cry_ctr_t                          new_ctr_i,
+    output cry_ctr_t                          new_ctr_o,
     // Steps taken
     output logic                              fetch_take_o,
     output op_idx_t                           fetch_idx_o,
@@ -92,8 +97,15 @@ module nhn_mp_lbuf
   logic                        serve_q;
   logic                        serve_beat_q;
 
-  // Plaintext fetch into the staging line
+  // Plaintext fetch into the staging line, from the trackers' data buffer
+  // or, for a line operation, from the result banks
   logic                        stg_valid_q;
+  logic                        stg_reenc_q;
+  logic                        stg_out_req;
+  logic                        stg_out_first;
+  logic                        stg_out_rd;
+  logic                        favor_stg_q;
+  logic                        land_out_q;
   op_idx_t                     stg_idx_q;
   logic                        stg_beat_q;
   logic                        stg_asked_q;
@@ -189,7 +201,7 @@ module nhn_mp_lbuf
   // waits behind our line goes next, so neither side starves.
   assign dlv_room = show_q ? (show_last && !pt_beat) : (!pt_beat || mrd_beat_ready_i);
   assign dlv_can = dlv_any && dlv_room;
-  assign dlv_start = dlv_can && (dlv_zero || (serve_gnt == '0));
+  assign dlv_start = dlv_can && (dlv_zero || ((serve_gnt == '0) && !stg_out_first));
   assign dlv_rd = dlv_start && !dlv_zero;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -228,7 +240,7 @@ module nhn_mp_lbuf
   // Serve the memory port's reads of owned slots from the result banks. A
   // delivery that lost to them goes first next time.
   assign serve_req   = mem_buf_rd_valid_i && wr_owned_i[mem_buf_rd_i.slot];
-  assign serve_yield = favor_dlv_q && dlv_can && !dlv_zero;
+  assign serve_yield = (favor_dlv_q && dlv_can && !dlv_zero) || stg_out_first;
   for (genvar b = 0; b < BeatsPerLine; b++) begin : g_serve
     assign serve_gnt[b] = serve_req && (mem_buf_rd_i.beat == 1'(b)) && !serve_yield;
   end
@@ -270,9 +282,15 @@ module nhn_mp_lbuf
   assign fetch_take_o   = stg_load;
   assign fetch_idx_o    = fetch_idx;
 
+  // Read a line operation's plaintext from both result banks in a cycle that
+  // the memory port and the delivery leave free, or first after it lost once
+  assign stg_out_req    = stg_valid_q && stg_reenc_q && !stg_asked_q;
+  assign stg_out_first  = stg_out_req && favor_stg_q;
+  assign stg_out_rd     = stg_out_req && (stg_out_first || ((serve_gnt == '0) && !dlv_rd));
+
   // Share the trackers' buffer read port with the memory port, keeping a
   // request that was shown and not taken
-  assign fetch_req      = stg_valid_q && !stg_asked_q;
+  assign fetch_req      = stg_valid_q && !stg_reenc_q && !stg_asked_q;
   assign pt_rd          = mem_buf_rd_valid_i && !wr_owned_i[mem_buf_rd_i.slot];
   assign sel_fetch      = rd_lock_q ? rd_lock_fetch_q : (fetch_req && (!pt_rd || favor_fetch_q));
 
@@ -294,8 +312,10 @@ module nhn_mp_lbuf
       rd_lock_q       <= 1'b0;
       rd_lock_fetch_q <= 1'b0;
       favor_fetch_q   <= 1'b0;
+      favor_stg_q     <= 1'b0;
       land_q          <= 1'b0;
       land_beat_q     <= 1'b0;
+      land_out_q      <= 1'b0;
     end else begin
       rd_lock_q       <= buf_rd_valid_o && !buf_rd_ready_i;
       rd_lock_fetch_q <= sel_fetch;
@@ -304,7 +324,13 @@ module nhn_mp_lbuf
       end else if (pt_fire && fetch_req) begin
         favor_fetch_q <= 1'b1;
       end
-      land_q <= fetch_fire;
+      if (stg_out_rd) begin
+        favor_stg_q <= 1'b0;
+      end else if (stg_out_req) begin
+        favor_stg_q <= 1'b1;
+      end
+      land_q     <= fetch_fire;
+      land_out_q <= stg_out_rd;
       if (fetch_fire) begin
         land_beat_q <= stg_beat_q;
       end
@@ -315,12 +341,14 @@ module nhn_mp_lbuf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stg_valid_q <= 1'b0;
+      stg_reenc_q <= 1'b0;
       stg_idx_q   <= '0;
       stg_beat_q  <= 1'b0;
       stg_asked_q <= 1'b0;
       stg_have_q  <= '0;
     end else if (stg_load) begin
       stg_valid_q <= 1'b1;
+      stg_reenc_q <= op_i[fetch_idx].reenc;
       stg_idx_q   <= fetch_idx;
       stg_beat_q  <= 1'b0;
       stg_asked_q <= 1'b0;
@@ -333,8 +361,14 @@ module nhn_mp_lbuf
         stg_beat_q  <= 1'b1;
         stg_asked_q <= stg_beat_q;
       end
+      if (stg_out_rd) begin
+        stg_asked_q <= 1'b1;
+      end
       if (land_q) begin
         stg_have_q[land_beat_q] <= 1'b1;
+      end
+      if (land_out_q) begin
+        stg_have_q <= '1;
       end
     end
   end
@@ -342,6 +376,9 @@ module nhn_mp_lbuf
   always_ff @(posedge clk_i) begin
     if (land_q) begin
       stg_data_q[land_beat_q] <= buf_rd_data_i;
+    end
+    if (land_out_q) begin
+      stg_data_q <= out_rdata;
     end
   end
 
@@ -423,8 +460,9 @@ module nhn_mp_lbuf
         .rd_data_o(in_rdata[b])
     );
 
-    assign out_re[b]    = serve_gnt[b] || dlv_rd;
-    assign out_raddr[b] = serve_gnt[b] ? slot_op_i[mem_buf_rd_i.slot] : dlv_idx;
+    assign out_re[b] = serve_gnt[b] || dlv_rd || stg_out_rd;
+    assign out_raddr[b] = serve_gnt[b] ? slot_op_i[mem_buf_rd_i.slot] :
+        (stg_out_rd ? stg_idx_q : dlv_idx);
 
     nhn_ram_1r1w #(
         .Depth(NumOps),
@@ -440,7 +478,21 @@ module nhn_mp_lbuf
     );
   end
 
-  assign idle_o = !show_q && !cry_show_q && !stg_valid_q && !serve_q && !land_q;
+  // New counter of each line operation
+  nhn_ram_1r1w #(
+      .Depth(NumOps),
+      .Width(CryptoCtrW)
+  ) u_new_ctr (
+      .clk_i    (clk_i),
+      .wr_en_i  (new_ctr_we_i),
+      .wr_addr_i(new_ctr_idx_i),
+      .wr_data_i(new_ctr_i),
+      .rd_en_i  (cry_start_dec),
+      .rd_addr_i(dec_idx),
+      .rd_data_o(new_ctr_o)
+  );
+
+  assign idle_o = !show_q && !cry_show_q && !stg_valid_q && !serve_q && !land_q && !land_out_q;
 
   // Handshakes toward the trackers, the memory port and the crypto interface
   `NHN_ASSERT_HANDSHAKE(mrd_beat_hold, mrd_beat_valid_o, mrd_beat_ready_i, mrd_beat_o, clk_i,
@@ -476,6 +528,9 @@ module nhn_mp_lbuf
   `NHN_ASSERT(staged_write_pending, stg_valid_q |-> op_i[stg_idx_q].phase == PhEncrypt, clk_i,
               rst_ni)
   `NHN_ASSERT(landing_while_staged, land_q |-> stg_valid_q, clk_i, rst_ni)
+  `NHN_ASSERT(result_landing_while_staged, land_out_q |-> stg_valid_q && stg_reenc_q, clk_i, rst_ni)
+  `NHN_ASSERT_ONEHOT0(one_result_read, {dlv_rd, stg_out_rd, serve_gnt != '0}, clk_i, rst_ni)
+  `NHN_ASSERT(staged_kind, stg_valid_q |-> stg_reenc_q == op_i[stg_idx_q].reenc, clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(valid_known, {mrd_beat_valid_o, buf_rd_valid_o, cry_valid_o}, clk_i, rst_ni)
 
 endmodule

@@ -15,6 +15,7 @@ module nhn_mp_data_tb;
   localparam region_t RegInit = 6'd3;
   localparam region_t RegLocked = 6'd4;
   localparam region_t RegPlain2 = 6'd5;
+  localparam region_t RegLate = 6'd6;
 
   typedef struct {
     mem_done_t  done;
@@ -84,6 +85,16 @@ module nhn_mp_data_tb;
   logic                             cry_ready;
   logic                             cry_rsp_valid;
   cry_client_rsp_t                  cry_rsp;
+
+  // Sequencer side
+  logic                             reenc_req_valid;
+  reenc_req_t                       reenc_req;
+  logic                             reenc_req_ready;
+  logic                             reenc_done_valid;
+  reenc_done_t                      reenc_done;
+  logic                             lock_page_valid;
+  page_addr_t                       lock_page;
+  logic                             lock_page_busy;
 
   // Region state and status
   region_mode_e    [NumRegions-1:0] region_mode;
@@ -203,6 +214,14 @@ module nhn_mp_data_tb;
       .cry_ready_i         (cry_ready),
       .cry_rsp_valid_i     (cry_rsp_valid),
       .cry_rsp_i           (cry_rsp),
+      .reenc_req_valid_i   (reenc_req_valid),
+      .reenc_req_i         (reenc_req),
+      .reenc_req_ready_o   (reenc_req_ready),
+      .reenc_done_valid_o  (reenc_done_valid),
+      .reenc_done_o        (reenc_done),
+      .lock_page_valid_i   (lock_page_valid),
+      .lock_page_i         (lock_page),
+      .lock_page_busy_o    (lock_page_busy),
       .region_mode_i       (region_mode),
       .region_init_i       (region_init),
       .region_locked_i     (region_locked),
@@ -311,9 +330,15 @@ module nhn_mp_data_tb;
           job.wfail = 1'b1;
           job.due   = cycle + 2;
         end else if (inject_rd_err.exists(job.line) && inject_rd_err[job.line] != 0) begin
+          // The memory port retries a failed read once and fails it on a
+          // second error
           inject_rd_err[job.line]--;
-          job.err  = 1'b1;
-          job.data = random_line();
+          job.due = job.due + mem_latency;
+          if (inject_rd_err[job.line] != 0) begin
+            inject_rd_err[job.line]--;
+            job.err  = 1'b1;
+            job.data = random_line();
+          end
         end
         if (mem_reads.exists(job.line)) mem_reads[job.line]++;
         else mem_reads[job.line] = 1;
@@ -419,11 +444,16 @@ module nhn_mp_data_tb;
           job.cmd  = wr_cur;
           job.data = wr_data;
           job.err  = 1'b0;
+          job.due  = cycle + mem_write_latency + $urandom_range(mem_jitter);
+          // A failed write is retried once with the same data
           if (inject_wr_err.exists(wr_cur.line) && inject_wr_err[wr_cur.line] != 0) begin
             inject_wr_err[wr_cur.line]--;
-            job.err = 1'b1;
+            job.due = job.due + mem_write_latency;
+            if (inject_wr_err[wr_cur.line] != 0) begin
+              inject_wr_err[wr_cur.line]--;
+              job.err = 1'b1;
+            end
           end
-          job.due = cycle + mem_write_latency + $urandom_range(mem_jitter);
           wr_jobs.push_back(job);
           wr_active = 0;
         end
@@ -486,7 +516,10 @@ module nhn_mp_data_tb;
   // Counter serializer side
 
   epoch_t      [NumRegions-1:0] epoch;
-  ctr_req_t                     ctr_expect [$];
+  ctr_req_t                     ctr_expect       [$];
+  bit                           ctr_hold = 0;
+  int unsigned                  ctr_parked_total;
+  page_addr_t                   ctr_hold_page;
   int unsigned                  ctr_reads;
   int unsigned                  ctr_incrs;
   int unsigned                  mac_reads;
@@ -611,6 +644,20 @@ module nhn_mp_data_tb;
     return ser_idle && u_md.jobs.size() == 0;
   endfunction
 
+  function automatic void set_major(line_addr_t line, major_t value);
+    line_data_t leaf;
+    void'(major_of(line));
+    leaf = u_md.lines[md_leaf_line(line_page(line))];
+    leaf[MajorW-1:0] = value;
+    u_md.lines[md_leaf_line(line_page(line))] = leaf;
+  endfunction
+
+  // The real serializer is never held by this testbench, so wait for all of
+  // its answers
+  function automatic bit ctr_pending_on(page_addr_t page);
+    return !ser_drained();
+  endfunction
+
   // The writer's key ID is recorded in the page's key ID line
   function automatic void check_owner(line_addr_t line, keyid_t keyid);
     if (kid_keyid(u_md.get(md_kid_line(line_page(line))), line_in_page(line)) != keyid)
@@ -622,6 +669,7 @@ module nhn_mp_data_tb;
 
   typedef struct {
     ctr_rsp_t        rsp;
+    line_addr_t      line;
     longint unsigned due;
   } ctr_job_t;
 
@@ -638,6 +686,38 @@ module nhn_mp_data_tb;
   bit       inject_mac_fail[line_addr_t];
   ctr_job_t ctr_jobs       [          $];
   mac_job_t mac_jobs       [          $];
+  ctr_req_t ctr_parked     [          $];
+
+  // Answer a counter request from the current counters
+  function automatic void ctr_answer(ctr_req_t req);
+    ctr_job_t   job;
+    line_addr_t line;
+    line = req.line;
+    job.rsp = '0;
+    job.rsp.tag = req.tag;
+    job.line = line;
+    if (inject_ctr_fail.exists(line) && inject_ctr_fail[line]) begin
+      job.rsp.fail = 1'b1;
+    end else if (req.op == CtrRead) begin
+      job.rsp.ctr  = ctr_of(line);
+      job.rsp.zero = minor_of(line) == '0;
+    end else if (minor_of(line) == MinorMax) begin
+      job.rsp.overflow = 1'b1;
+    end else begin
+      minor[line] = minor_of(line) + 1'b1;
+      owner_kid[line] = req.keyid;
+      job.rsp.ctr = ctr_of(line);
+    end
+    job.due = cycle + $urandom_range(ctr_latency_max, ctr_latency_min);
+    ctr_jobs.push_back(job);
+  endfunction
+
+  function automatic bit ctr_pending_on(page_addr_t page);
+    foreach (ctr_jobs[i]) begin
+      if (line_page(ctr_jobs[i].line) == page) return 1;
+    end
+    return 0;
+  endfunction
 
   function automatic minor_t minor_of(line_addr_t line);
     return minor.exists(line) ? minor[line] : '0;
@@ -671,7 +751,11 @@ module nhn_mp_data_tb;
   endfunction
 
   function automatic bit ser_drained();
-    return ctr_jobs.size() == 0 && mac_jobs.size() == 0;
+    return ctr_jobs.size() == 0 && mac_jobs.size() == 0 && ctr_parked.size() == 0;
+  endfunction
+
+  function automatic void set_major(line_addr_t line, major_t value);
+    major[line_page(line)] = value;
   endfunction
 
   function automatic void check_owner(line_addr_t line, keyid_t keyid);
@@ -689,29 +773,20 @@ module nhn_mp_data_tb;
       mac_rsp       <= '0;
       ctr_jobs.delete();
       mac_jobs.delete();
+      ctr_parked.delete();
     end else begin
-      // Counter requests, answered out of order after a random latency
+      // Counter requests, answered out of order after a random latency.
+      // Those of a held page wait, in order, until it is released, as behind
+      // the serializer's held increment.
       if (ctr_req_valid && ctr_req_ready) begin
-        ctr_job_t   job;
-        line_addr_t line;
-        line = ctr_req.line;
-        job.rsp = '0;
-        job.rsp.tag = ctr_req.tag;
-        if (inject_ctr_fail.exists(line) && inject_ctr_fail[line]) begin
-          job.rsp.fail = 1'b1;
-        end else if (ctr_req.op == CtrRead) begin
-          job.rsp.ctr  = ctr_of(line);
-          job.rsp.zero = minor_of(line) == '0;
-        end else if (minor_of(line) == MinorMax) begin
-          job.rsp.overflow = 1'b1;
+        if (ctr_hold && line_page(ctr_req.line) == ctr_hold_page) begin
+          ctr_parked.push_back(ctr_req);
+          ctr_parked_total++;
         end else begin
-          minor[line] = minor_of(line) + 1'b1;
-          owner_kid[line] = ctr_req.keyid;
-          job.rsp.ctr = ctr_of(line);
+          ctr_answer(ctr_req);
         end
-        job.due = cycle + $urandom_range(ctr_latency_max, ctr_latency_min);
-        ctr_jobs.push_back(job);
       end
+      if (!ctr_hold && ctr_parked.size() != 0) ctr_answer(ctr_parked.pop_front());
       ctr_req_ready <= chance(p_ctr_ready);
       begin
         int best;
@@ -768,6 +843,19 @@ module nhn_mp_data_tb;
 
   function automatic cry_ctr_t ctr_of(line_addr_t line);
     return data_ctr(epoch[line_region(line)], major_of(line), minor_of(line));
+  endfunction
+
+  function automatic line_addr_t page_line(line_addr_t any_line, int unsigned index);
+    return {line_page(any_line), page_line_t'(index)};
+  endfunction
+
+  // End of a page re-encryption: the major counter rises and every minor
+  // that is not zero becomes one
+  function automatic void rekey_page(line_addr_t any_line);
+    set_major(any_line, major_of(any_line) + 1'b1);
+    for (int i = 0; i < LinesPerPage; i++) begin
+      if (minor_of(page_line(any_line, i)) != '0) set_minor(page_line(any_line, i), 7'd1);
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1170,6 +1258,165 @@ module nhn_mp_data_tb;
     end
   end
 
+
+  // ---------------------------------------------------------------------------
+  // Sequencer stand-in: line operations on slots of its own, and the page lock
+
+  reenc_req_t  reenc_queue         [          $];
+  bit          reenc_out           [NumTrackers];
+  bit          reenc_finished      [NumTrackers];
+  reenc_done_t reenc_result        [NumTrackers];
+  reenc_done_t reenc_of            [line_addr_t];
+  int unsigned reenc_in_flight;
+  int unsigned reenc_in_flight_max;
+  bit          lock_req = 0;
+  page_addr_t  lock_req_page;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reenc_req_valid <= 1'b0;
+      reenc_req       <= '0;
+      lock_page_valid <= 1'b0;
+      lock_page       <= '0;
+    end else begin
+      if (reenc_req_valid && reenc_req_ready) void'(reenc_queue.pop_front());
+      reenc_req_valid <= reenc_queue.size() != 0;
+      if (reenc_queue.size() != 0) reenc_req <= reenc_queue[0];
+      if (reenc_done_valid) begin
+        trk_idx_t s;
+        s = reenc_done.slot;
+        if (!reenc_out[s] || reenc_finished[s])
+          fail($sformatf("line operation done for slot %0d, which has none", s));
+        reenc_finished[s] = 1;
+        reenc_result[s]   = reenc_done;
+      end
+      lock_page_valid <= lock_req;
+      lock_page       <= lock_req_page;
+    end
+  end
+
+  // Re-encrypt one line on a slot of the sequencer, as the sequencer asks it
+  task automatic reenc_op(input line_addr_t line, input port_idx_t port, output reenc_done_t res);
+    trk_idx_t   slot;
+    reenc_req_t req;
+    get_slot(slot);
+    req.slot    = slot;
+    req.line    = line;
+    req.keyid   = kid_of(line);
+    req.port    = port;
+    req.old_ctr = ctr_of(line);
+    req.new_ctr = data_ctr(epoch[line_region(line)], major_of(line) + 1'b1, 7'd1);
+    reenc_out[slot] = 1;
+    reenc_finished[slot] = 0;
+    reenc_queue.push_back(req);
+    while (!reenc_finished[slot]) @(posedge clk);
+    reenc_in_flight--;
+    res = reenc_result[slot];
+    reenc_out[slot] = 0;
+    slot_taken[slot] = 0;
+  endtask
+
+  // Hold the page's counters, lock it once the held serializer has answered
+  // what it had taken, and wait for the data path to drain it
+  task automatic lock_and_drain(input line_addr_t any_line);
+    ctr_hold      = 1;
+    ctr_hold_page = line_page(any_line);
+    while (ctr_pending_on(line_page(any_line))) @(posedge clk);
+    lock_req      = 1;
+    lock_req_page = line_page(any_line);
+    do @(negedge clk); while (!lock_page_valid || lock_page_busy);
+    // Let the trackers' tasks see their last done events
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic unlock_page();
+    lock_req = 0;
+    ctr_hold = 0;
+  endtask
+
+  // Re-encrypt a page as the sequencer does: every line whose minor is not
+  // zero except the overflowing one, up to a number in flight
+  task automatic reenc_page(input line_addr_t any_line, input int skip, input port_idx_t port,
+                            input int unsigned in_flight, output longint unsigned cycles);
+    longint unsigned start;
+    int unsigned     started;
+    lock_and_drain(any_line);
+    start   = cycle;
+    started = 0;
+    for (int i = 0; i < LinesPerPage; i++) begin
+      automatic line_addr_t l = page_line(any_line, i);
+      if (i == skip || minor_of(l) == '0) continue;
+      while (reenc_in_flight >= in_flight) @(posedge clk);
+      started++;
+      reenc_in_flight++;
+      if (reenc_in_flight > reenc_in_flight_max) reenc_in_flight_max = reenc_in_flight;
+      fork
+        begin
+          reenc_done_t res;
+          reenc_op(l, port, res);
+          reenc_of[l] = res;
+        end
+      join_none
+    end
+    wait fork;
+    cycles = cycle - start;
+    rekey_page(any_line);
+    unlock_page();
+    $display("reenc: page %h, %0d lines in %0d cycles, up to %0d in flight", line_page(any_line),
+             started, cycles, reenc_in_flight_max);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Page drain model: the lines of tracker operations that hold their counter
+
+  line_addr_t  tag_line               [   mp_tag_t];
+  line_addr_t  slot_line              [NumTrackers];
+  bit          has_ctr                [line_addr_t];
+  logic        lock_valid_prev;
+  page_addr_t  lock_page_prev;
+  int unsigned busy_high_cycles;
+  int unsigned busy_held_cycles;
+  int unsigned busy_low_locked_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tag_line.delete();
+      has_ctr.delete();
+      lock_valid_prev <= 1'b0;
+      lock_page_prev  <= '0;
+    end else begin
+      if (mrd_done_valid) has_ctr.delete(slot_line[mrd_done.slot]);
+      if (mwr_done_valid) has_ctr.delete(slot_line[mwr_done.slot]);
+      if (mrd_req_valid && mrd_req_ready) slot_line[mrd_req.slot] = line_of(mrd_req.addr);
+      if (mwr_req_valid && mwr_req_ready) slot_line[mwr_req.slot] = line_of(mwr_req.addr);
+      if (ctr_req_valid && ctr_req_ready) tag_line[ctr_req.tag] = ctr_req.line;
+      if (ctr_rsp_valid) has_ctr[tag_line[ctr_rsp.tag]] = 1;
+      lock_valid_prev <= lock_page_valid;
+      lock_page_prev  <= lock_page;
+    end
+  end
+
+  // The data path raises busy in the first cycle of a lock whatever it holds
+  always @(negedge clk) begin
+    if (rst_n) begin
+      bit want;
+      want = lock_page_valid && (!lock_valid_prev || lock_page_prev != lock_page);
+      if (lock_page_valid) begin
+        foreach (has_ctr[l]) begin
+          if (line_page(l) == lock_page) begin
+            want = 1;
+            busy_held_cycles++;
+            break;
+          end
+        end
+      end
+      if (lock_page_busy !== want)
+        fail($sformatf("lock_page_busy %b, model %b for page %h", lock_page_busy, want, lock_page));
+      if (lock_page_busy) busy_high_cycles++;
+      if (lock_page_valid && !lock_page_busy) busy_low_locked_cycles++;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Tests
 
@@ -1183,6 +1430,7 @@ module nhn_mp_data_tb;
     region_init[RegInit]      = 1'b1;
     region_mode[RegLocked]    = ModeEncrypt;
     region_locked[RegLocked]  = 1'b1;
+    region_mode[RegLate]      = ModeIntegrity;
     for (int r = 0; r < NumRegions; r++) epoch[r] = epoch_t'($urandom());
   endtask
 
@@ -1315,7 +1563,10 @@ module nhn_mp_data_tb;
     $display("mem_error: memory errors reach the tracker as from the memory port");
     line = make_line(RegIntegrity, 2, 4);
     write_line(line, 6'd7, random_line());
+    // One error is hidden by the memory port's retry, a second fails the read
     inject_rd_err[line] = 1;
+    read_check(line);
+    inject_rd_err[line] = 2;
     read_line(line, res);
     if (!res.done.err || res.done.mp_fail || res.done.wfail)
       fail($sformatf("read error gave %p", res.done));
@@ -1328,6 +1579,9 @@ module nhn_mp_data_tb;
     line = make_line(RegEncrypt, 2, 5);
     write_line(line, 6'd8, random_line());
     inject_wr_err[line] = 1;
+    write_line(line, 6'd8, random_line());
+    read_check(line);
+    inject_wr_err[line] = 2;
     begin
       trk_idx_t slot;
       lock_line(line);
@@ -1339,7 +1593,7 @@ module nhn_mp_data_tb;
     if (!res.done.err || res.done.mp_fail) fail($sformatf("write error gave %p", res.done));
     // Plaintext errors pass unchanged
     line = make_line(RegPlain, 0, 3);
-    inject_rd_err[line] = 1;
+    inject_rd_err[line] = 2;
     read_line(line, res);
     if (!res.done.err || res.done.mp_fail)
       fail($sformatf("plaintext read error gave %p", res.done));
@@ -1543,7 +1797,8 @@ module nhn_mp_data_tb;
       @(negedge clk);
       if (mrd_req_ready || mwr_req_ready || mrd_beat_valid || mrd_done_valid || mwr_done_valid ||
           buf_rd_valid || mem_rd_req_valid || mem_wr_req_valid || ctr_req_valid ||
-          mac_req_valid || cry_valid || err_valid || region_busy != '0 || !idle)
+          mac_req_valid || cry_valid || err_valid || region_busy != '0 || !idle ||
+          reenc_req_ready || reenc_done_valid || lock_page_busy)
         fail("unit not idle in reset");
     end
     // Forget the operations that reset cut off. Their lines are not used again.
@@ -1565,6 +1820,322 @@ module nhn_mp_data_tb;
     random_traffic(regions, 32, 30, 3, 50, 10);
     drain();
     $display("reset: %0d reads and %0d writes in all", reads_done, writes_done);
+  endtask
+
+
+  // Page re-encryption
+
+  function automatic int unsigned count_reenc(line_addr_t any_line, bit fail_bit, bit err_bit);
+    int unsigned n;
+    n = 0;
+    for (int i = 0; i < LinesPerPage; i++) begin
+      line_addr_t l;
+      l = page_line(any_line, i);
+      if (reenc_of.exists(l) && reenc_of[l].fail == fail_bit && reenc_of[l].err == err_bit) n++;
+    end
+    return n;
+  endfunction
+
+  // Write the lines of a page under several key IDs, some twice, leaving some
+  // at minor 0
+  task automatic fill_page(input line_addr_t base, input int unsigned gap);
+    for (int i = 0; i < LinesPerPage; i++) begin
+      automatic line_addr_t l = page_line(base, i);
+      automatic int n = i;
+      if (gap != 0 && i % gap == 3) continue;
+      fork
+        begin
+          write_line(l, keyid_t'(n % 7 + 1), random_line());
+          if (n % 3 == 0) write_line(l, keyid_t'(n % 5 + 20), random_line());
+        end
+      join_none
+    end
+    wait fork;
+    drain();
+  endtask
+
+  task automatic test_reenc(input region_t region, input string name);
+    line_addr_t      base;
+    longint unsigned cycles;
+    int unsigned     lines;
+    int unsigned     decrypts;
+    int unsigned     encrypts;
+    int unsigned     reads;
+    int unsigned     writes;
+    int unsigned     macs_read;
+    int unsigned     macs_written;
+    int              skip;
+    $display("%s: re-encrypt a page written under several key IDs", name);
+    base = make_line(region, 20, 0);
+    skip = 9;
+    fill_page(base, 5);
+    lines = 0;
+    for (int i = 0; i < LinesPerPage; i++) begin
+      if (i != skip && minor_of(page_line(base, i)) != '0) lines++;
+    end
+    decrypts = cry_decrypts;
+    encrypts = cry_encrypts;
+    reads = mem_rd_count;
+    writes = mem_wr_count;
+    macs_read = mac_reads;
+    macs_written = mac_writes;
+    reenc_page(base, skip, 3'd3, SequencerReserve, cycles);
+    drain();
+    if (count_reenc(base, 0, 0) != lines)
+      fail($sformatf("%0d of %0d line operations done cleanly", count_reenc(base, 0, 0), lines));
+    if (cry_decrypts - decrypts != lines || cry_encrypts - encrypts != lines)
+      fail($sformatf(
+           "%0d decrypts and %0d encrypts for %0d lines",
+           cry_decrypts - decrypts,
+           cry_encrypts - encrypts,
+           lines
+           ));
+    if (mem_rd_count - reads != lines || mem_wr_count - writes != lines)
+      fail($sformatf(
+           "%0d reads and %0d writes for %0d lines",
+           mem_rd_count - reads,
+           mem_wr_count - writes,
+           lines
+           ));
+    if (region == RegIntegrity && (mac_reads - macs_read != lines ||
+                                   mac_writes - macs_written != lines))
+      fail($sformatf(
+           "%0d MAC reads and %0d MAC writes for %0d lines",
+           mac_reads - macs_read,
+           mac_writes - macs_written,
+           lines
+           ));
+    if (region != RegIntegrity && (mac_reads != macs_read || mac_writes != macs_written))
+      fail("data MAC traffic in an encrypt-only page");
+    if (err_log.size() != 0) fail($sformatf("%0d error reports", err_log.size()));
+    // The overflowing line is written next with the new counters
+    write_line(page_line(base, skip), 6'd40, random_line());
+    for (int i = 0; i < LinesPerPage; i++) begin
+      if (ref_data.exists(page_line(base, i))) check_stored(page_line(base, i));
+      read_check(page_line(base, i));
+    end
+    drain();
+    if (cycles > 900) fail($sformatf("page re-encryption took %0d cycles", cycles));
+  endtask
+
+  task automatic test_reenc_mac_fail();
+    line_addr_t      base;
+    line_addr_t      bad_mac;
+    line_addr_t      bad_data;
+    longint unsigned cycles;
+    cry_ctr_t        ctr;
+    line_data_t      cipher;
+    result_t         res;
+    $display("reenc_mac_fail: lines whose MAC fails are recorded and stay poisoned");
+    base = make_line(RegIntegrity, 21, 0);
+    fill_page(base, 0);
+    bad_mac  = page_line(base, 5);
+    bad_data = page_line(base, 40);
+    set_mac(bad_mac, mac_of(bad_mac) ^ (mac_t'(1) << 9));
+    mem[bad_data][100] = !mem[bad_data][100];
+    reenc_page(base, -1, 3'd2, SequencerReserve, cycles);
+    drain();
+    if (!reenc_of[bad_mac].fail || reenc_of[bad_mac].err || !reenc_of[bad_data].fail ||
+        reenc_of[bad_data].err)
+      fail($sformatf("bad lines done with %p and %p", reenc_of[bad_mac], reenc_of[bad_data]));
+    if (count_reenc(base, 0, 0) != LinesPerPage - 2)
+      fail($sformatf("%0d good lines done cleanly", count_reenc(base, 0, 0)));
+    if (count_errs(
+            ErrDataMac, bad_mac
+        ) != 1 || count_errs(
+            ErrDataMac, bad_data
+        ) != 1 || err_log.size() != 2)
+      fail($sformatf("%0d error reports for two bad lines", err_log.size()));
+    foreach (err_log[i]) begin
+      if (err_log[i].keyid != kid_of(err_log[i].addr) || err_log[i].port != 3'd2)
+        fail($sformatf("report %p names the wrong key ID or port", err_log[i]));
+    end
+    // The line keeps its plaintext under the new counter, with the MAC inverted
+    ctr = ctr_of(bad_mac);
+    cipher = ref_read(bad_mac) ^ keystream(kid_of(bad_mac), addr_of(bad_mac), ctr);
+    if (mem_get(bad_mac) !== cipher) fail("line with a bad MAC not encrypted again");
+    if (mac_of(bad_mac) !== ~data_tag(kid_of(bad_mac), addr_of(bad_mac), ctr, cipher))
+      fail("line with a bad MAC written with a MAC that can match");
+    read_line(bad_mac, res);
+    if (!res.done.err || !res.done.mp_fail || res.data != '0)
+      fail($sformatf("read of a line that failed re-encryption gave %p", res.done));
+    read_line(bad_data, res);
+    if (!res.done.err || !res.done.mp_fail || res.data != '0)
+      fail($sformatf("read of a line that failed re-encryption gave %p", res.done));
+    for (int i = 0; i < LinesPerPage; i++) begin
+      line_addr_t l;
+      l = page_line(base, i);
+      if (l != bad_mac && l != bad_data) read_check(l);
+    end
+    drain();
+    if (count_errs(ErrDataMac, bad_mac) != 2 || err_log.size() != 4)
+      fail($sformatf("%0d error reports after two poisoned reads", err_log.size()));
+  endtask
+
+  task automatic test_reenc_mem_error();
+    line_addr_t      base;
+    line_addr_t      rd_once;
+    line_addr_t      rd_twice;
+    line_addr_t      wr_once;
+    line_addr_t      wr_twice;
+    line_data_t      old_rd;
+    line_data_t      old_wr;
+    int unsigned     rd_writes;
+    longint unsigned cycles;
+    $display("reenc_mem_error: memory errors once and twice on line reads and writes");
+    base = make_line(RegIntegrity, 22, 0);
+    fill_page(base, 0);
+    rd_once = page_line(base, 2);
+    rd_twice = page_line(base, 3);
+    wr_once = page_line(base, 4);
+    wr_twice = page_line(base, 5);
+    inject_rd_err[rd_once] = 1;
+    inject_rd_err[rd_twice] = 2;
+    inject_wr_err[wr_once] = 1;
+    inject_wr_err[wr_twice] = 2;
+    old_rd = mem_get(rd_twice);
+    old_wr = mem_get(wr_twice);
+    rd_writes = mem_writes[rd_twice];
+    reenc_page(base, -1, 3'd4, SequencerReserve, cycles);
+    drain();
+    if (reenc_of[rd_twice].fail || !reenc_of[rd_twice].err || reenc_of[wr_twice].fail ||
+        !reenc_of[wr_twice].err)
+      fail($sformatf("failed lines done with %p and %p", reenc_of[rd_twice], reenc_of[wr_twice]));
+    if (count_reenc(base, 0, 0) != LinesPerPage - 2)
+      fail($sformatf("%0d other lines done cleanly", count_reenc(base, 0, 0)));
+    if (count_errs(
+            ErrMemRead, rd_twice
+        ) != 1 || count_errs(
+            ErrMemWrite, wr_twice
+        ) != 1 || err_log.size() != 2)
+      fail($sformatf("%0d error reports for two failed lines", err_log.size()));
+    foreach (err_log[i]) begin
+      if (err_log[i].keyid != kid_of(err_log[i].addr) || err_log[i].port != 3'd4)
+        fail($sformatf("report %p names the wrong key ID or port", err_log[i]));
+    end
+    if (mem_get(rd_twice) !== old_rd || mem_writes[rd_twice] != rd_writes)
+      fail("a line whose read failed was written");
+    if (mem_get(wr_twice) !== old_wr) fail("a failed write changed DRAM");
+    for (int i = 0; i < LinesPerPage; i++) begin
+      line_addr_t l;
+      l = page_line(base, i);
+      if (l != rd_twice && l != wr_twice) begin
+        check_stored(l);
+        read_check(l);
+      end
+    end
+    drain();
+  endtask
+
+  task automatic test_reenc_blocked();
+    region_t     regions  [          2] = '{RegInit, RegLocked};
+    line_addr_t  late     [          $];
+    line_data_t  stored   [line_addr_t];
+    int unsigned reads;
+    int unsigned writes;
+    int unsigned decrypts;
+    $display("reenc_blocked: line operations of initializing and locked regions write nothing");
+    reads = mem_rd_count;
+    writes = mem_wr_count;
+    decrypts = cry_decrypts;
+    foreach (regions[r]) begin
+      for (int i = 0; i < 4; i++) begin
+        automatic line_addr_t l = make_line(regions[r], 23, i);
+        set_minor(l, 7'd3);
+        void'(mem_get(l));
+        fork
+          begin
+            reenc_done_t res;
+            reenc_op(l, 3'd1, res);
+            if (res.fail || res.err) fail($sformatf("blocked line %h done with %p", l, res));
+          end
+        join_none
+      end
+    end
+    wait fork;
+    drain();
+    if (mem_rd_count != reads || mem_wr_count != writes || cry_decrypts != decrypts ||
+        mac_reads != 0 || mac_writes != 0)
+      fail("a line operation of a blocked region reached memory, the engine or the MACs");
+    // A region that starts initializing while its lines are re-encrypted
+    for (int i = 0; i < 8; i++) late.push_back(make_line(RegLate, 24, i));
+    foreach (late[i]) write_line(late[i], keyid_t'(i + 1), random_line());
+    drain();
+    foreach (late[i]) stored[late[i]] = mem_get(late[i]);
+    writes = mem_wr_count;
+    foreach (late[i]) begin
+      automatic line_addr_t l = late[i];
+      fork
+        begin
+          reenc_done_t res;
+          reenc_op(l, 3'd1, res);
+          if (res.fail || res.err) fail($sformatf("discarded line %h done with %p", l, res));
+        end
+      join_none
+    end
+    repeat (20) @(negedge clk);
+    region_init[RegLate] = 1'b1;
+    wait fork;
+    drain();
+    if (mem_wr_count != writes) fail("a line of an initializing region was written");
+    foreach (late[i]) begin
+      if (mem_get(late[i]) !== stored[late[i]]) fail($sformatf("line %h changed", late[i]));
+    end
+    @(negedge clk);
+    region_init[RegLate] = 1'b0;
+    if (err_log.size() != 0) fail("blocked line operations were reported");
+  endtask
+
+  // Re-encrypt pages while random traffic runs on them and on other pages
+  task automatic reenc_under_traffic(input region_t regions[$], input int unsigned agents,
+                                     input int unsigned ops, input int unsigned pages,
+                                     input int unsigned page_base, input int unsigned rounds);
+    for (int p = 0; p < pages; p++) begin
+      fill_page(make_line(RegEncrypt, page_base + p, 0), 0);
+      fill_page(make_line(RegIntegrity, page_base + p, 0), 0);
+    end
+    fork
+      random_traffic(regions, agents, ops, pages, 50, page_base);
+      begin
+        for (int n = 0; n < rounds; n++) begin
+          line_addr_t      base;
+          longint unsigned cycles;
+          region_t         region;
+          repeat (50 + $urandom_range(150)) @(posedge clk);
+          region = (n % 2 != 0) ? RegEncrypt : RegIntegrity;
+          base   = make_line(region, page_base + $urandom_range(pages - 1), 0);
+          reenc_page(base, -1, port_idx_t'(n % NumPorts), SequencerReserve, cycles);
+        end
+      end
+    join
+    drain();
+    foreach (ref_data[l]) check_stored(l);
+    foreach (reenc_of[l]) begin
+      if (reenc_of[l].fail || reenc_of[l].err)
+        fail($sformatf("line operation of %h done with %p", l, reenc_of[l]));
+    end
+    if (err_log.size() != 0) fail($sformatf("%0d error reports", err_log.size()));
+    $display("reenc: %0d reads, %0d writes, %0d line operations, %0d counters held", reads_done,
+             writes_done, reenc_of.size(), ctr_parked_total);
+    $display("reenc: lock_page_busy high %0d cycles (%0d for held counters), low %0d locked",
+             busy_high_cycles, busy_held_cycles, busy_low_locked_cycles);
+  endtask
+
+  task automatic test_reenc_mixed();
+    region_t regions[$] = '{RegPlain, RegEncrypt, RegIntegrity};
+    $display("reenc_mixed: pages re-encrypted under random traffic from 24 agents");
+    reenc_under_traffic(regions, 24, 60, 4, 30, 6);
+    if (reenc_in_flight_max < SequencerReserve)
+      fail($sformatf("only %0d line operations in flight", reenc_in_flight_max));
+  endtask
+
+  task automatic test_lock_busy();
+    region_t regions[$] = '{RegEncrypt, RegIntegrity};
+    $display("lock_busy: page drain against the model, traffic on the locked page");
+    mem_latency = 90;
+    reenc_under_traffic(regions, 12, 60, 1, 50, 4);
+    if (busy_held_cycles == 0 || busy_low_locked_cycles == 0 || ctr_parked_total == 0)
+      fail("the page drain was not exercised");
   endtask
 
   // Watchdog
@@ -1604,6 +2175,13 @@ module nhn_mp_data_tb;
       "crypto_order": test_crypto_order();
       "throughput": test_throughput();
       "reset": test_reset();
+      "reenc_encrypt": test_reenc(RegEncrypt, "reenc_encrypt");
+      "reenc_integrity": test_reenc(RegIntegrity, "reenc_integrity");
+      "reenc_mac_fail": test_reenc_mac_fail();
+      "reenc_mem_error": test_reenc_mem_error();
+      "reenc_blocked": test_reenc_blocked();
+      "reenc_mixed": test_reenc_mixed();
+      "lock_busy": test_lock_busy();
       default: fail({"unknown test ", test_name});
     endcase
     if (errors == 0) $display("TEST PASSED");

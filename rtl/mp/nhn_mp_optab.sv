@@ -1,0 +1,461 @@
+// Memory protection operation table
+
+`include "nhn_assert.svh"
+
+module nhn_mp_optab
+  import nhn_pkg::*;
+  import nhn_mp_pkg::*;
+  import nhn_mp_data_pkg::*;
+(
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    // New operation, its first counter and its first step
+    input  logic                              take_i,
+    input  op_t                               take_op_i,
+    input  cry_ctr_t                          take_ctr_i,
+    output logic                              free_any_o,
+    output op_idx_t                           free_idx_o,
+    // Counter serializer
+    input  logic                              ctr_rsp_valid_i,
+    input  ctr_rsp_t                          ctr_rsp_i,
+    input  logic                              mac_take_i,
+    input  op_idx_t                           mac_idx_i,
+    input  logic                              mac_rsp_valid_i,
+    input  mac_rsp_t                          mac_rsp_i,
+    // Memory port
+    input  logic                              my_rd_take_i,
+    input  op_idx_t                           my_rd_idx_i,
+    input  logic                              my_wr_take_i,
+    input  op_idx_t                           my_wr_idx_i,
+    input  logic                              own_rd_done_i,
+    input  op_idx_t                           own_rd_op_i,
+    input  logic                              own_wr_done_i,
+    input  op_idx_t                           own_wr_op_i,
+    // Only the error flags of the done events are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mem_done_t                         mem_mrd_done_i,
+    input  mem_done_t                         mem_mwr_done_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Line buffer and crypto results
+    input  logic                              fetch_take_i,
+    input  op_idx_t                           fetch_idx_i,
+    input  logic                              cry_take_i,
+    input  op_idx_t                           cry_idx_i,
+    input  cry_ctr_t                          new_ctr_i,
+    input  logic                              dlv_take_i,
+    input  op_idx_t                           dlv_idx_i,
+    input  logic                              cry_rsp_valid_i,
+    // The result data goes to the line buffer
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cry_client_rsp_t                   cry_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Done events and error reports taken
+    input  logic                              rd_done_take_i,
+    input  op_idx_t                           rd_done_idx_i,
+    input  logic                              wr_done_take_i,
+    input  op_idx_t                           wr_done_idx_i,
+    input  logic                              reenc_done_take_i,
+    input  op_idx_t                           reenc_done_idx_i,
+    input  logic                              err_take_i,
+    input  op_idx_t                           err_idx_i,
+    // Table contents
+    output op_t             [     NumOps-1:0] op_o,
+    output cry_ctr_t        [     NumOps-1:0] ctr_o,
+    output mac_t            [     NumOps-1:0] mac_o,
+    output op_idx_t         [NumTrackers-1:0] slot_op_o,
+    output trk_mask_t                         slot_busy_o,
+    output trk_mask_t                         rd_owned_o,
+    output trk_mask_t                         wr_owned_o,
+    // Steps that wait for a shared resource
+    output op_mask_t                          mrd_want_o,
+    output op_mask_t                          mwr_want_o,
+    output op_mask_t                          mac_want_o,
+    output op_mask_t                          fetch_want_o,
+    output op_mask_t                          dec_want_o,
+    output op_mask_t                          dlv_want_o,
+    output op_mask_t                          rd_done_want_o,
+    output op_mask_t                          wr_done_want_o,
+    output op_mask_t                          reenc_done_want_o,
+    output op_mask_t                          err_want_o,
+    // Region state, page lock and status
+    input  region_mask_t                      region_init_i,
+    input  region_mask_t                      region_locked_i,
+    input  logic                              lock_page_valid_i,
+    input  page_addr_t                        lock_page_i,
+    output logic                              lock_page_busy_o,
+    output region_mask_t                      region_busy_o,
+    output logic                              empty_o
+);
+
+  op_t        [     NumOps-1:0] op_q;
+  op_t        [     NumOps-1:0] op_d;
+  cry_ctr_t   [     NumOps-1:0] ctr_q;
+  mac_t       [     NumOps-1:0] mac_q;
+  op_idx_t    [NumTrackers-1:0] slot_op_q;
+  trk_mask_t                    slot_busy_q;
+  trk_mask_t                    rd_owned_q;
+  trk_mask_t                    wr_owned_q;
+  op_mask_t                     op_free;
+  op_idx_t                      free_idx;
+
+  // Only the slot of a new request is used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  mem_req_t                     take_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  op_idx_t                      ctr_op;
+  op_idx_t                      mac_op;
+  op_idx_t                      cry_op;
+  logic                         dlv_take;
+  op_idx_t                      dlv_idx;
+  op_mask_t                     fetch_want;
+  region_t                      cry_region;
+  logic                         cry_blocked;
+
+  // Page drain
+  op_mask_t                     on_page_q;
+  op_mask_t                     holds_ctr;
+  logic                         lock_seen_q;
+  page_addr_t                   lock_seen_page_q;
+  logic                         lock_fresh;
+
+  // Take the lowest free entry
+  always_comb begin
+    op_free = '0;
+    for (int i = 0; i < NumOps; i++) begin
+      op_free[i] = op_q[i].phase == PhFree;
+    end
+  end
+
+  always_comb begin
+    free_idx = '0;
+    for (int i = NumOps - 1; i >= 0; i--) begin
+      if (op_free[i]) free_idx = op_idx_t'(i);
+    end
+  end
+
+  assign free_any_o = op_free != '0;
+  assign free_idx_o = free_idx;
+  assign empty_o = op_free == '1;
+  assign take_req = '{
+          slot: take_op_i.slot,
+          addr: line_axi_addr(take_op_i.line),
+          keyid: take_op_i.keyid,
+          port: take_op_i.port
+      };
+
+  // Steps that wait for a shared resource
+  always_comb begin
+    mrd_want_o        = '0;
+    mwr_want_o        = '0;
+    mac_want_o        = '0;
+    fetch_want        = '0;
+    fetch_want_o      = '0;
+    dec_want_o        = '0;
+    dlv_want_o        = '0;
+    rd_done_want_o    = '0;
+    wr_done_want_o    = '0;
+    reenc_done_want_o = '0;
+    err_want_o        = '0;
+    for (int i = 0; i < NumOps; i++) begin
+      logic done;
+      done = op_q[i].phase == PhDone;
+      mrd_want_o[i] = (op_q[i].phase == PhMem) && !op_q[i].write && op_q[i].mem_todo;
+      mwr_want_o[i] = (op_q[i].phase == PhMem) && op_q[i].write && op_q[i].mem_todo;
+      mac_want_o[i] = (op_q[i].phase == PhMem) && op_q[i].mac_todo;
+      fetch_want[i] = op_q[i].phase == PhFetch;
+      dec_want_o[i] = op_q[i].phase == PhDecrypt;
+      dlv_want_o[i] = op_q[i].phase == PhBeat0;
+      rd_done_want_o[i] = done && !op_q[i].reenc && !op_q[i].write;
+      wr_done_want_o[i] = done && !op_q[i].reenc && op_q[i].write;
+      // A line operation reports its error before its done, so that the
+      // record exists when the sequencer ends the page
+      reenc_done_want_o[i] = done && op_q[i].reenc && !op_q[i].err_todo;
+      err_want_o[i] = op_q[i].err_todo;
+      // A line operation writes only once its MAC record has gone, so that
+      // one entry never holds two records
+      fetch_want_o[i] = fetch_want[i] && !(op_q[i].reenc && op_q[i].err_todo);
+    end
+  end
+
+  // Next state of every operation
+  assign ctr_op = op_idx_t'(ctr_rsp_i.tag);
+  assign dlv_take = dlv_take_i;
+  assign dlv_idx = dlv_idx_i;
+  assign mac_op = op_idx_t'(mac_rsp_i.tag);
+  assign cry_op = op_idx_t'(cry_rsp_i.tag);
+
+  // A line operation whose region was locked or began initializing while it
+  // ran writes nothing
+  assign cry_region = line_region(op_q[cry_op].line);
+  assign cry_blocked = region_init_i[cry_region] || region_locked_i[cry_region];
+
+  always_comb begin
+    op_d = op_q;
+    for (int i = 0; i < NumOps; i++) begin
+      op_idx_t idx;
+      logic    mac_mismatch;
+      idx = op_idx_t'(i);
+      mac_mismatch = op_q[i].integrity && !cry_rsp_i.mac_ok && !op_q[i].done_mp_fail;
+
+      // New request
+      if (take_i && free_idx == idx) begin
+        op_d[i] = take_op_i;
+      end
+
+      // Counter
+      if (ctr_rsp_valid_i && ctr_op == idx) begin
+        if (op_q[i].write) begin
+          if (ctr_rsp_i.fail || ctr_rsp_i.overflow) begin
+            op_d[i].phase        = PhDone;
+            op_d[i].done_err     = 1'b1;
+            op_d[i].done_mp_fail = 1'b1;
+            op_d[i].err_todo     = !ctr_rsp_i.fail;
+            op_d[i].err_cls      = ErrMemWrite;
+          end else begin
+            op_d[i].phase = PhFetch;
+          end
+        end else if (ctr_rsp_i.fail || ctr_rsp_i.zero) begin
+          op_d[i].phase        = PhBeat0;
+          op_d[i].zero         = 1'b1;
+          op_d[i].done_err     = ctr_rsp_i.fail;
+          op_d[i].done_mp_fail = ctr_rsp_i.fail;
+        end else begin
+          op_d[i].phase    = PhMem;
+          op_d[i].mem_todo = 1'b1;
+          op_d[i].mac_todo = op_q[i].integrity;
+        end
+      end
+
+      // Memory access and data MAC
+      if (my_rd_take_i && my_rd_idx_i == idx) begin
+        op_d[i].mem_todo = 1'b0;
+        op_d[i].mem_busy = 1'b1;
+      end
+      if (my_wr_take_i && my_wr_idx_i == idx) begin
+        op_d[i].mem_todo = 1'b0;
+        op_d[i].mem_busy = 1'b1;
+      end
+      if (own_rd_done_i && own_rd_op_i == idx) begin
+        op_d[i].mem_busy = 1'b0;
+        if (mem_mrd_done_i.err) begin
+          op_d[i].done_err   = 1'b1;
+          op_d[i].done_wfail = mem_mrd_done_i.wfail;
+        end
+      end
+      if (own_wr_done_i && own_wr_op_i == idx) begin
+        op_d[i].mem_busy = 1'b0;
+        if (mem_mwr_done_i.err) begin
+          op_d[i].done_err = 1'b1;
+        end
+      end
+      if (mac_take_i && mac_idx_i == idx) begin
+        op_d[i].mac_todo = 1'b0;
+        op_d[i].mac_busy = 1'b1;
+      end
+      if (mac_rsp_valid_i && mac_op == idx) begin
+        op_d[i].mac_busy = 1'b0;
+        if (mac_rsp_i.fail) begin
+          op_d[i].done_mp_fail = 1'b1;
+        end
+      end
+
+      // End of the memory step. A memory error of a tracker's operation goes
+      // to the tracker to record, a metadata failure has been recorded
+      // already. A line operation records its own memory errors, except a
+      // read refused for a failed write, whose record exists.
+      if (op_q[i].phase == PhMem && !op_q[i].mem_todo && !op_q[i].mem_busy &&
+          !op_q[i].mac_todo && !op_q[i].mac_busy) begin
+        if (op_q[i].reenc) begin
+          if (op_q[i].write || op_q[i].done_err) begin
+            op_d[i].phase    = PhDone;
+            op_d[i].err_todo = op_q[i].done_err && !op_q[i].done_wfail;
+            op_d[i].err_cls  = op_q[i].write ? ErrMemWrite : ErrMemRead;
+          end else begin
+            op_d[i].phase = PhDecrypt;
+          end
+        end else begin
+          op_d[i].done_mp_fail = op_q[i].done_mp_fail && !op_q[i].done_err;
+          op_d[i].done_err     = op_q[i].done_err || op_q[i].done_mp_fail;
+          if (op_q[i].write) begin
+            op_d[i].phase = PhDone;
+          end else if (op_q[i].done_err || op_q[i].done_mp_fail) begin
+            op_d[i].phase = PhBeat0;
+            op_d[i].zero  = 1'b1;
+          end else begin
+            op_d[i].phase = PhDecrypt;
+          end
+        end
+      end
+
+      // Plaintext fetch and crypto
+      if (fetch_take_i && fetch_idx_i == idx) begin
+        op_d[i].phase = PhEncrypt;
+      end
+      if (cry_take_i && cry_idx_i == idx) begin
+        op_d[i].phase = PhCry;
+      end
+      if (cry_rsp_valid_i && cry_op == idx) begin
+        if (op_q[i].reenc && !op_q[i].write) begin
+          // Decrypted: a MAC mismatch is recorded unless the MAC itself could
+          // not be read, and the line is encrypted again either way
+          op_d[i].phase        = PhFetch;
+          op_d[i].write        = 1'b1;
+          op_d[i].done_mp_fail = op_q[i].done_mp_fail || mac_mismatch;
+          op_d[i].err_todo     = mac_mismatch;
+          op_d[i].err_cls      = ErrDataMac;
+        end else if (op_q[i].reenc && cry_blocked) begin
+          op_d[i].phase = PhDone;
+        end else if (op_q[i].write) begin
+          op_d[i].phase    = PhMem;
+          op_d[i].mem_todo = 1'b1;
+          op_d[i].mac_todo = op_q[i].integrity;
+        end else if (op_q[i].integrity && !cry_rsp_i.mac_ok) begin
+          op_d[i].phase        = PhBeat0;
+          op_d[i].zero         = 1'b1;
+          op_d[i].done_err     = 1'b1;
+          op_d[i].done_mp_fail = 1'b1;
+          op_d[i].err_todo     = 1'b1;
+          op_d[i].err_cls      = ErrDataMac;
+        end else begin
+          op_d[i].phase = PhBeat0;
+        end
+      end
+
+      // Beats and done
+      if (dlv_take && dlv_idx == idx) begin
+        op_d[i].phase = (op_q[i].phase == PhBeat0) ? PhBeat1 : PhDone;
+      end
+      if (err_take_i && err_idx_i == idx) begin
+        op_d[i].err_todo = 1'b0;
+        if (op_q[i].phase == PhErr) begin
+          op_d[i].phase = PhFree;
+        end
+      end
+      if ((rd_done_take_i && rd_done_idx_i == idx) || (wr_done_take_i && wr_done_idx_i == idx) ||
+          (reenc_done_take_i && reenc_done_idx_i == idx)) begin
+        op_d[i].phase = (op_q[i].err_todo && !(err_take_i && err_idx_i == idx)) ? PhErr : PhFree;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_q <= '0;
+    end else begin
+      op_q <= op_d;
+    end
+  end
+
+  // Counters and MACs of each operation. A line operation starts with its
+  // old counter and takes its new one when its decrypt request leaves.
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < NumOps; i++) begin
+      if (take_i && free_idx == op_idx_t'(i)) begin
+        ctr_q[i] <= take_ctr_i;
+      end else if (ctr_rsp_valid_i && ctr_op == op_idx_t'(i)) begin
+        ctr_q[i] <= ctr_rsp_i.ctr;
+      end else if (cry_take_i && cry_idx_i == op_idx_t'(i) && op_q[i].reenc &&
+                   op_q[i].phase == PhDecrypt) begin
+        ctr_q[i] <= new_ctr_i;
+      end
+      if (mac_rsp_valid_i && mac_op == op_idx_t'(i) && !op_q[i].write) begin
+        mac_q[i] <= mac_rsp_i.mac;
+      end else if (cry_rsp_valid_i && cry_op == op_idx_t'(i) && op_q[i].write) begin
+        mac_q[i] <= cry_rsp_i.mac ^ {MacW{op_q[i].reenc && op_q[i].done_mp_fail}};
+      end
+    end
+  end
+
+  // Slot map and the slots whose memory traffic we own
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_op_q   <= '0;
+      slot_busy_q <= '0;
+      rd_owned_q  <= '0;
+      wr_owned_q  <= '0;
+    end else begin
+      for (int i = 0; i < NumOps; i++) begin
+        if (op_q[i].phase != PhFree && op_d[i].phase == PhFree) begin
+          slot_busy_q[op_q[i].slot] <= 1'b0;
+        end
+      end
+      if (take_i) begin
+        slot_op_q[take_req.slot]   <= free_idx;
+        slot_busy_q[take_req.slot] <= 1'b1;
+      end
+      if (my_rd_take_i) rd_owned_q[op_q[my_rd_idx_i].slot] <= 1'b1;
+      if (own_rd_done_i) rd_owned_q[mem_mrd_done_i.slot] <= 1'b0;
+      if (my_wr_take_i) wr_owned_q[op_q[my_wr_idx_i].slot] <= 1'b1;
+      if (own_wr_done_i) wr_owned_q[mem_mwr_done_i.slot] <= 1'b0;
+    end
+  end
+
+  assign op_o        = op_q;
+  assign ctr_o       = ctr_q;
+  assign mac_o       = mac_q;
+  assign slot_op_o   = slot_op_q;
+  assign slot_busy_o = slot_busy_q;
+  assign rd_owned_o  = rd_owned_q;
+  assign wr_owned_o  = wr_owned_q;
+
+  // Regions with an encrypted operation in flight
+  always_comb begin
+    region_busy_o = '0;
+    for (int i = 0; i < NumOps; i++) begin
+      if (op_q[i].phase != PhFree && !op_q[i].discard) begin
+        region_busy_o[line_region(op_q[i].line)] = 1'b1;
+      end
+    end
+  end
+
+  // Page drain. The page compare is registered, so it is stale in the first
+  // cycle of a lock, and busy is then reported regardless. An entry taken
+  // in the cycle before has no counter yet, so its stale compare is unused.
+  always_comb begin
+    holds_ctr = '0;
+    for (int i = 0; i < NumOps; i++) begin
+      holds_ctr[i] = !op_q[i].reenc && !op_q[i].discard && (op_q[i].phase != PhFree) &&
+          (op_q[i].phase != PhCtr) && (op_q[i].phase != PhErr);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      on_page_q        <= '0;
+      lock_seen_q      <= 1'b0;
+      lock_seen_page_q <= '0;
+    end else begin
+      for (int i = 0; i < NumOps; i++) begin
+        on_page_q[i] <= line_page(op_q[i].line) == lock_page_i;
+      end
+      lock_seen_q      <= lock_page_valid_i;
+      lock_seen_page_q <= lock_page_i;
+    end
+  end
+
+  assign lock_fresh = !lock_seen_q || (lock_seen_page_q != lock_page_i);
+  assign lock_page_busy_o = lock_page_valid_i && (lock_fresh || ((on_page_q & holds_ctr) != '0));
+
+  // No slot owned twice, and every answer for an operation that waits for it
+  `NHN_ASSERT(slot_taken_once, take_i |-> !slot_busy_q[take_req.slot], clk_i, rst_ni)
+  `NHN_ASSERT(take_into_free, take_i |-> free_any_o, clk_i, rst_ni)
+  `NHN_ASSERT(slot_read_or_write, (rd_owned_q & wr_owned_q) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(owned_slot_busy, ((rd_owned_q | wr_owned_q) & ~slot_busy_q) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(my_read_slot_free, my_rd_take_i |-> !rd_owned_q[op_q[my_rd_idx_i].slot], clk_i,
+              rst_ni)
+  `NHN_ASSERT(my_write_slot_free, my_wr_take_i |-> !wr_owned_q[op_q[my_wr_idx_i].slot], clk_i,
+              rst_ni)
+  `NHN_ASSERT(ctr_rsp_expected, ctr_rsp_valid_i |-> op_q[ctr_op].phase == PhCtr, clk_i, rst_ni)
+  `NHN_ASSERT(ctr_rsp_not_reenc, ctr_rsp_valid_i |-> !op_q[ctr_op].reenc, clk_i, rst_ni)
+  `NHN_ASSERT(ctr_rsp_overflow_on_write,
+              ctr_rsp_valid_i && ctr_rsp_i.overflow |-> op_q[ctr_op].write, clk_i, rst_ni)
+  `NHN_ASSERT(mac_rsp_expected, mac_rsp_valid_i |-> op_q[mac_op].mac_busy, clk_i, rst_ni)
+  `NHN_ASSERT(own_rd_done_expected, own_rd_done_i |-> op_q[own_rd_op_i].mem_busy, clk_i, rst_ni)
+  `NHN_ASSERT(own_wr_done_expected, own_wr_done_i |-> op_q[own_wr_op_i].mem_busy, clk_i, rst_ni)
+  `NHN_ASSERT(mac_tag_in_range, mac_rsp_valid_i |-> 32'(mac_rsp_i.tag) < NumOps, clk_i, rst_ni)
+  `NHN_ASSERT(ctr_tag_in_range, ctr_rsp_valid_i |-> 32'(ctr_rsp_i.tag) < NumOps, clk_i, rst_ni)
+  `NHN_ASSERT(cry_tag_in_range, cry_rsp_valid_i |-> 32'(cry_rsp_i.tag) < NumOps, clk_i, rst_ni)
+  `NHN_ASSERT(reenc_done_recorded, reenc_done_take_i |-> !op_q[reenc_done_idx_i].err_todo, clk_i,
+              rst_ni)
+
+endmodule
