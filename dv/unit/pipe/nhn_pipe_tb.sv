@@ -307,6 +307,7 @@ module nhn_pipe_tb;
   rcv_phase_e             rcv_phase;
   longint                 rcv_min_end;
   int                     rcv_min_cycles;
+  bit                     rcv_keep;
   bit                     clear_now;
 
   // Repairs
@@ -1584,7 +1585,7 @@ module nhn_pipe_tb;
     // Run the recovery: clear the filter once nothing is active, holding every
     // new candidate in that cycle, then wake the suspended trackers in order
     clear_now   = 1'b0;
-    if (rcv_phase == RcvDrain && cycle >= rcv_min_end && rcv_drained() && !wake_shown &&
+    if (rcv_phase == RcvDrain && !rcv_keep && cycle >= rcv_min_end && rcv_drained() && !wake_shown &&
         !repair_shown && !mark_shown) begin
       clear_now   = 1'b1;
       rcv_phase   = RcvClearing;
@@ -1716,6 +1717,7 @@ module nhn_pipe_tb;
     rcv_phase      = RcvIdle;
     rcv_min_end    = 0;
     rcv_min_cycles = 20;
+    rcv_keep       = 1'b0;
     clear_now      = 1'b0;
     wake_shown     = 1'b0;
     repair_shown   = 1'b0;
@@ -1813,6 +1815,13 @@ module nhn_pipe_tb;
              wake_shown, repair_q.size());
     foreach (wake_q[i])
       $display("  wake %0d: tracker %0d hold %0b", i, wake_q[i], wake_hold[wake_q[i]]);
+    foreach (flight[i]) begin
+      $display("  in flight %0d: source %0d set %0d picked at %0d read at %0d purge %0b mark %0b",
+               i, flight[i].src, flight[i].set, flight[i].pick_cycle, flight[i].read_cycle,
+               flight[i].purge, flight[i].mark);
+    end
+    $display("  recovery phase %0d, lock %0b, %0d purges queued, %0d sent", rcv_phase, lock_on,
+             purge_q.size(), purge_sent.size());
     for (int t = 0; t < NumTrackers; t++) begin
       if (trk_state[t] != TrkFree) begin
         $display("  tracker %0d: state %0d cam %0b line %h way %0b/%0d retire at %0d", t,
@@ -2867,12 +2876,18 @@ module nhn_pipe_tb;
     int      hot_sets;
     int      tags;
     bit      with_ue;
+    bit      with_locks;
+    bit      with_marks;
     sf_set_t sets        [$];
     longint  block_until;
+    longint  lock_until;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 30000;
     if (!$value$plusargs("sets=%d", hot_sets)) hot_sets = 12;
     if (!$value$plusargs("tags=%d", tags)) tags = 40;
-    with_ue = $test$plusargs("ue");
+    with_ue    = $test$plusargs("ue");
+    with_locks = $test$plusargs("locks");
+    with_marks = $test$plusargs("marks");
+    lock_until = 0;
     for (int i = 0; i < hot_sets; i++) sets.push_back(sf_set_t'($urandom_range(SfSets - 1)));
     life_min       = 2;
     life_max       = 40;
@@ -2952,6 +2967,31 @@ module nhn_pipe_tb;
         end
       end
 
+      // Lock the page of a hot line for a while, then unlock it and wait
+      if (with_locks && cycle >= lock_until) begin
+        if (lock_on) begin
+          lock_release();
+          lock_until = cycle + $urandom_range(300, 20);
+        end else begin
+          lock_set(page_of(
+                   line_of(
+                       $urandom_range(
+                           tags - 1
+                       ) * 32'h2001 % (1 << SfTagW),
+                       sets[$urandom_range(
+                           hot_sets-1)])
+                   ));
+          lock_until = cycle + $urandom_range(400, 30);
+        end
+      end
+
+      // Poison marks of hot lines
+      if (with_marks && $urandom_range(199) == 0) begin
+        mark_q.push_back(
+            line_of(
+            $urandom_range(tags - 1) * 32'h2001 % (1 << SfTagW), sets[$urandom_range(hot_sets-1)]));
+      end
+
       // Faults in sets that no operation holds
       if ($urandom_range(99) == 0) begin
         sf_set_t set;
@@ -2986,6 +3026,18 @@ module nhn_pipe_tb;
            victims,
            repairs_done,
            writebacks_ce
+           ));
+    end
+    if ((with_locks && (page_waits == 0 || lock_avoided == 0)) || (with_marks && marks_done == 0) ||
+        (with_ue && (rcv_starts == 0 || suspends == 0 || flushes == 0))) begin
+      fail($sformatf(
+           "random traffic missed an event: %0d page waits, %0d locked victims avoided, %0d marks, %0d recoveries, %0d suspensions, %0d flush-mode decisions",
+           page_waits,
+           lock_avoided,
+           marks_done,
+           rcv_starts,
+           suspends,
+           flushes
            ));
     end
   endtask
@@ -3084,6 +3136,371 @@ module nhn_pipe_tb;
              cycle, table_entered, table_hits, table_overflows);
   endtask
 
+
+  // --------------------------------------------------------------------------
+  // Page lock
+
+  function automatic line_addr_t page_line(nhn_mp_pkg::page_addr_t page, int index);
+    return {page, PageLineW'(index)};
+  endfunction
+
+  task automatic expect_kind(int trk, alloc_kind_e kind, string what);
+    await_alloc(trk);
+    if (last_alloc[trk].kind != kind) begin
+      fail($sformatf(
+           "%s: tracker %0d got kind %0d, expected %0d", what, trk, last_alloc[trk].kind, kind));
+    end
+    $display("[%0d] %s: tracker %0d kind %0d", cycle, what, trk, kind);
+  endtask
+
+  task automatic test_page_lock();
+    nhn_mp_pkg::page_addr_t page;
+    line_addr_t             miss;
+    line_addr_t             busy_line;
+    line_addr_t             wb_line;
+    line_addr_t             other;
+    sf_set_entries_t        entries;
+    sf_set_t                set;
+    int                     holder;
+    int                     reader;
+    int                     writer;
+    int                     late;
+    int                     fakes     [$];
+    int                     lock_way;
+    int                     open_way;
+    longint                 at;
+
+    page      = nhn_mp_pkg::page_addr_t'(32'h2_3456);
+    miss      = page_line(page, 5);
+    busy_line = page_line(page, 9);
+    wb_line   = page_line(page, 12);
+
+    // Make a line of the page busy before the lock, and give the page a Unique line in core 0
+    life_min  = 5000;
+    life_max  = 5000;
+    send(1, ReqReadUnique, busy_line, 2);
+    await_pick(1, holder, at);
+    wait_quiet();
+    trk_retire_at[holder] = -1;
+    entries = '0;
+    entries[3] = table_entry(wb_line, 1'b1, 4'b0001, 1'b0, 2);
+    preload_set(line_set(wb_line), entries);
+    life_min = 2;
+    life_max = 12;
+    lock_set(page);
+    tick(2);
+
+    // A miss, a WriteBack and a request hitting the CAM on the locked page
+    send(0, ReqReadShared, miss, 2);
+    await_pick(0, late, at);
+    expect_kind(late, AllocPageWait, "page lock: miss");
+    send(0, ReqWriteBack, wb_line, 2);
+    await_pick(0, writer, at);
+    expect_kind(writer, AllocPageWait, "page lock: WriteBack");
+    send(2, ReqReadShared, busy_line, 2);
+    await_pick(2, reader, at);
+    expect_kind(reader, AllocWait, "page lock: CAM hit");
+    send(3, ReqWriteBack, busy_line, 2);
+    await_pick(3, late, at);
+    expect_kind(late, AllocWait, "page lock: WriteBack behind the CAM hit");
+
+    // The woken head waiter page-waits and hands the line to the WriteBack, which page-waits too
+    last_alloc[reader].seen = 1'b0;
+    last_alloc[late].seen   = 1'b0;
+    trk_retire_at[holder]   = cycle;
+    expect_kind(reader, AllocPageWait, "page lock: woken head waiter");
+    expect_kind(late, AllocPageWait, "page lock: waiter handed the line");
+    wait_quiet();
+
+    // Unlock: every page-waiting tracker comes back in order and is decided as usual
+    expect_equal("trackers waiting on the page", page_wait_q.size(), 4);
+    lock_release();
+    wait_quiet();
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (trk_state[t] == TrkPageWait) fail($sformatf("tracker %0d still waits on the page", t));
+    end
+    drain();
+    lock_set(page);
+    tick(2);
+
+    // A request on another page goes on, and its victim is never a line of the locked page
+    for (int variant = 0; variant < 3; variant++) begin
+      other    = line_of(32'h5000 + variant, sf_set_t'(0));
+      set      = line_set(page_line(page, 20 + variant));
+      other    = {line_tag(other), set};
+      lock_way = 4 + variant;
+      open_way = 11;
+      entries  = '0;
+      for (int w = 0; w < SfWays; w++) begin
+        entries[w] = table_entry(line_of(32'h5100 + w, set), 1'b0, 4'b0010, 1'b0, 2);
+      end
+      entries[lock_way] = table_entry(page_line(page, 20 + variant), 1'b1, 4'b0100, 1'b0, 2);
+      preload_set(set, entries);
+      fakes.delete();
+      for (int w = 0; w < SfWays; w++) begin
+        if (w != lock_way && (variant == 0 || w != open_way) && variant != 2) begin
+          fakes.push_back(fake_active(line_of(32'h5100 + w, set), 1'b1, sf_way_t'(w), -1));
+        end
+      end
+      send(variant, ReqReadUnique, other, 2);
+      await_pick(variant, late, at);
+      await_alloc(late);
+      case (variant)
+        0:
+        if (last_alloc[late].kind != AllocPark)
+          fail("page lock: set of held ways and a page line did not park");
+        1:
+        if (last_alloc[late].kind != AllocActive || !last_alloc[late].victim ||
+               last_alloc[late].way != sf_way_t'(open_way)) begin
+          fail($sformatf(
+               "page lock: victim way %0d, expected way %0d", last_alloc[late].way, open_way));
+        end
+        default:
+        if (last_alloc[late].kind != AllocActive || !last_alloc[late].victim ||
+                     last_alloc[late].way == sf_way_t'(lock_way)) begin
+          fail("page lock: the victim is the line of the locked page");
+        end
+      endcase
+      $display("[%0d] page lock: victim case %0d kind %0d way %0d", cycle, variant,
+               last_alloc[late].kind, last_alloc[late].way);
+
+      // Unlock for the parked case: the next retirement wakes it and it may take the page line
+      if (variant == 0) begin
+        lock_release();
+        wait_quiet();
+        trk_retire_at[fakes[0]] = cycle;
+        wait_quiet();
+        if (last_alloc[late].kind != AllocActive || !last_alloc[late].victim) begin
+          fail("page lock: parked request did not take a victim after the unlock");
+        end
+        lock_set(page);
+      end
+      foreach (fakes[i]) if (trk_state[fakes[i]] == TrkActive) trk_retire_at[fakes[i]] = cycle;
+      wait_quiet();
+    end
+
+    drain();
+    $display("[%0d] page lock: %0d page waits, %0d victim choices around the page", cycle,
+             page_waits, lock_avoided);
+    if (lock_avoided == 0) fail("page lock: no victim choice met a line of the locked page");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Poison marks of the re-encryption sequencer
+
+  task automatic test_marks();
+    line_addr_t      held;
+    line_addr_t      loose;
+    line_addr_t      lines     [$];
+    sf_set_entries_t entries;
+    flow_e           flow;
+    bit              way_valid;
+
+    // A line with a filter entry gets its poison flag, and a read from memory is poisoned
+    held       = line_of(32'h6001, sf_set_t'(600));
+    entries    = '0;
+    entries[7] = table_entry(held, 1'b0, 4'b0110, 1'b0, 3);
+    preload_set(sf_set_t'(600), entries);
+    mark_q.push_back(held);
+    wait_quiet();
+    if (!model[600][7].poison) fail("marks: the filter entry was not poisoned");
+    request_flow(0, ReqReadShared, held, flow, way_valid);
+    if (flow != FlowPoisonData) fail($sformatf("marks: read of a marked line got flow %0d", flow));
+
+    // A line without an entry enters the table, and a read of it is poisoned without a way
+    loose = line_of(32'h6002, sf_set_t'(601));
+    mark_q.push_back(loose);
+    wait_quiet();
+    if (!poison_table.exists(loose)) fail("marks: the line did not enter the table");
+    request_flow(1, ReqReadUnique, loose, flow, way_valid);
+    if (flow != FlowPoisonData || way_valid) fail("marks: read of a table line was not poisoned");
+
+    // Marks back to back, one of them twice, under traffic from the ports
+    for (int i = 0; i < nhn_pipe_pkg::PoisonEntries - 1; i++) begin
+      lines.push_back(line_of(32'h6100 + i, sf_set_t'(610 + i)));
+      mark_q.push_back(lines[i]);
+      send(i % NumPorts, (i % NumPorts < NumCores) ? ReqReadShared : ReqReadOnce, line_of(
+           32'h6200 + i, sf_set_t'(610 + i)), 3);
+    end
+    mark_q.push_back(lines[0]);
+    wait_quiet();
+    expect_equal("marked lines in the table", poison_table.size(), nhn_pipe_pkg::PoisonEntries);
+
+    // A mark that finds the table full locks its region down
+    mark_q.push_back(line_of(32'h6300, sf_set_t'(640)));
+    wait_quiet();
+    tick(2);
+    expect_equal("table overflows", table_overflows, 1);
+    drain();
+    expect_equal("marks", marks_done, nhn_pipe_pkg::PoisonEntries + 3);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Recovery
+
+  // Make a set hold an uncorrectable way among valid lines
+  task automatic break_set(sf_set_t set, int way);
+    sf_set_entries_t entries;
+    entries = '0;
+    for (int w = 0; w < SfWays; w += 2) begin
+      entries[w] = table_entry(line_of(32'h7000 + w, set), 1'b0, 4'b0100, 1'b0, 3);
+    end
+    preload_set(set, entries);
+    inject(set, way, 2);
+  endtask
+
+  task automatic test_recovery();
+    line_addr_t      line;
+    line_addr_t      held;
+    line_addr_t      wb_line;
+    line_addr_t      evict_line;
+    sf_set_entries_t entries;
+    int              holder;
+    int              reader;
+    int              writer;
+    int              failing;
+    int              t;
+    longint          at;
+    int unsigned     ue_before;
+
+    // A line kept busy through the recovery, with lines cached by cores 2 and 3
+    life_min = 5000;
+    life_max = 5000;
+    held = line_of(32'h7100, sf_set_t'(710));
+    send(1, ReqReadShared, held, 3);
+    await_pick(1, holder, at);
+    wait_quiet();
+    trk_retire_at[holder] = -1;
+    life_min = 2;
+    life_max = 12;
+    wb_line = line_of(32'h7200, sf_set_t'(720));
+    evict_line = line_of(32'h7201, sf_set_t'(721));
+    entries = '0;
+    entries[2] = table_entry(wb_line, 1'b1, 4'b0100, 1'b0, 3);
+    preload_set(sf_set_t'(720), entries);
+    entries = '0;
+    entries[5] = table_entry(evict_line, 1'b0, 4'b1001, 1'b0, 3);
+    preload_set(sf_set_t'(721), entries);
+
+    // A ReadUnique meets the uncorrectable way while every port streams behind it
+    break_set(sf_set_t'(700), 6);
+    rcv_keep = 1'b1;
+    line = line_of(32'h7006, sf_set_t'(700));
+    send(0, ReqReadUnique, line, 3);
+    for (int i = 0; i < 3; i++) begin
+      for (int p = 1; p < NumPorts; p++) begin
+        send(p, (p < NumCores) ? ReqReadShared : ReqReadOnce, line_of(
+             32'h7300 + i * NumPorts + p, sf_set_t'(730 + i * NumPorts + p)), 3);
+      end
+    end
+    await_pick(0, failing, at);
+    expect_kind(failing, AllocSuspend, "recovery: failing request");
+    if (rcv_starts != 1) fail("recovery: not started by the failing request");
+    wait_quiet();
+    $display("[%0d] recovery: %0d requests suspended", cycle, suspends);
+    if (suspends < 2) fail("recovery: the requests behind the failing one were not suspended");
+
+    // WriteBack, Evict and a WriteBack the DMA port may not send, in flush mode
+    send(2, ReqWriteBack, wb_line, 3);
+    await_pick(2, t, at);
+    expect_kind(t, AllocActive, "recovery: WriteBack");
+    if (last_alloc[t].flow != FlowFlushWriteBack) fail("recovery: WriteBack not in flush mode");
+    if (!model[720][2].valid) fail("recovery: the flush-mode WriteBack changed the filter");
+    send(3, ReqEvict, evict_line, 3);
+    await_pick(3, t, at);
+    expect_kind(t, AllocActive, "recovery: Evict");
+    if (last_alloc[t].flow != FlowEvict) fail("recovery: Evict not in flush mode");
+    send(PortDma, ReqWriteBack, line_of(32'h7202, sf_set_t'(722)), 3);
+    await_pick(PortDma, t, at);
+    expect_kind(t, AllocActive, "recovery: WriteBack from the DMA port");
+    if (last_alloc[t].flow != FlowErrorComp) fail("recovery: DMA WriteBack without an error Comp");
+
+    // Requests hitting the CAM join the wait list, and the WriteBack passes the suspended reader
+    send(2, ReqReadShared, held, 3);
+    await_pick(2, reader, at);
+    expect_kind(reader, AllocWait, "recovery: CAM hit");
+    send(0, ReqWriteBack, held, 3);
+    await_pick(0, writer, at);
+    expect_kind(writer, AllocWait, "recovery: WriteBack behind the CAM hit");
+    last_alloc[reader].seen = 1'b0;
+    last_alloc[writer].seen = 1'b0;
+    trk_retire_at[holder]   = cycle;
+    expect_kind(reader, AllocSuspend, "recovery: woken head waiter");
+    expect_kind(writer, AllocActive, "recovery: WriteBack handed the line");
+    if (last_alloc[writer].flow != FlowFlushWriteBack)
+      fail("recovery: handed WriteBack not flushed");
+
+    // A second uncorrectable way is recorded and starts nothing
+    ue_before = count_by_class[ErrSfUncorrectable];
+    break_set(sf_set_t'(740), 8);
+    send(PortDebug, ReqReadOnce, line_of(32'h7400, sf_set_t'(740)), 3);
+    await_pick(PortDebug, t, at);
+    expect_kind(t, AllocSuspend, "recovery: second uncorrectable set");
+    wait_quiet();
+    tick(2);
+    expect_equal("uncorrectable records during recovery",
+                 count_by_class[ErrSfUncorrectable] - ue_before, 1);
+    expect_equal("recoveries", rcv_starts, 1);
+
+    // End the recovery: the clear, then the suspended requests replay in order
+    rcv_keep = 1'b0;
+    wait_recovery();
+    drain();
+    expect_equal("recoveries", rcv_starts, 1);
+    expect_equal("clears", rcv_clears, 1);
+    $display("[%0d] recovery: %0d suspensions, %0d flush-mode decisions", cycle, suspends, flushes);
+
+    // A WriteBack that finds the uncorrectable way itself is decided in flush mode
+    break_set(sf_set_t'(750), 2);
+    entries = model[750];
+    send(1, ReqWriteBack, line_of(32'h7002, sf_set_t'(750)), 3);
+    await_pick(1, t, at);
+    expect_kind(t, AllocActive, "recovery: WriteBack that starts it");
+    if (last_alloc[t].flow != FlowFlushWriteBack) fail("recovery: starting WriteBack not flushed");
+    wait_recovery();
+    drain();
+    expect_equal("recoveries", rcv_starts, 2);
+  endtask
+
+  // Scrubs and purges wait in recovery, and each can start it
+  task automatic test_recovery_maintenance();
+    sf_set_t scrub_next;
+    region_t region;
+
+    // The scrubber finds the uncorrectable way and starts the recovery
+    scrub_interval = ScrubIntervalW'(2);
+    tick(2);
+    scrub_next = scrub_set + sf_set_t'(3);
+    break_set(scrub_next, 4);
+    rcv_keep = 1'b1;
+    while (rcv_starts == 0) tick();
+    $display("[%0d] maintenance: the scrubber started the recovery", cycle);
+
+    // Nothing is scrubbed or purged while it runs
+    region = line_region(line_of(32'h7000, sf_set_t'(0)));
+    for (int s = 0; s < 8; s++) purge_q.push_back('{set: sf_set_t'(800 + s), region: region});
+    break_set(sf_set_t'(803), 6);
+    tick(300);
+    expect_equal("purges done in recovery", purges_done, 0);
+    if (!scrub_req) fail("maintenance: no scrub waited through the recovery");
+    scrub_interval = '0;
+    rcv_keep       = 1'b0;
+    wait_recovery();
+    expect_equal("purges done", purges_done, 8);
+    check_region_gone(region);
+
+    // A purge that meets an uncorrectable way starts the recovery, ends and asks again
+    break_set(sf_set_t'(820), 3);
+    purge_q.push_back('{set: sf_set_t'(820), region: region});
+    while (rcv_starts < 2) tick();
+    wait_recovery();
+    wait_quiet();
+    drain();
+    check_region_gone(region);
+    expect_equal("recoveries", rcv_starts, 2);
+    $display("[%0d] maintenance: %0d purges, %0d again", cycle, purges_done, purges_more);
+  endtask
+
   // --------------------------------------------------------------------------
   // Test selection
 
@@ -3108,6 +3525,10 @@ module nhn_pipe_tb;
       "random": test_random();
       "purge": test_purge();
       "poison_table": test_poison_table();
+      "page_lock": test_page_lock();
+      "marks": test_marks();
+      "recovery": test_recovery();
+      "recovery_maintenance": test_recovery_maintenance();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     drain();
