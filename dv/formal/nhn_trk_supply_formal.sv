@@ -6,6 +6,8 @@ module nhn_trk_supply_formal
     input logic       clk_i,
     input logic       rst_ni,
     input trk_mask_t  trk_release_i,
+    input trk_mask_t  seq_release_i,
+    input logic       seq_take_i,
     input logic       a_take_i,
     input logic       a_take_granted_i,
     input port_idx_t  a_take_port_i,
@@ -36,6 +38,8 @@ module nhn_trk_supply_formal
   port_mask_t             grant_ok_o;
   port_mask_t             credit_grant_o;
   logic       [TrkIdxW:0] free_count_o;
+  logic                   seq_avail_o;
+  trk_idx_t               seq_idx_o;
 
   nhn_trk_supply u_dut (.*);
 
@@ -56,7 +60,7 @@ module nhn_trk_supply_formal
   always_comb begin
     for (int t = 0; t < Leaves; t++) begin
       node_val[Leaves+t] = count_t'(u_dut.free_q[t]);
-      node_add[Leaves+t] = count_t'(trk_release_i[t]);
+      node_add[Leaves+t] = count_t'(trk_release_i[t] | seq_release_i[t]);
       node_sub[Leaves+t] = count_t'(u_dut.take_mask[t]);
     end
     for (int n = Leaves - 1; n >= 1; n--) begin
@@ -76,6 +80,9 @@ module nhn_trk_supply_formal
 
   lemma_free_mask :
   assert property (@(posedge clk_i) disable iff (!rst_ni) u_dut.free_q == ~u_props.busy_q);
+  lemma_seq_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_dut.seq_held_q == u_props.seq_held_q && (u_props.seq_busy_q & ~u_props.busy_q) == '0);
   lemma_free_root :
   assert property (@(posedge clk_i) disable iff (!rst_ni) u_dut.free_count_q == node_q[1]);
   for (genvar n = 1; n < Leaves; n++) begin : g_node
@@ -114,11 +121,11 @@ module nhn_trk_supply_formal
   model_idx_t                  model_tail;
   logic                        model_accept;
 
-  assign room        = u_dut.above_limit && !flush_mode_i;
+  assign room = u_dut.above_limit && !flush_mode_i;
   assign model_grant = (model_count_q != '0 && room) ? lowest(model_q[0]) : '0;
-  assign model_rest  = model_q[0] & ~model_grant;
+  assign model_rest = model_q[0] & ~model_grant;
   assign model_shift = model_count_q != '0 && model_rest == '0;
-  assign model_tail  = model_count_q - model_idx_t'(model_shift);
+  assign model_tail = model_count_q - model_idx_t'(model_shift);
 
   // Entries behind the oldest one fill a queue of 96, which takes no entry
   // while full, even in a cycle that empties the oldest

@@ -9,6 +9,7 @@ module nhn_trk_supply
     input  logic                   rst_ni,
     // Freed trackers
     input  trk_mask_t              trk_release_i,
+    input  trk_mask_t              seq_release_i = '0,
     // Stage A takes a tracker for a port request
     output logic                   a_new_avail_o,
     output trk_idx_t               a_trk_idx_o,
@@ -27,6 +28,9 @@ module nhn_trk_supply
     output port_mask_t             credit_grant_o,
     // Sequencer and recovery
     input  logic                   seq_active_i,
+    output logic                   seq_avail_o,
+    output trk_idx_t               seq_idx_o,
+    input  logic                   seq_take_i = 1'b0,
     input  logic                   flush_mode_i,
     output logic       [TrkIdxW:0] free_count_o
 );
@@ -37,17 +41,27 @@ module nhn_trk_supply
   localparam int unsigned RetryDepth = NumPorts * MaxRetried;
   localparam int unsigned RetryCountW = $clog2(RetryDepth + 1);
   localparam int unsigned GrantW = $clog2(MaxRetried + 1);
+  localparam int unsigned SeqCountW = $clog2(SequencerReserve + 1);
 
   typedef logic [CountW-1:0] count_t;
   typedef logic [GrantW-1:0] grant_count_t;
+  typedef logic [SeqCountW-1:0] seq_count_t;
 
   // Pool
   trk_mask_t                      free_q;
   trk_mask_t                      a_pick;
   trk_mask_t                      d_pick;
+  trk_mask_t                      seq_pick;
+  trk_mask_t                      freed;
   trk_mask_t                      take_mask;
   count_t                         free_count_q;
   count_t                         release_count;
+
+  // Sequencer share
+  seq_count_t                     seq_held_q;
+  seq_count_t                     seq_release_count;
+  count_t                         seq_want;
+  logic                           seq_below_share;
 
   // Grants
   grant_count_t [   NumPorts-1:0] grants_q;
@@ -117,15 +131,20 @@ module nhn_trk_supply
     return index;
   endfunction
 
-  // Offer the lowest free tracker to A and the highest to D
+  // Offer the lowest free tracker to A, the highest to D and the next
+  // highest to the sequencer
   assign a_pick = lowest_one(free_q);
   assign d_pick = highest_one(free_q);
+  assign seq_pick = highest_one(free_q & ~d_pick);
   assign a_trk_idx_o = encode(a_pick);
   assign d_rsv_idx_o = encode(d_pick);
+  assign seq_idx_o = encode(seq_pick);
 
-  // Keep the reserve, the sequencer share and the promised trackers back
-  assign port_limit = LimitW'(InternalReserve) + LimitW'(grant_total_q) +
-      (seq_active_i ? LimitW'(SequencerReserve) : '0);
+  // Keep back the reserve, what the sequencer still lacks of its share and
+  // the promised trackers, in that order
+  assign seq_below_share = seq_active_i && (seq_held_q < seq_count_t'(SequencerReserve));
+  assign seq_want = seq_below_share ? count_t'(SequencerReserve) - count_t'(seq_held_q) : '0;
+  assign port_limit = LimitW'(InternalReserve) + LimitW'(grant_total_q) + LimitW'(seq_want);
   assign above_limit = LimitW'(free_count_q) > port_limit;
 
   // WriteBack and Evict pass the retry queue and flush mode, so that a core can always give up lines
@@ -135,22 +154,36 @@ module nhn_trk_supply
   assign d_rsv_avail_o = free_count_q > grant_total_q;
   assign free_count_o = free_count_q;
 
+  // The sequencer takes beyond the reserve, or one reserve tracker while it
+  // holds none, so that a page whose requests hold every other tracker is
+  // still re-encrypted. Two must be free then, so that a victim in the same
+  // cycle finds its own.
+  assign seq_avail_o = seq_below_share &&
+      ((LimitW'(free_count_q) > LimitW'(InternalReserve) + LimitW'(grant_total_q)) ||
+       ((seq_held_q == '0) && (LimitW'(free_count_q) > LimitW'(grant_total_q) + 1'b1)));
+
   for (genvar p = 0; p < NumPorts; p++) begin : g_grant_ok
     assign grant_ok_o[p] = grants_q[p] != '0;
   end
 
   // Update the pool
-  assign take_mask = (a_take_i ? a_pick : '0) | (d_take_rsv_i ? d_pick : '0);
+  assign take_mask = (a_take_i ? a_pick : '0) | (d_take_rsv_i ? d_pick : '0) |
+      (seq_take_i ? seq_pick : '0);
+  assign freed = trk_release_i | seq_release_i;
 
-  assign release_count = count_ones(trk_release_i);
+  assign release_count = count_ones(freed);
+  assign seq_release_count = seq_count_t'(count_ones(seq_release_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_q       <= '1;
       free_count_q <= count_t'(NumTrackers);
+      seq_held_q   <= '0;
     end else begin
-      free_q       <= (free_q & ~take_mask) | trk_release_i;
-      free_count_q <= free_count_q + release_count - count_t'(a_take_i) - count_t'(d_take_rsv_i);
+      free_q <= (free_q & ~take_mask) | freed;
+      free_count_q <= free_count_q + release_count - count_t'(a_take_i) - count_t'(d_take_rsv_i) -
+          count_t'(seq_take_i);
+      seq_held_q <= seq_held_q + seq_count_t'(seq_take_i) - seq_release_count;
     end
   end
 
@@ -221,11 +254,24 @@ module nhn_trk_supply
               rst_ni)
   `NHN_ASSERT(a_take_port_known, a_take_i |-> a_take_port_i < port_idx_t'(NumPorts), clk_i, rst_ni)
   `NHN_ASSERT(d_take_allowed, d_take_rsv_i |-> d_rsv_avail_o, clk_i, rst_ni)
-  `NHN_ASSERT(takes_within_free, count_t'(a_take_i) + count_t'(d_take_rsv_i) <= free_count_q,
+  `NHN_ASSERT(takes_within_free,
+              count_t'(a_take_i) + count_t'(d_take_rsv_i) + count_t'(seq_take_i) <= free_count_q,
               clk_i, rst_ni)
   `NHN_ASSERT(takes_distinct, a_take_i && d_take_rsv_i |-> a_trk_idx_o != d_rsv_idx_o, clk_i,
               rst_ni)
-  `NHN_ASSERT(release_only_busy, (trk_release_i & free_q) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(release_only_busy, (freed & free_q) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(releases_distinct, (trk_release_i & seq_release_i) == '0, clk_i, rst_ni)
+
+  // Sequencer share
+  `NHN_ASSERT(seq_take_allowed, seq_take_i |-> seq_avail_o, clk_i, rst_ni)
+  `NHN_ASSERT(
+      seq_takes_distinct,
+      seq_take_i |-> (a_take_i ? seq_idx_o != a_trk_idx_o : 1'b1) && (d_take_rsv_i ? seq_idx_o != d_rsv_idx_o : 1'b1),
+      clk_i, rst_ni)
+  `NHN_ASSERT(seq_within_share, seq_held_q <= seq_count_t'(SequencerReserve), clk_i, rst_ni)
+  `NHN_ASSERT(seq_release_held, seq_release_count <= seq_held_q, clk_i, rst_ni)
+  `NHN_ASSERT(seq_reserve_kept_for_victim,
+              seq_take_i && d_take_rsv_i |-> free_count_q > grant_total_q + 1'b1, clk_i, rst_ni)
   `NHN_ASSERT(free_count_matches, free_count_q == count_t'($countones(free_q)), clk_i, rst_ni)
   `NHN_ASSERT(grants_covered, grant_total_q <= free_count_q, clk_i, rst_ni)
   `NHN_ASSERT(grant_only_above_reserve,
@@ -237,6 +283,7 @@ module nhn_trk_supply
   `NHN_ASSERT(retry_head_filled, fifo_count != '0 |-> head_q != '0, clk_i, rst_ni)
   `NHN_ASSERT(no_grant_in_flush, flush_mode_i |-> grant_vec == '0 && (new_ok_o & ~wb_wait_i) == '0,
               clk_i, rst_ni)
+  `NHN_ASSERT(no_credit_grant_after_flush, flush_mode_i |=> credit_grant_o == '0, clk_i, rst_ni)
   `NHN_ASSERT(grant_leaves_wb_tracker,
               grant_now && wb_wait_i != '0 |-> LimitW'(free_count_q) > port_limit + 1'b1, clk_i,
               rst_ni)

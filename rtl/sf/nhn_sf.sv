@@ -72,7 +72,9 @@ module nhn_sf
     end
   end
 
-  assign busy_o = busy_q;
+  // Show a requested clear as busy in its own cycle, so that stage A takes
+  // nothing that would reach the filter during the sweep
+  assign busy_o = busy_q || clear_req_i;
 
   sf_row_t  wr_row;
   sf_code_t clear_code;
@@ -178,7 +180,7 @@ module nhn_sf
   sf_set_t      scrub_set_q;
   logic         scrub_take;
 
-  assign scrub_req_o = scrub_run_q && (scrub_count_q == ScrubDue);
+  assign scrub_req_o = scrub_run_q && (scrub_count_q == ScrubDue) && !clear_req_i;
   assign scrub_set_o = scrub_set_q;
   assign scrub_take  = scrub_req_o && scrub_ack_i;
 
@@ -229,9 +231,9 @@ module nhn_sf
   `NHN_ASSERT(NoBankConflict, rd_en_i && wr_en_i |-> set_bank(rd_set_i) != set_bank(wr_set_i),
               clk_i, rst_ni)
 
-  // Check the scrub handshake, which a clear may withdraw because no scrub runs while busy
-  `NHN_ASSERT_HANDSHAKE(ScrubReq, scrub_req_o, scrub_ack_i || clear_req_i, scrub_set_o, clk_i,
-                        rst_ni)
+  // Check the scrub handshake, which a clear withdraws because no scrub runs while busy
+  `NHN_ASSERT(ScrubReqHold, scrub_req_o && !scrub_ack_i |=> clear_req_i || (scrub_req_o && $stable
+                            (scrub_set_o)), clk_i, rst_ni)
   `NHN_ASSERT(ScrubAckOnReq, scrub_ack_i |-> scrub_req_o, clk_i, rst_ni)
   `NHN_ASSERT(ScrubIdleWhileBusy, busy_o |-> !scrub_req_o, clk_i, rst_ni)
 

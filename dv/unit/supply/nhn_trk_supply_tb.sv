@@ -10,6 +10,7 @@ module nhn_trk_supply_tb;
   logic                   clk;
   logic                   rst_n;
   trk_mask_t              trk_release;
+  trk_mask_t              seq_release;
   logic                   a_new_avail;
   trk_idx_t               a_trk_idx;
   logic                   a_take;
@@ -24,6 +25,9 @@ module nhn_trk_supply_tb;
   port_mask_t             wb_wait;
   port_mask_t             credit_grant;
   logic                   seq_active;
+  logic                   seq_avail;
+  trk_idx_t               seq_idx;
+  logic                   seq_take;
   logic                   flush_mode;
   logic       [TrkIdxW:0] free_count;
 
@@ -31,6 +35,7 @@ module nhn_trk_supply_tb;
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .trk_release_i   (trk_release),
+      .seq_release_i   (seq_release),
       .a_new_avail_o   (a_new_avail),
       .a_trk_idx_o     (a_trk_idx),
       .a_take_i        (a_take),
@@ -45,6 +50,9 @@ module nhn_trk_supply_tb;
       .wb_wait_i       (wb_wait),
       .credit_grant_o  (credit_grant),
       .seq_active_i    (seq_active),
+      .seq_avail_o     (seq_avail),
+      .seq_idx_o       (seq_idx),
+      .seq_take_i      (seq_take),
       .flush_mode_i    (flush_mode),
       .free_count_o    (free_count)
   );
@@ -62,6 +70,8 @@ module nhn_trk_supply_tb;
   } retry_entry_t;
 
   bit           model_busy          [NumTrackers];
+  bit           model_seq_holds     [NumTrackers];
+  int           model_seq_held;
   int           model_grants        [   NumPorts];
   int           model_grant_total;
   retry_entry_t model_queue         [          $];
@@ -71,6 +81,7 @@ module nhn_trk_supply_tb;
 
   // Environment state
   int           life                [NumTrackers];
+  int           seq_life            [NumTrackers];
   int           port_queue          [   NumPorts] [$];
   int           waiting_grant       [   NumPorts];
   int           ungranted_queued    [   NumPorts];
@@ -78,6 +89,8 @@ module nhn_trk_supply_tb;
   // Knobs
   string        test_name;
   bit           seq_next;
+  bit           seq_take_next;
+  trk_mask_t    seq_release_next;
   bit           flush_next;
   port_mask_t   wb_next;
   int           p_new;
@@ -85,6 +98,8 @@ module nhn_trk_supply_tb;
   bit           bursty;
   int           p_ready;
   int           p_victim;
+  int           p_seq_take;
+  int           seq_period;
   int           max_life;
   int           cycles;
 
@@ -95,6 +110,9 @@ module nhn_trk_supply_tb;
   longint       takes_new;
   longint       takes_granted;
   longint       takes_victim;
+  longint       takes_seq;
+  longint       takes_seq_reserve;
+  int           max_seq_held;
   longint       takes_wb;
   longint       max_wait_cycles;
   int           max_ahead;
@@ -127,8 +145,32 @@ module nhn_trk_supply_tb;
     return -1;
   endfunction
 
+  function automatic int model_second_highest_free();
+    bit seen;
+    seen = 1'b0;
+    for (int t = NumTrackers - 1; t >= 0; t--) begin
+      if (!model_busy[t]) begin
+        if (seen) return t;
+        seen = 1'b1;
+      end
+    end
+    return -1;
+  endfunction
+
+  // What the sequencer still lacks of its share while a page is re-encrypted
+  function automatic int model_seq_want();
+    return seq_active && model_seq_held < SequencerReserve ? SequencerReserve - model_seq_held : 0;
+  endfunction
+
   function automatic int model_limit();
-    return InternalReserve + (seq_active ? SequencerReserve : 0) + model_grant_total;
+    return InternalReserve + model_seq_want() + model_grant_total;
+  endfunction
+
+  // Beyond the reserve and the grants, or one reserve tracker while it holds none
+  function automatic bit model_seq_avail();
+    if (model_seq_want() == 0) return 1'b0;
+    if (model_free() > InternalReserve + model_grant_total) return 1'b1;
+    return model_seq_held == 0 && model_free() > model_grant_total + 1;
   endfunction
 
   // A waiting WriteBack or Evict passes the retry queue and flush mode, and holds grants
@@ -188,6 +230,22 @@ module nhn_trk_supply_tb;
     if (credit_grant !== model_credit_grant) begin
       fail($sformatf("credit_grant %b, expected %b", credit_grant, model_credit_grant));
     end
+    if (seq_avail !== model_seq_avail()) begin
+      fail($sformatf(
+           "seq_avail %b, expected %b (free %0d, held %0d, grants %0d)",
+           seq_avail,
+           model_seq_avail(),
+           free_now,
+           model_seq_held,
+           model_grant_total
+           ));
+    end
+    if (free_now > 1 && seq_idx !== trk_idx_t'(model_second_highest_free())) begin
+      fail($sformatf("seq_idx %0d, expected %0d", seq_idx, model_second_highest_free()));
+    end
+    if (flush_mode && credit_grant != '0 && model_credit_grant == '0) begin
+      fail("grant in flush mode");
+    end
   endtask
 
   // Advance the model by one cycle of the inputs now driven
@@ -195,6 +253,7 @@ module nhn_trk_supply_tb;
     port_mask_t next_grant;
     int         a_index;
     int         d_index;
+    int         s_index;
 
     // Grant the queue head
     next_grant = '0;
@@ -220,6 +279,16 @@ module nhn_trk_supply_tb;
     // Takes
     a_index = model_lowest_free();
     d_index = model_highest_free();
+    s_index = model_second_highest_free();
+    if (seq_take) begin
+      if (!model_seq_avail()) fail("sequencer take without an offer");
+      if (model_free() <= InternalReserve + model_grant_total) takes_seq_reserve++;
+      model_busy[s_index] = 1'b1;
+      model_seq_holds[s_index] = 1'b1;
+      model_seq_held++;
+      if (model_seq_held > SequencerReserve) fail("sequencer holds more than its share");
+      if (model_seq_held > max_seq_held) max_seq_held = model_seq_held;
+    end
     if (a_take) begin
       model_busy[a_index] = 1'b1;
       if (a_take_granted) begin
@@ -230,7 +299,15 @@ module nhn_trk_supply_tb;
     if (d_take_rsv) model_busy[d_index] = 1'b1;
 
     // Releases
-    for (int t = 0; t < NumTrackers; t++) if (trk_release[t]) model_busy[t] = 1'b0;
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (trk_release[t]) model_busy[t] = 1'b0;
+      if (seq_release[t]) begin
+        if (!model_seq_holds[t]) fail($sformatf("sequencer releases tracker %0d it lacks", t));
+        model_busy[t] = 1'b0;
+        model_seq_holds[t] = 1'b0;
+        model_seq_held--;
+      end
+    end
 
     // Retries in port order
     for (int p = 0; p < NumPorts; p++) begin
@@ -251,23 +328,30 @@ module nhn_trk_supply_tb;
   endtask
 
   task automatic reset_all();
-    rst_n          = 1'b0;
-    trk_release    = '0;
-    a_take         = 1'b0;
-    a_take_granted = 1'b0;
-    a_take_port    = '0;
-    d_take_rsv     = 1'b0;
-    retry          = '0;
-    wb_wait        = '0;
-    seq_active     = 1'b0;
-    flush_mode     = 1'b0;
-    seq_next       = 1'b0;
-    flush_next     = 1'b0;
-    wb_next        = '0;
+    rst_n            = 1'b0;
+    trk_release      = '0;
+    seq_release      = '0;
+    seq_take         = 1'b0;
+    a_take           = 1'b0;
+    a_take_granted   = 1'b0;
+    a_take_port      = '0;
+    d_take_rsv       = 1'b0;
+    retry            = '0;
+    wb_wait          = '0;
+    seq_active       = 1'b0;
+    flush_mode       = 1'b0;
+    seq_next         = 1'b0;
+    seq_take_next    = 1'b0;
+    seq_release_next = '0;
+    flush_next       = 1'b0;
+    wb_next          = '0;
     for (int t = 0; t < NumTrackers; t++) begin
       model_busy[t] = 1'b0;
+      model_seq_holds[t] = 1'b0;
       life[t] = 0;
+      seq_life[t] = 0;
     end
+    model_seq_held = 0;
     for (int p = 0; p < NumPorts; p++) begin
       model_grants[p] = 0;
       port_queue[p].delete();
@@ -298,9 +382,26 @@ module nhn_trk_supply_tb;
     a_take_port    = port_idx_t'(take_port);
     d_take_rsv     = take_victim;
     retry          = retry_mask;
+    seq_take       = seq_take_next;
+    seq_release    = seq_release_next;
     #1;
     update_model();
+    seq_take_next    = 1'b0;
+    seq_release_next = '0;
   endtask
+
+  // Directed cycle of the sequencer alone
+  task automatic seq_step(bit take, trk_mask_t release_mask);
+    seq_take_next    = take;
+    seq_release_next = release_mask;
+    step('0, 0, 0, 0, 0, '0);
+  endtask
+
+  function automatic trk_mask_t model_seq_mask();
+    trk_mask_t mask;
+    for (int t = 0; t < NumTrackers; t++) mask[t] = model_seq_holds[t];
+    return mask;
+  endfunction
 
   task automatic idle(int count);
     repeat (count) step('0, 0, 0, 0, 0, '0);
@@ -328,6 +429,7 @@ module nhn_trk_supply_tb;
     @(posedge clk);
     #1;
     cycle++;
+    if (seq_period != 0 && cycle % seq_period == 0) seq_next = !seq_next;
     seq_active = seq_next;
     flush_mode = flush_next;
 
@@ -426,12 +528,28 @@ module nhn_trk_supply_tb;
       end
     end
 
+    // The sequencer takes while offered and gives each tracker back later
+    seq_take = 1'b0;
+    if (seq_avail && $urandom_range(99) < p_seq_take) begin
+      seq_take = 1'b1;
+      seq_life[seq_idx] = 1 + $urandom_range(max_life);
+      takes_seq++;
+    end
+
     // Trackers retire
     release_mask = '0;
+    seq_release  = '0;
     for (int t = 0; t < NumTrackers; t++) begin
-      if (!(a_take && t == a_trk_idx) && !(d_take_rsv && t == d_rsv_idx) && life[t] > 0) begin
-        if (life[t] == 1) release_mask[t] = 1'b1;
-        life[t]--;
+      if (!(a_take && t == a_trk_idx) && !(d_take_rsv && t == d_rsv_idx) &&
+          !(seq_take && t == seq_idx)) begin
+        if (life[t] > 0) begin
+          if (life[t] == 1) release_mask[t] = 1'b1;
+          life[t]--;
+        end
+        if (seq_life[t] > 0) begin
+          if (seq_life[t] == 1) seq_release[t] = 1'b1;
+          seq_life[t]--;
+        end
       end
     end
 
@@ -525,6 +643,94 @@ module nhn_trk_supply_tb;
     idle(2);
   endtask
 
+  // The sequencer fills its share ahead of grants and new requests, and draws
+  // on the reserve only while it holds nothing
+  task automatic test_sequencer_share();
+    trk_mask_t held;
+    int        released;
+
+    $display("sequencer share: takes up to 24, ahead of ports and grants");
+    reset_all();
+    seq_next = 1'b1;
+    idle(1);
+    while (model_seq_avail()) seq_step(1, '0);
+    idle(1);
+    expect_true(model_seq_held == SequencerReserve && !seq_avail, "sequencer stops at 24");
+    while (model_new_ok()) step('0, 1, 0, 0, 0, '0);
+    expect_true(model_free() == InternalReserve, "ports take down to the reserve");
+
+    $display("sequencer share: a tracker it gives back comes back to it, not to a retry");
+    step('0, 0, 0, 0, 0, 6'b000010);
+    held = model_seq_mask();
+    released = 0;
+    for (int t = 0; t < NumTrackers && released < 4; t++) begin
+      if (held[t]) begin
+        trk_mask_t one;
+        one = '0;
+        one[t] = 1'b1;
+        seq_step(0, one);
+        released++;
+      end
+    end
+    idle(2);
+    expect_true(seq_avail && grant_ok == '0 && !new_ok[0], "freed trackers wait for the sequencer");
+    while (model_seq_avail()) seq_step(1, '0);
+    expect_true(model_seq_held == SequencerReserve && model_free() == InternalReserve,
+                "share refilled from the freed trackers");
+    seq_step(0, model_seq_mask());
+    idle(2);
+    expect_true(grant_ok == '0 && seq_avail, "no grant while the sequencer lacks its share");
+    seq_next = 1'b0;
+    idle(3);
+    expect_true(grant_ok == 6'b000010 && !seq_avail, "grant once the page is done");
+    step('0, 1, 1, 1, 0, '0);
+    idle(2);
+
+    $display("sequencer share: one reserve tracker while it holds none");
+    reset_all();
+    while (model_new_ok()) step('0, 1, 0, 0, 0, '0);
+    seq_next = 1'b1;
+    idle(2);
+    expect_true(seq_avail && model_free() == InternalReserve,
+                "reserve offered to an empty sequencer");
+    seq_step(1, '0);
+    idle(1);
+    expect_true(!seq_avail && d_rsv_avail, "only one reserve tracker for the sequencer");
+    step('0, 0, 0, 0, 1, '0);
+    seq_step(0, model_seq_mask());
+    idle(1);
+    expect_true(seq_avail, "offered again once it gave its tracker back");
+    while (model_free() > 1) step('0, 0, 0, 0, 1, '0);
+    idle(1);
+    expect_true(!seq_avail && d_rsv_avail, "the last free tracker stays with the victims");
+    step(64'h1, 0, 0, 0, 0, '0);
+    idle(1);
+    expect_true(seq_avail, "two free trackers, one for the sequencer");
+    seq_step(1, '0);
+    seq_next = 1'b0;
+    seq_step(0, model_seq_mask());
+    idle(2);
+
+    $display("sequencer share: served in flush mode, while grants wait");
+    reset_all();
+    while (model_new_ok()) step('0, 1, 0, 0, 0, '0);
+    step('0, 0, 0, 0, 0, 6'b000100);
+    flush_next = 1'b1;
+    seq_next   = 1'b1;
+    step(64'hffff_0000, 0, 0, 0, 0, '0);
+    idle(2);
+    expect_true(seq_avail && grant_ok == '0 && new_ok == '0, "flush mode serves the sequencer");
+    while (model_seq_avail()) seq_step(1, '0);
+    expect_true(model_seq_held == 16, "sequencer took the 16 freed trackers in flush mode");
+    seq_step(0, model_seq_mask());
+    seq_next   = 1'b0;
+    flush_next = 1'b0;
+    idle(3);
+    expect_true(grant_ok == 6'b000100, "grant after flush mode and the page");
+    step('0, 1, 1, 2, 0, '0);
+    idle(2);
+  endtask
+
   // A WriteBack or Evict waits for a tracker and takes it ahead of queued retries
   task automatic test_writeback();
     $display("writeback: saturated pool, retries queued, a WriteBack waits and goes first");
@@ -564,6 +770,8 @@ module nhn_trk_supply_tb;
 
   // Random traffic against the model
   task automatic test_random();
+    bit seq_run;
+    seq_run = seq_period != 0;
     $display("%s: %0d cycles, new %0d%%, ready %0d%%, victim %0d%%, life up to %0d", test_name,
              cycles, p_new, p_ready, p_victim, max_life);
     min_spare = NumTrackers;
@@ -578,9 +786,11 @@ module nhn_trk_supply_tb;
       if (errors > 10) break;
     end
 
-    // Drain: stop new requests and let every retried request finish
+    // Drain: stop new requests and the sequencer, and let every retried request finish
     p_new = 0;
     p_victim = 0;
+    seq_period = 0;
+    seq_next = 1'b0;
     for (int c = 0; c < 20000; c++) begin
       bit busy;
       random_cycle();
@@ -603,6 +813,11 @@ module nhn_trk_supply_tb;
     $display("  longest wait %0d cycles, most ahead %0d, deepest queue %0d, least spare %0d",
              max_wait_cycles, max_ahead, max_queue, min_spare);
     $display("  longest victim wait %0d cycles", max_victim_wait);
+    $display("  sequencer takes %0d, from the reserve %0d, most held %0d", takes_seq,
+             takes_seq_reserve, max_seq_held);
+    if (seq_run && (takes_seq == 0 || max_seq_held != SequencerReserve)) begin
+      fail("the sequencer never filled its share");
+    end
     if (retries_seen != grants_seen) fail("every retry must be granted");
     if (test_name == "saturate" && (retries_seen < 1000 || max_ahead < 20)) begin
       fail("saturation did not build a retry queue");
@@ -647,6 +862,8 @@ module nhn_trk_supply_tb;
     p_victim = 5;
     max_life = 110;
     cycles = 50000;
+    seq_period = 0;
+    p_seq_take = 0;
     reset_all();
     case (test_name)
       "directed": begin
@@ -656,8 +873,15 @@ module nhn_trk_supply_tb;
         test_sequencer();
         test_writeback();
       end
+      "sequencer": test_sequencer_share();
       "random": begin
         bursty = 1'b1;
+        test_random();
+      end
+      "random_seq": begin
+        bursty = 1'b1;
+        seq_period = 4000;
+        p_seq_take = 60;
         test_random();
       end
       "saturate": begin
