@@ -18,79 +18,82 @@ module nhn_txn_tb;
   end
 
   // Stage D
-  logic                           alloc_valid;
-  trk_alloc_t                     alloc;
+  logic                                         alloc_valid;
+  trk_alloc_t                                   alloc;
   // Line CAM
-  trk_mask_t                      cam_valid;
-  line_addr_t   [NumTrackers-1:0] cam_addr;
-  trk_mask_t                      way_valid;
-  sf_set_t      [NumTrackers-1:0] trk_set;
-  sf_way_t      [NumTrackers-1:0] trk_way;
-  trk_mask_t                      retire;
-  trk_mask_t                      handover_valid;
-  trk_idx_t     [NumTrackers-1:0] handover_idx;
+  trk_mask_t                                    cam_valid;
+  line_addr_t                 [NumTrackers-1:0] cam_addr;
+  trk_mask_t                                    way_valid;
+  sf_set_t                    [NumTrackers-1:0] trk_set;
+  sf_way_t                    [NumTrackers-1:0] trk_way;
+  trk_mask_t                                    retire;
+  trk_mask_t                                    handover_valid;
+  trk_idx_t                   [NumTrackers-1:0] handover_idx;
   // Wake and repair
-  logic                           wake_valid;
-  trk_idx_t                       wake_trk;
-  req_info_t                      wake_req;
-  logic                           wake_ready;
-  logic                           repair_valid;
-  trk_idx_t                       repair_trk;
-  line_addr_t                     repair_addr;
-  repair_info_t                   repair;
-  nhn_pipe_pkg::repair_kind_e repair_kind;
-  logic                           repair_ready;
-  logic                           repair_done;
-  trk_idx_t                       repair_done_trk;
-  trk_mask_t                      trk_release;
-  // Page lock and recovery
-  logic                           page_lock;
-  logic                           rcv_active;
-  logic                           drain_busy;
-  core_mask_t                     flush_snp_req;
-  core_mask_t                     flush_snp_sent;
-  core_mask_t                     flush_done;
+  logic                                         wake_valid;
+  trk_idx_t                                     wake_trk;
+  req_info_t                                    wake_req;
+  logic                                         wake_ready;
+  logic                                         repair_valid;
+  trk_idx_t                                     repair_trk;
+  line_addr_t                                   repair_addr;
+  repair_info_t                                 repair;
+  nhn_pipe_pkg::repair_kind_e                   repair_kind;
+  logic                                         repair_ready;
+  logic                                         repair_done;
+  trk_idx_t                                     repair_done_trk;
+  trk_mask_t                                    trk_release;
+  // Page lock and recovery, set by the tests and driven with the other inputs
+  logic                                         page_lock;
+  logic                                         rcv_active;
+  core_mask_t                                   flush_snp_req;
+  logic                                         page_lock_in;
+  logic                                         rcv_active_in;
+  core_mask_t                                   flush_snp_req_in;
+  logic                                         drain_busy;
+  core_mask_t                                   flush_snp_sent;
+  core_mask_t                                   flush_done;
   // Ports
-  port_mask_t                     arsp_valid;
-  arsp_msg_t    [   NumPorts-1:0] arsp;
-  port_mask_t                     arsp_ready;
-  port_mask_t                     adat_valid;
-  adat_msg_t    [   NumPorts-1:0] adat;
-  port_mask_t                     adat_ready;
-  core_mask_t                     snp_valid;
-  snp_msg_t     [   NumCores-1:0] snp;
-  core_mask_t                     snp_ready;
-  core_mask_t                     snp_link_valid;
-  trk_idx_t     [   NumCores-1:0] snp_link_trk;
-  port_mask_t                     hrsp_valid;
-  hrsp_msg_t    [   NumPorts-1:0] hrsp;
-  port_mask_t                     hrsp_ready;
-  port_mask_t                     hdat_valid;
-  hdat_msg_t    [   NumPorts-1:0] hdat;
-  port_mask_t                     hdat_ready;
+  port_mask_t                                   arsp_valid;
+  arsp_msg_t                  [   NumPorts-1:0] arsp;
+  port_mask_t                                   arsp_ready;
+  port_mask_t                                   adat_valid;
+  adat_msg_t                  [   NumPorts-1:0] adat;
+  port_mask_t                                   adat_ready;
+  core_mask_t                                   snp_valid;
+  snp_msg_t                   [   NumCores-1:0] snp;
+  core_mask_t                                   snp_ready;
+  core_mask_t                                   snp_link_valid;
+  trk_idx_t                   [   NumCores-1:0] snp_link_trk;
+  port_mask_t                                   hrsp_valid;
+  hrsp_msg_t                  [   NumPorts-1:0] hrsp;
+  port_mask_t                                   hrsp_ready;
+  port_mask_t                                   hdat_valid;
+  hdat_msg_t                  [   NumPorts-1:0] hdat;
+  port_mask_t                                   hdat_ready;
   // Memory port
-  logic                           mrd_req_valid;
-  mem_req_t                       mrd_req;
-  logic                           mrd_req_ready;
-  logic                           mrd_beat_valid;
-  mem_rd_beat_t                   mrd_beat;
-  logic                           mrd_beat_ready;
-  logic                           mrd_done_valid;
-  mem_done_t                      mrd_done;
-  logic                           mwr_req_valid;
-  mem_req_t                       mwr_req;
-  logic                           mwr_req_ready;
-  logic                           buf_rd_valid;
-  buf_rd_req_t                    buf_rd;
-  logic                           buf_rd_ready;
-  beat_t                          buf_rd_data;
-  logic                           mwr_done_valid;
-  mem_done_t                      mwr_done;
+  logic                                         mrd_req_valid;
+  mem_req_t                                     mrd_req;
+  logic                                         mrd_req_ready;
+  logic                                         mrd_beat_valid;
+  mem_rd_beat_t                                 mrd_beat;
+  logic                                         mrd_beat_ready;
+  logic                                         mrd_done_valid;
+  mem_done_t                                    mrd_done;
+  logic                                         mwr_req_valid;
+  mem_req_t                                     mwr_req;
+  logic                                         mwr_req_ready;
+  logic                                         buf_rd_valid;
+  buf_rd_req_t                                  buf_rd;
+  logic                                         buf_rd_ready;
+  beat_t                                        buf_rd_data;
+  logic                                         mwr_done_valid;
+  mem_done_t                                    mwr_done;
   // Configuration and status
-  logic         [SnpTimeoutW-1:0] snp_timeout;
-  logic                           err_valid;
-  err_report_t                    err;
-  logic                           idle;
+  logic                       [SnpTimeoutW-1:0] snp_timeout;
+  logic                                         err_valid;
+  err_report_t                                  err;
+  logic                                         idle;
 
   nhn_txn u_dut (
       .clk_i            (clk),
@@ -118,10 +121,10 @@ module nhn_txn_tb;
       .repair_done_i    (repair_done),
       .repair_done_trk_i(repair_done_trk),
       .trk_release_o    (trk_release),
-      .page_lock_valid_i(page_lock),
-      .rcv_active_i     (rcv_active),
+      .page_lock_valid_i(page_lock_in),
+      .rcv_active_i     (rcv_active_in),
       .drain_busy_o     (drain_busy),
-      .flush_snp_req_i  (flush_snp_req),
+      .flush_snp_req_i  (flush_snp_req_in),
       .flush_snp_sent_o (flush_snp_sent),
       .flush_done_o     (flush_done),
       .arsp_in_valid_i  (arsp_valid),
@@ -173,17 +176,17 @@ module nhn_txn_tb;
   string       test_name;
 
   // Memory model
-  line_data_t  mem              [line_addr_t];
-  bit          mem_rd_err       [line_addr_t];
-  bit          mem_rd_wfail     [line_addr_t];
-  bit          mem_wr_err       [line_addr_t];
-  int unsigned mrd_count        [line_addr_t];
-  int unsigned mwr_count        [line_addr_t];
-  int unsigned mwr_done_cycle   [line_addr_t];
-  rd_job_t     rd_jobs          [          $];
+  line_data_t  mem               [line_addr_t];
+  bit          mem_rd_err        [line_addr_t];
+  bit          mem_rd_wfail      [line_addr_t];
+  bit          mem_wr_err        [line_addr_t];
+  int unsigned mrd_count         [line_addr_t];
+  int unsigned mwr_count         [line_addr_t];
+  int unsigned mwr_done_cycle    [line_addr_t];
+  rd_job_t     rd_jobs           [          $];
   int          rd_cur;
-  mem_done_t   rd_done_q        [          $];
-  wr_job_t     wr_jobs          [          $];
+  mem_done_t   rd_done_q         [          $];
+  wr_job_t     wr_jobs           [          $];
   int          wr_cur;
   int          buf_cap_job;
   int          buf_cap_beat;
@@ -194,83 +197,118 @@ module nhn_txn_tb;
   int unsigned mem_ready_pct;
 
   // Core models
-  cline_t      cache            [   NumCores] [line_addr_t];
-  snp_knob_t   knob             [   NumCores];
-  snp_msg_t    snp_log          [   NumCores] [          $];
-  int unsigned snp_cycle        [   NumCores] [          $];
-  int unsigned rsp_cycle        [   NumCores] [          $];
+  cline_t      cache             [   NumCores] [line_addr_t];
+  snp_knob_t   knob              [   NumCores];
+  snp_msg_t    snp_log           [   NumCores] [          $];
+  int unsigned snp_cycle         [   NumCores] [          $];
+  int unsigned rsp_cycle         [   NumCores] [          $];
 
   // Agent outputs per port
-  arsp_item_t  arsp_q           [   NumPorts] [          $];
-  adat_item_t  adat_q           [   NumPorts] [          $];
-  int          adat_cur         [   NumPorts];
-  int          adat_beat        [   NumPorts];
-  bit          adat_shown       [   NumPorts];
+  arsp_item_t  arsp_q            [   NumPorts] [          $];
+  adat_item_t  adat_q            [   NumPorts] [          $];
+  int          adat_cur          [   NumPorts];
+  int          adat_beat         [   NumPorts];
+  bit          adat_shown        [   NumPorts];
   int unsigned adat_valid_pct;
   int unsigned snp_ready_pct;
   // Port snoop register per core, which holds a snoop until a link credit
-  bit          link_full        [   NumCores];
-  snp_msg_t    link_msg         [   NumCores];
-  int unsigned link_credit_pct  [   NumCores];
-  snp_msg_t    link_log         [   NumCores] [          $];
-  int unsigned link_cycle       [   NumCores] [          $];
+  bit          link_full         [   NumCores];
+  snp_msg_t    link_msg          [   NumCores];
+  int unsigned link_credit_pct   [   NumCores];
+  snp_msg_t    link_log          [   NumCores] [          $];
+  int unsigned link_cycle        [   NumCores] [          $];
   int unsigned race_mode;
-  int unsigned snp_data_in_cycle[   NumCores] [          $];
+  int unsigned snp_data_in_cycle [   NumCores] [          $];
 
   // Requester models per port
-  exp_cd_t     exp_cd           [   NumPorts] [   txn_id_t];
-  exp_comp_t   exp_comp         [   NumPorts] [   txn_id_t];
-  exp_wgo_t    exp_wgo          [   NumPorts] [   txn_id_t];
-  req_op_e     sent_op          [   NumPorts] [   txn_id_t];
-  cd_seen_t    cd_seen          [   NumPorts] [   txn_id_t];
-  int unsigned comp_cycle       [   NumPorts] [   txn_id_t];
-  bit          hdat_open        [   NumPorts];
-  hdat_msg_t   hdat_first       [   NumPorts];
-  int unsigned hdat_first_cycle [   NumPorts];
-  int unsigned hdat_ready_pct   [   NumPorts];
-  bit          hdat_block       [   NumPorts];
-  bit          hrsp_block       [   NumPorts];
+  exp_cd_t     exp_cd            [   NumPorts] [   txn_id_t];
+  exp_comp_t   exp_comp          [   NumPorts] [   txn_id_t];
+  exp_wgo_t    exp_wgo           [   NumPorts] [   txn_id_t];
+  req_op_e     sent_op           [   NumPorts] [   txn_id_t];
+  cd_seen_t    cd_seen           [   NumPorts] [   txn_id_t];
+  int unsigned comp_cycle        [   NumPorts] [   txn_id_t];
+  bit          hdat_open         [   NumPorts];
+  hdat_msg_t   hdat_first        [   NumPorts];
+  int unsigned hdat_first_cycle  [   NumPorts];
+  int unsigned hdat_ready_pct    [   NumPorts];
+  bit          hdat_block        [   NumPorts];
+  bit          hrsp_block        [   NumPorts];
   int unsigned ack_delay;
   int unsigned bypass_beats;
-  bit          snp_taken_last   [   NumCores];
-  trk_idx_t    snp_taken_trk    [   NumCores];
-  bit          snp_taken_beat   [   NumCores];
+  bit          snp_taken_last    [   NumCores];
+  trk_idx_t    snp_taken_trk     [   NumCores];
+  bit          snp_taken_beat    [   NumCores];
   int unsigned slot_beats;
 
   // Stage D model
-  trk_alloc_t  alloc_q          [          $];
-  int          alloc_on_handover[          $];
+  trk_alloc_t  alloc_q           [          $];
+  int          alloc_on_handover [          $];
   trk_mask_t   handover_seen;
-  trk_idx_t    handover_to      [NumTrackers];
-  int unsigned release_cycle    [NumTrackers];
+  trk_idx_t    handover_to       [NumTrackers];
+  int unsigned release_cycle     [NumTrackers];
   int unsigned retire_count;
-  trk_idx_t    woken_q          [          $];
-  int unsigned alloc_cycle      [NumTrackers];
-  trk_gen_t    last_gen         [NumTrackers];
+  trk_idx_t    woken_q           [          $];
+  int unsigned alloc_cycle       [NumTrackers];
+  trk_gen_t    last_gen          [NumTrackers];
 
   // Line CAM and wait list model
-  bit          tb_cam           [NumTrackers];
-  line_addr_t  tb_addr          [NumTrackers];
-  sf_set_t     tb_set           [NumTrackers];
-  sf_way_t     tb_way           [NumTrackers];
-  bit          tb_wv            [NumTrackers];
-  int          tb_list          [NumTrackers] [          $];
-  bit          tb_parked        [NumTrackers];
-  req_info_t   tb_req           [NumTrackers];
-  bit          tb_busy          [NumTrackers];
-  int          snp_open         [NumTrackers];
-  bit          ack_seen         [NumTrackers];
-  bit          tmo_line         [line_addr_t];
-  bit          victim_free      [NumTrackers];
-  line_data_t  mem_expect       [line_addr_t];
+  bit          tb_cam            [NumTrackers];
+  line_addr_t  tb_addr           [NumTrackers];
+  sf_set_t     tb_set            [NumTrackers];
+  sf_way_t     tb_way            [NumTrackers];
+  bit          tb_wv             [NumTrackers];
+  int          tb_list           [NumTrackers] [          $];
+  bit          tb_parked         [NumTrackers];
+  req_info_t   tb_req            [NumTrackers];
+  bit          tb_busy           [NumTrackers];
+  int          snp_open          [NumTrackers];
+  bit          ack_seen          [NumTrackers];
+  bit          tmo_line          [line_addr_t];
+  bit          victim_free       [NumTrackers];
+  line_data_t  mem_expect        [line_addr_t];
+
+  // Held trackers: page wait and suspension queues in parking order, whether
+  // the gate was seen open while each was held, and trackers that give up
+  // their line without leaving
+  int          tb_page_q         [          $];
+  int          tb_susp_q         [          $];
+  bit          tb_gate_seen      [NumTrackers];
+  bit          tb_yield          [NumTrackers];
+  bit          tb_woken          [NumTrackers];
+  bit          page_clean;
+  bit          susp_clean;
+  int unsigned last_retire_cycle;
+  int unsigned hold_wakes;
+
+  // Drain status model
+  bit          prev_busy;
+  bit          prev_quiet;
+  int unsigned drain_high_checks;
+  int unsigned drain_low_checks;
+
+  // Cache flush model per core
+  bit          flush_out         [   NumCores];
+  bit          flush_sent_exp    [   NumCores];
+  bit          flush_done_exp    [   NumCores];
+  bit          flush_req_prev    [   NumCores];
+  bit          flush_auto;
+  int unsigned flush_done_delay;
+  int          pend_snp          [   NumCores] [          $];
+  int          flush_ahead       [   NumCores] [          $];
+  int unsigned flush_ahead_n     [   NumCores];
+  int unsigned flush_start_cycle [   NumCores];
+  int unsigned flush_port_cycle  [   NumCores] [          $];
+  int unsigned flush_link_cycle  [   NumCores] [          $];
+  int unsigned flush_done_count  [   NumCores];
+  int unsigned snp_after_flush   [   NumCores];
 
   // Errors and repairs
-  err_report_t exp_err          [          $];
-  exp_rep_t    exp_rep          [          $];
+  err_report_t exp_err           [          $];
+  exp_rep_t    exp_rep           [          $];
   int unsigned repair_delay;
-  int unsigned repair_done_cycle[NumTrackers];
-  int          rep_pending_trk  [          $];
-  int unsigned rep_pending_due  [          $];
+  int unsigned repair_done_cycle [NumTrackers];
+  int          rep_pending_trk   [          $];
+  int unsigned rep_pending_due   [          $];
   int unsigned wake_ready_pct;
 
   // ------------------------------------------------------------------------
@@ -566,9 +604,8 @@ module nhn_txn_tb;
     // Send a held snoop when the core has a credit, and take the next one when free
     for (int c = 0; c < NumCores; c++) begin
       snp_link_valid[c] = link_full[c] && ($urandom_range(99) < link_credit_pct[c]);
-      snp_link_trk[c]   = link_msg[c].trk;
-      snp_ready[c]      = (!link_full[c] || snp_link_valid[c]) &&
-          ($urandom_range(99) < snp_ready_pct);
+      snp_link_trk[c] = link_msg[c].trk;
+      snp_ready[c] = (!link_full[c] || snp_link_valid[c]) && ($urandom_range(99) < snp_ready_pct);
     end
 
     // Memory reads: requests, one beat, completions
@@ -621,10 +658,13 @@ module nhn_txn_tb;
     end
 
     // Stage D side
-    wake_ready = $urandom_range(99) < wake_ready_pct;
-    repair_ready = $urandom_range(99) < 70;
-    repair_done = 1'b0;
-    repair_done_trk = '0;
+    page_lock_in     = page_lock;
+    rcv_active_in    = rcv_active;
+    flush_snp_req_in = flush_snp_req;
+    wake_ready       = $urandom_range(99) < wake_ready_pct;
+    repair_ready     = $urandom_range(99) < 70;
+    repair_done      = 1'b0;
+    repair_done_trk  = '0;
     if (rep_pending_trk.size() != 0 && rep_pending_due[0] <= cycle) begin
       repair_done                        = 1'b1;
       repair_done_trk                    = trk_idx_t'(rep_pending_trk.pop_front());
@@ -674,6 +714,110 @@ module nhn_txn_tb;
       check(exp_rep[i].trk != t, $sformatf("tracker %0d released without its repair", t));
   endtask
 
+  function automatic bit in_hold(int t);
+    foreach (tb_page_q[i]) if (tb_page_q[i] == t) return 1'b1;
+    foreach (tb_susp_q[i]) if (tb_susp_q[i] == t) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A held tracker leaves through the wake port in its queue's order, only after
+  // its gate was open and only once it has given up its line
+  task automatic observe_hold_wake(trk_idx_t t);
+    foreach (tb_page_q[i]) begin
+      if (tb_page_q[i] == int'(t)) begin
+        check(i == 0, $sformatf("page-waiting tracker %0d woken ahead of %0d", t, tb_page_q[0]));
+        check(tb_gate_seen[t], $sformatf("tracker %0d woken while the page stayed locked", t));
+        check(!tb_cam[t], $sformatf("tracker %0d woken while it holds its line", t));
+        tb_page_q.delete(i);
+        hold_wakes++;
+        return;
+      end
+    end
+    foreach (tb_susp_q[i]) begin
+      if (tb_susp_q[i] == int'(t)) begin
+        check(i == 0, $sformatf("suspended tracker %0d woken ahead of %0d", t, tb_susp_q[0]));
+        check(tb_gate_seen[t], $sformatf("tracker %0d woken during recovery", t));
+        check(!tb_cam[t], $sformatf("tracker %0d woken while it holds its line", t));
+        tb_susp_q.delete(i);
+        hold_wakes++;
+        return;
+      end
+    end
+  endtask
+
+  // Trackers the model counts as draining: active, waiting on a line, or woken
+  // and not yet allocated again
+  function automatic bit model_busy();
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (tb_cam[t] || tb_list[t].size() != 0 || tb_woken[t]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // drain_busy is registered. It must be high the cycle after the model saw a
+  // busy tracker, and low the cycle after a cycle in which nothing was busy,
+  // allocated or able to leave a hold queue.
+  task automatic observe_drain();
+    bit busy;
+    bit quiet;
+    busy = model_busy();
+    if (prev_busy) begin
+      check(drain_busy, "drain_busy low the cycle after a busy tracker");
+      drain_high_checks++;
+    end
+    if (prev_quiet) begin
+      check(!drain_busy, "drain_busy high with every tracker free or held");
+      drain_low_checks++;
+    end
+
+    // Note whether a held tracker could have been woken
+    if (!page_lock_in) foreach (tb_page_q[i]) tb_gate_seen[tb_page_q[i]] = 1'b1;
+    if (!rcv_active_in) foreach (tb_susp_q[i]) tb_gate_seen[tb_susp_q[i]] = 1'b1;
+    if (tb_page_q.size() == 0) page_clean = 1'b1;
+    else if (!page_lock_in) page_clean = 1'b0;
+    if (tb_susp_q.size() == 0) susp_clean = 1'b1;
+    else if (!rcv_active_in) susp_clean = 1'b0;
+
+    quiet = !busy && !wake_valid && !alloc_valid && !alloc.victim.valid && page_clean && susp_clean;
+    prev_busy = busy;
+    prev_quiet = quiet;
+  endtask
+
+  // Pulses of the flush outputs one cycle after the link send and the FlushDone,
+  // and the snoops queued for a core when its flush is requested
+  task automatic observe_flush();
+    for (int c = 0; c < NumCores; c++) begin
+      check(flush_snp_sent[c] == flush_sent_exp[c], $sformatf(
+            "core %0d: flush_snp_sent %0d, expected %0d", c, flush_snp_sent[c], flush_sent_exp[c]));
+      check(flush_done[c] == flush_done_exp[c], $sformatf(
+            "core %0d: flush_done %0d, expected %0d", c, flush_done[c], flush_done_exp[c]));
+      if (flush_done[c]) flush_done_count[c]++;
+      flush_sent_exp[c] = snp_link_valid[c] && link_msg[c].op == SnpFlushAll;
+      flush_done_exp[c] = 1'b0;
+      if (flush_snp_req_in[c] && !flush_req_prev[c]) begin
+        flush_ahead[c] = pend_snp[c];
+        flush_ahead_n[c] = pend_snp[c].size();
+        flush_start_cycle[c] = cycle;
+        snp_after_flush[c] = 0;
+      end
+      flush_req_prev[c] = flush_snp_req_in[c];
+    end
+  endtask
+
+  // A core answers SnpFlushAll with FlushDone only. Its WriteBacks and Evicts
+  // go through the request pipeline, which this testbench does not hold.
+  task automatic core_flush(int c);
+    arsp_msg_t a;
+    flush_link_cycle[c].push_back(cycle);
+    flush_out[c] = 1'b1;
+    cache[c].delete();
+    if (flush_auto) begin
+      a    = '0;
+      a.op = ArspFlushDone;
+      arsp_q[c].push_back('{due: cycle + 1 + flush_done_delay, msg: a});
+    end
+  endtask
+
   // Compare the CAM outputs with the model, then apply this cycle's changes
   task automatic observe_cam();
     bit any_retire;
@@ -696,6 +840,7 @@ module nhn_txn_tb;
         int head;
         any_retire = 1'b1;
         retire_count++;
+        tb_yield[t] = 1'b0;
         check(tb_cam[t], $sformatf("tracker %0d retires without the line", t));
         head = tb_list[t].size() != 0 ? tb_list[t][0] : -1;
         check(handover_valid[t] == (head >= 0), $sformatf(
@@ -716,18 +861,25 @@ module nhn_txn_tb;
         tb_list[t].delete();
       end
       if (trk_release[t]) begin
+        check(!tb_yield[t] && !in_hold(t), $sformatf("held tracker %0d released", t));
         release_cycle[t] = cycle;
         tb_busy[t]       = 1'b0;
         check_release(t);
       end
     end
     if (any_retire) begin
-      for (int t = 0; t < NumTrackers; t++) tb_parked[t] = 1'b0;
+      for (int t = 0; t < NumTrackers; t++) begin
+        if (tb_parked[t]) tb_woken[t] = 1'b1;
+        tb_parked[t] = 1'b0;
+      end
+      last_retire_cycle = cycle;
     end
     if (wake_valid && wake_ready) begin
       check(wake_req == tb_req[wake_trk], $sformatf(
             "tracker %0d wakes with another request", wake_trk));
       woken_q.push_back(wake_trk);
+      tb_woken[wake_trk] = 1'b1;
+      observe_hold_wake(wake_trk);
     end
 
     // Allocation
@@ -735,13 +887,28 @@ module nhn_txn_tb;
       tb_req[alloc.trk]   = alloc.req;
       snp_open[alloc.trk] = 0;
       ack_seen[alloc.trk] = 1'b0;
+      tb_woken[alloc.trk] = 1'b0;
+      if (alloc.kind == AllocActive) begin
+        for (int c = 0; c < NumCores; c++) begin
+          if (alloc.snp_targets[c]) pend_snp[c].push_back(int'(alloc.trk));
+        end
+      end
       case (alloc.kind)
         AllocWait: begin
           check(tb_cam[alloc.line_trk], "wait behind a tracker that is not active");
           tb_list[alloc.line_trk].push_back(int'(alloc.trk));
         end
+        AllocPageWait, AllocSuspend: begin
+          check(!in_hold(alloc.trk), $sformatf("tracker %0d held twice", alloc.trk));
+          tb_yield[alloc.trk] = tb_cam[alloc.trk];
+          tb_gate_seen[alloc.trk] = 1'b0;
+          if (alloc.kind == AllocPageWait) tb_page_q.push_back(int'(alloc.trk));
+          else tb_susp_q.push_back(int'(alloc.trk));
+        end
         AllocPark: begin
-          tb_parked[alloc.trk] = !any_retire;
+          // A retirement up to two cycles back wakes the tracker at once
+          tb_parked[alloc.trk] = !any_retire && (cycle - last_retire_cycle > 2 || cycle < 3);
+          tb_woken[alloc.trk]  = !tb_parked[alloc.trk];
           if (tb_cam[alloc.trk]) begin
             tb_set[alloc.trk] = alloc.set;
             tb_way[alloc.trk] = alloc.way;
@@ -760,6 +927,9 @@ module nhn_txn_tb;
         end
       endcase
       if (alloc.victim.valid) begin
+        for (int c = 0; c < NumCores; c++) begin
+          if (alloc.victim.holders[c]) pend_snp[c].push_back(int'(alloc.victim.trk));
+        end
         tb_req[alloc.victim.trk]    = '0;
         tb_req[alloc.victim.trk].op = ReqEvict;
         snp_open[alloc.victim.trk]  = 0;
@@ -773,6 +943,9 @@ module nhn_txn_tb;
   endtask
 
   task automatic observe();
+    observe_drain();
+    observe_flush();
+
     // Error reports
     if (err_valid) begin
       if (err.cls == ErrSnpTimeout) tmo_line[err.addr] = 1'b1;
@@ -803,9 +976,35 @@ module nhn_txn_tb;
         link_log[c].push_back(link_msg[c]);
         link_cycle[c].push_back(cycle);
         link_full[c] = 1'b0;
-        core_snoop(c, link_msg[c]);
+        if (link_msg[c].op == SnpFlushAll) core_flush(c);
+        else core_snoop(c, link_msg[c]);
       end
-      if (snp_valid[c] && snp_ready[c]) begin
+      if (snp_valid[c] && snp_ready[c] && snp[c].op == SnpFlushAll) begin
+        check(snp[c].addr == '0, $sformatf("SnpFlushAll to core %0d with an address", c));
+        check(flush_ahead[c].size() == 0, $sformatf(
+              "SnpFlushAll to core %0d ahead of %0d queued snoops", c, flush_ahead[c].size()));
+        flush_port_cycle[c].push_back(cycle);
+        snp_log[c].push_back(snp[c]);
+        snp_cycle[c].push_back(cycle);
+        link_full[c] = 1'b1;
+        link_msg[c]  = snp[c];
+      end else if (snp_valid[c] && snp_ready[c]) begin
+        foreach (pend_snp[c][i]) begin
+          if (pend_snp[c][i] == int'(snp[c].trk)) begin
+            pend_snp[c].delete(i);
+            break;
+          end
+        end
+        foreach (flush_ahead[c][i]) begin
+          if (flush_ahead[c][i] == int'(snp[c].trk)) begin
+            flush_ahead[c].delete(i);
+            break;
+          end
+        end
+        if (flush_port_cycle[c].size() != 0 && flush_req_prev[c] && flush_ahead[c].size() == 0 &&
+            flush_port_cycle[c][$] > flush_start_cycle[c]) begin
+          snp_after_flush[c]++;
+        end
         snp_log[c].push_back(snp[c]);
         snp_cycle[c].push_back(cycle);
         last_gen[snp[c].trk] = snp[c].gen;
@@ -825,6 +1024,10 @@ module nhn_txn_tb;
           end
         end
         if (arsp[p].op == ArspCompAck) ack_seen[arsp[p].trk] = 1'b1;
+        if (arsp[p].op == ArspFlushDone && p < NumCores && flush_out[p]) begin
+          flush_out[p]      = 1'b0;
+          flush_done_exp[p] = 1'b1;
+        end
         arsp_q[p].delete(arsp_cur[p]);
       end
       if (adat_valid[p] && adat_ready[p]) begin
@@ -1064,58 +1267,83 @@ module nhn_txn_tb;
   // ------------------------------------------------------------------------
 
   task automatic reset_all();
-    rst_n           = 1'b0;
-    page_lock       = 1'b0;
-    rcv_active      = 1'b0;
-    flush_snp_req   = '0;
-    alloc_valid     = 1'b0;
-    alloc           = '0;
-    arsp_valid      = '0;
-    arsp            = '0;
-    adat_valid      = '0;
-    adat            = '0;
-    snp_ready       = '1;
-    snp_link_valid  = '0;
-    snp_link_trk    = '0;
-    hrsp_ready      = '1;
-    hdat_ready      = '1;
-    mrd_req_ready   = 1'b0;
-    mrd_beat_valid  = 1'b0;
-    mrd_beat        = '0;
-    mrd_done_valid  = 1'b0;
-    mrd_done        = '0;
-    mwr_req_ready   = 1'b0;
-    buf_rd_valid    = 1'b0;
-    buf_rd          = '0;
-    mwr_done_valid  = 1'b0;
-    mwr_done        = '0;
-    wake_ready      = 1'b0;
-    repair_ready    = 1'b0;
-    repair_done     = 1'b0;
-    repair_done_trk = '0;
-    snp_timeout     = '0;
-    rd_cur          = -1;
-    wr_cur          = -1;
-    buf_cap_job     = -1;
-    rd_lat_min      = 20;
-    rd_lat_max      = 60;
-    wr_lat_min      = 10;
-    wr_lat_max      = 40;
-    mem_ready_pct   = 80;
-    ack_delay       = 2;
-    repair_delay    = 5;
-    wake_ready_pct  = 80;
-    adat_valid_pct  = 100;
-    snp_ready_pct   = 100;
-    handover_seen   = '0;
-    retire_count    = 0;
+    rst_n            = 1'b0;
+    page_lock        = 1'b0;
+    rcv_active       = 1'b0;
+    flush_snp_req    = '0;
+    page_lock_in     = 1'b0;
+    rcv_active_in    = 1'b0;
+    flush_snp_req_in = '0;
+    alloc_valid      = 1'b0;
+    alloc            = '0;
+    arsp_valid       = '0;
+    arsp             = '0;
+    adat_valid       = '0;
+    adat             = '0;
+    snp_ready        = '1;
+    snp_link_valid   = '0;
+    snp_link_trk     = '0;
+    hrsp_ready       = '1;
+    hdat_ready       = '1;
+    mrd_req_ready    = 1'b0;
+    mrd_beat_valid   = 1'b0;
+    mrd_beat         = '0;
+    mrd_done_valid   = 1'b0;
+    mrd_done         = '0;
+    mwr_req_ready    = 1'b0;
+    buf_rd_valid     = 1'b0;
+    buf_rd           = '0;
+    mwr_done_valid   = 1'b0;
+    mwr_done         = '0;
+    wake_ready       = 1'b0;
+    repair_ready     = 1'b0;
+    repair_done      = 1'b0;
+    repair_done_trk  = '0;
+    snp_timeout      = '0;
+    rd_cur           = -1;
+    wr_cur           = -1;
+    buf_cap_job      = -1;
+    rd_lat_min       = 20;
+    rd_lat_max       = 60;
+    wr_lat_min       = 10;
+    wr_lat_max       = 40;
+    mem_ready_pct    = 80;
+    ack_delay        = 2;
+    repair_delay     = 5;
+    wake_ready_pct   = 80;
+    adat_valid_pct   = 100;
+    snp_ready_pct    = 100;
+    handover_seen    = '0;
+    retire_count     = 0;
+    tb_page_q.delete();
+    tb_susp_q.delete();
+    page_clean        = 1'b1;
+    susp_clean        = 1'b1;
+    last_retire_cycle = 0;
+    prev_busy         = 1'b0;
+    prev_quiet        = 1'b0;
+    flush_auto        = 1'b1;
+    flush_done_delay  = 6;
     for (int t = 0; t < NumTrackers; t++) begin
-      tb_cam[t]    = 1'b0;
-      tb_wv[t]     = 1'b0;
-      tb_parked[t] = 1'b0;
+      tb_yield[t]     = 1'b0;
+      tb_woken[t]     = 1'b0;
+      tb_gate_seen[t] = 1'b0;
+      tb_cam[t]       = 1'b0;
+      tb_wv[t]        = 1'b0;
+      tb_parked[t]    = 1'b0;
       tb_list[t].delete();
     end
     for (int c = 0; c < NumCores; c++) begin
+      flush_out[c]      = 1'b0;
+      flush_sent_exp[c] = 1'b0;
+      flush_done_exp[c] = 1'b0;
+      flush_req_prev[c] = 1'b0;
+      pend_snp[c].delete();
+      flush_ahead[c].delete();
+      flush_port_cycle[c].delete();
+      flush_link_cycle[c].delete();
+      flush_done_count[c] = 0;
+      snp_after_flush[c] = 0;
       snp_taken_last[c] = 1'b0;
       link_full[c] = 1'b0;
       link_msg[c] = '0;

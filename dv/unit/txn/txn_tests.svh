@@ -1418,6 +1418,328 @@ task automatic test_snoop_credit_hold();
   check(cd_seen[1][8'h23].first_cycle > rsp_cycle[2][0], "CompData before the last SnpResp");
 endtask
 
+// Allocation of a held tracker
+function automatic trk_alloc_t mk_hold(trk_idx_t trk, alloc_kind_e kind, req_op_e op,
+                                       line_addr_t addr, port_idx_t port, txn_id_t txn);
+  trk_alloc_t a;
+  a      = mk_alloc(trk, op, addr, port, txn, FlowEvict);
+  a.kind = kind;
+  return a;
+endfunction
+
+// Evict that a woken tracker runs when it comes back
+task automatic run_evict(trk_idx_t t, line_addr_t addr, port_idx_t port, txn_id_t txn);
+  trk_alloc_t x;
+  x = mk_alloc(t, ReqEvict, addr, port, txn, FlowEvict);
+  expect_comp(port, txn, StateI, 1'b0);
+  push_alloc(x);
+endtask
+
+// Read from memory that a woken tracker runs when it comes back
+task automatic run_read(trk_idx_t t, req_op_e op, line_addr_t addr, port_idx_t port,
+                        txn_id_t txn);
+  trk_alloc_t x;
+  if (!mem.exists(addr)) mem[addr] = random_line();
+  x             = mk_alloc(t, op, addr, port, txn, FlowRead);
+  x.mem_read    = 1'b1;
+  x.grant_state = StateE;
+  expect_cd(port, txn, StateE, 1'b0, mem[addr]);
+  push_alloc(x);
+endtask
+
+// Requests on a locked page: held outside the CAM, woken in order after the unlock
+task automatic test_page_wait();
+  trk_alloc_t x;
+  ack_delay = 30;
+
+  $display("Three requests on the locked page hold no line and stay allocated");
+  page_lock = 1'b1;
+  push_alloc(mk_hold(10, AllocPageWait, ReqReadShared, LineA, 0, 8'h10));
+  push_alloc(mk_hold(12, AllocPageWait, ReqReadUnique, LineB, 1, 8'h12));
+  push_alloc(mk_hold(11, AllocPageWait, ReqEvict, LineC, 2, 8'h11));
+  wait_cycles(60);
+  check(woken_q.size() == 0, "tracker woken while the page is locked");
+  check(cam_valid == '0, "held trackers in the CAM");
+  check(!drain_busy, "held trackers count against the drain");
+  check(release_cycle[10] == 0 && release_cycle[11] == 0 && release_cycle[12] == 0,
+        "held tracker released");
+
+  $display("Unlock: they wake in the order they were held");
+  page_lock = 1'b0;
+  wait_woken(10);
+  wait_woken(12);
+  wait_woken(11);
+  run_read(10, ReqReadShared, LineA, 0, 8'h10);
+  run_read(12, ReqReadUnique, LineB, 1, 8'h12);
+  run_evict(11, LineC, 2, 8'h11);
+  drain();
+
+  $display("A woken head waiter on the locked page hands its line to the next waiter");
+  handover_seen = '0;
+  run_read(20, ReqReadUnique, LineD, 0, 8'h20);
+  x          = mk_alloc(21, ReqReadShared, LineD, 1, 8'h21, FlowRead);
+  x.kind     = AllocWait;
+  x.line_trk = 20;
+  push_alloc(x);
+  x          = mk_alloc(22, ReqEvict, LineD, 2, 8'h22, FlowEvict);
+  x.kind     = AllocWait;
+  x.line_trk = 20;
+  push_alloc(x);
+  wait_cycles(4);
+  page_lock = 1'b1;
+  wait_woken(21);
+  check(handover_to[20] == 21, "hand-over from the retiring tracker");
+  push_alloc(mk_hold(21, AllocPageWait, ReqReadShared, LineD, 1, 8'h21));
+  wait_woken(22);
+  check(handover_seen[21] && handover_to[21] == 22, "the held head waiter hands its line on");
+  check(release_cycle[21] == 0, "the held head waiter stays allocated");
+  run_evict(22, LineD, 2, 8'h22);
+  wait_cycles(80);
+  check(release_cycle[22] > release_cycle[20], "the waiter behind the held one completes");
+  check(woken_q.size() == 0, "held head waiter woken while the page is locked");
+  check(!drain_busy, "only a held tracker left, yet drain_busy");
+  page_lock = 1'b0;
+  wait_woken(21);
+  run_read(21, ReqReadShared, LineD, 1, 8'h21);
+  drain();
+  check(release_cycle[21] > release_cycle[22], "held head waiter served last");
+  $display("%0d held trackers woken", hold_wakes);
+endtask
+
+// Requests held by the recovery sequence, with a page lock at the same time
+task automatic test_suspend();
+  trk_alloc_t x;
+  line_data_t w;
+  w         = random_line();
+  ack_delay = 30;
+
+  $display("Requests suspended by recovery, and a WriteBack that passes a suspended head");
+  rcv_active = 1'b1;
+  push_alloc(mk_hold(30, AllocSuspend, ReqReadShared, LineA, 0, 8'h30));
+  push_alloc(mk_hold(31, AllocSuspend, ReqCleanUnique, LineB, 1, 8'h31));
+  run_read(32, ReqReadUnique, LineC, 0, 8'h32);
+  x          = mk_alloc(33, ReqReadShared, LineC, 2, 8'h33, FlowRead);
+  x.kind     = AllocWait;
+  x.line_trk = 32;
+  push_alloc(x);
+  x          = mk_alloc(34, ReqWriteBack, LineC, 3, 8'h34, FlowFlushWriteBack);
+  x.kind     = AllocWait;
+  x.line_trk = 32;
+  push_alloc(x);
+  wait_woken(33);
+  push_alloc(mk_hold(33, AllocSuspend, ReqReadShared, LineC, 2, 8'h33));
+  wait_woken(34);
+  check(handover_to[33] == 34, "the suspended head waiter hands its line to the WriteBack");
+  x = mk_alloc(34, ReqWriteBack, LineC, 3, 8'h34, FlowFlushWriteBack);
+  expect_wgo(3, 8'h34, w, 1'b1);
+  push_alloc(x);
+
+  $display("A page unlock during recovery wakes only the page-waiting tracker");
+  page_lock = 1'b1;
+  push_alloc(mk_hold(35, AllocPageWait, ReqReadOnce, LineE, 4, 8'h35));
+  wait_cycles(30);
+  page_lock = 1'b0;
+  wait_woken(35);
+  run_evict(35, LineE, 3, 8'h35);
+  wait_cycles(100);
+  check(woken_q.size() == 0, "suspended tracker woken during recovery");
+  check(writes_of(LineC) == 1, "flush-mode WriteBack written during recovery");
+  check(!drain_busy, "only suspended trackers left, yet drain_busy");
+
+  $display("End of recovery: suspended trackers wake in the order they were suspended");
+  rcv_active = 1'b0;
+  wait_woken(30);
+  wait_woken(31);
+  wait_woken(33);
+  run_read(30, ReqReadShared, LineA, 0, 8'h30);
+  run_evict(31, LineB, 1, 8'h31);
+  run_read(33, ReqReadShared, LineC, 2, 8'h33);
+  drain();
+  check_mem(LineC, w, "flush-mode WriteBack data");
+  check(release_cycle[33] > release_cycle[34], "suspended head waiter served after the WriteBack");
+endtask
+
+// Wake order of both queues under a slow wake port
+task automatic test_wake_order();
+  int          order  [20];
+  bit          is_page[20];
+  trk_idx_t    expect_page[$];
+  trk_idx_t    expect_susp[$];
+  trk_idx_t    woke       [$];
+  int unsigned start;
+
+  $display("Twenty trackers held in shuffled order, page and recovery mixed");
+  for (int i = 0; i < 20; i++) order[i] = 2 * i + 3;
+  order.shuffle();
+  page_lock      = 1'b1;
+  rcv_active     = 1'b1;
+  wake_ready_pct = 25;
+  for (int i = 0; i < 20; i++) begin
+    is_page[i] = $urandom_range(1);
+    push_alloc(mk_hold(trk_idx_t'(order[i]), is_page[i] ? AllocPageWait : AllocSuspend, ReqEvict,
+                       line_addr_t'(32'h0300_0000 + i * 32'h41), port_idx_t'(i % NumPorts),
+                       txn_id_t'(i)));
+    if (is_page[i]) expect_page.push_back(trk_idx_t'(order[i]));
+    else expect_susp.push_back(trk_idx_t'(order[i]));
+    // Let the last ones meet the unlock on their way in
+    if (i == 15) page_lock = 1'b0;
+    @(posedge clk);
+  end
+  wait_cycles(40);
+
+  $display("Page waiters leave first, suspended trackers after the end of recovery");
+  start = cycle;
+  while (woken_q.size() < expect_page.size() && cycle - start < 2000) @(posedge clk);
+  woke = woken_q;
+  check(woke == expect_page, "page-waiting trackers left out of order");
+  wait_cycles(30);
+  check(woken_q.size() == expect_page.size(), "a suspended tracker left during recovery");
+  rcv_active = 1'b0;
+  start = cycle;
+  while (woken_q.size() < 20 && cycle - start < 2000) @(posedge clk);
+  woke = woken_q[expect_page.size():$];
+  check(woke == expect_susp, "suspended trackers left out of order");
+  woken_q.delete();
+  for (int i = 0; i < 20; i++) begin
+    run_evict(trk_idx_t'(order[i]), line_addr_t'(32'h0300_0000 + i * 32'h41),
+              port_idx_t'(i % NumPorts), txn_id_t'(i));
+  end
+  drain();
+  $display("%0d held trackers woken", hold_wakes);
+endtask
+
+// Drain status for active, waiting, parked and held trackers
+task automatic test_drain_busy();
+  trk_alloc_t x;
+  ack_delay = 40;
+
+  $display("Idle unit is drained");
+  wait_cycles(5);
+  check(!drain_busy, "drain_busy when idle");
+
+  $display("An active tracker and its waiter keep it busy until both retire");
+  run_read(5, ReqReadUnique, LineA, 0, 8'h05);
+  x          = mk_alloc(6, ReqReadShared, LineA, 1, 8'h06, FlowRead);
+  x.kind     = AllocWait;
+  x.line_trk = 5;
+  push_alloc(x);
+  wait_cycles(3);
+  check(drain_busy, "drain_busy low with an active tracker");
+  wait_woken(6);
+  check(drain_busy, "drain_busy low with a woken waiter");
+  run_read(6, ReqReadShared, LineA, 1, 8'h06);
+  drain();
+  wait_cycles(2);
+  check(!drain_busy, "drain_busy after the last retirement");
+
+  $display("A parked tracker does not count until a retirement wakes it");
+  x      = mk_alloc(7, ReqReadShared, LineB, 2, 8'h07, FlowRead);
+  x.kind = AllocPark;
+  push_alloc(x);
+  wait_cycles(10);
+  check(!drain_busy, "a parked tracker counts against the drain");
+  run_evict(8, LineC, 3, 8'h08);
+  wait_woken(7);
+  check(drain_busy, "drain_busy low with a woken parked tracker");
+  run_read(7, ReqReadShared, LineB, 2, 8'h07);
+  drain();
+  $display("drain_busy checked high %0d and low %0d times", drain_high_checks, drain_low_checks);
+endtask
+
+// Snoop lines to a core through several trackers
+task automatic snoop_core(trk_idx_t first, int n, int core, int requester, txn_id_t txn0);
+  trk_alloc_t x;
+  for (int i = 0; i < n; i++) begin
+    line_addr_t a;
+    a = line_addr_t'(32'h0400_0000 + first * 32'h100 + i);
+    mem[a] = random_line();
+    set_line(core, a, StateS, mem[a]);
+    x             = mk_alloc(trk_idx_t'(first + i), ReqReadUnique, a, port_idx_t'(requester),
+                             txn_id_t'(txn0 + i), FlowRead);
+    x.mem_read    = 1'b1;
+    x.grant_state = StateE;
+    x.snp_targets = core_mask_t'(1) << core;
+    x.snp_op      = SnpInvalidate;
+    expect_cd(port_idx_t'(requester), txn_id_t'(txn0 + i), StateE, 1'b0, mem[a]);
+    push_alloc(x);
+  end
+endtask
+
+// SnpFlushAll and FlushDone of the recovery sequence
+task automatic test_flush();
+  arsp_msg_t a;
+  int unsigned start;
+
+  $display("SnpFlushAll to every core, request held high past FlushDone");
+  flush_snp_req = '1;
+  start = cycle;
+  while ((flush_done_count[0] == 0 || flush_done_count[1] == 0 || flush_done_count[2] == 0 ||
+          flush_done_count[3] == 0) && cycle - start < 500) begin
+    @(posedge clk);
+  end
+  wait_cycles(40);
+  for (int c = 0; c < NumCores; c++) begin
+    check(flush_link_cycle[c].size() == 1, $sformatf("core %0d got %0d SnpFlushAll", c,
+                                                     flush_link_cycle[c].size()));
+    check(flush_done_count[c] == 1, $sformatf("core %0d: %0d FlushDone reported", c,
+                                              flush_done_count[c]));
+  end
+  flush_snp_req = '0;
+  wait_cycles(5);
+
+  $display("FlushDone without a SnpFlushAll, and from the DMA port, is dropped");
+  a    = '0;
+  a.op = ArspFlushDone;
+  arsp_q[2].push_back('{due: cycle + 2, msg: a});
+  arsp_q[4].push_back('{due: cycle + 3, msg: a});
+  wait_cycles(20);
+  check(flush_done_count[2] == 1 && flush_done_count[0] == 1, "stray FlushDone reported");
+
+  $display("SnpFlushAll after the snoops already queued for core 1, later snoops after it");
+  link_credit_pct[1] = 8;
+  snp_ready_pct      = 40;
+  knob[1].delay      = 2;
+  snoop_core(40, 6, 1, 0, 8'h40);
+  wait_cycles(8);
+  flush_snp_req[1] = 1'b1;
+  snoop_core(50, 4, 1, 2, 8'h50);
+  start = cycle;
+  while (flush_port_cycle[1].size() == 0 && cycle - start < 3000) @(posedge clk);
+  check(flush_port_cycle[1].size() == 1, "SnpFlushAll to core 1 not sent");
+  // Act as the recovery controller, which drops the request once the SnpFlushAll is sent
+  while (!flush_snp_sent[1] && cycle - start < 3000) @(posedge clk);
+  flush_snp_req[1] = 1'b0;
+  link_credit_pct[1] = 100;
+  snp_ready_pct = 100;
+  drain();
+  check(flush_done_count[1] == 2, "second FlushDone of core 1 not reported");
+  check(flush_ahead_n[1] != 0, "no snoop was queued at the request");
+  check(link_log[1].size() == 12, $sformatf("core 1 got %0d snoops", link_log[1].size()));
+  $display("%0d snoops queued ahead of the SnpFlushAll, %0d held behind it", flush_ahead_n[1],
+           snp_after_flush[1]);
+
+  $display("SnpFlushAll to a core whose snoop register is busy, FlushDone late");
+  flush_done_delay   = 150;
+  link_credit_pct[3] = 0;
+  snoop_core(60, 2, 3, 1, 8'h60);
+  wait_cycles(10);
+  flush_snp_req[3] = 1'b1;
+  wait_cycles(4);
+  snoop_core(62, 2, 3, 1, 8'h62);
+  wait_cycles(30);
+  check(flush_link_cycle[3].size() == 1, "SnpFlushAll sent without a credit");
+  link_credit_pct[3] = 30;
+  start = cycle;
+  while (flush_done_count[3] < 2 && cycle - start < 3000) @(posedge clk);
+  flush_snp_req[3] = 1'b0;
+  drain();
+  check(flush_done_count[3] == 2, "late FlushDone of core 3 not reported");
+  check(link_log[3].size() == 6, $sformatf("core 3 got %0d snoops", link_log[3].size()));
+  check(link_log[3][1].trk == 60 && link_log[3][2].trk == 61 && link_log[3][3].op == SnpFlushAll,
+        "SnpFlushAll not right behind the queued snoops");
+  check(snp_after_flush[3] == 2, "later snoops not held behind the SnpFlushAll");
+endtask
+
 task automatic run_test(string name);
   case (name)
     "read_mem":          test_read_mem();
@@ -1440,6 +1762,11 @@ task automatic run_test(string name);
     "random":            test_random();
     "reset_traffic":     test_reset_traffic();
     "wu_race":           test_wu_race();
+    "page_wait":         test_page_wait();
+    "suspend":           test_suspend();
+    "wake_order":        test_wake_order();
+    "drain_busy":        test_drain_busy();
+    "flush":             test_flush();
     default:             fail($sformatf("no test named %s", name));
   endcase
 endtask
