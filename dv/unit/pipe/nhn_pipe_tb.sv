@@ -3279,6 +3279,40 @@ module nhn_pipe_tb;
       wait_quiet();
     end
 
+    // The page is locked after C chose its line as the victim: D parks the request instead
+    lock_release();
+    wait_quiet();
+    set      = line_set(page_line(page, 30));
+    lock_way = 9;
+    entries  = '0;
+    for (int w = 0; w < SfWays; w++) begin
+      entries[w] = table_entry(line_of(32'h5200 + w, set), 1'b0, 4'b0010, 1'b0, 2);
+    end
+    entries[lock_way] = table_entry(page_line(page, 30), 1'b1, 4'b0100, 1'b0, 2);
+    preload_set(set, entries);
+    fakes.delete();
+    for (int w = 0; w < SfWays; w++) begin
+      if (w != lock_way) begin
+        fakes.push_back(fake_active(line_of(32'h5200 + w, set), 1'b1, sf_way_t'(w), -1));
+      end
+    end
+    send(0, ReqReadUnique, {line_tag(line_of(32'h5300, set)), set}, 2);
+    await_pick(0, late, at);
+    tick(3);
+    lock_set(page);
+    await_alloc(late);
+    if (last_alloc[late].kind != AllocPark) begin
+      fail("page lock: a victim locked between C and D was taken");
+    end
+    lock_release();
+    trk_retire_at[fakes[0]] = cycle;
+    wait_quiet();
+    if (last_alloc[late].kind != AllocActive || !last_alloc[late].victim) begin
+      fail("page lock: parked request did not take its victim after the unlock");
+    end
+    foreach (fakes[i]) if (trk_state[fakes[i]] == TrkActive) trk_retire_at[fakes[i]] = cycle;
+    wait_quiet();
+
     drain();
     $display("[%0d] page lock: %0d page waits, %0d victim choices around the page", cycle,
              page_waits, lock_avoided);
