@@ -66,7 +66,7 @@ module nhn_ctr_ser
   localparam int unsigned ParkDepth = NumTrackers;
   localparam int unsigned DeferDepth = NumTrackers;
   localparam int unsigned ParkCountW = $clog2(ParkDepth + 1);
-  localparam int unsigned DeferCountW = $clog2(DeferDepth + 1);
+  localparam int unsigned DeferIdxW = $clog2(DeferDepth);
 
   // Counter operation on the locked page, kept until the rekey. It is sent
   // to the metadata after the rekey, or, when the metadata had already
@@ -84,7 +84,8 @@ module nhn_ctr_ser
     logic       fail;
   } park_op_t;
 
-  // Overflowing increment of another page, sent again after the unlock
+  // Overflowing increment of another page, sent again after the unlock. Its
+  // key ID update has changed the key ID line already.
   typedef struct packed {
     line_addr_t line;
     keyid_t     keyid;
@@ -250,15 +251,15 @@ module nhn_ctr_ser
   logic                              park_answer;
   logic          [   ParkCountW-1:0] park_count;
   logic                              defer_push;
-  logic                              defer_push_ready;
   defer_op_t                         defer_push_data;
   logic                              defer_any;
   defer_op_t                         defer_head;
   logic                              defer_pop;
-  // Only the queues of the locked page are counted, in an assertion
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic          [  DeferCountW-1:0] defer_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  defer_op_t                         defer_q             [DeferDepth];
+  logic          [   DeferDepth-1:0] defer_valid_q;
+  logic          [    DeferIdxW-1:0] defer_wr_q;
+  logic          [    DeferIdxW-1:0] defer_rd_q;
+  logic          [ LinesPerPage-1:0] defer_skip;
   logic                              retry_busy_q;
   md_tag_t                           retry_tag_q;
 
@@ -544,20 +545,41 @@ module nhn_ctr_ser
       .count_o     (park_count)
   );
 
-  nhn_fifo #(
-      .Width($bits(defer_op_t)),
-      .Depth(DeferDepth)
-  ) u_defer_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(defer_push),
-      .push_data_i (defer_push_data),
-      .push_ready_o(defer_push_ready),
-      .pop_valid_o (defer_any),
-      .pop_data_o  (defer_head),
-      .pop_ready_i (defer_pop),
-      .count_o     (defer_count)
-  );
+  // Deferred increments in arrival order. They are compared with the locked
+  // page, because their key ID updates have changed its key ID line, so
+  // their lines must not be re-encrypted.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      defer_valid_q <= '0;
+      defer_wr_q    <= '0;
+      defer_rd_q    <= '0;
+    end else begin
+      if (defer_push) begin
+        defer_valid_q[defer_wr_q] <= 1'b1;
+        defer_wr_q <= defer_wr_q + DeferIdxW'(1);
+      end
+      if (defer_pop) begin
+        defer_valid_q[defer_rd_q] <= 1'b0;
+        defer_rd_q <= defer_rd_q + DeferIdxW'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (defer_push) defer_q[defer_wr_q] <= defer_push_data;
+  end
+
+  assign defer_any  = defer_valid_q[defer_rd_q];
+  assign defer_head = defer_q[defer_rd_q];
+
+  always_comb begin
+    defer_skip = '0;
+    for (int e = 0; e < DeferDepth; e++) begin
+      if (defer_valid_q[e] && line_page(defer_q[e].line) == lock_page_q) begin
+        defer_skip[line_in_page(defer_q[e].line)] = 1'b1;
+      end
+    end
+  end
 
   // Lock's metadata responses
   assign rsp_leaf = rsp_intern && lock_state_q == LockRead && !leaf_back_q && rsp_tag == leaf_tag_q;
@@ -567,7 +589,7 @@ module nhn_ctr_ser
   // Start the sequencer once both reads are back. Every operation on the
   // leaf that was sent before the lock has been answered by then, because
   // the metadata answers one line's operations in order, so skip_q lists
-  // every line whose increment is held.
+  // every line of the page whose increment is held, parked or deferred.
   assign go = lock_state_q == LockRead && leaf_back_q && kid_back_q;
 
   // Answer the held increment after the rekey, or fail it when the page
@@ -623,6 +645,7 @@ module nhn_ctr_ser
           if (rsp_leaf) leaf_back_q <= 1'b1;
           if (rsp_kid_line) kid_back_q <= 1'b1;
           if ((rsp_leaf || rsp_kid_line) && md_rsp_i.fail) lock_fail_q <= 1'b1;
+          skip_q <= skip_q | defer_skip;
           if (early_push && kind_q[ctr_answer_tag] == SerCtrIncr) begin
             skip_q[line_in_page(ans_line)] <= 1'b1;
           end
@@ -882,7 +905,7 @@ module nhn_ctr_ser
   `NHN_ASSERT(lock_ops_while_locked, rsp_intern |-> lock_q, clk_i, rst_ni)
   `NHN_ASSERT(park_push_fits, park_push |-> park_push_ready, clk_i, rst_ni)
   `NHN_ASSERT(park_one_source, !(early_push && port_park), clk_i, rst_ni)
-  `NHN_ASSERT(defer_push_fits, defer_push |-> defer_push_ready, clk_i, rst_ni)
+  `NHN_ASSERT(defer_push_fits, defer_push |-> !defer_valid_q[defer_wr_q], clk_i, rst_ni)
   `NHN_ASSERT(page_queue_fits, park_count < ParkCountW'(LinesPerPage), clk_i, rst_ni)
   `NHN_ASSERT(early_only_before_go, early_push |-> lock_state_q == LockRead, clk_i, rst_ni)
   `NHN_ASSERT(finish_while_running, seq_finish |-> lock_state_q == LockRun, clk_i, rst_ni)
