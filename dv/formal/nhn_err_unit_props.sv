@@ -14,8 +14,11 @@ module nhn_err_unit_props
     input err_report_t [NumErrSources-1:0] err_i,
     input err_record_t [NumErrRecords-1:0] records_o,
     input logic        [    ErrCountW-1:0] overflow_count_o,
+    input logic        [    ErrCountW-1:0] correctable_count_o,
     input logic        [NumErrRecords-1:0] record_clear_i,
-    input logic                            overflow_clear_i
+    input logic                            overflow_clear_i,
+    input logic                            correctable_clear_i,
+    input logic        [         SfWayW:0] correctable_extra_i
 );
 
   // Reports still inside the unit: three source queues of four, the report
@@ -41,6 +44,14 @@ module nhn_err_unit_props
   logic                no_saturation;
   logic                exact_q;
 
+  // The same for correctable errors, which count without a record
+  tally_t              ce_arrived_q;
+  tally_t              ce_cleared_q;
+  tally_t              ce_arrived_now;
+  tally_t              ce_in_flight;
+  logic                ce_exact_q;
+  logic                correctable_recorded;
+
   // Sum the record counts in a balanced tree, node n over nodes 2n and 2n + 1
   function automatic tally_t count_sum(tally_t [NumErrRecords-1:0] leaf);
     tally_t [2*NumErrRecords-1:1] node;
@@ -54,8 +65,15 @@ module nhn_err_unit_props
 
   always_comb begin
     arrived_now = '0;
+    ce_arrived_now = tally_t'(correctable_extra_i);
     for (int s = 0; s < NumErrSources; s++) begin
-      arrived_now = arrived_now + tally_t'(err_valid_i[s]);
+      arrived_now = arrived_now + tally_t'(err_valid_i[s] && (err_i[s].cls != ErrCorrectable));
+      ce_arrived_now = ce_arrived_now +
+          tally_t'(err_valid_i[s] && (err_i[s].cls == ErrCorrectable));
+    end
+    correctable_recorded = 1'b0;
+    for (int n = 0; n < NumErrRecords; n++) begin
+      if (records_o[n].valid && records_o[n].cls == ErrCorrectable) correctable_recorded = 1'b1;
     end
     for (int n = 0; n < NumErrRecords; n++) begin
       record_count[n] = records_o[n].valid ? tally_t'(records_o[n].count) : '0;
@@ -67,14 +85,23 @@ module nhn_err_unit_props
 
   assign in_flight = arrived_q - cleared_q - held;
 
+  // A correctable error shows in the count in the cycle after it arrives
+  assign ce_in_flight = ce_arrived_q - ce_cleared_q - tally_t'(correctable_count_o);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       arrived_q <= '0;
       cleared_q <= '0;
-      quiet_q   <= '0;
-      exact_q   <= 1'b1;
+      quiet_q <= '0;
+      exact_q <= 1'b1;
+      ce_arrived_q <= '0;
+      ce_cleared_q <= '0;
+      ce_exact_q <= 1'b1;
     end else begin
-      exact_q   <= exact_q && no_saturation;
+      ce_exact_q <= ce_exact_q && (correctable_count_o != '1);
+      ce_arrived_q <= ce_arrived_q + ce_arrived_now;
+      ce_cleared_q <= ce_cleared_q + (correctable_clear_i ? tally_t'(correctable_count_o) : '0);
+      exact_q <= exact_q && no_saturation;
       arrived_q <= arrived_q + arrived_now;
       cleared_q <= cleared_q + cleared_now;
       if (err_valid_i != '0) begin
@@ -116,8 +143,7 @@ module nhn_err_unit_props
   env_below_saturation :
   assume property (@(posedge clk_i) disable iff (!rst_ni) no_saturation);
   env_active_sources :
-  assume property (@(posedge clk_i) disable iff (!rst_ni)
-      (err_valid_i >> ActiveSources) == '0);
+  assume property (@(posedge clk_i) disable iff (!rst_ni) (err_valid_i >> ActiveSources) == '0);
 
   // Properties
   records_unique :
@@ -127,6 +153,10 @@ module nhn_err_unit_props
   reports_drained :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       quiet_q < QuietW'(DrainCycles) || in_flight == '0);
+  correctable_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ce_in_flight == '0);
+  correctable_no_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !correctable_recorded);
 
   cover_overflow_after_merge :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -137,8 +167,11 @@ module nhn_err_unit_props
   `NHN_ASSERT(reports_accounted, exact_q && no_saturation |-> in_flight <= tally_t'(MaxInFlight),
               clk_i, rst_ni)
   `NHN_ASSERT(reports_drained,
-              exact_q && no_saturation && quiet_q >= QuietW'(DrainCycles) |-> in_flight == '0, clk_i,
-              rst_ni)
+              exact_q && no_saturation && quiet_q >= QuietW'(DrainCycles) |-> in_flight == '0,
+              clk_i, rst_ni)
+  `NHN_ASSERT(correctable_counted, ce_exact_q && correctable_count_o != '1 |-> ce_in_flight == '0,
+              clk_i, rst_ni)
+  `NHN_ASSERT(correctable_no_record, !correctable_recorded, clk_i, rst_ni)
 `endif
 
 endmodule

@@ -49,6 +49,8 @@ module nhn_err_unit
 
   // Source queues
   logic         [NumErrSources-1:0] source_ready;
+  logic         [NumErrSources-1:0] source_push;
+  logic         [NumErrSources-1:0] ce_arrive;
   logic         [NumErrSources-1:0] source_valid;
   logic         [NumErrSources-1:0] source_pop;
   logic         [NumErrSources-1:0] source_drop;
@@ -93,10 +95,14 @@ module nhn_err_unit
   logic         [    NumKeyIds-1:0] keyid_locked_q;
   logic         [   NumRegions-1:0] region_locked_q;
 
-  // Queue each source, counting a report that finds its queue full
+  // Queue each source's records, counting a report that finds its queue
+  // full. A correctable error only counts and never takes a queue slot.
   for (genvar s = 0; s < NumErrSources; s++) begin : g_source
     logic [ReportW-1:0] head_bits;
     logic [SourceCountW-1:0] fill;
+
+    assign ce_arrive[s]   = err_valid_i[s] && (err_i[s].cls == ErrCorrectable);
+    assign source_push[s] = err_valid_i[s] && !ce_arrive[s];
 
     nhn_fifo #(
         .Width(ReportW),
@@ -104,7 +110,7 @@ module nhn_err_unit
     ) u_fifo (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .push_valid_i(err_valid_i[s] && source_ready[s]),
+        .push_valid_i(source_push[s] && source_ready[s]),
         .push_data_i (err_i[s]),
         .push_ready_o(source_ready[s]),
         .pop_valid_o (source_valid[s]),
@@ -114,7 +120,7 @@ module nhn_err_unit
     );
 
     assign source_head[s] = err_report_t'(head_bits);
-    assign source_drop[s] = err_valid_i[s] && !source_ready[s];
+    assign source_drop[s] = source_push[s] && !source_ready[s];
 
     `NHN_ASSERT(report_has_class, err_valid_i[s] |-> err_i[s].cls != ErrNone, clk_i, rst_ni)
     `NHN_ASSERT(drop_only_full, source_drop[s] |-> fill == SourceCountW'(SourceDepth), clk_i,
@@ -257,8 +263,12 @@ module nhn_err_unit
     end
   end
 
-  assign ce_added = AmountW'(correctable_extra_i) +
-      AmountW'(report_valid_q && (report_q.cls == ErrCorrectable));
+  always_comb begin
+    ce_added = AmountW'(correctable_extra_i);
+    for (int s = 0; s < NumErrSources; s++) begin
+      ce_added = ce_added + AmountW'(ce_arrive[s]);
+    end
+  end
 
   // Start a count again from what was added in the cycle of its clear pulse.
   // The counts then read as if the clear had taken effect with its pulse.
@@ -337,11 +347,16 @@ module nhn_err_unit
   `NHN_ASSERT(pick_index_matches, pick_valid |-> pick_idx < SourceIdxW'(NumErrSources), clk_i,
               rst_ni)
   `NHN_ASSERT_ONEHOT0(alloc_onehot, alloc, clk_i, rst_ni)
+  `NHN_ASSERT(no_correctable_record, report_valid_q |-> report_q.cls != ErrCorrectable, clk_i,
+              rst_ni)
+  `NHN_ASSERT_INIT(ce_amount_fits, (1 << AmountW) > SfWays + NumErrSources)
   `NHN_ASSERT_ONEHOT0(match_onehot, match, clk_i, rst_ni)
 
   for (genvar n = 0; n < NumErrRecords; n++) begin : g_record_check
     `NHN_ASSERT(valid_has_count, view[n].valid |-> view[n].count != '0, clk_i, rst_ni)
-    `NHN_ASSERT(valid_has_class, view[n].valid |-> view[n].cls != ErrNone, clk_i, rst_ni)
+    `NHN_ASSERT(valid_has_class,
+                view[n].valid |-> view[n].cls != ErrNone && view[n].cls != ErrCorrectable, clk_i,
+                rst_ni)
     `NHN_ASSERT(took_was_valid, took_q[n] |-> records_q[n].valid, clk_i, rst_ni)
     for (genvar m = n + 1; m < NumErrRecords; m++) begin : g_pair
       `NHN_ASSERT(no_duplicate,

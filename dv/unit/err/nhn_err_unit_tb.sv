@@ -83,6 +83,7 @@ module nhn_err_unit_tb;
   string                           test_name;
   longint                          n_reports;
   longint                          n_drops;
+  longint                          n_correctable;
   longint                          n_lost;
   longint                          n_merges;
   longint                          n_clear_races;
@@ -142,6 +143,7 @@ module nhn_err_unit_tb;
     int          matched;
     int          free_slot;
     int          lost;
+    int          ce_now;
     bit          irq_next;
 
     // Interrupt from the records at the start of the cycle
@@ -196,10 +198,12 @@ module nhn_err_unit_tb;
         n_lost++;
       end
     end
-    model_correctable = sat_add(
-        correctable_clear ? 0 : model_correctable,
-        int'(correctable_extra) + int'(model_stage_valid && model_stage.cls == ErrCorrectable)
-    );
+    // Correctable errors count as they arrive and make no record
+    ce_now = int'(correctable_extra);
+    for (int s = 0; s < NumErrSources; s++) begin
+      if (err_valid[s] && err[s].cls == ErrCorrectable) ce_now++;
+    end
+    model_correctable = sat_add(correctable_clear ? 0 : model_correctable, ce_now);
     // Clear a record, keeping the report it took in this cycle as a fresh one
     for (int n = 0; n < NumErrRecords; n++) begin
       if (record_clear[n] && took[n]) begin
@@ -215,7 +219,9 @@ module nhn_err_unit_tb;
     // Queue the new reports. A queue that held four at the start of the
     // cycle refuses the push even when it is drained in the same cycle.
     for (int s = 0; s < NumErrSources; s++) begin
-      if (err_valid[s]) begin
+      if (err_valid[s] && err[s].cls == ErrCorrectable) begin
+        n_correctable++;
+      end else if (err_valid[s]) begin
         n_reports++;
         if (occupancy[s] >= SourceDepth) begin
           lost++;
@@ -483,11 +489,63 @@ module nhn_err_unit_tb;
     end
   endtask
 
+  // Correctable errors only count: no record, no merge and no overflow, even
+  // with every record in use and every queue full, while the other errors of
+  // the same cycles are recorded or counted as overflow
+  task automatic test_correctable();
+    int ce_start;
+    int n;
+
+    $display("correctable: counted without a record");
+    reset_all();
+    report(0, ErrCorrectable, 30'h55);
+    report(1, ErrCorrectable, 30'h55);
+    report(2, ErrDataMac, 30'h55, 7, 3);
+    report(3, ErrCorrectable, 30'h66);
+    step();
+    idle(6);
+    n = find_record(ErrDataMac, 30'h55);
+    expect_true(n == 0 && records[0].count == 1 && !records[1].valid,
+                "the data MAC error of the cycle takes the only record");
+    expect_true(correctable_count == 3 && overflow_count == 0, "three correctable errors counted");
+
+    $display("correctable: records full and queues full");
+    for (int k = 1; k < NumErrRecords; k++) begin
+      report(k % NumErrSources, ErrProtocol, line_addr_t'(k + 200));
+      step();
+    end
+    idle(6);
+    expect_true(records[15].valid && overflow_count == 0, "sixteen records in use");
+    ce_start = int'(correctable_count);
+    for (int c = 0; c < 12; c++) begin
+      for (int s = 0; s < NumErrSources; s++) begin
+        if ((s + c) % 2 == 0) report(s, ErrCorrectable, line_addr_t'(c));
+        else report(s, ErrSnpTimeout, line_addr_t'(300 + c * NumErrSources + s));
+      end
+      next_correctable_extra = 3;
+      step();
+    end
+    idle(4 * NumErrSources + 6);
+    expect_true(int'(correctable_count) == ce_start + 12 * 3 + 12 * 3,
+                "every correctable error counted");
+    expect_true(int'(overflow_count) == 12 * 3, "every other error of those cycles overflowed");
+    for (int k = 0; k < NumErrRecords; k++) begin
+      expect_true(records[k].cls != ErrCorrectable, "no correctable record");
+    end
+  endtask
+
   // The interrupt follows each enabled class
   task automatic test_irq();
     $display("irq: one class at a time");
     reset_all();
-    for (int c = 1; c <= int'(ErrProtocol); c++) begin
+    // A correctable error makes no record, so its class never interrupts
+    cfg_irq_enable = '0;
+    cfg_irq_enable[ErrCorrectable] = 1'b1;
+    report(0, ErrCorrectable, 30'h1);
+    step();
+    idle(5);
+    expect_true(!irq && correctable_count == 1, "no interrupt for a correctable error");
+    for (int c = 2; c <= int'(ErrProtocol); c++) begin
       cfg_irq_enable = '0;
       cfg_irq_enable[c] = 1'b1;
       report(c % 3, err_class_e'(c), line_addr_t'(c));
@@ -618,13 +676,16 @@ module nhn_err_unit_tb;
     $display("saturate: record count, correctable count and overflow");
     reset_all();
     for (int c = 0; c < CountMax + 100; c++) begin
-      report(c % 3, ErrCorrectable, 30'h42);
+      report(c % 3, ErrMemRead, 30'h42);
+      report(3 + c % 3, ErrCorrectable, 30'h42);
       step();
-      if (c % 20000 == 19999) $display("  %0d correctable reports", c + 1);
+      if (c % 20000 == 19999) $display("  %0d reports of each", c + 1);
     end
     idle(10);
-    expect_true(records[0].count == CountMax && correctable_count == CountMax,
-                "count and correctable count saturate");
+    expect_true(
+        records[0].count == CountMax && records[0].cls == ErrMemRead &&
+                    !records[1].valid && correctable_count == CountMax,
+        "count and correctable count saturate, correctable errors take no record");
     for (int k = 1; k < NumErrRecords; k++) begin
       report(0, ErrProtocol, line_addr_t'(k));
       step();
@@ -705,6 +766,7 @@ module nhn_err_unit_tb;
         test_merge();
         test_clear_race();
         test_overflow();
+        test_correctable();
         test_irq();
         test_lockdown();
         test_concurrent();
@@ -714,8 +776,8 @@ module nhn_err_unit_tb;
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
-    $display("reports %0d, merges %0d, lost %0d, dropped %0d", n_reports, n_merges, n_lost,
-             n_drops);
+    $display("reports %0d, merges %0d, lost %0d, dropped %0d, correctable %0d", n_reports,
+             n_merges, n_lost, n_drops, n_correctable);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
