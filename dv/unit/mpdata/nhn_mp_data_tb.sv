@@ -6,6 +6,14 @@ module nhn_mp_data_tb;
   import nhn_mp_tb_pkg::*;
 
   localparam longint unsigned WatchdogCycles = 400000;
+
+  // With the real sequencer the serializer re-encrypts pages through the
+  // data path, and an overflowing write completes instead of being refused
+`ifdef MPDATA_REAL_SEQ
+  localparam bit RealSeq = 1'b1;
+`else
+  localparam bit RealSeq = 1'b0;
+`endif
   localparam int unsigned MaxErrors = 20;
 
   // Regions of the tests
@@ -86,7 +94,22 @@ module nhn_mp_data_tb;
   logic                             cry_rsp_valid;
   cry_client_rsp_t                  cry_rsp;
 
-  // Sequencer side
+  // Sequencer side, from the stand-in or from the serializer's sequencer
+  logic                             sb_reenc_valid;
+  reenc_req_t                       sb_reenc_req;
+  logic                             sb_lock_valid;
+  page_addr_t                       sb_lock_page;
+  logic                             ser_reenc_valid;
+  reenc_req_t                       ser_reenc_req;
+  logic                             ser_lock_valid;
+  page_addr_t                       ser_lock_page;
+  logic                             seq_avail;
+  trk_idx_t                         seq_idx;
+  logic                             seq_take;
+  trk_mask_t                        seq_release;
+  logic                             mark_valid;
+  line_addr_t                       mark_addr;
+  logic                             mark_done;
   logic                             reenc_req_valid;
   reenc_req_t                       reenc_req;
   logic                             reenc_req_ready;
@@ -563,25 +586,44 @@ module nhn_mp_data_tb;
   logic    ser_idle;
 
   nhn_ctr_ser u_ser (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .ctr_req_valid_i(ctr_req_valid),
-      .ctr_req_i      (ctr_req),
-      .ctr_req_ready_o(ctr_req_ready),
-      .ctr_rsp_valid_o(ctr_rsp_valid),
-      .ctr_rsp_o      (ctr_rsp),
-      .mac_req_valid_i(mac_req_valid),
-      .mac_req_i      (mac_req),
-      .mac_req_ready_o(mac_req_ready),
-      .mac_rsp_valid_o(mac_rsp_valid),
-      .mac_rsp_o      (mac_rsp),
-      .epoch_i        (epoch),
-      .md_req_valid_o (md_req_valid),
-      .md_req_o       (md_req),
-      .md_req_ready_i (md_req_ready),
-      .md_rsp_valid_i (md_rsp_valid),
-      .md_rsp_i       (md_rsp),
-      .idle_o         (ser_idle)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .ctr_req_valid_i   (ctr_req_valid),
+      .ctr_req_i         (ctr_req),
+      .ctr_req_ready_o   (ctr_req_ready),
+      .ctr_rsp_valid_o   (ctr_rsp_valid),
+      .ctr_rsp_o         (ctr_rsp),
+      .mac_req_valid_i   (mac_req_valid),
+      .mac_req_i         (mac_req),
+      .mac_req_ready_o   (mac_req_ready),
+      .mac_rsp_valid_o   (mac_rsp_valid),
+      .mac_rsp_o         (mac_rsp),
+      .epoch_i           (epoch),
+      .md_req_valid_o    (md_req_valid),
+      .md_req_o          (md_req),
+      .md_req_ready_i    (md_req_ready),
+      .md_rsp_valid_i    (md_rsp_valid),
+      .md_rsp_i          (md_rsp),
+      .reenc_enable_i    (RealSeq),
+      .page_lock_valid_o (ser_lock_valid),
+      .page_lock_page_o  (ser_lock_page),
+      .seq_avail_i       (seq_avail),
+      .seq_idx_i         (seq_idx),
+      .seq_take_o        (seq_take),
+      .seq_release_o     (seq_release),
+      .seq_active_o      (),
+      .lock_page_busy_i  (RealSeq && lock_page_busy),
+      .reenc_req_valid_o (ser_reenc_valid),
+      .reenc_req_o       (ser_reenc_req),
+      .reenc_req_ready_i (RealSeq && reenc_req_ready),
+      .reenc_done_valid_i(RealSeq && reenc_done_valid),
+      .reenc_done_i      (reenc_done),
+      .mark_valid_o      (mark_valid),
+      .mark_addr_o       (mark_addr),
+      .mark_ready_i      (1'b1),
+      .mark_done_i       (mark_done),
+      .reenc_event_o     (),
+      .idle_o            (ser_idle)
   );
 
   nhn_md_model u_md (
@@ -664,6 +706,14 @@ module nhn_mp_data_tb;
       fail($sformatf("key ID line does not name %0d as the writer of %h", keyid, line));
   endfunction
 `else
+  assign ser_reenc_valid = 1'b0;
+  assign ser_reenc_req   = '0;
+  assign ser_lock_valid  = 1'b0;
+  assign ser_lock_page   = '0;
+  assign seq_avail       = 1'b0;
+  assign seq_idx         = '0;
+  assign mark_done       = 1'b0;
+
   // ---------------------------------------------------------------------------
   // Counter serializer stand-in: counters and data MACs per line
 
@@ -1138,7 +1188,8 @@ module nhn_mp_data_tb;
     region = line_region(line);
     lock_line(line);
     get_slot(slot);
-    overflow = !region_plain(region) && !region_blocked(region) && minor_of(line) == MinorMax;
+    overflow = !RealSeq && !region_plain(region) && !region_blocked(region) &&
+        minor_of(line) == MinorMax;
     run_op(slot, 1'b1, line, keyid, data, res);
     if (region_blocked(region)) begin
       if (res.done.err || res.done.mp_fail)
@@ -1262,6 +1313,64 @@ module nhn_mp_data_tb;
   // ---------------------------------------------------------------------------
   // Sequencer stand-in: line operations on slots of its own, and the page lock
 
+`ifdef MPDATA_REAL_SER
+  // Tracker supply of the sequencer, from the testbench's free slots, and
+  // poison marks taken at once
+  bit seq_held[NumTrackers];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seq_avail <= 1'b0;
+      seq_idx   <= '0;
+      mark_done <= 1'b0;
+    end else begin
+      bit offer;
+      offer = !seq_avail || seq_take;
+      if (seq_avail && seq_take) seq_held[seq_idx] = 1;
+      if (RealSeq && reenc_done_valid && !seq_held[reenc_done.slot])
+        fail($sformatf(
+             "line operation done for slot %0d, which the sequencer does not hold", reenc_done.slot
+             ));
+      for (int t = 0; t < NumTrackers; t++) begin
+        if (seq_release[t]) begin
+          if (!seq_held[t])
+            fail($sformatf("sequencer released slot %0d, which it does not hold", t));
+          seq_held[t]   = 0;
+          slot_taken[t] = 0;
+        end
+      end
+      if (offer) begin
+        int unsigned free[$];
+        free.delete();
+        seq_avail <= 1'b0;
+        for (int t = 0; t < NumTrackers; t++) begin
+          if (!slot_taken[t]) free.push_back(t);
+        end
+        if (RealSeq && free.size() != 0) begin
+          trk_idx_t t;
+          t = trk_idx_t'(free[$urandom_range(free.size()-1)]);
+          slot_taken[t] = 1;
+          seq_avail <= 1'b1;
+          seq_idx   <= t;
+        end
+      end
+      mark_done <= mark_valid;
+      if (mark_valid) begin
+        if (marks.exists(mark_addr)) marks[mark_addr]++;
+        else marks[mark_addr] = 1;
+      end
+    end
+  end
+
+`endif
+
+  assign reenc_req_valid = RealSeq ? ser_reenc_valid : sb_reenc_valid;
+  assign reenc_req       = RealSeq ? ser_reenc_req : sb_reenc_req;
+  assign lock_page_valid = RealSeq ? ser_lock_valid : sb_lock_valid;
+  assign lock_page       = RealSeq ? ser_lock_page : sb_lock_page;
+
+  int unsigned marks               [line_addr_t];
+
   reenc_req_t  reenc_queue         [          $];
   bit          reenc_out           [NumTrackers];
   bit          reenc_finished      [NumTrackers];
@@ -1274,14 +1383,14 @@ module nhn_mp_data_tb;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      reenc_req_valid <= 1'b0;
-      reenc_req       <= '0;
-      lock_page_valid <= 1'b0;
-      lock_page       <= '0;
-    end else begin
-      if (reenc_req_valid && reenc_req_ready) void'(reenc_queue.pop_front());
-      reenc_req_valid <= reenc_queue.size() != 0;
-      if (reenc_queue.size() != 0) reenc_req <= reenc_queue[0];
+      sb_reenc_valid <= 1'b0;
+      sb_reenc_req   <= '0;
+      sb_lock_valid  <= 1'b0;
+      sb_lock_page   <= '0;
+    end else if (!RealSeq) begin
+      if (sb_reenc_valid && reenc_req_ready) void'(reenc_queue.pop_front());
+      sb_reenc_valid <= reenc_queue.size() != 0;
+      if (reenc_queue.size() != 0) sb_reenc_req <= reenc_queue[0];
       if (reenc_done_valid) begin
         trk_idx_t s;
         s = reenc_done.slot;
@@ -1290,8 +1399,8 @@ module nhn_mp_data_tb;
         reenc_finished[s] = 1;
         reenc_result[s]   = reenc_done;
       end
-      lock_page_valid <= lock_req;
-      lock_page       <= lock_req_page;
+      sb_lock_valid <= lock_req;
+      sb_lock_page  <= lock_req_page;
     end
   end
 
@@ -2138,6 +2247,68 @@ module nhn_mp_data_tb;
       fail("the page drain was not exercised");
   endtask
 
+  // An overflowing write re-encrypts its page through the serializer's
+  // sequencer, with a bad MAC and a failing read among the lines
+  task automatic test_reenc_overflow(input region_t region, input string name);
+    line_addr_t      base;
+    line_addr_t      over;
+    line_addr_t      bad_mac;
+    line_addr_t      bad_read;
+    major_t          major;
+    minor_t          minors    [LinesPerPage];
+    int unsigned     reads;
+    int unsigned     lines;
+    bit              integrity;
+    longint unsigned start;
+    $display("%s: a write at minor 127 re-encrypts its page", name);
+    integrity = region_mode[region] == ModeIntegrity;
+    base = make_line(region, 25, 0);
+    fill_page(base, 5);
+    over = page_line(base, 9);
+    bad_mac = page_line(base, 12);
+    bad_read = page_line(base, 14);
+    // Raise the line to the last minor, with DRAM as its writer left it
+    set_minor(over, MinorMax);
+    mem[over] = ref_read(over) ^ keystream(kid_of(over), addr_of(over), ctr_of(over));
+    set_mac(over, data_tag(kid_of(over), addr_of(over), ctr_of(over), mem[over]));
+    if (integrity) set_mac(bad_mac, mac_of(bad_mac) ^ (mac_t'(1) << 33));
+    inject_rd_err[bad_read] = 2;
+    major = major_of(base);
+    lines = 0;
+    for (int i = 0; i < LinesPerPage; i++) begin
+      minors[i] = minor_of(page_line(base, i));
+      if (i != 9 && minors[i] != '0) lines++;
+    end
+    reads = mem_rd_count;
+    start = cycle;
+    write_line(over, 6'd33, random_line());
+    $display("%s: the overflowing write took %0d cycles (page target 900)", name, cycle - start);
+    if (cycle - start > 900) fail("page re-encryption over 900 cycles");
+    drain();
+    $display("%s: %0d memory reads for %0d lines, %0d marks, %0d error reports", name,
+             mem_rd_count - reads, lines, marks.size(), err_log.size());
+    if (major_of(base) != major + 1'b1) fail("major counter not raised once");
+    for (int i = 0; i < LinesPerPage; i++) begin
+      if (minor_of(page_line(base, i)) != ((minors[i] != '0) ? 7'd1 : 7'd0))
+        fail($sformatf(
+             "line %0d has minor %0d after the re-encryption", i, minor_of(page_line(base, i))));
+    end
+    if (mem_rd_count - reads != lines) fail("not every line of the page was read once");
+    if (marks.size() != 1 || !marks.exists(bad_read)) fail("the failed line was not marked alone");
+    if (count_errs(ErrMemRead, bad_read) != 1) fail("no memory read record for the failed line");
+    if (integrity && count_errs(ErrDataMac, bad_mac) != 1)
+      fail("no data MAC record for the line with a bad MAC");
+    if (err_log.size() != (integrity ? 2 : 1)) fail($sformatf("%0d error reports", err_log.size()));
+    for (int i = 0; i < LinesPerPage; i++) begin
+      line_addr_t l;
+      l = page_line(base, i);
+      if (l == bad_read || (integrity && l == bad_mac)) continue;
+      if (ref_data.exists(l)) check_stored(l);
+      read_check(l);
+    end
+    drain();
+  endtask
+
   // Watchdog
   initial begin
     #(2 * WatchdogCycles);
@@ -2182,6 +2353,8 @@ module nhn_mp_data_tb;
       "reenc_blocked": test_reenc_blocked();
       "reenc_mixed": test_reenc_mixed();
       "lock_busy": test_lock_busy();
+      "reenc_overflow_encrypt": test_reenc_overflow(RegEncrypt, "reenc_overflow_encrypt");
+      "reenc_overflow_integrity": test_reenc_overflow(RegIntegrity, "reenc_overflow_integrity");
       default: fail({"unknown test ", test_name});
     endcase
     if (errors == 0) $display("TEST PASSED");
