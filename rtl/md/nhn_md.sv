@@ -113,7 +113,7 @@ module nhn_md
   logic                              issue_ready;
   logic         [     PipeDepth-1:0] busy_valid;
   md_set_t      [     PipeDepth-1:0] busy_set;
-  logic         [     PipeDepth-1:0] busy_read;
+  logic         [     PipeDepth-1:0] busy_access;
   logic                              sweep_found;
   logic         [  NumMdClients-1:0] pipe_rsp_valid;
   md_rsp_t      [  NumMdClients-1:0] pipe_rsp;
@@ -331,7 +331,7 @@ module nhn_md
       .err_count_i       (err_count),
       .busy_valid_i      (busy_valid),
       .busy_set_i        (busy_set),
-      .busy_read_i       (busy_read),
+      .busy_access_i     (busy_access),
       .issue_valid_o     (issue_valid),
       .issue_op_o        (issue_op),
       .issue_ready_i     (issue_ready)
@@ -352,7 +352,7 @@ module nhn_md
       .issue_ready_o     (issue_ready),
       .busy_valid_o      (busy_valid),
       .busy_set_o        (busy_set),
-      .busy_read_o       (busy_read),
+      .busy_access_o     (busy_access),
       .mshr_valid_i      (mshr_valid),
       .mshr_line_i       (mshr_line),
       .mshr_ready_i      (mshr_ready),

@@ -33,7 +33,6 @@ module nhn_md_decide
     output md_act_e                    act_o,
     output md_way_t                    way_o,
     output logic                       read_o,
-    output logic                       dirty_o,
     output md_tag_row_t                row_o,
     output logic                       wr_tag_o,
     output logic                       evict_o,
@@ -98,7 +97,6 @@ module nhn_md_decide
     act_o        = ActNone;
     way_o        = hit_way;
     read_o       = 1'b0;
-    dirty_o      = 1'b0;
     row_o        = row_i;
     wr_tag_o     = tag_ce_o || (ue_i != '0);
     evict_o      = 1'b0;
@@ -122,9 +120,8 @@ module nhn_md_decide
         if (op_i.fail || locked) begin
           act_o = ActFail;
         end else if (hit) begin
-          act_o   = ActCache;
-          read_o  = 1'b1;
-          dirty_o = row_i[hit_way].dirty;
+          act_o  = ActCache;
+          read_o = 1'b1;
         end else if (mshr_hit_i) begin
           if (op_i.replay || (mshr_ready_i && park_empty_i)) begin
             act_o = mshr_fail_i ? ActFail : ActMshr;

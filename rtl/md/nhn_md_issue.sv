@@ -40,7 +40,7 @@ module nhn_md_issue
     // Pipeline
     input  logic    [              PipeDepth-1:0] busy_valid_i,
     input  md_set_t [              PipeDepth-1:0] busy_set_i,
-    input  logic    [              PipeDepth-1:0] busy_read_i,
+    input  logic    [              PipeDepth-1:0] busy_access_i,
     output logic                                  issue_valid_o,
     output md_op_t                                issue_op_o,
     input  logic                                  issue_ready_i
@@ -78,14 +78,14 @@ module nhn_md_issue
     return busy;
   endfunction
 
-  // An access may follow reads that hit on its set, because they change
-  // neither the tag row nor the line
+  // An access may follow accesses to its set, because the pipeline passes
+  // their tag rows and lines down to it
   function automatic logic set_blocked(md_set_t set, logic [PipeDepth-1:0] valid,
-                                       md_set_t [PipeDepth-1:0] sets, logic [PipeDepth-1:0] read);
+                                       md_set_t [PipeDepth-1:0] sets, logic [PipeDepth-1:0] access);
     logic blocked;
     blocked = 1'b0;
     for (int s = 0; s < PipeDepth; s++) begin
-      if (valid[s] && sets[s] == set && !read[s]) blocked = 1'b1;
+      if (valid[s] && sets[s] == set && !access[s]) blocked = 1'b1;
     end
     return blocked;
   endfunction
@@ -110,7 +110,7 @@ module nhn_md_issue
   for (genvar c = 0; c < NumMdClients; c++) begin : g_client_ok
     assign client_ok[c] = client_valid_i[c] && !client_wait_i[c] && !seq_hold_clients_i &&
         !set_blocked(
-        md_line_set(client_op_i[c].line), busy_valid_i, busy_set_i, busy_read_i
+        md_line_set(client_op_i[c].line), busy_valid_i, busy_set_i, busy_access_i
     ) && mshr_spare > int'(ClientMshrReserve) && park_spare > int'(ClientParkReserve);
   end
 
@@ -133,7 +133,7 @@ module nhn_md_issue
     eligible = '0;
     eligible[SrcUrgent] = seq_valid_i && seq_urgent_i;
     eligible[SrcReplay] = replay_valid_i &&
-        !set_blocked(md_line_set(replay_op_i.line), busy_valid_i, busy_set_i, busy_read_i);
+        !set_blocked(md_line_set(replay_op_i.line), busy_valid_i, busy_set_i, busy_access_i);
     eligible[SrcInstall] = install_valid_i &&
         !set_busy(md_line_set(install_op_i.line), busy_valid_i, busy_set_i);
     eligible[SrcWalk] = walk_valid_i;
@@ -176,10 +176,10 @@ module nhn_md_issue
                                                                     busy_valid_i, busy_set_i),
               clk_i, rst_ni)
   `NHN_ASSERT_ONEHOT0(one_source, chosen, clk_i, rst_ni)
-  `NHN_ASSERT(issued_set_idle,
-              issue_valid_o && !chosen[SrcUrgent] |-> !set_blocked(
-              md_line_set(issue_op_o.line), busy_valid_i, busy_set_i, busy_read_i), clk_i, rst_ni)
-  `NHN_ASSERT(only_accesses_follow_reads,
+  `NHN_ASSERT(issued_set_idle, issue_valid_o && !chosen[SrcUrgent] |-> !set_blocked(
+                               md_line_set(issue_op_o.line), busy_valid_i, busy_set_i, busy_access_i
+                               ), clk_i, rst_ni)
+  `NHN_ASSERT(only_accesses_follow_accesses,
               issue_valid_o && (chosen[SrcInstall] || chosen[SrcSeq]) |-> !set_busy(
               md_line_set(issue_op_o.line), busy_valid_i, busy_set_i), clk_i, rst_ni)
 

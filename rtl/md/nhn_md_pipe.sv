@@ -16,7 +16,7 @@ module nhn_md_pipe
     output logic                            issue_ready_o,
     output logic         [   PipeDepth-1:0] busy_valid_o,
     output md_set_t      [   PipeDepth-1:0] busy_set_o,
-    output logic         [   PipeDepth-1:0] busy_read_o,
+    output logic         [   PipeDepth-1:0] busy_access_o,
     // MSHR table
     input  mshr_mask_t                      mshr_valid_i,
     input  md_line_t     [  NumMdMshrs-1:0] mshr_line_i,
@@ -82,14 +82,16 @@ module nhn_md_pipe
   md_act_e                           p3_act_q;
   md_way_t                           p3_way_q;
   logic                              p3_read_q;
-  logic                              p3_dirty_q;
   md_tag_row_t                       p3_row_q;
   logic                              p3_wr_tag_q;
   logic                              p3_evict_q;
   md_line_t                          p3_evict_line_q;
   logic                              p3_tag_ce_q;
   logic                              p3_tag_ue_q;
-  logic                              p3_hit_read_q;
+  logic                              p3_fwd_q;
+  logic                              p3_drop_q;
+  logic                              p3_drop_fail_q;
+  line_data_t                        p3_fwd_line_q;
   logic                              p4_valid_q;
   md_op_t                            p4_op_q;
   md_mshr_t                          p4_mshr_q;
@@ -99,7 +101,6 @@ module nhn_md_pipe
   md_tag_row_t                       p4_row_q;
   logic                              p4_wr_tag_q;
   logic                              p4_wr_data_q;
-  logic                              p4_hit_read_q;
   line_data_t                        p4_line_q;
   logic                              p4_modified_q;
   logic                              p4_overflow_q;
@@ -145,11 +146,9 @@ module nhn_md_pipe
   logic         [MdWordsPerLine-1:0] p3_word_ce;
   logic         [MdWordsPerLine-1:0] p3_word_ue;
 
-  // Pipeline occupancy for the issue interlock. A read that hits in the
-  // cache or a ready MSHR and writes no tag lets accesses to its set follow.
-  logic                              p2_hit_read;
-  logic                              p2_may_hit_read;
-
+  // Pipeline occupancy for the issue interlock. Accesses to a set may follow
+  // accesses to it, because every stage takes the tag row and the line that
+  // the accesses ahead leave.
   assign busy_valid_o = {p4_valid_q, p3_valid_q, p2_valid_q, p1_valid_q, p0_valid_q};
   assign busy_set_o = {
     p4_set_q,
@@ -158,38 +157,23 @@ module nhn_md_pipe
     md_line_set(p1_op_q.line),
     md_line_set(p0_op_q.line)
   };
-  assign busy_read_o = {p4_hit_read_q, p3_hit_read_q, p2_may_hit_read, 1'b0, 1'b0};
-
-  // An access issues behind a read in stage 2 before that read's tag compare
-  // is known, and waits in stage 0 unless the read hit. An operation ahead on
-  // the same set in stages 3 and 4 must then be a read that hit, and stage 2
-  // must hold none of them.
-  logic p0_set_wait;
-
-  assign p2_may_hit_read = p2_valid_q && p2_op_q.pop == PopAccess && p2_op_q.acc == AccRead;
-  assign p0_set_wait = (p1_valid_q && md_line_set(
-      p1_op_q.line
-  ) == md_line_set(
-      p0_op_q.line
-  )) || (p2_valid_q && md_line_set(
-      p2_op_q.line
-  ) == md_line_set(
-      p0_op_q.line
-  )) || (p3_valid_q && !p3_hit_read_q && md_line_set(
-      p3_op_q.line
-  ) == md_line_set(
-      p0_op_q.line
-  )) || (p4_valid_q && !p4_hit_read_q && p4_set_q == md_line_set(
-      p0_op_q.line
-  ));
+  assign busy_access_o = {
+    p4_valid_q && p4_op_q.pop == PopAccess,
+    p3_valid_q && p3_op_q.pop == PopAccess,
+    p2_valid_q && p2_op_q.pop == PopAccess,
+    p1_valid_q && p1_op_q.pop == PopAccess,
+    p0_valid_q && p0_op_q.pop == PopAccess
+  };
 
   // Move stage 0 only when stage 1 surely moves or is empty. The check leaves
   // out the stage 2 decision, so the issue handshake starts from flops, and
   // it costs a bubble only when stage 4 writes data under a stage 2 that
   // reads none.
+  logic p2_fwd;
+
   assign p1_move = p1_valid_q && !(p2_valid_q && p2_stall);
-  assign p0_move = p0_valid_q && !p4_wr_tag_q && !p0_set_wait &&
-      (!p1_valid_q || !(p2_valid_q && p4_valid_q && p4_wr_data_q));
+  assign p0_move = p0_valid_q && !p4_wr_tag_q &&
+      (!p1_valid_q || !(p2_valid_q && !p2_fwd && p4_valid_q && p4_wr_data_q));
   assign issue_ready_o = !p0_valid_q || p0_move;
 
   // Tag array: reads for stage 0 while no tag is written, writes from the
@@ -245,6 +229,12 @@ module nhn_md_pipe
       p1_mshr     = p1_op_q.mshr;
     end
   end
+
+  // A replay of the line's MSHR issued just behind has left its list already,
+  // but it is older than this access, which must park behind it
+  logic p1_replay_behind;
+
+  assign p1_replay_behind = p0_valid_q && p0_op_q.replay && p0_op_q.line == p1_op_q.line;
 
   // Stage 0: registered issue
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -325,20 +315,54 @@ module nhn_md_pipe
       p2_mshr_q       <= p1_mshr;
       p2_mshr_ready_q <= mshr_ready_i[p1_mshr];
       p2_mshr_fail_q  <= mshr_fail_i[p1_mshr];
-      p2_park_empty_q <= park_empty_i[p1_mshr];
+      p2_park_empty_q <= park_empty_i[p1_mshr] && !p1_replay_behind;
+    end else if (p2_valid_q && tag_we && p4_set_q == md_line_set(
+            p2_op_q.line
+        ) && p2_op_q.pop == PopAccess) begin
+      // Take a row written while this access waits for the data array
+      p2_row_q <= p4_row_q;
+      p2_ce_q  <= '0;
+      p2_ue_q  <= '0;
     end
   end
 
+  // Stage 3: correct the data and apply the access
+  line_data_t   p3_line;
+  line_data_t   p3_new_line;
+  logic         p3_modified;
+  logic         p3_overflow;
+  logic         p3_data_ce;
+  logic         p3_data_ue;
+  md_act_e      p3_act;
+  md_tag_row_t  p3_row;
+  logic         p3_wr_tag;
+  logic         p3_wr_data;
+  logic         p3_evict;
+  logic         p3_err;
+  err_class_e   p3_err_cls;
+  line_addr_t   p3_err_addr;
+  region_mask_t p3_lock;
+  line_data_t   p3_out_line;
+  md_line_t     p3_report_line;
+  logic         p3_tag_report;
+  md_mshr_t     p3_mshr;
+  md_mshr_t     p4_free_mshr;
+  logic         p3_line_held;
+  md_mshr_t     p3_held_mshr;
+  md_tag_row_t  p3_base_row;
+  logic         p3_dirty;
+  logic         p3_behind_park;
+
   // Stage 2: compare tags, choose the action and the data read
-  md_set_t     p2_set;
-  md_act_e     p2_act;
-  md_way_t     p2_way;
-  logic        p2_dirty;
-  md_tag_row_t p2_new_row;
-  logic        p2_wr_tag;
-  logic        p2_evict;
-  md_line_t    p2_evict_line;
-  logic        p2_tag_ce;
+  md_set_t      p2_set;
+  logic         p2_decided_read;
+  md_act_e      p2_act;
+  md_way_t      p2_way;
+  md_tag_row_t  p2_new_row;
+  logic         p2_wr_tag;
+  logic         p2_evict;
+  md_line_t     p2_evict_line;
+  logic         p2_tag_ce;
 
   assign p2_set = md_line_set(p2_op_q.line);
 
@@ -362,8 +386,7 @@ module nhn_md_pipe
       .pin_line_i     (pin_line_i),
       .act_o          (p2_act),
       .way_o          (p2_way),
-      .read_o         (p2_read),
-      .dirty_o        (p2_dirty),
+      .read_o         (p2_decided_read),
       .row_o          (p2_new_row),
       .wr_tag_o       (p2_wr_tag),
       .evict_o        (p2_evict),
@@ -371,8 +394,28 @@ module nhn_md_pipe
       .tag_ce_o       (p2_tag_ce)
   );
 
-  assign p2_hit_read = p2_op_q.pop == PopAccess && p2_op_q.acc == AccRead && !p2_wr_tag &&
-      (p2_act == ActCache || p2_act == ActMshr);
+  // Take the line from an access to it one or two stages ahead instead of
+  // the data array, so that back-to-back read-modify-writes on one line
+  // follow each other every cycle. A stage 4 access has not written the array
+  // yet when this one reads it, and a stage 3 access has not even applied its
+  // change. The nearer access holds the newer line.
+  logic p2_ahead3;
+  logic p2_ahead4;
+
+  assign p2_ahead3 = p3_valid_q && p3_op_q.pop == PopAccess && p2_op_q.pop == PopAccess &&
+      p3_op_q.line == p2_op_q.line;
+  assign p2_ahead4 = p4_valid_q && p4_op_q.pop == PopAccess && p2_op_q.pop == PopAccess &&
+      p4_op_q.line == p2_op_q.line;
+  assign p2_fwd = p2_ahead3 ? (p3_act_q == ActCache || p3_act_q == ActMshr) :
+      p2_ahead4 && (p4_act_q == ActCache || p4_act_q == ActMshr);
+
+  // A hit two stages behind an access that lost the line reads nothing and
+  // follows that access, so that the bad line is reported once
+  logic p2_follow;
+
+  assign p2_follow = !p2_ahead3 && p2_ahead4 && !(p4_act_q == ActCache || p4_act_q == ActMshr) &&
+      p2_act == ActCache;
+  assign p2_read = p2_decided_read && !p2_fwd && !p2_follow;
 
   assign p2_read_way = p2_way;
   assign p2_stall = p2_read && p4_valid_q && p4_wr_data_q;
@@ -382,10 +425,8 @@ module nhn_md_pipe
       p3_valid_q <= 1'b0;
       p3_op_q    <= '0;
       p3_act_q   <= ActNone;
-      p3_hit_read_q <= 1'b0;
     end else begin
-      p3_valid_q    <= p2_valid_q && !p2_stall;
-      p3_hit_read_q <= p2_valid_q && !p2_stall && p2_hit_read;
+      p3_valid_q <= p2_valid_q && !p2_stall;
       if (p2_valid_q && !p2_stall) begin
         p3_op_q  <= p2_op_q;
         p3_act_q <= p2_act;
@@ -395,16 +436,27 @@ module nhn_md_pipe
 
   always_ff @(posedge clk_i) begin
     if (p2_valid_q && !p2_stall) begin
-      p3_mshr_q       <= p2_mshr_q;
-      p3_way_q        <= p2_way;
-      p3_read_q       <= p2_read;
-      p3_dirty_q      <= p2_dirty;
-      p3_row_q        <= p2_new_row;
-      p3_wr_tag_q     <= p2_wr_tag;
-      p3_evict_q      <= p2_evict;
+      p3_mshr_q <= p2_mshr_q;
+      p3_way_q <= p2_way;
+      p3_read_q <= p2_read;
+      p3_fwd_q <= p2_fwd || p2_follow;
+      // A tag row written now is newer than the one this access compared
+      p3_row_q        <= (tag_we && p4_set_q == p2_set && p2_op_q.pop == PopAccess) ?
+          p4_row_q : p2_new_row;
+      p3_wr_tag_q <= p2_wr_tag;
+      p3_evict_q <= p2_evict;
       p3_evict_line_q <= p2_evict_line;
-      p3_tag_ce_q     <= p2_tag_ce;
-      p3_tag_ue_q     <= p2_ue_q != '0;
+      p3_tag_ce_q <= p2_tag_ce;
+      p3_tag_ue_q <= p2_ue_q != '0;
+      if (p2_ahead3) begin
+        p3_fwd_line_q  <= p3_out_line;
+        p3_drop_q      <= !(p3_act == ActCache || p3_act == ActMshr);
+        p3_drop_fail_q <= p3_act == ActFail;
+      end else begin
+        p3_fwd_line_q  <= p4_line_q;
+        p3_drop_q      <= !(p4_act_q == ActCache || p4_act_q == ActMshr);
+        p3_drop_fail_q <= p4_act_q == ActFail;
+      end
     end
   end
 
@@ -443,30 +495,6 @@ module nhn_md_pipe
       .rdata_o(data_rdata)
   );
 
-  // Stage 3: correct the data and apply the access
-  line_data_t   p3_line;
-  line_data_t   p3_new_line;
-  logic         p3_modified;
-  logic         p3_overflow;
-  logic         p3_data_ce;
-  logic         p3_data_ue;
-  md_act_e      p3_act;
-  md_tag_row_t  p3_row;
-  logic         p3_wr_tag;
-  logic         p3_wr_data;
-  logic         p3_evict;
-  logic         p3_err;
-  err_class_e   p3_err_cls;
-  line_addr_t   p3_err_addr;
-  region_mask_t p3_lock;
-  line_data_t   p3_out_line;
-  md_line_t     p3_report_line;
-  logic         p3_tag_report;
-  md_mshr_t     p3_mshr;
-  md_mshr_t     p4_free_mshr;
-  logic         p3_line_held;
-  md_mshr_t     p3_held_mshr;
-
   // A line found uncorrectable by an earlier read may already have its fetch
   // under way, because accesses follow reads that hit. Park on that fetch
   // instead of allocating a second MSHR for the line.
@@ -480,7 +508,7 @@ module nhn_md_pipe
       end
     end
     if (p4_valid_q && p4_op_q.line == p3_op_q.line && p4_op_q.pop == PopAccess) begin
-      if (p4_act_q == ActFetch) begin
+      if (p4_act_q == ActFetch || p4_act_q == ActZeroNew) begin
         p3_line_held = 1'b1;
         p3_held_mshr = p4_free_mshr;
       end else if (p4_act_q == ActPark) begin
@@ -492,7 +520,20 @@ module nhn_md_pipe
 
   assign p3_data_ce = p3_read_q && (p3_word_ce != '0);
   assign p3_data_ue = p3_read_q && (p3_word_ue != '0);
-  assign p3_line = (p3_act_q == ActMshr) ? mshr_data_i[p3_mshr_q] : p3_ram_line;
+  assign p3_line = (p3_fwd_q && !p3_drop_q) ? p3_fwd_line_q :
+      (p3_act_q == ActMshr) ? mshr_data_i[p3_mshr_q] : p3_ram_line;
+
+  // Tag row and dirty flag as the accesses ahead left them
+  assign p3_base_row = (tag_we && p4_set_q == md_line_set(
+      p3_op_q.line
+  ) && p3_op_q.pop == PopAccess) ? p4_row_q : p3_row_q;
+  assign p3_dirty = p3_base_row[p3_way_q].dirty;
+
+  // An access that found its line in a ready MSHR parks behind accesses that
+  // parked on that MSHR after its own lookup, to keep the line's order
+  assign p3_behind_park = !p3_op_q.replay && (!park_empty_i[p3_mshr_q] ||
+      p4_valid_q && p4_op_q.pop == PopAccess && p4_op_q.line == p3_op_q.line &&
+      p4_act_q == ActPark);
 
   always_comb begin
     p3_new_line =
@@ -516,7 +557,7 @@ module nhn_md_pipe
 
   always_comb begin
     p3_act         = p3_act_q;
-    p3_row         = p3_row_q;
+    p3_row         = p3_base_row;
     p3_wr_tag      = p3_wr_tag_q;
     p3_wr_data     = 1'b0;
     p3_evict       = p3_evict_q;
@@ -527,11 +568,19 @@ module nhn_md_pipe
     p3_report_line = p3_op_q.line;
     p3_mshr        = p3_mshr_q;
 
-    if (p3_act_q == ActCache && p3_op_q.pop == PopAccess) begin
+    if (p3_act_q == ActCache && p3_op_q.pop == PopAccess && p3_fwd_q && p3_drop_q) begin
+      // The access ahead lost the line, so follow it to its fetch or failure
+      if (p3_drop_fail_q) begin
+        p3_act = ActFail;
+      end else begin
+        p3_act  = ActPark;
+        p3_mshr = p3_held_mshr;
+      end
+    end else if (p3_act_q == ActCache && p3_op_q.pop == PopAccess) begin
       if (p3_data_ue) begin
         p3_row[p3_way_q].valid = 1'b0;
         p3_wr_tag = 1'b1;
-        if (p3_dirty_q) begin
+        if (p3_dirty) begin
           p3_act  = ActFail;
           p3_lock = md_line_regions(p3_op_q.line);
         end else if (p3_line_held) begin
@@ -542,19 +591,21 @@ module nhn_md_pipe
         end
       end else begin
         p3_wr_data = p3_modified || p3_data_ce;
-        if (p3_modified && !p3_dirty_q) begin
+        if (p3_modified && !p3_dirty) begin
           p3_row[p3_way_q].dirty = 1'b1;
           p3_wr_tag = 1'b1;
         end
       end
     end
 
-    // A line dropped by a read just ahead may already be fetched, because
+    // A line dropped by an access just ahead may already be fetched, because
     // this operation looked up the MSHRs before that fetch started
-    if (p3_act_q == ActFetch && p3_line_held) begin
+    if ((p3_act_q == ActFetch || p3_act_q == ActZeroNew) && p3_line_held) begin
       p3_act  = ActPark;
       p3_mshr = p3_held_mshr;
     end
+
+    if (p3_act_q == ActMshr && p3_behind_park) p3_act = ActPark;
 
     // An installed line comes from its MSHR, and a dirty victim leaves
     if (p3_op_q.pop == PopInstall && p3_act_q == ActCache) begin
@@ -574,7 +625,7 @@ module nhn_md_pipe
     // One report per operation, the most severe first. A tag error names
     // no line, because a bad tag may name one the way does not hold.
     p3_tag_report = 1'b0;
-    if (p3_data_ue && (p3_dirty_q || p3_evict_q)) begin
+    if (p3_data_ue && (p3_dirty || p3_evict_q)) begin
       p3_err = 1'b1;
       p3_err_cls = ErrMdUncorrectable;
     end else if (p3_tag_ue_q) begin
@@ -601,19 +652,17 @@ module nhn_md_pipe
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p4_valid_q    <= 1'b0;
-      p4_op_q       <= '0;
-      p4_act_q      <= ActNone;
-      p4_set_q      <= '0;
-      p4_wr_tag_q   <= 1'b0;
-      p4_wr_data_q  <= 1'b0;
-      p4_evict_q    <= 1'b0;
-      p4_err_q      <= 1'b0;
-      p4_lock_q     <= '0;
-      p4_hit_read_q <= 1'b0;
+      p4_valid_q   <= 1'b0;
+      p4_op_q      <= '0;
+      p4_act_q     <= ActNone;
+      p4_set_q     <= '0;
+      p4_wr_tag_q  <= 1'b0;
+      p4_wr_data_q <= 1'b0;
+      p4_evict_q   <= 1'b0;
+      p4_err_q     <= 1'b0;
+      p4_lock_q    <= '0;
     end else begin
       p4_valid_q <= p3_valid_q;
-      p4_hit_read_q <= p3_valid_q && p3_hit_read_q && !p3_wr_tag;
       if (p3_valid_q) begin
         p4_op_q      <= p3_op_q;
         p4_act_q     <= p3_act;
@@ -779,6 +828,49 @@ module nhn_md_pipe
       alloc_has_free_mshr,
       p4_valid_q && (p4_act_q == ActFetch || p4_act_q == ActZeroNew || (p4_op_q.pop == PopSweep && p4_evict_q)) |-> !mshr_valid_i[p4_free_mshr],
       clk_i, rst_ni)
+  // Forwarding: no access takes a line older than the one an access ahead holds
+  logic p4_same_line;
+  logic p0_ahead_other;
+
+  assign p4_same_line = p3_valid_q && p4_valid_q && p3_op_q.pop == PopAccess &&
+      p4_op_q.pop == PopAccess && p4_op_q.line == p3_op_q.line;
+
+  always_comb begin
+    p0_ahead_other = 1'b0;
+    if (p1_valid_q && p1_op_q.pop != PopAccess && md_line_set(
+            p1_op_q.line
+        ) == md_line_set(
+            p0_op_q.line
+        ))
+      p0_ahead_other = 1'b1;
+    if (p2_valid_q && p2_op_q.pop != PopAccess && md_line_set(
+            p2_op_q.line
+        ) == md_line_set(
+            p0_op_q.line
+        ))
+      p0_ahead_other = 1'b1;
+    if (p3_valid_q && p3_op_q.pop != PopAccess && md_line_set(
+            p3_op_q.line
+        ) == md_line_set(
+            p0_op_q.line
+        ))
+      p0_ahead_other = 1'b1;
+    if (p4_valid_q && p4_op_q.pop != PopAccess && p4_set_q == md_line_set(p0_op_q.line))
+      p0_ahead_other = 1'b1;
+  end
+
+  `NHN_ASSERT(no_stale_array_line, p4_same_line && p4_act_q == ActCache |-> !p3_read_q, clk_i,
+              rst_ni)
+  `NHN_ASSERT(
+      no_stale_mshr_line,
+      p4_same_line && p4_act_q == ActMshr && p4_modified_q && p3_act_q == ActMshr |-> p3_fwd_q,
+      clk_i, rst_ni)
+  `NHN_ASSERT(
+      dropped_line_held,
+      p3_valid_q && p3_act_q == ActCache && p3_fwd_q && p3_drop_q && !p3_drop_fail_q |-> p3_line_held,
+      clk_i, rst_ni)
+  `NHN_ASSERT(access_follows_accesses, p0_valid_q && p0_op_q.pop == PopAccess |-> !p0_ahead_other,
+              clk_i, rst_ni)
   `NHN_ASSERT(no_read_write_clash, !(data_we && p2_valid_q && p2_read && !p2_stall), clk_i, rst_ni)
   `NHN_ASSERT(no_tag_clash, !(tag_we && p0_move), clk_i, rst_ni)
   `NHN_ASSERT(stage1_room, p0_move |-> !p1_valid_q || p1_move, clk_i, rst_ni)

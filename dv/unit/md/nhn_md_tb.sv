@@ -388,13 +388,14 @@ module nhn_md_tb;
     bit         any;
   } expect_t;
 
-  expect_t     expected         [NumMdClients] [md_tag_t];
-  md_tag_t     line_order       [   md_line_t] [       $];
-  int unsigned outstanding      [NumMdClients];
-  int unsigned responses;
-  int unsigned failed_responses;
-  int unsigned accesses_sent;
-  bit          expect_fail_all;
+  expect_t         expected         [NumMdClients] [md_tag_t];
+  longint unsigned rsp_cycles       [NumMdClients] [       $];
+  md_tag_t         line_order       [   md_line_t] [       $];
+  int unsigned     outstanding      [NumMdClients];
+  int unsigned     responses;
+  int unsigned     failed_responses;
+  int unsigned     accesses_sent;
+  bit              expect_fail_all;
 
   function automatic expect_t apply_model(md_req_t r);
     expect_t e;
@@ -458,6 +459,7 @@ module nhn_md_tb;
           if (!expected[c].exists(rsp[c].tag)) begin
             fail($sformatf("client %0d: response with unknown tag %0d", c, rsp[c].tag));
           end else begin
+            rsp_cycles[c].push_back(cycle);
             e = expected[c][rsp[c].tag];
             expected[c].delete(rsp[c].tag);
             outstanding[c]--;
@@ -577,6 +579,17 @@ module nhn_md_tb;
     end
     if (trace && rst_n && rd_req_valid && rd_req_ready) begin
       $display("TRACE @%0d read line %h slot %0d", cycle, addr_line(rd_req.addr), rd_req.slot);
+    end
+    if (trace && rst_n && u_dut.u_pipe.tag_we) begin
+      $display("TRACE @%0d tag write set %0d valid %b dirty %b", cycle, u_dut.u_pipe.p4_set_q, {
+               u_dut.u_pipe.p4_row_q[7].valid, u_dut.u_pipe.p4_row_q[6].valid,
+               u_dut.u_pipe.p4_row_q[5].valid, u_dut.u_pipe.p4_row_q[4].valid,
+               u_dut.u_pipe.p4_row_q[3].valid, u_dut.u_pipe.p4_row_q[2].valid,
+               u_dut.u_pipe.p4_row_q[1].valid, u_dut.u_pipe.p4_row_q[0].valid}, {
+               u_dut.u_pipe.p4_row_q[7].dirty, u_dut.u_pipe.p4_row_q[6].dirty,
+               u_dut.u_pipe.p4_row_q[5].dirty, u_dut.u_pipe.p4_row_q[4].dirty,
+               u_dut.u_pipe.p4_row_q[3].dirty, u_dut.u_pipe.p4_row_q[2].dirty,
+               u_dut.u_pipe.p4_row_q[1].dirty, u_dut.u_pipe.p4_row_q[0].dirty});
     end
     if (trace && rst_n && u_dut.u_pipe.p4_valid_q) begin
       $display("TRACE @%0d p4 act %0d pop %0d line %h mshr %0d", cycle, u_dut.u_pipe.p4_act_q,

@@ -563,6 +563,87 @@ task automatic test_rekey_random();
   expect_no_reports();
 endtask
 
+// Back-to-back read-modify-writes on one cached line: one answer per cycle,
+// over both clients, with the given number of bubbles
+task automatic expect_rate(string what, int unsigned count, int unsigned bubbles);
+  longint unsigned first;
+  longint unsigned last;
+  int unsigned     answers;
+  answers = rsp_cycles[0].size() + rsp_cycles[1].size();
+  first   = '1;
+  last    = 0;
+  for (int c = 0; c < NumMdClients; c++) begin
+    foreach (rsp_cycles[c][i]) begin
+      if (rsp_cycles[c][i] < first) first = rsp_cycles[c][i];
+      if (rsp_cycles[c][i] > last) last = rsp_cycles[c][i];
+    end
+    rsp_cycles[c].delete();
+  end
+  $display("TB: %0d back-to-back %s answered over %0d cycles", answers, what, last - first + 1);
+  if (answers != count) fail($sformatf("%0d answers, expected %0d", answers, count));
+  if (last - first + 1 > longint'(count + bubbles)) begin
+    fail($sformatf("%s slower than one per cycle", what));
+  end
+endtask
+
+task automatic clear_rsp_cycles();
+  for (int c = 0; c < NumMdClients; c++) rsp_cycles[c].delete();
+endtask
+
+task automatic test_rmw_rate();
+  localparam int unsigned Count = 48;
+  page_addr_t page;
+  md_line_t   dmac;
+  page = page_of(region_t'(9), 18'h345);
+  dmac = md_dmac_line({page, 6'd0});
+  write_line(page, 6'd0, 6'd1);
+  send(0, MdOpSetWord, dmac, 6'd0, 64'd5);
+  send(0, MdOpRead, md_kid_line(page));
+  drain();
+  clear_rsp_cycles();
+
+  for (int n = 0; n < Count; n++) send(0, MdOpIncrMinor, md_leaf_line(page), page_line_t'(n));
+  drain();
+  expect_rate("increments", Count, 0);
+  for (int n = 0; n < Count; n++) send(0, MdOpSetWord, dmac, page_line_t'(n % 8), 64'(n));
+  drain();
+  expect_rate("word writes", Count, 0);
+  for (int n = 0; n < Count; n++) send(1, MdOpSetKeyId, md_kid_line(page), page_line_t'(n), 64'(n));
+  drain();
+  expect_rate("key ID updates", Count, 0);
+  for (int n = 0; n < Count; n++) send(0, MdOpRekeyLeaf, md_leaf_line(page));
+  drain();
+  clear_rsp_cycles();
+
+  // Reads and increments of the leaf mixed with the other client's key ID
+  // updates, which take no pins
+  for (int n = 0; n < Count; n++) begin
+    fork
+      if (n % 3 == 0) send(0, MdOpRead, md_leaf_line(page));
+      else send(0, MdOpIncrMinor, md_leaf_line(page), page_line_t'(n));
+      send(1, MdOpSetKeyId, md_kid_line(page), page_line_t'(n), md_word_t'(n));
+    join
+  end
+  drain();
+  expect_rate("mixed reads, increments and key ID updates", 2 * Count, 0);
+
+  // A burst whose first increment makes the line dirty. The key ID line is
+  // made dirty first, so that it is written back under the final version.
+  clean_invalidate();
+  send(1, MdOpSetKeyId, md_kid_line(page), 6'd0, 64'd1);
+  send(0, MdOpRead, md_leaf_line(page));
+  drain();
+  clear_rsp_cycles();
+  for (int n = 0; n < Count; n++) send(0, MdOpIncrMinor, md_leaf_line(page), page_line_t'(n + 1));
+  drain();
+  expect_rate("increments of a clean line", Count, 1);
+  read_pages_of('{page, page, page, page, page, page});
+  clean_invalidate();
+  check_kid_in_memory(page);
+  read_pages_of('{page, page, page, page, page, page});
+  expect_no_reports();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "lazy": test_lazy();
@@ -580,6 +661,7 @@ task automatic run_test(string name);
     "region_locked": test_region_locked();
     "rekey": test_rekey();
     "rekey_random": test_rekey_random();
+    "rmw_rate": test_rmw_rate();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
