@@ -41,6 +41,8 @@ module nhn_region_init
     input  logic                          purge_ack_i,
     input  logic                          purge_done_i,
     input  logic                          purge_more_i,
+    output logic                          purge_busy_o,
+    input  logic                          purge_restart_i = 1'b0,
     // Metadata client
     output logic                          md_req_valid_o,
     output md_req_t                       md_req_o,
@@ -123,6 +125,9 @@ module nhn_region_init
   logic                         retry_push;
   logic         [PurgeCountW:0] purge_total;
   logic                         purge_finished;
+  logic                         restart_pending_q;
+  logic                         restart_apply;
+  logic                         retry_pop;
   logic                         unused_fifo_space;
 
   // Metadata requests
@@ -271,10 +276,27 @@ module nhn_region_init
       (PurgeCountW + 1)'(offer_valid_q);
 
   assign offer_free = !offer_valid_q || purge_ack_i;
-  assign offer_from_retry = purging && offer_free && retry_valid;
-  assign offer_new        = purging && offer_free && !retry_valid && sets_left &&
-      (purge_total < (PurgeCountW + 1)'(PurgeDepth));
+  assign offer_from_retry = purging && !restart_pending_q && offer_free && retry_valid;
+  assign offer_new        = purging && !restart_pending_q && offer_free && !retry_valid &&
+      sets_left && (purge_total < (PurgeCountW + 1)'(PurgeDepth));
   assign offer_load = offer_from_retry || offer_new;
+
+  // Restart the purge after a recovery sequence, whose filter clear has
+  // removed the lines but not the poison marks of the region. Send nothing
+  // until the sets in flight have finished and the sets to send again are
+  // dropped, then start over from the first set.
+  assign retry_pop = offer_from_retry || (restart_pending_q && retry_valid);
+  assign restart_apply = restart_pending_q && !offer_valid_q && !flight_valid && !retry_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_pending_q <= 1'b0;
+    end else if (purge_restart_i && purging) begin
+      restart_pending_q <= 1'b1;
+    end else if (restart_apply || !purging) begin
+      restart_pending_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -282,7 +304,7 @@ module nhn_region_init
       offer_valid_q <= 1'b0;
       offer_set_q   <= '0;
     end else begin
-      if (purge_start) begin
+      if (purge_start || restart_apply) begin
         next_set_q <= '0;
       end else if (offer_new) begin
         next_set_q <= next_set_q + 1'b1;
@@ -298,6 +320,7 @@ module nhn_region_init
     end
   end
 
+  assign purge_busy_o   = purging;
   assign purge_req_o    = offer_valid_q;
   assign purge_set_o    = offer_set_q;
   assign purge_region_o = region_q;
@@ -332,12 +355,13 @@ module nhn_region_init
       .push_ready_o(retry_space),
       .pop_valid_o (retry_valid),
       .pop_data_o  (retry_head),
-      .pop_ready_i (offer_from_retry),
+      .pop_ready_i (retry_pop),
       .count_o     (retry_count)
   );
 
   assign unused_fifo_space = flight_space ^ retry_space;
-  assign purge_finished = !sets_left && !offer_valid_q && !flight_valid && !retry_valid;
+  assign purge_finished = !sets_left && !offer_valid_q && !flight_valid && !retry_valid &&
+      !restart_pending_q && !purge_restart_i;
 
   // Clean-and-invalidate command
   always_comb begin
@@ -424,6 +448,11 @@ module nhn_region_init
   `NHN_ASSERT(purge_more_with_done, purge_more_i |-> purge_done_i, clk_i, rst_ni)
   `NHN_ASSERT(purge_budget, purge_total <= (PurgeCountW + 1)'(PurgeDepth), clk_i, rst_ni)
   `NHN_ASSERT(purge_only_while_purging, purge_req_o |-> purging, clk_i, rst_ni)
+  `NHN_ASSERT(restart_waits_for_flight, restart_apply |-> !flight_valid && !offer_valid_q, clk_i,
+              rst_ni)
+  `NHN_ASSERT(restart_sends_nothing, restart_pending_q |-> !offer_load, clk_i, rst_ni)
+  `NHN_ASSERT(restart_from_first_set, restart_apply |=> next_set_q == '0 && !retry_valid, clk_i,
+              rst_ni)
   `NHN_ASSERT_HANDSHAKE(purge_request, purge_req_o, purge_ack_i, {purge_set_o, purge_region_o},
                         clk_i, rst_ni)
   `NHN_ASSERT_HANDSHAKE(md_request, md_req_valid_o, md_req_ready_i, md_req_o, clk_i, rst_ni)
@@ -432,7 +461,8 @@ module nhn_region_init
       md_rsp_valid_i |-> (init_md_done && init_state_q inside {InitInvalidateWait, InitZeroWait}) || (clean_md_done && clean_state_q == CleanWait),
       clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(commands_known, {init_cmd_i, clean_cmd_i}, clk_i, rst_ni)
-  `NHN_ASSERT_KNOWN(purge_known, {purge_ack_i, purge_done_i, purge_more_i}, clk_i, rst_ni)
+  `NHN_ASSERT_KNOWN(purge_known, {purge_ack_i, purge_done_i, purge_more_i, purge_restart_i}, clk_i,
+                    rst_ni)
   `NHN_ASSERT_KNOWN(md_known, {md_req_ready_i, md_rsp_valid_i}, clk_i, rst_ni)
 
 endmodule

@@ -58,6 +58,8 @@ module nhn_region_init_tb;
   logic                          purge_ack;
   logic                          purge_done;
   logic                          purge_more;
+  logic                          purge_busy;
+  logic                          purge_restart;
   logic                          md_req_valid;
   md_req_t                       md_req;
   logic                          md_req_ready;
@@ -94,6 +96,8 @@ module nhn_region_init_tb;
       .purge_ack_i       (purge_ack),
       .purge_done_i      (purge_done),
       .purge_more_i      (purge_more),
+      .purge_busy_o      (purge_busy),
+      .purge_restart_i   (purge_restart),
       .md_req_valid_o    (md_req_valid),
       .md_req_o          (md_req),
       .md_req_ready_i    (md_req_ready),
@@ -131,9 +135,9 @@ module nhn_region_init_tb;
   typedef logic [EpochCodeW-1:0] epoch_code_t;
 
   // Stored epoch words changed at the next falling edge: flipped, or set
-  epoch_code_t     epoch_flip     [NumRegions];
-  bit              epoch_load     [NumRegions];
-  epoch_code_t     epoch_value    [NumRegions];
+  epoch_code_t     epoch_flip          [NumRegions];
+  bit              epoch_load          [NumRegions];
+  epoch_code_t     epoch_value         [NumRegions];
 
   // Test state
   longint unsigned cycle;
@@ -162,27 +166,37 @@ module nhn_region_init_tb;
   int unsigned     cleans_done;
 
   // Snoop filter lines of the target region per set, and the pipeline
-  int unsigned     lines          [    SfSets];
-  int unsigned     ops_per_set    [    SfSets];
-  bit              set_busy       [    SfSets];
-  purge_op_t       pipe           [         $];
+  int unsigned     lines               [    SfSets];
+  int unsigned     ops_per_set         [    SfSets];
+  bit              set_busy            [    SfSets];
+  purge_op_t       pipe                [         $];
 
   // Busy windows: a region is busy while the cycle is below its bound
-  longint unsigned trk_until      [NumRegions];
-  longint unsigned md_until       [NumRegions];
-  longint unsigned data_until     [NumRegions];
+  longint unsigned trk_until           [NumRegions];
+  longint unsigned md_until            [NumRegions];
+  longint unsigned data_until          [NumRegions];
   longint unsigned late_start;
   int unsigned     late_length;
   bit              noise;
 
   // Metadata model
-  md_op_t          md_pending     [         $];
+  md_op_t          md_pending          [         $];
   bit              clean_expected;
   int unsigned     ack_rate;
   int unsigned     md_ready_rate;
 
+  // Recovery sequences: the pipeline takes no purge while one runs, its
+  // filter clear removes every line, and a purge that was running restarts
+  bit              rcv_hold;
+  bit              purge_held;
+  bit              restart_watch;
+  bit              restart_offer_valid;
+  sf_set_t         restart_offer_set;
+  int unsigned     restarts;
+  int unsigned     holds;
+
   // Expected records
-  err_report_t     records        [         $];
+  err_report_t     records             [         $];
 
   function automatic void fail(string msg);
     errors++;
@@ -218,7 +232,8 @@ module nhn_region_init_tb;
       trk_busy[target] = cycle < trk_until[target];
 
       // Pipeline: accept a purge now and then, finish one after the latency
-      purge_ack = purge_req && ($urandom_range(99) < ack_rate);
+      purge_ack = purge_req && !rcv_hold && ($urandom_range(99) < ack_rate);
+      if (rcv_hold && purge_busy) purge_held = 1'b1;
       purge_done = 1'b0;
       purge_more = 1'b0;
       if (pipe.size() != 0 && pipe[0].due <= cycle) begin
@@ -303,7 +318,16 @@ module nhn_region_init_tb;
           if (cycle < init_rise + SettleCycles) fail("purge before the settling time");
         end
       end
+      if (purge_req && !purge_busy) fail("purge request without a running purge");
       if (purge_req && purge_ack) begin
+        // After a restart the offer held through the recovery goes first,
+        // then the purge starts over from the first set
+        if (restart_watch && !(restart_offer_valid && purge_set == restart_offer_set)) begin
+          if (purge_set != '0) fail($sformatf("restarted purge began at set %0d", purge_set));
+          restart_watch = 1'b0;
+        end else if (restart_watch) begin
+          restart_offer_valid = 1'b0;
+        end
         if (set_busy[purge_set]) fail($sformatf("set %0d sent while in flight", purge_set));
         set_busy[purge_set] = 1'b1;
         if (ops_per_set[purge_set] != 0) purge_repeats++;
@@ -403,6 +427,11 @@ module nhn_region_init_tb;
       epoch_load[r] = 1'b0;
     end
     late_start = 0;
+    rcv_hold = 1'b0;
+    purge_held = 1'b0;
+    restart_watch = 1'b0;
+    restart_offer_valid = 1'b0;
+    purge_restart = 1'b0;
     init_cmd = 1'b0;
     clean_cmd = 1'b0;
     purge_ack = 1'b0;
@@ -621,6 +650,61 @@ module nhn_region_init_tb;
     end
   endtask
 
+  // One recovery sequence: no purge taken for a while, the filter cleared,
+  // then a restart if a purge was held up
+  task automatic recovery(int unsigned length);
+    holds++;
+    rcv_hold   = 1'b1;
+    purge_held = 1'b0;
+    step(length / 2);
+    for (int s = 0; s < SfSets; s++) lines[s] = 0;
+    step(length - length / 2);
+    rcv_hold = 1'b0;
+    if (purge_held) begin
+      // Every set must be purged again after the restart
+      restarts++;
+      for (int s = 0; s < SfSets; s++) ops_per_set[s] = 0;
+      restart_watch = 1'b1;
+      restart_offer_valid = purge_req;
+      restart_offer_set = purge_set;
+    end
+    purge_restart = purge_held;
+    step();
+    purge_restart = 1'b0;
+  endtask
+
+  // Initializations interrupted by recovery sequences at random points
+  task automatic test_restart(int unsigned count);
+    $display("restart: %0d initializations with recovery sequences", count);
+    for (int k = 0; k < count; k++) begin
+      command(region_t'($urandom), region_mode_e'($urandom_range(2)));
+      // A few recovery sequences at random points, each often within the purge
+      for (int n = $urandom_range(1, 3); n > 0 && active; n--) begin
+        step($urandom_range(1, 2 * SfSets));
+        if (active) recovery($urandom_range(1, 600));
+      end
+      wait_idle(200000);
+      $display("  %0d recovery sequences, %0d purge restarts", holds, restarts);
+    end
+    if (restarts == 0) fail("no purge restarted");
+
+    // A restart pulse while no purge runs changes nothing
+    $display("restart: pulses outside the purge are ignored");
+    command(region_t'(9), ModeIntegrity);
+    while (!purge_seen) begin
+      purge_restart = !purge_busy && $urandom_range(3) == 0;
+      step();
+    end
+    purge_restart = 1'b0;
+    while (purge_busy) step();
+    repeat (50) begin
+      purge_restart = 1'b1;
+      step();
+    end
+    purge_restart = 1'b0;
+    wait_idle(200000);
+  endtask
+
   // Reset in the middle of an initialization, then a command right after
   task automatic test_reset(int unsigned rounds);
     for (int round = 0; round < rounds; round++) begin
@@ -656,6 +740,8 @@ module nhn_region_init_tb;
     purge_repeats = 0;
     refusals = 0;
     cleans_done = 0;
+    restarts = 0;
+    holds = 0;
     target = '0;
     in_reset = 1'b1;
     rst_n = 1'b0;
@@ -680,6 +766,7 @@ module nhn_region_init_tb;
       end
       "clean": test_clean_overlap(6);
       "reset": test_reset(6);
+      "restart": test_restart(8);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display("%0d initializations, %0d refusals, %0d cleans, %0d purge operations", inits_done,
