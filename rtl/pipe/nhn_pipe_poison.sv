@@ -6,27 +6,27 @@ module nhn_pipe_poison
   import nhn_pkg::*;
   import nhn_pipe_pkg::*;
 (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
     // Lookup in E, answered in C
-    input  line_addr_t                  lookup_addr_i,
-    output logic                        hit_o,
-    output poison_idx_t                 slot_o,
-    output sf_entry_t                   entry_o,
+    input  line_addr_t                   lookup_addr_i,
+    output logic                         hit_o,
+    output poison_idx_t                  slot_o,
+    output sf_entry_t                    entry_o,
     // Write from D
-    input  logic                        wr_en_i,
-    input  logic                        wr_new_i,
-    input  poison_idx_t                 wr_slot_i,
-    input  line_addr_t                  wr_addr_i,
+    input  logic                         wr_en_i,
+    input  logic                         wr_new_i,
+    input  poison_idx_t                  wr_slot_i,
+    input  line_addr_t                   wr_addr_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  sf_entry_t                   wr_entry_i,
+    input  sf_entry_t                    wr_entry_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Clear of a purged set
-    input  logic                        clear_i,
-    input  sf_set_t                     clear_set_i,
-    input  region_t                     clear_region_i,
+    input  logic                         clear_i,
+    input  sf_set_t                      clear_set_i,
+    input  region_t                      clear_region_i,
     // Lockdown of a line that finds the table full
-    output logic       [NumRegions-1:0] region_lock_o
+    output logic        [NumRegions-1:0] region_lock_o
 );
 
   typedef struct packed {
@@ -41,7 +41,8 @@ module nhn_pipe_poison
   poison_line_t [PoisonEntries-1:0] line_q;
   logic                             hit_q;
   poison_idx_t                      slot_q;
-  logic         [NumRegions-1:0]    lock_q;
+  logic                             lock_q;
+  region_t                          lock_region_q;
 
   logic         [PoisonEntries-1:0] match;
   logic         [PoisonEntries-1:0] cleared;
@@ -102,19 +103,20 @@ module nhn_pipe_poison
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
-      line_q  <= '0;
-      hit_q   <= 1'b0;
-      slot_q  <= '0;
-      lock_q  <= '0;
+      line_q <= '0;
+      hit_q <= 1'b0;
+      slot_q <= '0;
+      lock_q <= 1'b0;
+      lock_region_q <= '0;
     end else begin
       valid_q <= valid_q & ~cleared;
       if (write) begin
-        valid_q[write_slot]           <= keep;
-        line_q[write_slot].is_unique  <= wr_entry_i.is_unique;
-        line_q[write_slot].presence   <= wr_entry_i.presence;
-        line_q[write_slot].owner      <= wr_entry_i.owner;
-        line_q[write_slot].poison     <= wr_entry_i.poison;
-        line_q[write_slot].addr       <= wr_addr_i;
+        valid_q[write_slot]          <= keep;
+        line_q[write_slot].is_unique <= wr_entry_i.is_unique;
+        line_q[write_slot].presence  <= wr_entry_i.presence;
+        line_q[write_slot].owner     <= wr_entry_i.owner;
+        line_q[write_slot].poison    <= wr_entry_i.poison;
+        line_q[write_slot].addr      <= wr_addr_i;
       end
 
       hit_q  <= match != '0;
@@ -125,18 +127,21 @@ module nhn_pipe_poison
         end
       end
 
-      lock_q <= '0;
-      if (overflow) begin
-        lock_q[line_region(wr_addr_i)] <= 1'b1;
-      end
+      lock_q <= overflow;
+      lock_region_q <= line_region(wr_addr_i);
     end
   end
 
-  assign region_lock_o = lock_q;
+  // Decode the locked region after the flops, which keeps the decode off the path from D
+  always_comb begin
+    region_lock_o = '0;
+    region_lock_o[lock_region_q] = lock_q;
+  end
 
   `NHN_ASSERT_ONEHOT0(one_line_match, match, clk_i, rst_ni)
-  `NHN_ASSERT(update_valid_entry, wr_en_i && !wr_new_i |-> valid_q[wr_slot_i] &&
-                                  line_q[wr_slot_i].addr == wr_addr_i, clk_i, rst_ni)
+  `NHN_ASSERT(update_valid_entry,
+              wr_en_i && !wr_new_i |-> valid_q[wr_slot_i] && line_q[wr_slot_i].addr == wr_addr_i,
+              clk_i, rst_ni)
 `ifndef SYNTHESIS
   logic [PoisonEntries-1:0] wr_match;
 

@@ -121,6 +121,8 @@ module nhn_req_pipe
   sf_way_t                             start_way_q;
   logic                                err_valid_q;
   err_report_t                         err_q;
+  logic                                lock_valid_q;
+  page_addr_t                          lock_page_q;
 
   // Stage A
   logic            [NumHeldStages-1:0] held_valid;
@@ -332,11 +334,13 @@ module nhn_req_pipe
       .region_lock_o (poison_lock_o)
   );
 
-  // Find the ways whose line is on the locked page
+  // Find the ways whose line is on the locked page. C compares with the lock of the cycle
+  // before, to keep the lock input off the victim choice, and D parks a request whose victim
+  // became locked since.
   always_comb begin
     for (int w = 0; w < SfWays; w++) begin
-      c_locked_ways[w] = page_lock_valid_i && c_entries_q[w].valid &&
-          (line_page({c_entries_q[w].tag, c_q.set}) == page_lock_page_i);
+      c_locked_ways[w] = lock_valid_q && c_entries_q[w].valid &&
+          (line_page({c_entries_q[w].tag, c_q.set}) == lock_page_q);
     end
   end
 
@@ -585,6 +589,8 @@ module nhn_req_pipe
       start_way_q   <= '0;
       err_valid_q   <= 1'b0;
       err_q         <= '0;
+      lock_valid_q  <= 1'b0;
+      lock_page_q   <= '0;
     end else begin
       if (r_open) begin
         r_q <= pick;
@@ -617,9 +623,12 @@ module nhn_req_pipe
         start_way_q <= start_way_q + 1'b1;
       end
 
-      err_valid_q <= err_valid_d;
-      err_q       <= err_d;
-      ce_extra_q  <= ce_extra_d;
+      err_valid_q  <= err_valid_d;
+      err_q        <= err_d;
+      ce_extra_q   <= ce_extra_d;
+
+      lock_valid_q <= page_lock_valid_i;
+      lock_page_q  <= page_lock_page_i;
     end
   end
 
