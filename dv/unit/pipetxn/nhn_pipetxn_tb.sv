@@ -8,116 +8,128 @@ module nhn_pipetxn_tb;
   localparam int unsigned StagesAfterA = 4;
 
   // Clock and reset
-  logic                              clk;
-  logic                              rst_n;
+  logic                                         clk;
+  logic                                         rst_n;
 
   // Ports to stage A and the tracker supply
-  port_mask_t                        port_req_valid;
-  req_info_t       [   NumPorts-1:0] port_req;
-  port_mask_t                        port_req_granted;
-  port_mask_t                        port_req_ready;
-  port_mask_t                        new_ok;
-  port_mask_t                        grant_ok;
-  port_mask_t                        retry;
-  port_mask_t                        wb_wait;
-  port_mask_t                        credit_grant;
-  logic            [      TrkIdxW:0] free_count;
+  port_mask_t                                   port_req_valid;
+  req_info_t                  [   NumPorts-1:0] port_req;
+  port_mask_t                                   port_req_granted;
+  port_mask_t                                   port_req_ready;
+  port_mask_t                                   new_ok;
+  port_mask_t                                   grant_ok;
+  port_mask_t                                   retry;
+  port_mask_t                                   wb_wait;
+  port_mask_t                                   credit_grant;
+  logic                       [      TrkIdxW:0] free_count;
 
   // Stage A and D to the supply
-  logic                              a_new_avail;
-  trk_idx_t                          a_trk_idx;
-  logic                              a_take;
-  logic                              a_take_granted;
-  port_idx_t                         a_take_port;
-  logic                              d_rsv_avail;
-  trk_idx_t                          d_rsv_idx;
-  logic                              d_take_rsv;
+  logic                                         a_new_avail;
+  trk_idx_t                                     a_trk_idx;
+  logic                                         a_take;
+  logic                                         a_take_granted;
+  port_idx_t                                    a_take_port;
+  logic                                         d_rsv_avail;
+  trk_idx_t                                     d_rsv_idx;
+  logic                                         d_take_rsv;
 
   // Pipeline and trackers
-  logic                              wake_valid;
-  trk_idx_t                          wake_trk;
-  req_info_t                         wake_req;
-  logic                              wake_ready;
-  logic                              repair_valid;
-  trk_idx_t                          repair_trk;
-  line_addr_t                        repair_addr;
-  repair_info_t                      repair;
-  nhn_pipe_pkg::repair_kind_e repair_kind;
-  logic                              repair_ready;
-  logic                              repair_done;
-  trk_idx_t                          repair_done_trk;
-  trk_mask_t                         cam_valid;
-  line_addr_t      [NumTrackers-1:0] cam_addr;
-  trk_mask_t                         way_valid;
-  sf_set_t         [NumTrackers-1:0] trk_set;
-  sf_way_t         [NumTrackers-1:0] trk_way;
-  trk_mask_t                         retire;
-  trk_mask_t                         handover_valid;
-  trk_idx_t        [NumTrackers-1:0] handover_idx;
-  logic                              alloc_valid;
-  trk_alloc_t                        alloc;
-  trk_mask_t                         trk_release;
+  logic                                         wake_valid;
+  trk_idx_t                                     wake_trk;
+  req_info_t                                    wake_req;
+  logic                                         wake_ready;
+  logic                                         repair_valid;
+  trk_idx_t                                     repair_trk;
+  line_addr_t                                   repair_addr;
+  repair_info_t                                 repair;
+  nhn_pipe_pkg::repair_kind_e                   repair_kind;
+  logic                                         repair_ready;
+  logic                                         repair_done;
+  trk_idx_t                                     repair_done_trk;
+  trk_mask_t                                    cam_valid;
+  line_addr_t                 [NumTrackers-1:0] cam_addr;
+  trk_mask_t                                    way_valid;
+  sf_set_t                    [NumTrackers-1:0] trk_set;
+  sf_way_t                    [NumTrackers-1:0] trk_way;
+  trk_mask_t                                    retire;
+  trk_mask_t                                    handover_valid;
+  trk_idx_t                   [NumTrackers-1:0] handover_idx;
+  logic                                         alloc_valid;
+  trk_alloc_t                                   alloc;
+  trk_mask_t                                    trk_release;
 
   // Snoop filter
-  logic                              sf_rd_en;
-  sf_set_t                           sf_rd_set;
-  sf_set_entries_t                   sf_rd_entries;
-  sf_way_mask_t                      sf_rd_ce;
-  sf_way_mask_t                      sf_rd_ue;
-  logic                              sf_wr_en;
-  sf_set_t                           sf_wr_set;
-  sf_set_entries_t                   sf_wr_entries;
-  logic                              sf_busy;
-  logic                              scrub_req;
-  sf_set_t                           scrub_set;
-  logic                              scrub_ack;
+  logic                                         sf_rd_en;
+  sf_set_t                                      sf_rd_set;
+  sf_set_entries_t                              sf_rd_entries;
+  sf_way_mask_t                                 sf_rd_ce;
+  sf_way_mask_t                                 sf_rd_ue;
+  logic                                         sf_wr_en;
+  sf_set_t                                      sf_wr_set;
+  sf_set_entries_t                              sf_wr_entries;
+  logic                                         sf_busy;
+  logic                                         scrub_req;
+  sf_set_t                                      scrub_set;
+  logic                                         scrub_ack;
 
   // Agent channels
-  port_mask_t                        arsp_valid;
-  arsp_msg_t       [   NumPorts-1:0] arsp;
-  port_mask_t                        arsp_ready;
-  port_mask_t                        adat_valid;
-  adat_msg_t       [   NumPorts-1:0] adat;
-  port_mask_t                        adat_ready;
-  core_mask_t                        snp_valid;
-  snp_msg_t        [   NumCores-1:0] snp;
-  core_mask_t                        snp_ready;
-  core_mask_t                        snp_link_valid;
-  trk_idx_t        [   NumCores-1:0] snp_link_trk;
-  port_mask_t                        hrsp_valid;
-  hrsp_msg_t       [   NumPorts-1:0] hrsp;
-  port_mask_t                        hrsp_ready;
-  port_mask_t                        hdat_valid;
-  hdat_msg_t       [   NumPorts-1:0] hdat;
-  port_mask_t                        hdat_ready;
+  port_mask_t                                   arsp_valid;
+  arsp_msg_t                  [   NumPorts-1:0] arsp;
+  port_mask_t                                   arsp_ready;
+  port_mask_t                                   adat_valid;
+  adat_msg_t                  [   NumPorts-1:0] adat;
+  port_mask_t                                   adat_ready;
+  core_mask_t                                   snp_valid;
+  snp_msg_t                   [   NumCores-1:0] snp;
+  core_mask_t                                   snp_ready;
+  core_mask_t                                   snp_link_valid;
+  trk_idx_t                   [   NumCores-1:0] snp_link_trk;
+  port_mask_t                                   hrsp_valid;
+  hrsp_msg_t                  [   NumPorts-1:0] hrsp;
+  port_mask_t                                   hrsp_ready;
+  port_mask_t                                   hdat_valid;
+  hdat_msg_t                  [   NumPorts-1:0] hdat;
+  port_mask_t                                   hdat_ready;
 
   // Memory
-  logic                              mrd_req_valid;
-  mem_req_t                          mrd_req;
-  logic                              mrd_req_ready;
-  logic                              mrd_beat_valid;
-  mem_rd_beat_t                      mrd_beat;
-  logic                              mrd_beat_ready;
-  logic                              mrd_done_valid;
-  mem_done_t                         mrd_done;
-  logic                              mwr_req_valid;
-  mem_req_t                          mwr_req;
-  logic                              mwr_req_ready;
-  logic                              buf_rd_valid;
-  buf_rd_req_t                       buf_rd;
-  logic                              buf_rd_ready;
-  beat_t                             buf_rd_data;
-  logic                              mwr_done_valid;
-  mem_done_t                         mwr_done;
+  logic                                         mrd_req_valid;
+  mem_req_t                                     mrd_req;
+  logic                                         mrd_req_ready;
+  logic                                         mrd_beat_valid;
+  mem_rd_beat_t                                 mrd_beat;
+  logic                                         mrd_beat_ready;
+  logic                                         mrd_done_valid;
+  mem_done_t                                    mrd_done;
+  logic                                         mwr_req_valid;
+  mem_req_t                                     mwr_req;
+  logic                                         mwr_req_ready;
+  logic                                         buf_rd_valid;
+  buf_rd_req_t                                  buf_rd;
+  logic                                         buf_rd_ready;
+  beat_t                                        buf_rd_data;
+  logic                                         mwr_done_valid;
+  mem_done_t                                    mwr_done;
 
   // Errors and status
-  logic                              pipe_err_valid;
-  err_report_t                       pipe_err;
-  logic            [       SfWayW:0] ce_extra;
-  logic                              pipe_idle;
-  logic                              txn_err_valid;
-  err_report_t                       txn_err;
-  logic                              txn_idle;
+  logic                                         pipe_err_valid;
+  err_report_t                                  pipe_err;
+  logic                       [       SfWayW:0] ce_extra;
+  logic                                         pipe_idle;
+  logic                                         txn_err_valid;
+  err_report_t                                  txn_err;
+  logic                                         txn_idle;
+
+  // Page lock and recovery sequence
+  logic                                         page_lock;
+  nhn_mp_pkg::page_addr_t                       page_lock_page;
+  logic                                         rcv_start;
+  logic                                         rcv_kick;
+  logic                                         rcv_active;
+  logic                                         drain_busy;
+  core_mask_t                                   flush_snp_req;
+  core_mask_t                                   flush_snp_sent;
+  core_mask_t                                   flush_done;
+  logic                                         sf_clear;
 
   nhn_trk_supply u_supply (
       .clk_i           (clk),
@@ -137,7 +149,9 @@ module nhn_pipetxn_tb;
       .wb_wait_i       (wb_wait),
       .credit_grant_o  (credit_grant),
       .seq_active_i    (1'b0),
-      .flush_mode_i    (1'b0),
+      .seq_avail_o     (),
+      .seq_idx_o       (),
+      .flush_mode_i    (rcv_active),
       .free_count_o    (free_count)
   );
 
@@ -168,6 +182,14 @@ module nhn_pipetxn_tb;
       .repair_ready_o    (repair_ready),
       .repair_done_o     (repair_done),
       .repair_done_trk_o (repair_done_trk),
+      .mark_valid_i      (1'b0),
+      .mark_addr_i       ('0),
+      .mark_ready_o      (),
+      .mark_done_o       (),
+      .page_lock_valid_i (page_lock),
+      .page_lock_page_i  (page_lock_page),
+      .rcv_start_o       (rcv_start),
+      .rcv_active_i      (rcv_active),
       .cam_valid_i       (cam_valid),
       .cam_addr_i        (cam_addr),
       .way_valid_i       (way_valid),
@@ -210,7 +232,7 @@ module nhn_pipetxn_tb;
   nhn_sf u_sf (
       .clk_i           (clk),
       .rst_ni          (rst_n),
-      .clear_req_i     (1'b0),
+      .clear_req_i     (sf_clear),
       .busy_o          (sf_busy),
       .rd_en_i         (sf_rd_en),
       .rd_set_i        (sf_rd_set),
@@ -252,12 +274,12 @@ module nhn_pipetxn_tb;
       .repair_done_i    (repair_done),
       .repair_done_trk_i(repair_done_trk),
       .trk_release_o    (trk_release),
-      .page_lock_valid_i(1'b0),
-      .rcv_active_i     (1'b0),
-      .drain_busy_o     (),
-      .flush_snp_req_i  ('0),
-      .flush_snp_sent_o (),
-      .flush_done_o     (),
+      .page_lock_valid_i(page_lock),
+      .rcv_active_i     (rcv_active),
+      .drain_busy_o     (drain_busy),
+      .flush_snp_req_i  (flush_snp_req),
+      .flush_snp_sent_o (flush_snp_sent),
+      .flush_done_o     (flush_done),
       .arsp_in_valid_i  (arsp_valid),
       .arsp_in_i        (arsp),
       .arsp_in_ready_o  (arsp_ready),
@@ -296,6 +318,24 @@ module nhn_pipetxn_tb;
       .err_valid_o      (txn_err_valid),
       .err_o            (txn_err),
       .idle_o           (txn_idle)
+  );
+
+  // A test can start the recovery sequence as an uncorrectable filter way would
+  nhn_recovery u_recovery (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .rcv_start_i     (rcv_start || rcv_kick),
+      .rcv_active_o    (rcv_active),
+      .rcv_event_o     (),
+      .drain_busy_i    (drain_busy),
+      .pipe_idle_i     (pipe_idle),
+      .flush_snp_req_o (flush_snp_req),
+      .flush_snp_sent_i(flush_snp_sent),
+      .flush_done_i    (flush_done),
+      .clear_req_o     (sf_clear),
+      .sf_busy_i       (sf_busy),
+      .purge_busy_i    (1'b0),
+      .purge_restart_o ()
   );
 
   // --------------------------------------------------------------------------
@@ -383,6 +423,12 @@ module nhn_pipetxn_tb;
   sf_set_t      m_set             [NumTrackers];
   sf_way_t      m_way             [NumTrackers];
   int           inherit_check     [          $];
+  bit           m_held            [NumTrackers];
+
+  // Cores that owe FlushDone once their WriteBacks and Evicts are done
+  bit           flush_owed        [   NumCores];
+  longint       lock_since;
+  longint       rcv_since;
 
   // Knobs
   int           max_out;
@@ -404,6 +450,10 @@ module nhn_pipetxn_tb;
   int unsigned  same_cycle_retire;
   int unsigned  hit_moves;
   int unsigned  hit_drops;
+  int unsigned  page_holds;
+  int unsigned  suspends;
+  int unsigned  recoveries;
+  int unsigned  flushes;
   longint       pick_cycle        [   NumPorts];
   int           pick_trk          [   NumPorts];
   longint       retire_cycle      [NumTrackers];
@@ -711,6 +761,10 @@ module nhn_pipetxn_tb;
     line_data_t   d;
     bit           send_data;
     arsp_msg_t    r;
+    if (sn.op == SnpFlushAll) begin
+      core_flush(core);
+      return;
+    end
     held  = 1'b0;
     in_wb = 1'b0;
     st    = StateI;
@@ -759,6 +813,54 @@ module nhn_pipetxn_tb;
     r.dirty = send_data && st == StateM;
     if (send_data) send_line(core, AdatSnpData, sn.trk, sn.gen, 1'b1, final_state, st == StateM, d);
     arsp_q[core].push_back(r);
+  endtask
+
+  // Give up every line: WriteBack for dirty ones, Evict for clean ones, and
+  // drop a clean line that has its own request outstanding. FlushDone follows
+  // once every WriteBack and Evict of the core is done.
+  task automatic core_flush(int core);
+    line_addr_t addr;
+    line_addr_t lines[$];
+    if (flush_owed[core]) fail($sformatf("core %0d: second SnpFlushAll before FlushDone", core));
+    if (!rcv_active) fail($sformatf("core %0d: SnpFlushAll outside recovery", core));
+    if (cst[core].first(addr)) begin
+      do lines.push_back(addr); while (cst[core].next(addr));
+    end
+    foreach (lines[i]) begin
+      addr = lines[i];
+      if (cst[core][addr] == StateI) continue;
+      if (line_pend[core].exists(addr)) begin
+        if (cst[core][addr] == StateM)
+          fail($sformatf("core %0d: dirty %h with a request", core, addr));
+        cst[core][addr] = StateI;
+      end else if (cst[core][addr] == StateM) begin
+        issue(core, ReqWriteBack, addr);
+      end else begin
+        issue(core, ReqEvict, addr);
+      end
+    end
+    flush_owed[core] = 1'b1;
+    flushes++;
+  endtask
+
+  task automatic flush_done_check();
+    for (int c = 0; c < NumCores; c++) begin
+      bit busy;
+      txn_id_t id;
+      if (!flush_owed[c]) continue;
+      busy = adat_q[c].size() != 0;
+      if (txns[c].first(id)) begin
+        do if (txns[c][id].op inside {ReqWriteBack, ReqEvict}) busy = 1'b1;
+            while (txns[c].next(id));
+      end
+      if (!busy) begin
+        arsp_msg_t r;
+        r    = '0;
+        r.op = ArspFlushDone;
+        arsp_q[c].push_back(r);
+        flush_owed[c] = 1'b0;
+      end
+    end
   endtask
 
   // --------------------------------------------------------------------------
@@ -859,6 +961,7 @@ module nhn_pipetxn_tb;
     t    = int'(alloc.trk);
     line = alloc.req.addr;
     if (!m_busy[t]) fail($sformatf("allocation of free tracker %0d", t));
+    m_held[t]   = 1'b0;
     m_req[t]    = alloc.req;
     m_victim[t] = 1'b0;
     case (alloc.kind)
@@ -880,7 +983,37 @@ module nhn_pipetxn_tb;
         waits++;
       end
       AllocPark: ;
+      AllocPageWait, AllocSuspend: begin
+        // A woken head waiter gives its line to the next waiter when it retires
+        if (m_owner.exists(line) && m_owner[line] == t && !m_active[t]) begin
+          fail($sformatf("held tracker %0d owns %h without the CAM", t, line));
+        end
+        if (alloc.kind == AllocPageWait) begin
+          if (!page_lock || nhn_mp_pkg::line_page(line) != page_lock_page) begin
+            fail($sformatf("tracker %0d waits for a page lock on %h that is not held", t, line));
+          end
+          page_holds++;
+        end else begin
+          if (!rcv_active) fail($sformatf("tracker %0d suspended outside recovery", t));
+          if (alloc.req.op inside {ReqWriteBack, ReqEvict}) begin
+            fail($sformatf("%s of %h suspended", alloc.req.op.name(), line));
+          end
+          suspends++;
+        end
+        m_held[t] = 1'b1;
+      end
       default: begin
+        // Nothing becomes active on a page locked for a while, and only WriteBack
+        // and Evict during a recovery
+        if (page_lock && cycle - lock_since > StagesAfterA + 1 && nhn_mp_pkg::line_page(
+                line
+            ) == page_lock_page) begin
+          fail($sformatf("tracker %0d active on %h of the locked page", t, line));
+        end
+        if (rcv_active && cycle - rcv_since > StagesAfterA + 1 &&
+            !(alloc.req.op inside {ReqWriteBack, ReqEvict})) begin
+          fail($sformatf("tracker %0d active on %h during recovery", t, line));
+        end
         if (m_owner.exists(line) && m_owner[line] != t) begin
           fail($sformatf("tracker %0d active on %h while tracker %0d is", t, line, m_owner[line]));
         end
@@ -952,6 +1085,7 @@ module nhn_pipetxn_tb;
       for (int t = 0; t < NumTrackers; t++) begin
         if (trk_release[t]) begin
           if (!m_busy[t]) fail($sformatf("release of free tracker %0d", t));
+          if (m_held[t]) fail($sformatf("release of held tracker %0d", t));
           m_busy[t] = 1'b0;
         end
       end
@@ -971,6 +1105,10 @@ module nhn_pipetxn_tb;
           answer_snoop(c, snoop_q[c].pop_front().msg);
         end
       end
+      flush_done_check();
+      if (rcv_start) fail("recovery started without an uncorrectable entry");
+      if (!page_lock) lock_since = cycle;
+      if (!rcv_active) rcv_since = cycle;
 
       // Memory
       if (mrd_req_valid && mrd_req_ready) begin
@@ -1022,6 +1160,7 @@ module nhn_pipetxn_tb;
         end
       end
       if (pipe_err_valid || txn_err_valid) fail("error report without an injected fault");
+      if (flush_done != '0 && !rcv_active) fail("FlushDone reported outside recovery");
     end
     cycle <= cycle + 1;
   end
@@ -1232,8 +1371,15 @@ module nhn_pipetxn_tb;
     rd_cur = -1;
     wr_cur = -1;
     cap_job = -1;
+    page_lock = 1'b0;
+    page_lock_page = '0;
+    rcv_kick = 1'b0;
+    lock_since = 0;
+    rcv_since = 0;
+    for (int c = 0; c < NumCores; c++) flush_owed[c] = 1'b0;
     for (int p = 0; p < NumPorts; p++) next_id[p] = '0;
     for (int t = 0; t < NumTrackers; t++) begin
+      m_held[t] = 1'b0;
       retire_cycle[t] = -100;
       ack_hold[t] = 1'b0;
       ack_is_held[t] = 1'b0;
