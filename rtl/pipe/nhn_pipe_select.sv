@@ -17,9 +17,11 @@ module nhn_pipe_select
     input  sf_way_mask_t                     ce_i,
     input  sf_way_mask_t                     ue_i,
     input  sf_way_mask_t                     busy_i,
-    // Ways whose line is on the page locked for re-encryption
-    input  sf_way_mask_t                     locked_i,
-    input  sf_way_t                          start_way_i,
+    // Free and victim ways, chosen in E
+    input  logic                             free_i,
+    input  sf_way_t                          free_way_i,
+    input  logic                             victim_i,
+    input  sf_way_t                          victim_way_i,
     // Table of poisoned lines
     input  logic                             table_hit_i,
     input  poison_idx_t                      table_slot_i,
@@ -37,13 +39,9 @@ module nhn_pipe_select
 
   sf_tag_t      tag;
   logic         lookup;
+  sf_way_mask_t hit_ways;
   logic         hit;
   sf_way_t      hit_way;
-  logic         free;
-  sf_way_t      free_way;
-  logic         victim;
-  sf_way_t      victim_way;
-  sf_way_mask_t victim_busy;
   victim_info_t victim_info;
   sf_way_t      out_way;
   logic         purge_take;
@@ -58,30 +56,27 @@ module nhn_pipe_select
   logic         marks;
   decision_t    dec;
 
-  // Select ways, never taking a line of the locked page as a victim. Locked
-  // ways hold valid lines, so the free-way search is unchanged.
+  // Find the line's way
   assign tag = line_tag(c_i.op.req.addr);
   assign marks = (c_i.op.src == OpRepair) && (c_i.kind != RepairEntry);
   assign lookup = (c_i.op.src inside {OpPort, OpWake}) ||
       ((c_i.op.src == OpRepair) && c_i.op.repair.remove) || marks;
-  assign victim_busy = busy_i | locked_i;
 
-  nhn_sf_victim u_victim (
-      .entries_i   (entries_i),
-      .tag_i       (tag),
-      .busy_i      (victim_busy),
-      .start_way_i (start_way_i),
-      .hit_o       (hit),
-      .hit_way_o   (hit_way),
-      .free_o      (free),
-      .free_way_o  (free_way),
-      .victim_o    (victim),
-      .victim_way_o(victim_way)
-  );
+  always_comb begin
+    hit_way = '0;
+    for (int w = 0; w < SfWays; w++) begin
+      hit_ways[w] = entries_i[w].valid && (entries_i[w].tag == tag);
+      if (hit_ways[w]) begin
+        hit_way = hit_way | sf_way_t'(w);
+      end
+    end
+  end
+
+  assign hit = hit_ways != '0;
 
   // Read a line of the table as its filter entry
-  assign use_table  = lookup && !hit && table_hit_i;
-  assign line_hit   = hit || use_table;
+  assign use_table = lookup && !hit && table_hit_i;
+  assign line_hit = hit || use_table;
   assign line_entry = use_table ? table_entry_i : entries_i[hit_way];
 
   nhn_pipe_purge u_purge (
@@ -120,10 +115,10 @@ module nhn_pipe_select
       .hit_i        (line_hit && lookup),
       .hit_way_i    (hit_way),
       .entry_i      (line_entry),
-      .free_i       (free),
-      .free_way_i   (free_way),
-      .victim_i     (victim),
-      .victim_way_i (victim_way),
+      .free_i       (free_i),
+      .free_way_i   (free_way_i),
+      .victim_i     (victim_i),
+      .victim_way_i (victim_way_i),
       .victim_info_i(victim_info),
       .locked_i     (locked && lookup),
       .mismatch_i   (mismatch && lookup),
@@ -150,7 +145,7 @@ module nhn_pipe_select
   end
 
   // Describe the victim or purged line with its address rebuilt from tag and set
-  assign out_way = c_i.purge ? purge_way : victim_way;
+  assign out_way = c_i.purge ? purge_way : victim_way_i;
 
   always_comb begin
     victim_info           = '0;
@@ -193,19 +188,7 @@ module nhn_pipe_select
     end
   end
 
-`ifndef SYNTHESIS
-`ifndef NHN_NO_ASSERT
-  sf_way_mask_t match;
-
-  // Check that a line sits in one way at most
-  always_comb begin
-    for (int w = 0; w < SfWays; w++) begin
-      match[w] = entries_i[w].valid && (entries_i[w].tag == tag);
-    end
-  end
-
-  `NHN_ASSERT_ONEHOT0(one_filter_hit, c_i.valid && lookup ? match : '0, clk_i, rst_ni)
-`endif
-`endif
+  // One way per line
+  `NHN_ASSERT_ONEHOT0(one_filter_hit, c_i.valid && lookup ? hit_ways : '0, clk_i, rst_ni)
 
 endmodule

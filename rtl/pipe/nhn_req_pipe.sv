@@ -111,6 +111,10 @@ module nhn_req_pipe
   sf_way_mask_t                        c_ce_q;
   sf_way_mask_t                        c_ue_q;
   sf_way_mask_t                        c_busy_q;
+  logic                                c_free_q;
+  sf_way_t                             c_free_way_q;
+  logic                                c_victim_q;
+  sf_way_t                             c_victim_way_q;
   sf_set_entries_t                     d_entries_q;
   decision_t                           d_dec_q;
   set_report_t                         d_report_q;
@@ -144,10 +148,19 @@ module nhn_req_pipe
   // Stage E
   logic                                e_tracked;
   sf_way_mask_t                        e_busy;
+  sf_way_mask_t                        e_locked_ways;
+  logic                                e_free;
+  sf_way_t                             e_free_way;
+  logic                                e_victim;
+  sf_way_t                             e_victim_way;
+  // The line's own way is found in C
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                e_hit;
+  sf_way_t                             e_hit_way;
+  /* verilator lint_on UNUSEDSIGNAL */
   sf_set_entries_t                     e_entries;
 
   // Stage C
-  sf_way_mask_t                        c_locked_ways;
   decision_t                           c_dec;
   sf_way_mask_t                        c_ce;
   logic            [         SfWayW:0] c_ce_count;
@@ -315,6 +328,31 @@ module nhn_req_pipe
     end
   end
 
+  // Find the ways whose line is on the locked page. E compares with the lock of the cycle
+  // before, to keep the lock input off the victim choice, and D parks a request whose victim
+  // became locked since.
+  always_comb begin
+    for (int w = 0; w < SfWays; w++) begin
+      e_locked_ways[w] = lock_valid_q && e_entries[w].valid &&
+          (line_page({e_entries[w].tag, e_q.set}) == lock_page_q);
+    end
+  end
+
+  // Choose a free way and a victim in E, so that C only compares tags and decides. A locked
+  // way holds a valid line, so it is never free, and it is kept out of the victims as if busy.
+  nhn_sf_victim u_way_pick (
+      .entries_i   (e_entries),
+      .tag_i       (line_tag(e_q.op.req.addr)),
+      .busy_i      (e_busy | e_locked_ways),
+      .start_way_i (start_way_q),
+      .hit_o       (e_hit),
+      .hit_way_o   (e_hit_way),
+      .free_o      (e_free),
+      .free_way_o  (e_free_way),
+      .victim_o    (e_victim),
+      .victim_way_o(e_victim_way)
+  );
+
   // Look the line up in the table of poisoned lines in E, for C
   nhn_pipe_poison u_poison (
       .clk_i         (clk_i),
@@ -334,16 +372,6 @@ module nhn_req_pipe
       .region_lock_o (poison_lock_o)
   );
 
-  // Find the ways whose line is on the locked page. C compares with the lock of the cycle
-  // before, to keep the lock input off the victim choice, and D parks a request whose victim
-  // became locked since.
-  always_comb begin
-    for (int w = 0; w < SfWays; w++) begin
-      c_locked_ways[w] = lock_valid_q && c_entries_q[w].valid &&
-          (line_page({c_entries_q[w].tag, c_q.set}) == lock_page_q);
-    end
-  end
-
   // Select ways and decide in C
   nhn_pipe_select u_select (
       .clk_i          (clk_i),
@@ -353,8 +381,10 @@ module nhn_req_pipe
       .ce_i           (c_ce_q),
       .ue_i           (c_ue_q),
       .busy_i         (c_busy_q),
-      .locked_i       (c_locked_ways),
-      .start_way_i    (start_way_q),
+      .free_i         (c_free_q),
+      .free_way_i     (c_free_way_q),
+      .victim_i       (c_victim_q),
+      .victim_way_i   (c_victim_way_q),
       .table_hit_i    (table_hit),
       .table_slot_i   (table_slot),
       .table_entry_i  (table_entry),
@@ -565,58 +595,66 @@ module nhn_req_pipe
   // Advance the stages
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      r_q           <= '0;
-      e_q           <= '0;
-      c_q           <= '0;
-      d_q           <= '0;
-      e_hit_q       <= '0;
-      c_hit_q       <= '0;
-      d_hit_q       <= '0;
-      d_hit_mask_q  <= '0;
-      d_self_q      <= 1'b0;
-      d_wr_sel_q    <= '0;
-      c_entries_q   <= '0;
-      c_ce_q        <= '0;
-      c_ue_q        <= '0;
-      c_busy_q      <= '0;
-      d_entries_q   <= '0;
-      d_dec_q       <= '0;
-      d_report_q    <= '0;
-      d_ce_any_q    <= 1'b0;
-      d_ce_count_q  <= '0;
-      ce_extra_q    <= '0;
-      d_may_write_q <= 1'b0;
-      start_way_q   <= '0;
-      err_valid_q   <= 1'b0;
-      err_q         <= '0;
-      lock_valid_q  <= 1'b0;
-      lock_page_q   <= '0;
+      r_q            <= '0;
+      e_q            <= '0;
+      c_q            <= '0;
+      d_q            <= '0;
+      e_hit_q        <= '0;
+      c_hit_q        <= '0;
+      d_hit_q        <= '0;
+      d_hit_mask_q   <= '0;
+      d_self_q       <= 1'b0;
+      d_wr_sel_q     <= '0;
+      c_entries_q    <= '0;
+      c_ce_q         <= '0;
+      c_ue_q         <= '0;
+      c_busy_q       <= '0;
+      c_free_q       <= 1'b0;
+      c_free_way_q   <= '0;
+      c_victim_q     <= 1'b0;
+      c_victim_way_q <= '0;
+      d_entries_q    <= '0;
+      d_dec_q        <= '0;
+      d_report_q     <= '0;
+      d_ce_any_q     <= 1'b0;
+      d_ce_count_q   <= '0;
+      ce_extra_q     <= '0;
+      d_may_write_q  <= 1'b0;
+      start_way_q    <= '0;
+      err_valid_q    <= 1'b0;
+      err_q          <= '0;
+      lock_valid_q   <= 1'b0;
+      lock_page_q    <= '0;
     end else begin
       if (r_open) begin
         r_q <= pick;
       end
 
-      e_q           <= r_pass;
-      e_hit_q       <= r_hit;
+      e_q            <= r_pass;
+      e_hit_q        <= r_hit;
 
-      c_q           <= e_q;
-      c_hit_q       <= follow_line(e_hit_q, retire_i, handover_valid_i, handover_idx_i);
-      c_entries_q   <= e_entries;
-      c_ce_q        <= e_q.valid ? sf_rd_ce_i : '0;
-      c_ue_q        <= e_q.valid ? sf_rd_ue_i : '0;
-      c_busy_q      <= e_busy;
+      c_q            <= e_q;
+      c_hit_q        <= follow_line(e_hit_q, retire_i, handover_valid_i, handover_idx_i);
+      c_entries_q    <= e_entries;
+      c_ce_q         <= e_q.valid ? sf_rd_ce_i : '0;
+      c_ue_q         <= e_q.valid ? sf_rd_ue_i : '0;
+      c_busy_q       <= e_busy;
+      c_free_q       <= e_free;
+      c_free_way_q   <= e_free_way;
+      c_victim_q     <= e_victim;
+      c_victim_way_q <= e_victim_way;
 
-      d_q           <= c_q;
-      d_hit_q       <= c_hit_next;
-      d_hit_mask_q  <= c_hit_mask;
-      d_self_q      <= c_hit_next.valid && (c_hit_next.trk == c_q.op.trk);
-      d_wr_sel_q    <= c_wr_sel;
-      d_entries_q   <= c_entries_q;
-      d_dec_q       <= c_dec;
-      d_report_q    <= c_report;
-      d_ce_any_q    <= c_ce != '0;
-      d_ce_count_q  <= c_q.valid ? c_ce_count : '0;
-      d_may_write_q <= c_q.valid && (c_dec.wr_valid || c_ce != '0);
+      d_q            <= c_q;
+      d_hit_q        <= c_hit_next;
+      d_hit_mask_q   <= c_hit_mask;
+      d_self_q       <= c_hit_next.valid && (c_hit_next.trk == c_q.op.trk);
+      d_wr_sel_q     <= c_wr_sel;
+      d_entries_q    <= c_entries_q;
+      d_dec_q        <= c_dec;
+      d_report_q     <= c_report;
+      d_ce_any_q     <= c_ce != '0;
+      d_ce_count_q   <= c_q.valid ? c_ce_count : '0;
+      d_may_write_q  <= c_q.valid && (c_dec.wr_valid || c_ce != '0);
 
       // Rotate the search start after each way taken
       if (d_alloc_op && d_place && d_dec_q.takes_way) begin

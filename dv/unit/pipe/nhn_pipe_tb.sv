@@ -967,7 +967,7 @@ module nhn_pipe_tb;
     if (want.needs_way) begin
       busy        = busy_at(cycle - 2, op.set, op.trk);
       valid       = valid_ways(op.set);
-      locked      = locked_ways(cycle - 2, op.set);
+      locked      = locked_ways(cycle - 3, op.set);
       free_ways   = ~valid & ~busy;
       victim_ways = valid & ~busy & ~locked;
       if ((valid & ~busy & locked) != '0 && free_ways == '0) lock_avoided++;
