@@ -454,6 +454,7 @@ module nhn_pipetxn_tb;
   int unsigned  suspends;
   int unsigned  recoveries;
   int unsigned  flushes;
+  int unsigned  held_handovers;
   longint       pick_cycle        [   NumPorts];
   int           pick_trk          [   NumPorts];
   longint       retire_cycle      [NumTrackers];
@@ -905,6 +906,7 @@ module nhn_pipetxn_tb;
       if (!retire[t]) continue;
       retire_cycle[t] = cycle;
       if (!m_active[t]) fail($sformatf("tracker %0d retired while not active", t));
+      if (m_held[t]) held_handovers++;
       if (m_wait.exists(m_line[t]) && m_wait[m_line[t]].size() != 0) begin
         int w;
         w = m_wait[m_line[t]].pop_front();
@@ -1520,6 +1522,71 @@ module nhn_pipetxn_tb;
     end
   endtask
 
+  // One cycle of random requests on a pool of lines
+  task automatic random_step(line_addr_t pool[$]);
+    for (int p = 0; p < NumPorts; p++) begin
+      if ($urandom_range(3) == 0) begin
+        line_addr_t a;
+        a = pool[$urandom_range(pool.size()-1)];
+        if (p < NumCores) core_step(p, a);
+        else io_step(p, a);
+      end
+    end
+  endtask
+
+  // Traffic on the lines of one page and of other pages while the page is locked
+  // and unlocked in turns, as a re-encryption would do it
+  task automatic test_page_lock();
+    line_addr_t pool[$];
+    for (int i = 0; i < 12; i++) pool.push_back(line_addr_t'(32'h0012_3400 + i * 5));
+    for (int i = 0; i < 12; i++) pool.push_back(line_of(32'h600 + i, 30 + i * 7));
+    page_lock_page = nhn_mp_pkg::line_page(pool[0]);
+    for (int c = 0; c < 30000; c++) begin
+      random_step(pool);
+      if (c % 1500 == 300) begin
+        page_lock = 1'b1;
+        $display("[%0d] page %h locked, %0d completed, %0d page waits so far", cycle,
+                 page_lock_page, completed, page_holds);
+      end
+      if (c % 1500 == 1300) page_lock = 1'b0;
+      tick();
+    end
+    page_lock = 1'b0;
+    wait_quiet();
+    if (page_holds < 20) fail($sformatf("only %0d page waits", page_holds));
+  endtask
+
+  // Traffic with recovery sequences started while it runs: requests are
+  // suspended, cores flush on SnpFlushAll, the filter is cleared, and the
+  // suspended requests complete afterwards
+  task automatic test_recovery();
+    line_addr_t pool       [$];
+    bit         was_active;
+    for (int i = 0; i < 48; i++) pool.push_back(line_of(32'h700 + i * 3, 11 + (i % 6) * 13));
+    was_active = 1'b0;
+    for (int c = 0; c < 40000; c++) begin
+      random_step(pool);
+      rcv_kick = (c % 6000 == 3000) && !rcv_active;
+      if (rcv_active && !was_active) begin
+        recoveries++;
+        $display("[%0d] recovery %0d begins, %0d completed", cycle, recoveries, completed);
+      end
+      if (!rcv_active && was_active) begin
+        $display("[%0d] recovery ends, %0d flushes, %0d suspensions so far", cycle, flushes,
+                 suspends);
+      end
+      was_active = rcv_active;
+      tick();
+    end
+    rcv_kick = 1'b0;
+    while (rcv_active) tick();
+    wait_quiet();
+    if (recoveries < 5 || flushes != NumCores * recoveries || suspends == 0) begin
+      fail($sformatf("%0d recoveries, %0d flushes, %0d suspensions", recoveries, flushes, suspends
+           ));
+    end
+  endtask
+
   initial begin
     cycle   = 0;
     started = 1'b0;
@@ -1533,6 +1600,8 @@ module nhn_pipetxn_tb;
       "victims": test_victims();
       "saturate": test_saturate();
       "carried_hits": test_carried_hits();
+      "page_lock": test_page_lock();
+      "recovery": test_recovery();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     flush_and_check();
@@ -1540,6 +1609,9 @@ module nhn_pipetxn_tb;
              completed, data_checks, waits, handovers, victims);
     $display("[%0d] %0d retries, %0d carried hits moved, %0d dropped, %0d same-cycle retirements",
              cycle, retries, hit_moves, hit_drops, same_cycle_retire);
+    $display("[%0d] %0d page waits, %0d suspensions, %0d recoveries, %0d cache flushes", cycle,
+             page_holds, suspends, recoveries, flushes);
+    $display("[%0d] %0d held trackers gave up their line", cycle, held_handovers);
     if (errors == 0 && completed != 0 && data_checks != 0) $display("TEST PASSED");
     else fail("nothing was checked");
     $finish;
