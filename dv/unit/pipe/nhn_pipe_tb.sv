@@ -3313,6 +3313,22 @@ module nhn_pipe_tb;
     foreach (fakes[i]) if (trk_state[fakes[i]] == TrkActive) trk_retire_at[fakes[i]] = cycle;
     wait_quiet();
 
+    // A region purge takes the page's lines as usual while the page is locked
+    lock_set(page);
+    set = line_set(page_line(page, 40));
+    entries = '0;
+    entries[2] = table_entry(page_line(page, 40), 1'b1, 4'b1000, 1'b0, 2);
+    entries[8] = table_entry({line_region(page_line(page, 40)), (SfTagW - RegionW)'(77), set}, 1'b0,
+                             4'b0011, 1'b0, 2);
+    preload_set(set, entries);
+    tick(2);
+    purge_q.push_back('{set: set, region: line_region(page_line(page, 40))});
+    wait_quiet();
+    if (!purged_holders.exists(page_line(page, 40)))
+      fail("page lock: the purge skipped the page line");
+    if (region_ways(set, line_region(page_line(page, 40))) != '0)
+      fail("page lock: purge left a line");
+    lock_release();
     drain();
     $display("[%0d] page lock: %0d page waits, %0d victim choices around the page", cycle,
              page_waits, lock_avoided);
