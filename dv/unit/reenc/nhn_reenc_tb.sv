@@ -114,7 +114,9 @@ module nhn_reenc_tb;
   line_addr_t                       mark_todo           [           $];
   int unsigned                      mark_delay          [           $];
 
-  // Reference, in the order of the answers
+  // Reference, in the order of the answers. A failing page is left out.
+  bit                               fail_page           [ page_addr_t];
+  int unsigned                      fail_held;
   minor_t                           ref_minor           [ line_addr_t];
   major_t                           ref_major           [ page_addr_t];
   keyid_t                           ref_kid             [ line_addr_t];
@@ -416,10 +418,17 @@ module nhn_reenc_tb;
                   op.req.line
               ) == MinorMax && !(page_lock_valid && page_lock_page == page))
             fail($sformatf("held increment of line %h answered outside its lock", op.req.line));
-          want = expect_ctr(op.req);
-          if (ctr_rsp != want) fail($sformatf("counter answer %p, expected %p", ctr_rsp, want));
+          if (fail_page.exists(page)) begin
+            // Every answer of a page whose metadata fails is a failure
+            if (!ctr_rsp.fail || ctr_rsp.overflow)
+              fail($sformatf("answer %p for line %h of a failing page", ctr_rsp, op.req.line));
+            if (op.req.op == CtrIncr && minor_of(op.req.line) == MinorMax) fail_held++;
+          end else begin
+            want = expect_ctr(op.req);
+            if (ctr_rsp != want) fail($sformatf("counter answer %p, expected %p", ctr_rsp, want));
+          end
           ctr_answers++;
-          if (ctr_rsp.zero) begin
+          if (ctr_rsp.zero || ctr_rsp.fail) begin
             ops[ctr_rsp.tag].state = OpFree;
             line_busy[op.req.line] = 0;
           end else begin
@@ -727,6 +736,7 @@ module nhn_reenc_tb;
     foreach (ref_minor[l]) begin
       line_data_t leaf;
       line_data_t kid;
+      if (fail_page.exists(line_page(l))) continue;
       leaf = u_md.get(md_leaf_line(line_page(l)));
       kid  = u_md.get(md_kid_line(line_page(l)));
       if (leaf_minor(leaf, line_in_page(l)) != ref_minor[l])
@@ -763,8 +773,14 @@ module nhn_reenc_tb;
            ));
     if (u_md.op_count[MdOpRekeyLeaf] != rekeys)
       fail($sformatf("%0d rekeys sent, %0d expected", u_md.op_count[MdOpRekeyLeaf], rekeys));
-    if (locks != rekeys || events != rekeys)
-      fail($sformatf("%0d locks and %0d events for %0d rekeys", locks, events, rekeys));
+    if (locks != rekeys + fail_held || events != locks)
+      fail($sformatf(
+           "%0d locks and %0d events for %0d rekeys and %0d failed pages",
+           locks,
+           events,
+           rekeys,
+           fail_held
+           ));
     if (u_md.errors != 0) fail("metadata model errors");
   endfunction
 
@@ -972,6 +988,35 @@ module nhn_reenc_tb;
     check_lines();
   endtask
 
+  // The page's leaf fails when it is read for the sequence: no line is
+  // re-encrypted, nothing is rekeyed, and every operation of the page fails
+  task automatic test_md_fail();
+    page_addr_t page;
+    $display("md_fail: the leaf fails its check once the page is locked");
+    page = page_of(85);
+    preset_page(page, 20);
+    preset_line({page, page_line_t'(12)}, MinorMax, 6'd1);
+    fork
+      background(100, 86, 2);
+      begin
+        for (int i = 0; i < 6; i++)
+        void'(start_op(i % 2 ? CtrIncr : CtrRead, {page, page_line_t'(20 + i)}, 6'd3, 3'd1));
+        start_op_wait(CtrIncr, {page, page_line_t'(12)}, 6'd2, 3'd1);
+        while (!page_lock_valid) @(posedge clk);
+        u_md.fail_line[md_leaf_line(page)] = 1;
+        fail_page[page] = 1;
+        for (int i = 0; i < 6; i++)
+        void'(start_op(i % 2 ? CtrRead : CtrIncr, {page, page_line_t'(40 + i)}, 6'd4, 3'd1));
+      end
+    join
+    drain();
+    u_md.fail_line.delete();
+    check_lines();
+    if (fail_held != 1) fail("held increment of the failing page not answered with a failure");
+    if (reenc_lines != 0) fail("lines re-encrypted on a page whose leaf failed");
+    if (u_md.op_count[MdOpRekeyLeaf] != 0) fail("failing page rekeyed");
+  endtask
+
   // Reset in the middle of a sequence, then a clean sequence on a new page
   task automatic test_reset();
     $display("reset: reset while lines are re-encrypted");
@@ -1051,6 +1096,7 @@ module nhn_reenc_tb;
       "full_page": test_full_page();
       "drain": test_drain();
       "reset": test_reset();
+      "md_fail": test_md_fail();
       default: fail({"unknown test ", test_name});
     endcase
     report();
