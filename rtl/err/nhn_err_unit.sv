@@ -35,7 +35,9 @@ module nhn_err_unit
   localparam int unsigned ReportW = $bits(err_report_t);
   localparam int unsigned SourceIdxW = NumErrSources > 1 ? $clog2(NumErrSources) : 1;
   localparam int unsigned LostW = $clog2(NumErrSources + 2);
-  localparam int unsigned AmountW = LostW > SfWayW + 1 ? LostW : SfWayW + 1;
+  // Corrected ways of the pipeline beside one correctable report per source
+  localparam int unsigned CeAmountW = $clog2((1 << (SfWayW + 1)) + NumErrSources);
+  localparam int unsigned AmountW = LostW > CeAmountW ? LostW : CeAmountW;
 
   typedef logic [ErrCountW-1:0] err_count_t;
   typedef logic [NumErrRecords-1:0] record_mask_t;
@@ -349,7 +351,6 @@ module nhn_err_unit
   `NHN_ASSERT_ONEHOT0(alloc_onehot, alloc, clk_i, rst_ni)
   `NHN_ASSERT(no_correctable_record, report_valid_q |-> report_q.cls != ErrCorrectable, clk_i,
               rst_ni)
-  `NHN_ASSERT_INIT(ce_amount_fits, (1 << AmountW) > SfWays + NumErrSources)
   `NHN_ASSERT_ONEHOT0(match_onehot, match, clk_i, rst_ni)
 
   for (genvar n = 0; n < NumErrRecords; n++) begin : g_record_check
