@@ -129,7 +129,6 @@ module nhn_mp_data
   logic                        take_blocked;
   logic                        take_integrity;
   op_t                         take_op;
-  cry_ctr_t                    take_ctr;
 
   // Counter requests
   logic                        ctr_push;
@@ -249,7 +248,6 @@ module nhn_mp_data
   always_comb begin
     take_op = '0;
     take_op.err_cls = ErrNone;
-    take_ctr = reenc_req_i.old_ctr;
     if (take_reenc) begin
       take_op.reenc = 1'b1;
       take_op.integrity = region_mode_i[reenc_region] == ModeIntegrity;
@@ -321,7 +319,8 @@ module nhn_mp_data
       .rst_ni           (rst_ni),
       .take_i           (take_any),
       .take_op_i        (take_op),
-      .take_ctr_i       (take_ctr),
+      .ctr_load_i       (reenc_req_valid_i),
+      .take_ctr_i       (reenc_req_i.old_ctr),
       .free_any_o       (free_any),
       .free_idx_o       (free_idx),
       .ctr_rsp_valid_i  (ctr_rsp_valid_i),
@@ -552,7 +551,7 @@ module nhn_mp_data
       .rd_owned_i          (rd_owned_q),
       .wr_owned_i          (wr_owned_q),
       .slot_op_i           (slot_op_q),
-      .new_ctr_we_i        (take_reenc),
+      .new_ctr_we_i        (reenc_req_valid_i && free_any),
       .new_ctr_idx_i       (free_idx),
       .new_ctr_i           (reenc_req_i.new_ctr),
       .new_ctr_o           (new_ctr),

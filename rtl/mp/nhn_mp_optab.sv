@@ -12,6 +12,7 @@ module nhn_mp_optab
     // New operation, its first counter and its first step
     input  logic                              take_i,
     input  op_t                               take_op_i,
+    input  logic                              ctr_load_i,
     input  cry_ctr_t                          take_ctr_i,
     output logic                              free_any_o,
     output op_idx_t                           free_idx_o,
@@ -108,7 +109,7 @@ module nhn_mp_optab
   logic                         dlv_take;
   op_idx_t                      dlv_idx;
   op_mask_t                     fetch_want;
-  region_t                      cry_region;
+  op_mask_t                     blocked_q;
   logic                         cry_blocked;
 
   // Page drain
@@ -178,16 +179,29 @@ module nhn_mp_optab
   end
 
   // Next state of every operation
-  assign ctr_op = op_idx_t'(ctr_rsp_i.tag);
+  assign ctr_op   = op_idx_t'(ctr_rsp_i.tag);
   assign dlv_take = dlv_take_i;
-  assign dlv_idx = dlv_idx_i;
-  assign mac_op = op_idx_t'(mac_rsp_i.tag);
-  assign cry_op = op_idx_t'(cry_rsp_i.tag);
+  assign dlv_idx  = dlv_idx_i;
+  assign mac_op   = op_idx_t'(mac_rsp_i.tag);
+  assign cry_op   = op_idx_t'(cry_rsp_i.tag);
 
   // A line operation whose region was locked or began initializing while it
-  // ran writes nothing
-  assign cry_region = line_region(op_q[cry_op].line);
-  assign cry_blocked = region_init_i[cry_region] || region_locked_i[cry_region];
+  // ran writes nothing. The region state of every entry is registered, so
+  // that a crypto result selects one flag and not a line and a region, and
+  // it is a cycle late, which only lets a write of the region's old epoch
+  // through.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blocked_q <= '0;
+    end else begin
+      for (int i = 0; i < NumOps; i++) begin
+        blocked_q[i] <= region_init_i[line_region(op_q[i].line)] ||
+            region_locked_i[line_region(op_q[i].line)];
+      end
+    end
+  end
+
+  assign cry_blocked = blocked_q[cry_op];
 
   always_comb begin
     op_d = op_q;
@@ -347,16 +361,18 @@ module nhn_mp_optab
   end
 
   // Counters and MACs of each operation. A line operation starts with its
-  // old counter and takes its new one when its decrypt request leaves.
+  // old counter and takes its new one when its decrypt request leaves. The
+  // old counter is loaded into the lowest free entry whether or not the
+  // operation is taken, which keeps the take decision off these enables.
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < NumOps; i++) begin
-      if (take_i && free_idx == op_idx_t'(i)) begin
-        ctr_q[i] <= take_ctr_i;
-      end else if (ctr_rsp_valid_i && ctr_op == op_idx_t'(i)) begin
+      if (ctr_rsp_valid_i && ctr_op == op_idx_t'(i)) begin
         ctr_q[i] <= ctr_rsp_i.ctr;
       end else if (cry_take_i && cry_idx_i == op_idx_t'(i) && op_q[i].reenc &&
                    op_q[i].phase == PhDecrypt) begin
         ctr_q[i] <= new_ctr_i;
+      end else if (ctr_load_i && free_idx == op_idx_t'(i)) begin
+        ctr_q[i] <= take_ctr_i;
       end
       if (mac_rsp_valid_i && mac_op == op_idx_t'(i) && !op_q[i].write) begin
         mac_q[i] <= mac_rsp_i.mac;
