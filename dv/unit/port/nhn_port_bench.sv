@@ -148,6 +148,10 @@ module nhn_port_bench #(
   bit                      traffic_on;
   bit                      granted_without_grant;
   bit                      no_writeback;
+  bit                      flush_window;
+  int                      n_flush_granted;
+  int                      n_flush_wb;
+  int                      n_flush_retried;
   int                      n_wb_waits;
 
   // Agent state
@@ -622,6 +626,11 @@ module nhn_port_bench #(
     if (pipe_req_valid && pipe_req_ready) begin
       req_pop = 1'b1;
       n_req_taken++;
+      if (flush_window) begin
+        if (pipe_req_granted) n_flush_granted++;
+        else if (head_wb) n_flush_wb++;
+        else fail("a new request took a tracker in flush mode");
+      end
       if (pipe_req_granted) begin
         supply_grants--;
         n_req_granted++;
@@ -631,6 +640,8 @@ module nhn_port_bench #(
     if (retry) begin
       req_pop = 1'b1;
       n_retried++;
+      if (flush_window) n_flush_retried++;
+      if (flush_window && head.granted && grant_ok) fail("granted request retried in flush mode");
       retry_expect.push_back(head.txn_id);
       retry_cycle.push_back(cycle);
       supply_retries++;
@@ -875,6 +886,37 @@ module nhn_port_bench #(
     if (n_wb_waits == 0) fail("no WriteBack or Evict waited at the head");
   endtask
 
+  // Flush mode of the recovery sequence: the supply opens no new request and
+  // makes no grant, so every request is retried except WriteBack, Evict and
+  // those that carry a grant made before, which take their promised tracker
+  task automatic test_flush();
+    $display("flush: grants owed, then flush mode");
+    set_rates(60);
+    rate_grant = 40;
+    granted_without_grant = 1'b1;
+    no_writeback = 1'b0;
+    new_ok_mode = 0;
+    start(3);
+    run(2000);
+    new_ok_mode = 1;
+    rate_grant = 0;
+    flush_window = 1'b1;
+    n_flush_granted = 0;
+    n_flush_wb = 0;
+    n_flush_retried = 0;
+    run(3000);
+    flush_window = 1'b0;
+    $display("  in flush mode: %0d granted takes, %0d WriteBack or Evict takes, %0d retried",
+             n_flush_granted, n_flush_wb, n_flush_retried);
+    if (n_flush_granted == 0 || n_flush_wb == 0 || n_flush_retried == 0) begin
+      fail("flush mode missed a granted take, a WriteBack take or a Retry");
+    end
+    new_ok_mode = 0;
+    rate_grant  = 40;
+    run(1000);
+    drain();
+  endtask
+
   // Every output starved of credits, then released
   task automatic test_backpressure();
     $display("backpressure: each output held without credits");
@@ -993,6 +1035,7 @@ module nhn_port_bench #(
     case (test_name)
       "credits": test_credits();
       "retry": test_retry();
+      "flush": test_flush();
       "backpressure": test_backpressure();
       "contention": test_contention();
       "random": test_random();
