@@ -2309,6 +2309,75 @@ module nhn_mp_data_tb;
     drain();
   endtask
 
+  // Reset while a page is re-encrypted under traffic, then line operations
+  // from the first cycle after reset
+  task automatic test_reenc_reset();
+    region_t         regions[$] = '{RegPlain, RegEncrypt, RegIntegrity};
+    line_addr_t      cut;
+    line_addr_t      fresh;
+    longint unsigned cycles;
+    $display("reenc_reset: reset in the middle of a page re-encryption and traffic");
+    cut   = make_line(RegIntegrity, 60, 0);
+    fresh = make_line(RegEncrypt, 61, 0);
+    fill_page(cut, 0);
+    fill_page(fresh, 5);
+    fork
+      random_traffic(regions, 16, 1000, 2, 50, 62);
+      reenc_page(cut, -1, 3'd1, SequencerReserve, cycles);
+    join_none
+    while (reenc_in_flight < SequencerReserve / 2) @(posedge clk);
+    repeat (40) @(posedge clk);
+    disable fork;
+    $display("reenc_reset: reset with %0d line operations in flight", reenc_in_flight);
+    rst_n = 1'b0;
+    repeat (6) begin
+      @(negedge clk);
+      if (mrd_req_ready || mwr_req_ready || mrd_beat_valid || mrd_done_valid || mwr_done_valid ||
+          buf_rd_valid || mem_rd_req_valid || mem_wr_req_valid || ctr_req_valid ||
+          mac_req_valid || cry_valid || err_valid || region_busy != '0 || !idle ||
+          reenc_req_ready || reenc_done_valid || lock_page_busy)
+        fail("unit not idle in reset");
+    end
+    // Forget what reset cut off. The cut pages are not used again.
+    for (int t = 0; t < NumTrackers; t++) begin
+      slot_taken[t] = 0;
+      slots[t].busy = 0;
+      reenc_out[t]  = 0;
+    end
+    rd_queue.delete();
+    wr_queue.delete();
+    reenc_queue.delete();
+    ctr_expect.delete();
+    line_busy.delete();
+    reenc_in_flight = 0;
+    lock_req = 0;
+    ctr_hold = 0;
+    @(posedge clk);
+    rst_n = 1'b1;
+    // Re-encrypt a page from the first cycle, as the sequencer would once
+    // the page is locked and drained
+    for (int i = 0; i < LinesPerPage; i++) begin
+      automatic line_addr_t l = page_line(fresh, i);
+      if (minor_of(l) == '0) continue;
+      fork
+        begin
+          reenc_done_t res;
+          reenc_op(l, 3'd2, res);
+          if (res.fail || res.err) fail($sformatf("line %h done with %p after reset", l, res));
+        end
+      join_none
+    end
+    wait fork;
+    rekey_page(fresh);
+    for (int i = 0; i < LinesPerPage; i++) begin
+      if (ref_data.exists(page_line(fresh, i))) check_stored(page_line(fresh, i));
+      read_check(page_line(fresh, i));
+    end
+    random_traffic(regions, 16, 30, 2, 50, 70);
+    drain();
+    if (err_log.size() != 0) fail($sformatf("%0d error reports", err_log.size()));
+  endtask
+
   // Watchdog
   initial begin
     #(2 * WatchdogCycles);
@@ -2353,6 +2422,7 @@ module nhn_mp_data_tb;
       "reenc_blocked": test_reenc_blocked();
       "reenc_mixed": test_reenc_mixed();
       "lock_busy": test_lock_busy();
+      "reenc_reset": test_reenc_reset();
       "reenc_overflow_encrypt": test_reenc_overflow(RegEncrypt, "reenc_overflow_encrypt");
       "reenc_overflow_integrity": test_reenc_overflow(RegIntegrity, "reenc_overflow_integrity");
       default: fail({"unknown test ", test_name});
