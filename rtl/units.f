@@ -19,6 +19,7 @@ txn/nhn_txn_arb.sv
 txn/nhn_txn_pick.sv
 txn/nhn_trk_hold.sv
 txn/nhn_trk_wait.sv
+txn/nhn_trk_issue.sv
 txn/nhn_trk_table.sv
 txn/nhn_snoop_eng.sv
 txn/nhn_data_buf.sv

@@ -369,135 +369,35 @@ module nhn_trk_table
 
   assign fin_o = fin;
 
-  // Requests to the output picks
-  always_comb begin
-    for (int t = 0; t < NumTrackers; t++) begin
-      core_mask_t  requester;
-      core_mask_t  keep;
-      core_mask_t  d_kept;
-      hrsp_msg_t   h;
-      err_report_t er;
-      requester = trk_q[t].victim ? '0 : core_bit(req_q[t].port);
+  // Requests to the output picks and views
+  nhn_trk_issue u_issue (
+      .trk_i         (trk_q),
+      .req_i         (req_q),
+      .is_read_i     (is_read),
+      .is_unique_wr_i(is_unique_wr),
+      .comp_go_i     (comp_go),
+      .wd_in_i       (wd_in_now),
+      .base_in_i     (base_in_now),
+      .beat_in_i     (beat_in_now),
+      .cd_out_i      (cd_out_now),
+      .snp_i         (snp_i),
+      .trk_way_i     (trk_way_i),
+      .mrd_want_o    (mrd_want_o),
+      .mrd_data_o    (mrd_data_o),
+      .mwr_want_o    (mwr_want_o),
+      .mwr_data_o    (mwr_data_o),
+      .err_want_o    (err_want_o),
+      .err_data_o    (err_data_o),
+      .err_pick_o    (err_pick),
+      .rep_want_o    (rep_want_o),
+      .rep_data_o    (rep_data_o),
+      .hrsp_want_o   (hrsp_want_o),
+      .hrsp_data_o   (hrsp_data_o),
+      .run_o         (run_o),
+      .view_o        (view_o),
+      .cd_o          (cd_o)
+  );
 
-      run_o[t] = trk_q[t].run;
-      mrd_want_o[t] = trk_q[t].run && trk_q[t].mrd_todo;
-      mrd_data_o[t] = '{
-          slot: trk_idx_t'(t),
-          addr: line_axi_addr(req_q[t].addr),
-          keyid: req_q[t].keyid,
-          port: req_q[t].port
-      };
-      mwr_want_o[t] = trk_q[t].run && trk_q[t].mwr_todo;
-      mwr_data_o[t] = '{
-          slot: trk_idx_t'(t),
-          addr: line_axi_addr(req_q[t].addr),
-          keyid: req_q[t].keyid,
-          port: req_q[t].port
-      };
-
-      // Oldest kind of error first
-      err_pick[t] = '0;
-      if (trk_q[t].err_todo[ErrKindTimeout]) begin
-        err_pick[t][ErrKindTimeout] = 1'b1;
-      end else if (trk_q[t].err_todo[ErrKindMemRead]) begin
-        err_pick[t][ErrKindMemRead] = 1'b1;
-      end else if (trk_q[t].err_todo[ErrKindMemWrite]) begin
-        err_pick[t][ErrKindMemWrite] = 1'b1;
-      end
-      er.cls = err_pick[t][ErrKindTimeout] ? ErrSnpTimeout :
-          err_pick[t][ErrKindMemRead] ? ErrMemRead : ErrMemWrite;
-      er.addr = req_q[t].addr;
-      er.keyid = req_q[t].keyid;
-      er.port = req_q[t].port;
-      err_want_o[t] = trk_q[t].run && (trk_q[t].err_todo != '0);
-      err_data_o[t] = er;
-
-      // Repair: silent cores as before the snoop, the others as stage D wrote them
-      d_kept = (trk_q[t].flow == FlowReadOnce || trk_q[t].snp_op == SnpShared) ?
-          trk_q[t].holders_before : '0;
-      keep = (trk_q[t].holders_before & snp_i[t].silent) | (d_kept & ~snp_i[t].silent);
-      rep_want_o[t] = trk_q[t].run && (trk_q[t].rep_todo || trk_q[t].mark_todo) &&
-          !trk_q[t].rep_busy;
-      rep_data_o[t].trk = trk_idx_t'(t);
-      rep_data_o[t].addr = req_q[t].addr;
-      rep_data_o[t].info = '0;
-      rep_data_o[t].kind = RepairEntry;
-      if (!trk_q[t].rep_todo) begin
-        // Poison the line after a failed data write
-        rep_data_o[t].kind = RepairMark;
-        rep_data_o[t].info.owner = trk_q[t].owner_before;
-      end else if (trk_q[t].rep_remove) begin
-        rep_data_o[t].info.remove = 1'b1;
-        rep_data_o[t].info.core   = req_q[t].port[CoreIdxW-1:0];
-      end else begin
-        rep_data_o[t].info.way = trk_way_i[t];
-        rep_data_o[t].info.presence = keep & ~requester;
-        rep_data_o[t].info.is_unique = trk_q[t].unique_before &&
-            ((keep & ~requester) == trk_q[t].holders_before);
-        rep_data_o[t].info.owner = trk_q[t].owner_before;
-        if (trk_q[t].rep_table) begin
-          rep_data_o[t].kind     = RepairTable;
-          rep_data_o[t].info.way = '0;
-        end
-      end
-
-      // WriteGo or Comp
-      h = '0;
-      h.txn_id = req_q[t].txn_id;
-      h.trk = trk_idx_t'(t);
-      if (trk_q[t].wgo_todo) begin
-        h.op    = HrspWriteGo;
-        h.state = StateI;
-      end else begin
-        h.op    = HrspComp;
-        h.state = trk_q[t].comp_err ? StateI : trk_q[t].comp_state;
-        h.err   = trk_q[t].comp_err;
-      end
-      hrsp_data_o[t] = h;
-      for (int p = 0; p < NumPorts; p++) begin
-        hrsp_want_o[p][t] = (trk_q[t].wgo_todo || comp_go[t]) && trk_q[t].run &&
-            (req_q[t].port == port_idx_t'(p));
-      end
-
-    end
-  end
-
-  // Tracker views for beat steering and CompData
-  always_comb begin
-    for (int t = 0; t < NumTrackers; t++) begin
-      view_o[t].run = trk_q[t].run;
-      view_o[t].port = req_q[t].port;
-      view_o[t].txn_id = req_q[t].txn_id;
-      if (trk_q[t].victim) begin
-        view_o[t].snp_mode = SdCapture;
-      end else if (is_read[t] && trk_q[t].fwd) begin
-        view_o[t].snp_mode = SdForward;
-      end else if (is_unique_wr[t] && !trk_q[t].full_mask && trk_q[t].snp_op == SnpCleanInvalid) begin
-        view_o[t].snp_mode = SdBase;
-      end else begin
-        view_o[t].snp_mode = SdDrop;
-      end
-      view_o[t].fwd_copy = trk_q[t].flow == FlowRead && trk_q[t].snp_op == SnpShared;
-      view_o[t].fwd_clean = (trk_q[t].flow == FlowReadOnce) ? StateI :
-          (trk_q[t].snp_op == SnpShared) ? StateS : StateE;
-      view_o[t].fwd_dirty = (trk_q[t].flow == FlowReadOnce) ? StateI :
-          (trk_q[t].snp_op == SnpShared) ? StateS : StateM;
-      view_o[t].wd_want = trk_q[t].wd_exp ? ~wd_in_now[t] : '0;
-      view_o[t].wd_unique = is_unique_wr[t];
-      view_o[t].wd_merge = (is_unique_wr[t] && !trk_q[t].full_mask) ? base_in_now[t] : '0;
-      view_o[t].base_merge = is_unique_wr[t] ? wd_in_now[t] : '0;
-      view_o[t].cd_first_out = cd_out_now[t][0];
-
-      // CompData beats
-      cd_o[t].beat = cd_out_now[t][0];
-      cd_o[t].zero = trk_q[t].cd_zero;
-      cd_o[t].req    = trk_q[t].run && trk_q[t].cd_todo && trk_q[t].cd_go && (cd_out_now[t] != 2'b11) &&
-          (trk_q[t].cd_zero || beat_in_now[t][cd_out_now[t][0]]);
-      cd_o[t].port = req_q[t].port;
-      cd_o[t].txn_id = req_q[t].txn_id;
-      cd_o[t].state = trk_q[t].cd_zero ? StateI : trk_q[t].cd_state;
-    end
-  end
 
   assign req_o  = req_q;
   assign ev_q_o = ev_q;
@@ -523,8 +423,10 @@ module nhn_trk_table
     `NHN_ASSERT(repair_with_way,
                 rep_want_o[t] && trk_q[t].rep_todo && !trk_q[t].rep_remove && !trk_q[t].rep_table |-> way_valid_i[t],
                 clk_i, rst_ni)
-    `NHN_ASSERT(removal_of_core,
-                rep_want_o[t] && trk_q[t].rep_todo && trk_q[t].rep_remove |-> is_core_port(req_q[t].port), clk_i, rst_ni)
+    `NHN_ASSERT(
+        removal_of_core,
+        rep_want_o[t] && trk_q[t].rep_todo && trk_q[t].rep_remove |-> is_core_port(req_q[t].port),
+        clk_i, rst_ni)
   end
   `NHN_ASSERT(no_slot_use_after_release,
               (retire_i & (mrd_want_o | mwr_want_o | merge_busy_i)) == '0, clk_i, rst_ni)
