@@ -99,6 +99,30 @@ package tb_ref_pkg;
   bit md_written[axi_addr_t][cry_ctr_t];
   int unsigned cross_reads_checked;
 
+  // Every key ID, address and counter triple encrypted since the last reset
+  typedef logic [KeyIdW+AxiAddrW+CryptoCtrW-1:0] triple_t;
+  bit enc_triples[triple_t];
+  int unsigned triples_checked;
+
+  // Page re-encryption: the major counter of each page, the page whose lines are being
+  // re-encrypted, and the lines that the sequence has written so far. A line whose data MAC
+  // fails may be written with any plaintext, and a line whose AXI access fails twice is not
+  // written at all; a test names both kinds before the sequence.
+  major_t mp_major[page_addr_t];
+  bit reenc_busy[page_addr_t];
+  bit reenc_written[line_addr_t];
+  bit reenc_mac_fail[line_addr_t];
+  bit reenc_not_written[line_addr_t];
+  int unsigned reenc_pages_done;
+  int unsigned reenc_lines_written;
+
+  // Overflowing write of the last re-encryption, and when its write response came back
+  line_addr_t reenc_last_line;
+  bit reenc_bresp_armed;
+  longint unsigned reenc_write_t;
+  longint unsigned reenc_bresp_t;
+  longint unsigned reenc_line_t;
+
   function automatic bit mp_encrypted(line_addr_t addr);
     return mp_mode[line_region(addr)] inside {ModeEncrypt, ModeIntegrity};
   endfunction
@@ -189,10 +213,22 @@ package tb_ref_pkg;
     return line_axi_addr(addr);
   endfunction
 
-  // Counter of a line's next write
+  function automatic major_t mp_page_major(page_addr_t page);
+    return mp_major.exists(page) ? mp_major[page] : '0;
+  endfunction
+
+  // Counter of a line's next write, below the overflow
   function automatic cry_ctr_t mp_next_ctr(line_addr_t addr);
     minor_t minor = mp_lines.exists(addr) ? mp_lines[addr].minor : '0;
-    return data_ctr(mp_epoch[line_region(addr)], '0, minor + minor_t'(1));
+    return data_ctr(
+        mp_epoch[line_region(addr)], mp_page_major(line_page(addr)), minor + minor_t'(1)
+    );
+  endfunction
+
+  // Counter of every line that a re-encryption of the line's page writes
+  function automatic cry_ctr_t mp_reenc_ctr(line_addr_t addr);
+    return data_ctr(mp_epoch[line_region(addr)], mp_page_major(line_page(addr)) + major_t'(1),
+                    minor_t'(1));
   endfunction
 
   function automatic minor_t mp_minor(line_addr_t addr);
@@ -295,6 +331,17 @@ package tb_ref_pkg;
   function automatic void log_encryption(keyid_t keyid, axi_addr_t addr, cry_ctr_t ctr,
                                          line_data_t plain, line_data_t cipher, mac_t mac);
     enc_rec_t e;
+    triple_t  t = {keyid, addr, ctr};
+    if (enc_triples.exists(t))
+      tb_error($sformatf(
+               "reference: key ID %0d address %h counter %h encrypted twice since the reset",
+               keyid,
+               addr,
+               ctr
+               ));
+    else check_count++;
+    enc_triples[t] = 1;
+    triples_checked++;
     e.keyid = keyid;
     e.ctr = ctr;
     e.plain = plain;
@@ -515,12 +562,89 @@ package tb_ref_pkg;
     mem_write_as(addr, data, '0, 0);
   endfunction
 
+  // The sequence writes a line of the page under re-encryption: same key ID and plaintext as
+  // DRAM held, new counter (major + 1, 1)
+  function automatic void reenc_line_write(line_addr_t addr, line_data_t data, enc_rec_t e);
+    axi_addr_t  a = mp_data_addr(addr);
+    page_addr_t page = line_page(addr);
+    mp_line_t   m = mp_lines[addr];
+    bit         overflow = 0;
+    for (int i = 0; i < LinesPerPage; i++) begin
+      line_addr_t l = {page, page_line_t'(i)};
+      if (mp_lines.exists(l) && mp_lines[l].minor == MinorMax) overflow = 1;
+    end
+    tb_check(overflow, $sformatf(
+             "line %h re-encrypted, but no line of page %h is at minor 127", addr, page));
+    tb_check(!reenc_written.exists(addr), $sformatf("line %h re-encrypted twice", addr));
+    tb_check(!reenc_not_written.exists(addr), $sformatf(
+             "line %h re-encrypted although its AXI access was to fail twice", addr));
+    tb_check(
+        e.keyid == m.keyid, $sformatf(
+        "line %h re-encrypted under key ID %0d, its writer's key ID is %0d", addr, e.keyid, m.keyid
+        ));
+    if (!reenc_mac_fail.exists(addr))
+      tb_check(e.plain == m.plain, $sformatf(
+               "line %h re-encrypted with a plaintext that DRAM did not hold", addr));
+    reenc_busy[page] = 1;
+    reenc_written[addr] = 1;
+    reenc_lines_written++;
+    reenc_line_t = cycle;
+    mem_writes_seen++;
+    m.ctr = e.ctr;
+    m.plain = e.plain;
+    m.cipher = e.plain ^ cipher_keystream(mp_keys[e.keyid], a, e.ctr);
+    m.mac = cipher_tag(mp_keys[e.keyid], a, e.ctr, m.cipher);
+    m.t = cycle;
+    tb_check(m.cipher == data, $sformatf(
+             "line %h: re-encrypted DRAM holds %h..., the model's encryption gives %h...",
+             addr,
+             data[63:0],
+             m.cipher[63:0]
+             ));
+    mp_lines[addr] = m;
+    tb_debug($sformatf("reference: line %h re-encrypted with counter %h", addr, e.ctr));
+  endfunction
+
+  // The overflowing write reached memory: every other line of the page whose minor was not 0
+  // must have been re-encrypted, and the leaf now holds major + 1 with those minors at 1
+  function automatic void reenc_finish(page_addr_t page, line_addr_t overflow_line);
+    int unsigned lines = 0;
+    for (int i = 0; i < LinesPerPage; i++) begin
+      line_addr_t l = {page, page_line_t'(i)};
+      if (l == overflow_line || !mp_lines.exists(l) || mp_lines[l].minor == '0) continue;
+      lines++;
+      tb_check(reenc_written.exists(l) || reenc_not_written.exists(l), $sformatf(
+               "line %h of page %h was not re-encrypted before the overflowing write", l, page));
+      mp_lines[l].minor = minor_t'(1);
+      reenc_written.delete(l);
+      reenc_not_written.delete(l);
+      reenc_mac_fail.delete(l);
+    end
+    mp_major[page] = mp_page_major(page) + major_t'(1);
+    reenc_busy.delete(page);
+    reenc_pages_done++;
+    reenc_last_line = overflow_line;
+    reenc_bresp_armed = 1;
+    reenc_write_t = cycle;
+    tb_info($sformatf(
+            "reference: page %h re-encrypted (%0d other lines), major counter now %0d",
+            page,
+            lines,
+            mp_major[page]
+            ));
+  endfunction
+
   // A data write of an encrypted region: find the encryption behind it, check its counter
-  // and plaintext, and record what DRAM now holds
+  // and plaintext, and record what DRAM now holds. A write of a line at minor 127 ends a
+  // re-encryption of its page.
   function automatic void mp_data_write(line_addr_t addr, line_data_t data);
     axi_addr_t a = mp_data_addr(addr);
     region_t r = line_region(addr);
-    cry_ctr_t expected_ctr = mp_next_ctr(addr);
+    page_addr_t page = line_page(addr);
+    minor_t minor = mp_minor(addr);
+    bit overflow = minor == MinorMax;
+    cry_ctr_t reenc_ctr = mp_reenc_ctr(addr);
+    cry_ctr_t expected_ctr = overflow ? reenc_ctr : mp_next_ctr(addr);
     enc_rec_t e;
     mp_line_t m;
     bit found = 0;
@@ -542,19 +666,28 @@ package tb_ref_pkg;
       if (data == latest(addr)) $display("  the write holds the plaintext");
       return;
     end
+
+    // Re-encryption of a written line below the overflow
+    if (minor != '0 && !overflow && e.ctr == reenc_ctr) begin
+      reenc_line_write(addr, data, e);
+      return;
+    end
+    if (reenc_busy.exists(page) && !overflow)
+      tb_error($sformatf(
+               "line %h written with counter %h while its page is re-encrypted", addr, e.ctr));
     tb_check(e.ctr == expected_ctr, $sformatf(
-             "line %h written with counter %h, expected %h (epoch %0d, minor %0d)",
+             "line %h written with counter %h, expected %h (epoch %0d, major %0d, minor %0d)",
              addr,
              e.ctr,
              expected_ctr,
              mp_epoch[r],
-             mp_minor(
-                 addr
-             ) + 1
+             expected_ctr[MinorW+:MajorW],
+             expected_ctr[MinorW-1:0]
              ));
+    if (overflow) reenc_finish(page, addr);
     mem_write_as(addr, e.plain, e.keyid, 1);
     m.keyid = e.keyid;
-    m.minor = mp_minor(addr) + minor_t'(1);
+    m.minor = overflow ? minor_t'(1) : minor + minor_t'(1);
     m.ctr = expected_ctr;
     m.plain = e.plain;
     m.cipher = e.plain ^ cipher_keystream(mp_keys[e.keyid], a, expected_ctr);
@@ -588,6 +721,10 @@ package tb_ref_pkg;
   endfunction
 
   function automatic void mem_bresp(line_addr_t addr);
+    if (reenc_bresp_armed && addr == reenc_last_line) begin
+      reenc_bresp_t = cycle;
+      reenc_bresp_armed = 0;
+    end
     if (!write_uniques.exists(addr)) return;
     for (int i = 0; i < write_uniques[addr].size(); i++) begin
       if (write_uniques[addr][i].committed) write_uniques[addr][i].bresp_seen = 1;
@@ -636,6 +773,27 @@ package tb_ref_pkg;
     end
   endfunction
 
+  // Forget the counters and re-encryption state of a region's pages
+  function automatic void reenc_forget_region(region_t r);
+    page_addr_t pages[$];
+    line_addr_t lines[$];
+    foreach (mp_major[page]) if (page[PageAddrW-1-:RegionW] == r) pages.push_back(page);
+    foreach (reenc_busy[page]) if (page[PageAddrW-1-:RegionW] == r) pages.push_back(page);
+    foreach (pages[i]) begin
+      mp_major.delete(pages[i]);
+      reenc_busy.delete(pages[i]);
+    end
+    foreach (reenc_written[addr]) if (line_region(addr) == r) lines.push_back(addr);
+    foreach (reenc_mac_fail[addr]) if (line_region(addr) == r) lines.push_back(addr);
+    foreach (reenc_not_written[addr]) if (line_region(addr) == r) lines.push_back(addr);
+    foreach (lines[i]) begin
+      reenc_written.delete(lines[i]);
+      reenc_mac_fail.delete(lines[i]);
+      reenc_not_written.delete(lines[i]);
+    end
+    if (reenc_bresp_armed && line_region(reenc_last_line) == r) reenc_bresp_armed = 0;
+  endfunction
+
   // Region initialization finished: new mode and epoch, and every line of the region reads as
   // zeros (encrypted) or as DRAM holds it (plaintext, rebased by the caller)
   function automatic void mp_region_done(region_t r, region_mode_e mode);
@@ -649,7 +807,9 @@ package tb_ref_pkg;
     lines.delete();
     foreach (versions[addr]) if (line_region(addr) == r) lines.push_back(addr);
     foreach (lines[i]) versions.delete(lines[i]);
+    reenc_forget_region(r);
   endfunction
+
 
   // Lines of a region that the model tracks
   function automatic void region_lines(region_t r, ref line_addr_t lines[$]);
@@ -674,6 +834,13 @@ package tb_ref_pkg;
     end
     mp_lines.delete();
     md_written.delete();
+    enc_triples.delete();
+    mp_major.delete();
+    reenc_busy.delete();
+    reenc_written.delete();
+    reenc_mac_fail.delete();
+    reenc_not_written.delete();
+    reenc_bresp_armed = 0;
     mp_crypto_expected = 0;
     md_base = MdBaseReset;
     tree_keyid = '0;
