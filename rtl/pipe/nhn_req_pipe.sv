@@ -234,7 +234,7 @@ module nhn_req_pipe
   assign r_open = !r_q.valid || !r_stall;
 
   // Prefer another bank than C when C will likely write
-  assign c_writes = c_q.valid && ((c_ce_q & ~c_ue_q) != '0 || c_q.op.src == OpRepair || c_q.purge ||
+  assign c_writes = c_q.valid && ((c_ce_q | c_ue_q) != '0 || c_q.op.src == OpRepair || c_q.purge ||
       (c_q.op.src inside {OpPort, OpWake} && c_q.op.req.op != ReqReadOnce));
 
   nhn_pipe_pick u_pick (
@@ -526,8 +526,10 @@ module nhn_req_pipe
   assign alloc_o        = alloc;
   assign d_take_rsv_o   = d_take_victim;
 
-  // Write the whole set with the decided way and every corrected way
-  assign sf_wr_en_o     = d_q.valid && (d_apply || d_ce_any_q);
+  // Write the whole set with the decided way and every corrected way. An uncorrectable way is
+  // written back invalid, so that the entry is recorded once and not again by every later
+  // operation on the set before the recovery clears the filter.
+  assign sf_wr_en_o     = d_q.valid && (d_apply || d_ce_any_q || d_uncorrectable);
   assign sf_wr_set_o    = d_q.set;
 
   always_comb begin
@@ -654,7 +656,7 @@ module nhn_req_pipe
       d_report_q     <= c_report;
       d_ce_any_q     <= c_ce != '0;
       d_ce_count_q   <= c_q.valid ? c_ce_count : '0;
-      d_may_write_q  <= c_q.valid && (c_dec.wr_valid || c_ce != '0);
+      d_may_write_q  <= c_q.valid && (c_dec.wr_valid || (c_ce_q | c_ue_q) != '0);
 
       // Rotate the search start after each way taken
       if (d_alloc_op && d_place && d_dec_q.takes_way) begin

@@ -841,11 +841,16 @@ module nhn_pipe_tb;
     end
     report_due = due;
 
-    // Check the whole-set write
-    if (changed || op.ce != '0) begin
+    // Check the whole-set write, which also clears an uncorrectable way
+    if (changed || op.ce != '0 || op.ue != '0) begin
       if (!sf_wr_en || sf_wr_set != op.set) begin
         fail($sformatf(
-             "set %0d not written in D (change %0b, corrected ways %h)", op.set, changed, op.ce));
+             "set %0d not written in D (change %0b, corrected ways %h, uncorrectable ways %h)",
+             op.set,
+             changed,
+             op.ce,
+             op.ue
+             ));
       end
       for (int w = 0; w < SfWays; w++) begin
         if (!same_entry(sf_wr_entries[w], model[op.set][w])) begin
