@@ -7,8 +7,10 @@ module nhn_sf
 (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
-    // Clear of every set
+    // Clear of every set. With clear_keep_i the clear keeps the line, owner
+    // and mark of every poisoned entry and lists no core.
     input  logic                                 clear_req_i,
+    input  logic                                 clear_keep_i = 1'b0,
     output logic                                 busy_o,
     // Stage R read, data in stage E
     input  logic                                 rd_en_i,
@@ -42,17 +44,93 @@ module nhn_sf
     return row_addr_t'(set >> SfBankW);
   endfunction
 
-  logic      busy_d;
-  logic      busy_q;
-  row_addr_t clear_row_d;
-  row_addr_t clear_row_q;
+  typedef logic [SfSetW:0] set_count_t;
+
+  // Poisoned way kept by a clear
+  typedef struct packed {
+    logic    keep;
+    keyid_t  owner;
+    sf_tag_t tag;
+  } kept_way_t;
+
+  logic                         busy_d;
+  logic                         busy_q;
+  row_addr_t                    clear_row_d;
+  row_addr_t                    clear_row_q;
+
+  // Clear that keeps poisoned entries: read set n, hold what it keeps, write
+  // it back two cycles later. Sets n and n - 2 sit in different banks.
+  logic                         keep_run_q;
+  set_count_t                   keep_next_q;
+  logic                         keep_read;
+  sf_set_t                      keep_read_set;
+  logic                         keep_held_q;
+  sf_set_t                      keep_held_set_q;
+  logic                         keep_write_q;
+  sf_set_t                      keep_write_set_q;
+  kept_way_t       [SfWays-1:0] keep_ways_q;
+  sf_set_entries_t              keep_entries;
+  sf_set_entries_t              enc_entries;
+  logic                         keep_busy;
+
+  assign keep_read     = keep_run_q && (keep_next_q != set_count_t'(SfSets));
+  assign keep_read_set = sf_set_t'(keep_next_q);
+  assign keep_busy     = keep_run_q || keep_held_q || keep_write_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      keep_run_q       <= 1'b0;
+      keep_next_q      <= '0;
+      keep_held_q      <= 1'b0;
+      keep_held_set_q  <= '0;
+      keep_write_q     <= 1'b0;
+      keep_write_set_q <= '0;
+    end else begin
+      if (clear_req_i) begin
+        keep_run_q  <= clear_keep_i;
+        keep_next_q <= '0;
+      end else if (keep_read) begin
+        keep_next_q <= keep_next_q + 1'b1;
+      end else begin
+        keep_run_q <= 1'b0;
+      end
+      keep_held_q      <= keep_read && !clear_req_i;
+      keep_held_set_q  <= keep_read_set;
+      keep_write_q     <= keep_held_q && !clear_req_i;
+      keep_write_set_q <= keep_held_set_q;
+    end
+  end
+
+  // Keep a way that decodes as valid and poisoned. An uncorrectable way is
+  // dropped, because the clear is what repairs it.
+  always_ff @(posedge clk_i) begin
+    if (keep_held_q) begin
+      for (int w = 0; w < SfWays; w++) begin
+        keep_ways_q[w].keep  <= rd_entries_o[w].valid && rd_entries_o[w].poison && !rd_ue_o[w];
+        keep_ways_q[w].owner <= rd_entries_o[w].owner;
+        keep_ways_q[w].tag   <= rd_entries_o[w].tag;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < SfWays; w++) begin
+      keep_entries[w]        = '0;
+      keep_entries[w].valid  = keep_ways_q[w].keep;
+      keep_entries[w].owner  = keep_ways_q[w].keep ? keep_ways_q[w].owner : '0;
+      keep_entries[w].poison = keep_ways_q[w].keep;
+      keep_entries[w].tag    = keep_ways_q[w].keep ? keep_ways_q[w].tag : '0;
+    end
+  end
+
+  assign enc_entries = keep_write_q ? keep_entries : wr_entries_i;
 
   // Sweep every row of all banks at once
   always_comb begin
     busy_d      = busy_q;
     clear_row_d = clear_row_q;
     if (clear_req_i) begin
-      busy_d      = 1'b1;
+      busy_d      = !clear_keep_i;
       clear_row_d = '0;
     end else if (busy_q) begin
       clear_row_d = clear_row_q + 1'b1;
@@ -74,7 +152,7 @@ module nhn_sf
 
   // Show a requested clear as busy in its own cycle, so that stage A takes
   // nothing that would reach the filter during the sweep
-  assign busy_o = busy_q || clear_req_i;
+  assign busy_o = busy_q || keep_busy || clear_req_i;
 
   sf_row_t  wr_row;
   sf_code_t clear_code;
@@ -85,7 +163,7 @@ module nhn_sf
     nhn_secded_enc #(
         .DataW(SfEntryW)
     ) u_enc (
-        .data_i(wr_entries_i[w]),
+        .data_i(enc_entries[w]),
         .code_o(wr_row[w*SfCodeW+:SfCodeW])
     );
   end
@@ -111,15 +189,24 @@ module nhn_sf
     row_addr_t addr;
     sf_row_t   wdata;
 
-    assign rd_sel = rd_en_i && (set_bank(rd_set_i) == sf_bank_t'(b));
-    assign wr_sel = wr_en_i && (set_bank(wr_set_i) == sf_bank_t'(b));
-    assign en     = rd_sel || wr_sel || busy_q;
-    assign we     = wr_sel || busy_q;
-    assign wdata  = busy_q ? clear_row : wr_row;
+    logic      keep_rd_sel;
+    logic      keep_wr_sel;
+
+    assign rd_sel      = rd_en_i && (set_bank(rd_set_i) == sf_bank_t'(b));
+    assign wr_sel      = wr_en_i && (set_bank(wr_set_i) == sf_bank_t'(b));
+    assign keep_rd_sel = keep_read && (set_bank(keep_read_set) == sf_bank_t'(b));
+    assign keep_wr_sel = keep_write_q && (set_bank(keep_write_set_q) == sf_bank_t'(b));
+    assign en          = rd_sel || wr_sel || busy_q || keep_rd_sel || keep_wr_sel;
+    assign we          = wr_sel || busy_q || keep_wr_sel;
+    assign wdata       = busy_q ? clear_row : wr_row;
 
     always_comb begin
       if (busy_q) begin
         addr = clear_row_q;
+      end else if (keep_wr_sel) begin
+        addr = set_row(keep_write_set_q);
+      end else if (keep_rd_sel) begin
+        addr = set_row(keep_read_set);
       end else if (wr_sel) begin
         addr = set_row(wr_set_i);
       end else begin
@@ -146,6 +233,8 @@ module nhn_sf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_sel_q <= '0;
+    end else if (keep_read) begin
+      rd_sel_q <= SfBanks'(1) << set_bank(keep_read_set);
     end else if (rd_en_i) begin
       rd_sel_q <= SfBanks'(1) << set_bank(rd_set_i);
     end
@@ -194,7 +283,7 @@ module nhn_sf
       scrub_set_d = scrub_set_q + 1'b1;
     end
 
-    if (clear_req_i || busy_q) begin
+    if (clear_req_i || busy_q || keep_busy) begin
       scrub_run_d = 1'b0;
     end else if (!scrub_run_q || scrub_take) begin
       scrub_run_d   = scrub_interval_i != '0;
@@ -230,6 +319,13 @@ module nhn_sf
   `NHN_ASSERT(NoWriteWhileBusy, busy_o |-> !wr_en_i, clk_i, rst_ni)
   `NHN_ASSERT(NoBankConflict, rd_en_i && wr_en_i |-> set_bank(rd_set_i) != set_bank(wr_set_i),
               clk_i, rst_ni)
+
+  // Check the clear that keeps poisoned entries
+  `NHN_ASSERT(KeepBanksApart, keep_read && keep_write_q |-> set_bank(keep_read_set) != set_bank(
+                              keep_write_set_q), clk_i, rst_ni)
+  `NHN_ASSERT(KeepWritesInOrder, keep_write_q |=> !keep_write_q || keep_write_set_q == $past
+                                 (keep_write_set_q) + 1'b1, clk_i, rst_ni)
+  `NHN_ASSERT(KeepAloneWithClear, !(busy_q && keep_busy), clk_i, rst_ni)
 
   // Check the scrub handshake, which a clear withdraws because no scrub runs while busy
   `NHN_ASSERT(ScrubReqHold, scrub_req_o && !scrub_ack_i |=> clear_req_i || (scrub_req_o && $stable

@@ -1,0 +1,309 @@
+// Snoop filter clear of the recovery sequence
+
+module nhn_sf_keep_tb;
+  import nhn_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 400000;
+  localparam int unsigned KeepCycles = SfSets + 2;
+
+  logic                                 clk;
+  logic                                 rst_n;
+  logic                                 clear_req;
+  logic                                 clear_keep;
+  logic                                 busy;
+  logic                                 rd_en;
+  sf_set_t                              rd_set;
+  sf_set_entries_t                      rd_entries;
+  sf_way_mask_t                         rd_ce;
+  sf_way_mask_t                         rd_ue;
+  logic                                 wr_en;
+  sf_set_t                              wr_set;
+  sf_set_entries_t                      wr_entries;
+  logic            [ScrubIntervalW-1:0] scrub_interval;
+  logic                                 scrub_req;
+  sf_set_t                              scrub_set;
+  logic                                 scrub_ack;
+
+  nhn_sf u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .clear_req_i     (clear_req),
+      .clear_keep_i    (clear_keep),
+      .busy_o          (busy),
+      .rd_en_i         (rd_en),
+      .rd_set_i        (rd_set),
+      .rd_entries_o    (rd_entries),
+      .rd_ce_o         (rd_ce),
+      .rd_ue_o         (rd_ue),
+      .wr_en_i         (wr_en),
+      .wr_set_i        (wr_set),
+      .wr_entries_i    (wr_entries),
+      .scrub_interval_i(scrub_interval),
+      .scrub_req_o     (scrub_req),
+      .scrub_set_o     (scrub_set),
+      .scrub_ack_i     (scrub_ack)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Model of the stored entries, and ways made uncorrectable
+  sf_set_entries_t model     [SfSets];
+  sf_way_mask_t    broken    [SfSets];
+  string           test_name;
+  int unsigned     errors;
+  int unsigned     kept;
+  int unsigned     dropped;
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("TEST FAILED: %s", msg);
+    $error("%s", msg);
+  endfunction
+
+  function automatic sf_entry_t random_entry();
+    sf_entry_t entry;
+    entry.valid     = $urandom_range(3) != 0;
+    entry.is_unique = 1'($urandom);
+    entry.presence  = core_mask_t'($urandom);
+    entry.owner     = keyid_t'($urandom);
+    entry.poison    = $urandom_range(2) == 0;
+    entry.tag       = sf_tag_t'($urandom);
+    return entry;
+  endfunction
+
+  // What a clear that keeps poisoned entries leaves of one way
+  function automatic sf_entry_t kept_entry(sf_entry_t entry, logic ue);
+    sf_entry_t result;
+    result = '0;
+    if (entry.valid && entry.poison && !ue) begin
+      result.valid  = 1'b1;
+      result.owner  = entry.owner;
+      result.poison = 1'b1;
+      result.tag    = entry.tag;
+    end
+    return result;
+  endfunction
+
+  task automatic write_set(sf_set_t set, sf_set_entries_t entries);
+    rd_en      = 1'b0;
+    wr_en      = 1'b1;
+    wr_set     = set;
+    wr_entries = entries;
+    @(negedge clk);
+    wr_en = 1'b0;
+    model[set] = entries;
+    broken[set] = '0;
+  endtask
+
+  // Read one set and compare it with the model
+  task automatic check_set(sf_set_t set);
+    rd_en  = 1'b1;
+    rd_set = set;
+    @(negedge clk);
+    rd_en = 1'b0;
+    for (int w = 0; w < SfWays; w++) begin
+      if (rd_entries[w] !== model[set][w]) begin
+        fail($sformatf("set %0d way %0d holds %h, expected %h", set, w, rd_entries[w], model[set][w]
+             ));
+      end
+    end
+    if (rd_ce !== '0 || rd_ue !== '0) begin
+      fail($sformatf("set %0d reads with errors %h %h", set, rd_ce, rd_ue));
+    end
+  endtask
+
+  task automatic flip(sf_set_t set, int unsigned bit_index);
+    int unsigned row;
+    row = set >> SfBankW;
+    case (set_bank(
+        set
+    ))
+      2'd0: u_dut.g_bank[0].u_ram.flip_bit(row, bit_index);
+      2'd1: u_dut.g_bank[1].u_ram.flip_bit(row, bit_index);
+      2'd2: u_dut.g_bank[2].u_ram.flip_bit(row, bit_index);
+      default: u_dut.g_bank[3].u_ram.flip_bit(row, bit_index);
+    endcase
+    #0;
+  endtask
+
+  // Fill every set, with single flips that the clear corrects and double
+  // flips that it drops
+  task automatic fill();
+    sf_way_mask_t flipped[SfSets];
+    for (int s = 0; s < SfSets; s++) begin
+      flipped[s] = '0;
+      sf_set_entries_t entries;
+      for (int w = 0; w < SfWays; w++) entries[w] = random_entry();
+      write_set(sf_set_t'(s), entries);
+    end
+    for (int n = 0; n < SfSets / 4; n++) begin
+      sf_set_t set;
+      int unsigned way;
+      int unsigned first;
+      int unsigned second;
+      set = sf_set_t'($urandom_range(SfSets - 1));
+      way = $urandom_range(SfWays - 1);
+      if (flipped[set][way]) continue;
+      flipped[set][way] = 1'b1;
+      first = $urandom_range(SfCodeW - 1);
+      flip(set, way * SfCodeW + first);
+      if (n % 2 == 0) begin
+        second = (first + 1 + $urandom_range(SfCodeW - 2)) % SfCodeW;
+        flip(set, way * SfCodeW + second);
+        broken[set][way] = 1'b1;
+      end
+    end
+    @(negedge clk);
+  endtask
+
+  // Pulse a clear and count the busy cycles that follow it
+  task automatic clear(logic keep, output int unsigned cycles);
+    clear_req  = 1'b1;
+    clear_keep = keep;
+    #1;
+    if (!busy) fail("busy low in the cycle of the clear request");
+    if (scrub_req) fail("scrub request in the cycle of the clear request");
+    @(negedge clk);
+    clear_req = 1'b0;
+    clear_keep = 1'b0;
+    cycles = 0;
+    while (busy === 1'b1) begin
+      cycles++;
+      if (scrub_req !== 1'b0) fail("scrub request while the clear runs");
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic expect_kept();
+    for (int s = 0; s < SfSets; s++) begin
+      for (int w = 0; w < SfWays; w++) begin
+        sf_entry_t after;
+        after = kept_entry(model[s][w], broken[s][w]);
+        if (after.valid) kept++;
+        else if (model[s][w].valid) dropped++;
+        model[s][w] = after;
+      end
+      broken[s] = '0;
+    end
+  endtask
+
+  task automatic check_all();
+    for (int s = 0; s < SfSets; s++) check_set(sf_set_t'(s));
+  endtask
+
+  task automatic test_keep();
+    int unsigned cycles;
+
+    $display("keep: clear that keeps poisoned entries");
+    fill();
+    clear(1'b1, cycles);
+    $display("  clear took %0d cycles", cycles);
+    if (cycles != KeepCycles)
+      fail($sformatf("clear took %0d cycles, expected %0d", cycles, KeepCycles));
+    expect_kept();
+    check_all();
+    $display("  %0d poisoned entries kept, %0d entries dropped", kept, dropped);
+    if (kept == 0 || dropped == 0) fail("nothing kept or nothing dropped");
+
+    $display("keep: a second clear keeps the same entries");
+    clear(1'b1, cycles);
+    check_all();
+
+    $display("keep: a clear request in mid clear starts over");
+    fill();
+    clear_req  = 1'b1;
+    clear_keep = 1'b1;
+    @(negedge clk);
+    clear_req = 1'b0;
+    repeat (SfSets / 3) @(negedge clk);
+    clear(1'b1, cycles);
+    if (cycles != KeepCycles) fail($sformatf("restarted clear took %0d cycles", cycles));
+    expect_kept();
+    check_all();
+
+    $display("keep: a plain clear in mid clear drops every entry");
+    fill();
+    clear_req  = 1'b1;
+    clear_keep = 1'b1;
+    @(negedge clk);
+    clear_req = 1'b0;
+    repeat (SfSets / 2) @(negedge clk);
+    clear(1'b0, cycles);
+    if (cycles != SfClearCycles) fail($sformatf("plain clear took %0d cycles", cycles));
+    for (int s = 0; s < SfSets; s++) begin
+      model[s]  = '0;
+      broken[s] = '0;
+    end
+    check_all();
+  endtask
+
+  // A reset in mid clear, then the reset clear and a write right after it
+  task automatic test_reset();
+    int unsigned cycles;
+    sf_set_entries_t entries;
+
+    $display("reset: in the middle of a clear that keeps poisoned entries");
+    fill();
+    clear_req  = 1'b1;
+    clear_keep = 1'b1;
+    @(negedge clk);
+    clear_req  = 1'b0;
+    clear_keep = 1'b0;
+    repeat ($urandom_range(1, SfSets)) @(negedge clk);
+    rst_n = 1'b0;
+    #1;
+    if (!busy) fail("busy low in reset");
+    repeat (2) @(negedge clk);
+    rst_n  = 1'b1;
+    cycles = 0;
+    while (busy === 1'b1) begin
+      cycles++;
+      @(negedge clk);
+    end
+    if (cycles != SfClearCycles) fail($sformatf("reset clear took %0d cycles", cycles));
+    for (int s = 0; s < SfSets; s++) begin
+      model[s]  = '0;
+      broken[s] = '0;
+    end
+    for (int w = 0; w < SfWays; w++) entries[w] = random_entry();
+    write_set(sf_set_t'(5), entries);
+    check_all();
+  endtask
+
+  initial begin
+    errors = 0;
+    kept = 0;
+    dropped = 0;
+    rst_n = 1'b0;
+    clear_req = 1'b0;
+    clear_keep = 1'b0;
+    rd_en = 1'b0;
+    rd_set = '0;
+    wr_en = 1'b0;
+    wr_set = '0;
+    wr_entries = '0;
+    scrub_interval = ScrubIntervalW'(3);
+    scrub_ack = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "keep";
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    while (busy === 1'b1) @(negedge clk);
+    case (test_name)
+      "keep":  test_keep();
+      "reset": test_reset();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(longint'(WatchdogCycles) * 10);
+    $display("TEST FAILED: watchdog after %0d cycles", WatchdogCycles);
+    $error("watchdog");
+    $finish;
+  end
+
+endmodule
