@@ -90,6 +90,7 @@ module nhn_reenc_tb;
   int unsigned                      p_mark_ready = 70;
   int unsigned                      p_mac_fail = 0;
   int unsigned                      p_axi_err = 0;
+  int unsigned                      mark_delay_max = 12;
   int unsigned                      mem_min = 2;
   int unsigned                      mem_max = 40;
   int unsigned                      re_min = 4;
@@ -376,6 +377,17 @@ module nhn_reenc_tb;
       rsp.zero = minor_of(req.line) == '0;
     end else begin
       if (minor_of(req.line) == MinorMax) begin
+        // Operations of the page still waiting are released in arrival order,
+        // apart from increments that overflowed too and may have been deferred
+        for (int t = 0; t < NumTrackers; t++) begin
+          if (ops[t].state == OpCtr && line_page(
+                  ops[t].req.line
+              ) == page && ops[t].req.tag != req.tag && minor_of(
+                  ops[t].req.line
+              ) != MinorMax)
+            released[t] = 1;
+        end
+        released_seq[page] = 0;
         finish_page(page, line_in_page(req.line));
         ref_minor[req.line] = minor_t'(1);
         rekeys++;
@@ -643,7 +655,7 @@ module nhn_reenc_tb;
         else seq_marked[line_in_page(mark_addr)] = 1;
         marks++;
         mark_todo.push_back(mark_addr);
-        mark_delay.push_back($urandom_range(12, 1));
+        mark_delay.push_back($urandom_range(mark_delay_max, 1));
       end
       mark_ready <= $urandom_range(99) < p_mark_ready;
       mark_done  <= 1'b0;
@@ -784,6 +796,49 @@ module nhn_reenc_tb;
     if (u_md.errors != 0) fail("metadata model errors");
   endfunction
 
+  // Operations released after a rekey reach the metadata in arrival order.
+  // Leaf operations name their line by index, and one operation per line is
+  // open, so each metadata request maps to one operation.
+  bit              released         [NumTrackers];
+  longint unsigned released_seq     [page_addr_t];
+  int unsigned     released_checked;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (released[t]) released[t] = 0;
+    end else if (md_req_valid && md_req_ready && md_req.line >= MdLeafBase &&
+                 md_req.line < MdLmacBase &&
+                 (md_req.op == MdOpIncrMinor || md_req.op == MdOpRead)) begin
+      page_addr_t page;
+      page = page_addr_t'(md_req.line - MdLeafBase);
+      if (!(page_lock_valid && page_lock_page == page)) begin
+        bit open;
+        open = 0;
+        for (int t = 0; t < NumTrackers; t++) begin
+          if (released[t] && line_page(ops[t].req.line) == page) open = 1;
+        end
+        // While released operations wait, later ones of the page follow them
+        for (int t = 0; t < NumTrackers; t++) begin
+          if (ops[t].state == OpCtr && line_page(
+                  ops[t].req.line
+              ) == page && line_in_page(
+                  ops[t].req.line
+              ) == md_req.idx && open) begin
+            if (ops[t].seq < released_seq[page])
+              fail($sformatf("line %h sent to the metadata out of arrival order", ops[t].req.line));
+            released_seq[page] = ops[t].seq;
+            released[t] = 0;
+            released_checked++;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && ctr_rsp_valid) released[ctr_rsp.tag] = 0;
+  end
+
   // Paths taken inside the serializer, counted for the test's own goals only
   int unsigned cov_early;
   int unsigned cov_redo;
@@ -809,6 +864,7 @@ module nhn_reenc_tb;
     $display("%0d answered before the lock (%0d sent again), %0d parked, %0d deferred", cov_early,
              cov_redo, cov_park, cov_defer);
     $display("%0d trackers given back before the end of a sequence", cov_release);
+    $display("%0d released operations checked for their order", released_checked);
   endfunction
 
   // Random traffic on other pages, to run beside a sequence
@@ -871,6 +927,17 @@ module nhn_reenc_tb;
           start_op_wait(CtrIncr, {page, page_line_t'(round)}, 6'd30, 3'd0);
         end
         background(40, 30, 3);
+        begin
+          // More operations on the page as soon as it is unlocked
+          while (!(page_lock_valid && page_lock_page == page)) @(posedge clk);
+          while (page_lock_valid) @(posedge clk);
+          for (int i = 0; i < 8; i++) begin
+            void'(start_op(
+                i % 2 ? CtrIncr : CtrRead, {page, page_line_t'(50 + i)}, keyid_t'($urandom()), 3'd5
+            ));
+            @(posedge clk);
+          end
+        end
       join
       drain();
     end
@@ -878,13 +945,15 @@ module nhn_reenc_tb;
     if (rekeys < 6) fail($sformatf("%0d rekeys, expected at least six", rekeys));
     if (cov_early == 0 || cov_redo == 0 || cov_park == 0)
       fail("no operation met the lock both before and after it took effect");
+    if (released_checked == 0) fail("no released operation was checked for its order");
   endtask
 
   // MAC mismatches and AXI failures on the page's lines
   task automatic test_errors();
     $display("errors: line operations fail their MAC or AXI, and failed lines are marked");
     p_mac_fail = 20;
-    p_axi_err  = 25;
+    p_axi_err = 25;
+    mark_delay_max = 150;
     for (int round = 0; round < 4; round++) begin
       page_addr_t page;
       page = page_of(40 + round);
@@ -1049,9 +1118,11 @@ module nhn_reenc_tb;
       ref_kid[l] = kid_keyid(u_md.get(md_kid_line(line_page(l))), line_in_page(l));
       ref_major[line_page(l)] = leaf_major(u_md.get(md_leaf_line(line_page(l))));
     end
-    rekeys = u_md.op_count[MdOpRekeyLeaf];
-    locks  = rekeys;
-    events = rekeys;
+    // Count the metadata operations from the reset on
+    foreach (u_md.op_count[k]) u_md.op_count[k] = 0;
+    rekeys = 0;
+    locks  = 0;
+    events = 0;
     @(negedge clk);
     rst_n = 1'b1;
     @(posedge clk);
