@@ -122,6 +122,7 @@ module nhn_md
   mshr_mask_t                        mshr_valid;
   md_line_t     [    NumMdMshrs-1:0] mshr_line;
   mshr_mask_t                        mshr_ready;
+  mshr_mask_t                        mshr_writeback;
   mshr_mask_t                        mshr_fail;
   mshr_mask_t                        mshr_dirty;
   mshr_mask_t                        mshr_client;
@@ -356,6 +357,7 @@ module nhn_md
       .mshr_valid_i      (mshr_valid),
       .mshr_line_i       (mshr_line),
       .mshr_ready_i      (mshr_ready),
+      .mshr_writeback_i  (mshr_writeback),
       .mshr_fail_i       (mshr_fail),
       .mshr_dirty_i      (mshr_dirty),
       .mshr_client_i     (mshr_client),
@@ -440,6 +442,7 @@ module nhn_md
       .valid_o          (mshr_valid),
       .line_o           (mshr_line),
       .ready_o          (mshr_ready),
+      .writeback_o      (mshr_writeback),
       .fail_o           (mshr_fail),
       .dirty_o          (mshr_dirty),
       .client_o         (mshr_client),

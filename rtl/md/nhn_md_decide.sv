@@ -22,6 +22,7 @@ module nhn_md_decide
     input  logic                       mshr_hit_i,
     input  md_mshr_t                   mshr_i,
     input  logic                       mshr_ready_i,
+    input  logic                       mshr_writeback_i,
     input  logic                       mshr_fail_i,
     input  logic                       park_empty_i,
     input  mshr_mask_t                 mshr_client_i,
@@ -125,6 +126,10 @@ module nhn_md_decide
         end else if (mshr_hit_i) begin
           if (op_i.replay || (mshr_ready_i && park_empty_i)) begin
             act_o = mshr_fail_i ? ActFail : ActMshr;
+          end else if (op_i.acc == AccRead && mshr_writeback_i && park_empty_i) begin
+            // Read a line under write-back from its MSHR. Changes wait for
+            // the write response.
+            act_o = ActMshr;
           end else begin
             act_o = ActPark;
           end

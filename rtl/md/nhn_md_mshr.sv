@@ -31,6 +31,7 @@ module nhn_md_mshr
     output mshr_mask_t                       valid_o,
     output md_line_t        [NumMdMshrs-1:0] line_o,
     output mshr_mask_t                       ready_o,
+    output mshr_mask_t                       writeback_o,
     output mshr_mask_t                       fail_o,
     output mshr_mask_t                       dirty_o,
     output mshr_mask_t                       client_o,
@@ -654,7 +655,9 @@ module nhn_md_mshr
     for (int m = 0; m < NumMdMshrs; m++) begin
       valid_o[m] = state_q[m] != MsIdle;
       ready_o[m] = state_q[m] == MsReady;
-      fail_o[m]  = state_q[m] == MsFail;
+      writeback_o[m] = state_q[m] == MsUpdCtr || state_q[m] == MsUpdMac ||
+          state_q[m] == MsUpdMacWr || state_q[m] == MsWrite || state_q[m] == MsDone;
+      fail_o[m] = state_q[m] == MsFail;
       free_o += (MdMshrW + 1)'(state_q[m] == MsIdle);
       if (state_q[m] != MsIdle) region_busy_o = region_busy_o | regions_q[m];
     end
@@ -663,7 +666,16 @@ module nhn_md_mshr
   assign line_o   = line_q;
   assign dirty_o  = dirty_q;
   assign client_o = client_q;
-  assign data_o   = data_q;
+  // A node or key ID line holds its new MAC while it is written, which reads
+  // of the line under write-back must not see
+  always_comb begin
+    for (int m = 0; m < NumMdMshrs; m++) begin
+      data_o[m] = data_q[m];
+      if (state_q[m] == MsWrite && md_line_kind(line_q[m]) != MdKindLeaf) begin
+        data_o[m][LineW-1-:MacW] = '0;
+      end
+    end
+  end
 
   // No line twice, and commands only where they fit the state
   for (genvar a = 0; a < NumMdMshrs; a++) begin : g_unique

@@ -21,6 +21,7 @@ module nhn_md_pipe
     input  mshr_mask_t                      mshr_valid_i,
     input  md_line_t     [  NumMdMshrs-1:0] mshr_line_i,
     input  mshr_mask_t                      mshr_ready_i,
+    input  mshr_mask_t                      mshr_writeback_i,
     input  mshr_mask_t                      mshr_fail_i,
     input  mshr_mask_t                      mshr_dirty_i,
     input  mshr_mask_t                      mshr_client_i,
@@ -74,6 +75,7 @@ module nhn_md_pipe
   logic                              p2_mshr_hit_q;
   md_mshr_t                          p2_mshr_q;
   logic                              p2_mshr_ready_q;
+  logic                              p2_mshr_writeback_q;
   logic                              p2_mshr_fail_q;
   logic                              p2_park_empty_q;
   logic                              p3_valid_q;
@@ -308,14 +310,15 @@ module nhn_md_pipe
 
   always_ff @(posedge clk_i) begin
     if (p1_move) begin
-      p2_row_q        <= p1_fwd ? p1_fwd_row : p1_row;
-      p2_ce_q         <= (p1_op_q.pop == PopClear || p1_fwd) ? '0 : p1_ce;
-      p2_ue_q         <= (p1_op_q.pop == PopClear || p1_fwd) ? '0 : p1_ue;
-      p2_mshr_hit_q   <= p1_mshr_hit;
-      p2_mshr_q       <= p1_mshr;
-      p2_mshr_ready_q <= mshr_ready_i[p1_mshr];
-      p2_mshr_fail_q  <= mshr_fail_i[p1_mshr];
-      p2_park_empty_q <= park_empty_i[p1_mshr] && !p1_replay_behind;
+      p2_row_q            <= p1_fwd ? p1_fwd_row : p1_row;
+      p2_ce_q             <= (p1_op_q.pop == PopClear || p1_fwd) ? '0 : p1_ce;
+      p2_ue_q             <= (p1_op_q.pop == PopClear || p1_fwd) ? '0 : p1_ue;
+      p2_mshr_hit_q       <= p1_mshr_hit;
+      p2_mshr_q           <= p1_mshr;
+      p2_mshr_ready_q     <= mshr_ready_i[p1_mshr];
+      p2_mshr_writeback_q <= mshr_writeback_i[p1_mshr];
+      p2_mshr_fail_q      <= mshr_fail_i[p1_mshr];
+      p2_park_empty_q     <= park_empty_i[p1_mshr] && !p1_replay_behind;
     end else if (p2_valid_q && tag_we && p4_set_q == md_line_set(
             p2_op_q.line
         ) && p2_op_q.pop == PopAccess) begin
@@ -367,31 +370,32 @@ module nhn_md_pipe
   assign p2_set = md_line_set(p2_op_q.line);
 
   nhn_md_decide u_decide (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .valid_i        (p2_valid_q),
-      .op_i           (p2_op_q),
-      .row_i          (p2_row_q),
-      .ce_i           (p2_ce_q),
-      .ue_i           (p2_ue_q),
-      .mshr_hit_i     (p2_mshr_hit_q),
-      .mshr_i         (p2_mshr_q),
-      .mshr_ready_i   (p2_mshr_ready_q),
-      .mshr_fail_i    (p2_mshr_fail_q),
-      .park_empty_i   (p2_park_empty_q),
-      .mshr_client_i  (mshr_client_i),
-      .mshr_dirty_i   (mshr_dirty_i),
-      .region_locked_i(region_locked_i),
-      .pin_valid_i    (pin_valid_i),
-      .pin_line_i     (pin_line_i),
-      .act_o          (p2_act),
-      .way_o          (p2_way),
-      .read_o         (p2_decided_read),
-      .row_o          (p2_new_row),
-      .wr_tag_o       (p2_wr_tag),
-      .evict_o        (p2_evict),
-      .evict_line_o   (p2_evict_line),
-      .tag_ce_o       (p2_tag_ce)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .valid_i         (p2_valid_q),
+      .op_i            (p2_op_q),
+      .row_i           (p2_row_q),
+      .ce_i            (p2_ce_q),
+      .ue_i            (p2_ue_q),
+      .mshr_hit_i      (p2_mshr_hit_q),
+      .mshr_i          (p2_mshr_q),
+      .mshr_ready_i    (p2_mshr_ready_q),
+      .mshr_writeback_i(p2_mshr_writeback_q),
+      .mshr_fail_i     (p2_mshr_fail_q),
+      .park_empty_i    (p2_park_empty_q),
+      .mshr_client_i   (mshr_client_i),
+      .mshr_dirty_i    (mshr_dirty_i),
+      .region_locked_i (region_locked_i),
+      .pin_valid_i     (pin_valid_i),
+      .pin_line_i      (pin_line_i),
+      .act_o           (p2_act),
+      .way_o           (p2_way),
+      .read_o          (p2_decided_read),
+      .row_o           (p2_new_row),
+      .wr_tag_o        (p2_wr_tag),
+      .evict_o         (p2_evict),
+      .evict_line_o    (p2_evict_line),
+      .tag_ce_o        (p2_tag_ce)
   );
 
   // Take the line from an access to it one or two stages ahead instead of

@@ -388,10 +388,11 @@ module nhn_md_tb;
     bit         any;
   } expect_t;
 
-  expect_t         expected         [NumMdClients] [md_tag_t];
-  longint unsigned rsp_cycles       [NumMdClients] [       $];
-  md_tag_t         line_order       [   md_line_t] [       $];
-  int unsigned     outstanding      [NumMdClients];
+  expect_t         expected                 [NumMdClients] [md_tag_t];
+  longint unsigned rsp_cycles               [NumMdClients] [       $];
+  int unsigned     answered_under_writeback;
+  md_tag_t         line_order               [   md_line_t] [       $];
+  int unsigned     outstanding              [NumMdClients];
   int unsigned     responses;
   int unsigned     failed_responses;
   int unsigned     accesses_sent;
@@ -461,6 +462,12 @@ module nhn_md_tb;
           end else begin
             rsp_cycles[c].push_back(cycle);
             e = expected[c][rsp[c].tag];
+            foreach (wr_jobs[i]) begin
+              if (wr_jobs[i].line == e.line) begin
+                answered_under_writeback++;
+                break;
+              end
+            end
             expected[c].delete(rsp[c].tag);
             outstanding[c]--;
             if (line_order[e.line].size() == 0 || line_order[e.line][0] != rsp[c].tag) begin

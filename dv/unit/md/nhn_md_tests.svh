@@ -644,6 +644,36 @@ task automatic test_rmw_rate();
   expect_no_reports();
 endtask
 
+// Reads of lines whose write-back waits for a slow write response: they are
+// answered from the MSHR, while writes to the same lines wait
+task automatic test_writeback_read();
+  page_addr_t crowd[$];
+  wr_latency_max = 300;
+  for (int i = 0; i < 2 * MdWays; i++) begin
+    crowd.push_back(page_of(region_t'(22 + i % 2), 18'h0700 + 18'(i * MdSets)));
+  end
+  for (int round = 0; round < 4; round++) begin
+    foreach (crowd[i]) begin
+      write_line(crowd[i], page_line_t'(round), keyid_t'(i));
+      send(0, MdOpRead, md_leaf_line(crowd[i]));
+      if (i >= 2) send(0, MdOpRead, md_leaf_line(crowd[i-2]));
+      if (i >= 4) write_line(crowd[i-4], page_line_t'(round + 8), keyid_t'(i));
+    end
+  end
+  drain();
+  $display("TB: %0d answers while their line was being written", answered_under_writeback);
+  if (answered_under_writeback == 0) fail("no read was answered from a line under write-back");
+  wr_latency_max = 30;
+  clean_invalidate();
+  foreach (crowd[i]) check_kid_in_memory(crowd[i]);
+  foreach (crowd[i]) begin
+    send(0, MdOpRead, md_leaf_line(crowd[i]));
+    send(0, MdOpRead, md_kid_line(crowd[i]));
+  end
+  drain();
+  expect_no_reports();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "lazy": test_lazy();
@@ -662,6 +692,7 @@ task automatic run_test(string name);
     "rekey": test_rekey();
     "rekey_random": test_rekey_random();
     "rmw_rate": test_rmw_rate();
+    "writeback_read": test_writeback_read();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
