@@ -581,7 +581,7 @@ module nhn_ctr_ser
     end
   end
 
-  // Lock's metadata responses
+  // Sort the lock's own metadata answers
   assign rsp_leaf = rsp_intern && lock_state_q == LockRead && !leaf_back_q && rsp_tag == leaf_tag_q;
   assign rsp_kid_line = rsp_intern && lock_state_q == LockRead && !rsp_leaf;
   assign rsp_rekey = rsp_intern && lock_state_q == LockRekey;
@@ -589,7 +589,8 @@ module nhn_ctr_ser
   // Start the sequencer once both reads are back. Every operation on the
   // leaf that was sent before the lock has been answered by then, because
   // the metadata answers one line's operations in order, so skip_q lists
-  // every line of the page whose increment is held, parked or deferred.
+  // every line of the page whose increment reached the metadata before the
+  // lock, or is deferred.
   assign go = lock_state_q == LockRead && leaf_back_q && kid_back_q;
 
   // Answer the held increment after the rekey, or fail it when the page

@@ -111,7 +111,7 @@ module nhn_reenc_seq
   /* verilator lint_on UNUSEDSIGNAL */
   assign done_fail = reenc_done_i.fail;
 
-  // Split the page's lines
+  // Find the written lines and count those to send
   always_comb begin
     for (int i = 0; i < LinesPerPage; i++) begin
       nonzero[i] = minor_q[i] != '0;
