@@ -321,20 +321,57 @@ module nhn_top
   logic                                            txn_idle;
   logic                                            mem_idle;
 
+  // Page re-encryption
+  logic                                            page_lock_valid;
+  page_addr_t                                      page_lock_page;
+  logic                                            lock_page_busy;
+  logic                                            seq_avail;
+  trk_idx_t                                        seq_idx;
+  logic                                            seq_take;
+  trk_mask_t                                       seq_release;
+  logic                                            seq_active;
+  logic                                            reenc_req_valid;
+  reenc_req_t                                      reenc_req;
+  logic                                            reenc_req_ready;
+  logic                                            reenc_done_valid;
+  reenc_done_t                                     reenc_done;
+  logic                                            mark_valid;
+  line_addr_t                                      mark_addr;
+  logic                                            mark_ready;
+  logic                                            mark_done;
+  logic                                            reenc_event;
+
+  // Recovery sequence
+  logic                                            rcv_start;
+  logic                                            rcv_active;
+  logic                                            rcv_event;
+  logic                                            drain_busy;
+  core_mask_t                                      flush_snp_req;
+  core_mask_t                                      flush_snp_sent;
+  core_mask_t                                      flush_done;
+  logic                                            sf_clear_req;
+  logic                                            purge_busy;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                            purge_restart;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Region initialization does not report its purge yet
+  assign purge_busy = 1'b0;
+
   // Event counters
-  evt_inc_t                   [     NumEvents-1:0] evt_inc;
-  logic                       [   NumMdEvents-1:0] md_evt;
-  logic                       [      MaxFlags-1:0] forward_flags;
-  logic                       [      MaxFlags-1:0] poison_flags;
-  logic                                            ar_taken;
-  logic                                            aw_taken;
-  logic                                            ar_metadata;
-  logic                                            aw_metadata;
-  evt_idx_t                                        evt_rd_idx;
-  evt_ctr_t                                        evt_rd_data;
-  logic                                            evt_clear_valid;
-  evt_idx_t                                        evt_clear_idx;
-  logic                                            evt_clear_all;
+  evt_inc_t [  NumEvents-1:0] evt_inc;
+  logic     [NumMdEvents-1:0] md_evt;
+  logic     [   MaxFlags-1:0] forward_flags;
+  logic     [   MaxFlags-1:0] poison_flags;
+  logic                       ar_taken;
+  logic                       aw_taken;
+  logic                       ar_metadata;
+  logic                       aw_metadata;
+  evt_idx_t                   evt_rd_idx;
+  evt_ctr_t                   evt_rd_data;
+  logic                       evt_clear_valid;
+  evt_idx_t                   evt_clear_idx;
+  logic                       evt_clear_all;
 
   // Reset release
   nhn_rst_sync u_rst_sync (
@@ -447,8 +484,12 @@ module nhn_top
       .retry_i         (port_retry),
       .wb_wait_i       (port_wb_wait),
       .credit_grant_o  (credit_grant),
-      .seq_active_i    (1'b0),
-      .flush_mode_i    (1'b0),
+      .seq_avail_o     (seq_avail),
+      .seq_idx_o       (seq_idx),
+      .seq_take_i      (seq_take),
+      .seq_release_i   (seq_release),
+      .seq_active_i    (seq_active),
+      .flush_mode_i    (rcv_active),
       .free_count_o    (free_count)
   );
 
@@ -508,6 +549,14 @@ module nhn_top
       .purge_ack_o       (purge_ack),
       .purge_done_o      (purge_done),
       .purge_more_o      (purge_more),
+      .page_lock_valid_i (page_lock_valid),
+      .page_lock_page_i  (page_lock_page),
+      .mark_valid_i      (mark_valid),
+      .mark_addr_i       (mark_addr),
+      .mark_ready_o      (mark_ready),
+      .mark_done_o       (mark_done),
+      .rcv_start_o       (rcv_start),
+      .rcv_active_i      (rcv_active),
       .region_mode_i     (region_mode),
       .region_locked_i   (region_locked | region_init),
       .keyid_locked_i    (keyid_locked),
@@ -523,7 +572,7 @@ module nhn_top
   nhn_sf u_sf (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
-      .clear_req_i     (1'b0),
+      .clear_req_i     (sf_clear_req),
       .busy_o          (sf_busy),
       .rd_en_i         (sf_rd_en),
       .rd_set_i        (sf_rd_set),
@@ -601,9 +650,33 @@ module nhn_top
       .mwr_done_valid_i (mwr_done_valid),
       .mwr_done_i       (mwr_done),
       .snp_timeout_i    (snp_timeout),
+      .page_lock_valid_i(page_lock_valid),
+      .rcv_active_i     (rcv_active),
+      .drain_busy_o     (drain_busy),
+      .flush_snp_req_i  (flush_snp_req),
+      .flush_snp_sent_o (flush_snp_sent),
+      .flush_done_o     (flush_done),
       .err_valid_o      (err_valid[ErrSrcTxn]),
       .err_o            (err[ErrSrcTxn]),
       .idle_o           (txn_idle)
+  );
+
+  // Recovery sequence for an uncorrectable filter entry
+  nhn_recovery u_recovery (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .rcv_start_i     (rcv_start),
+      .rcv_active_o    (rcv_active),
+      .rcv_event_o     (rcv_event),
+      .drain_busy_i    (drain_busy),
+      .pipe_idle_i     (pipe_idle),
+      .flush_snp_req_o (flush_snp_req),
+      .flush_snp_sent_i(flush_snp_sent),
+      .flush_done_i    (flush_done),
+      .clear_req_o     (sf_clear_req),
+      .sf_busy_i       (sf_busy),
+      .purge_busy_i    (purge_busy),
+      .purge_restart_o (purge_restart)
   );
 
   // Memory protection data path between the trackers and the memory port
@@ -662,6 +735,14 @@ module nhn_top
       .region_mode_i       (region_mode),
       .region_init_i       (region_init),
       .region_locked_i     (region_locked),
+      .reenc_req_valid_i   (reenc_req_valid),
+      .reenc_req_i         (reenc_req),
+      .reenc_req_ready_o   (reenc_req_ready),
+      .reenc_done_valid_o  (reenc_done_valid),
+      .reenc_done_o        (reenc_done),
+      .lock_page_valid_i   (page_lock_valid),
+      .lock_page_i         (page_lock_page),
+      .lock_page_busy_o    (lock_page_busy),
       .err_valid_o         (err_valid[ErrSrcData]),
       .err_o               (err[ErrSrcData]),
       .region_busy_o       (data_region_busy),
@@ -670,25 +751,44 @@ module nhn_top
 
   // Counter serializer
   nhn_ctr_ser u_ctr_ser (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .ctr_req_valid_i(ctr_req_valid),
-      .ctr_req_i      (ctr_req),
-      .ctr_req_ready_o(ctr_req_ready),
-      .ctr_rsp_valid_o(ctr_rsp_valid),
-      .ctr_rsp_o      (ctr_rsp),
-      .mac_req_valid_i(mac_req_valid),
-      .mac_req_i      (mac_req),
-      .mac_req_ready_o(mac_req_ready),
-      .mac_rsp_valid_o(mac_rsp_valid),
-      .mac_rsp_o      (mac_rsp),
-      .epoch_i        (epoch),
-      .md_req_valid_o (md_req_valid[MdClientSer]),
-      .md_req_o       (md_req[MdClientSer]),
-      .md_req_ready_i (md_req_ready[MdClientSer]),
-      .md_rsp_valid_i (md_rsp_valid[MdClientSer]),
-      .md_rsp_i       (md_rsp[MdClientSer]),
-      .idle_o         (ser_idle)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .ctr_req_valid_i   (ctr_req_valid),
+      .ctr_req_i         (ctr_req),
+      .ctr_req_ready_o   (ctr_req_ready),
+      .ctr_rsp_valid_o   (ctr_rsp_valid),
+      .ctr_rsp_o         (ctr_rsp),
+      .mac_req_valid_i   (mac_req_valid),
+      .mac_req_i         (mac_req),
+      .mac_req_ready_o   (mac_req_ready),
+      .mac_rsp_valid_o   (mac_rsp_valid),
+      .mac_rsp_o         (mac_rsp),
+      .epoch_i           (epoch),
+      .md_req_valid_o    (md_req_valid[MdClientSer]),
+      .md_req_o          (md_req[MdClientSer]),
+      .md_req_ready_i    (md_req_ready[MdClientSer]),
+      .md_rsp_valid_i    (md_rsp_valid[MdClientSer]),
+      .md_rsp_i          (md_rsp[MdClientSer]),
+      .reenc_enable_i    (1'b1),
+      .page_lock_valid_o (page_lock_valid),
+      .page_lock_page_o  (page_lock_page),
+      .seq_avail_i       (seq_avail),
+      .seq_idx_i         (seq_idx),
+      .seq_take_o        (seq_take),
+      .seq_release_o     (seq_release),
+      .seq_active_o      (seq_active),
+      .lock_page_busy_i  (lock_page_busy),
+      .reenc_req_valid_o (reenc_req_valid),
+      .reenc_req_o       (reenc_req),
+      .reenc_req_ready_i (reenc_req_ready),
+      .reenc_done_valid_i(reenc_done_valid),
+      .reenc_done_i      (reenc_done),
+      .mark_valid_o      (mark_valid),
+      .mark_addr_o       (mark_addr),
+      .mark_ready_i      (mark_ready),
+      .mark_done_i       (mark_done),
+      .reenc_event_o     (reenc_event),
+      .idle_o            (ser_idle)
   );
 
   // Metadata cache and tree walker
@@ -994,8 +1094,7 @@ module nhn_top
     end
   end
 
-  // Event counts of this cycle. Page re-encryption and recovery are not
-  // built, so their counts are zero.
+  // Event counts of this cycle
   always_comb begin
     evt_inc = '0;
     for (int p = 0; p < NumPorts; p++) begin
@@ -1017,8 +1116,8 @@ module nhn_top
     evt_inc[EvtDataMacFail] = evt_inc_t'(err_valid[ErrSrcData] && (err[ErrSrcData].cls == ErrDataMac));
     evt_inc[EvtTreeMacFail] = evt_inc_t'(err_valid[ErrSrcMd] && (err[ErrSrcMd].cls == ErrTreeMac));
     evt_inc[EvtPoison] = count_ones(poison_flags);
-    evt_inc[EvtReencrypt] = '0;
-    evt_inc[EvtRecovery] = '0;
+    evt_inc[EvtReencrypt] = evt_inc_t'(reenc_event);
+    evt_inc[EvtRecovery] = evt_inc_t'(rcv_event);
   end
 
   nhn_evt_ctr u_evt_ctr (
