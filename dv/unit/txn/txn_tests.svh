@@ -1740,6 +1740,53 @@ task automatic test_flush();
   check(snp_after_flush[3] == 2, "later snoops not held behind the SnpFlushAll");
 endtask
 
+// Reset with held trackers and a cache flush under way, then the same uses at once
+task automatic test_reset_held();
+  arsp_msg_t a;
+
+  $display("Held trackers and an outstanding SnpFlushAll when the reset comes");
+  page_lock  = 1'b1;
+  rcv_active = 1'b1;
+  push_alloc(mk_hold(3, AllocPageWait, ReqReadShared, LineA, 0, 8'h03));
+  push_alloc(mk_hold(4, AllocSuspend, ReqReadShared, LineB, 1, 8'h04));
+  run_read(5, ReqReadUnique, LineC, 2, 8'h05);
+  flush_auto         = 1'b0;
+  link_credit_pct[1] = 0;
+  flush_snp_req      = 4'b0011;
+  wait_cycles(30);
+  check(flush_link_cycle[0].size() == 1 && flush_link_cycle[1].size() == 0,
+        "SnpFlushAll to core 0 only");
+  check(drain_busy, "drain_busy low with a read in flight");
+  reset_all();
+
+  $display("After the reset nothing is held, owed or flushing");
+  wait_cycles(20);
+  check(!drain_busy && idle && !wake_valid && cam_valid == '0, "state left over from the reset");
+  check(snp_valid == '0, "SnpFlushAll left over from the reset");
+  a    = '0;
+  a.op = ArspFlushDone;
+  arsp_q[0].push_back('{due: cycle + 1, msg: a});
+  wait_cycles(10);
+  check(flush_done_count[0] == 0, "FlushDone taken for a SnpFlushAll from before the reset");
+
+  $display("Page wait, suspension and flush right after the reset");
+  page_lock     = 1'b1;
+  rcv_active    = 1'b1;
+  flush_snp_req = 4'b0100;
+  push_alloc(mk_hold(3, AllocPageWait, ReqReadShared, LineA, 0, 8'h13));
+  push_alloc(mk_hold(4, AllocSuspend, ReqReadShared, LineB, 1, 8'h14));
+  wait_cycles(30);
+  check(flush_done_count[2] == 1, "flush of core 2 after the reset");
+  page_lock  = 1'b0;
+  rcv_active = 1'b0;
+  wait_woken(3);
+  wait_woken(4);
+  run_read(3, ReqReadShared, LineA, 0, 8'h13);
+  run_read(4, ReqReadShared, LineB, 1, 8'h14);
+  flush_snp_req = '0;
+  drain();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "read_mem":          test_read_mem();
@@ -1767,6 +1814,7 @@ task automatic run_test(string name);
     "wake_order":        test_wake_order();
     "drain_busy":        test_drain_busy();
     "flush":             test_flush();
+    "reset_held":        test_reset_held();
     default:             fail($sformatf("no test named %s", name));
   endcase
 endtask
