@@ -112,6 +112,7 @@ module tb_core_bfm
   int unsigned drop_snoops;
   int unsigned late_snoop_cycles;
   bit flushing;
+  bit flush_done_hold;
 
   // Statistics
   int unsigned issued[8];
@@ -120,6 +121,15 @@ module tb_core_bfm
   int unsigned lines_filled;
   int unsigned poisons_seen;
   int unsigned errors_seen;
+
+  // Cache flushes ordered by the home node
+  int unsigned flushes_seen;
+  int unsigned flush_done_sent;
+  int unsigned flush_writebacks;
+  int unsigned flush_evicts;
+  int unsigned flush_drops;
+  longint unsigned flush_t;
+  longint unsigned flush_done_t;
 
   int unsigned seed_base;
 
@@ -135,6 +145,14 @@ module tb_core_bfm
     drop_snoops = 0;
     late_snoop_cycles = 0;
     flushing = 0;
+    flush_done_hold = 0;
+    flushes_seen = 0;
+    flush_done_sent = 0;
+    flush_writebacks = 0;
+    flush_evicts = 0;
+    flush_drops = 0;
+    flush_t = 0;
+    flush_done_t = 0;
   end
 
   function automatic int unsigned cache_set(line_addr_t addr);
@@ -582,16 +600,21 @@ module tb_core_bfm
     bit send_data;
 
     snoops_seen++;
+
+    // A flush is never lost: the home node has no timeout for it
+    if (sn.op == SnpFlushAll) begin
+      automatic snp_msg_t flush = sn;
+      automatic int unsigned epoch = reset_epoch;
+      flush_invalidate();
+      fork
+        flush_done_after(flush, epoch);
+      join_none
+      return;
+    end
     if (drop_snoops != 0) begin
       drop_snoops--;
       snoops_dropped++;
       tb_info($sformatf("core %0d: drops %s %h", CoreIndex, snp_name(sn.op), sn.addr));
-      return;
-    end
-    if (sn.op == SnpFlushAll) begin
-      fork
-        flush_all_snoop(sn);
-      join_none
       return;
     end
 
@@ -676,15 +699,63 @@ module tb_core_bfm
     end
   endfunction
 
-  // Write back or evict every line, then report FlushDone
-  task automatic flush_all_snoop(snp_msg_t sn);
+  // Invalidate every line at once: a dirty line leaves with WriteBack and a clean one with
+  // Evict, but a clean line whose own CleanUnique is outstanding is dropped without an Evict,
+  // so that request finds the core absent and is served as ReadUnique
+  function automatic void flush_invalidate();
+    int unsigned wbs = 0;
+    int unsigned evicts = 0;
+    int unsigned drops = 0;
+    flushes_seen++;
+    flush_t = cycle;
+    for (int s = 0; s < CacheSets; s++) begin
+      for (int w = 0; w < CacheWays; w++) begin
+        if (cache[s][w].state == StateI) continue;
+        if (cache[s][w].pend) begin
+          set_state(s, w, StateI);
+          drops++;
+          continue;
+        end
+        if (cache[s][w].state == StateM) wbs++;
+        else evicts++;
+        void'(give_up(s, w));
+      end
+    end
+    flush_writebacks += wbs;
+    flush_evicts += evicts;
+    flush_drops += drops;
+    tb_info($sformatf(
+            "core %0d: SnpFlushAll, %0d WriteBacks, %0d Evicts, %0d clean lines dropped",
+            CoreIndex,
+            wbs,
+            evicts,
+            drops
+            ));
+  endfunction
+
+  // A WriteBack or Evict of this core is still open, or its WriteData has not left
+  function automatic bit flush_open();
+    foreach (txns[id]) if (txns[id].op inside {ReqWriteBack, ReqEvict}) return 1;
+    foreach (u_link.adat_q[i]) if (u_link.adat_q[i].op == AdatWriteData) return 1;
+    return 0;
+  endfunction
+
+  // Send FlushDone once every WriteBack has its Comp, or its WriteGo and its WriteData has
+  // gone out, and every Evict has its Comp
+  task automatic flush_done_after(snp_msg_t sn, int unsigned epoch);
     arsp_msg_t r;
-    flush();
+    while (flush_open() || flush_done_hold) begin
+      @(posedge clk_i);
+      if (reset_epoch != epoch) return;
+    end
     r = '0;
     r.op = ArspFlushDone;
     r.trk = sn.trk;
     r.gen = sn.gen;
     u_link.send_arsp(r);
+    flush_done_sent++;
+    flush_done_t = cycle;
+    tb_info($sformatf("core %0d: FlushDone", CoreIndex));
   endtask
 
   // Process what the link received
