@@ -1,4 +1,4 @@
-// Tracker requests to the output picks and views for the data path
+// Tracker requests and views
 
 `include "nhn_assert.svh"
 
