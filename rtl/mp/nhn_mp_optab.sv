@@ -185,11 +185,11 @@ module nhn_mp_optab
   assign mac_op   = op_idx_t'(mac_rsp_i.tag);
   assign cry_op   = op_idx_t'(cry_rsp_i.tag);
 
-  // A line operation whose region was locked or began initializing while it
-  // ran writes nothing. The region state of every entry is registered, so
-  // that a crypto result selects one flag and not a line and a region, and
-  // it is a cycle late, which only lets a write of the region's old epoch
-  // through.
+  // Drop a write whose region was locked or began initializing after it was
+  // taken, such as the overflowing write and the line operations of a page
+  // whose region is initialized during its re-encryption. The region state
+  // of every entry is registered so that a crypto result selects one flag,
+  // and the cycle of delay only lets a write under the old epoch through.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       blocked_q <= '0;
@@ -317,7 +317,7 @@ module nhn_mp_optab
           op_d[i].done_mp_fail = op_q[i].done_mp_fail || mac_mismatch;
           op_d[i].err_todo     = mac_mismatch;
           op_d[i].err_cls      = ErrDataMac;
-        end else if (op_q[i].reenc && cry_blocked) begin
+        end else if (op_q[i].write && cry_blocked) begin
           op_d[i].phase = PhDone;
         end else if (op_q[i].write) begin
           op_d[i].phase    = PhMem;

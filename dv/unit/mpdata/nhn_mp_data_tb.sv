@@ -2192,6 +2192,38 @@ module nhn_mp_data_tb;
     end
     @(negedge clk);
     region_init[RegLate] = 1'b0;
+`ifndef MPDATA_REAL_SER
+    // Tracker writes that wait for their counters while the region begins
+    // initializing, as the overflowing write does, are dropped too. Only
+    // the serializer stand-in can hold their counters.
+    late.delete();
+    for (int i = 0; i < 4; i++) late.push_back(make_line(RegLate, 26, i));
+    foreach (late[i]) write_line(late[i], keyid_t'(i + 1), random_line());
+    drain();
+    foreach (late[i]) stored[late[i]] = mem_get(late[i]);
+    writes = mem_wr_count;
+    ctr_hold = 1;
+    ctr_hold_page = line_page(late[0]);
+    foreach (late[i]) begin
+      automatic line_addr_t l = late[i];
+      fork
+        write_line(l, 6'd50, random_line());
+      join_none
+    end
+    while (ctr_parked.size() < late.size()) @(posedge clk);
+    @(negedge clk);
+    region_init[RegLate] = 1'b1;
+    repeat (2) @(posedge clk);
+    ctr_hold = 0;
+    wait fork;
+    drain();
+    if (mem_wr_count != writes) fail("a write of an initializing region reached memory");
+    foreach (late[i]) begin
+      if (mem_get(late[i]) !== stored[late[i]]) fail($sformatf("line %h changed", late[i]));
+    end
+    @(negedge clk);
+    region_init[RegLate] = 1'b0;
+`endif
     if (err_log.size() != 0) fail("blocked line operations were reported");
   endtask
 
