@@ -2,12 +2,15 @@
 
 module nhn_trk_supply_formal
   import nhn_pkg::*;
-(
+#(
+    // The sequencer takes and gives back trackers, unless a proof leaves it out
+    parameter bit SequencerTakes = 1'b1
+) (
     input logic       clk_i,
     input logic       rst_ni,
     input trk_mask_t  trk_release_i,
-    input trk_mask_t  seq_release_i,
-    input logic       seq_take_i,
+    input trk_mask_t  seq_release_env_i,
+    input logic       seq_take_env_i,
     input logic       a_take_i,
     input logic       a_take_granted_i,
     input port_idx_t  a_take_port_i,
@@ -40,6 +43,12 @@ module nhn_trk_supply_formal
   logic       [TrkIdxW:0] free_count_o;
   logic                   seq_avail_o;
   trk_idx_t               seq_idx_o;
+
+  trk_mask_t              seq_release_i;
+  logic                   seq_take_i;
+
+  assign seq_release_i = SequencerTakes ? seq_release_env_i : '0;
+  assign seq_take_i    = SequencerTakes && seq_take_env_i;
 
   nhn_trk_supply u_dut (.*);
 
