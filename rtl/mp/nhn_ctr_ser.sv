@@ -68,6 +68,12 @@ module nhn_ctr_ser
   localparam int unsigned ParkCountW = $clog2(ParkDepth + 1);
   localparam int unsigned DeferIdxW = $clog2(DeferDepth);
 
+  // Pages known to hold a line at the last minor take one increment at a
+  // time, so that an overflow rarely finds a later increment of its page
+  // already in the metadata
+  localparam int unsigned HotPages = 8;
+  localparam int unsigned HotCountW = $clog2(NumSerTags + 1);
+
   // Counter operation on the locked page, kept until the rekey. It is sent
   // to the metadata after the rekey, or, when the metadata had already
   // answered it before the lock (done), answered from the rekeyed values: a
@@ -260,6 +266,22 @@ module nhn_ctr_ser
   logic          [    DeferIdxW-1:0] defer_wr_q;
   logic          [    DeferIdxW-1:0] defer_rd_q;
   logic          [ LinesPerPage-1:0] defer_skip;
+
+  // Pages with a line at the last minor, and their increments in flight
+  logic          [     HotPages-1:0] hot_valid_q;
+  page_addr_t    [     HotPages-1:0] hot_page_q;
+  logic          [    HotCountW-1:0] hot_count_q         [  HotPages];
+  logic                              ctr_hot_wait;
+  logic                              rsp_any_max;
+  logic                              hot_seen;
+  page_addr_t                        hot_seen_page;
+  logic          [     HotPages-1:0] hot_seen_hit;
+  logic          [     HotPages-1:0] hot_issue_hit;
+  logic          [     HotPages-1:0] hot_answer_hit;
+  logic          [     HotPages-1:0] hot_alloc;
+  logic                              hot_answer;
+  logic                              hot_issue;
+  ser_tag_mask_t                     hot_counted_q;
   logic                              retry_busy_q;
   md_tag_t                           retry_tag_q;
 
@@ -321,8 +343,9 @@ module nhn_ctr_ser
     endcase
   end
 
-  // Gather the requests of each source
-  assign src_valid[SerSrcCtr] = ctr_valid;
+  // Gather the requests of each source. An increment that must wait for an
+  // increment of its page leaves the arbiter to the MAC requests.
+  assign src_valid[SerSrcCtr] = ctr_valid && !ctr_hot_wait;
   assign src_op[SerSrcCtr] = '{
           kind: (ctr_op.op == CtrIncr) ? SerCtrIncr : SerCtrRead,
           up_tag: ctr_op.tag,
@@ -578,6 +601,77 @@ module nhn_ctr_ser
       if (defer_valid_q[e] && line_page(defer_q[e].line) == lock_page_q) begin
         defer_skip[line_in_page(defer_q[e].line)] = 1'b1;
       end
+    end
+  end
+
+  // Keep the pages whose leaf, as answered, holds a line at the last minor.
+  // An entry stays while increments of its page are counted in flight, and a
+  // new page takes an entry with none, or is not kept.
+  always_comb begin
+    rsp_any_max = 1'b0;
+    for (int i = 0; i < LinesPerPage; i++) begin
+      if (leaf_minor(md_rsp_i.data, page_line_t'(i)) == MinorMax) rsp_any_max = 1'b1;
+    end
+  end
+
+  assign hot_seen = (rsp_ctr || rsp_rekey) && !md_rsp_i.fail;
+  assign hot_seen_page = rsp_rekey ? lock_page_q : line_page(rsp_line);
+  assign hot_issue = issue_new && pick_src == SrcIdxW'(SerSrcCtr) && pick_op.kind == SerCtrIncr;
+  assign hot_answer = ctr_answer && hot_counted_q[ctr_answer_tag];
+
+  always_comb begin
+    for (int e = 0; e < HotPages; e++) begin
+      hot_seen_hit[e]   = hot_valid_q[e] && hot_page_q[e] == hot_seen_page;
+      hot_issue_hit[e]  = hot_valid_q[e] && hot_page_q[e] == line_page(ctr_op.line);
+      hot_answer_hit[e] = hot_valid_q[e] && hot_page_q[e] == line_page(ans_line);
+    end
+    hot_alloc = '0;
+    if (hot_seen && rsp_any_max && hot_seen_hit == '0) begin
+      for (int e = HotPages - 1; e >= 0; e--) begin
+        if (!hot_valid_q[e] || hot_count_q[e] == '0 && !(hot_issue && hot_issue_hit[e])) begin
+          hot_alloc = HotPages'(1) << e;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    ctr_hot_wait = 1'b0;
+    for (int e = 0; e < HotPages; e++) begin
+      if (hot_issue_hit[e] && hot_count_q[e] != '0) ctr_hot_wait = 1'b1;
+    end
+    if (!reenc_enable_i || kid_sent_q || ctr_op.op != CtrIncr) ctr_hot_wait = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hot_valid_q   <= '0;
+      hot_counted_q <= '0;
+      for (int e = 0; e < HotPages; e++) begin
+        hot_count_q[e] <= '0;
+      end
+    end else begin
+      if (hot_answer) hot_counted_q[ctr_answer_tag] <= 1'b0;
+      if (hot_issue) hot_counted_q[free_tag] <= hot_issue_hit != '0;
+      for (int e = 0; e < HotPages; e++) begin
+        logic [HotCountW-1:0] count;
+        count = hot_count_q[e];
+        if (hot_issue && hot_issue_hit[e]) count = count + HotCountW'(1);
+        if (hot_answer && hot_answer_hit[e]) count = count - HotCountW'(1);
+        if (hot_alloc[e]) begin
+          hot_valid_q[e] <= 1'b1;
+          count = '0;
+        end else if (hot_seen && hot_seen_hit[e]) begin
+          hot_valid_q[e] <= rsp_any_max || count != '0;
+        end
+        hot_count_q[e] <= count;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < HotPages; e++) begin
+      if (hot_alloc[e]) hot_page_q[e] <= hot_seen_page;
     end
   end
 
@@ -907,6 +1001,9 @@ module nhn_ctr_ser
   `NHN_ASSERT(park_push_fits, park_push |-> park_push_ready, clk_i, rst_ni)
   `NHN_ASSERT(park_one_source, !(early_push && port_park), clk_i, rst_ni)
   `NHN_ASSERT(defer_push_fits, defer_push |-> !defer_valid_q[defer_wr_q], clk_i, rst_ni)
+  `NHN_ASSERT(hot_pages_unique, $countones(hot_seen_hit) <= 1 && $countones(hot_issue_hit) <= 1,
+              clk_i, rst_ni)
+  `NHN_ASSERT(hot_counted_has_entry, hot_answer |-> hot_answer_hit != '0, clk_i, rst_ni)
   `NHN_ASSERT(page_queue_fits, park_count < ParkCountW'(LinesPerPage), clk_i, rst_ni)
   `NHN_ASSERT(early_only_before_go, early_push |-> lock_state_q == LockRead, clk_i, rst_ni)
   `NHN_ASSERT(finish_while_running, seq_finish |-> lock_state_q == LockRun, clk_i, rst_ni)

@@ -115,6 +115,10 @@ module nhn_reenc_tb;
   line_addr_t                       mark_todo           [           $];
   int unsigned                      mark_delay          [           $];
 
+  // Pages whose line at the last minor the serializer has seen answered, on
+  // which no line may be left out of a sequence
+  bit                               strict_page         [ page_addr_t];
+
   // Reference, in the order of the answers. A failing page is left out.
   bit                               fail_page           [ page_addr_t];
   int unsigned                      fail_held;
@@ -345,7 +349,7 @@ module nhn_reenc_tb;
         if (seq_reenc[i]) fail($sformatf("overflowing line %h re-encrypted", line));
       end else if (minor_of(line) == '0) begin
         if (seq_reenc[i]) fail($sformatf("line %h at minor 0 re-encrypted", line));
-      end else if (!seq_reenc[i] && !incr_waiting(line)) begin
+      end else if (!seq_reenc[i] && (!incr_waiting(line) || strict_page.exists(page))) begin
         fail($sformatf("line %h at minor %0d not re-encrypted", line, minor_of(line)));
       end
       if (seq_reenc[i] && !seq_reenc_done[i])
@@ -845,6 +849,7 @@ module nhn_reenc_tb;
   int unsigned cov_park;
   int unsigned cov_defer;
   int unsigned cov_release;
+  int unsigned cov_hot;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -852,6 +857,7 @@ module nhn_reenc_tb;
       if (dut.early_push && dut.early_redo) cov_redo++;
       if (dut.port_park) cov_park++;
       if (dut.defer_push) cov_defer++;
+      if (dut.ctr_valid && dut.ctr_hot_wait) cov_hot++;
       if (seq_release != '0 && !dut.u_seq.finish) cov_release++;
     end
   end
@@ -865,6 +871,7 @@ module nhn_reenc_tb;
              cov_redo, cov_park, cov_defer);
     $display("%0d trackers given back before the end of a sequence", cov_release);
     $display("%0d released operations checked for their order", released_checked);
+    $display("%0d cycles an increment waited for one of its page", cov_hot);
   endfunction
 
   // Random traffic on other pages, to run beside a sequence
@@ -910,6 +917,21 @@ module nhn_reenc_tb;
       preset_line({page, page_line_t'(round)}, MinorMax, 6'd3);
       // Let some lines reach the last minor too
       preset_line({page, page_line_t'(round + 20)}, MinorMax, 6'd4);
+      if (round % 2 != 0) begin
+        // A read of the page shows the serializer its line at the last minor
+        start_op_wait(CtrRead, {page, page_line_t'(round + 40)}, '0, 3'd2);
+        drain();
+        strict_page[page] = 1;
+      end
+      if (round % 2 == 0) begin
+        // A page not seen before: increments right behind the overflowing one
+        // reach the metadata before the lock
+        start_op_wait(CtrIncr, {page, page_line_t'(round)}, 6'd30, 3'd0);
+        for (int i = 0; i < 6; i++) begin
+          void'(start_op(i % 3 ? CtrIncr : CtrRead, {page, page_line_t'(30 + i)},
+                         keyid_t'($urandom()), 3'd2));
+        end
+      end
       fork
         begin
           for (int i = 0; i < 24; i++) begin
@@ -922,7 +944,7 @@ module nhn_reenc_tb;
             repeat ($urandom_range(2)) @(posedge clk);
           end
         end
-        begin
+        if (round % 2 != 0) begin
           repeat ($urandom_range(10)) @(posedge clk);
           start_op_wait(CtrIncr, {page, page_line_t'(round)}, 6'd30, 3'd0);
         end
@@ -946,6 +968,7 @@ module nhn_reenc_tb;
     if (cov_early == 0 || cov_redo == 0 || cov_park == 0)
       fail("no operation met the lock both before and after it took effect");
     if (released_checked == 0) fail("no released operation was checked for its order");
+    if (cov_hot == 0) fail("no increment waited for an increment of its page");
   endtask
 
   // MAC mismatches and AXI failures on the page's lines
