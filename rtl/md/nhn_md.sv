@@ -123,6 +123,7 @@ module nhn_md
   md_line_t     [    NumMdMshrs-1:0] mshr_line;
   mshr_mask_t                        mshr_ready;
   mshr_mask_t                        mshr_writeback;
+  mshr_mask_t                        mshr_verified;
   mshr_mask_t                        mshr_fail;
   mshr_mask_t                        mshr_dirty;
   mshr_mask_t                        mshr_client;
@@ -358,6 +359,7 @@ module nhn_md
       .mshr_line_i       (mshr_line),
       .mshr_ready_i      (mshr_ready),
       .mshr_writeback_i  (mshr_writeback),
+      .mshr_verified_i   (mshr_verified),
       .mshr_fail_i       (mshr_fail),
       .mshr_dirty_i      (mshr_dirty),
       .mshr_client_i     (mshr_client),
@@ -443,6 +445,7 @@ module nhn_md
       .line_o           (mshr_line),
       .ready_o          (mshr_ready),
       .writeback_o      (mshr_writeback),
+      .verified_o       (mshr_verified),
       .fail_o           (mshr_fail),
       .dirty_o          (mshr_dirty),
       .client_o         (mshr_client),

@@ -30,6 +30,7 @@ module nhn_md_decide
     input  region_mask_t               region_locked_i,
     input  logic         [NumPins-1:0] pin_valid_i,
     input  md_line_t     [NumPins-1:0] pin_line_i,
+    input  md_way_mask_t               parent_seen_i,
     // Decision
     output md_act_e                    act_o,
     output md_way_t                    way_o,
@@ -38,6 +39,7 @@ module nhn_md_decide
     output logic                       wr_tag_o,
     output logic                       evict_o,
     output md_line_t                   evict_line_o,
+    output logic                       replace_node_o,
     output logic                       tag_ce_o
 );
 
@@ -92,16 +94,18 @@ module nhn_md_decide
     md_way_mask_t invalid_ways;
     md_way_mask_t clean_ways;
     md_way_mask_t mac_ways;
+    md_way_mask_t parent_ways;
     md_way_mask_t dirty_ways;
     md_way_mask_t pick;
-    pick         = '0;
-    act_o        = ActNone;
-    way_o        = hit_way;
-    read_o       = 1'b0;
-    row_o        = row_i;
-    wr_tag_o     = tag_ce_o || (ue_i != '0);
-    evict_o      = 1'b0;
-    evict_line_o = '0;
+    pick           = '0;
+    act_o          = ActNone;
+    way_o          = hit_way;
+    read_o         = 1'b0;
+    row_o          = row_i;
+    wr_tag_o       = tag_ce_o || (ue_i != '0);
+    evict_o        = 1'b0;
+    evict_line_o   = '0;
+    replace_node_o = 1'b0;
 
     // Ways with an uncorrectable tag are dropped
     for (int w = 0; w < MdWays; w++) begin
@@ -114,6 +118,8 @@ module nhn_md_decide
       dirty_ways[w] = usable[w] && row_i[w].dirty && !pinned[w];
       mac_ways[w]     = dirty_ways[w] && (row_i[w].kind == MdKindDataMac ||
                                           row_i[w].kind == MdKindLeafMac);
+      parent_ways[w]  = dirty_ways[w] && parent_seen_i[w] &&
+          (row_i[w].kind == MdKindLeaf || row_i[w].kind == MdKindNode);
     end
 
     case (op_i.pop)
@@ -140,13 +146,16 @@ module nhn_md_decide
         end
       end
       PopInstall: begin
-        // Invalid, then clean, then for client lines a dirty MAC line, then
-        // any dirty line. A pinned line must stay, so it takes a dirty way
-        // even after a write-back left its MSHR without the client mark.
+        // Invalid, then clean, then for client lines a dirty MAC line, a
+        // dirty leaf or node whose parent is cached, whose write-back raises
+        // a cached counter, and any dirty line. A pinned line must stay, so it
+        // takes a dirty way even after a write-back left its MSHR without the
+        // client mark.
         pick = '0;
         if (invalid_ways != '0) pick = invalid_ways;
         else if (clean_ways != '0) pick = clean_ways;
         else if ((mshr_client_i[mshr_i] || self_pinned) && mac_ways != '0) pick = mac_ways;
+        else if ((mshr_client_i[mshr_i] || self_pinned) && parent_ways != '0) pick = parent_ways;
         else if (mshr_client_i[mshr_i] || self_pinned) pick = dirty_ways;
         act_o = ActNone;
         for (int w = MdWays - 1; w >= 0; w--) begin
@@ -161,10 +170,11 @@ module nhn_md_decide
               tag: md_line_ctag(op_i.line)
           };
           wr_tag_o = 1'b1;
+          evict_line_o = md_way_line(row_i[way_o].tag, set);
+          replace_node_o = usable[way_o] && row_i[way_o].kind == MdKindNode;
           if (dirty_ways[way_o]) begin
-            read_o       = 1'b1;
-            evict_o      = 1'b1;
-            evict_line_o = md_way_line(row_i[way_o].tag, set);
+            read_o  = 1'b1;
+            evict_o = 1'b1;
           end
         end
       end

@@ -32,6 +32,7 @@ module nhn_md_mshr
     output md_line_t        [NumMdMshrs-1:0] line_o,
     output mshr_mask_t                       ready_o,
     output mshr_mask_t                       writeback_o,
+    output mshr_mask_t                       verified_o,
     output mshr_mask_t                       fail_o,
     output mshr_mask_t                       dirty_o,
     output mshr_mask_t                       client_o,
@@ -603,6 +604,7 @@ module nhn_md_mshr
             end
             MshrZero: begin
               state_q[m]   <= MsReady;
+              ctr_valid_q[m] <= 1'b0;
               line_q[m]    <= cmd_i.line;
               regions_q[m] <= md_line_regions(cmd_i.line);
               region_q[m]  <= md_line_region(cmd_i.line);
@@ -663,15 +665,20 @@ module nhn_md_mshr
     end
   end
 
-  assign line_o   = line_q;
-  assign dirty_o  = dirty_q;
+  assign line_o = line_q;
+  assign dirty_o = dirty_q;
+  assign verified_o = ctr_valid_q;
   assign client_o = client_q;
   // A node or key ID line holds its new MAC while it is written, which reads
   // of the line under write-back must not see
   always_comb begin
     for (int m = 0; m < NumMdMshrs; m++) begin
       data_o[m] = data_q[m];
-      if (state_q[m] == MsWrite && md_line_kind(line_q[m]) != MdKindLeaf) begin
+      if (state_q[m] == MsWrite && (md_line_kind(
+              line_q[m]
+          ) == MdKindNode || md_line_kind(
+              line_q[m]
+          ) == MdKindKeyId)) begin
         data_o[m][LineW-1-:MacW] = '0;
       end
     end

@@ -22,6 +22,7 @@ module nhn_md_pipe
     input  md_line_t     [  NumMdMshrs-1:0] mshr_line_i,
     input  mshr_mask_t                      mshr_ready_i,
     input  mshr_mask_t                      mshr_writeback_i,
+    input  mshr_mask_t                      mshr_verified_i,
     input  mshr_mask_t                      mshr_fail_i,
     input  mshr_mask_t                      mshr_dirty_i,
     input  mshr_mask_t                      mshr_client_i,
@@ -76,6 +77,17 @@ module nhn_md_pipe
   md_mshr_t                          p2_mshr_q;
   logic                              p2_mshr_ready_q;
   logic                              p2_mshr_writeback_q;
+  md_way_mask_t                      p2_seen_q;
+  logic                              p3_replace_node_q;
+  logic                              p4_left_q;
+  md_line_t                          p4_left_line_q;
+  logic                              p4_clear_hints_q;
+  logic                              p3_left_node;
+  logic                              p3_clear_hints;
+
+  // Parent hints of the cached lines
+  md_way_mask_t                      seen_q              [MdSets];
+  parent_hash_t                      hash_q              [MdSets] [MdWays];
   logic                              p2_mshr_fail_q;
   logic                              p2_park_empty_q;
   logic                              p3_valid_q;
@@ -317,6 +329,7 @@ module nhn_md_pipe
       p2_mshr_q           <= p1_mshr;
       p2_mshr_ready_q     <= mshr_ready_i[p1_mshr];
       p2_mshr_writeback_q <= mshr_writeback_i[p1_mshr];
+      p2_seen_q           <= seen_q[md_line_set(p1_op_q.line)];
       p2_mshr_fail_q      <= mshr_fail_i[p1_mshr];
       p2_park_empty_q     <= park_empty_i[p1_mshr] && !p1_replay_behind;
     end else if (p2_valid_q && tag_we && p4_set_q == md_line_set(
@@ -365,6 +378,7 @@ module nhn_md_pipe
   logic         p2_wr_tag;
   logic         p2_evict;
   md_line_t     p2_evict_line;
+  logic         p2_replace_node;
   logic         p2_tag_ce;
 
   assign p2_set = md_line_set(p2_op_q.line);
@@ -388,6 +402,7 @@ module nhn_md_pipe
       .region_locked_i (region_locked_i),
       .pin_valid_i     (pin_valid_i),
       .pin_line_i      (pin_line_i),
+      .parent_seen_i   (p2_seen_q),
       .act_o           (p2_act),
       .way_o           (p2_way),
       .read_o          (p2_decided_read),
@@ -395,6 +410,7 @@ module nhn_md_pipe
       .wr_tag_o        (p2_wr_tag),
       .evict_o         (p2_evict),
       .evict_line_o    (p2_evict_line),
+      .replace_node_o  (p2_replace_node),
       .tag_ce_o        (p2_tag_ce)
   );
 
@@ -450,6 +466,7 @@ module nhn_md_pipe
       p3_wr_tag_q <= p2_wr_tag;
       p3_evict_q <= p2_evict;
       p3_evict_line_q <= p2_evict_line;
+      p3_replace_node_q <= p2_replace_node;
       p3_tag_ce_q <= p2_tag_ce;
       p3_tag_ue_q <= p2_ue_q != '0;
       if (p2_ahead3) begin
@@ -654,34 +671,49 @@ module nhn_md_pipe
     p3_err_addr = p3_tag_report ? '0 : md_first_data(p3_report_line);
   end
 
+  // Nodes that leave the cache, for the parent hints of their children. A lost
+  // tag row and a sweep clear every hint.
+  assign p3_left_node = p3_op_q.pop == PopInstall && p3_act_q == ActCache && p3_replace_node_q ||
+      p3_op_q.pop == PopAccess && p3_act_q == ActCache && !p3_fwd_q && p3_data_ue &&
+      md_line_kind(
+      p3_op_q.line
+  ) == MdKindNode;
+  assign p3_clear_hints = p3_tag_ue_q || p3_op_q.pop == PopSweep || p3_op_q.pop == PopClear;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p4_valid_q   <= 1'b0;
-      p4_op_q      <= '0;
-      p4_act_q     <= ActNone;
-      p4_set_q     <= '0;
-      p4_wr_tag_q  <= 1'b0;
-      p4_wr_data_q <= 1'b0;
-      p4_evict_q   <= 1'b0;
-      p4_err_q     <= 1'b0;
-      p4_lock_q    <= '0;
+      p4_valid_q       <= 1'b0;
+      p4_op_q          <= '0;
+      p4_act_q         <= ActNone;
+      p4_set_q         <= '0;
+      p4_wr_tag_q      <= 1'b0;
+      p4_wr_data_q     <= 1'b0;
+      p4_evict_q       <= 1'b0;
+      p4_err_q         <= 1'b0;
+      p4_lock_q        <= '0;
+      p4_left_q        <= 1'b0;
+      p4_clear_hints_q <= 1'b0;
     end else begin
       p4_valid_q <= p3_valid_q;
       if (p3_valid_q) begin
-        p4_op_q      <= p3_op_q;
-        p4_act_q     <= p3_act;
-        p4_set_q     <= md_line_set(p3_op_q.line);
-        p4_wr_tag_q  <= p3_wr_tag;
-        p4_wr_data_q <= p3_wr_data;
-        p4_evict_q   <= p3_evict;
-        p4_err_q     <= p3_err;
-        p4_lock_q    <= p3_lock;
+        p4_op_q          <= p3_op_q;
+        p4_act_q         <= p3_act;
+        p4_set_q         <= md_line_set(p3_op_q.line);
+        p4_wr_tag_q      <= p3_wr_tag;
+        p4_wr_data_q     <= p3_wr_data;
+        p4_evict_q       <= p3_evict;
+        p4_err_q         <= p3_err;
+        p4_lock_q        <= p3_lock;
+        p4_left_q        <= p3_left_node;
+        p4_clear_hints_q <= p3_clear_hints;
       end else begin
-        p4_wr_tag_q  <= 1'b0;
-        p4_wr_data_q <= 1'b0;
-        p4_evict_q   <= 1'b0;
-        p4_err_q     <= 1'b0;
-        p4_lock_q    <= '0;
+        p4_left_q        <= 1'b0;
+        p4_clear_hints_q <= 1'b0;
+        p4_wr_tag_q      <= 1'b0;
+        p4_wr_data_q     <= 1'b0;
+        p4_evict_q       <= 1'b0;
+        p4_err_q         <= 1'b0;
+        p4_lock_q        <= '0;
       end
     end
   end
@@ -696,10 +728,46 @@ module nhn_md_pipe
       p4_overflow_q   <= p3_overflow;
       p4_value_q      <= p3_value;
       p4_evict_line_q <= p3_evict_line_q;
+      p4_left_line_q  <= p3_op_q.pop == PopInstall ? p3_evict_line_q : p3_op_q.line;
       p4_evict_data_q <= p3_ram_line;
       p4_err_cls_q    <= p3_err_cls;
       p4_err_addr_q   <= p3_err_addr;
     end
+  end
+
+  // Parent hints, written with the tag row. An installed leaf or node had its
+  // parent cached when it was checked against it.
+  logic hint_install;
+  logic hint_seen;
+
+  assign hint_install = p4_valid_q && p4_op_q.pop == PopInstall && p4_act_q == ActCache;
+  assign hint_seen = mshr_verified_i[p4_mshr_q] && (md_line_kind(
+      p4_op_q.line
+  ) == MdKindLeaf || md_line_kind(
+      p4_op_q.line
+  ) == MdKindNode);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < MdSets; s++) seen_q[s] <= '0;
+    end else begin
+      for (int s = 0; s < MdSets; s++) begin
+        if (p4_valid_q && p4_clear_hints_q) begin
+          seen_q[s] <= '0;
+        end else if (p4_valid_q && p4_left_q && set_group_t'(s >> TreeSlotW) == md_child_group(
+                p4_left_line_q
+            )) begin
+          for (int w = 0; w < MdWays; w++) begin
+            if (hash_q[s][w] == md_parent_hash(p4_left_line_q)) seen_q[s][w] <= 1'b0;
+          end
+        end
+      end
+      if (hint_install) seen_q[p4_set_q][p4_way_q] <= hint_seen;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hint_install) hash_q[p4_set_q][p4_way_q] <= md_child_hash(p4_op_q.line);
   end
 
   // Stage 4: write, answer, park and hand lines to the MSHRs

@@ -32,6 +32,14 @@ package nhn_md_pkg;
   // finds a way that is not pinned.
   localparam int unsigned NumPins = MdWays;
 
+  // Parent hints: each way of a leaf or node keeps a flag that its parent was
+  // cached when it was installed and a short hash of the parent line. The
+  // children of a node share one group of eight sets, whose flags with the
+  // node's hash clear when the node leaves the cache.
+  localparam int unsigned ParentHashW = 4;
+  localparam int unsigned SetGroups = MdSets / TreeArity;
+  localparam int unsigned SetGroupW = $clog2(SetGroups);
+
   // Pipeline stages after issue that hold an operation
   localparam int unsigned PipeDepth = 5;
 
@@ -52,6 +60,8 @@ package nhn_md_pkg;
   typedef logic [ParkW-1:0] park_idx_t;
   typedef logic [NumMdMshrs-1:0] mshr_mask_t;
   typedef logic [KidVersionW-1:0] kid_version_t;
+  typedef logic [ParentHashW-1:0] parent_hash_t;
+  typedef logic [SetGroupW-1:0] set_group_t;
 
   // Value handed to a walk: a node counter, a MAC word or a key ID version
   typedef logic [KidVersionW-1:0] walk_value_t;
@@ -268,6 +278,31 @@ package nhn_md_pkg;
   function automatic tree_slot_t md_parent_slot(md_line_t line);
     if (md_line_kind(line) == MdKindLeaf) return tree_slot_t'(md_line_page(line));
     return tree_slot_t'(md_node_index(line));
+  endfunction
+
+  // Hash of a parent node for the parent hints: its level and the index bits
+  // above those that select its children's set group
+  function automatic parent_hash_t md_parent_hash(md_line_t node);
+    return parent_hash_t'(md_node_index(node) >> SetGroupW) ^ parent_hash_t'(md_line_level(node));
+  endfunction
+
+  // Parent hash of a leaf or node, from its own index and level
+  function automatic parent_hash_t md_child_hash(md_line_t line);
+    md_line_t    index;
+    tree_level_t level;
+    if (md_line_kind(line) == MdKindLeaf) begin
+      index = md_line_t'(md_line_page(line));
+      level = tree_level_t'(1);
+    end else begin
+      index = md_node_index(line);
+      level = md_line_level(line) + tree_level_t'(1);
+    end
+    return parent_hash_t'(index >> (TreeSlotW + SetGroupW)) ^ parent_hash_t'(level);
+  endfunction
+
+  // Set group that holds the children of a node
+  function automatic set_group_t md_child_group(md_line_t node);
+    return set_group_t'(md_node_index(node));
   endfunction
 
   // Key ID version of a leaf: low major bits and the sum of the minors

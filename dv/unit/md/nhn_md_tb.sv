@@ -163,6 +163,8 @@ module nhn_md_tb;
   int unsigned fail_next_writes;
   int unsigned wr_ids;
   int unsigned buf_rd_job          [        2];
+  md_line_t    written_lines       [        $];
+
   bit          buf_rd_beat_q       [        2];
   bit          buf_rd_pending      [        2];
 
@@ -206,6 +208,7 @@ module nhn_md_tb;
         j.due   = 0;
         j.err   = fail_next_writes != 0;
         j.id    = wr_ids++;
+        written_lines.push_back(j.line);
         if (fail_next_writes != 0) fail_next_writes--;
         wr_jobs.push_back(j);
       end
@@ -569,6 +572,11 @@ module nhn_md_tb;
   initial trace = $test$plusargs("trace");
 
   always @(posedge clk) begin
+    if (trace && rst_n && u_dut.u_pipe.p4_valid_q && (u_dut.u_pipe.p4_left_q || u_dut.u_pipe.p4_clear_hints_q)) begin
+      $display("TRACE @%0d hints: node %h left %0d, clear all %0d", cycle,
+               u_dut.u_pipe.p4_left_line_q, u_dut.u_pipe.p4_left_q,
+               u_dut.u_pipe.p4_clear_hints_q);
+    end
     if (trace && rst_n && u_dut.issue_valid && u_dut.issue_ready) begin
       $display("TRACE @%0d issue pop %0d acc %0d dst %0d line %h idx %0d replay %0d mshr %0d",
                cycle, u_dut.issue_op.pop, u_dut.issue_op.acc, u_dut.issue_op.dst,
@@ -588,6 +596,8 @@ module nhn_md_tb;
       $display("TRACE @%0d read line %h slot %0d", cycle, addr_line(rd_req.addr), rd_req.slot);
     end
     if (trace && rst_n && u_dut.u_pipe.tag_we) begin
+      $display("TRACE @%0d tag write set %0d seen %b", cycle, u_dut.u_pipe.p4_set_q,
+               u_dut.u_pipe.seen_q[u_dut.u_pipe.p4_set_q]);
       $display("TRACE @%0d tag write set %0d valid %b dirty %b", cycle, u_dut.u_pipe.p4_set_q, {
                u_dut.u_pipe.p4_row_q[7].valid, u_dut.u_pipe.p4_row_q[6].valid,
                u_dut.u_pipe.p4_row_q[5].valid, u_dut.u_pipe.p4_row_q[4].valid,

@@ -674,6 +674,58 @@ task automatic test_writeback_read();
   expect_no_reports();
 endtask
 
+// A full set of dirty leaves, half of them with their parent cached: a client
+// install evicts one of that half first
+task automatic test_victim_tier();
+  localparam int unsigned Groups = MdSets / TreeArity;
+  page_addr_t  with_parent   [4];
+  page_addr_t  without_parent[4];
+  page_addr_t  newcomer;
+  int unsigned first_write;
+
+  // Leaves of set 5. Their parents' indexes differ in the parent hash.
+  for (int i = 0; i < 4; i++) begin
+    with_parent[i]    = page_of(region_t'(3), 8 * Groups * 16 * i + 5);
+    without_parent[i] = page_of(region_t'(3), 8 * Groups * (16 * i + 1) + 5);
+  end
+  newcomer = page_of(region_t'(3), 8 * Groups * 16 * 4 + 5);
+
+  $display("TB: eight dirty leaves in set %0d", md_line_set(md_leaf_line(newcomer)));
+  foreach (without_parent[i]) send(0, MdOpIncrMinor, md_leaf_line(without_parent[i]), 6'd1);
+  drain();
+  foreach (with_parent[i]) send(0, MdOpIncrMinor, md_leaf_line(with_parent[i]), 6'd2);
+  drain();
+
+  $display("TB: drop the parents of half of them with dirty MAC lines of set %0d", Groups);
+  for (int j = 0; j < MdWays; j++) begin
+    send(0, MdOpSetWord, md_dmac_line(line_addr_t'((MdSets * j + Groups) * MdWordsPerLine)), '0,
+         64'(j));
+  end
+  drain();
+
+  first_write = written_lines.size();
+  send(0, MdOpRead, md_leaf_line(newcomer));
+  drain();
+  for (int i = first_write; i < written_lines.size(); i++) begin
+    if (md_line_kind(written_lines[i]) == MdKindLeaf) begin
+      bit ok;
+      ok = 1'b0;
+      foreach (with_parent[p]) if (written_lines[i] == md_leaf_line(with_parent[p])) ok = 1'b1;
+      $display("TB: first leaf written back %h, parent cached %0d", written_lines[i], ok);
+      if (!ok) fail("the victim was not a dirty leaf whose parent is cached");
+      break;
+    end
+    if (i == written_lines.size() - 1) fail("no leaf was written back");
+  end
+  if (first_write == written_lines.size()) fail("nothing was written back");
+
+  clean_invalidate();
+  foreach (with_parent[i]) send(0, MdOpRead, md_leaf_line(with_parent[i]));
+  foreach (without_parent[i]) send(0, MdOpRead, md_leaf_line(without_parent[i]));
+  drain();
+  expect_no_reports();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "lazy": test_lazy();
@@ -693,6 +745,7 @@ task automatic run_test(string name);
     "rekey_random": test_rekey_random();
     "rmw_rate": test_rmw_rate();
     "writeback_read": test_writeback_read();
+    "victim_tier": test_victim_tier();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
