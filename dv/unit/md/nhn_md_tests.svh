@@ -726,6 +726,96 @@ task automatic test_victim_tier();
   expect_no_reports();
 endtask
 
+// Tree lines of a page in memory, placed by the specification's address
+// table: each MAC matches its line under the parent counter held in memory,
+// or under the root counter for level 7
+localparam logic [27:0] SpecLeafBase = 28'h800_0000;
+localparam logic [27:0] SpecLmacBase = 28'h900_0000;
+localparam logic [27:0] SpecNodeBase[1:7] = '{
+    28'hA20_0000,
+    28'hA40_0000,
+    28'hA44_0000,
+    28'hA44_8000,
+    28'hA44_9000,
+    28'hA44_9200,
+    28'hA44_9240
+};
+
+function automatic md_line_t spec_node(int unsigned level, page_addr_t page);
+  return md_line_t'(SpecNodeBase[level] + 28'(page >> (3 * level)));
+endfunction
+
+function automatic logic [55:0] spec_parent_ctr(int unsigned level, page_addr_t page);
+  line_data_t  parent;
+  int unsigned slot;
+  parent = mem_line(spec_node(level + 1, page));
+  slot   = (page >> (3 * level)) & 7;
+  return parent[56*slot+:56];
+endfunction
+
+task automatic check_tree_in_memory(page_addr_t page);
+  region_t    region;
+  md_line_t   line;
+  line_data_t body;
+  cry_ctr_t   counter;
+  mac_t       stored;
+  region = region_t'(page >> 18);
+
+  // Leaf, MACed in its leaf MAC word under the level-1 counter
+  line = md_line_t'(SpecLeafBase + 28'(page));
+  body = mem_line(line);
+  stored = mem_line(md_line_t'(SpecLmacBase + 28'(page >> 3))) [64*(page&7)+:64];
+  counter = cry_ctr_t'({epoch[region], 16'h0, spec_parent_ctr(0, page)});
+  if (!mem.exists(line)) fail($sformatf("leaf of page %h not in memory", page));
+  if (stored != model_mac(TreeKeyId, md_base + (axi_addr_t'(line) << LineOffsetW), counter, body))
+    fail($sformatf("leaf of page %h does not verify in memory", page));
+
+  // Nodes of levels 1 to 7
+  for (int k = 1; k <= 7; k++) begin
+    line = spec_node(k, page);
+    body = mem_line(line);
+    stored = body[LineW-1-:MacW];
+    body[LineW-1-:MacW] = '0;
+    if (k < 7) counter = cry_ctr_t'({epoch[region], 16'h0, spec_parent_ctr(k, page)});
+    else counter = cry_ctr_t'({32'h0, root[region>>3]});
+    if (!mem.exists(line))
+      fail($sformatf("level-%0d node %h of page %h not in memory", k, line, page));
+    else if (stored != model_mac(
+            TreeKeyId, md_base + (axi_addr_t'(line) << LineOffsetW), counter, body
+        )) begin
+      fail($sformatf("level-%0d node %h of page %h does not verify in memory", k, line, page));
+    end
+  end
+endtask
+
+// Page 0 of region 0 and of region 8 reach the first node of every level,
+// whose parent is the first node of the level above
+task automatic test_page_zero();
+  page_addr_t first[3];
+  first[0] = page_of(region_t'(0), 0);
+  first[1] = page_of(region_t'(8), 0);
+  first[2] = page_of(region_t'(0), 18'h3FFFF);
+  for (int round = 0; round < 2; round++) begin
+    $display("TB: round %0d, writes to the first pages", round);
+    foreach (first[i])
+    for (int j = 0; j < 3; j++) write_line(first[i], page_line_t'(j + round), 6'd7);
+    drain();
+    clean_invalidate();
+    foreach (first[i]) begin
+      check_tree_in_memory(first[i]);
+      check_kid_in_memory(first[i]);
+    end
+    $display("TB: walk from each page up to the root");
+    foreach (first[i]) begin
+      send(0, MdOpRead, md_leaf_line(first[i]));
+      drain();
+      send(0, MdOpRead, md_kid_line(first[i]));
+      drain();
+    end
+  end
+  expect_no_reports();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "lazy": test_lazy();
@@ -746,6 +836,7 @@ task automatic run_test(string name);
     "rmw_rate": test_rmw_rate();
     "writeback_read": test_writeback_read();
     "victim_tier": test_victim_tier();
+    "page_zero": test_page_zero();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
