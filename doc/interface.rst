@@ -1159,6 +1159,11 @@ under a raised major counter:
    is 1, and the overflowing line's minor is 1. The write is encrypted with
    (epoch, major + 1, 1) and completes, and the page is unlocked.
 
+A line whose own write reached the block before the lock and waits behind
+the overflowing write can be left out of step 3, because that write replaces
+the whole line before any other request can read it. It then completes with
+(epoch, major + 1, 2), as it would after step 3.
+
 The plaintext of every line is unchanged, so every later read returns what
 it would have returned without the re-encryption. Each line keeps its key
 ID, so a page whose lines were written by several tenants reads back
