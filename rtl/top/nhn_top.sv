@@ -351,27 +351,22 @@ module nhn_top
   core_mask_t                                      flush_done;
   logic                                            sf_clear_req;
   logic                                            purge_busy;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                            purge_restart;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Region initialization does not report its purge yet
-  assign purge_busy = 1'b0;
 
   // Event counters
-  evt_inc_t [  NumEvents-1:0] evt_inc;
-  logic     [NumMdEvents-1:0] md_evt;
-  logic     [   MaxFlags-1:0] forward_flags;
-  logic     [   MaxFlags-1:0] poison_flags;
-  logic                       ar_taken;
-  logic                       aw_taken;
-  logic                       ar_metadata;
-  logic                       aw_metadata;
-  evt_idx_t                   evt_rd_idx;
-  evt_ctr_t                   evt_rd_data;
-  logic                       evt_clear_valid;
-  evt_idx_t                   evt_clear_idx;
-  logic                       evt_clear_all;
+  evt_inc_t                   [     NumEvents-1:0] evt_inc;
+  logic                       [   NumMdEvents-1:0] md_evt;
+  logic                       [      MaxFlags-1:0] forward_flags;
+  logic                       [      MaxFlags-1:0] poison_flags;
+  logic                                            ar_taken;
+  logic                                            aw_taken;
+  logic                                            ar_metadata;
+  logic                                            aw_metadata;
+  evt_idx_t                                        evt_rd_idx;
+  evt_ctr_t                                        evt_rd_data;
+  logic                                            evt_clear_valid;
+  evt_idx_t                                        evt_clear_idx;
+  logic                                            evt_clear_all;
 
   // Reset release
   nhn_rst_sync u_rst_sync (
@@ -573,6 +568,7 @@ module nhn_top
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .clear_req_i     (sf_clear_req),
+      .clear_keep_i    (sf_clear_req),
       .busy_o          (sf_busy),
       .rd_en_i         (sf_rd_en),
       .rd_set_i        (sf_rd_set),
@@ -971,6 +967,8 @@ module nhn_top
       .purge_ack_i       (purge_ack),
       .purge_done_i      (purge_done),
       .purge_more_i      (purge_more),
+      .purge_busy_o      (purge_busy),
+      .purge_restart_i   (purge_restart),
       .md_req_valid_o    (md_req_valid[MdClientInit]),
       .md_req_o          (md_req[MdClientInit]),
       .md_req_ready_i    (md_req_ready[MdClientInit]),
