@@ -1373,17 +1373,16 @@ module tb_mp_tests;
     finish_mp();
   endtask
 
-  // Minor counter overflow: the write that finds 127 is not done, is recorded and poisons the line
+  // Minor counter overflow: the write that finds 127 re-encrypts its page, here with no other
+  // written line, and is itself written with major counter 1 and minor 1
   task automatic test_mp_overflow();
     line_addr_t a = fresh_line(RegionInt);
     keyid_t keyid = 6'd53;
     tb_result_t res;
-    tb_ref_pkg::mp_line_t last;
-    line_data_t stored;
     line_data_t fresh_data;
     int unsigned encryptions;
-    int unsigned reads;
     int unsigned writes;
+    cry_ctr_t ctr;
     mp_start(keyid);
     init_region(RegionInt, ModeIntegrity);
     tb_info("mp_overflow: 127 writes to one line, by WriteUnique and WriteBack");
@@ -1400,64 +1399,55 @@ module tb_mp_tests;
     settle(2000);
     tb_check(tb_ref_pkg::mp_minor(a) == MinorMax, $sformatf(
              "mp_overflow: minor %0d after 127 writes", tb_ref_pkg::mp_minor(a)));
-    last   = tb_ref_pkg::mp_lines[a];
-    stored = tb_top.u_mem.peek(a);
 
-    // Take the line before it is poisoned, because no core can own it afterwards
-    tb_info("mp_overflow: the 128th write, a WriteBack, completes its handshake and is dropped");
+    tb_info("mp_overflow: the 128th write, a WriteBack, re-encrypts the page and is written");
     store(1, a, res);
     tb_check(res.done && !res.poison && !res.err, "mp_overflow: store at minor 127 failed");
-    tb_ref_pkg::poison_allowed[a] = 1;
     encryptions = tb_top.u_crypto.encryptions;
     writes = wr_count(a);
     evict(1, a);
-    tb_ref_pkg::expect_record(ErrMemWrite, a, keyid, 3'd1);
     settle(2000);
-    tb_check(tb_top.u_crypto.encryptions == encryptions && wr_count(a) == writes,
-             "mp_overflow: the refused WriteBack encrypted or wrote the line");
-    tb_check(tb_top.u_mem.peek(a) == stored, "mp_overflow: the dropped WriteBack changed the line");
-    tb_ref_pkg::rebase(a, last.plain);
-    tb_ref_pkg::versions[a][0].keyid = keyid;
-    tb_ref_pkg::versions[a][0].key_known = 1;
-    tb_ref_pkg::poison_required[a] = 1;
+    tb_check(tb_ref_pkg::mp_page_major(line_page(a)) == 1 && tb_ref_pkg::mp_minor(a) == 1,
+             $sformatf(
+             "mp_overflow: the model holds major %0d minor %0d after the 128th write",
+             tb_ref_pkg::mp_page_major(
+                 line_page(a)
+             ),
+             tb_ref_pkg::mp_minor(
+                 a
+             )
+             ));
+    tb_check(tb_top.u_crypto.encryptions == encryptions + 1 && wr_count(a) == writes + 1, $sformatf(
+             "mp_overflow: %0d encryptions and %0d writes of the line for the 128th write",
+             tb_top.u_crypto.encryptions - encryptions,
+             wr_count(
+                 a
+             ) - writes
+             ));
+    ctr = data_ctr(tb_ref_pkg::mp_epoch[RegionInt], 64'd1, 7'd1);
+    tb_check(tb_top.u_mem.peek(a) == (tb_ref_pkg::latest(a) ^ cipher_keystream(
+             tb_ref_pkg::mp_keys[keyid], line_axi_addr(a), ctr)),
+             "mp_overflow: DRAM does not hold the line encrypted with major 1 minor 1");
     tb_top.check_records();
 
-    // Reads of a poisoned line leave the write record's count at 1
-    tb_info("mp_overflow: reads get poison without a memory read");
-    reads = rd_count(a);
-    request(1, ReqReadShared, a, res);
-    expect_poison("mp_overflow: read with a valid write record", res);
-    request(PortDma, ReqReadOnce, a, res);
-    expect_poison("mp_overflow: ReadOnce with a valid write record", res);
-    tb_check(rd_count(a) == reads, "mp_overflow: a read of the poisoned line read memory");
-    settle(2000);
-    tb_top.check_records();
-    tb_top.clear_record(ErrMemWrite, a);
+    tb_info("mp_overflow: reads return the data, and the next write takes minor 2");
     request(2, ReqReadShared, a, res);
-    expect_poison("mp_overflow: read after the record was cleared", res);
-    tb_check(rd_count(a) == reads, "mp_overflow: a read after the record was cleared read memory");
-
-    tb_info("mp_overflow: a full-line WriteUnique at minor 127 fails, and the line stays poisoned");
-    write_unique(PortDma, a, '1, random_line(), res);
-    tb_check(res.done && res.err, "mp_overflow: WriteUnique at minor 127 completed without err");
-    tb_ref_pkg::expect_record(ErrMemWrite, a, keyid, 3'(PortDma));
+    expect_result("mp_overflow: read after the re-encryption", res, 1, 0, StateE);
+    evict(2, a);
+    request(PortDma, ReqReadOnce, a, res);
+    expect_result("mp_overflow: ReadOnce after the re-encryption", res, 1, 0, StateI);
+    write_unique(PortDebug, a, '1, random_line(), res);
+    expect_result("mp_overflow: WriteUnique after the re-encryption", res, 0, 1, StateI);
+    request(3, ReqReadShared, a, res);
+    expect_result("mp_overflow: read after the WriteUnique", res, 1, 0, StateE);
+    evict(3, a);
     settle(2000);
-    tb_check(tb_top.u_crypto.encryptions == encryptions && wr_count(a) == writes,
-             "mp_overflow: the refused WriteUnique encrypted or wrote the line");
-    tb_check(tb_top.u_mem.peek(a) == stored,
-             "mp_overflow: the refused WriteUnique changed the line");
-    request(PortDebug, ReqReadOnce, a, res);
-    expect_poison("mp_overflow: ReadOnce after the refused WriteUnique", res);
-    tb_check(rd_count(a) == reads, "mp_overflow: a read after the refused WriteUnique read memory");
-    settle(2000);
-    tb_top.check_records();
-    tb_top.clear_record(ErrMemWrite, a);
+    tb_top.mp_md_clean_inv();
+    tb_top.u_reenc_tests.check_page_counters("mp_overflow", line_page(a));
+    tb_top.mp_check_tree();
 
-    // No write can succeed at minor 127, so only the purge of an initialization ends the poison
-    tb_info("mp_overflow: initialization clears the poison and the counter, and a write succeeds");
+    tb_info("mp_overflow: initialization clears the counters, and a write succeeds");
     init_region(RegionInt, ModeIntegrity);
-    tb_ref_pkg::poison_required.delete(a);
-    tb_ref_pkg::poison_allowed.delete(a);
     request(0, ReqReadShared, a, res);
     expect_result("mp_overflow: read after the initialization", res, 1, 0, StateE);
     tb_check(res.data == '0, "mp_overflow: line does not read as zeros after the initialization");

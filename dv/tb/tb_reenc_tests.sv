@@ -164,8 +164,14 @@ module tb_reenc_tests;
   // DRAM of every snapshot line holds its plaintext encrypted with (epoch, major, 1)
   function automatic void check_reenc_data(string tag, snap_t s[$], major_t major);
     int unsigned good = 0;
+    int unsigned later = 0;
     foreach (s[i]) begin
       if (tb_ref_pkg::poison_required.exists(s[i].addr)) continue;
+      // A line written again after the sequence holds that write, which the model checked
+      if (tb_ref_pkg::mp_minor(s[i].addr) > minor_t'(1)) begin
+        later++;
+        continue;
+      end
       if (tb_top.u_mem.peek(s[i].addr) == reenc_cipher(s[i], major)) good++;
       else
         tb_error($sformatf(
@@ -178,7 +184,12 @@ module tb_reenc_tests;
                  ));
       check_count++;
     end
-    tb_info($sformatf("%s: %0d re-encrypted lines hold the model's ciphertext", tag, good));
+    tb_info($sformatf(
+            "%s: %0d re-encrypted lines hold the model's ciphertext, %0d written since",
+            tag,
+            good,
+            later
+            ));
   endfunction
 
   // After a clean-and-invalidate: the data MAC words of the re-encrypted lines
@@ -189,6 +200,7 @@ module tb_reenc_tests;
       cry_ctr_t   ctr;
       if (tb_ref_pkg::poison_required.exists(s[i].addr)) continue;
       if (!tb_ref_pkg::mp_integrity(s[i].addr)) continue;
+      if (tb_ref_pkg::mp_minor(s[i].addr) > minor_t'(1)) continue;
       ctr = data_ctr(tb_ref_pkg::mp_epoch[line_region(s[i].addr)], major, minor_t'(1));
       c   = reenc_cipher(s[i], major);
       if (tb_top.u_mem.dram_dmac(
@@ -1158,6 +1170,7 @@ module tb_reenc_tests;
     line_addr_t b = page_line(r, 95, 11);
     line_addr_t lines[$];
     int unsigned writes[$];
+    int unsigned x_writes = 0;
     longint unsigned t_start = 0;
     longint unsigned t_reads = 0;
     longint unsigned t_init = 0;
@@ -1209,6 +1222,7 @@ module tb_reenc_tests;
               begin
                 tb_top.wait_cycles(32);
                 foreach (lines[i]) writes.push_back(wr_count(lines[i]));
+                x_writes = wr_count(x);
               end
             join
             t_init = cycle;
@@ -1229,6 +1243,9 @@ module tb_reenc_tests;
     foreach (lines[i])
       tb_check(wr_count(lines[i]) == writes[i], $sformatf(
                "%s: line %h written after the initialization started", tag, lines[i]));
+    tb_check(
+        wr_count(x) == x_writes, $sformatf(
+        "%s: the overflowing write of %h reached memory after the initialization started", tag, x));
     foreach (lines[i]) tb_ref_pkg::poison_allowed.delete(lines[i]);
     tb_ref_pkg::poison_allowed.delete(x);
 
