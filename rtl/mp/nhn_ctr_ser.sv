@@ -27,30 +27,27 @@ module nhn_ctr_ser
     input  logic                         md_req_ready_i,
     input  logic                         md_rsp_valid_i,
     input  md_rsp_t                      md_rsp_i,
-    // Page re-encryption. With reenc_enable_i low an overflow is answered
-    // with its overflow flag and nothing is locked. Inputs left unconnected
-    // read as zero.
-    input  logic                         reenc_enable_i = 1'b0,
+    // Page lock
     output logic                         page_lock_valid_o,
     output page_addr_t                   page_lock_page_o,
     // Sequencer trackers from the supply
-    input  logic                         seq_avail_i = '0,
-    input  trk_idx_t                     seq_idx_i = '0,
+    input  logic                         seq_avail_i,
+    input  trk_idx_t                     seq_idx_i,
     output logic                         seq_take_o,
     output trk_mask_t                    seq_release_o,
     output logic                         seq_active_o,
     // Re-encryption line operations of the data path
-    input  logic                         lock_page_busy_i = '0,
+    input  logic                         lock_page_busy_i,
     output logic                         reenc_req_valid_o,
     output reenc_req_t                   reenc_req_o,
-    input  logic                         reenc_req_ready_i = '0,
-    input  logic                         reenc_done_valid_i = '0,
-    input  reenc_done_t                  reenc_done_i = '0,
+    input  logic                         reenc_req_ready_i,
+    input  logic                         reenc_done_valid_i,
+    input  reenc_done_t                  reenc_done_i,
     // Poison marks into the pipeline
     output logic                         mark_valid_o,
     output line_addr_t                   mark_addr_o,
-    input  logic                         mark_ready_i = '0,
-    input  logic                         mark_done_i = '0,
+    input  logic                         mark_ready_i,
+    input  logic                         mark_done_i,
     output logic                         reenc_event_o,
     // Status
     output logic                         idle_o
@@ -299,7 +296,7 @@ module nhn_ctr_ser
   // request of the data path on the locked page is parked instead. Until the
   // operations sent before the lock have been answered and parked, it waits,
   // so that the park queue keeps the order of arrival.
-  assign port_locked = reenc_enable_i && ctr_req_valid_i && (lock_q || park_any) && line_page(
+  assign port_locked = ctr_req_valid_i && (lock_q || park_any) && line_page(
       ctr_req_i.line
   ) == lock_page_q && !(kid_sent_q && ctr_sel_q == CtrFromPort);
   assign port_park = port_locked && lock_state_q != LockRead;
@@ -502,8 +499,8 @@ module nhn_ctr_ser
   // page is locked or earlier overflows wait, is deferred, and every other
   // answer goes out.
   assign ans_line = line_q[ctr_answer_tag];
-  assign ans_locked = reenc_enable_i && lock_q && line_page(ans_line) == lock_page_q;
-  assign ans_overflow = reenc_enable_i && ctr_answer_overflow && !ans_locked;
+  assign ans_locked = lock_q && line_page(ans_line) == lock_page_q;
+  assign ans_overflow = ctr_answer_overflow && !ans_locked;
   assign ans_retry = retry_busy_q && ctr_answer_tag == retry_tag_q;
   assign answer_plain = ctr_answer && !ans_locked && !ans_overflow;
   assign lock_free = !lock_q && !park_any;
@@ -640,7 +637,7 @@ module nhn_ctr_ser
     for (int e = 0; e < HotPages; e++) begin
       if (hot_issue_hit[e] && hot_count_q[e] != '0) ctr_hot_wait = 1'b1;
     end
-    if (!reenc_enable_i || kid_sent_q || ctr_op.op != CtrIncr) ctr_hot_wait = 1'b0;
+    if (kid_sent_q || ctr_op.op != CtrIncr) ctr_hot_wait = 1'b0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -933,7 +930,7 @@ module nhn_ctr_ser
             ctr: data_ctr(epoch_i[line_region(ans_line)], ctr_answer_major, ctr_answer_minor),
             zero: ctr_answer_zero,
             fail: ctr_answer_fail,
-            overflow: ctr_answer_overflow
+            overflow: 1'b0
         };
       end else if (held_answer) begin
         ctr_rsp_q <= '{
@@ -994,8 +991,8 @@ module nhn_ctr_ser
   `NHN_ASSERT(held_once, rsp_incr |-> !held_q[rsp_tag], clk_i, rst_ni)
 
   // Page lock
-  `NHN_ASSERT(no_overflow_answer, reenc_enable_i && ctr_rsp_valid_o |-> !ctr_rsp_o.overflow, clk_i,
-              rst_ni)
+  `NHN_ASSERT(no_overflow_answer, ctr_rsp_valid_o |-> !ctr_rsp_o.overflow, clk_i, rst_ni)
+  `NHN_ASSERT(plain_answer_not_overflow, answer_plain |-> !ctr_answer_overflow, clk_i, rst_ni)
   `NHN_ASSERT(lock_with_state, lock_q == (lock_state_q != LockIdle), clk_i, rst_ni)
   `NHN_ASSERT(lock_ops_while_locked, rsp_intern |-> lock_q, clk_i, rst_ni)
   `NHN_ASSERT(park_push_fits, park_push |-> park_push_ready, clk_i, rst_ni)

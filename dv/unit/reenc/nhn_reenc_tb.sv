@@ -188,7 +188,6 @@ module nhn_reenc_tb;
       .md_req_ready_i    (md_req_ready),
       .md_rsp_valid_i    (md_rsp_valid),
       .md_rsp_i          (md_rsp),
-      .reenc_enable_i    (1'b1),
       .page_lock_valid_o (page_lock_valid),
       .page_lock_page_o  (page_lock_page),
       .seq_avail_i       (seq_avail),
