@@ -128,7 +128,9 @@ module nhn_pipe_poison
       end
 
       lock_q <= overflow;
-      lock_region_q <= line_region(wr_addr_i);
+      if (overflow) begin
+        lock_region_q <= line_region(wr_addr_i);
+      end
     end
   end
 

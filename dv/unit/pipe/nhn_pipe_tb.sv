@@ -3485,6 +3485,17 @@ module nhn_pipe_tb;
     if (last_alloc[writer].flow != FlowFlushWriteBack)
       fail("recovery: handed WriteBack not flushed");
 
+    // The page lock comes first: a WriteBack on the locked page waits for the unlock
+    lock_set(page_of(line_of(32'h7500, sf_set_t'(750))));
+    tick(2);
+    send(1, ReqWriteBack, line_of(32'h7500, sf_set_t'(750)), 3);
+    await_pick(1, t, at);
+    expect_kind(t, AllocPageWait, "recovery: WriteBack on the locked page");
+    lock_release();
+    last_alloc[t].seen = 1'b0;
+    expect_kind(t, AllocActive, "recovery: WriteBack after the unlock");
+    if (last_alloc[t].flow != FlowFlushWriteBack) fail("recovery: unlocked WriteBack not flushed");
+
     // A second uncorrectable way is recorded and starts nothing
     ue_before = count_by_class[ErrSfUncorrectable];
     break_set(sf_set_t'(740), 8);
