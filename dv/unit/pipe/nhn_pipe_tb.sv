@@ -183,6 +183,7 @@ module nhn_pipe_tb;
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .clear_req_i     (sf_clear_req),
+      .clear_keep_i    (sf_clear_req),
       .busy_o          (sf_busy),
       .rd_en_i         (sf_rd_en),
       .rd_set_i        (sf_rd_set),
@@ -1653,15 +1654,30 @@ module nhn_pipe_tb;
     return 1'b1;
   endfunction
 
-  // Clear the filter model as the recovery's clear does; the table of poisoned lines stays
+  // Clear the filter model as the recovery's clear does. A poisoned entry that reads without an
+  // uncorrectable error keeps its line, owner and mark and lists no core, and the table of
+  // poisoned lines stays.
   function automatic void clear_model();
+    int kept_count;
+    kept_count = 0;
     for (int s = 0; s < SfSets; s++) begin
-      model[s]  = '0;
+      for (int w = 0; w < SfWays; w++) begin
+        sf_entry_t kept;
+        kept = '0;
+        if (model[s][w].valid && model[s][w].poison && !inj_ue[s][w]) begin
+          kept.valid  = 1'b1;
+          kept.owner  = model[s][w].owner;
+          kept.poison = 1'b1;
+          kept.tag    = model[s][w].tag;
+          kept_count++;
+        end
+        model[s][w] = kept;
+      end
       inj_ce[s] = '0;
       inj_ue[s] = '0;
     end
     rcv_clears++;
-    $display("[%0d] recovery clears the filter", cycle);
+    $display("[%0d] recovery clears the filter, keeping %0d poisoned entries", cycle, kept_count);
   endfunction
 
   function automatic void end_recovery();
