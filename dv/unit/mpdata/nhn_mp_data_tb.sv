@@ -7,9 +7,10 @@ module nhn_mp_data_tb;
 
   localparam longint unsigned WatchdogCycles = 400000;
 
-  // With the real sequencer the serializer re-encrypts pages through the
-  // data path, and an overflowing write completes instead of being refused
-`ifdef MPDATA_REAL_SEQ
+  // The real serializer re-encrypts a page through its sequencer and the
+  // data path when a write overflows, and the write then completes. The
+  // serializer stand-in refuses it instead.
+`ifdef MPDATA_REAL_SER
   localparam bit RealSeq = 1'b1;
 `else
   localparam bit RealSeq = 1'b0;
@@ -106,10 +107,12 @@ module nhn_mp_data_tb;
   logic                             seq_avail;
   trk_idx_t                         seq_idx;
   logic                             seq_take;
+  logic                             seq_active;
   trk_mask_t                        seq_release;
   logic                             mark_valid;
   line_addr_t                       mark_addr;
   logic                             mark_done;
+  bit                               seq_held               [NumTrackers];
   logic                             reenc_req_valid;
   reenc_req_t                       reenc_req;
   logic                             reenc_req_ready;
@@ -586,37 +589,37 @@ module nhn_mp_data_tb;
   logic    ser_idle;
 
   nhn_ctr_ser u_ser (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .ctr_req_valid_i   (ctr_req_valid),
-      .ctr_req_i         (ctr_req),
-      .ctr_req_ready_o   (ctr_req_ready),
-      .ctr_rsp_valid_o   (ctr_rsp_valid),
-      .ctr_rsp_o         (ctr_rsp),
-      .mac_req_valid_i   (mac_req_valid),
-      .mac_req_i         (mac_req),
-      .mac_req_ready_o   (mac_req_ready),
-      .mac_rsp_valid_o   (mac_rsp_valid),
-      .mac_rsp_o         (mac_rsp),
-      .epoch_i           (epoch),
-      .md_req_valid_o    (md_req_valid),
-      .md_req_o          (md_req),
-      .md_req_ready_i    (md_req_ready),
-      .md_rsp_valid_i    (md_rsp_valid),
-      .md_rsp_i          (md_rsp),
-      .reenc_enable_i    (RealSeq),
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .ctr_req_valid_i(ctr_req_valid),
+      .ctr_req_i      (ctr_req),
+      .ctr_req_ready_o(ctr_req_ready),
+      .ctr_rsp_valid_o(ctr_rsp_valid),
+      .ctr_rsp_o      (ctr_rsp),
+      .mac_req_valid_i(mac_req_valid),
+      .mac_req_i      (mac_req),
+      .mac_req_ready_o(mac_req_ready),
+      .mac_rsp_valid_o(mac_rsp_valid),
+      .mac_rsp_o      (mac_rsp),
+      .epoch_i        (epoch),
+      .md_req_valid_o (md_req_valid),
+      .md_req_o       (md_req),
+      .md_req_ready_i (md_req_ready),
+      .md_rsp_valid_i (md_rsp_valid),
+      .md_rsp_i       (md_rsp),
+
       .page_lock_valid_o (ser_lock_valid),
       .page_lock_page_o  (ser_lock_page),
       .seq_avail_i       (seq_avail),
       .seq_idx_i         (seq_idx),
       .seq_take_o        (seq_take),
       .seq_release_o     (seq_release),
-      .seq_active_o      (),
-      .lock_page_busy_i  (RealSeq && lock_page_busy),
+      .seq_active_o      (seq_active),
+      .lock_page_busy_i  (lock_page_busy),
       .reenc_req_valid_o (ser_reenc_valid),
       .reenc_req_o       (ser_reenc_req),
-      .reenc_req_ready_i (RealSeq && reenc_req_ready),
-      .reenc_done_valid_i(RealSeq && reenc_done_valid),
+      .reenc_req_ready_i (reenc_req_ready),
+      .reenc_done_valid_i(reenc_done_valid && seq_held[reenc_done.slot]),
       .reenc_done_i      (reenc_done),
       .mark_valid_o      (mark_valid),
       .mark_addr_o       (mark_addr),
@@ -1314,10 +1317,8 @@ module nhn_mp_data_tb;
   // Sequencer stand-in: line operations on slots of its own, and the page lock
 
 `ifdef MPDATA_REAL_SER
-  // Tracker supply of the sequencer, from the testbench's free slots, and
-  // poison marks taken at once
-  bit seq_held[NumTrackers];
-
+  // Tracker supply of the sequencer, from the testbench's free slots while
+  // a page is re-encrypted, and poison marks taken at once
   always @(posedge clk) begin
     if (!rst_n) begin
       seq_avail <= 1'b0;
@@ -1325,28 +1326,28 @@ module nhn_mp_data_tb;
       mark_done <= 1'b0;
     end else begin
       bit offer;
-      offer = !seq_avail || seq_take;
-      if (seq_avail && seq_take) seq_held[seq_idx] = 1;
-      if (RealSeq && reenc_done_valid && !seq_held[reenc_done.slot])
-        fail($sformatf(
-             "line operation done for slot %0d, which the sequencer does not hold", reenc_done.slot
-             ));
+      offer = !seq_avail || seq_take || !seq_active;
+      // Take and release with nonblocking writes, so that the stand-in's
+      // check of a done event in the release cycle sees the slot still held
+      if (seq_avail && seq_take) seq_held[seq_idx] <= 1;
+
       for (int t = 0; t < NumTrackers; t++) begin
         if (seq_release[t]) begin
           if (!seq_held[t])
             fail($sformatf("sequencer released slot %0d, which it does not hold", t));
-          seq_held[t]   = 0;
+          seq_held[t] <= 0;
           slot_taken[t] = 0;
         end
       end
       if (offer) begin
         int unsigned free[$];
         free.delete();
+        if (seq_avail && !seq_take) slot_taken[seq_idx] = 0;
         seq_avail <= 1'b0;
         for (int t = 0; t < NumTrackers; t++) begin
           if (!slot_taken[t]) free.push_back(t);
         end
-        if (RealSeq && free.size() != 0) begin
+        if (seq_active && free.size() != 0) begin
           trk_idx_t t;
           t = trk_idx_t'(free[$urandom_range(free.size()-1)]);
           slot_taken[t] = 1;
@@ -1364,11 +1365,17 @@ module nhn_mp_data_tb;
 
 `endif
 
-  assign reenc_req_valid = RealSeq ? ser_reenc_valid : sb_reenc_valid;
-  assign reenc_req       = RealSeq ? ser_reenc_req : sb_reenc_req;
-  assign lock_page_valid = RealSeq ? ser_lock_valid : sb_lock_valid;
-  assign lock_page       = RealSeq ? ser_lock_page : sb_lock_page;
+  // The sequencer of the real serializer and the stand-in never run at once.
+  // Done events of slots that the real sequencer holds go to it.
+  assign reenc_req_valid = ser_reenc_valid || sb_reenc_valid;
+  assign reenc_req       = ser_reenc_valid ? ser_reenc_req : sb_reenc_req;
+  assign lock_page_valid = ser_lock_valid || sb_lock_valid;
+  assign lock_page       = ser_lock_valid ? ser_lock_page : sb_lock_page;
 
+  always @(negedge clk) begin
+    if (rst_n && (ser_lock_valid || ser_reenc_valid) && (sb_lock_valid || sb_reenc_valid))
+      fail("the serializer's sequencer and the stand-in run at once");
+  end
   int unsigned marks               [line_addr_t];
 
   reenc_req_t  reenc_queue         [          $];
@@ -1387,11 +1394,11 @@ module nhn_mp_data_tb;
       sb_reenc_req   <= '0;
       sb_lock_valid  <= 1'b0;
       sb_lock_page   <= '0;
-    end else if (!RealSeq) begin
+    end else begin
       if (sb_reenc_valid && reenc_req_ready) void'(reenc_queue.pop_front());
       sb_reenc_valid <= reenc_queue.size() != 0;
       if (reenc_queue.size() != 0) sb_reenc_req <= reenc_queue[0];
-      if (reenc_done_valid) begin
+      if (reenc_done_valid && !seq_held[reenc_done.slot]) begin
         trk_idx_t s;
         s = reenc_done.slot;
         if (!reenc_out[s] || reenc_finished[s])
@@ -1733,6 +1740,10 @@ module nhn_mp_data_tb;
   task automatic test_overflow();
     line_addr_t line;
     line_data_t old;
+    if (RealSeq) begin
+      test_reenc_overflow(RegIntegrity, "overflow");
+      return;
+    end
     $display("overflow: a write at the last minor counter is refused and reported");
     line = make_line(RegIntegrity, 5, 12);
     write_line(line, 6'd3, random_line());
