@@ -259,9 +259,9 @@ package nhn_txn_pkg;
   } wake_msg_t;
 
   typedef struct packed {
-    trk_idx_t     trk;
-    line_addr_t   addr;
-    repair_info_t info;
+    trk_idx_t                   trk;
+    line_addr_t                 addr;
+    repair_info_t               info;
     nhn_pipe_pkg::repair_kind_e kind;
   } repair_msg_t;
 

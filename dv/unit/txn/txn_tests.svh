@@ -857,7 +857,8 @@ task automatic test_snoop_timeout();
                         presence: 4'b1000,
                         is_unique: 1'b1,
                         owner: 6'd7
-                    }});
+                    }
+                    });
   push_alloc(x);
   drain();
   check(writes_of(LineV) == 0, "timed-out victim writes nothing");
@@ -971,9 +972,9 @@ task automatic test_poison_cleanup();
 
   $display("CleanUnique served as ReadUnique, memory read fails: removal");
   mem_rd_err[LineC] = 1'b1;
-  x                   = mk_alloc(22, ReqCleanUnique, LineC, 0, 8'h22, FlowRead);
-  x.mem_read          = 1'b1;
-  x.grant_state       = StateE;
+  x                 = mk_alloc(22, ReqCleanUnique, LineC, 0, 8'h22, FlowRead);
+  x.mem_read        = 1'b1;
+  x.grant_state     = StateE;
   expect_cd(0, 8'h22, StateI, 1'b1, '0);
   expect_err(ErrMemRead, LineC, key_of(0), 0);
   expect_removal(22, LineC, 0);
@@ -1436,8 +1437,7 @@ task automatic run_evict(trk_idx_t t, line_addr_t addr, port_idx_t port, txn_id_
 endtask
 
 // Read from memory that a woken tracker runs when it comes back
-task automatic run_read(trk_idx_t t, req_op_e op, line_addr_t addr, port_idx_t port,
-                        txn_id_t txn);
+task automatic run_read(trk_idx_t t, req_op_e op, line_addr_t addr, port_idx_t port, txn_id_t txn);
   trk_alloc_t x;
   if (!mem.exists(addr)) mem[addr] = random_line();
   x             = mk_alloc(t, op, addr, port, txn, FlowRead);
@@ -1561,11 +1561,11 @@ endtask
 
 // Wake order of both queues under a slow wake port
 task automatic test_wake_order();
-  int          order  [20];
-  bit          is_page[20];
-  trk_idx_t    expect_page[$];
-  trk_idx_t    expect_susp[$];
-  trk_idx_t    woke       [$];
+  int          order      [20];
+  bit          is_page    [20];
+  trk_idx_t    expect_page[ $];
+  trk_idx_t    expect_susp[ $];
+  trk_idx_t    woke       [ $];
   int unsigned start;
 
   $display("Twenty trackers held in shuffled order, page and recovery mixed");
@@ -1576,9 +1576,14 @@ task automatic test_wake_order();
   wake_ready_pct = 25;
   for (int i = 0; i < 20; i++) begin
     is_page[i] = $urandom_range(1);
-    push_alloc(mk_hold(trk_idx_t'(order[i]), is_page[i] ? AllocPageWait : AllocSuspend, ReqEvict,
-                       line_addr_t'(32'h0300_0000 + i * 32'h41), port_idx_t'(i % NumPorts),
-                       txn_id_t'(i)));
+    push_alloc(mk_hold(
+               trk_idx_t'(order[i]),
+               is_page[i] ? AllocPageWait : AllocSuspend,
+               ReqEvict,
+               line_addr_t'(32'h0300_0000 + i * 32'h41),
+               port_idx_t'(i % NumPorts),
+               txn_id_t'(i)
+               ));
     if (is_page[i]) expect_page.push_back(trk_idx_t'(order[i]));
     else expect_susp.push_back(trk_idx_t'(order[i]));
     // Let the last ones meet the unlock on their way in
@@ -1654,12 +1659,18 @@ task automatic snoop_core(trk_idx_t first, int n, int core, int requester, txn_i
     a = line_addr_t'(32'h0400_0000 + first * 32'h100 + i);
     mem[a] = random_line();
     set_line(core, a, StateS, mem[a]);
-    x             = mk_alloc(trk_idx_t'(first + i), ReqReadUnique, a, port_idx_t'(requester),
-                             txn_id_t'(txn0 + i), FlowRead);
-    x.mem_read    = 1'b1;
+    x = mk_alloc(
+        trk_idx_t'(first + i),
+        ReqReadUnique,
+        a,
+        port_idx_t'(requester),
+        txn_id_t'(txn0 + i),
+        FlowRead
+    );
+    x.mem_read = 1'b1;
     x.grant_state = StateE;
     x.snp_targets = core_mask_t'(1) << core;
-    x.snp_op      = SnpInvalidate;
+    x.snp_op = SnpInvalidate;
     expect_cd(port_idx_t'(requester), txn_id_t'(txn0 + i), StateE, 1'b0, mem[a]);
     push_alloc(x);
   end
@@ -1667,7 +1678,7 @@ endtask
 
 // SnpFlushAll and FlushDone of the recovery sequence
 task automatic test_flush();
-  arsp_msg_t a;
+  arsp_msg_t   a;
   int unsigned start;
 
   $display("SnpFlushAll to every core, request held high past FlushDone");
@@ -1679,10 +1690,10 @@ task automatic test_flush();
   end
   wait_cycles(40);
   for (int c = 0; c < NumCores; c++) begin
-    check(flush_link_cycle[c].size() == 1, $sformatf("core %0d got %0d SnpFlushAll", c,
-                                                     flush_link_cycle[c].size()));
-    check(flush_done_count[c] == 1, $sformatf("core %0d: %0d FlushDone reported", c,
-                                              flush_done_count[c]));
+    check(flush_link_cycle[c].size() == 1, $sformatf(
+          "core %0d got %0d SnpFlushAll", c, flush_link_cycle[c].size()));
+    check(flush_done_count[c] == 1, $sformatf(
+          "core %0d: %0d FlushDone reported", c, flush_done_count[c]));
   end
   flush_snp_req = '0;
   wait_cycles(5);
