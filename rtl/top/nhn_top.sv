@@ -765,7 +765,6 @@ module nhn_top
       .md_req_ready_i    (md_req_ready[MdClientSer]),
       .md_rsp_valid_i    (md_rsp_valid[MdClientSer]),
       .md_rsp_i          (md_rsp[MdClientSer]),
-      .reenc_enable_i    (1'b1),
       .page_lock_valid_o (page_lock_valid),
       .page_lock_page_o  (page_lock_page),
       .seq_avail_i       (seq_avail),
