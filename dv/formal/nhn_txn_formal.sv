@@ -46,45 +46,45 @@ module nhn_txn_formal
     alloc_i.victim.addr = line_addr_t'(alloc_free_i.victim.addr[LineBits-1:0]);
   end
 
-  trk_mask_t                        cam_valid_o;
-  line_addr_t   [NumTrackers-1:0]   cam_addr_o;
-  trk_mask_t                        way_valid_o;
-  sf_set_t      [NumTrackers-1:0]   trk_set_o;
-  sf_way_t      [NumTrackers-1:0]   trk_way_o;
-  trk_mask_t                        retire_o;
-  trk_mask_t                        handover_valid_o;
-  trk_idx_t     [NumTrackers-1:0]   handover_idx_o;
-  logic                             wake_valid_o;
-  trk_idx_t                         wake_trk_o;
-  req_info_t                        wake_req_o;
-  logic                             repair_valid_o;
-  trk_idx_t                         repair_trk_o;
-  line_addr_t                       repair_addr_o;
-  repair_info_t                     repair_o;
-  nhn_pipe_pkg::repair_kind_e       repair_kind_o;
-  trk_mask_t                        trk_release_o;
-  port_mask_t                       arsp_in_ready_o;
-  port_mask_t                       adat_in_ready_o;
-  core_mask_t                       snp_out_valid_o;
-  snp_msg_t     [   NumCores-1:0]   snp_out_o;
-  port_mask_t                       hrsp_out_valid_o;
-  hrsp_msg_t    [   NumPorts-1:0]   hrsp_out_o;
-  port_mask_t                       hdat_out_valid_o;
-  hdat_msg_t    [   NumPorts-1:0]   hdat_out_o;
-  logic                             mrd_req_valid_o;
-  mem_req_t                         mrd_req_o;
-  logic                             mrd_beat_ready_o;
-  logic                             mwr_req_valid_o;
-  mem_req_t                         mwr_req_o;
-  logic                             buf_rd_ready_o;
-  beat_t                            buf_rd_data_o;
-  logic                             err_valid_o;
-  err_report_t                      err_o;
-  logic                             idle_o;
+  trk_mask_t                                    cam_valid_o;
+  line_addr_t                 [NumTrackers-1:0] cam_addr_o;
+  trk_mask_t                                    way_valid_o;
+  sf_set_t                    [NumTrackers-1:0] trk_set_o;
+  sf_way_t                    [NumTrackers-1:0] trk_way_o;
+  trk_mask_t                                    retire_o;
+  trk_mask_t                                    handover_valid_o;
+  trk_idx_t                   [NumTrackers-1:0] handover_idx_o;
+  logic                                         wake_valid_o;
+  trk_idx_t                                     wake_trk_o;
+  req_info_t                                    wake_req_o;
+  logic                                         repair_valid_o;
+  trk_idx_t                                     repair_trk_o;
+  line_addr_t                                   repair_addr_o;
+  repair_info_t                                 repair_o;
+  nhn_pipe_pkg::repair_kind_e                   repair_kind_o;
+  trk_mask_t                                    trk_release_o;
+  port_mask_t                                   arsp_in_ready_o;
+  port_mask_t                                   adat_in_ready_o;
+  core_mask_t                                   snp_out_valid_o;
+  snp_msg_t                   [   NumCores-1:0] snp_out_o;
+  port_mask_t                                   hrsp_out_valid_o;
+  hrsp_msg_t                  [   NumPorts-1:0] hrsp_out_o;
+  port_mask_t                                   hdat_out_valid_o;
+  hdat_msg_t                  [   NumPorts-1:0] hdat_out_o;
+  logic                                         mrd_req_valid_o;
+  mem_req_t                                     mrd_req_o;
+  logic                                         mrd_beat_ready_o;
+  logic                                         mwr_req_valid_o;
+  mem_req_t                                     mwr_req_o;
+  logic                                         buf_rd_ready_o;
+  beat_t                                        buf_rd_data_o;
+  logic                                         err_valid_o;
+  err_report_t                                  err_o;
+  logic                                         idle_o;
 
   // Send every snoop on its link the cycle after the port takes it
-  core_mask_t                       snp_link_valid_i;
-  trk_idx_t     [   NumCores-1:0]   snp_link_trk_i;
+  core_mask_t                                   snp_link_valid_i;
+  trk_idx_t                   [   NumCores-1:0] snp_link_trk_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -95,6 +95,18 @@ module nhn_txn_formal
       for (int c = 0; c < NumCores; c++) snp_link_trk_i[c] <= snp_out_o[c].trk;
     end
   end
+
+  // The page lock, the recovery sequence and the cache flush stay out of this proof
+  logic       page_lock_valid_i;
+  logic       rcv_active_i;
+  core_mask_t flush_snp_req_i;
+  logic       drain_busy_o;
+  core_mask_t flush_snp_sent_o;
+  core_mask_t flush_done_o;
+
+  assign page_lock_valid_i = 1'b0;
+  assign rcv_active_i      = 1'b0;
+  assign flush_snp_req_i   = '0;
 
   nhn_txn u_dut (.*);
 

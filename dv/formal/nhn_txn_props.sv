@@ -107,8 +107,7 @@ module nhn_txn_props
   function automatic logic handover_fine(int unsigned t, logic same_line);
     trk_idx_t next;
     next = handover_idx_o[t];
-    return !handover_valid_o[t] || (retire_o[t] && !cam_valid_o[next] && busy_q[next] &&
-                                     same_line);
+    return !handover_valid_o[t] || (retire_o[t] && !cam_valid_o[next] && busy_q[next] && same_line);
   endfunction
 
 `ifdef FORMAL
@@ -122,9 +121,10 @@ module nhn_txn_props
     end
   end
 
-  assign unique_ok   = (holds_line & (holds_line - 1'b1)) == '0;
-  assign handover_ok = handover_fine(pick_trk_i,
-                                     on_line[handover_idx_o[pick_trk_i]] == on_line[pick_trk_i]);
+  assign unique_ok = (holds_line & (holds_line - 1'b1)) == '0;
+  assign handover_ok = handover_fine(
+      pick_trk_i, on_line[handover_idx_o[pick_trk_i]] == on_line[pick_trk_i]
+  );
 `else
   always_comb begin
     unique_ok = 1'b1;
@@ -152,7 +152,7 @@ module nhn_txn_props
   // Environment: stage D keeps the pipeline-to-tracker contract
   env_alloc_kind :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
-      !alloc_valid_i || alloc_i.kind != alloc_kind_e'(2'd3));
+      !alloc_valid_i || alloc_i.kind inside {AllocActive, AllocWait, AllocPark});
   env_alloc_free :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
       !alloc_valid_i || !busy_q[trk] || reenter_q[trk]);
@@ -160,8 +160,7 @@ module nhn_txn_props
   assume property (@(posedge clk_i) disable iff (!rst_ni)
       !(alloc_valid_i && reenter_q[trk]) || addr == cam_addr_o[trk]);
   env_owner_reentry :
-  assume property (@(posedge clk_i) disable iff (!rst_ni)
-      !(alloc_wait && cam_valid_o[trk]));
+  assume property (@(posedge clk_i) disable iff (!rst_ni) !(alloc_wait && cam_valid_o[trk]));
   env_active_line_free :
   assume property (@(posedge clk_i) disable iff (!rst_ni) !alloc_active || !alloc_line_held);
   env_wait_behind_owner :
@@ -188,7 +187,9 @@ module nhn_txn_props
   cover property (@(posedge clk_i) disable iff (!rst_ni) victim && takes_over != '0);
 `else
   // Environment checks: the pipeline or testbench keeps the contract
-  `NHN_ASSERT(env_alloc_kind, alloc_valid_i |-> alloc_i.kind != alloc_kind_e'(2'd3), clk_i, rst_ni)
+  `NHN_ASSERT(env_alloc_kind,
+              alloc_valid_i |-> alloc_i.kind inside {AllocActive, AllocWait, AllocPark}, clk_i,
+              rst_ni)
   `NHN_ASSERT(env_alloc_free, alloc_valid_i |-> !busy_q[trk] || reenter_q[trk], clk_i, rst_ni)
   `NHN_ASSERT(env_reentry_line, alloc_valid_i && reenter_q[trk] |-> addr == cam_addr_o[trk], clk_i,
               rst_ni)
@@ -196,9 +197,10 @@ module nhn_txn_props
   `NHN_ASSERT(env_active_line_free, alloc_active |-> !alloc_line_held, clk_i, rst_ni)
   `NHN_ASSERT(env_wait_behind_owner, alloc_wait |-> alloc_i.line_trk != trk && owner_holds_line,
               clk_i, rst_ni)
-  `NHN_ASSERT(env_victim,
-              victim |-> (!alloc_valid_i || (alloc_active && victim_trk != trk &&
-              victim_addr != addr)) && !busy_q[victim_trk] && !victim_line_held, clk_i, rst_ni)
+  `NHN_ASSERT(
+      env_victim,
+      victim |-> (!alloc_valid_i || (alloc_active && victim_trk != trk && victim_addr != addr)) && !busy_q[victim_trk] && !victim_line_held,
+      clk_i, rst_ni)
 
   // Properties
   `NHN_ASSERT(one_active_per_line, unique_ok, clk_i, rst_ni)
