@@ -118,6 +118,7 @@ module nhn_mp_data
   logic                        wr_first;
   logic                        rd_can;
   logic                        wr_can;
+  logic                        reenc_first;
   logic                        reenc_can;
   logic                        reenc_favor_q;
   logic                        take_rd;
@@ -215,16 +216,19 @@ module nhn_mp_data
   assign wr_plain = (region_mode_i[wr_region] == ModePlain) && !wr_blocked;
 
   // Take one request of our own per cycle, the lower tracker slot first. A
-  // line operation that lost to a tracker goes first next time.
+  // line operation goes first when no tracker shows a request or when it
+  // waited in the cycle before. Its turn depends on valid flags only, so
+  // the region lookups of the trackers' requests stay off the entry select.
   assign rd_own = mrd_req_valid_i && !rd_pass;
   assign wr_own = mwr_req_valid_i && !wr_pass;
   assign wr_first = wr_own && (!rd_own || (mwr_req_i.slot < mrd_req_i.slot));
   assign rd_can = enable_q && rd_own && !wr_first && free_any && (rd_blocked || ctr_push_ready);
   assign wr_can = enable_q && wr_own && wr_first && free_any && (wr_blocked || ctr_push_ready);
+  assign reenc_first = reenc_req_valid_i && (reenc_favor_q || !(mrd_req_valid_i || mwr_req_valid_i));
   assign reenc_can = enable_q && reenc_req_valid_i && free_any;
-  assign take_reenc = reenc_can && (reenc_favor_q || !(rd_can || wr_can));
-  assign take_rd = rd_can && !take_reenc;
-  assign take_wr = wr_can && !take_reenc;
+  assign take_reenc = reenc_can && reenc_first;
+  assign take_rd = rd_can && !reenc_first;
+  assign take_wr = wr_can && !reenc_first;
   assign take_any = take_rd || take_wr || take_reenc;
   assign take_write = take_wr;
   assign take_req = take_wr ? mwr_req_i : mrd_req_i;
@@ -248,7 +252,7 @@ module nhn_mp_data
   always_comb begin
     take_op = '0;
     take_op.err_cls = ErrNone;
-    if (take_reenc) begin
+    if (reenc_first) begin
       take_op.reenc = 1'b1;
       take_op.integrity = region_mode_i[reenc_region] == ModeIntegrity;
       take_op.discard = reenc_blocked;

@@ -140,16 +140,17 @@ module nhn_mp_lbuf
   logic                        cry_start_enc;
   logic                        favor_enc_q;
 
-  // Only the index outputs of the arbiters are used
-  /* verilator lint_off UNUSEDSIGNAL */
+  // The entries shown to the trackers and to the engine, one-hot, which the
+  // next picks leave out without decoding an index
   op_mask_t                    dlv_gnt;
-  op_mask_t                    fetch_gnt;
   op_mask_t                    dec_gnt;
-  /* verilator lint_on UNUSEDSIGNAL */
+  op_mask_t                    show_mask_q;
+  op_mask_t                    cry_dec_mask_q;
 
-  function automatic op_mask_t op_bit(logic valid, op_idx_t idx);
-    return valid ? op_mask_t'(1) << idx : '0;
-  endfunction
+  // Only the index output of the fetch arbiter is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  op_mask_t                    fetch_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Write memory beats of owned slots into the ciphertext banks
   assign own_beat = mem_mrd_beat_valid_i && rd_owned_i[mem_mrd_beat_i.slot];
@@ -181,7 +182,7 @@ module nhn_mp_lbuf
   assign show_last = show_take && show_beat_q;
 
   // Pick the next line to deliver
-  assign dlv_req   = dlv_want_i & ~op_bit(show_q, show_idx_q);
+  assign dlv_req   = dlv_want_i & ~show_mask_q;
 
   nhn_rr_arb #(
       .N(NumOps)
@@ -207,6 +208,7 @@ module nhn_mp_lbuf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       show_q      <= 1'b0;
+      show_mask_q <= '0;
       show_idx_q  <= '0;
       show_slot_q <= '0;
       show_beat_q <= 1'b0;
@@ -216,12 +218,14 @@ module nhn_mp_lbuf
       show_ram_q <= dlv_rd;
       if (dlv_start) begin
         show_q      <= 1'b1;
+        show_mask_q <= dlv_gnt;
         show_idx_q  <= dlv_idx;
         show_slot_q <= op_i[dlv_idx].slot;
         show_beat_q <= 1'b0;
         show_zero_q <= dlv_zero;
       end else if (show_last) begin
-        show_q <= 1'b0;
+        show_q      <= 1'b0;
+        show_mask_q <= '0;
       end else if (show_take) begin
         show_beat_q <= 1'b1;
       end
@@ -383,7 +387,7 @@ module nhn_mp_lbuf
   end
 
   // Pick a decrypt from the line buffer or the staged encrypt
-  assign dec_req = dec_want_i & ~op_bit(cry_show_q && cry_dec_q, cry_idx_q);
+  assign dec_req = dec_want_i & ~cry_dec_mask_q;
 
   nhn_rr_arb #(
       .N(NumOps)
@@ -406,17 +410,20 @@ module nhn_mp_lbuf
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cry_show_q  <= 1'b0;
-      cry_dec_q   <= 1'b0;
-      cry_idx_q   <= '0;
-      favor_enc_q <= 1'b0;
+      cry_show_q     <= 1'b0;
+      cry_dec_q      <= 1'b0;
+      cry_dec_mask_q <= '0;
+      cry_idx_q      <= '0;
+      favor_enc_q    <= 1'b0;
     end else begin
       if (cry_start_dec || cry_start_enc) begin
-        cry_show_q <= 1'b1;
-        cry_dec_q  <= cry_start_dec;
-        cry_idx_q  <= cry_start_dec ? dec_idx : stg_idx_q;
+        cry_show_q     <= 1'b1;
+        cry_dec_q      <= cry_start_dec;
+        cry_dec_mask_q <= cry_start_dec ? dec_gnt : '0;
+        cry_idx_q      <= cry_start_dec ? dec_idx : stg_idx_q;
       end else if (cry_fire) begin
-        cry_show_q <= 1'b0;
+        cry_show_q     <= 1'b0;
+        cry_dec_mask_q <= '0;
       end
       if (cry_start_dec) begin
         favor_enc_q <= 1'b1;
@@ -531,6 +538,11 @@ module nhn_mp_lbuf
   `NHN_ASSERT(result_landing_while_staged, land_out_q |-> stg_valid_q && stg_reenc_q, clk_i, rst_ni)
   `NHN_ASSERT_ONEHOT0(one_result_read, {dlv_rd, stg_out_rd, serve_gnt != '0}, clk_i, rst_ni)
   `NHN_ASSERT(staged_kind, stg_valid_q |-> stg_reenc_q == op_i[stg_idx_q].reenc, clk_i, rst_ni)
+  `NHN_ASSERT(show_mask_matches, show_mask_q == (show_q ? op_mask_t'(1) << show_idx_q : '0), clk_i,
+              rst_ni)
+  `NHN_ASSERT(cry_dec_mask_matches,
+              cry_dec_mask_q == (cry_show_q && cry_dec_q ? op_mask_t'(1) << cry_idx_q : '0), clk_i,
+              rst_ni)
   `NHN_ASSERT_KNOWN(valid_known, {mrd_beat_valid_o, buf_rd_valid_o, cry_valid_o}, clk_i, rst_ni)
 
 endmodule
