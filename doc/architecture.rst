@@ -25,16 +25,20 @@ Units
        snoop (cores only), response and data, link credit counters, Retry
        and CreditGrant answered at the port
    * - ``nhn_trk_supply``
-     - free tracker pool, internal reserve, grant reservations, retry queue
+     - free tracker pool, internal reserve, the sequencer's share, grant
+       reservations, retry queue
    * - ``nhn_req_pipe``
      - stages A, R, E, C and D, set interlock, line CAM compare, decision
        table, ownership check, victim choice, region purge, the table of
        poisoned lines (``nhn_pipe_poison``)
    * - ``nhn_sf``, ``nhn_sf_victim``
-     - snoop filter banks with SECDED, post-reset clear, scrubber, way
-       selection
+     - snoop filter banks with SECDED, post-reset and recovery clear,
+       scrubber, way selection
    * - ``nhn_txn``
-     - 64 trackers, per-line wait lists, snoop engine, data buffer
+     - 64 trackers, per-line wait lists, page-wait and suspension queues,
+       snoop engine with SnpFlushAll, data buffer
+   * - ``nhn_recovery``
+     - the recovery sequence for an uncorrectable filter entry
    * - ``nhn_mem_port``
      - AXI4 master, ID pool, read steering, SLVERR and DECERR retry
    * - ``nhn_err_unit``
@@ -44,9 +48,6 @@ Units
    * - memory protection units
      - described in Memory protection below
 
-The recovery sequence and the page re-encryption sequencer are not built.
-The supply's sequencer input and flush mode and the filter's clear request
-are tied inactive at the top level, and the known-issues list names each.
 
 Request pipeline
 ----------------
@@ -59,22 +60,25 @@ The pipeline takes one operation per cycle.
    * - Stage
      - Work
    * - A
-     - Pick one candidate in the order woken waiter, filter repair, port
-       request (round robin), scrub, region purge. A purge that has waited
-       four cycles goes first. A port request takes the tracker offered by
-       the supply. Hold a candidate whose set matches an operation in R,
-       E, C or D, and prefer a port whose bank differs from the operation in C
+     - Pick one candidate in the order woken waiter, filter repair, poison
+       mark of the re-encryption sequencer, port request (round robin),
+       scrub, region purge. A purge that has waited four cycles goes first.
+       No scrub or purge is taken from the cycle of ``rcv_start`` to the end
+       of the recovery sequence. A port request takes the tracker offered by
+       the supply. Hold a candidate whose set matches an operation in R, E, C
+       or D, and prefer a port whose bank differs from the operation in C
    * - R
      - Snoop filter bank read. Line CAM compare against the active trackers
    * - E
-     - SECDED correction of the 16 ways
+     - SECDED correction of the 16 ways, free way and victim choice from the
+       busy ways and the lines of the page locked in the cycle before
    * - C
-     - Tag compare, busy-way mask from the trackers' sets and ways, victim
-       choice
+     - Tag compare, decision inputs
    * - D
-     - Decision, allocation to the trackers, filter write of the whole set,
-       victim hand-off to a reserve tracker, first snoop into the core's snoop
-       output register
+     - Decision, page wait, suspension and flush-mode decisions,
+       ``rcv_start``, allocation to the trackers, filter write of the whole
+       set (an uncorrectable way is written back invalid), victim hand-off to
+       a reserve tracker, first snoop into the core's snoop output register
 
 A write in D and a read in R to the same bank in one cycle let the write go
 first and stall R and A. The set interlock keeps two operations on one line
@@ -310,16 +314,20 @@ key ID line, the overflowing line and the region's epoch.
 
 Page lock
    ``page_lock_valid`` and ``page_lock_page`` (a ``page_addr_t``) come from
-   the serializer unit. They are set in the cycle the overflow is found and
+   the serializer unit. They are set in the cycle after the serializer has
+   the answers of both the overflowing increment and its key ID update, and
    cleared in the cycle after the held increment is answered. Stage D gives
    ``AllocPageWait`` to a request on the locked page that would become the
    active tracker of its line (a CAM miss, a dropped hit or a woken head
    waiter). A request that hits the CAM joins the wait list as usual, so the
    order of one line's requests is kept. A tracker in page wait is not in
    the CAM, and it hands the line to its head waiter as a retiring tracker
-   does. The trackers wake page-waiting trackers in the order they were
-   parked once the lock is cleared, and each re-enters at A. Stage C never
-   chooses a victim whose line is on the locked page.
+   does. While the lock is low the trackers wake page-waiting trackers one
+   at a time in the order they were parked, and each re-enters at A. A lock
+   on a second page before the last one has woken holds the rest until that
+   lock clears too. Stage E leaves lines of the page locked in the cycle
+   before out of victim choice, and stage D parks (``AllocPark``) a request
+   whose victim is on the page locked in its own cycle.
 
 Draining the page
    ``nhn_mp_data`` reports ``lock_page_busy`` while any of its operations on
@@ -367,9 +375,13 @@ uncorrectable filter entry.
 
 Start
    Stage D raises ``rcv_start`` when an operation finds an uncorrectable way
-   in its set (request, scrub or purge). That operation, unless it is a
-   WriteBack or an Evict, gets ``AllocSuspend`` in the same cycle.
-   ``rcv_active`` is high from the next cycle to the end of the sequence.
+   in its set (request, repair, poison mark, scrub or purge) and writes that
+   way back invalid, so it is recorded once. The request gets
+   ``AllocSuspend``, unless it is a WriteBack or an Evict (decided in flush
+   mode) or it hits the CAM (it joins the wait list and is suspended when it
+   comes back as the head waiter). A repair or mark is applied, a scrub
+   ends, and a purge ends and asks for its set again. ``rcv_active`` is high
+   from the next cycle to the end of the sequence.
 
 Suspension and flush mode
    While ``rcv_active`` is high, stage D gives ``AllocSuspend`` to every
@@ -384,14 +396,19 @@ Suspension and flush mode
    with ``granted`` set.
 
 Drain, flush and clear
-   ``drain_busy`` from the trackers is high while any tracker is active,
-   that is neither free, waiting, parked, page-waiting nor suspended. When it
-   is low, the controller raises ``flush_snp_req`` for every core. The snoop
-   engine sends SnpFlushAll to each core when its snoop output is free and
-   reports ``flush_snp_sent``, and it reports each FlushDone on
-   ``flush_done``. When every core has sent FlushDone and ``drain_busy`` is
-   low again, the controller clears the filter with ``clear_req`` and waits
-   for the clear to end.
+   ``drain_busy`` from the trackers is a register, high while any tracker is
+   active, waiting, woken or being allocated. Parked, page-waiting and
+   suspended trackers, and trackers kept only for late snoop answers, do not
+   count. When it is low, the controller raises ``flush_snp_req`` for every
+   core. The snoop engine sends one SnpFlushAll (address, tracker and
+   generation zero) to each core after the snoops already queued for it and
+   reports ``flush_snp_sent`` one cycle after the send, and it reports each
+   FlushDone on ``flush_done`` one cycle after taking it. A FlushDone that
+   was not asked for is dropped. When every core has sent FlushDone,
+   ``drain_busy`` is low and the pipeline is idle, the controller clears the
+   filter with ``clear_req``. The recovery clear keeps each poisoned entry
+   (line, owner and mark, with no core listed) and takes ``SfSets + 2``
+   cycles.
 
 End
    ``rcv_active`` falls, the trackers wake suspended trackers in the order
