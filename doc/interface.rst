@@ -479,7 +479,8 @@ without an Evict, and that request then finds the core absent. SnpFlushAll
 gets no SnpResp. The core sends FlushDone only when every WriteBack it has
 sent has got either its Comp or its WriteGo followed by the WriteData, and
 every Evict it has sent has got its Comp. The home node sends SnpFlushAll
-only in the recovery sequence.
+only in the recovery sequence, with address, tracker and generation zero,
+and drops a FlushDone that it did not ask for without a record.
 
 Forwarding
 ~~~~~~~~~~
