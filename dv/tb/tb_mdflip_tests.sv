@@ -35,9 +35,10 @@ module tb_mdflip_tests;
   // First data lines that a metadata line of the lines used can cover
   bit covered_first[line_addr_t];
 
-  // Record totals since the last scan
+  // Record totals and correctable errors counted since the last scan
   int unsigned class_total[NumErrClasses];
   int unsigned class_records[NumErrClasses];
+  int unsigned ce_counted;
   bit tag_record_seen;
 
   function automatic void note_used(line_addr_t a);
@@ -197,8 +198,9 @@ module tb_mdflip_tests;
             ));
   endtask
 
-  // Check every valid record against the classes allowed, then clear it, and the
-  // correctable error count against the records and the overflow count
+  // Check every valid record against the classes allowed, then clear it. Correctable errors
+  // make no record and only raise CE_COUNT, so no record may be lost to overflow without
+  // uncorrectable errors.
   task automatic scan_records(input string tag, input bit allow_ce, input bit allow_md);
     logic [31:0] ce;
     logic [31:0] overflow;
@@ -232,13 +234,7 @@ module tb_mdflip_tests;
                ));
       case (cls)
         ErrCorrectable: begin
-          tb_check(allow_ce, $sformatf("%s: correctable record %0d not expected", tag, n));
-          // Errors found in a metadata tag are recorded at address zero
-          tb_check(addr == '0 || covered_first.exists(addr), $sformatf(
-                   "%s: correctable record %0d names line %h, which no cached metadata line covers first",
-                   tag,
-                   n,
-                   addr
+          tb_error($sformatf("%s: record %0d of class 1, correctable errors make no record", tag, n
                    ));
         end
         ErrMdUncorrectable: begin
@@ -261,36 +257,19 @@ module tb_mdflip_tests;
     tb_top.u_apb.write(RegCeCount, 32'h0);
     tb_top.u_apb.write(RegErrOverflow, 32'h0);
     for (int c = 0; c < NumErrClasses; c++) merged += class_total[c];
+    ce_counted = ce[15:0];
     tb_info($sformatf(
-            "%s: CE_COUNT %0d, correctable errors in records %0d, uncorrectable %0d, overflow %0d",
+            "%s: CE_COUNT %0d, uncorrectable errors in records %0d, overflow %0d",
             tag,
             ce[15:0],
-            class_total[ErrCorrectable],
             class_total[ErrMdUncorrectable],
             overflow[15:0]
             ));
-    // Without uncorrectable errors every lost error is a correctable one
-    if (overflow[15:0] == 0 || !allow_md) begin
-      tb_check(ce[15:0] == class_total[ErrCorrectable] + overflow[15:0], $sformatf(
-               "%s: CE_COUNT %0d, but the correctable records count %0d errors and %0d were lost",
-               tag,
-               ce[15:0],
-               class_total[ErrCorrectable],
-               overflow[15:0]
-               ));
-    end else begin
-      // A lost error may be of either class, so CE_COUNT is bounded only
-      tb_check(
-          ce[15:0] >= class_total[ErrCorrectable] &&
-                   ce[15:0] <= class_total[ErrCorrectable] + overflow[15:0],
-          $sformatf(
-          "%s: CE_COUNT %0d outside %0d to %0d",
-          tag,
-          ce[15:0],
-          class_total[ErrCorrectable],
-          class_total[ErrCorrectable] + overflow[15:0]
-          ));
-    end
+    if (!allow_ce)
+      tb_check(ce[15:0] == 0, $sformatf("%s: CE_COUNT %0d without any flip", tag, ce[15:0]));
+    if (!allow_md)
+      tb_check(overflow[15:0] == 0, $sformatf(
+               "%s: ERR_OVERFLOW %0d without uncorrectable errors", tag, overflow[15:0]));
   endtask
 
   // Region locks as read, against an expected set and a set that may be either
@@ -327,7 +306,6 @@ module tb_mdflip_tests;
   task automatic test_single();
     string tag = "mp_md_flip_single";
     line_addr_t lines[$];
-    int unsigned ce_records = 0;
     int unsigned ce_errors = 0;
     logic [NumRegions-1:0] locks;
     start(6'd21);
@@ -350,22 +328,18 @@ module tb_mdflip_tests;
     burst({tag, ": reads after the flips"}, lines, ReqReadOnce, ExpectOk);
     settle(20000);
     scan_records({tag, ": reads after the flips"}, 1, 0);
-    ce_records += class_records[ErrCorrectable];
-    ce_errors += class_total[ErrCorrectable];
+    ce_errors += ce_counted;
     burst({tag, ": writes after the flips"}, lines, ReqWriteUnique, ExpectOk);
     burst({tag, ": reads of the new data"}, lines, ReqReadOnce, ExpectOk);
     settle(20000);
     scan_records({tag, ": writes and reads after the flips"}, 1, 0);
-    ce_records += class_records[ErrCorrectable];
-    ce_errors += class_total[ErrCorrectable];
+    ce_errors += ce_counted;
 
     finish_traffic(tag, 1);
     scan_records({tag, ": after the clean-and-invalidate"}, 1, 0);
-    ce_records += class_records[ErrCorrectable];
-    ce_errors += class_total[ErrCorrectable];
-    tb_info($sformatf(
-            "%s: %0d correctable records with %0d errors in all", tag, ce_records, ce_errors));
-    tb_check(ce_errors != 0, $sformatf("%s: no correctable error recorded", tag));
+    ce_errors += ce_counted;
+    tb_info($sformatf("%s: %0d correctable errors counted in all", tag, ce_errors));
+    tb_check(ce_errors != 0, $sformatf("%s: no correctable error counted", tag));
     check_locks(tag, '0, '0, locks);
     tb_top.check_records();
   endtask

@@ -1469,18 +1469,25 @@ module tb_tests;
     for (int t = 0; t < SfWays; t++) store((t + 1) % NumCores, lines[t], r);
     tb_top.u_apb.read(RegCeCount, ce);
     tb_check(ce[15:0] == 1, $sformatf("sf_correctable: CE_COUNT %0d, expected 1", ce[15:0]));
+
+    // A correctable error makes no record
     for (int n = 0; n < NumErrRecords; n++) begin
       tb_top.u_apb.read(RegErrInfo0 + ErrRecordStride * n, info);
       if (!info[0]) continue;
       tb_top.u_apb.read(RegErrInfo0 + ErrRecordStride * n + 4, lo);
       tb_top.u_apb.read(RegErrInfo0 + ErrRecordStride * n + 8, hi);
-      tb_check(info[7:4] == ErrCorrectable && !found, $sformatf(
-               "sf_correctable: record of class %0d", info[7:4]));
-      tb_check(line_set({hi[3:0], lo[31:6]}) == set, $sformatf(
-               "sf_correctable: record names line %h outside the set", {hi[3:0], lo[31:6]}));
       found = 1;
+      tb_error($sformatf(
+               "sf_correctable: record %0d of class %0d for line %h, a correctable error makes none",
+               n,
+               info[7:4],
+               {
+                 hi[3:0], lo[31:6]
+               }
+               ));
     end
-    tb_check(found, "sf_correctable: no correctable record");
+    tb_check(!found, "sf_correctable: the corrected entry left a record");
+    tb_top.check_records();
     finish_traffic();
   endtask
 
