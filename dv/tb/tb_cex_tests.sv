@@ -675,8 +675,7 @@ module tb_cex_tests;
   endtask
 
   // Recovery from an uncorrectable entry found behind a victim (M7), or
-  // with the victim's response lost during the drain (M15). The recovery
-  // sequence is not built yet, and these cases fail until it is.
+  // with the victim's response lost during the drain (M15)
   task automatic recovery_victim(input string name, input bit lost_in_drain);
     tb_result_t r;
     tb_result_t rb;
@@ -722,8 +721,11 @@ module tb_cex_tests;
     end
     auto_snoops(0, 1);
     wait_done({name, " ReadShared A"}, r, 20000);
-    tb_check(r.done && r.got_data && !r.poison && r.state inside {StateS, StateE}, {
-             name, ": core 1's ReadShared A did not replay cleanly"});
+
+    // The timed-out victim left A in the table of poisoned lines, and the mark survives the
+    // clear, so the replayed read gets poison
+    tb_check(r.done && r.got_data && r.poison && r.state == StateI, {
+             name, ": core 1's ReadShared A did not replay with poison"});
     for (int c = 0; c < NumCores; c++) begin
       tb_check(flush_snoops(mark, c) == 1, $sformatf(
                "%s: core %0d got %0d SnpFlushAll", name, c, flush_snoops(mark, c)));
@@ -909,8 +911,7 @@ module tb_cex_tests;
     finish_traffic();
   endtask
 
-  // M12: a CleanUnique waiting on its line when recovery starts, which needs
-  // the recovery sequence
+  // M12: a CleanUnique waiting on its line when recovery starts
   task automatic test_recovery_cleanunique();
     tb_result_t r;
     tb_result_t ro;
@@ -1000,7 +1001,7 @@ module tb_cex_tests;
   endtask
 
   // M14: an Evict while every port tracker is busy and retries wait, then
-  // recovery, which is not built yet
+  // recovery
   task automatic test_recovery_evict_saturated();
     tb_result_t re;
     sf_set_t set = sf_set_t'(12'h6C0);
@@ -1063,8 +1064,7 @@ module tb_cex_tests;
     finish_traffic();
   endtask
 
-  // M16: every back-invalidation of one core's lines loses its response.
-  // It needs the table of poisoned lines, which is not built yet.
+  // M16: every back-invalidation of one core's lines loses its response
   task automatic test_victims_all_silent();
     tb_result_t r;
     sf_set_t set = sf_set_t'(12'h7D0);
@@ -1256,8 +1256,7 @@ module tb_cex_tests;
   endtask
 
   // Recovery with a suspended read of a line that the owner holds dirty:
-  // FlushDone ahead of the WriteData on the ports (M20) or after it (M22).
-  // Both need the recovery sequence, which is not built yet.
+  // FlushDone ahead of the WriteData on the ports (M20) or after it (M22)
   task automatic recovery_dirty_owner(input string name, input req_op_e op, input bit data_late);
     tb_result_t r;
     sf_set_t set = sf_set_t'(12'h3E8);
@@ -1290,7 +1289,7 @@ module tb_cex_tests;
 
   // M21: the owner takes a back-invalidation late, around its timeout. Past
   // the timeout the WriteBack keeps its data only through the table of
-  // poisoned lines, which is not built yet.
+  // poisoned lines.
   task automatic snoop_late(input string name, input sf_set_t set, input int unsigned late,
                             input bit beyond);
     tb_result_t r;
@@ -1353,14 +1352,13 @@ module tb_cex_tests;
     finish_traffic();
   endtask
 
-  // P1: a victim chosen on a page whose write overflows its minor counter.
-  // The overflowing write must lock the page and re-encrypt it, which is not
-  // built yet, so this case fails until it is.
   task automatic wait_idle(input string name);
     tb_top.quiesce(20000);
     tb_top.mp_wait_status(StatusIdle, 1'b1, name, 20000);
   endtask
 
+  // P1: a victim chosen on a page whose write overflows its minor counter,
+  // which locks the page and re-encrypts it
   task automatic test_victim_page_lock();
     tb_result_t r;
     tb_result_t rv;
