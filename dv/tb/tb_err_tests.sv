@@ -14,6 +14,7 @@ module tb_err_tests;
   localparam region_t RegionInt = 6'd6;
   localparam region_t RegionRefused = 6'd9;
   localparam int unsigned CryLatency = 16;
+  localparam int unsigned EvtRecovery = 28;
 
   // Tests of this module
   string known[$] = '{
@@ -250,6 +251,8 @@ module tb_err_tests;
         $sformatf(
         "err_same_cycle_reports: closest port events of the two failures %0d cycles apart", closest
         ));
+    tb_check(closest == 0,
+             "err_same_cycle_reports: the sweep never put the two failures in one cycle");
     read_event(25, value);
     tb_check(value == mac_fails, $sformatf(
              "DATA_MAC_FAIL reads %0d after %0d failed reads", value, mac_fails));
@@ -266,6 +269,8 @@ module tb_err_tests;
     end
     tb_info($sformatf(
             "err_same_cycle_reports: closest timeout and write failure %0d cycles apart", closest));
+    tb_check(closest == 0,
+             "err_same_cycle_reports: the sweep never put the timeout and the write failure in one cycle");
     tb_top.u_mem.set_latency(10, 10, 10, 10);
     tb_top.u_apb.write(RegSnpTimeout, 32'h1000);
     tb_top.agent_set_keyid(1, 6'd40);
@@ -603,6 +608,7 @@ module tb_err_tests;
     line_addr_t other[NumCores];
     line_addr_t t = set_line(set, 9);
     int unsigned mark;
+    logic [31:0] value;
     bit all_flushed = 1;
 
     tb_top.u_apb.write(RegCtrl, 32'h0);
@@ -669,6 +675,8 @@ module tb_err_tests;
     tb_check(rw.got_data && !rw.poison, "ReadUnique of core 0's line did not complete cleanly");
     tb_check(rt.got_data && !rt.poison, "the waiting ReadShared did not complete cleanly");
     tb_top.u_cex_tests.expect_set_record(ErrSfUncorrectable, set);
+    read_event(EvtRecovery, value);
+    tb_check(value == 1, $sformatf("RECOVERY reads %0d after one uncorrectable entry", value));
     tb_info($sformatf(
             "err_sf_uncorrectable_recovery: %0s",
             all_flushed ?
@@ -705,12 +713,12 @@ module tb_err_tests;
     tb_top.u_apb.write(RegCtrl, 32'h0);
     short_timeout();
 
-    tb_info("err_evt_record_counts: class 1, one flipped bit of a filter entry");
+    tb_info(
+        "err_evt_record_counts: class 1, one flipped bit of a filter entry, counted but not recorded");
     tb_top.u_tests.make_unique(ce_line, 0, 0);
     `NHN_TB_SF_RAM0.flip_bit(ce_set >> SfBankW, 0);
     request(PortDma, ReqReadOnce, ce_line, r);
     tb_check(r.done && r.got_data && !r.poison, "ReadOnce over a correctable entry failed");
-    tb_ref_pkg::expect_record(ErrCorrectable, ce_line, tb_top.agent_keyid(PortDma), PortDma);
     tb_top.u_apb.read(RegCeCount, value);
     tb_check(value[15:0] == 1, $sformatf("CE_COUNT %0d, expected 1", value[15:0]));
 
@@ -722,6 +730,8 @@ module tb_err_tests;
              "ReadOnce over an uncorrectable clean entry failed");
     tb_top.u_cex_tests.expect_set_record(ErrSfUncorrectable, ue_set);
     expect_set_line(ErrSfUncorrectable, ue_set, tb_top.agent_keyid(PortDma), PortDma);
+    read_event(EvtRecovery, value);
+    tb_check(value == 1, $sformatf("RECOVERY reads %0d after one uncorrectable entry", value));
 
     tb_info(
         "err_evt_record_counts: class 3 needs a fault in the metadata cache RAM, not reachable here");
@@ -758,10 +768,10 @@ module tb_err_tests;
     evict(3, wr_line, r);
     tb_top.quiesce(5000);
     tb_ref_pkg::expect_record(ErrMemWrite, wr_line, tb_top.agent_keyid(3), 3'd3);
+    // A read of the poisoned line is poisoned without a record of its own
     tb_ref_pkg::poison_required[wr_line] = 1;
     request(PortDebug, ReqReadOnce, wr_line, r);
     tb_check(r.done && r.poison, "ReadOnce of a line whose write failed not poisoned");
-    tb_ref_pkg::expect_record(ErrMemWrite, wr_line, tb_top.agent_keyid(3), 3'd3);
 
     tb_info("err_evt_record_counts: class 9, an owner that drops its snoop");
     tb_top.u_tests.make_unique(to_line, 1, 1);
@@ -798,8 +808,8 @@ module tb_err_tests;
     tb_info("err_evt_record_counts: records, overflow, interrupt status and lock");
     tb_top.check_records();
     tb_top.mp_check_locks();
-    tb_check(tb_ref_pkg::records.size() == 10, $sformatf(
-             "%0d records expected, the test should make 10", tb_ref_pkg::records.size()));
+    tb_check(tb_ref_pkg::records.size() == 9, $sformatf(
+             "%0d records expected, the test should make 9", tb_ref_pkg::records.size()));
 
     tb_info("err_evt_record_counts: DATA_MAC_FAIL, TREE_MAC_FAIL and POISON");
     read_event(25, value);
