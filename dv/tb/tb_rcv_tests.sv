@@ -117,6 +117,15 @@ module tb_rcv_tests;
     endcase
   endfunction
 
+  function automatic int unsigned flush_writeback_count(int unsigned c);
+    case (c)
+      0: return tb_top.gen_core[0].u_bfm.flush_writebacks;
+      1: return tb_top.gen_core[1].u_bfm.flush_writebacks;
+      2: return tb_top.gen_core[2].u_bfm.flush_writebacks;
+      default: return tb_top.gen_core[3].u_bfm.flush_writebacks;
+    endcase
+  endfunction
+
   function automatic void hold_flush_done(int unsigned c, bit on);
     case (c)
       0: tb_top.gen_core[0].u_bfm.flush_done_hold = on;
@@ -840,6 +849,10 @@ module tb_rcv_tests;
     expect_read({name, " ReadOnce T"}, rt, StateI);
     check_suspended({name, " ReadOnce T"}, rt, PortDebug, seq);
     tb_check(st.retried != 0, {name, ": no request was answered Retry while the cores flushed"});
+    for (int c = 0; c < NumCores; c++) begin
+      tb_check(flush_writeback_count(c) != 0, $sformatf(
+               "%s: core %0d had no dirty line to write back in its flush", name, c));
+    end
     check_recovery_count(name);
     expect_sf_record(name, set, tb_top.agent_keyid(PortDebug), 3'(PortDebug), 1);
     for (int c = 0; c < NumCores; c++) tb_top.core_snoop_knobs(c, 0, 0, 0);
