@@ -605,6 +605,13 @@ module tb_core_bfm
     if (sn.op == SnpFlushAll) begin
       automatic snp_msg_t flush = sn;
       automatic int unsigned epoch = reset_epoch;
+      tb_check(sn.addr == '0 && sn.trk == '0 && sn.gen == '0, $sformatf(
+               "core %0d: SnpFlushAll with address %h, tracker %0d, generation %0d, expected zero",
+               CoreIndex,
+               sn.addr,
+               sn.trk,
+               sn.gen
+               ));
       flush_invalidate();
       fork
         flush_done_after(flush, epoch);
@@ -731,6 +738,13 @@ module tb_core_bfm
             evicts,
             drops
             ));
+  endfunction
+
+  // FlushDone that no SnpFlushAll asked for
+  function automatic void send_flush_done();
+    arsp_msg_t r = '0;
+    r.op = ArspFlushDone;
+    u_link.send_arsp(r);
   endfunction
 
   // A WriteBack or Evict of this core is still open, or its WriteData has not left

@@ -25,7 +25,8 @@ module tb_rcv_tests;
       "recovery_second_entry",
       "recovery_reset",
       "recovery_flush_passes",
-      "recovery_retry_grant"
+      "recovery_retry_grant",
+      "recovery_scrubber"
   };
 
   function automatic bit has(input string name);
@@ -54,7 +55,7 @@ module tb_rcv_tests;
 
   int unsigned fresh_count;
 
-  // Plaintext lines outside the sets that the tests break (12'h2A0 to 12'h340)
+  // Plaintext lines outside the sets that the tests break (12'h2A0 to 12'h350)
   function automatic line_addr_t fresh_line();
     line_addr_t a;
     sf_set_t set;
@@ -62,7 +63,7 @@ module tb_rcv_tests;
       fresh_count++;
       a   = line_addr_t'(30'h0090_0000) + line_addr_t'(fresh_count * 37);
       set = line_set(a);
-      if (!(set_bank(set) == '0 && set >= sf_set_t'(12'h2A0) && set <= sf_set_t'(12'h340))) break;
+      if (!(set_bank(set) == '0 && set >= sf_set_t'(12'h2A0) && set <= sf_set_t'(12'h350))) break;
     end
     return a;
   endfunction
@@ -123,6 +124,15 @@ module tb_rcv_tests;
       1: return tb_top.gen_core[1].u_bfm.flush_writebacks;
       2: return tb_top.gen_core[2].u_bfm.flush_writebacks;
       default: return tb_top.gen_core[3].u_bfm.flush_writebacks;
+    endcase
+  endfunction
+
+  function automatic void send_flush_done(int unsigned c);
+    case (c)
+      0: tb_top.gen_core[0].u_bfm.send_flush_done();
+      1: tb_top.gen_core[1].u_bfm.send_flush_done();
+      2: tb_top.gen_core[2].u_bfm.send_flush_done();
+      default: tb_top.gen_core[3].u_bfm.send_flush_done();
     endcase
   endfunction
 
@@ -1417,6 +1427,53 @@ module tb_rcv_tests;
     finish_traffic();
   endtask
 
+  // The scrubber finds the entry, after FlushDone messages that nobody asked for were dropped
+  task automatic test_scrubber();
+    string name = "recovery_scrubber";
+    sf_set_t set = sf_set_t'(12'h350);
+    line_addr_t held[$];
+    tb_result_t r;
+    int unsigned mark;
+    int unsigned base_done[NumCores];
+    int unsigned snoops;
+    rcv_seq_t seq;
+    rcv_stats_t st;
+    bit ended;
+    begin_test(name);
+    hold_lines(2, held);
+    load(2, set_line(set, 1), r);
+
+    tb_info({name, ": every core sends a FlushDone that no SnpFlushAll asked for"});
+    mark = snoop_mark();
+    for (int c = 0; c < NumCores; c++) send_flush_done(c);
+    tb_top.wait_cycles(200);
+    tb_check(snoop_mark() == mark, {name, ": the home node snooped after unrequested FlushDones"});
+    check_recovery_count(name);
+    tb_top.check_records();
+    load(0, set_line(set, 2), r);
+    expect_read({name, " ReadShared after the unrequested FlushDones"}, r, StateE);
+
+    tb_info({name, ": the scrubber visits a set every cycle and finds an uncorrectable entry"});
+    flush_base(base_done);
+    mark = snoop_mark();
+    break_set(set);
+    tb_top.u_apb.write(RegCtrl, 32'h1);
+    tb_top.u_apb.write(RegScrubInterval, 32'h1);
+    wait_end(name, base_done, SeqLimit, ended);
+    tb_top.u_apb.write(RegScrubInterval, 32'h400);
+    check_sequence(name, mark, first_flush_time(mark), seq, st);
+    check_caches_empty(name);
+    check_recovery_count(name);
+    expect_sf_record(name, set, '0, '0, 1);
+    check_unlisted(name, held);
+    snoops = 0;
+    for (int i = mark; i < tb_top.snoop_log.size(); i++)
+      if (tb_top.snoop_log[i].op == SnpFlushAll) snoops++;
+    tb_check(snoops == NumCores, $sformatf(
+             "%s: %0d SnpFlushAll for one uncorrectable entry", name, snoops));
+    finish_traffic();
+  endtask
+
   task automatic run(input string name);
     tb_top.wait_ready();
     case (name)
@@ -1429,6 +1486,7 @@ module tb_rcv_tests;
       "recovery_reset": test_reset();
       "recovery_flush_passes": test_flush_passes();
       "recovery_retry_grant": test_retry_grant();
+      "recovery_scrubber": test_scrubber();
       default: tb_error({"no sequence for test ", name});
     endcase
   endtask
