@@ -215,9 +215,16 @@ the metadata subsystem, which holds only trusted lines.
    * - Module
      - Contents
    * - ``nhn_mp_data``
-     - the data path: per-operation table, counter and MAC requests, a line
-       buffer for ciphertext, decrypt and encrypt requests, MAC compare
-       results, answers to the trackers
+     - the data path: intake of tracker requests and re-encryption line
+       operations, counter and MAC requests, done events and error reports
+   * - ``nhn_mp_optab``
+     - the data path's operation table: steps, counters, MACs, slot map,
+       region busy and page drain
+   * - ``nhn_mp_mreq``
+     - the trackers' plaintext requests and the data path's own reads and
+       writes to the memory port, done routing
+   * - ``nhn_mp_lbuf``
+     - line buffers, beats, buffer reads and crypto requests
    * - ``nhn_ctr_ser``
      - the counter serializer: every counter read and increment and every
        data MAC access, in arrival order, turned into metadata operations;
@@ -250,7 +257,9 @@ Tracker side of the data path
    ``mem_done_t.mp_fail`` with ``err`` means that memory protection failed
    the transfer and has recorded it, so the tracker poisons without a record
    of its own. A write to a region that is initializing or locked is
-   discarded and reported done without error. The unit keeps one operation
+   discarded and reported done without error. So is a write whose region
+   becomes initializing or locked after the data path took it and before its
+   encrypt result returns. The unit keeps one operation
    entry per tracker, so it never refuses a request, and two pairs of
    line-buffer RAMs: ciphertext from memory, and results of the engine for
    delivery and for the memory port's write reads. Beats that it delivers to
@@ -330,10 +339,13 @@ Page lock
    whose victim is on the page locked in its own cycle.
 
 Draining the page
-   ``nhn_mp_data`` reports ``lock_page_busy`` while any of its operations on
-   the locked page has its counter and has not completed its memory access
-   (read, or write with its BRESP and MAC update). An operation still waiting
+   ``nhn_mp_data`` reports ``lock_page_busy`` while any tracker operation on
+   the locked page is between the cycle after its counter response and its
+   done event to the tracker. Its page compare is registered, so it also
+   reports busy in the first cycle of every lock. An operation still waiting
    for its counter is not busy, because it waits behind the held increment.
+   The serializer therefore never raises the lock while a counter response
+   for the page is on its way to the data path.
    The sequencer starts its line operations when the page is not busy.
 
 Sequencer trackers
@@ -354,10 +366,16 @@ Line operations
    Their MAC reads and writes never wait behind the held increment, because
    MAC lines are not leaf lines. ``ctr_req_t`` carries the writer's port,
    which the records of the line operations use. A line whose MAC fails is
-   written with a MAC
-   that cannot match. A line whose read or write fails twice on AXI is marked
-   in the table of poisoned lines through the pipeline's mark input, and the
-   page is unlocked only after every mark has been written.
+   written with the engine's MAC inverted, so it cannot match. A line whose
+   read or write fails twice on AXI is marked in the table of poisoned lines
+   through the pipeline's mark input, and the page is unlocked only after
+   every mark has been written. A done is given only after its record has
+   gone to the error unit. A line operation whose region is initializing or
+   locked when it is taken does nothing and is answered with neither
+   ``fail`` nor ``err``. A line whose data MAC cannot be read gets ``fail``
+   without a data MAC record, because the metadata failure is already
+   recorded, and a read refused for a recorded failed write gets ``err``
+   without a new record.
 
 End of the sequence
    When every line operation has completed, the serializer sends
