@@ -572,11 +572,11 @@ module tb_rcv_tests;
     tb_top.check_records();
   endtask
 
-  // (a) Uncorrectable entry with waiters on a line whose owner answers late
+  // (a) Uncorrectable entry of a line with waiters, whose owner answers late
   task automatic test_waiter();
     string name = "recovery_waiter";
     sf_set_t set = sf_set_t'(12'h2A0);
-    line_addr_t a = fresh_line();
+    line_addr_t a = set_line(set, 1);
     line_addr_t t = set_line(set, 2);
     line_addr_t held[$];
     tb_result_t r;
@@ -592,7 +592,8 @@ module tb_rcv_tests;
     bit ended;
     begin_test(name);
     hold_lines(2, held);
-    load(1, set_line(set, 1), r);
+
+    // A is the set's only line, so its entry is in the way that is broken below
     store(0, a, r);
 
     tb_info($sformatf(
@@ -619,7 +620,8 @@ module tb_rcv_tests;
     tb_top.wait_cycles(20);
     tb_check(!ru.done && !rs.done && !ro.done, {name, ": a request on A completed too early"});
 
-    tb_info({name, ": core 3 ReadShared T meets an uncorrectable entry"});
+    tb_info({name, ": A's entry becomes uncorrectable, and core 3 ReadShared T of A's set meets it"
+            });
     flush_base(base_done);
     mark = snoop_mark();
     break_set(set);
