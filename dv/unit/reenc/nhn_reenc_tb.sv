@@ -498,14 +498,15 @@ module nhn_reenc_tb;
     end else begin
       if (seq_take) begin
         if (!seq_avail) fail("tracker taken while none was offered");
-        if (!seq_active) fail("tracker taken while no page is locked");
+        if (!seq_active) fail("tracker taken while the sequencer does not ask");
         seq_held[seq_idx] = 1'b1;
       end
       if ((seq_release & ~seq_held) != '0) fail("sequencer released a tracker it did not hold");
       seq_held = seq_held & ~seq_release;
       if ($countones(seq_held) > SequencerReserve)
         fail($sformatf("sequencer holds %0d trackers", $countones(seq_held)));
-      if (!seq_active && seq_held != '0) fail("sequencer holds trackers while inactive");
+      if (!page_lock_valid && seq_held != '0)
+        fail("sequencer holds trackers while no page is locked");
 
       seq_avail <= 1'b0;
       if ($urandom_range(99) < p_avail) begin
@@ -687,7 +688,8 @@ module nhn_reenc_tb;
       prev_md_rsp  = 0;
       prev_ctr_rsp = 0;
     end else begin
-      if (seq_active !== page_lock_valid) fail("sequencer activity differs from the page lock");
+      if (seq_active && !page_lock_valid)
+        fail("sequencer asks for trackers while no page is locked");
       if (page_lock_valid && prev_lock && page_lock_page != prev_page)
         fail("locked page changed while locked");
       if (page_lock_valid && !prev_lock) begin
@@ -852,12 +854,12 @@ module nhn_reenc_tb;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (dut.early_push) cov_early++;
-      if (dut.early_push && dut.early_redo) cov_redo++;
+      if (dut.u_lock.early_push) cov_early++;
+      if (dut.u_lock.early_push && dut.u_lock.early_redo) cov_redo++;
       if (dut.port_park) cov_park++;
-      if (dut.defer_push) cov_defer++;
-      if (dut.ctr_valid && dut.ctr_hot_wait) cov_hot++;
-      if (seq_release != '0 && !dut.u_seq.finish) cov_release++;
+      if (dut.u_lock.defer_push) cov_defer++;
+      if (dut.ctr_valid && dut.hot_wait) cov_hot++;
+      if (seq_release != '0 && !dut.u_lock.u_seq.finish) cov_release++;
     end
   end
 

@@ -1,0 +1,504 @@
+// Serializer page lock
+
+`include "nhn_assert.svh"
+
+module nhn_ser_lock
+  import nhn_pkg::*;
+  import nhn_mp_pkg::*;
+  import nhn_ser_pkg::*;
+(
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  epoch_t      [NumRegions-1:0] epoch_i,
+    // Counter requests of the data path
+    input  logic                         port_valid_i,
+    input  ctr_req_t                     port_req_i,
+    input  logic                         port_open_i,
+    output logic                         port_held_o,
+    output logic                         port_park_o,
+    // Parked and deferred requests, sent again after the unlock
+    output logic                         park_go_o,
+    output ctr_req_t                     park_req_o,
+    input  logic                         park_issue_i,
+    output logic                         defer_go_o,
+    output ctr_req_t                     defer_req_o,
+    input  logic                         defer_issue_i,
+    // Metadata operations of the lock
+    output logic                         int_valid_o,
+    output md_req_t                      int_req_o,
+    input  logic                         int_issue_i,
+    input  md_tag_t                      issue_tag_i,
+    input  logic                         int_rsp_valid_i,
+    input  md_tag_t                      int_rsp_tag_i,
+    input  line_data_t                   int_rsp_data_i,
+    input  logic                         int_rsp_fail_i,
+    output logic                         rekey_rsp_o,
+    // Counter answers of the metadata and of the lock
+    input  logic                         answer_valid_i,
+    input  ser_answer_t                  answer_i,
+    output logic                         answer_plain_o,
+    output logic                         lock_answer_valid_o,
+    output ctr_rsp_t                     lock_answer_o,
+    // Page lock
+    output logic                         page_lock_valid_o,
+    output page_addr_t                   page_lock_page_o,
+    // Sequencer trackers from the supply
+    input  logic                         seq_avail_i,
+    input  trk_idx_t                     seq_idx_i,
+    output logic                         seq_take_o,
+    output trk_mask_t                    seq_release_o,
+    output logic                         seq_active_o,
+    // Re-encryption line operations of the data path
+    input  logic                         lock_page_busy_i,
+    output logic                         reenc_req_valid_o,
+    output reenc_req_t                   reenc_req_o,
+    input  logic                         reenc_req_ready_i,
+    input  logic                         reenc_done_valid_i,
+    input  reenc_done_t                  reenc_done_i,
+    // Poison marks into the pipeline
+    output logic                         mark_valid_o,
+    output line_addr_t                   mark_addr_o,
+    input  logic                         mark_ready_i,
+    input  logic                         mark_done_i,
+    output logic                         reenc_event_o,
+    output logic                         idle_o
+);
+
+  // Every data path operation holds one tracker, so neither queue can hold
+  // more than the trackers
+  localparam int unsigned ParkDepth = NumTrackers;
+  localparam int unsigned DeferDepth = NumTrackers;
+  localparam int unsigned ParkCountW = $clog2(ParkDepth + 1);
+  localparam int unsigned DeferIdxW = $clog2(DeferDepth);
+
+  typedef logic [LinesPerPage-1:0] line_mask_t;
+
+  // Counter operation on the locked page, kept until the rekey. It is sent
+  // to the metadata after the rekey, or, when the metadata had already
+  // answered it before the lock (done), answered from the rekeyed values: a
+  // read, or an increment that found its minor at zero. zero and fail belong
+  // to a done operation.
+  typedef struct packed {
+    ctr_op_e    op;
+    page_line_t idx;
+    keyid_t     keyid;
+    port_idx_t  port;
+    mp_tag_t    up_tag;
+    logic       done;
+    logic       zero;
+    logic       fail;
+  } park_op_t;
+
+  // Overflowing increment of another page, sent again after the unlock. Its
+  // key ID update has changed the key ID line already.
+  typedef struct packed {
+    line_addr_t line;
+    keyid_t     keyid;
+    port_idx_t  port;
+    mp_tag_t    up_tag;
+  } defer_op_t;
+
+  typedef enum logic [2:0] {
+    LockIdle    = 3'd0,
+    LockRead    = 3'd1,
+    LockRun     = 3'd2,
+    LockRekey   = 3'd3,
+    LockRelease = 3'd4
+  } lock_state_e;
+
+  // Lock state
+  lock_state_e                  state_q;
+  logic                         lock_q;
+  page_addr_t                   page_q;
+  mp_tag_t                      held_tag_q;
+  port_idx_t                    held_port_q;
+  major_t                       major_q;
+  logic                         fail_q;
+  line_mask_t                   skip_q;
+  epoch_t                       epoch;
+  region_t                      region;
+  logic                         leaf_todo_q;
+  logic                         kid_todo_q;
+  logic                         rekey_todo_q;
+  logic                         leaf_back_q;
+  logic                         kid_back_q;
+  md_tag_t                      leaf_tag_q;
+
+  // Answers sorted for the lock
+  logic                         ans_locked;
+  logic                         ans_overflow;
+  logic                         ans_retry;
+  logic                         answer_plain;
+  logic                         lock_start;
+  logic                         rsp_leaf;
+  logic                         rsp_kid;
+  logic                         rsp_rekey;
+  logic                         go;
+  logic                         seq_finish;
+  logic                         held_answer;
+  logic                         held_fail;
+  logic                         drain_ok;
+
+  // Park queue
+  logic                         early_push;
+  logic                         early_redo;
+  logic                         park_push;
+  logic                         park_push_ready;
+  park_op_t                     park_push_data;
+  logic                         park_any;
+  park_op_t                     park_head;
+  logic                         park_pop;
+  logic                         park_answer;
+  logic        [ParkCountW-1:0] park_count;
+
+  // Deferred increments, and the tag of the one sent again
+  logic                         defer_push;
+  defer_op_t                    defer_push_data;
+  logic                         defer_any;
+  defer_op_t                    defer_head;
+  defer_op_t                    defer_q         [DeferDepth];
+  logic        [DeferDepth-1:0] defer_valid_q;
+  logic        [ DeferIdxW-1:0] defer_wr_q;
+  logic        [ DeferIdxW-1:0] defer_rd_q;
+  line_mask_t                   defer_skip;
+  logic                         retry_busy_q;
+  md_tag_t                      retry_tag_q;
+
+  // Hold requests of the data path on the locked page. Until the operations
+  // sent before the lock have been answered and parked, they wait, so that
+  // the park queue keeps the order of arrival. An increment whose key ID
+  // update has gone is never held.
+  assign port_held_o = port_valid_i && (lock_q || park_any) && line_page(
+      port_req_i.line
+  ) == page_q && !port_open_i;
+  assign port_park_o = port_held_o && state_q != LockRead;
+
+  // Offer parked requests after the unlock, then deferred increments one at a time
+  assign park_go_o = park_any && !lock_q && !park_head.done;
+  assign park_req_o = '{
+          op: park_head.op,
+          line: {page_q, park_head.idx},
+          keyid: park_head.keyid,
+          port: park_head.port,
+          tag: park_head.up_tag
+      };
+  assign defer_go_o = defer_any && !lock_q && !park_any && !retry_busy_q;
+  assign defer_req_o = '{
+          op: CtrIncr,
+          line: defer_head.line,
+          keyid: defer_head.keyid,
+          port: defer_head.port,
+          tag: defer_head.up_tag
+      };
+
+  // Read the leaf and the key ID line, and later rekey the leaf
+  assign region = line_region({page_q, page_line_t'(0)});
+  assign epoch = epoch_i[region];
+
+  always_comb begin
+    int_req_o = '0;
+    int_req_o.tag = issue_tag_i;
+    int_req_o.region = region;
+    int_req_o.line = md_leaf_line(page_q);
+    if (state_q == LockRekey) begin
+      int_req_o.op = MdOpRekeyLeaf;
+    end else begin
+      int_req_o.op = MdOpRead;
+      if (!leaf_todo_q) int_req_o.line = md_kid_line(page_q);
+    end
+  end
+
+  assign int_valid_o = state_q == LockRead && (leaf_todo_q || kid_todo_q) ||
+      state_q == LockRekey && rekey_todo_q;
+
+  // Sort each counter answer. An answer on the locked page was sent before
+  // the lock and is parked, an overflow locks its page or, while another
+  // page is locked or earlier overflows wait, is deferred, and every other
+  // answer goes out.
+  assign ans_locked = lock_q && line_page(answer_i.line) == page_q;
+  assign ans_overflow = answer_i.overflow && !ans_locked;
+  assign ans_retry = retry_busy_q && answer_i.tag == retry_tag_q;
+  assign answer_plain = answer_valid_i && !ans_locked && !ans_overflow;
+  assign lock_start = answer_valid_i && ans_overflow && !lock_q && !park_any &&
+      (ans_retry || !defer_any && !retry_busy_q);
+  assign defer_push = answer_valid_i && ans_overflow && !lock_start;
+  assign answer_plain_o = answer_plain;
+
+  // An increment sent before the lock has changed the leaf and the key ID
+  // line already, so its line is not re-encrypted. One whose minor was not
+  // zero is sent again after the rekey, which sets that minor to one, so that
+  // it ends at two as if it had waited behind the overflow.
+  assign early_push = answer_valid_i && ans_locked;
+  assign early_redo = answer_i.incr && !answer_i.fail &&
+      (answer_i.overflow || answer_i.minor != minor_t'(1));
+  assign park_push = early_push || port_park_o;
+
+  always_comb begin
+    if (early_push) begin
+      park_push_data = '{
+          op: answer_i.incr ? CtrIncr : CtrRead,
+          idx: line_in_page(answer_i.line),
+          keyid: answer_i.keyid,
+          port: answer_i.port,
+          up_tag: answer_i.up_tag,
+          done: !early_redo,
+          zero: answer_i.zero,
+          fail: answer_i.fail
+      };
+    end else begin
+      park_push_data = '{
+          op: port_req_i.op,
+          idx: line_in_page(port_req_i.line),
+          keyid: port_req_i.keyid,
+          port: port_req_i.port,
+          up_tag: port_req_i.tag,
+          done: 1'b0,
+          zero: 1'b0,
+          fail: 1'b0
+      };
+    end
+  end
+
+  nhn_fifo #(
+      .Width($bits(park_op_t)),
+      .Depth(ParkDepth)
+  ) u_park_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(park_push),
+      .push_data_i (park_push_data),
+      .push_ready_o(park_push_ready),
+      .pop_valid_o (park_any),
+      .pop_data_o  (park_head),
+      .pop_ready_i (park_pop),
+      .count_o     (park_count)
+  );
+
+  // Keep deferred increments in arrival order. They are compared with the
+  // locked page, because their key ID updates have changed its key ID line,
+  // so their lines must not be re-encrypted.
+  assign defer_push_data = '{
+          line: answer_i.line,
+          keyid: answer_i.keyid,
+          port: answer_i.port,
+          up_tag: answer_i.up_tag
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      defer_valid_q <= '0;
+      defer_wr_q    <= '0;
+      defer_rd_q    <= '0;
+    end else begin
+      if (defer_push) begin
+        defer_valid_q[defer_wr_q] <= 1'b1;
+        defer_wr_q <= defer_wr_q + DeferIdxW'(1);
+      end
+      if (defer_issue_i) begin
+        defer_valid_q[defer_rd_q] <= 1'b0;
+        defer_rd_q <= defer_rd_q + DeferIdxW'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (defer_push) defer_q[defer_wr_q] <= defer_push_data;
+  end
+
+  assign defer_any  = defer_valid_q[defer_rd_q];
+  assign defer_head = defer_q[defer_rd_q];
+
+  always_comb begin
+    defer_skip = '0;
+    for (int e = 0; e < DeferDepth; e++) begin
+      if (defer_valid_q[e] && line_page(defer_q[e].line) == page_q) begin
+        defer_skip[line_in_page(defer_q[e].line)] = 1'b1;
+      end
+    end
+  end
+
+  // Sort the lock's own metadata answers
+  assign rsp_leaf = int_rsp_valid_i && state_q == LockRead && !leaf_back_q &&
+      int_rsp_tag_i == leaf_tag_q;
+  assign rsp_kid = int_rsp_valid_i && state_q == LockRead && !rsp_leaf;
+  assign rsp_rekey = int_rsp_valid_i && state_q == LockRekey;
+  assign rekey_rsp_o = rsp_rekey;
+
+  // Start the sequencer once both reads are back. Every operation on the
+  // leaf that was sent before the lock has been answered by then, because
+  // the metadata answers one line's operations in order, so skip_q lists
+  // every line of the page whose increment reached the metadata before the
+  // lock, or is deferred.
+  assign go = state_q == LockRead && leaf_back_q && kid_back_q;
+
+  // Answer the held increment after the rekey, or fail it when the page
+  // could not be read
+  assign held_answer = rsp_rekey || state_q == LockRekey && fail_q && !answer_plain;
+  assign held_fail = fail_q || rsp_rekey && int_rsp_fail_i;
+
+  // Release the parked operations in order after the held answer. A done
+  // one is answered in a cycle without a metadata answer.
+  assign drain_ok = state_q == LockRelease || !lock_q;
+  assign park_answer = park_any && park_head.done && drain_ok && !answer_plain && !held_answer;
+  assign park_pop = park_answer || park_issue_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= LockIdle;
+      lock_q       <= 1'b0;
+      page_q       <= '0;
+      fail_q       <= 1'b0;
+      skip_q       <= '0;
+      leaf_todo_q  <= 1'b0;
+      kid_todo_q   <= 1'b0;
+      rekey_todo_q <= 1'b0;
+      leaf_back_q  <= 1'b0;
+      kid_back_q   <= 1'b0;
+      leaf_tag_q   <= '0;
+      retry_busy_q <= 1'b0;
+      retry_tag_q  <= '0;
+    end else begin
+      case (state_q)
+        LockIdle: begin
+          if (lock_start) begin
+            state_q     <= LockRead;
+            lock_q      <= 1'b1;
+            page_q      <= line_page(answer_i.line);
+            fail_q      <= 1'b0;
+            skip_q      <= LinesPerPage'(1) << line_in_page(answer_i.line);
+            leaf_todo_q <= 1'b1;
+            kid_todo_q  <= 1'b1;
+            leaf_back_q <= 1'b0;
+            kid_back_q  <= 1'b0;
+          end
+        end
+        LockRead: begin
+          if (int_issue_i) begin
+            if (leaf_todo_q) begin
+              leaf_todo_q <= 1'b0;
+              leaf_tag_q  <= issue_tag_i;
+            end else begin
+              kid_todo_q <= 1'b0;
+            end
+          end
+          if (rsp_leaf) leaf_back_q <= 1'b1;
+          if (rsp_kid) kid_back_q <= 1'b1;
+          if ((rsp_leaf || rsp_kid) && int_rsp_fail_i) fail_q <= 1'b1;
+          skip_q <= skip_q | defer_skip;
+          if (early_push && answer_i.incr) begin
+            skip_q[line_in_page(answer_i.line)] <= 1'b1;
+          end
+          if (go) state_q <= LockRun;
+        end
+        LockRun: begin
+          if (seq_finish) begin
+            state_q      <= LockRekey;
+            rekey_todo_q <= !fail_q;
+          end
+        end
+        LockRekey: begin
+          if (int_issue_i) rekey_todo_q <= 1'b0;
+          if (held_answer) begin
+            state_q <= LockRelease;
+            fail_q  <= held_fail;
+          end
+        end
+        default: begin
+          state_q <= LockIdle;
+          lock_q  <= 1'b0;
+        end
+      endcase
+
+      if (defer_issue_i) begin
+        retry_busy_q <= 1'b1;
+        retry_tag_q  <= issue_tag_i;
+      end else if (answer_valid_i && ans_retry) begin
+        retry_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lock_start) begin
+      held_tag_q  <= answer_i.up_tag;
+      held_port_q <= answer_i.port;
+      major_q     <= answer_i.major;
+    end
+  end
+
+  assign page_lock_valid_o = lock_q;
+  assign page_lock_page_o = page_q;
+
+  // Answers of the lock: the held increment, then done parked operations
+  assign lock_answer_valid_o = held_answer || park_answer;
+
+  always_comb begin
+    if (held_answer) begin
+      lock_answer_o = '{
+          tag: held_tag_q,
+          ctr: data_ctr(epoch, major_q + major_t'(1), minor_t'(1)),
+          zero: 1'b0,
+          fail: held_fail,
+          overflow: 1'b0
+      };
+    end else begin
+      lock_answer_o = '{
+          tag: park_head.up_tag,
+          ctr: data_ctr(epoch, major_q + major_t'(1), park_head.zero ? minor_t'(0) : minor_t'(1)),
+          zero: park_head.zero,
+          fail: park_head.fail || fail_q,
+          overflow: 1'b0
+      };
+    end
+  end
+
+  nhn_reenc_seq u_seq (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_i           (lock_start),
+      .leaf_valid_i      (rsp_leaf),
+      .kid_valid_i       (rsp_kid),
+      .line_i            (int_rsp_data_i),
+      .go_i              (go),
+      .go_page_i         (page_q),
+      .go_skip_i         (fail_q ? '1 : skip_q),
+      .go_epoch_i        (epoch),
+      .go_port_i         (held_port_q),
+      .finish_o          (seq_finish),
+      .end_i             (state_q == LockRelease),
+      .seq_avail_i       (seq_avail_i),
+      .seq_idx_i         (seq_idx_i),
+      .seq_take_o        (seq_take_o),
+      .seq_release_o     (seq_release_o),
+      .seq_active_o      (seq_active_o),
+      .lock_page_busy_i  (lock_page_busy_i),
+      .reenc_req_valid_o (reenc_req_valid_o),
+      .reenc_req_o       (reenc_req_o),
+      .reenc_req_ready_i (reenc_req_ready_i),
+      .reenc_done_valid_i(reenc_done_valid_i),
+      .reenc_done_i      (reenc_done_i),
+      .mark_valid_o      (mark_valid_o),
+      .mark_addr_o       (mark_addr_o),
+      .mark_ready_i      (mark_ready_i),
+      .mark_done_i       (mark_done_i),
+      .reenc_event_o     (reenc_event_o)
+  );
+
+  assign idle_o = state_q == LockIdle && !park_any && !defer_any && !retry_busy_q;
+
+  `NHN_ASSERT(lock_with_state, lock_q == (state_q != LockIdle), clk_i, rst_ni)
+  `NHN_ASSERT(own_ops_while_locked, int_rsp_valid_i |-> lock_q, clk_i, rst_ni)
+  `NHN_ASSERT(own_op_expected, int_issue_i |-> int_valid_o, clk_i, rst_ni)
+  `NHN_ASSERT(park_push_fits, park_push |-> park_push_ready, clk_i, rst_ni)
+  `NHN_ASSERT(park_one_source, !(early_push && port_park_o), clk_i, rst_ni)
+  `NHN_ASSERT(park_issue_offered, park_issue_i |-> park_go_o, clk_i, rst_ni)
+  `NHN_ASSERT(defer_issue_offered, defer_issue_i |-> defer_go_o, clk_i, rst_ni)
+  `NHN_ASSERT(defer_push_fits, defer_push |-> !defer_valid_q[defer_wr_q], clk_i, rst_ni)
+  `NHN_ASSERT(page_queue_fits, park_count < ParkCountW'(LinesPerPage), clk_i, rst_ni)
+  `NHN_ASSERT(early_only_before_go, early_push |-> state_q == LockRead, clk_i, rst_ni)
+  `NHN_ASSERT(finish_while_running, seq_finish |-> state_q == LockRun, clk_i, rst_ni)
+  `NHN_ASSERT(active_with_lock, seq_active_o |-> lock_q, clk_i, rst_ni)
+  `NHN_ASSERT(one_lock_answer, !(held_answer && park_answer), clk_i, rst_ni)
+  `NHN_ASSERT(lock_answer_alone, lock_answer_valid_o |-> !answer_plain, clk_i, rst_ni)
+
+endmodule
