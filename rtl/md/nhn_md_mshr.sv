@@ -22,6 +22,11 @@ module nhn_md_mshr
     input  md_mshr_cmd_t                     cmd_i,
     input  logic                             walk_rsp_valid_i,
     input  md_walk_rsp_t                     walk_rsp_i,
+    // A walk access that missed, and a region whose metadata was zeroed
+    input  logic                             walk_miss_valid_i,
+    input  md_mshr_t                         walk_miss_idx_i,
+    input  logic                             region_zero_valid_i,
+    input  region_t                          region_zero_i,
     // Pipeline occupancy, so that no entry frees under an operation
     input  logic            [ PipeDepth-1:0] busy_valid_i,
     input  md_set_t         [ PipeDepth-1:0] busy_set_i,
@@ -113,6 +118,8 @@ module nhn_md_mshr
   mshr_mask_t                    op_busy_q;
   mshr_mask_t                    cry_busy_q;
   mshr_mask_t                    rep_pend_q;
+  mshr_mask_t                    early_q;
+  region_mask_t                  written_q;
   err_class_e                    rep_cls_q    [NumMdMshrs];
 
   // Requests of each entry
@@ -157,9 +164,12 @@ module nhn_md_mshr
       logic     lazy;
       kind = md_line_kind(line_q[m]);
       lazy = ctr_valid_q[m] && ctr_q[m] == '0;
-      // Read memory only once the parent counter says the line was written
+      // Read memory once the parent counter says the line was written, or at
+      // once while the parent is fetched too, so that the reads of a cold walk
+      // overlap. A region that has written nothing back since its
+      // initialization holds only zero counters, so its lines are not read.
       want_rd[m] = state_q[m] == MsFetch && rd_pend_q[m] && !lazy &&
-          (ctr_valid_q[m] || !needs_ctr(line_q[m]));
+          (ctr_valid_q[m] || !needs_ctr(line_q[m]) || early_q[m] && written_q[region_q[m]]);
       want_wr[m] = state_q[m] == MsWrite && !wr_busy_q[m];
       want_cry[m] = (state_q[m] == MsVerify || state_q[m] == MsUpdMac) && !cry_busy_q[m];
       want_op[m] = 1'b0;
@@ -250,6 +260,28 @@ module nhn_md_mshr
     end
   end
 
+  // Entries that free this cycle, and the entries idle in the next one
+  mshr_mask_t frees;
+  mshr_mask_t idle_next;
+
+  always_comb begin
+    for (int m = 0; m < NumMdMshrs; m++) begin
+      frees[m] = 1'b0;
+      if (state_q[m] == MsFail) begin
+        frees[m] = park_empty_i[m] && !rep_pend_q[m] && !set_busy[m] && !rd_busy_q[m] &&
+            !op_busy_q[m];
+      end
+      if (state_q[m] == MsDone) frees[m] = park_empty_i[m] && !set_busy[m];
+      idle_next[m] = state_q[m] == MsIdle || frees[m];
+      if (cmd_valid_i && cmd_i.idx == md_mshr_t'(m)) begin
+        if (cmd_i.cmd == MshrFetch || cmd_i.cmd == MshrZero || cmd_i.cmd == MshrEvict) begin
+          idle_next[m] = 1'b0;
+        end
+        if (cmd_i.cmd == MshrRelease) idle_next[m] = 1'b1;
+      end
+    end
+  end
+
   // Walk accesses that the issue stage can take now. Offering only those
   // keeps a walk that waits for MSHRs from blocking one that frees them.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -333,8 +365,22 @@ module nhn_md_mshr
     end
   end
 
-  assign root_incr_valid_o = root_any;
-  assign root_incr_idx_o   = root_idx_t'(md_node_index(line_q[root_entry]));
+  // Register the increment, which reaches the root counter a cycle after the
+  // entry took its new value. No other entry reads that root counter meanwhile,
+  // because only this entry holds its level-7 node.
+  root_idx_t root_idx;
+
+  assign root_idx = root_idx_t'(md_node_index(line_q[root_entry]));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      root_incr_valid_o <= 1'b0;
+      root_incr_idx_o   <= '0;
+    end else begin
+      root_incr_valid_o <= root_any;
+      root_incr_idx_o   <= root_idx;
+    end
+  end
 
   // Memory and crypto requests
   md_mshr_t   rd_idx;
@@ -458,7 +504,18 @@ module nhn_md_mshr
       op_busy_q   <= '0;
       cry_busy_q  <= '0;
       rep_pend_q  <= '0;
+      early_q     <= '0;
+      written_q   <= '0;
     end else begin
+      // Regions with metadata in memory. A level-7 node lies above the regions.
+      for (int r = 0; r < NumRegions; r++) begin
+        if (wr_load && !md_is_top(line_q[wr_idx]) && region_q[wr_idx] == region_t'(r)) begin
+          written_q[r] <= 1'b1;
+        end else if (region_zero_valid_i && region_zero_i == region_t'(r)) begin
+          written_q[r] <= 1'b0;
+        end
+      end
+
       for (int m = 0; m < NumMdMshrs; m++) begin
         md_kind_e kind;
         logic     deps_ready;
@@ -470,6 +527,10 @@ module nhn_md_mshr
           rd_busy_q[m] <= 1'b1;
         end
         if (wr_load && wr_idx == md_mshr_t'(m)) wr_busy_q[m] <= 1'b1;
+        if (walk_miss_valid_i && walk_miss_idx_i == md_mshr_t'(m) && state_q[m] == MsFetch &&
+            !ctr_valid_q[m]) begin
+          early_q[m] <= 1'b1;
+        end
         if (walk_load && op_idx == md_mshr_t'(m)) op_busy_q[m] <= 1'b1;
         if (cry_load && cry_idx == md_mshr_t'(m)) cry_busy_q[m] <= 1'b1;
         if (err_valid_o && err_ready_i && rep_idx == md_mshr_t'(m)) rep_pend_q[m] <= 1'b0;
@@ -530,18 +591,15 @@ module nhn_md_mshr
             end
           end
           MsFail: begin
-            if (park_empty_i[m] && !rep_pend_q[m] && !set_busy[m] && !rd_busy_q[m] &&
-                !op_busy_q[m]) begin
-              state_q[m] <= MsIdle;
-            end
+            if (frees[m]) state_q[m] <= MsIdle;
           end
           MsDone: begin
             if (!park_empty_i[m]) state_q[m] <= MsReady;
-            else if (!set_busy[m]) state_q[m] <= MsIdle;
+            else if (frees[m]) state_q[m] <= MsIdle;
           end
           MsUpdCtr: begin
             if (root_any && root_entry == md_mshr_t'(m)) begin
-              ctr_q[m]   <= walk_value_t'(node_ctr_t'(root_i[root_incr_idx_o] + node_ctr_t'(1)));
+              ctr_q[m]   <= walk_value_t'(node_ctr_t'(root_i[root_idx] + node_ctr_t'(1)));
               state_q[m] <= MsUpdMac;
             end
             if (walk_rsp_valid_i && walk_rsp_i.idx == md_mshr_t'(m)) begin
@@ -597,6 +655,7 @@ module nhn_md_mshr
               client_q[m]    <= cmd_i.client;
               rd_pend_q[m]   <= 1'b1;
               rd_err_q[m]    <= 1'b0;
+              early_q[m]     <= 1'b0;
               mac_valid_q[m] <= 1'b0;
               op_busy_q[m]   <= 1'b0;
               ctr_valid_q[m] <= md_is_top(cmd_i.line);
@@ -652,18 +711,50 @@ module nhn_md_mshr
 
   // Outputs to the pipeline
   always_comb begin
-    free_o        = '0;
-    region_busy_o = '0;
     for (int m = 0; m < NumMdMshrs; m++) begin
       valid_o[m] = state_q[m] != MsIdle;
       ready_o[m] = state_q[m] == MsReady;
       writeback_o[m] = state_q[m] == MsUpdCtr || state_q[m] == MsUpdMac ||
           state_q[m] == MsUpdMacWr || state_q[m] == MsWrite || state_q[m] == MsDone;
       fail_o[m] = state_q[m] == MsFail;
-      free_o += (MdMshrW + 1)'(state_q[m] == MsIdle);
-      if (state_q[m] != MsIdle) region_busy_o = region_busy_o | regions_q[m];
     end
   end
+
+  // Count free entries and mark busy regions a cycle ahead, so both leave
+  // from flops. The regions of entries that free now and of a line that
+  // a command brings in are still marked for one cycle.
+  logic         [MdMshrW:0] free_next;
+  region_mask_t             busy_next;
+
+  always_comb begin
+    free_next = '0;
+    busy_next = '0;
+    for (int m = 0; m < NumMdMshrs; m++) begin
+      free_next += (MdMshrW + 1)'(idle_next[m]);
+      if (state_q[m] != MsIdle) busy_next = busy_next | regions_q[m];
+    end
+    if (cmd_valid_i && (cmd_i.cmd == MshrFetch || cmd_i.cmd == MshrZero ||
+                        cmd_i.cmd == MshrEvict)) begin
+      busy_next = busy_next | md_line_regions(cmd_i.line);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_o        <= (MdMshrW + 1)'(NumMdMshrs);
+      region_busy_o <= '0;
+    end else begin
+      free_o        <= free_next;
+      region_busy_o <= busy_next;
+    end
+  end
+
+  function automatic logic [MdMshrW:0] count_idle(ms_state_e state[NumMdMshrs]);
+    logic [MdMshrW:0] count;
+    count = '0;
+    for (int m = 0; m < NumMdMshrs; m++) count += (MdMshrW + 1)'(state[m] == MsIdle);
+    return count;
+  endfunction
 
   assign line_o = line_q;
   assign dirty_o = dirty_q;
@@ -693,6 +784,7 @@ module nhn_md_mshr
     end
   end
 
+  `NHN_ASSERT(free_count_exact, free_o == count_idle(state_q), clk_i, rst_ni)
   `NHN_ASSERT(
       alloc_idle,
       cmd_valid_i && (cmd_i.cmd == MshrFetch || cmd_i.cmd == MshrZero) |-> state_q[cmd_i.idx] == MsIdle,

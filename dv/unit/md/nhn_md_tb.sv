@@ -164,6 +164,8 @@ module nhn_md_tb;
   int unsigned wr_ids;
   int unsigned buf_rd_job          [        2];
   md_line_t    written_lines       [        $];
+  int unsigned rd_jobs_peak;
+  md_line_t    read_lines          [        $];
 
   bit          buf_rd_beat_q       [        2];
   bit          buf_rd_pending      [        2];
@@ -197,6 +199,7 @@ module nhn_md_tb;
         j.due  = cycle + 4 + $urandom_range(rd_latency_max);
         j.beat = 0;
         rd_jobs.push_back(j);
+        read_lines.push_back(j.line);
         mem_reads++;
       end
       if (wr_req_valid && wr_req_ready) begin
@@ -212,6 +215,7 @@ module nhn_md_tb;
         if (fail_next_writes != 0) fail_next_writes--;
         wr_jobs.push_back(j);
       end
+      if (rd_jobs.size() > rd_jobs_peak) rd_jobs_peak = rd_jobs.size();
       rd_req_ready <= ($urandom_range(99) < ready_pct);
       wr_req_ready <= ($urandom_range(99) < ready_pct);
 
@@ -574,8 +578,7 @@ module nhn_md_tb;
   always @(posedge clk) begin
     if (trace && rst_n && u_dut.u_pipe.p4_valid_q && (u_dut.u_pipe.p4_left_q || u_dut.u_pipe.p4_clear_hints_q)) begin
       $display("TRACE @%0d hints: node %h left %0d, clear all %0d", cycle,
-               u_dut.u_pipe.p4_left_line_q, u_dut.u_pipe.p4_left_q,
-               u_dut.u_pipe.p4_clear_hints_q);
+               u_dut.u_pipe.p4_left_line_q, u_dut.u_pipe.p4_left_q, u_dut.u_pipe.p4_clear_hints_q);
     end
     if (trace && rst_n && u_dut.issue_valid && u_dut.issue_ready) begin
       $display("TRACE @%0d issue pop %0d acc %0d dst %0d line %h idx %0d replay %0d mshr %0d",

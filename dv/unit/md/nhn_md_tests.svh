@@ -816,6 +816,63 @@ task automatic test_page_zero();
   expect_no_reports();
 endtask
 
+// Cold walks: the reads of every missing level overlap, and a level read
+// ahead whose parent counter turns out zero is taken as zero
+task automatic test_cold_walk();
+  page_addr_t  written;
+  page_addr_t  fresh;
+  int unsigned reads_before;
+  written = page_of(region_t'(5), 18'h12345);
+  fresh   = page_of(region_t'(5), 18'h12345 ^ 18'h08000);
+  for (int j = 0; j < 4; j++) write_line(written, page_line_t'(j), 6'd3);
+  drain();
+  clean_invalidate();
+
+  $display("TB: cold walk of a written page");
+  rd_latency_max = 60;
+  rd_jobs_peak   = 0;
+  send(0, MdOpRead, md_leaf_line(written));
+  drain();
+  $display("TB: up to %0d metadata reads in flight", rd_jobs_peak);
+  if (rd_jobs_peak < 4) fail("the reads of the cold walk did not overlap");
+
+  $display("TB: cold walk of a page never written, in a written region");
+  clean_invalidate();
+  reads_before = mem_reads;
+  send(0, MdOpRead, md_leaf_line(fresh));
+  send(0, MdOpRead, md_kid_line(fresh));
+  drain();
+  $display("TB: %0d metadata reads", mem_reads - reads_before);
+  if (!(md_leaf_line(fresh) inside {read_lines})) fail("the fresh leaf was not read ahead");
+  rd_latency_max = 30;
+  for (int j = 0; j < 4; j++) write_line(fresh, page_line_t'(j), 6'd4);
+  drain();
+  clean_invalidate();
+  check_tree_in_memory(written);
+  check_tree_in_memory(fresh);
+  check_kid_in_memory(fresh);
+  send(0, MdOpRead, md_leaf_line(fresh));
+  send(0, MdOpRead, md_leaf_line(written));
+  drain();
+
+  // A region initialized again reads nothing from memory, although its
+  // level-7 node was written back for a neighbouring region
+  $display("TB: cold walk in a region just initialized");
+  send(1, MdOpInvRegion, '0, '0, '0, region_t'(4));
+  drain();
+  epoch[4] = epoch[4] + 1;
+  send(1, MdOpZeroNode, '0, '0, '0, region_t'(4));
+  drain();
+  reads_before = mem_reads;
+  send(0, MdOpRead, md_leaf_line(page_of(region_t'(4), 18'h12345)));
+  send(0, MdOpRead, md_kid_line(page_of(region_t'(4), 18'h12345)));
+  drain();
+  if (mem_reads != reads_before) begin
+    fail($sformatf("%0d metadata reads in a region just initialized", mem_reads - reads_before));
+  end
+  expect_no_reports();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "lazy": test_lazy();
@@ -837,6 +894,7 @@ task automatic run_test(string name);
     "writeback_read": test_writeback_read();
     "victim_tier": test_victim_tier();
     "page_zero": test_page_zero();
+    "cold_walk": test_cold_walk();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
