@@ -80,9 +80,12 @@ module nhn_md_pipe
   md_way_mask_t                      p2_seen_q;
   logic                              p3_replace_node_q;
   logic                              p4_left_q;
-  md_line_t                          p4_left_line_q;
+  set_group_t                        p4_left_group_q;
+  parent_hash_t                      p4_left_hash_q;
+  parent_hash_t                      p4_child_hash_q;
   logic                              p4_clear_hints_q;
   logic                              p3_left_node;
+  md_line_t                          p3_left_line;
   logic                              p3_clear_hints;
 
   // Parent hints of the cached lines
@@ -678,6 +681,7 @@ module nhn_md_pipe
       md_line_kind(
       p3_op_q.line
   ) == MdKindNode;
+  assign p3_left_line = p3_op_q.pop == PopInstall ? p3_evict_line_q : p3_op_q.line;
   assign p3_clear_hints = p3_tag_ue_q || p3_op_q.pop == PopSweep || p3_op_q.pop == PopClear;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -728,7 +732,9 @@ module nhn_md_pipe
       p4_overflow_q   <= p3_overflow;
       p4_value_q      <= p3_value;
       p4_evict_line_q <= p3_evict_line_q;
-      p4_left_line_q  <= p3_op_q.pop == PopInstall ? p3_evict_line_q : p3_op_q.line;
+      p4_left_group_q <= md_child_group(p3_left_line);
+      p4_left_hash_q  <= md_parent_hash(p3_left_line);
+      p4_child_hash_q <= md_child_hash(p3_op_q.line);
       p4_evict_data_q <= p3_ram_line;
       p4_err_cls_q    <= p3_err_cls;
       p4_err_addr_q   <= p3_err_addr;
@@ -754,11 +760,10 @@ module nhn_md_pipe
       for (int s = 0; s < MdSets; s++) begin
         if (p4_valid_q && p4_clear_hints_q) begin
           seen_q[s] <= '0;
-        end else if (p4_valid_q && p4_left_q && set_group_t'(s >> TreeSlotW) == md_child_group(
-                p4_left_line_q
-            )) begin
+        end else if (p4_valid_q && p4_left_q && set_group_t'(s >> TreeSlotW) == p4_left_group_q)
+        begin
           for (int w = 0; w < MdWays; w++) begin
-            if (hash_q[s][w] == md_parent_hash(p4_left_line_q)) seen_q[s][w] <= 1'b0;
+            if (hash_q[s][w] == p4_left_hash_q) seen_q[s][w] <= 1'b0;
           end
         end
       end
@@ -767,7 +772,7 @@ module nhn_md_pipe
   end
 
   always_ff @(posedge clk_i) begin
-    if (hint_install) hash_q[p4_set_q][p4_way_q] <= md_child_hash(p4_op_q.line);
+    if (hint_install) hash_q[p4_set_q][p4_way_q] <= p4_child_hash_q;
   end
 
   // Stage 4: write, answer, park and hand lines to the MSHRs

@@ -577,8 +577,9 @@ module nhn_md_tb;
 
   always @(posedge clk) begin
     if (trace && rst_n && u_dut.u_pipe.p4_valid_q && (u_dut.u_pipe.p4_left_q || u_dut.u_pipe.p4_clear_hints_q)) begin
-      $display("TRACE @%0d hints: node %h left %0d, clear all %0d", cycle,
-               u_dut.u_pipe.p4_left_line_q, u_dut.u_pipe.p4_left_q, u_dut.u_pipe.p4_clear_hints_q);
+      $display("TRACE @%0d hints: node of group %0d hash %0d left %0d, clear all %0d", cycle,
+               u_dut.u_pipe.p4_left_group_q, u_dut.u_pipe.p4_left_hash_q, u_dut.u_pipe.p4_left_q,
+               u_dut.u_pipe.p4_clear_hints_q);
     end
     if (trace && rst_n && u_dut.issue_valid && u_dut.issue_ready) begin
       $display("TRACE @%0d issue pop %0d acc %0d dst %0d line %h idx %0d replay %0d mshr %0d",
