@@ -260,9 +260,10 @@ module nhn_md_mshr
     end
   end
 
-  // Entries that free this cycle, and the entries idle in the next one
+  // Entries that free this cycle, and entries that a command takes or frees
   mshr_mask_t frees;
-  mshr_mask_t idle_next;
+  mshr_mask_t releases;
+  logic       allocates;
 
   always_comb begin
     for (int m = 0; m < NumMdMshrs; m++) begin
@@ -272,15 +273,13 @@ module nhn_md_mshr
             !op_busy_q[m];
       end
       if (state_q[m] == MsDone) frees[m] = park_empty_i[m] && !set_busy[m];
-      idle_next[m] = state_q[m] == MsIdle || frees[m];
-      if (cmd_valid_i && cmd_i.idx == md_mshr_t'(m)) begin
-        if (cmd_i.cmd == MshrFetch || cmd_i.cmd == MshrZero || cmd_i.cmd == MshrEvict) begin
-          idle_next[m] = 1'b0;
-        end
-        if (cmd_i.cmd == MshrRelease) idle_next[m] = 1'b1;
-      end
+      releases[m] = frees[m] ||
+          cmd_valid_i && cmd_i.cmd == MshrRelease && cmd_i.idx == md_mshr_t'(m);
     end
   end
+
+  assign allocates = cmd_valid_i && state_q[cmd_i.idx] == MsIdle &&
+      (cmd_i.cmd == MshrFetch || cmd_i.cmd == MshrZero || cmd_i.cmd == MshrEvict);
 
   // Walk accesses that the issue stage can take now. Offering only those
   // keeps a walk that waits for MSHRs from blocking one that frees them.
@@ -720,17 +719,19 @@ module nhn_md_mshr
     end
   end
 
-  // Count free entries and mark busy regions a cycle ahead, so both leave
-  // from flops. The regions of entries that free now and of a line that
-  // a command brings in are still marked for one cycle.
+  // Count free entries and mark busy regions in flops. An entry taken now
+  // leaves the count at once, and one that frees joins it a cycle late, so
+  // the count never exceeds the free entries. The regions of entries that
+  // free now and of a line that a command brings in stay marked for a cycle.
   logic         [MdMshrW:0] free_next;
+  mshr_mask_t               released_q;
   region_mask_t             busy_next;
 
   always_comb begin
-    free_next = '0;
+    free_next = free_o - (MdMshrW + 1)'(allocates);
     busy_next = '0;
     for (int m = 0; m < NumMdMshrs; m++) begin
-      free_next += (MdMshrW + 1)'(idle_next[m]);
+      free_next += (MdMshrW + 1)'(released_q[m]);
       if (state_q[m] != MsIdle) busy_next = busy_next | regions_q[m];
     end
     if (cmd_valid_i && (cmd_i.cmd == MshrFetch || cmd_i.cmd == MshrZero ||
@@ -742,9 +743,11 @@ module nhn_md_mshr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_o        <= (MdMshrW + 1)'(NumMdMshrs);
+      released_q    <= '0;
       region_busy_o <= '0;
     end else begin
       free_o        <= free_next;
+      released_q    <= releases;
       region_busy_o <= busy_next;
     end
   end
@@ -784,7 +787,8 @@ module nhn_md_mshr
     end
   end
 
-  `NHN_ASSERT(free_count_exact, free_o == count_idle(state_q), clk_i, rst_ni)
+  `NHN_ASSERT(free_count_exact, free_o + (MdMshrW + 1)'($countones(released_q)) == count_idle(
+              state_q), clk_i, rst_ni)
   `NHN_ASSERT(
       alloc_idle,
       cmd_valid_i && (cmd_i.cmd == MshrFetch || cmd_i.cmd == MshrZero) |-> state_q[cmd_i.idx] == MsIdle,
