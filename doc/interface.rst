@@ -691,11 +691,11 @@ A record's address, key ID and port depend on where the error was found:
      - the line
      - the request's. For a victim, the owner key ID of its entry and the
        lowest core the entry lists
-   * - a snoop filter entry (classes 1 and 2)
-     - the entry's line
+   * - a snoop filter entry (class 2)
+     - the line of the entry's set with tag zero, because the entry's own
+       tag cannot be trusted
      - those of the request that read it, zero for the scrubber
-   * - a metadata line, an epoch or a root counter (classes 1, 3, 5, 7 and
-       8)
+   * - a metadata line, an epoch or a root counter (classes 3, 5, 7 and 8)
      - the first data line that the failing line, epoch or root counter
        covers, as given in Address layout
      - zero
@@ -810,9 +810,8 @@ in the pipeline when the sequence began is recorded (merged into the first
 record when it is the same line) and starts no second sequence, because the
 clear at the end covers it. A page re-encryption continues through the
 sequence. A reset ends the sequence, and the filter is cleared as after
-every reset. RECOVERY counts each sequence when it begins.
-
-The recovery sequence is not built in this release.
+every reset. RECOVERY counts each sequence when it begins. A WriteBack or
+Evict that finds the uncorrectable entry itself is served in flush mode.
 
 AXI4 memory port
 ----------------
@@ -1370,8 +1369,8 @@ error record:
 After an initialization to encrypt-only or integrity mode every line of the
 region reads as zeros until it is written. After an initialization to
 plaintext, lines read what DRAM holds. An initialization keeps the error
-records, so a read that matches a valid memory write record still returns
-poison. Its time grows with the number of the region's lines cached in the
+records but clears the poison marks of the region's lines (Poisoned lines).
+Its time grows with the number of the region's lines cached in the
 cores and in the metadata cache, not with the region's size.
 
 The epoch saturates, so a region can be initialized 65,535 times after a
@@ -1757,7 +1756,7 @@ number of requests that port ``p`` sent.
        each write of a data line to memory in an encrypted region
    * - 24
      - REENCRYPT
-     - page re-encryptions. Not counted in this release
+     - page re-encryptions
    * - 25
      - DATA_MAC_FAIL
      - data MAC mismatches, one per failed read even where error records
@@ -1771,9 +1770,7 @@ number of requests that port ``p`` sent.
        line
    * - 28
      - RECOVERY
-     - recovery sequences. Not counted in this release
-
-The counters that are not counted in this release read 0.
+     - recovery sequences
 
 Not in this release
 -------------------
@@ -1785,12 +1782,6 @@ These parts of the design are not built in this release:
 
    * - Feature
      - What this release does instead
-   * - page re-encryption
-     - the major counter stays 0, and a write that finds its minor counter
-       at 127 is not done and is recorded
-   * - the recovery sequence
-     - an uncorrectable filter entry is recorded and the entry is dropped
-   * - some event counters
-     - page re-encryptions and recovery sequences read 0. A request refused
-       for a lock or an initialization counts as accepted and has no event
-       of its own
+   * - an event for refused requests
+     - a request refused for a lock or an initialization counts as accepted
+       and has no event of its own
