@@ -118,52 +118,36 @@ these additions:
   and A is the only line that can be evicted.
 - An uncorrectable filter entry is two flipped bits of one way in the filter
   RAM of A's set.
-- In the recovery cases every core answers SnpFlushAll as rules R12 and R13
-  state. The core model's own flush waits for all of its requests, which a
-  suspended request never completes.
+- In the recovery cases every core answers SnpFlushAll by hand as rules R12
+  and R13 state, except that M20 holds core 1's write data for 100 cycles
+  after its FlushDone.
 - A same-cycle case of the pipeline model (P2) is swept over eight cycles
   between the miss's arrival and the retirement.
 - The timeout cases set ``SNP_TIMEOUT`` to 64 cycles (1,000 in the recovery
   cases, so that the victim still waits when recovery starts, and 256 in
   M21).
 
-Nineteen tests pass. The seven below fail and stand in ``dv/cex/tests.list``
-as known failures. Each fails at the first check that needs the missing
-feature or rule, and the rest of its sequence still runs to the end.
+All 26 tests pass. In M7 and M15 the replayed read gets poisoned CompData,
+because the timed-out victim put the line in the table of poisoned lines and
+the mark survives the clear.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 6 64
+Recovery and re-encryption tests
+--------------------------------
 
-   * - Test
-     - Case
-     - Cause
-   * - ``cex_recovery_victim_timeout``
-     - M7
-     - The recovery sequence is not built. No SnpFlushAll is sent and the
-       uncorrectable entry is dropped, so two cores end up holding A in E.
-   * - ``cex_recovery_drain_timeout``
-     - M15
-     - As M7.
-   * - ``cex_recovery_cleanunique``
-     - M12
-     - As M7. The CleanUnique is granted E while C0 still holds A in S.
-   * - ``cex_recovery_late_writedata``
-     - M20
-     - As M7. The suspended ReadOnce returns stale memory while C1 holds A
-       dirty.
-   * - ``cex_recovery_flushdone_order``
-     - M22
-     - As M20, with a ReadShared.
-   * - ``cex_recovery_evict_saturated``
-     - M14
-     - The recovery sequence is not built, so no SnpFlushAll reaches core 0.
-   * - ``cex_victim_page_lock``
-     - P1
-     - The page lock and page re-encryption are not built. The write that
-       finds its minor counter at 127 is refused with ``err`` and a memory
-       write record, the page's other lines keep their old ciphertext, and
-       reads of the line return poison.
+The top-level tests of the recovery sequence are in ``dv/rcv/tests.list``.
+Each breaks one way of a bank-0 filter set with two flipped bits and checks
+from the ports: one SnpFlushAll and then FlushDone per core, no other snoop
+while the cores flush, no CreditGrant and Retry for every new request but
+WriteBack and Evict until the last FlushDone, WriteGo for flush-mode
+WriteBacks and Comp for Evicts, suspended requests served afterwards without
+Retry, an empty filter after the clear, the class 2 record and RECOVERY. The
+restart of an interrupted purge is not visible at the ports, because the
+cleared filter leaves the restarted purge nothing to do.
+
+The top-level tests of page re-encryption are in ``dv/reenc/tests.list``. The
+reference model keeps each line's counter and key ID, so it checks the
+ciphertext and MAC of every re-encrypted line in DRAM and that no key ID,
+address and counter triple is encrypted twice.
 
 Formal proofs
 -------------
