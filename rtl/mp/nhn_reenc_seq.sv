@@ -44,8 +44,17 @@ module nhn_reenc_seq
 
   localparam int unsigned CountW = $clog2(NumTrackers + 1);
 
+  // Hold only the trackers that take the page's lines through in three
+  // rounds of line operations, which fit the re-encryption time. A tracker
+  // held beyond that shortens no round and is missing for reads of other
+  // pages. A full page of 63 lines takes 21.
+  localparam int unsigned Rounds = 3;
+  localparam int unsigned TrackerLimit = (LinesPerPage - 1 + Rounds - 1) / Rounds;
+  localparam int unsigned RoundCountW = CountW + 2;
+
   typedef logic [LinesPerPage-1:0] line_mask_t;
   typedef logic [CountW-1:0] count_t;
+  typedef logic [RoundCountW-1:0] round_count_t;
 
   typedef enum logic [1:0] {
     SeqIdle = 2'd0,
@@ -69,6 +78,7 @@ module nhn_reenc_seq
   // Lines still to send, and the page drain
   line_mask_t                    pending_q;
   count_t                        pending_count_q;
+  count_t                        total_q;
   count_t                        go_count;
   logic                          drained_q;
 
@@ -89,6 +99,9 @@ module nhn_reenc_seq
   logic                          out_valid_q;
   reenc_req_t                    out_q;
   logic                          send;
+  logic                          below_rounds;
+  logic                          want;
+  logic                          want_q;
   logic                          take;
   logic                          done;
   logic                          release_done;
@@ -153,10 +166,14 @@ module nhn_reenc_seq
   assign send = state_q == SeqRun && drained_q && line_any && trk_any &&
       (!out_valid_q || reenc_req_ready_i);
 
-  // Take a tracker only while more lines wait than idle trackers are held
+  // Ask for a tracker only while the page is drained and more lines wait
+  // than idle trackers are held. The supply keeps trackers back from the
+  // ports while the sequencer asks, so it must not ask for any it cannot use.
   assign idle_count = own_count_q - busy_count_q;
-  assign take = seq_avail_i && state_q == SeqRun && own_count_q < count_t'(SequencerReserve) &&
-      pending_count_q > idle_count;
+  assign below_rounds = round_count_t'(own_count_q) * round_count_t'(Rounds) <
+      round_count_t'(total_q);
+  assign want = state_q == SeqRun && drained_q && below_rounds && pending_count_q > idle_count;
+  assign take = seq_avail_i && want && want_q;
   assign seq_take_o = take;
 
   // Give a finished tracker back when the idle ones cover the lines left
@@ -176,6 +193,7 @@ module nhn_reenc_seq
       state_q         <= SeqIdle;
       pending_q       <= '0;
       pending_count_q <= '0;
+      total_q         <= '0;
       drained_q       <= 1'b0;
       own_q           <= '0;
       busy_q          <= '0;
@@ -197,6 +215,7 @@ module nhn_reenc_seq
       if (go_i) begin
         pending_q       <= nonzero & ~go_skip_i;
         pending_count_q <= go_count;
+        total_q         <= go_count;
         drained_q       <= 1'b0;
       end else if (send) begin
         pending_q[line_pick] <= 1'b0;
@@ -286,7 +305,17 @@ module nhn_reenc_seq
       !out_valid_q && mark_pending_q == '0 && !mark_valid_q && marks_out_q == '0;
   assign finish_o = finish;
 
-  assign seq_active_o = state_q != SeqIdle;
+  // Tell the supply a cycle later, to keep the count compare off its paths,
+  // and take only while both cycles ask
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      want_q <= 1'b0;
+    end else begin
+      want_q <= want;
+    end
+  end
+
+  assign seq_active_o = want_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -304,8 +333,14 @@ module nhn_reenc_seq
                                     mark_valid_o, finish_o, reenc_event_o}, clk_i, rst_ni)
 
   // Trackers
-  `NHN_ASSERT(held_at_most_reserve, own_count_q <= count_t'(SequencerReserve), clk_i, rst_ni)
+  `NHN_ASSERT_INIT(limit_within_share, TrackerLimit <= SequencerReserve)
+  `NHN_ASSERT(held_at_most_limit, own_count_q <= count_t'(TrackerLimit), clk_i, rst_ni)
+  `NHN_ASSERT(
+      held_within_rounds,
+      round_count_t'(own_count_q) * round_count_t'(Rounds) < round_count_t'(total_q) + round_count_t'(Rounds),
+      clk_i, rst_ni)
   `NHN_ASSERT(busy_are_held, (busy_q & ~own_q) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(take_while_asking, take |-> seq_active_o, clk_i, rst_ni)
   `NHN_ASSERT(take_new_tracker, take |-> !own_q[seq_idx_i], clk_i, rst_ni)
   `NHN_ASSERT(done_for_busy_slot, done |-> busy_q[reenc_done_i.slot], clk_i, rst_ni)
   `NHN_ASSERT(counts_match, own_count_q == count_t'($countones(own_q)

@@ -9,6 +9,10 @@ module nhn_reenc_tb;
   localparam int unsigned MaxErrors = 20;
   localparam region_t Region = 6'd13;
 
+  // The sequencer holds at most the trackers that take the other 63 lines of
+  // a page through in three rounds
+  localparam int unsigned RoundShare = (LinesPerPage + 1) / 3;
+
   // Steps of a counter operation of the data path model
   typedef enum int {
     OpFree,
@@ -136,6 +140,7 @@ module nhn_reenc_tb;
   int unsigned                      seq_marks_done;
   int unsigned                      seq_errs;
   int unsigned                      seq_in_flight;
+  int unsigned                      seq_flight_max;
   longint unsigned                  seq_start;
 
   // Counts
@@ -357,6 +362,12 @@ module nhn_reenc_tb;
     end
     if (seq_marks_done != seq_errs)
       fail($sformatf("%0d marks written of %0d before the held answer", seq_marks_done, seq_errs));
+    if (seq_flight_max > (lines + 2) / 3)
+      fail($sformatf(
+           "%0d line operations in flight for %0d lines, more than three rounds need",
+           seq_flight_max,
+           lines
+           ));
     $display("page %h: %0d lines re-encrypted, %0d marked, %0d cycles locked", page, lines,
              seq_errs, cycle - seq_start);
     ref_major[page] = major_of(page) + 1'b1;
@@ -572,7 +583,8 @@ module nhn_reenc_tb;
         re[r.slot].mac_sent = 0;
         seq_in_flight++;
         if (seq_in_flight > reenc_in_flight_max) reenc_in_flight_max = seq_in_flight;
-        if (seq_in_flight > SequencerReserve)
+        if (seq_in_flight > seq_flight_max) seq_flight_max = seq_in_flight;
+        if (seq_in_flight > RoundShare)
           fail($sformatf("%0d line operations in flight", seq_in_flight));
       end
       reenc_req_ready <= $urandom_range(99) < p_reenc_ready;
@@ -700,6 +712,7 @@ module nhn_reenc_tb;
         seq_start = cycle;
         seq_errs = 0;
         seq_marks_done = 0;
+        seq_flight_max = 0;
         foreach (seq_reenc[i]) begin
           seq_reenc[i] = 0;
           seq_reenc_done[i] = 0;
@@ -1061,8 +1074,9 @@ module nhn_reenc_tb;
     check_lines();
     if (reenc_lines != LinesPerPage - 1)
       fail($sformatf("%0d lines re-encrypted, expected 63", reenc_lines));
-    if (reenc_in_flight_max != SequencerReserve)
-      fail($sformatf("at most %0d line operations in flight, expected 24", reenc_in_flight_max));
+    if (reenc_in_flight_max != RoundShare)
+      fail($sformatf(
+           "at most %0d line operations in flight, expected %0d", reenc_in_flight_max, RoundShare));
   endtask
 
   // Operations with open memory accesses delay the first line operation
