@@ -151,12 +151,15 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--time-limit", type=int, default=300)
     parser.add_argument("--units", nargs="*", help="run only these units")
+    parser.add_argument("--ids", nargs="*", help="run only these rows")
     args = parser.parse_args()
 
     lines = [line for line in TABLE.read_text().splitlines(keepends=True) if not line.startswith("#")]
     rows = list(csv.DictReader(lines, delimiter="\t"))
     if args.units:
         rows = [r for r in rows if r["unit"] in args.units]
+    if args.ids:
+        rows = [r for r in rows if r["id"] in args.ids]
     if not rows:
         sys.exit("mutants: no rows to run")
     work = ROOT / "build" / "mutants" / "work"
