@@ -25,7 +25,8 @@ module tb_reenc_tests;
       "reenc_reset",
       "reenc_region_init",
       "locked_discard",
-      "reenc_perf"
+      "reenc_perf",
+      "reenc_random"
   };
 
   function automatic bit has(input string name);
@@ -307,6 +308,8 @@ module tb_reenc_tests;
     tb_top.mp_check_tree();
     tb_top.check_records();
     tb_top.mp_check_locks();
+    void'(tb_ref_pkg::reenc_left_out_open());
+    check_count++;
     tb_top.u_apb.read(RegEvt0 + ApbAddrW'(4 * 24), reencryptions);
     tb_info($sformatf("EVT_24 (page re-encryptions) reads %0d", reencryptions));
     report_model();
@@ -1565,6 +1568,91 @@ module tb_reenc_tests;
     finish_reenc();
   endtask
 
+  // reenc_random: random traffic of every agent over two pages whose lines start near the last
+  // minor, so that overflows meet reads, writes, forwards and evictions at random times
+  task automatic test_random();
+    string tag = "reenc_random";
+    int unsigned core_weights[7] = '{20, 34, 6, 8, 22, 6, 4};
+    int unsigned io_weights[7] = '{0, 0, 6, 6, 0, 0, 0};
+    int unsigned ops = 250;
+    line_addr_t pool[$];
+    line_addr_t hot[$];
+    int unsigned pages0;
+    bit done = 0;
+    void'($value$plusargs("ops=%d", ops));
+    tb_top.u_mp_tests.mp_start(6'd27);
+    init_region(RegionInt, ModeIntegrity);
+    init_region(RegionEnc, ModeEncrypt);
+    for (int i = 0; i < 12; i++) begin
+      pool.push_back(page_line(RegionInt, 120, 5 * i));
+      pool.push_back(page_line(RegionEnc, 121, 5 * i + 2));
+    end
+    hot = '{pool[0], pool[2], pool[1], pool[3]};
+
+    tb_info($sformatf(
+            "%s: drive four lines of pages %h and %h to minor 122",
+            tag,
+            line_page(
+                pool[0]
+            ),
+            line_page(
+                pool[1]
+            )
+            ));
+    fork
+      begin
+        drive_minor(PortDma, hot[0], 7'd122);
+        drive_minor(PortDma, hot[1], 7'd122);
+      end
+      begin
+        drive_minor(PortDebug, hot[2], 7'd122);
+        drive_minor(PortDebug, hot[3], 7'd122);
+      end
+    join
+    settle(5000);
+    pages0 = tb_ref_pkg::reenc_pages_done;
+    for (int a = 0; a < NumAgents; a++) tb_top.agent_limits(a, $urandom_range(4, 12), 0);
+    for (int c = 0; c < NumCores; c++) tb_top.core_snoop_knobs(c, 0, $urandom_range(0, 8), 0);
+    tb_top.u_mem.set_latency(40, 90, 40, 90);
+    tb_top.u_mem.reorder = 1;
+
+    tb_info($sformatf("%s: %0d random operations per core over %0d lines", tag, ops, pool.size()));
+    fork
+      begin
+        fork
+          tb_top.agent_random(0, ops, pool, 4, core_weights);
+          tb_top.agent_random(1, ops, pool, 4, core_weights);
+          tb_top.agent_random(2, ops, pool, 4, core_weights);
+          tb_top.agent_random(3, ops, pool, 4, core_weights);
+          tb_top.agent_random(PortDma, ops / 2, pool, 6, io_weights);
+          tb_top.agent_random(PortDebug, ops / 2, pool, 6, io_weights);
+        join
+        done = 1;
+      end
+      while (!done) begin
+        tb_top.wait_cycles(2000);
+        tb_info($sformatf(
+                "%s: %0d encrypted writes, %0d pages re-encrypted, %0d reads checked",
+                tag,
+                tb_ref_pkg::enc_writes_seen,
+                tb_ref_pkg::reenc_pages_done - pages0,
+                tb_ref_pkg::reads_checked
+                ));
+      end
+    join
+    settle(20000);
+    tb_info(
+        $sformatf(
+        "%s: %0d page re-encryptions during the traffic", tag, tb_ref_pkg::reenc_pages_done - pages0
+        ));
+    tb_check(tb_ref_pkg::reenc_pages_done - pages0 >= 2, $sformatf(
+             "%s: only %0d page re-encryptions, the traffic did not reach the overflows (test set-up)",
+             tag,
+             tb_ref_pkg::reenc_pages_done - pages0
+             ));
+    finish_reenc();
+  endtask
+
   task automatic run(input string name);
     tb_top.wait_ready();
     case (name)
@@ -1579,6 +1667,7 @@ module tb_reenc_tests;
       "reenc_region_init": test_region_init();
       "locked_discard": test_locked_discard();
       "reenc_perf": test_perf();
+      "reenc_random": test_random();
       default: tb_error({"no sequence for test ", name});
     endcase
   endtask

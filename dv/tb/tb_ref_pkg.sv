@@ -113,6 +113,7 @@ package tb_ref_pkg;
   bit reenc_written[line_addr_t];
   bit reenc_mac_fail[line_addr_t];
   bit reenc_not_written[line_addr_t];
+  bit reenc_left_out[line_addr_t];
   int unsigned reenc_pages_done;
   int unsigned reenc_lines_written;
 
@@ -363,6 +364,19 @@ package tb_ref_pkg;
     return 0;
   endfunction
 
+  // Lines left out of a re-encryption whose own write has not reached memory, outside locked
+  // regions; each is reported
+  function automatic int unsigned reenc_left_out_open();
+    int unsigned n = 0;
+    foreach (reenc_left_out[addr]) begin
+      if (mp_locked[line_region(addr)]) continue;
+      tb_error($sformatf(
+               "line %h was left out of a re-encryption and its own write never came", addr));
+      n++;
+    end
+    return n;
+  endfunction
+
   // Check read data delivered to an agent
   function automatic void check_read(int unsigned agent, req_op_e op, line_addr_t addr,
                                      line_data_t data, cache_state_e state, bit poison,
@@ -370,6 +384,14 @@ package tb_ref_pkg;
     string  mp_reason = mp_poison_reason(agent, addr);
     keyid_t keyid = agent_key[agent];
     reads_checked++;
+    tb_check(!reenc_left_out.exists(addr) || poison, $sformatf(
+             "agent %0d %s %h: read before the write that replaces the line left out of its re-encryption",
+             agent,
+             op_name(
+                 op
+             ),
+             addr
+             ));
     if (poison) begin
       tb_check(data == '0, $sformatf(
                "agent %0d %s %h: poisoned data is not zero", agent, op_name(op), addr));
@@ -562,19 +584,24 @@ package tb_ref_pkg;
     mem_write_as(addr, data, '0, 0);
   endfunction
 
+  // Another line of the page is at minor 127
+  function automatic bit reenc_other_at_max(line_addr_t addr);
+    page_addr_t page = line_page(addr);
+    for (int i = 0; i < LinesPerPage; i++) begin
+      line_addr_t l = {page, page_line_t'(i)};
+      if (l != addr && mp_lines.exists(l) && mp_lines[l].minor == MinorMax) return 1;
+    end
+    return 0;
+  endfunction
+
   // The sequence writes a line of the page under re-encryption: same key ID and plaintext as
   // DRAM held, new counter (major + 1, 1)
   function automatic void reenc_line_write(line_addr_t addr, line_data_t data, enc_rec_t e);
     axi_addr_t  a = mp_data_addr(addr);
     page_addr_t page = line_page(addr);
     mp_line_t   m = mp_lines[addr];
-    bit         overflow = 0;
-    for (int i = 0; i < LinesPerPage; i++) begin
-      line_addr_t l = {page, page_line_t'(i)};
-      if (mp_lines.exists(l) && mp_lines[l].minor == MinorMax) overflow = 1;
-    end
-    tb_check(overflow, $sformatf(
-             "line %h re-encrypted, but no line of page %h is at minor 127", addr, page));
+    tb_check(reenc_other_at_max(addr), $sformatf(
+             "line %h re-encrypted, but no other line of page %h is at minor 127", addr, page));
     tb_check(!reenc_written.exists(addr), $sformatf("line %h re-encrypted twice", addr));
     tb_check(!reenc_not_written.exists(addr), $sformatf(
              "line %h re-encrypted although its AXI access was to fail twice", addr));
@@ -606,15 +633,21 @@ package tb_ref_pkg;
   endfunction
 
   // The overflowing write reached memory: every other line of the page whose minor was not 0
-  // must have been re-encrypted, and the leaf now holds major + 1 with those minors at 1
+  // must have been re-encrypted, and the leaf now holds major + 1 with those minors at 1. A line
+  // whose own write waits behind the overflowing write may be left out, and that write must then
+  // replace it with (major + 1, 2) before the line is read.
   function automatic void reenc_finish(page_addr_t page, line_addr_t overflow_line);
     int unsigned lines = 0;
+    int unsigned left_out = 0;
     for (int i = 0; i < LinesPerPage; i++) begin
       line_addr_t l = {page, page_line_t'(i)};
       if (l == overflow_line || !mp_lines.exists(l) || mp_lines[l].minor == '0) continue;
       lines++;
-      tb_check(reenc_written.exists(l) || reenc_not_written.exists(l), $sformatf(
-               "line %h of page %h was not re-encrypted before the overflowing write", l, page));
+      if (!reenc_written.exists(l) && !reenc_not_written.exists(l)) begin
+        reenc_left_out[l] = 1;
+        left_out++;
+        tb_info($sformatf("reference: line %h left out of the re-encryption of page %h", l, page));
+      end
       mp_lines[l].minor = minor_t'(1);
       reenc_written.delete(l);
       reenc_not_written.delete(l);
@@ -627,9 +660,10 @@ package tb_ref_pkg;
     reenc_bresp_armed = 1;
     reenc_write_t = cycle;
     tb_info($sformatf(
-            "reference: page %h re-encrypted (%0d other lines), major counter now %0d",
+            "reference: page %h re-encrypted (%0d other lines, %0d left out), major counter now %0d",
             page,
             lines,
+            left_out,
             mp_major[page]
             ));
   endfunction
@@ -667,8 +701,13 @@ package tb_ref_pkg;
       return;
     end
 
-    // Re-encryption of a written line below the overflow
-    if (minor != '0 && !overflow && e.ctr == reenc_ctr) begin
+    // Re-encryption of a written line. A second line at minor 127 is re-encrypted like any other,
+    // and told from the overflowing write by its unchanged plaintext and key ID.
+    if (minor != '0 && e.ctr == reenc_ctr && (!overflow || (e.plain == mp_lines[addr].plain &&
+                                                            e.keyid == mp_lines[addr].keyid &&
+                                                            reenc_other_at_max(
+            addr
+        )))) begin
       reenc_line_write(addr, data, e);
       return;
     end
@@ -685,6 +724,7 @@ package tb_ref_pkg;
              expected_ctr[MinorW-1:0]
              ));
     if (overflow) reenc_finish(page, addr);
+    reenc_left_out.delete(addr);
     mem_write_as(addr, e.plain, e.keyid, 1);
     m.keyid = e.keyid;
     m.minor = overflow ? minor_t'(1) : minor + minor_t'(1);
@@ -786,10 +826,12 @@ package tb_ref_pkg;
     foreach (reenc_written[addr]) if (line_region(addr) == r) lines.push_back(addr);
     foreach (reenc_mac_fail[addr]) if (line_region(addr) == r) lines.push_back(addr);
     foreach (reenc_not_written[addr]) if (line_region(addr) == r) lines.push_back(addr);
+    foreach (reenc_left_out[addr]) if (line_region(addr) == r) lines.push_back(addr);
     foreach (lines[i]) begin
       reenc_written.delete(lines[i]);
       reenc_mac_fail.delete(lines[i]);
       reenc_not_written.delete(lines[i]);
+      reenc_left_out.delete(lines[i]);
     end
     if (reenc_bresp_armed && line_region(reenc_last_line) == r) reenc_bresp_armed = 0;
   endfunction
@@ -840,6 +882,7 @@ package tb_ref_pkg;
     reenc_written.delete();
     reenc_mac_fail.delete();
     reenc_not_written.delete();
+    reenc_left_out.delete();
     reenc_bresp_armed = 0;
     mp_crypto_expected = 0;
     md_base = MdBaseReset;
