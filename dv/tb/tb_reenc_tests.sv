@@ -1480,6 +1480,7 @@ module tb_reenc_tests;
     int unsigned time_taken;
     real normal;
     real with_reenc;
+    string profile = "";
     tb_result_t res;
     tb_top.u_mp_tests.mp_start(6'd52);
     init_region(r, ModeIntegrity);
@@ -1535,8 +1536,11 @@ module tb_reenc_tests;
         int unsigned lines_start;
         while (last_wdata_t[PortDma] == wdata0) @(posedge tb_top.clk);
         lines_start = tb_top.lines_delivered;
-        while (tb_ref_pkg::reenc_pages_done == pages0 || tb_ref_pkg::reenc_bresp_armed)
-        @(posedge tb_top.clk);
+        while (tb_ref_pkg::reenc_pages_done == pages0 || tb_ref_pkg::reenc_bresp_armed) begin
+          @(posedge tb_top.clk);
+          if ((cycle - last_wdata_t[PortDma]) % 100 == 0)
+            profile = {profile, $sformatf(" %0d", tb_top.lines_delivered - lines_start)};
+        end
         during = tb_top.lines_delivered - lines_start;
         t_end  = cycle;
         tb_check(tb_top.lines_delivered - count0 < Total - Skip, {
@@ -1545,6 +1549,8 @@ module tb_reenc_tests;
     join
     time_taken = reenc_time(tag, PortDma, pages0);
     t_start = last_wdata_t[PortDma];
+    tb_info($sformatf(
+            "%s: lines delivered after every 100 cycles of the re-encryption:%s", tag, profile));
     with_reenc = (t_end > t_start) ? real'(during) / real'(t_end - t_start) : 0.0;
     tb_info($sformatf(
             "%s: %0d lines in the %0d cycles of the re-encryption, %.3f lines per cycle, %.0f%% of %.3f (target 70%%)",
