@@ -301,6 +301,7 @@ module tb_reenc_tests;
   // End of a test: caches and metadata to DRAM, then DRAM, the tree, records and locks
   task automatic finish_reenc();
     logic [31:0] reencryptions;
+    logic [31:0] increments;
     tb_top.u_mp_tests.finish_traffic();
     tb_top.mp_md_clean_inv();
     settle(20000);
@@ -311,7 +312,14 @@ module tb_reenc_tests;
     void'(tb_ref_pkg::reenc_left_out_open());
     check_count++;
     tb_top.u_apb.read(RegEvt0 + ApbAddrW'(4 * 24), reencryptions);
-    tb_info($sformatf("EVT_24 (page re-encryptions) reads %0d", reencryptions));
+    tb_top.u_apb.read(RegEvt0 + ApbAddrW'(4 * 23), increments);
+    tb_info($sformatf(
+            "EVT_24 (page re-encryptions) reads %0d; EVT_23 (counter increments) reads %0d for %0d encryptions, %0d of them re-encryptions",
+            reencryptions,
+            increments,
+            tb_top.u_crypto.op_count[CryEncrypt],
+            tb_ref_pkg::reenc_lines_written
+            ));
     report_model();
   endtask
 
@@ -1101,6 +1109,7 @@ module tb_reenc_tests;
     epoch_t epoch;
     tb_result_t res;
     tb_result_t first;
+    int unsigned reset_lines = 3;
     tb_top.u_mp_tests.mp_start(6'd47);
     init_region(r, ModeIntegrity);
     init_region(RegionEnc, ModeEncrypt);
@@ -1111,17 +1120,29 @@ module tb_reenc_tests;
     drive_minor(PortDma, x, MinorMax);
     settle(5000);
 
-    tb_info($sformatf("%s: overflow of %h, reset after the sequence has written three lines", tag, x
-            ));
+    void'($value$plusargs("reset_lines=%d", reset_lines));
+    tb_info(
+        $sformatf(
+        "%s: overflow of %h, reset after the sequence has written %0d lines", tag, x, reset_lines));
     fork
       write_unique(PortDma, x, '1, random_line(), res);
     join_none
     begin
       longint unsigned t0 = cycle;
       int unsigned n0 = tb_ref_pkg::reenc_lines_written;
-      while (tb_ref_pkg::reenc_lines_written < n0 + 3 && cycle - t0 < 3000) @(posedge tb_top.clk);
-      tb_check(tb_ref_pkg::reenc_lines_written >= n0 + 3, {
-               tag, ": the sequence did not write three lines within 3000 cycles"});
+
+      // With no line to wait for, reset once the overflowing write's data is in
+      if (reset_lines == 0) begin
+        longint unsigned wdata0 = last_wdata_t[PortDma];
+        while (last_wdata_t[PortDma] == wdata0 && cycle - t0 < 3000) @(posedge tb_top.clk);
+        tb_top.wait_cycles(20);
+        tb_check(tb_ref_pkg::reenc_lines_written == n0, {
+                 tag, ": a line was re-encrypted within 20 cycles of the overflowing data"});
+      end
+      while (tb_ref_pkg::reenc_lines_written < n0 + reset_lines && cycle - t0 < 3000)
+      @(posedge tb_top.clk);
+      tb_check(tb_ref_pkg::reenc_lines_written >= n0 + reset_lines, $sformatf(
+               "%s: the sequence did not write %0d lines within 3000 cycles", tag, reset_lines));
       tb_info($sformatf(
               "%s: reset %0d cycles after the overflow, %0d lines re-encrypted",
               tag,
