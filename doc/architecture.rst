@@ -270,10 +270,10 @@ Counter serializer port
    valid and ready request and a valid-only response matched by tag. The data
    path takes a counter before it issues any memory access for the line. An
    increment returns the new counter and, in the same operation, records the
-   writer's key ID in the page's key ID line. A minor counter at 127 is not
-   increased: the response has ``overflow`` set and the write is refused, so
-   no counter value is used twice (until page re-encryption is built). All
-   operations on one leaf line complete in arrival order.
+   writer's key ID in the page's key ID line. An increment that finds its
+   minor counter at 127 is held until its page has been re-encrypted, so
+   ``overflow`` is never set in an answer. All operations on one leaf line
+   complete in arrival order.
 
 Metadata operations
    ``md_req_t`` and ``md_rsp_t`` on a valid and ready port per client
@@ -350,11 +350,16 @@ Draining the page
 
 Sequencer trackers
    The supply offers a tracker to the sequencer (``seq_avail``, ``seq_idx``,
-   ``seq_take``) ahead of grants and new port requests, up to 24 held, and
-   from the internal reserve when nothing else is free. The sequencer
-   returns a tracker through the supply's ``seq_release`` input, beside the
-   trackers' own releases, so the supply knows how many it holds.
-   ``seq_active`` is high from the lock to the unlock.
+   ``seq_take``) ahead of grants and new port requests, within a share of 24,
+   and from the internal reserve when nothing else is free. The sequencer
+   holds at most the trackers that take the page's lines through in three
+   rounds (21 for 63 lines), because a line operation takes about 200
+   cycles and more trackers would not end the page sooner but would take
+   them from the ports. It returns a tracker through the supply's
+   ``seq_release`` input, beside the trackers' own releases, so the supply
+   knows how many it holds. ``seq_active`` is high while the sequencer asks
+   for a tracker, so the supply keeps trackers back from the ports only
+   then.
 
 Line operations
    For every line of the page except the overflowing one whose minor is not
@@ -376,6 +381,22 @@ Line operations
    without a data MAC record, because the metadata failure is already
    recorded, and a read refused for a recorded failed write gets ``err``
    without a new record.
+
+Serializer queues
+   An operation on the locked page that arrives after the lock waits in a
+   64-entry park queue in arrival order. One that the metadata answered
+   just before the lock joins the same queue: a read, or an increment whose
+   minor was 0, is answered after the rekey with the new counter, and any
+   other increment is sent again after the rekey. Such a write's key ID
+   entry already names the new writer, so its line is left out of the
+   re-encryption and its write, which replaces the whole line, completes
+   with (major + 1, 2). A second overflow waits in a deferred queue and is
+   sent again, key ID update and increment, once no page is locked. On up
+   to eight pages whose leaf has been seen with a minor at 127, increments
+   go one at a time, so that an overflow seldom finds a later increment of
+   its page already in the metadata. If the leaf or key ID line cannot be
+   read, nothing is re-encrypted and the held and queued operations are
+   answered with ``fail``.
 
 End of the sequence
    When every line operation has completed, the serializer sends
