@@ -19,6 +19,7 @@ MAX_WAIVERS = 2
 # other mutants, which can slow one past 600 s on a loaded machine.
 EQUIV_TIME_LIMIT = 1800
 COPIED = ["Makefile", "rtl", "dv", "tools", "include"]
+ASYNC_FLOPS = {"$adff", "$adffe", "$aldff", "$aldffe", "$dffsr", "$dffsre"}
 
 
 def find_test(name):
@@ -82,7 +83,32 @@ def prove_equivalent(row, copy):
     script.write_text("\n".join(sections) + "\n[strategy sat]\nuse sat\ndepth 5\n")
     result = subprocess.run(["timeout", str(EQUIV_TIME_LIMIT), "eqy", "-f", str(script), "-d", str(copy / "equiv")],
                             capture_output=True, text=True)
-    return result.returncode == 0 and "DONE (PASS" in result.stdout
+    if result.returncode != 0 or "DONE (PASS" not in result.stdout:
+        return False
+    # The sat strategy passes a changed reset value of an asynchronously reset
+    # flop, so a proof counts only if every reset value is unchanged.
+    return reset_values(copy / "equiv" / "gold.il") == reset_values(copy / "equiv" / "gate.il")
+
+
+def reset_values(netlist):
+    """Map each asynchronously reset flop of a netlist to its reset values."""
+    values = {}
+    module = cell = None
+    fields = []
+    for line in netlist.read_text().splitlines():
+        words = line.split()
+        if words[:1] == ["module"]:
+            module = words[1]
+        elif words[:1] == ["cell"] and words[1] in ASYNC_FLOPS:
+            cell, fields = words[1], []
+        elif cell and words[:1] == ["end"]:
+            output = [f for f in fields if f.startswith("connect \\Q ")]
+            values[(module, " ".join(output))] = (cell, sorted(f for f in fields if f not in output))
+            cell = None
+        elif cell and words[:2] in (["parameter", "\\ARST_VALUE"], ["connect", "\\AD"],
+                                    ["connect", "\\Q"], ["connect", "\\SET"], ["connect", "\\CLR"]):
+            fields.append(" ".join(words))
+    return values
 
 
 def run_mutant(row, work, time_limit):
