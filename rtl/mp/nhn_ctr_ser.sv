@@ -126,7 +126,9 @@ module nhn_ctr_ser
   md_req_t                           mdq_data;
   logic          [     MdCountW-1:0] mdq_count;
 
-  // Metadata responses
+  // Metadata responses, registered before their decode
+  logic                              rsp_valid_q;
+  md_rsp_t                           rsp_q;
   md_tag_t                           rsp_tag;
   ser_kind_e                         rsp_kind;
   line_addr_t                        rsp_line;
@@ -294,18 +296,32 @@ module nhn_ctr_ser
       .count_o     (mdq_count)
   );
 
+  // Register each metadata response. Its decode reads the tag tables and
+  // feeds the page lock and the hot pages, too long a path to start at a port.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= md_rsp_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (md_rsp_valid_i) rsp_q <= md_rsp_i;
+  end
+
   // Look up the operation of a response
-  assign rsp_tag = md_rsp_i.tag;
+  assign rsp_tag = rsp_q.tag;
   assign rsp_kind = kind_q[rsp_tag];
   assign rsp_line = line_q[rsp_tag];
-  assign rsp_intern = md_rsp_valid_i && intern_q[rsp_tag];
-  assign rsp_ctr = md_rsp_valid_i && !intern_q[rsp_tag] &&
+  assign rsp_intern = rsp_valid_q && intern_q[rsp_tag];
+  assign rsp_ctr = rsp_valid_q && !intern_q[rsp_tag] &&
       (rsp_kind == SerCtrRead || rsp_kind == SerCtrIncr);
-  assign rsp_kid = md_rsp_valid_i && !intern_q[rsp_tag] && (rsp_kind == SerSetKeyId);
-  assign rsp_incr = md_rsp_valid_i && !intern_q[rsp_tag] && (rsp_kind == SerCtrIncr);
-  assign rsp_mac = md_rsp_valid_i && !intern_q[rsp_tag] &&
+  assign rsp_kid = rsp_valid_q && !intern_q[rsp_tag] && (rsp_kind == SerSetKeyId);
+  assign rsp_incr = rsp_valid_q && !intern_q[rsp_tag] && (rsp_kind == SerCtrIncr);
+  assign rsp_mac = rsp_valid_q && !intern_q[rsp_tag] &&
       (rsp_kind == SerMacRead || rsp_kind == SerMacWrite);
-  assign rsp_minor = leaf_minor(md_rsp_i.data, line_in_page(rsp_line));
+  assign rsp_minor = leaf_minor(rsp_q.data, line_in_page(rsp_line));
 
   // Answer an increment only once its key ID update has completed, and fail
   // it when the update failed. A key ID line that fails its check must fail
@@ -315,33 +331,36 @@ module nhn_ctr_ser
   assign release_held = rsp_kid && kid_linked_q[rsp_tag] && held_q[rsp_pair];
   assign release_tag = rsp_pair;
 
+  // Read the operation under the response's own tag. A key ID update was
+  // issued from the same request as its increment, so the two share line,
+  // key ID, port and tag of the data path.
   always_comb begin
     answer_valid    = 1'b0;
     answer.tag      = rsp_tag;
-    answer.major    = leaf_major(md_rsp_i.data);
+    answer.major    = leaf_major(rsp_q.data);
     answer.minor    = rsp_minor;
-    answer.fail     = md_rsp_i.fail;
-    answer.overflow = (rsp_kind == SerCtrIncr) && !md_rsp_i.fail && md_rsp_i.overflow;
-    answer.zero     = (rsp_kind == SerCtrRead) && !md_rsp_i.fail && (rsp_minor == '0);
+    answer.fail     = rsp_q.fail;
+    answer.overflow = (rsp_kind == SerCtrIncr) && !rsp_q.fail && rsp_q.overflow;
+    answer.zero     = (rsp_kind == SerCtrRead) && !rsp_q.fail && (rsp_minor == '0);
     if (release_held) begin
       answer_valid    = 1'b1;
       answer.tag      = release_tag;
       answer.major    = held_major_q[release_tag];
       answer.minor    = held_minor_q[release_tag];
-      answer.fail     = held_fail_q[release_tag] || md_rsp_i.fail;
+      answer.fail     = held_fail_q[release_tag] || rsp_q.fail;
       answer.overflow = held_overflow_q[release_tag] && !answer.fail;
     end else if (rsp_incr) begin
       answer_valid    = rsp_pair_done;
-      answer.fail     = md_rsp_i.fail || kid_fail_q[rsp_pair];
-      answer.overflow = !answer.fail && md_rsp_i.overflow;
+      answer.fail     = rsp_q.fail || kid_fail_q[rsp_pair];
+      answer.overflow = !answer.fail && rsp_q.overflow;
     end else if (rsp_ctr) begin
       answer_valid = 1'b1;
     end
-    answer.incr   = kind_q[answer.tag] == SerCtrIncr;
-    answer.line   = line_q[answer.tag];
-    answer.keyid  = keyid_q[answer.tag];
-    answer.port   = port_q[answer.tag];
-    answer.up_tag = up_tag_q[answer.tag];
+    answer.incr   = release_held || rsp_kind == SerCtrIncr;
+    answer.line   = rsp_line;
+    answer.keyid  = keyid_q[rsp_tag];
+    answer.port   = port_q[rsp_tag];
+    answer.up_tag = up_tag_q[rsp_tag];
   end
 
   // Page lock, its queues and the re-encryption sequencer
@@ -366,8 +385,8 @@ module nhn_ctr_ser
       .issue_tag_i        (free_tag),
       .int_rsp_valid_i    (rsp_intern),
       .int_rsp_tag_i      (rsp_tag),
-      .int_rsp_data_i     (md_rsp_i.data),
-      .int_rsp_fail_i     (md_rsp_i.fail),
+      .int_rsp_data_i     (rsp_q.data),
+      .int_rsp_fail_i     (rsp_q.fail),
       .rekey_rsp_o        (rsp_rekey),
       .answer_valid_i     (answer_valid),
       .answer_i           (answer),
@@ -401,9 +420,9 @@ module nhn_ctr_ser
   nhn_ser_hot u_hot (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .seen_valid_i ((rsp_ctr || rsp_rekey) && !md_rsp_i.fail),
+      .seen_valid_i ((rsp_ctr || rsp_rekey) && !rsp_q.fail),
       .seen_page_i  (rsp_rekey ? page_lock_page_o : line_page(rsp_line)),
-      .seen_leaf_i  (md_rsp_i.data),
+      .seen_leaf_i  (rsp_q.data),
       .incr_page_i  (line_page(ctr_op.line)),
       .incr_check_i (ctr_op.op == CtrIncr && !kid_sent_q),
       .incr_wait_o  (hot_wait),
@@ -429,7 +448,7 @@ module nhn_ctr_ser
         free_mask[rsp_tag]  = 1'b1;
         free_mask[rsp_pair] = 1'b1;
       end
-    end else if (md_rsp_valid_i) begin
+    end else if (rsp_valid_q) begin
       free_mask[rsp_tag] = 1'b1;
     end
   end
@@ -456,12 +475,12 @@ module nhn_ctr_ser
       end
       if (rsp_kid) begin
         kid_done_q[rsp_tag] <= 1'b1;
-        kid_fail_q[rsp_tag] <= md_rsp_i.fail;
+        kid_fail_q[rsp_tag] <= rsp_q.fail;
       end
       if (rsp_incr && !rsp_pair_done) begin
         held_q[rsp_tag]          <= 1'b1;
-        held_fail_q[rsp_tag]     <= md_rsp_i.fail;
-        held_overflow_q[rsp_tag] <= md_rsp_i.overflow;
+        held_fail_q[rsp_tag]     <= rsp_q.fail;
+        held_overflow_q[rsp_tag] <= rsp_q.overflow;
       end
       if (release_held) begin
         held_q[release_tag] <= 1'b0;
@@ -475,7 +494,7 @@ module nhn_ctr_ser
       incr_of_q[kid_tag_q] <= free_tag;
     end
     if (rsp_incr && !rsp_pair_done) begin
-      held_major_q[rsp_tag] <= leaf_major(md_rsp_i.data);
+      held_major_q[rsp_tag] <= leaf_major(rsp_q.data);
       held_minor_q[rsp_tag] <= rsp_minor;
     end
   end
@@ -538,8 +557,8 @@ module nhn_ctr_ser
       if (rsp_mac) begin
         mac_rsp_q <= '{
             tag: up_tag_q[rsp_tag],
-            mac: mac_word(md_rsp_i.data, rsp_line[MdWordW-1:0]),
-            fail: md_rsp_i.fail
+            mac: mac_word(rsp_q.data, rsp_line[MdWordW-1:0]),
+            fail: rsp_q.fail
         };
       end
     end
@@ -563,14 +582,22 @@ module nhn_ctr_ser
 
   // Tags
   `NHN_ASSERT_INIT(tags_fit, NumSerTags == (1 << MdTagW))
-  `NHN_ASSERT(rsp_for_busy_tag, md_rsp_valid_i |-> busy_q[rsp_tag], clk_i, rst_ni)
+  `NHN_ASSERT(rsp_for_busy_tag, rsp_valid_q |-> busy_q[rsp_tag], clk_i, rst_ni)
   `NHN_ASSERT(kid_before_increment, kid_sent_q |-> ctr_valid && ctr_op.op == CtrIncr, clk_i, rst_ni)
   `NHN_ASSERT(overflow_only_on_increment,
-              md_rsp_valid_i && md_rsp_i.overflow |-> rsp_kind == SerCtrIncr && !rsp_intern, clk_i,
+              rsp_valid_q && rsp_q.overflow |-> rsp_kind == SerCtrIncr && !rsp_intern, clk_i,
               rst_ni)
   `NHN_ASSERT(new_tag_free, issue_new |-> !busy_q[free_tag], clk_i, rst_ni)
   `NHN_ASSERT(kid_answered_once, rsp_kid |-> !kid_done_q[rsp_tag], clk_i, rst_ni)
   `NHN_ASSERT(held_once, rsp_incr |-> !held_q[rsp_tag], clk_i, rst_ni)
+  `NHN_ASSERT(
+      pair_same_line,
+      release_held |-> line_q[release_tag] === rsp_line && up_tag_q[release_tag] === up_tag_q[rsp_tag],
+      clk_i, rst_ni)
+  `NHN_ASSERT(
+      pair_same_writer,
+      release_held |-> keyid_q[release_tag] === keyid_q[rsp_tag] && port_q[release_tag] === port_q[rsp_tag],
+      clk_i, rst_ni)
 
   // Answers. The overflow flag of ctr_rsp_t is never set, because an
   // overflowing increment is held until its page has been re-encrypted.

@@ -692,12 +692,14 @@ module nhn_reenc_tb;
   bit         prev_lock;
   page_addr_t prev_page;
   bit         prev_md_rsp;
+  bit         prev2_md_rsp;
   bit         prev_ctr_rsp;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       prev_lock    = 0;
       prev_md_rsp  = 0;
+      prev2_md_rsp = 0;
       prev_ctr_rsp = 0;
     end else begin
       if (seq_active && !page_lock_valid)
@@ -706,7 +708,8 @@ module nhn_reenc_tb;
         fail("locked page changed while locked");
       if (page_lock_valid && !prev_lock) begin
         if (seq_on) fail("lock raised while a sequence runs");
-        if (!prev_md_rsp) fail("lock raised without a metadata answer in the cycle before");
+        // The serializer registers each metadata answer before it decodes it
+        if (!prev2_md_rsp) fail("lock raised without a metadata answer two cycles before");
         seq_on = 1;
         seq_page = page_lock_page;
         seq_start = cycle;
@@ -733,6 +736,7 @@ module nhn_reenc_tb;
       end
       prev_lock    = page_lock_valid;
       prev_page    = page_lock_page;
+      prev2_md_rsp = prev_md_rsp;
       prev_md_rsp  = md_rsp_valid;
       prev_ctr_rsp = ctr_rsp_valid;
     end
