@@ -90,7 +90,10 @@ module nhn_ctr_ser
   logic                              park_go;
   ctr_req_t                          park_req;
   logic                              defer_go;
+  md_tag_t                           defer_tag;
   ctr_req_t                          defer_req;
+  logic                              defer_push;
+  logic                              defer_issue;
   logic                              ctr_issue;
   logic                              hot_wait;
 
@@ -363,6 +366,16 @@ module nhn_ctr_ser
     answer.up_tag = up_tag_q[rsp_tag];
   end
 
+  // Send a deferred increment again from the tables of its tag
+  assign defer_req = '{
+          op: CtrIncr,
+          line: line_q[defer_tag],
+          keyid: keyid_q[defer_tag],
+          port: port_q[defer_tag],
+          tag: up_tag_q[defer_tag]
+      };
+  assign defer_issue = ctr_issue && ctr_sel == CtrFromDefer;
+
   // Page lock, its queues and the re-encryption sequencer
   nhn_ser_lock u_lock (
       .clk_i              (clk_i),
@@ -377,8 +390,10 @@ module nhn_ctr_ser
       .park_req_o         (park_req),
       .park_issue_i       (ctr_issue && ctr_sel == CtrFromPark),
       .defer_go_o         (defer_go),
-      .defer_req_o        (defer_req),
-      .defer_issue_i      (ctr_issue && ctr_sel == CtrFromDefer),
+      .defer_tag_o        (defer_tag),
+      .defer_line_i       (line_q[defer_tag]),
+      .defer_issue_i      (defer_issue),
+      .defer_push_o       (defer_push),
       .int_valid_o        (int_valid),
       .int_req_o          (int_req),
       .int_issue_i        (issue_int),
@@ -451,6 +466,9 @@ module nhn_ctr_ser
     end else if (rsp_valid_q) begin
       free_mask[rsp_tag] = 1'b1;
     end
+    // Keep a deferred increment's tag until the increment is sent again
+    if (defer_push) free_mask[answer.tag] = 1'b0;
+    if (defer_issue) free_mask[defer_tag] = 1'b1;
   end
 
   // Track the pairs
@@ -590,6 +608,7 @@ module nhn_ctr_ser
   `NHN_ASSERT(new_tag_free, issue_new |-> !busy_q[free_tag], clk_i, rst_ni)
   `NHN_ASSERT(kid_answered_once, rsp_kid |-> !kid_done_q[rsp_tag], clk_i, rst_ni)
   `NHN_ASSERT(held_once, rsp_incr |-> !held_q[rsp_tag], clk_i, rst_ni)
+  `NHN_ASSERT(deferred_tag_busy, defer_go |-> busy_q[defer_tag], clk_i, rst_ni)
   `NHN_ASSERT(
       pair_same_line,
       release_held |-> line_q[release_tag] === rsp_line && up_tag_q[release_tag] === up_tag_q[rsp_tag],

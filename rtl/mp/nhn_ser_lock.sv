@@ -21,8 +21,10 @@ module nhn_ser_lock
     output ctr_req_t                     park_req_o,
     input  logic                         park_issue_i,
     output logic                         defer_go_o,
-    output ctr_req_t                     defer_req_o,
+    output md_tag_t                      defer_tag_o,
+    input  line_addr_t                   defer_line_i,
     input  logic                         defer_issue_i,
+    output logic                         defer_push_o,
     // Metadata operations of the lock
     output logic                         int_valid_o,
     output md_req_t                      int_req_o,
@@ -89,15 +91,6 @@ module nhn_ser_lock
     logic       fail;
   } park_op_t;
 
-  // Overflowing increment of another page, sent again after the unlock. Its
-  // key ID update has changed the key ID line already.
-  typedef struct packed {
-    line_addr_t line;
-    keyid_t     keyid;
-    port_idx_t  port;
-    mp_tag_t    up_tag;
-  } defer_op_t;
-
   typedef enum logic [2:0] {
     LockIdle    = 3'd0,
     LockRead    = 3'd1,
@@ -151,16 +144,19 @@ module nhn_ser_lock
   logic                         park_answer;
   logic        [ParkCountW-1:0] park_count;
 
-  // Deferred increments, and the tag of the one sent again
+  // Deferred increments by serializer tag, the scan of those on the locked
+  // page, and the tag of the one sent again
   logic                         defer_push;
-  defer_op_t                    defer_push_data;
   logic                         defer_any;
-  defer_op_t                    defer_head;
-  defer_op_t                    defer_q         [DeferDepth];
+  md_tag_t                      defer_q         [DeferDepth];
   logic        [DeferDepth-1:0] defer_valid_q;
   logic        [ DeferIdxW-1:0] defer_wr_q;
   logic        [ DeferIdxW-1:0] defer_rd_q;
-  line_mask_t                   defer_skip;
+  logic        [ DeferIdxW-1:0] defer_idx;
+  logic        [ DeferIdxW-1:0] scan_q;
+  logic        [ DeferIdxW-1:0] scan_end_q;
+  logic                         scan_done;
+  logic                         scan_hit;
   logic                         retry_busy_q;
   md_tag_t                      retry_tag_q;
 
@@ -183,13 +179,6 @@ module nhn_ser_lock
           tag: park_head.up_tag
       };
   assign defer_go_o = defer_any && !lock_q && !park_any && !retry_busy_q;
-  assign defer_req_o = '{
-          op: CtrIncr,
-          line: defer_head.line,
-          keyid: defer_head.keyid,
-          port: defer_head.port,
-          tag: defer_head.up_tag
-      };
 
   // Read the leaf and the key ID line, and later rekey the leaf
   assign region = line_region({page_q, page_line_t'(0)});
@@ -274,15 +263,9 @@ module nhn_ser_lock
       .count_o     (park_count)
   );
 
-  // Keep deferred increments in arrival order. They are compared with the
-  // locked page, because their key ID updates have changed its key ID line,
-  // so their lines must not be re-encrypted.
-  assign defer_push_data = '{
-          line: answer_i.line,
-          keyid: answer_i.keyid,
-          port: answer_i.port,
-          up_tag: answer_i.up_tag
-      };
+  // Keep deferred increments in arrival order. Each keeps its serializer tag
+  // busy, and the serializer's tables under that tag hold the operation.
+  assign defer_push_o = defer_push;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -302,20 +285,21 @@ module nhn_ser_lock
   end
 
   always_ff @(posedge clk_i) begin
-    if (defer_push) defer_q[defer_wr_q] <= defer_push_data;
+    if (defer_push) defer_q[defer_wr_q] <= answer_i.tag;
   end
 
-  assign defer_any  = defer_valid_q[defer_rd_q];
-  assign defer_head = defer_q[defer_rd_q];
+  // Read the head while unlocked and the scanned entry while locked. Deferred
+  // increments leave the queue only while no page is locked.
+  assign defer_any = defer_valid_q[defer_rd_q];
+  assign defer_idx = lock_q ? scan_q : defer_rd_q;
+  assign defer_tag_o = defer_q[defer_idx];
 
-  always_comb begin
-    defer_skip = '0;
-    for (int e = 0; e < DeferDepth; e++) begin
-      if (defer_valid_q[e] && line_page(defer_q[e].line) == page_q) begin
-        defer_skip[line_in_page(defer_q[e].line)] = 1'b1;
-      end
-    end
-  end
+  // Scan the increments deferred before the lock, one a cycle, for lines of
+  // the locked page. Their key ID updates have changed its key ID line, so
+  // their lines must not be re-encrypted. Those deferred later are of other
+  // pages, because an overflow on the locked page is parked.
+  assign scan_done = scan_q == scan_end_q;
+  assign scan_hit = !scan_done && line_page(defer_line_i) == page_q;
 
   // Sort the lock's own metadata answers
   assign rsp_leaf = int_rsp_valid_i && state_q == LockRead && !leaf_back_q &&
@@ -329,7 +313,7 @@ module nhn_ser_lock
   // the metadata answers one line's operations in order, so skip_q lists
   // every line of the page whose increment reached the metadata before the
   // lock, or is deferred.
-  assign go = state_q == LockRead && leaf_back_q && kid_back_q;
+  assign go = state_q == LockRead && leaf_back_q && kid_back_q && scan_done;
 
   // Answer the held increment after the rekey, or fail it when the page
   // could not be read
@@ -357,6 +341,8 @@ module nhn_ser_lock
       leaf_tag_q   <= '0;
       retry_busy_q <= 1'b0;
       retry_tag_q  <= '0;
+      scan_q       <= '0;
+      scan_end_q   <= '0;
     end else begin
       case (state_q)
         LockIdle: begin
@@ -370,6 +356,8 @@ module nhn_ser_lock
             kid_todo_q  <= 1'b1;
             leaf_back_q <= 1'b0;
             kid_back_q  <= 1'b0;
+            scan_q      <= defer_rd_q;
+            scan_end_q  <= defer_wr_q;
           end
         end
         LockRead: begin
@@ -384,7 +372,8 @@ module nhn_ser_lock
           if (rsp_leaf) leaf_back_q <= 1'b1;
           if (rsp_kid) kid_back_q <= 1'b1;
           if ((rsp_leaf || rsp_kid) && int_rsp_fail_i) fail_q <= 1'b1;
-          skip_q <= skip_q | defer_skip;
+          if (!scan_done) scan_q <= scan_q + DeferIdxW'(1);
+          if (scan_hit) skip_q[line_in_page(defer_line_i)] <= 1'b1;
           if (early_push && answer_i.incr) begin
             skip_q[line_in_page(answer_i.line)] <= 1'b1;
           end
@@ -494,6 +483,9 @@ module nhn_ser_lock
   `NHN_ASSERT(park_issue_offered, park_issue_i |-> park_go_o, clk_i, rst_ni)
   `NHN_ASSERT(defer_issue_offered, defer_issue_i |-> defer_go_o, clk_i, rst_ni)
   `NHN_ASSERT(defer_push_fits, defer_push |-> !defer_valid_q[defer_wr_q], clk_i, rst_ni)
+  `NHN_ASSERT(scan_not_full, lock_start |-> !defer_valid_q[defer_wr_q], clk_i, rst_ni)
+  `NHN_ASSERT(scan_entries_kept, state_q == LockRead && !scan_done |-> defer_valid_q[scan_q],
+              clk_i, rst_ni)
   `NHN_ASSERT(page_queue_fits, park_count < ParkCountW'(LinesPerPage), clk_i, rst_ni)
   `NHN_ASSERT(early_only_before_go, early_push |-> state_q == LockRead, clk_i, rst_ni)
   `NHN_ASSERT(finish_while_running, seq_finish |-> state_q == LockRun, clk_i, rst_ni)
