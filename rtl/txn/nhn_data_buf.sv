@@ -31,6 +31,7 @@ module nhn_data_buf
     input  trk_idx_t      [    NumPorts-1:0] lock_trk_i,
     output port_mask_t                       byp_valid_o,
     output hdat_msg_t     [    NumPorts-1:0] byp_msg_o,
+    output trk_mask_t     [    NumPorts-1:0] byp_trk_mask_o,
     input  port_mask_t                       rd_req_i,
     input  buf_addr_t     [    NumPorts-1:0] rd_addr_i,
     output port_mask_t                       rd_gnt_o,
@@ -418,8 +419,9 @@ module nhn_data_buf
 
   // Forward the winning beats to the requester's output, which every winner can take
   always_comb begin
-    byp_valid_o = '0;
-    byp_msg_o   = '0;
+    byp_valid_o    = '0;
+    byp_msg_o      = '0;
+    byp_trk_mask_o = '0;
     for (int q = 0; q < NumPorts; q++) begin
       for (int p = 0; p < NumPorts; p++) begin
         if (byp_win[p] && to_port[p][q]) begin
@@ -430,6 +432,7 @@ module nhn_data_buf
           byp_msg_o[q].poison = 1'b0;
           byp_msg_o[q].beat   = held_q[p].beat;
           byp_msg_o[q].data   = held_q[p].data;
+          byp_trk_mask_o[q]   = held_trk_q[p];
         end
       end
     end

@@ -22,9 +22,16 @@ module nhn_trk_hold
 
   localparam int unsigned CountW = $clog2(NumTrackers + 1);
 
+  // Queue positions with a wrap bit, so that full and empty need no count
+  typedef logic [TrkIdxW:0] position_t;
+
+  trk_idx_t               slot_q      [NumTrackers];
+  position_t              tail_q;
+  position_t              head_q;
   logic                   head_valid;
   trk_idx_t               head_trk;
   logic                   push_ready;
+  logic                   push;
   logic      [CountW-1:0] count;
 
   // The tracker woken last, until the wake port takes it
@@ -33,20 +40,34 @@ module nhn_trk_hold
   logic                   woken_left;
   trk_mask_t              member_q;
 
-  nhn_fifo #(
-      .Width($bits(trk_idx_t)),
-      .Depth(NumTrackers)
-  ) u_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(push_i),
-      .push_data_i (push_trk_i),
-      .push_ready_o(push_ready),
-      .pop_valid_o (head_valid),
-      .pop_data_o  (head_trk),
-      .pop_ready_i (pop_o),
-      .count_o     (count)
-  );
+  // Keep the trackers in arrival order. The positions advance by a select of
+  // precomputed values, because the pop follows stage A's wake pick late in
+  // the cycle.
+  assign head_valid = head_q != tail_q;
+  assign push_ready = (head_q ^ tail_q) != {1'b1, trk_idx_t'(0)};
+  assign head_trk   = slot_q[head_q[TrkIdxW-1:0]];
+  assign push       = push_i && push_ready;
+  assign count      = CountW'(tail_q - head_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q <= '0;
+      head_q <= '0;
+    end else begin
+      if (push) begin
+        tail_q <= tail_q + position_t'(1);
+      end
+      if (pop_o) begin
+        head_q <= head_q + position_t'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      slot_q[tail_q[TrkIdxW-1:0]] <= push_trk_i;
+    end
+  end
 
   // Wake one tracker at a time, so that the wake port keeps the queue order. A
   // tracker that still holds its line's CAM entry waits until it hands it over.
@@ -80,6 +101,7 @@ module nhn_trk_hold
 
   assign member_o = member_q;
 
+  `NHN_ASSERT_INIT(trackers_fill_positions, NumTrackers == (1 << TrkIdxW))
   `NHN_ASSERT(no_overflow, push_i |-> push_ready, clk_i, rst_ni)
   `NHN_ASSERT(push_new_member, push_i |-> !member_q[push_trk_i], clk_i, rst_ni)
   `NHN_ASSERT(count_matches_members, CountW'($countones(member_q)) == count, clk_i, rst_ni)

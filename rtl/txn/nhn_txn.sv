@@ -124,6 +124,7 @@ module nhn_txn
   trk_idx_t      [    NumPorts-1:0] lock_trk;
   port_mask_t                       byp_valid;
   hdat_msg_t     [    NumPorts-1:0] byp_msg;
+  trk_mask_t     [    NumPorts-1:0] byp_trk_mask;
   port_mask_t                       rd_req;
   buf_addr_t     [    NumPorts-1:0] rd_addr;
   port_mask_t                       rd_gnt;
@@ -329,6 +330,7 @@ module nhn_txn
       .lock_trk_i      (lock_trk),
       .byp_valid_o     (byp_valid),
       .byp_msg_o       (byp_msg),
+      .byp_trk_mask_o  (byp_trk_mask),
       .rd_req_i        (rd_req),
       .rd_addr_i       (rd_addr),
       .rd_gnt_o        (rd_gnt),
@@ -350,6 +352,7 @@ module nhn_txn
         .cd_i            (cd_view),
         .byp_valid_i     (byp_valid[p]),
         .byp_msg_i       (byp_msg[p]),
+        .byp_trk_mask_i  (byp_trk_mask[p]),
         .byp_ok_o        (byp_ok[p]),
         .lock_valid_o    (lock_valid[p]),
         .lock_trk_o      (lock_trk[p]),

@@ -15,6 +15,7 @@ module nhn_txn_out
     // Forwarded beats from the data buffer
     input  logic                         byp_valid_i,
     input  hdat_msg_t                    byp_msg_i,
+    input  trk_mask_t                    byp_trk_mask_i,
     output logic                         byp_ok_o,
     output logic                         lock_valid_o,
     output trk_idx_t                     lock_trk_o,
@@ -194,7 +195,7 @@ module nhn_txn_out
       end else if (byp_valid_i) begin
         lock_valid_q <= !byp_msg_i.beat;
         lock_trk_q   <= byp_msg_i.trk;
-        lock_mask_q  <= trk_mask_t'(1) << byp_msg_i.trk;
+        lock_mask_q  <= byp_trk_mask_i;
       end
 
       // Hold the next line until its first beat leaves
@@ -213,6 +214,8 @@ module nhn_txn_out
   assign idle_o       = !stage_valid_q && !read_valid_q && !lock_valid_q && !next_valid_q;
 
   `NHN_ASSERT(forward_into_free_output, byp_valid_i |-> byp_ok_o, clk_i, rst_ni)
+  `NHN_ASSERT(forward_mask_matches,
+              byp_valid_i |-> byp_trk_mask_i == trk_mask_t'(1) << byp_msg_i.trk, clk_i, rst_ni)
   `NHN_ASSERT(forward_blocks_reads, byp_valid_i |-> !issue, clk_i, rst_ni)
   `NHN_ASSERT(
       masks_match_indices,
