@@ -21,6 +21,11 @@ package nhn_pipe_pkg;
 
   typedef logic [PoisonIdxW-1:0] poison_idx_t;
 
+  // SECDED code of a filter entry, and the check bits of every way of a set
+  typedef logic [SfCodeW-1:0] sf_code_t;
+  typedef logic [SfCodeW-SfEntryW-1:0] sf_check_t;
+  typedef sf_check_t [SfWays-1:0] sf_set_checks_t;
+
   // Target of a repair from the trackers. RepairEntry writes the filter way
   // named in the repair, or removes a core when the repair says so.
   typedef enum logic [1:0] {

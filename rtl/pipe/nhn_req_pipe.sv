@@ -69,6 +69,7 @@ module nhn_req_pipe
     output logic                              sf_wr_en_o,
     output sf_set_t                           sf_wr_set_o,
     output sf_set_entries_t                   sf_wr_entries_o,
+    output sf_set_checks_t                    sf_wr_check_o,
     input  logic                              sf_busy_i,
     input  logic                              scrub_req_i,
     input  sf_set_t                           scrub_set_i,
@@ -173,7 +174,6 @@ module nhn_req_pipe
   cam_hit_t                            c_hit_next;
   trk_mask_t                           c_hit_mask;
   sf_way_mask_t                        c_wr_sel;
-  trk_mask_t                           d_moved_here;
   logic                                d_hit_leaves;
   logic                                d_hit_moves;
   logic                                d_hit_comes;
@@ -196,6 +196,8 @@ module nhn_req_pipe
   logic                                d_apply;
   flow_e                               flush_flow;
   trk_alloc_t                          alloc;
+  sf_code_t                            new_code;
+  sf_code_t        [       SfWays-1:0] kept_code;
   logic                                err_valid_d;
   err_report_t                         err_d;
 
@@ -208,6 +210,13 @@ module nhn_req_pipe
   line_addr_t                          table_addr;
   sf_entry_t                           table_wr_entry;
   logic                                victim_mark;
+
+  // Take the check bits of an entry's code, whose data bits are the entry itself
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic sf_check_t code_check(sf_code_t code);
+    return code[SfCodeW-1:SfEntryW];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Move a carried hit to the waiter that takes over its line, or drop it
   function automatic cam_hit_t follow_line(cam_hit_t hit, trk_mask_t retire,
@@ -419,16 +428,17 @@ module nhn_req_pipe
   always_comb begin
     d_moved_to = '0;
     for (int t = 0; t < NumTrackers; t++) begin
-      d_moved_here[t] = handover_valid_i[t] && (handover_idx_i[t] == d_q.op.trk);
       if (d_hit_mask_q[t] && handover_valid_i[t]) begin
         d_moved_to = d_moved_to | handover_idx_i[t];
       end
     end
   end
 
+  // Compare the one moved hit with the operation's tracker, rather than every
+  // hand-over, which keeps the fan-out of the tracker index low
   assign d_hit_leaves = (d_hit_mask_q & retire_i) != '0;
   assign d_hit_moves = (d_hit_mask_q & handover_valid_i) != '0;
-  assign d_hit_comes = (d_hit_mask_q & d_moved_here) != '0;
+  assign d_hit_comes = d_hit_moves && (d_moved_to == d_q.op.trk);
   assign d_hit.valid = d_hit_q.valid && !(d_hit_leaves && !d_hit_moves);
   assign d_hit.trk = d_hit_moves ? d_moved_to : d_hit_q.trk;
   assign d_active = !d_hit_q.valid || d_self_q || (d_hit_leaves && (!d_hit_moves || d_hit_comes));
@@ -536,6 +546,26 @@ module nhn_req_pipe
     for (int w = 0; w < SfWays; w++) begin
       sf_wr_entries_o[w] = (d_wr_sel_q[w] && d_place) ? d_dec_q.wr_entry : d_entries_q[w];
     end
+  end
+
+  // Encode the new entry and every kept way from registers, and choose the check bits with the
+  // same select as the data, so that the encoders stay off the path through d_place
+  nhn_secded_enc #(
+      .DataW(SfEntryW)
+  ) u_new_enc (
+      .data_i(d_dec_q.wr_entry),
+      .code_o(new_code)
+  );
+
+  for (genvar w = 0; w < SfWays; w++) begin : g_kept_enc
+    nhn_secded_enc #(
+        .DataW(SfEntryW)
+    ) u_enc (
+        .data_i(d_entries_q[w]),
+        .code_o(kept_code[w])
+    );
+
+    assign sf_wr_check_o[w] = code_check((d_wr_sel_q[w] && d_place) ? new_code : kept_code[w]);
   end
 
   // Write a table line decided in C, or enter a poisoned victim, which would

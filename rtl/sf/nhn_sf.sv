@@ -4,6 +4,8 @@
 
 module nhn_sf
   import nhn_pkg::*;
+  import nhn_pipe_pkg::sf_check_t;
+  import nhn_pipe_pkg::sf_set_checks_t;
 (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
@@ -22,6 +24,10 @@ module nhn_sf
     input  logic                                 wr_en_i,
     input  sf_set_t                              wr_set_i,
     input  sf_set_entries_t                      wr_entries_i,
+    // Check bits of the written set, encoded by the pipeline in parallel with
+    // its write decision, used in place of the filter's own encoders when set
+    input  logic                                 wr_check_valid_i = 1'b0,
+    input  sf_set_checks_t                       wr_check_i = '0,
     // Scrubber
     input  logic            [ScrubIntervalW-1:0] scrub_interval_i,
     output logic                                 scrub_req_o,
@@ -70,7 +76,6 @@ module nhn_sf
   sf_set_t                      keep_write_set_q;
   kept_way_t       [SfWays-1:0] keep_ways_q;
   sf_set_entries_t              keep_entries;
-  sf_set_entries_t              enc_entries;
   logic                         keep_busy;
 
   assign keep_read     = keep_run_q && (keep_next_q != set_count_t'(SfSets));
@@ -123,8 +128,6 @@ module nhn_sf
     end
   end
 
-  assign enc_entries = keep_write_q ? keep_entries : wr_entries_i;
-
   // Sweep every row of all banks at once
   always_comb begin
     busy_d      = busy_q;
@@ -158,14 +161,32 @@ module nhn_sf
   sf_code_t clear_code;
   sf_row_t  clear_row;
 
-  // Encode the written set
+  // Encode the written set, and the kept set apart from it, so that the write
+  // data leaves the encoders when the pipeline supplies the check bits
   for (genvar w = 0; w < SfWays; w++) begin : g_enc
+    // The data bits of the code are the entry itself
+    /* verilator lint_off UNUSEDSIGNAL */
+    sf_code_t  wr_code;
+    /* verilator lint_on UNUSEDSIGNAL */
+    sf_code_t  keep_code;
+    sf_check_t wr_check;
+
     nhn_secded_enc #(
         .DataW(SfEntryW)
     ) u_enc (
-        .data_i(enc_entries[w]),
-        .code_o(wr_row[w*SfCodeW+:SfCodeW])
+        .data_i(wr_entries_i[w]),
+        .code_o(wr_code)
     );
+
+    nhn_secded_enc #(
+        .DataW(SfEntryW)
+    ) u_keep_enc (
+        .data_i(keep_entries[w]),
+        .code_o(keep_code)
+    );
+
+    assign wr_check = wr_check_valid_i ? wr_check_i[w] : wr_code[SfCodeW-1:SfEntryW];
+    assign wr_row[w*SfCodeW+:SfCodeW] = keep_write_q ? keep_code : {wr_check, wr_entries_i[w]};
   end
 
   // Encode the invalid entry once, which reduces to constants
@@ -334,10 +355,12 @@ module nhn_sf
   `NHN_ASSERT(ScrubIdleWhileBusy, busy_o |-> !scrub_req_o, clk_i, rst_ni)
 
   // Check for unknown values
-  `NHN_ASSERT_KNOWN(ControlKnown, {clear_req_i, rd_en_i, wr_en_i, scrub_ack_i, scrub_interval_i},
-                    clk_i, rst_ni)
+  `NHN_ASSERT_KNOWN(ControlKnown, {clear_req_i, rd_en_i, wr_en_i, wr_check_valid_i, scrub_ack_i,
+                                   scrub_interval_i}, clk_i, rst_ni)
   `NHN_ASSERT(ReadSetKnown, rd_en_i |-> !$isunknown(rd_set_i), clk_i, rst_ni)
   `NHN_ASSERT(WriteKnown, wr_en_i |-> !$isunknown({wr_set_i, wr_entries_i}), clk_i, rst_ni)
+  `NHN_ASSERT(WriteCheckKnown, wr_en_i && wr_check_valid_i |-> !$isunknown(wr_check_i), clk_i,
+              rst_ni)
   `NHN_ASSERT_KNOWN(StatusKnown, {busy_o, scrub_req_o}, clk_i, rst_ni)
   `NHN_ASSERT(ScrubSetKnown, scrub_req_o |-> !$isunknown(scrub_set_o), clk_i, rst_ni)
   `NHN_ASSERT(ReadDataKnown, rd_en_i |=> !$isunknown({rd_entries_o, rd_ce_o, rd_ue_o}), clk_i,

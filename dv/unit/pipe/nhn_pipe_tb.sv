@@ -11,99 +11,100 @@ module nhn_pipe_tb;
   localparam int unsigned ReserveTrackers = InternalReserve;
 
   // Clock and reset
-  logic                                            clk;
-  logic                                            rst_n;
+  logic                                              clk;
+  logic                                              rst_n;
 
   // Ports
-  port_mask_t                                      port_req_valid;
-  req_info_t                  [      NumPorts-1:0] port_req;
-  port_mask_t                                      port_req_granted;
-  port_mask_t                                      port_req_ready;
+  port_mask_t                                        port_req_valid;
+  req_info_t                    [      NumPorts-1:0] port_req;
+  port_mask_t                                        port_req_granted;
+  port_mask_t                                        port_req_ready;
 
   // Tracker supply
-  logic                                            a_new_avail;
-  trk_idx_t                                        a_trk_idx;
-  logic                                            a_take;
-  logic                                            a_take_granted;
-  port_idx_t                                       a_take_port;
-  logic                                            d_rsv_avail;
-  trk_idx_t                                        d_rsv_idx;
-  logic                                            d_take_rsv;
+  logic                                              a_new_avail;
+  trk_idx_t                                          a_trk_idx;
+  logic                                              a_take;
+  logic                                              a_take_granted;
+  port_idx_t                                         a_take_port;
+  logic                                              d_rsv_avail;
+  trk_idx_t                                          d_rsv_idx;
+  logic                                              d_take_rsv;
 
   // Trackers
-  logic                                            wake_valid;
-  trk_idx_t                                        wake_trk;
-  req_info_t                                       wake_req;
-  logic                                            wake_ready;
-  logic                                            repair_valid;
-  trk_idx_t                                        repair_trk;
-  line_addr_t                                      repair_addr;
-  repair_info_t                                    repair;
-  nhn_pipe_pkg::repair_kind_e                      repair_kind;
-  logic                                            repair_ready;
-  logic                                            repair_done;
-  trk_idx_t                                        repair_done_trk;
-  trk_mask_t                                       cam_valid;
-  line_addr_t                 [   NumTrackers-1:0] cam_addr;
-  trk_mask_t                                       way_valid;
-  sf_set_t                    [   NumTrackers-1:0] trk_set_out;
-  sf_way_t                    [   NumTrackers-1:0] trk_way_out;
-  trk_mask_t                                       retire;
-  trk_mask_t                                       handover_valid;
-  trk_idx_t                   [   NumTrackers-1:0] handover_idx;
-  logic                                            alloc_valid;
-  trk_alloc_t                                      alloc;
+  logic                                              wake_valid;
+  trk_idx_t                                          wake_trk;
+  req_info_t                                         wake_req;
+  logic                                              wake_ready;
+  logic                                              repair_valid;
+  trk_idx_t                                          repair_trk;
+  line_addr_t                                        repair_addr;
+  repair_info_t                                      repair;
+  nhn_pipe_pkg::repair_kind_e                        repair_kind;
+  logic                                              repair_ready;
+  logic                                              repair_done;
+  trk_idx_t                                          repair_done_trk;
+  trk_mask_t                                         cam_valid;
+  line_addr_t                   [   NumTrackers-1:0] cam_addr;
+  trk_mask_t                                         way_valid;
+  sf_set_t                      [   NumTrackers-1:0] trk_set_out;
+  sf_way_t                      [   NumTrackers-1:0] trk_way_out;
+  trk_mask_t                                         retire;
+  trk_mask_t                                         handover_valid;
+  trk_idx_t                     [   NumTrackers-1:0] handover_idx;
+  logic                                              alloc_valid;
+  trk_alloc_t                                        alloc;
 
   // Snoop filter
-  logic                                            sf_rd_en;
-  sf_set_t                                         sf_rd_set;
-  sf_set_entries_t                                 sf_rd_entries;
-  sf_way_mask_t                                    sf_rd_ce;
-  sf_way_mask_t                                    sf_rd_ue;
-  logic                                            sf_wr_en;
-  sf_set_t                                         sf_wr_set;
-  sf_set_entries_t                                 sf_wr_entries;
-  logic                                            sf_busy;
-  logic                                            scrub_req;
-  sf_set_t                                         scrub_set;
-  logic                                            scrub_ack;
-  logic                       [ScrubIntervalW-1:0] scrub_interval;
+  logic                                              sf_rd_en;
+  sf_set_t                                           sf_rd_set;
+  sf_set_entries_t                                   sf_rd_entries;
+  sf_way_mask_t                                      sf_rd_ce;
+  sf_way_mask_t                                      sf_rd_ue;
+  logic                                              sf_wr_en;
+  sf_set_t                                           sf_wr_set;
+  sf_set_entries_t                                   sf_wr_entries;
+  nhn_pipe_pkg::sf_set_checks_t                      sf_wr_check;
+  logic                                              sf_busy;
+  logic                                              scrub_req;
+  sf_set_t                                           scrub_set;
+  logic                                              scrub_ack;
+  logic                         [ScrubIntervalW-1:0] scrub_interval;
 
   // Region purge
-  logic                                            purge_req;
-  sf_set_t                                         purge_set;
-  region_t                                         purge_region;
-  logic                                            purge_ack;
-  logic                                            purge_done;
-  logic                                            purge_more;
+  logic                                              purge_req;
+  sf_set_t                                           purge_set;
+  region_t                                           purge_region;
+  logic                                              purge_ack;
+  logic                                              purge_done;
+  logic                                              purge_more;
 
   // Poison marks, page lock and recovery
-  logic                                            mark_valid;
-  line_addr_t                                      mark_addr;
-  logic                                            mark_ready;
-  logic                                            mark_done;
-  logic                                            page_lock_valid;
-  nhn_mp_pkg::page_addr_t                          page_lock_page;
-  logic                                            rcv_start;
-  logic                                            rcv_active;
-  logic                                            sf_clear_req;
+  logic                                              mark_valid;
+  line_addr_t                                        mark_addr;
+  logic                                              mark_ready;
+  logic                                              mark_done;
+  logic                                              page_lock_valid;
+  nhn_mp_pkg::page_addr_t                            page_lock_page;
+  logic                                              rcv_start;
+  logic                                              rcv_active;
+  logic                                              sf_clear_req;
 
   // Region and key ID state
-  region_mode_e               [    NumRegions-1:0] region_mode;
-  logic                       [    NumRegions-1:0] region_locked;
-  logic                       [     NumKeyIds-1:0] keyid_locked;
+  region_mode_e                 [    NumRegions-1:0] region_mode;
+  logic                         [    NumRegions-1:0] region_locked;
+  logic                         [     NumKeyIds-1:0] keyid_locked;
 
   // Errors and status
-  logic                                            err_valid;
-  logic                       [          SfWayW:0] ce_extra;
-  int unsigned                                     ce_ways_total;
-  int unsigned                                     ce_extra_total;
-  err_report_t                                     err;
-  logic                                            idle;
-  logic                                            lock_refused;
-  logic                       [    NumRegions-1:0] poison_lock;
-  longint                                          lock_refusals;
-  longint                                          lock_pulses;
+  logic                                              err_valid;
+  logic                         [          SfWayW:0] ce_extra;
+  int unsigned                                       ce_ways_total;
+  int unsigned                                       ce_extra_total;
+  err_report_t                                       err;
+  logic                                              idle;
+  logic                                              lock_refused;
+  logic                         [    NumRegions-1:0] poison_lock;
+  longint                                            lock_refusals;
+  longint                                            lock_pulses;
 
   nhn_req_pipe u_dut (
       .clk_i             (clk),
@@ -158,6 +159,7 @@ module nhn_pipe_tb;
       .sf_wr_en_o        (sf_wr_en),
       .sf_wr_set_o       (sf_wr_set),
       .sf_wr_entries_o   (sf_wr_entries),
+      .sf_wr_check_o     (sf_wr_check),
       .sf_busy_i         (sf_busy),
       .scrub_req_i       (scrub_req),
       .scrub_set_i       (scrub_set),
@@ -193,6 +195,8 @@ module nhn_pipe_tb;
       .wr_en_i         (sf_wr_en),
       .wr_set_i        (sf_wr_set),
       .wr_entries_i    (sf_wr_entries),
+      .wr_check_valid_i(1'b1),
+      .wr_check_i      (sf_wr_check),
       .scrub_interval_i(scrub_interval),
       .scrub_req_o     (scrub_req),
       .scrub_set_o     (scrub_set),

@@ -8,128 +8,129 @@ module nhn_pipetxn_tb;
   localparam int unsigned StagesAfterA = 4;
 
   // Clock and reset
-  logic                                         clk;
-  logic                                         rst_n;
+  logic                                           clk;
+  logic                                           rst_n;
 
   // Ports to stage A and the tracker supply
-  port_mask_t                                   port_req_valid;
-  req_info_t                  [   NumPorts-1:0] port_req;
-  port_mask_t                                   port_req_granted;
-  port_mask_t                                   port_req_ready;
-  port_mask_t                                   new_ok;
-  port_mask_t                                   grant_ok;
-  port_mask_t                                   retry;
-  port_mask_t                                   wb_wait;
-  port_mask_t                                   credit_grant;
-  logic                       [      TrkIdxW:0] free_count;
+  port_mask_t                                     port_req_valid;
+  req_info_t                    [   NumPorts-1:0] port_req;
+  port_mask_t                                     port_req_granted;
+  port_mask_t                                     port_req_ready;
+  port_mask_t                                     new_ok;
+  port_mask_t                                     grant_ok;
+  port_mask_t                                     retry;
+  port_mask_t                                     wb_wait;
+  port_mask_t                                     credit_grant;
+  logic                         [      TrkIdxW:0] free_count;
 
   // Stage A and D to the supply
-  logic                                         a_new_avail;
-  trk_idx_t                                     a_trk_idx;
-  logic                                         a_take;
-  logic                                         a_take_granted;
-  port_idx_t                                    a_take_port;
-  logic                                         d_rsv_avail;
-  trk_idx_t                                     d_rsv_idx;
-  logic                                         d_take_rsv;
+  logic                                           a_new_avail;
+  trk_idx_t                                       a_trk_idx;
+  logic                                           a_take;
+  logic                                           a_take_granted;
+  port_idx_t                                      a_take_port;
+  logic                                           d_rsv_avail;
+  trk_idx_t                                       d_rsv_idx;
+  logic                                           d_take_rsv;
 
   // Pipeline and trackers
-  logic                                         wake_valid;
-  trk_idx_t                                     wake_trk;
-  req_info_t                                    wake_req;
-  logic                                         wake_ready;
-  logic                                         repair_valid;
-  trk_idx_t                                     repair_trk;
-  line_addr_t                                   repair_addr;
-  repair_info_t                                 repair;
-  nhn_pipe_pkg::repair_kind_e                   repair_kind;
-  logic                                         repair_ready;
-  logic                                         repair_done;
-  trk_idx_t                                     repair_done_trk;
-  trk_mask_t                                    cam_valid;
-  line_addr_t                 [NumTrackers-1:0] cam_addr;
-  trk_mask_t                                    way_valid;
-  sf_set_t                    [NumTrackers-1:0] trk_set;
-  sf_way_t                    [NumTrackers-1:0] trk_way;
-  trk_mask_t                                    retire;
-  trk_mask_t                                    handover_valid;
-  trk_idx_t                   [NumTrackers-1:0] handover_idx;
-  logic                                         alloc_valid;
-  trk_alloc_t                                   alloc;
-  trk_mask_t                                    trk_release;
+  logic                                           wake_valid;
+  trk_idx_t                                       wake_trk;
+  req_info_t                                      wake_req;
+  logic                                           wake_ready;
+  logic                                           repair_valid;
+  trk_idx_t                                       repair_trk;
+  line_addr_t                                     repair_addr;
+  repair_info_t                                   repair;
+  nhn_pipe_pkg::repair_kind_e                     repair_kind;
+  logic                                           repair_ready;
+  logic                                           repair_done;
+  trk_idx_t                                       repair_done_trk;
+  trk_mask_t                                      cam_valid;
+  line_addr_t                   [NumTrackers-1:0] cam_addr;
+  trk_mask_t                                      way_valid;
+  sf_set_t                      [NumTrackers-1:0] trk_set;
+  sf_way_t                      [NumTrackers-1:0] trk_way;
+  trk_mask_t                                      retire;
+  trk_mask_t                                      handover_valid;
+  trk_idx_t                     [NumTrackers-1:0] handover_idx;
+  logic                                           alloc_valid;
+  trk_alloc_t                                     alloc;
+  trk_mask_t                                      trk_release;
 
   // Snoop filter
-  logic                                         sf_rd_en;
-  sf_set_t                                      sf_rd_set;
-  sf_set_entries_t                              sf_rd_entries;
-  sf_way_mask_t                                 sf_rd_ce;
-  sf_way_mask_t                                 sf_rd_ue;
-  logic                                         sf_wr_en;
-  sf_set_t                                      sf_wr_set;
-  sf_set_entries_t                              sf_wr_entries;
-  logic                                         sf_busy;
-  logic                                         scrub_req;
-  sf_set_t                                      scrub_set;
-  logic                                         scrub_ack;
+  logic                                           sf_rd_en;
+  sf_set_t                                        sf_rd_set;
+  sf_set_entries_t                                sf_rd_entries;
+  sf_way_mask_t                                   sf_rd_ce;
+  sf_way_mask_t                                   sf_rd_ue;
+  logic                                           sf_wr_en;
+  sf_set_t                                        sf_wr_set;
+  sf_set_entries_t                                sf_wr_entries;
+  nhn_pipe_pkg::sf_set_checks_t                   sf_wr_check;
+  logic                                           sf_busy;
+  logic                                           scrub_req;
+  sf_set_t                                        scrub_set;
+  logic                                           scrub_ack;
 
   // Agent channels
-  port_mask_t                                   arsp_valid;
-  arsp_msg_t                  [   NumPorts-1:0] arsp;
-  port_mask_t                                   arsp_ready;
-  port_mask_t                                   adat_valid;
-  adat_msg_t                  [   NumPorts-1:0] adat;
-  port_mask_t                                   adat_ready;
-  core_mask_t                                   snp_valid;
-  snp_msg_t                   [   NumCores-1:0] snp;
-  core_mask_t                                   snp_ready;
-  core_mask_t                                   snp_link_valid;
-  trk_idx_t                   [   NumCores-1:0] snp_link_trk;
-  port_mask_t                                   hrsp_valid;
-  hrsp_msg_t                  [   NumPorts-1:0] hrsp;
-  port_mask_t                                   hrsp_ready;
-  port_mask_t                                   hdat_valid;
-  hdat_msg_t                  [   NumPorts-1:0] hdat;
-  port_mask_t                                   hdat_ready;
+  port_mask_t                                     arsp_valid;
+  arsp_msg_t                    [   NumPorts-1:0] arsp;
+  port_mask_t                                     arsp_ready;
+  port_mask_t                                     adat_valid;
+  adat_msg_t                    [   NumPorts-1:0] adat;
+  port_mask_t                                     adat_ready;
+  core_mask_t                                     snp_valid;
+  snp_msg_t                     [   NumCores-1:0] snp;
+  core_mask_t                                     snp_ready;
+  core_mask_t                                     snp_link_valid;
+  trk_idx_t                     [   NumCores-1:0] snp_link_trk;
+  port_mask_t                                     hrsp_valid;
+  hrsp_msg_t                    [   NumPorts-1:0] hrsp;
+  port_mask_t                                     hrsp_ready;
+  port_mask_t                                     hdat_valid;
+  hdat_msg_t                    [   NumPorts-1:0] hdat;
+  port_mask_t                                     hdat_ready;
 
   // Memory
-  logic                                         mrd_req_valid;
-  mem_req_t                                     mrd_req;
-  logic                                         mrd_req_ready;
-  logic                                         mrd_beat_valid;
-  mem_rd_beat_t                                 mrd_beat;
-  logic                                         mrd_beat_ready;
-  logic                                         mrd_done_valid;
-  mem_done_t                                    mrd_done;
-  logic                                         mwr_req_valid;
-  mem_req_t                                     mwr_req;
-  logic                                         mwr_req_ready;
-  logic                                         buf_rd_valid;
-  buf_rd_req_t                                  buf_rd;
-  logic                                         buf_rd_ready;
-  beat_t                                        buf_rd_data;
-  logic                                         mwr_done_valid;
-  mem_done_t                                    mwr_done;
+  logic                                           mrd_req_valid;
+  mem_req_t                                       mrd_req;
+  logic                                           mrd_req_ready;
+  logic                                           mrd_beat_valid;
+  mem_rd_beat_t                                   mrd_beat;
+  logic                                           mrd_beat_ready;
+  logic                                           mrd_done_valid;
+  mem_done_t                                      mrd_done;
+  logic                                           mwr_req_valid;
+  mem_req_t                                       mwr_req;
+  logic                                           mwr_req_ready;
+  logic                                           buf_rd_valid;
+  buf_rd_req_t                                    buf_rd;
+  logic                                           buf_rd_ready;
+  beat_t                                          buf_rd_data;
+  logic                                           mwr_done_valid;
+  mem_done_t                                      mwr_done;
 
   // Errors and status
-  logic                                         pipe_err_valid;
-  err_report_t                                  pipe_err;
-  logic                       [       SfWayW:0] ce_extra;
-  logic                                         pipe_idle;
-  logic                                         txn_err_valid;
-  err_report_t                                  txn_err;
-  logic                                         txn_idle;
+  logic                                           pipe_err_valid;
+  err_report_t                                    pipe_err;
+  logic                         [       SfWayW:0] ce_extra;
+  logic                                           pipe_idle;
+  logic                                           txn_err_valid;
+  err_report_t                                    txn_err;
+  logic                                           txn_idle;
 
   // Page lock and recovery sequence
-  logic                                         page_lock;
-  nhn_mp_pkg::page_addr_t                       page_lock_page;
-  logic                                         rcv_start;
-  logic                                         rcv_kick;
-  logic                                         rcv_active;
-  logic                                         drain_busy;
-  core_mask_t                                   flush_snp_req;
-  core_mask_t                                   flush_snp_sent;
-  core_mask_t                                   flush_done;
-  logic                                         sf_clear;
+  logic                                           page_lock;
+  nhn_mp_pkg::page_addr_t                         page_lock_page;
+  logic                                           rcv_start;
+  logic                                           rcv_kick;
+  logic                                           rcv_active;
+  logic                                           drain_busy;
+  core_mask_t                                     flush_snp_req;
+  core_mask_t                                     flush_snp_sent;
+  core_mask_t                                     flush_done;
+  logic                                           sf_clear;
 
   nhn_trk_supply u_supply (
       .clk_i           (clk),
@@ -208,6 +209,7 @@ module nhn_pipetxn_tb;
       .sf_wr_en_o        (sf_wr_en),
       .sf_wr_set_o       (sf_wr_set),
       .sf_wr_entries_o   (sf_wr_entries),
+      .sf_wr_check_o     (sf_wr_check),
       .sf_busy_i         (sf_busy),
       .scrub_req_i       (scrub_req),
       .scrub_set_i       (scrub_set),
@@ -242,6 +244,8 @@ module nhn_pipetxn_tb;
       .wr_en_i         (sf_wr_en),
       .wr_set_i        (sf_wr_set),
       .wr_entries_i    (sf_wr_entries),
+      .wr_check_valid_i(1'b1),
+      .wr_check_i      (sf_wr_check),
       .scrub_interval_i('0),
       .scrub_req_o     (scrub_req),
       .scrub_set_o     (scrub_set),

@@ -7,22 +7,26 @@ module nhn_sf_tb;
   localparam int unsigned WatchdogCycles = 2000000;
   localparam int unsigned HotSets = 24;
 
-  logic                                 clk;
-  logic                                 rst_n;
-  logic                                 clear_req;
-  logic                                 busy;
-  logic                                 rd_en;
-  sf_set_t                              rd_set;
-  sf_set_entries_t                      rd_entries;
-  sf_way_mask_t                         rd_ce;
-  sf_way_mask_t                         rd_ue;
-  logic                                 wr_en;
-  sf_set_t                              wr_set;
-  sf_set_entries_t                      wr_entries;
-  logic            [ScrubIntervalW-1:0] scrub_interval;
-  logic                                 scrub_req;
-  sf_set_t                              scrub_set;
-  logic                                 scrub_ack;
+  logic                                              clk;
+  logic                                              rst_n;
+  logic                                              clear_req;
+  logic                                              busy;
+  logic                                              rd_en;
+  sf_set_t                                           rd_set;
+  sf_set_entries_t                                   rd_entries;
+  sf_way_mask_t                                      rd_ce;
+  sf_way_mask_t                                      rd_ue;
+  logic                                              wr_en;
+  sf_set_t                                           wr_set;
+  sf_set_entries_t                                   wr_entries;
+  logic                                              wr_check_valid;
+  nhn_pipe_pkg::sf_set_checks_t                      wr_check;
+  nhn_pipe_pkg::sf_set_checks_t                      enc_check;
+  nhn_pipe_pkg::sf_set_checks_t                      check_flips;
+  logic                         [ScrubIntervalW-1:0] scrub_interval;
+  logic                                              scrub_req;
+  sf_set_t                                           scrub_set;
+  logic                                              scrub_ack;
 
   nhn_sf u_dut (
       .clk_i           (clk),
@@ -37,11 +41,29 @@ module nhn_sf_tb;
       .wr_en_i         (wr_en),
       .wr_set_i        (wr_set),
       .wr_entries_i    (wr_entries),
+      .wr_check_valid_i(wr_check_valid),
+      .wr_check_i      (wr_check),
       .scrub_interval_i(scrub_interval),
       .scrub_req_o     (scrub_req),
       .scrub_set_o     (scrub_set),
       .scrub_ack_i     (scrub_ack)
   );
+
+  // Make check bits for the written set, with chosen bits inverted
+  for (genvar w = 0; w < SfWays; w++) begin : g_check_gen
+    logic [SfCodeW-1:0] code;
+
+    nhn_secded_enc #(
+        .DataW(SfEntryW)
+    ) u_enc (
+        .data_i(wr_entries[w]),
+        .code_o(code)
+    );
+
+    assign enc_check[w] = code[SfCodeW-1:SfEntryW];
+  end
+
+  assign wr_check = enc_check ^ check_flips;
 
   // Array model, one entry per set and way
   sf_set_entries_t model     [SfSets];
@@ -98,13 +120,15 @@ module nhn_sf_tb;
 
   // Idle every input
   task automatic idle_inputs();
-    clear_req  = 1'b0;
-    rd_en      = 1'b0;
-    rd_set     = '0;
-    wr_en      = 1'b0;
-    wr_set     = '0;
-    wr_entries = '0;
-    scrub_ack  = 1'b0;
+    clear_req      = 1'b0;
+    rd_en          = 1'b0;
+    rd_set         = '0;
+    wr_en          = 1'b0;
+    wr_set         = '0;
+    wr_entries     = '0;
+    scrub_ack      = 1'b0;
+    wr_check_valid = 1'b0;
+    check_flips    = '0;
   endtask
 
   // Compare the outputs with a read issued in the cycle before
@@ -405,6 +429,56 @@ module nhn_sf_tb;
     sweep_check();
   endtask
 
+  // Write sets with check bits given at the write port, some of them inverted,
+  // and expect every inverted bit to be found by the read
+  task automatic test_check_bits();
+    localparam int unsigned CheckW = SfCodeW - SfEntryW;
+    sf_set_t      set;
+    sf_way_mask_t exp_ce;
+    sf_way_mask_t exp_ue;
+    int unsigned  first;
+    int unsigned  counts [3];
+
+    wr_check_valid = 1'b1;
+    counts = '{0, 0, 0};
+    $display("check_bits: given check bits, clean, one and two bits inverted");
+    for (int i = 0; i < 600; i++) begin
+      int unsigned mode;
+      mode = $urandom % 3;
+      counts[mode]++;
+      set = sf_set_t'($urandom);
+      exp_ce = '0;
+      exp_ue = '0;
+      check_flips = '0;
+      if (mode == 1) begin
+        exp_ce = sf_way_mask_t'($urandom) | sf_way_mask_t'(1);
+        for (int w = 0; w < SfWays; w++) begin
+          if (exp_ce[w]) check_flips[w][$urandom%CheckW] = 1'b1;
+        end
+      end else if (mode == 2) begin
+        int unsigned way;
+        way = $urandom % SfWays;
+        first = $urandom % CheckW;
+        exp_ue[way] = 1'b1;
+        check_flips[way][first] = 1'b1;
+        check_flips[way][(first+1+($urandom%(CheckW-1)))%CheckW] = 1'b1;
+      end
+      write_set(set, random_set_entries());
+      check_flips = '0;
+      read_set(set, exp_ce, exp_ue);
+    end
+    $display("check_bits: %0d clean, %0d with single flips, %0d with double flips", counts[0],
+             counts[1], counts[2]);
+
+    $display("check_bits: the filter's own encoders again");
+    wr_check_valid = 1'b0;
+    for (int i = 0; i < 64; i++) begin
+      set = sf_set_t'($urandom);
+      write_set(set, random_set_entries());
+      read_set(set);
+    end
+  endtask
+
   task automatic test_clear();
     int unsigned busy_cycles;
 
@@ -599,12 +673,13 @@ module nhn_sf_tb;
     sweep_check();
 
     case (test_name)
-      "directed": test_directed();
-      "random":   test_random();
-      "ecc":      test_ecc();
-      "clear":    test_clear();
-      "scrub":    test_scrub();
-      default:    fail($sformatf("unknown test %s", test_name));
+      "directed":   test_directed();
+      "random":     test_random();
+      "ecc":        test_ecc();
+      "clear":      test_clear();
+      "scrub":      test_scrub();
+      "check_bits": test_check_bits();
+      default:      fail($sformatf("unknown test %s", test_name));
     endcase
 
     if (errors == 0) begin
