@@ -1225,8 +1225,12 @@ module tb_top;
       n++;
       if (u_mem.dram_minor(addr) != m.minor)
         why = $sformatf("minor counter %0d, expected %0d", u_mem.dram_minor(addr), m.minor);
-      else if (u_mem.dram_major(addr) != '0)
-        why = $sformatf("major counter %0d, expected 0", u_mem.dram_major(addr));
+      else if (u_mem.dram_major(addr) != tb_ref_pkg::mp_page_major(line_page(addr)))
+        why = $sformatf(
+            "major counter %0d, expected %0d",
+            u_mem.dram_major(addr),
+            tb_ref_pkg::mp_page_major(line_page(addr))
+        );
       else if (u_mem.dram_keyid(addr) != m.keyid)
         why = $sformatf("key ID line holds %0d, expected %0d", u_mem.dram_keyid(addr), m.keyid);
       else if (tb_ref_pkg::mp_integrity(addr) && u_mem.dram_dmac(addr) != m.mac)
