@@ -1173,7 +1173,8 @@ on any page, waits until the first page is unlocked.
 With a 60-cycle memory the re-encryption takes at most 900 cycles, counted
 from the arrival of the overflowing write's last data beat (the request, for
 a WriteUnique whose data came with it) to the write response of the
-overflowing line. Meanwhile reads of other pages keep at least 70% of the
+overflowing line, when the page's leaf counter line and key ID line are in
+the metadata cache. Meanwhile reads of other pages keep at least 70% of the
 throughput they have without it.
 
 Errors during a re-encryption are handled per line, and the page is still
@@ -1196,12 +1197,16 @@ unlocked at the end:
    * - write fails twice on AXI
      - memory write record (class 8). The line is marked poisoned
 
+Every record of a re-encryption carries the line's address, the line's key
+ID from the key ID line and the overflowing writer's port.
+
 A region initialization of the region whose page is being re-encrypted
 starts at once, so requests to the region get the outcomes of an
 initializing region, including those that wait for the page. Its step 3
 waits until the re-encryption has ended. Lines that the re-encryption
 writes meanwhile, and the overflowing write, are discarded, because the
-region is initializing. A re-encryption that starts or runs during the
+region is initializing. The overflowing write still completes as it began
+(a WriteUnique gets Comp without ``err``). A re-encryption that starts or runs during the
 recovery sequence runs to its end, and WriteBacks and Evicts of the locked
 page wait for the unlock like every other request.
 
@@ -1753,7 +1758,8 @@ number of requests that port ``p`` sent.
    * - 23
      - CTR_INCR
      - minor counter increments taken by the counter serializer, one for
-       each write of a data line to memory in an encrypted region
+       each write of a data line to memory in an encrypted region. The
+       writes of a page re-encryption take none
    * - 24
      - REENCRYPT
      - page re-encryptions
