@@ -30,9 +30,8 @@ Plan review
      - A tracker takes its counter before any memory access. Re-encryption
        bypasses the line CAM under the page lock. Trackers holding a counter
        drain first. The overflowing line is skipped
-     - planned (page re-encryption not built). Until then a write at minor
-       counter 127 is refused: ``mpdata_ctrser_overflow_seed23``, top-level
-       ``mp_overflow``; ``cex_victim_page_lock`` is a known failure
+     - ``reenc_unit_queued``, ``pipe_page_lock``; top-level ``reenc_row1``,
+       ``mp_overflow``, ``cex_victim_page_lock``
    * - 2
      - With retried requests queued, every freed tracker becomes a grant.
        Victims then find no spare and granted requests stall, so the block
@@ -48,16 +47,16 @@ Plan review
        never empties and flush WriteBacks are retried too
      - critical
      - WriteBack and Evict bypass the retry queue in recovery
-     - planned (recovery not built); ``cex_recovery_evict_saturated`` and the
-       other ``cex_recovery_*`` tests are known failures
+     - ``rcv_*`` unit tests; top-level ``cex_recovery_evict_saturated``,
+       ``recovery_flush_passes``, ``recovery_dirty_cores``
    * - 4
      - A WriteBack suspended by recovery either blocks FlushDone or is
        dropped after the filter clear
      - critical
      - WriteBack and Evict are never suspended and get WriteGo in flush
        mode. WriteData carries a valid flag
-     - planned (recovery not built); ``cex_recovery_late_writedata`` is a
-       known failure
+     - top-level ``cex_recovery_late_writedata``, ``recovery_writebacks``,
+       ``recovery_flush_passes``
    * - 5
      - A late snoop response is dropped after the timeout while the filter
        already names the requester, so later readers see stale memory and a
@@ -86,7 +85,8 @@ Plan review
        trackers, so a page re-encryption takes about 1,400 cycles
      - high
      - The sequencer takes freed trackers ahead of grants until it holds 24
-     - planned (sequencer not built)
+     - ``supply_*`` unit tests; top-level ``reenc_perf`` (which misses its
+       70% target, see the known-issues list)
    * - 9
      - R reads and D writes collide on one bank a quarter of the time and
        Retry answered from A costs slots, so streaming misses 0.40 lines per
@@ -146,7 +146,7 @@ Plan review
      - critical
      - The sequencer may use the reserve, and a victim is never a line of
        the locked page
-     - planned (sequencer not built)
+     - ``pipe_page_lock``; top-level ``reenc_row16``
 
 Second reading
 --------------
@@ -170,7 +170,7 @@ Second reading
        write updates and the leaf MAC covers. The sequencer uses each line's
        own key ID
      - key ID lines: ``md_kidmac_seed1``, top-level ``mp_keyid_line``; the
-       sequencer part is planned (sequencer not built)
+       sequencer: ``reenc_unit_basic``, top-level ``reenc_tenants``
    * - 18
      - A victim's back-invalidation times out. Its way already holds another
        line, so there is no entry to repair and no requester to poison, and
@@ -182,7 +182,8 @@ Second reading
        locked down when the table is full
      - ``cex_victim_timeout``, ``cex_victims_all_silent``,
        ``cex_snoop_beyond_timeout``, top-level ``err_victim_timeout_readback``
-       and ``err_wfail_records_full``
+       and ``err_wfail_records_full``; marks through the recovery clear:
+       ``cex_recovery_victim_timeout``, ``cex_recovery_drain_timeout``
    * - 19
      - A victim's dirty data of a region under initialization is written
        back after the purge finished, so old tenant data reaches the new
@@ -192,7 +193,8 @@ Second reading
        purge the sequencer waits again until no tracker, walk or metadata
        write-back of the region remains
      - ``region_init_sequence_seed1``, ``mpdata_init_discard_seed8``,
-       ``pipe_purge``; top-level ``mp_init_victim_drop``
+       ``pipe_purge``; top-level ``mp_init_victim_drop``,
+       ``reenc_region_init``
    * - 20
      - WriteBacks served in a locked region fetch a stale leaf from DRAM and
        reuse a counter value
@@ -202,15 +204,15 @@ Second reading
        taken
      - ``mpdata_init_discard_seed8`` (the data path discards writes of an
        initializing or locked region without a counter); top-level
-       ``mp_locked_region``
+       ``mp_locked_region``, ``locked_discard``
    * - 21
      - During recovery a WriteBack joins the wait list behind a suspended
        waiter of its line, so FlushDone never comes
      - critical
      - In flush mode WriteBack and Evict pass suspended waiters and wait
        only for a tracker still draining on the line
-     - planned (recovery not built); ``cex_recovery_flushdone_order`` is a
-       known failure
+     - ``txn_suspend``; top-level ``cex_recovery_flushdone_order``,
+       ``recovery_flush_passes``
    * - 22
      - A caching read that ends in poison leaves the requester in the
        filter, so in an encrypted region the entry's owner key ID blocks the
