@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import csv
+import difflib
 import os
 import pathlib
 import shutil
@@ -49,19 +50,36 @@ def same_code(text, old):
     return text.split() == old.split()
 
 
+def drawn_place(row, lines):
+    """Follow a mutant's drawn line through the edits made since its draw."""
+    number = int(row["line"]) - 1
+    key = "\t".join(row[field] for field in ("id", "unit", "file", "line", "kind")) + "\t"
+    found = subprocess.run(["git", "-C", str(ROOT), "log", "--reverse", "--format=%H", "-S", key, "--",
+                            str(TABLE.relative_to(ROOT))], capture_output=True, text=True)
+    commits = found.stdout.split()
+    if found.returncode != 0 or not commits:
+        return number
+    shown = subprocess.run(["git", "-C", str(ROOT), "show", f"{commits[0]}:{row['file']}"],
+                           capture_output=True, text=True)
+    drawn = shown.stdout.splitlines()
+    if shown.returncode != 0 or number >= len(drawn) or not same_code(drawn[number], row["old"]):
+        return number
+    matcher = difflib.SequenceMatcher(None, drawn, lines, autojunk=False)
+    for tag, old_first, old_end, new_first, _ in matcher.get_opcodes():
+        if old_first <= number < old_end:
+            return new_first + (number - old_first if tag == "equal" else 0)
+    return number
+
+
 def locate(copy, row):
     """Return the file and line index that hold a mutant's old text."""
     target = copy / row["file"]
+    # In its own file the occurrence nearest to the drawn line is taken, the
+    # drawn line followed through later edits where the history has them
     if target.exists():
         lines = target.read_text().splitlines()
-        number = int(row["line"]) - 1
-        if number < len(lines) and same_code(lines[number], row["old"]):
-            return target, number
-    # In its own file the occurrence nearest to the drawn line is taken
-    number = int(row["line"]) - 1
-    if target.exists():
-        own = [index for index, text in enumerate(target.read_text().splitlines())
-               if same_code(text, row["old"])]
+        number = drawn_place(row, lines)
+        own = [index for index, text in enumerate(lines) if same_code(text, row["old"])]
         if own:
             return target, min(own, key=lambda index: (abs(index - number), index))
     places = []
