@@ -156,7 +156,10 @@ Tracker supply
 Freed trackers return to one pool. Counts, not lists, give them to their
 uses in the order: internal reserve until it holds eight, the sequencer up to
 24 while a page is re-encrypted, grants for the head of the retry queue, and
-last new port requests. A new port request may take a tracker only while the
+last new port requests. The sequencer takes trackers beyond the reserve and
+the promised ones, or one reserve tracker while it holds none and two are
+free, and it is offered the second-highest free tracker. A new port request
+may take a tracker only while the
 retry queue is empty and the pool holds more than the reserve, the
 sequencer's share and the outstanding grants. A port whose request finds no
 tracker answers Retry itself and its index joins the retry queue. When a

@@ -811,7 +811,12 @@ record when it is the same line) and starts no second sequence, because the
 clear at the end covers it. A page re-encryption continues through the
 sequence. A reset ends the sequence, and the filter is cleared as after
 every reset. RECOVERY counts each sequence when it begins. A WriteBack or
-Evict that finds the uncorrectable entry itself is served in flush mode.
+Evict that finds the uncorrectable entry itself is served in flush mode. A
+flush-mode WriteBack writes its data but leaves the line's poison mark,
+which the clear keeps, so a line that was poisoned before the sequence
+still reads as poisoned until it is written after the sequence. A
+suspended request to a region whose initialization started during the
+sequence is served as a request to an initializing region when it replays.
 
 AXI4 memory port
 ----------------
