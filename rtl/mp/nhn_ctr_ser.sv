@@ -145,21 +145,11 @@ module nhn_ctr_ser
   // until the increment is answered, so the pair can be found by tag.
   md_tag_t                           kid_tag_q;
   md_tag_t                           kid_of_q          [NumSerTags];
-  md_tag_t                           incr_of_q         [NumSerTags];
-  ser_tag_mask_t                     kid_linked_q;
   ser_tag_mask_t                     kid_done_q;
   ser_tag_mask_t                     kid_fail_q;
-  ser_tag_mask_t                     held_q;
-  major_t                            held_major_q      [NumSerTags];
-  minor_t                            held_minor_q      [NumSerTags];
-  ser_tag_mask_t                     held_fail_q;
-  ser_tag_mask_t                     held_overflow_q;
   logic                              rsp_kid;
   logic                              rsp_incr;
   md_tag_t                           rsp_pair;
-  logic                              rsp_pair_done;
-  logic                              release_held;
-  md_tag_t                           release_tag;
 
   // Counter answers
   logic                              answer_valid;
@@ -326,44 +316,29 @@ module nhn_ctr_ser
       (rsp_kind == SerMacRead || rsp_kind == SerMacWrite);
   assign rsp_minor = leaf_minor(rsp_q.data, line_in_page(rsp_line));
 
-  // Answer an increment only once its key ID update has completed, and fail
-  // it when the update failed. A key ID line that fails its check must fail
-  // the write that needed it.
-  assign rsp_pair = rsp_incr ? kid_of_q[rsp_tag] : incr_of_q[rsp_tag];
-  assign rsp_pair_done = kid_done_q[rsp_pair];
-  assign release_held = rsp_kid && kid_linked_q[rsp_tag] && held_q[rsp_pair];
-  assign release_tag = rsp_pair;
+  // The metadata answers an increment only after its key ID update, so the
+  // increment's answer carries the outcome of both. Fail it when the update
+  // failed, because a key ID line that fails its check must fail the write
+  // that needed it.
+  assign rsp_pair = kid_of_q[rsp_tag];
 
-  // Read the operation under the response's own tag. A key ID update was
-  // issued from the same request as its increment, so the two share line,
-  // key ID, port and tag of the data path.
   always_comb begin
-    answer_valid    = 1'b0;
+    answer_valid    = rsp_ctr;
     answer.tag      = rsp_tag;
+    answer.incr     = rsp_kind == SerCtrIncr;
+    answer.line     = rsp_line;
+    answer.keyid    = keyid_q[rsp_tag];
+    answer.port     = port_q[rsp_tag];
+    answer.up_tag   = up_tag_q[rsp_tag];
     answer.major    = leaf_major(rsp_q.data);
     answer.minor    = rsp_minor;
     answer.fail     = rsp_q.fail;
-    answer.overflow = (rsp_kind == SerCtrIncr) && !rsp_q.fail && rsp_q.overflow;
+    answer.overflow = 1'b0;
     answer.zero     = (rsp_kind == SerCtrRead) && !rsp_q.fail && (rsp_minor == '0);
-    if (release_held) begin
-      answer_valid    = 1'b1;
-      answer.tag      = release_tag;
-      answer.major    = held_major_q[release_tag];
-      answer.minor    = held_minor_q[release_tag];
-      answer.fail     = held_fail_q[release_tag] || rsp_q.fail;
-      answer.overflow = held_overflow_q[release_tag] && !answer.fail;
-    end else if (rsp_incr) begin
-      answer_valid    = rsp_pair_done;
+    if (rsp_incr) begin
       answer.fail     = rsp_q.fail || kid_fail_q[rsp_pair];
       answer.overflow = !answer.fail && rsp_q.overflow;
-    end else if (rsp_ctr) begin
-      answer_valid = 1'b1;
     end
-    answer.incr   = release_held || rsp_kind == SerCtrIncr;
-    answer.line   = rsp_line;
-    answer.keyid  = keyid_q[rsp_tag];
-    answer.port   = port_q[rsp_tag];
-    answer.up_tag = up_tag_q[rsp_tag];
   end
 
   // Send a deferred increment again from the tables of its tag
@@ -453,17 +428,10 @@ module nhn_ctr_ser
 
   always_comb begin
     free_mask = '0;
-    if (rsp_kid) begin
-      if (release_held) begin
-        free_mask[rsp_tag] = 1'b1;
-        free_mask[release_tag] = 1'b1;
-      end
-    end else if (rsp_incr) begin
-      if (rsp_pair_done) begin
-        free_mask[rsp_tag]  = 1'b1;
-        free_mask[rsp_pair] = 1'b1;
-      end
-    end else if (rsp_valid_q) begin
+    if (rsp_incr) begin
+      free_mask[rsp_tag]  = 1'b1;
+      free_mask[rsp_pair] = 1'b1;
+    end else if (rsp_valid_q && !rsp_kid) begin
       free_mask[rsp_tag] = 1'b1;
     end
     // Keep a deferred increment's tag until the increment is sent again
@@ -474,47 +442,24 @@ module nhn_ctr_ser
   // Track the pairs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      kid_tag_q       <= '0;
-      kid_linked_q    <= '0;
-      kid_done_q      <= '0;
-      kid_fail_q      <= '0;
-      held_q          <= '0;
-      held_fail_q     <= '0;
-      held_overflow_q <= '0;
+      kid_tag_q  <= '0;
+      kid_done_q <= '0;
+      kid_fail_q <= '0;
     end else begin
       if (issue_kid) begin
-        kid_tag_q              <= free_tag;
-        kid_done_q[free_tag]   <= 1'b0;
-        kid_fail_q[free_tag]   <= 1'b0;
-        kid_linked_q[free_tag] <= 1'b0;
-      end
-      if (issue_new && pick_op.kind == SerCtrIncr) begin
-        kid_linked_q[kid_tag_q] <= 1'b1;
+        kid_tag_q            <= free_tag;
+        kid_done_q[free_tag] <= 1'b0;
+        kid_fail_q[free_tag] <= 1'b0;
       end
       if (rsp_kid) begin
         kid_done_q[rsp_tag] <= 1'b1;
         kid_fail_q[rsp_tag] <= rsp_q.fail;
       end
-      if (rsp_incr && !rsp_pair_done) begin
-        held_q[rsp_tag]          <= 1'b1;
-        held_fail_q[rsp_tag]     <= rsp_q.fail;
-        held_overflow_q[rsp_tag] <= rsp_q.overflow;
-      end
-      if (release_held) begin
-        held_q[release_tag] <= 1'b0;
-      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue_new && pick_op.kind == SerCtrIncr) begin
-      kid_of_q[free_tag]   <= kid_tag_q;
-      incr_of_q[kid_tag_q] <= free_tag;
-    end
-    if (rsp_incr && !rsp_pair_done) begin
-      held_major_q[rsp_tag] <= leaf_major(rsp_q.data);
-      held_minor_q[rsp_tag] <= rsp_minor;
-    end
+    if (issue_new && pick_op.kind == SerCtrIncr) kid_of_q[free_tag] <= kid_tag_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -607,16 +552,8 @@ module nhn_ctr_ser
               rst_ni)
   `NHN_ASSERT(new_tag_free, issue_new |-> !busy_q[free_tag], clk_i, rst_ni)
   `NHN_ASSERT(kid_answered_once, rsp_kid |-> !kid_done_q[rsp_tag], clk_i, rst_ni)
-  `NHN_ASSERT(held_once, rsp_incr |-> !held_q[rsp_tag], clk_i, rst_ni)
+  `NHN_ASSERT(increment_after_key_id, rsp_incr |-> kid_done_q[rsp_pair], clk_i, rst_ni)
   `NHN_ASSERT(deferred_tag_busy, defer_go |-> busy_q[defer_tag], clk_i, rst_ni)
-  `NHN_ASSERT(
-      pair_same_line,
-      release_held |-> line_q[release_tag] === rsp_line && up_tag_q[release_tag] === up_tag_q[rsp_tag],
-      clk_i, rst_ni)
-  `NHN_ASSERT(
-      pair_same_writer,
-      release_held |-> keyid_q[release_tag] === keyid_q[rsp_tag] && port_q[release_tag] === port_q[rsp_tag],
-      clk_i, rst_ni)
 
   // Answers. The overflow flag of ctr_rsp_t is never set, because an
   // overflowing increment is held until its page has been re-encrypted.

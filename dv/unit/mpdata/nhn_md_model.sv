@@ -119,15 +119,21 @@ module nhn_md_model
       end
       md_req_ready_o <= $urandom_range(99) < p_ready;
 
-      // Answer the oldest due operation whose line has nothing older pending
+      // Answer the oldest due operation whose line has nothing older pending.
+      // An increment also waits for an older key ID update of its page.
       begin
         int pick;
         pick = -1;
         for (int i = 0; i < jobs.size() && pick < 0; i++) begin
-          bit older;
+          bit       older;
+          md_line_t kid_line;
           older = 0;
+          kid_line = jobs[i].req.line - MdLeafBase + MdKidBase;
           for (int k = 0; k < i; k++) begin
             if (jobs[k].req.line == jobs[i].req.line) older = 1;
+            if (jobs[i].req.op == MdOpIncrMinor && jobs[k].req.op == MdOpSetKeyId &&
+                jobs[k].req.line == kid_line)
+              older = 1;
           end
           if (jobs[i].due <= cycle && !older) pick = i;
         end
