@@ -83,290 +83,293 @@ module nhn_top
     output logic                        irq_o
 );
 
-  logic                                            rst_n;
+  logic                                              rst_n;
 
   // Port and pipeline
-  port_mask_t                                      port_req_valid;
-  req_info_t                  [      NumPorts-1:0] port_req;
-  port_mask_t                                      port_req_granted;
-  port_mask_t                                      port_req_ready;
-  port_mask_t                                      new_ok;
-  port_mask_t                                      grant_ok;
-  port_mask_t                                      port_retry;
-  port_mask_t                                      port_wb_wait;
-  port_mask_t                                      credit_grant;
+  port_mask_t                                        port_req_valid;
+  req_info_t                    [      NumPorts-1:0] port_req;
+  port_mask_t                                        port_req_granted;
+  port_mask_t                                        port_req_ready;
+  port_mask_t                                        new_ok;
+  port_mask_t                                        grant_ok;
+  port_mask_t                                        port_retry;
+  port_mask_t                                        port_wb_wait;
+  port_mask_t                                        credit_grant;
 
   // Port and transaction unit
-  port_mask_t                                      arsp_in_valid;
-  arsp_msg_t                  [      NumPorts-1:0] arsp_in;
-  port_mask_t                                      arsp_in_ready;
-  port_mask_t                                      adat_in_valid;
-  adat_msg_t                  [      NumPorts-1:0] adat_in;
-  port_mask_t                                      adat_in_ready;
-  core_mask_t                                      snp_out_valid;
-  snp_msg_t                   [      NumCores-1:0] snp_out;
-  core_mask_t                                      snp_out_ready;
-  trk_idx_t                   [      NumCores-1:0] snp_link_trk;
-  port_mask_t                                      hrsp_out_valid;
-  hrsp_msg_t                  [      NumPorts-1:0] hrsp_out;
-  port_mask_t                                      hrsp_out_ready;
-  port_mask_t                                      hdat_out_valid;
-  hdat_msg_t                  [      NumPorts-1:0] hdat_out;
-  port_mask_t                                      hdat_out_ready;
+  port_mask_t                                        arsp_in_valid;
+  arsp_msg_t                    [      NumPorts-1:0] arsp_in;
+  port_mask_t                                        arsp_in_ready;
+  port_mask_t                                        adat_in_valid;
+  adat_msg_t                    [      NumPorts-1:0] adat_in;
+  port_mask_t                                        adat_in_ready;
+  core_mask_t                                        snp_out_valid;
+  snp_msg_t                     [      NumCores-1:0] snp_out;
+  core_mask_t                                        snp_out_ready;
+  trk_idx_t                     [      NumCores-1:0] snp_link_trk;
+  port_mask_t                                        hrsp_out_valid;
+  hrsp_msg_t                    [      NumPorts-1:0] hrsp_out;
+  port_mask_t                                        hrsp_out_ready;
+  port_mask_t                                        hdat_out_valid;
+  hdat_msg_t                    [      NumPorts-1:0] hdat_out;
+  port_mask_t                                        hdat_out_ready;
 
   // Tracker supply
-  trk_mask_t                                       trk_release;
-  logic                                            a_new_avail;
-  trk_idx_t                                        a_trk_idx;
-  logic                                            a_take;
-  logic                                            a_take_granted;
-  port_idx_t                                       a_take_port;
-  logic                                            d_rsv_avail;
-  trk_idx_t                                        d_rsv_idx;
-  logic                                            d_take_rsv;
-  logic                       [         TrkIdxW:0] free_count;
+  trk_mask_t                                         trk_release;
+  logic                                              a_new_avail;
+  trk_idx_t                                          a_trk_idx;
+  logic                                              a_take;
+  logic                                              a_take_granted;
+  port_idx_t                                         a_take_port;
+  logic                                              d_rsv_avail;
+  trk_idx_t                                          d_rsv_idx;
+  logic                                              d_take_rsv;
+  logic                         [         TrkIdxW:0] free_count;
 
   // Pipeline and transaction unit
-  logic                                            wake_valid;
-  trk_idx_t                                        wake_trk;
-  req_info_t                                       wake_req;
-  logic                                            wake_ready;
-  logic                                            repair_valid;
-  trk_idx_t                                        repair_trk;
-  line_addr_t                                      repair_addr;
-  repair_info_t                                    repair;
-  nhn_pipe_pkg::repair_kind_e                      repair_kind;
-  logic                                            repair_ready;
-  logic                                            repair_done;
-  trk_idx_t                                        repair_done_trk;
-  trk_mask_t                                       cam_valid;
-  line_addr_t                 [   NumTrackers-1:0] cam_addr;
-  trk_mask_t                                       way_valid;
-  sf_set_t                    [   NumTrackers-1:0] trk_set;
-  sf_way_t                    [   NumTrackers-1:0] trk_way;
-  trk_mask_t                                       retire;
-  trk_mask_t                                       handover_valid;
-  trk_idx_t                   [   NumTrackers-1:0] handover_idx;
-  logic                                            alloc_valid;
-  trk_alloc_t                                      alloc;
+  logic                                              wake_valid;
+  trk_idx_t                                          wake_trk;
+  req_info_t                                         wake_req;
+  logic                                              wake_ready;
+  logic                                              repair_valid;
+  trk_idx_t                                          repair_trk;
+  line_addr_t                                        repair_addr;
+  repair_info_t                                      repair;
+  nhn_pipe_pkg::repair_kind_e                        repair_kind;
+  logic                                              repair_ready;
+  logic                                              repair_done;
+  trk_idx_t                                          repair_done_trk;
+  trk_mask_t                                         cam_valid;
+  line_addr_t                   [   NumTrackers-1:0] cam_addr;
+  trk_mask_t                                         way_valid;
+  sf_set_t                      [   NumTrackers-1:0] trk_set;
+  sf_way_t                      [   NumTrackers-1:0] trk_way;
+  trk_mask_t                                         retire;
+  trk_mask_t                                         handover_valid;
+  trk_idx_t                     [   NumTrackers-1:0] handover_idx;
+  logic                                              alloc_valid;
+  trk_alloc_t                                        alloc;
 
   // Snoop filter
-  logic                                            sf_busy;
-  logic                                            sf_rd_en;
-  sf_set_t                                         sf_rd_set;
-  sf_set_entries_t                                 sf_rd_entries;
-  sf_way_mask_t                                    sf_rd_ce;
-  sf_way_mask_t                                    sf_rd_ue;
-  logic                                            sf_wr_en;
-  sf_set_t                                         sf_wr_set;
-  sf_set_entries_t                                 sf_wr_entries;
-  logic                                            scrub_req;
-  sf_set_t                                         scrub_set;
-  logic                                            scrub_ack;
+  logic                                              sf_busy;
+  logic                                              sf_rd_en;
+  sf_set_t                                           sf_rd_set;
+  sf_set_entries_t                                   sf_rd_entries;
+  sf_way_mask_t                                      sf_rd_ce;
+  sf_way_mask_t                                      sf_rd_ue;
+  logic                                              sf_wr_en;
+  sf_set_t                                           sf_wr_set;
+  sf_set_entries_t                                   sf_wr_entries;
+  logic                                              scrub_req;
+  sf_set_t                                           scrub_set;
+  logic                                              scrub_ack;
 
   // Region purge
-  logic                                            purge_req;
-  sf_set_t                                         purge_set;
-  region_t                                         purge_region;
-  logic                                            purge_ack;
-  logic                                            purge_done;
-  logic                                            purge_more;
+  logic                                              purge_req;
+  sf_set_t                                           purge_set;
+  region_t                                           purge_region;
+  logic                                              purge_ack;
+  logic                                              purge_done;
+  logic                                              purge_more;
 
   // Region state and initialization
-  logic                                            init_cmd;
-  region_t                                         init_cmd_region;
-  region_mode_e                                    init_cmd_mode;
-  logic                                            init_busy;
-  logic                                            clean_cmd;
-  logic                                            clean_busy;
-  logic                                            init_start;
-  logic                                            init_raise;
-  logic                                            init_finish;
-  region_t                                         init_region;
-  region_mode_e                                    init_mode;
-  logic                                            init_raise_ready;
-  region_mask_t                                    init_unlock;
-  region_mask_t                                    region_init;
-  epoch_t                     [    NumRegions-1:0] epoch;
-  node_ctr_t                  [      NumRoots-1:0] root;
-  logic                                            state_err_valid;
-  err_report_t                                     state_err;
-  region_mask_t                                    state_lock;
-  region_mask_t                                    region_trk_busy_q;
-  logic                                            cry_idle;
+  logic                                              init_cmd;
+  region_t                                           init_cmd_region;
+  region_mode_e                                      init_cmd_mode;
+  logic                                              init_busy;
+  logic                                              clean_cmd;
+  logic                                              clean_busy;
+  logic                                              init_start;
+  logic                                              init_raise;
+  logic                                              init_finish;
+  region_t                                           init_region;
+  region_mode_e                                      init_mode;
+  logic                                              init_raise_ready;
+  region_mask_t                                      init_unlock;
+  region_mask_t                                      region_init;
+  epoch_t                       [    NumRegions-1:0] epoch;
+  node_ctr_t                    [      NumRoots-1:0] root;
+  logic                                              state_err_valid;
+  err_report_t                                       state_err;
+  region_mask_t                                      state_lock;
+  region_mask_t                                      region_trk_busy_q;
+  logic                                              cry_idle;
 
   // Metadata subsystem clients
-  logic                       [  NumMdClients-1:0] md_req_valid;
-  md_req_t                    [  NumMdClients-1:0] md_req;
-  logic                       [  NumMdClients-1:0] md_req_ready;
-  logic                       [  NumMdClients-1:0] md_rsp_valid;
-  md_rsp_t                    [  NumMdClients-1:0] md_rsp;
-  logic                                            root_incr_valid;
-  root_idx_t                                       root_incr_idx;
-  region_mask_t                                    md_region_busy;
-  region_mask_t                                    md_lock;
-  logic                                            md_idle;
+  logic                         [  NumMdClients-1:0] md_req_valid;
+  md_req_t                      [  NumMdClients-1:0] md_req;
+  logic                         [  NumMdClients-1:0] md_req_ready;
+  logic                         [  NumMdClients-1:0] md_rsp_valid;
+  md_rsp_t                      [  NumMdClients-1:0] md_rsp;
+  logic                                              root_incr_valid;
+  root_idx_t                                         root_incr_idx;
+  region_mask_t                                      md_region_busy;
+  region_mask_t                                      md_lock;
+  logic                                              md_idle;
 
   // Crypto clients; the re-encryption sequencer's is not built
-  logic                       [ NumCryClients-1:0] cry_client_valid;
-  cry_client_req_t            [ NumCryClients-1:0] cry_client_req;
+  logic                         [ NumCryClients-1:0] cry_client_valid;
+  cry_client_req_t              [ NumCryClients-1:0] cry_client_req;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                       [ NumCryClients-1:0] cry_client_ready;
+  logic                         [ NumCryClients-1:0] cry_client_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                       [ NumCryClients-1:0] cry_client_rsp_valid;
-  cry_client_rsp_t            [ NumCryClients-1:0] cry_client_rsp;
+  logic                         [ NumCryClients-1:0] cry_client_rsp_valid;
+  cry_client_rsp_t              [ NumCryClients-1:0] cry_client_rsp;
 
   // Data path to the memory port
-  logic                                            mem_mrd_req_valid;
-  mem_req_t                                        mem_mrd_req;
-  logic                                            mem_mrd_req_ready;
-  logic                                            mem_mrd_beat_valid;
-  mem_rd_beat_t                                    mem_mrd_beat;
-  logic                                            mem_mrd_beat_ready;
-  logic                                            mem_mrd_done_valid;
-  mem_done_t                                       mem_mrd_done;
-  logic                                            mem_mwr_req_valid;
-  mem_req_t                                        mem_mwr_req;
-  logic                                            mem_mwr_req_ready;
-  logic                                            mem_buf_rd_valid;
-  buf_rd_req_t                                     mem_buf_rd;
-  logic                                            mem_buf_rd_ready;
-  beat_t                                           mem_buf_rd_data;
-  logic                                            mem_mwr_done_valid;
-  mem_done_t                                       mem_mwr_done;
+  logic                                              mem_mrd_req_valid;
+  mem_req_t                                          mem_mrd_req;
+  logic                                              mem_mrd_req_ready;
+  logic                                              mem_mrd_beat_valid;
+  mem_rd_beat_t                                      mem_mrd_beat;
+  logic                                              mem_mrd_beat_ready;
+  logic                                              mem_mrd_done_valid;
+  mem_done_t                                         mem_mrd_done;
+  logic                                              mem_mwr_req_valid;
+  mem_req_t                                          mem_mwr_req;
+  logic                                              mem_mwr_req_ready;
+  logic                                              mem_buf_rd_valid;
+  buf_rd_req_t                                       mem_buf_rd;
+  logic                                              mem_buf_rd_ready;
+  beat_t                                             mem_buf_rd_data;
+  logic                                              mem_mwr_done_valid;
+  mem_done_t                                         mem_mwr_done;
 
   // Data path and counter serializer
-  logic                                            ctr_req_valid;
-  ctr_req_t                                        ctr_req;
-  logic                                            ctr_req_ready;
-  logic                                            ctr_rsp_valid;
-  ctr_rsp_t                                        ctr_rsp;
-  logic                                            mac_req_valid;
-  mac_req_t                                        mac_req;
-  logic                                            mac_req_ready;
-  logic                                            mac_rsp_valid;
-  mac_rsp_t                                        mac_rsp;
-  region_mask_t                                    data_region_busy;
-  logic                                            data_idle;
-  logic                                            ser_idle;
+  logic                                              ctr_req_valid;
+  ctr_req_t                                          ctr_req;
+  logic                                              ctr_req_ready;
+  logic                                              ctr_rsp_valid;
+  ctr_rsp_t                                          ctr_rsp;
+  logic                                              mac_req_valid;
+  mac_req_t                                          mac_req;
+  logic                                              mac_req_ready;
+  logic                                              mac_rsp_valid;
+  mac_rsp_t                                          mac_rsp;
+  region_mask_t                                      data_region_busy;
+  logic                                              data_idle;
+  logic                                              ser_idle;
 
   // Memory port
-  logic                                            mrd_req_valid;
-  mem_req_t                                        mrd_req;
-  logic                                            mrd_req_ready;
-  logic                                            mrd_beat_valid;
-  mem_rd_beat_t                                    mrd_beat;
-  logic                                            mrd_beat_ready;
-  logic                                            mrd_done_valid;
-  mem_done_t                                       mrd_done;
-  logic                                            mwr_req_valid;
-  mem_req_t                                        mwr_req;
-  logic                                            mwr_req_ready;
-  logic                                            buf_rd_valid;
-  buf_rd_req_t                                     buf_rd;
-  logic                                            buf_rd_ready;
-  beat_t                                           buf_rd_data;
-  logic                                            mwr_done_valid;
-  mem_done_t                                       mwr_done;
-  logic                       [    NumRegions-1:0] poison_lock;
+  logic                                              mrd_req_valid;
+  mem_req_t                                          mrd_req;
+  logic                                              mrd_req_ready;
+  logic                                              mrd_beat_valid;
+  mem_rd_beat_t                                      mrd_beat;
+  logic                                              mrd_beat_ready;
+  logic                                              mrd_done_valid;
+  mem_done_t                                         mrd_done;
+  logic                                              mwr_req_valid;
+  mem_req_t                                          mwr_req;
+  logic                                              mwr_req_ready;
+  logic                                              buf_rd_valid;
+  buf_rd_req_t                                       buf_rd;
+  logic                                              buf_rd_ready;
+  beat_t                                             buf_rd_data;
+  logic                                              mwr_done_valid;
+  mem_done_t                                         mwr_done;
+  logic                         [    NumRegions-1:0] poison_lock;
 
   // Metadata reads and writes
-  logic                                            md_rd_req_valid;
-  mem_req_t                                        md_rd_req;
-  logic                                            md_wr_req_valid;
-  mem_req_t                                        md_wr_req;
-  logic                                            md_buf_rd_valid;
-  buf_rd_req_t                                     md_buf_rd;
-  beat_t                                           md_buf_rd_data;
-  logic                                            md_rd_req_ready;
-  logic                                            md_rd_beat_valid;
-  mem_rd_beat_t                                    md_rd_beat;
-  logic                                            md_rd_done_valid;
-  mem_done_t                                       md_rd_done;
-  logic                                            md_wr_req_ready;
-  logic                                            md_wr_done_valid;
-  mem_done_t                                       md_wr_done;
+  logic                                              md_rd_req_valid;
+  mem_req_t                                          md_rd_req;
+  logic                                              md_wr_req_valid;
+  mem_req_t                                          md_wr_req;
+  logic                                              md_buf_rd_valid;
+  buf_rd_req_t                                       md_buf_rd;
+  beat_t                                             md_buf_rd_data;
+  logic                                              md_rd_req_ready;
+  logic                                              md_rd_beat_valid;
+  mem_rd_beat_t                                      md_rd_beat;
+  logic                                              md_rd_done_valid;
+  mem_done_t                                         md_rd_done;
+  logic                                              md_wr_req_ready;
+  logic                                              md_wr_done_valid;
+  mem_done_t                                         md_wr_done;
 
   // Errors
-  logic                       [ NumErrSources-1:0] err_valid;
-  err_report_t                [ NumErrSources-1:0] err;
-  err_record_t                [ NumErrRecords-1:0] records;
-  logic                       [     ErrCountW-1:0] overflow_count;
-  logic                       [     ErrCountW-1:0] correctable_count;
-  logic                       [ NumErrRecords-1:0] record_clear;
-  logic                                            overflow_clear;
-  logic                                            correctable_clear;
-  logic                       [          SfWayW:0] correctable_extra;
-  logic                       [ NumErrClasses-1:0] irq_enable;
-  logic                                            irq;
-  logic                       [     NumKeyIds-1:0] keyid_policy;
-  logic                       [     NumKeyIds-1:0] keyid_unlock;
-  logic                       [     NumKeyIds-1:0] keyid_locked;
-  logic                       [    NumRegions-1:0] region_unlock;
-  logic                       [    NumRegions-1:0] region_locked;
+  logic                         [ NumErrSources-1:0] err_valid;
+  err_report_t                  [ NumErrSources-1:0] err;
+  err_record_t                  [ NumErrRecords-1:0] records;
+  logic                         [     ErrCountW-1:0] overflow_count;
+  logic                         [     ErrCountW-1:0] correctable_count;
+  logic                         [ NumErrRecords-1:0] record_clear;
+  logic                                              overflow_clear;
+  logic                                              correctable_clear;
+  logic                         [          SfWayW:0] correctable_extra;
+  logic                         [ NumErrClasses-1:0] irq_enable;
+  logic                                              irq;
+  logic                         [     NumKeyIds-1:0] keyid_policy;
+  logic                         [     NumKeyIds-1:0] keyid_unlock;
+  logic                         [     NumKeyIds-1:0] keyid_locked;
+  logic                         [    NumRegions-1:0] region_unlock;
+  logic                         [    NumRegions-1:0] region_locked;
 
   // Configuration
-  logic                       [   SnpTimeoutW-1:0] snp_timeout;
-  logic                       [ScrubIntervalW-1:0] scrub_interval;
-  axi_addr_t                                       md_base;
-  keyid_t                                          tree_keyid;
-  region_mode_e               [    NumRegions-1:0] region_mode;
+  logic                         [   SnpTimeoutW-1:0] snp_timeout;
+  logic                         [ScrubIntervalW-1:0] scrub_interval;
+  axi_addr_t                                         md_base;
+  keyid_t                                            tree_keyid;
+  region_mode_e                 [    NumRegions-1:0] region_mode;
 
   // Status
-  logic                                            init_done_q;
-  logic                                            pipe_idle;
+  logic                                              init_done_q;
+  logic                                              pipe_idle;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                            lock_refused;
+  logic                                              lock_refused;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                            txn_idle;
-  logic                                            mem_idle;
+  logic                                              txn_idle;
+  logic                                              mem_idle;
+
+  // Filter write check bits, encoded in stage D
+  nhn_pipe_pkg::sf_set_checks_t                      sf_wr_check;
 
   // Page re-encryption
-  logic                                            page_lock_valid;
-  page_addr_t                                      page_lock_page;
-  logic                                            lock_page_busy;
-  logic                                            seq_avail;
-  trk_idx_t                                        seq_idx;
-  logic                                            seq_take;
-  trk_mask_t                                       seq_release;
-  logic                                            seq_active;
-  logic                                            reenc_req_valid;
-  reenc_req_t                                      reenc_req;
-  logic                                            reenc_req_ready;
-  logic                                            reenc_done_valid;
-  reenc_done_t                                     reenc_done;
-  logic                                            mark_valid;
-  line_addr_t                                      mark_addr;
-  logic                                            mark_ready;
-  logic                                            mark_done;
-  logic                                            reenc_event;
+  logic                                              page_lock_valid;
+  page_addr_t                                        page_lock_page;
+  logic                                              lock_page_busy;
+  logic                                              seq_avail;
+  trk_idx_t                                          seq_idx;
+  logic                                              seq_take;
+  trk_mask_t                                         seq_release;
+  logic                                              seq_active;
+  logic                                              reenc_req_valid;
+  reenc_req_t                                        reenc_req;
+  logic                                              reenc_req_ready;
+  logic                                              reenc_done_valid;
+  reenc_done_t                                       reenc_done;
+  logic                                              mark_valid;
+  line_addr_t                                        mark_addr;
+  logic                                              mark_ready;
+  logic                                              mark_done;
+  logic                                              reenc_event;
 
   // Recovery sequence
-  logic                                            rcv_start;
-  logic                                            rcv_active;
-  logic                                            rcv_event;
-  logic                                            drain_busy;
-  core_mask_t                                      flush_snp_req;
-  core_mask_t                                      flush_snp_sent;
-  core_mask_t                                      flush_done;
-  logic                                            sf_clear_req;
-  logic                                            purge_busy;
-  logic                                            purge_restart;
+  logic                                              rcv_start;
+  logic                                              rcv_active;
+  logic                                              rcv_event;
+  logic                                              drain_busy;
+  core_mask_t                                        flush_snp_req;
+  core_mask_t                                        flush_snp_sent;
+  core_mask_t                                        flush_done;
+  logic                                              sf_clear_req;
+  logic                                              purge_busy;
+  logic                                              purge_restart;
 
   // Event counters
-  evt_inc_t                   [     NumEvents-1:0] evt_inc;
-  logic                       [   NumMdEvents-1:0] md_evt;
-  logic                       [      MaxFlags-1:0] forward_flags;
-  logic                       [      MaxFlags-1:0] poison_flags;
-  logic                                            ar_taken;
-  logic                                            aw_taken;
-  logic                                            ar_metadata;
-  logic                                            aw_metadata;
-  evt_idx_t                                        evt_rd_idx;
-  evt_ctr_t                                        evt_rd_data;
-  logic                                            evt_clear_valid;
-  evt_idx_t                                        evt_clear_idx;
-  logic                                            evt_clear_all;
+  evt_inc_t                     [     NumEvents-1:0] evt_inc;
+  logic                         [   NumMdEvents-1:0] md_evt;
+  logic                         [      MaxFlags-1:0] forward_flags;
+  logic                         [      MaxFlags-1:0] poison_flags;
+  logic                                              ar_taken;
+  logic                                              aw_taken;
+  logic                                              ar_metadata;
+  logic                                              aw_metadata;
+  evt_idx_t                                          evt_rd_idx;
+  evt_ctr_t                                          evt_rd_data;
+  logic                                              evt_clear_valid;
+  evt_idx_t                                          evt_clear_idx;
+  logic                                              evt_clear_all;
 
   // Reset release
   nhn_rst_sync u_rst_sync (
@@ -534,6 +537,7 @@ module nhn_top
       .sf_wr_en_o        (sf_wr_en),
       .sf_wr_set_o       (sf_wr_set),
       .sf_wr_entries_o   (sf_wr_entries),
+      .sf_wr_check_o     (sf_wr_check),
       .sf_busy_i         (sf_busy),
       .scrub_req_i       (scrub_req),
       .scrub_set_i       (scrub_set),
@@ -578,6 +582,8 @@ module nhn_top
       .wr_en_i         (sf_wr_en),
       .wr_set_i        (sf_wr_set),
       .wr_entries_i    (sf_wr_entries),
+      .wr_check_valid_i(1'b1),
+      .wr_check_i      (sf_wr_check),
       .scrub_interval_i(scrub_interval),
       .scrub_req_o     (scrub_req),
       .scrub_set_o     (scrub_set),
