@@ -43,6 +43,8 @@ OPERATORS = [
 
 CONTROL = re.compile(r"\b(if|case|valid|ready|state|busy|take|grant|credit|retire|wake|full|empty|last|_d\b)")
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|parameter|localparam|typedef|input|output|logic\b|\)|\(|end\b|begin\b|assert|cover)")
+RESET = re.compile(r"\bif\s*\(\s*!\s*rst_n")
+BLOCK = re.compile(r"\b(begin|end)\b")
 ASSIGN = re.compile(r"^\s*[\w\[\]\.:'+*-]+\s*<=")
 
 
@@ -50,8 +52,20 @@ def candidates(path):
     """List lines of one file that an operator applies to."""
     rows = []
     depth = 0
+    reset_depth = 0
     for number, text in enumerate(path.read_text().splitlines(), start=1):
         code = text.split("//")[0]
+
+        # Leave out the body of a reset branch, up to the end that closes it
+        if reset_depth > 0 or RESET.search(code):
+            if reset_depth == 0:
+                reset_depth = 1 if BLOCK.findall(code)[-1:] == ["begin"] else 0
+                continue
+            for word in BLOCK.findall(code):
+                reset_depth += 1 if word == "begin" else -1
+                if reset_depth == 0:
+                    break
+            continue
 
         # Leave out assertion macros and their continuation lines
         if depth > 0 or "`NHN_ASSERT" in code:
