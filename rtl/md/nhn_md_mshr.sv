@@ -119,6 +119,10 @@ module nhn_md_mshr
   mshr_mask_t                    cry_busy_q;
   mshr_mask_t                    rep_pend_q;
   mshr_mask_t                    early_q;
+  // Kind of each entry's line, kept so that no decode of the line sits
+  // in front of the entry's next state
+  md_kind_e                      kind_q       [NumMdMshrs];
+  mshr_mask_t                    top_q;
   region_mask_t                  written_q;
   err_class_e                    rep_cls_q    [NumMdMshrs];
 
@@ -147,9 +151,7 @@ module nhn_md_mshr
     return op;
   endfunction
 
-  function automatic logic needs_ctr(md_line_t line);
-    md_kind_e kind;
-    kind = md_line_kind(line);
+  function automatic logic needs_ctr(md_kind_e kind);
     return kind == MdKindLeaf || kind == MdKindKeyId || kind == MdKindNode;
   endfunction
 
@@ -162,23 +164,23 @@ module nhn_md_mshr
     for (int m = 0; m < NumMdMshrs; m++) begin
       md_kind_e kind;
       logic     lazy;
-      kind = md_line_kind(line_q[m]);
+      kind = kind_q[m];
       lazy = ctr_valid_q[m] && ctr_q[m] == '0;
       // Read memory once the parent counter says the line was written, or at
       // once while the parent is fetched too, so that the reads of a cold walk
       // overlap. A region that has written nothing back since its
       // initialization holds only zero counters, so its lines are not read.
       want_rd[m] = state_q[m] == MsFetch && rd_pend_q[m] && !lazy &&
-          (ctr_valid_q[m] || !needs_ctr(line_q[m]) || early_q[m] && written_q[region_q[m]]);
+          (ctr_valid_q[m] || !needs_ctr(kind_q[m]) || early_q[m] && written_q[region_q[m]]);
       want_wr[m] = state_q[m] == MsWrite && !wr_busy_q[m];
       want_cry[m] = (state_q[m] == MsVerify || state_q[m] == MsUpdMac) && !cry_busy_q[m];
       want_op[m] = 1'b0;
-      want_root[m] = state_q[m] == MsUpdCtr && md_is_top(line_q[m]);
+      want_root[m] = state_q[m] == MsUpdCtr && top_q[m];
       want_install[m] = state_q[m] == MsReady && park_empty_i[m];
       entry_op[m] = '0;
       case (state_q[m])
         MsFetch: begin
-          if (needs_ctr(line_q[m]) && !ctr_valid_q[m]) begin
+          if (needs_ctr(kind_q[m]) && !ctr_valid_q[m]) begin
             want_op[m] = !op_busy_q[m];
             entry_op[m] = walk_access(
               AccRead,
@@ -209,7 +211,7 @@ module nhn_md_mshr
           end
         end
         MsUpdCtr: begin
-          if (!md_is_top(line_q[m])) begin
+          if (!top_q[m]) begin
             want_op[m] = !op_busy_q[m];
             if (kind == MdKindKeyId) begin
               entry_op[m] = walk_access(AccRead, md_parent_line(line_q[m]), '0, FieldVersion, '0,
@@ -485,6 +487,7 @@ module nhn_md_mshr
     if (!rst_ni) begin
       for (int m = 0; m < NumMdMshrs; m++) begin
         state_q[m]   <= MsIdle;
+        kind_q[m]    <= MdKindDataMac;
         line_q[m]    <= '0;
         regions_q[m] <= '0;
         region_q[m]  <= '0;
@@ -504,11 +507,12 @@ module nhn_md_mshr
       cry_busy_q  <= '0;
       rep_pend_q  <= '0;
       early_q     <= '0;
+      top_q       <= '0;
       written_q   <= '0;
     end else begin
       // Regions with metadata in memory. A level-7 node lies above the regions.
       for (int r = 0; r < NumRegions; r++) begin
-        if (wr_load && !md_is_top(line_q[wr_idx]) && region_q[wr_idx] == region_t'(r)) begin
+        if (wr_load && !top_q[wr_idx] && region_q[wr_idx] == region_t'(r)) begin
           written_q[r] <= 1'b1;
         end else if (region_zero_valid_i && region_zero_i == region_t'(r)) begin
           written_q[r] <= 1'b0;
@@ -518,7 +522,7 @@ module nhn_md_mshr
       for (int m = 0; m < NumMdMshrs; m++) begin
         md_kind_e kind;
         logic     deps_ready;
-        kind = md_line_kind(line_q[m]);
+        kind = kind_q[m];
 
         // Requests taken
         if (rd_load && rd_idx == md_mshr_t'(m)) begin
@@ -554,13 +558,13 @@ module nhn_md_mshr
                 mac_q[m]       <= mac_t'(walk_rsp_i.value);
               end
             end
-            deps_ready = !needs_ctr(line_q[m]) ||
+            deps_ready = !needs_ctr(kind_q[m]) ||
                 (ctr_valid_q[m] && (kind != MdKindLeaf || ctr_q[m] == '0 || mac_valid_q[m]));
             if (!(walk_rsp_valid_i && walk_rsp_i.idx == md_mshr_t'(m)) && deps_ready &&
                 !rd_busy_q[m] && !(rd_pend_q[m] && !(needs_ctr(
-                    line_q[m]
+                    kind_q[m]
                 ) && ctr_q[m] == '0))) begin
-              if (needs_ctr(line_q[m]) && ctr_q[m] == '0) begin
+              if (needs_ctr(kind_q[m]) && ctr_q[m] == '0) begin
                 // A zero parent counter: the line was never written
                 data_q[m]  <= '0;
                 state_q[m] <= MsReady;
@@ -568,7 +572,7 @@ module nhn_md_mshr
                 state_q[m]    <= MsFail;
                 rep_pend_q[m] <= 1'b1;
                 rep_cls_q[m]  <= ErrMemRead;
-              end else if (!needs_ctr(line_q[m])) begin
+              end else if (!needs_ctr(kind_q[m])) begin
                 state_q[m] <= MsReady;
               end else begin
                 state_q[m] <= MsVerify;
@@ -648,6 +652,8 @@ module nhn_md_mshr
             MshrFetch: begin
               state_q[m]     <= MsFetch;
               line_q[m]      <= cmd_i.line;
+              kind_q[m]      <= md_line_kind(cmd_i.line);
+              top_q[m]       <= md_is_top(cmd_i.line);
               regions_q[m]   <= md_line_regions(cmd_i.line);
               region_q[m]    <= md_line_region(cmd_i.line);
               dirty_q[m]     <= 1'b0;
@@ -664,6 +670,8 @@ module nhn_md_mshr
               state_q[m]   <= MsReady;
               ctr_valid_q[m] <= 1'b0;
               line_q[m]    <= cmd_i.line;
+              kind_q[m] <= md_line_kind(cmd_i.line);
+              top_q[m] <= md_is_top(cmd_i.line);
               regions_q[m] <= md_line_regions(cmd_i.line);
               region_q[m]  <= md_line_region(cmd_i.line);
               data_q[m]    <= '0;
@@ -676,6 +684,8 @@ module nhn_md_mshr
             end
             MshrEvict: begin
               line_q[m]    <= cmd_i.line;
+              kind_q[m] <= md_line_kind(cmd_i.line);
+              top_q[m] <= md_is_top(cmd_i.line);
               regions_q[m] <= md_line_regions(cmd_i.line);
               region_q[m]  <= md_line_region(cmd_i.line);
               data_q[m]    <= cmd_i.data;
@@ -768,17 +778,24 @@ module nhn_md_mshr
   always_comb begin
     for (int m = 0; m < NumMdMshrs; m++) begin
       data_o[m] = data_q[m];
-      if (state_q[m] == MsWrite && (md_line_kind(
-              line_q[m]
-          ) == MdKindNode || md_line_kind(
-              line_q[m]
-          ) == MdKindKeyId)) begin
+      if (state_q[m] == MsWrite && (kind_q[m] == MdKindNode || kind_q[m] == MdKindKeyId)) begin
         data_o[m][LineW-1-:MacW] = '0;
       end
     end
   end
 
-  // No line twice, and commands only where they fit the state
+  // Kept kinds match the lines, no line twice, and commands only where they
+  // fit the state
+  for (genvar a = 0; a < NumMdMshrs; a++) begin : g_kind
+    `NHN_ASSERT(kind_kept,
+                state_q[a] != MsIdle |-> kind_q[a] == md_line_kind(
+                    line_q[a]
+                ) && top_q[a] == md_is_top(
+                    line_q[a]
+                ),
+                clk_i, rst_ni)
+  end
+
   for (genvar a = 0; a < NumMdMshrs; a++) begin : g_unique
     for (genvar b = a + 1; b < NumMdMshrs; b++) begin : g_pair
       `NHN_ASSERT(line_once,
