@@ -251,8 +251,7 @@ module nhn_reenc_seq
   // Page contents and the next request
   always_ff @(posedge clk_i) begin
     if (leaf_valid_i) begin
-      major_q      <= leaf_major(line_i);
-      major_next_q <= leaf_major(line_i) + major_t'(1);
+      major_q <= leaf_major(line_i);
       for (int i = 0; i < LinesPerPage; i++) begin
         minor_q[i] <= leaf_minor(line_i, page_line_t'(i));
       end
@@ -278,6 +277,13 @@ module nhn_reenc_seq
           new_ctr: data_ctr(epoch_q, major_next_q, minor_t'(1))
       };
     end
+  end
+
+  // Raise the major a cycle after the leaf is loaded, off the metadata
+  // answer's path. The first request is sent two cycles after the leaf at
+  // the earliest, because go follows it.
+  always_ff @(posedge clk_i) begin
+    major_next_q <= major_q + major_t'(1);
   end
 
   assign reenc_req_valid_o = out_valid_q;
@@ -326,6 +332,7 @@ module nhn_reenc_seq
   end
 
   // Handshakes
+  `NHN_ASSERT(major_raised, send |-> major_next_q == major_q + major_t'(1), clk_i, rst_ni)
   `NHN_ASSERT_HANDSHAKE(reenc_req_hold, reenc_req_valid_o, reenc_req_ready_i, reenc_req_o, clk_i,
                         rst_ni)
   `NHN_ASSERT_HANDSHAKE(mark_hold, mark_valid_o, mark_ready_i, mark_addr_o, clk_i, rst_ni)

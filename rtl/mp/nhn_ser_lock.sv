@@ -106,6 +106,7 @@ module nhn_ser_lock
   mp_tag_t                      held_tag_q;
   port_idx_t                    held_port_q;
   major_t                       major_q;
+  major_t                       major_next_q;
   logic                         fail_q;
   line_mask_t                   skip_q;
   epoch_t                       epoch;
@@ -415,6 +416,12 @@ module nhn_ser_lock
     end
   end
 
+  // Raise the major in the cycle after the lock starts, off the answer's
+  // path. The lock answers nothing before the rekey.
+  always_ff @(posedge clk_i) begin
+    major_next_q <= major_q + major_t'(1);
+  end
+
   assign page_lock_valid_o = lock_q;
   assign page_lock_page_o = page_q;
 
@@ -425,7 +432,7 @@ module nhn_ser_lock
     if (held_answer) begin
       lock_answer_o = '{
           tag: held_tag_q,
-          ctr: data_ctr(epoch, major_q + major_t'(1), minor_t'(1)),
+          ctr: data_ctr(epoch, major_next_q, minor_t'(1)),
           zero: 1'b0,
           fail: held_fail,
           overflow: 1'b0
@@ -433,7 +440,7 @@ module nhn_ser_lock
     end else begin
       lock_answer_o = '{
           tag: park_head.up_tag,
-          ctr: data_ctr(epoch, major_q + major_t'(1), park_head.zero ? minor_t'(0) : minor_t'(1)),
+          ctr: data_ctr(epoch, major_next_q, park_head.zero ? minor_t'(0) : minor_t'(1)),
           zero: park_head.zero,
           fail: park_head.fail || fail_q,
           overflow: 1'b0
@@ -490,6 +497,8 @@ module nhn_ser_lock
   `NHN_ASSERT(early_only_before_go, early_push |-> state_q == LockRead, clk_i, rst_ni)
   `NHN_ASSERT(finish_while_running, seq_finish |-> state_q == LockRun, clk_i, rst_ni)
   `NHN_ASSERT(active_with_lock, seq_active_o |-> lock_q, clk_i, rst_ni)
+  `NHN_ASSERT(major_raised, lock_answer_valid_o |-> major_next_q == major_q + major_t'(1), clk_i,
+              rst_ni)
   `NHN_ASSERT(one_lock_answer, !(held_answer && park_answer), clk_i, rst_ni)
   `NHN_ASSERT(lock_answer_alone, lock_answer_valid_o |-> !answer_plain, clk_i, rst_ni)
 
