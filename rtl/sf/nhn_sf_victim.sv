@@ -17,11 +17,6 @@ module nhn_sf_victim
     output sf_way_t         victim_way_o
 );
 
-  // Rotate a way mask so that the start way lands on bit 0
-  function automatic sf_way_mask_t rotate_to_start(sf_way_mask_t mask, sf_way_t start);
-    return sf_way_mask_t'({mask, mask} >> start);
-  endfunction
-
   // Index of the lowest set bit
   function automatic sf_way_t lowest_way(sf_way_mask_t mask);
     sf_way_t way;
@@ -34,9 +29,23 @@ module nhn_sf_victim
     return way;
   endfunction
 
+  // First candidate at or after the start way, wrapping to the lowest. The
+  // start mask comes from a register, so no rotation or add follows the
+  // candidates.
+  function automatic sf_way_t first_from_start(sf_way_mask_t cand, sf_way_mask_t from_start,
+                                               sf_way_t start);
+    if ((cand & from_start) != '0) begin
+      return lowest_way(cand & from_start);
+    end else if (cand != '0) begin
+      return lowest_way(cand);
+    end
+    return start;
+  endfunction
+
   sf_way_mask_t match;
   sf_way_mask_t free_cand;
   sf_way_mask_t victim_cand;
+  sf_way_mask_t from_start;
 
   // Classify every way
   always_comb begin
@@ -57,13 +66,19 @@ module nhn_sf_victim
     end
   end
 
-  assign hit_o        = |match;
+  assign hit_o = |match;
 
   // Search upward from the start way with wrap-around
+  always_comb begin
+    for (int w = 0; w < SfWays; w++) begin
+      from_start[w] = sf_way_t'(w) >= start_way_i;
+    end
+  end
+
   assign free_o       = |free_cand;
-  assign free_way_o   = start_way_i + lowest_way(rotate_to_start(free_cand, start_way_i));
+  assign free_way_o   = first_from_start(free_cand, from_start, start_way_i);
   assign victim_o     = |victim_cand;
-  assign victim_way_o = start_way_i + lowest_way(rotate_to_start(victim_cand, start_way_i));
+  assign victim_way_o = first_from_start(victim_cand, from_start, start_way_i);
 
   // Let the way index wrap at the set size
   `NHN_ASSERT_INIT(WaysPow2, SfWays == (1 << SfWayW))

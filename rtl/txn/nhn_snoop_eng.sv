@@ -366,21 +366,30 @@ module nhn_snoop_eng
       for (int t = 0; t < NumTrackers; t++) begin
         balance_t announced;
         balance_t taken;
+        balance_t owed;
         announced = '0;
         taken     = '0;
         for (int c = 0; c < NumCores; c++) begin
           announced = announced + balance_t'({rsp_owed_fwd[t][c], 1'b0});
           taken     = taken + balance_t'(beat_owed[t][c]);
         end
-        owe_rsp_q[t]   <= owe_rsp_q[t] & ~rsp_owed[t];
-        owe_beats_q[t] <= owe_beats_q[t] + announced - taken;
-        pend_q[t]      <= pend_q[t] & ~rsp_hit[t];
-        fwd_seen_q[t]  <= fwd_seen_q[t] || (rsp_fwd[t] != '0);
-        rcvd_q[t]      <= rcvd_now[t];
-        src_q[t]       <= src_now[t];
-        state_q[t]     <= state_now[t];
-        dirty_q[t]     <= dirty_now[t];
-        unsent_q[t]    <= unsent_q[t] & ~sent[t];
+        owed = owe_beats_q[t] + announced;
+        owe_rsp_q[t] <= owe_rsp_q[t] & ~rsp_owed[t];
+
+        // Select among the owed counts less each possible number of beats taken,
+        // because the beats are known late in the cycle
+        for (int k = 0; k <= NumCores; k++) begin
+          if (taken == balance_t'(k)) begin
+            owe_beats_q[t] <= owed - balance_t'(k);
+          end
+        end
+        pend_q[t]     <= pend_q[t] & ~rsp_hit[t];
+        fwd_seen_q[t] <= fwd_seen_q[t] || (rsp_fwd[t] != '0);
+        rcvd_q[t]     <= rcvd_now[t];
+        src_q[t]      <= src_now[t];
+        state_q[t]    <= state_now[t];
+        dirty_q[t]    <= dirty_now[t];
+        unsent_q[t]   <= unsent_q[t] & ~sent[t];
         if (sent[t] != '0) begin
           deadline_q[t] <= now_q + snp_timeout_i;
           armed_q[t]    <= ((unsent_q[t] & ~sent[t]) == '0) && (snp_timeout_i != '0);
