@@ -207,7 +207,7 @@ module nhn_top
   region_mask_t                                      md_lock;
   logic                                              md_idle;
 
-  // Crypto clients; the re-encryption sequencer's is not built
+  // Crypto clients
   logic                         [ NumCryClients-1:0] cry_client_valid;
   cry_client_req_t              [ NumCryClients-1:0] cry_client_req;
   /* verilator lint_off UNUSEDSIGNAL */
