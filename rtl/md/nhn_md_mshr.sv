@@ -168,10 +168,10 @@ module nhn_md_mshr
       lazy = ctr_valid_q[m] && ctr_q[m] == '0;
       // Read memory once the parent counter says the line was written, or at
       // once while the parent is fetched too, so that the reads of a cold walk
-      // overlap. A region that has written nothing back since its
-      // initialization holds only zero counters, so its lines are not read.
+      // overlap. A region that had written nothing back when the parent missed
+      // holds only zero counters, so its lines are not read ahead.
       want_rd[m] = state_q[m] == MsFetch && rd_pend_q[m] && !lazy &&
-          (ctr_valid_q[m] || !needs_ctr(kind_q[m]) || early_q[m] && written_q[region_q[m]]);
+          (ctr_valid_q[m] || !needs_ctr(kind_q[m]) || early_q[m]);
       want_wr[m] = state_q[m] == MsWrite && !wr_busy_q[m];
       want_cry[m] = (state_q[m] == MsVerify || state_q[m] == MsUpdMac) && !cry_busy_q[m];
       want_op[m] = 1'b0;
@@ -531,7 +531,7 @@ module nhn_md_mshr
         end
         if (wr_load && wr_idx == md_mshr_t'(m)) wr_busy_q[m] <= 1'b1;
         if (walk_miss_valid_i && walk_miss_idx_i == md_mshr_t'(m) && state_q[m] == MsFetch &&
-            !ctr_valid_q[m]) begin
+            !ctr_valid_q[m] && written_q[region_q[m]]) begin
           early_q[m] <= 1'b1;
         end
         if (walk_load && op_idx == md_mshr_t'(m)) op_busy_q[m] <= 1'b1;
