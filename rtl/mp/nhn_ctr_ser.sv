@@ -124,6 +124,7 @@ module nhn_ctr_ser
   logic                              issue_kid;
   logic                              issue_new;
   logic                              issue_int;
+  logic                              issue_room;
   logic                              mdq_push;
   logic                              mdq_push_ready;
   md_req_t                           mdq_data;
@@ -270,9 +271,13 @@ module nhn_ctr_ser
     else mdq_data = ser_md_req(pick_op, free_tag);
   end
 
-  assign ctr_issue = issue_new && (pick_src == SrcIdxW'(SerSrcCtr));
+  // Decide each source's issue from the arbiter and its own request, not
+  // through the picked operation, to keep the ready outputs short
+  assign issue_room = enable_q && !issue_int && free_any && mdq_push_ready;
+  assign ctr_issue = issue_room && (kid_sent_q ? ctr_valid :
+      src_any && src_idx == SrcIdxW'(SerSrcCtr) && ctr_op.op != CtrIncr);
   assign ctr_req_ready_o = port_park || ctr_issue && ctr_sel == CtrFromPort;
-  assign mac_req_ready_o = issue_new && (pick_src == SrcIdxW'(SerSrcMac));
+  assign mac_req_ready_o = issue_room && !kid_sent_q && src_any && src_idx == SrcIdxW'(SerSrcMac);
 
   nhn_fifo #(
       .Width($bits(md_req_t)),
@@ -550,6 +555,10 @@ module nhn_ctr_ser
   `NHN_ASSERT(overflow_only_on_increment,
               rsp_valid_q && rsp_q.overflow |-> rsp_kind == SerCtrIncr && !rsp_intern, clk_i,
               rst_ni)
+  `NHN_ASSERT(ctr_issue_picked, ctr_issue == (issue_new && pick_src == SrcIdxW'(SerSrcCtr)), clk_i,
+              rst_ni)
+  `NHN_ASSERT(mac_issue_picked, mac_req_ready_o == (issue_new && pick_src == SrcIdxW'(SerSrcMac)),
+              clk_i, rst_ni)
   `NHN_ASSERT(new_tag_free, issue_new |-> !busy_q[free_tag], clk_i, rst_ni)
   `NHN_ASSERT(kid_answered_once, rsp_kid |-> !kid_done_q[rsp_tag], clk_i, rst_ni)
   `NHN_ASSERT(increment_after_key_id, rsp_incr |-> kid_done_q[rsp_pair], clk_i, rst_ni)
