@@ -82,14 +82,19 @@ Built and tested in this release:
   failures with poison, records and lockdown
 - region initialization with purge, epochs that saturate, root counters and
   epochs with SECDED, and the metadata clean-and-invalidate command
+- page re-encryption on minor counter overflow: the page lock in the
+  pipeline, a sequencer with its own share of trackers that re-encrypts each
+  line under its own key ID, and the leaf's raised major counter
+- the recovery sequence for an uncorrectable filter entry: suspension,
+  flush-mode WriteBack and Evict, SnpFlushAll to every core, a filter clear
+  that keeps poison marks, and replay
 - a table of 16 poisoned lines outside the filter, so that a lost write or a
   timed-out victim gives poison instead of stale data
+- correctable errors corrected and counted without taking error records
 - 29 event counters over APB
 
-Not built yet: page re-encryption on minor counter overflow (such a write is
-refused and recorded) and the recovery sequence for an uncorrectable filter
-entry. `doc/known_issues.rst` lists these, every failing test and every
-known weakness.
+`doc/known_issues.rst` lists every failing test, missed target and known
+weakness.
 
 ## Results
 
