@@ -654,8 +654,8 @@ module nhn_md_mshr
               line_q[m]      <= cmd_i.line;
               kind_q[m]      <= md_line_kind(cmd_i.line);
               top_q[m]       <= md_is_top(cmd_i.line);
-              regions_q[m]   <= md_line_regions(cmd_i.line);
-              region_q[m]    <= md_line_region(cmd_i.line);
+              regions_q[m]   <= cmd_i.regions;
+              region_q[m]    <= cmd_i.region;
               dirty_q[m]     <= 1'b0;
               client_q[m]    <= cmd_i.client;
               rd_pend_q[m]   <= 1'b1;
@@ -672,8 +672,8 @@ module nhn_md_mshr
               line_q[m]    <= cmd_i.line;
               kind_q[m] <= md_line_kind(cmd_i.line);
               top_q[m] <= md_is_top(cmd_i.line);
-              regions_q[m] <= md_line_regions(cmd_i.line);
-              region_q[m]  <= md_line_region(cmd_i.line);
+              regions_q[m] <= cmd_i.regions;
+              region_q[m]  <= cmd_i.region;
               data_q[m]    <= '0;
               dirty_q[m]   <= 1'b1;
               client_q[m]  <= cmd_i.client;
@@ -686,8 +686,8 @@ module nhn_md_mshr
               line_q[m]    <= cmd_i.line;
               kind_q[m] <= md_line_kind(cmd_i.line);
               top_q[m] <= md_is_top(cmd_i.line);
-              regions_q[m] <= md_line_regions(cmd_i.line);
-              region_q[m]  <= md_line_region(cmd_i.line);
+              regions_q[m] <= cmd_i.regions;
+              region_q[m]  <= cmd_i.region;
               data_q[m]    <= cmd_i.data;
               dirty_q[m]   <= 1'b1;
               client_q[m]  <= 1'b0;
@@ -746,7 +746,7 @@ module nhn_md_mshr
     end
     if (cmd_valid_i && (cmd_i.cmd == MshrFetch || cmd_i.cmd == MshrZero ||
                         cmd_i.cmd == MshrEvict)) begin
-      busy_next = busy_next | md_line_regions(cmd_i.line);
+      busy_next = busy_next | cmd_i.regions;
     end
   end
 
@@ -806,6 +806,8 @@ module nhn_md_mshr
 
   `NHN_ASSERT(free_count_exact, free_o + (MdMshrW + 1)'($countones(released_q)) == count_idle(
               state_q), clk_i, rst_ni)
+  `NHN_ASSERT(cmd_regions_decoded, cmd_valid_i |-> cmd_i.regions == md_line_regions(cmd_i.line
+                                   ) && cmd_i.region == md_line_region(cmd_i.line), clk_i, rst_ni)
   `NHN_ASSERT(
       alloc_idle,
       cmd_valid_i && (cmd_i.cmd == MshrFetch || cmd_i.cmd == MshrZero) |-> state_q[cmd_i.idx] == MsIdle,

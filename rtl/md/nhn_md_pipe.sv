@@ -83,6 +83,10 @@ module nhn_md_pipe
   set_group_t                        p4_left_group_q;
   parent_hash_t                      p4_left_hash_q;
   parent_hash_t                      p4_child_hash_q;
+  region_mask_t                      p4_op_regions_q;
+  region_t                           p4_op_region_q;
+  region_mask_t                      p4_evict_regions_q;
+  region_t                           p4_evict_region_q;
   logic                              p4_clear_hints_q;
   logic                              p3_left_node;
   md_line_t                          p3_left_line;
@@ -724,20 +728,25 @@ module nhn_md_pipe
 
   always_ff @(posedge clk_i) begin
     if (p3_valid_q) begin
-      p4_mshr_q       <= p3_mshr;
-      p4_way_q        <= p3_way_q;
-      p4_row_q        <= p3_row;
-      p4_line_q       <= p3_out_line;
-      p4_modified_q   <= p3_modified;
-      p4_overflow_q   <= p3_overflow;
-      p4_value_q      <= p3_value;
-      p4_evict_line_q <= p3_evict_line_q;
-      p4_left_group_q <= md_child_group(p3_left_line);
-      p4_left_hash_q  <= md_parent_hash(p3_left_line);
-      p4_child_hash_q <= md_child_hash(p3_op_q.line);
-      p4_evict_data_q <= p3_ram_line;
-      p4_err_cls_q    <= p3_err_cls;
-      p4_err_addr_q   <= p3_err_addr;
+      p4_mshr_q          <= p3_mshr;
+      p4_way_q           <= p3_way_q;
+      p4_row_q           <= p3_row;
+      p4_line_q          <= p3_out_line;
+      p4_modified_q      <= p3_modified;
+      p4_overflow_q      <= p3_overflow;
+      p4_value_q         <= p3_value;
+      p4_evict_line_q    <= p3_evict_line_q;
+      p4_left_group_q    <= md_child_group(p3_left_line);
+      p4_left_hash_q     <= md_parent_hash(p3_left_line);
+      p4_child_hash_q    <= md_child_hash(p3_op_q.line);
+      // Regions of the lines that the MSHR commands name, decoded a stage early
+      p4_op_regions_q    <= md_line_regions(p3_op_q.line);
+      p4_op_region_q     <= md_line_region(p3_op_q.line);
+      p4_evict_regions_q <= md_line_regions(p3_evict_line_q);
+      p4_evict_region_q  <= md_line_region(p3_evict_line_q);
+      p4_evict_data_q    <= p3_ram_line;
+      p4_err_cls_q       <= p3_err_cls;
+      p4_err_addr_q      <= p3_err_addr;
     end
   end
 
@@ -824,6 +833,8 @@ module nhn_md_pipe
         cmd: MshrNone,
         idx: p4_mshr_q,
         line: p4_op_q.line,
+        regions: p4_op_regions_q,
+        region: p4_op_region_q,
         data: p4_line_q,
         dirty: 1'b0,
         client: p4_op_q.dst != DstWalk
@@ -853,9 +864,11 @@ module nhn_md_pipe
         mshr_cmd_valid_o  = 1'b1;
         mshr_cmd_o.client = 1'b0;
         if (p4_evict_q) begin
-          mshr_cmd_o.cmd   = MshrEvict;
-          mshr_cmd_o.line  = p4_evict_line_q;
-          mshr_cmd_o.data  = p4_evict_data_q;
+          mshr_cmd_o.cmd = MshrEvict;
+          mshr_cmd_o.line = p4_evict_line_q;
+          mshr_cmd_o.regions = p4_evict_regions_q;
+          mshr_cmd_o.region = p4_evict_region_q;
+          mshr_cmd_o.data = p4_evict_data_q;
           mshr_cmd_o.dirty = 1'b1;
         end else if (p4_act_q == ActCache || !mshr_dirty_i[p4_mshr_q]) begin
           mshr_cmd_o.cmd = MshrRelease;
@@ -871,6 +884,8 @@ module nhn_md_pipe
         mshr_cmd_o.cmd = MshrEvict;
         mshr_cmd_o.idx = p4_free_mshr;
         mshr_cmd_o.line = p4_evict_line_q;
+        mshr_cmd_o.regions = p4_evict_regions_q;
+        mshr_cmd_o.region = p4_evict_region_q;
         mshr_cmd_o.data = p4_evict_data_q;
         mshr_cmd_o.dirty = 1'b1;
         mshr_cmd_o.client = 1'b0;

@@ -162,6 +162,8 @@ package nhn_md_pkg;
     md_mshr_cmd_e cmd;
     md_mshr_t     idx;
     md_line_t     line;
+    region_mask_t regions;
+    region_t      region;
     line_data_t   data;
     logic         dirty;
     logic         client;
