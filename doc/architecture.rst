@@ -45,6 +45,9 @@ Units
      - 16 error records, overflow, key ID and region lockdown, interrupt
    * - ``nhn_regs``, ``nhn_evt_ctr``
      - APB4 slave, the register map and the 29 event counters
+   * - ``nhn_mp_sub``
+     - the memory protection units and the flags of regions with an active
+       tracker
    * - memory protection units
      - described in Memory protection below
 
@@ -200,7 +203,8 @@ writes for every region. The data path unit takes each of them, passes those
 of plaintext regions to the memory port unchanged, and runs those of
 encrypted regions through counters, the crypto engine and MACs before it
 answers the tracker. Counters, MAC lines, key ID lines and tree nodes live in
-the metadata subsystem, which holds only trusted lines.
+the metadata subsystem, which holds only trusted lines. The top level
+instantiates the units below in one module, ``nhn_mp_sub``.
 
 .. code-block:: text
 

@@ -36,4 +36,5 @@ err/nhn_err_unit.sv
 -F evt/evt.f
 regs/nhn_regs.sv
 -F rcv/rcv.f
+top/nhn_mp_sub.sv
 top/nhn_top.sv

@@ -1,10 +1,10 @@
 // Metadata cache bit flip tests
 
 `ifndef NHN_TB_MD_TAG_RAM
-`define NHN_TB_MD_TAG_RAM tb_top.dut.u_md.u_pipe.u_tag_ram
+`define NHN_TB_MD_TAG_RAM tb_top.dut.u_mp_sub.u_md.u_pipe.u_tag_ram
 `endif
 `ifndef NHN_TB_MD_DATA_RAM
-`define NHN_TB_MD_DATA_RAM tb_top.dut.u_md.u_pipe.u_data_ram
+`define NHN_TB_MD_DATA_RAM tb_top.dut.u_mp_sub.u_md.u_pipe.u_data_ram
 `endif
 
 module tb_mdflip_tests;

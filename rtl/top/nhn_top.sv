@@ -172,49 +172,22 @@ module nhn_top
   logic                                              purge_done;
   logic                                              purge_more;
 
-  // Region state and initialization
+  // Region initialization commands and region state
   logic                                              init_cmd;
   region_t                                           init_cmd_region;
   region_mode_e                                      init_cmd_mode;
   logic                                              init_busy;
   logic                                              clean_cmd;
   logic                                              clean_busy;
-  logic                                              init_start;
-  logic                                              init_raise;
-  logic                                              init_finish;
-  region_t                                           init_region;
-  region_mode_e                                      init_mode;
-  logic                                              init_raise_ready;
   region_mask_t                                      init_unlock;
   region_mask_t                                      region_init;
   epoch_t                       [    NumRegions-1:0] epoch;
   node_ctr_t                    [      NumRoots-1:0] root;
-  logic                                              state_err_valid;
-  err_report_t                                       state_err;
-  region_mask_t                                      state_lock;
-  region_mask_t                                      region_trk_busy_q;
-  logic                                              cry_idle;
 
-  // Metadata subsystem clients
-  logic                         [  NumMdClients-1:0] md_req_valid;
-  md_req_t                      [  NumMdClients-1:0] md_req;
-  logic                         [  NumMdClients-1:0] md_req_ready;
-  logic                         [  NumMdClients-1:0] md_rsp_valid;
-  md_rsp_t                      [  NumMdClients-1:0] md_rsp;
-  logic                                              root_incr_valid;
-  root_idx_t                                         root_incr_idx;
-  region_mask_t                                      md_region_busy;
-  region_mask_t                                      md_lock;
-  logic                                              md_idle;
-
-  // Crypto clients
-  logic                         [ NumCryClients-1:0] cry_client_valid;
-  cry_client_req_t              [ NumCryClients-1:0] cry_client_req;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                         [ NumCryClients-1:0] cry_client_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                         [ NumCryClients-1:0] cry_client_rsp_valid;
-  cry_client_rsp_t              [ NumCryClients-1:0] cry_client_rsp;
+  // Memory protection subsystem
+  region_mask_t                                      mp_lock;
+  logic                                              mp_idle;
+  logic                                              ctr_incr;
 
   // Data path to the memory port
   logic                                              mem_mrd_req_valid;
@@ -234,21 +207,6 @@ module nhn_top
   beat_t                                             mem_buf_rd_data;
   logic                                              mem_mwr_done_valid;
   mem_done_t                                         mem_mwr_done;
-
-  // Data path and counter serializer
-  logic                                              ctr_req_valid;
-  ctr_req_t                                          ctr_req;
-  logic                                              ctr_req_ready;
-  logic                                              ctr_rsp_valid;
-  ctr_rsp_t                                          ctr_rsp;
-  logic                                              mac_req_valid;
-  mac_req_t                                          mac_req;
-  logic                                              mac_req_ready;
-  logic                                              mac_rsp_valid;
-  mac_rsp_t                                          mac_rsp;
-  region_mask_t                                      data_region_busy;
-  logic                                              data_idle;
-  logic                                              ser_idle;
 
   // Memory port
   logic                                              mrd_req_valid;
@@ -327,17 +285,11 @@ module nhn_top
   // Page re-encryption
   logic                                              page_lock_valid;
   page_addr_t                                        page_lock_page;
-  logic                                              lock_page_busy;
   logic                                              seq_avail;
   trk_idx_t                                          seq_idx;
   logic                                              seq_take;
   trk_mask_t                                         seq_release;
   logic                                              seq_active;
-  logic                                              reenc_req_valid;
-  reenc_req_t                                        reenc_req;
-  logic                                              reenc_req_ready;
-  logic                                              reenc_done_valid;
-  reenc_done_t                                       reenc_done;
   logic                                              mark_valid;
   line_addr_t                                        mark_addr;
   logic                                              mark_ready;
@@ -681,8 +633,8 @@ module nhn_top
       .purge_restart_o (purge_restart)
   );
 
-  // Memory protection data path between the trackers and the memory port
-  nhn_mp_data u_mp_data (
+  // Memory protection subsystem between the trackers and the memory port
+  nhn_mp_sub u_mp_sub (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
       .mrd_req_valid_i     (mrd_req_valid),
@@ -702,6 +654,8 @@ module nhn_top
       .buf_rd_o            (buf_rd),
       .buf_rd_ready_i      (buf_rd_ready),
       .buf_rd_data_i       (buf_rd_data),
+      .cam_valid_i         (cam_valid),
+      .cam_addr_i          (cam_addr),
       .mem_mrd_req_valid_o (mem_mrd_req_valid),
       .mem_mrd_req_o       (mem_mrd_req),
       .mem_mrd_req_ready_i (mem_mrd_req_ready),
@@ -719,122 +673,69 @@ module nhn_top
       .mem_buf_rd_data_o   (mem_buf_rd_data),
       .mem_mwr_done_valid_i(mem_mwr_done_valid),
       .mem_mwr_done_i      (mem_mwr_done),
-      .ctr_req_valid_o     (ctr_req_valid),
-      .ctr_req_o           (ctr_req),
-      .ctr_req_ready_i     (ctr_req_ready),
-      .ctr_rsp_valid_i     (ctr_rsp_valid),
-      .ctr_rsp_i           (ctr_rsp),
-      .mac_req_valid_o     (mac_req_valid),
-      .mac_req_o           (mac_req),
-      .mac_req_ready_i     (mac_req_ready),
-      .mac_rsp_valid_i     (mac_rsp_valid),
-      .mac_rsp_i           (mac_rsp),
-      .cry_valid_o         (cry_client_valid[CryClientData]),
-      .cry_o               (cry_client_req[CryClientData]),
-      .cry_ready_i         (cry_client_ready[CryClientData]),
-      .cry_rsp_valid_i     (cry_client_rsp_valid[CryClientData]),
-      .cry_rsp_i           (cry_client_rsp[CryClientData]),
-      .region_mode_i       (region_mode),
-      .region_init_i       (region_init),
+      .md_rd_req_valid_o   (md_rd_req_valid),
+      .md_rd_req_o         (md_rd_req),
+      .md_rd_req_ready_i   (md_rd_req_ready),
+      .md_rd_beat_valid_i  (md_rd_beat_valid),
+      .md_rd_beat_i        (md_rd_beat),
+      .md_rd_done_valid_i  (md_rd_done_valid),
+      .md_rd_done_i        (md_rd_done),
+      .md_wr_req_valid_o   (md_wr_req_valid),
+      .md_wr_req_o         (md_wr_req),
+      .md_wr_req_ready_i   (md_wr_req_ready),
+      .md_wr_done_valid_i  (md_wr_done_valid),
+      .md_wr_done_i        (md_wr_done),
+      .md_buf_rd_valid_i   (md_buf_rd_valid),
+      .md_buf_rd_i         (md_buf_rd),
+      .md_buf_rd_data_o    (md_buf_rd_data),
+      .page_lock_valid_o   (page_lock_valid),
+      .page_lock_page_o    (page_lock_page),
+      .mark_valid_o        (mark_valid),
+      .mark_addr_o         (mark_addr),
+      .mark_ready_i        (mark_ready),
+      .mark_done_i         (mark_done),
+      .purge_req_o         (purge_req),
+      .purge_set_o         (purge_set),
+      .purge_region_o      (purge_region),
+      .purge_ack_i         (purge_ack),
+      .purge_done_i        (purge_done),
+      .purge_more_i        (purge_more),
+      .purge_busy_o        (purge_busy),
+      .purge_restart_i     (purge_restart),
+      .seq_avail_i         (seq_avail),
+      .seq_idx_i           (seq_idx),
+      .seq_take_o          (seq_take),
+      .seq_release_o       (seq_release),
+      .seq_active_o        (seq_active),
+      .cry_req_valid_o     (cry_req_valid_o),
+      .cry_req_o           (cry_req_o),
+      .cry_rsp_valid_i     (cry_rsp_valid_i),
+      .cry_rsp_i           (cry_rsp_i),
+      .md_base_i           (md_base),
+      .tree_keyid_i        (tree_keyid),
+      .init_cmd_i          (init_cmd),
+      .init_cmd_region_i   (init_cmd_region),
+      .init_cmd_mode_i     (init_cmd_mode),
+      .init_busy_o         (init_busy),
+      .clean_cmd_i         (clean_cmd),
+      .clean_busy_o        (clean_busy),
+      .region_mode_o       (region_mode),
+      .region_init_o       (region_init),
+      .epoch_o             (epoch),
+      .root_o              (root),
+      .idle_o              (mp_idle),
+      .data_err_valid_o    (err_valid[ErrSrcData]),
+      .data_err_o          (err[ErrSrcData]),
+      .md_err_valid_o      (err_valid[ErrSrcMd]),
+      .md_err_o            (err[ErrSrcMd]),
+      .init_err_valid_o    (err_valid[ErrSrcInit]),
+      .init_err_o          (err[ErrSrcInit]),
+      .region_lock_o       (mp_lock),
+      .region_unlock_o     (init_unlock),
       .region_locked_i     (region_locked),
-      .reenc_req_valid_i   (reenc_req_valid),
-      .reenc_req_i         (reenc_req),
-      .reenc_req_ready_o   (reenc_req_ready),
-      .reenc_done_valid_o  (reenc_done_valid),
-      .reenc_done_o        (reenc_done),
-      .lock_page_valid_i   (page_lock_valid),
-      .lock_page_i         (page_lock_page),
-      .lock_page_busy_o    (lock_page_busy),
-      .err_valid_o         (err_valid[ErrSrcData]),
-      .err_o               (err[ErrSrcData]),
-      .region_busy_o       (data_region_busy),
-      .idle_o              (data_idle)
-  );
-
-  // Counter serializer
-  nhn_ctr_ser u_ctr_ser (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_n),
-      .ctr_req_valid_i   (ctr_req_valid),
-      .ctr_req_i         (ctr_req),
-      .ctr_req_ready_o   (ctr_req_ready),
-      .ctr_rsp_valid_o   (ctr_rsp_valid),
-      .ctr_rsp_o         (ctr_rsp),
-      .mac_req_valid_i   (mac_req_valid),
-      .mac_req_i         (mac_req),
-      .mac_req_ready_o   (mac_req_ready),
-      .mac_rsp_valid_o   (mac_rsp_valid),
-      .mac_rsp_o         (mac_rsp),
-      .epoch_i           (epoch),
-      .md_req_valid_o    (md_req_valid[MdClientSer]),
-      .md_req_o          (md_req[MdClientSer]),
-      .md_req_ready_i    (md_req_ready[MdClientSer]),
-      .md_rsp_valid_i    (md_rsp_valid[MdClientSer]),
-      .md_rsp_i          (md_rsp[MdClientSer]),
-      .page_lock_valid_o (page_lock_valid),
-      .page_lock_page_o  (page_lock_page),
-      .seq_avail_i       (seq_avail),
-      .seq_idx_i         (seq_idx),
-      .seq_take_o        (seq_take),
-      .seq_release_o     (seq_release),
-      .seq_active_o      (seq_active),
-      .lock_page_busy_i  (lock_page_busy),
-      .reenc_req_valid_o (reenc_req_valid),
-      .reenc_req_o       (reenc_req),
-      .reenc_req_ready_i (reenc_req_ready),
-      .reenc_done_valid_i(reenc_done_valid),
-      .reenc_done_i      (reenc_done),
-      .mark_valid_o      (mark_valid),
-      .mark_addr_o       (mark_addr),
-      .mark_ready_i      (mark_ready),
-      .mark_done_i       (mark_done),
-      .reenc_event_o     (reenc_event),
-      .idle_o            (ser_idle)
-  );
-
-  // Metadata cache and tree walker
-  nhn_md u_md (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_n),
-      .req_valid_i       (md_req_valid),
-      .req_i             (md_req),
-      .req_ready_o       (md_req_ready),
-      .rsp_valid_o       (md_rsp_valid),
-      .rsp_o             (md_rsp),
-      .cry_valid_o       (cry_client_valid[CryClientMd]),
-      .cry_o             (cry_client_req[CryClientMd]),
-      .cry_ready_i       (cry_client_ready[CryClientMd]),
-      .cry_rsp_valid_i   (cry_client_rsp_valid[CryClientMd]),
-      .cry_rsp_i         (cry_client_rsp[CryClientMd]),
-      .md_rd_req_valid_o (md_rd_req_valid),
-      .md_rd_req_o       (md_rd_req),
-      .md_rd_req_ready_i (md_rd_req_ready),
-      .md_rd_beat_valid_i(md_rd_beat_valid),
-      .md_rd_beat_i      (md_rd_beat),
-      .md_rd_done_valid_i(md_rd_done_valid),
-      .md_rd_done_i      (md_rd_done),
-      .md_wr_req_valid_o (md_wr_req_valid),
-      .md_wr_req_o       (md_wr_req),
-      .md_wr_req_ready_i (md_wr_req_ready),
-      .md_wr_done_valid_i(md_wr_done_valid),
-      .md_wr_done_i      (md_wr_done),
-      .md_buf_rd_valid_i (md_buf_rd_valid),
-      .md_buf_rd_i       (md_buf_rd),
-      .md_buf_rd_data_o  (md_buf_rd_data),
-      .md_base_i         (md_base),
-      .tree_keyid_i      (tree_keyid),
-      .epoch_i           (epoch),
-      .region_locked_i   (region_locked),
-      .region_mode_i     (region_mode),
-      .root_i            (root),
-      .root_incr_valid_o (root_incr_valid),
-      .root_incr_idx_o   (root_incr_idx),
-      .region_busy_o     (md_region_busy),
-      .idle_o            (md_idle),
-      .err_valid_o       (err_valid[ErrSrcMd]),
-      .err_o             (err[ErrSrcMd]),
-      .region_lock_o     (md_lock),
-      .evt_o             (md_evt)
+      .md_evt_o            (md_evt),
+      .ctr_incr_o          (ctr_incr),
+      .reenc_event_o       (reenc_event)
   );
 
   // Memory port
@@ -910,98 +811,6 @@ module nhn_top
   assign err_valid[ErrSrcMem] = 1'b0;
   assign err[ErrSrcMem]       = '0;
 
-  // Regions with an active tracker, from the line CAM
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      region_trk_busy_q <= '0;
-    end else begin
-      region_trk_busy_q <= '0;
-      for (int t = 0; t < NumTrackers; t++) begin
-        if (cam_valid[t]) begin
-          region_trk_busy_q[line_region(cam_addr[t])] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // Region modes, states, epochs and root counters
-  nhn_mp_state u_mp_state (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_n),
-      .init_start_i      (init_start),
-      .init_raise_i      (init_raise),
-      .init_finish_i     (init_finish),
-      .init_region_i     (init_region),
-      .init_mode_i       (init_mode),
-      .init_raise_ready_o(init_raise_ready),
-      .root_incr_valid_i (root_incr_valid),
-      .root_incr_idx_i   (root_incr_idx),
-      .region_mode_o     (region_mode),
-      .region_init_o     (region_init),
-      .epoch_o           (epoch),
-      .root_o            (root),
-      .err_valid_o       (state_err_valid),
-      .err_o             (state_err),
-      .region_lock_o     (state_lock)
-  );
-
-  // Region initialization and the metadata clean-and-invalidate command
-  nhn_region_init u_region_init (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_n),
-      .init_cmd_i        (init_cmd),
-      .init_cmd_region_i (init_cmd_region),
-      .init_cmd_mode_i   (init_cmd_mode),
-      .init_busy_o       (init_busy),
-      .clean_cmd_i       (clean_cmd),
-      .clean_busy_o      (clean_busy),
-      .epoch_i           (epoch),
-      .init_start_o      (init_start),
-      .init_raise_o      (init_raise),
-      .init_finish_o     (init_finish),
-      .init_region_o     (init_region),
-      .init_mode_o       (init_mode),
-      .init_raise_ready_i(init_raise_ready),
-      .region_unlock_o   (init_unlock),
-      .region_trk_busy_i (region_trk_busy_q),
-      .md_region_busy_i  (md_region_busy),
-      .data_region_busy_i(data_region_busy),
-      .purge_req_o       (purge_req),
-      .purge_set_o       (purge_set),
-      .purge_region_o    (purge_region),
-      .purge_ack_i       (purge_ack),
-      .purge_done_i      (purge_done),
-      .purge_more_i      (purge_more),
-      .purge_busy_o      (purge_busy),
-      .purge_restart_i   (purge_restart),
-      .md_req_valid_o    (md_req_valid[MdClientInit]),
-      .md_req_o          (md_req[MdClientInit]),
-      .md_req_ready_i    (md_req_ready[MdClientInit]),
-      .md_rsp_valid_i    (md_rsp_valid[MdClientInit]),
-      .md_rsp_i          (md_rsp[MdClientInit]),
-      .state_err_valid_i (state_err_valid),
-      .state_err_i       (state_err),
-      .err_valid_o       (err_valid[ErrSrcInit]),
-      .err_o             (err[ErrSrcInit])
-  );
-
-  // Crypto engine interface
-
-  nhn_cry_if u_cry_if (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .req_valid_i    (cry_client_valid),
-      .req_i          (cry_client_req),
-      .req_ready_o    (cry_client_ready),
-      .rsp_valid_o    (cry_client_rsp_valid),
-      .rsp_o          (cry_client_rsp),
-      .cry_req_valid_o(cry_req_valid_o),
-      .cry_req_o      (cry_req_o),
-      .cry_rsp_valid_i(cry_rsp_valid_i),
-      .cry_rsp_i      (cry_rsp_i),
-      .idle_o         (cry_idle)
-  );
-
   // Error unit
   nhn_err_unit u_err_unit (
       .clk_i              (clk_i),
@@ -1020,7 +829,7 @@ module nhn_top
       .keyid_policy_i     (keyid_policy),
       .keyid_unlock_i     (keyid_unlock),
       .keyid_locked_o     (keyid_locked),
-      .region_lock_i      (state_lock | md_lock | poison_lock),
+      .region_lock_i      (mp_lock | poison_lock),
       .region_unlock_i    (region_unlock | init_unlock),
       .region_locked_o    (region_locked)
   );
@@ -1042,8 +851,7 @@ module nhn_top
       .pready_o(pready_o),
       .pslverr_o(pslverr_o),
       .init_done_i(init_done_q),
-      .idle_i(pipe_idle && txn_idle && mem_idle && data_idle && ser_idle && md_idle && cry_idle &&
-              !init_busy && !clean_busy),
+      .idle_i(pipe_idle && txn_idle && mem_idle && mp_idle && !init_busy && !clean_busy),
       .snp_timeout_o(snp_timeout),
       .scrub_interval_o(scrub_interval),
       .md_base_o(md_base),
@@ -1115,7 +923,7 @@ module nhn_top
     evt_inc[EvtMdMiss] = evt_inc_t'(md_evt[1]);
     evt_inc[EvtMdWriteback] = evt_inc_t'(md_evt[2]);
     evt_inc[EvtWalk] = evt_inc_t'(md_evt[3]);
-    evt_inc[EvtCtrIncr] = evt_inc_t'(ctr_req_valid && ctr_req_ready && (ctr_req.op == CtrIncr));
+    evt_inc[EvtCtrIncr] = evt_inc_t'(ctr_incr);
     evt_inc[EvtDataMacFail] = evt_inc_t'(err_valid[ErrSrcData] && (err[ErrSrcData].cls == ErrDataMac));
     evt_inc[EvtTreeMacFail] = evt_inc_t'(err_valid[ErrSrcMd] && (err[ErrSrcMd].cls == ErrTreeMac));
     evt_inc[EvtPoison] = count_ones(poison_flags);
