@@ -177,14 +177,13 @@ module nhn_mp_data
 
   // Only the index outputs of the arbiters are used
   /* verilator lint_off UNUSEDSIGNAL */
-  op_mask_t                    rd_done_gnt;
-  op_mask_t                    wr_done_gnt;
   op_mask_t                    reenc_done_gnt;
   op_mask_t                    err_gnt;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Line buffer steps
   op_mask_t                    fetch_want;
+  op_mask_t                    reenc_enc_want;
   op_mask_t                    dec_want;
   op_mask_t                    dlv_want;
   logic                        fetch_take;
@@ -230,10 +229,10 @@ module nhn_mp_data
   assign take_rd = rd_can && !reenc_first;
   assign take_wr = wr_can && !reenc_first;
   assign take_any = take_rd || take_wr || take_reenc;
-  assign take_write = take_wr;
-  assign take_req = take_wr ? mwr_req_i : mrd_req_i;
-  assign take_blocked = take_wr ? wr_blocked : rd_blocked;
-  assign take_integrity = take_wr ? (region_mode_i[wr_region] == ModeIntegrity) :
+  assign take_write = wr_first;
+  assign take_req = wr_first ? mwr_req_i : mrd_req_i;
+  assign take_blocked = wr_first ? wr_blocked : rd_blocked;
+  assign take_integrity = wr_first ? (region_mode_i[wr_region] == ModeIntegrity) :
       (region_mode_i[rd_region] == ModeIntegrity);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -371,6 +370,7 @@ module nhn_mp_data
       .mwr_want_o       (mwr_want),
       .mac_want_o       (mac_want),
       .fetch_want_o     (fetch_want),
+      .reenc_enc_want_o (reenc_enc_want),
       .dec_want_o       (dec_want),
       .dlv_want_o       (dlv_want),
       .rd_done_want_o   (rd_done_want),
@@ -449,33 +449,36 @@ module nhn_mp_data
       };
   assign mac_take = mac_req_valid_o && mac_req_ready_i;
 
-  // Report our done events in cycles the memory port leaves free
-  nhn_rr_arb #(
+  // Report our done events in cycles the memory port leaves free. A pick is
+  // held until taken, so the memory port's done reaches only the hold flag
+  // and not the arbiters' pointers.
+  nhn_mp_pick #(
       .N(NumOps)
-  ) u_rd_done_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (rd_done_want),
-      .advance_i(rd_done_take),
-      .gnt_o    (rd_done_gnt),
-      .gnt_idx_o(rd_done_idx),
-      .valid_o  (rd_done_any)
+  ) u_rd_done_pick (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (rd_done_want),
+      .valid_o(rd_done_any),
+      .idx_o  (rd_done_idx),
+      .take_i (rd_done_take)
   );
 
-  nhn_rr_arb #(
+  nhn_mp_pick #(
       .N(NumOps)
-  ) u_wr_done_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (wr_done_want),
-      .advance_i(wr_done_take),
-      .gnt_o    (wr_done_gnt),
-      .gnt_idx_o(wr_done_idx),
-      .valid_o  (wr_done_any)
+  ) u_wr_done_pick (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (wr_done_want),
+      .valid_o(wr_done_any),
+      .idx_o  (wr_done_idx),
+      .take_i (wr_done_take)
   );
 
+  // A write done of ours also waits behind the memory port's done of one of
+  // our own writes, so that the slot lookup of that done stays off the done
+  // output's select
   assign rd_done_take = rd_done_any && !pt_rd_done;
-  assign wr_done_take = wr_done_any && !pt_wr_done;
+  assign wr_done_take = wr_done_any && !mem_mwr_done_valid_i;
   assign mrd_done_valid_o = pt_rd_done || rd_done_take;
   assign mwr_done_valid_o = pt_wr_done || wr_done_take;
   always_comb begin
@@ -489,7 +492,7 @@ module nhn_mp_data
           mp_fail: op_q[rd_done_idx].done_mp_fail
       };
     end
-    if (pt_wr_done) begin
+    if (mem_mwr_done_valid_i) begin
       mwr_done_o = mem_mwr_done_i;
     end else begin
       mwr_done_o = '{
@@ -550,6 +553,7 @@ module nhn_mp_data
       .ctr_i               (ctr_q),
       .mac_i               (mac_q),
       .fetch_want_i        (fetch_want),
+      .reenc_enc_want_i    (reenc_enc_want),
       .dec_want_i          (dec_want),
       .dlv_want_i          (dlv_want),
       .rd_owned_i          (rd_owned_q),

@@ -17,8 +17,8 @@ package nhn_mp_data_pkg;
 
   // Steps of one operation. A read goes Ctr, Mem, Decrypt, Cry, Beat0,
   // Beat1, Done. A write goes Ctr, Fetch, Encrypt, Cry, Mem, Done. A
-  // re-encryption reads as Mem, Decrypt, Cry, then writes as Fetch, Encrypt,
-  // Cry, Mem, Done, its fetch taking the plaintext from the result bank. Err
+  // re-encryption reads as Mem, Decrypt, Cry, then writes as Encrypt, Cry,
+  // Mem, Done, its encrypt taking the plaintext from the result bank. Err
   // holds an entry whose done has gone until its error report has gone too.
   typedef enum logic [3:0] {
     PhFree    = 4'd0,

@@ -14,6 +14,7 @@ module nhn_mp_lbuf
     input  cry_ctr_t        [     NumOps-1:0] ctr_i,
     input  mac_t            [     NumOps-1:0] mac_i,
     input  op_mask_t                          fetch_want_i,
+    input  op_mask_t                          reenc_enc_want_i,
     input  op_mask_t                          dec_want_i,
     input  op_mask_t                          dlv_want_i,
     input  trk_mask_t                         rd_owned_i,
@@ -97,15 +98,8 @@ module nhn_mp_lbuf
   logic                        serve_q;
   logic                        serve_beat_q;
 
-  // Plaintext fetch into the staging line, from the trackers' data buffer
-  // or, for a line operation, from the result banks
+  // Plaintext fetch into the staging line from the trackers' data buffer
   logic                        stg_valid_q;
-  logic                        stg_reenc_q;
-  logic                        stg_out_req;
-  logic                        stg_out_first;
-  logic                        stg_out_rd;
-  logic                        favor_stg_q;
-  logic                        land_out_q;
   op_idx_t                     stg_idx_q;
   logic                        stg_beat_q;
   logic                        stg_asked_q;
@@ -125,27 +119,47 @@ module nhn_mp_lbuf
   logic                        land_q;
   logic                        land_beat_q;
 
-  // Crypto requests
+  // Crypto requests. A line operation's encrypt reads its plaintext from
+  // the result banks as it starts, shows the bank output in the next cycle
+  // and a copy of it after that, so the banks stay free for other reads.
   logic                        cry_show_q;
   logic                        cry_dec_q;
+  logic                        cry_reenc_q;
+  logic                        cry_stg;
   op_idx_t                     cry_idx_q;
   logic                        cry_fire;
   logic                        cry_room;
+  logic                        cry_load;
+  logic                        stg_ready;
   logic                        enc_ready;
   op_mask_t                    dec_req;
   logic                        dec_any;
   op_idx_t                     dec_idx;
-  logic                        dec_possible;
+  op_mask_t                    reenc_req;
+  logic                        reenc_any;
+  op_idx_t                     reenc_idx;
+  logic                        reenc_first;
+  logic                        reenc_port;
+  logic                        reenc_pref;
+  logic                        reenc_fresh_q;
+  beat_t    [BeatsPerLine-1:0] reenc_data_q;
+  logic                        choose_dec;
+  logic                        choose_reenc;
+  logic                        choose_stg;
   logic                        cry_start_dec;
+  logic                        cry_start_reenc;
   logic                        cry_start_enc;
   logic                        favor_enc_q;
+  logic                        favor_stg_q;
+  logic                        favor_reenc_q;
 
   // The entries shown to the trackers and to the engine, one-hot, which the
   // next picks leave out without decoding an index
   op_mask_t                    dlv_gnt;
   op_mask_t                    dec_gnt;
+  op_mask_t                    reenc_gnt;
   op_mask_t                    show_mask_q;
-  op_mask_t                    cry_dec_mask_q;
+  op_mask_t                    cry_mask_q;
 
   // Only the index output of the fetch arbiter is used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -202,7 +216,7 @@ module nhn_mp_lbuf
   // waits behind our line goes next, so neither side starves.
   assign dlv_room = show_q ? (show_last && !pt_beat) : (!pt_beat || mrd_beat_ready_i);
   assign dlv_can = dlv_any && dlv_room;
-  assign dlv_start = dlv_can && (dlv_zero || ((serve_gnt == '0) && !stg_out_first));
+  assign dlv_start = dlv_can && (dlv_zero || ((serve_gnt == '0) && !reenc_first));
   assign dlv_rd = dlv_start && !dlv_zero;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -244,7 +258,7 @@ module nhn_mp_lbuf
   // Serve the memory port's reads of owned slots from the result banks. A
   // delivery that lost to them goes first next time.
   assign serve_req   = mem_buf_rd_valid_i && wr_owned_i[mem_buf_rd_i.slot];
-  assign serve_yield = (favor_dlv_q && dlv_can && !dlv_zero) || stg_out_first;
+  assign serve_yield = (favor_dlv_q && dlv_can && !dlv_zero) || reenc_first;
   for (genvar b = 0; b < BeatsPerLine; b++) begin : g_serve
     assign serve_gnt[b] = serve_req && (mem_buf_rd_i.beat == 1'(b)) && !serve_yield;
   end
@@ -282,19 +296,13 @@ module nhn_mp_lbuf
       .valid_o  (fetch_any)
   );
 
-  assign stg_load       = fetch_any && (!stg_valid_q || (cry_fire && !cry_dec_q));
+  assign stg_load       = fetch_any && (!stg_valid_q || (cry_fire && cry_stg));
   assign fetch_take_o   = stg_load;
   assign fetch_idx_o    = fetch_idx;
 
-  // Read a line operation's plaintext from both result banks in a cycle that
-  // the memory port and the delivery leave free, or first after it lost once
-  assign stg_out_req    = stg_valid_q && stg_reenc_q && !stg_asked_q;
-  assign stg_out_first  = stg_out_req && favor_stg_q;
-  assign stg_out_rd     = stg_out_req && (stg_out_first || ((serve_gnt == '0) && !dlv_rd));
-
   // Share the trackers' buffer read port with the memory port, keeping a
   // request that was shown and not taken
-  assign fetch_req      = stg_valid_q && !stg_reenc_q && !stg_asked_q;
+  assign fetch_req      = stg_valid_q && !stg_asked_q;
   assign pt_rd          = mem_buf_rd_valid_i && !wr_owned_i[mem_buf_rd_i.slot];
   assign sel_fetch      = rd_lock_q ? rd_lock_fetch_q : (fetch_req && (!pt_rd || favor_fetch_q));
 
@@ -316,10 +324,8 @@ module nhn_mp_lbuf
       rd_lock_q       <= 1'b0;
       rd_lock_fetch_q <= 1'b0;
       favor_fetch_q   <= 1'b0;
-      favor_stg_q     <= 1'b0;
       land_q          <= 1'b0;
       land_beat_q     <= 1'b0;
-      land_out_q      <= 1'b0;
     end else begin
       rd_lock_q       <= buf_rd_valid_o && !buf_rd_ready_i;
       rd_lock_fetch_q <= sel_fetch;
@@ -328,13 +334,7 @@ module nhn_mp_lbuf
       end else if (pt_fire && fetch_req) begin
         favor_fetch_q <= 1'b1;
       end
-      if (stg_out_rd) begin
-        favor_stg_q <= 1'b0;
-      end else if (stg_out_req) begin
-        favor_stg_q <= 1'b1;
-      end
-      land_q     <= fetch_fire;
-      land_out_q <= stg_out_rd;
+      land_q <= fetch_fire;
       if (fetch_fire) begin
         land_beat_q <= stg_beat_q;
       end
@@ -345,34 +345,26 @@ module nhn_mp_lbuf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stg_valid_q <= 1'b0;
-      stg_reenc_q <= 1'b0;
       stg_idx_q   <= '0;
       stg_beat_q  <= 1'b0;
       stg_asked_q <= 1'b0;
       stg_have_q  <= '0;
     end else if (stg_load) begin
       stg_valid_q <= 1'b1;
-      stg_reenc_q <= op_i[fetch_idx].reenc;
       stg_idx_q   <= fetch_idx;
       stg_beat_q  <= 1'b0;
       stg_asked_q <= 1'b0;
       stg_have_q  <= '0;
     end else begin
-      if (cry_fire && !cry_dec_q) begin
+      if (cry_fire && cry_stg) begin
         stg_valid_q <= 1'b0;
       end
       if (fetch_fire) begin
         stg_beat_q  <= 1'b1;
         stg_asked_q <= stg_beat_q;
       end
-      if (stg_out_rd) begin
-        stg_asked_q <= 1'b1;
-      end
       if (land_q) begin
         stg_have_q[land_beat_q] <= 1'b1;
-      end
-      if (land_out_q) begin
-        stg_have_q <= '1;
       end
     end
   end
@@ -381,13 +373,11 @@ module nhn_mp_lbuf
     if (land_q) begin
       stg_data_q[land_beat_q] <= buf_rd_data_i;
     end
-    if (land_out_q) begin
-      stg_data_q <= out_rdata;
-    end
   end
 
-  // Pick a decrypt from the line buffer or the staged encrypt
-  assign dec_req = dec_want_i & ~cry_dec_mask_q;
+  // Pick a decrypt from the line buffer, a line operation's encrypt from the
+  // result banks or the staged encrypt
+  assign dec_req = dec_want_i & ~cry_mask_q;
 
   nhn_rr_arb #(
       .N(NumOps)
@@ -401,34 +391,80 @@ module nhn_mp_lbuf
       .valid_o  (dec_any)
   );
 
+  assign reenc_req = reenc_enc_want_i & ~cry_mask_q;
+
+  nhn_rr_arb #(
+      .N(NumOps)
+  ) u_reenc_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (reenc_req),
+      .advance_i(cry_start_reenc),
+      .gnt_o    (reenc_gnt),
+      .gnt_idx_o(reenc_idx),
+      .valid_o  (reenc_any)
+  );
+
+  // A line operation's encrypt reads the result banks in a cycle that the
+  // memory port and the delivery leave free, or first after it lost once
+  assign reenc_first = reenc_any && favor_reenc_q;
+  assign reenc_port = reenc_first || ((serve_gnt == '0) && !dlv_rd);
+
+  // Choose the next request from registered state alone. The engine's ready
+  // and the result bank port only enable the load, to keep the memory port
+  // and the engine off the request select.
+  assign cry_stg = !cry_dec_q && !cry_reenc_q;
   assign cry_fire = cry_show_q && cry_ready_i;
   assign cry_room = !cry_show_q || cry_ready_i;
-  assign enc_ready = stg_valid_q && (stg_have_q == '1) && !(cry_show_q && !cry_dec_q);
-  assign dec_possible = cry_room && dec_any;
-  assign cry_start_dec = dec_possible && (!enc_ready || !favor_enc_q);
-  assign cry_start_enc = cry_room && enc_ready && !cry_start_dec;
+  assign stg_ready = stg_valid_q && (stg_have_q == '1) && !(cry_show_q && cry_stg);
+  assign reenc_pref = reenc_any && (!stg_ready || !favor_stg_q);
+  assign enc_ready = stg_ready || reenc_pref;
+  assign choose_dec = dec_any && (!enc_ready || !favor_enc_q);
+  assign choose_reenc = !choose_dec && reenc_pref && reenc_port;
+  assign choose_stg = !choose_dec && !reenc_pref && stg_ready;
+  assign cry_load = cry_room && (choose_dec || choose_reenc || choose_stg);
+  assign cry_start_dec = cry_room && choose_dec;
+  assign cry_start_reenc = cry_room && choose_reenc;
+  assign cry_start_enc = cry_room && choose_stg;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cry_show_q     <= 1'b0;
-      cry_dec_q      <= 1'b0;
-      cry_dec_mask_q <= '0;
-      cry_idx_q      <= '0;
-      favor_enc_q    <= 1'b0;
+      cry_show_q    <= 1'b0;
+      cry_dec_q     <= 1'b0;
+      cry_reenc_q   <= 1'b0;
+      reenc_fresh_q <= 1'b0;
+      cry_mask_q    <= '0;
+      cry_idx_q     <= '0;
+      favor_enc_q   <= 1'b0;
+      favor_stg_q   <= 1'b0;
+      favor_reenc_q <= 1'b0;
     end else begin
-      if (cry_start_dec || cry_start_enc) begin
-        cry_show_q     <= 1'b1;
-        cry_dec_q      <= cry_start_dec;
-        cry_dec_mask_q <= cry_start_dec ? dec_gnt : '0;
-        cry_idx_q      <= cry_start_dec ? dec_idx : stg_idx_q;
+      reenc_fresh_q <= cry_start_reenc;
+      if (cry_load) begin
+        cry_show_q  <= 1'b1;
+        cry_dec_q   <= choose_dec;
+        cry_reenc_q <= !choose_dec && reenc_pref;
+        cry_mask_q  <= choose_dec ? dec_gnt : (reenc_pref ? reenc_gnt : '0);
+        cry_idx_q   <= choose_dec ? dec_idx : (reenc_pref ? reenc_idx : stg_idx_q);
       end else if (cry_fire) begin
-        cry_show_q     <= 1'b0;
-        cry_dec_mask_q <= '0;
+        cry_show_q  <= 1'b0;
+        cry_reenc_q <= 1'b0;
+        cry_mask_q  <= '0;
       end
       if (cry_start_dec) begin
         favor_enc_q <= 1'b1;
-      end else if (cry_start_enc) begin
+      end else if (cry_start_enc || cry_start_reenc) begin
         favor_enc_q <= 1'b0;
+      end
+      if (cry_start_enc) begin
+        favor_stg_q <= 1'b0;
+      end else if (cry_start_reenc && stg_ready) begin
+        favor_stg_q <= 1'b1;
+      end
+      if (cry_start_reenc) begin
+        favor_reenc_q <= 1'b0;
+      end else if (reenc_pref && !reenc_port) begin
+        favor_reenc_q <= 1'b1;
       end
     end
   end
@@ -440,10 +476,24 @@ module nhn_mp_lbuf
     cry_o.req.keyid   = op_i[cry_idx_q].keyid;
     cry_o.req.addr    = line_axi_addr(op_i[cry_idx_q].line);
     cry_o.req.counter = ctr_i[cry_idx_q];
-    cry_o.req.data    = cry_dec_q ? in_rdata : stg_data_q;
-    cry_o.tag         = cry_tag_t'(cry_idx_q);
-    cry_o.check       = cry_dec_q && op_i[cry_idx_q].integrity;
-    cry_o.expect_mac  = mac_i[cry_idx_q];
+    if (cry_dec_q) begin
+      cry_o.req.data = in_rdata;
+    end else if (cry_reenc_q && reenc_fresh_q) begin
+      cry_o.req.data = out_rdata;
+    end else if (cry_reenc_q) begin
+      cry_o.req.data = reenc_data_q;
+    end else begin
+      cry_o.req.data = stg_data_q;
+    end
+    cry_o.tag        = cry_tag_t'(cry_idx_q);
+    cry_o.check      = cry_dec_q && op_i[cry_idx_q].integrity;
+    cry_o.expect_mac = mac_i[cry_idx_q];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (reenc_fresh_q) begin
+      reenc_data_q <= out_rdata;
+    end
   end
 
   assign cry_take_o = cry_fire;
@@ -467,9 +517,9 @@ module nhn_mp_lbuf
         .rd_data_o(in_rdata[b])
     );
 
-    assign out_re[b] = serve_gnt[b] || dlv_rd || stg_out_rd;
+    assign out_re[b] = serve_gnt[b] || dlv_rd || choose_reenc;
     assign out_raddr[b] = serve_gnt[b] ? slot_op_i[mem_buf_rd_i.slot] :
-        (stg_out_rd ? stg_idx_q : dlv_idx);
+        (dlv_rd ? dlv_idx : reenc_idx);
 
     nhn_ram_1r1w #(
         .Depth(NumOps),
@@ -499,7 +549,7 @@ module nhn_mp_lbuf
       .rd_data_o(new_ctr_o)
   );
 
-  assign idle_o = !show_q && !cry_show_q && !stg_valid_q && !serve_q && !land_q && !land_out_q;
+  assign idle_o = !show_q && !cry_show_q && !stg_valid_q && !serve_q && !land_q;
 
   // Handshakes toward the trackers, the memory port and the crypto interface
   `NHN_ASSERT_HANDSHAKE(mrd_beat_hold, mrd_beat_valid_o, mrd_beat_ready_i, mrd_beat_o, clk_i,
@@ -535,13 +585,15 @@ module nhn_mp_lbuf
   `NHN_ASSERT(staged_write_pending, stg_valid_q |-> op_i[stg_idx_q].phase == PhEncrypt, clk_i,
               rst_ni)
   `NHN_ASSERT(landing_while_staged, land_q |-> stg_valid_q, clk_i, rst_ni)
-  `NHN_ASSERT(result_landing_while_staged, land_out_q |-> stg_valid_q && stg_reenc_q, clk_i, rst_ni)
-  `NHN_ASSERT_ONEHOT0(one_result_read, {dlv_rd, stg_out_rd, serve_gnt != '0}, clk_i, rst_ni)
-  `NHN_ASSERT(staged_kind, stg_valid_q |-> stg_reenc_q == op_i[stg_idx_q].reenc, clk_i, rst_ni)
+  `NHN_ASSERT_ONEHOT0(one_result_read, {dlv_rd, choose_reenc, serve_gnt != '0}, clk_i, rst_ni)
+  `NHN_ASSERT(staged_not_reenc, stg_valid_q |-> !op_i[stg_idx_q].reenc, clk_i, rst_ni)
+  `NHN_ASSERT(reenc_shown_is_reenc, cry_show_q && cry_reenc_q |-> op_i[cry_idx_q].reenc, clk_i,
+              rst_ni)
+  `NHN_ASSERT(reenc_fresh_shown, reenc_fresh_q |-> cry_show_q && cry_reenc_q, clk_i, rst_ni)
   `NHN_ASSERT(show_mask_matches, show_mask_q == (show_q ? op_mask_t'(1) << show_idx_q : '0), clk_i,
               rst_ni)
-  `NHN_ASSERT(cry_dec_mask_matches,
-              cry_dec_mask_q == (cry_show_q && cry_dec_q ? op_mask_t'(1) << cry_idx_q : '0), clk_i,
+  `NHN_ASSERT(cry_mask_matches,
+              cry_mask_q == (cry_show_q && !cry_stg ? op_mask_t'(1) << cry_idx_q : '0), clk_i,
               rst_ni)
   `NHN_ASSERT_KNOWN(valid_known, {mrd_beat_valid_o, buf_rd_valid_o, cry_valid_o}, clk_i, rst_ni)
 

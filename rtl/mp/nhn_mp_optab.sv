@@ -72,6 +72,7 @@ module nhn_mp_optab
     output op_mask_t                          mwr_want_o,
     output op_mask_t                          mac_want_o,
     output op_mask_t                          fetch_want_o,
+    output op_mask_t                          reenc_enc_want_o,
     output op_mask_t                          dec_want_o,
     output op_mask_t                          dlv_want_o,
     output op_mask_t                          rd_done_want_o,
@@ -108,9 +109,12 @@ module nhn_mp_optab
   op_idx_t                      cry_op;
   logic                         dlv_take;
   op_idx_t                      dlv_idx;
-  op_mask_t                     fetch_want;
   op_mask_t                     blocked_q;
   logic                         cry_blocked;
+  op_mask_t                     dec_want_q;
+  op_mask_t                     reenc_enc_want_q;
+  op_mask_t                     dec_want_now;
+  op_mask_t                     reenc_enc_want_now;
 
   // Page drain
   op_mask_t                     on_page_q;
@@ -149,9 +153,7 @@ module nhn_mp_optab
     mrd_want_o        = '0;
     mwr_want_o        = '0;
     mac_want_o        = '0;
-    fetch_want        = '0;
     fetch_want_o      = '0;
-    dec_want_o        = '0;
     dlv_want_o        = '0;
     rd_done_want_o    = '0;
     wr_done_want_o    = '0;
@@ -163,8 +165,7 @@ module nhn_mp_optab
       mrd_want_o[i] = (op_q[i].phase == PhMem) && !op_q[i].write && op_q[i].mem_todo;
       mwr_want_o[i] = (op_q[i].phase == PhMem) && op_q[i].write && op_q[i].mem_todo;
       mac_want_o[i] = (op_q[i].phase == PhMem) && op_q[i].mac_todo;
-      fetch_want[i] = op_q[i].phase == PhFetch;
-      dec_want_o[i] = op_q[i].phase == PhDecrypt;
+      fetch_want_o[i] = op_q[i].phase == PhFetch;
       dlv_want_o[i] = op_q[i].phase == PhBeat0;
       rd_done_want_o[i] = done && !op_q[i].reenc && !op_q[i].write;
       wr_done_want_o[i] = done && !op_q[i].reenc && op_q[i].write;
@@ -172,9 +173,6 @@ module nhn_mp_optab
       // record exists when the sequencer ends the page
       reenc_done_want_o[i] = done && op_q[i].reenc && !op_q[i].err_todo;
       err_want_o[i] = op_q[i].err_todo;
-      // A line operation writes only once its MAC record has gone, so that
-      // one entry never holds two records
-      fetch_want_o[i] = fetch_want[i] && !(op_q[i].reenc && op_q[i].err_todo);
     end
   end
 
@@ -211,9 +209,14 @@ module nhn_mp_optab
       idx = op_idx_t'(i);
       mac_mismatch = op_q[i].integrity && !cry_rsp_i.mac_ok && !op_q[i].done_mp_fail;
 
-      // New request
-      if (take_i && free_idx == idx) begin
+      // New request. The lowest free entry takes the request's contents in
+      // every cycle and leaves its free phase only when the request is
+      // taken, so that the take decision reaches the phase bits alone.
+      if (op_free[i] && free_idx == idx) begin
         op_d[i] = take_op_i;
+        if (!take_i) begin
+          op_d[i].phase = PhFree;
+        end
       end
 
       // Counter
@@ -311,8 +314,9 @@ module nhn_mp_optab
       if (cry_rsp_valid_i && cry_op == idx) begin
         if (op_q[i].reenc && !op_q[i].write) begin
           // Decrypted: a MAC mismatch is recorded unless the MAC itself could
-          // not be read, and the line is encrypted again either way
-          op_d[i].phase        = PhFetch;
+          // not be read, and the line is encrypted again either way, straight
+          // from the result bank
+          op_d[i].phase        = PhEncrypt;
           op_d[i].write        = 1'b1;
           op_d[i].done_mp_fail = op_q[i].done_mp_fail || mac_mismatch;
           op_d[i].err_todo     = mac_mismatch;
@@ -359,6 +363,31 @@ module nhn_mp_optab
       op_q <= op_d;
     end
   end
+
+  // Keep the crypto requests' masks in flops, taken from the next state, so
+  // that the crypto picks start from registers. A line operation writes only
+  // once its MAC record has gone, so that one entry never holds two records.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dec_want_q       <= '0;
+      reenc_enc_want_q <= '0;
+    end else begin
+      for (int i = 0; i < NumOps; i++) begin
+        dec_want_q[i] <= op_d[i].phase == PhDecrypt;
+        reenc_enc_want_q[i] <= (op_d[i].phase == PhEncrypt) && op_d[i].reenc && !op_d[i].err_todo;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NumOps; i++) begin
+      dec_want_now[i] = op_q[i].phase == PhDecrypt;
+      reenc_enc_want_now[i] = (op_q[i].phase == PhEncrypt) && op_q[i].reenc && !op_q[i].err_todo;
+    end
+  end
+
+  assign dec_want_o       = dec_want_q;
+  assign reenc_enc_want_o = reenc_enc_want_q;
 
   // Counters and MACs of each operation. A line operation starts with its
   // old counter and takes its new one when its decrypt request leaves. The
@@ -471,6 +500,8 @@ module nhn_mp_optab
   `NHN_ASSERT(mac_tag_in_range, mac_rsp_valid_i |-> 32'(mac_rsp_i.tag) < NumOps, clk_i, rst_ni)
   `NHN_ASSERT(ctr_tag_in_range, ctr_rsp_valid_i |-> 32'(ctr_rsp_i.tag) < NumOps, clk_i, rst_ni)
   `NHN_ASSERT(cry_tag_in_range, cry_rsp_valid_i |-> 32'(cry_rsp_i.tag) < NumOps, clk_i, rst_ni)
+  `NHN_ASSERT(crypto_masks_current,
+              dec_want_q == dec_want_now && reenc_enc_want_q == reenc_enc_want_now, clk_i, rst_ni)
   `NHN_ASSERT(reenc_done_recorded, reenc_done_take_i |-> !op_q[reenc_done_idx_i].err_todo, clk_i,
               rst_ni)
 
