@@ -16,16 +16,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/nhn_top.sv" -match "Signal is not used: 'sn
 lint_off -rule UNUSEDSIGNAL -file "*/nhn_top.sv" -match "Signal is not used: 'snp_valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*/nhn_top.sv" -match "Signal is not used: 'snp_out_ready_p'*"
 
-// The metadata cache and the crypto interface are not built, so the top
-// level leaves the crypto response, the memory port's metadata outputs and
-// the metadata configuration unread
-lint_off -rule UNUSEDSIGNAL -file "*/nhn_top.sv" -match "Signal is not used: 'cry_rsp_*"
-lint_off -rule UNUSEDSIGNAL -file "*/nhn_top.sv" -match "Signal is not used: 'md_*"
-lint_off -rule UNUSEDSIGNAL -file "*/nhn_top.sv" -match "Signal is not used: 'tree_keyid'*"
-
-// Region modes are stored and read back only until region initialization is
-// built, and the tracker count feeds the event counters, which are not built
-lint_off -rule UNUSEDSIGNAL -file "*/nhn_top.sv" -match "Signal is not used: 'region_mode'*"
+// The supply's free tracker count is kept for probes and status, and the top
+// level does not read it
 lint_off -rule UNUSEDSIGNAL -file "*/nhn_top.sv" -match "Signal is not used: 'free_count'*"
 
 // Package constants for units not built yet, and port numbers that the
