@@ -290,12 +290,25 @@ Metadata operations
    once it is trusted. A miss parks the operation on the line's MSHR until the
    walker installs the line. ``MdOpIncrMinor``, ``MdOpSetKeyId`` and
    ``MdOpSetWord`` are read-modify-writes done in the cache's own pipeline.
-   Reads that hit let the next access to their set follow every other
-   cycle; the forwarding of read-modify-write results is not built. Each
+   Accesses to one set follow each other every cycle. Each stage takes the
+   tag row that a later stage writes, and an access takes its line from an
+   access to the same line one or two stages ahead instead of the data
+   array. A read of a line whose write-back is in flight is answered from
+   its MSHR, while changes to the line wait for the write response. Each
    ``MdOpSetKeyId`` of the serializer pins its key ID line until the
    increment of the same page is answered, and the increment waits for it,
-   so that a key ID line never leaves the cache between the two. ``md_region_busy_o`` marks every region with a walk, a fetch or
-   a metadata write-back in flight.
+   so that a key ID line never leaves the cache between the two. The
+   increment is answered only after its key ID update, and the serializer
+   relies on that order. ``MdOpRekeyLeaf`` first touches the page's key ID
+   line, which pins it and marks it dirty, so that the line is written back
+   under the leaf's new version, and then raises the leaf's major counter
+   and sets every minor that is not zero to one. A fetch whose parent
+   misses too reads DRAM at once in a region that has written metadata back
+   since its initialization, and a line whose parent counter turns out zero
+   is taken as zero. Victims are chosen in this order: invalid, clean, a
+   dirty MAC line, a dirty leaf or node whose parent is cached (a per-way
+   hint), any dirty line. ``md_region_busy_o`` marks every region with a
+   walk, a fetch or a metadata write-back in flight.
 
 Crypto clients
    ``cry_client_req_t`` and ``cry_client_rsp_t``. A client asks only when it
@@ -330,9 +343,11 @@ key ID line, the overflowing line and the region's epoch.
 
 Page lock
    ``page_lock_valid`` and ``page_lock_page`` (a ``page_addr_t``) come from
-   the serializer unit. They are set in the cycle after the serializer has
-   the answers of both the overflowing increment and its key ID update, and
-   cleared in the cycle after the held increment is answered. Stage D gives
+   the serializer unit. They are set two cycles after the metadata port
+   delivers the later of the answers of the overflowing increment and its
+   key ID update, because the serializer registers each answer before it
+   decodes it, and cleared in the cycle after the held increment is
+   answered. Stage D gives
    ``AllocPageWait`` to a request on the locked page that would become the
    active tracker of its line (a CAM miss, a dropped hit or a woken head
    waiter). A request that hits the CAM joins the wait list as usual, so the
@@ -398,7 +413,11 @@ Serializer queues
    entry already names the new writer, so its line is left out of the
    re-encryption and its write, which replaces the whole line, completes
    with (major + 1, 2). A second overflow waits in a deferred queue and is
-   sent again, key ID update and increment, once no page is locked. On up
+   sent again, key ID update and increment, once no page is locked. The
+   deferred queue holds serializer tags, whose operations stay in the tag
+   tables until they are sent again. When a page is locked, the serializer
+   scans the queue one entry a cycle for lines of that page before the
+   sequencer starts. On up
    to eight pages whose leaf has been seen with a minor at 127, increments
    go one at a time, so that an overflow seldom finds a later increment of
    its page already in the metadata. If the leaf or key ID line cannot be

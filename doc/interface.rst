@@ -1236,7 +1236,10 @@ A leaf counter line or node whose parent counter is zero has not been
 written since its region was initialized. The block takes it as all zeros
 and trusted without reading DRAM, and it does the same for a key ID line
 whose leaf counter line is all zero. After an initialization no metadata of
-the region is read from DRAM until some of it has been written back.
+the region is read from DRAM until some of it has been written back. In a
+region that has written metadata back since its initialization, the block
+can read a metadata line from DRAM before its parent counter is known, and
+drops that data when the counter turns out zero.
 
 Metadata lines are written back when they are evicted from the cache and
 by a clean-and-invalidate. Writing back a leaf counter line or a node first
