@@ -13,33 +13,16 @@ Features not built
 
    * - Feature
      - State
-   * - Page re-encryption on minor counter overflow, page lock, the
-       sequencer's tracker share (design review 1, 8, 16 and the sequencer
-       part of 17)
-     - Not built. A write that finds its minor counter at 127 is refused and
-       recorded as a memory write failure of the line, so no counter value
-       is used twice and later reads of the line return poison while the
-       record is valid. The supply's sequencer input is tied low, and its
-       share is a flat 24. The crypto interface's sequencer client is tied
-       off
-   * - Recovery sequence for an uncorrectable filter entry (design review
-       3, 4, 21)
-     - Not built. The error is recorded and the entry is treated as
-       invalid, which can lose track of a cached line. The flush mode of the
-       tracker supply only stops grants, and the filter's clear request is
-       tied low
-   * - Event counters of the metadata subsystem, page re-encryption and
-       recovery
-     - The counters of metadata hits, misses, write-backs and walks,
-       re-encryptions and recoveries read 0
    * - Layout flow (``make pnr``)
      - Not built; the target says so and fails
-   * - Coverage gate and the counter order proof
-     - Coverage is reported by ``make coverage`` and not gated. No formal
-       proof covers the counter serializer yet. ``make formal`` passes its
-       eight proofs in about 11 minutes and runs outside CI. The grant bound
-       is proved only over nine cycles after reset, so the bound itself is
-       never reached in the proof
+   * - Coverage gate and a formal proof of the counter serializer
+     - Coverage is reported by ``make coverage`` and not gated, and the
+       figure in the README is from before page re-encryption and the
+       recovery sequence were built (not rerun). No formal proof covers the
+       counter serializer. ``make formal`` runs outside CI; its tracker
+       proofs and the supply and error unit proofs were rerun after this
+       release's changes and pass. The grant bound is proved only over nine
+       cycles after reset, so the bound itself is never reached in the proof
 
 Failing tests
 -------------
@@ -52,25 +35,20 @@ and counts it apart.
 
    * - Test
      - Reason
-   * - ``cex_recovery_victim_timeout``, ``cex_recovery_cleanunique``,
-       ``cex_recovery_drain_timeout``, ``cex_recovery_late_writedata``,
-       ``cex_recovery_flushdone_order``
-     - The recovery sequence is not built
-   * - ``cex_recovery_evict_saturated``
-     - The recovery sequence is not built
-   * - ``cex_victim_page_lock``
-     - The page lock and page re-encryption are not built, so the write that
-       finds its minor counter at 127 is refused
+   * - ``reenc_perf``
+     - Reads of other pages keep less than 70% of their throughput during a
+       page re-encryption (see Missed targets)
    * - Mutant 30 (``nhn_trk_table.sv``, CompData of a timed-out tracker),
        waived
-     - Since the snoop timeout changes no test kills it. It only changes the
-       CompData fields of a tracker that owes no CompData, which no output
-       reads then (read in the RTL, not proved; the equivalence proof ran
-       over 20 minutes without an answer)
-   * - Mutant 34 (``nhn_md_pkg.sv``, parent line of a tree node), waived
-     - Not equivalent. It moves the parent of the first node of tree levels 2
-       to 6 out of the layout, which only a walk from page 0 of region 0
-       reaches, and no metadata test touches that page yet
+     - No test kills it. It only changes the CompData fields of a tracker
+       that owes no CompData, which no output reads then (read in the RTL,
+       not proved; the equivalence proof ran over 20 minutes without an
+       answer)
+   * - Mutant 51 (data path, reset value of the read lock), waived
+     - Only a tracker read presented in the first cycle after reset could
+       see it, and the trackers share the reset, so they cannot present one
+       then. The equivalence proof that would settle it fails on the
+       changed reset value
 
 Missed targets
 --------------
@@ -81,13 +59,29 @@ Missed targets
    * - Target
      - Best figure
      - Reason and next step
+   * - Reads of other pages keep at least 70% of their throughput during a
+       page re-encryption (``reenc_perf``)
+     - 69.7% (0.276 against 0.396 lines per cycle), with the re-encryption
+       in 811 cycles against at most 900. At the head of this release 69.5%
+       and 791 cycles (three attempts: 60%, then 69.7% after the sequencer
+       asks for trackers only while it can use them and holds 21, then
+       69.5% with shorter line operations and one more cycle in the
+       serializer's answers)
+     - A line operation holds its tracker about 189 cycles against the
+       planned 165. Its read and write each spend 70 to 74 cycles in the
+       memory port on a 60-cycle memory; about 10 cycles less on each should
+       bring the share above 70%
    * - 450 MHz at the ASAP7 slow corner, full size (``make synth``)
-     - +1.6 ps on the synthesis tool's layout estimate, -297 ps on an ideal
-       clock, with every unit of the block in (earlier runs with memory
-       protection: -151 ps and -664 ps, then -167 ps and -435 ps)
-     - No layout has been run, so the estimate is not a sign-off figure. The
-       paths below miss on an ideal clock, with the RTL change planned for
-       each
+     - +4.5 ps on the synthesis tool's layout estimate, -569 ps on an ideal
+       clock, with every unit of the block in (the run before the last RTL
+       changes of the trackers, pipeline and filter gave +1.7 ps and
+       -762 ps; earlier releases -297 ps, -435 ps and -664 ps)
+     - No layout has been run, so the estimate is not a sign-off figure.
+       The paths below miss on an ideal clock in the last run, with the RTL
+       change planned for each. The serializer, data path and metadata
+       changes made after that run were timed only as units (serializer met
+       with +28 ps, data path -126 ps, metadata subsystem -148 ps on an
+       ideal clock)
 
 .. list-table:: Paths that miss on an ideal clock (``make synth``)
    :header-rows: 1
@@ -95,36 +89,56 @@ Missed targets
    * - Path group
      - Slack
      - Planned RTL change
-   * - Metadata MSHR line and state to the root counter and epoch registers
-       of the region state block, to the MSHR next state and to the park
-       lists
-     - -297 ps
-     - Register the root increment and the region outputs in the metadata
-       subsystem, and keep the MSHR free count in a register
-   * - Metadata MSHR line to stage 0 of the metadata pipeline
-     - -215 ps
-     - As above
-   * - Metadata response register to the counter serializer's response
-       register
-     - -189 ps
-     - Decode the counter from a registered response in the serializer
-   * - Memory port read queue to the snoop engine (the worst path on the
-       layout estimate)
-     - met on the estimate
-     - None needed yet; watch after layout
-   * - Metadata data RAM row select through SECDED correction and the
-       field select
-     - within the groups above
-     - The field select now only extracts. Applying the access in a stage of
-       its own is still open, because a first attempt changed which ways
-       report correctable tag errors
-   * - Tracker state to the data buffer's beat steering, CompData issue and
-       slot merge, stage D to the filter write data, stage C victim choice
-       (from the synthesis before memory protection landed)
-     - -163 to -25 ps
-     - As planned before: classify agent beats as they enter the held
-       register, register the per-port due bits, encode the new entry in
-       stage C, find free and victim ways in stage E
+   * - Data path operation table to the tracker supply's free count
+     - -569 ps
+     - Register the sequencer's tracker releases and takes before the
+       supply counts them
+   * - Metadata MSHR line and state to the MSHR next state, its crypto
+       request, the park list heads, the install and operation arbiters,
+       the client queues and the pin table
+     - -365 to -74 ps
+     - Keep the MSHR match and free results in flops, one cycle ahead of
+       their use
+   * - Metadata MSHR line and pin table to stages 0 and 3 of the metadata
+       pipeline, stage 4 to the region busy outputs
+     - -234 to -154 ps
+     - Register the stage inputs that come from the MSHR and the pin table,
+       and the region busy outputs
+   * - Region epoch code to the epoch and root counter codes and the pick
+       mask of the region state block
+     - -219 to -124 ps
+     - Correct the epoch code in one cycle and encode the new value in the
+       next
+   * - Data path operation table to the serializer's metadata queue and
+       kinds, the sequencer's marks, the error unit's key ID locks, the
+       memory port's write queue and the data path's own arbiters and line
+       buffer
+     - -168 to -1 ps
+     - Issue from a registered pick of the operation table
+   * - Tracker supply sequencer count to the grant total
+     - -159 ps
+     - Keep the sequencer's share as a registered count beside the grants
+   * - Serializer page lock and sequencer major counter to the key ID
+       failure flags, the metadata queue and the hot-page table
+     - -81 to -12 ps
+     - Register the lock state that those decisions read
+   * - Tracker state through the data buffer's beat steering to the
+       tracker events, the owed SnpData count, the buffer RAM write port,
+       the ports' data credit return, the CompData output lock and data
+       register and the held beat tracker
+     - -336 to -52 ps
+     - Classify each agent beat as it enters the held register (tracker
+       view, open snoop beats, generation and requester port looked up in
+       the entry cycle and registered with the beat), so that forward,
+       slot write and accept decisions start from flops
+   * - Hand-over register of the wait lists to the tracker state and the
+       snoop deadlines
+     - -96 to -30 ps
+     - Apply a hand-over to the tracker table from a registered one-hot
+       mask
+   * - Data path operation table to the tracker state (memory done events)
+     - -51 ps
+     - Send done events as a registered one-hot tracker mask
 
 Weaknesses
 ----------
@@ -134,27 +148,33 @@ Weaknesses
 
    * - Weakness
      - Reason
-   * - A write refused at minor counter 127 still records its key ID in the
-       key ID line
-     - The key ID update goes ahead of the increment, so that the key ID
-       line is checked before its leaf's version rises. The line then names
-       a key ID whose data was never written, which matters once page
-       re-encryption uses the key ID line
-   * - Read-modify-writes on one metadata line wait for the previous one to
-       leave the metadata pipeline
-     - Reads that hit let the next access follow every other cycle, but the
-       forwarding of read-modify-write results that the architecture
-       describes is not built
-   * - A cold tree walk reads one missing level after another
-     - The walk issues a DRAM read only once the parent counter is known, so
-       that a zero parent gives a zero child without a read
-   * - The victim order of the metadata cache lacks the tier "dirty leaf or
-       node whose parent is cached"
-     - Lines fetched for walks take an invalid or clean way, and otherwise a
-       clean line is dropped or a dirty one is written back at once
-   * - Operations on a metadata line whose write-back is in flight wait for
-       its BRESP
-     - The plan lets them read the line from its MSHR
+   * - The metadata victim tier "dirty leaf or node whose parent is cached"
+       is a hint
+     - Each way keeps a flag and a 4-bit hash of its parent. A hash
+       collision clears extra flags, and a parent dropped between a child's
+       check and its install leaves a wrong flag. Only the victim choice is
+       affected
+   * - A cold tree walk reads ahead only in regions that have written
+       metadata back since their initialization
+     - A freshly initialized region must read nothing from DRAM. Each
+       level's MSHR is allocated one pipeline pass after its child misses,
+       so the reads start a few cycles apart, and the leaf MAC word is
+       fetched after the leaf counter line
+   * - A page re-encryption with its leaf counter line and key ID line not
+       cached takes longer than 900 cycles
+     - 1,158 cycles were seen after a metadata clean-and-invalidate
+       (``reenc_mac_fail``, printed, not checked). The specification's
+       figure is for a page whose counters are cached
+   * - Page-waiting trackers wake on any unlock
+     - The trackers do not compare pages, so a lock on a second page before
+       every waiter of the first has woken holds the rest until it clears
+   * - A flush-mode WriteBack leaves a line's poison mark
+     - The mark survives the recovery clear, so a line poisoned before the
+       sequence still reads as poisoned after its data was written back.
+       This fails safe (poison, never stale data)
+   * - The counter serializer's park queue holds 64 full operations
+     - About 6,000 cells. Parking tags instead would cost tags during a
+       re-encryption
    * - Invalidating a region's metadata does not look at MSHRs and keeps
        level-7 nodes
      - The initialization waits until no walk or write-back of the region is
@@ -195,13 +215,13 @@ Weaknesses
    * - A timed-out victim's entry that reaches the table of poisoned lines
        after the purge has passed its set is not cleared
      - The line then stays poisoned in its new region until it is written
-   * - Correctable errors take error records
-     - A scrubber that finds many can push serious errors into overflow.
-       Locks still apply, because they are taken on arrival
    * - Several extra error reports of one pipeline cycle are counted but not
        recorded
-     - Stage D records one report per cycle. The error unit itself records,
-       merges or counts every report of one cycle from different sources
+     - Stage D records one report per cycle, an uncorrectable filter entry
+       ahead of the operation's own error, so an ownership or protocol error
+       in the same cycle as an uncorrectable entry is lost (not seen in a
+       test). The error unit itself records, merges or counts every report
+       of one cycle from different sources
    * - A WriteUnique with a Unique holder reads memory only after the holder
        answers without data
      - Correct, but slower than reading in parallel
