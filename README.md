@@ -17,15 +17,15 @@ written in SystemVerilog.
  |   |  ^                  |     ^                   trackers, wait  |
  |   v  |                  v     |                   lists, snoop    |
  |  nhn_trk_supply      nhn_sf (4 banks, SECDED)     engine, buffer  |
- |  (retry queue)                                        |           |
- |                                                       |           |
- |  nhn_region_init, nhn_mp_state          nhn_mp_data (data path)   |
- |  (initialization, epochs, roots)          |        |              |
- |                          nhn_ctr_ser <----+        v              |
- |                               |              nhn_mem_port ------------> AXI4
- |                               v                    ^              |
- |                  nhn_md (metadata cache, walker) --+              |
- |                  nhn_cry_if <--- data path, nhn_md ------------------> crypto
+ |  (retry queue)       nhn_recovery                     |           |
+ |                                                       v           |
+ |  +-- nhn_mp_sub (memory protection) ---------------------------+  |
+ |  |  nhn_mp_data (data path), nhn_ctr_ser, nhn_reenc_seq,       |  |
+ |  |  nhn_md (metadata cache, walker), nhn_cry_if ---------------------> crypto
+ |  |  nhn_region_init, nhn_mp_state (epochs, roots)              |  |
+ |  +-------------------------------+-----------------------------+  |
+ |                                  v                                |
+ |                            nhn_mem_port ---------------------------> AXI4
  |  APB4 --> nhn_regs <--> nhn_err_unit ------------------------------> irq
  +--------------------------------------------------------------------+
 ```
@@ -102,7 +102,9 @@ weakness.
 | --- | --- | --- | --- |
 | plaintext streaming, four cores, 60-cycle memory | at least 0.40 lines per cycle | 0.49 | `make test` (`perf_stream`) |
 | cache-to-cache forward | at most 14 cycles | 10 | `make test` (`perf_fwd`) |
-| integrity streaming, four cores, counters cached, 60-cycle memory | at least 0.30 lines per cycle | 0.37 | `make test` (`mp_perf_int_stream`) |
+| integrity streaming, four cores, counters cached, 60-cycle memory | at least 0.30 lines per cycle | 0.39 | `make test` (`mp_perf_int_stream`) |
+| page re-encryption, 60-cycle memory | at most 900 cycles | 792 cycles | `make test` (`reenc_perf`) |
+| reads of other pages during a page re-encryption | at least 70% of normal throughput | 69% (missed; best 69.7%, see known issues) | `make test` (`reenc_perf`, a known failure) |
 | first credit after reset release | after the 512-cycle clear | 516 cycles | `make test` (`smoke`) |
-| clock at the ASAP7 slow corner, full size | 450 MHz | +1.6 ps slack on the layout estimate, -297 ps on an ideal clock (missed on an ideal clock, see known issues; no layout run) | `make synth` |
-| RTL line and branch coverage, top-level tests | reported, not gated yet | 97.3% of lines, 93.8% of branches (default configuration, from a run one commit range behind the head; see `doc/coverage.rst`) | `make coverage` |
+| clock at the ASAP7 slow corner, full size | 450 MHz | +4.5 ps slack on the layout estimate, -569 ps on an ideal clock (missed on an ideal clock, see known issues; no layout run) | `make synth` |
+| RTL line and branch coverage, top-level tests | reported, not gated yet | 97.3% of lines, 93.8% of branches (default configuration, measured before page re-encryption and the recovery sequence were built, not rerun; see `doc/coverage.rst`) | `make coverage` |
