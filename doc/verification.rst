@@ -68,8 +68,10 @@ performance targets. ``dv/tb/tests.list`` names each test.
 
 Performance targets are measured by tests that fail when a target is
 missed: ``perf_stream`` (plaintext streaming from four cores with a 60-cycle
-memory) and ``perf_fwd`` (cache-to-cache forward latency as the interface
-specification defines it).
+memory), ``perf_fwd`` (cache-to-cache forward latency as the interface
+specification defines it), ``mp_perf_int_stream`` (integrity streaming with
+counters cached) and ``reenc_perf`` (a page re-encryption's time and the
+throughput of reads of other pages meanwhile).
 
 Mutants
 -------
