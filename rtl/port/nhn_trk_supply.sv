@@ -9,7 +9,7 @@ module nhn_trk_supply
     input  logic                   rst_ni,
     // Freed trackers
     input  trk_mask_t              trk_release_i,
-    input  trk_mask_t              seq_release_i = '0,
+    input  trk_mask_t              seq_release_i,
     // Stage A takes a tracker for a port request
     output logic                   a_new_avail_o,
     output trk_idx_t               a_trk_idx_o,
@@ -30,7 +30,7 @@ module nhn_trk_supply
     input  logic                   seq_active_i,
     output logic                   seq_avail_o,
     output trk_idx_t               seq_idx_o,
-    input  logic                   seq_take_i = 1'b0,
+    input  logic                   seq_take_i,
     input  logic                   flush_mode_i,
     output logic       [TrkIdxW:0] free_count_o
 );

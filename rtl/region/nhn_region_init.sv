@@ -42,7 +42,7 @@ module nhn_region_init
     input  logic                          purge_done_i,
     input  logic                          purge_more_i,
     output logic                          purge_busy_o,
-    input  logic                          purge_restart_i = 1'b0,
+    input  logic                          purge_restart_i,
     // Metadata client
     output logic                          md_req_valid_o,
     output md_req_t                       md_req_o,

@@ -12,7 +12,7 @@ module nhn_sf
     // Clear of every set. With clear_keep_i the clear keeps the line, owner
     // and mark of every poisoned entry and lists no core.
     input  logic                                 clear_req_i,
-    input  logic                                 clear_keep_i = 1'b0,
+    input  logic                                 clear_keep_i,
     output logic                                 busy_o,
     // Stage R read, data in stage E
     input  logic                                 rd_en_i,
@@ -26,8 +26,8 @@ module nhn_sf
     input  sf_set_entries_t                      wr_entries_i,
     // Check bits of the written set, encoded by the pipeline in parallel with
     // its write decision, used in place of the filter's own encoders when set
-    input  logic                                 wr_check_valid_i = 1'b0,
-    input  sf_set_checks_t                       wr_check_i = '0,
+    input  logic                                 wr_check_valid_i,
+    input  sf_set_checks_t                       wr_check_i,
     // Scrubber
     input  logic            [ScrubIntervalW-1:0] scrub_interval_i,
     output logic                                 scrub_req_o,

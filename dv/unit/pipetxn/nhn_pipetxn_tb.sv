@@ -152,6 +152,8 @@ module nhn_pipetxn_tb;
       .seq_active_i    (1'b0),
       .seq_avail_o     (),
       .seq_idx_o       (),
+      .seq_take_i      (1'b0),
+      .seq_release_i   ('0),
       .flush_mode_i    (rcv_active),
       .free_count_o    (free_count)
   );
@@ -235,6 +237,7 @@ module nhn_pipetxn_tb;
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .clear_req_i     (sf_clear),
+      .clear_keep_i    (sf_clear),
       .busy_o          (sf_busy),
       .rd_en_i         (sf_rd_en),
       .rd_set_i        (sf_rd_set),

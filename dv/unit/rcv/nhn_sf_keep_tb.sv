@@ -35,6 +35,8 @@ module nhn_sf_keep_tb;
       .rd_entries_o    (rd_entries),
       .rd_ce_o         (rd_ce),
       .rd_ue_o         (rd_ue),
+      .wr_check_valid_i(1'b0),
+      .wr_check_i      ('0),
       .wr_en_i         (wr_en),
       .wr_set_i        (wr_set),
       .wr_entries_i    (wr_entries),
