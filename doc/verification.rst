@@ -90,7 +90,7 @@ as caught. Edits above a drawn line move it, so the runner finds a line by
 its text (white space folded), in its file at the occurrence nearest its
 drawn place. At most two survivors may be waived, each with its reason in
 ``dv/mutants/waivers.tsv``, and the known-issues list carries them. The
-table holds 51 rows: 28 drawn over the plaintext units, 11 over the
+table holds 50 rows: 28 drawn over the plaintext units, 10 over the
 memory protection units and 12 over recovery and page re-encryption.
 
 Protocol models
