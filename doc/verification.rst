@@ -84,14 +84,16 @@ applies the first operator of a fixed list that fits the line. The table
 ``dv/mutants/mutants.tsv`` is committed before any run, and later draws only
 add rows. A row leaves the table only when it does not build or its line is
 gone. A mutant that a test does not catch is then given to an equivalence
-proof of its module, and it passes only if the proof succeeds. A mutant
-that builds with errors or runs into the wall-clock limit is never counted
-as caught. Edits above a drawn line move it, so the runner finds a line by
-its text (white space folded), in its file at the occurrence nearest its
-drawn place. At most two survivors may be waived, each with its reason in
-``dv/mutants/waivers.tsv``, and the known-issues list carries them. The
-table holds 50 rows: 28 drawn over the plaintext units, 10 over the
-memory protection units and 12 over recovery and page re-encryption.
+proof of its module. It passes only if the proof succeeds and every reset
+value is unchanged, because the proof's sat strategy does not see a changed
+reset value. A mutant that builds with errors or runs into the wall-clock
+limit is never counted as caught. Edits above a drawn line move it, so the
+runner follows the line through the file's history and finds it by its text
+(white space folded), at the occurrence nearest its drawn place. At most two
+survivors may be waived, each with its reason in ``dv/mutants/waivers.tsv``,
+and the known-issues list carries them. The table holds 50 rows: 28 drawn
+over the plaintext units, 10 over the memory protection units and 12 over
+recovery and page re-encryption.
 
 Protocol models
 ---------------
