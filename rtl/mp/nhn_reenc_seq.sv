@@ -13,6 +13,8 @@ module nhn_reenc_seq
     input  logic                           leaf_valid_i,
     input  logic                           kid_valid_i,
     input  line_data_t                     line_i,
+    input  major_t                         major_i,
+    input  major_t                         major_next_i,
     input  logic                           go_i,
     input  page_addr_t                     go_page_i,
     input  logic        [LinesPerPage-1:0] go_skip_i,
@@ -69,8 +71,6 @@ module nhn_reenc_seq
   page_addr_t                    page_q;
   epoch_t                        epoch_q;
   port_idx_t                     port_q;
-  major_t                        major_q;
-  major_t                        major_next_q;
   minor_t     [LinesPerPage-1:0] minor_q;
   keyid_t     [LinesPerPage-1:0] keyid_q;
   line_mask_t                    nonzero;
@@ -251,7 +251,6 @@ module nhn_reenc_seq
   // Page contents and the next request
   always_ff @(posedge clk_i) begin
     if (leaf_valid_i) begin
-      major_q <= leaf_major(line_i);
       for (int i = 0; i < LinesPerPage; i++) begin
         minor_q[i] <= leaf_minor(line_i, page_line_t'(i));
       end
@@ -273,17 +272,10 @@ module nhn_reenc_seq
           line: {page_q, line_pick},
           keyid: keyid_q[line_pick],
           port: port_q,
-          old_ctr: data_ctr(epoch_q, major_q, minor_q[line_pick]),
-          new_ctr: data_ctr(epoch_q, major_next_q, minor_t'(1))
+          old_ctr: data_ctr(epoch_q, major_i, minor_q[line_pick]),
+          new_ctr: data_ctr(epoch_q, major_next_i, minor_t'(1))
       };
     end
-  end
-
-  // Raise the major a cycle after the leaf is loaded, off the metadata
-  // answer's path. The first request is sent two cycles after the leaf at
-  // the earliest, because go follows it.
-  always_ff @(posedge clk_i) begin
-    major_next_q <= major_q + major_t'(1);
   end
 
   assign reenc_req_valid_o = out_valid_q;
@@ -332,7 +324,7 @@ module nhn_reenc_seq
   end
 
   // Handshakes
-  `NHN_ASSERT(major_raised, send |-> major_next_q == major_q + major_t'(1), clk_i, rst_ni)
+  `NHN_ASSERT(major_raised, send |-> major_next_i == major_i + major_t'(1), clk_i, rst_ni)
   `NHN_ASSERT_HANDSHAKE(reenc_req_hold, reenc_req_valid_o, reenc_req_ready_i, reenc_req_o, clk_i,
                         rst_ni)
   `NHN_ASSERT_HANDSHAKE(mark_hold, mark_valid_o, mark_ready_i, mark_addr_o, clk_i, rst_ni)

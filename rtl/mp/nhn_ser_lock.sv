@@ -417,7 +417,8 @@ module nhn_ser_lock
   end
 
   // Raise the major in the cycle after the lock starts, off the answer's
-  // path. The lock answers nothing before the rekey.
+  // path. The lock answers nothing before the rekey, and the sequencer,
+  // which takes both values, sends nothing before the page's reads are back.
   always_ff @(posedge clk_i) begin
     major_next_q <= major_q + major_t'(1);
   end
@@ -455,6 +456,8 @@ module nhn_ser_lock
       .leaf_valid_i      (rsp_leaf),
       .kid_valid_i       (rsp_kid),
       .line_i            (int_rsp_data_i),
+      .major_i           (major_q),
+      .major_next_i      (major_next_q),
       .go_i              (go),
       .go_page_i         (page_q),
       .go_skip_i         (fail_q ? '1 : skip_q),
@@ -497,6 +500,8 @@ module nhn_ser_lock
   `NHN_ASSERT(early_only_before_go, early_push |-> state_q == LockRead, clk_i, rst_ni)
   `NHN_ASSERT(finish_while_running, seq_finish |-> state_q == LockRun, clk_i, rst_ni)
   `NHN_ASSERT(active_with_lock, seq_active_o |-> lock_q, clk_i, rst_ni)
+  `NHN_ASSERT(leaf_major_kept, rsp_leaf && !int_rsp_fail_i |-> leaf_major(int_rsp_data_i
+                               ) == major_q, clk_i, rst_ni)
   `NHN_ASSERT(major_raised, lock_answer_valid_o |-> major_next_q == major_q + major_t'(1), clk_i,
               rst_ni)
   `NHN_ASSERT(one_lock_answer, !(held_answer && park_answer), clk_i, rst_ni)
