@@ -2,6 +2,7 @@
 ../pkg/nhn_pkg.sv
 nhn_rst_sync.sv
 nhn_fifo.sv
+nhn_prio_enc.sv
 nhn_rr_arb.sv
 nhn_secded_enc.sv
 nhn_secded_dec.sv

@@ -23,6 +23,12 @@
 `define NHN_ASSERT_ONEHOT0(name, sig, clk, rst_n) \
   `NHN_ASSERT(name, $onehot0(sig), clk, rst_n)
 
+// Check a combinational condition once its inputs have settled
+`define NHN_ASSERT_COMB(name, cond) \
+  always_comb begin \
+    name: assert final (cond) else $error("%m: %s", `"name`"); \
+  end
+
 // Check a condition at elaboration
 `define NHN_ASSERT_INIT(name, cond) \
   initial begin : name \
@@ -34,6 +40,7 @@
 `define NHN_ASSERT_KNOWN(name, sig, clk, rst_n)
 `define NHN_ASSERT_HANDSHAKE(name, valid, ready, data, clk, rst_n)
 `define NHN_ASSERT_ONEHOT0(name, sig, clk, rst_n)
+`define NHN_ASSERT_COMB(name, cond)
 `define NHN_ASSERT_INIT(name, cond)
 `endif
 `else
@@ -41,6 +48,7 @@
 `define NHN_ASSERT_KNOWN(name, sig, clk, rst_n)
 `define NHN_ASSERT_HANDSHAKE(name, valid, ready, data, clk, rst_n)
 `define NHN_ASSERT_ONEHOT0(name, sig, clk, rst_n)
+`define NHN_ASSERT_COMB(name, cond)
 `define NHN_ASSERT_INIT(name, cond)
 `endif
 

@@ -18,48 +18,44 @@ module nhn_rr_arb #(
 
   typedef logic [N-1:0] vec_t;
 
-  // Bits that lie above the lowest set bit of the input. A doubling prefix OR
-  // keeps the depth logarithmic in N for the 64-input arbiters.
-  function automatic vec_t above_lowest(vec_t bits);
-    vec_t below;
-    below = bits << 1;
-    for (int unsigned shift = 1; shift < N; shift = shift * 2) begin
-      below = below | (below << shift);
-    end
-    return below;
-  endfunction
-
-  function automatic vec_t lowest_one(vec_t bits);
-    return bits & ~above_lowest(bits);
-  endfunction
-
   vec_t            mask_q;
   vec_t            masked_req;
-  logic [IdxW-1:0] idx;
+  vec_t            masked_gnt;
+  vec_t            plain_gnt;
+  logic            masked_valid;
+  logic [IdxW-1:0] masked_idx;
+  logic [IdxW-1:0] plain_idx;
 
   // Let requests at or after the pointer win first
   assign masked_req = req_i & mask_q;
-  assign gnt_o      = (masked_req != '0) ? lowest_one(masked_req) : lowest_one(req_i);
-  assign valid_o    = req_i != '0;
 
-  // Encode the grant
-  always_comb begin
-    idx = '0;
-    for (int unsigned i = 0; i < N; i++) begin
-      if (gnt_o[i]) begin
-        idx = idx | IdxW'(i);
-      end
-    end
-  end
+  nhn_prio_enc #(
+      .N(N)
+  ) u_masked_pick (
+      .req_i   (masked_req),
+      .onehot_o(masked_gnt),
+      .idx_o   (masked_idx),
+      .valid_o (masked_valid)
+  );
 
-  assign gnt_idx_o = idx;
+  nhn_prio_enc #(
+      .N(N)
+  ) u_plain_pick (
+      .req_i   (req_i),
+      .onehot_o(plain_gnt),
+      .idx_o   (plain_idx),
+      .valid_o (valid_o)
+  );
+
+  assign gnt_o     = masked_valid ? masked_gnt : plain_gnt;
+  assign gnt_idx_o = masked_valid ? masked_idx : plain_idx;
 
   // Move the pointer past the winner
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mask_q <= '0;
     end else if (advance_i && valid_o) begin
-      mask_q <= above_lowest(gnt_o);
+      mask_q <= ~(gnt_o | (gnt_o - vec_t'(1)));
     end
   end
 
