@@ -656,6 +656,10 @@ Rules for memory protection.
      - as described under snoop timeouts
      - snoop timeout (9)
      - none
+   * - FlushDone later than FLUSH_TIMEOUT cycles in the recovery sequence
+     - the core is fenced, as described under fenced cores
+     - snoop timeout (9)
+     - none
    * - request a port may not send
      - Comp with ``err``
      - protocol (10)
@@ -709,15 +713,12 @@ A record's address, key ID and port depend on where the error was found:
 Snoop timeouts
 ~~~~~~~~~~~~~~
 
-The timeout is there for responses lost on the way back, not for slow
-agents. Each agent must answer every snoop within SNP_TIMEOUT cycles, so the
-register must exceed the worst snoop latency of every agent. A core that
-answers a snoop after its timeout can lose a write without poison. The timer
-of a transaction starts when the last of its snoops is issued to its core,
-so every snooped core has at least SNP_TIMEOUT cycles from the issue of its
-own snoop, and the time a snoop waits for a snoop credit does not count
-against it. A core that never returns a snoop credit is not timed out, and
-the transaction waits for it.
+The timeout is there for responses lost on the way back and for cores that
+stop answering. The timer of a transaction starts when its snoops are
+queued for their cores, so the time a snoop waits for a snoop credit counts
+against it. A core that never returns a snoop credit is therefore timed out
+like a core that never answers, and a snoop still waiting for its credit at
+the timeout is never sent.
 
 A snooped core has answered once its SnpResp or its SnpData has arrived.
 When the timer expires, the outcome depends on what is missing:
@@ -744,14 +745,16 @@ requester. The entry is Unique only if exactly one core is left and that
 core was Unique before the snoop or in the decision's write. The poison flag
 is set, and the tracker retires only after the repair is written.
 
-A late answer is never taken as current. A tracker whose timer expired with
-a SnpResp missing, or with SnpData announced by a SnpResp with ``fwd`` and
-not yet in, completes its transaction and frees its line as usual, but it is
-not used again until every such answer has arrived. Each late answer is
-dropped as it arrives, and the tracker returns to the pool of free trackers
-after the last one. An answer that never arrives keeps its tracker out of
-the pool until reset, so the home node then has one tracker fewer, which
-you see as fewer CreditGrants and more Retry answers under load.
+A tracker whose snoop timed out returns to the pool of free trackers when
+its transaction completes, as every other tracker does, whether or not its
+late answers ever arrive. A late answer is never taken as current, even
+after its tracker has been given to a new transaction. Each late SnpResp and
+SnpData is dropped as it arrives, and late dirty data is never written.
+Because the line was poisoned at the timeout, every later request that
+would take the line's data from memory gets poison until a WriteBack with
+valid data or a full-mask WriteUnique writes it. A reader of the line after
+a snoop timeout therefore gets either the latest data written to the line
+or poison, and never older data.
 
 Poisoned lines
 ~~~~~~~~~~~~~~
@@ -799,6 +802,9 @@ filter empty, and agents see it as follows:
    on the line.
 5. When the active transactions have completed, every core gets SnpFlushAll
    and answers with its WriteBacks, its Evicts and then FlushDone.
+   Each core must send FlushDone within FLUSH_TIMEOUT cycles of its
+   SnpFlushAll. A core that misses it is fenced, as described below, and
+   the sequence goes on as if its FlushDone had arrived.
 6. After every FlushDone has arrived and every flush-mode WriteBack and
    Evict has completed, the filter is cleared (as after reset), the
    suspended requests are served in their order and grants resume. A region
@@ -817,6 +823,35 @@ which the clear keeps, so a line that was poisoned before the sequence
 still reads as poisoned until it is written after the sequence. A
 suspended request to a region whose initialization started during the
 sequence is served as a request to an initializing region when it replays.
+
+Fenced cores
+~~~~~~~~~~~~
+
+A core that sends no FlushDone within FLUSH_TIMEOUT cycles of its
+SnpFlushAll is fenced until the next reset. The home node records a snoop
+timeout (class 9) with line address zero, key ID zero and the core's port,
+so the interrupt rises as for every record of an enabled class, and the
+core's bit in FENCED reads 1. A fenced core gets no further snoop, and the
+filter never lists it again, because the clear at the end of the sequence
+removes it and no later request of its own adds it. Its requests are
+refused as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request from a fenced core
+     - Answer
+   * - ReadShared, ReadUnique, ReadOnce
+     - poisoned CompData, not counted as an error record
+   * - CleanUnique, WriteUnique
+     - Comp with ``err``, no WriteGo
+   * - WriteBack
+     - WriteGo, and the WriteData is dropped, because the core's copy can be
+       older than the line's data after the clear
+   * - Evict
+     - Comp
+
+A FlushDone from a fenced core is dropped. Only a reset clears FENCED.
 
 AXI4 memory port
 ----------------
@@ -1604,6 +1639,17 @@ reserved bits read 0.
      - RO
      - 0
      - [15:0] bit ``c`` is set while a valid record of class ``c`` exists
+   * - 0x038
+     - FLUSH_TIMEOUT
+     - RW
+     - 0x100000
+     - [23:0] cycles a core may take from SnpFlushAll to FlushDone in the
+       recovery sequence, 0 disables the timeout
+   * - 0x03C
+     - FENCED
+     - RO
+     - 0
+     - [3:0] bit ``c`` is set while core ``c`` is fenced
    * - 0x040, 0x044
      - KEYID_LOCK_LO, KEYID_LOCK_HI
      - RW1C
