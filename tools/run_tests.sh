@@ -26,7 +26,12 @@ rm -f "$out"/*.log "$out"/*.result
 problems=0
 lines=()
 declare -A seen
-mapfile -t lists < <(find dv -name tests.list | sort)
+# TEST_LISTS names other lists to run instead of every dv/**/tests.list
+if [[ -n ${TEST_LISTS:-} ]]; then
+  read -r -a lists <<< "$TEST_LISTS"
+else
+  mapfile -t lists < <(find dv -name tests.list | sort)
+fi
 for list in "${lists[@]}"; do
   dir=$(dirname "$list")
   if [[ ! -f $dir/files.f ]]; then
