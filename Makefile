@@ -34,7 +34,7 @@ define run_step
 	fi
 endef
 
-.PHONY: ci lint test elab model formal synth pnr coverage mutants parse-check fmt fmt-check
+.PHONY: ci lint test elab model formal synth pnr coverage mutants parse-check fmt fmt-check faults
 
 # Run every step, then fail if any failed
 ci:
@@ -67,6 +67,22 @@ test:
 	@mkdir -p $(BUILD)/test
 	@TEST_OUT=$(CURDIR)/$(BUILD)/test $(TEST_RUNNER) | tee $(BUILD)/test/run.txt; \
 	status=$${PIPESTATUS[0]}; tail -n 1 $(BUILD)/test/run.txt > $(BUILD)/test/summary.txt; \
+	exit $$status
+
+# Fault campaign: every shard of dv/fault/campaign.list side by side, then the sum of the shards,
+# which fails below the target or when a shard's counts are missing
+FAULT_LIST := dv/fault/campaign.list
+FAULT_TIME_LIMIT := 3600
+
+faults:
+	@mkdir -p $(BUILD)/faults
+	@start=$$(date +%s); \
+	TEST_OUT=$(CURDIR)/$(BUILD)/faults TEST_LISTS=$(FAULT_LIST) TEST_TIME_LIMIT=$(FAULT_TIME_LIMIT) \
+	  $(TEST_RUNNER) | tee $(BUILD)/faults/run.txt; \
+	python3 dv/fault/summary.py --list $(FAULT_LIST) --logs $(BUILD)/faults --min-faults 2000 \
+	  | tee $(BUILD)/faults/summary.txt; \
+	status=$${PIPESTATUS[0]}; \
+	echo "faults: $$(( $$(date +%s) - start )) s"; \
 	exit $$status
 
 # Synthesis lint of the shipped configurations and of the macro mapping

@@ -187,8 +187,42 @@ module tb_axi_mem
     rules.push_back(r);
   endfunction
 
+  // Answer the next count transfers of any line, metadata included, with an error response
+  typedef struct {
+    bit          write;
+    axi_line_t   line;
+    logic [1:0]  resp;
+    int unsigned count;
+  } line_rule_t;
+
+  line_rule_t line_rules[$];
+
+  function automatic void inject_line(bit write, axi_line_t line, logic [1:0] resp,
+                                      int unsigned count);
+    line_rule_t r;
+    r.write = write;
+    r.line  = line;
+    r.resp  = resp;
+    r.count = count;
+    line_rules.push_back(r);
+  endfunction
+
+  function automatic int unsigned line_rules_left();
+    int unsigned n = 0;
+    foreach (line_rules[i]) n += line_rules[i].count;
+    return n;
+  endfunction
+
   function automatic logic [1:0] take_rule(bit write, axi_line_t line);
     line_addr_t addr = line_addr_t'(line);
+    foreach (line_rules[i]) begin
+      if (line_rules[i].write == write && line_rules[i].line == line && line_rules[i].count != 0)
+      begin
+        line_rules[i].count--;
+        errors_injected++;
+        return line_rules[i].resp;
+      end
+    end
     if (is_high(line)) return AxiOkay;
     foreach (rules[i]) begin
       if (rules[i].write == write && rules[i].addr == addr && rules[i].count != 0) begin
@@ -202,6 +236,7 @@ module tb_axi_mem
 
   function automatic void clear_rules();
     rules.delete();
+    line_rules.delete();
   endfunction
 
   function automatic int unsigned rules_left();

@@ -175,8 +175,19 @@ package tb_pkg;
     return c;
   endfunction
 
+  // A fault campaign takes mismatches as misses of the fault under test instead of errors
+  bit error_divert;
+  int unsigned diverted_count;
+  string diverted_first;
+
   // Report a mismatch
   function automatic void tb_error(string msg);
+    if (error_divert) begin
+      if (diverted_first == "") diverted_first = msg;
+      diverted_count++;
+      $display("[%0d] FAULT CHECK: %s", cycle, msg);
+      return;
+    end
     error_count++;
     $display("[%0d] ERROR: %s", cycle, msg);
     $error("%s", msg);
