@@ -1249,10 +1249,11 @@ module tb_fault_tests;
     int unsigned ids[NumAgents][$];
     longint unsigned retries = 0;
     int unsigned sent = 0;
+    int unsigned peak = 0;
     settle();
     if (hung) return;
     for (int p = 0; p < NumPorts; p++) retries -= tb_top.evt_seen[EvtRetry+p];
-    for (int c = 0; c < NumCores; c++) tb_top.agent_limits(c, 10, 0);
+    for (int c = 0; c < NumCores; c++) tb_top.agent_limits(c, 12, 0);
     tb_top.u_mem.set_latency(600, 600, 10, 40);
     for (int a = 0; a < NumAgents; a++) begin
       for (int i = 0; i < ((a < NumCores) ? 10 : 8); i++) begin
@@ -1264,9 +1265,15 @@ module tb_fault_tests;
     for (int unsigned t = 0; t < CmdLimit; t++) begin
       bit all = 1;
       foreach (ids[a, i]) all &= tb_top.cmd_finished(a, ids[a][i]);
+      begin
+        int unsigned n = 0;
+        for (int a = 0; a < NumAgents; a++) n += tb_top.agent_outstanding(a);
+        if (n > peak) peak = n;
+      end
       if (all) break;
       @(posedge tb_top.clk);
     end
+    tb_info($sformatf("fault %0d: tracker probe, %0d requests outstanding at once", trial, peak));
     foreach (ids[a, i]) begin
       if (tb_top.cmd_finished(a, ids[a][i])) begin
         tb_result_t r = tb_top.cmd_result(a, ids[a][i]);
