@@ -1244,7 +1244,9 @@ module tb_fault_tests;
   endtask
 
   // Every tracker is back in the pool: with the eight of the internal reserve kept aside, 56
-  // requests held by a slow memory all find a tracker and none is answered Retry
+  // requests held by a slow memory all find a tracker and none is answered Retry. A core issues
+  // only while two requests of room remain for its writebacks, so each core may hold 12.
+  // The probe runs before the first fault too, where a Retry is an error of the testbench.
   task automatic tracker_probe();
     int unsigned ids[NumAgents][$];
     longint unsigned retries = 0;
@@ -1403,6 +1405,12 @@ module tb_fault_tests;
             schedule.size()
             ));
     block_setup();
+
+    // Check the tracker probe on the fresh block, where it must find every tracker
+    tb_info("fault campaign: tracker probe before the first fault");
+    hung = 0;
+    tracker_probe();
+    check_count++;
     error_divert = 1;
     for (trial = 0; trial < faults; trial++) begin
       run_fault();
