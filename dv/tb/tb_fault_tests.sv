@@ -744,7 +744,10 @@ module tb_fault_tests;
     undo_all();
     tb_ref_pkg::poison_required.delete(a);
     if (kind == FaultDataEnc) model_rewritten(a);
-    clean_inv();
+
+    // A data MAC line read from DRAM is cached without a check, so drop the changed copy
+    if (!tree && kind != FaultDataInt && kind != FaultDataIntMulti && kind != FaultDataEnc)
+      clean_inv();
     if (tree) begin
       reinit_locked();
       a = {a[LineAddrW-1:PageLineW] + PageAddrW'(2), a[PageLineW-1:0]};
@@ -1370,11 +1373,13 @@ module tb_fault_tests;
           "FAULT MISS shard %0d fault %0d class %s kind %s address %h key %0d seed %0d check %s: %s",
           shard, trial, class_name(class_of(kind)), kind_name(kind), fault_addr, fault_key, seed,
           failed_check, failed_msg);
-      needs_reset = 1;
     end
 
-    // A fault whose state persists, or that was missed, is cleared by a reset. Mismatches
+    // A fault whose state persists, or a miss that left the block hung or its data in doubt, is
+    // cleared by a reset. A miss found only in the recovered phase keeps the block running,
+    // because the checks of that phase have compared every line with the model. Mismatches
     // during the reset and set-up are errors of the testbench, not misses.
+    if (failed_check != "" && (hung || failed_check != "recovered")) needs_reset = 1;
     if (needs_reset) begin
       error_divert = 0;
       block_reset(failed_check == "" ? "persistent fault" : "after a miss");
