@@ -153,6 +153,148 @@ reference model keeps each line's counter and key ID, so it checks the
 ciphertext and MAC of every re-encrypted line in DRAM and that no key ID,
 address and counter triple is encrypted twice.
 
+Fault campaign
+--------------
+
+The fault campaign injects faults one at a time into running traffic of the
+top-level testbench and checks each against the interface specification
+through the reference model. ``dv/tb/tb_fault_tests.sv`` holds it. A fault
+is caught only when all three of its checks pass:
+
+- Detected. The requester that meets the fault gets poison or an error
+  Comp and never wrong data, and a corrected error leaves the data right. In
+  an encrypt-only region a changed data line must read as the model's
+  decryption of the changed ciphertext, which is what the specification
+  promises there.
+- Logged. The error records match the model's expected records in class,
+  line address, key ID and port (two readers of one bad line give one record
+  with a count of 2), or CE_COUNT rises for a correctable error.
+- Recovered. Key ID lockdown when the key ID's policy bit is set, a request
+  under the locked key ID refused while other key IDs keep running, region
+  lockdown on a tree MAC failure with the rest of the region refused, the
+  recovery sequence with one SnpFlushAll per core and RECOVERY counted, one
+  retry of a single AXI error, and a timed-out tracker back in the pool. After
+  each fault the caches are flushed and every line that the model tracks is
+  compared with DRAM, the cores' states with the model's, and the record,
+  key ID lock and region lock registers with the model.
+
+Each fault uses a fresh page of a target region (integrity region 1,
+encrypt-only region 2 or plaintext region 3) and its own key ID, and up to
+two agents that the fault does not use run random traffic under their own key
+IDs in regions 9 to 11, which lie under another level-7 node. Faults on the
+metadata cache, the epochs and the root counters keep that traffic in the
+plaintext region, because they lock down every encrypted region or their
+flips cover the whole cache. The reader turns over the four cores, the DMA
+agent and the debug port. The scrubber is off, so that the request that meets
+a filter error is the one that reports it.
+
+.. list-table:: Fault kinds and their share of the schedule
+   :header-rows: 1
+   :widths: 14 30 14 42
+
+   * - Class
+     - Kind
+     - Share
+     - Expected outcome
+   * - DRAM bit flips
+     - one data bit, or 1 to 4 data bits with two readers (integrity)
+     - 3 + 2 of 57
+     - poison, a data MAC record, key ID lockdown when its policy bit is
+       set (every second fault)
+   * -
+     - 1 to 4 data bits (encrypt-only)
+     - 3 of 57
+     - the decryption of the changed line, no record
+   * -
+     - 1 to 3 bits of the data MAC word (integrity)
+     - 3 of 57
+     - as a data bit
+   * -
+     - 1 or 2 minor counter bits, a major counter bit or 1 to 3 leaf MAC
+       bits (integrity or encrypt-only)
+     - 3 of 57
+     - poison, a tree MAC record at the page's first line, region lockdown
+   * -
+     - counter or MAC bits of a node of level 1 to 6, or of level 7 in a
+       quarter of the cases
+     - 3 of 57
+     - poison, a tree MAC record at the node's first line, lockdown of the
+       region or of the eight regions of a level-7 node
+   * - Replays
+     - the old line and its old data MAC line, the old data MAC line, the old
+       leaf counter line, or the old line, data MAC, leaf counter, leaf MAC
+       and key ID lines together
+     - 2 of 57 each
+     - a data MAC failure for the first two, a tree MAC failure and region
+       lockdown for the others
+   * - SRAM bit flips
+     - one bit of a filter set, two bits of one way's code
+     - 3 of 57 each
+     - CE_COUNT of 1 and right data, or the recovery sequence with a class 2
+       record at the set's line with tag zero and the reader's key ID and
+       port
+   * -
+     - one bit in every word of the metadata tag RAM or data RAM (the data
+       RAM with clean or dirty lines), two bits in every word of the tag RAM
+       or data RAM (clean or dirty)
+     - 1 of 57 each
+     - right data and CE_COUNT rising; class 3 records at lines that the
+       fault's metadata covers first, the line fetched again (clean), the
+       region locked down (dirty) or every encrypted region locked down with
+       a record at address zero (tag)
+   * -
+     - one or two bits of an epoch's or root counter's code
+     - 1 of 57 each
+     - CE_COUNT of 1 and the register unchanged, or a class 3 record and
+       lockdown of the region or of the root counter's eight regions
+   * - Memory errors
+     - SLVERR or DECERR once or twice on a data read, a data write, a leaf
+       counter or data MAC line read, and a leaf counter line write-back
+     - 1 of 57 each
+     - one retry and right data, or poison and a memory read record, an
+       error Comp or nothing for the writer with a memory write record and
+       the line poisoned until a full-line write, or region lockdown for a
+       metadata write
+   * - Dropped snoop responses
+     - a sharer's answer to the SnpInvalidate of a CleanUnique, an owner's
+       answer to a forwarding SnpShared, an owner's answer to a victim's
+       back-invalidation
+     - 3 of 57 each
+     - error Comp or poison, a snoop timeout record, the line poisoned until
+       written, and the tracker pool whole
+
+Faults whose flips stay in the block (every metadata cache word, an
+uncorrectable epoch or root counter) end with a reset of the block and its
+agents, and so does a fault that was missed, unless the miss was found only
+by the recovery checks. The tracker probe sends 56 ReadOnce requests from all
+six agents while the memory holds every read for 600 cycles. With the eight
+trackers of the internal reserve set aside, all of them must find a tracker
+and none may be answered Retry. The campaign runs the probe once on the fresh
+block before the first fault, where a Retry is an error of the testbench.
+
+A data write that fails twice is injected in the plaintext region only,
+because the reference model does not follow the counter that such a write
+has taken in an encrypted region.
+
+Running the campaign
+~~~~~~~~~~~~~~~~~~~~
+
+``make faults`` runs the 100 shards of ``dv/fault/campaign.list``, 20 faults
+each on its own seed and all 2,000 in all, side by side, with a limit of an
+hour for each shard (``TEST_JOBS`` sets how many run at once). Then
+``dv/fault/summary.py`` adds up the shards, prints the count per class and
+per kind, every miss and the overall figure, and fails below 99.5%, below
+2,000 faults, or when a shard's lines are missing or do not add up. Logs are
+in ``build/faults``. ``make test`` runs the first two shards, which
+``dv/fault/tests.list`` names. A shard passes when it catches at least 99.5%
+of its own faults.
+
+Each miss is printed on a line that begins ``FAULT MISS`` and gives the
+shard, the class and kind, the line address, the key ID, the seed and the
+check that failed, with the first mismatch found. Each shard ends with one
+``FAULT CLASS`` line per class, one ``FAULT KIND`` line per kind and a
+``FAULT SHARD`` line with its total.
+
 Formal proofs
 -------------
 

@@ -974,8 +974,7 @@ module tb_fault_tests;
     end
     tb_info($sformatf(
             "fault %0d: %s, %0d bit(s), region %0d, line %h", trial, kind_name(kind), count, r, a));
-    tb_top.wait_cycles(4);
-    tb_top.wait_cycles(NumRegions + NumRoots + 8);
+    tb_top.wait_cycles(NumRegions + NumRoots + 12);
     if (ue) begin
       if (root) for (int i = 0; i < TreeArity; i++) tb_ref_pkg::mp_locked[i] = 1;
       else tb_ref_pkg::mp_locked[r] = 1;
@@ -1331,6 +1330,7 @@ module tb_fault_tests;
     undo_flips.delete();
     restore_lines.delete();
     hung = 0;
+    tb_top.clear_logs();
     case (class_of(
         kind
     ))
@@ -1397,7 +1397,7 @@ module tb_fault_tests;
     void'($value$plusargs("faults=%d", faults));
     seed = 0;
     void'($value$plusargs("seed=%d", seed));
-    // Interleave the kinds, so that every stretch of the schedule holds every class
+    // Interleave the kinds, so that a stretch of the schedule mixes the classes
     for (int w = 0; w < 3; w++) begin
       for (int k = 0; k < NumFaultKinds; k++) begin
         if (weight_of(fault_e'(k)) > w) schedule.push_back(fault_e'(k));
