@@ -577,7 +577,8 @@ module tb_fault_tests;
     bit tree = kind inside {FaultCounter, FaultNode, FaultReplayCounter, FaultReplayAll};
     bit mac_fail = !tree && kind != FaultDataEnc;
     bit two = kind == FaultDataIntMulti;
-    bit policy = mac_fail && (trial / 2) % 2 == 1;
+    // Two readers of one bad line need the key ID unlocked, or the second is refused unrecorded
+    bit policy = mac_fail && !two && (trial / 2) % 2 == 1;
     axi_line_t lines[$];
     int unsigned bits[$];
     tb_result_t r1;
