@@ -38,6 +38,13 @@ and counts it apart.
    * - ``reenc_perf``
      - Reads of other pages keep less than 70% of their throughput during a
        page re-encryption (see Missed targets)
+   * - ``fault_shard00`` and ``fault_shard01`` in ``dv/fault/tests.list``,
+       and every shard of ``dv/fault/campaign.list`` whose faults include a
+       dropped snoop response or an uncorrectable metadata cache tag
+     - The fault campaign misses these faults (see Missed targets). A
+       dropped snoop response keeps its tracker out of the pool, which the
+       specification's Snoop timeouts no longer allows, and a read after
+       an uncorrectable metadata cache tag was served with data
    * - Mutant 30 (``nhn_trk_table.sv``, CompData of a timed-out tracker),
        waived
      - No test kills it. It only changes the CompData fields of a tracker
@@ -59,6 +66,16 @@ Missed targets
    * - Target
      - Best figure
      - Reason and next step
+   * - A campaign of at least 2,000 injected faults is detected, logged
+       and recovered as specified in at least 99.5% of cases
+       (``make faults``)
+     - 53 of 60 faults caught (88.3%) in the three shards of
+       ``make faults`` that finished, 2,000 not run
+     - Every dropped snoop response is a miss until timed-out trackers
+       return to the pool, and every uncorrectable metadata cache tag while
+       a read that needs the line is served. The full campaign did not run
+       to its end in this release, see the fault campaign in the
+       verification document
    * - Reads of other pages keep at least 70% of their throughput during a
        page re-encryption (``reenc_perf``)
      - 69.7% (0.276 against 0.396 lines per cycle), with the re-encryption
@@ -237,3 +254,18 @@ Weaknesses
    * - The reset synchronizer's assertion fires when the clock runs before
        the first reset
      - The testbench asserts reset before the first clock edge
+   * - The fault campaign injects a data write that fails twice in the
+       plaintext region only
+     - The reference model does not follow the counter that such a write
+       takes in an encrypted region
+   * - The fault campaign does not withhold snoop credits
+     - A snoop still waiting for its credit at the timeout is not injected,
+       only responses that never arrive
+   * - A metadata cache fault of the campaign flips bits in every word of
+       the tag or data RAM at once
+     - The specification does not give the word that holds a line, so one
+       such fault is a flip of the whole RAM, as in the metadata flip tests
+   * - The campaign's uncorrectable filter flips take way ``w`` to sit at bits
+       ``w`` times the code width of the bank word
+     - The recovery sequence ran after every such flip seen, which a flip of
+       two ways (two correctable errors) would not start

@@ -295,6 +295,62 @@ check that failed, with the first mismatch found. Each shard ends with one
 ``FAULT CLASS`` line per class, one ``FAULT KIND`` line per kind and a
 ``FAULT SHARD`` line with its total.
 
+A shard simulates about 150,000 cycles, which is about a minute and a half
+on an idle core at the simulator's speed on the other top-level tests, so the
+whole campaign needs about 20 minutes on eight cores and stays out of
+``make test``. These times are estimates from the cycle counts, not
+measurements.
+
+Results
+~~~~~~~
+
+``make faults`` was started once in this release, with six shards at a time
+on a machine shared with other jobs (load average 110 to 160). Each shard
+took 8 to 17 minutes, and the simulator restarted several shards from the
+beginning after an internal fault of its own, so the run was stopped after
+three of the 100 shards had finished. The figure below is from those three
+shards only. The campaign's target of 2,000 faults has not been run.
+
+.. list-table:: ``make faults``, shards 3, 5 and 6 (60 faults)
+   :header-rows: 1
+
+   * - Class
+     - Injected
+     - Share
+     - Caught
+   * - DRAM bit flips
+     - 14
+     - 23%
+     - 14
+   * - Replays
+     - 8
+     - 13%
+     - 8
+   * - SRAM bit flips
+     - 25
+     - 42%
+     - 24
+   * - Memory errors
+     - 7
+     - 12%
+     - 7
+   * - Dropped snoop responses
+     - 6
+     - 10%
+     - 0
+   * - All
+     - 60
+     -
+     - 53 (88.3%, against at least 99.5%)
+
+Every dropped snoop response was missed at the tracker probe. Its detection
+and record were right, but each one left a tracker out of the pool, one more
+Retry in the probe for each fault before it in the shard. The other miss is
+an uncorrectable metadata cache tag in the encrypt-only region, where the read
+after the flips got data instead of poison, while the record at address zero
+and the lockdown of every encrypted region were right. The same kind in the
+integrity region was caught. Both misses are in the known-issues list.
+
 Formal proofs
 -------------
 

@@ -54,7 +54,7 @@ make ci
 It runs `lint` (Verilator and slang on both shipped sizes), `test` (every
 unit and top-level test), `elab` (synthesis lint) and `mutants`. Other
 targets are `model` (protocol models), `synth` (full-size synthesis and
-timing), `coverage` and `fmt`. `tools/README.rst` lists the tool that runs
+timing), `coverage`, `faults` (the fault injection campaign) and `fmt`. `tools/README.rst` lists the tool that runs
 each step and its version. The layout size is selected with the macro
 `NHN_LAYOUT` (256 snoop filter sets).
 
@@ -105,6 +105,7 @@ weakness.
 | integrity streaming, four cores, counters cached, 60-cycle memory | at least 0.30 lines per cycle | 0.39 | `make test` (`mp_perf_int_stream`) |
 | page re-encryption, 60-cycle memory | at most 900 cycles | 792 cycles | `make test` (`reenc_perf`) |
 | reads of other pages during a page re-encryption | at least 70% of normal throughput | 69% (missed; best 69.7%, see known issues) | `make test` (`reenc_perf`, a known failure) |
+| fault campaign, 2,000 faults | at least 99.5% detected, logged and recovered | 88.3% over the 60 faults of three shards (missed, not run to 2,000; see known issues) | `make faults` |
 | first credit after reset release | after the 512-cycle clear | 516 cycles | `make test` (`smoke`) |
 | clock at the ASAP7 slow corner, full size | 450 MHz | +4.5 ps slack on the layout estimate, -569 ps on an ideal clock (missed on an ideal clock, see known issues; no layout run) | `make synth` |
 | RTL line and branch coverage, top-level tests | reported, not gated yet | 97.3% of lines, 93.8% of branches (default configuration, measured before page re-encryption and the recovery sequence were built, not rerun; see `doc/coverage.rst`) | `make coverage` |
