@@ -54,9 +54,9 @@ make ci
 It runs `lint` (Verilator and slang on both shipped sizes), `test` (every
 unit and top-level test), `elab` (synthesis lint) and `mutants`. Other
 targets are `model` (protocol models), `synth` (full-size synthesis and
-timing), `coverage`, `faults` (the fault injection campaign) and `fmt`. `tools/README.rst` lists the tool that runs
-each step and its version. The layout size is selected with the macro
-`NHN_LAYOUT` (256 snoop filter sets).
+timing), `coverage`, `faults` (the fault injection campaign) and `fmt`.
+`tools/README.rst` lists the tool that runs each step and its version. The
+layout size is selected with the macro `NHN_LAYOUT` (256 snoop filter sets).
 
 ## Features
 
