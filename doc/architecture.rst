@@ -153,6 +153,15 @@ Wake and repair
    remain, and pulses ``repair_done_o`` the same way before the tracker
    retires.
 
+Error reports
+   Stage D has two report ports, each registered, which feed two sources of
+   the error unit. ``err_o`` carries the operation's own error (ownership or
+   protocol) and ``set_err_o`` the error found in the set it read (the
+   uncorrectable entry, else the lowest corrected way). Both can be valid in
+   one cycle, for example for a WriteBack from the DMA port that meets an
+   uncorrectable way. ``ce_extra_o`` counts the corrected ways of the set
+   beyond the one reported, for CE_COUNT.
+
 Tracker supply
 --------------
 

@@ -88,6 +88,8 @@ module nhn_req_pipe
     // Errors and status
     output logic                              err_valid_o,
     output err_report_t                       err_o,
+    output logic                              set_err_valid_o,
+    output err_report_t                       set_err_o,
     output logic            [       SfWayW:0] ce_extra_o,
     output logic                              lock_refused_o,
     output logic            [ NumRegions-1:0] poison_lock_o,
@@ -126,6 +128,8 @@ module nhn_req_pipe
   sf_way_t                             start_way_q;
   logic                                err_valid_q;
   err_report_t                         err_q;
+  logic                                set_err_valid_q;
+  err_report_t                         set_err_q;
   logic                                lock_valid_q;
   page_addr_t                          lock_page_q;
 
@@ -200,6 +204,8 @@ module nhn_req_pipe
   sf_code_t        [       SfWays-1:0] kept_code;
   logic                                err_valid_d;
   err_report_t                         err_d;
+  logic                                set_err_valid_d;
+  err_report_t                         set_err_d;
 
   // Table of poisoned lines
   logic                                table_hit;
@@ -594,69 +600,71 @@ module nhn_req_pipe
   assign purge_more_o      = d_purge && (d_dec_q.purge_more || d_park ||
                                          (d_purge_stop && d_dec_q.need_victim));
 
-  // Report one error per cycle: uncorrectable, then the operation's own, then correctable
+  // Report the operation's own error and the set's error on separate ports
   always_comb begin
-    err_valid_d = 1'b0;
+    err_valid_d = d_alloc_op && d_active && (d_decided || d_flush) && d_dec_q.report;
     err_d       = '0;
+    err_d.cls   = d_dec_q.report_cls;
+    err_d.addr  = d_q.op.req.addr;
     err_d.keyid = d_q.op.req.keyid;
     err_d.port  = d_q.op.req.port;
-    if (d_q.valid && d_report_q.valid && (d_report_q.cls == ErrSfUncorrectable)) begin
-      err_valid_d = 1'b1;
-      err_d.cls   = d_report_q.cls;
-      err_d.addr  = d_report_q.addr;
-    end else if (d_alloc_op && d_active && (d_decided || d_flush) && d_dec_q.report) begin
-      err_valid_d = 1'b1;
-      err_d.cls   = d_dec_q.report_cls;
-      err_d.addr  = d_q.op.req.addr;
-    end else if (d_q.valid && d_report_q.valid) begin
-      err_valid_d = 1'b1;
-      err_d.cls   = d_report_q.cls;
-      err_d.addr  = d_report_q.addr;
-    end
   end
 
-  // Count the corrected ways that the one report of this cycle leaves out
+  always_comb begin
+    set_err_valid_d = d_q.valid && d_report_q.valid;
+    set_err_d       = '0;
+    set_err_d.cls   = d_report_q.cls;
+    set_err_d.addr  = d_report_q.addr;
+    set_err_d.keyid = d_q.op.req.keyid;
+    set_err_d.port  = d_q.op.req.port;
+  end
+
+  // Count the corrected ways that the set report leaves out
   assign ce_extra_d = !d_q.valid ? '0 :
-      d_ce_count_q - (SfWayW + 1)'(err_valid_d && (err_d.cls == ErrCorrectable));
+      d_ce_count_q - (SfWayW + 1)'(set_err_valid_d && (set_err_d.cls == ErrCorrectable));
 
   assign err_valid_o = err_valid_q;
   assign err_o = err_q;
+  assign set_err_valid_o = set_err_valid_q;
+  assign set_err_o = set_err_q;
   assign ce_extra_o = ce_extra_q;
   assign idle_o = !(r_q.valid || e_q.valid || c_q.valid || d_q.valid);
 
   // Advance the stages
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      r_q            <= '0;
-      e_q            <= '0;
-      c_q            <= '0;
-      d_q            <= '0;
-      e_hit_q        <= '0;
-      c_hit_q        <= '0;
-      d_hit_q        <= '0;
-      d_hit_mask_q   <= '0;
-      d_self_q       <= 1'b0;
-      d_wr_sel_q     <= '0;
-      c_entries_q    <= '0;
-      c_ce_q         <= '0;
-      c_ue_q         <= '0;
-      c_busy_q       <= '0;
-      c_free_q       <= 1'b0;
-      c_free_way_q   <= '0;
-      c_victim_q     <= 1'b0;
-      c_victim_way_q <= '0;
-      d_entries_q    <= '0;
-      d_dec_q        <= '0;
-      d_report_q     <= '0;
-      d_ce_any_q     <= 1'b0;
-      d_ce_count_q   <= '0;
-      ce_extra_q     <= '0;
-      d_may_write_q  <= 1'b0;
-      start_way_q    <= '0;
-      err_valid_q    <= 1'b0;
-      err_q          <= '0;
-      lock_valid_q   <= 1'b0;
-      lock_page_q    <= '0;
+      r_q             <= '0;
+      e_q             <= '0;
+      c_q             <= '0;
+      d_q             <= '0;
+      e_hit_q         <= '0;
+      c_hit_q         <= '0;
+      d_hit_q         <= '0;
+      d_hit_mask_q    <= '0;
+      d_self_q        <= 1'b0;
+      d_wr_sel_q      <= '0;
+      c_entries_q     <= '0;
+      c_ce_q          <= '0;
+      c_ue_q          <= '0;
+      c_busy_q        <= '0;
+      c_free_q        <= 1'b0;
+      c_free_way_q    <= '0;
+      c_victim_q      <= 1'b0;
+      c_victim_way_q  <= '0;
+      d_entries_q     <= '0;
+      d_dec_q         <= '0;
+      d_report_q      <= '0;
+      d_ce_any_q      <= 1'b0;
+      d_ce_count_q    <= '0;
+      ce_extra_q      <= '0;
+      d_may_write_q   <= 1'b0;
+      start_way_q     <= '0;
+      err_valid_q     <= 1'b0;
+      err_q           <= '0;
+      set_err_valid_q <= 1'b0;
+      set_err_q       <= '0;
+      lock_valid_q    <= 1'b0;
+      lock_page_q     <= '0;
     end else begin
       if (r_open) begin
         r_q <= pick;
@@ -693,12 +701,14 @@ module nhn_req_pipe
         start_way_q <= start_way_q + 1'b1;
       end
 
-      err_valid_q  <= err_valid_d;
-      err_q        <= err_d;
-      ce_extra_q   <= ce_extra_d;
+      err_valid_q     <= err_valid_d;
+      err_q           <= err_d;
+      set_err_valid_q <= set_err_valid_d;
+      set_err_q       <= set_err_d;
+      ce_extra_q      <= ce_extra_d;
 
-      lock_valid_q <= page_lock_valid_i;
-      lock_page_q  <= page_lock_page_i;
+      lock_valid_q    <= page_lock_valid_i;
+      lock_page_q     <= page_lock_page_i;
     end
   end
 
@@ -836,15 +846,19 @@ module nhn_req_pipe
               rst_ni)
 
   // Outputs
-  `NHN_ASSERT_KNOWN(control_known, {port_req_ready_o, a_take_o, d_take_rsv_o, wake_ready_o,
-                                    repair_ready_o, repair_done_o, mark_ready_o, mark_done_o,
-                                    rcv_start_o, alloc_valid_o, sf_rd_en_o, sf_wr_en_o,
-                                    scrub_ack_o, purge_ack_o, purge_done_o, purge_more_o,
-                                    alloc_o.victim.valid, err_valid_o, idle_o}, clk_i, rst_ni)
+  `NHN_ASSERT_KNOWN(control_known, {
+                    port_req_ready_o, a_take_o, d_take_rsv_o, wake_ready_o, repair_ready_o,
+                    repair_done_o, mark_ready_o, mark_done_o, rcv_start_o, alloc_valid_o,
+                    sf_rd_en_o, sf_wr_en_o, scrub_ack_o, purge_ack_o, purge_done_o, purge_more_o,
+                    alloc_o.victim.valid, err_valid_o, set_err_valid_o, idle_o}, clk_i, rst_ni)
   `NHN_ASSERT(alloc_known, alloc_valid_o || alloc_o.victim.valid |-> !$isunknown(alloc_o), clk_i,
               rst_ni)
   `NHN_ASSERT(write_known, sf_wr_en_o |-> !$isunknown({sf_wr_set_o, sf_wr_entries_o}), clk_i,
               rst_ni)
   `NHN_ASSERT(error_known, err_valid_o |-> !$isunknown(err_o), clk_i, rst_ni)
+  `NHN_ASSERT(set_error_known, set_err_valid_o |-> !$isunknown(set_err_o), clk_i, rst_ni)
+  `NHN_ASSERT(own_error_class,
+              err_valid_o |-> err_o.cls != ErrCorrectable && err_o.cls != ErrSfUncorrectable,
+              clk_i, rst_ni)
 
 endmodule

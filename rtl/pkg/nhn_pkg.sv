@@ -75,13 +75,14 @@ package nhn_pkg;
   // Error unit
   localparam int unsigned NumErrRecords = 16;
   localparam int unsigned ErrCountW = 16;
-  localparam int unsigned NumErrSources = 6;
+  localparam int unsigned NumErrSources = 7;
   localparam int unsigned ErrSrcPipe = 0;
   localparam int unsigned ErrSrcTxn = 1;
   localparam int unsigned ErrSrcMem = 2;
   localparam int unsigned ErrSrcData = 3;
   localparam int unsigned ErrSrcMd = 4;
   localparam int unsigned ErrSrcInit = 5;
+  localparam int unsigned ErrSrcPipeSet = 6;
 
   // Registers
   localparam int unsigned ApbAddrW = 12;

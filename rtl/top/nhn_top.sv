@@ -513,6 +513,8 @@ module nhn_top
       .keyid_locked_i    (keyid_locked),
       .err_valid_o       (err_valid[ErrSrcPipe]),
       .err_o             (err[ErrSrcPipe]),
+      .set_err_valid_o   (err_valid[ErrSrcPipeSet]),
+      .set_err_o         (err[ErrSrcPipeSet]),
       .ce_extra_o        (correctable_extra),
       .lock_refused_o    (lock_refused),
       .poison_lock_o     (poison_lock),

@@ -306,6 +306,11 @@ module nhn_err_unit_tb;
     if (!condition) fail(msg);
   endtask
 
+  function automatic bit records_full();
+    for (int n = 0; n < NumErrRecords; n++) if (!records[n].valid) return 1'b0;
+    return 1'b1;
+  endfunction
+
   function automatic int find_record(err_class_e cls, line_addr_t addr);
     for (int n = 0; n < NumErrRecords; n++) begin
       if (records[n].valid && records[n].cls == cls && records[n].addr == addr) return n;
@@ -494,6 +499,8 @@ module nhn_err_unit_tb;
   // the same cycles are recorded or counted as overflow
   task automatic test_correctable();
     int ce_start;
+    int ce_sent;
+    int other_sent;
     int n;
 
     $display("correctable: counted without a record");
@@ -517,18 +524,25 @@ module nhn_err_unit_tb;
     idle(6);
     expect_true(records[15].valid && overflow_count == 0, "sixteen records in use");
     ce_start = int'(correctable_count);
+    ce_sent = 0;
+    other_sent = 0;
     for (int c = 0; c < 12; c++) begin
       for (int s = 0; s < NumErrSources; s++) begin
-        if ((s + c) % 2 == 0) report(s, ErrCorrectable, line_addr_t'(c));
-        else report(s, ErrSnpTimeout, line_addr_t'(300 + c * NumErrSources + s));
+        if ((s + c) % 2 == 0) begin
+          report(s, ErrCorrectable, line_addr_t'(c));
+          ce_sent++;
+        end else begin
+          report(s, ErrSnpTimeout, line_addr_t'(300 + c * NumErrSources + s));
+          other_sent++;
+        end
       end
       next_correctable_extra = 3;
       step();
     end
     idle(4 * NumErrSources + 6);
-    expect_true(int'(correctable_count) == ce_start + 12 * 3 + 12 * 3,
+    expect_true(int'(correctable_count) == ce_start + ce_sent + 12 * 3,
                 "every correctable error counted");
-    expect_true(int'(overflow_count) == 12 * 3, "every other error of those cycles overflowed");
+    expect_true(int'(overflow_count) == other_sent, "every other error of those cycles overflowed");
     for (int k = 0; k < NumErrRecords; k++) begin
       expect_true(records[k].cls != ErrCorrectable, "no correctable record");
     end
@@ -671,6 +685,55 @@ module nhn_err_unit_tb;
     $display("  %0d reports: %0d in records, %0d overflow", total, recorded, overflow_count);
   endtask
 
+  // Both pipeline ports report in one cycle: the set's error and the operation's own
+  task automatic test_pipe_pair();
+    int ue_record;
+    int own_record;
+    $display("pipe pair: uncorrectable entry and ownership error in one cycle");
+    reset_all();
+    report(ErrSrcPipeSet, ErrSfUncorrectable, line_addr_t'(12'h0a5), 3, 1);
+    report(ErrSrcPipe, ErrOwnership, line_addr_t'(32'h1234_50a5), 3, 1);
+    step();
+    idle(10);
+    ue_record  = find_record(ErrSfUncorrectable, line_addr_t'(12'h0a5));
+    own_record = find_record(ErrOwnership, line_addr_t'(32'h1234_50a5));
+    expect_true(ue_record >= 0, "uncorrectable entry recorded");
+    expect_true(own_record >= 0, "ownership error of the same cycle recorded");
+    if (ue_record >= 0 && own_record >= 0) begin
+      expect_true(records[own_record].keyid == keyid_t'(3) && records[own_record].port == 1,
+                  "ownership record keeps key ID and port");
+      expect_true(records[ue_record].count == 1 && records[own_record].count == 1,
+                  "one count each");
+    end
+
+    // A corrected way and a protocol error in one cycle, the protocol error merging
+    report(ErrSrcPipeSet, ErrCorrectable, line_addr_t'(12'h033));
+    report(ErrSrcPipe, ErrProtocol, line_addr_t'(32'h1234_50a5), 0, 4);
+    step();
+    report(ErrSrcPipe, ErrProtocol, line_addr_t'(32'h1234_50a5), 0, 4);
+    step();
+    idle(10);
+    expect_true(correctable_count == 1, $sformatf(
+                "CE_COUNT %0d after one corrected way", correctable_count));
+    own_record = find_record(ErrProtocol, line_addr_t'(32'h1234_50a5));
+    expect_true(own_record >= 0 && records[own_record].count == 2,
+                "two protocol errors merge into one record");
+
+    // Fill the records, then both ports in one cycle raise the overflow twice
+    for (int n = 0; n < NumErrRecords - 3; n++) begin
+      report(ErrSrcTxn, ErrMemRead, line_addr_t'(3000 + n));
+      step();
+    end
+    idle(10);
+    expect_true(records_full(), "records full before the pair");
+    report(ErrSrcPipeSet, ErrSfUncorrectable, line_addr_t'(12'h0b6));
+    report(ErrSrcPipe, ErrOwnership, line_addr_t'(32'h0000_40b6));
+    step();
+    idle(10);
+    expect_true(overflow_count == 2, $sformatf(
+                "ERR_OVERFLOW %0d after two reports with full records", overflow_count));
+  endtask
+
   // Counters saturate at their maximum
   task automatic test_saturate();
     $display("saturate: record count, correctable count and overflow");
@@ -771,6 +834,7 @@ module nhn_err_unit_tb;
         test_lockdown();
         test_concurrent();
       end
+      "pipe_pair": test_pipe_pair();
       "saturate": test_saturate();
       "random": test_random(40000);
       "reset": test_reset();

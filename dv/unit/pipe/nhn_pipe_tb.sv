@@ -100,6 +100,9 @@ module nhn_pipe_tb;
   int unsigned                                       ce_ways_total;
   int unsigned                                       ce_extra_total;
   err_report_t                                       err;
+  logic                                              set_err_valid;
+  err_report_t                                       set_err;
+  int unsigned                                       pair_cycles;
   logic                                              idle;
   logic                                              lock_refused;
   logic                         [    NumRegions-1:0] poison_lock;
@@ -175,6 +178,8 @@ module nhn_pipe_tb;
       .keyid_locked_i    (keyid_locked),
       .err_valid_o       (err_valid),
       .err_o             (err),
+      .set_err_valid_o   (set_err_valid),
+      .set_err_o         (set_err),
       .ce_extra_o        (ce_extra),
       .lock_refused_o    (lock_refused),
       .poison_lock_o     (poison_lock),
@@ -359,6 +364,7 @@ module nhn_pipe_tb;
   sf_set_t                                 read_last_set;
   flight_t                                 read_last_op;
   expected_report_t                        report_due;
+  expected_report_t                        set_report_due;
 
   // Inputs seen by the pipeline in recent cycles
   bit                                      hist_retire      [ HistoryDepth];
@@ -710,7 +716,8 @@ module nhn_pipe_tb;
       if (purge_done) fail("purge done without an operation in D");
       if (mark_done) fail("mark done without an operation in D");
       if (rcv_start) fail("recovery started without an operation in D");
-      report_due = due;
+      report_due     = due;
+      set_report_due = due;
       return;
     end
     op = flight.pop_front();
@@ -838,13 +845,19 @@ module nhn_pipe_tb;
   task automatic finish_d_stage(input flight_t op, input bit changed,
                                 input expected_report_t op_report, input expected_report_t due_in);
     expected_report_t due;
-    due = due_in;
-    if (op_report.valid && op.ue == '0) due = op_report;
+    expected_report_t set_due;
+    due     = op_report;
+    set_due = due_in;
     if (due.valid) begin
       due.report.keyid = op.req.keyid;
       due.report.port  = op.req.port;
     end
-    report_due = due;
+    if (set_due.valid) begin
+      set_due.report.keyid = op.req.keyid;
+      set_due.report.port  = op.req.port;
+    end
+    report_due     = due;
+    set_report_due = set_due;
 
     // Check the whole-set write, which also clears an uncorrectable way
     if (changed || op.ce != '0 || op.ue != '0) begin
@@ -1499,34 +1512,44 @@ module nhn_pipe_tb;
     end
   endtask
 
-  // Compare the registered error report with the one due from D
-  task automatic check_report();
-    ce_extra_total += ce_extra;
-    if (err_valid != report_due.valid) begin
+  // Compare one registered error report with the one due from D
+  task automatic check_one_report(string which, logic valid, err_report_t report,
+                                  expected_report_t want);
+    if (valid != want.valid) begin
       fail($sformatf(
-           "error report valid %0b, expected %0b (class %0d)",
-           err_valid,
-           report_due.valid,
-           report_due.report.cls
+           "%s error report valid %0b, expected %0b (class %0d)",
+           which,
+           valid,
+           want.valid,
+           want.report.cls
            ));
     end
-    if (err_valid) begin
-      if (err != report_due.report) begin
+    if (valid) begin
+      if (report != want.report) begin
         fail($sformatf(
-             "error report class %0d addr %h keyid %0d port %0d, expected %0d %h %0d %0d",
-             err.cls,
-             err.addr,
-             err.keyid,
-             err.port,
-             report_due.report.cls,
-             report_due.report.addr,
-             report_due.report.keyid,
-             report_due.report.port
+             "%s error report class %0d addr %h keyid %0d port %0d, expected %0d %h %0d %0d",
+             which,
+             report.cls,
+             report.addr,
+             report.keyid,
+             report.port,
+             want.report.cls,
+             want.report.addr,
+             want.report.keyid,
+             want.report.port
              ));
       end
       reports_seen++;
-      count_by_class[err.cls]++;
+      count_by_class[report.cls]++;
     end
+  endtask
+
+  // Check the operation's own report and the set's report of this cycle
+  task automatic check_report();
+    ce_extra_total += ce_extra;
+    check_one_report("operation", err_valid, err, report_due);
+    check_one_report("set", set_err_valid, set_err, set_report_due);
+    if (err_valid && set_err_valid) pair_cycles++;
   endtask
 
   always @(posedge clk) begin
@@ -1778,6 +1801,7 @@ module nhn_pipe_tb;
     end
     read_last      = 1'b0;
     report_due     = '{valid: 1'b0, report: '0};
+    set_report_due = '{valid: 1'b0, report: '0};
     keyid_locked   = '0;
     region_locked  = '0;
     region_mode    = '{default: ModePlain};
@@ -2580,7 +2604,8 @@ module nhn_pipe_tb;
     $display("[%0d] ecc: %0d correctable and %0d uncorrectable records, %0d write-backs", cycle,
              count_by_class[ErrCorrectable] - ce_before,
              count_by_class[ErrSfUncorrectable] - ue_before, writebacks_ce - wb_before);
-    expect_equal("correctable records", count_by_class[ErrCorrectable] - ce_before, 3);
+    // Set 1004 reports its uncorrectable way and counts the corrected one without a report
+    expect_equal("correctable records", count_by_class[ErrCorrectable] - ce_before, 4);
     expect_equal("uncorrectable records", count_by_class[ErrSfUncorrectable] - ue_before, 3);
     expect_equal("recoveries", rcv_starts, 3);
     expect_equal("correction write-backs", writebacks_ce - wb_before, 5);
@@ -2601,6 +2626,39 @@ module nhn_pipe_tb;
     $display("[%0d] ecc: the scrubber corrected %0d sets", cycle,
              count_by_class[ErrCorrectable] - ce_before);
     expect_equal("scrub records", count_by_class[ErrCorrectable] - ce_before, 4);
+  endtask
+
+  // The set's error and the operation's own error of one cycle reach both report ports
+  task automatic test_error_pair();
+    int unsigned pairs_before;
+    int unsigned ue_before;
+    int unsigned ce_before;
+    int unsigned protocol_before;
+    int unsigned ownership_before;
+    line_addr_t  line;
+    pairs_before     = pair_cycles;
+    ue_before        = count_by_class[ErrSfUncorrectable];
+    ce_before        = count_by_class[ErrCorrectable];
+    protocol_before  = count_by_class[ErrProtocol];
+    ownership_before = count_by_class[ErrOwnership];
+
+    // A WriteBack that the DMA port may not send meets an uncorrectable way
+    ecc_case(sf_set_t'(1010), 16'h0000, 16'h0010, PortDma, ReqWriteBack, line_of(32'h11, 1010));
+    drain();
+
+    // A key ID mismatch in an encrypted region meets a corrected way
+    line = line_of(32'hf02, 1011);
+    region_mode[line_region(line)] = ModeEncrypt;
+    ecc_case(sf_set_t'(1011), 16'h0100, 16'h0000, 1, ReqReadShared, line);
+    drain();
+    region_mode[line_region(line)] = ModePlain;
+
+    $display("[%0d] error pair: %0d cycles with both reports", cycle, pair_cycles - pairs_before);
+    expect_equal("cycles with both reports", pair_cycles - pairs_before, 2);
+    expect_equal("uncorrectable records", count_by_class[ErrSfUncorrectable] - ue_before, 1);
+    expect_equal("protocol records", count_by_class[ErrProtocol] - protocol_before, 1);
+    expect_equal("correctable records", count_by_class[ErrCorrectable] - ce_before, 1);
+    expect_equal("ownership records", count_by_class[ErrOwnership] - ownership_before, 1);
   endtask
 
   // --------------------------------------------------------------------------
@@ -3606,6 +3664,7 @@ module nhn_pipe_tb;
       "throughput": test_throughput();
       "protocol": test_protocol();
       "ecc": test_ecc();
+      "error_pair": test_error_pair();
       "repair": test_repair();
       "removal": test_removal();
       "random": test_random();
