@@ -134,7 +134,19 @@ Poisoned lines
    line back to the table. A poisoned victim enters the table in D, and a
    tracker sends a table repair for a victim whose back-invalidation timed
    out and a mark for a data write that failed, before it retires. A line
-   that finds the table full locks down its region.
+   that finds the table full locks down its region. D writes a line of an
+   initializing region (``region_init_i``) to the table without its poison
+   flag, so it is kept only while it lists a core.
+
+Region purge
+   A purge operation takes one line of its region per visit. E chooses it
+   among the filter ways that no tracker holds. The table lines of the set
+   and region that list a core are scanned in R, and E compares the first
+   one with the line CAM. C takes that table line when no filter way is
+   left and no tracker holds it. D hands the line to a reserve tracker as a
+   victim, clears the taken table line and every table line of the set and
+   region that lists no core, and raises ``purge_more_o`` while a line of
+   the region is left in the set, held or waiting for a reserve tracker.
 
 Busy ways
    ``way_valid_o[t]``, ``trk_set_o[t]`` and ``trk_way_o[t]`` give the filter

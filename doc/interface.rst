@@ -765,7 +765,7 @@ that would take the line's data from memory gets poison. The mark survives
 every removal of the line's filter entry: an Evict or WriteBack that empties
 it, a WriteUnique, a victim eviction, a repair that leaves no core and the
 clear of the recovery sequence. The purge of a region initialization clears
-the marks of the region's lines.
+the marks of the region's lines, as described in Region initialization.
 
 While a poisoned line has no filter entry, its mark is kept in a table of
 poisoned lines outside the filter. The line of a victim whose
@@ -774,7 +774,16 @@ not answer listed as before the snoop. The decision reads a table entry as
 the line's filter entry, a table entry is never chosen as a victim, and a
 repair never takes a victim. A line leaves the table when no core is listed
 in it and its poison is cleared. The table holds 16 lines. When the table is
-full, the region of a line that cannot enter it is locked down.
+full, the region of a line that cannot enter it is locked down. Every line
+that a core can hold has a filter entry or a table line listing that core.
+
+A line of a region that is initializing is written to the table without its
+mark, so it enters only when its entry lists a core. A victim whose
+back-invalidation times out during the initialization, also after the purge
+has passed its set, therefore stays in the table with its silent cores and
+no mark. A purge that passes the set again back-invalidates it. After the
+initialization, a request that finds such a line snoops its listed cores as
+it would for a filter entry.
 
 A data write that fails twice on AXI also enters the line in the table, or
 sets the poison flag of its filter entry. The line is marked before its transaction
@@ -1385,13 +1394,17 @@ set. Then:
 3. The block waits until no transaction, walk or metadata write-back of the
    region is in flight.
 4. The purge back-invalidates every line of the region that the filter
-   lists, with SnpCleanInvalid to its holders, and drops the dirty data
-   they return. Victims of the region drop their dirty data too, and the
-   poison marks of the region's lines are cleared. The block then waits
-   again until no transaction, walk or metadata write-back of the region is
-   in flight, and drops the region's cached metadata (its data MAC, leaf
-   counter, leaf MAC and key ID lines and its nodes of levels 1 to 6)
-   without writing it back.
+   lists, and every line of the region that the table of poisoned lines
+   lists with a core, with SnpCleanInvalid to its holders, and drops the
+   dirty data they return. Victims of the region drop their dirty data
+   too. The poison marks of the region's lines are cleared: a table line
+   of the region that lists no core leaves the table when the purge passes
+   its set, and while the region is initializing, a line of the region is
+   written to the table without its mark. The block then waits again until
+   no transaction, walk or metadata write-back of the region is in flight,
+   and drops the region's cached metadata (its data MAC, leaf counter, leaf
+   MAC and key ID lines and its nodes of levels 1 to 6) without writing it
+   back.
 5. The region's epoch rises by one. For an encrypted mode, the region's
    level-6 node becomes all zero in the cache. The region becomes active in
    its new mode, its REGION_LOCK bit clears, REGION_MODE shows the new mode,

@@ -6,27 +6,36 @@ module nhn_pipe_poison
   import nhn_pkg::*;
   import nhn_pipe_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
     // Lookup in E, answered in C
-    input  line_addr_t                   lookup_addr_i,
-    output logic                         hit_o,
-    output poison_idx_t                  slot_o,
-    output sf_entry_t                    entry_o,
+    input  line_addr_t                    lookup_addr_i,
+    output logic                          hit_o,
+    output poison_idx_t                   slot_o,
+    output sf_entry_t                     entry_o,
     // Write from D
-    input  logic                         wr_en_i,
-    input  logic                         wr_new_i,
-    input  poison_idx_t                  wr_slot_i,
-    input  line_addr_t                   wr_addr_i,
+    input  logic                          wr_en_i,
+    input  logic                          wr_new_i,
+    input  poison_idx_t                   wr_slot_i,
+    input  line_addr_t                    wr_addr_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  sf_entry_t                    wr_entry_i,
+    input  sf_entry_t                     wr_entry_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // Clear of a purged set
-    input  logic                         clear_i,
-    input  sf_set_t                      clear_set_i,
-    input  region_t                      clear_region_i,
+    // Lines of a purged set that list cores, found in R and answered in E
+    input  sf_set_t                       scan_set_i,
+    input  region_t                       scan_region_i,
+    output logic                          scan_hit_o,
+    output logic                          scan_more_o,
+    output poison_idx_t                   scan_slot_o,
+    output victim_info_t                  scan_line_o,
+    // Clear of a purged set, and of the line it takes as a victim
+    input  logic                          clear_i,
+    input  sf_set_t                       clear_set_i,
+    input  region_t                       clear_region_i,
+    input  logic                          take_i,
+    input  poison_idx_t                   take_slot_i,
     // Lockdown of a line that finds the table full
-    output logic        [NumRegions-1:0] region_lock_o
+    output logic         [NumRegions-1:0] region_lock_o
 );
 
   typedef struct packed {
@@ -46,6 +55,18 @@ module nhn_pipe_poison
 
   logic         [PoisonEntries-1:0] match;
   logic         [PoisonEntries-1:0] cleared;
+  logic         [PoisonEntries-1:0] held_cores;
+  logic         [PoisonEntries-1:0] scan_match;
+  logic         [PoisonEntries-1:0] scan_first;
+  poison_idx_t                      scan_slot;
+  logic                             scan_any;
+  logic                             scan_hit_q;
+  logic                             scan_more_q;
+  poison_idx_t                      scan_slot_q;
+  // Only the index of the free entry is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [PoisonEntries-1:0] free_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                             free;
   poison_idx_t                      free_slot;
   logic                             keep;
@@ -75,16 +96,14 @@ module nhn_pipe_poison
   assign slot_o = slot_q;
 
   // Find the first free entry
-  always_comb begin
-    free      = 1'b0;
-    free_slot = '0;
-    for (int e = PoisonEntries - 1; e >= 0; e--) begin
-      if (!valid_q[e]) begin
-        free      = 1'b1;
-        free_slot = poison_idx_t'(e);
-      end
-    end
-  end
+  nhn_prio_enc #(
+      .N(PoisonEntries)
+  ) u_free_pick (
+      .req_i   (~valid_q),
+      .onehot_o(free_onehot),
+      .idx_o   (free_slot),
+      .valid_o (free)
+  );
 
   // Keep a line while it is poisoned or lists a core
   assign keep = wr_entry_i.valid && (wr_entry_i.poison || (wr_entry_i.presence != '0));
@@ -92,13 +111,47 @@ module nhn_pipe_poison
   assign write_slot = wr_new_i ? free_slot : wr_slot_i;
   assign overflow = wr_en_i && wr_new_i && keep && !free;
 
-  // Clear the region's lines of a purged set
+  // Find the region's lines of a purged set. Those that list cores are taken as victims one
+  // per visit, and the others are cleared with their marks.
   always_comb begin
     for (int e = 0; e < PoisonEntries; e++) begin
-      cleared[e] = clear_i && valid_q[e] && (line_set(line_q[e].addr) == clear_set_i) &&
-          (line_region(line_q[e].addr) == clear_region_i);
+      held_cores[e] = line_q[e].presence != '0;
+      scan_match[e] = valid_q[e] && held_cores[e] && (line_set(line_q[e].addr) == scan_set_i) &&
+          (line_region(line_q[e].addr) == scan_region_i);
     end
   end
+
+  nhn_prio_enc #(
+      .N(PoisonEntries)
+  ) u_scan_pick (
+      .req_i   (scan_match),
+      .onehot_o(scan_first),
+      .idx_o   (scan_slot),
+      .valid_o (scan_any)
+  );
+
+  always_comb begin
+    for (int e = 0; e < PoisonEntries; e++) begin
+      cleared[e] = valid_q[e] &&
+          ((clear_i && !held_cores[e] && (line_set(line_q[e].addr) == clear_set_i) &&
+            (line_region(line_q[e].addr) == clear_region_i)) ||
+           (take_i && (take_slot_i == poison_idx_t'(e))));
+    end
+  end
+
+  // Describe the scanned line as a victim
+  always_comb begin
+    scan_line_o           = '0;
+    scan_line_o.addr      = line_q[scan_slot_q].addr;
+    scan_line_o.holders   = line_q[scan_slot_q].presence;
+    scan_line_o.is_unique = line_q[scan_slot_q].is_unique;
+    scan_line_o.owner     = line_q[scan_slot_q].owner;
+    scan_line_o.poison    = line_q[scan_slot_q].poison;
+  end
+
+  assign scan_hit_o  = scan_hit_q;
+  assign scan_more_o = scan_more_q;
+  assign scan_slot_o = scan_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -106,6 +159,9 @@ module nhn_pipe_poison
       line_q <= '0;
       hit_q <= 1'b0;
       slot_q <= '0;
+      scan_hit_q <= 1'b0;
+      scan_more_q <= 1'b0;
+      scan_slot_q <= '0;
       lock_q <= 1'b0;
       lock_region_q <= '0;
     end else begin
@@ -126,6 +182,10 @@ module nhn_pipe_poison
           slot_q <= poison_idx_t'(e);
         end
       end
+
+      scan_hit_q <= scan_any;
+      scan_more_q <= (scan_match & ~scan_first) != '0;
+      scan_slot_q <= scan_slot;
 
       lock_q <= overflow;
       if (overflow) begin
@@ -155,7 +215,9 @@ module nhn_pipe_poison
 `endif
 
   `NHN_ASSERT(new_line_absent, wr_en_i && wr_new_i |-> wr_match == '0, clk_i, rst_ni)
-  `NHN_ASSERT(no_write_while_clear, clear_i |-> !wr_en_i, clk_i, rst_ni)
+  `NHN_ASSERT(no_write_while_clear, clear_i || take_i |-> !wr_en_i, clk_i, rst_ni)
+  `NHN_ASSERT(take_listed_line, take_i |-> valid_q[take_slot_i] && held_cores[take_slot_i], clk_i,
+              rst_ni)
   `NHN_ASSERT_KNOWN(control_known, {hit_o, region_lock_o}, clk_i, rst_ni)
 
 endmodule

@@ -26,6 +26,12 @@ module nhn_pipe_select
     input  logic                             table_hit_i,
     input  poison_idx_t                      table_slot_i,
     input  sf_entry_t                        table_entry_i,
+    // Line of the table that a purge can take, unless a tracker holds it
+    input  logic                             scan_hit_i,
+    input  logic                             scan_more_i,
+    input  logic                             scan_held_i,
+    input  poison_idx_t                      scan_slot_i,
+    input  victim_info_t                     scan_line_i,
     // Region and key ID state
     input  region_mode_e    [NumRegions-1:0] region_mode_i,
     input  logic            [NumRegions-1:0] region_locked_i,
@@ -47,6 +53,7 @@ module nhn_pipe_select
   logic         purge_take;
   sf_way_t      purge_way;
   logic         purge_more;
+  logic         table_take;
   logic         locked;
   logic         mismatch;
   sf_way_t      ce_way;
@@ -129,10 +136,23 @@ module nhn_pipe_select
       .decision_o   (dec)
   );
 
+  // Take a table line that lists cores once the purge finds no filter way to take
+  assign table_take = c_i.purge && !purge_take && scan_hit_i && !scan_held_i;
+
   // Send a write of a table line, or of a marked line with no entry, to the table
   always_comb begin
     dec_o = dec;
     dec_o.table_slot = table_slot_i;
+    dec_o.table_victim = 1'b0;
+    if (c_i.purge) begin
+      dec_o.purge_more = purge_more || (scan_hit_i && !table_take) || scan_more_i;
+    end
+    if (table_take) begin
+      dec_o.need_victim  = 1'b1;
+      dec_o.victim       = scan_line_i;
+      dec_o.table_victim = 1'b1;
+      dec_o.table_slot   = scan_slot_i;
+    end
     if (use_table) begin
       dec_o.way_valid = 1'b0;
       dec_o.table_wr  = dec.wr_valid;

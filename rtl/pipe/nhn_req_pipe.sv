@@ -84,6 +84,7 @@ module nhn_req_pipe
     // Region and key ID state
     input  region_mode_e    [ NumRegions-1:0] region_mode_i,
     input  logic            [ NumRegions-1:0] region_locked_i,
+    input  logic            [ NumRegions-1:0] region_init_i,
     input  logic            [  NumKeyIds-1:0] keyid_locked_i,
     // Errors and status
     output logic                              err_valid_o,
@@ -216,6 +217,17 @@ module nhn_req_pipe
   line_addr_t                          table_addr;
   sf_entry_t                           table_wr_entry;
   logic                                victim_mark;
+  logic                                table_take;
+  logic                                e_scan_hit;
+  logic                                e_scan_more;
+  poison_idx_t                         e_scan_slot;
+  victim_info_t                        e_scan_line;
+  logic                                e_scan_held;
+  logic                                c_scan_hit_q;
+  logic                                c_scan_more_q;
+  poison_idx_t                         c_scan_slot_q;
+  victim_info_t                        c_scan_line_q;
+  logic                                c_scan_held_q;
 
   // Take the check bits of an entry's code, whose data bits are the entry itself
   /* verilator lint_off UNUSEDSIGNAL */
@@ -381,11 +393,29 @@ module nhn_req_pipe
       .wr_slot_i     (d_dec_q.table_slot),
       .wr_addr_i     (table_addr),
       .wr_entry_i    (table_wr_entry),
+      .scan_set_i    (r_q.set),
+      .scan_region_i (r_q.region),
+      .scan_hit_o    (e_scan_hit),
+      .scan_more_o   (e_scan_more),
+      .scan_slot_o   (e_scan_slot),
+      .scan_line_o   (e_scan_line),
       .clear_i       (d_purge),
       .clear_set_i   (d_q.set),
       .clear_region_i(d_q.region),
+      .take_i        (table_take),
+      .take_slot_i   (d_dec_q.table_slot),
       .region_lock_o (poison_lock_o)
   );
+
+  // Hold back a table line that a tracker still works on, as a busy way is held back
+  always_comb begin
+    e_scan_held = 1'b0;
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (cam_valid_i[t] && (cam_addr_i[t] == e_scan_line.addr)) begin
+        e_scan_held = 1'b1;
+      end
+    end
+  end
 
   // Select ways and decide in C
   nhn_pipe_select u_select (
@@ -403,6 +433,11 @@ module nhn_req_pipe
       .table_hit_i    (table_hit),
       .table_slot_i   (table_slot),
       .table_entry_i  (table_entry),
+      .scan_hit_i     (c_scan_hit_q),
+      .scan_more_i    (c_scan_more_q),
+      .scan_held_i    (c_scan_held_q),
+      .scan_slot_i    (c_scan_slot_q),
+      .scan_line_i    (c_scan_line_q),
       .region_mode_i  (region_mode_i),
       .region_locked_i(region_locked_i),
       .keyid_locked_i (keyid_locked_i),
@@ -577,6 +612,7 @@ module nhn_req_pipe
   // Write a table line decided in C, or enter a poisoned victim, which would
   // otherwise lose its mark with its way
   assign victim_mark = d_take_victim && !d_purge && d_dec_q.victim.poison;
+  assign table_take = d_take_victim && d_purge && d_dec_q.table_victim;
   assign table_wr = (d_q.valid && d_place && d_dec_q.table_wr) || victim_mark;
   assign table_new = victim_mark || d_dec_q.table_new;
   assign table_addr = victim_mark ? d_dec_q.victim.addr : d_q.op.req.addr;
@@ -588,6 +624,11 @@ module nhn_req_pipe
       table_wr_entry.valid  = 1'b1;
       table_wr_entry.owner  = d_dec_q.victim.owner;
       table_wr_entry.poison = 1'b1;
+    end
+    // Enter a line of an initializing region without its mark, which the purge clears, so
+    // that a victim whose back-invalidation timed out keeps only its silent cores
+    if (region_init_i[line_region(table_addr)]) begin
+      table_wr_entry.poison = 1'b0;
     end
   end
 
@@ -651,6 +692,11 @@ module nhn_req_pipe
       c_free_way_q    <= '0;
       c_victim_q      <= 1'b0;
       c_victim_way_q  <= '0;
+      c_scan_hit_q    <= 1'b0;
+      c_scan_more_q   <= 1'b0;
+      c_scan_slot_q   <= '0;
+      c_scan_line_q   <= '0;
+      c_scan_held_q   <= 1'b0;
       d_entries_q     <= '0;
       d_dec_q         <= '0;
       d_report_q      <= '0;
@@ -683,6 +729,11 @@ module nhn_req_pipe
       c_free_way_q   <= e_free_way;
       c_victim_q     <= e_victim;
       c_victim_way_q <= e_victim_way;
+      c_scan_hit_q   <= e_q.valid && e_q.purge && e_scan_hit;
+      c_scan_more_q  <= e_scan_more;
+      c_scan_slot_q  <= e_scan_slot;
+      c_scan_line_q  <= e_scan_line;
+      c_scan_held_q  <= e_scan_held;
 
       d_q            <= c_q;
       d_hit_q        <= c_hit_next;
@@ -773,7 +824,10 @@ module nhn_req_pipe
   `NHN_ASSERT(purge_victim_in_region, d_purge && d_take_rsv_o |-> d_victim_region == d_q.region,
               clk_i, rst_ni)
   `NHN_ASSERT(victim_tracker_idle, d_take_rsv_o |-> !cam_valid_i[d_rsv_idx_i], clk_i, rst_ni)
-  `NHN_ASSERT(victim_way_valid, d_take_rsv_o |-> d_entries_q[d_dec_q.way].valid, clk_i, rst_ni)
+  `NHN_ASSERT(victim_way_valid,
+              d_take_rsv_o && !d_dec_q.table_victim |-> d_entries_q[d_dec_q.way].valid, clk_i,
+              rst_ni)
+  `NHN_ASSERT(table_victim_on_purge, d_q.valid && d_dec_q.table_victim |-> d_purge, clk_i, rst_ni)
   `NHN_ASSERT(way_only_when_active, alloc_valid_o && alloc.way_valid |-> alloc.kind == AllocActive,
               clk_i, rst_ni)
   `NHN_ASSERT(wait_names_other,

@@ -510,6 +510,7 @@ module nhn_top
       .rcv_active_i      (rcv_active),
       .region_mode_i     (region_mode),
       .region_locked_i   (region_locked | region_init),
+      .region_init_i     (region_init),
       .keyid_locked_i    (keyid_locked),
       .err_valid_o       (err_valid[ErrSrcPipe]),
       .err_o             (err[ErrSrcPipe]),

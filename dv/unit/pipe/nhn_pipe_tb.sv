@@ -92,6 +92,7 @@ module nhn_pipe_tb;
   // Region and key ID state
   region_mode_e                 [    NumRegions-1:0] region_mode;
   logic                         [    NumRegions-1:0] region_locked;
+  logic                         [    NumRegions-1:0] region_init;
   logic                         [     NumKeyIds-1:0] keyid_locked;
 
   // Errors and status
@@ -175,6 +176,7 @@ module nhn_pipe_tb;
       .purge_more_o      (purge_more),
       .region_mode_i     (region_mode),
       .region_locked_i   (region_locked),
+      .region_init_i     (region_init),
       .keyid_locked_i    (keyid_locked),
       .err_valid_o       (err_valid),
       .err_o             (err),
@@ -254,6 +256,7 @@ module nhn_pipe_tb;
     sf_way_mask_t ue;
     bit           purge;
     bit           mark;
+    bit           table_repair;
     region_t      region;
   } flight_t;
 
@@ -324,6 +327,7 @@ module nhn_pipe_tb;
   typedef struct {
     int           trk;
     repair_info_t info;
+    bit           to_table;
   } repair_req_t;
   repair_req_t repair_q     [$];
   bit          repair_shown;
@@ -333,8 +337,8 @@ module nhn_pipe_tb;
     sf_set_t set;
     region_t region;
   } purge_req_t;
-  purge_req_t                              purge_q          [            $];
-  purge_req_t                              purge_sent       [            $];
+  purge_req_t                              purge_q            [            $];
+  purge_req_t                              purge_sent         [            $];
   bit                                      purge_shown;
   longint                                  purge_shown_at;
   longint                                  purge_wait_max;
@@ -342,24 +346,27 @@ module nhn_pipe_tb;
   int unsigned                             purges_done;
   int unsigned                             purges_more;
   int unsigned                             purged_lines;
+  int unsigned                             purged_table_lines;
+  int unsigned                             table_repairs;
+  longint                                  cam_left_at        [  line_addr_t];
   int unsigned                             purge_no_reserve;
   int unsigned                             purge_busy_seen;
-  core_mask_t                              purged_holders   [  line_addr_t];
+  core_mask_t                              purged_holders     [  line_addr_t];
 
   // Filter model and injected faults per set
-  sf_set_entries_t                         model            [       SfSets];
-  sf_way_mask_t                            inj_ce           [       SfSets];
-  sf_way_mask_t                            inj_ue           [       SfSets];
+  sf_set_entries_t                         model              [       SfSets];
+  sf_way_mask_t                            inj_ce             [       SfSets];
+  sf_way_mask_t                            inj_ue             [       SfSets];
 
   // Table of poisoned lines, and the region locks due from a full table
-  sf_entry_t                               poison_table     [  line_addr_t];
+  sf_entry_t                               poison_table       [  line_addr_t];
   logic                   [NumRegions-1:0] poison_lock_due;
   int unsigned                             table_entered;
   int unsigned                             table_hits;
   int unsigned                             table_overflows;
 
   // Operations between A and D
-  flight_t                                 flight           [            $];
+  flight_t                                 flight             [            $];
   bit                                      read_last;
   sf_set_t                                 read_last_set;
   flight_t                                 read_last_op;
@@ -367,15 +374,15 @@ module nhn_pipe_tb;
   expected_report_t                        set_report_due;
 
   // Inputs seen by the pipeline in recent cycles
-  bit                                      hist_retire      [ HistoryDepth];
-  trk_mask_t                               hist_way_valid   [ HistoryDepth];
-  sf_set_t                                 hist_set         [ HistoryDepth] [NumTrackers];
-  sf_way_t                                 hist_way         [ HistoryDepth] [NumTrackers];
-  logic                   [ NumKeyIds-1:0] hist_keyid_lock  [ HistoryDepth];
-  logic                   [NumRegions-1:0] hist_region_lock [ HistoryDepth];
-  region_mode_e           [NumRegions-1:0] hist_mode        [ HistoryDepth];
-  bit                                      hist_lock_valid  [ HistoryDepth];
-  nhn_mp_pkg::page_addr_t                  hist_lock_page   [ HistoryDepth];
+  bit                                      hist_retire        [ HistoryDepth];
+  trk_mask_t                               hist_way_valid     [ HistoryDepth];
+  sf_set_t                                 hist_set           [ HistoryDepth] [NumTrackers];
+  sf_way_t                                 hist_way           [ HistoryDepth] [NumTrackers];
+  logic                   [ NumKeyIds-1:0] hist_keyid_lock    [ HistoryDepth];
+  logic                   [NumRegions-1:0] hist_region_lock   [ HistoryDepth];
+  region_mode_e           [NumRegions-1:0] hist_mode          [ HistoryDepth];
+  bit                                      hist_lock_valid    [ HistoryDepth];
+  nhn_mp_pkg::page_addr_t                  hist_lock_page     [ HistoryDepth];
 
   // Knobs
   int                                      life_min;
@@ -403,7 +410,7 @@ module nhn_pipe_tb;
   int unsigned                             rcv_clears;
   int unsigned                             marks_done;
   int unsigned                             lock_avoided;
-  int unsigned                             count_by_class   [NumErrClasses];
+  int unsigned                             count_by_class     [NumErrClasses];
   string                                   test_name;
 
   // --------------------------------------------------------------------------
@@ -531,13 +538,28 @@ module nhn_pipe_tb;
   endfunction
 
   // Keep a table line while it is poisoned or lists a core
+  // A line of an initializing region is written without its mark
+  function automatic sf_entry_t table_unmark(line_addr_t line, sf_entry_t entry);
+    sf_entry_t kept;
+    kept = entry;
+    if (region_init[line_region(line)]) kept.poison = 1'b0;
+    return kept;
+  endfunction
+
+  function automatic bit table_keeps(sf_entry_t entry);
+    return entry.valid && (entry.poison || entry.presence != '0);
+  endfunction
+
   function automatic void table_write(line_addr_t line, sf_entry_t entry);
-    if (entry.valid && (entry.poison || entry.presence != '0)) poison_table[line] = entry;
+    sf_entry_t kept;
+    kept = table_unmark(line, entry);
+    if (table_keeps(kept)) poison_table[line] = kept;
     else poison_table.delete(line);
   endfunction
 
   // Enter a new line, or lock its region down when the table is full
   function automatic void table_enter(line_addr_t line, sf_entry_t entry);
+    if (!table_keeps(table_unmark(line, entry))) return;
     if (poison_table.size() < nhn_pipe_pkg::PoisonEntries) begin
       table_write(line, entry);
       table_entered++;
@@ -678,6 +700,7 @@ module nhn_pipe_tb;
           waiters[t].delete();
           wake_q.push_back(w);
         end
+        cam_left_at[trk_line[t]] = cycle;
         if (trk_leaving[t]) begin
           trk_leaving[t]   = 1'b0;
           trk_cam[t]       = 1'b0;
@@ -790,7 +813,26 @@ module nhn_pipe_tb;
     sf_entry_t entry;
     int        way;
     begin
-      if (op.repair.remove) begin
+      if (op.table_repair) begin
+        // Enter a victim whose back-invalidation timed out, with its silent cores
+        entry           = '0;
+        entry.valid     = 1'b1;
+        entry.is_unique = op.repair.is_unique;
+        entry.presence  = op.repair.presence;
+        entry.owner     = op.repair.owner;
+        entry.poison    = 1'b1;
+        entry.tag       = line_tag(op.req.addr);
+        way             = find_way(op.req.addr);
+        if (way >= 0) begin
+          model[op.set][way] = entry;
+          changed            = 1'b1;
+        end else if (poison_table.exists(op.req.addr)) begin
+          table_write(op.req.addr, entry);
+        end else begin
+          table_enter(op.req.addr, entry);
+        end
+        table_repairs++;
+      end else if (op.repair.remove) begin
         // Take one core out of the line's entry, wherever the entry is
         way = find_way(op.req.addr);
         if (way >= 0) begin
@@ -1248,6 +1290,24 @@ module nhn_pipe_tb;
     victims++;
   endtask
 
+  // Hand a table line to the reserve tracker as a purge victim
+  task automatic take_table_victim(string who, line_addr_t line);
+    int vt;
+    vt = int'(d_rsv_idx);
+    if (!d_take_rsv || alloc.victim.trk != d_rsv_idx)
+      fail($sformatf("%s: table victim tracker %0d", who, alloc.victim.trk));
+    if (trk_state[vt] != TrkFree) fail($sformatf("victim tracker %0d not free", vt));
+    trk_state[vt]     = TrkActive;
+    trk_cam[vt]       = 1'b1;
+    trk_line[vt]      = line;
+    trk_req[vt]       = '0;
+    trk_req[vt].addr  = line;
+    trk_way_valid[vt] = 1'b0;
+    trk_victim[vt]    = 1'b1;
+    trk_retire_at[vt] = pick_life();
+    victims++;
+  endtask
+
   // Ways of a set whose line lies in a region, ignoring uncorrectable ways
   function automatic sf_way_mask_t region_ways(sf_set_t set, region_t region);
     sf_way_mask_t mask;
@@ -1265,7 +1325,9 @@ module nhn_pipe_tb;
     sf_way_mask_t free_ways;
     bit           more;
     int           way;
-    line_addr_t   cleared   [$];
+    line_addr_t   cleared     [$];
+    line_addr_t   candidates  [$];
+    bit           table_taken;
     string        who;
     changed = 1'b0;
     who     = $sformatf("purge of set %0d region %0d", op.set, op.region);
@@ -1303,19 +1365,78 @@ module nhn_pipe_tb;
         more = 1'b1;
         purge_no_reserve++;
       end
-    end else if (d_take_rsv || alloc.victim.valid) begin
-      fail($sformatf("%s: victim with no region way left (busy %h)", who, busy));
     end
+    // With no filter way to take, take a table line of the region that lists cores, unless a
+    // tracker holds it or held it when the purge was in E
+    candidates.delete();
+    foreach (poison_table[line]) begin
+      if (line_set(
+              line
+          ) == op.set && line_region(
+              line
+          ) == op.region && poison_table[line].presence != '0) begin
+        candidates.push_back(line);
+      end
+    end
+    table_taken = 1'b0;
+    if (way < 0 && candidates.size() == 0 && (d_take_rsv || alloc.victim.valid)) begin
+      fail($sformatf("%s: victim with no region line left (busy %h)", who, busy));
+    end
+    if (way < 0 && candidates.size() != 0 && alloc.victim.valid) begin
+      line_addr_t line;
+      sf_entry_t  old;
+      line = alloc.victim.addr;
+      if (!poison_table.exists(line) || !(line inside {candidates})) begin
+        fail($sformatf("%s: victim %h is not a table line of the region with cores", who, line));
+      end else begin
+        old = poison_table[line];
+        if (alloc.victim.holders != old.presence || alloc.victim.is_unique != old.is_unique ||
+            alloc.victim.owner != old.owner || alloc.victim.poison != old.poison) begin
+          fail($sformatf("%s: table victim info does not match %s", who, entry_text(old)));
+        end
+        if (cam_owner(line) >= 0)
+          fail($sformatf("%s: table victim %h held by a tracker", who, line));
+        if (op.ue != '0 && !rcv_active)
+          fail($sformatf("%s: table victim while starting recovery", who));
+        take_table_victim(who, line);
+        purged_holders[line] = old.presence;
+        poison_table.delete(line);
+        purged_lines++;
+        purged_table_lines++;
+        table_taken = 1'b1;
+      end
+    end else if (way < 0 && candidates.size() != 0 && d_rsv_avail && (op.ue == '0 || rcv_active)) begin
+      bit held;
+      held = 1'b0;
+      foreach (candidates[i]) begin
+        if (cam_owner(
+                candidates[i]
+            ) >= 0 || (cam_left_at.exists(
+                candidates[i]
+            ) && cam_left_at[candidates[i]] >= cycle - 3)) begin
+          held = 1'b1;
+        end
+      end
+      if (!held) fail($sformatf("%s: table line with cores left without a victim", who));
+    end
+    more = more || (candidates.size() > (table_taken ? 1 : 0));
+
     if (purge_more != more) begin
       fail($sformatf(
            "%s: more %0b, expected %0b (region ways %h, busy %h)", who, purge_more, more, mine, busy
            ));
     end
 
-    // Clear the marks of the region's lines of this set
+    // Clear the marks of the region's lines of this set that list no core
     cleared.delete();
     foreach (poison_table[line]) begin
-      if (line_set(line) == op.set && line_region(line) == op.region) cleared.push_back(line);
+      if (line_set(
+              line
+          ) == op.set && line_region(
+              line
+          ) == op.region && poison_table[line].presence == '0) begin
+        cleared.push_back(line);
+      end
     end
     foreach (cleared[i]) poison_table.delete(cleared[i]);
 
@@ -1440,12 +1561,13 @@ module nhn_pipe_tb;
       req_info_t   req;
       flight_t     op;
       if (!repair_valid) fail("repair ready without valid");
-      r            = repair_q.pop_front();
-      repair_shown = 1'b0;
-      req          = '0;
-      req.addr     = trk_line[r.trk];
-      op           = new_flight(OpRepair, r.trk, line_set(req.addr), req);
-      op.repair    = r.info;
+      r               = repair_q.pop_front();
+      repair_shown    = 1'b0;
+      req             = '0;
+      req.addr        = trk_line[r.trk];
+      op              = new_flight(OpRepair, r.trk, line_set(req.addr), req);
+      op.repair       = r.info;
+      op.table_repair = r.to_table;
       flight.push_back(op);
       picks++;
     end
@@ -1656,10 +1778,11 @@ module nhn_pipe_tb;
 
     if (!repair_shown && !clear_now && repair_q.size() != 0) repair_shown = 1'b1;
     repair_valid = repair_shown;
-    repair_trk   = repair_shown ? trk_idx_t'(repair_q[0].trk) : '0;
-    repair_addr  = repair_shown ? trk_line[repair_q[0].trk] : '0;
-    repair       = repair_shown ? repair_q[0].info : '0;
-    repair_kind  = nhn_pipe_pkg::RepairEntry;
+    repair_trk = repair_shown ? trk_idx_t'(repair_q[0].trk) : '0;
+    repair_addr = repair_shown ? trk_line[repair_q[0].trk] : '0;
+    repair = repair_shown ? repair_q[0].info : '0;
+    repair_kind  = (repair_shown && repair_q[0].to_table) ? nhn_pipe_pkg::RepairTable :
+        nhn_pipe_pkg::RepairEntry;
 
     for (int p = 0; p < NumPorts; p++) begin
       port_req_valid[p]   = port_q[p].size() != 0 && !port_hold[p] && !clear_now;
@@ -1772,6 +1895,9 @@ module nhn_pipe_tb;
     purge_q.delete();
     purge_sent.delete();
     purged_holders.delete();
+    cam_left_at.delete();
+    purged_table_lines = 0;
+    table_repairs = 0;
     poison_table.delete();
     poison_lock_due = '0;
     purge_shown     = 1'b0;
@@ -1804,6 +1930,7 @@ module nhn_pipe_tb;
     set_report_due = '{valid: 1'b0, report: '0};
     keyid_locked   = '0;
     region_locked  = '0;
+    region_init    = '0;
     region_mode    = '{default: ModePlain};
     scrub_interval = '0;
     life_min       = 2;
@@ -2690,7 +2817,7 @@ module nhn_pipe_tb;
       info.presence  = cores;
       info.is_unique = (i % 4 == 1);
       info.owner     = keyid_t'(4);
-      repair_q.push_back('{t, info});
+      repair_q.push_back('{t, info, 1'b0});
       trk_repairing[t] = 1'b1;
 
       // A later request finds the poisoned entry
@@ -2719,7 +2846,7 @@ module nhn_pipe_tb;
     t = fake_active(line, 1'b1, 4'd9, -1);
     if (t < 0) fail("no tracker for a removal");
     trk_req[t].port = port_idx_t'(core);
-    repair_q.push_back('{t, '{remove: 1'b1, core: core_idx_t'(core), default: '0}});
+    repair_q.push_back('{t, '{remove: 1'b1, core: core_idx_t'(core), default: '0}, 1'b0});
     trk_repairing[t] = 1'b1;
     wait_quiet();
     if (!same_entry(model[set][9], left_entry)) begin
@@ -2951,6 +3078,167 @@ module nhn_pipe_tb;
     check_region_gone(other);
   endtask
 
+  // Find the victim tracker of a line
+  function automatic int victim_of(line_addr_t line);
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (trk_state[t] == TrkActive && trk_victim[t] && trk_line[t] == line) return t;
+    end
+    return -1;
+  endfunction
+
+  // Make a region line the victim of a ReadUnique from core 0 and keep its tracker
+  task automatic victimize(sf_set_t set, line_addr_t line, sf_entry_t entry, output int vt);
+    sf_set_entries_t entries;
+    int              fakes   [$];
+    int              t;
+    longint          at;
+    for (int w = 0; w < SfWays; w++) begin
+      entries[w] = table_entry(line_of(32'he00 + w, set), 1'b0, 4'b1000, 1'b0, 3);
+    end
+    entries[5] = entry;
+    preload_set(set, entries);
+    for (int w = 0; w < SfWays; w++) begin
+      if (w != 5) fakes.push_back(fake_active(line_of(32'he00 + w, set), 1'b1, sf_way_t'(w), -1));
+    end
+    life_min = 5000;
+    life_max = 5000;
+    send(0, ReqReadUnique, line_of(32'hf00, set), 3);
+    await_pick(0, t, at);
+    wait_quiet();
+    vt = victim_of(line);
+    foreach (fakes[i]) trk_retire_at[fakes[i]] = cycle;
+    life_min = 2;
+    life_max = 12;
+  endtask
+
+  // Time out a victim's back-invalidation: the tracker enters the line in the table
+  task automatic time_out_victim(int vt, core_mask_t silent, bit is_unique);
+    repair_info_t info;
+    info           = '0;
+    info.presence  = silent;
+    info.is_unique = is_unique;
+    info.owner     = keyid_t'(3);
+    repair_q.push_back('{vt, info, 1'b1});
+    trk_repairing[vt] = 1'b1;
+    wait_quiet();
+  endtask
+
+  task automatic purge_sets(sf_set_t sets[$], region_t region);
+    longint start;
+    start = cycle;
+    foreach (sets[i]) purge_q.push_back('{set: sets[i], region: region});
+    while (purge_q.size() != 0 || purge_sent.size() != 0) begin
+      if (cycle - start > 20000) fail("the purge did not finish");
+      tick();
+    end
+    wait_quiet();
+  endtask
+
+  // Lines of an initializing region in the table of poisoned lines
+  task automatic test_purge_table();
+    region_t         region;
+    line_addr_t      listed;
+    line_addr_t      second;
+    line_addr_t      marked;
+    line_addr_t      late;
+    line_addr_t      quiet;
+    int              vt;
+    flow_e           flow;
+    bit              way_valid;
+    sf_set_t         sets      [$];
+    sf_set_entries_t entries;
+
+    region = region_t'(6);
+    listed = region_line(region, 1, sf_set_t'(120));
+    second = region_line(region, 5, sf_set_t'(120));
+    marked = region_line(region, 2, sf_set_t'(121));
+    late   = region_line(region, 3, sf_set_t'(122));
+    quiet  = region_line(region, 4, sf_set_t'(123));
+
+    // Before the initialization, a victim of the region times out with core 1 silent, and a
+    // poisoned victim of the region leaves only its mark
+    victimize(sf_set_t'(120), listed, table_entry(listed, 1'b1, 4'b0010, 1'b0, 3), vt);
+    if (vt < 0) fail("no victim for the listed line");
+    else time_out_victim(vt, 4'b0010, 1'b1);
+    drain();
+    victimize(sf_set_t'(120), second, table_entry(second, 1'b0, 4'b1100, 1'b0, 3), vt);
+    if (vt < 0) fail("no victim for the second listed line");
+    else time_out_victim(vt, 4'b1000, 1'b0);
+    victimize(sf_set_t'(121), marked, table_entry(marked, 1'b0, 4'b0000, 1'b1, 3), vt);
+    drain();
+    if (!poison_table.exists(
+            listed
+        ) || poison_table[listed].presence != 4'b0010 || !poison_table[listed].poison) begin
+      fail("the timed-out victim is not in the table with its silent core and mark");
+    end
+    if (!poison_table.exists(marked)) fail("the poisoned victim left no mark");
+
+    // The purge back-invalidates the listed line from the table and clears both marks
+    region_locked[region] = 1'b1;
+    region_init[region]   = 1'b1;
+    tick(2);
+    sets = '{sf_set_t'(120), sf_set_t'(121)};
+    purge_sets(sets, region);
+    if (!purged_holders.exists(listed) || purged_holders[listed] != 4'b0010) begin
+      fail("the purge did not back-invalidate the table line with its core");
+    end
+    if (!purged_holders.exists(second) || purged_holders[second] != 4'b1000) begin
+      fail("the purge did not back-invalidate the second table line of the set");
+    end
+    if (poison_table.exists(listed) || poison_table.exists(second)) begin
+      fail("a purged table line is still in the table");
+    end
+    if (poison_table.exists(marked)) fail("the purge left the mark of a region line");
+    drain();
+
+    // A purge victim times out after the purge has passed its set: its silent core stays listed
+    // without a mark, and a victim with no silent core leaves nothing
+    entries    = '0;
+    entries[5] = table_entry(late, 1'b0, 4'b0101, 1'b1, 3);
+    preload_set(sf_set_t'(122), entries);
+    entries    = '0;
+    entries[7] = table_entry(quiet, 1'b1, 4'b1000, 1'b0, 3);
+    preload_set(sf_set_t'(123), entries);
+    life_min = 5000;
+    life_max = 5000;
+    sets = '{sf_set_t'(122), sf_set_t'(123)};
+    purge_sets(sets, region);
+    life_min = 2;
+    life_max = 12;
+    if (!purged_holders.exists(late) || purged_holders[late] != 4'b0101) begin
+      fail("the purge did not back-invalidate the filter line");
+    end
+    vt = victim_of(late);
+    if (vt < 0) fail("no victim tracker for the purged line");
+    else time_out_victim(vt, 4'b0100, 1'b0);
+    vt = victim_of(quiet);
+    if (vt < 0) fail("no victim tracker for the second purged line");
+    else time_out_victim(vt, 4'b0000, 1'b0);
+    drain();
+    if (!poison_table.exists(
+            late
+        ) || poison_table[late].presence != 4'b0100 || poison_table[late].poison) begin
+      fail("the late victim is not listed without its mark");
+    end
+    if (poison_table.exists(quiet)) fail("a victim with no silent core entered the table");
+
+    // A second purge takes the listed line again
+    sets = '{sf_set_t'(122)};
+    purge_sets(sets, region);
+    drain();
+    if (poison_table.exists(late)) fail("the second purge left the listed line");
+
+    // After the initialization a read of the region's lines is not poisoned
+    region_init[region]   = 1'b0;
+    region_locked[region] = 1'b0;
+    tick(2);
+    request_flow(1, ReqReadShared, marked, flow, way_valid);
+    if (flow == FlowPoisonData) fail("a read after the initialization got poison");
+    $display("[%0d] purge table: %0d table lines purged, %0d table repairs", cycle,
+             purged_table_lines, table_repairs);
+    expect_equal("table lines purged", purged_table_lines, 3);
+  endtask
+
   // --------------------------------------------------------------------------
   // Random traffic on a few hot sets
 
@@ -3032,7 +3320,7 @@ module nhn_pipe_tb;
           info.presence = info.is_unique ? core_mask_t'(1 << $urandom_range(3)) :
               core_mask_t'($urandom_range(15));
           info.owner = keyid_t'($urandom_range(3));
-          repair_q.push_back('{t, info});
+          repair_q.push_back('{t, info, 1'b0});
           trk_repairing[t] = 1'b1;
         end
       end
@@ -3044,8 +3332,8 @@ module nhn_pipe_tb;
         if (trk_state[t] == TrkActive && !trk_victim[t] && !trk_repairing[t] &&
             trk_retire_at[t] > cycle + 2 && trk_req[t].port < NumCores &&
             trk_req[t].op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique}) begin
-          repair_q.push_back('{t, '{remove: 1'b1, core: core_idx_t'(trk_req[t].port), default: '0}
-                             });
+          repair_q.push_back(
+              '{t, '{remove: 1'b1, core: core_idx_t'(trk_req[t].port), default: '0}, 1'b0});
           trk_repairing[t] = 1'b1;
         end
       end
@@ -3669,6 +3957,7 @@ module nhn_pipe_tb;
       "removal": test_removal();
       "random": test_random();
       "purge": test_purge();
+      "purge_table": test_purge_table();
       "poison_table": test_poison_table();
       "page_lock": test_page_lock();
       "marks": test_marks();

@@ -224,6 +224,7 @@ module nhn_pipetxn_tb;
       .purge_more_o      (),
       .region_mode_i     ('{default: ModePlain}),
       .region_locked_i   ('0),
+      .region_init_i     ('0),
       .keyid_locked_i    ('0),
       .err_valid_o       (pipe_err_valid),
       .err_o             (pipe_err),
