@@ -165,6 +165,15 @@ Wake and repair
    remain, and pulses ``repair_done_o`` the same way before the tracker
    retires.
 
+Fenced cores
+   C reads ``port_fenced_i`` for the request's port. A request of a fenced
+   port is decided without the filter and writes nothing to it: a read gets
+   ``FlowPoisonData``, CleanUnique and WriteUnique get ``FlowErrorComp``, an
+   Evict gets ``FlowEvict``, and a WriteBack gets ``FlowFlushWriteBack`` with
+   ``err`` set, also in flush mode. The tracker sends WriteGo for that
+   WriteBack and drops its WriteData. No error is reported for these
+   requests.
+
 Error reports
    Stage D has two report ports, each registered, which feed two sources of
    the error unit. ``err_o`` carries the operation's own error (ownership or

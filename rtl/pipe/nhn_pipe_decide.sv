@@ -26,6 +26,8 @@ module nhn_pipe_decide
     // Lockdown and ownership
     input  logic         locked_i,
     input  logic         mismatch_i,
+    // Requester fenced after a missed FlushDone
+    input  logic         fenced_i,
     // Region purge way, described by victim_info_i
     input  logic         purge_i,
     input  logic         purge_take_i,
@@ -354,6 +356,31 @@ module nhn_pipe_decide
       d.err        = 1'b1;
       d.report     = 1'b1;
       d.report_cls = ErrProtocol;
+    end
+
+    // Refuse a fenced core without touching the entry. Its WriteBack gets WriteGo and the
+    // error flag, which tells the tracker to drop the WriteData.
+    if (fenced_i && (src_i inside {OpPort, OpWake})) begin
+      d              = quiet(d, hit_i, hit_way_i);
+      d.report       = 1'b0;
+      d.report_cls   = ErrNone;
+      d.lock_refused = 1'b0;
+      d.fenced       = 1'b1;
+      case (op_i)
+        ReqCleanUnique, ReqWriteUnique: begin
+          d.flow = FlowErrorComp;
+          d.err  = 1'b1;
+        end
+        ReqWriteBack: begin
+          d.flow = FlowFlushWriteBack;
+          d.err  = 1'b1;
+        end
+        ReqEvict: d.flow = FlowEvict;
+        default: begin
+          d.flow   = FlowPoisonData;
+          d.poison = 1'b1;
+        end
+      endcase
     end
 
     // Maintenance operations only rewrite the set

@@ -90,6 +90,7 @@ package nhn_pipe_pkg;
     logic         report;
     err_class_e   report_cls;
     logic         lock_refused;
+    logic         fenced;
     logic         purge_more;
   } decision_t;
 

@@ -36,6 +36,7 @@ module nhn_pipe_select
     input  region_mode_e    [NumRegions-1:0] region_mode_i,
     input  logic            [NumRegions-1:0] region_locked_i,
     input  logic            [ NumKeyIds-1:0] keyid_locked_i,
+    input  port_mask_t                       port_fenced_i,
     // Decision and the set's errors
     output decision_t                        dec_o,
     output set_report_t                      report_o,
@@ -129,6 +130,7 @@ module nhn_pipe_select
       .victim_info_i(victim_info),
       .locked_i     (locked && lookup),
       .mismatch_i   (mismatch && lookup),
+      .fenced_i     (port_fenced_i[c_i.op.req.port]),
       .purge_i      (c_i.purge),
       .purge_take_i (purge_take),
       .purge_way_i  (purge_way),

@@ -14,6 +14,7 @@ module nhn_req_pipe
     input  port_mask_t                        port_req_valid_i,
     input  req_info_t       [   NumPorts-1:0] port_req_i,
     input  port_mask_t                        port_req_granted_i,
+    input  port_mask_t                        port_fenced_i,
     output port_mask_t                        port_req_ready_o,
     // Tracker supply
     input  logic                              a_new_avail_i,
@@ -441,6 +442,7 @@ module nhn_req_pipe
       .region_mode_i  (region_mode_i),
       .region_locked_i(region_locked_i),
       .keyid_locked_i (keyid_locked_i),
+      .port_fenced_i  (port_fenced_i),
       .dec_o          (c_dec),
       .report_o       (c_report),
       .ce_o           (c_ce),
@@ -556,17 +558,18 @@ module nhn_req_pipe
     alloc.victim.valid   = d_take_victim;
     alloc.victim.trk     = d_rsv_idx_i;
     if (d_flush) begin
-      alloc.flow           = flush_flow;
-      alloc.snp_targets    = '0;
-      alloc.fwd            = 1'b0;
-      alloc.owner          = '0;
-      alloc.mem_read       = 1'b0;
-      alloc.grant_state    = StateI;
-      alloc.poison         = 1'b0;
-      alloc.err            = flush_flow == FlowErrorComp;
+      alloc.flow = flush_flow;
+      alloc.snp_targets = '0;
+      alloc.fwd = 1'b0;
+      alloc.owner = '0;
+      alloc.mem_read = 1'b0;
+      alloc.grant_state = StateI;
+      alloc.poison = 1'b0;
+      alloc.err            = flush_flow == FlowErrorComp ||
+          (d_dec_q.fenced && flush_flow == FlowFlushWriteBack);
       alloc.holders_before = '0;
-      alloc.unique_before  = 1'b0;
-      alloc.owner_before   = '0;
+      alloc.unique_before = 1'b0;
+      alloc.owner_before = '0;
     end
   end
 

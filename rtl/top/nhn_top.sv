@@ -443,6 +443,11 @@ module nhn_top
       .free_count_o    (free_count)
   );
 
+  // Cores fenced by the recovery sequence, held at zero until the recovery unit drives them
+  port_mask_t port_fenced;
+
+  assign port_fenced = '0;
+
   // Request pipeline
   nhn_req_pipe u_req_pipe (
       .clk_i             (clk_i),
@@ -450,6 +455,7 @@ module nhn_top
       .port_req_valid_i  (port_req_valid),
       .port_req_i        (port_req),
       .port_req_granted_i(port_req_granted),
+      .port_fenced_i     (port_fenced),
       .port_req_ready_o  (port_req_ready),
       .a_new_avail_i     (a_new_avail),
       .a_trk_idx_i       (a_trk_idx),

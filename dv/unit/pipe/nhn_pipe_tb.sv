@@ -93,6 +93,7 @@ module nhn_pipe_tb;
   region_mode_e                 [    NumRegions-1:0] region_mode;
   logic                         [    NumRegions-1:0] region_locked;
   logic                         [    NumRegions-1:0] region_init;
+  port_mask_t                                        port_fenced;
   logic                         [     NumKeyIds-1:0] keyid_locked;
 
   // Errors and status
@@ -116,6 +117,7 @@ module nhn_pipe_tb;
       .port_req_valid_i  (port_req_valid),
       .port_req_i        (port_req),
       .port_req_granted_i(port_req_granted),
+      .port_fenced_i     (port_fenced),
       .port_req_ready_o  (port_req_ready),
       .a_new_avail_i     (a_new_avail),
       .a_trk_idx_i       (a_trk_idx),
@@ -347,6 +349,7 @@ module nhn_pipe_tb;
   int unsigned                             purges_more;
   int unsigned                             purged_lines;
   int unsigned                             purged_table_lines;
+  int unsigned                             fenced_flushes;
   int unsigned                             table_repairs;
   longint                                  cam_left_at        [  line_addr_t];
   int unsigned                             purge_no_reserve;
@@ -380,6 +383,7 @@ module nhn_pipe_tb;
   sf_way_t                                 hist_way           [ HistoryDepth] [NumTrackers];
   logic                   [ NumKeyIds-1:0] hist_keyid_lock    [ HistoryDepth];
   logic                   [NumRegions-1:0] hist_region_lock   [ HistoryDepth];
+  port_mask_t                              hist_fenced        [ HistoryDepth];
   region_mode_e           [NumRegions-1:0] hist_mode          [ HistoryDepth];
   bit                                      hist_lock_valid    [ HistoryDepth];
   nhn_mp_pkg::page_addr_t                  hist_lock_page     [ HistoryDepth];
@@ -659,6 +663,7 @@ module nhn_pipe_tb;
     hist_way_valid[h]   = way_valid;
     hist_keyid_lock[h]  = keyid_locked;
     hist_region_lock[h] = region_locked;
+    hist_fenced[h]      = port_fenced;
     hist_mode[h]        = region_mode;
     hist_lock_valid[h]  = page_lock_valid;
     hist_lock_page[h]   = page_lock_page;
@@ -936,6 +941,28 @@ module nhn_pipe_tb;
   endtask
 
   // Check an allocation against the reference outcome and update the models
+  // Outcome for a fenced core: refused, with the filter unchanged and no record
+  function automatic ref_outcome_t fenced_outcome(req_info_t req);
+    ref_outcome_t out;
+    out            = '{default: 0};
+    out.flow       = FlowPoisonData;
+    out.grant      = StateI;
+    out.report_cls = ErrNone;
+    case (req.op)
+      ReqCleanUnique, ReqWriteUnique: begin
+        out.flow = FlowErrorComp;
+        out.err  = 1'b1;
+      end
+      ReqWriteBack: begin
+        out.flow = FlowFlushWriteBack;
+        out.err  = 1'b1;
+      end
+      ReqEvict: out.flow = FlowEvict;
+      default:  out.poison = 1'b1;
+    endcase
+    return out;
+  endfunction
+
   task automatic check_alloc(input flight_t op, output bit changed,
                              output expected_report_t op_report);
     int           owner;
@@ -1024,6 +1051,7 @@ module nhn_pipe_tb;
         hist_region_lock[h][region],
         hist_mode[h][region]
     );
+    if (hist_fenced[h][op.req.port]) want = fenced_outcome(op.req);
 
     kind = AllocActive;
     victim = 1'b0;
@@ -1226,11 +1254,17 @@ module nhn_pipe_tb;
                              inout expected_report_t op_report);
     flow_e want;
     bit    illegal;
+    bit    dropped;
     illegal = !is_core(op.req.port);
     want = illegal ? FlowErrorComp : (op.req.op == ReqWriteBack ? FlowFlushWriteBack : FlowEvict);
+    // A fenced core's WriteBack drops its data
+    dropped = want == FlowFlushWriteBack && hist_fenced[hist_index(cycle-1)][op.req.port];
     if (alloc.kind != AllocActive) fail($sformatf("%s: kind %0d in flush mode", who, alloc.kind));
     if (alloc.flow != want) fail($sformatf("%s: flow %0d, expected %0d", who, alloc.flow, want));
-    if (alloc.err != illegal) fail($sformatf("%s: error %0b in flush mode", who, alloc.err));
+    if (alloc.err != (illegal || dropped)) begin
+      fail($sformatf("%s: error %0b in flush mode", who, alloc.err));
+    end
+    if (dropped) fenced_flushes++;
     if (alloc.snp_targets != '0 || alloc.fwd || alloc.mem_read || alloc.poison ||
         alloc.grant_state != StateI) begin
       fail($sformatf("%s: flush mode with snoops, a memory read, poison or a grant", who));
@@ -1897,6 +1931,7 @@ module nhn_pipe_tb;
     purged_holders.delete();
     cam_left_at.delete();
     purged_table_lines = 0;
+    fenced_flushes = 0;
     table_repairs = 0;
     poison_table.delete();
     poison_lock_due = '0;
@@ -1921,6 +1956,7 @@ module nhn_pipe_tb;
       hist_way_valid[h]   = '0;
       hist_keyid_lock[h]  = '0;
       hist_region_lock[h] = '0;
+      hist_fenced[h]      = '0;
       hist_mode[h]        = '{default: ModePlain};
       hist_lock_valid[h]  = 1'b0;
       hist_lock_page[h]   = '0;
@@ -1931,6 +1967,7 @@ module nhn_pipe_tb;
     keyid_locked   = '0;
     region_locked  = '0;
     region_init    = '0;
+    port_fenced    = '0;
     region_mode    = '{default: ModePlain};
     scrub_interval = '0;
     life_min       = 2;
@@ -2786,6 +2823,81 @@ module nhn_pipe_tb;
     expect_equal("protocol records", count_by_class[ErrProtocol] - protocol_before, 1);
     expect_equal("correctable records", count_by_class[ErrCorrectable] - ce_before, 1);
     expect_equal("ownership records", count_by_class[ErrOwnership] - ownership_before, 1);
+  endtask
+
+  // Requests of a fenced core are refused and never add it to an entry
+  task automatic test_fenced();
+    sf_set_entries_t entries;
+    line_addr_t      unique_line;
+    line_addr_t      shared_line;
+    line_addr_t      absent;
+    flow_e           flow;
+    bit              way_valid;
+    int unsigned     records_before;
+    req_op_e         ops            [7];
+    line_addr_t      lines          [7];
+    flow_e           expected       [7];
+
+    unique_line = line_of(32'h3100, sf_set_t'(310));
+    shared_line = line_of(32'h3110, sf_set_t'(311));
+    absent      = line_of(32'h3120, sf_set_t'(312));
+    entries     = '0;
+    entries[3]  = table_entry(unique_line, 1'b1, 4'b0100, 1'b0, 3);
+    preload_set(sf_set_t'(310), entries);
+    entries    = '0;
+    entries[9] = table_entry(shared_line, 1'b0, 4'b0101, 1'b0, 3);
+    preload_set(sf_set_t'(311), entries);
+    records_before = reports_seen;
+
+    port_fenced[1] = 1'b1;
+    tick(2);
+    ops = '{
+        ReqReadShared,
+        ReqReadUnique,
+        ReqReadOnce,
+        ReqCleanUnique,
+        ReqWriteUnique,
+        ReqWriteBack,
+        ReqEvict
+    };
+    lines = '{absent, unique_line, shared_line, shared_line, absent, absent, shared_line};
+    expected = '{
+        FlowPoisonData,
+        FlowPoisonData,
+        FlowPoisonData,
+        FlowErrorComp,
+        FlowErrorComp,
+        FlowFlushWriteBack,
+        FlowEvict
+    };
+    foreach (ops[i]) begin
+      request_flow(1, ops[i], lines[i], flow, way_valid);
+      if (flow != expected[i] || (way_valid && lines[i] == absent)) begin
+        fail($sformatf(
+             "fenced core: op %0d got flow %0d way %0b, expected flow %0d",
+             ops[i],
+             flow,
+             way_valid,
+             expected[i]
+             ));
+      end
+    end
+    if (find_way(absent) >= 0) fail("a fenced core's read added an entry");
+    if (model[310][3].presence != 4'b0100 || model[311][9].presence != 4'b0101) begin
+      fail("a fenced core's request changed an entry");
+    end
+    expect_equal("records for a fenced core", reports_seen - records_before, 0);
+
+    // Other cores are served as usual
+    request_flow(0, ReqReadShared, absent, flow, way_valid);
+    if (flow != FlowRead || !way_valid) fail("a core beside the fenced one was not served");
+
+    // In recovery a fenced core's WriteBack is served in flush mode without its data
+    ecc_case(sf_set_t'(313), 16'h0000, 16'h0020, 1, ReqWriteBack, line_of(32'h3130, 313));
+    drain();
+    expect_equal("fenced flush-mode WriteBacks", fenced_flushes, 1);
+    port_fenced = '0;
+    $display("[%0d] fenced: every request of the fenced core refused", cycle);
   endtask
 
   // --------------------------------------------------------------------------
@@ -3958,6 +4070,7 @@ module nhn_pipe_tb;
       "random": test_random();
       "purge": test_purge();
       "purge_table": test_purge_table();
+      "fenced": test_fenced();
       "poison_table": test_poison_table();
       "page_lock": test_page_lock();
       "marks": test_marks();

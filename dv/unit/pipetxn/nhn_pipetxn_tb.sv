@@ -225,6 +225,7 @@ module nhn_pipetxn_tb;
       .region_mode_i     ('{default: ModePlain}),
       .region_locked_i   ('0),
       .region_init_i     ('0),
+      .port_fenced_i     ('0),
       .keyid_locked_i    ('0),
       .err_valid_o       (pipe_err_valid),
       .err_o             (pipe_err),
