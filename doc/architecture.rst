@@ -28,9 +28,10 @@ Units
      - free tracker pool, internal reserve, the sequencer's share, grant
        reservations, retry queue
    * - ``nhn_req_pipe``
-     - stages A, R, E, C and D, set interlock, line CAM compare, decision
-       table, ownership check, victim choice, region purge, the table of
-       poisoned lines (``nhn_pipe_poison``)
+     - stages A (``nhn_pipe_pick``), R and E (``nhn_pipe_lookup``), C
+       (``nhn_pipe_select``) and D (``nhn_pipe_commit``), set interlock, line
+       CAM compare, decision table, ownership check, victim choice, region
+       purge, the table of poisoned lines (``nhn_pipe_poison``)
    * - ``nhn_sf``, ``nhn_sf_victim``
      - snoop filter banks with SECDED, post-reset and recovery clear,
        scrubber, way selection

@@ -172,9 +172,9 @@ Weaknesses
      - The mark survives the recovery clear, so a line poisoned before the
        sequence still reads as poisoned after its data was written back.
        This fails safe (poison, never stale data)
-   * - ``nhn_md_pipe.sv``, ``nhn_md_mshr.sv``, ``nhn_req_pipe.sv`` and
-       ``nhn_top.sv`` are past about 600 lines of logic
-     - About 820, 730, 700 and 860 lines without blanks and comments,
+   * - ``nhn_md_pipe.sv``, ``nhn_md_mshr.sv`` and ``nhn_top.sv`` are past
+       about 600 lines of logic
+     - About 820, 730 and 860 lines without blanks and comments,
        counting ports, declarations and assertions. They grew with this
        release's forwarding, page lock and recovery logic and are not split
        yet

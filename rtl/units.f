@@ -14,6 +14,8 @@ pipe/nhn_pipe_own.sv
 pipe/nhn_pipe_purge.sv
 pipe/nhn_pipe_decide.sv
 pipe/nhn_pipe_select.sv
+pipe/nhn_pipe_lookup.sv
+pipe/nhn_pipe_commit.sv
 pipe/nhn_req_pipe.sv
 txn/nhn_txn_arb.sv
 txn/nhn_txn_pick.sv

@@ -40,6 +40,19 @@ package nhn_pipe_pkg;
     trk_idx_t trk;
   } cam_hit_t;
 
+  // Move a carried hit to the waiter that takes over its line, or drop it
+  function automatic cam_hit_t follow_line(cam_hit_t hit, trk_mask_t retire,
+                                           trk_mask_t handover_valid,
+                                           trk_idx_t [NumTrackers-1:0] handover_idx);
+    cam_hit_t moved;
+    moved = hit;
+    if (hit.valid && retire[hit.trk]) begin
+      moved.valid = handover_valid[hit.trk];
+      moved.trk   = handover_idx[hit.trk];
+    end
+    return moved;
+  endfunction
+
   // Operation held in a stage register. A region purge travels as a
   // maintenance operation (OpScrub) with purge set, and a poison mark of the
   // re-encryption sequencer as a RepairMark repair with mark set.
