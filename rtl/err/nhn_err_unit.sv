@@ -50,52 +50,58 @@ module nhn_err_unit
   endfunction
 
   // Source queues
-  logic         [NumErrSources-1:0] source_ready;
-  logic         [NumErrSources-1:0] source_push;
-  logic         [NumErrSources-1:0] ce_arrive;
-  logic         [NumErrSources-1:0] source_valid;
-  logic         [NumErrSources-1:0] source_pop;
-  logic         [NumErrSources-1:0] source_drop;
-  err_report_t  [NumErrSources-1:0] source_head;
-  logic         [   SourceIdxW-1:0] pick_idx;
-  logic                             pick_valid;
-  err_report_t                      pick_report;
+  logic         [        NumErrSources-1:0] source_ready;
+  logic         [        NumErrSources-1:0] source_push;
+  logic         [        NumErrSources-1:0] ce_arrive;
+  logic         [        NumErrSources-1:0] source_valid;
+  logic         [        NumErrSources-1:0] source_pop;
+  logic         [        NumErrSources-1:0] source_drop;
+  err_report_t  [        NumErrSources-1:0] source_head;
+  logic         [           SourceIdxW-1:0] pick_idx;
+  logic                                     pick_valid;
+  err_report_t                              pick_report;
 
   // Report in process
-  logic                             report_valid_q;
-  err_report_t                      report_q;
+  logic                                     report_valid_q;
+  err_report_t                              report_q;
 
   // Clear pulses, taken one cycle after they arrive
-  record_mask_t                     record_clear_q;
-  logic                             overflow_clear_q;
-  logic                             correctable_clear_q;
+  record_mask_t                             record_clear_q;
+  logic                                     overflow_clear_q;
+  logic                                     correctable_clear_q;
 
   // Records
-  err_record_t  [NumErrRecords-1:0] records_q;
-  err_record_t  [NumErrRecords-1:0] view;
-  record_mask_t                     took_q;
-  keyid_t                           took_keyid_q;
-  port_idx_t                        took_port_q;
-  record_mask_t                     live;
-  record_mask_t                     match;
-  record_mask_t                     alloc;
-  logic                             report_lost;
-  logic         [        LostW-1:0] lost_count;
-  logic         [        LostW-1:0] lost_count_q;
-  logic         [        LostW-1:0] lost_prev_q;
-  logic         [      AmountW-1:0] ce_added;
-  logic         [      AmountW-1:0] ce_added_q;
-  err_count_t                       overflow_q;
-  err_count_t                       overflow_now;
-  err_count_t                       correctable_q;
-  err_count_t                       correctable_now;
-  logic                             irq_q;
+  err_record_t  [        NumErrRecords-1:0] records_q;
+  err_record_t  [        NumErrRecords-1:0] view;
+  record_mask_t                             took_q;
+  keyid_t                                   took_keyid_q;
+  port_idx_t                                took_port_q;
+  record_mask_t                             live;
+  record_mask_t                             match;
+  record_mask_t                             alloc;
+  record_mask_t                             free_record;
+  // Only the one-hot result is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [$clog2(NumErrRecords)-1:0] free_idx;
+  logic                                     free_any;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                     report_lost;
+  logic         [                LostW-1:0] lost_count;
+  logic         [                LostW-1:0] lost_count_q;
+  logic         [                LostW-1:0] lost_prev_q;
+  logic         [              AmountW-1:0] ce_added;
+  logic         [              AmountW-1:0] ce_added_q;
+  err_count_t                               overflow_q;
+  err_count_t                               overflow_now;
+  err_count_t                               correctable_q;
+  err_count_t                               correctable_now;
+  logic                                     irq_q;
 
   // Lockdown
-  logic         [    NumKeyIds-1:0] keyid_lock_set;
-  logic         [   NumRegions-1:0] region_lock_set;
-  logic         [    NumKeyIds-1:0] keyid_locked_q;
-  logic         [   NumRegions-1:0] region_locked_q;
+  logic         [            NumKeyIds-1:0] keyid_lock_set;
+  logic         [           NumRegions-1:0] region_lock_set;
+  logic         [            NumKeyIds-1:0] keyid_locked_q;
+  logic         [           NumRegions-1:0] region_locked_q;
 
   // Queue each source's records, counting a report that finds its queue
   // full. A correctable error only counts and never takes a queue slot.
@@ -210,12 +216,16 @@ module nhn_err_unit
   end
 
   // Take the lowest free record when nothing matches
-  always_comb begin
-    alloc = '0;
-    if (report_valid_q && (match == '0)) begin
-      alloc = ~live & (~(~live) + 1'b1);
-    end
-  end
+  nhn_prio_enc #(
+      .N(NumErrRecords)
+  ) u_free_pick (
+      .req_i   (~live),
+      .onehot_o(free_record),
+      .idx_o   (free_idx),
+      .valid_o (free_any)
+  );
+
+  assign alloc = (report_valid_q && (match == '0)) ? free_record : '0;
 
   assign report_lost = report_valid_q && (match == '0) && (live == '1);
 

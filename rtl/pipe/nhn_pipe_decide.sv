@@ -45,6 +45,11 @@ module nhn_pipe_decide
   core_mask_t others;
   core_mask_t holder_mask;
   core_idx_t  holder;
+  // The mask is rebuilt from the index, so that it names core 0 without holders
+  /* verilator lint_off UNUSEDSIGNAL */
+  core_mask_t holder_first;
+  logic       holder_any;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       present;
   logic       poisoned;
   logic       unique_hit;
@@ -110,14 +115,14 @@ module nhn_pipe_decide
   assign self_unique = unique_hit && present;
   assign other_unique = unique_hit && !present;
 
-  always_comb begin
-    holder = '0;
-    for (int c = NumCores - 1; c >= 0; c--) begin
-      if (holders[c]) begin
-        holder = core_idx_t'(c);
-      end
-    end
-  end
+  nhn_prio_enc #(
+      .N(NumCores)
+  ) u_holder_pick (
+      .req_i   (holders),
+      .onehot_o(holder_first),
+      .idx_o   (holder),
+      .valid_o (holder_any)
+  );
 
   assign holder_mask = core_mask_t'(1) << holder;
 

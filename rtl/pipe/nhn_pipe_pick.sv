@@ -92,6 +92,7 @@ module nhn_pipe_pick
   logic                       rr_valid;
   port_mask_t                 alt_gnt;
   port_idx_t                  alt_idx;
+  logic                       alt_any;
   logic                       override;
   port_mask_t                 port_gnt;
   port_idx_t                  port_idx;
@@ -149,20 +150,18 @@ module nhn_pipe_pick
   // Find the lowest port on another bank than the operation in C
   assign alternates = port_ok & port_other_bank;
 
-  always_comb begin
-    alt_gnt = '0;
-    alt_idx = '0;
-    for (int p = NumPorts - 1; p >= 0; p--) begin
-      if (alternates[p]) begin
-        alt_gnt = port_mask_t'(1) << p;
-        alt_idx = port_idx_t'(p);
-      end
-    end
-  end
+  nhn_prio_enc #(
+      .N(NumPorts)
+  ) u_alt_pick (
+      .req_i   (alternates),
+      .onehot_o(alt_gnt),
+      .idx_o   (alt_idx),
+      .valid_o (alt_any)
+  );
 
   // Take the other bank instead of the round-robin winner a few times in a row at most. The
   // arbiter pointer stays on the winner, so the winner waits a bounded time.
-  assign override = c_writes_i && ((rr_gnt & ~port_other_bank) != '0) && (alternates != '0) &&
+  assign override = c_writes_i && ((rr_gnt & ~port_other_bank) != '0) && alt_any &&
       (skip_q < SkipLimit);
   assign port_gnt = override ? alt_gnt : rr_gnt;
   assign port_idx = override ? alt_idx : rr_idx;

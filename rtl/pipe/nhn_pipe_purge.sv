@@ -16,6 +16,7 @@ module nhn_pipe_purge
 
   sf_way_mask_t in_region;
   sf_way_mask_t free_ways;
+  sf_way_mask_t first;
   sf_way_mask_t rest;
 
   // Find the valid ways whose line lies in the region
@@ -28,19 +29,18 @@ module nhn_pipe_purge
 
   // Take the lowest way that no tracker holds
   assign free_ways = in_region & ~busy_i;
-  assign take_o = free_ways != '0;
 
-  always_comb begin
-    way_o = '0;
-    for (int w = SfWays - 1; w >= 0; w--) begin
-      if (free_ways[w]) begin
-        way_o = sf_way_t'(w);
-      end
-    end
-  end
+  nhn_prio_enc #(
+      .N(SfWays)
+  ) u_take_pick (
+      .req_i   (free_ways),
+      .onehot_o(first),
+      .idx_o   (way_o),
+      .valid_o (take_o)
+  );
 
   // Ask for the set again while another region way is left or held
-  assign rest   = free_ways & (free_ways - 1'b1);
+  assign rest   = free_ways & ~first;
   assign more_o = (rest != '0) || ((in_region & busy_i) != '0);
 
   `NHN_ASSERT_INIT(region_in_tag, RegionW <= SfTagW)

@@ -58,6 +58,11 @@ module nhn_pipe_select
   logic         locked;
   logic         mismatch;
   sf_way_t      ce_way;
+  // Only the index of the first corrected way is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  sf_way_mask_t ce_first;
+  logic         ce_any;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         use_table;
   logic         line_hit;
   sf_entry_t    line_entry;
@@ -181,14 +186,14 @@ module nhn_pipe_select
   // Report the first uncorrectable way, else the first corrected way
   assign ce_o = ce_i & ~ue_i;
 
-  always_comb begin
-    ce_way = '0;
-    for (int w = SfWays - 1; w >= 0; w--) begin
-      if (ce_o[w]) begin
-        ce_way = sf_way_t'(w);
-      end
-    end
-  end
+  nhn_prio_enc #(
+      .N(SfWays)
+  ) u_ce_pick (
+      .req_i   (ce_o),
+      .onehot_o(ce_first),
+      .idx_o   (ce_way),
+      .valid_o (ce_any)
+  );
 
   always_comb begin
     ce_count_o = '0;

@@ -17,35 +17,17 @@ module nhn_sf_victim
     output sf_way_t         victim_way_o
 );
 
-  // Index of the lowest set bit
-  function automatic sf_way_t lowest_way(sf_way_mask_t mask);
-    sf_way_t way;
-    way = '0;
-    for (int w = SfWays - 1; w >= 0; w--) begin
-      if (mask[w]) begin
-        way = sf_way_t'(w);
-      end
-    end
-    return way;
-  endfunction
-
-  // First candidate at or after the start way, wrapping to the lowest. The
-  // start mask comes from a register, so no rotation or add follows the
-  // candidates.
-  function automatic sf_way_t first_from_start(sf_way_mask_t cand, sf_way_mask_t from_start,
-                                               sf_way_t start);
-    if ((cand & from_start) != '0) begin
-      return lowest_way(cand & from_start);
-    end else if (cand != '0) begin
-      return lowest_way(cand);
-    end
-    return start;
-  endfunction
-
-  sf_way_mask_t match;
-  sf_way_mask_t free_cand;
-  sf_way_mask_t victim_cand;
-  sf_way_mask_t from_start;
+  sf_way_mask_t       match;
+  sf_way_mask_t       free_cand;
+  sf_way_mask_t       victim_cand;
+  sf_way_mask_t       from_start;
+  sf_way_mask_t [3:0] search;
+  // Only the indices and valid flags of the searches are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  sf_way_mask_t [3:0] search_first;
+  /* verilator lint_on UNUSEDSIGNAL */
+  sf_way_t      [3:0] search_way;
+  logic         [3:0] search_any;
 
   // Classify every way
   always_comb begin
@@ -75,10 +57,25 @@ module nhn_sf_victim
     end
   end
 
-  assign free_o       = |free_cand;
-  assign free_way_o   = first_from_start(free_cand, from_start, start_way_i);
-  assign victim_o     = |victim_cand;
-  assign victim_way_o = first_from_start(victim_cand, from_start, start_way_i);
+  // Take the first candidate at or after the start way, wrapping to the lowest. The start
+  // mask comes from a register, so no rotation or add follows the candidates.
+  assign search = {victim_cand, victim_cand & from_start, free_cand, free_cand & from_start};
+
+  for (genvar k = 0; k < 4; k++) begin : g_search
+    nhn_prio_enc #(
+        .N(SfWays)
+    ) u_pick (
+        .req_i   (search[k]),
+        .onehot_o(search_first[k]),
+        .idx_o   (search_way[k]),
+        .valid_o (search_any[k])
+    );
+  end
+
+  assign free_o = search_any[1];
+  assign free_way_o = search_any[0] ? search_way[0] : search_any[1] ? search_way[1] : start_way_i;
+  assign victim_o = search_any[3];
+  assign victim_way_o = search_any[2] ? search_way[2] : search_any[3] ? search_way[3] : start_way_i;
 
   // Let the way index wrap at the set size
   `NHN_ASSERT_INIT(WaysPow2, SfWays == (1 << SfWayW))
