@@ -39,7 +39,8 @@ Unit testbenches
      - the decision of every request in every filter state against a
        reference table, set interlock, carried hits across retirements,
        hand-over of set and way, victims and parking, one operation per
-       cycle, errors, repairs
+       cycle, errors on both report ports in one cycle, repairs, the purge
+       of table lines that list cores, requests of a fenced core
    * - ``dv/unit/txn``
      - trackers, snoop engine, data buffer
      - every flow against expected messages, forwarding with and without
@@ -47,7 +48,8 @@ Unit testbenches
    * - ``dv/unit/port``, ``dv/unit/supply``, ``dv/unit/err``
      - ports, tracker supply, error unit
      - credits and initial credit timing, Retry and CreditGrant, grant
-       order and bound, record merging, overflow, interrupt, lockdown
+       order and bound, record merging, overflow, interrupt, lockdown,
+       reports of both pipeline ports in one cycle
    * - ``dv/unit/mem``, ``dv/unit/regs``
      - memory port, register block
      - reordering and interleaving by ID, single and double AXI errors, the

@@ -44,30 +44,34 @@ module nhn_pipe_select
     output logic            [      SfWayW:0] ce_count_o
 );
 
-  sf_tag_t      tag;
-  logic         lookup;
-  sf_way_mask_t hit_ways;
-  logic         hit;
-  sf_way_t      hit_way;
-  victim_info_t victim_info;
-  sf_way_t      out_way;
-  logic         purge_take;
-  sf_way_t      purge_way;
-  logic         purge_more;
-  logic         table_take;
-  logic         locked;
-  logic         mismatch;
-  sf_way_t      ce_way;
+  sf_tag_t                            tag;
+  logic                               lookup;
+  sf_way_mask_t                       hit_ways;
+  logic                               hit;
+  sf_way_t                            hit_way;
+  victim_info_t                       victim_info;
+  sf_way_t                            out_way;
+  logic                               purge_take;
+  sf_way_t                            purge_way;
+  logic                               purge_more;
+  logic                               table_take;
+  logic         [(1 << PortIdxW)-1:0] fenced_ports;
+  logic                               locked;
+  logic                               mismatch;
+  sf_way_t                            ce_way;
   // Only the index of the first corrected way is used
   /* verilator lint_off UNUSEDSIGNAL */
-  sf_way_mask_t ce_first;
-  logic         ce_any;
+  sf_way_mask_t                       ce_first;
+  logic                               ce_any;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         use_table;
-  logic         line_hit;
-  sf_entry_t    line_entry;
-  logic         marks;
-  decision_t    dec;
+  logic                               use_table;
+  logic                               line_hit;
+  sf_entry_t                          line_entry;
+  logic                               marks;
+  decision_t                          dec;
+
+  // Widen the fence mask to every port index, so that an index past the ports reads 0
+  assign fenced_ports = (1 << PortIdxW)'(port_fenced_i);
 
   // Find the line's way
   assign tag = line_tag(c_i.op.req.addr);
@@ -135,7 +139,7 @@ module nhn_pipe_select
       .victim_info_i(victim_info),
       .locked_i     (locked && lookup),
       .mismatch_i   (mismatch && lookup),
-      .fenced_i     (port_fenced_i[c_i.op.req.port]),
+      .fenced_i     (fenced_ports[c_i.op.req.port]),
       .purge_i      (c_i.purge),
       .purge_take_i (purge_take),
       .purge_way_i  (purge_way),
