@@ -173,10 +173,40 @@ Retry: it waits at its port's request head and takes any tracker beyond the
 reserve and the outstanding grants, ahead of the retry queue, and a grant
 leaves one tracker for it.
 
-A tracker whose snoop timed out completes its transaction but returns to the
-pool only when every late answer has arrived, so that its four-bit
-generation never meets an old answer. Its snoop timer starts when its last
-snoop leaves on the link.
+A tracker returns to the pool when its transaction completes, also when a
+snoop of it timed out and late answers are still on their way.
+
+Snoop engine
+------------
+
+The snoop engine keeps a copy of each core's snoop credits and hands a snoop
+to the port's output register only with a credit for it, so the port sends
+every snoop in the next cycle and a snoop that waits for a credit waits in
+the engine. Stage D writes the first snoop of a core straight into that
+register when the register is free and a credit is there. The others wait in
+their tracker and are picked into one register per core, which drops a
+snoop whose tracker timed out or has moved on.
+
+Each tracker starts its snoop timer in the cycle of its allocation. When it
+fires, the snoops still in the engine are dropped and their cores owe
+nothing. Every tracker counts what its current transaction is still owed:
+the SnpResps by core and the SnpData beats that a SnpResp with ``fwd``
+announced. When the tracker is allocated again while it is still owed
+something, that count moves to a second record with the old generation and
+line, which takes the late answers and drops them. The next generation is
+prepared one cycle ahead and skips the kept one, so a tracker is never
+started in two cycles in a row. A new timeout that leaves answers owed
+replaces the kept record.
+
+A late SnpResp with ``dirty`` set asks for a poison mark of its line. The
+marks go one at a time through the pipeline's mark input, which they share
+with the re-encryption sequencer. From the cycle after such an answer until
+its mark has passed stage D, every tracker on that line takes poison and no
+tracker turns a snoop answered without data into a memory read, so no read
+takes the old line in between.
+
+A fenced core (``fenced`` from the recovery controller) is taken out of every
+snoop's targets and counts as having answered.
 
 Snoop filter
 ------------
@@ -463,13 +493,16 @@ Suspension and flush mode
 Drain, flush and clear
    ``drain_busy`` from the trackers is a register, high while any tracker is
    active, waiting, woken or being allocated. Parked, page-waiting and
-   suspended trackers, and trackers kept only for late snoop answers, do not
-   count. When it is low, the controller raises ``flush_snp_req`` for every
-   core. The snoop engine sends one SnpFlushAll (address, tracker and
+   suspended trackers do not count. When it is low, the controller raises
+   ``flush_snp_req`` for every core that is not fenced. The snoop engine sends one SnpFlushAll (address, tracker and
    generation zero) to each core after the snoops already queued for it and
    reports ``flush_snp_sent`` one cycle after the send, and it reports each
    FlushDone on ``flush_done`` one cycle after taking it. A FlushDone that
-   was not asked for is dropped. When every core has sent FlushDone,
+   was not asked for is dropped. A core whose FlushDone has not come
+   FLUSH_TIMEOUT cycles after the request is fenced: the controller sets its
+   bit of ``fenced``, drops its request, counts it as done and sends a snoop
+   timeout record of the core through the trackers' error output. The
+   request pipeline gets the fence as ``port_fenced``. When every core has sent FlushDone,
    ``drain_busy`` is low and the pipeline is idle, the controller clears the
    filter with ``clear_req``. The recovery clear keeps each poisoned entry
    (line, owner and mark, with no core listed) and takes ``SfSets + 2``

@@ -175,7 +175,7 @@ Message fields
      - 6
      - tracker index, returned in SnpResp and SnpData
    * - ``gen``
-     - 4
+     - 8
      - tracker generation, returned in SnpResp and SnpData
 
 .. list-table:: ``hrsp_msg_t``
@@ -210,7 +210,7 @@ Message fields
      - 2
      - ``arsp_op_e``: SnpResp, CompAck, FlushDone
    * - ``trk``, ``gen``
-     - 6, 4
+     - 6, 8
      - tracker index and generation from the snoop (SnpResp) or from the
        Comp or CompData (CompAck, generation ignored)
    * - ``state``
@@ -258,7 +258,7 @@ Message fields
      - 1
      - ``adat_op_e``: WriteData (after WriteGo) or SnpData (after a snoop)
    * - ``trk``, ``gen``
-     - 6, 4
+     - 6, 8
      - from the WriteGo (generation ignored) or the snoop
    * - ``valid``
      - 1
@@ -718,7 +718,9 @@ stop answering. The timer of a transaction starts when its snoops are
 queued for their cores, so the time a snoop waits for a snoop credit counts
 against it. A core that never returns a snoop credit is therefore timed out
 like a core that never answers, and a snoop still waiting for its credit at
-the timeout is never sent.
+the timeout is never sent. The snoops are queued in the cycle in which the
+request's decision is made, and the timeout fires SNP_TIMEOUT cycles later.
+A core whose snoop was never sent has not answered, and it owes no answer.
 
 A snooped core has answered once its SnpResp or its SnpData has arrived.
 When the timer expires, the outcome depends on what is missing:
@@ -755,6 +757,19 @@ would take the line's data from memory gets poison until a WriteBack with
 valid data or a full-mask WriteUnique writes it. A reader of the line after
 a snoop timeout therefore gets either the latest data written to the line
 or poison, and never older data.
+
+A core can take its snoop after the timeout and after a WriteBack of its
+own has cleared the poison, and the snoop can then take a newer dirty copy
+from it. So a late SnpResp with ``dirty`` set marks its line poisoned again,
+as a failed data write does. Until that mark is written, a request on the
+line whose owner answers without data gets poison instead of a memory read.
+
+A tracker keeps, for the last transaction in which a snoop of it timed out,
+the generation and the answers still owed. The generation is 8 bits wide,
+and a tracker skips a generation that it keeps, so a late answer never
+carries the generation of the tracker's current transaction. A tracker
+keeps one such generation at a time, and a second timeout before the first
+one's answers have arrived replaces it.
 
 Poisoned lines
 ~~~~~~~~~~~~~~
@@ -804,7 +819,12 @@ filter empty, and agents see it as follows:
    and answers with its WriteBacks, its Evicts and then FlushDone.
    Each core must send FlushDone within FLUSH_TIMEOUT cycles of its
    SnpFlushAll. A core that misses it is fenced, as described below, and
-   the sequence goes on as if its FlushDone had arrived.
+   the sequence goes on as if its FlushDone had arrived. The cycles are
+   counted from the cycle in which the SnpFlushAlls are queued, the same
+   for every core, so the wait for a snoop credit counts against them. A
+   FlushDone that arrives FLUSH_TIMEOUT cycles after that cycle is still in
+   time, and a SnpFlushAll still waiting for its credit at the timeout is
+   never sent.
 6. After every FlushDone has arrived and every flush-mode WriteBack and
    Evict has completed, the filter is cleared (as after reset), the
    suspended requests are served in their order and grants resume. A region
@@ -851,7 +871,10 @@ refused as follows:
    * - Evict
      - Comp
 
-A FlushDone from a fenced core is dropped. Only a reset clears FENCED.
+A FlushDone from a fenced core is dropped. Only a reset clears FENCED. A
+fenced core gets no SnpFlushAll in a later recovery sequence and counts as
+flushed. When several cores are fenced in one cycle, their records are
+written one per cycle, lowest core first.
 
 AXI4 memory port
 ----------------

@@ -17,6 +17,8 @@
 #define NHN_CE_COUNT_OFFSET           0x02Cu
 #define NHN_IRQ_ENABLE_OFFSET         0x030u
 #define NHN_IRQ_STATUS_OFFSET         0x034u
+#define NHN_FLUSH_TIMEOUT_OFFSET      0x038u
+#define NHN_FENCED_OFFSET             0x03Cu
 #define NHN_KEYID_LOCK_LO_OFFSET      0x040u
 #define NHN_KEYID_LOCK_HI_OFFSET      0x044u
 #define NHN_REGION_LOCK_LO_OFFSET     0x048u
@@ -71,6 +73,8 @@
 #define NHN_CE_COUNT_RESET            0x00000000u
 #define NHN_IRQ_ENABLE_RESET          0x00000000u
 #define NHN_IRQ_STATUS_RESET          0x00000000u
+#define NHN_FLUSH_TIMEOUT_RESET       0x00100000u
+#define NHN_FENCED_RESET              0x00000000u
 #define NHN_KEYID_LOCK_RESET          0x00000000u
 #define NHN_REGION_LOCK_RESET         0x00000000u
 #define NHN_KEYID_POLICY_RESET        0x00000000u
@@ -130,6 +134,14 @@
 /* SNP_TIMEOUT, cycles, 0 disables the timeout */
 #define NHN_SNP_TIMEOUT_SHIFT         0u
 #define NHN_SNP_TIMEOUT_MASK          0x0000FFFFu
+
+/* FLUSH_TIMEOUT, cycles from SnpFlushAll to FlushDone, 0 disables the timeout */
+#define NHN_FLUSH_TIMEOUT_SHIFT       0u
+#define NHN_FLUSH_TIMEOUT_MASK        0x00FFFFFFu
+
+/* FENCED, read-only, bit c for core c, cleared only by reset */
+#define NHN_FENCED_MASK               0x0000000Fu
+#define NHN_FENCED_BIT(core)          (1u << (unsigned)(core))
 
 /* SCRUB_INTERVAL, cycles between scrubbed sets, 0 stops the scrubber */
 #define NHN_SCRUB_INTERVAL_SHIFT      0u

@@ -41,7 +41,7 @@ package nhn_pkg;
   // Trackers
   localparam int unsigned NumTrackers = 64;
   localparam int unsigned TrkIdxW = 6;
-  localparam int unsigned TrkGenW = 4;
+  localparam int unsigned TrkGenW = 8;
   localparam int unsigned InternalReserve = 8;
   localparam int unsigned SequencerReserve = 24;
 

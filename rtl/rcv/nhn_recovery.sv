@@ -4,26 +4,34 @@
 
 module nhn_recovery
   import nhn_pkg::*;
-(
-    input  logic       clk_i,
-    input  logic       rst_ni,
+#(
+    parameter int unsigned FlushTimeoutW = 24
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     // Stage D found an uncorrectable filter entry
-    input  logic       rcv_start_i,
-    output logic       rcv_active_o,
-    output logic       rcv_event_o,
+    input  logic                            rcv_start_i,
+    output logic                            rcv_active_o,
+    output logic                            rcv_event_o,
     // Trackers and pipeline
-    input  logic       drain_busy_i,
-    input  logic       pipe_idle_i,
+    input  logic                            drain_busy_i,
+    input  logic                            pipe_idle_i,
     // Snoop engine
-    output core_mask_t flush_snp_req_o,
-    input  core_mask_t flush_snp_sent_i,
-    input  core_mask_t flush_done_i,
+    output core_mask_t                      flush_snp_req_o,
+    input  core_mask_t                      flush_snp_sent_i,
+    input  core_mask_t                      flush_done_i,
+    // FlushDone timeout and fenced cores
+    input  logic        [FlushTimeoutW-1:0] flush_timeout_i,
+    output core_mask_t                      fenced_o,
+    output port_mask_t                      port_fenced_o,
+    output logic                            err_valid_o,
+    output err_report_t                     err_o,
     // Snoop filter clear
-    output logic       clear_req_o,
-    input  logic       sf_busy_i,
+    output logic                            clear_req_o,
+    input  logic                            sf_busy_i,
     // Region initialization
-    input  logic       purge_busy_i,
-    output logic       purge_restart_o
+    input  logic                            purge_busy_i,
+    output logic                            purge_restart_o
 );
 
   typedef enum logic [2:0] {
@@ -34,18 +42,29 @@ module nhn_recovery
     RcvClear
   } rcv_state_e;
 
-  rcv_state_e rcv_state_q;
-  rcv_state_e rcv_state_d;
-  logic       start;
-  logic       flush_start;
-  logic       flush_finished;
-  logic       clear_ready;
-  logic       clear_finished;
-  core_mask_t flush_snp_req_q;
-  core_mask_t done_q;
-  logic       purge_seen_q;
-  logic       event_q;
-  logic       purge_restart_q;
+  rcv_state_e                      rcv_state_q;
+  rcv_state_e                      rcv_state_d;
+  logic                            start;
+  logic                            flush_start;
+  logic                            flush_finished;
+  logic                            clear_ready;
+  logic                            clear_finished;
+  core_mask_t                      flush_snp_req_q;
+  core_mask_t                      done_q;
+  logic        [FlushTimeoutW-1:0] elapsed_q;
+  logic                            expire;
+  core_mask_t                      fence_new;
+  core_mask_t                      fenced_q;
+  core_mask_t                      report_q;
+  core_mask_t                      report_pick;
+  core_idx_t                       report_core;
+  logic                            report_any;
+  logic                            err_valid_q;
+  err_report_t                     err_q;
+  err_report_t                     report;
+  logic                            purge_seen_q;
+  logic                            event_q;
+  logic                            purge_restart_q;
 
   assign start          = (rcv_state_q == RcvIdle) && rcv_start_i;
   assign flush_start    = (rcv_state_q == RcvDrain) && !drain_busy_i;
@@ -97,21 +116,79 @@ module nhn_recovery
     end
   end
 
-  // Ask for SnpFlushAll to every core, and collect one FlushDone from each
+  // Time the FlushDones from the cycle the SnpFlushAlls are queued, so that a
+  // core without a snoop credit is timed out too
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      elapsed_q <= '0;
+    end else if (flush_start) begin
+      elapsed_q <= '0;
+    end else if (rcv_state_q == RcvFlush && !expire) begin
+      elapsed_q <= elapsed_q + 1'b1;
+    end
+  end
+
+  assign expire = (rcv_state_q == RcvFlush) && (flush_timeout_i != '0) &&
+      (elapsed_q == flush_timeout_i);
+  assign fence_new = expire ? ~(done_q | flush_done_i) & ~fenced_q : '0;
+
+  // Ask for SnpFlushAll to every core not fenced, and collect one FlushDone
+  // from each. A core that misses its time is fenced and counts as done.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flush_snp_req_q <= '0;
       done_q          <= '0;
     end else if (flush_start) begin
-      flush_snp_req_q <= '1;
-      done_q          <= '0;
+      flush_snp_req_q <= ~fenced_q;
+      done_q          <= fenced_q;
     end else begin
-      flush_snp_req_q <= flush_snp_req_q & ~flush_snp_sent_i;
+      flush_snp_req_q <= flush_snp_req_q & ~flush_snp_sent_i & ~fence_new;
       if (rcv_state_q == RcvFlush) begin
-        done_q <= done_q | (flush_done_i & ~flush_snp_req_q);
+        done_q <= done_q | (flush_done_i & ~flush_snp_req_q) | fence_new;
       end
     end
   end
+
+  // Fence until reset, and record each fence as a snoop timeout of the core
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fenced_q <= '0;
+      report_q <= '0;
+    end else begin
+      fenced_q <= fenced_q | fence_new;
+      report_q <= (report_q & ~report_pick) | fence_new;
+    end
+  end
+
+  nhn_prio_enc #(
+      .N(NumCores)
+  ) u_report_pick (
+      .req_i   (report_q),
+      .onehot_o(report_pick),
+      .idx_o   (report_core),
+      .valid_o (report_any)
+  );
+
+  always_comb begin
+    report      = '0;
+    report.cls  = ErrSnpTimeout;
+    report.port = port_idx_t'(report_core);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_q       <= '0;
+    end else begin
+      err_valid_q <= report_any;
+      err_q       <= report;
+    end
+  end
+
+  assign fenced_o      = fenced_q;
+  assign port_fenced_o = port_mask_t'(fenced_q);
+  assign err_valid_o   = err_valid_q;
+  assign err_o         = err_q;
 
   // Note a region purge that the sequence holds up
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -164,6 +241,11 @@ module nhn_recovery
   `NHN_ASSERT_KNOWN(control_known, {rcv_start_i, drain_busy_i, pipe_idle_i, flush_snp_sent_i,
                                     flush_done_i, sf_busy_i, purge_busy_i}, clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(outputs_known, {rcv_active_o, rcv_event_o, flush_snp_req_o, clear_req_o,
-                                    purge_restart_o}, clk_i, rst_ni)
+                                    purge_restart_o, fenced_o, err_valid_o}, clk_i, rst_ni)
+
+  // Fences
+  `NHN_ASSERT(fence_only_in_flush, fence_new != '0 |-> rcv_state_q == RcvFlush, clk_i, rst_ni)
+  `NHN_ASSERT(fenced_never_asked, (flush_snp_req_o & fenced_o) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(fence_recorded, fence_new != '0 |=> report_q != '0, clk_i, rst_ni)
 
 endmodule

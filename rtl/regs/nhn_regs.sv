@@ -6,7 +6,9 @@ module nhn_regs
   import nhn_pkg::*;
   import nhn_mp_pkg::*;
   import nhn_evt_pkg::*;
-(
+#(
+    parameter int unsigned FlushTimeoutW = 24
+) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
     // APB4 slave
@@ -25,6 +27,8 @@ module nhn_regs
     input  logic                              idle_i,
     // Configuration
     output logic         [   SnpTimeoutW-1:0] snp_timeout_o,
+    output logic         [ FlushTimeoutW-1:0] flush_timeout_o,
+    input  core_mask_t                        fenced_i,
     output logic         [ScrubIntervalW-1:0] scrub_interval_o,
     output axi_addr_t                         md_base_o,
     output keyid_t                            tree_keyid_o,
@@ -80,6 +84,8 @@ module nhn_regs
   localparam apb_addr_t OffCeCount = 12'h02C;
   localparam apb_addr_t OffIrqEnable = 12'h030;
   localparam apb_addr_t OffIrqStatus = 12'h034;
+  localparam apb_addr_t OffFlushTimeout = 12'h038;
+  localparam apb_addr_t OffFenced = 12'h03C;
   localparam apb_addr_t OffKeyidLockLo = 12'h040;
   localparam apb_addr_t OffKeyidLockHi = 12'h044;
   localparam apb_addr_t OffRegionLockLo = 12'h048;
@@ -129,6 +135,7 @@ module nhn_regs
   localparam apb_data_t VersionValue = 32'h0001_0000;
   localparam logic [SnpTimeoutW-1:0] SnpTimeoutReset = SnpTimeoutW'('h1000);
   localparam logic [ScrubIntervalW-1:0] ScrubIntervalReset = ScrubIntervalW'('h400);
+  localparam logic [FlushTimeoutW-1:0] FlushTimeoutReset = FlushTimeoutW'('h10_0000);
 
   // Field positions
   localparam int unsigned MdBaseLoW = ApbDataW - LineOffsetW;
@@ -148,6 +155,7 @@ module nhn_regs
   logic                                       ready_q;
   logic                                       scrub_en_q;
   logic         [            SnpTimeoutW-1:0] snp_timeout_q;
+  logic         [          FlushTimeoutW-1:0] flush_timeout_q;
   logic         [         ScrubIntervalW-1:0] scrub_interval_q;
   logic         [     AxiAddrW-1:LineOffsetW] md_base_q;
   keyid_t                                     tree_keyid_q;
@@ -291,6 +299,8 @@ module nhn_regs
       OffCeCount: read_data = apb_data_t'(correctable_count_i);
       OffIrqEnable: read_data = apb_data_t'(irq_enable_q);
       OffIrqStatus: read_data = apb_data_t'(irq_status);
+      OffFlushTimeout: read_data = apb_data_t'(flush_timeout_q);
+      OffFenced: read_data = apb_data_t'(fenced_i);
       OffKeyidLockLo: read_data = keyid_locked_i[0+:LockWordW];
       OffKeyidLockHi: read_data = keyid_locked_i[LockWordW+:LockWordW];
       OffRegionLockLo: read_data = region_locked_i[0+:LockWordW];
@@ -358,6 +368,7 @@ module nhn_regs
     if (!rst_ni) begin
       scrub_en_q       <= 1'b1;
       snp_timeout_q    <= SnpTimeoutReset;
+      flush_timeout_q  <= FlushTimeoutReset;
       scrub_interval_q <= ScrubIntervalReset;
       md_base_q        <= MdBaseReset[AxiAddrW-1:LineOffsetW];
       tree_keyid_q     <= '0;
@@ -370,6 +381,9 @@ module nhn_regs
         end
         OffSnpTimeout: begin
           snp_timeout_q <= SnpTimeoutW'(merge(apb_data_t'(snp_timeout_q)));
+        end
+        OffFlushTimeout: begin
+          flush_timeout_q <= FlushTimeoutW'(merge(apb_data_t'(flush_timeout_q)));
         end
         OffScrubInterval: begin
           scrub_interval_q <= ScrubIntervalW'(merge(apb_data_t'(scrub_interval_q)));
@@ -484,6 +498,7 @@ module nhn_regs
 
   // Configuration outputs
   assign snp_timeout_o       = snp_timeout_q;
+  assign flush_timeout_o     = flush_timeout_q;
   assign scrub_interval_o    = scrub_en_q ? scrub_interval_q : '0;
   assign md_base_o           = {md_base_q, LineOffsetW'(0)};
   assign tree_keyid_o        = tree_keyid_q;

@@ -83,6 +83,9 @@ module nhn_top
     output logic                        irq_o
 );
 
+  // FLUSH_TIMEOUT register width
+  localparam int unsigned FlushTimeoutW = 24;
+
   logic                                              rst_n;
 
   // Port and pipeline
@@ -290,6 +293,10 @@ module nhn_top
   logic                                              seq_take;
   trk_mask_t                                         seq_release;
   logic                                              seq_active;
+  logic                                              seq_mark_valid;
+  line_addr_t                                        seq_mark_addr;
+  logic                                              seq_mark_ready;
+  logic                                              seq_mark_done;
   logic                                              mark_valid;
   line_addr_t                                        mark_addr;
   logic                                              mark_ready;
@@ -304,6 +311,15 @@ module nhn_top
   core_mask_t                                        flush_snp_req;
   core_mask_t                                        flush_snp_sent;
   core_mask_t                                        flush_done;
+  logic                         [ FlushTimeoutW-1:0] flush_timeout;
+  core_mask_t                                        fenced;
+  logic                                              rcv_err_valid;
+  err_report_t                                       rcv_err;
+  // The request pipeline refuses the requests of fenced ports once it has an
+  // input for them
+  /* verilator lint_off UNUSEDSIGNAL */
+  port_mask_t                                        port_fenced;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                              sf_clear_req;
   logic                                              purge_busy;
   logic                                              purge_restart;
@@ -578,6 +594,7 @@ module nhn_top
       .snp_out_valid_o  (snp_out_valid),
       .snp_out_o        (snp_out),
       .snp_out_ready_i  (snp_out_ready),
+      .snp_credit_i     (snp_credit_i),
       .snp_link_valid_i (snp_valid_o),
       .snp_link_trk_i   (snp_link_trk),
       .hrsp_out_valid_o (hrsp_out_valid),
@@ -610,13 +627,26 @@ module nhn_top
       .flush_snp_req_i  (flush_snp_req),
       .flush_snp_sent_o (flush_snp_sent),
       .flush_done_o     (flush_done),
+      .fenced_i         (fenced),
+      .rcv_err_valid_i  (rcv_err_valid),
+      .rcv_err_i        (rcv_err),
+      .seq_mark_valid_i (seq_mark_valid),
+      .seq_mark_addr_i  (seq_mark_addr),
+      .seq_mark_ready_o (seq_mark_ready),
+      .seq_mark_done_o  (seq_mark_done),
+      .mark_valid_o     (mark_valid),
+      .mark_addr_o      (mark_addr),
+      .mark_ready_i     (mark_ready),
+      .mark_done_i      (mark_done),
       .err_valid_o      (err_valid[ErrSrcTxn]),
       .err_o            (err[ErrSrcTxn]),
       .idle_o           (txn_idle)
   );
 
   // Recovery sequence for an uncorrectable filter entry
-  nhn_recovery u_recovery (
+  nhn_recovery #(
+      .FlushTimeoutW(FlushTimeoutW)
+  ) u_recovery (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .rcv_start_i     (rcv_start),
@@ -627,6 +657,11 @@ module nhn_top
       .flush_snp_req_o (flush_snp_req),
       .flush_snp_sent_i(flush_snp_sent),
       .flush_done_i    (flush_done),
+      .flush_timeout_i (flush_timeout),
+      .fenced_o        (fenced),
+      .port_fenced_o   (port_fenced),
+      .err_valid_o     (rcv_err_valid),
+      .err_o           (rcv_err),
       .clear_req_o     (sf_clear_req),
       .sf_busy_i       (sf_busy),
       .purge_busy_i    (purge_busy),
@@ -690,10 +725,10 @@ module nhn_top
       .md_buf_rd_data_o    (md_buf_rd_data),
       .page_lock_valid_o   (page_lock_valid),
       .page_lock_page_o    (page_lock_page),
-      .mark_valid_o        (mark_valid),
-      .mark_addr_o         (mark_addr),
-      .mark_ready_i        (mark_ready),
-      .mark_done_i         (mark_done),
+      .mark_valid_o        (seq_mark_valid),
+      .mark_addr_o         (seq_mark_addr),
+      .mark_ready_i        (seq_mark_ready),
+      .mark_done_i         (seq_mark_done),
       .purge_req_o         (purge_req),
       .purge_set_o         (purge_set),
       .purge_region_o      (purge_region),
@@ -837,7 +872,9 @@ module nhn_top
   assign irq_o = irq;
 
   // Registers
-  nhn_regs u_regs (
+  nhn_regs #(
+      .FlushTimeoutW(FlushTimeoutW)
+  ) u_regs (
       .clk_i(clk_i),
       .rst_ni(rst_n),
       .psel_i(psel_i),
@@ -853,6 +890,8 @@ module nhn_top
       .init_done_i(init_done_q),
       .idle_i(pipe_idle && txn_idle && mem_idle && mp_idle && !init_busy && !clean_busy),
       .snp_timeout_o(snp_timeout),
+      .flush_timeout_o(flush_timeout),
+      .fenced_i(fenced),
       .scrub_interval_o(scrub_interval),
       .md_base_o(md_base),
       .tree_keyid_o(tree_keyid),

@@ -73,7 +73,7 @@ module nhn_data_buf
   port_mask_t                                                  fwd_fit;
   port_mask_t                                                  byp_try;
   port_mask_t                                                  byp_cand;
-  port_mask_t                                                  byp_taken;
+  port_mask_t    [    NumPorts-1:0]                            byp_col_win;
   port_mask_t    [    NumPorts-1:0]                            to_port;
   port_mask_t                                                  byp_win;
   port_mask_t                                                  copy;
@@ -233,16 +233,33 @@ module nhn_data_buf
   end
 
   // One forward per requester port and cycle, lowest agent port first
-  always_comb begin
-    byp_win   = '0;
-    byp_taken = '0;
-    for (int q = 0; q < NumPorts; q++) begin
+  for (genvar q = 0; q < NumPorts; q++) begin : g_byp_pick
+    port_mask_t byp_col;
+    /* verilator lint_off UNUSEDSIGNAL */
+    port_idx_t  byp_col_idx;
+    logic       byp_col_any;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    always_comb begin
       for (int p = 0; p < NumPorts; p++) begin
-        if (byp_cand[p] && to_port[p][q]) begin
-          byp_win[p]   = !byp_taken[q];
-          byp_taken[q] = 1'b1;
-        end
+        byp_col[p] = byp_cand[p] && to_port[p][q];
       end
+    end
+
+    nhn_prio_enc #(
+        .N(NumPorts)
+    ) u_pick (
+        .req_i   (byp_col),
+        .onehot_o(byp_col_win[q]),
+        .idx_o   (byp_col_idx),
+        .valid_o (byp_col_any)
+    );
+  end
+
+  always_comb begin
+    byp_win = '0;
+    for (int q = 0; q < NumPorts; q++) begin
+      byp_win = byp_win | byp_col_win[q];
     end
   end
 

@@ -28,17 +28,25 @@ module nhn_snoop_eng
     output core_mask_t                      snp_out_valid_o,
     output snp_msg_t      [   NumCores-1:0] snp_out_o,
     input  core_mask_t                      snp_out_ready_i,
-    // Snoops sent on the links, after the wait for a credit
+    // Snoop credits returned by the cores, and snoops sent on the links
+    input  core_mask_t                      snp_credit_i,
     input  core_mask_t                      snp_link_valid_i,
     input  trk_idx_t      [   NumCores-1:0] snp_link_trk_i,
-    // Cache flush of the recovery sequence
+    // Cache flush of the recovery sequence and fenced cores
     input  core_mask_t                      flush_snp_req_i,
     output core_mask_t                      flush_snp_sent_o,
     output core_mask_t                      flush_done_o,
+    input  core_mask_t                      fenced_i,
+    // Poison marks for lines whose late answer carried dirty data
+    output logic                            mark_valid_o,
+    output line_addr_t                      mark_addr_o,
+    input  logic                            mark_ready_i,
+    input  logic                            mark_done_i,
+    output trk_mask_t                       mark_hit_o,
+    output logic                            mark_hold_o,
     // Tracker state
     output trk_gen_t      [NumTrackers-1:0] gen_o,
     output snp_view_t     [NumTrackers-1:0] view_o,
-    output trk_mask_t                       owe_o,
     output logic                            idle_o
 );
 
@@ -47,9 +55,11 @@ module nhn_snoop_eng
 
   typedef logic [SnpTimeoutW-1:0] tick_t;
   typedef logic [BalanceW-1:0] balance_t;
+  typedef logic [LinkCreditW-1:0] credit_t;
 
   // Per-tracker snoop state
   trk_gen_t     [NumTrackers-1:0] gen_q;
+  trk_gen_t     [NumTrackers-1:0] next_gen_q;
   snp_op_e      [NumTrackers-1:0] op_q;
   core_mask_t   [NumTrackers-1:0] targets_q;
   core_mask_t   [NumTrackers-1:0] pend_q;
@@ -69,10 +79,12 @@ module nhn_snoop_eng
   tick_t        [NumTrackers-1:0] deadline_q;
   trk_mask_t                      armed_q;
 
-  // Snoops not yet sent on their link. The timer starts when the last one
-  // leaves, so that the wait for a snoop credit never counts against it.
+  // Snoops not yet handed to their port. The port sends each snoop in the
+  // cycle after it takes it, so a snoop that is still here at the timeout has
+  // never reached its core and is dropped.
   core_mask_t   [NumTrackers-1:0] unsent_q;
-  core_mask_t   [NumTrackers-1:0] sent;
+  core_mask_t   [NumTrackers-1:0] issued;
+  core_mask_t   [NumTrackers-1:0] cancel;
   trk_mask_t                      tmo_q;
   trk_mask_t                      lost_q;
   tick_t                          now_q;
@@ -81,25 +93,67 @@ module nhn_snoop_eng
   core_mask_t   [NumTrackers-1:0] silent;
   trk_mask_t                      lost;
 
-  // What agents still owe each tracker, kept past its timeout and its retirement:
-  // SnpResps by core, and SnpData beats announced by a SnpResp with fwd less the
-  // beats taken. A tracker is not reused while it is owed anything, so that no
-  // late answer can ever match a later generation.
+  // What agents still owe the current generation of each tracker: SnpResps by
+  // core, and SnpData beats announced by a SnpResp with fwd less the beats taken
   core_mask_t   [NumTrackers-1:0] owe_rsp_q;
   balance_t     [NumTrackers-1:0] owe_beats_q;
+  core_mask_t   [NumTrackers-1:0] owe_rsp_next;
+  balance_t     [NumTrackers-1:0] owe_beats_next;
+  trk_mask_t                      owe;
+  trk_mask_t                      owe_next;
+
+  // What is still owed to the generation that a tracker left behind when it
+  // was given to a new transaction, with that transaction's line. Its answers
+  // are dropped, and the tracker skips that generation while it is kept.
+  trk_gen_t     [NumTrackers-1:0] late_gen_q;
+  line_addr_t   [NumTrackers-1:0] late_addr_q;
+  core_mask_t   [NumTrackers-1:0] late_rsp_q;
+  balance_t     [NumTrackers-1:0] late_beats_q;
+  trk_mask_t                      late_kept;
+  trk_mask_t                      skip;
+
+  // Responses decoded per core and tracker
+  trk_mask_t    [   NumCores-1:0] rsp_trk;
+  trk_mask_t    [   NumCores-1:0] beat_trk;
+  core_mask_t                     rsp_valid;
+  core_mask_t                     rsp_cur_gen;
+  core_mask_t                     rsp_late_gen;
+  core_mask_t                     beat_cur_gen;
+  core_mask_t                     beat_late_gen;
+  core_mask_t   [NumTrackers-1:0] rsp_hit;
+  core_mask_t   [NumTrackers-1:0] rsp_fwd;
   core_mask_t   [NumTrackers-1:0] rsp_owed;
   core_mask_t   [NumTrackers-1:0] rsp_owed_fwd;
   core_mask_t   [NumTrackers-1:0] beat_owed;
-  trk_mask_t                      owe;
-
-  // Responses decoded per tracker and core
-  core_mask_t   [NumTrackers-1:0] rsp_hit;
-  core_mask_t   [NumTrackers-1:0] rsp_fwd;
+  core_mask_t   [NumTrackers-1:0] rsp_late;
+  core_mask_t   [NumTrackers-1:0] rsp_late_fwd;
+  core_mask_t   [NumTrackers-1:0] beat_late;
   trk_mask_t                      fire;
+
+  // Lines to mark poisoned, by tracker: the current line or the one left behind
+  trk_mask_t                      dirty_cur;
+  trk_mask_t                      dirty_late;
+  trk_mask_t                      mark_cur_q;
+  trk_mask_t                      mark_late_q;
+  trk_mask_t                      mark_req;
+  trk_mask_t                      mark_pick;
+  logic                           mark_any;
+  logic                           mark_load;
+  logic                           mark_valid_q;
+  logic                           mark_flight_q;
+  logic                           mark_tail_q;
+  logic                           dirty_seen_q;
+  line_addr_t                     mark_addr_q;
+  line_addr_t                     mark_pick_addr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  trk_idx_t                       mark_pick_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Snoops of this cycle's allocation
   logic                           alloc_active;
   logic                           alloc_victim;
+  core_mask_t                     alloc_targets;
+  core_mask_t                     victim_targets;
   snp_msg_t                       req_snp;
   snp_msg_t                       vic_snp;
   core_mask_t                     req_byp;
@@ -108,6 +162,14 @@ module nhn_snoop_eng
   core_mask_t                     req_byp_taken;
   core_mask_t                     vic_byp_taken;
   snp_msg_t     [   NumCores-1:0] byp_snp;
+
+  // Snoop credits mirrored per core. A snoop is handed to the port only with a
+  // credit for it, so it never waits in the port.
+  credit_t      [   NumCores-1:0] credit_q;
+  core_mask_t                     load;
+  core_mask_t                     head_live;
+  core_mask_t                     head_drop;
+  core_mask_t                     pick_ready;
 
   // SnpFlushAll per core: requested, then in the port's snoop register, then
   // sent and waiting for FlushDone. Trackers whose snoop to the core was
@@ -124,7 +186,6 @@ module nhn_snoop_eng
   core_mask_t                     flush_done;
   core_mask_t                     flush_sent_q;
   core_mask_t                     flush_done_q;
-  core_mask_t                     link_valid;
   trk_mask_t    [   NumCores-1:0] todo_pick;
 
   // Snoops not sent straight from stage D wait in their tracker and are picked
@@ -132,12 +193,17 @@ module nhn_snoop_eng
   snp_msg_t     [NumTrackers-1:0] todo_msg;
   core_mask_t                     q_valid;
   snp_msg_t     [   NumCores-1:0] q_head;
+  trk_idx_t     [   NumCores-1:0] q_idx;
   trk_mask_t    [   NumCores-1:0] todo_req;
   trk_mask_t    [   NumCores-1:0] todo_clear;
   core_mask_t                     todo_left;
 
-  assign alloc_active = alloc_valid_i && (alloc_i.kind == AllocActive);
-  assign alloc_victim = alloc_i.victim.valid;
+  assign alloc_active   = alloc_valid_i && (alloc_i.kind == AllocActive);
+  assign alloc_victim   = alloc_i.victim.valid;
+
+  // Fenced cores get no snoop and count as answered
+  assign alloc_targets  = alloc_active ? alloc_i.snp_targets & ~fenced_i : '0;
+  assign victim_targets = alloc_victim ? alloc_i.victim.holders & ~fenced_i : '0;
 
   // Snoop messages straight from stage D, with the generation it starts
   always_comb begin
@@ -145,30 +211,50 @@ module nhn_snoop_eng
     req_snp.op   = alloc_i.snp_op;
     req_snp.addr = alloc_i.req.addr;
     req_snp.trk  = alloc_i.trk;
-    req_snp.gen  = gen_q[alloc_i.trk] + trk_gen_t'(1);
+    req_snp.gen  = next_gen_q[alloc_i.trk];
     vic_snp      = '0;
     vic_snp.op   = SnpCleanInvalid;
     vic_snp.addr = alloc_i.victim.addr;
     vic_snp.trk  = alloc_i.victim.trk;
-    vic_snp.gen  = gen_q[alloc_i.victim.trk] + trk_gen_t'(1);
+    vic_snp.gen  = next_gen_q[alloc_i.victim.trk];
   end
 
-  assign req_byp = alloc_active ? alloc_i.snp_targets : '0;
-  assign vic_byp = alloc_victim ? alloc_i.victim.holders : '0;
+  assign req_byp = alloc_targets;
+  assign vic_byp = victim_targets;
+
+  // Count the credits that the port holds for snoops not yet given to it
+  for (genvar c = 0; c < NumCores; c++) begin : g_credit
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        credit_q[c] <= '0;
+      end else begin
+        credit_q[c] <= credit_q[c] + credit_t'(snp_credit_i[c]) - credit_t'(load[c]);
+      end
+    end
+  end
 
   // Write the first snoop into an idle output register, requester first. A
   // SnpFlushAll whose earlier snoops have left holds back every later one.
   for (genvar c = 0; c < NumCores; c++) begin : g_core
-    assign flush_hold[c] = flush_pend_q[c] && ((flush_ahead_q[c] & todo_req[c]) == '0);
-    assign flush_go[c] = flush_hold[c] && !q_valid[c] && snp_out_ready_i[c];
+    logic ok;
 
-    assign byp_take[c] = !q_valid[c] && !flush_hold[c] && snp_out_ready_i[c] &&
-        (req_byp[c] || vic_byp[c]);
+    assign ok = snp_out_ready_i[c] && (credit_q[c] != '0);
+
+    // Drop a picked snoop whose tracker timed out or moved on while it waited
+    assign head_live[c] = q_valid[c] && unsent_q[q_idx[c]][c] && (gen_q[q_idx[c]] == q_head[c].gen);
+    assign head_drop[c] = q_valid[c] && !head_live[c];
+    assign pick_ready[c] = (head_live[c] && ok) || head_drop[c];
+
+    assign flush_hold[c] = flush_pend_q[c] && ((flush_ahead_q[c] & todo_req[c]) == '0);
+    assign flush_go[c] = flush_hold[c] && !q_valid[c] && ok;
+
+    assign byp_take[c] = !q_valid[c] && !flush_hold[c] && ok && (req_byp[c] || vic_byp[c]);
     assign req_byp_taken[c] = byp_take[c] && req_byp[c];
     assign vic_byp_taken[c] = byp_take[c] && !req_byp[c];
     assign byp_snp[c] = req_byp[c] ? req_snp : vic_snp;
 
-    assign snp_out_valid_o[c] = q_valid[c] || byp_take[c] || flush_go[c];
+    assign load[c] = (head_live[c] && ok) || byp_take[c] || flush_go[c];
+    assign snp_out_valid_o[c] = load[c];
     always_comb begin
       if (q_valid[c]) begin
         snp_out_o[c] = q_head[c];
@@ -188,11 +274,6 @@ module nhn_snoop_eng
     end
     assign todo_pick[c] = flush_hold[c] ? '0 : todo_req[c];
 
-    // The pick's index is carried in the message
-    /* verilator lint_off UNUSEDSIGNAL */
-    trk_idx_t todo_idx;
-    /* verilator lint_on UNUSEDSIGNAL */
-
     nhn_txn_pick #(
         .N    (NumTrackers),
         .Width(SnpW)
@@ -204,8 +285,8 @@ module nhn_snoop_eng
         .take_o (todo_clear[c]),
         .valid_o(q_valid[c]),
         .data_o (q_head[c]),
-        .idx_o  (todo_idx),
-        .ready_i(snp_out_ready_i[c])
+        .idx_o  (q_idx[c]),
+        .ready_i(pick_ready[c])
     );
 
     assign todo_left[c] = todo_req[c] != '0;
@@ -223,19 +304,19 @@ module nhn_snoop_eng
   end
 
   // Start a flush on a rising request of a core that has none in progress
-  assign flush_start = flush_snp_req_i & ~flush_req_q & ~flush_pend_q & ~flush_port_q & ~flush_out_q;
+  assign flush_start = flush_snp_req_i & ~flush_req_q & ~flush_pend_q & ~flush_port_q &
+      ~flush_out_q & ~fenced_i;
 
   // The port's snoop register holds one message, so the first snoop sent on the
   // link after the SnpFlushAll went into it is the SnpFlushAll
   assign flush_link = snp_link_valid_i & flush_port_q;
-  assign link_valid = snp_link_valid_i & ~flush_port_q;
 
   // Take a FlushDone only with a SnpFlushAll outstanding. The trackers have no
   // error report for an agent response, so a FlushDone without one is dropped
   // like any stale response.
   for (genvar c = 0; c < NumCores; c++) begin : g_flush_done
     assign flush_done[c] = arsp_in_valid_i[c] && (arsp_in_i[c].op == ArspFlushDone) &&
-        flush_out_q[c];
+        flush_out_q[c] && !fenced_i[c];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -251,7 +332,7 @@ module nhn_snoop_eng
       flush_req_q  <= flush_snp_req_i;
       flush_pend_q <= (flush_pend_q | flush_start) & ~flush_go;
       flush_port_q <= (flush_port_q | flush_go) & ~flush_link;
-      flush_out_q  <= (flush_out_q | flush_link) & ~flush_done;
+      flush_out_q  <= (flush_out_q | flush_link) & ~flush_done & ~fenced_i;
       flush_sent_q <= flush_link;
       flush_done_q <= flush_done;
       for (int c = 0; c < NumCores; c++) begin
@@ -267,39 +348,78 @@ module nhn_snoop_eng
   assign flush_snp_sent_o = flush_sent_q;
   assign flush_done_o     = flush_done_q;
 
-  // Snoops sent on the links this cycle
+  // Snoops given to the ports this cycle
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
       for (int c = 0; c < NumCores; c++) begin
-        sent[t][c] = link_valid[c] && (snp_link_trk_i[c] == trk_idx_t'(t));
+        issued[t][c] = (head_live[c] && load[c] && (q_idx[c] == trk_idx_t'(t))) ||
+            (req_byp_taken[c] && (alloc_i.trk == trk_idx_t'(t))) ||
+            (vic_byp_taken[c] && (alloc_i.victim.trk == trk_idx_t'(t)));
       end
     end
   end
 
-  // Responses with the tracker's generation and an outstanding snoop
+  // Decode every response and SnpData beat once per core, against the
+  // tracker's current generation and the one it left behind
+  for (genvar c = 0; c < NumCores; c++) begin : g_decode
+    trk_idx_t rsp_idx;
+    trk_idx_t beat_idx;
+
+    assign rsp_idx = arsp_in_i[c].trk;
+    assign beat_idx = snp_take_tag_i[c].trk;
+    assign rsp_valid[c] = arsp_in_valid_i[c] && (arsp_in_i[c].op == ArspSnpResp);
+    assign rsp_trk[c] = rsp_valid[c] ? trk_mask_t'(1) << rsp_idx : '0;
+    assign beat_trk[c] = snp_take_i[c] ? trk_mask_t'(1) << beat_idx : '0;
+    assign rsp_cur_gen[c] = arsp_in_i[c].gen == gen_q[rsp_idx];
+    assign rsp_late_gen[c] = arsp_in_i[c].gen == late_gen_q[rsp_idx];
+    assign beat_cur_gen[c] = snp_take_tag_i[c].gen == gen_q[beat_idx];
+    assign beat_late_gen[c] = snp_take_tag_i[c].gen == late_gen_q[beat_idx];
+  end
+
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
+      owe[t]       = (owe_rsp_q[t] != '0) || (owe_beats_q[t] != '0);
+      late_kept[t] = (late_rsp_q[t] != '0) || (late_beats_q[t] != '0) || mark_late_q[t];
       for (int c = 0; c < NumCores; c++) begin
-        rsp_hit[t][c] = arsp_in_valid_i[c] && (arsp_in_i[c].op == ArspSnpResp) &&
-            (arsp_in_i[c].trk == trk_idx_t'(t)) && (arsp_in_i[c].gen == gen_q[t]) &&
-            pend_q[t][c] && !tmo_q[t];
+        rsp_hit[t][c] = rsp_trk[c][t] && rsp_cur_gen[c] && pend_q[t][c] && !tmo_q[t];
         rsp_fwd[t][c] = rsp_hit[t][c] && arsp_in_i[c].fwd;
+        rsp_owed[t][c] = rsp_trk[c][t] && rsp_cur_gen[c] && owe_rsp_q[t][c];
+        rsp_owed_fwd[t][c] = rsp_owed[t][c] && arsp_in_i[c].fwd;
+        beat_owed[t][c] = beat_trk[c][t] && beat_cur_gen[c] && owe[t];
+        rsp_late[t][c] = rsp_trk[c][t] && rsp_late_gen[c] && late_rsp_q[t][c] && !rsp_cur_gen[c];
+        rsp_late_fwd[t][c] = rsp_late[t][c] && arsp_in_i[c].fwd;
+        beat_late[t][c] = beat_trk[c][t] && beat_late_gen[c] && late_kept[t] && !beat_cur_gen[c];
       end
     end
   end
 
-  // Answers still owed, matched on tracker and generation only
+  // Count what is owed after this cycle's answers. The beats are known late in
+  // the cycle, so the owed count less each possible number of beats is formed
+  // first and selected last.
+  function automatic balance_t settle(balance_t start, core_mask_t announced, core_mask_t taken);
+    balance_t owed;
+    balance_t result;
+    int       beats;
+    owed  = start;
+    beats = 0;
+    for (int c = 0; c < NumCores; c++) begin
+      owed  = owed + balance_t'({announced[c], 1'b0});
+      beats = beats + int'(taken[c]);
+    end
+    result = owed;
+    for (int k = 0; k <= NumCores; k++) begin
+      if (beats == k) begin
+        result = owed - balance_t'(k);
+      end
+    end
+    return result;
+  endfunction
+
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
-      owe[t] = (owe_rsp_q[t] != '0) || (owe_beats_q[t] != '0);
-      for (int c = 0; c < NumCores; c++) begin
-        rsp_owed[t][c] = arsp_in_valid_i[c] && (arsp_in_i[c].op == ArspSnpResp) &&
-            (arsp_in_i[c].trk == trk_idx_t'(t)) && (arsp_in_i[c].gen == gen_q[t]) &&
-            owe_rsp_q[t][c];
-        rsp_owed_fwd[t][c] = rsp_owed[t][c] && arsp_in_i[c].fwd;
-        beat_owed[t][c] = snp_take_i[c] && (snp_take_tag_i[c].trk == trk_idx_t'(t)) &&
-            (snp_take_tag_i[c].gen == gen_q[t]) && owe[t];
-      end
+      owe_rsp_next[t]   = owe_rsp_q[t] & ~rsp_owed[t] & ~cancel[t];
+      owe_beats_next[t] = settle(owe_beats_q[t], rsp_owed_fwd[t], beat_owed[t]);
+      owe_next[t]       = (owe_rsp_next[t] != '0) || (owe_beats_next[t] != '0);
     end
   end
 
@@ -330,115 +450,198 @@ module nhn_snoop_eng
     end
   end
 
-  // Time out outstanding snoops
+  // Time out outstanding snoops. A snoop still waiting for its credit then is
+  // never sent, and its core owes nothing.
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
       logic outstanding;
       outstanding = (pend_q[t] != '0) || (fwd_seen_q[t] && rcvd_now[t] != 2'b11) ||
           (rcvd_now[t] == 2'b01) || (rcvd_now[t] == 2'b10);
       fire[t] = armed_q[t] && !tmo_q[t] && (now_q == deadline_q[t]) && outstanding;
+      cancel[t] = fire[t] ? unsent_q[t] & ~issued[t] : '0;
+    end
+  end
+
+  // A late SnpResp that says it sent dirty data means the core has dropped a
+  // line that can be newer than memory, so the line is marked poisoned again
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      dirty_cur[t]  = 1'b0;
+      dirty_late[t] = 1'b0;
+      for (int c = 0; c < NumCores; c++) begin
+        if (rsp_owed[t][c] && tmo_q[t] && arsp_in_i[c].dirty) begin
+          dirty_cur[t] = 1'b1;
+        end
+        if (rsp_late[t][c] && arsp_in_i[c].dirty) begin
+          dirty_late[t] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Skip a generation that is still kept for late answers
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      skip[t] = late_kept[t] && (late_gen_q[t] == gen_q[t] + trk_gen_t'(1));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gen_q       <= '0;
-      op_q        <= '{default: SnpInvalidate};
-      targets_q   <= '0;
-      pend_q      <= '0;
-      todo_q      <= '0;
-      fwd_seen_q  <= '0;
-      rcvd_q      <= '0;
-      src_q       <= '0;
-      state_q     <= '{default: StateI};
-      dirty_q     <= '0;
-      deadline_q  <= '0;
-      armed_q     <= '0;
-      unsent_q    <= '0;
-      tmo_q       <= '0;
-      lost_q      <= '0;
-      now_q       <= '0;
-      owe_rsp_q   <= '0;
-      owe_beats_q <= '0;
+      gen_q        <= '0;
+      next_gen_q   <= '{default: trk_gen_t'(1)};
+      op_q         <= '{default: SnpInvalidate};
+      targets_q    <= '0;
+      pend_q       <= '0;
+      todo_q       <= '0;
+      fwd_seen_q   <= '0;
+      rcvd_q       <= '0;
+      src_q        <= '0;
+      state_q      <= '{default: StateI};
+      dirty_q      <= '0;
+      deadline_q   <= '0;
+      armed_q      <= '0;
+      unsent_q     <= '0;
+      tmo_q        <= '0;
+      lost_q       <= '0;
+      now_q        <= '0;
+      owe_rsp_q    <= '0;
+      owe_beats_q  <= '0;
+      late_gen_q   <= '0;
+      late_addr_q  <= '0;
+      late_rsp_q   <= '0;
+      late_beats_q <= '0;
+      mark_cur_q   <= '0;
+      mark_late_q  <= '0;
     end else begin
       now_q <= now_q + tick_t'(1);
 
       for (int t = 0; t < NumTrackers; t++) begin
-        balance_t announced;
-        balance_t taken;
-        balance_t owed;
-        announced = '0;
-        taken     = '0;
-        for (int c = 0; c < NumCores; c++) begin
-          announced = announced + balance_t'({rsp_owed_fwd[t][c], 1'b0});
-          taken     = taken + balance_t'(beat_owed[t][c]);
-        end
-        owed = owe_beats_q[t] + announced;
-        owe_rsp_q[t] <= owe_rsp_q[t] & ~rsp_owed[t];
-
-        // Select among the owed counts less each possible number of beats taken,
-        // because the beats are known late in the cycle
-        for (int k = 0; k <= NumCores; k++) begin
-          if (taken == balance_t'(k)) begin
-            owe_beats_q[t] <= owed - balance_t'(k);
-          end
-        end
-        pend_q[t]     <= pend_q[t] & ~rsp_hit[t];
+        next_gen_q[t] <= gen_q[t] + (skip[t] ? trk_gen_t'(2) : trk_gen_t'(1));
+        owe_rsp_q[t] <= owe_rsp_next[t];
+        owe_beats_q[t] <= owe_beats_next[t];
+        late_rsp_q[t] <= late_rsp_q[t] & ~rsp_late[t];
+        late_beats_q[t] <= settle(late_beats_q[t], rsp_late_fwd[t], beat_late[t]);
+        pend_q[t] <= pend_q[t] & ~rsp_hit[t];
         fwd_seen_q[t] <= fwd_seen_q[t] || (rsp_fwd[t] != '0);
-        rcvd_q[t]     <= rcvd_now[t];
-        src_q[t]      <= src_now[t];
-        state_q[t]    <= state_now[t];
-        dirty_q[t]    <= dirty_now[t];
-        unsent_q[t]   <= unsent_q[t] & ~sent[t];
-        if (sent[t] != '0) begin
-          deadline_q[t] <= now_q + snp_timeout_i;
-          armed_q[t]    <= ((unsent_q[t] & ~sent[t]) == '0) && (snp_timeout_i != '0);
-        end
+        rcvd_q[t] <= rcvd_now[t];
+        src_q[t] <= src_now[t];
+        state_q[t] <= state_now[t];
+        dirty_q[t] <= dirty_now[t];
+        unsent_q[t] <= unsent_q[t] & ~issued[t] & ~cancel[t];
+        mark_cur_q[t] <= (mark_cur_q[t] || dirty_cur[t]) && !(mark_load && mark_pick[t]);
+        mark_late_q[t]  <= (mark_late_q[t] || dirty_late[t]) &&
+            !(mark_load && mark_pick[t] && !mark_cur_q[t]);
         if (fire[t]) begin
           tmo_q[t]  <= 1'b1;
           lost_q[t] <= lost[t];
-        end
-        for (int c = 0; c < NumCores; c++) begin
-          if (todo_clear[c][t]) begin
-            todo_q[t][c] <= 1'b0;
+          todo_q[t] <= '0;
+        end else begin
+          for (int c = 0; c < NumCores; c++) begin
+            if (todo_clear[c][t]) begin
+              todo_q[t][c] <= 1'b0;
+            end
           end
         end
       end
 
-      // Start the snoops of a new allocation
-      if (alloc_valid_i) begin
-        gen_q[alloc_i.trk] <= gen_q[alloc_i.trk] + trk_gen_t'(1);
-        op_q[alloc_i.trk] <= alloc_i.snp_op;
-        targets_q[alloc_i.trk] <= alloc_active ? alloc_i.snp_targets : '0;
-        pend_q[alloc_i.trk] <= alloc_active ? alloc_i.snp_targets : '0;
-        owe_rsp_q[alloc_i.trk] <= alloc_active ? alloc_i.snp_targets : '0;
-        todo_q[alloc_i.trk] <= alloc_active ? alloc_i.snp_targets & ~req_byp_taken : '0;
-        fwd_seen_q[alloc_i.trk] <= 1'b0;
-        rcvd_q[alloc_i.trk] <= '0;
-        dirty_q[alloc_i.trk] <= 1'b0;
-        tmo_q[alloc_i.trk] <= 1'b0;
-        lost_q[alloc_i.trk] <= 1'b0;
-        unsent_q[alloc_i.trk] <= alloc_active ? alloc_i.snp_targets : '0;
-        deadline_q[alloc_i.trk] <= now_q + snp_timeout_i;
-        armed_q[alloc_i.trk] <= 1'b0;
+      // Start the snoops of a new allocation. Anything still owed to the old
+      // generation moves to the late answers, with the old line.
+      for (int k = 0; k < 2; k++) begin
+        logic       start;
+        trk_idx_t   t;
+        core_mask_t targets;
+        core_mask_t taken;
+        start   = (k == 0) ? alloc_valid_i : alloc_victim;
+        t       = (k == 0) ? alloc_i.trk : alloc_i.victim.trk;
+        targets = (k == 0) ? alloc_targets : victim_targets;
+        taken   = (k == 0) ? req_byp_taken : vic_byp_taken;
+        if (start) begin
+          gen_q[t]       <= next_gen_q[t];
+          op_q[t]        <= (k == 0) ? alloc_i.snp_op : SnpCleanInvalid;
+          targets_q[t]   <= targets;
+          pend_q[t]      <= targets;
+          owe_rsp_q[t]   <= targets;
+          owe_beats_q[t] <= '0;
+          todo_q[t]      <= targets & ~taken;
+          fwd_seen_q[t]  <= 1'b0;
+          rcvd_q[t]      <= '0;
+          dirty_q[t]     <= 1'b0;
+          tmo_q[t]       <= 1'b0;
+          lost_q[t]      <= 1'b0;
+          unsent_q[t]    <= targets & ~taken;
+          deadline_q[t]  <= now_q + snp_timeout_i;
+          armed_q[t]     <= snp_timeout_i != '0;
+          mark_cur_q[t]  <= 1'b0;
+          if (owe_next[t] || mark_cur_q[t] || dirty_cur[t]) begin
+            late_gen_q[t]   <= gen_q[t];
+            late_addr_q[t]  <= addr_i[t];
+            late_rsp_q[t]   <= owe_rsp_next[t];
+            late_beats_q[t] <= owe_beats_next[t];
+            mark_late_q[t]  <= (mark_cur_q[t] && !(mark_load && mark_pick[t])) || dirty_cur[t];
+          end
+        end
       end
+    end
+  end
 
-      if (alloc_victim) begin
-        gen_q[alloc_i.victim.trk] <= gen_q[alloc_i.victim.trk] + trk_gen_t'(1);
-        op_q[alloc_i.victim.trk] <= SnpCleanInvalid;
-        targets_q[alloc_i.victim.trk] <= alloc_i.victim.holders;
-        pend_q[alloc_i.victim.trk] <= alloc_i.victim.holders;
-        owe_rsp_q[alloc_i.victim.trk] <= alloc_i.victim.holders;
-        todo_q[alloc_i.victim.trk] <= alloc_i.victim.holders & ~vic_byp_taken;
-        fwd_seen_q[alloc_i.victim.trk] <= 1'b0;
-        rcvd_q[alloc_i.victim.trk] <= '0;
-        dirty_q[alloc_i.victim.trk] <= 1'b0;
-        tmo_q[alloc_i.victim.trk] <= 1'b0;
-        lost_q[alloc_i.victim.trk] <= 1'b0;
-        unsent_q[alloc_i.victim.trk] <= alloc_i.victim.holders;
-        deadline_q[alloc_i.victim.trk] <= now_q + snp_timeout_i;
-        armed_q[alloc_i.victim.trk] <= 1'b0;
+  // Request poison marks one at a time. While a mark is on its way, every
+  // tracker on its line takes poison, and trackers hold a memory read after a
+  // snoop without data, so that none reads the old line in between.
+  assign mark_req = mark_cur_q | mark_late_q;
+
+  nhn_prio_enc #(
+      .N(NumTrackers)
+  ) u_mark_pick (
+      .req_i   (mark_req),
+      .onehot_o(mark_pick),
+      .idx_o   (mark_pick_idx),
+      .valid_o (mark_any)
+  );
+
+  always_comb begin
+    mark_pick_addr = '0;
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (mark_pick[t]) begin
+        mark_pick_addr = mark_pick_addr | (mark_cur_q[t] ? addr_i[t] : late_addr_q[t]);
       end
+    end
+  end
+
+  assign mark_load = mark_any && !mark_valid_q && !mark_flight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_valid_q  <= 1'b0;
+      mark_flight_q <= 1'b0;
+      mark_tail_q   <= 1'b0;
+      mark_addr_q   <= '0;
+      dirty_seen_q  <= 1'b0;
+    end else begin
+      dirty_seen_q <= (dirty_cur | dirty_late) != '0;
+      mark_tail_q  <= mark_flight_q && mark_done_i;
+      if (mark_load) begin
+        mark_valid_q <= 1'b1;
+        mark_addr_q  <= mark_pick_addr;
+      end else if (mark_ready_i) begin
+        mark_valid_q <= 1'b0;
+      end
+      if (mark_valid_q && mark_ready_i) begin
+        mark_flight_q <= 1'b1;
+      end else if (mark_done_i) begin
+        mark_flight_q <= 1'b0;
+      end
+    end
+  end
+
+  assign mark_valid_o = mark_valid_q;
+  assign mark_addr_o = mark_addr_q;
+  assign mark_hold_o  = dirty_seen_q || (mark_req != '0) || mark_valid_q || mark_flight_q ||
+      mark_tail_q;
+
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      mark_hit_o[t] = (mark_valid_q || mark_flight_q || mark_tail_q) && (addr_i[t] == mark_addr_q);
     end
   end
 
@@ -462,15 +665,22 @@ module nhn_snoop_eng
   end
 
   assign gen_o = gen_q;
-  assign owe_o = owe;
   assign idle_o = (q_valid == '0) && (todo_left == '0) && (flush_pend_q == '0) &&
-      (flush_port_q == '0);
+      (flush_port_q == '0) && !mark_valid_q && !mark_flight_q && (mark_req == '0);
 
-  // Every core answers exactly once per snoop
+  // Every snoop handed to a port has its credit and leaves in the next cycle
   for (genvar c = 0; c < NumCores; c++) begin : g_check
-    `NHN_ASSERT_HANDSHAKE(snp_out_stable, snp_out_valid_o[c], snp_out_ready_i[c], snp_out_o[c],
-                          clk_i, rst_ni)
-    `NHN_ASSERT(bypass_only_when_ready, byp_take[c] |-> snp_out_ready_i[c], clk_i, rst_ni)
+    `NHN_ASSERT(load_when_ready, snp_out_valid_o[c] |-> snp_out_ready_i[c], clk_i, rst_ni)
+    `NHN_ASSERT(load_with_credit, snp_out_valid_o[c] |-> credit_q[c] != '0, clk_i, rst_ni)
+    `NHN_ASSERT(load_then_send, snp_out_valid_o[c] |=> snp_link_valid_i[c], clk_i, rst_ni)
+    `NHN_ASSERT(send_only_loaded, snp_link_valid_i[c] |-> $past(snp_out_valid_o[c]), clk_i, rst_ni)
+    `NHN_ASSERT(no_snoop_to_fenced,
+                snp_out_valid_o[c] && snp_out_o[c].op != SnpFlushAll |-> !fenced_i[c], clk_i,
+                rst_ni)
+    `NHN_ASSERT(
+        sent_snoop_named,
+        snp_link_valid_i[c] && !flush_port_q[c] |-> snp_link_trk_i[c] == $past(snp_out_o[c].trk),
+        clk_i, rst_ni)
   end
 
   // A response with another generation leaves the tracker untouched
@@ -500,16 +710,17 @@ module nhn_snoop_eng
     `NHN_ASSERT(stale_response_dropped, stale_q[c] |-> pend_q[stale_trk_q[c]][c] == stale_pend_q[c],
                 clk_i, rst_ni)
   end
+
+  // A late answer never matches the generation in use
+  for (genvar t = 0; t < NumTrackers; t++) begin : g_late_check
+    `NHN_ASSERT(late_generation_apart, late_kept[t] |-> late_gen_q[t] != gen_q[t], clk_i, rst_ni)
+    `NHN_ASSERT(next_generation_free, late_kept[t] |-> late_gen_q[t] != next_gen_q[t], clk_i,
+                rst_ni)
+  end
 `endif
 
-  // The timer runs only once every snoop has gone out
-  for (genvar t = 0; t < NumTrackers; t++) begin : g_timer_check
-    `NHN_ASSERT(timer_after_issue, armed_q[t] |-> unsent_q[t] == '0, clk_i, rst_ni)
-  end
-
-  // Every snoop on a link is one the engine still counts as unsent
+  // Every snoop on a link is one the engine has given to the port
   for (genvar c = 0; c < NumCores; c++) begin : g_link_check
-    `NHN_ASSERT(link_send_unsent, link_valid[c] |-> unsent_q[snp_link_trk_i[c]][c], clk_i, rst_ni)
     `NHN_ASSERT(
         flush_alone_in_port,
         flush_port_q[c] && !snp_link_valid_i[c] |-> !(snp_out_valid_o[c] && snp_out_ready_i[c]),
@@ -520,11 +731,28 @@ module nhn_snoop_eng
                         rst_ni)
   end
 
-  // Only a tracker that is owed nothing starts a snoop
-  `NHN_ASSERT(alloc_owed_nothing, alloc_valid_i |-> !owe[alloc_i.trk], clk_i, rst_ni)
-  `NHN_ASSERT(victim_owed_nothing, alloc_victim |-> !owe[alloc_i.victim.trk], clk_i, rst_ni)
+  // A tracker is started again only a cycle or more after its last start,
+  // because its next generation is prepared one cycle ahead
+`ifndef SYNTHESIS
+  trk_mask_t started;
+  trk_mask_t started_q;
 
+  assign started = (alloc_valid_i ? trk_mask_t'(1) << alloc_i.trk : '0) |
+      (alloc_victim ? trk_mask_t'(1) << alloc_i.victim.trk : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= '0;
+    end else begin
+      started_q <= started;
+    end
+  end
+
+  `NHN_ASSERT(start_not_back_to_back, (started & started_q) == '0, clk_i, rst_ni)
+`endif
   `NHN_ASSERT(victim_and_request_differ,
               alloc_victim && alloc_active |-> alloc_i.victim.trk != alloc_i.trk, clk_i, rst_ni)
+  `NHN_ASSERT_HANDSHAKE(mark_request, mark_valid_o, mark_ready_i, mark_addr_o, clk_i, rst_ni)
+  `NHN_ASSERT(mark_done_in_flight, mark_done_i |-> mark_flight_q, clk_i, rst_ni)
 
 endmodule

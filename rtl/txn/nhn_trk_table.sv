@@ -31,6 +31,9 @@ module nhn_trk_table
     input  mem_done_t                       mwr_done_i,
     input  logic                            repair_done_i,
     input  trk_idx_t                        repair_done_trk_i,
+    // Lines marked poisoned by a late dirty answer
+    input  trk_mask_t                       mark_hit_i,
+    input  logic                            mark_hold_i,
     // Requests to the output picks and what they took
     output trk_mask_t                       mrd_want_o,
     output mem_req_t      [NumTrackers-1:0] mrd_data_o,
@@ -81,6 +84,22 @@ module nhn_trk_table
   trk_mask_t                    comp_go;
   trk_mask_t                    fin;
   err_kinds_t [NumTrackers-1:0] err_pick;
+
+  // Lowest core that holds a victim line
+  core_idx_t                    victim_holder;
+  /* verilator lint_off UNUSEDSIGNAL */
+  core_mask_t                   victim_holder_bit;
+  logic                         victim_held;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  nhn_prio_enc #(
+      .N(NumCores)
+  ) u_victim_holder (
+      .req_i   (alloc_i.victim.holders),
+      .onehot_o(victim_holder_bit),
+      .idx_o   (victim_holder),
+      .valid_o (victim_held)
+  );
 
   // Flow classes
   always_comb begin
@@ -151,8 +170,13 @@ module nhn_trk_table
         end
         n.cd_out = trk_q[t].cd_out | ev_q[t].snp_fwd | issued_q[t];
 
+        // A late dirty answer on the line makes its memory data poisoned
+        if (mark_hit_i[t]) begin
+          n.poison = 1'b1;
+        end
+
         // Write data
-        n.wd_in  = trk_q[t].wd_in | ev_q[t].wd_beat;
+        n.wd_in = trk_q[t].wd_in | ev_q[t].wd_beat;
         if (ev_q[t].wd_beat != '0 && !ev_q[t].wd_valid) begin
           n.wd_bad = 1'b1;
           // Keep the mark of a poisoned line that a WriteBack without data emptied
@@ -165,7 +189,7 @@ module nhn_trk_table
         if (trk_q[t].src_owner) begin
           if (snp_i[t].data) begin
             n.src_owner = 1'b0;
-          end else if (snp_i[t].nodata) begin
+          end else if (snp_i[t].nodata && !mark_hold_i) begin
             n.src_owner = 1'b0;
             if (is_read[t] && trk_q[t].poison) begin
               n.cd_zero  = 1'b1;
@@ -307,7 +331,7 @@ module nhn_trk_table
       trk_d[alloc_i.victim.trk] =
           start_victim(alloc_i.victim.holders, alloc_i.victim.is_unique, alloc_i.victim.owner);
       req_d[alloc_i.victim.trk] =
-          victim_req(alloc_i.victim.addr, alloc_i.victim.owner, alloc_i.victim.holders);
+          victim_req(alloc_i.victim.addr, alloc_i.victim.owner, victim_holder);
     end
   end
 

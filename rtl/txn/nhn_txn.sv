@@ -41,6 +41,19 @@ module nhn_txn
     input  core_mask_t                                   flush_snp_req_i,
     output core_mask_t                                   flush_snp_sent_o,
     output core_mask_t                                   flush_done_o,
+    input  core_mask_t                                   fenced_i,
+    input  logic                                         rcv_err_valid_i,
+    input  err_report_t                                  rcv_err_i,
+    // Poison marks of the re-encryption sequencer, passed on with those of late
+    // dirty answers
+    input  logic                                         seq_mark_valid_i,
+    input  line_addr_t                                   seq_mark_addr_i,
+    output logic                                         seq_mark_ready_o,
+    output logic                                         seq_mark_done_o,
+    output logic                                         mark_valid_o,
+    output line_addr_t                                   mark_addr_o,
+    input  logic                                         mark_ready_i,
+    input  logic                                         mark_done_i,
     // Ports
     input  port_mask_t                                   arsp_in_valid_i,
     input  arsp_msg_t                  [   NumPorts-1:0] arsp_in_i,
@@ -51,6 +64,7 @@ module nhn_txn
     output core_mask_t                                   snp_out_valid_o,
     output snp_msg_t                   [   NumCores-1:0] snp_out_o,
     input  core_mask_t                                   snp_out_ready_i,
+    input  core_mask_t                                   snp_credit_i,
     input  core_mask_t                                   snp_link_valid_i,
     input  trk_idx_t                   [   NumCores-1:0] snp_link_trk_i,
     output port_mask_t                                   hrsp_out_valid_o,
@@ -87,80 +101,96 @@ module nhn_txn
 
   import nhn_txn_pkg::*;
 
+  // Marks that can be between the pick and stage D at once
+  localparam int unsigned MarkSources = 8;
+
   // Tracker state
-  req_info_t     [ NumTrackers-1:0] req;
-  trk_dat_view_t [ NumTrackers-1:0] dat_view;
-  cd_view_t      [ NumTrackers-1:0] cd_view;
-  trk_mask_t                        fin;
-  trk_mask_t                        run;
-  trk_mask_t                        held;
-  trk_mask_t                        retire;
-  trk_mask_t                        yield;
-  trk_mask_t                        free;
-  trk_mask_t                        wait_busy;
-  logic                             hold_pop;
-  logic                             drain_busy_q;
-  trk_mask_t                        way_valid;
-  sf_way_t       [ NumTrackers-1:0] trk_way;
-  line_addr_t    [ NumTrackers-1:0] trk_addr;
-  byte_mask_t    [ NumTrackers-1:0] trk_mask;
+  req_info_t     [          NumTrackers-1:0] req;
+  trk_dat_view_t [          NumTrackers-1:0] dat_view;
+  cd_view_t      [          NumTrackers-1:0] cd_view;
+  trk_mask_t                                 fin;
+  trk_mask_t                                 run;
+  trk_mask_t                                 held;
+  trk_mask_t                                 retire;
+  trk_mask_t                                 yield;
+  trk_mask_t                                 free;
+  trk_mask_t                                 wait_busy;
+  logic                                      hold_pop;
+  logic                                      drain_busy_q;
+  trk_mask_t                                 way_valid;
+  sf_way_t       [          NumTrackers-1:0] trk_way;
+  line_addr_t    [          NumTrackers-1:0] trk_addr;
+  byte_mask_t    [          NumTrackers-1:0] trk_mask;
 
   // Snoop engine
-  trk_gen_t      [ NumTrackers-1:0] gen;
-  snp_view_t     [ NumTrackers-1:0] snp_view;
-  trk_mask_t                        snp_owe;
-  trk_mask_t                        late_q;
-  core_mask_t                       snp_take;
-  snp_beat_tag_t [    NumCores-1:0] snp_take_tag;
-  logic                             snp_idle;
+  trk_gen_t      [          NumTrackers-1:0] gen;
+  snp_view_t     [          NumTrackers-1:0] snp_view;
+  logic                                      late_mark_valid;
+  line_addr_t                                late_mark_addr;
+  logic                                      late_mark_ready;
+  logic                                      late_mark_done;
+  trk_mask_t                                 mark_hit;
+  logic                                      mark_hold;
+  logic                                      mark_busy_q;
+  logic                                      mark_late_q;
+  logic                                      mark_use_late;
+  logic                                      mark_head_late;
+  logic                                      mark_src_room;
+  logic                                      mark_src_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [$clog2(MarkSources+1)-1:0] mark_src_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  core_mask_t                                snp_take;
+  snp_beat_tag_t [             NumCores-1:0] snp_take_tag;
+  logic                                      snp_idle;
 
   // Data buffer and outputs
-  dat_event_t    [ NumTrackers-1:0] dat_ev;
-  dat_event_t    [ NumTrackers-1:0] dat_ev_q;
-  trk_mask_t                        merge_busy;
-  logic                             buf_busy;
-  port_mask_t                       byp_ok;
-  port_mask_t                       lock_valid;
-  trk_idx_t      [    NumPorts-1:0] lock_trk;
-  port_mask_t                       byp_valid;
-  hdat_msg_t     [    NumPorts-1:0] byp_msg;
-  trk_mask_t     [    NumPorts-1:0] byp_trk_mask;
-  port_mask_t                       rd_req;
-  buf_addr_t     [    NumPorts-1:0] rd_addr;
-  port_mask_t                       rd_gnt;
-  beat_t         [BeatsPerLine-1:0] rd_data;
-  trk_mask_t     [    NumPorts-1:0] cd_issue_mask;
-  port_mask_t                       cd_issue_beat;
-  port_mask_t                       out_idle;
+  dat_event_t    [          NumTrackers-1:0] dat_ev;
+  dat_event_t    [          NumTrackers-1:0] dat_ev_q;
+  trk_mask_t                                 merge_busy;
+  logic                                      buf_busy;
+  port_mask_t                                byp_ok;
+  port_mask_t                                lock_valid;
+  trk_idx_t      [             NumPorts-1:0] lock_trk;
+  port_mask_t                                byp_valid;
+  hdat_msg_t     [             NumPorts-1:0] byp_msg;
+  trk_mask_t     [             NumPorts-1:0] byp_trk_mask;
+  port_mask_t                                rd_req;
+  buf_addr_t     [             NumPorts-1:0] rd_addr;
+  port_mask_t                                rd_gnt;
+  beat_t         [         BeatsPerLine-1:0] rd_data;
+  trk_mask_t     [             NumPorts-1:0] cd_issue_mask;
+  port_mask_t                                cd_issue_beat;
+  port_mask_t                                out_idle;
 
   // Output picks
-  trk_mask_t                        mrd_want;
-  mem_req_t      [ NumTrackers-1:0] mrd_data;
-  trk_mask_t                        mrd_take;
-  trk_mask_t                        mwr_want;
-  mem_req_t      [ NumTrackers-1:0] mwr_data;
-  trk_mask_t                        mwr_take;
-  trk_mask_t                        err_want;
-  err_report_t   [ NumTrackers-1:0] err_data;
-  trk_mask_t                        err_take;
-  trk_mask_t                        rep_want;
-  repair_msg_t   [ NumTrackers-1:0] rep_data;
-  trk_mask_t                        rep_take;
-  repair_msg_t                      rep_msg;
-  trk_mask_t     [    NumPorts-1:0] hrsp_want;
-  hrsp_msg_t     [ NumTrackers-1:0] hrsp_data;
-  trk_mask_t     [    NumPorts-1:0] hrsp_port_take;
-  trk_mask_t                        hrsp_take;
-  logic                             err_out_valid;
-  err_report_t                      err_out;
+  trk_mask_t                                 mrd_want;
+  mem_req_t      [          NumTrackers-1:0] mrd_data;
+  trk_mask_t                                 mrd_take;
+  trk_mask_t                                 mwr_want;
+  mem_req_t      [          NumTrackers-1:0] mwr_data;
+  trk_mask_t                                 mwr_take;
+  trk_mask_t                                 err_want;
+  err_report_t   [          NumTrackers-1:0] err_data;
+  trk_mask_t                                 err_take;
+  trk_mask_t                                 rep_want;
+  repair_msg_t   [          NumTrackers-1:0] rep_data;
+  trk_mask_t                                 rep_take;
+  repair_msg_t                               rep_msg;
+  trk_mask_t     [             NumPorts-1:0] hrsp_want;
+  hrsp_msg_t     [          NumTrackers-1:0] hrsp_data;
+  trk_mask_t     [             NumPorts-1:0] hrsp_port_take;
+  trk_mask_t                                 hrsp_take;
+  logic                                      err_out_valid;
+  err_report_t                               err_out;
 
   // Index outputs of the picks are not needed, the payloads carry the tracker
   /* verilator lint_off UNUSEDSIGNAL */
-  trk_idx_t                         mrd_idx;
-  trk_idx_t                         mwr_idx;
-  trk_idx_t                         err_idx;
-  trk_idx_t                         rep_idx;
-  trk_idx_t      [    NumPorts-1:0] hrsp_idx;
+  trk_idx_t                                  mrd_idx;
+  trk_idx_t                                  mwr_idx;
+  trk_idx_t                                  err_idx;
+  trk_idx_t                                  rep_idx;
+  trk_idx_t      [             NumPorts-1:0] hrsp_idx;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -192,6 +222,8 @@ module nhn_txn
       .mwr_done_i       (mwr_done_i),
       .repair_done_i    (repair_done_i),
       .repair_done_trk_i(repair_done_trk_i),
+      .mark_hit_i       (mark_hit),
+      .mark_hold_i      (mark_hold),
       .mrd_want_o       (mrd_want),
       .mrd_data_o       (mrd_data),
       .mrd_take_i       (mrd_take),
@@ -250,18 +282,9 @@ module nhn_txn
   // A held tracker that gives up its line leaves the CAM but keeps its request
   assign free          = retire & ~yield;
 
-  // Return a tracker to the supply only when no answer to its snoops is still on
-  // its way. A tracker that timed out waits here, out of the free pool, until
-  // every late SnpResp and announced SnpData has arrived and been dropped.
-  assign trk_release_o = (free | late_q) & ~snp_owe;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      late_q <= '0;
-    end else begin
-      late_q <= (free | late_q) & snp_owe;
-    end
-  end
+  // A tracker goes back to the supply when its transaction is done, also with
+  // late answers on their way, which the snoop engine drops by generation
+  assign trk_release_o = free;
 
   // Drain status, registered. This cycle's allocation, victim and wake of a held
   // tracker are added in, so the output is low only when no tracker was busy in
@@ -293,16 +316,60 @@ module nhn_txn
       .snp_out_valid_o (snp_out_valid_o),
       .snp_out_o       (snp_out_o),
       .snp_out_ready_i (snp_out_ready_i),
+      .snp_credit_i    (snp_credit_i),
       .snp_link_valid_i(snp_link_valid_i),
       .snp_link_trk_i  (snp_link_trk_i),
       .flush_snp_req_i (flush_snp_req_i),
       .flush_snp_sent_o(flush_snp_sent_o),
       .flush_done_o    (flush_done_o),
+      .fenced_i        (fenced_i),
+      .mark_valid_o    (late_mark_valid),
+      .mark_addr_o     (late_mark_addr),
+      .mark_ready_i    (late_mark_ready),
+      .mark_done_i     (late_mark_done),
+      .mark_hit_o      (mark_hit),
+      .mark_hold_o     (mark_hold),
       .gen_o           (gen),
       .view_o          (snp_view),
-      .owe_o           (snp_owe),
       .idle_o          (snp_idle)
   );
+
+  // Share the pipeline's mark input with the sequencer. A request keeps its
+  // source until taken, and marks reach stage D in order, so a FIFO of
+  // sources routes each done.
+  assign mark_use_late    = mark_busy_q ? mark_late_q : !seq_mark_valid_i;
+  assign mark_valid_o     = mark_use_late ? late_mark_valid : seq_mark_valid_i;
+  assign mark_addr_o      = mark_use_late ? late_mark_addr : seq_mark_addr_i;
+  assign seq_mark_ready_o = mark_ready_i && !mark_use_late;
+  assign late_mark_ready  = mark_ready_i && mark_use_late;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_busy_q <= 1'b0;
+      mark_late_q <= 1'b0;
+    end else begin
+      mark_busy_q <= mark_valid_o && !mark_ready_i;
+      mark_late_q <= mark_use_late;
+    end
+  end
+
+  nhn_fifo #(
+      .Width(1),
+      .Depth(MarkSources)
+  ) u_mark_src (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(mark_valid_o && mark_ready_i),
+      .push_data_i (mark_use_late),
+      .push_ready_o(mark_src_room),
+      .pop_valid_o (mark_src_valid),
+      .pop_data_o  (mark_head_late),
+      .pop_ready_i (mark_done_i),
+      .count_o     (mark_src_count)
+  );
+
+  assign seq_mark_done_o = mark_done_i && !mark_head_late;
+  assign late_mark_done  = mark_done_i && mark_head_late;
 
   // Responses and CompAcks are always taken
   assign arsp_in_ready_o = '1;
@@ -457,19 +524,21 @@ module nhn_txn
       .valid_o(err_out_valid),
       .data_o (err_out),
       .idx_o  (err_idx),
-      .ready_i(1'b1)
+      .ready_i(!rcv_err_valid_i)
   );
 
-  assign err_valid_o = err_out_valid;
-  assign err_o = err_out;
+  // A fence record of the recovery sequence goes first, the pick holds its own
+  assign err_valid_o = err_out_valid || rcv_err_valid_i;
+  assign err_o = rcv_err_valid_i ? rcv_err_i : err_out;
 
   assign idle_o = (run == '0) && (held == '0) && (cam_valid_o == '0) && snp_idle && !buf_busy &&
       (out_idle == '1) && !mrd_req_valid_o && !mwr_req_valid_o && !repair_valid_o &&
       !wake_valid_o && !err_out_valid && (hrsp_out_valid_o == '0);
 
-  `NHN_ASSERT(release_only_when_done, (trk_release_o & ~(free | late_q)) == '0, clk_i, rst_ni)
   `NHN_ASSERT(yield_not_running, (yield & run) == '0, clk_i, rst_ni)
-  `NHN_ASSERT(late_not_running, (late_q & run) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(mark_source_known, mark_done_i |-> mark_src_valid, clk_i, rst_ni)
+  `NHN_ASSERT(mark_source_room, mark_valid_o && mark_ready_i |-> mark_src_room, clk_i, rst_ni)
+  `NHN_ASSERT_HANDSHAKE(mark_out_stable, mark_valid_o, mark_ready_i, mark_addr_o, clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(alloc_valid_known, {alloc_valid_i, alloc_i.victim.valid}, clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(retire_known, retire_o, clk_i, rst_ni)
   `NHN_ASSERT_HANDSHAKE(mrd_req_stable, mrd_req_valid_o, mrd_req_ready_i, mrd_req_o, clk_i, rst_ni)

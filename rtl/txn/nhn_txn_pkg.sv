@@ -69,16 +69,6 @@ package nhn_txn_pkg;
     logic         aborted;
   } trk_state_t;
 
-  // Requester ports and their key ID for a victim
-  function automatic port_idx_t lowest_core(core_mask_t holders);
-    port_idx_t port;
-    port = '0;
-    for (int c = NumCores - 1; c >= 0; c--) begin
-      if (holders[c]) port = port_idx_t'(c);
-    end
-    return port;
-  endfunction
-
   // Start a flow from stage D. The line, way and victim fields are the CAM's.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic trk_state_t start_flow(trk_alloc_t a);
@@ -166,13 +156,13 @@ package nhn_txn_pkg;
   endfunction
 
   // A victim reports errors under its owner key ID and lowest holder
-  function automatic req_info_t victim_req(line_addr_t addr, keyid_t owner, core_mask_t holders);
+  function automatic req_info_t victim_req(line_addr_t addr, keyid_t owner, core_idx_t holder);
     req_info_t r;
     r       = '0;
     r.op    = ReqEvict;
     r.addr  = addr;
     r.keyid = owner;
-    r.port  = lowest_core(holders);
+    r.port  = port_idx_t'(holder);
     return r;
   endfunction
 

@@ -84,6 +84,11 @@ module nhn_pipetxn_tb;
   snp_msg_t                     [   NumCores-1:0] snp;
   core_mask_t                                     snp_ready;
   core_mask_t                                     snp_link_valid;
+  core_mask_t                                     snp_credit;
+  logic                                           mark_valid;
+  line_addr_t                                     mark_addr;
+  logic                                           mark_ready;
+  logic                                           mark_done;
   trk_idx_t                     [   NumCores-1:0] snp_link_trk;
   port_mask_t                                     hrsp_valid;
   hrsp_msg_t                    [   NumPorts-1:0] hrsp;
@@ -185,10 +190,10 @@ module nhn_pipetxn_tb;
       .repair_ready_o    (repair_ready),
       .repair_done_o     (repair_done),
       .repair_done_trk_o (repair_done_trk),
-      .mark_valid_i      (1'b0),
-      .mark_addr_i       ('0),
-      .mark_ready_o      (),
-      .mark_done_o       (),
+      .mark_valid_i      (mark_valid),
+      .mark_addr_i       (mark_addr),
+      .mark_ready_o      (mark_ready),
+      .mark_done_o       (mark_done),
       .page_lock_valid_i (page_lock),
       .page_lock_page_i  (page_lock_page),
       .rcv_start_o       (rcv_start),
@@ -296,8 +301,20 @@ module nhn_pipetxn_tb;
       .snp_out_valid_o  (snp_valid),
       .snp_out_o        (snp),
       .snp_out_ready_i  (snp_ready),
+      .snp_credit_i     (snp_credit),
       .snp_link_valid_i (snp_link_valid),
       .snp_link_trk_i   (snp_link_trk),
+      .fenced_i         ('0),
+      .rcv_err_valid_i  (1'b0),
+      .rcv_err_i        ('0),
+      .seq_mark_valid_i (1'b0),
+      .seq_mark_addr_i  ('0),
+      .seq_mark_ready_o (),
+      .seq_mark_done_o  (),
+      .mark_valid_o     (mark_valid),
+      .mark_addr_o      (mark_addr),
+      .mark_ready_i     (mark_ready),
+      .mark_done_i      (mark_done),
       .hrsp_out_valid_o (hrsp_valid),
       .hrsp_out_o       (hrsp),
       .hrsp_out_ready_i (hrsp_ready),
@@ -339,6 +356,11 @@ module nhn_pipetxn_tb;
       .flush_snp_req_o (flush_snp_req),
       .flush_snp_sent_i(flush_snp_sent),
       .flush_done_i    (flush_done),
+      .flush_timeout_i ('0),
+      .fenced_o        (),
+      .port_fenced_o   (),
+      .err_valid_o     (),
+      .err_o           (),
       .clear_req_o     (sf_clear),
       .sf_busy_i       (sf_busy),
       .purge_busy_i    (1'b0),
@@ -1624,15 +1646,22 @@ module nhn_pipetxn_tb;
     $finish;
   end
 
-  // Send every snoop on its link the cycle after the port takes it. This
+  // Send every snoop on its link the cycle after the port takes it, and
+  // return its credit in the cycle after that, four credits after reset. This
   // process stays last to keep the random streams of the processes above.
+  int unsigned init_credits;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snp_link_valid <= '0;
       snp_link_trk   <= '0;
+      snp_credit     <= '0;
+      init_credits   <= 4;
     end else begin
       snp_link_valid <= snp_valid & snp_ready;
       for (int c = 0; c < NumCores; c++) snp_link_trk[c] <= snp[c].trk;
+      snp_credit <= (init_credits != 0) ? '1 : snp_link_valid;
+      if (init_credits != 0) init_credits <= init_credits - 1;
     end
   end
 

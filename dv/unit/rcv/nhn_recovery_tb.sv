@@ -14,20 +14,25 @@ module nhn_recovery_tb;
     PhaseClear
   } phase_e;
 
-  logic       clk;
-  logic       rst_n;
-  logic       rcv_start;
-  logic       rcv_active;
-  logic       rcv_event;
-  logic       drain_busy;
-  logic       pipe_idle;
-  core_mask_t flush_snp_req;
-  core_mask_t flush_snp_sent;
-  core_mask_t flush_done;
-  logic       clear_req;
-  logic       sf_busy;
-  logic       purge_busy;
-  logic       purge_restart;
+  logic               clk;
+  logic               rst_n;
+  logic               rcv_start;
+  logic               rcv_active;
+  logic               rcv_event;
+  logic               drain_busy;
+  logic               pipe_idle;
+  core_mask_t         flush_snp_req;
+  core_mask_t         flush_snp_sent;
+  core_mask_t         flush_done;
+  logic               clear_req;
+  logic               sf_busy;
+  logic               purge_busy;
+  logic               purge_restart;
+  logic        [23:0] flush_timeout;
+  core_mask_t         fenced;
+  port_mask_t         port_fenced;
+  logic               err_valid;
+  err_report_t        err;
 
   nhn_recovery u_dut (
       .clk_i           (clk),
@@ -40,6 +45,11 @@ module nhn_recovery_tb;
       .flush_snp_req_o (flush_snp_req),
       .flush_snp_sent_i(flush_snp_sent),
       .flush_done_i    (flush_done),
+      .flush_timeout_i (flush_timeout),
+      .fenced_o        (fenced),
+      .port_fenced_o   (port_fenced),
+      .err_valid_o     (err_valid),
+      .err_o           (err),
       .clear_req_o     (clear_req),
       .sf_busy_i       (sf_busy),
       .purge_busy_i    (purge_busy),
@@ -76,6 +86,11 @@ module nhn_recovery_tb;
   bit         model_purge_seen;
   bit         model_event;
   bit         model_restart;
+  int         model_elapsed;
+  core_mask_t model_fenced;
+  int         model_records    [NumCores];
+  int         records_seen     [NumCores];
+  int         fences;
 
   // Statistics
   longint     cycle;
@@ -124,6 +139,26 @@ module nhn_recovery_tb;
     if (purge_restart !== model_restart) begin
       fail($sformatf("purge_restart %b, expected %b", purge_restart, model_restart));
     end
+    if (fenced !== model_fenced) fail($sformatf("fenced %b, expected %b", fenced, model_fenced));
+    if (port_fenced !== port_mask_t'(model_fenced)) begin
+      fail($sformatf("port_fenced %b, expected %b", port_fenced, model_fenced));
+    end
+    if (err_valid) begin
+      if (err.cls != ErrSnpTimeout || err.addr != '0 || err.keyid != '0 || err.port >= NumCores) begin
+        fail($sformatf(
+             "fence record class %0d addr %h key ID %0d port %0d",
+             err.cls,
+             err.addr,
+             err.keyid,
+             err.port
+             ));
+      end else begin
+        records_seen[err.port]++;
+        if (records_seen[err.port] > model_records[err.port]) begin
+          fail($sformatf("fence record of core %0d before its fence", err.port));
+        end
+      end
+    end
   endtask
 
   // Advance the model by one cycle of the inputs now driven
@@ -134,9 +169,12 @@ module nhn_recovery_tb;
     bit         next_seen;
     bit         next_restart;
 
+    core_mask_t expired;
+
     next_phase   = model_phase;
     next_snp_req = model_snp_req & ~flush_snp_sent;
     next_done    = model_done;
+    expired      = '0;
     next_seen    = model_purge_seen || purge_busy;
     next_restart = 1'b0;
     case (model_phase)
@@ -146,13 +184,21 @@ module nhn_recovery_tb;
       end
       PhaseDrain: begin
         if (!drain_busy) begin
-          next_phase   = PhaseFlush;
-          next_snp_req = '1;
-          next_done    = '0;
+          next_phase    = PhaseFlush;
+          next_snp_req  = ~model_fenced;
+          next_done     = model_fenced;
+          model_elapsed = 0;
         end
       end
       PhaseFlush: begin
-        next_done = model_done | flush_done;
+        // A core has FLUSH_TIMEOUT cycles after the one in which its
+        // SnpFlushAll was asked for
+        if (flush_timeout != 0 && model_elapsed == int'(flush_timeout)) begin
+          expired = ~(model_done | flush_done) & ~model_fenced;
+        end
+        model_elapsed++;
+        next_done    = model_done | flush_done | expired;
+        next_snp_req = next_snp_req & ~expired;
         if (model_done == '1) next_phase = PhaseSettle;
       end
       PhaseSettle: begin
@@ -172,6 +218,13 @@ module nhn_recovery_tb;
     model_done       = next_done;
     model_purge_seen = next_seen;
     model_restart    = next_restart;
+    model_fenced     = model_fenced | expired;
+    for (int c = 0; c < NumCores; c++) begin
+      if (expired[c]) begin
+        model_records[c]++;
+        fences++;
+      end
+    end
   endtask
 
   task automatic reset_model();
@@ -181,6 +234,12 @@ module nhn_recovery_tb;
     model_purge_seen = 1'b0;
     model_event      = 1'b0;
     model_restart    = 1'b0;
+    model_elapsed    = 0;
+    model_fenced     = '0;
+    for (int c = 0; c < NumCores; c++) begin
+      model_records[c] = 0;
+      records_seen[c]  = 0;
+    end
   endtask
 
   task automatic reset_environment();
@@ -201,6 +260,7 @@ module nhn_recovery_tb;
     flush_done     = '0;
     sf_busy        = 1'b0;
     purge_busy     = 1'b0;
+    flush_timeout  = '0;
   endtask
 
   task automatic reset_all();
@@ -249,7 +309,8 @@ module nhn_recovery_tb;
 
     // Cores: WriteBacks busy trackers, then FlushDone
     for (int c = 0; c < NumCores; c++) begin
-      if (snoop_sent[c] && !done_sent[c] && !flush_snp_sent[c]) begin
+      // The snoop engine drops a fenced core's FlushDone
+      if (snoop_sent[c] && !done_sent[c] && !flush_snp_sent[c] && !model_fenced[c]) begin
         if (done_delay[c] == 0) begin
           flush_done[c] = 1'b1;
           done_sent[c]  = 1'b1;
@@ -275,7 +336,9 @@ module nhn_recovery_tb;
       if (sf_clear_left != 0) fail("clear requested while the filter is busy");
       if (!pipe_idle || drain_busy) fail("clear requested while work is in flight");
       for (int c = 0; c < NumCores; c++) begin
-        if (!done_sent[c]) fail($sformatf("clear before the FlushDone of core %0d", c));
+        if (!done_sent[c] && !model_fenced[c]) begin
+          fail($sformatf("clear before the FlushDone of core %0d", c));
+        end
       end
       sf_clear_left = clear_cycles;
       clears++;
@@ -323,7 +386,9 @@ module nhn_recovery_tb;
     int sent_before[NumCores];
     int done_before[NumCores];
     int clears_before;
+    core_mask_t fenced_before;
 
+    fenced_before = model_fenced;
     for (int c = 0; c < NumCores; c++) begin
       sent_before[c] = snoops_sent[c];
       done_before[c] = dones_sent[c];
@@ -339,7 +404,17 @@ module nhn_recovery_tb;
     run_to_end(200000);
     purge_running = 1'b0;
     for (int c = 0; c < NumCores; c++) begin
-      if (snoops_sent[c] != sent_before[c] + 1 || dones_sent[c] != done_before[c] + 1) begin
+      if (fenced_before[c] || model_fenced[c]) begin
+        if (dones_sent[c] != done_before[c] || snoops_sent[c] > sent_before[c] + 1 ||
+            (fenced_before[c] && snoops_sent[c] != sent_before[c])) begin
+          fail($sformatf(
+               "fenced core %0d saw %0d SnpFlushAll and sent %0d FlushDone",
+               c,
+               snoops_sent[c] - sent_before[c],
+               dones_sent[c] - done_before[c]
+               ));
+        end
+      end else if (snoops_sent[c] != sent_before[c] + 1 || dones_sent[c] != done_before[c] + 1) begin
         fail($sformatf(
              "core %0d saw %0d SnpFlushAll and sent %0d FlushDone",
              c,
@@ -407,6 +482,83 @@ module nhn_recovery_tb;
     if (restarts == 0) fail("no purge restart seen");
   endtask
 
+  // Wait until every fence record has come out
+  task automatic check_records();
+    idle(NumCores + 2);
+    for (int c = 0; c < NumCores; c++) begin
+      if (records_seen[c] != model_records[c]) begin
+        fail($sformatf(
+             "core %0d: %0d fence records, expected %0d", c, records_seen[c], model_records[c]));
+      end
+    end
+  endtask
+
+  // FlushDone timeouts: a core that never answers and one whose SnpFlushAll
+  // never leaves for want of a credit are fenced, and the sequence goes on
+  task automatic test_fence();
+    $display("fence: core 1 never sends FlushDone, core 3 never gets its SnpFlushAll");
+    max_life        = 20;
+    max_snoop_delay = 0;
+    max_done_delay  = 20;
+    p_pipe          = 20;
+    p_tracker       = 0;
+    flush_timeout   = 24'd200;
+    for (int c = 0; c < NumCores; c++) begin
+      snoop_sent[c] = 1'b0;
+      done_sent[c]  = 1'b0;
+    end
+    add_trackers(3);
+    env_cycle(1'b1);
+    sequences++;
+    snoop_delay[3] = 1000000;
+    while (!snoop_sent[1] && model_active()) env_cycle(1'b0);
+    done_delay[1] = 1000000;
+    run_to_end(5000);
+    check_records();
+    if (model_fenced != 4'b1010) fail($sformatf("fenced %b, expected 1010", model_fenced));
+    if (clears != 1) fail("the sequence did not end with a clear");
+
+    $display("fence: the next sequence asks only cores 0 and 2, a FlushDone at the limit counts");
+    for (int c = 0; c < NumCores; c++) snoop_delay[c] = 0;
+    max_done_delay = 0;
+    one_sequence(2, 0);
+    if (model_fenced != 4'b1010) fail("a fence changed in the second sequence");
+
+    $display("fence: timeout 0 waits for ever");
+    flush_timeout  = '0;
+    max_done_delay = 3000;
+    one_sequence(0, 0);
+    check_records();
+    if (fences != 2) fail($sformatf("%0d fences, expected 2", fences));
+  endtask
+
+  // Random FlushDone delays around the timeout
+  task automatic test_fence_random();
+    int rounds;
+    rounds = 150;
+    $display("fence_random: %0d sequences with FlushDone near the timeout", rounds);
+    for (int r = 0; r < rounds; r++) begin
+      p_pipe          = $urandom_range(60);
+      p_tracker       = $urandom_range(30);
+      max_life        = 1 + $urandom_range(100);
+      max_snoop_delay = $urandom_range(40);
+      max_done_delay  = $urandom_range(400);
+      clear_cycles    = 1 + $urandom_range(100);
+      flush_timeout   = 24'(1 + $urandom_range(500));
+      idle($urandom_range(20));
+      one_sequence($urandom_range(10), 0);
+      if (model_fenced == '1) begin
+        check_records();
+        $display("fence_random: every core fenced after %0d sequences, reset", r + 1);
+        reset_all();
+      end
+      if (errors > 10) break;
+    end
+    check_records();
+    $display("fence_random: cores fenced %b after %0d fences", model_fenced, fences);
+    if (fences == 0) fail("no fence seen");
+  endtask
+
   // Reset in every phase, then a start in the first cycle after reset
   task automatic test_reset();
     for (int phase = PhaseDrain; phase <= PhaseClear; phase++) begin
@@ -447,6 +599,7 @@ module nhn_recovery_tb;
     sequences = 0;
     restarts = 0;
     clears = 0;
+    fences = 0;
     for (int c = 0; c < NumCores; c++) begin
       snoops_sent[c] = 0;
       dones_sent[c]  = 0;
@@ -464,6 +617,8 @@ module nhn_recovery_tb;
       "directed": test_directed();
       "random": test_random();
       "reset": test_reset();
+      "fence": test_fence();
+      "fence_random": test_fence_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display("%0d sequences, %0d clears, %0d purge restarts", sequences, clears, restarts);

@@ -58,6 +58,8 @@ module nhn_regs_tb;
   logic                                 init_done;
   logic                                 idle;
   logic            [   SnpTimeoutW-1:0] snp_timeout;
+  logic            [              23:0] flush_timeout;
+  core_mask_t                           fenced;
   logic            [ScrubIntervalW-1:0] scrub_interval;
   axi_addr_t                            md_base;
   keyid_t                               tree_keyid;
@@ -106,6 +108,8 @@ module nhn_regs_tb;
       .init_done_i        (init_done),
       .idle_i             (idle),
       .snp_timeout_o      (snp_timeout),
+      .flush_timeout_o    (flush_timeout),
+      .fenced_i           (fenced),
       .scrub_interval_o   (scrub_interval),
       .md_base_o          (md_base),
       .tree_keyid_o       (tree_keyid),
@@ -221,6 +225,8 @@ module nhn_regs_tb;
     add_reg("CE_COUNT", 12'h02C, AccClear, 0, 0);
     add_reg("IRQ_ENABLE", 12'h030, AccRw, 0, 32'hFFFF);
     add_reg("IRQ_STATUS", 12'h034, AccRo, 0, 0);
+    add_reg("FLUSH_TIMEOUT", 12'h038, AccRw, 32'h10_0000, 32'hFF_FFFF);
+    add_reg("FENCED", 12'h03C, AccRo, 0, 0);
     add_reg("KEYID_LOCK_LO", 12'h040, AccW1c, 0, 0);
     add_reg("KEYID_LOCK_HI", 12'h044, AccW1c, 0, 0);
     add_reg("REGION_LOCK_LO", 12'h048, AccRo, 0, 0);
@@ -313,6 +319,7 @@ module nhn_regs_tb;
       end
       12'h040: value = keyid_locked[31:0];
       12'h044: value = keyid_locked[63:32];
+      12'h03C: value = {28'd0, fenced};
       12'h048: value = region_locked[31:0];
       12'h04C: value = region_locked[63:32];
       default: value = rw_value[addr];
@@ -450,6 +457,7 @@ module nhn_regs_tb;
     md_lo = rw_value[12'h018];
     md_hi = rw_value[12'h01C];
     if (snp_timeout !== rw_value[12'h010][15:0]) fail({where, ": snp_timeout_o"});
+    if (flush_timeout !== rw_value[12'h038][23:0]) fail({where, ": flush_timeout_o"});
     if (scrub_interval !== (rw_value[12'h00C][0] ? rw_value[12'h014][23:0] : 24'd0)) begin
       fail({where, ": scrub_interval_o"});
     end
@@ -531,6 +539,7 @@ module nhn_regs_tb;
     correctable_count = ErrCountW'($urandom);
     keyid_locked      = {$urandom, $urandom};
     region_locked     = {$urandom, $urandom};
+    fenced            = core_mask_t'($urandom);
     init_busy         = 1'($urandom);
     clean_busy        = 1'($urandom);
     region_init       = {$urandom, $urandom};
@@ -551,6 +560,7 @@ module nhn_regs_tb;
     correctable_count = '0;
     keyid_locked      = '0;
     region_locked     = '0;
+    fenced            = '0;
     init_busy         = 1'b0;
     clean_busy        = 1'b0;
     region_init       = '0;
@@ -850,6 +860,10 @@ module nhn_regs_tb;
     // Field masks match the writable bits and the read fields
     expect_header("NHN_CTRL_SCRUB_EN_MASK", regs[find_reg(12'h00C)].rw_mask);
     expect_header("NHN_SNP_TIMEOUT_MASK", regs[find_reg(12'h010)].rw_mask);
+    expect_header("NHN_FLUSH_TIMEOUT_MASK", regs[find_reg(12'h038)].rw_mask);
+    expect_header("NHN_FLUSH_TIMEOUT_SHIFT", 0);
+    expect_header("NHN_FENCED_MASK", 32'hF);
+    for (int c = 0; c < NumCores; c++) expect_indexed("FENCED_BIT", c, 1 << c);
     expect_header("NHN_SCRUB_INTERVAL_MASK", regs[find_reg(12'h014)].rw_mask);
     expect_header("NHN_MD_BASE_LO_MASK", regs[find_reg(12'h018)].rw_mask);
     expect_header("NHN_MD_BASE_HI_MASK", regs[find_reg(12'h01C)].rw_mask);

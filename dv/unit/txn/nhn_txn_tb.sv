@@ -7,6 +7,7 @@ module nhn_txn_tb;
   localparam int unsigned WatchdogCycles = 20000;
   localparam int unsigned IdleQuietCycles = 8;
   localparam int unsigned HeldDue = 32'hffff_ffff;
+  localparam int unsigned LinkSnpCredits = 4;
 
   // Clock and reset
   logic clk;
@@ -63,8 +64,21 @@ module nhn_txn_tb;
   core_mask_t                                   snp_valid;
   snp_msg_t                   [   NumCores-1:0] snp;
   core_mask_t                                   snp_ready;
+  core_mask_t                                   snp_credit;
   core_mask_t                                   snp_link_valid;
   trk_idx_t                   [   NumCores-1:0] snp_link_trk;
+  // Fenced cores, fence records and poison marks
+  core_mask_t                                   fenced;
+  logic                                         rcv_err_valid;
+  err_report_t                                  rcv_err;
+  logic                                         seq_mark_valid;
+  line_addr_t                                   seq_mark_addr;
+  logic                                         seq_mark_ready;
+  logic                                         seq_mark_done;
+  logic                                         mark_valid;
+  line_addr_t                                   mark_addr;
+  logic                                         mark_ready;
+  logic                                         mark_done;
   port_mask_t                                   hrsp_valid;
   hrsp_msg_t                  [   NumPorts-1:0] hrsp;
   port_mask_t                                   hrsp_ready;
@@ -136,8 +150,20 @@ module nhn_txn_tb;
       .snp_out_valid_o  (snp_valid),
       .snp_out_o        (snp),
       .snp_out_ready_i  (snp_ready),
+      .snp_credit_i     (snp_credit),
       .snp_link_valid_i (snp_link_valid),
       .snp_link_trk_i   (snp_link_trk),
+      .fenced_i         (fenced),
+      .rcv_err_valid_i  (rcv_err_valid),
+      .rcv_err_i        (rcv_err),
+      .seq_mark_valid_i (seq_mark_valid),
+      .seq_mark_addr_i  (seq_mark_addr),
+      .seq_mark_ready_o (seq_mark_ready),
+      .seq_mark_done_o  (seq_mark_done),
+      .mark_valid_o     (mark_valid),
+      .mark_addr_o      (mark_addr),
+      .mark_ready_i     (mark_ready),
+      .mark_done_i      (mark_done),
       .hrsp_out_valid_o (hrsp_valid),
       .hrsp_out_o       (hrsp),
       .hrsp_out_ready_i (hrsp_ready),
@@ -211,8 +237,11 @@ module nhn_txn_tb;
   bit          adat_shown        [   NumPorts];
   int unsigned adat_valid_pct;
   int unsigned snp_ready_pct;
-  // Port snoop register per core, which holds a snoop until a link credit
+  // Port snoop register per core, which holds a snoop until a link credit,
+  // the credits it holds and the slots the core has yet to return
   bit          link_full         [   NumCores];
+  int unsigned link_credits      [   NumCores];
+  int unsigned core_room         [   NumCores];
   snp_msg_t    link_msg          [   NumCores];
   int unsigned link_credit_pct   [   NumCores];
   snp_msg_t    link_log          [   NumCores] [          $];
@@ -301,6 +330,14 @@ module nhn_txn_tb;
   int unsigned flush_link_cycle  [   NumCores] [          $];
   int unsigned flush_done_count  [   NumCores];
   int unsigned snp_after_flush   [   NumCores];
+
+  // Poison marks: taken by the pipeline, done in order, and expected lines
+  int unsigned mark_due          [          $];
+  line_addr_t  mark_log          [          $];
+  line_addr_t  exp_mark          [          $];
+  bit          mark_seq_pending;
+  bit          mark_block;
+  line_addr_t  seq_mark_log      [          $];
 
   // Errors and repairs
   err_report_t exp_err           [          $];
@@ -426,6 +463,7 @@ module nhn_txn_tb;
   function automatic bit models_quiet();
     if (alloc_q.size() != 0 || rd_jobs.size() != 0 || rd_done_q.size() != 0) return 0;
     if (wr_jobs.size() != 0 || rep_pending_trk.size() != 0) return 0;
+    if (mark_due.size() != 0) return 0;
     for (int p = 0; p < NumPorts; p++) begin
       if (arsp_q[p].size() != 0 || adat_q[p].size() != 0 || hdat_open[p]) return 0;
     end
@@ -462,6 +500,8 @@ module nhn_txn_tb;
     exp_err.delete();
     foreach (exp_rep[i]) fail($sformatf("repair of tracker %0d missing", exp_rep[i].trk));
     exp_rep.delete();
+    foreach (exp_mark[i]) fail($sformatf("poison mark of line %h missing", exp_mark[i]));
+    exp_mark.delete();
   endtask
 
   task automatic check_mem(line_addr_t addr, line_data_t data, string what);
@@ -601,9 +641,11 @@ module nhn_txn_tb;
       hdat_ready[p] = !hdat_block[p] && ($urandom_range(99) < hdat_ready_pct[p]);
       hrsp_ready[p] = !hrsp_block[p] && ($urandom_range(99) < 90);
     end
-    // Send a held snoop when the core has a credit, and take the next one when free
+    // Send a held snoop when the port holds a credit, and take the next one when
+    // free. The core returns a credit for each snoop it has taken.
     for (int c = 0; c < NumCores; c++) begin
-      snp_link_valid[c] = link_full[c] && ($urandom_range(99) < link_credit_pct[c]);
+      snp_credit[c] = (core_room[c] != 0) && ($urandom_range(99) < link_credit_pct[c]);
+      snp_link_valid[c] = link_full[c] && (link_credits[c] != 0);
       snp_link_trk[c] = link_msg[c].trk;
       snp_ready[c] = (!link_full[c] || snp_link_valid[c]) && ($urandom_range(99) < snp_ready_pct);
     end
@@ -663,6 +705,8 @@ module nhn_txn_tb;
     flush_snp_req_in = flush_snp_req;
     wake_ready       = $urandom_range(99) < wake_ready_pct;
     repair_ready     = $urandom_range(99) < 70;
+    mark_ready       = !mark_block && ($urandom_range(99) < 70);
+    mark_done        = mark_due.size() != 0 && mark_due[0] <= cycle;
     repair_done      = 1'b0;
     repair_done_trk  = '0;
     if (rep_pending_trk.size() != 0 && rep_pending_due[0] <= cycle) begin
@@ -970,8 +1014,16 @@ module nhn_txn_tb;
 
     observe_cam();
 
-    // Snoops taken by the port, and snoops delivered on the link
+    // Credits, snoops taken by the port, and snoops delivered on the link
     for (int c = 0; c < NumCores; c++) begin
+      if (snp_credit[c]) begin
+        link_credits[c]++;
+        core_room[c]--;
+      end
+      if (snp_link_valid[c]) begin
+        link_credits[c]--;
+        core_room[c]++;
+      end
       if (snp_link_valid[c]) begin
         link_log[c].push_back(link_msg[c]);
         link_cycle[c].push_back(cycle);
@@ -1140,6 +1192,27 @@ module nhn_txn_tb;
       buf_cap_beat = buf_rd.beat;
     end
 
+    // Poison marks, checked against the lines the test expects
+    if (mark_done) void'(mark_due.pop_front());
+    if (mark_valid && mark_ready) begin
+      bit found;
+      found = 1'b0;
+      mark_log.push_back(mark_addr);
+      foreach (exp_mark[i]) begin
+        if (!found && exp_mark[i] == mark_addr) begin
+          found = 1'b1;
+          exp_mark.delete(i);
+        end
+      end
+      if (!found && !mark_seq_pending)
+        fail($sformatf("unexpected poison mark of line %h", mark_addr));
+      if (mark_seq_pending && mark_addr == seq_mark_addr) begin
+        seq_mark_log.push_back(mark_addr);
+        mark_seq_pending = 1'b0;
+      end
+      mark_due.push_back(cycle + 4);
+    end
+
     // Filter repairs
     if (repair_valid && repair_ready) begin
       bit found;
@@ -1281,40 +1354,54 @@ module nhn_txn_tb;
     adat_valid       = '0;
     adat             = '0;
     snp_ready        = '1;
+    snp_credit       = '0;
     snp_link_valid   = '0;
     snp_link_trk     = '0;
-    hrsp_ready       = '1;
-    hdat_ready       = '1;
-    mrd_req_ready    = 1'b0;
-    mrd_beat_valid   = 1'b0;
-    mrd_beat         = '0;
-    mrd_done_valid   = 1'b0;
-    mrd_done         = '0;
-    mwr_req_ready    = 1'b0;
-    buf_rd_valid     = 1'b0;
-    buf_rd           = '0;
-    mwr_done_valid   = 1'b0;
-    mwr_done         = '0;
-    wake_ready       = 1'b0;
-    repair_ready     = 1'b0;
-    repair_done      = 1'b0;
-    repair_done_trk  = '0;
-    snp_timeout      = '0;
-    rd_cur           = -1;
-    wr_cur           = -1;
-    buf_cap_job      = -1;
-    rd_lat_min       = 20;
-    rd_lat_max       = 60;
-    wr_lat_min       = 10;
-    wr_lat_max       = 40;
-    mem_ready_pct    = 80;
-    ack_delay        = 2;
-    repair_delay     = 5;
-    wake_ready_pct   = 80;
-    adat_valid_pct   = 100;
-    snp_ready_pct    = 100;
-    handover_seen    = '0;
-    retire_count     = 0;
+    fenced           = '0;
+    rcv_err_valid    = 1'b0;
+    rcv_err          = '0;
+    seq_mark_valid   = 1'b0;
+    seq_mark_addr    = '0;
+    mark_ready       = 1'b0;
+    mark_done        = 1'b0;
+    mark_seq_pending = 1'b0;
+    mark_block       = 1'b0;
+    mark_due.delete();
+    mark_log.delete();
+    exp_mark.delete();
+    seq_mark_log.delete();
+    hrsp_ready      = '1;
+    hdat_ready      = '1;
+    mrd_req_ready   = 1'b0;
+    mrd_beat_valid  = 1'b0;
+    mrd_beat        = '0;
+    mrd_done_valid  = 1'b0;
+    mrd_done        = '0;
+    mwr_req_ready   = 1'b0;
+    buf_rd_valid    = 1'b0;
+    buf_rd          = '0;
+    mwr_done_valid  = 1'b0;
+    mwr_done        = '0;
+    wake_ready      = 1'b0;
+    repair_ready    = 1'b0;
+    repair_done     = 1'b0;
+    repair_done_trk = '0;
+    snp_timeout     = '0;
+    rd_cur          = -1;
+    wr_cur          = -1;
+    buf_cap_job     = -1;
+    rd_lat_min      = 20;
+    rd_lat_max      = 60;
+    wr_lat_min      = 10;
+    wr_lat_max      = 40;
+    mem_ready_pct   = 80;
+    ack_delay       = 2;
+    repair_delay    = 5;
+    wake_ready_pct  = 80;
+    adat_valid_pct  = 100;
+    snp_ready_pct   = 100;
+    handover_seen   = '0;
+    retire_count    = 0;
     tb_page_q.delete();
     tb_susp_q.delete();
     page_clean        = 1'b1;
@@ -1348,6 +1435,8 @@ module nhn_txn_tb;
       link_full[c] = 1'b0;
       link_msg[c] = '0;
       link_credit_pct[c] = 100;
+      link_credits[c] = 0;
+      core_room[c] = LinkSnpCredits;
       link_log[c].delete();
       link_cycle[c].delete();
       knob[c] = '{delay: 3, data_first: 1'b1, drop_resp: 1'b0, drop_data: 1'b0, late: 0};

@@ -637,12 +637,11 @@ task automatic test_snoop_timeout();
   check(cd_seen[1][8'h12].first_cycle >= alloc_cycle[12] + 40, "poison only after the timeout");
   old_gen = last_gen[12];
 
-  $display("The timed-out tracker stays out of the pool until its late answer is in");
-  check(release_cycle[12] == 0, "tracker 12 released with its snoop unanswered");
+  $display("The timed-out tracker returns to the pool, its late dirty answer marks the line");
+  check(release_cycle[12] != 0, "tracker 12 kept out of the pool after its transaction");
   begin
-    arsp_msg_t   r;
-    adat_msg_t   h;
-    int unsigned sent;
+    arsp_msg_t r;
+    adat_msg_t h;
     r       = '0;
     r.op    = ArspSnpResp;
     r.trk   = 12;
@@ -650,18 +649,16 @@ task automatic test_snoop_timeout();
     r.state = StateS;
     r.fwd   = 1'b1;
     r.dirty = 1'b1;
+    exp_mark.push_back(LineA);
     arsp_q[0].push_back('{due: cycle + 2, msg: r});
     wait_cycles(20);
-    check(release_cycle[12] == 0, "tracker 12 released before its announced SnpData");
     h       = '0;
     h.op    = AdatSnpData;
     h.trk   = 12;
     h.gen   = old_gen;
     h.state = StateS;
     h.dirty = 1'b1;
-    sent    = cycle;
     queue_line(0, cycle + 1, h, d);
-    wait_release(12, sent);
   end
   drain();
   check(writes_of(LineA) == 0, "late dirty data not written");
@@ -863,7 +860,7 @@ task automatic test_snoop_timeout();
   drain();
   check(writes_of(LineV) == 0, "timed-out victim writes nothing");
   check(!tb_cam[62], "timed-out victim still holds its line");
-  check(release_cycle[62] == 0, "timed-out victim back in the pool with its answer owed");
+  check(release_cycle[62] != 0, "timed-out victim kept out of the pool");
 endtask
 
 // Memory errors
@@ -1339,18 +1336,31 @@ task automatic test_wu_race();
   race_mode = 0;
 endtask
 
-// A snoop that waits for its core's credit longer than the timeout, then is
-// answered in time: the timer counts from the issue, so no timeout
+// Use up a core's snoop credits with answered invalidations, then stop its
+// credit returns
+task automatic starve_core(int core, trk_idx_t first, txn_id_t txn0);
+  int unsigned start;
+  start = cycle;
+  while (core_room[core] != 0 && cycle - start < 200) @(posedge clk);
+  link_credit_pct[core] = 0;
+  snoop_core(first, LinkSnpCredits, core, 5, txn0);
+  drain();
+  check(link_credits[core] == 0 && core_room[core] == LinkSnpCredits, $sformatf(
+        "core %0d still holds snoop credits", core));
+endtask
+
+// A snoop that waits for a credit within the timeout is answered in time: the
+// wait counts against the timer, which starts when the snoop is queued
 task automatic test_snoop_credit();
   trk_alloc_t x;
   line_data_t d;
-  snp_timeout = 40;
+  snp_timeout = 60;
   d           = random_line();
 
-  $display("Core 0 takes no snoop for 120 cycles, then answers within the timeout");
+  $display("Core 0 has no snoop credit for 25 cycles, then answers within the timeout");
+  starve_core(0, 40, 8'h40);
   set_line(0, LineA, StateM, d);
-  knob[0].delay = 20;
-  snp_ready_pct = 0;
+  knob[0].delay = 10;
   x             = mk_alloc(20, ReqReadShared, LineA, 1, 8'h21, FlowRead);
   x.fwd         = 1'b1;
   x.owner       = 0;
@@ -1359,64 +1369,359 @@ task automatic test_snoop_credit();
   x.grant_state = StateS;
   expect_cd(1, 8'h21, StateS, 1'b0, d);
   push_alloc(x);
-  wait_cycles(120);
-  check(snp_log[0].size() == 0, "snoop sent without a credit");
+  wait_cycles(25);
+  check(snp_log[0].size() == LinkSnpCredits, "snoop given to the port without a credit");
+  link_credit_pct[0] = 100;
+  drain();
+  check(link_log[0].size() == LinkSnpCredits + 1, "snoop not sent after the credit");
+  check(cd_seen[1][8'h21].first_cycle >= alloc_cycle[20] + 25, "CompData before the credit");
+
+  $display("Port not ready for longer than the timeout: the snoop times out and is never sent");
+  snp_ready_pct = 0;
+  set_line(0, LineB, StateE, mem.exists(LineB) ? mem[LineB] : random_line());
+  x                = mk_alloc(21, ReqReadShared, LineB, 2, 8'h22, FlowRead);
+  x.fwd            = 1'b1;
+  x.owner          = 0;
+  x.snp_targets    = 4'b0001;
+  x.snp_op         = SnpShared;
+  x.grant_state    = StateS;
+  x.way            = 4'd2;
+  x.holders_before = 4'b0001;
+  x.unique_before  = 1'b1;
+  x.owner_before   = 6'd2;
+  expect_cd(2, 8'h22, StateI, 1'b1, '0);
+  expect_err(ErrSnpTimeout, LineB, key_of(2), 2);
+  exp_rep.push_back('{trk: 21, addr: LineB,
+                    info: '{
+                        remove: 1'b0,
+                        core: '0,
+                        way: 4'd2,
+                        presence: 4'b0001,
+                        is_unique: 1'b1,
+                        owner: 6'd2
+                    }
+                    });
+  push_alloc(x);
+  wait_cycles(100);
   snp_ready_pct = 100;
   drain();
-  check(cd_seen[1][8'h21].first_cycle >= alloc_cycle[20] + 120, "CompData before the snoop");
+  check(snp_log[0].size() == LinkSnpCredits + 1, "timed-out snoop given to the port");
+  check(cache[0][LineB].state == StateE, "core 0 snooped after the timeout");
 endtask
 
-// Snoops that the port has taken but holds for a link credit longer than the
-// timeout. The timer counts from the send on the link, so no timeout.
+// A core that returns no snoop credit is timed out like a silent core. Its
+// snoop is never sent, not even when the credit comes back.
 task automatic test_snoop_credit_hold();
-  trk_alloc_t x;
-  line_data_t d;
+  trk_alloc_t  x;
+  line_data_t  d;
+  int unsigned sent0;
   snp_timeout = 40;
   d           = random_line();
   mem[LineB]  = random_line();
 
-  $display("Core 0 returns no snoop credit for 150 cycles, then answers within the timeout");
+  $display("Core 0 returns no snoop credit: poisoned CompData, record, repair");
+  starve_core(0, 40, 8'h40);
+  sent0 = link_log[0].size();
   set_line(0, LineA, StateM, d);
-  knob[0].delay      = 20;
-  link_credit_pct[0] = 0;
-  x                  = mk_alloc(22, ReqReadShared, LineA, 1, 8'h22, FlowRead);
-  x.fwd              = 1'b1;
-  x.owner            = 0;
-  x.snp_targets      = 4'b0001;
-  x.snp_op           = SnpShared;
-  x.grant_state      = StateS;
-  expect_cd(1, 8'h22, StateS, 1'b0, d);
+  x                = mk_alloc(22, ReqReadShared, LineA, 1, 8'h22, FlowRead);
+  x.fwd            = 1'b1;
+  x.owner          = 0;
+  x.snp_targets    = 4'b0001;
+  x.snp_op         = SnpShared;
+  x.grant_state    = StateS;
+  x.way            = 4'd3;
+  x.holders_before = 4'b0001;
+  x.unique_before  = 1'b1;
+  x.owner_before   = 6'd3;
+  expect_cd(1, 8'h22, StateI, 1'b1, '0);
+  expect_err(ErrSnpTimeout, LineA, key_of(1), 1);
+  exp_rep.push_back('{trk: 22, addr: LineA,
+                    info: '{
+                        remove: 1'b0,
+                        core: '0,
+                        way: 4'd3,
+                        presence: 4'b0001,
+                        is_unique: 1'b1,
+                        owner: 6'd3
+                    }
+                    });
   push_alloc(x);
-  wait_cycles(150);
-  check(snp_log[0].size() == 1, "the port holds the snoop");
-  check(snp_cycle[0][0] == alloc_cycle[22], "the port takes the snoop in the allocation cycle");
-  check(link_log[0].size() == 0, "snoop sent on the link without a credit");
-  link_credit_pct[0] = 100;
   drain();
-  check(link_log[0].size() == 1 && link_cycle[0][0] >= alloc_cycle[22] + 150,
-        "snoop sent on the link after the credit");
-  check(cd_seen[1][8'h22].first_cycle >= link_cycle[0][0] + 20, "CompData before the SnpData");
+  check(cd_seen[1][8'h22].first_cycle >= alloc_cycle[22] + 40, "poison before the timeout");
+  check(release_cycle[22] > alloc_cycle[22], "starved tracker not released");
+  link_credit_pct[0] = 100;
+  wait_cycles(40);
+  check(link_log[0].size() == sent0, "timed-out snoop sent after the credit returned");
+  check(cache[0][LineA].state == StateM, "core 0 lost its line to a dropped snoop");
 
-  $display("Core 2 holds its credit for 150 cycles while core 3 answers at once");
+  $display("Core 2 returns no credit while core 3 answers: core 2 stays listed");
+  starve_core(2, 44, 8'h44);
   set_line(2, LineB, StateS, mem[LineB]);
   set_line(3, LineB, StateS, mem[LineB]);
-  knob[2].delay      = 20;
-  knob[3].delay      = 3;
-  link_credit_pct[2] = 0;
-  x                  = mk_alloc(23, ReqReadUnique, LineB, 1, 8'h23, FlowRead);
-  x.mem_read         = 1'b1;
-  x.grant_state      = StateE;
-  x.snp_targets      = 4'b1100;
-  x.snp_op           = SnpInvalidate;
-  expect_cd(1, 8'h23, StateE, 1'b0, mem[LineB]);
+  knob[3].delay    = 3;
+  x                = mk_alloc(23, ReqReadUnique, LineB, 1, 8'h23, FlowRead);
+  x.mem_read       = 1'b1;
+  x.grant_state    = StateE;
+  x.snp_targets    = 4'b1100;
+  x.snp_op         = SnpInvalidate;
+  x.way            = 4'd4;
+  x.holders_before = 4'b1100;
+  x.unique_before  = 1'b0;
+  x.owner_before   = 6'd4;
+  expect_cd(1, 8'h23, StateI, 1'b1, '0);
+  expect_err(ErrSnpTimeout, LineB, key_of(1), 1);
+  exp_rep.push_back('{trk: 23, addr: LineB,
+                    info: '{
+                        remove: 1'b0,
+                        core: '0,
+                        way: 4'd4,
+                        presence: 4'b0100,
+                        is_unique: 1'b0,
+                        owner: 6'd4
+                    }
+                    });
   push_alloc(x);
-  wait_cycles(150);
-  check(link_log[3].size() == 1 && link_log[2].size() == 0, "only core 3 has its snoop");
-  check(rsp_cycle[3].size() == 1, "core 3 answered");
-  link_credit_pct[2] = 100;
   drain();
-  check(link_log[2].size() == 1 && rsp_cycle[2].size() == 1, "core 2 answered after its credit");
-  check(cd_seen[1][8'h23].first_cycle > rsp_cycle[2][0], "CompData before the last SnpResp");
+  check(rsp_cycle[3].size() != 0, "core 3 not snooped");
+  link_credit_pct[2] = 100;
+  wait_cycles(40);
+  check(cache[2][LineB].state == StateS, "core 2 got its snoop after the timeout");
+endtask
+
+// Lost answers on one tracker, reused each time, and late answers after reuse
+task automatic test_late_reuse();
+  trk_alloc_t  x;
+  line_data_t  d;
+  trk_gen_t    lost_gen;
+  trk_gen_t    gens_seen[$];
+  int unsigned rounds;
+  snp_timeout = 30;
+
+  $display("Tracker 20 loses core 1's answer eight times and is reused each time");
+  knob[1].drop_resp = 1'b1;
+  for (int i = 0; i < 8; i++) begin
+    line_addr_t  a;
+    int unsigned start;
+    a = line_addr_t'(32'h0100_0000 + i);
+    mem[a] = random_line();
+    set_line(1, a, StateS, mem[a]);
+    x                = mk_alloc(20, ReqReadUnique, a, 0, txn_id_t'(8'h80 + i), FlowRead);
+    x.mem_read       = 1'b1;
+    x.grant_state    = StateE;
+    x.snp_targets    = 4'b0010;
+    x.snp_op         = SnpInvalidate;
+    x.way            = 4'd1;
+    x.holders_before = 4'b0010;
+    x.owner_before   = 6'd1;
+    expect_cd(0, txn_id_t'(8'h80 + i), StateI, 1'b1, '0);
+    expect_err(ErrSnpTimeout, a, key_of(0), 0);
+    exp_rep.push_back('{trk: 20, addr: a,
+                      info: '{
+                          remove: 1'b0,
+                          core: '0,
+                          way: 4'd1,
+                          presence: 4'b0010,
+                          is_unique: 1'b0,
+                          owner: 6'd1
+                      }
+                      });
+    start = cycle;
+    push_alloc(x);
+    wait_release(20, start);
+    gens_seen.push_back(last_gen[20]);
+  end
+  drain();
+  knob[1].drop_resp = 1'b0;
+  foreach (gens_seen[i]) begin
+    for (int j = 0; j < i; j++) begin
+      check(gens_seen[i] != gens_seen[j], "a generation given out twice in eight uses");
+    end
+  end
+
+  $display("A late answer to the last lost snoop is dropped while the tracker waits again");
+  lost_gen = gens_seen[$];
+  d = random_line();
+  set_line(1, LineC, StateM, d);
+  knob[1].delay = 20;
+  x             = mk_alloc(20, ReqReadShared, LineC, 2, 8'h90, FlowRead);
+  x.fwd         = 1'b1;
+  x.owner       = 1;
+  x.snp_targets = 4'b0010;
+  x.snp_op      = SnpShared;
+  x.grant_state = StateS;
+  expect_cd(2, 8'h90, StateS, 1'b0, d);
+  push_alloc(x);
+  while (snp_log[1].size() == 0 || snp_log[1][$].addr != LineC) @(posedge clk);
+  check(last_gen[20] != lost_gen, "lost generation given out again");
+  begin
+    arsp_msg_t r;
+    adat_msg_t h;
+    r       = '0;
+    r.op    = ArspSnpResp;
+    r.trk   = 20;
+    r.gen   = lost_gen;
+    r.state = StateI;
+    r.fwd   = 1'b1;
+    r.dirty = 1'b0;
+    arsp_q[1].push_back('{due: cycle + 1, msg: r});
+    h       = '0;
+    h.op    = AdatSnpData;
+    h.trk   = 20;
+    h.gen   = lost_gen;
+    h.state = StateI;
+    queue_line(1, cycle + 1, h, random_line());
+  end
+  drain();
+  check(cd_seen[2][8'h90].first_cycle >= snp_cycle[1][$] + 20, "late answer taken as current");
+  check(writes_of(LineC) == 1, "dirty forward to a sharer not written once");
+  knob[1].delay = 3;
+
+  $display("A kept generation is skipped when the tracker's generation wraps");
+  knob[2].drop_resp = 1'b1;
+  mem[LineD] = random_line();
+  set_line(2, LineD, StateS, mem[LineD]);
+  x                = mk_alloc(21, ReqReadUnique, LineD, 0, 8'hA0, FlowRead);
+  x.mem_read       = 1'b1;
+  x.grant_state    = StateE;
+  x.snp_targets    = 4'b0100;
+  x.snp_op         = SnpInvalidate;
+  x.way            = 4'd2;
+  x.holders_before = 4'b0100;
+  x.owner_before   = 6'd2;
+  expect_cd(0, 8'hA0, StateI, 1'b1, '0);
+  expect_err(ErrSnpTimeout, LineD, key_of(0), 0);
+  exp_rep.push_back('{trk: 21, addr: LineD,
+                    info: '{
+                        remove: 1'b0,
+                        core: '0,
+                        way: 4'd2,
+                        presence: 4'b0100,
+                        is_unique: 1'b0,
+                        owner: 6'd2
+                    }
+                    });
+  push_alloc(x);
+  drain();
+  knob[2].drop_resp = 1'b0;
+  lost_gen = last_gen[21];
+  rounds = 0;
+  for (int i = 0; i < (1 << TrkGenW) + 4; i++) begin
+    line_addr_t a;
+    a = line_addr_t'(32'h0200_0000 + i);
+    mem[a] = random_line();
+    set_line(3, a, StateS, mem[a]);
+    x             = mk_alloc(21, ReqReadUnique, a, 0, txn_id_t'(i), FlowRead);
+    x.mem_read    = 1'b1;
+    x.grant_state = StateE;
+    x.snp_targets = 4'b1000;
+    x.snp_op      = SnpInvalidate;
+    expect_cd(0, txn_id_t'(i), StateE, 1'b0, mem[a]);
+    push_alloc(x);
+    wait_release(21, cycle);
+    check(last_gen[21] != lost_gen, $sformatf("kept generation %0d given out again", lost_gen));
+    rounds++;
+  end
+  drain();
+  $display("%0d reuses of tracker 21 never took generation %0d", rounds, lost_gen);
+endtask
+
+// A late dirty answer marks its line poisoned, and a read of that line meanwhile
+// gets poison
+task automatic test_late_dirty();
+  trk_alloc_t  x;
+  line_data_t  d;
+  int unsigned reads;
+  snp_timeout = 30;
+  d           = random_line();
+  mem[LineA]  = random_line();
+  mem[LineB]  = random_line();
+
+  $display("Core 0 answers a SnpUnique after the timeout, its tracker already reused");
+  set_line(0, LineA, StateM, d);
+  knob[0].delay    = 90;
+  x                = mk_alloc(30, ReqReadUnique, LineA, 1, 8'h30, FlowRead);
+  x.fwd            = 1'b1;
+  x.owner          = 0;
+  x.snp_targets    = 4'b0001;
+  x.snp_op         = SnpUnique;
+  x.grant_state    = StateE;
+  x.way            = 4'd3;
+  x.holders_before = 4'b0001;
+  x.unique_before  = 1'b1;
+  x.owner_before   = 6'd3;
+  expect_cd(1, 8'h30, StateI, 1'b1, '0);
+  expect_err(ErrSnpTimeout, LineA, key_of(1), 1);
+  exp_rep.push_back('{trk: 30, addr: LineA,
+                    info: '{
+                        remove: 1'b0,
+                        core: '0,
+                        way: 4'd3,
+                        presence: 4'b0001,
+                        is_unique: 1'b1,
+                        owner: 6'd3
+                    }
+                    });
+  push_alloc(x);
+  wait_release(30, alloc_cycle[30]);
+  knob[0].delay = 3;
+  run_read(30, ReqReadShared, LineB, 2, 8'h31);
+
+  $display("A read of the line while the mark waits for the pipeline gets poison");
+  mark_block = 1'b1;
+  exp_mark.push_back(LineA);
+  while (rsp_cycle[0].size() == 0) @(posedge clk);
+  reads         = reads_of(LineA);
+  x             = mk_alloc(31, ReqReadShared, LineA, 2, 8'h32, FlowRead);
+  x.fwd         = 1'b1;
+  x.owner       = 0;
+  x.snp_targets = 4'b0001;
+  x.snp_op      = SnpShared;
+  x.grant_state = StateS;
+  x.way         = 4'd3;
+  expect_cd(2, 8'h32, StateI, 1'b1, '0);
+  expect_removal(31, LineA, 2);
+  push_alloc(x);
+  wait_cycles(60);
+  check(cd_seen[2].exists(8'h32) == 0, "read answered while the mark waits");
+  mark_block = 1'b0;
+  drain();
+  check(writes_of(LineA) == 0, "late dirty data written");
+  check(reads_of(LineA) == reads, "read of the old line while it is being marked");
+  check(mark_log.size() == 1 && mark_log[0] == LineA, "one mark of the line");
+endtask
+
+// A fenced core gets no snoop and its FlushDone is dropped
+task automatic test_fenced();
+  trk_alloc_t x;
+  arsp_msg_t  a;
+  mem[LineA] = random_line();
+
+  $display("Invalidation of a fenced core and a live one: only the live one is snooped");
+  fenced = 4'b0010;
+  set_line(1, LineA, StateS, mem[LineA]);
+  set_line(2, LineA, StateS, mem[LineA]);
+  x             = mk_alloc(8, ReqReadUnique, LineA, 0, 8'h08, FlowRead);
+  x.mem_read    = 1'b1;
+  x.grant_state = StateE;
+  x.snp_targets = 4'b0110;
+  x.snp_op      = SnpInvalidate;
+  expect_cd(0, 8'h08, StateE, 1'b0, mem[LineA]);
+  push_alloc(x);
+  drain();
+  check(snp_log[1].size() == 0 && snp_log[2].size() == 1, "snoops of a fenced core");
+
+  $display("SnpFlushAll goes only to cores that are not fenced, a fenced FlushDone is dropped");
+  flush_snp_req = 4'b0011;
+  wait_cycles(40);
+  check(flush_link_cycle[0].size() == 1 && flush_link_cycle[1].size() == 0,
+        "SnpFlushAll to a fenced core");
+  a    = '0;
+  a.op = ArspFlushDone;
+  arsp_q[1].push_back('{due: cycle + 1, msg: a});
+  wait_cycles(10);
+  check(flush_done_count[1] == 0, "FlushDone of a fenced core taken");
+  flush_snp_req = '0;
+  drain();
 endtask
 
 // Allocation of a held tracker
@@ -1732,11 +2037,11 @@ task automatic test_flush();
   $display("SnpFlushAll to a core whose snoop register is busy, FlushDone late");
   flush_done_delay   = 150;
   link_credit_pct[3] = 0;
-  snoop_core(60, 2, 3, 1, 8'h60);
+  snoop_core(56, LinkSnpCredits, 3, 1, 8'h60);
   wait_cycles(10);
   flush_snp_req[3] = 1'b1;
   wait_cycles(4);
-  snoop_core(62, 2, 3, 1, 8'h62);
+  snoop_core(62, 2, 3, 1, 8'h70);
   wait_cycles(30);
   check(flush_link_cycle[3].size() == 1, "SnpFlushAll sent without a credit");
   link_credit_pct[3] = 30;
@@ -1745,8 +2050,8 @@ task automatic test_flush();
   flush_snp_req[3] = 1'b0;
   drain();
   check(flush_done_count[3] == 2, "late FlushDone of core 3 not reported");
-  check(link_log[3].size() == 6, $sformatf("core 3 got %0d snoops", link_log[3].size()));
-  check(link_log[3][1].trk == 60 && link_log[3][2].trk == 61 && link_log[3][3].op == SnpFlushAll,
+  check(link_log[3].size() == 8, $sformatf("core 3 got %0d snoops", link_log[3].size()));
+  check(link_log[3][1].trk == 56 && link_log[3][4].trk == 59 && link_log[3][5].op == SnpFlushAll,
         "SnpFlushAll not right behind the queued snoops");
   check(snp_after_flush[3] == 2, "later snoops not held behind the SnpFlushAll");
 endtask
@@ -1763,7 +2068,9 @@ task automatic test_reset_held();
   run_read(5, ReqReadUnique, LineC, 2, 8'h05);
   flush_auto         = 1'b0;
   link_credit_pct[1] = 0;
-  flush_snp_req      = 4'b0011;
+  snoop_core(20, LinkSnpCredits, 1, 3, 8'h20);
+  wait_cycles(30);
+  flush_snp_req = 4'b0011;
   wait_cycles(30);
   check(flush_link_cycle[0].size() == 1 && flush_link_cycle[1].size() == 0,
         "SnpFlushAll to core 0 only");
@@ -1814,6 +2121,9 @@ task automatic run_test(string name);
     "snoop_timeout":     test_snoop_timeout();
     "snoop_credit":      test_snoop_credit();
     "snoop_credit_hold": test_snoop_credit_hold();
+    "late_reuse":        test_late_reuse();
+    "late_dirty":        test_late_dirty();
+    "fenced":            test_fenced();
     "mem_error":         test_mem_error();
     "poison_cleanup":    test_poison_cleanup();
     "port_contention":   test_port_contention();
