@@ -224,6 +224,16 @@ The buffer holds one line slot per tracker, indexed by tracker number, in two
 1R1W banks of 64 by 256 bits, one per beat. Memory read beats, write data and
 snoop data are written by beat. CompData and AXI write data are read by beat.
 
+Each agent beat first enters a held register per port. What it needs of its
+tracker (whether the tracker takes it, its requester port, forward and merge
+modes, the beats already in and whether the first CompData beat has left) is
+looked up in the same cycle and registered with it, as it will be in the next
+cycle. The lookup adds this cycle's starts, retirements, timeouts, memory
+beats and CompData beats by tracker, and this cycle's agent beats by
+comparing tracker numbers first and taking the accept decisions last. A beat
+that stays in the register is looked up again, so the forward, slot write and
+accept decisions start from registers.
+
 Memory protection
 -----------------
 

@@ -108,6 +108,29 @@ module nhn_txn_formal
   assign rcv_active_i      = 1'b0;
   assign flush_snp_req_i   = '0;
 
+  // Snoop credits, fences, fence records and poison marks stay out too
+  core_mask_t  snp_credit_i;
+  core_mask_t  fenced_i;
+  logic        rcv_err_valid_i;
+  err_report_t rcv_err_i;
+  logic        seq_mark_valid_i;
+  line_addr_t  seq_mark_addr_i;
+  logic        seq_mark_ready_o;
+  logic        seq_mark_done_o;
+  logic        mark_valid_o;
+  line_addr_t  mark_addr_o;
+  logic        mark_ready_i;
+  logic        mark_done_i;
+
+  assign snp_credit_i     = '0;
+  assign fenced_i         = '0;
+  assign rcv_err_valid_i  = 1'b0;
+  assign rcv_err_i        = '0;
+  assign seq_mark_valid_i = 1'b0;
+  assign seq_mark_addr_i  = '0;
+  assign mark_ready_i     = 1'b0;
+  assign mark_done_i      = 1'b0;
+
   nhn_txn u_dut (.*);
 
   // Pick a line and a tracker for the checks, free at the start and then held

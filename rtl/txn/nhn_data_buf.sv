@@ -13,6 +13,11 @@ module nhn_data_buf
     input  snp_view_t     [ NumTrackers-1:0] snp_i,
     input  trk_gen_t      [ NumTrackers-1:0] gen_i,
     input  byte_mask_t    [ NumTrackers-1:0] mask_i,
+    // Trackers that start or leave this cycle, and CompData beats taken from slots
+    input  trk_mask_t                        start_i,
+    input  trk_mask_t                        free_i,
+    input  trk_mask_t     [    NumPorts-1:0] cd_issue_mask_i,
+    input  port_mask_t                       cd_issue_beat_i,
     // Agent data
     input  port_mask_t                       adat_in_valid_i,
     input  adat_msg_t     [    NumPorts-1:0] adat_in_i,
@@ -52,89 +57,184 @@ module nhn_data_buf
     beat_t    data;
   } merge_t;
 
-  // Per-tracker conditions from registered state, looked up by each beat
-  beat_mask_t    [ NumTrackers-1:0][             NumCores-1:0] snp_open;
-  port_mask_t    [ NumTrackers-1:0]                            req_port;
-  beat_mask_t    [    NumPorts-1:0][             NumPorts-1:0] port_fit;
+  // What a held beat needs of its tracker, looked up when the beat enters the
+  // held register (or again while it stays there) and kept in a register
+  typedef struct packed {
+    logic          snp_gen;
+    beat_mask_t    snp_open;
+    logic          wd_run;
+    beat_mask_t    wd_want;
+    beat_mask_t    wd_merge;
+    beat_mask_t    base_merge;
+    logic          cd_first_out;
+    snp_dat_mode_e snp_mode;
+    logic          fwd_copy;
+    cache_state_e  fwd_clean;
+    cache_state_e  fwd_dirty;
+    logic          wd_unique;
+    port_mask_t    to_port;
+    txn_id_t       txn_id;
+  } beat_class_t;
+
+  // Per-tracker conditions as they will be in the next cycle, except for this
+  // cycle's agent beats, which each lookup adds for its own tracker
+  beat_mask_t  [ NumTrackers-1:0][             NumCores-1:0] snp_open;
+  port_mask_t  [ NumTrackers-1:0]                            req_port;
+  trk_mask_t                                                 run_next;
+  beat_mask_t  [ NumTrackers-1:0]                            slot_now;
+  trk_mask_t                                                 cd_first_next;
+  beat_mask_t  [    NumPorts-1:0][             NumPorts-1:0] port_fit;
+
+  // Lookups for the incoming beat and for the held one
+  trk_mask_t   [    NumPorts-1:0]                            in_trk;
+  beat_class_t [    NumPorts-1:0]                            in_class;
+  beat_class_t [    NumPorts-1:0]                            stay_class;
+  beat_class_t [    NumPorts-1:0]                            class_q;
 
   // Agent beats held for one cycle, with their tracker decoded
-  port_mask_t                                                  held_valid_q;
-  adat_msg_t     [    NumPorts-1:0]                            held_q;
-  trk_mask_t     [    NumPorts-1:0]                            held_trk_q;
+  port_mask_t                                                held_valid_q;
+  adat_msg_t   [    NumPorts-1:0]                            held_q;
+  trk_mask_t   [    NumPorts-1:0]                            held_trk_q;
 
   // Steering of each agent beat
-  trk_dat_view_t [    NumPorts-1:0]                            pv;
-  beat_mask_t    [    NumPorts-1:0]                            p_open;
-  port_mask_t    [    NumPorts-1:0]                            p_port;
-  trk_gen_t      [    NumPorts-1:0]                            p_gen;
-  port_mask_t                                                  snp_ok;
-  port_mask_t                                                  wd_ok;
-  port_mask_t                                                  fwd;
-  port_mask_t                                                  fwd_fit;
-  port_mask_t                                                  byp_try;
-  port_mask_t                                                  byp_cand;
-  port_mask_t    [    NumPorts-1:0]                            byp_col_win;
-  port_mask_t    [    NumPorts-1:0]                            to_port;
-  port_mask_t                                                  byp_win;
-  port_mask_t                                                  copy;
-  port_mask_t                                                  capture;
-  port_mask_t                                                  base;
-  port_mask_t                                                  need_wr;
-  port_mask_t                                                  merge;
-  port_mask_t                                                  accept;
+  beat_class_t [    NumPorts-1:0]                            pv;
+  port_mask_t                                                snp_ok;
+  port_mask_t                                                wd_ok;
+  port_mask_t                                                fwd;
+  port_mask_t                                                fwd_fit;
+  port_mask_t                                                byp_try;
+  port_mask_t                                                byp_cand;
+  port_mask_t  [    NumPorts-1:0]                            byp_col_win;
+  port_mask_t  [    NumPorts-1:0]                            to_port;
+  port_mask_t                                                byp_win;
+  port_mask_t                                                copy;
+  port_mask_t                                                capture;
+  port_mask_t                                                base;
+  port_mask_t                                                need_wr;
+  port_mask_t                                                merge;
+  port_mask_t                                                accept;
 
   // Memory beat
-  logic                                                        mem_merge;
-  logic                                                        mem_accept;
+  logic                                                      mem_merge;
+  logic                                                      mem_accept;
 
   // Write ports
-  merge_t        [BeatsPerLine-1:0]                            mr_q;
-  merge_t        [BeatsPerLine-1:0]                            mr_d;
-  trk_mask_t     [BeatsPerLine-1:0]                            mr_slots_q;
-  trk_mask_t     [BeatsPerLine-1:0]                            mr_slots_d;
-  trk_mask_t     [BeatsPerLine-1:0]                            mw_slots_q;
-  merge_t        [BeatsPerLine-1:0]                            mw_q;
-  beat_sel_t     [BeatsPerLine-1:0]                            mw_sel_q;
-  port_mask_t    [BeatsPerLine-1:0]                            wr_req;
-  port_mask_t    [BeatsPerLine-1:0]                            wr_gnt;
-  port_mask_t    [BeatsPerLine-1:0]                            wr_copy;
-  logic          [BeatsPerLine-1:0]                            wr_any;
+  merge_t      [BeatsPerLine-1:0]                            mr_q;
+  merge_t      [BeatsPerLine-1:0]                            mr_d;
+  trk_mask_t   [BeatsPerLine-1:0]                            mr_slots_q;
+  trk_mask_t   [BeatsPerLine-1:0]                            mr_slots_d;
+  trk_mask_t   [BeatsPerLine-1:0]                            mw_slots_q;
+  merge_t      [BeatsPerLine-1:0]                            mw_q;
+  beat_sel_t   [BeatsPerLine-1:0]                            mw_sel_q;
+  port_mask_t  [BeatsPerLine-1:0]                            wr_req;
+  port_mask_t  [BeatsPerLine-1:0]                            wr_gnt;
+  port_mask_t  [BeatsPerLine-1:0]                            wr_copy;
+  logic        [BeatsPerLine-1:0]                            wr_any;
 
   // The arbiters' grant vectors are used, not their indices
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [BeatsPerLine-1:0][     $clog2(NumPorts)-1:0] wr_idx;
-  logic          [BeatsPerLine-1:0][$clog2(NumBufReaders)-1:0] rd_idx;
+  logic        [BeatsPerLine-1:0][     $clog2(NumPorts)-1:0] wr_idx;
+  logic        [BeatsPerLine-1:0][$clog2(NumBufReaders)-1:0] rd_idx;
   /* verilator lint_on UNUSEDSIGNAL */
-  port_mask_t    [BeatsPerLine-1:0]                            wr_adat;
-  logic          [BeatsPerLine-1:0]                            wr_mem_req;
-  logic          [BeatsPerLine-1:0]                            wr_mem;
-  logic          [BeatsPerLine-1:0]                            favor_adat_q;
-  logic          [BeatsPerLine-1:0]                            ram_we;
-  trk_idx_t      [BeatsPerLine-1:0]                            ram_waddr;
-  beat_t         [BeatsPerLine-1:0]                            ram_wdata;
-  logic          [BeatsPerLine-1:0]                            merge_rd;
-  trk_idx_t      [BeatsPerLine-1:0]                            merge_slot;
+  port_mask_t  [BeatsPerLine-1:0]                            wr_adat;
+  logic        [BeatsPerLine-1:0]                            wr_mem_req;
+  logic        [BeatsPerLine-1:0]                            wr_mem;
+  logic        [BeatsPerLine-1:0]                            favor_adat_q;
+  logic        [BeatsPerLine-1:0]                            ram_we;
+  trk_idx_t    [BeatsPerLine-1:0]                            ram_waddr;
+  beat_t       [BeatsPerLine-1:0]                            ram_wdata;
+  logic        [BeatsPerLine-1:0]                            merge_rd;
+  trk_idx_t    [BeatsPerLine-1:0]                            merge_slot;
 
   // Read ports
-  logic          [BeatsPerLine-1:0][        NumBufReaders-1:0] rd_req;
-  logic          [BeatsPerLine-1:0][        NumBufReaders-1:0] rd_gnt;
-  logic          [BeatsPerLine-1:0]                            rd_any;
-  logic          [BeatsPerLine-1:0]                            ram_re;
-  trk_idx_t      [BeatsPerLine-1:0]                            ram_raddr;
-  logic                                                        buf_beat_q;
+  logic        [BeatsPerLine-1:0][        NumBufReaders-1:0] rd_req;
+  logic        [BeatsPerLine-1:0][        NumBufReaders-1:0] rd_gnt;
+  logic        [BeatsPerLine-1:0]                            rd_any;
+  logic        [BeatsPerLine-1:0]                            ram_re;
+  trk_idx_t    [BeatsPerLine-1:0]                            ram_raddr;
+  logic                                                      buf_beat_q;
 
-  // Find, for every tracker, which SnpData beats it still takes from each core and
-  // its requester port decoded, so that each beat looks up single bits
+  // Find, for every tracker, which SnpData beats it still takes from each core,
+  // its requester port decoded, and what changes by the next cycle: a start, a
+  // retirement, a timeout, memory beats and CompData beats taken from the slot
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
+      run_next[t] = view_i[t].run && !free_i[t] && !start_i[t];
       for (int c = 0; c < NumCores; c++) begin
-        snp_open[t][c] = (view_i[t].run && snp_i[t].accept[c]) ? ~snp_i[t].dat_rcvd : '0;
+        snp_open[t][c] = (run_next[t] && snp_i[t].accept[c] && !snp_i[t].tmo_fire) ?
+            ~snp_i[t].dat_rcvd : '0;
       end
       for (int q = 0; q < NumPorts; q++) begin
         req_port[t][q] = view_i[t].port == port_idx_t'(q);
       end
+      slot_now[t] = '0;
+      if (mem_accept && mrd_beat_i.slot == trk_idx_t'(t)) begin
+        slot_now[t][mrd_beat_i.beat] = 1'b1;
+      end
+      cd_first_next[t] = view_i[t].cd_first_out;
+      for (int q = 0; q < NumPorts; q++) begin
+        if (cd_issue_mask_i[q][t] && !cd_issue_beat_i[q]) begin
+          cd_first_next[t] = 1'b1;
+        end
+      end
     end
   end
+
+  // Look up one beat's tracker. The agent beats taken this cycle are added by
+  // comparing tracker numbers early and taking the accept decisions last.
+  function automatic beat_class_t lookup(trk_mask_t sel, trk_idx_t trk, trk_gen_t gen, int p,
+                                         port_mask_t accept_now, port_mask_t base_now,
+                                         port_mask_t wd_now, port_mask_t fwd_now);
+    beat_class_t   k;
+    trk_dat_view_t v;
+    beat_mask_t    open;
+    port_mask_t    port;
+    trk_gen_t      g;
+    logic          run;
+    beat_mask_t    slot;
+    logic          first;
+    k     = '0;
+    v     = '0;
+    open  = '0;
+    port  = '0;
+    g     = '0;
+    run   = 1'b0;
+    slot  = '0;
+    first = 1'b0;
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (sel[t]) begin
+        v     = trk_dat_view_t'(v | view_i[t]);
+        open  = open | snp_open[t][p%NumCores];
+        port  = port | req_port[t];
+        g     = g | gen_i[t];
+        run   = run | run_next[t];
+        slot  = slot | slot_now[t];
+        first = first | cd_first_next[t];
+      end
+    end
+    for (int o = 0; o < NumPorts; o++) begin
+      if (held_valid_q[o] && held_q[o].trk == trk) begin
+        if (base_now[o] && accept_now[o]) slot[held_q[o].beat] = 1'b1;
+        if (wd_now[o] && accept_now[o]) v.base_merge[held_q[o].beat] = 1'b1;
+        if (fwd_now[o] && !held_q[o].beat) first = 1'b1;
+      end
+    end
+    k.snp_gen      = gen == g;
+    k.snp_open     = is_core_port(port_idx_t'(p)) ? open : '0;
+    k.wd_run       = run && port[p];
+    k.wd_want      = v.wd_want;
+    k.wd_merge     = v.wd_merge | (v.wd_partial ? slot : '0);
+    k.base_merge   = v.base_merge;
+    k.cd_first_out = first;
+    k.snp_mode     = v.snp_mode;
+    k.fwd_copy     = v.fwd_copy;
+    k.fwd_clean    = v.fwd_clean;
+    k.fwd_dirty    = v.fwd_dirty;
+    k.wd_unique    = v.wd_unique;
+    k.to_port      = port;
+    k.txn_id       = v.txn_id;
+    return k;
+  endfunction
 
   // Find, for every held beat and requester port, whether the port can take it as
   // a forward now: a first beat on a free port, a second beat behind its first
@@ -148,42 +248,41 @@ module nhn_data_buf
   end
 
   // Take each agent beat into a register first, so that the link buffers stay off
-  // the steering logic
+  // the steering logic, and its tracker's lookup with it. A beat that stays is
+  // looked up again, so that its lookup is never older than one cycle.
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      in_trk[p] = adat_in_valid_i[p] ? trk_mask_t'(1) << adat_in_i[p].trk : '0;
+      in_class[p] =
+          lookup(in_trk[p], adat_in_i[p].trk, adat_in_i[p].gen, p, accept, base, wd_ok, byp_win);
+      stay_class[p] =
+          lookup(held_trk_q[p], held_q[p].trk, held_q[p].gen, p, accept, base, wd_ok, byp_win);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_valid_q <= '0;
       held_q       <= '0;
       held_trk_q   <= '0;
+      class_q      <= '0;
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
         if (adat_in_ready_o[p]) begin
           held_valid_q[p] <= adat_in_valid_i[p];
+          class_q[p]      <= in_class[p];
           if (adat_in_valid_i[p]) begin
             held_q[p]     <= adat_in_i[p];
-            held_trk_q[p] <= trk_mask_t'(1) << adat_in_i[p].trk;
+            held_trk_q[p] <= in_trk[p];
           end
+        end else begin
+          class_q[p] <= stay_class[p];
         end
       end
     end
   end
 
-  // Look up the tracker of every beat by its decoded index
-  always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      pv[p]     = '0;
-      p_open[p] = '0;
-      p_port[p] = '0;
-      p_gen[p]  = '0;
-      for (int t = 0; t < NumTrackers; t++) begin
-        if (held_trk_q[p][t]) begin
-          pv[p]     = trk_dat_view_t'(pv[p] | view_i[t]);
-          p_open[p] = p_open[p] | snp_open[t][p%NumCores];
-          p_port[p] = p_port[p] | req_port[t];
-          p_gen[p]  = p_gen[p] | gen_i[t];
-        end
-      end
-    end
-  end
+  assign pv = class_q;
 
   // Classify agent beats
   always_comb begin
@@ -191,10 +290,10 @@ module nhn_data_buf
       logic b;
       b = held_q[p].beat;
 
-      snp_ok[p] = held_valid_q[p] && (held_q[p].op == AdatSnpData) &&
-          is_core_port(port_idx_t'(p)) && p_open[p][b] && (held_q[p].gen == p_gen[p]);
-      wd_ok[p] = held_valid_q[p] && (held_q[p].op == AdatWriteData) && pv[p].run &&
-          pv[p].wd_want[b] && p_port[p][p];
+      snp_ok[p] = held_valid_q[p] && (held_q[p].op == AdatSnpData) && pv[p].snp_open[b] &&
+          pv[p].snp_gen;
+      wd_ok[p] = held_valid_q[p] && (held_q[p].op == AdatWriteData) && pv[p].wd_run &&
+          pv[p].wd_want[b];
 
       fwd[p] = snp_ok[p] && (pv[p].snp_mode == SdForward);
       copy[p] = fwd[p] && pv[p].fwd_copy && held_q[p].dirty;
@@ -203,7 +302,7 @@ module nhn_data_buf
       // A forward that also goes to the slot needs its bank's write port this cycle
       fwd_fit[p] = 1'b0;
       for (int q = 0; q < NumPorts; q++) begin
-        to_port[p][q] = p_port[p][q];
+        to_port[p][q] = pv[p].to_port[q];
         if (to_port[p][q]) begin
           fwd_fit[p] = port_fit[p][q][b] && (!b || pv[p].cd_first_out);
         end

@@ -154,6 +154,7 @@ module nhn_trk_issue
           (trk_i[t].snp_op == SnpShared) ? StateS : StateM;
       view_o[t].wd_want = trk_i[t].wd_exp ? ~wd_in_i[t] : '0;
       view_o[t].wd_unique = is_unique_wr_i[t];
+      view_o[t].wd_partial = is_unique_wr_i[t] && !trk_i[t].full_mask;
       view_o[t].wd_merge = (is_unique_wr_i[t] && !trk_i[t].full_mask) ? base_in_i[t] : '0;
       view_o[t].base_merge = is_unique_wr_i[t] ? wd_in_i[t] : '0;
       view_o[t].cd_first_out = cd_out_i[t][0];

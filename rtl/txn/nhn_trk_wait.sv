@@ -92,6 +92,8 @@ module nhn_trk_wait
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                                       ho_valid;
   trk_idx_t                                                   ho_dst;
+  trk_idx_t                                                   ho_next_dst;
+  trk_mask_t                                                  ho_dst_q;
   trk_idx_t                                                   ho_tail;
   sf_set_t                                                    ho_set;
   sf_way_t                                                    ho_way;
@@ -158,6 +160,17 @@ module nhn_trk_wait
   // then must wake the parked tracker too
   assign park_wakes = any_retire || (retire_recent_q != '0);
 
+  // Decode the waiter of a hand-over when it is granted, so that the tracker
+  // state takes it from a one-hot register
+  always_comb begin
+    ho_next_dst = '0;
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (ho_gnt[t]) begin
+        ho_next_dst = ho_next_dst | next_q[t];
+      end
+    end
+  end
+
   always_comb begin
     ho_dst    = '0;
     ho_tail   = '0;
@@ -221,7 +234,7 @@ module nhn_trk_wait
     end
   end
 
-  assign append_after = (ho_valid && ho_dst == owner) ? ho_tail : owner_tail;
+  assign append_after = ho_dst_q[owner] ? ho_tail : owner_tail;
 
   // Next state of every tracker
   always_comb begin
@@ -243,7 +256,7 @@ module nhn_trk_wait
       end
 
       // Take over the line
-      if (ho_valid && ho_dst == trk_idx_t'(t)) begin
+      if (ho_dst_q[t]) begin
         cam_d[t]    = 1'b1;
         tail_d[t]   = ho_tail;
         set_d[t]    = ho_set;
@@ -337,12 +350,14 @@ module nhn_trk_wait
       done_q          <= '0;
       yield_q         <= '0;
       ho_q            <= '0;
+      ho_dst_q        <= '0;
       wvalid_out_q    <= '0;
     end else begin
       retire_q        <= leave_d | ho_gnt;
       done_q          <= fin_i & ~retire;
       yield_q         <= (yield_q & ~retire) | (yield_new ? trk_mask_t'(1) << alloc_i.trk : '0);
       ho_q            <= ho_gnt;
+      ho_dst_q        <= ho_any ? trk_mask_t'(1) << ho_next_dst : '0;
       wvalid_out_q    <= cam_d & wvalid_d;
       retire_recent_q <= {retire_recent_q[ParkWindow-2:0], any_retire};
       phase_q         <= phase_d;
@@ -481,6 +496,8 @@ module nhn_trk_wait
       alloc_i.victim.valid |-> !held_o[alloc_i.victim.trk] && !cam_q[alloc_i.victim.trk] && !(alloc_valid_i && alloc_i.victim.trk == alloc_i.trk),
       clk_i, rst_ni)
   `NHN_ASSERT(handover_to_waiter, ho_valid |-> phase_q[ho_dst] == PhWait, clk_i, rst_ni)
+  `NHN_ASSERT(handover_mask_matches, ho_dst_q == (ho_valid ? trk_mask_t'(1) << ho_dst : '0), clk_i,
+              rst_ni)
   `NHN_ASSERT(woken_only_here, (wake_take & ~woken) == '0, clk_i, rst_ni)
   `NHN_ASSERT_HANDSHAKE(wake_stable, wake_valid_o, wake_ready_i, {wake_trk_o, wake_req_o}, clk_i,
                         rst_ni)

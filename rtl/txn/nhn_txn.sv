@@ -145,6 +145,7 @@ module nhn_txn
   logic                                      snp_idle;
 
   // Data buffer and outputs
+  trk_mask_t                                 started;
   dat_event_t    [          NumTrackers-1:0] dat_ev;
   dat_event_t    [          NumTrackers-1:0] dat_ev_q;
   trk_mask_t                                 merge_busy;
@@ -369,10 +370,14 @@ module nhn_txn
   );
 
   assign seq_mark_done_o = mark_done_i && !mark_head_late;
-  assign late_mark_done  = mark_done_i && mark_head_late;
+  assign late_mark_done = mark_done_i && mark_head_late;
 
   // Responses and CompAcks are always taken
   assign arsp_in_ready_o = '1;
+
+  // Trackers that start this cycle
+  assign started = (alloc_valid_i ? trk_mask_t'(1) << alloc_i.trk : '0) |
+      (alloc_i.victim.valid ? trk_mask_t'(1) << alloc_i.victim.trk : '0);
 
   // Data buffer
   nhn_data_buf u_buf (
@@ -382,6 +387,10 @@ module nhn_txn
       .snp_i           (snp_view),
       .gen_i           (gen),
       .mask_i          (trk_mask),
+      .start_i         (started),
+      .free_i          (free),
+      .cd_issue_mask_i (cd_issue_mask),
+      .cd_issue_beat_i (cd_issue_beat),
       .adat_in_valid_i (adat_in_valid_i),
       .adat_in_i       (adat_in_i),
       .adat_in_ready_o (adat_in_ready_o),

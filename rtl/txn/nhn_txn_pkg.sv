@@ -185,6 +185,7 @@ package nhn_txn_pkg;
     cache_state_e  fwd_dirty;
     beat_mask_t    wd_want;
     logic          wd_unique;
+    logic          wd_partial;
     beat_mask_t    wd_merge;
     beat_mask_t    base_merge;
     logic          cd_first_out;
