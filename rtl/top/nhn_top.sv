@@ -315,11 +315,7 @@ module nhn_top
   core_mask_t                                        fenced;
   logic                                              rcv_err_valid;
   err_report_t                                       rcv_err;
-  // The request pipeline refuses the requests of fenced ports once it has an
-  // input for them
-  /* verilator lint_off UNUSEDSIGNAL */
   port_mask_t                                        port_fenced;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                              sf_clear_req;
   logic                                              purge_busy;
   logic                                              purge_restart;
@@ -458,11 +454,6 @@ module nhn_top
       .flush_mode_i    (rcv_active),
       .free_count_o    (free_count)
   );
-
-  // Cores fenced by the recovery sequence, held at zero until the recovery unit drives them
-  port_mask_t port_fenced;
-
-  assign port_fenced = '0;
 
   // Request pipeline
   nhn_req_pipe u_req_pipe (
