@@ -787,7 +787,7 @@ module tb_err_tests;
     tb_ref_pkg::expect_record(ErrProtocol, pr_line, tb_top.agent_keyid(PortDma), PortDma);
 
     tb_info("err_evt_record_counts: class 11, an initialization of a region at epoch 0xFFFF");
-    tb_top.dut.u_mp_sub.u_mp_state.preset_epoch(RegionRefused, EpochMax);
+    tb_top.mp_preset_epoch(RegionRefused, EpochMax);
     tb_ref_pkg::mp_epoch[RegionRefused] = EpochMax;
     tb_top.u_mp_tests.init_region(RegionRefused, ModeIntegrity);
 

@@ -934,7 +934,7 @@ module tb_mp_tests;
         tb_info($sformatf("mp_epoch_saturation: %0d cycles per initialization", total / count));
     end else begin
       tb_info("mp_epoch_saturation: preset the epoch to 0xFFFE, then initialize once");
-      tb_top.dut.u_mp_sub.u_mp_state.preset_epoch(RegionInt, EpochMax - 1);
+      tb_top.mp_preset_epoch(RegionInt, EpochMax - 1);
       tb_ref_pkg::mp_epoch[RegionInt] = EpochMax - 1;
       tb_top.mp_read_epoch(RegionInt, epoch);
       tb_check(epoch == EpochMax - 1, $sformatf(

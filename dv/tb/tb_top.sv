@@ -1007,6 +1007,49 @@ module tb_top;
     tb_ref_pkg::md_base = {base[AxiAddrW-1:LineOffsetW], LineOffsetW'(0)};
   endtask
 
+  // Code word of the SECDED layout: data bit i at the (i+1)th Hamming
+  // position that is not a power of two, then the check bits, then the
+  // overall parity
+  localparam int unsigned EpochChecks = nhn_pkg::secded_parity_w(EpochW) - 1;
+
+  function automatic logic [EpochW+EpochChecks:0] mp_epoch_code(input epoch_t value);
+    logic [EpochChecks-1:0] hamming;
+    int unsigned position;
+    hamming  = '0;
+    position = 1;
+    for (int unsigned i = 0; i < EpochW; i++) begin
+      position++;
+      while ((position & (position - 1)) == 0) position++;
+      for (int unsigned j = 0; j < EpochChecks; j++) if (position[j]) hamming[j] ^= value[i];
+    end
+    return {^{value, hamming}, hamming, value};
+  endfunction
+
+  // Load a region's epoch and its check bits into the region state block's
+  // stored word, as a test shortcut for many initializations. The block
+  // registers its corrected copy at the next edge.
+  logic    [EpochW+EpochChecks:0] mp_preset_code;
+  region_t                        mp_preset_region;
+  event                           mp_preset_request;
+
+  for (genvar r = 0; r < NumRegions; r++) begin : g_mp_preset
+    always @(mp_preset_request) begin
+      if (mp_preset_region == region_t'(r)) begin
+        // Released at once, the flops keep the word until they are next written
+        force dut.u_mp_sub.u_mp_state.g_epoch[r].code_q = mp_preset_code;
+        release dut.u_mp_sub.u_mp_state.g_epoch[r].code_q;
+      end
+    end
+  end
+
+  task automatic mp_preset_epoch(input region_t r, input epoch_t value);
+    @(negedge clk);
+    mp_preset_region = r;
+    mp_preset_code   = mp_epoch_code(value);
+    ->mp_preset_request;
+    @(negedge clk);
+  endtask
+
   task automatic mp_read_epoch(input region_t r, output epoch_t epoch);
     logic [31:0] data;
     u_apb.read(RegEpoch0 + 4 * ApbAddrW'(r), data);

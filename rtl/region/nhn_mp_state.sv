@@ -39,6 +39,7 @@ module nhn_mp_state
   typedef logic [EpochCodeW-1:0] epoch_code_t;
   typedef logic [RootCodeW-1:0] root_code_t;
   typedef logic [NumItems-1:0] item_mask_t;
+  typedef logic [NumRoots-1:0] root_mask_t;
 
   // First line of a region, the address of its records
   function automatic line_addr_t region_line(region_t region);
@@ -49,13 +50,37 @@ module nhn_mp_state
   region_mode_e  [NumRegions-1:0] mode_q;
   region_state_e [NumRegions-1:0] state_q;
 
-  // Decoded epochs and roots
-  epoch_t        [NumRegions-1:0] epoch_data;
-  logic          [NumRegions-1:0] epoch_ce;
-  logic          [NumRegions-1:0] epoch_ue;
-  node_ctr_t     [  NumRoots-1:0] root_data;
-  logic          [  NumRoots-1:0] root_ce;
-  logic          [  NumRoots-1:0] root_ue;
+  // Flags of the stored words as they are now
+  region_mask_t                   epoch_ce;
+  region_mask_t                   epoch_ue;
+  root_mask_t                     root_ce;
+  root_mask_t                     root_ue;
+
+  // Corrected words and their flags, one cycle behind the stored words
+  epoch_t        [NumRegions-1:0] epoch_q;
+  region_mask_t                   epoch_ce_q;
+  region_mask_t                   epoch_ue_q;
+  node_ctr_t     [  NumRoots-1:0] root_q;
+  root_mask_t                     root_ce_q;
+  root_mask_t                     root_ue_q;
+
+  // Words written at the last edge, whose corrected copies are stale, and
+  // the values they were given
+  region_mask_t                   epoch_lock_wr_q;
+  region_mask_t                   epoch_pick_wr_q;
+  region_mask_t                   epoch_raise_wr_q;
+  epoch_t                         picked_epoch_q;
+  epoch_t                         raised_epoch_q;
+  root_mask_t                     root_incr_wr_q;
+  root_mask_t                     root_pick_wr_q;
+  node_ctr_t                      picked_root_q;
+  node_ctr_t                      incr_root_q;
+
+  // Current values: a word written at the last edge takes the written value
+  epoch_t        [NumRegions-1:0] epoch_now;
+  node_ctr_t     [  NumRoots-1:0] root_now;
+  region_mask_t                   epoch_fresh;
+  root_mask_t                     root_fresh;
 
   // One faulty word repaired per cycle
   item_mask_t                     faulty;
@@ -68,8 +93,9 @@ module nhn_mp_state
   logic                           pick_valid;
   logic                           pick_ue;
   region_t                        pick_region;
-  logic          [NumRegions-1:0] pick_epoch;
-  logic          [  NumRoots-1:0] pick_root;
+  region_mask_t                   pick_epoch;
+  root_mask_t                     pick_root;
+  root_mask_t                     pick_root_ue;
   region_mask_t                   lock_regions;
 
   // Write values
@@ -79,47 +105,25 @@ module nhn_mp_state
   epoch_code_t                    raised_epoch_code;
   epoch_code_t                    max_epoch_code;
   logic                           raise;
+  region_mask_t                   raise_mask;
   node_ctr_t                      picked_root;
   root_code_t                     picked_root_code;
   node_ctr_t                      incr_root;
   root_code_t                     incr_root_code;
   logic                           incr;
+  root_mask_t                     incr_mask;
 
   // Reports
   logic                           err_valid_q;
   err_report_t                    err_q;
   region_mask_t                   region_lock_q;
 
-`ifndef SYNTHESIS
-  int unsigned preset_region;
-  epoch_t      preset_value;
-  epoch_code_t preset_code;
-  event        preset_request;
-
-  nhn_secded_enc #(
-      .DataW(EpochW)
-  ) u_enc_preset (
-      .data_i(preset_value),
-      .code_o(preset_code)
-  );
-
-  // Load a region's epoch with its check bits, for tests by hierarchical
-  // call. The load lands after the encoder has settled, in the same time
-  // step, so call it away from the clock edge.
-  task automatic preset_epoch(input int unsigned region, input logic [15:0] value);
-    if (region >= NumRegions) begin
-      $error("%m: preset_epoch(%0d, %0d) outside %0d regions", region, value, NumRegions);
-    end else begin
-      preset_region = region;
-      preset_value  = epoch_t'(value);
-      ->>preset_request;
-    end
-  endtask
-`endif
-
-  // Keep each epoch and root code word in its own flops and decode it
+  // Keep each epoch and root code word in its own flops. The decoder's flags
+  // act at once, and its corrected word is registered, so that every new code
+  // word is encoded from flops.
   for (genvar r = 0; r < NumRegions; r++) begin : g_epoch
     epoch_code_t code_q;
+    epoch_t      data;
     logic        write;
     epoch_code_t write_code;
 
@@ -127,22 +131,24 @@ module nhn_mp_state
         .DataW(EpochW)
     ) u_dec (
         .code_i(code_q),
-        .data_o(epoch_data[r]),
+        .data_o(data),
         .ce_o  (epoch_ce[r]),
         .ue_o  (epoch_ue[r])
     );
 
     // Saturate a word that cannot be corrected, and the epochs under a lost
-    // root, so the region refuses initialization until reset
+    // root, so the region refuses initialization until reset. A raise goes
+    // ahead of a repair, which can meet it only on a word whose fault has
+    // gone again, because both write its corrected value.
     always_comb begin
       write = 1'b1;
       write_code = code_q;
       if (lock_regions[r]) begin
         write_code = max_epoch_code;
+      end else if (raise_mask[r]) begin
+        write_code = raised_epoch_code;
       end else if (pick_epoch[r]) begin
         write_code = picked_epoch_code;
-      end else if (raise && (init_region_i == region_t'(r))) begin
-        write_code = raised_epoch_code;
       end else begin
         write = 1'b0;
       end
@@ -156,28 +162,34 @@ module nhn_mp_state
       end
     end
 
-`ifndef SYNTHESIS
-    // Released at once, the flops keep the preset word until next written.
-    // The linter takes the force for a second driver of the flops.
-    /* verilator lint_off MULTIDRIVEN */
-    always @(preset_request) begin
-      if (preset_region == r) begin
-        force code_q = preset_code;
-        release code_q;
+    // A clean word changed only by this block matches its current value
+    `NHN_ASSERT(
+        copy_matches_word,
+        !epoch_ce[r] && !epoch_ue[r] && ($past(write) || $stable(code_q)) |-> epoch_now[r] == data,
+        clk_i, rst_ni)
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        epoch_q[r]    <= '0;
+        epoch_ce_q[r] <= 1'b0;
+        epoch_ue_q[r] <= 1'b0;
+      end else begin
+        epoch_q[r]    <= data;
+        epoch_ce_q[r] <= epoch_ce[r];
+        epoch_ue_q[r] <= epoch_ue[r];
       end
     end
-    /* verilator lint_on MULTIDRIVEN */
-`endif
   end
 
   for (genvar n = 0; n < NumRoots; n++) begin : g_root
     root_code_t code_q;
+    node_ctr_t  data;
 
     nhn_secded_dec #(
         .DataW(NodeCtrW)
     ) u_dec (
         .code_i(code_q),
-        .data_o(root_data[n]),
+        .data_o(data),
         .ce_o  (root_ce[n]),
         .ue_o  (root_ue[n])
     );
@@ -187,21 +199,86 @@ module nhn_mp_state
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         code_q <= '0;
-      end else if (incr && (root_incr_idx_i == root_idx_t'(n))) begin
+      end else if (incr_mask[n]) begin
         code_q <= incr_root_code;
       end else if (pick_root[n]) begin
         code_q <= picked_root_code;
       end
     end
+
+    `NHN_ASSERT(copy_matches_word,
+                !root_ce[n] && !root_ue[n] && ($past(
+                    incr_mask[n] || pick_root[n]
+                ) || $stable(
+                    code_q
+                )) |-> root_now[n] == data,
+                clk_i, rst_ni)
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        root_q[n]    <= '0;
+        root_ce_q[n] <= 1'b0;
+        root_ue_q[n] <= 1'b0;
+      end else begin
+        root_q[n]    <= data;
+        root_ce_q[n] <= root_ce[n];
+        root_ue_q[n] <= root_ue[n];
+      end
+    end
   end
 
-  assign epoch_o = epoch_data;
-  assign root_o  = root_data;
+  // Record the writes of this edge for the next cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_lock_wr_q  <= '0;
+      epoch_pick_wr_q  <= '0;
+      epoch_raise_wr_q <= '0;
+      root_incr_wr_q   <= '0;
+      root_pick_wr_q   <= '0;
+      picked_epoch_q   <= '0;
+      raised_epoch_q   <= '0;
+      picked_root_q    <= '0;
+      incr_root_q      <= '0;
+    end else begin
+      epoch_lock_wr_q  <= lock_regions;
+      epoch_pick_wr_q  <= pick_epoch;
+      epoch_raise_wr_q <= raise_mask;
+      root_incr_wr_q   <= incr_mask;
+      root_pick_wr_q   <= pick_root;
+      picked_epoch_q   <= picked_epoch;
+      raised_epoch_q   <= raised_epoch;
+      picked_root_q    <= picked_root;
+      incr_root_q      <= incr_root;
+    end
+  end
 
-  // Pick one faulty word per cycle, the incremented root first because the
-  // increment rewrites it
-  assign faulty  = {root_ce | root_ue, epoch_ce | epoch_ue};
-  assign forced  = root_incr_valid_i && faulty[NumRegions+int'(root_incr_idx_i)];
+  // Take the value written at the last edge over its stale corrected copy,
+  // in the order of the writes
+  always_comb begin
+    for (int r = 0; r < NumRegions; r++) begin
+      epoch_fresh[r] = epoch_lock_wr_q[r] || epoch_pick_wr_q[r] || epoch_raise_wr_q[r];
+      if (epoch_lock_wr_q[r]) epoch_now[r] = EpochMax;
+      else if (epoch_raise_wr_q[r]) epoch_now[r] = raised_epoch_q;
+      else if (epoch_pick_wr_q[r]) epoch_now[r] = picked_epoch_q;
+      else epoch_now[r] = epoch_q[r];
+    end
+    for (int n = 0; n < NumRoots; n++) begin
+      root_fresh[n] = root_incr_wr_q[n] || root_pick_wr_q[n];
+      if (root_incr_wr_q[n]) root_now[n] = incr_root_q;
+      else if (root_pick_wr_q[n]) root_now[n] = picked_root_q;
+      else root_now[n] = root_q[n];
+    end
+  end
+
+  assign epoch_o = epoch_now;
+  assign root_o = root_now;
+
+  // Pick one faulty word per cycle from the registered flags, leaving out
+  // words written at the last edge. An increment of a root that is faulty
+  // now takes the pick, so that its fault is reported before it is
+  // overwritten.
+  assign faulty = {(root_ce_q | root_ue_q) & ~root_fresh, (epoch_ce_q | epoch_ue_q) & ~epoch_fresh};
+  assign forced = root_incr_valid_i && (root_ce[root_incr_idx_i] || root_ue[root_incr_idx_i]);
 
   nhn_rr_arb #(
       .N(NumItems)
@@ -228,7 +305,15 @@ module nhn_mp_state
   assign pick_valid = forced || rr_valid;
   assign pick_epoch = pick[NumRegions-1:0];
   assign pick_root  = pick[NumItems-1:NumRegions];
-  assign pick_ue    = ((pick_epoch & epoch_ue) != '0) || ((pick_root & root_ue) != '0);
+
+  // A forced pick is judged by the word as it is now, a round-robin pick by
+  // the registered flags that chose it
+  always_comb begin
+    pick_root_ue = pick_root & root_ue_q;
+    if (forced) pick_root_ue = pick_root & {NumRoots{root_ue[root_incr_idx_i]}};
+  end
+
+  assign pick_ue = ((pick_epoch & epoch_ue_q) != '0) || (pick_root_ue != '0);
 
   // Region named by the report, and the regions a lost word locks down
   always_comb begin
@@ -237,13 +322,13 @@ module nhn_mp_state
     for (int r = 0; r < NumRegions; r++) begin
       if (pick_epoch[r]) begin
         pick_region = pick_region | region_t'(r);
-        lock_regions[r] = epoch_ue[r];
+        lock_regions[r] = epoch_ue_q[r];
       end
     end
     for (int n = 0; n < NumRoots; n++) begin
       if (pick_root[n]) begin
         pick_region = pick_region | region_t'(n * RegionsPerRoot);
-        lock_regions[n*RegionsPerRoot+:RegionsPerRoot] = {RegionsPerRoot{root_ue[n]}};
+        lock_regions[n*RegionsPerRoot+:RegionsPerRoot] = {RegionsPerRoot{pick_root_ue[n]}};
       end
     end
   end
@@ -253,13 +338,13 @@ module nhn_mp_state
     picked_epoch = '0;
     for (int r = 0; r < NumRegions; r++) begin
       if (pick_epoch[r]) begin
-        picked_epoch = picked_epoch | epoch_data[r];
+        picked_epoch = picked_epoch | epoch_now[r];
       end
     end
     picked_root = '0;
     for (int n = 0; n < NumRoots; n++) begin
       if (pick_root[n]) begin
-        picked_root = picked_root | root_data[n];
+        picked_root = picked_root | root_now[n];
       end
     end
   end
@@ -285,11 +370,17 @@ module nhn_mp_state
       .code_o(picked_root_code)
   );
 
-  // Raise the epoch of the region being initialized, saturating
+  // Raise the epoch of the region being initialized, saturating. The raise
+  // waits until the stored word is clean, so its current value is correct.
   assign init_raise_ready_o = !epoch_ce[init_region_i] && !epoch_ue[init_region_i];
   assign raise = init_raise_i && init_raise_ready_o;
-  assign raised_epoch = (epoch_data[init_region_i] == EpochMax) ? EpochMax :
-      epoch_data[init_region_i] + 1'b1;
+  assign raised_epoch = (epoch_now[init_region_i] == EpochMax) ? EpochMax :
+      epoch_now[init_region_i] + 1'b1;
+
+  always_comb begin
+    raise_mask = '0;
+    raise_mask[init_region_i] = raise;
+  end
 
   nhn_secded_enc #(
       .DataW(EpochW)
@@ -298,9 +389,16 @@ module nhn_mp_state
       .code_o(raised_epoch_code)
   );
 
-  // Increment a root counter from its corrected value
+  // Increment a root counter from its current value. A word that is faulty
+  // now was clean when its copy was registered, unless the copy's flags
+  // already showed the fault, so the copy is correct either way.
   assign incr = root_incr_valid_i && !root_ue[root_incr_idx_i];
-  assign incr_root = root_data[root_incr_idx_i] + 1'b1;
+  assign incr_root = root_now[root_incr_idx_i] + 1'b1;
+
+  always_comb begin
+    incr_mask = '0;
+    incr_mask[root_incr_idx_i] = incr;
+  end
 
   nhn_secded_enc #(
       .DataW(NodeCtrW)

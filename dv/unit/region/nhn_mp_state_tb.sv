@@ -398,22 +398,46 @@ module nhn_mp_state_tb;
   // An epoch at its maximum stays there
   epoch_code_t max_code;
 
+  // Load a region's epoch with its check bits into the stored word, at a
+  // falling edge. The block shows the word from the next cycle on, once its
+  // corrected copy is registered, so the model takes it a cycle later.
+  epoch_code_t preset_code [NumRegions];
+  bit          preset_due  [NumRegions];
+  epoch_t      preset_value[NumRegions];
+
+  for (genvar r = 0; r < NumRegions; r++) begin : g_preset
+    always @(negedge clk) begin
+      if (preset_due[r]) begin
+        force u_dut.g_epoch[r].code_q = preset_code[r];
+        #1 release u_dut.g_epoch[r].code_q;
+        preset_due[r] = 1'b0;
+        @(negedge clk);
+        model_epoch[r] = preset_value[r];
+      end
+    end
+  end
+
+  task automatic preset_epoch(int unsigned r, epoch_t value);
+    preset_code[r]  = EpochCodeW'(encode(NodeCtrW'(value), EpochW));
+    preset_value[r] = value;
+    preset_due[r]   = 1'b1;
+  endtask
+
   task automatic test_saturate();
     $display("saturate: raise at the maximum epoch");
     max_code = EpochCodeW'(encode(NodeCtrW'(EpochMax), EpochW));
-    @(negedge clk);
-    force u_dut.g_epoch[9].code_q = max_code;
-    #1 release u_dut.g_epoch[9].code_q;
-    model_epoch[9] = EpochMax;
+    preset_epoch(9, EpochMax);
+    step(2);
+    if (stored_epoch[9] !== max_code) fail("preset of region 9 not stored");
     initialize(9, ModeIntegrity, 1);
     step(2);
     if (epoch[9] !== EpochMax) fail("epoch left its maximum");
   endtask
 
-  // The test hook loads a correct code word, and raises go on from it
+  // A preset loads a correct code word, and raises go on from it
   task automatic test_preset();
     epoch_t value;
-    $display("preset: epochs loaded through the test hook");
+    $display("preset: epochs loaded into the stored words");
     for (int k = 0; k < 64; k++) begin
       int unsigned r;
       r = $urandom_range(NumRegions - 1);
@@ -423,23 +447,19 @@ module nhn_mp_state_tb;
         2: value = '0;
         default: value = epoch_t'($urandom);
       endcase
-      @(negedge clk);
-      u_dut.preset_epoch(r, value);
-      model_epoch[r] = value;
+      preset_epoch(r, value);
+      step();
       #1;
       if (stored_epoch[r] !== EpochCodeW'(encode(NodeCtrW'(value), EpochW))) begin
         fail($sformatf("region %0d holds %h after a preset to %h", r, stored_epoch[r], value));
       end
-      step($urandom_range(0, 2));
+      step($urandom_range(1, 3));
     end
 
     // Two presets in one cycle, then raises up to the maximum and past it
-    @(negedge clk);
-    u_dut.preset_epoch(20, 16'h1234);
-    #1 u_dut.preset_epoch(21, EpochMax - 1);
-    model_epoch[20] = 16'h1234;
-    model_epoch[21] = EpochMax - 1;
-    step();
+    preset_epoch(20, 16'h1234);
+    preset_epoch(21, EpochMax - 1);
+    step(2);
     initialize(21, ModeEncrypt, 1);
     step();
     if (epoch[21] !== EpochMax) fail("raise from a preset did not reach the maximum");

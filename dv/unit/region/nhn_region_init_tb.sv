@@ -598,6 +598,8 @@ module nhn_region_init_tb;
       epoch_flip[r] = epoch_code_t'(1) << $urandom_range(EpochCodeW - 1);
     end
     records.push_back('{ErrInitRefused, region_line(region_t'(13)), '0, '0});
+    // Let the repairs start, so that the refusal meets their reports
+    step();
     init_cmd_region = region_t'(13);
     init_cmd = 1'b1;
     step(2);
