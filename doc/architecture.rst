@@ -310,6 +310,40 @@ Metadata operations
    hint), any dirty line. ``md_region_busy_o`` marks every region with a
    walk, a fetch or a metadata write-back in flight.
 
+Metadata cache pipeline
+   An operation is issued into stage 0, reads the tag array for stage 1 and
+   looks up the MSHRs and the pins there, and compares tags and chooses the
+   action and victim in stage 2 (``nhn_md_decide``), which also reads the data
+   array. Stage 3 (``nhn_md_apply``) corrects the data and applies the access,
+   and stage 4 (``nhn_md_finish``) writes both arrays, answers, parks the
+   operation and sends the MSHR command. The victim choice in stage 2 works
+   from flops: stage 1 registers the pinned ways and the dirty and client
+   flags of the operation's MSHR. The MSHR lines are compared with the
+   operation in stage 2 against the lines they will hold in stage 3, and the
+   lowest free MSHR is registered for stage 4, leaving out an entry taken
+   in the same cycle.
+
+MSHR entries
+   The MSHR table (``nhn_md_mshr``) decodes each line as an entry takes it:
+   the parent and leaf MAC lines of its walk steps, the MSHRs that a walk to
+   the parent keeps free, its root counter, AXI address and first data line.
+   The offers of walk accesses (``nhn_md_mshr_arb``) use registered checks.
+   Each entry's two walk lines are compared with every operation in the
+   pipeline and the one issued, and the spare MSHRs and park entries are
+   counted less the operation issued, so that the checks hold a cycle later.
+   An entry that waits to free uses a registered compare of its own set in
+   the same way. ``MD_BASE`` is read as an entry takes its line, which is
+   why it must not change while metadata is in use.
+
+Region state
+   ``nhn_mp_state`` keeps each epoch and root counter as a SECDED code word.
+   The corrected words and their flags are registered every cycle, and the
+   repair of one faulty word per cycle, a raise and a root increment are
+   encoded from these copies. A word written at the last edge is shown and
+   used with its written value until its copy catches up. Raise readiness
+   and the increment of a faulty root look at the code word as it is now,
+   so that a fault is reported before a write replaces the word.
+
 Crypto clients
    ``cry_client_req_t`` and ``cry_client_rsp_t``. A client asks only when it
    has room for the result, because the engine cannot be stalled. The

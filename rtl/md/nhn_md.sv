@@ -121,6 +121,7 @@ module nhn_md
   // MSHRs and parking
   mshr_mask_t                        mshr_valid;
   md_line_t     [    NumMdMshrs-1:0] mshr_line;
+  md_line_t     [    NumMdMshrs-1:0] mshr_line_next;
   mshr_mask_t                        mshr_ready;
   mshr_mask_t                        mshr_writeback;
   mshr_mask_t                        mshr_verified;
@@ -357,6 +358,7 @@ module nhn_md
       .busy_access_o     (busy_access),
       .mshr_valid_i      (mshr_valid),
       .mshr_line_i       (mshr_line),
+      .mshr_line_next_i  (mshr_line_next),
       .mshr_ready_i      (mshr_ready),
       .mshr_writeback_i  (mshr_writeback),
       .mshr_verified_i   (mshr_verified),
@@ -447,6 +449,7 @@ module nhn_md
       .issue_set_i        (md_line_set(issue_op.line)),
       .valid_o            (mshr_valid),
       .line_o             (mshr_line),
+      .line_next_o        (mshr_line_next),
       .ready_o            (mshr_ready),
       .writeback_o        (mshr_writeback),
       .verified_o         (mshr_verified),

@@ -8,39 +8,38 @@ module nhn_md_decide
   import nhn_mem_pkg::*;
   import nhn_md_pkg::*;
 (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
+    input  logic         clk_i,
+    input  logic         rst_ni,
     // Operation in stage 2 and what stage 1 found
-    input  logic                       valid_i,
+    input  logic         valid_i,
     // The decision uses the kind, line and flags of the operation
     /* verilator lint_off UNUSEDSIGNAL */
-    input  md_op_t                     op_i,
+    input  md_op_t       op_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  md_tag_row_t                row_i,
-    input  md_way_mask_t               ce_i,
-    input  md_way_mask_t               ue_i,
-    input  logic                       mshr_hit_i,
-    input  md_mshr_t                   mshr_i,
-    input  logic                       mshr_ready_i,
-    input  logic                       mshr_writeback_i,
-    input  logic                       mshr_fail_i,
-    input  logic                       park_empty_i,
-    input  mshr_mask_t                 mshr_client_i,
-    input  mshr_mask_t                 mshr_dirty_i,
-    input  region_mask_t               region_locked_i,
-    input  logic         [NumPins-1:0] pin_valid_i,
-    input  md_line_t     [NumPins-1:0] pin_line_i,
-    input  md_way_mask_t               parent_seen_i,
+    input  md_tag_row_t  row_i,
+    input  md_way_mask_t ce_i,
+    input  md_way_mask_t ue_i,
+    input  logic         mshr_hit_i,
+    input  logic         mshr_ready_i,
+    input  logic         mshr_writeback_i,
+    input  logic         mshr_fail_i,
+    input  logic         park_empty_i,
+    input  logic         mshr_client_i,
+    input  logic         mshr_dirty_i,
+    input  region_mask_t region_locked_i,
+    input  md_way_mask_t pin_way_i,
+    input  logic         self_pinned_i,
+    input  md_way_mask_t parent_seen_i,
     // Decision
-    output md_act_e                    act_o,
-    output md_way_t                    way_o,
-    output logic                       read_o,
-    output md_tag_row_t                row_o,
-    output logic                       wr_tag_o,
-    output logic                       evict_o,
-    output md_line_t                   evict_line_o,
-    output logic                       replace_node_o,
-    output logic                       tag_ce_o
+    output md_act_e      act_o,
+    output md_way_t      way_o,
+    output logic         read_o,
+    output md_tag_row_t  row_o,
+    output logic         wr_tag_o,
+    output logic         evict_o,
+    output md_line_t     evict_line_o,
+    output logic         replace_node_o,
+    output logic         tag_ce_o
 );
 
   md_set_t      set;
@@ -62,42 +61,94 @@ module nhn_md_decide
       usable[w]   = row_i[w].valid && !ue_i[w];
       hit_mask[w] = usable[w] && row_i[w].tag == md_line_ctag(op_i.line);
     end
-    hit     = hit_mask != '0;
-    hit_way = '0;
-    for (int w = MdWays - 1; w >= 0; w--) begin
-      if (hit_mask[w]) hit_way = md_way_t'(w);
-    end
   end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  md_way_mask_t hit_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A clear reads rows that were never written
+  md_way_mask_t hit_req;
+
+  assign hit_req = (valid_i && op_i.pop != PopClear) ? hit_mask : '0;
+
+  nhn_prio_enc #(
+      .N(MdWays)
+  ) u_hit_way (
+      .req_i   (hit_req),
+      .onehot_o(hit_onehot),
+      .idx_o   (hit_way),
+      .valid_o (hit)
+  );
 
   // Ways and the installed line held by a pin
-  always_comb begin
-    pinned      = '0;
-    self_pinned = 1'b0;
-    for (int p = 0; p < NumPins; p++) begin
-      for (int w = 0; w < MdWays; w++) begin
-        if (pin_valid_i[p] && usable[w] && pin_line_i[p] == md_way_line(row_i[w].tag, set)) begin
-          pinned[w] = 1'b1;
-        end
-      end
-      if (pin_valid_i[p] && pin_line_i[p] == op_i.line) self_pinned = 1'b1;
-    end
-  end
+  assign pinned      = pin_way_i & usable;
+  assign self_pinned = self_pinned_i;
 
-  assign tag_ce_o = ce_i != '0;
+  assign tag_ce_o    = ce_i != '0;
 
   // Let the zero node of an initialization through, because the region's lock
   // clears only after it
-  assign zero = op_i.acc == AccZero;
-  assign locked = region_locked_i[md_line_region(op_i.line)] && !md_is_top(op_i.line) && !zero;
+  assign zero        = op_i.acc == AccZero;
+  assign locked      = region_locked_i[md_line_region(op_i.line)] && !md_is_top(op_i.line) && !zero;
+
+  // Way classes for the victim and sweep choices
+  md_way_mask_t invalid_ways;
+  md_way_mask_t clean_ways;
+  md_way_mask_t mac_ways;
+  md_way_mask_t parent_ways;
+  md_way_mask_t dirty_ways;
+  md_way_mask_t pick;
+  logic         client_line;
+  md_way_t      pick_way;
+  logic         pick_any;
+  /* verilator lint_off UNUSEDSIGNAL */
+  md_way_mask_t pick_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    md_way_mask_t invalid_ways;
-    md_way_mask_t clean_ways;
-    md_way_mask_t mac_ways;
-    md_way_mask_t parent_ways;
-    md_way_mask_t dirty_ways;
-    md_way_mask_t pick;
-    pick           = '0;
+    for (int w = 0; w < MdWays; w++) begin
+      invalid_ways[w] = !usable[w];
+      clean_ways[w] = usable[w] && !row_i[w].dirty && !pinned[w];
+      dirty_ways[w] = usable[w] && row_i[w].dirty && !pinned[w];
+      mac_ways[w]     = dirty_ways[w] && (row_i[w].kind == MdKindDataMac ||
+                                          row_i[w].kind == MdKindLeafMac);
+      parent_ways[w]  = dirty_ways[w] && parent_seen_i[w] &&
+          (row_i[w].kind == MdKindLeaf || row_i[w].kind == MdKindNode);
+    end
+  end
+
+  // Install: invalid, then clean, then for client lines a dirty MAC line, a
+  // dirty leaf or node whose parent is cached, whose write-back raises a
+  // cached counter, and any dirty line. A pinned line must stay, so it takes
+  // a dirty way even after a write-back left its MSHR without the client
+  // mark. A clean sweep writes back one dirty way.
+  assign client_line = mshr_client_i || self_pinned;
+
+  always_comb begin
+    pick = '0;
+    if (op_i.pop == PopInstall) begin
+      if (invalid_ways != '0) pick = invalid_ways;
+      else if (clean_ways != '0) pick = clean_ways;
+      else if (client_line && mac_ways != '0) pick = mac_ways;
+      else if (client_line && parent_ways != '0) pick = parent_ways;
+      else if (client_line) pick = dirty_ways;
+    end else if (op_i.pop == PopSweep && op_i.clean) begin
+      pick = dirty_ways;
+    end
+    if (!valid_i) pick = '0;
+  end
+
+  nhn_prio_enc #(
+      .N(MdWays)
+  ) u_pick_way (
+      .req_i   (pick),
+      .onehot_o(pick_onehot),
+      .idx_o   (pick_way),
+      .valid_o (pick_any)
+  );
+
+  always_comb begin
     act_o          = ActNone;
     way_o          = hit_way;
     read_o         = 1'b0;
@@ -110,16 +161,6 @@ module nhn_md_decide
     // Ways with an uncorrectable tag are dropped
     for (int w = 0; w < MdWays; w++) begin
       if (ue_i[w]) row_o[w] = '0;
-    end
-
-    for (int w = 0; w < MdWays; w++) begin
-      invalid_ways[w] = !usable[w];
-      clean_ways[w] = usable[w] && !row_i[w].dirty && !pinned[w];
-      dirty_ways[w] = usable[w] && row_i[w].dirty && !pinned[w];
-      mac_ways[w]     = dirty_ways[w] && (row_i[w].kind == MdKindDataMac ||
-                                          row_i[w].kind == MdKindLeafMac);
-      parent_ways[w]  = dirty_ways[w] && parent_seen_i[w] &&
-          (row_i[w].kind == MdKindLeaf || row_i[w].kind == MdKindNode);
     end
 
     case (op_i.pop)
@@ -146,26 +187,13 @@ module nhn_md_decide
         end
       end
       PopInstall: begin
-        // Invalid, then clean, then for client lines a dirty MAC line, a
-        // dirty leaf or node whose parent is cached, whose write-back raises
-        // a cached counter, and any dirty line. A pinned line must stay, so it
-        // takes a dirty way even after a write-back left its MSHR without the
-        // client mark.
-        pick = '0;
-        if (invalid_ways != '0) pick = invalid_ways;
-        else if (clean_ways != '0) pick = clean_ways;
-        else if ((mshr_client_i[mshr_i] || self_pinned) && mac_ways != '0) pick = mac_ways;
-        else if ((mshr_client_i[mshr_i] || self_pinned) && parent_ways != '0) pick = parent_ways;
-        else if (mshr_client_i[mshr_i] || self_pinned) pick = dirty_ways;
         act_o = ActNone;
-        for (int w = MdWays - 1; w >= 0; w--) begin
-          if (pick[w]) way_o = md_way_t'(w);
-        end
-        if (pick != '0) begin
+        if (pick_any) begin
+          way_o = pick_way;
           act_o = ActCache;
           row_o[way_o] = '{
               valid: 1'b1,
-              dirty: mshr_dirty_i[mshr_i],
+              dirty: mshr_dirty_i,
               kind: md_line_kind(op_i.line),
               tag: md_line_ctag(op_i.line)
           };
@@ -181,14 +209,11 @@ module nhn_md_decide
       PopSweep: begin
         if (op_i.clean) begin
           // Write back one dirty way and drop the clean ones
-          pick = dirty_ways;
-          for (int w = MdWays - 1; w >= 0; w--) begin
-            if (pick[w]) way_o = md_way_t'(w);
-          end
           for (int w = 0; w < MdWays; w++) begin
             if (clean_ways[w]) row_o[w].valid = 1'b0;
           end
-          if (pick != '0) begin
+          if (pick_any) begin
+            way_o              = pick_way;
             read_o             = 1'b1;
             evict_o            = 1'b1;
             evict_line_o       = md_way_line(row_i[way_o].tag, set);

@@ -101,12 +101,6 @@ module nhn_md_issue
   assign park_spare = int'(park_free_i) - inflight;
   assign err_room   = int'(err_count_i) + inflight < ErrQueueDepth;
 
-  // A walk to level k keeps one MSHR back for each level above it
-  function automatic int unsigned walk_reserve(md_line_t line);
-    if (md_line_kind(line) != MdKindNode) return TreeLevels;
-    return TreeLevels - int'(md_line_level(line));
-  endfunction
-
   for (genvar c = 0; c < NumMdClients; c++) begin : g_client_ok
     assign client_ok[c] = client_valid_i[c] && !client_wait_i[c] && !seq_hold_clients_i &&
         !set_blocked(
@@ -145,12 +139,19 @@ module nhn_md_issue
   end
 
   // Fixed priority: sources nearer the top free resources sooner
-  always_comb begin
-    chosen = '0;
-    for (int s = NumSources - 1; s >= 0; s--) begin
-      if (eligible[s]) chosen = NumSources'(1) << s;
-    end
-  end
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(NumSources)-1:0] chosen_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                          chosen_any;
+
+  nhn_prio_enc #(
+      .N(NumSources)
+  ) u_source (
+      .req_i   (eligible),
+      .onehot_o(chosen),
+      .idx_o   (chosen_idx),
+      .valid_o (chosen_any)
+  );
 
   always_comb begin
     issue_op_o = seq_op_i;
@@ -160,7 +161,7 @@ module nhn_md_issue
     if (chosen[SrcClient]) issue_op_o = client_op;
   end
 
-  assign issue_valid_o   = chosen != '0;
+  assign issue_valid_o   = chosen_any;
   assign take            = issue_valid_o && issue_ready_i;
 
   assign seq_ready_o     = take && (chosen[SrcUrgent] || chosen[SrcSeq]);
@@ -171,7 +172,7 @@ module nhn_md_issue
   assign client_ready_o  = take ? client_pick : '0;
 
   // The MSHRs offer only walks that pass these checks
-  `NHN_ASSERT(walk_offer_checked, walk_valid_i |-> mshr_spare > int'(walk_reserve(walk_op_i.line
+  `NHN_ASSERT(walk_offer_checked, walk_valid_i |-> mshr_spare > int'(md_walk_reserve(walk_op_i.line
                                   )) && park_spare > 0 && !set_busy(md_line_set(walk_op_i.line),
                                                                     busy_valid_i, busy_set_i),
               clk_i, rst_ni)

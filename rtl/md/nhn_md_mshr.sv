@@ -35,6 +35,7 @@ module nhn_md_mshr
     // State seen by the pipeline
     output mshr_mask_t                       valid_o,
     output md_line_t        [NumMdMshrs-1:0] line_o,
+    output md_line_t        [NumMdMshrs-1:0] line_next_o,
     output mshr_mask_t                       ready_o,
     output mshr_mask_t                       writeback_o,
     output mshr_mask_t                       verified_o,
@@ -87,177 +88,72 @@ module nhn_md_mshr
     output region_mask_t                     region_busy_o
 );
 
-  typedef enum logic [3:0] {
-    MsIdle,
-    MsFetch,
-    MsVerify,
-    MsReady,
-    MsFail,
-    MsUpdCtr,
-    MsUpdMac,
-    MsUpdMacWr,
-    MsWrite,
-    MsDone
-  } ms_state_e;
-
-  ms_state_e                     state_q      [NumMdMshrs];
-  md_line_t     [NumMdMshrs-1:0] line_q;
-  line_data_t   [NumMdMshrs-1:0] data_q;
-  mshr_mask_t                    dirty_q;
-  mshr_mask_t                    client_q;
-  region_mask_t                  regions_q    [NumMdMshrs];
-  region_t      [NumMdMshrs-1:0] region_q;
-  mshr_mask_t                    rd_pend_q;
-  mshr_mask_t                    rd_busy_q;
-  mshr_mask_t                    rd_err_q;
-  mshr_mask_t                    wr_busy_q;
-  mshr_mask_t                    ctr_valid_q;
-  walk_value_t  [NumMdMshrs-1:0] ctr_q;
-  mshr_mask_t                    mac_valid_q;
-  mac_t         [NumMdMshrs-1:0] mac_q;
-  mshr_mask_t                    op_busy_q;
-  mshr_mask_t                    cry_busy_q;
-  mshr_mask_t                    rep_pend_q;
-  mshr_mask_t                    early_q;
+  md_mshr_state_e                  state_q     [NumMdMshrs];
+  md_line_t       [NumMdMshrs-1:0] line_q;
+  line_data_t     [NumMdMshrs-1:0] data_q;
+  mshr_mask_t                      dirty_q;
+  mshr_mask_t                      client_q;
+  region_mask_t                    regions_q   [NumMdMshrs];
+  region_t        [NumMdMshrs-1:0] region_q;
+  mshr_mask_t                      rd_pend_q;
+  mshr_mask_t                      rd_busy_q;
+  mshr_mask_t                      rd_err_q;
+  mshr_mask_t                      wr_busy_q;
+  mshr_mask_t                      ctr_valid_q;
+  walk_value_t    [NumMdMshrs-1:0] ctr_q;
+  mshr_mask_t                      mac_valid_q;
+  mac_t           [NumMdMshrs-1:0] mac_q;
+  mshr_mask_t                      op_busy_q;
+  mshr_mask_t                      cry_busy_q;
+  mshr_mask_t                      rep_pend_q;
+  mshr_mask_t                      early_q;
   // Kind of each entry's line, kept so that no decode of the line sits
   // in front of the entry's next state
-  md_kind_e                      kind_q       [NumMdMshrs];
-  mshr_mask_t                    top_q;
-  region_mask_t                  written_q;
-  err_class_e                    rep_cls_q    [NumMdMshrs];
+  md_kind_e                        kind_q      [NumMdMshrs];
+  mshr_mask_t                      top_q;
+  region_mask_t                    written_q;
+  err_class_e                      rep_cls_q   [NumMdMshrs];
+  md_links_t      [NumMdMshrs-1:0] links_q;
+  md_links_t      [NumMdMshrs-1:0] links_next;
 
   // Requests of each entry
-  mshr_mask_t                    want_rd;
-  mshr_mask_t                    want_wr;
-  mshr_mask_t                    want_cry;
-  mshr_mask_t                    want_op;
-  mshr_mask_t                    want_root;
-  mshr_mask_t                    want_install;
-  md_op_t       [NumMdMshrs-1:0] entry_op;
-  mshr_mask_t                    set_busy;
+  mshr_mask_t                      want_rd;
+  mshr_mask_t                      want_wr;
+  mshr_mask_t                      want_cry;
 
-  function automatic md_op_t walk_access(md_acc_e acc, md_line_t line, page_line_t idx,
-                                         md_field_e field, md_word_t value, md_mshr_t dest);
-    md_op_t op;
-    op       = '0;
-    op.pop   = PopAccess;
-    op.acc   = acc;
-    op.dst   = DstWalk;
-    op.mshr  = dest;
-    op.field = field;
-    op.line  = line;
-    op.idx   = idx;
-    op.value = value;
-    return op;
-  endfunction
+  // Memory requests of the entries; walk accesses, installs and root
+  // increments are chosen by the arbiters
+  mshr_mask_t                      lazy;
 
-  function automatic logic needs_ctr(md_kind_e kind);
-    return kind == MdKindLeaf || kind == MdKindKeyId || kind == MdKindNode;
-  endfunction
-
-  function automatic page_line_t lmac_word(md_line_t line);
-    return page_line_t'(md_line_page(line) & page_addr_t'(TreeArity - 1));
-  endfunction
-
-  // Per-entry requests
   always_comb begin
     for (int m = 0; m < NumMdMshrs; m++) begin
-      md_kind_e kind;
-      logic     lazy;
-      kind = kind_q[m];
-      lazy = ctr_valid_q[m] && ctr_q[m] == '0;
+      lazy[m] = ctr_valid_q[m] && ctr_q[m] == '0;
       // Read memory once the parent counter says the line was written, or at
       // once while the parent is fetched too, so that the reads of a cold walk
       // overlap. A region that had written nothing back when the parent missed
       // holds only zero counters, so its lines are not read ahead.
-      want_rd[m] = state_q[m] == MsFetch && rd_pend_q[m] && !lazy &&
-          (ctr_valid_q[m] || !needs_ctr(kind_q[m]) || early_q[m]);
+      want_rd[m] = state_q[m] == MsFetch && rd_pend_q[m] && !lazy[m] &&
+          (ctr_valid_q[m] || !md_needs_ctr(kind_q[m]) || early_q[m]);
       want_wr[m] = state_q[m] == MsWrite && !wr_busy_q[m];
       want_cry[m] = (state_q[m] == MsVerify || state_q[m] == MsUpdMac) && !cry_busy_q[m];
-      want_op[m] = 1'b0;
-      want_root[m] = state_q[m] == MsUpdCtr && top_q[m];
-      want_install[m] = state_q[m] == MsReady && park_empty_i[m];
-      entry_op[m] = '0;
-      case (state_q[m])
-        MsFetch: begin
-          if (needs_ctr(kind_q[m]) && !ctr_valid_q[m]) begin
-            want_op[m] = !op_busy_q[m];
-            entry_op[m] = walk_access(
-              AccRead,
-              md_parent_line(
-                line_q[m]
-              ),
-              page_line_t'(md_parent_slot(
-                line_q[m]
-              )),
-              kind == MdKindKeyId ? FieldVersion : FieldCtr,
-              '0,
-              md_mshr_t'(m)
-            );
-          end else if (kind == MdKindLeaf && !lazy && !mac_valid_q[m]) begin
-            want_op[m] = !op_busy_q[m];
-            entry_op[m] = walk_access(
-              AccRead,
-              md_lmac_line(
-                md_line_page(line_q[m])
-              ),
-              lmac_word(
-                line_q[m]
-              ),
-              FieldMac,
-              '0,
-              md_mshr_t'(m)
-            );
-          end
-        end
-        MsUpdCtr: begin
-          if (!top_q[m]) begin
-            want_op[m] = !op_busy_q[m];
-            if (kind == MdKindKeyId) begin
-              entry_op[m] = walk_access(AccRead, md_parent_line(line_q[m]), '0, FieldVersion, '0,
-                                        md_mshr_t'(m));
-            end else begin
-              entry_op[m] = walk_access(
-                AccIncrCtr,
-                md_parent_line(
-                  line_q[m]
-                ),
-                page_line_t'(md_parent_slot(
-                  line_q[m]
-                )),
-                FieldCtr,
-                '0,
-                md_mshr_t'(m)
-              );
-            end
-          end
-        end
-        MsUpdMacWr: begin
-          want_op[m] = !op_busy_q[m];
-          entry_op[m] = walk_access(
-            AccSetWord,
-            md_lmac_line(
-              md_line_page(line_q[m])
-            ),
-            lmac_word(
-              line_q[m]
-            ),
-            FieldNone,
-            mac_q[m],
-            md_mshr_t'(m)
-          );
-        end
-        default: ;
-      endcase
     end
   end
 
-  // Entries whose set has an operation in the pipeline must not free
-  always_comb begin
-    for (int m = 0; m < NumMdMshrs; m++) begin
-      set_busy[m] = issue_valid_i && issue_set_i == md_line_set(line_q[m]);
-      for (int s = 0; s < PipeDepth; s++) begin
-        if (busy_valid_i[s] && busy_set_i[s] == md_line_set(line_q[m])) set_busy[m] = 1'b1;
+  // Entries whose set has an operation in the pipeline must not free. The
+  // match is registered: every operation in the pipeline now was there a
+  // cycle ago or was issued then. An entry's line changes only when it is
+  // taken, never while it waits to free.
+  mshr_mask_t set_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_busy_q <= '1;
+    end else begin
+      for (int m = 0; m < NumMdMshrs; m++) begin
+        set_busy_q[m] <= issue_valid_i && issue_set_i == md_line_set(line_q[m]);
+        for (int s = 0; s < PipeDepth; s++) begin
+          if (busy_valid_i[s] && busy_set_i[s] == md_line_set(line_q[m])) set_busy_q[m] <= 1'b1;
+        end
       end
     end
   end
@@ -271,10 +167,10 @@ module nhn_md_mshr
     for (int m = 0; m < NumMdMshrs; m++) begin
       frees[m] = 1'b0;
       if (state_q[m] == MsFail) begin
-        frees[m] = park_empty_i[m] && !rep_pend_q[m] && !set_busy[m] && !rd_busy_q[m] &&
+        frees[m] = park_empty_i[m] && !rep_pend_q[m] && !set_busy_q[m] && !rd_busy_q[m] &&
             !op_busy_q[m];
       end
-      if (state_q[m] == MsDone) frees[m] = park_empty_i[m] && !set_busy[m];
+      if (state_q[m] == MsDone) frees[m] = park_empty_i[m] && !set_busy_q[m];
       releases[m] = frees[m] ||
           cmd_valid_i && cmd_i.cmd == MshrRelease && cmd_i.idx == md_mshr_t'(m);
     end
@@ -283,105 +179,74 @@ module nhn_md_mshr
   assign allocates = cmd_valid_i && state_q[cmd_i.idx] == MsIdle &&
       (cmd_i.cmd == MshrFetch || cmd_i.cmd == MshrZero || cmd_i.cmd == MshrEvict);
 
-  // Walk accesses that the issue stage can take now. Offering only those
-  // keeps a walk that waits for MSHRs from blocking one that frees them.
-  /* verilator lint_off UNUSEDSIGNAL */
-  mshr_mask_t op_gnt;
-  /* verilator lint_on UNUSEDSIGNAL */
-  md_mshr_t   op_idx;
-  logic       op_any;
-  logic       walk_load;
-  mshr_mask_t op_ok;
-  int         inflight;
-  int         spare;
+  // Links of the lines that commands bring in
+  md_links_t cmd_links;
 
-  function automatic int unsigned walk_reserve(md_line_t line);
-    if (md_line_kind(line) != MdKindNode) return TreeLevels;
-    return TreeLevels - int'(md_line_level(line));
-  endfunction
+  assign cmd_links = md_mshr_links(cmd_i.line, md_base_i);
 
   always_comb begin
-    inflight = 0;
-    for (int s = 0; s < PipeDepth; s++) inflight += int'(busy_valid_i[s]);
-    spare = int'(free_o) - inflight;
-    for (int m = 0; m < NumMdMshrs; m++) begin
-      op_ok[m] = want_op[m] && spare > int'(walk_reserve(entry_op[m].line)) &&
-          int'(park_free_i) > inflight;
-      for (int s = 0; s < PipeDepth; s++) begin
-        if (busy_valid_i[s] && busy_set_i[s] == md_line_set(entry_op[m].line)) op_ok[m] = 1'b0;
-      end
+    links_next  = links_q;
+    line_next_o = line_q;
+    if (cmd_valid_i && (cmd_i.cmd == MshrFetch || cmd_i.cmd == MshrZero ||
+                        cmd_i.cmd == MshrEvict)) begin
+      links_next[cmd_i.idx]  = cmd_links;
+      line_next_o[cmd_i.idx] = cmd_i.line;
     end
   end
 
-  nhn_rr_arb #(
-      .N(NumMdMshrs)
-  ) u_op_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (op_ok),
-      .advance_i(walk_load),
-      .gnt_o    (op_gnt),
-      .gnt_idx_o(op_idx),
-      .valid_o  (op_any)
-  );
-
-  assign walk_load    = op_any && walk_ready_i;
-  assign walk_valid_o = op_any;
-  assign walk_op_o    = entry_op[op_idx];
-
-  // Installs
-  /* verilator lint_off UNUSEDSIGNAL */
-  mshr_mask_t inst_gnt;
-  /* verilator lint_on UNUSEDSIGNAL */
-  md_mshr_t   inst_idx;
-
-  nhn_rr_arb #(
-      .N(NumMdMshrs)
-  ) u_install_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (want_install),
-      .advance_i(install_ready_i),
-      .gnt_o    (inst_gnt),
-      .gnt_idx_o(inst_idx),
-      .valid_o  (install_valid_o)
-  );
-
-  always_comb begin
-    install_op_o      = '0;
-    install_op_o.pop  = PopInstall;
-    install_op_o.line = line_q[inst_idx];
-    install_op_o.mshr = inst_idx;
+  always_ff @(posedge clk_i) begin
+    links_q <= links_next;
   end
 
-  // Root counters: a level-7 write-back raises its root counter directly
-  md_mshr_t root_entry;
-  logic     root_any;
-
-  always_comb begin
-    root_any   = want_root != '0;
-    root_entry = '0;
-    for (int m = NumMdMshrs - 1; m >= 0; m--) begin
-      if (want_root[m]) root_entry = md_mshr_t'(m);
-    end
-  end
-
-  // Register the increment, which reaches the root counter a cycle after the
-  // entry took its new value. No other entry reads that root counter meanwhile,
-  // because only this entry holds its level-7 node.
+  // Walk offers, installs, root increments and reports
+  logic      walk_load;
+  md_mshr_t  op_idx;
+  logic      root_any;
+  md_mshr_t  root_entry;
   root_idx_t root_idx;
+  md_mshr_t  rep_idx;
 
-  assign root_idx = root_idx_t'(md_node_index(line_q[root_entry]));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      root_incr_valid_o <= 1'b0;
-      root_incr_idx_o   <= '0;
-    end else begin
-      root_incr_valid_o <= root_any;
-      root_incr_idx_o   <= root_idx;
-    end
-  end
+  nhn_md_mshr_arb u_arb (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .state_i          (state_q),
+      .kind_i           (kind_q),
+      .top_i            (top_q),
+      .ctr_valid_i      (ctr_valid_q),
+      .lazy_i           (lazy),
+      .mac_valid_i      (mac_valid_q),
+      .op_busy_i        (op_busy_q),
+      .mac_i            (mac_q),
+      .park_empty_i     (park_empty_i),
+      .links_i          (links_q),
+      .links_next_i     (links_next),
+      .busy_valid_i     (busy_valid_i),
+      .busy_set_i       (busy_set_i),
+      .issue_valid_i    (issue_valid_i),
+      .issue_set_i      (issue_set_i),
+      .mshr_free_i      (free_o),
+      .park_free_i      (park_free_i),
+      .walk_valid_o     (walk_valid_o),
+      .walk_op_o        (walk_op_o),
+      .walk_ready_i     (walk_ready_i),
+      .walk_load_o      (walk_load),
+      .walk_idx_o       (op_idx),
+      .line_i           (line_q),
+      .install_valid_o  (install_valid_o),
+      .install_op_o     (install_op_o),
+      .install_ready_i  (install_ready_i),
+      .root_any_o       (root_any),
+      .root_entry_o     (root_entry),
+      .root_idx_o       (root_idx),
+      .root_incr_valid_o(root_incr_valid_o),
+      .root_incr_idx_o  (root_incr_idx_o),
+      .rep_pend_i       (rep_pend_q),
+      .rep_cls_i        (rep_cls_q),
+      .err_valid_o      (err_valid_o),
+      .err_o            (err_o),
+      .err_ready_i      (err_ready_i),
+      .rep_idx_o        (rep_idx)
+  );
 
   // Memory and crypto requests
   md_mshr_t   rd_idx;
@@ -399,14 +264,15 @@ module nhn_md_mshr
   nhn_md_mshr_req u_req (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .md_base_i     (md_base_i),
       .tree_keyid_i  (tree_keyid_i),
       .epoch_i       (epoch_i),
       .want_rd_i     (want_rd),
       .want_wr_i     (want_wr),
       .want_cry_i    (want_cry),
       .verify_i      (verify),
-      .line_i        (line_q),
+      .kind_i        (kind_q),
+      .top_i         (top_q),
+      .links_i       (links_q),
       .data_i        (data_q),
       .ctr_i         (ctr_q),
       .mac_i         (mac_q),
@@ -430,31 +296,6 @@ module nhn_md_mshr
       .cry_o         (cry_o),
       .cry_ready_i   (cry_ready_i)
   );
-
-  // Error reports, one entry at a time
-  /* verilator lint_off UNUSEDSIGNAL */
-  mshr_mask_t rep_gnt;
-  /* verilator lint_on UNUSEDSIGNAL */
-  md_mshr_t   rep_idx;
-
-  nhn_rr_arb #(
-      .N(NumMdMshrs)
-  ) u_rep_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (rep_pend_q),
-      .advance_i(err_ready_i),
-      .gnt_o    (rep_gnt),
-      .gnt_idx_o(rep_idx),
-      .valid_o  (err_valid_o)
-  );
-
-  assign err_o = '{
-          cls: rep_cls_q[rep_idx],
-          addr: md_first_data(line_q[rep_idx]),
-          keyid: '0,
-          port: '0
-      };
 
   // Regions to lock on a tree MAC failure or a lost write-back
   region_mask_t lock;
@@ -558,13 +399,13 @@ module nhn_md_mshr
                 mac_q[m]       <= mac_t'(walk_rsp_i.value);
               end
             end
-            deps_ready = !needs_ctr(kind_q[m]) ||
+            deps_ready = !md_needs_ctr(kind_q[m]) ||
                 (ctr_valid_q[m] && (kind != MdKindLeaf || ctr_q[m] == '0 || mac_valid_q[m]));
             if (!(walk_rsp_valid_i && walk_rsp_i.idx == md_mshr_t'(m)) && deps_ready &&
-                !rd_busy_q[m] && !(rd_pend_q[m] && !(needs_ctr(
+                !rd_busy_q[m] && !(rd_pend_q[m] && !(md_needs_ctr(
                     kind_q[m]
                 ) && ctr_q[m] == '0))) begin
-              if (needs_ctr(kind_q[m]) && ctr_q[m] == '0) begin
+              if (md_needs_ctr(kind_q[m]) && ctr_q[m] == '0) begin
                 // A zero parent counter: the line was never written
                 data_q[m]  <= '0;
                 state_q[m] <= MsReady;
@@ -572,7 +413,7 @@ module nhn_md_mshr
                 state_q[m]    <= MsFail;
                 rep_pend_q[m] <= 1'b1;
                 rep_cls_q[m]  <= ErrMemRead;
-              end else if (!needs_ctr(kind_q[m])) begin
+              end else if (!md_needs_ctr(kind_q[m])) begin
                 state_q[m] <= MsReady;
               end else begin
                 state_q[m] <= MsVerify;
@@ -664,7 +505,7 @@ module nhn_md_mshr
               mac_valid_q[m] <= 1'b0;
               op_busy_q[m]   <= 1'b0;
               ctr_valid_q[m] <= md_is_top(cmd_i.line);
-              ctr_q[m]       <= walk_value_t'(root_i[root_idx_t'(md_node_index(cmd_i.line))]);
+              ctr_q[m]       <= walk_value_t'(root_i[cmd_links.root]);
             end
             MshrZero: begin
               state_q[m]   <= MsReady;
@@ -762,7 +603,7 @@ module nhn_md_mshr
     end
   end
 
-  function automatic logic [MdMshrW:0] count_idle(ms_state_e state[NumMdMshrs]);
+  function automatic logic [MdMshrW:0] count_idle(md_mshr_state_e state[NumMdMshrs]);
     logic [MdMshrW:0] count;
     count = '0;
     for (int m = 0; m < NumMdMshrs; m++) count += (MdMshrW + 1)'(state[m] == MsIdle);

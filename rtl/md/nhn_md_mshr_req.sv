@@ -11,7 +11,6 @@ module nhn_md_mshr_req
     input  logic                             clk_i,
     input  logic                             rst_ni,
     // Configuration
-    input  axi_addr_t                        md_base_i,
     input  keyid_t                           tree_keyid_i,
     input  epoch_t          [NumRegions-1:0] epoch_i,
     // Entries
@@ -19,7 +18,9 @@ module nhn_md_mshr_req
     input  mshr_mask_t                       want_wr_i,
     input  mshr_mask_t                       want_cry_i,
     input  mshr_mask_t                       verify_i,
-    input  md_line_t        [NumMdMshrs-1:0] line_i,
+    input  md_kind_e                         kind_i        [NumMdMshrs],
+    input  mshr_mask_t                       top_i,
+    input  md_links_t       [NumMdMshrs-1:0] links_i,
     input  line_data_t      [NumMdMshrs-1:0] data_i,
     input  walk_value_t     [NumMdMshrs-1:0] ctr_i,
     input  mac_t            [NumMdMshrs-1:0] mac_i,
@@ -75,7 +76,7 @@ module nhn_md_mshr_req
       rd_req_valid_o <= 1'b1;
       rd_req_o <= '{
           slot: trk_idx_t'(rd_idx_o),
-          addr: md_axi_addr(md_base_i, line_i[rd_idx_o]),
+          addr: links_i[rd_idx_o].addr,
           keyid: tree_keyid_i,
           port: '0
       };
@@ -112,7 +113,7 @@ module nhn_md_mshr_req
       wr_req_valid_o <= 1'b1;
       wr_req_o <= '{
           slot: trk_idx_t'(wr_idx_o),
-          addr: md_axi_addr(md_base_i, line_i[wr_idx_o]),
+          addr: links_i[wr_idx_o].addr,
           keyid: tree_keyid_i,
           port: '0
       };
@@ -150,16 +151,14 @@ module nhn_md_mshr_req
   assign cry_load_o = cry_any && (!cry_valid_o || cry_ready_i);
 
   always_comb begin
-    md_line_t   line;
     line_data_t data;
     md_kind_e   kind;
     cry_ctr_t   counter;
-    line = line_i[cry_idx_o];
     data = data_i[cry_idx_o];
-    kind = md_line_kind(line);
+    kind = kind_i[cry_idx_o];
     if (kind == MdKindKeyId) begin
       counter = kid_ctr(epoch_i[region_i[cry_idx_o]], ctr_i[cry_idx_o]);
-    end else if (md_is_top(line)) begin
+    end else if (top_i[cry_idx_o]) begin
       counter = node_ctr_root(node_ctr_t'(ctr_i[cry_idx_o]));
     end else begin
       counter = node_ctr_region(epoch_i[region_i[cry_idx_o]], node_ctr_t'(ctr_i[cry_idx_o]));
@@ -169,7 +168,7 @@ module nhn_md_mshr_req
         req: '{
             op: CryMac,
             keyid: tree_keyid_i,
-            addr: md_axi_addr(md_base_i, line),
+            addr: links_i[cry_idx_o].addr,
             counter: counter,
             data: data
         },

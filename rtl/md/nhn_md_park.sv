@@ -71,12 +71,19 @@ module nhn_md_park
   end
 
   // Lowest free entry
-  always_comb begin
-    slot = '0;
-    for (int e = NumParks - 1; e >= 0; e--) begin
-      if (!used_q[e]) slot = park_idx_t'(e);
-    end
-  end
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumParks-1:0] slot_onehot;
+  logic                slot_any;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  nhn_prio_enc #(
+      .N(NumParks)
+  ) u_slot (
+      .req_i   (~used_q),
+      .onehot_o(slot_onehot),
+      .idx_o   (slot),
+      .valid_o (slot_any)
+  );
 
   assign emptied = pop && sel == push_mshr_i && !linked_q[pop_entry];
 

@@ -26,37 +26,69 @@ module nhn_md_pin
     output logic                     full_o
 );
 
-  logic       [NumPins-1:0] valid_q;
-  logic       [NumPins-1:0] done_q;
-  md_line_t   [NumPins-1:0] line_q;
-  page_addr_t [NumPins-1:0] page_q;
+  logic       [                            NumPins-1:0] valid_q;
+  logic       [                            NumPins-1:0] done_q;
+  md_line_t   [                            NumPins-1:0] line_q;
+  page_addr_t [                            NumPins-1:0] page_q;
 
-  logic       [NumPins-1:0] free_mask;
-  logic       [NumPins-1:0] set_mask;
-  logic       [NumPins-1:0] done_mask;
-  logic       [NumPins-1:0] clear_mask;
+  logic       [                            NumPins-1:0] free_mask;
+  logic       [                            NumPins-1:0] set_mask;
+  logic       [                            NumPins-1:0] done_mask;
+  logic       [                            NumPins-1:0] clear_mask;
 
   // Take the lowest free entry
-  always_comb begin
-    free_mask = '0;
-    for (int p = NumPins - 1; p >= 0; p--) begin
-      if (!valid_q[p]) free_mask = NumPins'(1) << p;
-    end
-  end
+  logic       [                            NumPins-1:0] open_match;
+  logic       [                            NumPins-1:0] done_match;
+  logic       [                            NumPins-1:0] done_first;
+  logic       [                            NumPins-1:0] clear_first;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [(NumPins > 1 ? $clog2(NumPins) : 1)-1:0] free_idx;
+  logic       [(NumPins > 1 ? $clog2(NumPins) : 1)-1:0] done_idx;
+  logic       [(NumPins > 1 ? $clog2(NumPins) : 1)-1:0] clear_idx;
+  logic                                                 free_any;
+  logic                                                 done_any;
+  logic                                                 clear_any;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  nhn_prio_enc #(
+      .N(NumPins)
+  ) u_free (
+      .req_i   (~valid_q),
+      .onehot_o(free_mask),
+      .idx_o   (free_idx),
+      .valid_o (free_any)
+  );
 
   assign set_mask = set_i ? free_mask : '0;
 
   // Mark the one open pin of the line, and drop one answered pin of the page
   always_comb begin
-    done_mask  = '0;
-    clear_mask = '0;
-    for (int p = NumPins - 1; p >= 0; p--) begin
-      if (valid_q[p] && !done_q[p] && line_q[p] == done_line_i) done_mask = NumPins'(1) << p;
-      if (valid_q[p] && done_q[p] && page_q[p] == clear_page_i) clear_mask = NumPins'(1) << p;
+    for (int p = 0; p < NumPins; p++) begin
+      open_match[p] = valid_q[p] && !done_q[p] && line_q[p] == done_line_i;
+      done_match[p] = valid_q[p] && done_q[p] && page_q[p] == clear_page_i;
     end
-    if (!done_i) done_mask = '0;
-    if (!clear_i) clear_mask = '0;
   end
+
+  nhn_prio_enc #(
+      .N(NumPins)
+  ) u_done (
+      .req_i   (open_match),
+      .onehot_o(done_first),
+      .idx_o   (done_idx),
+      .valid_o (done_any)
+  );
+
+  nhn_prio_enc #(
+      .N(NumPins)
+  ) u_clear (
+      .req_i   (done_match),
+      .onehot_o(clear_first),
+      .idx_o   (clear_idx),
+      .valid_o (clear_any)
+  );
+
+  assign done_mask  = done_i ? done_first : '0;
+  assign clear_mask = clear_i ? clear_first : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -20,6 +20,7 @@ module nhn_md_pipe
     // MSHR table
     input  mshr_mask_t                      mshr_valid_i,
     input  md_line_t     [  NumMdMshrs-1:0] mshr_line_i,
+    input  md_line_t     [  NumMdMshrs-1:0] mshr_line_next_i,
     input  mshr_mask_t                      mshr_ready_i,
     input  mshr_mask_t                      mshr_writeback_i,
     input  mshr_mask_t                      mshr_verified_i,
@@ -79,24 +80,16 @@ module nhn_md_pipe
   logic                              p2_mshr_writeback_q;
   md_way_mask_t                      p2_seen_q;
   logic                              p3_replace_node_q;
-  logic                              p4_left_q;
-  set_group_t                        p4_left_group_q;
-  parent_hash_t                      p4_left_hash_q;
-  parent_hash_t                      p4_child_hash_q;
-  region_mask_t                      p4_op_regions_q;
-  region_t                           p4_op_region_q;
-  region_mask_t                      p4_evict_regions_q;
-  region_t                           p4_evict_region_q;
-  logic                              p4_clear_hints_q;
   logic                              p3_left_node;
   md_line_t                          p3_left_line;
   logic                              p3_clear_hints;
 
-  // Parent hints of the cached lines
-  md_way_mask_t                      seen_q              [MdSets];
-  parent_hash_t                      hash_q              [MdSets] [MdWays];
   logic                              p2_mshr_fail_q;
   logic                              p2_park_empty_q;
+  logic                              p2_mshr_client_q;
+  logic                              p2_mshr_dirty_q;
+  md_way_mask_t                      p2_pin_way_q;
+  logic                              p2_self_pinned_q;
   logic                              p3_valid_q;
   md_op_t                            p3_op_q;
   md_mshr_t                          p3_mshr_q;
@@ -113,26 +106,19 @@ module nhn_md_pipe
   logic                              p3_drop_q;
   logic                              p3_drop_fail_q;
   line_data_t                        p3_fwd_line_q;
-  logic                              p4_valid_q;
-  md_op_t                            p4_op_q;
-  md_mshr_t                          p4_mshr_q;
-  md_act_e                           p4_act_q;
-  md_set_t                           p4_set_q;
-  md_way_t                           p4_way_q;
-  md_tag_row_t                       p4_row_q;
-  logic                              p4_wr_tag_q;
-  logic                              p4_wr_data_q;
-  line_data_t                        p4_line_q;
-  logic                              p4_modified_q;
-  logic                              p4_overflow_q;
-  walk_value_t                       p4_value_q;
-  logic                              p4_evict_q;
-  md_line_t                          p4_evict_line_q;
-  line_data_t                        p4_evict_data_q;
-  logic                              p4_err_q;
-  err_class_e                        p4_err_cls_q;
-  line_addr_t                        p4_err_addr_q;
-  region_mask_t                      p4_lock_q;
+
+  // Stage 4, held in its own module
+  logic                              p4_valid;
+  md_op_t                            p4_op;
+  md_act_e                           p4_act;
+  md_mshr_t                          p4_mshr;
+  md_set_t                           p4_set;
+  md_way_t                           p4_way;
+  md_tag_row_t                       p4_row;
+  logic                              p4_wr_tag;
+  logic                              p4_wr_data;
+  line_data_t                        p4_line;
+  logic                              p4_modified;
 
   // Stage control
   logic                              p0_move;
@@ -154,6 +140,7 @@ module nhn_md_pipe
   logic                              p1_fwd_now;
   logic                              p1_fwd;
   md_tag_row_t                       p1_fwd_row;
+  md_way_mask_t                      p1_seen;
   logic                              p1_mshr_hit;
   md_mshr_t                          p1_mshr;
 
@@ -170,16 +157,16 @@ module nhn_md_pipe
   // Pipeline occupancy for the issue interlock. Accesses to a set may follow
   // accesses to it, because every stage takes the tag row and the line that
   // the accesses ahead leave.
-  assign busy_valid_o = {p4_valid_q, p3_valid_q, p2_valid_q, p1_valid_q, p0_valid_q};
+  assign busy_valid_o = {p4_valid, p3_valid_q, p2_valid_q, p1_valid_q, p0_valid_q};
   assign busy_set_o = {
-    p4_set_q,
+    p4_set,
     md_line_set(p3_op_q.line),
     md_line_set(p2_op_q.line),
     md_line_set(p1_op_q.line),
     md_line_set(p0_op_q.line)
   };
   assign busy_access_o = {
-    p4_valid_q && p4_op_q.pop == PopAccess,
+    p4_valid && p4_op.pop == PopAccess,
     p3_valid_q && p3_op_q.pop == PopAccess,
     p2_valid_q && p2_op_q.pop == PopAccess,
     p1_valid_q && p1_op_q.pop == PopAccess,
@@ -193,21 +180,21 @@ module nhn_md_pipe
   logic p2_fwd;
 
   assign p1_move = p1_valid_q && !(p2_valid_q && p2_stall);
-  assign p0_move = p0_valid_q && !p4_wr_tag_q &&
-      (!p1_valid_q || !(p2_valid_q && !p2_fwd && p4_valid_q && p4_wr_data_q));
+  assign p0_move = p0_valid_q && !p4_wr_tag &&
+      (!p1_valid_q || !(p2_valid_q && !p2_fwd && p4_valid && p4_wr_data));
   assign issue_ready_o = !p0_valid_q || p0_move;
 
   // Tag array: reads for stage 0 while no tag is written, writes from the
   // last stage. Stage 1 takes the row read as its operation moved in.
-  assign tag_we = p4_valid_q && p4_wr_tag_q;
+  assign tag_we = p4_valid && p4_wr_tag;
   assign tag_en = tag_we || p0_valid_q;
-  assign tag_addr = tag_we ? p4_set_q : md_line_set(p0_op_q.line);
+  assign tag_addr = tag_we ? p4_set : md_line_set(p0_op_q.line);
 
   for (genvar w = 0; w < MdWays; w++) begin : g_tag_code
     nhn_secded_enc #(
         .DataW(MdTagEntryW)
     ) u_enc (
-        .data_i(p4_row_q[w]),
+        .data_i(p4_row[w]),
         .code_o(tag_wdata[w])
     );
 
@@ -236,20 +223,26 @@ module nhn_md_pipe
   // Stage 1: decode the tag row and look up the MSHRs
   assign p1_code = p1_held_q ? p1_hold_q : tag_rdata;
 
-  always_comb begin
-    p1_mshr_hit = 1'b0;
-    p1_mshr     = '0;
-    for (int m = 0; m < NumMdMshrs; m++) begin
-      if (mshr_valid_i[m] && mshr_line_i[m] == p1_op_q.line) begin
-        p1_mshr_hit = 1'b1;
-        p1_mshr     = md_mshr_t'(m);
-      end
-    end
-    if (p1_op_q.pop == PopInstall) begin
-      p1_mshr_hit = 1'b0;
-      p1_mshr     = p1_op_q.mshr;
-    end
-  end
+  // Stage 1 lookups in the MSHRs and the pins. The pins are compared with
+  // the row and the line a stage early, so that the victim choice starts from
+  // flops. Only installs and sweeps use them, and neither shares the pipeline
+  // with a key ID update of its set, so a pin set meanwhile never names a way
+  // of their row.
+  md_way_mask_t p1_pin_way;
+  logic         p1_self_pinned;
+
+  nhn_md_lookup u_lookup (
+      .op_i         (p1_op_q),
+      .row_i        (p1_fwd ? p1_fwd_row : p1_row),
+      .mshr_valid_i (mshr_valid_i),
+      .mshr_line_i  (mshr_line_i),
+      .pin_valid_i  (pin_valid_i),
+      .pin_line_i   (pin_line_i),
+      .mshr_hit_o   (p1_mshr_hit),
+      .mshr_o       (p1_mshr),
+      .pin_way_o    (p1_pin_way),
+      .self_pinned_o(p1_self_pinned)
+  );
 
   // A replay of the line's MSHR issued just behind has left its list already,
   // but it is older than this access, which must park behind it
@@ -297,9 +290,9 @@ module nhn_md_pipe
   // Forward a tag row written under stage 1. An operation reaches stage 1
   // behind a read that hit, and that read rewrites the row when its data turns
   // out uncorrectable, so the row stage 1 read is stale.
-  assign p1_fwd_now = p1_valid_q && tag_we && p4_set_q == md_line_set(p1_op_q.line);
+  assign p1_fwd_now = p1_valid_q && tag_we && p4_set == md_line_set(p1_op_q.line);
   assign p1_fwd = p1_fwd_now || p1_fwd_q;
-  assign p1_fwd_row = p1_fwd_now ? p4_row_q : p1_fwd_row_q;
+  assign p1_fwd_row = p1_fwd_now ? p4_row : p1_fwd_row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -311,7 +304,7 @@ module nhn_md_pipe
 
   always_ff @(posedge clk_i) begin
     if (p1_fwd_now) begin
-      p1_fwd_row_q <= p4_row_q;
+      p1_fwd_row_q <= p4_row;
     end
   end
 
@@ -336,26 +329,26 @@ module nhn_md_pipe
       p2_mshr_q           <= p1_mshr;
       p2_mshr_ready_q     <= mshr_ready_i[p1_mshr];
       p2_mshr_writeback_q <= mshr_writeback_i[p1_mshr];
-      p2_seen_q           <= seen_q[md_line_set(p1_op_q.line)];
+      p2_seen_q           <= p1_seen;
       p2_mshr_fail_q      <= mshr_fail_i[p1_mshr];
       p2_park_empty_q     <= park_empty_i[p1_mshr] && !p1_replay_behind;
-    end else if (p2_valid_q && tag_we && p4_set_q == md_line_set(
+      p2_mshr_client_q    <= mshr_client_i[p1_mshr];
+      p2_mshr_dirty_q     <= mshr_dirty_i[p1_mshr];
+      p2_pin_way_q        <= p1_pin_way;
+      p2_self_pinned_q    <= p1_self_pinned;
+    end else if (p2_valid_q && tag_we && p4_set == md_line_set(
             p2_op_q.line
         ) && p2_op_q.pop == PopAccess) begin
       // Take a row written while this access waits for the data array
-      p2_row_q <= p4_row_q;
+      p2_row_q <= p4_row;
       p2_ce_q  <= '0;
       p2_ue_q  <= '0;
     end
   end
 
-  // Stage 3: correct the data and apply the access
-  line_data_t   p3_line;
-  line_data_t   p3_new_line;
+  // Stage 3 outcome
   logic         p3_modified;
   logic         p3_overflow;
-  logic         p3_data_ce;
-  logic         p3_data_ue;
   md_act_e      p3_act;
   md_tag_row_t  p3_row;
   logic         p3_wr_tag;
@@ -366,15 +359,9 @@ module nhn_md_pipe
   line_addr_t   p3_err_addr;
   region_mask_t p3_lock;
   line_data_t   p3_out_line;
-  md_line_t     p3_report_line;
-  logic         p3_tag_report;
   md_mshr_t     p3_mshr;
+  walk_value_t  p3_value;
   md_mshr_t     p4_free_mshr;
-  logic         p3_line_held;
-  md_mshr_t     p3_held_mshr;
-  md_tag_row_t  p3_base_row;
-  logic         p3_dirty;
-  logic         p3_behind_park;
 
   // Stage 2: compare tags, choose the action and the data read
   md_set_t      p2_set;
@@ -399,16 +386,15 @@ module nhn_md_pipe
       .ce_i            (p2_ce_q),
       .ue_i            (p2_ue_q),
       .mshr_hit_i      (p2_mshr_hit_q),
-      .mshr_i          (p2_mshr_q),
       .mshr_ready_i    (p2_mshr_ready_q),
       .mshr_writeback_i(p2_mshr_writeback_q),
       .mshr_fail_i     (p2_mshr_fail_q),
       .park_empty_i    (p2_park_empty_q),
-      .mshr_client_i   (mshr_client_i),
-      .mshr_dirty_i    (mshr_dirty_i),
+      .mshr_client_i   (p2_mshr_client_q),
+      .mshr_dirty_i    (p2_mshr_dirty_q),
       .region_locked_i (region_locked_i),
-      .pin_valid_i     (pin_valid_i),
-      .pin_line_i      (pin_line_i),
+      .pin_way_i       (p2_pin_way_q),
+      .self_pinned_i   (p2_self_pinned_q),
       .parent_seen_i   (p2_seen_q),
       .act_o           (p2_act),
       .way_o           (p2_way),
@@ -431,21 +417,21 @@ module nhn_md_pipe
 
   assign p2_ahead3 = p3_valid_q && p3_op_q.pop == PopAccess && p2_op_q.pop == PopAccess &&
       p3_op_q.line == p2_op_q.line;
-  assign p2_ahead4 = p4_valid_q && p4_op_q.pop == PopAccess && p2_op_q.pop == PopAccess &&
-      p4_op_q.line == p2_op_q.line;
+  assign p2_ahead4 = p4_valid && p4_op.pop == PopAccess && p2_op_q.pop == PopAccess &&
+      p4_op.line == p2_op_q.line;
   assign p2_fwd = p2_ahead3 ? (p3_act_q == ActCache || p3_act_q == ActMshr) :
-      p2_ahead4 && (p4_act_q == ActCache || p4_act_q == ActMshr);
+      p2_ahead4 && (p4_act == ActCache || p4_act == ActMshr);
 
   // A hit two stages behind an access that lost the line reads nothing and
   // follows that access, so that the bad line is reported once
   logic p2_follow;
 
-  assign p2_follow = !p2_ahead3 && p2_ahead4 && !(p4_act_q == ActCache || p4_act_q == ActMshr) &&
+  assign p2_follow = !p2_ahead3 && p2_ahead4 && !(p4_act == ActCache || p4_act == ActMshr) &&
       p2_act == ActCache;
   assign p2_read = p2_decided_read && !p2_fwd && !p2_follow;
 
   assign p2_read_way = p2_way;
-  assign p2_stall = p2_read && p4_valid_q && p4_wr_data_q;
+  assign p2_stall = p2_read && p4_valid && p4_wr_data;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -468,8 +454,7 @@ module nhn_md_pipe
       p3_read_q <= p2_read;
       p3_fwd_q <= p2_fwd || p2_follow;
       // A tag row written now is newer than the one this access compared
-      p3_row_q        <= (tag_we && p4_set_q == p2_set && p2_op_q.pop == PopAccess) ?
-          p4_row_q : p2_new_row;
+      p3_row_q <= (tag_we && p4_set == p2_set && p2_op_q.pop == PopAccess) ? p4_row : p2_new_row;
       p3_wr_tag_q <= p2_wr_tag;
       p3_evict_q <= p2_evict;
       p3_evict_line_q <= p2_evict_line;
@@ -481,23 +466,23 @@ module nhn_md_pipe
         p3_drop_q      <= !(p3_act == ActCache || p3_act == ActMshr);
         p3_drop_fail_q <= p3_act == ActFail;
       end else begin
-        p3_fwd_line_q  <= p4_line_q;
-        p3_drop_q      <= !(p4_act_q == ActCache || p4_act_q == ActMshr);
-        p3_drop_fail_q <= p4_act_q == ActFail;
+        p3_fwd_line_q  <= p4_line;
+        p3_drop_q      <= !(p4_act == ActCache || p4_act == ActMshr);
+        p3_drop_fail_q <= p4_act == ActFail;
       end
     end
   end
 
   // Data array: reads in stage 2, writes from the last stage
-  assign data_we   = p4_valid_q && p4_wr_data_q;
+  assign data_we   = p4_valid && p4_wr_data;
   assign data_en   = data_we || (p2_valid_q && p2_read && !p2_stall);
-  assign data_addr = data_we ? {p4_set_q, p4_way_q} : {p2_set, p2_read_way};
+  assign data_addr = data_we ? {p4_set, p4_way} : {p2_set, p2_read_way};
 
   for (genvar i = 0; i < MdWordsPerLine; i++) begin : g_data_code
     nhn_secded_enc #(
         .DataW(MdWordBits)
     ) u_enc (
-        .data_i(p4_line_q[i*MdWordBits+:MdWordBits]),
+        .data_i(p4_line[i*MdWordBits+:MdWordBits]),
         .code_o(data_wdata[i])
     );
 
@@ -523,377 +508,125 @@ module nhn_md_pipe
       .rdata_o(data_rdata)
   );
 
-  // A line found uncorrectable by an earlier read may already have its fetch
-  // under way, because accesses follow reads that hit. Park on that fetch
-  // instead of allocating a second MSHR for the line.
-  always_comb begin
-    p3_line_held = 1'b0;
-    p3_held_mshr = '0;
-    for (int m = 0; m < NumMdMshrs; m++) begin
-      if (mshr_valid_i[m] && mshr_line_i[m] == p3_op_q.line) begin
-        p3_line_held = 1'b1;
-        p3_held_mshr = md_mshr_t'(m);
-      end
-    end
-    if (p4_valid_q && p4_op_q.line == p3_op_q.line && p4_op_q.pop == PopAccess) begin
-      if (p4_act_q == ActFetch || p4_act_q == ActZeroNew) begin
-        p3_line_held = 1'b1;
-        p3_held_mshr = p4_free_mshr;
-      end else if (p4_act_q == ActPark) begin
-        p3_line_held = 1'b1;
-        p3_held_mshr = p4_mshr_q;
-      end
-    end
-  end
+  // Stage 3: correct the data and apply the access
+  logic p3_line_held;
 
-  assign p3_data_ce = p3_read_q && (p3_word_ce != '0);
-  assign p3_data_ue = p3_read_q && (p3_word_ue != '0);
-  assign p3_line = (p3_fwd_q && !p3_drop_q) ? p3_fwd_line_q :
-      (p3_act_q == ActMshr) ? mshr_data_i[p3_mshr_q] : p3_ram_line;
-
-  // Tag row and dirty flag as the accesses ahead left them
-  assign p3_base_row = (tag_we && p4_set_q == md_line_set(
-      p3_op_q.line
-  ) && p3_op_q.pop == PopAccess) ? p4_row_q : p3_row_q;
-  assign p3_dirty = p3_base_row[p3_way_q].dirty;
-
-  // An access that found its line in a ready MSHR parks behind accesses that
-  // parked on that MSHR after its own lookup, to keep the line's order
-  assign p3_behind_park = !p3_op_q.replay && (!park_empty_i[p3_mshr_q] ||
-      p4_valid_q && p4_op_q.pop == PopAccess && p4_op_q.line == p3_op_q.line &&
-      p4_act_q == ActPark);
-
-  always_comb begin
-    p3_new_line =
-        md_apply(p3_op_q.acc, p3_op_q.idx, p3_op_q.value, p3_line, p3_modified, p3_overflow);
-  end
-
-  // Take a walk's field from the line before the access and add the
-  // increment, so the field select does not wait for the updated line. A walk
-  // only reads, or raises the counter that it reads.
-  walk_value_t p3_value;
-  node_ctr_t   p3_next_ctr;
-
-  assign p3_next_ctr = node_ctr(p3_line, tree_slot_t'(p3_op_q.idx)) + node_ctr_t'(1);
-
-  always_comb begin
-    p3_value = md_walk_field(p3_op_q.field, p3_op_q.idx[MdWordW-1:0], p3_line);
-    if (p3_op_q.acc == AccIncrCtr && p3_op_q.field == FieldCtr) begin
-      p3_value = walk_value_t'(p3_next_ctr);
-    end
-  end
-
-  always_comb begin
-    p3_act         = p3_act_q;
-    p3_row         = p3_base_row;
-    p3_wr_tag      = p3_wr_tag_q;
-    p3_wr_data     = 1'b0;
-    p3_evict       = p3_evict_q;
-    p3_out_line    = p3_new_line;
-    p3_err         = 1'b0;
-    p3_err_cls     = ErrNone;
-    p3_lock        = '0;
-    p3_report_line = p3_op_q.line;
-    p3_mshr        = p3_mshr_q;
-
-    if (p3_act_q == ActCache && p3_op_q.pop == PopAccess && p3_fwd_q && p3_drop_q) begin
-      // The access ahead lost the line, so follow it to its fetch or failure
-      if (p3_drop_fail_q) begin
-        p3_act = ActFail;
-      end else begin
-        p3_act  = ActPark;
-        p3_mshr = p3_held_mshr;
-      end
-    end else if (p3_act_q == ActCache && p3_op_q.pop == PopAccess) begin
-      if (p3_data_ue) begin
-        p3_row[p3_way_q].valid = 1'b0;
-        p3_wr_tag = 1'b1;
-        if (p3_dirty) begin
-          p3_act  = ActFail;
-          p3_lock = md_line_regions(p3_op_q.line);
-        end else if (p3_line_held) begin
-          p3_act  = ActPark;
-          p3_mshr = p3_held_mshr;
-        end else begin
-          p3_act = ActFetch;
-        end
-      end else begin
-        p3_wr_data = p3_modified || p3_data_ce;
-        if (p3_modified && !p3_dirty) begin
-          p3_row[p3_way_q].dirty = 1'b1;
-          p3_wr_tag = 1'b1;
-        end
-      end
-    end
-
-    // A line dropped by an access just ahead may already be fetched, because
-    // this operation looked up the MSHRs before that fetch started
-    if ((p3_act_q == ActFetch || p3_act_q == ActZeroNew) && p3_line_held) begin
-      p3_act  = ActPark;
-      p3_mshr = p3_held_mshr;
-    end
-
-    if (p3_act_q == ActMshr && p3_behind_park) p3_act = ActPark;
-
-    // An installed line comes from its MSHR, and a dirty victim leaves
-    if (p3_op_q.pop == PopInstall && p3_act_q == ActCache) begin
-      p3_wr_data  = 1'b1;
-      p3_out_line = mshr_data_i[p3_mshr_q];
-    end
-
-    // A victim whose data cannot be corrected is lost with its region
-    if (p3_evict_q) begin
-      p3_report_line = p3_evict_line_q;
-      if (p3_data_ue) begin
-        p3_evict = 1'b0;
-        p3_lock  = md_line_regions(p3_evict_line_q);
-      end
-    end
-
-    // One report per operation, the most severe first. A tag error names
-    // no line, because a bad tag may name one the way does not hold.
-    p3_tag_report = 1'b0;
-    if (p3_data_ue && (p3_dirty || p3_evict_q)) begin
-      p3_err = 1'b1;
-      p3_err_cls = ErrMdUncorrectable;
-    end else if (p3_tag_ue_q) begin
-      p3_err = 1'b1;
-      p3_err_cls = ErrMdUncorrectable;
-      p3_tag_report = 1'b1;
-    end else if (p3_data_ue) begin
-      p3_err = 1'b1;
-      p3_err_cls = ErrMdUncorrectable;
-    end else if (p3_tag_ce_q) begin
-      p3_err = 1'b1;
-      p3_err_cls = ErrCorrectable;
-      p3_tag_report = 1'b1;
-    end else if (p3_data_ce) begin
-      p3_err = 1'b1;
-      p3_err_cls = ErrCorrectable;
-    end
-
-    // Lock every encrypted region on a lost tag, because the lines it held
-    // may have been dirty
-    if (p3_tag_ue_q) p3_lock = p3_lock | region_encrypted_i;
-    p3_err_addr = p3_tag_report ? '0 : md_first_data(p3_report_line);
-  end
-
-  // Nodes that leave the cache, for the parent hints of their children. A lost
-  // tag row and a sweep clear every hint.
-  assign p3_left_node = p3_op_q.pop == PopInstall && p3_act_q == ActCache && p3_replace_node_q ||
-      p3_op_q.pop == PopAccess && p3_act_q == ActCache && !p3_fwd_q && p3_data_ue &&
-      md_line_kind(
-      p3_op_q.line
-  ) == MdKindNode;
-  assign p3_left_line = p3_op_q.pop == PopInstall ? p3_evict_line_q : p3_op_q.line;
-  assign p3_clear_hints = p3_tag_ue_q || p3_op_q.pop == PopSweep || p3_op_q.pop == PopClear;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p4_valid_q       <= 1'b0;
-      p4_op_q          <= '0;
-      p4_act_q         <= ActNone;
-      p4_set_q         <= '0;
-      p4_wr_tag_q      <= 1'b0;
-      p4_wr_data_q     <= 1'b0;
-      p4_evict_q       <= 1'b0;
-      p4_err_q         <= 1'b0;
-      p4_lock_q        <= '0;
-      p4_left_q        <= 1'b0;
-      p4_clear_hints_q <= 1'b0;
-    end else begin
-      p4_valid_q <= p3_valid_q;
-      if (p3_valid_q) begin
-        p4_op_q          <= p3_op_q;
-        p4_act_q         <= p3_act;
-        p4_set_q         <= md_line_set(p3_op_q.line);
-        p4_wr_tag_q      <= p3_wr_tag;
-        p4_wr_data_q     <= p3_wr_data;
-        p4_evict_q       <= p3_evict;
-        p4_err_q         <= p3_err;
-        p4_lock_q        <= p3_lock;
-        p4_left_q        <= p3_left_node;
-        p4_clear_hints_q <= p3_clear_hints;
-      end else begin
-        p4_left_q        <= 1'b0;
-        p4_clear_hints_q <= 1'b0;
-        p4_wr_tag_q      <= 1'b0;
-        p4_wr_data_q     <= 1'b0;
-        p4_evict_q       <= 1'b0;
-        p4_err_q         <= 1'b0;
-        p4_lock_q        <= '0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (p3_valid_q) begin
-      p4_mshr_q          <= p3_mshr;
-      p4_way_q           <= p3_way_q;
-      p4_row_q           <= p3_row;
-      p4_line_q          <= p3_out_line;
-      p4_modified_q      <= p3_modified;
-      p4_overflow_q      <= p3_overflow;
-      p4_value_q         <= p3_value;
-      p4_evict_line_q    <= p3_evict_line_q;
-      p4_left_group_q    <= md_child_group(p3_left_line);
-      p4_left_hash_q     <= md_parent_hash(p3_left_line);
-      p4_child_hash_q    <= md_child_hash(p3_op_q.line);
-      // Regions of the lines that the MSHR commands name, decoded a stage early
-      p4_op_regions_q    <= md_line_regions(p3_op_q.line);
-      p4_op_region_q     <= md_line_region(p3_op_q.line);
-      p4_evict_regions_q <= md_line_regions(p3_evict_line_q);
-      p4_evict_region_q  <= md_line_region(p3_evict_line_q);
-      p4_evict_data_q    <= p3_ram_line;
-      p4_err_cls_q       <= p3_err_cls;
-      p4_err_addr_q      <= p3_err_addr;
-    end
-  end
-
-  // Parent hints, written with the tag row. An installed leaf or node had its
-  // parent cached when it was checked against it.
-  logic hint_install;
-  logic hint_seen;
-
-  assign hint_install = p4_valid_q && p4_op_q.pop == PopInstall && p4_act_q == ActCache;
-  assign hint_seen = mshr_verified_i[p4_mshr_q] && (md_line_kind(
-      p4_op_q.line
-  ) == MdKindLeaf || md_line_kind(
-      p4_op_q.line
-  ) == MdKindNode);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int s = 0; s < MdSets; s++) seen_q[s] <= '0;
-    end else begin
-      for (int s = 0; s < MdSets; s++) begin
-        if (p4_valid_q && p4_clear_hints_q) begin
-          seen_q[s] <= '0;
-        end else if (p4_valid_q && p4_left_q && set_group_t'(s >> TreeSlotW) == p4_left_group_q)
-        begin
-          for (int w = 0; w < MdWays; w++) begin
-            if (hash_q[s][w] == p4_left_hash_q) seen_q[s][w] <= 1'b0;
-          end
-        end
-      end
-      if (hint_install) seen_q[p4_set_q][p4_way_q] <= hint_seen;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (hint_install) hash_q[p4_set_q][p4_way_q] <= p4_child_hash_q;
-  end
+  nhn_md_apply u_apply (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .op_i              (p3_op_q),
+      .act_i             (p3_act_q),
+      .mshr_i            (p3_mshr_q),
+      .way_i             (p3_way_q),
+      .read_i            (p3_read_q),
+      .row_i             (p3_row_q),
+      .wr_tag_i          (p3_wr_tag_q),
+      .evict_i           (p3_evict_q),
+      .evict_line_i      (p3_evict_line_q),
+      .tag_ce_i          (p3_tag_ce_q),
+      .tag_ue_i          (p3_tag_ue_q),
+      .replace_node_i    (p3_replace_node_q),
+      .fwd_i             (p3_fwd_q),
+      .drop_i            (p3_drop_q),
+      .drop_fail_i       (p3_drop_fail_q),
+      .fwd_line_i        (p3_fwd_line_q),
+      .ram_line_i        (p3_ram_line),
+      .word_ce_i         (p3_word_ce),
+      .word_ue_i         (p3_word_ue),
+      .ahead_valid_i     (p4_valid),
+      .ahead_op_i        (p4_op),
+      .ahead_act_i       (p4_act),
+      .ahead_mshr_i      (p4_mshr),
+      .free_mshr_i       (p4_free_mshr),
+      .tag_we_i          (tag_we),
+      .ahead_set_i       (p4_set),
+      .ahead_row_i       (p4_row),
+      .behind_line_i     (p2_op_q.line),
+      .mshr_valid_i      (mshr_valid_i),
+      .mshr_line_next_i  (mshr_line_next_i),
+      .mshr_data_i       (mshr_data_i),
+      .park_empty_i      (park_empty_i),
+      .region_encrypted_i(region_encrypted_i),
+      .act_o             (p3_act),
+      .mshr_o            (p3_mshr),
+      .row_o             (p3_row),
+      .wr_tag_o          (p3_wr_tag),
+      .wr_data_o         (p3_wr_data),
+      .evict_o           (p3_evict),
+      .out_line_o        (p3_out_line),
+      .modified_o        (p3_modified),
+      .overflow_o        (p3_overflow),
+      .value_o           (p3_value),
+      .err_o             (p3_err),
+      .err_cls_o         (p3_err_cls),
+      .err_addr_o        (p3_err_addr),
+      .lock_o            (p3_lock),
+      .line_held_o       (p3_line_held),
+      .left_node_o       (p3_left_node),
+      .left_line_o       (p3_left_line),
+      .clear_hints_o     (p3_clear_hints)
+  );
 
   // Stage 4: write, answer, park and hand lines to the MSHRs
-  logic p4_respond;
-  logic p4_fail;
-
-  always_comb begin
-    p4_free_mshr = '0;
-    for (int m = NumMdMshrs - 1; m >= 0; m--) begin
-      if (!mshr_valid_i[m]) p4_free_mshr = md_mshr_t'(m);
-    end
-  end
-
-  assign p4_fail = p4_act_q == ActFail;
-  assign p4_respond = p4_valid_q && (p4_op_q.pop == PopDone || (p4_op_q.pop == PopAccess &&
-      (p4_act_q == ActCache || p4_act_q == ActMshr || p4_act_q == ActFail ||
-       p4_act_q == ActZeroNew)));
-
-  always_comb begin
-    rsp_valid_o = '0;
-    rsp_o = '0;
-    for (int c = 0; c < NumMdClients; c++) begin
-      rsp_o[c] = '{
-          tag: p4_op_q.tag,
-          data: p4_fail ? '0 : p4_line_q,
-          fail: p4_fail,
-          overflow: p4_overflow_q && !p4_fail && p4_op_q.pop == PopAccess
-      };
-    end
-    if (p4_respond && p4_op_q.dst == DstSer) rsp_valid_o[MdClientSer] = 1'b1;
-    if (p4_respond && p4_op_q.dst == DstInit) rsp_valid_o[MdClientInit] = 1'b1;
-  end
-
-  assign walk_rsp_valid_o = p4_respond && p4_op_q.dst == DstWalk;
-  assign walk_rsp_o = '{idx: p4_op_q.mshr, value: p4_value_q, fail: p4_fail};
-
-  // Park on the line's MSHR, which a miss allocates first
-  assign park_push_o = p4_valid_q && (p4_act_q == ActPark || p4_act_q == ActFetch);
-  assign park_mshr_o = (p4_act_q == ActFetch) ? p4_free_mshr : p4_mshr_q;
-  always_comb begin
-    park_op_o        = p4_op_q;
-    park_op_o.replay = 1'b0;
-  end
-
-  // MSHR commands
-  always_comb begin
-    mshr_cmd_valid_o = 1'b0;
-    mshr_cmd_o = '{
-        cmd: MshrNone,
-        idx: p4_mshr_q,
-        line: p4_op_q.line,
-        regions: p4_op_regions_q,
-        region: p4_op_region_q,
-        data: p4_line_q,
-        dirty: 1'b0,
-        client: p4_op_q.dst != DstWalk
-    };
-    if (p4_valid_q) begin
-      case (p4_act_q)
-        ActFetch: begin
-          mshr_cmd_valid_o = 1'b1;
-          mshr_cmd_o.cmd   = MshrFetch;
-          mshr_cmd_o.idx   = p4_free_mshr;
-        end
-        ActZeroNew: begin
-          mshr_cmd_valid_o = 1'b1;
-          mshr_cmd_o.cmd   = MshrZero;
-          mshr_cmd_o.idx   = p4_free_mshr;
-          mshr_cmd_o.data  = '0;
-          mshr_cmd_o.dirty = 1'b1;
-        end
-        ActMshr: begin
-          mshr_cmd_valid_o = p4_modified_q;
-          mshr_cmd_o.cmd   = MshrApply;
-          mshr_cmd_o.dirty = 1'b1;
-        end
-        default: ;
-      endcase
-      if (p4_op_q.pop == PopInstall) begin
-        mshr_cmd_valid_o  = 1'b1;
-        mshr_cmd_o.client = 1'b0;
-        if (p4_evict_q) begin
-          mshr_cmd_o.cmd = MshrEvict;
-          mshr_cmd_o.line = p4_evict_line_q;
-          mshr_cmd_o.regions = p4_evict_regions_q;
-          mshr_cmd_o.region = p4_evict_region_q;
-          mshr_cmd_o.data = p4_evict_data_q;
-          mshr_cmd_o.dirty = 1'b1;
-        end else if (p4_act_q == ActCache || !mshr_dirty_i[p4_mshr_q]) begin
-          mshr_cmd_o.cmd = MshrRelease;
-        end else begin
-          // No clean way: write the line back from its MSHR at once
-          mshr_cmd_o.cmd   = MshrEvict;
-          mshr_cmd_o.data  = mshr_data_i[p4_mshr_q];
-          mshr_cmd_o.dirty = 1'b1;
-        end
-      end
-      if (p4_op_q.pop == PopSweep && p4_evict_q) begin
-        mshr_cmd_valid_o = 1'b1;
-        mshr_cmd_o.cmd = MshrEvict;
-        mshr_cmd_o.idx = p4_free_mshr;
-        mshr_cmd_o.line = p4_evict_line_q;
-        mshr_cmd_o.regions = p4_evict_regions_q;
-        mshr_cmd_o.region = p4_evict_region_q;
-        mshr_cmd_o.data = p4_evict_data_q;
-        mshr_cmd_o.dirty = 1'b1;
-        mshr_cmd_o.client = 1'b0;
-      end
-    end
-  end
-
-  assign sweep_found_o = p4_valid_q && p4_op_q.pop == PopSweep && p4_wr_tag_q;
+  nhn_md_finish u_finish (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .in_valid_i      (p3_valid_q),
+      .in_op_i         (p3_op_q),
+      .in_act_i        (p3_act),
+      .in_mshr_i       (p3_mshr),
+      .in_way_i        (p3_way_q),
+      .in_row_i        (p3_row),
+      .in_wr_tag_i     (p3_wr_tag),
+      .in_wr_data_i    (p3_wr_data),
+      .in_line_i       (p3_out_line),
+      .in_modified_i   (p3_modified),
+      .in_overflow_i   (p3_overflow),
+      .in_value_i      (p3_value),
+      .in_evict_i      (p3_evict),
+      .in_evict_line_i (p3_evict_line_q),
+      .in_evict_data_i (p3_ram_line),
+      .in_err_i        (p3_err),
+      .in_err_cls_i    (p3_err_cls),
+      .in_err_addr_i   (p3_err_addr),
+      .in_lock_i       (p3_lock),
+      .in_left_i       (p3_left_node),
+      .in_left_line_i  (p3_left_line),
+      .in_clear_hints_i(p3_clear_hints),
+      .valid_o         (p4_valid),
+      .op_o            (p4_op),
+      .act_o           (p4_act),
+      .mshr_o          (p4_mshr),
+      .set_o           (p4_set),
+      .way_o           (p4_way),
+      .row_o           (p4_row),
+      .wr_tag_o        (p4_wr_tag),
+      .wr_data_o       (p4_wr_data),
+      .line_o          (p4_line),
+      .modified_o      (p4_modified),
+      .read_set_i      (md_line_set(p1_op_q.line)),
+      .seen_o          (p1_seen),
+      .mshr_valid_i    (mshr_valid_i),
+      .mshr_dirty_i    (mshr_dirty_i),
+      .mshr_verified_i (mshr_verified_i),
+      .mshr_data_i     (mshr_data_i),
+      .free_mshr_o     (p4_free_mshr),
+      .mshr_cmd_valid_o(mshr_cmd_valid_o),
+      .mshr_cmd_o      (mshr_cmd_o),
+      .park_push_o     (park_push_o),
+      .park_mshr_o     (park_mshr_o),
+      .park_op_o       (park_op_o),
+      .rsp_valid_o     (rsp_valid_o),
+      .rsp_o           (rsp_o),
+      .walk_rsp_valid_o(walk_rsp_valid_o),
+      .walk_rsp_o      (walk_rsp_o),
+      .sweep_found_o   (sweep_found_o),
+      .client_done_o   (client_done_o),
+      .client_done_op_o(client_done_op_o),
+      .err_valid_o     (err_valid_o),
+      .err_o           (err_o),
+      .region_lock_o   (region_lock_o)
+  );
 
   // First lookup of a client access
   logic p2_lookup;
@@ -904,28 +637,17 @@ module nhn_md_pipe
   assign lookup_miss_o = p2_lookup && (p2_act == ActMshr || p2_act == ActPark ||
                                        p2_act == ActFetch || p2_act == ActZeroNew);
 
-  assign client_done_o = p4_respond && p4_op_q.dst != DstWalk;
-  assign client_done_op_o = p4_op_q;
-
-  assign err_valid_o = p4_valid_q && p4_err_q;
-  assign err_o = '{cls: p4_err_cls_q, addr: p4_err_addr_q, keyid: '0, port: '0};
-  assign region_lock_o = p4_valid_q ? p4_lock_q : '0;
-
   // Stage invariants
   `NHN_ASSERT(
       walk_reads_or_counts,
-      walk_rsp_valid_o |-> p4_op_q.acc == AccRead || (p4_op_q.acc == AccIncrCtr && p4_op_q.field == FieldCtr) || (p4_op_q.acc == AccSetWord && p4_op_q.field == FieldNone),
-      clk_i, rst_ni)
-  `NHN_ASSERT(
-      alloc_has_free_mshr,
-      p4_valid_q && (p4_act_q == ActFetch || p4_act_q == ActZeroNew || (p4_op_q.pop == PopSweep && p4_evict_q)) |-> !mshr_valid_i[p4_free_mshr],
+      walk_rsp_valid_o |-> p4_op.acc == AccRead || (p4_op.acc == AccIncrCtr && p4_op.field == FieldCtr) || (p4_op.acc == AccSetWord && p4_op.field == FieldNone),
       clk_i, rst_ni)
   // Forwarding: no access takes a line older than the one an access ahead holds
   logic p4_same_line;
   logic p0_ahead_other;
 
-  assign p4_same_line = p3_valid_q && p4_valid_q && p3_op_q.pop == PopAccess &&
-      p4_op_q.pop == PopAccess && p4_op_q.line == p3_op_q.line;
+  assign p4_same_line = p3_valid_q && p4_valid && p3_op_q.pop == PopAccess &&
+      p4_op.pop == PopAccess && p4_op.line == p3_op_q.line;
 
   always_comb begin
     p0_ahead_other = 1'b0;
@@ -947,16 +669,14 @@ module nhn_md_pipe
             p0_op_q.line
         ))
       p0_ahead_other = 1'b1;
-    if (p4_valid_q && p4_op_q.pop != PopAccess && p4_set_q == md_line_set(p0_op_q.line))
+    if (p4_valid && p4_op.pop != PopAccess && p4_set == md_line_set(p0_op_q.line))
       p0_ahead_other = 1'b1;
   end
 
-  `NHN_ASSERT(no_stale_array_line, p4_same_line && p4_act_q == ActCache |-> !p3_read_q, clk_i,
-              rst_ni)
-  `NHN_ASSERT(
-      no_stale_mshr_line,
-      p4_same_line && p4_act_q == ActMshr && p4_modified_q && p3_act_q == ActMshr |-> p3_fwd_q,
-      clk_i, rst_ni)
+  `NHN_ASSERT(no_stale_array_line, p4_same_line && p4_act == ActCache |-> !p3_read_q, clk_i, rst_ni)
+  `NHN_ASSERT(no_stale_mshr_line,
+              p4_same_line && p4_act == ActMshr && p4_modified && p3_act_q == ActMshr |-> p3_fwd_q,
+              clk_i, rst_ni)
   `NHN_ASSERT(
       dropped_line_held,
       p3_valid_q && p3_act_q == ActCache && p3_fwd_q && p3_drop_q && !p3_drop_fail_q |-> p3_line_held,
@@ -966,7 +686,7 @@ module nhn_md_pipe
   `NHN_ASSERT(no_read_write_clash, !(data_we && p2_valid_q && p2_read && !p2_stall), clk_i, rst_ni)
   `NHN_ASSERT(no_tag_clash, !(tag_we && p0_move), clk_i, rst_ni)
   `NHN_ASSERT(stage1_room, p0_move |-> !p1_valid_q || p1_move, clk_i, rst_ni)
-  `NHN_ASSERT_KNOWN(stage_valid_known, {p0_valid_q, p1_valid_q, p2_valid_q, p3_valid_q, p4_valid_q
-                    }, clk_i, rst_ni)
+  `NHN_ASSERT_KNOWN(stage_valid_known, {p0_valid_q, p1_valid_q, p2_valid_q, p3_valid_q, p4_valid},
+                    clk_i, rst_ni)
 
 endmodule

@@ -145,6 +145,21 @@ package nhn_md_pkg;
     ActFail
   } md_act_e;
 
+  // MSHR states: a fetch is verified and made ready for its install, and a
+  // write-back raises its parent counter, takes its new MAC and is written
+  typedef enum logic [3:0] {
+    MsIdle,
+    MsFetch,
+    MsVerify,
+    MsReady,
+    MsFail,
+    MsUpdCtr,
+    MsUpdMac,
+    MsUpdMacWr,
+    MsWrite,
+    MsDone
+  } md_mshr_state_e;
+
   // Commands from the pipeline to the MSHR table
   typedef enum logic [2:0] {
     MshrNone    = 3'd0,
@@ -374,6 +389,53 @@ package nhn_md_pkg;
       FieldVersion: return leaf_version(line);
       default: return '0;
     endcase
+  endfunction
+
+  // Kinds checked against a parent counter
+  function automatic logic md_needs_ctr(md_kind_e kind);
+    return kind == MdKindLeaf || kind == MdKindKeyId || kind == MdKindNode;
+  endfunction
+
+  // MSHRs that a walk to a line keeps free, one for each level above it, so
+  // that every walk can climb to the root
+  localparam int unsigned ReserveW = $clog2(TreeLevels + 1);
+
+  typedef logic [ReserveW-1:0] reserve_t;
+
+  function automatic reserve_t md_walk_reserve(md_line_t line);
+    if (md_line_kind(line) != MdKindNode) return reserve_t'(TreeLevels);
+    return reserve_t'(TreeLevels - int'(md_line_level(line)));
+  endfunction
+
+  // What the walk steps, requests and reports of an MSHR need of its line,
+  // decoded as the line is loaded
+  typedef struct packed {
+    md_line_t   parent;
+    page_line_t parent_slot;
+    reserve_t   parent_reserve;
+    md_line_t   lmac;
+    page_line_t lmac_word;
+    root_idx_t  root;
+    axi_addr_t  addr;
+    line_addr_t first;
+  } md_links_t;
+
+  function automatic md_links_t md_mshr_links(md_line_t line, axi_addr_t md_base);
+    md_links_t links;
+    links.parent = md_parent_line(line);
+    links.parent_slot = page_line_t'(md_parent_slot(line));
+    // A leaf's parent is a level-1 node, a key ID line's is its leaf
+    links.parent_reserve = reserve_t'(TreeLevels);
+    if (md_line_kind(line) == MdKindLeaf) links.parent_reserve = reserve_t'(TreeLevels - 1);
+    if (md_line_kind(line) == MdKindNode && !md_is_top(line)) begin
+      links.parent_reserve = reserve_t'(TreeLevels - 1 - int'(md_line_level(line)));
+    end
+    links.lmac = md_lmac_line(md_line_page(line));
+    links.lmac_word = page_line_t'(md_line_page(line) & page_addr_t'(TreeArity - 1));
+    links.root = root_idx_t'(md_node_index(line));
+    links.addr = md_axi_addr(md_base, line);
+    links.first = md_first_data(line);
+    return links;
   endfunction
 
   // Set and tag of a line, each taking one field of it
