@@ -23,7 +23,7 @@ package nhn_mem_pkg;
   localparam int unsigned AxiRespErrBit = 1;
 
   // Queue depths
-  localparam int unsigned ReqQueueDepth = 2;
+  localparam int unsigned CmdQueueDepth = 2;
   localparam int unsigned AddrQueueDepth = 2;
   localparam int unsigned RespQueueDepth = 2;
   localparam int unsigned WQueueDepth = 4;
@@ -89,14 +89,12 @@ package nhn_mem_pkg;
     logic [1:0] resp;
   } mem_b_t;
 
-  // Lowest set bit of an ID mask
-  function automatic axi_id_t lowest_id(axi_id_mask_t mask);
-    axi_id_t id;
-    id = '0;
-    for (int i = NumAxiIds - 1; i >= 0; i--) begin
-      if (mask[i]) id = axi_id_t'(i);
-    end
-    return id;
-  endfunction
+  // Write response with its owner and retry decision looked up on arrival
+  typedef struct packed {
+    axi_id_t    id;
+    mem_owner_t owner;
+    logic       err;
+    logic       retry;
+  } mem_b_owned_t;
 
 endpackage

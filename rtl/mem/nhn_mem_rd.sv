@@ -26,7 +26,6 @@ module nhn_mem_rd
     output mem_rd_beat_t md_rd_beat_o,
     output logic         md_rd_done_valid_o,
     output mem_done_t    md_rd_done_o,
-    // Write-failure match
     // Address and read data channels
     output logic         ar_valid_o,
     output mem_ax_t      ar_o,
@@ -41,7 +40,6 @@ module nhn_mem_rd
   localparam int unsigned NumRequesters = 2;
   localparam int unsigned ReqTrk = 0;
   localparam int unsigned ReqMd = 1;
-  localparam int unsigned ReqCountW = $clog2(ReqQueueDepth + 1);
   localparam int unsigned AxCountW = $clog2(AddrQueueDepth + 1);
   localparam int unsigned RCountW = $clog2(RespQueueDepth + 1);
 
@@ -50,25 +48,25 @@ module nhn_mem_rd
   logic         [NumRequesters-1:0] req_gnt;
   logic                             req_gnt_idx;
   logic                             req_any;
-  logic                             req_push_ready;
-  logic                             req_push;
-  mem_cmd_t                         req_cmd;
-  logic         [    ReqCountW-1:0] req_count;
-
-  // Candidate at the queue head
-  logic                             cand_valid;
-  mem_cmd_t                         cand;
-  logic                             cand_pop;
+  logic                             req_take;
+  mem_owner_e                       req_owner;
+  trk_idx_t                         req_slot;
+  axi_line_t                        req_line;
 
   // ID pool and per-ID table
   axi_id_mask_t                     free_q;
   axi_id_mask_t                     retry_q;
   axi_id_mask_t                     retried_q;
   axi_id_mask_t                     err_q;
+  axi_id_mask_t                     free_d;
+  axi_id_mask_t                     retry_d;
+  logic                             take_ok_q;
   mem_owner_t                       owner_q          [NumAxiIds];
   axi_line_t                        line_q           [NumAxiIds];
   axi_id_t                          alloc_id;
   axi_id_t                          retry_id;
+  axi_id_mask_t                     alloc_onehot;
+  axi_id_mask_t                     retry_onehot;
   logic                             id_avail;
   logic                             retry_valid;
   axi_id_mask_t                     alloc_mask;
@@ -77,9 +75,7 @@ module nhn_mem_rd
   // Address queue
   logic                             ar_push_valid;
   logic                             ar_push_ready;
-  logic                             ar_push;
   mem_ax_t                          ar_push_data;
-  logic                             issue_new;
   logic                             issue_retry;
   logic         [     AxCountW-1:0] ar_count;
 
@@ -114,64 +110,59 @@ module nhn_mem_rd
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (req_valid),
-      .advance_i(req_push),
+      .advance_i(req_take),
       .gnt_o    (req_gnt),
       .gnt_idx_o(req_gnt_idx),
       .valid_o  (req_any)
   );
 
-  assign req_push          = enable_i && req_any && req_push_ready;
-  assign mrd_req_ready_o   = enable_i && req_gnt[ReqTrk] && req_push_ready;
-  assign md_rd_req_ready_o = enable_i && req_gnt[ReqMd] && req_push_ready;
+  // Choose IDs
+  nhn_prio_enc #(
+      .N(NumAxiIds)
+  ) u_free_pick (
+      .req_i   (free_q),
+      .onehot_o(alloc_onehot),
+      .idx_o   (alloc_id),
+      .valid_o (id_avail)
+  );
+
+  nhn_prio_enc #(
+      .N(NumAxiIds)
+  ) u_retry_pick (
+      .req_i   (retry_q),
+      .onehot_o(retry_onehot),
+      .idx_o   (retry_id),
+      .valid_o (retry_valid)
+  );
+
+  // A new request takes an ID and goes straight into the address queue. It
+  // waits while a retry is queued. Both are known a cycle ahead, so the
+  // ready outputs come almost straight from flops.
+  assign req_take = enable_i && req_any && take_ok_q && ar_push_ready;
+  assign mrd_req_ready_o = enable_i && req_gnt[ReqTrk] && take_ok_q && ar_push_ready;
+  assign md_rd_req_ready_o = enable_i && req_gnt[ReqMd] && take_ok_q && ar_push_ready;
 
   always_comb begin
     if (req_gnt_idx == 1'(ReqMd)) begin
-      req_cmd = '{
-          owner: OwnerMd,
-          slot: md_rd_req_i.slot,
-          line: md_rd_req_i.addr[AxiAddrW-1:LineOffsetW]
-      };
+      req_owner = OwnerMd;
+      req_slot  = md_rd_req_i.slot;
+      req_line  = md_rd_req_i.addr[AxiAddrW-1:LineOffsetW];
     end else begin
-      req_cmd = '{
-          owner: OwnerTrk,
-          slot: mrd_req_i.slot,
-          line: mrd_req_i.addr[AxiAddrW-1:LineOffsetW]
-      };
+      req_owner = OwnerTrk;
+      req_slot  = mrd_req_i.slot;
+      req_line  = mrd_req_i.addr[AxiAddrW-1:LineOffsetW];
     end
   end
 
-  nhn_fifo #(
-      .Width($bits(mem_cmd_t)),
-      .Depth(ReqQueueDepth)
-  ) u_req_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(req_push),
-      .push_data_i (req_cmd),
-      .push_ready_o(req_push_ready),
-      .pop_valid_o (cand_valid),
-      .pop_data_o  (cand),
-      .pop_ready_i (cand_pop),
-      .count_o     (req_count)
-  );
-
-  // Choose IDs
-  assign alloc_id      = lowest_id(free_q);
-  assign id_avail      = |free_q;
-  assign retry_id      = lowest_id(retry_q);
-  assign retry_valid   = |retry_q;
-
-  // Retries go first, then the candidate
-  assign ar_push_valid = retry_valid || (cand_valid && id_avail);
-  assign ar_push       = ar_push_valid && ar_push_ready;
-  assign issue_retry   = ar_push && retry_valid;
-  assign issue_new     = ar_push && !retry_valid;
+  // Retries go first
+  assign issue_retry   = retry_valid && ar_push_ready;
+  assign ar_push_valid = retry_valid || req_take;
 
   always_comb begin
     if (retry_valid) begin
       ar_push_data = '{id: retry_id, line: line_q[retry_id]};
     end else begin
-      ar_push_data = '{id: alloc_id, line: cand.line};
+      ar_push_data = '{id: alloc_id, line: req_line};
     end
   end
 
@@ -189,8 +180,6 @@ module nhn_mem_rd
       .pop_ready_i (ar_ready_i),
       .count_o     (ar_count)
   );
-
-  assign cand_pop = issue_new;
 
   // Register read beats with their owner. The owner of an ID is written
   // before its AR is issued, so it is settled when a beat arrives.
@@ -236,20 +225,25 @@ module nhn_mem_rd
   assign r_retry            = r_last && r_line_err && !retried_q[r_head.id];
   assign r_done             = r_last && !r_retry;
 
-  assign alloc_mask         = issue_new ? axi_id_mask_t'(1) << alloc_id : '0;
-  assign retry_issue_mask   = issue_retry ? axi_id_mask_t'(1) << retry_id : '0;
+  assign alloc_mask         = req_take ? alloc_onehot : '0;
+  assign retry_issue_mask   = issue_retry ? retry_onehot : '0;
   assign r_mask             = r_pop ? axi_id_mask_t'(1) << r_head.id : '0;
 
   // Update the ID pool
+  assign free_d             = (free_q & ~alloc_mask) | (r_done ? r_mask : '0);
+  assign retry_d            = (retry_q & ~retry_issue_mask) | (r_retry ? r_mask : '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_q    <= '1;
       retry_q   <= '0;
       retried_q <= '0;
       err_q     <= '0;
+      take_ok_q <= 1'b0;
     end else begin
-      free_q    <= (free_q & ~alloc_mask) | (r_done ? r_mask : '0);
-      retry_q   <= (retry_q & ~retry_issue_mask) | (r_retry ? r_mask : '0);
+      free_q    <= free_d;
+      retry_q   <= retry_d;
+      take_ok_q <= (free_d != '0) && (retry_d == '0);
       retried_q <= (retried_q & ~alloc_mask) | (r_retry ? r_mask : '0);
       if (r_last) begin
         err_q <= err_q & ~r_mask;
@@ -265,14 +259,14 @@ module nhn_mem_rd
       for (int i = 0; i < NumAxiIds; i++) begin
         owner_q[i] <= '{owner: OwnerTrk, slot: '0};
       end
-    end else if (issue_new) begin
-      owner_q[alloc_id] <= '{owner: cand.owner, slot: cand.slot};
+    end else if (req_take) begin
+      owner_q[alloc_id] <= '{owner: req_owner, slot: req_slot};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue_new) begin
-      line_q[alloc_id] <= cand.line;
+    if (req_take) begin
+      line_q[alloc_id] <= req_line;
     end
   end
 
@@ -300,7 +294,7 @@ module nhn_mem_rd
   assign md_rd_done_valid_o = md_done_valid_q;
   assign md_rd_done_o = md_done_q;
 
-  assign idle_o = (&free_q) && (req_count == '0) && (r_count == '0) && (ar_count == '0) &&
+  assign idle_o = (&free_q) && (r_count == '0) && (ar_count == '0) &&
                   !trk_done_valid_q && !md_done_valid_q;
 
   // Requester handshakes and addresses
@@ -321,7 +315,8 @@ module nhn_mem_rd
   // Pool consistency
   `NHN_ASSERT(r_beat_has_owner, r_head_valid |-> !free_q[r_head.id] && !retry_q[r_head.id], clk_i,
               rst_ni)
-  `NHN_ASSERT(alloc_id_clean, issue_new |-> !err_q[alloc_id], clk_i, rst_ni)
+  `NHN_ASSERT(alloc_id_clean, req_take |-> !err_q[alloc_id], clk_i, rst_ni)
+  `NHN_ASSERT(take_ok_current, enable_i |-> take_ok_q == (id_avail && !retry_valid), clk_i, rst_ni)
   `NHN_ASSERT(r_owner_current, r_head_valid |-> r_head.owner == owner_q[r_head.id], clk_i, rst_ni)
   `NHN_ASSERT(retry_not_free, (retry_q & free_q) == '0, clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(done_known, {trk_done_valid_q, md_done_valid_q}, clk_i, rst_ni)

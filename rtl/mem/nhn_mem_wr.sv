@@ -45,7 +45,7 @@ module nhn_mem_wr
   localparam int unsigned NumRequesters = 2;
   localparam int unsigned ReqTrk = 0;
   localparam int unsigned ReqMd = 1;
-  localparam int unsigned CmdCountW = $clog2(ReqQueueDepth + 1);
+  localparam int unsigned CmdCountW = $clog2(CmdQueueDepth + 1);
   localparam int unsigned AxCountW = $clog2(AddrQueueDepth + 1);
   localparam int unsigned WCountW = $clog2(WQueueDepth + 1);
   localparam int unsigned BCountW = $clog2(RespQueueDepth + 1);
@@ -71,6 +71,8 @@ module nhn_mem_wr
   axi_line_t                        line_q           [NumAxiIds];
   axi_id_t                          alloc_id;
   axi_id_t                          retry_id;
+  axi_id_mask_t                     alloc_onehot;
+  axi_id_mask_t                     retry_onehot;
   logic                             id_avail;
   logic                             retry_valid;
   axi_id_mask_t                     alloc_mask;
@@ -87,9 +89,7 @@ module nhn_mem_wr
   logic                             cmd_pop;
   logic         [    CmdCountW-1:0] cmd_count;
 
-  // Beat sequencer
-  logic                             cur_valid_q;
-  mem_wcmd_t                        cur_q;
+  // Beat sequencer on the command at the queue head
   logic                             cur_beat_q;
   logic                             w_room;
   logic                             beat_go;
@@ -112,19 +112,12 @@ module nhn_mem_wr
 
   // Write responses
   logic                             b_head_valid;
-  mem_b_t                           b_head;
+  mem_b_owned_t                     b_push_data;
+  mem_b_owned_t                     b_head;
   logic                             b_push_ready;
   logic         [      BCountW-1:0] b_count;
-  mem_owner_t                       b_owner;
-  logic                             b_err;
   logic                             b_retry;
   logic                             b_done;
-
-  // Completions
-  logic                             trk_done_valid_q;
-  mem_done_t                        trk_done_q;
-  logic                             md_done_valid_q;
-  mem_done_t                        md_done_q;
 
   // Pick tracker or metadata in turn
   assign req_valid = {md_wr_req_valid_i, mwr_req_valid_i};
@@ -142,10 +135,23 @@ module nhn_mem_wr
   );
 
   // Choose IDs
-  assign alloc_id = lowest_id(free_q);
-  assign id_avail = |free_q;
-  assign retry_id = lowest_id(retry_q);
-  assign retry_valid = |retry_q;
+  nhn_prio_enc #(
+      .N(NumAxiIds)
+  ) u_free_pick (
+      .req_i   (free_q),
+      .onehot_o(alloc_onehot),
+      .idx_o   (alloc_id),
+      .valid_o (id_avail)
+  );
+
+  nhn_prio_enc #(
+      .N(NumAxiIds)
+  ) u_retry_pick (
+      .req_i   (retry_q),
+      .onehot_o(retry_onehot),
+      .idx_o   (retry_id),
+      .valid_o (retry_valid)
+  );
 
   // A new request needs an ID and waits while a retry is queued. Both are
   // known a cycle ahead, so the ready outputs come almost straight from flops.
@@ -184,7 +190,7 @@ module nhn_mem_wr
 
   nhn_fifo #(
       .Width($bits(mem_wcmd_t)),
-      .Depth(ReqQueueDepth)
+      .Depth(CmdQueueDepth)
   ) u_cmd_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -197,40 +203,32 @@ module nhn_mem_wr
       .count_o     (cmd_count)
   );
 
-  // Read one beat per cycle while the W queue has room for its data
+  // Read the beats of the command at the queue head, one per cycle while the
+  // W queue has room for their data
   assign w_room = (32'(w_count) + 32'(pend_valid_q)) < WQueueDepth;
-  assign beat_go = cur_valid_q && w_room && (cur_beat_q || aw_push_ready);
-  assign buf_rd_valid_o = beat_go && (cur_q.owner == OwnerTrk);
-  assign buf_rd_o = '{slot: cur_q.slot, beat: cur_beat_q};
+  assign beat_go = cmd_valid && w_room && (cur_beat_q || aw_push_ready);
+  assign buf_rd_valid_o = beat_go && (cmd.owner == OwnerTrk);
+  assign buf_rd_o = '{slot: cmd.slot, beat: cur_beat_q};
 
   // The MSHR keeps a metadata line until its write response, so a retry
   // reads it again from there
-  assign md_buf_rd_valid_o = beat_fire && (cur_q.owner == OwnerMd);
-  assign md_buf_rd_o = '{slot: cur_q.slot, beat: cur_beat_q};
-  assign beat_fire = beat_go && ((cur_q.owner == OwnerMd) || buf_rd_ready_i);
+  assign md_buf_rd_valid_o = beat_fire && (cmd.owner == OwnerMd);
+  assign md_buf_rd_o = '{slot: cmd.slot, beat: cur_beat_q};
+  assign beat_fire = beat_go && ((cmd.owner == OwnerMd) || buf_rd_ready_i);
   assign cur_end = beat_fire && cur_beat_q;
-  assign cmd_pop = cmd_valid && (!cur_valid_q || cur_end);
+  assign cmd_pop = cur_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cur_valid_q <= 1'b0;
-      cur_q       <= '0;
-      cur_beat_q  <= 1'b0;
-    end else if (cmd_pop) begin
-      cur_valid_q <= 1'b1;
-      cur_q       <= cmd;
-      cur_beat_q  <= 1'b0;
-    end else if (cur_end) begin
-      cur_valid_q <= 1'b0;
-      cur_beat_q  <= 1'b0;
+      cur_beat_q <= 1'b0;
     end else if (beat_fire) begin
-      cur_beat_q <= 1'b1;
+      cur_beat_q <= !cur_beat_q;
     end
   end
 
   // Send the address with the first beat
   assign aw_push      = beat_fire && !cur_beat_q;
-  assign aw_push_data = '{id: cur_q.id, line: cur_q.line};
+  assign aw_push_data = '{id: cmd.id, line: cmd.line};
 
   nhn_fifo #(
       .Width($bits(mem_ax_t)),
@@ -256,7 +254,7 @@ module nhn_mem_wr
     end else begin
       pend_valid_q <= beat_fire;
       if (beat_fire) begin
-        pend_owner_q <= cur_q.owner;
+        pend_owner_q <= cmd.owner;
         pend_last_q  <= cur_beat_q;
       end
     end
@@ -286,17 +284,26 @@ module nhn_mem_wr
       .count_o     (w_count)
   );
 
-  // Register write responses
+  // Register write responses with their owner and whether they retry. The
+  // owner and retry flag of an ID hold while its write is outstanding, so
+  // they are looked up as the response enters and the done events leave
+  // from the queue head.
   assign b_ready_o = enable_i && b_push_ready;
+  assign b_push_data = '{
+          id: b_i.id,
+          owner: owner_q[b_i.id],
+          err: b_i.resp[AxiRespErrBit],
+          retry: b_i.resp[AxiRespErrBit] && !retried_q[b_i.id]
+      };
 
   nhn_fifo #(
-      .Width($bits(mem_b_t)),
+      .Width($bits(mem_b_owned_t)),
       .Depth(RespQueueDepth)
   ) u_b_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(b_valid_i && enable_i),
-      .push_data_i (b_i),
+      .push_data_i (b_push_data),
       .push_ready_o(b_push_ready),
       .pop_valid_o (b_head_valid),
       .pop_data_o  (b_head),
@@ -305,13 +312,11 @@ module nhn_mem_wr
   );
 
   // Finish or retry on the response
-  assign b_owner          = owner_q[b_head.id];
-  assign b_err            = b_head.resp[AxiRespErrBit];
-  assign b_retry          = b_head_valid && b_err && !retried_q[b_head.id];
-  assign b_done           = b_head_valid && !b_retry;
+  assign b_retry          = b_head_valid && b_head.retry;
+  assign b_done           = b_head_valid && !b_head.retry;
 
-  assign alloc_mask       = req_take ? axi_id_mask_t'(1) << alloc_id : '0;
-  assign retry_issue_mask = (cmd_push && retry_valid) ? axi_id_mask_t'(1) << retry_id : '0;
+  assign alloc_mask       = req_take ? alloc_onehot : '0;
+  assign retry_issue_mask = (cmd_push && retry_valid) ? retry_onehot : '0;
   assign b_mask           = b_head_valid ? axi_id_mask_t'(1) << b_head.id : '0;
 
   // Update the ID pool
@@ -349,33 +354,14 @@ module nhn_mem_wr
     end
   end
 
-  // Signal completions
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      trk_done_valid_q <= 1'b0;
-      trk_done_q       <= '0;
-      md_done_valid_q  <= 1'b0;
-      md_done_q        <= '0;
-    end else begin
-      trk_done_valid_q <= b_done && (b_owner.owner == OwnerTrk);
-      md_done_valid_q  <= b_done && (b_owner.owner == OwnerMd);
-      if (b_done && (b_owner.owner == OwnerTrk)) begin
-        trk_done_q <= '{slot: b_owner.slot, err: b_err, wfail: 1'b0, mp_fail: 1'b0};
-      end
-      if (b_done && (b_owner.owner == OwnerMd)) begin
-        md_done_q <= '{slot: b_owner.slot, err: b_err, wfail: 1'b0, mp_fail: 1'b0};
-      end
-    end
-  end
-
-  assign mwr_done_valid_o = trk_done_valid_q;
-  assign mwr_done_o = trk_done_q;
-  assign md_wr_done_valid_o = md_done_valid_q;
-  assign md_wr_done_o = md_done_q;
+  // Signal completions from the response queue head
+  assign mwr_done_valid_o = b_done && (b_head.owner.owner == OwnerTrk);
+  assign mwr_done_o = '{slot: b_head.owner.slot, err: b_head.err, wfail: 1'b0, mp_fail: 1'b0};
+  assign md_wr_done_valid_o = b_done && (b_head.owner.owner == OwnerMd);
+  assign md_wr_done_o = '{slot: b_head.owner.slot, err: b_head.err, wfail: 1'b0, mp_fail: 1'b0};
 
   assign idle_o = (&free_q) && (cmd_count == '0) && (aw_count == '0) && (w_count == '0) &&
-                  (b_count == '0) && !cur_valid_q && !pend_valid_q && !trk_done_valid_q &&
-                  !md_done_valid_q;
+                  (b_count == '0) && !pend_valid_q;
 
   // Requester handshakes and addresses
   `NHN_ASSERT_HANDSHAKE(mwr_req_stable, mwr_req_valid_i, mwr_req_ready_o, mwr_req_i, clk_i, rst_ni)
@@ -399,6 +385,8 @@ module nhn_mem_wr
   `NHN_ASSERT(retry_not_free, (retry_q & free_q) == '0, clk_i, rst_ni)
   `NHN_ASSERT(take_ok_current, enable_i |-> take_ok_q == (id_avail && !retry_valid), clk_i, rst_ni)
   `NHN_ASSERT(w_queue_has_room, pend_valid_q |-> w_push_ready, clk_i, rst_ni)
-  `NHN_ASSERT_KNOWN(done_known, {trk_done_valid_q, md_done_valid_q}, clk_i, rst_ni)
+  `NHN_ASSERT(b_owner_current, b_head_valid |-> b_head.owner == owner_q[b_head.id], clk_i, rst_ni)
+  `NHN_ASSERT(b_beats_done, b_head_valid |-> !cmd_valid || cmd.id != b_head.id, clk_i, rst_ni)
+  `NHN_ASSERT_KNOWN(done_known, {mwr_done_valid_o, md_wr_done_valid_o}, clk_i, rst_ni)
 
 endmodule

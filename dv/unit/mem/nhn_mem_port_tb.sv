@@ -10,6 +10,13 @@ module nhn_mem_port_tb;
   localparam longint unsigned WatchdogCycles = 600000;
   localparam int unsigned DrainCycles = 20000;
 
+  // Fixed memory latency of the latency test, and the cycles that the port
+  // may add to a read (one before AR, two after the last R beat) and to a
+  // write (four before the last W beat, one after B)
+  localparam int unsigned LatencyMemory = 60;
+  localparam int unsigned ReadAddedMax = 3;
+  localparam int unsigned WriteAddedMax = 5;
+
   // Request channels
   localparam int unsigned ChTrkRd = 0;
   localparam int unsigned ChTrkWr = 1;
@@ -216,30 +223,36 @@ module nhn_mem_port_tb;
   );
 
   // Reference state
-  line_data_t  ref_mem          [  tb_line_t];
-  bit          line_busy        [  tb_line_t];
-  tb_line_t    trk_pool         [   LinePool];
-  tb_line_t    md_pool          [   LinePool];
-  op_t         pending          [NumChannels] [$];
-  slot_t       trk_slot         [NumTrackers];
-  slot_t       md_slot          [ NumMdSlots];
-  int unsigned issue_left       [NumChannels];
-  int unsigned completed        [NumChannels];
-  int unsigned retried;
-  int unsigned double_errors;
-  int unsigned errors;
-  string       test_name;
+  line_data_t      ref_mem          [  tb_line_t];
+  bit              line_busy        [  tb_line_t];
+  tb_line_t        trk_pool         [   LinePool];
+  tb_line_t        md_pool          [   LinePool];
+  op_t             pending          [NumChannels] [$];
+  slot_t           trk_slot         [NumTrackers];
+  slot_t           md_slot          [ NumMdSlots];
+  int unsigned     issue_left       [NumChannels];
+  int unsigned     completed        [NumChannels];
+  int unsigned     retried;
+  int unsigned     double_errors;
+  int unsigned     errors;
+  string           test_name;
+
+  // Cycle stamps of the latency test
+  longint unsigned accept_cycle     [NumChannels];
+  longint unsigned done_cycle       [NumChannels];
+  longint unsigned r_last_cycle;
+  longint unsigned b_cycle;
 
   // Stimulus settings
-  int unsigned issue_pct        [NumChannels];
-  int unsigned drive_pct;
-  int unsigned beat_ready_pct;
-  int unsigned buf_ready_pct;
-  int unsigned fail_once_pct;
-  int unsigned fail_twice_pct;
-  int unsigned record_clear_pct;
-  bit          drive_in_reset;
-  bit          check_idle;
+  int unsigned     issue_pct        [NumChannels];
+  int unsigned     drive_pct;
+  int unsigned     beat_ready_pct;
+  int unsigned     buf_ready_pct;
+  int unsigned     fail_once_pct;
+  int unsigned     fail_twice_pct;
+  int unsigned     record_clear_pct;
+  bit              drive_in_reset;
+  bit              check_idle;
 
   initial begin
     clk = 1'b0;
@@ -431,6 +444,7 @@ module nhn_mem_port_tb;
     if (op.fails == 1) retried++;
     if (op.fails >= 2) double_errors++;
     completed[ch]++;
+    done_cycle[ch] = cycle;
     line_busy.delete(op.line);
     if (is_md(ch)) md_slot[slot].busy = 1'b0;
     else trk_slot[slot].busy = 1'b0;
@@ -564,10 +578,22 @@ module nhn_mem_port_tb;
       end
 
       // Accepted requests
-      if (mrd_req_valid && mrd_req_ready) trk_slot[mrd_req.slot].accepted = 1'b1;
-      if (mwr_req_valid && mwr_req_ready) trk_slot[mwr_req.slot].accepted = 1'b1;
-      if (md_rd_req_valid && md_rd_req_ready) md_slot[md_rd_req.slot].accepted = 1'b1;
-      if (md_wr_req_valid && md_wr_req_ready) md_slot[md_wr_req.slot].accepted = 1'b1;
+      if (mrd_req_valid && mrd_req_ready) begin
+        trk_slot[mrd_req.slot].accepted = 1'b1;
+        accept_cycle[ChTrkRd] = cycle;
+      end
+      if (mwr_req_valid && mwr_req_ready) begin
+        trk_slot[mwr_req.slot].accepted = 1'b1;
+        accept_cycle[ChTrkWr] = cycle;
+      end
+      if (md_rd_req_valid && md_rd_req_ready) begin
+        md_slot[md_rd_req.slot].accepted = 1'b1;
+        accept_cycle[ChMdRd] = cycle;
+      end
+      if (md_wr_req_valid && md_wr_req_ready) begin
+        md_slot[md_wr_req.slot].accepted = 1'b1;
+        accept_cycle[ChMdWr] = cycle;
+      end
 
       if (rst_n) begin
         generate_ops();
@@ -597,6 +623,12 @@ module nhn_mem_port_tb;
       mrd_beat_ready <= $urandom_range(99) < beat_ready_pct;
       buf_rd_ready   <= $urandom_range(99) < buf_ready_pct;
     end
+  end
+
+  // Stamp the last read beat and the write response on the bus
+  always @(posedge clk) begin
+    if (rvalid && rready && rlast) r_last_cycle <= cycle;
+    if (bvalid && bready) b_cycle <= cycle;
   end
 
   // Test phases
@@ -842,6 +874,43 @@ module nhn_mem_port_tb;
     if (u_mem.r_stalls != 0) fail($sformatf("R stalled %0d cycles", u_mem.r_stalls));
   endtask
 
+  // Cycles that the port adds to one operation on an idle port: request
+  // accepted to done, less the memory's own time from AR to the last R beat
+  // or from the last W beat to B
+  task automatic test_latency();
+    int unsigned channels[4] = '{ChTrkRd, ChMdRd, ChTrkWr, ChMdWr};
+    set_memory(LatencyMemory, LatencyMemory, 100, 100, 1'b0, 1'b0);
+    drive_pct      = 100;
+    beat_ready_pct = 100;
+    buf_ready_pct  = 100;
+    fail_once_pct  = 0;
+    fail_twice_pct = 0;
+    repeat (4) @(negedge clk);
+    foreach (channels[c]) begin
+      int unsigned     ch;
+      longint unsigned total;
+      longint unsigned bus;
+      longint unsigned added;
+      longint unsigned worst;
+      ch = channels[c];
+      worst = 0;
+      for (int i = 0; i < 8; i++) begin
+        run_op(make_op(ch, is_md(ch) ? md_pool[i] : trk_pool[i], 0));
+        total = done_cycle[ch] - accept_cycle[ch];
+        bus   = is_read(ch) ? r_last_cycle - u_mem.ar_cycles[$] : b_cycle - u_mem.w_cycles[$];
+        added = total - bus;
+        if (added > worst) worst = added;
+        repeat (3) @(negedge clk);
+      end
+      $display(
+          "[%0d] latency: channel %0d takes %0d cycles with a %0d-cycle memory, %0d added by the port (at most %0d)",
+          cycle, ch, total, LatencyMemory, worst, is_read(ch) ? ReadAddedMax : WriteAddedMax);
+      if (worst > (is_read(ch) ? ReadAddedMax : WriteAddedMax)) begin
+        fail($sformatf("channel %0d: the port adds %0d cycles", ch, worst));
+      end
+    end
+  endtask
+
   // Reset in mid-traffic, with a request already waiting when it ends
   task automatic test_reset();
     set_memory(1, 40, 70, 75, 1'b1, 1'b1);
@@ -898,6 +967,10 @@ module nhn_mem_port_tb;
     end
     foreach (trk_slot[s]) trk_slot[s].busy = 1'b0;
     foreach (md_slot[s]) md_slot[s].busy = 1'b0;
+    foreach (accept_cycle[ch]) accept_cycle[ch] = 0;
+    foreach (done_cycle[ch]) done_cycle[ch] = 0;
+    r_last_cycle     = 0;
+    b_cycle          = 0;
     rec_valid        = '0;
     rec_line         = '0;
     retried          = 0;
@@ -937,6 +1010,7 @@ module nhn_mem_port_tb;
       "wfail": test_wfail();
       "throughput": test_throughput();
       "reset": test_reset();
+      "latency": test_latency();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
