@@ -12,7 +12,12 @@ package nhn_mp_data_pkg;
   // Counter requests queued toward the serializer
   localparam int unsigned CtrQueueDepth = 2;
 
+  // Staging lines of the writes' plaintext, a power of two
+  localparam int unsigned StageLines = 4;
+  localparam int unsigned StagePtrW = $clog2(StageLines);
+
   typedef logic [OpIdxW-1:0] op_idx_t;
+  typedef logic [StagePtrW-1:0] stage_ptr_t;
   typedef logic [NumOps-1:0] op_mask_t;
 
   // Steps of one operation. A read goes Ctr, Mem, Decrypt, Cry, Beat0,

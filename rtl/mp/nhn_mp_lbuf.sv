@@ -61,109 +61,115 @@ module nhn_mp_lbuf
 
   // Line buffer: ciphertext from memory, and crypto results, one bank per beat
   // each
-  logic     [BeatsPerLine-1:0] in_we;
-  beat_t    [BeatsPerLine-1:0] in_rdata;
-  logic     [BeatsPerLine-1:0] out_re;
-  op_idx_t  [BeatsPerLine-1:0] out_raddr;
-  beat_t    [BeatsPerLine-1:0] out_rdata;
+  logic       [BeatsPerLine-1:0]                   in_we;
+  beat_t      [BeatsPerLine-1:0]                   in_rdata;
+  logic       [BeatsPerLine-1:0]                   out_re;
+  op_idx_t    [BeatsPerLine-1:0]                   out_raddr;
+  beat_t      [BeatsPerLine-1:0]                   out_rdata;
 
   // Memory beats
-  logic                        own_beat;
-  logic                        pt_beat;
+  logic                                            own_beat;
+  logic                                            pt_beat;
 
   // Delivery to the trackers
-  logic                        show_q;
-  op_idx_t                     show_idx_q;
-  trk_idx_t                    show_slot_q;
-  logic                        show_beat_q;
-  logic                        show_zero_q;
-  logic                        show_ram_q;
-  beat_t    [BeatsPerLine-1:0] show_data_q;
-  logic                        show_take;
-  logic                        show_last;
-  op_mask_t                    dlv_req;
-  logic                        dlv_any;
-  op_idx_t                     dlv_idx;
-  logic                        dlv_zero;
-  logic                        dlv_room;
-  logic                        dlv_can;
-  logic                        dlv_start;
-  logic                        dlv_rd;
-  logic                        favor_dlv_q;
+  logic                                            show_q;
+  op_idx_t                                         show_idx_q;
+  trk_idx_t                                        show_slot_q;
+  logic                                            show_beat_q;
+  logic                                            show_zero_q;
+  logic                                            show_ram_q;
+  beat_t      [BeatsPerLine-1:0]                   show_data_q;
+  logic                                            show_take;
+  logic                                            show_last;
+  op_mask_t                                        dlv_req;
+  logic                                            dlv_any;
+  op_idx_t                                         dlv_idx;
+  logic                                            dlv_zero;
+  logic                                            dlv_room;
+  logic                                            dlv_can;
+  logic                                            dlv_start;
+  logic                                            dlv_rd;
+  logic                                            favor_dlv_q;
 
   // Memory port buffer reads served from the line buffer
-  logic                        serve_req;
-  logic                        serve_yield;
-  logic     [BeatsPerLine-1:0] serve_gnt;
-  logic                        serve_q;
-  logic                        serve_beat_q;
+  logic                                            serve_req;
+  logic                                            serve_yield;
+  logic       [BeatsPerLine-1:0]                   serve_gnt;
+  logic                                            serve_q;
+  logic                                            serve_beat_q;
 
-  // Plaintext fetch into the staging line from the trackers' data buffer
-  logic                        stg_valid_q;
-  op_idx_t                     stg_idx_q;
-  logic                        stg_beat_q;
-  logic                        stg_asked_q;
-  logic     [BeatsPerLine-1:0] stg_have_q;
-  beat_t    [BeatsPerLine-1:0] stg_data_q;
-  logic                        stg_load;
-  logic                        fetch_any;
-  op_idx_t                     fetch_idx;
-  logic                        fetch_req;
-  logic                        pt_rd;
-  logic                        sel_fetch;
-  logic                        fetch_fire;
-  logic                        pt_fire;
-  logic                        rd_lock_q;
-  logic                        rd_lock_fetch_q;
-  logic                        favor_fetch_q;
-  logic                        land_q;
-  logic                        land_beat_q;
+  // Plaintext fetch from the trackers' data buffer into a ring of staging
+  // lines, which are loaded, fetched and encrypted in order
+  logic       [  StageLines-1:0]                   stg_valid_q;
+  logic       [  StageLines-1:0]                   stg_asked_q;
+  op_idx_t    [  StageLines-1:0]                   stg_idx_q;
+  logic       [  StageLines-1:0][BeatsPerLine-1:0] stg_have_q;
+  beat_t      [  StageLines-1:0][BeatsPerLine-1:0] stg_data_q;
+  stage_ptr_t                                      stg_load_ptr_q;
+  stage_ptr_t                                      stg_ask_ptr_q;
+  stage_ptr_t                                      stg_cry_ptr_q;
+  logic                                            stg_beat_q;
+  logic                                            stg_load;
+  logic                                            stg_free;
+  logic                                            fetch_any;
+  op_idx_t                                         fetch_idx;
+  logic                                            fetch_req;
+  logic                                            pt_rd;
+  logic                                            sel_fetch;
+  logic                                            fetch_fire;
+  logic                                            pt_fire;
+  logic                                            rd_lock_q;
+  logic                                            rd_lock_fetch_q;
+  logic                                            favor_fetch_q;
+  logic                                            land_q;
+  stage_ptr_t                                      land_ptr_q;
+  logic                                            land_beat_q;
 
   // Crypto requests. A line operation's encrypt reads its plaintext from
   // the result banks as it starts, shows the bank output in the next cycle
   // and a copy of it after that, so the banks stay free for other reads.
-  logic                        cry_show_q;
-  logic                        cry_dec_q;
-  logic                        cry_reenc_q;
-  logic                        cry_stg;
-  op_idx_t                     cry_idx_q;
-  logic                        cry_fire;
-  logic                        cry_room;
-  logic                        cry_load;
-  logic                        stg_ready;
-  logic                        enc_ready;
-  op_mask_t                    dec_req;
-  logic                        dec_any;
-  op_idx_t                     dec_idx;
-  op_mask_t                    reenc_req;
-  logic                        reenc_any;
-  op_idx_t                     reenc_idx;
-  logic                        reenc_first;
-  logic                        reenc_port;
-  logic                        reenc_pref;
-  logic                        reenc_fresh_q;
-  beat_t    [BeatsPerLine-1:0] reenc_data_q;
-  logic                        choose_dec;
-  logic                        choose_reenc;
-  logic                        choose_stg;
-  logic                        cry_start_dec;
-  logic                        cry_start_reenc;
-  logic                        cry_start_enc;
-  logic                        favor_enc_q;
-  logic                        favor_stg_q;
-  logic                        favor_reenc_q;
+  logic                                            cry_show_q;
+  logic                                            cry_dec_q;
+  logic                                            cry_reenc_q;
+  logic                                            cry_stg;
+  op_idx_t                                         cry_idx_q;
+  logic                                            cry_fire;
+  logic                                            cry_room;
+  logic                                            cry_load;
+  logic                                            stg_ready;
+  logic                                            enc_ready;
+  op_mask_t                                        dec_req;
+  logic                                            dec_any;
+  op_idx_t                                         dec_idx;
+  op_mask_t                                        reenc_req;
+  logic                                            reenc_any;
+  op_idx_t                                         reenc_idx;
+  logic                                            reenc_first;
+  logic                                            reenc_port;
+  logic                                            reenc_pref;
+  logic                                            reenc_fresh_q;
+  beat_t      [BeatsPerLine-1:0]                   reenc_data_q;
+  logic                                            choose_dec;
+  logic                                            choose_reenc;
+  logic                                            choose_stg;
+  logic                                            cry_start_dec;
+  logic                                            cry_start_reenc;
+  logic                                            cry_start_enc;
+  logic                                            favor_enc_q;
+  logic                                            favor_stg_q;
+  logic                                            favor_reenc_q;
 
   // The entries shown to the trackers and to the engine, one-hot, which the
   // next picks leave out without decoding an index
-  op_mask_t                    dlv_gnt;
-  op_mask_t                    dec_gnt;
-  op_mask_t                    reenc_gnt;
-  op_mask_t                    show_mask_q;
-  op_mask_t                    cry_mask_q;
+  op_mask_t                                        dlv_gnt;
+  op_mask_t                                        dec_gnt;
+  op_mask_t                                        reenc_gnt;
+  op_mask_t                                        show_mask_q;
+  op_mask_t                                        cry_mask_q;
 
   // Only the index output of the fetch arbiter is used
   /* verilator lint_off UNUSEDSIGNAL */
-  op_mask_t                    fetch_gnt;
+  op_mask_t                                        fetch_gnt;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Write memory beats of owned slots into the ciphertext banks
@@ -296,20 +302,20 @@ module nhn_mp_lbuf
       .valid_o  (fetch_any)
   );
 
-  assign stg_load       = fetch_any && (!stg_valid_q || (cry_fire && cry_stg));
+  assign stg_load       = fetch_any && !stg_valid_q[stg_load_ptr_q];
   assign fetch_take_o   = stg_load;
   assign fetch_idx_o    = fetch_idx;
 
   // Share the trackers' buffer read port with the memory port, keeping a
   // request that was shown and not taken
-  assign fetch_req      = stg_valid_q && !stg_asked_q;
+  assign fetch_req      = stg_valid_q[stg_ask_ptr_q] && !stg_asked_q[stg_ask_ptr_q];
   assign pt_rd          = mem_buf_rd_valid_i && !wr_owned_i[mem_buf_rd_i.slot];
   assign sel_fetch      = rd_lock_q ? rd_lock_fetch_q : (fetch_req && (!pt_rd || favor_fetch_q));
 
   assign buf_rd_valid_o = sel_fetch || pt_rd;
   always_comb begin
     if (sel_fetch) begin
-      buf_rd_o = '{slot: op_i[stg_idx_q].slot, beat: stg_beat_q};
+      buf_rd_o = '{slot: op_i[stg_idx_q[stg_ask_ptr_q]].slot, beat: stg_beat_q};
     end else begin
       buf_rd_o = mem_buf_rd_i;
     end
@@ -325,6 +331,7 @@ module nhn_mp_lbuf
       rd_lock_fetch_q <= 1'b0;
       favor_fetch_q   <= 1'b0;
       land_q          <= 1'b0;
+      land_ptr_q      <= '0;
       land_beat_q     <= 1'b0;
     end else begin
       rd_lock_q       <= buf_rd_valid_o && !buf_rd_ready_i;
@@ -336,42 +343,53 @@ module nhn_mp_lbuf
       end
       land_q <= fetch_fire;
       if (fetch_fire) begin
+        land_ptr_q  <= stg_ask_ptr_q;
         land_beat_q <= stg_beat_q;
       end
     end
   end
 
-  // Staging line state
+  // Staging ring state. An entry is freed when its encrypt request leaves.
+  assign stg_free = cry_fire && cry_stg;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stg_valid_q <= 1'b0;
-      stg_idx_q   <= '0;
-      stg_beat_q  <= 1'b0;
-      stg_asked_q <= 1'b0;
-      stg_have_q  <= '0;
-    end else if (stg_load) begin
-      stg_valid_q <= 1'b1;
-      stg_idx_q   <= fetch_idx;
-      stg_beat_q  <= 1'b0;
-      stg_asked_q <= 1'b0;
-      stg_have_q  <= '0;
+      stg_valid_q    <= '0;
+      stg_asked_q    <= '0;
+      stg_idx_q      <= '0;
+      stg_have_q     <= '0;
+      stg_load_ptr_q <= '0;
+      stg_ask_ptr_q  <= '0;
+      stg_cry_ptr_q  <= '0;
+      stg_beat_q     <= 1'b0;
     end else begin
-      if (cry_fire && cry_stg) begin
-        stg_valid_q <= 1'b0;
+      if (stg_free) begin
+        stg_valid_q[stg_cry_ptr_q] <= 1'b0;
+        stg_cry_ptr_q <= stg_cry_ptr_q + stage_ptr_t'(1);
+      end
+      if (stg_load) begin
+        stg_valid_q[stg_load_ptr_q] <= 1'b1;
+        stg_asked_q[stg_load_ptr_q] <= 1'b0;
+        stg_idx_q[stg_load_ptr_q] <= fetch_idx;
+        stg_have_q[stg_load_ptr_q] <= '0;
+        stg_load_ptr_q <= stg_load_ptr_q + stage_ptr_t'(1);
       end
       if (fetch_fire) begin
-        stg_beat_q  <= 1'b1;
-        stg_asked_q <= stg_beat_q;
+        stg_beat_q <= !stg_beat_q;
+        if (stg_beat_q) begin
+          stg_asked_q[stg_ask_ptr_q] <= 1'b1;
+          stg_ask_ptr_q <= stg_ask_ptr_q + stage_ptr_t'(1);
+        end
       end
       if (land_q) begin
-        stg_have_q[land_beat_q] <= 1'b1;
+        stg_have_q[land_ptr_q][land_beat_q] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (land_q) begin
-      stg_data_q[land_beat_q] <= buf_rd_data_i;
+      stg_data_q[land_ptr_q][land_beat_q] <= buf_rd_data_i;
     end
   end
 
@@ -416,7 +434,8 @@ module nhn_mp_lbuf
   assign cry_stg = !cry_dec_q && !cry_reenc_q;
   assign cry_fire = cry_show_q && cry_ready_i;
   assign cry_room = !cry_show_q || cry_ready_i;
-  assign stg_ready = stg_valid_q && (stg_have_q == '1) && !(cry_show_q && cry_stg);
+  assign stg_ready = stg_valid_q[stg_cry_ptr_q] && (stg_have_q[stg_cry_ptr_q] == '1) &&
+      !(cry_show_q && cry_stg);
   assign reenc_pref = reenc_any && (!stg_ready || !favor_stg_q);
   assign enc_ready = stg_ready || reenc_pref;
   assign choose_dec = dec_any && (!enc_ready || !favor_enc_q);
@@ -445,7 +464,7 @@ module nhn_mp_lbuf
         cry_dec_q   <= choose_dec;
         cry_reenc_q <= !choose_dec && reenc_pref;
         cry_mask_q  <= choose_dec ? dec_gnt : (reenc_pref ? reenc_gnt : '0);
-        cry_idx_q   <= choose_dec ? dec_idx : (reenc_pref ? reenc_idx : stg_idx_q);
+        cry_idx_q   <= choose_dec ? dec_idx : (reenc_pref ? reenc_idx : stg_idx_q[stg_cry_ptr_q]);
       end else if (cry_fire) begin
         cry_show_q  <= 1'b0;
         cry_reenc_q <= 1'b0;
@@ -483,7 +502,7 @@ module nhn_mp_lbuf
     end else if (cry_reenc_q) begin
       cry_o.req.data = reenc_data_q;
     end else begin
-      cry_o.req.data = stg_data_q;
+      cry_o.req.data = stg_data_q[stg_cry_ptr_q];
     end
     cry_o.tag        = cry_tag_t'(cry_idx_q);
     cry_o.check      = cry_dec_q && op_i[cry_idx_q].integrity;
@@ -549,7 +568,7 @@ module nhn_mp_lbuf
       .rd_data_o(new_ctr_o)
   );
 
-  assign idle_o = !show_q && !cry_show_q && !stg_valid_q && !serve_q && !land_q;
+  assign idle_o = !show_q && !cry_show_q && (stg_valid_q == '0) && !serve_q && !land_q;
 
   // Handshakes toward the trackers, the memory port and the crypto interface
   `NHN_ASSERT_HANDSHAKE(mrd_beat_hold, mrd_beat_valid_o, mrd_beat_ready_i, mrd_beat_o, clk_i,
@@ -582,11 +601,19 @@ module nhn_mp_lbuf
   `NHN_ASSERT(shown_slot_current, show_q |-> show_slot_q == op_i[show_idx_q].slot, clk_i, rst_ni)
   `NHN_ASSERT_ONEHOT0(one_read_per_bank, {dlv_rd, serve_gnt[0]}, clk_i, rst_ni)
   `NHN_ASSERT_ONEHOT0(one_read_per_bank1, {dlv_rd, serve_gnt[1]}, clk_i, rst_ni)
-  `NHN_ASSERT(staged_write_pending, stg_valid_q |-> op_i[stg_idx_q].phase == PhEncrypt, clk_i,
-              rst_ni)
-  `NHN_ASSERT(landing_while_staged, land_q |-> stg_valid_q, clk_i, rst_ni)
+  `NHN_ASSERT(landing_while_staged, land_q |-> stg_valid_q[land_ptr_q], clk_i, rst_ni)
+  `NHN_ASSERT(
+      staged_crypto_current,
+      cry_show_q && cry_stg |-> stg_valid_q[stg_cry_ptr_q] && cry_idx_q == stg_idx_q[stg_cry_ptr_q],
+      clk_i, rst_ni)
   `NHN_ASSERT_ONEHOT0(one_result_read, {dlv_rd, choose_reenc, serve_gnt != '0}, clk_i, rst_ni)
-  `NHN_ASSERT(staged_not_reenc, stg_valid_q |-> !op_i[stg_idx_q].reenc, clk_i, rst_ni)
+  for (genvar e = 0; e < StageLines; e++) begin : g_stage_check
+    `NHN_ASSERT(staged_write_pending, stg_valid_q[e] |-> op_i[stg_idx_q[e]].phase == PhEncrypt,
+                clk_i, rst_ni)
+    `NHN_ASSERT(staged_not_reenc, stg_valid_q[e] |-> !op_i[stg_idx_q[e]].reenc, clk_i, rst_ni)
+  end
+  `NHN_ASSERT(stage_order, stg_valid_q[stg_ask_ptr_q] || stg_ask_ptr_q == stg_load_ptr_q, clk_i,
+              rst_ni)
   `NHN_ASSERT(reenc_shown_is_reenc, cry_show_q && cry_reenc_q |-> op_i[cry_idx_q].reenc, clk_i,
               rst_ni)
   `NHN_ASSERT(reenc_fresh_shown, reenc_fresh_q |-> cry_show_q && cry_reenc_q, clk_i, rst_ni)

@@ -276,26 +276,27 @@ module nhn_mp_optab
         end
       end
 
-      // End of the memory step. A memory error of a tracker's operation goes
-      // to the tracker to record, a metadata failure has been recorded
-      // already. A line operation records its own memory errors, except a
-      // read refused for a failed write, whose record exists.
-      if (op_q[i].phase == PhMem && !op_q[i].mem_todo && !op_q[i].mem_busy &&
-          !op_q[i].mac_todo && !op_q[i].mac_busy) begin
+      // End of the memory step, in the cycle of its last answer. A memory
+      // error of a tracker's operation goes to the tracker to record, a
+      // metadata failure has been recorded already. A line operation records
+      // its own memory errors, except a read refused for a failed write,
+      // whose record exists.
+      if (op_q[i].phase == PhMem && !op_d[i].mem_todo && !op_d[i].mem_busy &&
+          !op_d[i].mac_todo && !op_d[i].mac_busy) begin
         if (op_q[i].reenc) begin
-          if (op_q[i].write || op_q[i].done_err) begin
+          if (op_q[i].write || op_d[i].done_err) begin
             op_d[i].phase    = PhDone;
-            op_d[i].err_todo = op_q[i].done_err && !op_q[i].done_wfail;
+            op_d[i].err_todo = op_d[i].done_err && !op_d[i].done_wfail;
             op_d[i].err_cls  = op_q[i].write ? ErrMemWrite : ErrMemRead;
           end else begin
             op_d[i].phase = PhDecrypt;
           end
         end else begin
-          op_d[i].done_mp_fail = op_q[i].done_mp_fail && !op_q[i].done_err;
-          op_d[i].done_err     = op_q[i].done_err || op_q[i].done_mp_fail;
+          op_d[i].done_mp_fail = op_d[i].done_mp_fail && !op_d[i].done_err;
+          op_d[i].done_err     = op_d[i].done_err || op_d[i].done_mp_fail;
           if (op_q[i].write) begin
             op_d[i].phase = PhDone;
-          end else if (op_q[i].done_err || op_q[i].done_mp_fail) begin
+          end else if (op_d[i].done_err) begin
             op_d[i].phase = PhBeat0;
             op_d[i].zero  = 1'b1;
           end else begin

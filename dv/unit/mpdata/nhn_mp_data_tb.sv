@@ -288,28 +288,32 @@ module nhn_mp_data_tb;
     longint unsigned due;
   } wr_job_t;
 
-  line_data_t        mem          [line_addr_t];
-  int unsigned       mem_reads    [line_addr_t];
-  int unsigned       mem_writes   [line_addr_t];
-  int unsigned       inject_rd_err[line_addr_t];
-  int unsigned       inject_wr_err[line_addr_t];
-  bit                inject_wfail [line_addr_t];
-  rd_job_t           rd_jobs      [int];
-  int                rd_next_id;
-  int                beat_job;
-  done_job_t         rd_dones     [          $];
-  wr_cmd_t           wr_cmds      [          $];
-  bit                wr_active;
-  wr_cmd_t           wr_cur;
-  int unsigned       wr_asked;
-  bit                wr_land;
-  bit                wr_land_beat;
-  line_data_t        wr_data;
-  logic        [1:0] wr_have;
-  wr_job_t           wr_jobs      [          $];
-  done_job_t         wr_dones     [          $];
-  int unsigned       mem_rd_count;
-  int unsigned       mem_wr_count;
+  // A write whose beats have been asked for, in the order asked
+  typedef struct {
+    wr_cmd_t    cmd;
+    line_data_t data;
+    logic [1:0] have;
+  } wr_fill_t;
+
+  line_data_t  mem          [line_addr_t];
+  int unsigned mem_reads    [line_addr_t];
+  int unsigned mem_writes   [line_addr_t];
+  int unsigned inject_rd_err[line_addr_t];
+  int unsigned inject_wr_err[line_addr_t];
+  bit          inject_wfail [line_addr_t];
+  rd_job_t     rd_jobs      [int];
+  int          rd_next_id;
+  int          beat_job;
+  done_job_t   rd_dones     [          $];
+  wr_cmd_t     wr_cmds      [          $];
+  wr_fill_t    wr_fill      [          $];
+  int unsigned wr_asked;
+  bit          wr_land;
+  bit          wr_land_beat;
+  wr_job_t     wr_jobs      [          $];
+  done_job_t   wr_dones     [          $];
+  int unsigned mem_rd_count;
+  int unsigned mem_wr_count;
 
   function automatic line_data_t mem_get(line_addr_t line);
     if (!mem.exists(line)) mem[line] = init_line(line);
@@ -448,8 +452,9 @@ module nhn_mp_data_tb;
       wr_cmds.delete();
       wr_jobs.delete();
       wr_dones.delete();
-      wr_active = 0;
-      wr_land   = 0;
+      wr_fill.delete();
+      wr_asked = 0;
+      wr_land  = 0;
     end else begin
       // Accept a write
       if (mem_wr_req_valid && mem_wr_req_ready) begin
@@ -460,48 +465,56 @@ module nhn_mp_data_tb;
       end
       mem_wr_req_ready <= chance(p_mem_req_ready) && wr_cmds.size() < 4;
 
-      // Take the beat read in the last cycle
+      // Take the beat read in the last cycle. Beats come back in the order
+      // asked, so a beat belongs to the oldest write still without it.
       if (wr_land) begin
-        wr_data[wr_land_beat*BeatW+:BeatW] = mem_buf_data;
-        wr_have[wr_land_beat] = 1'b1;
         wr_land = 0;
-        if (wr_have == 2'b11) begin
-          wr_job_t job;
-          job.cmd  = wr_cur;
-          job.data = wr_data;
-          job.err  = 1'b0;
-          job.due  = cycle + mem_write_latency + $urandom_range(mem_jitter);
-          // A failed write is retried once with the same data
-          if (inject_wr_err.exists(wr_cur.line) && inject_wr_err[wr_cur.line] != 0) begin
-            inject_wr_err[wr_cur.line]--;
-            job.due = job.due + mem_write_latency;
-            if (inject_wr_err[wr_cur.line] != 0) begin
-              inject_wr_err[wr_cur.line]--;
-              job.err = 1'b1;
-            end
+        foreach (wr_fill[i]) begin
+          if (!wr_fill[i].have[wr_land_beat]) begin
+            wr_fill[i].data[wr_land_beat*BeatW+:BeatW] = mem_buf_data;
+            wr_fill[i].have[wr_land_beat] = 1'b1;
+            break;
           end
-          wr_jobs.push_back(job);
-          wr_active = 0;
         end
       end
+      while (wr_fill.size() != 0 && wr_fill[0].have == 2'b11) begin
+        wr_job_t  job;
+        wr_fill_t done_fill;
+        done_fill = wr_fill.pop_front();
+        job.cmd   = done_fill.cmd;
+        job.data  = done_fill.data;
+        job.err   = 1'b0;
+        job.due   = cycle + mem_write_latency + $urandom_range(mem_jitter);
+        // A failed write is retried once with the same data
+        if (inject_wr_err.exists(job.cmd.line) && inject_wr_err[job.cmd.line] != 0) begin
+          inject_wr_err[job.cmd.line]--;
+          job.due = job.due + mem_write_latency;
+          if (inject_wr_err[job.cmd.line] != 0) begin
+            inject_wr_err[job.cmd.line]--;
+            job.err = 1'b1;
+          end
+        end
+        wr_jobs.push_back(job);
+      end
 
-      // Read the slot's beats through the buffer port
+      // Read the beats of the queued writes through the buffer port, one
+      // request per cycle
       if (mem_buf_valid && mem_buf_ready) begin
         wr_land      = 1;
         wr_land_beat = mem_buf.beat;
-        wr_asked++;
-      end
-      if (!wr_active && wr_cmds.size() != 0 && !wr_land) begin
-        wr_cur    = wr_cmds.pop_front();
-        wr_active = 1;
-        wr_asked  = 0;
-        wr_have   = '0;
+        if (mem_buf.beat == 1'b0) begin
+          wr_fill.push_back('{cmd: wr_cmds[0], data: '0, have: 2'b00});
+          wr_asked = 1;
+        end else begin
+          void'(wr_cmds.pop_front());
+          wr_asked = 0;
+        end
       end
       if (mem_buf_valid && !mem_buf_ready) begin
         // Hold the request until taken
-      end else if (wr_active && wr_asked < 2 && chance(p_mem_buf_issue)) begin
+      end else if (wr_cmds.size() != 0 && chance(p_mem_buf_issue)) begin
         mem_buf_valid <= 1'b1;
-        mem_buf       <= '{slot: wr_cur.slot, beat: wr_asked[0]};
+        mem_buf       <= '{slot: wr_cmds[0].slot, beat: wr_asked[0]};
       end else begin
         mem_buf_valid <= 1'b0;
       end
@@ -1268,7 +1281,7 @@ module nhn_mp_data_tb;
     while (quiet < 20) begin
       @(posedge clk);
       if (idle && rd_jobs.size() == 0 && rd_dones.size() == 0 && wr_jobs.size() == 0 &&
-          wr_dones.size() == 0 && !wr_active && ser_drained() &&
+          wr_dones.size() == 0 && wr_cmds.size() == 0 && wr_fill.size() == 0 && ser_drained() &&
           cry_jobs.size() == 0 && rd_queue.size() == 0 && wr_queue.size() == 0)
         quiet++;
       else quiet = 0;
@@ -1899,6 +1912,29 @@ module nhn_mp_data_tb;
     $display("throughput: %0d lines in %0d cycles, %0.3f lines per cycle (target 0.30)", lines,
              cycle - start, rate);
     if (rate < 0.30) fail($sformatf("encrypted read throughput %0.3f below 0.30", rate));
+    drain();
+
+    // Encrypted writes of fresh lines, each a whole line from a tracker
+    $display("throughput: integrity writes of fresh lines, 60-cycle memory");
+    mem_write_latency = 60;
+    pool.delete();
+    for (int i = 0; i < lines; i++) begin
+      pool.push_back(make_line(RegIntegrity, 16 + i / LinesPerPage, i % LinesPerPage));
+    end
+    start = cycle;
+    for (int a = 0; a < NumTrackers; a++) begin
+      automatic int agent = a;
+      fork
+        for (int i = agent; i < lines; i += NumTrackers) begin
+          write_line(pool[i], keyid_t'(i), random_line());
+        end
+      join_none
+    end
+    wait fork;
+    rate = real'(lines) / real'(cycle - start);
+    $display("throughput: %0d written lines in %0d cycles, %0.3f lines per cycle (target 0.30)",
+             lines, cycle - start, rate);
+    if (rate < 0.30) fail($sformatf("encrypted write throughput %0.3f below 0.30", rate));
     drain();
   endtask
 
