@@ -194,6 +194,46 @@ The buffer holds one line slot per tracker, indexed by tracker number, in two
 1R1W banks of 64 by 256 bits, one per beat. Memory read beats, write data and
 snoop data are written by beat. CompData and AXI write data are read by beat.
 
+Memory port
+-----------
+
+``nhn_mem_port`` has a read side and a write side, each with its own pool of
+32 AXI IDs and a round-robin choice between the trackers (through the data
+path) and the metadata cache. A request is accepted only when an ID is free
+and no retry waits, and both are known from flops a cycle ahead.
+
+A read takes the lowest free ID as it is accepted and enters a two-entry AR
+queue, so AR leaves in the next cycle. Read beats enter a two-entry queue
+together with the owner of their ID, and leave it toward the owner's slot.
+The done event follows one cycle after the last beat.
+
+A write enters a two-entry command queue. The command at its head reads its
+two beats from the data buffer or the MSHR on consecutive cycles, sends AW
+with the first, and the data reaches a four-entry W queue a cycle after each
+read. A write response enters a two-entry queue together with its owner and
+whether it is to be retried, and the done event leaves from the head of that
+queue.
+
+.. list-table:: Cycles added by the memory port on an idle port
+   :header-rows: 1
+
+   * - Transfer
+     - Before the bus
+     - After the bus
+     - Total
+   * - Read (request to AR, last R beat to done)
+     - 1
+     - 2
+     - 3
+   * - Write (request to last W beat, B to done)
+     - 4
+     - 1
+     - 5
+
+The unit test ``mem_latency_seed8`` (``make test``) measures these against a
+fixed 60-cycle memory. SLVERR and DECERR are retried once from the ID's held
+address, ahead of new requests.
+
 Memory protection
 -----------------
 
@@ -256,7 +296,9 @@ Tracker side of the data path
    address and the key ID that owns the data) and read their data buffer slot
    through ``buf_rd``. ``nhn_mp_data`` looks up the region of each request.
    A plaintext request passes to the memory port in the same cycle, and its
-   beats, buffer reads and done events pass back unchanged. For an encrypted
+   beats and buffer reads pass back unchanged. Every done event to the
+   trackers leaves from a register, so a plaintext done reaches the tracker
+   one cycle after the memory port reports it. For an encrypted
    region the unit answers the tracker itself: it writes plaintext beats into
    the slot through the ``mrd_beat`` path and reports ``mrd_done``, or it
    serves the memory port's ``buf_rd`` of the slot from its own line buffer
@@ -270,7 +312,20 @@ Tracker side of the data path
    entry per tracker, so it never refuses a request, and two pairs of
    line-buffer RAMs: ciphertext from memory, and results of the engine for
    delivery and for the memory port's write reads. Beats that it delivers to
-   the trackers leave from flops.
+   the trackers leave from flops. A write's plaintext is fetched from the
+   data buffer into a ring of four staging lines, which are loaded, fetched
+   and encrypted in order, so that fetches overlap the engine requests of
+   earlier lines. The unit test ``mpdata_throughput_seed14`` measures 0.377
+   encrypted writes per cycle with a stand-in serializer, and
+   ``mpdata_ser_throughput_seed39`` 0.319 with the real one.
+
+Operation table picks
+   Every shared step (memory read and write, MAC request, plaintext fetch,
+   decrypt, encrypt, delivery, done events, error reports) waits in a mask
+   that is registered from the table's next state, so that each pick starts
+   from flops. The memory and MAC requests are issued from a registered pick
+   that is held until taken, and the done events, line operation answers and
+   error reports leave from registers. Each of these costs one cycle.
 
 Counter serializer port
    ``ctr_req_t`` and ``ctr_rsp_t``, ``mac_req_t`` and ``mac_rsp_t``, each a

@@ -86,114 +86,130 @@ module nhn_mp_data
 
   localparam int unsigned CtrCountW = $clog2(CtrQueueDepth + 1);
 
-  logic                        enable_q;
+  logic                          enable_q;
 
   // Operation table
-  op_t       [     NumOps-1:0] op_q;
-  cry_ctr_t  [     NumOps-1:0] ctr_q;
-  mac_t      [     NumOps-1:0] mac_q;
-  op_idx_t   [NumTrackers-1:0] slot_op_q;
-  trk_mask_t                   rd_owned_q;
-  trk_mask_t                   wr_owned_q;
-  trk_mask_t                   slot_busy;
-  logic                        free_any;
-  op_idx_t                     free_idx;
-  logic                        table_empty;
+  op_t         [     NumOps-1:0] op_q;
+  cry_ctr_t    [     NumOps-1:0] ctr_q;
+  mac_t        [     NumOps-1:0] mac_q;
+  op_idx_t     [NumTrackers-1:0] slot_op_q;
+  trk_mask_t                     rd_owned_q;
+  trk_mask_t                     wr_owned_q;
+  trk_mask_t                     slot_busy;
+  logic                          free_any;
+  op_idx_t                       free_idx;
+  logic                          table_empty;
 
   // Requests from the trackers and the sequencer
-  region_t                     rd_region;
-  region_t                     wr_region;
-  region_t                     reenc_region;
-  logic                        rd_blocked;
-  logic                        wr_blocked;
-  logic                        reenc_blocked;
-  logic                        rd_plain;
-  logic                        wr_plain;
-  logic                        rd_pass;
-  logic                        wr_pass;
-  logic                        pt_rd_ready;
-  logic                        pt_wr_ready;
-  logic                        rd_own;
-  logic                        wr_own;
-  logic                        wr_first;
-  logic                        rd_can;
-  logic                        wr_can;
-  logic                        reenc_first;
-  logic                        reenc_can;
-  logic                        reenc_favor_q;
-  logic                        take_rd;
-  logic                        take_wr;
-  logic                        take_reenc;
-  logic                        take_any;
-  mem_req_t                    take_req;
-  logic                        take_write;
-  logic                        take_blocked;
-  logic                        take_integrity;
-  op_t                         take_op;
+  region_t                       rd_region;
+  region_t                       wr_region;
+  region_t                       reenc_region;
+  logic                          rd_blocked;
+  logic                          wr_blocked;
+  logic                          reenc_blocked;
+  logic                          rd_plain;
+  logic                          wr_plain;
+  logic                          rd_pass;
+  logic                          wr_pass;
+  logic                          pt_rd_ready;
+  logic                          pt_wr_ready;
+  logic                          rd_own;
+  logic                          wr_own;
+  logic                          wr_first;
+  logic                          rd_can;
+  logic                          wr_can;
+  logic                          reenc_first;
+  logic                          reenc_can;
+  logic                          reenc_favor_q;
+  logic                          take_rd;
+  logic                          take_wr;
+  logic                          take_reenc;
+  logic                          take_any;
+  mem_req_t                      take_req;
+  logic                          take_write;
+  logic                          take_blocked;
+  logic                          take_integrity;
+  op_t                           take_op;
 
   // Counter requests
-  logic                        ctr_push;
-  logic                        ctr_push_ready;
-  ctr_req_t                    ctr_push_data;
-  logic      [  CtrCountW-1:0] ctr_count;
+  logic                          ctr_push;
+  logic                          ctr_push_ready;
+  ctr_req_t                      ctr_push_data;
+  logic        [  CtrCountW-1:0] ctr_count;
 
   // Memory reads and writes of our own
-  op_mask_t                    mrd_want;
-  op_mask_t                    mwr_want;
-  logic                        my_rd_take;
-  op_idx_t                     my_rd_idx;
-  logic                        my_wr_take;
-  op_idx_t                     my_wr_idx;
+  op_mask_t                      mrd_want;
+  op_mask_t                      mwr_want;
+  logic                          my_rd_take;
+  op_idx_t                       my_rd_idx;
+  logic                          my_wr_take;
+  op_idx_t                       my_wr_idx;
 
   // MAC requests
-  op_mask_t                    mac_want;
-  logic                        mac_pick_valid;
-  op_idx_t                     mac_idx;
-  logic                        mac_take;
+  op_mask_t                      mac_want;
+  logic                          mac_pick_valid;
+  op_idx_t                       mac_idx;
+  logic                          mac_take;
 
   // Done events
-  logic                        own_rd_done;
-  logic                        own_wr_done;
-  op_idx_t                     own_rd_op;
-  op_idx_t                     own_wr_op;
-  logic                        pt_rd_done;
-  logic                        pt_wr_done;
-  op_mask_t                    rd_done_want;
-  op_mask_t                    wr_done_want;
-  op_mask_t                    reenc_done_want;
-  logic                        rd_done_any;
-  logic                        wr_done_any;
-  logic                        reenc_done_any;
-  op_idx_t                     rd_done_idx;
-  op_idx_t                     wr_done_idx;
-  op_idx_t                     reenc_done_idx;
-  logic                        rd_done_take;
-  logic                        wr_done_take;
+  logic                          own_rd_done;
+  logic                          own_wr_done;
+  op_idx_t                       own_rd_op;
+  op_idx_t                       own_wr_op;
+  logic                          pt_rd_done;
+  logic                          pt_wr_done;
+  op_mask_t                      rd_done_want;
+  op_mask_t                      wr_done_want;
+  op_mask_t                      reenc_done_want;
+  logic                          rd_done_any;
+  logic                          wr_done_any;
+  logic                          reenc_done_any;
+  op_idx_t                       rd_done_idx;
+  op_idx_t                       wr_done_idx;
+  op_idx_t                       reenc_done_idx;
+  logic                          rd_done_take;
+  logic                          wr_done_take;
+  logic                          mrd_done_valid_q;
+  mem_done_t                     mrd_done_q;
+  logic                          mwr_done_valid_q;
+  mem_done_t                     mwr_done_q;
+  logic                          mrd_done_ctr_q;
+  logic                          mwr_done_ctr_q;
+  page_addr_t                    mrd_done_page_q;
+  page_addr_t                    mwr_done_page_q;
+  logic                          done_page_busy;
+  logic                          table_page_busy;
+  logic                          reenc_done_valid_q;
+  reenc_done_t                   reenc_done_q;
 
   // Error reports
-  op_mask_t                    err_want;
-  logic                        err_any;
-  op_idx_t                     err_idx;
+  op_mask_t                      err_want;
+  logic                          err_any;
+  op_idx_t                       err_idx;
+  logic                          err_valid_q;
+  err_report_t                   err_q;
 
   // Only the index outputs of the arbiters are used
   /* verilator lint_off UNUSEDSIGNAL */
-  op_mask_t                    reenc_done_gnt;
-  op_mask_t                    err_gnt;
+  op_mask_t                      rd_done_gnt;
+  op_mask_t                      wr_done_gnt;
+  op_mask_t                      reenc_done_gnt;
+  op_mask_t                      err_gnt;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Line buffer steps
-  op_mask_t                    fetch_want;
-  op_mask_t                    reenc_enc_want;
-  op_mask_t                    dec_want;
-  op_mask_t                    dlv_want;
-  logic                        fetch_take;
-  op_idx_t                     fetch_idx;
-  logic                        cry_take;
-  op_idx_t                     cry_idx;
-  cry_ctr_t                    new_ctr;
-  logic                        dlv_take;
-  op_idx_t                     dlv_idx;
-  logic                        lbuf_idle;
+  op_mask_t                      fetch_want;
+  op_mask_t                      reenc_enc_want;
+  op_mask_t                      dec_want;
+  op_mask_t                      dlv_want;
+  logic                          fetch_take;
+  op_idx_t                       fetch_idx;
+  logic                          cry_take;
+  op_idx_t                       cry_idx;
+  cry_ctr_t                      new_ctr;
+  logic                          dlv_take;
+  op_idx_t                       dlv_idx;
+  logic                          lbuf_idle;
 
   // Take nothing of our own until the cycle after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -381,7 +397,7 @@ module nhn_mp_data
       .region_locked_i  (region_locked_i),
       .lock_page_valid_i(lock_page_valid_i),
       .lock_page_i      (lock_page_i),
-      .lock_page_busy_o (lock_page_busy_o),
+      .lock_page_busy_o (table_page_busy),
       .region_busy_o    (region_busy_o),
       .empty_o          (table_empty)
   );
@@ -449,62 +465,90 @@ module nhn_mp_data
       };
   assign mac_take = mac_req_valid_o && mac_req_ready_i;
 
-  // Report our done events in cycles the memory port leaves free. A pick is
-  // held until taken, so the memory port's done reaches only the hold flag
-  // and not the arbiters' pointers.
-  nhn_mp_pick #(
+  // Report done events from registers, ours in cycles that the memory port
+  // leaves free. A write done of ours also waits behind the memory port's
+  // done of one of our own writes, so that the slot lookup of that done
+  // stays off the pick of ours.
+  nhn_rr_arb #(
       .N(NumOps)
-  ) u_rd_done_pick (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (rd_done_want),
-      .valid_o(rd_done_any),
-      .idx_o  (rd_done_idx),
-      .take_i (rd_done_take)
+  ) u_rd_done_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (rd_done_want),
+      .advance_i(rd_done_take),
+      .gnt_o    (rd_done_gnt),
+      .gnt_idx_o(rd_done_idx),
+      .valid_o  (rd_done_any)
   );
 
-  nhn_mp_pick #(
+  nhn_rr_arb #(
       .N(NumOps)
-  ) u_wr_done_pick (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (wr_done_want),
-      .valid_o(wr_done_any),
-      .idx_o  (wr_done_idx),
-      .take_i (wr_done_take)
+  ) u_wr_done_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (wr_done_want),
+      .advance_i(wr_done_take),
+      .gnt_o    (wr_done_gnt),
+      .gnt_idx_o(wr_done_idx),
+      .valid_o  (wr_done_any)
   );
 
-  // A write done of ours also waits behind the memory port's done of one of
-  // our own writes, so that the slot lookup of that done stays off the done
-  // output's select
   assign rd_done_take = rd_done_any && !pt_rd_done;
   assign wr_done_take = wr_done_any && !mem_mwr_done_valid_i;
-  assign mrd_done_valid_o = pt_rd_done || rd_done_take;
-  assign mwr_done_valid_o = pt_wr_done || wr_done_take;
-  always_comb begin
-    if (pt_rd_done) begin
-      mrd_done_o = mem_mrd_done_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mrd_done_valid_q <= 1'b0;
+      mrd_done_q       <= '0;
+      mwr_done_valid_q <= 1'b0;
+      mwr_done_q       <= '0;
+      mrd_done_ctr_q   <= 1'b0;
+      mwr_done_ctr_q   <= 1'b0;
+      mrd_done_page_q  <= '0;
+      mwr_done_page_q  <= '0;
     end else begin
-      mrd_done_o = '{
-          slot: op_q[rd_done_idx].slot,
-          err: op_q[rd_done_idx].done_err,
-          wfail: op_q[rd_done_idx].done_wfail,
-          mp_fail: op_q[rd_done_idx].done_mp_fail
-      };
-    end
-    if (mem_mwr_done_valid_i) begin
-      mwr_done_o = mem_mwr_done_i;
-    end else begin
-      mwr_done_o = '{
-          slot: op_q[wr_done_idx].slot,
-          err: op_q[wr_done_idx].done_err,
-          wfail: 1'b0,
-          mp_fail: op_q[wr_done_idx].done_mp_fail
-      };
+      mrd_done_valid_q <= pt_rd_done || rd_done_take;
+      mwr_done_valid_q <= pt_wr_done || wr_done_take;
+      mrd_done_ctr_q   <= rd_done_take && !pt_rd_done && !op_q[rd_done_idx].discard;
+      mwr_done_ctr_q   <= wr_done_take && !pt_wr_done && !op_q[wr_done_idx].discard;
+      mrd_done_page_q  <= line_page(op_q[rd_done_idx].line);
+      mwr_done_page_q  <= line_page(op_q[wr_done_idx].line);
+      if (pt_rd_done) begin
+        mrd_done_q <= mem_mrd_done_i;
+      end else if (rd_done_take) begin
+        mrd_done_q <= '{
+            slot: op_q[rd_done_idx].slot,
+            err: op_q[rd_done_idx].done_err,
+            wfail: op_q[rd_done_idx].done_wfail,
+            mp_fail: op_q[rd_done_idx].done_mp_fail
+        };
+      end
+      if (pt_wr_done) begin
+        mwr_done_q <= mem_mwr_done_i;
+      end else if (wr_done_take) begin
+        mwr_done_q <= '{
+            slot: op_q[wr_done_idx].slot,
+            err: op_q[wr_done_idx].done_err,
+            wfail: 1'b0,
+            mp_fail: op_q[wr_done_idx].done_mp_fail
+        };
+      end
     end
   end
 
-  // Answer the sequencer, one line operation a cycle
+  // An operation that held a counter keeps its page busy until its done
+  // event has left the register
+  assign done_page_busy = (mrd_done_valid_q && mrd_done_ctr_q && mrd_done_page_q == lock_page_i) ||
+      (mwr_done_valid_q && mwr_done_ctr_q && mwr_done_page_q == lock_page_i);
+  assign lock_page_busy_o = table_page_busy || (lock_page_valid_i && done_page_busy);
+
+  assign mrd_done_valid_o = mrd_done_valid_q;
+  assign mrd_done_o = mrd_done_q;
+  assign mwr_done_valid_o = mwr_done_valid_q;
+  assign mwr_done_o = mwr_done_q;
+
+  // Answer the sequencer and report errors from registers, one of each a
+  // cycle
   nhn_rr_arb #(
       .N(NumOps)
   ) u_reenc_done_arb (
@@ -517,14 +561,6 @@ module nhn_mp_data
       .valid_o  (reenc_done_any)
   );
 
-  assign reenc_done_valid_o = reenc_done_any;
-  assign reenc_done_o = '{
-          slot: op_q[reenc_done_idx].slot,
-          fail: op_q[reenc_done_idx].done_mp_fail,
-          err: op_q[reenc_done_idx].done_err
-      };
-
-  // Report errors, one a cycle
   nhn_rr_arb #(
       .N(NumOps)
   ) u_err_arb (
@@ -537,13 +573,37 @@ module nhn_mp_data
       .valid_o  (err_any)
   );
 
-  assign err_valid_o = err_any;
-  assign err_o = '{
-          cls: op_q[err_idx].err_cls,
-          addr: op_q[err_idx].line,
-          keyid: op_q[err_idx].keyid,
-          port: op_q[err_idx].port
-      };
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reenc_done_valid_q <= 1'b0;
+      reenc_done_q       <= '0;
+      err_valid_q        <= 1'b0;
+      err_q              <= '0;
+    end else begin
+      reenc_done_valid_q <= reenc_done_any;
+      err_valid_q        <= err_any;
+      if (reenc_done_any) begin
+        reenc_done_q <= '{
+            slot: op_q[reenc_done_idx].slot,
+            fail: op_q[reenc_done_idx].done_mp_fail,
+            err: op_q[reenc_done_idx].done_err
+        };
+      end
+      if (err_any) begin
+        err_q <= '{
+            cls: op_q[err_idx].err_cls,
+            addr: op_q[err_idx].line,
+            keyid: op_q[err_idx].keyid,
+            port: op_q[err_idx].port
+        };
+      end
+    end
+  end
+
+  assign reenc_done_valid_o = reenc_done_valid_q;
+  assign reenc_done_o = reenc_done_q;
+  assign err_valid_o = err_valid_q;
+  assign err_o = err_q;
 
   // Line buffer, beats, buffer reads and crypto requests
   nhn_mp_lbuf u_lbuf (
@@ -593,7 +653,8 @@ module nhn_mp_data
   );
 
   assign idle_o = table_empty && (ctr_count == '0) && lbuf_idle && (rd_owned_q == '0) &&
-      (wr_owned_q == '0);
+      (wr_owned_q == '0) && !mrd_done_valid_q && !mwr_done_valid_q && !reenc_done_valid_q &&
+      !err_valid_q;
 
   // Handshakes with the trackers, the sequencer and the serializer
   `NHN_ASSERT_HANDSHAKE(mrd_req_hold, mrd_req_valid_i, mrd_req_ready_o, mrd_req_i, clk_i, rst_ni)

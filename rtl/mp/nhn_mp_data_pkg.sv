@@ -66,6 +66,47 @@ package nhn_mp_data_pkg;
     err_class_e err_cls;
   } op_t;
 
+  // Shared steps that an operation waits for
+  typedef struct packed {
+    logic mrd;
+    logic mwr;
+    logic mac;
+    logic fetch;
+    logic dec;
+    logic reenc_enc;
+    logic dlv;
+    logic rd_done;
+    logic wr_done;
+    logic reenc_done;
+    logic err;
+  } op_want_t;
+
+  // A line operation reports its error before its done, so that the record
+  // exists when the sequencer ends the page. It encrypts only once its MAC
+  // record has gone, so that one entry never holds two records. Only the
+  // step fields of an operation are read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic op_want_t op_wants(op_t op);
+    op_want_t want;
+    logic     mem;
+    logic     done;
+    mem             = op.phase == PhMem;
+    done            = op.phase == PhDone;
+    want.mrd        = mem && !op.write && op.mem_todo;
+    want.mwr        = mem && op.write && op.mem_todo;
+    want.mac        = mem && op.mac_todo;
+    want.fetch      = op.phase == PhFetch;
+    want.dec        = op.phase == PhDecrypt;
+    want.reenc_enc  = (op.phase == PhEncrypt) && op.reenc && !op.err_todo;
+    want.dlv        = op.phase == PhBeat0;
+    want.rd_done    = done && !op.reenc && !op.write;
+    want.wr_done    = done && !op.reenc && op.write;
+    want.reenc_done = done && op.reenc && !op.err_todo;
+    want.err        = op.err_todo;
+    return want;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Line of a data request, whose address lies below the metadata
   /* verilator lint_off UNUSEDSIGNAL */
   // Counter serializer: metadata operations in flight, one tag each

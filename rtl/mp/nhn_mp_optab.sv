@@ -97,8 +97,11 @@ module nhn_mp_optab
   trk_mask_t                    slot_busy_q;
   trk_mask_t                    rd_owned_q;
   trk_mask_t                    wr_owned_q;
-  op_mask_t                     op_free;
+  op_mask_t                     op_free_q;
+  op_mask_t                     free_onehot;
   op_idx_t                      free_idx;
+  logic                         free_any;
+  op_want_t   [     NumOps-1:0] want_q;
 
   // Only the slot of a new request is used here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -111,10 +114,6 @@ module nhn_mp_optab
   op_idx_t                      dlv_idx;
   op_mask_t                     blocked_q;
   logic                         cry_blocked;
-  op_mask_t                     dec_want_q;
-  op_mask_t                     reenc_enc_want_q;
-  op_mask_t                     dec_want_now;
-  op_mask_t                     reenc_enc_want_now;
 
   // Page drain
   op_mask_t                     on_page_q;
@@ -124,23 +123,18 @@ module nhn_mp_optab
   logic                         lock_fresh;
 
   // Take the lowest free entry
-  always_comb begin
-    op_free = '0;
-    for (int i = 0; i < NumOps; i++) begin
-      op_free[i] = op_q[i].phase == PhFree;
-    end
-  end
+  nhn_prio_enc #(
+      .N(NumOps)
+  ) u_free_pick (
+      .req_i   (op_free_q),
+      .onehot_o(free_onehot),
+      .idx_o   (free_idx),
+      .valid_o (free_any)
+  );
 
-  always_comb begin
-    free_idx = '0;
-    for (int i = NumOps - 1; i >= 0; i--) begin
-      if (op_free[i]) free_idx = op_idx_t'(i);
-    end
-  end
-
-  assign free_any_o = op_free != '0;
+  assign free_any_o = free_any;
   assign free_idx_o = free_idx;
-  assign empty_o = op_free == '1;
+  assign empty_o = op_free_q == '1;
   assign take_req = '{
           slot: take_op_i.slot,
           addr: line_axi_addr(take_op_i.line),
@@ -148,31 +142,33 @@ module nhn_mp_optab
           port: take_op_i.port
       };
 
-  // Steps that wait for a shared resource
+  // Steps that wait for a shared resource, kept in flops taken from the next
+  // state so that every pick starts from registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_free_q <= '1;
+      want_q    <= '0;
+    end else begin
+      for (int i = 0; i < NumOps; i++) begin
+        op_free_q[i] <= op_d[i].phase == PhFree;
+        want_q[i]    <= op_wants(op_d[i]);
+      end
+    end
+  end
+
   always_comb begin
-    mrd_want_o        = '0;
-    mwr_want_o        = '0;
-    mac_want_o        = '0;
-    fetch_want_o      = '0;
-    dlv_want_o        = '0;
-    rd_done_want_o    = '0;
-    wr_done_want_o    = '0;
-    reenc_done_want_o = '0;
-    err_want_o        = '0;
     for (int i = 0; i < NumOps; i++) begin
-      logic done;
-      done = op_q[i].phase == PhDone;
-      mrd_want_o[i] = (op_q[i].phase == PhMem) && !op_q[i].write && op_q[i].mem_todo;
-      mwr_want_o[i] = (op_q[i].phase == PhMem) && op_q[i].write && op_q[i].mem_todo;
-      mac_want_o[i] = (op_q[i].phase == PhMem) && op_q[i].mac_todo;
-      fetch_want_o[i] = op_q[i].phase == PhFetch;
-      dlv_want_o[i] = op_q[i].phase == PhBeat0;
-      rd_done_want_o[i] = done && !op_q[i].reenc && !op_q[i].write;
-      wr_done_want_o[i] = done && !op_q[i].reenc && op_q[i].write;
-      // A line operation reports its error before its done, so that the
-      // record exists when the sequencer ends the page
-      reenc_done_want_o[i] = done && op_q[i].reenc && !op_q[i].err_todo;
-      err_want_o[i] = op_q[i].err_todo;
+      mrd_want_o[i]        = want_q[i].mrd;
+      mwr_want_o[i]        = want_q[i].mwr;
+      mac_want_o[i]        = want_q[i].mac;
+      fetch_want_o[i]      = want_q[i].fetch;
+      dec_want_o[i]        = want_q[i].dec;
+      reenc_enc_want_o[i]  = want_q[i].reenc_enc;
+      dlv_want_o[i]        = want_q[i].dlv;
+      rd_done_want_o[i]    = want_q[i].rd_done;
+      wr_done_want_o[i]    = want_q[i].wr_done;
+      reenc_done_want_o[i] = want_q[i].reenc_done;
+      err_want_o[i]        = want_q[i].err;
     end
   end
 
@@ -212,7 +208,7 @@ module nhn_mp_optab
       // New request. The lowest free entry takes the request's contents in
       // every cycle and leaves its free phase only when the request is
       // taken, so that the take decision reaches the phase bits alone.
-      if (op_free[i] && free_idx == idx) begin
+      if (free_onehot[i]) begin
         op_d[i] = take_op_i;
         if (!take_i) begin
           op_d[i].phase = PhFree;
@@ -365,31 +361,6 @@ module nhn_mp_optab
     end
   end
 
-  // Keep the crypto requests' masks in flops, taken from the next state, so
-  // that the crypto picks start from registers. A line operation writes only
-  // once its MAC record has gone, so that one entry never holds two records.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dec_want_q       <= '0;
-      reenc_enc_want_q <= '0;
-    end else begin
-      for (int i = 0; i < NumOps; i++) begin
-        dec_want_q[i] <= op_d[i].phase == PhDecrypt;
-        reenc_enc_want_q[i] <= (op_d[i].phase == PhEncrypt) && op_d[i].reenc && !op_d[i].err_todo;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < NumOps; i++) begin
-      dec_want_now[i] = op_q[i].phase == PhDecrypt;
-      reenc_enc_want_now[i] = (op_q[i].phase == PhEncrypt) && op_q[i].reenc && !op_q[i].err_todo;
-    end
-  end
-
-  assign dec_want_o       = dec_want_q;
-  assign reenc_enc_want_o = reenc_enc_want_q;
-
   // Counters and MACs of each operation. A line operation starts with its
   // old counter and takes its new one when its decrypt request leaves. The
   // old counter is loaded into the lowest free entry whether or not the
@@ -401,7 +372,7 @@ module nhn_mp_optab
       end else if (cry_take_i && cry_idx_i == op_idx_t'(i) && op_q[i].reenc &&
                    op_q[i].phase == PhDecrypt) begin
         ctr_q[i] <= new_ctr_i;
-      end else if (ctr_load_i && free_idx == op_idx_t'(i)) begin
+      end else if (ctr_load_i && free_onehot[i]) begin
         ctr_q[i] <= take_ctr_i;
       end
       if (mac_rsp_valid_i && mac_op == op_idx_t'(i) && !op_q[i].write) begin
@@ -501,8 +472,10 @@ module nhn_mp_optab
   `NHN_ASSERT(mac_tag_in_range, mac_rsp_valid_i |-> 32'(mac_rsp_i.tag) < NumOps, clk_i, rst_ni)
   `NHN_ASSERT(ctr_tag_in_range, ctr_rsp_valid_i |-> 32'(ctr_rsp_i.tag) < NumOps, clk_i, rst_ni)
   `NHN_ASSERT(cry_tag_in_range, cry_rsp_valid_i |-> 32'(cry_rsp_i.tag) < NumOps, clk_i, rst_ni)
-  `NHN_ASSERT(crypto_masks_current,
-              dec_want_q == dec_want_now && reenc_enc_want_q == reenc_enc_want_now, clk_i, rst_ni)
+  for (genvar e = 0; e < NumOps; e++) begin : g_want_check
+    `NHN_ASSERT(wants_current, want_q[e] == op_wants(op_q[e]
+                ) && op_free_q[e] == (op_q[e].phase == PhFree), clk_i, rst_ni)
+  end
   `NHN_ASSERT(reenc_done_recorded, reenc_done_take_i |-> !op_q[reenc_done_idx_i].err_todo, clk_i,
               rst_ni)
 

@@ -1,4 +1,4 @@
-// Round-robin pick held until taken
+// Registered round-robin pick held until taken
 
 `include "nhn_assert.svh"
 
@@ -15,42 +15,51 @@ module nhn_mp_pick #(
 
   localparam int unsigned IdxW = (N > 1) ? $clog2(N) : 1;
 
-  logic            any;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [   N-1:0] gnt;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [IdxW-1:0] gnt_idx;
-  logic            hold_q;
-  logic [IdxW-1:0] idx_q;
+  typedef logic [N-1:0] vec_t;
 
-  // Pick among the requests and move past each fresh pick, or keep the pick
-  // that was not taken
+  vec_t            req_left;
+  vec_t            gnt;
+  logic [IdxW-1:0] gnt_idx;
+  logic            any;
+  logic            load;
+  logic            valid_q;
+  logic [IdxW-1:0] idx_q;
+  vec_t            onehot_q;
+
+  // Pick again when nothing is held or the held pick is taken. The taken
+  // request drops only in the next cycle, so it is left out here.
+  assign req_left = req_i & ~(take_i ? onehot_q : '0);
+  assign load     = !valid_q || take_i;
+
   nhn_rr_arb #(
       .N(N)
   ) u_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (req_i),
-      .advance_i(!hold_q),
+      .req_i    (req_left),
+      .advance_i(load),
       .gnt_o    (gnt),
       .gnt_idx_o(gnt_idx),
       .valid_o  (any)
   );
 
-  assign valid_o = hold_q || any;
-  assign idx_o   = hold_q ? idx_q : gnt_idx;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_q <= 1'b0;
-      idx_q  <= '0;
-    end else begin
-      hold_q <= valid_o && !take_i;
-      idx_q  <= idx_o;
+      valid_q  <= 1'b0;
+      idx_q    <= '0;
+      onehot_q <= '0;
+    end else if (load) begin
+      valid_q  <= any;
+      idx_q    <= gnt_idx;
+      onehot_q <= gnt;
     end
   end
 
+  assign valid_o = valid_q;
+  assign idx_o   = idx_q;
+
   `NHN_ASSERT(take_when_valid, take_i |-> valid_o, clk_i, rst_ni)
-  `NHN_ASSERT(held_still_requested, hold_q |-> req_i[idx_q], clk_i, rst_ni)
+  `NHN_ASSERT(held_still_requested, valid_q |-> req_i[idx_q], clk_i, rst_ni)
+  `NHN_ASSERT(held_onehot_matches, onehot_q == (valid_q ? vec_t'(1) << idx_q : '0), clk_i, rst_ni)
 
 endmodule

@@ -1300,7 +1300,20 @@ module nhn_mp_data_tb;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Same-cycle pass-through of plaintext traffic
+  // Same-cycle pass-through of plaintext traffic, and done events one cycle
+  // later from the data path's own registers
+
+  logic      mem_rd_done_valid_d;
+  mem_done_t mem_rd_done_d;
+  logic      mem_wr_done_valid_d;
+  mem_done_t mem_wr_done_d;
+
+  always @(posedge clk) begin
+    mem_rd_done_valid_d <= rst_n && mem_rd_done_valid;
+    mem_rd_done_d       <= mem_rd_done;
+    mem_wr_done_valid_d <= rst_n && mem_wr_done_valid;
+    mem_wr_done_d       <= mem_wr_done;
+  end
 
   always @(negedge clk) begin
     if (rst_n && check_passthrough) begin
@@ -1313,10 +1326,10 @@ module nhn_mp_data_tb;
       if (mrd_beat_valid !== mem_beat_valid || mem_beat_ready !== mrd_beat_ready ||
           (mem_beat_valid && mrd_beat !== mem_beat))
         fail("read beat not passed through in the same cycle");
-      if (mrd_done_valid !== mem_rd_done_valid || (mrd_done_valid && mrd_done !== mem_rd_done))
-        fail("read done not passed through in the same cycle");
-      if (mwr_done_valid !== mem_wr_done_valid || (mwr_done_valid && mwr_done !== mem_wr_done))
-        fail("write done not passed through in the same cycle");
+      if (mrd_done_valid !== mem_rd_done_valid_d || (mrd_done_valid && mrd_done !== mem_rd_done_d))
+        fail("read done not passed through one cycle later");
+      if (mwr_done_valid !== mem_wr_done_valid_d || (mwr_done_valid && mwr_done !== mem_wr_done_d))
+        fail("write done not passed through one cycle later");
       if (buf_rd_valid !== mem_buf_valid || mem_buf_ready !== buf_rd_ready ||
           (buf_rd_valid && buf_rd !== mem_buf) || mem_buf_data !== buf_rd_data)
         fail("buffer read not passed through in the same cycle");
