@@ -28,9 +28,10 @@ Units
      - free tracker pool, internal reserve, the sequencer's share, grant
        reservations, retry queue
    * - ``nhn_req_pipe``
-     - stages A, R, E, C and D, set interlock, line CAM compare, decision
-       table, ownership check, victim choice, region purge, the table of
-       poisoned lines (``nhn_pipe_poison``)
+     - stages A (``nhn_pipe_pick``), R and E (``nhn_pipe_lookup``), C
+       (``nhn_pipe_select``) and D (``nhn_pipe_commit``), set interlock, line
+       CAM compare, decision table, ownership check, victim choice, region
+       purge, the table of poisoned lines (``nhn_pipe_poison``)
    * - ``nhn_sf``, ``nhn_sf_victim``
      - snoop filter banks with SECDED, post-reset and recovery clear,
        scrubber, way selection
@@ -134,7 +135,19 @@ Poisoned lines
    line back to the table. A poisoned victim enters the table in D, and a
    tracker sends a table repair for a victim whose back-invalidation timed
    out and a mark for a data write that failed, before it retires. A line
-   that finds the table full locks down its region.
+   that finds the table full locks down its region. D writes a line of an
+   initializing region (``region_init_i``) to the table without its poison
+   flag, so it is kept only while it lists a core.
+
+Region purge
+   A purge operation takes one line of its region per visit. E chooses it
+   among the filter ways that no tracker holds. The table lines of the set
+   and region that list a core are scanned in R, and E compares the first
+   one with the line CAM. C takes that table line when no filter way is
+   left and no tracker holds it. D hands the line to a reserve tracker as a
+   victim, clears the taken table line and every table line of the set and
+   region that lists no core, and raises ``purge_more_o`` while a line of
+   the region is left in the set, held or waiting for a reserve tracker.
 
 Busy ways
    ``way_valid_o[t]``, ``trk_set_o[t]`` and ``trk_way_o[t]`` give the filter
@@ -152,6 +165,24 @@ Wake and repair
    entry it finds by tag, frees the entry when no holder and no poison
    remain, and pulses ``repair_done_o`` the same way before the tracker
    retires.
+
+Fenced cores
+   C reads ``port_fenced_i`` for the request's port. A request of a fenced
+   port is decided without the filter and writes nothing to it: a read gets
+   ``FlowPoisonData``, CleanUnique and WriteUnique get ``FlowErrorComp``, an
+   Evict gets ``FlowEvict``, and a WriteBack gets ``FlowFlushWriteBack`` with
+   ``err`` set, also in flush mode. The tracker sends WriteGo for that
+   WriteBack and drops its WriteData. No error is reported for these
+   requests.
+
+Error reports
+   Stage D has two report ports, each registered, which feed two sources of
+   the error unit. ``err_o`` carries the operation's own error (ownership or
+   protocol) and ``set_err_o`` the error found in the set it read (the
+   uncorrectable entry, else the lowest corrected way). Both can be valid in
+   one cycle, for example for a WriteBack from the DMA port that meets an
+   uncorrectable way. ``ce_extra_o`` counts the corrected ways of the set
+   beyond the one reported, for CE_COUNT.
 
 Tracker supply
 --------------
