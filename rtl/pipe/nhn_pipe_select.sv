@@ -26,10 +26,17 @@ module nhn_pipe_select
     input  logic                             table_hit_i,
     input  poison_idx_t                      table_slot_i,
     input  sf_entry_t                        table_entry_i,
+    // Line of the table that a purge can take, unless a tracker holds it
+    input  logic                             scan_hit_i,
+    input  logic                             scan_more_i,
+    input  logic                             scan_held_i,
+    input  poison_idx_t                      scan_slot_i,
+    input  victim_info_t                     scan_line_i,
     // Region and key ID state
     input  region_mode_e    [NumRegions-1:0] region_mode_i,
     input  logic            [NumRegions-1:0] region_locked_i,
     input  logic            [ NumKeyIds-1:0] keyid_locked_i,
+    input  port_mask_t                       port_fenced_i,
     // Decision and the set's errors
     output decision_t                        dec_o,
     output set_report_t                      report_o,
@@ -37,24 +44,34 @@ module nhn_pipe_select
     output logic            [      SfWayW:0] ce_count_o
 );
 
-  sf_tag_t      tag;
-  logic         lookup;
-  sf_way_mask_t hit_ways;
-  logic         hit;
-  sf_way_t      hit_way;
-  victim_info_t victim_info;
-  sf_way_t      out_way;
-  logic         purge_take;
-  sf_way_t      purge_way;
-  logic         purge_more;
-  logic         locked;
-  logic         mismatch;
-  sf_way_t      ce_way;
-  logic         use_table;
-  logic         line_hit;
-  sf_entry_t    line_entry;
-  logic         marks;
-  decision_t    dec;
+  sf_tag_t                            tag;
+  logic                               lookup;
+  sf_way_mask_t                       hit_ways;
+  logic                               hit;
+  sf_way_t                            hit_way;
+  victim_info_t                       victim_info;
+  sf_way_t                            out_way;
+  logic                               purge_take;
+  sf_way_t                            purge_way;
+  logic                               purge_more;
+  logic                               table_take;
+  logic         [(1 << PortIdxW)-1:0] fenced_ports;
+  logic                               locked;
+  logic                               mismatch;
+  sf_way_t                            ce_way;
+  // Only the index of the first corrected way is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  sf_way_mask_t                       ce_first;
+  logic                               ce_any;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                               use_table;
+  logic                               line_hit;
+  sf_entry_t                          line_entry;
+  logic                               marks;
+  decision_t                          dec;
+
+  // Widen the fence mask to every port index, so that an index past the ports reads 0
+  assign fenced_ports = (1 << PortIdxW)'(port_fenced_i);
 
   // Find the line's way
   assign tag = line_tag(c_i.op.req.addr);
@@ -122,6 +139,7 @@ module nhn_pipe_select
       .victim_info_i(victim_info),
       .locked_i     (locked && lookup),
       .mismatch_i   (mismatch && lookup),
+      .fenced_i     (fenced_ports[c_i.op.req.port]),
       .purge_i      (c_i.purge),
       .purge_take_i (purge_take),
       .purge_way_i  (purge_way),
@@ -129,10 +147,23 @@ module nhn_pipe_select
       .decision_o   (dec)
   );
 
+  // Take a table line that lists cores once the purge finds no filter way to take
+  assign table_take = c_i.purge && !purge_take && scan_hit_i && !scan_held_i;
+
   // Send a write of a table line, or of a marked line with no entry, to the table
   always_comb begin
     dec_o = dec;
     dec_o.table_slot = table_slot_i;
+    dec_o.table_victim = 1'b0;
+    if (c_i.purge) begin
+      dec_o.purge_more = purge_more || (scan_hit_i && !table_take) || scan_more_i;
+    end
+    if (table_take) begin
+      dec_o.need_victim  = 1'b1;
+      dec_o.victim       = scan_line_i;
+      dec_o.table_victim = 1'b1;
+      dec_o.table_slot   = scan_slot_i;
+    end
     if (use_table) begin
       dec_o.way_valid = 1'b0;
       dec_o.table_wr  = dec.wr_valid;
@@ -159,14 +190,14 @@ module nhn_pipe_select
   // Report the first uncorrectable way, else the first corrected way
   assign ce_o = ce_i & ~ue_i;
 
-  always_comb begin
-    ce_way = '0;
-    for (int w = SfWays - 1; w >= 0; w--) begin
-      if (ce_o[w]) begin
-        ce_way = sf_way_t'(w);
-      end
-    end
-  end
+  nhn_prio_enc #(
+      .N(SfWays)
+  ) u_ce_pick (
+      .req_i   (ce_o),
+      .onehot_o(ce_first),
+      .idx_o   (ce_way),
+      .valid_o (ce_any)
+  );
 
   always_comb begin
     ce_count_o = '0;

@@ -41,7 +41,7 @@ package nhn_pkg;
   // Trackers
   localparam int unsigned NumTrackers = 64;
   localparam int unsigned TrkIdxW = 6;
-  localparam int unsigned TrkGenW = 4;
+  localparam int unsigned TrkGenW = 8;
   localparam int unsigned InternalReserve = 8;
   localparam int unsigned SequencerReserve = 24;
 
@@ -75,13 +75,14 @@ package nhn_pkg;
   // Error unit
   localparam int unsigned NumErrRecords = 16;
   localparam int unsigned ErrCountW = 16;
-  localparam int unsigned NumErrSources = 6;
+  localparam int unsigned NumErrSources = 7;
   localparam int unsigned ErrSrcPipe = 0;
   localparam int unsigned ErrSrcTxn = 1;
   localparam int unsigned ErrSrcMem = 2;
   localparam int unsigned ErrSrcData = 3;
   localparam int unsigned ErrSrcMd = 4;
   localparam int unsigned ErrSrcInit = 5;
+  localparam int unsigned ErrSrcPipeSet = 6;
 
   // Registers
   localparam int unsigned ApbAddrW = 12;
