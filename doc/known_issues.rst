@@ -38,13 +38,13 @@ and counts it apart.
    * - ``reenc_perf``
      - Reads of other pages keep less than 70% of their throughput during a
        page re-encryption (see Missed targets)
-   * - ``fault_shard00`` and ``fault_shard01`` in ``dv/fault/tests.list``,
-       and every shard of ``dv/fault/campaign.list`` whose faults include a
-       dropped snoop response or an uncorrectable metadata cache tag
-     - The fault campaign misses these faults (see Missed targets). A
-       dropped snoop response keeps its tracker out of the pool, which the
-       specification's Snoop timeouts no longer allows, and a read after
-       an uncorrectable metadata cache tag was served with data
+   * - ``fault_shard00`` in ``dv/fault/tests.list`` and
+       ``dv/fault/campaign.list``, and ``fault_shard06`` in
+       ``dv/fault/campaign.list``
+     - A read of the encrypt-only region after two flipped bits in every
+       word of the metadata cache tag RAM is served with data instead of
+       poison (see Missed targets). The record and the lockdown of every
+       encrypted region are right
    * - Mutant 30 (``nhn_trk_table.sv``, CompData of a timed-out tracker),
        waived
      - No test kills it. It only changes the CompData fields of a tracker
@@ -69,13 +69,11 @@ Missed targets
    * - A campaign of at least 2,000 injected faults is detected, logged
        and recovered as specified in at least 99.5% of cases
        (``make faults``)
-     - 53 of 60 faults caught (88.3%) in the three shards of
-       ``make faults`` that finished, 2,000 not run
-     - Every dropped snoop response is a miss until timed-out trackers
-       return to the pool, and every uncorrectable metadata cache tag while
-       a read that needs the line is served. The full campaign did not run
-       to its end in this release, see the fault campaign in the
-       verification document
+     - 19 of 20 faults (95%) in the one shard that finished on this
+       release's design, 2,000 not run
+     - The uncorrectable metadata cache tag in the encrypt-only region is
+       a miss in every shard that holds it. The full campaign did not run
+       to its end, see the fault campaign in the verification document
    * - Reads of other pages keep at least 70% of their throughput during a
        page re-encryption (``reenc_perf``)
      - 69.7% (0.276 against 0.396 lines per cycle), with the re-encryption

@@ -306,52 +306,43 @@ measurements.
 Results
 ~~~~~~~
 
-``make faults`` was started once in this release, with six shards at a time
-on a machine shared with other jobs (load average 110 to 160). Each shard
-took 8 to 17 minutes, and the simulator restarted several shards from the
-beginning after an internal fault of its own, so the run was stopped after
-three of the 100 shards had finished. The figure below is from those three
-shards only. The campaign's target of 2,000 faults has not been run.
+``make faults`` has not been run to its end. On the machine of this release,
+shared with other jobs at a load average of 110 to 160, a shard took 8 to
+17 minutes, and the simulator restarted most shards from the beginning
+after an internal fault of its own. The shards that finished give the
+figures below. The campaign's target of 2,000 faults has not been run.
 
-.. list-table:: ``make faults``, shards 3, 5 and 6 (60 faults)
+.. list-table:: Shards of ``make faults`` that finished
    :header-rows: 1
 
-   * - Class
-     - Injected
-     - Share
+   * - Design
+     - Shards
+     - Faults
      - Caught
-   * - DRAM bit flips
-     - 14
-     - 23%
-     - 14
-   * - Replays
-     - 8
-     - 13%
-     - 8
-   * - SRAM bit flips
-     - 25
-     - 42%
-     - 24
-   * - Memory errors
-     - 7
-     - 12%
-     - 7
-   * - Dropped snoop responses
-     - 6
-     - 10%
+     - Misses
+   * - before timed-out trackers returned to the pool
+     - 3, 5 and 6
+     - 60 (14 DRAM flips, 8 replays, 25 SRAM flips, 7 memory errors, 6
+       dropped snoop responses)
+     - 53 (88.3%)
+     - every dropped snoop response, one uncorrectable metadata cache tag
+   * - with timed-out trackers returned to the pool
      - 0
-   * - All
-     - 60
-     -
-     - 53 (88.3%, against at least 99.5%)
+     - 20 (6 DRAM flips, 4 replays, 10 SRAM flips)
+     - 19 (95%)
+     - one uncorrectable metadata cache tag
 
-Every dropped snoop response was missed at the tracker probe. Its detection
-and record were right, but each one left a tracker out of the pool, one more
-Retry in the probe for each fault before it in the shard. The other miss is
-an uncorrectable metadata cache tag in the encrypt-only region, where the read
-after the flips got data instead of poison, while the record at address zero
-and the lockdown of every encrypted region were right. The same kind in the
-integrity region was caught. Both misses are in the known-issues list.
+Before the change, every dropped snoop response was missed at the tracker
+probe. Its poison or error Comp and its record were right, but each one left
+a tracker out of the pool, one more Retry in the probe for each such fault
+before it in the shard. After the change, shards 1 and 10 caught all of the 37
+faults that they finished before the simulator restarted them, nine dropped
+snoop responses among them. These two shards did not finish, so they are not
+in the table. The miss that remains is an uncorrectable metadata cache tag in
+the encrypt-only region, where the read after the flips got data instead of
+poison, while the record at address zero and the lockdown of every encrypted
+region were right. The same fault in the integrity region was caught. The
+known-issues list carries it.
 
 Formal proofs
 -------------
