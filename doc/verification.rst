@@ -181,9 +181,10 @@ is caught only when all three of its checks pass:
   key ID lock and region lock registers with the model.
 
 Each fault uses a fresh page of a target region (integrity region 1,
-encrypt-only region 2 or plaintext region 3) and its own key ID, and up to
-two agents that the fault does not use run random traffic under their own key
-IDs in regions 9 to 11, which lie under another level-7 node. Faults on the
+encrypt-only region 2 or plaintext region 3) and a key ID that turns over
+eight values (16 to 23), and up to two agents that the fault does not use
+run random traffic under their own key IDs in regions 9 to 11, which lie
+under another level-7 node. Faults on the
 metadata cache, the epochs and the root counters keep that traffic in the
 plaintext region, because they lock down every encrypted region or their
 flips cover the whole cache. The reader turns over the four cores, the DMA
