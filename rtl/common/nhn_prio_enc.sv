@@ -43,9 +43,10 @@ module nhn_prio_enc #(
   assign idx_o = idx;
 
   `NHN_ASSERT_INIT(inputs_nonzero, N > 0)
-  `NHN_ASSERT_COMB(result_onehot, $onehot0(onehot_o))
-  `NHN_ASSERT_COMB(result_requested, (onehot_o & ~req_i) == '0)
-  `NHN_ASSERT_COMB(result_lowest, (req_i & (onehot_o - vec_t'(1))) == '0)
-  `NHN_ASSERT_COMB(valid_means_result, valid_o == (onehot_o != '0))
+  // Check only settled inputs, because the asserts run from time zero
+  `NHN_ASSERT_COMB(result_onehot, $isunknown(req_i) || $onehot0(onehot_o))
+  `NHN_ASSERT_COMB(result_requested, $isunknown(req_i) || (onehot_o & ~req_i) == '0)
+  `NHN_ASSERT_COMB(result_lowest, $isunknown(req_i) || (req_i & (onehot_o - vec_t'(1))) == '0)
+  `NHN_ASSERT_COMB(valid_means_result, $isunknown(req_i) || valid_o == (onehot_o != '0))
 
 endmodule
