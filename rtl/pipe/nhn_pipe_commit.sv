@@ -126,6 +126,8 @@ module nhn_pipe_commit
   logic                         table_wr;
   line_addr_t                   table_addr;
   sf_entry_t                    table_wr_entry;
+  logic                         line_in_init;
+  logic                         victim_in_init;
   logic                         err_valid_d;
   err_report_t                  err_d;
   logic                         set_err_valid_d;
@@ -317,11 +319,15 @@ module nhn_pipe_commit
       table_wr_entry.poison = 1'b1;
     end
     // Enter a line of an initializing region without its mark, which the purge clears, so
-    // that a victim whose back-invalidation timed out keeps only its silent cores
-    if (region_init_i[line_region(table_addr)]) begin
+    // that a victim whose back-invalidation timed out keeps only its silent cores. Both
+    // regions are looked up from registers, to keep the lookup off the path through d_place.
+    if (victim_mark ? victim_in_init : line_in_init) begin
       table_wr_entry.poison = 1'b0;
     end
   end
+
+  assign line_in_init = region_init_i[line_region(d_q.op.req.addr)];
+  assign victim_in_init = region_init_i[line_region(d_dec_q.victim.addr)];
 
   assign repair_done_o = d_q.valid && (d_q.op.src == OpRepair) && !d_q.mark;
   assign repair_done_trk_o = d_q.op.trk;
