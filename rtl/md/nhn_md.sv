@@ -383,6 +383,7 @@ module nhn_md
       .client_done_op_o  (client_done_op),
       .pin_valid_i       (pin_valid),
       .pin_line_i        (pin_line),
+      .md_base_i         (md_base_i),
       .region_locked_i   (region_locked_i),
       .region_encrypted_i(region_encrypted),
       .err_valid_o       (pipe_err_valid),
@@ -429,7 +430,6 @@ module nhn_md
   nhn_md_mshr u_mshr (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .md_base_i          (md_base_i),
       .tree_keyid_i       (tree_keyid_i),
       .epoch_i            (epoch_i),
       .root_i             (root_i),

@@ -65,6 +65,7 @@ module nhn_md_apply
     output logic                              modified_o,
     output logic                              overflow_o,
     output walk_value_t                       value_o,
+    output logic                              incr_o,
     output logic                              err_o,
     output err_class_e                        err_cls_o,
     output line_addr_t                        err_addr_o,
@@ -155,19 +156,11 @@ module nhn_md_apply
     new_line = md_apply(op_i.acc, op_i.idx, op_i.value, line, modified_o, overflow_o);
   end
 
-  // Take a walk's field from the line before the access and add the
-  // increment, so the field select does not wait for the updated line. A walk
-  // only reads, or raises the counter that it reads.
-  node_ctr_t next_ctr;
-
-  assign next_ctr = node_ctr(line, tree_slot_t'(op_i.idx)) + node_ctr_t'(1);
-
-  always_comb begin
-    value_o = md_walk_field(op_i.field, op_i.idx[MdWordW-1:0], line);
-    if (op_i.acc == AccIncrCtr && op_i.field == FieldCtr) begin
-      value_o = walk_value_t'(next_ctr);
-    end
-  end
+  // Take a walk's field from the line before the access, so the field select
+  // does not wait for the updated line. A walk only reads, or raises the
+  // counter that it reads, which the last stage adds.
+  assign value_o = md_walk_field(op_i.field, op_i.idx[MdWordW-1:0], line);
+  assign incr_o  = op_i.acc == AccIncrCtr && op_i.field == FieldCtr;
 
   always_comb begin
     act_o       = act_i;

@@ -23,8 +23,11 @@ module nhn_md_finish
     input  logic                            in_modified_i,
     input  logic                            in_overflow_i,
     input  walk_value_t                     in_value_i,
+    input  logic                            in_incr_i,
     input  logic                            in_evict_i,
     input  md_line_t                        in_evict_line_i,
+    input  md_links_t                       in_evict_links_i,
+    input  md_links_t                       in_op_links_i,
     input  line_data_t                      in_evict_data_i,
     input  logic                            in_err_i,
     input  err_class_e                      in_err_cls_i,
@@ -104,6 +107,9 @@ module nhn_md_finish
   line_data_t   p4_evict_data_q;
   err_class_e   p4_err_cls_q;
   line_addr_t   p4_err_addr_q;
+  md_links_t    p4_op_links_q;
+  md_links_t    p4_evict_links_q;
+  logic         p4_incr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -162,6 +168,9 @@ module nhn_md_finish
       p4_evict_regions_q <= md_line_regions(in_evict_line_i);
       p4_evict_region_q  <= md_line_region(in_evict_line_i);
       p4_evict_data_q    <= in_evict_data_i;
+      p4_op_links_q      <= in_op_links_i;
+      p4_evict_links_q   <= in_evict_links_i;
+      p4_incr_q          <= in_incr_i;
       p4_err_cls_q       <= in_err_cls_i;
       p4_err_addr_q      <= in_err_addr_i;
     end
@@ -263,7 +272,14 @@ module nhn_md_finish
   end
 
   assign walk_rsp_valid_o = respond && p4_op_q.dst == DstWalk;
-  assign walk_rsp_o = '{idx: p4_op_q.mshr, value: p4_value_q, fail: fail};
+  // Raise a walk's counter here rather than in stage 3, which corrects and
+  // selects it
+  walk_value_t walk_value;
+  node_ctr_t   raised_ctr;
+
+  assign raised_ctr  = node_ctr_t'(p4_value_q) + node_ctr_t'(1);
+  assign walk_value  = p4_incr_q ? walk_value_t'(raised_ctr) : p4_value_q;
+  assign walk_rsp_o  = '{idx: p4_op_q.mshr, value: walk_value, fail: fail};
 
   // Park on the line's MSHR, which a miss allocates first
   assign park_push_o = p4_valid_q && (p4_act_q == ActPark || p4_act_q == ActFetch);
@@ -284,7 +300,8 @@ module nhn_md_finish
         region: p4_op_region_q,
         data: p4_line_q,
         dirty: 1'b0,
-        client: p4_op_q.dst != DstWalk
+        client: p4_op_q.dst != DstWalk,
+        links: p4_op_links_q
     };
     if (p4_valid_q) begin
       case (p4_act_q)
@@ -313,6 +330,7 @@ module nhn_md_finish
         if (p4_evict_q) begin
           mshr_cmd_o.cmd = MshrEvict;
           mshr_cmd_o.line = p4_evict_line_q;
+          mshr_cmd_o.links = p4_evict_links_q;
           mshr_cmd_o.regions = p4_evict_regions_q;
           mshr_cmd_o.region = p4_evict_region_q;
           mshr_cmd_o.data = p4_evict_data_q;
@@ -331,6 +349,7 @@ module nhn_md_finish
         mshr_cmd_o.cmd = MshrEvict;
         mshr_cmd_o.idx = free_mshr_q;
         mshr_cmd_o.line = p4_evict_line_q;
+        mshr_cmd_o.links = p4_evict_links_q;
         mshr_cmd_o.regions = p4_evict_regions_q;
         mshr_cmd_o.region = p4_evict_region_q;
         mshr_cmd_o.data = p4_evict_data_q;

@@ -11,7 +11,6 @@ module nhn_md_mshr
     input  logic                             clk_i,
     input  logic                             rst_ni,
     // Configuration
-    input  axi_addr_t                        md_base_i,
     input  keyid_t                           tree_keyid_i,
     input  epoch_t          [NumRegions-1:0] epoch_i,
     input  node_ctr_t       [  NumRoots-1:0] root_i,
@@ -182,7 +181,7 @@ module nhn_md_mshr
   // Links of the lines that commands bring in
   md_links_t cmd_links;
 
-  assign cmd_links = md_mshr_links(cmd_i.line, md_base_i);
+  assign cmd_links = cmd_i.links;
 
   always_comb begin
     links_next  = links_q;

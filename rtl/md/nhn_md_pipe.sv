@@ -49,6 +49,7 @@ module nhn_md_pipe
     input  logic         [     NumPins-1:0] pin_valid_i,
     input  md_line_t     [     NumPins-1:0] pin_line_i,
     // Configuration
+    input  axi_addr_t                       md_base_i,
     input  region_mask_t                    region_locked_i,
     input  region_mask_t                    region_encrypted_i,
     // Errors
@@ -361,6 +362,7 @@ module nhn_md_pipe
   line_data_t   p3_out_line;
   md_mshr_t     p3_mshr;
   walk_value_t  p3_value;
+  logic         p3_incr;
   md_mshr_t     p4_free_mshr;
 
   // Stage 2: compare tags, choose the action and the data read
@@ -557,6 +559,7 @@ module nhn_md_pipe
       .modified_o        (p3_modified),
       .overflow_o        (p3_overflow),
       .value_o           (p3_value),
+      .incr_o            (p3_incr),
       .err_o             (p3_err),
       .err_cls_o         (p3_err_cls),
       .err_addr_o        (p3_err_addr),
@@ -583,8 +586,11 @@ module nhn_md_pipe
       .in_modified_i   (p3_modified),
       .in_overflow_i   (p3_overflow),
       .in_value_i      (p3_value),
+      .in_incr_i       (p3_incr),
       .in_evict_i      (p3_evict),
       .in_evict_line_i (p3_evict_line_q),
+      .in_evict_links_i(md_mshr_links(p3_evict_line_q, md_base_i)),
+      .in_op_links_i   (md_mshr_links(p3_op_q.line, md_base_i)),
       .in_evict_data_i (p3_ram_line),
       .in_err_i        (p3_err),
       .in_err_cls_i    (p3_err_cls),

@@ -170,6 +170,25 @@ package nhn_md_pkg;
     MshrRelease = 3'd5
   } md_mshr_cmd_e;
 
+  // MSHRs that a walk to a line keeps free, one for each level above it, so
+  // that every walk can climb to the root
+  localparam int unsigned ReserveW = $clog2(TreeLevels + 1);
+
+  typedef logic [ReserveW-1:0] reserve_t;
+
+  // What the walk steps, requests and reports of an MSHR need of its line,
+  // decoded as the line is loaded
+  typedef struct packed {
+    md_line_t   parent;
+    page_line_t parent_slot;
+    reserve_t   parent_reserve;
+    md_line_t   lmac;
+    page_line_t lmac_word;
+    root_idx_t  root;
+    axi_addr_t  addr;
+    line_addr_t first;
+  } md_links_t;
+
   // Fetch: a missing line. Zero: a trusted all-zero dirty line. Apply: the
   // line after an access. Evict: write the given dirty line back. Release:
   // the line went into the cache.
@@ -182,6 +201,7 @@ package nhn_md_pkg;
     line_data_t   data;
     logic         dirty;
     logic         client;
+    md_links_t    links;
   } md_mshr_cmd_t;
 
   // Result of a walk access
@@ -396,29 +416,11 @@ package nhn_md_pkg;
     return kind == MdKindLeaf || kind == MdKindKeyId || kind == MdKindNode;
   endfunction
 
-  // MSHRs that a walk to a line keeps free, one for each level above it, so
-  // that every walk can climb to the root
-  localparam int unsigned ReserveW = $clog2(TreeLevels + 1);
-
-  typedef logic [ReserveW-1:0] reserve_t;
-
+  // MSHRs kept free by a walk to a line
   function automatic reserve_t md_walk_reserve(md_line_t line);
     if (md_line_kind(line) != MdKindNode) return reserve_t'(TreeLevels);
     return reserve_t'(TreeLevels - int'(md_line_level(line)));
   endfunction
-
-  // What the walk steps, requests and reports of an MSHR need of its line,
-  // decoded as the line is loaded
-  typedef struct packed {
-    md_line_t   parent;
-    page_line_t parent_slot;
-    reserve_t   parent_reserve;
-    md_line_t   lmac;
-    page_line_t lmac_word;
-    root_idx_t  root;
-    axi_addr_t  addr;
-    line_addr_t first;
-  } md_links_t;
 
   function automatic md_links_t md_mshr_links(md_line_t line, axi_addr_t md_base);
     md_links_t links;
