@@ -15,4 +15,5 @@ tb_err_tests.sv
 tb_mdflip_tests.sv
 tb_reenc_tests.sv
 tb_rcv_tests.sv
+tb_to_tests.sv
 tb_top.sv

@@ -110,6 +110,7 @@ module tb_core_bfm
   int unsigned snp_order;
   bit snp_stall;
   int unsigned drop_snoops;
+  int unsigned drop_percent;
   int unsigned late_snoop_cycles;
   bit flushing;
   bit flush_done_hold;
@@ -118,6 +119,7 @@ module tb_core_bfm
   int unsigned issued[8];
   int unsigned snoops_seen;
   int unsigned snoops_dropped;
+  line_addr_t dropped_lines[$];
   int unsigned lines_filled;
   int unsigned poisons_seen;
   int unsigned errors_seen;
@@ -143,6 +145,7 @@ module tb_core_bfm
     snp_order = 0;
     snp_stall = 0;
     drop_snoops = 0;
+    drop_percent = 0;
     late_snoop_cycles = 0;
     flushing = 0;
     flush_done_hold = 0;
@@ -621,7 +624,16 @@ module tb_core_bfm
     if (drop_snoops != 0) begin
       drop_snoops--;
       snoops_dropped++;
+      dropped_lines.push_back(sn.addr);
       tb_info($sformatf("core %0d: drops %s %h", CoreIndex, snp_name(sn.op), sn.addr));
+      return;
+    end
+
+    // Lose a share of the snoops for good
+    if (drop_percent != 0 && $urandom_range(0, 99) < drop_percent) begin
+      snoops_dropped++;
+      dropped_lines.push_back(sn.addr);
+      tb_debug($sformatf("core %0d: loses %s %h", CoreIndex, snp_name(sn.op), sn.addr));
       return;
     end
 

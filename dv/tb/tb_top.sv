@@ -1386,6 +1386,7 @@ module tb_top;
   tb_mdflip_tests u_mdflip_tests ();
   tb_reenc_tests u_reenc_tests ();
   tb_rcv_tests u_rcv_tests ();
+  tb_to_tests u_to_tests ();
 
   // Start: optional random state, reset, then the test
   initial begin
@@ -1422,6 +1423,8 @@ module tb_top;
       u_reenc_tests.run(test_name);
     end else if (u_rcv_tests.has(test_name)) begin
       u_rcv_tests.run(test_name);
+    end else if (u_to_tests.has(test_name)) begin
+      u_to_tests.run(test_name);
     end else begin
       u_tests.run(test_name);
     end
