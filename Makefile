@@ -34,7 +34,7 @@ define run_step
 	fi
 endef
 
-.PHONY: ci lint test elab model formal synth pnr coverage mutants parse-check fmt fmt-check
+.PHONY: ci lint test elab model formal synth pnr coverage coverage-build mutants parse-check fmt fmt-check
 
 # Run every step, then fail if any failed
 ci:
@@ -108,49 +108,47 @@ parse-check:
 pnr:
 	@echo "pnr: the layout flow is not built yet"; exit 1
 
-# Line and branch coverage of the top-level testbench, reported and not gated.
-# Each shipped configuration has its own build, and a test runs on the build
-# whose macros match the +define+ words of its line.
+# Line and branch coverage of the RTL and the test plan's cover points, over
+# the top-level tests of every top-level list, gated. One build of the
+# default configuration serves every test, and doc/coverage.rst says what is
+# left out. The testbench is compiled from a copy that keeps each task out of
+# line, because inlined tasks make one function too large to compile.
 COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_LISTS := dv/tb dv/cex dv/err dv/rcv dv/reenc dv/to
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+COVERAGE_GATE := 90
+COVERAGE_JOBS ?= $(shell nproc)
+COVERAGE_BUILD_JOBS ?= $(shell nproc)
+COVERAGE_TIME_LIMIT ?= 1800
 
-coverage:
-	@if [ ! -f $(TB_DIR)/files.f ] || [ ! -f $(TB_DIR)/tests.list ]; then \
-	  echo "coverage: $(TB_DIR)/files.f and $(TB_DIR)/tests.list are needed, and the top-level testbench is not there yet"; \
-	  exit 1; \
-	fi
-	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
-	@$(MAKE) --no-print-directory $(foreach c,$(CONFIGS),coverage-build-$(c))
-	@passed=0; failed=0; known=0; \
-	while read -r name top seed expect extra; do \
-	  case "$$name" in ''|'#'*) continue ;; esac; \
-	  [ "$$top" = "$(TB_TOP)" ] || continue; \
-	  defines=$$(printf '%s\n' $$extra | sed -n 's/^+define+//p' | LC_ALL=C sort | xargs); \
-	  config=""; \
-	  $(foreach c,$(CONFIGS),[ "$$defines" = "$(sort $(DEFINES_$(c)))" ] && config=$(c);) \
-	  log=$(COVERAGE_DIR)/$$name.log; \
-	  if [ -z "$$config" ]; then \
-	    echo "coverage: $$name FAILED, no build defines '$$defines'"; failed=$$((failed + 1)); continue; \
+coverage: coverage-build
+	@status=0; \
+	dv/coverage/run.sh $(COVERAGE_DIR)/default/sim $(COVERAGE_DIR)/runs $(COVERAGE_JOBS) \
+	  $(COVERAGE_TIME_LIMIT) $(COVERAGE_LISTS) || status=1; \
+	ls $(COVERAGE_DIR)/runs/*.dat > /dev/null 2>&1 || { echo "coverage: FAILED, no coverage data"; exit 1; }; \
+	removals=$$(awk '$$1 == "file" {print $$2}' $(COVERAGE_EXCLUSIONS)); \
+	if ! { $(call COVERAGE_MERGE,$(COVERAGE_DIR)/merged.dat,$(COVERAGE_DIR)/runs/*.dat) && \
+	       $(call COVERAGE_INFO,$(COVERAGE_DIR)/all.info,$(COVERAGE_DIR)/runs/*.dat,$(COVERAGE_DIR)/rtl.info,$$removals) && \
+	       $(call COVERAGE_SUMMARY,$(COVERAGE_DIR)/rtl.info); } > $(COVERAGE_DIR)/summary.log 2>&1; then \
+	  cat $(COVERAGE_DIR)/summary.log; echo "coverage: FAILED, the summary did not run"; exit 1; \
+	fi; \
+	grep -E '^ *(lines|branches)' $(COVERAGE_DIR)/summary.log; \
+	for kind in lines branches; do \
+	  rate=$$(awk -v k="$$kind" '$$1 ~ "^"k"\\." {sub(/%/, "", $$2); print $$2}' $(COVERAGE_DIR)/summary.log); \
+	  if [ -z "$$rate" ] || ! awk -v r="$$rate" -v g=$(COVERAGE_GATE) 'BEGIN {exit !(r + 0 >= g)}'; then \
+	    echo "coverage: FAILED, $$kind at $${rate:-no figure}%, the gate is $(COVERAGE_GATE)%"; status=1; \
 	  fi; \
-	  if $(call COVERAGE_RUN,,,,,$(COVERAGE_DIR)/$$config,$$seed,$$extra,$(COVERAGE_DIR)/$$name.dat) > $$log 2>&1 \
-	     && grep -qx 'TEST PASSED' $$log && ! grep -q 'TEST FAILED' $$log; then \
-	    result=passed; \
-	  else \
-	    result=failed; \
-	  fi; \
-	  case "$$expect/$$result" in \
-	    pass/passed) echo "coverage: $$name passed ($$config)"; passed=$$((passed + 1)) ;; \
-	    known-fail/failed) echo "coverage: $$name failed as listed, a known failure ($$config)"; known=$$((known + 1)) ;; \
-	    known-fail/passed) echo "coverage: $$name passed, though listed as a known failure ($$config)"; passed=$$((passed + 1)) ;; \
-	    *) echo "coverage: $$name FAILED ($$config), log in $$log"; failed=$$((failed + 1)) ;; \
-	  esac; \
-	done < $(TB_DIR)/tests.list; \
-	echo "coverage: $$passed passed, $$failed failed, $$known known failures"; \
-	ls $(COVERAGE_DIR)/*.dat > /dev/null 2>&1 || { echo "coverage: no coverage data"; exit 1; }; \
-	$(call COVERAGE_SUMMARY,,,,,$(COVERAGE_DIR),,,,$(COVERAGE_DIR)/*.dat) || exit 1; \
-	[ $$failed -eq 0 ]
+	done; \
+	python3 dv/coverage/cover_report.py $(COVERAGE_DIR)/merged.dat $(COVERAGE_EXCLUSIONS) || status=1; \
+	if [ $$status -eq 0 ]; then echo "coverage: passed"; else echo "coverage: FAILED"; fi; \
+	exit $$status
 
-coverage-build-%:
-	$(call run_step,coverage: build $(TB_TOP) ($*),$(call COVERAGE_BUILD,$(DEFINES_$*),$(FILE_LIST),$(TB_TOP),$(TB_DIR)/files.f,$(COVERAGE_DIR)/$*),$(COVERAGE_DIR)/$*/build.log)
+coverage-build:
+	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)/tb $(COVERAGE_DIR)/default
+	@for f in $$(grep -v '^[-+#]' $(TB_DIR)/files.f); do \
+	  awk -f dv/coverage/outline.awk $(TB_DIR)/$$f $(TB_DIR)/$$f > $(COVERAGE_DIR)/tb/$$f || exit 1; \
+	done; cp $(TB_DIR)/files.f $(COVERAGE_DIR)/tb/files.f
+	$(call run_step,coverage: build $(TB_TOP),$(call COVERAGE_BUILD,$(DEFINES_default),$(FILE_LIST),$(TB_TOP),$(COVERAGE_DIR)/tb/files.f,$(COVERAGE_DIR)/default,$(COVERAGE_BUILD_JOBS)),$(COVERAGE_DIR)/default/build.log)
 
 # Formatting
 fmt:

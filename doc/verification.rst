@@ -70,8 +70,11 @@ Performance targets are measured by tests that fail when a target is
 missed: ``perf_stream`` (plaintext streaming from four cores with a 60-cycle
 memory), ``perf_fwd`` (cache-to-cache forward latency as the interface
 specification defines it), ``mp_perf_int_stream`` (integrity streaming with
-counters cached) and ``reenc_perf`` (a page re-encryption's time and the
-throughput of reads of other pages meanwhile).
+counters cached), ``reenc_perf`` (a page re-encryption's time and the
+throughput of reads of other pages meanwhile), ``to_reenc_cold`` (a page
+re-encryption with its metadata not cached) and ``to_wb_int_throughput``
+(encrypted WriteBacks from four cores in integrity mode, against the 0.30
+lines per cycle of integrity reads).
 
 Mutants
 -------
@@ -152,6 +155,73 @@ The top-level tests of page re-encryption are in ``dv/reenc/tests.list``. The
 reference model keeps each line's counter and key ID, so it checks the
 ciphertext and MAC of every re-encrypted line in DRAM and that no key ID,
 address and counter triple is encrypted twice.
+
+Snoop timeout and fenced core tests
+-----------------------------------
+
+The tests in ``dv/to/tests.list`` check the rules for answers that never
+come: snoop timeouts, the table of poisoned lines, fenced cores and two
+write-path figures. The sequences are in ``dv/tb/tb_to_tests.sv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Stimulus and check
+   * - ``to_lost_snoops``
+     - Four cores stream ReadShared (256 lines each, 60-cycle memory). Core 1
+       then loses half of its snoops for good while cores 0, 2 and 3 read
+       its dirty lines, until 72 answers are lost, more than there are
+       trackers. The same stream runs again. It must keep at least 95% of
+       its earlier lines per cycle, take at most 5% of its requests more in
+       Retry answers, and every Retry must get its CreditGrant. Every lost
+       answer must give a snoop timeout record
+   * - ``to_late_dirty``
+     - The M owner answers SnpUnique with dirty data after the timeout, at
+       the moment its tracker serves another line. The other line's reader
+       must get the right data, the late data must not reach memory, and
+       every later read must be poisoned until a full-line write. A late
+       SnpShared answer leaves the owner in S, and a later reader gets its
+       data or poison, never memory's older data
+   * - ``to_snoop_credit_held``
+     - Core 1 keeps its snoop credits. ReadShared, ReadUnique, ReadOnce and
+       WriteUnique of four of its lines must each be answered with poison
+       (Comp with ``err`` for the WriteUnique) between 64 and 104 cycles
+       after issue with a 64-cycle timeout, with one record each, and none
+       of the timed-out snoops may be sent after the credits return
+   * - ``to_fenced_core``
+     - Core 2 stops taking snoops before a recovery sequence with
+       FLUSH_TIMEOUT at 3,000 cycles. FENCED must read 4 within 200 cycles
+       after the timeout, with a class 9 record (line 0, key ID 0, port 2)
+       and ``irq_o`` high. The suspended request of core 3 is then served.
+       Each request of the fenced core gets the answer of the specification's
+       table, no snoop goes to it, and its late flush WriteBack gets WriteGo
+       with its data dropped
+   * - ``to_same_decision``
+     - A DMA ReadShared, a protocol error, reads a set with an uncorrectable
+       entry, and both records must stand. A request under another key ID
+       than the owner's reads a line beside an uncorrectable entry: either it
+       is refused and both records stand, or it is suspended and served after
+       the clear
+   * - ``to_init_poison_table``
+     - A victim's back-invalidation is lost, so its line enters the table of
+       poisoned lines with core 1 listed. The initialization of the line's
+       region must back-invalidate it from core 1 and clear its mark. Then a
+       victim is taken after the purge has started and times out 8,000 cycles
+       later, and must end the same way
+   * - ``to_reenc_cold``
+     - A page whose 64 lines are written is overflowed after a metadata
+       clean-and-invalidate. The time from the engine's answer to the check
+       of the page's leaf counter line, the earliest moment of the
+       overflowing increment, to the overflowing line's write response must
+       be at most 900 cycles
+   * - ``to_wb_int_throughput``
+     - Four cores write back 128 dirty lines at once in each of four rounds
+       in an integrity region (60-cycle memory, counters cached by the reads
+       that brought the lines). The rate between the 16th and the 112th data
+       write of each round, summed over the rounds, must reach 0.30 lines per
+       cycle. A first round in a plaintext region is printed for comparison
 
 Formal proofs
 -------------

@@ -16,4 +16,5 @@ tb_mdflip_tests.sv
 tb_reenc_tests.sv
 tb_rcv_tests.sv
 tb_to_tests.sv
+tb_cover.sv
 tb_top.sv

@@ -1387,6 +1387,7 @@ module tb_top;
   tb_reenc_tests u_reenc_tests ();
   tb_rcv_tests u_rcv_tests ();
   tb_to_tests u_to_tests ();
+  tb_cover u_cover ();
 
   // Start: optional random state, reset, then the test
   initial begin
