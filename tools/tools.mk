@@ -24,24 +24,28 @@ TEST_RUNNER = tools/run_tests.sh
 # Synthesis and timing: $(4) the SDC, $(5) the output folder
 SYNTH = gatesyn tools/synth.tcl $(3) $(2) $(4) $(5) $(1)
 
-# Line and branch coverage: build the testbench files $(4) into folder $(5),
-# run it with seed $(6) and plusargs $(7) into data file $(8), and summarize
-# the data files $(9) over the RTL into folder $(5). IMPURE is turned off
-# because a task of the counterexample tests waits on the clock by its
-# hierarchical name next to a ref argument, which Verilator cannot schedule,
-# and coverage runs none of those tests. The C++ is compiled without
-# optimization because the testbench's tasks end up inlined into one
-# coroutine of about three million lines, which the compiler did not finish
-# in twenty minutes with -Os.
-COVERAGE_BUILD = verilator --binary --timing --assert --coverage-line \
-  -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE -CFLAGS -O0 --top-module $(3) \
-  $(addprefix +define+,$(1)) -j 0 -F $(2) -F $(4) -Mdir $(5) -o sim
-COVERAGE_RUN = $(5)/sim +verilator+seed+$(6) +verilator+rand+reset+2 \
-  +verilator+coverage+file+$(8) $(7)
-COVERAGE_SUMMARY = verilator_coverage --write-info $(5)/all.info $(9) && \
+# Line, branch and covergroup coverage: build the testbench files $(4) into
+# folder $(5) with $(6) compile jobs. IMPURE is turned off because the
+# testbench's tasks, kept out of line, reach the testbench's clock and agents
+# by hierarchical names. The C++ is split into small functions and files so
+# that -O1 compiles each in bounded time and memory.
+COVERAGE_BUILD = verilator --binary --timing --assert --coverage-line --coverage-user \
+  -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE -CFLAGS -O1 --output-split 20000 \
+  --output-split-cfuncs 2000 --top-module $(3) $(addprefix +define+,$(1)) -j $(6) \
+  -F $(2) -F $(4) -Mdir $(5) -o sim
+
+# Merge the data files $(2) into $(1)
+COVERAGE_MERGE = verilator_coverage --write $(1) $(2)
+
+# Write the data files $(2) as $(1) and keep the RTL files, less the patterns
+# $(4), in $(3)
+COVERAGE_INFO = verilator_coverage --write-info $(1) $(2) && \
   lcov --quiet --rc branch_coverage=1 --ignore-errors unused \
-    --extract $(5)/all.info 'rtl/*' '*/rtl/*' --output-file $(5)/rtl.info && \
-  lcov --rc branch_coverage=1 --summary $(5)/rtl.info
+    --extract $(1) 'rtl/*' '*/rtl/*' --output-file $(3) && \
+  { [ -z "$(strip $(4))" ] || lcov --quiet --rc branch_coverage=1 --ignore-errors unused \
+      --remove $(3) $(4) --output-file $(3); }
+
+COVERAGE_SUMMARY = lcov --rc branch_coverage=1 --summary $(1)
 
 # Formatting
 FORMAT = verible-verilog-format --inplace
