@@ -55,9 +55,7 @@ module tb_cover;
       bins evict = {ReqEvict};
     }
     cp_state: coverpoint state {
-      bins miss = {FilterMiss};
-      bins shared = {FilterShared};
-      bins unique_holder = {FilterUnique};
+      bins miss = {FilterMiss}; bins shared = {FilterShared}; bins unique_holder = {FilterUnique};
     }
     x_op_state: cross cp_op, cp_state;
   endgroup
@@ -100,10 +98,7 @@ module tb_cover;
       bins clear = {4};
       bins replay = {RcvStepReplay};
     }
-    cp_kind: coverpoint kind {
-      bins other_request = {0};
-      bins writeback_or_evict = {1};
-    }
+    cp_kind: coverpoint kind {bins other_request = {0}; bins writeback_or_evict = {1};}
     x_step_kind: cross cp_step, cp_kind;
   endgroup
 
@@ -123,13 +118,9 @@ module tb_cover;
   endgroup
 
   covergroup cg_retry_full with function sample (int unsigned op, int unsigned full);
-    cp_op: coverpoint op {
-      bins retry = {0};
-      bins credit_grant = {1};
-    }
+    cp_op: coverpoint op {bins retry = {0}; bins credit_grant = {1};}
     cp_full: coverpoint full {
-      bins no_tracker = {FullTrackers};
-      bins agent_list_full = {FullAgentList};
+      bins no_tracker = {FullTrackers}; bins agent_list_full = {FullAgentList};
     }
     x_op_full: cross cp_op, cp_full;
   endgroup
@@ -162,7 +153,7 @@ module tb_cover;
     int unsigned rcv_step;
     int unsigned seq_state;
     int unsigned reenc_step;
-    page_addr_t lock_page;
+    page_addr_t  lock_page;
     if (!tb_top.bfm_rst_n) begin
       rcv_end_t = 0;
       rcv_state_prev = RcvStepIdle;
@@ -186,7 +177,7 @@ module tb_cover;
 
       // Recovery and re-encryption steps at each arriving request
       rcv_state = int'(tb_top.dut.u_recovery.rcv_state_q);
-      rcv_step = rcv_state;
+      rcv_step  = rcv_state;
       if (rcv_state == RcvStepIdle && rcv_end_t != 0 && cycle < rcv_end_t + ReplayWindow)
         rcv_step = RcvStepReplay;
       if (rcv_state == RcvStepIdle && rcv_state_prev != RcvStepIdle) rcv_end_t = cycle;

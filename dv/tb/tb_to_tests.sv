@@ -46,8 +46,13 @@ module tb_to_tests;
     forever begin
       fresh_count++;
       a = line_addr_t'(30'h00B0_0000) + line_addr_t'(fresh_count * 37);
-      if (!(set_bank(line_set(a)) == '0 && line_set(a) >= sf_set_t'(12'h2A0) &&
-            line_set(a) <= sf_set_t'(12'h2C0)))
+      if (!(set_bank(
+              line_set(a)
+          ) == '0 && line_set(
+              a
+          ) >= sf_set_t'(12'h2A0) && line_set(
+              a
+          ) <= sf_set_t'(12'h2C0)))
         break;
     end
     return a;
@@ -173,8 +178,7 @@ module tb_to_tests;
 
   // Time of the first home response or CompData beat to a request after its arrival
   function automatic bit answer_of(int unsigned port, req_op_e op, line_addr_t addr,
-                                   longint unsigned after, output hrsp_op_e rsp,
-                                   output bit data);
+                                   longint unsigned after, output hrsp_op_e rsp, output bit data);
     txn_id_t txn;
     longint unsigned t = 0;
     bit found = 0;
@@ -263,7 +267,8 @@ module tb_to_tests;
   // One round of losses: core 1 dirties every line, then three cores read them at once
   task automatic loss_round(input line_addr_t lines[$], input int unsigned readers[3]);
     int unsigned ids[$];
-    foreach (lines[i]) ids.push_back(tb_top.post_cmd(1, make_cmd(CmdStore, ReqReadUnique, lines[i])));
+    foreach (lines[i])
+      ids.push_back(tb_top.post_cmd(1, make_cmd(CmdStore, ReqReadUnique, lines[i])));
     foreach (ids[i]) begin
       tb_result_t r;
       while (!tb_top.cmd_finished(1, ids[i])) @(posedge tb_top.clk);
@@ -345,7 +350,7 @@ module tb_to_tests;
     tb_check(dropped >= Lost, $sformatf(
              "to_lost_snoops: only %0d snoops lost in %0d rounds (test set-up)", dropped, rounds));
     for (int i = first_lost; i < tb_top.gen_core[1].u_bfm.dropped_lines.size(); i++) begin
-      line_addr_t a = tb_top.gen_core[1].u_bfm.dropped_lines[i];
+      line_addr_t  a = tb_top.gen_core[1].u_bfm.dropped_lines[i];
       int unsigned reader = reader_of.exists(a) ? reader_of[a] : 0;
       tb_ref_pkg::expect_record(ErrSnpTimeout, a, tb_top.agent_keyid(reader), port_idx_t'(reader));
     end
@@ -444,9 +449,9 @@ module tb_to_tests;
           if (got) tb_top.u_cex_tests.answer(3, sn, 1, 1);
         end
       join
-      tb_check(ry.done && ry.got_data && !ry.poison && ry.data == tb_ref_pkg::latest(y), $sformatf(
-               "to_late_dirty: ReadOnce Y %0d is not the owner's line (poison %0d)", tries, ry.poison
-               ));
+      tb_check(
+          ry.done && ry.got_data && !ry.poison && ry.data == tb_ref_pkg::latest(y), $sformatf(
+          "to_late_dirty: ReadOnce Y %0d is not the owner's line (poison %0d)", tries, ry.poison));
     end
     tb_check(reused, $sformatf(
              "to_late_dirty: tracker %0d not used again within %0d requests", stale.trk, tries));
@@ -454,9 +459,10 @@ module tb_to_tests;
     tb_top.u_cex_tests.hand_snoops(1, 0);
     tb_top.u_cex_tests.hand_snoops(3, 0);
     tb_top.quiesce(5000);
-    tb_check(wr_count(x) == writes, $sformatf(
-             "to_late_dirty: late dirty data of X written to memory (%0d writes)", wr_count(x) - writes
-             ));
+    tb_check(
+        wr_count(x) == writes, $sformatf(
+        "to_late_dirty: late dirty data of X written to memory (%0d writes)", wr_count(x) - writes
+        ));
     tb_top.u_tests.expect_state("to_late_dirty: after the late SnpData", 1, x, StateI);
 
     tb_info("to_late_dirty: the latest data of X is lost, so every read of X is poisoned");
@@ -552,15 +558,15 @@ module tb_to_tests;
       join_none
     end
     for (int i = 0; i < 1000 && !(rs[0].done && rs[1].done && rs[2].done && rs[3].done); i++)
-    @(posedge tb_top.clk);
+      @(posedge tb_top.clk);
     for (int i = 0; i < 4; i++)
-    tb_check(rs[i].done, $sformatf(
-             "to_snoop_credit_held: %s of agent %0d not answered within 1000 cycles",
-             op_name(
-                 ops[i]
-             ),
-             agents[i]
-             ));
+      tb_check(rs[i].done, $sformatf(
+               "to_snoop_credit_held: %s of agent %0d not answered within 1000 cycles",
+               op_name(
+                   ops[i]
+               ),
+               agents[i]
+               ));
     for (int i = 0; i < 4; i++) begin
       string name = $sformatf("to_snoop_credit_held: %s of agent %0d", op_name(ops[i]), agents[i]);
       longint unsigned took = rs[i].t_done - rs[i].t_issue;
@@ -579,21 +585,22 @@ module tb_to_tests;
                Timeout,
                Timeout + Margin
                ));
-      tb_ref_pkg::expect_record(ErrSnpTimeout, a[i], tb_top.agent_keyid(agents[i]), port_idx_t'(
-                                agents[i]));
+      tb_ref_pkg::expect_record(ErrSnpTimeout, a[i], tb_top.agent_keyid(agents[i]),
+                                port_idx_t'(agents[i]));
     end
     tb_check(tb_top.u_mem.peek(a[3]) == old_data,
              "to_snoop_credit_held: the timed-out WriteUnique wrote memory");
 
     tb_info("to_snoop_credit_held: core 1 returns its credits, no timed-out snoop may follow");
     tb_top.gen_core[1].u_bfm.u_link.credit_hold[0] = 0;
-    foreach (rs[i]) wait_done("to_snoop_credit_held: request after the credits return", rs[i], 4000);
+    foreach (rs[i])
+      wait_done("to_snoop_credit_held: request after the credits return", rs[i], 4000);
     tb_top.wait_cycles(200);
     foreach (a[i]) late += snoops_of(mark, 1, a[i]);
     tb_check(late == 0, $sformatf(
              "to_snoop_credit_held: %0d timed-out snoops sent to core 1 after the timeout", late));
     foreach (a[i])
-    tb_top.u_tests.expect_state("to_snoop_credit_held: after the timeouts", 1, a[i], StateM);
+      tb_top.u_tests.expect_state("to_snoop_credit_held: after the timeouts", 1, a[i], StateM);
     tb_top.check_records();
 
     tb_info("to_snoop_credit_held: traffic goes on, and a later read gets core 1's data or poison");
@@ -601,7 +608,9 @@ module tb_to_tests;
       request(3, ReqReadShared, a[i], r);
       tb_check(r.done && r.got_data, "to_snoop_credit_held: ReadShared after the credits returned");
       tb_info($sformatf(
-              "to_snoop_credit_held: ReadShared %h got %0s", a[i], r.poison ? "poison" : "the latest data"
+              "to_snoop_credit_held: ReadShared %h got %0s",
+              a[i],
+              r.poison ? "poison" : "the latest data"
               ));
     end
     request(PortDma, ReqReadOnce, b, r);
@@ -632,8 +641,8 @@ module tb_to_tests;
         return;
       end
     end
-    tb_error($sformatf("FENCED does not read %h within %0d cycles (reads %h)", value, limit,
-                       data[3:0]));
+    tb_error($sformatf(
+             "FENCED does not read %h within %0d cycles (reads %h)", value, limit, data[3:0]));
   endtask
 
   // to_fenced_core: core 2 stops taking snoops before the recovery sequence's SnpFlushAll
@@ -726,7 +735,8 @@ module tb_to_tests;
     for (int c = 0; c < NumCores; c++) begin
       if (c == Fenced) continue;
       tb_check(flush_done_count(c) == base_done[c] + 1, $sformatf(
-               "to_fenced_core: core %0d sent %0d FlushDone", c, flush_done_count(c) - base_done[c]));
+               "to_fenced_core: core %0d sent %0d FlushDone", c, flush_done_count(c) - base_done[c]
+               ));
     end
     tb_check(tb_top.irq === 1'b1, "to_fenced_core: irq_o low with a snoop timeout record");
     tb_top.u_rcv_tests.expect_sf_record("to_fenced_core", set, tb_top.agent_keyid(3), 3'd3, 1);
@@ -768,7 +778,7 @@ module tb_to_tests;
     tb_info("to_fenced_core: core 2 takes its SnpFlushAll late, writes back W and sends FlushDone");
     tb_top.core_snoop_knobs(Fenced, 0, 0, 0);
     for (int i = 0; i < 2000 && flush_done_count(Fenced) == base_done[Fenced]; i++)
-    @(posedge tb_top.clk);
+      @(posedge tb_top.clk);
     tb_top.quiesce(5000);
     tb_check(flush_done_count(Fenced) == base_done[Fenced] + 1,
              "to_fenced_core: core 2 did not answer its late SnpFlushAll");
@@ -836,16 +846,18 @@ module tb_to_tests;
     tb_ref_pkg::poison_allowed[lo] = 1;
     request(1, ReqReadShared, lo, r);
     tb_check(r.done && r.got_data, "to_same_decision: ReadShared of core 1 did not complete");
-    tb_info($sformatf(
-            "to_same_decision: core 1's ReadShared got %0s", r.poison ? "poison" : "data after replay"
-            ));
+    tb_info(
+        $sformatf(
+        "to_same_decision: core 1's ReadShared got %0s", r.poison ? "poison" : "data after replay"
+        ));
     tb_top.u_rcv_tests.wait_end("to_same_decision", base_done, SeqLimit, ended);
     tb_top.quiesce(5000);
     // The request is either refused in the decision that found the entry, which must then
     // record both errors, or suspended and served after the clear, which lists no owner
     if (r.poison) tb_ref_pkg::expect_record(ErrOwnership, lo, 6'd32, 3'd1);
-    else tb_check(r.t_done > tb_top.u_rcv_tests.first_flush_time(mark),
-                  "to_same_decision: core 1's ReadShared got data before the sequence flushed");
+    else
+      tb_check(r.t_done > tb_top.u_rcv_tests.first_flush_time(mark),
+               "to_same_decision: core 1's ReadShared got data before the sequence flushed");
     tb_ref_pkg::expect_record(ErrSfUncorrectable, set_line(set_o, 0), 6'd32, 3'd1);
     tb_top.check_records();
     tb_ref_pkg::poison_allowed.delete(lo);
@@ -861,8 +873,8 @@ module tb_to_tests;
     tb_result_t r;
     line_addr_t fill[$];
     line_addr_t b = region_set_line(fill_region, set, 8);
-    tb_top.u_cex_tests.fill_busy(3, set, (int'(fill_region) << (SfTagW - RegionW)) | 16,
-                                 SfWays - 1, fill);
+    tb_top.u_cex_tests.fill_busy(3, set, (int'(fill_region) << (SfTagW - RegionW)) | 16, SfWays - 1,
+                                 fill);
     store(1, victim, r);
     tb_ref_pkg::poison_allowed[victim] = 1;
     tb_top.core_snoop_fault(1, 1, 0);
@@ -927,7 +939,7 @@ module tb_to_tests;
     tb_ref_pkg::poison_allowed[vb] = 1;
     tb_top.core_snoop_fault(1, 1, 0);
     writes = wr_count(vb);
-    mark = snoop_mark();
+    mark   = snoop_mark();
     mark_t = cycle;
     fork
       tb_top.mp_region_init(RegionInitB, ModePlain, cycles);
@@ -954,13 +966,15 @@ module tb_to_tests;
             victim_t + LongTimeout,
             end_t
             ));
-    tb_check(start_t != 0 && victim_t > start_t && victim_t < start_t + 100,
-             "to_init_poison_table: the victim was not taken at the start of the purge (test set-up)");
-    if (cycle < victim_t + LongTimeout + 200) tb_top.wait_cycles(victim_t + LongTimeout + 200 - cycle);
+    tb_check(
+        start_t != 0 && victim_t > start_t && victim_t < start_t + 100,
+        "to_init_poison_table: the victim was not taken at the start of the purge (test set-up)");
+    if (cycle < victim_t + LongTimeout + 200)
+      tb_top.wait_cycles(victim_t + LongTimeout + 200 - cycle);
     tb_ref_pkg::expect_record(ErrSnpTimeout, vb, '0, '0, 0);
     tb_top.quiesce(5000);
-    tb_top.u_tests.expect_state("to_init_poison_table: after the late victim timeout", 1, vb, StateI
-                                );
+    tb_top.u_tests.expect_state("to_init_poison_table: after the late victim timeout", 1, vb,
+                                StateI);
     tb_check(wr_count(vb) == writes,
              "to_init_poison_table: dirty data of the late victim written to memory");
     tb_ref_pkg::poison_allowed.delete(vb);
@@ -1017,8 +1031,10 @@ module tb_to_tests;
     t_data = tb_top.u_reenc_tests.last_wdata_t[PortDma];
     t_done = tb_ref_pkg::reenc_bresp_t;
     t_incr = md_check_t.exists(leaf) ? md_check_t[leaf] : 0;
-    tb_check(tb_ref_pkg::reenc_pages_done == pages0 + 1 && !tb_ref_pkg::reenc_bresp_armed &&
-                 t_data != wdata0, {tag, ": no page re-encryption with a write response seen"});
+    tb_check(
+        tb_ref_pkg::reenc_pages_done == pages0 + 1 && !tb_ref_pkg::reenc_bresp_armed &&
+                 t_data != wdata0,
+        {tag, ": no page re-encryption with a write response seen"});
     tb_check(t_incr != 0 && t_incr < t_done, $sformatf(
              "%s: no check of the leaf counter line before the write response (%0d)", tag, t_done));
     tb_info($sformatf(
@@ -1082,8 +1098,12 @@ module tb_to_tests;
     lines = Total - 2 * Skip;
     span  = aw_times[Total-Skip-1] - aw_times[Skip-1];
     tb_info($sformatf(
-            "%s: %0d writes in %0d cycles, %.3f lines per cycle", tag, lines, span, real'(lines) /
-            real'(span)));
+            "%s: %0d writes in %0d cycles, %.3f lines per cycle",
+            tag,
+            lines,
+            span,
+            real'(lines) / real'(span)
+            ));
   endtask
 
   // to_wb_int_throughput: WriteBacks of encrypted lines from four cores in integrity mode
