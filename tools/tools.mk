@@ -28,9 +28,9 @@ SYNTH = gatesyn tools/synth.tcl $(3) $(2) $(4) $(5) $(1)
 # folder $(5) with $(6) compile jobs. IMPURE is turned off because the
 # testbench's tasks, kept out of line, reach the testbench's clock and agents
 # by hierarchical names. The C++ is split into small functions and files so
-# that -O1 compiles each in bounded time and memory.
+# that each compiles in bounded time and memory, without optimization.
 COVERAGE_BUILD = verilator --binary --timing --assert --coverage-line --coverage-user \
-  -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE -CFLAGS -O1 --output-split 20000 \
+  -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE -CFLAGS -O0 --output-split 20000 \
   --output-split-cfuncs 2000 --top-module $(3) $(addprefix +define+,$(1)) -j $(6) \
   -F $(2) -F $(4) -Mdir $(5) -o sim
 
