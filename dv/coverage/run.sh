@@ -5,6 +5,7 @@
 # Each tests.list line whose top is tb_top and that defines no macro runs
 # once on SIM with its seed and plusargs and writes OUT_DIR/NAME.dat. Lines
 # that define a macro need a build of their own and are listed as not run.
+# COVERAGE_ONLY, a regular expression, keeps only the tests it matches.
 
 set -u -o pipefail
 
@@ -27,10 +28,14 @@ for dir in "$@"; do
       skipped+=("$name")
       continue
     fi
+    if [[ -n ${COVERAGE_ONLY:-} && ! $name =~ ${COVERAGE_ONLY} ]]; then
+      skipped+=("$name")
+      continue
+    fi
     lines+=("$name|$seed|$expect|$extra")
   done < "$dir/tests.list"
 done
-echo "coverage: running ${#lines[@]} tests on $jobs jobs, ${#skipped[@]} not run (${skipped[*]})"
+echo "coverage: running ${#lines[@]} tests on $jobs jobs, ${#skipped[@]} not run: ${skipped[*]}"
 
 # One test: the simulator's random state and a cycle watchdog stand in for the
 # simulator's own two-state start, which the random-state word asks for
