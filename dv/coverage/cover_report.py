@@ -43,8 +43,12 @@ def read_exclusions(path):
 
 
 def main():
-    points = read_points(sys.argv[1])
-    excluded = read_exclusions(sys.argv[2])
+    try:
+        points = read_points(sys.argv[1])
+        excluded = read_exclusions(sys.argv[2])
+    except OSError as error:
+        print(f"cover points: FAILED, {error}")
+        return 1
     if not points:
         print("cover points: FAILED, the data holds no covergroup bin")
         return 1
