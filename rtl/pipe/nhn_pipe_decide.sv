@@ -26,6 +26,8 @@ module nhn_pipe_decide
     // Lockdown and ownership
     input  logic         locked_i,
     input  logic         mismatch_i,
+    // Requester fenced after a missed FlushDone
+    input  logic         fenced_i,
     // Region purge way, described by victim_info_i
     input  logic         purge_i,
     input  logic         purge_take_i,
@@ -43,6 +45,11 @@ module nhn_pipe_decide
   core_mask_t others;
   core_mask_t holder_mask;
   core_idx_t  holder;
+  // The mask is rebuilt from the index, so that it names core 0 without holders
+  /* verilator lint_off UNUSEDSIGNAL */
+  core_mask_t holder_first;
+  logic       holder_any;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       present;
   logic       poisoned;
   logic       unique_hit;
@@ -108,14 +115,14 @@ module nhn_pipe_decide
   assign self_unique = unique_hit && present;
   assign other_unique = unique_hit && !present;
 
-  always_comb begin
-    holder = '0;
-    for (int c = NumCores - 1; c >= 0; c--) begin
-      if (holders[c]) begin
-        holder = core_idx_t'(c);
-      end
-    end
-  end
+  nhn_prio_enc #(
+      .N(NumCores)
+  ) u_holder_pick (
+      .req_i   (holders),
+      .onehot_o(holder_first),
+      .idx_o   (holder),
+      .valid_o (holder_any)
+  );
 
   assign holder_mask = core_mask_t'(1) << holder;
 
@@ -354,6 +361,31 @@ module nhn_pipe_decide
       d.err        = 1'b1;
       d.report     = 1'b1;
       d.report_cls = ErrProtocol;
+    end
+
+    // Refuse a fenced core without touching the entry. Its WriteBack gets WriteGo and the
+    // error flag, which tells the tracker to drop the WriteData.
+    if (fenced_i && (src_i inside {OpPort, OpWake})) begin
+      d              = quiet(d, hit_i, hit_way_i);
+      d.report       = 1'b0;
+      d.report_cls   = ErrNone;
+      d.lock_refused = 1'b0;
+      d.fenced       = 1'b1;
+      case (op_i)
+        ReqCleanUnique, ReqWriteUnique: begin
+          d.flow = FlowErrorComp;
+          d.err  = 1'b1;
+        end
+        ReqWriteBack: begin
+          d.flow = FlowFlushWriteBack;
+          d.err  = 1'b1;
+        end
+        ReqEvict: d.flow = FlowEvict;
+        default: begin
+          d.flow   = FlowPoisonData;
+          d.poison = 1'b1;
+        end
+      endcase
     end
 
     // Maintenance operations only rewrite the set
