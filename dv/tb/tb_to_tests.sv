@@ -622,6 +622,19 @@ module tb_to_tests;
     tb_top.u_tests.finish_traffic();
   endtask
 
+  // Wait until every agent but one and the memory are idle
+  task automatic quiet_except(input int unsigned skip, input int unsigned limit);
+    int unsigned quiet = 0;
+    for (int unsigned i = 0; i < limit && quiet < 20; i++) begin
+      bit idle = tb_top.u_mem.idle();
+      for (int a = 0; a < NumAgents; a++) if (a != skip) idle &= tb_top.agent_idle(a);
+      quiet = idle ? quiet + 1 : 0;
+      @(posedge tb_top.clk);
+    end
+    tb_check(quiet >= 20, $sformatf(
+             "traffic of the agents but %0d did not drain within %0d cycles", skip, limit));
+  endtask
+
   // Poll FENCED until it reads a value or a limit passes
   task automatic wait_fenced(input logic [3:0] value, input int unsigned limit,
                              output longint unsigned t);
@@ -657,7 +670,9 @@ module tb_to_tests;
     line_addr_t own[NumCores];
     line_addr_t f[6];
     line_data_t w_old;
+    line_data_t own_old;
     int unsigned w_writes;
+    int unsigned own_writes;
     int unsigned base_done[NumCores];
     int unsigned mark;
     int unsigned fence_mark;
@@ -688,6 +703,8 @@ module tb_to_tests;
     load(Fenced, s, r);
     store(0, a, r);
     w_writes = wr_count(w);
+    own_old = tb_top.u_mem.peek(own[Fenced]);
+    own_writes = wr_count(own[Fenced]);
 
     tb_info("to_fenced_core: core 2 stops taking snoops, and core 3 meets an uncorrectable entry");
     tb_top.core_snoop_knobs(Fenced, 1, 0, 0);
@@ -772,7 +789,7 @@ module tb_to_tests;
     tb_check(r.done && !r.poison, "to_fenced_core: store of core 3 after the sequence");
     request(Fenced, ReqReadShared, f[1], r);
     expect_poison("to_fenced_core: ReadShared of the fenced core of core 3's line", r);
-    tb_top.quiesce(5000);
+    quiet_except(Fenced, 5000);
 
     // Core 2 wakes up: its flush WriteBack gets WriteGo and its data is dropped
     tb_info("to_fenced_core: core 2 takes its SnpFlushAll late, writes back W and sends FlushDone");
@@ -788,7 +805,10 @@ module tb_to_tests;
              "to_fenced_core: the fenced core's Evict of S not answered Comp");
     tb_check(wr_count(w) == w_writes && tb_top.u_mem.peek(w) == w_old,
              "to_fenced_core: the fenced core's WriteData of W reached memory");
+    tb_check(wr_count(own[Fenced]) == own_writes && tb_top.u_mem.peek(own[Fenced]) == own_old,
+             "to_fenced_core: the fenced core's WriteData of its other dirty line reached memory");
     tb_ref_pkg::rebase(w, tb_top.u_mem.peek(w));
+    tb_ref_pkg::rebase(own[Fenced], tb_top.u_mem.peek(own[Fenced]));
     tb_check(snoops_to(fence_mark, Fenced) == 0, $sformatf(
              "to_fenced_core: %0d snoops to the fenced core", snoops_to(fence_mark, Fenced)));
     read_event(EvtRecovery, value);
