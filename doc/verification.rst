@@ -329,13 +329,10 @@ The requirements ask for three properties:
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench with line and branch
-coverage for each shipped configuration and runs every top-level test of
-``dv/tb/tests.list`` on it. Coverage is reported and not gated in this
-release. The last run covered 97.3% of the RTL lines (3,617 of 3,716) and
-93.8% of its branches (3,442 of 3,668), in the default configuration only,
-with 52 passing tests. The coverage document gives the figures per unit, the
-tests that did not run and the largest gaps in memory protection. The build
-takes about 35 minutes and about 18 GiB of memory for one configuration,
-because the testbench's tasks are compiled into one function, so build the
-two configurations one after the other.
+``make coverage`` builds the top-level testbench once with line, branch and
+covergroup coverage, runs every top-level test of the six top-level lists on
+it, and fails below 90% of the RTL's lines or branches, or when a cover point
+bin is neither hit nor excluded. The coverage document says what each run
+measured and what it left out. No complete run has been made yet. A partial
+run of 42 tests covered 94.6% of the lines and 91.1% of the branches and hit
+65 of the 101 cover point bins.
