@@ -102,9 +102,11 @@ changes that implement it). The machine was shared, with a load average of
 passed. They are the first 40 default-configuration tests of
 ``dv/tb/tests.list`` less ``mp_mixed_random``, with ``recovery_waiter``,
 ``recovery_writebacks`` and ``to_same_decision``. No
-test of ``dv/cex``, ``dv/err`` or ``dv/reenc`` finished, and seven tests of
-``dv/to`` and ``dv/rcv`` failed against that design, as expected before the
-change, and gave no data.
+test of ``dv/cex``, ``dv/err`` or ``dv/reenc`` finished. Seven tests gave no
+data: ``to_snoop_credit_held``, ``to_fenced_core``, ``to_late_dirty`` and
+``to_init_poison_table`` failed against that design, and ``to_lost_snoops``,
+``to_reenc_cold`` and ``to_wb_int_throughput`` ran into the run's wall-clock
+limit of 1,500 s under that load. The other tests were stopped.
 
 .. list-table::
    :header-rows: 1
