@@ -16,4 +16,6 @@ tb_mdflip_tests.sv
 tb_reenc_tests.sv
 tb_rcv_tests.sv
 tb_fault_tests.sv
+tb_to_tests.sv
+tb_cover.sv
 tb_top.sv

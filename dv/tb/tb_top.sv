@@ -1430,6 +1430,8 @@ module tb_top;
   tb_reenc_tests u_reenc_tests ();
   tb_rcv_tests u_rcv_tests ();
   tb_fault_tests u_fault_tests ();
+  tb_to_tests u_to_tests ();
+  tb_cover u_cover ();
 
   // Start: optional random state, reset, then the test
   initial begin
@@ -1468,6 +1470,8 @@ module tb_top;
       u_rcv_tests.run(test_name);
     end else if (u_fault_tests.has(test_name)) begin
       u_fault_tests.run(test_name);
+    end else if (u_to_tests.has(test_name)) begin
+      u_to_tests.run(test_name);
     end else begin
       u_tests.run(test_name);
     end
