@@ -46,6 +46,10 @@ Units
      - 16 error records, overflow, key ID and region lockdown, interrupt
    * - ``nhn_regs``, ``nhn_evt_ctr``
      - APB4 slave, the register map and the 29 event counters
+   * - ``nhn_coh_sub``
+     - the coherence units above: the six ports, the tracker supply, the
+       request pipeline, the snoop filter, the trackers and the recovery
+       controller, with the end of the post-reset clear
    * - ``nhn_mp_sub``
      - the memory protection units and the flags of regions with an active
        tracker

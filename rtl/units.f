@@ -39,4 +39,5 @@ err/nhn_err_unit.sv
 regs/nhn_regs.sv
 -F rcv/rcv.f
 top/nhn_mp_sub.sv
+top/nhn_coh_sub.sv
 top/nhn_top.sv

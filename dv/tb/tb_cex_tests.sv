@@ -18,7 +18,7 @@
   endcase
 
 `ifndef NHN_TB_SF_RAM0
-`define NHN_TB_SF_RAM0 tb_top.dut.u_sf.g_bank[0].u_ram
+`define NHN_TB_SF_RAM0 tb_top.dut.u_coh_sub.u_sf.g_bank[0].u_ram
 `endif
 
 module tb_cex_tests;

@@ -1,7 +1,7 @@
 // Error handling test sequences
 
 `ifndef NHN_TB_SF_RAM0
-`define NHN_TB_SF_RAM0 tb_top.dut.u_sf.g_bank[0].u_ram
+`define NHN_TB_SF_RAM0 tb_top.dut.u_coh_sub.u_sf.g_bank[0].u_ram
 `endif
 
 module tb_err_tests;

@@ -1440,7 +1440,7 @@ module tb_tests;
   // Correctable error in a stored filter entry
   // Reach the filter RAM of bank 0 for fault injection
 `ifndef NHN_TB_SF_RAM0
-  `define NHN_TB_SF_RAM0 tb_top.dut.u_sf.g_bank[0].u_ram
+  `define NHN_TB_SF_RAM0 tb_top.dut.u_coh_sub.u_sf.g_bank[0].u_ram
 `endif
 
   task automatic test_sf_correctable();

@@ -12,13 +12,13 @@ lint_off -rule UNUSEDSIGNAL -file "*/nhn_pkg.sv" -match "Bits of function variab
 
 // The DMA and debug ports have no snoop channel, so the top level leaves the
 // snoop outputs of their port instances unread
-lint_off -rule UNUSEDSIGNAL -file "*/nhn_top.sv" -match "Signal is not used: 'snp'*"
-lint_off -rule UNUSEDSIGNAL -file "*/nhn_top.sv" -match "Signal is not used: 'snp_valid'*"
-lint_off -rule UNUSEDSIGNAL -file "*/nhn_top.sv" -match "Signal is not used: 'snp_out_ready_p'*"
+lint_off -rule UNUSEDSIGNAL -file "*/nhn_coh_sub.sv" -match "Signal is not used: 'snp'*"
+lint_off -rule UNUSEDSIGNAL -file "*/nhn_coh_sub.sv" -match "Signal is not used: 'snp_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*/nhn_coh_sub.sv" -match "Signal is not used: 'snp_out_ready_p'*"
 
 // The supply's free tracker count is kept for probes and status, and the top
 // level does not read it
-lint_off -rule UNUSEDSIGNAL -file "*/nhn_top.sv" -match "Signal is not used: 'free_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*/nhn_coh_sub.sv" -match "Signal is not used: 'free_count'*"
 
 // Package constants for units not built yet, and port numbers that the
 // testbenches use

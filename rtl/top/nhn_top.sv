@@ -86,254 +86,168 @@ module nhn_top
   // FLUSH_TIMEOUT register width
   localparam int unsigned FlushTimeoutW = 24;
 
-  logic                                              rst_n;
+  logic                              rst_n;
 
   // Port and pipeline
-  port_mask_t                                        port_req_valid;
-  req_info_t                    [      NumPorts-1:0] port_req;
-  port_mask_t                                        port_req_granted;
-  port_mask_t                                        port_req_ready;
-  port_mask_t                                        new_ok;
-  port_mask_t                                        grant_ok;
-  port_mask_t                                        port_retry;
-  port_mask_t                                        port_wb_wait;
-  port_mask_t                                        credit_grant;
+  port_mask_t                        port_req_valid;
+  port_mask_t                        port_req_ready;
+  port_mask_t                        port_retry;
+  port_mask_t                        credit_grant;
 
-  // Port and transaction unit
-  port_mask_t                                        arsp_in_valid;
-  arsp_msg_t                    [      NumPorts-1:0] arsp_in;
-  port_mask_t                                        arsp_in_ready;
-  port_mask_t                                        adat_in_valid;
-  adat_msg_t                    [      NumPorts-1:0] adat_in;
-  port_mask_t                                        adat_in_ready;
-  core_mask_t                                        snp_out_valid;
-  snp_msg_t                     [      NumCores-1:0] snp_out;
-  core_mask_t                                        snp_out_ready;
-  trk_idx_t                     [      NumCores-1:0] snp_link_trk;
-  port_mask_t                                        hrsp_out_valid;
-  hrsp_msg_t                    [      NumPorts-1:0] hrsp_out;
-  port_mask_t                                        hrsp_out_ready;
-  port_mask_t                                        hdat_out_valid;
-  hdat_msg_t                    [      NumPorts-1:0] hdat_out;
-  port_mask_t                                        hdat_out_ready;
-
-  // Tracker supply
-  trk_mask_t                                         trk_release;
-  logic                                              a_new_avail;
-  trk_idx_t                                          a_trk_idx;
-  logic                                              a_take;
-  logic                                              a_take_granted;
-  port_idx_t                                         a_take_port;
-  logic                                              d_rsv_avail;
-  trk_idx_t                                          d_rsv_idx;
-  logic                                              d_take_rsv;
-  logic                         [         TrkIdxW:0] free_count;
-
-  // Pipeline and transaction unit
-  logic                                              wake_valid;
-  trk_idx_t                                          wake_trk;
-  req_info_t                                         wake_req;
-  logic                                              wake_ready;
-  logic                                              repair_valid;
-  trk_idx_t                                          repair_trk;
-  line_addr_t                                        repair_addr;
-  repair_info_t                                      repair;
-  nhn_pipe_pkg::repair_kind_e                        repair_kind;
-  logic                                              repair_ready;
-  logic                                              repair_done;
-  trk_idx_t                                          repair_done_trk;
-  trk_mask_t                                         cam_valid;
-  line_addr_t                   [   NumTrackers-1:0] cam_addr;
-  trk_mask_t                                         way_valid;
-  sf_set_t                      [   NumTrackers-1:0] trk_set;
-  sf_way_t                      [   NumTrackers-1:0] trk_way;
-  trk_mask_t                                         retire;
-  trk_mask_t                                         handover_valid;
-  trk_idx_t                     [   NumTrackers-1:0] handover_idx;
-  logic                                              alloc_valid;
-  trk_alloc_t                                        alloc;
-
-  // Snoop filter
-  logic                                              sf_busy;
-  logic                                              sf_rd_en;
-  sf_set_t                                           sf_rd_set;
-  sf_set_entries_t                                   sf_rd_entries;
-  sf_way_mask_t                                      sf_rd_ce;
-  sf_way_mask_t                                      sf_rd_ue;
-  logic                                              sf_wr_en;
-  sf_set_t                                           sf_wr_set;
-  sf_set_entries_t                                   sf_wr_entries;
-  logic                                              scrub_req;
-  sf_set_t                                           scrub_set;
-  logic                                              scrub_ack;
+  // Line CAM of the trackers
+  trk_mask_t                         cam_valid;
+  line_addr_t   [   NumTrackers-1:0] cam_addr;
 
   // Region purge
-  logic                                              purge_req;
-  sf_set_t                                           purge_set;
-  region_t                                           purge_region;
-  logic                                              purge_ack;
-  logic                                              purge_done;
-  logic                                              purge_more;
+  logic                              purge_req;
+  sf_set_t                           purge_set;
+  region_t                           purge_region;
+  logic                              purge_ack;
+  logic                              purge_done;
+  logic                              purge_more;
 
   // Region initialization commands and region state
-  logic                                              init_cmd;
-  region_t                                           init_cmd_region;
-  region_mode_e                                      init_cmd_mode;
-  logic                                              init_busy;
-  logic                                              clean_cmd;
-  logic                                              clean_busy;
-  region_mask_t                                      init_unlock;
-  region_mask_t                                      region_init;
-  epoch_t                       [    NumRegions-1:0] epoch;
-  node_ctr_t                    [      NumRoots-1:0] root;
+  logic                              init_cmd;
+  region_t                           init_cmd_region;
+  region_mode_e                      init_cmd_mode;
+  logic                              init_busy;
+  logic                              clean_cmd;
+  logic                              clean_busy;
+  region_mask_t                      init_unlock;
+  region_mask_t                      region_init;
+  epoch_t       [    NumRegions-1:0] epoch;
+  node_ctr_t    [      NumRoots-1:0] root;
 
   // Memory protection subsystem
-  region_mask_t                                      mp_lock;
-  logic                                              mp_idle;
-  logic                                              ctr_incr;
+  region_mask_t                      mp_lock;
+  logic                              mp_idle;
+  logic                              ctr_incr;
 
   // Data path to the memory port
-  logic                                              mem_mrd_req_valid;
-  mem_req_t                                          mem_mrd_req;
-  logic                                              mem_mrd_req_ready;
-  logic                                              mem_mrd_beat_valid;
-  mem_rd_beat_t                                      mem_mrd_beat;
-  logic                                              mem_mrd_beat_ready;
-  logic                                              mem_mrd_done_valid;
-  mem_done_t                                         mem_mrd_done;
-  logic                                              mem_mwr_req_valid;
-  mem_req_t                                          mem_mwr_req;
-  logic                                              mem_mwr_req_ready;
-  logic                                              mem_buf_rd_valid;
-  buf_rd_req_t                                       mem_buf_rd;
-  logic                                              mem_buf_rd_ready;
-  beat_t                                             mem_buf_rd_data;
-  logic                                              mem_mwr_done_valid;
-  mem_done_t                                         mem_mwr_done;
+  logic                              mem_mrd_req_valid;
+  mem_req_t                          mem_mrd_req;
+  logic                              mem_mrd_req_ready;
+  logic                              mem_mrd_beat_valid;
+  mem_rd_beat_t                      mem_mrd_beat;
+  logic                              mem_mrd_beat_ready;
+  logic                              mem_mrd_done_valid;
+  mem_done_t                         mem_mrd_done;
+  logic                              mem_mwr_req_valid;
+  mem_req_t                          mem_mwr_req;
+  logic                              mem_mwr_req_ready;
+  logic                              mem_buf_rd_valid;
+  buf_rd_req_t                       mem_buf_rd;
+  logic                              mem_buf_rd_ready;
+  beat_t                             mem_buf_rd_data;
+  logic                              mem_mwr_done_valid;
+  mem_done_t                         mem_mwr_done;
 
   // Memory port
-  logic                                              mrd_req_valid;
-  mem_req_t                                          mrd_req;
-  logic                                              mrd_req_ready;
-  logic                                              mrd_beat_valid;
-  mem_rd_beat_t                                      mrd_beat;
-  logic                                              mrd_beat_ready;
-  logic                                              mrd_done_valid;
-  mem_done_t                                         mrd_done;
-  logic                                              mwr_req_valid;
-  mem_req_t                                          mwr_req;
-  logic                                              mwr_req_ready;
-  logic                                              buf_rd_valid;
-  buf_rd_req_t                                       buf_rd;
-  logic                                              buf_rd_ready;
-  beat_t                                             buf_rd_data;
-  logic                                              mwr_done_valid;
-  mem_done_t                                         mwr_done;
-  logic                         [    NumRegions-1:0] poison_lock;
+  logic                              mrd_req_valid;
+  mem_req_t                          mrd_req;
+  logic                              mrd_req_ready;
+  logic                              mrd_beat_valid;
+  mem_rd_beat_t                      mrd_beat;
+  logic                              mrd_beat_ready;
+  logic                              mrd_done_valid;
+  mem_done_t                         mrd_done;
+  logic                              mwr_req_valid;
+  mem_req_t                          mwr_req;
+  logic                              mwr_req_ready;
+  logic                              buf_rd_valid;
+  buf_rd_req_t                       buf_rd;
+  logic                              buf_rd_ready;
+  beat_t                             buf_rd_data;
+  logic                              mwr_done_valid;
+  mem_done_t                         mwr_done;
+  logic         [    NumRegions-1:0] poison_lock;
 
   // Metadata reads and writes
-  logic                                              md_rd_req_valid;
-  mem_req_t                                          md_rd_req;
-  logic                                              md_wr_req_valid;
-  mem_req_t                                          md_wr_req;
-  logic                                              md_buf_rd_valid;
-  buf_rd_req_t                                       md_buf_rd;
-  beat_t                                             md_buf_rd_data;
-  logic                                              md_rd_req_ready;
-  logic                                              md_rd_beat_valid;
-  mem_rd_beat_t                                      md_rd_beat;
-  logic                                              md_rd_done_valid;
-  mem_done_t                                         md_rd_done;
-  logic                                              md_wr_req_ready;
-  logic                                              md_wr_done_valid;
-  mem_done_t                                         md_wr_done;
+  logic                              md_rd_req_valid;
+  mem_req_t                          md_rd_req;
+  logic                              md_wr_req_valid;
+  mem_req_t                          md_wr_req;
+  logic                              md_buf_rd_valid;
+  buf_rd_req_t                       md_buf_rd;
+  beat_t                             md_buf_rd_data;
+  logic                              md_rd_req_ready;
+  logic                              md_rd_beat_valid;
+  mem_rd_beat_t                      md_rd_beat;
+  logic                              md_rd_done_valid;
+  mem_done_t                         md_rd_done;
+  logic                              md_wr_req_ready;
+  logic                              md_wr_done_valid;
+  mem_done_t                         md_wr_done;
 
   // Errors
-  logic                         [ NumErrSources-1:0] err_valid;
-  err_report_t                  [ NumErrSources-1:0] err;
-  err_record_t                  [ NumErrRecords-1:0] records;
-  logic                         [     ErrCountW-1:0] overflow_count;
-  logic                         [     ErrCountW-1:0] correctable_count;
-  logic                         [ NumErrRecords-1:0] record_clear;
-  logic                                              overflow_clear;
-  logic                                              correctable_clear;
-  logic                         [          SfWayW:0] correctable_extra;
-  logic                         [ NumErrClasses-1:0] irq_enable;
-  logic                                              irq;
-  logic                         [     NumKeyIds-1:0] keyid_policy;
-  logic                         [     NumKeyIds-1:0] keyid_unlock;
-  logic                         [     NumKeyIds-1:0] keyid_locked;
-  logic                         [    NumRegions-1:0] region_unlock;
-  logic                         [    NumRegions-1:0] region_locked;
+  logic         [ NumErrSources-1:0] err_valid;
+  err_report_t  [ NumErrSources-1:0] err;
+  err_record_t  [ NumErrRecords-1:0] records;
+  logic         [     ErrCountW-1:0] overflow_count;
+  logic         [     ErrCountW-1:0] correctable_count;
+  logic         [ NumErrRecords-1:0] record_clear;
+  logic                              overflow_clear;
+  logic                              correctable_clear;
+  logic         [          SfWayW:0] correctable_extra;
+  logic         [ NumErrClasses-1:0] irq_enable;
+  logic                              irq;
+  logic         [     NumKeyIds-1:0] keyid_policy;
+  logic         [     NumKeyIds-1:0] keyid_unlock;
+  logic         [     NumKeyIds-1:0] keyid_locked;
+  logic         [    NumRegions-1:0] region_unlock;
+  logic         [    NumRegions-1:0] region_locked;
 
   // Configuration
-  logic                         [   SnpTimeoutW-1:0] snp_timeout;
-  logic                         [ScrubIntervalW-1:0] scrub_interval;
-  axi_addr_t                                         md_base;
-  keyid_t                                            tree_keyid;
-  region_mode_e                 [    NumRegions-1:0] region_mode;
+  logic         [   SnpTimeoutW-1:0] snp_timeout;
+  logic         [ScrubIntervalW-1:0] scrub_interval;
+  axi_addr_t                         md_base;
+  keyid_t                            tree_keyid;
+  region_mode_e [    NumRegions-1:0] region_mode;
 
   // Status
-  logic                                              init_done_q;
-  logic                                              pipe_idle;
+  logic                              init_done;
+  logic                              pipe_idle;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                              lock_refused;
+  logic                              lock_refused;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                              txn_idle;
-  logic                                              mem_idle;
-
-  // Filter write check bits, encoded in stage D
-  nhn_pipe_pkg::sf_set_checks_t                      sf_wr_check;
+  logic                              txn_idle;
+  logic                              mem_idle;
 
   // Page re-encryption
-  logic                                              page_lock_valid;
-  page_addr_t                                        page_lock_page;
-  logic                                              seq_avail;
-  trk_idx_t                                          seq_idx;
-  logic                                              seq_take;
-  trk_mask_t                                         seq_release;
-  logic                                              seq_active;
-  logic                                              seq_mark_valid;
-  line_addr_t                                        seq_mark_addr;
-  logic                                              seq_mark_ready;
-  logic                                              seq_mark_done;
-  logic                                              mark_valid;
-  line_addr_t                                        mark_addr;
-  logic                                              mark_ready;
-  logic                                              mark_done;
-  logic                                              reenc_event;
+  logic                              page_lock_valid;
+  page_addr_t                        page_lock_page;
+  logic                              seq_avail;
+  trk_idx_t                          seq_idx;
+  logic                              seq_take;
+  trk_mask_t                         seq_release;
+  logic                              seq_active;
+  logic                              seq_mark_valid;
+  line_addr_t                        seq_mark_addr;
+  logic                              seq_mark_ready;
+  logic                              seq_mark_done;
+  logic                              reenc_event;
 
   // Recovery sequence
-  logic                                              rcv_start;
-  logic                                              rcv_active;
-  logic                                              rcv_event;
-  logic                                              drain_busy;
-  core_mask_t                                        flush_snp_req;
-  core_mask_t                                        flush_snp_sent;
-  core_mask_t                                        flush_done;
-  logic                         [ FlushTimeoutW-1:0] flush_timeout;
-  core_mask_t                                        fenced;
-  logic                                              rcv_err_valid;
-  err_report_t                                       rcv_err;
-  port_mask_t                                        port_fenced;
-  logic                                              sf_clear_req;
-  logic                                              purge_busy;
-  logic                                              purge_restart;
+  logic                              rcv_event;
+  logic         [ FlushTimeoutW-1:0] flush_timeout;
+  core_mask_t                        fenced;
+  logic                              purge_busy;
+  logic                              purge_restart;
 
   // Event counters
-  evt_inc_t                     [     NumEvents-1:0] evt_inc;
-  logic                         [   NumMdEvents-1:0] md_evt;
-  logic                         [      MaxFlags-1:0] forward_flags;
-  logic                         [      MaxFlags-1:0] poison_flags;
-  logic                                              ar_taken;
-  logic                                              aw_taken;
-  logic                                              ar_metadata;
-  logic                                              aw_metadata;
-  evt_idx_t                                          evt_rd_idx;
-  evt_ctr_t                                          evt_rd_data;
-  logic                                              evt_clear_valid;
-  evt_idx_t                                          evt_clear_idx;
-  logic                                              evt_clear_all;
+  evt_inc_t     [     NumEvents-1:0] evt_inc;
+  logic         [   NumMdEvents-1:0] md_evt;
+  logic         [      MaxFlags-1:0] forward_flags;
+  logic         [      MaxFlags-1:0] poison_flags;
+  logic                              ar_taken;
+  logic                              aw_taken;
+  logic                              ar_metadata;
+  logic                              aw_metadata;
+  evt_idx_t                          evt_rd_idx;
+  evt_ctr_t                          evt_rd_data;
+  logic                              evt_clear_valid;
+  evt_idx_t                          evt_clear_idx;
+  logic                              evt_clear_all;
 
   // Reset release
   nhn_rst_sync u_rst_sync (
@@ -342,330 +256,94 @@ module nhn_top
       .rst_no(rst_n)
   );
 
-  // Mark the end of the post-reset clear
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      init_done_q <= 1'b0;
-    end else if (!sf_busy) begin
-      init_done_q <= 1'b1;
-    end
-  end
 
-  // Agent ports
-  for (genvar p = 0; p < NumPorts; p++) begin : g_port
-    localparam bit IsCore = p < NumCores;
-
-    logic     snp_valid;
-    snp_msg_t snp;
-    logic     snp_credit;
-    logic     snp_out_valid_p;
-    snp_msg_t snp_out_p;
-    logic     snp_out_ready_p;
-
-    if (IsCore) begin : g_core
-      assign snp_valid_o[p]   = snp_valid;
-      assign snp_o[p]         = snp;
-      assign snp_link_trk[p]  = snp.trk;
-      assign snp_credit       = snp_credit_i[p];
-      assign snp_out_valid_p  = snp_out_valid[p];
-      assign snp_out_p        = snp_out[p];
-      assign snp_out_ready[p] = snp_out_ready_p;
-    end else begin : g_io
-      assign snp_credit      = 1'b0;
-      assign snp_out_valid_p = 1'b0;
-      assign snp_out_p       = '0;
-    end
-
-    nhn_port #(
-        .PortIdx(port_idx_t'(p)),
-        .IsCore (IsCore)
-    ) u_port (
-        .clk_i             (clk_i),
-        .rst_ni            (rst_n),
-        .init_done_i       (init_done_q),
-        .req_valid_i       (req_valid_i[p]),
-        .req_i             (req_i[p]),
-        .req_credit_o      (req_credit_o[p]),
-        .arsp_valid_i      (arsp_valid_i[p]),
-        .arsp_i            (arsp_i[p]),
-        .arsp_credit_o     (arsp_credit_o[p]),
-        .adat_valid_i      (adat_valid_i[p]),
-        .adat_i            (adat_i[p]),
-        .adat_credit_o     (adat_credit_o[p]),
-        .snp_valid_o       (snp_valid),
-        .snp_o             (snp),
-        .snp_credit_i      (snp_credit),
-        .hrsp_valid_o      (hrsp_valid_o[p]),
-        .hrsp_o            (hrsp_o[p]),
-        .hrsp_credit_i     (hrsp_credit_i[p]),
-        .hdat_valid_o      (hdat_valid_o[p]),
-        .hdat_o            (hdat_o[p]),
-        .hdat_credit_i     (hdat_credit_i[p]),
-        .pipe_req_valid_o  (port_req_valid[p]),
-        .pipe_req_o        (port_req[p]),
-        .pipe_req_granted_o(port_req_granted[p]),
-        .pipe_req_ready_i  (port_req_ready[p]),
-        .new_ok_i          (new_ok[p]),
-        .grant_ok_i        (grant_ok[p]),
-        .retry_o           (port_retry[p]),
-        .wb_wait_o         (port_wb_wait[p]),
-        .credit_grant_i    (credit_grant[p]),
-        .arsp_in_valid_o   (arsp_in_valid[p]),
-        .arsp_in_o         (arsp_in[p]),
-        .arsp_in_ready_i   (arsp_in_ready[p]),
-        .adat_in_valid_o   (adat_in_valid[p]),
-        .adat_in_o         (adat_in[p]),
-        .adat_in_ready_i   (adat_in_ready[p]),
-        .snp_out_valid_i   (snp_out_valid_p),
-        .snp_out_i         (snp_out_p),
-        .snp_out_ready_o   (snp_out_ready_p),
-        .hrsp_out_valid_i  (hrsp_out_valid[p]),
-        .hrsp_out_i        (hrsp_out[p]),
-        .hrsp_out_ready_o  (hrsp_out_ready[p]),
-        .hdat_out_valid_i  (hdat_out_valid[p]),
-        .hdat_out_i        (hdat_out[p]),
-        .hdat_out_ready_o  (hdat_out_ready[p])
-    );
-  end
-
-  // Tracker supply and retry queue
-  nhn_trk_supply u_trk_supply (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .trk_release_i   (trk_release),
-      .a_new_avail_o   (a_new_avail),
-      .a_trk_idx_o     (a_trk_idx),
-      .a_take_i        (a_take),
-      .a_take_granted_i(a_take_granted),
-      .a_take_port_i   (a_take_port),
-      .d_rsv_avail_o   (d_rsv_avail),
-      .d_rsv_idx_o     (d_rsv_idx),
-      .d_take_rsv_i    (d_take_rsv),
-      .new_ok_o        (new_ok),
-      .grant_ok_o      (grant_ok),
-      .retry_i         (port_retry),
-      .wb_wait_i       (port_wb_wait),
-      .credit_grant_o  (credit_grant),
-      .seq_avail_o     (seq_avail),
-      .seq_idx_o       (seq_idx),
-      .seq_take_i      (seq_take),
-      .seq_release_i   (seq_release),
-      .seq_active_i    (seq_active),
-      .flush_mode_i    (rcv_active),
-      .free_count_o    (free_count)
-  );
-
-  // Request pipeline
-  nhn_req_pipe u_req_pipe (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_n),
-      .port_req_valid_i  (port_req_valid),
-      .port_req_i        (port_req),
-      .port_req_granted_i(port_req_granted),
-      .port_fenced_i     (port_fenced),
-      .port_req_ready_o  (port_req_ready),
-      .a_new_avail_i     (a_new_avail),
-      .a_trk_idx_i       (a_trk_idx),
-      .a_take_o          (a_take),
-      .a_take_granted_o  (a_take_granted),
-      .a_take_port_o     (a_take_port),
-      .d_rsv_avail_i     (d_rsv_avail),
-      .d_rsv_idx_i       (d_rsv_idx),
-      .d_take_rsv_o      (d_take_rsv),
-      .wake_valid_i      (wake_valid),
-      .wake_trk_i        (wake_trk),
-      .wake_req_i        (wake_req),
-      .wake_ready_o      (wake_ready),
-      .repair_valid_i    (repair_valid),
-      .repair_trk_i      (repair_trk),
-      .repair_addr_i     (repair_addr),
-      .repair_i          (repair),
-      .repair_kind_i     (repair_kind),
-      .repair_ready_o    (repair_ready),
-      .repair_done_o     (repair_done),
-      .repair_done_trk_o (repair_done_trk),
-      .cam_valid_i       (cam_valid),
-      .cam_addr_i        (cam_addr),
-      .way_valid_i       (way_valid),
-      .trk_set_i         (trk_set),
-      .trk_way_i         (trk_way),
-      .retire_i          (retire),
-      .handover_valid_i  (handover_valid),
-      .handover_idx_i    (handover_idx),
-      .alloc_valid_o     (alloc_valid),
-      .alloc_o           (alloc),
-      .sf_rd_en_o        (sf_rd_en),
-      .sf_rd_set_o       (sf_rd_set),
-      .sf_rd_entries_i   (sf_rd_entries),
-      .sf_rd_ce_i        (sf_rd_ce),
-      .sf_rd_ue_i        (sf_rd_ue),
-      .sf_wr_en_o        (sf_wr_en),
-      .sf_wr_set_o       (sf_wr_set),
-      .sf_wr_entries_o   (sf_wr_entries),
-      .sf_wr_check_o     (sf_wr_check),
-      .sf_busy_i         (sf_busy),
-      .scrub_req_i       (scrub_req),
-      .scrub_set_i       (scrub_set),
-      .scrub_ack_o       (scrub_ack),
-      .purge_req_i       (purge_req),
-      .purge_set_i       (purge_set),
-      .purge_region_i    (purge_region),
-      .purge_ack_o       (purge_ack),
-      .purge_done_o      (purge_done),
-      .purge_more_o      (purge_more),
-      .page_lock_valid_i (page_lock_valid),
-      .page_lock_page_i  (page_lock_page),
-      .mark_valid_i      (mark_valid),
-      .mark_addr_i       (mark_addr),
-      .mark_ready_o      (mark_ready),
-      .mark_done_o       (mark_done),
-      .rcv_start_o       (rcv_start),
-      .rcv_active_i      (rcv_active),
-      .region_mode_i     (region_mode),
-      .region_locked_i   (region_locked | region_init),
-      .region_init_i     (region_init),
-      .keyid_locked_i    (keyid_locked),
-      .err_valid_o       (err_valid[ErrSrcPipe]),
-      .err_o             (err[ErrSrcPipe]),
-      .set_err_valid_o   (err_valid[ErrSrcPipeSet]),
-      .set_err_o         (err[ErrSrcPipeSet]),
-      .ce_extra_o        (correctable_extra),
-      .lock_refused_o    (lock_refused),
-      .poison_lock_o     (poison_lock),
-      .idle_o            (pipe_idle)
-  );
-
-  // Snoop filter
-  nhn_sf u_sf (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .clear_req_i     (sf_clear_req),
-      .clear_keep_i    (sf_clear_req),
-      .busy_o          (sf_busy),
-      .rd_en_i         (sf_rd_en),
-      .rd_set_i        (sf_rd_set),
-      .rd_entries_o    (sf_rd_entries),
-      .rd_ce_o         (sf_rd_ce),
-      .rd_ue_o         (sf_rd_ue),
-      .wr_en_i         (sf_wr_en),
-      .wr_set_i        (sf_wr_set),
-      .wr_entries_i    (sf_wr_entries),
-      .wr_check_valid_i(1'b1),
-      .wr_check_i      (sf_wr_check),
-      .scrub_interval_i(scrub_interval),
-      .scrub_req_o     (scrub_req),
-      .scrub_set_o     (scrub_set),
-      .scrub_ack_i     (scrub_ack)
-  );
-
-  // Trackers, snoop engine and data buffer
-  nhn_txn u_txn (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_n),
-      .alloc_valid_i    (alloc_valid),
-      .alloc_i          (alloc),
-      .cam_valid_o      (cam_valid),
-      .cam_addr_o       (cam_addr),
-      .way_valid_o      (way_valid),
-      .trk_set_o        (trk_set),
-      .trk_way_o        (trk_way),
-      .retire_o         (retire),
-      .handover_valid_o (handover_valid),
-      .handover_idx_o   (handover_idx),
-      .wake_valid_o     (wake_valid),
-      .wake_trk_o       (wake_trk),
-      .wake_req_o       (wake_req),
-      .wake_ready_i     (wake_ready),
-      .repair_valid_o   (repair_valid),
-      .repair_trk_o     (repair_trk),
-      .repair_addr_o    (repair_addr),
-      .repair_o         (repair),
-      .repair_kind_o    (repair_kind),
-      .repair_ready_i   (repair_ready),
-      .repair_done_i    (repair_done),
-      .repair_done_trk_i(repair_done_trk),
-      .trk_release_o    (trk_release),
-      .arsp_in_valid_i  (arsp_in_valid),
-      .arsp_in_i        (arsp_in),
-      .arsp_in_ready_o  (arsp_in_ready),
-      .adat_in_valid_i  (adat_in_valid),
-      .adat_in_i        (adat_in),
-      .adat_in_ready_o  (adat_in_ready),
-      .snp_out_valid_o  (snp_out_valid),
-      .snp_out_o        (snp_out),
-      .snp_out_ready_i  (snp_out_ready),
-      .snp_credit_i     (snp_credit_i),
-      .snp_link_valid_i (snp_valid_o),
-      .snp_link_trk_i   (snp_link_trk),
-      .hrsp_out_valid_o (hrsp_out_valid),
-      .hrsp_out_o       (hrsp_out),
-      .hrsp_out_ready_i (hrsp_out_ready),
-      .hdat_out_valid_o (hdat_out_valid),
-      .hdat_out_o       (hdat_out),
-      .hdat_out_ready_i (hdat_out_ready),
-      .mrd_req_valid_o  (mrd_req_valid),
-      .mrd_req_o        (mrd_req),
-      .mrd_req_ready_i  (mrd_req_ready),
-      .mrd_beat_valid_i (mrd_beat_valid),
-      .mrd_beat_i       (mrd_beat),
-      .mrd_beat_ready_o (mrd_beat_ready),
-      .mrd_done_valid_i (mrd_done_valid),
-      .mrd_done_i       (mrd_done),
-      .mwr_req_valid_o  (mwr_req_valid),
-      .mwr_req_o        (mwr_req),
-      .mwr_req_ready_i  (mwr_req_ready),
-      .buf_rd_valid_i   (buf_rd_valid),
-      .buf_rd_i         (buf_rd),
-      .buf_rd_ready_o   (buf_rd_ready),
-      .buf_rd_data_o    (buf_rd_data),
-      .mwr_done_valid_i (mwr_done_valid),
-      .mwr_done_i       (mwr_done),
-      .snp_timeout_i    (snp_timeout),
-      .page_lock_valid_i(page_lock_valid),
-      .rcv_active_i     (rcv_active),
-      .drain_busy_o     (drain_busy),
-      .flush_snp_req_i  (flush_snp_req),
-      .flush_snp_sent_o (flush_snp_sent),
-      .flush_done_o     (flush_done),
-      .fenced_i         (fenced),
-      .rcv_err_valid_i  (rcv_err_valid),
-      .rcv_err_i        (rcv_err),
-      .seq_mark_valid_i (seq_mark_valid),
-      .seq_mark_addr_i  (seq_mark_addr),
-      .seq_mark_ready_o (seq_mark_ready),
-      .seq_mark_done_o  (seq_mark_done),
-      .mark_valid_o     (mark_valid),
-      .mark_addr_o      (mark_addr),
-      .mark_ready_i     (mark_ready),
-      .mark_done_i      (mark_done),
-      .err_valid_o      (err_valid[ErrSrcTxn]),
-      .err_o            (err[ErrSrcTxn]),
-      .idle_o           (txn_idle)
-  );
-
-  // Recovery sequence for an uncorrectable filter entry
-  nhn_recovery #(
+  // Coherence subsystem: ports, tracker supply, pipeline, filter, trackers and recovery
+  nhn_coh_sub #(
       .FlushTimeoutW(FlushTimeoutW)
-  ) u_recovery (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .rcv_start_i     (rcv_start),
-      .rcv_active_o    (rcv_active),
-      .rcv_event_o     (rcv_event),
-      .drain_busy_i    (drain_busy),
-      .pipe_idle_i     (pipe_idle),
-      .flush_snp_req_o (flush_snp_req),
-      .flush_snp_sent_i(flush_snp_sent),
-      .flush_done_i    (flush_done),
-      .flush_timeout_i (flush_timeout),
-      .fenced_o        (fenced),
-      .port_fenced_o   (port_fenced),
-      .err_valid_o     (rcv_err_valid),
-      .err_o           (rcv_err),
-      .clear_req_o     (sf_clear_req),
-      .sf_busy_i       (sf_busy),
-      .purge_busy_i    (purge_busy),
-      .purge_restart_o (purge_restart)
+  ) u_coh_sub (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .lock_refused_o(lock_refused),
+      .port_req_valid_o(port_req_valid),
+      .port_req_ready_o(port_req_ready),
+      .port_retry_o(port_retry),
+      .credit_grant_o(credit_grant),
+      .cam_valid_o(cam_valid),
+      .cam_addr_o(cam_addr),
+      .purge_req_i(purge_req),
+      .purge_set_i(purge_set),
+      .purge_region_i(purge_region),
+      .purge_ack_o(purge_ack),
+      .purge_done_o(purge_done),
+      .purge_more_o(purge_more),
+      .region_init_i(region_init),
+      .mrd_req_valid_o(mrd_req_valid),
+      .mrd_req_o(mrd_req),
+      .mrd_req_ready_i(mrd_req_ready),
+      .mrd_beat_valid_i(mrd_beat_valid),
+      .mrd_beat_i(mrd_beat),
+      .mrd_beat_ready_o(mrd_beat_ready),
+      .mrd_done_valid_i(mrd_done_valid),
+      .mrd_done_i(mrd_done),
+      .mwr_req_valid_o(mwr_req_valid),
+      .mwr_req_o(mwr_req),
+      .mwr_req_ready_i(mwr_req_ready),
+      .buf_rd_valid_i(buf_rd_valid),
+      .buf_rd_i(buf_rd),
+      .buf_rd_ready_o(buf_rd_ready),
+      .buf_rd_data_o(buf_rd_data),
+      .mwr_done_valid_i(mwr_done_valid),
+      .mwr_done_i(mwr_done),
+      .poison_lock_o(poison_lock),
+      .correctable_extra_o(correctable_extra),
+      .keyid_locked_i(keyid_locked),
+      .region_locked_i(region_locked),
+      .snp_timeout_i(snp_timeout),
+      .scrub_interval_i(scrub_interval),
+      .region_mode_i(region_mode),
+      .init_done_o(init_done),
+      .pipe_idle_o(pipe_idle),
+      .txn_idle_o(txn_idle),
+      .page_lock_valid_i(page_lock_valid),
+      .page_lock_page_i(page_lock_page),
+      .seq_avail_o(seq_avail),
+      .seq_idx_o(seq_idx),
+      .seq_take_i(seq_take),
+      .seq_release_i(seq_release),
+      .seq_active_i(seq_active),
+      .seq_mark_valid_i(seq_mark_valid),
+      .seq_mark_addr_i(seq_mark_addr),
+      .seq_mark_ready_o(seq_mark_ready),
+      .seq_mark_done_o(seq_mark_done),
+      .rcv_event_o(rcv_event),
+      .flush_timeout_i(flush_timeout),
+      .fenced_o(fenced),
+      .purge_busy_i(purge_busy),
+      .purge_restart_o(purge_restart),
+      .pipe_err_valid_o(err_valid[ErrSrcPipe]),
+      .pipe_err_o(err[ErrSrcPipe]),
+      .pipe_set_err_valid_o(err_valid[ErrSrcPipeSet]),
+      .pipe_set_err_o(err[ErrSrcPipeSet]),
+      .txn_err_valid_o(err_valid[ErrSrcTxn]),
+      .txn_err_o(err[ErrSrcTxn]),
+      .req_valid_i(req_valid_i),
+      .req_i(req_i),
+      .req_credit_o(req_credit_o),
+      .arsp_valid_i(arsp_valid_i),
+      .arsp_i(arsp_i),
+      .arsp_credit_o(arsp_credit_o),
+      .adat_valid_i(adat_valid_i),
+      .adat_i(adat_i),
+      .adat_credit_o(adat_credit_o),
+      .snp_valid_o(snp_valid_o),
+      .snp_o(snp_o),
+      .snp_credit_i(snp_credit_i),
+      .hrsp_valid_o(hrsp_valid_o),
+      .hrsp_o(hrsp_o),
+      .hrsp_credit_i(hrsp_credit_i),
+      .hdat_valid_o(hdat_valid_o),
+      .hdat_o(hdat_o),
+      .hdat_credit_i(hdat_credit_i)
   );
 
   // Memory protection subsystem between the trackers and the memory port
@@ -887,7 +565,7 @@ module nhn_top
       .prdata_o(prdata_o),
       .pready_o(pready_o),
       .pslverr_o(pslverr_o),
-      .init_done_i(init_done_q),
+      .init_done_i(init_done),
       .idle_i(pipe_idle && txn_idle && mem_idle && mp_idle && !init_busy && !clean_busy),
       .snp_timeout_o(snp_timeout),
       .flush_timeout_o(flush_timeout),
@@ -982,6 +660,6 @@ module nhn_top
   );
 
   // Invariants
-  `NHN_ASSERT(no_credit_before_init, !init_done_q |-> req_credit_o == '0, clk_i, rst_n)
+  `NHN_ASSERT(no_credit_before_init, !init_done |-> req_credit_o == '0, clk_i, rst_n)
 
 endmodule
