@@ -20,8 +20,8 @@ Features not built
        figure in the README is from before page re-encryption and the
        recovery sequence were built (not rerun). No formal proof covers the
        counter serializer. ``make formal`` runs outside CI; its tracker
-       proofs and the supply and error unit proofs were rerun after this
-       release's changes and pass. The grant bound is proved only over nine
+       proofs and the supply proofs were rerun after this release's changes
+       and pass. The grant bound is proved only over nine
        cycles after reset, so the bound itself is never reached in the proof
 
 Failing tests
@@ -172,12 +172,12 @@ Weaknesses
      - The mark survives the recovery clear, so a line poisoned before the
        sequence still reads as poisoned after its data was written back.
        This fails safe (poison, never stale data)
-   * - ``nhn_md_pipe.sv``, ``nhn_md_mshr.sv`` and ``nhn_top.sv`` are past
-       about 600 lines of logic
-     - About 820, 730 and 860 lines without blanks and comments,
-       counting ports, declarations and assertions. They grew with this
-       release's forwarding, page lock and recovery logic and are not split
-       yet
+   * - The error unit's ``unique`` and ``account`` proofs did not finish
+     - With seven report sources (the pipeline now has two) both hit the
+       900 s limit of ``make formal`` on a heavily loaded machine, so they
+       count as failed. Its ``reach`` cover passes, and the simulation runs
+       of the same properties (``formal_err_random``, ``formal_err_saturate``)
+       pass
    * - The counter serializer's park queue holds 64 full operations
      - About 6,000 cells. Parking tags instead would cost tags during a
        re-encryption
