@@ -172,6 +172,11 @@ Weaknesses
      - The mark survives the recovery clear, so a line poisoned before the
        sequence still reads as poisoned after its data was written back.
        This fails safe (poison, never stale data)
+   * - A fenced core's WriteBack data is still written
+     - Stage D allocates the WriteBack of a fenced core as a flush-mode
+       WriteBack with ``err`` set, which asks the tracker to send WriteGo and
+       drop the WriteData. The trackers do not drop it yet, so the data
+       reaches memory
    * - The error unit's ``unique`` and ``account`` proofs did not finish
      - With seven report sources (the pipeline now has two) both hit the
        900 s limit of ``make formal`` on a heavily loaded machine, so they
