@@ -62,15 +62,17 @@ Missed targets
    * - Reads of other pages keep at least 70% of their throughput during a
        page re-encryption (``reenc_perf``)
      - 69.7% (0.276 against 0.396 lines per cycle), with the re-encryption
-       in 811 cycles against at most 900. At the head of this release 69.5%
-       and 791 cycles (three attempts: 60%, then 69.7% after the sequencer
-       asks for trackers only while it can use them and holds 21, then
-       69.5% with shorter line operations and one more cycle in the
-       serializer's answers)
-     - A line operation holds its tracker about 189 cycles against the
-       planned 165. Its read and write each spend 70 to 74 cycles in the
-       memory port on a 60-cycle memory; about 10 cycles less on each should
-       bring the share above 70%
+       in 811 cycles against at most 900. After the memory port was made
+       shorter (three cycles on a read and five on a write instead of four
+       and seven) and the data path's memory step ends in the cycle of its
+       last answer, 69.1% (0.275 against 0.398) and 782 cycles. A trial that
+       gave the trackers' reads, MAC requests and decrypts priority over the
+       line operations in the data path gave 69.2% (0.272 against 0.393) and
+       804 cycles and was not kept
+     - The share did not follow the shorter memory port, most likely
+       because a shorter port speeds the stream without a re-encryption as
+       much as the stream during one. The next step lies in the number of
+       trackers that the ports keep while the sequencer holds its share
    * - 450 MHz at the ASAP7 slow corner, full size (``make synth``)
      - +4.5 ps on the synthesis tool's layout estimate, -569 ps on an ideal
        clock, with every unit of the block in (the run before the last RTL
@@ -92,7 +94,9 @@ Missed targets
    * - Data path operation table to the tracker supply's free count
      - -569 ps
      - Register the sequencer's tracker releases and takes before the
-       supply counts them
+       supply counts them. The data path's part now starts from flops: its
+       line operation answers leave from a register and its take of a line
+       operation reads the free entries from flops
    * - Metadata MSHR line and state to the MSHR next state, its crypto
        request, the park list heads, the install and operation arbiters,
        the client queues and the pin table
@@ -114,7 +118,10 @@ Missed targets
        memory port's write queue and the data path's own arbiters and line
        buffer
      - -168 to -1 ps
-     - Issue from a registered pick of the operation table
+     - The RTL now issues from registered picks, starts every pick from
+       wait masks registered from the table's next state and sends the
+       sequencer's answers and the error reports from registers. Not yet
+       timed again
    * - Tracker supply sequencer count to the grant total
      - -159 ps
      - Keep the sequencer's share as a registered count beside the grants
@@ -138,7 +145,9 @@ Missed targets
        mask
    * - Data path operation table to the tracker state (memory done events)
      - -51 ps
-     - Send done events as a registered one-hot tracker mask
+     - The RTL now sends every done event from a register, in the old
+       port shape (a slot index that the trackers compare). Not yet timed
+       again
 
 Weaknesses
 ----------
@@ -187,9 +196,6 @@ Weaknesses
        in flight, so no MSHR holds one of its lines then
    * - Clean-and-invalidate holds every client operation while it runs
      - Firmware uses it when the block is quiet
-   * - The data path stages a write's plaintext in one line register
-     - Encrypted writes are taken about one per five cycles. Write
-       throughput has not been measured
    * - A data path read retried after an AXI error is not tested with four
        beats
      - The unit test's memory sends two beats per read

@@ -51,8 +51,8 @@ Unit testbenches
    * - ``dv/unit/mem``, ``dv/unit/regs``
      - memory port, register block
      - reordering and interleaving by ID, single and double AXI errors, the
-       write-failure match, every register's reset value and access, the
-       register header
+       write-failure match, the cycles the port adds to a read and a write,
+       every register's reset value and access, the register header
 
 Top-level testbench
 -------------------
