@@ -43,13 +43,7 @@ package nhn_mem_pkg;
     trk_idx_t   slot;
   } mem_owner_t;
 
-  // Queued request or retry
-  typedef struct packed {
-    mem_owner_e owner;
-    trk_idx_t   slot;
-    axi_line_t  line;
-  } mem_cmd_t;
-
+  // Queued write or retry
   typedef struct packed {
     axi_id_t id;
     mem_owner_e owner;
