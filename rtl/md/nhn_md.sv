@@ -121,6 +121,7 @@ module nhn_md
   // MSHRs and parking
   mshr_mask_t                        mshr_valid;
   md_line_t     [    NumMdMshrs-1:0] mshr_line;
+  md_line_t     [    NumMdMshrs-1:0] mshr_line_next;
   mshr_mask_t                        mshr_ready;
   mshr_mask_t                        mshr_writeback;
   mshr_mask_t                        mshr_verified;
@@ -357,6 +358,7 @@ module nhn_md
       .busy_access_o     (busy_access),
       .mshr_valid_i      (mshr_valid),
       .mshr_line_i       (mshr_line),
+      .mshr_line_next_i  (mshr_line_next),
       .mshr_ready_i      (mshr_ready),
       .mshr_writeback_i  (mshr_writeback),
       .mshr_verified_i   (mshr_verified),
@@ -381,6 +383,7 @@ module nhn_md
       .client_done_op_o  (client_done_op),
       .pin_valid_i       (pin_valid),
       .pin_line_i        (pin_line),
+      .md_base_i         (md_base_i),
       .region_locked_i   (region_locked_i),
       .region_encrypted_i(region_encrypted),
       .err_valid_o       (pipe_err_valid),
@@ -427,7 +430,6 @@ module nhn_md
   nhn_md_mshr u_mshr (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .md_base_i          (md_base_i),
       .tree_keyid_i       (tree_keyid_i),
       .epoch_i            (epoch_i),
       .root_i             (root_i),
@@ -447,6 +449,7 @@ module nhn_md
       .issue_set_i        (md_line_set(issue_op.line)),
       .valid_o            (mshr_valid),
       .line_o             (mshr_line),
+      .line_next_o        (mshr_line_next),
       .ready_o            (mshr_ready),
       .writeback_o        (mshr_writeback),
       .verified_o         (mshr_verified),
