@@ -578,8 +578,8 @@ module nhn_md_tb;
   always @(posedge clk) begin
     if (trace && rst_n && u_dut.u_pipe.u_finish.p4_valid_q && (u_dut.u_pipe.u_finish.p4_left_q || u_dut.u_pipe.u_finish.p4_clear_hints_q)) begin
       $display("TRACE @%0d hints: node of group %0d hash %0d left %0d, clear all %0d", cycle,
-               u_dut.u_pipe.u_finish.p4_left_group_q, u_dut.u_pipe.u_finish.p4_left_hash_q, u_dut.u_pipe.u_finish.p4_left_q,
-               u_dut.u_pipe.u_finish.p4_clear_hints_q);
+               u_dut.u_pipe.u_finish.p4_left_group_q, u_dut.u_pipe.u_finish.p4_left_hash_q,
+               u_dut.u_pipe.u_finish.p4_left_q, u_dut.u_pipe.u_finish.p4_clear_hints_q);
     end
     if (trace && rst_n && u_dut.issue_valid && u_dut.issue_ready) begin
       $display("TRACE @%0d issue pop %0d acc %0d dst %0d line %h idx %0d replay %0d mshr %0d",
@@ -602,7 +602,8 @@ module nhn_md_tb;
     if (trace && rst_n && u_dut.u_pipe.tag_we) begin
       $display("TRACE @%0d tag write set %0d seen %b", cycle, u_dut.u_pipe.u_finish.p4_set_q,
                u_dut.u_pipe.u_finish.u_hint.seen_q[u_dut.u_pipe.u_finish.p4_set_q]);
-      $display("TRACE @%0d tag write set %0d valid %b dirty %b", cycle, u_dut.u_pipe.u_finish.p4_set_q, {
+      $display("TRACE @%0d tag write set %0d valid %b dirty %b", cycle,
+               u_dut.u_pipe.u_finish.p4_set_q, {
                u_dut.u_pipe.u_finish.p4_row_q[7].valid, u_dut.u_pipe.u_finish.p4_row_q[6].valid,
                u_dut.u_pipe.u_finish.p4_row_q[5].valid, u_dut.u_pipe.u_finish.p4_row_q[4].valid,
                u_dut.u_pipe.u_finish.p4_row_q[3].valid, u_dut.u_pipe.u_finish.p4_row_q[2].valid,
@@ -613,8 +614,9 @@ module nhn_md_tb;
                u_dut.u_pipe.u_finish.p4_row_q[1].dirty, u_dut.u_pipe.u_finish.p4_row_q[0].dirty});
     end
     if (trace && rst_n && u_dut.u_pipe.u_finish.p4_valid_q) begin
-      $display("TRACE @%0d p4 act %0d pop %0d line %h mshr %0d", cycle, u_dut.u_pipe.u_finish.p4_act_q,
-               u_dut.u_pipe.u_finish.p4_op_q.pop, u_dut.u_pipe.u_finish.p4_op_q.line, u_dut.u_pipe.u_finish.p4_mshr_q);
+      $display("TRACE @%0d p4 act %0d pop %0d line %h mshr %0d", cycle,
+               u_dut.u_pipe.u_finish.p4_act_q, u_dut.u_pipe.u_finish.p4_op_q.pop,
+               u_dut.u_pipe.u_finish.p4_op_q.line, u_dut.u_pipe.u_finish.p4_mshr_q);
     end
   end
 
