@@ -347,7 +347,8 @@ Metadata cache pipeline
    action and victim in stage 2 (``nhn_md_decide``), which also reads the data
    array. Stage 3 (``nhn_md_apply``) corrects the data and applies the access,
    and stage 4 (``nhn_md_finish``) writes both arrays, answers, parks the
-   operation and sends the MSHR command. The victim choice in stage 2 works
+   operation and sends the MSHR command. A walk's counter increment is added
+   in stage 4, after the field was selected from the corrected line. The victim choice in stage 2 works
    from flops: stage 1 registers the pinned ways and the dirty and client
    flags of the operation's MSHR. The MSHR lines are compared with the
    operation in stage 2 against the lines they will hold in stage 3, and the
@@ -355,16 +356,18 @@ Metadata cache pipeline
    in the same cycle.
 
 MSHR entries
-   The MSHR table (``nhn_md_mshr``) decodes each line as an entry takes it:
-   the parent and leaf MAC lines of its walk steps, the MSHRs that a walk to
-   the parent keeps free, its root counter, AXI address and first data line.
+   Each MSHR (``nhn_md_mshr``) keeps what its line links to: the parent and
+   leaf MAC lines of its walk steps, the MSHRs that a walk to the parent
+   keeps free, its root counter, AXI address and first data line. The
+   pipeline decodes these in stage 3 for the operation's line and its victim
+   and hands them over with the MSHR command.
    The offers of walk accesses (``nhn_md_mshr_arb``) use registered checks.
    Each entry's two walk lines are compared with every operation in the
    pipeline and the one issued, and the spare MSHRs and park entries are
    counted less the operation issued, so that the checks hold a cycle later.
    An entry that waits to free uses a registered compare of its own set in
-   the same way. ``MD_BASE`` is read as an entry takes its line, which is
-   why it must not change while metadata is in use.
+   the same way. ``MD_BASE`` is read as the links are decoded, which is why
+   it must not change while metadata is in use.
 
 Region state
    ``nhn_mp_state`` keeps each epoch and root counter as a SECDED code word.
