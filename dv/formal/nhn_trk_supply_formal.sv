@@ -69,7 +69,7 @@ module nhn_trk_supply_formal
   always_comb begin
     for (int t = 0; t < Leaves; t++) begin
       node_val[Leaves+t] = count_t'(u_dut.free_q[t]);
-      node_add[Leaves+t] = count_t'(trk_release_i[t] | seq_release_i[t]);
+      node_add[Leaves+t] = count_t'(trk_release_i[t] | u_dut.seq_release_q[t]);
       node_sub[Leaves+t] = count_t'(u_dut.take_mask[t]);
     end
     for (int n = Leaves - 1; n >= 1; n--) begin
@@ -91,7 +91,10 @@ module nhn_trk_supply_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni) u_dut.free_q == ~u_props.busy_q);
   lemma_seq_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_dut.seq_held_q == u_props.seq_held_q && (u_props.seq_busy_q & ~u_props.busy_q) == '0);
+      u_dut.seq_held_q == u_props.seq_held_q && (u_props.seq_busy_q & ~u_props.busy_q) == '0 &&
+      u_dut.seq_release_q == u_props.seq_release_q &&
+      (u_props.seq_release_q & ~u_props.busy_q) == '0 &&
+      (u_props.seq_release_q & u_props.seq_busy_q) == '0);
   lemma_free_root :
   assert property (@(posedge clk_i) disable iff (!rst_ni) u_dut.free_count_q == node_q[1]);
   for (genvar n = 1; n < Leaves; n++) begin : g_node

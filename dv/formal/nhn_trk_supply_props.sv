@@ -37,6 +37,7 @@ module nhn_trk_supply_props
   // Retried requests an agent may hold
   localparam int unsigned MaxRetried = 16;
   localparam int unsigned WaitBound = (NumPorts - 1) * MaxRetried;
+  localparam int unsigned GrantBound = NumPorts * MaxRetried;
   localparam int unsigned CountW = TrkIdxW + 1;
   localparam int unsigned PortCountW = $clog2(MaxRetried + 1);
   localparam int unsigned AheadW = $clog2(NumPorts * MaxRetried + 1);
@@ -52,8 +53,10 @@ module nhn_trk_supply_props
   trk_mask_t                   take_mask;
   logic        [   CountW-1:0] busy_count;
 
-  // Trackers the sequencer holds
+  // Trackers the sequencer holds, and those it gave back in the last cycle,
+  // which the supply returns to the pool one cycle later
   trk_mask_t                   seq_busy_q;
+  trk_mask_t                   seq_release_q;
   trk_mask_t                   seq_take_mask;
   logic        [SeqCountW-1:0] seq_held_q;
   logic        [SeqCountW-1:0] seq_release_count;
@@ -85,6 +88,7 @@ module nhn_trk_supply_props
   logic                        grant_other;
   logic                        watch_granted;
   logic                        progress_q;
+  ahead_t                      open_q;
 
   // Pick the retry to follow
 `ifdef FORMAL
@@ -119,7 +123,7 @@ module nhn_trk_supply_props
   always_comb begin
     seq_release_count = '0;
     for (int t = 0; t < NumTrackers; t++) begin
-      seq_release_count = seq_release_count + SeqCountW'(seq_release_i[t]);
+      seq_release_count = seq_release_count + SeqCountW'(seq_release_q[t]);
     end
   end
 
@@ -178,6 +182,7 @@ module nhn_trk_supply_props
     if (!rst_ni) begin
       busy_q         <= '0;
       seq_busy_q     <= '0;
+      seq_release_q  <= '0;
       seq_held_q     <= '0;
       queued_q       <= '0;
       promised_q     <= '0;
@@ -189,9 +194,11 @@ module nhn_trk_supply_props
       others_ahead_q <= '0;
       others_q       <= '0;
       progress_q     <= 1'b0;
+      open_q         <= '0;
     end else begin
-      busy_q <= (busy_q | take_mask) & ~trk_release_i & ~seq_release_i;
+      busy_q <= (busy_q | take_mask) & ~trk_release_i & ~seq_release_q;
       seq_busy_q <= (seq_busy_q | seq_take_mask) & ~seq_release_i;
+      seq_release_q <= seq_release_i;
       seq_held_q <= seq_held_q + SeqCountW'(seq_take_i) - seq_release_count;
       for (int p = 0; p < NumPorts; p++) begin
         queued_q[p]   <= queued_q[p] + PortCountW'(retry_i[p]) - PortCountW'(credit_grant_o[p]);
@@ -209,8 +216,12 @@ module nhn_trk_supply_props
           ahead_q        <= ahead_at_watch;
           others_ahead_q <= others_ahead_at_watch;
           others_q       <= '0;
+          open_q         <= '0;
         end
-      end else if (credit_grant_o != '0) begin
+      end else begin
+        if (grant_room && !watch_granted) open_q <= open_q + 1'b1;
+      end
+      if (watching_q && credit_grant_o != '0) begin
         if (ahead_q == '0) begin
           watching_q <= 1'b0;
         end else begin
@@ -246,7 +257,8 @@ module nhn_trk_supply_props
   env_seq_release_own :
   assume property (@(posedge clk_i) disable iff (!rst_ni) (seq_release_i & ~seq_busy_q) == '0);
   env_release_not_seq :
-  assume property (@(posedge clk_i) disable iff (!rst_ni) (trk_release_i & seq_busy_q) == '0);
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      (trk_release_i & (seq_busy_q | seq_release_q)) == '0);
   // Implied by the sequencer releasing only its own trackers. Stated for the
   // induction, which cannot count the 64 bits of its mask.
   env_seq_release_count :
@@ -338,7 +350,8 @@ module nhn_trk_supply_props
   `NHN_ASSERT(env_victim_allowed, d_take_rsv_i |-> d_rsv_avail_o, clk_i, rst_ni)
   `NHN_ASSERT(env_seq_allowed, seq_take_i |-> seq_avail_o, clk_i, rst_ni)
   `NHN_ASSERT(env_seq_release_own, (seq_release_i & ~seq_busy_q) == '0, clk_i, rst_ni)
-  `NHN_ASSERT(env_release_not_seq, (trk_release_i & seq_busy_q) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(env_release_not_seq, (trk_release_i & (seq_busy_q | seq_release_q)) == '0, clk_i,
+              rst_ni)
   for (genvar p = 0; p < NumPorts; p++) begin : g_env
     `NHN_ASSERT(
         env_retry_limit,
@@ -386,6 +399,7 @@ module nhn_trk_supply_props
   `NHN_ASSERT(wait_bounded, grant_other |-> others_q < ahead_t'(WaitBound), clk_i, rst_ni)
   `NHN_ASSERT(grant_progress, watching_q && !watch_granted && grant_room |=> credit_grant_o != '0,
               clk_i, rst_ni)
+  `NHN_ASSERT(grant_within_bound, watch_granted |-> open_q <= ahead_t'(GrantBound), clk_i, rst_ni)
 `endif
 
 endmodule

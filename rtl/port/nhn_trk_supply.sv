@@ -4,7 +4,10 @@
 
 module nhn_trk_supply
   import nhn_pkg::*;
-(
+#(
+    // Retried requests an agent may hold. A proof takes a smaller queue.
+    parameter int unsigned MaxRetried = 16
+) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
     // Freed trackers
@@ -37,7 +40,6 @@ module nhn_trk_supply
 
   localparam int unsigned CountW = TrkIdxW + 1;
   localparam int unsigned LimitW = CountW + 1;
-  localparam int unsigned MaxRetried = 16;
   localparam int unsigned RetryDepth = NumPorts * MaxRetried;
   localparam int unsigned RetryCountW = $clog2(RetryDepth + 1);
   localparam int unsigned GrantW = $clog2(MaxRetried + 1);
@@ -49,23 +51,34 @@ module nhn_trk_supply
 
   // Pool
   trk_mask_t                      free_q;
+  trk_mask_t                      free_reversed;
   trk_mask_t                      a_pick;
   trk_mask_t                      d_pick;
+  trk_mask_t                      d_pick_reversed;
   trk_mask_t                      seq_pick;
+  trk_mask_t                      seq_pick_reversed;
+  trk_idx_t                       d_idx_reversed;
+  trk_idx_t                       seq_idx_reversed;
+  logic                           a_any;
+  logic                           d_any;
+  logic                           seq_any;
   trk_mask_t                      freed;
   trk_mask_t                      take_mask;
   count_t                         free_count_q;
   count_t                         release_count;
 
   // Sequencer share
+  trk_mask_t                      seq_release_q;
   seq_count_t                     seq_held_q;
   seq_count_t                     seq_release_count;
-  count_t                         seq_want;
   logic                           seq_below_share;
 
-  // Grants
+  // Grants, and the limits above which a port may take a tracker: the
+  // reserve and the grants, and those with what the sequencer still lacks
   grant_count_t [   NumPorts-1:0] grants_q;
   count_t                         grant_total_q;
+  logic         [     LimitW-1:0] limit_q;
+  logic         [     LimitW-1:0] limit_seq_q;
   logic         [     LimitW-1:0] port_limit;
   logic                           above_limit;
   logic                           new_open;
@@ -101,50 +114,51 @@ module nhn_trk_supply
     return level[0];
   endfunction
 
-  // Lowest and highest set bit, with a doubling prefix OR for log depth
-  function automatic trk_mask_t lowest_one(trk_mask_t bits);
-    trk_mask_t below;
-    below = bits << 1;
-    for (int shift = 1; shift < NumTrackers; shift = shift * 2) begin
-      below = below | (below << shift);
-    end
-    return bits & ~below;
-  endfunction
-
-  function automatic trk_mask_t highest_one(trk_mask_t bits);
-    trk_mask_t above;
-    above = bits >> 1;
-    for (int shift = 1; shift < NumTrackers; shift = shift * 2) begin
-      above = above | (above >> shift);
-    end
-    return bits & ~above;
-  endfunction
-
-  function automatic trk_idx_t encode(trk_mask_t onehot);
-    trk_idx_t index;
-    index = '0;
-    for (int t = 0; t < NumTrackers; t++) begin
-      if (onehot[t]) begin
-        index = index | trk_idx_t'(t);
-      end
-    end
-    return index;
-  endfunction
-
   // Offer the lowest free tracker to A, the highest to D and the next
-  // highest to the sequencer
-  assign a_pick = lowest_one(free_q);
-  assign d_pick = highest_one(free_q);
-  assign seq_pick = highest_one(free_q & ~d_pick);
-  assign a_trk_idx_o = encode(a_pick);
-  assign d_rsv_idx_o = encode(d_pick);
-  assign seq_idx_o = encode(seq_pick);
+  // highest to the sequencer. The high picks take the lowest bit of the
+  // reversed mask.
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      free_reversed[t] = free_q[NumTrackers-1-t];
+      d_pick[t]        = d_pick_reversed[NumTrackers-1-t];
+      seq_pick[t]      = seq_pick_reversed[NumTrackers-1-t];
+    end
+  end
+
+  nhn_prio_enc #(
+      .N(NumTrackers)
+  ) u_a_pick (
+      .req_i   (free_q),
+      .onehot_o(a_pick),
+      .idx_o   (a_trk_idx_o),
+      .valid_o (a_any)
+  );
+
+  nhn_prio_enc #(
+      .N(NumTrackers)
+  ) u_d_pick (
+      .req_i   (free_reversed),
+      .onehot_o(d_pick_reversed),
+      .idx_o   (d_idx_reversed),
+      .valid_o (d_any)
+  );
+
+  nhn_prio_enc #(
+      .N(NumTrackers)
+  ) u_seq_pick (
+      .req_i   (free_reversed & ~d_pick_reversed),
+      .onehot_o(seq_pick_reversed),
+      .idx_o   (seq_idx_reversed),
+      .valid_o (seq_any)
+  );
+
+  assign d_rsv_idx_o = trk_idx_t'(NumTrackers - 1) - d_idx_reversed;
+  assign seq_idx_o = trk_idx_t'(NumTrackers - 1) - seq_idx_reversed;
 
   // Keep back the reserve, what the sequencer still lacks of its share and
   // the promised trackers, in that order
   assign seq_below_share = seq_active_i && (seq_held_q < seq_count_t'(SequencerReserve));
-  assign seq_want = seq_below_share ? count_t'(SequencerReserve) - count_t'(seq_held_q) : '0;
-  assign port_limit = LimitW'(InternalReserve) + LimitW'(grant_total_q) + LimitW'(seq_want);
+  assign port_limit = seq_active_i ? limit_seq_q : limit_q;
   assign above_limit = LimitW'(free_count_q) > port_limit;
 
   // WriteBack and Evict pass the retry queue and flush mode, so that a core can always give up lines
@@ -159,7 +173,7 @@ module nhn_trk_supply
   // still re-encrypted. Two must be free then, so that a victim in the same
   // cycle finds its own.
   assign seq_avail_o = seq_below_share &&
-      ((LimitW'(free_count_q) > LimitW'(InternalReserve) + LimitW'(grant_total_q)) ||
+      ((LimitW'(free_count_q) > limit_q) ||
        ((seq_held_q == '0) && (LimitW'(free_count_q) > LimitW'(grant_total_q) + 1'b1)));
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_grant_ok
@@ -169,10 +183,21 @@ module nhn_trk_supply
   // Update the pool
   assign take_mask = (a_take_i ? a_pick : '0) | (d_take_rsv_i ? d_pick : '0) |
       (seq_take_i ? seq_pick : '0);
-  assign freed = trk_release_i | seq_release_i;
+  // Return the sequencer's trackers a cycle after it gives them back. Its
+  // releases follow the data path's done picks, too late to count in the
+  // same cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_release_q <= '0;
+    end else begin
+      seq_release_q <= seq_release_i;
+    end
+  end
+
+  assign freed = trk_release_i | seq_release_q;
 
   assign release_count = count_ones(freed);
-  assign seq_release_count = seq_count_t'(count_ones(seq_release_i));
+  assign seq_release_count = seq_count_t'(count_ones(seq_release_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -198,13 +223,18 @@ module nhn_trk_supply
     if (!rst_ni) begin
       grants_q       <= '0;
       grant_total_q  <= '0;
+      limit_q        <= LimitW'(InternalReserve);
+      limit_seq_q    <= LimitW'(InternalReserve + SequencerReserve);
       credit_grant_q <= '0;
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
         grants_q[p] <= grants_q[p] + grant_count_t'(grant_vec[p]) -
             grant_count_t'(granted_take && (a_take_port_i == port_idx_t'(p)));
       end
-      grant_total_q  <= grant_total_q + count_t'(grant_now) - count_t'(granted_take);
+      grant_total_q <= grant_total_q + count_t'(grant_now) - count_t'(granted_take);
+      limit_q <= limit_q + LimitW'(grant_now) - LimitW'(granted_take);
+      limit_seq_q    <= limit_seq_q + LimitW'(grant_now) - LimitW'(granted_take) +
+          LimitW'(seq_release_count) - LimitW'(seq_take_i);
       credit_grant_q <= grant_vec;
     end
   end
@@ -260,7 +290,7 @@ module nhn_trk_supply
   `NHN_ASSERT(takes_distinct, a_take_i && d_take_rsv_i |-> a_trk_idx_o != d_rsv_idx_o, clk_i,
               rst_ni)
   `NHN_ASSERT(release_only_busy, (freed & free_q) == '0, clk_i, rst_ni)
-  `NHN_ASSERT(releases_distinct, (trk_release_i & seq_release_i) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(releases_distinct, (trk_release_i & seq_release_q) == '0, clk_i, rst_ni)
 
   // Sequencer share
   `NHN_ASSERT(seq_take_allowed, seq_take_i |-> seq_avail_o, clk_i, rst_ni)
@@ -274,6 +304,13 @@ module nhn_trk_supply
               seq_take_i && d_take_rsv_i |-> free_count_q > grant_total_q + 1'b1, clk_i, rst_ni)
   `NHN_ASSERT(free_count_matches, free_count_q == count_t'($countones(free_q)), clk_i, rst_ni)
   `NHN_ASSERT(grants_covered, grant_total_q <= free_count_q, clk_i, rst_ni)
+  `NHN_ASSERT(limit_matches, limit_q == LimitW'(InternalReserve) + LimitW'(grant_total_q), clk_i,
+              rst_ni)
+  `NHN_ASSERT(limit_seq_matches,
+              limit_seq_q == limit_q + LimitW'(SequencerReserve) - LimitW'(seq_held_q), clk_i,
+              rst_ni)
+  `NHN_ASSERT(picks_present, a_any == d_any && d_any == (free_q != '0) && (!seq_any || d_any),
+              clk_i, rst_ni)
   `NHN_ASSERT(grant_only_above_reserve,
               grant_now |-> free_count_q > count_t'(InternalReserve) + grant_total_q, clk_i, rst_ni)
   `NHN_ASSERT_ONEHOT0(grant_onehot, grant_vec, clk_i, rst_ni)

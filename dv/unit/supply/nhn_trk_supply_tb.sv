@@ -71,6 +71,7 @@ module nhn_trk_supply_tb;
 
   bit           model_busy          [NumTrackers];
   bit           model_seq_holds     [NumTrackers];
+  bit           model_seq_returning [NumTrackers];
   int           model_seq_held;
   int           model_grants        [   NumPorts];
   int           model_grant_total;
@@ -298,14 +299,18 @@ module nhn_trk_supply_tb;
     end
     if (d_take_rsv) model_busy[d_index] = 1'b1;
 
-    // Releases
+    // Releases. A tracker the sequencer gives back returns to the pool one
+    // cycle later.
     for (int t = 0; t < NumTrackers; t++) begin
       if (trk_release[t]) model_busy[t] = 1'b0;
+      if (model_seq_returning[t]) begin
+        model_busy[t] = 1'b0;
+        model_seq_held--;
+      end
+      model_seq_returning[t] = seq_release[t];
       if (seq_release[t]) begin
         if (!model_seq_holds[t]) fail($sformatf("sequencer releases tracker %0d it lacks", t));
-        model_busy[t] = 1'b0;
         model_seq_holds[t] = 1'b0;
-        model_seq_held--;
       end
     end
 
@@ -348,6 +353,7 @@ module nhn_trk_supply_tb;
     for (int t = 0; t < NumTrackers; t++) begin
       model_busy[t] = 1'b0;
       model_seq_holds[t] = 1'b0;
+      model_seq_returning[t] = 1'b0;
       life[t] = 0;
       seq_life[t] = 0;
     end
@@ -698,8 +704,8 @@ module nhn_trk_supply_tb;
     expect_true(!seq_avail && d_rsv_avail, "only one reserve tracker for the sequencer");
     step('0, 0, 0, 0, 1, '0);
     seq_step(0, model_seq_mask());
-    idle(1);
-    expect_true(seq_avail, "offered again once it gave its tracker back");
+    idle(2);
+    expect_true(seq_avail, "offered again once its given-back tracker has returned");
     while (model_free() > 1) step('0, 0, 0, 0, 1, '0);
     idle(1);
     expect_true(!seq_avail && d_rsv_avail, "the last free tracker stays with the victims");
