@@ -379,9 +379,13 @@ Sequencer trackers
    cycles and more trackers would not end the page sooner but would take
    them from the ports. It returns a tracker through the supply's
    ``seq_release`` input, beside the trackers' own releases, so the supply
-   knows how many it holds. ``seq_active`` is high while the sequencer asks
-   for a tracker, so the supply keeps trackers back from the ports only
-   then.
+   knows how many it holds. The supply registers these releases and returns
+   the trackers to the pool one cycle later, because they follow the data
+   path's done picks. ``seq_active`` is high while the sequencer asks for a
+   tracker, so the supply keeps trackers back from the ports only then. The
+   supply keeps two limits in flops beside its grant count, the reserve with
+   the outstanding grants and the same with what the sequencer still lacks of
+   its share, and compares the free count with one of them.
 
 Line operations
    For every line of the page except the overflowing one whose minor is not
@@ -404,6 +408,16 @@ Line operations
    recorded, and a read refused for a recorded failed write gets ``err``
    without a new record.
 
+MAC line fetch
+   The first MAC request of the data path on the locked page, which only a
+   line of an integrity region sends, makes the serializer read the page's
+   other seven data MAC lines, ahead of the data path's requests. The later
+   rounds of line operations then find their MAC lines cached when the
+   page's metadata was cold. The answers of these reads are dropped. A cold
+   leaf counter line is fetched by the overflowing increment itself before
+   the lock, and its key ID update reads the key ID line, so both are cached
+   when the lock starts.
+
 Serializer queues
    An operation on the locked page that arrives after the lock waits in a
    64-entry park queue in arrival order. One that the metadata answered
@@ -413,7 +427,10 @@ Serializer queues
    entry already names the new writer, so its line is left out of the
    re-encryption and its write, which replaces the whole line, completes
    with (major + 1, 2). A second overflow waits in a deferred queue and is
-   sent again, key ID update and increment, once no page is locked. The
+   sent again, key ID update and increment, once no page is locked. A flop
+   holds whether the locked page has operations held (the lock, or entries
+   in the park queue), so the serializer's issue decision compares only the
+   request's page with the locked one. The
    deferred queue holds serializer tags, whose operations stay in the tag
    tables until they are sent again. When a page is locked, the serializer
    scans the queue one entry a cycle for lines of that page before the

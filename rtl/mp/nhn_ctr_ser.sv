@@ -78,6 +78,7 @@ module nhn_ctr_ser
   port_idx_t                         port_q            [NumSerTags];
   ser_tag_mask_t                     intern_q;
   logic                              free_any;
+  ser_tag_mask_t                     free_onehot;
   md_tag_t                           free_tag;
 
   // Counter requests: the data path, parked requests and deferred increments
@@ -232,14 +233,14 @@ module nhn_ctr_ser
   );
 
   // Take the lowest free tag
-  always_comb begin
-    free_tag = '0;
-    for (int t = NumSerTags - 1; t >= 0; t--) begin
-      if (!busy_q[t]) free_tag = md_tag_t'(t);
-    end
-  end
-
-  assign free_any = busy_q != '1;
+  nhn_prio_enc #(
+      .N(NumSerTags)
+  ) u_free_pick (
+      .req_i   (~busy_q),
+      .onehot_o(free_onehot),
+      .idx_o   (free_tag),
+      .valid_o (free_any)
+  );
 
   // Send the lock's own metadata operations ahead of every other request.
   // Send the key ID update of an increment ahead of the increment. The key ID
@@ -366,6 +367,8 @@ module nhn_ctr_ser
       .port_open_i        (kid_sent_q && ctr_sel_q == CtrFromPort),
       .port_held_o        (port_held),
       .port_park_o        (port_park),
+      .mac_valid_i        (mac_req_valid_i),
+      .mac_line_i         (mac_req_i.line),
       .park_go_o          (park_go),
       .park_req_o         (park_req),
       .park_issue_i       (ctr_issue && ctr_sel == CtrFromPark),
@@ -429,7 +432,7 @@ module nhn_ctr_ser
   );
 
   // Allocate and free tags
-  assign alloc_mask = mdq_push ? ser_tag_mask_t'(1) << free_tag : '0;
+  assign alloc_mask = mdq_push ? free_onehot : '0;
 
   always_comb begin
     free_mask = '0;

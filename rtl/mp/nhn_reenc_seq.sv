@@ -93,8 +93,10 @@ module nhn_reenc_seq
 
   // Next line and tracker
   logic                          line_any;
+  line_mask_t                    line_onehot;
   page_line_t                    line_pick;
   logic                          trk_any;
+  trk_mask_t                     trk_onehot;
   trk_idx_t                      trk_pick;
   logic                          out_valid_q;
   reenc_req_t                    out_q;
@@ -112,9 +114,11 @@ module nhn_reenc_seq
   logic                          mark_valid_q;
   page_line_t                    mark_idx_q;
   logic                          mark_any;
+  line_mask_t                    mark_onehot;
   page_line_t                    mark_pick;
   count_t                        marks_out_q;
   logic                          mark_load;
+  line_mask_t                    mark_set;
   logic                          mark_accept;
   logic                          finish;
 
@@ -141,27 +145,23 @@ module nhn_reenc_seq
   // Pick the lowest pending line and the lowest idle tracker
   assign idle_mask = own_q & ~busy_q;
 
-  always_comb begin
-    line_any  = 1'b0;
-    line_pick = '0;
-    for (int i = LinesPerPage - 1; i >= 0; i--) begin
-      if (pending_q[i]) begin
-        line_any  = 1'b1;
-        line_pick = page_line_t'(i);
-      end
-    end
-  end
+  nhn_prio_enc #(
+      .N(LinesPerPage)
+  ) u_line_pick (
+      .req_i   (pending_q),
+      .onehot_o(line_onehot),
+      .idx_o   (line_pick),
+      .valid_o (line_any)
+  );
 
-  always_comb begin
-    trk_any  = 1'b0;
-    trk_pick = '0;
-    for (int t = NumTrackers - 1; t >= 0; t--) begin
-      if (idle_mask[t]) begin
-        trk_any  = 1'b1;
-        trk_pick = trk_idx_t'(t);
-      end
-    end
-  end
+  nhn_prio_enc #(
+      .N(NumTrackers)
+  ) u_trk_pick (
+      .req_i   (idle_mask),
+      .onehot_o(trk_onehot),
+      .idx_o   (trk_pick),
+      .valid_o (trk_any)
+  );
 
   assign send = state_q == SeqRun && drained_q && line_any && trk_any &&
       (!out_valid_q || reenc_req_ready_i);
@@ -218,13 +218,13 @@ module nhn_reenc_seq
         total_q         <= go_count;
         drained_q       <= 1'b0;
       end else if (send) begin
-        pending_q[line_pick] <= 1'b0;
-        pending_count_q      <= pending_count_q - count_t'(1);
+        pending_q       <= pending_q & ~line_onehot;
+        pending_count_q <= pending_count_q - count_t'(1);
       end
       if (state_q == SeqRun && !lock_page_busy_i) drained_q <= 1'b1;
 
       own_q <= (own_q | (take ? trk_mask_t'(1) << seq_idx_i : '0)) & ~seq_release_o;
-      busy_q <= (busy_q | (send ? trk_mask_t'(1) << trk_pick : '0)) & ~done_mask;
+      busy_q <= (busy_q | (send ? trk_onehot : '0)) & ~done_mask;
       own_count_q <= finish ? '0 : own_count_q + count_t'(take) - count_t'(release_done);
       busy_count_q <= busy_count_q + count_t'(send) - count_t'(done);
 
@@ -234,13 +234,10 @@ module nhn_reenc_seq
         out_valid_q <= 1'b0;
       end
 
-      if (done && reenc_done_i.err) begin
-        mark_pending_q[slot_line_q[reenc_done_i.slot]] <= 1'b1;
-      end
+      mark_pending_q <= (mark_pending_q | mark_set) & ~(mark_load ? mark_onehot : '0);
       if (mark_load) begin
-        mark_pending_q[mark_pick] <= 1'b0;
-        mark_valid_q              <= 1'b1;
-        mark_idx_q                <= mark_pick;
+        mark_valid_q <= 1'b1;
+        mark_idx_q   <= mark_pick;
       end else if (mark_accept) begin
         mark_valid_q <= 1'b0;
       end
@@ -282,17 +279,16 @@ module nhn_reenc_seq
   assign reenc_req_o = out_q;
 
   // Send marks one at a time, lowest line first
-  always_comb begin
-    mark_any  = 1'b0;
-    mark_pick = '0;
-    for (int i = LinesPerPage - 1; i >= 0; i--) begin
-      if (mark_pending_q[i]) begin
-        mark_any  = 1'b1;
-        mark_pick = page_line_t'(i);
-      end
-    end
-  end
+  nhn_prio_enc #(
+      .N(LinesPerPage)
+  ) u_mark_pick (
+      .req_i   (mark_pending_q),
+      .onehot_o(mark_onehot),
+      .idx_o   (mark_pick),
+      .valid_o (mark_any)
+  );
 
+  assign mark_set = (done && reenc_done_i.err) ? line_mask_t'(1) << slot_line_q[reenc_done_i.slot] : '0;
   assign mark_accept = mark_valid_q && mark_ready_i;
   assign mark_load = mark_any && (!mark_valid_q || mark_ready_i);
   assign mark_valid_o = mark_valid_q;

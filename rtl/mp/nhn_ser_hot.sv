@@ -30,18 +30,27 @@ module nhn_ser_hot
 
   typedef logic [HotCountW-1:0] hot_count_t;
 
-  logic          [HotPages-1:0] valid_q;
-  page_addr_t    [HotPages-1:0] page_q;
-  hot_count_t                   count_q    [HotPages];
-  ser_tag_mask_t                counted_q;
+  logic          [        HotPages-1:0] valid_q;
+  page_addr_t    [        HotPages-1:0] page_q;
+  hot_count_t                           count_q       [HotPages];
+  ser_tag_mask_t                        counted_q;
 
-  logic                         any_max;
-  logic          [HotPages-1:0] seen_hit;
-  logic          [HotPages-1:0] incr_hit;
-  logic          [HotPages-1:0] answer_hit;
-  logic          [HotPages-1:0] alloc;
-  logic                         issue;
-  logic                         answer;
+  logic                                 any_max;
+  logic          [        HotPages-1:0] seen_hit;
+  logic          [        HotPages-1:0] incr_hit;
+  logic          [        HotPages-1:0] answer_hit;
+  logic          [        HotPages-1:0] reusable;
+  logic          [        HotPages-1:0] reusable_pick;
+  logic                                 reusable_any;
+
+  // The one-hot pick is used, its index is not
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [$clog2(HotPages)-1:0] reusable_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic          [        HotPages-1:0] alloc;
+  logic                                 issue;
+  logic                                 answer;
 
   // Find a line at the last minor in the answered leaf
   always_comb begin
@@ -65,15 +74,21 @@ module nhn_ser_hot
 
   // Take the lowest entry that is free or has nothing in flight
   always_comb begin
-    alloc = '0;
-    if (seen_valid_i && any_max && seen_hit == '0) begin
-      for (int e = HotPages - 1; e >= 0; e--) begin
-        if (!valid_q[e] || count_q[e] == '0 && !(issue && incr_hit[e])) begin
-          alloc = HotPages'(1) << e;
-        end
-      end
+    for (int e = 0; e < HotPages; e++) begin
+      reusable[e] = !valid_q[e] || count_q[e] == '0 && !(issue && incr_hit[e]);
     end
   end
+
+  nhn_prio_enc #(
+      .N(HotPages)
+  ) u_alloc_pick (
+      .req_i   (reusable),
+      .onehot_o(reusable_pick),
+      .idx_o   (reusable_idx),
+      .valid_o (reusable_any)
+  );
+
+  assign alloc = (seen_valid_i && any_max && seen_hit == '0 && reusable_any) ? reusable_pick : '0;
 
   // Hold an increment while another of its hot page is in flight
   always_comb begin

@@ -16,6 +16,10 @@ module nhn_ser_lock
     input  logic                         port_open_i,
     output logic                         port_held_o,
     output logic                         port_park_o,
+    // MAC requests of the data path, whose first on the locked page starts
+    // the fetch of the page's other MAC lines
+    input  logic                         mac_valid_i,
+    input  line_addr_t                   mac_line_i,
     // Parked and deferred requests, sent again after the unlock
     output logic                         park_go_o,
     output ctr_req_t                     park_req_o,
@@ -72,8 +76,12 @@ module nhn_ser_lock
   localparam int unsigned DeferDepth = NumTrackers;
   localparam int unsigned ParkCountW = $clog2(ParkDepth + 1);
   localparam int unsigned DeferIdxW = $clog2(DeferDepth);
+  localparam int unsigned MacLinesPerPage = LinesPerPage >> MdWordW;
 
   typedef logic [LinesPerPage-1:0] line_mask_t;
+  typedef logic [MacLinesPerPage-1:0] mac_mask_t;
+  typedef logic [$clog2(MacLinesPerPage)-1:0] mac_idx_t;
+  typedef logic [(1 << MdTagW)-1:0] tag_mask_t;
 
   // Counter operation on the locked page, kept until the rekey. It is sent
   // to the metadata after the rekey, or, when the metadata had already
@@ -117,6 +125,22 @@ module nhn_ser_lock
   logic                         leaf_back_q;
   logic                         kid_back_q;
   md_tag_t                      leaf_tag_q;
+  logic                         hold_q;
+  logic                         hold_d;
+
+  // MAC lines of the page to fetch ahead of the line operations, and the
+  // tags of those fetches, whose answers are dropped
+  logic                         fetch_armed_q;
+  logic                         fetch_start;
+  mac_mask_t                    fetch_todo_q;
+  mac_mask_t                    fetch_onehot;
+  mac_idx_t                     fetch_idx;
+  logic                         fetch_any;
+  logic                         fetch_valid;
+  logic                         fetch_issue;
+  logic                         fetch_rsp;
+  logic                         own_issue;
+  tag_mask_t                    fetch_tags_q;
 
   // Answers sorted for the lock
   logic                         ans_locked;
@@ -165,7 +189,7 @@ module nhn_ser_lock
   // sent before the lock have been answered and parked, they wait, so that
   // the park queue keeps the order of arrival. An increment whose key ID
   // update has gone is never held.
-  assign port_held_o = port_valid_i && (lock_q || park_any) && line_page(
+  assign port_held_o = port_valid_i && hold_q && line_page(
       port_req_i.line
   ) == page_q && !port_open_i;
   assign port_park_o = port_held_o && state_q != LockRead;
@@ -194,12 +218,56 @@ module nhn_ser_lock
       int_req_o.op = MdOpRekeyLeaf;
     end else begin
       int_req_o.op = MdOpRead;
-      if (!leaf_todo_q) int_req_o.line = md_kid_line(page_q);
+      if (!own_issue) begin
+        int_req_o.line = md_dmac_line({page_q, fetch_idx, MdWordW'(0)});
+      end else if (!leaf_todo_q) begin
+        int_req_o.line = md_kid_line(page_q);
+      end
     end
   end
 
-  assign int_valid_o = state_q == LockRead && (leaf_todo_q || kid_todo_q) ||
+  assign own_issue = state_q == LockRead && (leaf_todo_q || kid_todo_q) ||
       state_q == LockRekey && rekey_todo_q;
+  assign fetch_valid = fetch_any && (state_q == LockRead || state_q == LockRun);
+  assign int_valid_o = own_issue || fetch_valid;
+  assign fetch_issue = int_issue_i && !own_issue;
+
+  // Fetch the page's other MAC lines once the data path asks for its first
+  // MAC on the page, which only lines of an integrity region do. The later
+  // rounds of line operations then find them cached.
+  assign fetch_start = fetch_armed_q && mac_valid_i && lock_q && line_page(mac_line_i) == page_q;
+
+  nhn_prio_enc #(
+      .N(MacLinesPerPage)
+  ) u_fetch_pick (
+      .req_i   (fetch_todo_q),
+      .onehot_o(fetch_onehot),
+      .idx_o   (fetch_idx),
+      .valid_o (fetch_any)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_armed_q <= 1'b0;
+      fetch_todo_q  <= '0;
+      fetch_tags_q  <= '0;
+    end else begin
+      if (lock_start) begin
+        fetch_armed_q <= 1'b1;
+      end else if (fetch_start || state_q != LockRead && state_q != LockRun) begin
+        fetch_armed_q <= 1'b0;
+      end
+      if (fetch_start) begin
+        fetch_todo_q <= ~(mac_mask_t'(1) << mac_line_i[PageLineW-1:MdWordW]);
+      end else if (state_q == LockRekey) begin
+        fetch_todo_q <= '0;
+      end else if (fetch_issue) begin
+        fetch_todo_q <= fetch_todo_q & ~fetch_onehot;
+      end
+      if (fetch_issue) fetch_tags_q[issue_tag_i] <= 1'b1;
+      if (fetch_rsp) fetch_tags_q[int_rsp_tag_i] <= 1'b0;
+    end
+  end
 
   // Sort each counter answer. An answer on the locked page was sent before
   // the lock and is parked, an overflow locks its page or, while another
@@ -303,10 +371,11 @@ module nhn_ser_lock
   assign scan_hit = !scan_done && line_page(defer_line_i) == page_q;
 
   // Sort the lock's own metadata answers
-  assign rsp_leaf = int_rsp_valid_i && state_q == LockRead && !leaf_back_q &&
+  assign fetch_rsp = int_rsp_valid_i && fetch_tags_q[int_rsp_tag_i];
+  assign rsp_leaf = int_rsp_valid_i && !fetch_rsp && state_q == LockRead && !leaf_back_q &&
       int_rsp_tag_i == leaf_tag_q;
-  assign rsp_kid = int_rsp_valid_i && state_q == LockRead && !rsp_leaf;
-  assign rsp_rekey = int_rsp_valid_i && state_q == LockRekey;
+  assign rsp_kid = int_rsp_valid_i && !fetch_rsp && state_q == LockRead && !rsp_leaf;
+  assign rsp_rekey = int_rsp_valid_i && !fetch_rsp && state_q == LockRekey;
   assign rekey_rsp_o = rsp_rekey;
 
   // Start the sequencer once both reads are back. Every operation on the
@@ -326,6 +395,19 @@ module nhn_ser_lock
   assign drain_ok = state_q == LockRelease || !lock_q;
   assign park_answer = park_any && park_head.done && drain_ok && !answer_plain && !held_answer;
   assign park_pop = park_answer || park_issue_i;
+
+  // Keep whether requests of the page are held in a flop, off the paths from
+  // the lock and the park queue to the serializer's issue
+  assign hold_d = (lock_q && state_q != LockRelease) || lock_start || park_push ||
+      (park_count > ParkCountW'(1)) || (park_any && !park_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= hold_d;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -362,7 +444,7 @@ module nhn_ser_lock
           end
         end
         LockRead: begin
-          if (int_issue_i) begin
+          if (int_issue_i && own_issue) begin
             if (leaf_todo_q) begin
               leaf_todo_q <= 1'b0;
               leaf_tag_q  <= issue_tag_i;
@@ -387,7 +469,7 @@ module nhn_ser_lock
           end
         end
         LockRekey: begin
-          if (int_issue_i) rekey_todo_q <= 1'b0;
+          if (int_issue_i && own_issue) rekey_todo_q <= 1'b0;
           if (held_answer) begin
             state_q <= LockRelease;
             fail_q  <= held_fail;
@@ -483,10 +565,13 @@ module nhn_ser_lock
       .reenc_event_o     (reenc_event_o)
   );
 
-  assign idle_o = state_q == LockIdle && !park_any && !defer_any && !retry_busy_q;
+  assign idle_o = state_q == LockIdle && !park_any && !defer_any && !retry_busy_q &&
+      fetch_tags_q == '0;
 
   `NHN_ASSERT(lock_with_state, lock_q == (state_q != LockIdle), clk_i, rst_ni)
-  `NHN_ASSERT(own_ops_while_locked, int_rsp_valid_i |-> lock_q, clk_i, rst_ni)
+  `NHN_ASSERT(own_ops_while_locked, int_rsp_valid_i && !fetch_rsp |-> lock_q, clk_i, rst_ni)
+  `NHN_ASSERT(hold_matches, hold_q == (lock_q || park_any), clk_i, rst_ni)
+  `NHN_ASSERT(fetch_while_locked, fetch_issue |-> lock_q && state_q != LockRekey, clk_i, rst_ni)
   `NHN_ASSERT(own_op_expected, int_issue_i |-> int_valid_o, clk_i, rst_ni)
   `NHN_ASSERT(park_push_fits, park_push |-> park_push_ready, clk_i, rst_ni)
   `NHN_ASSERT(park_one_source, !(early_push && port_park_o), clk_i, rst_ni)
