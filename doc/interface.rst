@@ -1210,12 +1210,15 @@ ID, so a page whose lines were written by several tenants reads back
 correctly for each. One page is re-encrypted at a time. A second overflow,
 on any page, waits until the first page is unlocked.
 
-With a 60-cycle memory the re-encryption takes at most 900 cycles, counted
-from the arrival of the overflowing write's last data beat (the request, for
-a WriteUnique whose data came with it) to the write response of the
-overflowing line, when the page's leaf counter line and key ID line are in
-the metadata cache. Meanwhile reads of other pages keep at least 70% of the
-throughput they have without it.
+With a 60-cycle memory the re-encryption takes at most 900 cycles, whether
+or not the page's leaf counter line, data MAC lines and key ID line are in
+the metadata cache. It is counted from the overflowing increment, which is
+the cycle in which the page is locked, to the write response of the
+overflowing line. The increment reads the leaf counter line first, so a
+tree walk that fetches a leaf counter line missing from the metadata cache
+comes before the count, as it does for every write to the page. Meanwhile
+reads of other pages keep at least 70% of the throughput they have without
+it.
 
 Errors during a re-encryption are handled per line, and the page is still
 unlocked at the end:
