@@ -1083,6 +1083,53 @@ module nhn_reenc_tb;
            "at most %0d line operations in flight, expected %0d", reenc_in_flight_max, RoundShare));
   endtask
 
+  // The serializer reads the locked page's MAC lines once the first is asked
+  // for, so that later line operations find them cached
+  longint unsigned       mac_first_cycle;
+  longint unsigned       mac_all_cycle;
+  logic            [7:0] mac_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && md_req_valid && md_req_ready && md_req.op == MdOpRead && page_lock_valid) begin
+      for (int k = 0; k < 8; k++) begin
+        if (md_req.line == md_dmac_line({page_lock_page, 3'(k), 3'b000})) begin
+          if (mac_seen == '0) mac_first_cycle = cycle;
+          mac_seen[k] = 1'b1;
+          if (mac_seen == '1 && mac_all_cycle == 0) mac_all_cycle = cycle;
+        end
+      end
+    end
+  end
+
+  task automatic test_mac_fetch();
+    $display("mac_fetch: integrity page of 63 lines, metadata answers in 60 to 100 cycles");
+    u_md.latency_min = 60;
+    u_md.latency_max = 100;
+    re_min = 30;
+    re_max = 120;
+    integrity = 1;
+    mac_seen = '0;
+    mac_first_cycle = 0;
+    mac_all_cycle = 0;
+    for (int i = 0; i < LinesPerPage; i++)
+      preset_line(make_line(Region, 90, i), 7'd20, keyid_t'(i));
+    preset_line(make_line(Region, 90, 5), MinorMax, 6'd1);
+    start_op_wait(CtrIncr, make_line(Region, 90, 5), 6'd2, 3'd4);
+    drain();
+    check_lines();
+    if (reenc_lines != LinesPerPage - 1)
+      fail($sformatf("%0d lines re-encrypted, expected 63", reenc_lines));
+    if (mac_seen != '1)
+      fail($sformatf("MAC lines read while locked: %b, expected all eight", mac_seen));
+    else if (mac_all_cycle - mac_first_cycle > 40)
+      fail($sformatf(
+           "the eight MAC lines were read over %0d cycles, expected at most 40",
+           mac_all_cycle - mac_first_cycle
+           ));
+    $display("mac_fetch: eight MAC lines read within %0d cycles of the first, lock held %0d cycles",
+             mac_all_cycle - mac_first_cycle, lock_cycles_max);
+  endtask
+
   // Operations with open memory accesses delay the first line operation
   task automatic test_drain();
     $display("drain: reads and writes of the page hold their memory access for 300 cycles");
@@ -1210,6 +1257,7 @@ module nhn_reenc_tb;
       "drain": test_drain();
       "reset": test_reset();
       "md_fail": test_md_fail();
+      "mac_fetch": test_mac_fetch();
       default: fail({"unknown test ", test_name});
     endcase
     report();
