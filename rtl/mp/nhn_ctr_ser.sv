@@ -147,7 +147,6 @@ module nhn_ctr_ser
   // until the increment is answered, so the pair can be found by tag.
   md_tag_t                           kid_tag_q;
   md_tag_t                           kid_of_q          [NumSerTags];
-  ser_tag_mask_t                     kid_done_q;
   ser_tag_mask_t                     kid_fail_q;
   logic                              rsp_kid;
   logic                              rsp_incr;
@@ -447,24 +446,32 @@ module nhn_ctr_ser
     if (defer_issue) free_mask[defer_tag] = 1'b1;
   end
 
-  // Track the pairs
+  // Track the pairs. A key ID update's failure flag is written by its own
+  // answer, which always comes before its increment's, so it is not cleared
+  // when the update is sent. That keeps the flags off the issue decision.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       kid_tag_q  <= '0;
-      kid_done_q <= '0;
       kid_fail_q <= '0;
     end else begin
-      if (issue_kid) begin
-        kid_tag_q            <= free_tag;
-        kid_done_q[free_tag] <= 1'b0;
-        kid_fail_q[free_tag] <= 1'b0;
-      end
-      if (rsp_kid) begin
-        kid_done_q[rsp_tag] <= 1'b1;
-        kid_fail_q[rsp_tag] <= rsp_q.fail;
-      end
+      if (issue_kid) kid_tag_q <= free_tag;
+      if (rsp_kid) kid_fail_q[rsp_tag] <= rsp_q.fail;
     end
   end
+
+`ifndef SYNTHESIS
+  // Note which updates have been answered, for the checks below
+  ser_tag_mask_t kid_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kid_done_q <= '0;
+    end else begin
+      if (issue_kid) kid_done_q[free_tag] <= 1'b0;
+      if (rsp_kid) kid_done_q[rsp_tag] <= 1'b1;
+    end
+  end
+`endif
 
   always_ff @(posedge clk_i) begin
     if (issue_new && pick_op.kind == SerCtrIncr) kid_of_q[free_tag] <= kid_tag_q;
