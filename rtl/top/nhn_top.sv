@@ -443,6 +443,11 @@ module nhn_top
       .free_count_o    (free_count)
   );
 
+  // Cores fenced by the recovery sequence, held at zero until the recovery unit drives them
+  port_mask_t port_fenced;
+
+  assign port_fenced = '0;
+
   // Request pipeline
   nhn_req_pipe u_req_pipe (
       .clk_i             (clk_i),
@@ -450,6 +455,7 @@ module nhn_top
       .port_req_valid_i  (port_req_valid),
       .port_req_i        (port_req),
       .port_req_granted_i(port_req_granted),
+      .port_fenced_i     (port_fenced),
       .port_req_ready_o  (port_req_ready),
       .a_new_avail_i     (a_new_avail),
       .a_trk_idx_i       (a_trk_idx),
@@ -510,9 +516,12 @@ module nhn_top
       .rcv_active_i      (rcv_active),
       .region_mode_i     (region_mode),
       .region_locked_i   (region_locked | region_init),
+      .region_init_i     (region_init),
       .keyid_locked_i    (keyid_locked),
       .err_valid_o       (err_valid[ErrSrcPipe]),
       .err_o             (err[ErrSrcPipe]),
+      .set_err_valid_o   (err_valid[ErrSrcPipeSet]),
+      .set_err_o         (err[ErrSrcPipeSet]),
       .ce_extra_o        (correctable_extra),
       .lock_refused_o    (lock_refused),
       .poison_lock_o     (poison_lock),
