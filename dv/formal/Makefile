@@ -10,14 +10,24 @@ OUT := $(abspath $(BUILD))
 # Wall-clock limit of one proof, in seconds
 PROOF_TIME_LIMIT ?= 900
 
+# Proofs run side by side, the longest first
+FORMAL_JOBS ?= 8
+MAKEFLAGS += -j$(FORMAL_JOBS)
+
 PROOFS := \
-  nhn_trk_supply.pool \
-  nhn_trk_supply.order \
-  nhn_txn.lines \
-  nhn_txn.reach \
-  nhn_trk_supply.reach \
-  nhn_err_unit.unique \
+  nhn_ctr_ser.order \
+  nhn_ctr_ser.reach \
   nhn_err_unit.account \
+  nhn_txn.lines \
+  nhn_trk_supply.pool \
+  nhn_trk_grant.bound \
+  nhn_trk_supply.order \
+  nhn_txn.reach \
+  nhn_err_unit.unique \
+  nhn_trk_grant.reach \
+  nhn_credit.slots \
+  nhn_credit.reach \
+  nhn_trk_supply.reach \
   nhn_err_unit.reach
 
 RESULTS := $(addprefix $(OUT)/,$(addsuffix .result,$(PROOFS)))

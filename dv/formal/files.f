@@ -24,4 +24,5 @@
 nhn_trk_supply_props.sv
 nhn_txn_props.sv
 nhn_err_unit_props.sv
+nhn_ctr_ser_props.sv
 nhn_props_bind.sv

@@ -103,6 +103,12 @@ module nhn_trk_supply_formal
         node_q[n] == node_val[2*n] + node_val[2*n+1]);
   end
 
+  // Port limits kept in flops
+  lemma_limits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_dut.limit_q == 8'(InternalReserve) + 8'(u_dut.grant_total_q) &&
+      u_dut.limit_seq_q == u_dut.limit_q + 8'(SequencerReserve) - 8'(u_dut.seq_held_q));
+
   // Grant counters
   lemma_grant_total :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
