@@ -27,12 +27,12 @@ module nhn_credit_formal
   always_comb if (first) assume (!rst_ni);
 
   // Input side: the agent sends only with a credit, after initialization
-  logic       credit_out;
-  logic       pop_valid;
-  logic [1:0] pop_data;
-  count_t     agent_credits_q;
-  logic       init_q;
-  logic       send;
+  logic         credit_out;
+  logic         pop_valid;
+  logic   [1:0] pop_data;
+  count_t       agent_credits_q;
+  logic         init_q;
+  logic         send;
 
   assign send = agent_send_i && agent_credits_q != '0;
 
@@ -80,14 +80,14 @@ module nhn_credit_formal
 
   // Output side: the agent has Depth slots, frees them when it takes a
   // message, and returns one credit a cycle for each freed slot
-  logic       free_out;
-  logic       valid_out;
-  logic [1:0] data_out;
-  logic       load;
-  count_t     agent_fill_q;
-  count_t     agent_owed_q;
-  logic       agent_take;
-  logic       agent_credit;
+  logic         free_out;
+  logic         valid_out;
+  logic   [1:0] data_out;
+  logic         load;
+  count_t       agent_fill_q;
+  count_t       agent_owed_q;
+  logic         agent_take;
+  logic         agent_credit;
 
   assign load = load_i && free_out;
   assign agent_take = agent_take_i && agent_fill_q != '0;

@@ -116,12 +116,14 @@ module nhn_ctr_ser_formal
 
   env_lines :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
-      !ctr_req_valid_i || ctr_req_i.line == code_line(line_code(ctr_req_i.line)));
+      !ctr_req_valid_i || ctr_req_i.line == code_line(
+      line_code(ctr_req_i.line)
+  ));
 
   // A request stays until it is taken, and its tag is not in use
-  logic        [(1 << MpTagW)-1:0] tag_busy_q;
-  logic                            req_wait_q;
-  ctr_req_t                        req_q;
+  logic     [(1 << MpTagW)-1:0] tag_busy_q;
+  logic                         req_wait_q;
+  ctr_req_t                     req_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -170,13 +172,7 @@ module nhn_ctr_ser_formal
   assign md_head = md_q[0];
 
   always_comb begin
-    md_new = '{
-        tag: md_req_o.tag,
-        op: md_req_o.op,
-        leaf: 1'b0,
-        page: 1'b0,
-        idx: md_req_o.idx
-    };
+    md_new = '{tag: md_req_o.tag, op: md_req_o.op, leaf: 1'b0, page: 1'b0, idx: md_req_o.idx};
     for (int p = 0; p < 2; p++) begin
       if (md_req_o.line == md_leaf_line(line_page(code_line({p[0], 1'b0})))) begin
         md_new.leaf = 1'b1;
@@ -212,7 +208,9 @@ module nhn_ctr_ser_formal
     env_md_data :
     assume property (@(posedge clk_i) disable iff (!rst_ni)
         !(md_rsp_valid_i && md_head.leaf && md_head.page == c[1]) ||
-        leaf_minor(md_rsp_i.data, page_line_t'(c[0])) == after);
+        leaf_minor(
+        md_rsp_i.data, page_line_t'(c[0])
+    ) == after);
   end
   env_md_idx :
   assume property (@(posedge clk_i) disable iff (!rst_ni)

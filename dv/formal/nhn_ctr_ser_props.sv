@@ -15,18 +15,18 @@ module nhn_ctr_ser_props
     input ctr_rsp_t ctr_rsp_o
 );
 
-  logic       ctr_take;
-  logic       a_armed_q;
-  logic       a_done_q;
-  logic       b_armed_q;
-  mp_tag_t    a_tag_q;
-  mp_tag_t    b_tag_q;
-  line_addr_t a_line_q;
-  logic       a_answer;
-  logic       b_answer;
-  logic       watch_a;
-  logic       watch_b;
-  logic [7:0] roll_q;
+  logic             ctr_take;
+  logic             a_armed_q;
+  logic             a_done_q;
+  logic             b_armed_q;
+  mp_tag_t          a_tag_q;
+  mp_tag_t          b_tag_q;
+  line_addr_t       a_line_q;
+  logic             a_answer;
+  logic             b_answer;
+  logic             watch_a;
+  logic             watch_b;
+  logic       [7:0] roll_q;
 
   assign ctr_take = ctr_req_valid_i && ctr_req_ready_o;
 

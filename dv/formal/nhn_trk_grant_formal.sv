@@ -105,14 +105,14 @@ module nhn_trk_grant_formal
   // Follow one retry from its cycle to its grant, counting the cycles with
   // room after it. It enters the head register when the queue is empty, and
   // otherwise the queue's tail slot, and moves to the head when that slot pops.
-  logic       watching_q;
-  port_idx_t  watch_port_q;
-  logic       in_head_q;
-  slot_t      watch_slot_q;
-  count_t     open_q;
-  logic       watch_start;
-  logic       watch_grant;
-  logic       watch_granted_q;
+  logic      watching_q;
+  port_idx_t watch_port_q;
+  logic      in_head_q;
+  slot_t     watch_slot_q;
+  count_t    open_q;
+  logic      watch_start;
+  logic      watch_grant;
+  logic      watch_granted_q;
 
   assign watch_start = !watching_q && watch_i && watch_port_i < port_idx_t'(NumPorts) &&
       retry_i[watch_port_i];
@@ -186,7 +186,8 @@ module nhn_trk_grant_formal
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       held[p] = ahead_t'(u_dut.head_q[p]) + ahead_t'(u_dut.credit_grant_q[p]);
-      for (int s = 0; s < Depth; s++) held[p] = held[p] + ahead_t'(slot_valid[s] && slot_data[s][p]);
+      for (int s = 0; s < Depth; s++)
+      held[p] = held[p] + ahead_t'(slot_valid[s] && slot_data[s][p]);
     end
   end
 
@@ -208,8 +209,7 @@ module nhn_trk_grant_formal
       rd_ptr <= LastSlot && wr_ptr <= LastSlot && fifo_count <= fifo_count_t'(Depth) &&
       slot_offset[wr_ptr] == slot_t'(fifo_count % Depth));
   lemma_head_filled :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fifo_count == '0 || u_dut.head_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_count == '0 || u_dut.head_q != '0);
   lemma_grant_reg :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (u_dut.credit_grant_q & (u_dut.credit_grant_q - 1'b1)) == '0);
