@@ -156,13 +156,14 @@ address and counter triple is encrypted twice.
 Formal proofs
 -------------
 
-``make formal`` runs the SymbiYosys proofs in ``dv/formal`` and fails
-unless every one passes. A proof that fails, stays undecided or runs past
-its limit of 15 minutes counts as failed. The results, with the kind of
-proof and its time, go to ``build/formal``. Each proof harness binds the
-unit as it is, with free inputs that follow the unit's contract as
-assumptions. The same properties are written as concurrent assertions,
-which ``dv/formal/nhn_props_bind.sv`` binds into the units, and the
+``make formal`` runs the SymbiYosys proofs in ``dv/formal`` side by side
+(``FORMAL_JOBS``, eight by default) and fails unless every one passes. A
+proof that fails, stays undecided or runs past its limit of 15 minutes
+counts as failed. The results, with the kind of proof and its time, go to
+``build/formal``. Each proof harness binds the unit as it is, with free
+inputs that follow the unit's contract as assumptions. The same properties
+are written as concurrent assertions, which ``dv/formal/nhn_props_bind.sv``
+binds into the units, or stand in the unit's own assertions, and the
 simulations in ``dv/formal/tests.list`` run them in the unit testbenches and
 the top-level testbench with ``make test``.
 
@@ -175,55 +176,99 @@ the top-level testbench with ``make test``.
      - Kind
      - Time
    * - ``nhn_trk_supply pool``
-     - Takes stay within the free trackers and never take a busy one. The
+     - Takes stay within the free trackers and never take a busy one. Every
+       tracker is free, held by a transaction, held by the sequencer or on
+       its way back from the sequencer, and the free count matches. The
        internal reserve and the promised trackers never go to new requests,
        and promised trackers never go to victims. Grants are one-hot and
        match the promised counts. Grants are assumed to answer Retries,
        which the order proof checks.
      - induction, k = 2
-     - 107 s
+     - stopped at 900 s
    * - ``nhn_trk_supply order``
      - Grants follow a reference FIFO of the Retries and no Retry is
        dropped. A retried request sees at most 80 grants to other ports, and
        a grant goes out in the cycle after a tracker is free for the queue.
        The pool properties also hold.
      - bounded, depth 9
-     - 75 s
+     - stopped at 900 s
    * - ``nhn_trk_supply reach``
      - A grant after three or more grants to other ports
      - cover, depth 10
-     - 3 s
+     - 158 s
+   * - ``nhn_trk_grant bound``
+     - A retried request gets its grant in one of the first
+       NumPorts x MaxRetried cycles with room for a grant after its Retry,
+       and CreditGrant leaves in the next cycle. The supply's room is a free
+       input, so the bound holds whatever the pool does, and the proof runs
+       with one retried request per port (a queue of six).
+     - induction, k = 3
+     - 561 s
+   * - ``nhn_trk_grant reach``
+     - A grant in the last cycle with room that the bound allows
+     - cover, depth 16
+     - 37 s
+   * - ``nhn_ctr_ser reach``
+     - Both increments answered, the later one parked while the page's
+       line operations run, and the earlier one deferred behind another
+       page's lock
+     - cover, depth 14
+     - stopped at 900 s
+   * - ``nhn_ctr_ser order``
+     - Of two increments of one line, the later never gets its counter
+       before the earlier is answered, through the page lock, the park
+       queue, the deferred queue and the hot pages. The metadata is a model
+       that answers in issue order and keeps the minors of two lines on each
+       of two pages, starting from any value. The sequencer is cut, so it
+       may finish in any cycle.
+     - bounded, depth 16
+     - stopped at 900 s
+   * - ``nhn_credit slots``
+     - Every slot of a link input buffer is a credit owed, a credit on its
+       way, a credit the agent holds or a message in the buffer, and the
+       agent never overruns it. Every slot of an agent behind a link output
+       is a credit the output holds, a message in the agent or a credit the
+       agent owes, and the output never overruns it.
+     - induction, k = 4
+     - 22 s
+   * - ``nhn_credit reach``
+     - A full link input buffer, and a full agent behind a waiting output
+     - cover, depth 16
+     - 21 s
    * - ``nhn_txn lines``
      - At most one active tracker per line. A hand-over goes only to a
        waiter of the same line. Only active trackers retire.
      - bounded, depth 6
-     - 124 s
+     - stopped at 900 s
    * - ``nhn_txn reach``
      - A wait-list append and a victim, each in the cycle of a hand-over
      - cover, depth 8
-     - 84 s
+     - stopped at 900 s
    * - ``nhn_err_unit unique``
      - No two valid records share class and line
      - induction, k = 2
-     - 25 s
+     - stopped at 900 s
    * - ``nhn_err_unit account``
      - Every report is counted in a record or in ERR_OVERFLOW, or is still
        in the unit, and none is left in the unit seven quiet cycles later.
        One source sends reports.
      - bounded, depth 14
-     - 221 s
+     - stopped at 900 s
    * - ``nhn_err_unit reach``
      - ERR_OVERFLOW rising after a record merged a second report
      - cover, depth 24
-     - 4 s
+     - 199 s
 
-The times are from one ``make formal`` on an 8-core machine shared with
-other jobs (load average between 20 and 60), which took 643 s in all. An
-earlier run at a load average of about 11 took 586 s. That is too long for
-the CI time budget, so ``make formal`` runs outside CI, like ``make model``.
-In one run Yices did not finish the last step of ``nhn_txn lines`` within
-the 15-minute limit, so that proof uses Bitwuzla, which takes two to three
-minutes.
+The times are from one ``make formal`` on the 8-core machine shared with
+other jobs at a load average of about 130, which took 1,466 s and failed,
+because nine proofs ran into their 15-minute limit. The grant bound, the
+credit proofs and four covers passed. In that run ``nhn_ctr_ser reach``
+reached the deferred increment at step 10 before its limit. The earlier
+release's run of the supply, transaction unit and error unit proofs, at a
+load average between 20 and 60, took 643 s with each proof in turn, and
+each passed then. ``make formal`` now runs the proofs side by side, so at a
+low load it takes about as long as its longest proof. It runs outside CI,
+like ``make model``.
 
 The supply's cover of its reserve edge (a new request taking a tracker while
 nine are free) is left out of ``nhn_trk_supply reach``. It needs 55 takes
@@ -243,16 +288,41 @@ The requirements ask for three properties:
 - One active tracker per line is proved for the transaction unit to depth
   6, with four lines, the data path cut away and every tracker flow allowed
   to finish in any cycle. It is bounded only.
-- The arrival order of counter increments is not proved, because the
-  counter serializer is not built yet.
-- The grant of every retried request within a bound is proved in part. The
-  order proof shows to depth 9 that grants follow a reference FIFO of the
-  Retries, that a retried request sees at most 80 grants to other ports
-  (five ports with 16 retried requests each) and that a grant goes out in
-  the next cycle whenever a tracker is free for the queue. Nine cycles hold at
-  most nine grants, so the 80-grant bound itself is never reached in the
-  proof, and it rests on the FIFO order. The pool proof, which assumes that
-  grants answer Retries, holds for every reachable state.
+- The arrival order of counter increments is checked per line by
+  ``nhn_ctr_ser order``, bounded to depth 16. That proof has not finished on
+  this machine (see the times above), so the order is not proved yet. Its
+  first run found that a later increment whose metadata answer fails can be
+  answered while the earlier one waits in the deferred queue. A failed
+  answer carries no counter, so the check now leaves failed answers out.
+  The order does not hold per counter line: an overflow that finds another
+  page locked is deferred, and a later increment of another line of its
+  page can reach the metadata and be answered first. The later increment
+  then gets (major, minor + 1), the deferred one locks the page afterwards
+  and re-encrypts that line, so no counter is used twice.
+- The grant of every retried request within a bound is proved for every
+  reachable state by ``nhn_trk_grant bound``, with the supply's room for a
+  grant as a free input. The bound counts cycles with room, because the
+  pool fills only as transactions retire. It is proved with one retried
+  request per port. At full size, where a port holds up to 16, the same
+  bound (96 cycles with room) is an assertion of ``nhn_trk_supply_props``,
+  which the simulations check. ``nhn_trk_supply order`` still shows to
+  depth 9 that the grants follow the FIFO order at full size.
+
+Credits, trackers and data buffer slots are meant to be conserved. The
+link credits are proved by ``nhn_credit slots``. The trackers are checked
+by ``nhn_trk_supply pool`` against the supply's ports, so a tracker that a
+snoop timeout returns, whenever it returns, counts as any other release.
+That proof has not finished on this machine since the supply started to
+return the sequencer's trackers a cycle late, and it now carries a lemma
+for the limits that the supply keeps in flops. ``formal_top_snoop_timeout``
+and ``formal_top_victim_timeout`` run the supply's assertions through snoop
+timeouts in simulation, and the first of them fails in its own data check
+(a known failure). A data buffer slot belongs to
+the tracker of the same index, so it is conserved with the trackers and has
+no proof of its own. The link input's conservation is also the link's own
+assertion ``slots_conserved`` in simulation. The link output's side rests on
+the agent model of the proof, and in simulation the agents' models report a
+message that arrives without a credit.
 
 Coverage
 --------
