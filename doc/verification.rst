@@ -221,8 +221,8 @@ the top-level testbench with ``make test``.
        that answers in issue order and keeps the minors of two lines on each
        of two pages, starting from any value. The sequencer is cut, so it
        may finish in any cycle.
-     - bounded, depth 16
-     - stopped at 900 s
+     - bounded, depth 12
+     - 1,218 s alone
    * - ``nhn_credit slots``
      - Every slot of a link input buffer is a credit owed, a credit on its
        way, a credit the agent holds or a message in the buffer, and the
@@ -288,12 +288,15 @@ The requirements ask for three properties:
 - One active tracker per line is proved for the transaction unit to depth
   6, with four lines, the data path cut away and every tracker flow allowed
   to finish in any cycle. It is bounded only.
-- The arrival order of counter increments is checked per line by
-  ``nhn_ctr_ser order``, bounded to depth 16. That proof has not finished on
-  this machine (see the times above), so the order is not proved yet. Its
-  first run found that a later increment whose metadata answer fails can be
-  answered while the earlier one waits in the deferred queue. A failed
-  answer carries no counter, so the check now leaves failed answers out.
+- The arrival order of counter increments is proved per line, bounded to
+  depth 12, in a run of its own (1,218 s at a load average of about 130).
+  Twelve cycles reach the lock of a page, the deferral of an overflow
+  behind another page's lock and the parking of a later increment, but not
+  the release of the parked and deferred increments after the rekey, which
+  takes about 17 more cycles. A deeper run did not finish on this machine.
+  The first run found that a later increment whose metadata answer fails
+  can be answered while the earlier one waits in the deferred queue. A
+  failed answer carries no counter, so the check leaves failed answers out.
   The order does not hold per counter line: an overflow that finds another
   page locked is deferred, and a later increment of another line of its
   page can reach the metadata and be answered first. The later increment

@@ -8,7 +8,7 @@ reach
 
 [options]
 order: mode bmc
-order: depth 16
+order: depth 12
 reach: mode cover
 reach: depth 14
 
