@@ -290,10 +290,10 @@ The requirements ask for three properties:
   to finish in any cycle. It is bounded only.
 - The arrival order of counter increments is proved per line, bounded to
   depth 12, in a run of its own (1,218 s at a load average of about 130).
-  Twelve cycles reach the lock of a page, the deferral of an overflow
-  behind another page's lock and the parking of a later increment, but not
-  the release of the parked and deferred increments after the rekey, which
-  takes about 17 more cycles. A deeper run did not finish on this machine.
+  Twelve cycles reach the lock of a page and the deferral of an overflow
+  behind another page's lock (the cover run reached it at step 10), but not
+  the release of parked and deferred increments after the rekey, which
+  needs about 24 cycles from reset. A deeper run did not finish on this machine.
   The first run found that a later increment whose metadata answer fails
   can be answered while the earlier one waits in the deferred queue. A
   failed answer carries no counter, so the check leaves failed answers out.
