@@ -184,7 +184,7 @@ the top-level testbench with ``make test``.
        match the promised counts. Grants are assumed to answer Retries,
        which the order proof checks.
      - induction, k = 2
-     - stopped at 900 s
+     - 2,296 s alone
    * - ``nhn_trk_supply order``
      - Grants follow a reference FIFO of the Retries and no Retry is
        dropped. A retried request sees at most 80 grants to other ports, and
@@ -315,9 +315,9 @@ Credits, trackers and data buffer slots are meant to be conserved. The
 link credits are proved by ``nhn_credit slots``. The trackers are checked
 by ``nhn_trk_supply pool`` against the supply's ports, so a tracker that a
 snoop timeout returns, whenever it returns, counts as any other release.
-That proof has not finished on this machine since the supply started to
-return the sequencer's trackers a cycle late, and it now carries a lemma
-for the limits that the supply keeps in flops. ``formal_top_snoop_timeout``
+The supply now returns the sequencer's trackers a cycle late and keeps
+its limits in flops, so the proof carries a lemma for those limits. It
+passed in a run of its own (2,296 s at a load average of about 130). ``formal_top_snoop_timeout``
 and ``formal_top_victim_timeout`` run the supply's assertions through snoop
 timeouts in simulation, and the first of them fails in its own data check
 (a known failure). A data buffer slot belongs to
