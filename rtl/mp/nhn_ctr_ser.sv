@@ -78,6 +78,7 @@ module nhn_ctr_ser
   port_idx_t                         port_q            [NumSerTags];
   ser_tag_mask_t                     intern_q;
   logic                              free_any;
+  ser_tag_mask_t                     free_onehot;
   md_tag_t                           free_tag;
 
   // Counter requests: the data path, parked requests and deferred increments
@@ -146,7 +147,6 @@ module nhn_ctr_ser
   // until the increment is answered, so the pair can be found by tag.
   md_tag_t                           kid_tag_q;
   md_tag_t                           kid_of_q          [NumSerTags];
-  ser_tag_mask_t                     kid_done_q;
   ser_tag_mask_t                     kid_fail_q;
   logic                              rsp_kid;
   logic                              rsp_incr;
@@ -232,14 +232,14 @@ module nhn_ctr_ser
   );
 
   // Take the lowest free tag
-  always_comb begin
-    free_tag = '0;
-    for (int t = NumSerTags - 1; t >= 0; t--) begin
-      if (!busy_q[t]) free_tag = md_tag_t'(t);
-    end
-  end
-
-  assign free_any = busy_q != '1;
+  nhn_prio_enc #(
+      .N(NumSerTags)
+  ) u_free_pick (
+      .req_i   (~busy_q),
+      .onehot_o(free_onehot),
+      .idx_o   (free_tag),
+      .valid_o (free_any)
+  );
 
   // Send the lock's own metadata operations ahead of every other request.
   // Send the key ID update of an increment ahead of the increment. The key ID
@@ -366,6 +366,8 @@ module nhn_ctr_ser
       .port_open_i        (kid_sent_q && ctr_sel_q == CtrFromPort),
       .port_held_o        (port_held),
       .port_park_o        (port_park),
+      .mac_valid_i        (mac_req_valid_i),
+      .mac_line_i         (mac_req_i.line),
       .park_go_o          (park_go),
       .park_req_o         (park_req),
       .park_issue_i       (ctr_issue && ctr_sel == CtrFromPark),
@@ -429,7 +431,7 @@ module nhn_ctr_ser
   );
 
   // Allocate and free tags
-  assign alloc_mask = mdq_push ? ser_tag_mask_t'(1) << free_tag : '0;
+  assign alloc_mask = mdq_push ? free_onehot : '0;
 
   always_comb begin
     free_mask = '0;
@@ -444,24 +446,32 @@ module nhn_ctr_ser
     if (defer_issue) free_mask[defer_tag] = 1'b1;
   end
 
-  // Track the pairs
+  // Track the pairs. A key ID update's failure flag is written by its own
+  // answer, which always comes before its increment's, so it is not cleared
+  // when the update is sent. That keeps the flags off the issue decision.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       kid_tag_q  <= '0;
-      kid_done_q <= '0;
       kid_fail_q <= '0;
     end else begin
-      if (issue_kid) begin
-        kid_tag_q            <= free_tag;
-        kid_done_q[free_tag] <= 1'b0;
-        kid_fail_q[free_tag] <= 1'b0;
-      end
-      if (rsp_kid) begin
-        kid_done_q[rsp_tag] <= 1'b1;
-        kid_fail_q[rsp_tag] <= rsp_q.fail;
-      end
+      if (issue_kid) kid_tag_q <= free_tag;
+      if (rsp_kid) kid_fail_q[rsp_tag] <= rsp_q.fail;
     end
   end
+
+`ifndef SYNTHESIS
+  // Note which updates have been answered, for the checks below
+  ser_tag_mask_t kid_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kid_done_q <= '0;
+    end else begin
+      if (issue_kid) kid_done_q[free_tag] <= 1'b0;
+      if (rsp_kid) kid_done_q[rsp_tag] <= 1'b1;
+    end
+  end
+`endif
 
   always_ff @(posedge clk_i) begin
     if (issue_new && pick_op.kind == SerCtrIncr) kid_of_q[free_tag] <= kid_tag_q;
