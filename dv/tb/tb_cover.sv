@@ -160,15 +160,15 @@ module tb_cover;
     end else begin
 
       // Request decisions
-      if (tb_top.dut.alloc_valid && tb_top.dut.alloc.kind == AllocActive &&
-          tb_top.dut.alloc.req.op <= ReqEvict) begin
+      if (tb_top.dut.u_coh_sub.alloc_valid && tb_top.dut.u_coh_sub.alloc.kind == AllocActive &&
+          tb_top.dut.u_coh_sub.alloc.req.op <= ReqEvict) begin
         int unsigned state;
-        if (tb_top.dut.alloc.holders_before == '0) state = FilterMiss;
-        else if (tb_top.dut.alloc.unique_before) state = FilterUnique;
+        if (tb_top.dut.u_coh_sub.alloc.holders_before == '0) state = FilterMiss;
+        else if (tb_top.dut.u_coh_sub.alloc.unique_before) state = FilterUnique;
         else state = FilterShared;
-        u_request_state.sample(int'(tb_top.dut.alloc.req.op), state);
-        u_region_mode.sample(int'(tb_ref_pkg::mp_mode[line_region(tb_top.dut.alloc.req.addr)]),
-                             request_kind(tb_top.dut.alloc.req.op));
+        u_request_state.sample(int'(tb_top.dut.u_coh_sub.alloc.req.op), state);
+        u_region_mode.sample(int'(tb_ref_pkg::mp_mode[line_region(tb_top.dut.u_coh_sub.alloc.req.addr)]),
+                             request_kind(tb_top.dut.u_coh_sub.alloc.req.op));
       end
 
       // Error reports
@@ -176,7 +176,7 @@ module tb_cover;
       if (tb_top.dut.err_valid[s]) u_error_class.sample(int'(tb_top.dut.err[s].cls));
 
       // Recovery and re-encryption steps at each arriving request
-      rcv_state = int'(tb_top.dut.u_recovery.rcv_state_q);
+      rcv_state = int'(tb_top.dut.u_coh_sub.u_recovery.rcv_state_q);
       rcv_step  = rcv_state;
       if (rcv_state == RcvStepIdle && rcv_end_t != 0 && cycle < rcv_end_t + ReplayWindow)
         rcv_step = RcvStepReplay;
@@ -204,7 +204,7 @@ module tb_cover;
           continue;
         full = FullNone;
         if (retried_count(p) >= MaxOutstanding - 1) full = FullAgentList;
-        else if (!tb_top.dut.u_trk_supply.a_new_avail_o) full = FullTrackers;
+        else if (!tb_top.dut.u_coh_sub.u_trk_supply.a_new_avail_o) full = FullTrackers;
         if (full != FullNone)
           u_retry_full.sample((tb_top.hrsp_msg[p].op == HrspRetry) ? 0 : 1, full);
       end

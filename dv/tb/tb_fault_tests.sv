@@ -1,6 +1,6 @@
 // Fault injection campaign
 
-`define NHN_TB_FAULT_SF_RAM(b) tb_top.dut.u_sf.g_bank[b].u_ram
+`define NHN_TB_FAULT_SF_RAM(b) tb_top.dut.u_coh_sub.u_sf.g_bank[b].u_ram
 `define NHN_TB_FAULT_MP_STATE tb_top.dut.u_mp_sub.u_mp_state
 
 module tb_fault_tests;
