@@ -26,9 +26,10 @@ module nhn_mp_pick #(
   logic [IdxW-1:0] idx_q;
   vec_t            onehot_q;
 
-  // Pick again when nothing is held or the held pick is taken. The taken
-  // request drops only in the next cycle, so it is left out here.
-  assign req_left = req_i & ~(take_i ? onehot_q : '0);
+  // Pick again when nothing is held or the held pick is taken. The held
+  // request is always left out, because a taken one drops only in the next
+  // cycle, so that the take only enables the load.
+  assign req_left = req_i & ~onehot_q;
   assign load     = !valid_q || take_i;
 
   nhn_rr_arb #(
