@@ -68,7 +68,10 @@ Missed targets
        last answer, 69.1% (0.275 against 0.398) and 782 cycles. A trial that
        gave the trackers' reads, MAC requests and decrypts priority over the
        line operations in the data path gave 69.2% (0.272 against 0.393) and
-       804 cycles and was not kept
+       804 cycles and was not kept. With the data path's registered picks
+       the test passed once at 70.0% (218 lines in 792 cycles, 0.275 against
+       0.393) and 791 cycles, and after the next changes of the other units
+       it missed by less than 0.1% with the same 218 lines in 792 cycles
      - The share did not follow the shorter memory port, most likely
        because a shorter port speeds the stream without a re-encryption as
        much as the stream during one. The next step lies in the number of
