@@ -378,13 +378,15 @@ module tb_err_tests;
     tb_top.u_cex_tests.finish_traffic();
   endtask
 
-  // A snoop answer held back past its timeout keeps its tracker out of use until it arrives
+  // A snoop answer held back past its timeout: the tracker returns to the pool
+  // when its transaction completes, and the late answer, delivered while the
+  // tracker serves a new transaction, is dropped
   task automatic test_late_snoop_response();
-    localparam int unsigned HeldReads = 40;
     localparam int unsigned MaxTries = 200;
     tb_result_t r;
     line_addr_t x = line_addr_t'(30'h0071_0013);
     line_addr_t y = line_addr_t'(30'h0071_0457);
+    line_data_t memory_x;
     snp_msg_t stale;
     snp_msg_t sn;
     bit ok;
@@ -396,6 +398,7 @@ module tb_err_tests;
     tb_top.u_tests.make_unique(y, 1, 1);
     tb_top.u_cex_tests.hand_snoops(1, 1);
     tb_ref_pkg::poison_allowed[x] = 1;
+    memory_x = tb_top.u_mem.peek(x);
     tb_info("err_late_snoop_response: DMA ReadOnce X, core 1 keeps the SnpOnce unanswered");
     fork
       request(PortDma, ReqReadOnce, x, r);
@@ -409,38 +412,8 @@ module tb_err_tests;
             stale.gen
             ));
 
-    // The tracker stays out of the pool while its answer is missing
-    tb_info($sformatf(
-            "err_late_snoop_response: %0d debug ReadOnces of Y while the answer is held", HeldReads
-            ));
-    for (int i = 0; ok && i < HeldReads; i++) begin
-      tb_result_t ry;
-      fork
-        request(PortDebug, ReqReadOnce, y, ry);
-        begin
-          bit got;
-          tb_top.u_cex_tests.take_snoop(1, SnpOnce, y, 2000, sn, got);
-          if (got) begin
-            tb_check(
-                sn.trk != stale.trk, $sformatf(
-                "ReadOnce Y %0d got tracker %0d, whose snoop answer is still missing", i, sn.trk));
-            tb_top.u_cex_tests.answer(1, sn, 1, 1);
-          end
-        end
-      join
-      tb_check(ry.done && ry.got_data && !ry.poison && ry.data == tb_ref_pkg::latest(y), $sformatf(
-               "ReadOnce Y %0d: not the owner's line (poison %0d)", i, ry.poison));
-    end
-
-    // Deliver the held SnpData and SnpResp, which are dropped
-    tb_info("err_late_snoop_response: core 1 sends the held SnpData and SnpResp");
-    if (ok) tb_top.u_cex_tests.answer(1, stale, 1, 1);
-    tb_top.wait_cycles(30);
-    tb_top.u_tests.expect_state("after the late answer", 1, x, StateM);
-    tb_top.u_tests.expect_state("after the late answer", 1, y, StateM);
-    tb_top.check_records();
-
-    // The tracker comes back into use
+    // Read Y until the timed-out tracker serves it, then send the late answer
+    tb_info("err_late_snoop_response: debug ReadOnces of Y while the answer is held");
     while (ok && !back && tries < MaxTries) begin
       tb_result_t ry;
       tries++;
@@ -449,26 +422,49 @@ module tb_err_tests;
         begin
           bit got;
           tb_top.u_cex_tests.take_snoop(1, SnpOnce, y, 2000, sn, got);
-          if (got && sn.trk == stale.trk) back = 1;
+          if (got && sn.trk == stale.trk) begin
+            back = 1;
+            tb_check(sn.gen != stale.gen, $sformatf(
+                     "tracker %0d serves ReadOnce Y with generation %0d, the held answer's",
+                     sn.trk,
+                     sn.gen
+                     ));
+            tb_info($sformatf(
+                    "err_late_snoop_response: tracker %0d serves ReadOnce Y %0d with generation %0d, core 1 sends the held answer",
+                    sn.trk,
+                    tries,
+                    sn.gen
+                    ));
+            tb_top.u_cex_tests.answer(1, stale, 1, 1);
+            tb_top.wait_cycles(30);
+          end
           if (got) tb_top.u_cex_tests.answer(1, sn, 1, 1);
         end
       join
       tb_check(ry.done && ry.got_data && !ry.poison && ry.data == tb_ref_pkg::latest(y), $sformatf(
-               "ReadOnce Y %0d after the late answer: not the owner's line (poison %0d)",
-               tries,
-               ry.poison
-               ));
+               "ReadOnce Y %0d: not the owner's line (poison %0d)", tries, ry.poison));
     end
-    tb_check(
-        back, $sformatf(
-        "tracker %0d not used again within %0d requests after its late answer", stale.trk, tries));
-    if (back)
-      tb_info($sformatf(
-              "err_late_snoop_response: tracker %0d used again %0d requests after the late answer",
-              stale.trk,
-              tries
-              ));
+    tb_check(back, $sformatf(
+             "tracker %0d not given to a new transaction within %0d requests while its answer was held",
+             stale.trk,
+             tries
+             ));
+
+    // Expect the late answer dropped
+    tb_top.wait_cycles(30);
+    tb_top.u_tests.expect_state("after the late answer", 1, x, StateM);
+    tb_top.u_tests.expect_state("after the late answer", 1, y, StateM);
+    tb_check(tb_top.u_mem.peek(x) == memory_x, "the late dirty SnpData of X reached memory");
+    tb_top.check_records();
+
+    // Read both lines again with core 1 answering on its own
     tb_top.u_cex_tests.hand_snoops(1, 0);
+    request(PortDebug, ReqReadOnce, y, r);
+    tb_check(r.done && r.got_data && !r.poison && r.data == tb_ref_pkg::latest(y), $sformatf(
+             "ReadOnce Y after the late answer: not the owner's line (poison %0d)", r.poison));
+    request(PortDma, ReqReadOnce, x, r);
+    tb_check(r.done && r.got_data && (r.poison || r.data == tb_ref_pkg::latest(x)),
+             "ReadOnce X after the late answer got older data");
     tb_top.quiesce(5000);
     tb_top.u_tests.expect_state("after the late answer", 1, x, StateM);
     tb_top.u_tests.expect_state("after the late answer", 1, y, StateM);
@@ -476,18 +472,20 @@ module tb_err_tests;
     tb_top.u_tests.finish_traffic();
   endtask
 
-  // Snoops that wait for a credit longer than the timeout, then a snoop taken and never answered
+  // Snoops that wait for a credit are timed out and never sent, then a snoop
+  // taken and never answered times out as well
   task automatic test_snoop_credit_backpressure();
     localparam int unsigned Reads = 5;
-    localparam int unsigned Hold = 4 * Timeout;
     localparam int unsigned Margin = 40;
+    localparam int unsigned Hold = Reads * (Timeout + Margin);
     int unsigned readers[Reads] = '{0, 2, 3, PortDma, PortDebug};
     tb_result_t r;
     tb_result_t rs[Reads];
     line_addr_t a = fresh_line();
     line_addr_t b = fresh_line();
     int unsigned mark;
-    longint unsigned released;
+    int unsigned first;
+    longint unsigned issued;
     snp_msg_t sn;
     bit ok;
 
@@ -506,55 +504,84 @@ module tb_err_tests;
     tb_check(tb_top.gen_core[1].u_bfm.u_link.in_home[0] == 0,
              "the home node still holds snoop credits of core 1");
 
-    // Hold the credits for longer than the timeout while the reads wait
+    // Hold the credits while the reads queue their snoops, which time out unsent
     mark = snoop_mark();
     foreach (rs[i]) rs[i].done = 0;
-    tb_info($sformatf(
-            "err_snoop_credit_backpressure: %0d ReadOnces wait %0d cycles for a credit", Reads, Hold
-            ));
+    tb_ref_pkg::poison_allowed[a] = 1;
+    tb_info(
+        $sformatf(
+        "err_snoop_credit_backpressure: %0d ReadOnces queue snoops of core 1 with no credit", Reads
+        ));
+    issued = cycle;
     for (int i = 0; i < Reads; i++) begin
       automatic int k = i;
       fork
         request(readers[k], ReqReadOnce, a, rs[k]);
       join_none
     end
-    tb_top.wait_cycles(Hold);
-    foreach (rs[i])
-      tb_check(!rs[i].done, $sformatf(
-               "ReadOnce %0d answered %0d cycles after issue while core 1 had no snoop credit (poison %0d)",
-               i,
-               rs[i].t_done - rs[i].t_issue,
-               rs[i].poison
-               ));
-    tb_check(snoops_of(mark, 1, a, SnpOnce) == 0, "snoop sent to core 1 without a credit");
-
-    // Release the credits and expect the owner's line in every read
-    released = cycle;
-    tb_top.gen_core[1].u_bfm.u_link.credit_hold[0] = 0;
-    foreach (rs[i]) wait_done($sformatf("ReadOnce %0d after the credits return", i), rs[i], 2000);
+    for (int unsigned t = 0; t < Hold; t++) begin
+      bit all_done = 1;
+      foreach (rs[i]) all_done &= rs[i].done;
+      if (all_done) break;
+      @(posedge tb_top.clk);
+    end
+    first = 0;
     foreach (rs[i]) begin
+      tb_check(
+          rs[i].done, $sformatf(
+          "ReadOnce %0d not answered within %0d cycles while core 1 had no snoop credit", i, Hold));
+      if (!rs[i].done) continue;
       tb_info($sformatf(
-              "err_snoop_credit_backpressure: ReadOnce %0d answered %0d cycles after issue, %0d after the credits returned, poison %0d",
+              "err_snoop_credit_backpressure: ReadOnce %0d answered %0d cycles after issue, poison %0d",
               i,
               rs[i].t_done - rs[i].t_issue,
-              longint'(rs[i].t_done) - longint'(released),
               rs[i].poison
               ));
-      tb_check(rs[i].got_data && !rs[i].poison && rs[i].data == tb_ref_pkg::latest(a), $sformatf(
-               "ReadOnce %0d after a wait for a credit: not the owner's line (poison %0d)",
-               i,
-               rs[i].poison
-               ));
-      tb_check(rs[i].t_done - rs[i].t_issue > Hold, $sformatf(
-               "ReadOnce %0d answered %0d cycles after issue, before the credits returned",
+      tb_check(rs[i].got_data && rs[i].poison, $sformatf(
+               "ReadOnce %0d whose snoop waited for a credit is not poisoned", i));
+      tb_check(rs[i].t_done - rs[i].t_issue >= Timeout, $sformatf(
+               "ReadOnce %0d answered %0d cycles after issue, before the timeout",
                i,
                rs[i].t_done - rs[i].t_issue
                ));
+      if (rs[i].t_done < rs[first].t_done || !rs[first].done) first = i;
     end
-    tb_check(snoops_of(mark, 1, a, SnpOnce) == Reads, $sformatf(
-             "%0d snoops of core 1 for %0d reads", snoops_of(mark, 1, a, SnpOnce), Reads));
+    if (rs[first].done)
+      tb_check(rs[first].t_done <= issued + Timeout + Margin, $sformatf(
+               "first ReadOnce answered %0d cycles after issue, expected at most %0d",
+               rs[first].t_done - issued,
+               Timeout + Margin
+               ));
+    tb_ref_pkg::expect_record(ErrSnpTimeout, a, tb_top.agent_keyid(readers[first]),
+                              port_idx_t'(readers[first]));
+    foreach (rs[i])
+      if (i != first)
+        tb_ref_pkg::expect_record(ErrSnpTimeout, a, tb_top.agent_keyid(readers[i]),
+                                  port_idx_t'(readers[i]));
+    tb_check(snoops_of(mark, 1, a, SnpOnce) == 0, "snoop sent to core 1 without a credit");
+
+    // Release the credits and expect none of the timed-out snoops to follow
+    tb_top.gen_core[1].u_bfm.u_link.credit_hold[0] = 0;
+    tb_top.wait_cycles(4 * Timeout);
+    tb_check(snoops_of(mark, 1, a, SnpOnce) == 0, $sformatf(
+             "%0d timed-out snoops sent to core 1 after the credits returned",
+             snoops_of(
+                 mark, 1, a, SnpOnce
+             )
+             ));
+    tb_top.u_tests.expect_state("after the credits return", 1, a, StateM);
+
+    // Expect the owner, still listed after the repair, to serve the next read
+    request(0, ReqReadOnce, a, r);
+    tb_check(r.done && r.got_data && !r.poison && r.data == tb_ref_pkg::latest(a), $sformatf(
+             "ReadOnce after the credits return: not the owner's line (poison %0d)", r.poison));
+    tb_check(
+        snoops_of(mark, 1, a, SnpOnce) == 1, $sformatf(
+        "%0d snoops of core 1 for one read after the credits return", snoops_of(mark, 1, a, SnpOnce)
+        ));
     tb_top.check_records();
     tb_top.u_tests.expect_state("after the credits return", 1, a, StateM);
+    tb_ref_pkg::poison_allowed.delete(a);
 
     // A snoop taken and never answered still times out
     tb_info("err_snoop_credit_backpressure: core 1 takes a SnpOnce and does not answer it");
@@ -578,8 +605,9 @@ module tb_err_tests;
               ));
       tb_check(r.done && r.got_data && r.poison,
                "ReadOnce with an unanswered snoop is not poisoned");
-      tb_check(r.t_done >= taken + Timeout && r.t_done <= taken + Timeout + Margin, $sformatf(
-               "ReadOnce answered %0d cycles after its snoop was issued, expected %0d to %0d",
+      tb_check(r.t_done >= r.t_issue + Timeout && r.t_done <= taken + Timeout + Margin, $sformatf(
+               "ReadOnce answered %0d cycles after issue and %0d after its snoop was issued, expected at least %0d and at most %0d",
+               r.t_done - r.t_issue,
                r.t_done - taken,
                Timeout,
                Timeout + Margin
