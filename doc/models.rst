@@ -312,9 +312,10 @@ which of them fail today.
      - C1 is listed as owner of A and stops taking snoops. C0 ReadOnce A
        six times, one after the other. The first four snoops use C1's
        credits and time out. C1 takes snoops again after the timeout
-     - the first four ReadOnces get poison. The fifth waits for a credit
-       without timing out, and it and the sixth get C1's line without a
-       record. The home node sends no snoop to C1 without a credit
+     - the first four ReadOnces get poison. The fifth read's snoop waits
+       for a credit, so it times out unsent and the read gets poison with a
+       record. The sixth gets C1's line or poison. The home node sends no
+       snoop to C1 without a credit and never sends the timed-out one
      - model
      - ``cex_slow_owner_credits``
    * - M20
@@ -329,8 +330,9 @@ which of them fail today.
      - C0 holds A in M. C0 ReadShared B evicts A. C0 sends WriteBack A and
        takes the SnpCleanInvalid only after the timeout, after WriteBack,
        a new ReadShared A and a store
-     - outside the design's guarantee (R2): the old snoop invalidates the new
-       copy and the write is lost without poison
+     - the old snoop can invalidate the new copy and lose the store, but
+       its late dirty answer poisons the line again, so a later reader gets
+       the store or poison, never older data
      - R2
      - ``cex_snoop_beyond_timeout``
    * - M22
@@ -512,6 +514,13 @@ of the model. Those reverts were run by hand and are not part of
      - A ReadShared that finds a Shared entry listing only the requester is
        served like a miss: memory, grant E, entry Unique {R}.
      - modelling choice
+
+The snoop timeout rules of the interface specification have changed since
+the message model was written. The timer now starts when the snoops are
+queued, and a late dirty answer poisons its line again. The model still
+times out only snoops that have left their queue, so the expected outcomes
+of M19 and M21 above are taken from the specification, not from a model
+run.
 
 The message model's three-core run has at most two requests in flight, so
 it does not reach the case of R18, and its timeout run ends after four

@@ -1195,13 +1195,14 @@ module tb_cex_tests;
   endtask
 
   // M19: the listed owner stops taking snoops. Its four snoop credits go to
-  // the first four reads, whose snoops time out. Waiting for a snoop credit
-  // does not count against the timeout, so the fifth read waits for the
-  // owner instead of being poisoned, and gets its line once the owner takes
-  // snoops again.
+  // the first four reads, whose snoops time out. The fifth read's snoop waits
+  // for a credit, and because the wait counts against the timeout it is
+  // poisoned and its snoop is never sent. The sixth read, after the owner
+  // takes snoops again, gets its line.
   task automatic test_slow_owner_credits();
     localparam int unsigned Reads = 6;
     localparam int unsigned Held = 4;
+    localparam int unsigned Margin = 40;
     localparam int unsigned Hold = 4 * Timeout;
     tb_result_t  r;
     line_addr_t  a = line_addr_t'(30'h005A_0091);
@@ -1219,34 +1220,49 @@ module tb_cex_tests;
       tb_ref_pkg::expect_record(ErrSnpTimeout, a, tb_top.agent_keyid(0), 0);
     end
 
-    // Wait with no credit for longer than the timeout
+    // Expect the read with no credit to time out and its snoop never to be sent
     mark   = snoop_mark();
     r.done = 0;
     fork
       request(0, ReqReadOnce, a, r);
     join_none
+    wait_done("M19 ReadOnce with no snoop credit", r, Hold);
+    if (r.done) begin
+      tb_info($sformatf(
+              "M19: ReadOnce %0d answered %0d cycles after issue, poison %0d",
+              Held,
+              r.t_done - r.t_issue,
+              r.poison
+              ));
+      tb_check(r.got_data && r.poison, $sformatf(
+               "M19: ReadOnce %0d, whose snoop waited for a credit, is not poisoned", Held));
+      tb_check(r.t_done - r.t_issue >= Timeout && r.t_done - r.t_issue <= Timeout + Margin,
+               $sformatf(
+               "M19: ReadOnce %0d answered %0d cycles after issue, expected %0d to %0d",
+               Held,
+               r.t_done - r.t_issue,
+               Timeout,
+               Timeout + Margin
+               ));
+      tb_ref_pkg::expect_record(ErrSnpTimeout, a, tb_top.agent_keyid(0), 0);
+    end
     tb_top.wait_cycles(Hold);
-    tb_check(!r.done, $sformatf(
-             "M19: ReadOnce %0d answered %0d cycles after issue while core 1 had no snoop credit (poison %0d)",
-             Held,
-             r.t_done - r.t_issue,
-             r.poison
-             ));
     tb_check(snoops_of(mark, 1, a, SnpOnce) == 0, "M19: snoop sent to core 1 without a credit");
 
-    // Core 1 takes its snoops again and answers the timed-out ones late
+    // Core 1 takes snoops again and answers the timed-out ones late
     tb_info("M19: core 1 takes snoops again");
     tb_top.gen_core[1].u_bfm.u_link.pop_hold[0] = 0;
-    wait_done("M19 ReadOnce after the credits return", r, 2000);
-    tb_check(r.got_data && (r.poison || r.data == tb_ref_pkg::latest(a)), $sformatf(
-             "M19: ReadOnce %0d did not get the owner's line", Held));
     for (int i = Held + 1; i < Reads; i++) begin
       request(0, ReqReadOnce, a, r);
       tb_check(r.done && r.got_data && (r.poison || r.data == tb_ref_pkg::latest(a)), $sformatf(
                "M19: ReadOnce %0d did not get the owner's line", i));
     end
-    tb_check(snoops_of(mark, 1, a, SnpOnce) == Reads - Held, $sformatf(
-             "M19: %0d snoops of core 1 for %0d reads", snoops_of(mark, 1, a, SnpOnce), Reads - Held
+    tb_check(snoops_of(mark, 1, a, SnpOnce) == Reads - Held - 1, $sformatf(
+             "M19: %0d snoops of core 1 for %0d reads after the credits ran out, the first of them timed out unsent",
+             snoops_of(
+                 mark, 1, a, SnpOnce
+             ),
+             Reads - Held
              ));
     tb_top.quiesce(5000);
     tb_top.u_tests.expect_state("M19", 1, a, StateM);
@@ -1288,8 +1304,8 @@ module tb_cex_tests;
   endtask
 
   // M21: the owner takes a back-invalidation late, around its timeout. Past
-  // the timeout the WriteBack keeps its data only through the table of
-  // poisoned lines.
+  // the timeout the late snoop can take the store's copy, and a later reader
+  // must then get poison instead of memory's older data.
   task automatic snoop_late(input string name, input sf_set_t set, input int unsigned late,
                             input bit beyond);
     tb_result_t r;
@@ -1321,9 +1337,10 @@ module tb_cex_tests;
     tb_top.wait_cycles(late + 100);
     tb_top.quiesce(5000);
     if (beyond) begin
-      // Outside the guarantee: the late snoop may invalidate the new copy and
-      // lose the store, so the line is taken from memory again
+      // Expect the store or poison in a read from another agent, because the
+      // late snoop may have taken the new copy and its dirty answer is dropped
       tb_ref_pkg::expect_record(ErrSnpTimeout, a, '0, '0, 0);
+      tb_ref_pkg::poison_allowed[a] = 1;
       tb_info($sformatf(
               "%s: core 0 holds A in %s, the store %0s memory",
               name,
@@ -1336,7 +1353,21 @@ module tb_cex_tests;
                   a
               )) ? "reached" : "did not reach"
               ));
-      if (tb_top.core_state(0, a) == StateI) tb_ref_pkg::rebase(a, tb_top.u_mem.peek(a));
+      request(PortDma, ReqReadOnce, a, r);
+      tb_info($sformatf("%s: DMA ReadOnce A after the late snoop, poison %0d", name, r.poison));
+      tb_check(r.done && r.got_data && (r.poison || r.data == tb_ref_pkg::latest(a)), {
+               name, ": a read after the late snoop got data older than the store"});
+      if (tb_top.core_state(0, a) == StateI && tb_top.u_mem.peek(a) != tb_ref_pkg::latest(a))
+        tb_check(r.poison, {name, ": the lost store left the line without poison"});
+
+      // Write the whole line, which ends the poison
+      write_unique(PortDma, a, '1, random_line(), rw);
+      tb_check(rw.done && rw.got_comp && !rw.err, {name, ": the full-line WriteUnique of A failed"
+               });
+      tb_ref_pkg::poison_allowed.delete(a);
+      request(PortDma, ReqReadOnce, a, r);
+      tb_check(r.done && r.got_data && !r.poison && r.data == tb_ref_pkg::latest(a), {
+               name, ": a read after the full-line write did not get its data"});
     end else begin
       tb_check(rw.got_comp && !rw.got_writego && rw.state == StateI, {
                name, ": the WriteBack that crossed the snoop did not get Comp I"});
