@@ -1,10 +1,17 @@
 # Synthesis and timing on the ASAP7 slow corner
 #
-# Arguments: top module, file list, SDC, output folder, then the macros to
-# define. The run fails if any report is missing or lacks its section.
+# Arguments: top module, file list, SDC, output folder, purpose, then the
+# macros to define. The purpose is timing, where the run also fails if the
+# estimate of the layout misses the clock, or layout, where it writes the
+# stages that guide the equivalence proof and leaves timing to layout. The
+# run fails if any report is missing or lacks its section.
 
-lassign $argv top file_list sdc out_dir
-set defines [lrange $argv 4 end]
+lassign $argv top file_list sdc out_dir purpose
+set defines [lrange $argv 5 end]
+if {$purpose ni {timing layout}} {
+  puts "ERROR: the purpose must be timing or layout, not '$purpose'"
+  exit 2
+}
 file mkdir $out_dir
 
 # Expand a file list with -f, -F and +incdir+ into sources and include folders
@@ -58,12 +65,22 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 set_reset_inputs rst_ni
 
+# Keep each register's stored value as the source has it, so that the
+# equivalence proof of the layout pairs registers
+if {$purpose eq "layout"} {
+  set_design_rules -same_polarity
+}
+
 set options [list -top $top]
 foreach dir $includes { lappend options -include $dir }
 foreach name $defines { lappend options -define $name }
 read_rtl {*}$options {*}$sources
 read_sdc $sdc
-synthesize -effort high
+if {$purpose eq "layout"} {
+  synthesize -effort high -stages $out_dir/stages
+} else {
+  synthesize -effort high
+}
 
 report_results > $out_dir/results.rpt
 report_design_area > $out_dir/area.rpt
@@ -132,7 +149,7 @@ puts $summary "slack_estimate_ps $estimate_slack"
 puts $summary "slack_ideal_clock_ps $ideal_slack"
 close $summary
 puts [read_text $out_dir/summary.rpt]
-if {$estimate_slack < 0} {
+if {$purpose eq "timing" && $estimate_slack < 0} {
   puts "ERROR: the clock is missed by [expr {-$estimate_slack}] ps by the estimate of the layout"
   exit 1
 }

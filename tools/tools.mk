@@ -21,8 +21,21 @@ ELAB = gatesyn --no-guess lint --rules chip --no-latches --top $(3) \
 # Unit and top-level tests
 TEST_RUNNER = tools/run_tests.sh
 
-# Synthesis and timing: $(4) the SDC, $(5) the output folder
-SYNTH = gatesyn tools/synth.tcl $(3) $(2) $(4) $(5) $(1)
+# Synthesis: $(4) the SDC, $(5) the output folder, $(6) the purpose (timing
+# or layout, see synth.tcl)
+SYNTH = gatesyn tools/synth.tcl $(3) $(2) $(4) $(5) $(6) $(1)
+
+# Layout by the OpenROAD flow scripts with laypnr in OpenROAD's place: $(3)
+# the top, $(4) its netlist, $(5) the SDC, $(6) the flow's configuration and
+# $(7) its work folder. The netlist and SDC names must be absolute.
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(6)) WORK_HOME=$(abspath $(7)) \
+  OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(PNR_CORES) \
+  PNR_TOP=$(3) PNR_NETLIST=$(abspath $(4)) PNR_SDC=$(abspath $(5))
+
+# Equivalence of a routed netlist with the RTL, both at the layout size: $(4)
+# the netlist, $(5) the folder of the synthesis stages, $(6) the work folder
+PROVE = tools/prove.sh $(3) $(2) $(4) $(5) $(6) $(1)
 
 # Line and branch coverage: build the testbench files $(4) into folder $(5),
 # run it with seed $(6) and plusargs $(7) into data file $(8), and summarize
@@ -46,3 +59,11 @@ COVERAGE_SUMMARY = verilator_coverage --write-info $(5)/all.info $(9) && \
 # Formatting
 FORMAT = verible-verilog-format --inplace
 FORMAT_CHECK = verible-verilog-format --verify --inplace
+
+# Gate-level simulation of a netlist $(4) with the ASAP7 cell models and no
+# timing, from unknown register values, running test $(5) of the testbench
+# files $(2) with top $(3)
+GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_SIM = poppy sim -nospecify $(addprefix +define+,$(1)) -F $(2) $(GATE_CELLS) $(4) \
+  --top $(3) --seed 1 +test=$(5)
