@@ -34,7 +34,7 @@ define run_step
 	fi
 endef
 
-.PHONY: ci lint test elab model formal synth pnr coverage mutants parse-check fmt fmt-check
+.PHONY: ci lint test elab model formal synth pnr pnr-synth gate coverage mutants parse-check fmt fmt-check
 
 # Run every step, then fail if any failed
 ci:
@@ -89,7 +89,7 @@ formal:
 synth:
 	@mkdir -p $(BUILD)/synth
 	@start=$$(date +%s); \
-	if $(call SYNTH,$(DEFINES_macros),$(FILE_LIST),$(TOP),$(SDC),$(BUILD)/synth) > $(BUILD)/synth/synth.log 2>&1; then \
+	if $(call SYNTH,$(DEFINES_macros),$(FILE_LIST),$(TOP),$(SDC),$(BUILD)/synth,timing) > $(BUILD)/synth/synth.log 2>&1; then \
 	  cat $(BUILD)/synth/summary.rpt; \
 	  echo "synth: passed in $$(( $$(date +%s) - start )) s, reports in $(BUILD)/synth"; \
 	else \
@@ -105,8 +105,40 @@ mutants:
 parse-check:
 	@$(call PARSE_CHECK,,$(FILE_LIST),$(TOP))
 
-pnr:
-	@echo "pnr: the layout flow is not built yet"; exit 1
+# Layout at the reduced size with RAM macros, of the whole block or of one
+# unit named by PNR_TOP, each from the same configuration and SDC
+PNR_TOP ?= $(TOP)
+PNR_DIR = $(BUILD)/pnr/$(PNR_TOP)
+PNR_CORES ?= 8
+DEFINES_pnr := NHN_LAYOUT NHN_ASAP7_MACROS
+PNR_RESULTS = $(PNR_DIR)/flow/results/asap7/$(PNR_TOP)/base
+
+pnr-synth:
+	@rm -rf $(PNR_DIR)
+	$(call run_step,pnr: synthesis of $(PNR_TOP) at the layout size,$(call SYNTH,$(DEFINES_pnr),$(FILE_LIST),$(PNR_TOP),$(SDC),$(PNR_DIR)/synth,layout),$(PNR_DIR)/synth/synth.log)
+	@cat $(PNR_DIR)/synth/summary.rpt
+
+pnr: pnr-synth
+	$(call run_step,pnr: place and route of $(PNR_TOP),$(call PNR_FLOW,,,$(PNR_TOP),$(PNR_DIR)/synth/$(PNR_TOP).v,$(SDC),syn/pnr/config.mk,$(PNR_DIR)/flow),$(PNR_DIR)/flow.log)
+	$(call run_step,pnr: equivalence of the routed $(PNR_TOP) with its RTL,$(call PROVE,$(DEFINES_pnr),$(FILE_LIST),$(PNR_TOP),$(PNR_RESULTS)/6_final.v,$(PNR_DIR)/synth/stages,$(PNR_DIR)/prove),$(PNR_DIR)/prove.log)
+	@python3 syn/pnr/report.py $(PNR_DIR)/flow $(PNR_TOP) | tee $(PNR_DIR)/summary.rpt; exit $${PIPESTATUS[0]}
+
+# Top-level smoke test on the synthesized netlist of the whole block at the
+# layout size, from unknown register values, outside CI because it is slow.
+# The netlist's module is renamed so that the stand-in in dv/gate can take
+# its place under the testbench.
+GATE_DIR := $(BUILD)/gate
+GATE_NETLIST := $(BUILD)/pnr/$(TOP)/synth/$(TOP).v
+GATE_TEST ?= smoke
+
+gate:
+	@[ -f $(GATE_NETLIST) ] || $(MAKE) --no-print-directory pnr-synth PNR_TOP=$(TOP)
+	@mkdir -p $(GATE_DIR)
+	@sed 's/^module $(TOP)\b/module $(TOP)_netlist/' $(GATE_NETLIST) > $(GATE_DIR)/$(TOP)_netlist.v
+	@grep -q '^module $(TOP)_netlist\b' $(GATE_DIR)/$(TOP)_netlist.v || { echo "gate: no module $(TOP) in $(GATE_NETLIST)"; exit 1; }
+	$(call run_step,gate: $(GATE_TEST) on the netlist,$(call GATE_SIM,$(DEFINES_layout),dv/gate/files.f,$(TB_TOP),$(GATE_DIR)/$(TOP)_netlist.v,$(GATE_TEST)),$(GATE_DIR)/$(GATE_TEST).log)
+	@grep -qx 'TEST PASSED' $(GATE_DIR)/$(GATE_TEST).log || { echo "gate: no TEST PASSED in $(GATE_DIR)/$(GATE_TEST).log"; exit 1; }
+	@grep 'control outputs known' $(GATE_DIR)/$(GATE_TEST).log
 
 # Line and branch coverage of the top-level testbench, reported and not gated.
 # Each shipped configuration has its own build, and a test runs on the build

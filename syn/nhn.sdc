@@ -7,8 +7,11 @@
 set period 2220
 create_clock -name clk_i -period $period [get_ports clk_i]
 
-# Leave 60 ps for jitter and for the skew the clock tree will add
-set_clock_uncertainty 60 [get_clocks clk_i]
+# Leave 60 ps of setup for jitter and for the skew the clock tree will add.
+# Hold takes 20 ps, because launch and capture share one edge, so jitter does
+# not count there, and layout times the real skew of the tree.
+set_clock_uncertainty -setup 60 [get_clocks clk_i]
+set_clock_uncertainty -hold 20 [get_clocks clk_i]
 
 # Agents, memory, registers and the crypto engine launch from flops just
 # outside the block and capture in flops just outside it. Each side of a port
@@ -34,6 +37,27 @@ set_load 4 [all_outputs]
 # The reset input is asynchronous and released through the synchronizer
 set_false_path -from [get_ports rst_ni]
 
-# The synchronized reset is one unbuffered net until placement buffers it, so
-# its recovery and removal checks are left to layout
-set_false_path -to [all_registers -async_pins]
+# Leave the recovery and removal checks out until the cells are placed,
+# because before that the synchronized reset is one unbuffered net. Layout
+# reads this file again at clock tree synthesis, which times them.
+proc nhn_cells_placed {} {
+  if {[info commands ord::get_db_block] eq ""} {
+    return 0
+  }
+  set block [ord::get_db_block]
+  if {$block eq "NULL"} {
+    return 0
+  }
+  foreach inst [$block getInsts] {
+    if {![$inst isPlaced]} {
+      return 0
+    }
+  }
+  return 1
+}
+
+if {[nhn_cells_placed]} {
+  unset_path_exceptions -to [all_registers -async_pins]
+} else {
+  set_false_path -to [all_registers -async_pins]
+}
