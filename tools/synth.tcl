@@ -2,14 +2,16 @@
 #
 # Arguments: top module, file list, SDC, output folder, purpose, then the
 # macros to define. The purpose is timing, where the run also fails if the
-# estimate of the layout misses the clock, or layout, where it writes the
-# stages that guide the equivalence proof and leaves timing to layout. The
-# run fails if any report is missing or lacks its section.
+# estimate of the layout misses the clock, layout, where it writes the stages
+# that guide the equivalence proof and leaves timing to layout, or netlist,
+# which only writes the netlist and its reports, without the stages, whose
+# memory a whole block at the layout size did not fit in on a shared
+# machine. The run fails if any report is missing or lacks its section.
 
 lassign $argv top file_list sdc out_dir purpose
 set defines [lrange $argv 5 end]
-if {$purpose ni {timing layout}} {
-  puts "ERROR: the purpose must be timing or layout, not '$purpose'"
+if {$purpose ni {timing layout netlist}} {
+  puts "ERROR: the purpose must be timing, layout or netlist, not '$purpose'"
   exit 2
 }
 file mkdir $out_dir
@@ -67,7 +69,7 @@ set_reset_inputs rst_ni
 
 # Keep each register's stored value as the source has it, so that the
 # equivalence proof of the layout pairs registers
-if {$purpose eq "layout"} {
+if {$purpose ne "timing"} {
   set_design_rules -same_polarity
 }
 
