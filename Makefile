@@ -34,7 +34,7 @@ define run_step
 	fi
 endef
 
-.PHONY: ci lint test elab model formal synth pnr pnr-synth gate coverage mutants parse-check fmt fmt-check
+.PHONY: ci lint test elab model formal synth synth-layout pnr pnr-synth gate coverage mutants parse-check fmt fmt-check
 
 # Run every step, then fail if any failed
 ci:
@@ -123,16 +123,23 @@ pnr: pnr-synth
 	$(call run_step,pnr: equivalence of the routed $(PNR_TOP) with its RTL,$(call PROVE,$(DEFINES_pnr),$(FILE_LIST),$(PNR_TOP),$(PNR_RESULTS)/6_final.v,$(PNR_DIR)/synth/stages,$(PNR_DIR)/prove),$(PNR_DIR)/prove.log)
 	@python3 syn/pnr/report.py $(PNR_DIR)/flow $(PNR_TOP) | tee $(PNR_DIR)/summary.rpt; exit $${PIPESTATUS[0]}
 
-# Top-level smoke test on the synthesized netlist of the whole block at the
-# layout size, from unknown register values, outside CI because it is slow.
-# The netlist's module is renamed so that the stand-in in dv/gate can take
-# its place under the testbench.
+# Whole block at the layout size, synthesized for its cell count and the
+# gate-level test
+LAYOUT_SYNTH_DIR := $(BUILD)/synth-layout
+
+synth-layout:
+	$(call run_step,synth: $(TOP) at the layout size,$(call SYNTH,$(DEFINES_pnr),$(FILE_LIST),$(TOP),$(SDC),$(LAYOUT_SYNTH_DIR),netlist),$(LAYOUT_SYNTH_DIR)/synth.log)
+	@cat $(LAYOUT_SYNTH_DIR)/summary.rpt
+
+# Top-level smoke test on that netlist, from unknown register values, outside
+# CI because it is slow. The netlist's module is renamed so that the stand-in
+# in dv/gate can take its place under the testbench.
 GATE_DIR := $(BUILD)/gate
-GATE_NETLIST := $(BUILD)/pnr/$(TOP)/synth/$(TOP).v
+GATE_NETLIST := $(LAYOUT_SYNTH_DIR)/$(TOP).v
 GATE_TEST ?= smoke
 
 gate:
-	@[ -f $(GATE_NETLIST) ] || $(MAKE) --no-print-directory pnr-synth PNR_TOP=$(TOP)
+	@[ -f $(GATE_NETLIST) ] || $(MAKE) --no-print-directory synth-layout
 	@mkdir -p $(GATE_DIR)
 	@sed 's/^module $(TOP)\b/module $(TOP)_netlist/' $(GATE_NETLIST) > $(GATE_DIR)/$(TOP)_netlist.v
 	@grep -q '^module $(TOP)_netlist\b' $(GATE_DIR)/$(TOP)_netlist.v || { echo "gate: no module $(TOP) in $(GATE_NETLIST)"; exit 1; }
