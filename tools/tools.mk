@@ -65,5 +65,5 @@ FORMAT_CHECK = verible-verilog-format --verify --inplace
 # files $(2) with top $(3)
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GATE_SIM = poppy sim -nospecify $(addprefix +define+,$(1)) -F $(2) $(GATE_CELLS) $(4) \
+GATE_SIM = poppy sim --timescale 1ns/1ps -nospecify $(addprefix +define+,$(1)) -F $(2) $(GATE_CELLS) $(4) \
   --top $(3) --seed 1 +test=$(5)
