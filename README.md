@@ -37,6 +37,7 @@ written in SystemVerilog.
 | `doc/interface.rst` | ports, messages, request outcomes, errors, register map |
 | `doc/architecture.rst` | units and the contracts between them |
 | `doc/verification.rst` | testbenches, tests, mutants, coverage |
+| `doc/layout.rst` | layout flow, constraints, gate-level test |
 | `doc/models.rst` | protocol and pipeline models |
 | `doc/design_review.rst` | review findings and what covers them |
 | `doc/known_issues.rst` | failing tests, missed targets, features not built |
@@ -54,9 +55,11 @@ make ci
 It runs `lint` (Verilator and slang on both shipped sizes), `test` (every
 unit and top-level test), `elab` (synthesis lint) and `mutants`. Other
 targets are `model` (protocol models), `synth` (full-size synthesis and
-timing), `coverage` and `fmt`. `tools/README.rst` lists the tool that runs
-each step and its version. The layout size is selected with the macro
-`NHN_LAYOUT` (256 snoop filter sets).
+timing), `pnr` (layout at the reduced size, whole or one unit by
+`PNR_TOP`), `gate` (the smoke test on the netlist), `coverage` and `fmt`.
+`tools/README.rst` lists the tool that runs each step and its version. The
+layout size is selected with the macro `NHN_LAYOUT` (256 snoop filter sets
+and an 8 KiB metadata cache), and `doc/layout.rst` describes the layout.
 
 ## Features
 
