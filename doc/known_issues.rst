@@ -13,8 +13,14 @@ Features not built
 
    * - Feature
      - State
-   * - Layout flow (``make pnr``)
-     - Not built; the target says so and fails
+   * - Layout of every unit (``make pnr PNR_TOP=<unit>``)
+     - The whole block at the layout size is too large to lay out in one
+       run here (the metadata cache alone has 131,547 cells), so it is laid
+       out unit by unit. ``nhn_sf`` and ``nhn_err_unit`` pass. The trackers
+       (``nhn_txn``), the request pipeline, the memory protection units
+       other than the metadata cache, the memory port, the registers and
+       the top-level glue have not been laid out. ``doc/layout.rst`` lists
+       the results
    * - Coverage gate and a formal proof of the counter serializer
      - Coverage is reported by ``make coverage`` and not gated, and the
        figure in the README is from before page re-encryption and the
@@ -148,6 +154,11 @@ Weaknesses
 
    * - Weakness
      - Reason
+   * - The equivalence proofs of the layout match registers freely
+     - ``make pnr`` proves each routed netlist equal to its RTL with free
+       registers and the RTL's power-up state chosen to suit. A
+       register-by-register job on ``nhn_sf`` ended without an answer,
+       because layout renames and merges registers
    * - The metadata victim tier "dirty leaf or node whose parent is cached"
        is a hint
      - Each way keeps a flag and a 4-bit hash of its parent. A hash
