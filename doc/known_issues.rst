@@ -13,6 +13,14 @@ Features not built
 
    * - Feature
      - State
+   * - Whole-block synthesis at the layout size and the gate-level smoke
+       test (``make synth-layout``, ``make gate``)
+     - Not run to the end. The synthesis ran over 75 minutes on a shared
+       machine without finishing, and an earlier run was ended by the
+       machine running out of memory. ``make gate`` was checked only with
+       the RTL in the netlist's place (``smoke`` passed, the control
+       outputs were known in every cycle after reset), which proves the
+       testbench wiring and not the netlist
    * - Layout of every unit (``make pnr PNR_TOP=<unit>``)
      - The whole block at the layout size is too large to lay out in one
        run here (the metadata cache alone has 131,547 cells), so it is laid
@@ -65,6 +73,19 @@ Missed targets
    * - Target
      - Best figure
      - Reason and next step
+   * - Layout of the metadata cache (``make pnr PNR_TOP=nhn_md``) with no
+       negative setup or hold slack at WC and BC
+     - One attempt, not run to the end. After clock tree synthesis: worst
+       setup slack -141.0 ps at WC on 13 endpoints (MSHR state to the
+       ``idle_o`` output and to the MSHR next state), 32 hold failures,
+       worst -38.9 ps at BC, all on paths from input ports. 131,547 cells
+       after synthesis, 32,995 hold buffers added by layout
+     - The MSHR state paths miss by about 140 ps on an ideal clock too, so
+       they are fixed in the RTL. The input hold failures come from the
+       clock tree's insertion delay (180 to 450 ps) against the 40 ps
+       minimum input delay on an ideal port clock. The next step is to time
+       the ports against a virtual clock whose source latency is the
+       tree's insertion delay
    * - Reads of other pages keep at least 70% of their throughput during a
        page re-encryption (``reenc_perf``)
      - 69.7% (0.276 against 0.396 lines per cycle), with the re-encryption
