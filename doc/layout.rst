@@ -64,9 +64,10 @@ equivalence. A difference, a time-out or no answer fails.
 Results
 -------
 
-The whole block at the layout size is past the 40,000 cells up to which the
-requirements lay a block out whole, so it is laid out unit by unit, starting
-with the units that hold the RAM macros. Each row gives what ``make pnr
+The whole block at the layout size is far past the 40,000 cells up to which
+the requirements lay a block out whole (the metadata cache alone has 131,547
+cells after synthesis), so it is laid out unit by unit, starting with the
+units that hold the RAM macros. Each row gives what ``make pnr
 PNR_TOP=<unit>`` measured. Slacks are the worst of each corner in ps, cells
 are standard cells after layout, and a unit not listed was not laid out.
 
@@ -97,6 +98,9 @@ are standard cells after layout, and a unit not listed was not laid out.
      - 17.93
      - 0, 0
      - proved
+
+The metadata cache (``nhn_md``) was not laid out to the end. The known-issues
+list gives its figures after clock tree synthesis.
 
 The equivalence checker proves each routed netlist against the RTL with the
 registers matched freely and the RTL's power-up state chosen to suit, which
