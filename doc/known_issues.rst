@@ -75,13 +75,13 @@ Missed targets
      - Reason and next step
    * - Layout of the metadata cache (``make pnr PNR_TOP=nhn_md``) with no
        negative setup or hold slack at WC and BC
-     - One attempt, not run to the end. After clock tree synthesis: worst
-       setup slack -141.0 ps at WC on 13 endpoints (MSHR state to the
-       ``idle_o`` output and to the MSHR next state), 32 hold failures,
-       worst -38.9 ps at BC, all on paths from input ports. 131,547 cells
-       after synthesis, 32,995 hold buffers added by layout
+     - One attempt, not run to the end. After global routing: worst setup
+       slack -132.6 ps at WC on 7 endpoints (MSHR state to the ``idle_o``
+       output), no hold failure. After clock tree synthesis there were 32
+       hold failures (worst -38.9 ps at BC, all from input ports), which
+       took 32,995 hold buffers. 131,547 cells after synthesis
      - The MSHR state paths miss by about 140 ps on an ideal clock too, so
-       they are fixed in the RTL. The input hold failures come from the
+       they are fixed in the RTL. The input hold repairs come from the
        clock tree's insertion delay (180 to 450 ps) against the 40 ps
        minimum input delay on an ideal port clock. The next step is to time
        the ports against a virtual clock whose source latency is the
