@@ -28,9 +28,10 @@ Units
      - free tracker pool, internal reserve, the sequencer's share, grant
        reservations, retry queue
    * - ``nhn_req_pipe``
-     - stages A, R, E, C and D, set interlock, line CAM compare, decision
-       table, ownership check, victim choice, region purge, the table of
-       poisoned lines (``nhn_pipe_poison``)
+     - stages A (``nhn_pipe_pick``), R and E (``nhn_pipe_lookup``), C
+       (``nhn_pipe_select``) and D (``nhn_pipe_commit``), set interlock, line
+       CAM compare, decision table, ownership check, victim choice, region
+       purge, the table of poisoned lines (``nhn_pipe_poison``)
    * - ``nhn_sf``, ``nhn_sf_victim``
      - snoop filter banks with SECDED, post-reset and recovery clear,
        scrubber, way selection
@@ -134,7 +135,19 @@ Poisoned lines
    line back to the table. A poisoned victim enters the table in D, and a
    tracker sends a table repair for a victim whose back-invalidation timed
    out and a mark for a data write that failed, before it retires. A line
-   that finds the table full locks down its region.
+   that finds the table full locks down its region. D writes a line of an
+   initializing region (``region_init_i``) to the table without its poison
+   flag, so it is kept only while it lists a core.
+
+Region purge
+   A purge operation takes one line of its region per visit. E chooses it
+   among the filter ways that no tracker holds. The table lines of the set
+   and region that list a core are scanned in R, and E compares the first
+   one with the line CAM. C takes that table line when no filter way is
+   left and no tracker holds it. D hands the line to a reserve tracker as a
+   victim, clears the taken table line and every table line of the set and
+   region that lists no core, and raises ``purge_more_o`` while a line of
+   the region is left in the set, held or waiting for a reserve tracker.
 
 Busy ways
    ``way_valid_o[t]``, ``trk_set_o[t]`` and ``trk_way_o[t]`` give the filter
@@ -152,6 +165,24 @@ Wake and repair
    entry it finds by tag, frees the entry when no holder and no poison
    remain, and pulses ``repair_done_o`` the same way before the tracker
    retires.
+
+Fenced cores
+   C reads ``port_fenced_i`` for the request's port. A request of a fenced
+   port is decided without the filter and writes nothing to it: a read gets
+   ``FlowPoisonData``, CleanUnique and WriteUnique get ``FlowErrorComp``, an
+   Evict gets ``FlowEvict``, and a WriteBack gets ``FlowFlushWriteBack`` with
+   ``err`` set, also in flush mode. The tracker sends WriteGo for that
+   WriteBack and drops its WriteData. No error is reported for these
+   requests.
+
+Error reports
+   Stage D has two report ports, each registered, which feed two sources of
+   the error unit. ``err_o`` carries the operation's own error (ownership or
+   protocol) and ``set_err_o`` the error found in the set it read (the
+   uncorrectable entry, else the lowest corrected way). Both can be valid in
+   one cycle, for example for a WriteBack from the DMA port that meets an
+   uncorrectable way. ``ce_extra_o`` counts the corrected ways of the set
+   beyond the one reported, for CE_COUNT.
 
 Tracker supply
 --------------
@@ -173,10 +204,40 @@ Retry: it waits at its port's request head and takes any tracker beyond the
 reserve and the outstanding grants, ahead of the retry queue, and a grant
 leaves one tracker for it.
 
-A tracker whose snoop timed out completes its transaction but returns to the
-pool only when every late answer has arrived, so that its four-bit
-generation never meets an old answer. Its snoop timer starts when its last
-snoop leaves on the link.
+A tracker returns to the pool when its transaction completes, also when a
+snoop of it timed out and late answers are still on their way.
+
+Snoop engine
+------------
+
+The snoop engine keeps a copy of each core's snoop credits and hands a snoop
+to the port's output register only with a credit for it, so the port sends
+every snoop in the next cycle and a snoop that waits for a credit waits in
+the engine. Stage D writes the first snoop of a core straight into that
+register when the register is free and a credit is there. The others wait in
+their tracker and are picked into one register per core, which drops a
+snoop whose tracker timed out or has moved on.
+
+Each tracker starts its snoop timer in the cycle of its allocation. When it
+fires, the snoops still in the engine are dropped and their cores owe
+nothing. Every tracker counts what its current transaction is still owed:
+the SnpResps by core and the SnpData beats that a SnpResp with ``fwd``
+announced. When the tracker is allocated again while it is still owed
+something, that count moves to a second record with the old generation and
+line, which takes the late answers and drops them. The next generation is
+prepared one cycle ahead and skips the kept one, so a tracker is never
+started in two cycles in a row. A new timeout that leaves answers owed
+replaces the kept record.
+
+A late SnpResp with ``dirty`` set asks for a poison mark of its line. The
+marks go one at a time through the pipeline's mark input, which they share
+with the re-encryption sequencer. From the cycle after such an answer until
+its mark has passed stage D, every tracker on that line takes poison and no
+tracker turns a snoop answered without data into a memory read, so no read
+takes the old line in between.
+
+A fenced core (``fenced`` from the recovery controller) is taken out of every
+snoop's targets and counts as having answered.
 
 Snoop filter
 ------------
@@ -193,6 +254,56 @@ Data buffer
 The buffer holds one line slot per tracker, indexed by tracker number, in two
 1R1W banks of 64 by 256 bits, one per beat. Memory read beats, write data and
 snoop data are written by beat. CompData and AXI write data are read by beat.
+
+Each agent beat first enters a held register per port. What it needs of its
+tracker (whether the tracker takes it, its requester port, forward and merge
+modes, the beats already in and whether the first CompData beat has left) is
+looked up in the same cycle and registered with it, as it will be in the next
+cycle. The lookup adds this cycle's starts, retirements, timeouts, memory
+beats and CompData beats by tracker, and this cycle's agent beats by
+comparing tracker numbers first and taking the accept decisions last. A beat
+that stays in the register is looked up again, so the forward, slot write and
+accept decisions start from registers.
+
+Memory port
+-----------
+
+``nhn_mem_port`` has a read side and a write side, each with its own pool of
+32 AXI IDs and a round-robin choice between the trackers (through the data
+path) and the metadata cache. A request is accepted only when an ID is free
+and no retry waits, and both are known from flops a cycle ahead.
+
+A read takes the lowest free ID as it is accepted and enters a two-entry AR
+queue, so AR leaves in the next cycle. Read beats enter a two-entry queue
+together with the owner of their ID, and leave it toward the owner's slot.
+The done event follows one cycle after the last beat.
+
+A write enters a two-entry command queue. The command at its head reads its
+two beats from the data buffer or the MSHR on consecutive cycles, sends AW
+with the first, and the data reaches a four-entry W queue a cycle after each
+read. A write response enters a two-entry queue together with its owner and
+whether it is to be retried, and the done event leaves from the head of that
+queue.
+
+.. list-table:: Cycles added by the memory port on an idle port
+   :header-rows: 1
+
+   * - Transfer
+     - Before the bus
+     - After the bus
+     - Total
+   * - Read (request to AR, last R beat to done)
+     - 1
+     - 2
+     - 3
+   * - Write (request to last W beat, B to done)
+     - 4
+     - 1
+     - 5
+
+The unit test ``mem_latency_seed8`` (``make test``) measures these against a
+fixed 60-cycle memory. SLVERR and DECERR are retried once from the ID's held
+address, ahead of new requests.
 
 Memory protection
 -----------------
@@ -256,7 +367,9 @@ Tracker side of the data path
    address and the key ID that owns the data) and read their data buffer slot
    through ``buf_rd``. ``nhn_mp_data`` looks up the region of each request.
    A plaintext request passes to the memory port in the same cycle, and its
-   beats, buffer reads and done events pass back unchanged. For an encrypted
+   beats and buffer reads pass back unchanged. Every done event to the
+   trackers leaves from a register, so a plaintext done reaches the tracker
+   one cycle after the memory port reports it. For an encrypted
    region the unit answers the tracker itself: it writes plaintext beats into
    the slot through the ``mrd_beat`` path and reports ``mrd_done``, or it
    serves the memory port's ``buf_rd`` of the slot from its own line buffer
@@ -270,7 +383,20 @@ Tracker side of the data path
    entry per tracker, so it never refuses a request, and two pairs of
    line-buffer RAMs: ciphertext from memory, and results of the engine for
    delivery and for the memory port's write reads. Beats that it delivers to
-   the trackers leave from flops.
+   the trackers leave from flops. A write's plaintext is fetched from the
+   data buffer into a ring of four staging lines, which are loaded, fetched
+   and encrypted in order, so that fetches overlap the engine requests of
+   earlier lines. The unit test ``mpdata_throughput_seed14`` measures 0.377
+   encrypted writes per cycle with a stand-in serializer, and
+   ``mpdata_ser_throughput_seed39`` 0.319 with the real one.
+
+Operation table picks
+   Every shared step (memory read and write, MAC request, plaintext fetch,
+   decrypt, encrypt, delivery, done events, error reports) waits in a mask
+   that is registered from the table's next state, so that each pick starts
+   from flops. The memory and MAC requests are issued from a registered pick
+   that is held until taken, and the done events, line operation answers and
+   error reports leave from registers. Each of these costs one cycle.
 
 Counter serializer port
    ``ctr_req_t`` and ``ctr_rsp_t``, ``mac_req_t`` and ``mac_rsp_t``, each a
@@ -309,6 +435,40 @@ Metadata operations
    dirty MAC line, a dirty leaf or node whose parent is cached (a per-way
    hint), any dirty line. ``md_region_busy_o`` marks every region with a
    walk, a fetch or a metadata write-back in flight.
+
+Metadata cache pipeline
+   An operation is issued into stage 0, reads the tag array for stage 1 and
+   looks up the MSHRs and the pins there, and compares tags and chooses the
+   action and victim in stage 2 (``nhn_md_decide``), which also reads the data
+   array. Stage 3 (``nhn_md_apply``) corrects the data and applies the access,
+   and stage 4 (``nhn_md_finish``) writes both arrays, answers, parks the
+   operation and sends the MSHR command. The victim choice in stage 2 works
+   from flops: stage 1 registers the pinned ways and the dirty and client
+   flags of the operation's MSHR. The MSHR lines are compared with the
+   operation in stage 2 against the lines they will hold in stage 3, and the
+   lowest free MSHR is registered for stage 4, leaving out an entry taken
+   in the same cycle.
+
+MSHR entries
+   The MSHR table (``nhn_md_mshr``) decodes each line as an entry takes it:
+   the parent and leaf MAC lines of its walk steps, the MSHRs that a walk to
+   the parent keeps free, its root counter, AXI address and first data line.
+   The offers of walk accesses (``nhn_md_mshr_arb``) use registered checks.
+   Each entry's two walk lines are compared with every operation in the
+   pipeline and the one issued, and the spare MSHRs and park entries are
+   counted less the operation issued, so that the checks hold a cycle later.
+   An entry that waits to free uses a registered compare of its own set in
+   the same way. ``MD_BASE`` is read as an entry takes its line, which is
+   why it must not change while metadata is in use.
+
+Region state
+   ``nhn_mp_state`` keeps each epoch and root counter as a SECDED code word.
+   The corrected words and their flags are registered every cycle, and the
+   repair of one faulty word per cycle, a raise and a root increment are
+   encoded from these copies. A word written at the last edge is shown and
+   used with its written value until its copy catches up. Raise readiness
+   and the increment of a faulty root look at the code word as it is now,
+   so that a fault is reported before a write replaces the word.
 
 Crypto clients
    ``cry_client_req_t`` and ``cry_client_rsp_t``. A client asks only when it
@@ -463,13 +623,16 @@ Suspension and flush mode
 Drain, flush and clear
    ``drain_busy`` from the trackers is a register, high while any tracker is
    active, waiting, woken or being allocated. Parked, page-waiting and
-   suspended trackers, and trackers kept only for late snoop answers, do not
-   count. When it is low, the controller raises ``flush_snp_req`` for every
-   core. The snoop engine sends one SnpFlushAll (address, tracker and
+   suspended trackers do not count. When it is low, the controller raises
+   ``flush_snp_req`` for every core that is not fenced. The snoop engine sends one SnpFlushAll (address, tracker and
    generation zero) to each core after the snoops already queued for it and
    reports ``flush_snp_sent`` one cycle after the send, and it reports each
    FlushDone on ``flush_done`` one cycle after taking it. A FlushDone that
-   was not asked for is dropped. When every core has sent FlushDone,
+   was not asked for is dropped. A core whose FlushDone has not come
+   FLUSH_TIMEOUT cycles after the request is fenced: the controller sets its
+   bit of ``fenced``, drops its request, counts it as done and sends a snoop
+   timeout record of the core through the trackers' error output. The
+   request pipeline gets the fence as ``port_fenced``. When every core has sent FlushDone,
    ``drain_busy`` is low and the pipeline is idle, the controller clears the
    filter with ``clear_req``. The recovery clear keeps each poisoned entry
    (line, owner and mark, with no core listed) and takes ``SfSets + 2``
