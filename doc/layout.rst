@@ -70,6 +70,9 @@ cells after synthesis), so it is laid out unit by unit, starting with the
 units that hold the RAM macros. Each row gives what ``make pnr
 PNR_TOP=<unit>`` measured. Slacks are the worst of each corner in ps, cells
 are standard cells after layout, and a unit not listed was not laid out.
+These runs were made before the latest changes to the shared package (a
+seventh error source and wider tracker generations), the metadata cache and
+the request pipeline were merged, and they were not rerun.
 
 .. list-table::
    :header-rows: 1
