@@ -24,7 +24,8 @@ Features not built
    * - Layout of every unit (``make pnr PNR_TOP=<unit>``)
      - The whole block at the layout size is too large to lay out in one
        run here (the metadata cache alone has 131,547 cells), so it is laid
-       out unit by unit. ``nhn_sf`` and ``nhn_err_unit`` pass. The trackers
+       out unit by unit. ``nhn_sf`` and ``nhn_err_unit`` pass, and ``nhn_md``
+       misses setup (see Missed targets). The trackers
        (``nhn_txn``), the request pipeline, the memory protection units
        other than the metadata cache, the memory port, the registers and
        the top-level glue have not been laid out. ``doc/layout.rst`` lists
@@ -75,17 +76,19 @@ Missed targets
      - Reason and next step
    * - Layout of the metadata cache (``make pnr PNR_TOP=nhn_md``) with no
        negative setup or hold slack at WC and BC
-     - One attempt, not run to the end. After global routing: worst setup
-       slack -132.6 ps at WC on 7 endpoints (MSHR state to the ``idle_o``
-       output), no hold failure. After clock tree synthesis there were 32
-       hold failures (worst -38.9 ps at BC, all from input ports), which
-       took 32,995 hold buffers. 131,547 cells after synthesis
-     - The MSHR state paths miss by about 140 ps on an ideal clock too, so
-       they are fixed in the RTL. The input hold repairs come from the
-       clock tree's insertion delay (180 to 450 ps) against the 40 ps
-       minimum input delay on an ideal port clock. The next step is to time
-       the ports against a virtual clock whose source latency is the
-       tree's insertion delay
+     - One attempt: every net routed, no router violation, hold met at both
+       corners (+22.9 ps WC, +12.3 ps BC), setup -60.8 ps at WC on one
+       endpoint, the unit's ``idle_o`` output from the MSHR line registers
+       (+694.4 ps at BC). 200,537 cells after layout, 131,547 after
+       synthesis
+     - The MSHR state and line paths also miss by about 140 ps on an ideal
+       clock inside the unit, so they are fixed in the RTL. At the unit's
+       boundary ``idle_o`` has only the 666 ps output budget of a port.
+       Clock tree synthesis added 32,995 hold buffers on paths from input
+       ports, because the tree's insertion delay (180 to 450 ps) stands
+       against the 40 ps minimum input delay on an ideal port clock. The
+       next step is to time the ports against a virtual clock whose source
+       latency is the tree's insertion delay
    * - Reads of other pages keep at least 70% of their throughput during a
        page re-encryption (``reenc_perf``)
      - 69.7% (0.276 against 0.396 lines per cycle), with the re-encryption

@@ -93,6 +93,14 @@ the request pipeline were merged, and they were not rerun.
      - 1.04
      - 0, 0
      - proved
+   * - ``nhn_md``
+     - 200,537 (5)
+     - -60.82
+     - 22.89
+     - 694.37
+     - 12.25
+     - 0, 0
+     - not known yet
    * - ``nhn_err_unit``
      - 15,782 (0)
      - 533.23
@@ -102,8 +110,8 @@ the request pipeline were merged, and they were not rerun.
      - 0, 0
      - proved
 
-The metadata cache (``nhn_md``) was not laid out to the end. The known-issues
-list gives its figures after clock tree synthesis.
+The metadata cache misses setup at WC on one endpoint, its ``idle_o`` output,
+so its layout does not pass. The known-issues list gives the reason.
 
 The equivalence checker proves each routed netlist against the RTL with the
 registers matched freely and the RTL's power-up state chosen to suit, which

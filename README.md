@@ -112,6 +112,7 @@ weakness.
 | clock at the ASAP7 slow corner, full size | 450 MHz | +4.5 ps slack on the layout estimate, -569 ps on an ideal clock (missed on an ideal clock, see known issues; no layout run) | `make synth` |
 | layout of the snoop filter at the layout size (256 sets, 12 RAM macros), ASAP7 WC and BC | every net routed, no router violation, no negative setup or hold slack at 450 MHz | passed: 23,251 cells, worst setup +69.7 ps (WC), worst hold +1.0 ps (BC), 0 unrouted nets, 0 violations, routed netlist proved equal to the RTL | `make pnr PNR_TOP=nhn_sf` |
 | layout of the error unit | as above | passed: 15,782 cells, worst setup +533.2 ps (WC), worst hold +17.9 ps (BC), 0 unrouted nets, 0 violations, proved equal | `make pnr PNR_TOP=nhn_err_unit` (both layouts run before the latest package and unit changes were merged, not rerun) |
-| layout of the other units and of the whole block | as above | not run to the end (see known issues) | `make pnr` |
+| layout of the metadata cache (8 KiB, 5 RAM macros) | as above | missed: 200,537 cells, 0 unrouted nets, 0 violations, hold met, setup -60.8 ps at WC on the unit's `idle_o` output (see known issues) | `make pnr PNR_TOP=nhn_md` |
+| layout of the other units and of the whole block | as above | not run (see known issues) | `make pnr` |
 | smoke test on the netlist from unknown register values | passes, every control output known after reset | not run (see known issues) | `make gate` |
 | RTL line and branch coverage, top-level tests | reported, not gated yet | 97.3% of lines, 93.8% of branches (default configuration, measured before page re-encryption and the recovery sequence were built, not rerun; see `doc/coverage.rst`) | `make coverage` |
