@@ -178,6 +178,9 @@ Weaknesses
 
    * - Weakness
      - Reason
+   * - The routed metadata cache has no equivalence result
+     - Its proof (200,537 cells) was still running after eight minutes
+       when this release's results were written, and counts as not passed
    * - The equivalence proofs of the layout match registers freely
      - ``make pnr`` proves each routed netlist equal to its RTL with free
        registers and the RTL's power-up state chosen to suit. A

@@ -100,7 +100,7 @@ the request pipeline were merged, and they were not rerun.
      - 694.37
      - 12.25
      - 0, 0
-     - not known yet
+     - not finished
    * - ``nhn_err_unit``
      - 15,782 (0)
      - 533.23
@@ -111,7 +111,9 @@ the request pipeline were merged, and they were not rerun.
      - proved
 
 The metadata cache misses setup at WC on one endpoint, its ``idle_o`` output,
-so its layout does not pass. The known-issues list gives the reason.
+so its layout does not pass. The known-issues list gives the reason. Its
+equivalence proof had run for over eight minutes without an answer when
+these results were written, so it is open.
 
 The equivalence checker proves each routed netlist against the RTL with the
 registers matched freely and the RTL's power-up state chosen to suit, which
