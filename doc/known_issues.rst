@@ -13,8 +13,23 @@ Features not built
 
    * - Feature
      - State
-   * - Layout flow (``make pnr``)
-     - Not built; the target says so and fails
+   * - Whole-block synthesis at the layout size and the gate-level smoke
+       test (``make synth-layout``, ``make gate``)
+     - Not run to the end. The synthesis ran over 75 minutes on a shared
+       machine without finishing, and an earlier run was ended by the
+       machine running out of memory. ``make gate`` was checked only with
+       the RTL in the netlist's place (``smoke`` passed, the control
+       outputs were known in every cycle after reset), which proves the
+       testbench wiring and not the netlist
+   * - Layout of every unit (``make pnr PNR_TOP=<unit>``)
+     - The whole block at the layout size is too large to lay out in one
+       run here (the metadata cache alone has 131,547 cells), so it is laid
+       out unit by unit. ``nhn_sf`` and ``nhn_err_unit`` pass, and ``nhn_md``
+       misses setup (see Missed targets). The trackers
+       (``nhn_txn``), the request pipeline, the memory protection units
+       other than the metadata cache, the memory port, the registers and
+       the top-level glue have not been laid out. ``doc/layout.rst`` lists
+       the results
    * - Coverage gate and a formal proof of the counter serializer
      - Coverage is reported by ``make coverage`` and not gated, and the
        figure in the README is from before page re-encryption and the
@@ -74,6 +89,21 @@ Missed targets
      - The uncorrectable metadata cache tag in the encrypt-only region is
        a miss in every shard that holds it. The full campaign did not run
        to its end, see the fault campaign in the verification document
+   * - Layout of the metadata cache (``make pnr PNR_TOP=nhn_md``) with no
+       negative setup or hold slack at WC and BC
+     - One attempt: every net routed, no router violation, hold met at both
+       corners (+22.9 ps WC, +12.3 ps BC), setup -60.8 ps at WC on one
+       endpoint, the unit's ``idle_o`` output from the MSHR line registers
+       (+694.4 ps at BC). 200,537 cells after layout, 131,547 after
+       synthesis
+     - The MSHR state and line paths also miss by about 140 ps on an ideal
+       clock inside the unit, so they are fixed in the RTL. At the unit's
+       boundary ``idle_o`` has only the 666 ps output budget of a port.
+       Clock tree synthesis added 32,995 hold buffers on paths from input
+       ports, because the tree's insertion delay (180 to 450 ps) stands
+       against the 40 ps minimum input delay on an ideal port clock. The
+       next step is to time the ports against a virtual clock whose source
+       latency is the tree's insertion delay
    * - Reads of other pages keep at least 70% of their throughput during a
        page re-encryption (``reenc_perf``)
      - 69.7% (0.276 against 0.396 lines per cycle), with the re-encryption
@@ -175,6 +205,14 @@ Weaknesses
 
    * - Weakness
      - Reason
+   * - The routed metadata cache has no equivalence result
+     - Its proof (200,537 cells) was still running after eight minutes
+       when this release's results were written, and counts as not passed
+   * - The equivalence proofs of the layout match registers freely
+     - ``make pnr`` proves each routed netlist equal to its RTL with free
+       registers and the RTL's power-up state chosen to suit. A
+       register-by-register job on ``nhn_sf`` ended without an answer,
+       because layout renames and merges registers
    * - The metadata victim tier "dirty leaf or node whose parent is cached"
        is a hint
      - Each way keeps a flag and a 4-bit hash of its parent. A hash

@@ -37,6 +37,7 @@ written in SystemVerilog.
 | `doc/interface.rst` | ports, messages, request outcomes, errors, register map |
 | `doc/architecture.rst` | units and the contracts between them |
 | `doc/verification.rst` | testbenches, tests, mutants, coverage |
+| `doc/layout.rst` | layout flow, constraints, gate-level test |
 | `doc/models.rst` | protocol and pipeline models |
 | `doc/design_review.rst` | review findings and what covers them |
 | `doc/known_issues.rst` | failing tests, missed targets, features not built |
@@ -54,9 +55,12 @@ make ci
 It runs `lint` (Verilator and slang on both shipped sizes), `test` (every
 unit and top-level test), `elab` (synthesis lint) and `mutants`. Other
 targets are `model` (protocol models), `synth` (full-size synthesis and
-timing), `coverage`, `faults` (the fault injection campaign) and `fmt`.
-`tools/README.rst` lists the tool that runs each step and its version. The
-layout size is selected with the macro `NHN_LAYOUT` (256 snoop filter sets).
+timing), `pnr` (layout at the reduced size, whole or one unit by
+`PNR_TOP`), `gate` (the smoke test on the netlist), `coverage`, `faults`
+(the fault injection campaign) and `fmt`. `tools/README.rst` lists the tool
+that runs each step and its version. The layout size is selected with the
+macro `NHN_LAYOUT` (256 snoop filter sets and an 8 KiB metadata cache), and
+`doc/layout.rst` describes the layout.
 
 ## Features
 
@@ -108,4 +112,9 @@ weakness.
 | fault campaign, 2,000 faults | at least 99.5% detected, logged and recovered | 95% over the 20 faults of the one shard that finished (missed, not run to 2,000; see known issues) | `make faults` |
 | first credit after reset release | after the 512-cycle clear | 516 cycles | `make test` (`smoke`) |
 | clock at the ASAP7 slow corner, full size | 450 MHz | +4.5 ps slack on the layout estimate, -569 ps on an ideal clock (missed on an ideal clock, see known issues; no layout run) | `make synth` |
+| layout of the snoop filter at the layout size (256 sets, 12 RAM macros), ASAP7 WC and BC | every net routed, no router violation, no negative setup or hold slack at 450 MHz | passed: 23,251 cells, worst setup +69.7 ps (WC), worst hold +1.0 ps (BC), 0 unrouted nets, 0 violations, routed netlist proved equal to the RTL | `make pnr PNR_TOP=nhn_sf` |
+| layout of the error unit | as above | passed: 15,782 cells, worst setup +533.2 ps (WC), worst hold +17.9 ps (BC), 0 unrouted nets, 0 violations, proved equal | `make pnr PNR_TOP=nhn_err_unit` (both layouts run before the latest package and unit changes were merged, not rerun) |
+| layout of the metadata cache (8 KiB, 5 RAM macros) | as above | missed: 200,537 cells, 0 unrouted nets, 0 violations, hold met, setup -60.8 ps at WC on the unit's `idle_o` output (see known issues) | `make pnr PNR_TOP=nhn_md` |
+| layout of the other units and of the whole block | as above | not run (see known issues) | `make pnr` |
+| smoke test on the netlist from unknown register values | passes, every control output known after reset | not run (see known issues) | `make gate` |
 | RTL line and branch coverage, top-level tests | reported, not gated yet | 97.3% of lines, 93.8% of branches (default configuration, measured before page re-encryption and the recovery sequence were built, not rerun; see `doc/coverage.rst`) | `make coverage` |
