@@ -53,7 +53,8 @@ module nhn_pipe_lookup
     output logic                              c_scan_more_o,
     output poison_idx_t                       c_scan_slot_o,
     output victim_info_t                      c_scan_line_o,
-    output logic                              c_scan_held_o
+    output logic                              c_scan_held_o,
+    output logic                              c_purge_trk_o
 );
 
   stage_op_t       e_q;
@@ -75,6 +76,7 @@ module nhn_pipe_lookup
   poison_idx_t     c_scan_slot_q;
   victim_info_t    c_scan_line_q;
   logic            c_scan_held_q;
+  logic            c_purge_trk_q;
 
   // Stage R
   stage_op_t       r_pass;
@@ -92,6 +94,8 @@ module nhn_pipe_lookup
   logic            e_victim;
   sf_way_t         e_victim_way;
   logic            e_scan_held;
+  trk_mask_t       e_purge_match;
+  logic            e_purge_trk;
   // The line's own way is found in C
   /* verilator lint_off UNUSEDSIGNAL */
   logic            e_hit;
@@ -179,6 +183,17 @@ module nhn_pipe_lookup
     end
   end
 
+  // Find a tracker on a line of the purged set and region. A victim of the region can still
+  // time out after this visit and put its line in the table, so the purge must come back.
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      e_purge_match[t] = cam_valid_i[t] && (line_set(cam_addr_i[t]) == e_q.set) &&
+          (line_region(cam_addr_i[t]) == e_q.region);
+    end
+  end
+
+  assign e_purge_trk = e_purge_match != '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       e_q            <= '0;
@@ -200,6 +215,7 @@ module nhn_pipe_lookup
       c_scan_slot_q  <= '0;
       c_scan_line_q  <= '0;
       c_scan_held_q  <= 1'b0;
+      c_purge_trk_q  <= 1'b0;
     end else begin
       e_q            <= r_pass;
       e_hit_q        <= r_hit;
@@ -221,6 +237,7 @@ module nhn_pipe_lookup
       c_scan_slot_q  <= scan_slot_i;
       c_scan_line_q  <= scan_line_i;
       c_scan_held_q  <= e_scan_held;
+      c_purge_trk_q  <= e_q.valid && e_q.purge && e_purge_trk;
     end
   end
 
@@ -240,6 +257,7 @@ module nhn_pipe_lookup
   assign c_scan_slot_o  = c_scan_slot_q;
   assign c_scan_line_o  = c_scan_line_q;
   assign c_scan_held_o  = c_scan_held_q;
+  assign c_purge_trk_o  = c_purge_trk_q;
 
   // Line CAM contract
   `NHN_ASSERT_ONEHOT0(one_cam_hit, r_cam_match, clk_i, rst_ni)

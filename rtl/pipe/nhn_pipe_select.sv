@@ -32,6 +32,8 @@ module nhn_pipe_select
     input  logic                             scan_held_i,
     input  poison_idx_t                      scan_slot_i,
     input  victim_info_t                     scan_line_i,
+    // A tracker works on a line of the purged set and region
+    input  logic                             purge_trk_i,
     // Region and key ID state
     input  region_mode_e    [NumRegions-1:0] region_mode_i,
     input  logic            [NumRegions-1:0] region_locked_i,
@@ -155,8 +157,11 @@ module nhn_pipe_select
     dec_o = dec;
     dec_o.table_slot = table_slot_i;
     dec_o.table_victim = 1'b0;
+    // Visit the set again after taking a victim, and while a tracker works on a line of the
+    // region there, because such a victim can time out and enter its line in the table after
+    // this visit
     if (c_i.purge) begin
-      dec_o.purge_more = purge_more || (scan_hit_i && !table_take) || scan_more_i;
+      dec_o.purge_more = purge_more || purge_take || scan_hit_i || scan_more_i || purge_trk_i;
     end
     if (table_take) begin
       dec_o.need_victim  = 1'b1;

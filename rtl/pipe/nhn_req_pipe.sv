@@ -134,6 +134,7 @@ module nhn_req_pipe
   poison_idx_t                         c_scan_slot_q;
   victim_info_t                        c_scan_line_q;
   logic                                c_scan_held_q;
+  logic                                c_purge_trk_q;
   sf_way_t                             start_way;
 
   // Stage C
@@ -265,7 +266,8 @@ module nhn_req_pipe
       .c_scan_more_o    (c_scan_more_q),
       .c_scan_slot_o    (c_scan_slot_q),
       .c_scan_line_o    (c_scan_line_q),
-      .c_scan_held_o    (c_scan_held_q)
+      .c_scan_held_o    (c_scan_held_q),
+      .c_purge_trk_o    (c_purge_trk_q)
   );
 
   // Look the line up in the table of poisoned lines in E, for C
@@ -316,6 +318,7 @@ module nhn_req_pipe
       .scan_held_i    (c_scan_held_q),
       .scan_slot_i    (c_scan_slot_q),
       .scan_line_i    (c_scan_line_q),
+      .purge_trk_i    (c_purge_trk_q),
       .region_mode_i  (region_mode_i),
       .region_locked_i(region_locked_i),
       .keyid_locked_i (keyid_locked_i),

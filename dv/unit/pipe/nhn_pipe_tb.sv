@@ -349,6 +349,7 @@ module nhn_pipe_tb;
   int unsigned                             purges_more;
   int unsigned                             purged_lines;
   int unsigned                             purged_table_lines;
+  int unsigned                             purge_tracked_seen;
   int unsigned                             fenced_flushes;
   int unsigned                             table_repairs;
   longint                                  cam_left_at        [  line_addr_t];
@@ -381,6 +382,8 @@ module nhn_pipe_tb;
   trk_mask_t                               hist_way_valid     [ HistoryDepth];
   sf_set_t                                 hist_set           [ HistoryDepth] [NumTrackers];
   sf_way_t                                 hist_way           [ HistoryDepth] [NumTrackers];
+  trk_mask_t                               hist_cam_valid     [ HistoryDepth];
+  line_addr_t                              hist_cam_addr      [ HistoryDepth] [NumTrackers];
   logic                   [ NumKeyIds-1:0] hist_keyid_lock    [ HistoryDepth];
   logic                   [NumRegions-1:0] hist_region_lock   [ HistoryDepth];
   port_mask_t                              hist_fenced        [ HistoryDepth];
@@ -589,6 +592,22 @@ module nhn_pipe_tb;
     return busy;
   endfunction
 
+  // Whether a tracker worked on a line of a set and region in the inputs of a past cycle
+  function automatic bit region_tracked_at(longint at, sf_set_t set, region_t region);
+    int h;
+    h = hist_index(at);
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (hist_cam_valid[h][t] && line_set(
+              hist_cam_addr[h][t]
+          ) == set && line_region(
+              hist_cam_addr[h][t]
+          ) == region) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic core_mask_t entry_holders(int way, sf_set_t set);
     return (way >= 0) ? model[set][way].presence : '0;
   endfunction
@@ -667,9 +686,11 @@ module nhn_pipe_tb;
     hist_mode[h]        = region_mode;
     hist_lock_valid[h]  = page_lock_valid;
     hist_lock_page[h]   = page_lock_page;
+    hist_cam_valid[h]   = cam_valid;
     for (int t = 0; t < NumTrackers; t++) begin
-      hist_set[h][t] = trk_set_out[t];
-      hist_way[h][t] = trk_way_out[t];
+      hist_set[h][t]      = trk_set_out[t];
+      hist_way[h][t]      = trk_way_out[t];
+      hist_cam_addr[h][t] = cam_addr[t];
     end
   endtask
 
@@ -1359,9 +1380,8 @@ module nhn_pipe_tb;
     sf_way_mask_t free_ways;
     bit           more;
     int           way;
-    line_addr_t   cleared     [$];
-    line_addr_t   candidates  [$];
-    bit           table_taken;
+    line_addr_t   cleared   [$];
+    line_addr_t   candidates[$];
     string        who;
     changed = 1'b0;
     who     = $sformatf("purge of set %0d region %0d", op.set, op.region);
@@ -1378,8 +1398,9 @@ module nhn_pipe_tb;
     for (int w = SfWays - 1; w >= 0; w--) if (free_ways[w]) way = w;
     if (more) purge_busy_seen++;
     // A purge that starts the recovery ends without a victim and asks for the set again
+    // A purge that finds a way to take comes back, also after taking it as a victim
     if (way >= 0) begin
-      more = more || $countones(free_ways) > 1;
+      more = 1'b1;
       if (op.ue != '0 && !rcv_active) begin
         if (d_take_rsv || alloc.victim.valid)
           fail($sformatf("%s: victim while starting recovery", who));
@@ -1412,7 +1433,6 @@ module nhn_pipe_tb;
         candidates.push_back(line);
       end
     end
-    table_taken = 1'b0;
     if (way < 0 && candidates.size() == 0 && (d_take_rsv || alloc.victim.valid)) begin
       fail($sformatf("%s: victim with no region line left (busy %h)", who, busy));
     end
@@ -1437,7 +1457,6 @@ module nhn_pipe_tb;
         poison_table.delete(line);
         purged_lines++;
         purged_table_lines++;
-        table_taken = 1'b1;
       end
     end else if (way < 0 && candidates.size() != 0 && d_rsv_avail && (op.ue == '0 || rcv_active)) begin
       bit held;
@@ -1453,7 +1472,14 @@ module nhn_pipe_tb;
       end
       if (!held) fail($sformatf("%s: table line with cores left without a victim", who));
     end
-    more = more || (candidates.size() > (table_taken ? 1 : 0));
+    more = more || (candidates.size() != 0);
+
+    // Visit the set again while a tracker works on a line of the region there, because a victim
+    // of the region can still time out and enter its line in the table
+    if (region_tracked_at(cycle - 2, op.set, op.region)) begin
+      more = 1'b1;
+      purge_tracked_seen++;
+    end
 
     if (purge_more != more) begin
       fail($sformatf(
@@ -1931,6 +1957,7 @@ module nhn_pipe_tb;
     purged_holders.delete();
     cam_left_at.delete();
     purged_table_lines = 0;
+    purge_tracked_seen = 0;
     fenced_flushes = 0;
     table_repairs = 0;
     poison_table.delete();
@@ -1954,6 +1981,7 @@ module nhn_pipe_tb;
     for (int h = 0; h < HistoryDepth; h++) begin
       hist_retire[h]      = 1'b0;
       hist_way_valid[h]   = '0;
+      hist_cam_valid[h]   = '0;
       hist_keyid_lock[h]  = '0;
       hist_region_lock[h] = '0;
       hist_fenced[h]      = '0;
@@ -3303,43 +3331,6 @@ module nhn_pipe_tb;
     if (poison_table.exists(marked)) fail("the purge left the mark of a region line");
     drain();
 
-    // A purge victim times out after the purge has passed its set: its silent core stays listed
-    // without a mark, and a victim with no silent core leaves nothing
-    entries    = '0;
-    entries[5] = table_entry(late, 1'b0, 4'b0101, 1'b1, 3);
-    preload_set(sf_set_t'(122), entries);
-    entries    = '0;
-    entries[7] = table_entry(quiet, 1'b1, 4'b1000, 1'b0, 3);
-    preload_set(sf_set_t'(123), entries);
-    life_min = 5000;
-    life_max = 5000;
-    sets = '{sf_set_t'(122), sf_set_t'(123)};
-    purge_sets(sets, region);
-    life_min = 2;
-    life_max = 12;
-    if (!purged_holders.exists(late) || purged_holders[late] != 4'b0101) begin
-      fail("the purge did not back-invalidate the filter line");
-    end
-    vt = victim_of(late);
-    if (vt < 0) fail("no victim tracker for the purged line");
-    else time_out_victim(vt, 4'b0100, 1'b0);
-    vt = victim_of(quiet);
-    if (vt < 0) fail("no victim tracker for the second purged line");
-    else time_out_victim(vt, 4'b0000, 1'b0);
-    drain();
-    if (!poison_table.exists(
-            late
-        ) || poison_table[late].presence != 4'b0100 || poison_table[late].poison) begin
-      fail("the late victim is not listed without its mark");
-    end
-    if (poison_table.exists(quiet)) fail("a victim with no silent core entered the table");
-
-    // A second purge takes the listed line again
-    sets = '{sf_set_t'(122)};
-    purge_sets(sets, region);
-    drain();
-    if (poison_table.exists(late)) fail("the second purge left the listed line");
-
     // After the initialization a read of the region's lines is not poisoned
     region_init[region]   = 1'b0;
     region_locked[region] = 1'b0;
@@ -3348,7 +3339,90 @@ module nhn_pipe_tb;
     if (flow == FlowPoisonData) fail("a read after the initialization got poison");
     $display("[%0d] purge table: %0d table lines purged, %0d table repairs", cycle,
              purged_table_lines, table_repairs);
-    expect_equal("table lines purged", purged_table_lines, 3);
+    expect_equal("table lines purged", purged_table_lines, 2);
+  endtask
+
+  // Purge victims that time out after the purge has passed their set
+  task automatic test_purge_late_victim();
+    region_t         region;
+    line_addr_t      late;
+    line_addr_t      quiet;
+    int              late_trk;
+    int              quiet_trk;
+    int              visits;
+    sf_set_entries_t entries;
+    repair_info_t    info;
+    longint          start;
+
+    region = region_t'(6);
+    late   = region_line(region, 3, sf_set_t'(122));
+    quiet  = region_line(region, 4, sf_set_t'(123));
+    region_locked[region] = 1'b1;
+    region_init[region]   = 1'b1;
+    entries    = '0;
+    entries[5] = table_entry(late, 1'b0, 4'b0101, 1'b1, 3);
+    preload_set(sf_set_t'(122), entries);
+    entries    = '0;
+    entries[7] = table_entry(quiet, 1'b1, 4'b1000, 1'b0, 3);
+    preload_set(sf_set_t'(123), entries);
+    tick(2);
+
+    // Purge both sets and keep their victims in flight
+    $display("[%0d] purge late victim: purge sets 122 and 123 of region %0d", cycle, region);
+    life_min = 100000;
+    life_max = 100000;
+    purge_q.push_back('{set: sf_set_t'(122), region: region});
+    purge_q.push_back('{set: sf_set_t'(123), region: region});
+    start = cycle;
+    do begin
+      tick();
+      late_trk  = victim_of(late);
+      quiet_trk = victim_of(quiet);
+      if (cycle - start > 2000) fail("the purge took no victims");
+    end while ((late_trk < 0 || quiet_trk < 0) && cycle - start <= 2000);
+    life_min = 2;
+    life_max = 12;
+    if (!purged_holders.exists(late) || purged_holders[late] != 4'b0101) begin
+      fail("the purge did not back-invalidate the filter line");
+    end
+
+    // The purge keeps visiting both sets while their victims are in flight
+    visits = purges_done;
+    tick(500);
+    $display("[%0d] purge late victim: %0d visits while the victims were in flight", cycle,
+             purges_done - visits);
+    if (purge_q.size() == 0 && purge_sent.size() == 0) begin
+      fail("the purge ended while its victims were in flight");
+    end
+    if (purges_done - visits < 4) fail("the purge did not come back to the victims' sets");
+
+    // Time both victims out, one with a silent core and one without
+    info          = '0;
+    info.presence = 4'b0100;
+    info.owner    = keyid_t'(3);
+    repair_q.push_back('{late_trk, info, 1'b1});
+    trk_repairing[late_trk] = 1'b1;
+    info.presence = '0;
+    info.is_unique = 1'b0;
+    repair_q.push_back('{quiet_trk, info, 1'b1});
+    trk_repairing[quiet_trk] = 1'b1;
+
+    // The next visit takes the silent core's line from the table again, and the purge then ends
+    purged_holders.delete(late);
+    wait_quiet();
+    if (!purged_holders.exists(late) || purged_holders[late] != 4'b0100) begin
+      fail("the purge did not back-invalidate the late victim's line from the table");
+    end
+    if (poison_table.exists(late)) fail("the late victim's line is still in the table");
+    if (poison_table.exists(quiet)) fail("a victim with no silent core entered the table");
+    drain();
+    if (poison_table.size() != 0) fail("the table is not empty after the purge");
+    region_init[region]   = 1'b0;
+    region_locked[region] = 1'b0;
+    tick(2);
+    $display("[%0d] purge late victim: %0d table lines purged, %0d visits for trackers", cycle,
+             purged_table_lines, purge_tracked_seen);
+    expect_equal("table lines purged", purged_table_lines, 1);
   endtask
 
   // --------------------------------------------------------------------------
@@ -4070,6 +4144,7 @@ module nhn_pipe_tb;
       "random": test_random();
       "purge": test_purge();
       "purge_table": test_purge_table();
+      "purge_late_victim": test_purge_late_victim();
       "fenced": test_fenced();
       "poison_table": test_poison_table();
       "page_lock": test_page_lock();
