@@ -793,12 +793,13 @@ full, the region of a line that cannot enter it is locked down. Every line
 that a core can hold has a filter entry or a table line listing that core.
 
 A line of a region that is initializing is written to the table without its
-mark, so it enters only when its entry lists a core. A victim whose
-back-invalidation times out during the initialization, also after the purge
-has passed its set, therefore stays in the table with its silent cores and
-no mark. A purge that passes the set again back-invalidates it. After the
-initialization, a request that finds such a line snoops its listed cores as
-it would for a filter entry.
+mark, so it enters only when its entry lists a core. The purge visits a set
+again after it takes a victim there, and as long as a transaction or victim
+on a line of the region in that set is in flight. A victim whose
+back-invalidation times out during the initialization therefore puts its
+line in the table before the purge has left its set, and the next visit
+back-invalidates the line again. The initialization ends only after every
+such line has been back-invalidated by a snoop that was answered.
 
 A data write that fails twice on AXI also enters the line in the table, or
 sets the poison flag of its filter entry. The line is marked before its transaction
@@ -1423,10 +1424,12 @@ set. Then:
    lists, and every line of the region that the table of poisoned lines
    lists with a core, with SnpCleanInvalid to its holders, and drops the
    dirty data they return. Victims of the region drop their dirty data
-   too. The poison marks of the region's lines are cleared: a table line
-   of the region that lists no core leaves the table when the purge passes
-   its set, and while the region is initializing, a line of the region is
-   written to the table without its mark. The block then waits again until
+   too. The purge visits a set again while a transaction or victim on a
+   line of the region in that set is in flight, so a victim that times out
+   is back-invalidated again. The poison marks of the region's lines are
+   cleared: a table line of the region that lists no core leaves the table
+   when the purge passes its set, and while the region is initializing, a
+   line of the region is written to the table without its mark. The block then waits again until
    no transaction, walk or metadata write-back of the region is in flight,
    and drops the region's cached metadata (its data MAC, leaf counter, leaf
    MAC and key ID lines and its nodes of levels 1 to 6) without writing it

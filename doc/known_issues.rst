@@ -244,12 +244,16 @@ Weaknesses
      - A core that takes a snoop later than the timeout can lose a write
        without poison, so the register must exceed every agent's snoop
        latency
-   * - Lines of a purged region that the table of poisoned lines still
-       lists are dropped without a back-invalidation
-     - A core can keep such a line after its region's initialization
-   * - A timed-out victim's entry that reaches the table of poisoned lines
-       after the purge has passed its set is not cleared
-     - The line then stays poisoned in its new region until it is written
+   * - An initialization does not end while a core leaves the
+       back-invalidations of a line of the region unanswered
+     - The purge takes the line from the table of poisoned lines again after
+       each snoop timeout, so the initialization waits one SNP_TIMEOUT per
+       attempt for as long as the core stays silent
+   * - The purge visits a set again for every transaction on a line of the
+       region in that set
+     - Requests of an initializing region that keep arriving on one set can
+       hold its purge there, although they never enter a line in the filter
+       or the table
    * - Several extra error reports of one pipeline cycle are counted but not
        recorded
      - Stage D records one report per cycle, an uncorrectable filter entry
