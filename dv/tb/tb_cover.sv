@@ -167,8 +167,9 @@ module tb_cover;
         else if (tb_top.dut.u_coh_sub.alloc.unique_before) state = FilterUnique;
         else state = FilterShared;
         u_request_state.sample(int'(tb_top.dut.u_coh_sub.alloc.req.op), state);
-        u_region_mode.sample(int'(tb_ref_pkg::mp_mode[line_region(tb_top.dut.u_coh_sub.alloc.req.addr)]),
-                             request_kind(tb_top.dut.u_coh_sub.alloc.req.op));
+        u_region_mode.sample(int'(tb_ref_pkg::mp_mode[line_region(
+                             tb_top.dut.u_coh_sub.alloc.req.addr)]), request_kind(
+                             tb_top.dut.u_coh_sub.alloc.req.op));
       end
 
       // Error reports

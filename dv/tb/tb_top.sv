@@ -1271,8 +1271,12 @@ module tb_top;
       else if (u_mem.dram_major(addr) != tb_ref_pkg::mp_page_major(line_page(addr)))
         why = $sformatf(
             "major counter %0d, expected %0d",
-            u_mem.dram_major(addr),
-            tb_ref_pkg::mp_page_major(line_page(addr))
+            u_mem.dram_major(
+                addr
+            ),
+            tb_ref_pkg::mp_page_major(
+                line_page(addr)
+            )
         );
       else if (u_mem.dram_keyid(addr) != m.keyid)
         why = $sformatf("key ID line holds %0d, expected %0d", u_mem.dram_keyid(addr), m.keyid);
