@@ -129,6 +129,7 @@ module nhn_snoop_eng
   core_mask_t   [NumTrackers-1:0] rsp_late_fwd;
   core_mask_t   [NumTrackers-1:0] beat_late;
   trk_mask_t                      fire;
+  trk_mask_t                      outstanding;
 
   // Lines to mark poisoned, by tracker: the current line or the one left behind
   trk_mask_t                      dirty_cur;
@@ -454,10 +455,9 @@ module nhn_snoop_eng
   // never sent, and its core owes nothing.
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
-      logic outstanding;
-      outstanding = (pend_q[t] != '0) || (fwd_seen_q[t] && rcvd_now[t] != 2'b11) ||
+      outstanding[t] = (pend_q[t] != '0) || (fwd_seen_q[t] && rcvd_now[t] != 2'b11) ||
           (rcvd_now[t] == 2'b01) || (rcvd_now[t] == 2'b10);
-      fire[t] = armed_q[t] && !tmo_q[t] && (now_q == deadline_q[t]) && outstanding;
+      fire[t] = armed_q[t] && !tmo_q[t] && (now_q == deadline_q[t]) && outstanding[t];
       cancel[t] = fire[t] ? unsent_q[t] & ~issued[t] : '0;
     end
   end
@@ -654,6 +654,7 @@ module nhn_snoop_eng
       view_o[t].tmo       = tmo_q[t];
       view_o[t].tmo_fire  = fire[t];
       view_o[t].lost      = fire[t] ? lost[t] : lost_q[t];
+      view_o[t].settled   = !tmo_q[t] && !outstanding[t];
       view_o[t].targets   = targets_q[t];
       view_o[t].silent    = silent[t];
       view_o[t].accept    = tmo_q[t] ? '0 : targets_q[t];

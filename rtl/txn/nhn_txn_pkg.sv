@@ -199,6 +199,7 @@ package nhn_txn_pkg;
     logic         tmo;
     logic         tmo_fire;
     logic         lost;
+    logic         settled;
     core_mask_t   targets;
     core_mask_t   silent;
     core_mask_t   accept;

@@ -1414,6 +1414,7 @@ endtask
 task automatic test_snoop_credit_hold();
   trk_alloc_t  x;
   line_data_t  d;
+  line_data_t  old_c;
   int unsigned sent0;
   snp_timeout = 40;
   d           = random_line();
@@ -1486,6 +1487,41 @@ task automatic test_snoop_credit_hold();
   link_credit_pct[2] = 100;
   wait_cycles(40);
   check(cache[2][LineB].state == StateS, "core 2 got its snoop after the timeout");
+
+  $display("Core 1 returns no credit under a full-mask WriteUnique: data dropped, error Comp");
+  starve_core(1, 48, 8'h48);
+  mem[LineC] = random_line();
+  old_c      = mem[LineC];
+  set_line(1, LineC, StateM, random_line());
+  x                = mk_alloc(24, ReqWriteUnique, LineC, 4, 8'h24, FlowWriteUnique);
+  x.req.mask       = '1;
+  x.snp_targets    = 4'b0010;
+  x.snp_op         = SnpCleanInvalid;
+  x.way            = 4'd5;
+  x.holders_before = 4'b0010;
+  x.unique_before  = 1'b1;
+  x.owner_before   = 6'd5;
+  expect_wgo(4, 8'h24, random_line(), 1'b1);
+  expect_comp(4, 8'h24, StateI, 1'b1);
+  expect_err(ErrSnpTimeout, LineC, key_of(4), 4);
+  exp_rep.push_back('{trk: 24, addr: LineC,
+                    info: '{
+                        remove: 1'b0,
+                        core: '0,
+                        way: 4'd5,
+                        presence: 4'b0010,
+                        is_unique: 1'b1,
+                        owner: 6'd5
+                    }
+                    });
+  push_alloc(x);
+  drain();
+  check(comp_cycle[4][8'h24] >= alloc_cycle[24] + 40, "error Comp before the timeout");
+  check(writes_of(LineC) == 0, "timed-out WriteUnique wrote memory");
+  check_mem(LineC, old_c, "timed-out WriteUnique");
+  link_credit_pct[1] = 100;
+  wait_cycles(40);
+  check(cache[1][LineC].state == StateM, "core 1 got its snoop after the timeout");
 endtask
 
 // Lost answers on one tracker, reused each time, and late answers after reuse
