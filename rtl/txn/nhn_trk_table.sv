@@ -123,7 +123,7 @@ module nhn_trk_table
           (is_read[t] && trk_q[t].copy && trk_q[t].beat_in == 2'b11) ||
           (is_unique_wr[t] && trk_q[t].wd_in == 2'b11 && (trk_q[t].full_mask || trk_q[t].base_in == 2'b11) &&
            (snp_i[t].settled || snp_i[t].tmo) && !trk_q[t].aborted && !trk_q[t].mrd_err) ||
-          (is_writeback[t] && trk_q[t].wd_in == 2'b11 && !trk_q[t].wd_bad));
+          (is_writeback[t] && trk_q[t].wd_in == 2'b11 && !trk_q[t].wd_bad && !trk_q[t].wd_drop));
 
       comp_go[t] = trk_q[t].run && trk_q[t].comp_todo && !trk_q[t].wgo_todo;
       if (trk_q[t].flow == FlowCleanUnique) begin

@@ -45,6 +45,7 @@ package nhn_txn_pkg;
     beat_mask_t   wd_in;
     logic         wd_exp;
     logic         wd_bad;
+    logic         wd_drop;
     logic         copy;
     logic         wgo_todo;
     logic         comp_todo;
@@ -122,6 +123,8 @@ package nhn_txn_pkg;
       FlowWriteBack, FlowFlushWriteBack: begin
         s.wgo_todo = 1'b1;
         s.wd_exp   = 1'b1;
+        // A fenced core's WriteBack gets WriteGo, and its data can be older than the line's
+        s.wd_drop  = a.err;
       end
       FlowPoisonData: begin
         s.cd_todo  = 1'b1;

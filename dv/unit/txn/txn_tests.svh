@@ -1730,6 +1730,8 @@ endtask
 task automatic test_fenced();
   trk_alloc_t x;
   arsp_msg_t  a;
+  line_data_t old_b;
+  line_data_t w;
   mem[LineA] = random_line();
 
   $display("Invalidation of a fenced core and a live one: only the live one is snooped");
@@ -1758,6 +1760,26 @@ task automatic test_fenced();
   check(flush_done_count[1] == 0, "FlushDone of a fenced core taken");
   flush_snp_req = '0;
   drain();
+
+  $display("WriteBack of a fenced core: WriteGo, valid data dropped");
+  mem[LineB] = random_line();
+  old_b      = mem[LineB];
+  x          = mk_alloc(9, ReqWriteBack, LineB, 1, 8'h09, FlowFlushWriteBack);
+  x.err      = 1'b1;
+  expect_wgo(1, 8'h09, random_line(), 1'b1);
+  push_alloc(x);
+  drain();
+  check(writes_of(LineB) == 0, "fenced WriteBack wrote memory");
+  check_mem(LineB, old_b, "fenced WriteBack");
+  check(release_cycle[9] > alloc_cycle[9], "fenced WriteBack tracker not released");
+
+  $display("Flush-mode WriteBack of a live core: data written");
+  x = mk_alloc(10, ReqWriteBack, LineC, 0, 8'h0a, FlowFlushWriteBack);
+  w = random_line();
+  expect_wgo(0, 8'h0a, w, 1'b1);
+  push_alloc(x);
+  drain();
+  check_mem(LineC, w, "flush-mode WriteBack");
 endtask
 
 // Allocation of a held tracker
