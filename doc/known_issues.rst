@@ -199,11 +199,6 @@ Weaknesses
      - The mark survives the recovery clear, so a line poisoned before the
        sequence still reads as poisoned after its data was written back.
        This fails safe (poison, never stale data)
-   * - A fenced core's WriteBack data is still written
-     - Stage D allocates the WriteBack of a fenced core as a flush-mode
-       WriteBack with ``err`` set, which asks the tracker to send WriteGo and
-       drop the WriteData. The trackers do not drop it yet, so the data
-       reaches memory
    * - The error unit's ``unique`` and ``account`` proofs did not finish
      - With seven report sources (the pipeline now has two) both hit the
        900 s limit of ``make formal`` on a heavily loaded machine, so they
@@ -237,9 +232,6 @@ Weaknesses
        has arrived, so that its four-bit generation never meets an old
        answer. Each answer lost for good costs one tracker, which shows as
        fewer grants and more Retry answers under load
-   * - A core that never returns a snoop credit is not timed out
-     - The timer starts when the core takes the snoop, so the transaction
-       waits for the credit
    * - Snoop latency beyond SNP_TIMEOUT
      - A core that takes a snoop later than the timeout can lose a write
        without poison, so the register must exceed every agent's snoop
