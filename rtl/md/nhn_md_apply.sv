@@ -86,6 +86,7 @@ module nhn_md_apply
   md_tag_row_t base_row;
   logic        dirty;
   logic        behind_park;
+  logic        tag_fail;
 
   // A line found uncorrectable by an earlier read may already have its fetch
   // under way, because accesses follow reads that hit. Park on that fetch
@@ -152,6 +153,15 @@ module nhn_md_apply
       ahead_valid_i && ahead_op_i.pop == PopAccess && ahead_op_i.line == op_i.line &&
       ahead_act_i == ActPark);
 
+  // Fail an access that finds a lost tag in its set when the lockdown it
+  // raises covers the line, even on a hit in a sound way. Stage 2 decided
+  // before the lock, and an encrypt-only read needs no other line to fail it.
+  assign tag_fail = tag_ue_i && op_i.pop == PopAccess && op_i.acc != AccZero && !md_is_top(
+      op_i.line
+  ) && region_encrypted_i[md_line_region(
+      op_i.line
+  )];
+
   always_comb begin
     new_line = md_apply(op_i.acc, op_i.idx, op_i.value, line, modified_o, overflow_o);
   end
@@ -196,6 +206,8 @@ module nhn_md_apply
         end else begin
           act_o = ActFetch;
         end
+      end else if (tag_fail) begin
+        act_o = ActFail;
       end else begin
         wr_data_o = modified_o || data_ce;
         if (modified_o && !dirty) begin
@@ -212,7 +224,8 @@ module nhn_md_apply
       mshr_o = held_mshr;
     end
 
-    if (act_i == ActMshr && behind_park) act_o = ActPark;
+    if (act_i == ActMshr && tag_fail) act_o = ActFail;
+    else if (act_i == ActMshr && behind_park) act_o = ActPark;
 
     // An installed line comes from its MSHR, and a dirty victim leaves
     if (op_i.pop == PopInstall && act_i == ActCache) begin

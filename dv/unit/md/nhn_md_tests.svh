@@ -246,6 +246,33 @@ task automatic test_secded();
          "uncorrectable tag locked plaintext regions %h", region_locked & ~region_encrypted));
 endtask
 
+// Double tag flip in another way of a cached line's set: the access that
+// finds it hits its own way, and still fails under the lockdown it raises
+task automatic test_tag_hit();
+  page_addr_t  page;
+  md_set_t     set;
+  int unsigned reads_before;
+  page = page_of(region_t'(31), 18'h0777);
+  set  = md_line_set(md_leaf_line(page));
+  for (int j = 0; j < 4; j++) write_line(page, page_line_t'(j), 6'd6);
+  drain();
+  clean_invalidate();
+  send(0, MdOpRead, md_leaf_line(page));
+  drain();
+  expect_no_reports();
+
+  // Flip the last way, which the line installed in an emptied set leaves free
+  $display("TB: read of a clean line beside an uncorrectable tag");
+  reads_before = mem_reads;
+  flip_tag(set, md_way_t'(MdWays - 1), 5);
+  flip_tag(set, md_way_t'(MdWays - 1), 6);
+  expect_fail_read(md_leaf_line(page));
+  if (mem_reads != reads_before) fail("the read did not find its line in the cache");
+  expect_reports(ErrMdUncorrectable, 1, '0, 1'b1);
+  if ((region_locked & region_encrypted) != region_encrypted)
+    fail("uncorrectable tag did not lock every encrypted region");
+endtask
+
 task automatic test_random();
   pick_pages(48, 12);
   for (int round = 0; round < 3; round++) begin
@@ -883,6 +910,7 @@ task automatic run_test(string name);
     "replay": test_replay();
     "late_bresp": test_late_bresp();
     "secded": test_secded();
+    "tag_hit": test_tag_hit();
     "clean_all": test_clean_all();
     "set_burst": test_set_burst();
     "random": test_random();
