@@ -38,13 +38,6 @@ and counts it apart.
    * - ``reenc_perf``
      - Reads of other pages keep less than 70% of their throughput during a
        page re-encryption (see Missed targets)
-   * - ``fault_shard00`` in ``dv/fault/tests.list`` and
-       ``dv/fault/campaign.list``, and ``fault_shard06`` in
-       ``dv/fault/campaign.list``
-     - A read of the encrypt-only region after two flipped bits in every
-       word of the metadata cache tag RAM is served with data instead of
-       poison (see Missed targets). The record and the lockdown of every
-       encrypted region are right
    * - Mutant 30 (``nhn_trk_table.sv``, CompData of a timed-out tracker),
        waived
      - No test kills it. It only changes the CompData fields of a tracker
@@ -69,11 +62,10 @@ Missed targets
    * - A campaign of at least 2,000 injected faults is detected, logged
        and recovered as specified in at least 99.5% of cases
        (``make faults``)
-     - 19 of 20 faults (95%) in the one shard that finished on this
-       release's design, 2,000 not run
-     - The uncorrectable metadata cache tag in the encrypt-only region is
-       a miss in every shard that holds it. The full campaign did not run
-       to its end, see the fault campaign in the verification document
+     - 40 of 40 faults in shards 0 and 6, each run alone with
+       ``make test`` (``TEST_LISTS``), 2,000 not run
+     - The full campaign did not run to its end, see the fault campaign in
+       the verification document
    * - Reads of other pages keep at least 70% of their throughput during a
        page re-encryption (``reenc_perf``)
      - 69.7% (0.276 against 0.396 lines per cycle), with the re-encryption

@@ -332,6 +332,12 @@ figures below. The campaign's target of 2,000 faults has not been run.
      - 20 (6 DRAM flips, 4 replays, 10 SRAM flips)
      - 19 (95%)
      - one uncorrectable metadata cache tag
+   * - with an access that finds an uncorrectable tag failed under the
+       lockdown it raises
+     - 0 and 6
+     - 40 (6 DRAM flips, 8 replays, 21 SRAM flips, 5 memory errors)
+     - 40 (100%)
+     - none
 
 Before the change, every dropped snoop response was missed at the tracker
 probe. Its poison or error Comp and its record were right, but each one left
@@ -339,11 +345,15 @@ a tracker out of the pool, one more Retry in the probe for each such fault
 before it in the shard. After the change, shards 1 and 10 caught all of the 37
 faults that they finished before the simulator restarted them, nine dropped
 snoop responses among them. These two shards did not finish, so they are not
-in the table. The miss that remains is an uncorrectable metadata cache tag in
-the encrypt-only region, where the read after the flips got data instead of
-poison, while the record at address zero and the lockdown of every encrypted
-region were right. The same fault in the integrity region was caught. The
-known-issues list carries it.
+in the table. The miss that remained was an uncorrectable metadata cache tag
+in the encrypt-only region, where the read after the flips got data instead
+of poison, while the record at address zero and the lockdown of every
+encrypted region were right. The read's counter line hit a sound way of the
+set whose other way held the bad tag, and the lockdown came too late to fail
+it. The same fault in the integrity region was caught at the data MAC line.
+Now the access that finds the bad tag fails when its region is encrypted,
+and shards 0 and 6, which held this fault, were run again with ``make test``
+and caught all of their faults.
 
 Formal proofs
 -------------

@@ -105,7 +105,7 @@ weakness.
 | integrity streaming, four cores, counters cached, 60-cycle memory | at least 0.30 lines per cycle | 0.39 | `make test` (`mp_perf_int_stream`) |
 | page re-encryption, 60-cycle memory | at most 900 cycles | 792 cycles | `make test` (`reenc_perf`) |
 | reads of other pages during a page re-encryption | at least 70% of normal throughput | 69% (missed; best 69.7%, see known issues) | `make test` (`reenc_perf`, a known failure) |
-| fault campaign, 2,000 faults | at least 99.5% detected, logged and recovered | 95% over the 20 faults of the one shard that finished (missed, not run to 2,000; see known issues) | `make faults` |
+| fault campaign, 2,000 faults | at least 99.5% detected, logged and recovered | 100% over the 40 faults of shards 0 and 6 (not run to 2,000; see known issues) | `make test` (`fault_shard00`, and `fault_shard06` with `TEST_LISTS=dv/fault/campaign.list`) |
 | first credit after reset release | after the 512-cycle clear | 516 cycles | `make test` (`smoke`) |
 | clock at the ASAP7 slow corner, full size | 450 MHz | +4.5 ps slack on the layout estimate, -569 ps on an ideal clock (missed on an ideal clock, see known issues; no layout run) | `make synth` |
 | RTL line and branch coverage, top-level tests | reported, not gated yet | 97.3% of lines, 93.8% of branches (default configuration, measured before page re-encryption and the recovery sequence were built, not rerun; see `doc/coverage.rst`) | `make coverage` |
