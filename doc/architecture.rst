@@ -46,6 +46,10 @@ Units
      - 16 error records, overflow, key ID and region lockdown, interrupt
    * - ``nhn_regs``, ``nhn_evt_ctr``
      - APB4 slave, the register map and the 29 event counters
+   * - ``nhn_coh_sub``
+     - the coherence units above: the six ports, the tracker supply, the
+       request pipeline, the snoop filter, the trackers and the recovery
+       controller, with the end of the post-reset clear
    * - ``nhn_mp_sub``
      - the memory protection units and the flags of regions with an active
        tracker
@@ -442,7 +446,8 @@ Metadata cache pipeline
    action and victim in stage 2 (``nhn_md_decide``), which also reads the data
    array. Stage 3 (``nhn_md_apply``) corrects the data and applies the access,
    and stage 4 (``nhn_md_finish``) writes both arrays, answers, parks the
-   operation and sends the MSHR command. The victim choice in stage 2 works
+   operation and sends the MSHR command. A walk's counter increment is added
+   in stage 4, after the field was selected from the corrected line. The victim choice in stage 2 works
    from flops: stage 1 registers the pinned ways and the dirty and client
    flags of the operation's MSHR. The MSHR lines are compared with the
    operation in stage 2 against the lines they will hold in stage 3, and the
@@ -450,16 +455,18 @@ Metadata cache pipeline
    in the same cycle.
 
 MSHR entries
-   The MSHR table (``nhn_md_mshr``) decodes each line as an entry takes it:
-   the parent and leaf MAC lines of its walk steps, the MSHRs that a walk to
-   the parent keeps free, its root counter, AXI address and first data line.
+   Each MSHR (``nhn_md_mshr``) keeps what its line links to: the parent and
+   leaf MAC lines of its walk steps, the MSHRs that a walk to the parent
+   keeps free, its root counter, AXI address and first data line. The
+   pipeline decodes these in stage 3 for the operation's line and its victim
+   and hands them over with the MSHR command.
    The offers of walk accesses (``nhn_md_mshr_arb``) use registered checks.
    Each entry's two walk lines are compared with every operation in the
    pipeline and the one issued, and the spare MSHRs and park entries are
    counted less the operation issued, so that the checks hold a cycle later.
    An entry that waits to free uses a registered compare of its own set in
-   the same way. ``MD_BASE`` is read as an entry takes its line, which is
-   why it must not change while metadata is in use.
+   the same way. ``MD_BASE`` is read as the links are decoded, which is why
+   it must not change while metadata is in use.
 
 Region state
    ``nhn_mp_state`` keeps each epoch and root counter as a SECDED code word.
@@ -539,9 +546,13 @@ Sequencer trackers
    cycles and more trackers would not end the page sooner but would take
    them from the ports. It returns a tracker through the supply's
    ``seq_release`` input, beside the trackers' own releases, so the supply
-   knows how many it holds. ``seq_active`` is high while the sequencer asks
-   for a tracker, so the supply keeps trackers back from the ports only
-   then.
+   knows how many it holds. The supply registers these releases and returns
+   the trackers to the pool one cycle later, because they follow the data
+   path's done picks. ``seq_active`` is high while the sequencer asks for a
+   tracker, so the supply keeps trackers back from the ports only then. The
+   supply keeps two limits in flops beside its grant count, the reserve with
+   the outstanding grants and the same with what the sequencer still lacks of
+   its share, and compares the free count with one of them.
 
 Line operations
    For every line of the page except the overflowing one whose minor is not
@@ -564,6 +575,16 @@ Line operations
    recorded, and a read refused for a recorded failed write gets ``err``
    without a new record.
 
+MAC line fetch
+   The first MAC request of the data path on the locked page, which only a
+   line of an integrity region sends, makes the serializer read the page's
+   other seven data MAC lines, ahead of the data path's requests. The later
+   rounds of line operations then find their MAC lines cached when the
+   page's metadata was cold. The answers of these reads are dropped. A cold
+   leaf counter line is fetched by the overflowing increment itself before
+   the lock, and its key ID update reads the key ID line, so both are cached
+   when the lock starts.
+
 Serializer queues
    An operation on the locked page that arrives after the lock waits in a
    64-entry park queue in arrival order. One that the metadata answered
@@ -573,7 +594,10 @@ Serializer queues
    entry already names the new writer, so its line is left out of the
    re-encryption and its write, which replaces the whole line, completes
    with (major + 1, 2). A second overflow waits in a deferred queue and is
-   sent again, key ID update and increment, once no page is locked. The
+   sent again, key ID update and increment, once no page is locked. A flop
+   holds whether the locked page has operations held (the lock, or entries
+   in the park queue), so the serializer's issue decision compares only the
+   request's page with the locked one. The
    deferred queue holds serializer tags, whose operations stay in the tag
    tables until they are sent again. When a page is locked, the serializer
    scans the queue one entry a cycle for lines of that page before the

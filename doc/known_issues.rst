@@ -20,8 +20,8 @@ Features not built
        figure in the README is from before page re-encryption and the
        recovery sequence were built (not rerun). No formal proof covers the
        counter serializer. ``make formal`` runs outside CI; its tracker
-       proofs and the supply and error unit proofs were rerun after this
-       release's changes and pass. The grant bound is proved only over nine
+       proofs and the supply proofs were rerun after this release's changes
+       and pass. The grant bound is proved only over nine
        cycles after reset, so the bound itself is never reached in the proof
 
 Failing tests
@@ -69,15 +69,20 @@ Missed targets
    * - Reads of other pages keep at least 70% of their throughput during a
        page re-encryption (``reenc_perf``)
      - 69.7% (0.276 against 0.396 lines per cycle), with the re-encryption
-       in 811 cycles against at most 900. At the head of this release 69.5%
-       and 791 cycles (three attempts: 60%, then 69.7% after the sequencer
-       asks for trackers only while it can use them and holds 21, then
-       69.5% with shorter line operations and one more cycle in the
-       serializer's answers)
-     - A line operation holds its tracker about 189 cycles against the
-       planned 165. Its read and write each spend 70 to 74 cycles in the
-       memory port on a 60-cycle memory; about 10 cycles less on each should
-       bring the share above 70%
+       in 811 cycles against at most 900. After the memory port was made
+       shorter (three cycles on a read and five on a write instead of four
+       and seven) and the data path's memory step ends in the cycle of its
+       last answer, 69.1% (0.275 against 0.398) and 782 cycles. A trial that
+       gave the trackers' reads, MAC requests and decrypts priority over the
+       line operations in the data path gave 69.2% (0.272 against 0.393) and
+       804 cycles and was not kept. With the data path's registered picks
+       the test passed once at 70.0% (218 lines in 792 cycles, 0.275 against
+       0.393) and 791 cycles, and after the next changes of the other units
+       it missed by less than 0.1% with the same 218 lines in 792 cycles
+     - The share did not follow the shorter memory port, most likely
+       because a shorter port speeds the stream without a re-encryption as
+       much as the stream during one. The next step lies in the number of
+       trackers that the ports keep while the sequencer holds its share
    * - 450 MHz at the ASAP7 slow corner, full size (``make synth``)
      - +4.5 ps on the synthesis tool's layout estimate, -569 ps on an ideal
        clock, with every unit of the block in (the run before the last RTL
@@ -99,7 +104,9 @@ Missed targets
    * - Data path operation table to the tracker supply's free count
      - -569 ps
      - Register the sequencer's tracker releases and takes before the
-       supply counts them
+       supply counts them. The data path's part now starts from flops: its
+       line operation answers leave from a register and its take of a line
+       operation reads the free entries from flops
    * - Metadata MSHR line and state to the MSHR next state, its crypto
        request, the park list heads, the install and operation arbiters,
        the client queues and the pin table
@@ -121,7 +128,10 @@ Missed targets
        memory port's write queue and the data path's own arbiters and line
        buffer
      - -168 to -1 ps
-     - Issue from a registered pick of the operation table
+     - The RTL now issues from registered picks, starts every pick from
+       wait masks registered from the table's next state and sends the
+       sequencer's answers and the error reports from registers. Not yet
+       timed again
    * - Tracker supply sequencer count to the grant total
      - -159 ps
      - Keep the sequencer's share as a registered count beside the grants
@@ -145,7 +155,9 @@ Missed targets
        mask
    * - Data path operation table to the tracker state (memory done events)
      - -51 ps
-     - Send done events as a registered one-hot tracker mask
+     - The RTL now sends every done event from a register, in the old
+       port shape (a slot index that the trackers compare). Not yet timed
+       again
 
 Weaknesses
 ----------
@@ -179,12 +191,17 @@ Weaknesses
      - The mark survives the recovery clear, so a line poisoned before the
        sequence still reads as poisoned after its data was written back.
        This fails safe (poison, never stale data)
-   * - ``nhn_md_pipe.sv``, ``nhn_md_mshr.sv`` and ``nhn_top.sv`` are past
-       about 600 lines of logic
-     - About 820, 730 and 860 lines without blanks and comments,
-       counting ports, declarations and assertions. They grew with this
-       release's forwarding, page lock and recovery logic and are not split
-       yet
+   * - A fenced core's WriteBack data is still written
+     - Stage D allocates the WriteBack of a fenced core as a flush-mode
+       WriteBack with ``err`` set, which asks the tracker to send WriteGo and
+       drop the WriteData. The trackers do not drop it yet, so the data
+       reaches memory
+   * - The error unit's ``unique`` and ``account`` proofs did not finish
+     - With seven report sources (the pipeline now has two) both hit the
+       900 s limit of ``make formal`` on a heavily loaded machine, so they
+       count as failed. Its ``reach`` cover passes, and the simulation runs
+       of the same properties (``formal_err_random``, ``formal_err_saturate``)
+       pass
    * - The counter serializer's park queue holds 64 full operations
      - About 6,000 cells. Parking tags instead would cost tags during a
        re-encryption
@@ -194,9 +211,6 @@ Weaknesses
        in flight, so no MSHR holds one of its lines then
    * - Clean-and-invalidate holds every client operation while it runs
      - Firmware uses it when the block is quiet
-   * - The data path stages a write's plaintext in one line register
-     - Encrypted writes are taken about one per five cycles. Write
-       throughput has not been measured
    * - A data path read retried after an AXI error is not tested with four
        beats
      - The unit test's memory sends two beats per read
