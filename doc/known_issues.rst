@@ -53,13 +53,6 @@ and counts it apart.
    * - ``reenc_perf``
      - Reads of other pages keep less than 70% of their throughput during a
        page re-encryption (see Missed targets)
-   * - ``fault_shard00`` in ``dv/fault/tests.list`` and
-       ``dv/fault/campaign.list``, and ``fault_shard06`` in
-       ``dv/fault/campaign.list``
-     - A read of the encrypt-only region after two flipped bits in every
-       word of the metadata cache tag RAM is served with data instead of
-       poison (see Missed targets). The record and the lockdown of every
-       encrypted region are right
    * - Mutant 30 (``nhn_trk_table.sv``, CompData of a timed-out tracker),
        waived
      - No test kills it. It only changes the CompData fields of a tracker
@@ -84,11 +77,10 @@ Missed targets
    * - A campaign of at least 2,000 injected faults is detected, logged
        and recovered as specified in at least 99.5% of cases
        (``make faults``)
-     - 19 of 20 faults (95%) in the one shard that finished on this
-       release's design, 2,000 not run
-     - The uncorrectable metadata cache tag in the encrypt-only region is
-       a miss in every shard that holds it. The full campaign did not run
-       to its end, see the fault campaign in the verification document
+     - 40 of 40 faults in shards 0 and 6, each run alone with
+       ``make test`` (``TEST_LISTS``), 2,000 not run
+     - The full campaign did not run to its end, see the fault campaign in
+       the verification document
    * - Layout of the metadata cache (``make pnr PNR_TOP=nhn_md``) with no
        negative setup or hold slack at WC and BC
      - One attempt: every net routed, no router violation, hold met at both
