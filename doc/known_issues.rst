@@ -30,14 +30,37 @@ Features not built
        other than the metadata cache, the memory port, the registers and
        the top-level glue have not been laid out. ``doc/layout.rst`` lists
        the results
-   * - Coverage gate and a formal proof of the counter serializer
-     - Coverage is reported by ``make coverage`` and not gated, and the
-       figure in the README is from before page re-encryption and the
-       recovery sequence were built (not rerun). No formal proof covers the
-       counter serializer. ``make formal`` runs outside CI; its tracker
-       proofs and the supply proofs were rerun after this release's changes
-       and pass. The grant bound is proved only over nine
-       cycles after reset, so the bound itself is never reached in the proof
+   * - Coverage in CI (``make coverage``)
+     - The target gates at 90% of lines, 90% of branches and every cover
+       point bin, over one default-configuration build and every top-level
+       list, but no complete run has been made, so neither gate has been
+       decided and no exclusion has been judged, and the target is not part
+       of ``make ci``. One partial run over 42 of the 127 top-level tests, on
+       the design before this release's timeout and fence changes, gave
+       94.6% of lines, 91.1% of branches and 65 of 101 bins.
+       ``doc/coverage.rst`` gives the time and memory measured and what was
+       left out
+   * - Formal proofs in CI (``make formal``)
+     - Not part of ``make ci``. The whole target was last run on a machine
+       loaded far beyond its cores, where nine proofs hit their 15-minute
+       limit, the tracker proofs (``nhn_txn`` lines and reach) and the
+       error unit proofs (``unique`` and ``account``, now with seven report
+       sources) among them; they count as failed until rerun. The grant
+       bound is proved by induction (depth 3) with one retry per port, and
+       the full-size bound is checked only in simulation. The serializer's
+       increment order per counter line is proved to depth 12 only, which
+       reaches the page lock and a deferred overflow but not the release of
+       parked and deferred increments (about 24 cycles). Credits are proved
+       conserved by induction; the tracker pool proof passed on its own in
+       38 minutes. Data buffer slots are one per tracker and have no proof
+       of their own
+   * - The full fault campaign (``make faults``, 2,000 faults in 100 shards)
+     - Not run to its end; see Missed targets
+   * - The protocol message model follows the earlier snoop timer
+     - Its rule "home times out snoop" still starts the timer only once a
+       snoop has left its queue, as the specification said before snoops
+       waiting for a credit were timed out. The outcomes of counterexamples
+       M19 and M21 now come from the specification, not from a model run
 
 Failing tests
 -------------
@@ -53,6 +76,9 @@ and counts it apart.
    * - ``reenc_perf``
      - Reads of other pages keep less than 70% of their throughput during a
        page re-encryption (see Missed targets)
+   * - ``to_wb_int_throughput``
+     - Encrypted WriteBacks from four cores in an integrity region reach
+       0.100 lines per cycle against 0.30 (see Missed targets)
    * - Mutant 30 (``nhn_trk_table.sv``, CompData of a timed-out tracker),
        waived
      - No test kills it. It only changes the CompData fields of a tracker
@@ -78,7 +104,8 @@ Missed targets
        and recovered as specified in at least 99.5% of cases
        (``make faults``)
      - 40 of 40 faults in shards 0 and 6, each run alone with
-       ``make test`` (``TEST_LISTS``), 2,000 not run
+       ``make test`` (``TEST_LISTS``), and 19 of 20 in shard 0 before the
+       uncorrectable metadata tag fix. 2,000 not run
      - The full campaign did not run to its end, see the fault campaign in
        the verification document
    * - Layout of the metadata cache (``make pnr PNR_TOP=nhn_md``) with no
@@ -98,7 +125,8 @@ Missed targets
        latency is the tree's insertion delay
    * - Reads of other pages keep at least 70% of their throughput during a
        page re-encryption (``reenc_perf``)
-     - 69.7% (0.276 against 0.396 lines per cycle), with the re-encryption
+     - 69% at the end of this release, with the re-encryption in 790
+       cycles. Before it 69.7% (0.276 against 0.396 lines per cycle), with the re-encryption
        in 811 cycles against at most 900. After the memory port was made
        shorter (three cycles on a read and five on a write instead of four
        and seven) and the data path's memory step ends in the cycle of its
@@ -113,81 +141,72 @@ Missed targets
        because a shorter port speeds the stream without a re-encryption as
        much as the stream during one. The next step lies in the number of
        trackers that the ports keep while the sequencer holds its share
+   * - Encrypted WriteBack throughput in an integrity region, four cores,
+       at least the 0.30 lines per cycle that integrity reads must reach
+       (``to_wb_int_throughput``)
+     - 0.100 lines per cycle, exactly one line per ten cycles in every
+       round (0.478 for the same traffic in plaintext). The data path alone
+       takes 0.319 with the real serializer since its writes are staged in
+       a ring of four lines (``mpdata_ser_throughput_seed39``)
+     - The limit lies outside the data path's staging and has not been
+       traced. The next step is to follow one round through the trackers,
+       the serializer and the data path to find what admits one write per
+       ten cycles
    * - 450 MHz at the ASAP7 slow corner, full size (``make synth``)
-     - +4.5 ps on the synthesis tool's layout estimate, -569 ps on an ideal
-       clock, with every unit of the block in (the run before the last RTL
-       changes of the trackers, pipeline and filter gave +1.7 ps and
-       -762 ps; earlier releases -297 ps, -435 ps and -664 ps)
-     - No layout has been run, so the estimate is not a sign-off figure.
-       The paths below miss on an ideal clock in the last run, with the RTL
-       change planned for each. The serializer, data path and metadata
-       changes made after that run were timed only as units (serializer met
-       with +28 ps, data path -126 ps, metadata subsystem -148 ps on an
-       ideal clock)
+     - +5.97 ps on the synthesis tool's layout estimate, -384.3 ps on an
+       ideal clock, 601,800 cells, on this release's pipeline changes before
+       the trackers', data path's, serializer's and metadata timing changes
+       were merged. Earlier: +4.5 ps and -569 ps at the start of this
+       release, -762, -297, -435 and -664 ps before
+     - No full-size run finished after the later changes: four runs were
+       stopped or ended by the machine running out of memory after 67 to
+       107 minutes on a machine loaded far beyond its cores. The worst 1,000
+       endpoints of the run above (down to -106.7 ps) lie in the memory
+       protection subsystem (965) and the trackers (35). The unit runs after
+       the changes are below; every path group of the last full-size list
+       has its RTL change made and none is confirmed at full size
 
-.. list-table:: Paths that miss on an ideal clock (``make synth``)
+.. list-table:: Timing of the changed units on their own, ideal clock (synthesis)
    :header-rows: 1
 
-   * - Path group
+   * - Unit and path
      - Slack
-     - Planned RTL change
-   * - Data path operation table to the tracker supply's free count
-     - -569 ps
-     - Register the sequencer's tracker releases and takes before the
-       supply counts them. The data path's part now starts from flops: its
-       line operation answers leave from a register and its take of a line
-       operation reads the free entries from flops
-   * - Metadata MSHR line and state to the MSHR next state, its crypto
-       request, the park list heads, the install and operation arbiters,
-       the client queues and the pin table
-     - -365 to -74 ps
-     - Keep the MSHR match and free results in flops, one cycle ahead of
-       their use
-   * - Metadata MSHR line and pin table to stages 0 and 3 of the metadata
-       pipeline, stage 4 to the region busy outputs
-     - -234 to -154 ps
-     - Register the stage inputs that come from the MSHR and the pin table,
-       and the region busy outputs
-   * - Region epoch code to the epoch and root counter codes and the pick
-       mask of the region state block
-     - -219 to -124 ps
-     - Correct the epoch code in one cycle and encode the new value in the
-       next
-   * - Data path operation table to the serializer's metadata queue and
-       kinds, the sequencer's marks, the error unit's key ID locks, the
-       memory port's write queue and the data path's own arbiters and line
-       buffer
-     - -168 to -1 ps
-     - The RTL now issues from registered picks, starts every pick from
-       wait masks registered from the table's next state and sends the
-       sequencer's answers and the error reports from registers. Not yet
-       timed again
-   * - Tracker supply sequencer count to the grant total
-     - -159 ps
-     - Keep the sequencer's share as a registered count beside the grants
-   * - Serializer page lock and sequencer major counter to the key ID
-       failure flags, the metadata queue and the hot-page table
-     - -81 to -12 ps
-     - Register the lock state that those decisions read
-   * - Tracker state through the data buffer's beat steering to the
-       tracker events, the owed SnpData count, the buffer RAM write port,
-       the ports' data credit return, the CompData output lock and data
-       register and the held beat tracker
-     - -336 to -52 ps
-     - Classify each agent beat as it enters the held register (tracker
-       view, open snoop beats, generation and requester port looked up in
-       the entry cycle and registered with the beat), so that forward,
-       slot write and accept decisions start from flops
-   * - Hand-over register of the wait lists to the tracker state and the
-       snoop deadlines
-     - -96 to -30 ps
-     - Apply a hand-over to the tracker table from a registered one-hot
-       mask
-   * - Data path operation table to the tracker state (memory done events)
-     - -51 ps
-     - The RTL now sends every done event from a register, in the old
-       port shape (a slot index that the trackers compare). Not yet timed
-       again
+     - State
+   * - Metadata cache (``nhn_md``), led by the ``md_base_i`` input, then
+       MSHR state to the root increment (-102 ps), data RAM to the stage 4
+       value (-87 ps), MSHR state to the set busy and leaf MAC held flags
+       (about -119 ps in an earlier run)
+     - -209.3 ps (-90.2 ps before this release's changes)
+     - The MSHR match and free results, the spare counts, the stage inputs
+       from the MSHRs and pins and the link decode were moved into flops one
+       cycle ahead, and the unit got worse as a whole. Next: take the
+       operation issued last cycle from the stage 0 register instead of the
+       issue arbiter, and split the SECDED correction into its own stage,
+       which was not done
+   * - Region state block (``nhn_mp_state``), from input ports
+     - -60.9 ps (-33.5 ps before; +9.7 ps with fast inputs)
+     - Corrected epochs and root counters are registered and new values
+       encoded from the copies
+   * - Data path (``nhn_mp_data``)
+     - -286 ps, before the last change that takes the held request out of
+       its registered pick
+     - Registered picks, wait masks and done registers are in. Not timed
+       again after the last change
+   * - Tracker supply (``nhn_trk_supply``), from the ``seq_active_i`` input
+     - -12 ps (+3 ps on the layout estimate)
+     - Sequencer releases registered and the port limits kept in flops
+   * - Counter serializer (``nhn_ctr_ser``)
+     - +102 ps
+     - Lock state and key ID failure flags taken off the issue path
+   * - Memory port (``nhn_mem_port``)
+     - +259 ps
+     - Met
+   * - Trackers (``nhn_txn``): data buffer beat steering and wait list
+       hand-over
+     - not measured
+     - Each agent beat's tracker lookup is registered with the beat, and a
+       hand-over is applied from a registered one-hot mask. No synthesis of
+       the trackers finished
 
 Weaknesses
 ----------
@@ -217,11 +236,6 @@ Weaknesses
        level's MSHR is allocated one pipeline pass after its child misses,
        so the reads start a few cycles apart, and the leaf MAC word is
        fetched after the leaf counter line
-   * - A page re-encryption with its leaf counter line and key ID line not
-       cached takes longer than 900 cycles
-     - 1,158 cycles were seen after a metadata clean-and-invalidate
-       (``reenc_mac_fail``, printed, not checked). The specification's
-       figure is for a page whose counters are cached
    * - Page-waiting trackers wake on any unlock
      - The trackers do not compare pages, so a lock on a second page before
        every waiter of the first has woken holds the rest until it clears
@@ -229,12 +243,6 @@ Weaknesses
      - The mark survives the recovery clear, so a line poisoned before the
        sequence still reads as poisoned after its data was written back.
        This fails safe (poison, never stale data)
-   * - The error unit's ``unique`` and ``account`` proofs did not finish
-     - With seven report sources (the pipeline now has two) both hit the
-       900 s limit of ``make formal`` on a heavily loaded machine, so they
-       count as failed. Its ``reach`` cover passes, and the simulation runs
-       of the same properties (``formal_err_random``, ``formal_err_saturate``)
-       pass
    * - The counter serializer's park queue holds 64 full operations
      - About 6,000 cells. Parking tags instead would cost tags during a
        re-encryption
@@ -256,16 +264,6 @@ Weaknesses
        initialization
    * - A snoop timeout between the two beats of a forwarded line
      - Beat 0 carries data and beat 1 goes out poisoned with state I
-   * - A snoop answer that never arrives keeps its tracker out of the free
-       pool until reset
-     - A tracker whose snoop timed out returns only when every late answer
-       has arrived, so that its four-bit generation never meets an old
-       answer. Each answer lost for good costs one tracker, which shows as
-       fewer grants and more Retry answers under load
-   * - Snoop latency beyond SNP_TIMEOUT
-     - A core that takes a snoop later than the timeout can lose a write
-       without poison, so the register must exceed every agent's snoop
-       latency
    * - An initialization does not end while a core leaves the
        back-invalidations of a line of the region unanswered
      - The purge takes the line from the table of poisoned lines again after
@@ -276,13 +274,6 @@ Weaknesses
      - Requests of an initializing region that keep arriving on one set can
        hold its purge there, although they never enter a line in the filter
        or the table
-   * - Several extra error reports of one pipeline cycle are counted but not
-       recorded
-     - Stage D records one report per cycle, an uncorrectable filter entry
-       ahead of the operation's own error, so an ownership or protocol error
-       in the same cycle as an uncorrectable entry is lost (not seen in a
-       test). The error unit itself records, merges or counts every report
-       of one cycle from different sources
    * - A WriteUnique with a Unique holder reads memory only after the holder
        answers without data
      - Correct, but slower than reading in parallel
@@ -307,3 +298,56 @@ Weaknesses
        ``w`` times the code width of the bank word
      - The recovery sequence ran after every such flip seen, which a flip of
        two ways (two correctable errors) would not start
+   * - A tracker keeps one abandoned snoop generation
+     - A second timeout of the same tracker with answers still owed replaces
+       the first record. A late answer of the first is then dropped only by
+       its generation, and would be taken as current if it arrived after 255
+       or more further uses of that tracker; its dirty flag no longer marks
+       the line
+   * - A pending mark from a late dirty answer holds memory reads
+     - While such a mark waits for the pipeline, every tracker holds its
+       memory read after a snoop answer without data. This costs
+       performance only
+   * - An answer in the very cycle of its snoop timeout
+     - It is taken, but its core is counted as silent, listed as before and
+       the line poisoned. This fails safe
+   * - A WriteUnique that snoops writes memory only once its snoops have
+       settled
+     - It no longer writes in parallel with the snoops, so that a timeout
+       with a silent core can still drop its data. The cost in throughput
+       has not been measured
+   * - A timed-out victim of an initializing region with the table of
+       poisoned lines full
+     - Its line locks the region, and the lock clears at the end of the
+       initialization, so its silent cores lose their entry while they may
+       still hold the line (found by reasoning, not in a test)
+   * - A request ordered within a cycle of its core being fenced
+     - The fence is read in stage C, so such a request is decided without it
+   * - Accesses past stage 2 of the metadata pipeline when an
+       uncorrectable tag is found
+     - Accesses to other lines in the next one or two cycles can be served
+       before the lockdown reaches the pipeline (found by reading the RTL,
+       not seen in a test)
+   * - A second fault on an epoch in the cycle its repair is written
+     - It is overwritten without a report
+   * - ``MD_BASE`` is read when MSHR links are decoded
+     - It must not change while metadata is in use, as the interface
+       specification requires
+   * - The coherence subsystem wrapper's port list has no group comments
+     - It was written from the top level's declarations when the top level
+       was split
+   * - The cover points sample signals inside the RTL
+     - ``dv/tb/tb_cover.sv`` reads the allocation, error reports, recovery
+       state, sequencer state and supply by hierarchical name, so a rename
+       in the RTL needs the same change there
+   * - The hold constraint of the layout carries 20 ps of clock uncertainty
+       against 60 ps for setup
+     - Launch and capture of a hold check share one clock edge, so no
+       jitter margin applies, and the layout times the real skew. With
+       60 ps the error unit ran out of hold buffers and still failed by
+       17 ps at BC
+   * - The simulator restarts a run at a slower level under heavy machine
+       load
+     - Runs then print "starting anew" and take about ten times as long,
+       so they can hit the 300 s limit of ``make test``. It was seen only
+       with far more runs than cores
