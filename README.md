@@ -74,9 +74,12 @@ Built and tested in this release:
 - the snoop filter with SECDED, post-reset clear, scrubber and repair after
   a snoop timeout
 - snoop engine with multicast, owner forwarding and dirty capture
+- snoop timeouts that return their trackers to the pool at once, drop late
+  answers by a kept generation and time out snoops that wait for a credit
 - AXI4 memory port with read reordering, ID steering and one retry of
   SLVERR and DECERR
-- error unit with 16 records, merging, overflow, lockdown and interrupt
+- error unit with 16 records, merging, overflow, lockdown and interrupt,
+  taking every report of one pipeline cycle
 - APB4 registers and a C register header
 - memory protection for encrypt-only and integrity regions: the data path
   between the trackers and the memory port, the counter serializer, the
@@ -91,7 +94,8 @@ Built and tested in this release:
   line under its own key ID, and the leaf's raised major counter
 - the recovery sequence for an uncorrectable filter entry: suspension,
   flush-mode WriteBack and Evict, SnpFlushAll to every core, a filter clear
-  that keeps poison marks, and replay
+  that keeps poison marks, and replay, with a FlushDone timeout that fences
+  a silent core until reset
 - a table of 16 poisoned lines outside the filter, so that a lost write or a
   timed-out victim gives poison instead of stale data
 - correctable errors corrected and counted without taking error records
@@ -107,14 +111,18 @@ weakness.
 | plaintext streaming, four cores, 60-cycle memory | at least 0.40 lines per cycle | 0.49 | `make test` (`perf_stream`) |
 | cache-to-cache forward | at most 14 cycles | 10 | `make test` (`perf_fwd`) |
 | integrity streaming, four cores, counters cached, 60-cycle memory | at least 0.30 lines per cycle | 0.39 | `make test` (`mp_perf_int_stream`) |
-| page re-encryption, 60-cycle memory | at most 900 cycles | 792 cycles | `make test` (`reenc_perf`) |
-| reads of other pages during a page re-encryption | at least 70% of normal throughput | 69% (missed; best 69.7%, see known issues) | `make test` (`reenc_perf`, a known failure) |
-| fault campaign, 2,000 faults | at least 99.5% detected, logged and recovered | 100% over the 40 faults of shards 0 and 6 (not run to 2,000; see known issues) | `make test` (`fault_shard00`, and `fault_shard06` with `TEST_LISTS=dv/fault/campaign.list`) |
+| encrypted WriteBacks, four cores, integrity region | at least the 0.30 lines per cycle of integrity reads | 0.100 (missed, see known issues) | `make test` (`to_wb_int_throughput`, a known failure) |
+| page re-encryption, 60-cycle memory, metadata cached | at most 900 cycles | 790 cycles | `make test` (`reenc_perf`) |
+| page re-encryption after a metadata clean-and-invalidate, from the overflowing increment | at most 900 cycles | 851 cycles | `make test` (`to_reenc_cold`) |
+| reads of other pages during a page re-encryption | at least 70% of normal throughput | 69% (missed; best 70.0% once, see known issues) | `make test` (`reenc_perf`, a known failure) |
+| fault campaign, 2,000 faults | at least 99.5% detected, logged and recovered | 40 of 40 in shards 0 and 6 (not run to 2,000, see known issues) | `make faults` (shards run alone) |
+| many snoop answers lost for good | grants and throughput as before the losses | 0.492 lines per cycle before and after 75 lost answers | `make test` (`to_lost_snoops`) |
 | first credit after reset release | after the 512-cycle clear | 516 cycles | `make test` (`smoke`) |
-| clock at the ASAP7 slow corner, full size | 450 MHz | +4.5 ps slack on the layout estimate, -569 ps on an ideal clock (missed on an ideal clock, see known issues; no layout run) | `make synth` |
+| clock at the ASAP7 slow corner, full size | 450 MHz | +5.97 ps slack on the layout estimate, -384.3 ps on an ideal clock, on an intermediate state of this release (missed on an ideal clock; later changes timed only by unit, see known issues) | `make synth` |
 | layout of the snoop filter at the layout size (256 sets, 12 RAM macros), ASAP7 WC and BC | every net routed, no router violation, no negative setup or hold slack at 450 MHz | passed: 23,251 cells, worst setup +69.7 ps (WC), worst hold +1.0 ps (BC), 0 unrouted nets, 0 violations, routed netlist proved equal to the RTL | `make pnr PNR_TOP=nhn_sf` |
-| layout of the error unit | as above | passed: 15,782 cells, worst setup +533.2 ps (WC), worst hold +17.9 ps (BC), 0 unrouted nets, 0 violations, proved equal | `make pnr PNR_TOP=nhn_err_unit` (both layouts run before the latest package and unit changes were merged, not rerun) |
+| layout of the error unit | as above | passed: 15,782 cells, worst setup +533.2 ps (WC), worst hold +17.9 ps (BC), 0 unrouted nets, 0 violations, proved equal | `make pnr PNR_TOP=nhn_err_unit` (both layouts run before the latest unit changes were merged, not rerun) |
 | layout of the metadata cache (8 KiB, 5 RAM macros) | as above | missed: 200,537 cells, 0 unrouted nets, 0 violations, hold met, setup -60.8 ps at WC on the unit's `idle_o` output (see known issues) | `make pnr PNR_TOP=nhn_md` |
 | layout of the other units and of the whole block | as above | not run (see known issues) | `make pnr` |
 | smoke test on the netlist from unknown register values | passes, every control output known after reset | not run (see known issues) | `make gate` |
-| RTL line and branch coverage, top-level tests | reported, not gated yet | 97.3% of lines, 93.8% of branches (default configuration, measured before page re-encryption and the recovery sequence were built, not rerun; see `doc/coverage.rst`) | `make coverage` |
+| RTL line and branch coverage, top-level tests | at least 90% of lines and of branches, every cover point bin | not decided: 94.6% of lines, 91.1% of branches and 65 of 101 bins over 42 of 127 tests, on the design before this release's timeout changes (see `doc/coverage.rst`) | `make coverage` |
+| formal proofs | each property proved, bounded ones with their depth | grant bound (induction), credits (induction) and the tracker pool proved; serializer order to depth 12; tracker and error unit proofs not finished (see known issues) | `make formal` |
