@@ -147,6 +147,7 @@ module nhn_mp_data_tb;
   int unsigned                      ctr_latency_max = 10;
   bit                               check_passthrough = 0;
   bit                               beat_interleave = 1;
+  bit                               mem_ready_in_reset = 0;
 
   function automatic bit chance(int unsigned percent);
     return $urandom_range(99) < percent;
@@ -335,7 +336,7 @@ module nhn_mp_data_tb;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      mem_rd_req_ready  <= 1'b0;
+      mem_rd_req_ready  <= mem_ready_in_reset;
       mem_beat_valid    <= 1'b0;
       mem_beat          <= '0;
       mem_rd_done_valid <= 1'b0;
@@ -1992,6 +1993,145 @@ module nhn_mp_data_tb;
   endtask
 
 
+  // Present a tracker read on the negative edge, ahead of the driver's own
+  // register, so that it is valid at the next rising edge
+  task automatic present_read(input line_addr_t line, output trk_idx_t slot);
+    mem_req_t req;
+    lock_line(line);
+    get_slot(slot);
+    slots[slot] = '{
+        busy: 1,
+        write: 0,
+        accepted: 0,
+        done: 0,
+        line: line,
+        got: '0,
+        beats: '0,
+        result: '0
+    };
+    req = '{slot: slot, addr: addr_of(line), keyid: kid_of(line), port: '0};
+    rd_queue.push_back(req);
+    mrd_req_valid = 1'b1;
+    mrd_req = req;
+  endtask
+
+  // Count rising edges until the unit takes the slot's read and until its
+  // memory read request is taken, then wait for the read and compare its
+  // data with the model
+  task automatic finish_read(input line_addr_t line, input trk_idx_t slot,
+                             output int unsigned take_edges, output int unsigned leave_edges);
+    int unsigned edges;
+    edges = 0;
+    take_edges = 0;
+    leave_edges = 0;
+    while (leave_edges == 0) begin
+      @(posedge clk);
+      edges++;
+      if (take_edges == 0 && mrd_req_valid && mrd_req_ready && mrd_req.slot == slot)
+        take_edges = edges;
+      if (mem_rd_req_valid && mem_rd_req_ready && mem_rd_req.slot == slot) begin
+        leave_edges = edges;
+        if (mem_rd_req.addr !== addr_of(line))
+          fail($sformatf(
+               "memory read of slot %0d at %h, expected %h", slot, mem_rd_req.addr, addr_of(line)));
+        if (take_edges == 0)
+          fail($sformatf("memory read of line %h left before it was taken", line));
+      end
+      if (edges > 1000) begin
+        fail($sformatf("memory read of line %h never left", line));
+        leave_edges = edges;
+      end
+    end
+    while (!slots[slot].done) @(posedge clk);
+    if (slots[slot].result.err)
+      fail($sformatf("read of %h done with error %p", line, slots[slot].result));
+    else if (slots[slot].beats != 2'b11)
+      fail($sformatf("read of %h done after beats %b", line, slots[slot].beats));
+    else if (slots[slot].got !== ref_read(line))
+      fail($sformatf("read of %h returned %h, expected %h", line, slots[slot].got, ref_read(line)));
+    slots[slot].busy = 0;
+    slot_taken[slot] = 0;
+    unlock_line(line);
+    reads_done++;
+  endtask
+
+  // Reset the unit, release reset on a negative edge with a read already
+  // presented, then repeat the read with the unit idle. The unit may hold off
+  // a request, so the memory request is timed from the cycle the unit takes it.
+  task automatic first_cycle_case(input line_addr_t line, input string kind);
+    trk_idx_t    slot;
+    int unsigned first_take;
+    int unsigned first_leave;
+    int unsigned idle_take;
+    int unsigned idle_leave;
+    drain();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    if (mem_rd_req_valid || mrd_beat_valid || mrd_done_valid || ctr_req_valid || cry_valid || !idle)
+      fail("unit not idle in reset");
+    rst_n = 1'b1;
+    present_read(line, slot);
+    finish_read(line, slot, first_take, first_leave);
+    drain();
+
+    // Measure the same read with the unit idle
+    repeat (10) @(negedge clk);
+    present_read(line, slot);
+    finish_read(line, slot, idle_take, idle_leave);
+    $display("first_cycle: %s read of %h after reset taken at edge %0d, left at edge %0d", kind,
+             line, first_take, first_leave);
+    $display("first_cycle: %s read of %h when idle taken at edge %0d, left at edge %0d", kind,
+             line, idle_take, idle_leave);
+    if (first_leave - first_take != idle_leave - idle_take)
+      fail($sformatf(
+           "%s read taken in the first cycle after reset left %0d edges after its take, not %0d",
+           kind,
+           first_leave - first_take,
+           idle_leave - idle_take
+           ));
+  endtask
+
+  // Read valid in the first cycle after reset, with the memory port ready
+  // throughout
+  task automatic test_first_cycle(input bit plain);
+    line_addr_t line;
+    $display("first_cycle: %s read presented in the first cycle after reset",
+             plain ? "plaintext" : "integrity");
+    mem_latency = 20;
+    mem_jitter = 0;
+    mem_ready_in_reset = 1;
+    p_mem_req_ready = 100;
+    p_beat_ready = 100;
+    p_buf_ready = 100;
+    p_ctr_ready = 100;
+    p_mac_ready = 100;
+    p_cry_ready = 100;
+    cry_jitter = 0;
+    ctr_latency_min = 3;
+    ctr_latency_max = 3;
+`ifdef MPDATA_REAL_SER
+    u_md.p_ready = 100;
+    u_md.latency_min = 3;
+    u_md.latency_max = 3;
+`endif
+
+    if (plain) begin
+      first_cycle_case(make_line(RegPlain, 20, 6), "plaintext");
+    end else begin
+      // Place an integrity line in DRAM, as a writer would have left it
+      line = make_line(RegIntegrity, 20, 5);
+      set_minor(line, 7'd1);
+      ref_data[line] = random_line();
+      ref_kid[line] = 6'd13;
+      mem[line] = ref_data[line] ^ keystream(ref_kid[line], addr_of(line), ctr_of(line));
+      set_mac(line, data_tag(ref_kid[line], addr_of(line), ctr_of(line), mem[line]));
+      first_cycle_case(line, "integrity");
+    end
+    drain();
+    $display("first_cycle: %0d reads in all", reads_done);
+  endtask
+
   // Page re-encryption
 
   function automatic int unsigned count_reenc(line_addr_t any_line, bit fail_bit, bit err_bit);
@@ -2507,6 +2647,8 @@ module nhn_mp_data_tb;
       "crypto_order": test_crypto_order();
       "throughput": test_throughput();
       "reset": test_reset();
+      "first_cycle": test_first_cycle(1'b0);
+      "first_cycle_plain": test_first_cycle(1'b1);
       "reenc_encrypt": test_reenc(RegEncrypt, "reenc_encrypt");
       "reenc_integrity": test_reenc(RegIntegrity, "reenc_integrity");
       "reenc_mac_fail": test_reenc_mac_fail();
