@@ -91,11 +91,6 @@ and counts it apart.
        that owes no CompData, which no output reads then (read in the RTL,
        not proved; the equivalence proof ran over 20 minutes without an
        answer)
-   * - Mutant 51 (data path, reset value of the read lock), waived
-     - Only a tracker read presented in the first cycle after reset could
-       see it, and the trackers share the reset, so they cannot present one
-       then. The equivalence proof that would settle it fails on the
-       changed reset value
 
 Missed targets
 --------------
