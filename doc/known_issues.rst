@@ -79,17 +79,18 @@ and counts it apart.
    * - ``to_wb_int_throughput``
      - Encrypted WriteBacks from four cores in an integrity region reach
        0.100 lines per cycle against 0.30 (see Missed targets)
+   * - ``mpdata_first_cycle_plain``
+     - A plaintext read presented in the first cycle after reset, with the
+       memory port ready, passes straight through to memory in that cycle.
+       The data path's own assertion ``nothing_taken_before_enable`` fails
+       on it, so either the pass-through must wait for the enable or the
+       assertion must allow it. The read itself returns the right data
    * - Mutant 30 (``nhn_trk_table.sv``, CompData of a timed-out tracker),
        waived
      - No test kills it. It only changes the CompData fields of a tracker
        that owes no CompData, which no output reads then (read in the RTL,
        not proved; the equivalence proof ran over 20 minutes without an
        answer)
-   * - Mutant 51 (data path, reset value of the read lock), waived
-     - Only a tracker read presented in the first cycle after reset could
-       see it, and the trackers share the reset, so they cannot present one
-       then. The equivalence proof that would settle it fails on the
-       changed reset value
 
 Missed targets
 --------------
