@@ -91,6 +91,12 @@ and counts it apart.
        that owes no CompData, which no output reads then (read in the RTL,
        not proved; the equivalence proof ran over 20 minutes without an
        answer)
+   * - Mutant 63 (``nhn_mp_sub.sv``, loop bound of the region busy flags),
+       waived
+     - The mutant's extra loop pass reads bit 64 of a 64-bit vector, which
+       reads as unknown in simulation, and an unknown condition takes no
+       branch, so no test can see it. Its equivalence proof over the whole
+       memory protection subsystem did not finish
 
 Missed targets
 --------------
