@@ -1712,8 +1712,6 @@ module tb_tests;
     logic [31:0] data;
     logic [ApbAddrW-1:0] holes[$] = '{
         12'h024,
-        12'h038,
-        12'h03C,
         12'h060,
         12'h0FC,
         12'h118,
@@ -1732,6 +1730,8 @@ module tb_tests;
     regs.push_back('{RegTreeKeyid, "TREE_KEYID", 32'h0, 32'h3F});
     regs.push_back('{RegIrqEnable, "IRQ_ENABLE", 32'h0, 32'hFFFF});
     regs.push_back('{RegIrqStatus, "IRQ_STATUS", 32'h0, 32'h0});
+    regs.push_back('{12'h038, "FLUSH_TIMEOUT", 32'h0010_0000, 32'hFF_FFFF});
+    regs.push_back('{12'h03C, "FENCED", 32'h0, 32'h0});
     regs.push_back('{RegKeyidLockLo, "KEYID_LOCK_LO", 32'h0, 32'h0});
     regs.push_back('{RegKeyidLockHi, "KEYID_LOCK_HI", 32'h0, 32'h0});
     regs.push_back('{RegRegionLockLo, "REGION_LOCK_LO", 32'h0, 32'h0});
