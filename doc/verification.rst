@@ -96,8 +96,8 @@ limit is never counted as caught. Edits above a drawn line move it, so the
 runner follows the line through the file's history and finds it by its text
 (white space folded), at the occurrence nearest its drawn place. At most two
 survivors may be waived, each with its reason in ``dv/mutants/waivers.tsv``,
-and the known-issues list carries them. The table holds 58 rows: 28 drawn
-over the plaintext units, 10 over the memory protection units, 12 over
+and the known-issues list carries them. The table holds 54 rows: 26 drawn
+over the plaintext units, 10 over the memory protection units, 10 over
 recovery and page re-encryption, and 8 over the units that had none (two
 each over the event counters, the counter serializer, the region state
 block and the subsystem wrappers). A split file keeps its rows, because the
