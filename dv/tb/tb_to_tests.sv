@@ -158,15 +158,6 @@ module tb_to_tests;
   endfunction
 
   // Core model knobs by index
-  function automatic void hold_flush_done(int unsigned c, bit on);
-    case (c)
-      0: tb_top.gen_core[0].u_bfm.flush_done_hold = on;
-      1: tb_top.gen_core[1].u_bfm.flush_done_hold = on;
-      2: tb_top.gen_core[2].u_bfm.flush_done_hold = on;
-      default: tb_top.gen_core[3].u_bfm.flush_done_hold = on;
-    endcase
-  endfunction
-
   function automatic int unsigned flush_done_count(int unsigned c);
     case (c)
       0: return tb_top.gen_core[0].u_bfm.flush_done_sent;
