@@ -67,6 +67,11 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 set_reset_inputs rst_ni
 
+# Run on SYNTH_THREADS threads; the netlist is the same at any count
+if {[info exists ::env(SYNTH_THREADS)]} {
+  set_thread_count $::env(SYNTH_THREADS)
+}
+
 # Keep each register's stored value as the source has it, so that the
 # equivalence proof of the layout pairs registers
 if {$purpose ne "timing"} {

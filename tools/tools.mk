@@ -23,7 +23,8 @@ TEST_RUNNER = tools/run_tests.sh
 
 # Synthesis: $(4) the SDC, $(5) the output folder, $(6) the purpose (timing
 # or layout, see synth.tcl)
-SYNTH = gatesyn tools/synth.tcl $(3) $(2) $(4) $(5) $(6) $(1)
+SYNTH_THREADS ?= $(shell nproc)
+SYNTH = SYNTH_THREADS=$(SYNTH_THREADS) gatesyn tools/synth.tcl $(3) $(2) $(4) $(5) $(6) $(1)
 
 # Layout by the OpenROAD flow scripts with laypnr in OpenROAD's place: $(3)
 # the top, $(4) its netlist, $(5) the SDC, $(6) the flow's configuration and
