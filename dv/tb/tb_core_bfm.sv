@@ -473,7 +473,8 @@ module tb_core_bfm
     // Comp
     tb_debug($sformatf("%s: Comp %s err %0d", who, state_name(m.state), m.err));
     if (m.err) begin
-      tb_check(tb_ref_pkg::poison_allowed.exists(t.addr), {who, ": unexpected error Comp"});
+      tb_check(tb_ref_pkg::poison_allowed.exists(t.addr) || tb_ref_pkg::core_fenced[CoreIndex], {
+               who, ": unexpected error Comp"});
       if (t.op == ReqWriteUnique) tb_ref_pkg::wu_done(CoreIndex, m.txn_id, t.addr, 1'b1);
       if (t.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique}) begin
         if (!t.raw) drop_fill(t.addr);

@@ -34,6 +34,9 @@ package tb_ref_pkg;
   bit poison_allowed[line_addr_t];
   bit poison_required[line_addr_t];
 
+  // Fenced cores: their copies no longer count, and they may be answered with poison or err
+  bit core_fenced[NumCores];
+
   // Expected error records and overflow count
   tb_record_t records[$];
   int unsigned record_overflow;
@@ -188,7 +191,7 @@ package tb_ref_pkg;
     if (state == StateI) return;
     for (int unsigned other = 0; other < NumCores; other++) begin
       cache_state_e os;
-      if (other == core) continue;
+      if (other == core || core_fenced[other]) continue;
       os = state_of(other, addr);
       check_count++;
       if ((state inside {StateE, StateM} && os != StateI) ||
@@ -377,6 +380,10 @@ package tb_ref_pkg;
     return n;
   endfunction
 
+  function automatic bit fenced_agent(int unsigned agent);
+    return agent < NumCores && core_fenced[agent];
+  endfunction
+
   // Check read data delivered to an agent
   function automatic void check_read(int unsigned agent, req_op_e op, line_addr_t addr,
                                      line_data_t data, cache_state_e state, bit poison,
@@ -398,8 +405,9 @@ package tb_ref_pkg;
       tb_check(
           state == StateI, $sformatf(
           "agent %0d %s %h: poison granted state %s", agent, op_name(op), addr, state_name(state)));
-      tb_check(poison_allowed.exists(addr) || poison_required.exists(addr) || mp_reason != "",
-               $sformatf("agent %0d %s %h: unexpected poison", agent, op_name(op), addr));
+      tb_check(poison_allowed.exists(addr) || poison_required.exists(addr
+               ) || mp_reason != "" || fenced_agent(agent), $sformatf(
+               "agent %0d %s %h: unexpected poison", agent, op_name(op), addr));
       return;
     end
     tb_check(!poison_required.exists(addr), $sformatf(
@@ -520,7 +528,7 @@ package tb_ref_pkg;
       tb_check(write_uniques[addr][idx].bresp_seen, $sformatf(
                "agent %0d WriteUnique %h: Comp before the write response", agent, addr));
     end else begin
-      tb_check(poison_allowed.exists(addr), $sformatf(
+      tb_check(poison_allowed.exists(addr) || fenced_agent(agent), $sformatf(
                "agent %0d WriteUnique %h: unexpected error Comp", agent, addr));
     end
     write_uniques[addr].delete(idx);
@@ -866,6 +874,7 @@ package tb_ref_pkg;
     write_uniques.delete();
     poison_allowed.delete();
     poison_required.delete();
+    foreach (core_fenced[c]) core_fenced[c] = 0;
     records.delete();
     record_overflow = 0;
     for (int r = 0; r < NumRegions; r++) begin
