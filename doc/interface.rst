@@ -656,9 +656,9 @@ Rules for memory protection.
      - as described under snoop timeouts
      - snoop timeout (9)
      - none
-   * - FlushDone later than FLUSH_TIMEOUT cycles in the recovery sequence
+   * - a core fenced, for one of the causes listed under fenced cores
      - the core is fenced, as described under fenced cores
-     - snoop timeout (9)
+     - snoop timeout (9), one per core, with line address zero
      - none
    * - request a port may not send
      - Comp with ``err``
@@ -764,6 +764,15 @@ from it. So a late SnpResp with ``dirty`` set marks its line poisoned again,
 as a failed data write does. Until that mark is written, a request on the
 line whose owner answers without data gets poison instead of a memory read.
 
+When the timed-out snoop is a back-invalidation of a line of a region that
+is initializing (a back-invalidation of the purge, or of a victim of that
+region), every core that has not answered it is fenced, as a core that
+misses its FlushDone is (Fenced cores). The back-invalidation's own snoop
+timeout record is written as before, and each newly fenced core gets a
+record of its own. The repair lists no fenced core, so the line does not
+enter the table of poisoned lines for such a core, and the purge does not
+visit the line again for it.
+
 A tracker keeps, for the last transaction in which a snoop of it timed out,
 the generation and the answers still owed. The generation is 8 bits wide,
 and a tracker skips a generation that it keeps, so a late answer never
@@ -788,18 +797,24 @@ back-invalidation times out also enters the table, with the cores that did
 not answer listed as before the snoop. The decision reads a table entry as
 the line's filter entry, a table entry is never chosen as a victim, and a
 repair never takes a victim. A line leaves the table when no core is listed
-in it and its poison is cleared. The table holds 16 lines. When the table is
-full, the region of a line that cannot enter it is locked down. Every line
-that a core can hold has a filter entry or a table line listing that core.
+in it and its poison is cleared. The table holds 16 lines.
+
+When the repair of a snoop timeout, or of a timed-out victim, must enter a
+new line in the table and all 16 lines are in use, the line's region is
+locked down, and every core that the line would have listed is fenced
+(Fenced cores). So every line that a core can hold has a filter entry or a
+table line that lists that core, or the core is fenced and can no longer
+read or write.
 
 A line of a region that is initializing is written to the table without its
 mark, so it enters only when its entry lists a core. The purge visits a set
 again after it takes a victim there, and as long as a transaction or victim
 on a line of the region in that set is in flight. A victim whose
-back-invalidation times out during the initialization therefore puts its
-line in the table before the purge has left its set, and the next visit
-back-invalidates the line again. The initialization ends only after every
-such line has been back-invalidated by a snoop that was answered.
+back-invalidation times out during the initialization fences the cores that
+did not answer (Snoop timeouts), and its repair lists none of them, so its
+line does not enter the table for them. A line that lists a fenced core is
+never back-invalidated again for that core. Region initialization gives the
+time this takes.
 
 A data write that fails twice on AXI also enters the line in the table, or
 sets the poison flag of its filter entry. The line is marked before its transaction
@@ -857,14 +872,44 @@ sequence is served as a request to an initializing region when it replays.
 Fenced cores
 ~~~~~~~~~~~~
 
-A core that sends no FlushDone within FLUSH_TIMEOUT cycles of its
-SnpFlushAll is fenced until the next reset. The home node records a snoop
-timeout (class 9) with line address zero, key ID zero and the core's port,
-so the interrupt rises as for every record of an enabled class, and the
-core's bit in FENCED reads 1. A fenced core gets no further snoop, and the
-filter never lists it again, because the clear at the end of the sequence
-removes it and no later request of its own adds it. Its requests are
-refused as follows:
+A core that the home node can no longer trust to answer is fenced until the
+next reset. These events fence a core:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cores fenced
+   * - FlushDone later than FLUSH_TIMEOUT cycles in the recovery sequence
+     - the core that missed it
+   * - a back-invalidation of a line of an initializing region times out
+       (Snoop timeouts)
+     - every core that has not answered it
+   * - the repair of a snoop timeout or of a timed-out victim finds the
+       table of poisoned lines full (Poisoned lines)
+     - every core that the line would have listed
+   * - a snoop times out while the core still owes an answer to an earlier
+       abandoned snoop of the same tracker (Snoop timeouts)
+     - that core
+
+A fence takes effect in the cycle after the event that sets it, and the
+core's bit in FENCED reads 1 from then on. The event of a FlushDone timeout
+is the cycle FLUSH_TIMEOUT cycles after the SnpFlushAlls were queued. The
+event of a back-invalidation timeout or of a full table is the cycle in
+which the request pipeline writes the line's repair, which comes after the
+snoop timeout by the time the repair waits for the pipeline. A core that is
+already fenced is not fenced again.
+
+For every newly fenced core the home node reports a snoop timeout (class
+9) with line address zero, key ID zero and the core's port, so the interrupt
+rises as for every record of an enabled class. The reports of cores fenced
+in one cycle are made one per cycle, lowest core first, from the second
+cycle after the event. Because reports of the same class and line address
+merge into one record (Poison and errors), the fences of several cores add
+to one record, which keeps the port of the first, for as long as that record
+is valid. FENCED tells you every fenced core.
+
+A fenced core is never snooped. Its requests are refused as follows:
 
 .. list-table::
    :header-rows: 1
@@ -877,14 +922,50 @@ refused as follows:
      - Comp with ``err``, no WriteGo
    * - WriteBack
      - WriteGo, and the WriteData is dropped, because the core's copy can be
-       older than the line's data after the clear
+       older than the line's data
    * - Evict
      - Comp
+   * - a request a core may not send (the reserved opcode)
+     - poisoned CompData, no record
 
-A FlushDone from a fenced core is dropped. Only a reset clears FENCED. A
-fenced core gets no SnpFlushAll in a later recovery sequence and counts as
-flushed. When several cores are fenced in one cycle, their records are
-written one per cycle, lowest core first.
+The request pipeline checks the fence of the requesting core at the
+decision, so every request of a fenced core that reaches the decision from
+the cycle in which the fence takes effect on is refused, including requests
+that were waiting in the core's port, in the pipeline or in a wait list. A
+refused request leaves the line's entry unchanged. A request decided
+earlier completes as usual. The answer to a request that the core sent
+before the fence took effect can therefore be either the usual one or the
+refusal, and a test must accept both. Every request that it sends once
+FENCED reads 1 is refused.
+
+A fenced core listed in a line's filter entry, or in its table line, is
+treated by the decision as a core that lost the line without answering.
+Every request that is decided and not refused writes the entry without the
+fenced core. If the entry was Unique with the fenced core as its holder,
+which may have held dirty data, the line is also poisoned (the poison flag
+of the entry, or its table line), so a request that would take the line's
+data from memory gets poison until a WriteBack with valid data or a
+full-mask WriteUnique writes it. A Shared entry only loses the fenced
+core's bit, and an entry that is left with no core and no poison is
+removed. A victim back-invalidates only the cores of its entry that are not
+fenced, and a victim whose Unique holder is fenced enters the table of
+poisoned lines with its mark, as a poisoned victim does. A repair never
+lists a fenced core.
+
+The decision reads the fences of the cores that an entry lists one cycle
+earlier than the fence of the requester. A decision made in the cycle in
+which a fence takes effect can therefore still address a snoop to the
+newly fenced core, or keep it in the entry. The entry is then written
+without that core, and the snoop is handled as one queued for the core when
+it was fenced. A snoop that is queued for a core when it is fenced is never
+sent. It counts as unanswered at its transaction's timeout, which then has
+the outcome of Snoop timeouts, and the repair leaves the fenced core out.
+
+A FlushDone from a fenced core is dropped, and so is every other answer
+from it. A fenced core gets no SnpFlushAll in a later recovery sequence and
+counts as flushed. A core fenced while a recovery sequence waits for its
+FlushDone counts as flushed from the cycle in which its fence takes effect.
+Only a reset clears FENCED.
 
 AXI4 memory port
 ----------------
@@ -1162,6 +1243,9 @@ of Requests and their outcomes.
    * - Check
      - Outcome
      - Record
+   * - the requester is a fenced core
+     - refused as in Fenced cores
+     - none
    * - the port may not send the request
      - Comp with ``err``
      - protocol (10)
@@ -1425,11 +1509,13 @@ set. Then:
    lists with a core, with SnpCleanInvalid to its holders, and drops the
    dirty data they return. Victims of the region drop their dirty data
    too. The purge visits a set again while a transaction or victim on a
-   line of the region in that set is in flight, so a victim that times out
-   is back-invalidated again. The poison marks of the region's lines are
-   cleared: a table line of the region that lists no core leaves the table
-   when the purge passes its set, and while the region is initializing, a
-   line of the region is written to the table without its mark. The block then waits again until
+   line of the region in that set is in flight. A back-invalidation that
+   times out fences every core that has not answered it (Fenced cores), and
+   the line is not back-invalidated again for a fenced core. The poison
+   marks of the region's lines are cleared: a table line of the region that
+   lists no core leaves the table when the purge passes its set, and while
+   the region is initializing, a line of the region is written to the table
+   without its mark. The block then waits again until
    no transaction, walk or metadata write-back of the region is in flight,
    and drops the region's cached metadata (its data MAC, leaf counter, leaf
    MAC and key ID lines and its nodes of levels 1 to 6) without writing it
@@ -1462,6 +1548,22 @@ plaintext, lines read what DRAM holds. An initialization keeps the error
 records but clears the poison marks of the region's lines (Poisoned lines).
 Its time grows with the number of the region's lines cached in the
 cores and in the metadata cache, not with the region's size.
+
+An initialization ends whatever the cores do, as long as SNP_TIMEOUT is not
+zero. A core that stops answering is fenced at most ``S + 65`` cycles after
+its first unanswered back-invalidation of the region was queued, where
+``S`` is SNP_TIMEOUT: ``S`` cycles to the timeout, at most 64 cycles for the
+repair to be written while the initialization is the block's only work,
+and one cycle for the fence to take effect. The back-invalidations queued
+for it before the fence time out together within ``S + 64`` cycles of the
+fence, and none is sent to it afterwards. So while the initialization is
+the block's only work, ``n`` cores that stop answering make it last at most
+
+``T(n) = T(0) + n × (2 × S + 129)`` cycles,
+
+where ``T(0)`` is the time the same initialization takes with every core
+answering. Other regions keep running throughout, and work on them can
+delay the repairs beyond the 64 cycles above.
 
 The epoch saturates, so a region can be initialized 65,535 times after a
 reset. Only a reset reopens it after that.
