@@ -764,12 +764,49 @@ from it. So a late SnpResp with ``dirty`` set marks its line poisoned again,
 as a failed data write does. Until that mark is written, a request on the
 line whose owner answers without data gets poison instead of a memory read.
 
-A tracker keeps, for the last transaction in which a snoop of it timed out,
-the generation and the answers still owed. The generation is 8 bits wide,
-and a tracker skips a generation that it keeps, so a late answer never
-carries the generation of the tracker's current transaction. A tracker
-keeps one such generation at a time, and a second timeout before the first
-one's answers have arrived replaces it.
+Each tracker numbers its transactions with an 8-bit generation, which its
+snoops carry and every SnpResp and SnpData returns. A snoop is abandoned
+when its transaction times out while the snooped core still owes it an
+answer. A core owes a snoop that was sent to it:
+
+- its SnpResp, until the SnpResp arrives
+- its SnpData, if the snoop can take data (every snoop but SnpInvalidate),
+  until the SnpResp arrives with ``fwd`` clear or the second beat of the
+  SnpData arrives
+
+For each tracker and each core, the home node keeps the generation and the
+line of at most one abandoned snoop, and whether its SnpResp, its SnpData or
+both are still owed. The record is made when the tracker starts its next
+transaction, and it is dropped once nothing is owed and the poison mark
+asked for by a late dirty answer has been written. A tracker never starts a
+transaction with a generation that it keeps for any core, and it skips every
+such generation. A late answer that matches a kept tracker, core and
+generation is dropped and clears what it answers. A late SnpResp with
+``dirty`` set marks the kept line poisoned, as described above. An answer
+that matches neither the tracker's current generation nor a kept one is
+dropped too. So a late answer can never carry the generation of the
+tracker's current transaction, however long it is delayed.
+
+A core can keep only one abandoned snoop per tracker. When a transaction
+times out while a core owes one of its snoops an answer, and the same core
+still owes an answer to the snoop kept for that tracker, the core is fenced
+instead, with the record and interrupt described under Fenced cores. An
+answer also counts as owed here until the poison mark that its ``dirty``
+flag asks for has been written in stage D. FENCED reads 1 from the cycle after the
+timeout. The transaction itself ends as the table above says for a core
+that has not answered, and the fenced core owes neither snoop anything from
+then on.
+
+Every SnpResp and SnpData from a fenced core is dropped, from the first
+cycle in which FENCED reads 1. A snoop that is still waiting in the home
+node then is never sent, so the core gets no snoop on its link after that
+first cycle. At its transaction's timeout such a core counts as not having
+answered, and it owes nothing.
+
+The timeout sees the answers of earlier cycles only. A SnpResp counts from
+the cycle after it arrives, so one that arrives in the timeout cycle counts
+as missing. A SnpData beat counts at the earliest from the second cycle
+after it arrives, because it first waits in the data input register.
 
 Poisoned lines
 ~~~~~~~~~~~~~~
