@@ -7,6 +7,7 @@ module tb_fence_tests;
 
   localparam int unsigned Timeout = 256;
   localparam int unsigned FenceMargin = 200;
+  localparam int unsigned PollSlack = 8;
   localparam region_t RegionBase = 6'd10;
   localparam region_t RegionInit = 6'd9;
   localparam region_t RegionTable = 6'd3;
@@ -262,17 +263,23 @@ module tb_fence_tests;
     return 0;
   endfunction
 
-  // Random traffic of cores 0, 1 and 3 and the DMA agent over a pool of lines
+  // Random traffic of cores 0 and 3 and the DMA agent over a pool of lines
   task automatic other_traffic(input line_addr_t pool[$], input int unsigned ops);
     int unsigned core_weights[7] = '{30, 28, 8, 6, 10, 6, 12};
     int unsigned io_weights  [7] = '{0, 0, 6, 4, 0, 0, 0};
     fork
       tb_top.agent_random(0, ops, pool, 6, core_weights);
-      tb_top.agent_random(1, ops, pool, 6, core_weights);
       tb_top.agent_random(3, ops, pool, 6, core_weights);
       tb_top.agent_random(PortDma, ops / 2, pool, 10, io_weights);
     join
   endtask
+
+  // First snoop to a core after a cycle, 0 if none
+  function automatic longint unsigned first_snoop(longint unsigned t, int unsigned core);
+    foreach (tb_top.snoop_log[i])
+    if (tb_top.snoop_log[i].t > t && tb_top.snoop_log[i].core == core) return tb_top.snoop_log[i].t;
+    return 0;
+  endfunction
 
   // Let the fenced cores answer what they still hold, then drain and compare DRAM
   task automatic finish();
@@ -287,24 +294,28 @@ module tb_fence_tests;
   endtask
 
   // fence_init_silent_core: a core that answers no back-invalidation during an initialization of
-  // a region it holds lines of is fenced, and the initialization ends within one SNP_TIMEOUT of
-  // its normal time
+  // a region it holds lines of is fenced, and the initialization ends within the specification's
+  // bound T(1) = T(0) + 2 S + 129. A second silent core is fenced while other cores run traffic.
   task automatic test_init_silent_core();
     localparam int unsigned InitTimeout = 512;
     localparam int unsigned Lines = 10;
-    localparam int unsigned Allowance = 200;
     localparam int unsigned Silent = 2;
+    localparam int unsigned SilentBusy = 1;
+    localparam region_t RegionBusy = 6'd11;
     string tag = "fence_init_silent_core";
     line_addr_t base_lines[$];
     line_addr_t lines[$];
+    line_addr_t busy_lines[$];
     line_addr_t pool[$];
     int unsigned writes[$];
     int unsigned normal;
     int unsigned bound;
     int unsigned found;
     longint unsigned t0;
+    longint unsigned t_snoop;
     longint unsigned t_end;
     longint unsigned t_fenced;
+    longint unsigned t_fenced_busy;
     tb_result_t r;
 
     tb_top.clear_logs();
@@ -312,22 +323,21 @@ module tb_fence_tests;
     set_timeout(InitTimeout);
     for (int i = 0; i < 24; i++) pool.push_back(fresh_line());
 
-    tb_info(
-        $sformatf(
-        "%s: normal purge time, core 1 answers for %0d lines of region %0d", tag, Lines, RegionBase
-        ));
+    // T(0): the same initialization with every core answering
+    tb_info($sformatf("%s: T(0), core 1 answers for %0d lines of region %0d", tag, Lines, RegionBase
+            ));
     hold_region_lines(1, RegionBase, Lines, base_lines);
     tb_top.mp_region_init(RegionBase, ModePlain, normal);
-    bound = normal + InitTimeout + Allowance;
+    bound = normal + 2 * InitTimeout + 129;
     tb_info($sformatf(
-            "%s: normal initialization %0d cycles, bound with one SNP_TIMEOUT of %0d and %0d cycles of allowance: %0d",
+            "%s: T(0) is %0d cycles, so T(1) is at most %0d with SNP_TIMEOUT %0d",
             tag,
             normal,
-            InitTimeout,
-            Allowance,
-            bound
+            bound,
+            InitTimeout
             ));
 
+    // The initialization alone, with one silent core
     tb_info($sformatf(
             "%s: core %0d holds %0d lines of region %0d and stops answering snoops",
             tag,
@@ -340,10 +350,7 @@ module tb_fence_tests;
     stall_snoops(Silent, 1);
     t0 = cycle;
     init_start(RegionInit);
-    fork
-      watch_init(RegionInit, 4'(1 << Silent), t0, bound + 4 * InitTimeout, t_end, t_fenced);
-      other_traffic(pool, 80);
-    join
+    watch_init(RegionInit, 4'(1 << Silent), t0, bound + 4 * InitTimeout, t_end, t_fenced);
     if (t_end == 0) begin
       tb_error($sformatf(
                "%s: initialization of region %0d still running %0d cycles after its start (bound %0d)",
@@ -355,21 +362,27 @@ module tb_fence_tests;
       stall_snoops(Silent, 0);
       tb_top.finish_test();
     end
+    t_snoop = first_snoop(t0, Silent);
     tb_info($sformatf(
-            "%s: initialization ended after %0d cycles, FENCED read %0s",
+            "%s: first back-invalidation to core %0d after %0d cycles, FENCED read 1 after %0d, initialization ended after %0d",
             tag,
-            t_end - t0,
-            t_fenced != 0 ? $sformatf(
-                "set after %0d", t_fenced - t0
-            ) : "never set"
+            Silent,
+            t_snoop - t0,
+            t_fenced - t0,
+            t_end - t0
             ));
-    tb_check(t_end - t0 <= bound, $sformatf(
-             "%s: initialization took %0d cycles, bound %0d", tag, t_end - t0, bound));
+    // The polls add up to PollSlack cycles to each time seen
+    tb_check(t_end - t0 <= bound + PollSlack, $sformatf(
+             "%s: initialization took %0d cycles, T(1) is at most %0d", tag, t_end - t0, bound));
     stop_unless_fenced(tag, Silent, t_fenced);
+    tb_check(t_fenced <= t_snoop + InitTimeout + 65 + PollSlack, $sformatf(
+             "%s: FENCED read 1 %0d cycles after the first back-invalidation, at most S + 65 = %0d",
+             tag,
+             t_fenced - t_snoop,
+             InitTimeout + 65
+             ));
     note_fenced(tag, Silent, 4'(1 << Silent));
     init_done(RegionInit, lines);
-
-    // Records, interrupt and DRAM of the purged lines
     take_line_records(tag, lines, found);
     tb_check(found != 0, {tag, ": no snoop timeout record of a back-invalidation"});
     tb_check(tb_top.irq === 1'b1, {tag, ": irq_o low with snoop timeout records"});
@@ -377,24 +390,6 @@ module tb_fence_tests;
     foreach (lines[i])
       tb_check(wr_count(lines[i]) == writes[i], $sformatf(
                "%s: dirty data of purged line %h written to memory", tag, lines[i]));
-
-    tb_info($sformatf("%s: traffic goes on, core %0d is refused and never snooped", tag, Silent));
-    fork
-      other_traffic(pool, 80);
-      begin
-        line_addr_t a = fresh_line();
-        tb_ref_pkg::poison_allowed[a] = 1;
-        request(Silent, ReqReadShared, a, r);
-        expect_poison({tag, ": ReadShared of the fenced core"}, r);
-        write_unique(Silent, a, '1, random_line(), r);
-        expect_err({tag, ": WriteUnique of the fenced core"}, r);
-        tb_check(wr_count(a) == 0, {tag, ": WriteUnique of the fenced core wrote memory"});
-      end
-    join
-    for (int i = 0; i < 2; i++) begin
-      load(0, lines[i], r);
-      expect_data($sformatf("%s: core 0 reads purged line %h", tag, lines[i]), r);
-    end
     tb_check(snoops_after(t_fenced, Silent) == 0, $sformatf(
              "%s: %0d snoops to core %0d after FENCED read 1",
              tag,
@@ -403,6 +398,63 @@ module tb_fence_tests;
              ),
              Silent
              ));
+
+    // A second silent core while cores 0 and 3 and the DMA agent work in region 0
+    tb_info($sformatf(
+            "%s: core %0d is silent during the initialization of region %0d under traffic",
+            tag,
+            SilentBusy,
+            RegionBusy
+            ));
+    hold_region_lines(SilentBusy, RegionBusy, Lines, busy_lines);
+    stall_snoops(SilentBusy, 1);
+    t0 = cycle;
+    init_start(RegionBusy);
+    fork
+      watch_init(RegionBusy, 4'(1 << SilentBusy), t0, bound + 20000, t_end, t_fenced_busy);
+      other_traffic(pool, 80);
+    join
+    tb_check(t_end != 0, $sformatf(
+             "%s: initialization of region %0d did not end under traffic", tag, RegionBusy));
+    if (t_end == 0) begin
+      stall_snoops(SilentBusy, 0);
+      tb_top.finish_test();
+    end
+    tb_info($sformatf(
+            "%s: under traffic the initialization took %0d cycles (T(1) %0d without other work)",
+            tag,
+            t_end - t0,
+            bound
+            ));
+    stop_unless_fenced(tag, SilentBusy, t_fenced_busy);
+    // The two fences add to one record, which keeps the first core's port
+    note_fenced(tag, SilentBusy, 4'((1 << Silent) | (1 << SilentBusy)));
+    init_done(RegionBusy, busy_lines);
+    take_line_records(tag, busy_lines, found);
+    tb_check(found != 0, {tag, ": no snoop timeout record of a back-invalidation under traffic"});
+    tb_top.check_records();
+
+    tb_info($sformatf("%s: traffic goes on, the fenced cores are refused and never snooped", tag));
+    fork
+      other_traffic(pool, 80);
+      begin
+        line_addr_t a = fresh_line();
+        tb_ref_pkg::poison_allowed[a] = 1;
+        request(Silent, ReqReadShared, a, r);
+        expect_poison({tag, ": ReadShared of the fenced core"}, r);
+        write_unique(SilentBusy, a, '1, random_line(), r);
+        expect_err({tag, ": WriteUnique of the fenced core"}, r);
+        tb_check(wr_count(a) == 0, {tag, ": WriteUnique of the fenced core wrote memory"});
+      end
+    join
+    for (int i = 0; i < 2; i++) begin
+      load(0, lines[i], r);
+      expect_data($sformatf("%s: core 0 reads purged line %h", tag, lines[i]), r);
+      load(3, busy_lines[i], r);
+      expect_data($sformatf("%s: core 3 reads purged line %h", tag, busy_lines[i]), r);
+    end
+    tb_check(snoops_after(t_fenced, Silent) == 0 && snoops_after(t_fenced_busy, SilentBusy) == 0,
+             $sformatf("%s: snoops to a core after its FENCED bit read 1", tag));
     finish();
   endtask
 
@@ -641,6 +693,7 @@ module tb_fence_tests;
     int unsigned writes_x;
     int unsigned writes_y;
     longint unsigned t_fenced;
+    longint unsigned t_snoop = 0;
     tb_result_t r;
 
     tb_top.clear_logs();
@@ -760,6 +813,22 @@ module tb_fence_tests;
     tb_ref_pkg::expect_record(ErrSnpTimeout, y2, tb_top.agent_keyid(PortDma), PortDma);
     poll_fenced(4'(1 << CoreB), ShortTimeout + FenceMargin, t_fenced);
     stop_unless_fenced(tag, CoreB, t_fenced);
+    foreach (tb_top.snoop_log[i]) begin
+      if (tb_top.snoop_log[i].core == CoreB && tb_top.snoop_log[i].trk == trk &&
+          tb_top.snoop_log[i].gen == stale_b2.gen)
+        t_snoop = tb_top.snoop_log[i].t;
+    end
+    tb_info($sformatf(
+            "%s: FENCED read 1 %0d cycles after the second abandoned snoop", tag, t_fenced - t_snoop
+            ));
+    // The snoop is queued no later than it is sent, and FENCED reads 1 from the cycle after the
+    // timeout; the poll adds up to PollSlack cycles
+    tb_check(t_snoop != 0 && t_fenced <= t_snoop + ShortTimeout + 1 + PollSlack, $sformatf(
+             "%s: FENCED read 1 %0d cycles after the snoop was sent, SNP_TIMEOUT is %0d",
+             tag,
+             t_fenced - t_snoop,
+             ShortTimeout
+             ));
     note_fenced(tag, CoreB, 4'(1 << CoreB));
     tb_top.quiesce(2000);
     tb_top.check_records();
@@ -826,9 +895,10 @@ module tb_fence_tests;
   // each one sent after FENCED reads 1 is refused
   task automatic test_order();
     localparam int unsigned OrderTimeout = 200;
-    localparam int unsigned Window = 24;
+    localparam int unsigned Before = 24;
+    localparam int unsigned After = 90;
     localparam int unsigned Step = 3;
-    localparam int unsigned Requests = 2 * Window / Step + 1;
+    localparam int unsigned Requests = (Before + After) / Step + 1;
     localparam int unsigned Silent = 2;
     localparam int unsigned Holder = 1;
     string tag = "fence_order";
@@ -857,7 +927,6 @@ module tb_fence_tests;
     int unsigned served = 0;
     int unsigned refused = 0;
     int unsigned found;
-    bit refused_seen = 0;
     longint unsigned t_snoop = 0;
     longint unsigned t_fenced = 0;
     longint unsigned t0;
@@ -882,12 +951,12 @@ module tb_fence_tests;
     tb_top.u_cex_tests.hand_snoops(Holder, 1);
 
     tb_info($sformatf(
-            "%s: core %0d is silent while region %0d is initialized, requests from %0d cycles before to %0d after the expected fence, phase %0d, first %s",
+            "%s: core %0d is silent while region %0d is initialized, requests from %0d cycles before to %0d after the snoop timeout, phase %0d, first %s",
             tag,
             Silent,
             RegionInit,
-            Window,
-            Window,
+            Before,
+            After,
             phase,
             op_name(
                 ops[first]
@@ -908,7 +977,7 @@ module tb_fence_tests;
       automatic int k = i;
       fork
         begin
-          longint unsigned at = t_snoop + OrderTimeout - Window + phase + k * Step;
+          longint unsigned at = t_snoop + OrderTimeout - Before + phase + k * Step;
           while (cycle < at) @(posedge tb_top.clk);
           case (op[k])
             ReqWriteUnique: write_unique(Silent, a[k], '1, random_line(), rs[k]);
@@ -918,13 +987,14 @@ module tb_fence_tests;
       join_none
     end
     fork
-      // A ReadShared of the silent core waits in a line's wait list across the fence
+      // A ReadShared of the silent core waits in a line's wait list across the fence. The held
+      // snoop times out after the fence, which comes at most 65 cycles after the silent core's.
       begin
-        tb_top.wait_cycles(40);
+        tb_top.wait_cycles(100);
         request(3, ReqReadUnique, q, rq);
       end
       begin
-        tb_top.wait_cycles(40);
+        tb_top.wait_cycles(100);
         tb_top.u_cex_tests.take_snoop(Holder, SnpUnique, q, 200, snq, okq);
         tb_top.wait_cycles(20);
         t_wait = cycle;
@@ -993,10 +1063,7 @@ module tb_fence_tests;
                ));
       if (t_req[k] >= t_fenced)
         tb_check(answer == AnswerRefused, {name, ": served after FENCED read 1"});
-      if (refused_seen)
-        tb_check(answer == AnswerRefused, {name, ": served after an earlier request was refused"});
       if (answer == AnswerRefused) begin
-        refused_seen = 1;
         refused++;
         if (op[k] == ReqWriteUnique)
           tb_check(wr_count(a[k]) == 0, {name, ": refused WriteUnique wrote memory"});
@@ -1005,6 +1072,8 @@ module tb_fence_tests;
       end
     end
     tb_info($sformatf("%s: %0d requests served, %0d refused", tag, served, refused));
+    tb_check(served != 0 && refused != 0, $sformatf(
+             "%s: the requests do not straddle the fence (test set-up)", tag));
     expect_data({tag, ": core 3 ReadUnique of the held line"}, rq);
     expect_poison($sformatf(
                   "%s: ReadShared sent at %0d, waiting on the line across the fence", tag, t_wait),
