@@ -263,6 +263,26 @@ module tb_fence_tests;
     return 0;
   endfunction
 
+  // Wait until no agent has a request open and the memory is idle. Unlike the testbench's own
+  // quiesce this ignores snoops that a silent core keeps queued.
+  task automatic settle(input int unsigned limit);
+    int unsigned quiet = 0;
+    for (int unsigned i = 0; i < limit && quiet < 20; i++) begin
+      bit idle = tb_top.u_mem.idle();
+      for (int a = 0; a < NumAgents; a++) idle &= tb_top.agent_outstanding(a) == 0;
+      quiet = idle ? quiet + 1 : 0;
+      @(posedge tb_top.clk);
+    end
+    tb_check(quiet >= 20, $sformatf("requests still open after %0d cycles", limit));
+  endtask
+
+  // Clear every record, so that later ones have room
+  task automatic clear_all_records();
+    tb_record_t copy[$] = tb_ref_pkg::records;
+    foreach (copy[i]) tb_top.clear_record(copy[i].cls, copy[i].addr);
+    tb_top.check_records();
+  endtask
+
   // Random traffic of cores 0 and 3 and the DMA agent over a pool of lines
   task automatic other_traffic(input line_addr_t pool[$], input int unsigned ops);
     int unsigned core_weights[7] = '{30, 28, 8, 6, 10, 6, 12};
@@ -387,6 +407,7 @@ module tb_fence_tests;
     tb_check(found != 0, {tag, ": no snoop timeout record of a back-invalidation"});
     tb_check(tb_top.irq === 1'b1, {tag, ": irq_o low with snoop timeout records"});
     tb_top.check_records();
+    clear_all_records();
     foreach (lines[i])
       tb_check(wr_count(lines[i]) == writes[i], $sformatf(
                "%s: dirty data of purged line %h written to memory", tag, lines[i]));
@@ -427,7 +448,6 @@ module tb_fence_tests;
             bound
             ));
     stop_unless_fenced(tag, SilentBusy, t_fenced_busy);
-    // The two fences add to one record, which keeps the first core's port
     note_fenced(tag, SilentBusy, 4'((1 << Silent) | (1 << SilentBusy)));
     init_done(RegionBusy, busy_lines);
     take_line_records(tag, busy_lines, found);
@@ -494,7 +514,7 @@ module tb_fence_tests;
              r.got_writego,
              r.got_comp
              ));
-    tb_top.quiesce(2000);
+    settle(2000);
     tb_check(wr_count(a) == writes, $sformatf(
              "%s: WriteData of the fenced core's WriteBack %h reached memory", tag, a));
     request(c, ReqReadShared, a, r);
@@ -606,7 +626,7 @@ module tb_fence_tests;
     tb_ref_pkg::expect_record(ErrSnpTimeout, v, '0, '0, 0);
     tb_ref_pkg::mp_locked[RegionVictim] = 1;
     tb_ref_pkg::poison_required[v] = 1;
-    tb_top.quiesce(5000);
+    settle(5000);
     tb_top.check_records();
     tb_top.mp_check_locks();
 
@@ -797,6 +817,7 @@ module tb_fence_tests;
              "%s: tracker %0d did not pass generation %0d in %0d uses", tag, trk, stale_a.gen, uses
              ));
     if (!late_sent) tb_top.u_cex_tests.answer(CoreA, stale_a, 1, 1);
+    tb_top.u_cex_tests.hand_snoops(CoreA, 0);
     tb_top.quiesce(5000);
     tb_check(wr_count(x) == writes_x, {tag, ": late dirty data of X written to memory"});
     tb_top.u_tests.expect_state({tag, ": core A after its late answer"}, CoreA, x, StateI);
@@ -1001,7 +1022,7 @@ module tb_fence_tests;
         request_raw(Silent, ReqReadShared, q, rw);
       end
       begin
-        while (t_fenced == 0 && cycle - t0 < 20000) begin
+        while (t_fenced == 0 && cycle - t0 < 4000) begin
           logic [31:0] data;
           tb_top.u_apb.read(RegFenced, data);
           if (data[Silent]) t_fenced = cycle;
@@ -1087,7 +1108,7 @@ module tb_fence_tests;
     init_done(RegionInit, lines);
     take_line_records(tag, lines, found);
     tb_check(found != 0, {tag, ": no snoop timeout record of a purge back-invalidation"});
-    tb_top.quiesce(5000);
+    settle(5000);
     tb_top.check_records();
     finish();
   endtask
