@@ -429,6 +429,82 @@ write-path figures. The sequences are in ``dv/tb/tb_to_tests.sv``.
        write of each round, summed over the rounds, must reach 0.30 lines per
        cycle. A first round in a plaintext region is printed for comparison
 
+Fenced core and late answer tests
+---------------------------------
+
+The tests in ``dv/fence/tests.list`` check the causes of a fence other than
+a FlushDone timeout, what a fence does to the filter entries that still
+list the core, the order point of a fence, and late answers that come back
+after their tracker's generation has wrapped. The sequences are in
+``dv/tb/tb_fence_tests.sv``. A silent core is a core model that keeps its
+snoops queued without answering them, or whose snoops the test takes and
+answers by hand. The reference model treats a fenced core's copies as lost,
+so its later fills and refused answers are not taken for two writers, and
+each test marks the lines whose latest data the fenced core took with it as
+poisoned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Stimulus and check
+   * - ``fence_init_silent_core``
+     - Core 1 holds ten lines of a region, five of them dirty, and answers,
+       which gives T(0) for the region's initialization. Core 2 then holds
+       the same lines of another region and answers nothing while that
+       region is initialized with no other work (SNP_TIMEOUT 512). The
+       initialization must end within T(1) = T(0) + 2 S + 129 cycles, and
+       FENCED must read 1 at most S + 65 cycles after the first
+       back-invalidation to core 2 (each time with up to 8 cycles of APB
+       polling). The class 9 record at line zero with port 2, the records of
+       the timed-out back-invalidations, ``irq_o``, DRAM unchanged by the
+       dropped dirty data and no snoop to core 2 after the fence are
+       checked. A second initialization with core 1 silent runs while cores
+       0 and 3 and the DMA agent run random traffic in region 0, which must
+       keep its data right and must end. Both fences count in one record.
+       The fenced cores' requests are then refused
+   * - ``fence_table_full_victim``
+     - Sixteen full WriteUniques that fail twice on AXI fill the table of
+       poisoned lines. A purge back-invalidation that core 1 leaves
+       unanswered must fence core 1 and end the initialization with the
+       region unlocked. A capacity victim of core 2's dirty line outside an
+       initialization that times out must lock the line's region and fence
+       core 2. For both lines the silent core's WriteBack gets WriteGo with
+       its data dropped, its ReadShared and ReadUnique get poison, and its
+       Evict gets Comp, without a snoop to a core that holds the line.
+       Readers of the lost victim get poison until its region is
+       initialized
+   * - ``fence_late_wrapped``
+     - Core 1 leaves a SnpUnique of a dirty line unanswered, then core 2 a
+       SnpOnce of the same tracker (SNP_TIMEOUT 64). The DMA agent then
+       reads a line that core 1 owns until the tracker's generation has come
+       round past core 1's, which must never be started again. Core 1's late
+       SnpResp and dirty SnpData are sent while that tracker waits for core
+       1's answer to the current SnpOnce, and the DMA agent must get the
+       current line, memory must stay unwritten and the first line must read
+       as poison. Core 2 then leaves a second snoop of that tracker
+       unanswered and must be fenced in the cycle after the timeout, and its
+       late answers must be dropped
+   * - ``fence_order_1`` to ``fence_order_4``
+     - Core 2 is fenced by a silent purge (SNP_TIMEOUT 200) while it sends
+       ReadShared, ReadUnique, ReadOnce, WriteUnique, CleanUnique and
+       WriteBack requests of fresh lines every three cycles, from 24 cycles
+       before its snoop timeout to 90 after. Each must get the usual answer or
+       the refusal of the Fenced cores table, each sent once FENCED reads 1
+       must be refused, and the requests must straddle the fence. A
+       ReadShared of core 2 that waits in a wait list across the fence must
+       be refused. The four list lines differ in seed, which sets the phase
+       of the requests and the order of the operations
+   * - ``fence_shared_entry``
+     - Core 2 shares a line with core 0 and holds one line dirty and one
+       clean, then is fenced by a silent purge. The shared line must be read
+       from memory and lose core 2, so a ReadUnique of core 3 snoops cores 0
+       and 1 only. The two Unique lines must give poison to every reader
+       until a full WriteUnique writes them, and then the written data. No
+       snoop may go to core 2 after its fence, and its own requests are
+       refused
+
 Formal proofs
 -------------
 
