@@ -41,6 +41,10 @@ module nhn_pipe_commit
     input  logic                              rcv_active_i,
     // Regions being initialized
     input  logic            [ NumRegions-1:0] region_init_i,
+    // Fenced cores, the cores that a victim repair in C fences, and fence requests
+    input  core_mask_t                        fenced_i,
+    input  core_mask_t                        c_init_fence_i,
+    output core_mask_t                        fence_req_o,
     // Allocation to the trackers
     output logic                              alloc_valid_o,
     output trk_alloc_t                        alloc_o,
@@ -58,6 +62,7 @@ module nhn_pipe_commit
     output sf_entry_t                         table_entry_o,
     output logic                              table_clear_o,
     output logic                              table_take_o,
+    input  logic                              table_full_i,
     // Ends of maintenance operations
     output logic                              repair_done_o,
     output trk_idx_t                          repair_done_trk_o,
@@ -82,6 +87,8 @@ module nhn_pipe_commit
   sf_way_mask_t                 d_wr_sel_q;
   sf_set_entries_t              d_entries_q;
   decision_t                    d_dec_q;
+  core_mask_t                   d_req_core_q;
+  core_mask_t                   d_init_fence_q;
   set_report_t                  d_report_q;
   logic                         d_ce_any_q;
   logic            [  SfWayW:0] d_ce_count_q;
@@ -93,6 +100,17 @@ module nhn_pipe_commit
   logic                         set_err_valid_q;
   err_report_t                  set_err_q;
 
+  core_mask_t                   c_req_core;
+  logic                         d_req_fenced;
+  // The written entry and the table fields are taken from the registered decision
+  /* verilator lint_off UNUSEDSIGNAL */
+  decision_t                    dec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  sf_entry_t                    d_wr_entry;
+  logic                         d_write;
+  logic                         table_keep;
+  logic                         table_overflow;
+  core_mask_t                   overflow_fence;
   cam_hit_t                     c_hit_next;
   trk_mask_t                    c_hit_mask;
   sf_way_mask_t                 c_wr_sel;
@@ -160,6 +178,77 @@ module nhn_pipe_commit
   assign d_alloc_op = d_q.valid && (d_q.op.src inside {OpPort, OpWake});
   assign d_purge = d_q.valid && d_q.purge;
 
+  // Carry the requesting core as a mask, so that D reads its fence with one AND
+  always_comb begin
+    c_req_core = '0;
+    if (c_i.valid && (c_i.op.src inside {OpPort, OpWake}) && is_core_port(c_i.op.req.port)) begin
+      c_req_core[c_i.op.req.port[CoreIdxW-1:0]] = 1'b1;
+    end
+  end
+
+  assign d_req_fenced = (d_req_core_q & fenced_i) != '0;
+
+  // Refuse a fenced requester here rather than in C, so that no request decided after its
+  // fence takes effect escapes it. Its WriteBack gets WriteGo and the error flag, which tells
+  // the tracker to drop the WriteData. A victim leaves out cores fenced since C.
+  always_comb begin
+    dec = d_dec_q;
+    dec.victim.holders = d_dec_q.victim.holders & ~fenced_i;
+    if (d_dec_q.victim.is_unique && (d_dec_q.victim.holders & fenced_i) != '0) begin
+      dec.victim.poison = 1'b1;
+    end
+    if (d_req_fenced) begin
+      dec.snp_targets  = '0;
+      dec.fwd          = 1'b0;
+      dec.mem_read     = 1'b0;
+      dec.grant_state  = StateI;
+      dec.poison       = 1'b0;
+      dec.err          = 1'b0;
+      dec.way          = d_dec_q.line_way;
+      dec.way_valid    = d_dec_q.line_way_valid;
+      dec.takes_way    = 1'b0;
+      dec.no_way       = 1'b0;
+      dec.need_victim  = 1'b0;
+      dec.victim       = '0;
+      dec.wr_valid     = 1'b0;
+      dec.table_wr     = 1'b0;
+      dec.table_new    = 1'b0;
+      dec.report       = 1'b0;
+      dec.report_cls   = ErrNone;
+      dec.lock_refused = 1'b0;
+      dec.fenced       = 1'b1;
+      case (d_q.op.req.op)
+        ReqCleanUnique, ReqWriteUnique: begin
+          dec.flow = FlowErrorComp;
+          dec.err  = 1'b1;
+        end
+        ReqWriteBack: begin
+          dec.flow = FlowFlushWriteBack;
+          dec.err  = 1'b1;
+        end
+        ReqEvict: dec.flow = FlowEvict;
+        default: begin
+          dec.flow   = FlowPoisonData;
+          dec.poison = 1'b1;
+        end
+      endcase
+    end
+  end
+
+  // Write the entry without cores fenced since C. A Unique holder among them may hold dirty
+  // data, so the line is poisoned, and an entry left with nothing is removed.
+  always_comb begin
+    d_wr_entry          = d_dec_q.wr_entry;
+    d_wr_entry.presence = d_dec_q.wr_entry.presence & ~fenced_i;
+    if ((d_dec_q.wr_entry.presence & fenced_i) != '0) begin
+      if (d_dec_q.wr_entry.is_unique) begin
+        d_wr_entry.poison = 1'b1;
+      end else if (d_wr_entry.presence == '0 && !d_dec_q.wr_entry.poison) begin
+        d_wr_entry = '0;
+      end
+    end
+  end
+
   always_comb begin
     d_moved_to = '0;
     for (int t = 0; t < NumTrackers; t++) begin
@@ -199,15 +288,16 @@ module nhn_pipe_commit
   assign d_victim_locked = d_alloc_op && page_lock_valid_i && (line_page(
       d_dec_q.victim.addr
   ) == page_lock_page_i);
-  assign d_park = d_dec_q.no_way || (d_dec_q.need_victim && (!d_rsv_avail_i || d_victim_locked));
+  assign d_park = dec.no_way || (dec.need_victim && (!d_rsv_avail_i || d_victim_locked));
   assign d_place = d_active && !d_park && d_decided && !d_purge_stop;
-  assign d_take_victim = (d_alloc_op || d_purge) && d_place && d_dec_q.need_victim;
-  assign d_apply = d_q.valid && d_place && d_dec_q.wr_valid;
+  assign d_write = d_place && !d_req_fenced;
+  assign d_take_victim = (d_alloc_op || d_purge) && d_place && dec.need_victim;
+  assign d_apply = d_q.valid && d_write && dec.wr_valid;
 
   // Answer WriteBack with WriteGo and Evict with Comp in recovery, keeping the
   // error Comp of a port that may not send them
   always_comb begin
-    if (d_dec_q.flow == FlowErrorComp) begin
+    if (dec.flow == FlowErrorComp) begin
       flush_flow = FlowErrorComp;
     end else if (d_q.op.req.op == ReqWriteBack) begin
       flush_flow = FlowFlushWriteBack;
@@ -231,22 +321,22 @@ module nhn_pipe_commit
     end
     alloc.line_trk       = d_hit.trk;
     alloc.req            = d_q.op.req;
-    alloc.flow           = d_dec_q.flow;
-    alloc.snp_targets    = d_dec_q.snp_targets;
-    alloc.snp_op         = d_dec_q.snp_op;
-    alloc.fwd            = d_dec_q.fwd;
-    alloc.owner          = d_dec_q.owner;
-    alloc.mem_read       = d_dec_q.mem_read;
-    alloc.grant_state    = d_dec_q.grant_state;
-    alloc.poison         = d_dec_q.poison;
-    alloc.err            = d_dec_q.err;
+    alloc.flow           = dec.flow;
+    alloc.snp_targets    = dec.snp_targets;
+    alloc.snp_op         = dec.snp_op;
+    alloc.fwd            = dec.fwd;
+    alloc.owner          = dec.owner;
+    alloc.mem_read       = dec.mem_read;
+    alloc.grant_state    = dec.grant_state;
+    alloc.poison         = dec.poison;
+    alloc.err            = dec.err;
     alloc.set            = d_q.set;
-    alloc.way            = d_dec_q.way;
-    alloc.way_valid      = d_dec_q.way_valid && d_place;
-    alloc.holders_before = d_dec_q.holders_before;
-    alloc.unique_before  = d_dec_q.unique_before;
-    alloc.owner_before   = d_dec_q.owner_before;
-    alloc.victim         = d_dec_q.victim;
+    alloc.way            = dec.way;
+    alloc.way_valid      = dec.way_valid && d_place;
+    alloc.holders_before = dec.holders_before;
+    alloc.unique_before  = dec.unique_before;
+    alloc.owner_before   = dec.owner_before;
+    alloc.victim         = dec.victim;
     alloc.victim.valid   = d_take_victim;
     alloc.victim.trk     = d_rsv_idx_i;
     if (d_flush) begin
@@ -257,8 +347,7 @@ module nhn_pipe_commit
       alloc.mem_read = 1'b0;
       alloc.grant_state = StateI;
       alloc.poison = 1'b0;
-      alloc.err            = flush_flow == FlowErrorComp ||
-          (d_dec_q.fenced && flush_flow == FlowFlushWriteBack);
+      alloc.err = flush_flow == FlowErrorComp || (d_req_fenced && flush_flow == FlowFlushWriteBack);
       alloc.holders_before = '0;
       alloc.unique_before = 1'b0;
       alloc.owner_before = '0;
@@ -268,7 +357,7 @@ module nhn_pipe_commit
   assign alloc_valid_o  = d_alloc_op;
 
   // Count requests answered for a locked key ID or region, or an initializing region
-  assign lock_refused_o = d_alloc_op && d_active && d_decided && d_dec_q.lock_refused;
+  assign lock_refused_o = d_alloc_op && d_active && d_decided && dec.lock_refused;
   assign alloc_o        = alloc;
   assign d_take_rsv_o   = d_take_victim;
 
@@ -280,7 +369,7 @@ module nhn_pipe_commit
 
   always_comb begin
     for (int w = 0; w < SfWays; w++) begin
-      sf_wr_entries_o[w] = (d_wr_sel_q[w] && d_place) ? d_dec_q.wr_entry : d_entries_q[w];
+      sf_wr_entries_o[w] = (d_wr_sel_q[w] && d_write) ? d_wr_entry : d_entries_q[w];
     end
   end
 
@@ -289,7 +378,7 @@ module nhn_pipe_commit
   nhn_secded_enc #(
       .DataW(SfEntryW)
   ) u_new_enc (
-      .data_i(d_dec_q.wr_entry),
+      .data_i(d_wr_entry),
       .code_o(new_code)
   );
 
@@ -301,17 +390,17 @@ module nhn_pipe_commit
         .code_o(kept_code[w])
     );
 
-    assign sf_wr_check_o[w] = code_check((d_wr_sel_q[w] && d_place) ? new_code : kept_code[w]);
+    assign sf_wr_check_o[w] = code_check((d_wr_sel_q[w] && d_write) ? new_code : kept_code[w]);
   end
 
   // Write a table line decided in C, or enter a poisoned victim, which would
   // otherwise lose its mark with its way
-  assign victim_mark = d_take_victim && !d_purge && d_dec_q.victim.poison;
-  assign table_wr = (d_q.valid && d_place && d_dec_q.table_wr) || victim_mark;
+  assign victim_mark = d_take_victim && !d_purge && dec.victim.poison;
+  assign table_wr = (d_q.valid && d_write && dec.table_wr) || victim_mark;
   assign table_addr = victim_mark ? d_dec_q.victim.addr : d_q.op.req.addr;
 
   always_comb begin
-    table_wr_entry = d_dec_q.wr_entry;
+    table_wr_entry = d_wr_entry;
     if (victim_mark) begin
       table_wr_entry        = '0;
       table_wr_entry.valid  = 1'b1;
@@ -340,9 +429,9 @@ module nhn_pipe_commit
 
   // Report the operation's own error and the set's error on separate ports
   always_comb begin
-    err_valid_d = d_alloc_op && d_active && (d_decided || d_flush) && d_dec_q.report;
+    err_valid_d = d_alloc_op && d_active && (d_decided || d_flush) && dec.report;
     err_d       = '0;
-    err_d.cls   = d_dec_q.report_cls;
+    err_d.cls   = dec.report_cls;
     err_d.addr  = d_q.op.req.addr;
     err_d.keyid = d_q.op.req.keyid;
     err_d.port  = d_q.op.req.port;
@@ -376,6 +465,16 @@ module nhn_pipe_commit
   assign table_clear_o = d_purge;
   assign table_take_o = d_take_victim && d_purge && d_dec_q.table_victim;
 
+  // Fence the silent cores of a victim repair in an initializing region, found in C, and the
+  // cores of a repaired line that finds the table full. A repair is always placed, so both are
+  // taken from registers without the placement.
+  assign table_keep = d_wr_entry.valid &&
+      ((d_wr_entry.poison && !line_in_init) || (d_wr_entry.presence != '0));
+  assign table_overflow = d_q.valid && (d_q.op.src == OpRepair) && !d_q.mark &&
+      d_dec_q.table_wr && d_dec_q.table_new && table_keep && table_full_i;
+  assign overflow_fence = table_overflow ? d_wr_entry.presence : '0;
+  assign fence_req_o = (d_q.valid ? d_init_fence_q : '0) | overflow_fence;
+
   assign d_o = d_q;
   assign d_may_write_o = d_may_write_q;
   assign start_way_o = start_way_q;
@@ -389,6 +488,8 @@ module nhn_pipe_commit
       d_wr_sel_q      <= '0;
       d_entries_q     <= '0;
       d_dec_q         <= '0;
+      d_req_core_q    <= '0;
+      d_init_fence_q  <= '0;
       d_report_q      <= '0;
       d_ce_any_q      <= 1'b0;
       d_ce_count_q    <= '0;
@@ -400,20 +501,22 @@ module nhn_pipe_commit
       set_err_valid_q <= 1'b0;
       set_err_q       <= '0;
     end else begin
-      d_q           <= c_i;
-      d_hit_q       <= c_hit_next;
-      d_hit_mask_q  <= c_hit_mask;
-      d_self_q      <= c_hit_next.valid && (c_hit_next.trk == c_i.op.trk);
-      d_wr_sel_q    <= c_wr_sel;
-      d_entries_q   <= c_entries_i;
-      d_dec_q       <= c_dec_i;
-      d_report_q    <= c_report_i;
-      d_ce_any_q    <= c_ce_corrected_i != '0;
-      d_ce_count_q  <= c_i.valid ? c_ce_count_i : '0;
-      d_may_write_q <= c_i.valid && (c_dec_i.wr_valid || (c_ce_i | c_ue_i) != '0);
+      d_q            <= c_i;
+      d_hit_q        <= c_hit_next;
+      d_hit_mask_q   <= c_hit_mask;
+      d_self_q       <= c_hit_next.valid && (c_hit_next.trk == c_i.op.trk);
+      d_wr_sel_q     <= c_wr_sel;
+      d_entries_q    <= c_entries_i;
+      d_dec_q        <= c_dec_i;
+      d_req_core_q   <= c_req_core;
+      d_init_fence_q <= c_i.valid ? c_init_fence_i : '0;
+      d_report_q     <= c_report_i;
+      d_ce_any_q     <= c_ce_corrected_i != '0;
+      d_ce_count_q   <= c_i.valid ? c_ce_count_i : '0;
+      d_may_write_q  <= c_i.valid && (c_dec_i.wr_valid || (c_ce_i | c_ue_i) != '0);
 
       // Rotate the search start after each way taken
-      if (d_alloc_op && d_place && d_dec_q.takes_way) begin
+      if (d_alloc_op && d_place && dec.takes_way) begin
         start_way_q <= start_way_q + 1'b1;
       end
 
@@ -515,6 +618,27 @@ module nhn_pipe_commit
   `NHN_ASSERT(purge_stop_quiet, d_purge_stop |-> !d_apply && !d_take_rsv_o, clk_i, rst_ni)
   `NHN_ASSERT(mark_not_repair, mark_done_o |-> !repair_done_o && !alloc_valid_o, clk_i, rst_ni)
 
+  // Fences
+  for (genvar w = 0; w < SfWays; w++) begin : g_fence_check
+    `NHN_ASSERT(
+        fenced_never_listed,
+        sf_wr_en_o && d_wr_sel_q[w] && d_write |-> (sf_wr_entries_o[w].presence & fenced_i) == '0,
+        clk_i, rst_ni)
+  end
+  `NHN_ASSERT(table_never_lists_fenced, table_wr_o |-> (table_entry_o.presence & fenced_i) == '0,
+              clk_i, rst_ni)
+  `NHN_ASSERT(victim_skips_fenced,
+              alloc_o.victim.valid |-> (alloc_o.victim.holders & fenced_i) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(
+      fenced_request_no_data,
+      alloc_valid_o && d_req_fenced |-> !alloc_o.mem_read && !alloc_o.fwd && alloc_o.snp_targets == '0 && !alloc_o.victim.valid && !d_apply && !table_wr_o && ((alloc_o.flow == FlowPoisonData && alloc_o.poison) || alloc_o.flow == FlowErrorComp || alloc_o.flow == FlowEvict || (alloc_o.flow == FlowFlushWriteBack && alloc_o.err)),
+      clk_i, rst_ni)
+  `NHN_ASSERT(repair_placed, d_q.valid && d_q.op.src == OpRepair |-> d_place, clk_i, rst_ni)
+  `NHN_ASSERT(init_fence_on_repair,
+              d_q.valid && d_init_fence_q != '0 |-> d_q.op.src == OpRepair && !d_q.mark, clk_i,
+              rst_ni)
+  `NHN_ASSERT(overflow_on_table_write, table_overflow |-> table_wr_o && table_new_o, clk_i, rst_ni)
+
   // Table of poisoned lines
   `NHN_ASSERT(one_table_write, victim_mark |-> !(d_place && d_dec_q.table_wr), clk_i, rst_ni)
   `NHN_ASSERT(table_or_filter, d_q.valid && d_dec_q.table_wr |-> !d_dec_q.wr_valid, clk_i, rst_ni)
@@ -522,8 +646,8 @@ module nhn_pipe_commit
   // Outputs
   `NHN_ASSERT_KNOWN(control_known, {d_take_rsv_o, rcv_start_o, alloc_valid_o, sf_wr_en_o,
                                     repair_done_o, mark_done_o, purge_done_o, purge_more_o,
-                                    table_wr_o, table_take_o, err_valid_o, set_err_valid_o}, clk_i,
-                    rst_ni)
+                                    table_wr_o, table_take_o, err_valid_o, set_err_valid_o,
+                                    fence_req_o}, clk_i, rst_ni)
   `NHN_ASSERT(own_error_class,
               err_valid_o |-> err_o.cls != ErrCorrectable && err_o.cls != ErrSfUncorrectable,
               clk_i, rst_ni)

@@ -14,10 +14,12 @@ module nhn_pipe_decide
     input  byte_mask_t   mask_i,
     input  repair_info_t repair_i,
     input  repair_kind_e kind_i,
-    // Way selection on the corrected set
+    // Way selection on the corrected set. The entry comes without its fenced cores, which
+    // lost_i names.
     input  logic         hit_i,
     input  sf_way_t      hit_way_i,
     input  sf_entry_t    entry_i,
+    input  core_mask_t   lost_i,
     input  logic         free_i,
     input  sf_way_t      free_way_i,
     input  logic         victim_i,
@@ -26,8 +28,8 @@ module nhn_pipe_decide
     // Lockdown and ownership
     input  logic         locked_i,
     input  logic         mismatch_i,
-    // Requester fenced after a missed FlushDone
-    input  logic         fenced_i,
+    // Cores fenced, which no repair lists
+    input  core_mask_t   fenced_i,
     // Region purge way, described by victim_info_i
     input  logic         purge_i,
     input  logic         purge_take_i,
@@ -59,7 +61,9 @@ module nhn_pipe_decide
   sf_entry_t  fresh_entry;
   sf_entry_t  dropped_entry;
   sf_entry_t  repair_entry;
+  core_mask_t repair_cores;
   sf_entry_t  marked_entry;
+  sf_entry_t  cleaned_entry;
 
   // Clear every action, keeping the hit way reported
   function automatic decision_t quiet(decision_t d, logic hit, sf_way_t hit_way);
@@ -145,10 +149,11 @@ module nhn_pipe_decide
       end
     end
 
+    repair_cores           = repair_i.presence & ~fenced_i;
     repair_entry           = '0;
     repair_entry.valid     = 1'b1;
-    repair_entry.is_unique = repair_i.is_unique;
-    repair_entry.presence  = repair_i.presence;
+    repair_entry.is_unique = repair_i.is_unique && (repair_cores != '0);
+    repair_entry.presence  = repair_cores;
     repair_entry.owner     = repair_i.owner;
     repair_entry.poison    = 1'b1;
     repair_entry.tag       = line_tag(addr_i);
@@ -162,6 +167,12 @@ module nhn_pipe_decide
       marked_entry.owner  = repair_i.owner;
       marked_entry.tag    = line_tag(addr_i);
       marked_entry.poison = 1'b1;
+    end
+
+    // Write back an entry that lost fenced cores, removing it when nothing is left
+    cleaned_entry = entry_i;
+    if (entry_i.presence == '0 && !entry_i.poison) begin
+      cleaned_entry = '0;
     end
   end
 
@@ -363,29 +374,12 @@ module nhn_pipe_decide
       d.report_cls = ErrProtocol;
     end
 
-    // Refuse a fenced core without touching the entry. Its WriteBack gets WriteGo and the
-    // error flag, which tells the tracker to drop the WriteData.
-    if (fenced_i && (src_i inside {OpPort, OpWake})) begin
-      d              = quiet(d, hit_i, hit_way_i);
-      d.report       = 1'b0;
-      d.report_cls   = ErrNone;
-      d.lock_refused = 1'b0;
-      d.fenced       = 1'b1;
-      case (op_i)
-        ReqCleanUnique, ReqWriteUnique: begin
-          d.flow = FlowErrorComp;
-          d.err  = 1'b1;
-        end
-        ReqWriteBack: begin
-          d.flow = FlowFlushWriteBack;
-          d.err  = 1'b1;
-        end
-        ReqEvict: d.flow = FlowEvict;
-        default: begin
-          d.flow   = FlowPoisonData;
-          d.poison = 1'b1;
-        end
-      endcase
+    // Write the entry without its fenced cores when a served request leaves it unwritten
+    if ((src_i inside {OpPort, OpWake}) && (lost_i != '0) && !d.wr_valid &&
+        !(locked_i || mismatch_i || illegal)) begin
+      d.wr_valid = 1'b1;
+      d.wr_way   = hit_way_i;
+      d.wr_entry = cleaned_entry;
     end
 
     // Maintenance operations only rewrite the set

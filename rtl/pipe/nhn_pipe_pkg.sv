@@ -105,6 +105,8 @@ package nhn_pipe_pkg;
     logic         lock_refused;
     logic         fenced;
     logic         purge_more;
+    logic         line_way_valid;
+    sf_way_t      line_way;
   } decision_t;
 
 endpackage

@@ -34,7 +34,8 @@ module nhn_pipe_poison
     input  region_t                       clear_region_i,
     input  logic                          take_i,
     input  poison_idx_t                   take_slot_i,
-    // Lockdown of a line that finds the table full
+    // Every line in use, and the lockdown of a line that finds the table full
+    output logic                          full_o,
     output logic         [NumRegions-1:0] region_lock_o
 );
 
@@ -110,6 +111,7 @@ module nhn_pipe_poison
   assign write = wr_en_i && (!wr_new_i || (keep && free));
   assign write_slot = wr_new_i ? free_slot : wr_slot_i;
   assign overflow = wr_en_i && wr_new_i && keep && !free;
+  assign full_o = !free;
 
   // Find the region's lines of a purged set. Those that list cores are taken as victims one
   // per visit, and the others are cleared with their marks.

@@ -38,7 +38,8 @@ module nhn_pipe_select
     input  region_mode_e    [NumRegions-1:0] region_mode_i,
     input  logic            [NumRegions-1:0] region_locked_i,
     input  logic            [ NumKeyIds-1:0] keyid_locked_i,
-    input  port_mask_t                       port_fenced_i,
+    // Cores fenced as the entry is read, and the cores a victim repair in C fences
+    input  core_mask_t                       fenced_i,
     // Decision and the set's errors
     output decision_t                        dec_o,
     output set_report_t                      report_o,
@@ -46,34 +47,35 @@ module nhn_pipe_select
     output logic            [      SfWayW:0] ce_count_o
 );
 
-  sf_tag_t                            tag;
-  logic                               lookup;
-  sf_way_mask_t                       hit_ways;
-  logic                               hit;
-  sf_way_t                            hit_way;
-  victim_info_t                       victim_info;
-  sf_way_t                            out_way;
-  logic                               purge_take;
-  sf_way_t                            purge_way;
-  logic                               purge_more;
-  logic                               table_take;
-  logic         [(1 << PortIdxW)-1:0] fenced_ports;
-  logic                               locked;
-  logic                               mismatch;
-  sf_way_t                            ce_way;
+  sf_tag_t                      tag;
+  logic                         lookup;
+  sf_way_mask_t                 hit_ways;
+  logic                         hit;
+  sf_way_t                      hit_way;
+  victim_info_t                 victim_info;
+  sf_way_t                      out_way;
+  logic                         purge_take;
+  sf_way_t                      purge_way;
+  logic                         purge_more;
+  logic                         table_take;
+  sf_set_entries_t              kept_entries;
+  sf_entry_t                    kept_table;
+  core_mask_t      [SfWays-1:0] way_lost;
+  core_mask_t                   table_lost;
+  core_mask_t                   line_lost;
+  logic                         locked;
+  logic                         mismatch;
+  sf_way_t                      ce_way;
   // Only the index of the first corrected way is used
   /* verilator lint_off UNUSEDSIGNAL */
-  sf_way_mask_t                       ce_first;
-  logic                               ce_any;
+  sf_way_mask_t                 ce_first;
+  logic                         ce_any;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                               use_table;
-  logic                               line_hit;
-  sf_entry_t                          line_entry;
-  logic                               marks;
-  decision_t                          dec;
-
-  // Widen the fence mask to every port index, so that an index past the ports reads 0
-  assign fenced_ports = (1 << PortIdxW)'(port_fenced_i);
+  logic                         use_table;
+  logic                         line_hit;
+  sf_entry_t                    line_entry;
+  logic                         marks;
+  decision_t                    dec;
 
   // Find the line's way
   assign tag = line_tag(c_i.op.req.addr);
@@ -93,10 +95,37 @@ module nhn_pipe_select
 
   assign hit = hit_ways != '0;
 
+  // Take the fenced cores out of every way and the table line ahead of the way select, so that
+  // the mask adds no level after the tag compare. A Unique entry that loses its holder may hold
+  // dirty data there, so it is poisoned.
+  function automatic sf_entry_t without_fenced(sf_entry_t entry, core_mask_t fenced);
+    sf_entry_t kept;
+    kept = entry;
+    kept.presence = entry.presence & ~fenced;
+    if (entry.is_unique && (entry.presence & fenced) != '0) begin
+      kept.poison = 1'b1;
+    end
+    if (kept.presence == '0) begin
+      kept.is_unique = 1'b0;
+    end
+    return kept;
+  endfunction
+
+  always_comb begin
+    for (int w = 0; w < SfWays; w++) begin
+      kept_entries[w] = without_fenced(entries_i[w], fenced_i);
+      way_lost[w]     = entries_i[w].valid ? entries_i[w].presence & fenced_i : '0;
+    end
+  end
+
+  assign kept_table = without_fenced(table_entry_i, fenced_i);
+  assign table_lost = table_entry_i.presence & fenced_i;
+
   // Read a line of the table as its filter entry
-  assign use_table = lookup && !hit && table_hit_i;
-  assign line_hit = hit || use_table;
-  assign line_entry = use_table ? table_entry_i : entries_i[hit_way];
+  assign use_table  = lookup && !hit && table_hit_i;
+  assign line_hit   = hit || use_table;
+  assign line_entry = use_table ? kept_table : kept_entries[hit_way];
+  assign line_lost  = !lookup ? '0 : use_table ? table_lost : hit ? way_lost[hit_way] : '0;
 
   nhn_pipe_purge u_purge (
       .entries_i(entries_i),
@@ -134,6 +163,7 @@ module nhn_pipe_select
       .hit_i        (line_hit && lookup),
       .hit_way_i    (hit_way),
       .entry_i      (line_entry),
+      .lost_i       (line_lost),
       .free_i       (free_i),
       .free_way_i   (free_way_i),
       .victim_i     (victim_i),
@@ -141,7 +171,7 @@ module nhn_pipe_select
       .victim_info_i(victim_info),
       .locked_i     (locked && lookup),
       .mismatch_i   (mismatch && lookup),
-      .fenced_i     (fenced_ports[c_i.op.req.port]),
+      .fenced_i     (fenced_i),
       .purge_i      (c_i.purge),
       .purge_take_i (purge_take),
       .purge_way_i  (purge_way),
@@ -157,6 +187,8 @@ module nhn_pipe_select
     dec_o = dec;
     dec_o.table_slot = table_slot_i;
     dec_o.table_victim = 1'b0;
+    dec_o.line_way_valid = lookup && hit;
+    dec_o.line_way = hit_way;
     // Visit the set again after taking a victim, and while a tracker works on a line of the
     // region there, because such a victim can time out and enter its line in the table after
     // this visit
@@ -183,13 +215,14 @@ module nhn_pipe_select
   // Describe the victim or purged line with its address rebuilt from tag and set
   assign out_way = c_i.purge ? purge_way : victim_way_i;
 
+  // A victim back-invalidates only the cores that are not fenced
   always_comb begin
     victim_info           = '0;
     victim_info.addr      = {entries_i[out_way].tag, c_i.set};
-    victim_info.holders   = entries_i[out_way].presence;
-    victim_info.is_unique = entries_i[out_way].is_unique;
-    victim_info.owner     = entries_i[out_way].owner;
-    victim_info.poison    = entries_i[out_way].poison;
+    victim_info.holders   = kept_entries[out_way].presence;
+    victim_info.is_unique = kept_entries[out_way].is_unique;
+    victim_info.owner     = kept_entries[out_way].owner;
+    victim_info.poison    = kept_entries[out_way].poison;
   end
 
   // Report the first uncorrectable way, else the first corrected way

@@ -14,7 +14,6 @@ module nhn_req_pipe
     input  port_mask_t                        port_req_valid_i,
     input  req_info_t       [   NumPorts-1:0] port_req_i,
     input  port_mask_t                        port_req_granted_i,
-    input  port_mask_t                        port_fenced_i,
     output port_mask_t                        port_req_ready_o,
     // Tracker supply
     input  logic                              a_new_avail_i,
@@ -46,9 +45,11 @@ module nhn_req_pipe
     // Page locked for re-encryption
     input  logic                              page_lock_valid_i,
     input  page_addr_t                        page_lock_page_i,
-    // Recovery sequence
+    // Recovery sequence and fenced cores
     output logic                              rcv_start_o,
     input  logic                              rcv_active_i,
+    input  core_mask_t                        fenced_i,
+    output core_mask_t                        fence_req_o,
     // Line CAM and busy ways from the trackers
     input  trk_mask_t                         cam_valid_i,
     input  line_addr_t      [NumTrackers-1:0] cam_addr_i,
@@ -158,6 +159,12 @@ module nhn_req_pipe
   logic                                e_scan_more;
   poison_idx_t                         e_scan_slot;
   victim_info_t                        e_scan_line;
+  logic                                table_full;
+
+  // Fences of silent cores of victims in initializing regions
+  trk_mask_t                           victim_trk_q;
+  core_mask_t                          e_init_fence;
+  core_mask_t                          c_init_fence_q;
 
   // Operations that hold their set
   assign held_valid = {r_q.valid, e_q.valid, c_q.valid, d_q.valid};
@@ -270,6 +277,41 @@ module nhn_req_pipe
       .c_purge_trk_o    (c_purge_trk_q)
   );
 
+  // Remember which trackers work as victims, so that a repair can be told from a request's
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_trk_q <= '0;
+    end else begin
+      for (int t = 0; t < NumTrackers; t++) begin
+        if (d_take_rsv_o && (d_rsv_idx_i == trk_idx_t'(t))) begin
+          victim_trk_q[t] <= 1'b1;
+        end else if (retire_i[t] || (a_take_o && (a_trk_idx_i == trk_idx_t'(t)))) begin
+          victim_trk_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Find in E the silent cores of a timed-out victim of an initializing region, which its
+  // repair lists and which are fenced when the repair is written
+  always_comb begin
+    e_init_fence = '0;
+    if (e_q.valid && (e_q.op.src == OpRepair) && !e_q.mark && (e_q.kind == RepairTable) &&
+        victim_trk_q[e_q.op.trk] && region_init_i[line_region(
+            e_q.op.req.addr
+        )]) begin
+      e_init_fence = e_q.op.repair.presence;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_init_fence_q <= '0;
+    end else begin
+      c_init_fence_q <= e_init_fence;
+    end
+  end
+
   // Look the line up in the table of poisoned lines in E, for C
   nhn_pipe_poison u_poison (
       .clk_i         (clk_i),
@@ -294,6 +336,7 @@ module nhn_req_pipe
       .clear_region_i(d_q.region),
       .take_i        (table_take),
       .take_slot_i   (table_wr_slot),
+      .full_o        (table_full),
       .region_lock_o (poison_lock_o)
   );
 
@@ -322,7 +365,7 @@ module nhn_req_pipe
       .region_mode_i  (region_mode_i),
       .region_locked_i(region_locked_i),
       .keyid_locked_i (keyid_locked_i),
-      .port_fenced_i  (port_fenced_i),
+      .fenced_i       (fenced_i | c_init_fence_q),
       .dec_o          (c_dec),
       .report_o       (c_report),
       .ce_o           (c_ce),
@@ -357,6 +400,9 @@ module nhn_req_pipe
       .rcv_start_o      (rcv_start_o),
       .rcv_active_i     (rcv_active_i),
       .region_init_i    (region_init_i),
+      .fenced_i         (fenced_i),
+      .c_init_fence_i   (c_init_fence_q),
+      .fence_req_o      (fence_req_o),
       .alloc_valid_o    (alloc_valid_o),
       .alloc_o          (alloc_o),
       .lock_refused_o   (lock_refused_o),
@@ -371,6 +417,7 @@ module nhn_req_pipe
       .table_entry_o    (table_wr_entry),
       .table_clear_o    (table_clear),
       .table_take_o     (table_take),
+      .table_full_i     (table_full),
       .repair_done_o    (repair_done_o),
       .repair_done_trk_o(repair_done_trk_o),
       .mark_done_o      (mark_done_o),

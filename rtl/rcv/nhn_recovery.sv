@@ -20,10 +20,10 @@ module nhn_recovery
     output core_mask_t                      flush_snp_req_o,
     input  core_mask_t                      flush_snp_sent_i,
     input  core_mask_t                      flush_done_i,
-    // FlushDone timeout and fenced cores
+    // FlushDone timeout, fence requests of other units and fenced cores
     input  logic        [FlushTimeoutW-1:0] flush_timeout_i,
+    input  core_mask_t                      fence_req_i,
     output core_mask_t                      fenced_o,
-    output port_mask_t                      port_fenced_o,
     output logic                            err_valid_o,
     output err_report_t                     err_o,
     // Snoop filter clear
@@ -53,7 +53,9 @@ module nhn_recovery
   core_mask_t                      done_q;
   logic        [FlushTimeoutW-1:0] elapsed_q;
   logic                            expire;
+  core_mask_t                      expired;
   core_mask_t                      fence_new;
+  core_mask_t                      fenced_next;
   core_mask_t                      fenced_q;
   core_mask_t                      report_q;
   core_mask_t                      report_pick;
@@ -130,17 +132,20 @@ module nhn_recovery
 
   assign expire = (rcv_state_q == RcvFlush) && (flush_timeout_i != '0) &&
       (elapsed_q == flush_timeout_i);
-  assign fence_new = expire ? ~(done_q | flush_done_i) & ~fenced_q : '0;
+  assign expired = expire ? ~(done_q | flush_done_i) : '0;
+  assign fence_new = (expired | fence_req_i) & ~fenced_q;
+  assign fenced_next = fenced_q | fence_new;
 
   // Ask for SnpFlushAll to every core not fenced, and collect one FlushDone
-  // from each. A core that misses its time is fenced and counts as done.
+  // from each. A core that misses its time, or is fenced for another reason,
+  // counts as done.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flush_snp_req_q <= '0;
       done_q          <= '0;
     end else if (flush_start) begin
-      flush_snp_req_q <= ~fenced_q;
-      done_q          <= fenced_q;
+      flush_snp_req_q <= ~fenced_next;
+      done_q          <= fenced_next;
     end else begin
       flush_snp_req_q <= flush_snp_req_q & ~flush_snp_sent_i & ~fence_new;
       if (rcv_state_q == RcvFlush) begin
@@ -155,7 +160,7 @@ module nhn_recovery
       fenced_q <= '0;
       report_q <= '0;
     end else begin
-      fenced_q <= fenced_q | fence_new;
+      fenced_q <= fenced_next;
       report_q <= (report_q & ~report_pick) | fence_new;
     end
   end
@@ -185,10 +190,9 @@ module nhn_recovery
     end
   end
 
-  assign fenced_o      = fenced_q;
-  assign port_fenced_o = port_mask_t'(fenced_q);
-  assign err_valid_o   = err_valid_q;
-  assign err_o         = err_q;
+  assign fenced_o    = fenced_q;
+  assign err_valid_o = err_valid_q;
+  assign err_o       = err_q;
 
   // Note a region purge that the sequence holds up
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -239,13 +243,21 @@ module nhn_recovery
   `NHN_ASSERT(clear_only_quiet, clear_req_o |-> pipe_idle_i && !drain_busy_i, clk_i, rst_ni)
   `NHN_ASSERT(clear_runs, clear_req_o |=> sf_busy_i, clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(control_known, {rcv_start_i, drain_busy_i, pipe_idle_i, flush_snp_sent_i,
-                                    flush_done_i, sf_busy_i, purge_busy_i}, clk_i, rst_ni)
+                                    flush_done_i, fence_req_i, sf_busy_i, purge_busy_i}, clk_i,
+                    rst_ni)
   `NHN_ASSERT_KNOWN(outputs_known, {rcv_active_o, rcv_event_o, flush_snp_req_o, clear_req_o,
                                     purge_restart_o, fenced_o, err_valid_o}, clk_i, rst_ni)
 
   // Fences
-  `NHN_ASSERT(fence_only_in_flush, fence_new != '0 |-> rcv_state_q == RcvFlush, clk_i, rst_ni)
+  `NHN_ASSERT(timeout_only_in_flush, expired != '0 |-> rcv_state_q == RcvFlush, clk_i, rst_ni)
   `NHN_ASSERT(fenced_never_asked, (flush_snp_req_o & fenced_o) == '0, clk_i, rst_ni)
-  `NHN_ASSERT(fence_recorded, fence_new != '0 |=> report_q != '0, clk_i, rst_ni)
+  for (genvar c = 0; c < NumCores; c++) begin : g_fence_check
+    // A fence request always ends in a record of its core
+    `NHN_ASSERT(fence_request_recorded,
+                fence_new[c] |-> ##[2:NumCores+1] (err_valid_o && err_o.port == port_idx_t'(c)),
+                clk_i, rst_ni)
+    `NHN_ASSERT(fence_in_next_cycle, fence_req_i[c] |=> fenced_o[c], clk_i, rst_ni)
+    `NHN_ASSERT(fenced_until_reset, fenced_o[c] |=> fenced_o[c], clk_i, rst_ni)
+  end
 
 endmodule

@@ -170,7 +170,8 @@ module nhn_coh_sub
   core_mask_t                                     flush_done;
   logic                                           rcv_err_valid;
   err_report_t                                    rcv_err;
-  port_mask_t                                     port_fenced;
+  core_mask_t                                     pipe_fence_req;
+  core_mask_t                                     txn_fence_req;
   logic                                           sf_clear_req;
 
   logic                                           init_done_q;
@@ -295,7 +296,6 @@ module nhn_coh_sub
       .port_req_valid_i  (port_req_valid_o),
       .port_req_i        (port_req),
       .port_req_granted_i(port_req_granted),
-      .port_fenced_i     (port_fenced),
       .port_req_ready_o  (port_req_ready_o),
       .a_new_avail_i     (a_new_avail),
       .a_trk_idx_i       (a_trk_idx),
@@ -354,6 +354,8 @@ module nhn_coh_sub
       .mark_done_o       (mark_done),
       .rcv_start_o       (rcv_start),
       .rcv_active_i      (rcv_active),
+      .fenced_i          (fenced_o),
+      .fence_req_o       (pipe_fence_req),
       .region_mode_i     (region_mode_i),
       .region_locked_i   (region_locked_i | region_init_i),
       .region_init_i     (region_init_i),
@@ -476,6 +478,9 @@ module nhn_coh_sub
       .idle_o           (txn_idle_o)
   );
 
+  // Tie off until the trackers request fences
+  assign txn_fence_req = '0;
+
   // Recovery sequence for an uncorrectable filter entry
   nhn_recovery #(
       .FlushTimeoutW(FlushTimeoutW)
@@ -491,8 +496,8 @@ module nhn_coh_sub
       .flush_snp_sent_i(flush_snp_sent),
       .flush_done_i    (flush_done),
       .flush_timeout_i (flush_timeout_i),
+      .fence_req_i     (pipe_fence_req | txn_fence_req),
       .fenced_o        (fenced_o),
-      .port_fenced_o   (port_fenced),
       .err_valid_o     (rcv_err_valid),
       .err_o           (rcv_err),
       .clear_req_o     (sf_clear_req),

@@ -301,6 +301,80 @@ package nhn_pipe_ref_pkg;
     return out;
   endfunction
 
+  // A fenced core listed in an entry counts as a core that lost the line without answering. A
+  // Unique holder among them may hold dirty data, so the line is poisoned.
+  function automatic sf_entry_t without_fenced(sf_entry_t entry, core_mask_t fenced);
+    sf_entry_t kept;
+    kept          = entry;
+    kept.presence = entry.presence & ~fenced;
+    if (entry.is_unique && (entry.presence & fenced) != '0) kept.poison = 1'b1;
+    if (kept.presence == '0) kept.is_unique = 1'b0;
+    return kept;
+  endfunction
+
+  // An entry left with no core and no poison is removed
+  function automatic sf_entry_t cleaned(sf_entry_t entry);
+    if (entry.valid && entry.presence == '0 && !entry.poison) return '0;
+    return entry;
+  endfunction
+
+  // Fences read at the decision take their cores out of the written entry. The kept cores of a
+  // Unique entry were read a cycle earlier, so a Unique entry keeps its flag.
+  function automatic sf_entry_t written_without(sf_entry_t entry, core_mask_t fenced);
+    sf_entry_t kept;
+    kept = entry;
+    if ((entry.presence & fenced) == '0) return entry;
+    kept.presence = entry.presence & ~fenced;
+    if (entry.is_unique) kept.poison = 1'b1;
+    else if (kept.presence == '0 && !entry.poison) kept = '0;
+    return kept;
+  endfunction
+
+  // Answer of a fenced core's request, with nothing else done
+  function automatic ref_outcome_t fenced_outcome(req_info_t req);
+    ref_outcome_t out;
+    out            = '{default: 0};
+    out.flow       = FlowPoisonData;
+    out.grant      = StateI;
+    out.report_cls = ErrNone;
+    case (req.op)
+      ReqCleanUnique, ReqWriteUnique: begin
+        out.flow = FlowErrorComp;
+        out.err  = 1'b1;
+      end
+      ReqWriteBack: begin
+        out.flow = FlowFlushWriteBack;
+        out.err  = 1'b1;
+      end
+      ReqEvict: out.flow = FlowEvict;
+      default:  out.poison = 1'b1;
+    endcase
+    return out;
+  endfunction
+
+  // Decide with the fences of the listed cores read one cycle before the requester's own. A
+  // request that is served, not refused, writes its entry without the fenced cores.
+  function automatic ref_outcome_t decide_fenced(req_info_t req, ref_line_t line, bit keyid_locked,
+                                                 bit region_locked, region_mode_e mode,
+                                                 core_mask_t entry_fenced, core_mask_t fenced);
+    ref_outcome_t out;
+    ref_line_t    kept;
+    core_mask_t   lost;
+    bit           refused;
+    if ((core_bit(req.port) & fenced) != '0) return fenced_outcome(req);
+    kept       = line;
+    lost       = line.found ? line.entry.presence & entry_fenced : '0;
+    kept.entry = line.found ? without_fenced(line.entry, entry_fenced) : line.entry;
+    out        = decide(req, kept, keyid_locked, region_locked, mode);
+    refused    = out.lock_refused || out.report_cls inside {ErrOwnership, ErrProtocol};
+    if (!out.writes && lost != '0 && !refused) begin
+      out.writes = 1'b1;
+      out.entry  = cleaned(kept.entry);
+    end
+    if (out.writes) out.entry = written_without(out.entry, fenced);
+    return out;
+  endfunction
+
   // Compare two entries, ignoring the contents of invalid ones
   function automatic bit same_entry(sf_entry_t a, sf_entry_t b);
     return (a.valid == b.valid) && (!a.valid || a == b);

@@ -93,7 +93,8 @@ module nhn_pipe_tb;
   region_mode_e                 [    NumRegions-1:0] region_mode;
   logic                         [    NumRegions-1:0] region_locked;
   logic                         [    NumRegions-1:0] region_init;
-  port_mask_t                                        port_fenced;
+  core_mask_t                                        fenced;
+  core_mask_t                                        fence_req;
   logic                         [     NumKeyIds-1:0] keyid_locked;
 
   // Errors and status
@@ -117,7 +118,6 @@ module nhn_pipe_tb;
       .port_req_valid_i  (port_req_valid),
       .port_req_i        (port_req),
       .port_req_granted_i(port_req_granted),
-      .port_fenced_i     (port_fenced),
       .port_req_ready_o  (port_req_ready),
       .a_new_avail_i     (a_new_avail),
       .a_trk_idx_i       (a_trk_idx),
@@ -147,6 +147,8 @@ module nhn_pipe_tb;
       .page_lock_page_i  (page_lock_page),
       .rcv_start_o       (rcv_start),
       .rcv_active_i      (rcv_active),
+      .fenced_i          (fenced),
+      .fence_req_o       (fence_req),
       .cam_valid_i       (cam_valid),
       .cam_addr_i        (cam_addr),
       .way_valid_i       (way_valid),
@@ -351,6 +353,10 @@ module nhn_pipe_tb;
   int unsigned                             purged_table_lines;
   int unsigned                             purge_tracked_seen;
   int unsigned                             fenced_flushes;
+  core_mask_t                              fence_req_due;
+  int unsigned                             init_fences;
+  int unsigned                             overflow_fences;
+  int unsigned                             late_fences;
   int unsigned                             table_repairs;
   longint                                  cam_left_at        [  line_addr_t];
   int unsigned                             purge_no_reserve;
@@ -386,7 +392,7 @@ module nhn_pipe_tb;
   line_addr_t                              hist_cam_addr      [ HistoryDepth] [NumTrackers];
   logic                   [ NumKeyIds-1:0] hist_keyid_lock    [ HistoryDepth];
   logic                   [NumRegions-1:0] hist_region_lock   [ HistoryDepth];
-  port_mask_t                              hist_fenced        [ HistoryDepth];
+  core_mask_t                              hist_fenced        [ HistoryDepth];
   region_mode_e           [NumRegions-1:0] hist_mode          [ HistoryDepth];
   bit                                      hist_lock_valid    [ HistoryDepth];
   nhn_mp_pkg::page_addr_t                  hist_lock_page     [ HistoryDepth];
@@ -682,7 +688,7 @@ module nhn_pipe_tb;
     hist_way_valid[h]   = way_valid;
     hist_keyid_lock[h]  = keyid_locked;
     hist_region_lock[h] = region_locked;
-    hist_fenced[h]      = port_fenced;
+    hist_fenced[h]      = fenced;
     hist_mode[h]        = region_mode;
     hist_lock_valid[h]  = page_lock_valid;
     hist_lock_page[h]   = page_lock_page;
@@ -755,6 +761,7 @@ module nhn_pipe_tb;
     expected_report_t due;
 
     due = '{valid: 1'b0, report: '0};
+    fence_req_due = '0;
     if (flight.size() == 0 || flight[0].read_cycle < 0 ||
         flight[0].read_cycle + StageDelayD != cycle) begin
       if (alloc_valid) fail("allocation without an operation in D");
@@ -834,20 +841,31 @@ module nhn_pipe_tb;
     finish_d_stage(op, changed, op_report, due);
   endtask
 
-  // Apply a repair or removal of a tracker to the models
+  // Apply a repair or removal of a tracker to the models. A repair lists no fenced core, and
+  // a timed-out victim of an initializing region fences its silent cores.
   task automatic check_repair(input flight_t op, inout bit changed);
-    sf_entry_t entry;
-    int        way;
+    sf_entry_t  entry;
+    int         way;
+    core_mask_t seen;
+    core_mask_t now;
+    core_mask_t silenced;
     begin
+      seen = hist_fenced[hist_index(cycle-1)];
+      now = hist_fenced[hist_index(cycle)];
+      silenced = (op.table_repair && trk_victim[op.trk] && region_init[line_region(op.req.addr)]) ?
+          op.repair.presence : '0;
+      if (silenced != '0) init_fences++;
+      fence_req_due = silenced;
       if (op.table_repair) begin
         // Enter a victim whose back-invalidation timed out, with its silent cores
         entry           = '0;
         entry.valid     = 1'b1;
-        entry.is_unique = op.repair.is_unique;
-        entry.presence  = op.repair.presence;
+        entry.presence  = op.repair.presence & ~(seen | silenced);
+        entry.is_unique = op.repair.is_unique && entry.presence != '0;
         entry.owner     = op.repair.owner;
         entry.poison    = 1'b1;
         entry.tag       = line_tag(op.req.addr);
+        entry           = written_without(entry, now);
         way             = find_way(op.req.addr);
         if (way >= 0) begin
           model[op.set][way] = entry;
@@ -855,6 +873,13 @@ module nhn_pipe_tb;
         end else if (poison_table.exists(op.req.addr)) begin
           table_write(op.req.addr, entry);
         end else begin
+          // A line that finds the table full fences the cores it would have listed
+          if (table_keeps(
+                  table_unmark(op.req.addr, entry)
+              ) && poison_table.size() >= nhn_pipe_pkg::PoisonEntries) begin
+            fence_req_due = fence_req_due | entry.presence;
+            if (entry.presence != '0) overflow_fences++;
+          end
           table_enter(op.req.addr, entry);
         end
         table_repairs++;
@@ -862,22 +887,34 @@ module nhn_pipe_tb;
         // Take one core out of the line's entry, wherever the entry is
         way = find_way(op.req.addr);
         if (way >= 0) begin
-          model[op.set][way] = without_core(model[op.set][way], port_idx_t'(op.repair.core));
-          changed            = 1'b1;
+          model[op.set][way] = written_without(
+              without_core(
+                  without_fenced(model[op.set][way], seen), port_idx_t'(op.repair.core)
+              ),
+              now
+          );
+          changed = 1'b1;
         end else if (poison_table.exists(op.req.addr)) begin
-          table_write(op.req.addr, without_core(
-                      poison_table[op.req.addr], port_idx_t'(op.repair.core)));
+          table_write(op.req.addr, written_without(
+                      without_core(
+                          without_fenced(
+                              poison_table[op.req.addr], seen
+                          ),
+                          port_idx_t'(op.repair.core)
+                      ),
+                      now
+                      ));
         end
         removals_done++;
       end else begin
         entry                        = '0;
         entry.valid                  = 1'b1;
-        entry.is_unique              = op.repair.is_unique;
-        entry.presence               = op.repair.presence;
+        entry.presence               = op.repair.presence & ~seen;
+        entry.is_unique              = op.repair.is_unique && entry.presence != '0;
         entry.owner                  = op.repair.owner;
         entry.poison                 = 1'b1;
         entry.tag                    = line_tag(op.req.addr);
-        model[op.set][op.repair.way] = entry;
+        model[op.set][op.repair.way] = written_without(entry, now);
         changed                      = 1'b1;
       end
       trk_repairing[op.trk] = 1'b0;
@@ -888,17 +925,23 @@ module nhn_pipe_tb;
 
   // Poison a line for the re-encryption sequencer: the flag of its entry, else the table
   task automatic check_mark(input flight_t op, inout bit changed);
-    int        way;
-    sf_entry_t entry;
+    int         way;
+    sf_entry_t  entry;
+    core_mask_t seen;
+    core_mask_t now;
+    seen = hist_fenced[hist_index(cycle-1)];
+    now  = hist_fenced[hist_index(cycle)];
     if (repair_done) fail("repair done for a mark");
     way = find_way(op.req.addr);
     if (way >= 0) begin
-      model[op.set][way].poison = 1'b1;
+      entry = without_fenced(model[op.set][way], seen);
+      entry.poison = 1'b1;
+      model[op.set][way] = written_without(entry, now);
       changed = 1'b1;
     end else if (poison_table.exists(op.req.addr)) begin
-      entry = poison_table[op.req.addr];
+      entry = without_fenced(poison_table[op.req.addr], seen);
       entry.poison = 1'b1;
-      table_write(op.req.addr, entry);
+      table_write(op.req.addr, written_without(entry, now));
     end else begin
       entry        = '0;
       entry.valid  = 1'b1;
@@ -962,28 +1005,6 @@ module nhn_pipe_tb;
   endtask
 
   // Check an allocation against the reference outcome and update the models
-  // Outcome for a fenced core: refused, with the filter unchanged and no record
-  function automatic ref_outcome_t fenced_outcome(req_info_t req);
-    ref_outcome_t out;
-    out            = '{default: 0};
-    out.flow       = FlowPoisonData;
-    out.grant      = StateI;
-    out.report_cls = ErrNone;
-    case (req.op)
-      ReqCleanUnique, ReqWriteUnique: begin
-        out.flow = FlowErrorComp;
-        out.err  = 1'b1;
-      end
-      ReqWriteBack: begin
-        out.flow = FlowFlushWriteBack;
-        out.err  = 1'b1;
-      end
-      ReqEvict: out.flow = FlowEvict;
-      default:  out.poison = 1'b1;
-    endcase
-    return out;
-  endfunction
-
   task automatic check_alloc(input flight_t op, output bit changed,
                              output expected_report_t op_report);
     int           owner;
@@ -1065,14 +1086,21 @@ module nhn_pipe_tb;
     if (in_table) table_hits++;
     region = line_region(op.req.addr);
     h = hist_index(cycle - 1);
-    want = decide(
+    want = decide_fenced(
         op.req,
         line,
         hist_keyid_lock[h][op.req.keyid],
         hist_region_lock[h][region],
-        hist_mode[h][region]
+        hist_mode[h][region],
+        hist_fenced[h],
+        hist_fenced[hist_index(
+            cycle)]
     );
-    if (hist_fenced[h][op.req.port]) want = fenced_outcome(op.req);
+    if ((core_bit(op.req.port) & hist_fenced[hist_index(cycle)] & ~hist_fenced[h]) != '0) begin
+      late_fences++;
+    end
+    // The decision reports the entry as C read it, without the cores fenced then
+    if (line.found) line.entry = without_fenced(line.entry, hist_fenced[h]);
 
     kind = AllocActive;
     victim = 1'b0;
@@ -1209,7 +1237,7 @@ module nhn_pipe_tb;
 
     // Hand the victim to the reserve tracker, keeping the mark of a poisoned one in the table
     if (victim) begin
-      replaced = model[op.set][new_way];
+      replaced = victim_view(model[op.set][new_way], 1'b0);
       take_victim(who, op.set, new_way);
       if (replaced.poison) begin
         sf_entry_t marked;
@@ -1279,7 +1307,8 @@ module nhn_pipe_tb;
     illegal = !is_core(op.req.port);
     want = illegal ? FlowErrorComp : (op.req.op == ReqWriteBack ? FlowFlushWriteBack : FlowEvict);
     // A fenced core's WriteBack drops its data
-    dropped = want == FlowFlushWriteBack && hist_fenced[hist_index(cycle-1)][op.req.port];
+    dropped = want == FlowFlushWriteBack &&
+        (core_bit(op.req.port) & hist_fenced[hist_index(cycle)]) != '0;
     if (alloc.kind != AllocActive) fail($sformatf("%s: kind %0d in flush mode", who, alloc.kind));
     if (alloc.flow != want) fail($sformatf("%s: flow %0d, expected %0d", who, alloc.flow, want));
     if (alloc.err != (illegal || dropped)) begin
@@ -1311,6 +1340,24 @@ module nhn_pipe_tb;
   endtask
 
   // Check a victim hand-off against the entry it replaces and start the victim tracker
+  // Victim as D hands it over: the cores fenced when C read the way are gone and those fenced
+  // since are dropped in D, and a fenced Unique holder leaves the line poisoned. A table line
+  // taken by the purge is read in C as it is.
+  function automatic sf_entry_t victim_view(sf_entry_t old, bit from_table);
+    sf_entry_t  seen;
+    core_mask_t now;
+    now  = hist_fenced[hist_index(cycle)];
+    seen = from_table ? old : without_fenced(old, hist_fenced[hist_index(cycle-1)]);
+    if (seen.is_unique && (seen.presence & now) != '0) seen.poison = 1'b1;
+    seen.presence = seen.presence & ~now;
+    return seen;
+  endfunction
+
+  function automatic bit same_victim(sf_entry_t want);
+    return alloc.victim.holders == want.presence && alloc.victim.is_unique == want.is_unique &&
+        alloc.victim.owner == want.owner && alloc.victim.poison == want.poison;
+  endfunction
+
   task automatic take_victim(string who, sf_set_t set, int way);
     sf_entry_t old;
     int        vt;
@@ -1318,9 +1365,7 @@ module nhn_pipe_tb;
     vt  = int'(d_rsv_idx);
     if (alloc.victim.trk != d_rsv_idx)
       fail($sformatf("%s: victim tracker %0d", who, alloc.victim.trk));
-    if (alloc.victim.addr != {old.tag, set} || alloc.victim.holders != old.presence ||
-        alloc.victim.is_unique != old.is_unique || alloc.victim.owner != old.owner ||
-        alloc.victim.poison != old.poison) begin
+    if (alloc.victim.addr != {old.tag, set} || !same_victim(victim_view(old, 1'b0))) begin
       fail($sformatf("%s: victim info does not match %s", who, entry_text(old)));
     end
     if (cam_owner(alloc.victim.addr) >= 0) begin
@@ -1411,7 +1456,7 @@ module nhn_pipe_tb;
           fail($sformatf("%s: no victim for way %0d", who, way));
         line = {model[op.set][way].tag, op.set};
         take_victim(who, op.set, way);
-        purged_holders[line] = model[op.set][way].presence;
+        purged_holders[line] = victim_view(model[op.set][way], 1'b0).presence;
         model[op.set][way]   = '0;
         changed              = 1'b1;
         purged_lines++;
@@ -1444,8 +1489,7 @@ module nhn_pipe_tb;
         fail($sformatf("%s: victim %h is not a table line of the region with cores", who, line));
       end else begin
         old = poison_table[line];
-        if (alloc.victim.holders != old.presence || alloc.victim.is_unique != old.is_unique ||
-            alloc.victim.owner != old.owner || alloc.victim.poison != old.poison) begin
+        if (!same_victim(victim_view(old, 1'b1))) begin
           fail($sformatf("%s: table victim info does not match %s", who, entry_text(old)));
         end
         if (cam_owner(line) >= 0)
@@ -1453,7 +1497,7 @@ module nhn_pipe_tb;
         if (op.ue != '0 && !rcv_active)
           fail($sformatf("%s: table victim while starting recovery", who));
         take_table_victim(who, line);
-        purged_holders[line] = old.presence;
+        purged_holders[line] = victim_view(old, 1'b1).presence;
         poison_table.delete(line);
         purged_lines++;
         purged_table_lines++;
@@ -1749,6 +1793,11 @@ module nhn_pipe_tb;
       end
       poison_lock_due = '0;
       check_d_stage();
+      if (fence_req !== fence_req_due) begin
+        fail($sformatf("fence request %b, expected %b", fence_req, fence_req_due));
+      end
+      // Fence as the recovery controller does, from the next cycle
+      fenced = fenced | fence_req_due;
       if (rcv_start) begin
         rcv_phase   = RcvDrain;
         rcv_min_end = cycle + rcv_min_cycles;
@@ -1989,17 +2038,21 @@ module nhn_pipe_tb;
       hist_lock_valid[h]  = 1'b0;
       hist_lock_page[h]   = '0;
     end
-    read_last      = 1'b0;
-    report_due     = '{valid: 1'b0, report: '0};
-    set_report_due = '{valid: 1'b0, report: '0};
-    keyid_locked   = '0;
-    region_locked  = '0;
-    region_init    = '0;
-    port_fenced    = '0;
-    region_mode    = '{default: ModePlain};
-    scrub_interval = '0;
-    life_min       = 2;
-    life_max       = 12;
+    read_last       = 1'b0;
+    report_due      = '{valid: 1'b0, report: '0};
+    set_report_due  = '{valid: 1'b0, report: '0};
+    keyid_locked    = '0;
+    region_locked   = '0;
+    region_init     = '0;
+    fenced          = '0;
+    fence_req_due   = '0;
+    init_fences     = 0;
+    overflow_fences = 0;
+    late_fences     = 0;
+    region_mode     = '{default: ModePlain};
+    scrub_interval  = '0;
+    life_min        = 2;
+    life_max        = 12;
   endtask
 
   // Reset the pipeline and wait for the filter clear
@@ -2877,7 +2930,7 @@ module nhn_pipe_tb;
     preload_set(sf_set_t'(311), entries);
     records_before = reports_seen;
 
-    port_fenced[1] = 1'b1;
+    fenced[1] = 1'b1;
     tick(2);
     ops = '{
         ReqReadShared,
@@ -2924,7 +2977,7 @@ module nhn_pipe_tb;
     ecc_case(sf_set_t'(313), 16'h0000, 16'h0020, 1, ReqWriteBack, line_of(32'h3130, 313));
     drain();
     expect_equal("fenced flush-mode WriteBacks", fenced_flushes, 1);
-    port_fenced = '0;
+    fenced = '0;
     $display("[%0d] fenced: every request of the fenced core refused", cycle);
   endtask
 
@@ -3407,13 +3460,13 @@ module nhn_pipe_tb;
     repair_q.push_back('{quiet_trk, info, 1'b1});
     trk_repairing[quiet_trk] = 1'b1;
 
-    // The next visit takes the silent core's line from the table again, and the purge then ends
+    // The silent core is fenced, so the line does not enter the table and the purge ends
+    // without visiting it again
     purged_holders.delete(late);
     wait_quiet();
-    if (!purged_holders.exists(late) || purged_holders[late] != 4'b0100) begin
-      fail("the purge did not back-invalidate the late victim's line from the table");
-    end
-    if (poison_table.exists(late)) fail("the late victim's line is still in the table");
+    if (fenced != 4'b0100) fail($sformatf("fenced %b after the timeout, expected 0100", fenced));
+    if (purged_holders.exists(late)) fail("the purge back-invalidated the late victim again");
+    if (poison_table.exists(late)) fail("the late victim's line entered the table");
     if (poison_table.exists(quiet)) fail("a victim with no silent core entered the table");
     drain();
     if (poison_table.size() != 0) fail("the table is not empty after the purge");
@@ -3422,7 +3475,9 @@ module nhn_pipe_tb;
     tick(2);
     $display("[%0d] purge late victim: %0d table lines purged, %0d visits for trackers", cycle,
              purged_table_lines, purge_tracked_seen);
-    expect_equal("table lines purged", purged_table_lines, 1);
+    expect_equal("table lines purged", purged_table_lines, 0);
+    expect_equal("victim repairs that fenced", init_fences, 1);
+    fenced = '0;
   endtask
 
   // --------------------------------------------------------------------------

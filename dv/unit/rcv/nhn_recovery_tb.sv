@@ -30,7 +30,6 @@ module nhn_recovery_tb;
   logic               purge_restart;
   logic        [23:0] flush_timeout;
   core_mask_t         fenced;
-  port_mask_t         port_fenced;
   logic               err_valid;
   err_report_t        err;
 
@@ -46,8 +45,8 @@ module nhn_recovery_tb;
       .flush_snp_sent_i(flush_snp_sent),
       .flush_done_i    (flush_done),
       .flush_timeout_i (flush_timeout),
+      .fence_req_i     ('0),
       .fenced_o        (fenced),
-      .port_fenced_o   (port_fenced),
       .err_valid_o     (err_valid),
       .err_o           (err),
       .clear_req_o     (clear_req),
@@ -140,9 +139,6 @@ module nhn_recovery_tb;
       fail($sformatf("purge_restart %b, expected %b", purge_restart, model_restart));
     end
     if (fenced !== model_fenced) fail($sformatf("fenced %b, expected %b", fenced, model_fenced));
-    if (port_fenced !== port_mask_t'(model_fenced)) begin
-      fail($sformatf("port_fenced %b, expected %b", port_fenced, model_fenced));
-    end
     if (err_valid) begin
       if (err.cls != ErrSnpTimeout || err.addr != '0 || err.keyid != '0 || err.port >= NumCores) begin
         fail($sformatf(
