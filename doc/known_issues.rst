@@ -85,23 +85,11 @@ and counts it apart.
        The data path's own assertion ``nothing_taken_before_enable`` fails
        on it, so either the pass-through must wait for the enable or the
        assertion must allow it. The read itself returns the right data
-   * - ``fence_init_silent_core``, ``fence_shared_entry``
-     - A core that answers no back-invalidation of a region's purge is not
-       fenced, and the initialization is still running 5,000 cycles after
-       its start, against the bound T(1) of about 3,300 cycles (Region
-       initialization)
-   * - ``fence_table_full_victim``
-     - With the table of poisoned lines full, a purge back-invalidation
-       that times out ends the initialization without fencing the silent
-       core, which keeps its dirty copy unlisted
    * - ``fence_late_wrapped``
      - A tracker starts generation 5 again after 255 uses while core 1 still
        owes its answer of generation 5. Core 1's late SnpData is then taken
        as its answer to the tracker's current SnpOnce, so the DMA agent reads
        another line's data. A core silent twice on one tracker is not fenced
-   * - ``fence_order_1`` to ``fence_order_4``
-     - The core that stays silent during a purge is never fenced, so the
-       requests around the fence cannot be judged
    * - Mutant 30 (``nhn_trk_table.sv``, CompData of a timed-out tracker),
        waived
      - No test kills it. It only changes the CompData fields of a tracker
