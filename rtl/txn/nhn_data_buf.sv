@@ -610,9 +610,10 @@ module nhn_data_buf
   // Report every SnpData beat as it leaves its register, so that the snoop engine
   // knows when nothing of a snoop is still on its way
   for (genvar c = 0; c < NumCores; c++) begin : g_snp_take
-    assign snp_take_o[c]         = accept[c] && (held_q[c].op == AdatSnpData);
-    assign snp_take_tag_o[c].trk = held_q[c].trk;
-    assign snp_take_tag_o[c].gen = held_q[c].gen;
+    assign snp_take_o[c]          = accept[c] && (held_q[c].op == AdatSnpData);
+    assign snp_take_tag_o[c].trk  = held_q[c].trk;
+    assign snp_take_tag_o[c].gen  = held_q[c].gen;
+    assign snp_take_tag_o[c].beat = held_q[c].beat;
   end
 
   always_comb begin

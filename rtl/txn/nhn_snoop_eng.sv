@@ -44,6 +44,8 @@ module nhn_snoop_eng
     input  logic                            mark_done_i,
     output trk_mask_t                       mark_hit_o,
     output logic                            mark_hold_o,
+    // Cores to fence for a second abandoned snoop of one tracker
+    output core_mask_t                      fence_req_o,
     // Tracker state
     output trk_gen_t      [NumTrackers-1:0] gen_o,
     output snp_view_t     [NumTrackers-1:0] view_o,
@@ -51,160 +53,179 @@ module nhn_snoop_eng
 );
 
   localparam int unsigned SnpW = $bits(snp_msg_t);
-  localparam int unsigned BalanceW = 5;
 
   typedef logic [SnpTimeoutW-1:0] tick_t;
-  typedef logic [BalanceW-1:0] balance_t;
   typedef logic [LinkCreditW-1:0] credit_t;
 
-  // Per-tracker snoop state
-  trk_gen_t     [NumTrackers-1:0] gen_q;
-  trk_gen_t     [NumTrackers-1:0] next_gen_q;
-  snp_op_e      [NumTrackers-1:0] op_q;
-  core_mask_t   [NumTrackers-1:0] targets_q;
-  core_mask_t   [NumTrackers-1:0] pend_q;
-  core_mask_t   [NumTrackers-1:0] todo_q;
-  trk_mask_t                      fwd_seen_q;
-  beat_mask_t   [NumTrackers-1:0] rcvd_q;
-  core_idx_t    [NumTrackers-1:0] src_q;
-  cache_state_e [NumTrackers-1:0] state_q;
-  trk_mask_t                      dirty_q;
+  // Per-tracker snoop state. The next generation is always free of kept ones,
+  // and the candidate after it is searched one step per cycle, so a start
+  // takes a register and no compare.
+  trk_gen_t     [NumTrackers-1:0]               gen_q;
+  trk_gen_t     [NumTrackers-1:0]               next_gen_q;
+  trk_gen_t     [NumTrackers-1:0]               cand_gen_q;
+  trk_mask_t                                    cand_kept;
+  snp_op_e      [NumTrackers-1:0]               op_q;
+  core_mask_t   [NumTrackers-1:0]               targets_q;
+  core_mask_t   [NumTrackers-1:0]               pend_q;
+  core_mask_t   [NumTrackers-1:0]               todo_q;
+  trk_mask_t                                    fwd_seen_q;
+  beat_mask_t   [NumTrackers-1:0]               rcvd_q;
+  core_idx_t    [NumTrackers-1:0]               src_q;
+  cache_state_e [NumTrackers-1:0]               state_q;
+  trk_mask_t                                    dirty_q;
 
   // Data state including last cycle's beats, which are applied from a register to
   // keep the agent inputs off these flops
-  beat_mask_t   [NumTrackers-1:0] rcvd_now;
-  core_idx_t    [NumTrackers-1:0] src_now;
-  cache_state_e [NumTrackers-1:0] state_now;
-  trk_mask_t                      dirty_now;
-  tick_t        [NumTrackers-1:0] deadline_q;
-  trk_mask_t                      armed_q;
+  beat_mask_t   [NumTrackers-1:0]               rcvd_now;
+  core_idx_t    [NumTrackers-1:0]               src_now;
+  cache_state_e [NumTrackers-1:0]               state_now;
+  trk_mask_t                                    dirty_now;
+  tick_t        [NumTrackers-1:0]               deadline_q;
+  trk_mask_t                                    armed_q;
 
   // Snoops not yet handed to their port. The port sends each snoop in the
   // cycle after it takes it, so a snoop that is still here at the timeout has
   // never reached its core and is dropped.
-  core_mask_t   [NumTrackers-1:0] unsent_q;
-  core_mask_t   [NumTrackers-1:0] issued;
-  core_mask_t   [NumTrackers-1:0] cancel;
-  trk_mask_t                      tmo_q;
-  trk_mask_t                      lost_q;
-  tick_t                          now_q;
+  core_mask_t   [NumTrackers-1:0]               unsent_q;
+  core_mask_t   [NumTrackers-1:0]               issued;
+  core_mask_t   [NumTrackers-1:0]               cancel;
+  trk_mask_t                                    tmo_q;
+  trk_mask_t                                    lost_q;
+  tick_t                                        now_q;
 
   // Cores that have neither responded nor sent data, and whether anything is lost
-  core_mask_t   [NumTrackers-1:0] silent;
-  trk_mask_t                      lost;
+  core_mask_t   [NumTrackers-1:0]               silent;
+  trk_mask_t                                    lost;
 
-  // What agents still owe the current generation of each tracker: SnpResps by
-  // core, and SnpData beats announced by a SnpResp with fwd less the beats taken
-  core_mask_t   [NumTrackers-1:0] owe_rsp_q;
-  balance_t     [NumTrackers-1:0] owe_beats_q;
-  core_mask_t   [NumTrackers-1:0] owe_rsp_next;
-  balance_t     [NumTrackers-1:0] owe_beats_next;
-  trk_mask_t                      owe;
-  trk_mask_t                      owe_next;
+  // What each core still owes the current generation of each tracker: its
+  // SnpResp, and its SnpData while the snoop can still bring data
+  core_mask_t   [NumTrackers-1:0]               owe_rsp_q;
+  core_mask_t   [NumTrackers-1:0]               owe_dat_q;
+  core_mask_t   [NumTrackers-1:0]               owe_rsp_next;
+  core_mask_t   [NumTrackers-1:0]               owe_dat_next;
+  core_mask_t   [NumTrackers-1:0]               owe_now;
 
-  // What is still owed to the generation that a tracker left behind when it
-  // was given to a new transaction, with that transaction's line. Its answers
-  // are dropped, and the tracker skips that generation while it is kept.
-  trk_gen_t     [NumTrackers-1:0] late_gen_q;
-  line_addr_t   [NumTrackers-1:0] late_addr_q;
-  core_mask_t   [NumTrackers-1:0] late_rsp_q;
-  balance_t     [NumTrackers-1:0] late_beats_q;
-  trk_mask_t                      late_kept;
-  trk_mask_t                      skip;
+  // Abandoned snoops, one per tracker and core, with their generation and line.
+  // Answers that match are dropped, and the tracker skips every kept generation.
+  trk_gen_t     [NumTrackers-1:0][NumCores-1:0] kept_gen_q;
+  line_addr_t   [NumTrackers-1:0][NumCores-1:0] kept_addr_q;
+  core_mask_t   [NumTrackers-1:0]               kept_rsp_q;
+  core_mask_t   [NumTrackers-1:0]               kept_dat_q;
+  core_mask_t   [NumTrackers-1:0]               kept_mark_q;
+  core_mask_t   [NumTrackers-1:0]               kept;
+  core_mask_t   [NumTrackers-1:0]               kept_owes;
+  core_mask_t   [NumTrackers-1:0]               keep_new;
+  core_mask_t   [NumTrackers-1:0]               keep_mark;
+
+  // Cores fenced here or by the recovery controller
+  core_mask_t                                   fence_q;
+  core_mask_t                                   gone;
+  core_mask_t                                   fence_now;
+  core_mask_t   [NumTrackers-1:0]               fence_hit;
 
   // Responses decoded per core and tracker
-  trk_mask_t    [   NumCores-1:0] rsp_trk;
-  trk_mask_t    [   NumCores-1:0] beat_trk;
-  core_mask_t                     rsp_valid;
-  core_mask_t                     rsp_cur_gen;
-  core_mask_t                     rsp_late_gen;
-  core_mask_t                     beat_cur_gen;
-  core_mask_t                     beat_late_gen;
-  core_mask_t   [NumTrackers-1:0] rsp_hit;
-  core_mask_t   [NumTrackers-1:0] rsp_fwd;
-  core_mask_t   [NumTrackers-1:0] rsp_owed;
-  core_mask_t   [NumTrackers-1:0] rsp_owed_fwd;
-  core_mask_t   [NumTrackers-1:0] beat_owed;
-  core_mask_t   [NumTrackers-1:0] rsp_late;
-  core_mask_t   [NumTrackers-1:0] rsp_late_fwd;
-  core_mask_t   [NumTrackers-1:0] beat_late;
-  trk_mask_t                      fire;
-  trk_mask_t                      outstanding;
+  trk_mask_t    [   NumCores-1:0]               rsp_trk;
+  trk_mask_t    [   NumCores-1:0]               beat_trk;
+  core_mask_t                                   rsp_valid;
+  core_mask_t                                   beat_valid;
+  core_mask_t                                   rsp_cur_gen;
+  core_mask_t                                   rsp_kept_gen;
+  core_mask_t                                   beat_cur_gen;
+  core_mask_t                                   beat_kept_gen;
+  core_mask_t   [NumTrackers-1:0]               rsp_hit;
+  core_mask_t   [NumTrackers-1:0]               rsp_fwd;
+  core_mask_t   [NumTrackers-1:0]               rsp_owed;
+  core_mask_t   [NumTrackers-1:0]               rsp_nodat;
+  core_mask_t   [NumTrackers-1:0]               beat_last;
+  core_mask_t   [NumTrackers-1:0]               rsp_kept;
+  core_mask_t   [NumTrackers-1:0]               rsp_kept_nodat;
+  core_mask_t   [NumTrackers-1:0]               beat_kept_last;
+  trk_mask_t                                    fire;
+  trk_mask_t                                    outstanding;
 
-  // Lines to mark poisoned, by tracker: the current line or the one left behind
-  trk_mask_t                      dirty_cur;
-  trk_mask_t                      dirty_late;
-  trk_mask_t                      mark_cur_q;
-  trk_mask_t                      mark_late_q;
-  trk_mask_t                      mark_req;
-  trk_mask_t                      mark_pick;
-  logic                           mark_any;
-  logic                           mark_load;
-  logic                           mark_valid_q;
-  logic                           mark_flight_q;
-  logic                           mark_tail_q;
-  logic                           dirty_seen_q;
-  line_addr_t                     mark_addr_q;
-  line_addr_t                     mark_pick_addr;
-  /* verilator lint_off UNUSEDSIGNAL */
-  trk_idx_t                       mark_pick_idx;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Lines to mark poisoned: the current line by tracker, or a kept line by
+  // tracker and core. The mark on its way names its tracker and cores until
+  // stage D has written it.
+  core_mask_t   [NumTrackers-1:0]               dirty_cur;
+  core_mask_t   [NumTrackers-1:0]               dirty_kept;
+  core_mask_t   [NumTrackers-1:0]               mark_cur_q;
+  core_mask_t   [NumTrackers-1:0]               mark_cur_next;
+  core_mask_t   [NumTrackers-1:0]               mark_kept_first;
+  line_addr_t   [NumTrackers-1:0]               mark_kept_addr;
+  trk_mask_t                                    mark_req;
+  trk_mask_t                                    mark_pick;
+  logic                                         mark_any;
+  logic                                         mark_load;
+  logic                                         mark_valid_q;
+  logic                                         mark_flight_q;
+  logic                                         mark_tail_q;
+  logic                                         dirty_seen_q;
+  line_addr_t                                   mark_addr_q;
+  line_addr_t                                   mark_pick_addr;
+  core_mask_t                                   mark_pick_cores;
+  trk_idx_t                                     mark_pick_idx;
+  trk_idx_t                                     mark_trk_q;
+  core_mask_t                                   mark_cores_q;
 
   // Snoops of this cycle's allocation
-  logic                           alloc_active;
-  logic                           alloc_victim;
-  core_mask_t                     alloc_targets;
-  core_mask_t                     victim_targets;
-  snp_msg_t                       req_snp;
-  snp_msg_t                       vic_snp;
-  core_mask_t                     req_byp;
-  core_mask_t                     vic_byp;
-  core_mask_t                     byp_take;
-  core_mask_t                     req_byp_taken;
-  core_mask_t                     vic_byp_taken;
-  snp_msg_t     [   NumCores-1:0] byp_snp;
+  logic                                         alloc_active;
+  logic                                         alloc_victim;
+  core_mask_t                                   alloc_targets;
+  core_mask_t                                   victim_targets;
+  snp_msg_t                                     req_snp;
+  snp_msg_t                                     vic_snp;
+  core_mask_t                                   req_byp;
+  core_mask_t                                   vic_byp;
+  core_mask_t                                   byp_take;
+  core_mask_t                                   req_byp_taken;
+  core_mask_t                                   vic_byp_taken;
+  snp_msg_t     [   NumCores-1:0]               byp_snp;
 
   // Snoop credits mirrored per core. A snoop is handed to the port only with a
   // credit for it, so it never waits in the port.
-  credit_t      [   NumCores-1:0] credit_q;
-  core_mask_t                     load;
-  core_mask_t                     head_live;
-  core_mask_t                     head_drop;
-  core_mask_t                     pick_ready;
+  credit_t      [   NumCores-1:0]               credit_q;
+  core_mask_t                                   load;
+  core_mask_t                                   head_live;
+  core_mask_t                                   head_drop;
+  core_mask_t                                   pick_ready;
 
   // SnpFlushAll per core: requested, then in the port's snoop register, then
   // sent and waiting for FlushDone. Trackers whose snoop to the core was
   // queued at the request still go first.
-  core_mask_t                     flush_req_q;
-  core_mask_t                     flush_pend_q;
-  trk_mask_t    [   NumCores-1:0] flush_ahead_q;
-  core_mask_t                     flush_hold;
-  core_mask_t                     flush_go;
-  core_mask_t                     flush_port_q;
-  core_mask_t                     flush_out_q;
-  core_mask_t                     flush_start;
-  core_mask_t                     flush_link;
-  core_mask_t                     flush_done;
-  core_mask_t                     flush_sent_q;
-  core_mask_t                     flush_done_q;
-  trk_mask_t    [   NumCores-1:0] todo_pick;
+  core_mask_t                                   flush_req_q;
+  core_mask_t                                   flush_pend_q;
+  trk_mask_t    [   NumCores-1:0]               flush_ahead_q;
+  core_mask_t                                   flush_hold;
+  core_mask_t                                   flush_go;
+  core_mask_t                                   flush_port_q;
+  core_mask_t                                   flush_out_q;
+  core_mask_t                                   flush_start;
+  core_mask_t                                   flush_link;
+  core_mask_t                                   flush_done;
+  core_mask_t                                   flush_sent_q;
+  core_mask_t                                   flush_done_q;
+  trk_mask_t    [   NumCores-1:0]               todo_pick;
 
   // Snoops not sent straight from stage D wait in their tracker and are picked
   // into one register per core
-  snp_msg_t     [NumTrackers-1:0] todo_msg;
-  core_mask_t                     q_valid;
-  snp_msg_t     [   NumCores-1:0] q_head;
-  trk_idx_t     [   NumCores-1:0] q_idx;
-  trk_mask_t    [   NumCores-1:0] todo_req;
-  trk_mask_t    [   NumCores-1:0] todo_clear;
-  core_mask_t                     todo_left;
+  snp_msg_t     [NumTrackers-1:0]               todo_msg;
+  core_mask_t                                   q_valid;
+  snp_msg_t     [   NumCores-1:0]               q_head;
+  trk_idx_t     [   NumCores-1:0]               q_idx;
+  trk_mask_t    [   NumCores-1:0]               todo_req;
+  trk_mask_t    [   NumCores-1:0]               todo_clear;
+  core_mask_t                                   todo_left;
 
   assign alloc_active   = alloc_valid_i && (alloc_i.kind == AllocActive);
   assign alloc_victim   = alloc_i.victim.valid;
 
+  // A fence requested here holds from the next cycle, as the recovery
+  // controller's register does
+  assign gone           = fenced_i | fence_q;
+
   // Fenced cores get no snoop and count as answered
-  assign alloc_targets  = alloc_active ? alloc_i.snp_targets & ~fenced_i : '0;
-  assign victim_targets = alloc_victim ? alloc_i.victim.holders & ~fenced_i : '0;
+  assign alloc_targets  = alloc_active ? alloc_i.snp_targets & ~gone : '0;
+  assign victim_targets = alloc_victim ? alloc_i.victim.holders & ~gone : '0;
 
   // Snoop messages straight from stage D, with the generation it starts
   always_comb begin
@@ -241,8 +262,10 @@ module nhn_snoop_eng
 
     assign ok = snp_out_ready_i[c] && (credit_q[c] != '0);
 
-    // Drop a picked snoop whose tracker timed out or moved on while it waited
-    assign head_live[c] = q_valid[c] && unsent_q[q_idx[c]][c] && (gen_q[q_idx[c]] == q_head[c].gen);
+    // Drop a picked snoop whose tracker timed out or moved on while it waited,
+    // or whose core was fenced
+    assign head_live[c] = q_valid[c] && unsent_q[q_idx[c]][c] &&
+        (gen_q[q_idx[c]] == q_head[c].gen) && !gone[c];
     assign head_drop[c] = q_valid[c] && !head_live[c];
     assign pick_ready[c] = (head_live[c] && ok) || head_drop[c];
 
@@ -361,66 +384,51 @@ module nhn_snoop_eng
   end
 
   // Decode every response and SnpData beat once per core, against the
-  // tracker's current generation and the one it left behind
+  // tracker's current generation and the one kept for that core. Answers of a
+  // fenced core are dropped.
   for (genvar c = 0; c < NumCores; c++) begin : g_decode
     trk_idx_t rsp_idx;
     trk_idx_t beat_idx;
 
     assign rsp_idx = arsp_in_i[c].trk;
     assign beat_idx = snp_take_tag_i[c].trk;
-    assign rsp_valid[c] = arsp_in_valid_i[c] && (arsp_in_i[c].op == ArspSnpResp);
+    assign rsp_valid[c] = arsp_in_valid_i[c] && (arsp_in_i[c].op == ArspSnpResp) && !gone[c];
+    assign beat_valid[c] = snp_take_i[c] && !gone[c];
     assign rsp_trk[c] = rsp_valid[c] ? trk_mask_t'(1) << rsp_idx : '0;
-    assign beat_trk[c] = snp_take_i[c] ? trk_mask_t'(1) << beat_idx : '0;
+    assign beat_trk[c] = beat_valid[c] ? trk_mask_t'(1) << beat_idx : '0;
     assign rsp_cur_gen[c] = arsp_in_i[c].gen == gen_q[rsp_idx];
-    assign rsp_late_gen[c] = arsp_in_i[c].gen == late_gen_q[rsp_idx];
+    assign rsp_kept_gen[c] = arsp_in_i[c].gen == kept_gen_q[rsp_idx][c];
     assign beat_cur_gen[c] = snp_take_tag_i[c].gen == gen_q[beat_idx];
-    assign beat_late_gen[c] = snp_take_tag_i[c].gen == late_gen_q[beat_idx];
+    assign beat_kept_gen[c] = snp_take_tag_i[c].gen == kept_gen_q[beat_idx][c];
   end
 
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
-      owe[t]       = (owe_rsp_q[t] != '0) || (owe_beats_q[t] != '0);
-      late_kept[t] = (late_rsp_q[t] != '0) || (late_beats_q[t] != '0) || mark_late_q[t];
+      kept[t]      = kept_rsp_q[t] | kept_dat_q[t] | kept_mark_q[t];
+      kept_owes[t] = kept[t];
+      if ((mark_valid_q || mark_flight_q) && mark_trk_q == trk_idx_t'(t)) begin
+        kept_owes[t] = kept_owes[t] | mark_cores_q;
+      end
       for (int c = 0; c < NumCores; c++) begin
         rsp_hit[t][c] = rsp_trk[c][t] && rsp_cur_gen[c] && pend_q[t][c] && !tmo_q[t];
         rsp_fwd[t][c] = rsp_hit[t][c] && arsp_in_i[c].fwd;
         rsp_owed[t][c] = rsp_trk[c][t] && rsp_cur_gen[c] && owe_rsp_q[t][c];
-        rsp_owed_fwd[t][c] = rsp_owed[t][c] && arsp_in_i[c].fwd;
-        beat_owed[t][c] = beat_trk[c][t] && beat_cur_gen[c] && owe[t];
-        rsp_late[t][c] = rsp_trk[c][t] && rsp_late_gen[c] && late_rsp_q[t][c] && !rsp_cur_gen[c];
-        rsp_late_fwd[t][c] = rsp_late[t][c] && arsp_in_i[c].fwd;
-        beat_late[t][c] = beat_trk[c][t] && beat_late_gen[c] && late_kept[t] && !beat_cur_gen[c];
+        rsp_nodat[t][c] = rsp_owed[t][c] && !arsp_in_i[c].fwd;
+        beat_last[t][c] = beat_trk[c][t] && beat_cur_gen[c] && snp_take_tag_i[c].beat;
+        rsp_kept[t][c] = rsp_trk[c][t] && rsp_kept_gen[c] && kept_rsp_q[t][c];
+        rsp_kept_nodat[t][c] = rsp_kept[t][c] && !arsp_in_i[c].fwd;
+        beat_kept_last[t][c] = beat_trk[c][t] && beat_kept_gen[c] && kept_dat_q[t][c] &&
+            snp_take_tag_i[c].beat;
       end
     end
   end
 
-  // Count what is owed after this cycle's answers. The beats are known late in
-  // the cycle, so the owed count less each possible number of beats is formed
-  // first and selected last.
-  function automatic balance_t settle(balance_t start, core_mask_t announced, core_mask_t taken);
-    balance_t owed;
-    balance_t result;
-    int       beats;
-    owed  = start;
-    beats = 0;
-    for (int c = 0; c < NumCores; c++) begin
-      owed  = owed + balance_t'({announced[c], 1'b0});
-      beats = beats + int'(taken[c]);
-    end
-    result = owed;
-    for (int k = 0; k <= NumCores; k++) begin
-      if (beats == k) begin
-        result = owed - balance_t'(k);
-      end
-    end
-    return result;
-  endfunction
-
+  // Clear what this cycle's answers settle. A fenced core owes nothing more.
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
-      owe_rsp_next[t]   = owe_rsp_q[t] & ~rsp_owed[t] & ~cancel[t];
-      owe_beats_next[t] = settle(owe_beats_q[t], rsp_owed_fwd[t], beat_owed[t]);
-      owe_next[t]       = (owe_rsp_next[t] != '0) || (owe_beats_next[t] != '0);
+      owe_rsp_next[t] = owe_rsp_q[t] & ~rsp_owed[t] & ~cancel[t] & ~gone;
+      owe_dat_next[t] = owe_dat_q[t] & ~rsp_nodat[t] & ~beat_last[t] & ~cancel[t] & ~gone;
+      owe_now[t]      = (owe_rsp_q[t] | owe_dat_q[t]) & ~cancel[t];
     end
   end
 
@@ -466,62 +474,93 @@ module nhn_snoop_eng
   // line that can be newer than memory, so the line is marked poisoned again
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
-      dirty_cur[t]  = 1'b0;
-      dirty_late[t] = 1'b0;
       for (int c = 0; c < NumCores; c++) begin
-        if (rsp_owed[t][c] && tmo_q[t] && arsp_in_i[c].dirty) begin
-          dirty_cur[t] = 1'b1;
-        end
-        if (rsp_late[t][c] && arsp_in_i[c].dirty) begin
-          dirty_late[t] = 1'b1;
+        dirty_cur[t][c]  = rsp_owed[t][c] && tmo_q[t] && arsp_in_i[c].dirty;
+        dirty_kept[t][c] = rsp_kept[t][c] && arsp_in_i[c].dirty;
+      end
+      mark_cur_next[t] = (mark_load && mark_pick[t] && mark_cur_q[t] != '0) ? '0 :
+          mark_cur_q[t] | dirty_cur[t];
+    end
+  end
+
+  // Fence a core whose snoop times out while it still owes the snoop kept for
+  // the same tracker. A core whose snoop is dropped at the timeout owes nothing.
+  always_comb begin
+    fence_now = '0;
+    for (int t = 0; t < NumTrackers; t++) begin
+      fence_hit[t] = fire[t] ? owe_now[t] & kept_owes[t] : '0;
+      fence_now    = fence_now | fence_hit[t];
+    end
+    fence_now = fence_now & ~gone;
+  end
+
+  assign fence_req_o = fence_now;
+
+  // Records made at a start: what the old generation is still owed, and a
+  // mark asked for by its late dirty answer
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      keep_mark[t] = mark_cur_next[t];
+      keep_new[t]  = owe_rsp_next[t] | owe_dat_next[t] | keep_mark[t];
+    end
+  end
+
+  // Step the candidate generation past every kept one
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      cand_kept[t] = 1'b0;
+      for (int c = 0; c < NumCores; c++) begin
+        if (kept[t][c] && kept_gen_q[t][c] == cand_gen_q[t]) begin
+          cand_kept[t] = 1'b1;
         end
       end
     end
   end
 
-  // Skip a generation that is still kept for late answers
-  always_comb begin
-    for (int t = 0; t < NumTrackers; t++) begin
-      skip[t] = late_kept[t] && (late_gen_q[t] == gen_q[t] + trk_gen_t'(1));
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gen_q        <= '0;
-      next_gen_q   <= '{default: trk_gen_t'(1)};
-      op_q         <= '{default: SnpInvalidate};
-      targets_q    <= '0;
-      pend_q       <= '0;
-      todo_q       <= '0;
-      fwd_seen_q   <= '0;
-      rcvd_q       <= '0;
-      src_q        <= '0;
-      state_q      <= '{default: StateI};
-      dirty_q      <= '0;
-      deadline_q   <= '0;
-      armed_q      <= '0;
-      unsent_q     <= '0;
-      tmo_q        <= '0;
-      lost_q       <= '0;
-      now_q        <= '0;
-      owe_rsp_q    <= '0;
-      owe_beats_q  <= '0;
-      late_gen_q   <= '0;
-      late_addr_q  <= '0;
-      late_rsp_q   <= '0;
-      late_beats_q <= '0;
-      mark_cur_q   <= '0;
-      mark_late_q  <= '0;
+      gen_q       <= '0;
+      next_gen_q  <= '{default: trk_gen_t'(1)};
+      cand_gen_q  <= '{default: trk_gen_t'(2)};
+      op_q        <= '{default: SnpInvalidate};
+      targets_q   <= '0;
+      pend_q      <= '0;
+      todo_q      <= '0;
+      fwd_seen_q  <= '0;
+      rcvd_q      <= '0;
+      src_q       <= '0;
+      state_q     <= '{default: StateI};
+      dirty_q     <= '0;
+      deadline_q  <= '0;
+      armed_q     <= '0;
+      unsent_q    <= '0;
+      tmo_q       <= '0;
+      lost_q      <= '0;
+      now_q       <= '0;
+      owe_rsp_q   <= '0;
+      owe_dat_q   <= '0;
+      kept_gen_q  <= '0;
+      kept_addr_q <= '0;
+      kept_rsp_q  <= '0;
+      kept_dat_q  <= '0;
+      kept_mark_q <= '0;
+      mark_cur_q  <= '0;
+      fence_q     <= '0;
     end else begin
-      now_q <= now_q + tick_t'(1);
+      now_q   <= now_q + tick_t'(1);
+      fence_q <= fence_q | fence_now;
 
       for (int t = 0; t < NumTrackers; t++) begin
-        next_gen_q[t] <= gen_q[t] + (skip[t] ? trk_gen_t'(2) : trk_gen_t'(1));
+        if (cand_kept[t]) begin
+          cand_gen_q[t] <= cand_gen_q[t] + trk_gen_t'(1);
+        end
         owe_rsp_q[t] <= owe_rsp_next[t];
-        owe_beats_q[t] <= owe_beats_next[t];
-        late_rsp_q[t] <= late_rsp_q[t] & ~rsp_late[t];
-        late_beats_q[t] <= settle(late_beats_q[t], rsp_late_fwd[t], beat_late[t]);
+        owe_dat_q[t] <= owe_dat_next[t];
+        kept_rsp_q[t] <= kept_rsp_q[t] & ~rsp_kept[t] & ~gone;
+        kept_dat_q[t] <= kept_dat_q[t] & ~rsp_kept_nodat[t] & ~beat_kept_last[t] & ~gone;
+        kept_mark_q[t] <= (kept_mark_q[t] | dirty_kept[t]) &
+            ~((mark_load && mark_pick[t] && mark_cur_q[t] == '0) ? mark_kept_first[t] : '0);
+        mark_cur_q[t] <= mark_cur_next[t];
         pend_q[t] <= pend_q[t] & ~rsp_hit[t];
         fwd_seen_q[t] <= fwd_seen_q[t] || (rsp_fwd[t] != '0);
         rcvd_q[t] <= rcvd_now[t];
@@ -529,9 +568,6 @@ module nhn_snoop_eng
         state_q[t] <= state_now[t];
         dirty_q[t] <= dirty_now[t];
         unsent_q[t] <= unsent_q[t] & ~issued[t] & ~cancel[t];
-        mark_cur_q[t] <= (mark_cur_q[t] || dirty_cur[t]) && !(mark_load && mark_pick[t]);
-        mark_late_q[t]  <= (mark_late_q[t] || dirty_late[t]) &&
-            !(mark_load && mark_pick[t] && !mark_cur_q[t]);
         if (fire[t]) begin
           tmo_q[t]  <= 1'b1;
           lost_q[t] <= lost[t];
@@ -545,50 +581,69 @@ module nhn_snoop_eng
         end
       end
 
-      // Start the snoops of a new allocation. Anything still owed to the old
-      // generation moves to the late answers, with the old line.
+      // Start the snoops of a new allocation. What a core still owes the old
+      // generation becomes that core's kept snoop, with the old line.
       for (int k = 0; k < 2; k++) begin
         logic       start;
         trk_idx_t   t;
+        snp_op_e    op;
         core_mask_t targets;
         core_mask_t taken;
         start   = (k == 0) ? alloc_valid_i : alloc_victim;
         t       = (k == 0) ? alloc_i.trk : alloc_i.victim.trk;
+        op      = (k == 0) ? alloc_i.snp_op : SnpCleanInvalid;
         targets = (k == 0) ? alloc_targets : victim_targets;
         taken   = (k == 0) ? req_byp_taken : vic_byp_taken;
         if (start) begin
-          gen_q[t]       <= next_gen_q[t];
-          op_q[t]        <= (k == 0) ? alloc_i.snp_op : SnpCleanInvalid;
-          targets_q[t]   <= targets;
-          pend_q[t]      <= targets;
-          owe_rsp_q[t]   <= targets;
-          owe_beats_q[t] <= '0;
-          todo_q[t]      <= targets & ~taken;
-          fwd_seen_q[t]  <= 1'b0;
-          rcvd_q[t]      <= '0;
-          dirty_q[t]     <= 1'b0;
-          tmo_q[t]       <= 1'b0;
-          lost_q[t]      <= 1'b0;
-          unsent_q[t]    <= targets & ~taken;
-          deadline_q[t]  <= now_q + snp_timeout_i;
-          armed_q[t]     <= snp_timeout_i != '0;
-          mark_cur_q[t]  <= 1'b0;
-          if (owe_next[t] || mark_cur_q[t] || dirty_cur[t]) begin
-            late_gen_q[t]   <= gen_q[t];
-            late_addr_q[t]  <= addr_i[t];
-            late_rsp_q[t]   <= owe_rsp_next[t];
-            late_beats_q[t] <= owe_beats_next[t];
-            mark_late_q[t]  <= (mark_cur_q[t] && !(mark_load && mark_pick[t])) || dirty_cur[t];
+          gen_q[t]      <= next_gen_q[t];
+          next_gen_q[t] <= cand_gen_q[t];
+          cand_gen_q[t] <= cand_gen_q[t] + trk_gen_t'(1);
+          op_q[t]       <= op;
+          targets_q[t]  <= targets;
+          pend_q[t]     <= targets;
+          owe_rsp_q[t]  <= targets;
+          owe_dat_q[t]  <= (op == SnpInvalidate) ? '0 : targets;
+          todo_q[t]     <= targets & ~taken;
+          fwd_seen_q[t] <= 1'b0;
+          rcvd_q[t]     <= '0;
+          dirty_q[t]    <= 1'b0;
+          tmo_q[t]      <= 1'b0;
+          lost_q[t]     <= 1'b0;
+          unsent_q[t]   <= targets & ~taken;
+          deadline_q[t] <= now_q + snp_timeout_i;
+          armed_q[t]    <= snp_timeout_i != '0;
+          mark_cur_q[t] <= '0;
+          for (int c = 0; c < NumCores; c++) begin
+            if (keep_new[t][c]) begin
+              kept_gen_q[t][c]  <= gen_q[t];
+              kept_addr_q[t][c] <= addr_i[t];
+              kept_rsp_q[t][c]  <= owe_rsp_next[t][c];
+              kept_dat_q[t][c]  <= owe_dat_next[t][c];
+              kept_mark_q[t][c] <= keep_mark[t][c];
+            end
           end
         end
       end
     end
   end
 
-  // Request poison marks one at a time. While a mark is on its way, every
-  // tracker on its line takes poison, and trackers hold a memory read after a
-  // snoop without data, so that none reads the old line in between.
-  assign mark_req = mark_cur_q | mark_late_q;
+  // Request poison marks one at a time, a tracker's current line before its
+  // kept lines. While a mark is on its way, every tracker on its line takes
+  // poison, and trackers hold a memory read after a snoop without data, so
+  // that none reads the old line in between.
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      mark_req[t] = (mark_cur_q[t] | kept_mark_q[t]) != '0;
+      mark_kept_first[t] = '0;
+      mark_kept_addr[t] = '0;
+      for (int c = NumCores - 1; c >= 0; c--) begin
+        if (kept_mark_q[t][c]) begin
+          mark_kept_first[t] = core_mask_t'(1) << c;
+          mark_kept_addr[t]  = kept_addr_q[t][c];
+        end
+      end
+    end
+  end
 
   nhn_prio_enc #(
       .N(NumTrackers)
@@ -600,10 +655,13 @@ module nhn_snoop_eng
   );
 
   always_comb begin
-    mark_pick_addr = '0;
+    mark_pick_addr  = '0;
+    mark_pick_cores = '0;
     for (int t = 0; t < NumTrackers; t++) begin
       if (mark_pick[t]) begin
-        mark_pick_addr = mark_pick_addr | (mark_cur_q[t] ? addr_i[t] : late_addr_q[t]);
+        mark_pick_addr = mark_pick_addr | (mark_cur_q[t] != '0 ? addr_i[t] : mark_kept_addr[t]);
+        mark_pick_cores = mark_pick_cores | (mark_cur_q[t] != '0 ? mark_cur_q[t] :
+            mark_kept_first[t]);
       end
     end
   end
@@ -616,13 +674,17 @@ module nhn_snoop_eng
       mark_flight_q <= 1'b0;
       mark_tail_q   <= 1'b0;
       mark_addr_q   <= '0;
+      mark_trk_q    <= '0;
+      mark_cores_q  <= '0;
       dirty_seen_q  <= 1'b0;
     end else begin
-      dirty_seen_q <= (dirty_cur | dirty_late) != '0;
+      dirty_seen_q <= (dirty_cur | dirty_kept) != '0;
       mark_tail_q  <= mark_flight_q && mark_done_i;
       if (mark_load) begin
         mark_valid_q <= 1'b1;
         mark_addr_q  <= mark_pick_addr;
+        mark_trk_q   <= mark_pick_idx;
+        mark_cores_q <= mark_pick_cores;
       end else if (mark_ready_i) begin
         mark_valid_q <= 1'b0;
       end
@@ -657,7 +719,7 @@ module nhn_snoop_eng
       view_o[t].settled   = !tmo_q[t] && !outstanding[t];
       view_o[t].targets   = targets_q[t];
       view_o[t].silent    = silent[t];
-      view_o[t].accept    = tmo_q[t] ? '0 : targets_q[t];
+      view_o[t].accept    = tmo_q[t] ? '0 : targets_q[t] & ~gone;
       view_o[t].dat_rcvd  = rcvd_now[t];
       view_o[t].dat_src   = src_now[t];
       view_o[t].dat_state = state_now[t];
@@ -676,8 +738,7 @@ module nhn_snoop_eng
     `NHN_ASSERT(load_then_send, snp_out_valid_o[c] |=> snp_link_valid_i[c], clk_i, rst_ni)
     `NHN_ASSERT(send_only_loaded, snp_link_valid_i[c] |-> $past(snp_out_valid_o[c]), clk_i, rst_ni)
     `NHN_ASSERT(no_snoop_to_fenced,
-                snp_out_valid_o[c] && snp_out_o[c].op != SnpFlushAll |-> !fenced_i[c], clk_i,
-                rst_ni)
+                snp_out_valid_o[c] && snp_out_o[c].op != SnpFlushAll |-> !gone[c], clk_i, rst_ni)
     `NHN_ASSERT(
         sent_snoop_named,
         snp_link_valid_i[c] && !flush_port_q[c] |-> snp_link_trk_i[c] == $past(snp_out_o[c].trk),
@@ -712,11 +773,23 @@ module nhn_snoop_eng
                 clk_i, rst_ni)
   end
 
-  // A late answer never matches the generation in use
-  for (genvar t = 0; t < NumTrackers; t++) begin : g_late_check
-    `NHN_ASSERT(late_generation_apart, late_kept[t] |-> late_gen_q[t] != gen_q[t], clk_i, rst_ni)
-    `NHN_ASSERT(next_generation_free, late_kept[t] |-> late_gen_q[t] != next_gen_q[t], clk_i,
-                rst_ni)
+  // A kept generation is never the current or the next one of its tracker
+  for (genvar t = 0; t < NumTrackers; t++) begin : g_kept_check
+    for (genvar c = 0; c < NumCores; c++) begin : g_core
+      `NHN_ASSERT(kept_not_current, kept[t][c] |-> kept_gen_q[t][c] != gen_q[t], clk_i, rst_ni)
+      `NHN_ASSERT(kept_not_next, kept[t][c] |-> kept_gen_q[t][c] != next_gen_q[t], clk_i, rst_ni)
+    end
+  end
+
+  // An answer that matches a kept snoop never reaches the current transaction
+  for (genvar c = 0; c < NumCores; c++) begin : g_kept_answer_check
+    `NHN_ASSERT(kept_response_apart,
+                rsp_valid[c] && kept[g_decode[c].rsp_idx][c] && rsp_kept_gen[c] |-> !rsp_cur_gen[c],
+                clk_i, rst_ni)
+    `NHN_ASSERT(
+        kept_beat_apart,
+        beat_valid[c] && kept[g_decode[c].beat_idx][c] && beat_kept_gen[c] |-> !beat_cur_gen[c],
+        clk_i, rst_ni)
   end
 `endif
 
@@ -750,7 +823,16 @@ module nhn_snoop_eng
   end
 
   `NHN_ASSERT(start_not_back_to_back, (started & started_q) == '0, clk_i, rst_ni)
+
+  // A start finds the candidate after its generation settled and the slots of
+  // its new kept snoops free
+  for (genvar t = 0; t < NumTrackers; t++) begin : g_start_check
+    `NHN_ASSERT(candidate_settled, started[t] |-> !cand_kept[t], clk_i, rst_ni)
+    `NHN_ASSERT(kept_slot_free, started[t] |-> (keep_new[t] & kept[t]) == '0, clk_i, rst_ni)
+  end
 `endif
+  `NHN_ASSERT(fence_at_timeout, fence_req_o != '0 |-> fire != '0, clk_i, rst_ni)
+  `NHN_ASSERT(fence_once, (fence_req_o & gone) == '0, clk_i, rst_ni)
   `NHN_ASSERT(victim_and_request_differ,
               alloc_victim && alloc_active |-> alloc_i.victim.trk != alloc_i.trk, clk_i, rst_ni)
   `NHN_ASSERT_HANDSHAKE(mark_request, mark_valid_o, mark_ready_i, mark_addr_o, clk_i, rst_ni)

@@ -42,6 +42,7 @@ module nhn_txn
     output core_mask_t                                   flush_snp_sent_o,
     output core_mask_t                                   flush_done_o,
     input  core_mask_t                                   fenced_i,
+    output core_mask_t                                   fence_req_o,
     input  logic                                         rcv_err_valid_i,
     input  err_report_t                                  rcv_err_i,
     // Poison marks of the re-encryption sequencer, passed on with those of late
@@ -330,6 +331,7 @@ module nhn_txn
       .mark_done_i     (late_mark_done),
       .mark_hit_o      (mark_hit),
       .mark_hold_o     (mark_hold),
+      .fence_req_o     (fence_req_o),
       .gen_o           (gen),
       .view_o          (snp_view),
       .idle_o          (snp_idle)

@@ -212,10 +212,11 @@ package nhn_txn_pkg;
     logic         dat_dirty;
   } snp_view_t;
 
-  // SnpData beat taken from a core, by tracker and generation
+  // SnpData beat taken from a core, by tracker, generation and beat
   typedef struct packed {
     trk_idx_t trk;
     trk_gen_t gen;
+    logic     beat;
   } snp_beat_tag_t;
 
   // Beats that reached a tracker in one cycle

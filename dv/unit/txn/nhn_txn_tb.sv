@@ -69,6 +69,7 @@ module nhn_txn_tb;
   trk_idx_t                   [   NumCores-1:0] snp_link_trk;
   // Fenced cores, fence records and poison marks
   core_mask_t                                   fenced;
+  core_mask_t                                   fence_req;
   logic                                         rcv_err_valid;
   err_report_t                                  rcv_err;
   logic                                         seq_mark_valid;
@@ -154,6 +155,7 @@ module nhn_txn_tb;
       .snp_link_valid_i (snp_link_valid),
       .snp_link_trk_i   (snp_link_trk),
       .fenced_i         (fenced),
+      .fence_req_o      (fence_req),
       .rcv_err_valid_i  (rcv_err_valid),
       .rcv_err_i        (rcv_err),
       .seq_mark_valid_i (seq_mark_valid),
@@ -338,6 +340,30 @@ module nhn_txn_tb;
   bit          mark_seq_pending;
   bit          mark_block;
   line_addr_t  seq_mark_log      [          $];
+
+  // Abandoned snoop model. Each answer field holds the cycle from which the
+  // answer counts, 0 while it is owed. A snoop moves from the current to the
+  // kept record at its timeout.
+  bit          cur_sent          [NumTrackers] [   NumCores];
+  bit          cur_dat_need      [NumTrackers] [   NumCores];
+  int unsigned cur_rsp_at        [NumTrackers] [   NumCores];
+  int unsigned cur_dat_at        [NumTrackers] [   NumCores];
+  trk_gen_t    cur_gen           [NumTrackers];
+  int unsigned tmo_at            [NumTrackers];
+  bit          kept_m            [NumTrackers] [   NumCores];
+  bit          kept_dat_need     [NumTrackers] [   NumCores];
+  trk_gen_t    kept_gen_m        [NumTrackers] [   NumCores];
+  line_addr_t  kept_addr_m       [NumTrackers] [   NumCores];
+  int unsigned kept_rsp_at       [NumTrackers] [   NumCores];
+  int unsigned kept_dat_at       [NumTrackers] [   NumCores];
+  int unsigned kept_mark_from    [NumTrackers] [   NumCores];
+  int unsigned kept_mark_to      [NumTrackers] [   NumCores];
+  line_addr_t  mark_fly          [          $];
+  core_mask_t  fence_pend;
+  int unsigned fence_count       [   NumCores];
+  int unsigned fence_cycle       [   NumCores];
+  int unsigned kept_made;
+  int unsigned kept_dropped;
 
   // Errors and repairs
   err_report_t exp_err           [          $];
@@ -590,6 +616,153 @@ module nhn_txn_tb;
   endtask
 
   // ------------------------------------------------------------------------
+  // Abandoned snoops, from the snoop timeout rules of the specification
+  // ------------------------------------------------------------------------
+
+  function automatic bit owed_at(int unsigned at, int unsigned now);
+    return at == 0 || at > now;
+  endfunction
+
+  // A kept snoop still counts as owed while its answers are missing or the
+  // poison mark of its late dirty answer has not been written
+  function automatic bit kept_owes(int t, int c, int unsigned now);
+    if (!kept_m[t][c]) return 1'b0;
+    if (owed_at(kept_rsp_at[t][c], now)) return 1'b1;
+    if (kept_dat_need[t][c] && owed_at(kept_dat_at[t][c], now)) return 1'b1;
+    return kept_mark_from[t][c] != 0 && kept_mark_from[t][c] <= now && owed_at(
+        kept_mark_to[t][c], now
+    );
+  endfunction
+
+  function automatic core_mask_t model_gone();
+    return fenced | fence_pend;
+  endfunction
+
+  // A snoop handed to a port: its generation is none that its tracker keeps
+  task automatic model_snoop(int c, snp_msg_t s);
+    int t;
+    t = int'(s.trk);
+    for (int k = 0; k < NumCores; k++) begin
+      if (kept_owes(
+              t, k, cycle
+          ) || (kept_m[t][k] && kept_mark_from[t][k] != 0 && owed_at(
+              kept_mark_to[t][k], cycle
+          ))) begin
+        check(s.gen != kept_gen_m[t][k], $sformatf(
+              "tracker %0d snoops core %0d with generation %0d, kept for core %0d", t, c, s.gen, k
+              ));
+      end
+    end
+    check(!model_gone() [c], $sformatf("snoop to fenced core %0d", c));
+    cur_sent[t][c]     = 1'b1;
+    cur_gen[t]         = s.gen;
+    cur_rsp_at[t][c]   = 0;
+    cur_dat_at[t][c]   = 0;
+    cur_dat_need[t][c] = s.op != SnpInvalidate;
+  endtask
+
+  // A SnpResp counts from the next cycle, a SnpData beat from the second
+  task automatic model_answer(int c, bit is_rsp, trk_idx_t trk, trk_gen_t gen, bit fwd, bit dirty,
+                              bit last_beat);
+    int t;
+    int unsigned at;
+    t  = int'(trk);
+    at = cycle + (is_rsp ? 1 : 2);
+    if (model_gone() [c]) return;
+    if (cur_sent[t][c] && gen == cur_gen[t]) begin
+      if (is_rsp && cur_rsp_at[t][c] == 0) begin
+        cur_rsp_at[t][c] = at;
+        if (!fwd && cur_dat_at[t][c] == 0) cur_dat_at[t][c] = at;
+      end
+      if (!is_rsp && last_beat && cur_dat_at[t][c] == 0) cur_dat_at[t][c] = at;
+    end else if (kept_m[t][c] && gen == kept_gen_m[t][c]) begin
+      if (is_rsp && kept_rsp_at[t][c] == 0) begin
+        kept_rsp_at[t][c] = at;
+        if (!fwd && kept_dat_at[t][c] == 0) kept_dat_at[t][c] = at;
+        if (dirty) begin
+          kept_mark_from[t][c] = at;
+          kept_mark_to[t][c]   = 0;
+        end
+      end
+      if (!is_rsp && last_beat && kept_dat_need[t][c] && kept_dat_at[t][c] == 0) begin
+        kept_dat_at[t][c] = at;
+      end
+    end
+  endtask
+
+  // A poison mark written in stage D ends the kept snoops waiting for it
+  task automatic model_mark_done();
+    line_addr_t a;
+    if (mark_fly.size() == 0) return;
+    a = mark_fly.pop_front();
+    for (int t = 0; t < NumTrackers; t++) begin
+      for (int c = 0; c < NumCores; c++) begin
+        if (kept_m[t][c] && kept_mark_from[t][c] != 0 && kept_mark_to[t][c] == 0 &&
+            kept_addr_m[t][c] == a) begin
+          kept_mark_to[t][c] = cycle + 1;
+        end
+      end
+    end
+  endtask
+
+  // Timeouts of this cycle: a core that owes both its current and its kept
+  // snoop of one tracker is fenced, otherwise its current snoop is kept
+  task automatic model_timeouts(output core_mask_t expect_fence);
+    core_mask_t gone;
+    expect_fence = '0;
+    gone = model_gone();
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (tmo_at[t] != cycle) continue;
+      tmo_at[t] = 0;
+      for (int c = 0; c < NumCores; c++) begin
+        bit owes;
+        if (!cur_sent[t][c]) continue;
+        cur_sent[t][c] = 1'b0;
+        if (gone[c]) continue;
+        owes = owed_at(cur_rsp_at[t][c], cycle) ||
+            (cur_dat_need[t][c] && owed_at(cur_dat_at[t][c], cycle));
+        if (!owes) continue;
+        if (kept_owes(t, c, cycle)) begin
+          expect_fence[c] = 1'b1;
+        end else begin
+          if (kept_m[t][c]) kept_dropped++;
+          kept_m[t][c]         = 1'b1;
+          kept_gen_m[t][c]     = cur_gen[t];
+          kept_addr_m[t][c]    = tb_addr[t];
+          kept_rsp_at[t][c]    = cur_rsp_at[t][c];
+          kept_dat_at[t][c]    = cur_dat_at[t][c];
+          kept_dat_need[t][c]  = cur_dat_need[t][c];
+          kept_mark_from[t][c] = 0;
+          kept_mark_to[t][c]   = 0;
+          kept_made++;
+        end
+      end
+    end
+  endtask
+
+  // Compare the fence requests with the model, and fence the cores from the
+  // next cycle as the recovery controller does
+  task automatic observe_fence();
+    core_mask_t expect_fence;
+    model_timeouts(expect_fence);
+    check(fence_req == expect_fence, $sformatf(
+          "fence request %b, expected %b", fence_req, expect_fence));
+    for (int c = 0; c < NumCores; c++) begin
+      if (fence_req[c]) begin
+        fence_count[c]++;
+        fence_cycle[c] = cycle;
+        for (int t = 0; t < NumTrackers; t++) begin
+          kept_rsp_at[t][c] = kept_m[t][c] && kept_rsp_at[t][c] == 0 ? cycle + 1 :
+              kept_rsp_at[t][c];
+          kept_dat_at[t][c] = kept_m[t][c] && kept_dat_at[t][c] == 0 ? cycle + 1 :
+              kept_dat_at[t][c];
+        end
+      end
+    end
+    fence_pend = fence_pend | fence_req;
+  endtask
+
+  // ------------------------------------------------------------------------
   // Per-cycle drive, stage D, observe
   // ------------------------------------------------------------------------
 
@@ -698,6 +871,10 @@ module nhn_txn_tb;
         break;
       end
     end
+
+    // Fences requested last cycle
+    fenced           = fenced | fence_pend;
+    fence_pend       = '0;
 
     // Stage D side
     page_lock_in     = page_lock;
@@ -926,8 +1103,10 @@ module nhn_txn_tb;
       observe_hold_wake(wake_trk);
     end
 
-    // Allocation
+    // Allocation, which starts the tracker's snoop timer
     if (alloc_valid) begin
+      tmo_at[alloc.trk] = snp_timeout != 0 ? cycle + snp_timeout : 0;
+      for (int c = 0; c < NumCores; c++) cur_sent[alloc.trk][c] = 1'b0;
       tb_req[alloc.trk]   = alloc.req;
       snp_open[alloc.trk] = 0;
       ack_seen[alloc.trk] = 1'b0;
@@ -971,7 +1150,9 @@ module nhn_txn_tb;
         end
       endcase
       if (alloc.victim.valid) begin
+        tmo_at[alloc.victim.trk] = snp_timeout != 0 ? cycle + snp_timeout : 0;
         for (int c = 0; c < NumCores; c++) begin
+          cur_sent[alloc.victim.trk][c] = 1'b0;
           if (alloc.victim.holders[c]) pend_snp[c].push_back(int'(alloc.victim.trk));
         end
         tb_req[alloc.victim.trk]    = '0;
@@ -1059,6 +1240,7 @@ module nhn_txn_tb;
         end
         snp_log[c].push_back(snp[c]);
         snp_cycle[c].push_back(cycle);
+        model_snoop(c, snp[c]);
         last_gen[snp[c].trk] = snp[c].gen;
         snp_open[snp[c].trk]++;
         link_full[c] = 1'b1;
@@ -1071,6 +1253,7 @@ module nhn_txn_tb;
       if (arsp_valid[p] && arsp_ready[p]) begin
         if (p < NumCores && arsp[p].op == ArspSnpResp) begin
           rsp_cycle[p].push_back(cycle);
+          model_answer(p, 1'b1, arsp[p].trk, arsp[p].gen, arsp[p].fwd, arsp[p].dirty, 1'b0);
           if (arsp[p].gen == last_gen[arsp[p].trk] && snp_open[arsp[p].trk] > 0) begin
             snp_open[arsp[p].trk]--;
           end
@@ -1086,6 +1269,9 @@ module nhn_txn_tb;
         adat_shown[p] = 1'b0;
         if (p < NumCores && adat[p].op == AdatSnpData && adat[p].beat == 1'b0) begin
           snp_data_in_cycle[p].push_back(cycle);
+        end
+        if (p < NumCores && adat[p].op == AdatSnpData) begin
+          model_answer(p, 1'b0, adat[p].trk, adat[p].gen, 1'b0, 1'b0, adat[p].beat);
         end
         if (adat_beat[p] == 1) begin
           adat_q[p].delete(adat_cur[p]);
@@ -1193,11 +1379,15 @@ module nhn_txn_tb;
     end
 
     // Poison marks, checked against the lines the test expects
-    if (mark_done) void'(mark_due.pop_front());
+    if (mark_done) begin
+      void'(mark_due.pop_front());
+      model_mark_done();
+    end
     if (mark_valid && mark_ready) begin
       bit found;
       found = 1'b0;
       mark_log.push_back(mark_addr);
+      mark_fly.push_back(mark_addr);
       foreach (exp_mark[i]) begin
         if (!found && exp_mark[i] == mark_addr) begin
           found = 1'b1;
@@ -1236,6 +1426,8 @@ module nhn_txn_tb;
       rep_pending_trk.push_back(int'(repair_trk));
       rep_pending_due.push_back(cycle + repair_delay);
     end
+
+    observe_fence();
   endtask
 
   // Home response at a port
@@ -1358,6 +1550,21 @@ module nhn_txn_tb;
     snp_link_valid   = '0;
     snp_link_trk     = '0;
     fenced           = '0;
+    fence_pend       = '0;
+    kept_made        = 0;
+    kept_dropped     = 0;
+    mark_fly.delete();
+    for (int t = 0; t < NumTrackers; t++) begin
+      tmo_at[t] = 0;
+      for (int c = 0; c < NumCores; c++) begin
+        cur_sent[t][c] = 1'b0;
+        kept_m[t][c]   = 1'b0;
+      end
+    end
+    for (int c = 0; c < NumCores; c++) begin
+      fence_count[c] = 0;
+      fence_cycle[c] = 0;
+    end
     rcv_err_valid    = 1'b0;
     rcv_err          = '0;
     seq_mark_valid   = 1'b0;

@@ -1533,30 +1533,32 @@ task automatic test_late_reuse();
   int unsigned rounds;
   snp_timeout = 30;
 
-  $display("Tracker 20 loses core 1's answer eight times and is reused each time");
-  knob[1].drop_resp = 1'b1;
-  for (int i = 0; i < 8; i++) begin
+  $display("Tracker 20 loses one answer of each core in turn and is reused each time");
+  for (int i = 0; i < NumCores; i++) begin
     line_addr_t  a;
     int unsigned start;
     a = line_addr_t'(32'h0100_0000 + i);
     mem[a] = random_line();
-    set_line(1, a, StateS, mem[a]);
-    x                = mk_alloc(20, ReqReadUnique, a, 0, txn_id_t'(8'h80 + i), FlowRead);
-    x.mem_read       = 1'b1;
-    x.grant_state    = StateE;
-    x.snp_targets    = 4'b0010;
-    x.snp_op         = SnpInvalidate;
-    x.way            = 4'd1;
-    x.holders_before = 4'b0010;
-    x.owner_before   = 6'd1;
-    expect_cd(0, txn_id_t'(8'h80 + i), StateI, 1'b1, '0);
-    expect_err(ErrSnpTimeout, a, key_of(0), 0);
+    knob[i].drop_resp = 1'b1;
+    set_line(i, a, StateS, mem[a]);
+    x = mk_alloc(20, ReqReadUnique, a, port_idx_t'((i + 1) % NumCores), txn_id_t'(8'h80 + i),
+                 FlowRead);
+    x.mem_read = 1'b1;
+    x.grant_state = StateE;
+    x.snp_targets = core_mask_t'(1) << i;
+    x.snp_op = SnpInvalidate;
+    x.way = 4'd1;
+    x.holders_before = core_mask_t'(1) << i;
+    x.owner_before = 6'd1;
+    expect_cd(port_idx_t'((i + 1) % NumCores), txn_id_t'(8'h80 + i), StateI, 1'b1, '0);
+    expect_err(ErrSnpTimeout, a, key_of(port_idx_t'((i + 1) % NumCores)),
+               port_idx_t'((i + 1) % NumCores));
     exp_rep.push_back('{trk: 20, addr: a,
                       info: '{
                           remove: 1'b0,
                           core: '0,
                           way: 4'd1,
-                          presence: 4'b0010,
+                          presence: core_mask_t'(1) << i,
                           is_unique: 1'b0,
                           owner: 6'd1
                       }
@@ -1565,17 +1567,20 @@ task automatic test_late_reuse();
     push_alloc(x);
     wait_release(20, start);
     gens_seen.push_back(last_gen[20]);
+    knob[i].drop_resp = 1'b0;
   end
   drain();
-  knob[1].drop_resp = 1'b0;
   foreach (gens_seen[i]) begin
     for (int j = 0; j < i; j++) begin
-      check(gens_seen[i] != gens_seen[j], "a generation given out twice in eight uses");
+      check(gens_seen[i] != gens_seen[j], "a generation given out twice in four uses");
     end
   end
+  check(kept_made == NumCores, $sformatf(
+        "%0d abandoned snoops kept, expected %0d", kept_made, NumCores));
+  check(fenced == '0, "a core fenced for abandoned snoops of different cores");
 
-  $display("A late answer to the last lost snoop is dropped while the tracker waits again");
-  lost_gen = gens_seen[$];
+  $display("A late answer to core 1's lost snoop is dropped while the tracker waits again");
+  lost_gen = gens_seen[1];
   d = random_line();
   set_line(1, LineC, StateM, d);
   knob[1].delay = 20;
@@ -1724,6 +1729,226 @@ task automatic test_late_dirty();
   check(writes_of(LineA) == 0, "late dirty data written");
   check(reads_of(LineA) == reads, "read of the old line while it is being marked");
   check(mark_log.size() == 1 && mark_log[0] == LineA, "one mark of the line");
+endtask
+
+// An invalidation of one sharer whose answer is lost: poisoned CompData,
+// record and a repair that lists the sharer as before
+task automatic lose_invalidation(trk_idx_t t, line_addr_t a, int core, port_idx_t port,
+                                 txn_id_t txn);
+  trk_alloc_t x;
+  if (!mem.exists(a)) mem[a] = random_line();
+  set_line(core, a, StateS, mem[a]);
+  x                = mk_alloc(t, ReqReadUnique, a, port, txn, FlowRead);
+  x.mem_read       = 1'b1;
+  x.grant_state    = StateE;
+  x.snp_targets    = core_mask_t'(1) << core;
+  x.snp_op         = SnpInvalidate;
+  x.way            = 4'd6;
+  x.holders_before = core_mask_t'(1) << core;
+  x.owner_before   = 6'd6;
+  expect_cd(port, txn, StateI, 1'b1, '0);
+  expect_err(ErrSnpTimeout, a, key_of(port), port);
+  exp_rep.push_back('{trk: t, addr: a,
+                    info: '{
+                        remove: 1'b0,
+                        core: '0,
+                        way: 4'd6,
+                        presence: core_mask_t'(1) << core,
+                        is_unique: 1'b0,
+                        owner: 6'd6
+                    }
+                    });
+  push_alloc(x);
+endtask
+
+task automatic send_late(int core, trk_idx_t t, trk_gen_t gen, bit fwd, bit dirty,
+                         line_data_t data);
+  arsp_msg_t r;
+  adat_msg_t h;
+  r       = '0;
+  r.op    = ArspSnpResp;
+  r.trk   = t;
+  r.gen   = gen;
+  r.state = StateI;
+  r.fwd   = fwd;
+  r.dirty = dirty;
+  arsp_q[core].push_back('{due: cycle + 1, msg: r});
+  if (fwd) begin
+    h       = '0;
+    h.op    = AdatSnpData;
+    h.trk   = t;
+    h.gen   = gen;
+    h.state = StateI;
+    h.dirty = dirty;
+    queue_line(core, cycle + 1, h, data);
+  end
+endtask
+
+// Two abandoned snoops of one tracker by two cores are both kept, the tracker
+// skips both generations when its counter wraps, and late answers after that
+// are dropped
+task automatic test_late_two_cores();
+  trk_alloc_t x;
+  line_data_t d;
+  trk_gen_t   gen_a;
+  trk_gen_t   gen_b;
+  snp_timeout = 30;
+  d           = random_line();
+  mem[LineA]  = random_line();
+
+  $display("Tracker 40 loses core 0's dirty forward, then core 1's invalidation");
+  set_line(0, LineA, StateM, d);
+  knob[0].drop_resp = 1'b1;
+  knob[0].drop_data = 1'b1;
+  x                 = mk_alloc(40, ReqReadUnique, LineA, 2, 8'h40, FlowRead);
+  x.fwd             = 1'b1;
+  x.owner           = 0;
+  x.snp_targets     = 4'b0001;
+  x.snp_op          = SnpUnique;
+  x.grant_state     = StateE;
+  x.way             = 4'd3;
+  x.holders_before  = 4'b0001;
+  x.unique_before   = 1'b1;
+  x.owner_before    = 6'd3;
+  expect_cd(2, 8'h40, StateI, 1'b1, '0);
+  expect_err(ErrSnpTimeout, LineA, key_of(2), 2);
+  exp_rep.push_back('{trk: 40, addr: LineA,
+                    info: '{
+                        remove: 1'b0,
+                        core: '0,
+                        way: 4'd3,
+                        presence: 4'b0001,
+                        is_unique: 1'b1,
+                        owner: 6'd3
+                    }
+                    });
+  push_alloc(x);
+  wait_release(40, alloc_cycle[40]);
+  gen_a = last_gen[40];
+  knob[0].drop_resp = 1'b0;
+  knob[0].drop_data = 1'b0;
+  knob[1].drop_resp = 1'b1;
+  lose_invalidation(40, LineB, 1, 3, 8'h41);
+  drain();
+  gen_b = last_gen[40];
+  knob[1].drop_resp = 1'b0;
+  check(gen_a != gen_b, "both abandoned snoops carry one generation");
+  check(kept_m[40][0] && kept_m[40][1] && kept_gen_m[40][0] == gen_a && kept_gen_m[40][1] == gen_b,
+        "model keeps both abandoned snoops");
+  check(fenced == '0 && fence_count[0] == 0 && fence_count[1] == 0,
+        "a core fenced for one abandoned snoop");
+
+  $display("Tracker 40 is reused %0d times and skips generations %0d and %0d", 260, gen_a, gen_b);
+  for (int i = 0; i < 260; i++) begin
+    line_addr_t a;
+    a = line_addr_t'(32'h0300_0000 + i);
+    mem[a] = random_line();
+    set_line(3, a, StateS, mem[a]);
+    x             = mk_alloc(40, ReqReadUnique, a, 2, txn_id_t'(i), FlowRead);
+    x.mem_read    = 1'b1;
+    x.grant_state = StateE;
+    x.snp_targets = 4'b1000;
+    x.snp_op      = SnpInvalidate;
+    expect_cd(2, txn_id_t'(i), StateE, 1'b0, mem[a]);
+    push_alloc(x);
+    wait_release(40, cycle);
+    check(last_gen[40] != gen_a && last_gen[40] != gen_b, $sformatf(
+          "kept generation %0d given out again", last_gen[40]));
+  end
+  drain();
+
+  $display("Late answers after the counter passed the kept generations are dropped");
+  set_line(0, LineC, StateE, mem.exists(LineC) ? mem[LineC] : random_line());
+  if (!mem.exists(LineC)) mem[LineC] = cache[0][LineC].data;
+  knob[0].delay = 25;
+  x             = mk_alloc(40, ReqReadShared, LineC, 2, 8'h42, FlowRead);
+  x.fwd         = 1'b1;
+  x.owner       = 0;
+  x.snp_targets = 4'b0001;
+  x.snp_op      = SnpShared;
+  x.grant_state = StateS;
+  expect_cd(2, 8'h42, StateS, 1'b0, mem[LineC]);
+  push_alloc(x);
+  while (snp_log[0].size() == 0 || snp_log[0][$].addr != LineC) @(posedge clk);
+  exp_mark.push_back(LineA);
+  send_late(0, 40, gen_a, 1'b1, 1'b1, d);
+  send_late(1, 40, gen_b, 1'b0, 1'b0, '0);
+  drain();
+  knob[0].delay = 3;
+  check(cd_seen[2][8'h42].first_cycle >= snp_cycle[0][$] + 25, "late answer taken as current");
+  check(writes_of(LineA) == 0 && writes_of(LineC) == 0, "late data written");
+  check(!kept_owes(40, 0, cycle) && !kept_owes(40, 1, cycle), "kept snoops still owed");
+  check(fenced == '0, "a core fenced");
+endtask
+
+// A second abandoned snoop of one tracker by the same core fences the core.
+// A fenced core's answers are dropped, and its queued snoops are never sent.
+task automatic test_late_fence();
+  trk_alloc_t  x;
+  trk_gen_t    gen_a;
+  trk_gen_t    gen_b;
+  int unsigned sent1;
+  int unsigned sent2;
+  snp_timeout = 30;
+  mem[LineA]  = random_line();
+  mem[LineB]  = random_line();
+
+  $display("Core 1 loses two invalidations of tracker 41: fenced at the second timeout");
+  knob[1].drop_resp = 1'b1;
+  lose_invalidation(41, LineA, 1, 0, 8'h50);
+  wait_release(41, alloc_cycle[41]);
+  gen_a = last_gen[41];
+  lose_invalidation(41, LineB, 1, 0, 8'h51);
+  drain();
+  gen_b = last_gen[41];
+  knob[1].drop_resp = 1'b0;
+  check(fence_count[1] == 1 && fenced == 4'b0010, $sformatf(
+        "core 1 fenced %0d times, FENCED %b", fence_count[1], fenced));
+  check(fence_cycle[1] == alloc_cycle[41] + 30, "fence not in the timeout cycle");
+
+  $display("Late answers of the fenced core are dropped, a dirty one marks nothing");
+  sent1 = snp_log[1].size();
+  send_late(1, 41, gen_a, 1'b1, 1'b1, random_line());
+  send_late(1, 41, gen_b, 1'b0, 1'b1, '0);
+  drain();
+  check(mark_log.size() == 0, "a fenced core's late dirty answer marked its line");
+
+  $display("An invalidation of the fenced core and a live one: only the live one is snooped");
+  set_line(2, LineC, StateS, '0);
+  x             = mk_alloc(41, ReqReadUnique, LineC, 0, 8'h52, FlowRead);
+  x.mem_read    = 1'b1;
+  x.grant_state = StateE;
+  x.snp_targets = 4'b0110;
+  x.snp_op      = SnpInvalidate;
+  if (!mem.exists(LineC)) mem[LineC] = random_line();
+  expect_cd(0, 8'h52, StateE, 1'b0, mem[LineC]);
+  push_alloc(x);
+  drain();
+  check(snp_log[1].size() == sent1, "snoop sent to a fenced core");
+
+  $display("A snoop queued for core 2 when it is fenced is never sent and times out");
+  starve_core(2, 44, 8'h60);
+  sent2 = link_log[2].size();
+  lose_invalidation(42, LineD, 2, 0, 8'h61);
+  wait_cycles(10);
+  @(negedge clk);
+  fenced[2] = 1'b1;
+  link_credit_pct[2] = 100;
+  drain();
+  check(link_log[2].size() == sent2 && snp_log[2][$].trk != 42,
+        "queued snoop sent to a fenced core");
+
+  $display("The current answer of a core fenced after its snoop left is dropped");
+  knob[3].delay = 20;
+  lose_invalidation(43, LineE, 3, 0, 8'h62);
+  while (snp_log[3].size() == 0 || snp_log[3][$].trk != 43) @(posedge clk);
+  wait_cycles(2);
+  @(negedge clk);
+  fenced[3] = 1'b1;
+  drain();
+  knob[3].delay = 3;
+  check(rsp_cycle[3].size() != 0, "core 3 never answered");
+  check(fence_count[2] == 0 && fence_count[3] == 0, "fence requested for a fenced core");
 endtask
 
 // A fenced core gets no snoop and its FlushDone is dropped
@@ -2181,6 +2406,8 @@ task automatic run_test(string name);
     "snoop_credit_hold": test_snoop_credit_hold();
     "late_reuse":        test_late_reuse();
     "late_dirty":        test_late_dirty();
+    "late_two_cores":    test_late_two_cores();
+    "late_fence":        test_late_fence();
     "fenced":            test_fenced();
     "mem_error":         test_mem_error();
     "poison_cleanup":    test_poison_cleanup();
