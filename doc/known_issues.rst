@@ -86,10 +86,11 @@ and counts it apart.
        on it, so either the pass-through must wait for the enable or the
        assertion must allow it. The read itself returns the right data
    * - ``fence_late_wrapped``
-     - A tracker starts generation 5 again after 255 uses while core 1 still
-       owes its answer of generation 5. Core 1's late SnpData is then taken
-       as its answer to the tracker's current SnpOnce, so the DMA agent reads
-       another line's data. A core silent twice on one tracker is not fenced
+     - Core 2 leaves a second snoop of tracker 0 unanswered while it still
+       owes the answers of an earlier abandoned snoop of that tracker, and
+       FENCED does not read 1 within 200 cycles of the timeout, where the
+       specification fences it in the cycle after the timeout. The skipped
+       generations and the dropped late answer before it pass
    * - Mutant 30 (``nhn_trk_table.sv``, CompData of a timed-out tracker),
        waived
      - No test kills it. It only changes the CompData fields of a tracker

@@ -462,8 +462,8 @@ poisoned.
        dropped dirty data and no snoop to core 2 after the fence are
        checked. A second initialization with core 1 silent runs while cores
        0 and 3 and the DMA agent run random traffic in region 0, which must
-       keep its data right and must end. Both fences count in one record.
-       The fenced cores' requests are then refused
+       keep its data right and must end, with a record of its own for the
+       second fence. The fenced cores' requests are then refused
    * - ``fence_table_full_victim``
      - Sixteen full WriteUniques that fail twice on AXI fill the table of
        poisoned lines. A purge back-invalidation that core 1 leaves
