@@ -463,6 +463,7 @@ module nhn_coh_sub
       .flush_snp_sent_o (flush_snp_sent),
       .flush_done_o     (flush_done),
       .fenced_i         (fenced_o),
+      .fence_req_o      (txn_fence_req),
       .rcv_err_valid_i  (rcv_err_valid),
       .rcv_err_i        (rcv_err),
       .seq_mark_valid_i (seq_mark_valid_i),
@@ -477,9 +478,6 @@ module nhn_coh_sub
       .err_o            (txn_err_o),
       .idle_o           (txn_idle_o)
   );
-
-  // Tie off until the trackers request fences
-  assign txn_fence_req = '0;
 
   // Recovery sequence for an uncorrectable filter entry
   nhn_recovery #(
