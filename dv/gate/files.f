@@ -5,4 +5,5 @@
 -F ../../rtl/macros/macros.f
 nhn_gate_absent.sv
 nhn_top.sv
++define+NHN_GATE
 -F ../tb/files.f

@@ -9,9 +9,4 @@ module nhn_gate_absent #(
     $error("%m: the netlist has no RAM model, so flip_bit(%0d, %0d) cannot run", addr, bit_index);
   endtask
 
-  task automatic preset_epoch(input int unsigned region, input logic [15:0] value);
-    $error("%m: the netlist has no epoch table, so preset_epoch(%0d, %0d) cannot run", region,
-           value);
-  endtask
-
 endmodule

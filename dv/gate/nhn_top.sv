@@ -205,20 +205,12 @@ module nhn_top
     if (checked_cycles == 0) $error("%m: no cycle after reset release was checked");
   end
 
-  // Stand in for the scopes that fault injection reaches. The netlist has no
-  // such scopes, so a test that calls one of them fails.
-  if (1) begin : u_sf
-    for (genvar bank = 0; bank < 1; bank++) begin : g_bank
-      nhn_gate_absent u_ram ();
-    end
-  end
-
-  if (1) begin : u_mp_sub
-    nhn_gate_absent u_mp_state ();
-    if (1) begin : u_md
-      if (1) begin : u_pipe
-        nhn_gate_absent u_tag_ram ();
-        nhn_gate_absent u_data_ram ();
+  // Stand in for the filter RAM that fault injection reaches. The netlist has
+  // no such scope, so a test that calls it fails.
+  if (1) begin : u_coh_sub
+    if (1) begin : u_sf
+      for (genvar bank = 0; bank < 1; bank++) begin : g_bank
+        nhn_gate_absent u_ram ();
       end
     end
   end

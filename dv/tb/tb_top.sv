@@ -1032,6 +1032,7 @@ module tb_top;
   region_t                        mp_preset_region;
   event                           mp_preset_request;
 
+`ifndef NHN_GATE
   for (genvar r = 0; r < NumRegions; r++) begin : g_mp_preset
     always @(mp_preset_request) begin
       if (mp_preset_region == region_t'(r)) begin
@@ -1041,6 +1042,7 @@ module tb_top;
       end
     end
   end
+`endif
 
   task automatic mp_preset_epoch(input region_t r, input epoch_t value);
     @(negedge clk);
@@ -1427,6 +1429,10 @@ module tb_top;
   endtask
 
   tb_tests u_tests ();
+
+  // Leave out the tests and cover points that reach inside the design, which
+  // a netlist does not have
+`ifndef NHN_GATE
   tb_mp_tests u_mp_tests ();
   tb_cex_tests u_cex_tests ();
   tb_err_tests u_err_tests ();
@@ -1437,6 +1443,7 @@ module tb_top;
   tb_to_tests u_to_tests ();
   tb_fence_tests u_fence_tests ();
   tb_cover u_cover ();
+`endif
 
   // Start: optional random state, reset, then the test
   initial begin
@@ -1461,6 +1468,9 @@ module tb_top;
     if (random_start) u_tests.check_random_start();
     #1 rst_n = 1'b0;
     reset_dut(ResetCycles);
+`ifdef NHN_GATE
+    u_tests.run(test_name);
+`else
     if (u_mp_tests.has(test_name)) begin
       u_mp_tests.run(test_name);
     end else if (u_cex_tests.has(test_name)) begin
@@ -1482,6 +1492,7 @@ module tb_top;
     end else begin
       u_tests.run(test_name);
     end
+`endif
     finish_test();
   end
 
