@@ -10,7 +10,7 @@ reach
 order: mode bmc
 order: depth 12
 reach: mode cover
-reach: depth 14
+reach: depth 20
 
 [engines]
 order: abc bmc3
