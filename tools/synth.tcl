@@ -2,11 +2,11 @@
 #
 # Arguments: top module, file list, SDC, output folder, purpose, then the
 # macros to define. The purpose is timing, where the run also fails if the
-# estimate of the layout misses the clock, layout, where it writes the stages
-# that guide the equivalence proof and leaves timing to layout, or netlist,
-# which only writes the netlist and its reports, without the stages, whose
-# memory a whole block at the layout size did not fit in on a shared
-# machine. The run fails if any report is missing or lacks its section.
+# estimate of the layout or the ideal clock misses the clock, layout, where
+# it writes the stages that guide the equivalence proof and leaves timing to
+# layout, or netlist, which only writes the netlist and its reports, without
+# the stages, whose memory a whole block at the layout size did not fit in on
+# a shared machine. The run fails if any report is missing or lacks its section.
 
 lassign $argv top file_list sdc out_dir purpose
 set defines [lrange $argv 5 end]
@@ -156,7 +156,17 @@ puts $summary "slack_estimate_ps $estimate_slack"
 puts $summary "slack_ideal_clock_ps $ideal_slack"
 close $summary
 puts [read_text $out_dir/summary.rpt]
-if {$purpose eq "timing" && $estimate_slack < 0} {
-  puts "ERROR: the clock is missed by [expr {-$estimate_slack}] ps by the estimate of the layout"
-  exit 1
+if {$purpose eq "timing"} {
+  set missed 0
+  if {$estimate_slack < 0} {
+    puts "ERROR: the clock is missed by [expr {-$estimate_slack}] ps by the estimate of the layout"
+    set missed 1
+  }
+  if {$ideal_slack < 0} {
+    puts "ERROR: the clock is missed by [expr {-$ideal_slack}] ps on an ideal clock"
+    set missed 1
+  }
+  if {$missed} {
+    exit 1
+  }
 }
