@@ -17,5 +17,6 @@ tb_reenc_tests.sv
 tb_rcv_tests.sv
 tb_fault_tests.sv
 tb_to_tests.sv
+tb_mpord_tests.sv
 tb_cover.sv
 tb_top.sv

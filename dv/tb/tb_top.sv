@@ -1435,6 +1435,7 @@ module tb_top;
   tb_rcv_tests u_rcv_tests ();
   tb_fault_tests u_fault_tests ();
   tb_to_tests u_to_tests ();
+  tb_mpord_tests u_mpord_tests ();
   tb_cover u_cover ();
 
   // Start: optional random state, reset, then the test
@@ -1476,6 +1477,8 @@ module tb_top;
       u_fault_tests.run(test_name);
     end else if (u_to_tests.has(test_name)) begin
       u_to_tests.run(test_name);
+    end else if (u_mpord_tests.has(test_name)) begin
+      u_mpord_tests.run(test_name);
     end else begin
       u_tests.run(test_name);
     end
