@@ -61,6 +61,16 @@ keys into the crypto engine after every reset and before it initializes an
 encrypted region. Crypto engine answers that arrive before the clear ends
 are ignored.
 
+The memory protection data path, which takes the trackers' memory reads and
+writes, takes no request while it is in reset or before its enable. The
+enable is a register that is set at the first rising edge of ``clk_i`` after
+the internal reset is released. A request, plaintext or encrypted, that is
+presented in the first cycle after the release is therefore held and taken
+at the second rising edge, and then served as usual. This applies to
+plaintext requests too, although the data path passes them to the memory
+port without a change. At the ports the rule cannot be seen, because no
+request can reach the data path before the snoop filter clear has ended.
+
 Coherent ports
 --------------
 
@@ -1502,6 +1512,75 @@ failure. These rules complete it:
   without lockdown. The line is not installed, so the next request fetches
   it again.
 
+Each metadata access enters the metadata cache pipeline when it is issued
+into the pipeline's first stage, at most one a cycle, and this order of
+entry is the order point of the lockdown after an uncorrectable tag. When
+an access finds an uncorrectable tag in any way of the tag row it reads,
+the lockdown covers every region that is encrypt-only or integrity in that
+cycle, as the error table gives, and it applies to the access that found
+the tag and to every access that enters after it:
+
+- Such an access to a data MAC line, leaf counter line, leaf MAC line, key
+  ID line or node of levels 1 to 6 of a covered region fails, whether it
+  hits a way with a sound tag, finds its line in an MSHR or takes its line
+  from an access to the same line ahead of it. It is never answered with
+  data or counters of the region, and a change it carries is not applied.
+  This holds for the accesses already in the pipeline behind the one that
+  found the tag, before REGION_LOCK shows the lockdown, and for every later
+  one as for any locked region.
+- An access that entered before the one that found the tag is served, or
+  fails, by its own checks.
+- A level-7 node covers eight regions and is not failed by the lockdown, and
+  the zero level-6 node that ends a region initialization is written as
+  usual.
+- The access that found the tag makes the one record (class 3, address
+  zero). The accesses that fail after it make no record of their own, and
+  each request that needed one of them fails as the error table gives.
+
+Epochs and root counters
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every epoch and root counter is kept as a SECDED code word and decoded in
+every cycle. In each cycle the block takes up one word that owes a report,
+in round-robin order, skipping a word that was written at the last edge. A
+word owes a report from the cycle after its decode first shows an error
+until it is taken up. The block writes the word back with the value that
+the decode of the cycle before corrected, and reports it in the next cycle
+by the decode of the cycle before: a correctable error, or no error, raises
+CE_COUNT, and an uncorrectable one makes a metadata uncorrectable record
+(class 3) and locks down the region of the epoch or the eight regions of
+the root counter. An epoch found uncorrectable, and every epoch under a
+root counter found uncorrectable, is written as 0xFFFF, so that its region
+refuses initialization until a reset. A raise of an epoch waits until its
+word decodes without error. An increment of a root counter whose word shows
+an error in the cycle of the increment takes the word up in that cycle, out
+of turn, and judges it as it is then: a correctable error is reported and
+the incremented value written, and an uncorrectable one is reported with
+its lockdown and the increment is dropped.
+
+Every error that the decode shows is reported, also when it meets a write
+of the word:
+
+- A fault that goes away before the word is taken up (its bit is flipped
+  back) is still reported, as a correctable error.
+- A second fault that reaches a word in the cycle in which the repair of a
+  first, correctable fault is written changes the word's decode in that
+  cycle (to uncorrectable, or to no error when it flips the first fault's
+  bit back). The repair still writes the value corrected before the second
+  fault, so the word is right afterwards, and the second fault is reported
+  as a further correctable error of the same word, at the earliest two
+  cycles after the report of the first. CE_COUNT therefore rises twice and
+  nothing is locked down.
+- A fault on an epoch in the cycle in which the loss of its root counter
+  writes it as 0xFFFF is reported afterwards as a correctable error of the
+  epoch.
+- A second fault of two or more bits in the cycle of a repair leaves three
+  or more flipped bits, which the code need not detect, so it can go
+  unreported, while the repair still writes the right value.
+- A word found uncorrectable has lost its value. It is written as above
+  whatever it holds in that cycle, and a further fault on it in that cycle
+  is covered by its record and lockdown.
+
 Metadata clean-and-invalidate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1589,6 +1668,9 @@ Order where memory protection work meets
      - A request ordered before the lockdown is served or fails by its own
        checks. A request ordered after it is refused, or served as a locked
        region's WriteBack or Evict
+   * - a lockdown after an uncorrectable metadata tag and metadata accesses
+     - Ordered by entry into the metadata cache pipeline, as Failures in
+       memory protection gives
 
 APB4 slave and interrupt
 ------------------------
