@@ -371,7 +371,9 @@ Tracker side of the data path
    address and the key ID that owns the data) and read their data buffer slot
    through ``buf_rd``. ``nhn_mp_data`` looks up the region of each request.
    A plaintext request passes to the memory port in the same cycle, and its
-   beats and buffer reads pass back unchanged. Every done event to the
+   beats and buffer reads pass back unchanged. No request is taken, and none
+   passes through, before the unit's enable register is set at the first
+   rising edge after reset. Every done event to the
    trackers leaves from a register, so a plaintext done reaches the tracker
    one cycle after the memory port reports it. For an encrypted
    region the unit answers the tracker itself: it writes plaintext beats into

@@ -79,12 +79,6 @@ and counts it apart.
    * - ``to_wb_int_throughput``
      - Encrypted WriteBacks from four cores in an integrity region reach
        0.100 lines per cycle against 0.30 (see Missed targets)
-   * - ``mpdata_first_cycle_plain``
-     - A plaintext read presented in the first cycle after reset, with the
-       memory port ready, passes straight through to memory in that cycle.
-       The data path's own assertion ``nothing_taken_before_enable`` fails
-       on it, so either the pass-through must wait for the enable or the
-       assertion must allow it. The read itself returns the right data
    * - Mutant 30 (``nhn_trk_table.sv``, CompData of a timed-out tracker),
        waived
      - No test kills it. It only changes the CompData fields of a tracker

@@ -87,6 +87,8 @@ module nhn_mp_data
   localparam int unsigned CtrCountW = $clog2(CtrQueueDepth + 1);
 
   logic                          enable_q;
+  logic                          rd_valid;
+  logic                          wr_valid;
 
   // Operation table
   op_t         [     NumOps-1:0] op_q;
@@ -211,7 +213,7 @@ module nhn_mp_data
   op_idx_t                       dlv_idx;
   logic                          lbuf_idle;
 
-  // Take nothing of our own until the cycle after reset
+  // Take nothing until the cycle after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enable_q <= 1'b0;
@@ -219,6 +221,10 @@ module nhn_mp_data
       enable_q <= 1'b1;
     end
   end
+
+  // Hold every request until the enable, plaintext ones included
+  assign rd_valid = enable_q && mrd_req_valid_i;
+  assign wr_valid = enable_q && mwr_req_valid_i;
 
   // Classify requests by the region of their line
   assign rd_region = line_region(req_line(mrd_req_i));
@@ -303,8 +309,8 @@ module nhn_mp_data
     end
   end
 
-  assign mrd_req_ready_o = rd_pass ? pt_rd_ready : take_rd;
-  assign mwr_req_ready_o = wr_pass ? pt_wr_ready : take_wr;
+  assign mrd_req_ready_o = rd_pass ? (enable_q && pt_rd_ready) : take_rd;
+  assign mwr_req_ready_o = wr_pass ? (enable_q && pt_wr_ready) : take_wr;
   assign reenc_req_ready_o = take_reenc;
 
   // Queue counter requests in arrival order
@@ -406,10 +412,10 @@ module nhn_mp_data
   nhn_mp_mreq u_mreq (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .mrd_req_valid_i     (mrd_req_valid_i),
+      .mrd_req_valid_i     (rd_valid),
       .mrd_req_i           (mrd_req_i),
       .rd_plain_i          (rd_plain),
-      .mwr_req_valid_i     (mwr_req_valid_i),
+      .mwr_req_valid_i     (wr_valid),
       .mwr_req_i           (mwr_req_i),
       .wr_plain_i          (wr_plain),
       .rd_pass_o           (rd_pass),

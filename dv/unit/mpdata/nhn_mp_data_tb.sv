@@ -2056,8 +2056,9 @@ module nhn_mp_data_tb;
   endtask
 
   // Reset the unit, release reset on a negative edge with a read already
-  // presented, then repeat the read with the unit idle. The unit may hold off
-  // a request, so the memory request is timed from the cycle the unit takes it.
+  // presented, then repeat the read with the unit idle. The unit holds a read
+  // presented at the release until the second rising edge, so the memory
+  // request is timed from the cycle the unit takes it.
   task automatic first_cycle_case(input line_addr_t line, input string kind);
     trk_idx_t    slot;
     int unsigned first_take;
@@ -2083,6 +2084,12 @@ module nhn_mp_data_tb;
              line, first_take, first_leave);
     $display("first_cycle: %s read of %h when idle taken at edge %0d, left at edge %0d", kind,
              line, idle_take, idle_leave);
+    if (first_take != 2)
+      fail($sformatf(
+           "%s read presented at the release taken at edge %0d, not at the second edge",
+           kind,
+           first_take
+           ));
     if (first_leave - first_take != idle_leave - idle_take)
       fail($sformatf(
            "%s read taken in the first cycle after reset left %0d edges after its take, not %0d",
