@@ -190,7 +190,8 @@ module tb_mpord_tests;
 
   tb_result_t others_result[5];
 
-  task automatic tag_trial(input int unsigned trial, input int unsigned base_offset);
+  task automatic tag_trial(input int unsigned trial, input int unsigned base_offset,
+                           input bit reinit);
     string tag = $sformatf("mpord_md_tag_lockdown trial %0d", trial);
     line_addr_t target = page_line(RegionInt, 33, 0);
     burst_req_t others[$];
@@ -379,8 +380,14 @@ module tb_mpord_tests;
     // One tag record at address zero, and every encrypted region locked
     take_records({tag, ": after the burst"}, seen);
     foreach (seen[i]) begin
-      if (seen[i].cls == ErrMdUncorrectable && seen[i].addr == '0) tag_record = 1;
-      else
+      if (seen[i].cls == ErrMdUncorrectable && seen[i].addr == '0) begin
+        tag_record = 1;
+        tb_check(seen[i].count == 1, $sformatf(
+                 "%s: the tag record has a count of %0d, expected the one of the access that found it",
+                 tag,
+                 seen[i].count
+                 ));
+      end else
         tb_error($sformatf("%s: unexpected record class %0d line %h", tag, seen[i].cls, seen[i].addr
                  ));
     end
@@ -425,10 +432,36 @@ module tb_mpord_tests;
     read_region_locks(locks);
     tb_check(locks == expected_locks, $sformatf(
              "%s: REGION_LOCK %h at the end, expected %h", tag, locks, expected_locks));
+    if (!reinit) return;
+
+    // An initialization ends the lockdown of its own region only. The broken row stays in the
+    // tag RAM, so an access to it during the initialization may report it again.
+    tb_info($sformatf("%s: initialize region %0d again", tag, RegionEnc));
+    init_region(RegionEnc, ModeEncrypt);
+    expected_locks[RegionEnc] = 1'b0;
+    take_records({tag, ": after the initialization"}, seen);
+    foreach (seen[i])
+      tb_check(seen[i].cls == ErrMdUncorrectable && seen[i].addr == '0, $sformatf(
+               "%s: unexpected record class %0d line %h", tag, seen[i].cls, seen[i].addr));
+    read_region_locks(locks);
+    tb_check(locks == expected_locks, $sformatf(
+             "%s: REGION_LOCK %h after the initialization, expected %h", tag, locks, expected_locks
+             ));
+    foreach (expected_locks[i]) tb_ref_pkg::mp_locked[i] = expected_locks[i];
+    for (int a = 0; a < NumAgents; a++) begin
+      line_addr_t fresh = page_line(RegionEnc, 9, a);
+      tb_top.agent_req(a, ReqWriteUnique, fresh, '1, random_line(), 0, r);
+      tb_check(served(r), $sformatf("%s: write of %h after the initialization failed", tag, fresh));
+      tb_top.agent_req((a + 1) % NumAgents, ReqReadOnce, fresh, '0, '0, 0, r);
+      tb_check(served(r), $sformatf("%s: read of %h after the initialization failed", tag, fresh));
+      tb_top.agent_req(a, ReqReadOnce, others[1].addr, '0, '0, 0, r);
+      tb_check(refused(r), $sformatf(
+               "%s: read of %h in a region still locked was served", tag, others[1].addr));
+    end
   endtask
 
   task automatic test_md_tag_lockdown();
-    for (int trial = 0; trial < 3; trial++) tag_trial(trial, trial);
+    for (int trial = 0; trial < 3; trial++) tag_trial(trial, trial, trial == 2);
     tb_top.flush_all();
     settle(20000);
     tb_top.check_memory_image();
@@ -551,26 +584,41 @@ module tb_mpord_tests;
     else tb_check(refused(res), $sformatf("%s: read of locked region %0d served", tag, r));
   endtask
 
+  // One trial: a value, its two flipped bits and the cycles between them
+  typedef struct {
+    bit          root;
+    int unsigned index;
+    int unsigned first_bit;
+    int unsigned second_bit;
+    int unsigned delay;
+  } flip_case_t;
+
   task automatic test_epoch_double();
-    localparam int unsigned Delays = 6;
     string tag = "mpord_epoch_double";
+    flip_case_t cases[$];
     int unsigned hits = 0;
     seen_record_t seen[$];
     int unsigned ce;
     start(6'd31);
 
-    // Epochs of regions 16 to 21, roots 4 to 7 over regions 32, 40, 48 and 56
-    for (int unsigned d = 1; d <= Delays + 4; d++) begin
-      bit root = d > Delays;
-      int unsigned delay = root ? d - Delays : d;
-      int unsigned index = root ? 3 + delay : 15 + delay;
-      region_t r = root ? region_t'(8 * index) : region_t'(index);
+    // Epochs of regions 16 to 22 and root counters 3 to 7, each once. The last case of each
+    // flips the first fault's bit back.
+    for (int unsigned d = 1; d <= 6; d++) cases.push_back('{0, 15 + d, 3, 9, d});
+    cases.push_back('{0, 22, 3, 3, 1});
+    for (int unsigned d = 1; d <= 4; d++) cases.push_back('{1, 3 + d, 3, 9, d});
+    cases.push_back('{1, 3, 5, 5, 1});
+
+    foreach (cases[k]) begin
+      flip_case_t c = cases[k];
+      region_t r = c.root ? region_t'(TreeArity * c.index) : region_t'(c.index);
       string case_tag = $sformatf(
-          "%s: %s %0d, second flip after %0d cycles",
+          "%s: %s %0d, bits %0d and %0d, %0d cycles apart",
           tag,
-          root ? "root counter" : "epoch of region",
-          index,
-          delay
+          c.root ? "root counter" : "epoch of region",
+          c.index,
+          c.first_bit,
+          c.second_bit,
+          c.delay
       );
       int unsigned writes;
       bit overwritten;
@@ -579,66 +627,43 @@ module tb_mpord_tests;
       node_ctr_t root_before;
       node_ctr_t root_after;
       logic [NumRegions-1:0] locks;
-      bit ue_record = 0;
-      line_addr_t first_line = root ? line_addr_t'(64'(index) << 27) : {r, 24'h0};
 
       init_region(r, ModeIntegrity);
-      region_write_read(case_tag, r, 1, d % NumCores);
+      region_write_read(case_tag, r, 1, k % NumCores);
       settle(20000);
       take_records({case_tag, ": before"}, seen);
       tb_check(seen.size() == 0, $sformatf("%s: records before the flips", case_tag));
       take_ce(ce);
       tb_top.mp_read_epoch(r, epoch_before);
-      tb_top.mp_read_root(root ? index : 0, root_before);
+      tb_top.mp_read_root(c.root ? c.index : 0, root_before);
 
-      double_flip(root, index, 3, 9, delay, writes, overwritten);
+      double_flip(c.root, c.index, c.first_bit, c.second_bit, c.delay, writes, overwritten);
       if (overwritten) hits++;
       tb_top.wait_cycles(NumRegions + NumRoots + 40);
 
+      // Both faults counted as correctable, the value right and the region serving
       take_ce(ce);
       take_records({case_tag, ": after"}, seen);
       read_region_locks(locks);
-      foreach (seen[i]) begin
-        if (seen[i].cls == ErrMdUncorrectable && seen[i].addr == first_line) ue_record = 1;
-        else
-          tb_error($sformatf(
-                   "%s: unexpected record class %0d line %h", case_tag, seen[i].cls, seen[i].addr));
-      end
       tb_info($sformatf(
-              "%s: CE_COUNT %0d, uncorrectable record %0d, REGION_LOCK %h",
-              case_tag,
-              ce,
-              ue_record,
-              locks
-              ));
-
-      // Either both faults were corrected one after the other, or they met in the word
-      if (!ue_record) begin
-        tb_check(ce == 2, $sformatf(
-                 "%s: CE_COUNT %0d without a record, so a fault was not reported", case_tag, ce));
-        tb_check(locks == '0, $sformatf("%s: REGION_LOCK %h without a record", case_tag, locks));
-        tb_top.mp_read_epoch(r, epoch_after);
-        tb_top.mp_read_root(root ? index : 0, root_after);
-        tb_check(epoch_after == epoch_before && root_after == root_before, $sformatf(
-                 "%s: value changed (epoch %0d to %0d, root %h to %h)",
-                 case_tag,
-                 epoch_before,
-                 epoch_after,
-                 root_before,
-                 root_after
-                 ));
-        region_write_read(case_tag, r, 1, (d + 1) % NumCores);
-      end else begin
-        logic [NumRegions-1:0] expected = '0;
-        tb_check(ce <= 1, $sformatf("%s: CE_COUNT %0d beside the uncorrectable record", case_tag, ce
-                 ));
-        if (root) for (int i = 0; i < TreeArity; i++) expected[8*index+i] = 1'b1;
-        else expected[r] = 1'b1;
-        tb_check(locks == expected, $sformatf(
-                 "%s: REGION_LOCK %h, expected %h", case_tag, locks, expected));
-        foreach (expected[i]) if (expected[i]) tb_ref_pkg::mp_locked[i] = 1;
-        region_write_read(case_tag, r, 0, (d + 1) % NumCores);
-      end
+              "%s: CE_COUNT %0d, %0d records, REGION_LOCK %h", case_tag, ce, seen.size(), locks));
+      tb_check(ce == 2, $sformatf("%s: CE_COUNT %0d, expected 2", case_tag, ce));
+      foreach (seen[i])
+      tb_error($sformatf(
+               "%s: unexpected record class %0d line %h", case_tag, seen[i].cls, seen[i].addr));
+      tb_check(locks == '0, $sformatf("%s: REGION_LOCK %h, expected none", case_tag, locks));
+      tb_top.mp_read_epoch(r, epoch_after);
+      tb_top.mp_read_root(c.root ? c.index : 0, root_after);
+      tb_check(epoch_after == epoch_before && root_after == root_before, $sformatf(
+               "%s: value changed (epoch %0d to %0d, root %h to %h)",
+               case_tag,
+               epoch_before,
+               epoch_after,
+               root_before,
+               root_after
+               ));
+      foreach (locks[i]) if (locks[i]) tb_ref_pkg::mp_locked[i] = 1;
+      region_write_read(case_tag, r, !locks[r], (k + 1) % NumCores);
       settle(20000);
       take_records({case_tag, ": traffic after"}, seen);
       tb_check(seen.size() == 0, $sformatf("%s: records made by the traffic after", case_tag));
