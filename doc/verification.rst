@@ -429,6 +429,96 @@ write-path figures. The sequences are in ``dv/tb/tb_to_tests.sv``.
        write of each round, summed over the rounds, must reach 0.30 lines per
        cycle. A first round in a plaintext region is printed for comparison
 
+Memory protection order and WriteUnique streaming tests
+-------------------------------------------------------
+
+The tests in ``dv/mpord/tests.list`` check the order points of memory
+protection at the top level and measure WriteUnique streaming. The sequences
+are in ``dv/tb/tb_mpord_tests.sv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Stimulus and check
+   * - ``mpord_md_tag_lockdown``
+     - Lines of an encrypt-only and two integrity regions are written and
+       read, so that their metadata is cached. Two bits are flipped in the
+       tag row of one line's leaf counter line, and core 0 reads that line
+       while the other five ports send reads and WriteUniques of lines whose
+       metadata lies in other rows, in the same cycle and up to four cycles
+       later. The burst is run three times, each after a reset, with the
+       others sent zero, one and two cycles later. The read that meets the
+       bad tag and every request decided after it must be refused (poisoned
+       CompData, or Comp with ``err`` and no memory write), with one
+       metadata uncorrectable record at address zero and a count of 1, and
+       every encrypted region locked. Later requests to every encrypted
+       region from every port are refused, plaintext ones are served, and
+       after the encrypt-only region is initialized again it serves while
+       the other two still refuse
+   * - ``mpord_epoch_double``
+     - One bit of an epoch's or root counter's code word is flipped, and a
+       second bit of the same word one to six cycles later (one to four for
+       root counters), once more with the same bit flipped back. The
+       testbench notes each edge at which the block writes the word, and at
+       least one second flip must fall in the cycle of the repair. Each case
+       must raise CE_COUNT by 2 with no record and no lockdown, leave the
+       epoch and root counter registers unchanged, and the region must
+       still serve a write and a read
+   * - ``mpord_first_cycle``
+     - Random traffic in a plaintext, an encrypt-only and an integrity
+       region is cut by a reset, twice. During the filter clear every port
+       queues three accesses (one per region), and firmware loads new keys
+       and initializes one of the encrypted regions again. Each port must
+       send its first access in the cycle after its first credit. Accesses
+       to the initializing region are refused without a record, the others
+       are served with the reference model's data (the other encrypted
+       region is plaintext until it is initialized too). After both
+       initializations every port writes and reads a line in each mode
+   * - ``perf_wu_stream_plain``, ``perf_wu_stream_int``
+     - The DMA agent writes 512 consecutive lines with WriteUnique, keeping
+       48 in flight, in a plaintext or an integrity region with a 60-cycle
+       memory. Before the measured pass the cores take every eighth line in
+       M, in S with two sharers or in E, so those WriteUniques snoop, and
+       every fourth WriteUnique has a random partial mask. The rate between
+       the 64th and the 448th completion is printed as ``PERF`` with lines
+       per cycle. Every memory write is checked by the reference model, the
+       held lines must have been snooped away, and every line is read back
+
+The first-cycle rule of the data path cannot be seen at the ports, because
+no request reaches the data path before the snoop filter clear has ended, so
+``mpord_first_cycle`` checks the first credit after a reset and relies on
+the data path's own assertion for the rest. A region initialization takes
+about 2,200 cycles at full size, longer than the 516 cycles to the first
+credit, so no encrypted region is active when the first accesses arrive.
+
+``mpord_md_tag_lockdown`` makes two assumptions of its own. The
+specification does not say which tag row holds a metadata line, so the test
+takes the row as the line's index modulo the number of rows, and checks that
+the read of the target line then finds the bad tag. The order point is the
+entry into the metadata cache pipeline, which the ports do not show, so the
+test takes the order of the decisions of the request pipeline instead,
+because a read takes its counter after its decision and a WriteUnique after
+its data.
+
+The requirements give no target for WriteUnique streaming, so the two
+``perf_wu_stream`` tests check data only and report their figure. The last
+run measured the figures below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Measured by
+   * - WriteUnique streaming from the DMA port, plaintext region
+     - 0.314 lines per cycle
+     - ``make test`` (``perf_wu_stream_plain``)
+   * - WriteUnique streaming from the DMA port, integrity region
+     - 0.096 lines per cycle
+     - ``make test`` (``perf_wu_stream_int``)
+
 Formal proofs
 -------------
 

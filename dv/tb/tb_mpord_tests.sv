@@ -920,6 +920,29 @@ module tb_mpord_tests;
             ));
   endtask
 
+  // Read lines with ReadOnce from one agent, several in flight; the agent checks the data
+  task automatic read_back(input string tag, input int unsigned a, input line_addr_t lines[$]);
+    int unsigned in_flight[$];
+    foreach (lines[i]) begin
+      while (in_flight.size() >= MaxOutstanding) begin
+        @(posedge tb_top.clk);
+        while (in_flight.size() != 0 && tb_top.cmd_finished(
+            a, in_flight[0]
+        )) begin
+          tb_result_t r = tb_top.cmd_result(a, in_flight.pop_front());
+          tb_check(served(r), $sformatf("%s: read back of %h failed", tag, r.addr));
+        end
+      end
+      @(negedge tb_top.clk);
+      in_flight.push_back(tb_top.post_cmd(a, request_cmd(ReqReadOnce, lines[i], '0)));
+    end
+    while (in_flight.size() != 0) begin
+      tb_result_t r;
+      wait_cmd(a, in_flight.pop_front(), 20000, r);
+      tb_check(served(r), $sformatf("%s: read back of %h failed", tag, r.addr));
+    end
+  endtask
+
   task automatic test_wu_stream(input string name, input region_mode_e mode);
     localparam int unsigned Lines = 512;
     region_t r = (mode == ModePlain) ? RegionPlain : RegionInt;
@@ -995,11 +1018,7 @@ module tb_mpord_tests;
       tb_check(tb_top.core_state(c, a) == StateI, $sformatf(
                "%s: core %0d still holds %h after the WriteUnique", name, c, a));
     end
-    foreach (lines[i]) begin
-      tb_result_t res;
-      tb_top.agent_req(PortDebug, ReqReadOnce, lines[i], '0, '0, 0, res);
-      tb_check(served(res), $sformatf("%s: read back of %h failed", name, lines[i]));
-    end
+    read_back(name, PortDebug, lines);
     if (mode == ModePlain) begin
       tb_top.u_mp_tests.finish_traffic();
       tb_top.check_records();
