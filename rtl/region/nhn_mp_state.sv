@@ -83,6 +83,16 @@ module nhn_mp_state
   root_mask_t                     root_fresh;
 
   // One faulty word repaired per cycle
+  item_mask_t                     owed_q;
+  item_mask_t                     owed_d;
+  item_mask_t                     flagged_q;
+  item_mask_t                     changed;
+  item_mask_t                     hit_now;
+  item_mask_t                     written;
+  item_mask_t                     item_fresh;
+  item_mask_t                     item_ue_q;
+  item_mask_t                     rr_used;
+  item_mask_t                     second;
   item_mask_t                     faulty;
   item_mask_t                     rr_pick;
   logic          [  ItemIdxW-1:0] rr_idx;
@@ -273,11 +283,13 @@ module nhn_mp_state
   assign epoch_o = epoch_now;
   assign root_o = root_now;
 
-  // Pick one faulty word per cycle from the registered flags, leaving out
-  // words written at the last edge. An increment of a root that is faulty
-  // now takes the pick, so that its fault is reported before it is
-  // overwritten.
-  assign faulty = {(root_ce_q | root_ue_q) & ~root_fresh, (epoch_ce_q | epoch_ue_q) & ~epoch_fresh};
+  // Pick one faulty word per cycle from the registered flags and the words
+  // that still owe a report, leaving out words written at the last edge. An
+  // increment of a root that is faulty now takes the pick, so that its fault
+  // is reported before it is overwritten.
+  assign flagged_q = {root_ce_q | root_ue_q, epoch_ce_q | epoch_ue_q};
+  assign item_fresh = {root_fresh, epoch_fresh};
+  assign faulty = (flagged_q | owed_q) & ~item_fresh;
   assign forced = root_incr_valid_i && (root_ce[root_incr_idx_i] || root_ue[root_incr_idx_i]);
 
   nhn_rr_arb #(
@@ -407,6 +419,29 @@ module nhn_mp_state
       .code_o(incr_root_code)
   );
 
+  // Keep a report owed for a fault that a write would hide. A word whose
+  // decode changed in the cycle of its own repair got a second fault, which
+  // the repair overwrote with the value corrected before it. A word written
+  // by another command while it shows an error can only be an epoch
+  // saturated under a lost root. A flagged word not picked stays owed, so
+  // that a fault whose bit flips back is still reported.
+  assign hit_now = {root_ce | root_ue, epoch_ce | epoch_ue};
+  assign changed = {root_ce ^ root_ce_q, epoch_ce ^ epoch_ce_q} |
+      {root_ue ^ root_ue_q, epoch_ue ^ epoch_ue_q};
+  assign item_ue_q = {root_ue_q, epoch_ue_q};
+  assign written = {incr_mask | pick_root, lock_regions | raise_mask | pick_epoch};
+  assign rr_used = forced ? '0 : rr_pick;
+  assign second = (rr_used & ~item_ue_q & changed) | (written & ~pick & hit_now);
+  assign owed_d = ((owed_q | (flagged_q & ~item_fresh)) & ~pick) | second;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else begin
+      owed_q <= owed_d;
+    end
+  end
+
   // Region state and mode, the new mode taking force when initialization ends
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -450,6 +485,9 @@ module nhn_mp_state
 
   `NHN_ASSERT_INIT(roots_cover_regions, NumRegions == NumRoots * RegionsPerRoot)
   `NHN_ASSERT_ONEHOT0(one_pick, pick, clk_i, rst_ni)
+  `NHN_ASSERT(picked_word_owed_or_flagged, pick_valid && !forced |-> (pick & faulty) != '0, clk_i,
+              rst_ni)
+  `NHN_ASSERT(hidden_fault_owed, (written & hit_now & ~pick) != '0 |=> owed_q != '0, clk_i, rst_ni)
   `NHN_ASSERT_ONEHOT0(one_command, {init_start_i, init_raise_i, init_finish_i}, clk_i, rst_ni)
   `NHN_ASSERT(start_active_region, init_start_i |-> state_q[init_region_i] == RegionActive, clk_i,
               rst_ni)

@@ -72,6 +72,7 @@ module nhn_mp_state_tb;
   region_mask_t    expect_lock;
   region_mask_t    seen_lock;
   report_t         expected     [         $];
+  report_t         optional     [         $];
 
   // Bit flips, applied at the next falling edge
   epoch_code_t     epoch_flip   [NumRegions];
@@ -234,10 +235,17 @@ module nhn_mp_state_tb;
         foreach (expected[i]) begin
           if (found < 0 && expected[i].cls == err.cls && expected[i].addr == err.addr) found = i;
         end
-        if (found < 0) begin
-          fail($sformatf("unexpected report class %0d address %h", err.cls, err.addr));
-        end else begin
+        if (found >= 0) begin
           expected.delete(found);
+        end else begin
+          foreach (optional[i]) begin
+            if (found < 0 && optional[i].cls == err.cls && optional[i].addr == err.addr) found = i;
+          end
+          if (found < 0) begin
+            fail($sformatf("unexpected report class %0d address %h", err.cls, err.addr));
+          end else begin
+            optional.delete(found);
+          end
         end
         if (err.keyid != '0 || err.port != '0) fail("report with key ID or port");
       end
@@ -307,6 +315,7 @@ module nhn_mp_state_tb;
     end
     for (int r = 0; r < NumRegions; r++) epoch_unknown[r] = 1'b0;
     expected.delete();
+    optional.delete();
     expect_lock = '0;
     seen_lock   = '0;
     step(3);
@@ -322,6 +331,7 @@ module nhn_mp_state_tb;
     end
     step(3);
     if (expected.size() != 0) fail($sformatf("%0d faults never reported", expected.size()));
+    optional.delete();
     if (seen_lock !== expect_lock) begin
       fail($sformatf("locked regions %h, expected %h", seen_lock, expect_lock));
     end
@@ -549,6 +559,93 @@ module nhn_mp_state_tb;
     end
   endtask
 
+  // Second faults that meet a write of the word
+
+  // Flip the given bits of a word at the next falling edge and expect one
+  // correctable report of it
+  task automatic flip_word_bits(bit is_root, int unsigned index, root_code_t bits);
+    if (is_root) begin
+      root_flip[index] = bits;
+      expected.push_back('{ErrCorrectable, region_line(index * RegionsPerRoot), cycle + ReportBound
+                         });
+    end else begin
+      epoch_flip[index] = EpochCodeW'(bits);
+      expected.push_back('{ErrCorrectable, region_line(index), cycle + ReportBound});
+    end
+  endtask
+
+  // Let the flips of this falling edge land before new ones are set
+  task automatic next_edge();
+    @(negedge clk);
+    #2;
+  endtask
+
+  // A single flip, then a second one on the same word the given number of
+  // falling edges later. With one faulty word the repair is written in the
+  // cycle after the first flip, so a delay of one puts the second flip in
+  // the repair's cycle. Both are counted and nothing is locked.
+  task automatic second_flip(bit is_root, int unsigned index, int unsigned delay, bit same_bit);
+    int unsigned width;
+    int unsigned first;
+    int unsigned other;
+    width = is_root ? RootCodeW : EpochCodeW;
+    first = $urandom_range(width - 1);
+    other = (first + $urandom_range(1, width - 1)) % width;
+    #2;
+    flip_word_bits(is_root, index, root_code_t'(1) << first);
+    next_edge();
+    for (int unsigned i = 1; i < delay; i++) next_edge();
+    flip_word_bits(is_root, index, root_code_t'(1) << (same_bit ? first : other));
+    next_edge();
+    wait_reports();
+  endtask
+
+  task automatic test_second_fault();
+    int unsigned r;
+    int unsigned n;
+    int unsigned x;
+    $display("second_fault: a second flip in the cycle of the repair and after it");
+    for (int k = 0; k < 8; k++) begin
+      for (int unsigned delay = 1; delay <= 3; delay++) begin
+        for (int same = 0; same < 2; same++) begin
+          second_flip(1'b0, $urandom_range(NumRegions - 1), delay, same[0]);
+          second_flip(1'b1, $urandom_range(NumRoots - 1), delay, same[0]);
+        end
+      end
+    end
+    $display("  %0d reports", reports);
+
+    // A flip that goes away before its word is taken up is still reported.
+    // Which of two flagged words goes first is free, so the word whose bit
+    // flips back may instead meet its repair and be counted twice.
+    $display("second_fault: a flip that goes away before its word is taken up");
+    for (int k = 0; k < 16; k++) begin
+      r = $urandom_range(NumRegions - 1);
+      x = (r + $urandom_range(1, NumRegions - 1)) % NumRegions;
+      n = $urandom_range(EpochCodeW - 1);
+      #2;
+      flip_word_bits(1'b0, x, root_code_t'(1) << $urandom_range(EpochCodeW - 1));
+      flip_word_bits(1'b0, r, root_code_t'(1) << n);
+      next_edge();
+      epoch_flip[r] = epoch_code_t'(1) << n;
+      optional.push_back('{ErrCorrectable, region_line(r), cycle + ReportBound});
+      next_edge();
+      wait_reports();
+    end
+
+    // An epoch that faults in the cycle in which a lost root saturates it
+    $display("second_fault: an epoch flip as its lost root saturates it");
+    n = $urandom_range(NumRoots - 1);
+    r = n * RegionsPerRoot + $urandom_range(RegionsPerRoot - 1);
+    #2;
+    flip_root(n, 2);
+    next_edge();
+    flip_word_bits(1'b0, r, root_code_t'(1) << $urandom_range(EpochCodeW - 1));
+    next_edge();
+    wait_reports();
+    $display("  %0d reports in all", reports);
+  endtask
+
   // Random commands, increments and flips
   task automatic test_random(int unsigned count);
     $display("random: %0d cycles", count);
@@ -614,6 +711,11 @@ module nhn_mp_state_tb;
       end
       "random": test_random(20000);
       "reset":  test_reset(5);
+      "second_fault": begin
+        test_faults();
+        test_second_fault();
+        test_random(2000);
+      end
       "preset": begin
         test_preset();
         test_random(2000);
