@@ -449,7 +449,13 @@ Metadata cache pipeline
    array. Stage 3 (``nhn_md_apply``) corrects the data and applies the access,
    and stage 4 (``nhn_md_finish``) writes both arrays, answers, parks the
    operation and sends the MSHR command. A walk's counter increment is added
-   in stage 4, after the field was selected from the corrected line. The victim choice in stage 2 works
+   in stage 4, after the field was selected from the corrected line. An
+   uncorrectable tag found in stage 3 locks every encrypted region, and the
+   lock reaches ``region_locked_i`` three cycles later through the error
+   unit. Until it does, the pipeline holds the covered regions in a mask,
+   and stage 2 registers for stage 3 whether the access it passes on falls
+   under it, so that stage 3 fails every covered access behind the one that
+   found the tag with one more flop input on its outcome. The victim choice in stage 2 works
    from flops: stage 1 registers the pinned ways and the dirty and client
    flags of the operation's MSHR. The MSHR lines are compared with the
    operation in stage 2 against the lines they will hold in stage 3, and the
@@ -477,7 +483,14 @@ Region state
    encoded from these copies. A word written at the last edge is shown and
    used with its written value until its copy catches up. Raise readiness
    and the increment of a faulty root look at the code word as it is now,
-   so that a fault is reported before a write replaces the word.
+   so that a fault is reported before a write replaces the word. A register
+   of owed reports keeps one flag per word. It is set for a flagged word
+   that was not picked, for a word whose decode changed in the cycle of its
+   own repair (a second fault, which the repair overwrites with the value
+   corrected before it) and for an epoch that shows an error while a lost
+   root saturates it, and it is cleared when the word is picked. The pick
+   takes the registered flags and the owed flags, so every fault that the
+   decode showed is reported once.
 
 Crypto clients
    ``cry_client_req_t`` and ``cry_client_rsp_t``. A client asks only when it

@@ -324,13 +324,11 @@ Weaknesses
        still hold the line (found by reasoning, not in a test)
    * - A request ordered within a cycle of its core being fenced
      - The fence is read in stage C, so such a request is decided without it
-   * - Accesses past stage 2 of the metadata pipeline when an
-       uncorrectable tag is found
-     - Accesses to other lines in the next one or two cycles can be served
-       before the lockdown reaches the pipeline (found by reading the RTL,
-       not seen in a test)
-   * - A second fault on an epoch in the cycle its repair is written
-     - It is overwritten without a report
+   * - A second fault of two or more bits on an epoch or root counter in
+       the cycle of its repair
+     - The word then holds three or more flipped bits, which SECDED need
+       not detect, so the fault can go unreported. The repair still writes
+       the value corrected before it
    * - ``MD_BASE`` is read when MSHR links are decoded
      - It must not change while metadata is in use, as the interface
        specification requires

@@ -25,6 +25,7 @@ module nhn_md_apply
     input  md_line_t                          evict_line_i,
     input  logic                              tag_ce_i,
     input  logic                              tag_ue_i,
+    input  logic                              lost_i,
     input  logic                              replace_node_i,
     // Line taken from an access ahead
     input  logic                              fwd_i,
@@ -154,13 +155,15 @@ module nhn_md_apply
       ahead_act_i == ActPark);
 
   // Fail an access that finds a lost tag in its set when the lockdown it
-  // raises covers the line, even on a hit in a sound way. Stage 2 decided
-  // before the lock, and an encrypt-only read needs no other line to fail it.
-  assign tag_fail = tag_ue_i && op_i.pop == PopAccess && op_i.acc != AccZero && !md_is_top(
+  // raises covers the line, even on a hit in a sound way, and every access
+  // behind it that the lockdown covers. Stage 2 decided before the lock, and
+  // an encrypt-only read needs no other line to fail it.
+  assign tag_fail = lost_i || (tag_ue_i && op_i.pop == PopAccess && op_i.acc != AccZero &&
+                                !md_is_top(
       op_i.line
   ) && region_encrypted_i[md_line_region(
       op_i.line
-  )];
+  )]);
 
   always_comb begin
     new_line = md_apply(op_i.acc, op_i.idx, op_i.value, line, modified_o, overflow_o);

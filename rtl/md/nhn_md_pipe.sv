@@ -103,6 +103,7 @@ module nhn_md_pipe
   md_line_t                          p3_evict_line_q;
   logic                              p3_tag_ce_q;
   logic                              p3_tag_ue_q;
+  logic                              p3_lost_q;
   logic                              p3_fwd_q;
   logic                              p3_drop_q;
   logic                              p3_drop_fail_q;
@@ -435,16 +436,42 @@ module nhn_md_pipe
   assign p2_read_way = p2_way;
   assign p2_stall = p2_read && p4_valid && p4_wr_data;
 
+  // Fail every access behind one that found a lost tag, until the lockdown
+  // reaches the decision in stage 2. The lock takes three cycles to come back
+  // through the error unit, so each covered region is held here until
+  // region_locked_i shows it, and the flag is registered into stage 3 to keep
+  // it off the stage 3 outcome.
+  region_mask_t tag_lost_q;
+  region_mask_t tag_lost_now;
+  logic         p2_lost;
+
+  assign tag_lost_now = tag_lost_q | ((p3_valid_q && p3_tag_ue_q) ? region_encrypted_i : '0);
+  assign p2_lost = p2_op_q.pop == PopAccess && p2_op_q.acc != AccZero && !md_is_top(
+      p2_op_q.line
+  ) && tag_lost_now[md_line_region(
+      p2_op_q.line
+  )];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_lost_q <= '0;
+    end else begin
+      tag_lost_q <= tag_lost_now & ~region_locked_i;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p3_valid_q <= 1'b0;
       p3_op_q    <= '0;
       p3_act_q   <= ActNone;
+      p3_lost_q  <= 1'b0;
     end else begin
       p3_valid_q <= p2_valid_q && !p2_stall;
       if (p2_valid_q && !p2_stall) begin
-        p3_op_q  <= p2_op_q;
-        p3_act_q <= p2_act;
+        p3_op_q   <= p2_op_q;
+        p3_act_q  <= p2_act;
+        p3_lost_q <= p2_lost;
       end
     end
   end
@@ -527,6 +554,7 @@ module nhn_md_pipe
       .evict_line_i      (p3_evict_line_q),
       .tag_ce_i          (p3_tag_ce_q),
       .tag_ue_i          (p3_tag_ue_q),
+      .lost_i            (p3_lost_q),
       .replace_node_i    (p3_replace_node_q),
       .fwd_i             (p3_fwd_q),
       .drop_i            (p3_drop_q),
@@ -691,6 +719,8 @@ module nhn_md_pipe
               clk_i, rst_ni)
   `NHN_ASSERT(no_read_write_clash, !(data_we && p2_valid_q && p2_read && !p2_stall), clk_i, rst_ni)
   `NHN_ASSERT(no_tag_clash, !(tag_we && p0_move), clk_i, rst_ni)
+  `NHN_ASSERT(lost_access_not_served,
+              p3_valid_q && p3_lost_q |-> p3_act != ActCache && p3_act != ActMshr, clk_i, rst_ni)
   `NHN_ASSERT(stage1_room, p0_move |-> !p1_valid_q || p1_move, clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(stage_valid_known, {p0_valid_q, p1_valid_q, p2_valid_q, p3_valid_q, p4_valid},
                     clk_i, rst_ni)

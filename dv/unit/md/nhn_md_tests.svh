@@ -273,6 +273,63 @@ task automatic test_tag_hit();
     fail("uncorrectable tag did not lock every encrypted region");
 endtask
 
+// Accesses that enter the pipeline right behind the one that finds an
+// uncorrectable tag hit sound lines of other sets, and must fail under its
+// lockdown, while an access just ahead of it is served
+task automatic test_tag_lost();
+  page_addr_t ys          [8];
+  page_addr_t px;
+  md_set_t    sx;
+  bit         clash;
+  line_data_t leaf_before;
+  for (int i = 0; i < 8; i++) begin
+    ys[i] = page_of(region_t'(20 + i), 18'h0400 + 18'(i * 37));
+    write_line(ys[i], 6'd1, 6'd4);
+  end
+  drain();
+  foreach (ys[i]) send(0, MdOpRead, md_leaf_line(ys[i]));
+  drain();
+  expect_no_reports();
+
+  // Flip two bits of a tag in a set that none of the cached leaves uses
+  px = page_of(region_t'(28), 18'h2222);
+  do begin
+    px = page_addr_t'(px + 1);
+    sx = md_line_set(md_leaf_line(px));
+    clash = 1'b0;
+    foreach (ys[i]) if (md_line_set(md_leaf_line(ys[i])) == sx) clash = 1'b1;
+  end while (clash);
+  flip_tag(sx, md_way_t'(MdWays - 1), 3);
+  flip_tag(sx, md_way_t'(MdWays - 1), 8);
+  reports.delete();
+
+  $display("TB: hits behind an access that finds an uncorrectable tag");
+  expect_fail_all = 1'b0;
+  send(0, MdOpRead, md_leaf_line(ys[0]));
+  expect_fail_all = 1'b1;
+  send(0, MdOpRead, md_leaf_line(px));
+  for (int i = 1; i < 8; i++) begin
+    if (i == 3) send(0, MdOpIncrMinor, md_leaf_line(ys[i]), 6'd1);
+    else send(0, MdOpRead, md_leaf_line(ys[i]));
+  end
+  expect_fail_all = 1'b0;
+  drain();
+  expect_reports(ErrMdUncorrectable, 1, '0, 1'b1);
+  if (reports.size() != 1) fail($sformatf("%0d reports for one lost tag", reports.size()));
+  if ((region_locked & region_encrypted) != region_encrypted)
+    fail("uncorrectable tag did not lock every encrypted region");
+
+  // Unlock the regions and read back the leaf whose increment failed, which
+  // the model left unchanged
+  lock_clear = region_encrypted;
+  repeat (2) @(posedge clk);
+  lock_clear = '0;
+  reports.delete();
+  send(0, MdOpRead, md_leaf_line(ys[3]));
+  drain();
+  expect_no_reports();
+endtask
+
 task automatic test_random();
   pick_pages(48, 12);
   for (int round = 0; round < 3; round++) begin
@@ -911,6 +968,7 @@ task automatic run_test(string name);
     "late_bresp": test_late_bresp();
     "secded": test_secded();
     "tag_hit": test_tag_hit();
+    "tag_lost": test_tag_lost();
     "clean_all": test_clean_all();
     "set_burst": test_set_burst();
     "random": test_random();
