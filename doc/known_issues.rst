@@ -80,15 +80,11 @@ and counts it apart.
      - Encrypted WriteBacks from four cores in an integrity region reach
        0.100 lines per cycle against 0.30 (see Missed targets)
    * - ``mpord_md_tag_lockdown``
-     - Requests decided two to four cycles after the read that finds an
-       uncorrectable metadata tag are served: a ReadOnce of an encrypt-only
-       line gets data, and a WriteUnique of an integrity line gets Comp
-       without ``err`` although its data never reaches memory, which loses
-       the write
-   * - ``mpord_epoch_double``
-     - A second fault on an epoch or root counter in the cycle after the
-       first, in which the repair is written, is overwritten by the repair
-       and never counted (CE_COUNT rises by 1 instead of 2)
+     - A full-mask WriteUnique decided two to four cycles after the read that
+       finds an uncorrectable metadata tag gets WriteGo and then Comp without
+       ``err`` about 28 cycles after its request, but its data never reaches
+       memory, so the write is lost. It must fail with Comp and ``err``. The
+       reads behind the one that found the tag are refused as they must be
    * - Mutant 30 (``nhn_trk_table.sv``, CompData of a timed-out tracker),
        waived
      - No test kills it. It only changes the CompData fields of a tracker

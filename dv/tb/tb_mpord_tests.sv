@@ -323,7 +323,7 @@ module tb_mpord_tests;
           others[i].addr
       ) ? tb_top.u_mem.wr_count[others[i].addr] : 0;
       tb_info($sformatf(
-              "%s: agent %0d %s %h arrived %0d cycles after the target, decided %0d cycles after it, %0s",
+              "%s: agent %0d %s %h arrived %0d cycles after the target, decided %0d cycles after it, %0s%0s, done after %0d cycles, %0d memory writes",
               tag,
               others[i].agent,
               op_name(
@@ -336,7 +336,10 @@ module tb_mpord_tests;
                   others_result[i]
               ) ? "refused" : (served(
                   others_result[i]
-              ) ? "served" : "other")
+              ) ? "served" : "other"),
+              others_result[i].got_writego ? " after WriteGo" : "",
+              others_result[i].t_done - others_result[i].t_issue,
+              writes - wr_before[others[i].addr]
               ));
       tb_check(others_result[i].done && !others_result[i].aborted, $sformatf(
                "%s: agent %0d %s %h did not complete",
