@@ -1009,6 +1009,10 @@ module tb_mpord_tests;
     snoop_mark = tb_top.snoop_log.size();
     wu_pass(name, lines, 1, rate);
     settle(20000);
+    tb_info(
+        $sformatf(
+        "%s: %0d snoops sent during the measured pass", name, tb_top.snoop_log.size() - snoop_mark
+        ));
     $display("PERF %s lines_per_cycle=%.3f", name.substr(5, name.len() - 1), rate);
 
     // Held lines were snooped away, and every line reads back its last write
