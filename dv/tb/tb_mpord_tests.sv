@@ -94,7 +94,7 @@ module tb_mpord_tests;
     locks = {hi, lo};
   endtask
 
-  // Post a command between clock edges and return its agent's id
+  // Request command with random write data
   function automatic tb_cmd_t request_cmd(req_op_e op, line_addr_t addr, byte_mask_t mask);
     tb_cmd_t c = make_cmd(CmdReq, op, addr);
     c.mask = mask;
@@ -312,6 +312,7 @@ module tb_mpord_tests;
              target_result.poison,
              target_result.err
              ));
+    tb_check(decision_t.exists(target), $sformatf("%s: no decision seen for %h", tag, target));
     foreach (others[i]) begin
       longint arrival = request_cycle(others[i].agent, others[i].addr);
       bit after = decision_t.exists(
@@ -341,6 +342,8 @@ module tb_mpord_tests;
               others_result[i].t_done - others_result[i].t_issue,
               writes - wr_before[others[i].addr]
               ));
+      tb_check(decision_t.exists(others[i].addr), $sformatf(
+               "%s: no decision seen for %h", tag, others[i].addr));
       tb_check(others_result[i].done && !others_result[i].aborted, $sformatf(
                "%s: agent %0d %s %h did not complete",
                tag,
