@@ -148,11 +148,33 @@ Missed targets
      - 0.100 lines per cycle, exactly one line per ten cycles in every
        round (0.478 for the same traffic in plaintext). The data path alone
        takes 0.319 with the real serializer since its writes are staged in
-       a ring of four lines (``mpdata_ser_throughput_seed39``)
-     - The limit lies outside the data path's staging and has not been
-       traced. The next step is to follow one round through the trackers,
-       the serializer and the data path to find what admits one write per
-       ten cycles
+       a ring of four lines (``mpdata_ser_throughput_seed39``). A trial that
+       removed the limit below reached 0.159 and was not kept
+     - One round was followed with probes from the trackers' writes through
+       the data path, the serializer and the metadata cache to the memory
+       port. Every write takes a key ID update, a minor counter increment
+       and a data MAC word from the serializer, which reach the metadata
+       cache through one client queue of two entries. The increment must
+       wait at the head of that queue until its key ID update has been
+       answered (about nine cycles through the metadata pipeline), so that
+       the key ID line is cached before the leaf's version rises, and it
+       holds every request behind it meanwhile. The serializer therefore
+       takes one increment per round trip, and the data path's counter
+       queue and the trackers' writes back up behind it. The trial set a
+       waiting increment aside in one of four entries and let the requests
+       behind it go on. It gave 0.159. The metadata pipeline then took a
+       serializer request in 47% of the cycles of a round and refused issue
+       in another 29% while stage 4 wrote its single-port tag or data array
+       (read from the issue condition, the split between the two was not
+       measured), and a write needs three such requests, so the rate stays
+       near 0.16. The same trial hung seven metadata cache unit tests at the
+       layout size. In the hung runs nine MSHRs were fetching key ID lines
+       and their leaves, and client requests were held for lack of spare
+       MSHRs, which the head-of-line wait had kept from happening; the cycle
+       was not traced further. The next step is a data array that can be
+       read and written in one cycle (two banks, or a 1R1W array), and a
+       bound on the key ID line misses in flight before increments are set
+       aside
    * - 450 MHz at the ASAP7 slow corner, full size (``make synth``)
      - +5.97 ps on the synthesis tool's layout estimate, -384.3 ps on an
        ideal clock, 601,800 cells, on this release's pipeline changes before
