@@ -1442,6 +1442,7 @@ module tb_top;
   tb_fault_tests u_fault_tests ();
   tb_to_tests u_to_tests ();
   tb_fence_tests u_fence_tests ();
+  tb_mpord_tests u_mpord_tests ();
   tb_cover u_cover ();
 `endif
 
@@ -1489,6 +1490,8 @@ module tb_top;
       u_to_tests.run(test_name);
     end else if (u_fence_tests.has(test_name)) begin
       u_fence_tests.run(test_name);
+    end else if (u_mpord_tests.has(test_name)) begin
+      u_mpord_tests.run(test_name);
     end else begin
       u_tests.run(test_name);
     end
