@@ -2981,6 +2981,232 @@ module nhn_pipe_tb;
     $display("[%0d] fenced: every request of the fenced core refused", cycle);
   endtask
 
+  // Entries that list a fenced core: written without it, poisoned when it was the Unique holder
+  task automatic test_fence_entries();
+    sf_set_entries_t entries;
+    line_addr_t      unique_line;
+    line_addr_t      shared_line;
+    line_addr_t      lone_line;
+    line_addr_t      refused_line;
+    line_addr_t      victim_line;
+    int              vt;
+    int              way;
+    flow_e           flow;
+    bit              way_valid;
+
+    unique_line  = line_of(32'h3200, sf_set_t'(320));
+    shared_line  = line_of(32'h3210, sf_set_t'(321));
+    lone_line    = line_of(32'h3220, sf_set_t'(322));
+    refused_line = line_of(32'h3230, sf_set_t'(323));
+    victim_line  = line_of(32'h3240, sf_set_t'(324));
+    entries      = '0;
+    entries[2]   = table_entry(unique_line, 1'b1, 4'b0100, 1'b0, 3);
+    preload_set(sf_set_t'(320), entries);
+    entries    = '0;
+    entries[4] = table_entry(shared_line, 1'b0, 4'b0101, 1'b0, 3);
+    preload_set(sf_set_t'(321), entries);
+    entries    = '0;
+    entries[6] = table_entry(lone_line, 1'b0, 4'b0100, 1'b0, 3);
+    preload_set(sf_set_t'(322), entries);
+    entries    = '0;
+    entries[8] = table_entry(refused_line, 1'b0, 4'b0110, 1'b0, 3);
+    preload_set(sf_set_t'(323), entries);
+    fenced[2] = 1'b1;
+    tick(2);
+
+    // A fenced Unique holder may have held dirty data, so a read from memory gets poison
+    $display("[%0d] fence entries: read of a line whose Unique holder is fenced", cycle);
+    request_flow(1, ReqReadShared, unique_line, flow, way_valid);
+    if (flow != FlowPoisonData)
+      fail($sformatf("read of the fenced holder's line got flow %0d", flow));
+    way = find_way(unique_line);
+    if (way < 0 || !model[320][way].poison || model[320][way].presence != '0) begin
+      fail("the fenced holder's entry was not left poisoned without cores");
+    end
+
+    // A Shared entry only loses the fenced core, which gets no snoop
+    $display("[%0d] fence entries: ReadUnique of a line shared with a fenced core", cycle);
+    request_flow(1, ReqReadUnique, shared_line, flow, way_valid);
+    if (flow != FlowRead) fail($sformatf("ReadUnique of the shared line got flow %0d", flow));
+    way = find_way(shared_line);
+    if (way < 0 || model[321][way].presence != 4'b0010 || !model[321][way].is_unique ||
+        model[321][way].poison) begin
+      fail("the shared line is not Unique {1} after the ReadUnique");
+    end
+
+    // An entry left with nothing is removed by a request that writes no entry of its own
+    $display("[%0d] fence entries: ReadOnce of a line listed only by a fenced core", cycle);
+    request_flow(3, ReqReadOnce, lone_line, flow, way_valid);
+    if (flow != FlowReadOnce) fail($sformatf("ReadOnce of the lone line got flow %0d", flow));
+    if (find_way(lone_line) >= 0) fail("an entry listing only a fenced core was kept");
+
+    // A refused request leaves the entry as it is
+    $display("[%0d] fence entries: a refused request leaves the entry", cycle);
+    keyid_locked[3] = 1'b1;
+    tick(2);
+    request_flow(0, ReqReadShared, refused_line, flow, way_valid);
+    keyid_locked[3] = 1'b0;
+    tick(2);
+    if (flow != FlowPoisonData) fail($sformatf("request with a locked key ID got flow %0d", flow));
+    way = find_way(refused_line);
+    if (way < 0 || model[323][way].presence != 4'b0110) fail("a refused request changed the entry");
+
+    // A victim whose Unique holder is fenced sends no snoop and keeps its line poisoned
+    $display("[%0d] fence entries: victim of a line whose Unique holder is fenced", cycle);
+    victimize(sf_set_t'(324), victim_line, table_entry(victim_line, 1'b1, 4'b0100, 1'b0, 3), vt);
+    if (vt < 0) fail("no victim for the fenced holder's line");
+    drain();
+    if (!poison_table.exists(
+            victim_line
+        ) || !poison_table[victim_line].poison || poison_table[victim_line].presence != '0) begin
+      fail("the fenced holder's victim line is not in the table with its mark alone");
+    end
+    request_flow(0, ReqReadShared, victim_line, flow, way_valid);
+    if (flow != FlowPoisonData) fail($sformatf("read of the victim line got flow %0d", flow));
+    fenced = '0;
+    $display("[%0d] fence entries: every entry written without the fenced core", cycle);
+  endtask
+
+  // Wait until a tracker's operation is in stage D, so that what changes now is seen by D and not C
+  task automatic await_stage_d(int trk);
+    int waited;
+    waited = 0;
+    forever begin
+      foreach (flight[i]) begin
+        if (flight[i].trk == trk && flight[i].src inside {OpPort, OpWake} &&
+            flight[i].read_cycle >= 0 && flight[i].read_cycle + StageDelayD == cycle) begin
+          return;
+        end
+      end
+      tick();
+      if (++waited > 2000) begin
+        fail($sformatf("tracker %0d never reached stage D", trk));
+        return;
+      end
+    end
+  endtask
+
+  // Fences that take effect in the cycle of the decision, one cycle after C read the entry
+  task automatic test_fence_order();
+    sf_set_entries_t entries;
+    line_addr_t      absent;
+    line_addr_t      shared_line;
+    line_addr_t      evicted_line;
+    int              t;
+    int              way;
+    longint          at;
+
+    absent       = line_of(32'h3300, sf_set_t'(330));
+    shared_line  = line_of(32'h3310, sf_set_t'(331));
+    evicted_line = line_of(32'h3320, sf_set_t'(332));
+    entries      = '0;
+    entries[1]   = table_entry(shared_line, 1'b0, 4'b0101, 1'b0, 3);
+    preload_set(sf_set_t'(331), entries);
+    entries    = '0;
+    entries[3] = table_entry(evicted_line, 1'b0, 4'b1001, 1'b0, 3);
+    preload_set(sf_set_t'(332), entries);
+    tick(2);
+
+    // The requester's own fence, read in D, refuses a request that C decided unfenced
+    $display("[%0d] fence order: core 1 fenced in the cycle of its ReadShared's decision", cycle);
+    send(1, ReqReadShared, absent, 3);
+    await_pick(1, t, at);
+    await_stage_d(t);
+    fenced[1] = 1'b1;
+    wait_quiet();
+    if (last_alloc[t].flow != FlowPoisonData) begin
+      fail($sformatf("request decided as its core was fenced got flow %0d", last_alloc[t].flow));
+    end
+    if (find_way(absent) >= 0) fail("a request decided as its core was fenced added an entry");
+    drain();
+    expect_equal("requests fenced at the decision", late_fences, 1);
+
+    // A listed core fenced in the cycle of the decision is left out of the written entry
+    $display("[%0d] fence order: core 2 fenced as a ReadShared adds core 3 to its entry", cycle);
+    send(3, ReqReadShared, shared_line, 3);
+    await_pick(3, t, at);
+    await_stage_d(t);
+    fenced[2] = 1'b1;
+    wait_quiet();
+    drain();
+    way = find_way(shared_line);
+    if (way < 0 || model[331][way].presence != 4'b1001) begin
+      fail("the entry written in the cycle of the fence still lists the fenced core");
+    end
+
+    // An entry left with no core by that is removed
+    $display("[%0d] fence order: core 3 fenced as core 0 evicts their shared line", cycle);
+    send(0, ReqEvict, evicted_line, 3);
+    await_pick(0, t, at);
+    await_stage_d(t);
+    fenced[3] = 1'b1;
+    wait_quiet();
+    drain();
+    if (find_way(evicted_line) >= 0) fail("an entry left with only a fenced core was kept");
+    fenced = '0;
+    $display("[%0d] fence order: fences read in D", cycle);
+  endtask
+
+  // Victims that time out in an initializing region fence their silent cores, and a line that
+  // finds the table of poisoned lines full fences the cores it would have listed
+  task automatic test_fence_victims();
+    region_t    region;
+    line_addr_t init_line;
+    line_addr_t plain_line;
+    line_addr_t full_line;
+    line_addr_t line;
+    int         vt;
+
+    region     = region_t'(9);
+    init_line  = region_line(region, 1, sf_set_t'(340));
+    plain_line = line_of(32'h3410, sf_set_t'(341));
+    full_line  = line_of(32'h3420, sf_set_t'(342));
+
+    // A victim of an initializing region: the silent cores are fenced and nothing is entered
+    $display("[%0d] fence victims: victim of an initializing region times out", cycle);
+    region_locked[region] = 1'b1;
+    region_init[region]   = 1'b1;
+    tick(2);
+    victimize(sf_set_t'(340), init_line, table_entry(init_line, 1'b0, 4'b1010, 1'b0, 3), vt);
+    if (vt < 0) fail("no victim in the initializing region");
+    else time_out_victim(vt, 4'b1010, 1'b0);
+    drain();
+    if (fenced != 4'b1010) fail($sformatf("fenced %b, expected 1010", fenced));
+    if (poison_table.exists(init_line)) fail("the initializing region's victim entered the table");
+    region_init[region]   = 1'b0;
+    region_locked[region] = 1'b0;
+    fenced                = '0;
+    tick(2);
+
+    // The same timeout outside an initialization fences nobody and enters the line
+    $display("[%0d] fence victims: victim of an active region times out", cycle);
+    victimize(sf_set_t'(341), plain_line, table_entry(plain_line, 1'b0, 4'b1010, 1'b0, 3), vt);
+    if (vt < 0) fail("no victim in the active region");
+    else time_out_victim(vt, 4'b0010, 1'b0);
+    drain();
+    if (fenced != '0) fail($sformatf("fenced %b outside an initialization", fenced));
+    if (!poison_table.exists(plain_line) || poison_table[plain_line].presence != 4'b0010) begin
+      fail("the active region's victim is not in the table with its silent core");
+    end
+
+    // Fill the table, then a timed-out victim that cannot enter fences its silent core
+    $display("[%0d] fence victims: victim times out with the table full", cycle);
+    for (int i = 0; poison_table.size() < nhn_pipe_pkg::PoisonEntries; i++) begin
+      poison_victim(sf_set_t'(900 + i), i % NumCores, line);
+    end
+    victimize(sf_set_t'(342), full_line, table_entry(full_line, 1'b1, 4'b0100, 1'b0, 3), vt);
+    if (vt < 0) fail("no victim with the table full");
+    else time_out_victim(vt, 4'b0100, 1'b1);
+    drain();
+    if (fenced != 4'b0100) fail($sformatf("fenced %b with the table full, expected 0100", fenced));
+    if (poison_table.exists(full_line)) fail("a line entered the full table");
+    expect_equal("initialization fences", init_fences, 1);
+    expect_equal("full table fences", overflow_fences, 1);
+    expect_equal("table overflows", table_overflows, 1);
+    fenced = '0;
+    $display("[%0d] fence victims: silent cores fenced", cycle);
+  endtask
+
   // --------------------------------------------------------------------------
   // Filter repair after a snoop timeout
 
@@ -3490,6 +3716,7 @@ module nhn_pipe_tb;
     bit      with_ue;
     bit      with_locks;
     bit      with_marks;
+    bit      with_fences;
     sf_set_t sets        [$];
     longint  block_until;
     longint  lock_until;
@@ -3499,6 +3726,7 @@ module nhn_pipe_tb;
     with_ue    = $test$plusargs("ue");
     with_locks = $test$plusargs("locks");
     with_marks = $test$plusargs("marks");
+    with_fences = $test$plusargs("fences");
     lock_until = 0;
     for (int i = 0; i < hot_sets; i++) sets.push_back(sf_set_t'($urandom_range(SfSets - 1)));
     life_min       = 2;
@@ -3562,6 +3790,26 @@ module nhn_pipe_tb;
               core_mask_t'($urandom_range(15));
           info.owner = keyid_t'($urandom_range(3));
           repair_q.push_back('{t, info, 1'b0});
+          trk_repairing[t] = 1'b1;
+        end
+      end
+
+      // Fence up to two cores, and time out victims with random silent cores
+      if (with_fences && $countones(fenced) < 2 && $urandom_range(4999) == 0) begin
+        fenced[$urandom_range(NumCores-1)] = 1'b1;
+        $display("[%0d] random: cores %b fenced", cycle, fenced);
+      end
+      if (with_fences && $urandom_range(99) == 0) begin
+        int t;
+        t = $urandom_range(NumTrackers - 1);
+        if (trk_state[t] == TrkActive && trk_victim[t] && !trk_repairing[t] &&
+            trk_retire_at[t] > cycle + 2) begin
+          repair_info_t info;
+          info           = '0;
+          info.presence  = core_mask_t'($urandom_range(15));
+          info.is_unique = $countones(info.presence) == 1 && $urandom_range(1);
+          info.owner     = keyid_t'($urandom_range(3));
+          repair_q.push_back('{t, info, 1'b1});
           trk_repairing[t] = 1'b1;
         end
       end
@@ -3640,6 +3888,12 @@ module nhn_pipe_tb;
            writebacks_ce
            ));
     end
+    if (with_fences && (fenced == '0 || table_repairs == 0)) begin
+      fail($sformatf(
+           "random traffic missed an event: fenced %b, %0d victim timeouts", fenced, table_repairs
+           ));
+    end
+    fenced = '0;
     if ((with_locks && (page_waits == 0 || lock_avoided == 0)) || (with_marks && marks_done == 0) ||
         (with_ue && (rcv_starts == 0 || suspends == 0 || flushes == 0))) begin
       fail($sformatf(
@@ -4201,6 +4455,9 @@ module nhn_pipe_tb;
       "purge_table": test_purge_table();
       "purge_late_victim": test_purge_late_victim();
       "fenced": test_fenced();
+      "fence_entries": test_fence_entries();
+      "fence_order": test_fence_order();
+      "fence_victims": test_fence_victims();
       "poison_table": test_poison_table();
       "page_lock": test_page_lock();
       "marks": test_marks();
