@@ -171,13 +171,33 @@ Wake and repair
    retires.
 
 Fenced cores
-   C reads ``port_fenced_i`` for the request's port. A request of a fenced
-   port is decided without the filter and writes nothing to it: a read gets
+   ``fenced_i`` is the recovery controller's register of fenced cores. C
+   takes the fenced cores out of every way and the table line before the way
+   select: a fenced Unique holder leaves its entry poisoned, and a request
+   that is served and would leave its entry unwritten writes it back without
+   them, or removes it when nothing is left. Victims and repairs never list a
+   fenced core. D reads ``fenced_i`` again, as an AND with the requester's
+   core mask carried from C, so that a request decided in the cycle in which
+   its core's fence takes effect is refused. A refused request is decided
+   without the filter and writes nothing to it: a read gets
    ``FlowPoisonData``, CleanUnique and WriteUnique get ``FlowErrorComp``, an
    Evict gets ``FlowEvict``, and a WriteBack gets ``FlowFlushWriteBack`` with
    ``err`` set, also in flush mode. The tracker sends WriteGo for that
    WriteBack and drops its WriteData. No error is reported for these
-   requests.
+   requests. D also masks the written entry and a victim's holders with
+   ``fenced_i``, for the cores fenced while the operation moved from C to D.
+
+Fence requests
+   ``fence_req_o`` is a core mask, valid for one cycle, taken from D's
+   registers and the table's full flag. The pipeline keeps one bit per
+   tracker that is set when the tracker is taken as a victim and cleared
+   when it retires or is taken for a port request. E finds a repair of kind
+   ``RepairTable`` from such a tracker whose line's region is initializing,
+   and registers its presence, which is the victim's silent cores. C leaves
+   those cores out of the repair, and D requests their fence. D also
+   requests the fence of the cores of a repair that must enter a new table
+   line while all 16 lines are in use. A repair is always placed in D, which
+   an assertion checks, so neither request waits for the placement.
 
 Error reports
    Stage D has two report ports, each registered, which feed two sources of
@@ -241,7 +261,9 @@ tracker turns a snoop answered without data into a memory read, so no read
 takes the old line in between.
 
 A fenced core (``fenced`` from the recovery controller) is taken out of every
-snoop's targets and counts as having answered.
+snoop's targets and counts as having answered. The specification's Fenced
+cores section wants a snoop to a core fenced after its decision to count as
+unanswered instead, which this unit does not do yet.
 
 Snoop filter
 ------------
@@ -655,8 +677,7 @@ Drain, flush and clear
    was not asked for is dropped. A core whose FlushDone has not come
    FLUSH_TIMEOUT cycles after the request is fenced: the controller sets its
    bit of ``fenced``, drops its request, counts it as done and sends a snoop
-   timeout record of the core through the trackers' error output. The
-   request pipeline gets the fence as ``port_fenced``. When every core has sent FlushDone,
+   timeout record of the core through the trackers' error output. When every core has sent FlushDone,
    ``drain_busy`` is low and the pipeline is idle, the controller clears the
    filter with ``clear_req``. The recovery clear keeps each poisoned entry
    (line, owner and mark, with no core listed) and takes ``SfSets + 2``
@@ -667,3 +688,14 @@ End
    they were suspended, the supply resumes grants and an interrupted region
    initialization restarts its purge from the first set
    (``purge_restart``).
+
+Fences
+   ``fence_req_i`` is the OR of the request pipeline's and the trackers'
+   fence requests. The controller fences a requested core, or a core whose
+   FlushDone timed out, in the next cycle, in or out of a sequence. Each newly
+   fenced core gets one snoop timeout record, lowest core first, one per
+   cycle, from the second cycle after the request. A core fenced while the
+   sequence waits for its FlushDone counts as done, and a core fenced in the
+   cycle the SnpFlushAlls are requested is not asked. ``fenced`` goes to the
+   request pipeline, the snoop engine and FENCED, and only a reset clears
+   it.

@@ -56,6 +56,11 @@ Features not built
        of their own
    * - The full fault campaign (``make faults``, 2,000 faults in 100 shards)
      - Not run to its end; see Missed targets
+   * - Fences requested by the trackers (a snoop that times out while its
+       core still owes an answer to an earlier abandoned snoop of the same
+       tracker)
+     - The coherence subsystem ties the trackers' fence request to zero until
+       the trackers send one, so that event fences no core yet
    * - The protocol message model follows the earlier snoop timer
      - Its rule "home times out snoop" still starts the timer only once a
        snoop has left its queue, as the specification said before snoops
@@ -271,11 +276,6 @@ Weaknesses
        initialization
    * - A snoop timeout between the two beats of a forwarded line
      - Beat 0 carries data and beat 1 goes out poisoned with state I
-   * - An initialization does not end while a core leaves the
-       back-invalidations of a line of the region unanswered
-     - The purge takes the line from the table of poisoned lines again after
-       each snoop timeout, so the initialization waits one SNP_TIMEOUT per
-       attempt for as long as the core stays silent
    * - The purge visits a set again for every transaction on a line of the
        region in that set
      - Requests of an initializing region that keep arriving on one set can
@@ -323,13 +323,6 @@ Weaknesses
      - It no longer writes in parallel with the snoops, so that a timeout
        with a silent core can still drop its data. The cost in throughput
        has not been measured
-   * - A timed-out victim of an initializing region with the table of
-       poisoned lines full
-     - Its line locks the region, and the lock clears at the end of the
-       initialization, so its silent cores lose their entry while they may
-       still hold the line (found by reasoning, not in a test)
-   * - A request ordered within a cycle of its core being fenced
-     - The fence is read in stage C, so such a request is decided without it
    * - Accesses past stage 2 of the metadata pipeline when an
        uncorrectable tag is found
      - Accesses to other lines in the next one or two cycles can be served
@@ -337,6 +330,24 @@ Weaknesses
        not seen in a test)
    * - A second fault on an epoch in the cycle its repair is written
      - It is overwritten without a report
+   * - ``to_init_poison_table`` fails
+     - Its second half expects the rule before silent cores were fenced: a
+       victim of the initializing region that times out with core 1 silent
+       is back-invalidated again and core 1 ends in I, with no record at line
+       zero. Now core 1 is fenced (a snoop timeout record at line zero, port
+       1) and keeps its copy, which it can no longer use. The test's
+       expectations are to be taken from the specification again
+   * - A snoop to a core fenced in the cycle of its decision counts as
+       answered
+     - The decision reads the fences of listed cores in stage C, and the
+       snoop engine takes a fenced core out of the targets as a core that
+       answered. A forwarding read decided in that cycle can then read memory
+       where the specification gives poison at the snoop timeout (found by
+       reasoning, not in a test)
+   * - The bound on an initialization with silent cores allows 64 cycles from
+       a timeout to its repair in stage D
+     - The figure comes from the pipeline's priorities with at most eight
+       victims in flight, not from a measurement
    * - ``MD_BASE`` is read when MSHR links are decoded
      - It must not change while metadata is in use, as the interface
        specification requires
