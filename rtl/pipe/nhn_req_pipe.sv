@@ -162,6 +162,10 @@ module nhn_req_pipe
   logic                                table_full;
 
   // Fences of silent cores of victims in initializing regions
+  logic                                victim_take_q;
+  trk_idx_t                            victim_idx_q;
+  logic                                port_take_q;
+  trk_idx_t                            port_idx_q;
   trk_mask_t                           victim_trk_q;
   core_mask_t                          e_init_fence;
   core_mask_t                          c_init_fence_q;
@@ -277,15 +281,31 @@ module nhn_req_pipe
       .c_purge_trk_o    (c_purge_trk_q)
   );
 
-  // Remember which trackers work as victims, so that a repair can be told from a request's
+  // Remember which trackers work as victims, so that a repair can be told from a request's.
+  // The takes are registered first to keep the decode off the paths through A and D, which is
+  // safe because a victim's repair and a port tracker's retirement come many cycles later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_take_q <= 1'b0;
+      victim_idx_q  <= '0;
+      port_take_q   <= 1'b0;
+      port_idx_q    <= '0;
+    end else begin
+      victim_take_q <= d_take_rsv_o;
+      victim_idx_q  <= d_rsv_idx_i;
+      port_take_q   <= a_take_o;
+      port_idx_q    <= a_trk_idx_i;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       victim_trk_q <= '0;
     end else begin
       for (int t = 0; t < NumTrackers; t++) begin
-        if (d_take_rsv_o && (d_rsv_idx_i == trk_idx_t'(t))) begin
+        if (victim_take_q && (victim_idx_q == trk_idx_t'(t))) begin
           victim_trk_q[t] <= 1'b1;
-        end else if (retire_i[t] || (a_take_o && (a_trk_idx_i == trk_idx_t'(t)))) begin
+        end else if (retire_i[t] || (port_take_q && (port_idx_q == trk_idx_t'(t)))) begin
           victim_trk_q[t] <= 1'b0;
         end
       end
