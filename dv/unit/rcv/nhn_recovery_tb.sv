@@ -29,6 +29,7 @@ module nhn_recovery_tb;
   logic               purge_busy;
   logic               purge_restart;
   logic        [23:0] flush_timeout;
+  core_mask_t         fence_req;
   core_mask_t         fenced;
   logic               err_valid;
   err_report_t        err;
@@ -45,7 +46,7 @@ module nhn_recovery_tb;
       .flush_snp_sent_i(flush_snp_sent),
       .flush_done_i    (flush_done),
       .flush_timeout_i (flush_timeout),
-      .fence_req_i     ('0),
+      .fence_req_i     (fence_req),
       .fenced_o        (fenced),
       .err_valid_o     (err_valid),
       .err_o           (err),
@@ -77,6 +78,8 @@ module nhn_recovery_tb;
   int         max_done_delay;
   int         clear_cycles;
   bit         grants_in_settle;
+  int         p_fence;
+  core_mask_t fence_next;
 
   // Reference model of the sequence
   phase_e     model_phase;
@@ -88,6 +91,9 @@ module nhn_recovery_tb;
   int         model_elapsed;
   core_mask_t model_fenced;
   int         model_records    [NumCores];
+  core_mask_t model_pending;
+  bit         model_err_valid;
+  core_idx_t  model_err_port;
   int         records_seen     [NumCores];
   int         fences;
 
@@ -139,6 +145,15 @@ module nhn_recovery_tb;
       fail($sformatf("purge_restart %b, expected %b", purge_restart, model_restart));
     end
     if (fenced !== model_fenced) fail($sformatf("fenced %b, expected %b", fenced, model_fenced));
+    if (err_valid !== model_err_valid || (err_valid && err.port != port_idx_t'(model_err_port))) begin
+      fail($sformatf(
+           "fence record valid %b port %0d, expected %b port %0d",
+           err_valid,
+           err.port,
+           model_err_valid,
+           model_err_port
+           ));
+    end
     if (err_valid) begin
       if (err.cls != ErrSnpTimeout || err.addr != '0 || err.keyid != '0 || err.port >= NumCores) begin
         fail($sformatf(
@@ -166,11 +181,13 @@ module nhn_recovery_tb;
     bit         next_restart;
 
     core_mask_t expired;
+    core_mask_t fresh;
 
     next_phase   = model_phase;
     next_snp_req = model_snp_req & ~flush_snp_sent;
     next_done    = model_done;
     expired      = '0;
+    fresh        = fence_req & ~model_fenced;
     next_seen    = model_purge_seen || purge_busy;
     next_restart = 1'b0;
     case (model_phase)
@@ -181,8 +198,8 @@ module nhn_recovery_tb;
       PhaseDrain: begin
         if (!drain_busy) begin
           next_phase    = PhaseFlush;
-          next_snp_req  = ~model_fenced;
-          next_done     = model_fenced;
+          next_snp_req  = ~(model_fenced | fresh);
+          next_done     = model_fenced | fresh;
           model_elapsed = 0;
         end
       end
@@ -192,9 +209,9 @@ module nhn_recovery_tb;
         if (flush_timeout != 0 && model_elapsed == int'(flush_timeout)) begin
           expired = ~(model_done | flush_done) & ~model_fenced;
         end
+        fresh = fresh | expired;
         model_elapsed++;
-        next_done    = model_done | flush_done | expired;
-        next_snp_req = next_snp_req & ~expired;
+        next_done = model_done | flush_done | fresh;
         if (model_done == '1) next_phase = PhaseSettle;
       end
       PhaseSettle: begin
@@ -208,15 +225,23 @@ module nhn_recovery_tb;
       end
       default: fail("model phase");
     endcase
+    if (model_phase != PhaseDrain || drain_busy) next_snp_req = next_snp_req & ~fresh;
     model_event      = model_phase == PhaseIdle && rcv_start;
     model_phase      = next_phase;
     model_snp_req    = next_snp_req;
     model_done       = next_done;
     model_purge_seen = next_seen;
     model_restart    = next_restart;
-    model_fenced     = model_fenced | expired;
+    model_fenced     = model_fenced | fresh;
+
+    // Records go out one per cycle, lowest core first, from the second cycle after the fence
+    model_err_valid  = model_pending != '0;
+    model_err_port   = '0;
+    for (int c = NumCores - 1; c >= 0; c--) if (model_pending[c]) model_err_port = core_idx_t'(c);
+    if (model_err_valid) model_pending[model_err_port] = 1'b0;
+    model_pending = model_pending | fresh;
     for (int c = 0; c < NumCores; c++) begin
-      if (expired[c]) begin
+      if (fresh[c]) begin
         model_records[c]++;
         fences++;
       end
@@ -232,6 +257,9 @@ module nhn_recovery_tb;
     model_restart    = 1'b0;
     model_elapsed    = 0;
     model_fenced     = '0;
+    model_pending    = '0;
+    model_err_valid  = 1'b0;
+    model_err_port   = '0;
     for (int c = 0; c < NumCores; c++) begin
       model_records[c] = 0;
       records_seen[c]  = 0;
@@ -257,6 +285,8 @@ module nhn_recovery_tb;
     sf_busy        = 1'b0;
     purge_busy     = 1'b0;
     flush_timeout  = '0;
+    fence_req      = '0;
+    fence_next     = '0;
   endtask
 
   task automatic reset_all();
@@ -288,6 +318,11 @@ module nhn_recovery_tb;
     rcv_start = start_now;
     flush_done = '0;
     flush_snp_sent = '0;
+    fence_req = fence_next;
+    fence_next = '0;
+    if (p_fence != 0 && $urandom_range(9999) < p_fence) begin
+      fence_req[$urandom_range(NumCores-1)] = 1'b1;
+    end
 
     // Snoop engine: send a requested SnpFlushAll after its delay
     for (int c = 0; c < NumCores; c++) begin
@@ -401,7 +436,10 @@ module nhn_recovery_tb;
     purge_running = 1'b0;
     for (int c = 0; c < NumCores; c++) begin
       if (fenced_before[c] || model_fenced[c]) begin
-        if (dones_sent[c] != done_before[c] || snoops_sent[c] > sent_before[c] + 1 ||
+        // A core fenced on request may have sent its FlushDone before the fence
+        if ((dones_sent[c] != done_before[c] &&
+             (fenced_before[c] || p_fence == 0 || dones_sent[c] > done_before[c] + 1)) ||
+            snoops_sent[c] > sent_before[c] + 1 ||
             (fenced_before[c] && snoops_sent[c] != sent_before[c])) begin
           fail($sformatf(
                "fenced core %0d saw %0d SnpFlushAll and sent %0d FlushDone",
@@ -555,6 +593,109 @@ module nhn_recovery_tb;
     if (fences == 0) fail("no fence seen");
   endtask
 
+  // One cycle of the environment with a fence request from another unit
+  task automatic request_fence(core_mask_t cores);
+    fence_next = cores;
+    env_cycle(1'b0);
+  endtask
+
+  // Fence requests from other units, outside and inside a sequence
+  task automatic test_fence_request();
+    $display("fence_request: core 2 fenced outside a sequence");
+    max_life        = 20;
+    max_snoop_delay = 0;
+    max_done_delay  = 20;
+    p_pipe          = 20;
+    p_tracker       = 0;
+    flush_timeout   = '0;
+    request_fence(4'b0100);
+    idle(2);
+    check_records();
+    if (fenced != 4'b0100) fail($sformatf("fenced %b, expected 0100", fenced));
+
+    $display("fence_request: cores 0 and 3 in one cycle, core 2 again, records lowest first");
+    request_fence(4'b1101);
+    check_records();
+    if (fenced != 4'b1101) fail($sformatf("fenced %b, expected 1101", fenced));
+    expect_fences(3);
+
+    $display("fence_request: core 1 fenced while the sequence waits for its FlushDone");
+    for (int c = 0; c < NumCores; c++) begin
+      snoop_sent[c] = 1'b0;
+      done_sent[c]  = 1'b0;
+    end
+    add_trackers(2);
+    env_cycle(1'b1);
+    sequences++;
+    while (!snoop_sent[1] && model_active()) env_cycle(1'b0);
+    done_delay[1] = 1000000;
+    idle(5);
+    request_fence(4'b0010);
+    run_to_end(5000);
+    check_records();
+    if (fenced != 4'b1111) fail($sformatf("fenced %b, expected 1111", fenced));
+    if (clears != 1) fail("the sequence did not end with a clear");
+    expect_fences(4);
+
+    $display("fence_request: core 0 fenced in the cycle the SnpFlushAlls are asked for");
+    reset_all();
+    begin
+      int sent_before;
+      sent_before = snoops_sent[0];
+      for (int c = 0; c < NumCores; c++) begin
+        snoop_sent[c] = 1'b0;
+        done_sent[c]  = 1'b0;
+      end
+      max_life = 3;
+      p_pipe   = 0;
+      add_trackers(1);
+      env_cycle(1'b1);
+      sequences++;
+      while (model_phase == PhaseDrain && tracker_life.size() != 0) env_cycle(1'b0);
+      if (model_phase != PhaseDrain) fail("the drain ended before the fence (test set-up)");
+      request_fence(4'b0001);
+      if (model_phase != PhaseFlush) fail("the fence did not meet the start of the flush");
+      run_to_end(5000);
+      check_records();
+      if (snoops_sent[0] != sent_before) fail("a core fenced as the flush began got SnpFlushAll");
+      if (fenced != 4'b0001) fail($sformatf("fenced %b, expected 0001", fenced));
+      expect_fences(5);
+    end
+  endtask
+
+  task automatic expect_fences(int count);
+    if (fences != count) fail($sformatf("%0d fences, expected %0d", fences, count));
+  endtask
+
+  // Random fence requests in every phase, with FlushDone timeouts
+  task automatic test_fence_request_random();
+    int rounds;
+    rounds = 150;
+    $display("fence_request_random: %0d sequences with fence requests", rounds);
+    for (int r = 0; r < rounds; r++) begin
+      p_pipe          = $urandom_range(60);
+      p_tracker       = $urandom_range(30);
+      max_life        = 1 + $urandom_range(100);
+      max_snoop_delay = $urandom_range(40);
+      max_done_delay  = $urandom_range(400);
+      clear_cycles    = 1 + $urandom_range(100);
+      flush_timeout   = 24'(1 + $urandom_range(500));
+      p_fence         = 1 + $urandom_range(30);
+      idle($urandom_range(20));
+      one_sequence($urandom_range(10), 0);
+      if (model_fenced == '1) begin
+        p_fence = 0;
+        check_records();
+        reset_all();
+      end
+      if (errors > 10) break;
+    end
+    p_fence = 0;
+    check_records();
+    $display("fence_request_random: %0d fences", fences);
+    if (fences == 0) fail("no fence seen");
+  endtask
+
   // Reset in every phase, then a start in the first cycle after reset
   task automatic test_reset();
     for (int phase = PhaseDrain; phase <= PhaseClear; phase++) begin
@@ -608,6 +749,7 @@ module nhn_recovery_tb;
     max_done_delay = 100;
     clear_cycles = SfClearCycles;
     grants_in_settle = 1'b0;
+    p_fence = 0;
     reset_all();
     case (test_name)
       "directed": test_directed();
@@ -615,6 +757,8 @@ module nhn_recovery_tb;
       "reset": test_reset();
       "fence": test_fence();
       "fence_random": test_fence_random();
+      "fence_request": test_fence_request();
+      "fence_request_random": test_fence_request_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display("%0d sequences, %0d clears, %0d purge restarts", sequences, clears, restarts);
