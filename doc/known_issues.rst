@@ -207,6 +207,14 @@ Missed targets
    * - Tracker supply (``nhn_trk_supply``), from the ``seq_active_i`` input
      - -12 ps (+3 ps on the layout estimate)
      - Sequencer releases registered and the port limits kept in flops
+   * - Request pipeline (``nhn_req_pipe``), from input ports: ``handover_valid_i``
+       to the table of poisoned lines, then ``fenced_i`` to stage D's
+       decision register
+     - +8.1 ps (-21.4 ps before the fence changes), 26,125 cells against
+       25,482
+     - Met on the unit's own boundary, where each input arrives 666 ps into
+       the period. At the top level ``fenced_i`` comes straight from a
+       register. Run before the victim and port takes were registered
    * - Counter serializer (``nhn_ctr_ser``)
      - +102 ps
      - Lock state and key ID failure flags taken off the issue path
