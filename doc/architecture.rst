@@ -224,14 +224,30 @@ snoop whose tracker timed out or has moved on.
 
 Each tracker starts its snoop timer in the cycle of its allocation. When it
 fires, the snoops still in the engine are dropped and their cores owe
-nothing. Every tracker counts what its current transaction is still owed:
-the SnpResps by core and the SnpData beats that a SnpResp with ``fwd``
-announced. When the tracker is allocated again while it is still owed
-something, that count moves to a second record with the old generation and
-line, which takes the late answers and drops them. The next generation is
-prepared one cycle ahead and skips the kept one, so a tracker is never
-started in two cycles in a row. A new timeout that leaves answers owed
-replaces the kept record.
+nothing. Every tracker keeps two flags per core for its current
+transaction: the SnpResp is owed, and a SnpData is owed (set for every snoop
+but SnpInvalidate, cleared by a SnpResp without ``fwd`` or by the second
+SnpData beat). When the tracker is started again, each core that still owes
+something gets a kept record for that tracker: the old generation, the old
+line, the two flags and a poison mark flag, 41 bits in all, or about 10,500 flops for 64
+trackers and four cores. Answers that match a kept record clear its flags
+and are dropped, and a dirty SnpResp asks for a poison mark of its line.
+
+Each tracker holds its next generation and a candidate after it in
+registers. A start takes the next generation, moves the candidate into its
+place and steps the candidate on. In every other cycle the candidate steps
+on by one while it equals a kept generation of that tracker, so the compare
+with the four kept generations and the increment run from flop to flop and
+never on the allocation path. The candidate has settled a few cycles after
+a start, long before the tracker can be started again (assertion
+``candidate_settled``).
+
+When the timer fires while a core owes the current transaction something
+and the same core's kept record of that tracker is still owed, or its poison
+mark is still on its way, ``fence_req_o`` pulses for that core in the timeout
+cycle. The recovery controller fences the core from the next cycle, and the
+engine holds its own copy of the fence from then on, so the second record
+is never needed.
 
 A late SnpResp with ``dirty`` set asks for a poison mark of its line. The
 marks go one at a time through the pipeline's mark input, which they share
@@ -240,8 +256,12 @@ its mark has passed stage D, every tracker on that line takes poison and no
 tracker turns a snoop answered without data into a memory read, so no read
 takes the old line in between.
 
-A fenced core (``fenced`` from the recovery controller) is taken out of every
-snoop's targets and counts as having answered.
+A fenced core (``fenced`` from the recovery controller, or a fence requested
+here) is taken out of every new snoop's targets and counts as having
+answered. A snoop already queued for it is dropped when picked and is never
+sent, so its core counts as silent at the timeout. Every SnpResp and SnpData
+beat of a fenced core is dropped, and its kept records keep only a poison
+mark already asked for.
 
 Snoop filter
 ------------

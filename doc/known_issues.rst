@@ -305,12 +305,6 @@ Weaknesses
        ``w`` times the code width of the bank word
      - The recovery sequence ran after every such flip seen, which a flip of
        two ways (two correctable errors) would not start
-   * - A tracker keeps one abandoned snoop generation
-     - A second timeout of the same tracker with answers still owed replaces
-       the first record. A late answer of the first is then dropped only by
-       its generation, and would be taken as current if it arrived after 255
-       or more further uses of that tracker; its dirty flag no longer marks
-       the line
    * - A pending mark from a late dirty answer holds memory reads
      - While such a mark waits for the pipeline, every tracker holds its
        memory read after a snoop answer without data. This costs

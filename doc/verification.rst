@@ -44,7 +44,9 @@ Unit testbenches
    * - ``dv/unit/txn``
      - trackers, snoop engine, data buffer
      - every flow against expected messages, forwarding with and without
-       credit, wait lists, parking, timeouts with repair, memory errors
+       credit, wait lists, parking, timeouts with repair, memory errors, and
+       a model of the abandoned snoops kept per tracker and core that checks
+       every snoop's generation and the fence requests in every cycle
    * - ``dv/unit/port``, ``dv/unit/supply``, ``dv/unit/err``
      - ports, tracker supply, error unit
      - credits and initial credit timing, Retry and CreditGrant, grant
