@@ -792,10 +792,10 @@ times out while a core owes one of its snoops an answer, and the same core
 still owes an answer to the snoop kept for that tracker, the core is fenced
 instead, with the record and interrupt described under Fenced cores. An
 answer also counts as owed here until the poison mark that its ``dirty``
-flag asks for has been written in stage D. FENCED reads 1 from the cycle after the
-timeout. The transaction itself ends as the table above says for a core
-that has not answered, and the fenced core owes neither snoop anything from
-then on.
+flag asks for has been written in stage D. FENCED reads 1 from the second
+cycle after the timeout. The transaction itself ends as the table above
+says for a core that has not answered, and the fenced core owes neither
+snoop anything from then on.
 
 Every SnpResp and SnpData from a fenced core is dropped, from the first
 cycle in which FENCED reads 1. A snoop that is still waiting in the home
