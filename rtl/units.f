@@ -23,6 +23,7 @@ txn/nhn_trk_hold.sv
 txn/nhn_trk_wait.sv
 txn/nhn_trk_issue.sv
 txn/nhn_trk_table.sv
+txn/nhn_snoop_late.sv
 txn/nhn_snoop_eng.sv
 txn/nhn_data_buf.sv
 txn/nhn_txn_out.sv

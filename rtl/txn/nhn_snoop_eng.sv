@@ -57,171 +57,109 @@ module nhn_snoop_eng
   typedef logic [SnpTimeoutW-1:0] tick_t;
   typedef logic [LinkCreditW-1:0] credit_t;
 
-  // Per-tracker snoop state. The next generation is always free of kept ones,
-  // and the candidate after it is searched one step per cycle, so a start
-  // takes a register and no compare.
-  trk_gen_t     [NumTrackers-1:0]               gen_q;
-  trk_gen_t     [NumTrackers-1:0]               next_gen_q;
-  trk_gen_t     [NumTrackers-1:0]               cand_gen_q;
-  trk_mask_t                                    cand_kept;
-  snp_op_e      [NumTrackers-1:0]               op_q;
-  core_mask_t   [NumTrackers-1:0]               targets_q;
-  core_mask_t   [NumTrackers-1:0]               pend_q;
-  core_mask_t   [NumTrackers-1:0]               todo_q;
-  trk_mask_t                                    fwd_seen_q;
-  beat_mask_t   [NumTrackers-1:0]               rcvd_q;
-  core_idx_t    [NumTrackers-1:0]               src_q;
-  cache_state_e [NumTrackers-1:0]               state_q;
-  trk_mask_t                                    dirty_q;
+  // Per-tracker snoop state
+  trk_gen_t     [ NumTrackers-1:0] gen_q;
+  trk_gen_t     [ NumTrackers-1:0] next_gen;
+  snp_op_e      [ NumTrackers-1:0] op_q;
+  core_mask_t   [ NumTrackers-1:0] targets_q;
+  core_mask_t   [ NumTrackers-1:0] pend_q;
+  core_mask_t   [ NumTrackers-1:0] todo_q;
+  trk_mask_t                       fwd_seen_q;
+  beat_mask_t   [ NumTrackers-1:0] rcvd_q;
+  core_idx_t    [ NumTrackers-1:0] src_q;
+  cache_state_e [ NumTrackers-1:0] state_q;
+  trk_mask_t                       dirty_q;
 
   // Data state including last cycle's beats, which are applied from a register to
   // keep the agent inputs off these flops
-  beat_mask_t   [NumTrackers-1:0]               rcvd_now;
-  core_idx_t    [NumTrackers-1:0]               src_now;
-  cache_state_e [NumTrackers-1:0]               state_now;
-  trk_mask_t                                    dirty_now;
-  tick_t        [NumTrackers-1:0]               deadline_q;
-  trk_mask_t                                    armed_q;
+  beat_mask_t   [ NumTrackers-1:0] rcvd_now;
+  core_idx_t    [ NumTrackers-1:0] src_now;
+  cache_state_e [ NumTrackers-1:0] state_now;
+  trk_mask_t                       dirty_now;
+  tick_t        [ NumTrackers-1:0] deadline_q;
+  trk_mask_t                       armed_q;
 
   // Snoops not yet handed to their port. The port sends each snoop in the
   // cycle after it takes it, so a snoop that is still here at the timeout has
   // never reached its core and is dropped.
-  core_mask_t   [NumTrackers-1:0]               unsent_q;
-  core_mask_t   [NumTrackers-1:0]               issued;
-  core_mask_t   [NumTrackers-1:0]               cancel;
-  trk_mask_t                                    tmo_q;
-  trk_mask_t                                    lost_q;
-  tick_t                                        now_q;
+  core_mask_t   [ NumTrackers-1:0] unsent_q;
+  core_mask_t   [ NumTrackers-1:0] issued;
+  core_mask_t   [ NumTrackers-1:0] cancel;
+  trk_mask_t                       tmo_q;
+  trk_mask_t                       lost_q;
+  tick_t                           now_q;
 
   // Cores that have neither responded nor sent data, and whether anything is lost
-  core_mask_t   [NumTrackers-1:0]               silent;
-  trk_mask_t                                    lost;
-
-  // What each core still owes the current generation of each tracker: its
-  // SnpResp, and its SnpData while the snoop can still bring data
-  core_mask_t   [NumTrackers-1:0]               owe_rsp_q;
-  core_mask_t   [NumTrackers-1:0]               owe_dat_q;
-  core_mask_t   [NumTrackers-1:0]               owe_rsp_next;
-  core_mask_t   [NumTrackers-1:0]               owe_dat_next;
-  core_mask_t   [NumTrackers-1:0]               owe_now;
-
-  // Abandoned snoops, one per tracker and core, with their generation and line.
-  // Answers that match are dropped, and the tracker skips every kept generation.
-  trk_gen_t     [NumTrackers-1:0][NumCores-1:0] kept_gen_q;
-  line_addr_t   [NumTrackers-1:0][NumCores-1:0] kept_addr_q;
-  core_mask_t   [NumTrackers-1:0]               kept_rsp_q;
-  core_mask_t   [NumTrackers-1:0]               kept_dat_q;
-  core_mask_t   [NumTrackers-1:0]               kept_mark_q;
-  core_mask_t   [NumTrackers-1:0]               kept;
-  core_mask_t   [NumTrackers-1:0]               kept_owes;
-  core_mask_t   [NumTrackers-1:0]               keep_new;
-  core_mask_t   [NumTrackers-1:0]               keep_mark;
+  core_mask_t   [ NumTrackers-1:0] silent;
+  trk_mask_t                       lost;
 
   // Cores fenced here or by the recovery controller
-  core_mask_t                                   fence_q;
-  core_mask_t                                   gone;
-  core_mask_t                                   fence_now;
-  core_mask_t   [NumTrackers-1:0]               fence_hit;
+  core_mask_t                      gone;
+
+  // Snoops started this cycle, and the abandoned ones' state
+  snp_start_t   [NumSnpStarts-1:0] starts;
+  logic                            late_idle;
 
   // Responses decoded per core and tracker
-  trk_mask_t    [   NumCores-1:0]               rsp_trk;
-  trk_mask_t    [   NumCores-1:0]               beat_trk;
-  core_mask_t                                   rsp_valid;
-  core_mask_t                                   beat_valid;
-  core_mask_t                                   rsp_cur_gen;
-  core_mask_t                                   rsp_kept_gen;
-  core_mask_t                                   beat_cur_gen;
-  core_mask_t                                   beat_kept_gen;
-  core_mask_t   [NumTrackers-1:0]               rsp_hit;
-  core_mask_t   [NumTrackers-1:0]               rsp_fwd;
-  core_mask_t   [NumTrackers-1:0]               rsp_owed;
-  core_mask_t   [NumTrackers-1:0]               rsp_nodat;
-  core_mask_t   [NumTrackers-1:0]               beat_last;
-  core_mask_t   [NumTrackers-1:0]               rsp_kept;
-  core_mask_t   [NumTrackers-1:0]               rsp_kept_nodat;
-  core_mask_t   [NumTrackers-1:0]               beat_kept_last;
-  trk_mask_t                                    fire;
-  trk_mask_t                                    outstanding;
-
-  // Lines to mark poisoned: the current line by tracker, or a kept line by
-  // tracker and core. The mark on its way names its tracker and cores until
-  // stage D has written it.
-  core_mask_t   [NumTrackers-1:0]               dirty_cur;
-  core_mask_t   [NumTrackers-1:0]               dirty_kept;
-  core_mask_t   [NumTrackers-1:0]               mark_cur_q;
-  core_mask_t   [NumTrackers-1:0]               mark_cur_next;
-  core_mask_t   [NumTrackers-1:0]               mark_kept_first;
-  line_addr_t   [NumTrackers-1:0]               mark_kept_addr;
-  trk_mask_t                                    mark_req;
-  trk_mask_t                                    mark_pick;
-  logic                                         mark_any;
-  logic                                         mark_load;
-  logic                                         mark_valid_q;
-  logic                                         mark_flight_q;
-  logic                                         mark_tail_q;
-  logic                                         dirty_seen_q;
-  line_addr_t                                   mark_addr_q;
-  line_addr_t                                   mark_pick_addr;
-  core_mask_t                                   mark_pick_cores;
-  trk_idx_t                                     mark_pick_idx;
-  trk_idx_t                                     mark_trk_q;
-  core_mask_t                                   mark_cores_q;
+  trk_mask_t    [    NumCores-1:0] rsp_trk;
+  core_mask_t                      rsp_valid;
+  core_mask_t                      rsp_cur_gen;
+  core_mask_t   [ NumTrackers-1:0] rsp_hit;
+  core_mask_t   [ NumTrackers-1:0] rsp_fwd;
+  trk_mask_t                       fire;
+  trk_mask_t                       outstanding;
 
   // Snoops of this cycle's allocation
-  logic                                         alloc_active;
-  logic                                         alloc_victim;
-  core_mask_t                                   alloc_targets;
-  core_mask_t                                   victim_targets;
-  snp_msg_t                                     req_snp;
-  snp_msg_t                                     vic_snp;
-  core_mask_t                                   req_byp;
-  core_mask_t                                   vic_byp;
-  core_mask_t                                   byp_take;
-  core_mask_t                                   req_byp_taken;
-  core_mask_t                                   vic_byp_taken;
-  snp_msg_t     [   NumCores-1:0]               byp_snp;
+  logic                            alloc_active;
+  logic                            alloc_victim;
+  core_mask_t                      alloc_targets;
+  core_mask_t                      victim_targets;
+  snp_msg_t                        req_snp;
+  snp_msg_t                        vic_snp;
+  core_mask_t                      req_byp;
+  core_mask_t                      vic_byp;
+  core_mask_t                      byp_take;
+  core_mask_t                      req_byp_taken;
+  core_mask_t                      vic_byp_taken;
+  snp_msg_t     [    NumCores-1:0] byp_snp;
 
   // Snoop credits mirrored per core. A snoop is handed to the port only with a
   // credit for it, so it never waits in the port.
-  credit_t      [   NumCores-1:0]               credit_q;
-  core_mask_t                                   load;
-  core_mask_t                                   head_live;
-  core_mask_t                                   head_drop;
-  core_mask_t                                   pick_ready;
+  credit_t      [    NumCores-1:0] credit_q;
+  core_mask_t                      load;
+  core_mask_t                      head_live;
+  core_mask_t                      head_drop;
+  core_mask_t                      pick_ready;
 
   // SnpFlushAll per core: requested, then in the port's snoop register, then
   // sent and waiting for FlushDone. Trackers whose snoop to the core was
   // queued at the request still go first.
-  core_mask_t                                   flush_req_q;
-  core_mask_t                                   flush_pend_q;
-  trk_mask_t    [   NumCores-1:0]               flush_ahead_q;
-  core_mask_t                                   flush_hold;
-  core_mask_t                                   flush_go;
-  core_mask_t                                   flush_port_q;
-  core_mask_t                                   flush_out_q;
-  core_mask_t                                   flush_start;
-  core_mask_t                                   flush_link;
-  core_mask_t                                   flush_done;
-  core_mask_t                                   flush_sent_q;
-  core_mask_t                                   flush_done_q;
-  trk_mask_t    [   NumCores-1:0]               todo_pick;
+  core_mask_t                      flush_req_q;
+  core_mask_t                      flush_pend_q;
+  trk_mask_t    [    NumCores-1:0] flush_ahead_q;
+  core_mask_t                      flush_hold;
+  core_mask_t                      flush_go;
+  core_mask_t                      flush_port_q;
+  core_mask_t                      flush_out_q;
+  core_mask_t                      flush_start;
+  core_mask_t                      flush_link;
+  core_mask_t                      flush_done;
+  core_mask_t                      flush_sent_q;
+  core_mask_t                      flush_done_q;
+  trk_mask_t    [    NumCores-1:0] todo_pick;
 
   // Snoops not sent straight from stage D wait in their tracker and are picked
   // into one register per core
-  snp_msg_t     [NumTrackers-1:0]               todo_msg;
-  core_mask_t                                   q_valid;
-  snp_msg_t     [   NumCores-1:0]               q_head;
-  trk_idx_t     [   NumCores-1:0]               q_idx;
-  trk_mask_t    [   NumCores-1:0]               todo_req;
-  trk_mask_t    [   NumCores-1:0]               todo_clear;
-  core_mask_t                                   todo_left;
+  snp_msg_t     [ NumTrackers-1:0] todo_msg;
+  core_mask_t                      q_valid;
+  snp_msg_t     [    NumCores-1:0] q_head;
+  trk_idx_t     [    NumCores-1:0] q_idx;
+  trk_mask_t    [    NumCores-1:0] todo_req;
+  trk_mask_t    [    NumCores-1:0] todo_clear;
+  core_mask_t                      todo_left;
 
   assign alloc_active   = alloc_valid_i && (alloc_i.kind == AllocActive);
   assign alloc_victim   = alloc_i.victim.valid;
-
-  // A fence requested here holds from the next cycle, as the recovery
-  // controller's register does
-  assign gone           = fenced_i | fence_q;
 
   // Fenced cores get no snoop and count as answered
   assign alloc_targets  = alloc_active ? alloc_i.snp_targets & ~gone : '0;
@@ -233,12 +171,12 @@ module nhn_snoop_eng
     req_snp.op   = alloc_i.snp_op;
     req_snp.addr = alloc_i.req.addr;
     req_snp.trk  = alloc_i.trk;
-    req_snp.gen  = next_gen_q[alloc_i.trk];
+    req_snp.gen  = next_gen[alloc_i.trk];
     vic_snp      = '0;
     vic_snp.op   = SnpCleanInvalid;
     vic_snp.addr = alloc_i.victim.addr;
     vic_snp.trk  = alloc_i.victim.trk;
-    vic_snp.gen  = next_gen_q[alloc_i.victim.trk];
+    vic_snp.gen  = next_gen[alloc_i.victim.trk];
   end
 
   assign req_byp = alloc_targets;
@@ -383,52 +321,23 @@ module nhn_snoop_eng
     end
   end
 
-  // Decode every response and SnpData beat once per core, against the
-  // tracker's current generation and the one kept for that core. Answers of a
-  // fenced core are dropped.
+  // Decode every SnpResp once per core against its tracker's current
+  // generation. Answers of a fenced core are dropped.
   for (genvar c = 0; c < NumCores; c++) begin : g_decode
     trk_idx_t rsp_idx;
-    trk_idx_t beat_idx;
 
     assign rsp_idx = arsp_in_i[c].trk;
-    assign beat_idx = snp_take_tag_i[c].trk;
     assign rsp_valid[c] = arsp_in_valid_i[c] && (arsp_in_i[c].op == ArspSnpResp) && !gone[c];
-    assign beat_valid[c] = snp_take_i[c] && !gone[c];
     assign rsp_trk[c] = rsp_valid[c] ? trk_mask_t'(1) << rsp_idx : '0;
-    assign beat_trk[c] = beat_valid[c] ? trk_mask_t'(1) << beat_idx : '0;
     assign rsp_cur_gen[c] = arsp_in_i[c].gen == gen_q[rsp_idx];
-    assign rsp_kept_gen[c] = arsp_in_i[c].gen == kept_gen_q[rsp_idx][c];
-    assign beat_cur_gen[c] = snp_take_tag_i[c].gen == gen_q[beat_idx];
-    assign beat_kept_gen[c] = snp_take_tag_i[c].gen == kept_gen_q[beat_idx][c];
   end
 
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
-      kept[t]      = kept_rsp_q[t] | kept_dat_q[t] | kept_mark_q[t];
-      kept_owes[t] = kept[t];
-      if ((mark_valid_q || mark_flight_q) && mark_trk_q == trk_idx_t'(t)) begin
-        kept_owes[t] = kept_owes[t] | mark_cores_q;
-      end
       for (int c = 0; c < NumCores; c++) begin
         rsp_hit[t][c] = rsp_trk[c][t] && rsp_cur_gen[c] && pend_q[t][c] && !tmo_q[t];
         rsp_fwd[t][c] = rsp_hit[t][c] && arsp_in_i[c].fwd;
-        rsp_owed[t][c] = rsp_trk[c][t] && rsp_cur_gen[c] && owe_rsp_q[t][c];
-        rsp_nodat[t][c] = rsp_owed[t][c] && !arsp_in_i[c].fwd;
-        beat_last[t][c] = beat_trk[c][t] && beat_cur_gen[c] && snp_take_tag_i[c].beat;
-        rsp_kept[t][c] = rsp_trk[c][t] && rsp_kept_gen[c] && kept_rsp_q[t][c];
-        rsp_kept_nodat[t][c] = rsp_kept[t][c] && !arsp_in_i[c].fwd;
-        beat_kept_last[t][c] = beat_trk[c][t] && beat_kept_gen[c] && kept_dat_q[t][c] &&
-            snp_take_tag_i[c].beat;
       end
-    end
-  end
-
-  // Clear what this cycle's answers settle. A fenced core owes nothing more.
-  always_comb begin
-    for (int t = 0; t < NumTrackers; t++) begin
-      owe_rsp_next[t] = owe_rsp_q[t] & ~rsp_owed[t] & ~cancel[t] & ~gone;
-      owe_dat_next[t] = owe_dat_q[t] & ~rsp_nodat[t] & ~beat_last[t] & ~cancel[t] & ~gone;
-      owe_now[t]      = (owe_rsp_q[t] | owe_dat_q[t]) & ~cancel[t];
     end
   end
 
@@ -470,97 +379,28 @@ module nhn_snoop_eng
     end
   end
 
-  // A late SnpResp that says it sent dirty data means the core has dropped a
-  // line that can be newer than memory, so the line is marked poisoned again
-  always_comb begin
-    for (int t = 0; t < NumTrackers; t++) begin
-      for (int c = 0; c < NumCores; c++) begin
-        dirty_cur[t][c]  = rsp_owed[t][c] && tmo_q[t] && arsp_in_i[c].dirty;
-        dirty_kept[t][c] = rsp_kept[t][c] && arsp_in_i[c].dirty;
-      end
-      mark_cur_next[t] = (mark_load && mark_pick[t] && mark_cur_q[t] != '0) ? '0 :
-          mark_cur_q[t] | dirty_cur[t];
-    end
-  end
-
-  // Fence a core whose snoop times out while it still owes the snoop kept for
-  // the same tracker. A core whose snoop is dropped at the timeout owes nothing.
-  always_comb begin
-    fence_now = '0;
-    for (int t = 0; t < NumTrackers; t++) begin
-      fence_hit[t] = fire[t] ? owe_now[t] & kept_owes[t] : '0;
-      fence_now    = fence_now | fence_hit[t];
-    end
-    fence_now = fence_now & ~gone;
-  end
-
-  assign fence_req_o = fence_now;
-
-  // Records made at a start: what the old generation is still owed, and a
-  // mark asked for by its late dirty answer
-  always_comb begin
-    for (int t = 0; t < NumTrackers; t++) begin
-      keep_mark[t] = mark_cur_next[t];
-      keep_new[t]  = owe_rsp_next[t] | owe_dat_next[t] | keep_mark[t];
-    end
-  end
-
-  // Step the candidate generation past every kept one
-  always_comb begin
-    for (int t = 0; t < NumTrackers; t++) begin
-      cand_kept[t] = 1'b0;
-      for (int c = 0; c < NumCores; c++) begin
-        if (kept[t][c] && kept_gen_q[t][c] == cand_gen_q[t]) begin
-          cand_kept[t] = 1'b1;
-        end
-      end
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gen_q       <= '0;
-      next_gen_q  <= '{default: trk_gen_t'(1)};
-      cand_gen_q  <= '{default: trk_gen_t'(2)};
-      op_q        <= '{default: SnpInvalidate};
-      targets_q   <= '0;
-      pend_q      <= '0;
-      todo_q      <= '0;
-      fwd_seen_q  <= '0;
-      rcvd_q      <= '0;
-      src_q       <= '0;
-      state_q     <= '{default: StateI};
-      dirty_q     <= '0;
-      deadline_q  <= '0;
-      armed_q     <= '0;
-      unsent_q    <= '0;
-      tmo_q       <= '0;
-      lost_q      <= '0;
-      now_q       <= '0;
-      owe_rsp_q   <= '0;
-      owe_dat_q   <= '0;
-      kept_gen_q  <= '0;
-      kept_addr_q <= '0;
-      kept_rsp_q  <= '0;
-      kept_dat_q  <= '0;
-      kept_mark_q <= '0;
-      mark_cur_q  <= '0;
-      fence_q     <= '0;
+      gen_q      <= '0;
+      op_q       <= '{default: SnpInvalidate};
+      targets_q  <= '0;
+      pend_q     <= '0;
+      todo_q     <= '0;
+      fwd_seen_q <= '0;
+      rcvd_q     <= '0;
+      src_q      <= '0;
+      state_q    <= '{default: StateI};
+      dirty_q    <= '0;
+      deadline_q <= '0;
+      armed_q    <= '0;
+      unsent_q   <= '0;
+      tmo_q      <= '0;
+      lost_q     <= '0;
+      now_q      <= '0;
     end else begin
-      now_q   <= now_q + tick_t'(1);
-      fence_q <= fence_q | fence_now;
+      now_q <= now_q + tick_t'(1);
 
       for (int t = 0; t < NumTrackers; t++) begin
-        if (cand_kept[t]) begin
-          cand_gen_q[t] <= cand_gen_q[t] + trk_gen_t'(1);
-        end
-        owe_rsp_q[t] <= owe_rsp_next[t];
-        owe_dat_q[t] <= owe_dat_next[t];
-        kept_rsp_q[t] <= kept_rsp_q[t] & ~rsp_kept[t] & ~gone;
-        kept_dat_q[t] <= kept_dat_q[t] & ~rsp_kept_nodat[t] & ~beat_kept_last[t] & ~gone;
-        kept_mark_q[t] <= (kept_mark_q[t] | dirty_kept[t]) &
-            ~((mark_load && mark_pick[t] && mark_cur_q[t] == '0) ? mark_kept_first[t] : '0);
-        mark_cur_q[t] <= mark_cur_next[t];
         pend_q[t] <= pend_q[t] & ~rsp_hit[t];
         fwd_seen_q[t] <= fwd_seen_q[t] || (rsp_fwd[t] != '0);
         rcvd_q[t] <= rcvd_now[t];
@@ -581,9 +421,8 @@ module nhn_snoop_eng
         end
       end
 
-      // Start the snoops of a new allocation. What a core still owes the old
-      // generation becomes that core's kept snoop, with the old line.
-      for (int k = 0; k < 2; k++) begin
+      // Start the snoops of a new allocation
+      for (int k = 0; k < NumSnpStarts; k++) begin
         logic       start;
         trk_idx_t   t;
         snp_op_e    op;
@@ -595,14 +434,10 @@ module nhn_snoop_eng
         targets = (k == 0) ? alloc_targets : victim_targets;
         taken   = (k == 0) ? req_byp_taken : vic_byp_taken;
         if (start) begin
-          gen_q[t]      <= next_gen_q[t];
-          next_gen_q[t] <= cand_gen_q[t];
-          cand_gen_q[t] <= cand_gen_q[t] + trk_gen_t'(1);
+          gen_q[t]      <= next_gen[t];
           op_q[t]       <= op;
           targets_q[t]  <= targets;
           pend_q[t]     <= targets;
-          owe_rsp_q[t]  <= targets;
-          owe_dat_q[t]  <= (op == SnpInvalidate) ? '0 : targets;
           todo_q[t]     <= targets & ~taken;
           fwd_seen_q[t] <= 1'b0;
           rcvd_q[t]     <= '0;
@@ -612,100 +447,50 @@ module nhn_snoop_eng
           unsent_q[t]   <= targets & ~taken;
           deadline_q[t] <= now_q + snp_timeout_i;
           armed_q[t]    <= snp_timeout_i != '0;
-          mark_cur_q[t] <= '0;
-          for (int c = 0; c < NumCores; c++) begin
-            if (keep_new[t][c]) begin
-              kept_gen_q[t][c]  <= gen_q[t];
-              kept_addr_q[t][c] <= addr_i[t];
-              kept_rsp_q[t][c]  <= owe_rsp_next[t][c];
-              kept_dat_q[t][c]  <= owe_dat_next[t][c];
-              kept_mark_q[t][c] <= keep_mark[t][c];
-            end
-          end
         end
       end
     end
   end
 
-  // Request poison marks one at a time, a tracker's current line before its
-  // kept lines. While a mark is on its way, every tracker on its line takes
-  // poison, and trackers hold a memory read after a snoop without data, so
-  // that none reads the old line in between.
-  always_comb begin
-    for (int t = 0; t < NumTrackers; t++) begin
-      mark_req[t] = (mark_cur_q[t] | kept_mark_q[t]) != '0;
-      mark_kept_first[t] = '0;
-      mark_kept_addr[t] = '0;
-      for (int c = NumCores - 1; c >= 0; c--) begin
-        if (kept_mark_q[t][c]) begin
-          mark_kept_first[t] = core_mask_t'(1) << c;
-          mark_kept_addr[t]  = kept_addr_q[t][c];
-        end
-      end
-    end
-  end
+  // Abandoned snoops, late answers, poison marks and fences
+  assign starts[0] = '{
+          valid: alloc_valid_i,
+          trk: alloc_i.trk,
+          targets: alloc_targets,
+          data: alloc_i.snp_op != SnpInvalidate
+      };
+  assign starts[1] = '{
+          valid: alloc_victim,
+          trk: alloc_i.victim.trk,
+          targets: victim_targets,
+          data: 1'b1
+      };
 
-  nhn_prio_enc #(
-      .N(NumTrackers)
-  ) u_mark_pick (
-      .req_i   (mark_req),
-      .onehot_o(mark_pick),
-      .idx_o   (mark_pick_idx),
-      .valid_o (mark_any)
+  nhn_snoop_late u_late (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (starts),
+      .gen_i          (gen_q),
+      .addr_i         (addr_i),
+      .tmo_i          (tmo_q),
+      .fire_i         (fire),
+      .cancel_i       (cancel),
+      .next_gen_o     (next_gen),
+      .arsp_in_valid_i(arsp_in_valid_i),
+      .arsp_in_i      (arsp_in_i),
+      .snp_take_i     (snp_take_i),
+      .snp_take_tag_i (snp_take_tag_i),
+      .fenced_i       (fenced_i),
+      .gone_o         (gone),
+      .fence_req_o    (fence_req_o),
+      .mark_valid_o   (mark_valid_o),
+      .mark_addr_o    (mark_addr_o),
+      .mark_ready_i   (mark_ready_i),
+      .mark_done_i    (mark_done_i),
+      .mark_hit_o     (mark_hit_o),
+      .mark_hold_o    (mark_hold_o),
+      .idle_o         (late_idle)
   );
-
-  always_comb begin
-    mark_pick_addr  = '0;
-    mark_pick_cores = '0;
-    for (int t = 0; t < NumTrackers; t++) begin
-      if (mark_pick[t]) begin
-        mark_pick_addr = mark_pick_addr | (mark_cur_q[t] != '0 ? addr_i[t] : mark_kept_addr[t]);
-        mark_pick_cores = mark_pick_cores | (mark_cur_q[t] != '0 ? mark_cur_q[t] :
-            mark_kept_first[t]);
-      end
-    end
-  end
-
-  assign mark_load = mark_any && !mark_valid_q && !mark_flight_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mark_valid_q  <= 1'b0;
-      mark_flight_q <= 1'b0;
-      mark_tail_q   <= 1'b0;
-      mark_addr_q   <= '0;
-      mark_trk_q    <= '0;
-      mark_cores_q  <= '0;
-      dirty_seen_q  <= 1'b0;
-    end else begin
-      dirty_seen_q <= (dirty_cur | dirty_kept) != '0;
-      mark_tail_q  <= mark_flight_q && mark_done_i;
-      if (mark_load) begin
-        mark_valid_q <= 1'b1;
-        mark_addr_q  <= mark_pick_addr;
-        mark_trk_q   <= mark_pick_idx;
-        mark_cores_q <= mark_pick_cores;
-      end else if (mark_ready_i) begin
-        mark_valid_q <= 1'b0;
-      end
-      if (mark_valid_q && mark_ready_i) begin
-        mark_flight_q <= 1'b1;
-      end else if (mark_done_i) begin
-        mark_flight_q <= 1'b0;
-      end
-    end
-  end
-
-  assign mark_valid_o = mark_valid_q;
-  assign mark_addr_o = mark_addr_q;
-  assign mark_hold_o  = dirty_seen_q || (mark_req != '0) || mark_valid_q || mark_flight_q ||
-      mark_tail_q;
-
-  always_comb begin
-    for (int t = 0; t < NumTrackers; t++) begin
-      mark_hit_o[t] = (mark_valid_q || mark_flight_q || mark_tail_q) && (addr_i[t] == mark_addr_q);
-    end
-  end
 
   // Tracker view
   always_comb begin
@@ -729,7 +514,7 @@ module nhn_snoop_eng
 
   assign gen_o = gen_q;
   assign idle_o = (q_valid == '0) && (todo_left == '0) && (flush_pend_q == '0) &&
-      (flush_port_q == '0) && !mark_valid_q && !mark_flight_q && (mark_req == '0);
+      (flush_port_q == '0) && late_idle;
 
   // Every snoop handed to a port has its credit and leaves in the next cycle
   for (genvar c = 0; c < NumCores; c++) begin : g_check
@@ -772,25 +557,6 @@ module nhn_snoop_eng
     `NHN_ASSERT(stale_response_dropped, stale_q[c] |-> pend_q[stale_trk_q[c]][c] == stale_pend_q[c],
                 clk_i, rst_ni)
   end
-
-  // A kept generation is never the current or the next one of its tracker
-  for (genvar t = 0; t < NumTrackers; t++) begin : g_kept_check
-    for (genvar c = 0; c < NumCores; c++) begin : g_core
-      `NHN_ASSERT(kept_not_current, kept[t][c] |-> kept_gen_q[t][c] != gen_q[t], clk_i, rst_ni)
-      `NHN_ASSERT(kept_not_next, kept[t][c] |-> kept_gen_q[t][c] != next_gen_q[t], clk_i, rst_ni)
-    end
-  end
-
-  // An answer that matches a kept snoop never reaches the current transaction
-  for (genvar c = 0; c < NumCores; c++) begin : g_kept_answer_check
-    `NHN_ASSERT(kept_response_apart,
-                rsp_valid[c] && kept[g_decode[c].rsp_idx][c] && rsp_kept_gen[c] |-> !rsp_cur_gen[c],
-                clk_i, rst_ni)
-    `NHN_ASSERT(
-        kept_beat_apart,
-        beat_valid[c] && kept[g_decode[c].beat_idx][c] && beat_kept_gen[c] |-> !beat_cur_gen[c],
-        clk_i, rst_ni)
-  end
 `endif
 
   // Every snoop on a link is one the engine has given to the port
@@ -805,37 +571,7 @@ module nhn_snoop_eng
                         rst_ni)
   end
 
-  // A tracker is started again only a cycle or more after its last start,
-  // because its next generation is prepared one cycle ahead
-`ifndef SYNTHESIS
-  trk_mask_t started;
-  trk_mask_t started_q;
-
-  assign started = (alloc_valid_i ? trk_mask_t'(1) << alloc_i.trk : '0) |
-      (alloc_victim ? trk_mask_t'(1) << alloc_i.victim.trk : '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      started_q <= '0;
-    end else begin
-      started_q <= started;
-    end
-  end
-
-  `NHN_ASSERT(start_not_back_to_back, (started & started_q) == '0, clk_i, rst_ni)
-
-  // A start finds the candidate after its generation settled and the slots of
-  // its new kept snoops free
-  for (genvar t = 0; t < NumTrackers; t++) begin : g_start_check
-    `NHN_ASSERT(candidate_settled, started[t] |-> !cand_kept[t], clk_i, rst_ni)
-    `NHN_ASSERT(kept_slot_free, started[t] |-> (keep_new[t] & kept[t]) == '0, clk_i, rst_ni)
-  end
-`endif
-  `NHN_ASSERT(fence_at_timeout, fence_req_o != '0 |-> fire != '0, clk_i, rst_ni)
-  `NHN_ASSERT(fence_once, (fence_req_o & gone) == '0, clk_i, rst_ni)
   `NHN_ASSERT(victim_and_request_differ,
               alloc_victim && alloc_active |-> alloc_i.victim.trk != alloc_i.trk, clk_i, rst_ni)
-  `NHN_ASSERT_HANDSHAKE(mark_request, mark_valid_o, mark_ready_i, mark_addr_o, clk_i, rst_ni)
-  `NHN_ASSERT(mark_done_in_flight, mark_done_i |-> mark_flight_q, clk_i, rst_ni)
 
 endmodule

@@ -219,6 +219,25 @@ package nhn_txn_pkg;
     logic     beat;
   } snp_beat_tag_t;
 
+  // Snoops started in one cycle: the request's and a victim's
+  localparam int unsigned NumSnpStarts = 2;
+
+  typedef struct packed {
+    logic       valid;
+    trk_idx_t   trk;
+    core_mask_t targets;
+    logic       data;
+  } snp_start_t;
+
+  // SnpResp of a core as registered for the late-answer match
+  typedef struct packed {
+    logic     valid;
+    trk_idx_t trk;
+    trk_gen_t gen;
+    logic     fwd;
+    logic     dirty;
+  } snp_rsp_tag_t;
+
   // Beats that reached a tracker in one cycle
   typedef struct packed {
     beat_mask_t   snp_beat;

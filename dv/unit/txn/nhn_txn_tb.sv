@@ -359,6 +359,7 @@ module nhn_txn_tb;
   int unsigned kept_mark_from    [NumTrackers] [   NumCores];
   int unsigned kept_mark_to      [NumTrackers] [   NumCores];
   line_addr_t  mark_fly          [          $];
+  core_mask_t  fence_exp;
   core_mask_t  fence_pend;
   int unsigned fence_count       [   NumCores];
   int unsigned fence_cycle       [   NumCores];
@@ -706,11 +707,12 @@ module nhn_txn_tb;
   endtask
 
   // Timeouts of this cycle: a core that owes both its current and its kept
-  // snoop of one tracker is fenced, otherwise its current snoop is kept
+  // snoop of one tracker is fenced, otherwise its current snoop is kept. A
+  // core whose fence was decided last cycle is left out.
   task automatic model_timeouts(output core_mask_t expect_fence);
     core_mask_t gone;
     expect_fence = '0;
-    gone = model_gone();
+    gone = model_gone() | fence_exp;
     for (int t = 0; t < NumTrackers; t++) begin
       if (tmo_at[t] != cycle) continue;
       tmo_at[t] = 0;
@@ -740,13 +742,14 @@ module nhn_txn_tb;
     end
   endtask
 
-  // Compare the fence requests with the model, and fence the cores from the
-  // next cycle as the recovery controller does
+  // Compare the fence requests, which come a cycle after their timeout, with
+  // the model, and fence the cores from the next cycle as the recovery
+  // controller does
   task automatic observe_fence();
     core_mask_t expect_fence;
     model_timeouts(expect_fence);
-    check(fence_req == expect_fence, $sformatf(
-          "fence request %b, expected %b", fence_req, expect_fence));
+    check(fence_req == fence_exp, $sformatf("fence request %b, expected %b", fence_req, fence_exp));
+    fence_exp = expect_fence;
     for (int c = 0; c < NumCores; c++) begin
       if (fence_req[c]) begin
         fence_count[c]++;
@@ -1550,6 +1553,7 @@ module nhn_txn_tb;
     snp_link_valid   = '0;
     snp_link_trk     = '0;
     fenced           = '0;
+    fence_exp        = '0;
     fence_pend       = '0;
     kept_made        = 0;
     kept_dropped     = 0;

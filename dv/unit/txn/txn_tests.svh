@@ -1904,7 +1904,7 @@ task automatic test_late_fence();
   knob[1].drop_resp = 1'b0;
   check(fence_count[1] == 1 && fenced == 4'b0010, $sformatf(
         "core 1 fenced %0d times, FENCED %b", fence_count[1], fenced));
-  check(fence_cycle[1] == alloc_cycle[41] + 30, "fence not in the timeout cycle");
+  check(fence_cycle[1] == alloc_cycle[41] + 31, "fence request not in the cycle after the timeout");
 
   $display("Late answers of the fenced core are dropped, a dirty one marks nothing");
   sent1 = snp_log[1].size();
