@@ -89,6 +89,8 @@ module nhn_snoop_late
   core_mask_t    [NumTrackers-1:0]               kept_mark_next;
   core_mask_t    [NumTrackers-1:0]               kept_left;
   core_mask_t    [NumTrackers-1:0]               kept_owes;
+  core_mask_t    [NumTrackers-1:0]               keep_rsp;
+  core_mask_t    [NumTrackers-1:0]               keep_dat;
   core_mask_t    [NumTrackers-1:0]               keep_new;
 
   // Fences requested here, then held as the recovery controller holds them
@@ -235,10 +237,13 @@ module nhn_snoop_late
   end
 
   // Records made at a start: what the old generation is still owed, and a
-  // mark asked for by its late dirty answer
+  // mark asked for by its late dirty answer. A tracker never starts in its
+  // timeout cycle, so the timeout is left off the record writes.
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
-      keep_new[t] = owe_rsp_next[t] | owe_dat_next[t] | mark_cur_next[t];
+      keep_rsp[t] = owe_rsp_q[t] & ~rsp_owed[t] & ~gone;
+      keep_dat[t] = owe_dat_q[t] & ~rsp_nodat[t] & ~beat_last[t] & ~gone;
+      keep_new[t] = keep_rsp[t] | keep_dat[t] | mark_cur_next[t];
     end
   end
 
@@ -294,8 +299,8 @@ module nhn_snoop_late
           if (started[t] && keep_new[t][c]) begin
             kept_gen_q[t][c]  <= gen_i[t];
             kept_addr_q[t][c] <= addr_i[t];
-            kept_rsp_q[t][c]  <= owe_rsp_next[t][c];
-            kept_dat_q[t][c]  <= owe_dat_next[t][c];
+            kept_rsp_q[t][c]  <= keep_rsp[t][c];
+            kept_dat_q[t][c]  <= keep_dat[t][c];
             kept_mark_q[t][c] <= mark_cur_next[t][c];
           end else begin
             kept_rsp_q[t][c]  <= kept_rsp_next[t][c];
@@ -405,6 +410,7 @@ module nhn_snoop_late
     // A start finds the candidate after its generation settled and the slots
     // of its new kept snoops free
     `NHN_ASSERT(candidate_settled, started[t] |-> !cand_kept[t], clk_i, rst_ni)
+    `NHN_ASSERT(start_not_at_timeout, started[t] |-> !fire_i[t], clk_i, rst_ni)
     `NHN_ASSERT(kept_slot_free, started[t] |-> (keep_new[t] & kept_left[t]) == '0, clk_i, rst_ni)
   end
 
