@@ -1951,6 +1951,55 @@ task automatic test_late_fence();
   check(fence_count[2] == 0 && fence_count[3] == 0, "fence requested for a fenced core");
 endtask
 
+// The kept snoop's SnpResp counts from the cycle after it arrives at the
+// tracker's next timeout too: one the cycle before keeps its core from being
+// fenced, one in the timeout cycle fences it
+task automatic test_late_fence_edge();
+  arsp_msg_t   r;
+  trk_gen_t    gen_a;
+  trk_gen_t    gen_b;
+  int unsigned last_alloc;
+  int unsigned timeout_at;
+  snp_timeout = 30;
+  knob[1].drop_resp = 1'b1;
+  r = '0;
+  r.op = ArspSnpResp;
+  r.trk = 46;
+  r.state = StateI;
+
+  $display("Core 1 abandons a snoop of tracker 46");
+  lose_invalidation(46, LineA, 1, 0, 8'h70);
+  wait_release(46, alloc_cycle[46]);
+  gen_a = last_gen[46];
+
+  $display("Its answer arrives the cycle before the next timeout: kept again, not fenced");
+  last_alloc = alloc_cycle[46];
+  lose_invalidation(46, LineB, 1, 0, 8'h71);
+  while (alloc_cycle[46] == last_alloc) @(posedge clk);
+  timeout_at = alloc_cycle[46] + snp_timeout;
+  r.gen = gen_a;
+  arsp_q[1].push_back('{due: timeout_at - 1, msg: r});
+  wait_release(46, alloc_cycle[46]);
+  gen_b = last_gen[46];
+  check(rsp_cycle[1].size() != 0 && rsp_cycle[1][$] == timeout_at - 1,
+        "late answer not taken the cycle before the timeout");
+  check(gen_b != gen_a && fence_count[1] == 0 && fenced == '0, "core 1 fenced");
+
+  $display("Its next answer arrives in the timeout cycle: fenced");
+  last_alloc = alloc_cycle[46];
+  lose_invalidation(46, LineC, 1, 0, 8'h72);
+  while (alloc_cycle[46] == last_alloc) @(posedge clk);
+  timeout_at = alloc_cycle[46] + snp_timeout;
+  r.gen = gen_b;
+  arsp_q[1].push_back('{due: timeout_at, msg: r});
+  drain();
+  knob[1].drop_resp = 1'b0;
+  check(rsp_cycle[1][$] == timeout_at, "late answer not taken in the timeout cycle");
+  check(fence_count[1] == 1 && fenced == 4'b0010, $sformatf(
+        "core 1 fenced %0d times, FENCED %b", fence_count[1], fenced));
+  check(fence_cycle[1] == timeout_at + 1, "fence request not in the cycle after the timeout");
+endtask
+
 // A fenced core gets no snoop and its FlushDone is dropped
 task automatic test_fenced();
   trk_alloc_t x;
@@ -2408,6 +2457,7 @@ task automatic run_test(string name);
     "late_dirty":        test_late_dirty();
     "late_two_cores":    test_late_two_cores();
     "late_fence":        test_late_fence();
+    "late_fence_edge":   test_late_fence_edge();
     "fenced":            test_fenced();
     "mem_error":         test_mem_error();
     "poison_cleanup":    test_poison_cleanup();
