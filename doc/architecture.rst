@@ -224,14 +224,32 @@ snoop whose tracker timed out or has moved on.
 
 Each tracker starts its snoop timer in the cycle of its allocation. When it
 fires, the snoops still in the engine are dropped and their cores owe
-nothing. Every tracker keeps two flags per core for its current
-transaction: the SnpResp is owed, and a SnpData is owed (set for every snoop
-but SnpInvalidate, cleared by a SnpResp without ``fwd`` or by the second
-SnpData beat). When the tracker is started again, each core that still owes
-something gets a kept record for that tracker: the old generation, the old
-line, the two flags and a poison mark flag, 41 bits in all, or about 10,500 flops for 64
-trackers and four cores. Answers that match a kept record clear its flags
-and are dropped, and a dirty SnpResp asks for a poison mark of its line.
+nothing.
+
+The records of abandoned snoops sit in their own module
+(``nhn_snoop_late``) inside the engine. Every tracker keeps two flags per
+core for its current transaction: the SnpResp is owed, and a SnpData is
+owed (set for every snoop but SnpInvalidate, cleared by a SnpResp without
+``fwd`` or by the second SnpData beat). When the tracker is started again,
+each core that still owes something gets a kept record for that tracker:
+the old generation, the old line, the two flags and a poison mark flag, 41
+bits in all, or about 10,500 flops for 64 trackers and four cores. Answers
+that match a kept record clear its flags and are dropped, and a dirty
+SnpResp asks for a poison mark of its line.
+
+Each SnpResp and SnpData beat of a core that is not fenced is registered as
+it arrives, with its tracker, generation and flags. In the next cycle it is
+compared with the current generation and the kept generation of every
+tracker for its core, one 8-bit compare per tracker and core, and the
+tracker index is decoded to one hot, so the match has no adder or counter
+and the agent inputs drive only that register. The flags are updated with
+the match at the end of that cycle. A decision that reads them in that
+cycle (the record made at a start, the fence at a timeout) reads them with
+the registered answers already applied, so it sees exactly the answers
+that arrived in earlier cycles, as it would if they had been matched on
+arrival. An answer that arrives in the cycle of a start is matched a cycle
+later against the record that the start made, because the tracker then
+runs a new generation.
 
 Each tracker holds its next generation and a candidate after it in
 registers. A start takes the next generation, moves the candidate into its
@@ -244,17 +262,21 @@ a start, long before the tracker can be started again (assertion
 
 When the timer fires while a core owes the current transaction something
 and the same core's kept record of that tracker is still owed, or its poison
-mark is still on its way, ``fence_req_o`` pulses for that core in the timeout
-cycle. The recovery controller fences the core from the next cycle, and the
-engine holds its own copy of the fence from then on, so the second record
-is never needed.
+mark is still on its way, a fence is requested for that core. The request
+is registered, so ``fence_req_o`` pulses in the cycle after the timeout. The
+recovery controller fences the core from the cycle after the pulse, and the
+engine holds its own copy of the fence from that same cycle, so the second
+record is never needed.
 
 A late SnpResp with ``dirty`` set asks for a poison mark of its line. The
 marks go one at a time through the pipeline's mark input, which they share
 with the re-encryption sequencer. From the cycle after such an answer until
-its mark has passed stage D, every tracker on that line takes poison and no
-tracker turns a snoop answered without data into a memory read, so no read
-takes the old line in between.
+its mark has passed stage D, no tracker turns a snoop answered without data
+into a memory read, and once the mark is requested every tracker on its
+line takes poison, so no read takes the old line in between. In the first
+of those cycles the hold is raised by any registered SnpResp with ``dirty``
+set, before the match, to keep the match off the trackers' read issue. A
+current dirty answer therefore holds such reads for one cycle too.
 
 A fenced core (``fenced`` from the recovery controller, or a fence requested
 here) is taken out of every new snoop's targets and counts as having

@@ -208,6 +208,19 @@ Missed targets
    * - Memory port (``nhn_mem_port``)
      - +259 ps
      - Met
+   * - Snoop engine (``nhn_snoop_eng`` with ``nhn_snoop_late``), from the
+       allocated tracker's index at the stage D input through the choice of
+       its next generation to the generation bits of the snoop outputs. In
+       the unit alone this input-to-output path has only the 40% of the
+       cycle that the input and output delays leave
+       (``make pnr-synth PNR_TOP=nhn_snoop_eng``)
+     - -33.1 ps (-433.9 ps before, from the agent response input to the
+       kept lines of abandoned snoops)
+     - Answers are registered before the late-answer match, and the fence
+       request is registered. The records' worst endpoint is +117 ps (the
+       fence request, from the ``fenced_i`` input) and the worst path
+       between flops in the unit is +175 ps. The generation choice is
+       unchanged and has not been timed in the whole block
    * - Trackers (``nhn_txn``): data buffer beat steering and wait list
        hand-over
      - not measured
@@ -307,8 +320,9 @@ Weaknesses
        two ways (two correctable errors) would not start
    * - A pending mark from a late dirty answer holds memory reads
      - While such a mark waits for the pipeline, every tracker holds its
-       memory read after a snoop answer without data. This costs
-       performance only
+       memory read after a snoop answer without data. Every SnpResp with
+       ``dirty`` set, late or not, holds them for the cycle after it
+       arrives, before it is matched. This costs performance only
    * - An answer in the very cycle of its snoop timeout
      - It is taken, but its core is counted as silent, listed as before and
        the line poisoned. This fails safe
