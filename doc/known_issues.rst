@@ -249,6 +249,19 @@ Missed targets
    * - Memory port (``nhn_mem_port``)
      - +259 ps
      - Met
+   * - Snoop engine (``nhn_snoop_eng`` with ``nhn_snoop_late``), from the
+       allocated tracker's index at the stage D input through the choice of
+       its next generation to the generation bits of the snoop outputs. In
+       the unit alone this input-to-output path has only the 40% of the
+       cycle that the input and output delays leave
+       (``make pnr-synth PNR_TOP=nhn_snoop_eng``)
+     - -33.1 ps (-433.9 ps before, from the agent response input to the
+       kept lines of abandoned snoops)
+     - Answers are registered before the late-answer match, and the fence
+       request is registered. The records' worst endpoint is +117 ps (the
+       fence request, from the ``fenced_i`` input) and the worst path
+       between flops in the unit is +175 ps. The generation choice is
+       unchanged and has not been timed in the whole block
    * - Trackers (``nhn_txn``): data buffer beat steering and wait list
        hand-over
      - not measured
@@ -341,16 +354,11 @@ Weaknesses
        ``w`` times the code width of the bank word
      - The recovery sequence ran after every such flip seen, which a flip of
        two ways (two correctable errors) would not start
-   * - A tracker keeps one abandoned snoop generation
-     - A second timeout of the same tracker with answers still owed replaces
-       the first record. A late answer of the first is then dropped only by
-       its generation, and would be taken as current if it arrived after 255
-       or more further uses of that tracker; its dirty flag no longer marks
-       the line
    * - A pending mark from a late dirty answer holds memory reads
      - While such a mark waits for the pipeline, every tracker holds its
-       memory read after a snoop answer without data. This costs
-       performance only
+       memory read after a snoop answer without data. Every SnpResp with
+       ``dirty`` set, late or not, holds them for the cycle after it
+       arrives, before it is matched. This costs performance only
    * - An answer in the very cycle of its snoop timeout
      - It is taken, but its core is counted as silent, listed as before and
        the line poisoned. This fails safe
