@@ -85,12 +85,6 @@ and counts it apart.
        The data path's own assertion ``nothing_taken_before_enable`` fails
        on it, so either the pass-through must wait for the enable or the
        assertion must allow it. The read itself returns the right data
-   * - ``fence_late_wrapped``
-     - Core 2 leaves a second snoop of tracker 0 unanswered while it still
-       owes the answers of an earlier abandoned snoop of that tracker, and
-       FENCED does not read 1 within 200 cycles of the timeout, where the
-       specification fences it in the cycle after the timeout. The skipped
-       generations and the dropped late answer before it pass
    * - Mutant 30 (``nhn_trk_table.sv``, CompData of a timed-out tracker),
        waived
      - No test kills it. It only changes the CompData fields of a tracker

@@ -485,7 +485,11 @@ poisoned.
        current line, memory must stay unwritten and the first line must read
        as poison. Core 2 then leaves a second snoop of that tracker
        unanswered and must be fenced in the cycle after the timeout, and its
-       late answers must be dropped
+       late answers must be dropped. FENCED is read every four cycles from
+       before the second snoop, because the poisoned answer to its read
+       comes after the fence. No read may return 0 later than SNP_TIMEOUT + 1
+       cycles after the snoop left, and none may return 1 earlier than
+       SNP_TIMEOUT + 1 cycles after its request arrived
    * - ``fence_order_1`` to ``fence_order_4``
      - Core 2 is fenced by a silent purge (SNP_TIMEOUT 200) while it sends
        ReadShared, ReadUnique, ReadOnce, WriteUnique, CleanUnique and

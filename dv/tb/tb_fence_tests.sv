@@ -714,6 +714,10 @@ module tb_fence_tests;
     int unsigned writes_y;
     longint unsigned t_fenced;
     longint unsigned t_snoop = 0;
+    longint unsigned t_req = 0;
+    longint unsigned t_found = 0;
+    longint unsigned t_zero = 0;
+    longint unsigned t_one = 0;
     tb_result_t r;
 
     tb_top.clear_logs();
@@ -825,31 +829,66 @@ module tb_fence_tests;
     request(0, ReqReadShared, x, r);
     expect_poison({tag, ": ReadShared X after the late answer"}, r);
 
-    // Core B is silent a second time on the same tracker, so it is fenced
+    // Core B is silent a second time on the same tracker, so it is fenced. FENCED is polled from
+    // before the second snoop, because the poisoned answer to the read can come after the fence.
     tb_info($sformatf(
             "%s: core %0d leaves a second snoop of tracker %0d unanswered", tag, CoreB, trk));
-    snoop_on_tracker(tag, PortDma, CoreB, SnpOnce, y2, trk, MaxTries, stale_b2, ok, r);
+    fork
+      begin
+        snoop_on_tracker(tag, PortDma, CoreB, SnpOnce, y2, trk, MaxTries, stale_b2, ok, r);
+        t_found = cycle;
+      end
+      begin
+        logic [31:0] data;
+        while (t_one == 0 && (t_found == 0 || cycle - t_found < ShortTimeout + FenceMargin)) begin
+          tb_top.u_apb.read(RegFenced, data);
+          if (data[CoreB]) t_one = tb_top.u_apb.last_done;
+          else t_zero = tb_top.u_apb.last_done;
+        end
+      end
+    join
     if (!ok) tb_top.finish_test();
     expect_poison({tag, ": ReadOnce Y2 past the timeout"}, r);
     tb_ref_pkg::expect_record(ErrSnpTimeout, y2, tb_top.agent_keyid(PortDma), PortDma);
-    poll_fenced(4'(1 << CoreB), ShortTimeout + FenceMargin, t_fenced);
-    stop_unless_fenced(tag, CoreB, t_fenced);
     foreach (tb_top.snoop_log[i]) begin
       if (tb_top.snoop_log[i].core == CoreB && tb_top.snoop_log[i].trk == trk &&
           tb_top.snoop_log[i].gen == stale_b2.gen)
         t_snoop = tb_top.snoop_log[i].t;
     end
+    foreach (tb_top.req_log[i]) begin
+      if (tb_top.req_log[i].port == PortDma && tb_top.req_log[i].msg.op == ReqReadOnce &&
+          tb_top.req_log[i].msg.addr == y2 && tb_top.req_log[i].t <= t_snoop)
+        t_req = tb_top.req_log[i].t;
+    end
     tb_info($sformatf(
-            "%s: FENCED read 1 %0d cycles after the second abandoned snoop", tag, t_fenced - t_snoop
+            "%s: ReadOnce Y2 at %0d, snoop sent at %0d, poison at %0d, FENCED read 0 at %0d and 1 at %0d",
+            tag,
+            t_req,
+            t_snoop,
+            r.t_done,
+            t_zero,
+            t_one
             ));
-    // The snoop is queued no later than it is sent, and FENCED reads 1 from the cycle after the
-    // timeout; the poll adds up to PollSlack cycles
-    tb_check(t_snoop != 0 && t_fenced <= t_snoop + ShortTimeout + 1 + PollSlack, $sformatf(
-             "%s: FENCED read 1 %0d cycles after the snoop was sent, SNP_TIMEOUT is %0d",
+    stop_unless_fenced(tag, CoreB, t_one);
+    tb_check(t_snoop != 0 && t_req != 0 && t_zero != 0, {
+             tag, ": the second snoop, its request or a read of FENCED before the fence not seen"});
+
+    // The snoop is queued at the decision, between the request's arrival and the snoop's
+    // departure, and FENCED reads 1 from the cycle after the timeout. A read takes PRDATA at the
+    // end of its access phase, from that cycle or the setup cycle before it.
+    tb_check(t_zero <= t_snoop + ShortTimeout + 1, $sformatf(
+             "%s: FENCED read 0 %0d cycles after the snoop was sent, SNP_TIMEOUT is %0d",
              tag,
-             t_fenced - t_snoop,
+             t_zero - t_snoop,
              ShortTimeout
              ));
+    tb_check(t_one >= t_req + ShortTimeout + 1, $sformatf(
+             "%s: FENCED read 1 %0d cycles after the request arrived, SNP_TIMEOUT is %0d",
+             tag,
+             t_one - t_req,
+             ShortTimeout
+             ));
+    t_fenced = t_one;
     note_fenced(tag, CoreB, 4'(1 << CoreB));
     tb_top.quiesce(2000);
     tb_top.check_records();
