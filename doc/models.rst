@@ -309,10 +309,13 @@ which of them fail today.
      - model
      - ``cex_poison_removal_order``
    * - M19
-     - C1 is listed as owner of A and stops taking snoops. C0 ReadOnce A
-       six times, one after the other. The first four snoops use C1's
-       credits and time out. C1 takes snoops again after the timeout
-     - the first four ReadOnces get poison. The fifth read's snoop waits
+     - C1 is listed as owner of A and stops taking snoops. Six ReadOnces
+       of A are served one after the other. The first four come together
+       from C0, two other cores and the DMA agent, so that each holds its
+       own tracker, and their snoops use C1's credits and time out. C0 sends
+       the last two, and C1 takes snoops again after the fifth one's timeout
+     - the first four ReadOnces get poison, and C1 is not fenced because it
+       owes one snoop on each of four trackers. The fifth read's snoop waits
        for a credit, so it times out unsent and the read gets poison with a
        record. The sixth gets C1's line or poison. The home node sends no
        snoop to C1 without a credit and never sends the timed-out one

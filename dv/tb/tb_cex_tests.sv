@@ -1198,26 +1198,78 @@ module tb_cex_tests;
   // the first four reads, whose snoops time out. The fifth read's snoop waits
   // for a credit, and because the wait counts against the timeout it is
   // poisoned and its snoop is never sent. The sixth read, after the owner
-  // takes snoops again, gets its line.
+  // takes snoops again, gets its line. The first four reads are issued
+  // together by four agents and wait on the line one after the other, so
+  // that each holds its own tracker. Reads that ran one at a time could reuse
+  // a tracker whose earlier snoop the owner still owes, and the owner would
+  // then be fenced at the second read's timeout.
   task automatic test_slow_owner_credits();
     localparam int unsigned Reads = 6;
     localparam int unsigned Held = 4;
     localparam int unsigned Margin = 40;
     localparam int unsigned Hold = 4 * Timeout;
-    tb_result_t  r;
-    line_addr_t  a = line_addr_t'(30'h005A_0091);
+    localparam int unsigned HeldLimit = Held * (Timeout + Margin) + 200;
+    localparam logic [ApbAddrW-1:0] RegFenced = 12'h03C;
+    int unsigned readers[Held] = '{0, 2, 3, PortDma};
+    tb_result_t held_results[Held];
+    tb_result_t r;
+    line_addr_t a = line_addr_t'(30'h005A_0091);
     int unsigned mark;
+    int unsigned first = 0;
+    trk_idx_t trackers[$];
+    logic [31:0] fenced;
 
     // Core 1 stops taking snoops, so its four snoop credits run out
     short_timeout();
     tb_top.u_tests.make_unique(a, 1, 1);
     tb_top.gen_core[1].u_bfm.u_link.pop_hold[0] = 1;
     tb_ref_pkg::poison_allowed[a] = 1;
-    tb_info("M19: core 0 ReadOnce A six times while core 1 takes no snoop");
+    tb_info(
+        "M19: cores 0, 2 and 3 and the DMA agent ReadOnce A together while core 1 takes no snoop");
+    mark = snoop_mark();
+    fork
+      begin
+        fork
+          request(readers[0], ReqReadOnce, a, held_results[0]);
+          request(readers[1], ReqReadOnce, a, held_results[1]);
+          request(readers[2], ReqReadOnce, a, held_results[2]);
+          request(readers[3], ReqReadOnce, a, held_results[3]);
+        join
+      end
+      begin
+        tb_top.wait_cycles(HeldLimit);
+        tb_error($sformatf(
+                 "M19: the first %0d reads not answered within %0d cycles", Held, HeldLimit));
+      end
+    join_any
+    disable fork;
     for (int i = 0; i < Held; i++) begin
-      request(0, ReqReadOnce, a, r);
-      tb_check(r.done && r.got_data && r.poison, $sformatf("M19: ReadOnce %0d is not poisoned", i));
-      tb_ref_pkg::expect_record(ErrSnpTimeout, a, tb_top.agent_keyid(0), 0);
+      tb_check(held_results[i].done && held_results[i].got_data && held_results[i].poison,
+               $sformatf("M19: ReadOnce of agent %0d is not poisoned", readers[i]));
+      if (held_results[i].t_done < held_results[first].t_done) first = i;
+    end
+
+    // The first read to time out writes the record, and the others count in it
+    for (int i = 0; i < Held; i++) begin
+      int unsigned k = (i == 0) ? first : ((i == first) ? 0 : i);
+      tb_ref_pkg::expect_record(ErrSnpTimeout, a, tb_top.agent_keyid(readers[k]),
+                                port_idx_t'(readers[k]));
+    end
+    foreach (tb_top.snoop_log[i]) begin
+      if (i >= mark && tb_top.snoop_log[i].core == 1 && tb_top.snoop_log[i].addr == a)
+        trackers.push_back(tb_top.snoop_log[i].trk);
+    end
+    tb_check(trackers.size() == Held, $sformatf(
+             "M19: %0d snoops sent to core 1 for %0d reads with its %0d credits",
+             trackers.size(),
+             Held,
+             Held
+             ));
+    for (int i = 0; i < trackers.size(); i++) begin
+      for (int j = 0; j < i; j++) begin
+        tb_check(trackers[i] != trackers[j], $sformatf(
+                 "M19: two reads in flight together snooped core 1 from tracker %0d", trackers[i]));
+      end
     end
 
     // Expect the read with no credit to time out and its snoop never to be sent
@@ -1248,6 +1300,11 @@ module tb_cex_tests;
     end
     tb_top.wait_cycles(Hold);
     tb_check(snoops_of(mark, 1, a, SnpOnce) == 0, "M19: snoop sent to core 1 without a credit");
+
+    // Core 1 owes one snoop on each of four trackers and none for the unsent one, so it stays
+    tb_top.u_apb.read(RegFenced, fenced);
+    tb_check(fenced[3:0] == '0, $sformatf(
+             "M19: FENCED reads %h with one owed snoop per tracker", fenced[3:0]));
 
     // Core 1 takes snoops again and answers the timed-out ones late
     tb_info("M19: core 1 takes snoops again");
