@@ -414,8 +414,14 @@ write-path figures. The sequences are in ``dv/tb/tb_to_tests.sv``.
      - A victim's back-invalidation is lost, so its line enters the table of
        poisoned lines with core 1 listed. The initialization of the line's
        region must back-invalidate it from core 1 and clear its mark. Then a
-       victim is taken after the purge has started and times out 8,000 cycles
-       later, and must end the same way
+       victim of the next region to be initialized is taken after the purge
+       has started, and core 1 leaves its back-invalidation unanswered
+       (SNP_TIMEOUT 8,000). Core 1 must be fenced within S + 65 cycles of the
+       victim's snoop, polled with the initialization, with the victim's
+       record and a class 9 record at line zero with port 1. Core 1 must get
+       no further snoop, so it keeps its copy, the dropped dirty data must
+       not reach memory, the initialization must end, and the line must then
+       read what DRAM holds. A ReadShared of core 1 is refused
    * - ``to_reenc_cold``
      - A page whose 64 lines are written is overflowed after a metadata
        clean-and-invalidate. The time from the engine's answer to the check

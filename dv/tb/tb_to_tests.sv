@@ -898,9 +898,11 @@ module tb_to_tests;
   endtask
 
   // to_init_poison_table: lines of the table of poisoned lines that still list a core are
-  // back-invalidated and cleared by their region's initialization
+  // back-invalidated and cleared by their region's initialization, and a victim of an
+  // initializing region that a core leaves unanswered fences that core
   task automatic test_init_poison_table();
     localparam int unsigned LongTimeout = 8000;
+    localparam int unsigned FenceLimit = 400;
     sf_set_t set_a = sf_set_t'(12'h1C5);
     sf_set_t set_b = sf_set_t'(SfSets - 1);
     line_addr_t va = region_set_line(RegionInitA, set_a, 1);
@@ -915,6 +917,10 @@ module tb_to_tests;
     longint unsigned victim_t = 0;
     longint unsigned end_t;
     longint unsigned mark_t;
+    longint unsigned zero_t = 0;
+    longint unsigned one_t = 0;
+    line_addr_t lines[$];
+    logic [31:0] value;
     tb_result_t r;
 
     short_timeout();
@@ -953,7 +959,21 @@ module tb_to_tests;
     mark   = snoop_mark();
     mark_t = cycle;
     fork
-      tb_top.mp_region_init(RegionInitB, ModePlain, cycles);
+      begin
+        // Poll the initialization and FENCED by turns until the initialization ends
+        logic [31:0] data;
+        tb_top.u_fence_tests.init_start(RegionInitB);
+        forever begin
+          tb_top.u_apb.read(RegRegionInit, data);
+          if (!data[31]) break;
+          stop_if_stuck(cycle - mark_t > 20000 + LongTimeout + FenceLimit,
+                        "to_init_poison_table: initialization with a silent core");
+          tb_top.u_apb.read(RegFenced, data);
+          if (data[1] && one_t == 0) one_t = tb_top.u_apb.last_done;
+          else if (!data[1]) zero_t = tb_top.u_apb.last_done;
+        end
+        end_t = cycle;
+      end
       begin
         // Take the victim once the purge has snooped a line of the region's first set
         while (snoops_of(mark, 0, v0) == 0 && cycle - mark_t < 20000) @(posedge tb_top.clk);
@@ -963,7 +983,12 @@ module tb_to_tests;
         tb_top.u_cex_tests.release_acks(3);
       end
     join
-    end_t = cycle;
+    tb_ref_pkg::region_lines(RegionInitB, lines);
+    tb_top.u_fence_tests.init_done(RegionInitB, lines);
+    if (one_t == 0) begin
+      tb_top.u_apb.read(RegFenced, value);
+      if (value[1]) one_t = tb_top.u_apb.last_done;
+    end
     for (int i = mark; i < tb_top.snoop_log.size(); i++) begin
       if (tb_top.snoop_log[i].core == 1 && tb_top.snoop_log[i].addr == vb) begin
         victim_t = tb_top.snoop_log[i].t;
@@ -982,10 +1007,57 @@ module tb_to_tests;
         "to_init_poison_table: the victim was not taken at the start of the purge (test set-up)");
     if (cycle < victim_t + LongTimeout + 200)
       tb_top.wait_cycles(victim_t + LongTimeout + 200 - cycle);
+
+    // Core 1 did not answer a back-invalidation of the initializing region, so it is fenced
+    // within S + 65 cycles of the victim's snoop, with the initialization as the only work
+    tb_info($sformatf(
+            "to_init_poison_table: FENCED read 0 at %0d and 1 at %0d, %0d and %0d cycles after the victim snoop",
+            zero_t,
+            one_t,
+            zero_t - victim_t,
+            one_t - victim_t
+            ));
+    tb_check(one_t != 0 && zero_t != 0,
+             "to_init_poison_table: core 1 not fenced by the end of the initialization");
+    tb_check(zero_t <= victim_t + LongTimeout + 65, $sformatf(
+             "to_init_poison_table: FENCED read 0 %0d cycles after the victim snoop, SNP_TIMEOUT is %0d",
+             zero_t - victim_t,
+             LongTimeout
+             ));
+    tb_check(one_t >= start_t + LongTimeout + 1, $sformatf(
+             "to_init_poison_table: FENCED read 1 %0d cycles after the victim's request, SNP_TIMEOUT is %0d",
+             one_t - start_t,
+             LongTimeout
+             ));
+    tb_top.u_apb.read(RegFenced, value);
+    tb_check(value[3:0] == 4'b0010, $sformatf(
+             "to_init_poison_table: FENCED reads %h, expected 2", value[3:0]));
+    tb_ref_pkg::core_fenced[1] = 1;
     tb_ref_pkg::expect_record(ErrSnpTimeout, vb, '0, '0, 0);
+    tb_ref_pkg::expect_record(ErrSnpTimeout, '0, '0, 3'd1);
     tb_top.quiesce(5000);
-    tb_top.u_tests.expect_state("to_init_poison_table: after the late victim timeout", 1, vb,
-                                StateI);
+    tb_check(tb_top.irq === 1'b1, "to_init_poison_table: irq_o low with a fence record");
+
+    // The fenced core is never snooped again, so its copy of the victim stays where it was
+    tb_check(snoops_of(mark, 1, vb) == 1, $sformatf(
+             "to_init_poison_table: %0d snoops of the victim's line to core 1, expected 1",
+             snoops_of(
+                 mark, 1, vb
+             )
+             ));
+    foreach (tb_top.snoop_log[i]) begin
+      if (tb_top.snoop_log[i].core == 1 && tb_top.snoop_log[i].t >= one_t)
+        tb_error($sformatf(
+                 "to_init_poison_table: %s %h to core 1 at %0d, after FENCED read 1",
+                 snp_name(
+                     tb_top.snoop_log[i].op
+                 ),
+                 tb_top.snoop_log[i].addr,
+                 tb_top.snoop_log[i].t
+                 ));
+    end
+    tb_top.u_tests.expect_state("to_init_poison_table: the fenced core's copy of the victim", 1, vb,
+                                StateM);
     tb_check(wr_count(vb) == writes,
              "to_init_poison_table: dirty data of the late victim written to memory");
     tb_ref_pkg::poison_allowed.delete(vb);
@@ -993,6 +1065,8 @@ module tb_to_tests;
     request(PortDma, ReqReadOnce, vb, r);
     tb_top.u_tests.expect_result("to_init_poison_table: ReadOnce of the late victim's line", r, 1,
                                  0, StateI);
+    request(1, ReqReadShared, va, r);
+    expect_poison("to_init_poison_table: ReadShared of the fenced core", r);
     tb_top.u_apb.write(RegSnpTimeout, Timeout);
     tb_top.check_records();
     tb_top.u_cex_tests.finish_traffic();
