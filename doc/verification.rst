@@ -376,13 +376,30 @@ write-path figures. The sequences are in ``dv/tb/tb_to_tests.sv``.
    * - Test
      - Stimulus and check
    * - ``to_lost_snoops``
-     - Four cores stream ReadShared (256 lines each, 60-cycle memory). Core 1
-       then loses half of its snoops for good while cores 0, 2 and 3 read
-       its dirty lines, until 72 answers are lost, more than there are
-       trackers. The same stream runs again. It must keep at least 95% of
-       its earlier lines per cycle, take at most 5% of its requests more in
-       Retry answers, and every Retry must get its CreditGrant. Every lost
-       answer must give a snoop timeout record
+     - Four cores stream ReadShared (256 lines each, 60-cycle memory), and
+       then cores 0, 2 and 3 alone with 21 reads open each, as many as four
+       cores keep. Core 1 then loses half of its snoops for good while the
+       other three read its dirty lines, until it is fenced. FENCED, polled
+       all along, must not read 0 later than SNP_TIMEOUT + 1 cycles after
+       the second lost snoop of one tracker left, nor 1 before that
+       snoop's request arrived plus SNP_TIMEOUT + 1. Each lost answer must
+       count in the record of its line with its reader, the fence must add
+       one record at line zero with port 1, and no snoop may go to core 1
+       afterwards. Core 1's requests must be refused as the Fenced cores
+       table says, and a line whose latest data only core 1 held must read
+       as poison. The three cores then stream again, and must keep at least
+       95% of their lines per cycle before the losses and of the four
+       cores' figure, take at most 5% of their requests more in Retry
+       answers, and get a CreditGrant for every Retry
+   * - ``to_lost_snoops_per_tracker``
+     - After the four-core stream of ``to_lost_snoops``, the owner of the
+       dirty lines changes every round and loses half of its snoops for
+       good, but never a second one of a tracker, while two cores read the
+       lines and the fourth holds 0 to 32 trackers busy with held CompAcks,
+       so that the reads run on other trackers. After 72 lost answers, more
+       than there are trackers, FENCED must read 0, each lost answer must be
+       one count in its line's record, and the four-core stream must keep
+       the figures above
    * - ``to_late_dirty``
      - The M owner answers SnpUnique with dirty data after the timeout, at
        the moment its tracker serves another line. The other line's reader

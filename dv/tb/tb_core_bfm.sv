@@ -111,6 +111,7 @@ module tb_core_bfm
   bit snp_stall;
   int unsigned drop_snoops;
   int unsigned drop_percent;
+  bit drop_once_per_tracker;
   int unsigned late_snoop_cycles;
   bit flushing;
   bit flush_done_hold;
@@ -120,6 +121,8 @@ module tb_core_bfm
   int unsigned snoops_seen;
   int unsigned snoops_dropped;
   line_addr_t dropped_lines[$];
+  snp_msg_t dropped_snoops[$];
+  bit lost_trackers[trk_idx_t];
   int unsigned lines_filled;
   int unsigned poisons_seen;
   int unsigned errors_seen;
@@ -146,6 +149,7 @@ module tb_core_bfm
     snp_stall = 0;
     drop_snoops = 0;
     drop_percent = 0;
+    drop_once_per_tracker = 0;
     late_snoop_cycles = 0;
     flushing = 0;
     flush_done_hold = 0;
@@ -626,14 +630,22 @@ module tb_core_bfm
       drop_snoops--;
       snoops_dropped++;
       dropped_lines.push_back(sn.addr);
+      dropped_snoops.push_back(sn);
+      lost_trackers[sn.trk] = 1;
       tb_info($sformatf("core %0d: drops %s %h", CoreIndex, snp_name(sn.op), sn.addr));
       return;
     end
 
-    // Lose a share of the snoops for good
-    if (drop_percent != 0 && $urandom_range(0, 99) < drop_percent) begin
+    // Lose a share of the snoops for good, with the option of one snoop per tracker at most
+    if (drop_percent != 0 && !(drop_once_per_tracker && lost_trackers.exists(
+            sn.trk
+        )) && $urandom_range(
+            0, 99
+        ) < drop_percent) begin
       snoops_dropped++;
       dropped_lines.push_back(sn.addr);
+      dropped_snoops.push_back(sn);
+      lost_trackers[sn.trk] = 1;
       tb_debug($sformatf("core %0d: loses %s %h", CoreIndex, snp_name(sn.op), sn.addr));
       return;
     end

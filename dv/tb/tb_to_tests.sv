@@ -25,6 +25,7 @@ module tb_to_tests;
   // Tests of this module
   string known[$] = '{
       "to_lost_snoops",
+      "to_lost_snoops_per_tracker",
       "to_late_dirty",
       "to_snoop_credit_held",
       "to_fenced_core",
@@ -203,12 +204,13 @@ module tb_to_tests;
     return 0;
   endfunction
 
-  // Four cores stream ReadShared over their own lines; returns the rate between the first and
-  // the last eighth, and the Retry and CreditGrant answers of the phase
+  // The cores of a mask stream ReadShared over their own lines; returns the rate between the
+  // first and the last eighth, and the Retry and CreditGrant answers of the phase
   task automatic stream_phase(input string tag, input line_addr_t base[NumCores],
-                              input int unsigned lines, output real rate,
-                              output int unsigned retries, output int unsigned grants);
-    int unsigned total = NumCores * lines;
+                              input logic [NumCores-1:0] cores, input int unsigned lines,
+                              output real rate, output int unsigned retries,
+                              output int unsigned grants);
+    int unsigned total = $countones(cores) * lines;
     int unsigned skip = total / 8;
     int unsigned count0 = tb_top.lines_delivered;
     int unsigned retries0 = tb_top.retries_total;
@@ -216,10 +218,10 @@ module tb_to_tests;
     longint unsigned t0 = 0;
     longint unsigned t1 = 0;
     fork
-      tb_top.core_stream(0, base[0], lines, ReqReadShared);
-      tb_top.core_stream(1, base[1], lines, ReqReadShared);
-      tb_top.core_stream(2, base[2], lines, ReqReadShared);
-      tb_top.core_stream(3, base[3], lines, ReqReadShared);
+      if (cores[0]) tb_top.core_stream(0, base[0], lines, ReqReadShared);
+      if (cores[1]) tb_top.core_stream(1, base[1], lines, ReqReadShared);
+      if (cores[2]) tb_top.core_stream(2, base[2], lines, ReqReadShared);
+      if (cores[3]) tb_top.core_stream(3, base[3], lines, ReqReadShared);
       begin
         while (tb_top.lines_delivered - count0 < skip) @(posedge tb_top.clk);
         t0 = cycle;
@@ -244,6 +246,46 @@ module tb_to_tests;
     tb_top.quiesce(20000);
   endtask
 
+  // Compare a stream after the losses with the same stream before them
+  function automatic void compare_streams(string tag, real rate_before, real rate_after,
+                                          int unsigned retries_before, int unsigned retries_after,
+                                          int unsigned grants_before, int unsigned grants_after,
+                                          int unsigned requests);
+    localparam real RateShare = 0.95;
+    tb_info($sformatf(
+            "%s: %.3f lines per cycle after the losses against %.3f before (%.1f%%), Retry %0d against %0d",
+            tag,
+            rate_after,
+            rate_before,
+            100.0 * rate_after / rate_before,
+            retries_after,
+            retries_before
+            ));
+    tb_check(rate_after >= RateShare * rate_before, $sformatf(
+             "%s: %.3f lines per cycle after the losses, below 95%% of %.3f",
+             tag,
+             rate_after,
+             rate_before
+             ));
+    tb_check(retries_after <= retries_before + requests / 20, $sformatf(
+             "%s: %0d Retry answers after the losses against %0d before",
+             tag,
+             retries_after,
+             retries_before
+             ));
+    tb_check(grants_after == retries_after && grants_before == retries_before, $sformatf(
+             "%s: CreditGrant %0d for %0d Retry after, %0d for %0d before",
+             tag,
+             grants_after,
+             retries_after,
+             grants_before,
+             retries_before
+             ));
+  endfunction
+
+  // Poisoned answers per line in the loss rounds
+  int unsigned poisons_of[line_addr_t];
+
   // One reader's share of the lines of a loss round
   task automatic read_share(input int unsigned reader, input line_addr_t lines[$],
                             input int unsigned first);
@@ -252,53 +294,143 @@ module tb_to_tests;
       request(reader, ReqReadShared, lines[i], r);
       tb_check(r.done && r.got_data, $sformatf(
                "ReadShared %h of core %0d did not complete", lines[i], reader));
+      if (r.poison) poisons_of[lines[i]]++;
     end
   endtask
 
-  // One round of losses: core 1 dirties every line, then three cores read them at once
-  task automatic loss_round(input line_addr_t lines[$], input int unsigned readers[3]);
+  // One round of losses: the owner dirties every line, then three readers read them at once. A
+  // holder that keeps trackers busy gets its CompAcks back before the flush.
+  task automatic loss_round(input line_addr_t lines[$], input int unsigned owner,
+                            input int unsigned readers[3], input int unsigned holder = NumCores);
     int unsigned ids[$];
     foreach (lines[i])
-      ids.push_back(tb_top.post_cmd(1, make_cmd(CmdStore, ReqReadUnique, lines[i])));
+      ids.push_back(tb_top.post_cmd(owner, make_cmd(CmdStore, ReqReadUnique, lines[i])));
     foreach (ids[i]) begin
       tb_result_t r;
-      while (!tb_top.cmd_finished(1, ids[i])) @(posedge tb_top.clk);
-      r = tb_top.cmd_result(1, ids[i]);
-      tb_check(r.done && !r.poison && !r.err, $sformatf("store of %h by core 1 failed", lines[i]));
+      while (!tb_top.cmd_finished(owner, ids[i])) @(posedge tb_top.clk);
+      r = tb_top.cmd_result(owner, ids[i]);
+      tb_check(r.done && !r.poison && !r.err, $sformatf(
+               "store of %h by core %0d failed", lines[i], owner));
     end
     fork
       read_share(readers[0], lines, 0);
       read_share(readers[1], lines, 1);
       read_share(readers[2], lines, 2);
     join
+    if (holder < NumCores) tb_top.core_response_hold(holder, 0);
     tb_top.quiesce(20000);
     tb_top.flush_all();
     tb_top.quiesce(20000);
   endtask
 
-  // to_lost_snoops: a core that loses half of its snoops for good, more of them than there are
-  // trackers, must leave grants and throughput as they were
+  // Keep trackers busy: a core reads fresh lines and holds its CompAcks
+  task automatic hold_trackers(input int unsigned c, input int unsigned count);
+    if (count == 0) return;
+    tb_top.core_response_hold(c, 1);
+    for (int unsigned i = 0; i < count; i++) begin
+      tb_result_t r;
+      request(c, ReqReadShared, fresh_line(), r);
+      tb_check(r.done && r.got_data && !r.poison, $sformatf(
+               "core %0d could not read a line to hold its tracker", c));
+    end
+  endtask
+
+  // Loss of snoops by one core model
+  function automatic void set_losses(int unsigned c, int unsigned percent, bit once_per_tracker);
+    case (c)
+      0: begin
+        tb_top.gen_core[0].u_bfm.drop_percent = percent;
+        tb_top.gen_core[0].u_bfm.drop_once_per_tracker = once_per_tracker;
+      end
+      1: begin
+        tb_top.gen_core[1].u_bfm.drop_percent = percent;
+        tb_top.gen_core[1].u_bfm.drop_once_per_tracker = once_per_tracker;
+      end
+      2: begin
+        tb_top.gen_core[2].u_bfm.drop_percent = percent;
+        tb_top.gen_core[2].u_bfm.drop_once_per_tracker = once_per_tracker;
+      end
+      default: begin
+        tb_top.gen_core[3].u_bfm.drop_percent = percent;
+        tb_top.gen_core[3].u_bfm.drop_once_per_tracker = once_per_tracker;
+      end
+    endcase
+  endfunction
+
+  function automatic void dropped_by(int unsigned c, output snp_msg_t lost[$]);
+    case (c)
+      0: lost = tb_top.gen_core[0].u_bfm.dropped_snoops;
+      1: lost = tb_top.gen_core[1].u_bfm.dropped_snoops;
+      2: lost = tb_top.gen_core[2].u_bfm.dropped_snoops;
+      default: lost = tb_top.gen_core[3].u_bfm.dropped_snoops;
+    endcase
+  endfunction
+
+  // Cycle in which a snoop left for a core, 0 if never
+  function automatic longint unsigned snoop_sent(int unsigned core, snp_msg_t sn);
+    longint unsigned t = 0;
+    foreach (tb_top.snoop_log[i]) begin
+      if (tb_top.snoop_log[i].core == core && tb_top.snoop_log[i].trk == sn.trk &&
+          tb_top.snoop_log[i].gen == sn.gen && tb_top.snoop_log[i].addr == sn.addr)
+        t = tb_top.snoop_log[i].t;
+    end
+    return t;
+  endfunction
+
+  // Cycle of the last ReadShared of a line that arrived at a port by a cycle, 0 if none
+  function automatic longint unsigned read_arrival(line_addr_t addr, longint unsigned by);
+    longint unsigned t = 0;
+    foreach (tb_top.req_log[i]) begin
+      if (tb_top.req_log[i].msg.op == ReqReadShared && tb_top.req_log[i].msg.addr == addr &&
+          tb_top.req_log[i].t <= by)
+        t = tb_top.req_log[i].t;
+    end
+    return t;
+  endfunction
+
+  // to_lost_snoops: a core that loses half of its snoops for good is fenced at the timeout of
+  // the second snoop of one tracker that it leaves unanswered. Its requests are then refused, no
+  // reader gets older data than the latest write, and the other cores keep their grants and
+  // their throughput.
   task automatic test_lost_snoops();
     localparam int unsigned StreamLines = 256;
-    localparam int unsigned Lost = NumTrackers + InternalReserve;
+    localparam int unsigned Loser = 1;
     localparam int unsigned RoundLimit = 20000;
     localparam int unsigned LossLines = 15;
-    localparam int unsigned MaxRounds = 60;
-    localparam real RateShare = 0.95;
+    localparam int unsigned MaxRounds = 40;
+    localparam logic [NumCores-1:0] Others = 4'b1101;
+    // Three cores keep as many reads open as four do with MaxOutstanding each
+    localparam int unsigned OthersLimit = 21;
+    string tag = "to_lost_snoops";
     int unsigned readers[3] = '{0, 2, 3};
     line_addr_t base[NumCores];
     line_addr_t lines[$];
+    line_addr_t f[6];
     int unsigned reader_of[line_addr_t];
+    int unsigned drops_of[line_addr_t];
+    bit has_record[line_addr_t];
+    bit seen_trk[trk_idx_t];
+    snp_msg_t lost[$];
+    real rate_four;
     real rate_before;
     real rate_after;
+    int unsigned retries_four;
+    int unsigned grants_four;
     int unsigned retries_before;
     int unsigned retries_after;
     int unsigned grants_before;
     int unsigned grants_after;
-    int unsigned dropped0;
-    int unsigned dropped;
-    int unsigned rounds = 0;
     int unsigned first_lost;
+    int unsigned rounds = 0;
+    int unsigned fence_records = 0;
+    int unsigned kept = 0;
+    bit rounds_done = 0;
+    logic [3:0] fenced_value = '0;
+    longint unsigned zero_t = 0;
+    longint unsigned one_t = 0;
+    longint unsigned due = 0;
+    longint unsigned earliest = 0;
+    tb_result_t r;
 
     short_timeout();
     for (int c = 0; c < NumCores; c++) base[c] = line_addr_t'(30'h00C0_0000 + c * 30'h0001_0000);
@@ -306,77 +438,352 @@ module tb_to_tests;
     for (int c = 0; c < NumCores; c++) tb_top.agent_limits(c, MaxOutstanding, 0);
     tb_top.u_mem.set_latency(60, 60, 60, 60);
 
-    tb_info("to_lost_snoops: four cores stream ReadShared before any snoop is lost");
-    stream_phase("to_lost_snoops (before)", base, StreamLines, rate_before, retries_before,
-                 grants_before);
+    tb_info({tag, ": four cores, then cores 0, 2 and 3, stream ReadShared before any loss"});
+    stream_phase({tag, " (four cores, before)"}, base, '1, StreamLines, rate_four, retries_four,
+                 grants_four);
+    for (int c = 0; c < NumCores; c++) tb_top.agent_limits(c, OthersLimit, 0);
+    stream_phase({tag, " (cores 0, 2 and 3, before)"}, base, Others, StreamLines, rate_before,
+                 retries_before, grants_before);
 
-    // Lose snoops until more answers are missing than there are trackers
+    // Lose snoops of core 1 until it is fenced, polling FENCED throughout
     for (int i = 0; i < LossLines; i++) begin
       lines.push_back(fresh_line());
       reader_of[lines[i]] = readers[i%3];
       tb_ref_pkg::poison_allowed[lines[i]] = 1;
     end
     for (int c = 0; c < NumCores; c++) tb_top.agent_limits(c, 8, 0);
-    dropped0 = tb_top.gen_core[1].u_bfm.snoops_dropped;
-    first_lost = tb_top.gen_core[1].u_bfm.dropped_lines.size();
-    tb_top.gen_core[1].u_bfm.drop_percent = 50;
+    tb_top.clear_logs();
+    tb_top.log_enable = 1;
+    first_lost = tb_top.gen_core[Loser].u_bfm.dropped_snoops.size();
+    set_losses(Loser, 50, 0);
+    tb_info({tag, ": core 1 loses half of its snoops for good until it is fenced"});
+    fork
+      begin
+        while (one_t == 0 && rounds < MaxRounds) begin
+          bit stuck = 0;
+          fork
+            loss_round(lines, Loser, readers);
+            begin
+              tb_top.wait_cycles(RoundLimit);
+              stuck = 1;
+            end
+          join_any
+          disable fork;
+          stop_if_stuck(stuck, $sformatf("%s: loss round %0d", tag, rounds));
+          rounds++;
+        end
+        rounds_done = 1;
+      end
+      begin
+        logic [31:0] data;
+        while (one_t == 0 && !rounds_done) begin
+          tb_top.u_apb.read(RegFenced, data);
+          if (data[3:0] != '0) begin
+            one_t = tb_top.u_apb.last_done;
+            fenced_value = data[3:0];
+            tb_ref_pkg::core_fenced[Loser] = 1;
+          end else begin
+            zero_t = tb_top.u_apb.last_done;
+          end
+        end
+      end
+    join
+    set_losses(Loser, 0, 0);
+    tb_top.log_enable = 0;
+    dropped_by(Loser, lost);
     tb_info($sformatf(
-            "to_lost_snoops: core 1 loses half of its snoops until %0d are lost for good", Lost));
-    while (tb_top.gen_core[1].u_bfm.snoops_dropped - dropped0 < Lost && rounds < MaxRounds) begin
+            "%s: %0d snoops lost for good in %0d rounds, FENCED read 0 at %0d and %h at %0d",
+            tag,
+            lost.size() - first_lost,
+            rounds,
+            zero_t,
+            fenced_value,
+            one_t
+            ));
+    if (one_t == 0) begin
+      tb_error($sformatf(
+               "%s: core 1 not fenced after %0d lost answers", tag, lost.size() - first_lost));
+      tb_top.finish_test();
+    end
+    tb_check(fenced_value == 4'(1 << Loser), $sformatf(
+             "%s: FENCED reads %h, expected %h", tag, fenced_value, 4'(1 << Loser)));
+
+    // The first tracker that has two lost snoops sets the fence at the second one's timeout
+    for (int i = first_lost; i < lost.size(); i++) begin
+      longint unsigned sent = snoop_sent(Loser, lost[i]);
+      longint unsigned arrived = read_arrival(lost[i].addr, sent);
+      drops_of[lost[i].addr]++;
+      if (seen_trk.exists(lost[i].trk)) begin
+        if (due == 0 || sent + Timeout + 1 < due) due = sent + Timeout + 1;
+        if (earliest == 0 || arrived + Timeout + 1 < earliest) earliest = arrived + Timeout + 1;
+      end
+      seen_trk[lost[i].trk] = 1;
+    end
+    tb_info($sformatf(
+            "%s: the fence is due between cycles %0d and %0d, after lost snoops of %0d trackers",
+            tag,
+            earliest,
+            due,
+            seen_trk.size()
+            ));
+    tb_check(due != 0, $sformatf(
+             "%s: core 1 fenced although no tracker has two of its snoops lost", tag));
+    tb_check(due == 0 || zero_t <= due, $sformatf(
+             "%s: FENCED read 0 at %0d, the fence was due at %0d", tag, zero_t, due));
+    tb_check(one_t >= earliest, $sformatf(
+             "%s: FENCED read 1 at %0d, before the earliest timeout of a second loss at %0d",
+             tag,
+             one_t,
+             earliest
+             ));
+
+    // Every lost answer gives a record of its line with its reader; snoops queued for core 1
+    // when it was fenced can add more, each with a poisoned read
+    for (int n = 0; n < NumErrRecords; n++) begin
+      logic [31:0] info;
+      logic [31:0] lo;
+      logic [31:0] hi;
+      logic [31:0] count;
+      line_addr_t addr;
+      tb_top.u_apb.read(RegErrInfo0 + ErrRecordStride * n, info);
+      if (!info[0]) continue;
+      tb_top.u_apb.read(RegErrInfo0 + ErrRecordStride * n + 4, lo);
+      tb_top.u_apb.read(RegErrInfo0 + ErrRecordStride * n + 8, hi);
+      tb_top.u_apb.read(RegErrInfo0 + ErrRecordStride * n + 12, count);
+      addr = {hi[3:0], lo[31:6]};
+      if (info[7:4] != ErrSnpTimeout) begin
+        tb_error($sformatf("%s: record of class %0d at %h", tag, info[7:4], addr));
+      end else if (addr == '0) begin
+        fence_records++;
+        tb_check(info[10:8] == Loser && info[21:16] == '0 && count[15:0] == 1, $sformatf(
+                 "%s: fence record with port %0d, key ID %0d and count %0d",
+                 tag,
+                 info[10:8],
+                 info[21:16],
+                 count[15:0]
+                 ));
+      end else if (!reader_of.exists(addr)) begin
+        tb_error($sformatf("%s: snoop timeout record of line %h, which no one read", tag, addr));
+      end else begin
+        int unsigned drops = drops_of.exists(addr) ? drops_of[addr] : 0;
+        int unsigned poisons = poisons_of.exists(addr) ? poisons_of[addr] : 0;
+        has_record[addr] = 1;
+        tb_check(info[10:8] == reader_of[addr] && info[21:16] == tb_top.agent_keyid(reader_of[addr]
+                 ), $sformatf(
+                 "%s: record of %h with port %0d and key ID %0d, read by core %0d",
+                 tag,
+                 addr,
+                 info[10:8],
+                 info[21:16],
+                 reader_of[addr]
+                 ));
+        tb_check(count[15:0] >= drops && count[15:0] <= poisons, $sformatf(
+                 "%s: record of %h counts %0d timeouts for %0d lost answers and %0d poisoned reads",
+                 tag,
+                 addr,
+                 count[15:0],
+                 drops,
+                 poisons
+                 ));
+      end
+      tb_top.u_apb.write(RegErrInfo0 + ErrRecordStride * n, 32'h1);
+    end
+    tb_check(fence_records == 1, $sformatf("%s: %0d fence records, expected 1", tag, fence_records
+             ));
+    foreach (drops_of[addr])
+      tb_check(has_record.exists(addr), $sformatf(
+               "%s: no record of %h, whose answer was lost %0d times", tag, addr, drops_of[addr]));
+    tb_top.check_records();
+
+    // The fenced core's requests are refused
+    tb_info({tag, ": core 1's requests are refused"});
+    for (int i = 0; i < 6; i++) f[i] = fresh_line();
+    request(Loser, ReqReadShared, f[0], r);
+    expect_poison({tag, ": ReadShared of the fenced core"}, r);
+    request(Loser, ReqReadUnique, f[1], r);
+    expect_poison({tag, ": ReadUnique of the fenced core"}, r);
+    request(Loser, ReqReadOnce, f[2], r);
+    expect_poison({tag, ": ReadOnce of the fenced core"}, r);
+    request_raw(Loser, ReqCleanUnique, f[3], r);
+    expect_err({tag, ": CleanUnique of the fenced core"}, r);
+    write_unique(Loser, f[4], '1, random_line(), r);
+    expect_err({tag, ": WriteUnique of the fenced core"}, r);
+    tb_check(wr_count(f[4]) == 0, {tag, ": WriteUnique of the fenced core wrote memory"});
+    request_raw(Loser, ReqEvict, f[5], r);
+    tb_check(r.done && r.got_comp && !r.err, {tag, ": Evict of the fenced core: no Comp"});
+
+    // A line whose latest data only core 1 held must read as poison, any other its latest data
+    foreach (lines[i]) begin
+      if (tb_top.u_mem.peek(lines[i]) != tb_ref_pkg::latest(lines[i])) begin
+        tb_ref_pkg::poison_required[lines[i]] = 1;
+        kept++;
+      end
+      request(PortDma, ReqReadOnce, lines[i], r);
+      tb_check(r.done && r.got_data, $sformatf("%s: ReadOnce of %h did not complete", tag, lines[i]
+               ));
+    end
+    tb_info($sformatf(
+            "%s: %0d of %0d lines lost their latest data with the fenced core", tag, kept, LossLines
+            ));
+    tb_top.quiesce(5000);
+    tb_top.check_records();
+    foreach (lines[i]) tb_ref_pkg::poison_allowed.delete(lines[i]);
+
+    tb_info({tag, ": cores 0, 2 and 3 stream again after the losses"});
+    for (int c = 0; c < NumCores; c++) tb_top.agent_limits(c, OthersLimit, 0);
+    stream_phase({tag, " (cores 0, 2 and 3, after)"}, base, Others, StreamLines, rate_after,
+                 retries_after, grants_after);
+    compare_streams(tag, rate_before, rate_after, retries_before, retries_after, grants_before,
+                    grants_after, 3 * StreamLines);
+    compare_streams({tag, " against four cores before"}, rate_four, rate_after, retries_four,
+                    retries_after, grants_four, grants_after, NumCores * StreamLines);
+    foreach (tb_top.snoop_log[i]) begin
+      if (tb_top.snoop_log[i].core == Loser && tb_top.snoop_log[i].t >= one_t)
+        tb_error($sformatf(
+                 "%s: %s %h to core 1 at %0d, after FENCED read 1",
+                 tag,
+                 snp_name(
+                     tb_top.snoop_log[i].op
+                 ),
+                 tb_top.snoop_log[i].addr,
+                 tb_top.snoop_log[i].t
+                 ));
+    end
+    tb_top.check_records();
+    tb_top.u_tests.finish_traffic();
+  endtask
+
+  // to_lost_snoops_per_tracker: every core loses half of its snoops for good, but at most one of
+  // each tracker, so no core is fenced. More answers are lost than there are trackers, and the
+  // four cores keep their grants and their throughput.
+  task automatic test_lost_snoops_per_tracker();
+    localparam int unsigned StreamLines = 256;
+    localparam int unsigned Lost = NumTrackers + InternalReserve;
+    localparam int unsigned RoundLimit = 20000;
+    localparam int unsigned LossLines = 15;
+    localparam int unsigned MaxRounds = 80;
+    localparam int unsigned HeldStep = 8;
+    localparam int unsigned HeldSteps = 5;
+    string tag = "to_lost_snoops_per_tracker";
+    line_addr_t base[NumCores];
+    line_addr_t lines[$];
+    int unsigned first_lost[NumCores];
+    int unsigned lost_by[NumCores];
+    int unsigned dropped = 0;
+    int unsigned rounds = 0;
+    real rate_before;
+    real rate_after;
+    int unsigned retries_before;
+    int unsigned retries_after;
+    int unsigned grants_before;
+    int unsigned grants_after;
+    logic [31:0] value;
+    snp_msg_t lost[$];
+
+    short_timeout();
+    for (int c = 0; c < NumCores; c++) base[c] = line_addr_t'(30'h00C0_0000 + c * 30'h0001_0000);
+    for (int a = 0; a < NumAgents; a++) tb_top.agent_credit_delay(a, 0, 0);
+    for (int c = 0; c < NumCores; c++) tb_top.agent_limits(c, MaxOutstanding, 0);
+    tb_top.u_mem.set_latency(60, 60, 60, 60);
+
+    tb_info({tag, ": four cores stream ReadShared before any snoop is lost"});
+    stream_phase({tag, " (before)"}, base, '1, StreamLines, rate_before, retries_before,
+                 grants_before);
+
+    // Each round one core owns the lines and loses snoops of trackers it has not lost before, two
+    // cores read them, and the fourth keeps 0 to 32 trackers busy, so that the reads run on other
+    // trackers from round to round
+    for (int i = 0; i < LossLines; i++) begin
+      lines.push_back(fresh_line());
+      tb_ref_pkg::poison_allowed[lines[i]] = 1;
+    end
+    for (int c = 0; c < NumCores; c++) begin
+      dropped_by(c, lost);
+      first_lost[c] = lost.size();
+      lost_by[c] = 0;
+      set_losses(c, 50, 1);
+    end
+    tb_info($sformatf(
+            "%s: the owner of each round loses half of its snoops, one per tracker, until %0d are lost",
+            tag,
+            Lost
+            ));
+    while (dropped < Lost && rounds < MaxRounds) begin
+      int unsigned owner = rounds % NumCores;
+      int unsigned holder = (rounds + 1) % NumCores;
+      int unsigned held = HeldStep * ((rounds / NumCores) % HeldSteps);
+      int unsigned readers[3];
+      int unsigned reader_of[line_addr_t];
+      int unsigned next = 0;
+      int unsigned mark;
       bit stuck = 0;
+      for (int c = 0; c < NumCores; c++) begin
+        if (c == owner || c == holder) continue;
+        readers[next] = c;
+        next++;
+      end
+      readers[2] = readers[0];
+      reader_of.delete();
+      foreach (lines[i]) reader_of[lines[i]] = readers[i%3];
+      dropped_by(owner, lost);
+      mark = lost.size();
       fork
-        loss_round(lines, readers);
+        begin
+          hold_trackers(holder, held);
+          loss_round(lines, owner, readers, holder);
+        end
         begin
           tb_top.wait_cycles(RoundLimit);
           stuck = 1;
         end
       join_any
       disable fork;
-      stop_if_stuck(stuck, $sformatf("to_lost_snoops: loss round %0d", rounds));
+      stop_if_stuck(stuck, $sformatf("%s: loss round %0d", tag, rounds));
+
+      // Each lost answer is one timeout of its line, recorded with the line's reader
+      dropped_by(owner, lost);
+      for (int i = mark; i < lost.size(); i++) begin
+        int unsigned reader = reader_of[lost[i].addr];
+        tb_ref_pkg::expect_record(ErrSnpTimeout, lost[i].addr, tb_top.agent_keyid(reader),
+                                  port_idx_t'(reader));
+        lost_by[owner]++;
+        dropped++;
+      end
       rounds++;
     end
-    tb_top.gen_core[1].u_bfm.drop_percent = 0;
-    dropped = tb_top.gen_core[1].u_bfm.snoops_dropped - dropped0;
-    tb_info($sformatf("to_lost_snoops: %0d snoops lost for good in %0d rounds", dropped, rounds));
+    for (int c = 0; c < NumCores; c++) set_losses(c, 0, 0);
+    tb_info($sformatf(
+            "%s: %0d snoops lost for good in %0d rounds, %0d, %0d, %0d and %0d by cores 0 to 3",
+            tag,
+            dropped,
+            rounds,
+            lost_by[0],
+            lost_by[1],
+            lost_by[2],
+            lost_by[3]
+            ));
     tb_check(dropped >= Lost, $sformatf(
-             "to_lost_snoops: only %0d snoops lost in %0d rounds (test set-up)", dropped, rounds));
-    for (int i = first_lost; i < tb_top.gen_core[1].u_bfm.dropped_lines.size(); i++) begin
-      line_addr_t  a = tb_top.gen_core[1].u_bfm.dropped_lines[i];
-      int unsigned reader = reader_of.exists(a) ? reader_of[a] : 0;
-      tb_ref_pkg::expect_record(ErrSnpTimeout, a, tb_top.agent_keyid(reader), port_idx_t'(reader));
+             "%s: only %0d snoops lost in %0d rounds (test set-up)", tag, dropped, rounds));
+    for (int c = 0; c < NumCores; c++) begin
+      bit seen_trk[trk_idx_t];
+      dropped_by(c, lost);
+      for (int i = first_lost[c]; i < lost.size(); i++) begin
+        tb_check(!seen_trk.exists(lost[i].trk), $sformatf(
+                 "%s: core %0d lost two snoops of tracker %0d (test set-up)", tag, c, lost[i].trk));
+        seen_trk[lost[i].trk] = 1;
+      end
     end
+    tb_top.u_apb.read(RegFenced, value);
+    tb_check(value[3:0] == '0, $sformatf(
+             "%s: FENCED reads %h, although no core lost two snoops of one tracker", tag, value[3:0]
+             ));
     tb_top.check_records();
     foreach (lines[i]) tb_ref_pkg::poison_allowed.delete(lines[i]);
 
-    tb_info("to_lost_snoops: the same stream after the losses");
-    for (int c = 0; c < NumCores; c++) tb_top.agent_limits(c, MaxOutstanding, 0);
-    stream_phase("to_lost_snoops (after)", base, StreamLines, rate_after, retries_after,
-                 grants_after);
-    tb_info($sformatf(
-            "to_lost_snoops: %.3f lines per cycle after the losses against %.3f before (%.1f%%), Retry %0d against %0d",
-            rate_after,
-            rate_before,
-            100.0 * rate_after / rate_before,
-            retries_after,
-            retries_before
-            ));
-    tb_check(rate_after >= RateShare * rate_before, $sformatf(
-             "to_lost_snoops: %.3f lines per cycle after the losses, below 95%% of %.3f",
-             rate_after,
-             rate_before
-             ));
-    tb_check(retries_after <= retries_before + NumCores * StreamLines / 20, $sformatf(
-             "to_lost_snoops: %0d Retry answers after the losses against %0d before",
-             retries_after,
-             retries_before
-             ));
-    tb_check(grants_after == retries_after && grants_before == retries_before, $sformatf(
-             "to_lost_snoops: CreditGrant %0d for %0d Retry after, %0d for %0d before",
-             grants_after,
-             retries_after,
-             grants_before,
-             retries_before
-             ));
+    tb_info({tag, ": the same stream after the losses"});
+    stream_phase({tag, " (after)"}, base, '1, StreamLines, rate_after, retries_after, grants_after);
+    compare_streams(tag, rate_before, rate_after, retries_before, retries_after, grants_before,
+                    grants_after, NumCores * StreamLines);
     tb_top.check_records();
     tb_top.u_tests.finish_traffic();
   endtask
@@ -1233,6 +1640,7 @@ module tb_to_tests;
     tb_top.wait_ready();
     case (name)
       "to_lost_snoops": test_lost_snoops();
+      "to_lost_snoops_per_tracker": test_lost_snoops_per_tracker();
       "to_late_dirty": test_late_dirty();
       "to_snoop_credit_held": test_snoop_credit_held();
       "to_fenced_core": test_fenced_core();
