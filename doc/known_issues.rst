@@ -343,6 +343,11 @@ Weaknesses
    * - The coherence subsystem wrapper's port list has no group comments
      - It was written from the top level's declarations when the top level
        was split
+   * - The testbench's APB master serves waiting tasks in no fixed order
+     - A task that reads in a tight loop, such as the wait for the end of a
+       region initialization, takes the bus again before a second task gets
+       it, so a second poller in parallel can wait until the loop ends.
+       Tests that poll two registers at once do it by turns in one task
    * - The cover points sample signals inside the RTL
      - ``dv/tb/tb_cover.sv`` reads the allocation, error reports, recovery
        state, sequencer state and supply by hierarchical name, so a rename
