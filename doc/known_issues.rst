@@ -84,12 +84,6 @@ and counts it apart.
    * - ``to_wb_int_throughput``
      - Encrypted WriteBacks from four cores in an integrity region reach
        0.100 lines per cycle against 0.30 (see Missed targets)
-   * - ``fence_late_wrapped``
-     - Core 2 leaves a second snoop of tracker 0 unanswered while it still
-       owes the answers of an earlier abandoned snoop of that tracker, and
-       FENCED does not read 1 within 200 cycles of the timeout, where the
-       specification fences it in the cycle after the timeout. The skipped
-       generations and the dropped late answer before it pass
    * - ``mpord_md_tag_lockdown``
      - A full-mask WriteUnique decided two to four cycles after the read that
        finds an uncorrectable metadata tag gets WriteGo and then Comp without
@@ -396,6 +390,11 @@ Weaknesses
    * - The coherence subsystem wrapper's port list has no group comments
      - It was written from the top level's declarations when the top level
        was split
+   * - The testbench's APB master serves waiting tasks in no fixed order
+     - A task that reads in a tight loop, such as the wait for the end of a
+       region initialization, takes the bus again before a second task gets
+       it, so a second poller in parallel can wait until the loop ends.
+       Tests that poll two registers at once do it by turns in one task
    * - The cover points sample signals inside the RTL
      - ``dv/tb/tb_cover.sv`` reads the allocation, error reports, recovery
        state, sequencer state and supply by hierarchical name, so a rename
