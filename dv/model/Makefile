@@ -5,16 +5,21 @@ RUMUR ?= rumur
 CC ?= cc
 CFLAGS ?= -O2 -mcx16
 LDLIBS ?= -lpthread
+THREADS ?= 2
 
 # Each run is a model with some constants set over the defaults in its file
-RUNS := coherence-three coherence-timeout coherence-recovery pipeline-four pipeline-deep
+RUNS := coherence-three coherence-timeout coherence-recovery coherence-init pipeline-four pipeline-deep coherence-late
 
 coherence-three.model := coherence
-coherence-three.set :=
+coherence-three.set := MaxRequests=4
 coherence-timeout.model := coherence
-coherence-timeout.set := NumCores=2 NumTrackers=4 MaxTimeouts=1 MaxRequests=4
+coherence-timeout.set := NumCores=2 MaxTimeouts=2 MaxRequests=3 CoverTimeouts=true
 coherence-recovery.model := coherence
-coherence-recovery.set := NumCores=2 Recovery=true
+coherence-recovery.set := NumCores=2 Recovery=true MaxTimeouts=1 MaxRequests=3 CoverRecovery=true
+coherence-init.model := coherence
+coherence-init.set := NumCores=2 MaxInits=1 MaxMutes=1 MaxRequests=2 CoverInit=true
+coherence-late.model := coherence
+coherence-late.set := NumCores=1 MaxTimeouts=1 MaxRequests=5 CoverLate=true
 pipeline-four.model := pipeline
 pipeline-four.set :=
 pipeline-deep.model := pipeline
@@ -24,11 +29,10 @@ pipeline-deep.set := NumTrackers=3 MaxRequests=5
 .SECONDARY:
 .SECONDEXPANSION:
 
-# Build the checkers in parallel, then run them one at a time, since each
-# search already uses every core
+# Build the checkers, then run them one at a time on THREADS threads each
 all:
-	@$(MAKE) --no-print-directory -j $(words $(RUNS)) checkers
-	@$(MAKE) --no-print-directory -j 1 $(RUNS)
+	@$(MAKE) --no-print-directory -j $(THREADS) checkers
+	@$(MAKE) --no-print-directory -j 1 -k $(RUNS)
 	@echo "model: every run passed"
 
 checkers: $(addprefix $(BUILD)/,$(RUNS))
@@ -46,7 +50,7 @@ $(BUILD)/%.m: $$($$*.model).m Makefile
 
 $(BUILD)/%: $(BUILD)/%.m
 	@echo "$*: building the checker ..."
-	@$(RUMUR) --quiet --colour off --output $@.c $<
+	@$(RUMUR) --quiet --colour off --threads $(THREADS) --output $@.c $<
 	@$(CC) $(CFLAGS) -o $@ $@.c $(LDLIBS)
 
 # Run the verifier, and pass only a search that finished without an error

@@ -5,14 +5,23 @@ const
   MaxInFlight: 2;
   MaxRequests: 5;
   MaxTimeouts: 0;
+  MaxMutes: 0;
   Recovery: false;
+  MaxInits: 0;
   NumLines: 2;
   NumTrackers: 3;
   Reserve: 1;
   FilterWays: 1;
   TableSize: 1;
   ChanDepth: 3;
+  SnpCredits: 1;
   RetryDepth: 6;
+
+  -- Cover points that a run must reach
+  CoverTimeouts: false;
+  CoverLate: false;
+  CoverInit: false;
+  CoverRecovery: false;
 
 type
   Core: scalarset(NumCores);
@@ -23,6 +32,10 @@ type
   Slot: 0..ChanDepth-1;
   Fill: 0..ChanDepth;
   TrkCount: 0..NumTrackers;
+
+  -- A tracker keeps at most one abandoned generation per core, so one more
+  -- value than cores always leaves a free one
+  Gen: 0..NumCores;
 
   CacheState: enum {I, S, E, M};
 
@@ -45,6 +58,7 @@ type
     req: ReqOp;
     line: Line;
     trk: Trk;
+    gen: Gen;
     granted: boolean;
     state: CacheState;
     dirty: boolean;
@@ -107,7 +121,27 @@ type
     silent: array[Core] of boolean;
     bypass: boolean;
     unlist: boolean;
+    gen: Gen;
+    sop: MsgOp;
+    purge: boolean;
+    refused: boolean;
+    dropData: boolean;
   end;
+
+  -- An abandoned snoop whose answers a core still owes: its generation, its
+  -- line, and whether the SnpResp and the SnpData are still owed
+  Kept: record
+    valid: boolean;
+    gen: Gen;
+    line: Line;
+    resp: boolean;
+    data: boolean;
+  end;
+
+  InitPhase: enum {InitIdle, InitWait, InitPurge};
+
+  -- Why a core was fenced, kept for the cover points
+  FenceCause: enum {Trusted, ByFlush, ByInit, ByTable, BySecond};
 
   HomeMode: enum {Normal, Drain, Flush};
 
@@ -134,6 +168,14 @@ var
   mode: HomeMode;
   flushWait: array[Core] of boolean;
   timeouts: 0..MaxTimeouts;
+  kept: array[Trk] of array[Core] of Kept;
+  fence: array[Core] of FenceCause;
+  mute: array[Core] of boolean;
+  mutes: 0..MaxMutes;
+  locked: array[Line] of boolean;
+  initPhase: InitPhase;
+  initLine: Line;
+  inits: 0..MaxInits;
   idle: boolean;
   budget: 0..MaxRequests;
 
@@ -163,7 +205,8 @@ begin
   return ch.n < ChanDepth;
 end;
 
--- Stage D waits while a snoop channel has no credit
+-- Stage D waits while a snoop queue is full. The first SnpCredits snoops of
+-- a queue have their credits and are on the link, the rest wait
 function SnoopRoom(): boolean;
 begin
   for c: Core do
@@ -219,6 +262,11 @@ end;
 
 ------------------------------------------------------------------------------
 -- Snoop filter
+
+function InSet(w: Way): boolean;
+begin
+  return w < FilterWays;
+end;
 
 function Lookup(l: Line): boolean;
 begin
@@ -277,15 +325,96 @@ begin
   return true;
 end;
 
+function Initializing(l: Line): boolean;
+begin
+  return initPhase != InitIdle & initLine = l;
+end;
+
+-- Lines in the poisoned-line table: slots that list cores, and marks of
+-- lines without an entry. A locked or initializing region keeps no mark
+function TableCount(): 0..NumLines+TableSize;
+var n: 0..NumLines+TableSize;
+begin
+  n := 0;
+  for w: Way do
+    if !InSet(w) & sf[w].valid then
+      n := n + 1;
+    end;
+  end;
+  for l: Line do
+    if poisoned[l] & !locked[l] & !Initializing(l) & !Lookup(l) then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+-- A line that cannot enter a full table locks its region
+procedure TableCheck(l: Line);
+begin
+  if TableCount() > TableSize then
+    locked[l] := true;
+  end;
+end;
+
+procedure MarkPoison(l: Line);
+begin
+  if locked[l] | Initializing(l) then
+    return;
+  end;
+  poisoned[l] := true;
+  undefine mem[l];
+  TableCheck(l);
+end;
+
+procedure RemoveEntry(w: Way);
+var l: Line;
+begin
+  l := sf[w].line;
+  ClearEntry(w);
+  TableCheck(l);
+end;
+
+-- Drop the fenced cores of an entry as cores that lost the line without
+-- answering. A fenced Unique holder may have held dirty data
+procedure Scrub(w: Way);
+var l: Line;
+    lost: boolean;
+begin
+  l := sf[w].line;
+  lost := false;
+  for c: Core do
+    if (fence[c] != Trusted) & sf[w].pres[c] then
+      sf[w].pres[c] := false;
+      if sf[w].unique then
+        lost := true;
+      end;
+    end;
+  end;
+  if lost then
+    MarkPoison(l);
+  end;
+  if PresEmpty(w) then
+    RemoveEntry(w);
+  end;
+end;
+
 ------------------------------------------------------------------------------
 -- Messages from the home node
 
+-- Queue a snoop. A fenced core is never snooped, and its snoop counts as
+-- unanswered at the timeout
 procedure SendSnoop(c: Core; op: MsgOp; t: Trk; l: Line);
 var m: Msg;
 begin
+  trk[t].sop := op;
+  if fence[c] != Trusted then
+    return;
+  end;
   undefine m;
   m.op := op;
   m.trk := t;
+  m.gen := trk[t].gen;
   m.line := l;
   m.late := false;
   Push(snpCh[c], m);
@@ -376,6 +505,18 @@ begin
   error "no free tracker";
 end;
 
+-- Skip every generation the tracker keeps for a core. The lowest free value
+-- stands for the hardware's next one, since only equality is compared
+function NewGen(t: Trk): Gen;
+begin
+  for g: Gen do
+    if forall c: Core do !(kept[t][c].valid & kept[t][c].gen = g) end then
+      return g;
+    end;
+  end;
+  error "no free generation";
+end;
+
 procedure Release(t: Trk);
 begin
   undefine trk[t];
@@ -448,20 +589,6 @@ begin
     end;
   end;
   return !(trk[t].ownerSent & !trk[t].dataIn);
-end;
-
-function SnoopQueued(t: Trk): boolean;
-begin
-  for c: Core do
-    for i: Slot do
-      if i < snpCh[c].n & !isundefined(snpCh[c].q[i].trk) then
-        if snpCh[c].q[i].trk = t then
-          return true;
-        end;
-      end;
-    end;
-  end;
-  return false;
 end;
 
 -- Read memory into the tracker's slot
@@ -572,6 +699,9 @@ begin
   end;
   trk[t].flush := true;
   trk[t].replied := true;
+  trk[t].refused := false;
+  trk[t].dropData := (fence[trk[t].core] != Trusted);
+  trk[t].purge := false;
   if trk[t].op = WriteBack then
     SendWriteGo(trk[t].core, trk[t].line, t);
     trk[t].wdata := true;
@@ -584,11 +714,6 @@ end;
 procedure StartRecovery();
 begin
   mode := Drain;
-end;
-
-function InSet(w: Way): boolean;
-begin
-  return w < FilterWays;
 end;
 
 function TableFree(): boolean;
@@ -625,6 +750,7 @@ end;
 function AllocWay(t: Trk): boolean;
 var v: Trk;
     vl: Line;
+    lost: boolean;
 begin
   for w: Way do
     if InSet(w) & !sf[w].valid & !WayBusyFor(w, t) then
@@ -646,8 +772,12 @@ begin
       assert isundefined(cam[vl]) "victim line already has an active tracker";
       v := TakeFree();
       undefine trk[v];
+      trk[v].gen := NewGen(v);
       trk[v].phase := Busy;
       trk[v].bypass := false;
+      trk[v].purge := false;
+      trk[v].refused := false;
+      trk[v].dropData := false;
       trk[v].victim := true;
       trk[v].flush := false;
       trk[v].line := vl;
@@ -658,9 +788,19 @@ begin
       trk[v].ack := false;
       trk[v].wdata := false;
       trk[v].poison := false;
-      trk[v].before := sf[w];
       trk[v].repair := false;
       cam[vl] := v;
+
+      -- A fenced holder is not snooped, and a fenced Unique holder poisons
+      -- the victim's line
+      lost := false;
+      for c: Core do
+        if (fence[c] != Trusted) & sf[w].pres[c] then
+          sf[w].pres[c] := false;
+          lost := lost | sf[w].unique;
+        end;
+      end;
+      trk[v].before := sf[w];
       for c: Core do
         trk[v].pend[c] := sf[w].pres[c];
         if sf[w].pres[c] then
@@ -677,6 +817,11 @@ begin
       end;
       trk[t].hasWay := true;
       trk[t].way := w;
+      if lost then
+        MarkPoison(vl);
+      else
+        TableCheck(vl);
+      end;
       Advance(v);
       return true;
     end;
@@ -780,10 +925,46 @@ begin
   trk[t].fwd := false;
   trk[t].repair := false;
   trk[t].unlist := false;
+  trk[t].purge := false;
+  trk[t].refused := false;
+  trk[t].dropData := false;
   for c: Core do
     trk[t].pend[c] := false;
   end;
+
+  -- Refuse a fenced core, and requests to a locked or initializing region
+  -- but WriteBack and Evict, whose data is dropped
+  if (fence[r] != Trusted) | ((locked[l] | Initializing(l)) & trk[t].op != WriteBack & trk[t].op != Evict) then
+    trk[t].refused := true;
+    trk[t].replied := true;
+    undefine trk[t].before;
+    switch trk[t].op
+    case ReadShared, ReadUnique, ReadOnce:
+      SendData(t, I, true, false);
+      trk[t].unlist := false;
+      trk[t].ack := trk[t].op != ReadOnce;
+    case CleanUnique:
+      SendComp(r, l, t, I, true);
+      trk[t].ack := true;
+    case WriteUnique:
+      SendComp(r, l, t, I, true);
+    case WriteBack:
+      SendWriteGo(r, l, t);
+      trk[t].wdata := true;
+      trk[t].dropData := true;
+    case Evict:
+      SendComp(r, l, t, I, false);
+    end;
+    Advance(t);
+    return;
+  end;
+  trk[t].dropData := locked[l] | Initializing(l);
+
   hit := Lookup(l);
+  if hit then
+    Scrub(WayOf(l));
+    hit := Lookup(l);
+  end;
   if hit then
     w := WayOf(l);
     trk[t].hasWay := true;
@@ -884,21 +1065,21 @@ begin
       else
         SnoopOthers(t, w, SnpInvalidate);
       end;
-      ClearEntry(w);
+      RemoveEntry(w);
     end;
     SendWriteGo(r, l, t);
     trk[t].wdata := true;
 
   case WriteBack:
     if hit & sf[w].unique & sf[w].pres[r] then
-      ClearEntry(w);
+      RemoveEntry(w);
       SendWriteGo(r, l, t);
       trk[t].wdata := true;
     else
       if hit then
         sf[w].pres[r] := false;
         if PresEmpty(w) then
-          ClearEntry(w);
+          RemoveEntry(w);
         end;
       end;
       SendComp(r, l, t, I, false);
@@ -909,7 +1090,7 @@ begin
     if hit then
       sf[w].pres[r] := false;
       if PresEmpty(w) then
-        ClearEntry(w);
+        RemoveEntry(w);
       end;
     end;
     SendComp(r, l, t, I, false);
@@ -995,9 +1176,12 @@ begin
   uniq := false;
 
   -- Silent cores as before the snoop, answered cores as written in D, and
-  -- the requester removed, since poison or an error Comp leaves it nothing
+  -- the requester removed, since poison or an error Comp leaves it nothing.
+  -- A fenced core is never listed
   for c: Core do
-    if silent[c] then
+    if fence[c] != Trusted then
+      sf[w].pres[c] := false;
+    elsif silent[c] then
       sf[w].pres[c] := trk[t].before.valid & trk[t].before.pres[c];
     elsif !trk[t].victim & c = trk[t].core then
       sf[w].pres[c] := false;
@@ -1014,7 +1198,7 @@ begin
   end;
   sf[w].unique := uniq & n = 1;
   if n = 0 then
-    ClearEntry(w);
+    RemoveEntry(w);
   end;
 end;
 
@@ -1032,6 +1216,71 @@ begin
 end;
 
 ------------------------------------------------------------------------------
+-- Fences and abandoned snoops
+
+procedure DropKept(t: Trk; c: Core);
+begin
+  undefine kept[t][c];
+  kept[t][c].valid := false;
+end;
+
+-- Fence a core until reset. Its queued snoops are never sent, and its
+-- answers are dropped from now on, so its kept generations are not needed
+procedure Fence(c: Core; cause: FenceCause);
+begin
+  if fence[c] = Trusted then
+    fence[c] := cause;
+  end;
+  for i: Slot do
+    if i >= SnpCredits & i < snpCh[c].n then
+      undefine snpCh[c].q[i];
+    end;
+  end;
+  if snpCh[c].n > SnpCredits then
+    snpCh[c].n := SnpCredits;
+  end;
+  for t: Trk do
+    DropKept(t, c);
+  end;
+  flushWait[c] := false;
+end;
+
+-- Take a tracker's snoop out of a core's queue, if it is still there
+function Unqueue(c: Core; t: Trk): boolean;
+var found: boolean;
+    j: Fill;
+begin
+  found := false;
+  j := 0;
+  for i: Slot do
+    if i < snpCh[c].n then
+      if i >= SnpCredits & snpCh[c].q[i].op != SnpFlushAll &
+         snpCh[c].q[i].trk = t & snpCh[c].q[i].gen = trk[t].gen then
+        found := true;
+      else
+        snpCh[c].q[j] := snpCh[c].q[i];
+        j := j + 1;
+      end;
+    end;
+  end;
+  for i: Slot do
+    if i >= j then
+      undefine snpCh[c].q[i];
+    end;
+  end;
+  snpCh[c].n := j;
+  return found;
+end;
+
+-- A timeout that no fault budget pays for: a snoop to a fenced or mute core
+-- is never answered
+function ForcedTimeout(t: Trk): boolean;
+begin
+  return (exists c: Core do trk[t].pend[c] & ((fence[c] != Trusted) | mute[c]) end) |
+         (trk[t].ownerSent & !trk[t].dataIn & (fence[trk[t].owner] != Trusted));
+end;
+
+------------------------------------------------------------------------------
 -- Start state
 
 startstate
@@ -1045,6 +1294,8 @@ begin
     coreGrants[c] := 0;
     coreFlush[c] := false;
     flushWait[c] := false;
+    fence[c] := Trusted;
+    mute[c] := false;
     undefine reqCh[c];
     reqCh[c].n := 0;
     undefine snpCh[c];
@@ -1061,6 +1312,7 @@ begin
   for l: Line do
     mem[l] := true;
     poisoned[l] := false;
+    locked[l] := false;
     undefine cam[l];
     waitN[l] := 0;
     undefine waitQ[l];
@@ -1070,7 +1322,14 @@ begin
   end;
   for t: Trk do
     Release(t);
+    for c: Core do
+      DropKept(t, c);
+    end;
   end;
+  initPhase := InitIdle;
+  undefine initLine;
+  inits := 0;
+  mutes := 0;
   retryN := 0;
   undefine retryQ;
   grantsOut := 0;
@@ -1191,7 +1450,7 @@ ruleset c: Core do
         switch cache[c][l].op
         case CleanUnique:
           assert cache[c][l].phase = Sent "Comp in wrong phase";
-          assert cache[c][l].state = S "CleanUnique completes without a copy";
+          assert cache[c][l].state = S | m.poison "CleanUnique completes without a copy";
           if m.poison then
             cache[c][l].state := I;
             undefine cache[c][l].fresh;
@@ -1208,7 +1467,8 @@ ruleset c: Core do
           d.trk := m.trk;
           Push(arspCh[c], d);
         case WriteUnique:
-          assert cache[c][l].phase = WaitComp "Comp before WriteData";
+          assert cache[c][l].phase = WaitComp | (cache[c][l].phase = Sent & m.poison)
+            "Comp before WriteData";
         case WriteBack:
           assert cache[c][l].phase = Sent "Comp in wrong phase";
           assert cache[c][l].wb = WbTaken "WriteBack dropped with dirty data";
@@ -1273,9 +1533,9 @@ ruleset c: Core do
   end;
   end;
 
-  -- Answer a snoop
+  -- Answer a snoop. A mute core never does
   rule "core takes snoop"
-    snpCh[c].n > 0 & Room(arspCh[c]) & Room(adatCh[c]) &
+    snpCh[c].n > 0 & !mute[c] & Room(arspCh[c]) & Room(adatCh[c]) &
     (snpCh[c].q[0].op != SnpFlushAll | reqCh[c].n + NumLines <= ChanDepth)
   ==>
   var m: Msg;
@@ -1397,12 +1657,13 @@ ruleset c: Core do
       d.op := SnpData;
       d.line := l;
       d.trk := m.trk;
+      d.gen := m.gen;
       d.dirty := dirty;
       d.late := m.late;
 
       -- A SnpOnce forward is ordered at the snoop, so check it here
       if m.op = SnpOnce then
-        assert fresh "SnpOnce forwards stale data";
+        assert fresh | m.late | (fence[c] != Trusted) "SnpOnce forwards stale data";
       else
         d.fresh := fresh;
       end;
@@ -1411,7 +1672,9 @@ ruleset c: Core do
     undefine r;
     r.op := SnpResp;
     r.trk := m.trk;
+    r.gen := m.gen;
     r.fwd := send;
+    r.dirty := dirty;
     r.late := m.late;
     Push(arspCh[c], r);
   end;
@@ -1469,6 +1732,7 @@ ruleset c: Core do
       if take then
         t := TakeFree();
         undefine trk[t];
+        trk[t].gen := NewGen(t);
         trk[t].core := c;
         trk[t].line := m.line;
         trk[t].op := m.req;
@@ -1509,8 +1773,10 @@ ruleset c: Core do
     Pop(arspCh[c]);
     switch m.op
     case FlushDone:
-      assert mode = Flush & flushWait[c] "unexpected FlushDone";
-      flushWait[c] := false;
+      if fence[c] = Trusted then
+        assert mode = Flush & flushWait[c] "unexpected FlushDone";
+        flushWait[c] := false;
+      end;
     case CompAck:
       t := m.trk;
       assert trk[t].phase = Busy & trk[t].core = c & trk[t].ack "unexpected CompAck";
@@ -1521,14 +1787,31 @@ ruleset c: Core do
         w := WayOf(trk[t].line);
         sf[w].pres[c] := false;
         if PresEmpty(w) then
-          ClearEntry(w);
+          RemoveEntry(w);
         end;
       end;
       Advance(t);
     case SnpResp:
-      if !m.late then
-        t := m.trk;
-        assert trk[t].phase = Busy & trk[t].pend[c] "unexpected SnpResp";
+      t := m.trk;
+      if fence[c] != Trusted then
+
+      -- A late answer of a kept generation is dropped, and a dirty one marks
+      -- its line poisoned, since it may have taken a newer copy
+      elsif kept[t][c].valid & kept[t][c].gen = m.gen then
+        assert m.late "a current SnpResp is taken as late";
+        if m.dirty then
+          MarkPoison(kept[t][c].line);
+        end;
+        kept[t][c].resp := false;
+        if !m.fwd then
+          kept[t][c].data := false;
+        end;
+        if !kept[t][c].data then
+          DropKept(t, c);
+        end;
+      else
+        assert !m.late "a late SnpResp is taken as current";
+        assert trk[t].phase = Busy & trk[t].gen = m.gen & trk[t].pend[c] "unexpected SnpResp";
         trk[t].pend[c] := false;
         if m.fwd then
           assert !isundefined(trk[t].owner) & trk[t].owner = c "data from a core that is not the owner";
@@ -1558,7 +1841,7 @@ ruleset c: Core do
       l := trk[t].line;
       trk[t].wdata := false;
       if trk[t].op = WriteBack then
-        if m.valid then
+        if m.valid & !trk[t].dropData & !locked[l] then
           poisoned[l] := false;
           mem[l] := m.fresh;
         end;
@@ -1567,9 +1850,20 @@ ruleset c: Core do
       end;
       Advance(t);
     case SnpData:
-      if !m.late then
-        assert trk[t].phase = Busy & !isundefined(trk[t].owner) & trk[t].owner = c & !trk[t].dataIn
-          "unexpected SnpData";
+      if fence[c] != Trusted then
+
+      -- Late data is never written
+      elsif kept[t][c].valid & kept[t][c].gen = m.gen then
+        assert m.late "a current SnpData is taken as late";
+        assert kept[t][c].data "SnpData that is not owed";
+        kept[t][c].data := false;
+        if !kept[t][c].resp then
+          DropKept(t, c);
+        end;
+      else
+        assert !m.late "a late SnpData is taken as current";
+        assert trk[t].phase = Busy & trk[t].gen = m.gen & !isundefined(trk[t].owner) &
+          trk[t].owner = c & !trk[t].dataIn "unexpected SnpData";
         l := trk[t].line;
         trk[t].dataIn := true;
         if !isundefined(m.fresh) then
@@ -1578,13 +1872,13 @@ ruleset c: Core do
           trk[t].dataFresh := true;
         end;
         if trk[t].victim then
-          if m.dirty then
+          if m.dirty & !locked[l] & !Initializing(l) then
             SetMem(l, m.fresh);
           end;
         elsif trk[t].fwd then
           switch trk[t].op
           case ReadShared:
-            if m.dirty then
+            if m.dirty & !locked[l] then
               SetMem(l, m.fresh);
             end;
             SendData(t, S, false, m.fresh);
@@ -1623,19 +1917,25 @@ ruleset t: Trk do
     end;
   end;
 
-  -- Time out the outstanding snoop responses of a tracker. A core must take
-  -- every snoop within the timeout, so the timeout only covers responses
-  -- lost or late on their way back
+  -- Time out a tracker's snoops. The timer starts when the snoops are
+  -- queued, so a snoop still waiting for its credit is never sent
   rule "home times out snoop"
-    timeouts < MaxTimeouts & trk[t].phase = Busy & !SnoopsDone(t) & !SnoopQueued(t)
+    trk[t].phase = Busy & !SnoopsDone(t) & (timeouts < MaxTimeouts | ForcedTimeout(t))
   ==>
   var silent: array[Core] of boolean;
       l: Line;
       anySilent: boolean;
       lost: boolean;
+      sent: boolean;
+      owesResp: boolean;
+      owesData: boolean;
+      purge: boolean;
   begin
     l := trk[t].line;
-    timeouts := timeouts + 1;
+    if !ForcedTimeout(t) then
+      timeouts := timeouts + 1;
+    end;
+    purge := trk[t].victim & Initializing(l);
 
     -- A core has answered once its SnpResp or its SnpData has arrived
     anySilent := false;
@@ -1647,32 +1947,58 @@ ruleset t: Trk do
     end;
     lost := trk[t].ownerSent & !trk[t].dataIn;
 
-    -- Drop whatever is still on its way for this tracker
     for c: Core do
-      trk[t].pend[c] := false;
+
+      -- Mark what is still on its way for this generation, for the checks
       for i: Slot do
-        if i < snpCh[c].n & !isundefined(snpCh[c].q[i].trk) then
-          if snpCh[c].q[i].trk = t then
+        if i < snpCh[c].n & snpCh[c].q[i].op != SnpFlushAll then
+          if snpCh[c].q[i].trk = t & snpCh[c].q[i].gen = trk[t].gen then
             snpCh[c].q[i].late := true;
           end;
         end;
-        if i < arspCh[c].n & !isundefined(arspCh[c].q[i].trk) & !isundefined(arspCh[c].q[i].late) then
-          if arspCh[c].q[i].trk = t & arspCh[c].q[i].op = SnpResp then
+        if i < arspCh[c].n & arspCh[c].q[i].op = SnpResp then
+          if arspCh[c].q[i].trk = t & arspCh[c].q[i].gen = trk[t].gen then
             arspCh[c].q[i].late := true;
           end;
         end;
         if i < adatCh[c].n & adatCh[c].q[i].op = SnpData then
-          if adatCh[c].q[i].trk = t then
+          if adatCh[c].q[i].trk = t & adatCh[c].q[i].gen = trk[t].gen then
             adatCh[c].q[i].late := true;
           end;
         end;
       end;
+
+      -- A queued snoop is never sent, and its core owes nothing
+      sent := true;
+      if trk[t].pend[c] & fence[c] = Trusted then
+        sent := !Unqueue(c, t);
+      end;
+      owesResp := trk[t].pend[c] & sent & fence[c] = Trusted;
+      owesData := trk[t].sop != SnpInvalidate & fence[c] = Trusted & trk[t].pend[c] & sent;
+      if trk[t].ownerSent & fence[c] = Trusted then
+        if trk[t].owner = c then
+          owesData := true;
+        end;
+      end;
+
+      -- A silent core of a back-invalidation during an initialization is
+      -- fenced, and so is a core that already owes this tracker an answer
+      if purge & silent[c] then
+        Fence(c, ByInit);
+      elsif (owesResp | owesData) & kept[t][c].valid then
+        Fence(c, BySecond);
+      elsif owesResp | owesData then
+        kept[t][c].valid := true;
+        kept[t][c].gen := trk[t].gen;
+        kept[t][c].line := l;
+        kept[t][c].resp := owesResp;
+        kept[t][c].data := owesData;
+      end;
+      trk[t].pend[c] := false;
     end;
     trk[t].ownerSent := false;
 
     if anySilent | lost then
-      poisoned[l] := true;
-      undefine mem[l];
 
       -- Repair the entry. A victim's way already holds another line, so its
       -- repair goes to the poisoned-line table
@@ -1681,6 +2007,7 @@ ruleset t: Trk do
         trk[t].silent := silent;
       else
         Repair(t, silent);
+        MarkPoison(l);
       end;
 
       -- Poison the requester
@@ -1726,18 +2053,148 @@ ruleset t: Trk do
   end;
 
   -- Write a timed-out victim's repair into the poisoned-line table, because
-  -- its way already holds another line
+  -- its way already holds another line. When the table is full, the region
+  -- locks and every core the line would list is fenced
   rule "home writes victim repair"
-    trk[t].phase = Busy & trk[t].repair & TableFree()
+    trk[t].phase = Busy & trk[t].repair
   ==>
+  var l: Line;
+      lists: boolean;
+      counted: boolean;
   begin
-    TableAlloc(t);
-    Repair(t, trk[t].silent);
+    l := trk[t].line;
+    lists := exists c: Core do
+      trk[t].silent[c] & fence[c] = Trusted & trk[t].before.valid & trk[t].before.pres[c]
+    end;
+    counted := poisoned[l] & !locked[l] & !Initializing(l);
+    if !lists then
+      MarkPoison(l);
+    elsif TableCount() + (counted ? 0 : 1) <= TableSize & TableFree() then
+      TableAlloc(t);
+      Repair(t, trk[t].silent);
+      MarkPoison(l);
+    else
+      locked[l] := true;
+      for c: Core do
+        if trk[t].silent[c] & trk[t].before.valid & trk[t].before.pres[c] then
+          Fence(c, ByTable);
+        end;
+      end;
+    end;
     trk[t].repair := false;
     undefine trk[t].silent;
     Advance(t);
   end;
 
+end;
+
+ruleset c: Core do
+
+  -- Stop taking snoops for good
+  rule "core goes mute"
+    mutes < MaxMutes & !mute[c]
+  ==>
+  begin
+    mute[c] := true;
+    mutes := mutes + 1;
+  end;
+end;
+
+------------------------------------------------------------------------------
+-- Region initialization: each line stands for its own region
+
+function LineListed(l: Line): boolean;
+begin
+  return Lookup(l) & !PresEmpty(WayOf(l));
+end;
+
+ruleset l: Line do
+  rule "software starts initialization"
+    inits < MaxInits & initPhase = InitIdle
+  ==>
+  begin
+    inits := inits + 1;
+    initLine := l;
+    initPhase := InitWait;
+  end;
+end;
+
+-- Purge once no transaction of the region is in flight
+rule "home starts purge"
+  initPhase = InitWait & isundefined(cam[initLine])
+==>
+begin
+  initPhase := InitPurge;
+end;
+
+-- Back-invalidate the line from a reserve tracker, as a victim whose dirty
+-- data is dropped
+rule "home purges line"
+  initPhase = InitPurge & mode = Normal & isundefined(cam[initLine]) &
+  LineListed(initLine) & FreeCount() > grantsOut & SnoopRoom()
+==>
+var v: Trk;
+    w: Way;
+    l: Line;
+begin
+  l := initLine;
+  w := WayOf(l);
+  v := TakeFree();
+  undefine trk[v];
+  trk[v].gen := NewGen(v);
+  trk[v].phase := Busy;
+  trk[v].bypass := false;
+  trk[v].purge := true;
+  trk[v].refused := false;
+  trk[v].dropData := true;
+  trk[v].victim := true;
+  trk[v].flush := false;
+  trk[v].line := l;
+  trk[v].hasWay := false;
+  trk[v].ownerSent := false;
+  trk[v].dataIn := false;
+  trk[v].replied := true;
+  trk[v].ack := false;
+  trk[v].wdata := false;
+  trk[v].poison := false;
+  trk[v].repair := false;
+  cam[l] := v;
+  for c: Core do
+    if fence[c] != Trusted then
+      sf[w].pres[c] := false;
+    end;
+  end;
+  trk[v].before := sf[w];
+  for c: Core do
+    trk[v].pend[c] := sf[w].pres[c];
+    if sf[w].pres[c] then
+      SendSnoop(c, SnpCleanInvalid, v, l);
+      if sf[w].unique then
+        trk[v].owner := c;
+      end;
+    end;
+  end;
+  ClearEntry(w);
+  Advance(v);
+end;
+
+-- End once the line is listed nowhere and nothing of the region is in
+-- flight. The wipe is the line's latest write
+rule "home ends initialization"
+  initPhase = InitPurge & mode = Normal & isundefined(cam[initLine]) & !LineListed(initLine)
+==>
+var l: Line;
+begin
+  l := initLine;
+  if Lookup(l) then
+    ClearEntry(WayOf(l));
+  end;
+  poisoned[l] := false;
+  StaleAll(l);
+  mem[l] := true;
+  locked[l] := false;
+  initPhase := InitIdle;
+  undefine initLine;
 end;
 
 -- Send SnpFlushAll once every active tracker has drained
@@ -1752,11 +2209,29 @@ rule "home starts flush"
 var m: Msg;
 begin
   mode := Flush;
+
+  -- A fenced core gets no SnpFlushAll and counts as flushed
   for c: Core do
-    undefine m;
-    m.op := SnpFlushAll;
-    Push(snpCh[c], m);
-    flushWait[c] := true;
+    if fence[c] = Trusted then
+      undefine m;
+      m.op := SnpFlushAll;
+      Push(snpCh[c], m);
+      flushWait[c] := true;
+    end;
+  end;
+end;
+
+-- Fence a core that misses its FlushDone. The timer starts when the
+-- SnpFlushAlls are queued
+ruleset c: Core do
+  rule "home times out flush"
+    mode = Flush & flushWait[c] & (timeouts < MaxTimeouts | mute[c])
+  ==>
+  begin
+    if !mute[c] then
+      timeouts := timeouts + 1;
+    end;
+    Fence(c, ByFlush);
   end;
 end;
 
@@ -1768,10 +2243,13 @@ rule "home ends recovery"
   forall t: Trk do !(trk[t].phase = Busy & trk[t].flush) end
 ==>
 begin
-  assert forall c: Core do forall l: Line do cache[c][l].state = I end end
+  assert forall c: Core do (fence[c] != Trusted) | forall l: Line do cache[c][l].state = I end end
     "a core holds a line when the filter is cleared";
   for w: Way do
     ClearEntry(w);
+  end;
+  for l: Line do
+    TableCheck(l);
   end;
   for t: Trk do
     if trk[t].phase = Suspended then
@@ -1783,9 +2261,9 @@ end;
 
 function Quiescent(): boolean;
 begin
-  return mode = Normal & retryN = 0 & grantsOut = 0 &
+  return mode = Normal & retryN = 0 & grantsOut = 0 & initPhase = InitIdle &
     forall c: Core do
-      reqCh[c].n = 0 & snpCh[c].n = 0 & hrspCh[c].n = 0 & hdatCh[c].n = 0 &
+      reqCh[c].n = 0 & (snpCh[c].n = 0 | mute[c]) & hrspCh[c].n = 0 & hdatCh[c].n = 0 &
       arspCh[c].n = 0 & adatCh[c].n = 0 & coreGrants[c] = 0 &
       forall l: Line do !cache[c][l].busy end
     end &
@@ -1804,18 +2282,20 @@ end;
 ------------------------------------------------------------------------------
 -- Properties
 
+-- A fenced core can neither read nor write through the home node, so what
+-- it still holds is left out
 invariant "one writer or many readers"
   forall l: Line do
     forall c: Core do
-      (cache[c][l].state = E | cache[c][l].state = M) ->
-        forall d: Core do d = c | cache[d][l].state = I end
+      (fence[c] = Trusted & (cache[c][l].state = E | cache[c][l].state = M)) ->
+        forall d: Core do d = c | (fence[d] != Trusted) | cache[d][l].state = I end
     end
   end;
 
 invariant "cached lines are fresh"
   forall l: Line do
     forall c: Core do
-      cache[c][l].state != I -> cache[c][l].fresh
+      (fence[c] = Trusted & cache[c][l].state != I) -> cache[c][l].fresh
     end
   end;
 
@@ -1828,7 +2308,7 @@ invariant "every cached line is listed in the filter"
   mode = Normal ->
   forall l: Line do
     forall c: Core do
-      cache[c][l].state != I ->
+      (fence[c] = Trusted & cache[c][l].state != I) ->
         (exists w: Way do sf[w].valid & sf[w].line = l & sf[w].pres[c] end |
          exists t: Trk do
            trk[t].phase = Busy & trk[t].line = l &
@@ -1845,3 +2325,45 @@ invariant "one filter entry per line"
     end
   end;
 
+invariant "the poisoned-line table holds its capacity"
+  TableCount() <= TableSize;
+
+-- Every transaction and every initialization can end, whatever a mute core
+-- does
+liveness "work ends"
+  mode = Normal & initPhase = InitIdle & forall t: Trk do trk[t].phase = Free end;
+
+------------------------------------------------------------------------------
+-- Cover points
+
+cover "a snoop waits for the credit of a timed-out snoop"
+  !CoverTimeouts |
+  exists c: Core do
+    snpCh[c].n > SnpCredits & snpCh[c].q[0].op != SnpFlushAll & snpCh[c].q[0].late &
+    snpCh[c].q[SnpCredits].op != SnpFlushAll & !snpCh[c].q[SnpCredits].late
+  end;
+
+cover "a second abandonment fences a core"
+  !CoverTimeouts | exists c: Core do fence[c] = BySecond end;
+
+cover "a late snoop takes a newer dirty copy"
+  !CoverLate |
+  exists c: Core do exists i: Slot do
+    i < adatCh[c].n & adatCh[c].q[i].op = SnpData & adatCh[c].q[i].late &
+    adatCh[c].q[i].dirty & !isundefined(adatCh[c].q[i].fresh) & adatCh[c].q[i].fresh
+  end end;
+
+cover "a late dirty SnpResp is on its way"
+  !CoverLate |
+  exists c: Core do exists i: Slot do
+    i < arspCh[c].n & arspCh[c].q[i].op = SnpResp & arspCh[c].q[i].late & arspCh[c].q[i].dirty
+  end end;
+
+cover "a silent core is fenced in an initialization"
+  !CoverInit | exists c: Core do fence[c] = ByInit end;
+
+cover "an initialization ends after a fence"
+  !CoverInit | (initPhase = InitIdle & inits > 0 & exists c: Core do fence[c] != Trusted end);
+
+cover "a missed FlushDone fences a core"
+  !CoverRecovery | exists c: Core do fence[c] = ByFlush end;
