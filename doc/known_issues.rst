@@ -61,11 +61,6 @@ Features not built
        tracker)
      - The coherence subsystem ties the trackers' fence request to zero until
        the trackers send one, so that event fences no core yet
-   * - The protocol message model follows the earlier snoop timer
-     - Its rule "home times out snoop" still starts the timer only once a
-       snoop has left its queue, as the specification said before snoops
-       waiting for a credit were timed out. The outcomes of counterexamples
-       M19 and M21 now come from the specification, not from a model run
 
 Failing tests
 -------------
@@ -78,6 +73,26 @@ and counts it apart.
 
    * - Test
      - Reason
+   * - ``cex_late_snoop_own_read`` (M23 of the protocol model)
+     - A core that takes a back-invalidation after its timeout loses its new
+       store to it, and its own read of the line can overtake its late dirty
+       SnpResp on another channel. The entry still lists the core as Unique
+       holder, so the read is served from memory with data older than the
+       store and without poison. The specification has no rule that holds
+       or poisons such a read (``make model`` fails in ``coherence-late``)
+   * - ``cex_flush_fence_dirty_line`` (M24 of the protocol model)
+     - A core fenced for a missed FlushDone can hold lines dirty. The filter
+       clear at the end of the recovery sequence drops their entries without
+       poisoning the lines, and the fenced core's data never reaches memory,
+       so a later read gets memory's older line without poison
+       (``make model`` fails in ``coherence-recovery``)
+   * - ``cex_slow_owner_credits`` (M19 of the protocol model)
+     - It passed before the rules on abandoned snoops were merged. Now only
+       two of the silent owner's snoops time out, the fifth read gets
+       poison 16 cycles after it was sent, and no later read snoops the
+       owner, while FENCED reads 0. The owner still holds the line in M and
+       is neither fenced nor snooped. This fits the known issue of the
+       trackers' fence request, which is tied to zero
    * - ``reenc_perf``
      - Reads of other pages keep less than 70% of their throughput during a
        page re-encryption (see Missed targets)
@@ -112,6 +127,13 @@ Missed targets
    * - Target
      - Best figure
      - Reason and next step
+   * - ``make model`` runs in under five minutes in all
+     - About ten minutes on two threads, nine of them building the seven
+       checkers at ``-O2``
+     - The searches alone take about five and a half minutes. The next step
+       is to build fewer checkers, for example one per model with the fault
+       budgets as run-time choices, or to find what makes the generated C
+       slow to compile
    * - A campaign of at least 2,000 injected faults is detected, logged
        and recovered as specified in at least 99.5% of cases
        (``make faults``)

@@ -13,11 +13,12 @@ Running the models
 ------------------
 
 You run every model with ``make model``, in the configurations below. It
-fails if a search reports an error or does not finish. Each run sets some
-constants over the defaults in its model file. The generated checkers and
-their logs go to ``build/model``, or to the folder you give as
-``BUILD=<dir>``, and a failing run's log holds its full counterexample
-trace.
+fails if a search reports an error, misses a cover point or does not
+finish. Each run sets some constants over the defaults in its model file.
+The generated checkers and their logs go to ``build/model``, or to the
+folder you give as ``BUILD=<dir>``, and a failing run's log holds its full
+counterexample trace. The checkers are built and searched on ``THREADS``
+threads (2 unless you set it).
 
 .. list-table::
    :header-rows: 1
@@ -27,33 +28,44 @@ trace.
      - States
      - Search
    * - ``coherence-three``
-     - 3 cores, 3 trackers, at most 2 cores with a request in flight, 5
+     - 3 cores, 3 trackers, at most 2 cores with a request in flight, 4
        requests per run, no faults
-     - 4,267,925
-     - 77 s
+     - 962,353
+     - 170 s, passed
    * - ``coherence-timeout``
-     - 2 cores, 4 trackers, one snoop timeout, 4 requests per run
-     - 1,498,753
-     - 24 s
+     - 2 cores, 3 trackers, two snoop timeouts, 3 requests per run
+     - 172,084
+     - 16 s, passed
    * - ``coherence-recovery``
-     - 2 cores, 3 trackers, any number of uncorrectable filter entries, 5
-       requests per run
-     - 1,945,223
-     - 22 s
+     - 2 cores, 3 trackers, any number of uncorrectable filter entries, one
+       snoop or FlushDone timeout, 3 requests per run
+     - not finished
+     - fails with M24
+   * - ``coherence-init``
+     - 2 cores, 3 trackers, one region initialization, one core that can
+       go mute, 2 requests per run
+     - 29,968
+     - 4 s, passed
+   * - ``coherence-late``
+     - 1 core, 3 trackers, one snoop timeout, 5 requests per run
+     - not finished
+     - fails with M23
    * - ``pipeline-four``
      - 4 trackers, 4 requests per run
      - 1,552,303
-     - 19 s
+     - 67 s, passed
    * - ``pipeline-deep``
      - 3 trackers, 5 requests per run
      - 1,834,135
-     - 16 s
+     - 68 s, passed
 
-The times are the searches as ``make model`` printed them on an 8-core
-machine shared with other jobs (load average about 8). The five checkers are
-generated and compiled in parallel first, which took about 57 s, and the
-searches then run one at a time. The whole ``make model`` took 216 s, so the
-message model needs about 3 minutes and the pipeline model about 1.5.
+The times are one ``make model`` run on an 8-core machine shared with other
+jobs, with two threads. Building the seven checkers took about nine of its
+ten minutes, because the compiler at ``-O2`` takes one to two minutes for
+each generated checker, so ``make model`` misses its five-minute limit
+(known issues). The two failing runs stop at their counterexample in a few
+seconds. ``coherence-three`` spends most of its search in the liveness
+check.
 
 Both models end every run after a fixed number of requests. A run that ends
 with nothing outstanding may step forever, and rumur's deadlock check then
@@ -68,10 +80,8 @@ that every caching miss on the other line takes a victim. A table of
 poisoned lines outside the set has one slot. Each channel is a FIFO per core
 and direction: request, snoop, home response, home data, agent response and
 agent data. Messages on one channel stay in order, and nothing orders two
-channels. A line moves as one data message. A copy of the model in which
-cores take their snoops in any order also passed in the ``coherence-three``
-and ``coherence-recovery`` configurations (run by hand), so no result here
-relies on the order of the snoop channel.
+channels. A line moves as one data message. Cores take their snoops in the
+order of the snoop channel.
 
 The home node takes a request, compares the CAM, reads the filter and
 decides in one step, as stage D would. A request that finds its line busy
@@ -89,43 +99,113 @@ CompAck, FlushDone, WriteData with its valid flag). Retry and CreditGrant run
 with three trackers and a reserve of one. A core answers snoops from its
 writeback buffer, and a WriteBack or Evict can cross any snoop.
 
-Faults are nondeterministic events:
+Each core has a snoop queue in the home node. The first ``SnpCredits``
+snoops of the queue (one) hold the core's snoop credits and are on the
+link, and the others wait for a credit. A snoop carries its tracker's
+generation, and every SnpResp and SnpData returns it. The home node keeps,
+for each tracker and core, at most one abandoned snoop: its generation, its
+line, and whether the SnpResp and the SnpData are still owed. A new
+transaction takes the lowest generation that its tracker keeps for no core,
+which stands for the hardware's next generation, because generations are
+only compared for equality. With one more value than cores a free one
+always exists, so the generation wraps as often as it can.
 
-- A snoop timeout can fire for a tracker with a response outstanding once
-  the silent core has taken the snoop. A response that arrives later is
-  marked and dropped, as the generation compare would drop it.
+Faults are nondeterministic events, each run with a budget:
+
+- A snoop timeout can fire for a tracker with an answer outstanding at any
+  time after its snoops were queued. A snoop that still waits for its
+  credit is taken out of the queue and never sent, and its core owes
+  nothing. A core that was sent a snoop owes its SnpResp, and its SnpData
+  unless the snoop is a SnpInvalidate, and the tracker keeps the record. A
+  core that already owes that tracker an earlier answer is fenced instead.
+  Late answers are checked against the kept records, and a late SnpResp
+  with ``dirty`` set marks its line poisoned.
+- A core can go mute and never take a snoop again. Every snoop to a mute or
+  fenced core then times out without using the budget.
 - An uncorrectable filter entry can be found at any decision. It starts the
   recovery sequence: suspended waiters, WriteBack and Evict in flush mode,
-  SnpFlushAll, FlushDone, the filter clear and the replay.
+  SnpFlushAll, FlushDone, the filter clear and the replay. A FlushDone can
+  time out, which fences its core.
+- Software can initialize a region. Each line is a region of its own, so
+  the other line keeps running. Requests to the initializing line are
+  refused, the purge waits until the line has no transaction, then
+  back-invalidates it from a reserve tracker and drops its dirty data. A
+  back-invalidation of the line that times out, whether of the purge or of
+  a victim, fences every core that has not answered. The initialization
+  ends when no entry lists the line, and its wipe counts as the line's
+  latest write.
+
+A fenced core is never snooped, its answers and FlushDone are dropped, and
+its requests get the refusals of the Fenced cores table. The decision writes
+an entry without a fenced core, and poisons the line when that core was the
+Unique holder. A victim snoops only the cores that are not fenced.
+
+The table of poisoned lines has one slot. It holds the lines of timed-out
+victims that list cores, and the marks of poisoned lines without an entry.
+When a victim's repair finds it full, the line's region locks and every core
+that the line would list is fenced. A poison mark that finds it full locks
+the region. A locked region refuses every request but WriteBack and Evict,
+drops their data and dirty snoop data, and opens again when it is
+initialized.
 
 Data is one bit per copy of a line that says whether it holds the latest
 write. A write marks every other copy stale, so the model checks these
 properties:
 
-- one writer or many readers per line;
-- every cached copy holds the latest write, and every read that does not
-  return poison returns it (a ReadOnce is checked where its data is taken,
-  at the memory read or at the owner's snoop);
-- every cached line is listed in the filter, except while a snoop to that
-  core is outstanding or the core's own request on the line is in flight,
-  and outside recovery;
-- no deadlock.
+- one writer or many readers per line, among the cores that are not fenced;
+- every cached copy in a core that is not fenced holds the latest write,
+  and every read that does not return poison returns it (a ReadOnce is
+  checked where its data is taken, at the memory read or at the owner's
+  snoop unless that snoop is late);
+- every line that a core that is not fenced holds is listed in the filter
+  or the table, except while a snoop to that core is outstanding or the
+  core's own request on the line is in flight, and outside recovery;
+- a late answer is never taken as current, and a current one never as
+  late;
+- the table never holds more lines than its capacity;
+- no deadlock, and from every state a state can be reached in which no
+  tracker is busy, no initialization runs and no recovery runs (rumur's
+  liveness check), so every transaction and every initialization ends.
+
+Cover points show that a run reaches the cases that it is there for. A
+cover point that a run does not reach fails it. Each run turns on its own
+group (``CoverTimeouts``, ``CoverLate``, ``CoverInit``, ``CoverRecovery``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cover points
+   * - ``coherence-timeout``
+     - a snoop waits for the credit that a timed-out snoop holds (M19), and
+       a second abandonment fences a core
+   * - ``coherence-late``
+     - a late snoop takes a newer dirty copy (M21), and its dirty SnpResp
+       is on its way
+   * - ``coherence-init``
+     - a silent core is fenced in an initialization, and an initialization
+       ends after a fence
+   * - ``coherence-recovery``
+     - a missed FlushDone fences a core
 
 What the message model leaves out:
 
-- key IDs, the ownership check, region modes and locks, counters, MACs and
-  the crypto path;
+- key IDs, the ownership check, region modes, counters, MACs, epochs, the
+  metadata of a region and the crypto path;
 - AXI errors, memory latency and the error records (poison is one mark per
-  line, cleared only by a WriteBack with valid data, and the table of
-  poisoned lines is never full);
-- link credits, except that stage D waits while a snoop channel is full;
+  line, cleared by a WriteBack with valid data or by an initialization);
+- link credits other than the snoop credit, except that stage D waits while
+  a snoop queue is full;
+- cycles: the order point of a fence and the cycle of a timeout are not
+  modelled, and a fence takes effect at once, before any later decision;
 - the DMA and debug ports (a core sends ReadOnce and WriteUnique from I in
   their place), more than one request per core, and the full-mask
   WriteUnique, whose merge check the partial mask covers;
 - stores after a line is installed (a core stores when it takes E or M, or
   never);
-- a generation that wraps: a late response is always recognized;
-- faults with three cores, and more than one snoop timeout per run.
+- a table of 16 lines (it has one), more than one initialization per run, an
+  initialization during recovery, and regions of more than one line;
+- faults with three cores, and more than two snoop timeouts per run.
 
 Pipeline model
 --------------
@@ -315,8 +395,11 @@ which of them fail today.
      - the first four ReadOnces get poison. The fifth read's snoop waits
        for a credit, so it times out unsent and the read gets poison with a
        record. The sixth gets C1's line or poison. The home node sends no
-       snoop to C1 without a credit and never sends the timed-out one
-     - model
+       snoop to C1 without a credit and never sends the timed-out one. When
+       a tracker is used again while C1 still owes it an answer, that
+       timeout fences C1 instead, and every later read gets poison without
+       a snoop (``coherence-timeout`` reaches both)
+     - R24, R27
      - ``cex_slow_owner_credits``
    * - M20
      - C1 holds A in M. C0 ReadOnce A is suspended by an uncorrectable
@@ -330,9 +413,11 @@ which of them fail today.
      - C0 holds A in M. C0 ReadShared B evicts A. C0 sends WriteBack A and
        takes the SnpCleanInvalid only after the timeout, after WriteBack,
        a new ReadShared A and a store
-     - the old snoop can invalidate the new copy and lose the store, but
-       its late dirty answer poisons the line again, so a later reader gets
-       the store or poison, never older data
+     - the old snoop takes the new copy and the store, and its late dirty
+       SnpResp marks A poisoned again (``coherence-late`` reaches it). A
+       reader that snoops C0 gets the store or poison, because C0's late
+       SnpResp is ahead of its answer on one channel. That reader is not
+       modelled (the run is one core), and C0's own read is M23
      - R2
      - ``cex_snoop_beyond_timeout``
    * - M22
@@ -341,6 +426,25 @@ which of them fail today.
      - not allowed (R13). With it, C0 reads stale memory
      - R13
      - ``cex_recovery_flushdone_order``
+   * - M23
+     - as M21, and C0's late dirty SnpResp is still on its way when C0
+       reads A again (ReadOnce, or ReadShared)
+     - open. The read overtakes the SnpResp on another channel. The entry
+       still lists C0 as the Unique holder, so the read is served from
+       memory and C0 gets data older than its own store, without poison
+       (``coherence-late`` fails with it)
+     - none yet
+     - ``cex_late_snoop_own_read`` (known failure)
+   * - M24
+     - C1 holds A in M. C0 meets an uncorrectable entry. C1 never takes its
+       SnpFlushAll, misses FLUSH_TIMEOUT and is fenced. The sequence ends.
+       C0 ReadOnce A
+     - open. The clear drops the entry that listed C1 as Unique holder
+       without poisoning A, and C1's dirty data never reaches memory, so the
+       read gets memory's older line without poison
+       (``coherence-recovery`` fails with it)
+     - none yet
+     - ``cex_flush_fence_dirty_line`` (known failure)
 
 .. list-table:: Pipeline model
    :header-rows: 1
@@ -398,11 +502,12 @@ of the model. Those reverts were run by hand and are not part of
        orders two channels.
      - modelling choice
    * - R2
-     - The snoop timeout covers responses lost on the way back. An agent
-       must take every snoop within ``SNP_TIMEOUT`` cycles, so the register
-       must exceed the worst snoop latency of every agent. A core that takes
-       a snoop after its timeout can lose a write without poison (M21).
-     - none of the runs (M21 needs six requests)
+     - The snoop timer starts when the snoops are queued, and a snoop still
+       waiting for its credit at the timeout is never sent. A core that
+       takes a snoop after its timeout can lose a write, so its late dirty
+       SnpResp marks the line poisoned (M21). A read by that core that
+       overtakes the SnpResp is not covered by this rule (M23).
+     - ``coherence-late`` (M23)
    * - R3
      - A snooped core has answered once its SnpResp or its SnpData has
        arrived. A timeout in which every snooped core has answered and no
@@ -514,15 +619,42 @@ of the model. Those reverts were run by hand and are not part of
      - A ReadShared that finds a Shared entry listing only the requester is
        served like a miss: memory, grant E, entry Unique {R}.
      - modelling choice
+   * - R24
+     - A tracker keeps at most one abandoned snoop per core, and a snoop that
+       times out while its core still owes that tracker an earlier answer
+       fences the core. Answers of a fenced core are dropped, so its kept
+       records are dropped when it is fenced. The model makes the record at
+       the timeout, where the specification makes it when the tracker starts
+       its next transaction, which nothing can tell apart.
+     - not reverted
+   * - R25
+     - A snoop to a fenced core counts as unanswered, so its transaction
+       times out whether or not a fault was injected. This holds as well for
+       a forwarding owner fenced after its SnpResp with ``fwd`` and before
+       its SnpData, whose data is then dropped.
+     - ``coherence-timeout`` (deadlock, seen in a first version of the
+       model)
+   * - R26
+     - A poison mark that must enter a full table of poisoned lines outside
+       a repair (an Evict, WriteBack, WriteUnique or poisoned read that
+       removes a poisoned entry, a late dirty SnpResp, a fenced Unique holder
+       dropped from an entry, the recovery clear) locks the line's region,
+       as the specification said before it named only repairs. No core is
+       fenced for it, because the line lists none.
+     - ``coherence-timeout`` (table capacity, seen in a first version of
+       the model)
+   * - R27
+     - A region initialization ends whatever a core does. A back-invalidation
+       of the initializing region that times out fences the cores that did
+       not answer, and the purge never snoops a fenced core.
+     - not reverted
+   * - R28
+     - A victim's repair that finds the table full locks the region and
+       fences every core the line would list, so every line that a core
+       holds is listed or the core is fenced.
+     - not reverted
 
-The snoop timeout rules of the interface specification have changed since
-the message model was written. The timer now starts when the snoops are
-queued, and a late dirty answer poisons its line again. The model still
-times out only snoops that have left their queue, so the expected outcomes
-of M19 and M21 above are taken from the specification, not from a model
-run.
-
-The message model's three-core run has at most two requests in flight, so
-it does not reach the case of R18, and its timeout run ends after four
-requests, so it does not reach M21. Both cases were found before those limits
-were set.
+The message model's three-core run has at most two requests in flight and
+four requests, so it does not reach the case of R18, and its fault runs end
+after two to five requests. Both cases were found before those limits were
+set.

@@ -142,7 +142,18 @@ these additions:
   cases, so that the victim still waits when recovery starts, and 256 in
   M21).
 
-All 26 tests pass. In M7 and M15 the replayed read gets poisoned CompData,
+- M23 holds core 0's agent response channel after the store, so that the
+  late dirty SnpResp stays on the link while core 0 reads the line again.
+- M24 sets ``FLUSH_TIMEOUT`` to 3,000 cycles and stalls core 1's snoops, so
+  that it misses its FlushDone while it holds a dirty line.
+- M19 accepts either outcome of the tracker choice, which is not visible at
+  the ports: a fence of core 1 on a second abandonment, with its record and
+  poison for every later read, or none.
+
+Of the 28 tests (``TEST_ONLY='^cex_' TEST_JOBS=1 make test``), 25 pass.
+``cex_slow_owner_credits``, ``cex_late_snoop_own_read`` and
+``cex_flush_fence_dirty_line`` fail and are listed in the known issues. In
+M7 and M15 the replayed read gets poisoned CompData,
 because the timed-out victim put the line in the table of poisoned lines and
 the mark survives the clear.
 

@@ -57,7 +57,9 @@ module tb_cex_tests;
       "cex_victim_page_lock",
       "cex_park_retire_same_cycle",
       "cex_woken_waiter_parks",
-      "cex_writeback_way_inherit"
+      "cex_writeback_way_inherit",
+      "cex_late_snoop_own_read",
+      "cex_flush_fence_dirty_line"
   };
 
   function automatic bit has(input string name);
@@ -1194,19 +1196,32 @@ module tb_cex_tests;
     finish_traffic();
   endtask
 
+  // Read FENCED
+  task automatic read_fenced(output logic [3:0] value);
+    logic [31:0] data;
+    bit slverr;
+    tb_top.u_apb.access(1'b0, 12'h03C, '0, '0, data, slverr);
+    tb_check(!slverr, "FENCED read answered PSLVERR");
+    value = data[3:0];
+  endtask
+
   // M19: the listed owner stops taking snoops. Its four snoop credits go to
   // the first four reads, whose snoops time out. The fifth read's snoop waits
   // for a credit, and because the wait counts against the timeout it is
   // poisoned and its snoop is never sent. The sixth read, after the owner
-  // takes snoops again, gets its line.
+  // takes snoops again, gets its line. A tracker used again while the owner
+  // still owes it an answer fences the owner instead, and every later read
+  // then gets poison without a snoop.
   task automatic test_slow_owner_credits();
     localparam int unsigned Reads = 6;
     localparam int unsigned Held = 4;
     localparam int unsigned Margin = 40;
     localparam int unsigned Hold = 4 * Timeout;
-    tb_result_t  r;
-    line_addr_t  a = line_addr_t'(30'h005A_0091);
-    int unsigned mark;
+    tb_result_t        r;
+    line_addr_t        a = line_addr_t'(30'h005A_0091);
+    int unsigned       mark;
+    logic        [3:0] fenced;
+    bit                was_fenced;
 
     // Core 1 stops taking snoops, so its four snoop credits run out
     short_timeout();
@@ -1214,28 +1229,39 @@ module tb_cex_tests;
     tb_top.gen_core[1].u_bfm.u_link.pop_hold[0] = 1;
     tb_ref_pkg::poison_allowed[a] = 1;
     tb_info("M19: core 0 ReadOnce A six times while core 1 takes no snoop");
+    mark = snoop_mark();
+    was_fenced = 0;
     for (int i = 0; i < Held; i++) begin
       request(0, ReqReadOnce, a, r);
       tb_check(r.done && r.got_data && r.poison, $sformatf("M19: ReadOnce %0d is not poisoned", i));
-      tb_ref_pkg::expect_record(ErrSnpTimeout, a, tb_top.agent_keyid(0), 0);
+      if (!was_fenced) tb_ref_pkg::expect_record(ErrSnpTimeout, a, tb_top.agent_keyid(0), 0);
+      read_fenced(fenced);
+      tb_check(fenced == 4'b0000 || fenced == 4'b0010, $sformatf(
+               "M19: FENCED reads %h, only core 1 may be fenced", fenced));
+      if (fenced[1] && !was_fenced) begin
+        tb_info($sformatf("M19: core 1 fenced after ReadOnce %0d", i));
+        tb_ref_pkg::expect_record(ErrSnpTimeout, '0, '0, 1);
+        was_fenced = 1;
+      end
     end
 
-    // Expect the read with no credit to time out and its snoop never to be sent
+    // Expect the read with no credit to time out and its snoop never to be
+    // sent, or the read of a fenced owner to get poison at once
     mark   = snoop_mark();
     r.done = 0;
     fork
       request(0, ReqReadOnce, a, r);
     join_none
     wait_done("M19 ReadOnce with no snoop credit", r, Hold);
-    if (r.done) begin
+    tb_check(r.done && r.got_data && r.poison, $sformatf(
+             "M19: ReadOnce %0d, whose snoop waited for a credit, is not poisoned", Held));
+    if (r.done && !was_fenced) begin
       tb_info($sformatf(
               "M19: ReadOnce %0d answered %0d cycles after issue, poison %0d",
               Held,
               r.t_done - r.t_issue,
               r.poison
               ));
-      tb_check(r.got_data && r.poison, $sformatf(
-               "M19: ReadOnce %0d, whose snoop waited for a credit, is not poisoned", Held));
       tb_check(r.t_done - r.t_issue >= Timeout && r.t_done - r.t_issue <= Timeout + Margin,
                $sformatf(
                "M19: ReadOnce %0d answered %0d cycles after issue, expected %0d to %0d",
@@ -1248,21 +1274,33 @@ module tb_cex_tests;
     end
     tb_top.wait_cycles(Hold);
     tb_check(snoops_of(mark, 1, a, SnpOnce) == 0, "M19: snoop sent to core 1 without a credit");
+    read_fenced(fenced);
+    if (fenced[1] && !was_fenced) begin
+      tb_info("M19: core 1 fenced after the read with no snoop credit");
+      tb_ref_pkg::expect_record(ErrSnpTimeout, '0, '0, 1);
+      was_fenced = 1;
+    end
 
     // Core 1 takes snoops again and answers the timed-out ones late
     tb_info("M19: core 1 takes snoops again");
     tb_top.gen_core[1].u_bfm.u_link.pop_hold[0] = 0;
+    tb_top.wait_cycles(100);
+    mark = snoop_mark();
     for (int i = Held + 1; i < Reads; i++) begin
       request(0, ReqReadOnce, a, r);
-      tb_check(r.done && r.got_data && (r.poison || r.data == tb_ref_pkg::latest(a)), $sformatf(
-               "M19: ReadOnce %0d did not get the owner's line", i));
+      if (was_fenced)
+        tb_check(r.done && r.got_data && r.poison, $sformatf(
+                 "M19: ReadOnce %0d after core 1 was fenced is not poisoned", i));
+      else
+        tb_check(r.done && r.got_data && (r.poison || r.data == tb_ref_pkg::latest(a)), $sformatf(
+                 "M19: ReadOnce %0d did not get the owner's line", i));
     end
-    tb_check(snoops_of(mark, 1, a, SnpOnce) == Reads - Held - 1, $sformatf(
-             "M19: %0d snoops of core 1 for %0d reads after the credits ran out, the first of them timed out unsent",
+    tb_check(snoops_of(mark, 1, a, SnpOnce) == (was_fenced ? 0 : Reads - Held - 1), $sformatf(
+             "M19: %0d snoops of core 1 for the reads after it took snoops again (fenced %0d)",
              snoops_of(
                  mark, 1, a, SnpOnce
              ),
-             Reads - Held
+             was_fenced
              ));
     tb_top.quiesce(5000);
     tb_top.u_tests.expect_state("M19", 1, a, StateM);
@@ -1380,6 +1418,130 @@ module tb_cex_tests;
     tb_top.u_apb.write(RegSnpTimeout, 256);
     snoop_late("M21 within the timeout", sf_set_t'(12'h1C8), 150, 0);
     snoop_late("M21 beyond the timeout", sf_set_t'(12'h1D8), 600, 1);
+    finish_traffic();
+  endtask
+
+  // M23: as M21, but the owner's late SnpResp is held on its link while the
+  // owner reads the line again. The read finds the owner still listed as
+  // Unique holder and must still get the store or poison.
+  task automatic test_late_snoop_own_read();
+    localparam int unsigned Late = 600;
+    tb_result_t r;
+    tb_result_t rw;
+    sf_set_t set = sf_set_t'(12'h1E8);
+    line_addr_t a = set_line(set, 1);
+    line_addr_t b = set_line(set, 2);
+    line_addr_t fill[$];
+    line_data_t stored;
+    int unsigned mark;
+    int unsigned waited;
+
+    tb_top.u_apb.write(RegSnpTimeout, 256);
+    fill_busy(3, set, 16, SfWays - 1, fill);
+    tb_top.u_tests.make_unique(a, 0, 1);
+    tb_top.core_snoop_fault(0, 0, Late);
+    mark = snoop_mark();
+    tb_info("M23: core 0 ReadShared B evicts its dirty A and takes the snoop late");
+    request(0, ReqReadShared, b, r);
+    tb_top.u_tests.expect_result("M23 ReadShared B", r, 1, 0, StateE);
+    tb_top.u_tests.wait_snoop(mark, 0, a, SnpCleanInvalid, 100);
+    tb_top.core_evict(0, a, rw);
+    tb_check(rw.done && !rw.err, "M23: the WriteBack of A did not complete");
+    release_acks(3);
+    tb_top.core_flush(3);
+    request(0, ReqReadShared, a, r);
+    tb_check(r.done && r.got_data && !r.poison, "M23: the new ReadShared A failed");
+    tb_top.core_store(0, a, r);
+    stored = tb_ref_pkg::latest(a);
+
+    // Hold core 0's answers, so that its late dirty SnpResp stays on the link
+    tb_top.core_response_hold(0, 1);
+    waited = 0;
+    while (tb_top.core_state(
+        0, a
+    ) != StateI && waited < 2 * Late) begin
+      tb_top.wait_cycles(1);
+      waited++;
+    end
+    tb_check(tb_top.core_state(0, a) == StateI, "M23: core 0 did not take the late snoop");
+    tb_ref_pkg::expect_record(ErrSnpTimeout, a, '0, '0, 0);
+    tb_ref_pkg::poison_allowed[a] = 1;
+
+    // Read A again while the late answer is held
+    tb_info("M23: core 0 ReadShared A while its late dirty SnpResp is held");
+    r.done = 0;
+    fork
+      request(0, ReqReadShared, a, r);
+    join_none
+    wait_done("M23 ReadShared A", r, 2000);
+    tb_info($sformatf(
+            "M23: ReadShared A done %0d, poison %0d, data %0s",
+            r.done,
+            r.poison,
+            (r.data == stored) ? "is the store" : "is not the store"
+            ));
+    tb_check(r.done && r.got_data && (r.poison || r.data == stored),
+             "M23: core 0 read A older than its own store without poison");
+    tb_top.core_response_hold(0, 0);
+    tb_top.quiesce(5000);
+
+    // Expect poison from memory once the late answer has marked the line
+    request(PortDma, ReqReadOnce, a, r);
+    tb_check(r.done && r.got_data && (r.poison || r.data == stored),
+             "M23: a DMA read after the late answer got data older than the store");
+    write_unique(PortDma, a, '1, random_line(), rw);
+    tb_check(rw.done && rw.got_comp && !rw.err, "M23: the full-line WriteUnique of A failed");
+    tb_ref_pkg::poison_allowed.delete(a);
+    tb_top.check_records();
+    finish_traffic();
+  endtask
+
+  // M24: a core that holds a line dirty misses its FlushDone and is fenced.
+  // The clear at the end of the sequence drops its entry, so a later reader
+  // must get its store or poison, not memory's older line.
+  task automatic test_flush_fence_dirty_line();
+    localparam int unsigned FlushTimeout = 3000;
+    tb_result_t r;
+    tb_result_t rt;
+    sf_set_t set = sf_set_t'(12'h3F4);
+    line_addr_t t = set_line(set, 2);
+    line_addr_t a = line_addr_t'(30'h005B_0123);
+    line_data_t stored;
+    logic [3:0] fenced;
+
+    tb_top.u_apb.write(12'h038, FlushTimeout);
+    tb_top.u_tests.make_unique(a, 1, 1);
+    stored = core_data(1, a);
+    tb_info(
+        "M24: core 1 holds A dirty and stops taking snoops, core 3 meets an uncorrectable entry");
+    tb_top.core_snoop_knobs(1, 1, 0, 0);
+    break_set(set);
+    rt.done = 0;
+    fork
+      request(3, ReqReadShared, t, rt);
+    join_none
+    wait_done("M24 suspended ReadShared T", rt, 4 * FlushTimeout);
+    tb_check(rt.done && rt.got_data && !rt.poison, "M24: the suspended read did not replay");
+    read_fenced(fenced);
+    tb_check(fenced == 4'b0010, $sformatf("M24: FENCED reads %h, expected core 1 only", fenced));
+    expect_set_record(ErrSfUncorrectable, set);
+
+    // Read A from the DMA port after the clear
+    tb_ref_pkg::poison_allowed[a] = 1;
+    request(PortDma, ReqReadOnce, a, r);
+    tb_info($sformatf(
+            "M24: DMA ReadOnce A after the fence: poison %0d, data %0s",
+            r.poison,
+            (r.data == stored) ? "is core 1's store" : "is not core 1's store"
+            ));
+    tb_check(r.done && r.got_data && (r.poison || r.data == stored),
+             "M24: a read after core 1 was fenced got data older than its store without poison");
+
+    // Let core 1 take its late SnpFlushAll, whose WriteData is dropped
+    tb_ref_pkg::rebase(a, tb_top.u_mem.peek(a));
+    tb_ref_pkg::poison_allowed.delete(a);
+    tb_top.core_snoop_knobs(1, 0, 0, 0);
+    tb_top.quiesce(5000);
     finish_traffic();
   endtask
 
@@ -1624,6 +1786,8 @@ module tb_cex_tests;
       "cex_park_retire_same_cycle": test_park_retire_same_cycle();
       "cex_woken_waiter_parks": test_woken_waiter_parks();
       "cex_writeback_way_inherit": test_writeback_way_inherit();
+      "cex_late_snoop_own_read": test_late_snoop_own_read();
+      "cex_flush_fence_dirty_line": test_flush_fence_dirty_line();
       default: tb_error({"no sequence for test ", selected});
     endcase
     finished = 1;
