@@ -248,7 +248,9 @@ What the pipeline model leaves out:
 - a preference among ports, since both sets share one bank;
 - counters (a page lock blocks every tracker on the page), region
   initialization, and more than one sequencer operation per lock;
-- more than one retirement per cycle.
+- more than one retirement per cycle;
+- fences, so the order point of a fence at stage D is checked by the
+  pipeline's own tests and not here.
 
 Counterexamples
 ---------------
@@ -398,7 +400,8 @@ which of them fail today.
        snoop to C1 without a credit and never sends the timed-out one. When
        a tracker is used again while C1 still owes it an answer, that
        timeout fences C1 instead, and every later read gets poison without
-       a snoop (``coherence-timeout`` reaches both)
+       a snoop (``coherence-timeout`` reaches a snoop that waits for the
+       credit of a timed-out one, and a fence on a second abandonment)
      - R24, R27
      - ``cex_slow_owner_credits``
    * - M20
