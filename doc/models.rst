@@ -435,7 +435,10 @@ which of them fail today.
      - open. The read overtakes the SnpResp on another channel. The entry
        still lists C0 as the Unique holder, so the read is served from
        memory and C0 gets data older than its own store, without poison
-       (``coherence-late`` fails with it)
+       (``coherence-late`` fails with it). A copy of the model in which a
+       memory read of a line gets poison while any kept record of that line
+       still owes its SnpResp passed ``coherence-late`` (81,613 states, run
+       by hand)
      - none yet
      - ``cex_late_snoop_own_read`` (known failure)
    * - M24
@@ -445,7 +448,9 @@ which of them fail today.
      - open. The clear drops the entry that listed C1 as Unique holder
        without poisoning A, and C1's dirty data never reaches memory, so the
        read gets memory's older line without poison
-       (``coherence-recovery`` fails with it)
+       (``coherence-recovery`` fails with it). A copy of the model in which
+       the clear poisons every line whose entry has a fenced Unique holder
+       passed ``coherence-recovery`` (855,064 states, run by hand)
      - none yet
      - ``cex_flush_fence_dirty_line`` (known failure)
 
