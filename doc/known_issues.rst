@@ -360,6 +360,14 @@ Weaknesses
        answered. A forwarding read decided in that cycle can then read memory
        where the specification gives poison at the snoop timeout (found by
        reasoning, not in a test)
+   * - A poison mark that must enter a full table of poisoned lines outside a
+       repair
+     - The specification names only repairs (region locked, listed cores
+       fenced). A mark that needs a table line when an Evict, WriteBack,
+       WriteUnique or poisoned read removes a poisoned entry, when a late
+       dirty SnpResp arrives, or when a fenced Unique holder is dropped, has
+       no stated outcome. The protocol model locks the line's region, as the
+       specification said before (found while writing the model)
    * - The bound on an initialization with silent cores allows 64 cycles from
        a timeout to its repair in stage D
      - The figure comes from the pipeline's priorities with at most eight
