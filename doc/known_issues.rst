@@ -61,11 +61,6 @@ Features not built
        tracker)
      - The coherence subsystem ties the trackers' fence request to zero until
        the trackers send one, so that event fences no core yet
-   * - The protocol message model follows the earlier snoop timer
-     - Its rule "home times out snoop" still starts the timer only once a
-       snoop has left its queue, as the specification said before snoops
-       waiting for a credit were timed out. The outcomes of counterexamples
-       M19 and M21 now come from the specification, not from a model run
 
 Failing tests
 -------------
@@ -78,6 +73,19 @@ and counts it apart.
 
    * - Test
      - Reason
+   * - ``cex_late_snoop_own_read`` (M23 of the protocol model)
+     - A core that takes a back-invalidation after its timeout loses its new
+       store to it, and its own read of the line can overtake its late dirty
+       SnpResp on another channel. The entry still lists the core as Unique
+       holder, so the read is served from memory with data older than the
+       store and without poison. The specification has no rule that holds
+       or poisons such a read (``make model`` fails in ``coherence-late``)
+   * - ``cex_flush_fence_dirty_line`` (M24 of the protocol model)
+     - A core fenced for a missed FlushDone can hold lines dirty. The filter
+       clear at the end of the recovery sequence drops their entries without
+       poisoning the lines, and the fenced core's data never reaches memory,
+       so a later read gets memory's older line without poison
+       (``make model`` fails in ``coherence-recovery``)
    * - ``reenc_perf``
      - Reads of other pages keep less than 70% of their throughput during a
        page re-encryption (see Missed targets)
@@ -112,6 +120,13 @@ Missed targets
    * - Target
      - Best figure
      - Reason and next step
+   * - ``make model`` runs in under five minutes in all
+     - About ten minutes on two threads, nine of them building the seven
+       checkers at ``-O2``
+     - The searches alone take about five and a half minutes. The next step
+       is to build fewer checkers, for example one per model with the fault
+       budgets as run-time choices, or to find what makes the generated C
+       slow to compile
    * - A campaign of at least 2,000 injected faults is detected, logged
        and recovered as specified in at least 99.5% of cases
        (``make faults``)
@@ -380,6 +395,14 @@ Weaknesses
        answered. A forwarding read decided in that cycle can then read memory
        where the specification gives poison at the snoop timeout (found by
        reasoning, not in a test)
+   * - A poison mark that must enter a full table of poisoned lines outside a
+       repair
+     - The specification names only repairs (region locked, listed cores
+       fenced). A mark that needs a table line when an Evict, WriteBack,
+       WriteUnique or poisoned read removes a poisoned entry, when a late
+       dirty SnpResp arrives, or when a fenced Unique holder is dropped, has
+       no stated outcome. The protocol model locks the line's region, as the
+       specification said before (found while writing the model)
    * - The bound on an initialization with silent cores allows 64 cycles from
        a timeout to its repair in stage D
      - The figure comes from the pipeline's priorities with at most eight
