@@ -299,11 +299,18 @@ set, before the match, to keep the match off the trackers' read issue. A
 current dirty answer therefore holds such reads for one cycle too.
 
 A fenced core (``fenced`` from the recovery controller, or a fence requested
-here) is taken out of every new snoop's targets and counts as having
-answered. A snoop already queued for it is dropped when picked and is never
-sent, so its core counts as silent at the timeout. Every SnpResp and SnpData
-beat of a fenced core is dropped, and its kept records keep only a poison
-mark already asked for.
+here) gets no snoop. Stage C takes fenced cores out of the entry, so a new
+snoop can name a fenced target only when the fence took effect in the cycle
+of the decision. Such a target is left out of the snoops that are sent and
+of the records of owed answers, but it is still loaded into the tracker's
+pending targets, so it counts as silent at the timeout and the tracker
+repairs and poisons the line as for any silent core. A snoop already queued
+for a core when it is fenced is dropped when picked and counts as silent in
+the same way. The pending targets are loaded from stage D without the fence,
+and only the snoops to send are masked with the registered fence, so the
+fence adds no logic to the path into the pending targets. Every SnpResp and
+SnpData beat of a fenced core is dropped, and its kept records keep only a
+poison mark already asked for.
 
 Snoop filter
 ------------

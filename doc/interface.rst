@@ -1007,6 +1007,8 @@ without that core, and the snoop is handled as one queued for the core when
 it was fenced. A snoop that is queued for a core when it is fenced is never
 sent. It counts as unanswered at its transaction's timeout, which then has
 the outcome of Snoop timeouts, and the repair leaves the fenced core out.
+While SNP_TIMEOUT is zero such a transaction has no timeout and does not
+complete, as with any core that does not answer.
 
 A FlushDone from a fenced core is dropped, and so is every other answer
 from it. A fenced core gets no SnpFlushAll in a later recovery sequence and

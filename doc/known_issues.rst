@@ -379,13 +379,6 @@ Weaknesses
        zero. Now core 1 is fenced (a snoop timeout record at line zero, port
        1) and keeps its copy, which it can no longer use. The test's
        expectations are to be taken from the specification again
-   * - A snoop to a core fenced in the cycle of its decision counts as
-       answered
-     - The decision reads the fences of listed cores in stage C, and the
-       snoop engine takes a fenced core out of the targets as a core that
-       answered. A forwarding read decided in that cycle can then read memory
-       where the specification gives poison at the snoop timeout (found by
-       reasoning, not in a test)
    * - The bound on an initialization with silent cores allows 64 cycles from
        a timeout to its repair in stage D
      - The figure comes from the pipeline's priorities with at most eight

@@ -109,7 +109,7 @@ module nhn_snoop_eng
   trk_mask_t                       fire;
   trk_mask_t                       outstanding;
 
-  // Snoops of this cycle's allocation
+  // Snoops of this cycle's allocation: every target, and those to send
   logic                            alloc_active;
   logic                            alloc_victim;
   core_mask_t                      alloc_targets;
@@ -161,9 +161,8 @@ module nhn_snoop_eng
   assign alloc_active   = alloc_valid_i && (alloc_i.kind == AllocActive);
   assign alloc_victim   = alloc_i.victim.valid;
 
-  // Fenced cores get no snoop and count as answered
-  assign alloc_targets  = alloc_active ? alloc_i.snp_targets & ~gone : '0;
-  assign victim_targets = alloc_victim ? alloc_i.victim.holders & ~gone : '0;
+  assign alloc_targets  = alloc_active ? alloc_i.snp_targets : '0;
+  assign victim_targets = alloc_victim ? alloc_i.victim.holders : '0;
 
   // Snoop messages straight from stage D, with the generation it starts
   always_comb begin
@@ -179,8 +178,10 @@ module nhn_snoop_eng
     vic_snp.gen  = next_gen[alloc_i.victim.trk];
   end
 
-  assign req_byp = alloc_targets;
-  assign vic_byp = victim_targets;
+  // A target fenced by the decision's cycle gets no snoop. It stays pending
+  // with no answer to come, so it counts as silent at the timeout.
+  assign req_byp = alloc_targets & ~gone;
+  assign vic_byp = victim_targets & ~gone;
 
   // Count the credits that the port holds for snoops not yet given to it
   for (genvar c = 0; c < NumCores; c++) begin : g_credit
@@ -427,24 +428,26 @@ module nhn_snoop_eng
         trk_idx_t   t;
         snp_op_e    op;
         core_mask_t targets;
+        core_mask_t sent;
         core_mask_t taken;
         start   = (k == 0) ? alloc_valid_i : alloc_victim;
         t       = (k == 0) ? alloc_i.trk : alloc_i.victim.trk;
         op      = (k == 0) ? alloc_i.snp_op : SnpCleanInvalid;
         targets = (k == 0) ? alloc_targets : victim_targets;
+        sent    = (k == 0) ? req_byp : vic_byp;
         taken   = (k == 0) ? req_byp_taken : vic_byp_taken;
         if (start) begin
           gen_q[t]      <= next_gen[t];
           op_q[t]       <= op;
           targets_q[t]  <= targets;
           pend_q[t]     <= targets;
-          todo_q[t]     <= targets & ~taken;
+          todo_q[t]     <= sent & ~taken;
           fwd_seen_q[t] <= 1'b0;
           rcvd_q[t]     <= '0;
           dirty_q[t]    <= 1'b0;
           tmo_q[t]      <= 1'b0;
           lost_q[t]     <= 1'b0;
-          unsent_q[t]   <= targets & ~taken;
+          unsent_q[t]   <= sent & ~taken;
           deadline_q[t] <= now_q + snp_timeout_i;
           armed_q[t]    <= snp_timeout_i != '0;
         end
@@ -452,17 +455,18 @@ module nhn_snoop_eng
     end
   end
 
-  // Abandoned snoops, late answers, poison marks and fences
+  // Abandoned snoops, late answers, poison marks and fences. A fenced target
+  // owes nothing, because its snoop is never sent.
   assign starts[0] = '{
           valid: alloc_valid_i,
           trk: alloc_i.trk,
-          targets: alloc_targets,
+          targets: req_byp,
           data: alloc_i.snp_op != SnpInvalidate
       };
   assign starts[1] = '{
           valid: alloc_victim,
           trk: alloc_i.victim.trk,
-          targets: victim_targets,
+          targets: vic_byp,
           data: 1'b1
       };
 

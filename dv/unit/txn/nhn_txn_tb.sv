@@ -361,6 +361,7 @@ module nhn_txn_tb;
   line_addr_t  mark_fly          [          $];
   core_mask_t  fence_exp;
   core_mask_t  fence_pend;
+  core_mask_t  fence_on_alloc;
   int unsigned fence_count       [   NumCores];
   int unsigned fence_cycle       [   NumCores];
   int unsigned kept_made;
@@ -915,6 +916,10 @@ module nhn_txn_tb;
         alloc       = alloc_q.pop_front();
         void'(alloc_on_handover.pop_front());
         alloc_cycle[alloc.trk] = cycle;
+
+        // Fence cores in the cycle of the decision, after stage C read the entry
+        fenced                 = fenced | fence_on_alloc;
+        fence_on_alloc         = '0;
       end
     end
   endtask
@@ -1555,6 +1560,7 @@ module nhn_txn_tb;
     fenced           = '0;
     fence_exp        = '0;
     fence_pend       = '0;
+    fence_on_alloc   = '0;
     kept_made        = 0;
     kept_dropped     = 0;
     mark_fly.delete();

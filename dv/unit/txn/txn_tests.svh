@@ -1913,15 +1913,27 @@ task automatic test_late_fence();
   drain();
   check(mark_log.size() == 0, "a fenced core's late dirty answer marked its line");
 
-  $display("An invalidation of the fenced core and a live one: only the live one is snooped");
+  $display("An invalidation of the fenced core and a live one: the fenced one counts as silent");
   set_line(2, LineC, StateS, '0);
-  x             = mk_alloc(41, ReqReadUnique, LineC, 0, 8'h52, FlowRead);
-  x.mem_read    = 1'b1;
-  x.grant_state = StateE;
-  x.snp_targets = 4'b0110;
-  x.snp_op      = SnpInvalidate;
-  if (!mem.exists(LineC)) mem[LineC] = random_line();
-  expect_cd(0, 8'h52, StateE, 1'b0, mem[LineC]);
+  x                = mk_alloc(41, ReqReadUnique, LineC, 0, 8'h52, FlowRead);
+  x.mem_read       = 1'b1;
+  x.grant_state    = StateE;
+  x.snp_targets    = 4'b0110;
+  x.snp_op         = SnpInvalidate;
+  x.holders_before = 4'b0110;
+  x.owner_before   = 6'd6;
+  expect_cd(0, 8'h52, StateI, 1'b1, '0);
+  expect_err(ErrSnpTimeout, LineC, key_of(0), 0);
+  exp_rep.push_back('{trk: 41, addr: LineC,
+                    info: '{
+                        remove: 1'b0,
+                        core: '0,
+                        way: 4'd9,
+                        presence: 4'b0010,
+                        is_unique: 1'b0,
+                        owner: 6'd6
+                    }
+                    });
   push_alloc(x);
   drain();
   check(snp_log[1].size() == sent1, "snoop sent to a fenced core");
@@ -2008,19 +2020,35 @@ task automatic test_fenced();
   line_data_t w;
   mem[LineA] = random_line();
 
-  $display("Invalidation of a fenced core and a live one: only the live one is snooped");
+  $display("Invalidation of a fenced core and a live one: the fenced one counts as silent");
+  snp_timeout = 40;
   fenced = 4'b0010;
   set_line(1, LineA, StateS, mem[LineA]);
   set_line(2, LineA, StateS, mem[LineA]);
-  x             = mk_alloc(8, ReqReadUnique, LineA, 0, 8'h08, FlowRead);
-  x.mem_read    = 1'b1;
-  x.grant_state = StateE;
-  x.snp_targets = 4'b0110;
-  x.snp_op      = SnpInvalidate;
-  expect_cd(0, 8'h08, StateE, 1'b0, mem[LineA]);
+  x                = mk_alloc(8, ReqReadUnique, LineA, 0, 8'h08, FlowRead);
+  x.mem_read       = 1'b1;
+  x.grant_state    = StateE;
+  x.snp_targets    = 4'b0110;
+  x.snp_op         = SnpInvalidate;
+  x.holders_before = 4'b0110;
+  x.owner_before   = 6'd8;
+  expect_cd(0, 8'h08, StateI, 1'b1, '0);
+  expect_err(ErrSnpTimeout, LineA, key_of(0), 0);
+  exp_rep.push_back('{trk: 8, addr: LineA,
+                    info: '{
+                        remove: 1'b0,
+                        core: '0,
+                        way: 4'd8,
+                        presence: 4'b0010,
+                        is_unique: 1'b0,
+                        owner: 6'd8
+                    }
+                    });
   push_alloc(x);
   drain();
+  snp_timeout = 0;
   check(snp_log[1].size() == 0 && snp_log[2].size() == 1, "snoops of a fenced core");
+  check(cd_seen[0][8'h08].first_cycle >= alloc_cycle[8] + 40, "poison before the timeout");
 
   $display("SnpFlushAll goes only to cores that are not fenced, a fenced FlushDone is dropped");
   flush_snp_req = 4'b0011;
@@ -2054,6 +2082,85 @@ task automatic test_fenced();
   push_alloc(x);
   drain();
   check_mem(LineC, w, "flush-mode WriteBack");
+endtask
+
+// A core fenced in the cycle of a decision that snoops it is never snooped and
+// counts as silent at the timeout, so the line is repaired and poisoned
+task automatic test_fence_decision();
+  trk_alloc_t x;
+  line_data_t d;
+  line_data_t w;
+  line_data_t old_b;
+  snp_timeout = 40;
+  d           = random_line();
+  w           = random_line();
+  mem[LineA]  = random_line();
+  mem[LineB]  = random_line();
+  old_b       = mem[LineB];
+
+  $display("Core 2 holds line A in M and is fenced as core 1's ReadUnique is decided");
+  set_line(2, LineA, StateM, d);
+  x                = mk_alloc(20, ReqReadUnique, LineA, 1, 8'h20, FlowRead);
+  x.fwd            = 1'b1;
+  x.owner          = 2;
+  x.snp_targets    = 4'b0100;
+  x.snp_op         = SnpUnique;
+  x.grant_state    = StateE;
+  x.way            = 4'd2;
+  x.holders_before = 4'b0100;
+  x.unique_before  = 1'b1;
+  x.owner_before   = 6'd9;
+  expect_cd(1, 8'h20, StateI, 1'b1, '0);
+  expect_err(ErrSnpTimeout, LineA, key_of(1), 1);
+  exp_rep.push_back('{trk: 20, addr: LineA,
+                    info: '{
+                        remove: 1'b0,
+                        core: '0,
+                        way: 4'd2,
+                        presence: 4'b0100,
+                        is_unique: 1'b1,
+                        owner: 6'd9
+                    }
+                    });
+  fence_on_alloc = 4'b0100;
+  push_alloc(x);
+  drain();
+  check(fenced == 4'b0100 && fence_count[2] == 0, $sformatf("FENCED %b", fenced));
+  check(snp_log[2].size() == 0 && link_log[2].size() == 0, "snoop sent to the fenced core");
+  check(cd_seen[1][8'h20].first_cycle >= alloc_cycle[20] + 40, "poison before the timeout");
+  check(reads_of(LineA) == 0 && writes_of(LineA) == 0, "memory accessed for the fenced owner");
+  check(cache[2][LineA].state == StateM, "fenced core lost its copy");
+
+  $display("Core 3 holds line B in M and is fenced as core 0's full WriteUnique is decided");
+  set_line(3, LineB, StateM, d);
+  x                = mk_alloc(21, ReqWriteUnique, LineB, 0, 8'h21, FlowWriteUnique);
+  x.snp_targets    = 4'b1000;
+  x.snp_op         = SnpCleanInvalid;
+  x.way            = 4'd3;
+  x.holders_before = 4'b1000;
+  x.unique_before  = 1'b1;
+  x.owner_before   = 6'd10;
+  expect_wgo(0, 8'h21, w, 1'b1);
+  expect_comp(0, 8'h21, StateI, 1'b1);
+  expect_err(ErrSnpTimeout, LineB, key_of(0), 0);
+  exp_rep.push_back('{trk: 21, addr: LineB,
+                    info: '{
+                        remove: 1'b0,
+                        core: '0,
+                        way: 4'd3,
+                        presence: 4'b1000,
+                        is_unique: 1'b1,
+                        owner: 6'd10
+                    }
+                    });
+  fence_on_alloc = 4'b1000;
+  push_alloc(x);
+  drain();
+  check(fenced == 4'b1100 && fence_count[3] == 0, $sformatf("FENCED %b", fenced));
+  check(snp_log[3].size() == 0 && link_log[3].size() == 0, "snoop sent to the fenced core");
+  check(comp_cycle[0][8'h21] >= alloc_cycle[21] + 40, "Comp before the timeout");
+  check(writes_of(LineB) == 0 && reads_of(LineB) == 0, "WriteUnique reached memory");
+  check_mem(LineB, old_b, "WriteUnique over a fenced owner");
 endtask
 
 // Allocation of a held tracker
@@ -2459,6 +2566,7 @@ task automatic run_test(string name);
     "late_fence":        test_late_fence();
     "late_fence_edge":   test_late_fence_edge();
     "fenced":            test_fenced();
+    "fence_decision":    test_fence_decision();
     "mem_error":         test_mem_error();
     "poison_cleanup":    test_poison_cleanup();
     "port_contention":   test_port_contention();
