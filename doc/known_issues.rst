@@ -95,7 +95,11 @@ and counts it apart.
        finds an uncorrectable metadata tag gets WriteGo and then Comp without
        ``err`` about 28 cycles after its request, but its data never reaches
        memory, so the write is lost. It must fail with Comp and ``err``. The
-       reads behind the one that found the tag are refused as they must be
+       write reaches the memory protection data path a few cycles after
+       REGION_LOCK rose, and the data path discards it as it discards a
+       locked region's WriteBack data, with a done event that carries no
+       error, so the tracker sends Comp without ``err``. The reads behind the
+       one that found the tag are refused as they must be
    * - Mutant 30 (``nhn_trk_table.sv``, CompData of a timed-out tracker),
        waived
      - No test kills it. It only changes the CompData fields of a tracker
