@@ -97,7 +97,11 @@ and counts it apart.
        finds an uncorrectable metadata tag gets WriteGo and then Comp without
        ``err`` about 28 cycles after its request, but its data never reaches
        memory, so the write is lost. It must fail with Comp and ``err``. The
-       reads behind the one that found the tag are refused as they must be
+       write reaches the memory protection data path a few cycles after
+       REGION_LOCK rose, and the data path discards it as it discards a
+       locked region's WriteBack data, with a done event that carries no
+       error, so the tracker sends Comp without ``err``. The reads behind the
+       one that found the tag are refused as they must be
    * - Mutant 30 (``nhn_trk_table.sv``, CompData of a timed-out tracker),
        waived
      - No test kills it. It only changes the CompData fields of a tracker
@@ -381,20 +385,6 @@ Weaknesses
      - The word then holds three or more flipped bits, which SECDED need
        not detect, so the fault can go unreported. The repair still writes
        the value corrected before it
-   * - ``to_init_poison_table`` fails
-     - Its second half expects the rule before silent cores were fenced: a
-       victim of the initializing region that times out with core 1 silent
-       is back-invalidated again and core 1 ends in I, with no record at line
-       zero. Now core 1 is fenced (a snoop timeout record at line zero, port
-       1) and keeps its copy, which it can no longer use. The test's
-       expectations are to be taken from the specification again
-   * - A snoop to a core fenced in the cycle of its decision counts as
-       answered
-     - The decision reads the fences of listed cores in stage C, and the
-       snoop engine takes a fenced core out of the targets as a core that
-       answered. A forwarding read decided in that cycle can then read memory
-       where the specification gives poison at the snoop timeout (found by
-       reasoning, not in a test)
    * - A poison mark that must enter a full table of poisoned lines outside a
        repair
      - The specification names only repairs (region locked, listed cores
