@@ -146,9 +146,9 @@ these additions:
   late dirty SnpResp stays on the link while core 0 reads the line again.
 - M24 sets ``FLUSH_TIMEOUT`` to 3,000 cycles and stalls core 1's snoops, so
   that it misses its FlushDone while it holds a dirty line.
-- M19 accepts either outcome of the tracker choice, which is not visible at
-  the ports: a fence of core 1 on a second abandonment, with its record and
-  poison for every later read, or none.
+- M19 issues its first four reads together from cores 0, 2 and 3 and the
+  DMA agent, so that each holds a tracker of its own, which it checks from
+  the snoops' tracker fields. FENCED must then read 0.
 
 Of the 28 tests (``TEST_ONLY='^cex_' TEST_JOBS=1 make test``), 25 pass.
 ``cex_slow_owner_credits``, ``cex_late_snoop_own_read`` and

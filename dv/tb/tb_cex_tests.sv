@@ -1283,8 +1283,7 @@ module tb_cex_tests;
       end
     end
 
-    // Expect the read with no credit to time out and its snoop never to be
-    // sent, or the read of a fenced owner to get poison at once
+    // Expect the read with no credit to time out and its snoop never to be sent
     mark   = snoop_mark();
     r.done = 0;
     fork
@@ -1293,7 +1292,7 @@ module tb_cex_tests;
     wait_done("M19 ReadOnce with no snoop credit", r, Hold);
     tb_check(r.done && r.got_data && r.poison, $sformatf(
              "M19: ReadOnce %0d, whose snoop waited for a credit, is not poisoned", Held));
-    if (r.done && !was_fenced) begin
+    if (r.done) begin
       tb_info($sformatf(
               "M19: ReadOnce %0d answered %0d cycles after issue, poison %0d",
               Held,
@@ -1312,12 +1311,6 @@ module tb_cex_tests;
     end
     tb_top.wait_cycles(Hold);
     tb_check(snoops_of(mark, 1, a, SnpOnce) == 0, "M19: snoop sent to core 1 without a credit");
-    read_fenced(fenced);
-    if (fenced[1] && !was_fenced) begin
-      tb_info("M19: core 1 fenced after the read with no snoop credit");
-      tb_ref_pkg::expect_record(ErrSnpTimeout, '0, '0, 1);
-      was_fenced = 1;
-    end
 
     // Core 1 owes one snoop on each of four trackers and none for the unsent one, so it stays
     tb_top.u_apb.read(RegFenced, fenced);
@@ -1331,19 +1324,14 @@ module tb_cex_tests;
     mark = snoop_mark();
     for (int i = Held + 1; i < Reads; i++) begin
       request(0, ReqReadOnce, a, r);
-      if (was_fenced)
-        tb_check(r.done && r.got_data && r.poison, $sformatf(
-                 "M19: ReadOnce %0d after core 1 was fenced is not poisoned", i));
-      else
-        tb_check(r.done && r.got_data && (r.poison || r.data == tb_ref_pkg::latest(a)), $sformatf(
-                 "M19: ReadOnce %0d did not get the owner's line", i));
+      tb_check(r.done && r.got_data && (r.poison || r.data == tb_ref_pkg::latest(a)), $sformatf(
+               "M19: ReadOnce %0d did not get the owner's line", i));
     end
-    tb_check(snoops_of(mark, 1, a, SnpOnce) == (was_fenced ? 0 : Reads - Held - 1), $sformatf(
-             "M19: %0d snoops of core 1 for the reads after it took snoops again (fenced %0d)",
+    tb_check(snoops_of(mark, 1, a, SnpOnce) == Reads - Held - 1, $sformatf(
+             "M19: %0d snoops of core 1 for the reads after it took snoops again",
              snoops_of(
                  mark, 1, a, SnpOnce
-             ),
-             was_fenced
+             )
              ));
     tb_top.quiesce(5000);
     tb_top.u_tests.expect_state("M19", 1, a, StateM);
