@@ -375,9 +375,11 @@ which of them fail today.
    * - M16
      - C0 holds every line of a full set. C1's misses evict them one by one.
        Drop every C0 response
-     - each victim's line enters the table. No repair evicts another line
-     - R6
-     - ``cex_victims_all_silent``
+     - each victim's line enters the table. No repair evicts another line.
+       A victim on a tracker whose earlier victim C0 still owes fences C0
+       instead
+     - R6, R24
+     - ``cex_victims_all_silent``, ``cex_victims_silent_fence``
    * - M17
      - C1 holds A in E. C0 ReadShared A. C1 answers, then sends CleanUnique
        A. Drop C1's answers

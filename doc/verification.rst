@@ -149,10 +149,23 @@ these additions:
 - M19 issues its first four reads together from cores 0, 2 and 3 and the
   DMA agent, so that each holds a tracker of its own, which it checks from
   the snoops' tracker fields. FENCED must then read 0.
+- M16 (``cex_victims_all_silent``) issues core 1's two misses together, so
+  that both victims are in flight at once, and checks from the snoops'
+  tracker fields that they hold two trackers. FENCED must read 0 afterwards.
+  ``cex_victims_silent_fence`` issues the misses one at a time, each after
+  the timeout of the victim before it, and reads each victim's tracker from
+  its snoop. Core 0 must be fenced at the timeout of the first victim on a
+  tracker that an earlier victim used, and not before. The test polls
+  FENCED against that timeout and checks the class 9 record at line zero
+  with port 0, the interrupt, that no snoop reaches core 0 afterwards,
+  poison for the victims and for a line that lists core 0 as its Unique
+  holder, and the refusals of the Fenced cores table for core 0's
+  WriteBack, reads, CleanUnique, WriteUnique and Evict. It tries up to six
+  misses and fails when none of them reuses a tracker.
 
-Of the 28 tests (``TEST_ONLY='^cex_' TEST_JOBS=1 make test``), 25 pass.
-``cex_slow_owner_credits``, ``cex_late_snoop_own_read`` and
-``cex_flush_fence_dirty_line`` fail and are listed in the known issues. In
+Of the 29 tests (``TEST_LISTS='dv/cex/tests.list' TEST_JOBS=1 make test``),
+27 pass. ``cex_late_snoop_own_read`` and ``cex_flush_fence_dirty_line`` fail
+and are listed in the known issues. In
 M7 and M15 the replayed read gets poisoned CompData,
 because the timed-out victim put the line in the table of poisoned lines and
 the mark survives the clear.

@@ -48,6 +48,7 @@ module tb_cex_tests;
       "cex_recovery_evict_saturated",
       "cex_recovery_drain_timeout",
       "cex_victims_all_silent",
+      "cex_victims_silent_fence",
       "cex_cleanunique_after_drop",
       "cex_poison_removal_order",
       "cex_slow_owner_credits",
@@ -1066,51 +1067,108 @@ module tb_cex_tests;
     finish_traffic();
   endtask
 
-  // M16: every back-invalidation of one core's lines loses its response
-  task automatic test_victims_all_silent();
+  // Fill every way of a set from core 0, answer core 0's snoops by hand and
+  // hold core 1's CompAcks, so that each miss of core 1 in the set evicts a
+  // line of core 0
+  task automatic silent_set_up(input sf_set_t set, output line_addr_t lines[$]);
     tb_result_t r;
-    sf_set_t set = sf_set_t'(12'h7D0);
-    line_addr_t lines[$];
-    line_addr_t misses[$];
-    line_addr_t victims[$];
-    int unsigned mark;
-    localparam int unsigned Misses = 2;
-
+    lines.delete();
     short_timeout();
     for (int unsigned t = 0; t < SfWays; t++) begin
       lines.push_back(set_line(set, 16 + t));
       request(0, ReqReadShared, lines[t], r);
       tb_check(r.done && r.got_data && !r.poison, "M16: fill failed");
     end
-    for (int unsigned t = 0; t < Misses; t++) misses.push_back(set_line(set, 40 + t));
     hand_snoops(0, 1);
     foreach (lines[i]) tb_ref_pkg::poison_allowed[lines[i]] = 1;
     tb_top.core_response_hold(1, 1);
+  endtask
+
+  // Take the next snoop of core 0, which must be a back-invalidation of a
+  // line of the set, and leave both its answers out
+  task automatic take_silent_victim(input sf_set_t set, output snp_msg_t sn, output bit ok);
+    int unsigned n = 0;
+    ok = 0;
+    sn = '0;
+    for (int unsigned k = 0; k < 2000 && n == 0; k++) begin
+      `CEX_FROM_CORE(0, n, snoop_jobs.size())
+      if (n == 0) @(posedge tb_top.clk);
+    end
+    tb_check(n != 0, "M16: no back-invalidation reached core 0 within 2000 cycles");
+    if (n == 0) return;
+    `CEX_FROM_CORE(0, sn, snoop_jobs[0].msg)
+    `CEX_ON_CORE(0, snoop_jobs.delete(0))
+    tb_check(sn.op == SnpCleanInvalid && line_set(sn.addr) == set, $sformatf(
+             "M16: core 0 got %s %h", snp_name(sn.op), sn.addr));
+    answer(0, sn, 0, 0);
+    ok = 1;
+  endtask
+
+  // Cycle in which the block sent a snoop to a core, 0 if never
+  function automatic longint unsigned snoop_sent(int unsigned core, snp_msg_t sn);
+    foreach (tb_top.snoop_log[i]) begin
+      if (tb_top.snoop_log[i].core == core && tb_top.snoop_log[i].trk == sn.trk &&
+          tb_top.snoop_log[i].gen == sn.gen && tb_top.snoop_log[i].addr == sn.addr)
+        return tb_top.snoop_log[i].t;
+    end
+    return 0;
+  endfunction
+
+  // M16: every back-invalidation of one core's lines loses its response. The
+  // misses are issued together, so their victims are in flight at the same
+  // time and each takes a tracker of its own. A victim on a tracker whose
+  // earlier back-invalidation core 0 still owes would fence core 0, which
+  // cex_victims_silent_fence checks.
+  task automatic test_victims_all_silent();
+    localparam int unsigned Misses = 2;
+    tb_result_t r;
+    tb_result_t rm[Misses];
+    sf_set_t set = sf_set_t'(12'h7D0);
+    line_addr_t lines[$];
+    line_addr_t misses[$];
+    line_addr_t victims[$];
+    snp_msg_t taken[$];
+    logic [3:0] fenced;
+    int unsigned mark;
+
+    silent_set_up(set, lines);
+    for (int unsigned t = 0; t < Misses; t++) misses.push_back(set_line(set, 40 + t));
     mark = snoop_mark();
     tb_info("M16: core 1 misses evict core 0's lines, every response of core 0 is lost");
-    foreach (misses[i]) begin
-      tb_result_t rm;
-      rm.done = 0;
+    for (int unsigned i = 0; i < Misses; i++) begin
+      automatic int unsigned k = i;
+      rm[k].done = 0;
       fork
-        request(1, ReqReadShared, misses[i], rm);
+        request(1, ReqReadShared, misses[k], rm[k]);
       join_none
-      for (int unsigned k = 0; k < 2000; k++) begin
-        int unsigned n;
-        `CEX_FROM_CORE(0, n, snoop_jobs.size())
-        if (n != 0) break;
-        @(posedge tb_top.clk);
-      end
-      begin
-        snp_msg_t sn;
-        `CEX_FROM_CORE(0, sn, snoop_jobs[0].msg)
-        `CEX_ON_CORE(0, snoop_jobs.delete(0))
-        tb_check(sn.op == SnpCleanInvalid && line_set(sn.addr) == set, $sformatf(
-                 "M16: core 0 got %s %h", snp_name(sn.op), sn.addr));
-        victims.push_back(sn.addr);
-        answer(0, sn, 0, 0);
-      end
-      wait_done("M16 miss", rm, 2000);
-      tb_check(rm.got_data && !rm.poison, "M16: a miss of core 1 failed");
+    end
+    for (int unsigned i = 0; i < Misses; i++) begin
+      snp_msg_t sn;
+      bit ok;
+      take_silent_victim(set, sn, ok);
+      if (!ok) break;
+      taken.push_back(sn);
+      victims.push_back(sn.addr);
+      tb_info($sformatf("M16: victim %h on tracker %0d generation %0d", sn.addr, sn.trk, sn.gen));
+    end
+    for (int unsigned i = 0; i < Misses; i++) begin
+      wait_done("M16 miss", rm[i], 2000);
+      tb_check(rm[i].got_data && !rm[i].poison, "M16: a miss of core 1 failed");
+    end
+
+    // Both victims were in flight together, so they hold two trackers
+    tb_check(taken.size() == Misses, $sformatf(
+             "M16: %0d back-invalidations taken for %0d misses", taken.size(), Misses));
+    if (taken.size() == Misses) begin
+      longint unsigned first = snoop_sent(0, taken[0]);
+      longint unsigned second = snoop_sent(0, taken[1]);
+      tb_check(
+          second >= first && second - first < Timeout, $sformatf(
+          "M16: victims sent at %0d and %0d, not within SNP_TIMEOUT (test set-up)", first, second));
+      tb_check(taken[0].trk != taken[1].trk, $sformatf(
+               "M16: two victims in flight together back-invalidated from tracker %0d", taken[0].trk
+               ));
+      tb_check(taken[0].addr != taken[1].addr, "M16: one line back-invalidated by both misses");
     end
     tb_top.wait_cycles(4 * Timeout);
     release_acks(1);
@@ -1123,6 +1181,11 @@ module tb_cex_tests;
     foreach (victims[i]) tb_ref_pkg::expect_record(ErrSnpTimeout, victims[i], '0, '0, 0);
     tb_top.check_records();
 
+    // Core 0 owes one back-invalidation on each of two trackers, which fences nothing
+    read_fenced(fenced);
+    tb_check(fenced == '0, $sformatf("M16: FENCED reads %h with one owed snoop per tracker", fenced
+             ));
+
     tb_info("M16: every silent victim's line reads as poisoned");
     foreach (victims[i]) begin
       tb_ref_pkg::poison_required[victims[i]] = 1;
@@ -1133,6 +1196,195 @@ module tb_cex_tests;
       tb_ref_pkg::poison_required.delete(victims[i]);
     end
     foreach (lines[i]) tb_ref_pkg::poison_allowed.delete(lines[i]);
+    finish_traffic();
+  endtask
+
+  // M16 with the misses one at a time, each after the timeout of the victim
+  // before it. A victim that lands on a tracker whose earlier
+  // back-invalidation core 0 still owes fences core 0 at its timeout. The
+  // tracker is chosen by the block, so the test reads it from each snoop and
+  // expects the fence at the first victim on a tracker seen before.
+  task automatic test_victims_silent_fence();
+    localparam int unsigned MaxMisses = 6;
+    localparam int unsigned FenceMargin = 100;
+    localparam logic [ApbAddrW-1:0] RegFenced = 12'h03C;
+    string tag = "cex_victims_silent_fence";
+    sf_set_t set = sf_set_t'(12'h7D0);
+    line_addr_t lines[$];
+    line_addr_t victims[$];
+    line_addr_t held[$];
+    trk_idx_t used[$];
+    snp_msg_t sn;
+    logic [3:0] fenced;
+    logic [31:0] value;
+    longint unsigned t_sent = 0;
+    longint unsigned t_zero = 0;
+    longint unsigned t_one = 0;
+    bit repeated = 0;
+    tb_result_t r;
+
+    silent_set_up(set, lines);
+    tb_info({tag, ": core 1 misses evict core 0's lines one at a time, core 0 answers none"});
+    for (int unsigned i = 0; i < MaxMisses && !repeated; i++) begin
+      line_addr_t miss = set_line(set, 40 + i);
+      longint unsigned t_found = 0;
+      tb_result_t rm;
+      bit ok = 0;
+      t_zero  = 0;
+      t_one   = 0;
+
+      // Issue the miss and take its victim, polling FENCED from before the request
+      rm.done = 0;
+      fork
+        begin
+          fork
+            request(1, ReqReadShared, miss, rm);
+          join_none
+          take_silent_victim(set, sn, ok);
+          t_found = cycle;
+          wait_done({tag, " miss"}, rm, 2000);
+        end
+        begin
+          while (t_one == 0 && (t_found == 0 || cycle - t_found < Timeout + FenceMargin)) begin
+            tb_top.u_apb.read(RegFenced, value);
+            if (value[0]) t_one = tb_top.u_apb.last_done;
+            else t_zero = tb_top.u_apb.last_done;
+          end
+        end
+      join
+      if (!ok) break;
+      tb_check(rm.got_data && !rm.poison, $sformatf("%s: miss %0d of core 1 failed", tag, i));
+      victims.push_back(sn.addr);
+      t_sent   = snoop_sent(0, sn);
+      repeated = sn.trk inside {used};
+      used.push_back(sn.trk);
+      tb_ref_pkg::expect_record(ErrSnpTimeout, sn.addr, '0, '0, 0);
+      tb_info($sformatf(
+              "%s: victim %h on tracker %0d generation %0d, sent at %0d, FENCED read 0 at %0d and 1 at %0d",
+              tag,
+              sn.addr,
+              sn.trk,
+              sn.gen,
+              t_sent,
+              t_zero,
+              t_one
+              ));
+      if (!repeated) begin
+        tb_check(t_one == 0, $sformatf(
+                 "%s: core 0 fenced by a victim on tracker %0d, which it owed nothing before",
+                 tag,
+                 sn.trk
+                 ));
+        continue;
+      end
+
+      // The second abandonment on one tracker fences core 0. The snoop is
+      // queued at the decision, between the request and the snoop's
+      // departure, and FENCED reads 1 from the second cycle after the timeout.
+      if (t_one == 0) begin
+        tb_error($sformatf(
+                 "%s: core 0 not fenced by a second silent victim on tracker %0d", tag, sn.trk));
+        tb_top.finish_test();
+      end
+      tb_check(t_zero != 0 && t_zero <= t_sent + Timeout + 1, $sformatf(
+               "%s: FENCED last read 0 %0d cycles after the snoop was sent, SNP_TIMEOUT is %0d",
+               tag,
+               t_zero - t_sent,
+               Timeout
+               ));
+      tb_check(t_one >= rm.t_issue + Timeout + 1, $sformatf(
+               "%s: FENCED read 1 %0d cycles after the miss was sent, SNP_TIMEOUT is %0d",
+               tag,
+               t_one - rm.t_issue,
+               Timeout
+               ));
+    end
+    if (!repeated) begin
+      tb_error($sformatf(
+               "%s: no victim of %0d landed on a tracker used before, so the fence was not reached",
+               tag,
+               victims.size()
+               ));
+      tb_top.finish_test();
+    end
+
+    // The fence: FENCED, one record at line zero with core 0's port, the interrupt
+    read_fenced(fenced);
+    tb_check(fenced == 4'b0001, $sformatf("%s: FENCED reads %h, expected 1", tag, fenced));
+    tb_ref_pkg::core_fenced[0] = 1;
+    tb_ref_pkg::expect_record(ErrSnpTimeout, '0, '0, 3'd0);
+    release_acks(1);
+    hand_snoops(0, 0);
+    tb_top.quiesce(5000);
+    tb_check(set_snoops(0, set, SnpCleanInvalid) == victims.size(), $sformatf(
+             "%s: %0d back-invalidations for %0d misses",
+             tag,
+             set_snoops(
+                 0, set, SnpCleanInvalid
+             ),
+             victims.size()
+             ));
+    tb_top.check_records();
+    tb_check(tb_top.irq === 1'b1, {tag, ": irq_o low with a fence record"});
+
+    // Victims read as poisoned, and so does every line that lists the fenced
+    // core as its Unique holder, without a snoop to it
+    foreach (lines[i]) if (!(lines[i] inside {victims})) held.push_back(lines[i]);
+    foreach (victims[i]) begin
+      tb_ref_pkg::poison_required[victims[i]] = 1;
+      request(PortDma, ReqReadOnce, victims[i], r);
+      tb_top.u_fence_tests.expect_poison($sformatf("%s: ReadOnce of victim %h", tag, victims[i]),
+                                         r);
+    end
+    tb_ref_pkg::poison_required[held[0]] = 1;
+    request(PortDma, ReqReadOnce, held[0], r);
+    tb_top.u_fence_tests.expect_poison(
+        $sformatf("%s: ReadOnce of %h, held by the fenced core", tag, held[0]), r);
+
+    // Refusals of the fenced core's own requests. Its store to a line it
+    // holds never reaches memory, so the line stays poisoned for other readers.
+    tb_info({tag, ": requests of the fenced core"});
+    tb_ref_pkg::poison_required[held[1]] = 1;
+    tb_top.core_store(0, held[1], r);
+    tb_top.u_fence_tests.fenced_requests(tag, 0, held[1]);
+    request(PortDma, ReqReadOnce, held[1], r);
+    tb_top.u_fence_tests.expect_poison(
+        $sformatf("%s: ReadOnce of %h after the fenced core's WriteBack", tag, held[1]), r);
+    request(0, ReqReadOnce, victims[0], r);
+    tb_top.u_fence_tests.expect_poison($sformatf(
+                                       "%s: ReadOnce %h of the fenced core", tag, victims[0]), r);
+    tb_top.agent_req(0, ReqCleanUnique, victims[0], '0, '0, 1, r);
+    tb_top.u_fence_tests.expect_err($sformatf(
+                                    "%s: CleanUnique %h of the fenced core", tag, victims[0]), r);
+    write_unique(0, victims[0], byte_mask_t'(64'hFF), random_line(), r);
+    tb_top.u_fence_tests.expect_err($sformatf(
+                                    "%s: WriteUnique %h of the fenced core", tag, victims[0]), r);
+    foreach (tb_top.snoop_log[i]) begin
+      if (tb_top.snoop_log[i].core == 0 && tb_top.snoop_log[i].t >= t_one)
+        tb_error($sformatf(
+                 "%s: %s %h to core 0 at %0d, after FENCED read 1",
+                 tag,
+                 snp_name(
+                     tb_top.snoop_log[i].op
+                 ),
+                 tb_top.snoop_log[i].addr,
+                 tb_top.snoop_log[i].t
+                 ));
+    end
+
+    // A full-line write ends a victim's poison
+    tb_info({tag, ": full-line writes of the victims end their poison"});
+    foreach (victims[i]) begin
+      write_unique(PortDebug, victims[i], '1, random_line(), r);
+      tb_top.u_tests.expect_result($sformatf("%s: full WriteUnique %h", tag, victims[i]), r, 0, 1,
+                                   StateI);
+      tb_ref_pkg::poison_required.delete(victims[i]);
+      tb_ref_pkg::poison_allowed.delete(victims[i]);
+      request(PortDma, ReqReadOnce, victims[i], r);
+      tb_top.u_fence_tests.expect_data(
+          $sformatf("%s: ReadOnce of victim %h after its full write", tag, victims[i]), r);
+    end
+    tb_top.check_records();
     finish_traffic();
   endtask
 
@@ -1807,6 +2059,7 @@ module tb_cex_tests;
       "cex_recovery_evict_saturated": test_recovery_evict_saturated();
       "cex_recovery_drain_timeout": recovery_victim("M15", 1);
       "cex_victims_all_silent": test_victims_all_silent();
+      "cex_victims_silent_fence": test_victims_silent_fence();
       "cex_cleanunique_after_drop": cleanunique_after_drop("M17", 0);
       "cex_poison_removal_order": cleanunique_after_drop("M18", 1);
       "cex_slow_owner_credits": test_slow_owner_credits();
