@@ -56,11 +56,6 @@ Features not built
        of their own
    * - The full fault campaign (``make faults``, 2,000 faults in 100 shards)
      - Not run to its end; see Missed targets
-   * - Fences requested by the trackers (a snoop that times out while its
-       core still owes an answer to an earlier abandoned snoop of the same
-       tracker)
-     - The coherence subsystem ties the trackers' fence request to zero until
-       the trackers send one, so that event fences no core yet
 
 Failing tests
 -------------
