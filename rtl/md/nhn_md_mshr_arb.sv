@@ -186,13 +186,18 @@ module nhn_md_mshr_arb
 
   // Offer only the walk accesses that the issue stage can take now. That
   // keeps a walk that waits for MSHRs from blocking one that frees them.
+  // Each step of a walk keeps back fewer MSHRs than the step that took its
+  // entry, so the newest entry can always go on. A MAC line needs nothing
+  // above it, so an access to it keeps none back. With seven kept back, a
+  // leaf fetched for a key ID write-back could wait for its MAC forever while
+  // the other write-backs of a clean-and-invalidate held the rest.
   mshr_mask_t op_ok;
 
   always_comb begin
     for (int m = 0; m < NumMdMshrs; m++) begin
       reserve_t reserve;
       logic     held;
-      reserve  = op_lmac[m] ? reserve_t'(TreeLevels) : links_i[m].parent_reserve;
+      reserve  = op_lmac[m] ? '0 : links_i[m].parent_reserve;
       held     = op_lmac[m] ? lmac_held_q[m] : parent_held_q[m];
       op_ok[m] = want_op[m] && !held && park_room_q && mshr_spare_q > spare_t'(reserve);
     end

@@ -416,8 +416,10 @@ package nhn_md_pkg;
     return kind == MdKindLeaf || kind == MdKindKeyId || kind == MdKindNode;
   endfunction
 
-  // MSHRs kept free by a walk to a line
+  // MSHRs kept free by a walk to a line. A MAC line is checked against
+  // nothing, so its fetch needs no MSHR beyond its own.
   function automatic reserve_t md_walk_reserve(md_line_t line);
+    if (md_line_kind(line) == MdKindDataMac || md_line_kind(line) == MdKindLeafMac) return '0;
     if (md_line_kind(line) != MdKindNode) return reserve_t'(TreeLevels);
     return reserve_t'(TreeLevels - int'(md_line_level(line)));
   endfunction

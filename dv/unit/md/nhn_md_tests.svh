@@ -471,6 +471,32 @@ task automatic test_set_burst();
   if (region_locked[12]) fail("uncorrectable clean line locked its region");
 endtask
 
+// Dirty key ID lines on consecutive sets whose leaves were evicted before
+// them, because a dirty leaf with a cached parent is the preferred victim.
+// Their level-1 nodes and leaf MAC lines sit on other sets and stay cached.
+// The sweep's write-back of each key ID line fetches its leaf, and the leaf
+// reads its MAC, while the sweep holds MSHRs of its own.
+task automatic test_clean_refetch();
+  pages.delete();
+  for (int r = 0; r < MdWays - 1; r++) begin
+    for (int s = 0; s < MdWays; s++) begin
+      pages.push_back(page_of(region_t'(4 + 2 * r), 18'((4 + r % 4) * MdSets + s)));
+    end
+  end
+  foreach (pages[i]) write_line(pages[i], page_line_t'(i), keyid_t'(i + 1));
+  drain();
+
+  // Replace the last dirty leaf of each set by a clean one, which the sweep drops
+  for (int s = 0; s < MdWays; s++) send(0, MdOpRead, md_leaf_line(page_of(region_t'(40), 18'(s))));
+  drain();
+
+  $display("TB: clean-and-invalidate after %0d pages on %0d sets", pages.size(), MdWays);
+  clean_invalidate();
+  foreach (pages[i]) check_kid_in_memory(pages[i]);
+  read_pages(1'b1);
+  expect_no_reports();
+endtask
+
 // Two flips in every word of the data array while every cached line is clean:
 // each line is dropped and fetched again, its parents too
 task automatic test_clean_all();
@@ -970,6 +996,7 @@ task automatic run_test(string name);
     "tag_hit": test_tag_hit();
     "tag_lost": test_tag_lost();
     "clean_all": test_clean_all();
+    "clean_refetch": test_clean_refetch();
     "set_burst": test_set_burst();
     "random": test_random();
     "region": test_region();
