@@ -538,6 +538,20 @@ MSHR entries
    the same way. ``MD_BASE`` is read as the links are decoded, which is why
    it must not change while metadata is in use.
 
+MSHR reserves
+   An access is issued only while more MSHRs are spare than it keeps back
+   for the steps that may follow it. Client accesses and the sweep's
+   write-backs keep back 8. A key ID line's access to its leaf keeps back 7,
+   a leaf's access to its level-1 node 6, and each level above one fewer,
+   down to 0 for a level-6 node's access to its level-7 parent. An access to
+   a leaf MAC line keeps back none, because a MAC line is checked against
+   nothing and its fetch ends on its own. Every step therefore keeps back
+   fewer MSHRs than the step that took its entry, so the entry taken last
+   can always go on, and the walks and write-backs in flight cannot hold
+   each other. The unit test ``md_clean_refetch`` leaves dirty key ID lines
+   whose leaves have left the cache on consecutive sets, where a MAC access
+   that kept back 7 would stop a clean-and-invalidate with 7 MSHRs free.
+
 Region state
    ``nhn_mp_state`` keeps each epoch and root counter as a SECDED code word.
    The corrected words and their flags are registered every cycle, and the

@@ -1625,9 +1625,16 @@ stays locked until it is initialized again.
 
 In a locked region a WriteBack completes with the normal handshake but its
 data is discarded, and so is dirty data from snoops and from victims of the
-region. No counter is taken and nothing of the region is written to DRAM.
-Every other request to the region is refused. A WriteBack under a locked key
-ID to a region that is not locked is written as usual.
+region. No counter is taken and no data line of the region is written to
+DRAM. Every other request to the region is refused. A WriteBack under a
+locked key ID to a region that is not locked is written as usual.
+
+A leaf counter line, key ID line or node of levels 1 to 5 of a locked region
+that leaves the metadata cache dirty is dropped without being written,
+because its parent counter is not raised. The region's data MAC lines, leaf
+MAC lines and level-6 node need no counter of the region, so they are still
+written back when they leave the cache dirty. The next initialization of the
+region makes every one of them stale.
 
 An initialization does not rebuild level-7 nodes or root counters. A region
 that was locked down because of a level-7 node or a root counter can
@@ -1731,6 +1738,20 @@ root counters. MD_CMD bit 0 and STATUS.MD_CMD_BUSY read 1 until it ends.
 Requests that run meanwhile are served and can bring lines back into the
 cache, so for a complete clean you stop traffic and wait for STATUS.IDLE
 before you start it. Firmware runs it before the block is powered down.
+
+The command ends whatever the cache holds, because every dirty line is
+either written or dropped:
+
+- A write-back whose parent has left the cache, such as a key ID line whose
+  leaf counter line was written back or evicted before it, fetches the
+  parent from DRAM and checks it as a walk does, and then goes on as usual.
+  If the parent fails its MAC check, or its read fails twice on AXI, the
+  record and lockdown that the error table gives follow, and the line is
+  dropped without being written.
+- A line whose write-back fails twice on AXI is dropped with a memory write
+  record (class 8), and the regions it covers are locked down.
+- A dirty line of a locked region is written back or dropped as Locked
+  regions and key IDs gives.
 
 Because a cached metadata line is trusted, a change to DRAM is found only
 when the changed line is next read from DRAM. To test a DRAM fault, you

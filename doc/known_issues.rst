@@ -390,6 +390,13 @@ Weaknesses
        a timeout to its repair in stage D
      - The figure comes from the pipeline's priorities with at most eight
        victims in flight, not from a measurement
+   * - Freedom from deadlock of the metadata MSHR reserves rests on
+       reasoning, not on a proof
+     - Every walk step keeps back fewer MSHRs than the step that took its
+       entry, as the architecture document gives. A client line whose
+       install takes over a dirty victim starts that victim's write-back on
+       an entry taken earlier, which the argument does not cover. No test
+       has shown a hang from it
    * - ``MD_BASE`` is read when MSHR links are decoded
      - It must not change while metadata is in use, as the interface
        specification requires
