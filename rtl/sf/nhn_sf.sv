@@ -10,9 +10,11 @@ module nhn_sf
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
     // Clear of every set. With clear_keep_i the clear keeps the line, owner
-    // and mark of every poisoned entry and lists no core.
+    // and a poison mark of every entry that is poisoned or whose Unique holder
+    // is fenced, and lists no core.
     input  logic                                 clear_req_i,
     input  logic                                 clear_keep_i,
+    input  core_mask_t                           fenced_i,
     output logic                                 busy_o,
     // Stage R read, data in stage E
     input  logic                                 rd_en_i,
@@ -75,6 +77,8 @@ module nhn_sf
   logic                         keep_write_q;
   sf_set_t                      keep_write_set_q;
   kept_way_t       [SfWays-1:0] keep_ways_q;
+  sf_way_mask_t                 keep_fenced;
+  sf_way_mask_t                 keep_mark;
   sf_set_entries_t              keep_entries;
   logic                         keep_busy;
 
@@ -106,12 +110,21 @@ module nhn_sf
     end
   end
 
-  // Keep a way that decodes as valid and poisoned. An uncorrectable way is
-  // dropped, because the clear is what repairs it.
+  // Keep a way that decodes as valid and is poisoned or held Unique by a fenced
+  // core, whose dirty data never reaches memory. An uncorrectable way is
+  // dropped, because its line is unknown.
+  always_comb begin
+    for (int w = 0; w < SfWays; w++) begin
+      keep_fenced[w] = rd_entries_o[w].is_unique && ((rd_entries_o[w].presence & fenced_i) != '0);
+      keep_mark[w]   = rd_entries_o[w].valid && !rd_ue_o[w] &&
+          (rd_entries_o[w].poison || keep_fenced[w]);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (keep_held_q) begin
       for (int w = 0; w < SfWays; w++) begin
-        keep_ways_q[w].keep  <= rd_entries_o[w].valid && rd_entries_o[w].poison && !rd_ue_o[w];
+        keep_ways_q[w].keep  <= keep_mark[w];
         keep_ways_q[w].owner <= rd_entries_o[w].owner;
         keep_ways_q[w].tag   <= rd_entries_o[w].tag;
       end
@@ -348,6 +361,9 @@ module nhn_sf
                                  (keep_write_set_q) + 1'b1, clk_i, rst_ni)
   `NHN_ASSERT(KeepAloneWithClear, !(busy_q && keep_busy), clk_i, rst_ni)
 
+  // Check that no fence is set during the sweep, which would miss the sets already swept
+  `NHN_ASSERT(KeepFencesStable, keep_busy |-> $stable(fenced_i), clk_i, rst_ni)
+
   // Check the scrub handshake, which a clear withdraws because no scrub runs while busy
   `NHN_ASSERT(ScrubReqHold, scrub_req_o && !scrub_ack_i |=> clear_req_i || (scrub_req_o && $stable
                             (scrub_set_o)), clk_i, rst_ni)
@@ -355,8 +371,8 @@ module nhn_sf
   `NHN_ASSERT(ScrubIdleWhileBusy, busy_o |-> !scrub_req_o, clk_i, rst_ni)
 
   // Check for unknown values
-  `NHN_ASSERT_KNOWN(ControlKnown, {clear_req_i, rd_en_i, wr_en_i, wr_check_valid_i, scrub_ack_i,
-                                   scrub_interval_i}, clk_i, rst_ni)
+  `NHN_ASSERT_KNOWN(ControlKnown, {clear_req_i, clear_keep_i, fenced_i, rd_en_i, wr_en_i,
+                                   wr_check_valid_i, scrub_ack_i, scrub_interval_i}, clk_i, rst_ni)
   `NHN_ASSERT(ReadSetKnown, rd_en_i |-> !$isunknown(rd_set_i), clk_i, rst_ni)
   `NHN_ASSERT(WriteKnown, wr_en_i |-> !$isunknown({wr_set_i, wr_entries_i}), clk_i, rst_ni)
   `NHN_ASSERT(WriteCheckKnown, wr_en_i && wr_check_valid_i |-> !$isunknown(wr_check_i), clk_i,

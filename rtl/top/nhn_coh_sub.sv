@@ -376,6 +376,7 @@ module nhn_coh_sub
       .rst_ni          (rst_ni),
       .clear_req_i     (sf_clear_req),
       .clear_keep_i    (sf_clear_req),
+      .fenced_i        (fenced_o),
       .busy_o          (sf_busy),
       .rd_en_i         (sf_rd_en),
       .rd_set_i        (sf_rd_set),

@@ -197,6 +197,7 @@ module nhn_pipe_tb;
       .rst_ni          (rst_n),
       .clear_req_i     (sf_clear_req),
       .clear_keep_i    (sf_clear_req),
+      .fenced_i        (fenced),
       .busy_o          (sf_busy),
       .rd_en_i         (sf_rd_en),
       .rd_set_i        (sf_rd_set),
@@ -1913,17 +1914,19 @@ module nhn_pipe_tb;
     return 1'b1;
   endfunction
 
-  // Clear the filter model as the recovery's clear does. A poisoned entry that reads without an
-  // uncorrectable error keeps its line, owner and mark and lists no core, and the table of
-  // poisoned lines stays.
+  // Clear the filter model as the recovery's clear does. An entry that is poisoned, or whose
+  // Unique holder is fenced, and reads without an uncorrectable error keeps its line, owner and
+  // a mark and lists no core. The table of poisoned lines stays.
   function automatic void clear_model();
     int kept_count;
     kept_count = 0;
     for (int s = 0; s < SfSets; s++) begin
       for (int w = 0; w < SfWays; w++) begin
         sf_entry_t kept;
+        logic      fenced_holder;
         kept = '0;
-        if (model[s][w].valid && model[s][w].poison && !inj_ue[s][w]) begin
+        fenced_holder = model[s][w].is_unique && ((model[s][w].presence & fenced) != '0);
+        if (model[s][w].valid && (model[s][w].poison || fenced_holder) && !inj_ue[s][w]) begin
           kept.valid  = 1'b1;
           kept.owner  = model[s][w].owner;
           kept.poison = 1'b1;
@@ -1936,7 +1939,7 @@ module nhn_pipe_tb;
       inj_ue[s] = '0;
     end
     rcv_clears++;
-    $display("[%0d] recovery clears the filter, keeping %0d poisoned entries", cycle, kept_count);
+    $display("[%0d] recovery clears the filter, keeping %0d marked entries", cycle, kept_count);
   endfunction
 
   function automatic void end_recovery();

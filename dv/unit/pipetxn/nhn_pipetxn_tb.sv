@@ -246,6 +246,7 @@ module nhn_pipetxn_tb;
       .rst_ni          (rst_n),
       .clear_req_i     (sf_clear),
       .clear_keep_i    (sf_clear),
+      .fenced_i        ('0),
       .busy_o          (sf_busy),
       .rd_en_i         (sf_rd_en),
       .rd_set_i        (sf_rd_set),

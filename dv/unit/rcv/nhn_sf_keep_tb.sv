@@ -10,6 +10,7 @@ module nhn_sf_keep_tb;
   logic                                 rst_n;
   logic                                 clear_req;
   logic                                 clear_keep;
+  core_mask_t                           fenced;
   logic                                 busy;
   logic                                 rd_en;
   sf_set_t                              rd_set;
@@ -29,6 +30,7 @@ module nhn_sf_keep_tb;
       .rst_ni          (rst_n),
       .clear_req_i     (clear_req),
       .clear_keep_i    (clear_keep),
+      .fenced_i        (fenced),
       .busy_o          (busy),
       .rd_en_i         (rd_en),
       .rd_set_i        (rd_set),
@@ -63,22 +65,27 @@ module nhn_sf_keep_tb;
     $error("%s", msg);
   endfunction
 
+  // A Unique entry lists exactly one core, as the pipeline writes it
   function automatic sf_entry_t random_entry();
     sf_entry_t entry;
     entry.valid     = $urandom_range(3) != 0;
     entry.is_unique = 1'($urandom);
     entry.presence  = core_mask_t'($urandom);
-    entry.owner     = keyid_t'($urandom);
-    entry.poison    = $urandom_range(2) == 0;
-    entry.tag       = sf_tag_t'($urandom);
+    if (entry.is_unique) entry.presence = core_mask_t'(1) << $urandom_range(NumCores - 1);
+    entry.owner  = keyid_t'($urandom);
+    entry.poison = $urandom_range(2) == 0;
+    entry.tag    = sf_tag_t'($urandom);
     return entry;
   endfunction
 
-  // What a clear that keeps poisoned entries leaves of one way
+  // What a clear that keeps poisoned entries leaves of one way. The Unique holder of an entry
+  // may hold the line dirty, so a fenced holder leaves the line marked too.
   function automatic sf_entry_t kept_entry(sf_entry_t entry, logic ue);
     sf_entry_t result;
+    logic      fenced_holder;
     result = '0;
-    if (entry.valid && entry.poison && !ue) begin
+    fenced_holder = entry.valid && entry.is_unique && ((entry.presence & fenced) != '0);
+    if (entry.valid && (entry.poison || fenced_holder) && !ue) begin
       result.valid  = 1'b1;
       result.owner  = entry.owner;
       result.poison = 1'b1;
@@ -273,6 +280,111 @@ module nhn_sf_keep_tb;
     check_all();
   endtask
 
+  function automatic sf_entry_t make_entry(logic valid, logic is_unique, core_mask_t presence,
+                                           logic poison);
+    sf_entry_t entry;
+    entry           = '0;
+    entry.valid     = valid;
+    entry.is_unique = is_unique;
+    entry.presence  = presence;
+    entry.owner     = keyid_t'($urandom);
+    entry.poison    = poison;
+    entry.tag       = sf_tag_t'($urandom);
+    return entry;
+  endfunction
+
+  // Check one way of a set read after a clear against the entry written before it
+  function automatic void expect_way(int unsigned way, sf_entry_t written, logic marked);
+    sf_entry_t after;
+    after = rd_entries[way];
+    if (marked) begin
+      if (!(after.valid && after.poison && after.presence == '0 && !after.is_unique &&
+            after.tag == written.tag && after.owner == written.owner))
+        fail($sformatf("way %0d holds %h, expected its line marked without cores", way, after));
+    end else if (after.valid) begin
+      fail($sformatf("way %0d kept as %h, expected it dropped", way, after));
+    end
+  endfunction
+
+  // Entries whose Unique holder is fenced keep their line with a poison mark
+  task automatic test_fenced();
+    localparam sf_set_t Set = sf_set_t'(9);
+    int unsigned cycles;
+    sf_set_entries_t entries;
+    sf_set_entries_t written;
+    logic [SfWays-1:0] marked;
+
+    $display("fenced: core 1 fenced, one set of every kind of entry");
+    fenced = 4'b0010;
+    for (int w = 0; w < SfWays; w++) entries[w] = '0;
+    entries[0] = make_entry(1'b1, 1'b1, 4'b0010, 1'b0);
+    entries[1] = make_entry(1'b1, 1'b1, 4'b0100, 1'b0);
+    entries[2] = make_entry(1'b1, 1'b0, 4'b1010, 1'b0);
+    entries[3] = make_entry(1'b1, 1'b1, 4'b0010, 1'b1);
+    entries[4] = make_entry(1'b0, 1'b1, 4'b0010, 1'b0);
+    entries[5] = make_entry(1'b1, 1'b1, 4'b0010, 1'b0);
+    entries[6] = make_entry(1'b1, 1'b1, 4'b0010, 1'b0);
+    entries[7] = make_entry(1'b1, 1'b0, 4'b0010, 1'b0);
+    entries[8] = make_entry(1'b1, 1'b0, 4'b0000, 1'b1);
+    entries[9] = make_entry(1'b1, 1'b1, 4'b1000, 1'b1);
+    write_set(Set, entries);
+    flip(Set, 5 * SfCodeW + 2);
+    flip(Set, 5 * SfCodeW + 9);
+    broken[Set][5] = 1'b1;
+    flip(Set, 6 * SfCodeW + 4);
+    @(negedge clk);
+    written = model[Set];
+    clear(1'b1, cycles);
+    if (cycles != KeepCycles)
+      fail($sformatf("clear took %0d cycles, expected %0d", cycles, KeepCycles));
+
+    // Check the set by the rule, then every set against the model
+    marked    = '0;
+    marked[0] = 1'b1;
+    marked[3] = 1'b1;
+    marked[6] = 1'b1;
+    marked[8] = 1'b1;
+    marked[9] = 1'b1;
+    rd_en     = 1'b1;
+    rd_set    = Set;
+    @(negedge clk);
+    rd_en = 1'b0;
+    for (int w = 0; w < SfWays; w++) expect_way(w, written[w], marked[w]);
+    for (int s = 0; s < SfSets; s++) begin
+      model[s]  = '0;
+      broken[s] = '0;
+    end
+    for (int w = 0; w < SfWays; w++) model[Set][w] = kept_entry(written[w], w == 5);
+    check_all();
+    $display(
+        "  Unique on core 1 kept with its mark, Unique on core 2, Shared with core 1, invalid");
+    $display("  and uncorrectable ways dropped, marks of core 3's poisoned line kept");
+
+    $display("fenced: random entries and fences, twice");
+    for (int round = 0; round < 2; round++) begin
+      kept    = 0;
+      dropped = 0;
+      fenced  = core_mask_t'($urandom_range(1, (1 << NumCores) - 1));
+      fill();
+      clear(1'b1, cycles);
+      if (cycles != KeepCycles)
+        fail($sformatf("clear took %0d cycles, expected %0d", cycles, KeepCycles));
+      expect_kept();
+      check_all();
+      $display("  fenced %b: %0d entries kept, %0d dropped", fenced, kept, dropped);
+      if (kept == 0 || dropped == 0) fail("nothing kept or nothing dropped");
+    end
+
+    $display("fenced: a plain clear keeps nothing");
+    fill();
+    clear(1'b0, cycles);
+    for (int s = 0; s < SfSets; s++) begin
+      model[s]  = '0;
+      broken[s] = '0;
+    end
+    check_all();
+  endtask
+
   initial begin
     errors = 0;
     kept = 0;
@@ -280,6 +392,7 @@ module nhn_sf_keep_tb;
     rst_n = 1'b0;
     clear_req = 1'b0;
     clear_keep = 1'b0;
+    fenced = '0;
     rd_en = 1'b0;
     rd_set = '0;
     wr_en = 1'b0;
@@ -292,9 +405,10 @@ module nhn_sf_keep_tb;
     rst_n = 1'b1;
     while (busy === 1'b1) @(negedge clk);
     case (test_name)
-      "keep":  test_keep();
-      "reset": test_reset();
-      default: fail($sformatf("unknown test %s", test_name));
+      "keep":   test_keep();
+      "reset":  test_reset();
+      "fenced": test_fenced();
+      default:  fail($sformatf("unknown test %s", test_name));
     endcase
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

@@ -33,6 +33,7 @@ module nhn_sf_tb;
       .rst_ni          (rst_n),
       .clear_req_i     (clear_req),
       .clear_keep_i    (1'b0),
+      .fenced_i        ('0),
       .busy_o          (busy),
       .rd_en_i         (rd_en),
       .rd_set_i        (rd_set),
