@@ -734,9 +734,13 @@ Drain, flush and clear
    bit of ``fenced``, drops its request, counts it as done and sends a snoop
    timeout record of the core through the trackers' error output. When every core has sent FlushDone,
    ``drain_busy`` is low and the pipeline is idle, the controller clears the
-   filter with ``clear_req``. The recovery clear keeps each poisoned entry
-   (line, owner and mark, with no core listed) and takes ``SfSets + 2``
-   cycles.
+   filter with ``clear_req``. The recovery clear keeps each entry that is
+   poisoned or whose Unique holder is fenced (line, owner and a poison mark,
+   with no core listed) and takes ``SfSets + 2`` cycles. It reads ``fenced``
+   with each set, in the cycle after the set's read, next to the
+   uncorrectable flag. ``fenced`` is a register, and no fence can take effect
+   during the clear because no transaction is active then (an assertion in
+   the snoop filter checks it).
 
 End
    ``rcv_active`` falls, the trackers wake suspended trackers in the order
@@ -752,5 +756,5 @@ Fences
    cycle, from the second cycle after the request. A core fenced while the
    sequence waits for its FlushDone counts as done, and a core fenced in the
    cycle the SnpFlushAlls are requested is not asked. ``fenced`` goes to the
-   request pipeline, the snoop engine and FENCED, and only a reset clears
-   it.
+   request pipeline, the snoop engine, the snoop filter's recovery clear and
+   FENCED, and only a reset clears it.

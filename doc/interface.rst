@@ -898,9 +898,23 @@ filter empty, and agents see it as follows:
    time, and a SnpFlushAll still waiting for its credit at the timeout is
    never sent.
 6. After every FlushDone has arrived and every flush-mode WriteBack and
-   Evict has completed, the filter is cleared (as after reset), the
+   Evict has completed, the filter is cleared as described below, the
    suspended requests are served in their order and grants resume. A region
    initialization that was interrupted restarts its purge.
+
+The clear at the end of the sequence lists no core in any entry. It keeps a
+poison mark for every line whose entry is poisoned, and for every line whose
+entry lists a fenced core as its Unique holder, because that core may hold
+the line dirty and its data will never reach memory. It removes every other
+entry. A line that keeps its mark is a poisoned line without holders
+(Poisoned lines), so a request that would take its data from memory gets
+poison until a WriteBack with valid data or a full-mask WriteUnique writes
+it. A Shared entry that lists a fenced core is removed like any other. The
+clear uses the fences in effect when it starts, which include every core
+fenced for a missed FlushDone of the same sequence, and no fence takes
+effect while it runs. An entry that is uncorrectable when the clear reads it
+is removed without a mark, because its line is not known. The table of
+poisoned lines keeps its lines.
 
 The scrubber and the purge of a region initialization pause while the
 sequence runs. An uncorrectable entry found by an operation that was already
@@ -997,7 +1011,10 @@ core's bit, and an entry that is left with no core and no poison is
 removed. A victim back-invalidates only the cores of its entry that are not
 fenced, and a victim whose Unique holder is fenced enters the table of
 poisoned lines with its mark, as a poisoned victim does. A repair never
-lists a fenced core.
+lists a fenced core. The clear of a recovery sequence applies the same rule
+to every entry at once: a line whose Unique holder is fenced keeps a poison
+mark, whether the core was fenced during that sequence or before it
+(Recovery from an uncorrectable filter entry).
 
 The decision reads the fences of the cores that an entry lists one cycle
 earlier than the fence of the requester. A decision made in the cycle in

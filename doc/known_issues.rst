@@ -80,12 +80,6 @@ and counts it apart.
        holder, so the read is served from memory with data older than the
        store and without poison. The specification has no rule that holds
        or poisons such a read (``make model`` fails in ``coherence-late``)
-   * - ``cex_flush_fence_dirty_line`` (M24 of the protocol model)
-     - A core fenced for a missed FlushDone can hold lines dirty. The filter
-       clear at the end of the recovery sequence drops their entries without
-       poisoning the lines, and the fenced core's data never reaches memory,
-       so a later read gets memory's older line without poison
-       (``make model`` fails in ``coherence-recovery``)
    * - ``reenc_perf``
      - Reads of other pages keep less than 70% of their throughput during a
        page re-encryption (see Missed targets)
@@ -393,8 +387,18 @@ Weaknesses
      - The decision reads the fences of listed cores in stage C, and the
        snoop engine takes a fenced core out of the targets as a core that
        answered. A forwarding read decided in that cycle can then read memory
-       where the specification gives poison at the snoop timeout (found by
-       reasoning, not in a test)
+       where the specification gives poison at the snoop timeout. When the
+       fenced core was the line's Unique holder with dirty data, the reader
+       gets memory's older line without poison, and a ReadShared or ReadUnique
+       also leaves the entry listing the reader without poison, so the older
+       line stays readable (found by reasoning from the RTL, not in a test)
+   * - An uncorrectable filter entry whose Unique holder is fenced
+     - The clear at the end of a recovery sequence removes an entry that
+       reads uncorrectable without a mark, because its line is not known. If
+       its holder was fenced for a missed FlushDone while it held the line
+       dirty, a later read of the line gets memory's older data without
+       poison. This needs an uncorrectable entry and a fenced holder of that
+       same entry (found by reasoning, not in a test or the protocol model)
    * - A poison mark that must enter a full table of poisoned lines outside a
        repair
      - The specification names only repairs (region locked, listed cores
