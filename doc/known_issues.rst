@@ -351,6 +351,12 @@ Weaknesses
      - The word then holds three or more flipped bits, which SECDED need
        not detect, so the fault can go unreported. The repair still writes
        the value corrected before it
+   * - An uncorrectable epoch that the loss of its root counter saturates
+       before the epoch is taken up
+     - It is counted later as a correctable error instead of making its own
+       record, because the saturated word decodes clean. Its region is
+       locked and recorded through the root counter (found by reading the
+       RTL, not seen in a test)
    * - ``MD_BASE`` is read when MSHR links are decoded
      - It must not change while metadata is in use, as the interface
        specification requires
