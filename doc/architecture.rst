@@ -473,7 +473,13 @@ MSHR entries
    pipeline and the one issued, and the spare MSHRs and park entries are
    counted less the operation issued, so that the checks hold a cycle later.
    An entry that waits to free uses a registered compare of its own set in
-   the same way. ``MD_BASE`` is read as the links are decoded, which is why
+   the same way. A walk access is offered only while more MSHRs are spare
+   than its line keeps free for the levels above it: eight for a client
+   request, seven for a leaf or key ID line, six for a leaf MAC line and a
+   level-1 node, and one fewer for each level up. The leaf MAC line keeps
+   what the leaf's parent keeps, because a leaf that took the last MSHR its
+   own level allows must still be able to fetch it
+   (``md_kid_burst_seed1``). ``MD_BASE`` is read as the links are decoded, which is why
    it must not change while metadata is in use.
 
 Region state

@@ -192,7 +192,7 @@ module nhn_md_mshr_arb
     for (int m = 0; m < NumMdMshrs; m++) begin
       reserve_t reserve;
       logic     held;
-      reserve  = op_lmac[m] ? reserve_t'(TreeLevels) : links_i[m].parent_reserve;
+      reserve  = op_lmac[m] ? reserve_t'(TreeLevels - 1) : links_i[m].parent_reserve;
       held     = op_lmac[m] ? lmac_held_q[m] : parent_held_q[m];
       op_ok[m] = want_op[m] && !held && park_room_q && mshr_spare_q > spare_t'(reserve);
     end

@@ -416,8 +416,13 @@ package nhn_md_pkg;
     return kind == MdKindLeaf || kind == MdKindKeyId || kind == MdKindNode;
   endfunction
 
-  // MSHRs kept free by a walk to a line
+  // MSHRs kept free by a walk to a line. A leaf MAC line is read for a leaf
+  // once the leaf's parent counter is known and needs nothing above it, so it
+  // keeps what the leaf's level-1 parent keeps. With the leaf's own reserve
+  // it could never be fetched by a leaf that took the last MSHR its level
+  // allows.
   function automatic reserve_t md_walk_reserve(md_line_t line);
+    if (md_line_kind(line) == MdKindLeafMac) return reserve_t'(TreeLevels - 1);
     if (md_line_kind(line) != MdKindNode) return reserve_t'(TreeLevels);
     return reserve_t'(TreeLevels - int'(md_line_level(line)));
   endfunction

@@ -330,6 +330,20 @@ task automatic test_tag_lost();
   expect_no_reports();
 endtask
 
+// Reads of key ID lines whose leaves are not cached: each miss walks to its
+// leaf, and the leaf to its leaf MAC word and its parent node
+task automatic test_kid_burst();
+  pick_pages(12, 0);
+  foreach (pages[i]) write_line(pages[i], page_line_t'(i), keyid_t'(i + 1));
+  drain();
+  clean_invalidate();
+  $display("TB: %0d key ID line reads, none of their leaves cached", pages.size());
+  foreach (pages[i]) send(0, MdOpRead, md_kid_line(pages[i]));
+  drain();
+  read_pages(1'b1);
+  expect_no_reports();
+endtask
+
 task automatic test_random();
   pick_pages(48, 12);
   for (int round = 0; round < 3; round++) begin
@@ -969,6 +983,7 @@ task automatic run_test(string name);
     "secded": test_secded();
     "tag_hit": test_tag_hit();
     "tag_lost": test_tag_lost();
+    "kid_burst": test_kid_burst();
     "clean_all": test_clean_all();
     "set_burst": test_set_burst();
     "random": test_random();
