@@ -431,7 +431,13 @@ Metadata operations
    increment of the same page is answered, and the increment waits for it,
    so that a key ID line never leaves the cache between the two. The
    increment is answered only after its key ID update, and the serializer
-   relies on that order. ``MdOpRekeyLeaf`` first touches the page's key ID
+   relies on that order. An increment that finds its update unanswered at
+   the head of the serializer's queue is set aside in one of four entries
+   and offered again once a registered check finds the update answered, so
+   that the requests behind it go on meanwhile. A request of a leaf or key
+   ID line of a page whose increment is set aside waits at the head of the
+   queue, which keeps the order of each line and at most one unanswered
+   update per key ID line. ``MdOpRekeyLeaf`` first touches the page's key ID
    line, which pins it and marks it dirty, so that the line is written back
    under the leaf's new version, and then raises the leaf's major counter
    and sets every minor that is not zero to one. A fetch whose parent

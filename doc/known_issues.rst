@@ -78,7 +78,7 @@ and counts it apart.
        page re-encryption (see Missed targets)
    * - ``to_wb_int_throughput``
      - Encrypted WriteBacks from four cores in an integrity region reach
-       0.100 lines per cycle against 0.30 (see Missed targets)
+       0.158 lines per cycle against 0.30 (see Missed targets)
    * - Mutant 30 (``nhn_trk_table.sv``, CompData of a timed-out tracker),
        waived
      - No test kills it. It only changes the CompData fields of a tracker
@@ -145,36 +145,26 @@ Missed targets
    * - Encrypted WriteBack throughput in an integrity region, four cores,
        at least the 0.30 lines per cycle that integrity reads must reach
        (``to_wb_int_throughput``)
-     - 0.100 lines per cycle, exactly one line per ten cycles in every
-       round (0.478 for the same traffic in plaintext). The data path alone
-       takes 0.319 with the real serializer since its writes are staged in
-       a ring of four lines (``mpdata_ser_throughput_seed39``). A trial that
-       removed the limit below reached 0.159 and was not kept
+     - 0.158 lines per cycle (0.162 to 0.164 in the rounds after the first),
+       up from exactly one line per ten cycles (0.100) before the change
+       below, and 0.478 for the same traffic in plaintext. The data path
+       alone takes 0.319 with the real serializer
+       (``mpdata_ser_throughput_seed39``)
      - One round was followed with probes from the trackers' writes through
        the data path, the serializer and the metadata cache to the memory
        port. Every write takes a key ID update, a minor counter increment
        and a data MAC word from the serializer, which reach the metadata
-       cache through one client queue of two entries. The increment must
-       wait at the head of that queue until its key ID update has been
-       answered (about nine cycles through the metadata pipeline), so that
-       the key ID line is cached before the leaf's version rises, and it
-       holds every request behind it meanwhile. The serializer therefore
-       takes one increment per round trip, and the data path's counter
-       queue and the trackers' writes back up behind it. The trial set a
-       waiting increment aside in one of four entries and let the requests
-       behind it go on. It gave 0.159. The metadata pipeline then took a
-       serializer request in 47% of the cycles of a round and refused issue
-       in another 29% while stage 4 wrote its single-port tag or data array
-       (read from the issue condition, the split between the two was not
-       measured), and a write needs three such requests, so the rate stays
-       near 0.16. The same trial hung seven metadata cache unit tests at the
-       layout size. In the hung runs nine MSHRs were fetching key ID lines
-       and their leaves, and client requests were held for lack of spare
-       MSHRs, which the head-of-line wait had kept from happening; the cycle
-       was not traced further. The next step is a data array that can be
-       read and written in one cycle (two banks, or a 1R1W array), and a
-       bound on the key ID line misses in flight before increments are set
-       aside
+       cache through one client queue. The increment waited at the head of
+       that queue until its key ID update was answered (about nine cycles
+       through the metadata pipeline) and held every request behind it, so
+       the serializer took one increment per ten cycles. Such an increment
+       is now set aside while the requests behind it go on. The limit is now
+       the metadata pipeline itself: in a round it took a serializer request
+       in 47% of the cycles and refused issue in another 29% while stage 4
+       wrote its single-port tag or data array (read from the issue
+       condition, the split between the two was not measured), and a write
+       needs three such requests. The next step is a data array that can be
+       read and written in one cycle (two banks, or a 1R1W array)
    * - 450 MHz at the ASAP7 slow corner, full size (``make synth``)
      - +5.97 ps on the synthesis tool's layout estimate, -384.3 ps on an
        ideal clock, 601,800 cells, on this release's pipeline changes before

@@ -62,17 +62,42 @@ module nhn_md
   localparam int unsigned ErrQueueCountW = $clog2(ErrQueueDepth + 1);
 
   // Client queues
-  logic         [  NumMdClients-1:0] head_valid;
-  md_req_t      [  NumMdClients-1:0] head;
-  logic         [  NumMdClients-1:0] head_pop;
-  logic         [  NumMdClients-1:0] head_region_op;
-  logic         [  NumMdClients-1:0] client_valid;
-  md_op_t       [  NumMdClients-1:0] client_op;
-  logic         [  NumMdClients-1:0] client_ready;
-  logic         [  NumMdClients-1:0] queue_empty;
-  logic         [  NumMdClients-1:0] client_wait;
-  logic         [  NumMdClients-1:0] head_touch;
-  logic                              region_wait;
+  logic    [NumMdClients-1:0] head_valid;
+  md_req_t [NumMdClients-1:0] head;
+  logic    [NumMdClients-1:0] head_pop;
+  logic    [NumMdClients-1:0] head_region_op;
+  logic    [NumMdClients-1:0] client_valid;
+  md_op_t  [NumMdClients-1:0] client_op;
+  logic    [NumMdClients-1:0] client_ready;
+  logic    [NumMdClients-1:0] queue_empty;
+  logic    [NumMdClients-1:0] client_wait;
+  logic    [NumMdClients-1:0] head_touch;
+  md_req_t [NumMdClients-1:0] front;
+  logic                       region_wait;
+
+  // Serializer increments set aside while their key ID update is answered
+  localparam int unsigned NumHeld = 4;
+  localparam int unsigned HeldIdxW = $clog2(NumHeld);
+
+  logic         [       NumHeld-1:0] held_valid_q;
+  logic         [       NumHeld-1:0] held_ready_q;
+  md_req_t      [       NumHeld-1:0] held_req_q;
+  logic         [       NumHeld-1:0] held_open;
+  logic         [       NumHeld-1:0] held_same_page;
+  logic         [       NumHeld-1:0] held_free_mask;
+  logic         [       NumHeld-1:0] held_take_mask;
+  logic         [       NumHeld-1:0] held_load_mask;
+  logic         [      HeldIdxW-1:0] held_idx;
+  logic                              held_go;
+  logic                              held_free_any;
+  logic                              head_open;
+  logic                              head_same_page;
+  logic                              hold_head;
+  logic         [       NumHeld-1:0] held_go_onehot;
+  // A free entry is taken by its one-hot mask
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [      HeldIdxW-1:0] held_free_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Key ID line pins
   logic         [       NumPins-1:0] pin_valid;
@@ -176,7 +201,13 @@ module nhn_md
 
     assign queue_empty[c] = count == '0;
     assign head_region_op[c] = head[c].op == MdOpInvRegion || head[c].op == MdOpCleanInv;
-    assign client_valid[c] = head_valid[c] && !head_region_op[c];
+    if (c == MdClientSer) begin : g_front_ser
+      assign client_valid[c] = head_valid[c] && !head_region_op[c] || held_go;
+      assign front[c] = held_go ? held_req_q[held_idx] : head[c];
+    end else begin : g_front
+      assign client_valid[c] = head_valid[c] && !head_region_op[c];
+      assign front[c] = head[c];
+    end
 
     // Turn the request into a line access. A serializer rekey first touches
     // its page's key ID line, which stays at the head of the queue.
@@ -184,19 +215,19 @@ module nhn_md
       client_op[c]        = '0;
       client_op[c].pop    = PopAccess;
       client_op[c].dst    = (c == MdClientInit) ? DstInit : DstSer;
-      client_op[c].tag    = head[c].tag;
-      client_op[c].line   = head[c].line;
-      client_op[c].idx    = head[c].idx;
-      client_op[c].value  = head[c].value;
-      client_op[c].region = head[c].region;
-      case (head[c].op)
+      client_op[c].tag    = front[c].tag;
+      client_op[c].line   = front[c].line;
+      client_op[c].idx    = front[c].idx;
+      client_op[c].value  = front[c].value;
+      client_op[c].region = front[c].region;
+      case (front[c].op)
         MdOpIncrMinor: client_op[c].acc = AccIncrMinor;
         MdOpSetKeyId: client_op[c].acc = AccSetKeyId;
         MdOpSetWord: client_op[c].acc = AccSetWord;
         MdOpRekeyLeaf: client_op[c].acc = AccRekey;
         MdOpZeroNode: begin
           client_op[c].acc  = AccZero;
-          client_op[c].line = MdNodeBase[RegionLevel] + md_line_t'(head[c].region);
+          client_op[c].line = MdNodeBase[RegionLevel] + md_line_t'(front[c].region);
         end
         default: client_op[c].acc = AccRead;
       endcase
@@ -207,21 +238,105 @@ module nhn_md
       end
     end
 
-    assign head_pop[c] = client_ready[c] && !head_touch[c] ||
-        (seq_req_valid && seq_req_ready && seq_req_client == 1'(c));
+    if (c == MdClientSer) begin : g_pop_ser
+      assign head_pop[c] = client_ready[c] && !held_go && !head_touch[c] || hold_head ||
+          (seq_req_valid && seq_req_ready && seq_req_client == 1'(c));
+    end else begin : g_pop
+      assign head_pop[c] = client_ready[c] && !head_touch[c] ||
+          (seq_req_valid && seq_req_ready && seq_req_client == 1'(c));
+    end
   end
 
   // Rekey of the serializer's head: touch issued, rekey next
   logic touched_q;
 
-  assign head_touch[MdClientSer]  = head[MdClientSer].op == MdOpRekeyLeaf && !touched_q;
+  assign head_touch[MdClientSer]  = !held_go && head[MdClientSer].op == MdOpRekeyLeaf && !touched_q;
   assign head_touch[MdClientInit] = 1'b0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       touched_q <= 1'b0;
-    end else if (client_ready[MdClientSer] && head[MdClientSer].op == MdOpRekeyLeaf) begin
+    end else if (client_ready[MdClientSer] && !held_go &&
+                 head[MdClientSer].op == MdOpRekeyLeaf) begin
       touched_q <= !touched_q;
+    end
+  end
+
+  // Set aside an increment at the serializer's head whose key ID update is
+  // still unanswered, so that the requests behind it are not held for the
+  // update's round trip through the pipeline. A request of the page of an
+  // increment set aside waits at the head, which keeps the order of each leaf
+  // and key ID line and leaves at most one open pin per line. An increment set
+  // aside is offered once a registered check finds its pin answered, which
+  // cannot reopen while it waits.
+  always_comb begin
+    head_open = 1'b0;
+    for (int p = 0; p < NumPins; p++) begin
+      if (pin_valid[p] && !pin_done[p] && pin_page[p] == md_line_page(head[MdClientSer].line)) begin
+        head_open = 1'b1;
+      end
+    end
+    for (int h = 0; h < NumHeld; h++) begin
+      held_open[h] = 1'b0;
+      for (int p = 0; p < NumPins; p++) begin
+        if (pin_valid[p] && !pin_done[p] && pin_page[p] == md_line_page(held_req_q[h].line)) begin
+          held_open[h] = 1'b1;
+        end
+      end
+      held_same_page[h] = held_valid_q[h] &&
+          md_line_page(held_req_q[h].line) == md_line_page(head[MdClientSer].line);
+    end
+  end
+
+  assign head_same_page = held_same_page != '0 && md_line_kind(
+      head[MdClientSer].line
+  ) inside {MdKindLeaf, MdKindKeyId};
+
+  nhn_prio_enc #(
+      .N(NumHeld)
+  ) u_held_free (
+      .req_i   (~held_valid_q),
+      .onehot_o(held_free_mask),
+      .idx_o   (held_free_idx),
+      .valid_o (held_free_any)
+  );
+
+  nhn_prio_enc #(
+      .N(NumHeld)
+  ) u_held_go (
+      .req_i   (held_valid_q & held_ready_q),
+      .onehot_o(held_go_onehot),
+      .idx_o   (held_idx),
+      .valid_o (held_go)
+  );
+
+  assign hold_head = head_valid[MdClientSer] && head[MdClientSer].op == MdOpIncrMinor &&
+      head_open && !head_same_page && held_free_any;
+  assign held_take_mask = (client_ready[MdClientSer] && held_go) ? held_go_onehot : '0;
+  assign held_load_mask = hold_head ? held_free_mask : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= '0;
+      held_ready_q <= '0;
+    end else begin
+      held_valid_q <= (held_valid_q & ~held_take_mask) | held_load_mask;
+      held_ready_q <= ~held_open & ~held_load_mask;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int h = 0; h < NumHeld; h++) begin
+      if (held_load_mask[h]) held_req_q[h] <= head[MdClientSer];
+    end
+  end
+
+  for (genvar a = 0; a < NumHeld; a++) begin : g_held_check
+    `NHN_ASSERT(held_increment, held_valid_q[a] |-> held_req_q[a].op == MdOpIncrMinor, clk_i,
+                rst_ni)
+    for (genvar b = a + 1; b < NumHeld; b++) begin : g_pair
+      `NHN_ASSERT(held_pages_differ, !(held_valid_q[a] && held_valid_q[b] && md_line_page(
+                  held_req_q[a].line) == md_line_page(held_req_q[b].line)), clk_i, rst_ni)
     end
   end
 
@@ -244,17 +359,13 @@ module nhn_md
     end
     if (head[MdClientSer].op == MdOpIncrMinor ||
         head[MdClientSer].op == MdOpRekeyLeaf && !head_touch[MdClientSer]) begin
-      for (int p = 0; p < NumPins; p++) begin
-        if (pin_valid[p] && !pin_done[p] && pin_page[p] == md_line_page(
-                head[MdClientSer].line
-            )) begin
-          client_wait[MdClientSer] = 1'b1;
-        end
-      end
+      client_wait[MdClientSer] = client_wait[MdClientSer] || head_open;
     end
+    if (head_same_page) client_wait[MdClientSer] = 1'b1;
+    if (held_go) client_wait[MdClientSer] = 1'b0;
   end
 
-  assign pin_set = client_ready[MdClientSer] &&
+  assign pin_set = client_ready[MdClientSer] && !held_go &&
       (head[MdClientSer].op == MdOpSetKeyId || head_touch[MdClientSer]);
   assign pin_set_line = client_op[MdClientSer].line;
   assign pin_done_set = client_done && client_done_op.pop == PopAccess &&
@@ -561,7 +672,7 @@ module nhn_md
 
   assign idle_o = (&queue_empty) && !seq_hold && busy_valid == '0 && !issue_valid &&
       32'(mshr_free) == NumMdMshrs && park_empty == '1 && err_count == '0 && !mshr_err_valid &&
-      !err_valid_o && !walk_valid && pin_valid == '0 && rsp_valid_o == '0;
+      !err_valid_o && !walk_valid && pin_valid == '0 && held_valid_q == '0 && rsp_valid_o == '0;
 
   // A rekey finds its key ID line pinned, so the line is cached and dirty
   // when the leaf's version changes
