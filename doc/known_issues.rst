@@ -195,11 +195,16 @@ Missed targets
        cycle ahead, and the unit got worse as a whole. Next: take the
        operation issued last cycle from the stage 0 register instead of the
        issue arbiter, and split the SECDED correction into its own stage,
-       which was not done
+       which was not done. The set-aside serializer increments (a
+       four-entry choice in front of the client issue) and the stage 2 flag
+       for accesses behind a lost tag were added later and have not been
+       timed
    * - Region state block (``nhn_mp_state``), from input ports
      - -60.9 ps (-33.5 ps before; +9.7 ps with fast inputs)
      - Corrected epochs and root counters are registered and new values
-       encoded from the copies
+       encoded from the copies. The flags of owed reports (one more gate in
+       front of the round-robin pick) were added later and have not been
+       timed
    * - Data path (``nhn_mp_data``)
      - -286 ps, before the last change that takes the held request out of
        its registered pick
