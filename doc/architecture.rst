@@ -500,7 +500,13 @@ Metadata operations
    increment of the same page is answered, and the increment waits for it,
    so that a key ID line never leaves the cache between the two. The
    increment is answered only after its key ID update, and the serializer
-   relies on that order. ``MdOpRekeyLeaf`` first touches the page's key ID
+   relies on that order. An increment that finds its update unanswered at
+   the head of the serializer's queue is set aside in one of four entries
+   and offered again once a registered check finds the update answered, so
+   that the requests behind it go on meanwhile. A request of a leaf or key
+   ID line of a page whose increment is set aside waits at the head of the
+   queue, which keeps the order of each line and at most one unanswered
+   update per key ID line. ``MdOpRekeyLeaf`` first touches the page's key ID
    line, which pins it and marks it dirty, so that the line is written back
    under the leaf's new version, and then raises the leaf's major counter
    and sets every minor that is not zero to one. A fetch whose parent
@@ -542,7 +548,13 @@ MSHR entries
    pipeline and the one issued, and the spare MSHRs and park entries are
    counted less the operation issued, so that the checks hold a cycle later.
    An entry that waits to free uses a registered compare of its own set in
-   the same way. ``MD_BASE`` is read as the links are decoded, which is why
+   the same way. A walk access is offered only while more MSHRs are spare
+   than its line keeps free for the levels above it: eight for a client
+   request, seven for a leaf or key ID line, six for a leaf MAC line and a
+   level-1 node, and one fewer for each level up. The leaf MAC line keeps
+   what the leaf's parent keeps, because a leaf that took the last MSHR its
+   own level allows must still be able to fetch it
+   (``md_kid_burst_seed1``). ``MD_BASE`` is read as the links are decoded, which is why
    it must not change while metadata is in use.
 
 MSHR reserves

@@ -80,7 +80,7 @@ and counts it apart.
        page re-encryption (see Missed targets)
    * - ``to_wb_int_throughput``
      - Encrypted WriteBacks from four cores in an integrity region reach
-       0.100 lines per cycle against 0.30 (see Missed targets)
+       0.158 lines per cycle against 0.30 (see Missed targets)
    * - ``mpord_md_tag_lockdown``
      - A full-mask WriteUnique decided two to four cycles after the read that
        finds an uncorrectable metadata tag gets WriteGo and then Comp without
@@ -164,36 +164,26 @@ Missed targets
    * - Encrypted WriteBack throughput in an integrity region, four cores,
        at least the 0.30 lines per cycle that integrity reads must reach
        (``to_wb_int_throughput``)
-     - 0.100 lines per cycle, exactly one line per ten cycles in every
-       round (0.478 for the same traffic in plaintext). The data path alone
-       takes 0.319 with the real serializer since its writes are staged in
-       a ring of four lines (``mpdata_ser_throughput_seed39``). A trial that
-       removed the limit below reached 0.159 and was not kept
+     - 0.158 lines per cycle (0.162 to 0.164 in the rounds after the first),
+       up from exactly one line per ten cycles (0.100) before the change
+       below, and 0.478 for the same traffic in plaintext. The data path
+       alone takes 0.319 with the real serializer
+       (``mpdata_ser_throughput_seed39``)
      - One round was followed with probes from the trackers' writes through
        the data path, the serializer and the metadata cache to the memory
        port. Every write takes a key ID update, a minor counter increment
        and a data MAC word from the serializer, which reach the metadata
-       cache through one client queue of two entries. The increment must
-       wait at the head of that queue until its key ID update has been
-       answered (about nine cycles through the metadata pipeline), so that
-       the key ID line is cached before the leaf's version rises, and it
-       holds every request behind it meanwhile. The serializer therefore
-       takes one increment per round trip, and the data path's counter
-       queue and the trackers' writes back up behind it. The trial set a
-       waiting increment aside in one of four entries and let the requests
-       behind it go on. It gave 0.159. The metadata pipeline then took a
-       serializer request in 47% of the cycles of a round and refused issue
-       in another 29% while stage 4 wrote its single-port tag or data array
-       (read from the issue condition, the split between the two was not
-       measured), and a write needs three such requests, so the rate stays
-       near 0.16. The same trial hung seven metadata cache unit tests at the
-       layout size. In the hung runs nine MSHRs were fetching key ID lines
-       and their leaves, and client requests were held for lack of spare
-       MSHRs, which the head-of-line wait had kept from happening; the cycle
-       was not traced further. The next step is a data array that can be
-       read and written in one cycle (two banks, or a 1R1W array), and a
-       bound on the key ID line misses in flight before increments are set
-       aside
+       cache through one client queue. The increment waited at the head of
+       that queue until its key ID update was answered (about nine cycles
+       through the metadata pipeline) and held every request behind it, so
+       the serializer took one increment per ten cycles. Such an increment
+       is now set aside while the requests behind it go on. The limit is now
+       the metadata pipeline itself: in a round it took a serializer request
+       in 47% of the cycles and refused issue in another 29% while stage 4
+       wrote its single-port tag or data array (read from the issue
+       condition, the split between the two was not measured), and a write
+       needs three such requests. The next step is a data array that can be
+       read and written in one cycle (two banks, or a 1R1W array)
    * - 450 MHz at the ASAP7 slow corner, full size (``make synth``)
      - +5.97 ps on the synthesis tool's layout estimate, -384.3 ps on an
        ideal clock, 601,800 cells, on this release's pipeline changes before
@@ -224,11 +214,16 @@ Missed targets
        cycle ahead, and the unit got worse as a whole. Next: take the
        operation issued last cycle from the stage 0 register instead of the
        issue arbiter, and split the SECDED correction into its own stage,
-       which was not done
+       which was not done. The set-aside serializer increments (a
+       four-entry choice in front of the client issue) and the stage 2 flag
+       for accesses behind a lost tag were added later and have not been
+       timed
    * - Region state block (``nhn_mp_state``), from input ports
      - -60.9 ps (-33.5 ps before; +9.7 ps with fast inputs)
      - Corrected epochs and root counters are registered and new values
-       encoded from the copies
+       encoded from the copies. The flags of owed reports (one more gate in
+       front of the round-robin pick) were added later and have not been
+       timed
    * - Data path (``nhn_mp_data``)
      - -286 ps, before the last change that takes the held request out of
        its registered pick
@@ -400,6 +395,12 @@ Weaknesses
        install takes over a dirty victim starts that victim's write-back on
        an entry taken earlier, which the argument does not cover. No test
        has shown a hang from it
+   * - An uncorrectable epoch that the loss of its root counter saturates
+       before the epoch is taken up
+     - It is counted later as a correctable error instead of making its own
+       record, because the saturated word decodes clean. Its region is
+       locked and recorded through the root counter (found by reading the
+       RTL, not seen in a test)
    * - ``MD_BASE`` is read when MSHR links are decoded
      - It must not change while metadata is in use, as the interface
        specification requires
