@@ -179,5 +179,9 @@ module nhn_mp_mreq
                         clk_i, rst_ni)
   `NHN_ASSERT(held_read_ours, rd_lock_q && rd_lock_mine_q |-> my_rd_valid, clk_i, rst_ni)
   `NHN_ASSERT(held_write_ours, wr_lock_q && wr_lock_mine_q |-> my_wr_valid, clk_i, rst_ni)
+  `NHN_ASSERT(read_lock_after_stall, rd_lock_q |-> $past
+                                     (mem_mrd_req_valid_o && !mem_mrd_req_ready_i), clk_i, rst_ni)
+  `NHN_ASSERT(write_lock_after_stall, wr_lock_q |-> $past
+                                      (mem_mwr_req_valid_o && !mem_mwr_req_ready_i), clk_i, rst_ni)
 
 endmodule
