@@ -553,7 +553,9 @@ module tb_core_bfm
     end
     t   = txns[m.txn_id];
     who = $sformatf("core %0d %s %h", CoreIndex, op_name(t.op), t.addr);
-    if (!(t.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique, ReqReadOnce})) begin
+    // A fenced core's reserved opcode is refused with poisoned CompData
+    if (!(t.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique, ReqReadOnce}) &&
+        !(t.op == ReqReserved && t.raw)) begin
       tb_error({who, ": unexpected CompData"});
       return;
     end
@@ -586,7 +588,7 @@ module tb_core_bfm
         if (t.store_after && t.state inside {StateE, StateM}) store_line(t.addr);
       end
     end
-    if (t.op != ReqReadOnce) send_comp_ack(m.trk);
+    if (!(t.op inside {ReqReadOnce, ReqReserved})) send_comp_ack(m.trk);
     finish(m.txn_id, 1, 0, 0);
   endfunction
 

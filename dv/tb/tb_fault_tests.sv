@@ -24,6 +24,7 @@ module tb_fault_tests;
   localparam int unsigned EpochCodeW = EpochW + secded_parity_w(EpochW);
   localparam int unsigned RootCodeW = NodeCtrW + secded_parity_w(NodeCtrW);
   localparam real Target = 99.5;
+  localparam logic [ApbAddrW-1:0] RegFenced = 12'h03C;
 
   string known[$] = '{"fault_campaign"};
 
@@ -155,6 +156,14 @@ module tb_fault_tests;
   string failed_msg;
 
   bit hung;
+
+  // Dropped answers that each core still owes, by tracker, kept until a reset
+  bit owed[NumCores][int unsigned];
+
+  // A drop on a tracker that its core already owes an answer fences the core
+  bit fence_expected;
+  int unsigned fenced_core;
+  longint unsigned fenced_seen;
 
   // Agents of one fault
   int unsigned writer;
@@ -365,6 +374,7 @@ module tb_fault_tests;
     for (int c = 0; c < NumCores; c++) tb_top.core_snoop_fault(c, 0, 0);
     tb_top.u_mem.clear_rules();
     tb_top.reset_dut(20);
+    foreach (owed[c]) owed[c].delete();
     for (int unsigned i = 0; i < SettleLimit && bg_running != 0; i++) @(posedge tb_top.clk);
     if (bg_running != 0) tb_error("background traffic still running after the reset");
     tb_top.wait_ready();
@@ -1120,13 +1130,159 @@ module tb_fault_tests;
     expect_data("read after the recovery", r1);
   endtask
 
+  function automatic int unsigned wr_count(line_addr_t a);
+    return tb_top.u_mem.wr_count.exists(a) ? tb_top.u_mem.wr_count[a] : 0;
+  endfunction
+
+  // Find the snoop that a core dropped after a mark in the snoop log. Its answer stays owed
+  // until a reset, and a second drop on the same tracker fences the core.
+  function automatic void note_drop(int unsigned c, int unsigned mark);
+    int found = -1;
+    tb_snoop_t sn;
+    for (int i = mark; i < tb_top.snoop_log.size() && found < 0; i++)
+    if (tb_top.snoop_log[i].core == c) found = i;
+    if (found < 0) begin
+      fcheck(0, $sformatf("core %0d got no snoop to drop", c));
+      return;
+    end
+    sn = tb_top.snoop_log[found];
+    if (owed[c].exists(sn.trk)) begin
+      fence_expected = 1;
+      fenced_core = c;
+      tb_info($sformatf(
+              "fault %0d: core %0d drops %s %h of tracker %0d generation %0d, and still owes the tracker an earlier answer, so it is fenced",
+              trial,
+              c,
+              snp_name(
+                  sn.op
+              ),
+              sn.addr,
+              sn.trk,
+              sn.gen
+              ));
+    end else begin
+      owed[c][sn.trk] = 1;
+      tb_info($sformatf(
+              "fault %0d: core %0d drops %s %h of tracker %0d generation %0d and owes its answer until a reset",
+              trial,
+              c,
+              snp_name(
+                  sn.op
+              ),
+              sn.addr,
+              sn.trk,
+              sn.gen
+              ));
+    end
+  endfunction
+
+  // FENCED holds exactly the cores that the model has fenced
+  task automatic check_fenced();
+    logic [31:0] value;
+    logic [NumCores-1:0] expected = '0;
+    for (int c = 0; c < NumCores; c++) expected[c] = tb_ref_pkg::core_fenced[c];
+    tb_top.u_apb.read(RegFenced, value);
+    fcheck(value[NumCores-1:0] == expected, $sformatf(
+           "FENCED reads %h, expected %h", value[NumCores-1:0], expected));
+    fenced_seen = cycle;
+  endtask
+
+  // The fenced core gives up its copy of the fault's line, and every other request it sends is
+  // refused as the Fenced cores table says
+  task automatic fenced_requests(input int unsigned c, input line_addr_t held,
+                                 input line_addr_t spare);
+    req_op_e reads[3] = '{ReqReadShared, ReqReadUnique, ReqReadOnce};
+    cache_state_e state = tb_top.core_state(c, held);
+    int unsigned held_writes = wr_count(held);
+    int unsigned spare_writes = wr_count(spare);
+    tb_result_t r;
+
+    // Give up the held copy: WriteGo and dropped data for a dirty one
+    if (state != StateI) begin
+      core_evict(c, held, r);
+      if (state == StateM)
+        fcheck(r.done && r.got_writego && !r.got_comp, $sformatf(
+               "WriteBack %h of fenced core %0d: WriteGo %0d Comp %0d, expected WriteGo alone",
+               held,
+               c,
+               r.got_writego,
+               r.got_comp
+               ));
+      else
+        fcheck(r.done && r.got_comp && !r.err && !r.got_writego, $sformatf(
+               "Evict %h of fenced core %0d: Comp %0d err %0d, expected Comp",
+               held,
+               c,
+               r.got_comp,
+               r.err
+               ));
+      settle();
+      fcheck(wr_count(held) == held_writes, $sformatf(
+             "WriteData of fenced core %0d for %h reached memory", c, held));
+    end
+
+    // Refuse requests for a line that the core would otherwise be served
+    foreach (reads[i]) begin
+      agent_req(c, reads[i], spare, '0, '0, 0, r);
+      fcheck(r.done && r.got_data && r.poison && r.data == '0, $sformatf(
+             "%s %h of fenced core %0d: data %0d poison %0d err %0d, expected poisoned CompData",
+             op_name(
+                 reads[i]
+             ),
+             spare,
+             c,
+             r.got_data,
+             r.poison,
+             r.err
+             ));
+    end
+    agent_req(c, ReqCleanUnique, spare, '0, '0, 1, r);
+    fcheck(r.done && r.got_comp && r.err && !r.got_data && !r.got_writego, $sformatf(
+           "CleanUnique %h of fenced core %0d: Comp %0d err %0d data %0d, expected Comp with err",
+           spare,
+           c,
+           r.got_comp,
+           r.err,
+           r.got_data
+           ));
+    agent_req(c, ReqWriteUnique, spare, '1, random_line(), 0, r);
+    fcheck(r.done && r.got_comp && r.err && !r.got_writego, $sformatf(
+           "WriteUnique %h of fenced core %0d: WriteGo %0d Comp %0d err %0d, expected Comp with err alone",
+           spare,
+           c,
+           r.got_writego,
+           r.got_comp,
+           r.err
+           ));
+    agent_req(c, ReqEvict, spare, '0, '0, 1, r);
+    fcheck(
+        r.done && r.got_comp && !r.err && !r.got_writego, $sformatf(
+        "Evict %h of fenced core %0d: Comp %0d err %0d, expected Comp", spare, c, r.got_comp, r.err
+        ));
+    agent_req(c, ReqReserved, spare, '0, '0, 1, r);
+    fcheck(r.done && r.got_data && r.poison && r.data == '0 && !r.err, $sformatf(
+           "reserved opcode %h of fenced core %0d: data %0d poison %0d err %0d, expected poisoned CompData",
+           spare,
+           c,
+           r.got_data,
+           r.poison,
+           r.err
+           ));
+    settle();
+    fcheck(wr_count(spare) == spare_writes, $sformatf(
+           "refused WriteUnique %h of fenced core %0d reached memory", spare, c));
+  endtask
+
   // Snoop responses that never arrive
   task automatic fault_drop();
     region_t r = pick_region(1);
     line_addr_t a = target_line(r);
+    line_addr_t spare;
     tb_result_t r1;
     tb_result_t w;
     int unsigned requester;
+    int unsigned clearer;
+    int unsigned mark;
     line_addr_t fill[$];
     fault_addr = a;
     pick_agents(1);
@@ -1137,6 +1293,7 @@ module tb_fault_tests;
         core_store(writer, a, w);
         fcheck(w.done && !w.err, "store of the owner failed");
         settle();
+        mark = tb_top.snoop_log.size();
         tb_top.core_snoop_fault(writer, 1, 0);
         requester = reader;
         tb_info($sformatf(
@@ -1155,6 +1312,7 @@ module tb_fault_tests;
         bg_start(0);
         read_line(reader, a, r1);
         expect_refused("read whose forward was dropped", r1);
+        note_drop(writer, mark);
       end
       FaultDropPlain: begin
         // A sharer drops the SnpInvalidate of another sharer's CleanUnique
@@ -1162,6 +1320,7 @@ module tb_fault_tests;
         core_load(second, a, w);
         core_load(reader, a, w);
         settle();
+        mark = tb_top.snoop_log.size();
         tb_top.core_snoop_fault(writer, 1, 0);
         requester = reader;
         tb_info($sformatf(
@@ -1181,6 +1340,7 @@ module tb_fault_tests;
         core_store(reader, a, r1);
         fcheck(r1.done && !r1.aborted, "CleanUnique did not complete");
         fcheck(r1.err, "CleanUnique whose snoop was dropped got no error Comp");
+        note_drop(writer, mark);
       end
       default: begin
         // A victim's back-invalidation is dropped: the other ways of the set are busy
@@ -1204,6 +1364,7 @@ module tb_fault_tests;
         disable fork;
         core_store(writer, a, w);
         fcheck(w.done && !w.err, "store of the victim's owner failed");
+        mark = tb_top.snoop_log.size();
         tb_top.core_snoop_fault(writer, 1, 0);
         requester = writer;
         tb_info($sformatf(
@@ -1224,20 +1385,33 @@ module tb_fault_tests;
         expect_data("read that takes the victim's way", r1);
         tb_top.wait_cycles(4 * Timeout);
         tb_top.u_cex_tests.release_acks(3);
+        note_drop(writer, mark);
       end
     endcase
+    spare = {a[LineAddrW-1:PageLineW] + PageAddrW'(1), a[PageLineW-1:0]};
 
     phase("logged");
     bg_join();
     settle();
     tb_ref_pkg::expect_record(ErrSnpTimeout, a, fault_key, port_idx_t'(requester));
-    check_and_clear_records();
+    if (fence_expected) begin
+      tb_ref_pkg::core_fenced[fenced_core] = 1;
+      tb_ref_pkg::expect_record(ErrSnpTimeout, '0, '0, port_idx_t'(fenced_core));
+    end
+    tb_top.check_records();
 
     phase("recovered");
-    // The owner still holds the line, and its writeback or a full-line write clears the poison
+    check_fenced();
+    if (fence_expected) fcheck(tb_top.irq === 1'b1, "irq_o low with the record of the fence");
+    clear_records();
+    if (fence_expected) fenced_requests(fenced_core, a, spare);
+
+    // The owner still holds the line, and its writeback or a full-line write clears the poison.
+    // A fenced core's writeback is dropped and its WriteUnique refused, so another core writes.
     flush_cores();
     settle();
-    agent_req(second, ReqWriteUnique, a, '1, random_line(), 0, w);
+    clearer = (fence_expected && second == fenced_core) ? reader : second;
+    agent_req(clearer, ReqWriteUnique, a, '1, random_line(), 0, w);
     expect_data("full-line WriteUnique after the timeout", w);
     tb_ref_pkg::poison_allowed.delete(a);
     settle();
@@ -1248,20 +1422,32 @@ module tb_fault_tests;
 
   // Every tracker is back in the pool: with the eight of the internal reserve kept aside, 56
   // requests held by a slow memory all find a tracker and none is answered Retry. A core issues
-  // only while two requests of room remain for its writebacks, so each core may hold 12.
+  // only while two requests of room remain for its writebacks, so each core may hold 10 with a
+  // limit of 12. A fenced core sends nothing, because its requests are refused, and the DMA
+  // agent and the debug port send its share on top of their 8 each.
   // The probe runs before the first fault too, where a Retry is an error of the testbench.
   task automatic tracker_probe();
     int unsigned ids[NumAgents][$];
+    int unsigned share[NumAgents];
+    int unsigned extra = 0;
     longint unsigned retries = 0;
     int unsigned sent = 0;
     int unsigned peak = 0;
     settle();
     if (hung) return;
+    for (int a = 0; a < NumAgents; a++) begin
+      share[a] = (a >= NumCores) ? 8 : tb_ref_pkg::fenced_agent(a) ? 0 : 10;
+      if (tb_ref_pkg::fenced_agent(a)) extra += 10;
+    end
+    share[PortDma] += (extra + 1) / 2;
+    share[PortDebug] += extra / 2;
     for (int p = 0; p < NumPorts; p++) retries -= tb_top.evt_seen[EvtRetry+p];
     for (int c = 0; c < NumCores; c++) tb_top.agent_limits(c, 12, 0);
+    tb_top.agent_limits(PortDma, share[PortDma], 0);
+    tb_top.agent_limits(PortDebug, share[PortDebug], 0);
     tb_top.u_mem.set_latency(600, 600, 10, 40);
     for (int a = 0; a < NumAgents; a++) begin
-      for (int i = 0; i < ((a < NumCores) ? 10 : 8); i++) begin
+      for (int i = 0; i < share[a]; i++) begin
         ids[a].push_back(tb_top.post_cmd(
                          a, make_cmd(CmdReq, ReqReadOnce, {RegionPlain, 18'(3000 + a), 6'(i)})));
         sent++;
@@ -1295,7 +1481,7 @@ module tb_fault_tests;
            sent
            ));
     tb_top.u_mem.set_latency(10, 40, 10, 40);
-    for (int c = 0; c < NumCores; c++) tb_top.agent_limits(c, 8, 0);
+    for (int a = 0; a < NumAgents; a++) tb_top.agent_limits(a, 8, 0);
   endtask
 
   // The model's permissions against the cores' caches
@@ -1331,6 +1517,7 @@ module tb_fault_tests;
     undo_flips.delete();
     restore_lines.delete();
     hung = 0;
+    fence_expected = 0;
     tb_top.clear_logs();
     case (class_of(
         kind
@@ -1355,14 +1542,24 @@ module tb_fault_tests;
     flush_cores();
     settle();
     if (hung) fcheck(0, "the block did not come back to idle");
-    needs_reset = kind inside {FaultMdTagCe, FaultMdTagUe, FaultMdDataCe, FaultMdDataUeClean,
-                               FaultMdDataUeDirty, FaultEpochUe, FaultRootUe};
+    // A fence lasts until a reset
+    needs_reset = fence_expected || kind inside {FaultMdTagCe, FaultMdTagUe, FaultMdDataCe,
+        FaultMdDataUeClean, FaultMdDataUeDirty, FaultEpochUe, FaultRootUe};
     if (!hung) begin
       tb_top.check_memory_image();
       check_and_clear_records();
       key_locks(locks);
       fcheck(locks == '0, $sformatf("KEYID_LOCK %h after the fault", locks));
       tb_top.mp_check_locks();
+    end
+    if (fence_expected) begin
+      int unsigned snoops = 0;
+      foreach (tb_top.snoop_log[i]) begin
+        if (tb_top.snoop_log[i].core == fenced_core && tb_top.snoop_log[i].t > fenced_seen)
+          snoops++;
+      end
+      fcheck(snoops == 0, $sformatf(
+             "%0d snoops to fenced core %0d after FENCED read 1", snoops, fenced_core));
     end
     phase("done");
 
