@@ -1271,6 +1271,13 @@ module tb_fault_tests;
     settle();
     fcheck(wr_count(spare) == spare_writes, $sformatf(
            "refused WriteUnique %h of fenced core %0d reached memory", spare, c));
+    tb_info($sformatf(
+            "fault %0d: fenced core %0d gave up %h and sent seven requests for %h",
+            trial,
+            c,
+            held,
+            spare
+            ));
   endtask
 
   // Snoop responses that never arrive
