@@ -90,6 +90,13 @@ and counts it apart.
        FENCED does not read 1 within 200 cycles of the timeout, where the
        specification fences it in the cycle after the timeout. The skipped
        generations and the dropped late answer before it pass
+   * - ``fault_shard15`` of the fault campaign (``make faults``)
+     - Fault 10 misses. After core 0 writes line ``0100b212`` of the
+       integrity region, the metadata clean-and-invalidate of the fault's
+       set-up is still running 100,000 cycles later, where the command must
+       write back every dirty line and end. Shard 24 missed the same way
+       before the campaign expected fences and passes now, so the fault
+       depends on timing
    * - ``mpord_md_tag_lockdown``
      - A full-mask WriteUnique decided two to four cycles after the read that
        finds an uncorrectable metadata tag gets WriteGo and then Comp without
@@ -121,9 +128,9 @@ Missed targets
    * - A campaign of at least 2,000 injected faults is detected, logged
        and recovered as specified in at least 99.5% of cases
        (``make faults``)
-     - 40 of 40 faults in shards 0 and 6, each run alone with
-       ``make test`` (``TEST_LISTS``), and 19 of 20 in shard 0 before the
-       uncorrectable metadata tag fix. 2,000 not run
+     - 599 of 600 faults in shards 0 to 29 (99.83%), run two at a time with
+       ``make test`` (``TEST_LISTS``), nine fenced cores among them. 2,000
+       not run
      - The full campaign did not run to its end, see the fault campaign in
        the verification document
    * - Layout of the metadata cache (``make pnr PNR_TOP=nhn_md``) with no

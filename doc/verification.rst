@@ -184,7 +184,8 @@ is caught only when all three of its checks pass:
   under the locked key ID refused while other key IDs keep running, region
   lockdown on a tree MAC failure with the rest of the region refused, the
   recovery sequence with one SnpFlushAll per core and RECOVERY counted, one
-  retry of a single AXI error, and a timed-out tracker back in the pool. After
+  retry of a single AXI error, a timed-out tracker back in the pool, and the
+  fence of a core that drops a second answer of one tracker. After
   each fault the caches are flushed and every line that the model tracks is
   compared with DRAM, the cores' states with the model's, and the record,
   key ID lock and region lock registers with the model.
@@ -273,12 +274,43 @@ a filter error is the one that reports it.
        back-invalidation
      - 3 of 57 each
      - error Comp or poison, a snoop timeout record, the line poisoned until
-       written, and the tracker pool whole
+       written, and the tracker pool whole. A second dropped answer of one
+       core on one tracker also fences that core
+
+A dropped answer never arrives, so its core owes it until the next reset.
+The campaign reads the tracker index and generation of every dropped snoop
+on the snoop channel and keeps, for each core, the trackers that it owes an
+answer. When a core drops a snoop of a tracker that it already owes one, the
+specification fences the core (Snoop timeouts, Fenced cores). Such a fault
+is recovered as specified only when all of these hold:
+
+- The records hold, besides the fault's own snoop timeout record, a snoop
+  timeout record with line address zero, key ID zero and the core's port.
+- FENCED reads exactly that core, and ``irq_o`` is high while the records
+  are valid.
+- The core's requests get the answers of the Fenced cores table. Its
+  WriteBack of the line whose snoop it dropped gets WriteGo alone and its
+  data never reaches memory (a clean copy is given up with an Evict, which
+  gets Comp). For the same line of the next page, which no fault uses,
+  ReadShared, ReadUnique, ReadOnce and the reserved opcode get poisoned
+  CompData, CleanUnique and WriteUnique get Comp with ``err`` and no
+  WriteGo, and Evict gets Comp. None of them writes memory or makes a
+  record.
+- No snoop reaches the core from the cycle in which FENCED was read until
+  the end of the fault.
+
+Every other dropped snoop response must leave FENCED at zero. After a fence,
+the full-line WriteUnique that clears the poison comes from the reader when
+the fault's second core is the fenced one, and in the tracker probe the
+fenced core sends nothing while the DMA agent and the debug port send its
+ten requests on top of their own. A drop is always drawn as the schedule
+says, whether or not it will fence its core.
 
 Faults whose flips stay in the block (every metadata cache word, an
 uncorrectable epoch or root counter) end with a reset of the block and its
-agents, and so does a fault that was missed, unless the miss was found only
-by the recovery checks. The tracker probe sends 56 ReadOnce requests from all
+agents, and so do a fault that fenced a core and a fault that was missed,
+unless the miss was found only by the recovery checks. The reset also
+clears the answers that the campaign counts as owed. The tracker probe sends 56 ReadOnce requests from all
 six agents while the memory holds every read for 600 cycles. With the eight
 trackers of the internal reserve set aside, all of them must find a tracker
 and none may be answered Retry. The campaign runs the probe once on the fresh
@@ -347,6 +379,14 @@ figures below. The campaign's target of 2,000 faults has not been run.
      - 40 (6 DRAM flips, 8 replays, 21 SRAM flips, 5 memory errors)
      - 40 (100%)
      - none
+   * - with the fence of a core that drops a second answer of one tracker
+       expected, run with ``make test`` (``TEST_LISTS``), two shards at a
+       time
+     - 0 to 29
+     - 600 (176 DRAM flips, 84 replays, 161 SRAM flips, 88 memory errors,
+       91 dropped snoop responses)
+     - 599 (99.83%)
+     - one metadata clean-and-invalidate that does not end (shard 15)
 
 Before the change, every dropped snoop response was missed at the tracker
 probe. Its poison or error Comp and its record were right, but each one left
@@ -363,6 +403,27 @@ it. The same fault in the integrity region was caught at the data MAC line.
 Now the access that finds the bad tag fails when its region is encrypted,
 and shards 0 and 6, which held this fault, were run again with ``make test``
 and caught all of their faults.
+
+Before the campaign expected fences, a dropped answer that fenced its core
+was missed at its logged check, with an unexpected snoop timeout record at
+line address zero. In shards 0 to 29, nine dropped answers fell on a
+tracker that their core already owed an answer (six SnpInvalidates, one
+forwarding SnpShared and two back-invalidations). Each of them fenced its
+core and passed every check listed above. A shard of 20 faults took 30 to
+180 seconds. A copy of the campaign that expected every bit of FENCED
+inverted and data for the fenced core's reads was run on shard 8, and those
+checks reported their misses.
+
+The miss that remains lies in the block. In shard 15 (seed 9115), fault 10
+is an AXI error on a leaf counter line read, and its set-up has core 0
+write line ``0100b212`` of the integrity region and then run a metadata
+clean-and-invalidate with no other traffic. The command is still running
+100,000 cycles later, so the fault counts as missed and the block is reset.
+Before the campaign expected fences, shard 24 (seed 9124) showed the same
+at fault 11, the set-up of a data MAC flip after core 1 wrote line
+``0100c22b``. With the fence checks, the faults before it end in other
+cycles, and shard 24 catches all of its faults, so the fault depends on
+timing.
 
 Snoop timeout and fenced core tests
 -----------------------------------

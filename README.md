@@ -115,7 +115,7 @@ weakness.
 | page re-encryption, 60-cycle memory, metadata cached | at most 900 cycles | 790 cycles | `make test` (`reenc_perf`) |
 | page re-encryption after a metadata clean-and-invalidate, from the overflowing increment | at most 900 cycles | 851 cycles | `make test` (`to_reenc_cold`) |
 | reads of other pages during a page re-encryption | at least 70% of normal throughput | 69% (missed; best 70.0% once, see known issues) | `make test` (`reenc_perf`, a known failure) |
-| fault campaign, 2,000 faults | at least 99.5% detected, logged and recovered | 40 of 40 in shards 0 and 6 (not run to 2,000, see known issues) | `make faults` (shards run alone) |
+| fault campaign, 2,000 faults | at least 99.5% detected, logged and recovered | 599 of 600 in shards 0 to 29 (not run to 2,000, see known issues) | `make faults` (shards run with `make test`) |
 | many snoop answers lost for good | grants and throughput as before the losses | 0.492 lines per cycle before and after 75 lost answers | `make test` (`to_lost_snoops`) |
 | first credit after reset release | after the 512-cycle clear | 516 cycles | `make test` (`smoke`) |
 | clock at the ASAP7 slow corner, full size | 450 MHz | +5.97 ps slack on the layout estimate, -384.3 ps on an ideal clock, on an intermediate state of this release (missed on an ideal clock; later changes timed only by unit, see known issues) | `make synth` |
