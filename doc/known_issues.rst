@@ -123,9 +123,9 @@ Missed targets
    * - A campaign of at least 2,000 injected faults is detected, logged
        and recovered as specified in at least 99.5% of cases
        (``make faults``)
-     - 40 of 40 faults in shards 0 and 6, each run alone with
-       ``make test`` (``TEST_LISTS``), and 19 of 20 in shard 0 before the
-       uncorrectable metadata tag fix. 2,000 not run
+     - 599 of 600 faults in shards 0 to 29 (99.83%), run two at a time with
+       ``make test`` (``TEST_LISTS``), nine fenced cores among them. 2,000
+       not run
      - The full campaign did not run to its end, see the fault campaign in
        the verification document
    * - Layout of the metadata cache (``make pnr PNR_TOP=nhn_md``) with no
