@@ -74,8 +74,15 @@ Built and tested in this release:
 - the snoop filter with SECDED, post-reset clear, scrubber and repair after
   a snoop timeout
 - snoop engine with multicast, owner forwarding and dirty capture
-- snoop timeouts that return their trackers to the pool at once, drop late
-  answers by a kept generation and time out snoops that wait for a credit
+- snoop timeouts that return their trackers to the pool at once, time out
+  snoops that wait for a credit, and keep one abandoned snoop per tracker
+  and core, so that a late answer is never taken as current whatever its
+  delay
+- fences for cores that can no longer be trusted to answer (a missed
+  FlushDone, a silent core during a region initialization, a line that
+  finds the table of poisoned lines full, a second abandoned snoop of one
+  tracker), decided at the request decision, with a record each; entries
+  and recovery clears that list a fenced core as holder poison the line
 - AXI4 memory port with read reordering, ID steering and one retry of
   SLVERR and DECERR
 - error unit with 16 records, merging, overflow, lockdown and interrupt,
@@ -96,6 +103,9 @@ Built and tested in this release:
   flush-mode WriteBack and Evict, SnpFlushAll to every core, a filter clear
   that keeps poison marks, and replay, with a FlushDone timeout that fences
   a silent core until reset
+- an exact order point for the metadata lockdown after an uncorrectable
+  tag, a data path that takes nothing before its enable after reset, and a
+  report for a second fault on an epoch or root counter in its repair cycle
 - a table of 16 poisoned lines outside the filter, so that a lost write or a
   timed-out victim gives poison instead of stale data
 - correctable errors corrected and counted without taking error records
