@@ -44,7 +44,8 @@ ci:
 	$(MAKE) --no-print-directory test || failed="$$failed test"; \
 	$(MAKE) --no-print-directory -k elab || failed="$$failed elab"; \
 	$(MAKE) --no-print-directory mutants || failed="$$failed mutants"; \
-	echo "ci: $${failed:+failed:}$${failed:-lint, test, elab and mutants passed}"; \
+	$(MAKE) --no-print-directory formal || failed="$$failed formal"; \
+	echo "ci: $${failed:+failed:}$${failed:-lint, test, elab, mutants and formal passed}"; \
 	cat $(BUILD)/test/summary.txt 2>/dev/null || echo "test: no summary"; \
 	test -z "$$failed"
 

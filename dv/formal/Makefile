@@ -11,7 +11,7 @@ OUT := $(abspath $(BUILD))
 PROOF_TIME_LIMIT ?= 900
 
 # Proofs run side by side, the longest first
-FORMAL_JOBS ?= 8
+FORMAL_JOBS ?= $(shell nproc)
 MAKEFLAGS += -j$(FORMAL_JOBS)
 
 PROOFS := \
