@@ -53,11 +53,13 @@ make ci
 ```
 
 It runs `lint` (Verilator and slang on both shipped sizes), `test` (every
-unit and top-level test), `elab` (synthesis lint) and `mutants`. Other
-targets are `model` (protocol models), `synth` (full-size synthesis and
-timing), `pnr` (layout at the reduced size, whole or one unit by
-`PNR_TOP`), `gate` (the smoke test on the netlist), `coverage`, `faults`
-(the fault injection campaign) and `fmt`. `tools/README.rst` lists the tool
+unit and top-level test), `elab` (synthesis lint), `mutants` and `formal`
+(the proofs). Other targets are `model` (protocol models), `synth`
+(full-size synthesis and timing of the whole block, flat, in one run),
+`synth-layout` (the whole block at the layout size, for `gate`), `pnr`
+(layout at the reduced size, whole or one unit by `PNR_TOP`), `gate` (the
+smoke test on the netlist), `coverage`, `faults` (the fault injection
+campaign) and `fmt`. `tools/README.rst` lists the tool
 that runs each step and its version. The layout size is selected with the
 macro `NHN_LAYOUT` (256 snoop filter sets and an 8 KiB metadata cache), and
 `doc/layout.rst` describes the layout.
