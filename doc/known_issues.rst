@@ -427,3 +427,11 @@ Weaknesses
      - Runs then print "starting anew" and take about ten times as long,
        so they can hit the 300 s limit of ``make test``. It was seen only
        with far more runs than cores
+   * - The second sweep of ``err_same_cycle_reports`` moves each read to a
+       new tracker by holding others busy
+     - Core 1 loses the read's snoop in every step and may lose only one
+       per tracker, or it is fenced. The specification leaves free which
+       tracker a request gets, so core 2 holds one more tracker in each
+       step, which moves the read to a new tracker while free trackers are
+       given out in index order. With another order core 1 would answer a
+       snoop, and the test would fail with a set-up message

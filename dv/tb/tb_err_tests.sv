@@ -15,6 +15,7 @@ module tb_err_tests;
   localparam region_t RegionRefused = 6'd9;
   localparam int unsigned CryLatency = 16;
   localparam int unsigned EvtRecovery = 28;
+  localparam logic [ApbAddrW-1:0] RegFenced = 12'h03C;
 
   // Tests of this module
   string known[$] = '{
@@ -175,16 +176,46 @@ module tb_err_tests;
     tb_ref_pkg::poison_allowed.delete(a);
   endtask
 
-  task automatic timeout_vs_write(input int signed offset, output int signed distance);
+  // Keep trackers busy: core 2 reads fresh lines and holds its CompAcks
+  task automatic hold_trackers(input int unsigned count, output line_addr_t held[$]);
+    held.delete();
+    if (count == 0) return;
+    tb_top.core_response_hold(2, 1);
+    for (int unsigned i = 0; i < count; i++) begin
+      tb_result_t r;
+      held.push_back(fresh_line());
+      request(2, ReqReadShared, held[i], r);
+      tb_check(r.done && r.got_data && !r.poison, $sformatf(
+               "core 2 could not read %h to hold its tracker", held[i]));
+    end
+  endtask
+
+  task automatic release_trackers(input line_addr_t held[$]);
+    tb_result_t r;
+    tb_top.core_response_hold(2, 0);
+    tb_top.quiesce(5000);
+    foreach (held[i]) evict(2, held[i], r);
+  endtask
+
+  // Core 1 loses the snoop of each step for good, but never a second one of the same tracker,
+  // because that would fence it. Trackers held by core 2 move the read to a tracker that core 1
+  // has not lost an answer of yet.
+  task automatic timeout_vs_write(input int signed offset, input int unsigned hold,
+                                  output int signed distance);
     tb_result_t rc;
     tb_result_t rd;
+    line_addr_t held[$];
+    snp_msg_t lost;
+    int unsigned lost_before = tb_top.gen_core[1].u_bfm.snoops_dropped;
     line_addr_t c = fresh_line();
     line_addr_t d = fresh_line();
+    hold_trackers(hold, held);
     tb_top.u_tests.make_unique(c, 1, 1);
     tb_top.u_tests.make_unique(d, 3, 1);
     tb_ref_pkg::poison_allowed[c] = 1;
     tb_ref_pkg::poison_allowed[d] = 1;
-    tb_top.core_snoop_fault(1, 1, 0);
+    tb_top.gen_core[1].u_bfm.drop_percent = 100;
+    tb_top.gen_core[1].u_bfm.drop_once_per_tracker = 1;
     tb_top.u_mem.inject(1, d, AxiSlvErr, 2);
     fork
       begin
@@ -196,14 +227,32 @@ module tb_err_tests;
         evict(3, d, rd);
       end
     join
+    tb_top.gen_core[1].u_bfm.drop_percent = 0;
+    tb_top.gen_core[1].u_bfm.drop_once_per_tracker = 0;
+    release_trackers(held);
     tb_top.quiesce(5000);
+
+    // Check that core 1 lost exactly the snoop of the read
+    tb_check(tb_top.gen_core[1].u_bfm.snoops_dropped == lost_before + 1, $sformatf(
+             "core 1 lost %0d snoops with %0d trackers held, expected the one of %h (test set-up)",
+             tb_top.gen_core[1].u_bfm.snoops_dropped - lost_before,
+             hold,
+             c
+             ));
+    lost.addr = '0;
+    lost.trk  = '0;
+    if (tb_top.gen_core[1].u_bfm.snoops_dropped != lost_before)
+      lost = tb_top.gen_core[1].u_bfm.dropped_snoops[$];
+    tb_check(lost.addr == c, $sformatf(
+             "core 1 lost a snoop of %h, expected the one of %h", lost.addr, c));
     tb_check(rc.done && rc.poison, $sformatf("read of %h with a dropped snoop not poisoned", c));
     tb_check(rd.done && rd.got_writego, $sformatf("WriteBack of %h without WriteGo", d));
     distance = int'(rc.t_issue + Timeout) - int'(wr_err_t[d]);
     tb_info($sformatf(
-            "offset %0d: timeout of %h due at %0d, second SLVERR of %h at %0d (%0d apart)",
+            "offset %0d: timeout of %h on tracker %0d due at %0d, second SLVERR of %h at %0d (%0d apart)",
             offset,
             c,
+            lost.trk,
             rc.t_issue + Timeout,
             d,
             wr_err_t[d],
@@ -260,10 +309,10 @@ module tb_err_tests;
     tb_info("err_same_cycle_reports: snoop timeout of one line against a write failure of another");
     short_timeout();
     closest = 1000;
-    timeout_vs_write(0, distance);
+    timeout_vs_write(0, 0, distance);
     centre = distance;
     for (int signed k = -6; k <= 6; k++) begin
-      timeout_vs_write(centre + k, distance);
+      timeout_vs_write(centre + k, 7 + k, distance);
       if ((distance < 0 ? -distance : distance) < (closest < 0 ? -closest : closest))
         closest = distance;
     end
@@ -271,6 +320,11 @@ module tb_err_tests;
             "err_same_cycle_reports: closest timeout and write failure %0d cycles apart", closest));
     tb_check(closest == 0,
              "err_same_cycle_reports: the sweep never put the timeout and the write failure in one cycle");
+    tb_top.u_apb.read(RegFenced, value);
+    tb_check(value[NumCores-1:0] == '0, $sformatf(
+             "err_same_cycle_reports: FENCED reads %h after one lost answer per tracker",
+             value[NumCores-1:0]
+             ));
     tb_top.u_mem.set_latency(10, 10, 10, 10);
     tb_top.u_apb.write(RegSnpTimeout, 32'h1000);
     tb_top.agent_set_keyid(1, 6'd40);
