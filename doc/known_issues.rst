@@ -13,14 +13,6 @@ Features not built
 
    * - Feature
      - State
-   * - Whole-block synthesis at the layout size and the gate-level smoke
-       test (``make synth-layout``, ``make gate``)
-     - Not run to the end. The synthesis ran over 75 minutes on a shared
-       machine without finishing, and an earlier run was ended by the
-       machine running out of memory. ``make gate`` was checked only with
-       the RTL in the netlist's place (``smoke`` passed, the control
-       outputs were known in every cycle after reset), which proves the
-       testbench wiring and not the netlist
    * - Layout of every unit (``make pnr PNR_TOP=<unit>``)
      - The whole block at the layout size is too large to lay out in one
        run here (the metadata cache alone has 131,547 cells), so it is laid
