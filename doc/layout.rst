@@ -130,6 +130,10 @@ timing. Every register of the netlist starts unknown. ``dv/gate/nhn_top.sv``
 stands in for the home node under the testbench. It holds the netlist and
 checks at every clock from the first reset release on that every control
 output is known (credits, valids, AXI ready outputs, the APB response and
-the interrupt). The scopes that fault-injection tests reach are absent from
-a netlist, so the stand-in gives each of them a task that fails the test if
-it is called. The target is not part of CI, because it is slow.
+the interrupt). The testbench is built with ``NHN_GATE`` defined, which
+leaves out the test modules and cover points that reach inside the design,
+so only the tests of ``dv/tb/tb_tests.sv`` run on a netlist. The filter RAM
+that one of those tests flips is absent from a netlist, so the stand-in
+gives it a task that fails the test if it is called. The target is not part
+of CI, because its synthesis (``make synth-layout``, 666,000 cells) takes
+about twelve minutes on eight cores.
