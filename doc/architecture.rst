@@ -437,7 +437,8 @@ Types, layout helpers and counter compositions are in ``nhn_mp_pkg``.
 
 Tracker side of the data path
    The trackers issue ``mrd_req`` and ``mwr_req`` (``mem_req_t``: slot, AXI
-   address and the key ID that owns the data) and read their data buffer slot
+   address, the key ID that owns the data, the port, and ``unique_wr`` for the
+   write of a WriteUnique) and read their data buffer slot
    through ``buf_rd``. ``nhn_mp_data`` looks up the region of each request.
    A plaintext request passes to the memory port in the same cycle, and its
    beats and buffer reads pass back unchanged. No request is taken, and none
@@ -454,7 +455,10 @@ Tracker side of the data path
    of its own. A write to a region that is initializing or locked is
    discarded and reported done without error. So is a write whose region
    becomes initializing or locked after the data path took it and before its
-   encrypt result returns. The unit keeps one operation
+   encrypt result returns. A write with ``unique_wr`` is reported done with
+   ``err`` and ``mp_fail`` instead, unless its region is initializing, so
+   that the WriteUnique gets Comp with ``err``. The operation table registers
+   that choice per entry beside the blocked flag. The unit keeps one operation
    entry per tracker, so it never refuses a request, and two pairs of
    line-buffer RAMs: ciphertext from memory, and results of the engine for
    delivery and for the memory port's write reads. Beats that it delivers to

@@ -1631,6 +1631,14 @@ region. No counter is taken and nothing of the region is written to DRAM.
 Every other request to the region is refused. A WriteBack under a locked key
 ID to a region that is not locked is written as usual.
 
+A WriteUnique that was decided before its region was locked down is never
+discarded as a WriteBack is. If the lock takes effect before the line is
+written to memory, the WriteUnique gets Comp with ``err`` and nothing is
+written, even after it got WriteGo and sent its WriteData. Otherwise it gets
+Comp without ``err`` once the write has completed. So a Comp without ``err``
+always means that the data is in memory. Only a region that is initializing
+drops such a write with Comp without ``err``, as Page re-encryption gives.
+
 An initialization does not rebuild level-7 nodes or root counters. A region
 that was locked down because of a level-7 node or a root counter can
 therefore lock down again after its initialization, when the block next

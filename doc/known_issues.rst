@@ -92,16 +92,6 @@ and counts it apart.
    * - ``to_wb_int_throughput``
      - Encrypted WriteBacks from four cores in an integrity region reach
        0.100 lines per cycle against 0.30 (see Missed targets)
-   * - ``mpord_md_tag_lockdown``
-     - A full-mask WriteUnique decided two to four cycles after the read that
-       finds an uncorrectable metadata tag gets WriteGo and then Comp without
-       ``err`` about 28 cycles after its request, but its data never reaches
-       memory, so the write is lost. It must fail with Comp and ``err``. The
-       write reaches the memory protection data path a few cycles after
-       REGION_LOCK rose, and the data path discards it as it discards a
-       locked region's WriteBack data, with a done event that carries no
-       error, so the tracker sends Comp without ``err``. The reads behind the
-       one that found the tag are refused as they must be
    * - Mutant 30 (``nhn_trk_table.sv``, CompData of a timed-out tracker),
        waived
      - No test kills it. It only changes the CompData fields of a tracker
@@ -346,6 +336,12 @@ Weaknesses
    * - A WriteUnique with a Unique holder reads memory only after the holder
        answers without data
      - Correct, but slower than reading in parallel
+   * - A WriteUnique failed by a region lockdown marks its line poisoned
+     - The trackers treat every failed write as a lost one and send a poison
+       mark, which takes a line of the table of poisoned lines while the line
+       has no filter entry. In a locked region the mark cannot be seen, because
+       every read is refused until an initialization clears it, but many such
+       failures can fill the table
    * - The AXI memory must be reset with the block
      - A response left over from before a reset would be taken for a new
        transaction on that ID (the assertions flag it)

@@ -78,7 +78,8 @@ module nhn_md_mshr_req
           slot: trk_idx_t'(rd_idx_o),
           addr: links_i[rd_idx_o].addr,
           keyid: tree_keyid_i,
-          port: '0
+          port: '0,
+          unique_wr: 1'b0
       };
     end else if (rd_req_ready_i) begin
       rd_req_valid_o <= 1'b0;
@@ -115,7 +116,8 @@ module nhn_md_mshr_req
           slot: trk_idx_t'(wr_idx_o),
           addr: links_i[wr_idx_o].addr,
           keyid: tree_keyid_i,
-          port: '0
+          port: '0,
+          unique_wr: 1'b0
       };
     end else if (wr_req_ready_i) begin
       wr_req_valid_o <= 1'b0;

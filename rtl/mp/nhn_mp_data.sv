@@ -130,6 +130,8 @@ module nhn_mp_data
   mem_req_t                      take_req;
   logic                          take_write;
   logic                          take_blocked;
+  logic                          take_unique;
+  logic                          take_refused;
   logic                          take_integrity;
   op_t                           take_op;
 
@@ -254,6 +256,11 @@ module nhn_mp_data
   assign take_write = wr_first;
   assign take_req = wr_first ? mwr_req_i : mrd_req_i;
   assign take_blocked = wr_first ? wr_blocked : rd_blocked;
+  assign take_unique = !reenc_first && wr_first && mwr_req_i.unique_wr;
+
+  // A WriteUnique may not lose its data silently, so in a locked region its
+  // write fails. Only an initialization discards it as a WriteBack's.
+  assign take_refused = take_unique && !region_init_i[wr_region];
   assign take_integrity = wr_first ? (region_mode_i[wr_region] == ModeIntegrity) :
       (region_mode_i[rd_region] == ModeIntegrity);
 
@@ -299,7 +306,9 @@ module nhn_mp_data
       if (!take_blocked) begin
         take_op.phase = PhCtr;
       end else if (take_write) begin
-        take_op.phase = PhDone;
+        take_op.phase        = PhDone;
+        take_op.done_err     = take_refused;
+        take_op.done_mp_fail = take_refused;
       end else begin
         take_op.phase        = PhBeat0;
         take_op.zero         = 1'b1;
@@ -344,6 +353,7 @@ module nhn_mp_data
       .rst_ni           (rst_ni),
       .take_i           (take_any),
       .take_op_i        (take_op),
+      .take_unique_i    (take_unique),
       .ctr_load_i       (reenc_req_valid_i),
       .take_ctr_i       (reenc_req_i.old_ctr),
       .free_any_o       (free_any),

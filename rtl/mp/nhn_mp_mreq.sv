@@ -113,7 +113,8 @@ module nhn_mp_mreq
           slot: op_i[my_rd_idx].slot,
           addr: line_axi_addr(op_i[my_rd_idx].line),
           keyid: op_i[my_rd_idx].keyid,
-          port: op_i[my_rd_idx].port
+          port: op_i[my_rd_idx].port,
+          unique_wr: 1'b0
       };
     end else begin
       mem_mrd_req_o = mrd_req_i;
@@ -123,7 +124,8 @@ module nhn_mp_mreq
           slot: op_i[my_wr_idx].slot,
           addr: line_axi_addr(op_i[my_wr_idx].line),
           keyid: op_i[my_wr_idx].keyid,
-          port: op_i[my_wr_idx].port
+          port: op_i[my_wr_idx].port,
+          unique_wr: 1'b0
       };
     end else begin
       mem_mwr_req_o = mwr_req_i;

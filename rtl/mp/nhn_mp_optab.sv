@@ -12,6 +12,7 @@ module nhn_mp_optab
     // New operation, its first counter and its first step
     input  logic                              take_i,
     input  op_t                               take_op_i,
+    input  logic                              take_unique_i,
     input  logic                              ctr_load_i,
     input  cry_ctr_t                          take_ctr_i,
     output logic                              free_any_o,
@@ -113,7 +114,10 @@ module nhn_mp_optab
   logic                         dlv_take;
   op_idx_t                      dlv_idx;
   op_mask_t                     blocked_q;
+  op_mask_t                     unique_q;
+  op_mask_t                     refused_q;
   logic                         cry_blocked;
+  logic                         cry_refused;
 
   // Page drain
   op_mask_t                     on_page_q;
@@ -139,7 +143,8 @@ module nhn_mp_optab
           slot: take_op_i.slot,
           addr: line_axi_addr(take_op_i.line),
           keyid: take_op_i.keyid,
-          port: take_op_i.port
+          port: take_op_i.port,
+          unique_wr: take_unique_i
       };
 
   // Steps that wait for a shared resource, kept in flops taken from the next
@@ -184,18 +189,29 @@ module nhn_mp_optab
   // whose region is initialized during its re-encryption. The region state
   // of every entry is registered so that a crypto result selects one flag,
   // and the cycle of delay only lets a write under the old epoch through.
+  // A WriteUnique's write dropped for a lock fails instead, as at its take.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       blocked_q <= '0;
+      unique_q  <= '0;
+      refused_q <= '0;
     end else begin
       for (int i = 0; i < NumOps; i++) begin
-        blocked_q[i] <= region_init_i[line_region(op_q[i].line)] ||
-            region_locked_i[line_region(op_q[i].line)];
+        blocked_q[i] <= region_init_i[line_region(
+            op_q[i].line
+        )] || region_locked_i[line_region(
+            op_q[i].line
+        )];
+        refused_q[i] <= unique_q[i] && !region_init_i[line_region(op_q[i].line)];
+        if (free_onehot[i]) begin
+          unique_q[i] <= take_unique_i;
+        end
       end
     end
   end
 
   assign cry_blocked = blocked_q[cry_op];
+  assign cry_refused = refused_q[cry_op];
 
   always_comb begin
     op_d = op_q;
@@ -319,7 +335,9 @@ module nhn_mp_optab
           op_d[i].err_todo     = mac_mismatch;
           op_d[i].err_cls      = ErrDataMac;
         end else if (op_q[i].write && cry_blocked) begin
-          op_d[i].phase = PhDone;
+          op_d[i].phase        = PhDone;
+          op_d[i].done_err     = cry_refused;
+          op_d[i].done_mp_fail = cry_refused;
         end else if (op_q[i].write) begin
           op_d[i].phase    = PhMem;
           op_d[i].mem_todo = 1'b1;

@@ -347,12 +347,15 @@ package nhn_pkg;
   } trk_alloc_t;
 
   // Memory port requests. keyid is the key ID that owns the line's data and
-  // port the agent whose request it serves, for error records.
+  // port the agent whose request it serves, for error records. unique_wr
+  // marks the memory write of a WriteUnique, which must fail rather than be
+  // discarded when its region is locked.
   typedef struct packed {
     trk_idx_t  slot;
     axi_addr_t addr;
     keyid_t    keyid;
     port_idx_t port;
+    logic      unique_wr;
   } mem_req_t;
 
   typedef struct packed {

@@ -55,14 +55,16 @@ module nhn_trk_issue
           slot: trk_idx_t'(t),
           addr: line_axi_addr(req_i[t].addr),
           keyid: req_i[t].keyid,
-          port: req_i[t].port
+          port: req_i[t].port,
+          unique_wr: 1'b0
       };
       mwr_want_o[t] = trk_i[t].run && trk_i[t].mwr_todo;
       mwr_data_o[t] = '{
           slot: trk_idx_t'(t),
           addr: line_axi_addr(req_i[t].addr),
           keyid: req_i[t].keyid,
-          port: req_i[t].port
+          port: req_i[t].port,
+          unique_wr: is_unique_wr_i[t]
       };
 
       // Oldest kind of error first

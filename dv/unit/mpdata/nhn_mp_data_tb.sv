@@ -1127,7 +1127,8 @@ module nhn_mp_data_tb;
   endfunction
 
   task automatic run_op(input trk_idx_t slot, input bit write, input line_addr_t line,
-                        input keyid_t keyid, input line_data_t data, output result_t res);
+                        input keyid_t keyid, input line_data_t data, output result_t res,
+                        input bit unique_wr = 1'b0);
     slots[slot] = '{
         busy: 1,
         write: write,
@@ -1140,9 +1141,11 @@ module nhn_mp_data_tb;
     };
     if (write) begin
       trk_buf[slot] = data;
-      wr_queue.push_back('{slot: slot, addr: addr_of(line), keyid: keyid});
+      wr_queue.push_back('{slot: slot, addr: addr_of(line), keyid: keyid, port: '0,
+                         unique_wr: unique_wr});
     end else begin
-      rd_queue.push_back('{slot: slot, addr: addr_of(line), keyid: keyid});
+      rd_queue.push_back('{slot: slot, addr: addr_of(line), keyid: keyid, port: '0,
+                         unique_wr: 1'b0});
     end
     while (!slots[slot].done) @(posedge clk);
     res.done  = slots[slot].result;
@@ -1764,6 +1767,102 @@ module nhn_mp_data_tb;
     if (err_log.size() != 0) fail("discarded requests were reported");
   endtask
 
+  // Write a line of a blocked region as a WriteUnique or a WriteBack and
+  // check the done event. Nothing may reach memory either way.
+  task automatic blocked_write(input line_addr_t line, input bit unique_wr, input bit refused);
+    trk_idx_t slot;
+    result_t  res;
+    lock_line(line);
+    get_slot(slot);
+    run_op(slot, 1'b1, line, 6'd9, random_line(), res, unique_wr);
+    slot_taken[slot] = 0;
+    unlock_line(line);
+    if (refused && !(res.done.err && res.done.mp_fail))
+      fail($sformatf(
+           "%s of %h in a locked region done without error %p",
+           unique_wr ? "WriteUnique" : "WriteBack",
+           line,
+           res.done
+           ));
+    if (!refused && (res.done.err || res.done.mp_fail))
+      fail($sformatf(
+           "%s of %h discarded with error %p",
+           unique_wr ? "WriteUnique" : "WriteBack",
+           line,
+           res.done
+           ));
+  endtask
+
+  task automatic test_locked_unique();
+    line_addr_t  late   [          $];
+    line_data_t  stored [line_addr_t];
+    int unsigned writes;
+    int unsigned incrs;
+    $display("locked_unique: a WriteUnique fails in a locked region, a WriteBack is discarded");
+    writes = mem_wr_count;
+    incrs  = ctr_incrs;
+    for (int i = 0; i < 6; i++) begin
+      automatic line_addr_t l = make_line(RegLocked, 2, i);
+      automatic bit unique_wr = i[0];
+      fork
+        blocked_write(l, unique_wr, unique_wr);
+      join_none
+    end
+    wait fork;
+
+    // An initializing region discards both, without error
+    $display("locked_unique: initializing region discards both without error");
+    for (int i = 0; i < 6; i++) begin
+      automatic line_addr_t l = make_line(RegInit, 2, i);
+      automatic bit unique_wr = i[0];
+      fork
+        blocked_write(l, unique_wr, 1'b0);
+      join_none
+    end
+    wait fork;
+    drain();
+    if (mem_wr_count != writes || ctr_incrs != incrs)
+      fail("a blocked write reached memory or the serializer");
+`ifndef MPDATA_REAL_SER
+    // Writes taken before their region locks and dropped at their encrypt
+    // result. Only the serializer stand-in can hold their counters.
+    $display("locked_unique: region locked while the writes wait for their counters");
+    for (int round = 0; round < 2; round++) begin
+      late.delete();
+      for (int i = 0; i < 6; i++) late.push_back(make_line(RegLate, 30 + round, i));
+      foreach (late[i]) write_line(late[i], keyid_t'(i + 1), random_line());
+      drain();
+      foreach (late[i]) stored[late[i]] = mem_get(late[i]);
+      writes = mem_wr_count;
+      ctr_hold = 1;
+      ctr_hold_page = line_page(late[0]);
+      foreach (late[i]) begin
+        automatic line_addr_t l = late[i];
+        automatic bit unique_wr = i[0];
+        fork
+          blocked_write(l, unique_wr, unique_wr && round == 0);
+        join_none
+      end
+      while (ctr_parked.size() < late.size()) @(posedge clk);
+      @(negedge clk);
+      region_locked[RegLate] = 1'b1;
+      if (round == 1) region_init[RegLate] = 1'b1;
+      repeat (2) @(posedge clk);
+      ctr_hold = 0;
+      wait fork;
+      drain();
+      if (mem_wr_count != writes) fail("a write dropped at its encrypt result reached memory");
+      foreach (late[i]) begin
+        if (mem_get(late[i]) !== stored[late[i]]) fail($sformatf("line %h changed", late[i]));
+      end
+      @(negedge clk);
+      region_locked[RegLate] = 1'b0;
+      region_init[RegLate]   = 1'b0;
+    end
+`endif
+    if (err_log.size() != 0) fail("blocked writes were reported by the data path");
+  endtask
+
   task automatic test_overflow();
     line_addr_t line;
     line_data_t old;
@@ -2009,7 +2108,7 @@ module nhn_mp_data_tb;
         beats: '0,
         result: '0
     };
-    req = '{slot: slot, addr: addr_of(line), keyid: kid_of(line), port: '0};
+    req = '{slot: slot, addr: addr_of(line), keyid: kid_of(line), port: '0, unique_wr: 1'b0};
     rd_queue.push_back(req);
     mrd_req_valid = 1'b1;
     mrd_req = req;
@@ -2647,6 +2746,7 @@ module nhn_mp_data_tb;
       "cipher_flip": test_cipher_flip();
       "mem_error": test_mem_error();
       "init_discard": test_init_discard();
+      "locked_unique": test_locked_unique();
       "overflow": test_overflow();
       "page_writes": test_page_writes();
       "md_fail": test_md_fail();
