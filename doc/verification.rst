@@ -411,6 +411,13 @@ figures below. The campaign's target of 2,000 faults has not been run.
        91 dropped snoop responses)
      - 599 (99.83%)
      - one metadata clean-and-invalidate that does not end (shard 15)
+   * - with the metadata MSHR reserve of MAC lines at zero, the whole
+       campaign (``make faults``, four shards at a time)
+     - 0 to 99
+     - 2,000 (600 DRAM flips, 280 replays, 525 SRAM flips, 280 memory
+       errors, 315 dropped snoop responses)
+     - 2,000 (100%)
+     - none
 
 Before the change, every dropped snoop response was missed at the tracker
 probe. Its poison or error Comp and its record were right, but each one left
@@ -437,6 +444,12 @@ core and passed every check listed above. A shard of 20 faults took 30 to
 180 seconds. A copy of the campaign that expected every bit of FENCED
 inverted and data for the fenced core's reads was run on shard 8, and those
 checks reported their misses.
+
+The whole campaign ran in 2,065 seconds with four shards at a time beside
+other work on an eight-core machine, on this release before the last change
+to a WriteUnique whose region is locked after its decision. Each of the 33
+fault kinds of the summary was injected between 35 and 106 times and caught
+every time.
 
 The miss that remains lies in the block. In shard 15 (seed 9115), fault 10
 is an AXI error on a leaf counter line read, and its set-up has core 0
