@@ -447,7 +447,7 @@ checks reported their misses.
 
 The whole campaign ran in 2,065 seconds with four shards at a time beside
 other work on an eight-core machine, on this release before the last change
-to a WriteUnique whose region is locked after its decision. Each of the 33
+to a WriteUnique whose region is locked after its decision. Each of the 32
 fault kinds of the summary was injected between 35 and 106 times and caught
 every time.
 
