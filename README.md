@@ -136,6 +136,6 @@ weakness.
 | layout of the error unit | as above | passed: 15,782 cells, worst setup +533.2 ps (WC), worst hold +17.9 ps (BC), 0 unrouted nets, 0 violations, proved equal | `make pnr PNR_TOP=nhn_err_unit` (both layouts run before the latest unit changes were merged, not rerun) |
 | layout of the metadata cache (8 KiB, 5 RAM macros) | as above | missed: 200,537 cells, 0 unrouted nets, 0 violations, hold met, setup -60.8 ps at WC on the unit's `idle_o` output (see known issues) | `make pnr PNR_TOP=nhn_md` |
 | layout of the other units and of the whole block | as above | not run (see known issues) | `make pnr` |
-| smoke test on the netlist from unknown register values | passes, every control output known after reset | not run (see known issues) | `make gate` |
+| smoke test on the netlist from unknown register values | passes, every control output known after reset | passed, every control output known in each of the 302 cycles after reset release, on the netlist of the whole block at the layout size (665,935 cells, 12 minutes) synthesized from the RTL at the start of this release; the later RTL changes were not synthesized at the layout size | `make synth-layout`, `make gate` |
 | RTL line and branch coverage, top-level tests | at least 90% of lines and of branches, every cover point bin | not decided: 94.6% of lines, 91.1% of branches and 65 of 101 bins over 42 of 127 tests, on the design before this release's timeout changes (see `doc/coverage.rst`) | `make coverage` |
 | formal proofs | each property proved, bounded ones with their depth | grant bound (induction), credits (induction) and the tracker pool proved; serializer order to depth 12; tracker and error unit proofs not finished (see known issues) | `make formal` |
