@@ -157,18 +157,23 @@ Missed targets
        needs three such requests. The next step is a data array that can be
        read and written in one cycle (two banks, or a 1R1W array)
    * - 450 MHz at the ASAP7 slow corner, full size (``make synth``)
-     - +5.97 ps on the synthesis tool's layout estimate, -384.3 ps on an
-       ideal clock, 601,800 cells, on this release's pipeline changes before
-       the trackers', data path's, serializer's and metadata timing changes
-       were merged. Earlier: +4.5 ps and -569 ps at the start of this
-       release, -762, -297, -435 and -664 ps before
-     - No full-size run finished after the later changes: four runs were
-       stopped or ended by the machine running out of memory after 67 to
-       107 minutes on a machine loaded far beyond its cores. The worst 1,000
-       endpoints of the run above (down to -106.7 ps) lie in the memory
-       protection subsystem (965) and the trackers (35). The unit runs after
-       the changes are below; every path group of the last full-size list
-       has its RTL change made and none is confirmed at full size
+     - -346.8 ps on an ideal clock (+8.2 ps on the synthesis tool's layout
+       estimate), 705,922 cells and 130,681 registers, at the end of this
+       release. -387.9 ps (674,878 cells) at its start, when the worst 950
+       of the 1,000 worst endpoints were the snoop engine's late-answer
+       state. Earlier releases: -384.3, -569, -762, -297, -435 and -664 ps
+     - The whole block is synthesized flat in one run of about seven
+       minutes and 4.3 GiB on eight cores, since synthesis runs on every
+       core. The worst endpoints of the last run lie in memory protection:
+       the region state block's report pick (-346.8 ps, from the epoch lock
+       write flags through the new flags of owed reports into its
+       round-robin mask), the data path's memory write pick (-333.4 ps),
+       the metadata MSHRs' written flags (-265.5 ps), the data path's done
+       arbiters (-245.7 ps), the MSHR held flags (-241.5 ps) and set busy
+       flags (-237.3 ps), the line buffer's fetch pick (-231.9 ps), the
+       late-answer fence request (-227.9 ps) and the metadata park queue
+       (-224.3 ps). Total negative slack is -279,573 ps. The next step is
+       to register the request vectors in front of these round-robin picks
 
 .. list-table:: Timing of the changed units on their own, ideal clock (synthesis)
    :header-rows: 1
