@@ -81,6 +81,7 @@ module nhn_txn_formal
   logic                                         err_valid_o;
   err_report_t                                  err_o;
   logic                                         idle_o;
+  core_mask_t                                   fence_req_o;
 
   // Send every snoop on its link the cycle after the port takes it
   core_mask_t                                   snp_link_valid_i;

@@ -187,9 +187,10 @@ module nhn_txn_props
   cover property (@(posedge clk_i) disable iff (!rst_ni) victim && takes_over != '0);
 `else
   // Environment checks: the pipeline or testbench keeps the contract
-  `NHN_ASSERT(env_alloc_kind,
-              alloc_valid_i |-> alloc_i.kind inside {AllocActive, AllocWait, AllocPark, AllocPageWait}, clk_i,
-              rst_ni)
+  `NHN_ASSERT(
+      env_alloc_kind,
+      alloc_valid_i |-> alloc_i.kind inside {AllocActive, AllocWait, AllocPark, AllocPageWait},
+      clk_i, rst_ni)
   `NHN_ASSERT(env_alloc_free, alloc_valid_i |-> !busy_q[trk] || reenter_q[trk], clk_i, rst_ni)
   `NHN_ASSERT(env_reentry_line, alloc_valid_i && reenter_q[trk] |-> addr == cam_addr_o[trk], clk_i,
               rst_ni)
