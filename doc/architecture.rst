@@ -298,6 +298,22 @@ of those cycles the hold is raised by any registered SnpResp with ``dirty``
 set, before the match, to keep the match off the trackers' read issue. A
 current dirty answer therefore holds such reads for one cycle too.
 
+The trackers' memory read register is compared with the lines of every
+kept record and of every timed-out tracker that has not started again, 321
+compares of 30 bits, from that register to flops, while the read goes on to
+the data path. The result names the read's tracker, whether its line waits
+for a mark, and which cores still owe a SnpResp on it. The tracker poisons
+the read at its done event if the line waits for a mark, or if its requester
+owes the SnpResp and was the entry's Unique holder at the decision, and in
+that case it sends no removal, so the core stays listed and its next read is
+poisoned too. A read decided before a mark of its line is written and
+issued after it is caught by ``mark_hit``. The done event comes two or more
+cycles after the read leaves the register (assertion
+``read_done_after_compare``), so no memory read takes a cycle more. A
+WriteBack of the Unique holder whose WriteData comes without data sends a
+mark of its line before it retires, and so does a partial WriteUnique whose
+read is poisoned for its requester's owed SnpResp.
+
 A fenced core (``fenced`` from the recovery controller, or a fence requested
 here) gets no snoop. Stage C takes fenced cores out of the entry, so a new
 snoop can name a fenced target only when the fence took effect in the cycle

@@ -411,7 +411,8 @@ Further rules:
   after the AXI write response, so a later read of the line returns the new
   data.
 - A WriteBack's WriteData with ``valid`` low is dropped and nothing is
-  written.
+  written, and the line is marked poisoned in the cases that Snoop
+  timeouts gives.
 - A WriteBack of a line in the Unique holder's cache that is clean (state E)
   is not expected. Cores evict clean lines with Evict.
 - When a forwarding snoop's owner answers without data (its own WriteBack or
@@ -426,7 +427,8 @@ Further rules:
   opcode from any port, get Comp with ``err`` set and a protocol record.
 - A request from a core that the filter already lists as the Unique holder
   (ReadShared, ReadUnique) is served from memory like a miss, and the entry
-  stays Unique {R}.
+  stays Unique {R}. While the core owes an abandoned snoop of the line, the
+  read gets poison instead (Snoop timeouts).
 - A CleanUnique for a poisoned line is served as ReadUnique whatever the
   presence vector says, because a snoop timeout repair can list a core that
   has lost its copy. It therefore gets poisoned CompData.
@@ -581,7 +583,7 @@ requester must not cache the line. When the request was a caching read from
 a core, the home node removes the requester from the line's filter entry
 after its CompAck arrives and before the next request to the line is
 served, so a poisoned read never leaves the requester listed, nor its key ID
-as the line's owner.
+as the line's owner. The one exception is given in Snoop timeouts.
 
 A request that is refused gets poisoned CompData if it is a ReadShared,
 ReadUnique or ReadOnce, and Comp with ``err`` and no WriteGo if it is a
@@ -773,6 +775,44 @@ own has cleared the poison, and the snoop can then take a newer dirty copy
 from it. So a late SnpResp with ``dirty`` set marks its line poisoned again,
 as a failed data write does. Until that mark is written, a request on the
 line whose owner answers without data gets poison instead of a memory read.
+
+The core's own request for the line travels on the request channel and can
+overtake its late SnpResp, so memory can then hold data older than the
+core's last store. The home node therefore gives poison instead of memory's
+data to a memory read in two cases:
+
+- the read serves a request of a core that the line's entry listed as its
+  Unique holder at the decision, and that core still owes the SnpResp of an
+  abandoned snoop of the line
+- a late SnpResp with ``dirty`` set has arrived for the line, and its poison
+  mark has not yet been written
+
+Such a read is answered as a read of a poisoned line, without an error
+record: a ReadShared, ReadUnique, ReadOnce or CleanUnique served as
+ReadUnique gets poisoned CompData, and a WriteUnique with a partial mask
+gets Comp with ``err`` and writes nothing. In the first case a read leaves
+the entry listing the core as Unique holder, although the core caches
+nothing, so that each further read of the core is poisoned as well until the
+SnpResp arrives. A WriteUnique has removed the entry, so it marks the line
+poisoned instead, as a failed data write does. A core that the entry does
+not list as Unique holder gets memory's data, which is then the latest,
+because the core can take a newer copy only after a request that makes it
+the Unique holder.
+
+A memory read is checked when the home node issues it. That is at the
+earliest in the second cycle after the request's decision, and later when
+the read follows a snoop answered without data or waits for the memory
+protection data path. The check sees a SnpResp from the second cycle after
+it arrives on ``arsp_i``, in both cases. A read decided before the mark is
+written and issued after it gets poison too. For a request that reaches
+``req_i`` before the SnpResp arrives, the outcome is therefore free, and a
+test must accept both.
+
+The Unique holder sends WriteData with ``valid`` low after WriteGo only when
+an abandoned snoop has taken the line out of its writeback buffer, and that
+snoop's late dirty data is dropped. Such a WriteBack therefore marks its line
+poisoned, as a failed data write does, before the next request on the line
+is decided. This does not apply in flush mode or to a fenced core.
 
 When the timed-out snoop is a back-invalidation of a line of a region that
 is initializing (a back-invalidation of the purge, or of a victim of that

@@ -73,13 +73,6 @@ and counts it apart.
 
    * - Test
      - Reason
-   * - ``cex_late_snoop_own_read`` (M23 of the protocol model)
-     - A core that takes a back-invalidation after its timeout loses its new
-       store to it, and its own read of the line can overtake its late dirty
-       SnpResp on another channel. The entry still lists the core as Unique
-       holder, so the read is served from memory with data older than the
-       store and without poison. The specification has no rule that holds
-       or poisons such a read (``make model`` fails in ``coherence-late``)
    * - ``cex_flush_fence_dirty_line`` (M24 of the protocol model)
      - A core fenced for a missed FlushDone can hold lines dirty. The filter
        clear at the end of the recovery sequence drops their entries without
@@ -342,6 +335,29 @@ Weaknesses
        has no filter entry. In a locked region the mark cannot be seen, because
        every read is refused until an initialization clears it, but many such
        failures can fill the table
+   * - The protocol model does not carry the rule that closes M23
+     - The rule built gives poison to the Unique holder's own read while it
+       owes an abandoned snoop's SnpResp (and keeps it listed), to every read
+       while a late dirty answer's mark waits, and marks the line for the
+       holder's partial WriteUnique and for its WriteData without data. Poison
+       for every memory read while any record of the line owes its SnpResp
+       would also poison the core's read of a line that it no longer holds,
+       which ``cex_late_snoop_own_read`` forbids in its first read. Copies of
+       the message model were run by hand: with the rule built,
+       ``coherence-late`` passed (93,405 states), also at 6 requests (168,781
+       states), and so did ``coherence-timeout`` (172,380 states). Poison for
+       every read while a record owes failed ``coherence-late`` at 6
+       requests, with a WriteBack that a late snoop took out of the buffer.
+       The model in the project is unchanged, so ``make model`` still fails
+       in ``coherence-late``
+   * - A read poisoned because its line is owed still reads memory
+     - The compare runs beside the read's issue so that no read waits for it,
+       and the data that arrives is dropped
+   * - The Unique holder's own read is poisoned while it owes any abandoned
+       snoop of the line
+     - This holds also when the late answer will turn out clean, and for an
+       answer that is lost for good it holds while the entry lists the core,
+       until the core is fenced or the block is reset
    * - The AXI memory must be reset with the block
      - A response left over from before a reset would be taken for a new
        transaction on that ID (the assertions flag it)

@@ -44,6 +44,13 @@ module nhn_snoop_eng
     input  logic                            mark_done_i,
     output trk_mask_t                       mark_hit_o,
     output logic                            mark_hold_o,
+    // Memory read in the trackers' read register, and what its line owes
+    input  logic                            rd_valid_i,
+    input  trk_idx_t                        rd_trk_i,
+    input  line_addr_t                      rd_line_i,
+    output trk_mask_t                       rd_hit_o,
+    output logic                            rd_mark_o,
+    output core_mask_t                      rd_cores_o,
     // Cores to fence for a second abandoned snoop of one tracker
     output core_mask_t                      fence_req_o,
     // Tracker state
@@ -493,6 +500,12 @@ module nhn_snoop_eng
       .mark_done_i    (mark_done_i),
       .mark_hit_o     (mark_hit_o),
       .mark_hold_o    (mark_hold_o),
+      .rd_valid_i     (rd_valid_i),
+      .rd_trk_i       (rd_trk_i),
+      .rd_line_i      (rd_line_i),
+      .rd_hit_o       (rd_hit_o),
+      .rd_mark_o      (rd_mark_o),
+      .rd_cores_o     (rd_cores_o),
       .idle_o         (late_idle)
   );
 

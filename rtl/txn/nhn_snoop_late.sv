@@ -35,6 +35,14 @@ module nhn_snoop_late
     input  logic                             mark_done_i,
     output trk_mask_t                        mark_hit_o,
     output logic                             mark_hold_o,
+    // Memory read in the trackers' read register, and what its line still
+    // owes: a poison mark, or the SnpResp of each core
+    input  logic                             rd_valid_i,
+    input  trk_idx_t                         rd_trk_i,
+    input  line_addr_t                       rd_line_i,
+    output trk_mask_t                        rd_hit_o,
+    output logic                             rd_mark_o,
+    output core_mask_t                       rd_cores_o,
     output logic                             idle_o
 );
 
@@ -122,6 +130,17 @@ module nhn_snoop_late
   trk_idx_t                                      mark_pick_idx;
   trk_idx_t                                      mark_trk_q;
   core_mask_t                                    mark_cores_q;
+
+  // Lines that abandoned snoops still owe: a SnpResp, or the poison mark that
+  // a late dirty SnpResp asked for
+  core_mask_t    [NumTrackers-1:0]               kept_same;
+  trk_mask_t                                     cur_same;
+  logic                                          rd_mark;
+  core_mask_t                                    rd_cores;
+  logic                                          rd_hit_q;
+  trk_idx_t                                      rd_trk_q;
+  logic                                          rd_mark_q;
+  core_mask_t                                    rd_cores_q;
 
   // A fence requested here holds from the cycle after the request, as the
   // recovery controller's register does
@@ -399,6 +418,51 @@ module nhn_snoop_late
       mark_hit_o[t] = (mark_valid_q || mark_flight_q || mark_tail_q) && (addr_i[t] == mark_addr_q);
     end
   end
+
+  // Compare the read waiting in the trackers' read register with the line of
+  // every abandoned snoop. A core can take such a snoop after it has fetched
+  // and changed the line again, and its own read is not ordered behind the
+  // late SnpResp, so memory can be older than its last store. The trackers
+  // poison the read while its line waits for a mark, or while the requester
+  // owes the SnpResp and was listed as the line's Unique holder. The compare
+  // runs from the read register to flops, beside the read's issue, and the
+  // result is in place before the read's done event.
+  always_comb begin
+    rd_mark  = (mark_valid_q || mark_flight_q || mark_tail_q) && (mark_addr_q == rd_line_i);
+    rd_cores = '0;
+    for (int t = 0; t < NumTrackers; t++) begin
+      cur_same[t] = tmo_i[t] && (addr_i[t] == rd_line_i);
+      if (cur_same[t]) begin
+        rd_mark  = rd_mark || (mark_cur_q[t] != '0);
+        rd_cores = rd_cores | owe_rsp_q[t];
+      end
+      for (int c = 0; c < NumCores; c++) begin
+        kept_same[t][c] = kept_addr_q[t][c] == rd_line_i;
+        if (kept_same[t][c]) begin
+          rd_mark     = rd_mark || kept_mark_q[t][c];
+          rd_cores[c] = rd_cores[c] || kept_rsp_q[t][c];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_hit_q   <= 1'b0;
+      rd_trk_q   <= '0;
+      rd_mark_q  <= 1'b0;
+      rd_cores_q <= '0;
+    end else begin
+      rd_hit_q   <= rd_valid_i && (rd_mark || (rd_cores != '0));
+      rd_trk_q   <= rd_trk_i;
+      rd_mark_q  <= rd_mark;
+      rd_cores_q <= rd_cores;
+    end
+  end
+
+  assign rd_hit_o   = rd_hit_q ? trk_mask_t'(1) << rd_trk_q : '0;
+  assign rd_mark_o  = rd_mark_q;
+  assign rd_cores_o = rd_cores_q;
 
   // A kept generation is never the current or the next one of its tracker
   for (genvar t = 0; t < NumTrackers; t++) begin : g_kept_check

@@ -34,6 +34,10 @@ module nhn_trk_table
     // Lines marked poisoned by a late dirty answer
     input  trk_mask_t                       mark_hit_i,
     input  logic                            mark_hold_i,
+    // What the line of the read in the read register owes
+    input  trk_mask_t                       rd_hit_i,
+    input  logic                            rd_mark_i,
+    input  core_mask_t                      rd_cores_i,
     // Requests to the output picks and what they took
     output trk_mask_t                       mrd_want_o,
     output mem_req_t      [NumTrackers-1:0] mrd_data_o,
@@ -143,7 +147,19 @@ module nhn_trk_table
     for (int t = 0; t < NumTrackers; t++) begin
       trk_state_t n;
       logic       ack;
-      n   = trk_q[t];
+      logic       owed;
+      logic       owed_now;
+      logic       keep_now;
+      core_mask_t requester;
+      core_mask_t self_unique;
+      n = trk_q[t];
+      // Requester listed as the line's Unique holder at the decision
+      requester = core_bit(req_q[t].port);
+      self_unique = (!trk_q[t].victim && is_core_port(req_q[t].port) && trk_q[t].unique_before &&
+                     trk_q[t].holders_before == requester) ? requester : '0;
+      keep_now = rd_hit_i[t] && ((rd_cores_i & self_unique) != '0);
+      owed_now = keep_now || (rd_hit_i[t] && rd_mark_i);
+      owed = trk_q[t].mrd_owed || owed_now || (is_read[t] && (trk_q[t].poison || mark_hit_i[t]));
 
       ack = 1'b0;
       for (int p = 0; p < NumCores; p++) begin
@@ -181,8 +197,12 @@ module nhn_trk_table
         n.wd_in = trk_q[t].wd_in | ev_q[t].wd_beat;
         if (ev_q[t].wd_beat != '0 && !ev_q[t].wd_valid) begin
           n.wd_bad = 1'b1;
-          // Keep the mark of a poisoned line that a WriteBack without data emptied
-          if (is_writeback[t] && trk_q[t].poison) begin
+          // Keep the mark of a poisoned line that a WriteBack without data
+          // emptied. The Unique holder's WriteData comes without data only when
+          // an abandoned snoop took the line, whose late data is dropped, so
+          // that line is marked too.
+          if (is_writeback[t] && !trk_q[t].wd_bad && (trk_q[t].poison ||
+                                  (trk_q[t].flow == FlowWriteBack && !trk_q[t].wd_drop))) begin
             n.mark_todo = 1'b1;
           end
         end
@@ -205,19 +225,35 @@ module nhn_trk_table
           end
         end
 
-        // Memory read
+        // Memory read. A read whose line waits for a late dirty answer's mark,
+        // or whose requester owes an abandoned snoop of it, ends poisoned
+        // without a record, because memory can hold data older than the
+        // line's last store.
         if (mrd_take_i[t]) begin
           n.mrd_todo = 1'b0;
           n.mrd_busy = 1'b1;
         end
+        if (owed_now) begin
+          n.mrd_owed = 1'b1;
+        end
+        if (keep_now) begin
+          n.mrd_keep = 1'b1;
+        end
         if (mrd_done_valid_i && mrd_done_i.slot == trk_idx_t'(t)) begin
           n.mrd_busy = 1'b0;
           n.mrd_done = 1'b1;
-          n.mrd_err  = mrd_done_i.err;
+          n.mrd_err  = mrd_done_i.err || owed;
           // Memory protection records its own failures
           if (mrd_done_i.err) begin
             n.err_todo[ErrKindMemRead] = !mrd_done_i.mp_fail;
+          end
+          if (mrd_done_i.err || owed) begin
             n.comp_err = 1'b1;
+          end
+          // A partial WriteUnique of such a holder has removed the entry that
+          // kept its later reads poisoned, so it fails and marks the line
+          if (is_unique_wr[t] && (trk_q[t].mrd_keep || keep_now)) begin
+            n.mark_todo = 1'b1;
           end
         end
 
@@ -229,8 +265,11 @@ module nhn_trk_table
             n.cd_state = StateI;
           end
           // Stage D listed a caching requester that now gets poison, so take it out
-          // of the entry again. A timeout's own repair has already done so.
-          if (is_caching[t] && (trk_q[t].mrd_err || trk_q[t].cd_zero) && !snp_i[t].tmo) begin
+          // of the entry again. A timeout's own repair has already done so. A
+          // Unique holder poisoned for the abandoned snoop it owes stays listed,
+          // so that its next read is poisoned too until its answer arrives.
+          if (is_caching[t] && (trk_q[t].mrd_err || trk_q[t].cd_zero) && !snp_i[t].tmo &&
+              !trk_q[t].mrd_keep) begin
             n.rep_todo   = 1'b1;
             n.rep_remove = 1'b1;
           end
@@ -446,6 +485,10 @@ module nhn_trk_table
   `NHN_ASSERT(write_done_not_refused, mwr_done_valid_i |-> !mwr_done_i.wfail, clk_i, rst_ni)
   `NHN_ASSERT(read_done_not_refused, mrd_done_valid_i |-> !mrd_done_i.wfail, clk_i, rst_ni)
   for (genvar t = 0; t < NumTrackers; t++) begin : g_check
+    // The read's line compare is in place by its done event
+    `NHN_ASSERT(read_done_after_compare,
+                mrd_take_i[t] |=> !(mrd_done_valid_i && mrd_done_i.slot == trk_idx_t'(t)), clk_i,
+                rst_ni)
     `NHN_ASSERT(repair_with_way,
                 rep_want_o[t] && trk_q[t].rep_todo && !trk_q[t].rep_remove && !trk_q[t].rep_table |-> way_valid_i[t],
                 clk_i, rst_ni)

@@ -132,6 +132,10 @@ module nhn_txn
   logic                                      late_mark_done;
   trk_mask_t                                 mark_hit;
   logic                                      mark_hold;
+  line_addr_t                                rd_line;
+  trk_mask_t                                 rd_hit;
+  logic                                      rd_mark;
+  core_mask_t                                rd_cores;
   logic                                      mark_busy_q;
   logic                                      mark_late_q;
   logic                                      mark_use_late;
@@ -226,6 +230,9 @@ module nhn_txn
       .repair_done_trk_i(repair_done_trk_i),
       .mark_hit_i       (mark_hit),
       .mark_hold_i      (mark_hold),
+      .rd_hit_i         (rd_hit),
+      .rd_mark_i        (rd_mark),
+      .rd_cores_i       (rd_cores),
       .mrd_want_o       (mrd_want),
       .mrd_data_o       (mrd_data),
       .mrd_take_i       (mrd_take),
@@ -303,6 +310,8 @@ module nhn_txn
   assign drain_busy_o = drain_busy_q;
 
   // Snoops
+  assign rd_line = mrd_req_o.addr[PhysAddrW-1:LineOffsetW];
+
   nhn_snoop_eng u_snoop (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -331,6 +340,12 @@ module nhn_txn
       .mark_done_i     (late_mark_done),
       .mark_hit_o      (mark_hit),
       .mark_hold_o     (mark_hold),
+      .rd_valid_i      (mrd_req_valid_o),
+      .rd_trk_i        (mrd_req_o.slot),
+      .rd_line_i       (rd_line),
+      .rd_hit_o        (rd_hit),
+      .rd_mark_o       (rd_mark),
+      .rd_cores_o      (rd_cores),
       .fence_req_o     (fence_req_o),
       .gen_o           (gen),
       .view_o          (snp_view),

@@ -40,6 +40,8 @@ package nhn_txn_pkg;
     logic         mrd_busy;
     logic         mrd_done;
     logic         mrd_err;
+    logic         mrd_owed;
+    logic         mrd_keep;
     beat_mask_t   beat_in;
     beat_mask_t   base_in;
     beat_mask_t   wd_in;

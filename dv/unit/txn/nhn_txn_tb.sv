@@ -441,6 +441,14 @@ module nhn_txn_tb;
     exp_comp[p][txn] = '{valid: 1'b1, state: state, err: err_bit};
   endtask
 
+  // A WriteBack whose WriteData comes flagged invalid marks its line poisoned
+  task automatic expect_lost_data_mark(trk_idx_t t, line_addr_t addr, keyid_t owner);
+    repair_info_t info;
+    info       = '0;
+    info.owner = owner;
+    exp_rep.push_back('{trk: t, addr: addr, info: info});
+  endtask
+
   task automatic expect_wgo(port_idx_t p, txn_id_t txn, line_data_t data, bit data_valid);
     exp_wgo[p][txn] = '{valid: 1'b1, data: data, data_valid: data_valid};
   endtask
@@ -1430,7 +1438,9 @@ module nhn_txn_tb;
           exp_rep.delete(i);
         end
       end
-      if (!found) fail($sformatf("unexpected repair for tracker %0d", repair_trk));
+      if (!found)
+        fail($sformatf(
+             "unexpected repair for tracker %0d, line %h, %p", repair_trk, repair_addr, repair));
       rep_pending_trk.push_back(int'(repair_trk));
       rep_pending_due.push_back(cycle + repair_delay);
     end

@@ -352,6 +352,7 @@ task automatic test_writeback();
   $display("WriteBack whose data is flagged invalid");
   x = mk_alloc(31, ReqWriteBack, LineB, 2, 8'h32, FlowWriteBack);
   expect_wgo(2, 8'h32, random_line(), 1'b0);
+  expect_lost_data_mark(31, LineB, x.owner_before);
   push_alloc(x);
 
   $display("Lost WriteBack, Evict, error Comp, poisoned data, CleanUnique");
@@ -1195,6 +1196,7 @@ task automatic random_one(trk_idx_t t, line_addr_t a, ref int unsigned txn_next[
       valid = $urandom_range(3) != 0;
       x = mk_alloc(t, ReqWriteBack, a, core, txn, FlowWriteBack);
       expect_wgo(core, txn, w, valid);
+      if (!valid) expect_lost_data_mark(t, a, x.owner_before);
       mem_expect[a] = valid ? w : mem[a];
     end
     8: begin
@@ -1729,6 +1731,159 @@ task automatic test_late_dirty();
   check(writes_of(LineA) == 0, "late dirty data written");
   check(reads_of(LineA) == reads, "read of the old line while it is being marked");
   check(mark_log.size() == 1 && mark_log[0] == LineA, "one mark of the line");
+endtask
+
+// A read from memory for the core that owes an abandoned snoop's answer, made
+// while the entry lists that core as Unique holder, is poisoned until the
+// answer arrives, and so is every read of the line while the late dirty
+// answer's mark waits. Other reads of the line get memory's data.
+task automatic holder_read(trk_idx_t t, txn_id_t txn, bit poisoned);
+  trk_alloc_t x;
+  x                = mk_alloc(t, ReqReadShared, LineA, 0, txn, FlowRead);
+  x.mem_read       = 1'b1;
+  x.grant_state    = StateE;
+  x.holders_before = 4'b0001;
+  x.unique_before  = 1'b1;
+  x.owner_before   = 6'd8;
+  if (poisoned) begin
+    expect_cd(0, txn, StateI, 1'b1, '0);
+  end else begin
+    expect_cd(0, txn, StateE, 1'b0, mem[LineA]);
+  end
+  push_alloc(x);
+endtask
+
+// Tracker t takes core c's dirty line for a ReadUnique, and core c never answers
+task automatic lose_forward(trk_idx_t t, line_addr_t a, int c, port_idx_t port, txn_id_t txn);
+  trk_alloc_t x;
+  set_line(c, a, StateM, random_line());
+  knob[c].drop_resp = 1'b1;
+  knob[c].drop_data = 1'b1;
+  x                 = mk_alloc(t, ReqReadUnique, a, port, txn, FlowRead);
+  x.fwd             = 1'b1;
+  x.owner           = core_idx_t'(c);
+  x.snp_targets     = core_mask_t'(1) << c;
+  x.snp_op          = SnpUnique;
+  x.grant_state     = StateE;
+  x.way             = 4'd3;
+  x.holders_before  = core_mask_t'(1) << c;
+  x.unique_before   = 1'b1;
+  x.owner_before    = 6'd8;
+  expect_cd(port, txn, StateI, 1'b1, '0);
+  expect_err(ErrSnpTimeout, a, key_of(port), port);
+  exp_rep.push_back('{trk: t, addr: a,
+                    info: '{
+                        remove: 1'b0,
+                        core: '0,
+                        way: 4'd3,
+                        presence: core_mask_t'(1) << c,
+                        is_unique: 1'b1,
+                        owner: 6'd8
+                    }
+                    });
+  push_alloc(x);
+  drain();
+  knob[c].drop_resp = 1'b0;
+  knob[c].drop_data = 1'b0;
+endtask
+
+// A read from core 2 with no entry, made while a late dirty answer's mark of
+// its line waits
+task automatic marked_read(trk_idx_t t, line_addr_t a, txn_id_t txn);
+  trk_alloc_t x;
+  x             = mk_alloc(t, ReqReadShared, a, 2, txn, FlowRead);
+  x.mem_read    = 1'b1;
+  x.grant_state = StateE;
+  expect_cd(2, txn, StateI, 1'b1, '0);
+  expect_removal(t, a, 2);
+  push_alloc(x);
+endtask
+
+task automatic test_late_own_read();
+  trk_gen_t    gen_a;
+  trk_gen_t    gen_c;
+  trk_gen_t    gen_d;
+  int unsigned reads;
+  snp_timeout = 30;
+  mem[LineA]  = random_line();
+  mem[LineB]  = random_line();
+  mem[LineC]  = random_line();
+  mem[LineD]  = random_line();
+
+  $display("Core 0 never answers a SnpUnique of tracker 30, which times out");
+  lose_forward(30, LineA, 0, 1, 8'h30);
+  gen_a = last_gen[30];
+  check(kept_owes(30, 0, cycle), "core 0 does not owe the abandoned snoop");
+
+  $display("Core 0 reads the line as its Unique holder before tracker 30 starts again: poison");
+  reads = reads_of(LineA);
+  holder_read(31, 8'h31, 1'b1);
+  drain();
+  check(reads_of(LineA) == reads + 1, "the poisoned read did not reach memory once");
+
+  $display("Core 2, and core 0 with no entry, read the line from memory meanwhile");
+  run_read(32, ReqReadShared, LineA, 2, 8'h32);
+  drain();
+  run_read(33, ReqReadShared, LineA, 0, 8'h33);
+  drain();
+
+  $display("The record is kept when tracker 30 starts again, and still poisons the read");
+  run_read(30, ReqReadShared, LineB, 3, 8'h34);
+  drain();
+  check(kept_owes(30, 0, cycle), "the kept record of core 0 was dropped at the start");
+  holder_read(35, 8'h35, 1'b1);
+  drain();
+
+  $display("A partial WriteUnique of core 0 as Unique holder fails and marks the line");
+  begin
+    trk_alloc_t   w;
+    int unsigned  writes;
+    repair_info_t info;
+    writes           = writes_of(LineA);
+    w                = mk_alloc(38, ReqWriteUnique, LineA, 0, 8'h3D, FlowWriteUnique);
+    w.req.mask       = random_mask() & ~byte_mask_t'(1);
+    w.mem_read       = 1'b1;
+    w.holders_before = 4'b0001;
+    w.unique_before  = 1'b1;
+    w.owner_before   = 6'd8;
+    info             = '0;
+    info.owner       = 6'd8;
+    expect_wgo(0, 8'h3D, random_line(), 1'b1);
+    expect_comp(0, 8'h3D, StateI, 1'b1);
+    exp_rep.push_back('{trk: 38, addr: LineA, info: info});
+    push_alloc(w);
+    drain();
+    check(writes_of(LineA) == writes, "the failed WriteUnique wrote the line");
+  end
+
+  $display("While the marks of three late dirty answers wait, reads of the lines get poison");
+  lose_forward(40, LineC, 1, 3, 8'h38);
+  gen_c = last_gen[40];
+  lose_forward(42, LineD, 3, 1, 8'h3A);
+  gen_d = last_gen[42];
+  run_read(42, ReqReadShared, LineB, 0, 8'h3B);
+  drain();
+  mark_block = 1'b1;
+  exp_mark.push_back(LineA);
+  exp_mark.push_back(LineC);
+  exp_mark.push_back(LineD);
+  send_late(0, 30, gen_a, 1'b0, 1'b1, '0);
+  send_late(1, 40, gen_c, 1'b0, 1'b1, '0);
+  send_late(3, 42, gen_d, 1'b0, 1'b1, '0);
+  wait_cycles(6);
+  marked_read(36, LineA, 8'h36);
+  marked_read(41, LineC, 8'h39);
+  marked_read(43, LineD, 8'h3C);
+  wait_cycles(100);
+  mark_block = 1'b0;
+  drain();
+  check(mark_log.size() >= 3, "the lines were not marked");
+  check(!kept_owes(30, 0, cycle) && !kept_owes(40, 1, cycle) && !kept_owes(42, 3, cycle),
+        "an answer is still owed");
+
+  $display("With nothing owed, core 0's read as Unique holder gets memory's data");
+  holder_read(37, 8'h37, 1'b0);
+  drain();
 endtask
 
 // An invalidation of one sharer whose answer is lost: poisoned CompData,
@@ -2562,6 +2717,7 @@ task automatic run_test(string name);
     "snoop_credit_hold": test_snoop_credit_hold();
     "late_reuse":        test_late_reuse();
     "late_dirty":        test_late_dirty();
+    "late_own_read":     test_late_own_read();
     "late_two_cores":    test_late_two_cores();
     "late_fence":        test_late_fence();
     "late_fence_edge":   test_late_fence_edge();
