@@ -345,7 +345,8 @@ Weaknesses
        which ``cex_late_snoop_own_read`` forbids in its first read. Copies of
        the message model were run by hand: with the rule built,
        ``coherence-late`` passed (93,405 states), also at 6 requests (168,781
-       states), and so did ``coherence-timeout`` (172,380 states). Poison for
+       states), and so did ``coherence-timeout`` (172,380 states) and
+       ``coherence-init`` (29,968 states). Poison for
        every read while a record owes failed ``coherence-late`` at 6
        requests, with a WriteBack that a late snoop took out of the buffer.
        The model in the project is unchanged, so ``make model`` still fails
