@@ -375,7 +375,9 @@ Weaknesses
        its holder was fenced for a missed FlushDone while it held the line
        dirty, a later read of the line gets memory's older data without
        poison. This needs an uncorrectable entry and a fenced holder of that
-       same entry (found by reasoning, not in a test or the protocol model)
+       same entry. The protocol model finds it (M25) when the clear may read
+       an entry as uncorrectable (``LostEntries``, a run by hand), and the
+       runs of ``make model`` leave that loss out. No test has been written
    * - A poison mark that must enter a full table of poisoned lines outside a
        repair
      - The specification names only repairs (region locked, listed cores

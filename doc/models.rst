@@ -39,8 +39,8 @@ threads (2 unless you set it).
    * - ``coherence-recovery``
      - 2 cores, 3 trackers, any number of uncorrectable filter entries, one
        snoop or FlushDone timeout, 3 requests per run
-     - not finished
-     - fails with M24
+     - 855,714
+     - 111 s, passed
    * - ``coherence-init``
      - 2 cores, 3 trackers, one region initialization, one core that can
        go mute, 2 requests per run
@@ -63,7 +63,7 @@ The times are one ``make model`` run on an 8-core machine shared with other
 jobs, with two threads. Building the seven checkers took about nine of its
 ten minutes, because the compiler at ``-O2`` takes one to two minutes for
 each generated checker, so ``make model`` misses its five-minute limit
-(known issues). The two failing runs stop at their counterexample in a few
+(known issues). The failing run stops at its counterexample in a few
 seconds. ``coherence-three`` spends most of its search in the liveness
 check.
 
@@ -125,7 +125,12 @@ Faults are nondeterministic events, each run with a budget:
 - An uncorrectable filter entry can be found at any decision. It starts the
   recovery sequence: suspended waiters, WriteBack and Evict in flush mode,
   SnpFlushAll, FlushDone, the filter clear and the replay. A FlushDone can
-  time out, which fences its core.
+  time out, which fences its core. The clear keeps a poison mark for every
+  line whose entry is poisoned or lists a fenced core as its Unique holder.
+  In the runs of ``make model`` an uncorrectable entry keeps its contents.
+  With ``LostEntries`` set, the clear can also read a valid entry of the set
+  as uncorrectable, and it removes that entry and its poison flag without a
+  mark.
 - Software can initialize a region. Each line is a region of its own, so
   the other line keeps running. Requests to the initializing line are
   refused, the purge waits until the line has no transaction, then
@@ -186,7 +191,8 @@ group (``CoverTimeouts``, ``CoverLate``, ``CoverInit``, ``CoverRecovery``):
      - a silent core is fenced in an initialization, and an initialization
        ends after a fence
    * - ``coherence-recovery``
-     - a missed FlushDone fences a core
+     - a missed FlushDone fences a core, and the clear finds an entry whose
+       Unique holder is fenced (M24)
 
 What the message model leaves out:
 
@@ -450,14 +456,22 @@ which of them fail today.
      - C1 holds A in M. C0 meets an uncorrectable entry. C1 never takes its
        SnpFlushAll, misses FLUSH_TIMEOUT and is fenced. The sequence ends.
        C0 ReadOnce A
-     - open. The clear drops the entry that listed C1 as Unique holder
-       without poisoning A, and C1's dirty data never reaches memory, so the
-       read gets memory's older line without poison
-       (``coherence-recovery`` fails with it). A copy of the model in which
-       the clear poisons every line whose entry has a fenced Unique holder
-       passed ``coherence-recovery`` (855,064 states, run by hand)
+     - the clear keeps a poison mark for A, because its entry lists the
+       fenced C1 as Unique holder and C1's dirty data never reaches memory.
+       C0's ReadOnce gets poison (``coherence-recovery`` reaches the clear
+       with a fenced Unique holder)
+     - R29 (Recovery from an uncorrectable filter entry)
+     - ``cex_flush_fence_dirty_line``
+   * - M25
+     - C1 holds B in M. C0 ReadShared A misses in the full set, and B's
+       entry reads uncorrectable. C1 never takes its SnpFlushAll and is
+       fenced. The sequence ends. C0 ReadOnce B
+     - open. The clear cannot read B's entry and removes it without a mark,
+       so the read gets memory's older line without poison. Found by a run
+       of ``coherence-recovery`` with ``LostEntries=true`` (run by hand, not
+       part of ``make model``)
      - none yet
-     - ``cex_flush_fence_dirty_line`` (known failure)
+     - none yet
 
 .. list-table:: Pipeline model
    :header-rows: 1
@@ -666,6 +680,15 @@ of the model. Those reverts were run by hand and are not part of
        fences every core the line would list, so every line that a core
        holds is listed or the core is fenced.
      - not reverted
+   * - R29
+     - The clear at the end of a recovery sequence keeps a poison mark for
+       every line whose entry is poisoned or lists a fenced core as its
+       Unique holder, with the fences in effect when it starts, and removes
+       every other entry, a Shared entry that lists a fenced core included.
+       An entry that reads uncorrectable is removed without a mark (M25).
+       The specification gives the rule in Recovery from an uncorrectable
+       filter entry and Fenced cores.
+     - ``coherence-recovery`` (M24)
 
 The message model's three-core run has at most two requests in flight and
 four requests, so it does not reach the case of R18, and its fault runs end

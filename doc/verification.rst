@@ -164,9 +164,8 @@ these additions:
   misses and fails when none of them reuses a tracker.
 
 Of the 29 tests (``TEST_LISTS='dv/cex/tests.list' TEST_JOBS=1 make test``),
-27 pass. ``cex_late_snoop_own_read`` and ``cex_flush_fence_dirty_line`` fail
-and are listed in the known issues. In
-M7 and M15 the replayed read gets poisoned CompData,
+28 pass. ``cex_late_snoop_own_read`` fails and is listed in the known
+issues. In M7 and M15 the replayed read gets poisoned CompData,
 because the timed-out victim put the line in the table of poisoned lines and
 the mark survives the clear.
 

@@ -7,6 +7,7 @@ const
   MaxTimeouts: 0;
   MaxMutes: 0;
   Recovery: false;
+  LostEntries: false;
   MaxInits: 0;
   NumLines: 2;
   NumTrackers: 3;
@@ -2235,21 +2236,58 @@ ruleset c: Core do
   end;
 end;
 
--- Clear the filter after every FlushDone and every flush-mode WriteBack,
--- whose WriteData can arrive after the FlushDone, then replay the suspended
--- requests
+-- Every FlushDone is in and every flush-mode WriteBack has retired, whose
+-- WriteData can arrive after the FlushDone
+function ClearReady(): boolean;
+begin
+  return mode = Flush & forall c: Core do !flushWait[c] end &
+    forall t: Trk do !(trk[t].phase = Busy & trk[t].flush) end;
+end;
+
+-- Clear the filter, then replay the suspended requests. With LostEntries a
+-- way of the set can read uncorrectable here (lost < FilterWays), and its
+-- entry goes without a mark
+ruleset lost: 0..FilterWays do
 rule "home ends recovery"
-  mode = Flush & forall c: Core do !flushWait[c] end &
-  forall t: Trk do !(trk[t].phase = Busy & trk[t].flush) end
+  ClearReady() & (lost = FilterWays | (LostEntries & sf[lost].valid))
 ==>
+var marks: array[Line] of boolean;
+    l: Line;
 begin
   assert forall c: Core do (fence[c] != Trusted) | forall l: Line do cache[c][l].state = I end end
     "a core holds a line when the filter is cleared";
+
+  -- Mark every line whose Unique holder is fenced, since that core may
+  -- hold it dirty. A poisoned entry keeps its mark as it is
+  for k: Line do
+    marks[k] := false;
+  end;
+  for w: Way do
+    if sf[w].valid & sf[w].unique &
+       exists c: Core do sf[w].pres[c] & (fence[c] != Trusted) end then
+      marks[sf[w].line] := true;
+    end;
+  end;
+
+  -- Drop the mark and poison flag of an uncorrectable entry, whose line is
+  -- not known. Memory of a poisoned line is not tracked, so take it as stale
+  if lost < FilterWays then
+    l := sf[lost].line;
+    marks[l] := false;
+    if poisoned[l] then
+      poisoned[l] := false;
+      mem[l] := false;
+    end;
+  end;
+
   for w: Way do
     ClearEntry(w);
   end;
-  for l: Line do
-    TableCheck(l);
+  for k: Line do
+    if marks[k] then
+      MarkPoison(k);
+    end;
+    TableCheck(k);
   end;
   for t: Trk do
     if trk[t].phase = Suspended then
@@ -2257,6 +2295,7 @@ begin
     end;
   end;
   mode := Normal;
+end;
 end;
 
 function Quiescent(): boolean;
@@ -2367,3 +2406,10 @@ cover "an initialization ends after a fence"
 
 cover "a missed FlushDone fences a core"
   !CoverRecovery | exists c: Core do fence[c] = ByFlush end;
+
+cover "the clear finds a fenced Unique holder"
+  !CoverRecovery |
+  (ClearReady() &
+   exists w: Way do
+     sf[w].valid & sf[w].unique & exists c: Core do sf[w].pres[c] & (fence[c] != Trusted) end
+   end);
