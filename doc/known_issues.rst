@@ -114,12 +114,13 @@ Missed targets
      - Best figure
      - Reason and next step
    * - ``make model`` runs in under five minutes in all
-     - About ten minutes on two threads, nine of them building the seven
-       checkers at ``-O2``
-     - The searches alone take about five and a half minutes. The next step
-       is to build fewer checkers, for example one per model with the fault
-       budgets as run-time choices, or to find what makes the generated C
-       slow to compile
+     - 9 minutes 45 seconds on two threads, 176 s of them building the six
+       checkers at ``-O2``, on a shared machine under heavy load
+     - The searches alone take 409 s, and 151 s of that is the liveness
+       check of ``coherence-three`` and ``coherence-recovery``, which runs
+       on one thread. The timeout and initialization runs already share one
+       checker. Meeting the limit needs smaller configurations, which would
+       leave out cases that the runs reach today, or more threads
    * - A campaign of at least 2,000 injected faults is detected, logged
        and recovered as specified in at least 99.5% of cases
        (``make faults``)

@@ -15,6 +15,10 @@ Running the models
 You run every model with ``make model``, in the configurations below. It
 fails if a search reports an error, misses a cover point or does not
 finish. Each run sets some constants over the defaults in its model file.
+``coherence-timeout-init`` also searches from a second start state with
+fault budgets of its own (the ``Second`` constants), so one checker covers
+what were two runs, because building a checker takes longer than either
+search. Its states are those of the two searches together.
 The generated checkers and their logs go to ``build/model``, or to the
 folder you give as ``BUILD=<dir>``, and a failing run's log holds its full
 counterexample trace. The checkers are built and searched on ``THREADS``
@@ -32,20 +36,17 @@ threads (2 unless you set it).
        requests per run, no faults
      - 962,353
      - 170 s, passed
-   * - ``coherence-timeout``
-     - 2 cores, 3 trackers, two snoop timeouts, 3 requests per run
-     - 172,084
-     - 16 s, passed
+   * - ``coherence-timeout-init``
+     - 2 cores, 3 trackers. Start state one: two snoop timeouts, 3 requests
+       per run. Start state two: one region initialization, one core that
+       can go mute, 2 requests per run
+     - 202,052
+     - 21 s, passed
    * - ``coherence-recovery``
      - 2 cores, 3 trackers, any number of uncorrectable filter entries, one
        snoop or FlushDone timeout, 3 requests per run
      - 855,714
-     - 111 s, passed
-   * - ``coherence-init``
-     - 2 cores, 3 trackers, one region initialization, one core that can
-       go mute, 2 requests per run
-     - 29,968
-     - 4 s, passed
+     - 99 s, passed
    * - ``coherence-late``
      - 1 core, 3 trackers, one snoop timeout, 5 requests per run
      - not finished
@@ -53,19 +54,23 @@ threads (2 unless you set it).
    * - ``pipeline-four``
      - 4 trackers, 4 requests per run
      - 1,552,303
-     - 67 s, passed
+     - 62 s, passed
    * - ``pipeline-deep``
      - 3 trackers, 5 requests per run
      - 1,834,135
-     - 68 s, passed
+     - 55 s, passed
 
-The times are one ``make model`` run on an 8-core machine shared with other
-jobs, with two threads. Building the seven checkers took about nine of its
-ten minutes, because the compiler at ``-O2`` takes one to two minutes for
-each generated checker, so ``make model`` misses its five-minute limit
-(known issues). The failing run stops at its counterexample in a few
-seconds. ``coherence-three`` spends most of its search in the liveness
-check.
+The times are one ``make model`` run with two threads on an 8-core machine
+shared with other jobs (load average near 38). It took 9 minutes 45
+seconds, so it misses its five-minute limit (known issues). Building the
+six checkers took 176 s of it, because generating and compiling each
+message model checker at ``-O2`` takes about 80 s on one thread, and the
+two pipeline checkers take a few seconds. Building two checkers at once
+was no slower per checker than building one alone, so the checkers are
+built ``THREADS`` at a time. The searches took 409 s. The failing run stops at
+its counterexample in a few seconds. ``coherence-three`` and
+``coherence-recovery`` spend 93 s and 58 s of their searches in the
+liveness check, which runs on one thread.
 
 Both models end every run after a fixed number of requests. A run that ends
 with nothing outstanding may step forever, and rumur's deadlock check then
@@ -181,15 +186,13 @@ group (``CoverTimeouts``, ``CoverLate``, ``CoverInit``, ``CoverRecovery``):
 
    * - Run
      - Cover points
-   * - ``coherence-timeout``
-     - a snoop waits for the credit that a timed-out snoop holds (M19), and
-       a second abandonment fences a core
+   * - ``coherence-timeout-init``
+     - a snoop waits for the credit that a timed-out snoop holds (M19), a
+       second abandonment fences a core, a silent core is fenced in an
+       initialization, and an initialization ends after that fence
    * - ``coherence-late``
      - a late snoop takes a newer dirty copy (M21), and its dirty SnpResp
        is on its way
-   * - ``coherence-init``
-     - a silent core is fenced in an initialization, and an initialization
-       ends after a fence
    * - ``coherence-recovery``
      - a missed FlushDone fences a core, and the clear finds an entry whose
        Unique holder is fenced (M24)
@@ -411,7 +414,7 @@ which of them fail today.
        snoop to C1 without a credit and never sends the timed-out one. When
        a tracker is used again while C1 still owes it an answer, that
        timeout fences C1 instead, and every later read gets poison without
-       a snoop (``coherence-timeout`` reaches a snoop that waits for the
+       a snoop (``coherence-timeout-init`` reaches a snoop that waits for the
        credit of a timed-out one, and a fence on a second abandonment)
      - R24, R27
      - ``cex_slow_owner_credits``
@@ -540,7 +543,7 @@ of the model. Those reverts were run by hand and are not part of
        arrived. A timeout in which every snooped core has answered and no
        announced data is missing writes a record but no repair and no
        poison, and the requester keeps what it got.
-     - ``coherence-timeout``
+     - ``coherence-timeout-init``
    * - R4
      - The repair lists every core that has not answered as before the
        snoop and every other core as stage D wrote it, and removes the
@@ -548,7 +551,7 @@ of the model. Those reverts were run by hand and are not part of
        was Unique before the snoop or in D's write. A repair is made when a
        core has not answered or when data announced by a SnpResp with ``fwd``
        did not arrive.
-     - ``coherence-timeout``
+     - ``coherence-timeout-init``
    * - R5
      - Such a timeout poisons its line until a WriteBack with valid data (or
        a full-mask WriteUnique) writes it. The mark survives every removal of
@@ -572,11 +575,11 @@ of the model. Those reverts were run by hand and are not part of
      - A CleanUnique to a poisoned line is served as ReadUnique, whatever the
        requester's presence bit says, because a repair can list a core that
        has lost its copy.
-     - ``coherence-timeout``
+     - ``coherence-timeout-init``
    * - R9
      - A CleanUnique answered with an error Comp leaves the requester without
        its copy (it caches nothing), and the repair removes it.
-     - ``coherence-timeout``
+     - ``coherence-timeout-init``
    * - R10
      - A caching read that ends in poison removes its requester from the
        entry when its CompAck arrives, before the tracker retires.
@@ -659,7 +662,7 @@ of the model. Those reverts were run by hand and are not part of
        times out whether or not a fault was injected. This holds as well for
        a forwarding owner fenced after its SnpResp with ``fwd`` and before
        its SnpData, whose data is then dropped.
-     - ``coherence-timeout`` (deadlock, seen in a first version of the
+     - ``coherence-timeout-init`` (deadlock, seen in a first version of the
        model)
    * - R26
      - A poison mark that must enter a full table of poisoned lines outside
@@ -668,7 +671,7 @@ of the model. Those reverts were run by hand and are not part of
        dropped from an entry, the recovery clear) locks the line's region,
        as the specification said before it named only repairs. No core is
        fenced for it, because the line lists none.
-     - ``coherence-timeout`` (table capacity, seen in a first version of
+     - ``coherence-timeout-init`` (table capacity, seen in a first version of
        the model)
    * - R27
      - A region initialization ends whatever a core does. A back-invalidation

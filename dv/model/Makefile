@@ -7,17 +7,18 @@ CFLAGS ?= -O2 -mcx16
 LDLIBS ?= -lpthread
 THREADS ?= 2
 
-# Each run is a model with some constants set over the defaults in its file
-RUNS := coherence-three coherence-timeout coherence-recovery coherence-init pipeline-four pipeline-deep coherence-late
+# Each run is a model with some constants set over the defaults in its file.
+# A second start state lets two small runs share one checker, because the
+# compiler takes longer over a checker than most searches do
+RUNS := coherence-three coherence-timeout-init coherence-recovery coherence-late pipeline-four pipeline-deep
 
 coherence-three.model := coherence
 coherence-three.set := MaxRequests=4
-coherence-timeout.model := coherence
-coherence-timeout.set := NumCores=2 MaxTimeouts=2 MaxRequests=3 CoverTimeouts=true
+coherence-timeout-init.model := coherence
+coherence-timeout-init.set := NumCores=2 MaxTimeouts=2 MaxRequests=3 CoverTimeouts=true \
+  SecondRequests=2 SecondInits=1 SecondMutes=1 CoverInit=true
 coherence-recovery.model := coherence
 coherence-recovery.set := NumCores=2 Recovery=true MaxTimeouts=1 MaxRequests=3 CoverRecovery=true
-coherence-init.model := coherence
-coherence-init.set := NumCores=2 MaxInits=1 MaxMutes=1 MaxRequests=2 CoverInit=true
 coherence-late.model := coherence
 coherence-late.set := NumCores=1 MaxTimeouts=1 MaxRequests=5 CoverLate=true
 pipeline-four.model := pipeline

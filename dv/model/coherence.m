@@ -9,6 +9,14 @@ const
   Recovery: false;
   LostEntries: false;
   MaxInits: 0;
+
+  -- Budgets of a second start state, searched in the same run unless
+  -- SecondRequests is zero
+  SecondRequests: 0;
+  SecondTimeouts: 0;
+  SecondMutes: 0;
+  SecondInits: 0;
+
   NumLines: 2;
   NumTrackers: 3;
   Reserve: 1;
@@ -168,17 +176,17 @@ var
   grantsOut: TrkCount;
   mode: HomeMode;
   flushWait: array[Core] of boolean;
-  timeouts: 0..MaxTimeouts;
+  timeoutsLeft: 0..MaxTimeouts+SecondTimeouts;
   kept: array[Trk] of array[Core] of Kept;
   fence: array[Core] of FenceCause;
   mute: array[Core] of boolean;
-  mutes: 0..MaxMutes;
+  mutesLeft: 0..MaxMutes+SecondMutes;
   locked: array[Line] of boolean;
   initPhase: InitPhase;
   initLine: Line;
-  inits: 0..MaxInits;
+  initsLeft: 0..MaxInits+SecondInits;
   idle: boolean;
-  budget: 0..MaxRequests;
+  budget: 0..MaxRequests+SecondRequests;
 
 ------------------------------------------------------------------------------
 -- Channels
@@ -1284,6 +1292,7 @@ end;
 ------------------------------------------------------------------------------
 -- Start state
 
+ruleset second: boolean do
 startstate
 begin
   undefine cache;
@@ -1329,15 +1338,25 @@ begin
   end;
   initPhase := InitIdle;
   undefine initLine;
-  inits := 0;
-  mutes := 0;
   retryN := 0;
   undefine retryQ;
   grantsOut := 0;
   mode := Normal;
-  timeouts := 0;
-  budget := MaxRequests;
   idle := false;
+
+  -- Set the fault budgets of this start state
+  if second & SecondRequests > 0 then
+    budget := SecondRequests;
+    timeoutsLeft := SecondTimeouts;
+    mutesLeft := SecondMutes;
+    initsLeft := SecondInits;
+  else
+    budget := MaxRequests;
+    timeoutsLeft := MaxTimeouts;
+    mutesLeft := MaxMutes;
+    initsLeft := MaxInits;
+  end;
+end;
 end;
 
 ------------------------------------------------------------------------------
@@ -1921,7 +1940,7 @@ ruleset t: Trk do
   -- Time out a tracker's snoops. The timer starts when the snoops are
   -- queued, so a snoop still waiting for its credit is never sent
   rule "home times out snoop"
-    trk[t].phase = Busy & !SnoopsDone(t) & (timeouts < MaxTimeouts | ForcedTimeout(t))
+    trk[t].phase = Busy & !SnoopsDone(t) & (timeoutsLeft > 0 | ForcedTimeout(t))
   ==>
   var silent: array[Core] of boolean;
       l: Line;
@@ -1934,7 +1953,7 @@ ruleset t: Trk do
   begin
     l := trk[t].line;
     if !ForcedTimeout(t) then
-      timeouts := timeouts + 1;
+      timeoutsLeft := timeoutsLeft - 1;
     end;
     purge := trk[t].victim & Initializing(l);
 
@@ -2093,11 +2112,11 @@ ruleset c: Core do
 
   -- Stop taking snoops for good
   rule "core goes mute"
-    mutes < MaxMutes & !mute[c]
+    mutesLeft > 0 & !mute[c]
   ==>
   begin
     mute[c] := true;
-    mutes := mutes + 1;
+    mutesLeft := mutesLeft - 1;
   end;
 end;
 
@@ -2111,10 +2130,10 @@ end;
 
 ruleset l: Line do
   rule "software starts initialization"
-    inits < MaxInits & initPhase = InitIdle
+    initsLeft > 0 & initPhase = InitIdle
   ==>
   begin
-    inits := inits + 1;
+    initsLeft := initsLeft - 1;
     initLine := l;
     initPhase := InitWait;
   end;
@@ -2226,11 +2245,11 @@ end;
 -- SnpFlushAlls are queued
 ruleset c: Core do
   rule "home times out flush"
-    mode = Flush & flushWait[c] & (timeouts < MaxTimeouts | mute[c])
+    mode = Flush & flushWait[c] & (timeoutsLeft > 0 | mute[c])
   ==>
   begin
     if !mute[c] then
-      timeouts := timeouts + 1;
+      timeoutsLeft := timeoutsLeft - 1;
     end;
     Fence(c, ByFlush);
   end;
@@ -2402,7 +2421,7 @@ cover "a silent core is fenced in an initialization"
   !CoverInit | exists c: Core do fence[c] = ByInit end;
 
 cover "an initialization ends after a fence"
-  !CoverInit | (initPhase = InitIdle & inits > 0 & exists c: Core do fence[c] != Trusted end);
+  !CoverInit | (initPhase = InitIdle & exists c: Core do fence[c] = ByInit end);
 
 cover "a missed FlushDone fences a core"
   !CoverRecovery | exists c: Core do fence[c] = ByFlush end;
