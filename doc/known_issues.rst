@@ -114,9 +114,9 @@ Missed targets
      - Best figure
      - Reason and next step
    * - ``make model`` runs in under five minutes in all
-     - 9 minutes 45 seconds on two threads, 176 s of them building the six
-       checkers at ``-O2``, on a shared machine under heavy load
-     - The searches alone take 409 s, and 151 s of that is the liveness
+     - 10 minutes 12 seconds on two threads, 189 s of them building the six
+       checkers at ``-O2``, on a shared machine under a varying load
+     - The searches alone take 423 s, and 154 s of that is the liveness
        check of ``coherence-three`` and ``coherence-recovery``, which runs
        on one thread. The timeout and initialization runs already share one
        checker. Meeting the limit needs smaller configurations, which would

@@ -35,7 +35,7 @@ threads (2 unless you set it).
      - 3 cores, 3 trackers, at most 2 cores with a request in flight, 4
        requests per run, no faults
      - 962,353
-     - 170 s, passed
+     - 171 s, passed
    * - ``coherence-timeout-init``
      - 2 cores, 3 trackers. Start state one: two snoop timeouts, 3 requests
        per run. Start state two: one region initialization, one core that
@@ -46,7 +46,7 @@ threads (2 unless you set it).
      - 2 cores, 3 trackers, any number of uncorrectable filter entries, one
        snoop or FlushDone timeout, 3 requests per run
      - 855,714
-     - 99 s, passed
+     - 110 s, passed
    * - ``coherence-late``
      - 1 core, 3 trackers, one snoop timeout, 5 requests per run
      - not finished
@@ -54,23 +54,25 @@ threads (2 unless you set it).
    * - ``pipeline-four``
      - 4 trackers, 4 requests per run
      - 1,552,303
-     - 62 s, passed
+     - 65 s, passed
    * - ``pipeline-deep``
      - 3 trackers, 5 requests per run
      - 1,834,135
-     - 55 s, passed
+     - 54 s, passed
 
 The times are one ``make model`` run with two threads on an 8-core machine
-shared with other jobs (load average near 38). It took 9 minutes 45
-seconds, so it misses its five-minute limit (known issues). Building the
-six checkers took 176 s of it, because generating and compiling each
-message model checker at ``-O2`` takes about 80 s on one thread, and the
-two pipeline checkers take a few seconds. Building two checkers at once
-was no slower per checker than building one alone, so the checkers are
-built ``THREADS`` at a time. The searches took 409 s. The failing run stops at
-its counterexample in a few seconds. ``coherence-three`` and
-``coherence-recovery`` spend 93 s and 58 s of their searches in the
-liveness check, which runs on one thread.
+shared with other jobs, whose load average went from 4 to 40 during the
+run. It took 10 minutes 12 seconds, so it misses its five-minute limit
+(known issues). Building the six checkers took 189 s of it, because
+generating and compiling each message model checker at ``-O2`` takes about
+85 s on one thread, and the two pipeline checkers take a few seconds.
+Building two checkers at once was no slower per checker than building one
+alone, so the checkers are built ``THREADS`` at a time. The checkers keep
+their states unpacked, which took 8 to 11% less processor time than packed
+states in three runs of the same checker one after the other. The searches
+took 423 s. The failing run stops at its counterexample in a few seconds.
+``coherence-three`` and ``coherence-recovery`` spend 95 s and 59 s of
+their searches in the liveness check, which runs on one thread.
 
 Both models end every run after a fixed number of requests. A run that ends
 with nothing outstanding may step forever, and rumur's deadlock check then
@@ -178,8 +180,9 @@ properties:
   liveness check), so every transaction and every initialization ends.
 
 Cover points show that a run reaches the cases that it is there for. A
-cover point that a run does not reach fails it. Each run turns on its own
-group (``CoverTimeouts``, ``CoverLate``, ``CoverInit``, ``CoverRecovery``):
+cover point that a run does not reach fails it. Each run turns on the
+groups of its faults (``CoverTimeouts``, ``CoverLate``, ``CoverInit``,
+``CoverRecovery``):
 
 .. list-table::
    :header-rows: 1

@@ -49,9 +49,11 @@ $(BUILD)/%.m: $$($$*.model).m Makefile
 	done
 	@mv $@.tmp $@
 
+# Leave the states unpacked, which searched about a tenth faster for a few
+# tens of megabytes more
 $(BUILD)/%: $(BUILD)/%.m
 	@echo "$*: building the checker ..."
-	@$(RUMUR) --quiet --colour off --threads $(THREADS) --output $@.c $<
+	@$(RUMUR) --quiet --colour off --pack-state off --threads $(THREADS) --output $@.c $<
 	@$(CC) $(CFLAGS) -o $@ $@.c $(LDLIBS)
 
 # Run the verifier, and pass only a search that finished without an error
