@@ -16,9 +16,9 @@ You run every model with ``make model``, in the configurations below. It
 fails if a search reports an error, misses a cover point or does not
 finish. Each run sets some constants over the defaults in its model file.
 ``coherence-timeout-init`` also searches from a second start state with
-fault budgets of its own (the ``Second`` constants), so one checker covers
-what were two runs, because building a checker takes longer than either
-search. Its states are those of the two searches together.
+fault budgets of its own (the ``Second`` constants), so one checker
+searches both configurations, because building a checker takes longer than
+either search. Its states are those of the two searches together.
 The generated checkers and their logs go to ``build/model``, or to the
 folder you give as ``BUILD=<dir>``, and a failing run's log holds its full
 counterexample trace. The checkers are built and searched on ``THREADS``
@@ -69,7 +69,8 @@ generating and compiling each message model checker at ``-O2`` takes about
 Building two checkers at once was no slower per checker than building one
 alone, so the checkers are built ``THREADS`` at a time. The checkers keep
 their states unpacked, which took 8 to 11% less processor time than packed
-states in three runs of the same checker one after the other. The searches
+states when three of the checkers were each run both ways, one after the
+other. The searches
 took 423 s. The failing run stops at its counterexample in a few seconds.
 ``coherence-three`` and ``coherence-recovery`` spend 95 s and 59 s of
 their searches in the liveness check, which runs on one thread.
