@@ -470,13 +470,14 @@ which of them fail today.
      - R29 (Recovery from an uncorrectable filter entry)
      - ``cex_flush_fence_dirty_line``
    * - M25
-     - C1 holds B in M. C0 ReadShared A misses in the full set, and B's
-       entry reads uncorrectable. C1 never takes its SnpFlushAll and is
-       fenced. The sequence ends. C0 ReadOnce B
-     - open. The clear cannot read B's entry and removes it without a mark,
-       so the read gets memory's older line without poison. Found by a run
-       of ``coherence-recovery`` with ``LostEntries=true`` (run by hand, not
-       part of ``make model``)
+     - C1 holds A in M. C0 ReadOnce A finds A's entry uncorrectable and is
+       suspended. C1 never takes its SnpFlushAll and is fenced. The clear
+       reads A's entry as uncorrectable
+     - open. The clear removes A's entry without a mark, so the replayed
+       ReadOnce gets memory's older line without poison. Found by a run of
+       ``coherence-recovery`` with ``LostEntries=true`` (run by hand, not
+       part of ``make model``). The same happens when the entry is found by
+       a request to another line of its set
      - none yet
      - none yet
 
