@@ -68,13 +68,6 @@ and counts it apart.
 
    * - Test
      - Reason
-   * - ``cex_late_snoop_own_read`` (M23 of the protocol model)
-     - A core that takes a back-invalidation after its timeout loses its new
-       store to it, and its own read of the line can overtake its late dirty
-       SnpResp on another channel. The entry still lists the core as Unique
-       holder, so the read is served from memory with data older than the
-       store and without poison. The specification has no rule that holds
-       or poisons such a read (``make model`` fails in ``coherence-late``)
    * - ``reenc_perf``
      - Reads of other pages keep less than 70% of their throughput during a
        page re-encryption (see Missed targets)
@@ -114,9 +107,9 @@ Missed targets
      - Best figure
      - Reason and next step
    * - ``make model`` runs in under five minutes in all
-     - 10 minutes 12 seconds on two threads, 189 s of them building the six
-       checkers at ``-O2``, on a shared machine under a varying load
-     - The searches alone take 423 s, and 154 s of that is the liveness
+     - 10 minutes 35 seconds on two threads, 206 s of them building the six
+       checkers at ``-O2``, on a shared machine at a load average above 40
+     - The searches alone take 429 s, and 172 s of that is the liveness
        check of ``coherence-three`` and ``coherence-recovery``, which runs
        on one thread. The timeout and initialization runs already share one
        checker. Meeting the limit needs smaller configurations, which would

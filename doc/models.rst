@@ -35,45 +35,44 @@ threads (2 unless you set it).
      - 3 cores, 3 trackers, at most 2 cores with a request in flight, 4
        requests per run, no faults
      - 962,353
-     - 171 s, passed
+     - 187 s, passed
    * - ``coherence-timeout-init``
      - 2 cores, 3 trackers. Start state one: two snoop timeouts, 3 requests
        per run. Start state two: one region initialization, one core that
        can go mute, 2 requests per run
-     - 202,052
-     - 21 s, passed
+     - 202,348
+     - 20 s, passed
    * - ``coherence-recovery``
      - 2 cores, 3 trackers, any number of uncorrectable filter entries, one
        snoop or FlushDone timeout, 3 requests per run
-     - 855,714
-     - 110 s, passed
+     - 856,010
+     - 103 s, passed
    * - ``coherence-late``
      - 1 core, 3 trackers, one snoop timeout, 5 requests per run
-     - not finished
-     - fails with M23
+     - 93,405
+     - 5 s, passed
    * - ``pipeline-four``
      - 4 trackers, 4 requests per run
      - 1,552,303
-     - 65 s, passed
+     - 61 s, passed
    * - ``pipeline-deep``
      - 3 trackers, 5 requests per run
      - 1,834,135
-     - 54 s, passed
+     - 53 s, passed
 
 The times are one ``make model`` run with two threads on an 8-core machine
-shared with other jobs, whose load average went from 4 to 40 during the
-run. It took 10 minutes 12 seconds, so it misses its five-minute limit
-(known issues). Building the six checkers took 189 s of it, because
-generating and compiling each message model checker at ``-O2`` takes about
-85 s on one thread, and the two pipeline checkers take a few seconds.
-Building two checkers at once was no slower per checker than building one
-alone, so the checkers are built ``THREADS`` at a time. The checkers keep
-their states unpacked, which took 8 to 11% less processor time than packed
-states when three of the checkers were each run both ways, one after the
-other. The searches
-took 423 s. The failing run stops at its counterexample in a few seconds.
-``coherence-three`` and ``coherence-recovery`` spend 95 s and 59 s of
-their searches in the liveness check, which runs on one thread.
+shared with other jobs, at a load average between 40 and 46. It took 10
+minutes 35 seconds, so it misses its five-minute limit (known issues).
+Building the six checkers took 206 s of it, because generating and
+compiling each message model checker at ``-O2`` takes 85 to 100 s on one
+thread, and the two pipeline checkers take a few seconds. Building two
+checkers at once was no slower per checker than building one alone, so the
+checkers are built ``THREADS`` at a time. The checkers keep their states
+unpacked, which took 8 to 11% less processor time than packed states when
+three of the checkers were each run both ways, one after the other. The
+searches took 429 s. ``coherence-three`` and ``coherence-recovery`` spend
+108 s and 64 s of their searches in the liveness check, which runs on one
+thread.
 
 Both models end every run after a fixed number of requests. A run that ends
 with nothing outstanding may step forever, and rumur's deadlock check then
@@ -127,7 +126,10 @@ Faults are nondeterministic events, each run with a budget:
   unless the snoop is a SnpInvalidate, and the tracker keeps the record. A
   core that already owes that tracker an earlier answer is fenced instead.
   Late answers are checked against the kept records, and a late SnpResp
-  with ``dirty`` set marks its line poisoned.
+  with ``dirty`` set marks its line poisoned. A memory read for a core that
+  the entry listed as Unique holder at the decision gets poison while that
+  core owes the SnpResp of a kept record of the line, and the core stays
+  listed. A WriteBack whose WriteData comes without data marks its line.
 - A core can go mute and never take a snoop again. Every snoop to a mute or
   fenced core then times out without using the budget.
 - An uncorrectable filter entry can be found at any decision. It starts the
@@ -450,15 +452,13 @@ which of them fail today.
    * - M23
      - as M21, and C0's late dirty SnpResp is still on its way when C0
        reads A again (ReadOnce, or ReadShared)
-     - open. The read overtakes the SnpResp on another channel. The entry
-       still lists C0 as the Unique holder, so the read is served from
-       memory and C0 gets data older than its own store, without poison
-       (``coherence-late`` fails with it). A copy of the model in which a
-       memory read of a line gets poison while any kept record of that line
-       still owes its SnpResp passed ``coherence-late`` (81,613 states, run
-       by hand)
-     - none yet
-     - ``cex_late_snoop_own_read`` (known failure)
+     - the read overtakes the SnpResp on another channel. The entry still
+       lists C0 as the Unique holder and C0 owes the SnpResp of the
+       abandoned snoop of A, so the read gets poison instead of memory's
+       older line. C0 stays listed, and its further reads of A get poison
+       until the SnpResp arrives
+     - R30 (Snoop timeouts)
+     - ``cex_late_snoop_own_read``
    * - M24
      - C1 holds A in M. C0 meets an uncorrectable entry. C1 never takes its
        SnpFlushAll, misses FLUSH_TIMEOUT and is fenced. The sequence ends.
@@ -541,8 +541,8 @@ of the model. Those reverts were run by hand and are not part of
        waiting for its credit at the timeout is never sent. A core that
        takes a snoop after its timeout can lose a write, so its late dirty
        SnpResp marks the line poisoned (M21). A read by that core that
-       overtakes the SnpResp is not covered by this rule (M23).
-     - ``coherence-late`` (M23)
+       overtakes the SnpResp is covered by R30.
+     - not reverted with R30 in place
    * - R3
      - A snooped core has answered once its SnpResp or its SnpData has
        arrived. A timeout in which every snooped core has answered and no
@@ -697,6 +697,17 @@ of the model. Those reverts were run by hand and are not part of
        The specification gives the rule in Recovery from an uncorrectable
        filter entry and Fenced cores.
      - ``coherence-recovery`` (M24)
+   * - R30
+     - A memory read that serves a request of the core that the entry
+       listed as Unique holder at the decision gets poison while that core
+       owes the SnpResp of an abandoned snoop of the line, and the entry
+       keeps listing the core. Such a core's partial WriteUnique fails and
+       marks the line. A WriteBack whose WriteData comes without data marks
+       its line, except in flush mode or from a fenced core, because only an
+       abandoned snoop can have taken the line from the writeback buffer. A
+       core that the entry does not list as Unique holder gets memory's
+       data. The specification gives the rule in Snoop timeouts.
+     - ``coherence-late`` (M23)
 
 The message model's three-core run has at most two requests in flight and
 four requests, so it does not reach the case of R18, and its fault runs end

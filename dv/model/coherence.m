@@ -135,6 +135,7 @@ type
     purge: boolean;
     refused: boolean;
     dropData: boolean;
+    heldUnique: boolean;
   end;
 
   -- An abandoned snoop whose answers a core still owes: its generation, its
@@ -486,7 +487,7 @@ begin
   Push(hdatCh[trk[t].core], m);
   trk[t].replied := true;
 
-  trk[t].unlist := poison & trk[t].op != ReadOnce;
+  trk[t].unlist := poison & trk[t].op != ReadOnce & !trk[t].heldUnique;
 end;
 
 ------------------------------------------------------------------------------
@@ -600,10 +601,29 @@ begin
   return !(trk[t].ownerSent & !trk[t].dataIn);
 end;
 
--- Read memory into the tracker's slot
+-- The requester was the line's Unique holder at the decision and still
+-- owes the SnpResp of an abandoned snoop of the line. Its own read can
+-- overtake that SnpResp, so memory may be older than its last store
+function OwesOwnLine(t: Trk): boolean;
+begin
+  return trk[t].heldUnique &
+    exists u: Trk do
+      kept[u][trk[t].core].valid & kept[u][trk[t].core].line = trk[t].line &
+      kept[u][trk[t].core].resp
+    end;
+end;
+
+-- Read memory into the tracker's slot. A read owed to its own requester
+-- gets poison and leaves the requester listed
 procedure ReadMem(t: Trk);
 begin
   trk[t].dataIn := true;
+  if OwesOwnLine(t) then
+    trk[t].poison := true;
+    trk[t].dataFresh := false;
+    return;
+  end;
+  trk[t].heldUnique := false;
   if poisoned[trk[t].line] then
     trk[t].poison := true;
     trk[t].dataFresh := false;
@@ -648,7 +668,13 @@ begin
         return;
       end;
       -- Merge the partial write over the current line. A write whose snoop
-      -- timed out is dropped and answered with an error Comp
+      -- timed out is dropped and answered with an error Comp, and so is one
+      -- whose memory read is owed to its requester, which marks the line
+      -- because the entry is already removed
+      if !trk[t].poison & !trk[t].dataIn & OwesOwnLine(t) then
+        trk[t].poison := true;
+        MarkPoison(l);
+      end;
       if !trk[t].poison then
         if trk[t].dataIn then
           base := trk[t].dataFresh;
@@ -677,6 +703,7 @@ begin
       undefine trk[t].dataIn;
       undefine trk[t].dataFresh;
       undefine trk[t].poison;
+      undefine trk[t].heldUnique;
     end;
     return;
   end;
@@ -937,6 +964,7 @@ begin
   trk[t].purge := false;
   trk[t].refused := false;
   trk[t].dropData := false;
+  trk[t].heldUnique := false;
   for c: Core do
     trk[t].pend[c] := false;
   end;
@@ -979,6 +1007,7 @@ begin
     trk[t].hasWay := true;
     trk[t].way := w;
     trk[t].before := sf[w];
+    trk[t].heldUnique := sf[w].unique & sf[w].pres[r];
   else
     undefine trk[t].before;
     trk[t].before.valid := false;
@@ -1864,6 +1893,12 @@ ruleset c: Core do
         if m.valid & !trk[t].dropData & !locked[l] then
           poisoned[l] := false;
           mem[l] := m.fresh;
+        end;
+
+        -- Only an abandoned snoop can have taken the holder's line out of
+        -- its writeback buffer, and its dirty data is dropped
+        if !m.valid & !trk[t].flush & fence[c] = Trusted then
+          MarkPoison(l);
         end;
       else
         assert m.valid "WriteUnique data flagged invalid";
