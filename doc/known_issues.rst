@@ -87,12 +87,13 @@ Missed targets
      - Best figure
      - Reason and next step
    * - ``make model`` runs in under five minutes in all
-     - About ten minutes on two threads, nine of them building the seven
-       checkers at ``-O2``
-     - The searches alone take about five and a half minutes. The next step
-       is to build fewer checkers, for example one per model with the fault
-       budgets as run-time choices, or to find what makes the generated C
-       slow to compile
+     - 10 minutes 35 seconds on two threads, 206 s of them building the six
+       checkers at ``-O2``, on a shared machine at a load average above 40
+     - The searches alone take 429 s, and 172 s of that is the liveness
+       check of ``coherence-three`` and ``coherence-recovery``, which runs
+       on one thread. The timeout and initialization runs already share one
+       checker. Meeting the limit needs smaller configurations, which would
+       leave out cases that the runs reach today, or more threads
    * - Layout of the metadata cache (``make pnr PNR_TOP=nhn_md``) with no
        negative setup or hold slack at WC and BC
      - One attempt: every net routed, no router violation, hold met at both
@@ -306,22 +307,6 @@ Weaknesses
        has no filter entry. In a locked region the mark cannot be seen, because
        every read is refused until an initialization clears it, but many such
        failures can fill the table
-   * - The protocol model does not carry the rule that closes M23
-     - The rule built gives poison to the Unique holder's own read while it
-       owes an abandoned snoop's SnpResp (and keeps it listed), to every read
-       while a late dirty answer's mark waits, and marks the line for the
-       holder's partial WriteUnique and for its WriteData without data. Poison
-       for every memory read while any record of the line owes its SnpResp
-       would also poison the core's read of a line that it no longer holds,
-       which ``cex_late_snoop_own_read`` forbids in its first read. Copies of
-       the message model were run by hand: with the rule built,
-       ``coherence-late`` passed (93,405 states), also at 6 requests (168,781
-       states), and so did ``coherence-timeout`` (172,380 states) and
-       ``coherence-init`` (29,968 states). Poison for
-       every read while a record owes failed ``coherence-late`` at 6
-       requests, with a WriteBack that a late snoop took out of the buffer.
-       The model in the project is unchanged, so ``make model`` still fails
-       in ``coherence-late``
    * - A read poisoned because its line is owed still reads memory
      - The compare runs beside the read's issue so that no read waits for it,
        and the data that arrives is dropped
@@ -375,7 +360,9 @@ Weaknesses
        its holder was fenced for a missed FlushDone while it held the line
        dirty, a later read of the line gets memory's older data without
        poison. This needs an uncorrectable entry and a fenced holder of that
-       same entry (found by reasoning, not in a test or the protocol model)
+       same entry. The protocol model finds it (M25) when the clear may read
+       an entry as uncorrectable (``LostEntries``, a run by hand), and the
+       runs of ``make model`` leave that loss out. No test has been written
    * - A poison mark that must enter a full table of poisoned lines outside a
        repair
      - The specification names only repairs (region locked, listed cores

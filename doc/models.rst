@@ -15,6 +15,10 @@ Running the models
 You run every model with ``make model``, in the configurations below. It
 fails if a search reports an error, misses a cover point or does not
 finish. Each run sets some constants over the defaults in its model file.
+``coherence-timeout-init`` also searches from a second start state with
+fault budgets of its own (the ``Second`` constants), so one checker
+searches both configurations, because building a checker takes longer than
+either search. Its states are those of the two searches together.
 The generated checkers and their logs go to ``build/model``, or to the
 folder you give as ``BUILD=<dir>``, and a failing run's log holds its full
 counterexample trace. The checkers are built and searched on ``THREADS``
@@ -31,41 +35,44 @@ threads (2 unless you set it).
      - 3 cores, 3 trackers, at most 2 cores with a request in flight, 4
        requests per run, no faults
      - 962,353
-     - 170 s, passed
-   * - ``coherence-timeout``
-     - 2 cores, 3 trackers, two snoop timeouts, 3 requests per run
-     - 172,084
-     - 16 s, passed
+     - 187 s, passed
+   * - ``coherence-timeout-init``
+     - 2 cores, 3 trackers. Start state one: two snoop timeouts, 3 requests
+       per run. Start state two: one region initialization, one core that
+       can go mute, 2 requests per run
+     - 202,348
+     - 20 s, passed
    * - ``coherence-recovery``
      - 2 cores, 3 trackers, any number of uncorrectable filter entries, one
        snoop or FlushDone timeout, 3 requests per run
-     - not finished
-     - fails with M24
-   * - ``coherence-init``
-     - 2 cores, 3 trackers, one region initialization, one core that can
-       go mute, 2 requests per run
-     - 29,968
-     - 4 s, passed
+     - 856,010
+     - 103 s, passed
    * - ``coherence-late``
      - 1 core, 3 trackers, one snoop timeout, 5 requests per run
-     - not finished
-     - fails with M23
+     - 93,405
+     - 5 s, passed
    * - ``pipeline-four``
      - 4 trackers, 4 requests per run
      - 1,552,303
-     - 67 s, passed
+     - 61 s, passed
    * - ``pipeline-deep``
      - 3 trackers, 5 requests per run
      - 1,834,135
-     - 68 s, passed
+     - 53 s, passed
 
-The times are one ``make model`` run on an 8-core machine shared with other
-jobs, with two threads. Building the seven checkers took about nine of its
-ten minutes, because the compiler at ``-O2`` takes one to two minutes for
-each generated checker, so ``make model`` misses its five-minute limit
-(known issues). The two failing runs stop at their counterexample in a few
-seconds. ``coherence-three`` spends most of its search in the liveness
-check.
+The times are one ``make model`` run with two threads on an 8-core machine
+shared with other jobs, at a load average between 40 and 46. It took 10
+minutes 35 seconds, so it misses its five-minute limit (known issues).
+Building the six checkers took 206 s of it, because generating and
+compiling each message model checker at ``-O2`` takes 85 to 100 s on one
+thread, and the two pipeline checkers take a few seconds. Building two
+checkers at once was no slower per checker than building one alone, so the
+checkers are built ``THREADS`` at a time. The checkers keep their states
+unpacked, which took 8 to 11% less processor time than packed states when
+three of the checkers were each run both ways, one after the other. The
+searches took 429 s. ``coherence-three`` and ``coherence-recovery`` spend
+108 s and 64 s of their searches in the liveness check, which runs on one
+thread.
 
 Both models end every run after a fixed number of requests. A run that ends
 with nothing outstanding may step forever, and rumur's deadlock check then
@@ -119,13 +126,21 @@ Faults are nondeterministic events, each run with a budget:
   unless the snoop is a SnpInvalidate, and the tracker keeps the record. A
   core that already owes that tracker an earlier answer is fenced instead.
   Late answers are checked against the kept records, and a late SnpResp
-  with ``dirty`` set marks its line poisoned.
+  with ``dirty`` set marks its line poisoned. A memory read for a core that
+  the entry listed as Unique holder at the decision gets poison while that
+  core owes the SnpResp of a kept record of the line, and the core stays
+  listed. A WriteBack whose WriteData comes without data marks its line.
 - A core can go mute and never take a snoop again. Every snoop to a mute or
   fenced core then times out without using the budget.
 - An uncorrectable filter entry can be found at any decision. It starts the
   recovery sequence: suspended waiters, WriteBack and Evict in flush mode,
   SnpFlushAll, FlushDone, the filter clear and the replay. A FlushDone can
-  time out, which fences its core.
+  time out, which fences its core. The clear keeps a poison mark for every
+  line whose entry is poisoned or lists a fenced core as its Unique holder.
+  In the runs of ``make model`` an uncorrectable entry keeps its contents.
+  With ``LostEntries`` set, the clear can also read a valid entry of the set
+  as uncorrectable, and it removes that entry and its poison flag without a
+  mark.
 - Software can initialize a region. Each line is a region of its own, so
   the other line keeps running. Requests to the initializing line are
   refused, the purge waits until the line has no transaction, then
@@ -168,25 +183,25 @@ properties:
   liveness check), so every transaction and every initialization ends.
 
 Cover points show that a run reaches the cases that it is there for. A
-cover point that a run does not reach fails it. Each run turns on its own
-group (``CoverTimeouts``, ``CoverLate``, ``CoverInit``, ``CoverRecovery``):
+cover point that a run does not reach fails it. Each run turns on the
+groups of its faults (``CoverTimeouts``, ``CoverLate``, ``CoverInit``,
+``CoverRecovery``):
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Cover points
-   * - ``coherence-timeout``
-     - a snoop waits for the credit that a timed-out snoop holds (M19), and
-       a second abandonment fences a core
+   * - ``coherence-timeout-init``
+     - a snoop waits for the credit that a timed-out snoop holds (M19), a
+       second abandonment fences a core, a silent core is fenced in an
+       initialization, and an initialization ends after that fence
    * - ``coherence-late``
      - a late snoop takes a newer dirty copy (M21), and its dirty SnpResp
        is on its way
-   * - ``coherence-init``
-     - a silent core is fenced in an initialization, and an initialization
-       ends after a fence
    * - ``coherence-recovery``
-     - a missed FlushDone fences a core
+     - a missed FlushDone fences a core, and the clear finds an entry whose
+       Unique holder is fenced (M24)
 
 What the message model leaves out:
 
@@ -405,7 +420,7 @@ which of them fail today.
        snoop to C1 without a credit and never sends the timed-out one. When
        a tracker is used again while C1 still owes it an answer, that
        timeout fences C1 instead, and every later read gets poison without
-       a snoop (``coherence-timeout`` reaches a snoop that waits for the
+       a snoop (``coherence-timeout-init`` reaches a snoop that waits for the
        credit of a timed-out one, and a fence on a second abandonment)
      - R24, R27
      - ``cex_slow_owner_credits``
@@ -437,27 +452,34 @@ which of them fail today.
    * - M23
      - as M21, and C0's late dirty SnpResp is still on its way when C0
        reads A again (ReadOnce, or ReadShared)
-     - open. The read overtakes the SnpResp on another channel. The entry
-       still lists C0 as the Unique holder, so the read is served from
-       memory and C0 gets data older than its own store, without poison
-       (``coherence-late`` fails with it). A copy of the model in which a
-       memory read of a line gets poison while any kept record of that line
-       still owes its SnpResp passed ``coherence-late`` (81,613 states, run
-       by hand)
-     - none yet
-     - ``cex_late_snoop_own_read`` (known failure)
+     - the read overtakes the SnpResp on another channel. The entry still
+       lists C0 as the Unique holder and C0 owes the SnpResp of the
+       abandoned snoop of A, so the read gets poison instead of memory's
+       older line. C0 stays listed, and its further reads of A get poison
+       until the SnpResp arrives
+     - R30 (Snoop timeouts)
+     - ``cex_late_snoop_own_read``
    * - M24
      - C1 holds A in M. C0 meets an uncorrectable entry. C1 never takes its
        SnpFlushAll, misses FLUSH_TIMEOUT and is fenced. The sequence ends.
        C0 ReadOnce A
-     - open. The clear drops the entry that listed C1 as Unique holder
-       without poisoning A, and C1's dirty data never reaches memory, so the
-       read gets memory's older line without poison
-       (``coherence-recovery`` fails with it). A copy of the model in which
-       the clear poisons every line whose entry has a fenced Unique holder
-       passed ``coherence-recovery`` (855,064 states, run by hand)
+     - the clear keeps a poison mark for A, because its entry lists the
+       fenced C1 as Unique holder and C1's dirty data never reaches memory.
+       C0's ReadOnce gets poison (``coherence-recovery`` reaches the clear
+       with a fenced Unique holder)
+     - R29 (Recovery from an uncorrectable filter entry)
+     - ``cex_flush_fence_dirty_line``
+   * - M25
+     - C1 holds A in M. C0 ReadOnce A finds A's entry uncorrectable and is
+       suspended. C1 never takes its SnpFlushAll and is fenced. The clear
+       reads A's entry as uncorrectable
+     - open. The clear removes A's entry without a mark, so the replayed
+       ReadOnce gets memory's older line without poison. Found by a run of
+       ``coherence-recovery`` with ``LostEntries=true`` (run by hand, not
+       part of ``make model``). The same happens when the entry is found by
+       a request to another line of its set
      - none yet
-     - ``cex_flush_fence_dirty_line`` (known failure)
+     - none yet
 
 .. list-table:: Pipeline model
    :header-rows: 1
@@ -519,14 +541,14 @@ of the model. Those reverts were run by hand and are not part of
        waiting for its credit at the timeout is never sent. A core that
        takes a snoop after its timeout can lose a write, so its late dirty
        SnpResp marks the line poisoned (M21). A read by that core that
-       overtakes the SnpResp is not covered by this rule (M23).
-     - ``coherence-late`` (M23)
+       overtakes the SnpResp is covered by R30.
+     - not reverted with R30 in place
    * - R3
      - A snooped core has answered once its SnpResp or its SnpData has
        arrived. A timeout in which every snooped core has answered and no
        announced data is missing writes a record but no repair and no
        poison, and the requester keeps what it got.
-     - ``coherence-timeout``
+     - ``coherence-timeout-init``
    * - R4
      - The repair lists every core that has not answered as before the
        snoop and every other core as stage D wrote it, and removes the
@@ -534,7 +556,7 @@ of the model. Those reverts were run by hand and are not part of
        was Unique before the snoop or in D's write. A repair is made when a
        core has not answered or when data announced by a SnpResp with ``fwd``
        did not arrive.
-     - ``coherence-timeout``
+     - ``coherence-timeout-init``
    * - R5
      - Such a timeout poisons its line until a WriteBack with valid data (or
        a full-mask WriteUnique) writes it. The mark survives every removal of
@@ -558,11 +580,11 @@ of the model. Those reverts were run by hand and are not part of
      - A CleanUnique to a poisoned line is served as ReadUnique, whatever the
        requester's presence bit says, because a repair can list a core that
        has lost its copy.
-     - ``coherence-timeout``
+     - ``coherence-timeout-init``
    * - R9
      - A CleanUnique answered with an error Comp leaves the requester without
        its copy (it caches nothing), and the repair removes it.
-     - ``coherence-timeout``
+     - ``coherence-timeout-init``
    * - R10
      - A caching read that ends in poison removes its requester from the
        entry when its CompAck arrives, before the tracker retires.
@@ -645,7 +667,7 @@ of the model. Those reverts were run by hand and are not part of
        times out whether or not a fault was injected. This holds as well for
        a forwarding owner fenced after its SnpResp with ``fwd`` and before
        its SnpData, whose data is then dropped.
-     - ``coherence-timeout`` (deadlock, seen in a first version of the
+     - ``coherence-timeout-init`` (deadlock, seen in a first version of the
        model)
    * - R26
      - A poison mark that must enter a full table of poisoned lines outside
@@ -654,7 +676,7 @@ of the model. Those reverts were run by hand and are not part of
        dropped from an entry, the recovery clear) locks the line's region,
        as the specification said before it named only repairs. No core is
        fenced for it, because the line lists none.
-     - ``coherence-timeout`` (table capacity, seen in a first version of
+     - ``coherence-timeout-init`` (table capacity, seen in a first version of
        the model)
    * - R27
      - A region initialization ends whatever a core does. A back-invalidation
@@ -666,6 +688,26 @@ of the model. Those reverts were run by hand and are not part of
        fences every core the line would list, so every line that a core
        holds is listed or the core is fenced.
      - not reverted
+   * - R29
+     - The clear at the end of a recovery sequence keeps a poison mark for
+       every line whose entry is poisoned or lists a fenced core as its
+       Unique holder, with the fences in effect when it starts, and removes
+       every other entry, a Shared entry that lists a fenced core included.
+       An entry that reads uncorrectable is removed without a mark (M25).
+       The specification gives the rule in Recovery from an uncorrectable
+       filter entry and Fenced cores.
+     - ``coherence-recovery`` (M24)
+   * - R30
+     - A memory read that serves a request of the core that the entry
+       listed as Unique holder at the decision gets poison while that core
+       owes the SnpResp of an abandoned snoop of the line, and the entry
+       keeps listing the core. Such a core's partial WriteUnique fails and
+       marks the line. A WriteBack whose WriteData comes without data marks
+       its line, except in flush mode or from a fenced core, because only an
+       abandoned snoop can have taken the line from the writeback buffer. A
+       core that the entry does not list as Unique holder gets memory's
+       data. The specification gives the rule in Snoop timeouts.
+     - ``coherence-late`` (M23)
 
 The message model's three-core run has at most two requests in flight and
 four requests, so it does not reach the case of R18, and its fault runs end

@@ -7,7 +7,16 @@ const
   MaxTimeouts: 0;
   MaxMutes: 0;
   Recovery: false;
+  LostEntries: false;
   MaxInits: 0;
+
+  -- Budgets of a second start state, searched in the same run unless
+  -- SecondRequests is zero
+  SecondRequests: 0;
+  SecondTimeouts: 0;
+  SecondMutes: 0;
+  SecondInits: 0;
+
   NumLines: 2;
   NumTrackers: 3;
   Reserve: 1;
@@ -126,6 +135,7 @@ type
     purge: boolean;
     refused: boolean;
     dropData: boolean;
+    heldUnique: boolean;
   end;
 
   -- An abandoned snoop whose answers a core still owes: its generation, its
@@ -167,17 +177,17 @@ var
   grantsOut: TrkCount;
   mode: HomeMode;
   flushWait: array[Core] of boolean;
-  timeouts: 0..MaxTimeouts;
+  timeoutsLeft: 0..MaxTimeouts+SecondTimeouts;
   kept: array[Trk] of array[Core] of Kept;
   fence: array[Core] of FenceCause;
   mute: array[Core] of boolean;
-  mutes: 0..MaxMutes;
+  mutesLeft: 0..MaxMutes+SecondMutes;
   locked: array[Line] of boolean;
   initPhase: InitPhase;
   initLine: Line;
-  inits: 0..MaxInits;
+  initsLeft: 0..MaxInits+SecondInits;
   idle: boolean;
-  budget: 0..MaxRequests;
+  budget: 0..MaxRequests+SecondRequests;
 
 ------------------------------------------------------------------------------
 -- Channels
@@ -477,7 +487,7 @@ begin
   Push(hdatCh[trk[t].core], m);
   trk[t].replied := true;
 
-  trk[t].unlist := poison & trk[t].op != ReadOnce;
+  trk[t].unlist := poison & trk[t].op != ReadOnce & !trk[t].heldUnique;
 end;
 
 ------------------------------------------------------------------------------
@@ -591,10 +601,29 @@ begin
   return !(trk[t].ownerSent & !trk[t].dataIn);
 end;
 
--- Read memory into the tracker's slot
+-- The requester was the line's Unique holder at the decision and still
+-- owes the SnpResp of an abandoned snoop of the line. Its own read can
+-- overtake that SnpResp, so memory may be older than its last store
+function OwesOwnLine(t: Trk): boolean;
+begin
+  return trk[t].heldUnique &
+    exists u: Trk do
+      kept[u][trk[t].core].valid & kept[u][trk[t].core].line = trk[t].line &
+      kept[u][trk[t].core].resp
+    end;
+end;
+
+-- Read memory into the tracker's slot. A read owed to its own requester
+-- gets poison and leaves the requester listed
 procedure ReadMem(t: Trk);
 begin
   trk[t].dataIn := true;
+  if OwesOwnLine(t) then
+    trk[t].poison := true;
+    trk[t].dataFresh := false;
+    return;
+  end;
+  trk[t].heldUnique := false;
   if poisoned[trk[t].line] then
     trk[t].poison := true;
     trk[t].dataFresh := false;
@@ -639,7 +668,13 @@ begin
         return;
       end;
       -- Merge the partial write over the current line. A write whose snoop
-      -- timed out is dropped and answered with an error Comp
+      -- timed out is dropped and answered with an error Comp, and so is one
+      -- whose memory read is owed to its requester, which marks the line
+      -- because the entry is already removed
+      if !trk[t].poison & !trk[t].dataIn & OwesOwnLine(t) then
+        trk[t].poison := true;
+        MarkPoison(l);
+      end;
       if !trk[t].poison then
         if trk[t].dataIn then
           base := trk[t].dataFresh;
@@ -668,6 +703,7 @@ begin
       undefine trk[t].dataIn;
       undefine trk[t].dataFresh;
       undefine trk[t].poison;
+      undefine trk[t].heldUnique;
     end;
     return;
   end;
@@ -928,6 +964,7 @@ begin
   trk[t].purge := false;
   trk[t].refused := false;
   trk[t].dropData := false;
+  trk[t].heldUnique := false;
   for c: Core do
     trk[t].pend[c] := false;
   end;
@@ -970,6 +1007,7 @@ begin
     trk[t].hasWay := true;
     trk[t].way := w;
     trk[t].before := sf[w];
+    trk[t].heldUnique := sf[w].unique & sf[w].pres[r];
   else
     undefine trk[t].before;
     trk[t].before.valid := false;
@@ -1283,6 +1321,7 @@ end;
 ------------------------------------------------------------------------------
 -- Start state
 
+ruleset second: boolean do
 startstate
 begin
   undefine cache;
@@ -1328,15 +1367,25 @@ begin
   end;
   initPhase := InitIdle;
   undefine initLine;
-  inits := 0;
-  mutes := 0;
   retryN := 0;
   undefine retryQ;
   grantsOut := 0;
   mode := Normal;
-  timeouts := 0;
-  budget := MaxRequests;
   idle := false;
+
+  -- Set the fault budgets of this start state
+  if second & SecondRequests > 0 then
+    budget := SecondRequests;
+    timeoutsLeft := SecondTimeouts;
+    mutesLeft := SecondMutes;
+    initsLeft := SecondInits;
+  else
+    budget := MaxRequests;
+    timeoutsLeft := MaxTimeouts;
+    mutesLeft := MaxMutes;
+    initsLeft := MaxInits;
+  end;
+end;
 end;
 
 ------------------------------------------------------------------------------
@@ -1845,6 +1894,12 @@ ruleset c: Core do
           poisoned[l] := false;
           mem[l] := m.fresh;
         end;
+
+        -- Only an abandoned snoop can have taken the holder's line out of
+        -- its writeback buffer, and its dirty data is dropped
+        if !m.valid & !trk[t].flush & fence[c] = Trusted then
+          MarkPoison(l);
+        end;
       else
         assert m.valid "WriteUnique data flagged invalid";
       end;
@@ -1920,7 +1975,7 @@ ruleset t: Trk do
   -- Time out a tracker's snoops. The timer starts when the snoops are
   -- queued, so a snoop still waiting for its credit is never sent
   rule "home times out snoop"
-    trk[t].phase = Busy & !SnoopsDone(t) & (timeouts < MaxTimeouts | ForcedTimeout(t))
+    trk[t].phase = Busy & !SnoopsDone(t) & (timeoutsLeft > 0 | ForcedTimeout(t))
   ==>
   var silent: array[Core] of boolean;
       l: Line;
@@ -1933,7 +1988,7 @@ ruleset t: Trk do
   begin
     l := trk[t].line;
     if !ForcedTimeout(t) then
-      timeouts := timeouts + 1;
+      timeoutsLeft := timeoutsLeft - 1;
     end;
     purge := trk[t].victim & Initializing(l);
 
@@ -2092,11 +2147,11 @@ ruleset c: Core do
 
   -- Stop taking snoops for good
   rule "core goes mute"
-    mutes < MaxMutes & !mute[c]
+    mutesLeft > 0 & !mute[c]
   ==>
   begin
     mute[c] := true;
-    mutes := mutes + 1;
+    mutesLeft := mutesLeft - 1;
   end;
 end;
 
@@ -2110,10 +2165,10 @@ end;
 
 ruleset l: Line do
   rule "software starts initialization"
-    inits < MaxInits & initPhase = InitIdle
+    initsLeft > 0 & initPhase = InitIdle
   ==>
   begin
-    inits := inits + 1;
+    initsLeft := initsLeft - 1;
     initLine := l;
     initPhase := InitWait;
   end;
@@ -2225,31 +2280,68 @@ end;
 -- SnpFlushAlls are queued
 ruleset c: Core do
   rule "home times out flush"
-    mode = Flush & flushWait[c] & (timeouts < MaxTimeouts | mute[c])
+    mode = Flush & flushWait[c] & (timeoutsLeft > 0 | mute[c])
   ==>
   begin
     if !mute[c] then
-      timeouts := timeouts + 1;
+      timeoutsLeft := timeoutsLeft - 1;
     end;
     Fence(c, ByFlush);
   end;
 end;
 
--- Clear the filter after every FlushDone and every flush-mode WriteBack,
--- whose WriteData can arrive after the FlushDone, then replay the suspended
--- requests
+-- Every FlushDone is in and every flush-mode WriteBack has retired, whose
+-- WriteData can arrive after the FlushDone
+function ClearReady(): boolean;
+begin
+  return mode = Flush & forall c: Core do !flushWait[c] end &
+    forall t: Trk do !(trk[t].phase = Busy & trk[t].flush) end;
+end;
+
+-- Clear the filter, then replay the suspended requests. With LostEntries a
+-- way of the set can read uncorrectable here (lost < FilterWays), and its
+-- entry goes without a mark
+ruleset lost: 0..FilterWays do
 rule "home ends recovery"
-  mode = Flush & forall c: Core do !flushWait[c] end &
-  forall t: Trk do !(trk[t].phase = Busy & trk[t].flush) end
+  ClearReady() & (lost = FilterWays | (LostEntries & sf[lost].valid))
 ==>
+var marks: array[Line] of boolean;
+    l: Line;
 begin
   assert forall c: Core do (fence[c] != Trusted) | forall l: Line do cache[c][l].state = I end end
     "a core holds a line when the filter is cleared";
+
+  -- Mark every line whose Unique holder is fenced, since that core may
+  -- hold it dirty. A poisoned entry keeps its mark as it is
+  for k: Line do
+    marks[k] := false;
+  end;
+  for w: Way do
+    if sf[w].valid & sf[w].unique &
+       exists c: Core do sf[w].pres[c] & (fence[c] != Trusted) end then
+      marks[sf[w].line] := true;
+    end;
+  end;
+
+  -- Drop the mark and poison flag of an uncorrectable entry, whose line is
+  -- not known. Memory of a poisoned line is not tracked, so take it as stale
+  if lost < FilterWays then
+    l := sf[lost].line;
+    marks[l] := false;
+    if poisoned[l] then
+      poisoned[l] := false;
+      mem[l] := false;
+    end;
+  end;
+
   for w: Way do
     ClearEntry(w);
   end;
-  for l: Line do
-    TableCheck(l);
+  for k: Line do
+    if marks[k] then
+      MarkPoison(k);
+    end;
+    TableCheck(k);
   end;
   for t: Trk do
     if trk[t].phase = Suspended then
@@ -2257,6 +2349,7 @@ begin
     end;
   end;
   mode := Normal;
+end;
 end;
 
 function Quiescent(): boolean;
@@ -2363,7 +2456,14 @@ cover "a silent core is fenced in an initialization"
   !CoverInit | exists c: Core do fence[c] = ByInit end;
 
 cover "an initialization ends after a fence"
-  !CoverInit | (initPhase = InitIdle & inits > 0 & exists c: Core do fence[c] != Trusted end);
+  !CoverInit | (initPhase = InitIdle & exists c: Core do fence[c] = ByInit end);
 
 cover "a missed FlushDone fences a core"
   !CoverRecovery | exists c: Core do fence[c] = ByFlush end;
+
+cover "the clear finds a fenced Unique holder"
+  !CoverRecovery |
+  (ClearReady() &
+   exists w: Way do
+     sf[w].valid & sf[w].unique & exists c: Core do sf[w].pres[c] & (fence[c] != Trusted) end
+   end);
