@@ -32,20 +32,6 @@ Features not built
        94.6% of lines, 91.1% of branches and 65 of 101 bins.
        ``doc/coverage.rst`` gives the time and memory measured and what was
        left out
-   * - Formal proofs in CI (``make formal``)
-     - Not part of ``make ci``. The whole target was last run on a machine
-       loaded far beyond its cores, where nine proofs hit their 15-minute
-       limit, the tracker proofs (``nhn_txn`` lines and reach) and the
-       error unit proofs (``unique`` and ``account``, now with seven report
-       sources) among them; they count as failed until rerun. The grant
-       bound is proved by induction (depth 3) with one retry per port, and
-       the full-size bound is checked only in simulation. The serializer's
-       increment order per counter line is proved to depth 12 only, which
-       reaches the page lock and a deferred overflow but not the release of
-       parked and deferred increments (about 24 cycles). Credits are proved
-       conserved by induction; the tracker pool proof passed on its own in
-       38 minutes. Data buffer slots are one per tracker and have no proof
-       of their own
 
 Failing tests
 -------------
@@ -388,6 +374,16 @@ Weaknesses
        record, because the saturated word decodes clean. Its region is
        locked and recorded through the root counter (found by reading the
        RTL, not seen in a test)
+   * - The proofs of ``make formal`` are bounded or abstracted where they
+       say so
+     - The grant bound is proved by induction (depth 3) with one retry per
+       port, and the full-size bound is checked only in simulation. The
+       serializer's increment order per counter line is proved to depth 12,
+       which reaches the page lock and a deferred overflow but not the
+       release of parked and deferred increments (about 24 cycles). The
+       tracker proof cuts the snoop engine, so the late-answer records have
+       no proof. Data buffer slots are one per tracker and have no proof of
+       their own
    * - ``MD_BASE`` is read when MSHR links are decoded
      - It must not change while metadata is in use, as the interface
        specification requires
