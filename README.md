@@ -138,4 +138,5 @@ weakness.
 | layout of the other units and of the whole block | as above | not run (see known issues) | `make pnr` |
 | smoke test on the netlist from unknown register values | passes, every control output known after reset | passed, every control output known in each of the 302 cycles after reset release, on the netlist of the whole block at the layout size (665,935 cells, 12 minutes) synthesized from the RTL at the start of this release; the later RTL changes were not synthesized at the layout size | `make synth-layout`, `make gate` |
 | RTL line and branch coverage, top-level tests | at least 90% of lines and of branches, every cover point bin | not decided: 94.6% of lines, 91.1% of branches and 65 of 101 bins over 42 of 127 tests, on the design before this release's timeout changes (see `doc/coverage.rst`) | `make coverage` |
-| formal proofs | each property proved, bounded ones with their depth | grant bound (induction), credits (induction) and the tracker pool proved; serializer order to depth 12; tracker and error unit proofs not finished (see known issues) | `make formal` |
+| formal proofs | each property proved, bounded ones with their depth | 14 of 14 passed in CI on eight cores, the longest in 248 s: the grant bound, credit conservation, the tracker pool and the error unit's unique records proved by induction; one active tracker per line to depth 6, serializer order to depth 12 and the error unit's accounting to depth 14; every cover point reached (limits in known issues) | `make formal` |
+| one-line mutants | every row killed or proved equivalent, at most two waived | 48 killed, 4 proved equivalent, 2 waived of 54 | `make mutants` |
