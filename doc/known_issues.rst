@@ -137,23 +137,25 @@ Missed targets
        needs three such requests. The next step is a data array that can be
        read and written in one cycle (two banks, or a 1R1W array)
    * - 450 MHz at the ASAP7 slow corner, full size (``make synth``)
-     - -346.8 ps on an ideal clock (+8.2 ps on the synthesis tool's layout
-       estimate), 705,922 cells and 130,681 registers, at the end of this
-       release. -387.9 ps (674,878 cells) at its start, when the worst 950
-       of the 1,000 worst endpoints were the snoop engine's late-answer
-       state. Earlier releases: -384.3, -569, -762, -297, -435 and -664 ps
-     - The whole block is synthesized flat in one run of about seven
-       minutes and 4.3 GiB on eight cores, since synthesis runs on every
-       core. The worst endpoints of the last run lie in memory protection:
-       the region state block's report pick (-346.8 ps, from the epoch lock
-       write flags through the new flags of owed reports into its
-       round-robin mask), the data path's memory write pick (-333.4 ps),
-       the metadata MSHRs' written flags (-265.5 ps), the data path's done
-       arbiters (-245.7 ps), the MSHR held flags (-241.5 ps) and set busy
-       flags (-237.3 ps), the line buffer's fetch pick (-231.9 ps), the
-       late-answer fence request (-227.9 ps) and the metadata park queue
-       (-224.3 ps). Total negative slack is -279,573 ps. The next step is
-       to register the request vectors in front of these round-robin picks
+     - -320.2 ps on an ideal clock (+2.7 ps on the synthesis tool's layout
+       estimate), 719,666 cells and 130,821 registers, at the end of this
+       release. -387.9 ps (674,878 cells) at its start, when 950 of the
+       1,000 worst endpoints were the snoop engine's late-answer state.
+       Earlier releases: -384.3, -569, -762, -297, -435 and -664 ps
+     - The whole block is synthesized flat in one run of about five to
+       seven minutes and 4.4 GiB on eight cores, since synthesis runs on
+       every core. The worst endpoints of the last run lie in memory
+       protection, at the round-robin picks and counters fed by wide
+       request vectors: the data path's write done pick (-320.2 ps, from
+       the operation table's wants), its line buffer delivery pick
+       (-307.5 ps), the counter serializer's operation kinds (-281.7 ps),
+       the data path's error and MAC picks (-280.1 and -278.5 ps), the
+       re-encryption pick (-268.4 ps), the serializer's metadata queue and
+       hot-line counters (-256.4 and -248.5 ps). A run of the state before
+       the last tracker change gave -346.8 ps with the region state block's
+       report pick first, so the order of the failing groups moves between
+       runs. Total negative slack is -484,582 ps. The next step is to
+       register the request vectors in front of these picks
 
 .. list-table:: Timing of the changed units on their own, ideal clock (synthesis)
    :header-rows: 1

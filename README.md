@@ -131,7 +131,7 @@ weakness.
 | fault campaign, 2,000 faults | at least 99.5% detected, logged and recovered | 2,000 of 2,000 (100.00%), every class and kind caught, 35 minutes on four jobs, on this release before the last change to a WriteUnique under a lockdown | `make faults` |
 | many snoop answers lost for good | grants and throughput as before the losses | 0.492 lines per cycle before and after 72 lost answers, at most one per core and tracker, and 0.492 from the other three cores after a core is fenced for two lost answers of one tracker | `make test` (`to_lost_snoops_per_tracker`, `to_lost_snoops`) |
 | first credit after reset release | after the 512-cycle clear | 516 cycles | `make test` (`smoke`) |
-| clock at the ASAP7 slow corner, full size | 450 MHz | missed: -346.8 ps on an ideal clock (+8.2 ps on the layout estimate), 705,922 cells, from one flat synthesis of the whole block in about seven minutes and 4.3 GiB on eight cores (see known issues) | `make synth` |
+| clock at the ASAP7 slow corner, full size | 450 MHz | missed: -320.2 ps on an ideal clock (+2.7 ps on the layout estimate), 719,666 cells, from one flat synthesis of the whole block in about five minutes and 4.4 GiB on eight cores (see known issues) | `make synth` |
 | layout of the snoop filter at the layout size (256 sets, 12 RAM macros), ASAP7 WC and BC | every net routed, no router violation, no negative setup or hold slack at 450 MHz | passed: 23,251 cells, worst setup +69.7 ps (WC), worst hold +1.0 ps (BC), 0 unrouted nets, 0 violations, routed netlist proved equal to the RTL | `make pnr PNR_TOP=nhn_sf` |
 | layout of the error unit | as above | passed: 15,782 cells, worst setup +533.2 ps (WC), worst hold +17.9 ps (BC), 0 unrouted nets, 0 violations, proved equal | `make pnr PNR_TOP=nhn_err_unit` (both layouts run before the latest unit changes were merged, not rerun) |
 | layout of the metadata cache (8 KiB, 5 RAM macros) | as above | missed: 200,537 cells, 0 unrouted nets, 0 violations, hold met, setup -60.8 ps at WC on the unit's `idle_o` output (see known issues) | `make pnr PNR_TOP=nhn_md` |
