@@ -87,7 +87,7 @@ run_one() {
   done
   extra=${words[*]}
   # shellcheck disable=SC2086
-  timeout "$time_limit" poppy sim $cache_option --threads 1 --timescale 1ns/1ps \
+  timeout "$time_limit" poppy sim $cache_option --threads 1 --build-threads "${TEST_BUILD_THREADS:-2}" --timescale 1ns/1ps \
     -F rtl/nhn.f -F "$dir/files.f" --top "$top" --seed "$seed" $extra > "$log" 2>&1
   status=$?
   end=$(date +%s.%N)
