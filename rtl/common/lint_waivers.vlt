@@ -34,3 +34,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/nhn_mp_pkg.sv" -match "Bits of function var
 
 // Layout constants of the memory protection package that only some units use
 lint_off -rule UNUSEDPARAM -file "*/nhn_mp_pkg.sv" -match "Parameter is not used: *"
+
+// The two-level searches pad a width that is not a multiple of eight up to
+// whole groups, and the padding's results are never read
+lint_off -rule UNUSEDSIGNAL -file "*/nhn_prio_enc.sv" -match "Bits of signal are not used: 'onehot_pad'*"
+lint_off -rule UNUSEDSIGNAL -file "*/nhn_rr_arb.sv" -match "Bits of function variable are not used: 'above'*"

@@ -15,10 +15,15 @@ module nhn_rr_arb #(
 );
 
   localparam int unsigned IdxW = (N > 1) ? $clog2(N) : 1;
+  localparam int unsigned GroupW = 8;
+  localparam int unsigned Groups = (N + GroupW - 1) / GroupW;
 
   typedef logic [N-1:0] vec_t;
 
   vec_t            mask_q;
+  vec_t            mask_d;
+  vec_t            masked_above;
+  vec_t            plain_above;
   vec_t            masked_req;
   vec_t            masked_gnt;
   vec_t            plain_gnt;
@@ -50,12 +55,40 @@ module nhn_rr_arb #(
   assign gnt_o     = masked_valid ? masked_gnt : plain_gnt;
   assign gnt_idx_o = masked_valid ? masked_idx : plain_idx;
 
+  // Mark the bits above each encoder's lowest request, in groups of eight as
+  // the encoders search. The next pointer is taken from these marks, beside
+  // the encoders, so that it does not wait for the grant.
+  function automatic vec_t above_lowest(vec_t bits);
+    logic [Groups*GroupW-1:0] padded;
+    logic [Groups*GroupW-1:0] above;
+    logic                     lower;
+    padded = (Groups * GroupW)'(bits);
+    lower  = 1'b0;
+    for (int g = 0; g < Groups; g++) begin
+      logic [GroupW-1:0] group_bits;
+      logic [GroupW-1:0] inner;
+      group_bits = padded[g*GroupW+:GroupW];
+      inner = '0;
+      for (int i = 1; i < GroupW; i++) begin
+        inner[i] = inner[i-1] | group_bits[i-1];
+      end
+      above[g*GroupW+:GroupW] = inner | {GroupW{lower}};
+      lower = lower | (group_bits != '0);
+    end
+    return vec_t'(above);
+  endfunction
+
+  assign masked_above = above_lowest(masked_req);
+  assign plain_above = above_lowest(req_i);
+
+  assign mask_d = masked_valid ? masked_above : plain_above;
+
   // Move the pointer past the winner
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mask_q <= '0;
     end else if (advance_i && valid_o) begin
-      mask_q <= ~(gnt_o | (gnt_o - vec_t'(1)));
+      mask_q <= mask_d;
     end
   end
 
@@ -64,6 +97,8 @@ module nhn_rr_arb #(
   `NHN_ASSERT(grant_requested, (gnt_o & ~req_i) == '0, clk_i, rst_ni)
   `NHN_ASSERT(valid_means_grant, valid_o == (gnt_o != '0), clk_i, rst_ni)
   `NHN_ASSERT(index_matches_grant, valid_o |-> gnt_o[gnt_idx_o], clk_i, rst_ni)
+  `NHN_ASSERT(pointer_past_grant, valid_o |-> mask_d == ~(gnt_o | (gnt_o - vec_t'(1))), clk_i,
+              rst_ni)
   `NHN_ASSERT_KNOWN(request_known, req_i, clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(advance_known, advance_i, clk_i, rst_ni)
 
