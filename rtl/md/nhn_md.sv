@@ -452,7 +452,28 @@ module nhn_md
   );
 
   // Regions whose metadata the cache may hold
-  region_mask_t region_encrypted;
+  region_mask_t                region_encrypted;
+
+  // Register the metadata base, which must not change while metadata is in
+  // use, so that the link decode of stage 3 starts from a flop
+  axi_addr_t                   md_base_q;
+
+  // Copy the root counters, so that a level-7 write-back raises a counter
+  // held in a flop. A root counter changes only by the increment of the one
+  // entry that holds its level-7 node, and is read again only after that
+  // entry has written the node back and freed, long after the copy has
+  // followed.
+  node_ctr_t    [NumRoots-1:0] root_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      md_base_q <= '0;
+      root_q    <= '0;
+    end else begin
+      md_base_q <= md_base_i;
+      root_q    <= root_i;
+    end
+  end
 
   always_comb begin
     for (int r = 0; r < NumRegions; r++) region_encrypted[r] = region_mode_i[r] != ModePlain;
@@ -494,7 +515,7 @@ module nhn_md
       .client_done_op_o  (client_done_op),
       .pin_valid_i       (pin_valid),
       .pin_line_i        (pin_line),
-      .md_base_i         (md_base_i),
+      .md_base_i         (md_base_q),
       .region_locked_i   (region_locked_i),
       .region_encrypted_i(region_encrypted),
       .err_valid_o       (pipe_err_valid),
@@ -523,19 +544,54 @@ module nhn_md
 
   assign rsp_o = {NumMdClients{rsp_q}};
 
+  // Lists whose line has an operation other than an access in the pipeline.
+  // Every operation parked on an MSHR is an access to its line, so the check
+  // runs on the MSHR lines beside the list choice instead of behind it.
+  // Stages 0 to 3 are compared a cycle early with the lines the MSHRs hold
+  // next. Their operations are all still in the pipeline a cycle later, and
+  // the one in stage 4 has left, so only an operation issued meanwhile is
+  // missing, and stage 0 is compared again as it stands.
+  mshr_mask_t replay_blocked;
+  mshr_mask_t replay_blocked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_blocked_q <= '0;
+    end else begin
+      for (int m = 0; m < NumMdMshrs; m++) begin
+        replay_blocked_q[m] <= 1'b0;
+        for (int s = 0; s < PipeDepth - 1; s++) begin
+          if (busy_valid[s] && busy_set[s] == md_line_set(
+                  mshr_line_next[m]
+              ) && !busy_access[s]) begin
+            replay_blocked_q[m] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int m = 0; m < NumMdMshrs; m++) begin
+      replay_blocked[m] = replay_blocked_q[m] ||
+          busy_valid[0] && busy_set[0] == md_line_set(mshr_line[m]) && !busy_access[0];
+    end
+  end
+
   nhn_md_park u_park (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .push_i        (park_push),
-      .push_mshr_i   (park_mshr),
-      .push_op_i     (park_op),
-      .replay_want_i (mshr_ready | mshr_fail),
-      .replay_fail_i (mshr_fail),
-      .replay_valid_o(replay_valid),
-      .replay_op_o   (replay_op),
-      .replay_ready_i(replay_ready),
-      .empty_o       (park_empty),
-      .free_o        (park_free)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .push_i          (park_push),
+      .push_mshr_i     (park_mshr),
+      .push_op_i       (park_op),
+      .replay_want_i   (mshr_ready | mshr_fail),
+      .replay_fail_i   (mshr_fail),
+      .replay_blocked_i(replay_blocked),
+      .replay_valid_o  (replay_valid),
+      .replay_op_o     (replay_op),
+      .replay_ready_i  (replay_ready),
+      .empty_o         (park_empty),
+      .free_o          (park_free)
   );
 
   nhn_md_mshr u_mshr (
@@ -543,7 +599,7 @@ module nhn_md
       .rst_ni             (rst_ni),
       .tree_keyid_i       (tree_keyid_i),
       .epoch_i            (epoch_i),
-      .root_i             (root_i),
+      .root_i             (root_q),
       .root_incr_valid_o  (root_incr_valid_o),
       .root_incr_idx_o    (root_incr_idx_o),
       .cmd_valid_i        (mshr_cmd_valid),
@@ -557,7 +613,6 @@ module nhn_md
       .busy_valid_i       (busy_valid),
       .busy_set_i         (busy_set),
       .issue_valid_i      (issue_valid && issue_ready),
-      .issue_set_i        (md_line_set(issue_op.line)),
       .valid_o            (mshr_valid),
       .line_o             (mshr_line),
       .line_next_o        (mshr_line_next),
@@ -670,9 +725,21 @@ module nhn_md
     end
   end
 
-  assign idle_o = (&queue_empty) && !seq_hold && busy_valid == '0 && !issue_valid &&
+  // Register the idle flag. A cycle that is idle and takes no request leaves
+  // nothing for the next, so the flag never shows idle while work is held.
+  logic idle_now;
+
+  assign idle_now = (&queue_empty) && !seq_hold && busy_valid == '0 && !issue_valid &&
       32'(mshr_free) == NumMdMshrs && park_empty == '1 && err_count == '0 && !mshr_err_valid &&
       !err_valid_o && !walk_valid && pin_valid == '0 && held_valid_q == '0 && rsp_valid_o == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_o <= 1'b0;
+    end else begin
+      idle_o <= idle_now && (req_valid_i & req_ready_o) == '0;
+    end
+  end
 
   // A rekey finds its key ID line pinned, so the line is cached and dirty
   // when the leaf's version changes
@@ -692,7 +759,24 @@ module nhn_md
   `NHN_ASSERT(rekey_from_serializer,
               req_valid_i[MdClientInit] |-> req_i[MdClientInit].op != MdOpRekeyLeaf, clk_i, rst_ni)
   `NHN_ASSERT(err_queue_room, pipe_err_valid |-> err_push_ready, clk_i, rst_ni)
+  // The early compare gives the same lists as a compare of every stage now
+  function automatic mshr_mask_t blocked_now(
+      logic [PipeDepth-1:0] valid, md_set_t [PipeDepth-1:0] sets, logic [PipeDepth-1:0] access,
+      md_line_t [NumMdMshrs-1:0] lines);
+    mshr_mask_t blocked;
+    blocked = '0;
+    for (int m = 0; m < NumMdMshrs; m++) begin
+      for (int s = 0; s < PipeDepth; s++) begin
+        if (valid[s] && sets[s] == md_line_set(lines[m]) && !access[s]) blocked[m] = 1'b1;
+      end
+    end
+    return blocked;
+  endfunction
+
+  `NHN_ASSERT(replay_blocked_exact, replay_blocked == blocked_now(
+              busy_valid, busy_set, busy_access, mshr_line), clk_i, rst_ni)
   `NHN_ASSERT_ONEHOT0(one_answer, pipe_rsp_valid, clk_i, rst_ni)
+  `NHN_ASSERT(idle_holds_nothing, idle_o |-> idle_now, clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(rsp_valid_known, rsp_valid_o, clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(err_valid_known, err_valid_o, clk_i, rst_ni)
 

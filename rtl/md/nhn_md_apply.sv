@@ -27,25 +27,25 @@ module nhn_md_apply
     input  logic                              tag_ue_i,
     input  logic                              lost_i,
     input  logic                              replace_node_i,
-    // Line taken from an access ahead
+    // Line taken from an access ahead, and the same line without the raise
+    // that access still owes
     input  logic                              fwd_i,
     input  logic                              drop_i,
     input  logic                              drop_fail_i,
     input  line_data_t                        fwd_line_i,
+    input  line_data_t                        fwd_base_i,
     // Data array read
     input  line_data_t                        ram_line_i,
     input  logic         [MdWordsPerLine-1:0] word_ce_i,
     input  logic         [MdWordsPerLine-1:0] word_ue_i,
-    // Operation in stage 4 and the tag row it writes
-    input  logic                              ahead_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  md_op_t                            ahead_op_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    // Operation in stage 4 and the tag row it writes. Whether it is an
+    // access to this line or its set was compared a stage early.
+    input  logic                              ahead_same_line_i,
+    input  logic                              ahead_same_set_i,
     input  md_act_e                           ahead_act_i,
     input  md_mshr_t                          ahead_mshr_i,
     input  md_mshr_t                          free_mshr_i,
     input  logic                              tag_we_i,
-    input  md_set_t                           ahead_set_i,
     input  md_tag_row_t                       ahead_row_i,
     // Line of the operation in stage 2, for the MSHR lookup of the next cycle
     input  md_line_t                          behind_line_i,
@@ -63,10 +63,9 @@ module nhn_md_apply
     output logic                              wr_data_o,
     output logic                              evict_o,
     output line_data_t                        out_line_o,
+    output logic                              raise_o,
     output logic                              modified_o,
     output logic                              overflow_o,
-    output walk_value_t                       value_o,
-    output logic                              incr_o,
     output logic                              err_o,
     output err_class_e                        err_cls_o,
     output line_addr_t                        err_addr_o,
@@ -78,6 +77,7 @@ module nhn_md_apply
 );
 
   line_data_t  line;
+  line_data_t  minor_line;
   line_data_t  new_line;
   logic        data_ce;
   logic        data_ue;
@@ -126,7 +126,7 @@ module nhn_md_apply
   always_comb begin
     line_held_o = held_any;
     held_mshr   = held_idx;
-    if (ahead_valid_i && ahead_op_i.line == op_i.line && ahead_op_i.pop == PopAccess) begin
+    if (ahead_same_line_i) begin
       if (ahead_act_i == ActFetch || ahead_act_i == ActZeroNew) begin
         line_held_o = 1'b1;
         held_mshr   = free_mshr_i;
@@ -141,18 +141,17 @@ module nhn_md_apply
   assign data_ue = read_i && (word_ue_i != '0);
   assign line = (fwd_i && !drop_i) ? fwd_line_i :
       (act_i == ActMshr) ? mshr_data_i[mshr_i] : ram_line_i;
+  assign minor_line = (fwd_i && !drop_i) ? fwd_base_i :
+      (act_i == ActMshr) ? mshr_data_i[mshr_i] : ram_line_i;
 
   // Tag row and dirty flag as the accesses ahead left them
-  assign base_row = (tag_we_i && ahead_set_i == md_line_set(
-      op_i.line
-  ) && op_i.pop == PopAccess) ? ahead_row_i : row_i;
+  assign base_row = (tag_we_i && ahead_same_set_i && op_i.pop == PopAccess) ? ahead_row_i : row_i;
   assign dirty = base_row[way_i].dirty;
 
   // An access that found its line in a ready MSHR parks behind accesses that
   // parked on that MSHR after its own lookup, to keep the line's order
   assign behind_park = !op_i.replay && (!park_empty_i[mshr_i] ||
-      ahead_valid_i && ahead_op_i.pop == PopAccess && ahead_op_i.line == op_i.line &&
-      ahead_act_i == ActPark);
+      ahead_same_line_i && ahead_act_i == ActPark);
 
   // Fail an access that finds a lost tag in its set when the lockdown it
   // raises covers the line, even on a hit in a sound way, and every access
@@ -166,14 +165,11 @@ module nhn_md_apply
   )]);
 
   always_comb begin
-    new_line = md_apply(op_i.acc, op_i.idx, op_i.value, line, modified_o, overflow_o);
+    new_line = md_apply(op_i.acc, op_i.idx, op_i.value, line, minor_line, modified_o, overflow_o);
   end
 
-  // Take a walk's field from the line before the access, so the field select
-  // does not wait for the updated line. A walk only reads, or raises the
-  // counter that it reads, which the last stage adds.
-  assign value_o = md_walk_field(op_i.field, op_i.idx[MdWordW-1:0], line);
-  assign incr_o  = op_i.acc == AccIncrCtr && op_i.field == FieldCtr;
+  // The next stage raises the counter of the line that the access leaves
+  assign raise_o = md_raises(op_i.acc) && !(op_i.pop == PopInstall && act_i == ActCache);
 
   always_comb begin
     act_o       = act_i;

@@ -20,10 +20,9 @@ module nhn_md_finish
     input  logic                            in_wr_tag_i,
     input  logic                            in_wr_data_i,
     input  line_data_t                      in_line_i,
+    input  logic                            in_raise_i,
     input  logic                            in_modified_i,
     input  logic                            in_overflow_i,
-    input  walk_value_t                     in_value_i,
-    input  logic                            in_incr_i,
     input  logic                            in_evict_i,
     input  md_line_t                        in_evict_line_i,
     input  md_links_t                       in_evict_links_i,
@@ -47,6 +46,7 @@ module nhn_md_finish
     output logic                            wr_tag_o,
     output logic                            wr_data_o,
     output line_data_t                      line_o,
+    output line_data_t                      base_o,
     output logic                            modified_o,
     // Parent hints of a set
     input  md_set_t                         read_set_i,
@@ -93,9 +93,9 @@ module nhn_md_finish
   md_way_t      p4_way_q;
   md_tag_row_t  p4_row_q;
   line_data_t   p4_line_q;
+  logic         p4_raise_q;
   logic         p4_modified_q;
   logic         p4_overflow_q;
-  walk_value_t  p4_value_q;
   md_line_t     p4_evict_line_q;
   set_group_t   p4_left_group_q;
   parent_hash_t p4_left_hash_q;
@@ -109,7 +109,6 @@ module nhn_md_finish
   line_addr_t   p4_err_addr_q;
   md_links_t    p4_op_links_q;
   md_links_t    p4_evict_links_q;
-  logic         p4_incr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -124,9 +123,11 @@ module nhn_md_finish
       p4_lock_q        <= '0;
       p4_left_q        <= 1'b0;
       p4_clear_hints_q <= 1'b0;
+      p4_raise_q       <= 1'b0;
     end else begin
       p4_valid_q <= in_valid_i;
       if (in_valid_i) begin
+        p4_raise_q       <= in_raise_i;
         p4_op_q          <= in_op_i;
         p4_act_q         <= in_act_i;
         p4_set_q         <= md_line_set(in_op_i.line);
@@ -157,7 +158,6 @@ module nhn_md_finish
       p4_line_q          <= in_line_i;
       p4_modified_q      <= in_modified_i;
       p4_overflow_q      <= in_overflow_i;
-      p4_value_q         <= in_value_i;
       p4_evict_line_q    <= in_evict_line_i;
       p4_left_group_q    <= md_child_group(in_left_line_i);
       p4_left_hash_q     <= md_parent_hash(in_left_line_i);
@@ -170,7 +170,6 @@ module nhn_md_finish
       p4_evict_data_q    <= in_evict_data_i;
       p4_op_links_q      <= in_op_links_i;
       p4_evict_links_q   <= in_evict_links_i;
-      p4_incr_q          <= in_incr_i;
       p4_err_cls_q       <= in_err_cls_i;
       p4_err_addr_q      <= in_err_addr_i;
     end
@@ -200,16 +199,23 @@ module nhn_md_finish
   );
 
 
-  assign valid_o    = p4_valid_q;
-  assign op_o       = p4_op_q;
-  assign act_o      = p4_act_q;
-  assign mshr_o     = p4_mshr_q;
-  assign set_o      = p4_set_q;
-  assign way_o      = p4_way_q;
-  assign row_o      = p4_row_q;
-  assign wr_tag_o   = p4_wr_tag_q;
-  assign wr_data_o  = p4_wr_data_q;
-  assign line_o     = p4_line_q;
+  assign valid_o   = p4_valid_q;
+  assign op_o      = p4_op_q;
+  assign act_o     = p4_act_q;
+  assign mshr_o    = p4_mshr_q;
+  assign set_o     = p4_set_q;
+  assign way_o     = p4_way_q;
+  assign row_o     = p4_row_q;
+  assign wr_tag_o  = p4_wr_tag_q;
+  assign wr_data_o = p4_wr_data_q;
+  // Raise the counter that stage 3 left
+  line_data_t line;
+
+  assign line = p4_raise_q ? md_raise(
+      p4_op_q.acc, p4_op_q.idx[TreeSlotW-1:0], p4_line_q
+  ) : p4_line_q;
+  assign line_o = line;
+  assign base_o = p4_line_q;
   assign modified_o = p4_modified_q;
 
   logic       respond;
@@ -262,7 +268,7 @@ module nhn_md_finish
     for (int c = 0; c < NumMdClients; c++) begin
       rsp_o[c] = '{
           tag: p4_op_q.tag,
-          data: fail ? '0 : p4_line_q,
+          data: fail ? '0 : line,
           fail: fail,
           overflow: p4_overflow_q && !fail && p4_op_q.pop == PopAccess
       };
@@ -272,14 +278,17 @@ module nhn_md_finish
   end
 
   assign walk_rsp_valid_o = respond && p4_op_q.dst == DstWalk;
-  // Raise a walk's counter here rather than in stage 3, which corrects and
-  // selects it
+  // Select a walk's field here, off the correction, and raise a counter
+  // field on its own rather than take it from the raised line
+  walk_value_t walk_field;
+  node_ctr_t   walk_raised;
   walk_value_t walk_value;
-  node_ctr_t   raised_ctr;
 
-  assign raised_ctr  = node_ctr_t'(p4_value_q) + node_ctr_t'(1);
-  assign walk_value  = p4_incr_q ? walk_value_t'(raised_ctr) : p4_value_q;
-  assign walk_rsp_o  = '{idx: p4_op_q.mshr, value: walk_value, fail: fail};
+  assign walk_field = md_walk_field(p4_op_q.field, p4_op_q.idx[MdWordW-1:0], p4_line_q);
+  assign walk_raised = node_ctr(p4_line_q, p4_op_q.idx[TreeSlotW-1:0]) + node_ctr_t'(1);
+  assign walk_value = (p4_raise_q && p4_op_q.field == FieldCtr) ? walk_value_t'(walk_raised) :
+      walk_field;
+  assign walk_rsp_o = '{idx: p4_op_q.mshr, value: walk_value, fail: fail};
 
   // Park on the line's MSHR, which a miss allocates first
   assign park_push_o = p4_valid_q && (p4_act_q == ActPark || p4_act_q == ActFetch);
@@ -298,7 +307,7 @@ module nhn_md_finish
         line: p4_op_q.line,
         regions: p4_op_regions_q,
         region: p4_op_region_q,
-        data: p4_line_q,
+        data: line,
         dirty: 1'b0,
         client: p4_op_q.dst != DstWalk,
         links: p4_op_links_q
@@ -370,6 +379,10 @@ module nhn_md_finish
 
   assign free_mshr_o = free_mshr_q;
 
+  `NHN_ASSERT(
+      walk_raises_its_field,
+      walk_rsp_valid_o && p4_raise_q |-> p4_op_q.acc == AccIncrCtr && p4_op_q.field == FieldCtr,
+      clk_i, rst_ni)
   `NHN_ASSERT(
       alloc_has_free_mshr,
       p4_valid_q && (p4_act_q == ActFetch || p4_act_q == ActZeroNew || (p4_op_q.pop == PopSweep && p4_evict_q)) |-> !mshr_valid_i[free_mshr_q],

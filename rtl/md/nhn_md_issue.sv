@@ -126,10 +126,8 @@ module nhn_md_issue
   always_comb begin
     eligible = '0;
     eligible[SrcUrgent] = seq_valid_i && seq_urgent_i;
-    eligible[SrcReplay] = replay_valid_i &&
-        !set_blocked(md_line_set(replay_op_i.line), busy_valid_i, busy_set_i, busy_access_i);
-    eligible[SrcInstall] = install_valid_i &&
-        !set_busy(md_line_set(install_op_i.line), busy_valid_i, busy_set_i);
+    eligible[SrcReplay] = replay_valid_i;
+    eligible[SrcInstall] = install_valid_i;
     eligible[SrcWalk] = walk_valid_i;
     eligible[SrcClient] = client_any;
     eligible[SrcSeq] = seq_valid_i && !seq_urgent_i &&
@@ -171,7 +169,13 @@ module nhn_md_issue
   assign client_pick     = chosen[SrcClient] ? client_gnt : '0;
   assign client_ready_o  = take ? client_pick : '0;
 
-  // The MSHRs offer only walks that pass these checks
+  // The MSHRs offer only replays, installs and walks that pass these checks
+  `NHN_ASSERT(replay_offer_checked, replay_valid_i |-> !set_blocked(md_line_set(replay_op_i.line),
+                                                                    busy_valid_i, busy_set_i,
+                                                                    busy_access_i), clk_i, rst_ni)
+  `NHN_ASSERT(install_offer_checked, install_valid_i |-> !set_busy(md_line_set(install_op_i.line),
+                                                                   busy_valid_i, busy_set_i),
+              clk_i, rst_ni)
   `NHN_ASSERT(walk_offer_checked, walk_valid_i |-> mshr_spare > int'(md_walk_reserve(walk_op_i.line
                                   )) && park_spare > 0 && !set_busy(md_line_set(walk_op_i.line),
                                                                     busy_valid_i, busy_set_i),

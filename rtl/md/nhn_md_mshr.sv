@@ -30,7 +30,6 @@ module nhn_md_mshr
     input  logic            [ PipeDepth-1:0] busy_valid_i,
     input  md_set_t         [ PipeDepth-1:0] busy_set_i,
     input  logic                             issue_valid_i,
-    input  md_set_t                          issue_set_i,
     // State seen by the pipeline
     output mshr_mask_t                       valid_o,
     output md_line_t        [NumMdMshrs-1:0] line_o,
@@ -139,21 +138,29 @@ module nhn_md_mshr
   end
 
   // Entries whose set has an operation in the pipeline must not free. The
-  // match is registered: every operation in the pipeline now was there a
-  // cycle ago or was issued then. An entry's line changes only when it is
-  // taken, never while it waits to free.
+  // match with the stages is registered, and every operation in the pipeline
+  // now was there a cycle ago or sits in stage 0, which is matched as it is.
+  // That keeps the issue choice off the match. An entry's line changes only
+  // when it is taken, never while it waits to free.
   mshr_mask_t set_busy_q;
+  mshr_mask_t set_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       set_busy_q <= '1;
     end else begin
       for (int m = 0; m < NumMdMshrs; m++) begin
-        set_busy_q[m] <= issue_valid_i && issue_set_i == md_line_set(line_q[m]);
+        set_busy_q[m] <= 1'b0;
         for (int s = 0; s < PipeDepth; s++) begin
           if (busy_valid_i[s] && busy_set_i[s] == md_line_set(line_q[m])) set_busy_q[m] <= 1'b1;
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int m = 0; m < NumMdMshrs; m++) begin
+      set_busy[m] = set_busy_q[m] || busy_valid_i[0] && busy_set_i[0] == md_line_set(line_q[m]);
     end
   end
 
@@ -166,10 +173,10 @@ module nhn_md_mshr
     for (int m = 0; m < NumMdMshrs; m++) begin
       frees[m] = 1'b0;
       if (state_q[m] == MsFail) begin
-        frees[m] = park_empty_i[m] && !rep_pend_q[m] && !set_busy_q[m] && !rd_busy_q[m] &&
+        frees[m] = park_empty_i[m] && !rep_pend_q[m] && !set_busy[m] && !rd_busy_q[m] &&
             !op_busy_q[m];
       end
-      if (state_q[m] == MsDone) frees[m] = park_empty_i[m] && !set_busy_q[m];
+      if (state_q[m] == MsDone) frees[m] = park_empty_i[m] && !set_busy[m];
       releases[m] = frees[m] ||
           cmd_valid_i && cmd_i.cmd == MshrRelease && cmd_i.idx == md_mshr_t'(m);
     end
@@ -200,9 +207,9 @@ module nhn_md_mshr
   // Walk offers, installs, root increments and reports
   logic      walk_load;
   md_mshr_t  op_idx;
-  logic      root_any;
-  md_mshr_t  root_entry;
-  root_idx_t root_idx;
+  logic      root_take;
+  md_mshr_t  root_take_entry;
+  node_ctr_t root_raised;
   md_mshr_t  rep_idx;
 
   nhn_md_mshr_arb u_arb (
@@ -222,7 +229,6 @@ module nhn_md_mshr
       .busy_valid_i     (busy_valid_i),
       .busy_set_i       (busy_set_i),
       .issue_valid_i    (issue_valid_i),
-      .issue_set_i      (issue_set_i),
       .mshr_free_i      (free_o),
       .park_free_i      (park_free_i),
       .walk_valid_o     (walk_valid_o),
@@ -234,9 +240,10 @@ module nhn_md_mshr
       .install_valid_o  (install_valid_o),
       .install_op_o     (install_op_o),
       .install_ready_i  (install_ready_i),
-      .root_any_o       (root_any),
-      .root_entry_o     (root_entry),
-      .root_idx_o       (root_idx),
+      .root_i           (root_i),
+      .root_take_o      (root_take),
+      .root_take_entry_o(root_take_entry),
+      .root_raised_o    (root_raised),
       .root_incr_valid_o(root_incr_valid_o),
       .root_incr_idx_o  (root_incr_idx_o),
       .rep_pend_i       (rep_pend_q),
@@ -321,6 +328,22 @@ module nhn_md_mshr
     end
   end
 
+  // Mark a region written a cycle after its write-back is taken, so that
+  // the request choice stays off the marks. The entry keeps its line until
+  // the write is answered.
+  logic     wr_mark_q;
+  md_mshr_t wr_mark_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_mark_q     <= 1'b0;
+      wr_mark_idx_q <= '0;
+    end else begin
+      wr_mark_q     <= wr_load;
+      wr_mark_idx_q <= wr_idx;
+    end
+  end
+
   // Entry state
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -352,7 +375,7 @@ module nhn_md_mshr
     end else begin
       // Regions with metadata in memory. A level-7 node lies above the regions.
       for (int r = 0; r < NumRegions; r++) begin
-        if (wr_load && !top_q[wr_idx] && region_q[wr_idx] == region_t'(r)) begin
+        if (wr_mark_q && !top_q[wr_mark_idx_q] && region_q[wr_mark_idx_q] == region_t'(r)) begin
           written_q[r] <= 1'b1;
         end else if (region_zero_valid_i && region_zero_i == region_t'(r)) begin
           written_q[r] <= 1'b0;
@@ -441,8 +464,8 @@ module nhn_md_mshr
             else if (frees[m]) state_q[m] <= MsIdle;
           end
           MsUpdCtr: begin
-            if (root_any && root_entry == md_mshr_t'(m)) begin
-              ctr_q[m]   <= walk_value_t'(node_ctr_t'(root_i[root_idx] + node_ctr_t'(1)));
+            if (root_take && root_take_entry == md_mshr_t'(m)) begin
+              ctr_q[m]   <= walk_value_t'(root_raised);
               state_q[m] <= MsUpdMac;
             end
             if (walk_rsp_valid_i && walk_rsp_i.idx == md_mshr_t'(m)) begin
@@ -662,6 +685,10 @@ module nhn_md_mshr
   `NHN_ASSERT(fill_expected, rd_beat_valid_i |-> rd_busy_q[rd_beat_i.slot[MdMshrW-1:0]], clk_i,
               rst_ni)
   `NHN_ASSERT(crypto_expected, cry_rsp_valid_i |-> cry_busy_q[cry_rsp_i.tag[MdMshrW-1:0]], clk_i,
+              rst_ni)
+  `NHN_ASSERT(written_mark_held, wr_mark_q |-> state_q[wr_mark_idx_q] == MsWrite, clk_i, rst_ni)
+  `NHN_ASSERT(root_take_held,
+              root_take |-> state_q[root_take_entry] == MsUpdCtr && top_q[root_take_entry], clk_i,
               rst_ni)
   `NHN_ASSERT(walk_rsp_expected, walk_rsp_valid_i |-> op_busy_q[walk_rsp_i.idx], clk_i, rst_ni)
 

@@ -27,7 +27,6 @@ module nhn_md_mshr_arb
     input  logic           [ PipeDepth-1:0] busy_valid_i,
     input  md_set_t        [ PipeDepth-1:0] busy_set_i,
     input  logic                            issue_valid_i,
-    input  md_set_t                         issue_set_i,
     input  logic           [     MdMshrW:0] mshr_free_i,
     input  logic           [       ParkW:0] park_free_i,
     // Walk accesses to the issue stage
@@ -42,9 +41,10 @@ module nhn_md_mshr_arb
     output md_op_t                          install_op_o,
     input  logic                            install_ready_i,
     // Root counter increments of level-7 write-backs
-    output logic                            root_any_o,
-    output md_mshr_t                        root_entry_o,
-    output root_idx_t                       root_idx_o,
+    input  node_ctr_t      [  NumRoots-1:0] root_i,
+    output logic                            root_take_o,
+    output md_mshr_t                        root_take_entry_o,
+    output node_ctr_t                       root_raised_o,
     output logic                            root_incr_valid_o,
     output root_idx_t                       root_incr_idx_o,
     // Error reports, one entry at a time
@@ -85,7 +85,8 @@ module nhn_md_mshr_arb
       want_op[m] = 1'b0;
       op_lmac[m] = 1'b0;
       want_root[m] = state_i[m] == MsUpdCtr && top_i[m];
-      want_install[m] = state_i[m] == MsReady && park_empty_i[m];
+      want_install[m] = state_i[m] == MsReady && park_empty_i[m] &&
+          !set_held(md_line_set(line_i[m]), busy_valid_i, busy_set_i);
       entry_op[m] = walk_access(AccRead, links_i[m].parent, links_i[m].parent_slot, FieldCtr, '0,
                                 md_mshr_t'(m));
       case (state_i[m])
@@ -120,14 +121,15 @@ module nhn_md_mshr_arb
     end
   end
 
-  // Match a set against the pipeline's operations and the one issued now.
-  // Registered, the result covers every operation in the pipeline a cycle
-  // later, because those either stay in their stage or move one on.
+  // Match a set against the pipeline's operations. Registered, the result
+  // covers every operation in the pipeline a cycle later except the one
+  // issued meanwhile, because the others either stay in their stage or move
+  // one on. Stage 0 is matched again as it is, so that the issue choice stays
+  // off the registered match.
   function automatic logic set_held(md_set_t set, logic [PipeDepth-1:0] valid,
-                                    md_set_t [PipeDepth-1:0] sets, logic issued,
-                                    md_set_t issued_set);
+                                    md_set_t [PipeDepth-1:0] sets);
     logic held;
-    held = issued && issued_set == set;
+    held = 1'b0;
     for (int s = 0; s < PipeDepth; s++) begin
       if (valid[s] && sets[s] == set) held = 1'b1;
     end
@@ -136,6 +138,8 @@ module nhn_md_mshr_arb
 
   mshr_mask_t parent_held_q;
   mshr_mask_t lmac_held_q;
+  mshr_mask_t parent_held;
+  mshr_mask_t lmac_held;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -143,19 +147,18 @@ module nhn_md_mshr_arb
       lmac_held_q   <= '1;
     end else begin
       for (int m = 0; m < NumMdMshrs; m++) begin
-        parent_held_q[m] <= set_held(
-            md_line_set(
-                links_next_i[m].parent
-            ),
-            busy_valid_i,
-            busy_set_i,
-            issue_valid_i,
-            issue_set_i
-        );
-        lmac_held_q[m] <= set_held(
-            md_line_set(links_next_i[m].lmac), busy_valid_i, busy_set_i, issue_valid_i, issue_set_i
-        );
+        parent_held_q[m] <= set_held(md_line_set(links_next_i[m].parent), busy_valid_i, busy_set_i);
+        lmac_held_q[m] <= set_held(md_line_set(links_next_i[m].lmac), busy_valid_i, busy_set_i);
       end
+    end
+  end
+
+  always_comb begin
+    for (int m = 0; m < NumMdMshrs; m++) begin
+      parent_held[m] = parent_held_q[m] ||
+          busy_valid_i[0] && busy_set_i[0] == md_line_set(links_i[m].parent);
+      lmac_held[m] = lmac_held_q[m] ||
+          busy_valid_i[0] && busy_set_i[0] == md_line_set(links_i[m].lmac);
     end
   end
 
@@ -198,7 +201,7 @@ module nhn_md_mshr_arb
       reserve_t reserve;
       logic     held;
       reserve  = op_lmac[m] ? '0 : links_i[m].parent_reserve;
-      held     = op_lmac[m] ? lmac_held_q[m] : parent_held_q[m];
+      held     = op_lmac[m] ? lmac_held[m] : parent_held[m];
       op_ok[m] = want_op[m] && !held && park_room_q && mshr_spare_q > spare_t'(reserve);
     end
   end
@@ -249,32 +252,80 @@ module nhn_md_mshr_arb
     install_op_o.mshr = inst_idx;
   end
 
-  // Root counters: a level-7 write-back raises its root counter directly
-  /* verilator lint_off UNUSEDSIGNAL */
-  mshr_mask_t root_onehot;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Root counters: a level-7 write-back raises its root counter directly.
+  // The pick is registered, the next cycle registers the low half of the
+  // picked counter plus one with its carry, and the entry takes the sum with
+  // its high half in the cycle after, so that no carry runs through all 56
+  // bits in one cycle. The entry stays in its state until it takes the
+  // counter, and is left out of the pick meanwhile.
+  localparam int unsigned RootLowW = NodeCtrW / 2;
+  localparam int unsigned RootHighW = NodeCtrW - RootLowW;
+
+  mshr_mask_t                 root_onehot;
+  mshr_mask_t                 root_want;
+  md_mshr_t                   root_entry;
+  logic                       root_any;
+  logic                       pick_valid_q;
+  mshr_mask_t                 pick_onehot_q;
+  md_mshr_t                   pick_entry_q;
+  root_idx_t                  pick_root_q;
+  mshr_mask_t                 take_onehot_q;
+  node_ctr_t                  picked_ctr;
+  logic       [ RootLowW-1:0] raise_low_q;
+  logic                       raise_carry_q;
+  logic       [RootHighW-1:0] raise_high_q;
+
+  assign root_want = want_root & ~(pick_valid_q ? pick_onehot_q : '0) &
+      ~(root_take_o ? take_onehot_q : '0);
 
   nhn_prio_enc #(
       .N(NumMdMshrs)
   ) u_root_pick (
-      .req_i   (want_root),
+      .req_i   (root_want),
       .onehot_o(root_onehot),
-      .idx_o   (root_entry_o),
-      .valid_o (root_any_o)
+      .idx_o   (root_entry),
+      .valid_o (root_any)
   );
 
-  assign root_idx_o = links_i[root_entry_o].root;
+  assign picked_ctr = root_i[pick_root_q];
 
-  // Register the increment, which reaches the root counter a cycle after the
-  // entry took its new value. No other entry reads that root counter meanwhile,
-  // because only this entry holds its level-7 node.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q      <= 1'b0;
+      pick_onehot_q     <= '0;
+      pick_entry_q      <= '0;
+      pick_root_q       <= '0;
+      root_take_o       <= 1'b0;
+      take_onehot_q     <= '0;
+      root_take_entry_o <= '0;
+    end else begin
+      pick_valid_q      <= root_any;
+      pick_onehot_q     <= root_onehot;
+      pick_entry_q      <= root_entry;
+      pick_root_q       <= links_i[root_entry].root;
+      root_take_o       <= pick_valid_q;
+      take_onehot_q     <= pick_onehot_q;
+      root_take_entry_o <= pick_entry_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    {raise_carry_q, raise_low_q} <= (RootLowW + 1)'(picked_ctr[RootLowW-1:0]) + (RootLowW + 1)'(1);
+    raise_high_q <= picked_ctr[NodeCtrW-1:RootLowW];
+  end
+
+  assign root_raised_o = {raise_high_q + RootHighW'(raise_carry_q), raise_low_q};
+
+  // Register the increment, which reaches the root counter after the raise
+  // has read it. No other entry reads that root counter meanwhile, because
+  // only this entry holds its level-7 node.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       root_incr_valid_o <= 1'b0;
       root_incr_idx_o   <= '0;
     end else begin
-      root_incr_valid_o <= root_any_o;
-      root_incr_idx_o   <= root_idx_o;
+      root_incr_valid_o <= pick_valid_q;
+      root_incr_idx_o   <= pick_root_q;
     end
   end
 
@@ -304,10 +355,9 @@ module nhn_md_mshr_arb
 
   // The registered checks hold for the pipeline as it is now
   for (genvar m = 0; m < NumMdMshrs; m++) begin : g_offer
-    `NHN_ASSERT(
-        offer_set_idle,
-        op_ok[m] |-> !set_held(md_line_set(entry_op[m].line), busy_valid_i, busy_set_i, 1'b0, '0),
-        clk_i, rst_ni)
+    `NHN_ASSERT(offer_set_idle,
+                op_ok[m] |-> !set_held(md_line_set(entry_op[m].line), busy_valid_i, busy_set_i),
+                clk_i, rst_ni)
     `NHN_ASSERT(
         offer_line_linked,
         want_op[m] |-> entry_op[m].line == (op_lmac[m] ? links_i[m].lmac : links_i[m].parent),

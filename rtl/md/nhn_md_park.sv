@@ -17,6 +17,7 @@ module nhn_md_park
     // Replay from the head of a list whose line is trusted or failed
     input  mshr_mask_t           replay_want_i,
     input  mshr_mask_t           replay_fail_i,
+    input  mshr_mask_t           replay_blocked_i,
     output logic                 replay_valid_o,
     output md_op_t               replay_op_o,
     input  logic                 replay_ready_i,
@@ -45,8 +46,8 @@ module nhn_md_park
   logic                      emptied;
   logic       [     ParkW:0] free_q;
 
-  // Pick one list to replay
-  assign want = replay_want_i & listed_q;
+  // Pick one list to replay among those whose set the pipeline lets in
+  assign want = replay_want_i & listed_q & ~replay_blocked_i;
 
   nhn_rr_arb #(
       .N(NumMdMshrs)

@@ -105,13 +105,19 @@ module nhn_md_pipe
   logic                              p3_tag_ue_q;
   logic                              p3_lost_q;
   logic                              p3_fwd_q;
+  logic                              p3_near_q;
   logic                              p3_drop_q;
   logic                              p3_drop_fail_q;
   line_data_t                        p3_fwd_line_q;
+  logic                              p3_ahead_line_q;
+  logic                              p3_ahead_set_q;
+  md_links_t                         p3_op_links_q;
 
   // Stage 4, held in its own module
   logic                              p4_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
   md_op_t                            p4_op;
+  /* verilator lint_on UNUSEDSIGNAL */
   md_act_e                           p4_act;
   md_mshr_t                          p4_mshr;
   md_set_t                           p4_set;
@@ -120,6 +126,7 @@ module nhn_md_pipe
   logic                              p4_wr_tag;
   logic                              p4_wr_data;
   line_data_t                        p4_line;
+  line_data_t                        p4_base;
   logic                              p4_modified;
 
   // Stage control
@@ -351,6 +358,7 @@ module nhn_md_pipe
   // Stage 3 outcome
   logic         p3_modified;
   logic         p3_overflow;
+  logic         p3_raise;
   md_act_e      p3_act;
   md_tag_row_t  p3_row;
   logic         p3_wr_tag;
@@ -362,8 +370,6 @@ module nhn_md_pipe
   region_mask_t p3_lock;
   line_data_t   p3_out_line;
   md_mshr_t     p3_mshr;
-  walk_value_t  p3_value;
-  logic         p3_incr;
   md_mshr_t     p4_free_mshr;
 
   // Stage 2: compare tags, choose the action and the data read
@@ -418,10 +424,29 @@ module nhn_md_pipe
   logic p2_ahead3;
   logic p2_ahead4;
 
-  assign p2_ahead3 = p3_valid_q && p3_op_q.pop == PopAccess && p2_op_q.pop == PopAccess &&
-      p3_op_q.line == p2_op_q.line;
-  assign p2_ahead4 = p4_valid && p4_op.pop == PopAccess && p2_op_q.pop == PopAccess &&
-      p4_op.line == p2_op_q.line;
+  // Compare the lines as the operations move into stages 2 to 4, so that the
+  // forwarding choice, and with it the issue handshake, starts from flops. A
+  // stall in stage 2 leaves a bubble in stage 3 and moves stage 3 on.
+  logic p2_same3_q;
+  logic p2_same4_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p2_same3_q <= 1'b0;
+      p2_same4_q <= 1'b0;
+    end else if (p2_valid_q && p2_stall) begin
+      p2_same3_q <= 1'b0;
+      p2_same4_q <= p2_same3_q;
+    end else begin
+      p2_same3_q <= p2_valid_q && p2_op_q.pop == PopAccess && p1_op_q.pop == PopAccess &&
+          p2_op_q.line == p1_op_q.line;
+      p2_same4_q <= p3_valid_q && p3_op_q.pop == PopAccess && p1_op_q.pop == PopAccess &&
+          p3_op_q.line == p1_op_q.line;
+    end
+  end
+
+  assign p2_ahead3 = p2_same3_q;
+  assign p2_ahead4 = p2_same4_q;
   assign p2_fwd = p2_ahead3 ? (p3_act_q == ActCache || p3_act_q == ActMshr) :
       p2_ahead4 && (p4_act == ActCache || p4_act == ActMshr);
 
@@ -460,6 +485,9 @@ module nhn_md_pipe
     end
   end
 
+  // Stage 3 takes the operation in stage 2 even as it stalls, which keeps the
+  // stall off the enables of these registers. The valid flag alone holds the
+  // bubble.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p3_valid_q <= 1'b0;
@@ -468,7 +496,7 @@ module nhn_md_pipe
       p3_lost_q  <= 1'b0;
     end else begin
       p3_valid_q <= p2_valid_q && !p2_stall;
-      if (p2_valid_q && !p2_stall) begin
+      if (p2_valid_q) begin
         p3_op_q   <= p2_op_q;
         p3_act_q  <= p2_act;
         p3_lost_q <= p2_lost;
@@ -477,7 +505,7 @@ module nhn_md_pipe
   end
 
   always_ff @(posedge clk_i) begin
-    if (p2_valid_q && !p2_stall) begin
+    if (p2_valid_q) begin
       p3_mshr_q <= p2_mshr_q;
       p3_way_q <= p2_way;
       p3_read_q <= p2_read;
@@ -490,21 +518,34 @@ module nhn_md_pipe
       p3_replace_node_q <= p2_replace_node;
       p3_tag_ce_q <= p2_tag_ce;
       p3_tag_ue_q <= p2_ue_q != '0;
-      if (p2_ahead3) begin
-        p3_fwd_line_q  <= p3_out_line;
-        p3_drop_q      <= !(p3_act == ActCache || p3_act == ActMshr);
-        p3_drop_fail_q <= p3_act == ActFail;
-      end else begin
-        p3_fwd_line_q  <= p4_line;
-        p3_drop_q      <= !(p4_act == ActCache || p4_act == ActMshr);
-        p3_drop_fail_q <= p4_act == ActFail;
-      end
+      p3_near_q <= p2_ahead3;
+      p3_fwd_line_q <= p4_line;
+      p3_drop_q <= !(p4_act == ActCache || p4_act == ActMshr);
+      p3_drop_fail_q <= p4_act == ActFail;
+      p3_ahead_line_q <= p3_valid_q && p3_op_q.pop == PopAccess && p3_op_q.line == p2_op_q.line;
+      p3_ahead_set_q <= md_line_set(p3_op_q.line) == p2_set;
+      // Links of the line for an MSHR that stage 4 may allocate, decoded
+      // here to keep the arithmetic out of stage 3
+      p3_op_links_q <= md_mshr_links(p2_op_q.line, md_base_i);
     end
   end
 
+  // An access right behind takes the line as stage 4 holds it, and one two
+  // stages behind the copy taken as it passed. The access right behind is
+  // in stage 4 now, because stage 3 never stalls.
+  logic       p3_drop;
+  logic       p3_drop_fail;
+  line_data_t p3_fwd_line;
+  line_data_t p3_fwd_base;
+
+  assign p3_drop = p3_near_q ? !(p4_act == ActCache || p4_act == ActMshr) : p3_drop_q;
+  assign p3_drop_fail = p3_near_q ? p4_act == ActFail : p3_drop_fail_q;
+  assign p3_fwd_line = p3_near_q ? p4_line : p3_fwd_line_q;
+  assign p3_fwd_base = p3_near_q ? p4_base : p3_fwd_line_q;
+
   // Data array: reads in stage 2, writes from the last stage
-  assign data_we   = p4_valid && p4_wr_data;
-  assign data_en   = data_we || (p2_valid_q && p2_read && !p2_stall);
+  assign data_we = p4_valid && p4_wr_data;
+  assign data_en = data_we || (p2_valid_q && p2_read && !p2_stall);
   assign data_addr = data_we ? {p4_set, p4_way} : {p2_set, p2_read_way};
 
   for (genvar i = 0; i < MdWordsPerLine; i++) begin : g_data_code
@@ -557,19 +598,19 @@ module nhn_md_pipe
       .lost_i            (p3_lost_q),
       .replace_node_i    (p3_replace_node_q),
       .fwd_i             (p3_fwd_q),
-      .drop_i            (p3_drop_q),
-      .drop_fail_i       (p3_drop_fail_q),
-      .fwd_line_i        (p3_fwd_line_q),
+      .drop_i            (p3_drop),
+      .drop_fail_i       (p3_drop_fail),
+      .fwd_line_i        (p3_fwd_line),
+      .fwd_base_i        (p3_fwd_base),
       .ram_line_i        (p3_ram_line),
       .word_ce_i         (p3_word_ce),
       .word_ue_i         (p3_word_ue),
-      .ahead_valid_i     (p4_valid),
-      .ahead_op_i        (p4_op),
+      .ahead_same_line_i (p4_valid && p3_ahead_line_q),
+      .ahead_same_set_i  (p3_ahead_set_q),
       .ahead_act_i       (p4_act),
       .ahead_mshr_i      (p4_mshr),
       .free_mshr_i       (p4_free_mshr),
       .tag_we_i          (tag_we),
-      .ahead_set_i       (p4_set),
       .ahead_row_i       (p4_row),
       .behind_line_i     (p2_op_q.line),
       .mshr_valid_i      (mshr_valid_i),
@@ -584,10 +625,9 @@ module nhn_md_pipe
       .wr_data_o         (p3_wr_data),
       .evict_o           (p3_evict),
       .out_line_o        (p3_out_line),
+      .raise_o           (p3_raise),
       .modified_o        (p3_modified),
       .overflow_o        (p3_overflow),
-      .value_o           (p3_value),
-      .incr_o            (p3_incr),
       .err_o             (p3_err),
       .err_cls_o         (p3_err_cls),
       .err_addr_o        (p3_err_addr),
@@ -611,14 +651,13 @@ module nhn_md_pipe
       .in_wr_tag_i     (p3_wr_tag),
       .in_wr_data_i    (p3_wr_data),
       .in_line_i       (p3_out_line),
+      .in_raise_i      (p3_raise),
       .in_modified_i   (p3_modified),
       .in_overflow_i   (p3_overflow),
-      .in_value_i      (p3_value),
-      .in_incr_i       (p3_incr),
       .in_evict_i      (p3_evict),
       .in_evict_line_i (p3_evict_line_q),
       .in_evict_links_i(md_mshr_links(p3_evict_line_q, md_base_i)),
-      .in_op_links_i   (md_mshr_links(p3_op_q.line, md_base_i)),
+      .in_op_links_i   (p3_op_links_q),
       .in_evict_data_i (p3_ram_line),
       .in_err_i        (p3_err),
       .in_err_cls_i    (p3_err_cls),
@@ -637,6 +676,7 @@ module nhn_md_pipe
       .wr_tag_o        (p4_wr_tag),
       .wr_data_o       (p4_wr_data),
       .line_o          (p4_line),
+      .base_o          (p4_base),
       .modified_o      (p4_modified),
       .read_set_i      (md_line_set(p1_op_q.line)),
       .seen_o          (p1_seen),
@@ -713,8 +753,30 @@ module nhn_md_pipe
               clk_i, rst_ni)
   `NHN_ASSERT(
       dropped_line_held,
-      p3_valid_q && p3_act_q == ActCache && p3_fwd_q && p3_drop_q && !p3_drop_fail_q |-> p3_line_held,
+      p3_valid_q && p3_act_q == ActCache && p3_fwd_q && p3_drop && !p3_drop_fail |-> p3_line_held,
       clk_i, rst_ni)
+  `NHN_ASSERT(
+      same_line_ahead3,
+      p2_valid_q && p2_ahead3 |-> p3_valid_q && p3_op_q.pop == PopAccess && p2_op_q.pop == PopAccess && p3_op_q.line == p2_op_q.line,
+      clk_i, rst_ni)
+  `NHN_ASSERT(
+      same_line_ahead4,
+      p2_valid_q |-> p2_ahead4 == (p4_valid && p4_op.pop == PopAccess && p2_op_q.pop == PopAccess && p4_op.line == p2_op_q.line),
+      clk_i, rst_ni)
+  `NHN_ASSERT(
+      same_line_ahead3_found,
+      p2_valid_q && p3_valid_q && p3_op_q.pop == PopAccess && p2_op_q.pop == PopAccess && p3_op_q.line == p2_op_q.line |-> p2_ahead3,
+      clk_i, rst_ni)
+  `NHN_ASSERT(near_access_ahead,
+              p3_valid_q && p3_fwd_q && p3_near_q |-> p4_valid && p3_ahead_line_q, clk_i, rst_ni)
+  // Counters by line kind, on which reading the minors before a raise relies
+  `NHN_ASSERT(node_ctr_on_node,
+              p3_valid_q && p3_op_q.pop == PopAccess && p3_op_q.acc == AccIncrCtr |-> md_line_kind(
+              p3_op_q.line) == MdKindNode, clk_i, rst_ni)
+  `NHN_ASSERT(
+      minor_on_leaf,
+      p3_valid_q && p3_op_q.pop == PopAccess && (p3_op_q.acc == AccIncrMinor || p3_op_q.acc == AccRekey) |-> md_line_kind(
+      p3_op_q.line) == MdKindLeaf, clk_i, rst_ni)
   `NHN_ASSERT(access_follows_accesses, p0_valid_q && p0_op_q.pop == PopAccess |-> !p0_ahead_other,
               clk_i, rst_ni)
   `NHN_ASSERT(no_read_write_clash, !(data_we && p2_valid_q && p2_read && !p2_stall), clk_i, rst_ni)

@@ -352,20 +352,24 @@ package nhn_md_pkg;
     return {data[KidMajorW-1:0], sum};
   endfunction
 
-  // Apply an access to a trusted line
+  // Apply an access to a trusted line, all but the wide counter increments,
+  // which md_raise adds a stage later so that no carry chain follows the
+  // correction of the data array. Minor counters are read from minor_line,
+  // which is the line before a raise still owed by the access ahead. Such a
+  // raise never touches the minors of a leaf.
   function automatic line_data_t md_apply(md_acc_e acc, page_line_t idx, md_word_t value,
-                                          line_data_t line, output logic modified,
-                                          output logic overflow);
+                                          line_data_t line, line_data_t minor_line,
+                                          output logic modified, output logic overflow);
     line_data_t result;
     result   = line;
     modified = 1'b0;
     overflow = 1'b0;
     case (acc)
       AccIncrMinor: begin
-        if (leaf_minor(line, idx) == MinorMax) begin
+        if (leaf_minor(minor_line, idx) == MinorMax) begin
           overflow = 1'b1;
         end else begin
-          result[MajorW+MinorW*idx+:MinorW] = leaf_minor(line, idx) + minor_t'(1);
+          result[MajorW+MinorW*idx+:MinorW] = leaf_minor(minor_line, idx) + minor_t'(1);
           modified = 1'b1;
         end
       end
@@ -381,22 +385,34 @@ package nhn_md_pkg;
         result   = '0;
         modified = 1'b1;
       end
-      AccIncrCtr: begin
-        result[NodeCtrW*idx[TreeSlotW-1:0]+:NodeCtrW] = node_ctr(line, tree_slot_t'(idx)) +
-            node_ctr_t'(1);
-        modified = 1'b1;
-      end
+      // Raised by md_raise
+      AccIncrCtr: modified = 1'b1;
       AccRekey: begin
-        result[MajorW-1:0] = leaf_major(line) + major_t'(1);
         for (int i = 0; i < LinesPerPage; i++) begin
-          result[MajorW+MinorW*i+:MinorW] = minor_t'(leaf_minor(line, page_line_t'(i)) != '0);
+          result[MajorW+MinorW*i+:MinorW] = minor_t'(leaf_minor(minor_line, page_line_t'(i)) != '0);
         end
         modified = 1'b1;
       end
       // Mark the line dirty without a change, so that it is written back
       AccTouch: modified = 1'b1;
-      default:  ;
+      default: ;
     endcase
+    return result;
+  endfunction
+
+  // Accesses whose wide counter increment md_raise makes a stage later
+  function automatic logic md_raises(md_acc_e acc);
+    return acc == AccIncrCtr || acc == AccRekey;
+  endfunction
+
+  function automatic line_data_t md_raise(md_acc_e acc, tree_slot_t slot, line_data_t line);
+    line_data_t result;
+    result = line;
+    if (acc == AccRekey) begin
+      result[MajorW-1:0] = leaf_major(line) + major_t'(1);
+    end else if (acc == AccIncrCtr) begin
+      result[NodeCtrW*slot+:NodeCtrW] = node_ctr(line, slot) + node_ctr_t'(1);
+    end
     return result;
   endfunction
 
