@@ -92,7 +92,9 @@ module nhn_ctr_ser
   ctr_req_t                          park_req;
   logic                              defer_go;
   md_tag_t                           defer_tag;
-  ctr_req_t                          defer_req;
+  logic                              defer_load;
+  md_tag_t                           defer_look_tag;
+  ctr_req_t                          defer_req_q;
   logic                              defer_push;
   logic                              defer_issue;
   logic                              ctr_issue;
@@ -136,12 +138,27 @@ module nhn_ctr_ser
   md_rsp_t                           rsp_q;
   md_tag_t                           rsp_tag;
   ser_kind_e                         rsp_kind;
-  line_addr_t                        rsp_line;
+  ser_kind_e                         rsp_kind_q;
+  line_addr_t                        rsp_line_q;
+  keyid_t                            rsp_keyid_q;
+  port_idx_t                         rsp_port_q;
+  mp_tag_t                           rsp_up_tag_q;
   logic                              rsp_intern;
   logic                              rsp_ctr;
   logic                              rsp_mac;
   logic                              rsp_rekey;
   minor_t                            rsp_minor;
+
+  // Issued operation on its way into the tag tables
+  logic                              tab_valid_q;
+  md_tag_t                           tab_tag_q;
+  ser_kind_e                         tab_kind_q;
+  logic                              tab_intern_q;
+  md_tag_t                           tab_pair_q;
+  mp_tag_t                           tab_up_tag_q;
+  line_addr_t                        tab_line_q;
+  keyid_t                            tab_keyid_q;
+  port_idx_t                         tab_port_q;
 
   // Pairs of a key ID update and its increment. The key ID tag stays busy
   // until the increment is answered, so the pair can be found by tag.
@@ -150,7 +167,7 @@ module nhn_ctr_ser
   ser_tag_mask_t                     kid_fail_q;
   logic                              rsp_kid;
   logic                              rsp_incr;
-  md_tag_t                           rsp_pair;
+  md_tag_t                           rsp_pair_q;
 
   // Counter answers
   logic                              answer_valid;
@@ -191,7 +208,7 @@ module nhn_ctr_ser
       end
       CtrFromDefer: begin
         ctr_valid = 1'b1;
-        ctr_op    = defer_req;
+        ctr_op    = defer_req_q;
       end
       default: begin
         ctr_valid = ctr_req_valid_i && !port_held;
@@ -294,8 +311,11 @@ module nhn_ctr_ser
       .count_o     (mdq_count)
   );
 
-  // Register each metadata response. Its decode reads the tag tables and
-  // feeds the page lock and the hot pages, too long a path to start at a port.
+  // Register each metadata response. Its decode feeds the page lock and the
+  // hot pages, too long a path to start at a port. The kind and the wide
+  // fields of its operation are read from the tag tables on arrival, so that
+  // the decode starts from flops. A tag's tables do not change while it is
+  // busy.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_valid_q <= 1'b0;
@@ -305,13 +325,20 @@ module nhn_ctr_ser
   end
 
   always_ff @(posedge clk_i) begin
-    if (md_rsp_valid_i) rsp_q <= md_rsp_i;
+    if (md_rsp_valid_i) begin
+      rsp_q        <= md_rsp_i;
+      rsp_kind_q   <= kind_q[md_rsp_i.tag];
+      rsp_line_q   <= line_q[md_rsp_i.tag];
+      rsp_keyid_q  <= keyid_q[md_rsp_i.tag];
+      rsp_port_q   <= port_q[md_rsp_i.tag];
+      rsp_up_tag_q <= up_tag_q[md_rsp_i.tag];
+      rsp_pair_q   <= kid_of_q[md_rsp_i.tag];
+    end
   end
 
   // Look up the operation of a response
   assign rsp_tag = rsp_q.tag;
-  assign rsp_kind = kind_q[rsp_tag];
-  assign rsp_line = line_q[rsp_tag];
+  assign rsp_kind = rsp_kind_q;
   assign rsp_intern = rsp_valid_q && intern_q[rsp_tag];
   assign rsp_ctr = rsp_valid_q && !intern_q[rsp_tag] &&
       (rsp_kind == SerCtrRead || rsp_kind == SerCtrIncr);
@@ -319,41 +346,45 @@ module nhn_ctr_ser
   assign rsp_incr = rsp_valid_q && !intern_q[rsp_tag] && (rsp_kind == SerCtrIncr);
   assign rsp_mac = rsp_valid_q && !intern_q[rsp_tag] &&
       (rsp_kind == SerMacRead || rsp_kind == SerMacWrite);
-  assign rsp_minor = leaf_minor(rsp_q.data, line_in_page(rsp_line));
+  assign rsp_minor = leaf_minor(rsp_q.data, line_in_page(rsp_line_q));
 
   // The metadata answers an increment only after its key ID update, so the
   // increment's answer carries the outcome of both. Fail it when the update
   // failed, because a key ID line that fails its check must fail the write
   // that needed it.
-  assign rsp_pair = kid_of_q[rsp_tag];
-
   always_comb begin
     answer_valid    = rsp_ctr;
     answer.tag      = rsp_tag;
     answer.incr     = rsp_kind == SerCtrIncr;
-    answer.line     = rsp_line;
-    answer.keyid    = keyid_q[rsp_tag];
-    answer.port     = port_q[rsp_tag];
-    answer.up_tag   = up_tag_q[rsp_tag];
+    answer.line     = rsp_line_q;
+    answer.keyid    = rsp_keyid_q;
+    answer.port     = rsp_port_q;
+    answer.up_tag   = rsp_up_tag_q;
     answer.major    = leaf_major(rsp_q.data);
     answer.minor    = rsp_minor;
     answer.fail     = rsp_q.fail;
     answer.overflow = 1'b0;
     answer.zero     = (rsp_kind == SerCtrRead) && !rsp_q.fail && (rsp_minor == '0);
     if (rsp_incr) begin
-      answer.fail     = rsp_q.fail || kid_fail_q[rsp_pair];
+      answer.fail     = rsp_q.fail || kid_fail_q[rsp_pair_q];
       answer.overflow = !answer.fail && rsp_q.overflow;
     end
   end
 
-  // Send a deferred increment again from the tables of its tag
-  assign defer_req = '{
+  // Copy the deferred head's operation from the tables of its tag a cycle
+  // before it may be sent again
+  always_ff @(posedge clk_i) begin
+    if (defer_load) begin
+      defer_req_q <= '{
           op: CtrIncr,
-          line: line_q[defer_tag],
-          keyid: keyid_q[defer_tag],
-          port: port_q[defer_tag],
-          tag: up_tag_q[defer_tag]
+          line: line_q[defer_look_tag],
+          keyid: keyid_q[defer_look_tag],
+          port: port_q[defer_look_tag],
+          tag: up_tag_q[defer_look_tag]
       };
+    end
+  end
+
   assign defer_issue = ctr_issue && ctr_sel == CtrFromDefer;
 
   // Page lock, its queues and the re-encryption sequencer
@@ -373,7 +404,9 @@ module nhn_ctr_ser
       .park_issue_i       (ctr_issue && ctr_sel == CtrFromPark),
       .defer_go_o         (defer_go),
       .defer_tag_o        (defer_tag),
-      .defer_line_i       (line_q[defer_tag]),
+      .defer_load_o       (defer_load),
+      .defer_look_tag_o   (defer_look_tag),
+      .defer_line_i       (line_q[defer_look_tag]),
       .defer_issue_i      (defer_issue),
       .defer_push_o       (defer_push),
       .int_valid_o        (int_valid),
@@ -418,7 +451,7 @@ module nhn_ctr_ser
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .seen_valid_i ((rsp_ctr || rsp_rekey) && !rsp_q.fail),
-      .seen_page_i  (rsp_rekey ? page_lock_page_o : line_page(rsp_line)),
+      .seen_page_i  (rsp_rekey ? page_lock_page_o : line_page(rsp_line_q)),
       .seen_leaf_i  (rsp_q.data),
       .incr_page_i  (line_page(ctr_op.line)),
       .incr_check_i (ctr_op.op == CtrIncr && !kid_sent_q),
@@ -436,8 +469,8 @@ module nhn_ctr_ser
   always_comb begin
     free_mask = '0;
     if (rsp_incr) begin
-      free_mask[rsp_tag]  = 1'b1;
-      free_mask[rsp_pair] = 1'b1;
+      free_mask[rsp_tag] = 1'b1;
+      free_mask[rsp_pair_q] = 1'b1;
     end else if (rsp_valid_q && !rsp_kid) begin
       free_mask[rsp_tag] = 1'b1;
     end
@@ -473,8 +506,35 @@ module nhn_ctr_ser
   end
 `endif
 
+  // Register each issued operation and write it into the tag tables in the
+  // next cycle, so that the issue decision drives a few dozen flops instead
+  // of every table entry. The tables are read only when an answer arrives,
+  // at least two cycles after the issue, or for a deferred tag.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tab_valid_q <= 1'b0;
+    end else begin
+      tab_valid_q <= mdq_push;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (issue_new && pick_op.kind == SerCtrIncr) kid_of_q[free_tag] <= kid_tag_q;
+    if (mdq_push) begin
+      tab_tag_q    <= free_tag;
+      tab_kind_q   <= issue_kid ? SerSetKeyId : pick_op.kind;
+      tab_intern_q <= issue_int;
+      tab_pair_q   <= kid_tag_q;
+      tab_up_tag_q <= pick_op.up_tag;
+      tab_line_q   <= pick_op.line;
+      tab_keyid_q  <= pick_op.keyid;
+      tab_port_q   <= pick_port;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tab_valid_q && !tab_intern_q && tab_kind_q == SerCtrIncr) begin
+      kid_of_q[tab_tag_q] <= tab_pair_q;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -494,19 +554,19 @@ module nhn_ctr_ser
       end else if (issue_new) begin
         kid_sent_q <= 1'b0;
       end
-      if (mdq_push) begin
-        kind_q[free_tag]   <= issue_kid ? SerSetKeyId : pick_op.kind;
-        intern_q[free_tag] <= issue_int;
+      if (tab_valid_q) begin
+        kind_q[tab_tag_q]   <= tab_kind_q;
+        intern_q[tab_tag_q] <= tab_intern_q;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (mdq_push) begin
-      up_tag_q[free_tag] <= pick_op.up_tag;
-      line_q[free_tag]   <= pick_op.line;
-      keyid_q[free_tag]  <= pick_op.keyid;
-      port_q[free_tag]   <= pick_port;
+    if (tab_valid_q) begin
+      up_tag_q[tab_tag_q] <= tab_up_tag_q;
+      line_q[tab_tag_q]   <= tab_line_q;
+      keyid_q[tab_tag_q]  <= tab_keyid_q;
+      port_q[tab_tag_q]   <= tab_port_q;
     end
   end
 
@@ -534,8 +594,8 @@ module nhn_ctr_ser
       end
       if (rsp_mac) begin
         mac_rsp_q <= '{
-            tag: up_tag_q[rsp_tag],
-            mac: mac_word(rsp_q.data, rsp_line[MdWordW-1:0]),
+            tag: rsp_up_tag_q,
+            mac: mac_word(rsp_q.data, rsp_line_q[MdWordW-1:0]),
             fail: rsp_q.fail
         };
       end
@@ -561,6 +621,12 @@ module nhn_ctr_ser
   // Tags
   `NHN_ASSERT_INIT(tags_fit, NumSerTags == (1 << MdTagW))
   `NHN_ASSERT(rsp_for_busy_tag, rsp_valid_q |-> busy_q[rsp_tag], clk_i, rst_ni)
+  `NHN_ASSERT(rsp_after_table_write,
+              md_rsp_valid_i |-> !(tab_valid_q && tab_tag_q == md_rsp_i.tag), clk_i, rst_ni)
+  `NHN_ASSERT(rsp_kind_kept, rsp_valid_q |-> rsp_kind_q == kind_q[rsp_tag], clk_i, rst_ni)
+  `NHN_ASSERT(rsp_line_kept, rsp_valid_q |-> rsp_line_q == line_q[rsp_tag], clk_i, rst_ni)
+  `NHN_ASSERT(rsp_up_tag_kept, rsp_valid_q |-> rsp_up_tag_q == up_tag_q[rsp_tag], clk_i, rst_ni)
+  `NHN_ASSERT(rsp_pair_kept, rsp_incr |-> rsp_pair_q == kid_of_q[rsp_tag], clk_i, rst_ni)
   `NHN_ASSERT(kid_before_increment, kid_sent_q |-> ctr_valid && ctr_op.op == CtrIncr, clk_i, rst_ni)
   `NHN_ASSERT(overflow_only_on_increment,
               rsp_valid_q && rsp_q.overflow |-> rsp_kind == SerCtrIncr && !rsp_intern, clk_i,
@@ -571,8 +637,12 @@ module nhn_ctr_ser
               clk_i, rst_ni)
   `NHN_ASSERT(new_tag_free, issue_new |-> !busy_q[free_tag], clk_i, rst_ni)
   `NHN_ASSERT(kid_answered_once, rsp_kid |-> !kid_done_q[rsp_tag], clk_i, rst_ni)
-  `NHN_ASSERT(increment_after_key_id, rsp_incr |-> kid_done_q[rsp_pair], clk_i, rst_ni)
+  `NHN_ASSERT(increment_after_key_id, rsp_incr |-> kid_done_q[rsp_pair_q], clk_i, rst_ni)
   `NHN_ASSERT(deferred_tag_busy, defer_go |-> busy_q[defer_tag], clk_i, rst_ni)
+  `NHN_ASSERT(
+      deferred_op_kept,
+      defer_go |-> defer_req_q.line == line_q[defer_tag] && defer_req_q.tag == up_tag_q[defer_tag],
+      clk_i, rst_ni)
 
   // Answers. The overflow flag of ctr_rsp_t is never set, because an
   // overflowing increment is held until its page has been re-encrypted.

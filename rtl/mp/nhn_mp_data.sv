@@ -193,12 +193,19 @@ module nhn_mp_data
   logic                          err_valid_q;
   err_report_t                   err_q;
 
-  // Only the index outputs of the arbiters are used
-  /* verilator lint_off UNUSEDSIGNAL */
   op_mask_t                      rd_done_gnt;
   op_mask_t                      wr_done_gnt;
   op_mask_t                      reenc_done_gnt;
   op_mask_t                      err_gnt;
+
+  // The flags of the picks and the MAC pick's one-hot are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  op_mask_t                      mac_gnt;
+  logic                          rd_done_flag;
+  logic                          wr_done_flag;
+  logic                          reenc_done_flag;
+  logic                          err_flag;
+  logic                          mac_flag;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Line buffer steps
@@ -207,7 +214,7 @@ module nhn_mp_data
   op_mask_t                      dec_want;
   op_mask_t                      dlv_want;
   logic                          fetch_take;
-  op_idx_t                       fetch_idx;
+  op_mask_t                      fetch_sel;
   logic                          cry_take;
   op_idx_t                       cry_idx;
   cry_ctr_t                      new_ctr;
@@ -375,7 +382,7 @@ module nhn_mp_data
       .mem_mrd_done_i   (mem_mrd_done_i),
       .mem_mwr_done_i   (mem_mwr_done_i),
       .fetch_take_i     (fetch_take),
-      .fetch_idx_i      (fetch_idx),
+      .fetch_sel_i      (fetch_sel),
       .cry_take_i       (cry_take),
       .cry_idx_i        (cry_idx),
       .new_ctr_i        (new_ctr),
@@ -384,13 +391,13 @@ module nhn_mp_data
       .cry_rsp_valid_i  (cry_rsp_valid_i),
       .cry_rsp_i        (cry_rsp_i),
       .rd_done_take_i   (rd_done_take),
-      .rd_done_idx_i    (rd_done_idx),
+      .rd_done_sel_i    (rd_done_gnt),
       .wr_done_take_i   (wr_done_take),
-      .wr_done_idx_i    (wr_done_idx),
+      .wr_done_sel_i    (wr_done_gnt),
       .reenc_done_take_i(reenc_done_any),
-      .reenc_done_idx_i (reenc_done_idx),
+      .reenc_done_sel_i (reenc_done_gnt),
       .err_take_i       (err_any),
-      .err_idx_i        (err_idx),
+      .err_sel_i        (err_gnt),
       .op_o             (op_q),
       .ctr_o            (ctr_q),
       .mac_o            (mac_q),
@@ -464,12 +471,15 @@ module nhn_mp_data
   nhn_mp_pick #(
       .N(NumOps)
   ) u_mac_pick (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (mac_want),
-      .valid_o(mac_pick_valid),
-      .idx_o  (mac_idx),
-      .take_i (mac_take)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (mac_want),
+      .valid_o (mac_pick_valid),
+      .idx_o   (mac_idx),
+      .onehot_o(mac_gnt),
+      .flag_i  ('0),
+      .flag_o  (mac_flag),
+      .take_i  (mac_take)
   );
 
   assign mac_req_valid_o = mac_pick_valid;
@@ -485,28 +495,34 @@ module nhn_mp_data
   // leaves free. A write done of ours also waits behind the memory port's
   // done of one of our own writes, so that the slot lookup of that done
   // stays off the pick of ours.
-  nhn_rr_arb #(
-      .N(NumOps)
+  nhn_mp_pick #(
+      .N   (NumOps),
+      .Hold(1'b0)
   ) u_rd_done_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (rd_done_want),
-      .advance_i(rd_done_take),
-      .gnt_o    (rd_done_gnt),
-      .gnt_idx_o(rd_done_idx),
-      .valid_o  (rd_done_any)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (rd_done_want),
+      .valid_o (rd_done_any),
+      .idx_o   (rd_done_idx),
+      .onehot_o(rd_done_gnt),
+      .flag_i  ('0),
+      .flag_o  (rd_done_flag),
+      .take_i  (rd_done_take)
   );
 
-  nhn_rr_arb #(
-      .N(NumOps)
+  nhn_mp_pick #(
+      .N   (NumOps),
+      .Hold(1'b0)
   ) u_wr_done_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (wr_done_want),
-      .advance_i(wr_done_take),
-      .gnt_o    (wr_done_gnt),
-      .gnt_idx_o(wr_done_idx),
-      .valid_o  (wr_done_any)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (wr_done_want),
+      .valid_o (wr_done_any),
+      .idx_o   (wr_done_idx),
+      .onehot_o(wr_done_gnt),
+      .flag_i  ('0),
+      .flag_o  (wr_done_flag),
+      .take_i  (wr_done_take)
   );
 
   assign rd_done_take = rd_done_any && !pt_rd_done;
@@ -565,28 +581,34 @@ module nhn_mp_data
 
   // Answer the sequencer and report errors from registers, one of each a
   // cycle
-  nhn_rr_arb #(
-      .N(NumOps)
+  nhn_mp_pick #(
+      .N   (NumOps),
+      .Hold(1'b0)
   ) u_reenc_done_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (reenc_done_want),
-      .advance_i(reenc_done_any),
-      .gnt_o    (reenc_done_gnt),
-      .gnt_idx_o(reenc_done_idx),
-      .valid_o  (reenc_done_any)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (reenc_done_want),
+      .valid_o (reenc_done_any),
+      .idx_o   (reenc_done_idx),
+      .onehot_o(reenc_done_gnt),
+      .flag_i  ('0),
+      .flag_o  (reenc_done_flag),
+      .take_i  (reenc_done_any)
   );
 
-  nhn_rr_arb #(
-      .N(NumOps)
+  nhn_mp_pick #(
+      .N   (NumOps),
+      .Hold(1'b0)
   ) u_err_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (err_want),
-      .advance_i(err_any),
-      .gnt_o    (err_gnt),
-      .gnt_idx_o(err_idx),
-      .valid_o  (err_any)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (err_want),
+      .valid_o (err_any),
+      .idx_o   (err_idx),
+      .onehot_o(err_gnt),
+      .flag_i  ('0),
+      .flag_o  (err_flag),
+      .take_i  (err_any)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -640,7 +662,7 @@ module nhn_mp_data
       .new_ctr_i           (reenc_req_i.new_ctr),
       .new_ctr_o           (new_ctr),
       .fetch_take_o        (fetch_take),
-      .fetch_idx_o         (fetch_idx),
+      .fetch_sel_o         (fetch_sel),
       .cry_take_o          (cry_take),
       .cry_idx_o           (cry_idx),
       .dlv_take_o          (dlv_take),

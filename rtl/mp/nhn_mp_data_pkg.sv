@@ -39,6 +39,16 @@ package nhn_mp_data_pkg;
     PhErr     = 4'd10
   } op_phase_e;
 
+  // Source of a crypto request's data: the ciphertext bank, the result bank
+  // in the first cycle of a line operation's encrypt, its copy after that,
+  // or the staged plaintext
+  typedef enum logic [1:0] {
+    CrySrcCipher = 2'd0,
+    CrySrcResult = 2'd1,
+    CrySrcCopy   = 2'd2,
+    CrySrcStage  = 2'd3
+  } cry_src_e;
+
   // zero: the beats to deliver are zeros. discard: a request to an
   // initializing or locked region, which takes no counter. done_err,
   // done_wfail and done_mp_fail: the done event to report. reenc: a line

@@ -27,7 +27,7 @@ module nhn_mp_lbuf
     output cry_ctr_t                          new_ctr_o,
     // Steps taken
     output logic                              fetch_take_o,
-    output op_idx_t                           fetch_idx_o,
+    output op_mask_t                          fetch_sel_o,
     output logic                              cry_take_o,
     output op_idx_t                           cry_idx_o,
     output logic                              dlv_take_o,
@@ -82,6 +82,7 @@ module nhn_mp_lbuf
   logic                                            show_take;
   logic                                            show_last;
   op_mask_t                                        dlv_req;
+  op_mask_t                                        dlv_zero_mask;
   logic                                            dlv_any;
   op_idx_t                                         dlv_idx;
   logic                                            dlv_zero;
@@ -131,6 +132,7 @@ module nhn_mp_lbuf
   logic                                            cry_show_q;
   logic                                            cry_dec_q;
   logic                                            cry_reenc_q;
+  cry_src_e                                        cry_src_q;
   logic                                            cry_stg;
   op_idx_t                                         cry_idx_q;
   logic                                            cry_fire;
@@ -166,10 +168,13 @@ module nhn_mp_lbuf
   op_mask_t                                        reenc_gnt;
   op_mask_t                                        show_mask_q;
   op_mask_t                                        cry_mask_q;
-
-  // Only the index output of the fetch arbiter is used
-  /* verilator lint_off UNUSEDSIGNAL */
   op_mask_t                                        fetch_gnt;
+
+  // The fetch, decrypt and encrypt picks need no flag
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                            fetch_flag;
+  logic                                            dec_flag;
+  logic                                            reenc_flag;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Write memory beats of owned slots into the ciphertext banks
@@ -201,22 +206,27 @@ module nhn_mp_lbuf
   assign show_take = show_q && mrd_beat_ready_i;
   assign show_last = show_take && show_beat_q;
 
-  // Pick the next line to deliver
+  // Pick the next line to deliver, with its zero flag taken beside the index
   assign dlv_req   = dlv_want_i & ~show_mask_q;
+  for (genvar e = 0; e < NumOps; e++) begin : g_zero
+    assign dlv_zero_mask[e] = op_i[e].zero;
+  end
 
-  nhn_rr_arb #(
-      .N(NumOps)
+  nhn_mp_pick #(
+      .N   (NumOps),
+      .Hold(1'b0)
   ) u_dlv_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (dlv_req),
-      .advance_i(dlv_start),
-      .gnt_o    (dlv_gnt),
-      .gnt_idx_o(dlv_idx),
-      .valid_o  (dlv_any)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (dlv_req),
+      .valid_o (dlv_any),
+      .idx_o   (dlv_idx),
+      .onehot_o(dlv_gnt),
+      .flag_i  (dlv_zero_mask),
+      .flag_o  (dlv_zero),
+      .take_i  (dlv_start)
   );
 
-  assign dlv_zero = op_i[dlv_idx].zero;
 
   // Start a line when the output is free next cycle. A memory port beat that
   // waits behind our line goes next, so neither side starves.
@@ -290,21 +300,24 @@ module nhn_mp_lbuf
   assign mem_buf_rd_data_o = serve_q ? out_rdata[serve_beat_q] : buf_rd_data_i;
 
   // Load the staging line with the next write's plaintext
-  nhn_rr_arb #(
-      .N(NumOps)
+  nhn_mp_pick #(
+      .N   (NumOps),
+      .Hold(1'b0)
   ) u_fetch_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (fetch_want_i),
-      .advance_i(stg_load),
-      .gnt_o    (fetch_gnt),
-      .gnt_idx_o(fetch_idx),
-      .valid_o  (fetch_any)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (fetch_want_i),
+      .valid_o (fetch_any),
+      .idx_o   (fetch_idx),
+      .onehot_o(fetch_gnt),
+      .flag_i  ('0),
+      .flag_o  (fetch_flag),
+      .take_i  (stg_load)
   );
 
   assign stg_load       = fetch_any && !stg_valid_q[stg_load_ptr_q];
   assign fetch_take_o   = stg_load;
-  assign fetch_idx_o    = fetch_idx;
+  assign fetch_sel_o    = fetch_gnt;
 
   // Share the trackers' buffer read port with the memory port, keeping a
   // request that was shown and not taken
@@ -397,30 +410,36 @@ module nhn_mp_lbuf
   // result banks or the staged encrypt
   assign dec_req = dec_want_i & ~cry_mask_q;
 
-  nhn_rr_arb #(
-      .N(NumOps)
+  nhn_mp_pick #(
+      .N   (NumOps),
+      .Hold(1'b0)
   ) u_dec_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (dec_req),
-      .advance_i(cry_start_dec),
-      .gnt_o    (dec_gnt),
-      .gnt_idx_o(dec_idx),
-      .valid_o  (dec_any)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (dec_req),
+      .valid_o (dec_any),
+      .idx_o   (dec_idx),
+      .onehot_o(dec_gnt),
+      .flag_i  ('0),
+      .flag_o  (dec_flag),
+      .take_i  (cry_start_dec)
   );
 
   assign reenc_req = reenc_enc_want_i & ~cry_mask_q;
 
-  nhn_rr_arb #(
-      .N(NumOps)
+  nhn_mp_pick #(
+      .N   (NumOps),
+      .Hold(1'b0)
   ) u_reenc_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (reenc_req),
-      .advance_i(cry_start_reenc),
-      .gnt_o    (reenc_gnt),
-      .gnt_idx_o(reenc_idx),
-      .valid_o  (reenc_any)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (reenc_req),
+      .valid_o (reenc_any),
+      .idx_o   (reenc_idx),
+      .onehot_o(reenc_gnt),
+      .flag_i  ('0),
+      .flag_o  (reenc_flag),
+      .take_i  (cry_start_reenc)
   );
 
   // A line operation's encrypt reads the result banks in a cycle that the
@@ -451,6 +470,7 @@ module nhn_mp_lbuf
       cry_show_q    <= 1'b0;
       cry_dec_q     <= 1'b0;
       cry_reenc_q   <= 1'b0;
+      cry_src_q     <= CrySrcCipher;
       reenc_fresh_q <= 1'b0;
       cry_mask_q    <= '0;
       cry_idx_q     <= '0;
@@ -463,12 +483,15 @@ module nhn_mp_lbuf
         cry_show_q  <= 1'b1;
         cry_dec_q   <= choose_dec;
         cry_reenc_q <= !choose_dec && reenc_pref;
+        cry_src_q   <= choose_dec ? CrySrcCipher : (reenc_pref ? CrySrcResult : CrySrcStage);
         cry_mask_q  <= choose_dec ? dec_gnt : (reenc_pref ? reenc_gnt : '0);
         cry_idx_q   <= choose_dec ? dec_idx : (reenc_pref ? reenc_idx : stg_idx_q[stg_cry_ptr_q]);
       end else if (cry_fire) begin
         cry_show_q  <= 1'b0;
         cry_reenc_q <= 1'b0;
         cry_mask_q  <= '0;
+      end else if (cry_src_q == CrySrcResult) begin
+        cry_src_q <= CrySrcCopy;
       end
       if (cry_start_dec) begin
         favor_enc_q <= 1'b1;
@@ -495,15 +518,14 @@ module nhn_mp_lbuf
     cry_o.req.keyid   = op_i[cry_idx_q].keyid;
     cry_o.req.addr    = line_axi_addr(op_i[cry_idx_q].line);
     cry_o.req.counter = ctr_i[cry_idx_q];
-    if (cry_dec_q) begin
-      cry_o.req.data = in_rdata;
-    end else if (cry_reenc_q && reenc_fresh_q) begin
-      cry_o.req.data = out_rdata;
-    end else if (cry_reenc_q) begin
-      cry_o.req.data = reenc_data_q;
-    end else begin
-      cry_o.req.data = stg_data_q[stg_cry_ptr_q];
-    end
+    // Select the data by a register of its own, which keeps the 512 select
+    // loads off the flops that the next request's choice starts from
+    case (cry_src_q)
+      CrySrcCipher: cry_o.req.data = in_rdata;
+      CrySrcResult: cry_o.req.data = out_rdata;
+      CrySrcCopy:   cry_o.req.data = reenc_data_q;
+      default:      cry_o.req.data = stg_data_q[stg_cry_ptr_q];
+    endcase
     cry_o.tag        = cry_tag_t'(cry_idx_q);
     cry_o.check      = cry_dec_q && op_i[cry_idx_q].integrity;
     cry_o.expect_mac = mac_i[cry_idx_q];
@@ -617,6 +639,10 @@ module nhn_mp_lbuf
   `NHN_ASSERT(reenc_shown_is_reenc, cry_show_q && cry_reenc_q |-> op_i[cry_idx_q].reenc, clk_i,
               rst_ni)
   `NHN_ASSERT(reenc_fresh_shown, reenc_fresh_q |-> cry_show_q && cry_reenc_q, clk_i, rst_ni)
+  `NHN_ASSERT(
+      crypto_source_matches,
+      cry_show_q |-> cry_src_q == (cry_dec_q ? CrySrcCipher : (!cry_reenc_q ? CrySrcStage : (reenc_fresh_q ? CrySrcResult : CrySrcCopy))),
+      clk_i, rst_ni)
   `NHN_ASSERT(show_mask_matches, show_mask_q == (show_q ? op_mask_t'(1) << show_idx_q : '0), clk_i,
               rst_ni)
   `NHN_ASSERT(cry_mask_matches,

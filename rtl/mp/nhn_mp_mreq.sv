@@ -55,22 +55,30 @@ module nhn_mp_mreq
     output logic      pt_wr_done_o
 );
 
-  logic    rd_pass;
-  logic    wr_pass;
-  logic    pt_rd;
-  logic    pt_wr;
-  logic    my_rd_valid;
-  op_idx_t my_rd_idx;
-  logic    my_wr_valid;
-  op_idx_t my_wr_idx;
-  logic    sel_my_rd;
-  logic    sel_my_wr;
-  logic    rd_lock_q;
-  logic    rd_lock_mine_q;
-  logic    wr_lock_q;
-  logic    wr_lock_mine_q;
-  logic    rd_favor_mine_q;
-  logic    wr_favor_mine_q;
+  logic     rd_pass;
+  logic     wr_pass;
+  logic     pt_rd;
+  logic     pt_wr;
+  logic     my_rd_valid;
+  op_idx_t  my_rd_idx;
+  logic     my_wr_valid;
+  op_idx_t  my_wr_idx;
+  logic     sel_my_rd;
+  logic     sel_my_wr;
+  logic     rd_lock_q;
+  logic     rd_lock_mine_q;
+  logic     wr_lock_q;
+  logic     wr_lock_mine_q;
+  logic     rd_favor_mine_q;
+  logic     wr_favor_mine_q;
+
+  // Only the index outputs of the picks are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  op_mask_t my_rd_gnt;
+  op_mask_t my_wr_gnt;
+  logic     my_rd_flag;
+  logic     my_wr_flag;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // A plaintext request shown to the memory port stays plaintext until taken
   assign rd_pass = rd_plain_i || (rd_lock_q && !rd_lock_mine_q);
@@ -82,23 +90,29 @@ module nhn_mp_mreq
   nhn_mp_pick #(
       .N(NumOps)
   ) u_mrd_pick (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (mrd_want_i),
-      .valid_o(my_rd_valid),
-      .idx_o  (my_rd_idx),
-      .take_i (my_rd_take_o)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (mrd_want_i),
+      .valid_o (my_rd_valid),
+      .idx_o   (my_rd_idx),
+      .onehot_o(my_rd_gnt),
+      .flag_i  ('0),
+      .flag_o  (my_rd_flag),
+      .take_i  (my_rd_take_o)
   );
 
   nhn_mp_pick #(
       .N(NumOps)
   ) u_mwr_pick (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (mwr_want_i),
-      .valid_o(my_wr_valid),
-      .idx_o  (my_wr_idx),
-      .take_i (my_wr_take_o)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (mwr_want_i),
+      .valid_o (my_wr_valid),
+      .idx_o   (my_wr_idx),
+      .onehot_o(my_wr_gnt),
+      .flag_i  ('0),
+      .flag_o  (my_wr_flag),
+      .take_i  (my_wr_take_o)
   );
 
   // Choose between the trackers' plaintext request and one of our own

@@ -40,7 +40,7 @@ module nhn_mp_optab
     /* verilator lint_on UNUSEDSIGNAL */
     // Line buffer and crypto results
     input  logic                              fetch_take_i,
-    input  op_idx_t                           fetch_idx_i,
+    input  op_mask_t                          fetch_sel_i,
     input  logic                              cry_take_i,
     input  op_idx_t                           cry_idx_i,
     input  cry_ctr_t                          new_ctr_i,
@@ -51,15 +51,15 @@ module nhn_mp_optab
     /* verilator lint_off UNUSEDSIGNAL */
     input  cry_client_rsp_t                   cry_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // Done events and error reports taken
+    // Done events and error reports taken, each with its entry one-hot
     input  logic                              rd_done_take_i,
-    input  op_idx_t                           rd_done_idx_i,
+    input  op_mask_t                          rd_done_sel_i,
     input  logic                              wr_done_take_i,
-    input  op_idx_t                           wr_done_idx_i,
+    input  op_mask_t                          wr_done_sel_i,
     input  logic                              reenc_done_take_i,
-    input  op_idx_t                           reenc_done_idx_i,
+    input  op_mask_t                          reenc_done_sel_i,
     input  logic                              err_take_i,
-    input  op_idx_t                           err_idx_i,
+    input  op_mask_t                          err_sel_i,
     // Table contents
     output op_t             [     NumOps-1:0] op_o,
     output cry_ctr_t        [     NumOps-1:0] ctr_o,
@@ -318,7 +318,7 @@ module nhn_mp_optab
       end
 
       // Plaintext fetch and crypto
-      if (fetch_take_i && fetch_idx_i == idx) begin
+      if (fetch_take_i && fetch_sel_i[i]) begin
         op_d[i].phase = PhEncrypt;
       end
       if (cry_take_i && cry_idx_i == idx) begin
@@ -358,15 +358,15 @@ module nhn_mp_optab
       if (dlv_take && dlv_idx == idx) begin
         op_d[i].phase = (op_q[i].phase == PhBeat0) ? PhBeat1 : PhDone;
       end
-      if (err_take_i && err_idx_i == idx) begin
+      if (err_take_i && err_sel_i[i]) begin
         op_d[i].err_todo = 1'b0;
         if (op_q[i].phase == PhErr) begin
           op_d[i].phase = PhFree;
         end
       end
-      if ((rd_done_take_i && rd_done_idx_i == idx) || (wr_done_take_i && wr_done_idx_i == idx) ||
-          (reenc_done_take_i && reenc_done_idx_i == idx)) begin
-        op_d[i].phase = (op_q[i].err_todo && !(err_take_i && err_idx_i == idx)) ? PhErr : PhFree;
+      if ((rd_done_take_i && rd_done_sel_i[i]) || (wr_done_take_i && wr_done_sel_i[i]) ||
+          (reenc_done_take_i && reenc_done_sel_i[i])) begin
+        op_d[i].phase = (op_q[i].err_todo && !(err_take_i && err_sel_i[i])) ? PhErr : PhFree;
       end
     end
   end
@@ -491,10 +491,11 @@ module nhn_mp_optab
   `NHN_ASSERT(ctr_tag_in_range, ctr_rsp_valid_i |-> 32'(ctr_rsp_i.tag) < NumOps, clk_i, rst_ni)
   `NHN_ASSERT(cry_tag_in_range, cry_rsp_valid_i |-> 32'(cry_rsp_i.tag) < NumOps, clk_i, rst_ni)
   for (genvar e = 0; e < NumOps; e++) begin : g_want_check
+    `NHN_ASSERT(reenc_done_recorded, reenc_done_take_i && reenc_done_sel_i[e] |-> !op_q[e].err_todo,
+                clk_i, rst_ni)
     `NHN_ASSERT(wants_current, want_q[e] == op_wants(op_q[e]
                 ) && op_free_q[e] == (op_q[e].phase == PhFree), clk_i, rst_ni)
   end
-  `NHN_ASSERT(reenc_done_recorded, reenc_done_take_i |-> !op_q[reenc_done_idx_i].err_todo, clk_i,
-              rst_ni)
+
 
 endmodule

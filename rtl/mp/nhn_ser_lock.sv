@@ -26,6 +26,8 @@ module nhn_ser_lock
     input  logic                         park_issue_i,
     output logic                         defer_go_o,
     output md_tag_t                      defer_tag_o,
+    output logic                         defer_load_o,
+    output md_tag_t                      defer_look_tag_o,
     input  line_addr_t                   defer_line_i,
     input  logic                         defer_issue_i,
     output logic                         defer_push_o,
@@ -77,6 +79,7 @@ module nhn_ser_lock
   localparam int unsigned ParkCountW = $clog2(ParkDepth + 1);
   localparam int unsigned DeferIdxW = $clog2(DeferDepth);
   localparam int unsigned MacLinesPerPage = LinesPerPage >> MdWordW;
+  localparam int unsigned MajorHalfW = MajorW / 2;
 
   typedef logic [LinesPerPage-1:0] line_mask_t;
   typedef logic [MacLinesPerPage-1:0] mac_mask_t;
@@ -115,6 +118,7 @@ module nhn_ser_lock
   port_idx_t                    held_port_q;
   major_t                       major_q;
   major_t                       major_next_q;
+  logic        [  MajorHalfW:0] major_low_q;
   logic                         fail_q;
   line_mask_t                   skip_q;
   epoch_t                       epoch;
@@ -164,16 +168,27 @@ module nhn_ser_lock
   logic                         park_push_ready;
   park_op_t                     park_push_data;
   logic                         park_any;
-  park_op_t                     park_head;
+  logic                         park_more;
+  logic                         park_head_valid_q;
+  park_op_t                     park_head_q;
   logic                         park_pop;
   logic                         park_answer;
-  logic        [ParkCountW-1:0] park_count;
+  logic                         queue_valid;
+  park_op_t                     queue_head;
+  logic                         queue_pop;
+  logic        [ParkCountW-1:0] queue_count;
 
   // Deferred increments by serializer tag, the scan of those on the locked
-  // page, and the tag of the one sent again
+  // page, and the head that is sent again, kept in flops
   logic                         defer_push;
   logic                         defer_any;
-  md_tag_t                      defer_q         [DeferDepth];
+  logic                         head_valid_q;
+  md_tag_t                      head_tag_q;
+  logic                         head_load;
+  md_tag_t                      look_tag_q;
+  logic                         look_head_q;
+  logic                         scan_live_q;
+  md_tag_t                      defer_q           [DeferDepth];
   logic        [DeferDepth-1:0] defer_valid_q;
   logic        [ DeferIdxW-1:0] defer_wr_q;
   logic        [ DeferIdxW-1:0] defer_rd_q;
@@ -195,15 +210,15 @@ module nhn_ser_lock
   assign port_park_o = port_held_o && state_q != LockRead;
 
   // Offer parked requests after the unlock, then deferred increments one at a time
-  assign park_go_o = park_any && !lock_q && !park_head.done;
+  assign park_go_o = park_head_valid_q && !lock_q && !park_head_q.done;
   assign park_req_o = '{
-          op: park_head.op,
-          line: {page_q, park_head.idx},
-          keyid: park_head.keyid,
-          port: park_head.port,
-          tag: park_head.up_tag
+          op: park_head_q.op,
+          line: {page_q, park_head_q.idx},
+          keyid: park_head_q.keyid,
+          port: park_head_q.port,
+          tag: park_head_q.up_tag
       };
-  assign defer_go_o = defer_any && !lock_q && !park_any && !retry_busy_q;
+  assign defer_go_o = head_valid_q && !lock_q && !park_any && !retry_busy_q;
 
   // Read the leaf and the key ID line, and later rekey the leaf
   assign region = line_region({page_q, page_line_t'(0)});
@@ -326,11 +341,34 @@ module nhn_ser_lock
       .push_valid_i(park_push),
       .push_data_i (park_push_data),
       .push_ready_o(park_push_ready),
-      .pop_valid_o (park_any),
-      .pop_data_o  (park_head),
-      .pop_ready_i (park_pop),
-      .count_o     (park_count)
+      .pop_valid_o (queue_valid),
+      .pop_data_o  (queue_head),
+      .pop_ready_i (queue_pop),
+      .count_o     (queue_count)
   );
+
+  // Keep the head of the park queue in flops, so that the release of a
+  // parked operation does not start at the queue's read mux. The head is
+  // refilled only while it is empty, which keeps the release and the answer
+  // decode off the queue's pointers and count. Parked operations drain a
+  // cycle slower each, after the unlock.
+  assign queue_pop = queue_valid && !park_head_valid_q;
+  assign park_any  = park_head_valid_q || queue_valid;
+  assign park_more = queue_count > ParkCountW'(1) || queue_valid && park_head_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_head_valid_q <= 1'b0;
+    end else if (!park_head_valid_q) begin
+      park_head_valid_q <= queue_valid;
+    end else if (park_pop) begin
+      park_head_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (queue_pop) park_head_q <= queue_head;
+  end
 
   // Keep deferred increments in arrival order. Each keeps its serializer tag
   // busy, and the serializer's tables under that tag hold the operation.
@@ -357,18 +395,56 @@ module nhn_ser_lock
     if (defer_push) defer_q[defer_wr_q] <= answer_i.tag;
   end
 
-  // Read the head while unlocked and the scanned entry while locked. Deferred
-  // increments leave the queue only while no page is locked.
+  // Read the head while unlocked and the scanned entry while locked, into a
+  // register whose tag the serializer looks up in its tables in the next
+  // cycle. Deferred increments leave the queue only while no page is locked.
   assign defer_any = defer_valid_q[defer_rd_q];
   assign defer_idx = lock_q ? scan_q : defer_rd_q;
-  assign defer_tag_o = defer_q[defer_idx];
+  assign defer_look_tag_o = look_tag_q;
+
+  always_ff @(posedge clk_i) begin
+    look_tag_q <= defer_q[defer_idx];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      look_head_q <= 1'b0;
+      scan_live_q <= 1'b0;
+    end else begin
+      look_head_q <= !lock_q && defer_any && !defer_issue_i;
+      scan_live_q <= state_q == LockRead && !scan_done;
+    end
+  end
+
+  // Copy the head into flops, and the serializer its operation, before it
+  // may go. The release then starts from flops instead of two table reads in
+  // a row. The head stays until it is sent, because entries leave only then
+  // and its tag stays busy.
+  assign head_load = look_head_q && !head_valid_q;
+  assign defer_load_o = head_load;
+  assign defer_tag_o = head_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+      head_tag_q   <= '0;
+    end else begin
+      if (head_load) begin
+        head_valid_q <= 1'b1;
+        head_tag_q   <= look_tag_q;
+      end else if (defer_issue_i) begin
+        head_valid_q <= 1'b0;
+      end
+    end
+  end
 
   // Scan the increments deferred before the lock, one a cycle, for lines of
   // the locked page. Their key ID updates have changed its key ID line, so
   // their lines must not be re-encrypted. Those deferred later are of other
-  // pages, because an overflow on the locked page is parked.
+  // pages, because an overflow on the locked page is parked. Each entry is
+  // compared a cycle after it is read.
   assign scan_done = scan_q == scan_end_q;
-  assign scan_hit = !scan_done && line_page(defer_line_i) == page_q;
+  assign scan_hit = scan_live_q && line_page(defer_line_i) == page_q;
 
   // Sort the lock's own metadata answers
   assign fetch_rsp = int_rsp_valid_i && fetch_tags_q[int_rsp_tag_i];
@@ -383,7 +459,7 @@ module nhn_ser_lock
   // the metadata answers one line's operations in order, so skip_q lists
   // every line of the page whose increment reached the metadata before the
   // lock, or is deferred.
-  assign go = state_q == LockRead && leaf_back_q && kid_back_q && scan_done;
+  assign go = state_q == LockRead && leaf_back_q && kid_back_q && scan_done && !scan_live_q;
 
   // Answer the held increment after the rekey, or fail it when the page
   // could not be read
@@ -393,13 +469,14 @@ module nhn_ser_lock
   // Release the parked operations in order after the held answer. A done
   // one is answered in a cycle without a metadata answer.
   assign drain_ok = state_q == LockRelease || !lock_q;
-  assign park_answer = park_any && park_head.done && drain_ok && !answer_plain && !held_answer;
+  assign park_answer = park_head_valid_q && park_head_q.done && drain_ok && !answer_plain &&
+      !held_answer;
   assign park_pop = park_answer || park_issue_i;
 
   // Keep whether requests of the page are held in a flop, off the paths from
   // the lock and the park queue to the serializer's issue
   assign hold_d = (lock_q && state_q != LockRelease) || lock_start || park_push ||
-      (park_count > ParkCountW'(1)) || (park_any && !park_pop);
+      park_more || (park_any && !park_pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -498,11 +575,16 @@ module nhn_ser_lock
     end
   end
 
-  // Raise the major in the cycle after the lock starts, off the answer's
-  // path. The lock answers nothing before the rekey, and the sequencer,
-  // which takes both values, sends nothing before the page's reads are back.
+  // Raise the major over the two cycles after the lock starts, the low half
+  // first and its carry into the high half next, off the answer's path. The
+  // lock answers nothing before the rekey, and the sequencer, which takes
+  // both values, sends nothing before the page's reads are back.
   always_ff @(posedge clk_i) begin
-    major_next_q <= major_q + major_t'(1);
+    major_low_q <= {1'b0, major_q[MajorHalfW-1:0]} + (MajorHalfW + 1)'(1);
+    major_next_q <= {
+      major_q[MajorW-1:MajorHalfW] + (MajorW - MajorHalfW)'(major_low_q[MajorHalfW]),
+      major_low_q[MajorHalfW-1:0]
+    };
   end
 
   assign page_lock_valid_o = lock_q;
@@ -522,10 +604,10 @@ module nhn_ser_lock
       };
     end else begin
       lock_answer_o = '{
-          tag: park_head.up_tag,
-          ctr: data_ctr(epoch, major_next_q, park_head.zero ? minor_t'(0) : minor_t'(1)),
-          zero: park_head.zero,
-          fail: park_head.fail || fail_q,
+          tag: park_head_q.up_tag,
+          ctr: data_ctr(epoch, major_next_q, park_head_q.zero ? minor_t'(0) : minor_t'(1)),
+          zero: park_head_q.zero,
+          fail: park_head_q.fail || fail_q,
           overflow: 1'b0
       };
     end
@@ -577,13 +659,19 @@ module nhn_ser_lock
   `NHN_ASSERT(park_one_source, !(early_push && port_park_o), clk_i, rst_ni)
   `NHN_ASSERT(park_issue_offered, park_issue_i |-> park_go_o, clk_i, rst_ni)
   `NHN_ASSERT(defer_issue_offered, defer_issue_i |-> defer_go_o, clk_i, rst_ni)
+  `NHN_ASSERT(defer_head_kept, head_valid_q |-> defer_any && head_tag_q == defer_q[defer_rd_q],
+              clk_i, rst_ni)
   `NHN_ASSERT(defer_push_fits, defer_push |-> !defer_valid_q[defer_wr_q], clk_i, rst_ni)
   `NHN_ASSERT(scan_not_full, lock_start |-> !defer_valid_q[defer_wr_q], clk_i, rst_ni)
   `NHN_ASSERT(scan_entries_kept, state_q == LockRead && !scan_done |-> defer_valid_q[scan_q],
               clk_i, rst_ni)
-  `NHN_ASSERT(page_queue_fits, park_count < ParkCountW'(LinesPerPage), clk_i, rst_ni)
+  `NHN_ASSERT(page_queue_fits,
+              queue_count + ParkCountW'(park_head_valid_q) < ParkCountW'(LinesPerPage), clk_i,
+              rst_ni)
+  `NHN_ASSERT(park_pop_from_head, park_pop |-> park_head_valid_q, clk_i, rst_ni)
   `NHN_ASSERT(early_only_before_go, early_push |-> state_q == LockRead, clk_i, rst_ni)
   `NHN_ASSERT(finish_while_running, seq_finish |-> state_q == LockRun, clk_i, rst_ni)
+  `NHN_ASSERT(major_raised_at_go, go |-> major_next_q == major_q + major_t'(1), clk_i, rst_ni)
   `NHN_ASSERT(active_with_lock, seq_active_o |-> lock_q, clk_i, rst_ni)
   `NHN_ASSERT(leaf_major_kept, rsp_leaf && !int_rsp_fail_i |-> leaf_major(int_rsp_data_i
                                ) == major_q, clk_i, rst_ni)

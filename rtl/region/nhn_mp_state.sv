@@ -41,6 +41,31 @@ module nhn_mp_state
   typedef logic [NumItems-1:0] item_mask_t;
   typedef logic [NumRoots-1:0] root_mask_t;
 
+  // Add one to a root counter with the carries of eight-bit groups. The
+  // grouping keeps the carry two levels deep, where synthesis otherwise
+  // recovers area by building a ripple chain on a path with no spare time.
+  localparam int unsigned IncrGroupW = 8;
+  localparam int unsigned IncrGroups = NodeCtrW / IncrGroupW;
+
+  function automatic node_ctr_t root_increment(node_ctr_t value);
+    logic      [IncrGroups-1:0] full;
+    logic      [IncrGroups-1:0] carry;
+    node_ctr_t                  sum;
+    for (int g = 0; g < IncrGroups; g++) begin
+      full[g] = &value[g*IncrGroupW+:IncrGroupW];
+    end
+    for (int g = 0; g < IncrGroups; g++) begin
+      carry[g] = 1'b1;
+      for (int h = 0; h < g; h++) begin
+        carry[g] = carry[g] & full[h];
+      end
+    end
+    for (int g = 0; g < IncrGroups; g++) begin
+      sum[g*IncrGroupW+:IncrGroupW] = value[g*IncrGroupW+:IncrGroupW] + IncrGroupW'(carry[g]);
+    end
+    return sum;
+  endfunction
+
   // First line of a region, the address of its records
   function automatic line_addr_t region_line(region_t region);
     return {region, RegionLineW'(0)};
@@ -97,6 +122,7 @@ module nhn_mp_state
   item_mask_t                     rr_pick;
   logic          [  ItemIdxW-1:0] rr_idx;
   logic                           unused_rr_idx;
+  logic                           rr_flag;
   logic                           rr_valid;
   logic                           forced;
   item_mask_t                     pick;
@@ -111,15 +137,20 @@ module nhn_mp_state
   // Write values
   epoch_t                         picked_epoch;
   epoch_code_t                    picked_epoch_code;
+  epoch_t        [NumRegions-1:0] epoch_raised;
   epoch_t                         raised_epoch;
-  epoch_code_t                    raised_epoch_code;
   epoch_code_t                    max_epoch_code;
   logic                           raise;
   region_mask_t                   raise_mask;
   node_ctr_t                      picked_root;
-  root_code_t                     picked_root_code;
-  node_ctr_t                      incr_root;
+  node_ctr_t     [  NumRoots-1:0] root_next;
+  node_ctr_t                      incr_again;
   root_code_t                     incr_root_code;
+  root_code_t                     incr_again_code;
+  node_ctr_t                      picked_next;
+  root_code_t                     picked_root_code;
+  root_code_t                     picked_next_code;
+  node_ctr_t                      incr_root;
   logic                           incr;
   root_mask_t                     incr_mask;
 
@@ -136,6 +167,7 @@ module nhn_mp_state
     epoch_t      data;
     logic        write;
     epoch_code_t write_code;
+    epoch_code_t raised_code;
 
     nhn_secded_dec #(
         .DataW(EpochW)
@@ -144,6 +176,18 @@ module nhn_mp_state
         .data_o(data),
         .ce_o  (epoch_ce[r]),
         .ue_o  (epoch_ue[r])
+    );
+
+    // Raise this word from its current value, saturating. Each region
+    // encodes its own raised value, so that the region select of the raise
+    // drives only the write enables.
+    assign epoch_raised[r] = (epoch_now[r] == EpochMax) ? EpochMax : epoch_now[r] + 1'b1;
+
+    nhn_secded_enc #(
+        .DataW(EpochW)
+    ) u_enc_raised (
+        .data_i(epoch_raised[r]),
+        .code_o(raised_code)
     );
 
     // Saturate a word that cannot be corrected, and the epochs under a lost
@@ -156,7 +200,7 @@ module nhn_mp_state
       if (lock_regions[r]) begin
         write_code = max_epoch_code;
       end else if (raise_mask[r]) begin
-        write_code = raised_epoch_code;
+        write_code = raised_code;
       end else if (pick_epoch[r]) begin
         write_code = picked_epoch_code;
       end else begin
@@ -194,6 +238,11 @@ module nhn_mp_state
   for (genvar n = 0; n < NumRoots; n++) begin : g_root
     root_code_t code_q;
     node_ctr_t  data;
+    node_ctr_t  stored_next;
+    root_code_t stored_code;
+    root_code_t stored_next_code;
+    root_code_t next_code;
+    root_code_t now_code;
 
     nhn_secded_dec #(
         .DataW(NodeCtrW)
@@ -204,15 +253,51 @@ module nhn_mp_state
         .ue_o  (root_ue[n])
     );
 
+    // Encode the current and the incremented value of every root. A word
+    // written at the last edge takes the codes of the shared written values,
+    // so that the forwarding select follows the adder and the encoder and the
+    // root index of an increment drives only the write enables.
+    assign stored_next = root_increment(root_q[n]);
+
+    nhn_secded_enc #(
+        .DataW(NodeCtrW)
+    ) u_enc_stored (
+        .data_i(root_q[n]),
+        .code_o(stored_code)
+    );
+
+    nhn_secded_enc #(
+        .DataW(NodeCtrW)
+    ) u_enc_stored_next (
+        .data_i(stored_next),
+        .code_o(stored_next_code)
+    );
+
+    always_comb begin
+      if (root_incr_wr_q[n]) begin
+        root_next[n] = incr_again;
+        now_code     = incr_root_code;
+        next_code    = incr_again_code;
+      end else if (root_pick_wr_q[n]) begin
+        root_next[n] = picked_next;
+        now_code     = picked_root_code;
+        next_code    = picked_next_code;
+      end else begin
+        root_next[n] = stored_next;
+        now_code     = stored_code;
+        next_code    = stored_next_code;
+      end
+    end
+
     // An increment of a word that cannot be corrected is dropped, because
     // its regions are locked down in the same cycle
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         code_q <= '0;
       end else if (incr_mask[n]) begin
-        code_q <= incr_root_code;
+        code_q <= next_code;
       end else if (pick_root[n]) begin
-        code_q <= picked_root_code;
+        code_q <= now_code;
       end
     end
 
@@ -280,6 +365,38 @@ module nhn_mp_state
     end
   end
 
+  // Encode the root values written at the last edge and their successors
+  assign incr_again  = root_increment(incr_root_q);
+  assign picked_next = root_increment(picked_root_q);
+
+  nhn_secded_enc #(
+      .DataW(NodeCtrW)
+  ) u_enc_incr_root (
+      .data_i(incr_root_q),
+      .code_o(incr_root_code)
+  );
+
+  nhn_secded_enc #(
+      .DataW(NodeCtrW)
+  ) u_enc_incr_again (
+      .data_i(incr_again),
+      .code_o(incr_again_code)
+  );
+
+  nhn_secded_enc #(
+      .DataW(NodeCtrW)
+  ) u_enc_picked_root (
+      .data_i(picked_root_q),
+      .code_o(picked_root_code)
+  );
+
+  nhn_secded_enc #(
+      .DataW(NodeCtrW)
+  ) u_enc_picked_next (
+      .data_i(picked_next),
+      .code_o(picked_next_code)
+  );
+
   assign epoch_o = epoch_now;
   assign root_o = root_now;
 
@@ -292,19 +409,22 @@ module nhn_mp_state
   assign faulty = (flagged_q | owed_q) & ~item_fresh;
   assign forced = root_incr_valid_i && (root_ce[root_incr_idx_i] || root_ue[root_incr_idx_i]);
 
-  nhn_rr_arb #(
-      .N(NumItems)
+  nhn_mp_pick #(
+      .N   (NumItems),
+      .Hold(1'b0)
   ) u_pick (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (faulty),
-      .advance_i(!forced),
-      .gnt_o    (rr_pick),
-      .gnt_idx_o(rr_idx),
-      .valid_o  (rr_valid)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (faulty),
+      .valid_o (rr_valid),
+      .idx_o   (rr_idx),
+      .onehot_o(rr_pick),
+      .flag_i  ('0),
+      .flag_o  (rr_flag),
+      .take_i  (rr_valid && !forced)
   );
 
-  assign unused_rr_idx = ^rr_idx;
+  assign unused_rr_idx = ^{rr_idx, rr_flag};
 
   always_comb begin
     pick = rr_pick;
@@ -345,11 +465,13 @@ module nhn_mp_state
     end
   end
 
-  // Select the picked words with AND-OR muxes and encode their corrections
+  // Select the picked words with AND-OR muxes and encode the epoch. A forced
+  // pick never takes an epoch, so the epoch data is selected by the
+  // round-robin pick alone, which keeps the root index off its path.
   always_comb begin
     picked_epoch = '0;
     for (int r = 0; r < NumRegions; r++) begin
-      if (pick_epoch[r]) begin
+      if (rr_pick[r]) begin
         picked_epoch = picked_epoch | epoch_now[r];
       end
     end
@@ -375,49 +497,27 @@ module nhn_mp_state
       .code_o(max_epoch_code)
   );
 
-  nhn_secded_enc #(
-      .DataW(NodeCtrW)
-  ) u_enc_picked_root (
-      .data_i(picked_root),
-      .code_o(picked_root_code)
-  );
-
   // Raise the epoch of the region being initialized, saturating. The raise
   // waits until the stored word is clean, so its current value is correct.
   assign init_raise_ready_o = !epoch_ce[init_region_i] && !epoch_ue[init_region_i];
   assign raise = init_raise_i && init_raise_ready_o;
-  assign raised_epoch = (epoch_now[init_region_i] == EpochMax) ? EpochMax :
-      epoch_now[init_region_i] + 1'b1;
+  assign raised_epoch = epoch_raised[init_region_i];
 
   always_comb begin
     raise_mask = '0;
     raise_mask[init_region_i] = raise;
   end
 
-  nhn_secded_enc #(
-      .DataW(EpochW)
-  ) u_enc_raised_epoch (
-      .data_i(raised_epoch),
-      .code_o(raised_epoch_code)
-  );
-
   // Increment a root counter from its current value. A word that is faulty
   // now was clean when its copy was registered, unless the copy's flags
   // already showed the fault, so the copy is correct either way.
   assign incr = root_incr_valid_i && !root_ue[root_incr_idx_i];
-  assign incr_root = root_now[root_incr_idx_i] + 1'b1;
+  assign incr_root = root_next[root_incr_idx_i];
 
   always_comb begin
     incr_mask = '0;
     incr_mask[root_incr_idx_i] = incr;
   end
-
-  nhn_secded_enc #(
-      .DataW(NodeCtrW)
-  ) u_enc_incr_root (
-      .data_i(incr_root),
-      .code_o(incr_root_code)
-  );
 
   // Keep a report owed for a fault that a write would hide. A word whose
   // decode changed in the cycle of its own repair got a second fault, which
@@ -484,6 +584,7 @@ module nhn_mp_state
   assign region_lock_o = region_lock_q;
 
   `NHN_ASSERT_INIT(roots_cover_regions, NumRegions == NumRoots * RegionsPerRoot)
+  `NHN_ASSERT_INIT(increment_groups_cover_counter, NodeCtrW == IncrGroups * IncrGroupW)
   `NHN_ASSERT_ONEHOT0(one_pick, pick, clk_i, rst_ni)
   `NHN_ASSERT(picked_word_owed_or_flagged, pick_valid && !forced |-> (pick & faulty) != '0, clk_i,
               rst_ni)
