@@ -14,7 +14,8 @@ module nhn_data_buf
     input  trk_gen_t      [ NumTrackers-1:0] gen_i,
     input  byte_mask_t    [ NumTrackers-1:0] mask_i,
     // Trackers that start or leave this cycle, and CompData beats taken from slots
-    input  trk_mask_t                        start_i,
+    input  logic          [NumSnpStarts-1:0] start_valid_i,
+    input  trk_idx_t      [NumSnpStarts-1:0] start_trk_i,
     input  trk_mask_t                        free_i,
     input  trk_mask_t     [    NumPorts-1:0] cd_issue_mask_i,
     input  port_mask_t                       cd_issue_beat_i,
@@ -139,6 +140,7 @@ module nhn_data_buf
   port_mask_t  [BeatsPerLine-1:0]                            wr_adat;
   logic        [BeatsPerLine-1:0]                            wr_mem_req;
   logic        [BeatsPerLine-1:0]                            wr_mem;
+  logic        [BeatsPerLine-1:0]                            mem_claim;
   logic        [BeatsPerLine-1:0]                            favor_adat_q;
   logic        [BeatsPerLine-1:0]                            ram_we;
   trk_idx_t    [BeatsPerLine-1:0]                            ram_waddr;
@@ -159,7 +161,7 @@ module nhn_data_buf
   // retirement, a timeout, memory beats and CompData beats taken from the slot
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
-      run_next[t] = view_i[t].run && !free_i[t] && !start_i[t];
+      run_next[t] = view_i[t].run && !free_i[t];
       for (int c = 0; c < NumCores; c++) begin
         snp_open[t][c] = (run_next[t] && snp_i[t].accept[c] && !snp_i[t].tmo_fire) ?
             ~snp_i[t].dat_rcvd : '0;
@@ -193,6 +195,7 @@ module nhn_data_buf
     logic          run;
     beat_mask_t    slot;
     logic          first;
+    logic          fresh;
     k     = '0;
     v     = '0;
     open  = '0;
@@ -211,6 +214,16 @@ module nhn_data_buf
         slot  = slot | slot_now[t];
         first = first | cd_first_next[t];
       end
+    end
+    // A tracker that starts now takes no beat of its old flow. Stage D decides
+    // the start late, so it is compared by number and applied last.
+    fresh = 1'b0;
+    for (int s = 0; s < NumSnpStarts; s++) begin
+      fresh = fresh | (start_valid_i[s] && start_trk_i[s] == trk);
+    end
+    if (fresh) begin
+      open = '0;
+      run  = 1'b0;
     end
     for (int o = 0; o < NumPorts; o++) begin
       if (held_valid_q[o] && held_q[o].trk == trk) begin
@@ -307,7 +320,7 @@ module nhn_data_buf
           fwd_fit[p] = port_fit[p][q][b] && (!b || pv[p].cd_first_out);
         end
       end
-      fwd_fit[p] = fwd_fit[p] && !(copy[p] && (mw_q[b].valid || wr_mem[b]));
+      fwd_fit[p] = fwd_fit[p] && !(copy[p] && (mw_q[b].valid || mem_claim[b]));
 
       merge[p] = (base[p] && pv[p].base_merge[b]) ||
           (wd_ok[p] && pv[p].wd_unique && pv[p].wd_merge[b]);
@@ -406,8 +419,13 @@ module nhn_data_buf
     // Memory goes first unless an agent beat lost to it last time. The choice
     // comes from the memory side and a register only, so that memory beats never
     // wait for the agent inputs.
-    assign wr_mem[b]  = wr_mem_req[b] && !favor_adat_q[b];
-    assign contended  = wr_mem[b] && wr_any[b];
+    assign wr_mem[b] = wr_mem_req[b] && !favor_adat_q[b];
+
+    // Find whether a memory beat writes the bank while no merged write does. This
+    // equals wr_mem then, but leaves the memory beat's merge lookup, a read of the
+    // tracker table, off the forward decision.
+    assign mem_claim[b] = mrd_beat_valid_i && (mrd_beat_i.beat == 1'(b)) && !favor_adat_q[b];
+    assign contended = wr_mem[b] && wr_any[b];
     assign wr_adat[b] = (wr_copy[b] != '0) ? wr_copy[b] : (wr_mem[b] ? '0 : wr_gnt[b]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -648,6 +666,7 @@ module nhn_data_buf
   `NHN_ASSERT(forward_accepted, (byp_win & ~accept) == '0, clk_i, rst_ni)
   for (genvar b = 0; b < BeatsPerLine; b++) begin : g_copy_check
     `NHN_ASSERT_ONEHOT0(one_copy_per_bank, wr_copy[b], clk_i, rst_ni)
+    `NHN_ASSERT(mem_claim_matches, !mw_q[b].valid |-> mem_claim[b] == wr_mem[b], clk_i, rst_ni)
     `NHN_ASSERT(copy_bank_free, wr_copy[b] != '0 |-> !mw_q[b].valid && !wr_mem[b], clk_i, rst_ni)
   end
 

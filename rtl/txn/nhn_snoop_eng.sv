@@ -90,7 +90,18 @@ module nhn_snoop_eng
   // cycle after it takes it, so a snoop that is still here at the timeout has
   // never reached its core and is dropped.
   core_mask_t   [ NumTrackers-1:0] unsent_q;
+  core_mask_t   [ NumTrackers-1:0] picked;
   core_mask_t   [ NumTrackers-1:0] issued;
+
+  // Queued snoops of this cycle's starts, added to their tracker a cycle
+  // later. Stage D decides them late in the cycle, so only these few flops
+  // take them, and every reader sees them added to the current values. A
+  // start clears its tracker's flags, and a fill without a start is empty.
+  trk_idx_t     [NumSnpStarts-1:0] fill_idx_q;
+  trk_mask_t    [NumSnpStarts-1:0] fill_trk_q;
+  core_mask_t   [NumSnpStarts-1:0] fill_q;
+  core_mask_t   [ NumTrackers-1:0] todo_now;
+  core_mask_t   [ NumTrackers-1:0] unsent_now;
   core_mask_t   [ NumTrackers-1:0] cancel;
   trk_mask_t                       tmo_q;
   trk_mask_t                       lost_q;
@@ -205,12 +216,21 @@ module nhn_snoop_eng
   // SnpFlushAll whose earlier snoops have left holds back every later one.
   for (genvar c = 0; c < NumCores; c++) begin : g_core
     logic ok;
+    logic fill_head;
 
     assign ok = snp_out_ready_i[c] && (credit_q[c] != '0);
 
     // Drop a picked snoop whose tracker timed out or moved on while it waited,
     // or whose core was fenced
-    assign head_live[c] = q_valid[c] && unsent_q[q_idx[c]][c] &&
+    always_comb begin
+      fill_head = 1'b0;
+      for (int k = 0; k < NumSnpStarts; k++) begin
+        fill_head = fill_head || (fill_q[k][c] && fill_idx_q[k] == q_idx[c]);
+      end
+    end
+
+    // The head's fill is found by index beside the tracker select
+    assign head_live[c] = q_valid[c] && (unsent_q[q_idx[c]][c] || fill_head) &&
         (gen_q[q_idx[c]] == q_head[c].gen) && !gone[c];
     assign head_drop[c] = q_valid[c] && !head_live[c];
     assign pick_ready[c] = (head_live[c] && ok) || head_drop[c];
@@ -239,7 +259,7 @@ module nhn_snoop_eng
     // Pick the rest by tracker
     always_comb begin
       for (int t = 0; t < NumTrackers; t++) begin
-        todo_req[c][t] = todo_q[t][c];
+        todo_req[c][t] = todo_now[t][c];
       end
     end
     assign todo_pick[c] = flush_hold[c] ? '0 : todo_req[c];
@@ -318,12 +338,26 @@ module nhn_snoop_eng
   assign flush_snp_sent_o = flush_sent_q;
   assign flush_done_o     = flush_done_q;
 
-  // Snoops given to the ports this cycle
+  // Add last cycle's starts to the queued snoops
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      todo_now[t]   = todo_q[t];
+      unsent_now[t] = unsent_q[t];
+      for (int k = 0; k < NumSnpStarts; k++) begin
+        todo_now[t]   = todo_now[t] | (fill_trk_q[k][t] ? fill_q[k] : '0);
+        unsent_now[t] = unsent_now[t] | (fill_trk_q[k][t] ? fill_q[k] : '0);
+      end
+    end
+  end
+
+  // Snoops given to the ports this cycle. Those sent straight from stage D
+  // belong to a tracker that starts now, whose queued snoops are replaced by
+  // the fill, so only the picked ones clear the unsent flags.
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
       for (int c = 0; c < NumCores; c++) begin
-        issued[t][c] = (head_live[c] && load[c] && (q_idx[c] == trk_idx_t'(t))) ||
-            (req_byp_taken[c] && (alloc_i.trk == trk_idx_t'(t))) ||
+        picked[t][c] = head_live[c] && load[c] && (q_idx[c] == trk_idx_t'(t));
+        issued[t][c] = picked[t][c] || (req_byp_taken[c] && (alloc_i.trk == trk_idx_t'(t))) ||
             (vic_byp_taken[c] && (alloc_i.victim.trk == trk_idx_t'(t)));
       end
     end
@@ -383,7 +417,7 @@ module nhn_snoop_eng
       outstanding[t] = (pend_q[t] != '0) || (fwd_seen_q[t] && rcvd_now[t] != 2'b11) ||
           (rcvd_now[t] == 2'b01) || (rcvd_now[t] == 2'b10);
       fire[t] = armed_q[t] && !tmo_q[t] && (now_q == deadline_q[t]) && outstanding[t];
-      cancel[t] = fire[t] ? unsent_q[t] & ~issued[t] : '0;
+      cancel[t] = fire[t] ? unsent_now[t] & ~issued[t] : '0;
     end
   end
 
@@ -402,6 +436,9 @@ module nhn_snoop_eng
       deadline_q <= '0;
       armed_q    <= '0;
       unsent_q   <= '0;
+      fill_idx_q <= '0;
+      fill_trk_q <= '0;
+      fill_q     <= '0;
       tmo_q      <= '0;
       lost_q     <= '0;
       now_q      <= '0;
@@ -415,12 +452,13 @@ module nhn_snoop_eng
         src_q[t] <= src_now[t];
         state_q[t] <= state_now[t];
         dirty_q[t] <= dirty_now[t];
-        unsent_q[t] <= unsent_q[t] & ~issued[t] & ~cancel[t];
+        unsent_q[t] <= unsent_now[t] & ~picked[t] & ~cancel[t];
         if (fire[t]) begin
           tmo_q[t]  <= 1'b1;
           lost_q[t] <= lost[t];
           todo_q[t] <= '0;
         end else begin
+          todo_q[t] <= todo_now[t];
           for (int c = 0; c < NumCores; c++) begin
             if (todo_clear[c][t]) begin
               todo_q[t][c] <= 1'b0;
@@ -429,7 +467,7 @@ module nhn_snoop_eng
         end
       end
 
-      // Start the snoops of a new allocation
+      // Start the snoops of a new allocation. The queued ones go to the fill.
       for (int k = 0; k < NumSnpStarts; k++) begin
         logic       start;
         trk_idx_t   t;
@@ -443,18 +481,21 @@ module nhn_snoop_eng
         targets = (k == 0) ? alloc_targets : victim_targets;
         sent    = (k == 0) ? req_byp : vic_byp;
         taken   = (k == 0) ? req_byp_taken : vic_byp_taken;
+        fill_idx_q[k] <= t;
+        fill_trk_q[k] <= trk_mask_t'(1) << t;
+        fill_q[k]     <= sent & ~taken;
         if (start) begin
+          todo_q[t]     <= '0;
+          unsent_q[t]   <= '0;
           gen_q[t]      <= next_gen[t];
           op_q[t]       <= op;
           targets_q[t]  <= targets;
           pend_q[t]     <= targets;
-          todo_q[t]     <= sent & ~taken;
           fwd_seen_q[t] <= 1'b0;
           rcvd_q[t]     <= '0;
           dirty_q[t]    <= 1'b0;
           tmo_q[t]      <= 1'b0;
           lost_q[t]     <= 1'b0;
-          unsent_q[t]   <= sent & ~taken;
           deadline_q[t] <= now_q + snp_timeout_i;
           armed_q[t]    <= snp_timeout_i != '0;
         end
@@ -588,6 +629,8 @@ module nhn_snoop_eng
                         rst_ni)
   end
 
+  `NHN_ASSERT(fills_differ, fill_q[0] != '0 && fill_q[1] != '0 |-> fill_idx_q[0] != fill_idx_q[1],
+              clk_i, rst_ni)
   `NHN_ASSERT(victim_and_request_differ,
               alloc_victim && alloc_active |-> alloc_i.victim.trk != alloc_i.trk, clk_i, rst_ni)
 

@@ -150,7 +150,8 @@ module nhn_txn
   logic                                      snp_idle;
 
   // Data buffer and outputs
-  trk_mask_t                                 started;
+  logic          [         NumSnpStarts-1:0] start_valid;
+  trk_idx_t      [         NumSnpStarts-1:0] start_trk;
   dat_event_t    [          NumTrackers-1:0] dat_ev;
   dat_event_t    [          NumTrackers-1:0] dat_ev_q;
   trk_mask_t                                 merge_busy;
@@ -393,8 +394,8 @@ module nhn_txn
   assign arsp_in_ready_o = '1;
 
   // Trackers that start this cycle
-  assign started = (alloc_valid_i ? trk_mask_t'(1) << alloc_i.trk : '0) |
-      (alloc_i.victim.valid ? trk_mask_t'(1) << alloc_i.victim.trk : '0);
+  assign start_valid = {alloc_i.victim.valid, alloc_valid_i};
+  assign start_trk = {alloc_i.victim.trk, alloc_i.trk};
 
   // Data buffer
   nhn_data_buf u_buf (
@@ -404,7 +405,8 @@ module nhn_txn
       .snp_i           (snp_view),
       .gen_i           (gen),
       .mask_i          (trk_mask),
-      .start_i         (started),
+      .start_valid_i   (start_valid),
+      .start_trk_i     (start_trk),
       .free_i          (free),
       .cd_issue_mask_i (cd_issue_mask),
       .cd_issue_beat_i (cd_issue_beat),

@@ -249,6 +249,7 @@ module nhn_txn_tb;
   snp_msg_t    link_log          [   NumCores] [          $];
   int unsigned link_cycle        [   NumCores] [          $];
   int unsigned race_mode;
+  int unsigned wd_delay          [   NumPorts];
   int unsigned snp_data_in_cycle [   NumCores] [          $];
 
   // Requester models per port
@@ -1461,8 +1462,8 @@ module nhn_txn_tb;
           hdr.trk   = h.trk;
           hdr.valid = exp_wgo[p][h.txn_id].data_valid;
           // In race mode 1 the write data waits for the slot's first memory beat
-          queue_line(p, (race_mode == 1) ? HeldDue : cycle + 1 + $urandom_range(3), hdr,
-                     exp_wgo[p][h.txn_id].data);
+          queue_line(p, (race_mode == 1) ? HeldDue : cycle + 1 + wd_delay[p] + $urandom_range(3),
+                     hdr, exp_wgo[p][h.txn_id].data);
           exp_wgo[p].delete(h.txn_id);
         end
       end
@@ -1629,6 +1630,7 @@ module nhn_txn_tb;
     snp_ready_pct   = 100;
     handover_seen   = '0;
     retire_count    = 0;
+    for (int p = 0; p < NumPorts; p++) wd_delay[p] = 0;
     tb_page_q.delete();
     tb_susp_q.delete();
     page_clean        = 1'b1;

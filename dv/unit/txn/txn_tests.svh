@@ -1526,6 +1526,62 @@ task automatic test_snoop_credit_hold();
   check(cache[1][LineC].state == StateM, "core 1 got its snoop after the timeout");
 endtask
 
+// A WriteUnique whose holder never answers and whose WriteData arrives long
+// after the timeout: the data is dropped, and the tracker then serves a new
+// WriteUnique from the same port with its own data
+task automatic test_wu_late_data();
+  trk_alloc_t x;
+  line_data_t old_c;
+  line_data_t exp_d;
+  line_data_t exp_e;
+  snp_timeout = 40;
+  mem[LineC]  = random_line();
+  old_c       = mem[LineC];
+
+  $display("WriteUnique with a silent holder, WriteData 150 cycles after WriteGo");
+  set_line(1, LineC, StateM, random_line());
+  knob[1].drop_resp = 1'b1;
+  knob[1].drop_data = 1'b1;
+  wd_delay[4]       = 150;
+  x                 = mk_alloc(24, ReqWriteUnique, LineC, 4, 8'h30, FlowWriteUnique);
+  x.req.mask        = '1;
+  x.snp_targets     = 4'b0010;
+  x.snp_op          = SnpCleanInvalid;
+  x.way             = 4'd5;
+  x.holders_before  = 4'b0010;
+  x.unique_before   = 1'b1;
+  x.owner_before    = 6'd5;
+  expect_wgo(4, 8'h30, random_line(), 1'b1);
+  expect_comp(4, 8'h30, StateI, 1'b1);
+  expect_err(ErrSnpTimeout, LineC, key_of(4), 4);
+  exp_rep.push_back('{trk: 24, addr: LineC,
+                    info: '{
+                        remove: 1'b0,
+                        core: '0,
+                        way: 4'd5,
+                        presence: 4'b0010,
+                        is_unique: 1'b1,
+                        owner: 6'd5
+                    }
+                    });
+  push_alloc(x);
+  drain();
+  knob[1].drop_resp = 1'b0;
+  knob[1].drop_data = 1'b0;
+  wd_delay[4]       = 0;
+  check(comp_cycle[4][8'h30] >= alloc_cycle[24] + 40, "error Comp before the timeout");
+  check(writes_of(LineC) == 0, "timed-out WriteUnique wrote memory");
+  check_mem(LineC, old_c, "timed-out WriteUnique");
+
+  $display("The same tracker serves a partial and then a full WriteUnique from the same port");
+  write_unique(24, LineD, 4, 8'h31, random_mask(), -1, StateI, '0, exp_d);
+  drain();
+  write_unique(24, LineE, 4, 8'h32, '1, -1, StateI, '0, exp_e);
+  drain();
+  check_mem(LineD, exp_d, "partial WriteUnique after the late data");
+  check_mem(LineE, exp_e, "full WriteUnique after the late data");
+endtask
+
 // Lost answers on one tracker, reused each time, and late answers after reuse
 task automatic test_late_reuse();
   trk_alloc_t  x;
@@ -2729,6 +2785,7 @@ task automatic run_test(string name);
     "random":            test_random();
     "reset_traffic":     test_reset_traffic();
     "wu_race":           test_wu_race();
+    "wu_late_data":      test_wu_late_data();
     "page_wait":         test_page_wait();
     "suspend":           test_suspend();
     "wake_order":        test_wake_order();
