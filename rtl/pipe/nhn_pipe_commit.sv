@@ -611,6 +611,25 @@ module nhn_pipe_commit
       clk_i, rst_ni)
   `NHN_ASSERT(flush_write_only_corrections,
               d_flush && sf_wr_en_o |-> sf_wr_entries_o == d_entries_q, clk_i, rst_ni)
+
+  // A lost way is written back only as it was read, and only while a sequence runs, so the
+  // recovery clear finds no other entry taken for one
+  logic d_writes_lost;
+
+  always_comb begin
+    d_writes_lost = 1'b0;
+    for (int w = 0; w < SfWays; w++) begin
+      if (sf_wr_entries_o[w] == SfLostEntry) begin
+        d_writes_lost = 1'b1;
+      end
+    end
+  end
+
+  `NHN_ASSERT(decided_entry_not_lost,
+              sf_wr_en_o && d_write && d_wr_sel_q != '0 |-> d_wr_entry != SfLostEntry, clk_i,
+              rst_ni)
+  `NHN_ASSERT(lost_only_in_recovery, sf_wr_en_o && d_writes_lost |-> rcv_active_i || rcv_start_o,
+              clk_i, rst_ni)
   `NHN_ASSERT(
       held_request_quiet,
       d_page_wait || d_suspend |-> !d_apply && !table_wr && !d_take_rsv_o && !lock_refused_o,

@@ -141,10 +141,10 @@ module nhn_pipe_lookup
     end
   end
 
-  // Treat an uncorrectable way as invalid
+  // Treat an uncorrectable way as invalid, and mark it lost for the recovery clear
   always_comb begin
     for (int w = 0; w < SfWays; w++) begin
-      e_entries[w] = sf_rd_ue_i[w] ? sf_entry_t'('0) : sf_rd_entries_i[w];
+      e_entries[w] = sf_rd_ue_i[w] ? SfLostEntry : sf_rd_entries_i[w];
     end
   end
 

@@ -26,6 +26,19 @@ package nhn_pipe_pkg;
   typedef logic [SfCodeW-SfEntryW-1:0] sf_check_t;
   typedef sf_check_t [SfWays-1:0] sf_set_checks_t;
 
+  // Way whose entry was found uncorrectable. The pipeline writes it back
+  // invalid with the poison flag, which no other invalid entry has, so that
+  // the recovery clear still reads it as uncorrectable while nothing else
+  // reports it again.
+  localparam sf_entry_t SfLostEntry = '{
+      valid: 1'b0,
+      is_unique: 1'b0,
+      presence: '0,
+      owner: '0,
+      poison: 1'b1,
+      tag: '0
+  };
+
   // Target of a repair from the trackers. RepairEntry writes the filter way
   // named in the repair, or removes a core when the repair says so.
   typedef enum logic [1:0] {

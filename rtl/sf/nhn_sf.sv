@@ -6,6 +6,7 @@ module nhn_sf
   import nhn_pkg::*;
   import nhn_pipe_pkg::sf_check_t;
   import nhn_pipe_pkg::sf_set_checks_t;
+  import nhn_pipe_pkg::SfLostEntry;
 (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
@@ -16,6 +17,10 @@ module nhn_sf
     input  logic                                 clear_keep_i,
     input  core_mask_t                           fenced_i,
     output logic                                 busy_o,
+    // The clear that keeps poisoned entries read an uncorrectable way of this
+    // set while a core was fenced, or in a set whose poison flag was set
+    output logic                                 lost_valid_o,
+    output sf_set_t                              lost_set_o,
     // Stage R read, data in stage E
     input  logic                                 rd_en_i,
     input  sf_set_t                              rd_set_i,
@@ -81,6 +86,21 @@ module nhn_sf
   sf_way_mask_t                 keep_mark;
   sf_set_entries_t              keep_entries;
   logic                         keep_busy;
+  sf_way_mask_t                 keep_lost;
+  logic                         lost_valid_q;
+  sf_set_t                      lost_set_q;
+
+  // One flag per set, held outside the RAM's code words, that the set held a
+  // poisoned entry when it was last written
+  logic            [SfSets-1:0] set_poisoned_q;
+  logic                         wr_poisoned;
+  logic                         wr_lost;
+  logic                         flag_wr_q;
+  sf_set_t                      flag_wr_set_q;
+  logic                         flag_poisoned_q;
+  logic                         flag_lost_q;
+  logic                         keep_poisoned;
+  logic                         keep_flag_q;
 
   assign keep_read     = keep_run_q && (keep_next_q != set_count_t'(SfSets));
   assign keep_read_set = sf_set_t'(keep_next_q);
@@ -120,6 +140,91 @@ module nhn_sf
           (rd_entries_o[w].poison || keep_fenced[w]);
     end
   end
+
+  // Find the ways lost to an uncorrectable error, now or when the pipeline read them. The
+  // line of such a way is unknown, so every region must lock when a fenced core may have held
+  // it dirty, or when the set's flag says that it may have carried a poison mark.
+  always_comb begin
+    for (int w = 0; w < SfWays; w++) begin
+      keep_lost[w] = rd_ue_o[w] || (rd_entries_o[w] == SfLostEntry);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_valid_q <= 1'b0;
+      lost_set_q   <= '0;
+    end else begin
+      lost_valid_q <= keep_held_q && !clear_req_i && (keep_lost != '0) &&
+          ((fenced_i != '0) || keep_flag_q);
+      lost_set_q <= keep_held_set_q;
+    end
+  end
+
+  // Collect the poison flags of the written set. The pipeline writes an
+  // uncorrectable way back as the lost mark, the only invalid entry with the
+  // poison flag, and that way may have held the poisoned line.
+  always_comb begin
+    wr_poisoned = 1'b0;
+    wr_lost     = 1'b0;
+    for (int w = 0; w < SfWays; w++) begin
+      wr_poisoned = wr_poisoned || (wr_entries_i[w].valid && wr_entries_i[w].poison);
+      wr_lost     = wr_lost || (!wr_entries_i[w].valid && wr_entries_i[w].poison);
+    end
+  end
+
+  // OR the marks of the kept ways
+  always_comb begin
+    keep_poisoned = 1'b0;
+    for (int w = 0; w < SfWays; w++) begin
+      keep_poisoned = keep_poisoned || keep_ways_q[w].keep;
+    end
+  end
+
+  // Register the stage D write before it reaches the flags, to keep the
+  // flag decode off the path through the pipeline's decision. The clear
+  // starts no earlier than the cycle after the last write, so its first read
+  // sees that write's flag.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flag_wr_q       <= 1'b0;
+      flag_wr_set_q   <= '0;
+      flag_poisoned_q <= 1'b0;
+      flag_lost_q     <= 1'b0;
+    end else begin
+      flag_wr_q       <= wr_en_i;
+      flag_wr_set_q   <= wr_set_i;
+      flag_poisoned_q <= wr_poisoned;
+      flag_lost_q     <= wr_lost;
+    end
+  end
+
+  // Update the flags. A plain clear empties every set, and the clear that
+  // keeps poisoned entries writes the flag of each set it writes.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_poisoned_q <= '0;
+    end else if (clear_req_i && !clear_keep_i) begin
+      set_poisoned_q <= '0;
+    end else if (keep_write_q) begin
+      set_poisoned_q[keep_write_set_q] <= keep_poisoned;
+    end else if (flag_wr_q) begin
+      set_poisoned_q[flag_wr_set_q] <= flag_poisoned_q ||
+          (flag_lost_q && set_poisoned_q[flag_wr_set_q]);
+    end
+  end
+
+  // Read the flag with the set, beside the RAM read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      keep_flag_q <= 1'b0;
+    end else if (keep_read) begin
+      keep_flag_q <= set_poisoned_q[keep_read_set];
+    end
+  end
+
+  assign lost_valid_o = lost_valid_q;
+  assign lost_set_o   = lost_set_q;
 
   always_ff @(posedge clk_i) begin
     if (keep_held_q) begin
@@ -364,6 +469,30 @@ module nhn_sf
   // Check that no fence is set during the sweep, which would miss the sets already swept
   `NHN_ASSERT(KeepFencesStable, keep_busy |-> $stable(fenced_i), clk_i, rst_ni)
 
+  // Check that a lost way is reported only by the sweep, while stage A stays held
+  `NHN_ASSERT(LostInSweep, lost_valid_o |-> busy_o && keep_busy, clk_i, rst_ni)
+  `NHN_ASSERT(LostFencedOrPoisoned, lost_valid_o |-> fenced_i != '0 || set_poisoned_q[lost_set_o],
+              clk_i, rst_ni)
+  `NHN_ASSERT(LostSetsInOrder, lost_valid_o && $past(lost_valid_o) |-> lost_set_o > $past
+                               (lost_set_o), clk_i, rst_ni)
+
+  // Check the poison flags: the only invalid entry with the poison flag is the lost mark, the
+  // flag write of stage D never meets the sweep, and a lost mark never lowers a flag
+  for (genvar w = 0; w < SfWays; w++) begin : g_flag_check
+    `NHN_ASSERT(InvalidPoisonIsLost,
+                wr_en_i && !wr_entries_i[w].valid && wr_entries_i[w].poison |-> wr_entries_i[w] ==
+                SfLostEntry,
+                clk_i, rst_ni)
+  end
+  `NHN_ASSERT(FlagWriteOutsideSweep, flag_wr_q |-> !keep_read && !keep_write_q, clk_i, rst_ni)
+  `NHN_ASSERT(
+      FlagKeptWithLost,
+      flag_wr_q && flag_lost_q && set_poisoned_q[flag_wr_set_q] && !clear_req_i |=> set_poisoned_q[$past
+      (flag_wr_set_q)], clk_i, rst_ni)
+  `NHN_ASSERT(FlagFollowsClear, keep_write_q && !clear_req_i |=> set_poisoned_q[$past
+                                (keep_write_set_q)] == $past(keep_poisoned), clk_i, rst_ni)
+  `NHN_ASSERT(FlagsEmptyAfterPlainClear, busy_q |-> set_poisoned_q == '0, clk_i, rst_ni)
+
   // Check the scrub handshake, which a clear withdraws because no scrub runs while busy
   `NHN_ASSERT(ScrubReqHold, scrub_req_o && !scrub_ack_i |=> clear_req_i || (scrub_req_o && $stable
                             (scrub_set_o)), clk_i, rst_ni)
@@ -377,7 +506,7 @@ module nhn_sf
   `NHN_ASSERT(WriteKnown, wr_en_i |-> !$isunknown({wr_set_i, wr_entries_i}), clk_i, rst_ni)
   `NHN_ASSERT(WriteCheckKnown, wr_en_i && wr_check_valid_i |-> !$isunknown(wr_check_i), clk_i,
               rst_ni)
-  `NHN_ASSERT_KNOWN(StatusKnown, {busy_o, scrub_req_o}, clk_i, rst_ni)
+  `NHN_ASSERT_KNOWN(StatusKnown, {busy_o, scrub_req_o, lost_valid_o}, clk_i, rst_ni)
   `NHN_ASSERT(ScrubSetKnown, scrub_req_o |-> !$isunknown(scrub_set_o), clk_i, rst_ni)
   `NHN_ASSERT(ReadDataKnown, rd_en_i |=> !$isunknown({rd_entries_o, rd_ce_o, rd_ue_o}), clk_i,
               rst_ni)

@@ -66,6 +66,7 @@ module nhn_coh_sub
     output logic                              rcv_event_o,
     input  logic         [ FlushTimeoutW-1:0] flush_timeout_i,
     output core_mask_t                        fenced_o,
+    output logic                              lock_all_o,
     input  logic                              purge_busy_i,
     output logic                              purge_restart_o,
     output logic                              pipe_err_valid_o,
@@ -173,6 +174,11 @@ module nhn_coh_sub
   core_mask_t                                     pipe_fence_req;
   core_mask_t                                     txn_fence_req;
   logic                                           sf_clear_req;
+  logic                                           sf_lost_valid;
+  sf_set_t                                        sf_lost_set;
+  logic                                           set_err_valid;
+  err_report_t                                    set_err;
+  err_report_t                                    lost_report;
 
   logic                                           init_done_q;
 
@@ -362,8 +368,8 @@ module nhn_coh_sub
       .keyid_locked_i    (keyid_locked_i),
       .err_valid_o       (pipe_err_valid_o),
       .err_o             (pipe_err_o),
-      .set_err_valid_o   (pipe_set_err_valid_o),
-      .set_err_o         (pipe_set_err_o),
+      .set_err_valid_o   (set_err_valid),
+      .set_err_o         (set_err),
       .ce_extra_o        (correctable_extra_o),
       .lock_refused_o    (lock_refused_o),
       .poison_lock_o     (poison_lock_o),
@@ -378,6 +384,8 @@ module nhn_coh_sub
       .clear_keep_i    (sf_clear_req),
       .fenced_i        (fenced_o),
       .busy_o          (sf_busy),
+      .lost_valid_o    (sf_lost_valid),
+      .lost_set_o      (sf_lost_set),
       .rd_en_i         (sf_rd_en),
       .rd_set_i        (sf_rd_set),
       .rd_entries_o    (sf_rd_entries),
@@ -506,6 +514,25 @@ module nhn_coh_sub
   );
 
   assign init_done_o = init_done_q;
+
+  // Report a set that the recovery clear found lost, with a core fenced or with the set's poison
+  // flag set, on the pipeline's set error port, which stays idle while the clear holds stage A,
+  // and lock every region
+  always_comb begin
+    lost_report      = '0;
+    lost_report.cls  = ErrSfUncorrectable;
+    lost_report.addr = {sf_tag_t'('0), sf_lost_set};
+  end
+
+  assign pipe_set_err_valid_o = set_err_valid || sf_lost_valid;
+  assign pipe_set_err_o       = sf_lost_valid ? lost_report : set_err;
+  assign lock_all_o           = sf_lost_valid;
+
+  // Lost sets during the clear: the set error port is free, and the lock reaches the error
+  // unit while the sequence still holds the suspended requests
+  `NHN_ASSERT(lost_port_free, sf_lost_valid |-> !set_err_valid, clk_i, rst_ni)
+  `NHN_ASSERT(lost_in_clear, sf_lost_valid |-> rcv_active && sf_busy, clk_i, rst_ni)
+  `NHN_ASSERT(lost_locks_before_replay, sf_lost_valid |=> rcv_active, clk_i, rst_ni)
 
   // Outputs
   `NHN_ASSERT_KNOWN(control_known, {port_req_valid_o, port_req_ready_o, cam_valid_o, purge_ack_o,

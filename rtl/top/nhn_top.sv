@@ -231,6 +231,7 @@ module nhn_top
   logic                              rcv_event;
   logic         [ FlushTimeoutW-1:0] flush_timeout;
   core_mask_t                        fenced;
+  logic                              lock_all;
   logic                              purge_busy;
   logic                              purge_restart;
 
@@ -318,6 +319,7 @@ module nhn_top
       .rcv_event_o(rcv_event),
       .flush_timeout_i(flush_timeout),
       .fenced_o(fenced),
+      .lock_all_o(lock_all),
       .purge_busy_i(purge_busy),
       .purge_restart_o(purge_restart),
       .pipe_err_valid_o(err_valid[ErrSrcPipe]),
@@ -542,7 +544,7 @@ module nhn_top
       .keyid_policy_i     (keyid_policy),
       .keyid_unlock_i     (keyid_unlock),
       .keyid_locked_o     (keyid_locked),
-      .region_lock_i      (mp_lock | poison_lock),
+      .region_lock_i      (mp_lock | poison_lock | {NumRegions{lock_all}}),
       .region_unlock_i    (region_unlock | init_unlock),
       .region_locked_o    (region_locked)
   );
@@ -661,5 +663,6 @@ module nhn_top
 
   // Invariants
   `NHN_ASSERT(no_credit_before_init, !init_done |-> req_credit_o == '0, clk_i, rst_n)
+  `NHN_ASSERT(lost_entry_locks_all, lock_all |=> region_locked == '1, clk_i, rst_n)
 
 endmodule

@@ -2,6 +2,7 @@
 
 module nhn_sf_keep_tb;
   import nhn_pkg::*;
+  import nhn_pipe_pkg::SfLostEntry;
 
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned KeepCycles = SfSets + 2;
@@ -12,6 +13,8 @@ module nhn_sf_keep_tb;
   logic                                 clear_keep;
   core_mask_t                           fenced;
   logic                                 busy;
+  logic                                 lost_valid;
+  sf_set_t                              lost_set;
   logic                                 rd_en;
   sf_set_t                              rd_set;
   sf_set_entries_t                      rd_entries;
@@ -32,6 +35,8 @@ module nhn_sf_keep_tb;
       .clear_keep_i    (clear_keep),
       .fenced_i        (fenced),
       .busy_o          (busy),
+      .lost_valid_o    (lost_valid),
+      .lost_set_o      (lost_set),
       .rd_en_i         (rd_en),
       .rd_set_i        (rd_set),
       .rd_entries_o    (rd_entries),
@@ -51,13 +56,16 @@ module nhn_sf_keep_tb;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // Model of the stored entries, and ways made uncorrectable
-  sf_set_entries_t model     [SfSets];
-  sf_way_mask_t    broken    [SfSets];
+  // Model of the stored entries, ways made uncorrectable, and each set's flag that it held a
+  // poisoned entry when last written
+  sf_set_entries_t model       [SfSets];
+  sf_way_mask_t    broken      [SfSets];
+  logic            poisoned    [SfSets];
   string           test_name;
   int unsigned     errors;
   int unsigned     kept;
   int unsigned     dropped;
+  int unsigned     poison_odds;
 
   function automatic void fail(string msg);
     errors++;
@@ -73,8 +81,9 @@ module nhn_sf_keep_tb;
     entry.presence  = core_mask_t'($urandom);
     if (entry.is_unique) entry.presence = core_mask_t'(1) << $urandom_range(NumCores - 1);
     entry.owner  = keyid_t'($urandom);
-    entry.poison = $urandom_range(2) == 0;
+    entry.poison = $urandom_range(poison_odds - 1) == 0;
     entry.tag    = sf_tag_t'($urandom);
+    if (!entry.valid && entry.poison) entry = SfLostEntry;
     return entry;
   endfunction
 
@@ -94,6 +103,20 @@ module nhn_sf_keep_tb;
     return result;
   endfunction
 
+  // Flag after a write: the OR of the poison flags of the valid entries, and the earlier flag
+  // too when a way holds the lost mark, whose entry may have been the poisoned one
+  function automatic logic flag_after(logic earlier, sf_set_entries_t entries);
+    logic any_poisoned;
+    logic any_lost;
+    any_poisoned = 1'b0;
+    any_lost = 1'b0;
+    for (int w = 0; w < SfWays; w++) begin
+      if (entries[w].valid && entries[w].poison) any_poisoned = 1'b1;
+      if (entries[w] == SfLostEntry) any_lost = 1'b1;
+    end
+    return any_poisoned || (any_lost && earlier);
+  endfunction
+
   task automatic write_set(sf_set_t set, sf_set_entries_t entries);
     rd_en      = 1'b0;
     wr_en      = 1'b1;
@@ -103,6 +126,16 @@ module nhn_sf_keep_tb;
     wr_en = 1'b0;
     model[set] = entries;
     broken[set] = '0;
+    poisoned[set] = flag_after(poisoned[set], entries);
+  endtask
+
+  // Forget every entry and flag, as a plain clear or a reset does
+  task automatic model_empty();
+    for (int s = 0; s < SfSets; s++) begin
+      model[s]    = '0;
+      broken[s]   = '0;
+      poisoned[s] = 1'b0;
+    end
   endtask
 
   // Read one set and compare it with the model
@@ -184,6 +217,7 @@ module nhn_sf_keep_tb;
     end
   endtask
 
+  // The clear writes every set, so each flag then tells whether the set kept a mark
   task automatic expect_kept();
     for (int s = 0; s < SfSets; s++) begin
       for (int w = 0; w < SfWays; w++) begin
@@ -193,7 +227,8 @@ module nhn_sf_keep_tb;
         else if (model[s][w].valid) dropped++;
         model[s][w] = after;
       end
-      broken[s] = '0;
+      broken[s]   = '0;
+      poisoned[s] = flag_after(1'b0, model[s]);
     end
   endtask
 
@@ -240,10 +275,7 @@ module nhn_sf_keep_tb;
     repeat (SfSets / 2) @(negedge clk);
     clear(1'b0, cycles);
     if (cycles != SfClearCycles) fail($sformatf("plain clear took %0d cycles", cycles));
-    for (int s = 0; s < SfSets; s++) begin
-      model[s]  = '0;
-      broken[s] = '0;
-    end
+    model_empty();
     check_all();
   endtask
 
@@ -271,10 +303,7 @@ module nhn_sf_keep_tb;
       @(negedge clk);
     end
     if (cycles != SfClearCycles) fail($sformatf("reset clear took %0d cycles", cycles));
-    for (int s = 0; s < SfSets; s++) begin
-      model[s]  = '0;
-      broken[s] = '0;
-    end
+    model_empty();
     for (int w = 0; w < SfWays; w++) entries[w] = random_entry();
     write_set(sf_set_t'(5), entries);
     check_all();
@@ -350,11 +379,9 @@ module nhn_sf_keep_tb;
     @(negedge clk);
     rd_en = 1'b0;
     for (int w = 0; w < SfWays; w++) expect_way(w, written[w], marked[w]);
-    for (int s = 0; s < SfSets; s++) begin
-      model[s]  = '0;
-      broken[s] = '0;
-    end
+    model_empty();
     for (int w = 0; w < SfWays; w++) model[Set][w] = kept_entry(written[w], w == 5);
+    poisoned[Set] = flag_after(1'b0, model[Set]);
     check_all();
     $display(
         "  Unique on core 1 kept with its mark, Unique on core 2, Shared with core 1, invalid");
@@ -378,14 +405,265 @@ module nhn_sf_keep_tb;
     $display("fenced: a plain clear keeps nothing");
     fill();
     clear(1'b0, cycles);
-    for (int s = 0; s < SfSets; s++) begin
-      model[s]  = '0;
-      broken[s] = '0;
+    model_empty();
+    check_all();
+  endtask
+
+  // Cycle count and the lost sets reported since the last clear request
+  longint unsigned cycle;
+  longint unsigned clear_cycle;
+  sf_set_t         lost_seen   [$];
+  longint unsigned lost_cycles [$];
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (clear_req) begin
+      clear_cycle = cycle;
+      lost_seen.delete();
+      lost_cycles.delete();
     end
+    if (rst_n && lost_valid === 1'b1) begin
+      lost_seen.push_back(lost_set);
+      lost_cycles.push_back(cycle);
+    end
+  end
+
+  // Check the lost sets against the expected ones, each C + 3 + s cycles after the request
+  task automatic expect_lost(string what, logic expected[SfSets]);
+    int unsigned n;
+    int unsigned want;
+    want = 0;
+    for (int s = 0; s < SfSets; s++) if (expected[s]) want++;
+    if (lost_seen.size() != want)
+      fail($sformatf("%s: %0d lost sets reported, expected %0d", what, lost_seen.size(), want));
+    n = 0;
+    for (int s = 0; s < SfSets && n < lost_seen.size(); s++) begin
+      if (!expected[s]) continue;
+      if (lost_seen[n] != sf_set_t'(s))
+        fail($sformatf("%s: lost report %0d names set %0d, expected %0d", what, n, lost_seen[n], s
+             ));
+      else if (lost_cycles[n] != clear_cycle + 3 + s)
+        fail($sformatf(
+             "%s: set %0d reported %0d cycles after the clear request, expected %0d",
+             what,
+             s,
+             lost_cycles[n] - clear_cycle,
+             3 + s
+             ));
+      n++;
+    end
+    $display("  %s: %0d lost sets reported", what, lost_seen.size());
+  endtask
+
+  // Uncorrectable ways and ways the pipeline marked lost, with and without a fence
+  task automatic test_lost();
+    int unsigned cycles;
+    logic expected[SfSets];
+    sf_set_entries_t entries;
+
+    // Fill sparsely with poison when no core is fenced, so that sets with and without a flag
+    // both hold lost ways
+    for (int round = 0; round < 4; round++) begin
+      int unsigned want;
+      fenced = round >= 2 ? '0 : core_mask_t'($urandom_range(1, (1 << NumCores) - 1));
+      poison_odds = round >= 2 ? 40 : 3;
+      $display("lost: round %0d, fenced %b, poison in 1 of %0d entries", round, fenced,
+               poison_odds);
+      fill();
+
+      // Mark ways lost as the pipeline does, some in sets with uncorrectable ways too
+      for (int n = 0; n < 8; n++) begin
+        sf_set_t set;
+        set = sf_set_t'($urandom_range(SfSets - 1));
+        if (n == 0) set = '0;
+        if (n == 1) set = sf_set_t'(SfSets - 1);
+        entries = model[set];
+        entries[$urandom_range(SfWays-1)] = SfLostEntry;
+        write_set(set, entries);
+      end
+      want = 0;
+      for (int s = 0; s < SfSets; s++) begin
+        logic lost;
+        lost = 1'b0;
+        for (int w = 0; w < SfWays; w++)
+        if (broken[s][w] || model[s][w] == SfLostEntry) lost = 1'b1;
+        expected[s] = lost && (fenced != '0 || poisoned[s]);
+        if (lost && !expected[s]) want++;
+      end
+      if (fenced == '0 && want == 0) fail("no lost set without a flag, the round shows nothing");
+
+      clear(1'b1, cycles);
+      if (cycles != KeepCycles)
+        fail($sformatf("clear took %0d cycles, expected %0d", cycles, KeepCycles));
+      expect_lost(fenced == '0 ? "no core fenced, flags" : "cores fenced", expected);
+      expect_kept();
+      check_all();
+      if (lost_valid !== 1'b0) fail("lost report after the clear");
+    end
+
+    poison_odds = 3;
+    $display("lost: a second clear finds nothing lost");
+    fenced = 4'b1000;
+    clear(1'b1, cycles);
+    for (int s = 0; s < SfSets; s++) expected[s] = 1'b0;
+    expect_lost("second clear", expected);
+
+    $display("lost: a plain clear reports nothing");
+    fill();
+    entries = model[3];
+    entries[0] = SfLostEntry;
+    write_set(sf_set_t'(3), entries);
+    clear(1'b0, cycles);
+    expect_lost("plain clear", expected);
+  endtask
+
+  // Make one way uncorrectable with two flips
+  task automatic break_way(sf_set_t set, int unsigned way);
+    flip(set, way * SfCodeW + 3);
+    flip(set, way * SfCodeW + 11);
+    broken[set][way] = 1'b1;
+  endtask
+
+  // Expect reports for the listed sets only
+  task automatic expect_lost_sets(string what, sf_set_t sets[$]);
+    logic expected[SfSets];
+    for (int s = 0; s < SfSets; s++) expected[s] = 1'b0;
+    foreach (sets[i]) expected[sets[i]] = 1'b1;
+    expect_lost(what, expected);
+  endtask
+
+  // Run a clear that keeps poisoned entries and check its length and what it leaves
+  task automatic keep_clear();
+    int unsigned cycles;
+    clear(1'b1, cycles);
+    if (cycles != KeepCycles)
+      fail($sformatf("clear took %0d cycles, expected %0d", cycles, KeepCycles));
+  endtask
+
+  // The flag of each set, seen through the reports of clears with no core fenced
+  task automatic test_flag();
+    localparam sf_set_t Poisoned = sf_set_t'(4);
+    localparam sf_set_t Cleared = sf_set_t'(5);
+    localparam sf_set_t MarkedLost = sf_set_t'(6);
+    localparam sf_set_t NeverPoisoned = sf_set_t'(7);
+    localparam sf_set_t Sound = sf_set_t'(8);
+    localparam sf_set_t Kept = sf_set_t'(9);
+    localparam sf_set_t PlainCleared = sf_set_t'(10);
+    localparam sf_set_t ResetCleared = sf_set_t'(11);
+    localparam sf_set_t Control = sf_set_t'(14);
+    localparam sf_set_t BackToBack = sf_set_t'(SfSets - 1);
+    sf_set_entries_t entries;
+    sf_set_entries_t clean;
+    sf_set_t         none    [$];
+
+    fenced = '0;
+    for (int w = 0; w < SfWays; w++) clean[w] = '0;
+    clean[0] = make_entry(1'b1, 1'b0, 4'b0101, 1'b0);
+    clean[1] = make_entry(1'b1, 1'b1, 4'b0001, 1'b0);
+
+    $display("flag: a poisoned entry that breaks locks, with no core fenced");
+    entries = clean;
+    entries[3] = make_entry(1'b1, 1'b1, 4'b0010, 1'b1);
+    write_set(Poisoned, entries);
+    break_way(Poisoned, 3);
+
+    $display("flag: a poison written away before the break locks nothing");
+    entries = clean;
+    entries[2] = make_entry(1'b1, 1'b1, 4'b0100, 1'b1);
+    write_set(Cleared, entries);
+    entries[2].poison = 1'b0;
+    write_set(Cleared, entries);
+    break_way(Cleared, 2);
+
+    $display("flag: a poisoned way written back as the lost mark keeps the flag, twice");
+    entries = clean;
+    entries[1] = make_entry(1'b1, 1'b0, 4'b0000, 1'b1);
+    write_set(MarkedLost, entries);
+    entries[1] = SfLostEntry;
+    write_set(MarkedLost, entries);
+    entries[0] = make_entry(1'b1, 1'b1, 4'b1000, 1'b0);
+    write_set(MarkedLost, entries);
+
+    $display("flag: lost and broken ways in a set never poisoned lock nothing");
+    entries = clean;
+    entries[4] = SfLostEntry;
+    write_set(NeverPoisoned, entries);
+    break_way(NeverPoisoned, 0);
+
+    $display("flag: a poisoned set with nothing lost locks nothing");
+    entries = clean;
+    entries[6] = make_entry(1'b1, 1'b1, 4'b0001, 1'b1);
+    write_set(Sound, entries);
+
+    $display("flag: a broken clean way beside a poisoned one locks");
+    entries = clean;
+    entries[0] = make_entry(1'b1, 1'b0, 4'b0110, 1'b1);
+    write_set(Kept, entries);
+    break_way(Kept, 1);
+
+    $display("flag: a lost mark written in the cycle after the poison, then the clear");
+    entries = clean;
+    entries[9] = make_entry(1'b1, 1'b1, 4'b0100, 1'b1);
+    write_set(BackToBack, entries);
+    entries[9] = SfLostEntry;
+    write_set(BackToBack, entries);
+    keep_clear();
+    expect_lost_sets("first clear", '{Poisoned, MarkedLost, Kept, BackToBack});
+    expect_kept();
+    check_all();
+
+    $display("flag: the clear's write sets the flag of a set that keeps a mark, and only that");
+    break_way(Poisoned, 0);
+    break_way(Kept, 5);
+    break_way(BackToBack, 2);
+    keep_clear();
+    expect_lost_sets("second clear", '{Kept});
+    expect_kept();
+    check_all();
+
+    $display("flag: a plain clear and a reset clear every flag");
+    entries = clean;
+    entries[7] = make_entry(1'b1, 1'b1, 4'b0010, 1'b1);
+    write_set(PlainCleared, entries);
+    write_set(Control, entries);
+    clear_req  = 1'b1;
+    clear_keep = 1'b0;
+    @(negedge clk);
+    clear_req = 1'b0;
+    while (busy === 1'b1) @(negedge clk);
+    model_empty();
+    entries = clean;
+    entries[7] = SfLostEntry;
+    write_set(PlainCleared, entries);
+    entries[8] = make_entry(1'b1, 1'b0, 4'b0001, 1'b1);
+    write_set(Control, entries);
+    entries[8] = SfLostEntry;
+    write_set(Control, entries);
+    keep_clear();
+    expect_lost_sets("after a plain clear", '{Control});
+    expect_kept();
+
+    entries = clean;
+    entries[12] = make_entry(1'b1, 1'b1, 4'b1000, 1'b1);
+    write_set(ResetCleared, entries);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    while (busy === 1'b1) @(negedge clk);
+    model_empty();
+    entries = clean;
+    entries[12] = SfLostEntry;
+    write_set(ResetCleared, entries);
+    keep_clear();
+    expect_lost_sets("after a reset", none);
+    expect_kept();
     check_all();
   endtask
 
   initial begin
+    cycle = 0;
+    poison_odds = 3;
+    clear_cycle = 0;
     errors = 0;
     kept = 0;
     dropped = 0;
@@ -408,6 +686,8 @@ module nhn_sf_keep_tb;
       "keep":   test_keep();
       "reset":  test_reset();
       "fenced": test_fenced();
+      "lost":   test_lost();
+      "flag":   test_flag();
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
     if (errors == 0) $display("TEST PASSED");

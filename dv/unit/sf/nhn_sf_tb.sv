@@ -104,7 +104,16 @@ module nhn_sf_tb;
     entry.owner     = keyid_t'($urandom);
     entry.poison    = 1'($urandom);
     entry.tag       = sf_tag_t'($urandom);
+    // Write an invalid entry with the poison flag only as the lost mark, as the pipeline does
+    if (!entry.valid && entry.poison) entry = nhn_pipe_pkg::SfLostEntry;
     return entry;
+  endfunction
+
+  // Clear the poison flag of an invalid entry in a bit pattern, because the pipeline writes such
+  // an entry only as the lost mark
+  function automatic sf_set_entries_t as_written(sf_set_entries_t entries);
+    for (int w = 0; w < SfWays; w++) if (!entries[w].valid) entries[w].poison = 1'b0;
+    return entries;
   endfunction
 
   function automatic sf_set_entries_t random_set_entries();
@@ -249,12 +258,12 @@ module nhn_sf_tb;
 
     $display("directed: first and last sets, extreme patterns");
     for (int w = 0; w < SfWays; w++) pattern[w] = (w % 2 == 0) ? '1 : '0;
-    write_set(sf_set_t'(0), pattern);
-    write_set(sf_set_t'(SfSets - 1), ~pattern);
+    write_set(sf_set_t'(0), as_written(pattern));
+    write_set(sf_set_t'(SfSets - 1), as_written(~pattern));
     read_set(sf_set_t'(0));
     read_set(sf_set_t'(SfSets - 1));
     for (int w = 0; w < SfWays; w++) pattern[w] = {SfEntryW / 2{2'b01}};
-    write_set(sf_set_t'(SfSets - 2), pattern);
+    write_set(sf_set_t'(SfSets - 2), as_written(pattern));
     read_set(sf_set_t'(SfSets - 2));
 
     $display("directed: read after write, back to back");
