@@ -29,6 +29,8 @@ module tb_cex_tests;
   localparam int unsigned Timeout = 64;
   localparam int unsigned CacheSets = 8;
   localparam int unsigned CacheWays = 4;
+  localparam int unsigned FlushTimeout = 3000;
+  localparam logic [ApbAddrW-1:0] RegFlushTimeout = 12'h038;
 
   // Tests of this module
   string known[$] = '{
@@ -60,7 +62,13 @@ module tb_cex_tests;
       "cex_woken_waiter_parks",
       "cex_writeback_way_inherit",
       "cex_late_snoop_own_read",
-      "cex_flush_fence_dirty_line"
+      "cex_flush_fence_dirty_line",
+      "cex_clear_lost_fenced_holder",
+      "cex_clear_restored_entry",
+      "cex_clear_lost_poisoned_entry",
+      "cex_clear_poisoned_other_set",
+      "cex_clear_lost_beside_poisoned",
+      "cex_clear_poison_written_clean"
   };
 
   function automatic bit has(input string name);
@@ -370,15 +378,26 @@ module tb_cex_tests;
     tb_top.core_response_hold(c, 0);
   endfunction
 
-  // Make one entry of a set uncorrectable: two bits of the first way's code
-  task automatic break_set(input sf_set_t set);
+  // Invert two bits of the first way's code in a set of bank 0
+  task automatic flip_first_way(input sf_set_t set);
     tb_check(set_bank(set) == '0, "break_set: the test must use a set of bank 0");
-    tb_info($sformatf("uncorrectable entry written into set %h", set));
     `NHN_TB_SF_RAM0.flip_bit(set >> SfBankW, 0);
     // The RAM model keeps only the last flip of a time step
     #0;
     `NHN_TB_SF_RAM0.flip_bit(set >> SfBankW, 1);
     #0;
+  endtask
+
+  // Make one entry of a set uncorrectable
+  task automatic break_set(input sf_set_t set);
+    tb_info($sformatf("uncorrectable entry written into set %h", set));
+    flip_first_way(set);
+  endtask
+
+  // Flip the bits of break_set back, so that the entry reads as it did before
+  task automatic mend_set(input sf_set_t set);
+    tb_info($sformatf("entry of set %h restored", set));
+    flip_first_way(set);
   endtask
 
   // Check that one record of a class names a line of a set
@@ -425,6 +444,13 @@ module tb_cex_tests;
     fill_busy(3, set, 16, SfWays - 1, fill);
     request(1, ReqReadShared, a, r);
     tb_top.u_tests.expect_result("M1 core 1 ReadShared A", r, 1, 0, StateE);
+
+    // Let core 1's CompAck leave before the logs start, so that its only logged answer is the one
+    // to the snoop below. The request can return before or after the CompAck is on the link,
+    // depending on the order in which the simulator runs the processes of one edge.
+    for (int i = 0; i < 100 && !tb_top.agent_idle(1); i++) @(posedge tb_top.clk);
+    tb_check(tb_top.agent_idle(1), "M1: core 1 did not go idle after its ReadShared A");
+    tb_top.wait_cycles(2);
     hand_snoops(1, 1);
     tb_top.clear_logs();
     tb_top.log_enable = 1;
@@ -1781,9 +1807,10 @@ module tb_cex_tests;
 
   // M24: a core that holds a line dirty misses its FlushDone and is fenced.
   // The clear at the end of the sequence drops its entry, so a later reader
-  // must get its store or poison, not memory's older line.
+  // must get its store or poison, not memory's older line. The clear also
+  // finds the entry that started the sequence still uncorrectable while the
+  // core is fenced, so every region locks down and the read gets poison.
   task automatic test_flush_fence_dirty_line();
-    localparam int unsigned FlushTimeout = 3000;
     tb_result_t r;
     tb_result_t rt;
     sf_set_t set = sf_set_t'(12'h3F4);
@@ -1791,8 +1818,10 @@ module tb_cex_tests;
     line_addr_t a = line_addr_t'(30'h005B_0123);
     line_data_t stored;
     logic [3:0] fenced;
+    longint unsigned t_fenced;
 
-    tb_top.u_apb.write(12'h038, FlushTimeout);
+    tb_top.u_apb.write(RegIrqEnable, 32'(1 << ErrSfUncorrectable) | 32'(1 << ErrSnpTimeout));
+    tb_top.u_apb.write(RegFlushTimeout, FlushTimeout);
     tb_top.u_tests.make_unique(a, 1, 1);
     stored = core_data(1, a);
     tb_info(
@@ -1803,29 +1832,509 @@ module tb_cex_tests;
     fork
       request(3, ReqReadShared, t, rt);
     join_none
+    tb_top.u_to_tests.wait_fenced(4'b0010, 4 * FlushTimeout, t_fenced);
+    lock_all_regions();
     wait_done("M24 suspended ReadShared T", rt, 4 * FlushTimeout);
-    tb_check(rt.done && rt.got_data && !rt.poison, "M24: the suspended read did not replay");
+    tb_check(rt.done && rt.got_data && rt.poison,
+             "M24: the suspended read was not refused after every region locked down");
     read_fenced(fenced);
     tb_check(fenced == 4'b0010, $sformatf("M24: FENCED reads %h, expected core 1 only", fenced));
-    expect_set_record(ErrSfUncorrectable, set);
+    expect_clear_lockdown("M24", set, tb_top.agent_keyid(3), 3'd3, 1);
 
     // Read A from the DMA port after the clear
-    tb_ref_pkg::poison_allowed[a] = 1;
     request(PortDma, ReqReadOnce, a, r);
     tb_info($sformatf(
             "M24: DMA ReadOnce A after the fence: poison %0d, data %0s",
             r.poison,
             (r.data == stored) ? "is core 1's store" : "is not core 1's store"
             ));
-    tb_check(r.done && r.got_data && (r.poison || r.data == stored),
-             "M24: a read after core 1 was fenced got data older than its store without poison");
+    tb_check(r.done && r.got_data && r.poison,
+             "M24: a read of a locked region after core 1 was fenced was not refused");
 
     // Let core 1 take its late SnpFlushAll, whose WriteData is dropped
     tb_ref_pkg::rebase(a, tb_top.u_mem.peek(a));
-    tb_ref_pkg::poison_allowed.delete(a);
     tb_top.core_snoop_knobs(1, 0, 0, 0);
     tb_top.quiesce(5000);
     finish_traffic();
+    tb_top.check_records();
+  endtask
+
+  // Every region locked down in the model, as a clear that reads an
+  // uncorrectable entry while a core is fenced leaves it
+  function automatic void lock_all_regions();
+    for (int r = 0; r < NumRegions; r++) tb_ref_pkg::mp_locked[r] = 1;
+  endfunction
+
+  // After such a clear: every region locked, the record that started the
+  // sequence counted a second time by the clear, the fence's record and the
+  // interrupt
+  task automatic expect_clear_lockdown(input string name, input sf_set_t set, input keyid_t keyid,
+                                       input port_idx_t port, input int unsigned fenced_core);
+    logic [31:0] lo;
+    logic [31:0] hi;
+    tb_top.u_apb.read(RegRegionLockLo, lo);
+    tb_top.u_apb.read(RegRegionLockHi, hi);
+    tb_check(lo == '1 && hi == '1, $sformatf(
+             "%s: REGION_LOCK reads %h, expected every region locked", name, {hi, lo}));
+    tb_ref_pkg::expect_record(ErrSfUncorrectable, set_line(set, 0), keyid, port);
+    tb_ref_pkg::expect_record(ErrSfUncorrectable, set_line(set, 0), keyid, port);
+    tb_ref_pkg::expect_record(ErrSnpTimeout, '0, '0, port_idx_t'(fenced_core));
+    tb_check(tb_top.irq === 1'b1, $sformatf("%s: irq_o low after the lockdown's record", name));
+    tb_top.check_records();
+  endtask
+
+  // M25: the entry that the clear reads as uncorrectable is that of a line
+  // whose Unique holder missed its FlushDone and holds it dirty. The line is
+  // unknown, so every region locks down, and no reader can get memory's older
+  // data. The holder fills every way of the set, so the broken way is one of
+  // its lines whichever way the filter gave it.
+  task automatic test_clear_lost_fenced_holder();
+    localparam int unsigned Holder = 1;
+    localparam region_t RegionEnc = 6'd5;
+    localparam region_t RegionFar = 6'd33;
+    tb_result_t r;
+    tb_result_t rt;
+    sf_set_t set = sf_set_t'(12'h3EC);
+    line_addr_t held[$];
+    line_data_t old[$];
+    int unsigned writes[$];
+    line_addr_t far = line_addr_t'({RegionFar, 24'h00_0456});
+    line_addr_t far_write = far + line_addr_t'(1);
+    line_addr_t enc = line_addr_t'({RegionEnc, 24'h00_0789});
+    logic [3:0] fenced;
+    longint unsigned t_fenced;
+    int unsigned cycles;
+    int unsigned far_writes;
+    int unsigned done_before;
+    hrsp_op_e rsp;
+    bit data;
+
+    tb_top.clear_logs();
+    tb_top.log_enable = 1;
+    tb_top.u_apb.write(RegIrqEnable, 32'(1 << ErrSfUncorrectable) | 32'(1 << ErrSnpTimeout));
+    tb_top.u_apb.write(RegFlushTimeout, FlushTimeout);
+
+    tb_info("M25: an encrypt-only region with one written line, and a plaintext line far off");
+    tb_top.mp_load_keys();
+    tb_top.mp_set_md_base(40'h0A_0000_0000);
+    tb_top.mp_set_tree_keyid(6'd63);
+    for (int a = 0; a < NumAgents; a++) tb_top.agent_set_keyid(a, 6'd7);
+    tb_top.mp_region_init(RegionEnc, ModeEncrypt, cycles);
+    write_unique(PortDma, enc, '1, random_line(), r);
+    tb_check(r.done && r.got_comp && !r.err, "M25: the write of the encrypted line failed");
+    request(PortDma, ReqReadOnce, enc, r);
+    tb_top.u_tests.expect_result("M25 encrypted line before the fault", r, 1, 0, StateI);
+    request(2, ReqReadShared, far, r);
+    tb_top.u_tests.expect_result("M25 far line before the fault", r, 1, 0, StateE);
+
+    tb_info($sformatf("M25: core 1 stores every way of set %h", set));
+    for (int w = 0; w < SfWays; w++) begin
+      line_addr_t a = set_line(set, w + 1);
+      held.push_back(a);
+      old.push_back(tb_top.u_mem.peek(a));
+      tb_top.u_tests.make_unique(a, Holder, 1);
+      tb_check(core_data(Holder, a) != old[w], $sformatf(
+               "M25: the store of %h left memory's data, so a stale read could not be seen", a));
+    end
+    tb_top.quiesce(5000);
+    foreach (held[i]) writes.push_back(wr_count(held[i]));
+
+    tb_info("M25: core 1 stops taking snoops, and core 3 meets an uncorrectable way of the set");
+    tb_top.core_snoop_knobs(Holder, 1, 0, 0);
+    break_set(set);
+    done_before = tb_top.u_rcv_tests.flush_done_count(Holder);
+    rt.done = 0;
+    fork
+      request(3, ReqReadShared, held[0], rt);
+    join_none
+    tb_top.u_to_tests.wait_fenced(4'(1 << Holder), 4 * FlushTimeout, t_fenced);
+    lock_all_regions();
+    wait_done("M25 suspended ReadShared", rt, 4 * FlushTimeout);
+    tb_top.u_to_tests.expect_poison("M25: core 3's suspended ReadShared of a held line", rt);
+    read_fenced(fenced);
+    tb_check(fenced == 4'(1 << Holder), $sformatf(
+             "M25: FENCED reads %h, expected core 1 only", fenced));
+    expect_clear_lockdown("M25", set, tb_top.agent_keyid(3), 3'd3, Holder);
+
+    tb_info("M25: every line of the set is refused to the other agents");
+    foreach (held[i]) begin
+      request(2, ReqReadShared, held[i], r);
+      tb_top.u_to_tests.expect_poison($sformatf("M25: core 2 ReadShared %h", held[i]), r);
+      request(PortDma, ReqReadOnce, held[i], r);
+      tb_top.u_to_tests.expect_poison($sformatf("M25: DMA ReadOnce %h", held[i]), r);
+    end
+
+    tb_info("M25: the other regions, plaintext and encrypted, are refused too");
+    tb_ref_pkg::poison_allowed[far] = 1;
+    tb_ref_pkg::poison_allowed[far_write] = 1;
+    request(2, ReqReadShared, far, r);
+    tb_top.u_to_tests.expect_poison("M25: core 2 ReadShared of the plaintext far line", r);
+    request(0, ReqReadUnique, far, r);
+    tb_top.u_to_tests.expect_poison("M25: core 0 ReadUnique of the plaintext far line", r);
+    request(PortDma, ReqReadOnce, enc, r);
+    tb_top.u_to_tests.expect_poison("M25: DMA ReadOnce of the encrypted line", r);
+    tb_top.agent_req(0, ReqCleanUnique, far, '0, '0, 1, r);
+    tb_top.u_to_tests.expect_err("M25: core 0 CleanUnique of the plaintext far line", r);
+    far_writes = wr_count(far_write);
+    write_unique(PortDma, far_write, '1, random_line(), r);
+    tb_top.u_to_tests.expect_err("M25: DMA WriteUnique in the plaintext far region", r);
+    tb_check(wr_count(far_write) == far_writes,
+             "M25: a WriteUnique of a locked plaintext region wrote memory");
+
+    tb_info("M25: core 1 takes its SnpFlushAll late, and its WriteBacks' data is discarded");
+    tb_top.core_snoop_knobs(Holder, 0, 0, 0);
+    for (int i = 0; i < 4000 && tb_top.u_rcv_tests.flush_done_count(Holder) == done_before; i++)
+      @(posedge tb_top.clk);
+    tb_top.quiesce(5000);
+    tb_check(tb_top.u_rcv_tests.flush_done_count(Holder) == done_before + 1,
+             "M25: core 1 did not answer its late SnpFlushAll");
+    foreach (held[i]) begin
+      tb_check(tb_top.u_to_tests.answer_of(Holder, ReqWriteBack, held[i], t_fenced, rsp, data
+               ) && rsp == HrspWriteGo && !data, $sformatf(
+               "M25: core 1's WriteBack of %h was not answered WriteGo", held[i]));
+      tb_check(wr_count(held[i]) == writes[i] && tb_top.u_mem.peek(held[i]) == old[i], $sformatf(
+               "M25: core 1's WriteData of %h reached memory", held[i]));
+    end
+    tb_top.mp_check_locks();
+    tb_top.check_records();
+
+    tb_info("M25: region 0 is initialized again and serves its requests");
+    tb_top.mp_region_init(6'd0, ModePlain, cycles);
+    tb_info($sformatf("M25: region 0 initialized in %0d cycles", cycles));
+    tb_top.mp_check_locks();
+    request(2, ReqReadShared, held[0], r);
+    tb_top.u_tests.expect_result("M25 core 2 ReadShared after the initialization", r, 1, 0, StateE);
+    tb_check(r.data == old[0], "M25: the read after the initialization is not memory's line");
+    tb_top.core_store(0, held[1], r);
+    tb_check(r.done && !r.poison && !r.err, "M25: core 0's store after the initialization failed");
+    request(3, ReqReadShared, held[1], r);
+    tb_top.u_tests.expect_result("M25 core 3 ReadShared of core 0's store", r, 1, 0, StateS);
+    request(PortDma, ReqReadOnce, far, r);
+    tb_top.u_to_tests.expect_poison("M25: DMA ReadOnce of the far line, still locked", r);
+    request(PortDma, ReqReadOnce, enc, r);
+    tb_top.u_to_tests.expect_poison("M25: DMA ReadOnce of the encrypted line, still locked", r);
+    tb_check(tb_top.irq === 1'b1, "M25: irq_o low while the records are valid");
+
+    tb_ref_pkg::poison_allowed.delete(far);
+    tb_ref_pkg::poison_allowed.delete(far_write);
+    finish_traffic();
+    tb_top.check_records();
+  endtask
+
+  // The sequence of M24, but a second fault flips the broken bits back once
+  // the SnpFlushAlls are out. The entry that started the sequence stays in
+  // its way until the clear, which reads it as uncorrectable, so every
+  // region still locks down. Region 0 is initialized again, after which the
+  // line that the fenced core held dirty takes a full-line write.
+  task automatic test_clear_restored_entry();
+    tb_result_t r;
+    tb_result_t rt;
+    sf_set_t set = sf_set_t'(12'h3F8);
+    line_addr_t t = set_line(set, 2);
+    line_addr_t a = line_addr_t'(30'h005B_0163);
+    line_addr_t b = line_addr_t'(30'h0071_0040);
+    line_data_t old;
+    line_data_t fresh = random_line();
+    logic [3:0] fenced;
+    longint unsigned t_fenced;
+    int unsigned mark;
+    int unsigned writes;
+    int unsigned waited;
+    int unsigned cycles;
+    hrsp_op_e rsp;
+    bit data;
+
+    tb_top.clear_logs();
+    tb_top.log_enable = 1;
+    tb_top.u_apb.write(RegIrqEnable, 32'(1 << ErrSfUncorrectable) | 32'(1 << ErrSnpTimeout));
+    tb_top.u_apb.write(RegFlushTimeout, FlushTimeout);
+    old = tb_top.u_mem.peek(a);
+    tb_top.u_tests.make_unique(a, 1, 1);
+    tb_top.quiesce(5000);
+    writes = wr_count(a);
+    tb_info(
+        "M24 restored: core 1 holds A dirty and stops taking snoops, core 3 meets a broken entry");
+    tb_top.core_snoop_knobs(1, 1, 0, 0);
+    mark = snoop_mark();
+    break_set(set);
+    rt.done = 0;
+    fork
+      request(3, ReqReadShared, t, rt);
+    join_none
+
+    // Restore the bits once the sequence has sent its SnpFlushAll, long before the clear
+    waited = 0;
+    while (flush_snoops(
+        mark, 0
+    ) == 0 && waited < 2 * FlushTimeout) begin
+      @(posedge tb_top.clk);
+      waited++;
+    end
+    tb_check(flush_snoops(mark, 0) != 0, "M24 restored: the recovery sequence sent no SnpFlushAll");
+    mend_set(set);
+    tb_top.u_to_tests.wait_fenced(4'b0010, 4 * FlushTimeout, t_fenced);
+    lock_all_regions();
+    wait_done("M24 restored suspended ReadShared T", rt, 4 * FlushTimeout);
+    tb_top.u_to_tests.expect_poison("M24 restored: suspended ReadShared T", rt);
+    read_fenced(fenced);
+    tb_check(fenced == 4'b0010, $sformatf(
+             "M24 restored: FENCED reads %h, expected core 1 only", fenced));
+    expect_clear_lockdown("M24 restored", set, tb_top.agent_keyid(3), 3'd3, 1);
+
+    tb_info("M24 restored: A and every other line are refused");
+    request(PortDma, ReqReadOnce, a, r);
+    tb_top.u_to_tests.expect_poison("M24 restored: DMA ReadOnce A", r);
+    request(0, ReqReadShared, b, r);
+    tb_top.u_to_tests.expect_poison("M24 restored: core 0 ReadShared of another line", r);
+
+    tb_info("M24 restored: core 1's late WriteBack of A is dropped");
+    tb_top.core_snoop_knobs(1, 0, 0, 0);
+    tb_top.quiesce(5000);
+    tb_check(tb_top.u_to_tests.answer_of(1, ReqWriteBack, a, t_fenced, rsp, data
+             ) && rsp == HrspWriteGo && !data,
+             "M24 restored: core 1's WriteBack of A was not answered WriteGo");
+    tb_check(wr_count(a) == writes && tb_top.u_mem.peek(a) == old,
+             "M24 restored: core 1's WriteData of A reached memory");
+
+    tb_info("M24 restored: region 0 is initialized again, and a full-line write of A is read back");
+    tb_top.mp_region_init(6'd0, ModePlain, cycles);
+    tb_top.mp_check_locks();
+    write_unique(PortDma, a, '1, fresh, r);
+    tb_check(r.done && r.got_comp && !r.err, "M24 restored: the full-line WriteUnique of A failed");
+    request(PortDma, ReqReadOnce, a, r);
+    tb_top.u_tests.expect_result("M24 restored: DMA ReadOnce A after the write", r, 1, 0, StateI);
+    tb_check(r.data == fresh, "M24 restored: the read of A is not the full-line write");
+    request(0, ReqReadShared, b, r);
+    tb_top.u_tests.expect_result("M24 restored: core 0 ReadShared of another line", r, 1, 0,
+                                 StateE);
+    finish_traffic();
+    tb_top.check_records();
+  endtask
+
+  // Make every way of a set uncorrectable, two bits of each way's code
+  task automatic break_every_way(input sf_set_t set);
+    tb_check(set_bank(set) == '0, "break_every_way: the test must use a set of bank 0");
+    tb_info($sformatf("every way of set %h made uncorrectable", set));
+    for (int w = 0; w < SfWays; w++) begin
+      `NHN_TB_SF_RAM0.flip_bit(set >> SfBankW, w * SfCodeW);
+      #0;
+      `NHN_TB_SF_RAM0.flip_bit(set >> SfBankW, w * SfCodeW + 1);
+      #0;
+    end
+  endtask
+
+  // Filter faults of the M26 family
+  typedef enum int unsigned {
+    LostPoisoned,
+    LostBeside,
+    OtherSet,
+    WrittenClean
+  } poison_fault_e;
+
+  // M26: core 1 takes a SnpShared of its dirty line A after the timeout, so A
+  // is poisoned and core 1 keeps it shared while memory holds the older data.
+  // A filter entry then reads uncorrectable, a read starts a recovery and no
+  // core is fenced. LostPoisoned breaks every way of A's set and reads A.
+  // LostBeside breaks only A's way, the first of its set, and reads another
+  // line of the set, so the failing read writes a lost mark next to valid
+  // entries that are not poisoned. Either way the set held A's poisoned entry
+  // when it was last written, so the clear must lock every region. OtherSet
+  // breaks a set that held no poisoned entry, so the clear locks nothing and
+  // keeps A's mark. WrittenClean writes A whole before it breaks A's set, so
+  // the set holds no poisoned entry any more and the clear locks nothing.
+  task automatic clear_poisoned(input string name, input poison_fault_e kind);
+    localparam int unsigned Late = 600;
+    localparam region_t RegionFar = 6'd33;
+    tb_result_t r;
+    tb_result_t rt;
+    sf_set_t set = sf_set_t'(12'h3E0);
+    sf_set_t other = sf_set_t'(12'h3C0);
+    sf_set_t broken = (kind == OtherSet) ? other : set;
+    line_addr_t a = set_line(set, 1);
+    line_addr_t b = set_line(set, 2);
+    line_addr_t t = (kind == OtherSet) ? set_line(other, 1) : ((kind == LostPoisoned) ? a : b);
+    line_addr_t far = line_addr_t'({RegionFar, 24'h00_0456});
+    line_addr_t far_write = far + line_addr_t'(1);
+    line_data_t fresh = random_line();
+    line_data_t stored;
+    line_data_t old;
+    logic [3:0] fenced;
+    bit locks = kind inside {LostPoisoned, LostBeside};
+    string seen = "neither store nor memory's";
+    int unsigned waited;
+    int unsigned writes;
+    int unsigned cycles;
+
+    tb_top.u_apb.write(RegSnpTimeout, 256);
+    tb_top.u_apb.write(RegIrqEnable, 32'(1 << ErrSfUncorrectable) | 32'(1 << ErrSnpTimeout));
+
+    // Give the other set one clean entry, written without poison
+    if (kind == OtherSet) begin
+      request(3, ReqReadShared, t, r);
+      tb_top.u_tests.expect_result({name, " core 3 ReadShared T"}, r, 1, 0, StateE);
+    end
+
+    // A is the first line of its set, so it takes way 0, which break_set flips.
+    // The specification leaves the way free. Were A elsewhere, its entry would
+    // stay poisoned and the clear would still lock, without the kept flag.
+    old = tb_top.u_mem.peek(a);
+    tb_top.u_tests.make_unique(a, 1, 1);
+    stored = core_data(1, a);
+    tb_check(stored != old, $sformatf(
+             "%s: the store left memory's data, so a stale read could not be seen", name));
+
+    tb_info($sformatf("%s: core 0 ReadShared A times out, and core 1 takes the SnpShared late", name
+            ));
+    tb_top.core_snoop_fault(1, 0, Late);
+    tb_ref_pkg::poison_allowed[a] = 1;
+    request(0, ReqReadShared, a, r);
+    tb_top.u_to_tests.expect_poison($sformatf("%s: core 0 ReadShared A at the timeout", name), r);
+    tb_ref_pkg::expect_record(ErrSnpTimeout, a, tb_top.agent_keyid(0), 3'd0);
+    waited = 0;
+    while (tb_top.core_state(
+        1, a
+    ) != StateS && waited < 2 * Late) begin
+      tb_top.wait_cycles(1);
+      waited++;
+    end
+    tb_check(tb_top.core_state(1, a) == StateS, $sformatf(
+             "%s: core 1 did not take the late SnpShared", name));
+    tb_top.quiesce(5000);
+    tb_top.core_snoop_fault(1, 0, 0);
+    tb_check(tb_top.u_mem.peek(a) == old, $sformatf(
+             "%s: core 1's late dirty data reached memory", name));
+    // The entry lists core 1 as before the snoop, so a ReadOnce snoops it for its copy
+    request(PortDma, ReqReadOnce, a, r);
+    tb_check(r.done && r.got_data && (r.poison || r.data == stored), $sformatf(
+             "%s: DMA ReadOnce A after the late answer got data older than the store", name));
+
+    // End the poison with a full-line write
+    if (kind == WrittenClean) begin
+      write_unique(PortDma, a, '1, fresh, r);
+      tb_check(r.done && r.got_comp && !r.err, $sformatf(
+               "%s: the full-line WriteUnique of A failed", name));
+      tb_ref_pkg::poison_allowed.delete(a);
+    end
+
+    // Share B of A's set
+    if (kind inside {LostBeside, WrittenClean}) begin
+      request(3, ReqReadShared, b, r);
+      tb_top.u_tests.expect_result({name, " core 3 ReadShared B"}, r, 1, 0, StateE);
+    end
+
+    tb_info($sformatf(
+            "%s: an entry of set %h reads uncorrectable, and core 2 ReadShared %h starts a recovery",
+            name,
+            broken,
+            t
+            ));
+    case (kind)
+      LostPoisoned: break_every_way(set);
+      default: break_set(broken);
+    endcase
+    if (locks) lock_all_regions();
+    rt.done = 0;
+    fork
+      request(2, ReqReadShared, t, rt);
+    join_none
+    wait_done({name, " suspended ReadShared"}, rt, 20000);
+    if (rt.poison) seen = "zero";
+    else if (t != a) seen = "another line's";
+    else if (rt.data == stored) seen = "core 1's store";
+    else if (rt.data == old) seen = "memory's older line";
+    tb_info($sformatf("%s: replayed ReadShared %h: poison %0d, data %0s", name, t, rt.poison, seen
+            ));
+
+    // Lock, records and interrupt
+    read_fenced(fenced);
+    tb_check(fenced == 4'b0000, $sformatf("%s: FENCED reads %h, expected no core", name, fenced));
+    tb_top.mp_check_locks();
+    tb_ref_pkg::expect_record(ErrSfUncorrectable, set_line(broken, 0), tb_top.agent_keyid(2), 3'd2);
+    if (locks)
+      tb_ref_pkg::expect_record(ErrSfUncorrectable, set_line(broken, 0), tb_top.agent_keyid(2),
+                                3'd2);
+    tb_check(tb_top.irq === 1'b1, $sformatf("%s: irq_o low with a filter record valid", name));
+    tb_top.check_records();
+
+    if (locks) begin
+      tb_top.u_to_tests.expect_poison($sformatf("%s: replayed ReadShared %h", name, t), rt);
+    end else begin
+      tb_top.u_tests.expect_result({name, " replayed ReadShared T"}, rt, 1, 0, StateE);
+    end
+
+    if (kind == WrittenClean) begin
+      tb_info($sformatf("%s: A reads as written", name));
+      request(PortDma, ReqReadOnce, a, r);
+      tb_top.u_tests.expect_result({name, " DMA ReadOnce A after the clear"}, r, 1, 0, StateI);
+      tb_check(r.data == fresh, $sformatf("%s: the read of A is not the full-line write", name));
+    end else begin
+      tb_info($sformatf("%s: A still reads as poisoned", name));
+      request(PortDma, ReqReadOnce, a, r);
+      tb_check(r.done && r.got_data && r.poison, $sformatf(
+               "%s: a DMA read of the poisoned line after the clear was not poisoned", name));
+      request(0, ReqReadShared, a, r);
+      tb_top.u_to_tests.expect_poison($sformatf("%s: core 0 ReadShared A after the clear", name),
+                                      r);
+    end
+    writes = wr_count(a);
+    if (locks) begin
+      write_unique(PortDma, a, '1, fresh, r);
+      tb_top.u_to_tests.expect_err($sformatf("%s: DMA WriteUnique A in a locked region", name), r);
+      tb_check(wr_count(a) == writes, $sformatf(
+               "%s: a WriteUnique of a locked region wrote memory", name));
+    end
+
+    tb_info($sformatf("%s: a plaintext line of region %0d", name, RegionFar));
+    if (locks) begin
+      tb_ref_pkg::poison_allowed[far_write] = 1;
+      request(0, ReqReadShared, far, r);
+      tb_top.u_to_tests.expect_poison($sformatf("%s: core 0 ReadShared of the far line", name), r);
+      writes = wr_count(far_write);
+      write_unique(PortDma, far_write, '1, random_line(), r);
+      tb_top.u_to_tests.expect_err($sformatf("%s: DMA WriteUnique in the far region", name), r);
+      tb_check(wr_count(far_write) == writes, $sformatf(
+               "%s: a WriteUnique of a locked plaintext region wrote memory", name));
+    end else begin
+      request(0, ReqReadShared, far, r);
+      tb_top.u_tests.expect_result({name, " core 0 ReadShared of the far line"}, r, 1, 0, StateE);
+      write_unique(PortDma, far_write, '1, random_line(), r);
+      tb_check(r.done && r.got_comp && !r.err, $sformatf(
+               "%s: DMA WriteUnique in the far region failed", name));
+    end
+
+    // Region 0 again, after its initialization where the clear locked it
+    if (locks) begin
+      tb_top.mp_region_init(6'd0, ModePlain, cycles);
+      tb_info($sformatf("%s: region 0 initialized in %0d cycles", name, cycles));
+      tb_top.mp_check_locks();
+      tb_ref_pkg::poison_allowed.delete(a);
+      request(2, ReqReadShared, a, r);
+      tb_top.u_tests.expect_result({name, " core 2 ReadShared A after the initialization"}, r, 1, 0,
+                                   StateE);
+      tb_check(r.data == old, $sformatf(
+               "%s: the read after the initialization is not memory's line", name));
+      if (kind == LostBeside) begin
+        request(3, ReqReadShared, b, r);
+        tb_top.u_tests.expect_result({name, " core 3 ReadShared B after the initialization"}, r, 1,
+                                     0, StateE);
+      end
+      request(PortDma, ReqReadOnce, far, r);
+      tb_top.u_to_tests.expect_poison($sformatf(
+                                      "%s: DMA ReadOnce of the far line, still locked", name), r);
+    end
+
+    tb_info($sformatf("%s: a full-line write of A is read back", name));
+    write_unique(PortDma, a, '1, fresh, r);
+    tb_check(r.done && r.got_comp && !r.err, $sformatf(
+             "%s: the full-line WriteUnique of A failed", name));
+    tb_ref_pkg::poison_allowed.delete(a);
+    request(PortDma, ReqReadOnce, a, r);
+    tb_top.u_tests.expect_result({name, " DMA ReadOnce A after the write"}, r, 1, 0, StateI);
+    tb_check(r.data == fresh, $sformatf("%s: the read of A is not the full-line write", name));
+
+    tb_ref_pkg::poison_allowed.delete(far_write);
+    finish_traffic();
+    tb_top.check_records();
   endtask
 
   task automatic wait_idle(input string name);
@@ -2072,6 +2581,12 @@ module tb_cex_tests;
       "cex_writeback_way_inherit": test_writeback_way_inherit();
       "cex_late_snoop_own_read": test_late_snoop_own_read();
       "cex_flush_fence_dirty_line": test_flush_fence_dirty_line();
+      "cex_clear_lost_fenced_holder": test_clear_lost_fenced_holder();
+      "cex_clear_restored_entry": test_clear_restored_entry();
+      "cex_clear_lost_poisoned_entry": clear_poisoned("M26", LostPoisoned);
+      "cex_clear_poisoned_other_set": clear_poisoned("M26 other set", OtherSet);
+      "cex_clear_lost_beside_poisoned": clear_poisoned("M26 beside", LostBeside);
+      "cex_clear_poison_written_clean": clear_poisoned("M26 written", WrittenClean);
       default: tb_error({"no sequence for test ", selected});
     endcase
     finished = 1;

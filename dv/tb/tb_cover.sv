@@ -22,13 +22,13 @@ module tb_cover;
   localparam int unsigned RcvStepReplay = 5;
   localparam int unsigned ReplayWindow = 64;
 
-  // Page re-encryption steps: page locked with the sequencer not yet loaded, leaf and key ID
-  // lines loading, lines being re-encrypted, leaf update and unlock
+  // Page re-encryption steps: leaf and key ID lines loading, lines being re-encrypted, leaf
+  // update and unlock. The page lock rises with the load step and falls as the done step ends, so
+  // these are the sequencer's states while the lock is held.
   localparam int unsigned ReencStepNone = 0;
-  localparam int unsigned ReencStepLocked = 1;
-  localparam int unsigned ReencStepLoad = 2;
-  localparam int unsigned ReencStepRun = 3;
-  localparam int unsigned ReencStepDone = 4;
+  localparam int unsigned ReencStepLoad = 1;
+  localparam int unsigned ReencStepRun = 2;
+  localparam int unsigned ReencStepDone = 3;
 
   // Flow conditions of Retry and CreditGrant
   localparam int unsigned FullNone = 0;
@@ -104,10 +104,7 @@ module tb_cover;
 
   covergroup cg_reenc_step with function sample (int unsigned step, int unsigned kind);
     cp_step: coverpoint step {
-      bins locked = {ReencStepLocked};
-      bins load = {ReencStepLoad};
-      bins run = {ReencStepRun};
-      bins done = {ReencStepDone};
+      bins load = {ReencStepLoad}; bins run = {ReencStepRun}; bins done = {ReencStepDone};
     }
     cp_kind: coverpoint kind {
       bins read = {KindRead};
@@ -186,8 +183,7 @@ module tb_cover;
       seq_state = int'(tb_top.dut.u_mp_sub.u_ctr_ser.u_lock.u_seq.state_q);
       lock_page = tb_top.dut.u_mp_sub.u_ctr_ser.u_lock.page_lock_page_o;
       reenc_step = ReencStepNone;
-      if (tb_top.dut.u_mp_sub.u_ctr_ser.u_lock.page_lock_valid_o)
-        reenc_step = (seq_state == 0) ? ReencStepLocked : seq_state + 1;
+      if (tb_top.dut.u_mp_sub.u_ctr_ser.u_lock.page_lock_valid_o) reenc_step = seq_state;
       for (int p = 0; p < NumPorts; p++) begin
         int unsigned kind;
         if (!tb_top.req_valid[p]) continue;

@@ -66,6 +66,8 @@ module tb_fault_tests;
     FaultDropPlain,
     FaultDropFwd,
     FaultDropBackInv,
+    FaultSfUeFenced,
+    FaultSfUePoisoned,
     NumFaultKinds
   } fault_e;
 
@@ -114,11 +116,24 @@ module tb_fault_tests;
       FaultMemMdWr2: return "axi_md_write_twice";
       FaultDropPlain: return "drop_plain_snoop";
       FaultDropFwd: return "drop_forward";
-      default: return "drop_back_invalidation";
+      FaultDropBackInv: return "drop_back_invalidation";
+      FaultSfUeFenced: return "filter_uncorrectable_core_fenced";
+      default: return "filter_uncorrectable_poisoned_set";
     endcase
   endfunction
 
+  function automatic bit kind_by_name(input string name, output fault_e k);
+    for (int i = 0; i < NumFaultKinds; i++) begin
+      if (kind_name(fault_e'(i)) == name) begin
+        k = fault_e'(i);
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   function automatic int unsigned class_of(fault_e k);
+    if (k inside {FaultSfUeFenced, FaultSfUePoisoned}) return 2;
     if (k <= FaultNode) return 0;
     if (k <= FaultReplayAll) return 1;
     if (k <= FaultRootUe) return 2;
@@ -133,12 +148,15 @@ module tb_fault_tests;
       FaultReplayLineMac, FaultReplayMac, FaultReplayCounter, FaultReplayAll: return 2;
       FaultSfCe, FaultSfUe: return 3;
       FaultDropPlain, FaultDropFwd, FaultDropBackInv: return 3;
+      // Only a directed order runs the filter faults that set up a fence or a poisoned entry
+      FaultSfUeFenced, FaultSfUePoisoned: return 0;
       default: return 1;
     endcase
   endfunction
 
   // Campaign state
   fault_e schedule[$];
+  bit directed;
   int unsigned shard;
   int unsigned faults;
   int unsigned seed;
@@ -511,19 +529,40 @@ module tb_fault_tests;
   endfunction
 
   // Background traffic from agents that the fault does not use, in regions it cannot reach
+  localparam int unsigned BgLines = 12;
+
+  function automatic line_addr_t bg_line(int unsigned a, region_t r, int unsigned i);
+    return {r, 18'(4016 + a), 6'(4 * i + 1)};
+  endfunction
+
+  function automatic region_t bg_region(int unsigned i, bit plain_only);
+    return plain_only ? BgPlain : region_t'(BgInt + (trial + i) % 3);
+  endfunction
+
   task automatic bg_agent(input int unsigned a, input region_t r);
     line_addr_t pool[$];
-    int unsigned core_weights[7] = '{3, 3, 1, 1, 2, 0, 0};
-    int unsigned io_weights[7] = '{0, 0, 3, 2, 0, 0, 0};
-    for (int i = 0; i < 12; i++) pool.push_back({r, 18'(4016 + a), 6'(4 * i + 1)});
-    tb_top.agent_random(a, BgOps, pool, 4, (a < NumCores) ? core_weights : io_weights);
+    int unsigned weights[7] = '{3, 3, 1, 1, 2, 0, 0};
+    if (a >= NumCores) weights = '{0, 0, 3, 2, 0, 0, 0};
+    for (int i = 0; i < BgLines; i++) pool.push_back(bg_line(a, r, i));
+    tb_top.agent_random(a, BgOps, pool, 4, weights);
     bg_running--;
   endtask
+
+  // Background requests may be refused once a lock of every region takes effect
+  function automatic void bg_allow_poison(input bit plain_only, input bit allow);
+    foreach (background[i]) begin
+      for (int l = 0; l < BgLines; l++) begin
+        line_addr_t x = bg_line(background[i], bg_region(i, plain_only), l);
+        if (allow) tb_ref_pkg::poison_allowed[x] = 1;
+        else tb_ref_pkg::poison_allowed.delete(x);
+      end
+    end
+  endfunction
 
   task automatic bg_start(input bit plain_only);
     foreach (background[i]) begin
       automatic int unsigned a = background[i];
-      automatic region_t r = plain_only ? BgPlain : region_t'(BgInt + (trial + i) % 3);
+      automatic region_t r = bg_region(i, plain_only);
       bg_running++;
       fork
         bg_agent(a, r);
@@ -783,21 +822,104 @@ module tb_fault_tests;
     #0;
   endtask
 
+  // A sharer drops the SnpInvalidate of another sharer's CleanUnique, which poisons the line.
+  // The repair lists the silent sharer as before, so the line's filter entry stays valid and
+  // poisoned, unless the drop fences that core and the repair leaves it out.
+  task automatic poison_shared(input int unsigned silent, input int unsigned upgrader,
+                               input line_addr_t p);
+    tb_result_t w;
+    int unsigned mark;
+    bit fenced_before = fence_expected;
+    core_load(silent, p, w);
+    fcheck(w.done && !w.poison && !w.err, $sformatf("core %0d could not share %h", silent, p));
+    core_load(upgrader, p, w);
+    fcheck(w.done && !w.poison && !w.err, $sformatf("core %0d could not share %h", upgrader, p));
+    settle();
+    mark = tb_top.snoop_log.size();
+    tb_top.core_snoop_fault(silent, 1, 0);
+    tb_ref_pkg::poison_allowed[p] = 1;
+    core_store(upgrader, p, w);
+    fcheck(w.done && !w.aborted && w.err, $sformatf(
+           "CleanUnique %h of core %0d whose snoop was dropped got no error Comp", p, upgrader));
+    note_drop(silent, mark);
+    settle();
+    tb_ref_pkg::expect_record(ErrSnpTimeout, p, fault_key, port_idx_t'(upgrader));
+    if (fence_expected && !fenced_before) begin
+      tb_ref_pkg::core_fenced[fenced_core] = 1;
+      tb_ref_pkg::expect_record(ErrSnpTimeout, '0, '0, port_idx_t'(fenced_core));
+      check_fenced();
+    end else if (!fence_expected) begin
+      tb_ref_pkg::sf_poisoned[p] = 1;
+    end
+  endtask
+
+  // A core drops answers of CleanUniques on lines of other sets until it drops a second answer
+  // of one tracker and is fenced. The specification leaves free which tracker a request gets,
+  // so the number of drops depends on the block.
+  task automatic fence_core(input int unsigned c, input int unsigned upgrader);
+    localparam int unsigned MaxDrops = 8;
+    for (int i = 0; i < MaxDrops && !fence_expected && !hung; i++) begin
+      poison_shared(c, upgrader, {RegionPlain, 18'(64 * (trial + 1) + 16 + i), 6'(i)});
+    end
+    fcheck(fence_expected, $sformatf(
+           "core %0d dropped %0d answers and never a second one of a tracker", c, MaxDrops));
+  endtask
+
+  // Every region refuses reads, plaintext regions included, and a full-line write in the
+  // plaintext region is refused without reaching memory
+  task automatic check_all_refused(input int unsigned agent);
+    line_addr_t  l;
+    int unsigned writes;
+    tb_result_t  r;
+    for (int g = 0; g < NumRegions; g++) begin
+      l = {region_t'(g), 18'(3600), 6'(g)};
+      agent_req(agent, ReqReadOnce, l, '0, '0, 0, r);
+      expect_refused($sformatf("ReadOnce %h of region %0d after the lock of every region", l, g),
+                     r);
+    end
+    l = {RegionPlain, 18'(3601), 6'(trial % 64)};
+    writes = wr_count(l);
+    tb_ref_pkg::poison_allowed[l] = 1;
+    agent_req(agent, ReqWriteUnique, l, '1, random_line(), 0, r);
+    fcheck(r.done && r.got_comp && r.err && !r.got_writego, $sformatf(
+           "WriteUnique %h in a locked plaintext region: WriteGo %0d Comp %0d err %0d",
+           l,
+           r.got_writego,
+           r.got_comp,
+           r.err
+           ));
+    settle();
+    fcheck(wr_count(l) == writes, $sformatf("refused WriteUnique %h reached memory", l));
+    tb_ref_pkg::poison_allowed.delete(l);
+    tb_info($sformatf("fault %0d: every region refuses after the clear", trial));
+  endtask
+
+  // Snoop filter bit flips: one is corrected, two in one way start the recovery sequence. The
+  // clear at its end locks every region when a core is fenced or the set held a poisoned entry.
   task automatic fault_sf();
     region_t r = pick_region(1);
     line_addr_t a = target_line(r);
+    line_addr_t p = a + (line_addr_t'(1) << SfSetW);
     sf_set_t set = line_set(a);
-    bit ue = kind == FaultSfUe;
+    bit ue = kind inside {FaultSfUe, FaultSfUeFenced, FaultSfUePoisoned};
+    bit lock_all;
     int unsigned way = $urandom_range(0, SfWays - 1);
     int unsigned b = $urandom_range(0, SfCodeW - 2);
     int unsigned mark;
     int unsigned ce;
+    int unsigned spare = 0;
     logic [31:0] rec0;
     logic [31:0] rec1;
     tb_result_t r1;
     tb_result_t w;
     fault_addr = a;
     pick_agents(1);
+
+    // Set-up of the directed kinds: the core that no fault role uses is fenced, or a line of
+    // the set is poisoned with its entry left valid
+    while (spare inside {reader, writer, second}) spare++;
+    if (kind == FaultSfUeFenced) fence_core(spare, writer);
+    if (kind == FaultSfUePoisoned) poison_shared(second, writer, p);
 
     // A core holds the line, so the set has a valid entry
     if (trial % 2 == 0) begin
@@ -815,8 +937,9 @@ module tb_fault_tests;
     end else begin
       sf_flip(set, $urandom_range(0, SfRowW - 1));
     end
+    lock_all = ue && tb_ref_pkg::clear_locks_all(set);
     tb_info($sformatf(
-            "fault %0d: %s in set %h (way %0d) under line %h, key ID %0d, reader %0d",
+            "fault %0d: %s in set %h (way %0d) under line %h, key ID %0d, reader %0d%s",
             trial,
             kind_name(
                 kind
@@ -825,13 +948,24 @@ module tb_fault_tests;
             way,
             a,
             fault_key,
-            reader
+            reader,
+            !lock_all ? "" : any_fenced() ?
+                ", a core is fenced, so the clear locks every region" :
+                ", the set held a poisoned entry, so the clear locks every region"
             ));
+
+    // Requests replayed after the clear meet the lock of every region
+    if (lock_all) begin
+      tb_ref_pkg::poison_allowed[a] = 1;
+      bg_allow_poison(0, 1);
+    end
 
     phase("detected");
     bg_start(0);
     read_line(reader, a, r1);
-    expect_data("read of the line in the flipped set", r1);
+    if (lock_all)
+      expect_refused("read of the line in the flipped set, replayed under the lock", r1);
+    else expect_data("read of the line in the flipped set", r1);
 
     phase("logged");
     bg_join();
@@ -841,6 +975,10 @@ module tb_fault_tests;
     if (ue) begin
       tb_ref_pkg::expect_record(ErrSfUncorrectable, line_addr_t'(set), fault_key,
                                 port_idx_t'(reader));
+      // The clear's report of the set merges into the record of the reader
+      if (lock_all)
+        tb_ref_pkg::expect_record(ErrSfUncorrectable, line_addr_t'(set), fault_key,
+                                  port_idx_t'(reader));
       fcheck(rec1 == rec0 + 1, $sformatf("RECOVERY rose by %0d", rec1 - rec0));
     end else begin
       fcheck(ce == 1, $sformatf("CE_COUNT %0d after one flipped bit", ce));
@@ -850,15 +988,43 @@ module tb_fault_tests;
 
     phase("recovered");
     if (ue) begin
+      // A fenced core gets no SnpFlushAll and counts as flushed
       for (int c = 0; c < NumCores; c++) begin
         int unsigned n = 0;
+        int unsigned expected = tb_ref_pkg::core_fenced[c] ? 0 : 1;
         for (int i = mark; i < tb_top.snoop_log.size(); i++)
         if (tb_top.snoop_log[i].core == c && tb_top.snoop_log[i].op == SnpFlushAll) n++;
-        fcheck(n == 1, $sformatf("core %0d got %0d SnpFlushAll", c, n));
+        fcheck(n == expected, $sformatf("core %0d got %0d SnpFlushAll, expected %0d", c, n, expected
+               ));
       end
     end
-    read_line(second, a, r1);
-    expect_data("read after the recovery", r1);
+    if (!lock_all) begin
+      read_line(second, a, r1);
+      expect_data("read after the recovery", r1);
+      return;
+    end
+
+    // Lock of every region: REGION_LOCK reads all ones and every region refuses
+    bg_allow_poison(0, 0);
+    tb_ref_pkg::lock_all_regions();
+    tb_top.mp_check_locks();
+    check_all_refused(PortDma);
+    tb_ref_pkg::poison_allowed.delete(a);
+
+    // A fence lasts until the reset that ends the fault. Otherwise every region is initialized
+    // again in its mode, as firmware would, which also clears the poison marks.
+    if (fence_expected) return;
+    flush_cores();
+    settle();
+    reinit_locked();
+    tb_top.mp_check_locks();
+    tb_ref_pkg::poison_allowed.delete(p);
+    read_line(reader, a, r1);
+    expect_data("read after the initialization", r1);
+    write_line(writer, p, w);
+    expect_data("write of the poisoned line after the initialization", w);
+    read_line(reader, p, r1);
+    expect_data("read of the poisoned line after the initialization", r1);
   endtask
 
   // Metadata cache bit flips in every word of the tag or data RAM
@@ -1176,6 +1342,11 @@ module tb_fault_tests;
     end
   endfunction
 
+  function automatic bit any_fenced();
+    foreach (tb_ref_pkg::core_fenced[c]) if (tb_ref_pkg::core_fenced[c]) return 1;
+    return 0;
+  endfunction
+
   // FENCED holds exactly the cores that the model has fenced
   task automatic check_fenced();
     logic [31:0] value;
@@ -1320,6 +1491,8 @@ module tb_fault_tests;
         read_line(reader, a, r1);
         expect_refused("read whose forward was dropped", r1);
         note_drop(writer, mark);
+        // The repair lists the silent owner as before, so the entry stays valid and poisoned
+        if (!fence_expected) tb_ref_pkg::sf_poisoned[a] = 1;
       end
       FaultDropPlain: begin
         // A sharer drops the SnpInvalidate of another sharer's CleanUnique
@@ -1348,6 +1521,7 @@ module tb_fault_tests;
         fcheck(r1.done && !r1.aborted, "CleanUnique did not complete");
         fcheck(r1.err, "CleanUnique whose snoop was dropped got no error Comp");
         note_drop(writer, mark);
+        if (!fence_expected) tb_ref_pkg::sf_poisoned[a] = 1;
       end
       default: begin
         // A victim's back-invalidation is dropped: the other ways of the set are busy
@@ -1415,8 +1589,10 @@ module tb_fault_tests;
 
     // The owner still holds the line, and its writeback or a full-line write clears the poison.
     // A fenced core's writeback is dropped and its WriteUnique refused, so another core writes.
+    // The silent core's WriteBack or Evict takes the line out of the filter.
     flush_cores();
     settle();
+    tb_ref_pkg::sf_poisoned.delete(a);
     clearer = (fence_expected && second == fenced_core) ? reader : second;
     agent_req(clearer, ReqWriteUnique, a, '1, random_line(), 0, w);
     expect_data("full-line WriteUnique after the timeout", w);
@@ -1493,19 +1669,23 @@ module tb_fault_tests;
 
   // The model's permissions against the cores' caches
   function automatic void check_permissions();
-    foreach (tb_ref_pkg::core_state[c, addr]) begin
-      cache_state_e s = tb_top.core_state(c, addr);
-      fcheck(s == tb_ref_pkg::core_state[c][addr], $sformatf(
-             "core %0d holds %h in %s, the model has %s",
-             c,
-             addr,
-             state_name(
-                 s
-             ),
-             state_name(
-                 tb_ref_pkg::core_state[c][addr]
-             )
-             ));
+    // Walk the cores by index, because the coverage build cannot take a
+    // two-index foreach over an array of associative arrays
+    for (int c = 0; c < NumCores; c++) begin
+      foreach (tb_ref_pkg::core_state[c][addr]) begin
+        cache_state_e s = tb_top.core_state(c, addr);
+        fcheck(s == tb_ref_pkg::core_state[c][addr], $sformatf(
+               "core %0d holds %h in %s, the model has %s",
+               c,
+               addr,
+               state_name(
+                   s
+               ),
+               state_name(
+                   tb_ref_pkg::core_state[c][addr]
+               )
+               ));
+      end
     end
   endfunction
 
@@ -1513,7 +1693,7 @@ module tb_fault_tests;
   task automatic run_fault();
     bit needs_reset;
     logic [63:0] locks;
-    kind = schedule[(shard*faults+trial)%schedule.size()];
+    kind = schedule[(directed?trial : shard*faults+trial)%schedule.size()];
     fault_key = keyid_t'(16 + trial % 8);
     fault_addr = '0;
     failed_check = "";
@@ -1531,7 +1711,7 @@ module tb_fault_tests;
     ))
       0, 1: fault_dram();
       2: begin
-        if (kind inside {FaultSfCe, FaultSfUe}) fault_sf();
+        if (kind inside {FaultSfCe, FaultSfUe, FaultSfUeFenced, FaultSfUePoisoned}) fault_sf();
         else if (kind inside {FaultMdTagCe, FaultMdTagUe, FaultMdDataCe, FaultMdDataUeClean,
                               FaultMdDataUeDirty})
           fault_md();
@@ -1596,22 +1776,41 @@ module tb_fault_tests;
     int unsigned total = 0;
     int unsigned total_caught = 0;
     real rate;
+    string order;
     shard  = 0;
     faults = 50;
     void'($value$plusargs("shard=%d", shard));
     void'($value$plusargs("faults=%d", faults));
     seed = 0;
     void'($value$plusargs("seed=%d", seed));
-    // Interleave the kinds, so that a stretch of the schedule mixes the classes
-    for (int w = 0; w < 3; w++) begin
-      for (int k = 0; k < NumFaultKinds; k++) begin
-        if (weight_of(fault_e'(k)) > w) schedule.push_back(fault_e'(k));
+    // Interleave the kinds, so that a stretch of the schedule mixes the classes. A directed
+    // order of kind names, separated by commas, replaces the schedule.
+    directed = $value$plusargs("order=%s", order);
+    if (directed) begin
+      string name = "";
+      for (int i = 0; i <= order.len(); i++) begin
+        if (i == order.len() || order[i] == ",") begin
+          fault_e k;
+          if (kind_by_name(name, k)) schedule.push_back(k);
+          else tb_error({"unknown fault kind in the order: ", name});
+          name = "";
+        end else begin
+          name = {name, order.substr(i, i)};
+        end
+      end
+      if (schedule.size() == 0) $fatal(1, "the fault order names no kind");
+    end else begin
+      for (int w = 0; w < 3; w++) begin
+        for (int k = 0; k < NumFaultKinds; k++) begin
+          if (weight_of(fault_e'(k)) > w) schedule.push_back(fault_e'(k));
+        end
       end
     end
     tb_info($sformatf(
-            "fault campaign shard %0d: %0d faults from a schedule of %0d",
+            "fault campaign shard %0d: %0d faults from a %s of %0d",
             shard,
             faults,
+            directed ? "directed order" : "schedule",
             schedule.size()
             ));
     block_setup();

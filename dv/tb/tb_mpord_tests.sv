@@ -533,7 +533,9 @@ module tb_mpord_tests;
   endfunction
 
   // One trial: flip bit first_bit, then bit second_bit the given cycles later, and note every
-  // rising edge at which the block itself wrote the word
+  // rising edge at which the block itself wrote the word. The word is read at the rising edge,
+  // before the edge's own writes, and again at the next falling edge, so no read depends on the
+  // precision of a delay.
   task automatic double_flip(input bit root, input int unsigned index, input int unsigned first_bit,
                              input int unsigned second_bit, input int unsigned delay,
                              output int unsigned writes_seen, output bit second_overwritten);
@@ -544,8 +546,8 @@ module tb_mpord_tests;
     flip_index = index;
     writes_seen = 0;
     second_overwritten = 0;
+    @(negedge tb_top.clk);
     for (int unsigned t = 0; t <= delay + 8; t++) begin
-      @(negedge tb_top.clk);
       if (t == 0 || t == delay) begin
         epoch_flip_mask = '0;
         root_flip_mask  = '0;
@@ -553,10 +555,9 @@ module tb_mpord_tests;
         else epoch_flip_mask[(t==0)?first_bit : second_bit] = 1'b1;
         ->flip_go;
       end
-      #0.25;
-      word_before = code_now();
       @(posedge tb_top.clk);
-      #0.25;
+      word_before = code_now();
+      @(negedge tb_top.clk);
       word_after = code_now();
       if (word_after != word_before) begin
         writes_seen++;

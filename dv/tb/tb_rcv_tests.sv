@@ -15,6 +15,11 @@ module tb_rcv_tests;
   // A request that arrives this many cycles after the failing one has been decided on
   localparam int unsigned DecideMargin = 24;
 
+  // A CreditGrant reserved in the cycle of the failing decision, or earlier, is still sent once
+  // its port's response channel is free. Those in this many cycles after the window opens are
+  // taken as such, and every later one is an error.
+  localparam int unsigned GrantSlack = 64;
+
   // Tests of this module
   string known[$] = '{
       "recovery_waiter",
@@ -26,7 +31,8 @@ module tb_rcv_tests;
       "recovery_reset",
       "recovery_flush_passes",
       "recovery_retry_grant",
-      "recovery_scrubber"
+      "recovery_scrubber",
+      "recovery_step_arrivals"
   };
 
   function automatic bit has(input string name);
@@ -384,11 +390,20 @@ module tb_rcv_tests;
     end
     check_count++;
 
-    // No CreditGrant until the end
+    // No CreditGrant until the end but those reserved before the sequence
     foreach (tb_top.hrsp_log[i]) begin
       if (tb_top.hrsp_log[i].t < w_start || tb_top.hrsp_log[i].t > seq.last_done ||
           tb_top.hrsp_log[i].msg.op != HrspCreditGrant)
         continue;
+      if (tb_top.hrsp_log[i].t < w_start + GrantSlack) begin
+        tb_info($sformatf(
+                "%s: CreditGrant to port %0d at %0d, within the slack for one reserved before the sequence",
+                name,
+                tb_top.hrsp_log[i].port,
+                tb_top.hrsp_log[i].t
+                ));
+        continue;
+      end
       counts.grants++;
       if (counts.grants <= 4)
         tb_error($sformatf(
@@ -485,12 +500,15 @@ module tb_rcv_tests;
              name, ": answered Retry although it was suspended"});
   endtask
 
-  // RECOVERY against the sequences the model has seen
+  // RECOVERY against the sequences the model has seen, and REGION_LOCK against the model. No core
+  // is fenced in these sequences, so their clears lock nothing, even where they read an
+  // uncorrectable entry.
   task automatic check_recovery_count(input string name);
     logic [31:0] value;
     read_event(EvtRecovery, value);
     tb_check(value == sequences, $sformatf(
              "%s: RECOVERY reads %0d, expected %0d", name, value, sequences));
+    tb_top.mp_check_locks();
   endtask
 
   // The record of an uncorrectable entry of a set names a line of that set, which cannot be
@@ -1412,8 +1430,14 @@ module tb_rcv_tests;
     join
     tb_top.quiesce(40000);
 
-    // The Evict's Comp shows that its decision has started the sequence
+    // The Evict's Comp shows that its decision has started the sequence. The active reads keep
+    // the drain long, so a grant made during it would leave well after the slack.
     check_sequence(name, mark, re.t_done, seq, st);
+    tb_check(seq.first_flush > re.t_done + 8 * GrantSlack, $sformatf(
+             "%s: the drain ended %0d cycles after the Evict's Comp, too soon to see a grant",
+             name,
+             seq.first_flush - re.t_done
+             ));
     tb_check(st.retried != 0, {name, ": no request was answered Retry during the sequence"});
     tb_check(st.granted != 0, {name, ": no request with a grant arrived during the sequence"});
     foreach (tb_top.grant_log[i])
@@ -1476,6 +1500,161 @@ module tb_rcv_tests;
     finish_traffic();
   endtask
 
+  // Requests that arrive in each step of a sequence in which core 1 misses its FlushDone and is
+  // fenced. Reads are answered Retry in the flush, settle and clear steps. Core 1 still holds
+  // its lines, so its WriteBacks and Evicts arrive in the settle and clear steps and just after
+  // the end, and get WriteGo and Comp with the WriteData dropped. The clear reads the broken
+  // entry while core 1 is fenced, so every region locks down.
+  task automatic test_step_arrivals();
+    localparam int unsigned Fenced = 1;
+    localparam int unsigned StepFlushTimeout = 300;
+    localparam int unsigned WriteLatency = 1500;
+    localparam int unsigned DirtyPerCore = 2;
+    localparam logic [ApbAddrW-1:0] RegFlushTimeout = 12'h038;
+    string name = "recovery_step_arrivals";
+    sf_set_t set = sf_set_t'(12'h2C0);
+    line_addr_t t = set_line(set, 2);
+    line_addr_t own[6];
+    line_data_t old[6];
+    int unsigned writes[6];
+    tb_result_t rt;
+    tb_result_t r;
+    tb_result_t late[6];
+    tb_result_t own_r[6];
+    int unsigned mark;
+    longint unsigned t_flush;
+    longint unsigned t_fenced;
+    logic [3:0] fenced;
+    rcv_stats_t st;
+    begin_test(name);
+    tb_top.u_apb.write(RegIrqEnable, 32'(1 << ErrSfUncorrectable) | 32'(1 << ErrSnpTimeout));
+    tb_top.u_apb.write(RegFlushTimeout, StepFlushTimeout);
+
+    tb_info({name, ": cores 0, 2 and 3 hold dirty lines, core 1 holds three dirty and three clean"
+            });
+    for (int c = 0; c < NumCores; c++) begin
+      if (c == Fenced) continue;
+      for (int n = 0; n < DirtyPerCore; n++) begin
+        store(c, fresh_line(), r);
+        tb_check(r.done && !r.poison, $sformatf("%s: set-up store by core %0d failed", name, c));
+      end
+    end
+    foreach (own[i]) begin
+      own[i] = fresh_line();
+      old[i] = tb_top.u_mem.peek(own[i]);
+      if (i % 2 == 0) store(Fenced, own[i], r);
+      else load(Fenced, own[i], r);
+      tb_check(r.done && !r.poison, $sformatf("%s: set-up access to %h failed", name, own[i]));
+    end
+    tb_top.quiesce(5000);
+    foreach (own[i]) writes[i] = tb_top.u_cex_tests.wr_count(own[i]);
+
+    // The flush's write responses come long after the fence, so the settle step lasts
+    tb_top.u_mem.set_latency(10, 10, WriteLatency, WriteLatency);
+    tb_info({name, ": core 1 stops taking snoops, and core 3 meets an uncorrectable entry"});
+    stall_snoops(Fenced, 1);
+    mark = snoop_mark();
+    break_set(set);
+    rt.done = 0;
+    fork
+      request(3, ReqReadShared, t, rt);
+    join_none
+    for (int i = 0; i < SeqLimit && first_flush_time(mark) == cycle; i++) @(posedge tb_top.clk);
+    t_flush = first_flush_time(mark);
+    tb_check(t_flush < cycle, {name, ": no SnpFlushAll"});
+
+    tb_info({name, ": flush step, the DMA port and core 0 read"});
+    tb_top.wait_cycles(50);
+    foreach (late[i]) late[i].done = 0;
+    fork
+      request(PortDma, ReqReadOnce, fresh_line(), late[0]);
+      load(0, fresh_line(), late[1]);
+    join_none
+
+    tb_top.u_to_tests.wait_fenced(4'(1 << Fenced), 4 * StepFlushTimeout, t_fenced);
+    tb_check(t_fenced != 0 && cycle < t_flush + WriteLatency, {
+             name, ": core 1 was not fenced while the flush's writes were in flight"});
+    tb_top.u_cex_tests.lock_all_regions();
+    foreach (own[i]) begin
+      own_r[i].done = 0;
+      if (i % 2 == 0) tb_ref_pkg::rebase(own[i], old[i]);
+    end
+
+    tb_info({name, ": settle step, core 1 gives up two lines, the DMA port and core 2 read"});
+    fork
+      evict(Fenced, own[0], own_r[0]);
+      evict(Fenced, own[1], own_r[1]);
+      request(PortDma, ReqReadOnce, fresh_line(), late[2]);
+      load(2, fresh_line(), late[3]);
+    join_none
+
+    // The clear starts once the flush's writes have completed and takes SfSets + 3 cycles
+    tb_top.wait_cycles(int'(t_flush + WriteLatency + SfSets / 2 - cycle));
+    tb_info({name, ": clear step, core 1 gives up two lines, the DMA port and core 0 read"});
+    fork
+      evict(Fenced, own[2], own_r[2]);
+      evict(Fenced, own[3], own_r[3]);
+      request(PortDma, ReqReadOnce, fresh_line(), late[4]);
+      load(0, fresh_line(), late[5]);
+    join_none
+
+    tb_info({name, ": core 1 gives up its last two lines once the suspended read is served"});
+    wait_done({name, " suspended ReadShared T"}, rt, SeqLimit);
+    evict(Fenced, own[4], own_r[4]);
+    evict(Fenced, own[5], own_r[5]);
+    sequences++;
+    tb_top.u_to_tests.expect_poison({name, ": suspended ReadShared T after the lockdown"}, rt);
+
+    // Every arrival from the first SnpFlushAll to the middle of the clear: the six reads, the flush
+    // WriteBacks of cores 0, 2 and 3, and core 1's two WriteBacks and two Evicts
+    st = '{default: 0};
+    foreach (tb_top.req_log[i]) begin
+      req_event_answer(name, tb_top.req_log[i].port, tb_top.req_log[i].msg, tb_top.req_log[i].t,
+                       t_flush, t_flush + WriteLatency + SfSets / 2 + 20, st);
+    end
+    tb_info($sformatf(
+            "%s: in the sequence %0d requests retried, %0d WriteBacks got WriteGo, %0d Evicts got Comp",
+            name,
+            st.retried,
+            st.writebacks,
+            st.evicts
+            ));
+    tb_check(st.retried == 6 && st.writebacks == 2 + 3 * DirtyPerCore && st.evicts == 2, {
+             name, ": not every request of the flush, settle and clear steps was seen"});
+    foreach (own_r[i]) begin
+      wait_done($sformatf("%s core 1 gives up %h", name, own[i]), own_r[i], 2000);
+      if (i % 2 == 0)
+        tb_check(own_r[i].got_writego && !own_r[i].err, $sformatf(
+                 "%s: core 1's WriteBack of %h did not get WriteGo", name, own[i]));
+      else
+        tb_check(own_r[i].got_comp && !own_r[i].err, $sformatf(
+                 "%s: core 1's Evict of %h did not get Comp", name, own[i]));
+    end
+    tb_top.u_mem.set_latency(10, 10, 10, 10);
+    foreach (late[i]) begin
+      wait_done($sformatf("%s retried read %0d", name, i), late[i], 5000);
+      tb_top.u_to_tests.expect_poison($sformatf("%s: retried read %0d after the lockdown", name, i),
+                                      late[i]);
+    end
+
+    // Core 1 then takes its SnpFlushAll with nothing left to give up, and its FlushDone is dropped
+    stall_snoops(Fenced, 0);
+    tb_top.quiesce(5000);
+    foreach (own[i]) begin
+      if (i % 2 != 0) continue;
+      tb_check(tb_top.u_cex_tests.wr_count(own[i]) == writes[i] && tb_top.u_mem.peek(own[i]
+               ) == old[i], $sformatf(
+               "%s: the fenced core's WriteData of %h reached memory", name, own[i]));
+    end
+
+    tb_top.u_cex_tests.read_fenced(fenced);
+    tb_check(fenced == 4'(1 << Fenced), $sformatf(
+             "%s: FENCED reads %h, expected core 1 only", name, fenced));
+    tb_top.u_cex_tests.expect_clear_lockdown(name, set, tb_top.agent_keyid(3), 3'd3, Fenced);
+    check_recovery_count(name);
+    finish_traffic();
+  endtask
+
   task automatic run(input string name);
     tb_top.wait_ready();
     case (name)
@@ -1489,6 +1668,7 @@ module tb_rcv_tests;
       "recovery_flush_passes": test_flush_passes();
       "recovery_retry_grant": test_retry_grant();
       "recovery_scrubber": test_scrubber();
+      "recovery_step_arrivals": test_step_arrivals();
       default: tb_error({"no sequence for test ", name});
     endcase
   endtask

@@ -552,6 +552,8 @@ module tb_reenc_tests;
   typedef enum int unsigned {
     PhaseBefore,
     PhaseDuring,
+    PhaseLoad,
+    PhaseDone,
     PhaseAfter
   } phase_e;
 
@@ -559,8 +561,18 @@ module tb_reenc_tests;
     case (p)
       PhaseBefore: return "before";
       PhaseDuring: return "during";
+      PhaseLoad: return "load";
+      PhaseDone: return "leaf update";
       default: return "just after";
     endcase
+  endfunction
+
+  // States of the re-encryption sequencer that the page lock spans, as the cover points read them
+  localparam int unsigned SeqStepLoad = 1;
+  localparam int unsigned SeqStepDone = 3;
+
+  function automatic int unsigned seq_step();
+    return int'(tb_top.dut.u_mp_sub.u_ctr_ser.u_lock.u_seq.state_q);
   endfunction
 
   task automatic page_requests(input string tag, input region_t r, input int unsigned pg);
@@ -657,6 +669,35 @@ module tb_reenc_tests;
           end
         join
       end
+      PhaseLoad, PhaseDone: begin
+        int unsigned step = (phase == PhaseLoad) ? SeqStepLoad : SeqStepDone;
+        tb_info($sformatf(
+                "%s: requests to the page while the sequencer is in its %s step",
+                tag,
+                (phase == PhaseLoad) ? "leaf and key ID load" : "leaf update"
+                ));
+        fork
+          begin
+            write_unique(PortDma, x, '1, random_line(), res);
+            expect_result({tag, ": overflowing WriteUnique"}, res, 0, 1, StateI);
+          end
+          begin
+            longint unsigned t0 = cycle;
+            while (seq_step() != step && cycle - t0 < 3000) @(posedge tb_top.clk);
+            tb_check(seq_step() == step, $sformatf(
+                     "%s: the sequencer did not reach the step within 3000 cycles", tag));
+            fork
+              page_requests(tag, r, pg);
+              begin
+                // The requests leave their agents within two cycles, and the step lasts longer
+                tb_top.wait_cycles(4);
+                tb_check(seq_step() == step, $sformatf(
+                         "%s: the step ended before the requests reached the block", tag));
+              end
+            join
+          end
+        join
+      end
       default: begin
         tb_info($sformatf("%s: requests to the page right after the overflowing write's Comp", tag
                 ));
@@ -677,17 +718,23 @@ module tb_reenc_tests;
   endtask
 
   task automatic test_writeback_during();
-    int unsigned pages[3] = '{40, 41, 42};
+    int unsigned pages[5] = '{40, 41, 42, 43, 44};
     tb_top.u_mp_tests.mp_start(6'd14);
     init_region(RegionInt, ModeIntegrity);
-    tb_info("reenc_writeback_during: drive one line of each of three pages to minor 127");
+    tb_info("reenc_writeback_during: drive one line of each of five pages to minor 127");
     fork
       drive_minor(PortDma, page_line(RegionInt, pages[0], 5), MinorMax);
       drive_minor(PortDebug, page_line(RegionInt, pages[1], 5), MinorMax);
     join
-    drive_minor(PortDma, page_line(RegionInt, pages[2], 5), MinorMax);
+    fork
+      drive_minor(PortDma, page_line(RegionInt, pages[2], 5), MinorMax);
+      drive_minor(PortDebug, page_line(RegionInt, pages[3], 5), MinorMax);
+    join
+    drive_minor(PortDma, page_line(RegionInt, pages[4], 5), MinorMax);
     during_page(PhaseBefore, pages[0]);
     during_page(PhaseDuring, pages[1]);
+    during_page(PhaseLoad, pages[3]);
+    during_page(PhaseDone, pages[4]);
     during_page(PhaseAfter, pages[2]);
     finish_reenc();
   endtask
@@ -1150,8 +1197,10 @@ module tb_reenc_tests;
               tb_ref_pkg::reenc_lines_written - n0
               ));
     end
-    tb_top.reset_dut(8);
+    // Stop the overflowing write's process before the reset. A disable fork in the time step of
+    // the reset's release can drop the release itself in the coverage build's simulator.
     disable fork;
+    tb_top.reset_dut(8);
     tb_top.wait_ready();
     tb_top.u_mp_tests.request(0, ReqReadShared, page_line(RegionPlain, 1, 1), first);
     expect_result({tag, ": plaintext read right after the reset"}, first, 1, 0, StateE);

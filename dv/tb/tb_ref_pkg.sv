@@ -37,6 +37,10 @@ package tb_ref_pkg;
   // Fenced cores: their copies no longer count, and they may be answered with poison or err
   bit core_fenced[NumCores];
 
+  // Lines whose valid filter entry holds the poison flag, as a test set them up. A set that
+  // holds one had it when it was last written, so its poison flag is set.
+  bit sf_poisoned[line_addr_t];
+
   // Expected error records and overflow count
   tb_record_t records[$];
   int unsigned record_overflow;
@@ -274,8 +278,8 @@ package tb_ref_pkg;
     region_t r = line_region(addr);
     keyid_t  k = agent_key[agent];
     if (mp_initializing[r]) return "region initializing";
-    if (!mp_encrypted(addr)) return "";
     if (mp_locked[r]) return "region locked";
+    if (!mp_encrypted(addr)) return "";
     if (!agent_key_known[agent]) return "";
     if (mp_other_owner(agent, addr, k)) return "line cached under another key ID";
     if (mp_integrity(addr) && mp_cross(addr, k)) return "data MAC of another key ID";
@@ -382,6 +386,19 @@ package tb_ref_pkg;
 
   function automatic bit fenced_agent(int unsigned agent);
     return agent < NumCores && core_fenced[agent];
+  endfunction
+
+  // The recovery clear that reads an uncorrectable entry of a set locks every region when a core
+  // is fenced or the set's poison flag is set. A lost mark keeps the flag until the clear, so
+  // the flag at the fault is the flag at the clear.
+  function automatic bit clear_locks_all(sf_set_t set);
+    foreach (core_fenced[c]) if (core_fenced[c]) return 1;
+    foreach (sf_poisoned[addr]) if (line_set(addr) == set) return 1;
+    return 0;
+  endfunction
+
+  function automatic void lock_all_regions();
+    foreach (mp_locked[r]) mp_locked[r] = 1;
   endfunction
 
   // Check read data delivered to an agent
@@ -764,8 +781,13 @@ package tb_ref_pkg;
       return;
     end
     addr = a[PhysAddrW-1:LineOffsetW];
-    if (mp_encrypted(addr)) mp_data_write(addr, data);
-    else mem_write(addr, data);
+    if (mp_encrypted(addr)) begin
+      mp_data_write(addr, data);
+      return;
+    end
+    if (mp_locked[line_region(addr)])
+      tb_error($sformatf("data write of line %h in locked region %0d", addr, line_region(addr)));
+    mem_write(addr, data);
   endfunction
 
   function automatic void mem_bresp(line_addr_t addr);
@@ -857,6 +879,9 @@ package tb_ref_pkg;
     lines.delete();
     foreach (versions[addr]) if (line_region(addr) == r) lines.push_back(addr);
     foreach (lines[i]) versions.delete(lines[i]);
+    lines.delete();
+    foreach (sf_poisoned[addr]) if (line_region(addr) == r) lines.push_back(addr);
+    foreach (lines[i]) sf_poisoned.delete(lines[i]);
     reenc_forget_region(r);
   endfunction
 
@@ -875,6 +900,7 @@ package tb_ref_pkg;
     poison_allowed.delete();
     poison_required.delete();
     foreach (core_fenced[c]) core_fenced[c] = 0;
+    sf_poisoned.delete();
     records.delete();
     record_overflow = 0;
     for (int r = 0; r < NumRegions; r++) begin

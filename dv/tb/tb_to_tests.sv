@@ -1056,7 +1056,9 @@ module tb_to_tests;
              "FENCED does not read %h within %0d cycles (reads %h)", value, limit, data[3:0]));
   endtask
 
-  // to_fenced_core: core 2 stops taking snoops before the recovery sequence's SnpFlushAll
+  // to_fenced_core: core 2 stops taking snoops before the recovery sequence's SnpFlushAll. The
+  // clear then reads the entry that started the sequence, still uncorrectable, while core 2 is
+  // fenced, so every region locks down until it is initialized again.
   task automatic test_fenced_core();
     localparam int unsigned Margin = 200;
     localparam int unsigned Fenced = 2;
@@ -1074,6 +1076,7 @@ module tb_to_tests;
     int unsigned base_done[NumCores];
     int unsigned mark;
     int unsigned fence_mark;
+    int unsigned init_cycles;
     longint unsigned flush_t = 0;
     longint unsigned fenced_t;
     longint unsigned t_start;
@@ -1115,6 +1118,7 @@ module tb_to_tests;
       request(3, ReqReadShared, t, rt);
     join_none
     wait_fenced(4'(1 << Fenced), SeqLimit, fenced_t);
+    tb_top.u_cex_tests.lock_all_regions();
     for (int i = mark; i < tb_top.snoop_log.size(); i++) begin
       if (tb_top.snoop_log[i].core == Fenced && tb_top.snoop_log[i].op == SnpFlushAll) begin
         flush_t = tb_top.snoop_log[i].t;
@@ -1137,26 +1141,18 @@ module tb_to_tests;
                ));
     end
 
-    tb_info("to_fenced_core: the sequence ends without core 2, and the suspended read is served");
+    tb_info("to_fenced_core: the sequence ends without core 2, and the suspended read is refused");
     wait_done("to_fenced_core: suspended ReadShared T", rt, SeqLimit);
     stop_if_stuck(!rt.done, "to_fenced_core: recovery sequence");
-    tb_check(rt.got_data && !rt.poison && rt.state == StateE, $sformatf(
-             "to_fenced_core: suspended ReadShared T: poison %0d state %s",
-             rt.poison,
-             state_name(
-                 rt.state
-             )
-             ));
+    expect_poison("to_fenced_core: suspended ReadShared T in a locked region", rt);
     for (int c = 0; c < NumCores; c++) begin
       if (c == Fenced) continue;
       tb_check(flush_done_count(c) == base_done[c] + 1, $sformatf(
                "to_fenced_core: core %0d sent %0d FlushDone", c, flush_done_count(c) - base_done[c]
                ));
     end
-    tb_check(tb_top.irq === 1'b1, "to_fenced_core: irq_o low with a snoop timeout record");
-    tb_top.u_rcv_tests.expect_sf_record("to_fenced_core", set, tb_top.agent_keyid(3), 3'd3, 1);
-    tb_ref_pkg::expect_record(ErrSnpTimeout, '0, '0, port_idx_t'(Fenced));
-    tb_top.check_records();
+    tb_top.u_cex_tests.expect_clear_lockdown("to_fenced_core", set, tb_top.agent_keyid(3), 3'd3,
+                                             Fenced);
 
     tb_info("to_fenced_core: core 2's requests are refused, and no snoop goes to it");
     fence_mark = snoop_mark();
@@ -1178,7 +1174,13 @@ module tb_to_tests;
     request_raw(Fenced, ReqEvict, f[5], r);
     tb_check(r.done && r.got_comp && !r.err, "to_fenced_core: Evict of the fenced core: no Comp");
 
-    // The others keep working on the lines the fenced core asked for
+    // The others are refused until region 0 is initialized again, and then keep working on the
+    // lines the fenced core asked for
+    request(0, ReqReadShared, f[0], r);
+    expect_poison("to_fenced_core: ReadShared of core 0 in the locked region", r);
+    tb_top.mp_region_init(6'd0, ModePlain, init_cycles);
+    tb_info($sformatf("to_fenced_core: region 0 initialized again in %0d cycles", init_cycles));
+    tb_top.mp_check_locks();
     store(0, f[0], r);
     tb_check(r.done && !r.poison, "to_fenced_core: store of core 0 after the sequence");
     load(1, f[0], r);

@@ -1093,11 +1093,11 @@ module tb_top;
       tb_ref_pkg::mp_initializing[r] = 0;
       tb_ref_pkg::expect_record(err_class_e'(ErrInitRefused), {r, 24'h0}, '0, '0);
     end else begin
+      // Take the region's lines before the model forgets them, so that plaintext lines read
+      // what DRAM holds
+      tb_ref_pkg::region_lines(r, lines);
       tb_ref_pkg::mp_region_done(r, mode);
-      if (mode == ModePlain) begin
-        tb_ref_pkg::region_lines(r, lines);
-        foreach (lines[i]) tb_ref_pkg::rebase(lines[i], u_mem.peek(lines[i]));
-      end
+      if (mode == ModePlain) foreach (lines[i]) tb_ref_pkg::rebase(lines[i], u_mem.peek(lines[i]));
     end
     mp_read_epoch(r, epoch);
     tb_check(
