@@ -2300,7 +2300,8 @@ end;
 
 -- Clear the filter, then replay the suspended requests. With LostEntries a
 -- way of the set can read uncorrectable here (lost < FilterWays), and its
--- entry goes without a mark
+-- entry goes without a mark. Its line is not known, so while a core is
+-- fenced every line's region locks down before the replay
 ruleset lost: 0..FilterWays do
 rule "home ends recovery"
   ClearReady() & (lost = FilterWays | (LostEntries & sf[lost].valid))
@@ -2331,6 +2332,12 @@ begin
     if poisoned[l] then
       poisoned[l] := false;
       mem[l] := false;
+    end;
+  end;
+
+  if lost < FilterWays & exists c: Core do fence[c] != Trusted end then
+    for k: Line do
+      locked[k] := true;
     end;
   end;
 
@@ -2460,6 +2467,11 @@ cover "an initialization ends after a fence"
 
 cover "a missed FlushDone fences a core"
   !CoverRecovery | exists c: Core do fence[c] = ByFlush end;
+
+cover "an uncorrectable entry at the clear locks every region"
+  !(CoverRecovery & LostEntries) |
+  (mode = Normal & forall l: Line do locked[l] end &
+   exists c: Core do fence[c] = ByFlush end);
 
 cover "the clear finds a fenced Unique holder"
   !CoverRecovery |
