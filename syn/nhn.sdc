@@ -3,6 +3,23 @@
 # Times are in picoseconds and loads in femtofarads, the units of the ASAP7
 # cell libraries.
 
+# Tell whether the cells are placed, which the layout's clock tree needs
+proc nhn_cells_placed {} {
+  if {[info commands ord::get_db_block] eq ""} {
+    return 0
+  }
+  set block [ord::get_db_block]
+  if {$block eq "NULL"} {
+    return 0
+  }
+  foreach inst [$block getInsts] {
+    if {![$inst isPlaced]} {
+      return 0
+    }
+  }
+  return 1
+}
+
 # One clock at 450 MHz
 set period 2220
 create_clock -name clk_i -period $period [get_ports clk_i]
@@ -24,10 +41,27 @@ set io_max [expr {0.3 * $period}]
 set input_min 40
 set output_min 0
 
-set_input_delay -max $io_max -clock clk_i [all_inputs -no_clocks]
-set_input_delay -min $input_min -clock clk_i [all_inputs -no_clocks]
-set_output_delay -max $io_max -clock clk_i [all_outputs]
-set_output_delay -min $output_min -clock clk_i [all_outputs]
+# Once the cells are placed and the clock tree is built, the block's own
+# flops see the clock after the tree's insertion delay, and so do the flops
+# outside, which sit on the same tree. The ports are then timed against a
+# virtual clock with a source latency of 100 ps, below the insertion delay of
+# every unit laid out, so that a port is not taken to launch a whole tree
+# ahead of the flops it feeds. Before placement every clock is ideal.
+set io_clock clk_i
+if {[nhn_cells_placed]} {
+  set io_clock clk_io
+  create_clock -name clk_io -period $period
+  set_clock_latency -source 100 [get_clocks clk_io]
+  set_clock_uncertainty -setup 60 [get_clocks clk_io]
+  set_clock_uncertainty -hold 20 [get_clocks clk_io]
+  unset_input_delay -clock clk_i [all_inputs -no_clocks]
+  unset_output_delay -clock clk_i [all_outputs]
+}
+
+set_input_delay -max $io_max -clock $io_clock [all_inputs -no_clocks]
+set_input_delay -min $input_min -clock $io_clock [all_inputs -no_clocks]
+set_output_delay -max $io_max -clock $io_clock [all_outputs]
+set_output_delay -min $output_min -clock $io_clock [all_outputs]
 
 # Inputs are driven by a two-finger buffer and outputs see about four gate
 # inputs and a short wire
@@ -40,22 +74,6 @@ set_false_path -from [get_ports rst_ni]
 # Leave the recovery and removal checks out until the cells are placed,
 # because before that the synchronized reset is one unbuffered net. Layout
 # reads this file again at clock tree synthesis, which times them.
-proc nhn_cells_placed {} {
-  if {[info commands ord::get_db_block] eq ""} {
-    return 0
-  }
-  set block [ord::get_db_block]
-  if {$block eq "NULL"} {
-    return 0
-  }
-  foreach inst [$block getInsts] {
-    if {![$inst isPlaced]} {
-      return 0
-    }
-  }
-  return 1
-}
-
 if {[nhn_cells_placed]} {
   unset_path_exceptions -to [all_registers -async_pins]
 } else {

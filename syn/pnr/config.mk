@@ -33,6 +33,9 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 
+# Pins on every track, because some units have over 3,000 pins on a small die
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # Repair
 export HOLD_SLACK_MARGIN ?= 10
 export SETUP_SLACK_MARGIN ?= 0
