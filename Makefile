@@ -45,7 +45,8 @@ ci:
 	$(MAKE) --no-print-directory -k elab || failed="$$failed elab"; \
 	$(MAKE) --no-print-directory mutants || failed="$$failed mutants"; \
 	$(MAKE) --no-print-directory formal || failed="$$failed formal"; \
-	echo "ci: $${failed:+failed:}$${failed:-lint, test, elab, mutants and formal passed}"; \
+	$(MAKE) --no-print-directory coverage || failed="$$failed coverage"; \
+	echo "ci: $${failed:+failed:}$${failed:-lint, test, elab, mutants, formal and coverage passed}"; \
 	cat $(BUILD)/test/summary.txt 2>/dev/null || echo "test: no summary"; \
 	test -z "$$failed"
 
@@ -170,7 +171,7 @@ gate:
 # left out. The testbench is compiled from a copy that keeps each task out of
 # line, because inlined tasks make one function too large to compile.
 COVERAGE_DIR := $(BUILD)/coverage
-COVERAGE_LISTS := dv/tb dv/cex dv/err dv/rcv dv/reenc dv/to
+COVERAGE_LISTS := dv/tb dv/cex dv/err dv/fence dv/mpord dv/rcv dv/reenc dv/to dv/fault dv/formal
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_GATE := 90
 COVERAGE_JOBS ?= $(shell nproc)
