@@ -246,6 +246,17 @@ Each tracker starts its snoop timer in the cycle of its allocation. When it
 fires, the snoops still in the engine are dropped and their cores owe
 nothing.
 
+Stage D settles an allocation's kind, targets and victim late in its cycle,
+after the wait lists' hand-over. The snoops of a start that are not sent
+straight away therefore go into a fill register per start (the tracker and
+one bit per core) instead of the tracker's queue. The start clears the
+tracker's queued and unsent flags, and in the next cycle the fill is added
+to them. The pick, the drop check of the picked snoop and the timeout read
+the sum, so a queued snoop leaves exactly as early as before, and the late
+allocation fields reach eight fill bits instead of the 512 queue flags. The
+drop check compares the fill's tracker number with the picked snoop's,
+beside its tracker select.
+
 The records of abandoned snoops sit in their own module
 (``nhn_snoop_late``) inside the engine. Every tracker keeps two flags per
 core for its current transaction: the SnpResp is owed, and a SnpData is
@@ -337,6 +348,21 @@ the poison flag and the tag, with SECDED over the entry. After reset the
 clear writes all four banks each cycle, one set per bank, and takes
 ``SfSets / 4`` cycles. Ports return their first credits only after it ends.
 
+Beside the banks the filter keeps one flop per set (``set_poisoned_q``,
+2,048 at full size and 256 at the layout size) that tells whether the set
+held a valid poisoned entry when it was last written. A stage D write
+(decision, repair or scrub write-back) is registered as its set, the OR of
+the written ways' poison flags and whether any way holds the lost mark, and
+the flag is written in the next cycle: the OR alone, or the OR together with
+the flag's earlier value when a lost mark is written. Only the set, two bits
+and an enable leave stage D, so the flag decode and the read-modify-write
+stay off the path through the decision. The lost mark is the only invalid
+entry with the poison flag, which an assertion on the write port checks, so
+a way is taken as lost from two bits of the entry. The recovery clear writes
+the flag of each set it writes from the ways it keeps. A reset and a plain
+clear empty every flag. The flags are flops, so the RAM flips of the fault
+campaign never reach them.
+
 Data buffer
 -----------
 
@@ -348,11 +374,20 @@ Each agent beat first enters a held register per port. What it needs of its
 tracker (whether the tracker takes it, its requester port, forward and merge
 modes, the beats already in and whether the first CompData beat has left) is
 looked up in the same cycle and registered with it, as it will be in the next
-cycle. The lookup adds this cycle's starts, retirements, timeouts, memory
-beats and CompData beats by tracker, and this cycle's agent beats by
-comparing tracker numbers first and taking the accept decisions last. A beat
-that stays in the register is looked up again, so the forward, slot write and
-accept decisions start from registers.
+cycle. The lookup adds this cycle's retirements, timeouts, memory beats and
+CompData beats by tracker, and this cycle's agent beats by comparing tracker
+numbers first and taking the accept decisions last. A tracker that starts in
+this cycle takes no beat of its old flow. Its start is compared by tracker
+number with the beat and applied after the lookup, because a victim's start
+comes late from stage D. A beat that stays in the register is looked up
+again, so the forward, slot write and accept decisions start from registers.
+
+A forward that also writes its slot needs a bank with no merged write and no
+memory beat in that cycle. Whether a memory beat takes the bank is decided
+there from its beat number and the bank's arbitration register only. The
+memory beat's merge lookup, a read of the tracker table by slot, changes the
+answer only while a merged write holds the bank, which blocks the forward in
+any case.
 
 Memory port
 -----------
@@ -493,6 +528,25 @@ Operation table picks
    that is held until taken, and the done events, line operation answers and
    error reports leave from registers. Each of these costs one cycle.
 
+   Every pick of the data path and of the region state block is
+   ``nhn_mp_pick``, a round-robin pick in two levels. It finds the lowest
+   request of each group of eight entries, at or after the pointer and
+   anywhere, then the lowest group, and moves the pointer past the winner,
+   which gives the same order as the common arbiter. Synthesis builds the
+   common arbiter's flat 64-wide encoder as a ripple chain of about 40
+   gates, which took 1.9 ns of the data path's worst path before this pick
+   replaced it. Its one-hot grant and a flag of the winner are built beside
+   the index, not from it. The table takes the done events, error reports
+   and fetches by the grant, and the delivery uses the flag for the zero
+   flag of its line. The pick is either shown at once (the done events,
+   error reports, fetch, decrypt, encrypt and delivery) or registered and
+   held until taken (memory and MAC requests).
+   In ``make pnr-synth PNR_TOP=nhn_mp_data`` every path between flops of
+   the data path meets 450 MHz on an ideal clock, the worst by 146 ps, where
+   the flat encoders missed by 363 ps. The paths that still miss in that run start at input
+   ports, which the unit on its own takes as arriving 666 ps into the cycle.
+   Known issues, under Missed targets, gives the figures.
+
 Counter serializer port
    ``ctr_req_t`` and ``ctr_rsp_t``, ``mac_req_t`` and ``mac_rsp_t``, each a
    valid and ready request and a valid-only response matched by tag. The data
@@ -543,9 +597,31 @@ Metadata cache pipeline
    action and victim in stage 2 (``nhn_md_decide``), which also reads the data
    array. Stage 3 (``nhn_md_apply``) corrects the data and applies the access,
    and stage 4 (``nhn_md_finish``) writes both arrays, answers, parks the
-   operation and sends the MSHR command. A walk's counter increment is added
-   in stage 4, after the field was selected from the corrected line. An
-   uncorrectable tag found in stage 3 locks every encrypted region, and the
+   operation and sends the MSHR command. The wide counter increments (a
+   node counter and a leaf's major counter) are left to stage 4, which
+   raises the counter of the line that stage 3 registered before the line
+   is written, answered, handed to an MSHR or forwarded, so that no carry
+   chain follows the correction. Stage 4 selects a walk's field from the
+   registered line and raises a counter field on its own.
+
+   An access to a line that an access one or two stages ahead holds takes
+   the line from that access instead of the data array. Stage 2 compares
+   the lines a cycle early, as the operations move into stages 2 to 4, so
+   the choice starts from flops. An access right behind takes the raised
+   line of stage 4 as it stands, and one two stages behind takes a copy made
+   as it passed stage 2. Both take the dropped and failed flags of the
+   access ahead from stage 4's registers. Minor counters are read from the
+   line before the raise, which is exact because only a node counter or a
+   leaf's major counter is raised there (assertions check the line kinds).
+   Stage 3 takes the operation in stage 2 even in a cycle that stalls, so
+   that the stall reaches only the valid flag and no register enable.
+
+   Synthesized alone at the layout size (``make pnr-synth PNR_TOP=nhn_md``),
+   the unit has +30.3 ps of slack on an ideal clock at 450 MHz. The worst
+   path runs from stage 0 through the issue choice and the replay pick to
+   the park lists, and the worst path from a port has +122.3 ps.
+
+   An uncorrectable tag found in stage 3 locks every encrypted region, and the
    lock reaches ``region_locked_i`` three cycles later through the error
    unit. Until it does, the pipeline holds the covered regions in a mask,
    and stage 2 registers for stage 3 whether the access it passes on falls
@@ -561,21 +637,47 @@ MSHR entries
    Each MSHR (``nhn_md_mshr``) keeps what its line links to: the parent and
    leaf MAC lines of its walk steps, the MSHRs that a walk to the parent
    keeps free, its root counter, AXI address and first data line. The
-   pipeline decodes these in stage 3 for the operation's line and its victim
-   and hands them over with the MSHR command.
+   pipeline decodes these in stage 2 for the operation's line and in stage 3
+   for its victim, and hands them over with the MSHR command.
    The offers of walk accesses (``nhn_md_mshr_arb``) use registered checks.
    Each entry's two walk lines are compared with every operation in the
-   pipeline and the one issued, and the spare MSHRs and park entries are
-   counted less the operation issued, so that the checks hold a cycle later.
-   An entry that waits to free uses a registered compare of its own set in
-   the same way. A walk access is offered only while more MSHRs are spare
-   than its line keeps free for the levels above it: eight for a client
+   pipeline in a register, and with stage 0 as it stands, which holds the
+   operation issued in the last cycle. The issue choice therefore never
+   reaches these compares. The spare MSHRs and park entries are counted less
+   the operation issued, so that the checks hold a cycle later. An entry
+   that waits to free uses the same split compare of its own set. Installs
+   and replays of parked operations are offered only for entries whose set
+   the pipeline lets them into, compared on the MSHR lines beside the
+   round-robin picks, since every operation parked on an entry is an access
+   to its line. The replay compare is split in the same way over stages 0
+   to 3, whose operations all stay in the pipeline for the next cycle. A
+   walk access is offered only while more MSHRs are spare than its line
+   keeps free for the levels above it: eight for a client
    request, seven for a leaf or key ID line, six for a leaf MAC line and a
    level-1 node, and one fewer for each level up. The leaf MAC line keeps
    what the leaf's parent keeps, because a leaf that took the last MSHR its
    own level allows must still be able to fetch it
-   (``md_kid_burst_seed1``). ``MD_BASE`` is read as the links are decoded, which is why
-   it must not change while metadata is in use.
+   (``md_kid_burst_seed1``). The unit registers ``MD_BASE`` and reads the
+   copy as the links are decoded, which is why it must not change while
+   metadata is in use.
+
+Root counters and the unit boundary
+   A level-7 write-back raises its root counter itself. The entry is picked
+   in a register. The next cycle registers the low half of its root counter
+   plus one with the carry, and in the cycle after the entry takes the sum
+   with the high half, so that no carry runs through all 56 bits in one
+   cycle. The raise reads a copy of the root counters that the unit
+   registers from ``root_i``. A root counter changes only through the one
+   entry that holds its level-7 node, and it is read again only once that
+   entry has written the node back and freed, so the copy has followed long
+   before. The region
+   mark that lets a cold walk read DRAM at once is set one cycle after the
+   write-back is taken. Every output of ``nhn_md`` leaves from a register,
+   except the client queues' ready, which is one gate from their counts.
+   ``idle_o`` is registered from the idle state of the cycle before, cleared
+   when that cycle took a client request, so it shows idle only when the
+   unit also holds nothing in the cycle it is seen (an assertion checks
+   this). It rises one cycle after the unit has become idle.
 
 MSHR reserves
    An access is issued only while more MSHRs are spare than it keeps back
@@ -596,7 +698,15 @@ Region state
    The corrected words and their flags are registered every cycle, and the
    repair of one faulty word per cycle, a raise and a root increment are
    encoded from these copies. A word written at the last edge is shown and
-   used with its written value until its copy catches up. Raise readiness
+   used with its written value until its copy catches up. Every region
+   encodes its own raised epoch, and every root its current value and its
+   successor, so the region of a raise and the index of a root increment
+   only choose which word is written. A root written at the last edge takes
+   the codes of its written value and of that value's successor, which are
+   encoded once for all roots, so the select of the written value follows
+   the adders and encoders. The increment adds its carries in eight-bit
+   groups, because synthesis otherwise builds a ripple chain between the
+   copies and the code words. Raise readiness
    and the increment of a faulty root look at the code word as it is now,
    so that a fault is reported before a write replaces the word. A register
    of owed reports keeps one flag per word. It is set for a flagged word
@@ -738,6 +848,62 @@ Serializer queues
    read, nothing is re-encrypted and the held and queued operations are
    answered with ``fail``.
 
+Serializer registers
+   The serializer's issue decision and its answer decode each start from
+   flops, so that neither runs through a table read first. The following
+   registers cut them:
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Register
+        - What it holds
+        - Cost
+      * - deferred head
+        - the head of the deferred queue and its operation, read from the
+          tag tables over two cycles before the head may be sent again
+        - a deferred increment can leave two cycles after the unlock at the
+          earliest, instead of in its first cycle
+      * - park head
+        - the head of the park queue, refilled from the queue only while
+          it is empty
+        - parked operations are released at most every other cycle
+      * - table write
+        - each issued operation, written into the tag tables in the next
+          cycle, so that the issue drives a few dozen flops instead of
+          every table entry
+        - none, because an answer arrives at least two cycles after its
+          issue (assertion ``rsp_after_table_write``)
+      * - answer fields
+        - the kind, line, key ID, port, data path tag and paired key ID
+          update of an answer, read from the tag tables as the answer
+          arrives
+        - none
+      * - hot pages
+        - the answered page, its tag and whether its leaf holds a minor of
+          127, registered before the eight hot-page entries are matched
+        - an increment waiting on a hot page starts one cycle later
+      * - deferred scan
+        - the tag of the scanned entry, whose line is compared with the
+          locked page a cycle after it is read
+        - the sequencer may start one cycle later
+      * - raised major
+        - major + 1, the low half in the cycle after the lock starts and
+          the high half with its carry in the cycle after that
+        - none, because the page's reads take longer
+
+   An increment sent in the cycle that its hot-page entry is taken for
+   another page is not counted against it, so that the choice of an entry
+   does not wait for the issue decision.
+
+   Synthesized alone at the layout size (``make pnr-synth
+   PNR_TOP=nhn_ctr_ser``), the unit has +89.7 ps of slack on an ideal clock
+   at 450 MHz. That worst path starts at the ``ctr_req`` input, which the
+   unit's constraints let arrive 666 ps into the cycle. Timed from register
+   to register on the same netlist, the worst path has +245.5 ps and lies in
+   the sequencer, and the serializer's own worst, from the registered
+   metadata answer to the data path answer register, has +250.5 ps.
+
 End of the sequence
    When every line operation has completed, the serializer sends
    ``MdOpRekeyLeaf`` for the leaf, which raises the major counter and sets
@@ -755,7 +921,12 @@ uncorrectable filter entry.
 Start
    Stage D raises ``rcv_start`` when an operation finds an uncorrectable way
    in its set (request, repair, poison mark, scrub or purge) and writes that
-   way back invalid, so it is recorded once. The request gets
+   way back as a lost mark (``SfLostEntry``: invalid, poison set, every other
+   field zero), so it is recorded once and the clear still finds it. E puts
+   the mark in place of every uncorrectable way it reads. No other write
+   leaves an invalid entry with the poison flag, and two assertions in D
+   check that a decided entry is never the mark and that a mark is written
+   only during a sequence. The request gets
    ``AllocSuspend``, unless it is a WriteBack or an Evict (decided in flush
    mode) or it hits the CAM (it joins the wait list and is suspended when it
    comes back as the head waiter). A repair or mark is applied, a scrub
@@ -794,6 +965,26 @@ Drain, flush and clear
    uncorrectable flag. ``fenced`` is a register, and no fence can take effect
    during the clear because no transaction is active then (an assertion in
    the snoop filter checks it).
+
+Lost entries
+   In the cycle after a set's read, the clear also looks for a lost way, one
+   that decodes uncorrectable or holds the lost mark. The set's poison flag
+   is read into a register in the cycle of the set's read, beside the RAM.
+   When the clear finds a lost way and any core is fenced or the set's flag
+   is set, the filter raises ``lost_valid`` with the set, from a register,
+   one cycle per set. The flag register runs beside the RAM's read latency,
+   so a report comes in the same cycle whichever of the two causes it. The coherence subsystem sends it to the error
+   unit as a class 2 report of the set with tag zero on the pipeline's set
+   error port, which is idle because the clear holds stage A, and as
+   ``lock_all``, which the top level ORs into every bit of the error unit's
+   ``region_lock_i``. ``region_locked_q`` therefore shows every region locked
+   in the next cycle. The last report comes in the last cycle of the clear,
+   and ``rcv_active`` falls two cycles later, so every lock is in effect
+   before a suspended tracker wakes. Assertions check that the set error port
+   is free, that the report falls within the clear and that every region is
+   locked in the next cycle. The region lock refuses requests in C through
+   ``nhn_pipe_own`` and blocks memory access in the data path whatever the
+   region's mode, so plaintext regions need nothing more.
 
 End
    ``rcv_active`` falls, the trackers wake suspended trackers in the order

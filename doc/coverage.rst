@@ -4,9 +4,9 @@ Coverage
 Line and branch coverage of the RTL, and the test plan's cover points, are
 measured on the top-level tests. ``make coverage`` builds the top-level
 testbench once with Verilator, runs every top-level test of the lists in
-``dv/tb``, ``dv/cex``, ``dv/err``, ``dv/rcv``, ``dv/reenc`` and ``dv/to`` on
-that build, sums the RTL files with lcov and reports the covergroups. It
-fails when lines or branches are below 90%, when a covergroup bin is neither
+``dv/tb``, ``dv/cex``, ``dv/err``, ``dv/fence``, ``dv/mpord``, ``dv/rcv``,
+``dv/reenc``, ``dv/to``, ``dv/fault`` and ``dv/formal`` on that build, sums
+the RTL files with lcov and reports the covergroups. It fails when lines or branches are below 90%, when a covergroup bin is neither
 hit nor excluded, or when a test listed as ``pass`` fails.
 
 What is measured
@@ -42,6 +42,30 @@ because that hook triggers a nonblocking event, which the simulator accepts
 only inside a process. The generated C++ is split into functions of at most
 2,000 statements and files of 20,000, and compiled with ``-O1``.
 
+Writing tests for both simulators
+---------------------------------
+
+Every top-level test must pass both in ``make test`` and on this build.
+The two simulators order the processes of one time step differently, and
+this build starts every flop from a random value, so a test must not rely on
+either. These constructs were seen to behave differently and are avoided:
+
+- A delay shorter than the time unit. The build is compiled without a time
+  scale and runs in units of 1 ps with no finer precision, so a delay of a
+  quarter unit, which ``make test`` runs as 250 ps, becomes zero. A test
+  that read a register a quarter cycle after each clock edge never saw the
+  edge's write. Read a register at the clock edge for the value it held in
+  the cycle before, and at the next falling edge for the value the edge
+  wrote.
+- ``disable fork`` in the time step of a nonblocking assignment that the
+  same process made. A test that released the reset with a nonblocking
+  assignment and then disabled its forked processes left the block in
+  reset. Disable the forked processes before the reset.
+- The order of a task's return and an agent's next message. A request task
+  can return in the cycle in which the agent queues its CompAck, or a cycle
+  later, so a log cleared right after the request may or may not hold the
+  CompAck. Wait until the agent is idle before a log starts.
+
 Cover points
 ------------
 
@@ -69,11 +93,20 @@ reason.
    * - ``cg_recovery_step``
      - the recovery sequence's drain, flush, settle and clear steps and the
        64 cycles after the clear in which suspended requests replay, crossed
-       with a new request arriving then (WriteBack or Evict, or another)
+       with a new request arriving then (WriteBack or Evict, or another).
+       The settle step runs from the last FlushDone, or the fence of a core
+       that missed it, until the flush-mode WriteBacks and Evicts have
+       completed.
+       A core gives up every line before its FlushDone, so the WriteBacks and
+       Evicts of the settle and clear steps come from a fenced core that
+       still holds lines (``recovery_step_arrivals``)
    * - ``cg_reenc_step``
-     - the steps of a page re-encryption (page locked, leaf and key ID lines
-       loading, lines re-encrypted, leaf updated and unlock) crossed with a
-       read, WriteUnique or WriteBack of the locked page arriving then
+     - the steps of a page re-encryption (leaf and key ID lines loading,
+       lines re-encrypted, leaf updated and unlock) crossed with a read,
+       WriteUnique or WriteBack of the locked page arriving then. The page
+       lock rises in the cycle in which the sequencer starts to load and
+       falls as it leaves its last step, so a locked page always has one of
+       these steps. ``reenc_writeback_during`` sends its requests in each
    * - ``cg_retry_full``
      - Retry and CreditGrant when no tracker is left for new requests, and
        when the agent already holds 15 or 16 retried requests
@@ -81,8 +114,10 @@ reason.
 The steps of the recovery sequence and of a page re-encryption are taken
 from the state registers of the recovery controller and the re-encryption
 sequencer, and the filter state from the decision that stage D hands to the
-trackers. These names belong to the RTL, so a change there needs the same
-change in ``tb_cover.sv``.
+trackers. These names and state values belong to the RTL, so a change there
+needs the same change in ``tb_cover.sv``, and in ``tb_reenc_tests.sv``,
+which waits for the sequencer's load and leaf update steps to send its
+requests in them.
 
 Exclusions
 ----------
@@ -93,20 +128,11 @@ holds none in this release.
 Results
 -------
 
-No complete ``make coverage`` run has been made yet, so the gate has not been
-decided. The figures below come from one partial run of the same build and
-the same test commands, on the design as of the specification change that
-returns timed-out trackers (before the trackers, pipeline and recovery
-changes that implement it). The machine was shared, with a load average of
-100 to 150 on 8 cores, and the run was stopped after 42 of the 127 tests had
-passed. They are the first 40 default-configuration tests of
-``dv/tb/tests.list`` less ``mp_mixed_random``, with ``recovery_waiter``,
-``recovery_writebacks`` and ``to_same_decision``. No
-test of ``dv/cex``, ``dv/err`` or ``dv/reenc`` finished. Seven tests gave no
-data: ``to_snoop_credit_held``, ``to_fenced_core``, ``to_late_dirty`` and
-``to_init_poison_table`` failed against that design, and ``to_lost_snoops``,
-``to_reenc_cold`` and ``to_wb_int_throughput`` ran into the run's wall-clock
-limit of 1,500 s under that load. The other tests were stopped.
+The figures come from the ``make coverage`` step of one run of ``make ci``
+on a clean clone of the release (``.ci/run`` with an empty home folder), on
+8 cores. 161 top-level tests ran, none failed, and the two known failures
+(``reenc_perf`` and ``to_wb_int_throughput``) gave no data. The four lines of
+``dv/tb/tests.list`` that define the layout size were not run.
 
 .. list-table::
    :header-rows: 1
@@ -115,55 +141,26 @@ limit of 1,500 s under that load. The other tests were stopped.
      - Covered
      - Gate
    * - RTL lines
-     - 94.6% (4,537 of 4,794)
+     - 99.0% (5,569 of 5,626)
      - 90%
    * - RTL branches
-     - 91.1% (3,826 of 4,198)
+     - 95.9% (4,763 of 4,969)
      - 90%
    * - Cover point bins
-     - 65 of 101 hit, none excluded
+     - 97 of 97 hit, none excluded
      - every bin
 
-``cg_request_state`` and ``cg_region_mode`` were hit in full. The missed bins
-are every bin of ``cg_reenc_step`` (no page re-encryption test had run), the
-metadata uncorrectable, tree MAC and refused initialization classes (their
-tests are in the lists that did not run), the drain, settle and clear steps
-of the recovery sequence and most of their crosses, and Retry or CreditGrant
-to an agent that holds 15 or more retried requests.
+The first complete run, before this release's testbench fixes for the
+coverage build and its new recovery and re-encryption arrival tests, gave
+98.8% of lines, 95.5% of branches and 89 of 101 bins, with five tests failing
+only in the coverage build.
 
 Run time and memory
 -------------------
 
-These were measured on the shared machine above, so the wall times are long
-and the processor times are the better guide.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - Measured
-   * - Generating the C++
-     - 1 min 42 s, 85 s of processor time, 1.0 GB
-   * - Compiling the C++ (1.85 million lines in 319 files)
-     - 30 min on 6 jobs for the last 1.27 million lines without
-       optimization, 1,117 s of processor time, at most 0.74 GB per
-       compiler process. The first 0.58 million lines had been compiled at
-       ``-O1`` in an attempt that was stopped, and its time was not kept
-   * - Running 42 tests
-     - about 830 s of processor time, 20 s a test on average, 68 s for the
-       longest (``wu_race``)
-
-From these, the whole build takes about 1,700 s of processor time without
-optimization, that is about 6 minutes on 8 free cores and 16 minutes on 2,
-with 6 GB of memory at 8 compile jobs and under 2 GB at 2. The earlier build
-took 18 GiB. If the 85 tests that did not run take as long as those that did,
-the runs take about 45 minutes of processor time, 6 minutes on 8 cores and 23
-on 2, but the long random, performance and re-encryption tests are among
-those that did not run, so this is a lower bound.
-
-To fit the half hour of CI on 2 cores, run the whole list once a night and
-a subset in each CI run. ``verilator_coverage --rank`` over the data files
-of a whole run orders the tests by what each adds, and ``COVERAGE_ONLY``
-selects the tests of a run by a regular expression. The C++ of the build
-changes only with the sources, so a compiler cache between CI runs takes
-most of the compile time away. Neither has been set up yet.
+In that ``make ci`` run the build took 224 s and the 161 tests about
+9 minutes on 8 jobs, so the step took about 13 minutes of the run's 40. The
+machine was shared with other work for part of the run. The build compiles
+without optimization and needs a few GB of memory at 8 compile jobs. On 2
+cores the step should take about three to four times as long, which this
+release has not measured.

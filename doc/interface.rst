@@ -619,7 +619,9 @@ Rules for memory protection.
    * - uncorrectable snoop filter entry
      - the recovery sequence
      - filter uncorrectable (2)
-     - none
+     - none, or every region when the clear of the sequence reads an
+       uncorrectable entry while a core is fenced or in a set that held a
+       poisoned entry (Recovery from an uncorrectable filter entry)
    * - uncorrectable data in a clean metadata line
      - nothing, the line is fetched again
      - metadata uncorrectable (3)
@@ -710,7 +712,8 @@ A record's address, key ID and port depend on where the error was found:
    * - a snoop filter entry (class 2)
      - the line of the entry's set with tag zero, because the entry's own
        tag cannot be trusted
-     - those of the request that read it, zero for the scrubber
+     - those of the request that read it, zero for the scrubber and for the
+       clear of a recovery sequence
    * - a metadata line, an epoch or a root counter (classes 3, 5, 7 and 8)
      - the first data line that the failing line, epoch or root counter
        covers, as given in Address layout
@@ -919,7 +922,12 @@ filter empty, and agents see it as follows:
    set that arrives during the sequence, which takes its reserved tracker.
    Suspended requests are served after the sequence and are never retried.
 2. Every other new request, except WriteBack and Evict, is answered Retry.
-   No CreditGrant is sent until the end.
+   No tracker is reserved for a grant from the cycle after the failing
+   request's decision until the end. A grant reserved in that cycle or
+   earlier keeps its tracker, and its CreditGrant is still sent once its
+   port's home response channel is free. An agent can therefore receive a
+   CreditGrant after the answer to the failing request, and the request
+   that uses it is suspended as in item 1.
 3. Transactions already active complete as usual.
 4. WriteBack and Evict are served in flush mode without consulting the
    filter. A WriteBack always gets WriteGo and its WriteData is written if
@@ -955,6 +963,85 @@ fenced for a missed FlushDone of the same sequence, and no fence takes
 effect while it runs. An entry that is uncorrectable when the clear reads it
 is removed without a mark, because its line is not known. The table of
 poisoned lines keeps its lines.
+
+An operation that finds an uncorrectable entry records it once, and the
+entry then stays in its way, unused, until the clear. So the clear reads as
+uncorrectable the entry that started the sequence, every uncorrectable entry
+found while the sequence runs, and every one that no operation has read.
+
+If such an entry listed a fenced core as its Unique holder, that core's
+dirty data is lost, and a later read would get memory's older data without
+poison. Therefore, when the clear reads an entry as uncorrectable while any
+core is fenced, every region is locked down, plaintext regions included, and
+a filter uncorrectable record (class 2) is made with the address of that
+entry's set with tag zero, key ID zero and port zero. The fences are those
+in effect when the clear starts, which include every core fenced for a
+missed FlushDone of the same sequence. The record merges, as every record
+does, with a record of the same class and address, such as the one that
+started the sequence, and the interrupt rises for it as for any record of an
+enabled class. Each set that holds such an entry makes one report, however
+many of its ways are uncorrectable. A locked region behaves as Locked regions
+and key IDs gives, in every mode, until it is initialized again.
+
+A line poisoned by a snoop timeout keeps its mark in the poison flag of its
+filter entry, inside the entry's code word. When that entry is
+uncorrectable at the clear, the mark is lost with it, and with no core
+fenced a later read would get memory's older data without poison. The snoop
+filter therefore keeps one flag for every set, outside the code words of
+its RAM, that tells whether the set held a poisoned entry when it was last
+written. Every write of a set (the decision's write, a repair, the
+scrubber's write-back and the clear's write) sets the flag to the OR of the
+poison flags of the set's valid entries. A write that leaves an
+uncorrectable entry in its way, unused, as described above, also ORs in the
+flag's earlier value, because that entry may have been the poisoned one.
+This holds for every write of the set while the entry stays there, so the
+flag is never lowered before the clear. A reset clears every flag with the
+filter. The flags are not held in the RAM, so the RAM bit flips of the
+fault model never reach them.
+
+When the clear reads an uncorrectable entry in a set whose flag is set, it
+does exactly what it does while a core is fenced: every region is locked
+down, plaintext regions included, and a filter uncorrectable record is made
+with the address of the set with tag zero, key ID zero and port zero, in the
+cycles given below. A set whose flag is set and that holds no uncorrectable
+entry at the clear locks nothing. So the clear locks every region when it
+reads an uncorrectable entry while a core is fenced, or in a set whose flag
+is set, and in no other case.
+
+The lock takes effect before the suspended requests replay, so no request
+decided after the clear reads a line of a locked region. In cycles, with
+``C`` the cycle in which the clear starts (every FlushDone has arrived or
+timed out, every flush-mode WriteBack and Evict has completed and no
+request is in the pipeline):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - ``C + 1 + s``
+     - the clear reads set ``s``, in order from set 0
+   * - ``C + 3 + s``
+     - the report of set ``s`` is made, when the set holds an uncorrectable
+       entry and a core is fenced or the set's flag is set
+   * - ``C + 4 + s``
+     - every region is locked from this cycle on, and REGION_LOCK_LO and
+       REGION_LOCK_HI read all ones
+   * - ``C + SfSets + 2``
+     - the last cycle of the clear, which takes ``SfSets + 3`` cycles (2,051
+       at full size, 259 in the layout configuration)
+   * - ``C + SfSets + 3``
+     - the latest cycle in which the lock takes effect, for an entry in the
+       last set
+   * - ``C + SfSets + 4``
+     - the sequence ends: suspended requests start to replay and grants
+       resume
+
+A report becomes a record as every report does, so the record can appear
+after the sequence has ended. A region initialization that is running when
+the regions lock clears its region's lock when it completes, as every
+initialization does, because its purge drops every line of the region that a
+core can hold.
 
 The scrubber and the purge of a region initialization pause while the
 sequence runs. An uncorrectable entry found by an operation that was already
@@ -1069,9 +1156,12 @@ complete, as with any core that does not answer.
 
 A FlushDone from a fenced core is dropped, and so is every other answer
 from it. A fenced core gets no SnpFlushAll in a later recovery sequence and
-counts as flushed. A core fenced while a recovery sequence waits for its
-FlushDone counts as flushed from the cycle in which its fence takes effect.
-Only a reset clears FENCED.
+counts as flushed. Because the line of an uncorrectable entry is not known,
+the clear of a recovery sequence that reads one while any core is fenced
+locks down every region (Recovery from an uncorrectable filter entry). A
+core fenced while a recovery sequence waits for its FlushDone counts as
+flushed from the cycle in which its fence takes effect. Only a reset clears
+FENCED.
 
 AXI4 memory port
 ----------------
@@ -1679,14 +1769,15 @@ Locked regions and key IDs
 
 A key ID is locked down by a data MAC mismatch on a read under it when its
 KEYID_POLICY bit is set. It stays locked until you write 1 to its KEYID_LOCK
-bit. A region is locked down by the errors that the error table lists. It
-stays locked until it is initialized again.
+bit. A region is locked down by the errors that the error table lists, in
+any mode. It stays locked until it is initialized again.
 
 In a locked region a WriteBack completes with the normal handshake but its
 data is discarded, and so is dirty data from snoops and from victims of the
 region. No counter is taken and no data line of the region is written to
-DRAM. Every other request to the region is refused. A WriteBack under a
-locked key ID to a region that is not locked is written as usual.
+DRAM. Every other request to the region is refused. This holds for a
+plaintext region as for an encrypted one. A WriteBack under a locked key ID
+to a region that is not locked is written as usual.
 
 A leaf counter line, key ID line or node of levels 1 to 5 of a locked region
 that leaves the metadata cache dirty is dropped without being written,

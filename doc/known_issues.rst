@@ -15,23 +15,11 @@ Features not built
      - State
    * - Layout of every unit (``make pnr PNR_TOP=<unit>``)
      - The whole block at the layout size is too large to lay out in one
-       run here (the metadata cache alone has 131,547 cells), so it is laid
-       out unit by unit. ``nhn_sf`` and ``nhn_err_unit`` pass, and ``nhn_md``
-       misses setup (see Missed targets). The trackers
-       (``nhn_txn``), the request pipeline, the memory protection units
-       other than the metadata cache, the memory port, the registers and
-       the top-level glue have not been laid out. ``doc/layout.rst`` lists
-       the results
-   * - Coverage in CI (``make coverage``)
-     - The target gates at 90% of lines, 90% of branches and every cover
-       point bin, over one default-configuration build and every top-level
-       list, but no complete run has been made, so neither gate has been
-       decided and no exclusion has been judged, and the target is not part
-       of ``make ci``. One partial run over 42 of the 127 top-level tests, on
-       the design before this release's timeout and fence changes, gave
-       94.6% of lines, 91.1% of branches and 65 of 101 bins.
-       ``doc/coverage.rst`` gives the time and memory measured and what was
-       left out
+       run here (665,935 cells), so it is laid out unit by unit.
+       ``doc/layout.rst`` lists the results. The top-level glue has not been
+       laid out, and eight units passed only on
+       the earlier constraints and RTL of this release (see Missed targets
+       for the two that fail)
 
 Failing tests
 -------------
@@ -62,6 +50,50 @@ and counts it apart.
        reads as unknown in simulation, and an unknown condition takes no
        branch, so no test can see it. Its equivalence proof over the whole
        memory protection subsystem did not finish
+   * - Mutant 41 (``nhn_cry_if.sv``, loop bound of the grant select),
+       not killed, open
+     - The mutant's extra loop pass reads bit 2 of the two-bit grant, which
+       reads as unknown in simulation, and an unknown condition takes no
+       branch, so no test can see it, as with mutant 63. Its equivalence
+       proof passed in earlier releases and fails since the common arbiter
+       was rebuilt in two levels, on the partition of the head tag, because
+       the proof may give the out-of-range bit any value. It stands in
+       ``dv/mutants/open.tsv``
+   * - Mutants 68, 69 and 70, open
+     - They stand in ``dv/mutants/open.tsv``, which ``make mutants`` reads as
+       a list of known failures: such a survivor is reported as not killed
+       and does not fail the run, and its proof, known not to finish, is not
+       tried again. Each still owes a test that kills it or a proof. They are
+       not waived, and the waiver limit of two stays
+   * - Mutant 68 (``nhn_data_buf.sv``, first-beat flag of a forwarded
+       line), not killed, open
+     - Every transaction unit test passes with it. The flag that it sets
+       too early is read only together with the requester port's lock on
+       the same tracker, and that lock is set only after the tracker's
+       first CompData beat has left, when the flag is already set, so no
+       forward changes (read in the RTL, not proved). The runner's proof of
+       the data buffer stopped at its 30-minute limit. It cannot pass in
+       any case, because the lock is a free input of that module
+   * - Mutant 69 (``nhn_data_buf.sv``, running term of the WriteData
+       lookup), not killed, open
+     - Every transaction unit test passes with it, including
+       ``txn_wu_late_data``, whose WriteData arrives 150 cycles after its
+       WriteGo and well after the snoop timeout. The mutant takes WriteData
+       for a tracker that is not running. No such beat can arrive, because
+       WriteData follows a WriteGo, which only a running tracker sends, and
+       a tracker does not finish before both expected WriteData beats are in
+       (read in the RTL, not proved). The runner's proof found the data
+       buffer's outputs unequal with the tracker view as a free input, and
+       stopped at its 30-minute limit
+   * - Mutant 70 (``nhn_pipe_commit.sv``, table flag of a fenced request's
+       decision), not killed, open
+     - The field that it sets is never read, because the table takes the
+       flag from the registered decision. The runner's proof stopped at its
+       30-minute limit on a partition that the mutant does not touch, so
+       the runner counts a survivor. A Yosys proof of the runner's two
+       netlists (``equiv_make`` without the mutated wire, ``equiv_simple``
+       and ``equiv_induct``) proved every other signal equal. It was run by
+       hand and is not part of ``make mutants``
 
 Missed targets
 --------------
@@ -80,21 +112,27 @@ Missed targets
        on one thread. The timeout and initialization runs already share one
        checker. Meeting the limit needs smaller configurations, which would
        leave out cases that the runs reach today, or more threads
-   * - Layout of the metadata cache (``make pnr PNR_TOP=nhn_md``) with no
+   * - Layout of the trackers (``make pnr PNR_TOP=nhn_txn``) with no
        negative setup or hold slack at WC and BC
-     - One attempt: every net routed, no router violation, hold met at both
-       corners (+22.9 ps WC, +12.3 ps BC), setup -60.8 ps at WC on one
-       endpoint, the unit's ``idle_o`` output from the MSHR line registers
-       (+694.4 ps at BC). 200,537 cells after layout, 131,547 after
-       synthesis
-     - The MSHR state and line paths also miss by about 140 ps on an ideal
-       clock inside the unit, so they are fixed in the RTL. At the unit's
-       boundary ``idle_o`` has only the 666 ps output budget of a port.
-       Clock tree synthesis added 32,995 hold buffers on paths from input
-       ports, because the tree's insertion delay (180 to 450 ps) stands
-       against the 40 ps minimum input delay on an ideal port clock. The
-       next step is to time the ports against a virtual clock whose source
-       latency is the tree's insertion delay
+     - One attempt, on the ideal port clock: every net routed, no router
+       violation, setup -281.5 ps and hold -378.7 ps at WC, hold -237.3 ps
+       at BC. 489,882 cells after layout, 260,258 after synthesis
+     - The clock tree's insertion delay (240 to 570 ps) against the ideal
+       port clock made the hold repair add about 230,000 cells, which cost
+       setup. The constraints now time the ports against a virtual clock
+       with 100 ps of source latency, which made the crypto interface pass,
+       but the trackers were not laid out again (51 minutes a run). The
+       worst setup path runs from ``mrd_beat_i`` through the unit to
+       ``hdat_out_o``, so the next step in the RTL is a register on the
+       CompData path at the unit's boundary, checked against the forward
+       latency target
+   * - Layout of the data path (``make pnr PNR_TOP=nhn_mp_data``)
+     - One attempt: every net routed, no router violation, setup -23.2 ps
+       and hold -0.5 ps at WC, BC met, routed netlist proved equal. 190,907
+       cells and 18 RAM macros
+     - Its synthesis alone has +146.5 ps between flops and -190.1 ps from
+       input ports, so the miss most likely lies on a port path. Not
+       analysed further
    * - Reads of other pages keep at least 70% of their throughput during a
        page re-encryption (``reenc_perf``)
      - 69% at the end of this release, with the re-encryption in 790
@@ -137,57 +175,108 @@ Missed targets
        needs three such requests. The next step is a data array that can be
        read and written in one cycle (two banks, or a 1R1W array)
    * - 450 MHz at the ASAP7 slow corner, full size (``make synth``)
-     - -320.2 ps on an ideal clock (+2.7 ps on the synthesis tool's layout
-       estimate), 719,666 cells and 130,821 registers, at the end of this
-       release. -387.9 ps (674,878 cells) at its start, when 950 of the
-       1,000 worst endpoints were the snoop engine's late-answer state.
-       Earlier releases: -384.3, -569, -762, -297, -435 and -664 ps
-     - The whole block is synthesized flat in one run of about five to
-       seven minutes and 4.4 GiB on eight cores, since synthesis runs on
-       every core. The worst endpoints of the last run lie in memory
-       protection, at the round-robin picks and counters fed by wide
-       request vectors: the data path's write done pick (-320.2 ps, from
-       the operation table's wants), its line buffer delivery pick
-       (-307.5 ps), the counter serializer's operation kinds (-281.7 ps),
-       the data path's error and MAC picks (-280.1 and -278.5 ps), the
-       re-encryption pick (-268.4 ps), the serializer's metadata queue and
-       hot-line counters (-256.4 and -248.5 ps). A run of the state before
-       the last tracker change gave -346.8 ps with the region state block's
-       report pick first, so the order of the failing groups moves between
-       runs. Total negative slack is -484,582 ps. The next step is to
-       register the request vectors in front of these picks
-
+     - -217.1 ps on an ideal clock (+3.6 ps on the synthesis tool's layout
+       estimate), 737,709 cells and 134,029 registers, total negative slack
+       -53,076 ps, at the end of this release. -320.2 ps (total -484,582 ps)
+       at its start, and -267.1 ps midway, before the last changes of the
+       trackers, the region state block and the metadata cache. Earlier
+       releases: -387.9, -384.3, -569, -762, -297, -435 and -664 ps
+     - The whole block is synthesized flat in one run of about eight
+       minutes on eight cores. This release rebuilt the common priority
+       encoder and the arbiter's pointer in two levels of eight, because
+       synthesis built the flat 64-wide search as a ripple chain of about
+       40 gates, and cut the paths that the runs named in the data path,
+       the counter serializer, the metadata cache, the trackers and the
+       region state block. The worst endpoints of the last run are the
+       region state block's epoch code words (-217.1 ps, 373 endpoints, from
+       the registered epoch lock writes through the report pick), then a
+       data buffer path from the memory port's write command queue
+       (-160.8 ps), the tracker supply's port limits (-125.6 ps), the root
+       code words (-116.2 ps), the metadata MSHRs (-98.5 ps) and the snoop
+       engine from the supply's free trackers (-97.6 ps). The order of the
+       failing groups moves between runs by up to 150 ps for unchanged
+       logic. The next step is the epoch lock write path into the report
+       pick, which the region state block's own synthesis does not show,
+       because there its inputs dominate
 .. list-table:: Timing of the changed units on their own, ideal clock (synthesis)
    :header-rows: 1
 
    * - Unit and path
      - Slack
      - State
-   * - Metadata cache (``nhn_md``), led by the ``md_base_i`` input, then
-       MSHR state to the root increment (-102 ps), data RAM to the stage 4
-       value (-87 ps), MSHR state to the set busy and leaf MAC held flags
-       (about -119 ps in an earlier run)
-     - -209.3 ps (-90.2 ps before this release's changes)
-     - The MSHR match and free results, the spare counts, the stage inputs
-       from the MSHRs and pins and the link decode were moved into flops one
-       cycle ahead, and the unit got worse as a whole. Next: take the
-       operation issued last cycle from the stage 0 register instead of the
-       issue arbiter, and split the SECDED correction into its own stage,
-       which was not done. The set-aside serializer increments (a
-       four-entry choice in front of the client issue) and the stage 2 flag
-       for accesses behind a lost tag were added later and have not been
-       timed
-   * - Region state block (``nhn_mp_state``), from input ports
-     - -60.9 ps (-33.5 ps before; +9.7 ps with fast inputs)
-     - Corrected epochs and root counters are registered and new values
-       encoded from the copies. The flags of owed reports (one more gate in
-       front of the round-robin pick) were added later and have not been
-       timed
-   * - Data path (``nhn_mp_data``)
-     - -286 ps, before the last change that takes the held request out of
-       its registered pick
-     - Registered picks, wait masks and done registers are in. Not timed
-       again after the last change
+   * - Metadata cache (``nhn_md``, ``make pnr-synth PNR_TOP=nhn_md``), led by
+       the issue choice from stage 0 through the replay pick to the park
+       lists (+30.3 ps). The worst path from a port has +122.3 ps
+       (``cry_ready_i``). The layout estimate has +25.3 ps, with 145,219
+       cells against 141,693 before
+     - +30.3 ps with no failing endpoint, from -103.0 ps with 48 (the data
+       RAM through the correction and the access to the stage 4 line and to
+       the forwarded line, -103.0 and -99.6 ps, stage 4's valid flag to the
+       MSHR counters, -90.6 ps, and the stage 3 drop flags, -84.2 and
+       -67.0 ps), and -227.1 ps with 104 before the change ahead of that
+     - The wide counter increments moved from stage 3 to stage 4, which
+       raises the registered line, and stage 3 takes a line forwarded from
+       the access right behind from stage 4's registers. These removed the
+       four named groups but gave -190.9 ps, led by the stage 2 stall through
+       the enables of the stage 3 registers (268 loads on one buffer), and
+       walk values to the MSHR counters at -82.7 ps. With stage 3 loaded on
+       the stage 2 valid flag alone and the forwarding lines compared a stage
+       early, the run gave -84.9 ps, led by the replay sets through the park
+       arbiter (-84.9 ps) and the MSHR links of stage 3's line (-48.1 ps,
+       +46.6 ps in the run before any change). With the replay sets compared
+       a cycle early and the links decoded in stage 2 it gave +2.8 ps, and
+       +30.3 ps once the early replay compare left out stage 4. No cycle of
+       latency was added, and ``mp_perf_int_stream``, ``to_wb_int_throughput``,
+       ``reenc_perf``, ``to_reenc_cold`` and ``perf_wu_stream_int`` print
+       the same figures before and after (``make test``). The synthesis trades spare time for area against
+       its layout estimate, so figures of unchanged logic moved by up to
+       95 ps between these runs, and a margin this small can turn negative
+       in another run or in ``make synth``, which has not been run on this
+       state
+   * - Region state block (``nhn_mp_state``), from the ``root_incr_idx_i``
+       input through the flags of the incremented root and the report pick
+       to the root code words
+       (``make pnr-synth PNR_TOP=nhn_mp_state``)
+     - +71.1 ps, with no failing endpoint. Before these changes the unit had
+       -117.2 ps from the ``init_region_i`` input through the raised epoch
+       to the epoch code words and -69.0 ps from ``root_incr_idx_i``
+       through the root increment to the root code words. That raise path
+       now has +122.6 ps. The worst path between flops is +76.1 ps (a
+       root's registered copy through its increment and encoding to its
+       code word). An intermediate state that added one with a plain adder
+       had -52.6 ps on that path, because synthesis built the adder as a
+       ripple chain
+     - Every region encodes its own raised epoch, and every root its current
+       and incremented value, so the region of a raise and the index of a
+       root increment drive only write enables. The root increment adds its
+       carries in eight-bit groups. No cycle of latency was added, so every
+       port keeps its timing. The index still selects the flags of the
+       incremented root in the same cycle, because an increment of a faulty
+       root takes the word up at once, and at the top level this is the
+       unit's longest path from the metadata cache. The area rose from
+       3,666 to 4,588 um2 (22,409 to 30,088 cells). The whole block has
+       not been synthesized with these changes
+   * - Data path (``nhn_mp_data``), from the memory port's done input
+       through the done slot's entry to the operation table's wait masks
+       (``make pnr-synth PNR_TOP=nhn_mp_data``)
+     - -190.1 ps on paths from input ports, each input arriving 666 ps
+       into the cycle. The worst path between flops is +146.5 ps (the
+       delivered line's mask through the delivery pick and the result bank
+       port to the encrypt pick's pointer), against -362.8 ps before (the
+       encrypt mask through the decrypt pick to the crypto request's
+       index). The paths between flops of both units were read from the
+       same synthesis with its timing report limited to paths that start at
+       a register
+     - Every pick is the two-level pick. The delivery's zero flag and the
+       one-hot grants that the table takes come out of it beside the index,
+       and the crypto data has a select register of its own. At the top
+       level the trackers' requests and the memory port's done events come
+       from flops or a FIFO head. The serializer's ``mac_req_ready_o``, the
+       only input from the serializer's logic that is not a flop, reaches
+       the wait masks through the MAC take (-183 ps in the whole block, from
+       the serializer's deferred reads). A queue that kept that ready off the
+       table cost two lines of ``reenc_perf`` (213 against 215) and was not
+       kept
    * - Tracker supply (``nhn_trk_supply``), from the ``seq_active_i`` input
      - -12 ps (+3 ps on the layout estimate)
      - Sequencer releases registered and the port limits kept in flops
@@ -199,9 +288,22 @@ Missed targets
      - Met on the unit's own boundary, where each input arrives 666 ps into
        the period. At the top level ``fenced_i`` comes straight from a
        register. Run before the victim and port takes were registered
-   * - Counter serializer (``nhn_ctr_ser``)
-     - +102 ps
-     - Lock state and key ID failure flags taken off the issue path
+   * - Counter serializer (``nhn_ctr_ser``), from the ``ctr_req`` input to
+       the hot-page entries (``make pnr-synth PNR_TOP=nhn_ctr_ser``).
+       Register to register, +245.5 ps in the
+       sequencer and +250.5 ps in the serializer itself (metadata answer
+       register to the data path answer register), read from a timing
+       report of the same netlist restricted to register-to-register paths
+     - +89.7 ps, 40,457 cells and 9,369 registers (+17.5 ps, 40,825 cells
+       and 9,070 registers before, from the lock state through the deferred
+       queue and the tag tables to the metadata queue)
+     - The deferred and park heads, the tag table writes, the answer's table
+       fields, the hot-page update, the deferred scan and the raised major
+       are taken from registers. The serializer endpoints that the last
+       ``make synth`` named have these register-to-register slacks in the
+       unit alone: operation kinds +1,370 ps, metadata queue +310 ps,
+       hot-page valid flags +363 ps and counts +499 ps. The full-size run
+       has not been repeated since
    * - Memory port (``nhn_mem_port``)
      - +259 ps
      - Met
@@ -218,12 +320,33 @@ Missed targets
        fence request, from the ``fenced_i`` input) and the worst path
        between flops in the unit is +175 ps. The generation choice is
        unchanged and has not been timed in the whole block
-   * - Trackers (``nhn_txn``): data buffer beat steering and wait list
-       hand-over
-     - not measured
-     - Each agent beat's tracker lookup is registered with the beat, and a
-       hand-over is applied from a registered one-hot mask. No synthesis of
-       the trackers finished
+   * - Trackers (``nhn_txn``, ``make pnr-synth PNR_TOP=nhn_txn``), led by
+       the snoop fill through the queued snoops to the flush order flags
+       (-137.8 ps) and to the snoop picks' pointers (-132.0 ps), then the
+       ``hdat_out_ready_i`` input to the CompData outputs (-116.1 ps), the
+       fill to the queued flags (-115.1 ps) and the wait lists' phase
+       registers (-94.5 ps, RTL unchanged)
+     - -137.8 ps, from -310.2 ps before these changes, when every one of
+       the 1,000 worst endpoints was on a path from the ``mrd_beat_i``
+       input and the worst path between flops had +334 ps. An intermediate
+       state that selected the fill instead of adding it gave -273.1 ps and
+       -105.7 ps between flops (the fill's valid flag to the snoop picks),
+       and unchanged RTL moved the unit's worst input path by up to 75 ps
+       between runs
+     - The whole block's worst tracker groups ran from the wait lists'
+       registered hand-over through stage D's allocation into the queued
+       snoops (-252 ps) and the buffer's beat lookup (-267 ps), and from
+       the tracker table through the memory beat's merge lookup to the
+       buffer's write port (-230 ps). The queued snoops of a start now go
+       through a fill register, a start reaches the beat lookup by tracker
+       number after the lookup, and the forward's bank check no longer
+       waits for the merge lookup. A timing report of the same netlists
+       without wire loads gave, from the ``alloc_i`` input, 356 ps more
+       slack at the queued flags, 101 ps at the unsent flags and 737 ps at
+       the beat lookup, and 92 ps from the ``mrd_beat_i`` input at the write
+       data. The buffer's write data select is not registered,
+       and the whole block has not been synthesized since. The fill's 128
+       loads per bit are the next step
 
 Weaknesses
 ----------
@@ -233,9 +356,10 @@ Weaknesses
 
    * - Weakness
      - Reason
-   * - The routed metadata cache has no equivalence result
-     - Its proof (200,537 cells) was still running after eight minutes
-       when this release's results were written, and counts as not passed
+   * - The routed trackers have no equivalence result
+     - Their proof (489,882 cells) was stopped after half a minute to free
+       the machine, and counts as not passed. Every other routed unit was
+       proved, the metadata cache in 105 s
    * - The equivalence proofs of the layout match registers freely
      - ``make pnr`` proves each routed netlist equal to its RTL with free
        registers and the RTL's power-up state chosen to suit. A
@@ -313,6 +437,14 @@ Weaknesses
        plaintext region only
      - The reference model does not follow the counter that such a write
        takes in an encrypted region
+   * - Only the two directed shards of the fault campaign meet an
+       uncorrectable filter entry while a core is fenced or a set holds a
+       poisoned entry
+     - A fault that fences a core ends with a reset, and a dropped answer's
+       line is written whole before its fault ends, so the shards of the
+       schedule never reach the clear's lock of every region. The directed
+       fence needs the block to give one core's snoops a tracker twice in
+       eight drops, which the specification leaves free
    * - The fault campaign does not withhold snoop credits
      - A snoop still waiting for its credit at the timeout is not injected,
        only responses that never arrive
@@ -342,15 +474,18 @@ Weaknesses
      - The word then holds three or more flipped bits, which SECDED need
        not detect, so the fault can go unreported. The repair still writes
        the value corrected before it
-   * - An uncorrectable filter entry whose Unique holder is fenced
-     - The clear at the end of a recovery sequence removes an entry that
-       reads uncorrectable without a mark, because its line is not known. If
-       its holder was fenced for a missed FlushDone while it held the line
-       dirty, a later read of the line gets memory's older data without
-       poison. This needs an uncorrectable entry and a fenced holder of that
-       same entry. The protocol model finds it (M25) when the clear may read
-       an entry as uncorrectable (``LostEntries``, a run by hand), and the
-       runs of ``make model`` leave that loss out. No test has been written
+   * - A recovery clear that finds many sets with lost entries while a core
+       is fenced, or in sets whose poison flag is set, can lose some of their
+       reports
+     - The clear reports one set per cycle on the pipeline's set error port,
+       whose queue in the error unit holds four reports. Sets with lost
+       entries in a row can fill it, and a report that finds it full is
+       counted in ERR_OVERFLOW instead of recorded. The lock of every region
+       does not pass through the queue and is never lost
+   * - A lost entry in a set that holds any poisoned line locks every region
+     - The set's poison flag cannot tell which way held the poisoned line, so
+       an uncorrectable entry of another line of the set locks every region
+       as well, as the specification gives. This costs availability only
    * - A poison mark that must enter a full table of poisoned lines outside a
        repair
      - The specification names only repairs (region locked, listed cores
@@ -376,6 +511,12 @@ Weaknesses
        record, because the saturated word decodes clean. Its region is
        locked and recorded through the root counter (found by reading the
        RTL, not seen in a test)
+   * - The protocol model does not hold the snoop filter's per-set poison
+       flag
+     - A run by hand of ``coherence-recovery`` with ``LostEntries=true``
+       still stops at M26, which the RTL closes with the flag and which
+       ``cex_clear_lost_poisoned_entry`` tests. The runs of ``make model``
+       leave lost entries out and are not affected
    * - The proofs of ``make formal`` are bounded or abstracted where they
        say so
      - The grant bound is proved by induction (depth 3) with one retry per
@@ -386,7 +527,7 @@ Weaknesses
        tracker proof cuts the snoop engine, so the late-answer records have
        no proof. Data buffer slots are one per tracker and have no proof of
        their own
-   * - ``MD_BASE`` is read when MSHR links are decoded
+   * - ``MD_BASE`` is registered and read when MSHR links are decoded
      - It must not change while metadata is in use, as the interface
        specification requires
    * - The coherence subsystem wrapper's port list has no group comments

@@ -40,6 +40,16 @@ delay of 666 ps (30% of the period) and a minimum delay of 40 ps (inputs) or
 0 ps (outputs). Setup has 60 ps of clock uncertainty for jitter and the skew
 of the tree. Hold has 20 ps, because launch and capture share one clock edge.
 
+From clock tree synthesis on, the ports are timed against a virtual clock
+(``clk_io``) with a source latency of 100 ps. The flops that drive and take
+a unit's ports sit on the same clock tree as the unit's own flops, so they
+see the clock after an insertion delay too. Against an ideal port clock,
+each input would launch a whole tree ahead of the flops it feeds, and the
+hold repair ran out of buffers on units with many inputs (the crypto
+interface stopped at -80.9 ps at WC). The 100 ps is below the insertion
+delay of every unit laid out (about 90 to 570 ps). Before placement every
+clock is ideal, so ``make synth`` is unchanged.
+
 The reset is released through a synchronizer, so the path from the reset
 input is false. Before placement the synchronized reset is one unbuffered
 net, so the recovery and removal checks of the registers' reset pins are left
@@ -65,14 +75,22 @@ Results
 -------
 
 The whole block at the layout size is far past the 40,000 cells up to which
-the requirements lay a block out whole (the metadata cache alone has 131,547
-cells after synthesis), so it is laid out unit by unit, starting with the
-units that hold the RAM macros. Each row gives what ``make pnr
-PNR_TOP=<unit>`` measured. Slacks are the worst of each corner in ps, cells
-are standard cells after layout, and a unit not listed was not laid out.
-These runs were made before the latest changes to the shared package (a
-seventh error source and wider tracker generations), the metadata cache and
-the request pipeline were merged, and they were not rerun.
+the requirements lay a block out whole (665,935 cells after synthesis), so
+it is laid out unit by unit. Each row gives what ``make pnr
+PNR_TOP=<unit>`` measured. Slacks are the worst of each corner in ps and
+cells are standard cells after layout. The pins of every unit take every
+track, and the crypto interface and the registers, whose dies are set by
+their pin count, were run with ``CORE_UTILIZATION=30`` on the make command
+line instead of 40.
+
+The first group was run on this release's final constraints and on its
+RTL after the common encoder change (the metadata cache and the region
+state block on the final RTL, the others before the last changes of the
+metadata cache, the trackers and the region state block, which they do not
+contain). The second group was run earlier in the
+release, on the constraints with an ideal port clock and on the RTL before
+the common priority encoder and arbiter were rebuilt in two levels, and was
+not run again.
 
 .. list-table::
    :header-rows: 1
@@ -85,35 +103,163 @@ the request pipeline were merged, and they were not rerun.
      - BC hold
      - Unrouted nets, router violations
      - Equivalence
-   * - ``nhn_sf``
-     - 23,251 (12)
-     - 69.66
-     - 35.95
-     - 491.79
-     - 1.04
-     - 0, 0
-     - proved
+     - Result
    * - ``nhn_md``
-     - 200,537 (5)
-     - -60.82
-     - 22.89
-     - 694.37
-     - 12.25
-     - 0, 0
-     - not finished
-   * - ``nhn_err_unit``
-     - 15,782 (0)
-     - 533.23
-     - 59.11
-     - 1,034.70
-     - 17.93
+     - 190,427 (5)
+     - 280.97
+     - 29.23
+     - 892.66
+     - 10.52
      - 0, 0
      - proved
+     - passed
+   * - ``nhn_sf``
+     - 18,427 (12)
+     - 178.73
+     - 41.14
+     - 575.68
+     - 13.25
+     - 0, 0
+     - proved
+     - passed
+   * - ``nhn_ctr_ser``
+     - 48,215 (0)
+     - 177.00
+     - 39.02
+     - 513.83
+     - 14.54
+     - 0, 0
+     - proved
+     - passed
+   * - ``nhn_req_pipe``
+     - 36,272 (0)
+     - 71.46
+     - 19.01
+     - 462.45
+     - 10.27
+     - 0, 0
+     - proved
+     - passed
+   * - ``nhn_cry_if``
+     - 13,931 (0)
+     - 687.73
+     - 21.19
+     - 759.83
+     - 10.15
+     - 0, 0
+     - proved
+     - passed
+   * - ``nhn_mp_state``
+     - 35,838 (0)
+     - 235.71
+     - 40.64
+     - 539.13
+     - 18.66
+     - 0, 0
+     - proved
+     - passed
+   * - ``nhn_mp_data``
+     - 190,907 (18)
+     - -23.20
+     - -0.49
+     - 443.67
+     - 17.87
+     - 0, 0
+     - proved
+     - failed
+   * - ``nhn_port``
+     - 13,178 (0)
+     - 662.19
+     - 56.15
+     - 750.31
+     - 16.98
+     - 0, 0
+     - proved
+     - passed (earlier)
+   * - ``nhn_trk_supply``
+     - 5,036 (0)
+     - 158.52
+     - 33.19
+     - 586.52
+     - 12.96
+     - 0, 0
+     - proved
+     - passed (earlier)
+   * - ``nhn_mem_port``
+     - 27,233 (0)
+     - 617.07
+     - 54.55
+     - 726.14
+     - 13.78
+     - 0, 0
+     - proved
+     - passed (earlier)
+   * - ``nhn_err_unit``
+     - 17,499 (0)
+     - 482.72
+     - 62.73
+     - 1,027.48
+     - 18.16
+     - 0, 0
+     - proved
+     - passed (earlier)
+   * - ``nhn_regs``
+     - 6,951 (0)
+     - 589.39
+     - 34.93
+     - 708.71
+     - 22.69
+     - 0, 0
+     - proved
+     - passed (earlier)
+   * - ``nhn_evt_ctr``
+     - 5,683 (0)
+     - 340.61
+     - 66.37
+     - 588.00
+     - 25.94
+     - 0, 0
+     - proved
+     - passed (earlier)
+   * - ``nhn_region_init``
+     - 3,373 (0)
+     - 652.61
+     - 31.01
+     - 740.16
+     - 20.23
+     - 0, 0
+     - proved
+     - passed (earlier)
+   * - ``nhn_recovery``
+     - 430 (0)
+     - 444.51
+     - 17.15
+     - 754.96
+     - 13.64
+     - 0, 0
+     - proved
+     - passed (earlier)
+   * - ``nhn_txn``
+     - 489,882 (8)
+     - -281.47
+     - -378.72
+     - 259.48
+     - -237.28
+     - 0, 0
+     - stopped
+     - failed (earlier)
 
-The metadata cache misses setup at WC on one endpoint, its ``idle_o`` output,
-so its layout does not pass. The known-issues list gives the reason. Its
-equivalence proof had run for over eight minutes without an answer when
-these results were written, so it is open.
+The trackers (``nhn_txn``, 260,258 cells after synthesis) were laid out once,
+on the ideal port clock. Clock tree synthesis built a tree with 240 to 570 ps
+of insertion delay, and the hold repair against the ports added about
+230,000 cells, which cost setup and still left hold at -378.7 ps. The worst
+setup path ran from the memory beat input ``mrd_beat_i`` straight to the
+CompData output ``hdat_out_o``, a path through the unit with only 40% of the
+cycle between its port delays. The flow took 51 minutes, and its
+equivalence proof was stopped after half a minute to free the machine. The
+data path (``nhn_mp_data``) misses setup by 23.2 ps and hold by 0.5 ps at WC
+in its one run. The top-level glue (``nhn_top``, ``nhn_coh_sub``,
+``nhn_mp_sub`` and the reset synchronizer) has not been laid out.
 
 The equivalence checker proves each routed netlist against the RTL with the
 registers matched freely and the RTL's power-up state chosen to suit, which

@@ -74,6 +74,16 @@ searches took 429 s. ``coherence-three`` and ``coherence-recovery`` spend
 108 s and 64 s of their searches in the liveness check, which runs on one
 thread.
 
+``LostEntries`` is set only in runs by hand, which are not part of
+``make model``. With the constants of ``coherence-recovery`` and
+``LostEntries=true`` the search stops at M26 after 704,195 states in 31 s.
+In a copy of that model whose snoop timeouts fire only for fenced and mute
+cores, so that the one timeout of the budget is a missed FlushDone, the
+search found no error in 891,368 states in 119 s and reached every cover
+point, and the same copy without the lockdown of R29 stops at M25 after
+81,037 states in 3 s. Each of these checkers took about 85 to 95 s to build,
+on two threads on the shared machine.
+
 Both models end every run after a fixed number of requests. A run that ends
 with nothing outstanding may step forever, and rumur's deadlock check then
 flags every other state that has no step that changes it. This is the
@@ -140,7 +150,8 @@ Faults are nondeterministic events, each run with a budget:
   In the runs of ``make model`` an uncorrectable entry keeps its contents.
   With ``LostEntries`` set, the clear can also read a valid entry of the set
   as uncorrectable, and it removes that entry and its poison flag without a
-  mark.
+  mark. While a core is fenced, such a clear locks every line's region
+  before the replay.
 - Software can initialize a region. Each line is a region of its own, so
   the other line keeps running. Requests to the initializing line are
   refused, the purge waits until the line has no transaction, then
@@ -201,7 +212,9 @@ groups of its faults (``CoverTimeouts``, ``CoverLate``, ``CoverInit``,
        is on its way
    * - ``coherence-recovery``
      - a missed FlushDone fences a core, and the clear finds an entry whose
-       Unique holder is fenced (M24)
+       Unique holder is fenced (M24). With ``LostEntries`` set, also that an
+       uncorrectable entry at the clear locks every region after such a
+       fence (M25)
 
 What the message model leaves out:
 
@@ -473,13 +486,31 @@ which of them fail today.
      - C1 holds A in M. C0 ReadOnce A finds A's entry uncorrectable and is
        suspended. C1 never takes its SnpFlushAll and is fenced. The clear
        reads A's entry as uncorrectable
-     - open. The clear removes A's entry without a mark, so the replayed
-       ReadOnce gets memory's older line without poison. Found by a run of
-       ``coherence-recovery`` with ``LostEntries=true`` (run by hand, not
-       part of ``make model``). The same happens when the entry is found by
-       a request to another line of its set
-     - none yet
-     - none yet
+     - the clear removes A's entry without a mark, but because a core is
+       fenced it locks down every region before the replay, so the replayed
+       ReadOnce and every later read get poison instead of memory's older
+       line. Found by a run of ``coherence-recovery`` with
+       ``LostEntries=true`` (run by hand, not part of ``make model``). The
+       same happens when the entry is found by a request to another line of
+       its set
+     - R29
+     - ``cex_clear_lost_fenced_holder``
+   * - M26
+     - C1 holds A in M. C0 ReadShared A, and C1's SnpData for the
+       SnpShared comes after the timeout (the test delays both answers), so
+       A is poisoned and C1 keeps it in S while memory holds the older
+       line. A's entry reads uncorrectable at C0's next request,
+       which starts a recovery. C1 evicts A in the flush, and no core is
+       fenced
+     - the clear removes A's entry with its poison flag, but the filter
+       keeps one flag per set outside the RAM's code words that tells
+       whether the set held a poisoned entry when last written, so the
+       clear locks down every region before the replay and the replayed
+       read gets poison. Found by a run of ``coherence-recovery`` with
+       ``LostEntries=true`` (run by hand) once M25 was resolved. The model
+       does not hold the per-set flag yet, so that run still stops at M26
+     - R29 (the per-set flag)
+     - ``cex_clear_lost_poisoned_entry``, ``cex_clear_lost_beside_poisoned``
 
 .. list-table:: Pipeline model
    :header-rows: 1
@@ -693,10 +724,14 @@ of the model. Those reverts were run by hand and are not part of
        every line whose entry is poisoned or lists a fenced core as its
        Unique holder, with the fences in effect when it starts, and removes
        every other entry, a Shared entry that lists a fenced core included.
-       An entry that reads uncorrectable is removed without a mark (M25).
-       The specification gives the rule in Recovery from an uncorrectable
-       filter entry and Fenced cores.
-     - ``coherence-recovery`` (M24)
+       An entry that reads uncorrectable is removed without a mark, and
+       when any core is fenced every region locks down before the replay,
+       because that entry may have listed the fenced core as holder of a
+       dirty line (M25). The specification gives the rule in Recovery from
+       an uncorrectable filter entry and Fenced cores.
+     - ``coherence-recovery`` (M24), and the lockdown in
+       ``coherence-recovery`` with ``LostEntries`` and snoop timeouts
+       limited to fenced cores (M25)
    * - R30
      - A memory read that serves a request of the core that the entry
        listed as Unique holder at the decision gets poison while that core

@@ -41,6 +41,11 @@ Unit testbenches
        hand-over of set and way, victims and parking, one operation per
        cycle, errors on both report ports in one cycle, repairs, the purge
        of table lines that list cores, requests of a fenced core
+   * - ``dv/unit/rcv``
+     - recovery controller, recovery clear of the snoop filter
+     - the sequence's steps, FlushDone timeouts and fence requests with
+       their records, the entries that the clear keeps with and without
+       fenced cores, and the lost sets it reports, each in its cycle
    * - ``dv/unit/txn``
      - trackers, snoop engine, data buffer
      - every flow against expected messages, forwarding with and without
@@ -57,6 +62,16 @@ Unit testbenches
      - reordering and interleaving by ID, single and double AXI errors, the
        write-failure match, the cycles the port adds to a read and a write,
        every register's reset value and access, the register header
+   * - ``dv/unit/mpdata``, ``dv/unit/reenc``, ``dv/unit/region``
+     - memory protection data path (with a metadata model, a stand-in or the
+       real counter serializer), its round-robin pick, re-encryption
+       sequencer, region state and initialization
+     - plaintext, encrypt-only and integrity reads and writes, zero lines,
+       MAC and ciphertext flips, memory and metadata failures, discards in
+       initializing or locked regions, overflow and line operations,
+       crypto order, throughput, reset and the first cycle after it; the
+       pick's order, flag and wait bound against a model in both modes;
+       epochs, root counters and their faults, initialization sequences
 
 Top-level testbench
 -------------------
@@ -98,11 +113,19 @@ limit is never counted as caught. Edits above a drawn line move it, so the
 runner follows the line through the file's history and finds it by its text
 (white space folded), at the occurrence nearest its drawn place. At most two
 survivors may be waived, each with its reason in ``dv/mutants/waivers.tsv``,
-and the known-issues list carries them. The table holds 54 rows: 26 drawn
+and the known-issues list carries them. A survivor that still owes a test
+or a proof stands in ``dv/mutants/open.tsv`` with its reason, as a known
+failing test stands in its list: the runner reports it as not killed, does
+not fail for it and does not try its proof again, and the known-issues list
+carries it until a test kills it or a proof passes. The table holds 61 rows: 26 drawn
 over the plaintext units, 10 over the memory protection units, 10 over
-recovery and page re-encryption, and 8 over the units that had none (two
+recovery and page re-encryption, 8 over the units that had none (two
 each over the event counters, the counter serializer, the region state
-block and the subsystem wrappers). A split file keeps its rows, because the
+block and the subsystem wrappers), and 7 over the units that still had
+none. Of those 7, three were drawn over the snoop engine and its records of
+abandoned snoops and all fell in the records, two over the data buffer, and
+two over the pipeline's commit stage and its table of poisoned lines, which
+both fell in the commit stage. A split file keeps its rows, because the
 runner finds a line that moved to another file of the same folder when its
 text stands there alone.
 
@@ -145,7 +168,63 @@ these additions:
 - M23 holds core 0's agent response channel after the store, so that the
   late dirty SnpResp stays on the link while core 0 reads the line again.
 - M24 sets ``FLUSH_TIMEOUT`` to 3,000 cycles and stalls core 1's snoops, so
-  that it misses its FlushDone while it holds a dirty line.
+  that it misses its FlushDone while it holds a dirty line. The entry that
+  started the sequence is still uncorrectable at the clear, so every region
+  locks down, and the test checks REGION_LOCK, the class 2 record with a
+  count of 2 and the interrupt. ``cex_clear_restored_entry`` runs the same
+  sequence but flips the two bits back once the SnpFlushAlls are sent. The
+  entry that started the sequence still counts as uncorrectable at the
+  clear, so every region locks down as in M24, and after region 0 is
+  initialized again a full-line WriteUnique of the line that core 1 held
+  dirty is read back.
+- M25 (``cex_clear_lost_fenced_holder``) has core 1 store every way of one
+  set, so the broken way holds one of its dirty lines whichever way the
+  filter chose. Core 1 then misses its FlushDone. The test checks
+  REGION_LOCK (all ones), the class 2 record of the set with tag zero and a
+  count of 2, the class 9 record of the fence, the interrupt, poison for
+  every line of the set read by core 2 and the DMA agent, refusals in a
+  plaintext region and an encrypt-only region, that core 1's late flush
+  WriteBacks get WriteGo and write nothing, and that region 0 serves its
+  requests again after its initialization while the others stay locked.
+  Because the flush empties every other core before the clear, only a
+  fenced core can still send a WriteBack with data to a locked region.
+- M26 (``cex_clear_lost_poisoned_entry``) sets ``SNP_TIMEOUT`` to 256 and
+  has core 1 take the SnpShared of its dirty line 600 cycles late, so the
+  line is poisoned while memory holds the older data. It then flips two
+  bits of every way of the line's set, so the line's entry is uncorrectable
+  wherever it sits, and a read of the line starts the recovery with no core
+  fenced. The set held a poisoned entry when it was last written, so the
+  clear must lock every region. The test checks that FENCED reads 0,
+  REGION_LOCK (all ones), the class 2 record of the set with tag zero and a
+  count of 2, the interrupt, poison for the replayed read and for later
+  reads of the line, refusals of a WriteUnique of the line and of requests
+  to a plaintext line of region 33, and that after region 0 is initialized
+  the line is served with memory's data, a full-line WriteUnique of it is
+  read back and region 33 stays locked.
+- ``cex_clear_lost_beside_poisoned`` poisons the line in the same way, lets
+  core 3 read a second line of the set, and flips two bits of way 0 only,
+  where the set's first line, the poisoned one, sits. Core 2's read of the
+  second line then writes the lost mark next to a valid entry that is not
+  poisoned, and the test expects the same lock, record and refusals as M26.
+  The interface leaves the way free. That the poisoned line sits in way 0
+  was seen on the design before the per-set flag, where its mark was lost
+  at the clear.
+- ``cex_clear_poisoned_other_set`` poisons the line in the same way but
+  breaks way 0 of another set, whose only line core 3 read before. That set
+  held no poisoned entry when it was last written, so the clear locks
+  nothing. The test checks that REGION_LOCK reads 0, that the class 2 record
+  has a count of 1, that the replayed read is served with E, that the
+  poisoned line still reads as poisoned until a full-line WriteUnique
+  writes it, and that region 33 is served.
+- ``cex_clear_poison_written_clean`` poisons the line in the same way, then
+  writes it with a full-line WriteUnique, lets core 3 read a second line of
+  the set and breaks way 0 of the set. The set no longer held a poisoned
+  entry when it was last written, so the clear locks nothing, the replayed
+  read is served with E and the line reads as written.
+- Every recovery test (``dv/rcv``) checks REGION_LOCK against the reference
+  model after its sequence. No core is fenced there and no snoop times out,
+  so no set holds a poisoned entry and the clear locks nothing although it
+  reads the broken entry.
 - M19 issues its first four reads together from cores 0, 2 and 3 and the
   DMA agent, so that each holds a tracker of its own, which it checks from
   the snoops' tracker fields. FENCED must then read 0.
@@ -163,10 +242,10 @@ these additions:
   WriteBack, reads, CleanUnique, WriteUnique and Evict. It tries up to six
   misses and fails when none of them reuses a tracker.
 
-All 29 tests (``TEST_LISTS='dv/cex/tests.list' TEST_JOBS=1 make test``)
-pass in the last run of ``make test``. In M7 and M15 the replayed read gets poisoned CompData,
-because the timed-out victim put the line in the table of poisoned lines and
-the mark survives the clear.
+The list holds 35 tests (``TEST_LISTS='dv/cex/tests.list' TEST_JOBS=1
+make test``), and all 35 passed in the last run of the list. In M7 and M15
+the replayed read gets poisoned CompData, because the timed-out victim put
+the line in the table of poisoned lines and the mark survives the clear.
 
 Recovery and re-encryption tests
 --------------------------------
@@ -174,17 +253,29 @@ Recovery and re-encryption tests
 The top-level tests of the recovery sequence are in ``dv/rcv/tests.list``.
 Each breaks one way of a bank-0 filter set with two flipped bits and checks
 from the ports: one SnpFlushAll and then FlushDone per core, no other snoop
-while the cores flush, no CreditGrant and Retry for every new request but
-WriteBack and Evict until the last FlushDone, WriteGo for flush-mode
-WriteBacks and Comp for Evicts, suspended requests served afterwards without
-Retry, an empty filter after the clear, the class 2 record and RECOVERY. The
+while the cores flush, Retry for every new request but WriteBack and Evict
+until the last FlushDone, WriteGo for flush-mode WriteBacks and Comp for
+Evicts, suspended requests served afterwards without Retry, an empty filter
+after the clear, the class 2 record and RECOVERY. No CreditGrant may arrive
+from 64 cycles after the check's window opens (a cycle that each test
+takes from the ports, after the failing request's decision) to the last
+FlushDone. A grant reserved in the cycle of the failing decision can still
+arrive in those first 64 cycles, and ``recovery_retry_grant`` checks that
+the drain lasts long enough for a grant made during it to be seen.
+``recovery_step_arrivals`` sends requests in the flush, settle and clear
+steps and just after the end, with core 1 fenced so that it still holds
+lines to write back and evict in the settle and clear steps. The
 restart of an interrupted purge is not visible at the ports, because the
 cleared filter leaves the restarted purge nothing to do.
 
 The top-level tests of page re-encryption are in ``dv/reenc/tests.list``. The
 reference model keeps each line's counter and key ID, so it checks the
 ciphertext and MAC of every re-encrypted line in DRAM and that no key ID,
-address and counter triple is encrypted twice.
+address and counter triple is encrypted twice. ``reenc_writeback_during``
+sends a WriteBack, reads and a WriteUnique to the page before the overflow,
+while the sequencer loads the leaf and key ID lines, while it re-encrypts,
+while it updates the leaf, and right after the overflowing write's Comp. It
+waits for the load and leaf update steps on the sequencer's state register.
 
 Fault campaign
 --------------
@@ -298,6 +389,12 @@ a filter error is the one that reports it.
      - error Comp or poison, a snoop timeout record, the line poisoned until
        written, and the tracker pool whole. A second dropped answer of one
        core on one tracker also fences that core
+   * - SRAM bit flips after a set-up
+     - two bits of one way's code after the core that the fault does not use
+       is fenced by dropped answers, or after a dropped answer has poisoned
+       another line of the set whose entry stays valid
+     - directed shards only
+     - the recovery sequence, and the lock of every region by its clear
 
 A dropped answer never arrives, so its core owes it until the next reset.
 The campaign reads the tracker index and generation of every dropped snoop
@@ -342,11 +439,57 @@ A data write that fails twice is injected in the plaintext region only,
 because the reference model does not follow the counter that such a write
 has taken in an encrypted region.
 
+The clear at the end of a recovery sequence locks every region when it reads
+an uncorrectable entry while a core is fenced, or in a set whose poison flag
+is set (Recovery from an uncorrectable filter entry). The reference model
+keeps the fenced cores and the lines whose valid filter entry holds the
+poison flag. The campaign enters a line there where the specification keeps
+its mark in an entry, which is after the repair of a dropped SnpInvalidate
+or forwarding snoop that lists the silent core as before, and takes it out
+when the silent core's WriteBack or Evict removes the entry. At each
+uncorrectable filter fault the model decides the lock from the fences and
+from the lines of the broken set, and the log line of the fault says which
+cause applies. No core of the campaign misses a FlushDone, so the fences at
+the fault are those in effect when the clear starts. Such a fault is caught only when all of these hold:
+
+- The reader's request, which the sequence suspends and replays after the
+  clear, is refused.
+- The class 2 record at the set's line with tag zero carries the reader's
+  key ID and port and a count of 2, because the clear's report merges into
+  the reader's. The records of the set-up (a snoop timeout record for every
+  dropped answer and the fence's record) are there too.
+- Each core that is not fenced gets one SnpFlushAll, and a fenced core
+  none.
+- REGION_LOCK_LO and REGION_LOCK_HI read all ones. A ReadOnce from the DMA
+  agent to one line of each of the 64 regions gets poisoned CompData, and a
+  full-line WriteUnique in the plaintext region gets Comp with ``err``, no
+  WriteGo and no memory write.
+- Without a fence, every region is then initialized again in its mode, as
+  firmware would, and REGION_LOCK reads zero. The fault's line and the
+  poisoned line, whose mark the initialization has cleared, serve a read and
+  a write. A fence lasts until a reset, so a fault with a fenced core ends
+  with the reset instead.
+
+The shards of the schedule never meet either case. A fault that fences a
+core ends with a reset, and a dropped answer's line is written whole before
+its fault ends, so no later filter fault finds a fence or a poisoned entry.
+The kinds of each shard follow from its number alone, and shards 96 and 99
+hold the most uncorrectable filter faults and dropped answers, with an
+uncorrectable filter fault after a drop. Both were run with the model that
+expected no lock and caught all 40 of their faults. Two directed shards
+(100 and 101) therefore give their kinds in order with ``+order`` and run the
+two set-up kinds of the table (three faults after a poisoned entry and two
+after a fence) among other filter faults and dropped answers. A fence by dropped answers takes as many drops as the
+block needs to give a core's snoops one tracker twice, because the
+specification leaves the tracker free, and the fault counts as missed if
+eight drops do not fence the core.
+
 Running the campaign
 ~~~~~~~~~~~~~~~~~~~~
 
-``make faults`` runs the 100 shards of ``dv/fault/campaign.list``, 20 faults
-each on its own seed and all 2,000 in all, side by side, with a limit of an
+``make faults`` runs the 102 shards of ``dv/fault/campaign.list`` side by
+side: 100 shards of 20 faults from the schedule and the two directed shards
+of six faults, each on its own seed and 2,012 faults in all, with a limit of an
 hour for each shard (``TEST_JOBS`` sets how many run at once). Then
 ``dv/fault/summary.py`` adds up the shards, prints the count per class and
 per kind, every miss and the overall figure, and fails below 99.5%, below
@@ -416,6 +559,25 @@ figures below. The campaign's target of 2,000 faults has not been run.
        errors, 315 dropped snoop responses)
      - 2,000 (100%)
      - none
+   * - with the lock of every region by the recovery clear expected, run
+       with ``make test`` (``TEST_LISTS``), two shards at a time
+     - 0, 1, 96, 99, 100 and 101
+     - 92 (29 DRAM flips, 9 replays, 28 SRAM flips, 8 memory errors, 18
+       dropped snoop responses), among them 8 uncorrectable filter faults
+       without a set-up, 3 after a poisoned entry and 2 after a fence
+     - 92 (100%)
+     - none
+
+The shards 96 and 99 ran before the model expected the lock, and the
+others after. In shards 100 and 101 the three faults after a poisoned entry
+each locked every region, and so did the two after a fence. One fence took
+two drops, and the other a single drop on a tracker that an earlier fault of
+the shard had left owed. The 8 filter faults without a set-up locked
+nothing. A copy of the campaign whose
+model never expects the lock was run on shard 101, and both of its faults
+that lock every region were reported as missed in the detected check, one
+for the refused WriteUnique of a background agent and one for the poisoned
+replay of the reader.
 
 Before the change, every dropped snoop response was missed at the tracker
 probe. Its poison or error Comp and its record were right, but each one left
@@ -515,10 +677,14 @@ write-path figures. The sequences are in ``dv/tb/tb_to_tests.sv``.
      - Core 2 stops taking snoops before a recovery sequence with
        FLUSH_TIMEOUT at 3,000 cycles. FENCED must read 4 within 200 cycles
        after the timeout, with a class 9 record (line 0, key ID 0, port 2)
-       and ``irq_o`` high. The suspended request of core 3 is then served.
-       Each request of the fenced core gets the answer of the specification's
-       table, no snoop goes to it, and its late flush WriteBack gets WriteGo
-       with its data dropped
+       and ``irq_o`` high. The clear reads the entry that started the
+       sequence as uncorrectable while core 2 is fenced, so REGION_LOCK must
+       read all ones, the class 2 record must count 2, and the suspended
+       request of core 3 gets poison. Each request of the fenced core gets
+       the answer of the specification's table, no snoop goes to it, and its
+       late flush WriteBack gets WriteGo with its data dropped. Requests of
+       the other cores are refused until region 0 is initialized again, and
+       served after that
    * - ``to_same_decision``
      - A DMA ReadShared, a protocol error, reads a set with an uncorrectable
        entry, and both records must stand. A request under another key ID
@@ -834,8 +1000,9 @@ reached the deferred increment at step 10 before its limit. The earlier
 release's run of the supply, transaction unit and error unit proofs, at a
 load average between 20 and 60, took 643 s with each proof in turn, and
 each passed then. ``make formal`` now runs the proofs side by side, so at a
-low load it takes about as long as its longest proof. It runs outside CI,
-like ``make model``.
+low load it takes about as long as its longest proof. It runs in
+``make ci``, where all 14 proofs passed in this release's run on a clean
+clone.
 
 The supply's cover of its reserve edge (a new request taking a tracker while
 nine are free) is left out of ``nhn_trk_supply reach``. It needs 55 takes

@@ -53,8 +53,9 @@ make ci
 ```
 
 It runs `lint` (Verilator and slang on both shipped sizes), `test` (every
-unit and top-level test), `elab` (synthesis lint), `mutants` and `formal`
-(the proofs). Other targets are `model` (protocol models), `synth`
+unit and top-level test), `elab` (synthesis lint), `mutants`, `formal`
+(the proofs) and `coverage` (line, branch and cover point gate over the
+top-level tests). Other targets are `model` (protocol models), `synth`
 (full-size synthesis and timing of the whole block, flat, in one run),
 `synth-layout` (the whole block at the layout size, for `gate`), `pnr`
 (layout at the reduced size, whole or one unit by `PNR_TOP`), `gate` (the
@@ -110,6 +111,10 @@ Built and tested in this release:
   report for a second fault on an epoch or root counter in its repair cycle
 - a table of 16 poisoned lines outside the filter, so that a lost write or a
   timed-out victim gives poison instead of stale data
+- a recovery clear that locks every region when it finds an entry lost to an
+  uncorrectable error while a core is fenced, or in a set that held a
+  poisoned entry, so that a lost dirty line or poison mark never gives stale
+  data
 - correctable errors corrected and counted without taking error records
 - 29 event counters over APB
 
@@ -128,15 +133,12 @@ weakness.
 | page re-encryption, 60-cycle memory, metadata cached | at most 900 cycles | 790 cycles | `make test` (`reenc_perf`) |
 | page re-encryption after a metadata clean-and-invalidate, from the overflowing increment | at most 900 cycles | 851 cycles | `make test` (`to_reenc_cold`) |
 | reads of other pages during a page re-encryption | at least 70% of normal throughput | 69% (missed; best 70.0% once, see known issues) | `make test` (`reenc_perf`, a known failure) |
-| fault campaign, 2,000 faults | at least 99.5% detected, logged and recovered | 2,000 of 2,000 (100.00%), every class and kind caught, 35 minutes on four jobs, on this release before the last change to a WriteUnique under a lockdown | `make faults` |
+| fault campaign, 2,000 faults | at least 99.5% detected, logged and recovered | 2,000 of 2,000 (100.00%), every class and kind caught, 35 minutes on four jobs, on the previous release. `make faults` was not run again on this release, whose campaign has 2,012 faults (two directed shards for the recovery clear's lock rules); six of its shards, run on this release before its last timing changes, caught 92 of 92 | `make faults` |
 | many snoop answers lost for good | grants and throughput as before the losses | 0.492 lines per cycle before and after 72 lost answers, at most one per core and tracker, and 0.492 from the other three cores after a core is fenced for two lost answers of one tracker | `make test` (`to_lost_snoops_per_tracker`, `to_lost_snoops`) |
 | first credit after reset release | after the 512-cycle clear | 516 cycles | `make test` (`smoke`) |
-| clock at the ASAP7 slow corner, full size | 450 MHz | missed: -320.2 ps on an ideal clock (+2.7 ps on the layout estimate), 719,666 cells, from one flat synthesis of the whole block in about five minutes and 4.4 GiB on eight cores (see known issues) | `make synth` |
-| layout of the snoop filter at the layout size (256 sets, 12 RAM macros), ASAP7 WC and BC | every net routed, no router violation, no negative setup or hold slack at 450 MHz | passed: 23,251 cells, worst setup +69.7 ps (WC), worst hold +1.0 ps (BC), 0 unrouted nets, 0 violations, routed netlist proved equal to the RTL | `make pnr PNR_TOP=nhn_sf` |
-| layout of the error unit | as above | passed: 15,782 cells, worst setup +533.2 ps (WC), worst hold +17.9 ps (BC), 0 unrouted nets, 0 violations, proved equal | `make pnr PNR_TOP=nhn_err_unit` (both layouts run before the latest unit changes were merged, not rerun) |
-| layout of the metadata cache (8 KiB, 5 RAM macros) | as above | missed: 200,537 cells, 0 unrouted nets, 0 violations, hold met, setup -60.8 ps at WC on the unit's `idle_o` output (see known issues) | `make pnr PNR_TOP=nhn_md` |
-| layout of the other units and of the whole block | as above | not run (see known issues) | `make pnr` |
-| smoke test on the netlist from unknown register values | passes, every control output known after reset | passed, every control output known in each of the 302 cycles after reset release, on the netlist of the whole block at the layout size (665,935 cells, 12 minutes) synthesized from the RTL at the start of this release; the later RTL changes were not synthesized at the layout size | `make synth-layout`, `make gate` |
-| RTL line and branch coverage, top-level tests | at least 90% of lines and of branches, every cover point bin | not decided: 94.6% of lines, 91.1% of branches and 65 of 101 bins over 42 of 127 tests, on the design before this release's timeout changes (see `doc/coverage.rst`) | `make coverage` |
+| clock at the ASAP7 slow corner, full size | 450 MHz | missed: -217.1 ps on an ideal clock (+3.6 ps on the layout estimate), 737,709 cells, from one flat synthesis of the whole block in about eight minutes on eight cores; -320.2 ps at the start of this release (see known issues) | `make synth` |
+| layout at the layout size (256 filter sets, 8 KiB metadata cache, RAM macros), unit by unit, ASAP7 WC and BC | every net routed, no router violation, no negative setup or hold slack at 450 MHz, routed netlist proved equal to the RTL | 14 of 16 units passed, every one proved equal: the metadata cache (190,427 cells, 5 macros, worst setup +281.0 ps, worst hold +10.5 ps), the snoop filter (18,427 cells, 12 macros), the counter serializer, the request pipeline, the region state block and the crypto interface on this release's final constraints, and eight smaller units on its earlier ones. Missed: the data path (setup -23.2 ps, hold -0.5 ps at WC) and the trackers (setup -281.5 ps, hold -378.7 ps at WC, one attempt). The top-level glue was not laid out (see `doc/layout.rst` and known issues) | `make pnr PNR_TOP=<unit>` |
+| smoke test on the netlist from unknown register values | passes, every control output known after reset | passed, every control output known in each of the 302 cycles after reset release, on the netlist of the whole block at the layout size (665,935 cells) synthesized from the RTL at the start of the previous release; the RTL of this release was not synthesized at the layout size | `make synth-layout`, `make gate` |
+| RTL line and branch coverage, top-level tests | at least 90% of lines and of branches, every cover point bin | passed: 99.0% of lines, 95.9% of branches, 97 of 97 bins, none excluded, over 161 top-level tests in one build, about 13 minutes on eight cores (see `doc/coverage.rst`) | `make coverage` (in `make ci`) |
 | formal proofs | each property proved, bounded ones with their depth | 14 of 14 passed in CI on eight cores, the longest in 248 s: the grant bound, credit conservation, the tracker pool and the error unit's unique records proved by induction; one active tracker per line to depth 6, serializer order to depth 12 and the error unit's accounting to depth 14; every cover point reached (limits in known issues) | `make formal` |
-| one-line mutants | every row killed or proved equivalent, at most two waived | 48 killed, 4 proved equivalent, 2 waived of 54 | `make mutants` |
+| one-line mutants | every row killed or proved equivalent, at most two waived | missed: 52 killed, 3 proved equivalent, 2 waived and 4 open of 61 rows. The open rows (41, 68, 69, 70) survive their tests and the runner's proofs do not settle them; they stand as known issues in `dv/mutants/open.tsv` (see known issues) | `make mutants` |
