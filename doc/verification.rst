@@ -504,20 +504,19 @@ check that failed, with the first mismatch found. Each shard ends with one
 ``FAULT CLASS`` line per class, one ``FAULT KIND`` line per kind and a
 ``FAULT SHARD`` line with its total.
 
-A shard simulates about 150,000 cycles, which is about a minute and a half
-on an idle core at the simulator's speed on the other top-level tests, so the
-whole campaign needs about 20 minutes on eight cores and stays out of
-``make test``. These times are estimates from the cycle counts, not
-measurements.
+A shard simulates about 150,000 cycles and takes about a minute on one
+core. The whole campaign took 1,929 s with four shards at a time
+(``TEST_JOBS=4 make faults``), so it stays out of ``make test``.
 
 Results
 ~~~~~~~
 
-``make faults`` has not been run to its end. On the machine of this release,
-shared with other jobs at a load average of 110 to 160, a shard took 8 to
-17 minutes, and the simulator restarted most shards from the beginning
-after an internal fault of its own. The shards that finished give the
-figures below. The campaign's target of 2,000 faults has not been run.
+The last full run of ``make faults`` caught 2,012 of 2,012 faults
+(100.00%), every class and every one of the 34 kinds, with no miss. It ran
+on the state of this release before its last timing changes of the region
+state block, the data path and the trackers, at a load average of 5 to 20
+on eight cores. Earlier runs, and the shards run alone while the campaign
+grew, are listed below.
 
 .. list-table:: Shards of ``make faults`` that finished
    :header-rows: 1
@@ -566,6 +565,13 @@ figures below. The campaign's target of 2,000 faults has not been run.
        dropped snoop responses), among them 8 uncorrectable filter faults
        without a set-up, 3 after a poisoned entry and 2 after a fence
      - 92 (100%)
+     - none
+   * - the same, the whole campaign (``make faults``, four shards at a
+       time)
+     - 0 to 101
+     - 2,012 (600 DRAM flips, 280 replays, 534 SRAM flips, 280 memory
+       errors, 318 dropped snoop responses)
+     - 2,012 (100%)
      - none
 
 The shards 96 and 99 ran before the model expected the lock, and the
