@@ -38,6 +38,22 @@ and counts it apart.
    * - ``to_wb_int_throughput``
      - Encrypted WriteBacks from four cores in an integrity region reach
        0.158 lines per cycle against 0.30 (see Missed targets)
+   * - ``meet_two_overflows``
+     - With two pages overflowing together, the second page's sequence reads
+       its first line 9 cycles after the first page's overflowing write
+       reaches memory and 52 cycles before that write's response, so the two
+       pages are re-encrypted at once for 52 cycles. The data, counters and
+       MACs of both pages are right
+   * - ``meet_init_start_ignored``
+     - A REGION_INIT write that starts nothing (START while an initialization
+       runs, or mode 3) still changes the REGION and MODE fields that
+       REGION_INIT reads back. No second initialization starts, and the
+       region keeps its epoch and mode
+   * - ``meet_lock_wu_inflight``
+     - Seven WriteUniques in flight when a tree MAC failure locks their
+       integrity region get Comp with ``err`` although memory took their
+       data write, four of them with their write response 125 to 149 cycles
+       before REGION_LOCK showed the lock
    * - Mutant 30 (``nhn_trk_table.sv``, CompData of a timed-out tracker),
        waived
      - No test kills it. It only changes the CompData fields of a tracker

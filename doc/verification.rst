@@ -892,6 +892,84 @@ run measured the figures below.
      - 0.096 lines per cycle
      - ``make test`` (``perf_wu_stream_int``)
 
+Meeting-point tests
+-------------------
+
+The tests in ``dv/meet/tests.list`` check outcomes that the interface
+specification gives where two requests meet on one tracker, page, region or
+sequence and no other top-level test checks them. The sequences are in
+``dv/tb/tb_meet_tests.sv``. The list's file list defines ``NHN_MEET_TESTS``,
+which adds the module to the top-level testbench, so the other lists build
+without it. You can run the list alone with ``TEST_LISTS='dv/meet/tests.list'
+TEST_JOBS=2 make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Stimulus and check
+   * - ``meet_wb_no_tracker``
+     - The DMA agent's ReadOnce waits for a snoop that core 0 stalls, and
+       cores 1 to 3 hold the other 55 port trackers with reads whose CompAcks
+       they keep, until three reads are answered Retry. Exactly 55 reads
+       must get trackers. Core 0 then sends a WriteBack and, behind it, an
+       Evict. Neither may be answered within 300 cycles. Once core 0 answers
+       its snoop, one tracker frees, and the WriteBack's WriteGo and the
+       Evict's Comp must both come before the first CreditGrant. Core 0 must
+       never get Retry, the WriteBack's data must reach memory, and every
+       Retry must get its CreditGrant once the CompAcks go
+   * - ``meet_two_overflows``
+     - Two lines, on a page of an integrity region and a page of an
+       encrypt-only region with five other written lines each, are driven to
+       minor 127 and then written together by the DMA and debug ports. From
+       the AXI port, each page's sequence runs from its first read of the page's
+       other lines to the write response of its overflowing line, and the two
+       windows must not overlap. Each page must be read five times, take
+       major 1 with the model's ciphertext and MACs, and read back
+   * - ``meet_init_clean_overlap``
+     - A metadata clean-and-invalidate is started and region 6 is initialized
+       while it runs, and then region 5 is initialized with dirty lines in the
+       cores and a clean-and-invalidate is started while it runs. Each time a
+       STATUS read must see both running and both must end. The initialized
+       regions must read zeros, and region 13, written on 18 pages, must keep
+       its data, its counters, MACs and key IDs in DRAM and a tree that
+       verifies
+   * - ``meet_init_inflight``
+     - Core 2 reads line A of plaintext region 7, which core 1 holds dirty
+       while it stalls its snoops, and region 7 is initialized. For 400 cycles
+       INIT_BUSY and region 7's initializing bit must stay set, the read must
+       stay open and no purge snoop may be sent. Once core 1 answers, the read
+       must get A's dirty data with S, and the initialization must end with
+       every core invalid for the region's lines
+   * - ``meet_init_start_ignored``
+     - In the same set-up, a START of region 8 in integrity mode is written
+       while region 7 initializes, and a START of region 8 with mode 3 after
+       it ends. REGION_INIT must read region 7 in plaintext mode, bit 31 set
+       while it runs, REGION_INIT_LO must show region 7 alone, and region 8
+       must keep its epoch and mode
+   * - ``meet_recovery_init_replay``
+     - The DMA agent's ReadOnce meets an uncorrectable filter entry of region
+       7, and region 7 is initialized while the sequence waits for core 1's
+       FlushDone. The suspended ReadOnce must replay as a request to an
+       initializing region, with poisoned CompData and no record, the
+       initialization must end, and the class 2 record and RECOVERY must
+       stand as in the recovery tests
+   * - ``meet_lock_wu_inflight``
+     - After a clean-and-invalidate, the minor counter of line b is changed
+       in DRAM, and the DMA agent sends 48 full WriteUniques to 12 other pages
+       of the integrity region, 12 at a time. Core 1 reads b once six of them
+       have completed, which fails the leaf's MAC and locks the region. Each
+       WriteUnique must either get Comp without ``err`` after WriteGo, with
+       one memory write, or get Comp with ``err`` and leave memory unwritten,
+       and each sent after REGION_LOCK showed the lock must get Comp with
+       ``err`` and no WriteGo. The burst must have both kinds and requests
+       sent after the lock showed
+
+The list holds 7 tests. In the last run of the list 4 passed and 3 are
+known failures, each in the known-issues list: ``meet_two_overflows``,
+``meet_init_start_ignored`` and ``meet_lock_wu_inflight``.
+
 Formal proofs
 -------------
 

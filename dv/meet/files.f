@@ -1,0 +1,3 @@
++define+NHN_MEET_TESTS
+-F ../tb/files.f
+../tb/tb_meet_tests.sv
