@@ -965,9 +965,18 @@ TEST_JOBS=2 make test``.
        and each sent after REGION_LOCK showed the lock must get Comp with
        ``err`` and no WriteGo. The burst must have both kinds and requests
        sent after the lock showed
+   * - ``meet_leaf_shared``
+     - After a clean-and-invalidate, the four cores read four lines of one
+       page of the integrity region together. Each read must be served, and
+       the AXI port must show one read of the page's leaf counter line. After
+       a second clean-and-invalidate the leaf's first minor counter is changed
+       in DRAM and the reads run again. Each must get poisoned CompData, the
+       leaf must again be read once, and a tree MAC record with a count of one
+       or more and the region's lock must follow
 
-The list holds 7 tests. In the last run of the list 4 passed and 3 are
-known failures, each in the known-issues list: ``meet_two_overflows``,
+The list holds 8 tests. In the last run of the list
+(``TEST_LISTS='dv/meet/tests.list' TEST_JOBS=2 make test``) 5 passed and 3
+are known failures, each in the known-issues list: ``meet_two_overflows``,
 ``meet_init_start_ignored`` and ``meet_lock_wu_inflight``.
 
 Formal proofs

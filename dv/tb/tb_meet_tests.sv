@@ -21,7 +21,8 @@ module tb_meet_tests;
       "meet_init_inflight",
       "meet_init_start_ignored",
       "meet_recovery_init_replay",
-      "meet_lock_wu_inflight"
+      "meet_lock_wu_inflight",
+      "meet_leaf_shared"
   };
 
   function automatic bit has(input string name);
@@ -38,11 +39,14 @@ module tb_meet_tests;
   axi_event_t ar_log[$];
   axi_event_t b_log[$];
   axi_addr_t aw_addr[int unsigned];
+  axi_addr_t md_reads[$];
 
   always @(posedge tb_top.clk) begin
     if (watch_axi) begin
       if (tb_top.arvalid && tb_top.arready && tb_top.araddr < tb_ref_pkg::md_base)
         ar_log.push_back('{line_addr_t'(tb_top.araddr >> LineOffsetW), cycle});
+      if (tb_top.arvalid && tb_top.arready && tb_top.araddr >= tb_ref_pkg::md_base)
+        md_reads.push_back(tb_top.araddr);
       if (tb_top.awvalid && tb_top.awready) aw_addr[int'(tb_top.awid)] = tb_top.awaddr;
       if (tb_top.bvalid && tb_top.bready && aw_addr.exists(int'(tb_top.bid))) begin
         if (aw_addr[int'(tb_top.bid)] < tb_ref_pkg::md_base)
@@ -957,6 +961,91 @@ module tb_meet_tests;
     tb_top.u_mp_tests.finish_mp();
   endtask
 
+  // Reads of four lines of one page by the four cores in one go, and how often the page's
+  // leaf counter line was read from DRAM meanwhile
+  task automatic page_reads(input string tag, input line_addr_t lines[$], input axi_addr_t leaf,
+                            output tb_result_t res[NumCores], output int unsigned leaf_reads);
+    md_reads.delete();
+    watch_axi = 1;
+    for (int c = 0; c < NumCores; c++) begin
+      automatic int unsigned core = c;
+      fork
+        request(core, ReqReadShared, lines[core], res[core]);
+      join_none
+    end
+    wait fork;
+    tb_top.u_mp_tests.settle(5000);
+    watch_axi  = 0;
+    leaf_reads = 0;
+    foreach (md_reads[i]) if (md_reads[i] == leaf) leaf_reads++;
+    tb_info($sformatf(
+            "%s: %0d metadata reads, %0d of them of the leaf counter line",
+            tag,
+            md_reads.size(),
+            leaf_reads
+            ));
+  endtask
+
+  // meet_leaf_shared: four reads that need one leaf counter line missing from the metadata cache
+  // share one fetch and its check, and all fail when the line fails its MAC
+  task automatic test_leaf_shared();
+    string tag = "meet_leaf_shared";
+    line_addr_t lines[$];
+    page_addr_t page;
+    axi_addr_t leaf;
+    tb_result_t res[NumCores];
+    int unsigned leaf_reads;
+    for (int c = 0; c < NumCores; c++) lines.push_back(page_line(RegionInt, 400, 1 + 16 * c));
+    page = line_page(lines[0]);
+    tb_top.u_mp_tests.mp_start(6'd45);
+    tb_top.u_mp_tests.init_region(RegionInt, ModeIntegrity);
+    leaf = md_axi_addr(tb_ref_pkg::md_base, md_leaf_line(page));
+    foreach (lines[i]) tb_top.u_mp_tests.write_line(i, lines[i]);
+    tb_top.u_mp_tests.settle(5000);
+    tb_top.mp_md_clean_inv();
+
+    // Four reads of the page with its leaf in DRAM
+    tb_info($sformatf("%s: the four cores read four lines of page %h together", tag, page));
+    page_reads(tag, lines, leaf, res, leaf_reads);
+    foreach (res[c])
+      tb_top.u_mp_tests.expect_result($sformatf("%s: ReadShared of %h", tag, lines[c]), res[c], 1,
+                                      0, StateE);
+    tb_check(leaf_reads == 1, $sformatf(
+             "%s: the leaf counter line was read %0d times for four reads", tag, leaf_reads));
+
+    // The same reads with the leaf changed in DRAM
+    tb_info({tag, ": the leaf's first minor counter is changed in DRAM, and the reads run again"});
+    tb_top.flush_all();
+    tb_top.u_mp_tests.settle(5000);
+    tb_top.mp_md_clean_inv();
+    tb_top.u_mem.flip_minor(lines[0], 1);
+    foreach (lines[i]) tb_ref_pkg::poison_required[lines[i]] = 1;
+    page_reads(tag, lines, leaf, res, leaf_reads);
+    foreach (res[c]) begin
+      tb_top.u_mp_tests.expect_poison($sformatf("%s: ReadShared of %h", tag, lines[c]), res[c]);
+      tb_check(res[c].got_data && res[c].poison && res[c].state == StateI, $sformatf(
+               "%s: ReadShared of %h: data %0d poison %0d state %s, expected poisoned CompData",
+               tag,
+               lines[c],
+               res[c].got_data,
+               res[c].poison,
+               state_name(
+                   res[c].state
+               )
+               ));
+    end
+    tb_check(leaf_reads == 1, $sformatf(
+             "%s: the failing leaf counter line was read %0d times for four reads", tag, leaf_reads
+             ));
+    tb_ref_pkg::expect_record_at_least(ErrTreeMac, tb_top.u_mp_tests.tree_first_line(lines[0], 0),
+                                       '0, '0);
+    tb_ref_pkg::mp_locked[RegionInt] = 1;
+    tb_top.mp_check_locks();
+    foreach (lines[i]) tb_ref_pkg::poison_required.delete(lines[i]);
+    tb_top.u_mp_tests.init_region(RegionInt, ModeIntegrity);
+    tb_top.u_mp_tests.finish_mp();
+  endtask
+
   // Run under the plain test module's dispatch, which learns these names at the start
   initial begin
     foreach (known[i]) tb_top.u_tests.known.push_back(known[i]);
@@ -970,6 +1059,7 @@ module tb_meet_tests;
         "meet_init_start_ignored": test_init_start_ignored();
         "meet_recovery_init_replay": test_recovery_init_replay();
         "meet_lock_wu_inflight": test_lock_wu_inflight();
+        "meet_leaf_shared": test_leaf_shared();
         default: ;
       endcase
       tb_top.u_tests.finished = 1;
