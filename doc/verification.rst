@@ -898,9 +898,7 @@ Meeting-point tests
 The tests in ``dv/meet/tests.list`` check outcomes that the interface
 specification gives where two requests meet on one tracker, page, region or
 sequence and no other top-level test checks them. The sequences are in
-``dv/tb/tb_meet_tests.sv``. The list's file list defines ``NHN_MEET_TESTS``,
-which adds the module to the top-level testbench, so the other lists build
-without it. You can run the list alone with ``TEST_LISTS='dv/meet/tests.list'
+``dv/tb/tb_meet_tests.sv``. You can run the list alone with ``TEST_LISTS='dv/meet/tests.list'
 TEST_JOBS=2 make test``.
 
 .. list-table::

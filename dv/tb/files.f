@@ -19,5 +19,6 @@ tb_fault_tests.sv
 tb_to_tests.sv
 tb_fence_tests.sv
 tb_mpord_tests.sv
+tb_meet_tests.sv
 tb_cover.sv
 tb_top.sv

@@ -1443,9 +1443,7 @@ module tb_top;
   tb_to_tests u_to_tests ();
   tb_fence_tests u_fence_tests ();
   tb_mpord_tests u_mpord_tests ();
-`ifdef NHN_MEET_TESTS
   tb_meet_tests u_meet_tests ();
-`endif
   tb_cover u_cover ();
 `endif
 
