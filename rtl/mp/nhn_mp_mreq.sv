@@ -7,38 +7,37 @@ module nhn_mp_mreq
   import nhn_mp_pkg::*;
   import nhn_mp_data_pkg::*;
 (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
     // Trackers' requests and whether their region is plaintext
-    input  logic                        mrd_req_valid_i,
-    input  mem_req_t                    mrd_req_i,
-    input  logic                        rd_plain_i,
-    input  logic                        mwr_req_valid_i,
-    input  mem_req_t                    mwr_req_i,
-    input  logic                        wr_plain_i,
-    output logic                        rd_pass_o,
-    output logic                        wr_pass_o,
-    output logic                        pt_rd_ready_o,
-    output logic                        pt_wr_ready_o,
+    input  logic                   mrd_req_valid_i,
+    input  mem_req_t               mrd_req_i,
+    input  logic                   rd_plain_i,
+    input  logic                   mwr_req_valid_i,
+    input  mem_req_t               mwr_req_i,
+    input  logic                   wr_plain_i,
+    output logic                   rd_pass_o,
+    output logic                   wr_pass_o,
+    output logic                   pt_rd_ready_o,
+    output logic                   pt_wr_ready_o,
     // Our own reads and writes
-    input  op_t       [     NumOps-1:0] op_i,
-    input  op_mask_t                    mrd_want_i,
-    input  op_mask_t                    mwr_want_i,
-    output logic                        my_rd_take_o,
-    output op_idx_t                     my_rd_idx_o,
-    output logic                        my_wr_take_o,
-    output op_idx_t                     my_wr_idx_o,
+    input  op_t       [NumOps-1:0] op_i,
+    input  op_mask_t               mrd_want_i,
+    input  op_mask_t               mwr_want_i,
+    output logic                   my_rd_take_o,
+    output op_idx_t                my_rd_idx_o,
+    output logic                   my_wr_take_o,
+    output op_idx_t                my_wr_idx_o,
     // Memory port
-    output logic                        mem_mrd_req_valid_o,
-    output mem_req_t                    mem_mrd_req_o,
-    input  logic                        mem_mrd_req_ready_i,
-    output logic                        mem_mwr_req_valid_o,
-    output mem_req_t                    mem_mwr_req_o,
-    input  logic                        mem_mwr_req_ready_i,
+    output logic                   mem_mrd_req_valid_o,
+    output mem_req_t               mem_mrd_req_o,
+    input  logic                   mem_mrd_req_ready_i,
+    output logic                   mem_mwr_req_valid_o,
+    output mem_req_t               mem_mwr_req_o,
+    input  logic                   mem_mwr_req_ready_i,
     // Done events of the memory port, ours and the trackers'
-    input  trk_mask_t                   rd_owned_i,
-    input  trk_mask_t                   wr_owned_i,
-    input  op_idx_t   [NumTrackers-1:0] slot_op_i,
+    input  trk_mask_t              rd_owned_i,
+    input  trk_mask_t              wr_owned_i,
 
     // Only the slots of the done events are used here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -48,9 +47,7 @@ module nhn_mp_mreq
     input  mem_done_t mem_mwr_done_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic      own_rd_done_o,
-    output op_idx_t   own_rd_op_o,
     output logic      own_wr_done_o,
-    output op_idx_t   own_wr_op_o,
     output logic      pt_rd_done_o,
     output logic      pt_wr_done_o
 );
@@ -184,8 +181,6 @@ module nhn_mp_mreq
   // Separate memory port done events of our slots from the rest
   assign own_rd_done_o = mem_mrd_done_valid_i && rd_owned_i[mem_mrd_done_i.slot];
   assign own_wr_done_o = mem_mwr_done_valid_i && wr_owned_i[mem_mwr_done_i.slot];
-  assign own_rd_op_o   = slot_op_i[mem_mrd_done_i.slot];
-  assign own_wr_op_o   = slot_op_i[mem_mwr_done_i.slot];
   assign pt_rd_done_o  = mem_mrd_done_valid_i && !own_rd_done_o;
   assign pt_wr_done_o  = mem_mwr_done_valid_i && !own_wr_done_o;
 

@@ -30,12 +30,12 @@ module nhn_mp_optab
     input  logic                              my_wr_take_i,
     input  op_idx_t                           my_wr_idx_i,
     input  logic                              own_rd_done_i,
-    input  op_idx_t                           own_rd_op_i,
     input  logic                              own_wr_done_i,
-    input  op_idx_t                           own_wr_op_i,
-    // Only the error flags of the done events are used
+    // Only the slots and error flags of the done events are used
     /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                              mem_mrd_done_valid_i,
     input  mem_done_t                         mem_mrd_done_i,
+    input  logic                              mem_mwr_done_valid_i,
     input  mem_done_t                         mem_mwr_done_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Line buffer and crypto results
@@ -116,8 +116,13 @@ module nhn_mp_optab
   op_mask_t                     blocked_q;
   op_mask_t                     unique_q;
   op_mask_t                     refused_q;
-  logic                         cry_blocked;
-  logic                         cry_refused;
+  logic                         mac_take_q;
+  op_idx_t                      mac_take_idx_q;
+  op_mask_t                     mac_taken;
+  op_mask_t                     rd_done_hit;
+  op_mask_t                     wr_done_hit;
+  op_mask_t                     mac_rsp_hit;
+  op_mask_t                     mem_end;
 
   // Page drain
   op_mask_t                     on_page_q;
@@ -165,7 +170,7 @@ module nhn_mp_optab
     for (int i = 0; i < NumOps; i++) begin
       mrd_want_o[i]        = want_q[i].mrd;
       mwr_want_o[i]        = want_q[i].mwr;
-      mac_want_o[i]        = want_q[i].mac;
+      mac_want_o[i]        = want_q[i].mac && !mac_taken[i];
       fetch_want_o[i]      = want_q[i].fetch;
       dec_want_o[i]        = want_q[i].dec;
       reenc_enc_want_o[i]  = want_q[i].reenc_enc;
@@ -187,8 +192,9 @@ module nhn_mp_optab
   // Drop a write whose region was locked or began initializing after it was
   // taken, such as the overflowing write and the line operations of a page
   // whose region is initialized during its re-encryption. The region state
-  // of every entry is registered so that a crypto result selects one flag,
-  // and the cycle of delay only lets a write under the old epoch through.
+  // of every entry is registered, so that a crypto result reads its own
+  // entry's flag, and the cycle of delay only lets a write under the old
+  // epoch through.
   // A WriteUnique's write dropped for a lock fails instead, as at its take.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -210,8 +216,43 @@ module nhn_mp_optab
     end
   end
 
-  assign cry_blocked = blocked_q[cry_op];
-  assign cry_refused = refused_q[cry_op];
+  // Apply a MAC take to the table a cycle late, which keeps the
+  // serializer's ready off the operation steps. The entry leaves the want
+  // mask at once, and no answer can come back that early.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mac_take_q     <= 1'b0;
+      mac_take_idx_q <= '0;
+    end else begin
+      mac_take_q     <= mac_take_i;
+      mac_take_idx_q <= mac_idx_i;
+    end
+  end
+
+  // Match the memory port's done events and the serializer's MAC answers
+  // against each entry's own fields, not through the slot map
+  always_comb begin
+    for (int i = 0; i < NumOps; i++) begin
+      logic mem_wait;
+      mem_wait = (op_q[i].phase == PhMem) && op_q[i].mem_busy;
+      mac_taken[i] = mac_take_q && (mac_take_idx_q == op_idx_t'(i));
+      rd_done_hit[i] = mem_mrd_done_valid_i && mem_wait && !op_q[i].write &&
+          (op_q[i].slot == mem_mrd_done_i.slot);
+      wr_done_hit[i] = mem_mwr_done_valid_i && mem_wait && op_q[i].write &&
+          (op_q[i].slot == mem_mwr_done_i.slot);
+      mac_rsp_hit[i] = mac_rsp_valid_i && (mac_op == op_idx_t'(i));
+    end
+  end
+
+  // End a memory step in the cycle of its last answer. The step has nothing
+  // left to issue then, so no take of this cycle enters the decision.
+  always_comb begin
+    for (int i = 0; i < NumOps; i++) begin
+      mem_end[i] = (op_q[i].phase == PhMem) && !op_q[i].mem_todo && !op_q[i].mac_todo &&
+          (!op_q[i].mem_busy || rd_done_hit[i] || wr_done_hit[i]) &&
+          (!op_q[i].mac_busy || mac_rsp_hit[i]);
+    end
+  end
 
   always_comb begin
     op_d = op_q;
@@ -264,24 +305,24 @@ module nhn_mp_optab
         op_d[i].mem_todo = 1'b0;
         op_d[i].mem_busy = 1'b1;
       end
-      if (own_rd_done_i && own_rd_op_i == idx) begin
+      if (rd_done_hit[i]) begin
         op_d[i].mem_busy = 1'b0;
         if (mem_mrd_done_i.err) begin
           op_d[i].done_err   = 1'b1;
           op_d[i].done_wfail = mem_mrd_done_i.wfail;
         end
       end
-      if (own_wr_done_i && own_wr_op_i == idx) begin
+      if (wr_done_hit[i]) begin
         op_d[i].mem_busy = 1'b0;
         if (mem_mwr_done_i.err) begin
           op_d[i].done_err = 1'b1;
         end
       end
-      if (mac_take_i && mac_idx_i == idx) begin
+      if (mac_taken[i]) begin
         op_d[i].mac_todo = 1'b0;
         op_d[i].mac_busy = 1'b1;
       end
-      if (mac_rsp_valid_i && mac_op == idx) begin
+      if (mac_rsp_hit[i]) begin
         op_d[i].mac_busy = 1'b0;
         if (mac_rsp_i.fail) begin
           op_d[i].done_mp_fail = 1'b1;
@@ -293,8 +334,7 @@ module nhn_mp_optab
       // metadata failure has been recorded already. A line operation records
       // its own memory errors, except a read refused for a failed write,
       // whose record exists.
-      if (op_q[i].phase == PhMem && !op_d[i].mem_todo && !op_d[i].mem_busy &&
-          !op_d[i].mac_todo && !op_d[i].mac_busy) begin
+      if (mem_end[i]) begin
         if (op_q[i].reenc) begin
           if (op_q[i].write || op_d[i].done_err) begin
             op_d[i].phase    = PhDone;
@@ -334,10 +374,10 @@ module nhn_mp_optab
           op_d[i].done_mp_fail = op_q[i].done_mp_fail || mac_mismatch;
           op_d[i].err_todo     = mac_mismatch;
           op_d[i].err_cls      = ErrDataMac;
-        end else if (op_q[i].write && cry_blocked) begin
+        end else if (op_q[i].write && blocked_q[i]) begin
           op_d[i].phase        = PhDone;
-          op_d[i].done_err     = cry_refused;
-          op_d[i].done_mp_fail = cry_refused;
+          op_d[i].done_err     = refused_q[i];
+          op_d[i].done_mp_fail = refused_q[i];
         end else if (op_q[i].write) begin
           op_d[i].phase    = PhMem;
           op_d[i].mem_todo = 1'b1;
@@ -485,13 +525,19 @@ module nhn_mp_optab
   `NHN_ASSERT(ctr_rsp_overflow_on_write,
               ctr_rsp_valid_i && ctr_rsp_i.overflow |-> op_q[ctr_op].write, clk_i, rst_ni)
   `NHN_ASSERT(mac_rsp_expected, mac_rsp_valid_i |-> op_q[mac_op].mac_busy, clk_i, rst_ni)
-  `NHN_ASSERT(own_rd_done_expected, own_rd_done_i |-> op_q[own_rd_op_i].mem_busy, clk_i, rst_ni)
-  `NHN_ASSERT(own_wr_done_expected, own_wr_done_i |-> op_q[own_wr_op_i].mem_busy, clk_i, rst_ni)
+  `NHN_ASSERT(own_rd_done_matched, own_rd_done_i == (rd_done_hit != '0), clk_i, rst_ni)
+  `NHN_ASSERT(own_wr_done_matched, own_wr_done_i == (wr_done_hit != '0), clk_i, rst_ni)
+  `NHN_ASSERT_ONEHOT0(one_rd_done_hit, rd_done_hit, clk_i, rst_ni)
+  `NHN_ASSERT_ONEHOT0(one_wr_done_hit, wr_done_hit, clk_i, rst_ni)
   `NHN_ASSERT(mac_tag_in_range, mac_rsp_valid_i |-> 32'(mac_rsp_i.tag) < NumOps, clk_i, rst_ni)
   `NHN_ASSERT(ctr_tag_in_range, ctr_rsp_valid_i |-> 32'(ctr_rsp_i.tag) < NumOps, clk_i, rst_ni)
   `NHN_ASSERT(cry_tag_in_range, cry_rsp_valid_i |-> 32'(cry_rsp_i.tag) < NumOps, clk_i, rst_ni)
   for (genvar e = 0; e < NumOps; e++) begin : g_want_check
     `NHN_ASSERT(reenc_done_recorded, reenc_done_take_i && reenc_done_sel_i[e] |-> !op_q[e].err_todo,
+                clk_i, rst_ni)
+    `NHN_ASSERT(mem_end_without_takes,
+                mem_end[e] == (op_q[e].phase == PhMem && !op_d[e].mem_todo && !op_d[e].mem_busy &&
+                               !op_d[e].mac_todo && !op_d[e].mac_busy),
                 clk_i, rst_ni)
     `NHN_ASSERT(wants_current, want_q[e] == op_wants(op_q[e]
                 ) && op_free_q[e] == (op_q[e].phase == PhFree), clk_i, rst_ni)
