@@ -262,151 +262,176 @@ module nhn_mp_optab
       idx = op_idx_t'(i);
       mac_mismatch = op_q[i].integrity && !cry_rsp_i.mac_ok && !op_q[i].done_mp_fail;
 
-      // New request. The lowest free entry takes the request's contents in
-      // every cycle and leaves its free phase only when the request is
-      // taken, so that the take decision reaches the phase bits alone.
-      if (free_onehot[i]) begin
-        op_d[i] = take_op_i;
-        if (!take_i) begin
-          op_d[i].phase = PhFree;
-        end
-      end
-
-      // Counter
-      if (ctr_rsp_valid_i && ctr_op == idx) begin
-        if (op_q[i].write) begin
-          if (ctr_rsp_i.fail || ctr_rsp_i.overflow) begin
-            op_d[i].phase        = PhDone;
-            op_d[i].done_err     = 1'b1;
-            op_d[i].done_mp_fail = 1'b1;
-            op_d[i].err_todo     = !ctr_rsp_i.fail;
-            op_d[i].err_cls      = ErrMemWrite;
-          end else begin
-            op_d[i].phase = PhFetch;
-          end
-        end else if (ctr_rsp_i.fail || ctr_rsp_i.zero) begin
-          op_d[i].phase        = PhBeat0;
-          op_d[i].zero         = 1'b1;
-          op_d[i].done_err     = ctr_rsp_i.fail;
-          op_d[i].done_mp_fail = ctr_rsp_i.fail;
-        end else begin
-          op_d[i].phase    = PhMem;
-          op_d[i].mem_todo = 1'b1;
-          op_d[i].mac_todo = op_q[i].integrity;
-        end
-      end
-
-      // Memory access and data MAC
-      if (my_rd_take_i && my_rd_idx_i == idx) begin
-        op_d[i].mem_todo = 1'b0;
-        op_d[i].mem_busy = 1'b1;
-      end
-      if (my_wr_take_i && my_wr_idx_i == idx) begin
-        op_d[i].mem_todo = 1'b0;
-        op_d[i].mem_busy = 1'b1;
-      end
-      if (rd_done_hit[i]) begin
-        op_d[i].mem_busy = 1'b0;
-        if (mem_mrd_done_i.err) begin
-          op_d[i].done_err   = 1'b1;
-          op_d[i].done_wfail = mem_mrd_done_i.wfail;
-        end
-      end
-      if (wr_done_hit[i]) begin
-        op_d[i].mem_busy = 1'b0;
-        if (mem_mwr_done_i.err) begin
-          op_d[i].done_err = 1'b1;
-        end
-      end
-      if (mac_taken[i]) begin
-        op_d[i].mac_todo = 1'b0;
-        op_d[i].mac_busy = 1'b1;
-      end
-      if (mac_rsp_hit[i]) begin
-        op_d[i].mac_busy = 1'b0;
-        if (mac_rsp_i.fail) begin
-          op_d[i].done_mp_fail = 1'b1;
-        end
-      end
-
-      // End of the memory step, in the cycle of its last answer. A memory
-      // error of a tracker's operation goes to the tracker to record, a
-      // metadata failure has been recorded already. A line operation records
-      // its own memory errors, except a read refused for a failed write,
-      // whose record exists.
-      if (mem_end[i]) begin
-        if (op_q[i].reenc) begin
-          if (op_q[i].write || op_d[i].done_err) begin
-            op_d[i].phase    = PhDone;
-            op_d[i].err_todo = op_d[i].done_err && !op_d[i].done_wfail;
-            op_d[i].err_cls  = op_q[i].write ? ErrMemWrite : ErrMemRead;
-          end else begin
-            op_d[i].phase = PhDecrypt;
-          end
-        end else begin
-          op_d[i].done_mp_fail = op_d[i].done_mp_fail && !op_d[i].done_err;
-          op_d[i].done_err     = op_d[i].done_err || op_d[i].done_mp_fail;
-          if (op_q[i].write) begin
-            op_d[i].phase = PhDone;
-          end else if (op_d[i].done_err) begin
-            op_d[i].phase = PhBeat0;
-            op_d[i].zero  = 1'b1;
-          end else begin
-            op_d[i].phase = PhDecrypt;
+      // Take each event in the phase that waits for it, which builds one
+      // select by phase instead of a chain of every event
+      case (op_q[i].phase)
+        // New request. The lowest free entry takes the request's contents in
+        // every cycle and leaves its free phase only when the request is
+        // taken, so that the take decision reaches the phase bits alone.
+        PhFree: begin
+          if (free_onehot[i]) begin
+            op_d[i] = take_op_i;
+            if (!take_i) begin
+              op_d[i].phase = PhFree;
+            end
           end
         end
-      end
 
-      // Plaintext fetch and crypto
-      if (fetch_take_i && fetch_sel_i[i]) begin
-        op_d[i].phase = PhEncrypt;
-      end
-      if (cry_take_i && cry_idx_i == idx) begin
-        op_d[i].phase = PhCry;
-      end
-      if (cry_rsp_valid_i && cry_op == idx) begin
-        if (op_q[i].reenc && !op_q[i].write) begin
-          // Decrypted: a MAC mismatch is recorded unless the MAC itself could
-          // not be read, and the line is encrypted again either way, straight
-          // from the result bank
-          op_d[i].phase        = PhEncrypt;
-          op_d[i].write        = 1'b1;
-          op_d[i].done_mp_fail = op_q[i].done_mp_fail || mac_mismatch;
-          op_d[i].err_todo     = mac_mismatch;
-          op_d[i].err_cls      = ErrDataMac;
-        end else if (op_q[i].write && blocked_q[i]) begin
-          op_d[i].phase        = PhDone;
-          op_d[i].done_err     = refused_q[i];
-          op_d[i].done_mp_fail = refused_q[i];
-        end else if (op_q[i].write) begin
-          op_d[i].phase    = PhMem;
-          op_d[i].mem_todo = 1'b1;
-          op_d[i].mac_todo = op_q[i].integrity;
-        end else if (op_q[i].integrity && !cry_rsp_i.mac_ok) begin
-          op_d[i].phase        = PhBeat0;
-          op_d[i].zero         = 1'b1;
-          op_d[i].done_err     = 1'b1;
-          op_d[i].done_mp_fail = 1'b1;
-          op_d[i].err_todo     = 1'b1;
-          op_d[i].err_cls      = ErrDataMac;
-        end else begin
-          op_d[i].phase = PhBeat0;
+        // Counter
+        PhCtr: begin
+          if (ctr_rsp_valid_i && ctr_op == idx) begin
+            if (op_q[i].write) begin
+              if (ctr_rsp_i.fail || ctr_rsp_i.overflow) begin
+                op_d[i].phase        = PhDone;
+                op_d[i].done_err     = 1'b1;
+                op_d[i].done_mp_fail = 1'b1;
+                op_d[i].err_todo     = !ctr_rsp_i.fail;
+                op_d[i].err_cls      = ErrMemWrite;
+              end else begin
+                op_d[i].phase = PhFetch;
+              end
+            end else if (ctr_rsp_i.fail || ctr_rsp_i.zero) begin
+              op_d[i].phase        = PhBeat0;
+              op_d[i].zero         = 1'b1;
+              op_d[i].done_err     = ctr_rsp_i.fail;
+              op_d[i].done_mp_fail = ctr_rsp_i.fail;
+            end else begin
+              op_d[i].phase    = PhMem;
+              op_d[i].mem_todo = 1'b1;
+              op_d[i].mac_todo = op_q[i].integrity;
+            end
+          end
         end
-      end
 
-      // Beats and done
-      if (dlv_take && dlv_idx == idx) begin
-        op_d[i].phase = (op_q[i].phase == PhBeat0) ? PhBeat1 : PhDone;
-      end
+        // Memory access and data MAC
+        PhMem: begin
+          if (my_rd_take_i && my_rd_idx_i == idx) begin
+            op_d[i].mem_todo = 1'b0;
+            op_d[i].mem_busy = 1'b1;
+          end
+          if (my_wr_take_i && my_wr_idx_i == idx) begin
+            op_d[i].mem_todo = 1'b0;
+            op_d[i].mem_busy = 1'b1;
+          end
+          if (rd_done_hit[i]) begin
+            op_d[i].mem_busy = 1'b0;
+            if (mem_mrd_done_i.err) begin
+              op_d[i].done_err   = 1'b1;
+              op_d[i].done_wfail = mem_mrd_done_i.wfail;
+            end
+          end
+          if (wr_done_hit[i]) begin
+            op_d[i].mem_busy = 1'b0;
+            if (mem_mwr_done_i.err) begin
+              op_d[i].done_err = 1'b1;
+            end
+          end
+          if (mac_taken[i]) begin
+            op_d[i].mac_todo = 1'b0;
+            op_d[i].mac_busy = 1'b1;
+          end
+          if (mac_rsp_hit[i]) begin
+            op_d[i].mac_busy = 1'b0;
+            if (mac_rsp_i.fail) begin
+              op_d[i].done_mp_fail = 1'b1;
+            end
+          end
+
+          // End of the memory step, in the cycle of its last answer. A
+          // memory error of a tracker's operation goes to the tracker to
+          // record, a metadata failure has been recorded already. A line
+          // operation records its own memory errors, except a read refused
+          // for a failed write, whose record exists.
+          if (mem_end[i]) begin
+            if (op_q[i].reenc) begin
+              if (op_q[i].write || op_d[i].done_err) begin
+                op_d[i].phase    = PhDone;
+                op_d[i].err_todo = op_d[i].done_err && !op_d[i].done_wfail;
+                op_d[i].err_cls  = op_q[i].write ? ErrMemWrite : ErrMemRead;
+              end else begin
+                op_d[i].phase = PhDecrypt;
+              end
+            end else begin
+              op_d[i].done_mp_fail = op_d[i].done_mp_fail && !op_d[i].done_err;
+              op_d[i].done_err     = op_d[i].done_err || op_d[i].done_mp_fail;
+              if (op_q[i].write) begin
+                op_d[i].phase = PhDone;
+              end else if (op_d[i].done_err) begin
+                op_d[i].phase = PhBeat0;
+                op_d[i].zero  = 1'b1;
+              end else begin
+                op_d[i].phase = PhDecrypt;
+              end
+            end
+          end
+        end
+
+        // Plaintext fetch and crypto
+        PhFetch: begin
+          if (fetch_take_i && fetch_sel_i[i]) begin
+            op_d[i].phase = PhEncrypt;
+          end
+        end
+        PhEncrypt, PhDecrypt: begin
+          if (cry_take_i && cry_idx_i == idx) begin
+            op_d[i].phase = PhCry;
+          end
+        end
+        PhCry: begin
+          if (cry_rsp_valid_i && cry_op == idx) begin
+            if (op_q[i].reenc && !op_q[i].write) begin
+              // Decrypted: a MAC mismatch is recorded unless the MAC itself
+              // could not be read, and the line is encrypted again either
+              // way, straight from the result bank
+              op_d[i].phase        = PhEncrypt;
+              op_d[i].write        = 1'b1;
+              op_d[i].done_mp_fail = op_q[i].done_mp_fail || mac_mismatch;
+              op_d[i].err_todo     = mac_mismatch;
+              op_d[i].err_cls      = ErrDataMac;
+            end else if (op_q[i].write && blocked_q[i]) begin
+              op_d[i].phase        = PhDone;
+              op_d[i].done_err     = refused_q[i];
+              op_d[i].done_mp_fail = refused_q[i];
+            end else if (op_q[i].write) begin
+              op_d[i].phase    = PhMem;
+              op_d[i].mem_todo = 1'b1;
+              op_d[i].mac_todo = op_q[i].integrity;
+            end else if (op_q[i].integrity && !cry_rsp_i.mac_ok) begin
+              op_d[i].phase        = PhBeat0;
+              op_d[i].zero         = 1'b1;
+              op_d[i].done_err     = 1'b1;
+              op_d[i].done_mp_fail = 1'b1;
+              op_d[i].err_todo     = 1'b1;
+              op_d[i].err_cls      = ErrDataMac;
+            end else begin
+              op_d[i].phase = PhBeat0;
+            end
+          end
+        end
+
+        // Beats and done
+        PhBeat0, PhBeat1: begin
+          if (dlv_take && dlv_idx == idx) begin
+            op_d[i].phase = (op_q[i].phase == PhBeat0) ? PhBeat1 : PhDone;
+          end
+        end
+        PhDone: begin
+          if ((rd_done_take_i && rd_done_sel_i[i]) || (wr_done_take_i && wr_done_sel_i[i]) ||
+              (reenc_done_take_i && reenc_done_sel_i[i])) begin
+            op_d[i].phase = (op_q[i].err_todo && !(err_take_i && err_sel_i[i])) ? PhErr : PhFree;
+          end
+        end
+        PhErr: begin
+          if (err_take_i && err_sel_i[i]) begin
+            op_d[i].phase = PhFree;
+          end
+        end
+        default: ;
+      endcase
+
+      // Error report taken, in any phase that holds one
       if (err_take_i && err_sel_i[i]) begin
         op_d[i].err_todo = 1'b0;
-        if (op_q[i].phase == PhErr) begin
-          op_d[i].phase = PhFree;
-        end
-      end
-      if ((rd_done_take_i && rd_done_sel_i[i]) || (wr_done_take_i && wr_done_sel_i[i]) ||
-          (reenc_done_take_i && reenc_done_sel_i[i])) begin
-        op_d[i].phase = (op_q[i].err_todo && !(err_take_i && err_sel_i[i])) ? PhErr : PhFree;
       end
     end
   end
