@@ -19,7 +19,7 @@ Features not built
        ``doc/layout.rst`` lists the results. The top-level glue has not been
        laid out, and eight units passed only on
        the earlier constraints and RTL of this release (see Missed targets
-       for the two that fail)
+       for the trackers, which fail)
 
 Failing tests
 -------------
@@ -142,13 +142,6 @@ Missed targets
        ``hdat_out_o``, so the next step in the RTL is a register on the
        CompData path at the unit's boundary, checked against the forward
        latency target
-   * - Layout of the data path (``make pnr PNR_TOP=nhn_mp_data``)
-     - One attempt: every net routed, no router violation, setup -23.2 ps
-       and hold -0.5 ps at WC, BC met, routed netlist proved equal. 190,907
-       cells and 18 RAM macros
-     - Its synthesis alone has +146.5 ps between flops and -190.1 ps from
-       input ports, so the miss most likely lies on a port path. Not
-       analysed further
    * - Reads of other pages keep at least 70% of their throughput during a
        page re-encryption (``reenc_perf``)
      - 69% at the end of this release, with the re-encryption in 790
@@ -272,27 +265,27 @@ Missed targets
        unit's longest path from the metadata cache. The area rose from
        3,666 to 4,588 um2 (22,409 to 30,088 cells). The whole block has
        not been synthesized with these changes
-   * - Data path (``nhn_mp_data``), from the memory port's done input
-       through the done slot's entry to the operation table's wait masks
+   * - Data path (``nhn_mp_data``), from the ``region_init_i`` input through
+       the read's region lookup, its plaintext pass and the memory read take
+       to the memory read pick's pointer
        (``make pnr-synth PNR_TOP=nhn_mp_data``)
-     - -190.1 ps on paths from input ports, each input arriving 666 ps
-       into the cycle. The worst path between flops is +146.5 ps (the
-       delivered line's mask through the delivery pick and the result bank
-       port to the encrypt pick's pointer), against -362.8 ps before (the
-       encrypt mask through the decrypt pick to the crypto request's
-       index). The paths between flops of both units were read from the
-       same synthesis with its timing report limited to paths that start at
-       a register
-     - Every pick is the two-level pick. The delivery's zero flag and the
-       one-hot grants that the table takes come out of it beside the index,
-       and the crypto data has a select register of its own. At the top
-       level the trackers' requests and the memory port's done events come
-       from flops or a FIFO head. The serializer's ``mac_req_ready_o``, the
-       only input from the serializer's logic that is not a flop, reaches
-       the wait masks through the MAC take (-183 ps in the whole block, from
-       the serializer's deferred reads). A queue that kept that ready off the
-       table cost two lines of ``reenc_perf`` (213 against 215) and was not
-       kept
+     - -269.4 ps on the ideal clock before any repair, each input arriving
+       666 ps into the cycle, and +3.5 ps on the layout estimate, with
+       120,565 cells and 19,941 registers. Every one of the 1,000 worst
+       endpoints starts at a port, the 1,000th at +103.6 ps. The memory
+       beat's slot through the beat's owner, the delivery start and the
+       result bank port to the crypto mask has -176.0 ps, and the memory
+       port's done input to the wait masks -67.6 ps (-190.1 ps before)
+     - Each entry matches the memory port's done events against its own
+       slot, ends its memory step from its own flags and that cycle's
+       answers, and has its next state selected by its phase. A MAC take
+       reaches the table a cycle late while the entry leaves the want mask
+       at once, which keeps ``mac_req_ready_o`` off the steps without a
+       queue. No cycle was added, and ``reenc_perf``, ``mp_perf_int_stream``,
+       ``to_wb_int_throughput`` and ``perf_wu_stream_int`` print the same
+       figures before and after (``make test``). A trial that registered the
+       done events cost six lines of ``reenc_perf`` (209 against 215) and
+       was not kept. The layout passes (see ``doc/layout.rst``)
    * - Tracker supply (``nhn_trk_supply``), from the ``seq_active_i`` input
      - -12 ps (+3 ps on the layout estimate)
      - Sequencer releases registered and the port limits kept in flops

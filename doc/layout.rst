@@ -81,7 +81,9 @@ PNR_TOP=<unit>`` measured. Slacks are the worst of each corner in ps and
 cells are standard cells after layout. The pins of every unit take every
 track, and the crypto interface and the registers, whose dies are set by
 their pin count, were run with ``CORE_UTILIZATION=30`` on the make command
-line instead of 40.
+line instead of 40. The data path was run with ``HOLD_SLACK_MARGIN=20`` on
+the make command line instead of 10, because its first run on the earlier
+RTL missed hold at WC by 0.5 ps.
 
 The first group was run on this release's final constraints and on its
 RTL after the common encoder change (the metadata cache and the region
@@ -159,14 +161,14 @@ not run again.
      - proved
      - passed
    * - ``nhn_mp_data``
-     - 190,907 (18)
-     - -23.20
-     - -0.49
-     - 443.67
-     - 17.87
+     - 194,218 (18)
+     - 31.92
+     - 28.80
+     - 469.02
+     - 19.56
      - 0, 0
      - proved
-     - failed
+     - passed
    * - ``nhn_port``
      - 13,178 (0)
      - 662.19
@@ -257,8 +259,9 @@ setup path ran from the memory beat input ``mrd_beat_i`` straight to the
 CompData output ``hdat_out_o``, a path through the unit with only 40% of the
 cycle between its port delays. The flow took 51 minutes, and its
 equivalence proof was stopped after half a minute to free the machine. The
-data path (``nhn_mp_data``) misses setup by 23.2 ps and hold by 0.5 ps at WC
-in its one run. The top-level glue (``nhn_top``, ``nhn_coh_sub``,
+data path (``nhn_mp_data``) missed setup by 23.2 ps and hold by 0.5 ps at WC
+in its first run. Its second run, on the final RTL, passed. Its flow took
+about seven minutes and its equivalence proof 61 s. The top-level glue (``nhn_top``, ``nhn_coh_sub``,
 ``nhn_mp_sub`` and the reset synchronizer) has not been laid out.
 
 The equivalence checker proves each routed netlist against the RTL with the
