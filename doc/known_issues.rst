@@ -511,12 +511,13 @@ Weaknesses
        record, because the saturated word decodes clean. Its region is
        locked and recorded through the root counter (found by reading the
        RTL, not seen in a test)
-   * - The protocol model does not hold the snoop filter's per-set poison
-       flag
-     - A run by hand of ``coherence-recovery`` with ``LostEntries=true``
-       still stops at M26, which the RTL closes with the flag and which
-       ``cex_clear_lost_poisoned_entry`` tests. The runs of ``make model``
-       leave lost entries out and are not affected
+   * - The runs of ``make model`` leave lost filter entries out
+     - Only ``coherence-lost``, run by hand with
+       ``make -C dv/model coherence-lost``, lets the recovery clear read an
+       entry as uncorrectable (M25, M26). It passed with 1,080,738 states
+       in 125 s on two threads once the model held the per-set poison flag,
+       and its checker takes about 75 s to build, so adding it would
+       lengthen ``make model``, which already misses its limit
    * - The proofs of ``make formal`` are bounded or abstracted where they
        say so
      - The grant bound is proved by induction (depth 3) with one retry per

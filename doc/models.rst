@@ -74,15 +74,19 @@ searches took 429 s. ``coherence-three`` and ``coherence-recovery`` spend
 108 s and 64 s of their searches in the liveness check, which runs on one
 thread.
 
-``LostEntries`` is set only in runs by hand, which are not part of
-``make model``. With the constants of ``coherence-recovery`` and
-``LostEntries=true`` the search stops at M26 after 704,195 states in 31 s.
-In a copy of that model whose snoop timeouts fire only for fenced and mute
-cores, so that the one timeout of the budget is a missed FlushDone, the
-search found no error in 891,368 states in 119 s and reached every cover
-point, and the same copy without the lockdown of R29 stops at M25 after
-81,037 states in 3 s. Each of these checkers took about 85 to 95 s to build,
-on two threads on the shared machine.
+``LostEntries`` is set only in ``coherence-lost``, which has the constants
+of ``coherence-recovery`` and is not part of ``make model``. You run it by
+hand with ``make -C dv/model coherence-lost``, and it searches alone on
+``THREADS`` threads. It found no error in 1,080,738 states in 125 s on two
+threads, 71 s of them in the liveness check, and reached every cover point.
+Copies of it with a rule taken out were run by hand as well. Without the
+lockdown for a fenced core it stops at M25 after 120,258 states, and the
+model before it held the set's poison flag stops at M26 after 454,752
+states. A flag that does not keep its earlier value during a recovery
+sequence passes (1,077,511 states), because an uncorrectable entry keeps
+its contents in the model, so the OR of the set's entries still holds its
+poison flag. Each of these checkers took 70 to 80 s to build on the shared
+machine.
 
 Both models end every run after a fixed number of requests. A run that ends
 with nothing outstanding may step forever, and rumur's deadlock check then
@@ -150,8 +154,17 @@ Faults are nondeterministic events, each run with a budget:
   In the runs of ``make model`` an uncorrectable entry keeps its contents.
   With ``LostEntries`` set, the clear can also read a valid entry of the set
   as uncorrectable, and it removes that entry and its poison flag without a
-  mark. While a core is fenced, such a clear locks every line's region
-  before the replay.
+  mark. While a core is fenced, or when the set's poison flag is set, such
+  a clear locks every line's region before the replay.
+- With ``LostEntries`` set, the set also has its poison flag outside the
+  entries. Every step that writes the set (a decision, a repair, a poison
+  mark, the removal of a poisoned reader after its CompAck, the purge and
+  the end of an initialization) sets it to the OR of the poison flags of
+  the set's valid entries. While a recovery sequence runs, the set holds
+  the uncorrectable entry that started it, because the model has one set,
+  so each of these writes keeps the flag's earlier value as well. The
+  clear's write leaves no entry and lowers the flag. In runs without
+  ``LostEntries`` nothing reads the flag, and it stays undefined.
 - Software can initialize a region. Each line is a region of its own, so
   the other line keeps running. Requests to the initializing line are
   refused, the purge waits until the line has no transaction, then
@@ -189,6 +202,9 @@ properties:
 - a late answer is never taken as current, and a current one never as
   late;
 - the table never holds more lines than its capacity;
+- outside recovery, the set's poison flag is the OR of the poison flags of
+  its valid entries (with ``LostEntries``), which shows that no step that
+  writes the set leaves the flag behind;
 - no deadlock, and from every state a state can be reached in which no
   tracker is busy, no initialization runs and no recovery runs (rumur's
   liveness check), so every transaction and every initialization ends.
@@ -212,9 +228,13 @@ groups of its faults (``CoverTimeouts``, ``CoverLate``, ``CoverInit``,
        is on its way
    * - ``coherence-recovery``
      - a missed FlushDone fences a core, and the clear finds an entry whose
-       Unique holder is fenced (M24). With ``LostEntries`` set, also that an
-       uncorrectable entry at the clear locks every region after such a
-       fence (M25)
+       Unique holder is fenced (M24)
+   * - ``coherence-lost``
+     - those of ``coherence-recovery``, an uncorrectable entry at the clear
+       that locks every region after such a fence (M25), and a clear that
+       is ready while no core is fenced, the set's poison flag is set and
+       the set holds a poisoned entry that it can read as uncorrectable
+       (M26)
 
 What the message model leaves out:
 
@@ -233,7 +253,10 @@ What the message model leaves out:
   never);
 - a table of 16 lines (it has one), more than one initialization per run, an
   initialization during recovery, and regions of more than one line;
-- faults with three cores, and more than two snoop timeouts per run.
+- faults with three cores, and more than two snoop timeouts per run;
+- a second set, so the clear never reads a lost entry in a set whose flag
+  is clear while another set's flag is set, and lost entries only in runs
+  by hand (``coherence-lost``).
 
 Pipeline model
 --------------
@@ -490,9 +513,9 @@ which of them fail today.
        fenced it locks down every region before the replay, so the replayed
        ReadOnce and every later read get poison instead of memory's older
        line. Found by a run of ``coherence-recovery`` with
-       ``LostEntries=true`` (run by hand, not part of ``make model``). The
-       same happens when the entry is found by a request to another line of
-       its set
+       ``LostEntries=true`` (now ``coherence-lost``, run by hand and not
+       part of ``make model``). The same happens when the entry is found by
+       a request to another line of its set
      - R29
      - ``cex_clear_lost_fenced_holder``
    * - M26
@@ -506,9 +529,8 @@ which of them fail today.
        keeps one flag per set outside the RAM's code words that tells
        whether the set held a poisoned entry when last written, so the
        clear locks down every region before the replay and the replayed
-       read gets poison. Found by a run of ``coherence-recovery`` with
-       ``LostEntries=true`` (run by hand) once M25 was resolved. The model
-       does not hold the per-set flag yet, so that run still stops at M26
+       read gets poison. Found by ``coherence-lost`` (run by hand) once M25
+       was resolved, and closed in the model by its per-set flag
      - R29 (the per-set flag)
      - ``cex_clear_lost_poisoned_entry``, ``cex_clear_lost_beside_poisoned``
 
@@ -727,11 +749,16 @@ of the model. Those reverts were run by hand and are not part of
        An entry that reads uncorrectable is removed without a mark, and
        when any core is fenced every region locks down before the replay,
        because that entry may have listed the fenced core as holder of a
-       dirty line (M25). The specification gives the rule in Recovery from
+       dirty line (M25). Every region also locks down when the set's poison
+       flag is set, because that entry may have been poisoned (M26). The
+       flag is the OR of the poison flags of the set's valid entries at its
+       last write, and keeps its earlier value while an uncorrectable entry
+       stays in the set. The specification gives the rule in Recovery from
        an uncorrectable filter entry and Fenced cores.
-     - ``coherence-recovery`` (M24), and the lockdown in
-       ``coherence-recovery`` with ``LostEntries`` and snoop timeouts
-       limited to fenced cores (M25)
+     - ``coherence-recovery`` (M24), ``coherence-lost`` for the lockdown
+       with a fenced core (M25) and for the set's poison flag (M26). A copy
+       whose flag drops its earlier value passes, because a lost entry
+       keeps its contents in the model
    * - R30
      - A memory read that serves a request of the core that the entry
        listed as Unique holder at the decision gets poison while that core

@@ -12,6 +12,9 @@ THREADS ?= 2
 # compiler takes longer over a checker than most searches do
 RUNS := coherence-three coherence-timeout-init coherence-recovery coherence-late pipeline-four pipeline-deep
 
+# Runs by hand, outside make model
+HAND_RUNS := coherence-lost
+
 coherence-three.model := coherence
 coherence-three.set := MaxRequests=4
 coherence-timeout-init.model := coherence
@@ -25,8 +28,10 @@ pipeline-four.model := pipeline
 pipeline-four.set :=
 pipeline-deep.model := pipeline
 pipeline-deep.set := NumTrackers=3 MaxRequests=5
+coherence-lost.model := coherence
+coherence-lost.set := NumCores=2 Recovery=true LostEntries=true MaxTimeouts=1 MaxRequests=3 CoverRecovery=true
 
-.PHONY: all checkers clean $(RUNS)
+.PHONY: all checkers clean $(RUNS) $(HAND_RUNS)
 .SECONDARY:
 .SECONDEXPANSION:
 
@@ -57,7 +62,7 @@ $(BUILD)/%: $(BUILD)/%.m
 	@$(CC) $(CFLAGS) -o $@ $@.c $(LDLIBS)
 
 # Run the verifier, and pass only a search that finished without an error
-$(RUNS): %: $(BUILD)/%
+$(RUNS) $(HAND_RUNS): %: $(BUILD)/%
 	@echo "$*: checking with $(or $($*.set),the constants in $($*.model).m) ..."
 	@start=$$(date +%s); \
 	if $(abspath $<) > $<.log 2>&1 && grep -q "No error found" $<.log && \

@@ -168,6 +168,7 @@ var
   mem: array[Line] of boolean;
   poisoned: array[Line] of boolean;
   sf: array[Way] of Entry;
+  setPoison: boolean;
   trk: array[Trk] of Tracker;
   cam: array[Line] of Trk;
   waitN: array[Line] of TrkCount;
@@ -383,6 +384,21 @@ begin
   l := sf[w].line;
   ClearEntry(w);
   TableCheck(l);
+end;
+
+-- Write the set's poison flag, which lies outside the entries' code words:
+-- the OR of the poison flags of the set's valid entries. During recovery an
+-- uncorrectable entry stays in its way, so the earlier value is kept too.
+-- Only a clear that loses an entry reads the flag, so it stays undefined
+-- in runs without LostEntries
+procedure WriteSet();
+var flagged: boolean;
+begin
+  if !LostEntries then
+    return;
+  end;
+  flagged := exists w: Way do InSet(w) & sf[w].valid & poisoned[sf[w].line] end;
+  setPoison := flagged | (mode != Normal & setPoison);
 end;
 
 -- Drop the fenced cores of an entry as cores that lost the line without
@@ -1166,6 +1182,7 @@ begin
   else
     WaitPush(l, t);
   end;
+  WriteSet();
 end;
 
 -- Take a tracker out of the middle of its line's wait list
@@ -1372,6 +1389,8 @@ begin
   grantsOut := 0;
   mode := Normal;
   idle := false;
+  undefine setPoison;
+  WriteSet();
 
   -- Set the fault budgets of this start state
   if second & SecondRequests > 0 then
@@ -1871,6 +1890,7 @@ ruleset c: Core do
     else
       error "unexpected message on the agent response channel";
     end;
+    WriteSet();
   end;
 
   -- Take agent data
@@ -1956,6 +1976,7 @@ ruleset c: Core do
     else
       error "unexpected message on the agent data channel";
     end;
+    WriteSet();
   end;
 
 end;
@@ -2087,6 +2108,7 @@ ruleset t: Trk do
       trk[t].dataFresh := false;
     end;
     Advance(t);
+    WriteSet();
   end;
 
 end;
@@ -2139,6 +2161,7 @@ ruleset t: Trk do
     trk[t].repair := false;
     undefine trk[t].silent;
     Advance(t);
+    WriteSet();
   end;
 
 end;
@@ -2231,6 +2254,7 @@ begin
   end;
   ClearEntry(w);
   Advance(v);
+  WriteSet();
 end;
 
 -- End once the line is listed nowhere and nothing of the region is in
@@ -2250,6 +2274,7 @@ begin
   locked[l] := false;
   initPhase := InitIdle;
   undefine initLine;
+  WriteSet();
 end;
 
 -- Send SnpFlushAll once every active tracker has drained
@@ -2301,7 +2326,8 @@ end;
 -- Clear the filter, then replay the suspended requests. With LostEntries a
 -- way of the set can read uncorrectable here (lost < FilterWays), and its
 -- entry goes without a mark. Its line is not known, so while a core is
--- fenced every line's region locks down before the replay
+-- fenced, or when the set's poison flag is set, every line's region locks
+-- down before the replay
 ruleset lost: 0..FilterWays do
 rule "home ends recovery"
   ClearReady() & (lost = FilterWays | (LostEntries & sf[lost].valid))
@@ -2335,7 +2361,7 @@ begin
     end;
   end;
 
-  if lost < FilterWays & exists c: Core do fence[c] != Trusted end then
+  if lost < FilterWays & (setPoison | exists c: Core do fence[c] != Trusted end) then
     for k: Line do
       locked[k] := true;
     end;
@@ -2356,6 +2382,7 @@ begin
     end;
   end;
   mode := Normal;
+  WriteSet();
 end;
 end;
 
@@ -2428,6 +2455,12 @@ invariant "one filter entry per line"
 invariant "the poisoned-line table holds its capacity"
   TableCount() <= TableSize;
 
+-- Outside recovery no uncorrectable entry stays in a way, so every write of
+-- the set has left its poison flag equal to the OR of its entries' flags
+invariant "the set's poison flag follows its entries"
+  (LostEntries & mode = Normal) ->
+    (setPoison = exists w: Way do InSet(w) & sf[w].valid & poisoned[sf[w].line] end);
+
 -- Every transaction and every initialization can end, whatever a mute core
 -- does
 liveness "work ends"
@@ -2472,6 +2505,11 @@ cover "an uncorrectable entry at the clear locks every region"
   !(CoverRecovery & LostEntries) |
   (mode = Normal & forall l: Line do locked[l] end &
    exists c: Core do fence[c] = ByFlush end);
+
+cover "the clear can lose a poisoned entry with no core fenced"
+  !(CoverRecovery & LostEntries) |
+  (ClearReady() & setPoison & forall c: Core do fence[c] = Trusted end &
+   exists w: Way do InSet(w) & sf[w].valid & poisoned[sf[w].line] end);
 
 cover "the clear finds a fenced Unique holder"
   !CoverRecovery |
