@@ -105,13 +105,20 @@ Missed targets
      - Best figure
      - Reason and next step
    * - ``make model`` runs in under five minutes in all
-     - 10 minutes 35 seconds on two threads, 206 s of them building the six
-       checkers at ``-O2``, on a shared machine at a load average above 40
-     - The searches alone take 429 s, and 172 s of that is the liveness
-       check of ``coherence-three`` and ``coherence-recovery``, which runs
-       on one thread. The timeout and initialization runs already share one
-       checker. Meeting the limit needs smaller configurations, which would
-       leave out cases that the runs reach today, or more threads
+     - 8 minutes 5 seconds on two threads, with two runs side by side on
+       one thread each, in two runs on a shared machine at load averages
+       between 6 and 17. One run at a time on both threads took 9 minutes
+       28 seconds on the same machine at a load average between 10 and 13
+       (10 minutes 35 seconds in the previous release)
+     - The run takes about 925 s of processor time, so two threads cannot
+       bring it much under 7.7 minutes. Building the six checkers takes
+       about 300 s of it (20 s to generate and 55 s to compile each message
+       model checker at ``-O2``), and the single-thread liveness checks of
+       ``coherence-three`` and ``coherence-recovery`` about 150 s. A third
+       start state in the timeout and initialization checker for the
+       recovery run would save one build, about 40 s of the run. Meeting
+       the limit needs smaller configurations, which would leave out cases
+       that the runs reach today, or more threads
    * - Layout of the trackers (``make pnr PNR_TOP=nhn_txn``) with no
        negative setup or hold slack at WC and BC
      - One attempt, on the ideal port clock: every net routed, no router

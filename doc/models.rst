@@ -21,8 +21,8 @@ searches both configurations, because building a checker takes longer than
 either search. Its states are those of the two searches together.
 The generated checkers and their logs go to ``build/model``, or to the
 folder you give as ``BUILD=<dir>``, and a failing run's log holds its full
-counterexample trace. The checkers are built and searched on ``THREADS``
-threads (2 unless you set it).
+counterexample trace. ``THREADS`` runs (2 unless you set it) are built and
+searched side by side, each on one thread.
 
 .. list-table::
    :header-rows: 1
@@ -35,44 +35,52 @@ threads (2 unless you set it).
      - 3 cores, 3 trackers, at most 2 cores with a request in flight, 4
        requests per run, no faults
      - 962,353
-     - 187 s, passed
+     - 231 s, passed
    * - ``coherence-timeout-init``
      - 2 cores, 3 trackers. Start state one: two snoop timeouts, 3 requests
        per run. Start state two: one region initialization, one core that
        can go mute, 2 requests per run
      - 202,348
-     - 20 s, passed
+     - 29 s, passed
    * - ``coherence-recovery``
      - 2 cores, 3 trackers, any number of uncorrectable filter entries, one
        snoop or FlushDone timeout, 3 requests per run
      - 856,010
-     - 103 s, passed
+     - 132 s, passed
    * - ``coherence-late``
      - 1 core, 3 trackers, one snoop timeout, 5 requests per run
      - 93,405
-     - 5 s, passed
+     - 7 s, passed
    * - ``pipeline-four``
      - 4 trackers, 4 requests per run
      - 1,552,303
-     - 61 s, passed
+     - 114 s, passed
    * - ``pipeline-deep``
      - 3 trackers, 5 requests per run
      - 1,834,135
-     - 53 s, passed
+     - 98 s, passed
 
 The times are one ``make model`` run with two threads on an 8-core machine
-shared with other jobs, at a load average between 40 and 46. It took 10
-minutes 35 seconds, so it misses its five-minute limit (known issues).
-Building the six checkers took 206 s of it, because generating and
-compiling each message model checker at ``-O2`` takes 85 to 100 s on one
-thread, and the two pipeline checkers take a few seconds. Building two
-checkers at once was no slower per checker than building one alone, so the
-checkers are built ``THREADS`` at a time. The checkers keep their states
-unpacked, which took 8 to 11% less processor time than packed states when
-three of the checkers were each run both ways, one after the other. The
-searches took 429 s. ``coherence-three`` and ``coherence-recovery`` spend
-108 s and 64 s of their searches in the liveness check, which runs on one
-thread.
+shared with other jobs, at a load average between 6 and 11. It took 8
+minutes 5 seconds and 925 s of processor time, so it misses its five-minute
+limit (known issues). Make builds every checker before it starts the first
+search, and building the six took 161 s of the run, because generating
+each message model checker takes about 20 s and compiling it at ``-O2``
+about 55 s on one thread, while the two pipeline checkers take a few
+seconds. The checkers keep their states unpacked, which took 8 to 11% less
+processor time than packed states when three of the checkers were each run
+both ways, one after the other.
+
+Each search runs on one thread, two side by side, because rumur's liveness
+check at the end of a search runs on one thread whatever the checker's
+thread count. With one search at a time on both threads, as in earlier
+releases, the second thread has nothing to do during that check.
+``coherence-three`` then spent 91 s of its 159 s in it and
+``coherence-recovery`` 58 s of its 94 s. That scheme took 9 minutes 28
+seconds on the same machine at a load average between 10 and 13, and 10
+minutes 34 seconds at a load average between 17 and 21, with the same
+states in every run. The present scheme took 8 minutes 5 seconds at a load
+average between 14 and 17 as well.
 
 ``LostEntries`` is set only in ``coherence-lost``, which has the constants
 of ``coherence-recovery`` and is not part of ``make model``. You run it by

@@ -9,10 +9,11 @@ THREADS ?= 2
 
 # Each run is a model with some constants set over the defaults in its file.
 # A second start state lets two small runs share one checker, because the
-# compiler takes longer over a checker than most searches do
-RUNS := coherence-three coherence-timeout-init coherence-recovery coherence-late pipeline-four pipeline-deep
+# compiler takes longer over a checker than most searches do. Make builds
+# every checker and then starts the searches in this order, longest first
+RUNS := coherence-three coherence-recovery coherence-timeout-init coherence-late pipeline-four pipeline-deep
 
-# Runs by hand, outside make model
+# Runs by hand, outside make model, each alone on THREADS threads
 HAND_RUNS := coherence-lost
 
 coherence-three.model := coherence
@@ -30,18 +31,19 @@ pipeline-deep.model := pipeline
 pipeline-deep.set := NumTrackers=3 MaxRequests=5
 coherence-lost.model := coherence
 coherence-lost.set := NumCores=2 Recovery=true LostEntries=true MaxTimeouts=1 MaxRequests=3 CoverRecovery=true
+coherence-lost.threads := $(THREADS)
 
-.PHONY: all checkers clean $(RUNS) $(HAND_RUNS)
+.PHONY: all clean $(RUNS) $(HAND_RUNS)
 .SECONDARY:
 .SECONDEXPANSION:
 
-# Build the checkers, then run them one at a time on THREADS threads each
+# Build and search THREADS runs at a time, each on one thread. The liveness
+# check at the end of a search runs on one thread whatever the count, so
+# runs side by side keep every thread busy where one run at a time on all
+# threads would leave the others idle
 all:
-	@$(MAKE) --no-print-directory -j $(THREADS) checkers
-	@$(MAKE) --no-print-directory -j 1 -k $(RUNS)
+	@$(MAKE) --no-print-directory -j $(THREADS) -k $(RUNS)
 	@echo "model: every run passed"
-
-checkers: $(addprefix $(BUILD)/,$(RUNS))
 
 # Set the run's constants, and fail if one of them is not in the model
 $(BUILD)/%.m: $$($$*.model).m Makefile
@@ -58,7 +60,7 @@ $(BUILD)/%.m: $$($$*.model).m Makefile
 # tens of megabytes more
 $(BUILD)/%: $(BUILD)/%.m
 	@echo "$*: building the checker ..."
-	@$(RUMUR) --quiet --colour off --pack-state off --threads $(THREADS) --output $@.c $<
+	@$(RUMUR) --quiet --colour off --pack-state off --threads $(or $($*.threads),1) --output $@.c $<
 	@$(CC) $(CFLAGS) -o $@ $@.c $(LDLIBS)
 
 # Run the verifier, and pass only a search that finished without an error
