@@ -105,18 +105,19 @@ Missed targets
      - Best figure
      - Reason and next step
    * - ``make model`` runs in under five minutes in all
-     - 8 minutes 5 seconds on two threads, with two runs side by side on
-       one thread each, in two runs on a shared machine at load averages
-       between 6 and 17. One run at a time on both threads took 9 minutes
-       28 seconds on the same machine at a load average between 10 and 13
-       (10 minutes 35 seconds in the previous release)
-     - The run takes about 925 s of processor time, so two threads cannot
-       bring it much under 7.7 minutes. Building the six checkers takes
-       about 300 s of it (20 s to generate and 55 s to compile each message
+     - 7 minutes 56 seconds on two threads, with two runs side by side on
+       one thread each, on a shared machine at a load average between 4
+       and 7 (7 minutes 49 seconds in a second run). One run at a time on
+       both threads, without lost filter entries, took 9 minutes 28 seconds
+       on the same machine at a load average between 10 and 13 (10 minutes
+       35 seconds in the previous release)
+     - The run takes about 940 s of processor time, so two threads cannot
+       bring it much under 7.8 minutes. Building the six checkers takes
+       about 300 s of it (20 s to generate and 50 s to compile each message
        model checker at ``-O2``), and the single-thread liveness checks of
-       ``coherence-three`` and ``coherence-recovery`` about 150 s. A third
+       ``coherence-three`` and ``coherence-recovery`` about 160 s. A third
        start state in the timeout and initialization checker for the
-       recovery run would save one build, about 40 s of the run. Meeting
+       recovery run would save one build, about 35 s of the run. Meeting
        the limit needs smaller configurations, which would leave out cases
        that the runs reach today, or more threads
    * - Layout of the trackers (``make pnr PNR_TOP=nhn_txn``) with no
@@ -518,13 +519,6 @@ Weaknesses
        record, because the saturated word decodes clean. Its region is
        locked and recorded through the root counter (found by reading the
        RTL, not seen in a test)
-   * - The runs of ``make model`` leave lost filter entries out
-     - Only ``coherence-lost``, run by hand with
-       ``make -C dv/model coherence-lost``, lets the recovery clear read an
-       entry as uncorrectable (M25, M26). It passed with 1,080,738 states
-       in 125 s on two threads once the model held the per-set poison flag,
-       and its checker takes about 75 s to build, so adding it would
-       lengthen ``make model``, which already misses its limit
    * - The proofs of ``make formal`` are bounded or abstracted where they
        say so
      - The grant bound is proved by induction (depth 3) with one retry per

@@ -43,10 +43,11 @@ searched side by side, each on one thread.
      - 202,348
      - 29 s, passed
    * - ``coherence-recovery``
-     - 2 cores, 3 trackers, any number of uncorrectable filter entries, one
+     - 2 cores, 3 trackers, any number of uncorrectable filter entries,
+       entries that the clear reads as uncorrectable (``LostEntries``), one
        snoop or FlushDone timeout, 3 requests per run
-     - 856,010
-     - 132 s, passed
+     - 1,080,738
+     - 164 s, passed
    * - ``coherence-late``
      - 1 core, 3 trackers, one snoop timeout, 5 requests per run
      - 93,405
@@ -54,19 +55,19 @@ searched side by side, each on one thread.
    * - ``pipeline-four``
      - 4 trackers, 4 requests per run
      - 1,552,303
-     - 114 s, passed
+     - 108 s, passed
    * - ``pipeline-deep``
      - 3 trackers, 5 requests per run
      - 1,834,135
-     - 98 s, passed
+     - 95 s, passed
 
 The times are one ``make model`` run with two threads on an 8-core machine
-shared with other jobs, at a load average between 6 and 11. It took 8
-minutes 5 seconds and 925 s of processor time, so it misses its five-minute
+shared with other jobs, at a load average between 4 and 7. It took 7
+minutes 56 seconds and 938 s of processor time, so it misses its five-minute
 limit (known issues). Make builds every checker before it starts the first
-search, and building the six took 161 s of the run, because generating
+search, and building the six took 157 s of the run, because generating
 each message model checker takes about 20 s and compiling it at ``-O2``
-about 55 s on one thread, while the two pipeline checkers take a few
+about 50 s on one thread, while the two pipeline checkers take a few
 seconds. The checkers keep their states unpacked, which took 8 to 11% less
 processor time than packed states when three of the checkers were each run
 both ways, one after the other.
@@ -75,26 +76,27 @@ Each search runs on one thread, two side by side, because rumur's liveness
 check at the end of a search runs on one thread whatever the checker's
 thread count. With one search at a time on both threads, as in earlier
 releases, the second thread has nothing to do during that check.
-``coherence-three`` then spent 91 s of its 159 s in it and
-``coherence-recovery`` 58 s of its 94 s. That scheme took 9 minutes 28
-seconds on the same machine at a load average between 10 and 13, and 10
-minutes 34 seconds at a load average between 17 and 21, with the same
-states in every run. The present scheme took 8 minutes 5 seconds at a load
-average between 14 and 17 as well.
+``coherence-three`` then spent 91 s of its 159 s in it, and
+``coherence-recovery``, before it set ``LostEntries``, 58 s of its 94 s.
+That scheme took 9 minutes 28 seconds on the same machine at a load average
+between 10 and 13, and 10 minutes 34 seconds at a load average between 17
+and 21. The present scheme took 8 minutes 5 seconds in two runs without
+``LostEntries``, at load averages between 6 and 17.
 
-``LostEntries`` is set only in ``coherence-lost``, which has the constants
-of ``coherence-recovery`` and is not part of ``make model``. You run it by
-hand with ``make -C dv/model coherence-lost``, and it searches alone on
-``THREADS`` threads. It found no error in 1,080,738 states in 125 s on two
-threads, 71 s of them in the liveness check, and reached every cover point.
-Copies of it with a rule taken out were run by hand as well. Without the
-lockdown for a fenced core it stops at M25 after 120,258 states, and the
-model before it held the set's poison flag stops at M26 after 454,752
-states. A flag that does not keep its earlier value during a recovery
-sequence passes (1,077,511 states), because an uncorrectable entry keeps
-its contents in the model, so the OR of the set's entries still holds its
-poison flag. Each of these checkers took 70 to 80 s to build on the shared
-machine.
+``coherence-recovery`` sets ``LostEntries``, which lets the recovery clear
+read an entry as uncorrectable, as the rules for lost entries need (M25,
+M26). It then searches 1,080,738 states against 856,010 without, and its
+search on one thread took 164 s against 132 s. ``make model`` does not take
+longer for it (7 minutes 49 seconds in a second run), because the searches
+on the other thread, ``coherence-three`` and then ``pipeline-deep``, end
+last either way. Until the model held the set's poison flag, lost entries
+were left to runs by hand. Copies of the run with a rule taken out were run
+by hand as well. Without the lockdown for a fenced core it stops at M25
+after 120,258 states, and the model before it held the set's poison flag
+stops at M26 after 454,752 states. A flag that does not keep its earlier
+value during a recovery sequence passes (1,077,511 states), because an
+uncorrectable entry keeps its contents in the model, so the OR of the set's
+entries still holds its poison flag.
 
 Both models end every run after a fixed number of requests. A run that ends
 with nothing outstanding may step forever, and rumur's deadlock check then
@@ -159,11 +161,12 @@ Faults are nondeterministic events, each run with a budget:
   SnpFlushAll, FlushDone, the filter clear and the replay. A FlushDone can
   time out, which fences its core. The clear keeps a poison mark for every
   line whose entry is poisoned or lists a fenced core as its Unique holder.
-  In the runs of ``make model`` an uncorrectable entry keeps its contents.
-  With ``LostEntries`` set, the clear can also read a valid entry of the set
-  as uncorrectable, and it removes that entry and its poison flag without a
-  mark. While a core is fenced, or when the set's poison flag is set, such
-  a clear locks every line's region before the replay.
+  An uncorrectable entry found by a decision keeps its contents. With
+  ``LostEntries`` set, as ``coherence-recovery`` sets it, the clear can
+  also read a valid entry of the set as uncorrectable, and it removes that
+  entry and its poison flag without a mark. While a core is fenced, or when
+  the set's poison flag is set, such a clear locks every line's region
+  before the replay.
 - With ``LostEntries`` set, the set also has its poison flag outside the
   entries. Every step that writes the set (a decision, a repair, a poison
   mark, the removal of a poisoned reader after its CompAck, the purge and
@@ -235,14 +238,11 @@ groups of its faults (``CoverTimeouts``, ``CoverLate``, ``CoverInit``,
      - a late snoop takes a newer dirty copy (M21), and its dirty SnpResp
        is on its way
    * - ``coherence-recovery``
-     - a missed FlushDone fences a core, and the clear finds an entry whose
-       Unique holder is fenced (M24)
-   * - ``coherence-lost``
-     - those of ``coherence-recovery``, an uncorrectable entry at the clear
-       that locks every region after such a fence (M25), and a clear that
-       is ready while no core is fenced, the set's poison flag is set and
-       the set holds a poisoned entry that it can read as uncorrectable
-       (M26)
+     - a missed FlushDone fences a core, the clear finds an entry whose
+       Unique holder is fenced (M24), an uncorrectable entry at the clear
+       locks every region after such a fence (M25), and a clear is ready
+       while no core is fenced, the set's poison flag is set and the set
+       holds a poisoned entry that it can read as uncorrectable (M26)
 
 What the message model leaves out:
 
@@ -263,8 +263,7 @@ What the message model leaves out:
   initialization during recovery, and regions of more than one line;
 - faults with three cores, and more than two snoop timeouts per run;
 - a second set, so the clear never reads a lost entry in a set whose flag
-  is clear while another set's flag is set, and lost entries only in runs
-  by hand (``coherence-lost``).
+  is clear while another set's flag is set.
 
 Pipeline model
 --------------
@@ -521,9 +520,9 @@ which of them fail today.
        fenced it locks down every region before the replay, so the replayed
        ReadOnce and every later read get poison instead of memory's older
        line. Found by a run of ``coherence-recovery`` with
-       ``LostEntries=true`` (now ``coherence-lost``, run by hand and not
-       part of ``make model``). The same happens when the entry is found by
-       a request to another line of its set
+       ``LostEntries=true``, which was then set only in runs by hand. The
+       same happens when the entry is found by a request to another line of
+       its set
      - R29
      - ``cex_clear_lost_fenced_holder``
    * - M26
@@ -537,8 +536,8 @@ which of them fail today.
        keeps one flag per set outside the RAM's code words that tells
        whether the set held a poisoned entry when last written, so the
        clear locks down every region before the replay and the replayed
-       read gets poison. Found by ``coherence-lost`` (run by hand) once M25
-       was resolved, and closed in the model by its per-set flag
+       read gets poison. Found by the same run once M25 was resolved, and
+       closed in the model by its per-set flag
      - R29 (the per-set flag)
      - ``cex_clear_lost_poisoned_entry``, ``cex_clear_lost_beside_poisoned``
 
@@ -763,10 +762,10 @@ of the model. Those reverts were run by hand and are not part of
        last write, and keeps its earlier value while an uncorrectable entry
        stays in the set. The specification gives the rule in Recovery from
        an uncorrectable filter entry and Fenced cores.
-     - ``coherence-recovery`` (M24), ``coherence-lost`` for the lockdown
-       with a fenced core (M25) and for the set's poison flag (M26). A copy
-       whose flag drops its earlier value passes, because a lost entry
-       keeps its contents in the model
+     - ``coherence-recovery``, at M24, at M25 for the lockdown with a
+       fenced core and at M26 for the set's poison flag. A copy whose flag
+       drops its earlier value passes, because a lost entry keeps its
+       contents in the model
    * - R30
      - A memory read that serves a request of the core that the entry
        listed as Unique holder at the decision gets poison while that core

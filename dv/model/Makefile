@@ -13,27 +13,22 @@ THREADS ?= 2
 # every checker and then starts the searches in this order, longest first
 RUNS := coherence-three coherence-recovery coherence-timeout-init coherence-late pipeline-four pipeline-deep
 
-# Runs by hand, outside make model, each alone on THREADS threads
-HAND_RUNS := coherence-lost
-
 coherence-three.model := coherence
 coherence-three.set := MaxRequests=4
 coherence-timeout-init.model := coherence
 coherence-timeout-init.set := NumCores=2 MaxTimeouts=2 MaxRequests=3 CoverTimeouts=true \
   SecondRequests=2 SecondInits=1 SecondMutes=1 CoverInit=true
 coherence-recovery.model := coherence
-coherence-recovery.set := NumCores=2 Recovery=true MaxTimeouts=1 MaxRequests=3 CoverRecovery=true
+coherence-recovery.set := NumCores=2 Recovery=true LostEntries=true MaxTimeouts=1 MaxRequests=3 \
+  CoverRecovery=true
 coherence-late.model := coherence
 coherence-late.set := NumCores=1 MaxTimeouts=1 MaxRequests=5 CoverLate=true
 pipeline-four.model := pipeline
 pipeline-four.set :=
 pipeline-deep.model := pipeline
 pipeline-deep.set := NumTrackers=3 MaxRequests=5
-coherence-lost.model := coherence
-coherence-lost.set := NumCores=2 Recovery=true LostEntries=true MaxTimeouts=1 MaxRequests=3 CoverRecovery=true
-coherence-lost.threads := $(THREADS)
 
-.PHONY: all clean $(RUNS) $(HAND_RUNS)
+.PHONY: all clean $(RUNS)
 .SECONDARY:
 .SECONDEXPANSION:
 
@@ -60,11 +55,11 @@ $(BUILD)/%.m: $$($$*.model).m Makefile
 # tens of megabytes more
 $(BUILD)/%: $(BUILD)/%.m
 	@echo "$*: building the checker ..."
-	@$(RUMUR) --quiet --colour off --pack-state off --threads $(or $($*.threads),1) --output $@.c $<
+	@$(RUMUR) --quiet --colour off --pack-state off --threads 1 --output $@.c $<
 	@$(CC) $(CFLAGS) -o $@ $@.c $(LDLIBS)
 
 # Run the verifier, and pass only a search that finished without an error
-$(RUNS) $(HAND_RUNS): %: $(BUILD)/%
+$(RUNS): %: $(BUILD)/%
 	@echo "$*: checking with $(or $($*.set),the constants in $($*.model).m) ..."
 	@start=$$(date +%s); \
 	if $(abspath $<) > $<.log 2>&1 && grep -q "No error found" $<.log && \
