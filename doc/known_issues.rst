@@ -121,13 +121,21 @@ Missed targets
      - Best figure
      - Reason and next step
    * - ``make model`` runs in under five minutes in all
-     - 10 minutes 35 seconds on two threads, 206 s of them building the six
-       checkers at ``-O2``, on a shared machine at a load average above 40
-     - The searches alone take 429 s, and 172 s of that is the liveness
-       check of ``coherence-three`` and ``coherence-recovery``, which runs
-       on one thread. The timeout and initialization runs already share one
-       checker. Meeting the limit needs smaller configurations, which would
-       leave out cases that the runs reach today, or more threads
+     - 7 minutes 56 seconds on two threads, with two runs side by side on
+       one thread each, on a shared machine at a load average between 4
+       and 7 (7 minutes 49 seconds in a second run). One run at a time on
+       both threads, without lost filter entries, took 9 minutes 28 seconds
+       on the same machine at a load average between 10 and 13 (10 minutes
+       35 seconds in the previous release)
+     - The run takes about 940 s of processor time, so two threads cannot
+       bring it much under 7.8 minutes. Building the six checkers takes
+       about 300 s of it (20 s to generate and 50 s to compile each message
+       model checker at ``-O2``), and the single-thread liveness checks of
+       ``coherence-three`` and ``coherence-recovery`` about 160 s. A third
+       start state in the timeout and initialization checker for the
+       recovery run would save one build, about 35 s of the run. Meeting
+       the limit needs smaller configurations, which would leave out cases
+       that the runs reach today, or more threads
    * - Layout of the trackers (``make pnr PNR_TOP=nhn_txn``) with no
        negative setup or hold slack at WC and BC
      - One attempt, on the ideal port clock: every net routed, no router
@@ -520,12 +528,6 @@ Weaknesses
        record, because the saturated word decodes clean. Its region is
        locked and recorded through the root counter (found by reading the
        RTL, not seen in a test)
-   * - The protocol model does not hold the snoop filter's per-set poison
-       flag
-     - A run by hand of ``coherence-recovery`` with ``LostEntries=true``
-       still stops at M26, which the RTL closes with the flag and which
-       ``cex_clear_lost_poisoned_entry`` tests. The runs of ``make model``
-       leave lost entries out and are not affected
    * - The proofs of ``make formal`` are bounded or abstracted where they
        say so
      - The grant bound is proved by induction (depth 3) with one retry per

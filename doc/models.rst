@@ -21,8 +21,8 @@ searches both configurations, because building a checker takes longer than
 either search. Its states are those of the two searches together.
 The generated checkers and their logs go to ``build/model``, or to the
 folder you give as ``BUILD=<dir>``, and a failing run's log holds its full
-counterexample trace. The checkers are built and searched on ``THREADS``
-threads (2 unless you set it).
+counterexample trace. ``THREADS`` runs (2 unless you set it) are built and
+searched side by side, each on one thread.
 
 .. list-table::
    :header-rows: 1
@@ -35,54 +35,68 @@ threads (2 unless you set it).
      - 3 cores, 3 trackers, at most 2 cores with a request in flight, 4
        requests per run, no faults
      - 962,353
-     - 187 s, passed
+     - 231 s, passed
    * - ``coherence-timeout-init``
      - 2 cores, 3 trackers. Start state one: two snoop timeouts, 3 requests
        per run. Start state two: one region initialization, one core that
        can go mute, 2 requests per run
      - 202,348
-     - 20 s, passed
+     - 29 s, passed
    * - ``coherence-recovery``
-     - 2 cores, 3 trackers, any number of uncorrectable filter entries, one
+     - 2 cores, 3 trackers, any number of uncorrectable filter entries,
+       entries that the clear reads as uncorrectable (``LostEntries``), one
        snoop or FlushDone timeout, 3 requests per run
-     - 856,010
-     - 103 s, passed
+     - 1,080,738
+     - 164 s, passed
    * - ``coherence-late``
      - 1 core, 3 trackers, one snoop timeout, 5 requests per run
      - 93,405
-     - 5 s, passed
+     - 7 s, passed
    * - ``pipeline-four``
      - 4 trackers, 4 requests per run
      - 1,552,303
-     - 61 s, passed
+     - 108 s, passed
    * - ``pipeline-deep``
      - 3 trackers, 5 requests per run
      - 1,834,135
-     - 53 s, passed
+     - 95 s, passed
 
 The times are one ``make model`` run with two threads on an 8-core machine
-shared with other jobs, at a load average between 40 and 46. It took 10
-minutes 35 seconds, so it misses its five-minute limit (known issues).
-Building the six checkers took 206 s of it, because generating and
-compiling each message model checker at ``-O2`` takes 85 to 100 s on one
-thread, and the two pipeline checkers take a few seconds. Building two
-checkers at once was no slower per checker than building one alone, so the
-checkers are built ``THREADS`` at a time. The checkers keep their states
-unpacked, which took 8 to 11% less processor time than packed states when
-three of the checkers were each run both ways, one after the other. The
-searches took 429 s. ``coherence-three`` and ``coherence-recovery`` spend
-108 s and 64 s of their searches in the liveness check, which runs on one
-thread.
+shared with other jobs, at a load average between 4 and 7. It took 7
+minutes 56 seconds and 938 s of processor time, so it misses its five-minute
+limit (known issues). Make builds every checker before it starts the first
+search, and building the six took 157 s of the run, because generating
+each message model checker takes about 20 s and compiling it at ``-O2``
+about 50 s on one thread, while the two pipeline checkers take a few
+seconds. The checkers keep their states unpacked, which took 8 to 11% less
+processor time than packed states when three of the checkers were each run
+both ways, one after the other.
 
-``LostEntries`` is set only in runs by hand, which are not part of
-``make model``. With the constants of ``coherence-recovery`` and
-``LostEntries=true`` the search stops at M26 after 704,195 states in 31 s.
-In a copy of that model whose snoop timeouts fire only for fenced and mute
-cores, so that the one timeout of the budget is a missed FlushDone, the
-search found no error in 891,368 states in 119 s and reached every cover
-point, and the same copy without the lockdown of R29 stops at M25 after
-81,037 states in 3 s. Each of these checkers took about 85 to 95 s to build,
-on two threads on the shared machine.
+Each search runs on one thread, two side by side, because rumur's liveness
+check at the end of a search runs on one thread whatever the checker's
+thread count. With one search at a time on both threads, as in earlier
+releases, the second thread has nothing to do during that check.
+``coherence-three`` then spent 91 s of its 159 s in it, and
+``coherence-recovery``, before it set ``LostEntries``, 58 s of its 94 s.
+That scheme took 9 minutes 28 seconds on the same machine at a load average
+between 10 and 13, and 10 minutes 34 seconds at a load average between 17
+and 21. The present scheme took 8 minutes 5 seconds in two runs without
+``LostEntries``, at load averages between 6 and 17.
+
+``coherence-recovery`` sets ``LostEntries``, which lets the recovery clear
+read an entry as uncorrectable, as the rules for lost entries need (M25,
+M26). It then searches 1,080,738 states against 856,010 without, and its
+search on one thread took 164 s against 132 s. ``make model`` does not take
+longer for it (7 minutes 49 seconds in a second run), because the searches
+on the other thread, ``coherence-three`` and then ``pipeline-deep``, end
+last either way. Until the model held the set's poison flag, lost entries
+were left to runs by hand. Copies of the run with a rule taken out were run
+by hand as well. Without the lockdown for a fenced core it stops at M25
+after 120,258 states, and the model before it held the set's poison flag
+stops at M26 after 454,752 states. A flag that does not keep its earlier
+value during a recovery sequence passes (1,077,511 states), because an
+uncorrectable entry keeps its contents in the model, so the OR of the set's
+entries still holds its poison flag.
 
 Both models end every run after a fixed number of requests. A run that ends
 with nothing outstanding may step forever, and rumur's deadlock check then
@@ -147,11 +161,21 @@ Faults are nondeterministic events, each run with a budget:
   SnpFlushAll, FlushDone, the filter clear and the replay. A FlushDone can
   time out, which fences its core. The clear keeps a poison mark for every
   line whose entry is poisoned or lists a fenced core as its Unique holder.
-  In the runs of ``make model`` an uncorrectable entry keeps its contents.
-  With ``LostEntries`` set, the clear can also read a valid entry of the set
-  as uncorrectable, and it removes that entry and its poison flag without a
-  mark. While a core is fenced, such a clear locks every line's region
+  An uncorrectable entry found by a decision keeps its contents. With
+  ``LostEntries`` set, as ``coherence-recovery`` sets it, the clear can
+  also read a valid entry of the set as uncorrectable, and it removes that
+  entry and its poison flag without a mark. While a core is fenced, or when
+  the set's poison flag is set, such a clear locks every line's region
   before the replay.
+- With ``LostEntries`` set, the set also has its poison flag outside the
+  entries. Every step that writes the set (a decision, a repair, a poison
+  mark, the removal of a poisoned reader after its CompAck, the purge and
+  the end of an initialization) sets it to the OR of the poison flags of
+  the set's valid entries. While a recovery sequence runs, the set holds
+  the uncorrectable entry that started it, because the model has one set,
+  so each of these writes keeps the flag's earlier value as well. The
+  clear's write leaves no entry and lowers the flag. In runs without
+  ``LostEntries`` nothing reads the flag, and it stays undefined.
 - Software can initialize a region. Each line is a region of its own, so
   the other line keeps running. Requests to the initializing line are
   refused, the purge waits until the line has no transaction, then
@@ -189,6 +213,9 @@ properties:
 - a late answer is never taken as current, and a current one never as
   late;
 - the table never holds more lines than its capacity;
+- outside recovery, the set's poison flag is the OR of the poison flags of
+  its valid entries (with ``LostEntries``), which shows that no step that
+  writes the set leaves the flag behind;
 - no deadlock, and from every state a state can be reached in which no
   tracker is busy, no initialization runs and no recovery runs (rumur's
   liveness check), so every transaction and every initialization ends.
@@ -211,10 +238,11 @@ groups of its faults (``CoverTimeouts``, ``CoverLate``, ``CoverInit``,
      - a late snoop takes a newer dirty copy (M21), and its dirty SnpResp
        is on its way
    * - ``coherence-recovery``
-     - a missed FlushDone fences a core, and the clear finds an entry whose
-       Unique holder is fenced (M24). With ``LostEntries`` set, also that an
-       uncorrectable entry at the clear locks every region after such a
-       fence (M25)
+     - a missed FlushDone fences a core, the clear finds an entry whose
+       Unique holder is fenced (M24), an uncorrectable entry at the clear
+       locks every region after such a fence (M25), and a clear is ready
+       while no core is fenced, the set's poison flag is set and the set
+       holds a poisoned entry that it can read as uncorrectable (M26)
 
 What the message model leaves out:
 
@@ -233,7 +261,9 @@ What the message model leaves out:
   never);
 - a table of 16 lines (it has one), more than one initialization per run, an
   initialization during recovery, and regions of more than one line;
-- faults with three cores, and more than two snoop timeouts per run.
+- faults with three cores, and more than two snoop timeouts per run;
+- a second set, so the clear never reads a lost entry in a set whose flag
+  is clear while another set's flag is set.
 
 Pipeline model
 --------------
@@ -490,7 +520,7 @@ which of them fail today.
        fenced it locks down every region before the replay, so the replayed
        ReadOnce and every later read get poison instead of memory's older
        line. Found by a run of ``coherence-recovery`` with
-       ``LostEntries=true`` (run by hand, not part of ``make model``). The
+       ``LostEntries=true``, which was then set only in runs by hand. The
        same happens when the entry is found by a request to another line of
        its set
      - R29
@@ -506,9 +536,8 @@ which of them fail today.
        keeps one flag per set outside the RAM's code words that tells
        whether the set held a poisoned entry when last written, so the
        clear locks down every region before the replay and the replayed
-       read gets poison. Found by a run of ``coherence-recovery`` with
-       ``LostEntries=true`` (run by hand) once M25 was resolved. The model
-       does not hold the per-set flag yet, so that run still stops at M26
+       read gets poison. Found by the same run once M25 was resolved, and
+       closed in the model by its per-set flag
      - R29 (the per-set flag)
      - ``cex_clear_lost_poisoned_entry``, ``cex_clear_lost_beside_poisoned``
 
@@ -727,11 +756,16 @@ of the model. Those reverts were run by hand and are not part of
        An entry that reads uncorrectable is removed without a mark, and
        when any core is fenced every region locks down before the replay,
        because that entry may have listed the fenced core as holder of a
-       dirty line (M25). The specification gives the rule in Recovery from
+       dirty line (M25). Every region also locks down when the set's poison
+       flag is set, because that entry may have been poisoned (M26). The
+       flag is the OR of the poison flags of the set's valid entries at its
+       last write, and keeps its earlier value while an uncorrectable entry
+       stays in the set. The specification gives the rule in Recovery from
        an uncorrectable filter entry and Fenced cores.
-     - ``coherence-recovery`` (M24), and the lockdown in
-       ``coherence-recovery`` with ``LostEntries`` and snoop timeouts
-       limited to fenced cores (M25)
+     - ``coherence-recovery``, at M24, at M25 for the lockdown with a
+       fenced core and at M26 for the set's poison flag. A copy whose flag
+       drops its earlier value passes, because a lost entry keeps its
+       contents in the model
    * - R30
      - A memory read that serves a request of the core that the entry
        listed as Unique holder at the decision gets poison while that core
