@@ -140,7 +140,6 @@ module nhn_data_buf
   port_mask_t  [BeatsPerLine-1:0]                            wr_adat;
   logic        [BeatsPerLine-1:0]                            wr_mem_req;
   logic        [BeatsPerLine-1:0]                            wr_mem;
-  logic        [BeatsPerLine-1:0]                            mem_claim;
   logic        [BeatsPerLine-1:0]                            favor_adat_q;
   logic        [BeatsPerLine-1:0]                            ram_we;
   trk_idx_t    [BeatsPerLine-1:0]                            ram_waddr;
@@ -312,7 +311,9 @@ module nhn_data_buf
       copy[p] = fwd[p] && pv[p].fwd_copy && held_q[p].dirty;
       capture[p] = snp_ok[p] && (pv[p].snp_mode == SdCapture) && held_q[p].dirty;
       base[p] = snp_ok[p] && (pv[p].snp_mode == SdBase);
-      // A forward that also goes to the slot needs its bank's write port this cycle
+      // A forward that also goes to the slot needs its bank's write port this
+      // cycle. It goes ahead of a memory beat, so that the memory port's inputs
+      // stay off the forward and the CompData output.
       fwd_fit[p] = 1'b0;
       for (int q = 0; q < NumPorts; q++) begin
         to_port[p][q] = pv[p].to_port[q];
@@ -320,7 +321,7 @@ module nhn_data_buf
           fwd_fit[p] = port_fit[p][q][b] && (!b || pv[p].cd_first_out);
         end
       end
-      fwd_fit[p] = fwd_fit[p] && !(copy[p] && (mw_q[b].valid || mem_claim[b]));
+      fwd_fit[p] = fwd_fit[p] && !(copy[p] && mw_q[b].valid);
 
       merge[p] = (base[p] && pv[p].base_merge[b]) ||
           (wd_ok[p] && pv[p].wd_unique && pv[p].wd_merge[b]);
@@ -416,16 +417,11 @@ module nhn_data_buf
         .valid_o  (wr_any[b])
     );
 
-    // Memory goes first unless an agent beat lost to it last time. The choice
-    // comes from the memory side and a register only, so that memory beats never
-    // wait for the agent inputs.
-    assign wr_mem[b] = wr_mem_req[b] && !favor_adat_q[b];
-
-    // Find whether a memory beat writes the bank while no merged write does. This
-    // equals wr_mem then, but leaves the memory beat's merge lookup, a read of the
-    // tracker table, off the forward decision.
-    assign mem_claim[b] = mrd_beat_valid_i && (mrd_beat_i.beat == 1'(b)) && !favor_adat_q[b];
-    assign contended = wr_mem[b] && wr_any[b];
+    // Memory goes after a forward that writes the bank, and first among the rest
+    // unless an agent beat lost to it last time. The forwards are decided from
+    // registers, so that memory beats never wait for the agent inputs.
+    assign wr_mem[b]  = wr_mem_req[b] && !favor_adat_q[b] && (wr_copy[b] == '0);
+    assign contended  = wr_mem[b] && wr_any[b];
     assign wr_adat[b] = (wr_copy[b] != '0) ? wr_copy[b] : (wr_mem[b] ? '0 : wr_gnt[b]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -666,7 +662,6 @@ module nhn_data_buf
   `NHN_ASSERT(forward_accepted, (byp_win & ~accept) == '0, clk_i, rst_ni)
   for (genvar b = 0; b < BeatsPerLine; b++) begin : g_copy_check
     `NHN_ASSERT_ONEHOT0(one_copy_per_bank, wr_copy[b], clk_i, rst_ni)
-    `NHN_ASSERT(mem_claim_matches, !mw_q[b].valid |-> mem_claim[b] == wr_mem[b], clk_i, rst_ni)
     `NHN_ASSERT(copy_bank_free, wr_copy[b] != '0 |-> !mw_q[b].valid && !wr_mem[b], clk_i, rst_ni)
   end
 

@@ -63,6 +63,7 @@ module nhn_txn_out
   logic                                                          want;
   logic                                                          slot_first;
   logic                                                          accepted;
+  logic                                                          forward_held;
   logic                                                          can_issue;
   logic                                                          issue;
 
@@ -92,6 +93,7 @@ module nhn_txn_out
   // A staged or read beat goes ahead of any forward, so whether it leaves needs
   // only the port's ready, not the forwarding logic
   assign accepted = (stage_valid_q || read_valid_q) && hdat_out_ready_i;
+  assign forward_held = byp_valid_i && !hdat_out_ready_i;
 
   // Look up the beat due by registered one-hot picks, one bit per tracker
   always_comb begin
@@ -115,7 +117,11 @@ module nhn_txn_out
   // leaves, so the registered pick says it. The second beat of a line is either
   // in the slot or forwarded, never both.
   assign slot_first = !lock_valid_q && next_valid_q;
-  assign byp_ok_o = !stage_valid_q && !read_valid_q && hdat_out_ready_i && !slot_first;
+  // Offer the output to a forward whether or not the port is ready, and stage
+  // a forward that the port does not take. The port's ready then reaches
+  // neither the forwarding logic nor the output, which leaves no path from an
+  // input of the unit to its CompData output.
+  assign byp_ok_o = !stage_valid_q && !read_valid_q && !slot_first;
 
   // Read the beat when the output is free next cycle
   assign can_issue = !(stage_valid_q || read_valid_q) || accepted;
@@ -168,10 +174,13 @@ module nhn_txn_out
       due_first_q <= due_first;
       taken_q     <= next_taken ? next_mask_q : '0;
 
-      // Keep a read beat the port did not take
+      // Keep a read or forwarded beat the port did not take
       if (read_valid_q && !accepted) begin
         stage_valid_q <= 1'b1;
         stage_q       <= read_msg;
+      end else if (forward_held) begin
+        stage_valid_q <= 1'b1;
+        stage_q       <= byp_msg_i;
       end else if (stage_valid_q && accepted) begin
         stage_valid_q <= 1'b0;
       end

@@ -1466,13 +1466,15 @@ module nhn_pipetxn_tb;
     run_random(pool, cycles);
   endtask
 
-  // More requests than trackers, so that ports are answered Retry and served by grants
+  // More requests than trackers, so that ports are answered Retry and served by grants.
+  // Memory answers slowly enough that the trackers run out whatever the timing of
+  // the outputs, which at 40 to 80 cycles depended on the seed.
   task automatic test_saturate();
     line_addr_t pool[$];
     for (int i = 0; i < 120; i++) pool.push_back(line_of(32'h300 + i, 20 + (i % 3)));
     max_out = 16;
-    mem_lat_min = 40;
-    mem_lat_max = 80;
+    mem_lat_min = 100;
+    mem_lat_max = 160;
     run_random(pool, 30000);
     if (retries == 0 || victims == 0) fail("saturation reached no Retry or no victim");
   endtask
