@@ -94,12 +94,14 @@ module nhn_snoop_eng
   core_mask_t   [ NumTrackers-1:0] issued;
 
   // Queued snoops of this cycle's starts, added to their tracker a cycle
-  // later. Stage D decides them late in the cycle, so only these few flops
-  // take them, and every reader sees them added to the current values. A
-  // start clears its tracker's flags, and a fill without a start is empty.
+  // later, and every reader sees them added to the current values. A start
+  // clears its tracker's flags, and a fill without a start is empty. The fill
+  // is kept once by start for the head check and once by tracker for the
+  // flags, so that no fill flop drives every tracker.
   trk_idx_t     [NumSnpStarts-1:0] fill_idx_q;
-  trk_mask_t    [NumSnpStarts-1:0] fill_trk_q;
   core_mask_t   [NumSnpStarts-1:0] fill_q;
+  core_mask_t   [ NumTrackers-1:0] fill_trk_q;
+  core_mask_t   [ NumTrackers-1:0] fill_trk_d;
   core_mask_t   [ NumTrackers-1:0] todo_now;
   core_mask_t   [ NumTrackers-1:0] unsent_now;
   core_mask_t   [ NumTrackers-1:0] cancel;
@@ -164,7 +166,6 @@ module nhn_snoop_eng
   core_mask_t                      flush_done;
   core_mask_t                      flush_sent_q;
   core_mask_t                      flush_done_q;
-  trk_mask_t    [    NumCores-1:0] todo_pick;
 
   // Snoops not sent straight from stage D wait in their tracker and are picked
   // into one register per core
@@ -262,16 +263,18 @@ module nhn_snoop_eng
         todo_req[c][t] = todo_now[t][c];
       end
     end
-    assign todo_pick[c] = flush_hold[c] ? '0 : todo_req[c];
 
+    // Hold the pick at its load while the flush waits, so that the flush order
+    // check runs beside the arbiter instead of in front of it
     nhn_txn_pick #(
         .N    (NumTrackers),
         .Width(SnpW)
     ) u_todo_pick (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .req_i  (todo_pick[c]),
+        .req_i  (todo_req[c]),
         .data_i (todo_msg),
+        .hold_i (flush_hold[c]),
         .take_o (todo_clear[c]),
         .valid_o(q_valid[c]),
         .data_o (q_head[c]),
@@ -338,15 +341,19 @@ module nhn_snoop_eng
   assign flush_snp_sent_o = flush_sent_q;
   assign flush_done_o     = flush_done_q;
 
+  // Spread this cycle's fills over their trackers
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      fill_trk_d[t] = ((alloc_i.trk == trk_idx_t'(t)) ? req_byp & ~req_byp_taken : '0) |
+          ((alloc_i.victim.trk == trk_idx_t'(t)) ? vic_byp & ~vic_byp_taken : '0);
+    end
+  end
+
   // Add last cycle's starts to the queued snoops
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
-      todo_now[t]   = todo_q[t];
-      unsent_now[t] = unsent_q[t];
-      for (int k = 0; k < NumSnpStarts; k++) begin
-        todo_now[t]   = todo_now[t] | (fill_trk_q[k][t] ? fill_q[k] : '0);
-        unsent_now[t] = unsent_now[t] | (fill_trk_q[k][t] ? fill_q[k] : '0);
-      end
+      todo_now[t]   = todo_q[t] | fill_trk_q[t];
+      unsent_now[t] = unsent_q[t] | fill_trk_q[t];
     end
   end
 
@@ -468,6 +475,7 @@ module nhn_snoop_eng
       end
 
       // Start the snoops of a new allocation. The queued ones go to the fill.
+      fill_trk_q <= fill_trk_d;
       for (int k = 0; k < NumSnpStarts; k++) begin
         logic       start;
         trk_idx_t   t;
@@ -482,7 +490,6 @@ module nhn_snoop_eng
         sent    = (k == 0) ? req_byp : vic_byp;
         taken   = (k == 0) ? req_byp_taken : vic_byp_taken;
         fill_idx_q[k] <= t;
-        fill_trk_q[k] <= trk_mask_t'(1) << t;
         fill_q[k]     <= sent & ~taken;
         if (start) begin
           todo_q[t]     <= '0;

@@ -387,6 +387,7 @@ module nhn_trk_wait
       .rst_ni (rst_ni),
       .req_i  (woken),
       .data_i (wake_data),
+      .hold_i (1'b0),
       .take_o (wake_take),
       .valid_o(wake_valid_o),
       .data_o (wake_msg),

@@ -15,6 +15,7 @@ module nhn_txn_pick
     input  logic                                          rst_ni,
     input  logic [                      N-1:0]            req_i,
     input  logic [                      N-1:0][Width-1:0] data_i,
+    input  logic                                          hold_i,
     output logic [                      N-1:0]            take_o,
     output logic                                          valid_o,
     output logic [                  Width-1:0]            data_o,
@@ -73,8 +74,8 @@ module nhn_txn_pick
       .inner_gnt_o(inner_gnt)
   );
 
-  // Load when the register empties
-  assign load   = any && (!valid_q || ready_i);
+  // Load when the register empties and no hold is asserted
+  assign load   = any && (!valid_q || ready_i) && !hold_i;
   assign take_o = load ? gnt : '0;
 
   // Select the payload within every group, then between the groups
