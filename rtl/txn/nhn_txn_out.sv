@@ -34,7 +34,12 @@ module nhn_txn_out
     output logic                         idle_o
 );
 
-  // Beat waiting for the port, and beat being read
+  // Beat at the port, beat waiting for the output register, and beat being read
+  logic                                                          out_valid_q;
+  hdat_msg_t                                                     out_q;
+  logic                                                          out_free;
+  logic                                                          beat_valid;
+  hdat_msg_t                                                     beat_msg;
   logic                                                          stage_valid_q;
   hdat_msg_t                                                     stage_q;
   logic                                                          read_valid_q;
@@ -82,18 +87,24 @@ module nhn_txn_out
   logic                                                          next_taken;
   logic                                                          next_load;
 
-  // Present the staged beat, the beat read last cycle, or a forwarded beat
+  // Load the staged beat, the beat read last cycle, or a forwarded beat into the
+  // output register, which the port sees alone. The register takes a beat when
+  // it is empty or its own beat leaves.
   always_comb begin
     read_msg      = read_q;
     read_msg.data = read_zero_q ? '0 : rd_data_i[read_q.beat];
   end
 
-  assign hdat_out_valid_o = stage_valid_q || read_valid_q || byp_valid_i;
-  assign hdat_out_o = stage_valid_q ? stage_q : (read_valid_q ? read_msg : byp_msg_i);
-  // A staged or read beat goes ahead of any forward, so whether it leaves needs
-  // only the port's ready, not the forwarding logic
-  assign accepted = (stage_valid_q || read_valid_q) && hdat_out_ready_i;
-  assign forward_held = byp_valid_i && !hdat_out_ready_i;
+  assign beat_valid = stage_valid_q || read_valid_q || byp_valid_i;
+  assign beat_msg = stage_valid_q ? stage_q : (read_valid_q ? read_msg : byp_msg_i);
+  assign out_free = !out_valid_q || hdat_out_ready_i;
+  assign hdat_out_valid_o = out_valid_q;
+  assign hdat_out_o = out_q;
+
+  // A staged or read beat goes ahead of any forward, so whether it moves on
+  // needs only the output register, not the forwarding logic
+  assign accepted = (stage_valid_q || read_valid_q) && out_free;
+  assign forward_held = byp_valid_i && !out_free;
 
   // Look up the beat due by registered one-hot picks, one bit per tracker
   always_comb begin
@@ -117,10 +128,9 @@ module nhn_txn_out
   // leaves, so the registered pick says it. The second beat of a line is either
   // in the slot or forwarded, never both.
   assign slot_first = !lock_valid_q && next_valid_q;
-  // Offer the output to a forward whether or not the port is ready, and stage
-  // a forward that the port does not take. The port's ready then reaches
-  // neither the forwarding logic nor the output, which leaves no path from an
-  // input of the unit to its CompData output.
+  // Offer the output to a forward whether or not the output register is free,
+  // and stage a forward that it cannot take, so that the forwarding logic does
+  // not wait for the port's ready
   assign byp_ok_o = !stage_valid_q && !read_valid_q && !slot_first;
 
   // Read the beat when the output is free next cycle
@@ -157,6 +167,8 @@ module nhn_txn_out
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      out_valid_q   <= 1'b0;
+      out_q         <= '0;
       stage_valid_q <= 1'b0;
       stage_q       <= '0;
       read_valid_q  <= 1'b0;
@@ -174,7 +186,15 @@ module nhn_txn_out
       due_first_q <= due_first;
       taken_q     <= next_taken ? next_mask_q : '0;
 
-      // Keep a read or forwarded beat the port did not take
+      // Move the next beat to the port
+      if (out_free) begin
+        out_valid_q <= beat_valid;
+        if (beat_valid) begin
+          out_q <= beat_msg;
+        end
+      end
+
+      // Keep a read or forwarded beat the output register did not take
       if (read_valid_q && !accepted) begin
         stage_valid_q <= 1'b1;
         stage_q       <= read_msg;
@@ -219,8 +239,8 @@ module nhn_txn_out
   end
 
   assign lock_valid_o = lock_valid_q;
-  assign lock_trk_o   = lock_trk_q;
-  assign idle_o       = !stage_valid_q && !read_valid_q && !lock_valid_q && !next_valid_q;
+  assign lock_trk_o = lock_trk_q;
+  assign idle_o = !out_valid_q && !stage_valid_q && !read_valid_q && !lock_valid_q && !next_valid_q;
 
   `NHN_ASSERT(forward_into_free_output, byp_valid_i |-> byp_ok_o, clk_i, rst_ni)
   `NHN_ASSERT(forward_mask_matches,
@@ -234,7 +254,7 @@ module nhn_txn_out
   `NHN_ASSERT(stage_or_read, !(stage_valid_q && read_valid_q), clk_i, rst_ni)
   `NHN_ASSERT(
       second_beat_of_locked_line,
-      hdat_out_valid_o && lock_valid_q && !read_valid_q && !stage_valid_q |-> hdat_out_o.trk == lock_trk_q && hdat_out_o.beat,
+      beat_valid && lock_valid_q && !read_valid_q && !stage_valid_q |-> beat_msg.trk == lock_trk_q && beat_msg.beat,
       clk_i, rst_ni)
   `NHN_ASSERT_HANDSHAKE(hdat_out_stable, hdat_out_valid_o, hdat_out_ready_i, hdat_out_o, clk_i,
                         rst_ni)

@@ -270,6 +270,9 @@ module nhn_txn_tb;
   bit          snp_taken_last    [   NumCores];
   trk_idx_t    snp_taken_trk     [   NumCores];
   bit          snp_taken_beat    [   NumCores];
+  bit          snp_prev          [   NumCores];
+  trk_idx_t    snp_prev_trk      [   NumCores];
+  bit          snp_prev_beat     [   NumCores];
   int unsigned slot_beats;
 
   // Stage D model
@@ -1299,15 +1302,15 @@ module nhn_txn_tb;
       end
     end
 
-    // Home responses; a data beat that leaves with its SnpData beat went through the bypass
+    // Home responses; a data beat that leaves two cycles after its SnpData beat went through
+    // the bypass
     for (int p = 0; p < NumPorts; p++) begin
       if (hrsp_valid[p] && hrsp_ready[p]) observe_hrsp(p, hrsp[p]);
       if (hdat_valid[p] && hdat_ready[p]) begin
         bit bypassed;
         bypassed = 1'b0;
         for (int c = 0; c < NumCores; c++) begin
-          if (snp_taken_last[c] && snp_taken_trk[c] == hdat[p].trk &&
-              snp_taken_beat[c] == hdat[p].beat) begin
+          if (snp_prev[c] && snp_prev_trk[c] == hdat[p].trk && snp_prev_beat[c] == hdat[p].beat) begin
             bypassed = 1'b1;
           end
         end
@@ -1317,9 +1320,12 @@ module nhn_txn_tb;
       end
     end
 
-    // The unit holds an agent beat for one cycle, so a forwarded beat leaves the
-    // cycle after its SnpData beat was taken
+    // The unit holds an agent beat for one cycle and registers its CompData output, so a
+    // forwarded beat leaves two cycles after its SnpData beat was taken
     for (int c = 0; c < NumCores; c++) begin
+      snp_prev[c]       = snp_taken_last[c];
+      snp_prev_trk[c]   = snp_taken_trk[c];
+      snp_prev_beat[c]  = snp_taken_beat[c];
       snp_taken_last[c] = adat_valid[c] && adat_ready[c] && adat[c].op == AdatSnpData;
       snp_taken_trk[c]  = adat[c].trk;
       snp_taken_beat[c] = adat[c].beat;
@@ -1661,6 +1667,7 @@ module nhn_txn_tb;
       flush_done_count[c] = 0;
       snp_after_flush[c] = 0;
       snp_taken_last[c] = 1'b0;
+      snp_prev[c] = 1'b0;
       link_full[c] = 1'b0;
       link_msg[c] = '0;
       link_credit_pct[c] = 100;

@@ -85,8 +85,8 @@ task automatic test_fwd_dirty();
   check(writes_of(LineA) == 1 && reads_of(LineA) == 0, "one write, no read");
   check(cache[0][LineA].state == StateS, "owner ends in S");
   check(snp_cycle[0][0] == alloc_cycle[5], "snoop leaves in the allocation cycle");
-  check(cd_seen[1][8'h51].first_cycle == snp_data_in_cycle[0][0] + 1,
-        "first CompData beat leaves the cycle after its SnpData beat arrives");
+  check(cd_seen[1][8'h51].first_cycle == snp_data_in_cycle[0][0] + 2,
+        "first CompData beat leaves two cycles after its SnpData beat arrives");
   check(cd_seen[1][8'h51].last_cycle == cd_seen[1][8'h51].first_cycle + 1, "beats back to back");
   $display("Forward through the unit: allocation to snoop %0d cycles, SnpData to CompData %0d",
            snp_cycle[0][0] - alloc_cycle[5],
