@@ -253,9 +253,12 @@ one bit per core) instead of the tracker's queue. The start clears the
 tracker's queued and unsent flags, and in the next cycle the fill is added
 to them. The pick, the drop check of the picked snoop and the timeout read
 the sum, so a queued snoop leaves exactly as early as before, and the late
-allocation fields reach eight fill bits instead of the 512 queue flags. The
-drop check compares the fill's tracker number with the picked snoop's,
-beside its tracker select.
+allocation fields reach the fill instead of the 512 queue flags. The fill is
+kept twice: once by start, for the drop check, which compares the fill's
+tracker number with the picked snoop's beside its tracker select, and once
+by tracker, so that no fill flop drives every tracker. While a flush waits,
+the snoop picks hold at their load, so the flush order check runs beside
+the arbiter instead of in front of it.
 
 The records of abandoned snoops sit in their own module
 (``nhn_snoop_late``) inside the engine. Every tracker keeps two flags per
@@ -382,12 +385,17 @@ number with the beat and applied after the lookup, because a victim's start
 comes late from stage D. A beat that stays in the register is looked up
 again, so the forward, slot write and accept decisions start from registers.
 
-A forward that also writes its slot needs a bank with no merged write and no
-memory beat in that cycle. Whether a memory beat takes the bank is decided
-there from its beat number and the bank's arbitration register only. The
-memory beat's merge lookup, a read of the tracker table by slot, changes the
-answer only while a merged write holds the bank, which blocks the forward in
-any case.
+A forward that also writes its slot needs a bank with no merged write in
+that cycle, and it goes ahead of a memory beat, which waits a cycle, so that
+the memory port's inputs stay off the forward decision. Among the rest,
+memory beats go first unless an agent beat lost to one last time.
+
+Each port's CompData leaves from an output register that the port sees
+alone. A staged or read beat goes ahead of a forward. A forward is offered
+the output whether or not the register is free, and a forward that it cannot
+take waits in a staging register, so no path runs from an input of the
+trackers to ``hdat_o`` and the port's ready reaches neither the forward
+decision nor the output. This costs one cycle on every CompData beat.
 
 Memory port
 -----------

@@ -338,32 +338,31 @@ Missed targets
        between flops in the unit is +175 ps. The generation choice is
        unchanged and has not been timed in the whole block
    * - Trackers (``nhn_txn``, ``make pnr-synth PNR_TOP=nhn_txn``), led by
-       the snoop fill through the queued snoops to the flush order flags
-       (-137.8 ps) and to the snoop picks' pointers (-132.0 ps), then the
-       ``hdat_out_ready_i`` input to the CompData outputs (-116.1 ps), the
-       fill to the queued flags (-115.1 ps) and the wait lists' phase
-       registers (-94.5 ps, RTL unchanged)
-     - -137.8 ps, from -310.2 ps before these changes, when every one of
-       the 1,000 worst endpoints was on a path from the ``mrd_beat_i``
-       input and the worst path between flops had +334 ps. An intermediate
-       state that selected the fill instead of adding it gave -273.1 ps and
-       -105.7 ps between flops (the fill's valid flag to the snoop picks),
-       and unchanged RTL moved the unit's worst input path by up to 75 ps
-       between runs
-     - The whole block's worst tracker groups ran from the wait lists'
-       registered hand-over through stage D's allocation into the queued
-       snoops (-252 ps) and the buffer's beat lookup (-267 ps), and from
-       the tracker table through the memory beat's merge lookup to the
-       buffer's write port (-230 ps). The queued snoops of a start now go
-       through a fill register, a start reaches the beat lookup by tracker
-       number after the lookup, and the forward's bank check no longer
-       waits for the merge lookup. A timing report of the same netlists
-       without wire loads gave, from the ``alloc_i`` input, 356 ps more
-       slack at the queued flags, 101 ps at the unsent flags and 737 ps at
-       the beat lookup, and 92 ps from the ``mrd_beat_i`` input at the write
-       data. The buffer's write data select is not registered,
-       and the whole block has not been synthesized since. The fill's 128
-       loads per bit are the next step
+       the kept late answers of the snoop engine from the ``alloc_i`` input
+       (-218.0 ps at ``kept_mark_q``, -179.9 ps at ``kept_gen_q``,
+       -179.6 ps at ``kept_addr_q``), then the ``hdat_out_ready_i`` input to
+       the held beats' lookups (-172.9 ps) and the locked line of the output
+       (-161.5 ps), and the wait lists' set and way registers from
+       ``alloc_i`` (-123.0 ps)
+     - -218.0 ps (+0.7 ps on the layout estimate), total -95,717 ps, with
+       263,854 cells. Every one of the 1,000 worst endpoints starts at an
+       input port (841 at ``alloc_i``), and they end at -38.0 ps. The snoop
+       fill, the flush order flags and the snoop picks' pointers (-137.8,
+       -132.0 and -115.1 ps before) are no longer among them. With the
+       CompData output still combinational the unit gave -221.0 ps, total
+       -281,854 ps, from the output's locked line through the forward
+       decision to ``hdat_out_o``
+     - The CompData outputs now come from a register per port, at one cycle
+       more on every CompData beat (``perf_fwd`` 11 cycles against 10), and
+       a forward that its port does not take waits in that register. The
+       queued snoops of a start are kept per tracker, and the snoop picks
+       hold while a flush waits, so the flush order check runs beside the
+       arbiter. The kept late answers load on a decode of the allocation's
+       tracker, with fan-outs of 55 to 139 that synthesis leaves to the
+       layout's repair. Outputs that still have combinational paths from
+       inputs: the snoop outputs (the stage D bypass of the forward
+       budget), ``adat_in_ready_o`` and ``mrd_beat_ready_o`` from the
+       memory beat, ``buf_rd_ready_o``, ``err_o`` and the mark signals
 
 Weaknesses
 ----------

@@ -126,7 +126,7 @@ weakness.
 | Figure | Required | Measured | Measured by |
 | --- | --- | --- | --- |
 | plaintext streaming, four cores, 60-cycle memory | at least 0.40 lines per cycle | 0.49 | `make test` (`perf_stream`) |
-| cache-to-cache forward | at most 14 cycles | 10 | `make test` (`perf_fwd`) |
+| cache-to-cache forward | at most 14 cycles | 11 | `make test` (`perf_fwd`) |
 | integrity streaming, four cores, counters cached, 60-cycle memory | at least 0.30 lines per cycle | 0.39 | `make test` (`mp_perf_int_stream`) |
 | encrypted WriteBacks, four cores, integrity region | at least the 0.30 lines per cycle of integrity reads | 0.158 (missed, see known issues) | `make test` (`to_wb_int_throughput`, a known failure) |
 | WriteUnique streaming from the DMA port, 60-cycle memory, some lines held by cores | no target | 0.314 lines per cycle in a plaintext region, 0.096 in an integrity region | `make test` (`perf_wu_stream_plain`, `perf_wu_stream_int`) |
