@@ -59,41 +59,33 @@ and counts it apart.
        was rebuilt in two levels, on the partition of the head tag, because
        the proof may give the out-of-range bit any value. It stands in
        ``dv/mutants/open.tsv``
-   * - Mutants 68, 69 and 70, open
+   * - Mutants 68 and 69, open
      - They stand in ``dv/mutants/open.tsv``, which ``make mutants`` reads as
        a list of known failures: such a survivor is reported as not killed
-       and does not fail the run, and its proof, known not to finish, is not
-       tried again. Each still owes a test that kills it or a proof. They are
-       not waived, and the waiver limit of two stays
+       and does not fail the run, and its proof is not tried. Each still
+       owes a test that kills it or a proof. They are not waived, and the
+       waiver limit of two stays
    * - Mutant 68 (``nhn_data_buf.sv``, first-beat flag of a forwarded
        line), not killed, open
-     - Every transaction unit test passes with it. The flag that it sets
-       too early is read only together with the requester port's lock on
-       the same tracker, and that lock is set only after the tracker's
-       first CompData beat has left, when the flag is already set, so no
-       forward changes (read in the RTL, not proved). The runner's proof of
-       the data buffer stopped at its 30-minute limit. It cannot pass in
-       any case, because the lock is a free input of that module
+     - The flag that it sets too early is read only where the requester
+       port holds its lock on the same tracker, and the port takes that
+       lock only when it issues the tracker's first CompData beat, from the
+       slot or forwarded, which sets the flag too. No agent input can change that, so no test can kill it
+       (read in the RTL, not proved). A proof of the data buffer alone
+       cannot pass, because the lock is a free input there, and eqy proves
+       for every start state, where the lock and the trackers need not
+       agree. A proof from reset of the whole transaction unit was not tried
    * - Mutant 69 (``nhn_data_buf.sv``, running term of the WriteData
        lookup), not killed, open
-     - Every transaction unit test passes with it, including
-       ``txn_wu_late_data``, whose WriteData arrives 150 cycles after its
-       WriteGo and well after the snoop timeout. The mutant takes WriteData
-       for a tracker that is not running. No such beat can arrive, because
-       WriteData follows a WriteGo, which only a running tracker sends, and
-       a tracker does not finish before both expected WriteData beats are in
-       (read in the RTL, not proved). The runner's proof found the data
-       buffer's outputs unequal with the tracker view as a free input, and
-       stopped at its 30-minute limit
-   * - Mutant 70 (``nhn_pipe_commit.sv``, table flag of a fenced request's
-       decision), not killed, open
-     - The field that it sets is never read, because the table takes the
-       flag from the registered decision. The runner's proof stopped at its
-       30-minute limit on a partition that the mutant does not touch, so
-       the runner counts a survivor. A Yosys proof of the runner's two
-       netlists (``equiv_make`` without the mutated wire, ``equiv_simple``
-       and ``equiv_induct``) proved every other signal equal. It was run by
-       hand and is not part of ``make mutants``
+     - The mutant takes WriteData for a tracker that is not running. The
+       WriteData mask of such a tracker is always zero, because the table
+       clears a tracker when it retires, allocates a waiter cleared, and
+       retires a tracker only once both expected WriteData beats are in, so
+       even a WriteData that no WriteGo asked for is dropped as before (read
+       in the RTL, not proved). No test can kill it. A proof of the data
+       buffer alone cannot pass, because the tracker view is a free input
+       there, and eqy proves for every start state. A proof from reset of
+       the whole transaction unit was not tried
 
 Missed targets
 --------------

@@ -105,29 +105,59 @@ from a unit's files, half in control logic where the unit allows it, and
 applies the first operator of a fixed list that fits the line. The table
 ``dv/mutants/mutants.tsv`` is committed before any run, and later draws only
 add rows. A row leaves the table only when it does not build or its line is
-gone. A mutant that a test does not catch is then given to an equivalence
-proof of its module. It passes only if the proof succeeds and every reset
-value is unchanged, because the proof's sat strategy does not see a changed
-reset value. A mutant that builds with errors or runs into the wall-clock
-limit is never counted as caught. Edits above a drawn line move it, so the
-runner follows the line through the file's history and finds it by its text
-(white space folded), at the occurrence nearest its drawn place. At most two
-survivors may be waived, each with its reason in ``dv/mutants/waivers.tsv``,
-and the known-issues list carries them. A survivor that still owes a test
-or a proof stands in ``dv/mutants/open.tsv`` with its reason, as a known
-failing test stands in its list: the runner reports it as not killed, does
-not fail for it and does not try its proof again, and the known-issues list
-carries it until a test kills it or a proof passes. The table holds 61 rows: 26 drawn
-over the plaintext units, 10 over the memory protection units, 10 over
-recovery and page re-encryption, 8 over the units that had none (two
-each over the event counters, the counter serializer, the region state
-block and the subsystem wrappers), and 7 over the units that still had
-none. Of those 7, three were drawn over the snoop engine and its records of
-abandoned snoops and all fell in the records, two over the data buffer, and
-two over the pipeline's commit stage and its table of poisoned lines, which
-both fell in the commit stage. A split file keeps its rows, because the
-runner finds a line that moved to another file of the same folder when its
-text stands there alone.
+gone. A mutant that builds with errors or runs into the wall-clock limit is
+never counted as caught. Edits above a drawn line move it, so the runner
+follows the line through the file's history and finds it by its text (white
+space folded), at the occurrence nearest its drawn place. A split file keeps
+its rows, because the runner finds a line that moved to another file of the
+same folder when its text stands there alone.
+
+The table holds 61 rows: 26 drawn over the plaintext units, 10 over the
+memory protection units, 10 over recovery and page re-encryption, 8 over
+the units that had none (two each over the event counters, the counter
+serializer, the region state block and the subsystem wrappers), and 7 over
+the units that still had none. Of those 7, three were drawn over the snoop
+engine and its records of abandoned snoops and all fell in the records, two
+over the data buffer, and two over the pipeline's commit stage and its table
+of poisoned lines, which both fell in the commit stage.
+
+A mutant that its test does not catch is given to an equivalence proof of
+its module with eqy, which matches the nets of the two netlists by name and
+proves every partition between matched nets, for every start state. The
+proof passes only if eqy passes and every reset value is unchanged, because
+eqy's sat strategy does not see a changed reset value. By default each
+partition is proved with the sat strategy by induction of depth 5. A row
+listed in ``dv/mutants/proofs.tsv`` takes the settings given there, each
+with its reason:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Proof
+   * - strategy ``pdr``
+     - A partition that sat does not settle within 60 seconds is proved
+       again with ABC's PDR through SymbiYosys, which is unbounded
+   * - prepare commands
+     - The Yosys commands run on both netlists after they are read, such as
+       ``memory_map``, which turns each memory into one register per word,
+       named by its index
+   * - unmatched nets
+     - The named nets of the module are left out of the matching, so that
+       they join the partitions of the outputs and registers that they
+       drive. This is for a net that the mutant changes but that reaches no
+       output or register, which eqy would otherwise prove equal on its own
+
+Mutant 70 is proved with PDR and with the commit stage's decision net
+unmatched, in about five minutes.
+
+At most two survivors may be waived, each with its reason in
+``dv/mutants/waivers.tsv``, and the known-issues list carries them. A
+survivor that still owes a test or a proof stands in
+``dv/mutants/open.tsv`` with its reason, as a known failing test stands in
+its list: the runner reports it as not killed, does not fail for it and does
+not try its proof, and the known-issues list carries it until a test kills
+it or a proof passes.
 
 Protocol models
 ---------------

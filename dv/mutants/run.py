@@ -15,6 +15,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(__file__).with_name("mutants.tsv")
 WAIVERS = pathlib.Path(__file__).with_name("waivers.tsv")
 OPEN = pathlib.Path(__file__).with_name("open.tsv")
+PROOFS = pathlib.Path(__file__).with_name("proofs.tsv")
 MAX_WAIVERS = 2
 
 # Seconds for one equivalence proof. Proofs run beside the simulations of the
@@ -22,6 +23,14 @@ MAX_WAIVERS = 2
 EQUIV_TIME_LIMIT = 1800
 COPIED = ["Makefile", "rtl", "dv", "tools", "include"]
 ASYNC_FLOPS = {"$adff", "$adffe", "$aldff", "$aldffe", "$dffsr", "$dffsre"}
+
+# Equivalence strategies. Every partition is tried with sat first. The pdr
+# strategy proves what is left with ABC's PDR through SymbiYosys, unbounded,
+# after structural hashing.
+STRATEGIES = {
+    "sat": "[strategy sat]\nuse sat\ndepth 5\n",
+    "pdr": "[strategy sat]\nuse sat\ndepth 5\ntimeout 60\n\n[strategy pdr]\nuse sby\nengine abc pdr\n",
+}
 
 
 def find_test(name):
@@ -44,6 +53,14 @@ def read_reasons(path):
             key, reason = line.split("\t", 1)
             reasons[key.strip()] = reason.strip()
     return reasons
+
+
+def read_proofs():
+    """Read the proof settings of the rows that do not take the default one."""
+    if not PROOFS.exists():
+        return {}
+    lines = [line for line in PROOFS.read_text().splitlines() if line.strip() and not line.startswith("#")]
+    return {row["id"]: row for row in csv.DictReader(lines, delimiter="\t")}
 
 
 def read_waivers():
@@ -100,11 +117,20 @@ def prove_equivalent(row, copy):
     """Try to prove a surviving mutant's module equal to the original one."""
     top = pathlib.Path(row.get("where", row["file"]).split(":")[0]).stem
     script = copy / "equiv.eqy"
+    setting = read_proofs().get(row["id"], {"strategy": "sat", "prepare": "-", "unmatched": "-"})
+    prepare = "" if setting["prepare"] == "-" else setting["prepare"] + "\n"
     sections = []
     for name, tree in (("gold", ROOT), ("gate", copy)):
         sections.append(f"[{name}]\nread_slang -F {tree / 'rtl' / 'nhn.f'} --top {top} -DSYNTHESIS\n"
-                        f"prep -top {top}\n")
-    script.write_text("\n".join(sections) + "\n[strategy sat]\nuse sat\ndepth 5\n")
+                        f"prep -top {top}\n{prepare}")
+    # Leave the nets that the row names out of the matching. A net that the
+    # mutant changes but that drives no output or register would otherwise be
+    # compared on its own.
+    unmatched = [net for net in setting["unmatched"].split(",") if net != "-"]
+    if unmatched:
+        sections.append(f"[match {top}]\n" + "".join(f"gold-nomatch {net}\ngate-nomatch {net}\n" for net in unmatched))
+    script.write_text("\n".join(sections) + "\n" + STRATEGIES[setting["strategy"]])
+    print(f"mutant {row['id']:>3} proving {top} with the {setting['strategy']} strategy", flush=True)
     result = subprocess.run(["timeout", str(EQUIV_TIME_LIMIT), "eqy", "-f", str(script), "-d", str(copy / "equiv")],
                             capture_output=True, text=True)
     if result.returncode != 0 or "DONE (PASS" not in result.stdout:
