@@ -149,7 +149,13 @@ with its reason:
        output or register, which eqy would otherwise prove equal on its own
 
 Mutant 70 is proved with PDR and with the commit stage's decision net
-unmatched, in about five minutes.
+unmatched, in about five minutes. Mutant 41 adds a loop pass that reads one
+bit past the grant vector as the condition of an if. SystemVerilog gives
+that bit the unknown value and takes the else branch of an if whose
+condition is unknown, and the synthesis reader builds no logic for the
+pass. The pass still shifts the numbering of generated names, and eqy then
+pairs the words of the issue tag FIFO by names that differ between the two
+netlists, so the proof runs after ``memory_map``, in about four minutes.
 
 At most two survivors may be waived, each with its reason in
 ``dv/mutants/waivers.tsv``, and the known-issues list carries them. A
