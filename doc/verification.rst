@@ -146,7 +146,8 @@ with its reason:
      - The named nets of the module are left out of the matching, so that
        they join the partitions of the outputs and registers that they
        drive. This is for a net that the mutant changes but that reaches no
-       output or register, which eqy would otherwise prove equal on its own
+       output or register, which eqy would otherwise compare on its own and
+       find unequal
 
 Mutant 70 is proved with PDR and with the commit stage's decision net
 unmatched, in about five minutes. Mutant 41 adds a loop pass that reads one
@@ -163,7 +164,10 @@ survivor that still owes a test or a proof stands in
 ``dv/mutants/open.tsv`` with its reason, as a known failing test stands in
 its list: the runner reports it as not killed, does not fail for it and does
 not try its proof, and the known-issues list carries it until a test kills
-it or a proof passes.
+it or a proof passes. Mutants 68 and 69 stand there. Each changes the data
+buffer only in states that the trackers never reach from reset, so no test
+can see it, and eqy cannot use that rule because it proves for every start
+state.
 
 Protocol models
 ---------------
