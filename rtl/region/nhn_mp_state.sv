@@ -110,6 +110,8 @@ module nhn_mp_state
   // One faulty word repaired per cycle
   item_mask_t                     owed_q;
   item_mask_t                     owed_d;
+  item_mask_t                     faulty_q;
+  item_mask_t                     faulty_d;
   item_mask_t                     flagged_q;
   item_mask_t                     changed;
   item_mask_t                     hit_now;
@@ -118,7 +120,6 @@ module nhn_mp_state
   item_mask_t                     item_ue_q;
   item_mask_t                     rr_used;
   item_mask_t                     second;
-  item_mask_t                     faulty;
   item_mask_t                     rr_pick;
   logic          [  ItemIdxW-1:0] rr_idx;
   logic                           unused_rr_idx;
@@ -136,7 +137,6 @@ module nhn_mp_state
 
   // Write values
   epoch_t                         picked_epoch;
-  epoch_code_t                    picked_epoch_code;
   epoch_t        [NumRegions-1:0] epoch_raised;
   epoch_t                         raised_epoch;
   epoch_code_t                    max_epoch_code;
@@ -168,6 +168,7 @@ module nhn_mp_state
     logic        write;
     epoch_code_t write_code;
     epoch_code_t raised_code;
+    epoch_code_t repair_code;
 
     nhn_secded_dec #(
         .DataW(EpochW)
@@ -190,6 +191,16 @@ module nhn_mp_state
         .code_o(raised_code)
     );
 
+    // Encode the repair of this word from its corrected copy. A word written
+    // at the last edge is never picked, so the copy is its current value, and
+    // the report pick drives only the write enables.
+    nhn_secded_enc #(
+        .DataW(EpochW)
+    ) u_enc_repair (
+        .data_i(epoch_q[r]),
+        .code_o(repair_code)
+    );
+
     // Saturate a word that cannot be corrected, and the epochs under a lost
     // root, so the region refuses initialization until reset. A raise goes
     // ahead of a repair, which can meet it only on a word whose fault has
@@ -202,7 +213,7 @@ module nhn_mp_state
       end else if (raise_mask[r]) begin
         write_code = raised_code;
       end else if (pick_epoch[r]) begin
-        write_code = picked_epoch_code;
+        write_code = repair_code;
       end else begin
         write = 1'b0;
       end
@@ -406,7 +417,6 @@ module nhn_mp_state
   // is reported before it is overwritten.
   assign flagged_q = {root_ce_q | root_ue_q, epoch_ce_q | epoch_ue_q};
   assign item_fresh = {root_fresh, epoch_fresh};
-  assign faulty = (flagged_q | owed_q) & ~item_fresh;
   assign forced = root_incr_valid_i && (root_ce[root_incr_idx_i] || root_ue[root_incr_idx_i]);
 
   nhn_mp_pick #(
@@ -415,7 +425,7 @@ module nhn_mp_state
   ) u_pick (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .req_i   (faulty),
+      .req_i   (faulty_q),
       .valid_o (rr_valid),
       .idx_o   (rr_idx),
       .onehot_o(rr_pick),
@@ -465,14 +475,14 @@ module nhn_mp_state
     end
   end
 
-  // Select the picked words with AND-OR muxes and encode the epoch. A forced
-  // pick never takes an epoch, so the epoch data is selected by the
-  // round-robin pick alone, which keeps the root index off its path.
+  // Select the picked words with AND-OR muxes. A forced pick never takes an
+  // epoch, so the epoch data is selected by the round-robin pick alone, which
+  // keeps the root index off its path.
   always_comb begin
     picked_epoch = '0;
     for (int r = 0; r < NumRegions; r++) begin
       if (rr_pick[r]) begin
-        picked_epoch = picked_epoch | epoch_now[r];
+        picked_epoch = picked_epoch | epoch_q[r];
       end
     end
     picked_root = '0;
@@ -482,13 +492,6 @@ module nhn_mp_state
       end
     end
   end
-
-  nhn_secded_enc #(
-      .DataW(EpochW)
-  ) u_enc_picked_epoch (
-      .data_i(picked_epoch),
-      .code_o(picked_epoch_code)
-  );
 
   nhn_secded_enc #(
       .DataW(EpochW)
@@ -534,11 +537,17 @@ module nhn_mp_state
   assign second = (rr_used & ~item_ue_q & changed) | (written & ~pick & hit_now);
   assign owed_d = ((owed_q | (flagged_q & ~item_fresh)) & ~pick) | second;
 
+  // Register the pick's requests from the flags, reports and writes of this
+  // cycle, so that the write records of the last edge stay off the pick
+  assign faulty_d = (hit_now | owed_d) & ~written;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owed_q <= '0;
+      owed_q   <= '0;
+      faulty_q <= '0;
     end else begin
-      owed_q <= owed_d;
+      owed_q   <= owed_d;
+      faulty_q <= faulty_d;
     end
   end
 
@@ -586,8 +595,10 @@ module nhn_mp_state
   `NHN_ASSERT_INIT(roots_cover_regions, NumRegions == NumRoots * RegionsPerRoot)
   `NHN_ASSERT_INIT(increment_groups_cover_counter, NodeCtrW == IncrGroups * IncrGroupW)
   `NHN_ASSERT_ONEHOT0(one_pick, pick, clk_i, rst_ni)
-  `NHN_ASSERT(picked_word_owed_or_flagged, pick_valid && !forced |-> (pick & faulty) != '0, clk_i,
-              rst_ni)
+  `NHN_ASSERT(picked_word_owed_or_flagged, pick_valid && !forced |-> (pick & faulty_q) != '0,
+              clk_i, rst_ni)
+  `NHN_ASSERT(faulty_matches, faulty_q == ((flagged_q | owed_q) & ~item_fresh), clk_i, rst_ni)
+  `NHN_ASSERT(repair_not_fresh, (pick_epoch & epoch_fresh) == '0, clk_i, rst_ni)
   `NHN_ASSERT(hidden_fault_owed, (written & hit_now & ~pick) != '0 |=> owed_q != '0, clk_i, rst_ni)
   `NHN_ASSERT_ONEHOT0(one_command, {init_start_i, init_raise_i, init_finish_i}, clk_i, rst_ni)
   `NHN_ASSERT(start_active_region, init_start_i |-> state_q[init_region_i] == RegionActive, clk_i,
