@@ -65,6 +65,7 @@ module nhn_trk_supply
   trk_mask_t                      freed;
   trk_mask_t                      take_mask;
   count_t                         free_count_q;
+  count_t                         free_early;
   count_t                         release_count;
 
   // Sequencer share
@@ -79,8 +80,15 @@ module nhn_trk_supply
   count_t                         grant_total_q;
   logic         [     LimitW-1:0] limit_q;
   logic         [     LimitW-1:0] limit_seq_q;
-  logic         [     LimitW-1:0] port_limit;
+  logic         [     LimitW-1:0] limit_early;
+  logic         [     LimitW-1:0] limit_seq_early;
+  grant_count_t [   NumPorts-1:0] grants_early;
+  count_t                         grant_total_early;
   logic                           above_limit;
+  logic                           above;
+  logic                           above_seq;
+  logic                           room;
+  logic                           room_seq;
   logic                           new_open;
   logic                           grant_room;
   logic                           granted_take;
@@ -156,10 +164,15 @@ module nhn_trk_supply
   assign seq_idx_o = trk_idx_t'(NumTrackers - 1) - seq_idx_reversed;
 
   // Keep back the reserve, what the sequencer still lacks of its share and
-  // the promised trackers, in that order
+  // the promised trackers, in that order. Both limits are compared from
+  // flops and the sequencer's state only selects, because stage A's take
+  // depends on the result and comes back late in the same cycle.
   assign seq_below_share = seq_active_i && (seq_held_q < seq_count_t'(SequencerReserve));
-  assign port_limit = seq_active_i ? limit_seq_q : limit_q;
-  assign above_limit = LimitW'(free_count_q) > port_limit;
+  assign above = LimitW'(free_count_q) > limit_q;
+  assign above_seq = LimitW'(free_count_q) > limit_seq_q;
+  assign room = LimitW'(free_count_q) > limit_q + 1'b1;
+  assign room_seq = LimitW'(free_count_q) > limit_seq_q + 1'b1;
+  assign above_limit = seq_active_i ? above_seq : above;
 
   // WriteBack and Evict pass the retry queue and flush mode, so that a core can always give up lines
   assign new_open = (head_q == '0) && !flush_mode_i;
@@ -173,7 +186,7 @@ module nhn_trk_supply
   // still re-encrypted. Two must be free then, so that a victim in the same
   // cycle finds its own.
   assign seq_avail_o = seq_below_share &&
-      ((LimitW'(free_count_q) > limit_q) ||
+      (above ||
        ((seq_held_q == '0) && (LimitW'(free_count_q) > LimitW'(grant_total_q) + 1'b1)));
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_grant_ok
@@ -199,25 +212,38 @@ module nhn_trk_supply
   assign release_count = count_ones(freed);
   assign seq_release_count = seq_count_t'(count_ones(seq_release_q));
 
+  // Count everything but stage A's take first, which then only selects
+  assign free_early = free_count_q + release_count - count_t'(d_take_rsv_i) - count_t'(seq_take_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_q       <= '1;
       free_count_q <= count_t'(NumTrackers);
       seq_held_q   <= '0;
     end else begin
-      free_q <= (free_q & ~take_mask) | freed;
-      free_count_q <= free_count_q + release_count - count_t'(a_take_i) - count_t'(d_take_rsv_i) -
-          count_t'(seq_take_i);
-      seq_held_q <= seq_held_q + seq_count_t'(seq_take_i) - seq_release_count;
+      free_q       <= (free_q & ~take_mask) | freed;
+      free_count_q <= a_take_i ? free_early - 1'b1 : free_early;
+      seq_held_q   <= seq_held_q + seq_count_t'(seq_take_i) - seq_release_count;
     end
   end
 
   // Grant the head of the retry queue, lowest port first within one cycle. A grant leaves one
   // tracker for a waiting WriteBack or Evict, so that it goes first.
-  assign grant_room   = LimitW'(free_count_q) > port_limit + LimitW'(wb_wait_i != '0);
-  assign grant_now    = grant_room && (head_q != '0) && !flush_mode_i;
-  assign grant_vec    = grant_now ? (head_q & (~head_q + 1'b1)) : '0;
+  assign grant_room = (wb_wait_i != '0) ? (seq_active_i ? room_seq : room) : above_limit;
+  assign grant_now = grant_room && (head_q != '0) && !flush_mode_i;
+  assign grant_vec = grant_now ? (head_q & (~head_q + 1'b1)) : '0;
   assign granted_take = a_take_i && a_take_granted_i;
+
+  // Apply the grant and the sequencer first, so that stage A's granted take
+  // only selects
+  assign limit_early = limit_q + LimitW'(grant_now);
+  assign limit_seq_early = limit_seq_q + LimitW'(grant_now) + LimitW'(seq_release_count) -
+      LimitW'(seq_take_i);
+  assign grant_total_early = grant_total_q + count_t'(grant_now);
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_grants_early
+    assign grants_early[p] = grants_q[p] + grant_count_t'(grant_vec[p]);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -228,13 +254,12 @@ module nhn_trk_supply
       credit_grant_q <= '0;
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
-        grants_q[p] <= grants_q[p] + grant_count_t'(grant_vec[p]) -
-            grant_count_t'(granted_take && (a_take_port_i == port_idx_t'(p)));
+        grants_q[p] <= granted_take && (a_take_port_i == port_idx_t'(p)) ?
+            grants_early[p] - 1'b1 : grants_early[p];
       end
-      grant_total_q <= grant_total_q + count_t'(grant_now) - count_t'(granted_take);
-      limit_q <= limit_q + LimitW'(grant_now) - LimitW'(granted_take);
-      limit_seq_q    <= limit_seq_q + LimitW'(grant_now) - LimitW'(granted_take) +
-          LimitW'(seq_release_count) - LimitW'(seq_take_i);
+      grant_total_q  <= granted_take ? grant_total_early - 1'b1 : grant_total_early;
+      limit_q        <= granted_take ? limit_early - 1'b1 : limit_early;
+      limit_seq_q    <= granted_take ? limit_seq_early - 1'b1 : limit_seq_early;
       credit_grant_q <= grant_vec;
     end
   end
@@ -321,9 +346,10 @@ module nhn_trk_supply
   `NHN_ASSERT(no_grant_in_flush, flush_mode_i |-> grant_vec == '0 && (new_ok_o & ~wb_wait_i) == '0,
               clk_i, rst_ni)
   `NHN_ASSERT(no_credit_grant_after_flush, flush_mode_i |=> credit_grant_o == '0, clk_i, rst_ni)
-  `NHN_ASSERT(grant_leaves_wb_tracker,
-              grant_now && wb_wait_i != '0 |-> LimitW'(free_count_q) > port_limit + 1'b1, clk_i,
-              rst_ni)
+  `NHN_ASSERT(
+      grant_leaves_wb_tracker,
+      grant_now && wb_wait_i != '0 |-> LimitW'(free_count_q) > (seq_active_i ? limit_seq_q : limit_q) + 1'b1,
+      clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   // Check the totals and the wait of every queued retry
