@@ -86,9 +86,9 @@ the make command line instead of 10, because its first run on the earlier
 RTL missed hold at WC by 0.5 ps.
 
 The first group was run on this release's final constraints and on its
-RTL after the common encoder change (the metadata cache and the region
-state block on the final RTL, the others before the last changes of the
-metadata cache, the trackers and the region state block, which they do not
+RTL after the common encoder change (the metadata cache, the region state
+block, the data path and the tracker supply on the final RTL, the others
+before the last changes of those units and the trackers, which they do not
 contain). The second group was run earlier in the
 release, on the constraints with an ideal port clock and on the RTL before
 the common priority encoder and arbiter were rebuilt in two levels, and was
@@ -152,11 +152,11 @@ not run again.
      - proved
      - passed
    * - ``nhn_mp_state``
-     - 35,838 (0)
-     - 235.71
-     - 40.64
-     - 539.13
-     - 18.66
+     - 39,037 (0)
+     - 238.44
+     - 47.79
+     - 543.17
+     - 19.46
      - 0, 0
      - proved
      - passed
@@ -169,21 +169,21 @@ not run again.
      - 0, 0
      - proved
      - passed
+   * - ``nhn_trk_supply``
+     - 4,606 (0)
+     - 379.52
+     - 38.70
+     - 720.10
+     - 6.63
+     - 0, 0
+     - proved
+     - passed
    * - ``nhn_port``
      - 13,178 (0)
      - 662.19
      - 56.15
      - 750.31
      - 16.98
-     - 0, 0
-     - proved
-     - passed (earlier)
-   * - ``nhn_trk_supply``
-     - 5,036 (0)
-     - 158.52
-     - 33.19
-     - 586.52
-     - 12.96
      - 0, 0
      - proved
      - passed (earlier)
