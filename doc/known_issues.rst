@@ -385,6 +385,11 @@ Weaknesses
      - The mark survives the recovery clear, so a line poisoned before the
        sequence still reads as poisoned after its data was written back.
        This fails safe (poison, never stale data)
+   * - The protocol model clears a line's poison on a flush-mode WriteBack
+       with data
+     - The specification keeps the mark (the row above). The model's rule
+       can only give less poison than the block, never older data, so the
+       model still finds every stale read that the block could give
    * - The counter serializer's park queue holds 64 full operations
      - About 6,000 cells. Parking tags instead would cost tags during a
        re-encryption
