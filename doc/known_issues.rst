@@ -388,8 +388,9 @@ Weaknesses
    * - The protocol model clears a line's poison on a flush-mode WriteBack
        with data
      - The specification keeps the mark (the row above). The model's rule
-       can only give less poison than the block, never older data, so the
-       model still finds every stale read that the block could give
+       gives less poison than the block, never older data, so the model
+       checks the data of such a line's later reads where the block
+       poisons them (by reasoning, not checked)
    * - The counter serializer's park queue holds 64 full operations
      - About 6,000 cells. Parking tags instead would cost tags during a
        re-encryption
