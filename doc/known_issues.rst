@@ -123,18 +123,22 @@ Missed targets
        that the runs reach today, or more threads
    * - Layout of the trackers (``make pnr PNR_TOP=nhn_txn``) with no
        negative setup or hold slack at WC and BC
-     - One attempt, on the ideal port clock: every net routed, no router
-       violation, setup -281.5 ps and hold -378.7 ps at WC, hold -237.3 ps
-       at BC. 489,882 cells after layout, 260,258 after synthesis
-     - The clock tree's insertion delay (240 to 570 ps) against the ideal
-       port clock made the hold repair add about 230,000 cells, which cost
-       setup. The constraints now time the ports against a virtual clock
-       with 100 ps of source latency, which made the crypto interface pass,
-       but the trackers were not laid out again (51 minutes a run). The
-       worst setup path runs from ``mrd_beat_i`` through the unit to
-       ``hdat_out_o``, so the next step in the RTL is a register on the
-       CompData path at the unit's boundary, checked against the forward
-       latency target
+     - Two attempts. The second, on the final constraints and RTL: every
+       net routed, no router violation, hold met at both corners (+19.1 ps
+       WC, +8.7 ps BC), setup -113.4 ps at WC (total -11,925 ps), routed
+       netlist proved equal, 450,179 cells after layout. The first, on the
+       ideal port clock: setup -281.5 ps and hold -378.7 ps at WC
+     - The worst path runs from the ``adat_in_i`` input through the held
+       beat's tracker lookup to the beat class register, and the next from
+       ``alloc_i`` through stage D's snoop bypass to ``snp_out_o``, both
+       from ports whose delays leave 40% of the cycle (in the whole block
+       ``alloc_i`` and the agent beats come from registers of other units,
+       which the unit alone cannot see). Between the attempts the CompData
+       outputs got a register, at one cycle more per beat (``perf_fwd`` 11
+       cycles). The next step is to register the agent beat at the unit's
+       boundary before its lookup, which adds a cycle to the forward (12
+       against the 14 allowed), and to take the snoop bypass from a
+       register
    * - Reads of other pages keep at least 70% of their throughput during a
        page re-encryption (``reenc_perf``)
      - 69% at the end of this release, with the re-encryption in 790
@@ -357,10 +361,6 @@ Weaknesses
 
    * - Weakness
      - Reason
-   * - The routed trackers have no equivalence result
-     - Their proof (489,882 cells) was stopped after half a minute to free
-       the machine, and counts as not passed. Every other routed unit was
-       proved, the metadata cache in 105 s
    * - The equivalence proofs of the layout match registers freely
      - ``make pnr`` proves each routed netlist equal to its RTL with free
        registers and the RTL's power-up state chosen to suit. A

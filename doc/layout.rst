@@ -178,6 +178,15 @@ not run again.
      - 0, 0
      - proved
      - passed
+   * - ``nhn_txn``
+     - 450,179 (8)
+     - -113.40
+     - 19.14
+     - 381.80
+     - 8.71
+     - 0, 0
+     - proved
+     - failed
    * - ``nhn_port``
      - 13,178 (0)
      - 662.19
@@ -241,27 +250,25 @@ not run again.
      - 0, 0
      - proved
      - passed (earlier)
-   * - ``nhn_txn``
-     - 489,882 (8)
-     - -281.47
-     - -378.72
-     - 259.48
-     - -237.28
-     - 0, 0
-     - stopped
-     - failed (earlier)
 
-The trackers (``nhn_txn``, 260,258 cells after synthesis) were laid out once,
-on the ideal port clock. Clock tree synthesis built a tree with 240 to 570 ps
-of insertion delay, and the hold repair against the ports added about
-230,000 cells, which cost setup and still left hold at -378.7 ps. The worst
-setup path ran from the memory beat input ``mrd_beat_i`` straight to the
-CompData output ``hdat_out_o``, a path through the unit with only 40% of the
-cycle between its port delays. The flow took 51 minutes, and its
-equivalence proof was stopped after half a minute to free the machine. The
-data path (``nhn_mp_data``) missed setup by 23.2 ps and hold by 0.5 ps at WC
-in its first run. Its second run, on the final RTL, passed. Its flow took
-about seven minutes and its equivalence proof 61 s. The top-level glue (``nhn_top``, ``nhn_coh_sub``,
+The trackers (``nhn_txn``) were laid out twice. The first run, on the ideal
+port clock, built a clock tree with 240 to 570 ps of insertion delay, and
+the hold repair against the ports added about 230,000 cells, which cost
+setup and still left hold at -378.7 ps (489,882 cells, setup -281.5 ps at
+WC, 51 minutes, equivalence proof stopped). Its worst setup path ran from
+the memory beat input ``mrd_beat_i`` straight to the CompData output
+``hdat_out_o``. The second run, on the final constraints and on RTL whose
+CompData outputs come from a register, meets hold at both corners and
+misses setup at WC by 113.4 ps (total -11,925 ps, 263,854 cells after
+synthesis and 450,179 after layout, 12 minutes for the flow and 117 s for
+the equivalence proof, which passed). Its worst path runs from the agent
+data input ``adat_in_i`` through the held beat's lookup to the beat class
+register (-113.4 ps), and the next from the allocation input ``alloc_i``
+through stage D's snoop bypass to ``snp_out_o`` (-85.7 ps), a path through
+the unit with only 40% of the cycle between its port delays. The data path
+(``nhn_mp_data``) missed setup by 23.2 ps and hold by 0.5 ps at WC in its
+first run. Its second run, on the final RTL, passed. Its flow took about
+seven minutes and its equivalence proof 61 s. The top-level glue (``nhn_top``, ``nhn_coh_sub``,
 ``nhn_mp_sub`` and the reset synchronizer) has not been laid out.
 
 The equivalence checker proves each routed netlist against the RTL with the
