@@ -665,6 +665,23 @@ module nhn_data_buf
     `NHN_ASSERT(copy_bank_free, wr_copy[b] != '0 |-> !mw_q[b].valid && !wr_mem[b], clk_i, rst_ni)
   end
 
+  // WriteData is wanted only by a tracker that runs on into the next cycle and
+  // does not start in this one
+  for (genvar t = 0; t < NumTrackers; t++) begin : g_wd_want_check
+    `NHN_ASSERT(wd_want_running, view_i[t].wd_want != '0 |-> view_i[t].run && !free_i[t], clk_i,
+                rst_ni)
+  end
+  for (genvar s = 0; s < NumSnpStarts; s++) begin : g_start_check
+    `NHN_ASSERT(start_wants_no_wd, start_valid_i[s] |-> view_i[start_trk_i[s]].wd_want == '0, clk_i,
+                rst_ni)
+  end
+
+  // A port locks a tracker only once that tracker's first CompData beat has left
+  for (genvar q = 0; q < NumPorts; q++) begin : g_lock_check
+    `NHN_ASSERT(lock_after_first_beat, lock_valid_i[q] |-> view_i[lock_trk_i[q]].cd_first_out,
+                clk_i, rst_ni)
+  end
+
   `NHN_ASSERT(buf_read_busy_slot, buf_rd_valid_i |-> view_i[buf_rd_i.slot].run, clk_i, rst_ni)
   `NHN_ASSERT_HANDSHAKE(mrd_beat_hold, mrd_beat_valid_i, mrd_beat_ready_o, mrd_beat_i, clk_i,
                         rst_ni)
