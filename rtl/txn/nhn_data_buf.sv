@@ -63,11 +63,9 @@ module nhn_data_buf
   typedef struct packed {
     logic          snp_gen;
     beat_mask_t    snp_open;
-    logic          wd_run;
     beat_mask_t    wd_want;
     beat_mask_t    wd_merge;
     beat_mask_t    base_merge;
-    logic          cd_first_out;
     snp_dat_mode_e snp_mode;
     logic          fwd_copy;
     cache_state_e  fwd_clean;
@@ -83,7 +81,6 @@ module nhn_data_buf
   port_mask_t  [ NumTrackers-1:0]                            req_port;
   trk_mask_t                                                 run_next;
   beat_mask_t  [ NumTrackers-1:0]                            slot_now;
-  trk_mask_t                                                 cd_first_next;
   beat_mask_t  [    NumPorts-1:0][             NumPorts-1:0] port_fit;
 
   // Lookups for the incoming beat and for the held one
@@ -157,7 +154,7 @@ module nhn_data_buf
 
   // Find, for every tracker, which SnpData beats it still takes from each core,
   // its requester port decoded, and what changes by the next cycle: a start, a
-  // retirement, a timeout, memory beats and CompData beats taken from the slot
+  // retirement, a timeout and memory beats
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
       run_next[t] = view_i[t].run && !free_i[t];
@@ -172,12 +169,6 @@ module nhn_data_buf
       if (mem_accept && mrd_beat_i.slot == trk_idx_t'(t)) begin
         slot_now[t][mrd_beat_i.beat] = 1'b1;
       end
-      cd_first_next[t] = view_i[t].cd_first_out;
-      for (int q = 0; q < NumPorts; q++) begin
-        if (cd_issue_mask_i[q][t] && !cd_issue_beat_i[q]) begin
-          cd_first_next[t] = 1'b1;
-        end
-      end
     end
   end
 
@@ -185,33 +176,27 @@ module nhn_data_buf
   // comparing tracker numbers early and taking the accept decisions last.
   function automatic beat_class_t lookup(trk_mask_t sel, trk_idx_t trk, trk_gen_t gen, int p,
                                          port_mask_t accept_now, port_mask_t base_now,
-                                         port_mask_t wd_now, port_mask_t fwd_now);
+                                         port_mask_t wd_now);
     beat_class_t   k;
     trk_dat_view_t v;
     beat_mask_t    open;
     port_mask_t    port;
     trk_gen_t      g;
-    logic          run;
     beat_mask_t    slot;
-    logic          first;
     logic          fresh;
-    k     = '0;
-    v     = '0;
-    open  = '0;
-    port  = '0;
-    g     = '0;
-    run   = 1'b0;
-    slot  = '0;
-    first = 1'b0;
+    k    = '0;
+    v    = '0;
+    open = '0;
+    port = '0;
+    g    = '0;
+    slot = '0;
     for (int t = 0; t < NumTrackers; t++) begin
       if (sel[t]) begin
-        v     = trk_dat_view_t'(v | view_i[t]);
-        open  = open | snp_open[t][p%NumCores];
-        port  = port | req_port[t];
-        g     = g | gen_i[t];
-        run   = run | run_next[t];
-        slot  = slot | slot_now[t];
-        first = first | cd_first_next[t];
+        v    = trk_dat_view_t'(v | view_i[t]);
+        open = open | snp_open[t][p%NumCores];
+        port = port | req_port[t];
+        g    = g | gen_i[t];
+        slot = slot | slot_now[t];
       end
     end
     // A tracker that starts now takes no beat of its old flow. Stage D decides
@@ -222,29 +207,25 @@ module nhn_data_buf
     end
     if (fresh) begin
       open = '0;
-      run  = 1'b0;
     end
     for (int o = 0; o < NumPorts; o++) begin
       if (held_valid_q[o] && held_q[o].trk == trk) begin
         if (base_now[o] && accept_now[o]) slot[held_q[o].beat] = 1'b1;
         if (wd_now[o] && accept_now[o]) v.base_merge[held_q[o].beat] = 1'b1;
-        if (fwd_now[o] && !held_q[o].beat) first = 1'b1;
       end
     end
-    k.snp_gen      = gen == g;
-    k.snp_open     = is_core_port(port_idx_t'(p)) ? open : '0;
-    k.wd_run       = run && port[p];
-    k.wd_want      = v.wd_want;
-    k.wd_merge     = v.wd_merge | (v.wd_partial ? slot : '0);
-    k.base_merge   = v.base_merge;
-    k.cd_first_out = first;
-    k.snp_mode     = v.snp_mode;
-    k.fwd_copy     = v.fwd_copy;
-    k.fwd_clean    = v.fwd_clean;
-    k.fwd_dirty    = v.fwd_dirty;
-    k.wd_unique    = v.wd_unique;
-    k.to_port      = port;
-    k.txn_id       = v.txn_id;
+    k.snp_gen    = gen == g;
+    k.snp_open   = is_core_port(port_idx_t'(p)) ? open : '0;
+    k.wd_want    = v.wd_want;
+    k.wd_merge   = v.wd_merge | (v.wd_partial ? slot : '0);
+    k.base_merge = v.base_merge;
+    k.snp_mode   = v.snp_mode;
+    k.fwd_copy   = v.fwd_copy;
+    k.fwd_clean  = v.fwd_clean;
+    k.fwd_dirty  = v.fwd_dirty;
+    k.wd_unique  = v.wd_unique;
+    k.to_port    = port;
+    k.txn_id     = v.txn_id;
     return k;
   endfunction
 
@@ -265,10 +246,8 @@ module nhn_data_buf
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       in_trk[p] = adat_in_valid_i[p] ? trk_mask_t'(1) << adat_in_i[p].trk : '0;
-      in_class[p] =
-          lookup(in_trk[p], adat_in_i[p].trk, adat_in_i[p].gen, p, accept, base, wd_ok, byp_win);
-      stay_class[p] =
-          lookup(held_trk_q[p], held_q[p].trk, held_q[p].gen, p, accept, base, wd_ok, byp_win);
+      in_class[p] = lookup(in_trk[p], adat_in_i[p].trk, adat_in_i[p].gen, p, accept, base, wd_ok);
+      stay_class[p] = lookup(held_trk_q[p], held_q[p].trk, held_q[p].gen, p, accept, base, wd_ok);
     end
   end
 
@@ -304,7 +283,9 @@ module nhn_data_buf
 
       snp_ok[p] = held_valid_q[p] && (held_q[p].op == AdatSnpData) && pv[p].snp_open[b] &&
           pv[p].snp_gen;
-      wd_ok[p] = held_valid_q[p] && (held_q[p].op == AdatWriteData) && pv[p].wd_run &&
+      // A tracker that is not running, or starts now, wants no WriteData, so its
+      // want mask alone decides (asserted below)
+      wd_ok[p] = held_valid_q[p] && (held_q[p].op == AdatWriteData) && pv[p].to_port[p] &&
           pv[p].wd_want[b];
 
       fwd[p] = snp_ok[p] && (pv[p].snp_mode == SdForward);
@@ -313,12 +294,14 @@ module nhn_data_buf
       base[p] = snp_ok[p] && (pv[p].snp_mode == SdBase);
       // A forward that also goes to the slot needs its bank's write port this
       // cycle. It goes ahead of a memory beat, so that the memory port's inputs
-      // stay off the forward and the CompData output.
+      // stay off the forward and the CompData output. A second beat needs only
+      // the port's lock on its tracker, which the port takes as the first beat
+      // leaves (asserted below).
       fwd_fit[p] = 1'b0;
       for (int q = 0; q < NumPorts; q++) begin
         to_port[p][q] = pv[p].to_port[q];
         if (to_port[p][q]) begin
-          fwd_fit[p] = port_fit[p][q][b] && (!b || pv[p].cd_first_out);
+          fwd_fit[p] = port_fit[p][q][b];
         end
       end
       fwd_fit[p] = fwd_fit[p] && !(copy[p] && mw_q[b].valid);
@@ -676,10 +659,16 @@ module nhn_data_buf
                 rst_ni)
   end
 
-  // A port locks a tracker only once that tracker's first CompData beat has left
+  // A port locks a tracker, and takes its second CompData beat from the slot,
+  // only once that tracker's first beat has left
   for (genvar q = 0; q < NumPorts; q++) begin : g_lock_check
     `NHN_ASSERT(lock_after_first_beat, lock_valid_i[q] |-> view_i[lock_trk_i[q]].cd_first_out,
                 clk_i, rst_ni)
+    for (genvar t = 0; t < NumTrackers; t++) begin : g_issue
+      `NHN_ASSERT(second_beat_after_first,
+                  cd_issue_mask_i[q][t] && cd_issue_beat_i[q] |-> view_i[t].cd_first_out, clk_i,
+                  rst_ni)
+    end
   end
 
   `NHN_ASSERT(buf_read_busy_slot, buf_rd_valid_i |-> view_i[buf_rd_i.slot].run, clk_i, rst_ni)
