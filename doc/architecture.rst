@@ -375,15 +375,20 @@ snoop data are written by beat. CompData and AXI write data are read by beat.
 
 Each agent beat first enters a held register per port. What it needs of its
 tracker (whether the tracker takes it, its requester port, forward and merge
-modes, the beats already in and whether the first CompData beat has left) is
-looked up in the same cycle and registered with it, as it will be in the next
-cycle. The lookup adds this cycle's retirements, timeouts, memory beats and
-CompData beats by tracker, and this cycle's agent beats by comparing tracker
-numbers first and taking the accept decisions last. A tracker that starts in
+modes and the beats already in) is looked up in the same cycle and
+registered with it, as it will be in the next cycle. The lookup adds this
+cycle's retirements, timeouts and memory beats by tracker, and this cycle's
+agent beats by comparing tracker numbers first and taking the accept
+decisions last. A tracker that starts in
 this cycle takes no beat of its old flow. Its start is compared by tracker
 number with the beat and applied after the lookup, because a victim's start
 comes late from stage D. A beat that stays in the register is looked up
 again, so the forward, slot write and accept decisions start from registers.
+
+A tracker that is not running wants no WriteData, and a port locks a tracker
+only as its first CompData beat leaves, so WriteData is taken on the want
+mask alone and a second beat is forwarded on the lock alone. Assertions at
+the buffer's inputs check both rules.
 
 A forward that also writes its slot needs a bank with no merged write in
 that cycle, and it goes ahead of a memory beat, which waits a cycle, so that

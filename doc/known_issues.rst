@@ -66,35 +66,6 @@ and counts it apart.
        reads as unknown in simulation, and an unknown condition takes no
        branch, so no test can see it. Its equivalence proof over the whole
        memory protection subsystem did not finish
-   * - Mutants 68 and 69, open
-     - They stand in ``dv/mutants/open.tsv``, which ``make mutants`` reads as
-       a list of known failures: such a survivor is reported as not killed
-       and does not fail the run, and its proof is not tried. Each still
-       owes a test that kills it or a proof. They are not waived, and the
-       waiver limit of two stays
-   * - Mutant 68 (``nhn_data_buf.sv``, first-beat flag of a forwarded
-       line), not killed, open
-     - The flag that it sets too early is read only where the requester
-       port holds its lock on the same tracker, and the port takes that
-       lock only when it issues the tracker's first CompData beat, from
-       the slot or forwarded, which sets the flag too. No agent input can
-       change that, so no test can kill it (read in the RTL, not proved).
-       eqy proves every partition for every start state, where the lock
-       and the trackers need not agree, so its proof cannot pass at the
-       data buffer or at any level above it (reasoned, not run). A proof
-       from reset of the whole transaction unit was not tried
-   * - Mutant 69 (``nhn_data_buf.sv``, running term of the WriteData
-       lookup), not killed, open
-     - The mutant takes WriteData for a tracker that is not running. The
-       WriteData mask of such a tracker is always zero, because the table
-       clears a tracker when it retires, allocates a waiter cleared, and
-       retires a tracker only once both expected WriteData beats are in, so
-       even a WriteData that no WriteGo asked for is dropped as before (read
-       in the RTL, not proved). No test can kill it. eqy proves every
-       partition for every start state, where the tracker view need not keep
-       that rule, so its proof cannot pass at the data buffer or at any level
-       above it (reasoned, not run). A proof from reset of the whole
-       transaction unit was not tried
 
 Missed targets
 --------------

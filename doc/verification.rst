@@ -112,14 +112,18 @@ space folded), at the occurrence nearest its drawn place. A split file keeps
 its rows, because the runner finds a line that moved to another file of the
 same folder when its text stands there alone.
 
-The table holds 61 rows: 26 drawn over the plaintext units, 10 over the
+The table holds 59 rows: 26 drawn over the plaintext units, 10 over the
 memory protection units, 10 over recovery and page re-encryption, 8 over
 the units that had none (two each over the event counters, the counter
-serializer, the region state block and the subsystem wrappers), and 7 over
-the units that still had none. Of those 7, three were drawn over the snoop
-engine and its records of abandoned snoops and all fell in the records, two
-over the data buffer, and two over the pipeline's commit stage and its table
-of poisoned lines, which both fell in the commit stage.
+serializer, the region state block and the subsystem wrappers), and 5 over
+the units that still had none. Of those 5, three were drawn over the snoop
+engine and its records of abandoned snoops and all fell in the records, and
+two over the pipeline's commit stage and its table of poisoned lines, which
+both fell in the commit stage. Two rows drawn over the data buffer left the
+table because their lines are gone. Each fell in a term that the trackers'
+rules made redundant (the running check on WriteData and the first-beat
+check on a forwarded second beat), and the term was removed. Assertions at
+the data buffer's inputs check both rules in every simulation.
 
 A mutant that its test does not catch is given to an equivalence proof of
 its module with eqy, which matches the nets of the two netlists by name and
@@ -164,10 +168,7 @@ survivor that still owes a test or a proof stands in
 ``dv/mutants/open.tsv`` with its reason, as a known failing test stands in
 its list: the runner reports it as not killed, does not fail for it and does
 not try its proof, and the known-issues list carries it until a test kills
-it or a proof passes. Mutants 68 and 69 stand there. Each changes the data
-buffer only in states that the trackers never reach from reset, so no test
-can see it, and eqy cannot use that rule because it proves for every start
-state.
+it or a proof passes. No row stands there in this release.
 
 Protocol models
 ---------------
