@@ -210,29 +210,25 @@ Missed targets
        95 ps between these runs, and a margin this small can turn negative
        in another run or in ``make synth``, which has not been run on this
        state
-   * - Region state block (``nhn_mp_state``), from the ``root_incr_idx_i``
-       input through the flags of the incremented root and the report pick
-       to the root code words
-       (``make pnr-synth PNR_TOP=nhn_mp_state``)
-     - +71.1 ps, with no failing endpoint. Before these changes the unit had
-       -117.2 ps from the ``init_region_i`` input through the raised epoch
-       to the epoch code words and -69.0 ps from ``root_incr_idx_i``
-       through the root increment to the root code words. That raise path
-       now has +122.6 ps. The worst path between flops is +76.1 ps (a
-       root's registered copy through its increment and encoding to its
-       code word). An intermediate state that added one with a plain adder
-       had -52.6 ps on that path, because synthesis built the adder as a
-       ripple chain
-     - Every region encodes its own raised epoch, and every root its current
-       and incremented value, so the region of a raise and the index of a
-       root increment drive only write enables. The root increment adds its
-       carries in eight-bit groups. No cycle of latency was added, so every
-       port keeps its timing. The index still selects the flags of the
-       incremented root in the same cycle, because an increment of a faulty
-       root takes the word up at once, and at the top level this is the
-       unit's longest path from the metadata cache. The area rose from
-       3,666 to 4,588 um2 (22,409 to 30,088 cells). The whole block has
-       not been synthesized with these changes
+   * - Region state block (``nhn_mp_state``), from the report pick's
+       registered requests (``faulty_q``) through the pick to the epoch code
+       words (``make pnr-synth PNR_TOP=nhn_mp_state``)
+     - +155.7 ps between flops and +140.8 ps from ports, with no failing
+       endpoint, 33,502 cells and 4,951 um2 against 4,588 before. In the
+       last ``make synth`` the epoch code words, the worst group of the run
+       before (-217.1 ps, from the registered epoch lock writes through the
+       report pick), are not among the 1,000 worst endpoints, and the root
+       code words have -108.1 ps (-116.2 ps before)
+     - Each region encodes its epoch repair word from its corrected copy,
+       and the report pick's requests are registered, which takes the
+       shared epoch select, the shared encoder and the write records off the
+       pick. Every root encodes its current and incremented value, and the
+       root increment adds its carries in eight-bit groups. No cycle of
+       latency was added. The index of a root increment still selects the
+       flags of the incremented root in the same cycle, because an
+       increment of a faulty root takes the word up at once. The next step
+       for the roots is a pick that builds its one-hot grant directly,
+       without encoding and decoding the index
    * - Data path (``nhn_mp_data``), from the ``region_init_i`` input through
        the read's region lookup, its plaintext pass and the memory read take
        to the memory read pick's pointer
@@ -254,9 +250,14 @@ Missed targets
        figures before and after (``make test``). A trial that registered the
        done events cost six lines of ``reenc_perf`` (209 against 215) and
        was not kept. The layout passes (see ``doc/layout.rst``)
-   * - Tracker supply (``nhn_trk_supply``), from the ``seq_active_i`` input
-     - -12 ps (+3 ps on the layout estimate)
-     - Sequencer releases registered and the port limits kept in flops
+   * - Tracker supply (``nhn_trk_supply``), from ``free_q`` to
+       ``seq_idx_o`` (``make pnr-synth PNR_TOP=nhn_trk_supply``)
+     - +118.5 ps (+1.2 ps on the layout estimate), from -33.8 ps on the same
+       run of the earlier RTL (``seq_active_i`` to the retry FIFO count)
+     - Both limits are compared from flops and the sequencer's state only
+       selects. The path from stage A's take to the port limits
+       (-125.6 ps in the earlier ``make synth``) is not among the 1,000
+       worst endpoints of the last ``make synth``
    * - Request pipeline (``nhn_req_pipe``), from input ports: ``handover_valid_i``
        to the table of poisoned lines, then ``fenced_i`` to stage D's
        decision register
