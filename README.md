@@ -141,4 +141,4 @@ weakness.
 | smoke test on the netlist from unknown register values | passes, every control output known after reset | passed, every control output known in each of the 302 cycles after reset release, on the netlist of the whole block at the layout size (665,935 cells) synthesized from the RTL at the start of the previous release; the RTL of this release was not synthesized at the layout size | `make synth-layout`, `make gate` |
 | RTL line and branch coverage, top-level tests | at least 90% of lines and of branches, every cover point bin | passed: 99.0% of lines, 95.9% of branches, 97 of 97 bins, none excluded, over 161 top-level tests in one build, about 13 minutes on eight cores (see `doc/coverage.rst`) | `make coverage` (in `make ci`) |
 | formal proofs | each property proved, bounded ones with their depth | 14 of 14 passed in CI on eight cores, the longest in 248 s: the grant bound, credit conservation, the tracker pool and the error unit's unique records proved by induction; one active tracker per line to depth 6, serializer order to depth 12 and the error unit's accounting to depth 14; every cover point reached (limits in known issues) | `make formal` |
-| one-line mutants | every row killed or proved equivalent, at most two waived | missed: 52 killed, 5 proved equivalent, 2 waived and 2 open of 61 rows, in under nine minutes on eight jobs. The open rows (68, 69) change no output in any state that the trackers can reach (read in the RTL, not proved), so no test can kill them, and eqy, which proves for every start state, cannot prove them; they stand as known issues in `dv/mutants/open.tsv` (see known issues) | `make mutants` |
+| one-line mutants | every row killed or proved equivalent, at most two waived | passed: 52 killed, 5 proved equivalent and 2 waived (30, 63) of 59 rows, 6 minutes on eight jobs. Two rows left the table because their lines are gone with two redundant terms of the data buffer (see `doc/verification.rst`) | `make mutants` |
