@@ -44,11 +44,6 @@ and counts it apart.
        reaches memory and 52 cycles before that write's response, so the two
        pages are re-encrypted at once for 52 cycles. The data, counters and
        MACs of both pages are right
-   * - ``meet_init_start_ignored``
-     - A REGION_INIT write that starts nothing (START while an initialization
-       runs, or mode 3) still changes the REGION and MODE fields that
-       REGION_INIT reads back. No second initialization starts, and the
-       region keeps its epoch and mode
    * - ``meet_lock_wu_inflight``
      - Seven WriteUniques in flight when a tree MAC failure locks their
        integrity region get Comp with ``err`` although memory took their

@@ -210,6 +210,7 @@ module nhn_regs
   evt_idx_t                                   evt_clear_idx_q;
   region_t                                    init_region_next;
   region_mode_e                               init_mode_next;
+  logic                                       init_accept;
 
   // Protection attributes are not checked
   assign unused_pprot = ^pprot_i;
@@ -418,11 +419,16 @@ module nhn_regs
   assign init_mode_next = pstrb_i[InitModeLsb/8] ?
       region_mode_e'(pwdata_i[InitModeLsb+:ModeFieldW]) : init_mode_q;
 
+  // Keep them only from a write that starts an initialization, under the
+  // same condition as the sequencer, so that an ignored write leaves the
+  // last started command readable
+  assign init_accept = init_cmd_o && !init_busy_i && (init_mode_next != ModeReserved);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_region_q <= '0;
       init_mode_q   <= ModePlain;
-    end else if (write && (paddr_i == OffRegionInit)) begin
+    end else if (init_accept) begin
       init_region_q <= init_region_next;
       init_mode_q   <= init_mode_next;
     end

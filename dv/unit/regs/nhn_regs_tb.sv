@@ -334,10 +334,15 @@ module nhn_regs_tb;
     i = find_reg(addr);
     if (i < 0) return;
     mask = strobe_mask(strb);
-    if (addr == 12'h058 && strb[3] && data[31]) begin
+    // Keep REGION_INIT fields only from a write that starts an initialization
+    if (addr == 12'h058) begin
       data_t merged;
       merged = ((rw_value[addr] & ~mask) | (data & mask)) & regs[i].rw_mask;
-      init_want.push_back({merged[9:8], merged[5:0]});
+      if (strb[3] && data[31]) begin
+        init_want.push_back({merged[9:8], merged[5:0]});
+        if (!init_busy && merged[9:8] != 2'd3) rw_value[addr] = merged;
+      end
+      return;
     end
     if (addr == 12'h05C && strb[0] && data[0]) clean_want++;
     if (addr == 12'h5FC && strb[0] && data[0]) clear_all_want++;
