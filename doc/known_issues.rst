@@ -38,12 +38,6 @@ and counts it apart.
    * - ``to_wb_int_throughput``
      - Encrypted WriteBacks from four cores in an integrity region reach
        0.158 lines per cycle against 0.30 (see Missed targets)
-   * - ``meet_two_overflows``
-     - With two pages overflowing together, the second page's sequence reads
-       its first line 9 cycles after the first page's overflowing write
-       reaches memory and 52 cycles before that write's response, so the two
-       pages are re-encrypted at once for 52 cycles. The data, counters and
-       MACs of both pages are right
    * - ``meet_lock_wu_inflight``
      - Seven WriteUniques in flight when a tree MAC failure locks their
        integrity region get Comp with ``err`` although memory took their

@@ -43,6 +43,9 @@ module nhn_ctr_ser
     input  logic                         reenc_req_ready_i,
     input  logic                         reenc_done_valid_i,
     input  reenc_done_t                  reenc_done_i,
+    // Write done events of the data path, by operation
+    input  logic                         write_done_valid_i,
+    input  mp_tag_t                      write_done_tag_i,
     // Poison marks into the pipeline
     output logic                         mark_valid_o,
     output line_addr_t                   mark_addr_o,
@@ -436,6 +439,8 @@ module nhn_ctr_ser
       .reenc_req_ready_i  (reenc_req_ready_i),
       .reenc_done_valid_i (reenc_done_valid_i),
       .reenc_done_i       (reenc_done_i),
+      .write_done_valid_i (write_done_valid_i),
+      .write_done_tag_i   (write_done_tag_i),
       .mark_valid_o       (mark_valid_o),
       .mark_addr_o        (mark_addr_o),
       .mark_ready_i       (mark_ready_i),

@@ -22,6 +22,8 @@ module nhn_mp_data
     output logic                             mwr_req_ready_o,
     output logic                             mwr_done_valid_o,
     output mem_done_t                        mwr_done_o,
+    output logic                             wr_op_done_valid_o,
+    output mp_tag_t                          wr_op_done_tag_o,
     output logic                             buf_rd_valid_o,
     output buf_rd_req_t                      buf_rd_o,
     input  logic                             buf_rd_ready_i,
@@ -177,6 +179,8 @@ module nhn_mp_data
   mem_done_t                     mwr_done_q;
   logic                          mrd_done_ctr_q;
   logic                          mwr_done_ctr_q;
+  logic                          mwr_done_own_q;
+  op_idx_t                       mwr_done_op_q;
   page_addr_t                    mrd_done_page_q;
   page_addr_t                    mwr_done_page_q;
   logic                          done_page_busy;
@@ -533,6 +537,8 @@ module nhn_mp_data
       mwr_done_ctr_q   <= 1'b0;
       mrd_done_page_q  <= '0;
       mwr_done_page_q  <= '0;
+      mwr_done_own_q   <= 1'b0;
+      mwr_done_op_q    <= '0;
     end else begin
       mrd_done_valid_q <= pt_rd_done || rd_done_take;
       mwr_done_valid_q <= pt_wr_done || wr_done_take;
@@ -540,6 +546,8 @@ module nhn_mp_data
       mwr_done_ctr_q   <= wr_done_take && !pt_wr_done && !op_q[wr_done_idx].discard;
       mrd_done_page_q  <= line_page(op_q[rd_done_idx].line);
       mwr_done_page_q  <= line_page(op_q[wr_done_idx].line);
+      mwr_done_own_q   <= wr_done_take && !pt_wr_done;
+      mwr_done_op_q    <= wr_done_idx;
       if (pt_rd_done) begin
         mrd_done_q <= mem_mrd_done_i;
       end else if (rd_done_take) begin
@@ -573,6 +581,10 @@ module nhn_mp_data
   assign mrd_done_o = mrd_done_q;
   assign mwr_done_valid_o = mwr_done_valid_q;
   assign mwr_done_o = mwr_done_q;
+
+  // Tell the serializer which of our writes is done, for the page lock
+  assign wr_op_done_valid_o = mwr_done_own_q;
+  assign wr_op_done_tag_o = mp_tag_t'(mwr_done_op_q);
 
   // Answer the sequencer and report errors from registers, one of each a
   // cycle

@@ -63,6 +63,9 @@ module nhn_ser_lock
     input  logic                         reenc_req_ready_i,
     input  logic                         reenc_done_valid_i,
     input  reenc_done_t                  reenc_done_i,
+    // Write done events of the data path, by operation
+    input  logic                         write_done_valid_i,
+    input  mp_tag_t                      write_done_tag_i,
     // Poison marks into the pipeline
     output logic                         mark_valid_o,
     output line_addr_t                   mark_addr_o,
@@ -131,6 +134,7 @@ module nhn_ser_lock
   md_tag_t                      leaf_tag_q;
   logic                         hold_q;
   logic                         hold_d;
+  logic                         held_write_q;
 
   // MAC lines of the page to fetch ahead of the line operations, and the
   // tags of those fetches, whose answers are dropped
@@ -218,7 +222,7 @@ module nhn_ser_lock
           port: park_head_q.port,
           tag: park_head_q.up_tag
       };
-  assign defer_go_o = head_valid_q && !lock_q && !park_any && !retry_busy_q;
+  assign defer_go_o = head_valid_q && !lock_q && !held_write_q && !park_any && !retry_busy_q;
 
   // Read the leaf and the key ID line, and later rekey the leaf
   assign region = line_region({page_q, page_line_t'(0)});
@@ -292,7 +296,7 @@ module nhn_ser_lock
   assign ans_overflow = answer_i.overflow && !ans_locked;
   assign ans_retry = retry_busy_q && answer_i.tag == retry_tag_q;
   assign answer_plain = answer_valid_i && !ans_locked && !ans_overflow;
-  assign lock_start = answer_valid_i && ans_overflow && !lock_q && !park_any &&
+  assign lock_start = answer_valid_i && ans_overflow && !lock_q && !held_write_q && !park_any &&
       (ans_retry || !defer_any && !retry_busy_q);
   assign defer_push = answer_valid_i && ans_overflow && !lock_start;
   assign answer_plain_o = answer_plain;
@@ -587,7 +591,19 @@ module nhn_ser_lock
     };
   end
 
-  assign page_lock_valid_o = lock_q;
+  // Keep the page locked until the overflowing write is done, which is its
+  // write response, so that a second overflow starts only after it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_write_q <= 1'b0;
+    end else if (held_answer) begin
+      held_write_q <= 1'b1;
+    end else if (write_done_valid_i && write_done_tag_i == held_tag_q) begin
+      held_write_q <= 1'b0;
+    end
+  end
+
+  assign page_lock_valid_o = lock_q || held_write_q;
   assign page_lock_page_o = page_q;
 
   // Answers of the lock: the held increment, then done parked operations
@@ -647,10 +663,14 @@ module nhn_ser_lock
       .reenc_event_o     (reenc_event_o)
   );
 
-  assign idle_o = state_q == LockIdle && !park_any && !defer_any && !retry_busy_q &&
-      fetch_tags_q == '0;
+  assign idle_o = state_q == LockIdle && !held_write_q && !park_any && !defer_any &&
+      !retry_busy_q && fetch_tags_q == '0;
 
   `NHN_ASSERT(lock_with_state, lock_q == (state_q != LockIdle), clk_i, rst_ni)
+  `NHN_ASSERT(held_write_after_rekey, held_write_q |-> state_q == LockRelease || !lock_q, clk_i,
+              rst_ni)
+  `NHN_ASSERT(held_write_done_later,
+              held_answer |-> !write_done_valid_i || write_done_tag_i != held_tag_q, clk_i, rst_ni)
   `NHN_ASSERT(own_ops_while_locked, int_rsp_valid_i && !fetch_rsp |-> lock_q, clk_i, rst_ni)
   `NHN_ASSERT(hold_matches, hold_q == (lock_q || park_any), clk_i, rst_ni)
   `NHN_ASSERT(fetch_while_locked, fetch_issue |-> lock_q && state_q != LockRekey, clk_i, rst_ni)

@@ -176,6 +176,8 @@ module nhn_mp_sub
   logic                                reenc_req_ready;
   logic                                reenc_done_valid;
   reenc_done_t                         reenc_done;
+  logic                                wr_op_done_valid;
+  mp_tag_t                             wr_op_done_tag;
 
   // Data path between the trackers and the memory port
   nhn_mp_data u_mp_data (
@@ -194,6 +196,8 @@ module nhn_mp_sub
       .mwr_req_ready_o     (mwr_req_ready_o),
       .mwr_done_valid_o    (mwr_done_valid_o),
       .mwr_done_o          (mwr_done_o),
+      .wr_op_done_valid_o  (wr_op_done_valid),
+      .wr_op_done_tag_o    (wr_op_done_tag),
       .buf_rd_valid_o      (buf_rd_valid_o),
       .buf_rd_o            (buf_rd_o),
       .buf_rd_ready_i      (buf_rd_ready_i),
@@ -280,6 +284,8 @@ module nhn_mp_sub
       .reenc_req_ready_i (reenc_req_ready),
       .reenc_done_valid_i(reenc_done_valid),
       .reenc_done_i      (reenc_done),
+      .write_done_valid_i(wr_op_done_valid),
+      .write_done_tag_i  (wr_op_done_tag),
       .mark_valid_o      (mark_valid_o),
       .mark_addr_o       (mark_addr_o),
       .mark_ready_i      (mark_ready_i),

@@ -94,6 +94,20 @@ module nhn_ctr_ser_tb;
     else cycle <= cycle + 1;
   end
 
+  // Report each answered operation's write as done in the next cycle
+  logic    write_done_valid;
+  mp_tag_t write_done_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_done_valid <= 1'b0;
+      write_done_tag   <= '0;
+    end else begin
+      write_done_valid <= ctr_rsp_valid && !ctr_rsp.overflow;
+      write_done_tag   <= ctr_rsp.tag;
+    end
+  end
+
   nhn_ctr_ser dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
@@ -126,6 +140,8 @@ module nhn_ctr_ser_tb;
       .reenc_req_ready_i (1'b0),
       .reenc_done_valid_i(1'b0),
       .reenc_done_i      ('0),
+      .write_done_valid_i(write_done_valid),
+      .write_done_tag_i  (write_done_tag),
       .mark_valid_o      (mark_valid),
       .mark_addr_o       (mark_addr),
       .mark_ready_i      (1'b0),

@@ -103,6 +103,8 @@ module nhn_mp_data_tb;
   logic                             ser_reenc_valid;
   reenc_req_t                       ser_reenc_req;
   logic                             ser_lock_valid;
+  logic                             wr_op_done_valid;
+  mp_tag_t                          wr_op_done_tag;
   page_addr_t                       ser_lock_page;
   logic                             seq_avail;
   trk_idx_t                         seq_idx;
@@ -205,6 +207,8 @@ module nhn_mp_data_tb;
       .mwr_req_ready_o     (mwr_req_ready),
       .mwr_done_valid_o    (mwr_done_valid),
       .mwr_done_o          (mwr_done),
+      .wr_op_done_valid_o  (wr_op_done_valid),
+      .wr_op_done_tag_o    (wr_op_done_tag),
       .buf_rd_valid_o      (buf_rd_valid),
       .buf_rd_o            (buf_rd),
       .buf_rd_ready_i      (buf_rd_ready),
@@ -635,6 +639,8 @@ module nhn_mp_data_tb;
       .reenc_req_ready_i (reenc_req_ready),
       .reenc_done_valid_i(reenc_done_valid && seq_held[reenc_done.slot]),
       .reenc_done_i      (reenc_done),
+      .write_done_valid_i(wr_op_done_valid),
+      .write_done_tag_i  (wr_op_done_tag),
       .mark_valid_o      (mark_valid),
       .mark_addr_o       (mark_addr),
       .mark_ready_i      (1'b1),

@@ -56,6 +56,11 @@ module nhn_reenc_tb;
   logic                             ctr_req_ready;
   logic                             ctr_rsp_valid;
   ctr_rsp_t                         ctr_rsp;
+  logic                             write_done_valid;
+  mp_tag_t                          write_done_tag;
+  mp_tag_t                          write_done_queue    [           $];
+  bit                               held_answered;
+  mp_tag_t                          held_tag;
   logic                             mac_req_valid;
   mac_req_t                         mac_req;
   logic                             mac_req_ready;
@@ -206,6 +211,8 @@ module nhn_reenc_tb;
       .reenc_req_ready_i (reenc_req_ready),
       .reenc_done_valid_i(reenc_done_valid),
       .reenc_done_i      (reenc_done),
+      .write_done_valid_i(write_done_valid),
+      .write_done_tag_i  (write_done_tag),
       .mark_valid_o      (mark_valid),
       .mark_addr_o       (mark_addr),
       .mark_ready_i      (mark_ready),
@@ -414,6 +421,18 @@ module nhn_reenc_tb;
     return rsp;
   endfunction
 
+  // Report the done writes to the serializer, one a cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_done_valid <= 1'b0;
+      write_done_tag   <= '0;
+      write_done_queue.delete();
+    end else begin
+      write_done_valid <= write_done_queue.size() != 0;
+      if (write_done_queue.size() != 0) write_done_tag <= write_done_queue.pop_front();
+    end
+  end
+
   // Offer counter requests and take their answers
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -434,15 +453,20 @@ module nhn_reenc_tb;
           fail($sformatf("counter answer for tag %0d with no request", ctr_rsp.tag));
         end else begin
           page_addr_t page;
+          bit         held;
+          bit         on_lock;
           page = line_page(op.req.line);
-          // Only the held increment is answered on the locked page
-          if (page_lock_valid && page_lock_page == page && !(op.req.op == CtrIncr && minor_of(
-                  op.req.line
-              ) == MinorMax))
+          held = op.req.op == CtrIncr && minor_of(op.req.line) == MinorMax;
+          on_lock = page_lock_valid && page_lock_page == page;
+          // Only the held increment is answered on the locked page, until
+          // its write is done
+          if (on_lock && !held_answered && !held)
             fail($sformatf("answer for line %h while its page is locked", op.req.line));
-          if (op.req.op == CtrIncr && minor_of(
-                  op.req.line
-              ) == MinorMax && !(page_lock_valid && page_lock_page == page))
+          if (held && on_lock) begin
+            held_answered = 1;
+            held_tag = ctr_rsp.tag;
+          end
+          if (held && !on_lock)
             fail($sformatf("held increment of line %h answered outside its lock", op.req.line));
           if (fail_page.exists(page)) begin
             // Every answer of a page whose metadata fails is a failure
@@ -457,6 +481,7 @@ module nhn_reenc_tb;
           if (ctr_rsp.zero || ctr_rsp.fail) begin
             ops[ctr_rsp.tag].state = OpFree;
             line_busy[op.req.line] = 0;
+            if (op.req.op == CtrIncr) write_done_queue.push_back(ctr_rsp.tag);
           end else begin
             ops[ctr_rsp.tag].state = OpMem;
             ops[ctr_rsp.tag].timer = $urandom_range(mem_max, mem_min);
@@ -470,6 +495,7 @@ module nhn_reenc_tb;
           if (ops[t].timer == 0) begin
             ops[t].state = OpFree;
             line_busy[ops[t].req.line] = 0;
+            if (ops[t].req.op == CtrIncr) write_done_queue.push_back(mp_tag_t'(t));
           end else begin
             ops[t].timer--;
           end
@@ -693,14 +719,15 @@ module nhn_reenc_tb;
   page_addr_t prev_page;
   bit         prev_md_rsp;
   bit         prev2_md_rsp;
-  bit         prev_ctr_rsp;
+  bit         prev_held_done;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       prev_lock    = 0;
       prev_md_rsp  = 0;
       prev2_md_rsp = 0;
-      prev_ctr_rsp = 0;
+      prev_held_done = 0;
+      held_answered = 0;
     end else begin
       if (seq_active && !page_lock_valid)
         fail("sequencer asks for trackers while no page is locked");
@@ -711,6 +738,7 @@ module nhn_reenc_tb;
         // The serializer registers each metadata answer before it decodes it
         if (!prev2_md_rsp) fail("lock raised without a metadata answer two cycles before");
         seq_on = 1;
+        held_answered = 0;
         seq_page = page_lock_page;
         seq_start = cycle;
         seq_errs = 0;
@@ -725,7 +753,7 @@ module nhn_reenc_tb;
         locks++;
       end
       if (!page_lock_valid && prev_lock) begin
-        if (!prev_ctr_rsp) fail("lock not cleared in the cycle after the held answer");
+        if (!prev_held_done) fail("lock not cleared in the cycle after the held write is done");
         if (cycle - seq_start > lock_cycles_max) lock_cycles_max = cycle - seq_start;
         seq_on = 0;
       end
@@ -738,7 +766,7 @@ module nhn_reenc_tb;
       prev_page    = page_lock_page;
       prev2_md_rsp = prev_md_rsp;
       prev_md_rsp  = md_rsp_valid;
-      prev_ctr_rsp = ctr_rsp_valid;
+      prev_held_done = write_done_valid && held_answered && write_done_tag == held_tag;
     end
   end
 
