@@ -38,11 +38,6 @@ and counts it apart.
    * - ``to_wb_int_throughput``
      - Encrypted WriteBacks from four cores in an integrity region reach
        0.158 lines per cycle against 0.30 (see Missed targets)
-   * - ``meet_lock_wu_inflight``
-     - Seven WriteUniques in flight when a tree MAC failure locks their
-       integrity region get Comp with ``err`` although memory took their
-       data write, four of them with their write response 125 to 149 cycles
-       before REGION_LOCK showed the lock
    * - Mutant 30 (``nhn_trk_table.sv``, CompData of a timed-out tracker),
        waived
      - No test kills it. It only changes the CompData fields of a tracker
@@ -401,10 +396,12 @@ Weaknesses
    * - A data path read retried after an AXI error is not tested with four
        beats
      - The unit test's memory sends two beats per read
-   * - A data MAC write that fails after the data write succeeded reports
-       the write as failed
-     - The line in DRAM then holds the new data under a MAC that does not
-       match, so its next read is poisoned
+   * - A data MAC write that fails, in a region that is not locked, after
+       the data write succeeded reports the write as failed
+     - The data write does not wait for the MAC write, so the line in DRAM
+       then holds the new data under a MAC that does not match, and its next
+       read is poisoned. A MAC write refused because the region was locked
+       meanwhile does not fail its write, which completes without ``err``
    * - Requests to an initializing region take trackers to return poison
      - A steady flood of them keeps the region busy and can delay its
        initialization

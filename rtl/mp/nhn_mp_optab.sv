@@ -352,6 +352,13 @@ module nhn_mp_optab
                 op_d[i].phase = PhDecrypt;
               end
             end else begin
+              // A write whose data reached memory completes even when its
+              // MAC write failed in a region locked or initializing by now,
+              // because no read of that region is served before its next
+              // initialization
+              if (op_q[i].write && blocked_q[i]) begin
+                op_d[i].done_mp_fail = 1'b0;
+              end
               op_d[i].done_mp_fail = op_d[i].done_mp_fail && !op_d[i].done_err;
               op_d[i].done_err     = op_d[i].done_err || op_d[i].done_mp_fail;
               if (op_q[i].write) begin

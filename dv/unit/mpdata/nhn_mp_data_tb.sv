@@ -757,6 +757,7 @@ module nhn_mp_data_tb;
   mac_t     mac_store      [line_addr_t];
   bit       inject_ctr_fail[line_addr_t];
   bit       inject_mac_fail[line_addr_t];
+  bit       lock_at_mac    [line_addr_t];
   ctr_job_t ctr_jobs       [          $];
   mac_job_t mac_jobs       [          $];
   ctr_req_t ctr_parked     [          $];
@@ -884,6 +885,10 @@ module nhn_mp_data_tb;
         line = mac_req.line;
         job.rsp = '0;
         job.rsp.tag = mac_req.tag;
+        // Lock the region as the MAC write arrives, ahead of its answer
+        if (mac_req.op == MacWrite && lock_at_mac.exists(line)) begin
+          region_locked[line_region(line)] = 1'b1;
+        end
         if (inject_mac_fail.exists(line) && inject_mac_fail[line]) begin
           job.rsp.fail = 1'b1;
         end else if (mac_req.op == MacRead) begin
@@ -1869,6 +1874,51 @@ module nhn_mp_data_tb;
     if (err_log.size() != 0) fail("blocked writes were reported by the data path");
   endtask
 
+`ifndef MPDATA_REAL_SER
+  // A write's MAC write refused because its region locked meanwhile. The
+  // data write is not held back by the MAC write, so the write completes
+  // without error. Without a lock the same failure fails the write.
+  task automatic test_locked_mac_write();
+    line_addr_t line;
+    line_data_t data;
+    result_t    res;
+    trk_idx_t   slot;
+    int unsigned writes;
+    $display("locked_mac_write: a MAC write refused for a lock after the data write");
+    line = make_line(RegLate, 40, 3);
+    write_line(line, 6'd4, random_line());
+    drain();
+    for (int round = 0; round < 2; round++) begin
+      set_mac_fail(line, 1);
+      if (round == 0) lock_at_mac[line] = 1;
+      writes = mem_wr_count;
+      data   = random_line();
+      lock_line(line);
+      get_slot(slot);
+      run_op(slot, 1'b1, line, 6'd4, data, res, 1'b1);
+      slot_taken[slot] = 0;
+      unlock_line(line);
+      drain();
+      if (mem_wr_count != writes + 1)
+        fail($sformatf("%0d memory writes for one WriteUnique", mem_wr_count - writes));
+      if (round == 0) begin
+        if (!region_locked[RegLate]) fail("region not locked by the MAC write");
+        if (res.done.err || res.done.mp_fail)
+          fail($sformatf("WriteUnique of %h in memory done with error %p", line, res.done));
+        if (mem_get(line) !== (data ^ keystream(6'd4, addr_of(line), ctr_of(line))))
+          fail($sformatf("line %h in DRAM is not the written data", line));
+      end else if (!res.done.err || !res.done.mp_fail) begin
+        fail($sformatf("MAC write failure without a lock done as %p", res.done));
+      end
+      @(negedge clk);
+      lock_at_mac.delete(line);
+      region_locked[RegLate] = 1'b0;
+      set_mac_fail(line, 0);
+    end
+    if (err_log.size() != 0) fail("MAC write failures were reported by the data path");
+  endtask
+`endif
+
   task automatic test_overflow();
     line_addr_t line;
     line_data_t old;
@@ -2753,6 +2803,9 @@ module nhn_mp_data_tb;
       "mem_error": test_mem_error();
       "init_discard": test_init_discard();
       "locked_unique": test_locked_unique();
+`ifndef MPDATA_REAL_SER
+"locked_mac_write": test_locked_mac_write();
+`endif
       "overflow": test_overflow();
       "page_writes": test_page_writes();
       "md_fail": test_md_fail();
