@@ -921,9 +921,11 @@ End of the sequence
    When every line operation has completed, the serializer sends
    ``MdOpRekeyLeaf`` for the leaf, which raises the major counter and sets
    every minor that is not zero to one. The held increment is then answered
-   with (major + 1, 1), the operations queued behind it proceed and the page
-   is unlocked. One page is re-encrypted at a time. A second overflow waits
-   in the serializer until the first page is unlocked.
+   with (major + 1, 1) and the operations queued behind it proceed. The page
+   stays locked until the data path reports the overflowing write done,
+   after its write response. One page is re-encrypted at a time, and a
+   second overflow waits in the serializer until the first page is
+   unlocked.
 
 Recovery sequence
 -----------------

@@ -365,6 +365,13 @@ Weaknesses
        then holds the new data under a MAC that does not match, and its next
        read is poisoned. A MAC write refused because the region was locked
        meanwhile does not fail its write, which completes without ``err``
+   * - A write already in its memory step when its region locks still
+       writes its data
+     - It then completes without ``err``, so Comp without ``err`` always
+       means that the data is in DRAM. The specification does not say in
+       which cycle a lock takes effect for a write in flight. Dropping the
+       write when its memory request is issued would close the window and
+       is not built
    * - Requests to an initializing region take trackers to return poison
      - A steady flood of them keeps the region busy and can delay its
        initialization

@@ -1013,10 +1013,17 @@ TEST_JOBS=2 make test``.
        leaf must again be read once, and a tree MAC record with a count of one
        or more and the region's lock must follow
 
-The list holds 8 tests. In the last run of the list
-(``TEST_LISTS='dv/meet/tests.list' TEST_JOBS=2 make test``) 5 passed and 3
-are known failures, each in the known-issues list: ``meet_two_overflows``,
-``meet_init_start_ignored`` and ``meet_lock_wu_inflight``.
+The list holds 8 tests. Three of them failed when they were written
+(``meet_two_overflows``, ``meet_init_start_ignored`` and
+``meet_lock_wu_inflight``) and found three faults of the RTL: the page lock
+was released at the overflowing write's counter answer instead of after the
+write, REGION_INIT kept the fields of a write that starts no initialization,
+and a WriteUnique whose MAC write a new lock refused got Comp with ``err``
+although its data was in memory. In the last run of the list
+(``TEST_LISTS='dv/meet/tests.list' TEST_JOBS=2 make test``) all 8 passed.
+The data path unit test ``mpdata_locked_mac_write`` checks the last case
+alone: such a WriteUnique completes without error with its data in DRAM,
+and without a lock the same MAC write failure fails the write.
 
 Formal proofs
 -------------

@@ -22,6 +22,8 @@ module nhn_ctr_ser_formal
     input reenc_done_t                  reenc_done_i,
     input logic                         mark_ready_i,
     input logic                         mark_done_i,
+    input logic                         write_done_valid_i,
+    input mp_tag_t                      write_done_tag_i,
     input minor_t      [           3:0] minor_init_i,
     input logic                         watch_a_i,
     input logic                         watch_b_i
@@ -89,6 +91,8 @@ module nhn_ctr_ser_formal
       .mark_addr_o       (mark_addr_o),
       .mark_ready_i      (mark_ready_i),
       .mark_done_i       (mark_done_i),
+      .write_done_valid_i(write_done_valid_i),
+      .write_done_tag_i  (write_done_tag_i),
       .reenc_event_o     (reenc_event_o),
       .idle_o            (idle_o)
   );
