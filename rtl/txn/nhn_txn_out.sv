@@ -71,10 +71,12 @@ module nhn_txn_out
   logic                                                          forward_held;
   logic                                                          can_issue;
   logic                                                          issue;
+  logic                                                          try_issue;
 
   // Pick of the next line
   trk_mask_t                                                     eligible;
   trk_mask_t                                                     due_first_q;
+  logic                                                          taken_valid_q;
   trk_mask_t                                                     taken_q;
   trk_mask_t                                                     gnt;
   // The arbiter's grant and index name the pick, so its split grants stay unused
@@ -135,9 +137,10 @@ module nhn_txn_out
 
   // Read the beat when the output is free next cycle
   assign can_issue = !(stage_valid_q || read_valid_q) || accepted;
-  assign rd_req_o = can_issue && want && !sel_zero;
+  assign try_issue = can_issue && want;
+  assign rd_req_o = try_issue && !sel_zero;
   assign rd_addr_o = '{slot: sel_trk, beat: lock_valid_q};
-  assign issue = can_issue && want && (sel_zero || rd_gnt_i);
+  assign issue = try_issue && (sel_zero || rd_gnt_i);
   assign issue_mask_o = issue ? sel_mask : '0;
   assign issue_beat_o = lock_valid_q;
 
@@ -146,7 +149,7 @@ module nhn_txn_out
   // the first beat of the last one leaves still follows its second beat without a
   // gap. A first beat stays ready until it leaves, and the line whose first beat
   // left last cycle is the only stale one, so it is masked.
-  assign eligible = due_first_q & ~taken_q;
+  assign eligible = due_first_q & ~(taken_valid_q ? taken_q : '0);
   assign next_taken = issue && !lock_valid_q;
   assign next_load = any && !next_valid_q;
 
@@ -181,10 +184,15 @@ module nhn_txn_out
       next_trk_q    <= '0;
       next_mask_q   <= '0;
       due_first_q   <= '0;
+      taken_valid_q <= 1'b0;
       taken_q       <= '0;
     end else begin
-      due_first_q <= due_first;
-      taken_q     <= next_taken ? next_mask_q : '0;
+      // The read grant comes late, behind the buffer's arbitration with the memory
+      // port, so it drives only the valid bits of the registers below. Their wide
+      // fields load without it.
+      due_first_q   <= due_first;
+      taken_valid_q <= next_taken;
+      taken_q       <= next_mask_q;
 
       // Move the next beat to the port
       if (out_free) begin
@@ -206,7 +214,7 @@ module nhn_txn_out
       end
 
       read_valid_q <= issue;
-      if (issue) begin
+      if (try_issue) begin
         read_q.txn_id <= sel_txn_id;
         read_q.trk    <= sel_trk;
         read_q.state  <= sel_state;
@@ -216,15 +224,16 @@ module nhn_txn_out
         read_zero_q   <= sel_zero;
       end
 
-      // Hold the port for the second beat of a line
+      // Hold the port for the second beat of a line. While no line is held, the
+      // lock follows the forward or the next line, whichever can take it.
       if (issue) begin
         lock_valid_q <= !lock_valid_q;
-        lock_trk_q   <= sel_trk;
-        lock_mask_q  <= sel_mask;
       end else if (byp_valid_i) begin
         lock_valid_q <= !byp_msg_i.beat;
-        lock_trk_q   <= byp_msg_i.trk;
-        lock_mask_q  <= byp_trk_mask_i;
+      end
+      if (!lock_valid_q) begin
+        lock_trk_q  <= byp_valid_i ? byp_msg_i.trk : next_trk_q;
+        lock_mask_q <= byp_valid_i ? byp_trk_mask_i : next_mask_q;
       end
 
       // Hold the next line until its first beat leaves
@@ -246,6 +255,9 @@ module nhn_txn_out
   `NHN_ASSERT(forward_mask_matches,
               byp_valid_i |-> byp_trk_mask_i == trk_mask_t'(1) << byp_msg_i.trk, clk_i, rst_ni)
   `NHN_ASSERT(forward_blocks_reads, byp_valid_i |-> !issue, clk_i, rst_ni)
+  `NHN_ASSERT(forward_to_locked_line,
+              byp_valid_i && lock_valid_q |-> byp_msg_i.beat && byp_msg_i.trk == lock_trk_q, clk_i,
+              rst_ni)
   `NHN_ASSERT(
       masks_match_indices,
       (!lock_valid_q || lock_mask_q == trk_mask_t'(1) << lock_trk_q) && (!next_valid_q || next_mask_q == trk_mask_t'(1) << next_trk_q),
