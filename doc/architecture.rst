@@ -401,6 +401,10 @@ the output whether or not the register is free, and a forward that it cannot
 take waits in a staging register, so no path runs from an input of the
 trackers to ``hdat_o`` and the port's ready reaches neither the forward
 decision nor the output. This costs one cycle on every CompData beat.
+The buffer's read grant comes behind the arbitration with the memory port's
+write data reads, so it sets only the valid bits of the output's read, lock
+and taken-line registers. Their tracker fields load without it, and while no
+line is locked the lock follows the forward or the picked line.
 
 Memory port
 -----------

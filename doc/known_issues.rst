@@ -283,31 +283,32 @@ Missed targets
        between flops in the unit is +175 ps. The generation choice is
        unchanged and has not been timed in the whole block
    * - Trackers (``nhn_txn``, ``make pnr-synth PNR_TOP=nhn_txn``), led by
-       the kept late answers of the snoop engine from the ``alloc_i`` input
-       (-218.0 ps at ``kept_mark_q``, -179.9 ps at ``kept_gen_q``,
-       -179.6 ps at ``kept_addr_q``), then the ``hdat_out_ready_i`` input to
-       the held beats' lookups (-172.9 ps) and the locked line of the output
-       (-161.5 ps), and the wait lists' set and way registers from
-       ``alloc_i`` (-123.0 ps)
-     - -218.0 ps (+0.7 ps on the layout estimate), total -95,717 ps, with
-       263,854 cells. Every one of the 1,000 worst endpoints starts at an
-       input port (841 at ``alloc_i``), and they end at -38.0 ps. The snoop
-       fill, the flush order flags and the snoop picks' pointers (-137.8,
-       -132.0 and -115.1 ps before) are no longer among them. With the
-       CompData output still combinational the unit gave -221.0 ps, total
-       -281,854 ps, from the output's locked line through the forward
-       decision to ``hdat_out_o``
-     - The CompData outputs now come from a register per port, at one cycle
+       the wait lists' phase registers from the ``wake_ready_i`` input
+       (-138.4 ps), then the snoop outputs from ``alloc_i`` (-132.4 ps), the
+       kept late answers of the snoop engine from ``alloc_i`` (-119.5 ps at
+       ``kept_mark_q``, -111.7 ps at ``kept_addr_q`` and ``kept_gen_q``) and
+       the held agent beats from the ``mrd_beat_i`` input (-74.3 ps)
+     - -138.4 ps (+4.9 ps on the layout estimate), total -24,718 ps, with
+       263,499 cells. 586 endpoints fail, each from an input port. Before
+       the last change -218.0 ps, total -95,717 ps, led by ``alloc_i`` to
+       the kept late answers and ``hdat_out_ready_i`` to the held beats'
+       lookups (-172.9 ps) and to the locked line of the output
+       (-161.5 ps). Before today's changes -137.8 ps, led by the snoop fill
+       through the queued snoops to the flush order flags
+     - The CompData outputs come from a register per port, at one cycle
        more on every CompData beat (``perf_fwd`` 11 cycles against 10), and
-       a forward that its port does not take waits in that register. The
-       queued snoops of a start are kept per tracker, and the snoop picks
-       hold while a flush waits, so the flush order check runs beside the
-       arbiter. The kept late answers load on a decode of the allocation's
-       tracker, with fan-outs of 55 to 139 that synthesis leaves to the
-       layout's repair. Outputs that still have combinational paths from
-       inputs: the snoop outputs (the stage D bypass of the forward
-       budget), ``adat_in_ready_o`` and ``mrd_beat_ready_o`` from the
-       memory beat, ``buf_rd_ready_o``, ``err_o`` and the mark signals
+       a forward that its port does not take waits in a staging register.
+       The data buffer's read grant, which comes behind the arbitration
+       with the memory port's write data, sets only the valid bits of the
+       output's read, lock and taken-line registers, so no path runs from
+       the buffer read inputs or ``hdat_out_ready_i`` to the locked line or
+       to the held beats' lookups. The queued snoops of a start are kept
+       per tracker, and the snoop picks hold while a flush waits. Outputs
+       that still have combinational paths from inputs: the snoop outputs
+       (the stage D bypass of the forward budget), ``adat_in_ready_o`` and
+       ``mrd_beat_ready_o`` from the memory beat, ``buf_rd_ready_o``,
+       ``err_o`` and the mark signals. The read grant still reaches the
+       trackers' record of issued beats
 
 Weaknesses
 ----------
