@@ -293,7 +293,7 @@ Missed targets
        the last change -218.0 ps, total -95,717 ps, led by ``alloc_i`` to
        the kept late answers and ``hdat_out_ready_i`` to the held beats'
        lookups (-172.9 ps) and to the locked line of the output
-       (-161.5 ps). Before today's changes -137.8 ps, led by the snoop fill
+       (-161.5 ps). Before the registered CompData output -137.8 ps, led by the snoop fill
        through the queued snoops to the flush order flags
      - The CompData outputs come from a register per port, at one cycle
        more on every CompData beat (``perf_fwd`` 11 cycles against 10), and

@@ -258,7 +258,8 @@ setup and still left hold at -378.7 ps (489,882 cells, setup -281.5 ps at
 WC, 51 minutes, equivalence proof stopped). Its worst setup path ran from
 the memory beat input ``mrd_beat_i`` straight to the CompData output
 ``hdat_out_o``. The second run, on the final constraints and on RTL whose
-CompData outputs come from a register, meets hold at both corners and
+CompData outputs come from a register (before the last two changes of the
+data buffer and of the CompData output's lock registers), meets hold at both corners and
 misses setup at WC by 113.4 ps (total -11,925 ps, 263,854 cells after
 synthesis and 450,179 after layout, 12 minutes for the flow and 117 s for
 the equivalence proof, which passed). Its worst path runs from the agent
