@@ -19,7 +19,7 @@ Features not built
        ``doc/layout.rst`` lists the results. The top-level glue has not been
        laid out, and eight units passed only on
        the earlier constraints and RTL of this release (see Missed targets
-       for the trackers, which fail)
+       for the two that fail)
 
 Failing tests
 -------------
@@ -94,6 +94,19 @@ Missed targets
        boundary before its lookup, which adds a cycle to the forward (12
        against the 14 allowed), and to take the snoop bypass from a
        register
+   * - Layout of the data path (``make pnr PNR_TOP=nhn_mp_data``) with no
+       negative setup or hold slack at WC and BC
+     - On the final RTL: every net routed, no router violation, hold met,
+       routed netlist proved equal, setup -15.0 ps at WC (total -34.3 ps),
+       197,245 cells. The run before the last two data path fixes passed
+       (setup +31.9 ps, hold +28.8 ps at WC). The first run missed setup by
+       23.2 ps and hold by 0.5 ps
+     - The failing path runs from the ``mwr_req_i`` input, which arrives
+       666 ps into the cycle in the unit alone, to the counter request
+       queue. The last two runs used a hold repair margin of 20 ps instead
+       of 10 ps, and in the second run's worst setup path, from the same
+       input, hold buffers added about 600 ps. At the top level the
+       trackers' write requests come from registers. Not attempted again
    * - Reads of other pages keep at least 70% of their throughput during a
        page re-encryption (``reenc_perf``)
      - 69% at the end of this release, with the re-encryption in 790

@@ -161,14 +161,14 @@ not run again.
      - proved
      - passed
    * - ``nhn_mp_data``
-     - 194,218 (18)
-     - 31.92
-     - 28.80
-     - 469.02
-     - 19.56
+     - 197,245 (18)
+     - -14.99
+     - 15.58
+     - 442.51
+     - 19.55
      - 0, 0
      - proved
-     - passed
+     - failed
    * - ``nhn_trk_supply``
      - 4,606 (0)
      - 379.52
@@ -268,8 +268,13 @@ register (-113.4 ps), and the next from the allocation input ``alloc_i``
 through stage D's snoop bypass to ``snp_out_o`` (-85.7 ps), a path through
 the unit with only 40% of the cycle between its port delays. The data path
 (``nhn_mp_data``) missed setup by 23.2 ps and hold by 0.5 ps at WC in its
-first run. Its second run, on the final RTL, passed. Its flow took about
-seven minutes and its equivalence proof 61 s. The top-level glue (``nhn_top``, ``nhn_coh_sub``,
+first run. Its second run, after its port paths were cut, passed (194,218
+cells, setup +31.9 ps and hold +28.8 ps at WC, routed netlist proved
+equal). A third run on the final RTL, after the data path learned to
+report its done writes and to complete a write whose MAC write a lock
+refused, misses setup at WC by 15.0 ps (total -34.3 ps) from the
+``mwr_req_i`` input to the counter request queue, with hold met and the
+routed netlist proved equal. The top-level glue (``nhn_top``, ``nhn_coh_sub``,
 ``nhn_mp_sub`` and the reset synchronizer) has not been laid out.
 
 The equivalence checker proves each routed netlist against the RTL with the
