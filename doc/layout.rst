@@ -87,12 +87,12 @@ RTL missed hold at WC by 0.5 ps.
 
 The first group was run on this release's final constraints and on its
 RTL after the common encoder change (the metadata cache, the region state
-block, the data path and the tracker supply on the final RTL, the others
-before the last changes of those units and the trackers, which they do not
-contain). The second group was run earlier in the
-release, on the constraints with an ideal port clock and on the RTL before
-the common priority encoder and arbiter were rebuilt in two levels, and was
-not run again.
+block, the data path, the counter serializer and the tracker supply on the
+final RTL, the others before the last changes of those units and the
+trackers, which they do not contain). The second group was run earlier in
+the release, on the constraints with an ideal port clock and on the RTL
+before the common priority encoder and arbiter were rebuilt in two levels,
+and was not run again.
 
 .. list-table::
    :header-rows: 1
@@ -125,11 +125,11 @@ not run again.
      - proved
      - passed
    * - ``nhn_ctr_ser``
-     - 48,215 (0)
-     - 177.00
-     - 39.02
-     - 513.83
-     - 14.54
+     - 48,922 (0)
+     - 174.87
+     - 33.10
+     - 513.96
+     - 14.96
      - 0, 0
      - proved
      - passed
