@@ -109,8 +109,9 @@ Missed targets
        trackers' write requests come from registers. Not attempted again
    * - Reads of other pages keep at least 70% of their throughput during a
        page re-encryption (``reenc_perf``)
-     - 69% at the end of this release, with the re-encryption in 790
-       cycles. Before it 69.7% (0.276 against 0.396 lines per cycle), with the re-encryption
+     - 69% at the end of this release (216 lines in 796 cycles, 0.271
+       against 0.391 lines per cycle), with the re-encryption in 796
+       cycles. 790 cycles at the end of the previous release. Before it 69.7% (0.276 against 0.396 lines per cycle), with the re-encryption
        in 811 cycles against at most 900. After the memory port was made
        shorter (three cycles on a read and five on a write instead of four
        and seven) and the data path's memory step ends in the cycle of its

@@ -930,7 +930,7 @@ run measured the figures below.
      - 0.314 lines per cycle
      - ``make test`` (``perf_wu_stream_plain``)
    * - WriteUnique streaming from the DMA port, integrity region
-     - 0.096 lines per cycle
+     - 0.121 lines per cycle
      - ``make test`` (``perf_wu_stream_int``)
 
 Meeting-point tests
