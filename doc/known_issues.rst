@@ -111,8 +111,9 @@ Missed targets
        page re-encryption (``reenc_perf``)
      - 69% at the end of this release (216 lines in 796 cycles, 0.271
        against 0.391 lines per cycle), with the re-encryption in 796
-       cycles. 790 cycles at the end of the previous release. Before it 69.7% (0.276 against 0.396 lines per cycle), with the re-encryption
-       in 811 cycles against at most 900. After the memory port was made
+       cycles, and 69% with 790 cycles at the end of the previous one.
+       Before that 69.7% (0.276 against 0.396 lines per cycle), with the
+       re-encryption in 811 cycles against at most 900. After the memory port was made
        shorter (three cycles on a read and five on a write instead of four
        and seven) and the data path's memory step ends in the cycle of its
        last answer, 69.1% (0.275 against 0.398) and 782 cycles. A trial that
