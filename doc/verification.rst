@@ -706,7 +706,11 @@ write-path figures. The sequences are in ``dv/tb/tb_to_tests.sv``.
        so that the reads run on other trackers. After 72 lost answers, more
        than there are trackers, FENCED must read 0, each lost answer must be
        one count in its line's record, and the four-core stream must keep
-       the figures above
+       the figures above. Its streams are 1,024 lines per core, because the
+       Retry count of a saturated stream varies from seed to seed by more
+       than 5% of 256 lines (83 to 208 Retry answers over 24 runs of
+       256-line streams on two states of the RTL, two of them over the
+       margin on the earlier state, and one over it in the coverage build)
    * - ``to_late_dirty``
      - The M owner answers SnpUnique with dirty data after the timeout, at
        the moment its tracker serves another line. The other line's reader

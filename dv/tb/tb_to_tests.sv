@@ -657,7 +657,9 @@ module tb_to_tests;
   // each tracker, so no core is fenced. More answers are lost than there are trackers, and the
   // four cores keep their grants and their throughput.
   task automatic test_lost_snoops_per_tracker();
-    localparam int unsigned StreamLines = 256;
+    // Stream long enough that the Retry count's own variation, which comes from the order in
+    // which the four streams meet at full trackers, stays well inside the margin
+    localparam int unsigned StreamLines = 1024;
     localparam int unsigned Lost = NumTrackers + InternalReserve;
     localparam int unsigned RoundLimit = 20000;
     localparam int unsigned LossLines = 15;
