@@ -388,6 +388,11 @@ Weaknesses
        which cycle a lock takes effect for a write in flight. Dropping the
        write when its memory request is issued would close the window and
        is not built
+   * - ``to_lost_snoops`` compares Retry counts of 256-line streams
+     - Its margin of 5% of the requests lies inside the seed-to-seed
+       variation of a saturated stream's Retry count, which made
+       ``to_lost_snoops_per_tracker`` fail once in the coverage build before
+       its streams were lengthened. It passes in the simulator and in the coverage build
    * - Requests to an initializing region take trackers to return poison
      - A steady flood of them keeps the region busy and can delay its
        initialization
