@@ -130,7 +130,7 @@ Results
 
 The figures come from the ``make coverage`` step of one run of ``make ci``
 on a clean clone of the release (``.ci/run`` with an empty home folder), on
-8 cores. 161 top-level tests ran, none failed, and the two known failures
+8 cores. 169 top-level tests ran, none failed, and the two known failures
 (``reenc_perf`` and ``to_wb_int_throughput``) gave no data. The four lines of
 ``dv/tb/tests.list`` that define the layout size were not run.
 
@@ -141,10 +141,10 @@ on a clean clone of the release (``.ci/run`` with an empty home folder), on
      - Covered
      - Gate
    * - RTL lines
-     - 99.0% (5,569 of 5,626)
+     - 99.0% (5,604 of 5,662)
      - 90%
    * - RTL branches
-     - 95.9% (4,763 of 4,969)
+     - 95.9% (4,870 of 5,080)
      - 90%
    * - Cover point bins
      - 97 of 97 hit, none excluded
@@ -158,9 +158,9 @@ only in the coverage build.
 Run time and memory
 -------------------
 
-In that ``make ci`` run the build took 224 s and the 161 tests about
-9 minutes on 8 jobs, so the step took about 13 minutes of the run's 40. The
-machine was shared with other work for part of the run. The build compiles
+In that ``make ci`` run, which took 2,196 s in all on an otherwise idle
+machine, the build took 188 s and the 169 tests about 13 minutes on 8 jobs,
+so the step took about 16 minutes of the run's 37. The build compiles
 without optimization and needs a few GB of memory at 8 compile jobs. On 2
 cores the step should take about three to four times as long, which this
 release has not measured.
