@@ -107,6 +107,16 @@ Missed targets
        of 10 ps, and in the second run's worst setup path, from the same
        input, hold buffers added about 600 ps. At the top level the
        trackers' write requests come from registers. Not attempted again
+   * - The whole CI run (``.ci/run``, ``make ci``) in about half an hour
+       on eight cores
+     - 2,196 s (37 minutes) on an idle machine with eight cores, every step
+       passed
+     - The coverage step takes about 16 minutes (a 188 s build and 169
+       top-level tests in the coverage build), the simulator's tests about
+       10 and the mutants and proofs about 10. The top-level tests run once
+       in each simulator, because the simulator counts no coverage. A
+       two-core machine has not been measured and would take several times
+       as long
    * - Reads of other pages keep at least 70% of their throughput during a
        page re-encryption (``reenc_perf``)
      - 69% at the end of this release (216 lines in 796 cycles, 0.271
