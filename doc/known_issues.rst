@@ -15,7 +15,7 @@ Features not built
      - State
    * - Layout of every unit (``make pnr PNR_TOP=<unit>``)
      - The whole block at the layout size is too large to lay out in one
-       run here (665,935 cells), so it is laid out unit by unit.
+       run here (741,942 cells), so it is laid out unit by unit.
        ``doc/layout.rst`` lists the results. The top-level glue has not been
        laid out, and eight units passed only on
        the earlier constraints and RTL of this release (see Missed targets

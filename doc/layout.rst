@@ -75,7 +75,7 @@ Results
 -------
 
 The whole block at the layout size is far past the 40,000 cells up to which
-the requirements lay a block out whole (665,935 cells after synthesis), so
+the requirements lay a block out whole (741,942 cells after synthesis), so
 it is laid out unit by unit. Each row gives what ``make pnr
 PNR_TOP=<unit>`` measured. Slacks are the worst of each corner in ps and
 cells are standard cells after layout. The pins of every unit take every
@@ -297,5 +297,7 @@ leaves out the test modules and cover points that reach inside the design,
 so only the tests of ``dv/tb/tb_tests.sv`` run on a netlist. The filter RAM
 that one of those tests flips is absent from a netlist, so the stand-in
 gives it a task that fails the test if it is called. The target is not part
-of CI, because its synthesis (``make synth-layout``, 666,000 cells) takes
-about twelve minutes on eight cores.
+of CI, because its synthesis (``make synth-layout``, 741,942 cells) takes
+about four minutes on eight cores. On this release's final RTL the smoke
+test passed on the netlist, with every control output known in each of the
+303 cycles after reset release.

@@ -144,7 +144,7 @@ weakness.
 | first credit after reset release | after the 512-cycle clear | 516 cycles | `make test` (`smoke`) |
 | clock at the ASAP7 slow corner, full size | 450 MHz | missed: -217.1 ps on an ideal clock (+3.6 ps on the layout estimate), 737,709 cells, from one flat synthesis of the whole block in about eight minutes on eight cores; -320.2 ps at the start of this release (see known issues) | `make synth` |
 | layout at the layout size (256 filter sets, 8 KiB metadata cache, RAM macros), unit by unit, ASAP7 WC and BC | every net routed, no router violation, no negative setup or hold slack at 450 MHz, routed netlist proved equal to the RTL | 14 of 16 units passed, every routed netlist proved equal: the metadata cache (190,427 cells, 5 macros, worst setup +281.0 ps, worst hold +10.5 ps), the snoop filter (18,427 cells, 12 macros), the counter serializer, the request pipeline, the region state block, the tracker supply and the crypto interface on this release's final constraints, and seven smaller units on its earlier ones. Missed: the data path (setup -15.0 ps at WC on the final RTL, hold met; passed at +31.9 ps on the RTL before its last two fixes) and the trackers (setup -113.4 ps at WC, hold met, second attempt). The top-level glue was not laid out (see `doc/layout.rst` and known issues) | `make pnr PNR_TOP=<unit>` |
-| smoke test on the netlist from unknown register values | passes, every control output known after reset | passed, every control output known in each of the 302 cycles after reset release, on the netlist of the whole block at the layout size (665,935 cells) synthesized from the RTL at the start of the previous release; the RTL of this release was not synthesized at the layout size | `make synth-layout`, `make gate` |
+| smoke test on the netlist from unknown register values | passes, every control output known after reset | passed, every control output known in each of the 303 cycles after reset release, on the netlist of the whole block at the layout size (741,942 cells) synthesized from this release's final RTL | `make synth-layout`, `make gate` |
 | RTL line and branch coverage, top-level tests | at least 90% of lines and of branches, every cover point bin | passed: 99.0% of lines (5,604 of 5,662), 95.9% of branches (4,870 of 5,080), 97 of 97 bins, none excluded, over 169 top-level tests in one build, about 16 minutes on eight cores (see `doc/coverage.rst`) | `make coverage` (in `make ci`) |
 | formal proofs | each property proved, bounded ones with their depth | 14 of 14 passed in CI on eight cores, the longest in 213 s: the grant bound, credit conservation, the tracker pool and the error unit's unique records proved by induction; one active tracker per line to depth 6, serializer order to depth 12 and the error unit's accounting to depth 14; every cover point reached (limits in known issues) | `make formal` |
 | one-line mutants | every row killed or proved equivalent, at most two waived | passed: 52 killed, 5 proved equivalent and 2 waived (30, 63) of 59 rows, 6 minutes on eight jobs. Two rows left the table because their lines are gone with two redundant terms of the data buffer (see `doc/verification.rst`) | `make mutants` |
