@@ -161,29 +161,33 @@ Missed targets
        needs three such requests. The next step is a data array that can be
        read and written in one cycle (two banks, or a 1R1W array)
    * - 450 MHz at the ASAP7 slow corner, full size (``make synth``)
-     - -217.1 ps on an ideal clock (+3.6 ps on the synthesis tool's layout
-       estimate), 737,709 cells and 134,029 registers, total negative slack
-       -53,076 ps, at the end of this release. -320.2 ps (total -484,582 ps)
-       at its start, and -267.1 ps midway, before the last changes of the
-       trackers, the region state block and the metadata cache. Earlier
-       releases: -387.9, -384.3, -569, -762, -297, -435 and -664 ps
-     - The whole block is synthesized flat in one run of about eight
-       minutes on eight cores. This release rebuilt the common priority
-       encoder and the arbiter's pointer in two levels of eight, because
-       synthesis built the flat 64-wide search as a ripple chain of about
-       40 gates, and cut the paths that the runs named in the data path,
-       the counter serializer, the metadata cache, the trackers and the
-       region state block. The worst endpoints of the last run are the
-       region state block's epoch code words (-217.1 ps, 373 endpoints, from
-       the registered epoch lock writes through the report pick), then a
-       data buffer path from the memory port's write command queue
-       (-160.8 ps), the tracker supply's port limits (-125.6 ps), the root
-       code words (-116.2 ps), the metadata MSHRs (-98.5 ps) and the snoop
-       engine from the supply's free trackers (-97.6 ps). The order of the
-       failing groups moves between runs by up to 150 ps for unchanged
-       logic. The next step is the epoch lock write path into the report
-       pick, which the region state block's own synthesis does not show,
-       because there its inputs dominate
+     - -229.5 ps on an ideal clock (+3.5 ps on the synthesis tool's layout
+       estimate), 745,253 cells and 135,891 registers, total negative slack
+       -75,514 ps, on the final RTL. The best run of this release gave
+       -217.1 ps (total -53,076 ps), before the last changes of the region
+       state block, the tracker supply, the data path and the trackers. An
+       intermediate run between them gave -269.2 ps (total -111,089 ps).
+       -320.2 ps at the start of the release. Earlier releases: -387.9,
+       -384.3, -569, -762, -297, -435 and -664 ps
+     - The whole block is synthesized flat in one run of about four to
+       eight minutes on eight cores. The last changes took the region state
+       block's epoch code words (-217.1 ps before) and the trackers' path
+       from the memory port's write command queue into the CompData
+       output's locked lines (-252.2 ps in the intermediate run) off the
+       1,000 worst endpoints. The worst groups of the last run are the
+       trackers' held beat lookup, from the tracker table's registers into
+       the data buffer's beat class (-229.5 ps, 234 endpoints) and into the
+       table's event registers (-213.5 ps, 564 endpoints), the metadata
+       cache's stage 4 write data into its data RAM (-207.5 ps, logic
+       unchanged since the best run, where it was not among the worst), the
+       wait lists' suspend hold (-125.1 ps) and the root code words
+       (-96.0 ps). The order of the failing groups moves between runs by up
+       to 170 ps for unchanged logic, because synthesis trades spare time
+       for area against its layout estimate, which each run meets, and
+       leaves nets with fan-outs of 50 to 80 unbuffered. The next steps are
+       to register the tracker view that the held beat lookup reads, one
+       cycle ahead, and to split the metadata cache's stage 4 merge and
+       SECDED encoding from its RAM write
 .. list-table:: Timing of the changed units on their own, ideal clock (synthesis)
    :header-rows: 1
 
