@@ -407,6 +407,19 @@ Weaknesses
        variation of a saturated stream's Retry count, which made
        ``to_lost_snoops_per_tracker`` fail once in the coverage build before
        its streams were lengthened. It passes in the simulator and in the coverage build
+   * - The specification leaves open whether dirty data forwarded to a
+       read ordered before its region's initialization reaches DRAM
+     - The block drops the write, as for every write of an initializing
+       region. ``meet_init_inflight`` does not check it
+   * - A request with ``granted`` set and no grant reserved is not tested
+     - The agent models cannot send one. The specification treats it as an
+       ordinary request
+   * - The data buffer keeps two inputs and one tracker view field that only
+       assertions read
+     - ``cd_issue_mask_i`` and ``cd_issue_beat_i`` and the view's
+       ``cd_first_out`` stay for the assertions that a second beat leaves
+       after its first and that a port locks a tracker only after its first
+       beat. Synthesis removes their logic
    * - Requests to an initializing region take trackers to return poison
      - A steady flood of them keeps the region busy and can delay its
        initialization
