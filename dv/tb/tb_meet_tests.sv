@@ -55,27 +55,8 @@ module tb_meet_tests;
     end
   end
 
-  // Short names for the shared helpers
-  task automatic request(input int unsigned a, input req_op_e op, input line_addr_t addr,
-                         output tb_result_t r);
-    tb_top.agent_req(a, op, addr, '0, '0, 0, r);
-  endtask
-
-  task automatic write_unique(input int unsigned a, input line_addr_t addr, input byte_mask_t mask,
-                              input line_data_t data, output tb_result_t r);
-    tb_top.agent_req(a, ReqWriteUnique, addr, mask, data, 0, r);
-  endtask
-
-  function automatic line_addr_t page_line(region_t r, int unsigned page, int unsigned idx);
-    return {r, 18'(page), 6'(idx)};
-  endfunction
-
   function automatic line_addr_t region_set_line(region_t r, sf_set_t set, int unsigned tag);
     return {r, 24'({sf_tag_t'(tag), set})};
-  endfunction
-
-  function automatic int unsigned snoop_mark();
-    return tb_top.snoop_log.size();
   endfunction
 
   // Wait for a request started in another process
@@ -161,8 +142,9 @@ module tb_meet_tests;
   task automatic fill_reads(input string tag, input int unsigned core);
     for (int n = 0; n < 24; n++) begin
       tb_result_t r;
-      request(core, ReqReadShared,
-              line_addr_t'(30'h0070_0000 + core * 30'h0001_0000) + line_addr_t'(n), r);
+      tb_top.u_tests.request(core, ReqReadShared,
+                             line_addr_t'(30'h0070_0000 + core * 30'h0001_0000) + line_addr_t'(n),
+                             r);
       tb_check(r.done && r.got_data && !r.poison, $sformatf(
                "%s: read %0d of core %0d failed", tag, n, core));
       filled[core]++;
@@ -205,10 +187,10 @@ module tb_meet_tests;
     t0 = cycle;
 
     // Take one tracker that frees only when core 0 answers its snoop
-    mark = snoop_mark();
+    mark = tb_top.u_tests.snoop_mark();
     r_dma.done = 0;
     fork
-      request(PortDma, ReqReadOnce, forwarded, r_dma);
+      tb_top.u_tests.request(PortDma, ReqReadOnce, forwarded, r_dma);
     join_none
     tb_top.u_tests.wait_snoop(mark, 0, forwarded, SnpOnce, 2000);
 
@@ -347,8 +329,8 @@ module tb_meet_tests;
     tb_result_t res[2];
     int unsigned pages0;
     longint unsigned t0;
-    x[0] = page_line(RegionInt, 70, 5);
-    x[1] = page_line(RegionEnc, 71, 9);
+    x[0] = tb_top.u_mp_tests.page_line(RegionInt, 70, 5);
+    x[1] = tb_top.u_mp_tests.page_line(RegionEnc, 71, 9);
     foreach (x[k]) page[k] = line_page(x[k]);
 
     tb_top.u_mp_tests.mp_start(6'd21);
@@ -361,8 +343,10 @@ module tb_meet_tests;
             page[1]
             ));
     foreach (others[i]) begin
-      tb_top.u_mp_tests.write_line(i % NumCores, page_line(RegionInt, 70, others[i]));
-      tb_top.u_mp_tests.write_line((i + 1) % NumCores, page_line(RegionEnc, 71, others[i]));
+      tb_top.u_mp_tests.write_line(i % NumCores, tb_top.u_mp_tests.page_line(
+                                   RegionInt, 70, others[i]));
+      tb_top.u_mp_tests.write_line((i + 1) % NumCores, tb_top.u_mp_tests.page_line(
+                                   RegionEnc, 71, others[i]));
     end
     fork
       tb_top.u_reenc_tests.drive_minor(PortDma, x[0], MinorMax);
@@ -384,8 +368,8 @@ module tb_meet_tests;
     watch_axi = 1;
     t0 = cycle;
     fork
-      write_unique(PortDma, x[0], '1, random_line(), res[0]);
-      write_unique(PortDebug, x[1], '1, random_line(), res[1]);
+      tb_top.u_tests.write_unique(PortDma, x[0], '1, random_line(), res[0]);
+      tb_top.u_tests.write_unique(PortDebug, x[1], '1, random_line(), res[1]);
     join
     foreach (x[k])
       tb_top.u_mp_tests.expect_result($sformatf("%s: overflowing WriteUnique of %h", tag, x[k]),
@@ -452,7 +436,7 @@ module tb_meet_tests;
         line_addr_t l = {page[k], page_line_t'(i)};
         tb_result_t rr;
         if (!(i inside {others}) && l != x[k]) continue;
-        request(PortDma, ReqReadOnce, l, rr);
+        tb_top.u_tests.request(PortDma, ReqReadOnce, l, rr);
         tb_top.u_mp_tests.expect_result($sformatf("%s: ReadOnce of %h", tag, l), rr, 1, 0, StateI);
       end
     end
@@ -480,9 +464,9 @@ module tb_meet_tests;
     // Dirty metadata in three regions, and dirty lines of the first region in the cores
     tb_info({tag, ": lines written on twelve pages of three regions"});
     for (int p = 0; p < 12; p++) begin
-      int_lines.push_back(page_line(RegionInt, 200 + p, p));
-      enc_lines.push_back(page_line(RegionEnc, 200 + p, p + 1));
-      far_lines.push_back(page_line(RegionFar, 200 + p, p + 2));
+      int_lines.push_back(tb_top.u_mp_tests.page_line(RegionInt, 200 + p, p));
+      enc_lines.push_back(tb_top.u_mp_tests.page_line(RegionEnc, 200 + p, p + 1));
+      far_lines.push_back(tb_top.u_mp_tests.page_line(RegionFar, 200 + p, p + 2));
     end
     foreach (int_lines[i]) begin
       tb_top.u_mp_tests.write_line(i % NumCores, int_lines[i]);
@@ -490,7 +474,7 @@ module tb_meet_tests;
       tb_top.u_mp_tests.write_line((i + 2) % NumCores, far_lines[i]);
     end
     for (int c = 0; c < NumCores; c++) begin
-      line_addr_t a = page_line(RegionInt, 220 + c, 3);
+      line_addr_t a = tb_top.u_mp_tests.page_line(RegionInt, 220 + c, 3);
       tb_top.core_store(c, a, r);
       tb_check(r.done && !r.poison && !r.err, $sformatf("%s: store of %h failed", tag, a));
       int_lines.push_back(a);
@@ -514,13 +498,14 @@ module tb_meet_tests;
             ": the cores hold dirty lines of region 5, which is initialized, then a clean-and-invalidate"
             });
     for (int c = 0; c < NumCores; c++) begin
-      line_addr_t a = page_line(RegionEnc, 230 + c, 7);
+      line_addr_t a = tb_top.u_mp_tests.page_line(RegionEnc, 230 + c, 7);
       tb_top.core_store(c, a, r);
       tb_check(r.done && !r.poison && !r.err, $sformatf("%s: store of %h failed", tag, a));
       enc_lines.push_back(a);
     end
     for (int p = 0; p < 6; p++)
-      tb_top.u_mp_tests.write_line(p % NumCores, page_line(RegionFar, 240 + p, p));
+      tb_top.u_mp_tests.write_line(p % NumCores, tb_top.u_mp_tests.page_line(RegionFar, 240 + p, p
+                                   ));
     tb_top.u_mp_tests.settle(5000);
     init_begin(RegionEnc, ModeEncrypt);
     tb_top.wait_cycles(10);
@@ -534,19 +519,19 @@ module tb_meet_tests;
     // Initialized lines read zeros, the third region keeps its data
     tb_info({tag, ": the initialized regions read zeros, region 13 its data"});
     foreach (int_lines[i]) begin
-      request(PortDma, ReqReadOnce, int_lines[i], r);
+      tb_top.u_tests.request(PortDma, ReqReadOnce, int_lines[i], r);
       tb_top.u_mp_tests.expect_result($sformatf("%s: ReadOnce of %h", tag, int_lines[i]), r, 1, 0,
                                       StateI);
       tb_check(r.data == '0, $sformatf("%s: %h does not read as zeros", tag, int_lines[i]));
     end
     foreach (enc_lines[i]) begin
-      request(PortDebug, ReqReadOnce, enc_lines[i], r);
+      tb_top.u_tests.request(PortDebug, ReqReadOnce, enc_lines[i], r);
       tb_top.u_mp_tests.expect_result($sformatf("%s: ReadOnce of %h", tag, enc_lines[i]), r, 1, 0,
                                       StateI);
       tb_check(r.data == '0, $sformatf("%s: %h does not read as zeros", tag, enc_lines[i]));
     end
     foreach (far_lines[i]) begin
-      request(i % NumCores, ReqReadShared, far_lines[i], r);
+      tb_top.u_tests.request(i % NumCores, ReqReadShared, far_lines[i], r);
       tb_top.u_mp_tests.expect_result($sformatf("%s: ReadShared of %h", tag, far_lines[i]), r, 1, 0,
                                       StateE);
     end
@@ -571,10 +556,10 @@ module tb_meet_tests;
     tb_top.core_load(3, b, r);
     held_data = tb_ref_pkg::latest(a);
     tb_top.core_snoop_knobs(1, 1, 0, 0);
-    mark = snoop_mark();
+    mark = tb_top.u_tests.snoop_mark();
     held_read.done = 0;
     fork
-      request(2, ReqReadShared, a, held_read);
+      tb_top.u_tests.request(2, ReqReadShared, a, held_read);
     join_none
     tb_top.u_tests.wait_snoop(mark, 1, a, SnpShared, 2000);
     tb_info({tag, ": the SnpShared of A waits in core 1, and region 7 is initialized"});
@@ -608,7 +593,7 @@ module tb_meet_tests;
     int unsigned mark;
     int unsigned purge_early = 0;
     lines = '{a, b};
-    mark  = snoop_mark();
+    mark  = tb_top.u_tests.snoop_mark();
     init_behind_read(tag, a, b);
 
     // Hold the read for 400 cycles, while the initialization must wait
@@ -656,7 +641,7 @@ module tb_meet_tests;
     // Read the region's lines as DRAM holds them, because whether the dirty data that the read
     // forwarded reaches memory once the region is initializing is left open
     foreach (lines[i]) begin
-      request(PortDma, ReqReadOnce, lines[i], r);
+      tb_top.u_tests.request(PortDma, ReqReadOnce, lines[i], r);
       tb_top.u_mp_tests.expect_result($sformatf("%s: ReadOnce of %h", tag, lines[i]), r, 1, 0,
                                       StateI);
     end
@@ -753,11 +738,11 @@ module tb_meet_tests;
     // Break A's set and let the DMA read T of that set
     tb_info({tag, ": A's entry becomes uncorrectable, and the DMA's ReadOnce T meets it"});
     tb_top.u_rcv_tests.flush_base(base_done);
-    mark = snoop_mark();
+    mark = tb_top.u_tests.snoop_mark();
     tb_top.u_rcv_tests.break_set(set);
     r_t.done = 0;
     fork
-      request(PortDma, ReqReadOnce, t, r_t);
+      tb_top.u_tests.request(PortDma, ReqReadOnce, t, r_t);
     join_none
 
     // Wait for the flush, with core 1 holding its FlushDone
@@ -800,7 +785,7 @@ module tb_meet_tests;
 
     // The region serves again, and the records hold the entry's record alone
     foreach (lines[i]) begin
-      request(PortDma, ReqReadOnce, lines[i], r);
+      tb_top.u_tests.request(PortDma, ReqReadOnce, lines[i], r);
       tb_top.u_mp_tests.expect_result($sformatf("%s: ReadOnce of %h", tag, lines[i]), r, 1, 0,
                                       StateI);
     end
@@ -820,7 +805,7 @@ module tb_meet_tests;
   task automatic lock_chain(input int unsigned first);
     for (int unsigned i = first; i < LockWrites; i += LockChains) begin
       tb_result_t r;
-      write_unique(PortDma, lock_line[i], '1, random_line(), r);
+      tb_top.u_tests.write_unique(PortDma, lock_line[i], '1, random_line(), r);
       lock_res[i] = r;
       lock_done++;
     end
@@ -831,7 +816,7 @@ module tb_meet_tests;
   // writes nothing, and every one sent once REGION_LOCK shows the lock is refused.
   task automatic test_lock_wu_inflight();
     string tag = "meet_lock_wu_inflight";
-    line_addr_t b = page_line(RegionInt, 300, 4);
+    line_addr_t b = tb_top.u_mp_tests.page_line(RegionInt, 300, 4);
     int unsigned writes[LockWrites];
     tb_result_t r_b;
     logic [31:0] data;
@@ -847,7 +832,8 @@ module tb_meet_tests;
         $sformatf(
         "%s: line %h and %0d lines on 12 other pages of region 6 written once", tag, b, LockWrites
         ));
-    foreach (lock_line[i]) lock_line[i] = page_line(RegionInt, 310 + i / 4, (i % 4) * 9);
+    foreach (lock_line[i])
+      lock_line[i] = tb_top.u_mp_tests.page_line(RegionInt, 310 + i / 4, (i % 4) * 9);
     tb_top.u_mp_tests.write_line(0, b);
     foreach (lock_line[i]) tb_top.u_mp_tests.write_line(i % NumCores, lock_line[i]);
     tb_top.u_mp_tests.settle(5000);
@@ -881,7 +867,7 @@ module tb_meet_tests;
       end
       begin
         for (int i = 0; i < 20000 && lock_done < LockChains / 2; i++) @(posedge tb_top.clk);
-        request(1, ReqReadShared, b, r_b);
+        tb_top.u_tests.request(1, ReqReadShared, b, r_b);
       end
       while (t_lock == 0 && !burst_done) begin
         tb_top.u_apb.read(RegRegionLockLo, data);
@@ -970,7 +956,7 @@ module tb_meet_tests;
     for (int c = 0; c < NumCores; c++) begin
       automatic int unsigned core = c;
       fork
-        request(core, ReqReadShared, lines[core], res[core]);
+        tb_top.u_tests.request(core, ReqReadShared, lines[core], res[core]);
       join_none
     end
     wait fork;
@@ -995,7 +981,8 @@ module tb_meet_tests;
     axi_addr_t leaf;
     tb_result_t res[NumCores];
     int unsigned leaf_reads;
-    for (int c = 0; c < NumCores; c++) lines.push_back(page_line(RegionInt, 400, 1 + 16 * c));
+    for (int c = 0; c < NumCores; c++)
+      lines.push_back(tb_top.u_mp_tests.page_line(RegionInt, 400, 1 + 16 * c));
     page = line_page(lines[0]);
     tb_top.u_mp_tests.mp_start(6'd45);
     tb_top.u_mp_tests.init_region(RegionInt, ModeIntegrity);
