@@ -47,7 +47,8 @@ cycles have passed, because the block ignores credits while it is in reset.
 Reset clears every tracker, queue, credit counter, error record and lock,
 and returns every register to its reset value. The home node assumes that
 every agent's cache is empty after reset, so agents must be reset with it.
-Snoop filter contents are invalid after the clear.
+The AXI memory must be reset with the block. Snoop filter contents are
+invalid after the clear.
 
 Reset also returns memory protection to its starting state. Every region is
 plaintext and active with epoch 0, the eight root counters are 0, and no
@@ -522,8 +523,10 @@ request channel's credit is returned as usual. The home node then queues the
 port, and when a tracker becomes free for the head of the queue it reserves
 it for that port and sends CreditGrant. The agent must then send one
 retried request again with ``granted`` set, and that request is never
-retried. Grants are given in the order of the Retries across all six ports,
-so a retried request waits for at most the retries queued before it. An
+retried. Grants follow the order in which the ports' requests were refused,
+lowest port first within a cycle, so a retried request waits for at most
+the retries queued before it. A Retry message can leave later than its
+refusal. An
 agent may hold at most 16 retried requests that it has not yet sent again. A
 request with ``granted`` set that finds no grant reserved for its port is
 treated as a request without it.
@@ -563,6 +566,9 @@ Order where requests meet
 
 Evictions from the snoop filter
 -------------------------------
+
+A line's set is its line address modulo ``SfSets``, and its tag the rest of
+the line address.
 
 A caching request that misses in a full set takes a victim way whose line
 has no transaction in flight. The victim's holders receive SnpCleanInvalid
@@ -735,7 +741,9 @@ against it. A core that never returns a snoop credit is therefore timed out
 like a core that never answers, and a snoop still waiting for its credit at
 the timeout is never sent. The snoops are queued in the cycle in which the
 request's decision is made, and the timeout fires SNP_TIMEOUT cycles later.
-A core whose snoop was never sent has not answered, and it owes no answer.
+The timer stops once every snooped core's SnpResp and every announced
+SnpData have arrived. A core whose snoop was never sent has not answered,
+and it owes no answer.
 
 A snooped core has answered once its SnpResp or its SnpData has arrived.
 When the timer expires, the outcome depends on what is missing:
@@ -877,8 +885,9 @@ A line poisoned by a snoop timeout stays poisoned until a WriteBack with
 valid data or a full-mask WriteUnique writes it. Until then every request
 that would take the line's data from memory gets poison. The mark survives
 every removal of the line's filter entry: an Evict or WriteBack that empties
-it, a WriteUnique, a victim eviction, a repair that leaves no core and the
-clear of the recovery sequence. The purge of a region initialization clears
+it, a WriteUnique, a victim eviction and the clear of the recovery sequence.
+A repair that leaves no core keeps the poisoned entry in its way, listing no
+core, until one of these removes it. The purge of a region initialization clears
 the marks of the region's lines, as described in Region initialization.
 
 While a poisoned line has no filter entry, its mark is kept in a table of
@@ -889,10 +898,10 @@ the line's filter entry, a table entry is never chosen as a victim, and a
 repair never takes a victim. A line leaves the table when no core is listed
 in it and its poison is cleared. The table holds 16 lines.
 
-When the repair of a snoop timeout, or of a timed-out victim, must enter a
-new line in the table and all 16 lines are in use, the line's region is
-locked down, and every core that the line would have listed is fenced
-(Fenced cores). So every line that a core can hold has a filter entry or a
+When a line must enter the table and all 16 lines are in use, the line's
+region is locked down. In the repair of a snoop timeout or of a timed-out
+victim, every core that the line would have listed is also fenced (Fenced
+cores). So every line that a core can hold has a filter entry or a
 table line that lists that core, or the core is fenced and can no longer
 read or write.
 
@@ -1523,15 +1532,16 @@ ID, so a page whose lines were written by several tenants reads back
 correctly for each. One page is re-encrypted at a time. A second overflow,
 on any page, waits until the first page is unlocked.
 
-With a 60-cycle memory the re-encryption takes at most 900 cycles, whether
+At full size and with a 60-cycle memory the re-encryption takes at most
+900 cycles, whether
 or not the page's leaf counter line, data MAC lines and key ID line are in
 the metadata cache. It is counted from the overflowing increment, which is
 the cycle in which the page is locked, to the write response of the
 overflowing line. The increment reads the leaf counter line first, so a
 tree walk that fetches a leaf counter line missing from the metadata cache
-comes before the count, as it does for every write to the page. Meanwhile
-reads of other pages keep at least 70% of the throughput they have without
-it.
+comes before the count, as it does for every write to the page. Meanwhile,
+also at full size, reads of other pages keep at least 70% of the throughput
+they have without it.
 
 Errors during a re-encryption are handled per line, and the page is still
 unlocked at the end:
@@ -2254,8 +2264,9 @@ number of requests that port ``p`` sent.
    * - 23
      - CTR_INCR
      - minor counter increments taken by the counter serializer, one for
-       each write of a data line to memory in an encrypted region. The
-       writes of a page re-encryption take none
+       each write of a data line to memory in an encrypted region, including
+       the increment of a write that then fails. The writes of a page
+       re-encryption take none
    * - 24
      - REENCRYPT
      - page re-encryptions

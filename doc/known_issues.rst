@@ -447,9 +447,6 @@ Weaknesses
      - This holds also when the late answer will turn out clean, and for an
        answer that is lost for good it holds while the entry lists the core,
        until the core is fenced or the block is reset
-   * - The AXI memory must be reset with the block
-     - A response left over from before a reset would be taken for a new
-       transaction on that ID (the assertions flag it)
    * - The reset synchronizer's assertion fires when the clock runs before
        the first reset
      - The testbench asserts reset before the first clock edge
@@ -506,14 +503,6 @@ Weaknesses
      - The set's poison flag cannot tell which way held the poisoned line, so
        an uncorrectable entry of another line of the set locks every region
        as well, as the specification gives. This costs availability only
-   * - A poison mark that must enter a full table of poisoned lines outside a
-       repair
-     - The specification names only repairs (region locked, listed cores
-       fenced). A mark that needs a table line when an Evict, WriteBack,
-       WriteUnique or poisoned read removes a poisoned entry, when a late
-       dirty SnpResp arrives, or when a fenced Unique holder is dropped, has
-       no stated outcome. The protocol model locks the line's region, as the
-       specification said before (found while writing the model)
    * - The bound on an initialization with silent cores allows 64 cycles from
        a timeout to its repair in stage D
      - The figure comes from the pipeline's priorities with at most eight
