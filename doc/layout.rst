@@ -50,11 +50,16 @@ interface stopped at -80.9 ps at WC). The 100 ps is below the insertion
 delay of every unit laid out (about 90 to 570 ps). Before placement every
 clock is ideal, so ``make synth`` is unchanged.
 
-The reset is released through a synchronizer, so the path from the reset
-input is false. Before placement the synchronized reset is one unbuffered
-net, so the recovery and removal checks of the registers' reset pins are left
-out. The flow reads ``syn/nhn.sdc`` again at clock tree synthesis, where the
-cells are placed, and from there on these checks are timed.
+The block's reset input enters a two-flop synchronizer, so the path from
+``rst_ni`` of ``nhn_top`` is false. Every unit takes the synchronizer's
+output, a flop on the same clock, on its own ``rst_ni``, so a unit laid out
+alone times its reset input like any other input (666 ps maximum and 40 ps
+minimum delay against the port clock). Before placement the reset is one
+unbuffered net, so the recovery and removal checks of the registers' reset
+pins are left out. The flow reads ``syn/nhn.sdc`` again at clock tree
+synthesis, where the cells are placed, and from there on these checks are
+timed at both corners. They form the path group ``asynchronous``, and the
+layout fails if a corner has none.
 
 Pass criteria
 -------------
@@ -64,7 +69,8 @@ or section, on a line that it cannot read, and on any of these conditions:
 
 - a signal net with two or more pins that has no wire,
 - a violation left by the detailed router,
-- a negative setup or hold slack at either corner.
+- a negative setup, hold, recovery or removal slack at either corner,
+- no recovery or removal check at either corner.
 
 ``syn/pnr/signoff.tcl`` runs at the end of the flow and writes the worst
 slack of each corner and the count of unrouted nets into ``6_signoff.rpt``,

@@ -68,14 +68,25 @@ set_output_delay -min $output_min -clock $io_clock [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 4 [all_outputs]
 
-# The reset input is asynchronous and released through the synchronizer
-set_false_path -from [get_ports rst_ni]
+# The block's reset input is asynchronous and enters only the synchronizer,
+# whose release is free of timing. A unit laid out alone takes the
+# synchronizer's output on its reset input, a flop on the same clock, so there
+# the reset is timed like every other input.
+proc nhn_design_name {} {
+  if {[info commands ord::get_db_block] eq "" || [ord::get_db_block] eq "NULL"} {
+    return ""
+  }
+  return [[ord::get_db_block] getName]
+}
 
 # Leave the recovery and removal checks out until the cells are placed,
-# because before that the synchronized reset is one unbuffered net. Layout
-# reads this file again at clock tree synthesis, which times them.
+# because before that the reset is one unbuffered net. Layout reads this file
+# again at clock tree synthesis, which times them from there on.
 if {[nhn_cells_placed]} {
   unset_path_exceptions -to [all_registers -async_pins]
+  if {[nhn_design_name] eq "nhn_top"} {
+    set_false_path -from [get_ports rst_ni]
+  }
 } else {
   set_false_path -to [all_registers -async_pins]
 }

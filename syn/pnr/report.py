@@ -8,6 +8,9 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 DELAYS = {"max": "setup", "min": "hold"}
+# Recovery and removal checks of the reset pins form their own path group
+ASYNC_GROUP = "asynchronous"
+ASYNC_CHECKS = {"max": "recovery", "min": "removal"}
 
 
 def fail(message):
@@ -58,6 +61,8 @@ def main():
         for delay in DELAYS:
             if not slacks.get((corner, delay)):
                 fail(f"6_signoff.rpt has no {DELAYS[delay]} slack at corner {corner}")
+            if ASYNC_GROUP not in slacks[(corner, delay)]:
+                fail(f"6_signoff.rpt has no {ASYNC_CHECKS[delay]} check at corner {corner}")
 
     # Read the router's last violation count
     counts = re.findall(r"Number of violations = ([0-9]+)\.", read(logs / "5_2_route.log"))
@@ -89,7 +94,8 @@ def main():
     for corner in CORNERS:
         for delay, check in DELAYS.items():
             group, worst = min(slacks[(corner, delay)].items(), key=lambda item: item[1])
-            print(f"  {corner} {check} worst slack {worst:.2f} ps ({group})")
+            print(f"  {corner} {check} worst slack {worst:.2f} ps ({group}), "
+                  f"{ASYNC_CHECKS[delay]} {slacks[(corner, delay)][ASYNC_GROUP]:.2f} ps")
             if worst < 0:
                 problems.append(f"{check} slack {worst:.2f} ps at {corner}")
     if figures["unrouted_nets"]:
