@@ -1029,6 +1029,64 @@ The data path unit test ``mpdata_locked_mac_write`` checks the last case
 alone: such a WriteUnique completes without error with its data in DRAM,
 and without a lock the same MAC write failure fails the write.
 
+The tests in ``dv/edge/tests.list`` check the merge read of a partial
+WriteUnique when AXI answers it with errors, forwards whose owner answers
+close to the snoop timeout, and the POISON event. The sequences are in
+``dv/tb/tb_edge_tests.sv``. Each case uses fresh lines of the plaintext
+region 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Stimulus and check
+   * - ``edge_wu_retry_merge``
+     - The DMA agent sends WriteUnique with mask 0x00FF00FF00FF00FF to a
+       line with no holder, and then to a line that one core holds in S.
+       The first AXI read of the line is answered SLVERR on both beats with
+       0xEE in every byte. The write must get WriteGo and Comp without
+       ``err``, AXI must show two reads and one write of the line and no read
+       while its write waits for BRESP, memory must hold the mask merged over
+       the line, the sharer must be invalidated, a later ReadOnce must return
+       the merge, and no record may be written
+   * - ``edge_wu_merge_fail``
+     - The same two writes with the merge read answered DECERR twice. Each
+       must get Comp with ``err``, with no AXI write of the line and memory
+       unchanged, and a memory read record (class 7) with the DMA port must
+       follow. A later ReadOnce must return the unchanged line, or poison
+   * - ``edge_fwd_timeout_shared``
+     - SNP_TIMEOUT is 120. Core 1 holds a line in M and core 2 sends
+       ReadShared. Core 1 sends its SnpResp and SnpData 100 to 122 cycles
+       after the snoop reaches it, one line for each delay, so that the
+       second beat reaches the block 104 to 126 cycles after the snoop.
+       Core 2 must get either S with the latest data, or poison on at least
+       its second beat and no copy. Once the timeout has passed, core 3
+       stores to the line with ReadUnique, which must snoop every core that
+       holds a copy, and no other core may keep one
+   * - ``edge_fwd_timeout_unique``
+     - SNP_TIMEOUT is 100 and core 1 holds a line in M. Core 2 stores to it
+       with ReadUnique while core 1 answers 84 to 104 cycles after the snoop
+       (88 to 108 cycles at the block). Core 2 must get M or poison. Once
+       the timeout has passed, a core 2 that holds M must get WriteGo for its
+       WriteBack, memory must hold its store and a ReadOnce must return it
+       without poison. A poisoned line is written with a full-mask
+       WriteUnique instead. The same sweep with a DMA ReadOnce (SnpOnce)
+       checks that core 1 keeps its M line and that its WriteBack reaches
+       memory
+   * - ``edge_poison_count``
+     - SNP_TIMEOUT is 100. Core 0 holds a line in M, core 1 sends
+       ReadShared, and core 0 sends SnpData beat 0 at once and beat 1 and
+       its SnpResp 300 cycles later. Core 1 must get poisoned CompData, and
+       EVT_27 must read 1. A DMA ReadOnce whose memory read fails twice must
+       get both beats poisoned, and EVT_27 must read 1 again. Six reads
+       without poison must leave it at 0
+
+A read whose forward meets the timeout between its two beats can get beat 0
+with data and a poisoned beat 1 (known issues). The reference model accepts
+that for the lines of these tests only, where beat 1 must be zero and beat 0
+must be the first half of a value the line held.
+
 Formal proofs
 -------------
 

@@ -91,6 +91,7 @@ module tb_axi_mem
   bit interleave;
   int unsigned stall_pct;
   err_rule_t rules[$];
+  line_data_t err_data;
 
   // State
   read_t reads[$];
@@ -118,6 +119,7 @@ module tb_axi_mem
     reorder = 0;
     interleave = 0;
     stall_pct = 0;
+    err_data = {16{32'hBAD0_BAD0}};
   end
 
   function automatic line_data_t peek(line_addr_t addr);
@@ -453,7 +455,7 @@ module tb_axi_mem
         r.ready = cycle + $urandom_range(rd_lat_min, rd_lat_max);
         r.beat = 0;
         r.resp = take_rule(1'b0, r.addr);
-        r.data = (r.resp == AxiOkay) ? peek_line(r.addr) : {16{32'hBAD0_BAD0}};
+        r.data = (r.resp == AxiOkay) ? peek_line(r.addr) : err_data;
         reads.push_back(r);
         count_access(1'b0, r.addr);
         reads_total++;

@@ -34,6 +34,10 @@ package tb_ref_pkg;
   bit poison_allowed[line_addr_t];
   bit poison_required[line_addr_t];
 
+  // Lines whose forward may meet its snoop timeout between the two beats, so that a read of them
+  // can get beat 0 with data and a poisoned beat 1
+  bit split_poison_allowed[line_addr_t];
+
   // Fenced cores: their copies no longer count, and they may be answered with poison or err
   bit core_fenced[NumCores];
 
@@ -371,6 +375,18 @@ package tb_ref_pkg;
     return 0;
   endfunction
 
+  // The same for the first beat of a line alone
+  function automatic bit beat0_matches(line_addr_t addr, beat_t data, longint unsigned t_issue);
+    int n;
+    touch(addr);
+    n = versions[addr].size();
+    for (int i = n - 1; i >= 0; i--) begin
+      if (i < n - 1 && versions[addr][i+1].start < t_issue) break;
+      if (versions[addr][i].data[0+:BeatW] == data) return 1;
+    end
+    return 0;
+  endfunction
+
   // Lines left out of a re-encryption whose own write has not reached memory, outside locked
   // regions; each is reported
   function automatic int unsigned reenc_left_out_open();
@@ -416,6 +432,19 @@ package tb_ref_pkg;
              ),
              addr
              ));
+    if (poison && split_poison_allowed.exists(addr) && data[0+:BeatW] != '0) begin
+      tb_check(data[BeatW+:BeatW] == '0, $sformatf(
+               "agent %0d %s %h: poisoned beat 1 is not zero", agent, op_name(op), addr));
+      tb_check(beat0_matches(addr, data[0+:BeatW], t_issue), $sformatf(
+               "agent %0d %s %h: beat 0 before a poisoned beat 1 is stale or wrong",
+               agent,
+               op_name(
+                   op
+               ),
+               addr
+               ));
+      return;
+    end
     if (poison) begin
       tb_check(data == '0, $sformatf(
                "agent %0d %s %h: poisoned data is not zero", agent, op_name(op), addr));
@@ -898,6 +927,7 @@ package tb_ref_pkg;
     invalidating.delete();
     write_uniques.delete();
     poison_allowed.delete();
+    split_poison_allowed.delete();
     poison_required.delete();
     foreach (core_fenced[c]) core_fenced[c] = 0;
     sf_poisoned.delete();
