@@ -39,6 +39,11 @@ module tb_crypto_model
   int unsigned encryptions;
   int unsigned op_count[4];
 
+  // Answers with no request behind them, sent one a cycle while no real answer is due, as an
+  // engine that the reset did not reach sends those of requests cut off by the reset
+  int unsigned stray_answers;
+  int unsigned stray_sent;
+
   function automatic void load_key(keyid_t keyid, logic [KeyW-1:0] key);
     keys[keyid] = key;
     key_loaded[keyid] = 1;
@@ -123,6 +128,12 @@ module tb_crypto_model
         rsp_valid_o <= 1'b1;
         rsp_o <= jobs.pop_front().rsp;
         responses++;
+      end else if (stray_answers != 0) begin
+        rsp_valid_o <= 1'b1;
+        rsp_o.data  <= {(LineW / 32) {32'hA5C3_0F96}};
+        rsp_o.mac   <= 64'h5A3C_F069_5A3C_F069;
+        stray_answers--;
+        stray_sent++;
       end else begin
         rsp_valid_o <= 1'b0;
       end
