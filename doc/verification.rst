@@ -1029,6 +1029,53 @@ The data path unit test ``mpdata_locked_mac_write`` checks the last case
 alone: such a WriteUnique completes without error with its data in DRAM,
 and without a lock the same MAC write failure fails the write.
 
+State tests
+-----------
+
+The tests in ``dv/state/tests.list`` check the state that the block keeps
+for a line, for the crypto engine's answers and for STATUS across a
+sequence of events. The sequences are in ``dv/tb/tb_state_tests.sv``. You
+can run the list alone with ``TEST_LISTS='dv/state/tests.list'
+TEST_JOBS=2 make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Stimulus and check
+   * - ``state_poison_table_fence``
+     - With SNP_TIMEOUT 200, core 1 holds plaintext line L in M and keeps its
+       answer to core 0's ReadUnique, which must get poisoned CompData. Core
+       0 then takes L from core 1 in M. A full-mask DMA WriteUnique W1 snoops
+       core 0, which keeps the snoop, and core 1's late SnpResp with
+       ``dirty`` arrives while W1 waits. W1 must get Comp with ``err``. Core
+       0 then leaves a second snoop of W1's tracker unanswered and must be
+       fenced. A full-mask DMA WriteUnique W2 must get WriteGo, one memory
+       write and Comp without ``err``, and after 2,700 quiet cycles a
+       ReadOnce and a ReadShared of L must return W2's data without poison,
+       the ReadOnce from one memory read
+   * - ``state_poison_table_snoop``
+     - The same with no fence: core 0 writes L back and reads it again, so it
+       holds L in E when W1 snoops it, and answers W1's snoop late without
+       data. W2 must snoop core 0 once with SnpCleanInvalid and then complete
+       as above, and the reads must return W2's data
+   * - ``state_cry_stray_clear``, ``state_cry_stray_burst``
+     - After a reset, ``cry_rsp_valid_i`` is driven for one cycle (six
+       cycles) half way through the snoop filter clear, before any credit and
+       with no crypto request sent. No assertion may fire and no record be
+       made, and then an integrity and an encrypt-only region are initialized
+       and written, read and cleaned as in the memory protection tests
+   * - ``state_cry_stray_after_clear``
+     - The same with one answer right after the first credit, when the clear
+       has ended, with no crypto request outstanding
+   * - ``state_idle_scrub_1``, ``state_idle_scrub_8``,
+       ``state_idle_scrub_reset``
+     - With SCRUB_INTERVAL 1, 8 or its reset value, the four cores read
+       eight lines and flush their caches. After 2,000 cycles with no
+       traffic, 200 reads of STATUS must each show INIT_DONE and IDLE. With
+       the scrubber then stopped, 20 more reads must show the same
+
 Formal proofs
 -------------
 

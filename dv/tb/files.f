@@ -20,5 +20,6 @@ tb_to_tests.sv
 tb_fence_tests.sv
 tb_mpord_tests.sv
 tb_meet_tests.sv
+tb_state_tests.sv
 tb_cover.sv
 tb_top.sv

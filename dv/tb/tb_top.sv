@@ -1444,6 +1444,7 @@ module tb_top;
   tb_fence_tests u_fence_tests ();
   tb_mpord_tests u_mpord_tests ();
   tb_meet_tests u_meet_tests ();
+  tb_state_tests u_state_tests ();
   tb_cover u_cover ();
 `endif
 
@@ -1493,6 +1494,8 @@ module tb_top;
       u_fence_tests.run(test_name);
     end else if (u_mpord_tests.has(test_name)) begin
       u_mpord_tests.run(test_name);
+    end else if (u_state_tests.has(test_name)) begin
+      u_state_tests.run(test_name);
     end else begin
       u_tests.run(test_name);
     end

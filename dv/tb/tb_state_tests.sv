@@ -1,0 +1,554 @@
+// Poisoned line, crypto answer and idle state test sequences
+
+module tb_state_tests;
+  import nhn_pkg::*;
+  import nhn_mp_pkg::*;
+  import tb_pkg::*;
+
+  localparam int unsigned Timeout = 200;
+  localparam int unsigned MaxTries = 200;
+  localparam int unsigned FenceMargin = 200;
+  localparam int unsigned QuietCycles = 2700;
+  localparam int unsigned Holder = 0;
+  localparam int unsigned LateCore = 1;
+  localparam int unsigned Helper = 2;
+  localparam region_t RegionEnc = 6'd5;
+  localparam region_t RegionInt = 6'd6;
+  localparam keyid_t DataKey = 6'd9;
+  localparam int unsigned StatusReads = 200;
+  localparam int unsigned IdleWait = 2000;
+  localparam logic [31:0] ScrubIntervalReset = 32'h400;
+
+  // Tests of this module
+  string known[$] = '{
+      "state_poison_table_fence",
+      "state_poison_table_snoop",
+      "state_cry_stray_clear",
+      "state_cry_stray_burst",
+      "state_cry_stray_after_clear",
+      "state_idle_scrub_1",
+      "state_idle_scrub_8",
+      "state_idle_scrub_reset"
+  };
+
+  function automatic bit has(input string name);
+    return name inside {known};
+  endfunction
+
+  int unsigned fresh_count;
+
+  // Plaintext lines of region 0, spread over sets
+  function automatic line_addr_t fresh_line();
+    fresh_count++;
+    return line_addr_t'(30'h00E0_0000) + line_addr_t'(fresh_count * 43);
+  endfunction
+
+  task automatic request(input int unsigned a, input req_op_e op, input line_addr_t addr,
+                         output tb_result_t r);
+    tb_top.agent_req(a, op, addr, '0, '0, 0, r);
+  endtask
+
+  task automatic write_unique(input int unsigned a, input line_addr_t addr, input byte_mask_t mask,
+                              input line_data_t data, output tb_result_t r);
+    tb_top.agent_req(a, ReqWriteUnique, addr, mask, data, 0, r);
+  endtask
+
+  function automatic int unsigned rd_count(line_addr_t a);
+    return tb_top.u_mem.rd_count.exists(a) ? tb_top.u_mem.rd_count[a] : 0;
+  endfunction
+
+  function automatic int unsigned wr_count(line_addr_t a);
+    return tb_top.u_mem.wr_count.exists(a) ? tb_top.u_mem.wr_count[a] : 0;
+  endfunction
+
+  // Send core 1's answer to a snoop long after its line left the core: SnpResp with fwd and
+  // dirty, then the dirty data
+  function automatic void late_dirty_answer(snp_msg_t sn, line_data_t data);
+    arsp_msg_t r = '0;
+    r.op = ArspSnpResp;
+    r.trk = sn.trk;
+    r.gen = sn.gen;
+    r.state = StateI;
+    r.fwd = 1'b1;
+    r.dirty = 1'b1;
+    tb_info($sformatf(
+            "core 1: late dirty answer to %s %h of tracker %0d generation %0d",
+            snp_name(
+                sn.op
+            ),
+            sn.addr,
+            sn.trk,
+            sn.gen
+            ));
+    tb_top.gen_core[1].u_bfm.u_link.send_arsp(r);
+    tb_top.gen_core[1].u_bfm.u_link.send_line(AdatSnpData, sn.trk, sn.gen, 1'b1, StateI, 1'b1,
+                                              data);
+  endfunction
+
+  // Start a new transaction on a tracker, which makes it keep what a core still owes its last
+  // one: DMA ReadOnce of a line that the helper core holds, until the helper's snoop of that
+  // line carries the tracker
+  task automatic restart_tracker(input string tag, input trk_idx_t trk, input line_addr_t probe,
+                                 output bit ok);
+    ok = 0;
+    for (int unsigned i = 0; i < MaxTries && !ok; i++) begin
+      int unsigned mark = tb_top.snoop_log.size();
+      tb_result_t  r;
+      request(PortDma, ReqReadOnce, probe, r);
+      tb_check(r.done && r.got_data && !r.poison, $sformatf(
+               "%s: ReadOnce of the helper's line %h failed (poison %0d)", tag, probe, r.poison));
+      for (int j = mark; j < tb_top.snoop_log.size(); j++) begin
+        if (tb_top.snoop_log[j].core == Helper && tb_top.snoop_log[j].addr == probe &&
+            tb_top.snoop_log[j].trk == trk) begin
+          ok = 1;
+          tb_info($sformatf(
+                  "%s: tracker %0d started generation %0d after %0d requests",
+                  tag,
+                  trk,
+                  tb_top.snoop_log[j].gen,
+                  i + 1
+                  ));
+        end
+      end
+    end
+    tb_check(ok, $sformatf("%s: tracker %0d was not used within %0d requests", tag, trk, MaxTries));
+  endtask
+
+  // Bring line L to a state where its entry is in a filter way and a late dirty answer has
+  // poisoned it while no entry was there:
+  //   1. core 1 holds L in M and keeps its answer to core 0's ReadUnique past the timeout
+  //   2. core 0 takes L from core 1 (and with clean_holder writes it back and reads it again,
+  //      so that it holds L clean)
+  //   3. a DMA WriteUnique W1 removes the entry and snoops core 0, which keeps the snoop
+  //   4. core 1's late dirty answer arrives while W1 waits
+  //   5. W1 times out, and its repair lists core 0 as Unique holder again
+  task automatic reach_double_state(input string tag, input line_addr_t a, input line_addr_t probe,
+                                    input bit clean_holder, output snp_msg_t held_wu,
+                                    output bit ok);
+    snp_msg_t held_first;
+    snp_msg_t sn;
+    line_data_t old_data;
+    tb_result_t r;
+    tb_result_t r_wu;
+    longint unsigned t_late = 0;
+    bit got;
+
+    ok = 0;
+    held_wu = '0;
+    tb_top.clear_logs();
+    tb_top.log_enable = 1;
+    tb_top.u_apb.write(RegSnpTimeout, Timeout);
+    tb_top.u_tests.make_unique(probe, Helper, 1);
+    tb_ref_pkg::poison_allowed[a] = 1;
+
+    // Abandon a snoop of L to core 1, with its dirty answer still to come
+    tb_info($sformatf(
+            "%s: core %0d holds L=%h in M and keeps its answer to core %0d's ReadUnique",
+            tag,
+            LateCore,
+            a,
+            Holder
+            ));
+    tb_top.u_tests.make_unique(a, LateCore, 1);
+    old_data = tb_ref_pkg::latest(a);
+    tb_top.u_cex_tests.hand_snoops(LateCore, 1);
+    fork
+      request(Holder, ReqReadUnique, a, r);
+      tb_top.u_cex_tests.take_snoop(LateCore, SnpUnique, a, 2000, held_first, got);
+    join
+    if (!got) return;
+    tb_top.u_fence_tests.expect_poison({tag, ": ReadUnique of L past the timeout"}, r);
+    tb_ref_pkg::expect_record(ErrSnpTimeout, a, tb_top.agent_keyid(Holder), port_idx_t'(Holder));
+    tb_info($sformatf(
+            "%s: core %0d owes tracker %0d generation %0d",
+            tag,
+            LateCore,
+            held_first.trk,
+            held_first.gen
+            ));
+    restart_tracker(tag, held_first.trk, probe, got);
+    if (!got) return;
+
+    // Core 0 becomes L's Unique holder
+    tb_info($sformatf("%s: core %0d takes L from core %0d", tag, Holder, LateCore));
+    fork
+      request(Holder, ReqReadUnique, a, r);
+      begin
+        tb_top.u_cex_tests.take_snoop(LateCore, SnpUnique, a, 2000, sn, got);
+        if (got) tb_top.u_cex_tests.answer(LateCore, sn, 1, 1);
+      end
+    join
+    tb_top.u_cex_tests.hand_snoops(LateCore, 0);
+    if (!got) return;
+    tb_check(r.done && r.got_data && !r.poison && r.state == StateM && r.data == old_data,
+             $sformatf(
+             "%s: forwarded ReadUnique of L: data %0d poison %0d state %s, expected core %0d's line in M",
+             tag,
+             r.got_data,
+             r.poison,
+             state_name(
+                 r.state
+             ),
+             LateCore
+             ));
+    if (!(r.got_data && r.state == StateM)) return;
+    if (clean_holder) begin
+      tb_top.core_evict(Holder, a, r);
+      tb_check(r.done && r.got_writego && !r.err, {tag, ": WriteBack of L got no WriteGo"});
+      tb_top.core_load(Holder, a, r);
+      tb_check(r.done && r.got_data && !r.poison && r.state == StateE && r.data == old_data,
+               $sformatf(
+               "%s: ReadShared of L after the WriteBack: data %0d poison %0d state %s",
+               tag,
+               r.got_data,
+               r.poison,
+               state_name(
+                   r.state
+               )
+               ));
+      if (r.poison) return;
+    end
+
+    // W1 snoops core 0, which keeps the snoop, and core 1's late dirty answer arrives meanwhile
+    tb_info($sformatf(
+            "%s: DMA WriteUnique W1 of L, core %0d keeps its SnpCleanInvalid, core %0d answers late",
+            tag,
+            Holder,
+            LateCore
+            ));
+    tb_top.u_cex_tests.hand_snoops(Holder, 1);
+    fork
+      write_unique(PortDma, a, '1, random_line(), r_wu);
+      begin
+        tb_top.u_cex_tests.take_snoop(Holder, SnpCleanInvalid, a, 2000, held_wu, got);
+        if (got) begin
+          late_dirty_answer(held_first, old_data);
+          t_late = cycle;
+        end
+      end
+    join
+    if (!got) return;
+    tb_check(r_wu.done && r_wu.got_comp && r_wu.err, $sformatf(
+             "%s: W1 past the timeout: done %0d Comp %0d err %0d, expected Comp with err",
+             tag,
+             r_wu.done,
+             r_wu.got_comp,
+             r_wu.err
+             ));
+    tb_check(r_wu.t_done > t_late + 20, $sformatf(
+             "%s: W1 completed at %0d, before core %0d's late answer of %0d could count",
+             tag,
+             r_wu.t_done,
+             LateCore,
+             t_late
+             ));
+    tb_ref_pkg::expect_record(ErrSnpTimeout, a, tb_top.agent_keyid(PortDma), PortDma);
+    tb_info($sformatf(
+            "%s: W1 got Comp with err at %0d; core %0d owes tracker %0d generation %0d",
+            tag,
+            r_wu.t_done,
+            Holder,
+            held_wu.trk,
+            held_wu.gen
+            ));
+    ok = 1;
+  endtask
+
+  // A full-mask WriteUnique of L gets WriteGo, writes L and gets Comp without err, and after a
+  // quiet time two reads of L return its data without poison
+  task automatic write_and_read_back(input string tag, input line_addr_t a);
+    line_data_t  data = random_line();
+    int unsigned writes0 = wr_count(a);
+    int unsigned reads0;
+    tb_result_t  r;
+
+    tb_info($sformatf("%s: full-mask DMA WriteUnique W2 of L", tag));
+    write_unique(PortDma, a, '1, data, r);
+    tb_check(r.done && r.got_writego && r.got_comp && !r.err, $sformatf(
+             "%s: W2: WriteGo %0d Comp %0d err %0d, expected WriteGo and Comp without err",
+             tag,
+             r.got_writego,
+             r.got_comp,
+             r.err
+             ));
+    tb_check(wr_count(a) == writes0 + 1 && tb_top.u_mem.peek(a) == data, $sformatf(
+             "%s: W2 made %0d memory writes of L, memory holds its data %0d",
+             tag,
+             wr_count(
+                 a
+             ) - writes0,
+             tb_top.u_mem.peek(
+                 a
+             ) == data
+             ));
+
+    // The line holds W2's data now, so poison is an error from here on
+    tb_ref_pkg::poison_allowed.delete(a);
+    tb_info($sformatf("%s: %0d quiet cycles, then ReadOnce of L", tag, QuietCycles));
+    tb_top.wait_cycles(QuietCycles);
+    reads0 = rd_count(a);
+    request(PortDma, ReqReadOnce, a, r);
+    tb_check(r.done && r.got_data && !r.poison && r.data == data && rd_count(a) == reads0 + 1,
+             $sformatf(
+             "%s: ReadOnce of L after W2: poison %0d, data is W2's %0d, memory reads %0d; expected W2's data from one memory read",
+             tag,
+             r.poison,
+             r.data == data,
+             rd_count(
+                 a
+             ) - reads0
+             ));
+    request(3, ReqReadShared, a, r);
+    tb_check(r.done && r.got_data && !r.poison && r.data == data && r.state == StateE, $sformatf(
+             "%s: ReadShared of L after W2: poison %0d, data is W2's %0d, state %s",
+             tag,
+             r.poison,
+             r.data == data,
+             state_name(
+                 r.state
+             )
+             ));
+  endtask
+
+  // state_poison_table_fence: the sequence of a random run, with the holder fenced by a second
+  // abandoned snoop on W1's tracker before the full-mask WriteUnique
+  task automatic test_poison_table_fence();
+    string tag = "state_poison_table_fence";
+    line_addr_t a = fresh_line();
+    line_addr_t probe = fresh_line();
+    line_addr_t y = fresh_line();
+    snp_msg_t held_wu;
+    snp_msg_t held_y;
+    tb_result_t r;
+    longint unsigned t_fenced;
+    bit ok;
+
+    tb_top.u_tests.make_unique(y, Holder, 1);
+    reach_double_state(tag, a, probe, 0, held_wu, ok);
+    if (!ok) tb_top.finish_test();
+
+    // Core 0 leaves a second snoop of W1's tracker unanswered and is fenced
+    tb_info($sformatf(
+            "%s: core %0d leaves a snoop of tracker %0d unanswered a second time",
+            tag,
+            Holder,
+            held_wu.trk
+            ));
+    tb_ref_pkg::poison_allowed[y] = 1;
+    tb_top.u_fence_tests.snoop_on_tracker(tag, PortDebug, Holder, SnpOnce, y, held_wu.trk, MaxTries,
+                                          held_y, ok, r);
+    if (!ok) tb_top.finish_test();
+    tb_top.u_fence_tests.expect_poison({tag, ": ReadOnce of Y past the timeout"}, r);
+    tb_ref_pkg::expect_record(ErrSnpTimeout, y, tb_top.agent_keyid(PortDebug), PortDebug);
+    tb_top.u_fence_tests.poll_fenced(4'(1 << Holder), Timeout + FenceMargin, t_fenced);
+    tb_top.u_fence_tests.stop_unless_fenced(tag, Holder, t_fenced);
+    tb_top.u_fence_tests.note_fenced(tag, Holder, 4'(1 << Holder));
+    tb_info($sformatf(
+            "%s: snoop of Y on tracker %0d generation %0d timed out, FENCED read 1 at %0d",
+            tag,
+            held_y.trk,
+            held_y.gen,
+            t_fenced
+            ));
+    tb_ref_pkg::poison_required[y] = 1;
+
+    write_and_read_back(tag, a);
+
+    // The fenced core gets round to its snoops, and its answers are dropped
+    tb_top.u_cex_tests.answer(Holder, held_wu, 1, 1);
+    tb_top.u_cex_tests.answer(Holder, held_y, 1, 1);
+    tb_top.u_fence_tests.finish();
+  endtask
+
+  // state_poison_table_snoop: the same state without a fence. Core 0 holds L clean, answers W1's
+  // snoop late without data, and the full-mask WriteUnique snoops it again.
+  task automatic test_poison_table_snoop();
+    string tag = "state_poison_table_snoop";
+    line_addr_t a = fresh_line();
+    line_addr_t probe = fresh_line();
+    snp_msg_t held_wu;
+    int unsigned mark;
+    bit ok;
+
+    reach_double_state(tag, a, probe, 1, held_wu, ok);
+    if (!ok) tb_top.finish_test();
+    tb_info($sformatf("%s: core %0d answers W1's snoop late, clean", tag, Holder));
+    tb_top.u_cex_tests.answer(Holder, held_wu, 1, 1);
+    tb_top.u_cex_tests.hand_snoops(Holder, 0);
+    tb_top.wait_cycles(20);
+    tb_top.u_tests.expect_state(tag, Holder, a, StateI);
+
+    // The repair listed core 0 as Unique holder, so W2 snoops it
+    mark = tb_top.snoop_log.size();
+    write_and_read_back(tag, a);
+    tb_top.u_tests.expect_snoops({tag, ": W2"}, mark, a, '{int'(SnpCleanInvalid), -1, -1, -1});
+    tb_top.u_fence_tests.finish();
+  endtask
+
+  // Writes and reads of an integrity and an encrypt-only region, checked against the model
+  task automatic encrypted_traffic(input string tag);
+    region_t regions[2] = '{RegionInt, RegionEnc};
+    tb_top.u_mp_tests.mp_start(DataKey);
+    tb_top.u_mp_tests.init_region(RegionInt, ModeIntegrity);
+    tb_top.u_mp_tests.init_region(RegionEnc, ModeEncrypt);
+    foreach (regions[i]) begin
+      line_addr_t a = tb_top.u_mp_tests.fresh_line(regions[i]);
+      line_addr_t b = tb_top.u_mp_tests.fresh_line(regions[i]);
+      tb_result_t r;
+      tb_info($sformatf("%s: writes and reads in region %0d", tag, regions[i]));
+      tb_top.u_mp_tests.write_line(0, a);
+      tb_top.u_mp_tests.settle(5000);
+      tb_top.u_mp_tests.expect_ciphertext({tag, ": WriteBack"}, a);
+      request(2, ReqReadShared, a, r);
+      tb_check(r.done && r.got_data && !r.poison && r.data == tb_ref_pkg::latest(a), $sformatf(
+               "%s: ReadShared of a written line: poison %0d, data is the latest %0d",
+               tag,
+               r.poison,
+               r.data == tb_ref_pkg::latest(
+                   a
+               )
+               ));
+      write_unique(PortDma, b, random_mask(), random_line(), r);
+      tb_check(r.done && r.got_comp && !r.err, {tag, ": partial WriteUnique got Comp with err"});
+      request(PortDebug, ReqReadOnce, b, r);
+      tb_check(r.done && r.got_data && !r.poison && r.data == tb_ref_pkg::latest(b), $sformatf(
+               "%s: ReadOnce after the WriteUnique: poison %0d, data is the latest %0d",
+               tag,
+               r.poison,
+               r.data == tb_ref_pkg::latest(
+                   b
+               )
+               ));
+      tb_top.u_tests.store(1, b, r);
+      tb_check(r.done && !r.poison && !r.err, {tag, ": store after the WriteUnique failed"});
+    end
+    tb_top.u_mp_tests.finish_mp();
+  endtask
+
+  // state_cry_stray_*: crypto engine answers with no request behind them, during the post-reset
+  // clear or in the cycle after it ends, are dropped
+  task automatic test_cry_stray(input string tag, input int unsigned answers,
+                                input bit after_clear);
+    longint unsigned at;
+    int unsigned sent0;
+
+    tb_info($sformatf("%s: reset, then %0d crypto answers with no request", tag, answers));
+    tb_top.reset_dut(8);
+    if (after_clear) begin
+      for (int i = 0; i < SyncCycles + SfClearCycles + 200 && tb_top.first_credit == 0; i++)
+      @(posedge tb_top.clk);
+      tb_check(tb_top.first_credit != 0, {tag, ": no credit after the clear (set-up)"});
+    end else begin
+      at = tb_top.release_cycle + 1 + SyncCycles + SfClearCycles / 2;
+      while (cycle < at) @(posedge tb_top.clk);
+      tb_check(tb_top.first_credit == 0, {
+               tag, ": a credit came before the answers, so they do not fall in the clear (set-up)"
+               });
+    end
+    sent0 = tb_top.u_crypto.stray_sent;
+    tb_top.u_crypto.stray_answers = answers;
+    at = cycle;
+    while (tb_top.u_crypto.stray_answers != 0) @(posedge tb_top.clk);
+    tb_top.wait_cycles(2);
+    tb_info($sformatf(
+            "%s: answers driven from cycle %0d, %0d cycles after reset release",
+            tag,
+            at,
+            at - tb_top.release_cycle
+            ));
+    tb_check(tb_top.u_crypto.stray_sent - sent0 == answers, $sformatf(
+             "%s: %0d answers driven, expected %0d (set-up)",
+             tag,
+             tb_top.u_crypto.stray_sent - sent0,
+             answers
+             ));
+    tb_check(
+        tb_top.u_crypto.requests == 0, $sformatf(
+        "%s: %0d crypto requests sent since reset, expected none", tag, tb_top.u_crypto.requests));
+    tb_top.wait_ready();
+    tb_top.check_records();
+    encrypted_traffic(tag);
+  endtask
+
+  // state_idle_scrub_*: with only the scrubber running, every read of STATUS shows IDLE
+  task automatic test_idle_scrub(input string tag, input int interval);
+    logic [31:0] data;
+    logic [31:0] expected = (interval < 0) ? ScrubIntervalReset : 32'(interval);
+    int unsigned busy = 0;
+    longint unsigned first_busy = 0;
+    logic [31:0] first_value = '0;
+    tb_result_t r;
+
+    if (interval >= 0) tb_top.u_apb.write(RegScrubInterval, 32'(interval));
+    tb_top.u_apb.read(RegScrubInterval, data);
+    tb_check(data == expected, $sformatf(
+             "%s: SCRUB_INTERVAL reads %h, expected %h (set-up)", tag, data, expected));
+    tb_top.u_apb.read(RegCtrl, data);
+    tb_check(data[0], $sformatf("%s: CTRL reads %h, the scrubber is off (set-up)", tag, data));
+
+    tb_info($sformatf("%s: eight reads, then every cache flushed", tag));
+    for (int c = 0; c < NumCores; c++) begin
+      for (int n = 0; n < 2; n++) begin
+        request(c, ReqReadShared, fresh_line(), r);
+        tb_check(r.done && r.got_data && !r.poison && r.state == StateE, $sformatf(
+                 "%s: read %0d of core %0d failed", tag, n, c));
+      end
+    end
+    tb_top.flush_all();
+    tb_top.quiesce(20000);
+    tb_top.wait_cycles(IdleWait);
+
+    tb_info($sformatf("%s: %0d reads of STATUS with no traffic", tag, StatusReads));
+    for (int i = 0; i < StatusReads; i++) begin
+      tb_top.u_apb.read(RegStatus, data);
+      if (!data[StatusIdle] || !data[0]) begin
+        busy++;
+        if (first_busy == 0) begin
+          first_busy  = tb_top.u_apb.last_done;
+          first_value = data;
+        end
+      end
+    end
+    tb_check(busy == 0, $sformatf(
+             "%s: STATUS read without IDLE or INIT_DONE in %0d of %0d reads (first %h at %0d), with only the scrubber running",
+             tag,
+             busy,
+             StatusReads,
+             first_value,
+             first_busy
+             ));
+
+    // Stop the scrubber: nothing is in flight then, so IDLE must read 1 whatever the above
+    tb_top.u_apb.write(RegScrubInterval, 32'h0);
+    tb_top.wait_cycles(100);
+    busy = 0;
+    for (int i = 0; i < StatusReads / 10; i++) begin
+      tb_top.u_apb.read(RegStatus, data);
+      if (!data[StatusIdle] || !data[0]) busy++;
+    end
+    tb_check(busy == 0, $sformatf(
+             "%s: STATUS read without IDLE or INIT_DONE in %0d of %0d reads with the scrubber stopped",
+             tag,
+             busy,
+             StatusReads / 10
+             ));
+    tb_top.u_tests.finish_traffic();
+    tb_top.check_records();
+  endtask
+
+  task automatic run(input string name);
+    tb_top.wait_ready();
+    case (name)
+      "state_poison_table_fence": test_poison_table_fence();
+      "state_poison_table_snoop": test_poison_table_snoop();
+      "state_cry_stray_clear": test_cry_stray(name, 1, 0);
+      "state_cry_stray_burst": test_cry_stray(name, 6, 0);
+      "state_cry_stray_after_clear": test_cry_stray(name, 1, 1);
+      "state_idle_scrub_1": test_idle_scrub(name, 1);
+      "state_idle_scrub_8": test_idle_scrub(name, 8);
+      "state_idle_scrub_reset": test_idle_scrub(name, -1);
+      default: tb_error({"no sequence for test ", name});
+    endcase
+  endtask
+
+endmodule
