@@ -1445,6 +1445,7 @@ module tb_top;
   tb_mpord_tests u_mpord_tests ();
   tb_meet_tests u_meet_tests ();
   tb_edge_tests u_edge_tests ();
+  tb_state_tests u_state_tests ();
   tb_cover u_cover ();
 `endif
 
@@ -1496,6 +1497,8 @@ module tb_top;
       u_mpord_tests.run(test_name);
     end else if (u_edge_tests.has(test_name)) begin
       u_edge_tests.run(test_name);
+    end else if (u_state_tests.has(test_name)) begin
+      u_state_tests.run(test_name);
     end else begin
       u_tests.run(test_name);
     end
