@@ -64,6 +64,7 @@ module nhn_cry_if
   logic            [    TagCountW-1:0] tag_count;
 
   // Result register
+  logic                                answer;
   logic            [NumCryClients-1:0] rsp_valid_q;
   cry_client_rsp_t                     rsp_q;
 
@@ -139,11 +140,15 @@ module nhn_cry_if
       .push_ready_o(tag_space),
       .pop_valid_o (tag_valid),
       .pop_data_o  (head_bits),
-      .pop_ready_i (cry_rsp_valid_i),
+      .pop_ready_i (answer),
       .count_o     (tag_count)
   );
 
   assign head_tag = issue_tag_t'(head_bits);
+
+  // Drop an answer that finds no tag queued. The engine is not reset with the
+  // block, so it can still answer a request that a reset cut off.
+  assign answer   = cry_rsp_valid_i && tag_valid;
 
   // Label the result, compare its MAC and hand it to its client
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -151,13 +156,13 @@ module nhn_cry_if
       rsp_valid_q <= '0;
     end else begin
       for (int c = 0; c < NumCryClients; c++) begin
-        rsp_valid_q[c] <= cry_rsp_valid_i && (head_tag.client == client_idx_t'(c));
+        rsp_valid_q[c] <= answer && (head_tag.client == client_idx_t'(c));
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (cry_rsp_valid_i) begin
+    if (answer) begin
       rsp_q.tag    <= head_tag.tag;
       rsp_q.data   <= cry_rsp_i.data;
       rsp_q.mac    <= cry_rsp_i.mac;
@@ -173,10 +178,25 @@ module nhn_cry_if
 
   assign idle_o = !tag_valid && (rsp_valid_q == '0);
 
+  // Track the requests in the engine. Each is answered exactly CryptoLatency
+  // cycles after it is sent, while an answer that finds no tag is left over
+  // from before a reset.
+`ifndef SYNTHESIS
+  logic [CryptoLatency-1:0] sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q <= '0;
+    end else begin
+      sent_q <= {sent_q[CryptoLatency-2:0], cry_req_valid_q};
+    end
+  end
+`endif
+
   `NHN_ASSERT_INIT(clients_fit_index, NumCryClients <= (1 << ClientIdxW))
   `NHN_ASSERT_ONEHOT0(one_ready, req_ready_o, clk_i, rst_ni)
   `NHN_ASSERT(ready_only_valid, (req_ready_o & ~req_valid_i) == '0, clk_i, rst_ni)
-  `NHN_ASSERT(response_has_tag, cry_rsp_valid_i |-> tag_valid, clk_i, rst_ni)
+  `NHN_ASSERT(answer_when_due, answer == sent_q[CryptoLatency-1], clk_i, rst_ni)
   `NHN_ASSERT(tags_cover_latency, tag_count <= TagCountW'(CryptoLatency + 1), clk_i, rst_ni)
   `NHN_ASSERT(client_in_range, tag_valid |-> int'(head_tag.client) < NumCryClients, clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(request_valid_known, req_valid_i, clk_i, rst_ni)

@@ -6,6 +6,9 @@ module nhn_cry_if_tb;
   import tb_pkg::*;
 
   localparam int unsigned WatchdogCycles = 200000;
+  // Cycles of the post-reset filter clear, in which the block sends no crypto
+  // request
+  localparam int unsigned ClearCycles = SfSets / 4;
 
   // Expected result of one accepted request
   typedef struct {
@@ -30,6 +33,19 @@ module nhn_cry_if_tb;
   cry_rsp_t                            cry_rsp;
   logic                                idle;
 
+  // Engine, which a test can leave running through a block reset, and answers
+  // that no request of the block asked for
+  logic                                engine_rst_n;
+  logic                                keep_engine;
+  logic                                engine_rsp_valid;
+  cry_rsp_t                            engine_rsp;
+  logic                                stray_valid;
+  cry_rsp_t                            stray_rsp;
+
+  assign engine_rst_n  = rst_n || keep_engine;
+  assign cry_rsp_valid = engine_rsp_valid || stray_valid;
+  assign cry_rsp       = stray_valid ? stray_rsp : engine_rsp;
+
   nhn_cry_if u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -47,11 +63,11 @@ module nhn_cry_if_tb;
 
   cry_engine_model u_engine (
       .clk_i      (clk),
-      .rst_ni     (rst_n),
+      .rst_ni     (engine_rst_n),
       .req_valid_i(cry_req_valid),
       .req_i      (cry_req),
-      .rsp_valid_o(cry_rsp_valid),
-      .rsp_o      (cry_rsp)
+      .rsp_valid_o(engine_rsp_valid),
+      .rsp_o      (engine_rsp)
   );
 
   initial clk = 1'b0;
@@ -74,6 +90,8 @@ module nhn_cry_if_tb;
   longint unsigned busy_cycles;
   longint unsigned grant_cycles;
   bit              in_reset;
+  bit              quiet;
+  longint unsigned quiet_answers;
   string           test_name;
 
   // Result the engine owes a request, from its keystream and tag functions
@@ -155,6 +173,9 @@ module nhn_cry_if_tb;
         end
       end
       tb_check($countones(rsp_valid) <= 1, "one result per cycle");
+
+      // Answers while no request of the block is in the engine
+      if (quiet && cry_rsp_valid) quiet_answers++;
 
       // Fairness: a waiting client is passed over at most twice
       if (req_valid != '0) busy_cycles++;
@@ -294,6 +315,70 @@ module nhn_cry_if_tb;
     end
   endtask
 
+  // Drive one answer that no request asked for
+  task automatic stray_answer();
+    stray_rsp.data = {LineW / 32{$urandom}};
+    stray_rsp.mac  = {$urandom, $urandom};
+    stray_valid    = 1'b1;
+    @(negedge clk);
+    stray_valid = 1'b0;
+  endtask
+
+  // Hold the clients for a post-reset clear and drive stray answers in its first
+  // cycle, half way through and in its last cycle
+  task automatic quiet_clear(string phase);
+    longint unsigned first_answer;
+    tb_info($sformatf("stray: %s, %0d cycles without requests", phase, ClearCycles));
+    tb_check(pending.size() == 0 && req_valid == '0, "nothing outstanding before the clear");
+    first_answer = quiet_answers;
+    quiet = 1'b1;
+    for (int unsigned k = 0; k < ClearCycles; k++) begin
+      if (k == 0 || k == ClearCycles / 2 || k == ClearCycles - 1) stray_answer();
+      else @(negedge clk);
+      tb_check(idle, $sformatf("idle in cycle %0d of the clear", k));
+    end
+    repeat (3) @(negedge clk);
+    quiet = 1'b0;
+    tb_check(pending.size() == 0, "no result expected");
+    tb_info($sformatf("stray: %s, %0d answers dropped", phase, quiet_answers - first_answer));
+    tb_check(quiet_answers - first_answer >= 3, "stray answers driven");
+  endtask
+
+  // Traffic from every client, checked result by result
+  task automatic stray_traffic(int unsigned count);
+    for (int c = 0; c < NumCryClients; c++) begin
+      rate[c] = $urandom_range(30, 100);
+      to_send[c] = count;
+    end
+    wait_drained();
+  endtask
+
+  // Answers with no tag queued: during the clear after the first reset, after
+  // the clear once traffic has drained, and from an engine left running through
+  // resets in mid-traffic
+  task automatic test_stray();
+    longint unsigned first_answer;
+    keep_engine = 1'b1;
+    quiet_clear("after the first reset");
+    stray_traffic(200);
+    quiet_clear("after traffic drained");
+    stray_traffic(200);
+    for (int round = 0; round < 6; round++) begin
+      tb_info($sformatf("stray: reset in mid-traffic, round %0d", round));
+      for (int c = 0; c < NumCryClients; c++) begin
+        rate[c] = 100;
+        to_send[c] = 1000;
+      end
+      repeat ($urandom_range(20, 60)) @(negedge clk);
+      first_answer = quiet_answers;
+      apply_reset($urandom_range(1, 4));
+      quiet_clear("engine kept through the reset");
+      tb_check(quiet_answers - first_answer > 3, $sformatf(
+               "%0d answers from before the reset", quiet_answers - first_answer - 3));
+      stray_traffic(50);
+    end
+  endtask
+
   initial begin
     #(longint'(WatchdogCycles) * 10);
     $display("TEST FAILED: watchdog after %0d cycles", WatchdogCycles);
@@ -304,6 +389,11 @@ module nhn_cry_if_tb;
     cycle = 0;
     in_reset = 1'b1;
     rst_n = 1'b0;
+    keep_engine = 1'b0;
+    stray_valid = 1'b0;
+    stray_rsp = '0;
+    quiet = 1'b0;
+    quiet_answers = 0;
     req_valid = '0;
     req = '0;
     max_wait = 0;
@@ -332,6 +422,7 @@ module nhn_cry_if_tb;
       end
       "single": test_single();
       "reset":  test_reset();
+      "stray":  test_stray();
       default:  tb_error($sformatf("unknown test %s", test_name));
     endcase
 
@@ -343,7 +434,7 @@ module nhn_cry_if_tb;
             failed_macs,
             max_wait
             ));
-    if (test_name != "reset") begin
+    if (test_name != "reset" && test_name != "stray") begin
       tb_check(accepted == answered && accepted > 0, "every accepted request answered");
       tb_check(failed_macs > 0 && failed_macs < checked_macs, "both MAC outcomes seen");
     end
