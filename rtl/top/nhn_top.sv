@@ -240,6 +240,7 @@ module nhn_top
   logic         [   NumMdEvents-1:0] md_evt;
   logic         [      MaxFlags-1:0] forward_flags;
   logic         [      MaxFlags-1:0] poison_flags;
+  logic         [      NumPorts-1:0] first_beat_poisoned_q;
   logic                              ar_taken;
   logic                              aw_taken;
   logic                              ar_metadata;
@@ -612,7 +613,22 @@ module nhn_top
   assign ar_metadata = m_axi_araddr_o >= md_base;
   assign aw_metadata = m_axi_awaddr_o >= md_base;
 
-  // Forwarding snoop responses and first beats of poisoned lines
+  // Note whether the first beat of each port's current line was poisoned
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      first_beat_poisoned_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (hdat_valid_o[p] && !hdat_o[p].beat) begin
+          first_beat_poisoned_q[p] <= hdat_o[p].poison;
+        end
+      end
+    end
+  end
+
+  // Forwarding snoop responses and poisoned lines. A line counts at its first
+  // poisoned beat. The two beats of a line are adjacent on a port, so a poisoned
+  // second beat counts only when its first beat was clean.
   always_comb begin
     forward_flags = '0;
     poison_flags  = '0;
@@ -620,7 +636,8 @@ module nhn_top
       forward_flags[c] = arsp_valid_i[c] && (arsp_i[c].op == ArspSnpResp) && arsp_i[c].fwd;
     end
     for (int p = 0; p < NumPorts; p++) begin
-      poison_flags[p] = hdat_valid_o[p] && hdat_o[p].poison && !hdat_o[p].beat;
+      poison_flags[p] = hdat_valid_o[p] && hdat_o[p].poison &&
+          (!hdat_o[p].beat || !first_beat_poisoned_q[p]);
     end
   end
 
@@ -664,5 +681,27 @@ module nhn_top
   // Invariants
   `NHN_ASSERT(no_credit_before_init, !init_done |-> req_credit_o == '0, clk_i, rst_n)
   `NHN_ASSERT(lost_entry_locks_all, lock_all |=> region_locked == '1, clk_i, rst_n)
+
+  // Beats of each port's lines alternate, which the POISON count relies on
+`ifndef SYNTHESIS
+  logic [NumPorts-1:0] second_beat_due_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      second_beat_due_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (hdat_valid_o[p]) begin
+          second_beat_due_q[p] <= !hdat_o[p].beat;
+        end
+      end
+    end
+  end
+`endif
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_beat_check
+    `NHN_ASSERT(beats_alternate, hdat_valid_o[p] |-> hdat_o[p].beat == second_beat_due_q[p], clk_i,
+                rst_n)
+  end
 
 endmodule
