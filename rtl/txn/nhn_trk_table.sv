@@ -118,7 +118,9 @@ module nhn_trk_table
 
   // Conditions that start the memory write and the Comp. A WriteUnique writes only
   // after every snoop has answered or timed out without loss, because a timeout with
-  // a silent core must drop its WriteData.
+  // a silent core must drop its WriteData. A partial one also waits for its memory
+  // read to complete, because the memory port hands over the beats of an error
+  // response before it retries the read, and the retry must not meet the write.
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
 
@@ -126,6 +128,7 @@ module nhn_trk_table
           (trk_q[t].victim && snp_i[t].data && snp_i[t].dat_dirty && trk_q[t].beat_in == 2'b11 && !trk_q[t].aborted) ||
           (is_read[t] && trk_q[t].copy && trk_q[t].beat_in == 2'b11) ||
           (is_unique_wr[t] && trk_q[t].wd_in == 2'b11 && (trk_q[t].full_mask || trk_q[t].base_in == 2'b11) &&
+           !trk_q[t].mrd_todo && !trk_q[t].mrd_busy &&
            (snp_i[t].settled || snp_i[t].tmo) && !trk_q[t].aborted && !trk_q[t].mrd_err) ||
           (is_writeback[t] && trk_q[t].wd_in == 2'b11 && !trk_q[t].wd_bad && !trk_q[t].wd_drop));
 
