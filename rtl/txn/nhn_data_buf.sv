@@ -154,13 +154,16 @@ module nhn_data_buf
 
   // Find, for every tracker, which SnpData beats it still takes from each core,
   // its requester port decoded, and what changes by the next cycle: a start, a
-  // retirement, a timeout and memory beats
+  // retirement, a timeout and memory beats. A beat that would be taken in the
+  // timeout cycle is closed out and dropped as late, because the timeout counts
+  // it only from the cycle after, and a forward would leave the requester a line
+  // that the timeout's repair takes out of the entry.
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
       run_next[t] = view_i[t].run && !free_i[t];
       for (int c = 0; c < NumCores; c++) begin
-        snp_open[t][c] = (run_next[t] && snp_i[t].accept[c] && !snp_i[t].tmo_fire) ?
-            ~snp_i[t].dat_rcvd : '0;
+        snp_open[t][c] = (run_next[t] && snp_i[t].accept[c] && !snp_i[t].tmo_fire &&
+                          !snp_i[t].tmo_next) ? ~snp_i[t].dat_rcvd : '0;
       end
       for (int q = 0; q < NumPorts; q++) begin
         req_port[t][q] = view_i[t].port == port_idx_t'(q);
@@ -643,6 +646,12 @@ module nhn_data_buf
   end
 
   `NHN_ASSERT(forward_accepted, (byp_win & ~accept) == '0, clk_i, rst_ni)
+
+  // No SnpData beat is taken in its tracker's timeout cycle, which counts it as missing
+  for (genvar t = 0; t < NumTrackers; t++) begin : g_tmo_check
+    `NHN_ASSERT(no_snp_beat_at_timeout, ev_o[t].snp_beat != '0 |-> !snp_i[t].tmo_fire, clk_i,
+                rst_ni)
+  end
   for (genvar b = 0; b < BeatsPerLine; b++) begin : g_copy_check
     `NHN_ASSERT_ONEHOT0(one_copy_per_bank, wr_copy[b], clk_i, rst_ni)
     `NHN_ASSERT(copy_bank_free, wr_copy[b] != '0 |-> !mw_q[b].valid && !wr_mem[b], clk_i, rst_ni)

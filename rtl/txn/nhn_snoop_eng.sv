@@ -108,6 +108,12 @@ module nhn_snoop_eng
   trk_mask_t                       tmo_q;
   trk_mask_t                       lost_q;
   tick_t                           now_q;
+  tick_t                           now_next;
+
+  // Timeouts due in the next cycle, compared a cycle ahead so that the data
+  // buffer's lookup takes them from a register
+  trk_mask_t                       due_q;
+  trk_mask_t                       due_next;
 
   // Cores that have neither responded nor sent data, and whether anything is lost
   core_mask_t   [ NumTrackers-1:0] silent;
@@ -419,8 +425,11 @@ module nhn_snoop_eng
 
   // Time out outstanding snoops. A snoop still waiting for its credit then is
   // never sent, and its core owes nothing.
+  assign now_next = now_q + tick_t'(1);
+
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
+      due_next[t] = due_q[t] && armed_q[t] && !tmo_q[t];
       outstanding[t] = (pend_q[t] != '0) || (fwd_seen_q[t] && rcvd_now[t] != 2'b11) ||
           (rcvd_now[t] == 2'b01) || (rcvd_now[t] == 2'b10);
       fire[t] = armed_q[t] && !tmo_q[t] && (now_q == deadline_q[t]) && outstanding[t];
@@ -449,10 +458,12 @@ module nhn_snoop_eng
       tmo_q      <= '0;
       lost_q     <= '0;
       now_q      <= '0;
+      due_q      <= '0;
     end else begin
-      now_q <= now_q + tick_t'(1);
+      now_q <= now_next;
 
       for (int t = 0; t < NumTrackers; t++) begin
+        due_q[t] <= (now_q + tick_t'(2)) == deadline_q[t];
         pend_q[t] <= pend_q[t] & ~rsp_hit[t];
         fwd_seen_q[t] <= fwd_seen_q[t] || (rsp_fwd[t] != '0);
         rcvd_q[t] <= rcvd_now[t];
@@ -504,6 +515,7 @@ module nhn_snoop_eng
           tmo_q[t]      <= 1'b0;
           lost_q[t]     <= 1'b0;
           deadline_q[t] <= now_q + snp_timeout_i;
+          due_q[t]      <= snp_timeout_i == tick_t'(2);
           armed_q[t]    <= snp_timeout_i != '0;
         end
       end
@@ -565,6 +577,7 @@ module nhn_snoop_eng
       view_o[t].nodata    = (pend_q[t] == '0) && !fwd_seen_q[t] && (rcvd_now[t] == '0);
       view_o[t].tmo       = tmo_q[t];
       view_o[t].tmo_fire  = fire[t];
+      view_o[t].tmo_next  = due_next[t];
       view_o[t].lost      = fire[t] ? lost[t] : lost_q[t];
       view_o[t].settled   = !tmo_q[t] && !outstanding[t];
       view_o[t].targets   = targets_q[t];
@@ -634,6 +647,11 @@ module nhn_snoop_eng
                 clk_i, rst_ni)
     `NHN_ASSERT_ONEHOT0(flush_one_stage, {flush_pend_q[c], flush_port_q[c], flush_out_q[c]}, clk_i,
                         rst_ni)
+  end
+
+  // The early compare matches the timeout's own
+  for (genvar t = 0; t < NumTrackers; t++) begin : g_due_check
+    `NHN_ASSERT(due_one_cycle_ahead, due_q[t] == (now_next == deadline_q[t]), clk_i, rst_ni)
   end
 
   `NHN_ASSERT(fills_differ, fill_q[0] != '0 && fill_q[1] != '0 |-> fill_idx_q[0] != fill_idx_q[1],

@@ -203,6 +203,7 @@ package nhn_txn_pkg;
     logic         nodata;
     logic         tmo;
     logic         tmo_fire;
+    logic         tmo_next;
     logic         lost;
     logic         settled;
     core_mask_t   targets;
