@@ -8,6 +8,8 @@ module nhn_txn_tb;
   localparam int unsigned IdleQuietCycles = 8;
   localparam int unsigned HeldDue = 32'hffff_ffff;
   localparam int unsigned LinkSnpCredits = 4;
+  // Data of a read answered with an AXI error
+  localparam line_data_t ErrLine = {(nhn_pkg::LineBytes) {8'hee}};
 
   // Clock and reset
   logic clk;
@@ -206,6 +208,9 @@ module nhn_txn_tb;
   // Memory model
   line_data_t  mem               [line_addr_t];
   bit          mem_rd_err        [line_addr_t];
+  int unsigned mem_rd_fails      [line_addr_t];
+  int unsigned rd_retry_lat;
+  int unsigned rd_retries;
   bit          mem_rd_wfail      [line_addr_t];
   bit          mem_wr_err        [line_addr_t];
   int unsigned mrd_count         [line_addr_t];
@@ -379,6 +384,12 @@ module nhn_txn_tb;
   int          rep_pending_trk   [          $];
   int unsigned rep_pending_due   [          $];
   int unsigned wake_ready_pct;
+
+  // Outcomes logged instead of matched while free_outcome is set
+  bit          free_outcome;
+  free_cd_t    free_cd           [          $];
+  err_report_t free_err          [          $];
+  exp_rep_t    free_rep          [          $];
 
   // ------------------------------------------------------------------------
   // Checks and utilities
@@ -1202,7 +1213,9 @@ module nhn_txn_tb;
           found = 1'b1;
         end
       end
-      if (!found) begin
+      if (!found && free_outcome) begin
+        free_err.push_back(err);
+      end else if (!found) begin
         fail($sformatf(
              "unexpected error report class %0d addr %h keyid %0d port %0d",
              err.cls,
@@ -1342,7 +1355,8 @@ module nhn_txn_tb;
           '{slot: mrd_req.slot, addr: a,
           due: (race_mode == 2) ? HeldDue : cycle + $urandom_range(rd_lat_max, rd_lat_min),
           next_beat: 0, err: mem_rd_err.exists(a) || mem_rd_wfail.exists(a),
-          wfail: mem_rd_wfail.exists(a), data: mem[a]});
+          wfail: mem_rd_wfail.exists(a), fails: mem_rd_fails.exists(a) ? mem_rd_fails[a] : 0,
+          retried: 1'b0, data: mem_rd_fails.exists(a) ? ErrLine : mem[a]});
     end
     // Race modes: one source of a WriteUnique merge lands the cycle after the other
     if (race_mode == 1 && mrd_beat_valid && mrd_beat_ready) begin
@@ -1366,7 +1380,29 @@ module nhn_txn_tb;
       end
     end
     if (mrd_beat_valid && mrd_beat_ready) begin
-      if (rd_jobs[rd_cur].next_beat == 1) begin
+      if (rd_jobs[rd_cur].retried) begin
+        foreach (wr_jobs[i]) begin
+          check(wr_jobs[i].addr != rd_jobs[rd_cur].addr, $sformatf(
+                "retried read of line %h overlaps a write to it", rd_jobs[rd_cur].addr));
+        end
+      end
+      if (rd_jobs[rd_cur].next_beat == 1 && rd_jobs[rd_cur].fails != 0 &&
+          !rd_jobs[rd_cur].retried) begin
+        // Retry a failed read once from the same address, as the memory port
+        // does after the second beat of an error response
+        line_addr_t a;
+        a = rd_jobs[rd_cur].addr;
+        foreach (wr_jobs[i]) begin
+          check(wr_jobs[i].addr != a, $sformatf(
+                "read of line %h retried while a write to it waits for its response", a));
+        end
+        rd_retries++;
+        rd_jobs[rd_cur].retried   = 1'b1;
+        rd_jobs[rd_cur].next_beat = 0;
+        rd_jobs[rd_cur].due       = cycle + rd_retry_lat;
+        rd_jobs[rd_cur].err       = rd_jobs[rd_cur].err || rd_jobs[rd_cur].fails > 1;
+        rd_jobs[rd_cur].data      = (rd_jobs[rd_cur].fails > 1) ? ErrLine : mem[a];
+      end else if (rd_jobs[rd_cur].next_beat == 1) begin
         rd_done_q.push_back('{slot: rd_jobs[rd_cur].slot, err: rd_jobs[rd_cur].err,
                             wfail: rd_jobs[rd_cur].wfail, mp_fail: 1'b0});
         rd_jobs.delete(rd_cur);
@@ -1417,7 +1453,7 @@ module nhn_txn_tb;
           exp_mark.delete(i);
         end
       end
-      if (!found && !mark_seq_pending)
+      if (!found && !mark_seq_pending && !free_outcome)
         fail($sformatf("unexpected poison mark of line %h", mark_addr));
       if (mark_seq_pending && mark_addr == seq_mark_addr) begin
         seq_mark_log.push_back(mark_addr);
@@ -1445,7 +1481,9 @@ module nhn_txn_tb;
           exp_rep.delete(i);
         end
       end
-      if (!found)
+      if (!found && free_outcome)
+        free_rep.push_back('{trk: repair_trk, addr: repair_addr, info: repair});
+      else if (!found)
         fail($sformatf(
              "unexpected repair for tracker %0d, line %h, %p", repair_trk, repair_addr, repair));
       rep_pending_trk.push_back(int'(repair_trk));
@@ -1517,7 +1555,12 @@ module nhn_txn_tb;
         trk: d.trk,
         txn_id: d.txn_id
     };
-    if (!exp_cd[p].exists(d.txn_id)) begin
+    if (free_outcome && !exp_cd[p].exists(d.txn_id)) begin
+      free_cd.push_back('{port: port_idx_t'(p), txn_id: d.txn_id, trk: d.trk,
+                        state: hdat_first[p].state, poison0: hdat_first[p].poison,
+                        poison1: d.poison, data: {d.data, hdat_first[p].data}});
+      send_ack(p, d.txn_id, d.trk);
+    end else if (!exp_cd[p].exists(d.txn_id)) begin
       fail($sformatf("unexpected CompData to port %0d txn %0d", p, d.txn_id));
     end else begin
       exp_cd_t e;
@@ -1624,6 +1667,9 @@ module nhn_txn_tb;
     rd_cur          = -1;
     wr_cur          = -1;
     buf_cap_job     = -1;
+    rd_retry_lat    = 10;
+    rd_retries      = 0;
+    free_outcome    = 1'b0;
     rd_lat_min      = 20;
     rd_lat_max      = 60;
     wr_lat_min      = 10;
@@ -1709,6 +1755,9 @@ module nhn_txn_tb;
     woken_q.delete();
     exp_err.delete();
     exp_rep.delete();
+    free_cd.delete();
+    free_err.delete();
+    free_rep.delete();
     for (int p = 0; p < NumPorts; p++) begin
       exp_cd[p].delete();
       exp_comp[p].delete();

@@ -67,7 +67,20 @@ package txn_tb_pkg;
     bit          err;
     bit          wfail;
     line_data_t  data;
+    int unsigned fails;
+    bit          retried;
   } rd_job_t;
+
+  // CompData line logged where a test accepts either of two outcomes
+  typedef struct {
+    port_idx_t    port;
+    txn_id_t      txn_id;
+    trk_idx_t     trk;
+    cache_state_e state;
+    bit           poison0;
+    bit           poison1;
+    line_data_t   data;
+  } free_cd_t;
 
   typedef struct {
     trk_idx_t    slot;

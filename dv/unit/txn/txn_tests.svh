@@ -911,6 +911,195 @@ task automatic test_mem_error();
   check(writes_of(LineD) == 0, "no write after a failed base read");
 endtask
 
+// Memory reads whose first AXI answer is an error: the retry's data is used,
+// and a second error fails the request
+task automatic test_mem_retry();
+  trk_alloc_t  x;
+  line_data_t  expected;
+  line_addr_t  a;
+  txn_id_t     txn;
+  int unsigned step;
+  string       when;
+  step = 0;
+
+  // Send the write data before the first answer, between it and the retry, and last
+  for (int timing = 0; timing < 3; timing++) begin
+    rd_lat_min   = (timing == 0) ? 40 : 4;
+    rd_lat_max   = rd_lat_min;
+    rd_retry_lat = (timing == 1) ? 40 : 4;
+    for (int p = 0; p < NumPorts; p++) wd_delay[p] = (timing == 2) ? 80 : 0;
+    when = (timing == 0) ? "first" : (timing == 1) ? "between the answers" : "last";
+    for (int fails = 1; fails <= 2; fails++) begin
+      for (int sharer = 0; sharer < 2; sharer++) begin
+        a               = line_addr_t'(32'h6000 + step * 32'h41);
+        txn             = txn_id_t'(8'h80 + step);
+        mem[a]          = random_line();
+        mem_rd_fails[a] = fails;
+        $display("Partial WriteUnique, %0d failed answers, %s, write data %s", fails,
+                 sharer != 0 ? "one sharer" : "no holder", when);
+        write_unique(trk_idx_t'(20 + step), a, 4, txn, 64'h00ff_00ff_00ff_00ff, -1, StateI,
+                     (sharer != 0) ? 4'b0001 : 4'b0000, expected);
+        if (fails > 1) begin
+          expect_comp(4, txn, StateI, 1'b1);
+          expect_err(ErrMemRead, a, key_of(4), 4);
+        end
+        drain();
+        if (fails > 1) begin
+          check(writes_of(a) == 0, "write after two failed answers");
+        end else begin
+          check(writes_of(a) == 1, "one write after a retried read");
+          check_mem(a, expected, "merge over the retried read");
+        end
+        step++;
+      end
+    end
+  end
+
+  // Reads from memory take the retry's data, or poison after two errors
+  rd_lat_min   = 4;
+  rd_lat_max   = 30;
+  rd_retry_lat = 20;
+  for (int p = 0; p < NumPorts; p++) wd_delay[p] = 0;
+  for (int fails = 1; fails <= 2; fails++) begin
+    $display("ReadShared and ReadOnce, %0d failed answers", fails);
+    a               = line_addr_t'(32'h6800 + fails);
+    txn             = txn_id_t'(8'hc0 + fails);
+    mem[a]          = random_line();
+    mem_rd_fails[a] = fails;
+    x               = mk_alloc(40, ReqReadShared, a, 2, txn, FlowRead);
+    x.mem_read      = 1'b1;
+    x.grant_state   = StateE;
+    if (fails > 1) begin
+      expect_cd(2, txn, StateI, 1'b1, '0);
+      expect_err(ErrMemRead, a, key_of(2), 2);
+      expect_removal(40, a, 2);
+    end else begin
+      expect_cd(2, txn, StateE, 1'b0, mem[a]);
+    end
+    push_alloc(x);
+
+    a               = line_addr_t'(32'h6900 + fails);
+    txn             = txn_id_t'(8'hd0 + fails);
+    mem[a]          = random_line();
+    mem_rd_fails[a] = fails;
+    x               = mk_alloc(41, ReqReadOnce, a, 5, txn, FlowReadOnce);
+    x.mem_read      = 1'b1;
+    expect_cd(5, txn, StateI, fails > 1, (fails > 1) ? '0 : mem[a]);
+    if (fails > 1) expect_err(ErrMemRead, a, key_of(5), 5);
+    push_alloc(x);
+    drain();
+  end
+  check(rd_retries == step + 4, $sformatf("%0d reads retried, expected %0d", rd_retries, step + 4));
+endtask
+
+// Forwarded lines whose SnpData reaches the unit around the snoop timeout. The
+// requester keeps the line only when the timeout counts its data, and otherwise
+// gets poison on at least the second beat and is taken out of the entry.
+task automatic test_fwd_tmo_edge();
+  trk_alloc_t  x;
+  line_data_t  d;
+  line_addr_t  a;
+  trk_idx_t    t;
+  txn_id_t     txn;
+  port_idx_t   port;
+  free_cd_t    got;
+  int unsigned kept;
+  int unsigned poisoned;
+  int unsigned marks;
+  string       what;
+  snp_timeout = 60;
+  kept        = 0;
+  poisoned    = 0;
+  for (int kind = 0; kind < 3; kind++) begin
+    what = (kind == 0) ? "ReadShared" : (kind == 1) ? "ReadUnique" : "ReadOnce";
+    $display("%s forwarded by an owner in M, answers swept across the timeout", what);
+    for (int delay = 44; delay <= 62; delay++) begin
+      a      = line_addr_t'(32'h7000 + kind * 32'h100 + delay);
+      t      = trk_idx_t'(kind * 20 + delay - 44);
+      txn    = txn_id_t'(kind * 32 + delay - 44);
+      port   = (kind == 0) ? 1 : (kind == 1) ? 2 : 4;
+      d      = random_line();
+      mem[a] = random_line();
+      set_line(0, a, StateM, d);
+      knob[0].delay = delay;
+      knob[0].data_first = 1'b0;
+      x = mk_alloc(
+          t,
+          (kind == 0) ? ReqReadShared : (kind == 1) ? ReqReadUnique : ReqReadOnce,
+          a,
+          port,
+          txn,
+          (kind == 2) ? FlowReadOnce : FlowRead
+      );
+      x.fwd = 1'b1;
+      x.owner = 0;
+      x.snp_targets = 4'b0001;
+      x.snp_op = (kind == 0) ? SnpShared : (kind == 1) ? SnpUnique : SnpOnce;
+      x.grant_state = (kind == 0) ? StateS : (kind == 1) ? StateE : StateI;
+      x.way = 4'd3;
+      x.holders_before = 4'b0001;
+      x.unique_before = 1'b1;
+      x.owner_before = 6'd3;
+      free_outcome = 1'b1;
+      marks = mark_log.size();
+      push_alloc(x);
+      drain();
+      free_outcome = 1'b0;
+      marks        = mark_log.size() - marks;
+
+      // Judge the CompData, the repair and the record together
+      check(free_cd.size() == 1, $sformatf(
+            "%s delay %0d: %0d CompData lines", what, delay, free_cd.size()));
+      if (free_cd.size() == 1) begin
+        got = free_cd[0];
+        if (!got.poison0 && !got.poison1) begin
+          kept++;
+          check(got.data == d, $sformatf("%s delay %0d: forwarded data differs", what, delay));
+          check(got.state == ((kind == 0) ? StateS : (kind == 1) ? StateM : StateI), $sformatf(
+                "%s delay %0d: state %0d", what, delay, got.state));
+          check(free_rep.size() == 0, $sformatf(
+                "%s delay %0d: line forwarded whole, yet the entry was repaired", what, delay));
+          check(free_err.size() == 0, $sformatf(
+                "%s delay %0d: line forwarded whole, yet a timeout was recorded", what, delay));
+          check(marks == 0, $sformatf(
+                "%s delay %0d: line forwarded whole, yet marked poisoned", what, delay));
+          if (kind == 0) check_mem(a, d, "dirty data of a whole forward written");
+        end else begin
+          poisoned++;
+          check(got.poison1, $sformatf(
+                "%s delay %0d: beat 1 sent with data after a poisoned beat 0", what, delay));
+          check(!got.poison0 || got.state == StateI, $sformatf(
+                "%s delay %0d: poisoned beat 0 with state %0d", what, delay, got.state));
+          check(free_rep.size() == 1 && free_err.size() == 1, $sformatf(
+                "%s delay %0d: poisoned line with %0d repairs and %0d records",
+                what,
+                delay,
+                free_rep.size(),
+                free_err.size()
+                ));
+          if (free_rep.size() == 1) begin
+            check(!free_rep[0].info.presence[port%NumCores] || !is_core_port(port), $sformatf(
+                  "%s delay %0d: repair keeps the poisoned requester", what, delay));
+          end
+          if (free_err.size() == 1) begin
+            check(free_err[0].cls == ErrSnpTimeout && free_err[0].addr == a, $sformatf(
+                  "%s delay %0d: record class %0d", what, delay, free_err[0].cls));
+          end
+          check(writes_of(a) == 0, $sformatf(
+                "%s delay %0d: line of a lost forward written", what, delay));
+        end
+      end
+      free_cd.delete();
+      free_err.delete();
+      free_rep.delete();
+    end
+  end
+  knob[0].delay      = 3;
+  knob[0].data_first = 1'b1;
+  $display("%0d lines forwarded whole, %0d poisoned", kept, poisoned);
+  check(kept != 0 && poisoned != 0, "the sweep did not reach both outcomes");
+endtask
+
 function automatic exp_rep_t removal(trk_idx_t t, line_addr_t addr, port_idx_t port);
   exp_rep_t r;
   r             = '0;
@@ -2780,6 +2969,8 @@ task automatic run_test(string name);
     "fenced":            test_fenced();
     "fence_decision":    test_fence_decision();
     "mem_error":         test_mem_error();
+    "mem_retry":         test_mem_retry();
+    "fwd_tmo_edge":      test_fwd_tmo_edge();
     "poison_cleanup":    test_poison_cleanup();
     "port_contention":   test_port_contention();
     "random":            test_random();
