@@ -108,12 +108,12 @@ module nhn_snoop_eng
   trk_mask_t                       tmo_q;
   trk_mask_t                       lost_q;
   tick_t                           now_q;
-  tick_t                           now_next;
 
-  // Timeouts due in the next cycle, compared a cycle ahead so that the data
-  // buffer's lookup takes them from a register
-  trk_mask_t                       due_q;
+  // Timeouts due in the next cycle. The deadline holds the cycle before the
+  // timeout, and the compare is registered as the timeout cycle, so that the data
+  // buffer's lookup and the timeout both start from registers.
   trk_mask_t                       due_next;
+  trk_mask_t                       tmo_due_q;
 
   // Cores that have neither responded nor sent data, and whether anything is lost
   core_mask_t   [ NumTrackers-1:0] silent;
@@ -425,14 +425,12 @@ module nhn_snoop_eng
 
   // Time out outstanding snoops. A snoop still waiting for its credit then is
   // never sent, and its core owes nothing.
-  assign now_next = now_q + tick_t'(1);
-
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
-      due_next[t] = due_q[t] && armed_q[t] && !tmo_q[t];
+      due_next[t] = armed_q[t] && !tmo_q[t] && (now_q == deadline_q[t]);
       outstanding[t] = (pend_q[t] != '0) || (fwd_seen_q[t] && rcvd_now[t] != 2'b11) ||
           (rcvd_now[t] == 2'b01) || (rcvd_now[t] == 2'b10);
-      fire[t] = armed_q[t] && !tmo_q[t] && (now_q == deadline_q[t]) && outstanding[t];
+      fire[t] = armed_q[t] && !tmo_q[t] && tmo_due_q[t] && outstanding[t];
       cancel[t] = fire[t] ? unsent_now[t] & ~issued[t] : '0;
     end
   end
@@ -458,12 +456,12 @@ module nhn_snoop_eng
       tmo_q      <= '0;
       lost_q     <= '0;
       now_q      <= '0;
-      due_q      <= '0;
+      tmo_due_q  <= '0;
     end else begin
-      now_q <= now_next;
+      now_q <= now_q + tick_t'(1);
 
       for (int t = 0; t < NumTrackers; t++) begin
-        due_q[t] <= (now_q + tick_t'(2)) == deadline_q[t];
+        tmo_due_q[t] <= now_q == deadline_q[t];
         pend_q[t] <= pend_q[t] & ~rsp_hit[t];
         fwd_seen_q[t] <= fwd_seen_q[t] || (rsp_fwd[t] != '0);
         rcvd_q[t] <= rcvd_now[t];
@@ -514,8 +512,8 @@ module nhn_snoop_eng
           dirty_q[t]    <= 1'b0;
           tmo_q[t]      <= 1'b0;
           lost_q[t]     <= 1'b0;
-          deadline_q[t] <= now_q + snp_timeout_i;
-          due_q[t]      <= snp_timeout_i == tick_t'(2);
+          deadline_q[t] <= now_q + snp_timeout_i - tick_t'(1);
+          tmo_due_q[t]  <= snp_timeout_i == tick_t'(1);
           armed_q[t]    <= snp_timeout_i != '0;
         end
       end
@@ -649,10 +647,29 @@ module nhn_snoop_eng
                         rst_ni)
   end
 
-  // The early compare matches the timeout's own
-  for (genvar t = 0; t < NumTrackers; t++) begin : g_due_check
-    `NHN_ASSERT(due_one_cycle_ahead, due_q[t] == (now_next == deadline_q[t]), clk_i, rst_ni)
+  // The timeout fires exactly SNP_TIMEOUT cycles after its start
+`ifndef SYNTHESIS
+  tick_t [NumTrackers-1:0] timeout_at_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timeout_at_q <= '0;
+    end else begin
+      if (alloc_valid_i) begin
+        timeout_at_q[alloc_i.trk] <= now_q + snp_timeout_i;
+      end
+      if (alloc_victim) begin
+        timeout_at_q[alloc_i.victim.trk] <= now_q + snp_timeout_i;
+      end
+    end
   end
+
+  for (genvar t = 0; t < NumTrackers; t++) begin : g_deadline_check
+    `NHN_ASSERT(timeout_on_time,
+                armed_q[t] && !tmo_q[t] |-> tmo_due_q[t] == (now_q == timeout_at_q[t]), clk_i,
+                rst_ni)
+  end
+`endif
 
   `NHN_ASSERT(fills_differ, fill_q[0] != '0 && fill_q[1] != '0 |-> fill_idx_q[0] != fill_idx_q[1],
               clk_i, rst_ni)
