@@ -407,9 +407,10 @@ Further rules:
 
 - A WriteUnique merges the bytes of its mask over the current line, which is
   the dirty data from a SnpCleanInvalid if the holder had it dirty, otherwise
-  the memory line. A full mask needs no memory read. The Comp is sent only
-  after the AXI write response, so a later read of the line returns the new
-  data.
+  the memory line. After a single AXI error on that memory read the merge
+  takes the retried read's data. A full mask needs no memory read. The Comp
+  is sent only after the AXI write response, so a later read of the line
+  returns the new data.
 - A WriteBack's WriteData with ``valid`` low is dropped and nothing is
   written, and the line is marked poisoned in the cases that Snoop
   timeouts gives.
@@ -650,7 +651,8 @@ Rules for memory protection.
      - ownership (6)
      - none
    * - AXI SLVERR or DECERR on a data read, twice
-     - poisoned CompData
+     - poisoned CompData, or Comp with ``err`` and nothing written for the
+       memory read of a partial WriteUnique
      - memory read (7)
      - none
    * - AXI SLVERR or DECERR on a metadata read, twice
@@ -752,9 +754,10 @@ When the timer expires, the outcome depends on what is missing:
    * - a core has not answered, or a SnpResp with ``fwd`` arrived without
        its SnpData
      - a record, a repair of the entry and poison for the line. A read
-       that has not yet got its data gets poisoned CompData. A CleanUnique
-       gets Comp with ``err``. A WriteUnique drops its WriteData, writes
-       nothing and gets Comp with ``err``
+       gets poisoned CompData for every beat not yet sent, so a forwarded
+       read can get beat 0 with data and beat 1 poisoned, and no read keeps
+       the line. A CleanUnique gets Comp with ``err``. A WriteUnique drops
+       its WriteData, writes nothing and gets Comp with ``err``
 
 The repair lists every core that has not answered as it was listed before
 the snoop and every other core as the decision wrote it, and it removes the
@@ -868,7 +871,11 @@ answered, and it owes nothing.
 The timeout sees the answers of earlier cycles only. A SnpResp counts from
 the cycle after it arrives, so one that arrives in the timeout cycle counts
 as missing. A SnpData beat counts at the earliest from the second cycle
-after it arrives, because it first waits in the data input register.
+after it arrives, because it first waits in the data input register. A beat
+still in that register in the timeout cycle, which includes every beat that
+arrives in the cycle before the timeout or later, is late: it is neither
+forwarded nor stored. So every beat that the requester gets as data has
+been counted by the timeout.
 
 Poisoned lines
 ~~~~~~~~~~~~~~

@@ -424,7 +424,9 @@ Weaknesses
      - A steady flood of them keeps the region busy and can delay its
        initialization
    * - A snoop timeout between the two beats of a forwarded line
-     - Beat 0 carries data and beat 1 goes out poisoned with state I
+     - Beat 0 carries data and beat 1 goes out poisoned with state I, so the
+       requester drops the line, and the repair takes a caching requester
+       out of the entry
    * - The purge visits a set again for every transaction on a line of the
        region in that set
      - Requests of an initializing region that keep arriving on one set can
@@ -481,9 +483,11 @@ Weaknesses
        memory read after a snoop answer without data. Every SnpResp with
        ``dirty`` set, late or not, holds them for the cycle after it
        arrives, before it is matched. This costs performance only
-   * - An answer in the very cycle of its snoop timeout
-     - It is taken, but its core is counted as silent, listed as before and
-       the line poisoned. This fails safe
+   * - A SnpResp in the very cycle of its snoop timeout, or SnpData that
+       leaves the data input register only then
+     - The SnpResp is taken, but its core is counted as silent, listed as
+       before and the line poisoned. The SnpData is dropped as late, and a
+       read gets poison for it. Both fail safe
    * - A WriteUnique that snoops writes memory only once its snoops have
        settled
      - It no longer writes in parallel with the snoops, so that a timeout
