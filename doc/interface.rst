@@ -743,8 +743,8 @@ against it. A core that never returns a snoop credit is therefore timed out
 like a core that never answers, and a snoop still waiting for its credit at
 the timeout is never sent. The snoops are queued in the cycle in which the
 request's decision is made, and the timeout fires SNP_TIMEOUT cycles later.
-The timer stops once every snooped core's SnpResp and every announced
-SnpData have arrived. A core whose snoop was never sent has not answered,
+The timer stops once it counts every snooped core's SnpResp and every
+announced SnpData as arrived. A core whose snoop was never sent has not answered,
 and it owes no answer.
 
 A snooped core has answered once its SnpResp or its SnpData has arrived.
