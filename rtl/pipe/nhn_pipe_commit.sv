@@ -62,6 +62,7 @@ module nhn_pipe_commit
     output sf_entry_t                         table_entry_o,
     output logic                              table_clear_o,
     output logic                              table_take_o,
+    output logic                              table_drop_o,
     input  logic                              table_full_i,
     // Ends of maintenance operations
     output logic                              repair_done_o,
@@ -465,6 +466,10 @@ module nhn_pipe_commit
   assign table_clear_o = d_purge;
   assign table_take_o = d_take_victim && d_purge && d_dec_q.table_victim;
 
+  // Drop the table line that a repair moved into its way. A repair is always placed, so the
+  // drop is taken from registers.
+  assign table_drop_o = d_q.valid && d_dec_q.table_drop;
+
   // Fence the silent cores of a victim repair in an initializing region, found in C, and the
   // cores of a repaired line that finds the table full. A repair is always placed, so both are
   // taken from registers without the placement.
@@ -661,12 +666,15 @@ module nhn_pipe_commit
   // Table of poisoned lines
   `NHN_ASSERT(one_table_write, victim_mark |-> !(d_place && d_dec_q.table_wr), clk_i, rst_ni)
   `NHN_ASSERT(table_or_filter, d_q.valid && d_dec_q.table_wr |-> !d_dec_q.wr_valid, clk_i, rst_ni)
+  `NHN_ASSERT(drop_on_repair,
+              table_drop_o |-> d_q.op.src == OpRepair && d_apply && !table_wr && !d_take_rsv_o,
+              clk_i, rst_ni)
 
   // Outputs
   `NHN_ASSERT_KNOWN(control_known, {d_take_rsv_o, rcv_start_o, alloc_valid_o, sf_wr_en_o,
                                     repair_done_o, mark_done_o, purge_done_o, purge_more_o,
-                                    table_wr_o, table_take_o, err_valid_o, set_err_valid_o,
-                                    fence_req_o}, clk_i, rst_ni)
+                                    table_wr_o, table_take_o, table_drop_o, err_valid_o,
+                                    set_err_valid_o, fence_req_o}, clk_i, rst_ni)
   `NHN_ASSERT(own_error_class,
               err_valid_o |-> err_o.cls != ErrCorrectable && err_o.cls != ErrSfUncorrectable,
               clk_i, rst_ni)

@@ -35,6 +35,12 @@ module nhn_pipe_decide
     input  logic         purge_take_i,
     input  sf_way_t      purge_way_i,
     input  logic         purge_more_i,
+    // Table line of the line that a repair of a filter way takes over, of which only the cores,
+    // the Unique flag and the owner are used
+    input  logic         take_table_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sf_entry_t    table_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output decision_t    decision_o
 );
 
@@ -62,6 +68,8 @@ module nhn_pipe_decide
   sf_entry_t  dropped_entry;
   sf_entry_t  repair_entry;
   core_mask_t repair_cores;
+  core_mask_t table_only;
+  sf_entry_t  taken_entry;
   sf_entry_t  marked_entry;
   sf_entry_t  cleaned_entry;
 
@@ -158,9 +166,21 @@ module nhn_pipe_decide
     repair_entry.poison    = 1'b1;
     repair_entry.tag       = line_tag(addr_i);
 
+    // Add the cores of a table line that the repair takes over, which stays Unique only if
+    // one side lists nothing
+    table_only             = table_i.presence & ~repair_cores;
+    taken_entry            = repair_entry;
+    taken_entry.presence   = repair_cores | table_i.presence;
+    if (table_only != '0) begin
+      taken_entry.is_unique = (repair_cores == '0) && table_i.is_unique;
+      if (repair_cores == '0) begin
+        taken_entry.owner = table_i.owner;
+      end
+    end
+
     // Poison the line where it is, or enter it without holders
-    marked_entry           = entry_i;
-    marked_entry.poison    = 1'b1;
+    marked_entry        = entry_i;
+    marked_entry.poison = 1'b1;
     if (!hit_i) begin
       marked_entry        = '0;
       marked_entry.valid  = 1'b1;
@@ -398,7 +418,7 @@ module nhn_pipe_decide
         end else if (!repair_i.remove) begin
           d.wr_valid = 1'b1;
           d.wr_way   = repair_i.way;
-          d.wr_entry = repair_entry;
+          d.wr_entry = take_table_i ? taken_entry : repair_entry;
         end else if (hit_i) begin
           d.wr_valid = 1'b1;
           d.wr_way   = hit_way_i;

@@ -113,6 +113,7 @@ package nhn_pipe_pkg;
     logic         table_new;
     poison_idx_t  table_slot;
     logic         table_victim;
+    logic         table_drop;
     logic         report;
     err_class_e   report_cls;
     logic         lock_refused;

@@ -34,6 +34,8 @@ module nhn_pipe_poison
     input  region_t                       clear_region_i,
     input  logic                          take_i,
     input  poison_idx_t                   take_slot_i,
+    // Line moved into the filter way that a repair writes, at the slot of the write
+    input  logic                          drop_i,
     // Every line in use, and the lockdown of a line that finds the table full
     output logic                          full_o,
     output logic         [NumRegions-1:0] region_lock_o
@@ -137,7 +139,8 @@ module nhn_pipe_poison
       cleared[e] = valid_q[e] &&
           ((clear_i && !held_cores[e] && (line_set(line_q[e].addr) == clear_set_i) &&
             (line_region(line_q[e].addr) == clear_region_i)) ||
-           (take_i && (take_slot_i == poison_idx_t'(e))));
+           (take_i && (take_slot_i == poison_idx_t'(e))) ||
+           (drop_i && (wr_slot_i == poison_idx_t'(e))));
     end
   end
 
@@ -220,6 +223,9 @@ module nhn_pipe_poison
   `NHN_ASSERT(no_write_while_clear, clear_i || take_i |-> !wr_en_i, clk_i, rst_ni)
   `NHN_ASSERT(take_listed_line, take_i |-> valid_q[take_slot_i] && held_cores[take_slot_i], clk_i,
               rst_ni)
+  `NHN_ASSERT(drop_valid_line,
+              drop_i |-> !wr_en_i && valid_q[wr_slot_i] && line_q[wr_slot_i].addr == wr_addr_i,
+              clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(control_known, {hit_o, region_lock_o}, clk_i, rst_ni)
 
 endmodule

@@ -75,6 +75,7 @@ module nhn_pipe_select
   logic                         line_hit;
   sf_entry_t                    line_entry;
   logic                         marks;
+  logic                         take_table;
   decision_t                    dec;
 
   // Find the line's way
@@ -94,6 +95,11 @@ module nhn_pipe_select
   end
 
   assign hit = hit_ways != '0;
+
+  // Take over the table line of a line whose repair writes its tracker's way. A late dirty
+  // answer can enter the line in the table while the tracker's decision has emptied the way.
+  assign take_table = (c_i.op.src == OpRepair) && (c_i.kind == RepairEntry) &&
+      !c_i.op.repair.remove && table_hit_i;
 
   // Take the fenced cores out of every way and the table line ahead of the way select, so that
   // the mask adds no level after the tag compare. A Unique entry that loses its holder may hold
@@ -176,6 +182,8 @@ module nhn_pipe_select
       .purge_take_i (purge_take),
       .purge_way_i  (purge_way),
       .purge_more_i (purge_more),
+      .take_table_i (take_table),
+      .table_i      (kept_table),
       .decision_o   (dec)
   );
 
@@ -187,6 +195,7 @@ module nhn_pipe_select
     dec_o = dec;
     dec_o.table_slot = table_slot_i;
     dec_o.table_victim = 1'b0;
+    dec_o.table_drop = take_table;
     dec_o.line_way_valid = lookup && hit;
     dec_o.line_way = hit_way;
     // Visit the set again after taking a victim, and while a tracker works on a line of the
@@ -257,7 +266,8 @@ module nhn_pipe_select
     end
   end
 
-  // One way per line
+  // One way per line, and never both a way and a table line
   `NHN_ASSERT_ONEHOT0(one_filter_hit, c_i.valid && lookup ? hit_ways : '0, clk_i, rst_ni)
+  `NHN_ASSERT(way_or_table, c_i.valid && lookup && hit |-> !table_hit_i, clk_i, rst_ni)
 
 endmodule

@@ -155,6 +155,7 @@ module nhn_req_pipe
   sf_entry_t                           table_wr_entry;
   logic                                table_clear;
   logic                                table_take;
+  logic                                table_drop;
   logic                                e_scan_hit;
   logic                                e_scan_more;
   poison_idx_t                         e_scan_slot;
@@ -356,6 +357,7 @@ module nhn_req_pipe
       .clear_region_i(d_q.region),
       .take_i        (table_take),
       .take_slot_i   (table_wr_slot),
+      .drop_i        (table_drop),
       .full_o        (table_full),
       .region_lock_o (poison_lock_o)
   );
@@ -437,6 +439,7 @@ module nhn_req_pipe
       .table_entry_o    (table_wr_entry),
       .table_clear_o    (table_clear),
       .table_take_o     (table_take),
+      .table_drop_o     (table_drop),
       .table_full_i     (table_full),
       .repair_done_o    (repair_done_o),
       .repair_done_trk_o(repair_done_trk_o),
