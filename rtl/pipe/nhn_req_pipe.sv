@@ -96,7 +96,8 @@ module nhn_req_pipe
     output logic            [       SfWayW:0] ce_extra_o,
     output logic                              lock_refused_o,
     output logic            [ NumRegions-1:0] poison_lock_o,
-    output logic                              idle_o
+    output logic                              idle_o,
+    output logic                              empty_o
 );
 
   // Stage R and the operations further on
@@ -110,6 +111,7 @@ module nhn_req_pipe
 
   // Stage A
   logic            [NumHeldStages-1:0] held_valid;
+  logic            [NumHeldStages-1:0] held_scrub;
   sf_set_t         [NumHeldStages-1:0] held_set;
   sf_bank_t                            r_bank;
   sf_bank_t                            d_bank;
@@ -453,7 +455,16 @@ module nhn_req_pipe
       .ce_extra_o       (ce_extra_o)
   );
 
-  assign idle_o = !(r_q.valid || e_q.valid || c_q.valid || d_q.valid);
+  // Report idle while only scrubs are in R to D, unless a scrub starts the recovery. A purge
+  // counts, as part of its region initialization.
+  assign held_scrub = {
+    (r_q.op.src == OpScrub) && !r_q.purge,
+    (e_q.op.src == OpScrub) && !e_q.purge,
+    (c_q.op.src == OpScrub) && !c_q.purge,
+    (d_q.op.src == OpScrub) && !d_q.purge
+  };
+  assign idle_o = ((held_valid & ~held_scrub) == '0) && !rcv_start_o;
+  assign empty_o = held_valid == '0;
 
   // One operation per set in R to D
   for (genvar a = 0; a < NumHeldStages; a++) begin : g_interlock
@@ -462,6 +473,8 @@ module nhn_req_pipe
                   clk_i, rst_ni)
     end
   end
+
+  `NHN_ASSERT(idle_when_empty, empty_o |-> idle_o, clk_i, rst_ni)
 
   // Filter access
   `NHN_ASSERT(no_bank_conflict, sf_rd_en_o && sf_wr_en_o |-> set_bank(sf_rd_set_o) != set_bank(
@@ -493,11 +506,11 @@ module nhn_req_pipe
               rst_ni)
 
   // Outputs
-  `NHN_ASSERT_KNOWN(control_known, {
-                    port_req_ready_o, a_take_o, d_take_rsv_o, wake_ready_o, repair_ready_o,
-                    repair_done_o, mark_ready_o, mark_done_o, rcv_start_o, alloc_valid_o,
-                    sf_rd_en_o, sf_wr_en_o, scrub_ack_o, purge_ack_o, purge_done_o, purge_more_o,
-                    alloc_o.victim.valid, err_valid_o, set_err_valid_o, idle_o}, clk_i, rst_ni)
+  `NHN_ASSERT_KNOWN(control_known, {port_req_ready_o, a_take_o, d_take_rsv_o, wake_ready_o,
+                                    repair_ready_o, repair_done_o, mark_ready_o, mark_done_o,
+                                    rcv_start_o, alloc_valid_o, sf_rd_en_o, sf_wr_en_o, scrub_ack_o,
+                                    purge_ack_o, purge_done_o, purge_more_o, alloc_o.victim.valid,
+                                    err_valid_o, set_err_valid_o, idle_o, empty_o}, clk_i, rst_ni)
   `NHN_ASSERT(alloc_known, alloc_valid_o || alloc_o.victim.valid |-> !$isunknown(alloc_o), clk_i,
               rst_ni)
   `NHN_ASSERT(write_known, sf_wr_en_o |-> !$isunknown({sf_wr_set_o, sf_wr_entries_o}), clk_i,

@@ -165,6 +165,8 @@ module nhn_coh_sub
   logic                                           mark_done;
   logic                                           rcv_start;
   logic                                           rcv_active;
+  logic                                           pipe_idle;
+  logic                                           pipe_empty;
   logic                                           drain_busy;
   core_mask_t                                     flush_snp_req;
   core_mask_t                                     flush_snp_sent;
@@ -373,8 +375,13 @@ module nhn_coh_sub
       .ce_extra_o        (correctable_extra_o),
       .lock_refused_o    (lock_refused_o),
       .poison_lock_o     (poison_lock_o),
-      .idle_o            (pipe_idle_o)
+      .idle_o            (pipe_idle),
+      .empty_o           (pipe_empty)
   );
+
+  // Count the recovery sequence as work in flight for STATUS.IDLE, because its snoops and
+  // filter clear are not seen by the units' own idle flags
+  assign pipe_idle_o = pipe_idle && !rcv_active;
 
   // Snoop filter
   nhn_sf u_sf (
@@ -498,7 +505,7 @@ module nhn_coh_sub
       .rcv_active_o    (rcv_active),
       .rcv_event_o     (rcv_event_o),
       .drain_busy_i    (drain_busy),
-      .pipe_idle_i     (pipe_idle_o),
+      .pipe_idle_i     (pipe_empty),
       .flush_snp_req_o (flush_snp_req),
       .flush_snp_sent_i(flush_snp_sent),
       .flush_done_i    (flush_done),
