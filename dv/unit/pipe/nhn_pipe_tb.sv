@@ -107,6 +107,7 @@ module nhn_pipe_tb;
   err_report_t                                       set_err;
   int unsigned                                       pair_cycles;
   logic                                              idle;
+  logic                                              empty;
   logic                                              lock_refused;
   logic                         [    NumRegions-1:0] poison_lock;
   longint                                            lock_refusals;
@@ -189,7 +190,8 @@ module nhn_pipe_tb;
       .ce_extra_o        (ce_extra),
       .lock_refused_o    (lock_refused),
       .poison_lock_o     (poison_lock),
-      .idle_o            (idle)
+      .idle_o            (idle),
+      .empty_o           (empty)
   );
 
   nhn_sf u_sf (
@@ -359,6 +361,7 @@ module nhn_pipe_tb;
   int unsigned                             overflow_fences;
   int unsigned                             late_fences;
   int unsigned                             table_repairs;
+  int unsigned                             table_takeovers;
   longint                                  cam_left_at        [  line_addr_t];
   int unsigned                             purge_no_reserve;
   int unsigned                             purge_busy_seen;
@@ -908,13 +911,28 @@ module nhn_pipe_tb;
         end
         removals_done++;
       end else begin
-        entry                        = '0;
-        entry.valid                  = 1'b1;
-        entry.presence               = op.repair.presence & ~seen;
-        entry.is_unique              = op.repair.is_unique && entry.presence != '0;
-        entry.owner                  = op.repair.owner;
-        entry.poison                 = 1'b1;
-        entry.tag                    = line_tag(op.req.addr);
+        entry           = '0;
+        entry.valid     = 1'b1;
+        entry.presence  = op.repair.presence & ~seen;
+        entry.is_unique = op.repair.is_unique && entry.presence != '0;
+        entry.owner     = op.repair.owner;
+        entry.poison    = 1'b1;
+        entry.tag       = line_tag(op.req.addr);
+        // Take over a table line entered since the tracker's decision, so that the line is
+        // never in a way and in the table at once
+        if (poison_table.exists(op.req.addr)) begin
+          sf_entry_t  table_line;
+          core_mask_t table_only;
+          table_line = without_fenced(poison_table[op.req.addr], seen);
+          table_only = table_line.presence & ~entry.presence;
+          if (table_only != '0) begin
+            entry.is_unique = entry.presence == '0 && table_line.is_unique;
+            if (entry.presence == '0) entry.owner = table_line.owner;
+          end
+          entry.presence = entry.presence | table_line.presence;
+          poison_table.delete(op.req.addr);
+          table_takeovers++;
+        end
         model[op.set][op.repair.way] = written_without(entry, now);
         changed                      = 1'b1;
       end
@@ -1779,11 +1797,28 @@ module nhn_pipe_tb;
     if (err_valid && set_err_valid) pair_cycles++;
   endtask
 
+  // The pipeline is empty with no operation in R to D, and idle when only scrubs are there and
+  // none of them starts the recovery
+  task automatic check_idle();
+    bit busy;
+    busy = rcv_start;
+    foreach (flight[i]) if (flight[i].src != OpScrub || flight[i].purge) busy = 1'b1;
+    if (empty != (flight.size() == 0)) begin
+      fail($sformatf("empty %0b with %0d operations in R to D", empty, flight.size()));
+    end
+    if (idle != !busy) begin
+      fail($sformatf(
+           "idle %0b with %0d operations in R to D, recovery start %0b",
+           idle,
+           flight.size(),
+           rcv_start
+           ));
+    end
+  endtask
+
   always @(posedge clk) begin
     if (started) begin
-      if (idle != (flight.size() == 0)) begin
-        fail($sformatf("idle %0b with %0d operations in R to D", idle, flight.size()));
-      end
+      check_idle();
       if (lock_refused) lock_pulses++;
       take_snapshot();
       check_report();
@@ -2012,6 +2047,7 @@ module nhn_pipe_tb;
     purge_tracked_seen = 0;
     fenced_flushes = 0;
     table_repairs = 0;
+    table_takeovers = 0;
     poison_table.delete();
     poison_lock_due = '0;
     purge_shown     = 1'b0;
@@ -4432,6 +4468,144 @@ module nhn_pipe_tb;
   endtask
 
   // --------------------------------------------------------------------------
+  // Repair of a way whose line entered the table meanwhile
+
+  // Tell whether the pipeline's own table holds a line
+  function automatic bit dut_table_holds(line_addr_t line);
+    for (int e = 0; e < nhn_pipe_pkg::PoisonEntries; e++) begin
+      if (u_dut.u_poison.valid_q[e] && u_dut.u_poison.line_q[e].addr == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic test_repair_table();
+    for (int i = 0; i < 4; i++) begin
+      line_addr_t      line;
+      sf_set_t         set;
+      sf_set_entries_t entries;
+      repair_info_t    info;
+      int              t;
+      longint          at;
+      flow_e           flow;
+      bit              way_valid;
+
+      // Core 0 holds the line Unique in way 5
+      set        = sf_set_t'(520 + i);
+      line       = line_of(32'h5200 + i, set);
+      entries    = '0;
+      entries[2] = table_entry(line_of(32'h5300 + i, set), 1'b0, 4'b0110, 1'b0, 2);
+      entries[5] = table_entry(line, 1'b1, 4'b0001, 1'b0, 2);
+      preload_set(set, entries);
+
+      // A full-mask WriteUnique of the DMA port empties the way and keeps it
+      $display("[%0d] repair table: case %0d, WriteUnique of line %h", cycle, i, line);
+      life_min = 5000;
+      life_max = 5000;
+      send(NumCores, ReqWriteUnique, line, 2);
+      await_pick(NumCores, t, at);
+      wait_quiet();
+      trk_retire_at[t] = -1;
+      if (!trk_way_valid[t] || trk_way[t] != sf_way_t'(5)) fail("the WriteUnique holds no way 5");
+      if (find_way(line) >= 0) fail("the WriteUnique left the line's entry");
+
+      // A late dirty answer marks the line, which finds no entry and enters the table
+      mark_q.push_back(line);
+      wait_quiet();
+      if (!poison_table.exists(line) || !dut_table_holds(line))
+        fail("the mark did not enter the table");
+
+      // The WriteUnique times out and repairs its way, listing core 0 or no core
+      info           = '0;
+      info.way       = trk_way[t];
+      info.presence  = (i % 2 == 0) ? 4'b0001 : 4'b0000;
+      info.is_unique = i % 2 == 0;
+      info.owner     = keyid_t'(2);
+      repair_q.push_back('{t, info, 1'b0});
+      trk_repairing[t] = 1'b1;
+      wait_quiet();
+      life_min = 2;
+      life_max = 12;
+      drain();
+      if (dut_table_holds(line)) fail($sformatf("line %h is in way 5 and in the table", line));
+      if (find_way(line) != 5 || !model[set][5].poison) fail("the repair left no poisoned way");
+
+      // A read that takes memory's data is poisoned until a full-mask WriteUnique
+      request_flow(NumCores + 1, ReqReadOnce, line, flow, way_valid);
+      if (i % 2 == 1 && flow != FlowPoisonData) begin
+        fail($sformatf("ReadOnce of the repaired line got flow %0d", flow));
+      end
+      send(NumCores, ReqWriteUnique, line, 2);
+      drain();
+      request_flow(NumCores + 1, ReqReadOnce, line, flow, way_valid);
+      if (flow != FlowReadOnce) begin
+        fail($sformatf("ReadOnce after a full-mask WriteUnique got flow %0d", flow));
+      end
+      if (dut_table_holds(line) || poison_table.exists(line)) fail("the line stayed in the table");
+    end
+    expect_equal("table lines taken over by repairs", table_takeovers, 4);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Idle while only the scrubber runs
+
+  task automatic test_scrub_idle();
+    int unsigned scrubs;
+    int unsigned low;
+    int unsigned full;
+    sf_set_t     next;
+    line_addr_t  line;
+    region_t     region;
+
+    // Scrub a set every cycle with nothing else to do
+    scrub_interval = ScrubIntervalW'(1);
+    scrubs = 0;
+    low    = 0;
+    full   = 0;
+    for (int c = 0; c < 2000; c++) begin
+      tick();
+      if (scrub_ack) scrubs++;
+      if (!idle) low++;
+      if (!empty) full++;
+    end
+    $display("[%0d] scrub idle: %0d scrubs, %0d cycles with a stage full, %0d not idle", cycle,
+             scrubs, full, low);
+    if (scrubs < 500 || full == 0) fail("the scrubber did not keep the pipeline busy");
+    expect_equal("cycles not idle while only scrubs run", low, 0);
+
+    // A request and a purge count while they are in the pipeline among the scrubs
+    line = line_of(32'h5400, sf_set_t'(540));
+    send(0, ReqReadShared, line, 3);
+    low = 0;
+    for (int c = 0; c < 40; c++) begin
+      tick();
+      if (!idle) low++;
+    end
+    if (low == 0) fail("a request in the pipeline left it idle");
+    region = line_region(line);
+    purge_q.push_back('{set: sf_set_t'(541), region: region});
+    low = 0;
+    for (int c = 0; c < 40; c++) begin
+      tick();
+      if (!idle) low++;
+    end
+    if (low == 0) fail("a purge in the pipeline left it idle");
+    scrub_interval = '0;
+    drain();
+
+    // A scrub that finds an uncorrectable way counts when it starts the recovery
+    scrub_interval = ScrubIntervalW'(2);
+    tick(2);
+    next = scrub_set + sf_set_t'(3);
+    break_set(next, 4);
+    while (rcv_starts == 0) begin
+      if (rcv_start && idle) fail("idle while a scrub starts the recovery");
+      tick();
+    end
+    scrub_interval = '0;
+    wait_recovery();
+  endtask
+
+  // --------------------------------------------------------------------------
   // Test selection
 
   initial begin
@@ -4466,6 +4640,8 @@ module nhn_pipe_tb;
       "marks": test_marks();
       "recovery": test_recovery();
       "recovery_maintenance": test_recovery_maintenance();
+      "repair_table": test_repair_table();
+      "scrub_idle": test_scrub_idle();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     drain();

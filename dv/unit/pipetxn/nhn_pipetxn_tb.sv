@@ -121,6 +121,7 @@ module nhn_pipetxn_tb;
   err_report_t                                    pipe_err;
   logic                         [       SfWayW:0] ce_extra;
   logic                                           pipe_idle;
+  logic                                           pipe_empty;
   logic                                           txn_err_valid;
   err_report_t                                    txn_err;
   logic                                           txn_idle;
@@ -238,7 +239,8 @@ module nhn_pipetxn_tb;
       .ce_extra_o        (ce_extra),
       .lock_refused_o    (),
       .poison_lock_o     (),
-      .idle_o            (pipe_idle)
+      .idle_o            (pipe_idle),
+      .empty_o           (pipe_empty)
   );
 
   nhn_sf u_sf (
@@ -356,7 +358,7 @@ module nhn_pipetxn_tb;
       .rcv_active_o    (rcv_active),
       .rcv_event_o     (),
       .drain_busy_i    (drain_busy),
-      .pipe_idle_i     (pipe_idle),
+      .pipe_idle_i     (pipe_empty),
       .flush_snp_req_o (flush_snp_req),
       .flush_snp_sent_i(flush_snp_sent),
       .flush_done_i    (flush_done),
@@ -1322,7 +1324,7 @@ module nhn_pipetxn_tb;
         return 1'b0;
     end
     for (int c = 0; c < NumCores; c++) if (snoop_q[c].size() != 0) return 1'b0;
-    return pipe_idle && txn_idle && rd_jobs.size() == 0 && wr_jobs.size() == 0;
+    return pipe_empty && txn_idle && rd_jobs.size() == 0 && wr_jobs.size() == 0;
   endfunction
 
   task automatic dump_state();
