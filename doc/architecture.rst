@@ -157,12 +157,28 @@ Busy ways
    ``way_valid_o[t]``, ``trk_set_o[t]`` and ``trk_way_o[t]`` give the filter
    way held by tracker ``t``. C masks these ways out of victim choice.
 
+Idle
+   ``empty_o`` is high while no stage from R to D holds an operation.
+   ``idle_o`` leaves out the scrubber's operations, except a scrub in the
+   cycle in which it starts the recovery sequence (``rcv_start_o``), and
+   counts every other one, purges included. The coherence subsystem holds
+   it low while the recovery sequence runs, and STATUS.IDLE is the AND of it
+   with the idle flags of the trackers, the memory port and memory
+   protection, and with no region initialization or clean-and-invalidate
+   running.
+
 Wake and repair
    A woken tracker re-enters at A with its stored request (``wake_*``). A
    tracker whose snoop timed out asks D to rewrite its entry (``repair_*``):
    D writes the way with the given presence, state and owner and the poison
    flag set, then pulses ``repair_done_o`` for that tracker, which then
-   retires. A caching read from a core whose CompData ends poisoned for any
+   retires. The tracker's decision can have emptied that way (a WriteUnique
+   removes the entry), and a late dirty SnpResp can then have entered the
+   line in the table of poisoned lines. E looks the repair's line up in the
+   table as for any operation, and when it is there C adds the table line's
+   cores to the written entry and D drops the table line
+   (``table_drop_o``), so that no line is held in a way and in the table at
+   once. A caching read from a core whose CompData ends poisoned for any
    other reason (a failed or refused memory read, or a forward from a
    poisoned entry without data) sends a removal instead, with ``remove`` set
    and ``core`` naming the requester. D clears that core's presence bit in the
@@ -976,7 +992,8 @@ Drain, flush and clear
    FLUSH_TIMEOUT cycles after the request is fenced: the controller sets its
    bit of ``fenced``, drops its request, counts it as done and sends a snoop
    timeout record of the core through the trackers' error output. When every core has sent FlushDone,
-   ``drain_busy`` is low and the pipeline is idle, the controller clears the
+   ``drain_busy`` is low and no stage from R to D holds an operation
+   (``empty_o``), the controller clears the
    filter with ``clear_req``. The recovery clear keeps each entry that is
    poisoned or whose Unique holder is fenced (line, owner and a poison mark,
    with no core listed) and takes ``SfSets + 2`` cycles. It reads ``fenced``

@@ -910,6 +910,13 @@ A data write that fails twice on AXI also enters the line in the table, or
 sets the poison flag of its filter entry. The line is marked before its transaction
 completes, so no later read can reach the old data in memory.
 
+A line never has a filter entry and a table line at once. A request's
+decision can remove the line's entry, for example a WriteUnique, and a late
+SnpResp with ``dirty`` set can then enter the line in the table. When the
+repair of that request's snoop timeout writes the line's entry, it takes
+the table line over: the entry also lists the table line's cores and is
+poisoned, and the line leaves the table.
+
 Recovery from an uncorrectable filter entry
 -------------------------------------------
 
@@ -2025,10 +2032,11 @@ reserved bits read 0.
      - RO
      - 0
      - [0] INIT_DONE, [1] IDLE (no request, snoop, memory access, walk,
-       metadata write-back, initialization or clean-and-invalidate in
-       flight), [2] IRQ, [3] INIT_BUSY (a region initialization is
-       running), [4] MD_CMD_BUSY (a metadata clean-and-invalidate is
-       running)
+       metadata write-back, initialization, clean-and-invalidate or
+       recovery sequence in flight. The scrubber's reads and corrections of
+       the filter do not count), [2] IRQ, [3] INIT_BUSY (a region
+       initialization is running), [4] MD_CMD_BUSY (a metadata
+       clean-and-invalidate is running)
    * - 0x00C
      - CTRL
      - RW
