@@ -96,7 +96,8 @@ module nhn_req_pipe
     output logic            [       SfWayW:0] ce_extra_o,
     output logic                              lock_refused_o,
     output logic            [ NumRegions-1:0] poison_lock_o,
-    output logic                              idle_o
+    output logic                              idle_o,
+    output logic                              empty_o
 );
 
   // Stage R and the operations further on
@@ -110,6 +111,7 @@ module nhn_req_pipe
 
   // Stage A
   logic            [NumHeldStages-1:0] held_valid;
+  logic            [NumHeldStages-1:0] held_scrub;
   sf_set_t         [NumHeldStages-1:0] held_set;
   sf_bank_t                            r_bank;
   sf_bank_t                            d_bank;
@@ -155,6 +157,7 @@ module nhn_req_pipe
   sf_entry_t                           table_wr_entry;
   logic                                table_clear;
   logic                                table_take;
+  logic                                table_drop;
   logic                                e_scan_hit;
   logic                                e_scan_more;
   poison_idx_t                         e_scan_slot;
@@ -356,6 +359,7 @@ module nhn_req_pipe
       .clear_region_i(d_q.region),
       .take_i        (table_take),
       .take_slot_i   (table_wr_slot),
+      .drop_i        (table_drop),
       .full_o        (table_full),
       .region_lock_o (poison_lock_o)
   );
@@ -437,6 +441,7 @@ module nhn_req_pipe
       .table_entry_o    (table_wr_entry),
       .table_clear_o    (table_clear),
       .table_take_o     (table_take),
+      .table_drop_o     (table_drop),
       .table_full_i     (table_full),
       .repair_done_o    (repair_done_o),
       .repair_done_trk_o(repair_done_trk_o),
@@ -450,7 +455,16 @@ module nhn_req_pipe
       .ce_extra_o       (ce_extra_o)
   );
 
-  assign idle_o = !(r_q.valid || e_q.valid || c_q.valid || d_q.valid);
+  // Report idle while only scrubs are in R to D, unless a scrub starts the recovery. A purge
+  // counts, as part of its region initialization.
+  assign held_scrub = {
+    (r_q.op.src == OpScrub) && !r_q.purge,
+    (e_q.op.src == OpScrub) && !e_q.purge,
+    (c_q.op.src == OpScrub) && !c_q.purge,
+    (d_q.op.src == OpScrub) && !d_q.purge
+  };
+  assign idle_o = ((held_valid & ~held_scrub) == '0) && !rcv_start_o;
+  assign empty_o = held_valid == '0;
 
   // One operation per set in R to D
   for (genvar a = 0; a < NumHeldStages; a++) begin : g_interlock
@@ -459,6 +473,8 @@ module nhn_req_pipe
                   clk_i, rst_ni)
     end
   end
+
+  `NHN_ASSERT(idle_when_empty, empty_o |-> idle_o, clk_i, rst_ni)
 
   // Filter access
   `NHN_ASSERT(no_bank_conflict, sf_rd_en_o && sf_wr_en_o |-> set_bank(sf_rd_set_o) != set_bank(
@@ -490,11 +506,11 @@ module nhn_req_pipe
               rst_ni)
 
   // Outputs
-  `NHN_ASSERT_KNOWN(control_known, {
-                    port_req_ready_o, a_take_o, d_take_rsv_o, wake_ready_o, repair_ready_o,
-                    repair_done_o, mark_ready_o, mark_done_o, rcv_start_o, alloc_valid_o,
-                    sf_rd_en_o, sf_wr_en_o, scrub_ack_o, purge_ack_o, purge_done_o, purge_more_o,
-                    alloc_o.victim.valid, err_valid_o, set_err_valid_o, idle_o}, clk_i, rst_ni)
+  `NHN_ASSERT_KNOWN(control_known, {port_req_ready_o, a_take_o, d_take_rsv_o, wake_ready_o,
+                                    repair_ready_o, repair_done_o, mark_ready_o, mark_done_o,
+                                    rcv_start_o, alloc_valid_o, sf_rd_en_o, sf_wr_en_o, scrub_ack_o,
+                                    purge_ack_o, purge_done_o, purge_more_o, alloc_o.victim.valid,
+                                    err_valid_o, set_err_valid_o, idle_o, empty_o}, clk_i, rst_ni)
   `NHN_ASSERT(alloc_known, alloc_valid_o || alloc_o.victim.valid |-> !$isunknown(alloc_o), clk_i,
               rst_ni)
   `NHN_ASSERT(write_known, sf_wr_en_o |-> !$isunknown({sf_wr_set_o, sf_wr_entries_o}), clk_i,
