@@ -40,7 +40,9 @@ Unit testbenches
        reference table, set interlock, carried hits across retirements,
        hand-over of set and way, victims and parking, one operation per
        cycle, errors on both report ports in one cycle, repairs, the purge
-       of table lines that list cores, requests of a fenced core
+       of table lines that list cores, requests of a fenced core, a repair
+       that takes over the table line of its own line, and the idle output
+       with only scrubs in flight
    * - ``dv/unit/rcv``
      - recovery controller, recovery clear of the snoop filter
      - the sequence's steps, FlushDone timeouts and fence requests with
@@ -49,14 +51,21 @@ Unit testbenches
    * - ``dv/unit/txn``
      - trackers, snoop engine, data buffer
      - every flow against expected messages, forwarding with and without
-       credit, wait lists, parking, timeouts with repair, memory errors, and
-       a model of the abandoned snoops kept per tracker and core that checks
-       every snoop's generation and the fence requests in every cycle
+       credit, wait lists, parking, timeouts with repair, memory errors, the
+       merge read of a partial WriteUnique retried after AXI errors, forwards
+       whose owner answers across the timeout, and a model of the abandoned
+       snoops kept per tracker and core that checks every snoop's generation
+       and the fence requests in every cycle
    * - ``dv/unit/port``, ``dv/unit/supply``, ``dv/unit/err``
      - ports, tracker supply, error unit
      - credits and initial credit timing, Retry and CreditGrant, grant
        order and bound, record merging, overflow, interrupt, lockdown,
        reports of both pipeline ports in one cycle
+   * - ``dv/unit/cry``, ``dv/unit/evt``
+     - crypto interface, event counters
+     - issue order and completion tags against an engine model, reset in
+       mid-traffic with the engine still answering, answers that find no
+       tag queued; counts, saturation, clear
    * - ``dv/unit/mem``, ``dv/unit/regs``
      - memory port, register block
      - reordering and interleaving by ID, single and double AXI errors, the
