@@ -555,6 +555,21 @@ Weaknesses
        jitter margin applies, and the layout times the real skew. With
        60 ps the error unit ran out of hold buffers and still failed by
        17 ps at BC
+   * - ``reenc_random`` at the layout size does not reach its second page
+       re-encryption on every seed
+     - On seed 3404 (``+define+NHN_LAYOUT``, not in a list) the second
+       overflowing write is a WriteBack that the final flush sends after the
+       test counts the re-encryptions, so the test stops with a set-up
+       message. Every data and counter check of that run passes. The same
+       seed fails the same way on the RTL before the last mends
+   * - The fault campaign's background lines can share the set of a filter
+       fault at the layout size
+     - The DMA agent's background lines fall in other sets at full size only.
+       At the layout size (256 sets) seed 3633 with a shard weighted to
+       dropped answers and filter faults (not in a list) has a background
+       WriteUnique find the bad entry first, so the record names the DMA
+       port and its key ID, which is correct, and the campaign counts a miss.
+       ``make faults`` runs at full size
    * - The simulator restarts a run at a slower level under heavy machine
        load
      - Runs then print "starting anew" and take about ten times as long,
