@@ -83,22 +83,17 @@ Results
 The whole block at the layout size is far past the 40,000 cells up to which
 the requirements lay a block out whole (741,942 cells after synthesis), so
 it is laid out unit by unit. Each row gives what ``make pnr
-PNR_TOP=<unit>`` measured. Slacks are the worst of each corner in ps and
-cells are standard cells after layout. The pins of every unit take every
-track, and the crypto interface and the registers, whose dies are set by
-their pin count, were run with ``CORE_UTILIZATION=30`` on the make command
-line instead of 40. The data path was run with ``HOLD_SLACK_MARGIN=20`` on
-the make command line instead of 10, because its first run on the earlier
-RTL missed hold at WC by 0.5 ps.
-
-The first group was run on this release's final constraints and on its
-RTL after the common encoder change (the metadata cache, the region state
-block, the data path, the counter serializer and the tracker supply on the
-final RTL, the others before the last changes of those units and the
-trackers, which they do not contain). The second group was run earlier in
-the release, on the constraints with an ideal port clock and on the RTL
-before the common priority encoder and arbiter were rebuilt in two levels,
-and was not run again.
+PNR_TOP=<unit>`` measured on the final RTL and constraints. Slacks are the
+worst of each corner in ps, the recovery and removal columns the worst of
+both corners, and cells are standard cells after layout. Every unit has
+every net routed, no router violation, and its routed netlist proved equal
+to its RTL. The pins of every unit take every track, and the crypto
+interface and the registers, whose dies are set by their pin count, were
+run with ``CORE_UTILIZATION=30`` on the make command line instead of 40.
+Eight units were laid out before the last RTL changes of the trackers, the
+request pipeline, the crypto interface and the top level, none of which they
+contain (the snoop filter imports the pipeline's package, whose one new
+field it does not use).
 
 .. list-table::
    :header-rows: 1
@@ -109,179 +104,165 @@ and was not run again.
      - WC hold
      - BC setup
      - BC hold
-     - Unrouted nets, router violations
-     - Equivalence
+     - Worst recovery
+     - Worst removal
      - Result
    * - ``nhn_md``
-     - 190,427 (5)
-     - 280.97
-     - 29.23
-     - 892.66
-     - 10.52
-     - 0, 0
-     - proved
+     - 188,640 (5)
+     - 237.10
+     - 39.08
+     - 894.55
+     - 11.28
+     - 681.00
+     - 83.44
      - passed
    * - ``nhn_sf``
-     - 18,427 (12)
-     - 178.73
-     - 41.14
-     - 575.68
+     - 18,806 (12)
+     - 210.74
+     - 47.66
+     - 571.15
      - 13.25
-     - 0, 0
-     - proved
+     - 831.00
+     - 136.27
      - passed
    * - ``nhn_ctr_ser``
-     - 48,922 (0)
-     - 174.87
-     - 33.10
-     - 513.96
-     - 14.96
-     - 0, 0
-     - proved
+     - 48,919 (0)
+     - 175.45
+     - 34.89
+     - 513.26
+     - 14.87
+     - 1,038.75
+     - 95.08
      - passed
    * - ``nhn_req_pipe``
-     - 36,272 (0)
-     - 71.46
-     - 19.01
-     - 462.45
-     - 10.27
-     - 0, 0
-     - proved
+     - 36,236 (0)
+     - 59.07
+     - 15.53
+     - 456.32
+     - 9.00
+     - 973.29
+     - 83.38
      - passed
    * - ``nhn_cry_if``
-     - 13,931 (0)
-     - 687.73
-     - 21.19
-     - 759.83
-     - 10.15
-     - 0, 0
-     - proved
+     - 14,864 (0)
+     - 691.13
+     - 26.15
+     - 761.38
+     - 17.16
+     - 1,421.48
+     - 40.90
      - passed
    * - ``nhn_mp_state``
-     - 39,037 (0)
-     - 238.44
-     - 47.79
-     - 543.17
-     - 19.46
-     - 0, 0
-     - proved
+     - 39,049 (0)
+     - 237.78
+     - 47.87
+     - 543.11
+     - 19.77
+     - 616.16
+     - 110.59
      - passed
    * - ``nhn_mp_data``
-     - 197,245 (18)
-     - -14.99
-     - 15.58
-     - 442.51
-     - 19.55
-     - 0, 0
-     - proved
-     - failed
+     - 194,780 (18)
+     - 57.16
+     - 7.02
+     - 456.90
+     - 16.37
+     - 573.41
+     - 88.25
+     - passed
    * - ``nhn_trk_supply``
-     - 4,606 (0)
-     - 379.52
-     - 38.70
-     - 720.10
-     - 6.63
-     - 0, 0
-     - proved
+     - 4,600 (0)
+     - 380.12
+     - 39.54
+     - 720.11
+     - 5.48
+     - 1,172.37
+     - 54.43
      - passed
    * - ``nhn_txn``
-     - 450,179 (8)
-     - -113.40
-     - 19.14
-     - 381.80
-     - 8.71
-     - 0, 0
-     - proved
+     - 457,825 (8)
+     - -86.21
+     - -3.00
+     - 420.56
+     - 2.43
+     - 148.28
+     - 98.13
      - failed
    * - ``nhn_port``
-     - 13,178 (0)
-     - 662.19
-     - 56.15
-     - 750.31
-     - 16.98
-     - 0, 0
-     - proved
-     - passed (earlier)
+     - 10,019 (0)
+     - 662.83
+     - 19.77
+     - 750.46
+     - 11.95
+     - 1,227.92
+     - 37.77
+     - passed
    * - ``nhn_mem_port``
-     - 27,233 (0)
-     - 617.07
-     - 54.55
-     - 726.14
-     - 13.78
-     - 0, 0
-     - proved
-     - passed (earlier)
+     - 22,316 (0)
+     - 650.84
+     - 25.16
+     - 740.06
+     - 13.60
+     - 1,234.19
+     - 37.68
+     - passed
    * - ``nhn_err_unit``
-     - 17,499 (0)
-     - 482.72
-     - 62.73
-     - 1,027.48
-     - 18.16
-     - 0, 0
-     - proved
-     - passed (earlier)
+     - 15,072 (0)
+     - 452.78
+     - 17.90
+     - 957.04
+     - 13.98
+     - 1,215.72
+     - 47.95
+     - passed
    * - ``nhn_regs``
-     - 6,951 (0)
-     - 589.39
-     - 34.93
-     - 708.71
-     - 22.69
-     - 0, 0
-     - proved
-     - passed (earlier)
+     - 7,029 (0)
+     - 544.28
+     - 57.11
+     - 687.36
+     - 8.80
+     - 1,294.21
+     - 57.11
+     - passed
    * - ``nhn_evt_ctr``
-     - 5,683 (0)
-     - 340.61
-     - 66.37
-     - 588.00
-     - 25.94
-     - 0, 0
-     - proved
-     - passed (earlier)
+     - 5,353 (0)
+     - 372.58
+     - 32.21
+     - 602.19
+     - 26.01
+     - 1,156.60
+     - 98.75
+     - passed
    * - ``nhn_region_init``
-     - 3,373 (0)
-     - 652.61
-     - 31.01
-     - 740.16
-     - 20.23
-     - 0, 0
-     - proved
-     - passed (earlier)
+     - 3,374 (0)
+     - 647.12
+     - 59.50
+     - 738.75
+     - 10.43
+     - 1,314.95
+     - 63.96
+     - passed
    * - ``nhn_recovery``
-     - 430 (0)
-     - 444.51
-     - 17.15
-     - 754.96
-     - 13.64
-     - 0, 0
-     - proved
-     - passed (earlier)
+     - 467 (0)
+     - 382.28
+     - 58.77
+     - 742.03
+     - 10.31
+     - 1,306.11
+     - 70.36
+     - passed
 
-The trackers (``nhn_txn``) were laid out twice. The first run, on the ideal
-port clock, built a clock tree with 240 to 570 ps of insertion delay, and
-the hold repair against the ports added about 230,000 cells, which cost
-setup and still left hold at -378.7 ps (489,882 cells, setup -281.5 ps at
-WC, 51 minutes, equivalence proof stopped). Its worst setup path ran from
-the memory beat input ``mrd_beat_i`` straight to the CompData output
-``hdat_out_o``. The second run, on the final constraints and on RTL whose
-CompData outputs come from a register (before the last two changes of the
-data buffer and of the CompData output's lock registers), meets hold at both corners and
-misses setup at WC by 113.4 ps (total -11,925 ps, 263,854 cells after
-synthesis and 450,179 after layout, 12 minutes for the flow and 117 s for
-the equivalence proof, which passed). Its worst path runs from the agent
-data input ``adat_in_i`` through the held beat's lookup to the beat class
-register (-113.4 ps), and the next from the allocation input ``alloc_i``
-through stage D's snoop bypass to ``snp_out_o`` (-85.7 ps), a path through
-the unit with only 40% of the cycle between its port delays. The data path
-(``nhn_mp_data``) missed setup by 23.2 ps and hold by 0.5 ps at WC in its
-first run. Its second run, after its port paths were cut, passed (194,218
-cells, setup +31.9 ps and hold +28.8 ps at WC, routed netlist proved
-equal). A third run on the final RTL, after the data path learned to
-report its done writes and to complete a write whose MAC write a lock
-refused, misses setup at WC by 15.0 ps (total -34.3 ps) from the
-``mwr_req_i`` input to the counter request queue, with hold met and the
-routed netlist proved equal. The top-level glue (``nhn_top``, ``nhn_coh_sub``,
-``nhn_mp_sub`` and the reset synchronizer) has not been laid out.
+The trackers (``nhn_txn``) miss setup at WC by 86.2 ps and hold at WC by
+3.0 ps. The worst setup path runs from the agent data input ``adat_in_i``
+through the held beat's lookup to the data buffer's beat class register,
+with only the 40% of the cycle that the port delays leave. The worst hold
+path runs from a data buffer RAM macro to the CompData output's staging
+register. Their recovery and removal checks are met. The two earlier
+attempts, on the earlier constraints, are in the known issues. A run with a
+hold repair margin of 20 ps was started and stopped unfinished. The
+top-level glue (``nhn_top``, ``nhn_coh_sub``, ``nhn_mp_sub`` and the reset
+synchronizer) has not been laid out, so the wire from the synchronizer to
+the units' reset inputs is timed only by the units' input delay.
 
 The equivalence checker proves each routed netlist against the RTL with the
 registers matched freely and the RTL's power-up state chosen to suit, which
