@@ -114,6 +114,7 @@ module nhn_data_buf
 
   // Memory beat
   logic                                                      mem_merge;
+  trk_mask_t   [BeatsPerLine-1:0]                            mem_ok;
   logic                                                      mem_accept;
 
   // Write ports
@@ -388,8 +389,18 @@ module nhn_data_buf
       end
     end
 
+    // Find by tracker, from registers, whether a memory beat can enter the bank. A
+    // merge waits while the bank reads a merge of the same slot, because that read
+    // would miss the earlier merge's write. A retried read meets this when its
+    // beat follows the write data's merge over the failed answer's beat.
+    always_comb begin
+      for (int t = 0; t < NumTrackers; t++) begin
+        mem_ok[b][t] = view_i[t].base_merge[b] ? !mr_slots_q[b][t] : !mw_q[b].valid;
+      end
+    end
+
     assign wr_mem_req[b] = mrd_beat_valid_i && (mrd_beat_i.beat == 1'(b)) &&
-        (!mw_q[b].valid || mem_merge);
+        mem_ok[b][mrd_beat_i.slot];
 
     nhn_rr_arb #(
         .N(NumPorts)

@@ -992,6 +992,31 @@ task automatic test_mem_retry();
   check(rd_retries == step + 4, $sformatf("%0d reads retried, expected %0d", rd_retries, step + 4));
 endtask
 
+// Partial WriteUnique whose merge read is retried once, with its write data swept
+// across the retry's beats, so that a write data merge and the retried beat's
+// merge meet on one slot in consecutive cycles
+task automatic test_wu_retry_merge();
+  line_data_t expected;
+  line_addr_t a;
+  txn_id_t    txn;
+  rd_lat_min   = 4;
+  rd_lat_max   = 4;
+  rd_retry_lat = 30;
+  for (int delay = 0; delay < 48; delay++) begin
+    for (int p = 0; p < NumPorts; p++) wd_delay[p] = delay;
+    a               = line_addr_t'(32'h6400 + delay * 32'h43);
+    txn             = txn_id_t'(8'h40 + delay);
+    mem[a]          = random_line();
+    mem_rd_fails[a] = 1;
+    $display("Partial WriteUnique over a retried read, write data delay %0d", delay);
+    write_unique(trk_idx_t'(20 + delay % 16), a, 4, txn, 64'h00ff_00ff_00ff_00ff, -1, StateI,
+                 4'b0000, expected);
+    drain();
+    check(writes_of(a) == 1, "one write after a retried read");
+    check_mem(a, expected, "merge over the retried read");
+  end
+endtask
+
 // Forwarded lines whose SnpData reaches the unit around the snoop timeout. The
 // requester keeps the line only when the timeout counts its data, and otherwise
 // gets poison on at least the second beat and is taken out of the entry.
@@ -2970,6 +2995,7 @@ task automatic run_test(string name);
     "fence_decision":    test_fence_decision();
     "mem_error":         test_mem_error();
     "mem_retry":         test_mem_retry();
+    "wu_retry_merge":    test_wu_retry_merge();
     "fwd_tmo_edge":      test_fwd_tmo_edge();
     "poison_cleanup":    test_poison_cleanup();
     "port_contention":   test_port_contention();
