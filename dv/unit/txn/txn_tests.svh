@@ -1017,6 +1017,49 @@ task automatic test_wu_retry_merge();
   end
 endtask
 
+// Partial WriteUnique from the debug port over a clean Unique holder, which answers
+// without data, so the merge comes from a memory read whose first answer fails
+task automatic test_mem_retry_holder();
+  line_data_t  expected;
+  line_addr_t  a;
+  txn_id_t     txn;
+  int unsigned step;
+  string       when;
+  step = 0;
+
+  // Send the write data before the first answer, between it and the retry, and last
+  for (int timing = 0; timing < 3; timing++) begin
+    rd_lat_min   = (timing == 0) ? 40 : 4;
+    rd_lat_max   = rd_lat_min;
+    rd_retry_lat = (timing == 1) ? 40 : 4;
+    for (int p = 0; p < NumPorts; p++) wd_delay[p] = (timing == 2) ? 80 : 0;
+    when = (timing == 0) ? "first" : (timing == 1) ? "between the answers" : "last";
+    for (int fails = 1; fails <= 2; fails++) begin
+      a               = line_addr_t'(32'h5000 + step * 32'h41);
+      txn             = txn_id_t'(8'h80 + step);
+      mem[a]          = random_line();
+      mem_rd_fails[a] = fails;
+      $display("Partial WriteUnique over a clean holder, %0d failed answers, write data %s", fails,
+               when);
+      write_unique(trk_idx_t'(20 + step), a, 5, txn, 64'h00ff_00ff_00ff_00ff, 1, StateE, 4'b0000,
+                   expected);
+      if (fails > 1) begin
+        expect_comp(5, txn, StateI, 1'b1);
+        expect_err(ErrMemRead, a, key_of(5), 5);
+      end
+      drain();
+      if (fails > 1) begin
+        check(writes_of(a) == 0, "write after two failed answers");
+      end else begin
+        check(writes_of(a) == 1, "one write after a retried read");
+        check_mem(a, expected, "merge over the retried read");
+      end
+      step++;
+    end
+  end
+  check(rd_retries == step, $sformatf("%0d reads retried, expected %0d", rd_retries, step));
+endtask
+
 // Forwarded lines whose SnpData reaches the unit around the snoop timeout. The
 // requester keeps the line only when the timeout counts its data, and otherwise
 // gets poison on at least the second beat and is taken out of the entry.
@@ -2995,6 +3038,7 @@ task automatic run_test(string name);
     "fence_decision":    test_fence_decision();
     "mem_error":         test_mem_error();
     "mem_retry":         test_mem_retry();
+    "mem_retry_holder":  test_mem_retry_holder();
     "wu_retry_merge":    test_wu_retry_merge();
     "fwd_tmo_edge":      test_fwd_tmo_edge();
     "poison_cleanup":    test_poison_cleanup();
