@@ -15,11 +15,12 @@ Features not built
      - State
    * - Layout of every unit (``make pnr PNR_TOP=<unit>``)
      - The whole block at the layout size is too large to lay out in one
-       run here (741,942 cells), so it is laid out unit by unit.
-       ``doc/layout.rst`` lists the results. The top-level glue has not been
-       laid out, and eight units passed only on
-       the earlier constraints and RTL of this release (see Missed targets
-       for the two that fail)
+       run here (741,942 cells), so it is laid out unit by unit, every unit
+       on the final constraints (``doc/layout.rst`` lists the results, and
+       Missed targets the trackers, which fail). The top-level glue and the
+       reset synchronizer have not been laid out, so the wire from the
+       synchronizer to the units' reset inputs is timed only through the
+       units' input delay
 
 Failing tests
 -------------
@@ -77,36 +78,30 @@ Missed targets
        the limit needs smaller configurations, which would leave out cases
        that the runs reach today, or more threads
    * - Layout of the trackers (``make pnr PNR_TOP=nhn_txn``) with no
-       negative setup or hold slack at WC and BC
-     - Two attempts. The second, on the final constraints and RTL: every
-       net routed, no router violation, hold met at both corners (+19.1 ps
-       WC, +8.7 ps BC), setup -113.4 ps at WC (total -11,925 ps), routed
-       netlist proved equal, 450,179 cells after layout. The first, on the
-       ideal port clock: setup -281.5 ps and hold -378.7 ps at WC
-     - The worst path runs from the ``adat_in_i`` input through the held
-       beat's tracker lookup to the beat class register, and the next from
-       ``alloc_i`` through stage D's snoop bypass to ``snp_out_o``, both
-       from ports whose delays leave 40% of the cycle (in the whole block
-       ``alloc_i`` and the agent beats come from registers of other units,
-       which the unit alone cannot see). Between the attempts the CompData
-       outputs got a register, at one cycle more per beat (``perf_fwd`` 11
-       cycles). The next step is to register the agent beat at the unit's
-       boundary before its lookup, which adds a cycle to the forward (12
-       against the 14 allowed), and to take the snoop bypass from a
-       register
-   * - Layout of the data path (``make pnr PNR_TOP=nhn_mp_data``) with no
-       negative setup or hold slack at WC and BC
-     - On the final RTL: every net routed, no router violation, hold met,
-       routed netlist proved equal, setup -15.0 ps at WC (total -34.3 ps),
-       197,245 cells. The run before the last two data path fixes passed
-       (setup +31.9 ps, hold +28.8 ps at WC). The first run missed setup by
-       23.2 ps and hold by 0.5 ps
-     - The failing path runs from the ``mwr_req_i`` input, which arrives
-       666 ps into the cycle in the unit alone, to the counter request
-       queue. The last two runs used a hold repair margin of 20 ps instead
-       of 10 ps, and in the second run's worst setup path, from the same
-       input, hold buffers added about 600 ps. At the top level the
-       trackers' write requests come from registers. Not attempted again
+       negative setup, hold, recovery or removal slack at WC and BC
+     - Two attempts on the final RTL and constraints, each with every net
+       routed, no router violation and the routed netlist proved equal. The
+       first, with the default hold repair margin of 10 ps: setup -86.2 ps
+       and hold -3.0 ps at WC, recovery +148.3 ps and removal +98.1 ps,
+       457,825 cells. The second, with ``HOLD_SLACK_MARGIN=20``: hold met
+       (+18.6 ps WC, +7.0 ps BC), setup -76.3 ps at WC, recovery -13.7 ps at
+       WC, removal met (+151.1 ps BC), 467,446 cells. The previous release's
+       two attempts, with the reset input untimed, gave setup -113.4 ps and,
+       on an ideal port clock, -281.5 ps
+     - Every failing setup path starts at an input port whose delay leaves
+       40% of the cycle: ``adat_in_i`` through the held beat's tracker
+       lookup to the data buffer's beat class register, and ``wake_ready_i``
+       to the wait lists' phase registers (in the whole block both come from
+       registers of other units, which the unit alone cannot see). The
+       first run's hold miss runs from a data buffer RAM macro to the
+       CompData output's staging register. In the second run the hold repair
+       of the reset input's removal check put about 20 buffers on
+       ``rst_ni``, which cost the recovery check at WC its margin. The next
+       steps are to register the agent beat at the unit's boundary before its
+       lookup (one cycle more on a forward, 12 against the 14 allowed) and
+       to lay out the top level with its reset synchronizer, so that the
+       reset tree is timed from the synchronizer's register instead of a
+       port
    * - The whole CI run (``.ci/run``, ``make ci``) in about half an hour
        on eight cores
      - 2,196 s (37 minutes) on an idle machine with eight cores, every step

@@ -180,13 +180,13 @@ field it does not use).
      - 54.43
      - passed
    * - ``nhn_txn``
-     - 457,825 (8)
-     - -86.21
-     - -3.00
-     - 420.56
-     - 2.43
-     - 148.28
-     - 98.13
+     - 467,446 (8)
+     - -76.28
+     - 18.58
+     - 417.87
+     - 6.96
+     - -13.71
+     - 151.09
      - failed
    * - ``nhn_port``
      - 10,019 (0)
@@ -252,14 +252,18 @@ field it does not use).
      - 70.36
      - passed
 
-The trackers (``nhn_txn``) miss setup at WC by 86.2 ps and hold at WC by
-3.0 ps. The worst setup path runs from the agent data input ``adat_in_i``
-through the held beat's lookup to the data buffer's beat class register,
-with only the 40% of the cycle that the port delays leave. The worst hold
-path runs from a data buffer RAM macro to the CompData output's staging
-register. Their recovery and removal checks are met. The two earlier
-attempts, on the earlier constraints, are in the known issues. A run with a
-hold repair margin of 20 ps was started and stopped unfinished. The
+The trackers (``nhn_txn``) were laid out twice on the final RTL and
+constraints, and both runs fail. The row gives the second, run with
+``HOLD_SLACK_MARGIN=20`` on the make command line. It meets hold at both
+corners and misses setup at WC by 76.3 ps, from the ``wake_ready_i`` input to
+the wait lists' phase registers, and recovery at WC by 13.7 ps, because the
+hold repair of the reset input's removal check put about 20 buffers on
+``rst_ni``. The first, with the default margin, missed setup at WC by
+86.2 ps, from the agent data input ``adat_in_i`` through the held beat's
+lookup to the data buffer's beat class register, and hold at WC by 3.0 ps,
+from a data buffer RAM macro to the CompData output's staging register,
+with recovery (+148.3 ps) and removal (+98.1 ps) met (457,825 cells). Both
+setup paths start at ports whose delays leave only 40% of the cycle. The
 top-level glue (``nhn_top``, ``nhn_coh_sub``, ``nhn_mp_sub`` and the reset
 synchronizer) has not been laid out, so the wire from the synchronizer to
 the units' reset inputs is timed only by the units' input delay.
