@@ -35,32 +35,6 @@ module tb_state_tests;
     return name inside {known};
   endfunction
 
-  int unsigned fresh_count;
-
-  // Plaintext lines of region 0, spread over sets
-  function automatic line_addr_t fresh_line();
-    fresh_count++;
-    return line_addr_t'(30'h00E0_0000) + line_addr_t'(fresh_count * 43);
-  endfunction
-
-  task automatic request(input int unsigned a, input req_op_e op, input line_addr_t addr,
-                         output tb_result_t r);
-    tb_top.agent_req(a, op, addr, '0, '0, 0, r);
-  endtask
-
-  task automatic write_unique(input int unsigned a, input line_addr_t addr, input byte_mask_t mask,
-                              input line_data_t data, output tb_result_t r);
-    tb_top.agent_req(a, ReqWriteUnique, addr, mask, data, 0, r);
-  endtask
-
-  function automatic int unsigned rd_count(line_addr_t a);
-    return tb_top.u_mem.rd_count.exists(a) ? tb_top.u_mem.rd_count[a] : 0;
-  endfunction
-
-  function automatic int unsigned wr_count(line_addr_t a);
-    return tb_top.u_mem.wr_count.exists(a) ? tb_top.u_mem.wr_count[a] : 0;
-  endfunction
-
   // Send core 1's answer to a snoop long after its line left the core: SnpResp with fwd and
   // dirty, then the dirty data
   function automatic void late_dirty_answer(snp_msg_t sn, line_data_t data);
@@ -94,7 +68,7 @@ module tb_state_tests;
     for (int unsigned i = 0; i < MaxTries && !ok; i++) begin
       int unsigned mark = tb_top.snoop_log.size();
       tb_result_t  r;
-      request(PortDma, ReqReadOnce, probe, r);
+      tb_top.u_tests.request(PortDma, ReqReadOnce, probe, r);
       tb_check(r.done && r.got_data && !r.poison, $sformatf(
                "%s: ReadOnce of the helper's line %h failed (poison %0d)", tag, probe, r.poison));
       for (int j = mark; j < tb_top.snoop_log.size(); j++) begin
@@ -153,7 +127,7 @@ module tb_state_tests;
     old_data = tb_ref_pkg::latest(a);
     tb_top.u_cex_tests.hand_snoops(LateCore, 1);
     fork
-      request(Holder, ReqReadUnique, a, r);
+      tb_top.u_tests.request(Holder, ReqReadUnique, a, r);
       tb_top.u_cex_tests.take_snoop(LateCore, SnpUnique, a, 2000, held_first, got);
     join
     if (!got) return;
@@ -172,7 +146,7 @@ module tb_state_tests;
     // Core 0 becomes L's Unique holder
     tb_info($sformatf("%s: core %0d takes L from core %0d", tag, Holder, LateCore));
     fork
-      request(Holder, ReqReadUnique, a, r);
+      tb_top.u_tests.request(Holder, ReqReadUnique, a, r);
       begin
         tb_top.u_cex_tests.take_snoop(LateCore, SnpUnique, a, 2000, sn, got);
         if (got) tb_top.u_cex_tests.answer(LateCore, sn, 1, 1);
@@ -218,7 +192,7 @@ module tb_state_tests;
             ));
     tb_top.u_cex_tests.hand_snoops(Holder, 1);
     fork
-      write_unique(PortDma, a, '1, random_line(), r_wu);
+      tb_top.u_tests.write_unique(PortDma, a, '1, random_line(), r_wu);
       begin
         tb_top.u_cex_tests.take_snoop(Holder, SnpCleanInvalid, a, 2000, held_wu, got);
         if (got) begin
@@ -258,12 +232,13 @@ module tb_state_tests;
   // quiet time two reads of L return its data without poison
   task automatic write_and_read_back(input string tag, input line_addr_t a);
     line_data_t  data = random_line();
-    int unsigned writes0 = wr_count(a);
-    int unsigned reads0;
+    int unsigned writes = tb_top.u_tests.wr_count(a);
+    int unsigned reads;
+    bit          stored;
     tb_result_t  r;
 
     tb_info($sformatf("%s: full-mask DMA WriteUnique W2 of L", tag));
-    write_unique(PortDma, a, '1, data, r);
+    tb_top.u_tests.write_unique(PortDma, a, '1, data, r);
     tb_check(r.done && r.got_writego && r.got_comp && !r.err, $sformatf(
              "%s: W2: WriteGo %0d Comp %0d err %0d, expected WriteGo and Comp without err",
              tag,
@@ -271,34 +246,26 @@ module tb_state_tests;
              r.got_comp,
              r.err
              ));
-    tb_check(wr_count(a) == writes0 + 1 && tb_top.u_mem.peek(a) == data, $sformatf(
-             "%s: W2 made %0d memory writes of L, memory holds its data %0d",
-             tag,
-             wr_count(
-                 a
-             ) - writes0,
-             tb_top.u_mem.peek(
-                 a
-             ) == data
-             ));
+    writes = tb_top.u_tests.wr_count(a) - writes;
+    stored = tb_top.u_mem.peek(a) == data;
+    tb_check(writes == 1 && stored, $sformatf(
+             "%s: W2 made %0d memory writes of L, memory holds its data %0d", tag, writes, stored));
 
     // The line holds W2's data now, so poison is an error from here on
     tb_ref_pkg::poison_allowed.delete(a);
     tb_info($sformatf("%s: %0d quiet cycles, then ReadOnce of L", tag, QuietCycles));
     tb_top.wait_cycles(QuietCycles);
-    reads0 = rd_count(a);
-    request(PortDma, ReqReadOnce, a, r);
-    tb_check(r.done && r.got_data && !r.poison && r.data == data && rd_count(a) == reads0 + 1,
-             $sformatf(
+    reads = tb_top.u_tests.rd_count(a);
+    tb_top.u_tests.request(PortDma, ReqReadOnce, a, r);
+    reads = tb_top.u_tests.rd_count(a) - reads;
+    tb_check(r.done && r.got_data && !r.poison && r.data == data && reads == 1, $sformatf(
              "%s: ReadOnce of L after W2: poison %0d, data is W2's %0d, memory reads %0d; expected W2's data from one memory read",
              tag,
              r.poison,
              r.data == data,
-             rd_count(
-                 a
-             ) - reads0
+             reads
              ));
-    request(3, ReqReadShared, a, r);
+    tb_top.u_tests.request(3, ReqReadShared, a, r);
     tb_check(r.done && r.got_data && !r.poison && r.data == data && r.state == StateE, $sformatf(
              "%s: ReadShared of L after W2: poison %0d, data is W2's %0d, state %s",
              tag,
@@ -314,9 +281,9 @@ module tb_state_tests;
   // abandoned snoop on W1's tracker before the full-mask WriteUnique
   task automatic test_poison_table_fence();
     string tag = "state_poison_table_fence";
-    line_addr_t a = fresh_line();
-    line_addr_t probe = fresh_line();
-    line_addr_t y = fresh_line();
+    line_addr_t a = tb_top.u_tests.fresh_line();
+    line_addr_t probe = tb_top.u_tests.fresh_line();
+    line_addr_t y = tb_top.u_tests.fresh_line();
     snp_msg_t held_wu;
     snp_msg_t held_y;
     tb_result_t r;
@@ -364,8 +331,8 @@ module tb_state_tests;
   // snoop late without data, and the full-mask WriteUnique snoops it again.
   task automatic test_poison_table_snoop();
     string tag = "state_poison_table_snoop";
-    line_addr_t a = fresh_line();
-    line_addr_t probe = fresh_line();
+    line_addr_t a = tb_top.u_tests.fresh_line();
+    line_addr_t probe = tb_top.u_tests.fresh_line();
     snp_msg_t held_wu;
     int unsigned mark;
     bit ok;
@@ -399,7 +366,7 @@ module tb_state_tests;
       tb_top.u_mp_tests.write_line(0, a);
       tb_top.u_mp_tests.settle(5000);
       tb_top.u_mp_tests.expect_ciphertext({tag, ": WriteBack"}, a);
-      request(2, ReqReadShared, a, r);
+      tb_top.u_tests.request(2, ReqReadShared, a, r);
       tb_check(r.done && r.got_data && !r.poison && r.data == tb_ref_pkg::latest(a), $sformatf(
                "%s: ReadShared of a written line: poison %0d, data is the latest %0d",
                tag,
@@ -408,9 +375,9 @@ module tb_state_tests;
                    a
                )
                ));
-      write_unique(PortDma, b, random_mask(), random_line(), r);
+      tb_top.u_tests.write_unique(PortDma, b, random_mask(), random_line(), r);
       tb_check(r.done && r.got_comp && !r.err, {tag, ": partial WriteUnique got Comp with err"});
-      request(PortDebug, ReqReadOnce, b, r);
+      tb_top.u_tests.request(PortDebug, ReqReadOnce, b, r);
       tb_check(r.done && r.got_data && !r.poison && r.data == tb_ref_pkg::latest(b), $sformatf(
                "%s: ReadOnce after the WriteUnique: poison %0d, data is the latest %0d",
                tag,
@@ -489,7 +456,7 @@ module tb_state_tests;
     tb_info($sformatf("%s: eight reads, then every cache flushed", tag));
     for (int c = 0; c < NumCores; c++) begin
       for (int n = 0; n < 2; n++) begin
-        request(c, ReqReadShared, fresh_line(), r);
+        tb_top.u_tests.request(c, ReqReadShared, tb_top.u_tests.fresh_line(), r);
         tb_check(r.done && r.got_data && !r.poison && r.state == StateE, $sformatf(
                  "%s: read %0d of core %0d failed", tag, n, c));
       end

@@ -249,14 +249,19 @@ module nhn_cry_if_tb;
     tb_check(idle, "idle after the traffic drained");
   endtask
 
-  // Random rates per client
-  task automatic test_random(int unsigned count);
-    tb_info($sformatf("random: %0d requests per client", count));
+  // Traffic from every client at random rates, checked result by result
+  task automatic random_traffic(int unsigned count, int unsigned min_rate);
     for (int c = 0; c < NumCryClients; c++) begin
-      rate[c] = $urandom_range(10, 100);
+      rate[c] = $urandom_range(min_rate, 100);
       to_send[c] = count;
     end
     wait_drained();
+  endtask
+
+  // Random rates per client
+  task automatic test_random(int unsigned count);
+    tb_info($sformatf("random: %0d requests per client", count));
+    random_traffic(count, 10);
   endtask
 
   // Every client always asks, so a request is taken in every cycle
@@ -298,16 +303,21 @@ module nhn_cry_if_tb;
     wait_drained();
   endtask
 
+  // Reset after at least min_wait cycles of full-rate traffic from every client
+  task automatic reset_in_traffic(int unsigned min_wait);
+    for (int c = 0; c < NumCryClients; c++) begin
+      rate[c] = 100;
+      to_send[c] = 1000;
+    end
+    repeat ($urandom_range(min_wait, 60)) @(negedge clk);
+    apply_reset($urandom_range(1, 4));
+  endtask
+
   // Reset with results in flight, then a request in the first cycle after
   task automatic test_reset();
     for (int round = 0; round < 6; round++) begin
       tb_info($sformatf("reset: round %0d", round));
-      for (int c = 0; c < NumCryClients; c++) begin
-        rate[c] = 100;
-        to_send[c] = 1000;
-      end
-      repeat ($urandom_range(5, 60)) @(negedge clk);
-      apply_reset($urandom_range(1, 4));
+      reset_in_traffic(5);
       tb_check(pending.size() == 0, "model cleared");
       for (int c = 0; c < NumCryClients; c++) to_send[c] = 20;
       rate = '{default: 100};
@@ -344,15 +354,6 @@ module nhn_cry_if_tb;
     tb_check(quiet_answers - first_answer >= 3, "stray answers driven");
   endtask
 
-  // Traffic from every client, checked result by result
-  task automatic stray_traffic(int unsigned count);
-    for (int c = 0; c < NumCryClients; c++) begin
-      rate[c] = $urandom_range(30, 100);
-      to_send[c] = count;
-    end
-    wait_drained();
-  endtask
-
   // Answers with no tag queued: during the clear after the first reset, after
   // the clear once traffic has drained, and from an engine left running through
   // resets in mid-traffic
@@ -360,22 +361,17 @@ module nhn_cry_if_tb;
     longint unsigned first_answer;
     keep_engine = 1'b1;
     quiet_clear("after the first reset");
-    stray_traffic(200);
+    random_traffic(200, 30);
     quiet_clear("after traffic drained");
-    stray_traffic(200);
+    random_traffic(200, 30);
     for (int round = 0; round < 6; round++) begin
       tb_info($sformatf("stray: reset in mid-traffic, round %0d", round));
-      for (int c = 0; c < NumCryClients; c++) begin
-        rate[c] = 100;
-        to_send[c] = 1000;
-      end
-      repeat ($urandom_range(20, 60)) @(negedge clk);
       first_answer = quiet_answers;
-      apply_reset($urandom_range(1, 4));
+      reset_in_traffic(20);
       quiet_clear("engine kept through the reset");
       tb_check(quiet_answers - first_answer > 3, $sformatf(
                "%0d answers from before the reset", quiet_answers - first_answer - 3));
-      stray_traffic(50);
+      random_traffic(50, 30);
     end
   endtask
 

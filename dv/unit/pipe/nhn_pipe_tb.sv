@@ -4548,6 +4548,15 @@ module nhn_pipe_tb;
   // --------------------------------------------------------------------------
   // Idle while only the scrubber runs
 
+  // Count the cycles that show the pipeline not idle
+  task automatic busy_cycles(input int unsigned cycles, output int unsigned low);
+    low = 0;
+    for (int unsigned c = 0; c < cycles; c++) begin
+      tick();
+      if (!idle) low++;
+    end
+  endtask
+
   task automatic test_scrub_idle();
     int unsigned scrubs;
     int unsigned low;
@@ -4575,19 +4584,11 @@ module nhn_pipe_tb;
     // A request and a purge count while they are in the pipeline among the scrubs
     line = line_of(32'h5400, sf_set_t'(540));
     send(0, ReqReadShared, line, 3);
-    low = 0;
-    for (int c = 0; c < 40; c++) begin
-      tick();
-      if (!idle) low++;
-    end
+    busy_cycles(40, low);
     if (low == 0) fail("a request in the pipeline left it idle");
     region = line_region(line);
     purge_q.push_back('{set: sf_set_t'(541), region: region});
-    low = 0;
-    for (int c = 0; c < 40; c++) begin
-      tick();
-      if (!idle) low++;
-    end
+    busy_cycles(40, low);
     if (low == 0) fail("a purge in the pipeline left it idle");
     scrub_interval = '0;
     drain();
