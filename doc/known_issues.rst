@@ -565,6 +565,23 @@ Weaknesses
        WriteUnique find the bad entry first, so the record names the DMA
        port and its key ID, which is correct, and the campaign counts a miss.
        ``make faults`` runs at full size
+   * - The simulator compiles a macro that is not defined to nothing, with
+       only a warning
+     - A test module that uses a macro defined in another test module's file
+       can leave out a step without failing. One probe of the edge tests did
+       so while it was written (its SnpData was never sent) and was changed
+       before it was committed. ``run_tests.sh`` does not fail a test on
+       that warning
+   * - No test sweeps a forward at the snoop timeout for a CleanUnique, a
+       victim or a purge back-invalidation
+     - The core model sends CleanUnique only for a line that it holds in S,
+       so it cannot cross another core's ReadUnique there. The data buffer's
+       assertion that no SnpData beat is taken in its timeout cycle runs in
+       every test, including the random and victim tests
+   * - STATUS.IDLE is not tested during a recovery sequence or a metadata
+       write-back that a cache eviction starts alone
+     - The IDLE tests cover the other activities that the register's
+       description names, each with the scrubber at interval 1
    * - The simulator restarts a run at a slower level under heavy machine
        load
      - Runs then print "starting anew" and take about ten times as long,

@@ -1045,7 +1045,8 @@ The tests in ``dv/edge/tests.list`` check the merge read of a partial
 WriteUnique when AXI answers it with errors, forwards whose owner answers
 close to the snoop timeout, and the POISON event. The sequences are in
 ``dv/tb/tb_edge_tests.sv``. Each case uses fresh lines of the plaintext
-region 0.
+region 0, except the merge cases of the encrypt-only and integrity
+regions.
 
 .. list-table::
    :header-rows: 1
@@ -1093,6 +1094,30 @@ region 0.
        EVT_27 must read 1. A DMA ReadOnce whose memory read fails twice must
        get both beats poisoned, and EVT_27 must read 1 again. Six reads
        without poison must leave it at 0
+   * - ``edge_wu_retry_merge_ports``, ``edge_wu_merge_fail_ports``
+     - The merge read cases of ``edge_wu_retry_merge`` and
+       ``edge_wu_merge_fail`` from the DMA and the debug port, to a line with
+       no holder and to one that a core holds in E and that answers without
+       data, in the plaintext, an encrypt-only and an integrity region, with
+       the same checks
+   * - ``edge_fwd_timeout_clean``
+     - SNP_TIMEOUT 100. A core that holds the line in E forwards it to a
+       ReadShared, a ReadUnique and a ReadOnce, answering 83 to 99 cycles
+       after the snoop. Afterwards core 3's ReadUnique must snoop every core
+       that holds a copy, and a requester with poison must hold no copy
+   * - ``edge_fwd_timeout_resp_first``
+     - The same sweep with a core holding the line in M that sends its
+       SnpResp at once and its SnpData late
+   * - ``edge_fwd_timeout_wu_dirty``
+     - A partial WriteUnique from the DMA and the debug port to a line that
+       a core holds in M, with the holder's answer swept across the timeout.
+       Either Comp without ``err`` and the merge over the dirty data in
+       memory, or Comp with ``err``, nothing written and a poisoned read
+   * - ``edge_poison_ports``
+     - EVT_27 against the poisoned lines seen on the ports: lines poisoned
+       on beat 1 only at cores 1 to 3 and the DMA port, and on both beats
+       after a WriteBack and after reads whose memory access fails twice, on
+       four ports
 
 A read whose forward meets the timeout between its two beats can get beat 0
 with data and a poisoned beat 1 (known issues). The reference model accepts
@@ -1145,6 +1170,31 @@ TEST_JOBS=2 make test``.
        eight lines and flush their caches. After 2,000 cycles with no
        traffic, 200 reads of STATUS must each show INIT_DONE and IDLE. With
        the scrubber then stopped, 20 more reads must show the same
+   * - ``state_poison_late_ru``, ``state_poison_late_ru_timeout``
+     - A late dirty SnpResp's poison mark arrives while a ReadUnique of the
+       line waits for its snoop, which is answered in time or times out.
+       Each poison test then writes the line with a full-mask WriteUnique,
+       and a ReadOnce after 2,700 quiet cycles and a ReadShared must return
+       the written data without poison
+   * - ``state_poison_late_victim``, ``state_poison_late_victim_timeout``
+     - The same mark arrives while the line's victim back-invalidation
+       waits, which is answered in time or times out, so that the victim's
+       repair meets the new table line
+   * - ``state_poison_evict``
+     - An Evict removes a poisoned entry. The line must read poisoned, then
+       be written and read back as above
+   * - ``state_poison_wb_late``
+     - A WriteBack writes a poisoned line, and a late dirty mark then enters
+       the line in the table
+   * - ``state_cry_stray_edges``, ``state_cry_stray_spread``
+     - Crypto answers forced in the cycles 1 to 3 and 512 to 516 after reset
+       release, or 14 answers spread through the clear, then encrypted
+       traffic checked against the reference model
+   * - ``state_idle_scrub_traffic``, ``state_idle_scrub_mp``
+     - With SCRUB_INTERVAL 1, a snoop held by its core, a slow memory read
+       and write, a region initialization, a metadata clean-and-invalidate
+       and an integrity read that walks the tree, each in turn. IDLE must
+       read 0 while each is in flight and 1 once only the scrubber runs
 
 Formal proofs
 -------------
