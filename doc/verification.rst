@@ -42,7 +42,8 @@ Unit testbenches
        cycle, errors on both report ports in one cycle, repairs, the purge
        of table lines that list cores, requests of a fenced core, a repair
        that takes over the table line of its own line, and the idle output
-       with only scrubs in flight
+       with only scrubs in flight and with a request that waits in A behind
+       a scrub of its set
    * - ``dv/unit/rcv``
      - recovery controller, recovery clear of the snoop filter
      - the sequence's steps, FlushDone timeouts and fence requests with

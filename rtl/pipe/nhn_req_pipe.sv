@@ -455,15 +455,16 @@ module nhn_req_pipe
       .ce_extra_o       (ce_extra_o)
   );
 
-  // Report idle while only scrubs are in R to D, unless a scrub starts the recovery. A purge
-  // counts, as part of its region initialization.
+  // Report idle while only scrubs are in R to D and no port offers a request, unless a scrub
+  // starts the recovery. A purge counts, as part of its region initialization, and so does a
+  // request that waits in A behind a scrub of its set.
   assign held_scrub = {
     (r_q.op.src == OpScrub) && !r_q.purge,
     (e_q.op.src == OpScrub) && !e_q.purge,
     (c_q.op.src == OpScrub) && !c_q.purge,
     (d_q.op.src == OpScrub) && !d_q.purge
   };
-  assign idle_o = ((held_valid & ~held_scrub) == '0) && !rcv_start_o;
+  assign idle_o = ((held_valid & ~held_scrub) == '0) && !rcv_start_o && (port_req_valid_i == '0);
   assign empty_o = held_valid == '0;
 
   // One operation per set in R to D
@@ -474,7 +475,7 @@ module nhn_req_pipe
     end
   end
 
-  `NHN_ASSERT(idle_when_empty, empty_o |-> idle_o, clk_i, rst_ni)
+  `NHN_ASSERT(idle_when_empty, empty_o && port_req_valid_i == '0 |-> idle_o, clk_i, rst_ni)
 
   // Filter access
   `NHN_ASSERT(no_bank_conflict, sf_rd_en_o && sf_wr_en_o |-> set_bank(sf_rd_set_o) != set_bank(

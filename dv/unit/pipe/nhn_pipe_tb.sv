@@ -1797,11 +1797,11 @@ module nhn_pipe_tb;
     if (err_valid && set_err_valid) pair_cycles++;
   endtask
 
-  // The pipeline is empty with no operation in R to D, and idle when only scrubs are there and
-  // none of them starts the recovery
+  // The pipeline is empty with no operation in R to D, and idle when only scrubs are there,
+  // none of them starts the recovery and no port offers a request
   task automatic check_idle();
     bit busy;
-    busy = rcv_start;
+    busy = rcv_start || port_req_valid != '0;
     foreach (flight[i]) if (flight[i].src != OpScrub || flight[i].purge) busy = 1'b1;
     if (empty != (flight.size() == 0)) begin
       fail($sformatf("empty %0b with %0d operations in R to D", empty, flight.size()));
@@ -4605,6 +4605,40 @@ module nhn_pipe_tb;
     wait_recovery();
   endtask
 
+  // A request offered to stage A is in flight, also while a scrub of its set holds it there
+  task automatic test_idle_offer();
+    int unsigned offered;
+    int unsigned held;
+    int unsigned low;
+
+    scrub_interval = ScrubIntervalW'(1);
+    tick(20);
+    offered = 0;
+    held    = 0;
+    low     = 0;
+    for (int i = 0; i < 16; i++) begin
+      // Offer a request for the set of the scrub in stage R
+      while (!(u_dut.r_q.valid && u_dut.r_q.op.src == OpScrub)) tick();
+      send(NumCores, ReqReadOnce, line_of(32'h5600 + i, u_dut.r_q.set), 1);
+      for (int c = 0; c < 30; c++) begin
+        // Sample the cycle that ends at this edge
+        @(posedge clk);
+        if (port_req_valid != '0) begin
+          offered++;
+          if ((port_req_valid & port_req_ready) == '0) held++;
+          if (idle) low++;
+        end
+        #1;
+      end
+    end
+    scrub_interval = '0;
+    drain();
+    $display("[%0d] idle offer: %0d cycles with a request offered, %0d of them held, %0d idle",
+             cycle, offered, held, low);
+    if (offered < 16 || held == 0) fail("no request waited at stage A behind a scrub");
+    expect_equal("idle cycles with a request offered", low, 0);
+  endtask
+
   // --------------------------------------------------------------------------
   // Test selection
 
@@ -4642,6 +4676,7 @@ module nhn_pipe_tb;
       "recovery_maintenance": test_recovery_maintenance();
       "repair_table": test_repair_table();
       "scrub_idle": test_scrub_idle();
+      "idle_offer": test_idle_offer();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     drain();
