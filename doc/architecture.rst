@@ -161,7 +161,9 @@ Idle
    ``empty_o`` is high while no stage from R to D holds an operation.
    ``idle_o`` leaves out the scrubber's operations, except a scrub in the
    cycle in which it starts the recovery sequence (``rcv_start_o``), and
-   counts every other one, purges included. The coherence subsystem holds
+   counts every other one, purges included. It is also low while a port
+   offers a request, so that a request held in A behind a scrub of its set
+   counts. The coherence subsystem holds
    it low while the recovery sequence runs, and STATUS.IDLE is the AND of it
    with the idle flags of the trackers, the memory port and memory
    protection, and with no region initialization or clean-and-invalidate

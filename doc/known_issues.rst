@@ -578,6 +578,14 @@ Weaknesses
        so it cannot cross another core's ReadUnique there. The data buffer's
        assertion that no SnpData beat is taken in its timeout cycle runs in
        every test, including the random and victim tests
+   * - STATUS.IDLE does not count messages held in the ports
+     - IDLE can read 1 while a request waits in a port's buffer for a slot of
+       the retry queue, while Retry or CreditGrant messages are queued, while
+       a Comp, CompData beat or snoop waits in a port's output register for a
+       credit after its tracker has retired, or while agent answers sit in
+       the input buffers (found by reading the RTL, not run). A request offered
+       to the pipeline counts. The mend is an idle output of each port, ANDed
+       into STATUS.IDLE
    * - STATUS.IDLE is not tested during a recovery sequence or a metadata
        write-back that a cache eviction starts alone
      - The IDLE tests cover the other activities that the register's
