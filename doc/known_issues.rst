@@ -15,7 +15,7 @@ Features not built
      - State
    * - Layout of every unit (``make pnr PNR_TOP=<unit>``)
      - The whole block at the layout size is too large to lay out in one
-       run here (741,942 cells), so it is laid out unit by unit, every unit
+       run here (726,597 cells), so it is laid out unit by unit, every unit
        on the final constraints (``doc/layout.rst`` lists the results, and
        Missed targets the trackers, which fail). The top-level glue and the
        reset synchronizer have not been laid out, so the wire from the
@@ -79,29 +79,28 @@ Missed targets
        that the runs reach today, or more threads
    * - Layout of the trackers (``make pnr PNR_TOP=nhn_txn``) with no
        negative setup, hold, recovery or removal slack at WC and BC
-     - Two attempts on the final RTL and constraints, each with every net
-       routed, no router violation and the routed netlist proved equal. The
-       first, with the default hold repair margin of 10 ps: setup -86.2 ps
-       and hold -3.0 ps at WC, recovery +148.3 ps and removal +98.1 ps,
-       457,825 cells. The second, with ``HOLD_SLACK_MARGIN=20``: hold met
-       (+18.6 ps WC, +7.0 ps BC), setup -76.3 ps at WC, recovery -13.7 ps at
-       WC, removal met (+151.1 ps BC), 467,446 cells. The previous release's
-       two attempts, with the reset input untimed, gave setup -113.4 ps and,
-       on an ideal port clock, -281.5 ps
+     - On the final RTL and constraints, with ``HOLD_SLACK_MARGIN=15``:
+       every net routed, no router violation, routed netlist proved equal,
+       hold, recovery and removal met, setup -75.8 ps at WC (total
+       -2,762 ps), 433,018 cells. Two runs on the RTL before the last data
+       buffer change: setup -86.2 ps and hold -3.0 ps at WC with the default
+       margin of 10 ps, and setup -76.3 ps and recovery -13.7 ps at WC with
+       a margin of 20 ps. The previous release's two attempts, with the
+       reset input untimed, gave setup -113.4 ps and, on an ideal port
+       clock, -281.5 ps
      - Every failing setup path starts at an input port whose delay leaves
-       40% of the cycle: ``adat_in_i`` through the held beat's tracker
-       lookup to the data buffer's beat class register, and ``wake_ready_i``
-       to the wait lists' phase registers (in the whole block both come from
-       registers of other units, which the unit alone cannot see). The
-       first run's hold miss runs from a data buffer RAM macro to the
-       CompData output's staging register. In the second run the hold repair
-       of the reset input's removal check put about 20 buffers on
-       ``rst_ni``, which cost the recovery check at WC its margin. The next
-       steps are to register the agent beat at the unit's boundary before its
-       lookup (one cycle more on a forward, 12 against the 14 allowed) and
-       to lay out the top level with its reset synchronizer, so that the
-       reset tree is timed from the synchronizer's register instead of a
-       port
+       40% of the cycle: ``alloc_i`` to the tracker table's request
+       registers, ``adat_in_i`` through the held beat's tracker lookup to
+       the data buffer's beat class register, and ``wake_ready_i`` to the
+       wait lists' phase registers. In the whole block these inputs come
+       from registers of other units, which the unit alone cannot see. With
+       a hold margin of 20 ps the hold repair of the reset input's removal
+       check put about 20 buffers on ``rst_ni`` and cost the recovery check
+       its margin. The next steps are to register the agent beat at the
+       unit's boundary before its lookup (one cycle more on a forward, 12
+       against the 14 allowed) and to lay out the top level with its reset
+       synchronizer, so that the unit's inputs and reset tree are timed from
+       the registers that drive them
    * - The whole CI run (``.ci/run``, ``make ci``) in about half an hour
        on eight cores
      - 2,196 s (37 minutes) on an idle machine with eight cores, every step
@@ -156,33 +155,29 @@ Missed targets
        needs three such requests. The next step is a data array that can be
        read and written in one cycle (two banks, or a 1R1W array)
    * - 450 MHz at the ASAP7 slow corner, full size (``make synth``)
-     - -229.5 ps on an ideal clock (+3.5 ps on the synthesis tool's layout
-       estimate), 745,253 cells and 135,891 registers, total negative slack
-       -75,514 ps, on the final RTL. The best run of this release gave
-       -217.1 ps (total -53,076 ps), before the last changes of the region
-       state block, the tracker supply, the data path and the trackers. An
-       intermediate run between them gave -269.2 ps (total -111,089 ps).
-       -320.2 ps at the start of the release. Earlier releases: -387.9,
-       -384.3, -569, -762, -297, -435 and -664 ps
-     - The whole block is synthesized flat in one run of about four to
-       eight minutes on eight cores. The last changes took the region state
-       block's epoch code words (-217.1 ps before) and the trackers' path
-       from the memory port's write command queue into the CompData
-       output's locked lines (-252.2 ps in the intermediate run) off the
-       1,000 worst endpoints. The worst groups of the last run are the
-       trackers' held beat lookup, from the tracker table's registers into
-       the data buffer's beat class (-229.5 ps, 234 endpoints) and into the
-       table's event registers (-213.5 ps, 564 endpoints), the metadata
-       cache's stage 4 write data into its data RAM (-207.5 ps, logic
-       unchanged since the best run, where it was not among the worst), the
-       wait lists' suspend hold (-125.1 ps) and the root code words
-       (-96.0 ps). The order of the failing groups moves between runs by up
-       to 170 ps for unchanged logic, because synthesis trades spare time
-       for area against its layout estimate, which each run meets, and
-       leaves nets with fan-outs of 50 to 80 unbuffered. The next steps are
-       to register the tracker view that the held beat lookup reads, one
-       cycle ahead, and to split the metadata cache's stage 4 merge and
-       SECDED encoding from its RAM write
+     - -404.8 ps on an ideal clock (+11.1 ps on the synthesis tool's layout
+       estimate), 749,274 cells and 135,899 registers, total negative slack
+       -128,800 ps, on the final RTL. A run on the RTL before the last two
+       mends (the data buffer's merge beat hold and the pipeline's idle
+       term) gave -309.3 ps (total -23,336 ps), led by the data path's
+       line buffer decrypt pick. The previous release ended at -229.5 ps,
+       its best run -217.1 ps. Earlier releases: -320.2, -387.9, -384.3,
+       -569, -762, -297, -435 and -664 ps
+     - The whole block is synthesized flat in one run of about six
+       minutes on eight cores. 621 of the 1,000 worst endpoints are one
+       group, from the CompData output's lock register through the data
+       buffer's pick of held beats to the tracker table's event registers
+       (-404.8 ps, 33 cell levels with unbuffered nets of fan-out 68 to
+       128). Every other group is at -99.1 ps or better: the metadata
+       pipeline's stage 0 operation from its held requests (-99.1 ps), the
+       root code words (-92.5 ps), the data path's re-encryption pick from
+       the tracker table (-89.4 ps) and the request pipeline's victim way
+       from the filter RAM (-80.5 ps). The order of the failing groups
+       moves between runs by up to 170 ps for unchanged logic, because
+       synthesis trades spare time for area against its layout estimate,
+       which each run meets. The next step is to take the held beats' port
+       fit from a register a cycle ahead, so that the output's lock no
+       longer reaches the table's events in the same cycle
 .. list-table:: Timing of the changed units on their own, ideal clock (synthesis)
    :header-rows: 1
 

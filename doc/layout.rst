@@ -81,7 +81,7 @@ Results
 -------
 
 The whole block at the layout size is far past the 40,000 cells up to which
-the requirements lay a block out whole (741,942 cells after synthesis), so
+the requirements lay a block out whole (726,597 cells after synthesis), so
 it is laid out unit by unit. Each row gives what ``make pnr
 PNR_TOP=<unit>`` measured on the final RTL and constraints. Slacks are the
 worst of each corner in ps, the recovery and removal columns the worst of
@@ -135,13 +135,13 @@ field it does not use).
      - 95.08
      - passed
    * - ``nhn_req_pipe``
-     - 36,236 (0)
-     - 59.07
-     - 15.53
-     - 456.32
-     - 9.00
-     - 973.29
-     - 83.38
+     - 38,041 (0)
+     - 92.68
+     - 27.32
+     - 469.36
+     - 9.96
+     - 867.82
+     - 101.68
      - passed
    * - ``nhn_cry_if``
      - 14,864 (0)
@@ -180,13 +180,13 @@ field it does not use).
      - 54.43
      - passed
    * - ``nhn_txn``
-     - 467,446 (8)
-     - -76.28
-     - 18.58
-     - 417.87
-     - 6.96
-     - -13.71
-     - 151.09
+     - 433,018 (8)
+     - -75.84
+     - 16.79
+     - 417.86
+     - 11.35
+     - 92.44
+     - 158.07
      - failed
    * - ``nhn_port``
      - 10,019 (0)
@@ -252,21 +252,24 @@ field it does not use).
      - 70.36
      - passed
 
-The trackers (``nhn_txn``) were laid out twice on the final RTL and
-constraints, and both runs fail. The row gives the second, run with
-``HOLD_SLACK_MARGIN=20`` on the make command line. It meets hold at both
-corners and misses setup at WC by 76.3 ps, from the ``wake_ready_i`` input to
-the wait lists' phase registers, and recovery at WC by 13.7 ps, because the
-hold repair of the reset input's removal check put about 20 buffers on
-``rst_ni``. The first, with the default margin, missed setup at WC by
-86.2 ps, from the agent data input ``adat_in_i`` through the held beat's
-lookup to the data buffer's beat class register, and hold at WC by 3.0 ps,
-from a data buffer RAM macro to the CompData output's staging register,
-with recovery (+148.3 ps) and removal (+98.1 ps) met (457,825 cells). Both
-setup paths start at ports whose delays leave only 40% of the cycle. The
-top-level glue (``nhn_top``, ``nhn_coh_sub``, ``nhn_mp_sub`` and the reset
-synchronizer) has not been laid out, so the wire from the synchronizer to
-the units' reset inputs is timed only by the units' input delay.
+The trackers (``nhn_txn``) were laid out three times on the final
+constraints, and every run fails setup at WC. The row gives the last, on the
+final RTL with ``HOLD_SLACK_MARGIN=15`` on the make command line: hold,
+recovery and removal are met, and setup misses by 75.8 ps (total
+-2,762 ps), from the allocation input ``alloc_i`` to the tracker table's
+request registers. The two runs before it were made on the RTL before the
+last change of the data buffer. With the default margin of 10 ps setup
+missed by 86.2 ps, from the agent data input ``adat_in_i`` through the held
+beat's lookup to the data buffer's beat class register, and hold by 3.0 ps,
+from a data buffer RAM macro to the CompData output's staging register. With
+a margin of 20 ps setup missed by 76.3 ps, from the ``wake_ready_i`` input
+to the wait lists' phase registers, and recovery by 13.7 ps at WC, because
+the hold repair of the reset input's removal check put about 20 buffers on
+``rst_ni``. Every failing setup path starts at a port whose delay leaves only
+40% of the cycle. The top-level glue (``nhn_top``, ``nhn_coh_sub``,
+``nhn_mp_sub`` and the reset synchronizer) has not been laid out, so the
+wire from the synchronizer to the units' reset inputs is timed only by the
+units' input delay.
 
 The equivalence checker proves each routed netlist against the RTL with the
 registers matched freely and the RTL's power-up state chosen to suit, which
@@ -288,7 +291,7 @@ leaves out the test modules and cover points that reach inside the design,
 so only the tests of ``dv/tb/tb_tests.sv`` run on a netlist. The filter RAM
 that one of those tests flips is absent from a netlist, so the stand-in
 gives it a task that fails the test if it is called. The target is not part
-of CI, because its synthesis (``make synth-layout``, 741,942 cells) takes
-about four minutes on eight cores. On this release's final RTL the smoke
+of CI, because its synthesis (``make synth-layout``, 726,597 cells) takes
+about three minutes on eight cores. On this release's final RTL the smoke
 test passed on the netlist, with every control output known in each of the
 303 cycles after reset release.

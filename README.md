@@ -139,12 +139,12 @@ weakness.
 | page re-encryption, 60-cycle memory, metadata cached | at most 900 cycles | 796 cycles | `make test` (`reenc_perf`) |
 | page re-encryption after a metadata clean-and-invalidate, from the overflowing increment | at most 900 cycles | 819 cycles | `make test` (`to_reenc_cold`) |
 | reads of other pages during a page re-encryption | at least 70% of normal throughput | 69% (missed; best 70.0% once, see known issues) | `make test` (`reenc_perf`, a known failure) |
-| fault campaign, 2,000 faults | at least 99.5% detected, logged and recovered | 2,012 of 2,012 (100.00%), every class and each of the 34 kinds caught, no miss, 1,929 s with four shards at a time, on this release before its last timing changes | `make faults` |
+| fault campaign, 2,000 faults | at least 99.5% detected, logged and recovered | 2,012 of 2,012 (100.00%), every class and each of the 34 kinds caught, no miss, 1,929 s with four shards at a time, on the previous release; not run again on this release's mends | `make faults` |
 | many snoop answers lost for good | grants and throughput as before the losses | 0.492 lines per cycle before and after 72 lost answers, at most one per core and tracker, and 0.492 from the other three cores after a core is fenced for two lost answers of one tracker | `make test` (`to_lost_snoops_per_tracker`, `to_lost_snoops`) |
 | first credit after reset release | after the 512-cycle clear | 516 cycles | `make test` (`smoke`) |
-| clock at the ASAP7 slow corner, full size | 450 MHz | missed: -229.5 ps on an ideal clock (+3.5 ps on the layout estimate), 745,253 cells, from one flat synthesis of the whole block in about four minutes on eight cores, on the final RTL; best run of this release -217.1 ps, -320.2 ps at its start (see known issues) | `make synth` |
-| layout at the layout size (256 filter sets, 8 KiB metadata cache, RAM macros), unit by unit, ASAP7 WC and BC | every net routed, no router violation, no negative setup or hold slack at 450 MHz, routed netlist proved equal to the RTL | 14 of 16 units passed, every routed netlist proved equal: the metadata cache (190,427 cells, 5 macros, worst setup +281.0 ps, worst hold +10.5 ps), the snoop filter (18,427 cells, 12 macros), the counter serializer, the request pipeline, the region state block, the tracker supply and the crypto interface on this release's final constraints, and seven smaller units on its earlier ones. Missed: the data path (setup -15.0 ps at WC on the final RTL, hold met; passed at +31.9 ps on the RTL before its last two fixes) and the trackers (setup -113.4 ps at WC, hold met, second attempt). The top-level glue was not laid out (see `doc/layout.rst` and known issues) | `make pnr PNR_TOP=<unit>` |
-| smoke test on the netlist from unknown register values | passes, every control output known after reset | passed, every control output known in each of the 303 cycles after reset release, on the netlist of the whole block at the layout size (741,942 cells) synthesized from this release's final RTL | `make synth-layout`, `make gate` |
+| clock at the ASAP7 slow corner, full size | 450 MHz | missed: -404.8 ps on an ideal clock (+11.1 ps on the layout estimate), 749,274 cells, from one flat synthesis of the whole block in about six minutes on eight cores, on the final RTL; 621 of the 1,000 worst endpoints are one group of the trackers, every other group is at -99.1 ps or better (see known issues) | `make synth` |
+| layout at the layout size (256 filter sets, 8 KiB metadata cache, RAM macros), unit by unit, ASAP7 WC and BC | every net routed, no router violation, no negative setup or hold slack at 450 MHz, routed netlist proved equal to the RTL | 15 of 16 units passed on the final RTL and constraints, each with every net routed, no router violation, the routed netlist proved equal and the recovery and removal checks of its reset timed and met. Missed: the trackers (setup -75.8 ps at WC, hold, recovery and removal met, third run on the final constraints). No ECO was made: every unit that changed was laid out again. The top-level glue was not laid out (see `doc/layout.rst` and known issues) | `make pnr PNR_TOP=<unit>` |
+| smoke test on the netlist from unknown register values | passes, every control output known after reset | passed, every control output known in each of the 303 cycles after reset release, on the netlist of the whole block at the layout size (726,597 cells) synthesized from the final RTL | `make synth-layout`, `make gate` |
 | RTL line and branch coverage, top-level tests | at least 90% of lines and of branches, every cover point bin | passed: 99.0% of lines (5,604 of 5,662), 95.9% of branches (4,870 of 5,080), 97 of 97 bins, none excluded, over 169 top-level tests in one build, about 16 minutes on eight cores (see `doc/coverage.rst`) | `make coverage` (in `make ci`) |
 | formal proofs | each property proved, bounded ones with their depth | 14 of 14 passed in CI on eight cores, the longest in 213 s: the grant bound, credit conservation, the tracker pool and the error unit's unique records proved by induction; one active tracker per line to depth 6, serializer order to depth 12 and the error unit's accounting to depth 14; every cover point reached (limits in known issues) | `make formal` |
 | one-line mutants | every row killed or proved equivalent, at most two waived | passed: 52 killed, 5 proved equivalent and 2 waived (30, 63) of 59 rows, 6 minutes on eight jobs. Two rows left the table because their lines are gone with two redundant terms of the data buffer (see `doc/verification.rst`) | `make mutants` |
