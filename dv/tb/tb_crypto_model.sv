@@ -30,6 +30,12 @@ module tb_crypto_model
     longint unsigned t;
   } use_t;
 
+  // An answer that a test raises in a chosen cycle, without a request
+  bit   stray_now;
+  logic rsp_valid_q;
+
+  assign rsp_valid_o = rsp_valid_q || stray_now;
+
   logic [KeyW-1:0] keys[NumKeyIds];
   bit key_loaded[NumKeyIds];
   job_t jobs[$];
@@ -106,7 +112,7 @@ module tb_crypto_model
   // Accept one request per cycle and answer in order after the fixed latency
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rsp_valid_o <= 1'b0;
+      rsp_valid_q <= 1'b0;
       rsp_o <= '0;
       jobs.delete();
     end else begin
@@ -125,17 +131,17 @@ module tb_crypto_model
           tb_ref_pkg::log_mac(req_i.keyid, req_i.addr, req_i.counter, req_i.data, j.rsp.mac);
       end
       if (jobs.size() != 0 && jobs[0].due == cycle) begin
-        rsp_valid_o <= 1'b1;
+        rsp_valid_q <= 1'b1;
         rsp_o <= jobs.pop_front().rsp;
         responses++;
       end else if (stray_answers != 0) begin
-        rsp_valid_o <= 1'b1;
+        rsp_valid_q <= 1'b1;
         rsp_o.data  <= {(LineW / 32) {32'hA5C3_0F96}};
         rsp_o.mac   <= 64'h5A3C_F069_5A3C_F069;
         stray_answers--;
         stray_sent++;
       end else begin
-        rsp_valid_o <= 1'b0;
+        rsp_valid_q <= 1'b0;
       end
     end
   end

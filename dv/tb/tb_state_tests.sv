@@ -753,15 +753,15 @@ module tb_state_tests;
     answer_cycles.delete();
     watch_answers = 1;
 
-    // Force the engine's response valid high for each chosen cycle. The engine model is reset
-    // with the block and registers its answers, so it cannot answer in the first cycle after
-    // the release. At a falling edge, cycle already names the cycle of the next rising edge.
+    // Raise the engine's response valid for each chosen cycle. The engine model is reset with
+    // the block and registers its answers, so it cannot answer in the first cycle after the
+    // release. At a falling edge, cycle already names the cycle of the next rising edge.
     @(negedge tb_top.clk);
     foreach (offsets[i]) begin
       while (cycle < tb_top.release_cycle + offsets[i]) @(negedge tb_top.clk);
-      force tb_top.cry_rsp_valid = 1'b1;
+      tb_top.u_crypto.stray_now = 1'b1;
       @(negedge tb_top.clk);
-      release tb_top.cry_rsp_valid;
+      tb_top.u_crypto.stray_now = 1'b0;
     end
     tb_top.wait_cycles(2);
     watch_answers = 0;
