@@ -59,8 +59,8 @@ a reset, so a region must be initialized again before it is used in an
 encrypted mode. Because epochs and root counters restart at zero, counter
 values used before the reset will be used again, so firmware must load new
 keys into the crypto engine after every reset and before it initializes an
-encrypted region. Crypto engine answers that arrive before the clear ends
-are ignored.
+encrypted region. Crypto engine answers that arrive before the clear ends,
+or while no request is outstanding, are ignored.
 
 The memory protection data path, which takes the trackers' memory reads and
 writes, takes no request while it is in reset or before its enable. The
@@ -520,15 +520,14 @@ ReadOnce or WriteUnique arrives without ``granted`` and no tracker can be
 given to new requests, or while earlier retried requests are still waiting
 for their grant, the port answers Retry with the request's ``txn_id`` and
 drops it. Retry is sent on the home response channel and the
-request channel's credit is returned as usual. The home node then queues the
-port, and when a tracker becomes free for the head of the queue it reserves
+request channel's credit is returned as usual. The home node queues the port
+in the cycle it refuses the request, and when a tracker becomes free for the head of the queue it reserves
 it for that port and sends CreditGrant. The agent must then send one
 retried request again with ``granted`` set, and that request is never
 retried. Grants follow the order in which the ports' requests were refused,
 lowest port first within a cycle, so a retried request waits for at most
 the retries queued before it. A Retry message can leave later than its
-refusal. An
-agent may hold at most 16 retried requests that it has not yet sent again. A
+refusal. An agent may hold at most 16 retried requests that it has not yet sent again. A
 request with ``granted`` set that finds no grant reserved for its port is
 treated as a request without it.
 
@@ -2051,7 +2050,10 @@ reserved bits read 0.
      - [0] INIT_DONE, [1] IDLE (no request, snoop, memory access, walk,
        metadata write-back, initialization, clean-and-invalidate or
        recovery sequence in flight. The scrubber's reads and corrections of
-       the filter do not count), [2] IRQ, [3] INIT_BUSY (a region
+       the filter do not count, nor do messages held in a port: a request
+       waiting for a slot of the retry queue, queued Retry or CreditGrant
+       messages, a Comp, CompData beat or snoop waiting for a credit after
+       its tracker has retired, and agent answers in the input buffers), [2] IRQ, [3] INIT_BUSY (a region
        initialization is running), [4] MD_CMD_BUSY (a metadata
        clean-and-invalidate is running)
    * - 0x00C
@@ -2279,8 +2281,8 @@ number of requests that port ``p`` sent.
    * - 23
      - CTR_INCR
      - minor counter increments taken by the counter serializer, one for
-       each write of a data line to memory in an encrypted region, including
-       the increment of a write that then fails. The writes of a page
+       each data write in an encrypted region, including the increment of a
+       write that then fails. The writes of a page
        re-encryption take none
    * - 24
      - REENCRYPT

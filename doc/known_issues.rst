@@ -178,156 +178,6 @@ Missed targets
        which each run meets. The next step is to take the held beats' port
        fit from a register a cycle ahead, so that the output's lock no
        longer reaches the table's events in the same cycle
-.. list-table:: Timing of the changed units on their own, ideal clock (synthesis)
-   :header-rows: 1
-
-   * - Unit and path
-     - Slack
-     - State
-   * - Metadata cache (``nhn_md``, ``make pnr-synth PNR_TOP=nhn_md``), led by
-       the issue choice from stage 0 through the replay pick to the park
-       lists (+30.3 ps). The worst path from a port has +122.3 ps
-       (``cry_ready_i``). The layout estimate has +25.3 ps, with 145,219
-       cells against 141,693 before
-     - +30.3 ps with no failing endpoint, from -103.0 ps with 48 (the data
-       RAM through the correction and the access to the stage 4 line and to
-       the forwarded line, -103.0 and -99.6 ps, stage 4's valid flag to the
-       MSHR counters, -90.6 ps, and the stage 3 drop flags, -84.2 and
-       -67.0 ps), and -227.1 ps with 104 before the change ahead of that
-     - The wide counter increments moved from stage 3 to stage 4, which
-       raises the registered line, and stage 3 takes a line forwarded from
-       the access right behind from stage 4's registers. These removed the
-       four named groups but gave -190.9 ps, led by the stage 2 stall through
-       the enables of the stage 3 registers (268 loads on one buffer), and
-       walk values to the MSHR counters at -82.7 ps. With stage 3 loaded on
-       the stage 2 valid flag alone and the forwarding lines compared a stage
-       early, the run gave -84.9 ps, led by the replay sets through the park
-       arbiter (-84.9 ps) and the MSHR links of stage 3's line (-48.1 ps,
-       +46.6 ps in the run before any change). With the replay sets compared
-       a cycle early and the links decoded in stage 2 it gave +2.8 ps, and
-       +30.3 ps once the early replay compare left out stage 4. No cycle of
-       latency was added, and ``mp_perf_int_stream``, ``to_wb_int_throughput``,
-       ``reenc_perf``, ``to_reenc_cold`` and ``perf_wu_stream_int`` print
-       the same figures before and after (``make test``). The synthesis trades spare time for area against
-       its layout estimate, so figures of unchanged logic moved by up to
-       95 ps between these runs, and a margin this small can turn negative
-       in another run or in ``make synth``, which has not been run on this
-       state
-   * - Region state block (``nhn_mp_state``), from the report pick's
-       registered requests (``faulty_q``) through the pick to the epoch code
-       words (``make pnr-synth PNR_TOP=nhn_mp_state``)
-     - +155.7 ps between flops and +140.8 ps from ports, with no failing
-       endpoint, 33,502 cells and 4,951 um2 against 4,588 before. In the
-       last ``make synth`` the epoch code words, the worst group of the run
-       before (-217.1 ps, from the registered epoch lock writes through the
-       report pick), are not among the 1,000 worst endpoints, and the root
-       code words have -108.1 ps (-116.2 ps before)
-     - Each region encodes its epoch repair word from its corrected copy,
-       and the report pick's requests are registered, which takes the
-       shared epoch select, the shared encoder and the write records off the
-       pick. Every root encodes its current and incremented value, and the
-       root increment adds its carries in eight-bit groups. No cycle of
-       latency was added. The index of a root increment still selects the
-       flags of the incremented root in the same cycle, because an
-       increment of a faulty root takes the word up at once. The next step
-       for the roots is a pick that builds its one-hot grant directly,
-       without encoding and decoding the index
-   * - Data path (``nhn_mp_data``), from the ``region_init_i`` input through
-       the read's region lookup, its plaintext pass and the memory read take
-       to the memory read pick's pointer
-       (``make pnr-synth PNR_TOP=nhn_mp_data``)
-     - -269.4 ps on the ideal clock before any repair, each input arriving
-       666 ps into the cycle, and +3.5 ps on the layout estimate, with
-       120,565 cells and 19,941 registers. Every one of the 1,000 worst
-       endpoints starts at a port, the 1,000th at +103.6 ps. The memory
-       beat's slot through the beat's owner, the delivery start and the
-       result bank port to the crypto mask has -176.0 ps, and the memory
-       port's done input to the wait masks -67.6 ps (-190.1 ps before)
-     - Each entry matches the memory port's done events against its own
-       slot, ends its memory step from its own flags and that cycle's
-       answers, and has its next state selected by its phase. A MAC take
-       reaches the table a cycle late while the entry leaves the want mask
-       at once, which keeps ``mac_req_ready_o`` off the steps without a
-       queue. No cycle was added, and ``reenc_perf``, ``mp_perf_int_stream``,
-       ``to_wb_int_throughput`` and ``perf_wu_stream_int`` print the same
-       figures before and after (``make test``). A trial that registered the
-       done events cost six lines of ``reenc_perf`` (209 against 215) and
-       was not kept. The layout passes (see ``doc/layout.rst``)
-   * - Tracker supply (``nhn_trk_supply``), from ``free_q`` to
-       ``seq_idx_o`` (``make pnr-synth PNR_TOP=nhn_trk_supply``)
-     - +118.5 ps (+1.2 ps on the layout estimate), from -33.8 ps on the same
-       run of the earlier RTL (``seq_active_i`` to the retry FIFO count)
-     - Both limits are compared from flops and the sequencer's state only
-       selects. The path from stage A's take to the port limits
-       (-125.6 ps in the earlier ``make synth``) is not among the 1,000
-       worst endpoints of the last ``make synth``
-   * - Request pipeline (``nhn_req_pipe``), from input ports: ``handover_valid_i``
-       to the table of poisoned lines, then ``fenced_i`` to stage D's
-       decision register
-     - +8.1 ps (-21.4 ps before the fence changes), 26,125 cells against
-       25,482
-     - Met on the unit's own boundary, where each input arrives 666 ps into
-       the period. At the top level ``fenced_i`` comes straight from a
-       register. Run before the victim and port takes were registered
-   * - Counter serializer (``nhn_ctr_ser``), from the ``ctr_req`` input to
-       the hot-page entries (``make pnr-synth PNR_TOP=nhn_ctr_ser``).
-       Register to register, +245.5 ps in the
-       sequencer and +250.5 ps in the serializer itself (metadata answer
-       register to the data path answer register), read from a timing
-       report of the same netlist restricted to register-to-register paths
-     - +89.7 ps, 40,457 cells and 9,369 registers (+17.5 ps, 40,825 cells
-       and 9,070 registers before, from the lock state through the deferred
-       queue and the tag tables to the metadata queue)
-     - The deferred and park heads, the tag table writes, the answer's table
-       fields, the hot-page update, the deferred scan and the raised major
-       are taken from registers. The serializer endpoints that the last
-       ``make synth`` named have these register-to-register slacks in the
-       unit alone: operation kinds +1,370 ps, metadata queue +310 ps,
-       hot-page valid flags +363 ps and counts +499 ps. The full-size run
-       has not been repeated since
-   * - Memory port (``nhn_mem_port``)
-     - +259 ps
-     - Met
-   * - Snoop engine (``nhn_snoop_eng`` with ``nhn_snoop_late``), from the
-       allocated tracker's index at the stage D input through the choice of
-       its next generation to the generation bits of the snoop outputs. In
-       the unit alone this input-to-output path has only the 40% of the
-       cycle that the input and output delays leave
-       (``make pnr-synth PNR_TOP=nhn_snoop_eng``)
-     - -33.1 ps (-433.9 ps before, from the agent response input to the
-       kept lines of abandoned snoops)
-     - Answers are registered before the late-answer match, and the fence
-       request is registered. The records' worst endpoint is +117 ps (the
-       fence request, from the ``fenced_i`` input) and the worst path
-       between flops in the unit is +175 ps. The generation choice is
-       unchanged and has not been timed in the whole block
-   * - Trackers (``nhn_txn``, ``make pnr-synth PNR_TOP=nhn_txn``), led by
-       the wait lists' phase registers from the ``wake_ready_i`` input
-       (-138.4 ps), then the snoop outputs from ``alloc_i`` (-132.4 ps), the
-       kept late answers of the snoop engine from ``alloc_i`` (-119.5 ps at
-       ``kept_mark_q``, -111.7 ps at ``kept_addr_q`` and ``kept_gen_q``) and
-       the held agent beats from the ``mrd_beat_i`` input (-74.3 ps)
-     - -138.4 ps (+4.9 ps on the layout estimate), total -24,718 ps, with
-       263,499 cells. 586 endpoints fail, each from an input port. Before
-       the last change -218.0 ps, total -95,717 ps, led by ``alloc_i`` to
-       the kept late answers and ``hdat_out_ready_i`` to the held beats'
-       lookups (-172.9 ps) and to the locked line of the output
-       (-161.5 ps). Before the registered CompData output -137.8 ps, led by the snoop fill
-       through the queued snoops to the flush order flags
-     - The CompData outputs come from a register per port, at one cycle
-       more on every CompData beat (``perf_fwd`` 11 cycles against 10), and
-       a forward that its port does not take waits in a staging register.
-       The data buffer's read grant, which comes behind the arbitration
-       with the memory port's write data, sets only the valid bits of the
-       output's read, lock and taken-line registers, so no path runs from
-       the buffer read inputs or ``hdat_out_ready_i`` to the locked line or
-       to the held beats' lookups. The queued snoops of a start are kept
-       per tracker, and the snoop picks hold while a flush waits. Outputs
-       that still have combinational paths from inputs: the snoop outputs
-       (the stage D bypass of the forward budget), ``adat_in_ready_o`` and
-       ``mrd_beat_ready_o`` from the memory beat, ``buf_rd_ready_o``,
-       ``err_o`` and the mark signals. The read grant still reaches the
-       trackers' record of issued beats
 
 Weaknesses
 ----------
@@ -578,9 +428,11 @@ Weaknesses
        the retry queue, while Retry or CreditGrant messages are queued, while
        a Comp, CompData beat or snoop waits in a port's output register for a
        credit after its tracker has retired, or while agent answers sit in
-       the input buffers (found by reading the RTL, not run). A request offered
-       to the pipeline counts. The mend is an idle output of each port, ANDed
-       into STATUS.IDLE
+       the input buffers, as the register's description gives (found by
+       reading the RTL, not run). Firmware that waits for IDLE before a
+       clean-and-invalidate can still meet such a request, which the command
+       then holds. The next step is an idle output of each port, ANDed into
+       STATUS.IDLE
    * - STATUS.IDLE is not tested during a recovery sequence or a metadata
        write-back that a cache eviction starts alone
      - The IDLE tests cover the other activities that the register's

@@ -92,8 +92,9 @@ interface and the registers, whose dies are set by their pin count, were
 run with ``CORE_UTILIZATION=30`` on the make command line instead of 40.
 Eight units were laid out before the last RTL changes of the trackers, the
 request pipeline, the crypto interface and the top level, none of which they
-contain (the snoop filter imports the pipeline's package, whose one new
-field it does not use).
+contain. The snoop filter imports the pipeline's package, which gained a
+field that the filter does not use after the filter's routed netlist was
+proved equal to its RTL.
 
 .. list-table::
    :header-rows: 1

@@ -562,12 +562,11 @@ core. The whole campaign took 1,929 s with four shards at a time
 Results
 ~~~~~~~
 
-The last full run of ``make faults`` caught 2,012 of 2,012 faults
-(100.00%), every class and every one of the 34 kinds, with no miss. It ran
-on the state of this release before its last timing changes of the region
-state block, the data path and the trackers, at a load average of 5 to 20
-on eight cores. Earlier runs, and the shards run alone while the campaign
-grew, are listed below.
+The last full run of ``make faults``, on the previous release, caught 2,012
+of 2,012 faults (100.00%), every class and every one of the 34 kinds, with
+no miss, at a load average of 5 to 20 on eight cores. It has not been run on
+this release's mends. Earlier runs, and the shards run alone while the
+campaign grew, are listed below.
 
 .. list-table:: Shards of ``make faults`` that finished
    :header-rows: 1
@@ -1364,8 +1363,7 @@ The supply now returns the sequencer's trackers a cycle late and keeps
 its limits in flops, so the proof carries a lemma for those limits. It
 passed in a run of its own (2,296 s at a load average of about 130). ``formal_top_snoop_timeout``
 and ``formal_top_victim_timeout`` run the supply's assertions through snoop
-timeouts in simulation, and the first of them fails in its own data check
-(a known failure). A data buffer slot belongs to
+timeouts in simulation. A data buffer slot belongs to
 the tracker of the same index, so it is conserved with the trackers and has
 no proof of its own. The link input's conservation is also the link's own
 assertion ``slots_conserved`` in simulation. The link output's side rests on
@@ -1376,9 +1374,7 @@ Coverage
 --------
 
 ``make coverage`` builds the top-level testbench once with line, branch and
-covergroup coverage, runs every top-level test of the six top-level lists on
-it, and fails below 90% of the RTL's lines or branches, or when a cover point
-bin is neither hit nor excluded. The coverage document says what each run
-measured and what it left out. No complete run has been made yet. A partial
-run of 42 tests covered 94.6% of the lines and 91.1% of the branches and hit
-65 of the 101 cover point bins.
+covergroup coverage, runs every test of the top-level lists in
+``COVERAGE_LISTS`` on it, and fails below 90% of the RTL's lines or
+branches, or when a cover point bin is neither hit nor excluded. The
+coverage document gives the results and what they leave out.

@@ -136,9 +136,9 @@ weakness.
 | integrity streaming, four cores, counters cached, 60-cycle memory | at least 0.30 lines per cycle | 0.39 | `make test` (`mp_perf_int_stream`) |
 | encrypted WriteBacks, four cores, integrity region | at least the 0.30 lines per cycle of integrity reads | 0.158 (missed, see known issues) | `make test` (`to_wb_int_throughput`, a known failure) |
 | WriteUnique streaming from the DMA port, 60-cycle memory, some lines held by cores | no target | 0.314 lines per cycle in a plaintext region, 0.121 in an integrity region | `make test` (`perf_wu_stream_plain`, `perf_wu_stream_int`) |
-| page re-encryption, 60-cycle memory, metadata cached | at most 900 cycles | 796 cycles | `make test` (`reenc_perf`) |
+| page re-encryption, full size, 60-cycle memory, metadata cached | at most 900 cycles | 796 cycles | `make test` (`reenc_perf`) |
 | page re-encryption after a metadata clean-and-invalidate, from the overflowing increment | at most 900 cycles | 819 cycles | `make test` (`to_reenc_cold`) |
-| reads of other pages during a page re-encryption | at least 70% of normal throughput | 69% (missed; best 70.0% once, see known issues) | `make test` (`reenc_perf`, a known failure) |
+| reads of other pages during a page re-encryption, full size | at least 70% of normal throughput | 69% (missed; best 70.0% once, see known issues) | `make test` (`reenc_perf`, a known failure) |
 | fault campaign, 2,000 faults | at least 99.5% detected, logged and recovered | 2,012 of 2,012 (100.00%), every class and each of the 34 kinds caught, no miss, 1,929 s with four shards at a time, on the previous release; not run again on this release's mends | `make faults` |
 | many snoop answers lost for good | grants and throughput as before the losses | 0.492 lines per cycle before and after 72 lost answers, at most one per core and tracker, and 0.492 from the other three cores after a core is fenced for two lost answers of one tracker | `make test` (`to_lost_snoops_per_tracker`, `to_lost_snoops`) |
 | first credit after reset release | after the 512-cycle clear | 516 cycles | `make test` (`smoke`) |
