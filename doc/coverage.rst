@@ -128,10 +128,12 @@ holds none in this release.
 Results
 -------
 
-The figures come from the ``make coverage`` step of one run of ``make ci``
-on a clean clone of the release (``.ci/run`` with an empty home folder), on
-8 cores. 169 top-level tests ran, none failed, and the two known failures
-(``reenc_perf`` and ``to_wb_int_throughput``) gave no data. The four lines of
+The figures come from ``make coverage`` run alone on a clean clone of the
+release, on 8 cores, after the ``make ci`` run of that clone had found
+``state_poison_table_fence`` failing in the coverage build and the test was
+marked as a known failure. 198 top-level tests ran, none failed, and the
+three known failures (``reenc_perf``, ``to_wb_int_throughput`` and
+``state_poison_table_fence``) gave no data. The four lines of
 ``dv/tb/tests.list`` that define the layout size were not run.
 
 .. list-table::
@@ -141,26 +143,20 @@ on a clean clone of the release (``.ci/run`` with an empty home folder), on
      - Covered
      - Gate
    * - RTL lines
-     - 99.0% (5,604 of 5,662)
+     - 99.0% (5,648 of 5,705)
      - 90%
    * - RTL branches
-     - 95.9% (4,870 of 5,080)
+     - 96.0% (4,907 of 5,113)
      - 90%
    * - Cover point bins
      - 97 of 97 hit, none excluded
      - every bin
 
-The first complete run, before this release's testbench fixes for the
-coverage build and its new recovery and re-encryption arrival tests, gave
-98.8% of lines, 95.5% of branches and 89 of 101 bins, with five tests failing
-only in the coverage build.
-
 Run time and memory
 -------------------
 
-In that ``make ci`` run, which took 2,196 s in all on an otherwise idle
-machine, the build took 188 s and the 169 tests about 13 minutes on 8 jobs,
-so the step took about 16 minutes of the run's 37. The build compiles
+Run alone on an otherwise idle machine, ``make coverage`` took about 20
+minutes, the build about two of them and the 198 tests the rest on 8 jobs. The build compiles
 without optimization and needs a few GB of memory at 8 compile jobs. On 2
 cores the step should take about three to four times as long, which this
 release has not measured.

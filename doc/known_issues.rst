@@ -33,6 +33,14 @@ and counts it apart.
 
    * - Test
      - Reason
+   * - ``state_poison_table_fence``, in the coverage build
+     - It passes in the simulator (``make test`` counts it as fixed), and in
+       the coverage build it stops with a set-up message: none of 200
+       ReadOnce requests of the debug port got its snoop from the tracker of
+       the held WriteUnique, so the test cannot reach the second abandoned
+       snoop that fences core 0. The specification leaves free which tracker
+       a request gets. The cause of the difference between the two builds
+       has not been found
    * - ``reenc_perf``
      - Reads of other pages keep less than 70% of their throughput during a
        page re-encryption (see Missed targets)
@@ -103,11 +111,12 @@ Missed targets
        the registers that drive them
    * - The whole CI run (``.ci/run``, ``make ci``) in about half an hour
        on eight cores
-     - 2,196 s (37 minutes) on an idle machine with eight cores, every step
-       passed
-     - The coverage step takes about 16 minutes (a 188 s build and 169
-       top-level tests in the coverage build), the simulator's tests about
-       10 and the mutants and proofs about 10. The top-level tests run once
+     - 1,855 s (31 minutes) on an idle machine with eight cores, with every
+       step run to its end (the coverage step then failed on the test now
+       listed as a known failure of the coverage build)
+     - The coverage step takes about 20 minutes (a two-minute build and 198
+       top-level tests in the coverage build), and the simulator's tests,
+       the mutants and the proofs about 11 together. The top-level tests run once
        in each simulator, because the simulator counts no coverage. A
        two-core machine has not been measured and would take several times
        as long
