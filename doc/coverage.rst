@@ -156,7 +156,8 @@ Run time and memory
 -------------------
 
 Run alone on an otherwise idle machine, ``make coverage`` took about 20
-minutes, the build about two of them and the 198 tests the rest on 8 jobs. The build compiles
+minutes, the build about two of them and the 198 tests the rest on 8 jobs.
+The build compiles
 without optimization and needs a few GB of memory at 8 compile jobs. On 2
 cores the step should take about three to four times as long, which this
 release has not measured.

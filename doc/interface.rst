@@ -521,15 +521,15 @@ given to new requests, or while earlier retried requests are still waiting
 for their grant, the port answers Retry with the request's ``txn_id`` and
 drops it. Retry is sent on the home response channel and the
 request channel's credit is returned as usual. The home node queues the port
-in the cycle it refuses the request, and when a tracker becomes free for the head of the queue it reserves
-it for that port and sends CreditGrant. The agent must then send one
-retried request again with ``granted`` set, and that request is never
-retried. Grants follow the order in which the ports' requests were refused,
-lowest port first within a cycle, so a retried request waits for at most
-the retries queued before it. A Retry message can leave later than its
-refusal. An agent may hold at most 16 retried requests that it has not yet sent again. A
-request with ``granted`` set that finds no grant reserved for its port is
-treated as a request without it.
+in the cycle it refuses the request, and when a tracker becomes free for the
+head of the queue it reserves it for that port and sends CreditGrant. The
+agent must then send one retried request again with ``granted`` set, and
+that request is never retried. Grants follow the order in which the ports'
+requests were refused, lowest port first within a cycle, so a retried
+request waits for at most the retries queued before it. A Retry message can
+leave later than its refusal. An agent may hold at most 16 retried requests
+that it has not yet sent again. A request with ``granted`` set that finds no
+grant reserved for its port is treated as a request without it.
 
 WriteBack and Evict are never answered Retry, so that a core can always give
 up its lines. When no tracker is free for one, it waits at the head of its
@@ -2053,9 +2053,9 @@ reserved bits read 0.
        the filter do not count, nor do messages held in a port: a request
        waiting for a slot of the retry queue, queued Retry or CreditGrant
        messages, a Comp, CompData beat or snoop waiting for a credit after
-       its tracker has retired, and agent answers in the input buffers), [2] IRQ, [3] INIT_BUSY (a region
-       initialization is running), [4] MD_CMD_BUSY (a metadata
-       clean-and-invalidate is running)
+       its tracker has retired, and agent answers in the input buffers),
+       [2] IRQ, [3] INIT_BUSY (a region initialization is running),
+       [4] MD_CMD_BUSY (a metadata clean-and-invalidate is running)
    * - 0x00C
      - CTRL
      - RW
@@ -2282,8 +2282,7 @@ number of requests that port ``p`` sent.
      - CTR_INCR
      - minor counter increments taken by the counter serializer, one for
        each data write in an encrypted region, including the increment of a
-       write that then fails. The writes of a page
-       re-encryption take none
+       write that then fails. The writes of a page re-encryption take none
    * - 24
      - REENCRYPT
      - page re-encryptions

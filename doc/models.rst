@@ -734,8 +734,8 @@ of the model. Those reverts were run by hand and are not part of
        a repair (an Evict, WriteBack, WriteUnique or poisoned read that
        removes a poisoned entry, a late dirty SnpResp, a fenced Unique holder
        dropped from an entry, the recovery clear) locks the line's region,
-       as Poisoned lines gives. No core is
-       fenced for it, because the line lists none.
+       as Poisoned lines gives. No core is fenced for it, because the line
+       lists none.
      - ``coherence-timeout-init`` (table capacity, seen in a first version of
        the model)
    * - R27
