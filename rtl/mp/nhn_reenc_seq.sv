@@ -125,8 +125,10 @@ module nhn_reenc_seq
   // MAC failures are recorded by the data path, so only the slot and err are read
   /* verilator lint_off UNUSEDSIGNAL */
   logic                          done_fail;
+  logic                          done_mismatch;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign done_fail = reenc_done_i.fail;
+  assign done_fail     = reenc_done_i.fail;
+  assign done_mismatch = reenc_done_i.mismatch;
 
   // Find the written lines and count those to send
   always_comb begin

@@ -196,12 +196,14 @@ package nhn_mp_pkg;
     cry_ctr_t   new_ctr;
   } reenc_req_t;
 
-  // fail: the line's data MAC did not match, recorded, and the line was
-  // written with a MAC that cannot match. err: a read or write failed twice
-  // on AXI, recorded, and the line must be marked poisoned.
+  // fail: memory protection failed the line, and it was written with a MAC
+  // that cannot match. mismatch: that failure was a data MAC mismatch, which
+  // is not recorded here. err: a read or write failed twice on AXI, recorded,
+  // and the line must be marked poisoned.
   typedef struct packed {
     trk_idx_t slot;
     logic     fail;
+    logic     mismatch;
     logic     err;
   } reenc_done_t;
 

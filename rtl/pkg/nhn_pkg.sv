@@ -358,6 +358,24 @@ package nhn_pkg;
     logic      unique_wr;
   } mem_req_t;
 
+  // Memory read of a tracker. poisoned: the line is marked poisoned, so its
+  // memory data is not valid and is not checked against its data MAC.
+  typedef struct packed {
+    mem_req_t req;
+    logic     poisoned;
+  } trk_rd_req_t;
+
+  // Line sent to the pipeline by the re-encryption sequencer or a late
+  // answer. A mark poisons the line. A check marks nothing: it records a data
+  // MAC mismatch found during re-encryption under keyid and port, unless the
+  // line is already poisoned.
+  typedef struct packed {
+    line_addr_t addr;
+    logic       check;
+    keyid_t     keyid;
+    port_idx_t  port;
+  } line_mark_t;
+
   typedef struct packed {
     trk_idx_t slot;
     logic     beat;

@@ -662,7 +662,7 @@ module nhn_reenc_tb;
         trk_idx_t s;
         s = done_queue.pop_front();
         reenc_done_valid <= 1'b1;
-        reenc_done <= '{slot: s, fail: done_fail[s], err: done_err[s]};
+        reenc_done <= '{slot: s, fail: done_fail[s], mismatch: 1'b0, err: done_err[s]};
         seq_reenc_done[line_in_page(re[s].req.line)] = 1;
         if (done_err[s]) begin
           seq_err[line_in_page(re[s].req.line)] = 1;
