@@ -68,10 +68,13 @@ set_output_delay -min $output_min -clock $io_clock [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 4 [all_outputs]
 
-# The block's reset input is asynchronous and enters only the synchronizer,
-# whose release is free of timing. A unit laid out alone takes the
-# synchronizer's output on its reset input, a flop on the same clock, so there
-# the reset is timed like every other input.
+# The block's reset input is asynchronous and reaches only the reset pins of
+# the two synchronizer flops, so no path from it is timed. The synchronizer's
+# output is a flop on clk_i, and its paths to the reset pins of every other
+# register are timed as recovery and removal checks once the cells are placed.
+# A unit laid out alone takes that output on its own reset input, which is
+# then timed like every other input, and its registers' reset pins get the
+# same recovery and removal checks.
 proc nhn_design_name {} {
   if {[info commands ord::get_db_block] eq "" || [ord::get_db_block] eq "NULL"} {
     return ""
