@@ -114,7 +114,7 @@ module nhn_data_buf
 
   // Memory beat
   logic                                                      mem_merge;
-  trk_mask_t   [BeatsPerLine-1:0]                            mem_ok;
+  logic        [BeatsPerLine-1:0]                            mem_hold;
   logic                                                      mem_accept;
 
   // Write ports
@@ -389,18 +389,15 @@ module nhn_data_buf
       end
     end
 
-    // Find by tracker, from registers, whether a memory beat can enter the bank. A
-    // merge waits while the bank reads a merge of the same slot, because that read
-    // would miss the earlier merge's write. A retried read meets this when its
-    // beat follows the write data's merge over the failed answer's beat.
-    always_comb begin
-      for (int t = 0; t < NumTrackers; t++) begin
-        mem_ok[b][t] = view_i[t].base_merge[b] ? !mr_slots_q[b][t] : !mw_q[b].valid;
-      end
-    end
+    // Hold a memory merge while the bank reads a merge of the same slot, because
+    // that read would miss the earlier merge's write. A retried read meets this when
+    // its beat follows the write data's merge over the failed answer's beat. The
+    // slot is compared as a number, because a per-tracker vector let synthesis
+    // spread the late forward decision over every tracker's memory event.
+    assign mem_hold[b] = mem_merge ? mr_q[b].valid && (mr_q[b].slot == mrd_beat_i.slot) :
+        mw_q[b].valid;
 
-    assign wr_mem_req[b] = mrd_beat_valid_i && (mrd_beat_i.beat == 1'(b)) &&
-        mem_ok[b][mrd_beat_i.slot];
+    assign wr_mem_req[b] = mrd_beat_valid_i && (mrd_beat_i.beat == 1'(b)) && !mem_hold[b];
 
     nhn_rr_arb #(
         .N(NumPorts)
