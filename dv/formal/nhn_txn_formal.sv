@@ -72,7 +72,7 @@ module nhn_txn_formal
   port_mask_t                                   hdat_out_valid_o;
   hdat_msg_t                  [   NumPorts-1:0] hdat_out_o;
   logic                                         mrd_req_valid_o;
-  mem_req_t                                     mrd_req_o;
+  trk_rd_req_t                                  mrd_req_o;
   logic                                         mrd_beat_ready_o;
   logic                                         mwr_req_valid_o;
   mem_req_t                                     mwr_req_o;

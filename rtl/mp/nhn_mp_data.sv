@@ -10,7 +10,7 @@ module nhn_mp_data
     input  logic                             rst_ni,
     // Trackers
     input  logic                             mrd_req_valid_i,
-    input  mem_req_t                         mrd_req_i,
+    input  trk_rd_req_t                      mrd_req_i,
     output logic                             mrd_req_ready_o,
     output logic                             mrd_beat_valid_o,
     output mem_rd_beat_t                     mrd_beat_o,
@@ -238,7 +238,7 @@ module nhn_mp_data
   assign wr_valid = enable_q && mwr_req_valid_i;
 
   // Classify requests by the region of their line
-  assign rd_region = line_region(req_line(mrd_req_i));
+  assign rd_region = line_region(req_line(mrd_req_i.req));
   assign wr_region = line_region(req_line(mwr_req_i));
   assign reenc_region = line_region(reenc_req_i.line);
   assign rd_blocked = region_init_i[rd_region] || region_locked_i[rd_region];
@@ -253,7 +253,7 @@ module nhn_mp_data
   // the region lookups of the trackers' requests stay off the entry select.
   assign rd_own = mrd_req_valid_i && !rd_pass;
   assign wr_own = mwr_req_valid_i && !wr_pass;
-  assign wr_first = wr_own && (!rd_own || (mwr_req_i.slot < mrd_req_i.slot));
+  assign wr_first = wr_own && (!rd_own || (mwr_req_i.slot < mrd_req_i.req.slot));
   assign rd_can = enable_q && rd_own && !wr_first && free_any && (rd_blocked || ctr_push_ready);
   assign wr_can = enable_q && wr_own && wr_first && free_any && (wr_blocked || ctr_push_ready);
   assign reenc_first = reenc_req_valid_i && (reenc_favor_q || !(mrd_req_valid_i || mwr_req_valid_i));
@@ -263,7 +263,7 @@ module nhn_mp_data
   assign take_wr = wr_can && !reenc_first;
   assign take_any = take_rd || take_wr || take_reenc;
   assign take_write = wr_first;
-  assign take_req = wr_first ? mwr_req_i : mrd_req_i;
+  assign take_req = wr_first ? mwr_req_i : mrd_req_i.req;
   assign take_blocked = wr_first ? wr_blocked : rd_blocked;
   assign take_unique = !reenc_first && wr_first && mwr_req_i.unique_wr;
 
@@ -432,7 +432,7 @@ module nhn_mp_data
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .mrd_req_valid_i     (rd_valid),
-      .mrd_req_i           (mrd_req_i),
+      .mrd_req_i           (mrd_req_i.req),
       .rd_plain_i          (rd_plain),
       .mwr_req_valid_i     (wr_valid),
       .mwr_req_i           (mwr_req_i),
@@ -709,8 +709,8 @@ module nhn_mp_data
                         rst_ni)
   `NHN_ASSERT_HANDSHAKE(ctr_req_hold, ctr_req_valid_o, ctr_req_ready_i, ctr_req_o, clk_i, rst_ni)
   `NHN_ASSERT_HANDSHAKE(mac_req_hold, mac_req_valid_o, mac_req_ready_i, mac_req_o, clk_i, rst_ni)
-  `NHN_ASSERT(mrd_req_data_space, mrd_req_valid_i |-> mrd_req_i.addr[AxiAddrW-1:PhysAddrW] == '0,
-              clk_i, rst_ni)
+  `NHN_ASSERT(mrd_req_data_space,
+              mrd_req_valid_i |-> mrd_req_i.req.addr[AxiAddrW-1:PhysAddrW] == '0, clk_i, rst_ni)
   `NHN_ASSERT(mwr_req_data_space, mwr_req_valid_i |-> mwr_req_i.addr[AxiAddrW-1:PhysAddrW] == '0,
               clk_i, rst_ni)
   `NHN_ASSERT(reenc_region_encrypted,
@@ -723,7 +723,7 @@ module nhn_mp_data
   `NHN_ASSERT_ONEHOT0(one_take, {take_rd, take_wr, take_reenc}, clk_i, rst_ni)
 
   // A plaintext request never uses a slot that an operation of ours holds
-  `NHN_ASSERT(plain_slot_not_ours, (mrd_req_valid_i && rd_pass) |-> !slot_busy[mrd_req_i.slot],
+  `NHN_ASSERT(plain_slot_not_ours, (mrd_req_valid_i && rd_pass) |-> !slot_busy[mrd_req_i.req.slot],
               clk_i, rst_ni)
   `NHN_ASSERT_ONEHOT0(done_one_per_op_rd, {rd_done_take, pt_rd_done}, clk_i, rst_ni)
   `NHN_ASSERT_ONEHOT0(done_one_per_op_wr, {wr_done_take, pt_wr_done}, clk_i, rst_ni)

@@ -26,7 +26,7 @@ module nhn_coh_sub
     output logic                              purge_more_o,
     input  region_mask_t                      region_init_i,
     output logic                              mrd_req_valid_o,
-    output mem_req_t                          mrd_req_o,
+    output trk_rd_req_t                       mrd_req_o,
     input  logic                              mrd_req_ready_i,
     input  logic                              mrd_beat_valid_i,
     input  mem_rd_beat_t                      mrd_beat_i,

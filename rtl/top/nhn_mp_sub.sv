@@ -11,7 +11,7 @@ module nhn_mp_sub
     input  logic                           rst_ni,
     // Trackers
     input  logic                           mrd_req_valid_i,
-    input  mem_req_t                       mrd_req_i,
+    input  trk_rd_req_t                    mrd_req_i,
     output logic                           mrd_req_ready_o,
     output logic                           mrd_beat_valid_o,
     output mem_rd_beat_t                   mrd_beat_o,

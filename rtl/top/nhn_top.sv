@@ -144,7 +144,7 @@ module nhn_top
 
   // Memory port
   logic                              mrd_req_valid;
-  mem_req_t                          mrd_req;
+  trk_rd_req_t                       mrd_req;
   logic                              mrd_req_ready;
   logic                              mrd_beat_valid;
   mem_rd_beat_t                      mrd_beat;

@@ -23,7 +23,7 @@ module nhn_trk_issue
     input  sf_way_t       [NumTrackers-1:0] trk_way_i,
     // Requests to the output picks
     output trk_mask_t                       mrd_want_o,
-    output mem_req_t      [NumTrackers-1:0] mrd_data_o,
+    output trk_rd_req_t   [NumTrackers-1:0] mrd_data_o,
     output trk_mask_t                       mwr_want_o,
     output mem_req_t      [NumTrackers-1:0] mwr_data_o,
     output trk_mask_t                       err_want_o,
@@ -52,11 +52,14 @@ module nhn_trk_issue
       run_o[t] = trk_i[t].run;
       mrd_want_o[t] = trk_i[t].run && trk_i[t].mrd_todo;
       mrd_data_o[t] = '{
-          slot: trk_idx_t'(t),
-          addr: line_axi_addr(req_i[t].addr),
-          keyid: req_i[t].keyid,
-          port: req_i[t].port,
-          unique_wr: 1'b0
+          req: '{
+              slot: trk_idx_t'(t),
+              addr: line_axi_addr(req_i[t].addr),
+              keyid: req_i[t].keyid,
+              port: req_i[t].port,
+              unique_wr: 1'b0
+          },
+          poisoned: trk_i[t].poison
       };
       mwr_want_o[t] = trk_i[t].run && trk_i[t].mwr_todo;
       mwr_data_o[t] = '{

@@ -40,7 +40,7 @@ module nhn_trk_table
     input  core_mask_t                      rd_cores_i,
     // Requests to the output picks and what they took
     output trk_mask_t                       mrd_want_o,
-    output mem_req_t      [NumTrackers-1:0] mrd_data_o,
+    output trk_rd_req_t   [NumTrackers-1:0] mrd_data_o,
     input  trk_mask_t                       mrd_take_i,
     output trk_mask_t                       mwr_want_o,
     output mem_req_t      [NumTrackers-1:0] mwr_data_o,

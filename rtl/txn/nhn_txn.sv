@@ -76,7 +76,7 @@ module nhn_txn
     input  port_mask_t                                   hdat_out_ready_i,
     // Memory port
     output logic                                         mrd_req_valid_o,
-    output mem_req_t                                     mrd_req_o,
+    output trk_rd_req_t                                  mrd_req_o,
     input  logic                                         mrd_req_ready_i,
     input  logic                                         mrd_beat_valid_i,
     input  mem_rd_beat_t                                 mrd_beat_i,
@@ -172,7 +172,7 @@ module nhn_txn
 
   // Output picks
   trk_mask_t                                 mrd_want;
-  mem_req_t      [          NumTrackers-1:0] mrd_data;
+  trk_rd_req_t   [          NumTrackers-1:0] mrd_data;
   trk_mask_t                                 mrd_take;
   trk_mask_t                                 mwr_want;
   mem_req_t      [          NumTrackers-1:0] mwr_data;
@@ -311,7 +311,7 @@ module nhn_txn
   assign drain_busy_o = drain_busy_q;
 
   // Snoops
-  assign rd_line = mrd_req_o.addr[PhysAddrW-1:LineOffsetW];
+  assign rd_line = mrd_req_o.req.addr[PhysAddrW-1:LineOffsetW];
 
   nhn_snoop_eng u_snoop (
       .clk_i           (clk_i),
@@ -342,7 +342,7 @@ module nhn_txn
       .mark_hit_o      (mark_hit),
       .mark_hold_o     (mark_hold),
       .rd_valid_i      (mrd_req_valid_o),
-      .rd_trk_i        (mrd_req_o.slot),
+      .rd_trk_i        (mrd_req_o.req.slot),
       .rd_line_i       (rd_line),
       .rd_hit_o        (rd_hit),
       .rd_mark_o       (rd_mark),
@@ -491,7 +491,7 @@ module nhn_txn
   // Memory requests
   nhn_txn_pick #(
       .N    (NumTrackers),
-      .Width($bits(mem_req_t))
+      .Width($bits(trk_rd_req_t))
   ) u_mrd_pick (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

@@ -40,7 +40,7 @@ module nhn_mp_data_tb;
 
   // Tracker side
   logic                             mrd_req_valid;
-  mem_req_t                         mrd_req;
+  trk_rd_req_t                      mrd_req;
   logic                             mrd_req_ready;
   logic                             mrd_beat_valid;
   mem_rd_beat_t                     mrd_beat;
@@ -1020,7 +1020,7 @@ module nhn_mp_data_tb;
   slot_t       slots       [NumTrackers];
   bit          slot_taken  [NumTrackers];
   line_data_t  trk_buf     [NumTrackers];
-  mem_req_t    rd_queue    [          $];
+  trk_rd_req_t rd_queue    [          $];
   mem_req_t    wr_queue    [          $];
   bit          line_busy   [line_addr_t];
   err_report_t err_log     [          $];
@@ -1040,14 +1040,14 @@ module nhn_mp_data_tb;
       // Requests, held until taken
       if (mrd_req_valid && mrd_req_ready) begin
         void'(rd_queue.pop_front());
-        slots[mrd_req.slot].accepted = 1;
+        slots[mrd_req.req.slot].accepted = 1;
         if (!region_plain(
-                line_region(line_of(mrd_req.addr))
+                line_region(line_of(mrd_req.req.addr))
             ) && !region_blocked(
-                line_region(line_of(mrd_req.addr))
+                line_region(line_of(mrd_req.req.addr))
             ))
-          ctr_expect.push_back('{op: CtrRead, line: line_of(mrd_req.addr), keyid: mrd_req.keyid,
-                               port: mrd_req.port, tag: '0});
+          ctr_expect.push_back('{op: CtrRead, line: line_of(mrd_req.req.addr),
+                               keyid: mrd_req.req.keyid, port: mrd_req.req.port, tag: '0});
       end
       if (mwr_req_valid && mwr_req_ready) begin
         void'(wr_queue.pop_front());
@@ -1155,8 +1155,9 @@ module nhn_mp_data_tb;
       wr_queue.push_back('{slot: slot, addr: addr_of(line), keyid: keyid, port: '0,
                          unique_wr: unique_wr});
     end else begin
-      rd_queue.push_back('{slot: slot, addr: addr_of(line), keyid: keyid, port: '0,
-                         unique_wr: 1'b0});
+      rd_queue.push_back(
+          '{req: '{slot: slot, addr: addr_of(line), keyid: keyid, port: '0, unique_wr: 1'b0},
+          poisoned: 1'b0});
     end
     while (!slots[slot].done) @(posedge clk);
     res.done  = slots[slot].result;
@@ -1333,7 +1334,7 @@ module nhn_mp_data_tb;
   always @(negedge clk) begin
     if (rst_n && check_passthrough) begin
       if (mem_rd_req_valid !== mrd_req_valid || mrd_req_ready !== mem_rd_req_ready ||
-          (mrd_req_valid && mem_rd_req !== mrd_req))
+          (mrd_req_valid && mem_rd_req !== mrd_req.req))
         fail("read request not passed through in the same cycle");
       if (mwr_req_valid !== mem_wr_req_valid || mwr_req_ready !== mem_wr_req_ready ||
           (mwr_req_valid && mem_wr_req !== mwr_req))
@@ -1544,7 +1545,7 @@ module nhn_mp_data_tb;
     end else begin
       if (mrd_done_valid) has_ctr.delete(slot_line[mrd_done.slot]);
       if (mwr_done_valid) has_ctr.delete(slot_line[mwr_done.slot]);
-      if (mrd_req_valid && mrd_req_ready) slot_line[mrd_req.slot] = line_of(mrd_req.addr);
+      if (mrd_req_valid && mrd_req_ready) slot_line[mrd_req.req.slot] = line_of(mrd_req.req.addr);
       if (mwr_req_valid && mwr_req_ready) slot_line[mwr_req.slot] = line_of(mwr_req.addr);
       if (ctr_req_valid && ctr_req_ready) tag_line[ctr_req.tag] = ctr_req.line;
       if (ctr_rsp_valid) has_ctr[tag_line[ctr_rsp.tag]] = 1;
@@ -2151,7 +2152,7 @@ module nhn_mp_data_tb;
   // Present a tracker read on the negative edge, ahead of the driver's own
   // register, so that it is valid at the next rising edge
   task automatic present_read(input line_addr_t line, output trk_idx_t slot);
-    mem_req_t req;
+    trk_rd_req_t req;
     lock_line(line);
     get_slot(slot);
     slots[slot] = '{
@@ -2164,7 +2165,16 @@ module nhn_mp_data_tb;
         beats: '0,
         result: '0
     };
-    req = '{slot: slot, addr: addr_of(line), keyid: kid_of(line), port: '0, unique_wr: 1'b0};
+    req = '{
+        req: '{
+            slot: slot,
+            addr: addr_of(line),
+            keyid: kid_of(line),
+            port: '0,
+            unique_wr: 1'b0
+        },
+        poisoned: 1'b0
+    };
     rd_queue.push_back(req);
     mrd_req_valid = 1'b1;
     mrd_req = req;
@@ -2182,7 +2192,7 @@ module nhn_mp_data_tb;
     while (leave_edges == 0) begin
       @(posedge clk);
       edges++;
-      if (take_edges == 0 && mrd_req_valid && mrd_req_ready && mrd_req.slot == slot)
+      if (take_edges == 0 && mrd_req_valid && mrd_req_ready && mrd_req.req.slot == slot)
         take_edges = edges;
       if (mem_rd_req_valid && mem_rd_req_ready && mem_rd_req.slot == slot) begin
         leave_edges = edges;

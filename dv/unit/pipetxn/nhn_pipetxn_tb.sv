@@ -99,7 +99,7 @@ module nhn_pipetxn_tb;
 
   // Memory
   logic                                           mrd_req_valid;
-  mem_req_t                                       mrd_req;
+  trk_rd_req_t                                    mrd_req;
   logic                                           mrd_req_ready;
   logic                                           mrd_beat_valid;
   mem_rd_beat_t                                   mrd_beat;
@@ -1150,9 +1150,9 @@ module nhn_pipetxn_tb;
       // Memory
       if (mrd_req_valid && mrd_req_ready) begin
         line_addr_t a;
-        a = mrd_req.addr[PhysAddrW-1:LineOffsetW];
+        a = mrd_req.req.addr[PhysAddrW-1:LineOffsetW];
         touch(a);
-        rd_jobs.push_back('{slot: mrd_req.slot, addr: a, next_beat: 0,
+        rd_jobs.push_back('{slot: mrd_req.req.slot, addr: a, next_beat: 0,
                           due: cycle + $urandom_range(mem_lat_max, mem_lat_min), data: mem[a]});
       end
       if (mrd_beat_valid && mrd_beat_ready) begin

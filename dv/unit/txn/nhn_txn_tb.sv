@@ -90,7 +90,7 @@ module nhn_txn_tb;
   port_mask_t                                   hdat_ready;
   // Memory port
   logic                                         mrd_req_valid;
-  mem_req_t                                     mrd_req;
+  trk_rd_req_t                                  mrd_req;
   logic                                         mrd_req_ready;
   logic                                         mrd_beat_valid;
   mem_rd_beat_t                                 mrd_beat;
@@ -1347,12 +1347,12 @@ module nhn_txn_tb;
     // Memory port
     if (mrd_req_valid && mrd_req_ready) begin
       line_addr_t a;
-      a = mrd_req.addr[PhysAddrW-1:LineOffsetW];
-      check(mrd_req.addr == line_axi_addr(a), "read address not line aligned");
+      a = mrd_req.req.addr[PhysAddrW-1:LineOffsetW];
+      check(mrd_req.req.addr == line_axi_addr(a), "read address not line aligned");
       mrd_count[a] = reads_of(a) + 1;
       if (!mem.exists(a)) mem[a] = random_line();
       rd_jobs.push_back(
-          '{slot: mrd_req.slot, addr: a,
+          '{slot: mrd_req.req.slot, addr: a,
           due: (race_mode == 2) ? HeldDue : cycle + $urandom_range(rd_lat_max, rd_lat_min),
           next_beat: 0, err: mem_rd_err.exists(a) || mem_rd_wfail.exists(a),
           wfail: mem_rd_wfail.exists(a), fails: mem_rd_fails.exists(a) ? mem_rd_fails[a] : 0,
