@@ -307,6 +307,7 @@ module nhn_mp_data
     end else begin
       take_op.write = take_write;
       take_op.integrity = take_integrity;
+      take_op.poisoned = !take_write && mrd_req_i.poisoned;
       take_op.discard = take_blocked;
       take_op.slot = take_req.slot;
       take_op.line = req_line(take_req);

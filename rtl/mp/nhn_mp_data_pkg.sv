@@ -50,15 +50,18 @@ package nhn_mp_data_pkg;
   } cry_src_e;
 
   // zero: the beats to deliver are zeros. discard: a request to an
-  // initializing or locked region, which takes no counter. done_err,
-  // done_wfail and done_mp_fail: the done event to report. reenc: a line
-  // operation of page re-encryption, whose write flag rises after the read
-  // and whose done_mp_fail means that the line gets a MAC that cannot match.
+  // initializing or locked region, which takes no counter. poisoned: a read
+  // of a line marked poisoned, whose memory data is not valid, so it reads no
+  // data MAC and its decrypt is not checked. done_err, done_wfail and
+  // done_mp_fail: the done event to report. reenc: a line operation of page
+  // re-encryption, whose write flag rises after the read and whose
+  // done_mp_fail means that the line gets a MAC that cannot match.
   typedef struct packed {
     op_phase_e  phase;
     logic       reenc;
     logic       write;
     logic       integrity;
+    logic       poisoned;
     logic       discard;
     trk_idx_t   slot;
     line_addr_t line;

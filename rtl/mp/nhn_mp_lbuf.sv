@@ -527,7 +527,7 @@ module nhn_mp_lbuf
       default:      cry_o.req.data = stg_data_q[stg_cry_ptr_q];
     endcase
     cry_o.tag        = cry_tag_t'(cry_idx_q);
-    cry_o.check      = cry_dec_q && op_i[cry_idx_q].integrity;
+    cry_o.check      = cry_dec_q && op_i[cry_idx_q].integrity && !op_i[cry_idx_q].poisoned;
     cry_o.expect_mac = mac_i[cry_idx_q];
   end
 

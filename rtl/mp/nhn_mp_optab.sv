@@ -298,7 +298,7 @@ module nhn_mp_optab
             end else begin
               op_d[i].phase    = PhMem;
               op_d[i].mem_todo = 1'b1;
-              op_d[i].mac_todo = op_q[i].integrity;
+              op_d[i].mac_todo = op_q[i].integrity && !op_q[i].poisoned;
             end
           end
         end
@@ -566,6 +566,11 @@ module nhn_mp_optab
   `NHN_ASSERT(cry_tag_in_range, cry_rsp_valid_i |-> 32'(cry_rsp_i.tag) < NumOps, clk_i, rst_ni)
   for (genvar e = 0; e < NumOps; e++) begin : g_want_check
     `NHN_ASSERT(reenc_done_recorded, reenc_done_take_i && reenc_done_sel_i[e] |-> !op_q[e].err_todo,
+                clk_i, rst_ni)
+    `NHN_ASSERT(poisoned_read_unchecked,
+                op_q[e].phase != PhFree && op_q[e].poisoned |->
+                    !op_q[e].write && !op_q[e].reenc && !op_q[e].mac_todo && !op_q[e].mac_busy &&
+                    !op_q[e].err_todo,
                 clk_i, rst_ni)
     `NHN_ASSERT(mem_end_without_takes,
                 mem_end[e] == (op_q[e].phase == PhMem && !op_d[e].mem_todo && !op_d[e].mem_busy &&

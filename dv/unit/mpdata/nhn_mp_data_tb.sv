@@ -1139,7 +1139,7 @@ module nhn_mp_data_tb;
 
   task automatic run_op(input trk_idx_t slot, input bit write, input line_addr_t line,
                         input keyid_t keyid, input line_data_t data, output result_t res,
-                        input bit unique_wr = 1'b0);
+                        input bit unique_wr = 1'b0, input bit poisoned = 1'b0);
     slots[slot] = '{
         busy: 1,
         write: write,
@@ -1157,7 +1157,7 @@ module nhn_mp_data_tb;
     end else begin
       rd_queue.push_back(
           '{req: '{slot: slot, addr: addr_of(line), keyid: keyid, port: '0, unique_wr: 1'b0},
-          poisoned: 1'b0});
+          poisoned: poisoned});
     end
     while (!slots[slot].done) @(posedge clk);
     res.done  = slots[slot].result;
@@ -2006,6 +2006,81 @@ module nhn_mp_data_tb;
     if (err_log.size() != 0) fail("metadata failures reported by the data path");
   endtask
 
+  // A data write that fails twice leaves the old ciphertext in DRAM while
+  // the line's counter and data MAC move on, and the line is marked poisoned.
+  // A read flagged poisoned decrypts that data without a MAC read or check
+  // and completes without error. The same read unflagged fails the MAC
+  // check in integrity mode. Plaintext and encrypt-only reads are the same
+  // either way.
+  task automatic test_poison_read(input bit flagged);
+    region_t     regions  [3] = '{RegIntegrity, RegEncrypt, RegPlain};
+    string       name;
+    line_addr_t  line;
+    line_data_t  stale;
+    line_data_t  expected;
+    result_t     res;
+    int unsigned macs;
+    int unsigned reads;
+    int unsigned decrypts;
+    int unsigned errs;
+    name = flagged ? "poison_read" : "unpoisoned_read";
+    $display("%s: reads %s poisoned of lines whose last data write failed", name,
+             flagged ? "flagged" : "not flagged");
+    foreach (regions[r]) begin
+      line = make_line(regions[r], 7, 3 + r);
+      write_line(line, 6'd14, random_line());
+      stale = mem_get(line);
+      inject_wr_err[line] = 2;
+      write_line(line, 6'd14, random_line());
+      drain();
+      if (mem_get(line) !== stale) fail($sformatf("failed write of %h changed DRAM", line));
+      if (regions[r] == RegPlain) expected = stale;
+      else expected = stale ^ keystream(6'd14, addr_of(line), ctr_of(line));
+      macs     = mac_reads;
+      reads    = mem_rd_count;
+      decrypts = cry_decrypts;
+      errs     = err_log.size();
+      begin
+        trk_idx_t slot;
+        lock_line(line);
+        get_slot(slot);
+        run_op(slot, 1'b0, line, 6'd14, '0, res, 1'b0, flagged);
+        slot_taken[slot] = 0;
+        unlock_line(line);
+      end
+      drain();
+      if (mem_rd_count - reads != 1)
+        fail($sformatf("%0d memory reads for one read of %h", mem_rd_count - reads, line));
+      if (regions[r] == RegIntegrity && !flagged) begin
+        if (!res.done.err || !res.done.mp_fail || res.done.wfail || res.data != '0)
+          fail($sformatf("unflagged read of %h gave %p data %h", line, res.done, res.data));
+        if (mac_reads - macs != 1)
+          fail($sformatf("%0d MAC reads for an unflagged read", mac_reads - macs));
+        if (count_errs(ErrDataMac, line) != 1 || err_log.size() != errs + 1)
+          fail($sformatf("%0d error reports for an unflagged read", err_log.size() - errs));
+        else if (err_log[errs].keyid != 6'd14 || err_log[errs].port != '0)
+          fail($sformatf("report %p names the wrong key ID or port", err_log[errs]));
+      end else begin
+        if (res.done.err || res.done.mp_fail || res.done.wfail)
+          fail($sformatf("read of %h done with error %p", line, res.done));
+        if (res.data !== expected)
+          fail($sformatf("read of %h returned %h, expected %h", line, res.data, expected));
+        if (mac_reads != macs) fail($sformatf("data MAC read for a read of %h", line));
+        if (err_log.size() != errs)
+          fail($sformatf("%0d error reports for a read of %h", err_log.size() - errs, line));
+      end
+      if (regions[r] != RegPlain && cry_decrypts - decrypts != 1)
+        fail($sformatf("%0d decrypts for one read of %h", cry_decrypts - decrypts, line));
+      inject_wr_err.delete(line);
+    end
+    // A full write repairs the line, and it reads back checked
+    line = make_line(RegIntegrity, 7, 3);
+    write_line(line, 6'd15, random_line());
+    read_check(line);
+    drain();
+    if (err_log.size() != (flagged ? 0 : 1)) fail("extra error reports");
+  endtask
+
   task automatic test_mixed();
     region_t regions[$] = '{RegPlain, RegEncrypt, RegIntegrity, RegInit, RegLocked};
     $display("mixed: random traffic over every kind of region, 24 agents");
@@ -2819,6 +2894,8 @@ module nhn_mp_data_tb;
       "overflow": test_overflow();
       "page_writes": test_page_writes();
       "md_fail": test_md_fail();
+      "poison_read": test_poison_read(1'b1);
+      "unpoisoned_read": test_poison_read(1'b0);
       "mixed": test_mixed();
       "crypto_order": test_crypto_order();
       "throughput": test_throughput();
