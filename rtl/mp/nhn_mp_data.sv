@@ -632,7 +632,7 @@ module nhn_mp_data
         reenc_done_q <= '{
             slot: op_q[reenc_done_idx].slot,
             fail: op_q[reenc_done_idx].done_mp_fail,
-            mismatch: 1'b0,
+            mismatch: op_q[reenc_done_idx].done_mismatch,
             err: op_q[reenc_done_idx].done_err
         };
       end

@@ -56,6 +56,7 @@ package nhn_mp_data_pkg;
   // done_mp_fail: the done event to report. reenc: a line operation of page
   // re-encryption, whose write flag rises after the read and whose
   // done_mp_fail means that the line gets a MAC that cannot match.
+  // done_mismatch: that failure was a data MAC mismatch.
   typedef struct packed {
     op_phase_e  phase;
     logic       reenc;
@@ -75,6 +76,7 @@ package nhn_mp_data_pkg;
     logic       done_err;
     logic       done_wfail;
     logic       done_mp_fail;
+    logic       done_mismatch;
     logic       err_todo;
     err_class_e err_cls;
   } op_t;
@@ -95,9 +97,8 @@ package nhn_mp_data_pkg;
   } op_want_t;
 
   // A line operation reports its error before its done, so that the record
-  // exists when the sequencer ends the page. It encrypts only once its MAC
-  // record has gone, so that one entry never holds two records. Only the
-  // step fields of an operation are read here.
+  // exists when the sequencer ends the page. Only the step fields of an
+  // operation are read here.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic op_want_t op_wants(op_t op);
     op_want_t want;
@@ -110,7 +111,7 @@ package nhn_mp_data_pkg;
     want.mac        = mem && op.mac_todo;
     want.fetch      = op.phase == PhFetch;
     want.dec        = op.phase == PhDecrypt;
-    want.reenc_enc  = (op.phase == PhEncrypt) && op.reenc && !op.err_todo;
+    want.reenc_enc  = (op.phase == PhEncrypt) && op.reenc;
     want.dlv        = op.phase == PhBeat0;
     want.rd_done    = done && !op.reenc && !op.write;
     want.wr_done    = done && !op.reenc && op.write;

@@ -387,14 +387,14 @@ module nhn_mp_optab
         PhCry: begin
           if (cry_rsp_valid_i && cry_op == idx) begin
             if (op_q[i].reenc && !op_q[i].write) begin
-              // Decrypted: a MAC mismatch is recorded unless the MAC itself
-              // could not be read, and the line is encrypted again either
-              // way, straight from the result bank
-              op_d[i].phase        = PhEncrypt;
-              op_d[i].write        = 1'b1;
-              op_d[i].done_mp_fail = op_q[i].done_mp_fail || mac_mismatch;
-              op_d[i].err_todo     = mac_mismatch;
-              op_d[i].err_cls      = ErrDataMac;
+              // Decrypted: a MAC mismatch is reported with the done instead of
+              // recorded here, unless the MAC itself could not be read, and
+              // the line is encrypted again either way, straight from the
+              // result bank
+              op_d[i].phase         = PhEncrypt;
+              op_d[i].write         = 1'b1;
+              op_d[i].done_mp_fail  = op_q[i].done_mp_fail || mac_mismatch;
+              op_d[i].done_mismatch = mac_mismatch;
             end else if (op_q[i].write && blocked_q[i]) begin
               op_d[i].phase        = PhDone;
               op_d[i].done_err     = refused_q[i];
@@ -567,6 +567,8 @@ module nhn_mp_optab
   for (genvar e = 0; e < NumOps; e++) begin : g_want_check
     `NHN_ASSERT(reenc_done_recorded, reenc_done_take_i && reenc_done_sel_i[e] |-> !op_q[e].err_todo,
                 clk_i, rst_ni)
+    `NHN_ASSERT(reenc_encrypt_unrecorded,
+                op_q[e].reenc && op_q[e].phase == PhEncrypt |-> !op_q[e].err_todo, clk_i, rst_ni)
     `NHN_ASSERT(poisoned_read_unchecked,
                 op_q[e].phase != PhFree && op_q[e].poisoned |->
                     !op_q[e].write && !op_q[e].reenc && !op_q[e].mac_todo && !op_q[e].mac_busy &&

@@ -1430,6 +1430,22 @@ module nhn_mp_data_tb;
   bit          lock_req = 0;
   page_addr_t  lock_req_page;
 
+  // Every line operation's result by its line, the real sequencer's too. A
+  // mismatch is a kind of failure.
+  line_addr_t  reenc_slot_line     [NumTrackers];
+  reenc_done_t reenc_seen          [line_addr_t];
+
+  always @(posedge clk) begin
+    if (rst_n && reenc_req_valid && reenc_req_ready)
+      reenc_slot_line[reenc_req.slot] = reenc_req.line;
+    if (rst_n && reenc_done_valid) begin
+      reenc_seen[reenc_slot_line[reenc_done.slot]] = reenc_done;
+      if (reenc_done.mismatch && !reenc_done.fail)
+        fail($sformatf(
+             "line operation of slot %0d done with a mismatch but no failure", reenc_done.slot));
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       sb_reenc_valid <= 1'b0;
@@ -2474,38 +2490,54 @@ module nhn_mp_data_tb;
     if (cycles > 900) fail($sformatf("page re-encryption took %0d cycles", cycles));
   endtask
 
+  // A line whose MAC does not match is written with a MAC that cannot match,
+  // and its done tells the sequencer of the mismatch, which the data path
+  // does not record. A MAC that cannot be read fails the line without a
+  // mismatch, since its metadata failure is recorded elsewhere.
   task automatic test_reenc_mac_fail();
     line_addr_t      base;
     line_addr_t      bad_mac;
     line_addr_t      bad_data;
+    line_addr_t      bad_md;
+    bit              lost     [line_addr_t];
     longint unsigned cycles;
     cry_ctr_t        ctr;
     line_data_t      cipher;
     result_t         res;
-    $display("reenc_mac_fail: lines whose MAC fails are recorded and stay poisoned");
+    $display("reenc_mac_fail: lines whose MAC fails or cannot be read stay poisoned, unrecorded");
     base = make_line(RegIntegrity, 21, 0);
     fill_page(base, 0);
     bad_mac  = page_line(base, 5);
     bad_data = page_line(base, 40);
+    bad_md   = page_line(base, 20);
     set_mac(bad_mac, mac_of(bad_mac) ^ (mac_t'(1) << 9));
     mem[bad_data][100] = !mem[bad_data][100];
+    // The serializer fails the whole MAC line, its stand-in only the line's MAC
+    for (int i = 0; i < LinesPerPage; i++) begin
+      line_addr_t l;
+      l = page_line(base, i);
+      if (RealSeq ? (md_dmac_line(l) == md_dmac_line(bad_md)) : (l == bad_md)) lost[l] = 1;
+    end
+    set_mac_fail(bad_md, 1);
     reenc_page(base, -1, 3'd2, SequencerReserve, cycles);
     drain();
-    if (!reenc_of[bad_mac].fail || reenc_of[bad_mac].err || !reenc_of[bad_data].fail ||
-        reenc_of[bad_data].err)
-      fail($sformatf("bad lines done with %p and %p", reenc_of[bad_mac], reenc_of[bad_data]));
-    if (count_reenc(base, 0, 0) != LinesPerPage - 2)
-      fail($sformatf("%0d good lines done cleanly", count_reenc(base, 0, 0)));
-    if (count_errs(
-            ErrDataMac, bad_mac
-        ) != 1 || count_errs(
-            ErrDataMac, bad_data
-        ) != 1 || err_log.size() != 2)
-      fail($sformatf("%0d error reports for two bad lines", err_log.size()));
-    foreach (err_log[i]) begin
-      if (err_log[i].keyid != kid_of(err_log[i].addr) || err_log[i].port != 3'd2)
-        fail($sformatf("report %p names the wrong key ID or port", err_log[i]));
+    set_mac_fail(bad_md, 0);
+    foreach (reenc_of[l]) begin
+      if (line_page(l) != line_page(base)) continue;
+      if (l == bad_mac || l == bad_data) begin
+        if (!reenc_of[l].fail || !reenc_of[l].mismatch || reenc_of[l].err)
+          fail($sformatf("line %h with a bad MAC done with %p", l, reenc_of[l]));
+      end else if (lost.exists(l)) begin
+        if (!reenc_of[l].fail || reenc_of[l].mismatch || reenc_of[l].err)
+          fail($sformatf("line %h whose MAC read failed done with %p", l, reenc_of[l]));
+      end else if (reenc_of[l].fail || reenc_of[l].mismatch || reenc_of[l].err) begin
+        fail($sformatf("good line %h done with %p", l, reenc_of[l]));
+      end
     end
+    if (count_reenc(base, 0, 0) != LinesPerPage - 2 - lost.size())
+      fail($sformatf("%0d good lines done cleanly", count_reenc(base, 0, 0)));
+    if (err_log.size() != 0)
+      fail($sformatf("%0d error reports during the re-encryption", err_log.size()));
     // The line keeps its plaintext under the new counter, with the MAC inverted
     ctr = ctr_of(bad_mac);
     cipher = ref_read(bad_mac) ^ keystream(kid_of(bad_mac), addr_of(bad_mac), ctr);
@@ -2521,11 +2553,19 @@ module nhn_mp_data_tb;
     for (int i = 0; i < LinesPerPage; i++) begin
       line_addr_t l;
       l = page_line(base, i);
-      if (l != bad_mac && l != bad_data) read_check(l);
+      if (l != bad_mac && l != bad_data && !lost.exists(l)) read_check(l);
     end
     drain();
-    if (count_errs(ErrDataMac, bad_mac) != 2 || err_log.size() != 4)
+    if (count_errs(
+            ErrDataMac, bad_mac
+        ) != 1 || count_errs(
+            ErrDataMac, bad_data
+        ) != 1 || err_log.size() != 2)
       fail($sformatf("%0d error reports after two poisoned reads", err_log.size()));
+    foreach (err_log[i]) begin
+      if (err_log[i].keyid != kid_of(err_log[i].addr) || err_log[i].port != '0)
+        fail($sformatf("report %p names the wrong key ID or port", err_log[i]));
+    end
   endtask
 
   task automatic test_reenc_mem_error();
@@ -2775,9 +2815,14 @@ module nhn_mp_data_tb;
     if (mem_rd_count - reads != lines) fail("not every line of the page was read once");
     if (marks.size() != 1 || !marks.exists(bad_read)) fail("the failed line was not marked alone");
     if (count_errs(ErrMemRead, bad_read) != 1) fail("no memory read record for the failed line");
-    if (integrity && count_errs(ErrDataMac, bad_mac) != 1)
-      fail("no data MAC record for the line with a bad MAC");
-    if (err_log.size() != (integrity ? 2 : 1)) fail($sformatf("%0d error reports", err_log.size()));
+    // The mismatch goes back to the sequencer, unrecorded here
+    if (integrity) begin
+      reenc_done_t got;
+      got = reenc_seen.exists(bad_mac) ? reenc_seen[bad_mac] : '0;
+      if (!got.fail || !got.mismatch || got.err)
+        fail($sformatf("the line with a bad MAC was done with %p", got));
+    end
+    if (err_log.size() != 1) fail($sformatf("%0d error reports", err_log.size()));
     for (int i = 0; i < LinesPerPage; i++) begin
       line_addr_t l;
       l = page_line(base, i);
