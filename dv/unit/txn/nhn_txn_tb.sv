@@ -214,6 +214,7 @@ module nhn_txn_tb;
   bit          mem_rd_wfail      [line_addr_t];
   bit          mem_wr_err        [line_addr_t];
   int unsigned mrd_count         [line_addr_t];
+  int unsigned mrd_poisoned      [line_addr_t];
   int unsigned mwr_count         [line_addr_t];
   int unsigned mwr_done_cycle    [line_addr_t];
   rd_job_t     rd_jobs           [          $];
@@ -567,6 +568,11 @@ module nhn_txn_tb;
 
   function automatic int unsigned reads_of(line_addr_t addr);
     return mrd_count.exists(addr) ? mrd_count[addr] : 0;
+  endfunction
+
+  // Reads of a line that carried the poisoned flag
+  function automatic int unsigned poisoned_reads_of(line_addr_t addr);
+    return mrd_poisoned.exists(addr) ? mrd_poisoned[addr] : 0;
   endfunction
 
   // ------------------------------------------------------------------------
@@ -1350,6 +1356,7 @@ module nhn_txn_tb;
       a = mrd_req.req.addr[PhysAddrW-1:LineOffsetW];
       check(mrd_req.req.addr == line_axi_addr(a), "read address not line aligned");
       mrd_count[a] = reads_of(a) + 1;
+      if (mrd_req.poisoned) mrd_poisoned[a] = poisoned_reads_of(a) + 1;
       if (!mem.exists(a)) mem[a] = random_line();
       rd_jobs.push_back(
           '{slot: mrd_req.req.slot, addr: a,

@@ -242,7 +242,8 @@ endtask
 // One WriteUnique: expected memory from the reference merge
 task automatic write_unique(trk_idx_t t, line_addr_t addr, port_idx_t port, txn_id_t txn,
                             byte_mask_t mask, int holder, cache_state_e holder_state,
-                            core_mask_t sharers, output line_data_t expected);
+                            core_mask_t sharers, output line_data_t expected,
+                            input bit poisoned = 1'b0);
   trk_alloc_t x;
   line_data_t w;
   line_data_t base;
@@ -252,6 +253,7 @@ task automatic write_unique(trk_idx_t t, line_addr_t addr, port_idx_t port, txn_
   x = mk_alloc(t, ReqWriteUnique, addr, port, txn, FlowWriteUnique);
   x.req.mask = mask;
   x.mem_read = !(&mask);
+  x.poison = poisoned;
   if (holder >= 0) begin
     line_data_t d;
     d = (holder_state == StateM) ? random_line() : mem[addr];
@@ -332,6 +334,45 @@ task automatic test_write_unique();
   check(comp_cycle[5][8'h03] > mwr_done_cycle[LineC], "Comp after the write completed");
   check(!cache[2].exists(LineC) && !cache[3].exists(LineB) && !cache[1].exists(LineF),
         "holders invalidated");
+endtask
+
+// A partial WriteUnique to a poisoned line reads memory with the poisoned
+// flag, so that memory protection does not check the data, and merges over
+// it without err. The same writes to lines that are not poisoned read without
+// the flag.
+task automatic test_wu_poison_read();
+  line_data_t exp_a;
+  line_data_t exp_b;
+  line_data_t exp_c;
+  line_data_t exp_d;
+  line_data_t exp_e;
+  line_data_t exp_f;
+
+  $display("Partial WriteUnique over memory, poisoned and not");
+  write_unique(20, LineA, 4, 8'h01, random_mask(), -1, StateI, '0, exp_a, 1'b1);
+  write_unique(21, LineB, 5, 8'h02, random_mask(), -1, StateI, '0, exp_b, 1'b0);
+  $display("Partial WriteUnique over a clean holder, poisoned and not");
+  write_unique(22, LineC, 4, 8'h03, random_mask(), 0, StateE, '0, exp_c, 1'b1);
+  write_unique(23, LineD, 5, 8'h04, random_mask(), 1, StateE, '0, exp_d, 1'b0);
+  $display("Partial WriteUnique over sharers, poisoned and not");
+  write_unique(24, LineE, 4, 8'h05, random_mask(), -1, StateI, 4'b0110, exp_e, 1'b1);
+  write_unique(25, LineF, 5, 8'h06, random_mask(), -1, StateI, 4'b1001, exp_f, 1'b0);
+  drain();
+
+  check_mem(LineA, exp_a, "poisoned partial over memory");
+  check_mem(LineB, exp_b, "partial over memory");
+  check_mem(LineC, exp_c, "poisoned partial over a clean holder");
+  check_mem(LineD, exp_d, "partial over a clean holder");
+  check_mem(LineE, exp_e, "poisoned partial over sharers");
+  check_mem(LineF, exp_f, "partial over sharers");
+  check(reads_of(LineA) == 1 && reads_of(LineC) == 1 && reads_of(LineE) == 1,
+        "one memory read for each poisoned partial write");
+  check(reads_of(LineB) == 1 && reads_of(LineD) == 1 && reads_of(LineF) == 1,
+        "one memory read for each partial write");
+  check(poisoned_reads_of(LineA) == 1 && poisoned_reads_of(LineC) == 1 && poisoned_reads_of(LineE
+        ) == 1, "a poisoned line read without the poisoned flag");
+  check(poisoned_reads_of(LineB) == 0 && poisoned_reads_of(LineD) == 0 && poisoned_reads_of(LineF
+        ) == 0, "a line read with the poisoned flag that is not poisoned");
 endtask
 
 // WriteBack, lost WriteBack, Evict and the one-message flows
@@ -3020,6 +3061,7 @@ task automatic run_test(string name);
     "fwd_stall":         test_fwd_stall();
     "readonce_fwd":      test_readonce_fwd();
     "write_unique":      test_write_unique();
+    "wu_poison_read":    test_wu_poison_read();
     "writeback":         test_writeback();
     "victim":            test_victim();
     "waitlist":          test_waitlist();
