@@ -522,20 +522,29 @@ instantiates the units below in one module, ``nhn_mp_sub``.
 Types, layout helpers and counter compositions are in ``nhn_mp_pkg``.
 
 Tracker side of the data path
-   The trackers issue ``mrd_req`` and ``mwr_req`` (``mem_req_t``: slot, AXI
-   address, the key ID that owns the data, the port, and ``unique_wr`` for the
-   write of a WriteUnique) and read their data buffer slot
-   through ``buf_rd``. ``nhn_mp_data`` looks up the region of each request.
-   A plaintext request passes to the memory port in the same cycle, and its
-   beats and buffer reads pass back unchanged. No request is taken, and none
-   passes through, before the unit's enable register is set at the first
-   rising edge after reset. Every done event to the
-   trackers leaves from a register, so a plaintext done reaches the tracker
+   The trackers issue ``mrd_req`` (``trk_rd_req_t``) and ``mwr_req``
+   (``mem_req_t``: slot, AXI address, the key ID that owns the data, the
+   port, and ``unique_wr`` for the write of a WriteUnique) and read their data
+   buffer slot through ``buf_rd``. A read carries a ``mem_req_t`` and
+   ``poisoned``, which is the tracker's poison state, set when its decision
+   found the line poisoned. ``nhn_mp_data`` looks up the region of each
+   request. A plaintext request passes to the memory port in the same cycle,
+   and its beats and buffer reads pass back unchanged. No request is taken,
+   and none passes through, before the unit's enable register is set at the
+   first rising edge after reset. Every done event to the trackers leaves
+   from a register, so a plaintext done reaches the tracker
    one cycle after the memory port reports it. For an encrypted
    region the unit answers the tracker itself: it writes plaintext beats into
    the slot through the ``mrd_beat`` path and reports ``mrd_done``, or it
    serves the memory port's ``buf_rd`` of the slot from its own line buffer
    and reports ``mwr_done`` after the write response and the MAC update.
+   A read with ``poisoned`` set reads no data MAC and asks the engine for no
+   MAC compare, because the memory data of a poisoned line is not valid (a
+   data write that failed twice leaves the old ciphertext under a raised
+   counter and a new MAC). It is decrypted and delivered without ``err``, so
+   a partial WriteUnique merges over it and completes without ``err``, and
+   nothing is recorded or locked. The flag is a field of the operation entry,
+   taken with the request.
    ``mem_done_t.mp_fail`` with ``err`` means that memory protection failed
    the transfer and has recorded it, so the tracker poisons without a record
    of its own. A write to a region that is initializing or locked is
@@ -839,16 +848,17 @@ Line operations
    Their MAC reads and writes never wait behind the held increment, because
    MAC lines are not leaf lines. ``ctr_req_t`` carries the writer's port,
    which the records of the line operations use. A line whose MAC fails is
-   written with the engine's MAC inverted, so it cannot match. A line whose
-   read or write fails twice on AXI is marked in the table of poisoned lines
-   through the pipeline's mark input, and the page is unlocked only after
-   every mark has been written. A done is given only after its record has
-   gone to the error unit. A line operation whose region is initializing or
-   locked when it is taken does nothing and is answered with neither
-   ``fail`` nor ``err``. A line whose data MAC cannot be read gets ``fail``
-   without a data MAC record, because the metadata failure is already
-   recorded, and a read refused for a recorded failed write gets ``err``
-   without a new record.
+   written with the engine's MAC inverted, so it cannot match, and its done
+   carries ``fail`` and ``mismatch``. The data path makes no data MAC record
+   for it. A line whose read or write fails twice on AXI is marked in the
+   table of poisoned lines through the pipeline's mark input, and the page
+   is unlocked only after every mark has been written. A done is given only
+   after its record has gone to the error unit. A line operation whose
+   region is initializing or locked when it is taken does nothing and is
+   answered with neither ``fail`` nor ``err``. A line whose data MAC cannot
+   be read gets ``fail`` without ``mismatch`` and without a data MAC record,
+   because the metadata failure is already recorded, and a read refused for
+   a recorded failed write gets ``err`` without a new record.
 
 MAC line fetch
    The first MAC request of the data path on the locked page, which only a

@@ -77,7 +77,8 @@ Unit testbenches
        real counter serializer), its round-robin pick, re-encryption
        sequencer, region state and initialization
      - plaintext, encrypt-only and integrity reads and writes, zero lines,
-       MAC and ciphertext flips, memory and metadata failures, discards in
+       MAC and ciphertext flips, reads of lines whose last write failed with
+       and without the poisoned flag, memory and metadata failures, discards in
        initializing or locked regions, overflow and line operations,
        crypto order, throughput, reset and the first cycle after it; the
        pick's order, flag and wait bound against a model in both modes;
