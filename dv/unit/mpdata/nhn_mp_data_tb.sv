@@ -40,7 +40,7 @@ module nhn_mp_data_tb;
 
   // Tracker side
   logic                             mrd_req_valid;
-  mem_req_t                         mrd_req;
+  trk_rd_req_t                      mrd_req;
   logic                             mrd_req_ready;
   logic                             mrd_beat_valid;
   mem_rd_beat_t                     mrd_beat;
@@ -1020,7 +1020,7 @@ module nhn_mp_data_tb;
   slot_t       slots       [NumTrackers];
   bit          slot_taken  [NumTrackers];
   line_data_t  trk_buf     [NumTrackers];
-  mem_req_t    rd_queue    [          $];
+  trk_rd_req_t rd_queue    [          $];
   mem_req_t    wr_queue    [          $];
   bit          line_busy   [line_addr_t];
   err_report_t err_log     [          $];
@@ -1040,14 +1040,14 @@ module nhn_mp_data_tb;
       // Requests, held until taken
       if (mrd_req_valid && mrd_req_ready) begin
         void'(rd_queue.pop_front());
-        slots[mrd_req.slot].accepted = 1;
+        slots[mrd_req.req.slot].accepted = 1;
         if (!region_plain(
-                line_region(line_of(mrd_req.addr))
+                line_region(line_of(mrd_req.req.addr))
             ) && !region_blocked(
-                line_region(line_of(mrd_req.addr))
+                line_region(line_of(mrd_req.req.addr))
             ))
-          ctr_expect.push_back('{op: CtrRead, line: line_of(mrd_req.addr), keyid: mrd_req.keyid,
-                               port: mrd_req.port, tag: '0});
+          ctr_expect.push_back('{op: CtrRead, line: line_of(mrd_req.req.addr),
+                               keyid: mrd_req.req.keyid, port: mrd_req.req.port, tag: '0});
       end
       if (mwr_req_valid && mwr_req_ready) begin
         void'(wr_queue.pop_front());
@@ -1139,7 +1139,7 @@ module nhn_mp_data_tb;
 
   task automatic run_op(input trk_idx_t slot, input bit write, input line_addr_t line,
                         input keyid_t keyid, input line_data_t data, output result_t res,
-                        input bit unique_wr = 1'b0);
+                        input bit unique_wr = 1'b0, input bit poisoned = 1'b0);
     slots[slot] = '{
         busy: 1,
         write: write,
@@ -1155,8 +1155,9 @@ module nhn_mp_data_tb;
       wr_queue.push_back('{slot: slot, addr: addr_of(line), keyid: keyid, port: '0,
                          unique_wr: unique_wr});
     end else begin
-      rd_queue.push_back('{slot: slot, addr: addr_of(line), keyid: keyid, port: '0,
-                         unique_wr: 1'b0});
+      rd_queue.push_back(
+          '{req: '{slot: slot, addr: addr_of(line), keyid: keyid, port: '0, unique_wr: 1'b0},
+          poisoned: poisoned});
     end
     while (!slots[slot].done) @(posedge clk);
     res.done  = slots[slot].result;
@@ -1333,7 +1334,7 @@ module nhn_mp_data_tb;
   always @(negedge clk) begin
     if (rst_n && check_passthrough) begin
       if (mem_rd_req_valid !== mrd_req_valid || mrd_req_ready !== mem_rd_req_ready ||
-          (mrd_req_valid && mem_rd_req !== mrd_req))
+          (mrd_req_valid && mem_rd_req !== mrd_req.req))
         fail("read request not passed through in the same cycle");
       if (mwr_req_valid !== mem_wr_req_valid || mwr_req_ready !== mem_wr_req_ready ||
           (mwr_req_valid && mem_wr_req !== mwr_req))
@@ -1428,6 +1429,22 @@ module nhn_mp_data_tb;
   int unsigned reenc_in_flight_max;
   bit          lock_req = 0;
   page_addr_t  lock_req_page;
+
+  // Every line operation's result by its line, the real sequencer's too. A
+  // mismatch is a kind of failure.
+  line_addr_t  reenc_slot_line     [NumTrackers];
+  reenc_done_t reenc_seen          [line_addr_t];
+
+  always @(posedge clk) begin
+    if (rst_n && reenc_req_valid && reenc_req_ready)
+      reenc_slot_line[reenc_req.slot] = reenc_req.line;
+    if (rst_n && reenc_done_valid) begin
+      reenc_seen[reenc_slot_line[reenc_done.slot]] = reenc_done;
+      if (reenc_done.mismatch && !reenc_done.fail)
+        fail($sformatf(
+             "line operation of slot %0d done with a mismatch but no failure", reenc_done.slot));
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1544,7 +1561,7 @@ module nhn_mp_data_tb;
     end else begin
       if (mrd_done_valid) has_ctr.delete(slot_line[mrd_done.slot]);
       if (mwr_done_valid) has_ctr.delete(slot_line[mwr_done.slot]);
-      if (mrd_req_valid && mrd_req_ready) slot_line[mrd_req.slot] = line_of(mrd_req.addr);
+      if (mrd_req_valid && mrd_req_ready) slot_line[mrd_req.req.slot] = line_of(mrd_req.req.addr);
       if (mwr_req_valid && mwr_req_ready) slot_line[mwr_req.slot] = line_of(mwr_req.addr);
       if (ctr_req_valid && ctr_req_ready) tag_line[ctr_req.tag] = ctr_req.line;
       if (ctr_rsp_valid) has_ctr[tag_line[ctr_rsp.tag]] = 1;
@@ -2005,6 +2022,81 @@ module nhn_mp_data_tb;
     if (err_log.size() != 0) fail("metadata failures reported by the data path");
   endtask
 
+  // A data write that fails twice leaves the old ciphertext in DRAM while
+  // the line's counter and data MAC move on, and the line is marked poisoned.
+  // A read flagged poisoned decrypts that data without a MAC read or check
+  // and completes without error. The same read unflagged fails the MAC
+  // check in integrity mode. Plaintext and encrypt-only reads are the same
+  // either way.
+  task automatic test_poison_read(input bit flagged);
+    region_t     regions  [3] = '{RegIntegrity, RegEncrypt, RegPlain};
+    string       name;
+    line_addr_t  line;
+    line_data_t  stale;
+    line_data_t  expected;
+    result_t     res;
+    int unsigned macs;
+    int unsigned reads;
+    int unsigned decrypts;
+    int unsigned errs;
+    name = flagged ? "poison_read" : "unpoisoned_read";
+    $display("%s: reads %s poisoned of lines whose last data write failed", name,
+             flagged ? "flagged" : "not flagged");
+    foreach (regions[r]) begin
+      line = make_line(regions[r], 7, 3 + r);
+      write_line(line, 6'd14, random_line());
+      stale = mem_get(line);
+      inject_wr_err[line] = 2;
+      write_line(line, 6'd14, random_line());
+      drain();
+      if (mem_get(line) !== stale) fail($sformatf("failed write of %h changed DRAM", line));
+      if (regions[r] == RegPlain) expected = stale;
+      else expected = stale ^ keystream(6'd14, addr_of(line), ctr_of(line));
+      macs     = mac_reads;
+      reads    = mem_rd_count;
+      decrypts = cry_decrypts;
+      errs     = err_log.size();
+      begin
+        trk_idx_t slot;
+        lock_line(line);
+        get_slot(slot);
+        run_op(slot, 1'b0, line, 6'd14, '0, res, 1'b0, flagged);
+        slot_taken[slot] = 0;
+        unlock_line(line);
+      end
+      drain();
+      if (mem_rd_count - reads != 1)
+        fail($sformatf("%0d memory reads for one read of %h", mem_rd_count - reads, line));
+      if (regions[r] == RegIntegrity && !flagged) begin
+        if (!res.done.err || !res.done.mp_fail || res.done.wfail || res.data != '0)
+          fail($sformatf("unflagged read of %h gave %p data %h", line, res.done, res.data));
+        if (mac_reads - macs != 1)
+          fail($sformatf("%0d MAC reads for an unflagged read", mac_reads - macs));
+        if (count_errs(ErrDataMac, line) != 1 || err_log.size() != errs + 1)
+          fail($sformatf("%0d error reports for an unflagged read", err_log.size() - errs));
+        else if (err_log[errs].keyid != 6'd14 || err_log[errs].port != '0)
+          fail($sformatf("report %p names the wrong key ID or port", err_log[errs]));
+      end else begin
+        if (res.done.err || res.done.mp_fail || res.done.wfail)
+          fail($sformatf("read of %h done with error %p", line, res.done));
+        if (res.data !== expected)
+          fail($sformatf("read of %h returned %h, expected %h", line, res.data, expected));
+        if (mac_reads != macs) fail($sformatf("data MAC read for a read of %h", line));
+        if (err_log.size() != errs)
+          fail($sformatf("%0d error reports for a read of %h", err_log.size() - errs, line));
+      end
+      if (regions[r] != RegPlain && cry_decrypts - decrypts != 1)
+        fail($sformatf("%0d decrypts for one read of %h", cry_decrypts - decrypts, line));
+      inject_wr_err.delete(line);
+    end
+    // A full write repairs the line, and it reads back checked
+    line = make_line(RegIntegrity, 7, 3);
+    write_line(line, 6'd15, random_line());
+    read_check(line);
+    drain();
+    if (err_log.size() != (flagged ? 0 : 1)) fail("extra error reports");
+  endtask
+
   task automatic test_mixed();
     region_t regions[$] = '{RegPlain, RegEncrypt, RegIntegrity, RegInit, RegLocked};
     $display("mixed: random traffic over every kind of region, 24 agents");
@@ -2151,7 +2243,7 @@ module nhn_mp_data_tb;
   // Present a tracker read on the negative edge, ahead of the driver's own
   // register, so that it is valid at the next rising edge
   task automatic present_read(input line_addr_t line, output trk_idx_t slot);
-    mem_req_t req;
+    trk_rd_req_t req;
     lock_line(line);
     get_slot(slot);
     slots[slot] = '{
@@ -2164,7 +2256,16 @@ module nhn_mp_data_tb;
         beats: '0,
         result: '0
     };
-    req = '{slot: slot, addr: addr_of(line), keyid: kid_of(line), port: '0, unique_wr: 1'b0};
+    req = '{
+        req: '{
+            slot: slot,
+            addr: addr_of(line),
+            keyid: kid_of(line),
+            port: '0,
+            unique_wr: 1'b0
+        },
+        poisoned: 1'b0
+    };
     rd_queue.push_back(req);
     mrd_req_valid = 1'b1;
     mrd_req = req;
@@ -2182,7 +2283,7 @@ module nhn_mp_data_tb;
     while (leave_edges == 0) begin
       @(posedge clk);
       edges++;
-      if (take_edges == 0 && mrd_req_valid && mrd_req_ready && mrd_req.slot == slot)
+      if (take_edges == 0 && mrd_req_valid && mrd_req_ready && mrd_req.req.slot == slot)
         take_edges = edges;
       if (mem_rd_req_valid && mem_rd_req_ready && mem_rd_req.slot == slot) begin
         leave_edges = edges;
@@ -2389,38 +2490,54 @@ module nhn_mp_data_tb;
     if (cycles > 900) fail($sformatf("page re-encryption took %0d cycles", cycles));
   endtask
 
+  // A line whose MAC does not match is written with a MAC that cannot match,
+  // and its done tells the sequencer of the mismatch, which the data path
+  // does not record. A MAC that cannot be read fails the line without a
+  // mismatch, since its metadata failure is recorded elsewhere.
   task automatic test_reenc_mac_fail();
     line_addr_t      base;
     line_addr_t      bad_mac;
     line_addr_t      bad_data;
+    line_addr_t      bad_md;
+    bit              lost     [line_addr_t];
     longint unsigned cycles;
     cry_ctr_t        ctr;
     line_data_t      cipher;
     result_t         res;
-    $display("reenc_mac_fail: lines whose MAC fails are recorded and stay poisoned");
+    $display("reenc_mac_fail: lines whose MAC fails or cannot be read stay poisoned, unrecorded");
     base = make_line(RegIntegrity, 21, 0);
     fill_page(base, 0);
     bad_mac  = page_line(base, 5);
     bad_data = page_line(base, 40);
+    bad_md   = page_line(base, 20);
     set_mac(bad_mac, mac_of(bad_mac) ^ (mac_t'(1) << 9));
     mem[bad_data][100] = !mem[bad_data][100];
+    // The serializer fails the whole MAC line, its stand-in only the line's MAC
+    for (int i = 0; i < LinesPerPage; i++) begin
+      line_addr_t l;
+      l = page_line(base, i);
+      if (RealSeq ? (md_dmac_line(l) == md_dmac_line(bad_md)) : (l == bad_md)) lost[l] = 1;
+    end
+    set_mac_fail(bad_md, 1);
     reenc_page(base, -1, 3'd2, SequencerReserve, cycles);
     drain();
-    if (!reenc_of[bad_mac].fail || reenc_of[bad_mac].err || !reenc_of[bad_data].fail ||
-        reenc_of[bad_data].err)
-      fail($sformatf("bad lines done with %p and %p", reenc_of[bad_mac], reenc_of[bad_data]));
-    if (count_reenc(base, 0, 0) != LinesPerPage - 2)
-      fail($sformatf("%0d good lines done cleanly", count_reenc(base, 0, 0)));
-    if (count_errs(
-            ErrDataMac, bad_mac
-        ) != 1 || count_errs(
-            ErrDataMac, bad_data
-        ) != 1 || err_log.size() != 2)
-      fail($sformatf("%0d error reports for two bad lines", err_log.size()));
-    foreach (err_log[i]) begin
-      if (err_log[i].keyid != kid_of(err_log[i].addr) || err_log[i].port != 3'd2)
-        fail($sformatf("report %p names the wrong key ID or port", err_log[i]));
+    set_mac_fail(bad_md, 0);
+    foreach (reenc_of[l]) begin
+      if (line_page(l) != line_page(base)) continue;
+      if (l == bad_mac || l == bad_data) begin
+        if (!reenc_of[l].fail || !reenc_of[l].mismatch || reenc_of[l].err)
+          fail($sformatf("line %h with a bad MAC done with %p", l, reenc_of[l]));
+      end else if (lost.exists(l)) begin
+        if (!reenc_of[l].fail || reenc_of[l].mismatch || reenc_of[l].err)
+          fail($sformatf("line %h whose MAC read failed done with %p", l, reenc_of[l]));
+      end else if (reenc_of[l].fail || reenc_of[l].mismatch || reenc_of[l].err) begin
+        fail($sformatf("good line %h done with %p", l, reenc_of[l]));
+      end
     end
+    if (count_reenc(base, 0, 0) != LinesPerPage - 2 - lost.size())
+      fail($sformatf("%0d good lines done cleanly", count_reenc(base, 0, 0)));
+    if (err_log.size() != 0)
+      fail($sformatf("%0d error reports during the re-encryption", err_log.size()));
     // The line keeps its plaintext under the new counter, with the MAC inverted
     ctr = ctr_of(bad_mac);
     cipher = ref_read(bad_mac) ^ keystream(kid_of(bad_mac), addr_of(bad_mac), ctr);
@@ -2436,11 +2553,19 @@ module nhn_mp_data_tb;
     for (int i = 0; i < LinesPerPage; i++) begin
       line_addr_t l;
       l = page_line(base, i);
-      if (l != bad_mac && l != bad_data) read_check(l);
+      if (l != bad_mac && l != bad_data && !lost.exists(l)) read_check(l);
     end
     drain();
-    if (count_errs(ErrDataMac, bad_mac) != 2 || err_log.size() != 4)
+    if (count_errs(
+            ErrDataMac, bad_mac
+        ) != 1 || count_errs(
+            ErrDataMac, bad_data
+        ) != 1 || err_log.size() != 2)
       fail($sformatf("%0d error reports after two poisoned reads", err_log.size()));
+    foreach (err_log[i]) begin
+      if (err_log[i].keyid != kid_of(err_log[i].addr) || err_log[i].port != '0)
+        fail($sformatf("report %p names the wrong key ID or port", err_log[i]));
+    end
   endtask
 
   task automatic test_reenc_mem_error();
@@ -2690,9 +2815,14 @@ module nhn_mp_data_tb;
     if (mem_rd_count - reads != lines) fail("not every line of the page was read once");
     if (marks.size() != 1 || !marks.exists(bad_read)) fail("the failed line was not marked alone");
     if (count_errs(ErrMemRead, bad_read) != 1) fail("no memory read record for the failed line");
-    if (integrity && count_errs(ErrDataMac, bad_mac) != 1)
-      fail("no data MAC record for the line with a bad MAC");
-    if (err_log.size() != (integrity ? 2 : 1)) fail($sformatf("%0d error reports", err_log.size()));
+    // The mismatch goes back to the sequencer, unrecorded here
+    if (integrity) begin
+      reenc_done_t got;
+      got = reenc_seen.exists(bad_mac) ? reenc_seen[bad_mac] : '0;
+      if (!got.fail || !got.mismatch || got.err)
+        fail($sformatf("the line with a bad MAC was done with %p", got));
+    end
+    if (err_log.size() != 1) fail($sformatf("%0d error reports", err_log.size()));
     for (int i = 0; i < LinesPerPage; i++) begin
       line_addr_t l;
       l = page_line(base, i);
@@ -2809,6 +2939,8 @@ module nhn_mp_data_tb;
       "overflow": test_overflow();
       "page_writes": test_page_writes();
       "md_fail": test_md_fail();
+      "poison_read": test_poison_read(1'b1);
+      "unpoisoned_read": test_poison_read(1'b0);
       "mixed": test_mixed();
       "crypto_order": test_crypto_order();
       "throughput": test_throughput();

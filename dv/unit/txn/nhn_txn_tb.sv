@@ -90,7 +90,7 @@ module nhn_txn_tb;
   port_mask_t                                   hdat_ready;
   // Memory port
   logic                                         mrd_req_valid;
-  mem_req_t                                     mrd_req;
+  trk_rd_req_t                                  mrd_req;
   logic                                         mrd_req_ready;
   logic                                         mrd_beat_valid;
   mem_rd_beat_t                                 mrd_beat;
@@ -214,6 +214,7 @@ module nhn_txn_tb;
   bit          mem_rd_wfail      [line_addr_t];
   bit          mem_wr_err        [line_addr_t];
   int unsigned mrd_count         [line_addr_t];
+  int unsigned mrd_poisoned      [line_addr_t];
   int unsigned mwr_count         [line_addr_t];
   int unsigned mwr_done_cycle    [line_addr_t];
   rd_job_t     rd_jobs           [          $];
@@ -567,6 +568,11 @@ module nhn_txn_tb;
 
   function automatic int unsigned reads_of(line_addr_t addr);
     return mrd_count.exists(addr) ? mrd_count[addr] : 0;
+  endfunction
+
+  // Reads of a line that carried the poisoned flag
+  function automatic int unsigned poisoned_reads_of(line_addr_t addr);
+    return mrd_poisoned.exists(addr) ? mrd_poisoned[addr] : 0;
   endfunction
 
   // ------------------------------------------------------------------------
@@ -1347,12 +1353,13 @@ module nhn_txn_tb;
     // Memory port
     if (mrd_req_valid && mrd_req_ready) begin
       line_addr_t a;
-      a = mrd_req.addr[PhysAddrW-1:LineOffsetW];
-      check(mrd_req.addr == line_axi_addr(a), "read address not line aligned");
+      a = mrd_req.req.addr[PhysAddrW-1:LineOffsetW];
+      check(mrd_req.req.addr == line_axi_addr(a), "read address not line aligned");
       mrd_count[a] = reads_of(a) + 1;
+      if (mrd_req.poisoned) mrd_poisoned[a] = poisoned_reads_of(a) + 1;
       if (!mem.exists(a)) mem[a] = random_line();
       rd_jobs.push_back(
-          '{slot: mrd_req.slot, addr: a,
+          '{slot: mrd_req.req.slot, addr: a,
           due: (race_mode == 2) ? HeldDue : cycle + $urandom_range(rd_lat_max, rd_lat_min),
           next_beat: 0, err: mem_rd_err.exists(a) || mem_rd_wfail.exists(a),
           wfail: mem_rd_wfail.exists(a), fails: mem_rd_fails.exists(a) ? mem_rd_fails[a] : 0,
