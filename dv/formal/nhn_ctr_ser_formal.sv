@@ -50,7 +50,7 @@ module nhn_ctr_ser_formal
   logic       reenc_req_valid_o;
   reenc_req_t reenc_req_o;
   logic       mark_valid_o;
-  line_addr_t mark_addr_o;
+  line_mark_t mark_o;
   logic       reenc_event_o;
   logic       idle_o;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -88,7 +88,7 @@ module nhn_ctr_ser_formal
       .reenc_done_valid_i(reenc_done_valid_i),
       .reenc_done_i      (reenc_done_i),
       .mark_valid_o      (mark_valid_o),
-      .mark_addr_o       (mark_addr_o),
+      .mark_o            (mark_o),
       .mark_ready_i      (mark_ready_i),
       .mark_done_i       (mark_done_i),
       .write_done_valid_i(write_done_valid_i),

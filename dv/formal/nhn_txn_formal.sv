@@ -115,11 +115,11 @@ module nhn_txn_formal
   logic        rcv_err_valid_i;
   err_report_t rcv_err_i;
   logic        seq_mark_valid_i;
-  line_addr_t  seq_mark_addr_i;
+  line_mark_t  seq_mark_i;
   logic        seq_mark_ready_o;
   logic        seq_mark_done_o;
   logic        mark_valid_o;
-  line_addr_t  mark_addr_o;
+  line_mark_t  mark_o;
   logic        mark_ready_i;
   logic        mark_done_i;
 
@@ -128,7 +128,7 @@ module nhn_txn_formal
   assign rcv_err_valid_i  = 1'b0;
   assign rcv_err_i        = '0;
   assign seq_mark_valid_i = 1'b0;
-  assign seq_mark_addr_i  = '0;
+  assign seq_mark_i       = '0;
   assign mark_ready_i     = 1'b0;
   assign mark_done_i      = 1'b0;
 

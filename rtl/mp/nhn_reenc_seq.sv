@@ -37,7 +37,7 @@ module nhn_reenc_seq
     input  reenc_done_t                    reenc_done_i,
     // Poison marks through the pipeline
     output logic                           mark_valid_o,
-    output line_addr_t                     mark_addr_o,
+    output line_mark_t                     mark_o,
     input  logic                           mark_ready_i,
     input  logic                           mark_done_i,
     // Event counter
@@ -294,7 +294,7 @@ module nhn_reenc_seq
   assign mark_accept = mark_valid_q && mark_ready_i;
   assign mark_load = mark_any && (!mark_valid_q || mark_ready_i);
   assign mark_valid_o = mark_valid_q;
-  assign mark_addr_o = {page_q, mark_idx_q};
+  assign mark_o = '{addr: {page_q, mark_idx_q}, check: 1'b0, keyid: '0, port: '0};
 
   // End once every line is done and every mark has been written
   assign finish = state_q == SeqRun && drained_q && pending_q == '0 && busy_q == '0 &&
@@ -325,7 +325,7 @@ module nhn_reenc_seq
   `NHN_ASSERT(major_raised, send |-> major_next_i == major_i + major_t'(1), clk_i, rst_ni)
   `NHN_ASSERT_HANDSHAKE(reenc_req_hold, reenc_req_valid_o, reenc_req_ready_i, reenc_req_o, clk_i,
                         rst_ni)
-  `NHN_ASSERT_HANDSHAKE(mark_hold, mark_valid_o, mark_ready_i, mark_addr_o, clk_i, rst_ni)
+  `NHN_ASSERT_HANDSHAKE(mark_hold, mark_valid_o, mark_ready_i, mark_o, clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(outputs_known, {seq_take_o, seq_release_o, seq_active_o, reenc_req_valid_o,
                                     mark_valid_o, finish_o, reenc_event_o}, clk_i, rst_ni)
 

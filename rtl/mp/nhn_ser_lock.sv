@@ -66,9 +66,9 @@ module nhn_ser_lock
     // Write done events of the data path, by operation
     input  logic                         write_done_valid_i,
     input  mp_tag_t                      write_done_tag_i,
-    // Poison marks into the pipeline
+    // Poison marks and MAC mismatch checks into the pipeline
     output logic                         mark_valid_o,
-    output line_addr_t                   mark_addr_o,
+    output line_mark_t                   mark_o,
     input  logic                         mark_ready_i,
     input  logic                         mark_done_i,
     output logic                         reenc_event_o,
@@ -657,7 +657,7 @@ module nhn_ser_lock
       .reenc_done_valid_i(reenc_done_valid_i),
       .reenc_done_i      (reenc_done_i),
       .mark_valid_o      (mark_valid_o),
-      .mark_addr_o       (mark_addr_o),
+      .mark_o            (mark_o),
       .mark_ready_i      (mark_ready_i),
       .mark_done_i       (mark_done_i),
       .reenc_event_o     (reenc_event_o)

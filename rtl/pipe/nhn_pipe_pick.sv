@@ -39,7 +39,7 @@ module nhn_pipe_pick
     input  repair_kind_e                     repair_kind_i,
     output logic                             repair_ready_o,
     input  logic                             mark_valid_i,
-    input  line_addr_t                       mark_addr_i,
+    input  line_mark_t                       mark_i,
     output logic                             mark_ready_o,
     input  logic                             scrub_req_i,
     input  sf_set_t                          scrub_set_i,
@@ -110,7 +110,7 @@ module nhn_pipe_pick
   // Hold every candidate whose set is in R to D
   assign wake_set = line_set(wake_req_i.addr);
   assign repair_set = line_set(repair_addr_i);
-  assign mark_set = line_set(mark_addr_i);
+  assign mark_set = line_set(mark_i.addr);
   assign wake_free = !set_held(wake_set, held_valid_i, held_set_i);
   assign repair_free = !set_held(repair_set, held_valid_i, held_set_i);
   assign mark_free = !set_held(mark_set, held_valid_i, held_set_i);
@@ -234,12 +234,15 @@ module nhn_pipe_pick
       pick_o.kind        = repair_kind_i;
       pick_o.set         = repair_set;
     end else if (take_mark) begin
-      pick_o.valid       = 1'b1;
-      pick_o.op.src      = OpRepair;
-      pick_o.op.req.addr = mark_addr_i;
-      pick_o.kind        = RepairMark;
-      pick_o.mark        = 1'b1;
-      pick_o.set         = mark_set;
+      pick_o.valid        = 1'b1;
+      pick_o.op.src       = OpRepair;
+      pick_o.op.req.addr  = mark_i.addr;
+      pick_o.op.req.keyid = mark_i.keyid;
+      pick_o.op.req.port  = mark_i.port;
+      pick_o.kind         = RepairMark;
+      pick_o.mark         = 1'b1;
+      pick_o.check        = mark_i.check;
+      pick_o.set          = mark_set;
     end else if (take_port) begin
       pick_o.valid       = 1'b1;
       pick_o.op.src      = OpPort;
@@ -279,7 +282,7 @@ module nhn_pipe_pick
                         rst_ni)
   `NHN_ASSERT_HANDSHAKE(repair_request, repair_valid_i, repair_ready_o, {
                         repair_trk_i, repair_addr_i, repair_i, repair_kind_i}, clk_i, rst_ni)
-  `NHN_ASSERT_HANDSHAKE(mark_request, mark_valid_i, mark_ready_o, mark_addr_i, clk_i, rst_ni)
+  `NHN_ASSERT_HANDSHAKE(mark_request, mark_valid_i, mark_ready_o, mark_i, clk_i, rst_ni)
   `NHN_ASSERT(scrub_ack_on_request, scrub_ack_o |-> scrub_req_i, clk_i, rst_ni)
   `NHN_ASSERT(no_maintenance_in_recovery, rcv_hold_i |-> !scrub_ack_o && !purge_ack_o, clk_i,
               rst_ni)

@@ -68,13 +68,16 @@ package nhn_pipe_pkg;
 
   // Operation held in a stage register. A region purge travels as a
   // maintenance operation (OpScrub) with purge set, and a poison mark of the
-  // re-encryption sequencer as a RepairMark repair with mark set.
+  // re-encryption sequencer as a RepairMark repair with mark set. A MAC
+  // mismatch check travels as a mark with check set, and its key ID and port
+  // in the request.
   typedef struct packed {
     logic         valid;
     pipe_op_t     op;
     sf_set_t      set;
     repair_kind_e kind;
     logic         mark;
+    logic         check;
     logic         purge;
     region_t      region;
   } stage_op_t;

@@ -37,9 +37,9 @@ module nhn_req_pipe
     output logic                              repair_ready_o,
     output logic                              repair_done_o,
     output trk_idx_t                          repair_done_trk_o,
-    // Poison marks of the re-encryption sequencer
+    // Poison marks and MAC mismatch checks of the re-encryption sequencer
     input  logic                              mark_valid_i,
-    input  line_addr_t                        mark_addr_i,
+    input  line_mark_t                        mark_i,
     output logic                              mark_ready_o,
     output logic                              mark_done_o,
     // Page locked for re-encryption
@@ -216,7 +216,7 @@ module nhn_req_pipe
       .repair_kind_i     (repair_kind_i),
       .repair_ready_o    (repair_ready_o),
       .mark_valid_i      (mark_valid_i),
-      .mark_addr_i       (mark_addr_i),
+      .mark_i            (mark_i),
       .mark_ready_o      (mark_ready_o),
       .scrub_req_i       (scrub_req_i),
       .scrub_set_i       (scrub_set_i),

@@ -60,7 +60,7 @@ module nhn_coh_sub
     input  trk_mask_t                         seq_release_i,
     input  logic                              seq_active_i,
     input  logic                              seq_mark_valid_i,
-    input  line_addr_t                        seq_mark_addr_i,
+    input  line_mark_t                        seq_mark_i,
     output logic                              seq_mark_ready_o,
     output logic                              seq_mark_done_o,
     output logic                              rcv_event_o,
@@ -160,7 +160,7 @@ module nhn_coh_sub
   logic                                           scrub_ack;
   nhn_pipe_pkg::sf_set_checks_t                   sf_wr_check;
   logic                                           mark_valid;
-  line_addr_t                                     mark_addr;
+  line_mark_t                                     mark;
   logic                                           mark_ready;
   logic                                           mark_done;
   logic                                           rcv_start;
@@ -357,7 +357,7 @@ module nhn_coh_sub
       .page_lock_valid_i (page_lock_valid_i),
       .page_lock_page_i  (page_lock_page_i),
       .mark_valid_i      (mark_valid),
-      .mark_addr_i       (mark_addr),
+      .mark_i            (mark),
       .mark_ready_o      (mark_ready),
       .mark_done_o       (mark_done),
       .rcv_start_o       (rcv_start),
@@ -483,11 +483,11 @@ module nhn_coh_sub
       .rcv_err_valid_i  (rcv_err_valid),
       .rcv_err_i        (rcv_err),
       .seq_mark_valid_i (seq_mark_valid_i),
-      .seq_mark_addr_i  (seq_mark_addr_i),
+      .seq_mark_i       (seq_mark_i),
       .seq_mark_ready_o (seq_mark_ready_o),
       .seq_mark_done_o  (seq_mark_done_o),
       .mark_valid_o     (mark_valid),
-      .mark_addr_o      (mark_addr),
+      .mark_o           (mark),
       .mark_ready_i     (mark_ready),
       .mark_done_i      (mark_done),
       .err_valid_o      (txn_err_valid_o),

@@ -222,7 +222,7 @@ module nhn_top
   trk_mask_t                         seq_release;
   logic                              seq_active;
   logic                              seq_mark_valid;
-  line_addr_t                        seq_mark_addr;
+  line_mark_t                        seq_mark;
   logic                              seq_mark_ready;
   logic                              seq_mark_done;
   logic                              reenc_event;
@@ -314,7 +314,7 @@ module nhn_top
       .seq_release_i(seq_release),
       .seq_active_i(seq_active),
       .seq_mark_valid_i(seq_mark_valid),
-      .seq_mark_addr_i(seq_mark_addr),
+      .seq_mark_i(seq_mark),
       .seq_mark_ready_o(seq_mark_ready),
       .seq_mark_done_o(seq_mark_done),
       .rcv_event_o(rcv_event),
@@ -407,7 +407,7 @@ module nhn_top
       .page_lock_valid_o   (page_lock_valid),
       .page_lock_page_o    (page_lock_page),
       .mark_valid_o        (seq_mark_valid),
-      .mark_addr_o         (seq_mark_addr),
+      .mark_o              (seq_mark),
       .mark_ready_i        (seq_mark_ready),
       .mark_done_i         (seq_mark_done),
       .purge_req_o         (purge_req),

@@ -45,14 +45,14 @@ module nhn_txn
     output core_mask_t                                   fence_req_o,
     input  logic                                         rcv_err_valid_i,
     input  err_report_t                                  rcv_err_i,
-    // Poison marks of the re-encryption sequencer, passed on with those of late
-    // dirty answers
+    // Poison marks and MAC mismatch checks of the re-encryption sequencer,
+    // passed on with the marks of late dirty answers
     input  logic                                         seq_mark_valid_i,
-    input  line_addr_t                                   seq_mark_addr_i,
+    input  line_mark_t                                   seq_mark_i,
     output logic                                         seq_mark_ready_o,
     output logic                                         seq_mark_done_o,
     output logic                                         mark_valid_o,
-    output line_addr_t                                   mark_addr_o,
+    output line_mark_t                                   mark_o,
     input  logic                                         mark_ready_i,
     input  logic                                         mark_done_i,
     // Ports
@@ -128,6 +128,7 @@ module nhn_txn
   snp_view_t     [          NumTrackers-1:0] snp_view;
   logic                                      late_mark_valid;
   line_addr_t                                late_mark_addr;
+  line_mark_t                                late_mark;
   logic                                      late_mark_ready;
   logic                                      late_mark_done;
   trk_mask_t                                 mark_hit;
@@ -356,9 +357,10 @@ module nhn_txn
   // Share the pipeline's mark input with the sequencer. A request keeps its
   // source until taken, and marks reach stage D in order, so a FIFO of
   // sources routes each done.
+  assign late_mark        = '{addr: late_mark_addr, check: 1'b0, keyid: '0, port: '0};
   assign mark_use_late    = mark_busy_q ? mark_late_q : !seq_mark_valid_i;
   assign mark_valid_o     = mark_use_late ? late_mark_valid : seq_mark_valid_i;
-  assign mark_addr_o      = mark_use_late ? late_mark_addr : seq_mark_addr_i;
+  assign mark_o           = mark_use_late ? late_mark : seq_mark_i;
   assign seq_mark_ready_o = mark_ready_i && !mark_use_late;
   assign late_mark_ready  = mark_ready_i && mark_use_late;
 
@@ -571,7 +573,7 @@ module nhn_txn
   `NHN_ASSERT(yield_not_running, (yield & run) == '0, clk_i, rst_ni)
   `NHN_ASSERT(mark_source_known, mark_done_i |-> mark_src_valid, clk_i, rst_ni)
   `NHN_ASSERT(mark_source_room, mark_valid_o && mark_ready_i |-> mark_src_room, clk_i, rst_ni)
-  `NHN_ASSERT_HANDSHAKE(mark_out_stable, mark_valid_o, mark_ready_i, mark_addr_o, clk_i, rst_ni)
+  `NHN_ASSERT_HANDSHAKE(mark_out_stable, mark_valid_o, mark_ready_i, mark_o, clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(alloc_valid_known, {alloc_valid_i, alloc_i.victim.valid}, clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(retire_known, retire_o, clk_i, rst_ni)
   `NHN_ASSERT_HANDSHAKE(mrd_req_stable, mrd_req_valid_o, mrd_req_ready_i, mrd_req_o, clk_i, rst_ni)

@@ -51,7 +51,7 @@ module nhn_ctr_ser_tb;
   logic                             reenc_req_valid;
   reenc_req_t                       reenc_req;
   logic                             mark_valid;
-  line_addr_t                       mark_addr;
+  line_mark_t                       mark;
   logic                             reenc_event;
 
   // Requests waiting to be offered, and what each tag expects
@@ -143,7 +143,7 @@ module nhn_ctr_ser_tb;
       .write_done_valid_i(write_done_valid),
       .write_done_tag_i  (write_done_tag),
       .mark_valid_o      (mark_valid),
-      .mark_addr_o       (mark_addr),
+      .mark_o            (mark),
       .mark_ready_i      (1'b0),
       .mark_done_i       (1'b0),
       .reenc_event_o     (reenc_event),

@@ -112,7 +112,7 @@ module nhn_mp_data_tb;
   logic                             seq_active;
   trk_mask_t                        seq_release;
   logic                             mark_valid;
-  line_addr_t                       mark_addr;
+  line_mark_t                       mark;
   logic                             mark_done;
   bit                               seq_held               [NumTrackers];
   logic                             reenc_req_valid;
@@ -642,7 +642,7 @@ module nhn_mp_data_tb;
       .write_done_valid_i(wr_op_done_valid),
       .write_done_tag_i  (wr_op_done_tag),
       .mark_valid_o      (mark_valid),
-      .mark_addr_o       (mark_addr),
+      .mark_o            (mark),
       .mark_ready_i      (1'b1),
       .mark_done_i       (mark_done),
       .reenc_event_o     (),
@@ -1397,9 +1397,10 @@ module nhn_mp_data_tb;
         end
       end
       mark_done <= mark_valid;
-      if (mark_valid) begin
-        if (marks.exists(mark_addr)) marks[mark_addr]++;
-        else marks[mark_addr] = 1;
+      // Count poison marks, not the checks of MAC mismatches
+      if (mark_valid && !mark.check) begin
+        if (marks.exists(mark.addr)) marks[mark.addr]++;
+        else marks[mark.addr] = 1;
       end
     end
   end

@@ -80,6 +80,7 @@ module nhn_pipe_tb;
 
   // Poison marks, page lock and recovery
   logic                                              mark_valid;
+  line_mark_t                                        mark;
   line_addr_t                                        mark_addr;
   logic                                              mark_ready;
   logic                                              mark_done;
@@ -141,7 +142,7 @@ module nhn_pipe_tb;
       .repair_done_o     (repair_done),
       .repair_done_trk_o (repair_done_trk),
       .mark_valid_i      (mark_valid),
-      .mark_addr_i       (mark_addr),
+      .mark_i            (mark),
       .mark_ready_o      (mark_ready),
       .mark_done_o       (mark_done),
       .page_lock_valid_i (page_lock_valid),
@@ -318,7 +319,7 @@ module nhn_pipe_tb;
   bit                     rsv_block;
 
   // Poison marks of the re-encryption sequencer
-  line_addr_t             mark_q         [          $];
+  line_mark_t             mark_q         [          $];
   bit                     mark_shown;
 
   // Page lock and recovery
@@ -1695,11 +1696,15 @@ module nhn_pipe_tb;
       picks++;
     end
     if (mark_ready) begin
-      flight_t   op;
-      req_info_t req;
+      flight_t    op;
+      req_info_t  req;
+      line_mark_t m;
       if (!mark_valid) fail("mark ready without valid");
+      m          = mark_q.pop_front();
       req        = '0;
-      req.addr   = mark_q.pop_front();
+      req.addr   = m.addr;
+      req.keyid  = m.keyid;
+      req.port   = m.port;
       mark_shown = 1'b0;
       op         = new_flight(OpRepair, 0, line_set(req.addr), req);
       op.mark    = 1'b1;
@@ -1919,7 +1924,8 @@ module nhn_pipe_tb;
 
     if (!mark_shown && !clear_now && mark_q.size() != 0) mark_shown = 1'b1;
     mark_valid = mark_shown;
-    mark_addr  = mark_shown ? mark_q[0] : '0;
+    mark       = mark_shown ? mark_q[0] : '0;
+    mark_addr  = mark.addr;
 
     if (!repair_shown && !clear_now && repair_q.size() != 0) repair_shown = 1'b1;
     repair_valid = repair_shown;
@@ -2111,6 +2117,19 @@ module nhn_pipe_tb;
 
   function automatic line_addr_t line_of(int tag, sf_set_t set);
     return {sf_tag_t'(tag), set};
+  endfunction
+
+  // A poison mark of the sequencer carries the line's key ID and the writer's port, which a mark
+  // does not use
+  function automatic line_mark_t mark_of(line_addr_t line);
+    return
+    '{
+        addr: line,
+        check: 1'b0,
+        keyid: keyid_t'($urandom()),
+        port: port_idx_t'($urandom_range(NumPorts - 1))
+    }
+    ;
   endfunction
 
   task automatic send(int port, req_op_e op, line_addr_t addr, int keyid = 1, byte_mask_t mask = '1,
@@ -3886,9 +3905,14 @@ module nhn_pipe_tb;
 
       // Poison marks of hot lines
       if (with_marks && $urandom_range(199) == 0) begin
-        mark_q.push_back(
-            line_of(
-            $urandom_range(tags - 1) * 32'h2001 % (1 << SfTagW), sets[$urandom_range(hot_sets-1)]));
+        mark_q.push_back(mark_of(
+                         line_of(
+                             $urandom_range(
+                                 tags - 1
+                             ) * 32'h2001 % (1 << SfTagW),
+                             sets[$urandom_range(
+                                 hot_sets-1)])
+                         ));
       end
 
       // Faults in sets that no operation holds
@@ -4256,7 +4280,7 @@ module nhn_pipe_tb;
     entries    = '0;
     entries[7] = table_entry(held, 1'b0, 4'b0110, 1'b0, 3);
     preload_set(sf_set_t'(600), entries);
-    mark_q.push_back(held);
+    mark_q.push_back(mark_of(held));
     wait_quiet();
     if (!model[600][7].poison) fail("marks: the filter entry was not poisoned");
     request_flow(0, ReqReadShared, held, flow, way_valid);
@@ -4264,7 +4288,7 @@ module nhn_pipe_tb;
 
     // A line without an entry enters the table, and a read of it is poisoned without a way
     loose = line_of(32'h6002, sf_set_t'(601));
-    mark_q.push_back(loose);
+    mark_q.push_back(mark_of(loose));
     wait_quiet();
     if (!poison_table.exists(loose)) fail("marks: the line did not enter the table");
     request_flow(1, ReqReadUnique, loose, flow, way_valid);
@@ -4273,16 +4297,16 @@ module nhn_pipe_tb;
     // Marks back to back, one of them twice, under traffic from the ports
     for (int i = 0; i < nhn_pipe_pkg::PoisonEntries - 1; i++) begin
       lines.push_back(line_of(32'h6100 + i, sf_set_t'(610 + i)));
-      mark_q.push_back(lines[i]);
+      mark_q.push_back(mark_of(lines[i]));
       send(i % NumPorts, (i % NumPorts < NumCores) ? ReqReadShared : ReqReadOnce, line_of(
            32'h6200 + i, sf_set_t'(610 + i)), 3);
     end
-    mark_q.push_back(lines[0]);
+    mark_q.push_back(mark_of(lines[0]));
     wait_quiet();
     expect_equal("marked lines in the table", poison_table.size(), nhn_pipe_pkg::PoisonEntries);
 
     // A mark that finds the table full locks its region down
-    mark_q.push_back(line_of(32'h6300, sf_set_t'(640)));
+    mark_q.push_back(mark_of(line_of(32'h6300, sf_set_t'(640))));
     wait_quiet();
     tick(2);
     expect_equal("table overflows", table_overflows, 1);
@@ -4509,7 +4533,7 @@ module nhn_pipe_tb;
       if (find_way(line) >= 0) fail("the WriteUnique left the line's entry");
 
       // A late dirty answer marks the line, which finds no entry and enters the table
-      mark_q.push_back(line);
+      mark_q.push_back(mark_of(line));
       wait_quiet();
       if (!poison_table.exists(line) || !dut_table_holds(line))
         fail("the mark did not enter the table");

@@ -86,7 +86,7 @@ module nhn_pipetxn_tb;
   core_mask_t                                     snp_link_valid;
   core_mask_t                                     snp_credit;
   logic                                           mark_valid;
-  line_addr_t                                     mark_addr;
+  line_mark_t                                     mark;
   logic                                           mark_ready;
   logic                                           mark_done;
   trk_idx_t                     [   NumCores-1:0] snp_link_trk;
@@ -192,7 +192,7 @@ module nhn_pipetxn_tb;
       .repair_done_o     (repair_done),
       .repair_done_trk_o (repair_done_trk),
       .mark_valid_i      (mark_valid),
-      .mark_addr_i       (mark_addr),
+      .mark_i            (mark),
       .mark_ready_o      (mark_ready),
       .mark_done_o       (mark_done),
       .page_lock_valid_i (page_lock),
@@ -314,11 +314,11 @@ module nhn_pipetxn_tb;
       .rcv_err_valid_i  (1'b0),
       .rcv_err_i        ('0),
       .seq_mark_valid_i (1'b0),
-      .seq_mark_addr_i  ('0),
+      .seq_mark_i       ('0),
       .seq_mark_ready_o (),
       .seq_mark_done_o  (),
       .mark_valid_o     (mark_valid),
-      .mark_addr_o      (mark_addr),
+      .mark_o           (mark),
       .mark_ready_i     (mark_ready),
       .mark_done_i      (mark_done),
       .hrsp_out_valid_o (hrsp_valid),

@@ -86,6 +86,7 @@ module nhn_reenc_tb;
   logic                             reenc_done_valid;
   reenc_done_t                      reenc_done;
   logic                             mark_valid;
+  line_mark_t                       mark;
   line_addr_t                       mark_addr;
   logic                             mark_ready;
   logic                             mark_done;
@@ -214,12 +215,14 @@ module nhn_reenc_tb;
       .write_done_valid_i(write_done_valid),
       .write_done_tag_i  (write_done_tag),
       .mark_valid_o      (mark_valid),
-      .mark_addr_o       (mark_addr),
+      .mark_o            (mark),
       .mark_ready_i      (mark_ready),
       .mark_done_i       (mark_done),
       .reenc_event_o     (reenc_event),
       .idle_o            (idle)
   );
+
+  assign mark_addr = mark.addr;
 
   nhn_md_model u_md (
       .clk_i         (clk),

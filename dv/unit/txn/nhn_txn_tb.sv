@@ -75,10 +75,11 @@ module nhn_txn_tb;
   logic                                         rcv_err_valid;
   err_report_t                                  rcv_err;
   logic                                         seq_mark_valid;
-  line_addr_t                                   seq_mark_addr;
+  line_mark_t                                   seq_mark;
   logic                                         seq_mark_ready;
   logic                                         seq_mark_done;
   logic                                         mark_valid;
+  line_mark_t                                   mark;
   line_addr_t                                   mark_addr;
   logic                                         mark_ready;
   logic                                         mark_done;
@@ -161,11 +162,11 @@ module nhn_txn_tb;
       .rcv_err_valid_i  (rcv_err_valid),
       .rcv_err_i        (rcv_err),
       .seq_mark_valid_i (seq_mark_valid),
-      .seq_mark_addr_i  (seq_mark_addr),
+      .seq_mark_i       (seq_mark),
       .seq_mark_ready_o (seq_mark_ready),
       .seq_mark_done_o  (seq_mark_done),
       .mark_valid_o     (mark_valid),
-      .mark_addr_o      (mark_addr),
+      .mark_o           (mark),
       .mark_ready_i     (mark_ready),
       .mark_done_i      (mark_done),
       .hrsp_out_valid_o (hrsp_valid),
@@ -196,6 +197,8 @@ module nhn_txn_tb;
       .err_o            (err),
       .idle_o           (idle)
   );
+
+  assign mark_addr = mark.addr;
 
   // ------------------------------------------------------------------------
   // Testbench state
@@ -1445,6 +1448,8 @@ module nhn_txn_tb;
     if (mark_valid && mark_ready) begin
       bit found;
       found = 1'b0;
+      if (mark.check || mark.keyid != '0 || mark.port != '0)
+        fail($sformatf("poison mark of line %h carries a check, key ID or port", mark_addr));
       mark_log.push_back(mark_addr);
       mark_fly.push_back(mark_addr);
       foreach (exp_mark[i]) begin
@@ -1455,7 +1460,7 @@ module nhn_txn_tb;
       end
       if (!found && !mark_seq_pending && !free_outcome)
         fail($sformatf("unexpected poison mark of line %h", mark_addr));
-      if (mark_seq_pending && mark_addr == seq_mark_addr) begin
+      if (mark_seq_pending && mark_addr == seq_mark.addr) begin
         seq_mark_log.push_back(mark_addr);
         mark_seq_pending = 1'b0;
       end
@@ -1638,7 +1643,7 @@ module nhn_txn_tb;
     rcv_err_valid    = 1'b0;
     rcv_err          = '0;
     seq_mark_valid   = 1'b0;
-    seq_mark_addr    = '0;
+    seq_mark         = '0;
     mark_ready       = 1'b0;
     mark_done        = 1'b0;
     mark_seq_pending = 1'b0;
