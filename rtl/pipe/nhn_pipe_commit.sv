@@ -147,6 +147,7 @@ module nhn_pipe_commit
   sf_entry_t                    table_wr_entry;
   logic                         line_in_init;
   logic                         victim_in_init;
+  logic                         d_check_err;
   logic                         err_valid_d;
   err_report_t                  err_d;
   logic                         set_err_valid_d;
@@ -428,9 +429,12 @@ module nhn_pipe_commit
   assign purge_more_o      = d_purge && (d_dec_q.purge_more || d_park ||
                                          (d_purge_stop && d_dec_q.need_victim));
 
+  // Report a mismatch that C found for a check on a line without a mark
+  assign d_check_err = d_q.valid && d_q.check && d_dec_q.report;
+
   // Report the operation's own error and the set's error on separate ports
   always_comb begin
-    err_valid_d = d_alloc_op && d_active && (d_decided || d_flush) && dec.report;
+    err_valid_d = (d_alloc_op && d_active && (d_decided || d_flush) && dec.report) || d_check_err;
     err_d       = '0;
     err_d.cls   = dec.report_cls;
     err_d.addr  = d_q.op.req.addr;
@@ -641,6 +645,13 @@ module nhn_pipe_commit
       clk_i, rst_ni)
   `NHN_ASSERT(purge_stop_quiet, d_purge_stop |-> !d_apply && !d_take_rsv_o, clk_i, rst_ni)
   `NHN_ASSERT(mark_not_repair, mark_done_o |-> !repair_done_o && !alloc_valid_o, clk_i, rst_ni)
+  `NHN_ASSERT(
+      check_writes_nothing,
+      d_q.valid && d_q.check |-> d_q.mark && !d_apply && !table_wr && !d_take_rsv_o && fence_req_o == '0,
+      clk_i, rst_ni)
+  `NHN_ASSERT(check_reports_data_mac,
+              d_q.valid && d_q.check && d_dec_q.report |-> d_dec_q.report_cls == ErrDataMac, clk_i,
+              rst_ni)
 
   // Fences
   for (genvar w = 0; w < SfWays; w++) begin : g_fence_check

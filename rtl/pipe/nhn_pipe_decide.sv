@@ -14,6 +14,10 @@ module nhn_pipe_decide
     input  byte_mask_t   mask_i,
     input  repair_info_t repair_i,
     input  repair_kind_e kind_i,
+    // MAC mismatch check of the re-encryption sequencer, and whether its line's region is locked
+    // or initializing
+    input  logic         check_i,
+    input  logic         closed_i,
     // Way selection on the corrected set. The entry comes without its fenced cores, which
     // lost_i names.
     input  logic         hit_i,
@@ -407,7 +411,12 @@ module nhn_pipe_decide
       OpRepair: begin
         d        = quiet(d, 1'b0, '0);
         d.report = 1'b0;
-        if (kind_i == RepairMark) begin
+        if (kind_i == RepairMark && check_i) begin
+          // Record the mismatch only on a line without a mark. A line of a locked or initializing
+          // region may have lost its mark, so it gets no record.
+          d.report     = !poisoned && !closed_i;
+          d.report_cls = ErrDataMac;
+        end else if (kind_i == RepairMark) begin
           d.wr_valid = 1'b1;
           d.wr_way   = hit_way_i;
           d.wr_entry = marked_entry;

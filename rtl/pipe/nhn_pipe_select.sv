@@ -75,6 +75,7 @@ module nhn_pipe_select
   logic                         line_hit;
   sf_entry_t                    line_entry;
   logic                         marks;
+  logic                         closed;
   logic                         take_table;
   decision_t                    dec;
 
@@ -166,6 +167,8 @@ module nhn_pipe_select
       .mask_i       (c_i.op.req.mask),
       .repair_i     (c_i.op.repair),
       .kind_i       (c_i.kind),
+      .check_i      (c_i.check),
+      .closed_i     (closed),
       .hit_i        (line_hit && lookup),
       .hit_way_i    (hit_way),
       .entry_i      (line_entry),
@@ -186,6 +189,10 @@ module nhn_pipe_select
       .table_i      (kept_table),
       .decision_o   (dec)
   );
+
+  // Read the lock of the line's region, which the pipeline also gets for a region that is
+  // initializing
+  assign closed = region_locked_i[line_region(c_i.op.req.addr)];
 
   // Take a table line that lists cores once the purge finds no filter way to take
   assign table_take = c_i.purge && !purge_take && scan_hit_i && !scan_held_i;

@@ -312,6 +312,14 @@ package nhn_pipe_ref_pkg;
     return kept;
   endfunction
 
+  // A MAC mismatch check of the re-encryption sequencer reports a line that is not poisoned, as
+  // the decision reads its entry or table line, unless its region is locked or initializing
+  function automatic bit check_reports_line(ref_line_t line, core_mask_t fenced, bit region_locked);
+    if (region_locked) return 1'b0;
+    if (!line.found) return 1'b1;
+    return !without_fenced(line.entry, fenced).poison;
+  endfunction
+
   // An entry left with no core and no poison is removed
   function automatic sf_entry_t cleaned(sf_entry_t entry);
     if (entry.valid && entry.presence == '0 && !entry.poison) return '0;

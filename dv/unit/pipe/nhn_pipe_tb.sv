@@ -264,6 +264,7 @@ module nhn_pipe_tb;
     sf_way_mask_t ue;
     bit           purge;
     bit           mark;
+    bit           check;
     bit           table_repair;
     region_t      region;
   } flight_t;
@@ -318,7 +319,7 @@ module nhn_pipe_tb;
   int                     promised_total;
   bit                     rsv_block;
 
-  // Poison marks of the re-encryption sequencer
+  // Poison marks and MAC mismatch checks of the re-encryption sequencer
   line_mark_t             mark_q         [          $];
   bit                     mark_shown;
 
@@ -427,6 +428,8 @@ module nhn_pipe_tb;
   int unsigned                             rcv_starts;
   int unsigned                             rcv_clears;
   int unsigned                             marks_done;
+  int unsigned                             checks_done;
+  int unsigned                             check_reports;
   int unsigned                             lock_avoided;
   int unsigned                             count_by_class     [NumErrClasses];
   string                                   test_name;
@@ -822,7 +825,9 @@ module nhn_pipe_tb;
       OpPort, OpWake: check_alloc(op, changed, op_report);
       OpRepair: begin
         if (alloc_valid) fail("allocation for a repair");
-        if (op.mark) begin
+        if (op.check) begin
+          check_check(op, op_report);
+        end else if (op.mark) begin
           check_mark(op, changed);
         end else begin
           if (!repair_done || repair_done_trk != trk_idx_t'(op.trk)) begin
@@ -970,6 +975,32 @@ module nhn_pipe_tb;
       table_enter(op.req.addr, entry);
     end
     marks_done++;
+  endtask
+
+  // Check a line for the re-encryption sequencer: a data MAC report unless the line is poisoned,
+  // as C reads it, or its region was locked or initializing then, and no write
+  task automatic check_check(input flight_t op, output expected_report_t op_report);
+    int        way;
+    int        h;
+    ref_line_t line;
+    op_report = '{valid: 1'b0, report: '0};
+    h = hist_index(cycle - 1);
+    if (repair_done) fail("repair done for a check");
+    if (u_dut.table_wr) fail($sformatf("check of line %h wrote the table", op.req.addr));
+    way = find_way(op.req.addr);
+    line.found = way >= 0 || poison_table.exists(op.req.addr);
+    line.entry = (way >= 0) ? model[op.set][way] : line.found ? poison_table[op.req.addr] :
+        sf_entry_t'(0);
+    if (check_reports_line(
+            line, hist_fenced[h], hist_region_lock[h][line_region(op.req.addr)]
+        )) begin
+      op_report.valid       = 1'b1;
+      op_report.report.cls  = ErrDataMac;
+      op_report.report.addr = op.req.addr;
+      check_reports++;
+    end
+    marks_done++;
+    checks_done++;
   endtask
 
   // Check the error report and the set write of the operation in D
@@ -1708,6 +1739,7 @@ module nhn_pipe_tb;
       mark_shown = 1'b0;
       op         = new_flight(OpRepair, 0, line_set(req.addr), req);
       op.mark    = 1'b1;
+      op.check   = m.check;
       flight.push_back(op);
       picks++;
     end
@@ -2130,6 +2162,10 @@ module nhn_pipe_tb;
         port: port_idx_t'($urandom_range(NumPorts - 1))
     }
     ;
+  endfunction
+
+  function automatic line_mark_t check_of(line_addr_t line, keyid_t keyid, port_idx_t port);
+    return '{addr: line, check: 1'b1, keyid: keyid, port: port};
   endfunction
 
   task automatic send(int port, req_op_e op, line_addr_t addr, int keyid = 1, byte_mask_t mask = '1,
@@ -3774,6 +3810,7 @@ module nhn_pipe_tb;
     bit      with_ue;
     bit      with_locks;
     bit      with_marks;
+    bit      with_checks;
     bit      with_fences;
     sf_set_t sets        [$];
     longint  block_until;
@@ -3784,6 +3821,7 @@ module nhn_pipe_tb;
     with_ue    = $test$plusargs("ue");
     with_locks = $test$plusargs("locks");
     with_marks = $test$plusargs("marks");
+    with_checks = $test$plusargs("checks");
     with_fences = $test$plusargs("fences");
     lock_until = 0;
     for (int i = 0; i < hot_sets; i++) sets.push_back(sf_set_t'($urandom_range(SfSets - 1)));
@@ -3915,6 +3953,16 @@ module nhn_pipe_tb;
                          ));
       end
 
+      // MAC mismatch checks of hot lines, some of them lines just marked
+      if (with_checks && $urandom_range(149) == 0) begin
+        line_addr_t line;
+        line = line_of($urandom_range(tags - 1) * 32'h2001 % (1 << SfTagW),
+                       sets[$urandom_range(hot_sets-1)]);
+        mark_q.push_back(check_of(
+                         line, keyid_t'($urandom()), port_idx_t'($urandom_range(NumPorts - 1))));
+        if ($urandom_range(3) == 0) mark_q.push_back(mark_of(line));
+      end
+
       // Faults in sets that no operation holds
       if ($urandom_range(99) == 0) begin
         sf_set_t set;
@@ -3969,6 +4017,15 @@ module nhn_pipe_tb;
            flushes
            ));
     end
+    if (with_checks && (check_reports == 0 || check_reports == checks_done)) begin
+      fail($sformatf(
+           "random traffic missed an event: %0d checks, %0d of them reported",
+           checks_done,
+           check_reports
+           ));
+    end
+    if (with_checks)
+      $display("[%0d] %0d checks, %0d of them reported", cycle, checks_done, check_reports);
   endtask
 
   // --------------------------------------------------------------------------
@@ -4312,6 +4369,126 @@ module nhn_pipe_tb;
     expect_equal("table overflows", table_overflows, 1);
     drain();
     expect_equal("marks", marks_done, nhn_pipe_pkg::PoisonEntries + 3);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // MAC mismatch checks of the re-encryption sequencer
+
+  // Send a check and expect its report, or none, with nothing written
+  task automatic expect_check(string what, line_addr_t line, keyid_t keyid, port_idx_t port,
+                              bit reported);
+    int unsigned     reports_before;
+    int unsigned     data_mac_before;
+    int unsigned     table_before;
+    sf_set_entries_t set_before;
+    reports_before  = check_reports;
+    data_mac_before = count_by_class[ErrDataMac];
+    table_before    = poison_table.size();
+    set_before      = model[line_set(line)];
+    mark_q.push_back(check_of(line, keyid, port));
+    wait_quiet();
+    tick(2);
+    expect_equal({what, ": reports"}, check_reports - reports_before, reported);
+    expect_equal({what, ": data MAC reports seen"}, count_by_class[ErrDataMac] - data_mac_before,
+                 reported);
+    expect_equal({what, ": lines in the table"}, poison_table.size(), table_before);
+    if (model[line_set(line)] != set_before) fail({what, ": the check changed the set"});
+    if (dut_table_holds(line) != poison_table.exists(line))
+      fail({what, ": the pipeline's table disagrees with the model"});
+  endtask
+
+  task automatic test_checks();
+    line_addr_t      listed;
+    line_addr_t      poisoned;
+    line_addr_t      absent;
+    line_addr_t      tabled;
+    line_addr_t      twice;
+    line_addr_t      closed;
+    sf_set_entries_t entries;
+    flow_e           flow;
+    bit              way_valid;
+    region_t         region;
+    int unsigned     marks_before;
+
+    // A line with a filter entry that lists cores and no poison is reported, and the entry stays
+    listed     = line_of(32'h6401, sf_set_t'(650));
+    entries    = '0;
+    entries[3] = table_entry(listed, 1'b0, 4'b0110, 1'b0, 3);
+    entries[9] = table_entry(line_of(32'h6402, sf_set_t'(650)), 1'b1, 4'b0001, 1'b0, 3);
+    preload_set(sf_set_t'(650), entries);
+    expect_check("listed line", listed, 6'd17, 3'd5, 1'b1);
+
+    // Its ordinary mark still poisons the entry, and a check then reports nothing
+    marks_before = marks_done;
+    mark_q.push_back(mark_of(listed));
+    wait_quiet();
+    expect_equal("marks of the listed line", marks_done - marks_before, 1);
+    if (!model[650][3].poison) fail("checks: the mark did not poison the entry");
+    expect_check("marked entry", listed, 6'd17, 3'd5, 1'b0);
+
+    // A poisoned entry that lists no core is not reported
+    poisoned   = line_of(32'h6411, sf_set_t'(651));
+    entries    = '0;
+    entries[0] = table_entry(poisoned, 1'b0, 4'b0000, 1'b1, 4);
+    preload_set(sf_set_t'(651), entries);
+    expect_check("poisoned entry", poisoned, 6'd4, 3'd2, 1'b0);
+
+    // A line without entry or table line is reported, and does not enter the table
+    absent = line_of(32'h6421, sf_set_t'(652));
+    expect_check("absent line", absent, 6'd63, 3'd0, 1'b1);
+    if (poison_table.exists(absent) || dut_table_holds(absent))
+      fail("checks: the absent line entered the table");
+    request_flow(0, ReqReadShared, absent, flow, way_valid);
+    if (flow == FlowPoisonData) fail("checks: a read of the checked line was poisoned");
+
+    // A line whose mark is in the table of poisoned lines is not reported
+    tabled = line_of(32'h6431, sf_set_t'(653));
+    mark_q.push_back(mark_of(tabled));
+    wait_quiet();
+    if (!poison_table.exists(tabled)) fail("checks: the marked line did not enter the table");
+    expect_check("table line", tabled, 6'd9, 3'd3, 1'b0);
+
+    // A check and a mark of one line back to back: the check finds no mark yet
+    twice = line_of(32'h6441, sf_set_t'(654));
+    mark_q.push_back(check_of(twice, 6'd21, 3'd4));
+    mark_q.push_back(mark_of(twice));
+    wait_quiet();
+    tick(2);
+    expect_equal("reports of the line checked before its mark", check_reports, 3);
+    if (!poison_table.exists(twice)) fail("checks: the mark after the check was lost");
+    expect_check("line marked after its check", twice, 6'd21, 3'd4, 1'b0);
+
+    // A locked key ID is still reported
+    keyid_locked[6'd21] = 1'b1;
+    expect_check("locked key ID", line_of(32'h6451, sf_set_t'(655)), 6'd21, 3'd1, 1'b1);
+    keyid_locked = '0;
+
+    // A line of a locked or initializing region is not reported
+    closed = line_of(32'h6461, sf_set_t'(656));
+    region = line_region(closed);
+    region_locked[region] = 1'b1;
+    tick(2);
+    expect_check("locked region", closed, 6'd5, 3'd2, 1'b0);
+    region_init[region] = 1'b1;
+    expect_check("initializing region", closed, 6'd5, 3'd2, 1'b0);
+    region_init[region]   = 1'b0;
+    region_locked[region] = 1'b0;
+    tick(2);
+    expect_check("unlocked region", closed, 6'd5, 3'd2, 1'b1);
+
+    // Checks back to back under traffic from the ports, in sets apart from the traffic
+    for (int i = 0; i < 12; i++) begin
+      mark_q.push_back(
+          check_of(line_of(32'h6500 + i, sf_set_t'(660 + i)), keyid_t'(i), port_idx_t'(i % NumPorts)
+          ));
+      send(i % NumPorts, (i % NumPorts < NumCores) ? ReqReadShared : ReqReadOnce, line_of(
+           32'h6600 + i, sf_set_t'(680 + i)), 3);
+    end
+    wait_quiet();
+    tick(2);
+    drain();
+    expect_equal("data MAC reports", count_by_class[ErrDataMac], 17);
+    expect_equal("checks", checks_done, 23);
   endtask
 
   // --------------------------------------------------------------------------
@@ -4697,6 +4874,7 @@ module nhn_pipe_tb;
       "poison_table": test_poison_table();
       "page_lock": test_page_lock();
       "marks": test_marks();
+      "checks": test_checks();
       "recovery": test_recovery();
       "recovery_maintenance": test_recovery_maintenance();
       "repair_table": test_repair_table();
