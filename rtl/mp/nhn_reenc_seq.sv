@@ -35,7 +35,7 @@ module nhn_reenc_seq
     input  logic                           reenc_req_ready_i,
     input  logic                           reenc_done_valid_i,
     input  reenc_done_t                    reenc_done_i,
-    // Poison marks through the pipeline
+    // Poison marks and MAC mismatch checks through the pipeline
     output logic                           mark_valid_o,
     output line_mark_t                     mark_o,
     input  logic                           mark_ready_i,
@@ -109,26 +109,35 @@ module nhn_reenc_seq
   logic                          release_done;
   trk_mask_t                     done_mask;
 
-  // Marks for lines that failed twice on AXI
+  // Checks for lines whose MAC did not match, and marks for lines that
+  // failed twice on AXI
+  line_mask_t                    check_pending_q;
   line_mask_t                    mark_pending_q;
   logic                          mark_valid_q;
+  logic                          mark_check_q;
   page_line_t                    mark_idx_q;
+  keyid_t                        mark_keyid_q;
+  logic                          check_any;
+  line_mask_t                    check_onehot;
+  page_line_t                    check_pick;
   logic                          mark_any;
   line_mask_t                    mark_onehot;
   page_line_t                    mark_pick;
+  logic                          out_check;
+  page_line_t                    out_pick;
   count_t                        marks_out_q;
   logic                          mark_load;
+  line_mask_t                    done_line;
+  line_mask_t                    check_set;
   line_mask_t                    mark_set;
   logic                          mark_accept;
   logic                          finish;
 
-  // MAC failures are recorded by the data path, so only the slot and err are read
+  // A mismatch says why the line failed, so the fail flag itself is not read
   /* verilator lint_off UNUSEDSIGNAL */
   logic                          done_fail;
-  logic                          done_mismatch;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign done_fail     = reenc_done_i.fail;
-  assign done_mismatch = reenc_done_i.mismatch;
+  assign done_fail = reenc_done_i.fail;
 
   // Find the written lines and count those to send
   always_comb begin
@@ -202,9 +211,12 @@ module nhn_reenc_seq
       own_count_q     <= '0;
       busy_count_q    <= '0;
       out_valid_q     <= 1'b0;
+      check_pending_q <= '0;
       mark_pending_q  <= '0;
       mark_valid_q    <= 1'b0;
+      mark_check_q    <= 1'b0;
       mark_idx_q      <= '0;
+      mark_keyid_q    <= '0;
       marks_out_q     <= '0;
     end else begin
       case (state_q)
@@ -236,10 +248,14 @@ module nhn_reenc_seq
         out_valid_q <= 1'b0;
       end
 
-      mark_pending_q <= (mark_pending_q | mark_set) & ~(mark_load ? mark_onehot : '0);
+      check_pending_q <= (check_pending_q | check_set) &
+          ~(mark_load && out_check ? check_onehot : '0);
+      mark_pending_q <= (mark_pending_q | mark_set) & ~(mark_load && !out_check ? mark_onehot : '0);
       if (mark_load) begin
         mark_valid_q <= 1'b1;
-        mark_idx_q   <= mark_pick;
+        mark_check_q <= out_check;
+        mark_idx_q   <= out_pick;
+        mark_keyid_q <= out_check ? keyid_q[out_pick] : '0;
       end else if (mark_accept) begin
         mark_valid_q <= 1'b0;
       end
@@ -280,7 +296,18 @@ module nhn_reenc_seq
   assign reenc_req_valid_o = out_valid_q;
   assign reenc_req_o = out_q;
 
-  // Send marks one at a time, lowest line first
+  // Send checks ahead of marks, one at a time and lowest line first. A line
+  // whose write also failed gets its check first, so that the check does
+  // not find the line's own new mark. Only a check carries a key ID and port.
+  nhn_prio_enc #(
+      .N(LinesPerPage)
+  ) u_check_pick (
+      .req_i   (check_pending_q),
+      .onehot_o(check_onehot),
+      .idx_o   (check_pick),
+      .valid_o (check_any)
+  );
+
   nhn_prio_enc #(
       .N(LinesPerPage)
   ) u_mark_pick (
@@ -290,15 +317,25 @@ module nhn_reenc_seq
       .valid_o (mark_any)
   );
 
-  assign mark_set = (done && reenc_done_i.err) ? line_mask_t'(1) << slot_line_q[reenc_done_i.slot] : '0;
+  assign done_line = done ? line_mask_t'(1) << slot_line_q[reenc_done_i.slot] : '0;
+  assign check_set = reenc_done_i.mismatch ? done_line : '0;
+  assign mark_set = reenc_done_i.err ? done_line : '0;
+  assign out_check = check_any;
+  assign out_pick = check_any ? check_pick : mark_pick;
   assign mark_accept = mark_valid_q && mark_ready_i;
-  assign mark_load = mark_any && (!mark_valid_q || mark_ready_i);
+  assign mark_load = (check_any || mark_any) && (!mark_valid_q || mark_ready_i);
   assign mark_valid_o = mark_valid_q;
-  assign mark_o = '{addr: {page_q, mark_idx_q}, check: 1'b0, keyid: '0, port: '0};
+  assign mark_o = '{
+          addr: {page_q, mark_idx_q},
+          check: mark_check_q,
+          keyid: mark_keyid_q,
+          port: mark_check_q ? port_q : '0
+      };
 
-  // End once every line is done and every mark has been written
+  // End once every line is done and every check and mark has been written
   assign finish = state_q == SeqRun && drained_q && pending_q == '0 && busy_q == '0 &&
-      !out_valid_q && mark_pending_q == '0 && !mark_valid_q && marks_out_q == '0;
+      !out_valid_q && check_pending_q == '0 && mark_pending_q == '0 && !mark_valid_q &&
+      marks_out_q == '0;
   assign finish_o = finish;
 
   // Tell the supply a cycle later, to keep the count compare off its paths,
@@ -351,5 +388,9 @@ module nhn_reenc_seq
               rst_ni)
   `NHN_ASSERT(mark_done_expected, mark_done_i |-> marks_out_q != '0, clk_i, rst_ni)
   `NHN_ASSERT(no_done_when_idle, done |-> state_q == SeqRun, clk_i, rst_ni)
+  `NHN_ASSERT(mismatch_fails_line, done && reenc_done_i.mismatch |-> reenc_done_i.fail, clk_i,
+              rst_ni)
+  `NHN_ASSERT(check_ahead_of_mark, mark_valid_o && !mark_o.check |-> !check_pending_q[mark_idx_q],
+              clk_i, rst_ni)
 
 endmodule

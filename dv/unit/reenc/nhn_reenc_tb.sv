@@ -99,6 +99,7 @@ module nhn_reenc_tb;
   int unsigned                      p_reenc_ready = 80;
   int unsigned                      p_mark_ready = 70;
   int unsigned                      p_mac_fail = 0;
+  int unsigned                      p_mismatch = 0;
   int unsigned                      p_axi_err = 0;
   int unsigned                      mark_delay_max = 12;
   int unsigned                      mem_min = 2;
@@ -119,10 +120,15 @@ module nhn_reenc_tb;
   trk_idx_t                         done_queue          [           $];
   bit                               done_err            [ NumTrackers];
   bit                               done_fail           [ NumTrackers];
+  bit                               done_mismatch       [ NumTrackers];
+
+  // Lines given a MAC mismatch or a failed write whatever the knobs say
+  bit                               force_mismatch      [ line_addr_t];
+  bit                               force_err           [ line_addr_t];
 
   // Supply and pipeline models
   trk_mask_t                        seq_held;
-  line_addr_t                       mark_todo           [           $];
+  line_mark_t                       mark_todo           [           $];
   int unsigned                      mark_delay          [           $];
 
   // Pages whose line at the last minor the serializer has seen answered, on
@@ -143,8 +149,13 @@ module nhn_reenc_tb;
   bit                               seq_reenc_done      [LinesPerPage];
   bit                               seq_err             [LinesPerPage];
   bit                               seq_marked          [LinesPerPage];
+  bit                               seq_mark_done       [LinesPerPage];
+  bit                               seq_mismatch        [LinesPerPage];
+  bit                               seq_checked         [LinesPerPage];
+  bit                               seq_check_done      [LinesPerPage];
   int unsigned                      seq_marks_done;
   int unsigned                      seq_errs;
+  int unsigned                      seq_mismatches;
   int unsigned                      seq_in_flight;
   int unsigned                      seq_flight_max;
   longint unsigned                  seq_start;
@@ -157,6 +168,8 @@ module nhn_reenc_tb;
   int unsigned                      reenc_lines;
   int unsigned                      reenc_in_flight_max;
   int unsigned                      marks;
+  int unsigned                      checks;
+  int unsigned                      checks_and_marks;
   int unsigned                      mac_answers;
   int unsigned                      mac_answers_locked;
   longint unsigned                  lock_cycles_max;
@@ -369,17 +382,23 @@ module nhn_reenc_tb;
       if (seq_reenc[i] && !seq_reenc_done[i])
         fail($sformatf("line %h not done before the held answer", line));
       if (seq_err[i] && !seq_marked[i]) fail($sformatf("line %h failed but was not marked", line));
+      if (seq_mismatch[i] && !seq_checked[i])
+        fail($sformatf("line %h mismatched but was not checked", line));
     end
-    if (seq_marks_done != seq_errs)
-      fail($sformatf("%0d marks written of %0d before the held answer", seq_marks_done, seq_errs));
+    if (seq_marks_done != seq_errs + seq_mismatches)
+      fail($sformatf(
+           "%0d checks and marks written of %0d before the held answer",
+           seq_marks_done,
+           seq_errs + seq_mismatches
+           ));
     if (seq_flight_max > (lines + 2) / 3)
       fail($sformatf(
            "%0d line operations in flight for %0d lines, more than three rounds need",
            seq_flight_max,
            lines
            ));
-    $display("page %h: %0d lines re-encrypted, %0d marked, %0d cycles locked", page, lines,
-             seq_errs, cycle - seq_start);
+    $display("page %h: %0d lines re-encrypted, %0d checked, %0d marked, %0d cycles locked", page,
+             lines, seq_mismatches, seq_errs, cycle - seq_start);
     ref_major[page] = major_of(page) + 1'b1;
     for (int i = 0; i < LinesPerPage; i++) begin
       line_addr_t line;
@@ -653,9 +672,16 @@ module nhn_reenc_tb;
           end
         end
         if (re[s].state == ReDone) begin
-          re[s].state  = ReFree;
-          done_err[s]  = $urandom_range(99) < p_axi_err;
+          line_addr_t line;
+          line = re[s].req.line;
+          re[s].state = ReFree;
+          done_err[s] = $urandom_range(99) < p_axi_err;
           done_fail[s] = !done_err[s] && integrity && $urandom_range(99) < p_mac_fail;
+          // A mismatch fails the line, and its write can still fail on AXI
+          done_mismatch[s] = integrity && p_mismatch != 0 && $urandom_range(99) < p_mismatch;
+          if (force_mismatch.exists(line)) done_mismatch[s] = 1;
+          if (force_err.exists(line)) done_err[s] = 1;
+          if (done_mismatch[s]) done_fail[s] = 1;
           done_queue.push_back(trk_idx_t'(s));
         end
       end
@@ -665,12 +691,22 @@ module nhn_reenc_tb;
         trk_idx_t s;
         s = done_queue.pop_front();
         reenc_done_valid <= 1'b1;
-        reenc_done <= '{slot: s, fail: done_fail[s], mismatch: 1'b0, err: done_err[s]};
+        reenc_done <= '{
+            slot: s,
+            fail: done_fail[s],
+            mismatch: done_mismatch[s],
+            err: done_err[s]
+        };
         seq_reenc_done[line_in_page(re[s].req.line)] = 1;
         if (done_err[s]) begin
           seq_err[line_in_page(re[s].req.line)] = 1;
           seq_errs++;
         end
+        if (done_mismatch[s]) begin
+          seq_mismatch[line_in_page(re[s].req.line)] = 1;
+          seq_mismatches++;
+        end
+        if (done_err[s] && done_mismatch[s]) checks_and_marks++;
         seq_in_flight--;
       end
 
@@ -693,26 +729,77 @@ module nhn_reenc_tb;
       mark_delay.delete();
     end else begin
       if (mark_valid && mark_ready) begin
-        if (!seq_on || line_page(mark_addr) != seq_page || !seq_err[line_in_page(mark_addr)])
-          fail($sformatf("mark for line %h, which did not fail", mark_addr));
-        else if (seq_marked[line_in_page(mark_addr)])
-          fail($sformatf("line %h marked twice", mark_addr));
-        else seq_marked[line_in_page(mark_addr)] = 1;
-        marks++;
-        mark_todo.push_back(mark_addr);
+        page_line_t idx;
+        int         w;
+        idx = line_in_page(mark_addr);
+        w   = writer_of(line_page(mark_addr));
+        if (!seq_on || line_page(mark_addr) != seq_page) begin
+          fail($sformatf("check or mark for line %h outside the locked page", mark_addr));
+        end else if (mark.check) begin
+          // A check carries the line's key ID and the overflowing writer's port
+          if (!seq_mismatch[idx]) fail($sformatf("check for line %h, which matched", mark_addr));
+          else if (seq_checked[idx]) fail($sformatf("line %h checked twice", mark_addr));
+          else seq_checked[idx] = 1;
+          if (mark.keyid != kid_of(mark_addr))
+            fail($sformatf(
+                 "check of line %h with key ID %0d, expected %0d",
+                 mark_addr,
+                 mark.keyid,
+                 kid_of(
+                     mark_addr
+                 )
+                 ));
+          if (w < 0) fail($sformatf("check of line %h with no held writer", mark_addr));
+          else if (mark.port != ops[w].req.port)
+            fail($sformatf(
+                 "check of line %h with port %0d, expected the writer's %0d",
+                 mark_addr,
+                 mark.port,
+                 ops[w].req.port
+                 ));
+          checks++;
+        end else begin
+          if (!seq_err[idx]) fail($sformatf("mark for line %h, which did not fail", mark_addr));
+          else if (seq_marked[idx]) fail($sformatf("line %h marked twice", mark_addr));
+          else seq_marked[idx] = 1;
+          if (mark.keyid != '0 || mark.port != '0)
+            fail($sformatf("mark of line %h carries a key ID or port", mark_addr));
+          // The check of a line must go ahead of its own mark
+          if (seq_mismatch[idx] && !seq_checked[idx])
+            fail($sformatf("mark of line %h sent before its check", mark_addr));
+          marks++;
+        end
+        mark_todo.push_back(mark);
         mark_delay.push_back($urandom_range(mark_delay_max, 1));
       end
       mark_ready <= $urandom_range(99) < p_mark_ready;
       mark_done  <= 1'b0;
       if (mark_delay.size() != 0) begin
         if (mark_delay[0] == 0) begin
+          line_mark_t m;
+          m = mark_todo.pop_front();
           mark_done <= 1'b1;
-          void'(mark_todo.pop_front());
           void'(mark_delay.pop_front());
+          if (seq_on && line_page(m.addr) == seq_page) begin
+            if (m.check) seq_check_done[line_in_page(m.addr)] = 1;
+            else seq_mark_done[line_in_page(m.addr)] = 1;
+          end
           seq_marks_done++;
         end else begin
           mark_delay[0]--;
         end
+      end
+    end
+  end
+
+  // The sequence ends only once every check and mark of its page is done
+  always @(posedge clk) begin
+    if (rst_n && dut.u_lock.u_seq.finish) begin
+      for (int i = 0; i < LinesPerPage; i++) begin
+        if (seq_mismatch[i] && !seq_check_done[i])
+          fail($sformatf("sequence finished before the check of line %0d was done", i));
+        if (seq_err[i] && !seq_mark_done[i])
+          fail($sformatf("sequence finished before the mark of line %0d was done", i));
       end
     end
   end
@@ -745,6 +832,7 @@ module nhn_reenc_tb;
         seq_page = page_lock_page;
         seq_start = cycle;
         seq_errs = 0;
+        seq_mismatches = 0;
         seq_marks_done = 0;
         seq_flight_max = 0;
         foreach (seq_reenc[i]) begin
@@ -752,6 +840,10 @@ module nhn_reenc_tb;
           seq_reenc_done[i] = 0;
           seq_err[i] = 0;
           seq_marked[i] = 0;
+          seq_mark_done[i] = 0;
+          seq_mismatch[i] = 0;
+          seq_checked[i] = 0;
+          seq_check_done[i] = 0;
         end
         locks++;
       end
@@ -914,8 +1006,9 @@ module nhn_reenc_tb;
   function automatic void report();
     $display("%0d counter answers, %0d rekeys, %0d lines re-encrypted, up to %0d in flight",
              ctr_answers, rekeys, reenc_lines, reenc_in_flight_max);
-    $display("%0d marks, %0d MAC answers (%0d while locked), longest lock %0d cycles", marks,
-             mac_answers, mac_answers_locked, lock_cycles_max);
+    $display("%0d marks, %0d checks (%0d lines with both), %0d MAC answers (%0d while locked)",
+             marks, checks, checks_and_marks, mac_answers, mac_answers_locked);
+    $display("longest lock %0d cycles", lock_cycles_max);
     $display("%0d answered before the lock (%0d sent again), %0d parked, %0d deferred", cov_early,
              cov_redo, cov_park, cov_defer);
     $display("%0d trackers given back before the end of a sequence", cov_release);
@@ -1038,6 +1131,64 @@ module nhn_reenc_tb;
     if (marks == 0) fail("no line was marked");
   endtask
 
+  // MAC mismatches checked through the pipeline, alone and with failed writes
+  task automatic test_checks();
+    page_addr_t page;
+    line_addr_t over;
+    int         mismatch_lines[$];
+    int         err_lines     [$];
+    int         both_lines    [$];
+    $display("checks: mismatched lines are checked under their key ID and the writer's port");
+    mark_delay_max = 150;
+    p_mark_ready = 40;
+
+    // One page with chosen outcomes, and slow check and mark answers
+    page = page_of(100);
+    preset_page(page, 0);
+    over = {page, page_line_t'(0)};
+    preset_line(over, MinorMax, 6'd11);
+    mismatch_lines = '{5, 30, 31, 62};
+    err_lines      = '{6, 40};
+    both_lines     = '{7, 8, 63};
+    foreach (mismatch_lines[i]) force_mismatch[{page, page_line_t'(mismatch_lines[i])}] = 1;
+    foreach (err_lines[i]) force_err[{page, page_line_t'(err_lines[i])}] = 1;
+    foreach (both_lines[i]) begin
+      force_mismatch[{page, page_line_t'(both_lines[i])}] = 1;
+      force_err[{page, page_line_t'(both_lines[i])}] = 1;
+    end
+    start_op_wait(CtrIncr, over, 6'd12, 3'd4);
+    drain();
+    expect_count("checks", checks, mismatch_lines.size() + both_lines.size());
+    expect_count("marks", marks, err_lines.size() + both_lines.size());
+    expect_count("lines with a check and a mark", checks_and_marks, both_lines.size());
+    force_mismatch.delete();
+    force_err.delete();
+
+    // Random outcomes on three more pages beside other traffic, each with its writer on
+    // another port
+    p_mismatch = 25;
+    p_axi_err  = 25;
+    p_mac_fail = 10;
+    for (int round = 0; round < 3; round++) begin
+      page = page_of(101 + round);
+      preset_page(page, 20);
+      over = {page, page_line_t'(10 + round)};
+      preset_line(over, MinorMax, keyid_t'(20 + round));
+      fork
+        background(60, 110, 2);
+        start_op_wait(CtrIncr, over, keyid_t'(30 + round), port_idx_t'(5 - round));
+      join
+      drain();
+    end
+    check_lines();
+    if (rekeys != 4) fail($sformatf("%0d rekeys, expected four", rekeys));
+    if (checks_and_marks <= both_lines.size()) fail("no random line had a check and a mark");
+  endtask
+
+  function automatic void expect_count(string what, int unsigned seen, int unsigned want);
+    if (seen != want) fail($sformatf("%0d %s, expected %0d", seen, what, want));
+  endfunction
+
   // Overflows on several pages at once: each waits for the page before
   task automatic test_second();
     $display("second: overflows on three pages at once");
@@ -1071,6 +1222,7 @@ module nhn_reenc_tb;
     $display("random: traffic over eight pages with frequent overflows");
     p_mac_fail = 5;
     p_axi_err  = 5;
+    if ($test$plusargs("mismatch")) p_mismatch = 5;
     for (int p = 0; p < 8; p++) begin
       for (int i = 0; i < LinesPerPage; i++) begin
         if ($urandom_range(3) == 0) preset_line(make_line(Region, 60 + p, i), '0, keyid_t'(i));
@@ -1090,6 +1242,7 @@ module nhn_reenc_tb;
     check_lines();
     if (rekeys < 5) fail($sformatf("%0d rekeys, expected at least five", rekeys));
     if (cov_defer == 0) fail("no overflow deferred");
+    if (p_mismatch != 0 && checks == 0) fail("no mismatched line was checked");
   endtask
 
   // A sequence needs every line of its page and trackers come slowly
@@ -1289,6 +1442,7 @@ module nhn_reenc_tb;
       "reset": test_reset();
       "md_fail": test_md_fail();
       "mac_fetch": test_mac_fetch();
+      "checks": test_checks();
       default: fail({"unknown test ", test_name});
     endcase
     report();
