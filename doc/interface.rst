@@ -925,6 +925,13 @@ A data write that fails twice on AXI also enters the line in the table, or
 sets the poison flag of its filter entry. The line is marked before its transaction
 completes, so no later read can reach the old data in memory.
 
+The memory data of a poisoned line is never checked against its data MAC,
+because after a failed write it need not match. The merge read of a partial
+WriteUnique takes it as it is, and a page re-encryption leaves the line's
+mark as it is and makes no data MAC record for it (Page re-encryption). A
+data write that fails twice therefore makes one record, of class 8, and locks
+no key ID.
+
 A line never has a filter entry and a table line at once. A request's
 decision can remove the line's entry, for example a WriteUnique, and a late
 SnpResp with ``dirty`` set can then enter the line in the table. When the
@@ -1564,12 +1571,16 @@ unlocked at the end:
 
    * - Error on a line of the page
      - Outcome
-   * - data MAC mismatch (integrity mode)
+   * - data MAC mismatch (integrity mode) on a line that is not poisoned
      - data MAC record (class 4) with the line's address, its key ID and the
        overflowing writer's port, and that key ID locked if its
        KEYID_POLICY bit is set. The line is written with a MAC that cannot
        match, so every later read of it gets poison and raises the record's
        count
+   * - data MAC mismatch on a line that is already poisoned, or of a
+       region that has been locked or has begun an initialization meanwhile
+     - no record and no lock. The line keeps its mark and is written with a
+       MAC that cannot match
    * - read fails twice on AXI
      - memory read record (class 7). The line is marked poisoned as in
        Poisoned lines
