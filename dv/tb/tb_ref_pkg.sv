@@ -38,6 +38,11 @@ package tb_ref_pkg;
   // can get beat 0 with data and a poisoned beat 1
   bit split_poison_allowed[line_addr_t];
 
+  // Lines whose memory data is not valid, after a data write that failed twice on AXI or a
+  // re-encryption that could not rewrite them. A partial WriteUnique merges over bytes that
+  // the model cannot give, so only its masked bytes are compared, and the line stays poisoned.
+  bit merge_unknown[line_addr_t];
+
   // Fenced cores: their copies no longer count, and they may be answered with poison or err
   bit core_fenced[NumCores];
 
@@ -593,6 +598,7 @@ package tb_ref_pkg;
         int unsigned agent = write_uniques[addr][i].agent;
         line_data_t  wbase = base;
         if (encrypted && agent_key_known[agent]) wbase = mp_view(addr, agent_key[agent], 1);
+        if (merge_unknown.exists(addr)) wbase = data;
         if (!write_uniques[addr][i].committed && merge_line(
                 wbase, write_uniques[addr][i].mask, write_uniques[addr][i].data
             ) == data) begin
@@ -612,7 +618,10 @@ package tb_ref_pkg;
                      ));
           if (data != v.data || (encrypted && (!v.key_known || v.keyid != keyid)))
             push_version(addr, data, agent_key[agent], agent_key_known[agent]);
-          poison_required.delete(addr);
+          if (!merge_unknown.exists(addr) || write_uniques[addr][i].mask == '1) begin
+            poison_required.delete(addr);
+            merge_unknown.delete(addr);
+          end
           check_count++;
           return;
         end
@@ -636,6 +645,40 @@ package tb_ref_pkg;
 
   function automatic void mem_write(line_addr_t addr, line_data_t data);
     mem_write_as(addr, data, '0, 0);
+  endfunction
+
+  // A data write of the line failed twice on AXI. Memory keeps the older line, so the line
+  // reads as poison, and in an encrypted region the write has taken its increment, which the
+  // engine saw as an encryption under the line's next counter.
+  function automatic void write_failed(line_addr_t addr);
+    axi_addr_t a = mp_data_addr(addr);
+    cry_ctr_t ctr;
+    bit found = 0;
+    poison_required[addr] = 1;
+    merge_unknown[addr]   = 1;
+    if (!mp_encrypted(addr)) return;
+    ctr = mp_next_ctr(addr);
+    if (enc_log.exists(a)) begin
+      for (int i = enc_log[a].size() - 1; i >= 0; i--) begin
+        if (enc_log[a][i].ctr != ctr) continue;
+        if (!mp_lines.exists(addr)) begin
+          mp_line_t m;
+          m.keyid = enc_log[a][i].keyid;
+          m.plain = enc_log[a][i].plain;
+          m.cipher = enc_log[a][i].cipher;
+          m.mac = enc_log[a][i].mac;
+          m.minor = '0;
+          m.t = cycle;
+          mp_lines[addr] = m;
+        end
+        mp_lines[addr].minor++;
+        mp_lines[addr].ctr = ctr;
+        found = 1;
+        break;
+      end
+    end
+    tb_check(found, $sformatf(
+             "line %h: the failed write has no encryption under counter %h", addr, ctr));
   endfunction
 
   // Another line of the page is at minor 127
@@ -911,6 +954,9 @@ package tb_ref_pkg;
     lines.delete();
     foreach (sf_poisoned[addr]) if (line_region(addr) == r) lines.push_back(addr);
     foreach (lines[i]) sf_poisoned.delete(lines[i]);
+    lines.delete();
+    foreach (merge_unknown[addr]) if (line_region(addr) == r) lines.push_back(addr);
+    foreach (lines[i]) merge_unknown.delete(lines[i]);
     reenc_forget_region(r);
   endfunction
 
@@ -929,6 +975,7 @@ package tb_ref_pkg;
     poison_allowed.delete();
     split_poison_allowed.delete();
     poison_required.delete();
+    merge_unknown.delete();
     foreach (core_fenced[c]) core_fenced[c] = 0;
     sf_poisoned.delete();
     records.delete();
