@@ -22,5 +22,7 @@ tb_mpord_tests.sv
 tb_meet_tests.sv
 tb_edge_tests.sv
 tb_state_tests.sv
+tb_poison_tests.sv
+tb_poison_reenc_tests.sv
 tb_cover.sv
 tb_top.sv

@@ -1446,6 +1446,8 @@ module tb_top;
   tb_meet_tests u_meet_tests ();
   tb_edge_tests u_edge_tests ();
   tb_state_tests u_state_tests ();
+  tb_poison_tests u_poison_tests ();
+  tb_poison_reenc_tests u_poison_reenc_tests ();
   tb_cover u_cover ();
 `endif
 
@@ -1499,6 +1501,10 @@ module tb_top;
       u_edge_tests.run(test_name);
     end else if (u_state_tests.has(test_name)) begin
       u_state_tests.run(test_name);
+    end else if (u_poison_tests.has(test_name)) begin
+      u_poison_tests.run(test_name);
+    end else if (u_poison_reenc_tests.has(test_name)) begin
+      u_poison_reenc_tests.run(test_name);
     end else begin
       u_tests.run(test_name);
     end

@@ -1,0 +1,1 @@
+-F ../tb/files.f
