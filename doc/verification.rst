@@ -487,8 +487,8 @@ and none may be answered Retry. The campaign runs the probe once on the fresh
 block before the first fault, where a Retry is an error of the testbench.
 
 A data write that fails twice is injected in the plaintext region only,
-because the reference model does not follow the counter that such a write
-has taken in an encrypted region.
+because the campaign does not give the reference model the counter that
+such a write has taken in an encrypted region.
 
 The clear at the end of a recovery sequence locks every region when it reads
 an uncorrectable entry while a core is fenced, or in a set whose poison flag
@@ -1195,6 +1195,87 @@ TEST_JOBS=2 make test``.
        and write, a region initialization, a metadata clean-and-invalidate
        and an integrity read that walks the tree, each in turn. IDLE must
        read 0 while each is in flight and 1 once only the scrubber runs
+
+Poisoned line tests
+-------------------
+
+The tests in ``dv/poison/tests.list`` check lines whose memory data is not
+valid, because a data write to them failed twice on AXI or a page
+re-encryption could not rewrite them. Such a line stays poisoned, and
+neither a partial WriteUnique of it nor a re-encryption of its page may
+raise a data MAC record, count DATA_MAC_FAIL or lock a key ID. The
+sequences are in ``dv/tb/tb_poison_tests.sv`` and
+``dv/tb/tb_poison_reenc_tests.sv``. Every agent uses key ID 24, whose
+KEYID_POLICY bit is set, unless the table says otherwise. A failed write
+is a write whose AXI write gets SLVERR, and SLVERR again on its retry. You
+can run the list alone with ``TEST_LISTS='dv/poison/tests.list'
+TEST_JOBS=2 make test``.
+
+The reference model follows such a line. A write that fails twice takes its
+increment, which the model finds among the engine's encryptions under the
+line's next counter, and memory keeps the older ciphertext. A partial
+WriteUnique of the line is then checked on its masked bytes alone, and the
+line must read as poison until a full-mask WriteUnique writes it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Stimulus and check
+   * - ``poison_wu_partial_plain``, ``poison_wu_partial_enc``,
+       ``poison_wu_partial_int``
+     - In a plaintext, an encrypt-only or an integrity region, the DMA port
+       writes line L and another line of its page, and then writes L again
+       with a write that fails twice. L's WriteUnique must get Comp with
+       ``err``, make two AXI writes, leave memory unchanged and make a
+       memory write record (class 8) with the DMA port. The debug port then
+       sends a WriteUnique of L with mask 0x00FF00FF00FF00FF, which must get
+       WriteGo and Comp without ``err``, with no new record, DATA_MAC_FAIL
+       at 0 and no key ID locked. ReadOnces of L from both ports must get
+       poison, the other line must be served to a ReadOnce and to a core's
+       ReadShared, and a full-mask WriteUnique of L must end its poison. The
+       case runs again with the two ports swapped
+   * - ``poison_full_wu_clears``
+     - In each mode, a write that fails twice poisons its line for both
+       ports, and a full-mask WriteUnique from the other port writes the line
+       and ends its poison, so that a ReadOnce and a ReadShared return the
+       written data
+   * - ``poison_reenc_int``, ``poison_reenc_enc``
+     - In an integrity or an encrypt-only region, L and another line of its
+       page are written, 127 full-mask WriteUniques of the debug port take
+       line X of the page to minor 127, and L's next write fails twice. The
+       128th WriteUnique of X must complete and end the page's
+       re-encryption, with the class 8 record alone, DATA_MAC_FAIL at 0 and
+       no key ID locked. L must read as poison, X must read its last data
+       and the other line its data. Whether the sequence rewrites L is
+       left free
+   * - ``poison_wb_reenc_int``
+     - Core 0's WriteBack of a dirty L fails twice, with a class 8 record for
+       port 0. A partial WriteUnique of L from the DMA port and then the
+       overflow of X are checked as above
+   * - ``poison_fwd_reenc_int``
+     - Core 2's ReadShared of L, which core 1 holds dirty, must be forwarded
+       with S while the write of the dirty data fails twice, which leaves
+       both cores in S, the poison flag in L's filter entry and a class 8
+       record for port 2. A DMA ReadOnce and a ReadShared of core 3 must get
+       poison, and the overflow of X is checked as above. The full-mask
+       WriteUnique of L at the end must invalidate both cores
+   * - ``poison_reenc_lost_lines``
+     - A re-encryption whose read of one line and write of another fail
+       twice must make a class 7 and a class 8 record with the lines' key ID
+       and the overflowing writer's port. Partial WriteUniques of both
+       lines and a second re-encryption of the page are then checked as
+       above
+   * - ``poison_reenc_attack``
+     - Core 2 writes the last line of a page under key ID 12 and the DMA
+       port the others. The line's data is rewritten in DRAM before the
+       overflow, and on a second page after the sequence has read line 1
+       and before it reads the line. Each must give a data MAC record with
+       the line's address, its writer's key ID and the overflowing writer's
+       port, and DATA_MAC_FAIL of 1. With the key ID's
+       policy bit set, KEYID_LOCK must show it and a read under it must be
+       refused. With the bit clear nothing is locked
 
 Formal proofs
 -------------
