@@ -642,8 +642,9 @@ Rules for memory protection.
      - requests that need the line fail
      - metadata uncorrectable (3)
      - every encrypted region
-   * - data MAC mismatch on a memory read of a data line, including the
-       read of a partial WriteUnique (integrity mode)
+   * - data MAC mismatch on a memory read of a data line that is not
+       poisoned, including the read of a partial WriteUnique (integrity
+       mode)
      - the request fails
      - data MAC (4)
      - the requester's key ID, if its KEYID_POLICY bit is set
@@ -2299,8 +2300,8 @@ number of requests that port ``p`` sent.
      - page re-encryptions
    * - 25
      - DATA_MAC_FAIL
-     - data MAC mismatches, one per failed read even where error records
-       merge them
+     - data MAC mismatches of reads and of page re-encryption lines that are
+       recorded, one per mismatch even where error records merge them
    * - 26
      - TREE_MAC_FAIL
      - MAC mismatches of leaf counter lines, key ID lines and nodes

@@ -41,19 +41,6 @@ and counts it apart.
        snoop that fences core 0. The specification leaves free which tracker
        a request gets. The cause of the difference between the two builds
        has not been found
-   * - ``poison_wu_partial_int``, ``poison_wb_reenc_int``
-     - In an integrity region, a partial WriteUnique of a line whose data
-       write failed twice fails a data MAC check on the line, whose memory
-       data is not valid. It gets Comp with ``err``, makes a data MAC
-       record, counts DATA_MAC_FAIL and locks the key ID, so the key ID's
-       other lines are refused
-   * - ``poison_reenc_int``, ``poison_wb_reenc_int``,
-       ``poison_fwd_reenc_int``, ``poison_reenc_lost_lines``
-     - A page re-encryption checks the MAC of a poisoned line whose memory
-       data is not valid (a failed data write, or a failed read or write of
-       an earlier re-encryption), and makes a data MAC record and locks the
-       line's key ID. ``poison_reenc_lost_lines`` also meets the partial
-       WriteUnique case above
    * - ``reenc_perf``
      - Reads of other pages keep less than 70% of their throughput during a
        page re-encryption (see Missed targets)

@@ -660,7 +660,10 @@ module nhn_top
     evt_inc[EvtMdWriteback] = evt_inc_t'(md_evt[2]);
     evt_inc[EvtWalk] = evt_inc_t'(md_evt[3]);
     evt_inc[EvtCtrIncr] = evt_inc_t'(ctr_incr);
-    evt_inc[EvtDataMacFail] = evt_inc_t'(err_valid[ErrSrcData] && (err[ErrSrcData].cls == ErrDataMac));
+    // Count the re-encryption checks that the pipeline reports beside the data path's reads
+    evt_inc[EvtDataMacFail] =
+        evt_inc_t'(err_valid[ErrSrcData] && (err[ErrSrcData].cls == ErrDataMac)) +
+        evt_inc_t'(err_valid[ErrSrcPipe] && (err[ErrSrcPipe].cls == ErrDataMac));
     evt_inc[EvtTreeMacFail] = evt_inc_t'(err_valid[ErrSrcMd] && (err[ErrSrcMd].cls == ErrTreeMac));
     evt_inc[EvtPoison] = count_ones(poison_flags);
     evt_inc[EvtReencrypt] = evt_inc_t'(reenc_event);
