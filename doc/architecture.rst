@@ -69,7 +69,7 @@ The pipeline takes one operation per cycle.
      - Work
    * - A
      - Pick one candidate in the order woken waiter, filter repair, poison
-       mark of the re-encryption sequencer, port request (round robin),
+       mark or check of the re-encryption sequencer, port request (round robin),
        scrub, region purge. A purge that has waited four cycles goes first.
        No scrub or purge is taken from the cycle of ``rcv_start`` to the end
        of the recovery sequence. A port request takes the tracker offered by
@@ -850,9 +850,16 @@ Line operations
    which the records of the line operations use. A line whose MAC fails is
    written with the engine's MAC inverted, so it cannot match, and its done
    carries ``fail`` and ``mismatch``. The data path makes no data MAC record
-   for it. A line whose read or write fails twice on AXI is marked in the
-   table of poisoned lines through the pipeline's mark input, and the page
-   is unlocked only after every mark has been written. A done is given only
+   for it. The sequencer sends a check of that line (``line_mark_t`` with
+   ``check`` set, the line's key ID and the writer's port) through the
+   pipeline's mark input. Stage C decides a report of class data MAC unless
+   the line is poisoned, as the decision reads its entry or table line, or
+   its region is locked or initializing, and stage D sends it to the error
+   unit from registers and writes nothing. A line whose read or write fails
+   twice on AXI is marked in the table of poisoned lines through the same
+   input. Checks go out before marks, so that a line with both is checked
+   before its own mark is written, and the page is unlocked only after every
+   check and mark has passed stage D. A done is given only
    after its record has gone to the error unit. A line operation whose
    region is initializing or locked when it is taken does nothing and is
    answered with neither ``fail`` nor ``err``. A line whose data MAC cannot
