@@ -298,6 +298,23 @@ Weaknesses
      - This holds also when the late answer will turn out clean, and for an
        answer that is lost for good it holds while the entry lists the core,
        until the core is fenced or the block is reset
+   * - A page re-encryption makes no data MAC record for a line that is
+       already poisoned, whatever made its MAC fail
+     - The specification gives this, because a failed data write leaves
+       memory data that need not match its MAC. A line poisoned by a snoop
+       timeout or a fence and then rewritten in DRAM by an attacker is
+       therefore not recorded by the re-encryption. It still returns only
+       poison until a WriteBack with valid data or a full-mask WriteUnique
+       writes it
+   * - Nothing orders a failed data write's poison mark before a
+       re-encryption check of the same line
+     - The page drain waits for the data path's operations on the page, not
+       for the mark that a tracker sends after its write has failed. The check
+       leaves only after a whole line operation (a memory read, two crypto
+       passes and a memory write), while the mark is a repair, which stage A
+       takes ahead of the sequencer's checks and every port request, so no
+       run has shown the check first (found by reading the RTL). If it came first, the check would make a data MAC
+       record and could lock the key ID
    * - The reset synchronizer's assertion fires when the clock runs before
        the first reset
      - The testbench asserts reset before the first clock edge
