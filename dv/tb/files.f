@@ -24,5 +24,6 @@ tb_edge_tests.sv
 tb_state_tests.sv
 tb_poison_tests.sv
 tb_poison_reenc_tests.sv
+tb_poison_parked_tests.sv
 tb_cover.sv
 tb_top.sv

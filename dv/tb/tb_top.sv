@@ -1448,6 +1448,7 @@ module tb_top;
   tb_state_tests u_state_tests ();
   tb_poison_tests u_poison_tests ();
   tb_poison_reenc_tests u_poison_reenc_tests ();
+  tb_poison_parked_tests u_poison_parked_tests ();
   tb_cover u_cover ();
 `endif
 
@@ -1505,6 +1506,8 @@ module tb_top;
       u_poison_tests.run(test_name);
     end else if (u_poison_reenc_tests.has(test_name)) begin
       u_poison_reenc_tests.run(test_name);
+    end else if (u_poison_parked_tests.has(test_name)) begin
+      u_poison_parked_tests.run(test_name);
     end else begin
       u_tests.run(test_name);
     end
