@@ -1205,12 +1205,12 @@ valid, because a data write to them failed twice on AXI or a page
 re-encryption could not rewrite them. Such a line stays poisoned, and
 neither a partial WriteUnique of it nor a re-encryption of its page may
 raise a data MAC record, count DATA_MAC_FAIL or lock a key ID. The
-sequences are in ``dv/tb/tb_poison_tests.sv`` and
-``dv/tb/tb_poison_reenc_tests.sv``. Every agent uses key ID 24, whose
-KEYID_POLICY bit is set, unless the table says otherwise. A failed write
-is a write whose AXI write gets SLVERR, and SLVERR again on its retry. You
-can run the list alone with ``TEST_LISTS='dv/poison/tests.list'
-TEST_JOBS=2 make test``.
+sequences are in ``dv/tb/tb_poison_tests.sv``,
+``dv/tb/tb_poison_reenc_tests.sv`` and ``dv/tb/tb_poison_parked_tests.sv``.
+Every agent uses key ID 24, whose KEYID_POLICY bit is set, unless the table
+says otherwise. A failed write is a write whose AXI write gets SLVERR, and
+SLVERR again on its retry. You can run the list alone with
+``TEST_LISTS='dv/poison/tests.list' TEST_JOBS=2 make test``.
 
 The reference model follows such a line. A write that fails twice takes its
 increment, which the model finds among the engine's encryptions under the
@@ -1277,6 +1277,38 @@ line must read as poison until a full-mask WriteUnique writes it.
        port, and DATA_MAC_FAIL of 1. With the key ID's
        policy bit set, KEYID_LOCK must show it and a read under it must be
        refused. With the bit clear nothing is locked
+   * - ``poison_parked_read_int``, ``poison_parked_write_int``
+     - In an integrity region, line X of a page is at minor 127 and line M
+       of it was written once. The DMA port sends the WriteUnique of X that
+       overflows, and core 0 sends a ReadShared of M two cycles after X's
+       last data beat, so that the ReadShared is ordered before the page
+       lock and waits for its counter behind the overflow. The sequence's
+       read of M (its write in the second test) fails twice. The ReadShared
+       must get poisoned CompData, with one memory read (or memory write)
+       record of M with M's key ID and the DMA port, DATA_MAC_FAIL at 0 and
+       no key ID locked. M must then read as poison to a ReadOnce and a
+       ReadShared, and X and another line of the page must read their data
+   * - ``poison_parked_wu_int``
+     - As ``poison_parked_write_int``, with a WriteUnique of M from the
+       debug port with mask 0x00FF00FF00FF00FF in place of the ReadShared.
+       It must get WriteGo and Comp without ``err``, and M must stay
+       poisoned
+   * - ``poison_parked_read_enc``
+     - As ``poison_parked_read_int`` in an encrypt-only region. The
+       ReadShared must get poisoned CompData, and never data other than
+       M's last data
+
+Whether the request for M is ordered before the page lock, and whether it
+still waits for its counter then, depends on timing, so the
+``poison_parked`` tests check both from the ports and stop with a set-up
+message otherwise. Core 1 first fills M's snoop filter set with 16 lines,
+so the ReadShared's decision takes a victim and sends SnpCleanInvalid to
+core 1. For the WriteUnique, core 2 holds M, and the decision snoops it.
+That snoop must come before the overflowing write's response, because a
+request ordered after the lock is decided only once the page is unlocked.
+The request must complete after the last line that the sequence writes,
+because a request that held its counter before the lock completes before
+the sequence writes any line.
 
 Formal proofs
 -------------
