@@ -171,7 +171,7 @@ gate:
 # left out. The testbench is compiled from a copy that keeps each task out of
 # line, because inlined tasks make one function too large to compile.
 COVERAGE_DIR := $(BUILD)/coverage
-COVERAGE_LISTS := dv/tb dv/cex dv/err dv/fence dv/mpord dv/rcv dv/reenc dv/to dv/meet dv/edge dv/state dv/fault dv/formal
+COVERAGE_LISTS := dv/tb dv/cex dv/err dv/fence dv/mpord dv/rcv dv/reenc dv/to dv/meet dv/edge dv/state dv/poison dv/fault dv/formal
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_GATE := 90
 COVERAGE_JOBS ?= $(shell nproc)
