@@ -132,6 +132,9 @@ module nhn_txn
   logic                                      late_mark_ready;
   logic                                      late_mark_done;
   trk_mask_t                                 mark_hit;
+  trk_mask_t                                 seq_hit_d;
+  trk_mask_t                                 seq_hit_q;
+  trk_mask_t                                 trk_mark_hit;
   logic                                      mark_hold;
   line_addr_t                                rd_line;
   trk_mask_t                                 rd_hit;
@@ -230,7 +233,7 @@ module nhn_txn
       .mwr_done_i       (mwr_done_i),
       .repair_done_i    (repair_done_i),
       .repair_done_trk_i(repair_done_trk_i),
-      .mark_hit_i       (mark_hit),
+      .mark_hit_i       (trk_mark_hit),
       .mark_hold_i      (mark_hold),
       .rd_hit_i         (rd_hit),
       .rd_mark_i        (rd_mark),
@@ -390,7 +393,28 @@ module nhn_txn
   );
 
   assign seq_mark_done_o = mark_done_i && !mark_head_late;
-  assign late_mark_done = mark_done_i && mark_head_late;
+  assign late_mark_done  = mark_done_i && mark_head_late;
+
+  // Poison the trackers on the line of a sequencer mark, as a late answer's
+  // mark does. The compare is registered. The hit is still in time because the
+  // line is on the locked page: its trackers were decided before the lock, and
+  // a memory read of theirs that has not completed waits for the unlock, which
+  // waits for this mark's done. A check marks nothing, so it hits nothing.
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      seq_hit_d[t] = seq_mark_valid_i && !seq_mark_i.check && (trk_addr[t] == seq_mark_i.addr);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_hit_q <= '0;
+    end else begin
+      seq_hit_q <= seq_hit_d;
+    end
+  end
+
+  assign trk_mark_hit = mark_hit | seq_hit_q;
 
   // Responses and CompAcks are always taken
   assign arsp_in_ready_o = '1;
@@ -574,6 +598,13 @@ module nhn_txn
   `NHN_ASSERT(mark_source_known, mark_done_i |-> mark_src_valid, clk_i, rst_ni)
   `NHN_ASSERT(mark_source_room, mark_valid_o && mark_ready_i |-> mark_src_room, clk_i, rst_ni)
   `NHN_ASSERT_HANDSHAKE(mark_out_stable, mark_valid_o, mark_ready_i, mark_o, clk_i, rst_ni)
+  // A sequencer mark comes only under the page lock, and no memory read of its
+  // line completes with data while it waits, so the registered hit is in time
+  `NHN_ASSERT(seq_mark_under_lock, seq_mark_valid_i |-> page_lock_valid_i, clk_i, rst_ni)
+  `NHN_ASSERT(
+      seq_mark_before_read_done,
+      seq_mark_valid_i && !seq_mark_i.check && mrd_done_valid_i && !mrd_done_i.err |-> trk_addr[mrd_done_i.slot] != seq_mark_i.addr,
+      clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(alloc_valid_known, {alloc_valid_i, alloc_i.victim.valid}, clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(retire_known, retire_o, clk_i, rst_ni)
   `NHN_ASSERT_HANDSHAKE(mrd_req_stable, mrd_req_valid_o, mrd_req_ready_i, mrd_req_o, clk_i, rst_ni)
