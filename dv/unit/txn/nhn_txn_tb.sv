@@ -346,13 +346,19 @@ module nhn_txn_tb;
   int unsigned flush_done_count  [   NumCores];
   int unsigned snp_after_flush   [   NumCores];
 
-  // Poison marks: taken by the pipeline, done in order, and expected lines
+  // Poison marks: taken by the pipeline, done in order, and expected lines.
+  // A sequencer mark asked for with seq_mark_req is driven from the next cycle
+  // until it is taken.
   int unsigned mark_due          [          $];
+  bit          mark_due_seq      [          $];
   line_addr_t  mark_log          [          $];
   line_addr_t  exp_mark          [          $];
-  bit          mark_seq_pending;
   bit          mark_block;
-  line_addr_t  seq_mark_log      [          $];
+  bit          seq_mark_req;
+  line_mark_t  seq_mark_next;
+  bit          seq_mark_taken;
+  int unsigned seq_mark_dones;
+  line_mark_t  seq_mark_log      [          $];
 
   // Abandoned snoop model. Each answer field holds the cycle from which the
   // answer counts, 0 while it is owed. A snoop moves from the current to the
@@ -518,7 +524,7 @@ module nhn_txn_tb;
   function automatic bit models_quiet();
     if (alloc_q.size() != 0 || rd_jobs.size() != 0 || rd_done_q.size() != 0) return 0;
     if (wr_jobs.size() != 0 || rep_pending_trk.size() != 0) return 0;
-    if (mark_due.size() != 0) return 0;
+    if (mark_due.size() != 0 || seq_mark_valid || seq_mark_req) return 0;
     for (int p = 0; p < NumPorts; p++) begin
       if (arsp_q[p].size() != 0 || adat_q[p].size() != 0 || hdat_open[p]) return 0;
     end
@@ -919,9 +925,18 @@ module nhn_txn_tb;
     wake_ready       = $urandom_range(99) < wake_ready_pct;
     repair_ready     = $urandom_range(99) < 70;
     mark_ready       = !mark_block && ($urandom_range(99) < 70);
-    mark_done        = mark_due.size() != 0 && mark_due[0] <= cycle;
-    repair_done      = 1'b0;
-    repair_done_trk  = '0;
+    if (seq_mark_taken) begin
+      seq_mark_valid = 1'b0;
+      seq_mark_taken = 1'b0;
+    end
+    if (!seq_mark_valid && seq_mark_req) begin
+      seq_mark_valid = 1'b1;
+      seq_mark       = seq_mark_next;
+      seq_mark_req   = 1'b0;
+    end
+    mark_done       = mark_due.size() != 0 && mark_due[0] <= cycle;
+    repair_done     = 1'b0;
+    repair_done_trk = '0;
     if (rep_pending_trk.size() != 0 && rep_pending_due[0] <= cycle) begin
       repair_done                        = 1'b1;
       repair_done_trk                    = trk_idx_t'(rep_pending_trk.pop_front());
@@ -1447,12 +1462,24 @@ module nhn_txn_tb;
       buf_cap_beat = buf_rd.beat;
     end
 
-    // Poison marks, checked against the lines the test expects
+    // Poison marks, checked against the lines the test expects. A done goes
+    // back to the source of the oldest mark in flight.
     if (mark_done) begin
       void'(mark_due.pop_front());
-      model_mark_done();
+      check(seq_mark_done == mark_due_seq.pop_front(), "mark done routed to the wrong source");
+      if (seq_mark_done) seq_mark_dones++;
+      else model_mark_done();
+    end else begin
+      check(!seq_mark_done, "sequencer mark done without a pipeline done");
     end
-    if (mark_valid && mark_ready) begin
+    if (seq_mark_valid && seq_mark_ready) begin
+      check(mark_valid && mark_ready && mark == seq_mark, $sformatf(
+            "sequencer mark of line %h not passed on as it is", seq_mark.addr));
+      seq_mark_log.push_back(seq_mark);
+      seq_mark_taken = 1'b1;
+      mark_due_seq.push_back(1'b1);
+      mark_due.push_back(cycle + 4);
+    end else if (mark_valid && mark_ready) begin
       bit found;
       found = 1'b0;
       if (mark.check || mark.keyid != '0 || mark.port != '0)
@@ -1465,12 +1492,8 @@ module nhn_txn_tb;
           exp_mark.delete(i);
         end
       end
-      if (!found && !mark_seq_pending && !free_outcome)
-        fail($sformatf("unexpected poison mark of line %h", mark_addr));
-      if (mark_seq_pending && mark_addr == seq_mark.addr) begin
-        seq_mark_log.push_back(mark_addr);
-        mark_seq_pending = 1'b0;
-      end
+      if (!found && !free_outcome) fail($sformatf("unexpected poison mark of line %h", mark_addr));
+      mark_due_seq.push_back(1'b0);
       mark_due.push_back(cycle + 4);
     end
 
@@ -1647,15 +1670,19 @@ module nhn_txn_tb;
       fence_count[c] = 0;
       fence_cycle[c] = 0;
     end
-    rcv_err_valid    = 1'b0;
-    rcv_err          = '0;
-    seq_mark_valid   = 1'b0;
-    seq_mark         = '0;
-    mark_ready       = 1'b0;
-    mark_done        = 1'b0;
-    mark_seq_pending = 1'b0;
-    mark_block       = 1'b0;
+    rcv_err_valid  = 1'b0;
+    rcv_err        = '0;
+    seq_mark_valid = 1'b0;
+    seq_mark       = '0;
+    mark_ready     = 1'b0;
+    mark_done      = 1'b0;
+    mark_block     = 1'b0;
+    seq_mark_req   = 1'b0;
+    seq_mark_next  = '0;
+    seq_mark_taken = 1'b0;
+    seq_mark_dones = 0;
     mark_due.delete();
+    mark_due_seq.delete();
     mark_log.delete();
     exp_mark.delete();
     seq_mark_log.delete();

@@ -3053,6 +3053,98 @@ task automatic test_reset_held();
   drain();
 endtask
 
+// Send a mark or check of the re-encryption sequencer and wait for its done
+task automatic send_seq_mark(line_addr_t addr, bit is_check);
+  int unsigned dones;
+  int unsigned start;
+  dones = seq_mark_dones;
+  start = cycle;
+  seq_mark_next = '{
+      addr: addr,
+      check: is_check,
+      keyid: is_check ? keyid_t'(21) : '0,
+      port: is_check ? port_idx_t'(4) : '0
+  };
+  seq_mark_req = 1'b1;
+  while (seq_mark_dones == dones) begin
+    @(posedge clk);
+    if (cycle - start > WatchdogCycles) begin
+      fail($sformatf("sequencer mark of line %h never done", addr));
+      return;
+    end
+  end
+endtask
+
+// A poison mark of the re-encryption sequencer poisons every running tracker
+// on its line. The trackers here were decided before the page lock, and their
+// reads wait behind one read that the memory port does not take. A read made
+// after the mark carries the poisoned flag, and a read flow ends in poison
+// without a record. A read taken before the mark keeps its flag, and its
+// tracker poisons the answer. A partial WriteUnique merges over memory as it
+// is and completes without err. A check, and a mark of a line without a
+// tracker, change nothing.
+task automatic test_seq_mark();
+  trk_alloc_t x;
+  line_data_t exp_d;
+  mem[LineA]    = random_line();
+  mem[LineB]    = random_line();
+  mem[LineC]    = random_line();
+  mem[LineD]    = random_line();
+  mem[LineE]    = random_line();
+  mem_ready_pct = 0;
+
+  $display("Reads of lines A, B, C, E and a partial WriteUnique of D, memory port stalled");
+  x             = mk_alloc(40, ReqReadShared, LineA, 0, 8'h40, FlowRead);
+  x.mem_read    = 1'b1;
+  x.grant_state = StateE;
+  expect_cd(0, 8'h40, StateI, 1'b1, '0);
+  expect_removal(40, LineA, 0);
+  push_alloc(x);
+  x             = mk_alloc(41, ReqReadShared, LineB, 1, 8'h41, FlowRead);
+  x.mem_read    = 1'b1;
+  x.grant_state = StateE;
+  expect_cd(1, 8'h41, StateI, 1'b1, '0);
+  expect_removal(41, LineB, 1);
+  push_alloc(x);
+  x          = mk_alloc(42, ReqReadOnce, LineC, 4, 8'h42, FlowReadOnce);
+  x.mem_read = 1'b1;
+  expect_cd(4, 8'h42, StateI, 1'b0, mem[LineC]);
+  push_alloc(x);
+  write_unique(43, LineD, 5, 8'h43, 64'h00ff_0f0f_f000_3c3c, -1, StateI, '0, exp_d);
+  run_read(44, ReqReadShared, LineE, 2, 8'h44);
+  wait_cycles(40);
+  check(mrd_req_valid && mrd_req.req.slot == 40, "tracker 40's read is not the one waiting");
+  check(mrd_req_valid && !mrd_req.poisoned, "read of line A poisoned before any mark");
+
+  $display("Page locked: marks of A, B and D, a check of C, a mark of F without a tracker");
+  page_lock = 1'b1;
+  send_seq_mark(LineA, 1'b0);
+  send_seq_mark(LineB, 1'b0);
+  send_seq_mark(LineC, 1'b1);
+  send_seq_mark(LineD, 1'b0);
+  send_seq_mark(LineF, 1'b0);
+  wait_cycles(4);
+  page_lock = 1'b0;
+  check(reads_of(LineA) + reads_of(LineB) + reads_of(LineC) + reads_of(LineD) + reads_of(LineE
+        ) == 0, "memory read while the memory port was stalled");
+  check(seq_mark_log.size() == 5 && mark_log.size() == 0, "marks not passed on one by one");
+
+  $display("Memory port open: the reads go out and the trackers finish");
+  mem_ready_pct = 80;
+  drain();
+  check(reads_of(LineA) == 1 && poisoned_reads_of(LineA) == 0,
+        "read taken before the mark changed its flag");
+  check(reads_of(LineB) == 1 && poisoned_reads_of(LineB) == 1,
+        "read made after the mark of its line without the poisoned flag");
+  check(reads_of(LineD) == 1 && poisoned_reads_of(LineD) == 1,
+        "merge read made after the mark of its line without the poisoned flag");
+  check(reads_of(LineC) == 1 && poisoned_reads_of(LineC) == 0, "a check poisoned a read");
+  check(reads_of(LineE) == 1 && poisoned_reads_of(LineE) == 0, "a mark of line F poisoned a read");
+  check_mem(LineD, exp_d, "partial WriteUnique over a marked line");
+  check(writes_of(LineA) + writes_of(LineB) + writes_of(LineC) + writes_of(LineE) == 0,
+        "write of a line that was only read");
+endtask
+
 task automatic run_test(string name);
   case (name)
     "read_mem":          test_read_mem();
@@ -3095,6 +3187,7 @@ task automatic run_test(string name);
     "drain_busy":        test_drain_busy();
     "flush":             test_flush();
     "reset_held":        test_reset_held();
+    "seq_mark":          test_seq_mark();
     default:             fail($sformatf("no test named %s", name));
   endcase
 endtask
