@@ -1547,6 +1547,12 @@ the overflowing write can be left out of step 3, because that write replaces
 the whole line before any other request can read it. It then completes with
 (epoch, major + 1, 2), as it would after step 3.
 
+A request that waits for its counter behind the overflowing write, on a line
+whose re-encryption fails on AXI and marks it poisoned, is served as a
+request of a poisoned line: a read gets poisoned CompData, and a partial
+WriteUnique merges over memory data that is not valid and completes with
+Comp without ``err``.
+
 The plaintext of every line is unchanged, so every later read returns what
 it would have returned without the re-encryption. Each line keeps its key
 ID, so a page whose lines were written by several tenants reads back

@@ -41,17 +41,6 @@ and counts it apart.
        snoop that fences core 0. The specification leaves free which tracker
        a request gets. The cause of the difference between the two builds
        has not been found
-   * - ``poison_parked_read_int``, ``poison_parked_write_int``,
-       ``poison_parked_wu_int``
-     - A request that waits for its counter behind an overflowing write
-       reads its line from memory after the page re-encryption has poisoned
-       it, and checks the line's data MAC. It makes a data MAC record,
-       counts DATA_MAC_FAIL and locks its key ID. The ReadShared still gets
-       poison, and the partial WriteUnique gets Comp with ``err``
-   * - ``poison_parked_read_enc``
-     - The same in an encrypt-only region. The waiting ReadShared gets,
-       without poison, the line's old ciphertext decrypted under the new
-       counter, and core 0 caches it
    * - ``reenc_perf``
      - Reads of other pages keep less than 70% of their throughput during a
        page re-encryption (see Missed targets)

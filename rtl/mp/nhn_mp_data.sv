@@ -69,10 +69,12 @@ module nhn_mp_data
     output logic                             reenc_req_ready_o,
     output logic                             reenc_done_valid_o,
     output reenc_done_t                      reenc_done_o,
-    // Page lock and its drain
+    // Page lock, its drain and the sequencer's poison marks
     input  logic                             lock_page_valid_i,
     input  page_addr_t                       lock_page_i,
     output logic                             lock_page_busy_o,
+    input  logic                             mark_valid_i,
+    input  line_mark_t                       mark_i,
     // Region state
     input  region_mode_e    [NumRegions-1:0] region_mode_i,
     input  region_mask_t                     region_init_i,
@@ -424,6 +426,8 @@ module nhn_mp_data
       .lock_page_valid_i   (lock_page_valid_i),
       .lock_page_i         (lock_page_i),
       .lock_page_busy_o    (table_page_busy),
+      .mark_valid_i        (mark_valid_i),
+      .mark_i              (mark_i),
       .region_busy_o       (region_busy_o),
       .empty_o             (table_empty)
   );

@@ -86,6 +86,11 @@ module nhn_mp_optab
     input  logic                              lock_page_valid_i,
     input  page_addr_t                        lock_page_i,
     output logic                              lock_page_busy_o,
+    // Poison marks of the re-encryption sequencer, of which the key ID and port are not used
+    input  logic                              mark_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  line_mark_t                        mark_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output region_mask_t                      region_busy_o,
     output logic                              empty_o
 );
@@ -123,6 +128,9 @@ module nhn_mp_optab
   op_mask_t                     wr_done_hit;
   op_mask_t                     mac_rsp_hit;
   op_mask_t                     mem_end;
+
+  // Reads hit by a poison mark of the sequencer
+  op_mask_t                     mark_hit_q;
 
   // Page drain
   op_mask_t                     on_page_q;
@@ -262,6 +270,14 @@ module nhn_mp_optab
       idx = op_idx_t'(i);
       mac_mismatch = op_q[i].integrity && !cry_rsp_i.mac_ok && !op_q[i].done_mp_fail;
 
+      // Poison a read of a marked line that still waits for its counter. Such
+      // a read was taken before its page was locked, and its line has been
+      // marked because its re-encryption failed on AXI, so its memory data is
+      // not valid under the counter that it will get.
+      if (mark_hit_q[i] && op_q[i].phase == PhCtr && !op_q[i].write && !op_q[i].reenc) begin
+        op_d[i].poisoned = 1'b1;
+      end
+
       // Take each event in the phase that waits for it, which builds one
       // select by phase instead of a chain of every event
       case (op_q[i].phase)
@@ -298,7 +314,7 @@ module nhn_mp_optab
             end else begin
               op_d[i].phase    = PhMem;
               op_d[i].mem_todo = 1'b1;
-              op_d[i].mac_todo = op_q[i].integrity && !op_q[i].poisoned;
+              op_d[i].mac_todo = op_q[i].integrity && !op_d[i].poisoned;
             end
           end
         end
@@ -541,6 +557,20 @@ module nhn_mp_optab
   end
 
   assign lock_fresh = !lock_seen_q || (lock_seen_page_q != lock_page_i);
+
+  // Compare the sequencer's poison marks with every entry's line, registered.
+  // The mark stays valid until the pipeline takes it, and the unlock that
+  // releases the counters of the page's waiting reads waits for its done, so
+  // the hit is in time.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_hit_q <= '0;
+    end else begin
+      for (int i = 0; i < NumOps; i++) begin
+        mark_hit_q[i] <= mark_valid_i && !mark_i.check && (op_q[i].line == mark_i.addr);
+      end
+    end
+  end
   assign lock_page_busy_o = lock_page_valid_i && (lock_fresh || ((on_page_q & holds_ctr) != '0));
 
   // No slot owned twice, and every answer for an operation that waits for it
@@ -566,6 +596,10 @@ module nhn_mp_optab
   `NHN_ASSERT(cry_tag_in_range, cry_rsp_valid_i |-> 32'(cry_rsp_i.tag) < NumOps, clk_i, rst_ni)
   for (genvar e = 0; e < NumOps; e++) begin : g_want_check
     `NHN_ASSERT(reenc_done_recorded, reenc_done_take_i && reenc_done_sel_i[e] |-> !op_q[e].err_todo,
+                clk_i, rst_ni)
+    `NHN_ASSERT(mark_finds_read_waiting,
+                mark_hit_q[e] && op_q[e].phase != PhFree && !op_q[e].reenc && !op_q[e].write &&
+                    !op_q[e].discard |-> op_q[e].phase inside {PhCtr, PhErr},
                 clk_i, rst_ni)
     `NHN_ASSERT(reenc_encrypt_unrecorded,
                 op_q[e].reenc && op_q[e].phase == PhEncrypt |-> !op_q[e].err_todo, clk_i, rst_ni)

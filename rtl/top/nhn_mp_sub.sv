@@ -245,6 +245,8 @@ module nhn_mp_sub
       .lock_page_valid_i   (page_lock_valid_o),
       .lock_page_i         (page_lock_page_o),
       .lock_page_busy_o    (lock_page_busy),
+      .mark_valid_i        (mark_valid_o),
+      .mark_i              (mark_o),
       .err_valid_o         (data_err_valid_o),
       .err_o               (data_err_o),
       .region_busy_o       (data_region_busy),

@@ -253,6 +253,8 @@ module nhn_mp_data_tb;
       .lock_page_valid_i   (lock_page_valid),
       .lock_page_i         (lock_page),
       .lock_page_busy_o    (lock_page_busy),
+      .mark_valid_i        (mark_valid),
+      .mark_i              (mark),
       .region_mode_i       (region_mode),
       .region_init_i       (region_init),
       .region_locked_i     (region_locked),
@@ -735,6 +737,8 @@ module nhn_mp_data_tb;
   assign ser_lock_page   = '0;
   assign seq_avail       = 1'b0;
   assign seq_idx         = '0;
+  assign mark_valid      = 1'b0;
+  assign mark            = '0;
   assign mark_done       = 1'b0;
 
   // ---------------------------------------------------------------------------
