@@ -43,7 +43,9 @@ Unit testbenches
        of table lines that list cores, requests of a fenced core, a repair
        that takes over the table line of its own line, and the idle output
        with only scrubs in flight and with a request that waits in A behind
-       a scrub of its set
+       a scrub of its set, and re-encryption checks of lines whose filter
+       entry or table line is poisoned and of lines that are not, which
+       report a data MAC record and write nothing
    * - ``dv/unit/rcv``
      - recovery controller, recovery clear of the snoop filter
      - the sequence's steps, FlushDone timeouts and fence requests with
@@ -54,9 +56,11 @@ Unit testbenches
      - every flow against expected messages, forwarding with and without
        credit, wait lists, parking, timeouts with repair, memory errors, the
        merge read of a partial WriteUnique retried after AXI errors, forwards
-       whose owner answers across the timeout, and a model of the abandoned
-       snoops kept per tracker and core that checks every snoop's generation
-       and the fence requests in every cycle
+       whose owner answers across the timeout, the poisoned flag of the
+       merge read of a partial WriteUnique to a poisoned line, the poison
+       that a sequencer mark gives the trackers on its line, and a model of
+       the abandoned snoops kept per tracker and core that checks every
+       snoop's generation and the fence requests in every cycle
    * - ``dv/unit/port``, ``dv/unit/supply``, ``dv/unit/err``
      - ports, tracker supply, error unit
      - credits and initial credit timing, Retry and CreditGrant, grant
@@ -79,8 +83,10 @@ Unit testbenches
      - plaintext, encrypt-only and integrity reads and writes, zero lines,
        MAC and ciphertext flips, reads of lines whose last write failed with
        and without the poisoned flag, memory and metadata failures, discards in
-       initializing or locked regions, overflow and line operations,
-       crypto order, throughput, reset and the first cycle after it; the
+       initializing or locked regions, overflow and line operations, the
+       mismatch flag that a line operation reports instead of a record, the
+       sequencer's checks and their order before its marks, crypto order,
+       throughput, reset and the first cycle after it; the
        pick's order, flag and wait bound against a model in both modes;
        epochs, root counters and their faults, initialization sequences
 
