@@ -737,9 +737,21 @@ module nhn_mp_data_tb;
   assign ser_lock_page   = '0;
   assign seq_avail       = 1'b0;
   assign seq_idx         = '0;
-  assign mark_valid      = 1'b0;
-  assign mark            = '0;
   assign mark_done       = 1'b0;
+
+  // Poison marks and MAC checks of the sequencer, raised by the tests
+  bit         mark_req = 0;
+  line_mark_t mark_req_value;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mark_valid <= 1'b0;
+      mark       <= '0;
+    end else begin
+      mark_valid <= mark_req;
+      mark       <= mark_req_value;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Counter serializer stand-in: counters and data MACs per line
@@ -2102,6 +2114,154 @@ module nhn_mp_data_tb;
     if (err_log.size() != (flagged ? 0 : 1)) fail("extra error reports");
   endtask
 
+`ifndef MPDATA_REAL_SER
+  // A read of a line whose data MAC does not match waits for its held
+  // counter while the sequencer sends a mark. A poison mark of the line
+  // poisons the read, which then reads no data MAC and completes without
+  // error. A MAC check of the line, or a poison mark of another line, leaves
+  // the read to fail its MAC check. Only the serializer stand-in can hold
+  // the counter and raise the marks.
+  localparam int unsigned MarkAnswerLatency = 6;
+
+  line_addr_t mark_watch_line;
+  logic       mark_valid_q;
+  line_mark_t mark_q;
+  bit         mark_answered;
+  bit         mark_at_answer;
+
+  // Note whether the data path's registered mark compare meets the watched
+  // line's counter answer
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mark_valid_q <= 1'b0;
+      mark_q       <= '0;
+    end else begin
+      if (ctr_rsp_valid && tag_line[ctr_rsp.tag] == mark_watch_line) begin
+        mark_answered  = 1;
+        mark_at_answer = mark_valid_q && mark_q.addr == mark_watch_line;
+      end
+      mark_valid_q <= mark_valid;
+      mark_q       <= mark;
+    end
+  end
+
+  task automatic mark_case(input string kind, input int unsigned page, input bit check,
+                           input bit other_line, input int unsigned mark_cycles,
+                           input bit at_answer = 1'b0);
+    line_addr_t  line;
+    line_addr_t  target;
+    trk_idx_t    slot;
+    result_t     res;
+    bit          poisoned;
+    int unsigned parked;
+    int unsigned macs;
+    int unsigned reads;
+    int unsigned decrypts;
+    int unsigned errs;
+    poisoned = !check && !other_line;
+    line     = make_line(RegIntegrity, page, 6);
+    target   = other_line ? page_line(line, 7) : line;
+    $display("mark_read: %s (line %h, %0d cycles%s) while the read of %h waits", kind, target,
+             mark_cycles, at_answer ? ", last one with the counter answer" : "", line);
+
+    // Write the line and spoil its data MAC
+    write_line(line, 6'd17, random_line());
+    set_mac(line, mac_of(line) ^ (mac_t'(1) << 41));
+    drain();
+    macs          = mac_reads;
+    reads         = mem_rd_count;
+    decrypts      = cry_decrypts;
+    errs          = err_log.size();
+
+    // Start the read with its counter held
+    ctr_hold      = 1;
+    ctr_hold_page = line_page(line);
+    parked        = ctr_parked_total;
+    lock_line(line);
+    get_slot(slot);
+    fork
+      run_op(slot, 1'b0, line, 6'd17, '0, res);
+    join_none
+    while (ctr_parked_total == parked) @(posedge clk);
+
+    // Watch the read's counter answer and raise the mark
+    mark_watch_line = line;
+    mark_answered   = 0;
+    mark_at_answer  = 0;
+    @(negedge clk);
+    mark_req_value = '{addr: target, check: check, keyid: 6'd17, port: '0};
+    if (at_answer) begin
+      // Release the counter with a fixed latency and time the mark, so that
+      // the mark's last compare meets the answer
+      ctr_latency_min = MarkAnswerLatency;
+      ctr_latency_max = MarkAnswerLatency;
+      ctr_hold        = 0;
+      repeat (MarkAnswerLatency - mark_cycles) @(negedge clk);
+      mark_req = 1;
+      repeat (mark_cycles) @(negedge clk);
+      mark_req = 0;
+      wait fork;
+      ctr_latency_min = 2;
+      ctr_latency_max = 10;
+      if (!mark_at_answer) fail("the mark did not meet the counter answer");
+    end else begin
+      // Raise the mark while the read waits
+      mark_req = 1;
+      repeat (mark_cycles) @(negedge clk);
+      mark_req = 0;
+      repeat (4) @(negedge clk);
+      if (slots[slot].done || ctr_parked.size() != 1 || mark_answered)
+        fail($sformatf("read of %h did not wait for its held counter", line));
+
+      // Release the counter and let the read finish
+      ctr_hold = 0;
+      wait fork;
+      if (mark_at_answer) fail("the mark was still up at the counter answer");
+    end
+    if (!mark_answered) fail($sformatf("no counter answer seen for %h", line));
+    slot_taken[slot] = 0;
+    unlock_line(line);
+    drain();
+
+    if (mem_rd_count - reads != 1)
+      fail($sformatf("%0d memory reads for one read of %h", mem_rd_count - reads, line));
+    if (cry_decrypts - decrypts != 1)
+      fail($sformatf("%0d decrypts for one read of %h", cry_decrypts - decrypts, line));
+    if (poisoned) begin
+      if (res.done.err || res.done.mp_fail || res.done.wfail)
+        fail($sformatf("poisoned read of %h done with error %p", line, res.done));
+      if (res.data !== ref_read(line))
+        fail($sformatf(
+             "poisoned read of %h returned %h, expected %h", line, res.data, ref_read(line)));
+      if (mac_reads != macs) fail($sformatf("data MAC read for the poisoned read of %h", line));
+      if (err_log.size() != errs)
+        fail($sformatf("%0d error reports for the poisoned read", err_log.size() - errs));
+    end else begin
+      if (!res.done.err || !res.done.mp_fail || res.done.wfail || res.data != '0)
+        fail($sformatf("read of %h after a %s gave %p data %h", line, kind, res.done, res.data));
+      if (mac_reads - macs != 1)
+        fail($sformatf("%0d MAC reads for the read of %h", mac_reads - macs, line));
+      if (count_errs(ErrDataMac, line) != 1 || err_log.size() != errs + 1)
+        fail($sformatf("%0d error reports for the read of %h", err_log.size() - errs, line));
+      else if (err_log[errs].keyid != 6'd17 || err_log[errs].port != '0)
+        fail($sformatf("report %p names the wrong key ID or port", err_log[errs]));
+    end
+  endtask
+
+  task automatic test_mark_read();
+    $display("mark_read: sequencer marks while a read of a line with a bad MAC waits");
+    mark_case("poison mark", 44, 1'b0, 1'b0, 4);
+    mark_case("poison mark", 45, 1'b0, 1'b0, 1);
+    mark_case("poison mark", 48, 1'b0, 1'b0, 1, 1'b1);
+    mark_case("poison mark", 49, 1'b0, 1'b0, 3, 1'b1);
+    mark_case("MAC check", 46, 1'b1, 1'b0, 4);
+    mark_case("poison mark of another line", 47, 1'b0, 1'b1, 4);
+    drain();
+    if (err_log.size() != 2)
+      fail($sformatf("%0d error reports for two failed reads", err_log.size()));
+  endtask
+`endif
+
   task automatic test_mixed();
     region_t regions[$] = '{RegPlain, RegEncrypt, RegIntegrity, RegInit, RegLocked};
     $display("mixed: random traffic over every kind of region, 24 agents");
@@ -2940,6 +3100,7 @@ module nhn_mp_data_tb;
       "locked_unique": test_locked_unique();
 `ifndef MPDATA_REAL_SER
 "locked_mac_write": test_locked_mac_write();
+      "mark_read": test_mark_read();
 `endif
       "overflow": test_overflow();
       "page_writes": test_page_writes();
