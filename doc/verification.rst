@@ -82,7 +82,8 @@ Unit testbenches
        sequencer, region state and initialization
      - plaintext, encrypt-only and integrity reads and writes, zero lines,
        MAC and ciphertext flips, reads of lines whose last write failed with
-       and without the poisoned flag, memory and metadata failures, discards in
+       and without the poisoned flag, a sequencer mark that reaches a read
+       waiting for its counter, memory and metadata failures, discards in
        initializing or locked regions, overflow and line operations, the
        mismatch flag that a line operation reports instead of a record, the
        sequencer's checks and their order before its marks, crypto order,
