@@ -926,12 +926,11 @@ A data write that fails twice on AXI also enters the line in the table, or
 sets the poison flag of its filter entry. The line is marked before its transaction
 completes, so no later read can reach the old data in memory.
 
-The memory data of a poisoned line is never checked against its data MAC,
-because after a failed write it need not match. The merge read of a partial
-WriteUnique takes it as it is, and a page re-encryption leaves the line's
-mark as it is and makes no data MAC record for it (Page re-encryption). A
-data write that fails twice therefore makes one record, of class 8, and locks
-no key ID.
+A poisoned line's memory data never makes a data MAC record, because after
+a failed write it need not match its MAC. The merge read of a partial
+WriteUnique takes the data as it is, and a page re-encryption leaves the
+line's mark as it is (Page re-encryption). A data write that fails twice
+therefore makes one record, of class 8, and locks no key ID.
 
 A line never has a filter entry and a table line at once. A request's
 decision can remove the line's entry, for example a WriteUnique, and a late

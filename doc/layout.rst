@@ -90,11 +90,15 @@ every net routed, no router violation, and its routed netlist proved equal
 to its RTL. The pins of every unit take every track, and the crypto
 interface and the registers, whose dies are set by their pin count, were
 run with ``CORE_UTILIZATION=30`` on the make command line instead of 40.
-Eight units were laid out before the last RTL changes of the trackers, the
-request pipeline, the crypto interface and the top level, none of which they
-contain. The snoop filter imports the pipeline's package, which gained a
-field that the filter does not use after the filter's routed netlist was
-proved equal to its RTL.
+The data path was run with ``HOLD_SLACK_MARGIN=30`` and the trackers with
+``HOLD_SLACK_MARGIN=15`` on the make command line, because with margins of
+10 and 15 ps the hold repair of the data path left a path from a RAM
+macro's read data to its operation table 2.2 and 1.7 ps short at WC. The trackers,
+the data path, the request pipeline and the counter serializer were laid
+out on this release's final RTL. The other units contain none of this
+release's RTL changes. The snoop filter imports the pipeline's package,
+which gained fields that the filter does not use after the filter's routed
+netlist was proved equal to its RTL.
 
 .. list-table::
    :header-rows: 1
@@ -127,22 +131,22 @@ proved equal to its RTL.
      - 136.27
      - passed
    * - ``nhn_ctr_ser``
-     - 48,919 (0)
-     - 175.45
-     - 34.89
-     - 513.26
-     - 14.87
-     - 1,038.75
-     - 95.08
+     - 50,320 (0)
+     - 153.00
+     - 32.87
+     - 508.47
+     - 10.88
+     - 766.61
+     - 75.55
      - passed
    * - ``nhn_req_pipe``
-     - 38,041 (0)
-     - 92.68
-     - 27.32
-     - 469.36
-     - 9.96
-     - 867.82
-     - 101.68
+     - 38,184 (0)
+     - 60.86
+     - 27.37
+     - 456.73
+     - 9.60
+     - 780.71
+     - 42.90
      - passed
    * - ``nhn_cry_if``
      - 14,864 (0)
@@ -163,13 +167,13 @@ proved equal to its RTL.
      - 110.59
      - passed
    * - ``nhn_mp_data``
-     - 194,780 (18)
-     - 57.16
-     - 7.02
-     - 456.90
-     - 16.37
-     - 573.41
-     - 88.25
+     - 199,833 (18)
+     - 84.17
+     - 25.47
+     - 460.80
+     - 27.96
+     - 521.50
+     - 78.98
      - passed
    * - ``nhn_trk_supply``
      - 4,600 (0)
