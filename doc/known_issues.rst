@@ -87,28 +87,21 @@ Missed targets
        that the runs reach today, or more threads
    * - Layout of the trackers (``make pnr PNR_TOP=nhn_txn``) with no
        negative setup, hold, recovery or removal slack at WC and BC
-     - On the final RTL and constraints, with ``HOLD_SLACK_MARGIN=15``:
-       every net routed, no router violation, routed netlist proved equal,
-       hold, recovery and removal met, setup -75.8 ps at WC (total
-       -2,762 ps), 433,018 cells. Two runs on the RTL before the last data
-       buffer change: setup -86.2 ps and hold -3.0 ps at WC with the default
-       margin of 10 ps, and setup -76.3 ps and recovery -13.7 ps at WC with
-       a margin of 20 ps. The previous release's two attempts, with the
-       reset input untimed, gave setup -113.4 ps and, on an ideal port
-       clock, -281.5 ps
-     - Every failing setup path starts at an input port whose delay leaves
-       40% of the cycle: ``alloc_i`` to the tracker table's request
-       registers, ``adat_in_i`` through the held beat's tracker lookup to
-       the data buffer's beat class register, and ``wake_ready_i`` to the
-       wait lists' phase registers. In the whole block these inputs come
-       from registers of other units, which the unit alone cannot see. With
-       a hold margin of 20 ps the hold repair of the reset input's removal
-       check put about 20 buffers on ``rst_ni`` and cost the recovery check
-       its margin. The next steps are to register the agent beat at the
-       unit's boundary before its lookup (one cycle more on a forward, 12
-       against the 14 allowed) and to lay out the top level with its reset
-       synchronizer, so that the unit's inputs and reset tree are timed from
-       the registers that drive them
+     - Setup -95.5 ps at WC (total -7,284 ps), with hold, recovery and
+       removal met, every net routed, no router violation and the routed
+       netlist proved equal, 451,173 cells, on the final RTL with
+       ``HOLD_SLACK_MARGIN=15``. With the configured margin of 10 ps setup
+       missed by 103.2 ps
+     - The failing paths start at input ports (``arsp_in_i`` to the snoop
+       engine's forward flags, ``alloc_i`` to its fill registers). The unit's
+       clock tree has an insertion delay of about 500 ps, while its inputs
+       are launched from the port clock at 100 ps, so the hold repair puts
+       chains of about 20 buffers on those inputs, which then miss setup. In
+       the whole block these inputs come from registers of other units on
+       the same tree. The next steps are to lay out the top level with its
+       reset synchronizer, so that the unit's inputs are timed from the
+       registers that drive them, and to register the agents' answers at
+       the unit's boundary
    * - The whole CI run (``.ci/run``, ``make ci``) in about half an hour
        on eight cores
      - 1,855 s (31 minutes) on an idle machine with eight cores, with every

@@ -90,10 +90,10 @@ every net routed, no router violation, and its routed netlist proved equal
 to its RTL. The pins of every unit take every track, and the crypto
 interface and the registers, whose dies are set by their pin count, were
 run with ``CORE_UTILIZATION=30`` on the make command line instead of 40.
-The data path was run with ``HOLD_SLACK_MARGIN=30`` and the trackers with
-``HOLD_SLACK_MARGIN=15`` on the make command line, because with margins of
-10 and 15 ps the hold repair of the data path left a path from a RAM
-macro's read data to its operation table 2.2 and 1.7 ps short at WC. The trackers,
+The data path was run with ``HOLD_SLACK_MARGIN=30`` on the make command
+line, because with margins of 10 and 15 ps the hold repair left a path from
+a RAM macro's read data to its operation table 2.2 and 1.7 ps short at WC.
+The trackers' row is described below the table. The trackers,
 the data path, the request pipeline and the counter serializer were laid
 out on this release's final RTL. The other units contain none of this
 release's RTL changes. The snoop filter imports the pipeline's package,
@@ -185,13 +185,13 @@ netlist was proved equal to its RTL.
      - 54.43
      - passed
    * - ``nhn_txn``
-     - 433,018 (8)
-     - -75.84
-     - 16.79
-     - 417.86
-     - 11.35
-     - 92.44
-     - 158.07
+     - 451,173 (8)
+     - -95.52
+     - 13.37
+     - 417.60
+     - 13.43
+     - 130.34
+     - 140.84
      - failed
    * - ``nhn_port``
      - 10,019 (0)
@@ -257,24 +257,17 @@ netlist was proved equal to its RTL.
      - 70.36
      - passed
 
-The trackers (``nhn_txn``) were laid out three times on the final
-constraints, and every run fails setup at WC. The row gives the last, on the
-final RTL with ``HOLD_SLACK_MARGIN=15`` on the make command line: hold,
-recovery and removal are met, and setup misses by 75.8 ps (total
--2,762 ps), from the allocation input ``alloc_i`` to the tracker table's
-request registers. The two runs before it were made on the RTL before the
-last change of the data buffer. With the default margin of 10 ps setup
-missed by 86.2 ps, from the agent data input ``adat_in_i`` through the held
-beat's lookup to the data buffer's beat class register, and hold by 3.0 ps,
-from a data buffer RAM macro to the CompData output's staging register. With
-a margin of 20 ps setup missed by 76.3 ps, from the ``wake_ready_i`` input
-to the wait lists' phase registers, and recovery by 13.7 ps at WC, because
-the hold repair of the reset input's removal check put about 20 buffers on
-``rst_ni``. Every failing setup path starts at a port whose delay leaves only
-40% of the cycle. The top-level glue (``nhn_top``, ``nhn_coh_sub``,
-``nhn_mp_sub`` and the reset synchronizer) has not been laid out, so the
-wire from the synchronizer to the units' reset inputs is timed only by the
-units' input delay.
+The trackers (``nhn_txn``) fail setup at WC. The row gives the run with
+``HOLD_SLACK_MARGIN=15``, which misses setup by 95.5 ps (total -7,284 ps)
+from the agent answer input ``arsp_in_i`` to the snoop engine's forward
+flags, with hold, recovery and removal met. With the configured margin of
+10 ps setup missed by 103.2 ps, from the allocation input ``alloc_i`` to the
+snoop engine's fill registers. The unit's clock tree has an insertion delay
+of about 500 ps, so the hold repair puts chains of buffers on inputs that
+launch from the port clock at 100 ps, and those inputs then miss setup. The
+top-level glue (``nhn_top``, ``nhn_coh_sub``, ``nhn_mp_sub`` and the reset
+synchronizer) has not been laid out, so the wire from the synchronizer to
+the units' reset inputs is timed only by the units' input delay.
 
 The equivalence checker proves each routed netlist against the RTL with the
 registers matched freely and the RTL's power-up state chosen to suit, which
