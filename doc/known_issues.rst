@@ -157,29 +157,22 @@ Missed targets
        needs three such requests. The next step is a data array that can be
        read and written in one cycle (two banks, or a 1R1W array)
    * - 450 MHz at the ASAP7 slow corner, full size (``make synth``)
-     - -404.8 ps on an ideal clock (+11.1 ps on the synthesis tool's layout
-       estimate), 749,274 cells and 135,899 registers, total negative slack
-       -128,800 ps, on the final RTL. A run on the RTL before the last two
-       mends (the data buffer's merge beat hold and the pipeline's idle
-       term) gave -309.3 ps (total -23,336 ps), led by the data path's
-       line buffer decrypt pick. The previous release ended at -229.5 ps,
-       its best run -217.1 ps. Earlier releases: -320.2, -387.9, -384.3,
-       -569, -762, -297, -435 and -664 ps
-     - The whole block is synthesized flat in one run of about six
-       minutes on eight cores. 621 of the 1,000 worst endpoints are one
-       group, from the CompData output's lock register through the data
-       buffer's pick of held beats to the tracker table's event registers
-       (-404.8 ps, 33 cell levels with unbuffered nets of fan-out 68 to
-       128). Every other group is at -99.1 ps or better: the metadata
-       pipeline's stage 0 operation from its held requests (-99.1 ps), the
-       root code words (-92.5 ps), the data path's re-encryption pick from
-       the tracker table (-89.4 ps) and the request pipeline's victim way
-       from the filter RAM (-80.5 ps). The order of the failing groups
-       moves between runs by up to 170 ps for unchanged logic, because
-       synthesis trades spare time for area against its layout estimate,
-       which each run meets. The next step is to take the held beats' port
-       fit from a register a cycle ahead, so that the output's lock no
-       longer reaches the table's events in the same cycle
+     - -135.9 ps on an ideal clock (+6.7 ps on the synthesis tool's layout
+       estimate), 753,076 cells and 136,233 registers, total negative slack
+       -28,176 ps, on the final RTL
+     - The whole block is synthesized flat in one run of about six minutes
+       on eight cores. 545 of the 1,000 worst endpoints miss. The groups
+       that lead are the data buffer's held agent beat to the tracker
+       table's event registers (-135.9 ps), the metadata pipeline's stage 4
+       operation to its data RAM's write data (-132.5 ps), the serializer's
+       answer register to its busy flags (-99.0 ps), the root counters' code
+       words to the epochs' (-92.7 ps) and the tracker supply's free flags
+       to the snoop engine's kept addresses (-77.1 ps). Their order moves
+       between runs for unchanged logic, because synthesis trades spare time
+       for area against its layout estimate, which each run meets. The
+       leading path ends with a held beat's accept, which fans out over the
+       events of all 64 trackers (nets of fan-out 57 and 134 without
+       buffers), so the next step lies in that fan-out
 
 Weaknesses
 ----------
