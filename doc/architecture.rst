@@ -857,7 +857,11 @@ Line operations
    its region is locked or initializing, and stage D sends it to the error
    unit from registers and writes nothing. A line whose read or write fails
    twice on AXI is marked in the table of poisoned lines through the same
-   input. Checks go out before marks, so that a line with both is checked
+   input. Such a mark also sets the poison of the trackers on its line and
+   the poisoned flag of the data path's reads of the line that still wait for
+   their counter, both from registered compares, so that a request ordered
+   before the lock and waiting behind the overflowing write reads no data MAC
+   and ends poisoned. Checks go out before marks, so that a line with both is checked
    before its own mark is written, and the page is unlocked only after every
    check and mark has passed stage D. A done is given only
    after its record has gone to the error unit. A line operation whose
