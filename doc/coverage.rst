@@ -5,7 +5,8 @@ Line and branch coverage of the RTL, and the test plan's cover points, are
 measured on the top-level tests. ``make coverage`` builds the top-level
 testbench once with Verilator, runs every top-level test of the lists in
 ``dv/tb``, ``dv/cex``, ``dv/err``, ``dv/fence``, ``dv/mpord``, ``dv/rcv``,
-``dv/reenc``, ``dv/to``, ``dv/fault`` and ``dv/formal`` on that build, sums
+``dv/reenc``, ``dv/to``, ``dv/meet``, ``dv/edge``, ``dv/state``,
+``dv/poison``, ``dv/fault`` and ``dv/formal`` on that build, sums
 the RTL files with lcov and reports the covergroups. It fails when lines or branches are below 90%, when a covergroup bin is neither
 hit nor excluded, or when a test listed as ``pass`` fails.
 
@@ -128,10 +129,8 @@ holds none in this release.
 Results
 -------
 
-The figures come from ``make coverage`` run alone on a clean clone of the
-release, on 8 cores, after the ``make ci`` run of that clone had found
-``state_poison_table_fence`` failing in the coverage build and the test was
-marked as a known failure. 198 top-level tests ran, none failed, and the
+The figures come from the coverage step of ``.ci/run`` on a clean clone of
+the release, on 8 cores. 212 top-level tests ran, none failed, and the
 three known failures (``reenc_perf``, ``to_wb_int_throughput`` and
 ``state_poison_table_fence``) gave no data. The four lines of
 ``dv/tb/tests.list`` that define the layout size were not run.
@@ -143,10 +142,10 @@ three known failures (``reenc_perf``, ``to_wb_int_throughput`` and
      - Covered
      - Gate
    * - RTL lines
-     - 99.0% (5,648 of 5,705)
+     - 99.0% (5,682 of 5,739)
      - 90%
    * - RTL branches
-     - 96.0% (4,907 of 5,113)
+     - 96.0% (4,948 of 5,154)
      - 90%
    * - Cover point bins
      - 97 of 97 hit, none excluded
@@ -155,8 +154,8 @@ three known failures (``reenc_perf``, ``to_wb_int_throughput`` and
 Run time and memory
 -------------------
 
-Run alone on an otherwise idle machine, ``make coverage`` took about 20
-minutes, the build about two of them and the 198 tests the rest on 8 jobs.
+In that run on an otherwise idle machine the coverage step took about 11.5
+minutes, the build about two of them and the 212 tests the rest on 8 jobs.
 The build compiles
 without optimization and needs a few GB of memory at 8 compile jobs. On 2
 cores the step should take about three to four times as long, which this

@@ -102,17 +102,6 @@ Missed targets
        reset synchronizer, so that the unit's inputs are timed from the
        registers that drive them, and to register the agents' answers at
        the unit's boundary
-   * - The whole CI run (``.ci/run``, ``make ci``) in about half an hour
-       on eight cores
-     - 1,855 s (31 minutes) on an idle machine with eight cores, with every
-       step run to its end (the coverage step then failed on the test now
-       listed as a known failure of the coverage build)
-     - The coverage step takes about 20 minutes (a two-minute build and 198
-       top-level tests in the coverage build), and the simulator's tests,
-       the mutants and the proofs about 11 together. The top-level tests run once
-       in each simulator, because the simulator counts no coverage. A
-       two-core machine has not been measured and would take several times
-       as long
    * - Reads of other pages keep at least 70% of their throughput during a
        page re-encryption (``reenc_perf``)
      - 69% at the end of this release (216 lines in 796 cycles, 0.271
