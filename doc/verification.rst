@@ -564,17 +564,16 @@ check that failed, with the first mismatch found. Each shard ends with one
 ``FAULT SHARD`` line with its total.
 
 A shard simulates about 150,000 cycles and takes about a minute on one
-core. The whole campaign took 1,929 s with four shards at a time
-(``TEST_JOBS=4 make faults``), so it stays out of ``make test``.
+core. The whole campaign took 576 s with eight shards at a time (``make
+faults`` on eight cores), so it stays out of ``make test``.
 
 Results
 ~~~~~~~
 
-The last full run of ``make faults``, on the previous release, caught 2,012
-of 2,012 faults (100.00%), every class and every one of the 34 kinds, with
-no miss, at a load average of 5 to 20 on eight cores. It has not been run on
-this release's mends. Earlier runs, and the shards run alone while the
-campaign grew, are listed below.
+The run of ``make faults`` on this release's final RTL caught 2,012 of
+2,012 faults (100.00%), every class and every one of the 34 kinds, with no
+miss. Earlier runs, and the shards run alone while the campaign grew, are
+listed below.
 
 .. list-table:: Shards of ``make faults`` that finished
    :header-rows: 1
