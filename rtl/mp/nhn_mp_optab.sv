@@ -558,16 +558,19 @@ module nhn_mp_optab
 
   assign lock_fresh = !lock_seen_q || (lock_seen_page_q != lock_page_i);
 
-  // Compare the sequencer's poison marks with every entry's line, registered.
-  // The mark stays valid until the pipeline takes it, and the unlock that
-  // releases the counters of the page's waiting reads waits for its done, so
-  // the hit is in time.
+  // Compare the sequencer's poison marks with every waiting read's line,
+  // registered. The mark stays valid until the pipeline takes it, and the
+  // unlock that releases the counters of the page's waiting reads waits for
+  // its done, so the hit is in time. Only an entry that already waits for its
+  // counter is compared, because a free entry keeps the line of its last
+  // operation and can take a read of another line in the same cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mark_hit_q <= '0;
     end else begin
       for (int i = 0; i < NumOps; i++) begin
-        mark_hit_q[i] <= mark_valid_i && !mark_i.check && (op_q[i].line == mark_i.addr);
+        mark_hit_q[i] <= mark_valid_i && !mark_i.check && (op_q[i].phase == PhCtr) &&
+            !op_q[i].write && !op_q[i].reenc && (op_q[i].line == mark_i.addr);
       end
     end
   end

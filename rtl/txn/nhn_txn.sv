@@ -400,9 +400,12 @@ module nhn_txn
   // line is on the locked page: its trackers were decided before the lock, and
   // a memory read of theirs that has not completed waits for the unlock, which
   // waits for this mark's done. A check marks nothing, so it hits nothing.
+  // Only running trackers are compared, because an idle one keeps the line of
+  // its last flow and could start on another line before the hit lands.
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
-      seq_hit_d[t] = seq_mark_valid_i && !seq_mark_i.check && (trk_addr[t] == seq_mark_i.addr);
+      seq_hit_d[t] = seq_mark_valid_i && !seq_mark_i.check && run[t] &&
+          (trk_addr[t] == seq_mark_i.addr);
     end
   end
 
