@@ -167,13 +167,13 @@ netlist was proved equal to its RTL.
      - 110.59
      - passed
    * - ``nhn_mp_data``
-     - 199,833 (18)
-     - 84.17
-     - 25.47
-     - 460.80
-     - 27.96
-     - 521.50
-     - 78.98
+     - 212,150 (18)
+     - 9.72
+     - 12.17
+     - 457.33
+     - 28.97
+     - 345.28
+     - 100.61
      - passed
    * - ``nhn_trk_supply``
      - 4,600 (0)

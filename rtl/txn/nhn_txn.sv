@@ -132,8 +132,9 @@ module nhn_txn
   logic                                      late_mark_ready;
   logic                                      late_mark_done;
   trk_mask_t                                 mark_hit;
-  trk_mask_t                                 seq_hit_d;
-  trk_mask_t                                 seq_hit_q;
+  logic                                      seq_mark_valid_q;
+  line_addr_t                                seq_mark_addr_q;
+  trk_mask_t                                 seq_hit;
   trk_mask_t                                 trk_mark_hit;
   logic                                      mark_hold;
   line_addr_t                                rd_line;
@@ -396,28 +397,29 @@ module nhn_txn
   assign late_mark_done  = mark_done_i && mark_head_late;
 
   // Poison the trackers on the line of a sequencer mark, as a late answer's
-  // mark does. The compare is registered. The hit is still in time because the
-  // line is on the locked page: its trackers were decided before the lock, and
-  // a memory read of theirs that has not completed waits for the unlock, which
-  // waits for this mark's done. A check marks nothing, so it hits nothing.
-  // Only running trackers are compared, because an idle one keeps the line of
-  // its last flow and could start on another line before the hit lands.
-  always_comb begin
-    for (int t = 0; t < NumTrackers; t++) begin
-      seq_hit_d[t] = seq_mark_valid_i && !seq_mark_i.check && run[t] &&
-          (trk_addr[t] == seq_mark_i.addr);
-    end
-  end
-
+  // mark does. The mark is registered first and compared with the trackers'
+  // lines of the next cycle, so that a tracker that starts on another line
+  // meanwhile is not hit. The hit is still in time because the line is on the
+  // locked page: its trackers were decided before the lock, and a memory read
+  // of theirs that has not completed waits for the unlock, which waits for
+  // this mark's done. A check marks nothing, so it hits nothing.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seq_hit_q <= '0;
+      seq_mark_valid_q <= 1'b0;
+      seq_mark_addr_q  <= '0;
     end else begin
-      seq_hit_q <= seq_hit_d;
+      seq_mark_valid_q <= seq_mark_valid_i && !seq_mark_i.check;
+      seq_mark_addr_q  <= seq_mark_i.addr;
     end
   end
 
-  assign trk_mark_hit = mark_hit | seq_hit_q;
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      seq_hit[t] = seq_mark_valid_q && (trk_addr[t] == seq_mark_addr_q);
+    end
+  end
+
+  assign trk_mark_hit = mark_hit | seq_hit;
 
   // Responses and CompAcks are always taken
   assign arsp_in_ready_o = '1;
