@@ -146,22 +146,23 @@ Missed targets
        needs three such requests. The next step is a data array that can be
        read and written in one cycle (two banks, or a 1R1W array)
    * - 450 MHz at the ASAP7 slow corner, full size (``make synth``)
-     - -135.9 ps on an ideal clock (+6.7 ps on the synthesis tool's layout
-       estimate), 753,076 cells and 136,233 registers, total negative slack
-       -28,176 ps, on the final RTL
+     - -377.8 ps on an ideal clock (+2.0 ps on the synthesis tool's layout
+       estimate), 751,676 cells and 136,200 registers, total negative slack
+       -131,406 ps, on the final RTL. The RTL two commits before it, which
+       differs only in the registered compares of the sequencer's poison
+       marks in the trackers and the data path, gave -135.9 ps
      - The whole block is synthesized flat in one run of about six minutes
-       on eight cores. 545 of the 1,000 worst endpoints miss. The groups
-       that lead are the data buffer's held agent beat to the tracker
-       table's event registers (-135.9 ps), the metadata pipeline's stage 4
-       operation to its data RAM's write data (-132.5 ps), the serializer's
-       answer register to its busy flags (-99.0 ps), the root counters' code
-       words to the epochs' (-92.7 ps) and the tracker supply's free flags
-       to the snoop engine's kept addresses (-77.1 ps). Their order moves
-       between runs for unchanged logic, because synthesis trades spare time
-       for area against its layout estimate, which each run meets. The
-       leading path ends with a held beat's accept, which fans out over the
-       events of all 64 trackers (nets of fan-out 57 and 134 without
-       buffers), so the next step lies in that fan-out
+       on eight cores. On the final RTL the groups that lead lie in units
+       that the last two commits did not change: the metadata pipeline's
+       stage 4 operation to its data RAM's write data (-377.8 ps), the root
+       counters' code words to each other (-316.7 ps) and the tracker
+       supply's free flags to the snoop engine's kept addresses (-158.8 ps).
+       The same groups were at -132.5 ps, -92.7 ps and -77.1 ps in the run
+       before, so synthesis moves them by over 200 ps for unchanged logic,
+       most likely by trading spare time for area against its layout
+       estimate, which each run meets. The next step is to shorten those
+       paths in the RTL (the metadata write data from stage 4, the root
+       code words' cross terms) so that they keep margin in every run
 
 Weaknesses
 ----------

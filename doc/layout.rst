@@ -290,6 +290,8 @@ so only the tests of ``dv/tb/tb_tests.sv`` run on a netlist. The filter RAM
 that one of those tests flips is absent from a netlist, so the stand-in
 gives it a task that fails the test if it is called. The target is not part
 of CI, because its synthesis (``make synth-layout``, 726,597 cells) takes
-about three minutes on eight cores. On this release's final RTL the smoke
-test passed on the netlist, with every control output known in each of the
-303 cycles after reset release.
+about three minutes on eight cores. The smoke test passed on the netlist
+synthesized from the RTL before the last two commits, which changed only the
+compares of the re-encryption sequencer's poison marks in the trackers and
+the data path, with every control output known in each of the 303 cycles
+after reset release. It has not been repeated on the final RTL.
