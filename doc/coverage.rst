@@ -142,7 +142,7 @@ three known failures (``reenc_perf``, ``to_wb_int_throughput`` and
      - Covered
      - Gate
    * - RTL lines
-     - 99.0% (5,682 of 5,739)
+     - 99.0% (5,685 of 5,742)
      - 90%
    * - RTL branches
      - 96.0% (4,948 of 5,154)
