@@ -570,8 +570,9 @@ faults`` on eight cores), so it stays out of ``make test``.
 Results
 ~~~~~~~
 
-The run of ``make faults`` on this release's final RTL caught 2,012 of
-2,012 faults (100.00%), every class and every one of the 34 kinds, with no
+The run of ``make faults`` on this release's RTL before its last two
+commits, which changed only the compares of the re-encryption sequencer's
+poison marks, caught 2,012 of 2,012 faults (100.00%), every class and every one of the 34 kinds, with no
 miss. Earlier runs, and the shards run alone while the campaign grew, are
 listed below.
 
