@@ -87,13 +87,11 @@ Missed targets
        that the runs reach today, or more threads
    * - Layout of the trackers (``make pnr PNR_TOP=nhn_txn``) with no
        negative setup, hold, recovery or removal slack at WC and BC
-     - Setup -95.5 ps at WC (total -7,284 ps), with hold, recovery and
-       removal met, every net routed, no router violation and the routed
-       netlist proved equal, 451,173 cells, on the final RTL with
-       ``HOLD_SLACK_MARGIN=15``. With the configured margin of 10 ps setup
-       missed by 103.2 ps
-     - The failing paths start at input ports (``arsp_in_i`` to the snoop
-       engine's forward flags, ``alloc_i`` to its fill registers). The unit's
+     - Setup -12.0 ps at WC on one path (total -12.0 ps), with hold,
+       recovery and removal met, every net routed, no router violation and
+       the routed netlist proved equal, 414,114 cells, on the final RTL with
+       ``HOLD_SLACK_MARGIN=15``. The RTL one commit before passed (19.9 ps)
+     - The failing path starts at an input port (``wake_ready_i``). The unit's
        clock tree has an insertion delay of about 500 ps, while its inputs
        are launched from the port clock at 100 ps, so the hold repair puts
        chains of about 20 buffers on those inputs, which then miss setup. In

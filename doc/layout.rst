@@ -185,13 +185,13 @@ netlist was proved equal to its RTL.
      - 54.43
      - passed
    * - ``nhn_txn``
-     - 451,173 (8)
-     - -95.52
-     - 13.37
-     - 417.60
-     - 13.43
-     - 130.34
-     - 140.84
+     - 414,114 (8)
+     - -12.01
+     - 28.80
+     - 434.71
+     - 13.85
+     - 117.04
+     - 138.46
      - failed
    * - ``nhn_port``
      - 10,019 (0)
@@ -257,15 +257,14 @@ netlist was proved equal to its RTL.
      - 70.36
      - passed
 
-The trackers (``nhn_txn``) fail setup at WC. The row gives the run with
-``HOLD_SLACK_MARGIN=15``, which misses setup by 95.5 ps (total -7,284 ps)
-from the agent answer input ``arsp_in_i`` to the snoop engine's forward
-flags, with hold, recovery and removal met. With the configured margin of
-10 ps setup missed by 103.2 ps, from the allocation input ``alloc_i`` to the
-snoop engine's fill registers. The unit's clock tree has an insertion delay
-of about 500 ps, so the hold repair puts chains of buffers on inputs that
-launch from the port clock at 100 ps, and those inputs then miss setup. The
-top-level glue (``nhn_top``, ``nhn_coh_sub``, ``nhn_mp_sub`` and the reset
+The trackers (``nhn_txn``) fail setup at WC. The row gives the run on the
+final RTL with ``HOLD_SLACK_MARGIN=15``, which misses setup by 12.0 ps on
+one path, from the wake input ``wake_ready_i``, with hold, recovery and
+removal met. The same run on the RTL one commit before, which differs only
+in how the trackers compare a sequencer mark, passed (19.9 ps at WC). The
+failing paths start at input ports, because the unit's clock tree has an
+insertion delay of about 500 ps, so the hold repair puts chains of buffers
+on inputs that launch from the port clock at 100 ps. The top-level glue (``nhn_top``, ``nhn_coh_sub``, ``nhn_mp_sub`` and the reset
 synchronizer) has not been laid out, so the wire from the synchronizer to
 the units' reset inputs is timed only by the units' input delay.
 
