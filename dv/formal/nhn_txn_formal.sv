@@ -48,6 +48,7 @@ module nhn_txn_formal
 
   trk_mask_t                                    cam_valid_o;
   line_addr_t                 [NumTrackers-1:0] cam_addr_o;
+  trk_mask_t                                    cam_mark_o;
   trk_mask_t                                    way_valid_o;
   sf_set_t                    [NumTrackers-1:0] trk_set_o;
   sf_way_t                    [NumTrackers-1:0] trk_way_o;

@@ -14,9 +14,10 @@ module nhn_pipe_decide
     input  byte_mask_t   mask_i,
     input  repair_info_t repair_i,
     input  repair_kind_e kind_i,
-    // MAC mismatch check of the re-encryption sequencer, and whether its line's region is locked
-    // or initializing
+    // MAC mismatch check of the re-encryption sequencer, whether a tracker has marked its line or
+    // will mark it, and whether its line's region is locked or initializing
     input  logic         check_i,
+    input  logic         marked_i,
     input  logic         closed_i,
     // Way selection on the corrected set. The entry comes without its fenced cores, which
     // lost_i names.
@@ -412,9 +413,10 @@ module nhn_pipe_decide
         d        = quiet(d, 1'b0, '0);
         d.report = 1'b0;
         if (kind_i == RepairMark && check_i) begin
-          // Record the mismatch only on a line without a mark. A line of a locked or initializing
-          // region may have lost its mark, so it gets no record.
-          d.report     = !poisoned && !closed_i;
+          // Record the mismatch only on a line without a mark, in the filter, the table or a
+          // tracker. A line of a locked or initializing region may have lost its mark, so it gets
+          // no record.
+          d.report     = !poisoned && !marked_i && !closed_i;
           d.report_cls = ErrDataMac;
         end else if (kind_i == RepairMark) begin
           d.wr_valid = 1'b1;

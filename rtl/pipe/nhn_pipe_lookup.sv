@@ -13,9 +13,10 @@ module nhn_pipe_lookup
     // Operation in R, read from the filter when it advances
     input  stage_op_t                         r_i,
     input  logic                              r_advance_i,
-    // Line CAM and busy ways from the trackers
+    // Line CAM, marked trackers and busy ways from the trackers
     input  trk_mask_t                         cam_valid_i,
     input  line_addr_t      [NumTrackers-1:0] cam_addr_i,
+    input  trk_mask_t                         cam_mark_i,
     input  trk_mask_t                         way_valid_i,
     input  sf_set_t         [NumTrackers-1:0] trk_set_i,
     input  sf_way_t         [NumTrackers-1:0] trk_way_i,
@@ -41,6 +42,7 @@ module nhn_pipe_lookup
     // Operation in C and what E found for it
     output stage_op_t                         c_o,
     output cam_hit_t                          c_hit_o,
+    output logic                              c_marked_o,
     output sf_set_entries_t                   c_entries_o,
     output sf_way_mask_t                      c_ce_o,
     output sf_way_mask_t                      c_ue_o,
@@ -59,10 +61,12 @@ module nhn_pipe_lookup
 
   stage_op_t       e_q;
   cam_hit_t        e_hit_q;
+  logic            e_marked_q;
   logic            lock_valid_q;
   page_addr_t      lock_page_q;
   stage_op_t       c_q;
   cam_hit_t        c_hit_q;
+  logic            c_marked_q;
   sf_set_entries_t c_entries_q;
   sf_way_mask_t    c_ce_q;
   sf_way_mask_t    c_ue_q;
@@ -81,8 +85,11 @@ module nhn_pipe_lookup
   // Stage R
   stage_op_t       r_pass;
   logic            r_lookup;
+  logic            r_check;
+  trk_mask_t       r_line_match;
   trk_mask_t       r_cam_match;
   cam_hit_t        r_hit;
+  logic            r_marked;
 
   // Stage E
   logic            e_tracked;
@@ -109,12 +116,18 @@ module nhn_pipe_lookup
 
   // Compare the line with every active tracker
   assign r_lookup = r_i.op.src inside {OpPort, OpWake};
+  assign r_check  = (r_i.op.src == OpRepair) && r_i.mark && r_i.check;
 
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
-      r_cam_match[t] = r_lookup && cam_valid_i[t] && (cam_addr_i[t] == r_i.op.req.addr);
+      r_line_match[t] = cam_valid_i[t] && (cam_addr_i[t] == r_i.op.req.addr);
+      r_cam_match[t]  = r_lookup && r_line_match[t];
     end
   end
+
+  // Find a tracker that has marked the check's line or will mark it. The check takes no CAM
+  // hit, and a retiring tracker still counts, because its mark is already written.
+  assign r_marked = r_check && ((r_line_match & cam_mark_i) != '0);
 
   // Apply this cycle's retirements to the fresh hit
   always_comb begin
@@ -198,10 +211,12 @@ module nhn_pipe_lookup
     if (!rst_ni) begin
       e_q            <= '0;
       e_hit_q        <= '0;
+      e_marked_q     <= 1'b0;
       lock_valid_q   <= 1'b0;
       lock_page_q    <= '0;
       c_q            <= '0;
       c_hit_q        <= '0;
+      c_marked_q     <= 1'b0;
       c_entries_q    <= '0;
       c_ce_q         <= '0;
       c_ue_q         <= '0;
@@ -219,11 +234,13 @@ module nhn_pipe_lookup
     end else begin
       e_q            <= r_pass;
       e_hit_q        <= r_hit;
+      e_marked_q     <= r_marked;
       lock_valid_q   <= page_lock_valid_i;
       lock_page_q    <= page_lock_page_i;
 
       c_q            <= e_q;
       c_hit_q        <= follow_line(e_hit_q, retire_i, handover_valid_i, handover_idx_i);
+      c_marked_q     <= e_marked_q;
       c_entries_q    <= e_entries;
       c_ce_q         <= e_q.valid ? sf_rd_ce_i : '0;
       c_ue_q         <= e_q.valid ? sf_rd_ue_i : '0;
@@ -244,6 +261,7 @@ module nhn_pipe_lookup
   assign e_o            = e_q;
   assign c_o            = c_q;
   assign c_hit_o        = c_hit_q;
+  assign c_marked_o     = c_marked_q;
   assign c_entries_o    = c_entries_q;
   assign c_ce_o         = c_ce_q;
   assign c_ue_o         = c_ue_q;
@@ -267,5 +285,10 @@ module nhn_pipe_lookup
               rst_ni)
   `NHN_ASSERT(carried_hit_active_c, c_q.valid && c_hit_q.valid |-> cam_valid_i[c_hit_q.trk], clk_i,
               rst_ni)
+
+  // A check only learns whether its line is marked, and never takes a CAM hit
+  `NHN_ASSERT(marked_on_match, r_marked |-> r_line_match != '0, clk_i, rst_ni)
+  `NHN_ASSERT(marked_only_checks, e_q.valid && e_marked_q |-> e_q.mark && e_q.check, clk_i, rst_ni)
+  `NHN_ASSERT(check_without_hit, e_q.valid && e_q.check |-> !e_hit_q.valid, clk_i, rst_ni)
 
 endmodule

@@ -17,6 +17,8 @@ module nhn_pipe_select
     input  sf_way_mask_t                     ce_i,
     input  sf_way_mask_t                     ue_i,
     input  sf_way_mask_t                     busy_i,
+    // A tracker of the line had a mark pending or done when R compared it
+    input  logic                             marked_i,
     // Free and victim ways, chosen in E
     input  logic                             free_i,
     input  sf_way_t                          free_way_i,
@@ -168,6 +170,7 @@ module nhn_pipe_select
       .repair_i     (c_i.op.repair),
       .kind_i       (c_i.kind),
       .check_i      (c_i.check),
+      .marked_i     (marked_i),
       .closed_i     (closed),
       .hit_i        (line_hit && lookup),
       .hit_way_i    (hit_way),
@@ -276,5 +279,9 @@ module nhn_pipe_select
   // One way per line, and never both a way and a table line
   `NHN_ASSERT_ONEHOT0(one_filter_hit, c_i.valid && lookup ? hit_ways : '0, clk_i, rst_ni)
   `NHN_ASSERT(way_or_table, c_i.valid && lookup && hit |-> !table_hit_i, clk_i, rst_ni)
+
+  // A line that a tracker marks counts as poisoned for a check
+  `NHN_ASSERT(marked_check_unreported, c_i.valid && c_i.check && marked_i |-> !dec_o.report, clk_i,
+              rst_ni)
 
 endmodule

@@ -50,9 +50,10 @@ module nhn_req_pipe
     input  logic                              rcv_active_i,
     input  core_mask_t                        fenced_i,
     output core_mask_t                        fence_req_o,
-    // Line CAM and busy ways from the trackers
+    // Line CAM, marked trackers and busy ways from the trackers
     input  trk_mask_t                         cam_valid_i,
     input  line_addr_t      [NumTrackers-1:0] cam_addr_i,
+    input  trk_mask_t                         cam_mark_i,
     input  trk_mask_t                         way_valid_i,
     input  sf_set_t         [NumTrackers-1:0] trk_set_i,
     input  sf_way_t         [NumTrackers-1:0] trk_way_i,
@@ -124,6 +125,7 @@ module nhn_req_pipe
 
   // Stage C inputs
   cam_hit_t                            c_hit_q;
+  logic                                c_marked_q;
   sf_set_entries_t                     c_entries_q;
   sf_way_mask_t                        c_ce_q;
   sf_way_mask_t                        c_ue_q;
@@ -249,6 +251,7 @@ module nhn_req_pipe
       .r_advance_i      (r_advance),
       .cam_valid_i      (cam_valid_i),
       .cam_addr_i       (cam_addr_i),
+      .cam_mark_i       (cam_mark_i),
       .way_valid_i      (way_valid_i),
       .trk_set_i        (trk_set_i),
       .trk_way_i        (trk_way_i),
@@ -268,6 +271,7 @@ module nhn_req_pipe
       .e_o              (e_q),
       .c_o              (c_q),
       .c_hit_o          (c_hit_q),
+      .c_marked_o       (c_marked_q),
       .c_entries_o      (c_entries_q),
       .c_ce_o           (c_ce_q),
       .c_ue_o           (c_ue_q),
@@ -369,6 +373,7 @@ module nhn_req_pipe
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .c_i            (c_q),
+      .marked_i       (c_marked_q),
       .entries_i      (c_entries_q),
       .ce_i           (c_ce_q),
       .ue_i           (c_ue_q),

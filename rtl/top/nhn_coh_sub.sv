@@ -138,6 +138,7 @@ module nhn_coh_sub
   logic                                           repair_ready;
   logic                                           repair_done;
   trk_idx_t                                       repair_done_trk;
+  trk_mask_t                                      cam_mark;
   trk_mask_t                                      way_valid;
   sf_set_t                      [NumTrackers-1:0] trk_set;
   sf_way_t                      [NumTrackers-1:0] trk_way;
@@ -327,6 +328,7 @@ module nhn_coh_sub
       .repair_done_trk_o (repair_done_trk),
       .cam_valid_i       (cam_valid_o),
       .cam_addr_i        (cam_addr_o),
+      .cam_mark_i        (cam_mark),
       .way_valid_i       (way_valid),
       .trk_set_i         (trk_set),
       .trk_way_i         (trk_way),
@@ -417,6 +419,7 @@ module nhn_coh_sub
       .alloc_i          (alloc),
       .cam_valid_o      (cam_valid_o),
       .cam_addr_o       (cam_addr_o),
+      .cam_mark_o       (cam_mark),
       .way_valid_o      (way_valid),
       .trk_set_o        (trk_set),
       .trk_way_o        (trk_way),

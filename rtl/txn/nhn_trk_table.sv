@@ -60,6 +60,7 @@ module nhn_trk_table
     output cd_view_t      [NumTrackers-1:0] cd_o,
     output trk_mask_t                       fin_o,
     output trk_mask_t                       run_o,
+    output trk_mask_t                       marked_o,
     output dat_event_t    [NumTrackers-1:0] ev_q_o
 );
 
@@ -353,6 +354,9 @@ module nhn_trk_table
         end
       end
 
+      // Keep the line marked from the first pending mark until release
+      n.marked = n.marked || n.mark_todo;
+
       // Release
       if (retire_i[t]) begin
         n = '0;
@@ -437,6 +441,12 @@ module nhn_trk_table
 
   assign fin_o = fin;
 
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      marked_o[t] = trk_q[t].marked;
+    end
+  end
+
   // Requests to the output picks and views
   nhn_trk_issue u_issue (
       .trk_i         (trk_q),
@@ -495,6 +505,17 @@ module nhn_trk_table
     `NHN_ASSERT(repair_with_way,
                 rep_want_o[t] && trk_q[t].rep_todo && !trk_q[t].rep_remove && !trk_q[t].rep_table |-> way_valid_i[t],
                 clk_i, rst_ni)
+    // A re-encryption's page drain can end in the cycle after a failed write's done event, so the
+    // line must be marked by then
+    `NHN_ASSERT(
+        failed_write_marked_next,
+        mwr_done_valid_i && mwr_done_i.err && mwr_done_i.slot == trk_idx_t'(t) |=> trk_q[t].marked,
+        clk_i, rst_ni)
+    // A pending mark is covered, and the line stays marked until release
+    `NHN_ASSERT(mark_todo_marked, trk_q[t].mark_todo |-> trk_q[t].marked, clk_i, rst_ni)
+    `NHN_ASSERT(marked_running, trk_q[t].marked |-> trk_q[t].run, clk_i, rst_ni)
+    `NHN_ASSERT(marked_until_release, trk_q[t].marked && !retire_i[t] |=> trk_q[t].marked, clk_i,
+                rst_ni)
     `NHN_ASSERT(
         removal_of_core,
         rep_want_o[t] && trk_q[t].rep_todo && trk_q[t].rep_remove |-> is_core_port(req_q[t].port),

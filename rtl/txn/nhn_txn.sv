@@ -13,6 +13,7 @@ module nhn_txn
     // Line CAM and busy ways
     output trk_mask_t                                    cam_valid_o,
     output line_addr_t                 [NumTrackers-1:0] cam_addr_o,
+    output trk_mask_t                                    cam_mark_o,
     output trk_mask_t                                    way_valid_o,
     output sf_set_t                    [NumTrackers-1:0] trk_set_o,
     output sf_way_t                    [NumTrackers-1:0] trk_way_o,
@@ -259,6 +260,7 @@ module nhn_txn
       .cd_o             (cd_view),
       .fin_o            (fin),
       .run_o            (run),
+      .marked_o         (cam_mark_o),
       .ev_q_o           (dat_ev_q)
   );
 
@@ -600,6 +602,8 @@ module nhn_txn
       !wake_valid_o && !err_out_valid && (hrsp_out_valid_o == '0);
 
   `NHN_ASSERT(yield_not_running, (yield & run) == '0, clk_i, rst_ni)
+  // A marked tracker holds its line's CAM entry until it is released
+  `NHN_ASSERT(marked_in_cam, (cam_mark_o & ~cam_valid_o) == '0, clk_i, rst_ni)
   `NHN_ASSERT(mark_source_known, mark_done_i |-> mark_src_valid, clk_i, rst_ni)
   `NHN_ASSERT(mark_source_room, mark_valid_o && mark_ready_i |-> mark_src_room, clk_i, rst_ni)
   `NHN_ASSERT_HANDSHAKE(mark_out_stable, mark_valid_o, mark_ready_i, mark_o, clk_i, rst_ni)

@@ -69,6 +69,7 @@ package nhn_txn_pkg;
     logic         rep_remove;
     logic         rep_table;
     logic         mark_todo;
+    logic         marked;
     logic         aborted;
   } trk_state_t;
 

@@ -45,6 +45,7 @@ module nhn_pipe_tb;
   trk_idx_t                                          repair_done_trk;
   trk_mask_t                                         cam_valid;
   line_addr_t                   [   NumTrackers-1:0] cam_addr;
+  trk_mask_t                                         cam_mark;
   trk_mask_t                                         way_valid;
   sf_set_t                      [   NumTrackers-1:0] trk_set_out;
   sf_way_t                      [   NumTrackers-1:0] trk_way_out;
@@ -153,6 +154,7 @@ module nhn_pipe_tb;
       .fence_req_o       (fence_req),
       .cam_valid_i       (cam_valid),
       .cam_addr_i        (cam_addr),
+      .cam_mark_i        (cam_mark),
       .way_valid_i       (way_valid),
       .trk_set_i         (trk_set_out),
       .trk_way_i         (trk_way_out),
@@ -296,6 +298,8 @@ module nhn_pipe_tb;
   longint                 trk_retire_at  [NumTrackers];
   bit                     trk_repairing  [NumTrackers];
   bit                     trk_victim     [NumTrackers];
+  // A failed write or a lost WriteBack has marked the tracker's line, or will mark it
+  bit                     trk_marked     [NumTrackers];
   bit                     wake_hold      [NumTrackers];
   last_alloc_t            last_alloc     [NumTrackers];
   longint                 trk_read_cycle [NumTrackers];
@@ -522,6 +526,7 @@ module nhn_pipe_tb;
     trk_cam[t]       = 1'b0;
     trk_way_valid[t] = 1'b0;
     trk_victim[t]    = 1'b0;
+    trk_marked[t]    = 1'b0;
     trk_repairing[t] = 1'b0;
     trk_retire_at[t] = -1;
     wake_hold[t]     = 1'b0;
@@ -1892,6 +1897,7 @@ module nhn_pipe_tb;
     for (int t = 0; t < NumTrackers; t++) begin
       cam_valid[t]   = trk_cam[t];
       cam_addr[t]    = trk_line[t];
+      cam_mark[t]    = trk_marked[t];
       way_valid[t]   = trk_way_valid[t];
       trk_set_out[t] = trk_set[t];
       trk_way_out[t] = trk_way[t];

@@ -48,6 +48,7 @@ module nhn_pipetxn_tb;
   trk_idx_t                                       repair_done_trk;
   trk_mask_t                                      cam_valid;
   line_addr_t                   [NumTrackers-1:0] cam_addr;
+  trk_mask_t                                      cam_mark;
   trk_mask_t                                      way_valid;
   sf_set_t                      [NumTrackers-1:0] trk_set;
   sf_way_t                      [NumTrackers-1:0] trk_way;
@@ -201,6 +202,7 @@ module nhn_pipetxn_tb;
       .rcv_active_i      (rcv_active),
       .cam_valid_i       (cam_valid),
       .cam_addr_i        (cam_addr),
+      .cam_mark_i        (cam_mark),
       .way_valid_i       (way_valid),
       .trk_set_i         (trk_set),
       .trk_way_i         (trk_way),
@@ -273,6 +275,7 @@ module nhn_pipetxn_tb;
       .alloc_i          (alloc),
       .cam_valid_o      (cam_valid),
       .cam_addr_o       (cam_addr),
+      .cam_mark_o       (cam_mark),
       .way_valid_o      (way_valid),
       .trk_set_o        (trk_set),
       .trk_way_o        (trk_way),

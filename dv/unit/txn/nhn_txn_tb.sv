@@ -26,6 +26,7 @@ module nhn_txn_tb;
   // Line CAM
   trk_mask_t                                    cam_valid;
   line_addr_t                 [NumTrackers-1:0] cam_addr;
+  trk_mask_t                                    cam_mark;
   trk_mask_t                                    way_valid;
   sf_set_t                    [NumTrackers-1:0] trk_set;
   sf_way_t                    [NumTrackers-1:0] trk_way;
@@ -120,6 +121,7 @@ module nhn_txn_tb;
       .alloc_i          (alloc),
       .cam_valid_o      (cam_valid),
       .cam_addr_o       (cam_addr),
+      .cam_mark_o       (cam_mark),
       .way_valid_o      (way_valid),
       .trk_set_o        (trk_set),
       .trk_way_o        (trk_way),
