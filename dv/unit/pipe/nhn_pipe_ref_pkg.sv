@@ -313,9 +313,11 @@ package nhn_pipe_ref_pkg;
   endfunction
 
   // A MAC mismatch check of the re-encryption sequencer reports a line that is not poisoned, as
-  // the decision reads its entry or table line, unless its region is locked or initializing
-  function automatic bit check_reports_line(ref_line_t line, core_mask_t fenced, bit region_locked);
-    if (region_locked) return 1'b0;
+  // the decision reads its entry or table line, unless its region is locked or initializing. A
+  // line whose tracker has a mark pending or done counts as poisoned.
+  function automatic bit check_reports_line(ref_line_t line, core_mask_t fenced, bit region_locked,
+                                            bit marked);
+    if (region_locked || marked) return 1'b0;
     if (!line.found) return 1'b1;
     return !without_fenced(line.entry, fenced).poison;
   endfunction

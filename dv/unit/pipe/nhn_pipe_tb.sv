@@ -400,6 +400,7 @@ module nhn_pipe_tb;
   sf_way_t                                 hist_way           [ HistoryDepth] [NumTrackers];
   trk_mask_t                               hist_cam_valid     [ HistoryDepth];
   line_addr_t                              hist_cam_addr      [ HistoryDepth] [NumTrackers];
+  trk_mask_t                               hist_cam_mark      [ HistoryDepth];
   logic                   [ NumKeyIds-1:0] hist_keyid_lock    [ HistoryDepth];
   logic                   [NumRegions-1:0] hist_region_lock   [ HistoryDepth];
   core_mask_t                              hist_fenced        [ HistoryDepth];
@@ -434,6 +435,7 @@ module nhn_pipe_tb;
   int unsigned                             marks_done;
   int unsigned                             checks_done;
   int unsigned                             check_reports;
+  int unsigned                             checks_marked;
   int unsigned                             lock_avoided;
   int unsigned                             count_by_class     [NumErrClasses];
   string                                   test_name;
@@ -706,6 +708,7 @@ module nhn_pipe_tb;
     hist_lock_valid[h]  = page_lock_valid;
     hist_lock_page[h]   = page_lock_page;
     hist_cam_valid[h]   = cam_valid;
+    hist_cam_mark[h]    = cam_mark;
     for (int t = 0; t < NumTrackers; t++) begin
       hist_set[h][t]      = trk_set_out[t];
       hist_way[h][t]      = trk_way_out[t];
@@ -982,14 +985,27 @@ module nhn_pipe_tb;
     marks_done++;
   endtask
 
+  // Whether a tracker in the line CAM had marked a line, or was to mark it, in a past cycle
+  function automatic bit line_marked_at(longint at, line_addr_t line);
+    int h;
+    h = hist_index(at);
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (hist_cam_valid[h][t] && hist_cam_mark[h][t] && hist_cam_addr[h][t] == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Check a line for the re-encryption sequencer: a data MAC report unless the line is poisoned,
-  // as C reads it, or its region was locked or initializing then, and no write
+  // as C reads it or as a tracker's mark makes it when R reads the set, or its region was locked
+  // or initializing then, and no write
   task automatic check_check(input flight_t op, output expected_report_t op_report);
     int        way;
     int        h;
+    bit        marked;
     ref_line_t line;
     op_report = '{valid: 1'b0, report: '0};
     h = hist_index(cycle - 1);
+    marked = line_marked_at(op.read_cycle, op.req.addr);
     if (repair_done) fail("repair done for a check");
     if (u_dut.table_wr) fail($sformatf("check of line %h wrote the table", op.req.addr));
     way = find_way(op.req.addr);
@@ -997,13 +1013,14 @@ module nhn_pipe_tb;
     line.entry = (way >= 0) ? model[op.set][way] : line.found ? poison_table[op.req.addr] :
         sf_entry_t'(0);
     if (check_reports_line(
-            line, hist_fenced[h], hist_region_lock[h][line_region(op.req.addr)]
+            line, hist_fenced[h], hist_region_lock[h][line_region(op.req.addr)], marked
         )) begin
       op_report.valid       = 1'b1;
       op_report.report.cls  = ErrDataMac;
       op_report.report.addr = op.req.addr;
       check_reports++;
     end
+    if (marked) checks_marked++;
     marks_done++;
     checks_done++;
   endtask
@@ -2114,6 +2131,7 @@ module nhn_pipe_tb;
       hist_retire[h]      = 1'b0;
       hist_way_valid[h]   = '0;
       hist_cam_valid[h]   = '0;
+      hist_cam_mark[h]    = '0;
       hist_keyid_lock[h]  = '0;
       hist_region_lock[h] = '0;
       hist_fenced[h]      = '0;
@@ -3969,6 +3987,22 @@ module nhn_pipe_tb;
         if ($urandom_range(3) == 0) mark_q.push_back(mark_of(line));
       end
 
+      // Trackers whose line gets a mark of theirs, some of them checked at once
+      if (with_checks && $urandom_range(99) == 0) begin
+        int t;
+        t = $urandom_range(NumTrackers - 1);
+        if (trk_state[t] == TrkActive && trk_cam[t] && !trk_marked[t]) begin
+          trk_marked[t] = 1'b1;
+          if ($urandom_range(1) == 0) begin
+            keyid_t    keyid;
+            port_idx_t port;
+            keyid = keyid_t'($urandom());
+            port  = port_idx_t'($urandom_range(NumPorts - 1));
+            mark_q.push_back(check_of(trk_line[t], keyid, port));
+          end
+        end
+      end
+
       // Faults in sets that no operation holds
       if ($urandom_range(99) == 0) begin
         sf_set_t set;
@@ -4023,15 +4057,23 @@ module nhn_pipe_tb;
            flushes
            ));
     end
-    if (with_checks && (check_reports == 0 || check_reports == checks_done)) begin
+    if (with_checks && (check_reports == 0 || check_reports == checks_done || checks_marked == 0))
+    begin
       fail($sformatf(
-           "random traffic missed an event: %0d checks, %0d of them reported",
+           "random traffic missed an event: %0d checks, %0d of them reported, %0d of marked lines",
            checks_done,
-           check_reports
+           check_reports,
+           checks_marked
            ));
     end
     if (with_checks)
-      $display("[%0d] %0d checks, %0d of them reported", cycle, checks_done, check_reports);
+      $display(
+          "[%0d] %0d checks, %0d of them reported, %0d of lines a tracker marked",
+          cycle,
+          checks_done,
+          check_reports,
+          checks_marked
+      );
   endtask
 
   // --------------------------------------------------------------------------
@@ -4497,6 +4539,60 @@ module nhn_pipe_tb;
     expect_equal("checks", checks_done, 23);
   endtask
 
+  // A line whose tracker has marked it, or will mark it, counts as poisoned for a check
+  task automatic test_check_marked();
+    line_addr_t      listed;
+    line_addr_t      removed;
+    line_addr_t      neighbour;
+    sf_set_entries_t entries;
+    int              holder;
+    int              writer;
+
+    // A line whose entry lists cores without poison, held by a tracker whose mark is pending
+    listed     = line_of(32'h6701, sf_set_t'(700));
+    entries    = '0;
+    entries[5] = table_entry(listed, 1'b0, 4'b0011, 1'b0, 3);
+    preload_set(sf_set_t'(700), entries);
+    holder = fake_active(listed, 1'b1, sf_way_t'(5), -1);
+    if (holder < 0) fail("check marked: no free tracker");
+    trk_marked[holder] = 1'b1;
+    expect_check("line with a marking tracker", listed, 6'd12, 3'd1, 1'b0);
+
+    // The same tracker without a mark leaves the line unpoisoned
+    trk_marked[holder] = 1'b0;
+    expect_check("line with a tracker that marks nothing", listed, 6'd12, 3'd1, 1'b1);
+
+    // A failed write whose decision removed the entry, before and after its mark is pending
+    removed = line_of(32'h6711, sf_set_t'(701));
+    writer  = fake_active(removed, 1'b0, '0, -1);
+    if (writer < 0) fail("check marked: no free tracker");
+    expect_check("removed line before its mark", removed, 6'd30, 3'd4, 1'b1);
+    trk_marked[writer] = 1'b1;
+    expect_check("removed line with its mark pending", removed, 6'd30, 3'd4, 1'b0);
+    if (poison_table.exists(removed) || dut_table_holds(removed))
+      fail("check marked: the check entered the line in the table");
+
+    // A mark covers its own line only, not another line of the set
+    neighbour = line_of(32'h6712, sf_set_t'(701));
+    expect_check("other line of the marked line's set", neighbour, 6'd30, 3'd4, 1'b1);
+
+    // Checks of both lines back to back with port traffic on other sets
+    trk_marked[holder] = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      mark_q.push_back(check_of((i % 2 == 0) ? listed : removed, 6'd7, 3'd2));
+      send(i % NumPorts, ReqReadShared, line_of(32'h6720 + i, sf_set_t'(710 + i)), 3);
+    end
+    wait_quiet();
+    tick(2);
+
+    trk_retire_at[holder] = cycle;
+    trk_retire_at[writer] = cycle;
+    drain();
+    expect_equal("checks of marked lines", checks_marked, 6);
+    expect_equal("data MAC reports", count_by_class[ErrDataMac], 3);
+    expect_equal("checks", checks_done, 9);
+  endtask
+
   // --------------------------------------------------------------------------
   // Recovery
 
@@ -4881,6 +4977,7 @@ module nhn_pipe_tb;
       "page_lock": test_page_lock();
       "marks": test_marks();
       "checks": test_checks();
+      "check_marked": test_check_marked();
       "recovery": test_recovery();
       "recovery_maintenance": test_recovery_maintenance();
       "repair_table": test_repair_table();

@@ -326,6 +326,15 @@ module nhn_txn_tb;
   int unsigned last_retire_cycle;
   int unsigned hold_wakes;
 
+  // Trackers whose line is marked: a failed write's from the cycle after its
+  // done event, every tracker's while it sends its mark, each until release
+  bit          mark_owed         [NumTrackers];
+  bit          marked_seen       [NumTrackers];
+  bit          mark_sent         [NumTrackers];
+  bit          released_last     [NumTrackers];
+  int unsigned marked_lives;
+  int unsigned marked_cycles;
+
   // Drain status model
   bit          prev_busy;
   bit          prev_quiet;
@@ -1096,6 +1105,40 @@ module nhn_txn_tb;
     end
   endtask
 
+  // Check the marked trackers against their failed writes, marks and releases
+  task automatic observe_marked();
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (released_last[t]) begin
+        check(!cam_mark[t], $sformatf("tracker %0d still marked after its release", t));
+        released_last[t] = 1'b0;
+      end
+      check(!mark_owed[t] || cam_mark[t], $sformatf(
+            "tracker %0d not marked after its write failed", t));
+      check(!marked_seen[t] || cam_mark[t], $sformatf(
+            "tracker %0d lost its mark before its release", t));
+      if (cam_mark[t]) begin
+        check(tb_cam[t], $sformatf("tracker %0d marked outside the line CAM", t));
+        marked_seen[t] = 1'b1;
+        marked_cycles++;
+      end
+      if (repair_valid && repair_ready && repair_trk == trk_idx_t'(t) &&
+          repair_kind == nhn_pipe_pkg::RepairMark) begin
+        check(cam_mark[t], $sformatf("tracker %0d sends a mark while not marked", t));
+        mark_sent[t] = 1'b1;
+      end
+      if (mwr_done_valid && mwr_done.err && mwr_done.slot == trk_idx_t'(t)) mark_owed[t] = 1'b1;
+      if (trk_release[t]) begin
+        check(!marked_seen[t] || mark_sent[t], $sformatf(
+              "tracker %0d released marked without sending a mark", t));
+        if (marked_seen[t]) marked_lives++;
+        mark_owed[t]     = 1'b0;
+        marked_seen[t]   = 1'b0;
+        mark_sent[t]     = 1'b0;
+        released_last[t] = 1'b1;
+      end
+    end
+  endtask
+
   // Compare the CAM outputs with the model, then apply this cycle's changes
   task automatic observe_cam();
     bit any_retire;
@@ -1252,6 +1295,7 @@ module nhn_txn_tb;
       end
     end
 
+    observe_marked();
     observe_cam();
 
     // Credits, snoops taken by the port, and snoops delivered on the link
@@ -1781,6 +1825,10 @@ module nhn_txn_tb;
       adat_q[p].delete();
     end
     for (int t = 0; t < NumTrackers; t++) begin
+      mark_owed[t]         = 1'b0;
+      marked_seen[t]       = 1'b0;
+      mark_sent[t]         = 1'b0;
+      released_last[t]     = 1'b0;
       release_cycle[t]     = 0;
       repair_done_cycle[t] = 0;
       tb_busy[t]           = 1'b0;

@@ -3145,6 +3145,71 @@ task automatic test_seq_mark();
         "write of a line that was only read");
 endtask
 
+// A tracker's line counts as marked from its first pending mark until its
+// release: after a failed write of a WriteUnique or a WriteBack, and after a
+// WriteBack whose data comes flagged invalid. A failed read and writes that
+// succeed mark nothing. The marks are held in the pipeline for a while, so that
+// the line stays marked past its mark's take.
+task automatic test_marked();
+  trk_alloc_t  x;
+  line_data_t  expected;
+  line_data_t  old_b;
+  int unsigned lives_before;
+  int unsigned cycles_before;
+  mem[LineA]    = random_line();
+  mem[LineB]    = random_line();
+  mem[LineC]    = random_line();
+  mem[LineD]    = random_line();
+  mem[LineE]    = random_line();
+  mem[LineF]    = random_line();
+  old_b         = mem[LineB];
+  lives_before  = marked_lives;
+  cycles_before = marked_cycles;
+  repair_delay  = 20;
+
+  $display("Write errors on a WriteUnique and a WriteBack");
+  mem_wr_err[LineB] = 1'b1;
+  write_unique(41, LineB, 4, 8'h41, '1, -1, StateI, '0, expected);
+  expect_comp(4, 8'h41, StateI, 1'b1);
+  expect_err(ErrMemWrite, LineB, key_of(4), 4);
+  exp_rep.push_back('{trk: 41, addr: LineB, info: '0});
+  mem_wr_err[LineC] = 1'b1;
+  x = mk_alloc(42, ReqWriteBack, LineC, 1, 8'h42, FlowWriteBack);
+  expect_wgo(1, 8'h42, random_line(), 1'b1);
+  expect_err(ErrMemWrite, LineC, key_of(1), 1);
+  exp_rep.push_back('{trk: 42, addr: LineC, info: '0});
+  push_alloc(x);
+
+  $display("WriteBack whose data is flagged invalid");
+  x = mk_alloc(43, ReqWriteBack, LineD, 2, 8'h43, FlowWriteBack);
+  expect_wgo(2, 8'h43, random_line(), 1'b0);
+  expect_lost_data_mark(43, LineD, x.owner_before);
+  push_alloc(x);
+
+  $display("Read error, and a WriteUnique and a WriteBack that succeed");
+  mem_rd_err[LineA] = 1'b1;
+  x                 = mk_alloc(44, ReqReadShared, LineA, 0, 8'h44, FlowRead);
+  x.mem_read        = 1'b1;
+  x.grant_state     = StateE;
+  expect_cd(0, 8'h44, StateI, 1'b1, '0);
+  expect_err(ErrMemRead, LineA, key_of(0), 0);
+  expect_removal(44, LineA, 0);
+  push_alloc(x);
+  write_unique(45, LineE, 5, 8'h45, '1, -1, StateI, '0, expected);
+  x = mk_alloc(46, ReqWriteBack, LineF, 3, 8'h46, FlowWriteBack);
+  expect_wgo(3, 8'h46, random_line(), 1'b1);
+  push_alloc(x);
+  drain();
+
+  $display("%0d trackers marked, for %0d tracker cycles", marked_lives - lives_before,
+           marked_cycles - cycles_before);
+  check(marked_lives - lives_before == 3, $sformatf(
+        "%0d trackers marked, expected 3", marked_lives - lives_before));
+  check(marked_cycles - cycles_before >= 3 * repair_delay,
+        "a line was not marked while its mark was written");
+  check_mem(LineB, old_b, "failed write leaves memory");
+endtask
+
 task automatic run_test(string name);
   case (name)
     "read_mem":          test_read_mem();
@@ -3188,6 +3253,7 @@ task automatic run_test(string name);
     "flush":             test_flush();
     "reset_held":        test_reset_held();
     "seq_mark":          test_seq_mark();
+    "marked":            test_marked();
     default:             fail($sformatf("no test named %s", name));
   endcase
 endtask
