@@ -358,9 +358,9 @@ module nhn_pipe_decide
       end
     end
 
-    // Tell the tracker that memory data for the line is poisoned
-    d.poison = poisoned && (d.fwd || (op_i == ReqWriteUnique && !full_mask) ||
-                           (d.flow == FlowWriteBack));
+    // Tell the tracker that memory data for the line is poisoned. A full-mask WriteUnique reads
+    // nothing, but it removes the entry, so its tracker keeps the line marked until it writes it.
+    d.poison = poisoned && (d.fwd || (op_i == ReqWriteUnique) || (d.flow == FlowWriteBack));
 
     // Poison a read that would take data from memory for a poisoned entry
     if (reads_data && d.mem_read && !d.fwd && poisoned) begin

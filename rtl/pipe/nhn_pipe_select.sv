@@ -280,6 +280,12 @@ module nhn_pipe_select
   `NHN_ASSERT_ONEHOT0(one_filter_hit, c_i.valid && lookup ? hit_ways : '0, clk_i, rst_ni)
   `NHN_ASSERT(way_or_table, c_i.valid && lookup && hit |-> !table_hit_i, clk_i, rst_ni)
 
+  // A writer that finds its line poisoned is told, so that its tracker keeps the line marked
+  `NHN_ASSERT(
+      poisoned_writer_told,
+      c_i.valid && (c_i.op.src inside {OpPort, OpWake}) && line_hit && line_entry.poison && (dec_o.flow == FlowWriteUnique || dec_o.flow == FlowWriteBack) |-> dec_o.poison,
+      clk_i, rst_ni)
+
   // A line that a tracker marks counts as poisoned for a check
   `NHN_ASSERT(marked_check_unreported, c_i.valid && c_i.check && marked_i |-> !dec_o.report, clk_i,
               rst_ni)

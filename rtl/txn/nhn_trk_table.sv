@@ -511,6 +511,11 @@ module nhn_trk_table
         failed_write_marked_next,
         mwr_done_valid_i && mwr_done_i.err && mwr_done_i.slot == trk_idx_t'(t) |=> trk_q[t].marked,
         clk_i, rst_ni)
+    // A writer decided on a poisoned line keeps it marked, because its decision can remove the
+    // filter's mark
+    `NHN_ASSERT(poisoned_writer_marked,
+                alloc_valid_i && alloc_i.kind == AllocActive && alloc_i.trk == trk_idx_t'(t) && alloc_i.poison && (alloc_i.flow == FlowWriteUnique || alloc_i.flow == FlowWriteBack) |=> trk_q[t].marked,
+                clk_i, rst_ni)
     // A pending mark is covered, and the line stays marked until release
     `NHN_ASSERT(mark_todo_marked, trk_q[t].mark_todo |-> trk_q[t].marked, clk_i, rst_ni)
     `NHN_ASSERT(marked_running, trk_q[t].marked |-> trk_q[t].run, clk_i, rst_ni)

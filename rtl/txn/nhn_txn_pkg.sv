@@ -85,6 +85,9 @@ package nhn_txn_pkg;
     s.snp_op = a.snp_op;
     s.grant = a.grant_state;
     s.poison = a.poison;
+    // A writer on a poisoned line has taken the mark out of the filter, so it keeps the line
+    // marked until release
+    s.marked = a.poison && (a.flow == FlowWriteUnique || a.flow == FlowWriteBack);
     s.need_ack = is_core_port(a.req.port) &&
         (a.req.op == ReqReadShared || a.req.op == ReqReadUnique || a.req.op == ReqCleanUnique);
     s.full_mask = &a.req.mask;

@@ -260,7 +260,7 @@ package nhn_pipe_ref_pkg;
         out.mem_read = !full;
         out.targets  = cores;
         out.snp_op   = held_unique ? SnpCleanInvalid : SnpInvalidate;
-        out.poison   = poisoned && !full;
+        out.poison   = poisoned;
         out.writes   = line.found;
         if (poisoned && !full) begin
           out.entry.presence  = '0;

@@ -1339,6 +1339,10 @@ module nhn_pipe_tb;
     trk_retire_at[op.trk] = pick_life();
     allocs_active++;
 
+    // Keep the line of a writer decided on a poisoned line marked until it retires, as the
+    // trackers do
+    trk_marked[op.trk] = want.poison && (want.flow inside {FlowWriteUnique, FlowWriteBack});
+
     if (want.report) begin
       op_report.valid       = 1'b1;
       op_report.report.cls  = want.report_cls;

@@ -327,13 +327,16 @@ module nhn_txn_tb;
   int unsigned hold_wakes;
 
   // Trackers whose line is marked: a failed write's from the cycle after its
-  // done event, every tracker's while it sends its mark, each until release
+  // done event, a writer's on a poisoned line from the cycle after its
+  // allocation, every tracker's while it sends its mark, each until release
   bit          mark_owed         [NumTrackers];
   bit          marked_seen       [NumTrackers];
   bit          mark_sent         [NumTrackers];
   bit          released_last     [NumTrackers];
+  bit          poisoned_writer   [NumTrackers];
   int unsigned marked_lives;
   int unsigned marked_cycles;
+  int unsigned writer_lives;
 
   // Drain status model
   bit          prev_busy;
@@ -1113,7 +1116,7 @@ module nhn_txn_tb;
         released_last[t] = 1'b0;
       end
       check(!mark_owed[t] || cam_mark[t], $sformatf(
-            "tracker %0d not marked after its write failed", t));
+            "tracker %0d not marked after a failed write or on a poisoned line", t));
       check(!marked_seen[t] || cam_mark[t], $sformatf(
             "tracker %0d lost its mark before its release", t));
       if (cam_mark[t]) begin
@@ -1128,14 +1131,24 @@ module nhn_txn_tb;
       end
       if (mwr_done_valid && mwr_done.err && mwr_done.slot == trk_idx_t'(t)) mark_owed[t] = 1'b1;
       if (trk_release[t]) begin
-        check(!marked_seen[t] || mark_sent[t], $sformatf(
+        check(!marked_seen[t] || mark_sent[t] || poisoned_writer[t], $sformatf(
               "tracker %0d released marked without sending a mark", t));
         if (marked_seen[t]) marked_lives++;
-        mark_owed[t]     = 1'b0;
-        marked_seen[t]   = 1'b0;
-        mark_sent[t]     = 1'b0;
-        released_last[t] = 1'b1;
+        if (poisoned_writer[t]) writer_lives++;
+        mark_owed[t]       = 1'b0;
+        marked_seen[t]     = 1'b0;
+        mark_sent[t]       = 1'b0;
+        poisoned_writer[t] = 1'b0;
+        released_last[t]   = 1'b1;
       end
+    end
+
+    // A WriteUnique or WriteBack decided on a poisoned line stands for the
+    // line's mark, which its decision can have removed from the filter
+    if (alloc_valid && alloc.kind == AllocActive && alloc.poison &&
+        alloc.flow inside {FlowWriteUnique, FlowWriteBack}) begin
+      mark_owed[alloc.trk]       = 1'b1;
+      poisoned_writer[alloc.trk] = 1'b1;
     end
   endtask
 
@@ -1826,6 +1839,7 @@ module nhn_txn_tb;
     end
     for (int t = 0; t < NumTrackers; t++) begin
       mark_owed[t]         = 1'b0;
+      poisoned_writer[t]   = 1'b0;
       marked_seen[t]       = 1'b0;
       mark_sent[t]         = 1'b0;
       released_last[t]     = 1'b0;
