@@ -4597,6 +4597,91 @@ module nhn_pipe_tb;
     expect_equal("checks", checks_done, 9);
   endtask
 
+  // A WriteUnique of any mask or a WriteBack that finds its line poisoned is told so, and its
+  // tracker keeps the line marked. A check of the line then makes no report while the writer is
+  // active, although a full-mask WriteUnique and a WriteBack remove the line's mark from the
+  // filter or the table.
+  task automatic test_check_writers();
+    line_addr_t      in_filter;
+    line_addr_t      in_table;
+    line_addr_t      partial;
+    line_addr_t      written_back;
+    line_addr_t      clean;
+    sf_set_entries_t entries;
+    int              writer         [5];
+    int unsigned     checks_before;
+    int unsigned     reports_before;
+    life_min = 5000;
+    life_max = 5000;
+
+    // Poison lines in the filter, in the table and in a Unique holder's entry, beside a clean one
+    in_filter  = line_of(32'h6801, sf_set_t'(720));
+    entries    = '0;
+    entries[2] = table_entry(in_filter, 1'b0, 4'b0000, 1'b1, 4);
+    preload_set(sf_set_t'(720), entries);
+    in_table = line_of(32'h6811, sf_set_t'(721));
+    mark_q.push_back(mark_of(in_table));
+    wait_quiet();
+    if (!poison_table.exists(in_table)) fail("check writers: the mark did not enter the table");
+    partial    = line_of(32'h6821, sf_set_t'(722));
+    entries    = '0;
+    entries[7] = table_entry(partial, 1'b0, 4'b0000, 1'b1, 4);
+    preload_set(sf_set_t'(722), entries);
+    written_back = line_of(32'h6831, sf_set_t'(723));
+    entries      = '0;
+    entries[4]   = table_entry(written_back, 1'b1, 4'b0010, 1'b1, 4);
+    preload_set(sf_set_t'(723), entries);
+    clean      = line_of(32'h6841, sf_set_t'(724));
+    entries    = '0;
+    entries[1] = table_entry(clean, 1'b0, 4'b0000, 1'b0, 4);
+    preload_set(sf_set_t'(724), entries);
+
+    // Start a writer of each line, which stays active
+    $display("[%0d] check writers: WriteUniques and a WriteBack on poisoned lines", cycle);
+    send(NumCores, ReqWriteUnique, in_filter, 4);
+    send(NumCores + 1, ReqWriteUnique, in_table, 4);
+    send(NumCores, ReqWriteUnique, partial, 4, byte_mask_t'(64'hff00));
+    send(1, ReqWriteBack, written_back, 4);
+    send(NumCores + 1, ReqWriteUnique, clean, 4);
+    wait_quiet();
+    writer[0] = cam_owner(in_filter);
+    writer[1] = cam_owner(in_table);
+    writer[2] = cam_owner(partial);
+    writer[3] = cam_owner(written_back);
+    writer[4] = cam_owner(clean);
+    foreach (writer[i]) if (writer[i] < 0) fail("check writers: a writer is not active");
+    if (find_way(in_filter) >= 0 || poison_table.exists(in_table) || find_way(written_back) >= 0)
+      fail("check writers: a writer left its line's entry");
+    if (find_way(partial) < 0 || !model[722][find_way(partial)].poison)
+      fail("check writers: the partial write removed the poisoned entry");
+
+    // Check the lines while their writers are active
+    $display("[%0d] check writers: checks of the written lines", cycle);
+    checks_before  = checks_marked;
+    reports_before = count_by_class[ErrDataMac];
+    expect_check("full-mask write of a filter line", in_filter, 6'd4, 3'd4, 1'b0);
+    expect_check("full-mask write of a table line", in_table, 6'd4, 3'd5, 1'b0);
+    expect_check("partial write of a poisoned line", partial, 6'd4, 3'd4, 1'b0);
+    expect_check("WriteBack of a poisoned line", written_back, 6'd4, 3'd1, 1'b0);
+    expect_check("write of a clean line", clean, 6'd4, 3'd5, 1'b1);
+    expect_equal("checks of lines that writers mark", checks_marked - checks_before, 4);
+
+    // Retire two writers, whose lines are then written, so that a mismatch is reported again
+    $display("[%0d] check writers: checks after the writers retire", cycle);
+    trk_retire_at[writer[0]] = cycle;
+    trk_retire_at[writer[3]] = cycle;
+    tick(4);
+    if (cam_owner(in_filter) >= 0 || cam_owner(written_back) >= 0)
+      fail("check writers: a writer did not retire");
+    expect_check("line after its full-mask write", in_filter, 6'd4, 3'd4, 1'b1);
+    expect_check("line after its WriteBack", written_back, 6'd4, 3'd1, 1'b1);
+
+    drain();
+    life_min = 2;
+    life_max = 12;
+    expect_equal("data MAC reports", count_by_class[ErrDataMac] - reports_before, 3);
+  endtask
+
   // --------------------------------------------------------------------------
   // Recovery
 
@@ -4982,6 +5067,7 @@ module nhn_pipe_tb;
       "marks": test_marks();
       "checks": test_checks();
       "check_marked": test_check_marked();
+      "check_writers": test_check_writers();
       "recovery": test_recovery();
       "recovery_maintenance": test_recovery_maintenance();
       "repair_table": test_repair_table();

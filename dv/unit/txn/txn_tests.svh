@@ -3210,6 +3210,78 @@ task automatic test_marked();
   check_mem(LineB, old_b, "failed write leaves memory");
 endtask
 
+// A WriteUnique of any mask or a WriteBack that stage D found on a poisoned
+// line keeps the line marked from its allocation until release, whether its
+// write succeeds or not, because a full-mask WriteUnique and a WriteBack
+// remove the line's entry. Reads of a poisoned line and writers on other
+// lines are not marked. The WriteGo of port 4 is held for a while, so that
+// its full-mask WriteUnique stays active as it would behind a re-encryption.
+task automatic test_poisoned_writers();
+  trk_alloc_t  x;
+  line_data_t  exp_a;
+  line_data_t  exp_b;
+  line_data_t  exp_e;
+  line_data_t  wb_data;
+  line_data_t  old_d;
+  int unsigned lives_before;
+  int unsigned writers_before;
+  int unsigned cycles_before;
+  mem[LineC]     = random_line();
+  mem[LineD]     = random_line();
+  mem[LineF]     = random_line();
+  old_d          = mem[LineD];
+  wb_data        = random_line();
+  lives_before   = marked_lives;
+  writers_before = writer_lives;
+  cycles_before  = marked_cycles;
+
+  $display("Full-mask WriteUnique on a poisoned line, its WriteGo held");
+  hrsp_block[4] = 1'b1;
+  write_unique(50, LineA, 4, 8'h51, '1, -1, StateI, '0, exp_a, 1'b1);
+  $display("Partial WriteUnique on a poisoned line");
+  write_unique(51, LineB, 5, 8'h52, random_mask(), -1, StateI, '0, exp_b, 1'b1);
+
+  $display("WriteBacks on poisoned lines, with valid data and flagged invalid");
+  x        = mk_alloc(52, ReqWriteBack, LineC, 1, 8'h53, FlowWriteBack);
+  x.poison = 1'b1;
+  expect_wgo(1, 8'h53, wb_data, 1'b1);
+  push_alloc(x);
+  x        = mk_alloc(53, ReqWriteBack, LineD, 2, 8'h54, FlowWriteBack);
+  x.poison = 1'b1;
+  expect_wgo(2, 8'h54, random_line(), 1'b0);
+  expect_lost_data_mark(53, LineD, x.owner_before);
+  push_alloc(x);
+
+  $display("Read of a poisoned line, and a full-mask WriteUnique without poison");
+  x        = mk_alloc(54, ReqReadOnce, LineF, 3, 8'h55, FlowPoisonData);
+  x.poison = 1'b1;
+  expect_cd(3, 8'h55, StateI, 1'b1, '0);
+  push_alloc(x);
+  write_unique(55, LineE, 5, 8'h56, '1, -1, StateI, '0, exp_e);
+
+  wait_cycles(80);
+  check(release_cycle[50] == 0 && cam_valid[50] && cam_mark[50],
+        "held WriteUnique on a poisoned line is not marked");
+  check(!cam_mark[55], "WriteUnique on a line without poison is marked");
+  hrsp_block[4] = 1'b0;
+  drain();
+
+  $display("%0d poisoned writers marked, %0d trackers marked, for %0d tracker cycles",
+           writer_lives - writers_before, marked_lives - lives_before,
+           marked_cycles - cycles_before);
+  check(writer_lives - writers_before == 4, $sformatf(
+        "%0d poisoned writers, expected 4", writer_lives - writers_before));
+  check(marked_lives - lives_before == 4, $sformatf(
+        "%0d trackers marked, expected 4", marked_lives - lives_before));
+  check(marked_cycles - cycles_before >= 80, "the held WriteUnique was not marked while held");
+  check_mem(LineA, exp_a, "full-mask WriteUnique on a poisoned line");
+  check_mem(LineB, exp_b, "partial WriteUnique on a poisoned line");
+  check_mem(LineC, wb_data, "WriteBack on a poisoned line");
+  check_mem(LineD, old_d, "invalid WriteBack data dropped");
+  check_mem(LineE, exp_e, "full-mask WriteUnique");
+  check(reads_of(LineA) == 0 && reads_of(LineF) == 0, "memory read of a line that needs none");
+endtask
+
 task automatic run_test(string name);
   case (name)
     "read_mem":          test_read_mem();
@@ -3254,6 +3326,7 @@ task automatic run_test(string name);
     "reset_held":        test_reset_held();
     "seq_mark":          test_seq_mark();
     "marked":            test_marked();
+    "poisoned_writers":  test_poisoned_writers();
     default:             fail($sformatf("no test named %s", name));
   endcase
 endtask
