@@ -26,6 +26,7 @@ module nhn_txn_tb;
   // Line CAM
   trk_mask_t                                    cam_valid;
   line_addr_t                 [NumTrackers-1:0] cam_addr;
+  trk_mask_t                                    cam_mark;
   trk_mask_t                                    way_valid;
   sf_set_t                    [NumTrackers-1:0] trk_set;
   sf_way_t                    [NumTrackers-1:0] trk_way;
@@ -120,6 +121,7 @@ module nhn_txn_tb;
       .alloc_i          (alloc),
       .cam_valid_o      (cam_valid),
       .cam_addr_o       (cam_addr),
+      .cam_mark_o       (cam_mark),
       .way_valid_o      (way_valid),
       .trk_set_o        (trk_set),
       .trk_way_o        (trk_way),
@@ -323,6 +325,18 @@ module nhn_txn_tb;
   bit          susp_clean;
   int unsigned last_retire_cycle;
   int unsigned hold_wakes;
+
+  // Trackers whose line is marked: a failed write's from the cycle after its
+  // done event, a writer's on a poisoned line from the cycle after its
+  // allocation, every tracker's while it sends its mark, each until release
+  bit          mark_owed         [NumTrackers];
+  bit          marked_seen       [NumTrackers];
+  bit          mark_sent         [NumTrackers];
+  bit          released_last     [NumTrackers];
+  bit          poisoned_writer   [NumTrackers];
+  int unsigned marked_lives;
+  int unsigned marked_cycles;
+  int unsigned writer_lives;
 
   // Drain status model
   bit          prev_busy;
@@ -1094,6 +1108,50 @@ module nhn_txn_tb;
     end
   endtask
 
+  // Check the marked trackers against their failed writes, marks and releases
+  task automatic observe_marked();
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (released_last[t]) begin
+        check(!cam_mark[t], $sformatf("tracker %0d still marked after its release", t));
+        released_last[t] = 1'b0;
+      end
+      check(!mark_owed[t] || cam_mark[t], $sformatf(
+            "tracker %0d not marked after a failed write or on a poisoned line", t));
+      check(!marked_seen[t] || cam_mark[t], $sformatf(
+            "tracker %0d lost its mark before its release", t));
+      if (cam_mark[t]) begin
+        check(tb_cam[t], $sformatf("tracker %0d marked outside the line CAM", t));
+        marked_seen[t] = 1'b1;
+        marked_cycles++;
+      end
+      if (repair_valid && repair_ready && repair_trk == trk_idx_t'(t) &&
+          repair_kind == nhn_pipe_pkg::RepairMark) begin
+        check(cam_mark[t], $sformatf("tracker %0d sends a mark while not marked", t));
+        mark_sent[t] = 1'b1;
+      end
+      if (mwr_done_valid && mwr_done.err && mwr_done.slot == trk_idx_t'(t)) mark_owed[t] = 1'b1;
+      if (trk_release[t]) begin
+        check(!marked_seen[t] || mark_sent[t] || poisoned_writer[t], $sformatf(
+              "tracker %0d released marked without sending a mark", t));
+        if (marked_seen[t]) marked_lives++;
+        if (poisoned_writer[t]) writer_lives++;
+        mark_owed[t]       = 1'b0;
+        marked_seen[t]     = 1'b0;
+        mark_sent[t]       = 1'b0;
+        poisoned_writer[t] = 1'b0;
+        released_last[t]   = 1'b1;
+      end
+    end
+
+    // A WriteUnique or WriteBack decided on a poisoned line stands for the
+    // line's mark, which its decision can have removed from the filter
+    if (alloc_valid && alloc.kind == AllocActive && alloc.poison &&
+        alloc.flow inside {FlowWriteUnique, FlowWriteBack}) begin
+      mark_owed[alloc.trk]       = 1'b1;
+      poisoned_writer[alloc.trk] = 1'b1;
+    end
+  endtask
+
   // Compare the CAM outputs with the model, then apply this cycle's changes
   task automatic observe_cam();
     bit any_retire;
@@ -1250,6 +1308,7 @@ module nhn_txn_tb;
       end
     end
 
+    observe_marked();
     observe_cam();
 
     // Credits, snoops taken by the port, and snoops delivered on the link
@@ -1779,6 +1838,11 @@ module nhn_txn_tb;
       adat_q[p].delete();
     end
     for (int t = 0; t < NumTrackers; t++) begin
+      mark_owed[t]         = 1'b0;
+      poisoned_writer[t]   = 1'b0;
+      marked_seen[t]       = 1'b0;
+      mark_sent[t]         = 1'b0;
+      released_last[t]     = 1'b0;
       release_cycle[t]     = 0;
       repair_done_cycle[t] = 0;
       tb_busy[t]           = 1'b0;

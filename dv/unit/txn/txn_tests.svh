@@ -3145,6 +3145,143 @@ task automatic test_seq_mark();
         "write of a line that was only read");
 endtask
 
+// A tracker's line counts as marked from its first pending mark until its
+// release: after a failed write of a WriteUnique or a WriteBack, and after a
+// WriteBack whose data comes flagged invalid. A failed read and writes that
+// succeed mark nothing. The marks are held in the pipeline for a while, so that
+// the line stays marked past its mark's take.
+task automatic test_marked();
+  trk_alloc_t  x;
+  line_data_t  expected;
+  line_data_t  old_b;
+  int unsigned lives_before;
+  int unsigned cycles_before;
+  mem[LineA]    = random_line();
+  mem[LineB]    = random_line();
+  mem[LineC]    = random_line();
+  mem[LineD]    = random_line();
+  mem[LineE]    = random_line();
+  mem[LineF]    = random_line();
+  old_b         = mem[LineB];
+  lives_before  = marked_lives;
+  cycles_before = marked_cycles;
+  repair_delay  = 20;
+
+  $display("Write errors on a WriteUnique and a WriteBack");
+  mem_wr_err[LineB] = 1'b1;
+  write_unique(41, LineB, 4, 8'h41, '1, -1, StateI, '0, expected);
+  expect_comp(4, 8'h41, StateI, 1'b1);
+  expect_err(ErrMemWrite, LineB, key_of(4), 4);
+  exp_rep.push_back('{trk: 41, addr: LineB, info: '0});
+  mem_wr_err[LineC] = 1'b1;
+  x = mk_alloc(42, ReqWriteBack, LineC, 1, 8'h42, FlowWriteBack);
+  expect_wgo(1, 8'h42, random_line(), 1'b1);
+  expect_err(ErrMemWrite, LineC, key_of(1), 1);
+  exp_rep.push_back('{trk: 42, addr: LineC, info: '0});
+  push_alloc(x);
+
+  $display("WriteBack whose data is flagged invalid");
+  x = mk_alloc(43, ReqWriteBack, LineD, 2, 8'h43, FlowWriteBack);
+  expect_wgo(2, 8'h43, random_line(), 1'b0);
+  expect_lost_data_mark(43, LineD, x.owner_before);
+  push_alloc(x);
+
+  $display("Read error, and a WriteUnique and a WriteBack that succeed");
+  mem_rd_err[LineA] = 1'b1;
+  x                 = mk_alloc(44, ReqReadShared, LineA, 0, 8'h44, FlowRead);
+  x.mem_read        = 1'b1;
+  x.grant_state     = StateE;
+  expect_cd(0, 8'h44, StateI, 1'b1, '0);
+  expect_err(ErrMemRead, LineA, key_of(0), 0);
+  expect_removal(44, LineA, 0);
+  push_alloc(x);
+  write_unique(45, LineE, 5, 8'h45, '1, -1, StateI, '0, expected);
+  x = mk_alloc(46, ReqWriteBack, LineF, 3, 8'h46, FlowWriteBack);
+  expect_wgo(3, 8'h46, random_line(), 1'b1);
+  push_alloc(x);
+  drain();
+
+  $display("%0d trackers marked, for %0d tracker cycles", marked_lives - lives_before,
+           marked_cycles - cycles_before);
+  check(marked_lives - lives_before == 3, $sformatf(
+        "%0d trackers marked, expected 3", marked_lives - lives_before));
+  check(marked_cycles - cycles_before >= 3 * repair_delay,
+        "a line was not marked while its mark was written");
+  check_mem(LineB, old_b, "failed write leaves memory");
+endtask
+
+// A WriteUnique of any mask or a WriteBack that stage D found on a poisoned
+// line keeps the line marked from its allocation until release, whether its
+// write succeeds or not, because a full-mask WriteUnique and a WriteBack
+// remove the line's entry. Reads of a poisoned line and writers on other
+// lines are not marked. The WriteGo of port 4 is held for a while, so that
+// its full-mask WriteUnique stays active as it would behind a re-encryption.
+task automatic test_poisoned_writers();
+  trk_alloc_t  x;
+  line_data_t  exp_a;
+  line_data_t  exp_b;
+  line_data_t  exp_e;
+  line_data_t  wb_data;
+  line_data_t  old_d;
+  int unsigned lives_before;
+  int unsigned writers_before;
+  int unsigned cycles_before;
+  mem[LineC]     = random_line();
+  mem[LineD]     = random_line();
+  mem[LineF]     = random_line();
+  old_d          = mem[LineD];
+  wb_data        = random_line();
+  lives_before   = marked_lives;
+  writers_before = writer_lives;
+  cycles_before  = marked_cycles;
+
+  $display("Full-mask WriteUnique on a poisoned line, its WriteGo held");
+  hrsp_block[4] = 1'b1;
+  write_unique(50, LineA, 4, 8'h51, '1, -1, StateI, '0, exp_a, 1'b1);
+  $display("Partial WriteUnique on a poisoned line");
+  write_unique(51, LineB, 5, 8'h52, random_mask(), -1, StateI, '0, exp_b, 1'b1);
+
+  $display("WriteBacks on poisoned lines, with valid data and flagged invalid");
+  x        = mk_alloc(52, ReqWriteBack, LineC, 1, 8'h53, FlowWriteBack);
+  x.poison = 1'b1;
+  expect_wgo(1, 8'h53, wb_data, 1'b1);
+  push_alloc(x);
+  x        = mk_alloc(53, ReqWriteBack, LineD, 2, 8'h54, FlowWriteBack);
+  x.poison = 1'b1;
+  expect_wgo(2, 8'h54, random_line(), 1'b0);
+  expect_lost_data_mark(53, LineD, x.owner_before);
+  push_alloc(x);
+
+  $display("Read of a poisoned line, and a full-mask WriteUnique without poison");
+  x        = mk_alloc(54, ReqReadOnce, LineF, 3, 8'h55, FlowPoisonData);
+  x.poison = 1'b1;
+  expect_cd(3, 8'h55, StateI, 1'b1, '0);
+  push_alloc(x);
+  write_unique(55, LineE, 5, 8'h56, '1, -1, StateI, '0, exp_e);
+
+  wait_cycles(80);
+  check(release_cycle[50] == 0 && cam_valid[50] && cam_mark[50],
+        "held WriteUnique on a poisoned line is not marked");
+  check(!cam_mark[55], "WriteUnique on a line without poison is marked");
+  hrsp_block[4] = 1'b0;
+  drain();
+
+  $display("%0d poisoned writers marked, %0d trackers marked, for %0d tracker cycles",
+           writer_lives - writers_before, marked_lives - lives_before,
+           marked_cycles - cycles_before);
+  check(writer_lives - writers_before == 4, $sformatf(
+        "%0d poisoned writers, expected 4", writer_lives - writers_before));
+  check(marked_lives - lives_before == 4, $sformatf(
+        "%0d trackers marked, expected 4", marked_lives - lives_before));
+  check(marked_cycles - cycles_before >= 80, "the held WriteUnique was not marked while held");
+  check_mem(LineA, exp_a, "full-mask WriteUnique on a poisoned line");
+  check_mem(LineB, exp_b, "partial WriteUnique on a poisoned line");
+  check_mem(LineC, wb_data, "WriteBack on a poisoned line");
+  check_mem(LineD, old_d, "invalid WriteBack data dropped");
+  check_mem(LineE, exp_e, "full-mask WriteUnique");
+  check(reads_of(LineA) == 0 && reads_of(LineF) == 0, "memory read of a line that needs none");
+endtask
+
 task automatic run_test(string name);
   case (name)
     "read_mem":          test_read_mem();
@@ -3188,6 +3325,8 @@ task automatic run_test(string name);
     "flush":             test_flush();
     "reset_held":        test_reset_held();
     "seq_mark":          test_seq_mark();
+    "marked":            test_marked();
+    "poisoned_writers":  test_poisoned_writers();
     default:             fail($sformatf("no test named %s", name));
   endcase
 endtask
