@@ -76,7 +76,9 @@ The pipeline takes one operation per cycle.
        the supply. Hold a candidate whose set matches an operation in R, E, C
        or D, and prefer a port whose bank differs from the operation in C
    * - R
-     - Snoop filter bank read. Line CAM compare against the active trackers
+     - Snoop filter bank read. Line CAM compare against the active trackers.
+       A check of the re-encryption sequencer takes no CAM hit, only whether
+       a tracker of its line is marked
    * - E
      - SECDED correction of the 16 ways, free way and victim choice from the
        busy ways and the lines of the page locked in the cycle before
@@ -854,8 +856,14 @@ Line operations
    ``check`` set, the line's key ID and the writer's port) through the
    pipeline's mark input. Stage C decides a report of class data MAC unless
    the line is poisoned, as the decision reads its entry or table line, or
-   its region is locked or initializing, and stage D sends it to the error
-   unit from registers and writes nothing. A line whose read or write fails
+   marked by one of its trackers, or its region is locked or initializing,
+   and stage D sends it to the error unit from registers and writes nothing.
+   A tracker is marked (``cam_mark_o``) from the first cycle in which it owes
+   its line a poison mark, and from its start when it is a WriteBack or
+   WriteUnique decided on a poisoned entry, until it is released. It keeps
+   its line in the CAM until its mark has passed stage D, so a check that
+   comes before the mark, which nothing else orders, still sees the line as
+   poisoned. A line whose read or write fails
    twice on AXI is marked in the table of poisoned lines through the same
    input. Such a mark also sets the poison of the trackers on its line and
    the poisoned flag of the data path's reads of the line that still wait for

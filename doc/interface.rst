@@ -892,7 +892,8 @@ A line poisoned by a snoop timeout stays poisoned until a WriteBack with
 valid data or a full-mask WriteUnique writes it. Until then every request
 that would take the line's data from memory gets poison. The mark survives
 every removal of the line's filter entry: an Evict or WriteBack that empties
-it, a WriteUnique, a victim eviction and the clear of the recovery sequence.
+it, a partial WriteUnique, a victim eviction and the clear of the recovery
+sequence.
 A repair that leaves no core keeps the poisoned entry in its way, listing no
 core, until one of these removes it. The purge of a region initialization clears
 the marks of the region's lines, as described in Region initialization.
@@ -925,6 +926,13 @@ time this takes.
 A data write that fails twice on AXI also enters the line in the table, or
 sets the poison flag of its filter entry. The line is marked before its transaction
 completes, so no later read can reach the old data in memory.
+
+A line counts as poisoned from the cycle after its data write fails for the
+second time, although its mark reaches the filter or the table later. It
+also stays poisoned until a WriteBack or a full-mask WriteUnique decided on
+its poisoned entry has written it, even though that decision removes the
+entry. A page re-encryption that meets the line in either window
+treats it as poisoned (Page re-encryption).
 
 A poisoned line's memory data never makes a data MAC record, because after
 a failed write it need not match its MAC. The merge read of a partial
@@ -1583,8 +1591,9 @@ unlocked at the end:
        KEYID_POLICY bit is set. The line is written with a MAC that cannot
        match, so every later read of it gets poison and raises the record's
        count
-   * - data MAC mismatch on a line that is already poisoned, or of a
-       region that has been locked or has begun an initialization meanwhile
+   * - data MAC mismatch on a line that is already poisoned (Poisoned
+       lines), or of a region that has been locked or has begun an
+       initialization meanwhile
      - no record and no lock. The line keeps its mark and is written with a
        MAC that cannot match
    * - read fails twice on AXI

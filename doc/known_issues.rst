@@ -280,22 +280,16 @@ Weaknesses
        therefore not recorded by the re-encryption. It still returns only
        poison until a WriteBack with valid data or a full-mask WriteUnique
        writes it
-   * - Nothing orders a failed data write's poison mark before a
-       re-encryption check of the same line
-     - The page drain waits for the data path's operations on the page, not
-       for the mark that a tracker sends after its write has failed. The check
-       leaves only after a whole line operation (a memory read, two crypto
-       passes and a memory write), while the mark is a repair, which stage A
-       takes ahead of the sequencer's checks and every port request, so no
-       run has shown the check first (found by reading the RTL). If it came first, the check would make a data MAC
-       record and could lock the key ID
    * - The reset synchronizer's assertion fires when the clock runs before
        the first reset
      - The testbench asserts reset before the first clock edge
    * - The fault campaign injects a data write that fails twice in the
        plaintext region only
-     - The reference model does not follow the counter that such a write
-       takes in an encrypted region
+     - The campaign's step for this fault does not call the reference
+       model's account of such a write (the counter that it takes in an
+       encrypted region and the poison of its line), which the poisoned-line
+       tests use, so it keeps the fault in the plaintext region. Widening
+       the fault to the encrypted regions is not built
    * - Only the two directed shards of the fault campaign meet an
        uncorrectable filter entry while a core is fenced or a set holds a
        poisoned entry
