@@ -90,6 +90,7 @@ module tb_axi_mem
   bit reorder;
   bit interleave;
   int unsigned stall_pct;
+  bit hold_bresp;
   err_rule_t rules[$];
   line_data_t err_data;
 
@@ -119,6 +120,7 @@ module tb_axi_mem
     reorder = 0;
     interleave = 0;
     stall_pct = 0;
+    hold_bresp = 0;
     err_data = {16{32'hBAD0_BAD0}};
   end
 
@@ -428,8 +430,10 @@ module tb_axi_mem
     return due[$urandom_range(0, due.size()-1)];
   endfunction
 
+  // Send no write response while responses are held
   function automatic int pick_bresp();
     int due[$];
+    if (hold_bresp) return -1;
     if (!reorder) return (bresps.size() != 0 && bresps[0].ready <= cycle) ? 0 : -1;
     foreach (bresps[i]) if (bresps[i].ready <= cycle) due.push_back(i);
     if (due.size() == 0) return -1;
