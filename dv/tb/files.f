@@ -25,5 +25,6 @@ tb_state_tests.sv
 tb_poison_tests.sv
 tb_poison_reenc_tests.sv
 tb_poison_parked_tests.sv
+tb_poison_order_tests.sv
 tb_cover.sv
 tb_top.sv

@@ -1449,6 +1449,7 @@ module tb_top;
   tb_poison_tests u_poison_tests ();
   tb_poison_reenc_tests u_poison_reenc_tests ();
   tb_poison_parked_tests u_poison_parked_tests ();
+  tb_poison_order_tests u_poison_order_tests ();
   tb_cover u_cover ();
 `endif
 
@@ -1508,6 +1509,8 @@ module tb_top;
       u_poison_reenc_tests.run(test_name);
     end else if (u_poison_parked_tests.has(test_name)) begin
       u_poison_parked_tests.run(test_name);
+    end else if (u_poison_order_tests.has(test_name)) begin
+      u_poison_order_tests.run(test_name);
     end else begin
       u_tests.run(test_name);
     end
