@@ -1213,7 +1213,8 @@ re-encryption could not rewrite them. Such a line stays poisoned, and
 neither a partial WriteUnique of it nor a re-encryption of its page may
 raise a data MAC record, count DATA_MAC_FAIL or lock a key ID. The
 sequences are in ``dv/tb/tb_poison_tests.sv``,
-``dv/tb/tb_poison_reenc_tests.sv`` and ``dv/tb/tb_poison_parked_tests.sv``.
+``dv/tb/tb_poison_reenc_tests.sv``, ``dv/tb/tb_poison_parked_tests.sv`` and
+``dv/tb/tb_poison_order_tests.sv``.
 Every agent uses key ID 24, whose KEYID_POLICY bit is set, unless the table
 says otherwise. A failed write is a write whose AXI write gets SLVERR, and
 SLVERR again on its retry. You can run the list alone with
@@ -1304,6 +1305,26 @@ line must read as poison until a full-mask WriteUnique writes it.
      - As ``poison_parked_read_int`` in an encrypt-only region. The
        ReadShared must get poisoned CompData, and never data other than
        M's last data
+   * - ``poison_order_wu_int``, ``poison_order_wb_int``,
+       ``poison_order_fwd_int``, ``poison_order_victim_int``
+     - In an integrity region, lines M and L of a page are written once and
+       line X is at minor 127. In a filter set S1 of the plaintext region,
+       cores send 14 or 15 full-mask WriteUniques and 15 or 16 ReadShareds
+       of lines that other cores hold dirty, and every one of their writes
+       fails twice. The memory holds every write response until L's write
+       also waits for its own. L's write is a WriteUnique from the DMA port,
+       core 0's WriteBack, the dirty capture of core 1's ReadShared
+       forwarded from core 0, or the write-back of core 0's L as the victim
+       of a ReadShared in L's set, whose other 15 ways are held by ReadOnces
+       of the DMA and debug ports whose snoops core 3 keeps unanswered. It
+       fails twice too. The 128th WriteUnique of X follows
+       1 to 12 cycles after L's request or L's SnpData. The responses are
+       then sent in any order, and reads are answered after 10 to 14
+       cycles. Every record must be a memory write record of a failed line
+       with its request's port and key ID, and ERR_OVERFLOW must count the
+       rest. DATA_MAC_FAIL must read 0 and no key ID may be locked. M must
+       be served under key ID 24, and L and every failed line of S1 must
+       read as poison
 
 Whether the request for M is ordered before the page lock, and whether it
 still waits for its counter then, depends on timing, so the
@@ -1316,6 +1337,12 @@ request ordered after the lock is decided only once the page is unlocked.
 The request must complete after the last line that the sequence writes,
 because a request that held its counter before the lock completes before
 the sequence writes any line.
+
+The ``poison_order`` tests make the marks of S1 queue in front of L's
+mark while the re-encryption reads L soon after L's write has failed. They
+stop with a set-up message unless L's write reaches memory while the
+responses are held, which it does only when it took its counter before X's
+overflow, and unless the re-encryption reads L after L's second error.
 
 Formal proofs
 -------------
