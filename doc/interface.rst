@@ -924,8 +924,10 @@ never back-invalidated again for that core. Region initialization gives the
 time this takes.
 
 A data write that fails twice on AXI also enters the line in the table, or
-sets the poison flag of its filter entry. The line is marked before its transaction
-completes, so no later read can reach the old data in memory.
+sets the poison flag of its filter entry. The mark can follow the Comp with
+``err`` of a WriteUnique, but it is written before the transaction's tracker
+leaves the line, so no later request of the line can reach the old data in
+memory.
 
 A line counts as poisoned from the cycle after its data write fails for the
 second time, although its mark reaches the filter or the table later. It
@@ -2314,8 +2316,9 @@ number of requests that port ``p`` sent.
      - page re-encryptions
    * - 25
      - DATA_MAC_FAIL
-     - data MAC mismatches of reads and of page re-encryption lines that are
-       recorded, one per mismatch even where error records merge them
+     - data MAC mismatches of reads and of page re-encryption lines that
+       make a data MAC report, one per mismatch, also where error records
+       merge them or the report finds every record in use
    * - 26
      - TREE_MAC_FAIL
      - MAC mismatches of leaf counter lines, key ID lines and nodes
