@@ -1,4 +1,4 @@
-// Failed data writes whose poison marks queue behind one filter set
+// Poisoned lines that meet a page re-encryption
 
 module tb_poison_order_tests;
   import nhn_pkg::*;
@@ -40,6 +40,13 @@ module tb_poison_order_tests;
   localparam int unsigned ReadLatencyMax = 14;
   localparam int unsigned MemLatency = 60;
 
+  // Cycles from X's request to the request that rewrites L. With the metadata cache emptied
+  // first, X's increment fetches the page's leaf from DRAM before the page is locked, so the
+  // lock comes hundreds of cycles later and L's request can be sent later too.
+  localparam int unsigned WarmOffsetMax = 20;
+  localparam int unsigned ColdOffsetMax = 320;
+  localparam int unsigned ColdPercent = 50;
+
   // Cores that hold and read L, and the core whose clean lines fill L's set in the victim case
   localparam int unsigned HolderOfL = 0;
   localparam int unsigned ReaderOfL = 1;
@@ -64,7 +71,9 @@ module tb_poison_order_tests;
       "poison_order_wu_int",
       "poison_order_wb_int",
       "poison_order_fwd_int",
-      "poison_order_victim_int"
+      "poison_order_victim_int",
+      "poison_rewrite_wu_int",
+      "poison_rewrite_wb_int"
   };
 
   function automatic bit has(input string name);
@@ -195,6 +204,16 @@ module tb_poison_order_tests;
     x_request = 0;
     watching = 1;
   endtask
+
+  // WriteGo of the request that rewrites L, on the port that sent it
+  int unsigned rewrite_port;
+  longint unsigned l_writego;
+
+  always @(posedge tb_top.clk) begin
+    if (watching && l_request != 0 && l_writego == 0 && tb_top.hrsp_valid[rewrite_port] &&
+        tb_top.hrsp_msg[rewrite_port].op == HrspWriteGo)
+      l_writego = cycle;
+  end
 
   // Fail a line's write and its retry, and name the record it must make
   function automatic void arm_failure(line_addr_t a, int unsigned port);
@@ -773,6 +792,243 @@ module tb_poison_order_tests;
     tb_top.u_reenc_tests.finish_reenc();
   endtask
 
+  // Poison L while core 0 holds it Modified: the re-encryption's write of L fails twice, which
+  // sets the poison flag of L's entry and leaves core 0 its Unique holder. X is then driven to
+  // minor 127 again.
+  task automatic poison_held(input string name, input line_addr_t l, input line_addr_t x,
+                             input int unsigned x_port, input keyid_t key);
+    tb_result_t res;
+    line_addr_t none[$];
+    tb_info($sformatf("%s: core %0d stores L %h and holds it Modified", name, HolderOfL, l));
+    tb_top.u_mp_tests.store(HolderOfL, l, res);
+    tb_check(res.done && !res.poison && !res.err, $sformatf(
+             "%s: store of L %h by core %0d failed", name, l, HolderOfL));
+    tb_info($sformatf("%s: SLVERR twice on the re-encryption's write of L", name));
+    tb_top.u_mem.inject(1'b1, l, AxiSlvErr, 2);
+    tb_ref_pkg::reenc_not_written[l] = 1;
+    tb_ref_pkg::poison_required[l] = 1;
+    tb_ref_pkg::poison_allowed[l] = 1;
+    tb_ref_pkg::merge_unknown[l] = 1;
+    tb_top.u_poison_reenc_tests.overflow(name, x_port, x, none);
+    tb_check(tb_top.u_mem.rules_left() == 0, $sformatf(
+             "%s: %0d injected errors unused", name, tb_top.u_mem.rules_left()));
+    tb_top.u_mem.clear_rules();
+    tb_ref_pkg::expect_record(ErrMemWrite, l, key, port_idx_t'(x_port));
+    tb_top.u_poison_tests.expect_no_mac_failure(name);
+    tb_top.u_mp_tests.expect_state(name, HolderOfL, l, StateM);
+    tb_top.u_poison_tests.clean_slate();
+    tb_top.u_reenc_tests.drive_minor(x_port, x, MinorMax);
+    tb_top.u_mp_tests.settle(DrainLimit);
+  endtask
+
+  // L's data write fails twice and its mark completes. A full-mask WriteUnique or a WriteBack of
+  // L follows the 128th WriteUnique of X within a few cycles, so that it is decided on L's
+  // poisoned entry before the page lock and waits for its counter behind the overflow while the
+  // re-encryption reads L's old data, which fails its MAC.
+  task automatic rewrite_case(input string name, input kind_e kind);
+    region_t r = tb_top.u_poison_tests.region_of(ModeIntegrity);
+    line_addr_t l = page_line(r, LineFailed);
+    line_addr_t m = page_line(r, LineServed);
+    line_addr_t x = page_line(r, LineOverflow);
+    page_addr_t page = line_page(l);
+    bit from_dma = 1'($urandom_range(0, 1));
+    int unsigned x_port = from_dma ? PortDebug : PortDma;
+    int unsigned l_port = (kind == KindWriteBack) ? HolderOfL : (from_dma ? PortDma : PortDebug);
+    bit cold = $urandom_range(0, 99) < ColdPercent;
+    int offset = $urandom_range(0, cold ? ColdOffsetMax : WarmOffsetMax);
+    line_data_t l_data = random_line();
+    longint unsigned last_line;
+    major_t major0;
+    major_t major1;
+    minor_t l_minor;
+    int unsigned pages0;
+    tb_result_t rx;
+    tb_result_t rl;
+    bit reached = 1;
+    keyid_t key;
+
+    // Take the timing from plusargs where given. A negative offset sends L's request first,
+    // which probes the set-up checks.
+    void'($value$plusargs("rewrite_offset=%d", offset));
+    void'($value$plusargs("rewrite_cold=%d", cold));
+
+    // Region, policy and the page
+    tb_top.u_poison_tests.start(ModeIntegrity);
+    key = tb_top.agent_keyid(PortDma);
+    page_setup(name, l, m, x);
+
+    // Poison L by a write that fails twice
+    if (kind == KindWriteUnique) begin
+      tb_top.u_poison_tests.write_fails(name, x_port, l);
+      tb_top.u_mp_tests.settle(DrainLimit);
+      tb_top.check_records();
+      tb_top.u_poison_tests.expect_poisoned(name, PortDma, l);
+      tb_top.u_poison_tests.expect_poisoned(name, PortDebug, l);
+      tb_top.u_poison_tests.clean_slate();
+    end else begin
+      poison_held(name, l, x, x_port, key);
+    end
+
+    // Empty the metadata cache for some seeds
+    if (cold) begin
+      tb_info($sformatf("%s: clean and invalidate the metadata cache", name));
+      tb_top.mp_md_clean_inv();
+      tb_top.u_mp_tests.settle(DrainLimit);
+    end
+
+    // Send X's overflowing write, then the write of L
+    tb_info($sformatf(
+            "%s: the %s port sends the 128th WriteUnique of X %h, and %0d cycles after it %s rewrites L %h",
+            name,
+            tb_top.u_poison_tests.port_name(
+                x_port
+            ),
+            x,
+            offset,
+            (kind == KindWriteBack) ? kind_name(
+                kind
+            ) : $sformatf(
+                "a full-mask WriteUnique from the %s port", tb_top.u_poison_tests.port_name(l_port)
+            ),
+            l
+            ));
+    tb_ref_pkg::reenc_mac_fail[l] = 1;
+    tb_top.u_poison_tests.clear_event(EvtDataMacFail);
+    pages0 = tb_ref_pkg::reenc_pages_done;
+    major0 = tb_ref_pkg::mp_page_major(page);
+    failing.delete();
+    rewrite_port = l_port;
+    l_writego = 0;
+    watch(l, l, m, x);
+    fork
+      begin
+        int unsigned waited = 0;
+        while (offset < 0 && l_request == 0 && waited < ArrivalLimit) begin
+          @(posedge tb_top.clk);
+          waited++;
+        end
+        if (offset < 0) repeat (-offset) @(posedge tb_top.clk);
+        tb_top.u_tests.write_unique(x_port, x, '1, random_line(), rx);
+      end
+      begin
+        int unsigned waited = 0;
+        while (offset >= 0 && x_request == 0 && waited < ArrivalLimit) begin
+          @(posedge tb_top.clk);
+          waited++;
+        end
+        if (offset >= 0) repeat (offset) @(posedge tb_top.clk);
+        if (kind == KindWriteBack) tb_top.core_evict(HolderOfL, l, rl);
+        else tb_top.u_tests.write_unique(l_port, l, '1, l_data, rl);
+      end
+    join
+    tb_top.u_mp_tests.settle(DrainLimit);
+    watching = 0;
+
+    // Show the race
+    last_line = tb_ref_pkg::reenc_line_t;
+    major1 = tb_ref_pkg::mp_page_major(page);
+    l_minor = tb_ref_pkg::mp_minor(l);
+    tb_info($sformatf(
+            "%s: X's request at %0d, L's at %0d, L's WriteGo at %0d; reads of L at %s, of M at %s",
+            name,
+            x_request,
+            l_request,
+            l_writego,
+            join_times(
+                l_reads
+            ),
+            join_times(
+                m_reads
+            )
+            ));
+    tb_info($sformatf(
+            "%s: last line written by the re-encryption at %0d, X's write response at %0d, L's write responses at %s, L's request done at %0d",
+            name,
+            last_line,
+            tb_ref_pkg::reenc_bresp_t,
+            join_times(
+                l_bresp
+            ),
+            rl.t_done
+            ));
+
+    // The write of L must be decided before the lock, wait for its counter behind X's, and meet
+    // the re-encryption's read of L
+    if (l_writego == 0 || last_line == 0 || l_writego >= last_line) begin
+      reached = 0;
+      tb_error($sformatf(
+               "%s: set-up: L's WriteGo at %0d is not before the re-encryption's last line write at %0d, so L's write was ordered after the page lock",
+               name,
+               l_writego,
+               last_line
+               ));
+    end else if (!read_after(l_reads, x_request)) begin
+      reached = 0;
+      tb_error($sformatf(
+               "%s: set-up: the re-encryption did not read L, so no check met L's old data", name));
+    end else if (major1 != major0 + major_t'(1) || l_minor != minor_t'(2)) begin
+      reached = 0;
+      tb_error($sformatf(
+               "%s: set-up: L's write left major %0d minor %0d, expected %0d and 2, so it took its counter before the lock",
+               name,
+               major1,
+               l_minor,
+               major0 + major_t'(1)
+               ));
+    end
+    if (!reached) tb_top.finish_test();
+    check_count++;
+    tb_info($sformatf(
+            "%s: L's write was decided before the lock, the re-encryption read L %0d cycles after X's request, and L's write took (major + 1, 2)",
+            name,
+            first_after(
+                l_reads, x_request
+            ) - x_request
+            ));
+
+    // Outcomes of both requests
+    tb_check(rx.done && rx.got_writego && rx.got_comp && !rx.err, $sformatf(
+             "%s: overflowing WriteUnique of X: WriteGo %0d Comp %0d err %0d",
+             name,
+             rx.got_writego,
+             rx.got_comp,
+             rx.err
+             ));
+    if (kind == KindWriteBack) begin
+      tb_check(rl.done && rl.got_writego, $sformatf(
+               "%s: WriteBack of L: WriteGo %0d, expected WriteGo", name, rl.got_writego));
+      tb_top.u_mp_tests.expect_state(name, HolderOfL, l, StateI);
+      tb_ref_pkg::poison_required.delete(l);
+      tb_ref_pkg::merge_unknown.delete(l);
+    end else begin
+      tb_check(rl.done && rl.got_writego && rl.got_comp && !rl.err && rl.t_done > last_line,
+               $sformatf(
+               "%s: WriteUnique of L: WriteGo %0d Comp %0d err %0d at %0d, expected Comp without err after %0d",
+               name,
+               rl.got_writego,
+               rl.got_comp,
+               rl.err,
+               rl.t_done,
+               last_line
+               ));
+      tb_check(tb_ref_pkg::latest(l) == l_data, $sformatf(
+               "%s: the model does not hold the WriteUnique's data as L's latest", name));
+    end
+    tb_ref_pkg::poison_allowed.delete(l);
+    void'(tb_top.u_reenc_tests.reenc_time(name, x_port, pages0));
+
+    // No record, no data MAC failure and no lock
+    tb_top.u_poison_tests.expect_no_mac_failure(name);
+    check_keyid_locks(name, key);
+
+    // L reads back its new data, and M is served
+    tb_info($sformatf("%s: L %h reads back its new data and M %h is served", name, l, m));
+    tb_top.u_poison_tests.expect_served(name, PortDma, l, tb_ref_pkg::latest(l));
+    tb_top.u_poison_tests.expect_served(name, PortDebug, m, tb_ref_pkg::latest(m));
+    tb_top.u_poison_tests.expect_no_mac_failure(name);
+    tb_top.u_reenc_tests.finish_reenc();
+  endtask
+
   task automatic run(input string name);
     tb_top.wait_ready();
     case (name)
@@ -780,6 +1036,8 @@ module tb_poison_order_tests;
       "poison_order_wb_int": order_case(name, KindWriteBack);
       "poison_order_fwd_int": order_case(name, KindForward);
       "poison_order_victim_int": order_case(name, KindVictim);
+      "poison_rewrite_wu_int": rewrite_case(name, KindWriteUnique);
+      "poison_rewrite_wb_int": rewrite_case(name, KindWriteBack);
       default: tb_error({"no sequence for test ", name});
     endcase
   endtask
