@@ -1325,6 +1325,18 @@ line must read as poison until a full-mask WriteUnique writes it.
        rest. DATA_MAC_FAIL must read 0 and no key ID may be locked. M must
        be served under key ID 24, and L and every failed line of S1 must
        read as poison
+   * - ``poison_rewrite_wu_int``, ``poison_rewrite_wb_int``
+     - In an integrity region, lines M and L of a page are written once and
+       line X is at minor 127. A full-mask WriteUnique of L fails twice, or,
+       while core 0 holds L Modified, the re-encryption's write of L fails
+       twice and X is driven to minor 127 again. A full-mask WriteUnique of
+       L from the other port, or core 0's WriteBack of L, follows the 128th
+       WriteUnique of X by 0 to 20 cycles, or by 0 to 320 cycles after a
+       metadata clean-and-invalidate. The re-encryption reads L's old data.
+       No record may be made, DATA_MAC_FAIL must read 0 and no key ID may
+       be locked. The WriteUnique must get Comp without ``err`` after the
+       sequence's last line write, and L must then read back the written
+       data and M its own
 
 Whether the request for M is ordered before the page lock, and whether it
 still waits for its counter then, depends on timing, so the
@@ -1343,6 +1355,14 @@ mark while the re-encryption reads L soon after L's write has failed. They
 stop with a set-up message unless L's write reaches memory while the
 responses are held, which it does only when it took its counter before X's
 overflow, and unless the re-encryption reads L after L's second error.
+
+The ``poison_rewrite`` tests stop with a set-up message unless three things
+hold. L's WriteGo must come before the sequence's last line write, because a
+request ordered after the lock is decided only once the page is unlocked.
+The sequence must read L. L's write must take (major + 1, 2), which shows
+that it took its counter after the lock. You can set the timing with
+``+rewrite_offset=N`` and ``+rewrite_cold=0`` or ``1``, and a negative
+offset sends L's request first.
 
 Formal proofs
 -------------
