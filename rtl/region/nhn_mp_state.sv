@@ -36,34 +36,59 @@ module nhn_mp_state
   localparam int unsigned ItemIdxW = $clog2(NumItems);
   localparam int unsigned RegionLineW = LineAddrW - RegionW;
 
+  // The round-robin pick is taken apart in groups of eight words: the eight
+  // epochs under each root, then the eight roots
+  localparam int unsigned PickGroupW = RegionsPerRoot;
+  localparam int unsigned PickGroups = NumItems / PickGroupW;
+  localparam int unsigned PickLowW = $clog2(PickGroupW);
+
   typedef logic [EpochCodeW-1:0] epoch_code_t;
   typedef logic [RootCodeW-1:0] root_code_t;
   typedef logic [NumItems-1:0] item_mask_t;
   typedef logic [NumRoots-1:0] root_mask_t;
 
-  // Add one to a root counter with the carries of eight-bit groups. The
-  // grouping keeps the carry two levels deep, where synthesis otherwise
-  // recovers area by building a ripple chain on a path with no spare time.
+  // Add one to a root counter in two halves, a cycle apart. The first adds
+  // one to each eight-bit group alone and notes the groups of all ones, and
+  // the second takes a group's sum where every group below it is all ones.
+  // This keeps the carry out of the cycles of the decoder and the encoder,
+  // next to which synthesis would build it as a ripple chain.
   localparam int unsigned IncrGroupW = 8;
   localparam int unsigned IncrGroups = NodeCtrW / IncrGroupW;
 
-  function automatic node_ctr_t root_increment(node_ctr_t value);
-    logic      [IncrGroups-1:0] full;
-    logic      [IncrGroups-1:0] carry;
-    node_ctr_t                  sum;
+  typedef logic [IncrGroups-1:0] group_mask_t;
+
+  function automatic node_ctr_t group_increment(node_ctr_t value);
+    node_ctr_t sum;
+    for (int g = 0; g < IncrGroups; g++) begin
+      sum[g*IncrGroupW+:IncrGroupW] = value[g*IncrGroupW+:IncrGroupW] + 1'b1;
+    end
+    return sum;
+  endfunction
+
+  function automatic group_mask_t group_full(node_ctr_t value);
+    group_mask_t full;
     for (int g = 0; g < IncrGroups; g++) begin
       full[g] = &value[g*IncrGroupW+:IncrGroupW];
     end
+    return full;
+  endfunction
+
+  function automatic node_ctr_t carry_select(node_ctr_t value, node_ctr_t sum, group_mask_t full);
+    node_ctr_t result;
+    logic      carry;
     for (int g = 0; g < IncrGroups; g++) begin
-      carry[g] = 1'b1;
+      carry = 1'b1;
       for (int h = 0; h < g; h++) begin
-        carry[g] = carry[g] & full[h];
+        carry = carry & full[h];
       end
+      result[g*IncrGroupW+:IncrGroupW] = carry ? sum[g*IncrGroupW+:IncrGroupW] :
+          value[g*IncrGroupW+:IncrGroupW];
     end
-    for (int g = 0; g < IncrGroups; g++) begin
-      sum[g*IncrGroupW+:IncrGroupW] = value[g*IncrGroupW+:IncrGroupW] + IncrGroupW'(carry[g]);
-    end
-    return sum;
+    return result;
+  endfunction
+
+  function automatic node_ctr_t root_increment(node_ctr_t value);
+    return carry_select(value, group_increment(value), group_full(value));
   endfunction
 
   // First line of a region, the address of its records
@@ -89,6 +114,10 @@ module nhn_mp_state
   root_mask_t                     root_ce_q;
   root_mask_t                     root_ue_q;
 
+  // First halves of the corrected root counters' increments
+  node_ctr_t     [  NumRoots-1:0] root_sum_q;
+  group_mask_t   [  NumRoots-1:0] root_full_q;
+
   // Words written at the last edge, whose corrected copies are stale, and
   // the values they were given
   region_mask_t                   epoch_lock_wr_q;
@@ -98,12 +127,19 @@ module nhn_mp_state
   epoch_t                         raised_epoch_q;
   root_mask_t                     root_incr_wr_q;
   root_mask_t                     root_pick_wr_q;
-  node_ctr_t                      picked_root_q;
-  node_ctr_t                      incr_root_q;
 
-  // Current values: a word written at the last edge takes the written value
+  // Each root's value and successor of the last cycle, and the first half of
+  // the successor's increment
+  node_ctr_t     [  NumRoots-1:0] last_now_q;
+  node_ctr_t     [  NumRoots-1:0] last_next_q;
+  node_ctr_t     [  NumRoots-1:0] last_sum_q;
+  group_mask_t   [  NumRoots-1:0] last_full_q;
+
+  // Current values and their successors: a word written at the last edge
+  // takes the written value
   epoch_t        [NumRegions-1:0] epoch_now;
   node_ctr_t     [  NumRoots-1:0] root_now;
+  node_ctr_t     [  NumRoots-1:0] root_next;
   region_mask_t                   epoch_fresh;
   root_mask_t                     root_fresh;
 
@@ -118,18 +154,23 @@ module nhn_mp_state
   item_mask_t                     written;
   item_mask_t                     item_fresh;
   item_mask_t                     item_ue_q;
-  item_mask_t                     rr_used;
   item_mask_t                     second;
   item_mask_t                     rr_pick;
   logic          [  ItemIdxW-1:0] rr_idx;
-  logic                           unused_rr_idx;
   logic                           rr_flag;
+  logic                           unused_rr_flag;
   logic                           rr_valid;
+  logic          [PickGroups-1:0] rr_group_open;
+  item_mask_t                     rr_take;
+  region_mask_t                   epoch_any;
+  root_mask_t                     root_any;
+  root_mask_t                     target;
   logic                           forced;
   item_mask_t                     pick;
   logic                           pick_valid;
   logic                           pick_ue;
   region_t                        pick_region;
+  region_t                        rr_region;
   region_mask_t                   pick_epoch;
   root_mask_t                     pick_root;
   root_mask_t                     pick_root_ue;
@@ -140,19 +181,11 @@ module nhn_mp_state
   epoch_t        [NumRegions-1:0] epoch_raised;
   epoch_t                         raised_epoch;
   epoch_code_t                    max_epoch_code;
-  logic                           raise;
   region_mask_t                   raise_mask;
-  node_ctr_t                      picked_root;
-  node_ctr_t     [  NumRoots-1:0] root_next;
-  node_ctr_t                      incr_again;
-  root_code_t                     incr_root_code;
-  root_code_t                     incr_again_code;
-  node_ctr_t                      picked_next;
-  root_code_t                     picked_root_code;
-  root_code_t                     picked_next_code;
-  node_ctr_t                      incr_root;
   logic                           incr;
   root_mask_t                     incr_mask;
+  root_mask_t                     root_write;
+  root_mask_t                     value_write;
 
   // Reports
   logic                           err_valid_q;
@@ -249,11 +282,9 @@ module nhn_mp_state
   for (genvar n = 0; n < NumRoots; n++) begin : g_root
     root_code_t code_q;
     node_ctr_t  data;
-    node_ctr_t  stored_next;
-    root_code_t stored_code;
-    root_code_t stored_next_code;
-    root_code_t next_code;
     root_code_t now_code;
+    root_code_t next_code;
+    root_code_t write_code;
 
     nhn_secded_dec #(
         .DataW(NodeCtrW)
@@ -264,51 +295,37 @@ module nhn_mp_state
         .ue_o  (root_ue[n])
     );
 
-    // Encode the current and the incremented value of every root. A word
-    // written at the last edge takes the codes of the shared written values,
-    // so that the forwarding select follows the adder and the encoder and the
-    // root index of an increment drives only the write enables.
-    assign stored_next = root_increment(root_q[n]);
-
+    // Encode the current value and its successor from flops, so that no
+    // stored word reaches another root's write value in the same cycle
     nhn_secded_enc #(
         .DataW(NodeCtrW)
-    ) u_enc_stored (
-        .data_i(root_q[n]),
-        .code_o(stored_code)
+    ) u_enc_now (
+        .data_i(root_now[n]),
+        .code_o(now_code)
     );
 
     nhn_secded_enc #(
         .DataW(NodeCtrW)
-    ) u_enc_stored_next (
-        .data_i(stored_next),
-        .code_o(stored_next_code)
+    ) u_enc_next (
+        .data_i(root_next[n]),
+        .code_o(next_code)
     );
 
+    // Write the root an increment names with its successor, or with its
+    // value when the word cannot be corrected, because the increment is then
+    // dropped and its regions are locked down in the same cycle. The three
+    // selects are formed side by side from the decode, the increment and the
+    // pick, so that none waits for another on its way to the 63 bits.
     always_comb begin
-      if (root_incr_wr_q[n]) begin
-        root_next[n] = incr_again;
-        now_code     = incr_root_code;
-        next_code    = incr_again_code;
-      end else if (root_pick_wr_q[n]) begin
-        root_next[n] = picked_next;
-        now_code     = picked_root_code;
-        next_code    = picked_next_code;
-      end else begin
-        root_next[n] = stored_next;
-        now_code     = stored_code;
-        next_code    = stored_next_code;
-      end
+      write_code = ({RootCodeW{incr_mask[n]}} & next_code) |
+          ({RootCodeW{value_write[n]}} & now_code) | ({RootCodeW{!root_write[n]}} & code_q);
     end
 
-    // An increment of a word that cannot be corrected is dropped, because
-    // its regions are locked down in the same cycle
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         code_q <= '0;
-      end else if (incr_mask[n]) begin
-        code_q <= next_code;
-      end else if (pick_root[n]) begin
-        code_q <= now_code;
+      end else begin
+        code_q <= write_code;
       end
     end
 
@@ -319,16 +336,21 @@ module nhn_mp_state
                     code_q
                 )) |-> root_now[n] == data,
                 clk_i, rst_ni)
+    `NHN_ASSERT(next_follows_now, root_next[n] == root_increment(root_now[n]), clk_i, rst_ni)
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        root_q[n]    <= '0;
-        root_ce_q[n] <= 1'b0;
-        root_ue_q[n] <= 1'b0;
+        root_q[n]      <= '0;
+        root_sum_q[n]  <= group_increment('0);
+        root_full_q[n] <= '0;
+        root_ce_q[n]   <= 1'b0;
+        root_ue_q[n]   <= 1'b0;
       end else begin
-        root_q[n]    <= data;
-        root_ce_q[n] <= root_ce[n];
-        root_ue_q[n] <= root_ue[n];
+        root_q[n]      <= data;
+        root_sum_q[n]  <= group_increment(data);
+        root_full_q[n] <= group_full(data);
+        root_ce_q[n]   <= root_ce[n];
+        root_ue_q[n]   <= root_ue[n];
       end
     end
   end
@@ -343,8 +365,6 @@ module nhn_mp_state
       root_pick_wr_q   <= '0;
       picked_epoch_q   <= '0;
       raised_epoch_q   <= '0;
-      picked_root_q    <= '0;
-      incr_root_q      <= '0;
     end else begin
       epoch_lock_wr_q  <= lock_regions;
       epoch_pick_wr_q  <= pick_epoch;
@@ -353,8 +373,25 @@ module nhn_mp_state
       root_pick_wr_q   <= pick_root;
       picked_epoch_q   <= picked_epoch;
       raised_epoch_q   <= raised_epoch;
-      picked_root_q    <= picked_root;
-      incr_root_q      <= incr_root;
+    end
+  end
+
+  // Keep every root's value and successor for the next cycle, written or
+  // not, so that neither the increment's root index nor the pick selects
+  // them. An increment writes the successor and a pick the value.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_now_q  <= '0;
+      last_next_q <= '0;
+      last_sum_q  <= '0;
+      last_full_q <= '0;
+    end else begin
+      last_now_q  <= root_now;
+      last_next_q <= root_next;
+      for (int n = 0; n < NumRoots; n++) begin
+        last_sum_q[n]  <= group_increment(root_next[n]);
+        last_full_q[n] <= group_full(root_next[n]);
+      end
     end
   end
 
@@ -370,43 +407,18 @@ module nhn_mp_state
     end
     for (int n = 0; n < NumRoots; n++) begin
       root_fresh[n] = root_incr_wr_q[n] || root_pick_wr_q[n];
-      if (root_incr_wr_q[n]) root_now[n] = incr_root_q;
-      else if (root_pick_wr_q[n]) root_now[n] = picked_root_q;
-      else root_now[n] = root_q[n];
+      if (root_incr_wr_q[n]) begin
+        root_now[n]  = last_next_q[n];
+        root_next[n] = carry_select(last_next_q[n], last_sum_q[n], last_full_q[n]);
+      end else if (root_pick_wr_q[n]) begin
+        root_now[n]  = last_now_q[n];
+        root_next[n] = last_next_q[n];
+      end else begin
+        root_now[n]  = root_q[n];
+        root_next[n] = carry_select(root_q[n], root_sum_q[n], root_full_q[n]);
+      end
     end
   end
-
-  // Encode the root values written at the last edge and their successors
-  assign incr_again  = root_increment(incr_root_q);
-  assign picked_next = root_increment(picked_root_q);
-
-  nhn_secded_enc #(
-      .DataW(NodeCtrW)
-  ) u_enc_incr_root (
-      .data_i(incr_root_q),
-      .code_o(incr_root_code)
-  );
-
-  nhn_secded_enc #(
-      .DataW(NodeCtrW)
-  ) u_enc_incr_again (
-      .data_i(incr_again),
-      .code_o(incr_again_code)
-  );
-
-  nhn_secded_enc #(
-      .DataW(NodeCtrW)
-  ) u_enc_picked_root (
-      .data_i(picked_root_q),
-      .code_o(picked_root_code)
-  );
-
-  nhn_secded_enc #(
-      .DataW(NodeCtrW)
-  ) u_enc_picked_next (
-      .data_i(picked_next),
-      .code_o(picked_next_code)
-  );
 
   assign epoch_o = epoch_now;
   assign root_o = root_now;
@@ -417,7 +429,15 @@ module nhn_mp_state
   // is reported before it is overwritten.
   assign flagged_q = {root_ce_q | root_ue_q, epoch_ce_q | epoch_ue_q};
   assign item_fresh = {root_fresh, epoch_fresh};
-  assign forced = root_incr_valid_i && (root_ce[root_incr_idx_i] || root_ue[root_incr_idx_i]);
+  assign epoch_any = epoch_ce | epoch_ue;
+  assign root_any = root_ce | root_ue;
+
+  always_comb begin
+    target = '0;
+    target[root_incr_idx_i] = root_incr_valid_i;
+  end
+
+  assign forced = (target & root_any) != '0;
 
   nhn_mp_pick #(
       .N   (NumItems),
@@ -434,61 +454,55 @@ module nhn_mp_state
       .take_i  (rr_valid && !forced)
   );
 
-  assign unused_rr_idx = ^{rr_idx, rr_flag};
+  assign unused_rr_flag = rr_flag;
 
+  // Take the round-robin pick unless an increment forces one. The forced
+  // pick closes nine group gates rather than 72 word gates, so that one
+  // root's decode reaches another word's write enable through one wide net.
+  // A gate stays open for a group with no faulty word, which the pick cannot
+  // be in. That changes nothing but keeps synthesis from merging the nine
+  // gates into one net, and it keeps the pick's index off the pick's path.
   always_comb begin
-    pick = rr_pick;
-    if (forced) begin
-      pick = '0;
-      pick[NumRegions+int'(root_incr_idx_i)] = 1'b1;
+    for (int g = 0; g < PickGroups; g++) begin
+      rr_group_open[g] = !forced || (faulty_q[g*PickGroupW+:PickGroupW] == '0);
+    end
+    for (int i = 0; i < NumItems; i++) begin
+      rr_take[i] = rr_pick[i] && rr_group_open[i/PickGroupW];
     end
   end
 
+  // Take the root an increment names out of turn when its word shows an
+  // error now. That root is always written, with its value when the
+  // increment is dropped.
+  assign pick_epoch = rr_take[NumRegions-1:0];
+  assign pick_root = (target & root_any) | rr_take[NumItems-1:NumRegions];
+  assign root_write = target | rr_take[NumItems-1:NumRegions];
+  assign value_write = (target & root_ue) | (rr_take[NumItems-1:NumRegions] & ~target);
+  assign pick = {pick_root, pick_epoch};
   assign pick_valid = forced || rr_valid;
-  assign pick_epoch = pick[NumRegions-1:0];
-  assign pick_root  = pick[NumItems-1:NumRegions];
 
   // A forced pick is judged by the word as it is now, a round-robin pick by
   // the registered flags that chose it
-  always_comb begin
-    pick_root_ue = pick_root & root_ue_q;
-    if (forced) pick_root_ue = pick_root & {NumRoots{root_ue[root_incr_idx_i]}};
-  end
-
-  assign pick_ue = ((pick_epoch & epoch_ue_q) != '0) || (pick_root_ue != '0);
+  assign pick_root_ue = (target & root_ue) | (rr_take[NumItems-1:NumRegions] & root_ue_q);
+  assign item_ue_q = {root_ue_q, epoch_ue_q};
+  assign pick_ue = forced ? ((target & root_ue) != '0) : ((rr_pick & item_ue_q) != '0);
 
   // Region named by the report, and the regions a lost word locks down
-  always_comb begin
-    pick_region  = '0;
-    lock_regions = '0;
-    for (int r = 0; r < NumRegions; r++) begin
-      if (pick_epoch[r]) begin
-        pick_region = pick_region | region_t'(r);
-        lock_regions[r] = epoch_ue_q[r];
-      end
-    end
-    for (int n = 0; n < NumRoots; n++) begin
-      if (pick_root[n]) begin
-        pick_region = pick_region | region_t'(n * RegionsPerRoot);
-        lock_regions[n*RegionsPerRoot+:RegionsPerRoot] = {RegionsPerRoot{pick_root_ue[n]}};
-      end
-    end
+  assign rr_region = (32'(rr_idx) < NumRegions) ? region_t'(rr_idx) :
+      region_t'(32'(rr_idx[PickLowW-1:0]) * RegionsPerRoot);
+  assign pick_region = forced ? region_t'(32'(root_incr_idx_i) * RegionsPerRoot) : rr_region;
+
+  for (genvar r = 0; r < NumRegions; r++) begin : g_lock
+    assign lock_regions[r] = (pick_epoch[r] && epoch_ue_q[r]) || pick_root_ue[r/RegionsPerRoot];
   end
 
-  // Select the picked words with AND-OR muxes. A forced pick never takes an
-  // epoch, so the epoch data is selected by the round-robin pick alone, which
-  // keeps the root index off its path.
+  // Select the round-robin pick's epoch with AND-OR muxes. It never takes a
+  // word written at the last edge, so the corrected copies are current.
   always_comb begin
     picked_epoch = '0;
     for (int r = 0; r < NumRegions; r++) begin
       if (rr_pick[r]) begin
         picked_epoch = picked_epoch | epoch_q[r];
-      end
-    end
-    picked_root = '0;
-    for (int n = 0; n < NumRoots; n++) begin
-      if (pick_root[n]) begin
-        picked_root = picked_root | root_now[n];
       end
     end
   end
@@ -502,20 +516,21 @@ module nhn_mp_state
 
   // Raise the epoch of the region being initialized, saturating. The raise
   // waits until the stored word is clean, so its current value is correct.
-  assign init_raise_ready_o = !epoch_ce[init_region_i] && !epoch_ue[init_region_i];
-  assign raise = init_raise_i && init_raise_ready_o;
+  // Each region checks its own decode, so that no other word's decode
+  // reaches its write enable.
+  assign init_raise_ready_o = !epoch_any[init_region_i];
   assign raised_epoch = epoch_raised[init_region_i];
 
   always_comb begin
-    raise_mask = '0;
-    raise_mask[init_region_i] = raise;
+    for (int r = 0; r < NumRegions; r++) begin
+      raise_mask[r] = init_raise_i && (init_region_i == region_t'(r)) && !epoch_any[r];
+    end
   end
 
   // Increment a root counter from its current value. A word that is faulty
   // now was clean when its copy was registered, unless the copy's flags
   // already showed the fault, so the copy is correct either way.
   assign incr = root_incr_valid_i && !root_ue[root_incr_idx_i];
-  assign incr_root = root_next[root_incr_idx_i];
 
   always_comb begin
     incr_mask = '0;
@@ -528,13 +543,11 @@ module nhn_mp_state
   // by another command while it shows an error can only be an epoch
   // saturated under a lost root. A flagged word not picked stays owed, so
   // that a fault whose bit flips back is still reported.
-  assign hit_now = {root_ce | root_ue, epoch_ce | epoch_ue};
+  assign hit_now = {root_any, epoch_any};
   assign changed = {root_ce ^ root_ce_q, epoch_ce ^ epoch_ce_q} |
       {root_ue ^ root_ue_q, epoch_ue ^ epoch_ue_q};
-  assign item_ue_q = {root_ue_q, epoch_ue_q};
-  assign written = {incr_mask | pick_root, lock_regions | raise_mask | pick_epoch};
-  assign rr_used = forced ? '0 : rr_pick;
-  assign second = (rr_used & ~item_ue_q & changed) | (written & ~pick & hit_now);
+  assign written = {root_write, lock_regions | raise_mask | pick_epoch};
+  assign second = (rr_take & ~item_ue_q & changed) | (written & ~pick & hit_now);
   assign owed_d = ((owed_q | (flagged_q & ~item_fresh)) & ~pick) | second;
 
   // Register the pick's requests from the flags, reports and writes of this
@@ -598,7 +611,12 @@ module nhn_mp_state
   `NHN_ASSERT(picked_word_owed_or_flagged, pick_valid && !forced |-> (pick & faulty_q) != '0,
               clk_i, rst_ni)
   `NHN_ASSERT(faulty_matches, faulty_q == ((flagged_q | owed_q) & ~item_fresh), clk_i, rst_ni)
-  `NHN_ASSERT(repair_not_fresh, (pick_epoch & epoch_fresh) == '0, clk_i, rst_ni)
+  `NHN_ASSERT_INIT(pick_groups_cover_words, NumItems == PickGroups * PickGroupW)
+  `NHN_ASSERT(repair_not_fresh, (rr_pick & item_fresh) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(take_unless_forced, rr_take == (forced ? '0 : rr_pick), clk_i, rst_ni)
+  `NHN_ASSERT(forced_takes_target, forced |-> pick == {target, NumRegions'(0)}, clk_i, rst_ni)
+  `NHN_ASSERT(root_write_matches, root_write == (incr_mask | pick_root), clk_i, rst_ni)
+  `NHN_ASSERT(value_write_matches, value_write == (root_write & ~incr_mask), clk_i, rst_ni)
   `NHN_ASSERT(hidden_fault_owed, (written & hit_now & ~pick) != '0 |=> owed_q != '0, clk_i, rst_ni)
   `NHN_ASSERT_ONEHOT0(one_command, {init_start_i, init_raise_i, init_finish_i}, clk_i, rst_ni)
   `NHN_ASSERT(start_active_region, init_start_i |-> state_q[init_region_i] == RegionActive, clk_i,
