@@ -120,9 +120,17 @@ module nhn_regs
   // Event counter window, one word per event
   localparam apb_addr_t EvtBase = 12'h500;
 
-  // Address bits of the windows
+  // Address bits of the windows. The first page holds the fixed registers
+  // up to 0x07C, and the mode window holds the two initializing words after
+  // the four mode words.
   localparam int unsigned WordLsb = $clog2(ApbDataW / 8);
-  localparam int unsigned ModeWindowLsb = WordLsb + $clog2(RegionModeWords);
+  localparam int unsigned PageWindowLsb = 7;
+  localparam int unsigned PageWordW = PageWindowLsb - WordLsb;
+  localparam int unsigned ModeWindowLsb = 5;
+  localparam int unsigned ModeIndexW = ModeWindowLsb - WordLsb;
+  localparam int unsigned ModeWordW = $clog2(RegionModeWords);
+  localparam int unsigned InitLoIndex = 32'(OffRegionInitLo - RegionModeBase) >> WordLsb;
+  localparam int unsigned InitHiIndex = 32'(OffRegionInitHi - RegionModeBase) >> WordLsb;
   localparam int unsigned RecordLsb = $clog2(ErrRecordStride);
   localparam int unsigned ErrWindowLsb = RecordLsb + $clog2(NumErrRecords);
   localparam int unsigned EpochWindowLsb = WordLsb + RegionW;
@@ -152,65 +160,75 @@ module nhn_regs
   localparam int unsigned StatusCleanBusy = 4;
 
   // Register storage
-  logic                                       ready_q;
-  logic                                       scrub_en_q;
-  logic         [            SnpTimeoutW-1:0] snp_timeout_q;
-  logic         [          FlushTimeoutW-1:0] flush_timeout_q;
-  logic         [         ScrubIntervalW-1:0] scrub_interval_q;
-  logic         [     AxiAddrW-1:LineOffsetW] md_base_q;
-  keyid_t                                     tree_keyid_q;
-  logic         [          NumErrClasses-1:0] irq_enable_q;
-  logic         [              NumKeyIds-1:0] keyid_policy_q;
-  region_t                                    init_region_q;
-  region_mode_e                               init_mode_q;
+  logic                                     ready_q;
+  logic                                     scrub_en_q;
+  logic         [          SnpTimeoutW-1:0] snp_timeout_q;
+  logic         [        FlushTimeoutW-1:0] flush_timeout_q;
+  logic         [       ScrubIntervalW-1:0] scrub_interval_q;
+  logic         [   AxiAddrW-1:LineOffsetW] md_base_q;
+  keyid_t                                   tree_keyid_q;
+  logic         [        NumErrClasses-1:0] irq_enable_q;
+  logic         [            NumKeyIds-1:0] keyid_policy_q;
+  region_t                                  init_region_q;
+  region_mode_e                             init_mode_q;
 
   // Access decode
-  logic                                       access;
-  logic                                       capture;
-  logic                                       write;
-  apb_data_t                                  byte_mask;
-  apb_data_t                                  read_data;
-  logic                                       mapped;
-  logic                                       region_window;
-  logic                                       err_window;
-  logic                                       epoch_window;
-  logic                                       root_window;
-  logic                                       evt_window;
-  evt_idx_t                                   evt_index;
-  region_t                                    epoch_index;
-  root_idx_t                                  root_index;
-  logic                                       root_high;
-  apb_data_t                                  status;
-  apb_data_t                                  init_read;
-  logic         [$clog2(RegionModeWords)-1:0] mode_word;
-  logic         [  $clog2(NumErrRecords)-1:0] err_index;
-  logic         [      RecordLsb-WordLsb-1:0] err_word;
-  logic         [          NumErrClasses-1:0] irq_status;
-  apb_data_t                                  prdata_q;
-  logic                                       pslverr_q;
-  logic                                       unused_pprot;
+  logic                                     access;
+  logic                                     capture;
+  logic                                     write;
+  apb_data_t                                byte_mask;
+  apb_data_t                                read_data;
+  logic                                     mapped;
+  logic                                     page_window;
+  logic         [            PageWordW-1:0] page_word;
+  apb_data_t                                page_data;
+  logic                                     page_hit;
+  logic                                     mode_window;
+  logic         [           ModeIndexW-1:0] mode_index;
+  apb_data_t                                mode_data;
+  logic                                     mode_hit;
+  apb_data_t                                epoch_data;
+  apb_data_t                                root_data;
+  apb_data_t                                err_data;
+  logic                                     evt_clear_window;
+  logic                                     err_window;
+  logic                                     epoch_window;
+  logic                                     root_window;
+  logic                                     evt_window;
+  evt_idx_t                                 evt_index;
+  region_t                                  epoch_index;
+  root_idx_t                                root_index;
+  logic                                     root_high;
+  apb_data_t                                status;
+  apb_data_t                                init_read;
+  logic         [$clog2(NumErrRecords)-1:0] err_index;
+  logic         [    RecordLsb-WordLsb-1:0] err_word;
+  logic         [        NumErrClasses-1:0] irq_status;
+  apb_data_t                                prdata_q;
+  logic                                     pslverr_q;
+  logic                                     unused_pprot;
 
   // Clear and unlock pulses
-  logic         [          NumErrRecords-1:0] record_clear_d;
-  logic         [          NumErrRecords-1:0] record_clear_q;
-  logic                                       overflow_clear_d;
-  logic                                       overflow_clear_q;
-  logic                                       correctable_clear_d;
-  logic                                       correctable_clear_q;
-  logic         [              NumKeyIds-1:0] keyid_unlock_d;
-  logic         [              NumKeyIds-1:0] keyid_unlock_q;
-  logic                                       init_cmd_d;
-  logic                                       init_cmd_q;
-  logic                                       clean_cmd_d;
-  logic                                       clean_cmd_q;
-  logic                                       evt_clear_d;
-  logic                                       evt_clear_q;
-  logic                                       evt_clear_all_d;
-  logic                                       evt_clear_all_q;
-  evt_idx_t                                   evt_clear_idx_q;
-  region_t                                    init_region_next;
-  region_mode_e                               init_mode_next;
-  logic                                       init_accept;
+  logic         [        NumErrRecords-1:0] record_clear_d;
+  logic         [        NumErrRecords-1:0] record_clear_q;
+  logic                                     overflow_clear_d;
+  logic                                     overflow_clear_q;
+  logic                                     correctable_clear_d;
+  logic                                     correctable_clear_q;
+  logic         [            NumKeyIds-1:0] keyid_unlock_d;
+  logic         [            NumKeyIds-1:0] keyid_unlock_q;
+  logic                                     init_cmd_d;
+  logic                                     init_cmd_q;
+  logic                                     clean_cmd_d;
+  logic                                     clean_cmd_q;
+  logic                                     evt_clear_d;
+  logic                                     evt_clear_q;
+  logic                                     evt_clear_all_d;
+  logic                                     evt_clear_all_q;
+  evt_idx_t                                 evt_clear_idx_q;
+  region_t                                  init_region_next;
+  region_mode_e                             init_mode_next;
+  logic                                     init_accept;
 
   // Protection attributes are not checked
   assign unused_pprot = ^pprot_i;
@@ -236,10 +254,12 @@ module nhn_regs
   end
 
   // Decode the windows
-  assign region_window = (paddr_i[ApbAddrW-1:ModeWindowLsb] ==
-                          RegionModeBase[ApbAddrW-1:ModeWindowLsb]) &&
-                         (paddr_i[WordLsb-1:0] == '0);
-  assign mode_word = paddr_i[ModeWindowLsb-1:WordLsb];
+  assign page_window = (paddr_i[ApbAddrW-1:PageWindowLsb] == '0) && (paddr_i[WordLsb-1:0] == '0);
+  assign page_word = paddr_i[PageWindowLsb-1:WordLsb];
+  assign mode_window = (paddr_i[ApbAddrW-1:ModeWindowLsb] ==
+                        RegionModeBase[ApbAddrW-1:ModeWindowLsb]) &&
+                       (paddr_i[WordLsb-1:0] == '0);
+  assign mode_index = paddr_i[ModeWindowLsb-1:WordLsb];
   assign err_window = (paddr_i[ApbAddrW-1:ErrWindowLsb] ==
                        ErrWindowBase[ApbAddrW-1:ErrWindowLsb]) &&
                       (paddr_i[WordLsb-1:0] == '0);
@@ -257,6 +277,7 @@ module nhn_regs
   assign evt_index = paddr_i[EvtWindowLsb-1:WordLsb];
   assign evt_window = (paddr_i[ApbAddrW-1:EvtWindowLsb] == EvtBase[ApbAddrW-1:EvtWindowLsb]) &&
                       (paddr_i[WordLsb-1:0] == '0) && (32'(evt_index) < NumEvents);
+  assign evt_clear_window = paddr_i == OffEvtClear;
 
   // Status and the initialization command word
   always_comb begin
@@ -282,71 +303,88 @@ module nhn_regs
     end
   end
 
-  // Read mux
+  // Read the fixed registers of the first page by word index
   always_comb begin
-    read_data = '0;
-    mapped = 1'b1;
-    unique case (paddr_i)
-      OffId: read_data = IdValue;
-      OffVersion: read_data = VersionValue;
-      OffStatus: read_data = status;
-      OffCtrl: read_data = apb_data_t'(scrub_en_q);
-      OffSnpTimeout: read_data = apb_data_t'(snp_timeout_q);
-      OffScrubInterval: read_data = apb_data_t'(scrub_interval_q);
-      OffMdBaseLo: read_data = {md_base_q[ApbDataW-1:LineOffsetW], LineOffsetW'(0)};
-      OffMdBaseHi: read_data = apb_data_t'(md_base_q[AxiAddrW-1:ApbDataW]);
-      OffTreeKeyid: read_data = apb_data_t'(tree_keyid_q);
-      OffErrOverflow: read_data = apb_data_t'(overflow_count_i);
-      OffCeCount: read_data = apb_data_t'(correctable_count_i);
-      OffIrqEnable: read_data = apb_data_t'(irq_enable_q);
-      OffIrqStatus: read_data = apb_data_t'(irq_status);
-      OffFlushTimeout: read_data = apb_data_t'(flush_timeout_q);
-      OffFenced: read_data = apb_data_t'(fenced_i);
-      OffKeyidLockLo: read_data = keyid_locked_i[0+:LockWordW];
-      OffKeyidLockHi: read_data = keyid_locked_i[LockWordW+:LockWordW];
-      OffRegionLockLo: read_data = region_locked_i[0+:LockWordW];
-      OffRegionLockHi: read_data = region_locked_i[LockWordW+:LockWordW];
-      OffKeyidPolicyLo: read_data = keyid_policy_q[0+:LockWordW];
-      OffKeyidPolicyHi: read_data = keyid_policy_q[LockWordW+:LockWordW];
-      OffRegionInit: read_data = init_read;
-      OffMdCmd: read_data = apb_data_t'(clean_busy_i);
-      OffRegionInitLo: read_data = region_init_i[0+:LockWordW];
-      OffRegionInitHi: read_data = region_init_i[LockWordW+:LockWordW];
-      OffEvtClear: read_data = '0;
-      default: begin
-        if (region_window) begin
-          read_data = region_mode_i[mode_word*ModesPerWord+:ModesPerWord];
-        end else if (epoch_window) begin
-          read_data = apb_data_t'(epoch_i[epoch_index]);
-        end else if (evt_window) begin
-          read_data = evt_rd_data_i;
-        end else if (root_window) begin
-          read_data = root_high ? apb_data_t'(root_i[root_index][NodeCtrW-1:ApbDataW]) :
-              root_i[root_index][ApbDataW-1:0];
-        end else if (err_window) begin
-          unique case (err_word)
-            2'(ErrWordInfo): begin
-              read_data[0] = records_i[err_index].valid;
-              read_data[InfoClassLsb+:$bits(err_class_e)] = records_i[err_index].cls;
-              read_data[InfoPortLsb+:PortIdxW] = records_i[err_index].port;
-              read_data[InfoKeyidLsb+:KeyIdW] = records_i[err_index].keyid;
-            end
-            2'(ErrWordAddrLo): begin
-              read_data = {records_i[err_index].addr[AddrLoLineW-1:0], LineOffsetW'(0)};
-            end
-            2'(ErrWordAddrHi): begin
-              read_data = apb_data_t'(records_i[err_index].addr[AddrLoLineW+:AddrHiLineW]);
-            end
-            2'(ErrWordCount): begin
-              read_data = apb_data_t'(records_i[err_index].count);
-            end
-          endcase
-        end else begin
-          mapped = 1'b0;
-        end
+    page_data = '0;
+    page_hit  = 1'b1;
+    unique case (page_word)
+      PageWordW'(OffId >> WordLsb): page_data = IdValue;
+      PageWordW'(OffVersion >> WordLsb): page_data = VersionValue;
+      PageWordW'(OffStatus >> WordLsb): page_data = status;
+      PageWordW'(OffCtrl >> WordLsb): page_data = apb_data_t'(scrub_en_q);
+      PageWordW'(OffSnpTimeout >> WordLsb): page_data = apb_data_t'(snp_timeout_q);
+      PageWordW'(OffScrubInterval >> WordLsb): page_data = apb_data_t'(scrub_interval_q);
+      PageWordW'(OffMdBaseLo >> WordLsb):
+      page_data = {md_base_q[ApbDataW-1:LineOffsetW], LineOffsetW'(0)};
+      PageWordW'(OffMdBaseHi >> WordLsb): page_data = apb_data_t'(md_base_q[AxiAddrW-1:ApbDataW]);
+      PageWordW'(OffTreeKeyid >> WordLsb): page_data = apb_data_t'(tree_keyid_q);
+      PageWordW'(OffErrOverflow >> WordLsb): page_data = apb_data_t'(overflow_count_i);
+      PageWordW'(OffCeCount >> WordLsb): page_data = apb_data_t'(correctable_count_i);
+      PageWordW'(OffIrqEnable >> WordLsb): page_data = apb_data_t'(irq_enable_q);
+      PageWordW'(OffIrqStatus >> WordLsb): page_data = apb_data_t'(irq_status);
+      PageWordW'(OffFlushTimeout >> WordLsb): page_data = apb_data_t'(flush_timeout_q);
+      PageWordW'(OffFenced >> WordLsb): page_data = apb_data_t'(fenced_i);
+      PageWordW'(OffKeyidLockLo >> WordLsb): page_data = keyid_locked_i[0+:LockWordW];
+      PageWordW'(OffKeyidLockHi >> WordLsb): page_data = keyid_locked_i[LockWordW+:LockWordW];
+      PageWordW'(OffRegionLockLo >> WordLsb): page_data = region_locked_i[0+:LockWordW];
+      PageWordW'(OffRegionLockHi >> WordLsb): page_data = region_locked_i[LockWordW+:LockWordW];
+      PageWordW'(OffKeyidPolicyLo >> WordLsb): page_data = keyid_policy_q[0+:LockWordW];
+      PageWordW'(OffKeyidPolicyHi >> WordLsb): page_data = keyid_policy_q[LockWordW+:LockWordW];
+      PageWordW'(OffRegionInit >> WordLsb): page_data = init_read;
+      PageWordW'(OffMdCmd >> WordLsb): page_data = apb_data_t'(clean_busy_i);
+      default: page_hit = 1'b0;
+    endcase
+  end
+
+  // Read the mode window and the initializing flags beside it
+  always_comb begin
+    mode_data = '0;
+    mode_hit  = 1'b1;
+    if (32'(mode_index) < RegionModeWords) begin
+      mode_data = region_mode_i[mode_index[ModeWordW-1:0]*ModesPerWord+:ModesPerWord];
+    end else if (32'(mode_index) == InitLoIndex) begin
+      mode_data = region_init_i[0+:LockWordW];
+    end else if (32'(mode_index) == InitHiIndex) begin
+      mode_data = region_init_i[LockWordW+:LockWordW];
+    end else begin
+      mode_hit = 1'b0;
+    end
+  end
+
+  // Read a record's word
+  always_comb begin
+    err_data = '0;
+    unique case (err_word)
+      2'(ErrWordInfo): begin
+        err_data[0] = records_i[err_index].valid;
+        err_data[InfoClassLsb+:$bits(err_class_e)] = records_i[err_index].cls;
+        err_data[InfoPortLsb+:PortIdxW] = records_i[err_index].port;
+        err_data[InfoKeyidLsb+:KeyIdW] = records_i[err_index].keyid;
+      end
+      2'(ErrWordAddrLo): begin
+        err_data = {records_i[err_index].addr[AddrLoLineW-1:0], LineOffsetW'(0)};
+      end
+      2'(ErrWordAddrHi): begin
+        err_data = apb_data_t'(records_i[err_index].addr[AddrLoLineW+:AddrHiLineW]);
+      end
+      2'(ErrWordCount): begin
+        err_data = apb_data_t'(records_i[err_index].count);
       end
     endcase
   end
+
+  assign epoch_data = apb_data_t'(epoch_i[epoch_index]);
+  assign root_data  = root_high ? apb_data_t'(root_i[root_index][NodeCtrW-1:ApbDataW]) :
+      root_i[root_index][ApbDataW-1:0];
+
+  // Read mux. Each window is read on its own index bits, and the windows
+  // are merged by AND-OR on their address decode, so that the event
+  // counter's data, which comes back from its own mux, passes one gate.
+  assign read_data = (page_window ? page_data : '0) | (mode_window ? mode_data : '0) |
+      (epoch_window ? epoch_data : '0) | (root_window ? root_data : '0) |
+      (err_window ? err_data : '0) | (evt_window ? evt_rd_data_i : '0);
+  assign mapped = (page_window && page_hit) || (mode_window && mode_hit) || epoch_window ||
+      root_window || err_window || evt_window || evt_clear_window;
 
   // Take read data and the error flag ahead of the access phase
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -525,6 +563,8 @@ module nhn_regs
                               ({paddr_i, pwrite_i, pwdata_i, pstrb_i}), clk_i, rst_ni)
   `NHN_ASSERT(read_strobes_low, psel_i && !pwrite_i |-> pstrb_i == '0, clk_i, rst_ni)
   `NHN_ASSERT_ONEHOT0(one_record_clear, record_clear_o, clk_i, rst_ni)
+  `NHN_ASSERT_ONEHOT0(one_window, {page_window, mode_window, epoch_window, root_window, err_window,
+                                   evt_window, evt_clear_window}, clk_i, rst_ni)
   `NHN_ASSERT(evt_clear_in_range, evt_clear_valid_o |-> 32'(evt_clear_idx_o) < NumEvents, clk_i,
               rst_ni)
   `NHN_ASSERT_INIT(evt_window_fits, EvtBase + apb_addr_t'(4 * NumEvents) <= OffEvtClear)
