@@ -747,12 +747,15 @@ Region state
    used with its written value until its copy catches up. Every region
    encodes its own raised epoch, and every root its current value and its
    successor, so the region of a raise and the index of a root increment
-   only choose which word is written. A root written at the last edge takes
-   the codes of its written value and of that value's successor, which are
-   encoded once for all roots, so the select of the written value follows
-   the adders and encoders. The increment adds its carries in eight-bit
-   groups, because synthesis otherwise builds a ripple chain between the
-   copies and the code words. Raise readiness
+   only choose which word is written. Every root also keeps the codes of its
+   value and of its successor from the last cycle in registers of its own,
+   written or not, so a root written at the last edge takes them without a
+   select by the increment's index or by the pick. The increment is split
+   over two cycles: the copies register each eight-bit group plus one and
+   which groups are all ones, and the next cycle takes a group's sum where
+   every group below it is all ones. A forced pick closes the round-robin
+   pick through nine group gates, and a raise checks only its own epoch's
+   decode. Raise readiness
    and the increment of a faulty root look at the code word as it is now,
    so that a fault is reported before a write replaces the word. A register
    of owed reports keeps one flag per word. It is set for a flagged word
