@@ -747,10 +747,10 @@ Region state
    used with its written value until its copy catches up. Every region
    encodes its own raised epoch, and every root its current value and its
    successor, so the region of a raise and the index of a root increment
-   only choose which word is written. Every root also keeps the codes of its
-   value and of its successor from the last cycle in registers of its own,
-   written or not, so a root written at the last edge takes them without a
-   select by the increment's index or by the pick. The increment is split
+   only choose which word is written. Every root also keeps its value and
+   its successor of the last cycle in registers of its own, written or not,
+   and encodes both, so a root written at the last edge takes its codes
+   without a select by the increment's index or by the pick. The increment is split
    over two cycles: the copies register each eight-bit group plus one and
    which groups are all ones, and the next cycle takes a group's sum where
    every group below it is all ones. A forced pick closes the round-robin
