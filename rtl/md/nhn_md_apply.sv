@@ -8,76 +8,76 @@ module nhn_md_apply
   import nhn_mem_pkg::*;
   import nhn_md_pkg::*;
 (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
     // Operation in stage 3 and what stage 2 decided, of which the access
     // uses the kind, line, fields and flags
     /* verilator lint_off UNUSEDSIGNAL */
-    input  md_op_t                            op_i,
+    input  md_op_t                             op_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  md_act_e                           act_i,
-    input  md_mshr_t                          mshr_i,
-    input  md_way_t                           way_i,
-    input  logic                              read_i,
-    input  md_tag_row_t                       row_i,
-    input  logic                              wr_tag_i,
-    input  logic                              evict_i,
-    input  md_line_t                          evict_line_i,
-    input  logic                              tag_ce_i,
-    input  logic                              tag_ue_i,
-    input  logic                              lost_i,
-    input  logic                              replace_node_i,
-    // Line taken from an access ahead, and the same line without the raise
-    // that access still owes
-    input  logic                              fwd_i,
-    input  logic                              drop_i,
-    input  logic                              drop_fail_i,
-    input  line_data_t                        fwd_line_i,
-    input  line_data_t                        fwd_base_i,
+    input  md_act_e                            act_i,
+    input  md_mshr_t                           mshr_i,
+    input  md_way_t                            way_i,
+    input  logic                               read_i,
+    input  md_tag_row_t                        row_i,
+    input  logic                               wr_tag_i,
+    input  logic                               evict_i,
+    input  md_line_t                           evict_line_i,
+    input  logic                               tag_ce_i,
+    input  logic                               tag_ue_i,
+    input  logic                               lost_i,
+    input  logic                               replace_node_i,
+    // Line taken from an access ahead
+    input  logic                               fwd_i,
+    input  logic                               drop_i,
+    input  logic                               drop_fail_i,
+    input  line_data_t                         fwd_line_i,
     // Data array read
-    input  line_data_t                        ram_line_i,
-    input  logic         [MdWordsPerLine-1:0] word_ce_i,
-    input  logic         [MdWordsPerLine-1:0] word_ue_i,
+    input  line_data_t                         ram_line_i,
+    input  logic          [MdWordsPerLine-1:0] word_ce_i,
+    input  logic          [MdWordsPerLine-1:0] word_ue_i,
     // Operation in stage 4 and the tag row it writes. Whether it is an
     // access to this line or its set was compared a stage early.
-    input  logic                              ahead_same_line_i,
-    input  logic                              ahead_same_set_i,
-    input  md_act_e                           ahead_act_i,
-    input  md_mshr_t                          ahead_mshr_i,
-    input  md_mshr_t                          free_mshr_i,
-    input  logic                              tag_we_i,
-    input  md_tag_row_t                       ahead_row_i,
+    input  logic                               ahead_same_line_i,
+    input  logic                               ahead_same_set_i,
+    input  md_act_e                            ahead_act_i,
+    input  md_mshr_t                           ahead_mshr_i,
+    input  md_mshr_t                           free_mshr_i,
+    input  logic                               tag_we_i,
+    input  md_tag_row_t                        ahead_row_i,
     // Line of the operation in stage 2, for the MSHR lookup of the next cycle
-    input  md_line_t                          behind_line_i,
+    input  md_line_t                           behind_line_i,
     // MSHRs and parking
-    input  mshr_mask_t                        mshr_valid_i,
-    input  md_line_t     [    NumMdMshrs-1:0] mshr_line_next_i,
-    input  line_data_t   [    NumMdMshrs-1:0] mshr_data_i,
-    input  mshr_mask_t                        park_empty_i,
-    input  region_mask_t                      region_encrypted_i,
+    input  mshr_mask_t                         mshr_valid_i,
+    input  md_line_t      [    NumMdMshrs-1:0] mshr_line_next_i,
+    input  line_data_t    [    NumMdMshrs-1:0] mshr_data_i,
+    input  mshr_mask_t                         park_empty_i,
+    input  region_mask_t                       region_encrypted_i,
+    input  region_t                            line_region_i,
+    input  logic                               line_top_i,
     // Outcome
-    output md_act_e                           act_o,
-    output md_mshr_t                          mshr_o,
-    output md_tag_row_t                       row_o,
-    output logic                              wr_tag_o,
-    output logic                              wr_data_o,
-    output logic                              evict_o,
-    output line_data_t                        out_line_o,
-    output logic                              raise_o,
-    output logic                              modified_o,
-    output logic                              overflow_o,
-    output logic                              err_o,
-    output err_class_e                        err_cls_o,
-    output line_addr_t                        err_addr_o,
-    output region_mask_t                      lock_o,
-    output logic                              line_held_o,
-    output logic                              left_node_o,
-    output md_line_t                          left_line_o,
-    output logic                              clear_hints_o
+    output md_act_e                            act_o,
+    output md_mshr_t                           mshr_o,
+    output md_tag_row_t                        row_o,
+    output logic                               wr_tag_o,
+    output logic                               wr_data_o,
+    output logic                               evict_o,
+    output line_data_t                         out_line_o,
+    output logic                               raise_o,
+    output raise_groups_t                      raise_carry_o,
+    output logic                               modified_o,
+    output logic                               overflow_o,
+    output logic                               err_o,
+    output err_class_e                         err_cls_o,
+    output line_addr_t                         err_addr_o,
+    output region_mask_t                       lock_o,
+    output logic                               line_held_o,
+    output logic                               left_node_o,
+    output md_line_t                           left_line_o,
+    output logic                               clear_hints_o
 );
 
   line_data_t  line;
-  line_data_t  minor_line;
   line_data_t  new_line;
   logic        data_ce;
   logic        data_ue;
@@ -141,8 +141,6 @@ module nhn_md_apply
   assign data_ue = read_i && (word_ue_i != '0);
   assign line = (fwd_i && !drop_i) ? fwd_line_i :
       (act_i == ActMshr) ? mshr_data_i[mshr_i] : ram_line_i;
-  assign minor_line = (fwd_i && !drop_i) ? fwd_base_i :
-      (act_i == ActMshr) ? mshr_data_i[mshr_i] : ram_line_i;
 
   // Tag row and dirty flag as the accesses ahead left them
   assign base_row = (tag_we_i && ahead_same_set_i && op_i.pop == PopAccess) ? ahead_row_i : row_i;
@@ -158,18 +156,20 @@ module nhn_md_apply
   // behind it that the lockdown covers. Stage 2 decided before the lock, and
   // an encrypt-only read needs no other line to fail it.
   assign tag_fail = lost_i || (tag_ue_i && op_i.pop == PopAccess && op_i.acc != AccZero &&
-                                !md_is_top(
-      op_i.line
-  ) && region_encrypted_i[md_line_region(
-      op_i.line
-  )]);
+                                !line_top_i && region_encrypted_i[line_region_i]);
 
   always_comb begin
-    new_line = md_apply(op_i.acc, op_i.idx, op_i.value, line, minor_line, modified_o, overflow_o);
+    new_line = md_apply(op_i.acc, op_i.idx, op_i.value, line, modified_o, overflow_o);
   end
 
-  // The next stage raises the counter of the line that the access leaves
+  // Find where the carry of the raise that the next stage makes enters the
+  // counter. An access leaves the counter it raises as it found it, so the
+  // carry is taken from the line before the access, beside md_apply.
+  raise_sel_t raise_sel;
+
   assign raise_o = md_raises(op_i.acc) && !(op_i.pop == PopInstall && act_i == ActCache);
+  assign raise_sel = raise_o ? md_raise_sel(op_i.acc, op_i.idx[TreeSlotW-1:0]) : '0;
+  assign raise_carry_o = md_raise_carry(raise_sel, line);
 
   always_comb begin
     act_o       = act_i;

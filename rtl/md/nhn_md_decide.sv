@@ -27,6 +27,9 @@ module nhn_md_decide
     input  logic         mshr_client_i,
     input  logic         mshr_dirty_i,
     input  region_mask_t region_locked_i,
+    // Region of the line and whether it is a level-7 node
+    input  region_t      line_region_i,
+    input  logic         line_top_i,
     input  md_way_mask_t pin_way_i,
     input  logic         self_pinned_i,
     input  md_way_mask_t parent_seen_i,
@@ -90,7 +93,7 @@ module nhn_md_decide
   // Let the zero node of an initialization through, because the region's lock
   // clears only after it
   assign zero        = op_i.acc == AccZero;
-  assign locked      = region_locked_i[md_line_region(op_i.line)] && !md_is_top(op_i.line) && !zero;
+  assign locked      = region_locked_i[line_region_i] && !line_top_i && !zero;
 
   // Way classes for the victim and sweep choices
   md_way_mask_t invalid_ways;

@@ -8,107 +8,108 @@ module nhn_md_finish
   import nhn_mem_pkg::*;
   import nhn_md_pkg::*;
 (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
     // Outcome of stage 3
-    input  logic                            in_valid_i,
-    input  md_op_t                          in_op_i,
-    input  md_act_e                         in_act_i,
-    input  md_mshr_t                        in_mshr_i,
-    input  md_way_t                         in_way_i,
-    input  md_tag_row_t                     in_row_i,
-    input  logic                            in_wr_tag_i,
-    input  logic                            in_wr_data_i,
-    input  line_data_t                      in_line_i,
-    input  logic                            in_raise_i,
-    input  logic                            in_modified_i,
-    input  logic                            in_overflow_i,
-    input  logic                            in_evict_i,
-    input  md_line_t                        in_evict_line_i,
-    input  md_links_t                       in_evict_links_i,
-    input  md_links_t                       in_op_links_i,
-    input  line_data_t                      in_evict_data_i,
-    input  logic                            in_err_i,
-    input  err_class_e                      in_err_cls_i,
-    input  line_addr_t                      in_err_addr_i,
-    input  region_mask_t                    in_lock_i,
-    input  logic                            in_left_i,
-    input  md_line_t                        in_left_line_i,
-    input  logic                            in_clear_hints_i,
+    input  logic                             in_valid_i,
+    input  md_op_t                           in_op_i,
+    input  md_act_e                          in_act_i,
+    input  md_mshr_t                         in_mshr_i,
+    input  md_way_t                          in_way_i,
+    input  md_tag_row_t                      in_row_i,
+    input  logic                             in_wr_tag_i,
+    input  logic                             in_wr_data_i,
+    input  line_data_t                       in_line_i,
+    input  logic                             in_raise_i,
+    input  raise_groups_t                    in_raise_carry_i,
+    input  logic                             in_modified_i,
+    input  logic                             in_overflow_i,
+    input  logic                             in_evict_i,
+    input  md_line_t                         in_evict_line_i,
+    input  md_links_t                        in_evict_links_i,
+    input  md_links_t                        in_op_links_i,
+    input  line_data_t                       in_evict_data_i,
+    input  logic                             in_err_i,
+    input  err_class_e                       in_err_cls_i,
+    input  line_addr_t                       in_err_addr_i,
+    input  region_mask_t                     in_lock_i,
+    input  logic                             in_left_i,
+    input  md_line_t                         in_left_line_i,
+    input  logic                             in_clear_hints_i,
     // Operation in stage 4, for the arrays and the stages behind
-    output logic                            valid_o,
-    output md_op_t                          op_o,
-    output md_act_e                         act_o,
-    output md_mshr_t                        mshr_o,
-    output md_set_t                         set_o,
-    output md_way_t                         way_o,
-    output md_tag_row_t                     row_o,
-    output logic                            wr_tag_o,
-    output logic                            wr_data_o,
-    output line_data_t                      line_o,
-    output line_data_t                      base_o,
-    output logic                            modified_o,
+    output logic                             valid_o,
+    output md_op_t                           op_o,
+    output md_act_e                          act_o,
+    output md_mshr_t                         mshr_o,
+    output md_set_t                          set_o,
+    output md_way_t                          way_o,
+    output md_tag_row_t                      row_o,
+    output logic                             wr_tag_o,
+    output logic                             wr_data_o,
+    output line_data_t                       line_o,
+    output logic                             modified_o,
     // Parent hints of a set
-    input  md_set_t                         read_set_i,
-    output md_way_mask_t                    seen_o,
+    input  md_set_t                          read_set_i,
+    output md_way_mask_t                     seen_o,
     // MSHR table
-    input  mshr_mask_t                      mshr_valid_i,
-    input  mshr_mask_t                      mshr_dirty_i,
-    input  mshr_mask_t                      mshr_verified_i,
-    input  line_data_t   [  NumMdMshrs-1:0] mshr_data_i,
-    output md_mshr_t                        free_mshr_o,
-    output logic                            mshr_cmd_valid_o,
-    output md_mshr_cmd_t                    mshr_cmd_o,
+    input  mshr_mask_t                       mshr_valid_i,
+    input  mshr_mask_t                       mshr_dirty_i,
+    input  mshr_mask_t                       mshr_verified_i,
+    input  line_data_t    [  NumMdMshrs-1:0] mshr_data_i,
+    output md_mshr_t                         free_mshr_o,
+    output logic                             mshr_cmd_valid_o,
+    output md_mshr_cmd_t                     mshr_cmd_o,
     // Parking
-    output logic                            park_push_o,
-    output md_mshr_t                        park_mshr_o,
-    output md_op_t                          park_op_o,
+    output logic                             park_push_o,
+    output md_mshr_t                         park_mshr_o,
+    output md_op_t                           park_op_o,
     // Results
-    output logic         [NumMdClients-1:0] rsp_valid_o,
-    output md_rsp_t      [NumMdClients-1:0] rsp_o,
-    output logic                            walk_rsp_valid_o,
-    output md_walk_rsp_t                    walk_rsp_o,
-    output logic                            sweep_found_o,
-    output logic                            client_done_o,
-    output md_op_t                          client_done_op_o,
+    output logic          [NumMdClients-1:0] rsp_valid_o,
+    output md_rsp_t       [NumMdClients-1:0] rsp_o,
+    output logic                             walk_rsp_valid_o,
+    output md_walk_rsp_t                     walk_rsp_o,
+    output logic                             sweep_found_o,
+    output logic                             client_done_o,
+    output md_op_t                           client_done_op_o,
     // Errors
-    output logic                            err_valid_o,
-    output err_report_t                     err_o,
-    output region_mask_t                    region_lock_o
+    output logic                             err_valid_o,
+    output err_report_t                      err_o,
+    output region_mask_t                     region_lock_o
 );
 
   // Stage 4 registers
-  logic         p4_valid_q;
-  md_op_t       p4_op_q;
-  md_act_e      p4_act_q;
-  md_set_t      p4_set_q;
-  logic         p4_wr_tag_q;
-  logic         p4_wr_data_q;
-  logic         p4_evict_q;
-  logic         p4_err_q;
-  region_mask_t p4_lock_q;
-  logic         p4_left_q;
-  logic         p4_clear_hints_q;
-  md_mshr_t     p4_mshr_q;
-  md_way_t      p4_way_q;
-  md_tag_row_t  p4_row_q;
-  line_data_t   p4_line_q;
-  logic         p4_raise_q;
-  logic         p4_modified_q;
-  logic         p4_overflow_q;
-  md_line_t     p4_evict_line_q;
-  set_group_t   p4_left_group_q;
-  parent_hash_t p4_left_hash_q;
-  parent_hash_t p4_child_hash_q;
-  region_mask_t p4_op_regions_q;
-  region_t      p4_op_region_q;
-  region_mask_t p4_evict_regions_q;
-  region_t      p4_evict_region_q;
-  line_data_t   p4_evict_data_q;
-  err_class_e   p4_err_cls_q;
-  line_addr_t   p4_err_addr_q;
-  md_links_t    p4_op_links_q;
-  md_links_t    p4_evict_links_q;
+  logic          p4_valid_q;
+  md_op_t        p4_op_q;
+  md_act_e       p4_act_q;
+  md_set_t       p4_set_q;
+  logic          p4_wr_tag_q;
+  logic          p4_wr_data_q;
+  logic          p4_evict_q;
+  logic          p4_err_q;
+  region_mask_t  p4_lock_q;
+  logic          p4_left_q;
+  logic          p4_clear_hints_q;
+  md_mshr_t      p4_mshr_q;
+  md_way_t       p4_way_q;
+  md_tag_row_t   p4_row_q;
+  line_data_t    p4_line_q;
+  logic          p4_raise_q;
+  raise_groups_t p4_raise_carry_q;
+  logic          p4_modified_q;
+  logic          p4_overflow_q;
+  md_line_t      p4_evict_line_q;
+  set_group_t    p4_left_group_q;
+  parent_hash_t  p4_left_hash_q;
+  parent_hash_t  p4_child_hash_q;
+  region_mask_t  p4_op_regions_q;
+  region_t       p4_op_region_q;
+  region_mask_t  p4_evict_regions_q;
+  region_t       p4_evict_region_q;
+  line_data_t    p4_evict_data_q;
+  err_class_e    p4_err_cls_q;
+  line_addr_t    p4_err_addr_q;
+  md_links_t     p4_op_links_q;
+  md_links_t     p4_evict_links_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -156,6 +157,7 @@ module nhn_md_finish
       p4_way_q           <= in_way_i;
       p4_row_q           <= in_row_i;
       p4_line_q          <= in_line_i;
+      p4_raise_carry_q   <= in_raise_carry_i;
       p4_modified_q      <= in_modified_i;
       p4_overflow_q      <= in_overflow_i;
       p4_evict_line_q    <= in_evict_line_i;
@@ -208,14 +210,11 @@ module nhn_md_finish
   assign row_o     = p4_row_q;
   assign wr_tag_o  = p4_wr_tag_q;
   assign wr_data_o = p4_wr_data_q;
-  // Raise the counter that stage 3 left
+  // Raise the counter from the carry that stage 3 found
   line_data_t line;
 
-  assign line = p4_raise_q ? md_raise(
-      p4_op_q.acc, p4_op_q.idx[TreeSlotW-1:0], p4_line_q
-  ) : p4_line_q;
+  assign line = p4_line_q ^ LineW'(md_raise_mask(p4_raise_carry_q, p4_line_q));
   assign line_o = line;
-  assign base_o = p4_line_q;
   assign modified_o = p4_modified_q;
 
   logic       respond;
@@ -278,14 +277,15 @@ module nhn_md_finish
   end
 
   assign walk_rsp_valid_o = respond && p4_op_q.dst == DstWalk;
-  // Select a walk's field here, off the correction, and raise a counter
-  // field on its own rather than take it from the raised line
+  // Select a walk's field here, off the correction. Only a raised counter
+  // is taken from the raised line, to keep the sum of a key ID version off
+  // the raise.
   walk_value_t walk_field;
   node_ctr_t   walk_raised;
   walk_value_t walk_value;
 
   assign walk_field = md_walk_field(p4_op_q.field, p4_op_q.idx[MdWordW-1:0], p4_line_q);
-  assign walk_raised = node_ctr(p4_line_q, p4_op_q.idx[TreeSlotW-1:0]) + node_ctr_t'(1);
+  assign walk_raised = node_ctr(line, p4_op_q.idx[TreeSlotW-1:0]);
   assign walk_value = (p4_raise_q && p4_op_q.field == FieldCtr) ? walk_value_t'(walk_raised) :
       walk_field;
   assign walk_rsp_o = '{idx: p4_op_q.mshr, value: walk_value, fail: fail};
@@ -379,6 +379,11 @@ module nhn_md_finish
 
   assign free_mshr_o = free_mshr_q;
 
+  `NHN_ASSERT(raise_mask_adds_one, p4_valid_q && p4_raise_q |-> line == md_raise(
+                                   p4_op_q.acc, p4_op_q.idx[TreeSlotW-1:0], p4_line_q), clk_i,
+              rst_ni)
+  `NHN_ASSERT(raise_carry_only_on_raise, p4_valid_q |-> (p4_raise_carry_q != '0) == p4_raise_q,
+              clk_i, rst_ni)
   `NHN_ASSERT(
       walk_raises_its_field,
       walk_rsp_valid_o && p4_raise_q |-> p4_op_q.acc == AccIncrCtr && p4_op_q.field == FieldCtr,

@@ -86,6 +86,10 @@ module nhn_md_pipe
   logic                              p3_clear_hints;
 
   logic                              p2_mshr_fail_q;
+  region_t                           p2_region_q;
+  logic                              p2_top_q;
+  region_t                           p3_region_q;
+  logic                              p3_top_q;
   logic                              p2_park_empty_q;
   logic                              p2_mshr_client_q;
   logic                              p2_mshr_dirty_q;
@@ -126,7 +130,6 @@ module nhn_md_pipe
   logic                              p4_wr_tag;
   logic                              p4_wr_data;
   line_data_t                        p4_line;
-  line_data_t                        p4_base;
   logic                              p4_modified;
 
   // Stage control
@@ -290,8 +293,10 @@ module nhn_md_pipe
     end
   end
 
+  // Copy every row read while nothing is held, so that the stall of stage 2
+  // stays off the enable. The copy is used only once stage 1 held.
   always_ff @(posedge clk_i) begin
-    if (p1_valid_q && !p1_move && !p1_held_q) begin
+    if (!p1_held_q) begin
       p1_hold_q <= tag_rdata;
     end
   end
@@ -345,6 +350,9 @@ module nhn_md_pipe
       p2_mshr_dirty_q     <= mshr_dirty_i[p1_mshr];
       p2_pin_way_q        <= p1_pin_way;
       p2_self_pinned_q    <= p1_self_pinned;
+      // Region of the line, decoded a stage early for the lock checks
+      p2_region_q         <= md_line_region(p1_op_q.line);
+      p2_top_q            <= md_is_top(p1_op_q.line);
     end else if (p2_valid_q && tag_we && p4_set == md_line_set(
             p2_op_q.line
         ) && p2_op_q.pop == PopAccess) begin
@@ -356,33 +364,34 @@ module nhn_md_pipe
   end
 
   // Stage 3 outcome
-  logic         p3_modified;
-  logic         p3_overflow;
-  logic         p3_raise;
-  md_act_e      p3_act;
-  md_tag_row_t  p3_row;
-  logic         p3_wr_tag;
-  logic         p3_wr_data;
-  logic         p3_evict;
-  logic         p3_err;
-  err_class_e   p3_err_cls;
-  line_addr_t   p3_err_addr;
-  region_mask_t p3_lock;
-  line_data_t   p3_out_line;
-  md_mshr_t     p3_mshr;
-  md_mshr_t     p4_free_mshr;
+  logic          p3_modified;
+  logic          p3_overflow;
+  logic          p3_raise;
+  raise_groups_t p3_raise_carry;
+  md_act_e       p3_act;
+  md_tag_row_t   p3_row;
+  logic          p3_wr_tag;
+  logic          p3_wr_data;
+  logic          p3_evict;
+  logic          p3_err;
+  err_class_e    p3_err_cls;
+  line_addr_t    p3_err_addr;
+  region_mask_t  p3_lock;
+  line_data_t    p3_out_line;
+  md_mshr_t      p3_mshr;
+  md_mshr_t      p4_free_mshr;
 
   // Stage 2: compare tags, choose the action and the data read
-  md_set_t      p2_set;
-  logic         p2_decided_read;
-  md_act_e      p2_act;
-  md_way_t      p2_way;
-  md_tag_row_t  p2_new_row;
-  logic         p2_wr_tag;
-  logic         p2_evict;
-  md_line_t     p2_evict_line;
-  logic         p2_replace_node;
-  logic         p2_tag_ce;
+  md_set_t       p2_set;
+  logic          p2_decided_read;
+  md_act_e       p2_act;
+  md_way_t       p2_way;
+  md_tag_row_t   p2_new_row;
+  logic          p2_wr_tag;
+  logic          p2_evict;
+  md_line_t      p2_evict_line;
+  logic          p2_replace_node;
+  logic          p2_tag_ce;
 
   assign p2_set = md_line_set(p2_op_q.line);
 
@@ -402,6 +411,8 @@ module nhn_md_pipe
       .mshr_client_i   (p2_mshr_client_q),
       .mshr_dirty_i    (p2_mshr_dirty_q),
       .region_locked_i (region_locked_i),
+      .line_region_i   (p2_region_q),
+      .line_top_i      (p2_top_q),
       .pin_way_i       (p2_pin_way_q),
       .self_pinned_i   (p2_self_pinned_q),
       .parent_seen_i   (p2_seen_q),
@@ -471,11 +482,8 @@ module nhn_md_pipe
   logic         p2_lost;
 
   assign tag_lost_now = tag_lost_q | ((p3_valid_q && p3_tag_ue_q) ? region_encrypted_i : '0);
-  assign p2_lost = p2_op_q.pop == PopAccess && p2_op_q.acc != AccZero && !md_is_top(
-      p2_op_q.line
-  ) && tag_lost_now[md_line_region(
-      p2_op_q.line
-  )];
+  assign p2_lost = p2_op_q.pop == PopAccess && p2_op_q.acc != AccZero && !p2_top_q &&
+      tag_lost_now[p2_region_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -518,6 +526,8 @@ module nhn_md_pipe
       p3_replace_node_q <= p2_replace_node;
       p3_tag_ce_q <= p2_tag_ce;
       p3_tag_ue_q <= p2_ue_q != '0;
+      p3_region_q <= p2_region_q;
+      p3_top_q <= p2_top_q;
       p3_near_q <= p2_ahead3;
       p3_fwd_line_q <= p4_line;
       p3_drop_q <= !(p4_act == ActCache || p4_act == ActMshr);
@@ -536,12 +546,10 @@ module nhn_md_pipe
   logic       p3_drop;
   logic       p3_drop_fail;
   line_data_t p3_fwd_line;
-  line_data_t p3_fwd_base;
 
   assign p3_drop = p3_near_q ? !(p4_act == ActCache || p4_act == ActMshr) : p3_drop_q;
   assign p3_drop_fail = p3_near_q ? p4_act == ActFail : p3_drop_fail_q;
   assign p3_fwd_line = p3_near_q ? p4_line : p3_fwd_line_q;
-  assign p3_fwd_base = p3_near_q ? p4_base : p3_fwd_line_q;
 
   // Data array: reads in stage 2, writes from the last stage
   assign data_we = p4_valid && p4_wr_data;
@@ -601,7 +609,6 @@ module nhn_md_pipe
       .drop_i            (p3_drop),
       .drop_fail_i       (p3_drop_fail),
       .fwd_line_i        (p3_fwd_line),
-      .fwd_base_i        (p3_fwd_base),
       .ram_line_i        (p3_ram_line),
       .word_ce_i         (p3_word_ce),
       .word_ue_i         (p3_word_ue),
@@ -618,6 +625,8 @@ module nhn_md_pipe
       .mshr_data_i       (mshr_data_i),
       .park_empty_i      (park_empty_i),
       .region_encrypted_i(region_encrypted_i),
+      .line_region_i     (p3_region_q),
+      .line_top_i        (p3_top_q),
       .act_o             (p3_act),
       .mshr_o            (p3_mshr),
       .row_o             (p3_row),
@@ -626,6 +635,7 @@ module nhn_md_pipe
       .evict_o           (p3_evict),
       .out_line_o        (p3_out_line),
       .raise_o           (p3_raise),
+      .raise_carry_o     (p3_raise_carry),
       .modified_o        (p3_modified),
       .overflow_o        (p3_overflow),
       .err_o             (p3_err),
@@ -652,6 +662,7 @@ module nhn_md_pipe
       .in_wr_data_i    (p3_wr_data),
       .in_line_i       (p3_out_line),
       .in_raise_i      (p3_raise),
+      .in_raise_carry_i(p3_raise_carry),
       .in_modified_i   (p3_modified),
       .in_overflow_i   (p3_overflow),
       .in_evict_i      (p3_evict),
@@ -676,7 +687,6 @@ module nhn_md_pipe
       .wr_tag_o        (p4_wr_tag),
       .wr_data_o       (p4_wr_data),
       .line_o          (p4_line),
-      .base_o          (p4_base),
       .modified_o      (p4_modified),
       .read_set_i      (md_line_set(p1_op_q.line)),
       .seen_o          (p1_seen),
@@ -783,6 +793,10 @@ module nhn_md_pipe
   `NHN_ASSERT(no_tag_clash, !(tag_we && p0_move), clk_i, rst_ni)
   `NHN_ASSERT(lost_access_not_served,
               p3_valid_q && p3_lost_q |-> p3_act != ActCache && p3_act != ActMshr, clk_i, rst_ni)
+  `NHN_ASSERT(region_follows_line, p2_valid_q |-> p2_region_q == md_line_region(p2_op_q.line
+                                   ) && p2_top_q == md_is_top(p2_op_q.line), clk_i, rst_ni)
+  `NHN_ASSERT(region_follows_line3, p3_valid_q |-> p3_region_q == md_line_region(p3_op_q.line
+                                    ) && p3_top_q == md_is_top(p3_op_q.line), clk_i, rst_ni)
   `NHN_ASSERT(stage1_room, p0_move |-> !p1_valid_q || p1_move, clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(stage_valid_known, {p0_valid_q, p1_valid_q, p2_valid_q, p3_valid_q, p4_valid},
                     clk_i, rst_ni)

@@ -353,23 +353,20 @@ package nhn_md_pkg;
   endfunction
 
   // Apply an access to a trusted line, all but the wide counter increments,
-  // which md_raise adds a stage later so that no carry chain follows the
-  // correction of the data array. Minor counters are read from minor_line,
-  // which is the line before a raise still owed by the access ahead. Such a
-  // raise never touches the minors of a leaf.
+  // which the last stage adds from the mask of md_raise_mask
   function automatic line_data_t md_apply(md_acc_e acc, page_line_t idx, md_word_t value,
-                                          line_data_t line, line_data_t minor_line,
-                                          output logic modified, output logic overflow);
+                                          line_data_t line, output logic modified,
+                                          output logic overflow);
     line_data_t result;
     result   = line;
     modified = 1'b0;
     overflow = 1'b0;
     case (acc)
       AccIncrMinor: begin
-        if (leaf_minor(minor_line, idx) == MinorMax) begin
+        if (leaf_minor(line, idx) == MinorMax) begin
           overflow = 1'b1;
         end else begin
-          result[MajorW+MinorW*idx+:MinorW] = leaf_minor(minor_line, idx) + minor_t'(1);
+          result[MajorW+MinorW*idx+:MinorW] = leaf_minor(line, idx) + minor_t'(1);
           modified = 1'b1;
         end
       end
@@ -389,7 +386,7 @@ package nhn_md_pkg;
       AccIncrCtr: modified = 1'b1;
       AccRekey: begin
         for (int i = 0; i < LinesPerPage; i++) begin
-          result[MajorW+MinorW*i+:MinorW] = minor_t'(leaf_minor(minor_line, page_line_t'(i)) != '0);
+          result[MajorW+MinorW*i+:MinorW] = minor_t'(leaf_minor(line, page_line_t'(i)) != '0);
         end
         modified = 1'b1;
       end
@@ -400,11 +397,74 @@ package nhn_md_pkg;
     return result;
   endfunction
 
-  // Accesses whose wide counter increment md_raise makes a stage later
+  // Accesses whose wide counter increment the last stage makes
   function automatic logic md_raises(md_acc_e acc);
     return acc == AccIncrCtr || acc == AccRekey;
   endfunction
 
+  // A raise flips the counter bits that every bit below them in the counter
+  // holds set. Stage 3 finds the groups of eight bits that the carry enters,
+  // and the last stage carries into the bits of those groups, so that
+  // neither stage holds a carry of the whole counter.
+  localparam int unsigned RaiseW = NodeCtrW * TreeArity;
+  localparam int unsigned RaiseGroupW = 8;
+  localparam int unsigned RaiseGroups = RaiseW / RaiseGroupW;
+  localparam int unsigned CtrGroups = NodeCtrW / RaiseGroupW;
+  localparam int unsigned MajorGroups = MajorW / RaiseGroupW;
+
+  typedef logic [RaiseW-1:0] raise_mask_t;
+  typedef logic [RaiseGroups-1:0] raise_groups_t;
+
+  // Counter raised: a bit for each slot, then one for the major counter
+  typedef logic [TreeArity:0] raise_sel_t;
+
+  function automatic raise_sel_t md_raise_sel(md_acc_e acc, tree_slot_t slot);
+    raise_sel_t sel;
+    sel = '0;
+    if (acc == AccRekey) sel[TreeArity] = 1'b1;
+    for (int s = 0; s < TreeArity; s++) begin
+      if (acc == AccIncrCtr && slot == tree_slot_t'(s)) sel[s] = 1'b1;
+    end
+    return sel;
+  endfunction
+
+  // Groups of the counter raised that the carry enters
+  function automatic raise_groups_t md_raise_carry(raise_sel_t sel, line_data_t line);
+    raise_groups_t full;
+    raise_groups_t carry;
+    logic          run;
+    for (int k = 0; k < RaiseGroups; k++) full[k] = &line[RaiseGroupW*k+:RaiseGroupW];
+    carry = '0;
+    for (int s = 0; s < TreeArity; s++) begin
+      run = sel[s];
+      for (int j = 0; j < CtrGroups; j++) begin
+        carry[CtrGroups*s+j] = carry[CtrGroups*s+j] | run;
+        run = run & full[CtrGroups*s+j];
+      end
+    end
+    run = sel[TreeArity];
+    for (int j = 0; j < MajorGroups; j++) begin
+      carry[j] = carry[j] | run;
+      run = run & full[j];
+    end
+    return carry;
+  endfunction
+
+  // Bits that the carry flips in the groups it enters
+  function automatic raise_mask_t md_raise_mask(raise_groups_t carry, line_data_t line);
+    raise_mask_t mask;
+    logic        run;
+    for (int k = 0; k < RaiseGroups; k++) begin
+      run = carry[k];
+      for (int i = 0; i < RaiseGroupW; i++) begin
+        mask[RaiseGroupW*k+i] = run;
+        run = run & line[RaiseGroupW*k+i];
+      end
+    end
+    return mask;
+  endfunction
+
+  // Raised line, the reference for the mask
   function automatic line_data_t md_raise(md_acc_e acc, tree_slot_t slot, line_data_t line);
     line_data_t result;
     result = line;
@@ -440,6 +500,27 @@ package nhn_md_pkg;
     return reserve_t'(TreeLevels - int'(md_line_level(line)));
   endfunction
 
+  // AXI address of a metadata line, the sum of md_axi_addr split in two. The
+  // carry of the low half chooses between two sums of the high half, so that
+  // no carry runs the whole width.
+  localparam int unsigned AddrSumW = AxiAddrW - LineOffsetW;
+  localparam int unsigned AddrLowW = AddrSumW / 2;
+  localparam int unsigned AddrHighW = AddrSumW - AddrLowW;
+
+  function automatic axi_addr_t md_line_addr(axi_addr_t md_base, md_line_t line);
+    logic [AddrSumW-1:0]  base;
+    logic [AddrSumW-1:0]  offset;
+    logic [AddrLowW:0]    low;
+    logic [AddrHighW-1:0] high;
+    logic [AddrHighW-1:0] high_carry;
+    base       = md_base[AxiAddrW-1:LineOffsetW];
+    offset     = AddrSumW'(line);
+    low        = (AddrLowW + 1)'(base[AddrLowW-1:0]) + (AddrLowW + 1)'(offset[AddrLowW-1:0]);
+    high       = base[AddrSumW-1:AddrLowW] + offset[AddrSumW-1:AddrLowW];
+    high_carry = base[AddrSumW-1:AddrLowW] + offset[AddrSumW-1:AddrLowW] + AddrHighW'(1);
+    return {low[AddrLowW] ? high_carry : high, low[AddrLowW-1:0], md_base[LineOffsetW-1:0]};
+  endfunction
+
   function automatic md_links_t md_mshr_links(md_line_t line, axi_addr_t md_base);
     md_links_t links;
     links.parent = md_parent_line(line);
@@ -453,7 +534,7 @@ package nhn_md_pkg;
     links.lmac = md_lmac_line(md_line_page(line));
     links.lmac_word = page_line_t'(md_line_page(line) & page_addr_t'(TreeArity - 1));
     links.root = root_idx_t'(md_node_index(line));
-    links.addr = md_axi_addr(md_base, line);
+    links.addr = md_line_addr(md_base, line);
     links.first = md_first_data(line);
     return links;
   endfunction
