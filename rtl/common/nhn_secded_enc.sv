@@ -31,7 +31,20 @@ module nhn_secded_enc #(
     return masks;
   endfunction
 
+  // The overall parity holds each data bit once and again for each check
+  // bit that covers it. Take it from the data bits with an even number of
+  // check bits, so that it does not wait for the check bits.
+  function automatic logic [DataW-1:0] overall_mask(cover_t masks);
+    logic [DataW-1:0] mask;
+    for (int unsigned i = 0; i < DataW; i++) begin
+      mask[i] = 1'b1;
+      for (int unsigned j = 0; j < HammingW; j++) mask[i] = mask[i] ^ masks[j][i];
+    end
+    return mask;
+  endfunction
+
   localparam cover_t CoverMasks = cover_masks();
+  localparam logic [DataW-1:0] OverallMask = overall_mask(CoverMasks);
 
   logic [HammingW-1:0] hamming;
 
@@ -43,7 +56,7 @@ module nhn_secded_enc #(
   end
 
   // Append the check bits and the overall parity
-  assign code_o = {^{data_i, hamming}, hamming, data_i};
+  assign code_o = {^(data_i & OverallMask), hamming, data_i};
 
   `NHN_ASSERT_INIT(data_width_nonzero, DataW > 0)
 
