@@ -146,7 +146,7 @@ module nhn_md
   // MSHRs and parking
   mshr_mask_t                        mshr_valid;
   md_line_t     [    NumMdMshrs-1:0] mshr_line;
-  md_line_t     [    NumMdMshrs-1:0] mshr_line_next;
+  mshr_mask_t                        mshr_take_cmd;
   mshr_mask_t                        mshr_ready;
   mshr_mask_t                        mshr_writeback;
   mshr_mask_t                        mshr_verified;
@@ -164,6 +164,7 @@ module nhn_md
   md_op_t                            park_op;
   logic                              walk_rsp_valid;
   md_walk_rsp_t                      walk_rsp;
+  mshr_mask_t                        walk_rsp_to;
 
   // Errors
   logic                              pipe_err_valid;
@@ -490,7 +491,7 @@ module nhn_md
       .busy_access_o     (busy_access),
       .mshr_valid_i      (mshr_valid),
       .mshr_line_i       (mshr_line),
-      .mshr_line_next_i  (mshr_line_next),
+      .mshr_take_cmd_i   (mshr_take_cmd),
       .mshr_ready_i      (mshr_ready),
       .mshr_writeback_i  (mshr_writeback),
       .mshr_verified_i   (mshr_verified),
@@ -508,6 +509,7 @@ module nhn_md
       .rsp_o             (pipe_rsp),
       .walk_rsp_valid_o  (walk_rsp_valid),
       .walk_rsp_o        (walk_rsp),
+      .walk_rsp_to_o     (walk_rsp_to),
       .sweep_found_o     (sweep_found),
       .client_done_o     (client_done),
       .lookup_hit_o      (lookup_hit),
@@ -546,37 +548,75 @@ module nhn_md
 
   // Lists whose line has an operation other than an access in the pipeline.
   // Every operation parked on an MSHR is an access to its line, so the check
-  // runs on the MSHR lines beside the list choice instead of behind it.
-  // Stages 0 to 3 are compared a cycle early with the lines the MSHRs hold
-  // next. Their operations are all still in the pipeline a cycle later, and
-  // the one in stage 4 has left, so only an operation issued meanwhile is
-  // missing, and stage 0 is compared again as it stands.
+  // runs on the MSHR lines beside the list choice instead of behind it. The
+  // check is made a cycle early with the lines the MSHRs hold next. The
+  // operations in stages 0 to 3 are all still in the pipeline a cycle later,
+  // and the one in stage 4 has left. An operation issued now is in stage 0
+  // then, and only installs and the sequencer issue operations other than
+  // accesses, so their sets are compared too. The issue grant and the entry
+  // that takes a new line only choose among the results.
+  function automatic logic set_blocked_next(
+      md_set_t set, logic [PipeDepth-1:0] valid, md_set_t [PipeDepth-1:0] sets,
+      logic [PipeDepth-1:0] access, md_set_t install_set, logic install_issued, md_set_t seq_set,
+      logic seq_issued);
+    logic blocked;
+    blocked = install_issued && install_set == set || seq_issued && seq_set == set;
+    for (int s = 0; s < PipeDepth - 1; s++) begin
+      if (valid[s] && sets[s] == set && !access[s]) blocked = 1'b1;
+    end
+    return blocked;
+  endfunction
+
   mshr_mask_t replay_blocked;
   mshr_mask_t replay_blocked_q;
+  md_set_t    install_set;
+  md_set_t    seq_set;
+  logic       seq_issued;
+  logic       cmd_blocked;
+
+  assign install_set = md_line_set(install_op.line);
+  assign seq_set = md_line_set(seq_op.line);
+  assign seq_issued = seq_ready && seq_op.pop != PopAccess;
+  assign cmd_blocked = set_blocked_next(
+      md_line_set(
+          mshr_cmd.line
+      ),
+      busy_valid,
+      busy_set,
+      busy_access,
+      install_set,
+      install_ready,
+      seq_set,
+      seq_issued
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       replay_blocked_q <= '0;
     end else begin
       for (int m = 0; m < NumMdMshrs; m++) begin
-        replay_blocked_q[m] <= 1'b0;
-        for (int s = 0; s < PipeDepth - 1; s++) begin
-          if (busy_valid[s] && busy_set[s] == md_line_set(
-                  mshr_line_next[m]
-              ) && !busy_access[s]) begin
-            replay_blocked_q[m] <= 1'b1;
-          end
-        end
+        replay_blocked_q[m] <= mshr_take_cmd[m] ? cmd_blocked : set_blocked_next(
+            md_line_set(
+                mshr_line[m]
+            ),
+            busy_valid,
+            busy_set,
+            busy_access,
+            install_set,
+            install_ready,
+            seq_set,
+            seq_issued
+        );
       end
     end
   end
 
-  always_comb begin
-    for (int m = 0; m < NumMdMshrs; m++) begin
-      replay_blocked[m] = replay_blocked_q[m] ||
-          busy_valid[0] && busy_set[0] == md_line_set(mshr_line[m]) && !busy_access[0];
-    end
-  end
+  assign replay_blocked = replay_blocked_q;
+
+  `NHN_ASSERT(
+      only_installs_and_sequencer_not_access,
+      issue_valid && issue_ready && issue_op.pop != PopAccess |-> install_ready || seq_ready,
+      clk_i, rst_ni)
 
   nhn_md_park u_park (
       .clk_i           (clk_i),
@@ -606,6 +646,7 @@ module nhn_md
       .cmd_i              (mshr_cmd),
       .walk_rsp_valid_i   (walk_rsp_valid),
       .walk_rsp_i         (walk_rsp),
+      .walk_rsp_to_i      (walk_rsp_to),
       .walk_miss_valid_i  (park_push && park_op.dst == DstWalk),
       .walk_miss_idx_i    (park_op.mshr),
       .region_zero_valid_i(client_ready[MdClientInit] && head[MdClientInit].op == MdOpZeroNode),
@@ -615,7 +656,7 @@ module nhn_md
       .issue_valid_i      (issue_valid && issue_ready),
       .valid_o            (mshr_valid),
       .line_o             (mshr_line),
-      .line_next_o        (mshr_line_next),
+      .take_cmd_o         (mshr_take_cmd),
       .ready_o            (mshr_ready),
       .writeback_o        (mshr_writeback),
       .verified_o         (mshr_verified),

@@ -49,7 +49,9 @@ module nhn_md_apply
     input  md_line_t                           behind_line_i,
     // MSHRs and parking
     input  mshr_mask_t                         mshr_valid_i,
-    input  md_line_t      [    NumMdMshrs-1:0] mshr_line_next_i,
+    input  md_line_t      [    NumMdMshrs-1:0] mshr_line_i,
+    input  mshr_mask_t                         mshr_take_cmd_i,
+    input  md_line_t                           cmd_line_i,
     input  line_data_t    [    NumMdMshrs-1:0] mshr_data_i,
     input  mshr_mask_t                         park_empty_i,
     input  region_mask_t                       region_encrypted_i,
@@ -93,7 +95,7 @@ module nhn_md_apply
   // under way, because accesses follow reads that hit. Park on that fetch
   // instead of allocating a second MSHR for the line. The MSHR lines are
   // compared a stage early, with the operation behind and the lines the
-  // MSHRs hold after this edge.
+  // MSHRs hold after this edge, which are their own or the command's.
   mshr_mask_t  held_match_q;
   mshr_mask_t  held_now;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -107,7 +109,8 @@ module nhn_md_apply
       held_match_q <= '0;
     end else begin
       for (int m = 0; m < NumMdMshrs; m++) begin
-        held_match_q[m] <= mshr_line_next_i[m] == behind_line_i;
+        held_match_q[m] <= mshr_take_cmd_i[m] ? cmd_line_i == behind_line_i :
+            mshr_line_i[m] == behind_line_i;
       end
     end
   end

@@ -68,6 +68,7 @@ module nhn_md_finish
     output md_rsp_t       [NumMdClients-1:0] rsp_o,
     output logic                             walk_rsp_valid_o,
     output md_walk_rsp_t                     walk_rsp_o,
+    output mshr_mask_t                       walk_rsp_to_o,
     output logic                             sweep_found_o,
     output logic                             client_done_o,
     output md_op_t                           client_done_op_o,
@@ -110,6 +111,14 @@ module nhn_md_finish
   line_addr_t    p4_err_addr_q;
   md_links_t     p4_op_links_q;
   md_links_t     p4_evict_links_q;
+  logic          p4_respond_q;
+  mshr_mask_t    p4_walk_to_q;
+
+  // Operations that the stage answers
+  function automatic logic answers(md_pop_e pop, md_act_e act);
+    return pop == PopDone || (pop == PopAccess &&
+        (act == ActCache || act == ActMshr || act == ActFail || act == ActZeroNew));
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -125,8 +134,16 @@ module nhn_md_finish
       p4_left_q        <= 1'b0;
       p4_clear_hints_q <= 1'b0;
       p4_raise_q       <= 1'b0;
+      p4_respond_q     <= 1'b0;
+      p4_walk_to_q     <= '0;
     end else begin
       p4_valid_q <= in_valid_i;
+      // Answer and the MSHR a walk answer goes to, decided a stage early so
+      // that the answer enables start from flops
+      p4_respond_q <= in_valid_i && answers(in_op_i.pop, in_act_i);
+      p4_walk_to_q <= (in_valid_i && answers(
+          in_op_i.pop, in_act_i
+      ) && in_op_i.dst == DstWalk) ? mshr_mask_t'(1) << in_op_i.mshr : '0;
       if (in_valid_i) begin
         p4_raise_q       <= in_raise_i;
         p4_op_q          <= in_op_i;
@@ -257,9 +274,7 @@ module nhn_md_finish
   end
 
   assign fail = p4_act_q == ActFail;
-  assign respond = p4_valid_q && (p4_op_q.pop == PopDone || (p4_op_q.pop == PopAccess &&
-      (p4_act_q == ActCache || p4_act_q == ActMshr || p4_act_q == ActFail ||
-       p4_act_q == ActZeroNew)));
+  assign respond = p4_respond_q;
 
   always_comb begin
     rsp_valid_o = '0;
@@ -289,6 +304,7 @@ module nhn_md_finish
   assign walk_value = (p4_raise_q && p4_op_q.field == FieldCtr) ? walk_value_t'(walk_raised) :
       walk_field;
   assign walk_rsp_o = '{idx: p4_op_q.mshr, value: walk_value, fail: fail};
+  assign walk_rsp_to_o = p4_walk_to_q;
 
   // Park on the line's MSHR, which a miss allocates first
   assign park_push_o = p4_valid_q && (p4_act_q == ActPark || p4_act_q == ActFetch);
@@ -384,6 +400,11 @@ module nhn_md_finish
               rst_ni)
   `NHN_ASSERT(raise_carry_only_on_raise, p4_valid_q |-> (p4_raise_carry_q != '0) == p4_raise_q,
               clk_i, rst_ni)
+  `NHN_ASSERT(respond_as_decided, respond == (p4_valid_q && answers(p4_op_q.pop, p4_act_q)), clk_i,
+              rst_ni)
+  `NHN_ASSERT(walk_rsp_to_entry,
+              walk_rsp_to_o == (walk_rsp_valid_o ? mshr_mask_t'(1) << p4_op_q.mshr : '0), clk_i,
+              rst_ni)
   `NHN_ASSERT(
       walk_raises_its_field,
       walk_rsp_valid_o && p4_raise_q |-> p4_op_q.acc == AccIncrCtr && p4_op_q.field == FieldCtr,

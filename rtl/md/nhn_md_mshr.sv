@@ -21,6 +21,8 @@ module nhn_md_mshr
     input  md_mshr_cmd_t                     cmd_i,
     input  logic                             walk_rsp_valid_i,
     input  md_walk_rsp_t                     walk_rsp_i,
+    // Entry that the walk response names, one-hot
+    input  mshr_mask_t                       walk_rsp_to_i,
     // A walk access that missed, and a region whose metadata was zeroed
     input  logic                             walk_miss_valid_i,
     input  md_mshr_t                         walk_miss_idx_i,
@@ -33,7 +35,7 @@ module nhn_md_mshr
     // State seen by the pipeline
     output mshr_mask_t                       valid_o,
     output md_line_t        [NumMdMshrs-1:0] line_o,
-    output md_line_t        [NumMdMshrs-1:0] line_next_o,
+    output mshr_mask_t                       take_cmd_o,
     output mshr_mask_t                       ready_o,
     output mshr_mask_t                       writeback_o,
     output mshr_mask_t                       verified_o,
@@ -190,14 +192,19 @@ module nhn_md_mshr
 
   assign cmd_links = cmd_i.links;
 
+  // Entry that takes the command's line and links at this edge. Checks of
+  // the lines held after the edge compare the command's line once and the
+  // entries' own lines apart, and this mask chooses between them last.
   always_comb begin
-    links_next  = links_q;
-    line_next_o = line_q;
+    take_cmd_o = '0;
     if (cmd_valid_i && (cmd_i.cmd == MshrFetch || cmd_i.cmd == MshrZero ||
                         cmd_i.cmd == MshrEvict)) begin
-      links_next[cmd_i.idx]  = cmd_links;
-      line_next_o[cmd_i.idx] = cmd_i.line;
+      take_cmd_o[cmd_i.idx] = 1'b1;
     end
+  end
+
+  always_comb begin
+    for (int m = 0; m < NumMdMshrs; m++) links_next[m] = take_cmd_o[m] ? cmd_links : links_q[m];
   end
 
   always_ff @(posedge clk_i) begin
@@ -225,7 +232,9 @@ module nhn_md_mshr
       .mac_i            (mac_q),
       .park_empty_i     (park_empty_i),
       .links_i          (links_q),
-      .links_next_i     (links_next),
+      .take_cmd_i       (take_cmd_o),
+      .cmd_parent_i     (cmd_links.parent),
+      .cmd_lmac_i       (cmd_links.lmac),
       .busy_valid_i     (busy_valid_i),
       .busy_set_i       (busy_set_i),
       .issue_valid_i    (issue_valid_i),
@@ -409,7 +418,7 @@ module nhn_md_mshr
 
         case (state_q[m])
           MsFetch: begin
-            if (walk_rsp_valid_i && walk_rsp_i.idx == md_mshr_t'(m)) begin
+            if (walk_rsp_to_i[m]) begin
               op_busy_q[m] <= 1'b0;
               if (walk_rsp_i.fail) begin
                 state_q[m] <= MsFail;
@@ -423,7 +432,7 @@ module nhn_md_mshr
             end
             deps_ready = !md_needs_ctr(kind_q[m]) ||
                 (ctr_valid_q[m] && (kind != MdKindLeaf || ctr_q[m] == '0 || mac_valid_q[m]));
-            if (!(walk_rsp_valid_i && walk_rsp_i.idx == md_mshr_t'(m)) && deps_ready &&
+            if (!walk_rsp_to_i[m] && deps_ready &&
                 !rd_busy_q[m] && !(rd_pend_q[m] && !(md_needs_ctr(
                     kind_q[m]
                 ) && ctr_q[m] == '0))) begin
@@ -468,7 +477,7 @@ module nhn_md_mshr
               ctr_q[m]   <= walk_value_t'(root_raised);
               state_q[m] <= MsUpdMac;
             end
-            if (walk_rsp_valid_i && walk_rsp_i.idx == md_mshr_t'(m)) begin
+            if (walk_rsp_to_i[m]) begin
               op_busy_q[m] <= 1'b0;
               ctr_q[m]     <= walk_rsp_i.value;
               state_q[m]   <= walk_rsp_i.fail ? MsFail : MsUpdMac;
@@ -487,7 +496,7 @@ module nhn_md_mshr
             end
           end
           MsUpdMacWr: begin
-            if (walk_rsp_valid_i && walk_rsp_i.idx == md_mshr_t'(m)) begin
+            if (walk_rsp_to_i[m]) begin
               op_busy_q[m] <= 1'b0;
               state_q[m]   <= walk_rsp_i.fail ? MsFail : MsWrite;
             end

@@ -20,9 +20,12 @@ module nhn_md_mshr_arb
     input  mshr_mask_t                      op_busy_i,
     input  mac_t           [NumMdMshrs-1:0] mac_i,
     input  mshr_mask_t                      park_empty_i,
-    // Links of the entries and their values after this edge
+    // Links of the entries, and the entry that takes the command's links at
+    // this edge with the parent and leaf MAC lines of those
     input  md_links_t      [NumMdMshrs-1:0] links_i,
-    input  md_links_t      [NumMdMshrs-1:0] links_next_i,
+    input  mshr_mask_t                      take_cmd_i,
+    input  md_line_t                        cmd_parent_i,
+    input  md_line_t                        cmd_lmac_i,
     // Pipeline occupancy and free resources
     input  logic           [ PipeDepth-1:0] busy_valid_i,
     input  md_set_t        [ PipeDepth-1:0] busy_set_i,
@@ -140,6 +143,11 @@ module nhn_md_mshr_arb
   mshr_mask_t lmac_held_q;
   mshr_mask_t parent_held;
   mshr_mask_t lmac_held;
+  logic       cmd_parent_held;
+  logic       cmd_lmac_held;
+
+  assign cmd_parent_held = set_held(md_line_set(cmd_parent_i), busy_valid_i, busy_set_i);
+  assign cmd_lmac_held   = set_held(md_line_set(cmd_lmac_i), busy_valid_i, busy_set_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -147,8 +155,12 @@ module nhn_md_mshr_arb
       lmac_held_q   <= '1;
     end else begin
       for (int m = 0; m < NumMdMshrs; m++) begin
-        parent_held_q[m] <= set_held(md_line_set(links_next_i[m].parent), busy_valid_i, busy_set_i);
-        lmac_held_q[m] <= set_held(md_line_set(links_next_i[m].lmac), busy_valid_i, busy_set_i);
+        parent_held_q[m] <= take_cmd_i[m] ? cmd_parent_held : set_held(
+            md_line_set(links_i[m].parent), busy_valid_i, busy_set_i
+        );
+        lmac_held_q[m] <= take_cmd_i[m] ? cmd_lmac_held : set_held(
+            md_line_set(links_i[m].lmac), busy_valid_i, busy_set_i
+        );
       end
     end
   end

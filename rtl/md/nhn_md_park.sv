@@ -27,7 +27,6 @@ module nhn_md_park
 );
 
   logic       [NumParks-1:0] used_q;
-  logic       [NumParks-1:0] linked_q;
   park_idx_t                 next_q    [  NumParks];
   md_op_t                    op_q      [  NumParks];
   mshr_mask_t                listed_q;
@@ -35,9 +34,7 @@ module nhn_md_park
   park_idx_t                 tail_q    [NumMdMshrs];
 
   mshr_mask_t                want;
-  /* verilator lint_off UNUSEDSIGNAL */
   mshr_mask_t                gnt;
-  /* verilator lint_on UNUSEDSIGNAL */
   md_mshr_t                  sel;
   logic                      any;
   logic                      pop;
@@ -61,14 +58,21 @@ module nhn_md_park
       .valid_o  (any)
   );
 
-  assign pop_entry = head_q[sel];
+  // Take the head of the granted list by the one-hot grant
+  always_comb begin
+    pop_entry = '0;
+    for (int m = 0; m < NumMdMshrs; m++) begin
+      if (gnt[m]) pop_entry = pop_entry | head_q[m];
+    end
+  end
+
   assign pop = any && replay_ready_i;
   assign replay_valid_o = any;
 
   always_comb begin
     replay_op_o        = op_q[pop_entry];
     replay_op_o.replay = 1'b1;
-    replay_op_o.fail   = replay_fail_i[sel];
+    replay_op_o.fail   = (gnt & replay_fail_i) != '0;
   end
 
   // Lowest free entry
@@ -86,12 +90,19 @@ module nhn_md_park
       .valid_o (slot_any)
   );
 
-  assign emptied = pop && sel == push_mshr_i && !linked_q[pop_entry];
+  // A list holds one entry when its head is its tail. Each list finds that
+  // from its own flops, so that the grant only picks among the results.
+  mshr_mask_t single;
+
+  always_comb begin
+    for (int m = 0; m < NumMdMshrs; m++) single[m] = head_q[m] == tail_q[m];
+  end
+
+  assign emptied = pop && gnt[push_mshr_i] && single[push_mshr_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       used_q   <= '0;
-      linked_q <= '0;
       listed_q <= '0;
       for (int m = 0; m < NumMdMshrs; m++) begin
         head_q[m] <= '0;
@@ -102,23 +113,23 @@ module nhn_md_park
       end
     end else begin
       // Unlink the replayed head
-      if (pop) begin
-        used_q[pop_entry] <= 1'b0;
-        if (linked_q[pop_entry]) begin
-          head_q[sel] <= next_q[pop_entry];
-        end else begin
-          listed_q[sel] <= 1'b0;
+      if (pop) used_q[pop_entry] <= 1'b0;
+      for (int m = 0; m < NumMdMshrs; m++) begin
+        if (pop && gnt[m]) begin
+          if (!single[m]) begin
+            head_q[m] <= next_q[pop_entry];
+          end else begin
+            listed_q[m] <= 1'b0;
+          end
         end
       end
 
       // Append at the tail
       if (push_i) begin
         used_q[slot] <= 1'b1;
-        linked_q[slot] <= 1'b0;
         tail_q[push_mshr_i] <= slot;
         if (listed_q[push_mshr_i] && !emptied) begin
-          next_q[tail_q[push_mshr_i]]   <= slot;
-          linked_q[tail_q[push_mshr_i]] <= 1'b1;
+          next_q[tail_q[push_mshr_i]] <= slot;
         end else begin
           head_q[push_mshr_i]   <= slot;
           listed_q[push_mshr_i] <= 1'b1;
@@ -156,5 +167,7 @@ module nhn_md_park
   `NHN_ASSERT(push_has_room, push_i |-> !used_q[slot], clk_i, rst_ni)
   `NHN_ASSERT(free_count_exact, free_q == count_free(used_q), clk_i, rst_ni)
   `NHN_ASSERT(replay_when_listed, pop |-> listed_q[sel] && used_q[pop_entry], clk_i, rst_ni)
+  `NHN_ASSERT_ONEHOT0(one_list_replays, gnt, clk_i, rst_ni)
+  `NHN_ASSERT(grant_names_list, any |-> gnt[sel] && pop_entry == head_q[sel], clk_i, rst_ni)
 
 endmodule
