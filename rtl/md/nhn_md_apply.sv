@@ -67,6 +67,7 @@ module nhn_md_apply
     output line_data_t                         out_line_o,
     output logic                               raise_o,
     output raise_groups_t                      raise_carry_o,
+    output minor_sums_t                        minor_sums_o,
     output logic                               modified_o,
     output logic                               overflow_o,
     output logic                               err_o,
@@ -173,6 +174,9 @@ module nhn_md_apply
   assign raise_o = md_raises(op_i.acc) && !(op_i.pop == PopInstall && act_i == ActCache);
   assign raise_sel = raise_o ? md_raise_sel(op_i.acc, op_i.idx[TreeSlotW-1:0]) : '0;
   assign raise_carry_o = md_raise_carry(raise_sel, line);
+
+  // Sum the minors for a key ID version, which only a read takes
+  assign minor_sums_o = md_minor_sums(line);
 
   always_comb begin
     act_o       = act_i;

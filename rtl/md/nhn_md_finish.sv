@@ -22,6 +22,7 @@ module nhn_md_finish
     input  line_data_t                       in_line_i,
     input  logic                             in_raise_i,
     input  raise_groups_t                    in_raise_carry_i,
+    input  minor_sums_t                      in_minor_sums_i,
     input  logic                             in_modified_i,
     input  logic                             in_overflow_i,
     input  logic                             in_evict_i,
@@ -96,6 +97,7 @@ module nhn_md_finish
   line_data_t    p4_line_q;
   logic          p4_raise_q;
   raise_groups_t p4_raise_carry_q;
+  minor_sums_t   p4_minor_sums_q;
   logic          p4_modified_q;
   logic          p4_overflow_q;
   md_line_t      p4_evict_line_q;
@@ -175,6 +177,7 @@ module nhn_md_finish
       p4_row_q           <= in_row_i;
       p4_line_q          <= in_line_i;
       p4_raise_carry_q   <= in_raise_carry_i;
+      p4_minor_sums_q    <= in_minor_sums_i;
       p4_modified_q      <= in_modified_i;
       p4_overflow_q      <= in_overflow_i;
       p4_evict_line_q    <= in_evict_line_i;
@@ -299,7 +302,9 @@ module nhn_md_finish
   node_ctr_t   walk_raised;
   walk_value_t walk_value;
 
-  assign walk_field = md_walk_field(p4_op_q.field, p4_op_q.idx[MdWordW-1:0], p4_line_q);
+  assign walk_field = md_walk_field(
+      p4_op_q.field, p4_op_q.idx[MdWordW-1:0], p4_line_q, p4_minor_sums_q
+  );
   assign walk_raised = node_ctr(line, p4_op_q.idx[TreeSlotW-1:0]);
   assign walk_value = (p4_raise_q && p4_op_q.field == FieldCtr) ? walk_value_t'(walk_raised) :
       walk_field;
@@ -398,6 +403,9 @@ module nhn_md_finish
   `NHN_ASSERT(raise_mask_adds_one, p4_valid_q && p4_raise_q |-> line == md_raise(
                                    p4_op_q.acc, p4_op_q.idx[TreeSlotW-1:0], p4_line_q), clk_i,
               rst_ni)
+  `NHN_ASSERT(version_from_sums,
+              walk_rsp_valid_o && p4_op_q.field == FieldVersion |-> walk_value == leaf_version(
+              p4_line_q), clk_i, rst_ni)
   `NHN_ASSERT(raise_carry_only_on_raise, p4_valid_q |-> (p4_raise_carry_q != '0) == p4_raise_q,
               clk_i, rst_ni)
   `NHN_ASSERT(respond_as_decided, respond == (p4_valid_q && answers(p4_op_q.pop, p4_act_q)), clk_i,

@@ -369,6 +369,7 @@ module nhn_md_pipe
   logic          p3_overflow;
   logic          p3_raise;
   raise_groups_t p3_raise_carry;
+  minor_sums_t   p3_minor_sums;
   md_act_e       p3_act;
   md_tag_row_t   p3_row;
   logic          p3_wr_tag;
@@ -639,6 +640,7 @@ module nhn_md_pipe
       .out_line_o        (p3_out_line),
       .raise_o           (p3_raise),
       .raise_carry_o     (p3_raise_carry),
+      .minor_sums_o      (p3_minor_sums),
       .modified_o        (p3_modified),
       .overflow_o        (p3_overflow),
       .err_o             (p3_err),
@@ -666,6 +668,7 @@ module nhn_md_pipe
       .in_line_i       (p3_out_line),
       .in_raise_i      (p3_raise),
       .in_raise_carry_i(p3_raise_carry),
+      .in_minor_sums_i (p3_minor_sums),
       .in_modified_i   (p3_modified),
       .in_overflow_i   (p3_overflow),
       .in_evict_i      (p3_evict),

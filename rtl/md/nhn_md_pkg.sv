@@ -352,8 +352,35 @@ package nhn_md_pkg;
     return {data[KidMajorW-1:0], sum};
   endfunction
 
+  // Sums of a leaf's minor counters in groups of eight. Stage 3 takes them
+  // beside the access, so that the last stage adds only the groups for a
+  // key ID version.
+  localparam int unsigned MinorGroupN = 8;
+  localparam int unsigned MinorGroups = LinesPerPage / MinorGroupN;
+  localparam int unsigned MinorGroupSumW = MinorW + $clog2(MinorGroupN);
+
+  typedef logic [MinorGroups-1:0][MinorGroupSumW-1:0] minor_sums_t;
+
+  function automatic minor_sums_t md_minor_sums(line_data_t data);
+    minor_sums_t sums;
+    for (int g = 0; g < MinorGroups; g++) begin
+      sums[g] = '0;
+      for (int i = 0; i < MinorGroupN; i++) begin
+        sums[g] = sums[g] + MinorGroupSumW'(leaf_minor(data, page_line_t'(MinorGroupN * g + i)));
+      end
+    end
+    return sums;
+  endfunction
+
+  function automatic kid_version_t md_sums_version(logic [KidMajorW-1:0] major, minor_sums_t sums);
+    logic [MinorSumW-1:0] sum;
+    sum = '0;
+    for (int g = 0; g < MinorGroups; g++) sum = sum + MinorSumW'(sums[g]);
+    return {major, sum};
+  endfunction
+
   // Apply an access to a trusted line, all but the wide counter increments,
-  // which the last stage adds from the mask of md_raise_mask
+  // which the last stage makes
   function automatic line_data_t md_apply(md_acc_e acc, page_line_t idx, md_word_t value,
                                           line_data_t line, output logic modified,
                                           output logic overflow);
@@ -476,13 +503,14 @@ package nhn_md_pkg;
     return result;
   endfunction
 
-  // Field of a line that a walk takes
+  // Field of a line that a walk takes, the key ID version from the group
+  // sums of its minors
   function automatic walk_value_t md_walk_field(md_field_e field, md_word_idx_t idx,
-                                                line_data_t line);
+                                                line_data_t line, minor_sums_t sums);
     case (field)
       FieldCtr: return walk_value_t'(node_ctr(line, tree_slot_t'(idx)));
       FieldMac: return walk_value_t'(mac_word(line, md_word_idx_t'(idx)));
-      FieldVersion: return leaf_version(line);
+      FieldVersion: return md_sums_version(line[KidMajorW-1:0], sums);
       default: return '0;
     endcase
   endfunction
