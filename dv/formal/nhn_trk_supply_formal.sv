@@ -96,24 +96,50 @@ module nhn_trk_supply_formal
       (u_props.seq_release_q & ~u_props.busy_q) == '0 &&
       (u_props.seq_release_q & u_props.seq_busy_q) == '0);
   lemma_free_root :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) u_dut.free_count_q == node_q[1]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_dut.free_count == node_q[1]);
   for (genvar n = 1; n < Leaves; n++) begin : g_node
     lemma_free_node :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         node_q[n] == node_val[2*n] + node_val[2*n+1]);
   end
 
-  // Port limits kept in flops
-  lemma_limits :
+  // Offers kept in flops: the lowest and the highest free tracker, or the
+  // lowest and highest index when none is free
+  function automatic trk_idx_t lowest_free(trk_mask_t free);
+    trk_idx_t idx;
+    idx = '0;
+    for (int t = NumTrackers - 1; t >= 0; t--) if (free[t]) idx = trk_idx_t'(t);
+    return idx;
+  endfunction
+
+  function automatic trk_idx_t highest_free(trk_mask_t free);
+    trk_idx_t idx;
+    idx = trk_idx_t'(NumTrackers - 1);
+    for (int t = 0; t < NumTrackers; t++) if (free[t]) idx = trk_idx_t'(t);
+    return idx;
+  endfunction
+
+  trk_idx_t lowest_offer;
+  trk_idx_t highest_offer;
+
+  assign lowest_offer  = lowest_free(u_dut.free_q);
+  assign highest_offer = highest_free(u_dut.free_q);
+
+  lemma_offers :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_dut.limit_q == 8'(InternalReserve) + 8'(u_dut.grant_total_q) &&
-      u_dut.limit_seq_q == u_dut.limit_q + 8'(SequencerReserve) - 8'(u_dut.seq_held_q));
+      a_trk_idx_o == lowest_offer && d_rsv_idx_o == highest_offer);
+
+  // Margins kept in flops, before the last cycle's take without a grant
+  lemma_margins :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!u_dut.taken_new_q || u_dut.taken_q) && u_dut.margin_q >= 8'(u_dut.taken_new_q) &&
+      9'(u_dut.margin) == 9'(u_dut.free_count) - u_props.promised_total &&
+      u_dut.margin_seq == u_dut.margin + 8'(u_dut.seq_held_q));
 
   // Grant counters
   lemma_grant_total :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      9'(u_dut.grant_total_q) == u_props.promised_total &&
-      u_props.promised_total <= 9'(u_dut.free_count_q));
+      u_props.promised_total <= 9'(u_dut.free_count));
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     lemma_grants :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -858,6 +858,116 @@ module nhn_trk_supply_tb;
     end
   endtask
 
+  // One cycle of stage A's granted take, a victim and the sequencer, those of
+  // the wanted set that are offered, with random trackers released or none
+  task automatic last_step(input bit [2:0] wanted, input bit releases, output bit [2:0] taken);
+    trk_mask_t release_mask;
+    int        grant_port;
+
+    @(posedge clk);
+    #1;
+    cycle++;
+    seq_active = seq_next;
+    flush_mode = flush_next;
+    wb_wait    = '0;
+    #1;
+    check_outputs();
+    grant_port = -1;
+    for (int p = 0; p < NumPorts; p++) if (grant_ok[p] && grant_port < 0) grant_port = p;
+    a_take         = wanted[2] && grant_port >= 0;
+    a_take_granted = a_take;
+    a_take_port    = port_idx_t'(a_take ? grant_port : 0);
+    d_take_rsv     = wanted[1] && d_rsv_avail;
+    seq_take       = wanted[0] && seq_avail;
+    release_mask   = '0;
+    for (int t = 0; t < NumTrackers; t++) begin
+      bit chosen;
+      chosen = releases && $urandom_range(99) < 3;
+      release_mask[t] = chosen && model_busy[t] && !model_seq_holds[t] && !model_seq_returning[t];
+    end
+    trk_release = release_mask;
+    seq_release = '0;
+    retry       = '0;
+    taken       = {a_take, d_take_rsv, seq_take};
+    #1;
+    update_model();
+  endtask
+
+  // The last few trackers taken from both ends in one cycle, with releases
+  // beside them, so that the offers of the next cycle come from the third
+  // highest, from the second lowest or from the released trackers alone.
+  // Every pool of one to six free trackers is tried with up to two grants,
+  // with and without the sequencer, and with every set of takes, with and
+  // without releases.
+  task automatic test_last_trackers();
+    bit [2:0] taken;
+    int       corners;
+    int       emptied;
+    bit       seen    [4][8];
+
+    $display("last trackers: up to three takes on a pool of one to six free trackers");
+    corners = 0;
+    emptied = 0;
+    seen    = '{default: '{default: 1'b0}};
+    for (int target = 1; target <= 6; target++) begin
+      for (int grants = 0; grants <= (target < 2 ? target : 2); grants++) begin
+        for (int seq = 0; seq < 2; seq++) begin
+          for (int wanted = 2; wanted < 16; wanted++) begin
+            reset_all();
+            seq_next = seq[0];
+            idle(1);
+
+            // Queue retries for the grants while the pool is full
+            for (int g = 0; g < grants; g++) begin
+              port_mask_t one;
+              one = '0;
+              one[$urandom_range(NumPorts-1)] = 1'b1;
+              step('0, 0, 0, 0, 0, one);
+            end
+            idle(3);
+
+            // Take down to the target with scattered releases on the way
+            while (model_new_ok()) begin
+              trk_mask_t one;
+              int        pick;
+              one  = '0;
+              pick = $urandom_range(NumTrackers - 1);
+              if ($urandom_range(99) < 10) begin
+                one[pick] = model_busy[pick] && !model_seq_holds[pick] && !model_seq_returning[pick];
+              end
+              step(one, 1, 0, 0, 0, '0);
+            end
+            while (model_free() > target && model_free() > model_grant_total) begin
+              step('0, 0, 0, 0, 1, '0);
+            end
+            if (model_free() != target) continue;
+
+            // Take the wanted set, then random sets, then let the offers settle
+            for (int c = 0; c < 4; c++) begin
+              int free_before;
+              free_before = model_free();
+              if (c == 0) last_step(3'(wanted >> 1), wanted[0], taken);
+              else last_step(3'($urandom_range(7)), 1'b1, taken);
+              if ($countones(taken) >= 2 && free_before <= 3) corners++;
+              if (taken != '0 && $countones(taken) == free_before) emptied++;
+              if (free_before <= 3) seen[free_before][taken] = 1'b1;
+            end
+            idle(3);
+          end
+        end
+      end
+    end
+    $display("  rounds with two or more takes on three or fewer trackers %0d, pools emptied %0d",
+             corners, emptied);
+    if (!seen[1][3'b100] || !seen[2][3'b110] || !seen[2][3'b011] || !seen[3][3'b101] ||
+        !seen[3][3'b111]) begin
+      fail("a set of takes on the last trackers was not reached");
+    end
+    if (corners < 20 || emptied < 20) begin
+      fail("the last trackers were not taken together often enough");
+    end
+  endtask
+
   initial begin
     cycle  = 0;
     errors = 0;
@@ -899,6 +1009,7 @@ module nhn_trk_supply_tb;
         test_random();
       end
       "reset": test_reset();
+      "last_trackers": test_last_trackers();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (errors == 0) $display("TEST PASSED");
