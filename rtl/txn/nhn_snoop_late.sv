@@ -313,11 +313,15 @@ module nhn_snoop_late
         end
 
         // What a core still owes the old generation becomes its kept snoop,
-        // with the old line
+        // with the old line. A slot that keeps nothing after this cycle
+        // follows its tracker's generation and line, so that a start finds
+        // them in place and the start decode reaches only the flags.
         for (int c = 0; c < NumCores; c++) begin
-          if (started[t] && keep_new[t][c]) begin
+          if (!kept_left[t][c]) begin
             kept_gen_q[t][c]  <= gen_i[t];
             kept_addr_q[t][c] <= addr_i[t];
+          end
+          if (started[t] && keep_new[t][c]) begin
             kept_rsp_q[t][c]  <= keep_rsp[t][c];
             kept_dat_q[t][c]  <= keep_dat[t][c];
             kept_mark_q[t][c] <= mark_cur_next[t][c];
@@ -476,6 +480,15 @@ module nhn_snoop_late
     `NHN_ASSERT(candidate_settled, started[t] |-> !cand_kept[t], clk_i, rst_ni)
     `NHN_ASSERT(start_not_at_timeout, started[t] |-> !fire_i[t], clk_i, rst_ni)
     `NHN_ASSERT(kept_slot_free, started[t] |-> (keep_new[t] & kept_left[t]) == '0, clk_i, rst_ni)
+    for (genvar c = 0; c < NumCores; c++) begin : g_record
+      `NHN_ASSERT(kept_record_old_line,
+                  started[t] && keep_new[t][c] |=> kept_gen_q[t][c] == $past(
+                      gen_i[t]
+                  ) && kept_addr_q[t][c] == $past(
+                      addr_i[t]
+                  ),
+                  clk_i, rst_ni)
+    end
   end
 
   // An answer that matches a kept snoop never reaches the current transaction
