@@ -10,10 +10,12 @@ module nhn_trk_hold
     // Trackers held in arrival order
     input  logic      push_i,
     input  trk_idx_t  push_trk_i,
-    // Wake while the hold is open
+    // Wake while the hold is open. The wake pick takes the tracker it
+    // offers when its register loads.
     input  logic      open_i,
     input  trk_mask_t cam_i,
     input  trk_mask_t wake_take_i,
+    input  logic      wake_load_i,
     output logic      pop_o,
     output trk_idx_t  pop_trk_o,
     // Members, for checks
@@ -25,7 +27,7 @@ module nhn_trk_hold
   // Queue positions with a wrap bit, so that full and empty need no count
   typedef logic [TrkIdxW:0] position_t;
 
-  trk_idx_t               slot_q      [NumTrackers];
+  trk_idx_t               slot_q        [NumTrackers];
   position_t              tail_q;
   position_t              head_q;
   logic                   head_valid;
@@ -33,6 +35,12 @@ module nhn_trk_hold
   logic                   push_ready;
   logic                   push;
   logic      [CountW-1:0] count;
+
+  // The head tracker in a flop, so that its CAM bit needs no select from
+  // the slots
+  trk_idx_t               head_trk_q;
+  trk_idx_t               head_trk_next;
+  position_t              head_after;
 
   // The tracker woken last, until the wake port takes it
   logic                   woken_q;
@@ -71,9 +79,33 @@ module nhn_trk_hold
 
   // Wake one tracker at a time, so that the wake port keeps the queue order. A
   // tracker that still holds its line's CAM entry waits until it hands it over.
+  // The load comes from stage A's wake handshake late in the cycle, so it only
+  // gates a pop decided from the offer.
   assign woken_left = !woken_q || wake_take_i[woken_trk_q];
-  assign pop_o      = head_valid && open_i && woken_left && !cam_i[head_trk];
-  assign pop_trk_o  = head_trk;
+  assign pop_o      = head_valid && open_i && woken_left && (!woken_q || wake_load_i) &&
+      !cam_i[head_trk_q];
+  assign pop_trk_o = head_trk_q;
+
+  // Find the next head: the slot behind a popped one, or a tracker pushed
+  // into an empty queue
+  assign head_after = head_q + position_t'(1);
+
+  always_comb begin
+    head_trk_next = head_trk_q;
+    if (pop_o) begin
+      head_trk_next = (head_after != tail_q) ? slot_q[head_after[TrkIdxW-1:0]] : push_trk_i;
+    end else if (!head_valid) begin
+      head_trk_next = push_trk_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_trk_q <= '0;
+    end else begin
+      head_trk_q <= head_trk_next;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -83,7 +115,7 @@ module nhn_trk_hold
       if (pop_o) begin
         woken_q     <= 1'b1;
         woken_trk_q <= head_trk;
-      end else if (woken_left) begin
+      end else if (woken_left && wake_load_i) begin
         woken_q <= 1'b0;
       end
     end
@@ -106,6 +138,7 @@ module nhn_trk_hold
   `NHN_ASSERT(push_new_member, push_i |-> !member_q[push_trk_i], clk_i, rst_ni)
   `NHN_ASSERT(count_matches_members, CountW'($countones(member_q)) == count, clk_i, rst_ni)
   `NHN_ASSERT(head_is_member, head_valid |-> member_q[head_trk], clk_i, rst_ni)
+  `NHN_ASSERT(head_trk_matches, head_valid |-> head_trk_q == head_trk, clk_i, rst_ni)
   `NHN_ASSERT_KNOWN(open_known, open_i, clk_i, rst_ni)
 
 endmodule

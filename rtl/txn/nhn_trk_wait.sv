@@ -88,7 +88,6 @@ module nhn_trk_wait
   logic      [NumTrackers/TrkGroupSize-1:0]                   ho_group_gnt;
   logic      [NumTrackers/TrkGroupSize-1:0][TrkGroupSize-1:0] ho_inner_gnt;
   logic                                                       ho_any;
-  trk_idx_t                                                   wake_idx;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                                       ho_valid;
   trk_idx_t                                                   ho_dst;
@@ -112,7 +111,7 @@ module nhn_trk_wait
   // Page wait and suspension, each woken in its own order
   logic                                                       hold_page;
   logic                                                       hold_suspend;
-  logic                                                       yield_new;
+  trk_mask_t                                                  yield_new;
   logic                                                       page_pop;
   trk_idx_t                                                   page_pop_trk;
   trk_mask_t                                                  page_member;
@@ -124,9 +123,26 @@ module nhn_trk_wait
 
   // Wake-up
   trk_mask_t                                                  woken;
+  trk_mask_t                                                  wake_offer;
+  trk_idx_t                                                   wake_offer_idx;
+  logic                                                       wake_any;
+  logic      [NumTrackers/TrkGroupSize-1:0]                   wake_group_gnt;
+  logic      [NumTrackers/TrkGroupSize-1:0][TrkGroupSize-1:0] wake_inner_gnt;
+  logic                                                       wake_load;
+  req_info_t                                                  wake_offer_req;
+  logic                                                       wake_valid_q;
+  trk_idx_t                                                   wake_trk_q;
+  req_info_t                                                  wake_req_q;
   trk_mask_t                                                  wake_take;
-  wake_msg_t [             NumTrackers-1:0]                   wake_data;
-  wake_msg_t                                                  wake_msg;
+  trk_mask_t                                                  hold_woken;
+  trk_mask_t                                                  hold_offer;
+  // The repeated pick serves its grant only
+  /* verilator lint_off UNUSEDSIGNAL */
+  trk_idx_t                                                   hold_offer_idx;
+  logic                                                       hold_offer_any;
+  logic      [NumTrackers/TrkGroupSize-1:0]                   hold_group_gnt;
+  logic      [NumTrackers/TrkGroupSize-1:0][TrkGroupSize-1:0] hold_inner_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Retire what was decided last cycle
   assign retire     = retire_q;
@@ -193,7 +209,11 @@ module nhn_trk_wait
   // tracker, but stays allocated.
   assign hold_page    = alloc_valid_i && (alloc_i.kind == AllocPageWait);
   assign hold_suspend = alloc_valid_i && (alloc_i.kind == AllocSuspend);
-  assign yield_new    = (hold_page || hold_suspend) && cam_q[alloc_i.trk];
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      yield_new[t] = (hold_page || hold_suspend) && alloc_i.trk == trk_idx_t'(t) && cam_q[t];
+    end
+  end
 
   nhn_trk_hold u_page_hold (
       .clk_i      (clk_i),
@@ -202,7 +222,8 @@ module nhn_trk_wait
       .push_trk_i (alloc_i.trk),
       .open_i     (!page_lock_valid_i),
       .cam_i      (cam_q),
-      .wake_take_i(wake_take),
+      .wake_take_i(hold_offer),
+      .wake_load_i(wake_load),
       .pop_o      (page_pop),
       .pop_trk_o  (page_pop_trk),
       .member_o   (page_member)
@@ -215,7 +236,8 @@ module nhn_trk_wait
       .push_trk_i (alloc_i.trk),
       .open_i     (!rcv_active_i),
       .cam_i      (cam_q),
-      .wake_take_i(wake_take),
+      .wake_take_i(hold_offer),
+      .wake_load_i(wake_load),
       .pop_o      (suspend_pop),
       .pop_trk_o  (suspend_pop_trk),
       .member_o   (suspend_member)
@@ -269,58 +291,51 @@ module nhn_trk_wait
       if (phase_q[t] == PhPark && any_retire) begin
         phase_d[t] = PhWoken;
       end
+    end
 
-      // Wake held trackers in their order
-      if ((page_pop && page_pop_trk == trk_idx_t'(t)) ||
-          (suspend_pop && suspend_pop_trk == trk_idx_t'(t))) begin
-        phase_d[t] = PhWoken;
-      end
-
-      if (wake_take[t]) begin
-        phase_d[t] = PhReenter;
+    // Allocation from stage D. Every tracker looks at its own CAM bit, so
+    // that the allocated index only decodes.
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (alloc_valid_i && alloc_i.trk == trk_idx_t'(t)) begin
+        case (alloc_i.kind)
+          AllocWait: begin
+            phase_d[t]    = PhWait;
+            has_next_d[t] = 1'b0;
+          end
+          AllocPark: begin
+            phase_d[t] = park_wakes ? PhWoken : PhPark;
+            if (cam_q[t]) begin
+              set_d[t]    = alloc_i.set;
+              way_d[t]    = alloc_i.way;
+              wvalid_d[t] = alloc_i.way_valid;
+            end
+          end
+          AllocPageWait, AllocSuspend: begin
+            phase_d[t] = hold_page ? PhPageWait : PhSuspend;
+            if (!cam_q[t]) begin
+              has_next_d[t] = 1'b0;
+            end
+          end
+          default: begin
+            phase_d[t] = PhIdle;
+            if (!cam_q[t]) begin
+              has_next_d[t] = 1'b0;
+              tail_d[t]     = trk_idx_t'(t);
+            end
+            cam_d[t]    = 1'b1;
+            set_d[t]    = alloc_i.set;
+            way_d[t]    = alloc_i.way;
+            wvalid_d[t] = alloc_i.way_valid;
+          end
+        endcase
       end
     end
 
-    // Allocation from stage D
-    if (alloc_valid_i) begin
-      case (alloc_i.kind)
-        AllocWait: begin
-          phase_d[alloc_i.trk]    = PhWait;
-          has_next_d[alloc_i.trk] = 1'b0;
-        end
-        AllocPark: begin
-          phase_d[alloc_i.trk] = park_wakes ? PhWoken : PhPark;
-          if (cam_q[alloc_i.trk]) begin
-            set_d[alloc_i.trk]    = alloc_i.set;
-            way_d[alloc_i.trk]    = alloc_i.way;
-            wvalid_d[alloc_i.trk] = alloc_i.way_valid;
-          end
-        end
-        AllocPageWait, AllocSuspend: begin
-          phase_d[alloc_i.trk] = hold_page ? PhPageWait : PhSuspend;
-          if (!cam_q[alloc_i.trk]) begin
-            has_next_d[alloc_i.trk] = 1'b0;
-          end
-        end
-        default: begin
-          phase_d[alloc_i.trk] = PhIdle;
-          if (!cam_q[alloc_i.trk]) begin
-            has_next_d[alloc_i.trk] = 1'b0;
-            tail_d[alloc_i.trk]     = alloc_i.trk;
-          end
-          cam_d[alloc_i.trk]    = 1'b1;
-          set_d[alloc_i.trk]    = alloc_i.set;
-          way_d[alloc_i.trk]    = alloc_i.way;
-          wvalid_d[alloc_i.trk] = alloc_i.way_valid;
-        end
-      endcase
-
-      // Link the new waiter behind the last one
-      if (append) begin
-        next_d[append_after]     = alloc_i.trk;
-        has_next_d[append_after] = 1'b1;
-        tail_d[owner]            = alloc_i.trk;
-      end
+    // Link the new waiter behind the last one
+    if (append) begin
+      next_d[append_after]     = alloc_i.trk;
+      has_next_d[append_after] = 1'b1;
+      tail_d[owner]            = alloc_i.trk;
     end
 
     // Victim hand-off, also from a purge without an allocation: active at once, without a way
@@ -332,6 +347,26 @@ module nhn_trk_wait
       set_d[alloc_i.victim.trk]      = line_set(alloc_i.victim.addr);
       way_d[alloc_i.victim.trk]      = '0;
       wvalid_d[alloc_i.victim.trk]   = 1'b0;
+    end
+
+    // Wake held trackers in their order, and move a tracker that the wake
+    // pick takes on. Both wait on stage A's wake handshake, so they come last
+    // and only select. That is safe because no other event reaches a woken
+    // tracker or one in a hold queue.
+    for (int t = 0; t < NumTrackers; t++) begin
+      if (hold_woken[t]) begin
+        phase_d[t] = PhWoken;
+      end
+      if (wake_take[t]) begin
+        phase_d[t] = PhReenter;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NumTrackers; t++) begin
+      hold_woken[t] = (page_pop && page_pop_trk == trk_idx_t'(t)) ||
+          (suspend_pop && suspend_pop_trk == trk_idx_t'(t));
     end
   end
 
@@ -355,7 +390,7 @@ module nhn_trk_wait
     end else begin
       retire_q        <= leave_d | ho_gnt;
       done_q          <= fin_i & ~retire;
-      yield_q         <= (yield_q & ~retire) | (yield_new ? trk_mask_t'(1) << alloc_i.trk : '0);
+      yield_q         <= (yield_q & ~retire) | yield_new;
       ho_q            <= ho_gnt;
       ho_dst_q        <= ho_any ? trk_mask_t'(1) << ho_next_dst : '0;
       wvalid_out_q    <= cam_d & wvalid_d;
@@ -371,32 +406,79 @@ module nhn_trk_wait
     end
   end
 
-  // Send woken trackers back to stage A
+  // Send woken trackers back to stage A. The pick is built here, so that
+  // stage A's wake handshake only loads registers and selects.
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
-      woken[t]     = phase_q[t] == PhWoken;
-      wake_data[t] = '{trk: trk_idx_t'(t), req: req_i[t]};
+      woken[t] = phase_q[t] == PhWoken;
     end
   end
 
-  nhn_txn_pick #(
-      .N    (NumTrackers),
-      .Width($bits(wake_msg_t))
+  nhn_txn_arb #(
+      .N        (NumTrackers),
+      .GroupSize(TrkGroupSize)
   ) u_wake_pick (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (woken),
-      .data_i (wake_data),
-      .hold_i (1'b0),
-      .take_o (wake_take),
-      .valid_o(wake_valid_o),
-      .data_o (wake_msg),
-      .idx_o  (wake_idx),
-      .ready_i(wake_ready_i)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (woken),
+      .advance_i  (wake_load),
+      .gnt_o      (wake_offer),
+      .gnt_idx_o  (wake_offer_idx),
+      .valid_o    (wake_any),
+      .group_gnt_o(wake_group_gnt),
+      .inner_gnt_o(wake_inner_gnt)
   );
 
-  assign wake_trk_o = wake_msg.trk;
-  assign wake_req_o = wake_msg.req;
+  // Repeat the pick for the holds, so that their pop does not wait on the
+  // grant that selects the request, which drives every request bit
+  nhn_txn_arb #(
+      .N        (NumTrackers),
+      .GroupSize(TrkGroupSize)
+  ) u_hold_pick (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (woken),
+      .advance_i  (wake_load),
+      .gnt_o      (hold_offer),
+      .gnt_idx_o  (hold_offer_idx),
+      .valid_o    (hold_offer_any),
+      .group_gnt_o(hold_group_gnt),
+      .inner_gnt_o(hold_inner_gnt)
+  );
+
+  assign wake_load = wake_any && (!wake_valid_q || wake_ready_i);
+  assign wake_take = wake_load ? wake_offer : '0;
+
+  // Select the offered request within every group, then between the groups
+  always_comb begin
+    wake_offer_req = '0;
+    for (int g = 0; g < NumTrackers / TrkGroupSize; g++) begin
+      req_info_t group_req;
+      group_req = '0;
+      for (int i = 0; i < TrkGroupSize; i++) begin
+        group_req = req_info_t'(group_req | (wake_inner_gnt[g][i] ? req_i[g*TrkGroupSize+i] : '0));
+      end
+      wake_offer_req = req_info_t'(wake_offer_req | (wake_group_gnt[g] ? group_req : '0));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wake_valid_q <= 1'b0;
+      wake_trk_q   <= '0;
+      wake_req_q   <= '0;
+    end else if (wake_load) begin
+      wake_valid_q <= 1'b1;
+      wake_trk_q   <= wake_offer_idx;
+      wake_req_q   <= wake_offer_req;
+    end else if (wake_ready_i) begin
+      wake_valid_q <= 1'b0;
+    end
+  end
+
+  assign wake_valid_o = wake_valid_q;
+  assign wake_trk_o   = wake_trk_q;
+  assign wake_req_o   = wake_req_q;
 
   // Outputs. Held trackers that are not busy wait only for a retirement, the
   // page unlock or the end of recovery.
@@ -499,7 +581,14 @@ module nhn_trk_wait
   `NHN_ASSERT(handover_to_waiter, ho_valid |-> phase_q[ho_dst] == PhWait, clk_i, rst_ni)
   `NHN_ASSERT(handover_mask_matches, ho_dst_q == (ho_valid ? trk_mask_t'(1) << ho_dst : '0), clk_i,
               rst_ni)
-  `NHN_ASSERT(woken_only_here, (wake_take & ~woken) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(woken_only_here, (wake_offer & ~woken) == '0, clk_i, rst_ni)
+  `NHN_ASSERT(hold_offer_matches, hold_offer == wake_offer, clk_i, rst_ni)
+  `NHN_ASSERT(wake_taken_leaves, wake_load |=> phase_q[$past(wake_offer_idx)] == PhReenter, clk_i,
+              rst_ni)
+  `NHN_ASSERT(
+      late_wake_alone,
+      ((hold_woken | wake_take) & ho_dst_q) == '0 && (hold_woken & woken) == '0 && !(alloc_valid_i && (hold_woken[alloc_i.trk] || wake_take[alloc_i.trk])) && !(alloc_i.victim.valid && (hold_woken[alloc_i.victim.trk] || wake_take[alloc_i.victim.trk])),
+      clk_i, rst_ni)
   `NHN_ASSERT_HANDSHAKE(wake_stable, wake_valid_o, wake_ready_i, {wake_trk_o, wake_req_o}, clk_i,
                         rst_ni)
 
