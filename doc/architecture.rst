@@ -644,11 +644,14 @@ Metadata cache pipeline
    array. Stage 3 (``nhn_md_apply``) corrects the data and applies the access,
    and stage 4 (``nhn_md_finish``) writes both arrays, answers, parks the
    operation and sends the MSHR command. The wide counter increments (a
-   node counter and a leaf's major counter) are left to stage 4, which
-   raises the counter of the line that stage 3 registered before the line
-   is written, answered, handed to an MSHR or forwarded, so that no carry
-   chain follows the correction. Stage 4 selects a walk's field from the
-   registered line and raises a counter field on its own.
+   node counter and a leaf's major counter) are split over stages 3 and 4.
+   Stage 3 registers, beside the access, the eight-bit groups of the
+   counter that the carry enters, and stage 4 only carries within those
+   groups and flips the bits before the line is written, answered, handed
+   to an MSHR or forwarded, so that no carry chain follows the correction.
+   Stage 3 also sums a leaf's minor counters in groups of eight for a key
+   ID version, and stage 4 adds the eight group sums. Each line's region is
+   decoded as it enters stage 2.
 
    An access to a line that an access one or two stages ahead holds takes
    the line from that access instead of the data array. Stage 2 compares
@@ -656,10 +659,7 @@ Metadata cache pipeline
    the choice starts from flops. An access right behind takes the raised
    line of stage 4 as it stands, and one two stages behind takes a copy made
    as it passed stage 2. Both take the dropped and failed flags of the
-   access ahead from stage 4's registers. Minor counters are read from the
-   line before the raise, which is exact because only a node counter or a
-   leaf's major counter is raised there (assertions check the line kinds).
-   Stage 3 takes the operation in stage 2 even in a cycle that stalls, so
+   access ahead from stage 4's registers. Stage 3 takes the operation in stage 2 even in a cycle that stalls, so
    that the stall reaches only the valid flag and no register enable.
 
    Synthesized alone at the layout size (``make pnr-synth PNR_TOP=nhn_md``),
@@ -695,8 +695,12 @@ MSHR entries
    and replays of parked operations are offered only for entries whose set
    the pipeline lets them into, compared on the MSHR lines beside the
    round-robin picks, since every operation parked on an entry is an access
-   to its line. The replay compare is split in the same way over stages 0
-   to 3, whose operations all stay in the pipeline for the next cycle. A
+   to its line. The replay compare is registered for stages 0 to 3, whose
+   operations all stay in the pipeline for the next cycle, and for the
+   install or sequencer operation being issued, which is compared beside
+   the issue choice. A line check of an MSHR after the edge compares the
+   command's line and the entry's own line apart, and the entry that takes
+   the command chooses between them last. A
    walk access is offered only while more MSHRs are spare than its line
    keeps free for the levels above it: eight for a client
    request, seven for a leaf or key ID line, six for a leaf MAC line and a
@@ -839,9 +843,13 @@ Sequencer trackers
    the trackers to the pool one cycle later, because they follow the data
    path's done picks. ``seq_active`` is high while the sequencer asks for a
    tracker, so the supply keeps trackers back from the ports only then. The
-   supply keeps two limits in flops beside its grant count, the reserve with
-   the outstanding grants and the same with what the sequencer still lacks of
-   its share, and compares the free count with one of them.
+   supply keeps in flops the margins of free trackers over the reserve with
+   the outstanding grants, alone and with what the sequencer still lacks of
+   its share. The margins and the free count take stage A's take a cycle
+   later through a flop, which the offers allow for. The lowest and the
+   highest free tracker are worked out a cycle ahead, for both outcomes of
+   stage A's take and for the victim's and the sequencer's takes, and
+   offered from flops.
 
 Line operations
    For every line of the page except the overflowing one whose minor is not
