@@ -663,9 +663,9 @@ Metadata cache pipeline
    that the stall reaches only the valid flag and no register enable.
 
    Synthesized alone at the layout size (``make pnr-synth PNR_TOP=nhn_md``),
-   the unit has +30.3 ps of slack on an ideal clock at 450 MHz. The worst
-   path runs from stage 0 through the issue choice and the replay pick to
-   the park lists, and the worst path from a port has +122.3 ps.
+   the unit has -11.6 ps of slack on an ideal clock at 450 MHz. The worst
+   path runs from stage 4's valid flag to the counter field of the MSHR
+   that a walk answer goes to.
 
    An uncorrectable tag found in stage 3 locks every encrypted region, and the
    lock reaches ``region_locked_i`` three cycles later through the error

@@ -74,8 +74,7 @@ Missed targets
        one thread each, on a shared machine at a load average between 4
        and 7 (7 minutes 49 seconds in a second run). One run at a time on
        both threads, without lost filter entries, took 9 minutes 28 seconds
-       on the same machine at a load average between 10 and 13 (10 minutes
-       35 seconds in the previous release)
+       on the same machine at a load average between 10 and 13
      - The run takes about 940 s of processor time, so two threads cannot
        bring it much under 7.8 minutes. Building the six checkers takes
        about 300 s of it (20 s to generate and 50 s to compile each message
@@ -87,39 +86,29 @@ Missed targets
        that the runs reach today, or more threads
    * - Layout of the trackers (``make pnr PNR_TOP=nhn_txn``) with no
        negative setup, hold, recovery or removal slack at WC and BC
-     - Setup -12.0 ps at WC on one path (total -12.0 ps), with hold,
-       recovery and removal met, every net routed, no router violation and
-       the routed netlist proved equal, 414,114 cells, on the final RTL with
-       ``HOLD_SLACK_MARGIN=15``. The RTL one commit before passed (19.9 ps)
-     - The failing path starts at an input port (``wake_ready_i``). The unit's
-       clock tree has an insertion delay of about 500 ps, while its inputs
-       are launched from the port clock at 100 ps, so the hold repair puts
-       chains of about 20 buffers on those inputs, which then miss setup. In
-       the whole block these inputs come from registers of other units on
-       the same tree. The next steps are to lay out the top level with its
-       reset synchronizer, so that the unit's inputs are timed from the
-       registers that drive them, and to register the agents' answers at
-       the unit's boundary
+     - Setup -60.45 ps at WC, with hold, recovery and removal met, every
+       net routed, no router violation and the routed netlist proved
+       equal, 456,215 cells, with ``HOLD_SLACK_MARGIN=15``
+     - The failing path starts at an input port (``snp_timeout_i``, the
+       programmed snoop timeout) and ends at a snoop deadline register. The
+       unit's clock tree has an insertion delay of about 500 ps, while its
+       inputs are launched from the port clock at 100 ps, so the hold
+       repair puts chains of buffers on those inputs, which then miss
+       setup. In the whole block these inputs come from registers of other
+       units on the same tree. The next steps are to lay out the top level
+       with its reset synchronizer, so that the unit's inputs are timed from
+       the registers that drive them, and to register the unit's inputs at
+       its boundary
    * - Reads of other pages keep at least 70% of their throughput during a
        page re-encryption (``reenc_perf``)
-     - 69% at the end of this release (216 lines in 796 cycles, 0.271
-       against 0.391 lines per cycle), with the re-encryption in 796
-       cycles, and 69% with 790 cycles at the end of the previous one.
-       Before that 69.7% (0.276 against 0.396 lines per cycle), with the
-       re-encryption in 811 cycles against at most 900. After the memory port was made
-       shorter (three cycles on a read and five on a write instead of four
-       and seven) and the data path's memory step ends in the cycle of its
-       last answer, 69.1% (0.275 against 0.398) and 782 cycles. A trial that
-       gave the trackers' reads, MAC requests and decrypts priority over the
-       line operations in the data path gave 69.2% (0.272 against 0.393) and
-       804 cycles and was not kept. With the data path's registered picks
-       the test passed once at 70.0% (218 lines in 792 cycles, 0.275 against
-       0.393) and 791 cycles, and after the next changes of the other units
-       it missed by less than 0.1% with the same 218 lines in 792 cycles
-     - The share did not follow the shorter memory port, most likely
-       because a shorter port speeds the stream without a re-encryption as
-       much as the stream during one. The next step lies in the number of
-       trackers that the ports keep while the sequencer holds its share
+     - 69% (216 lines in the 796 cycles of the re-encryption, 0.271
+       against 0.391 lines per cycle), with the re-encryption in 795 cycles
+       against at most 900
+     - The sequencer holds up to 21 trackers during the re-encryption, and
+       a faster memory port speeds the stream without a re-encryption about
+       as much as the stream during one, so the share stays near 69%. The
+       next step lies in the number of trackers that the ports keep while
+       the sequencer holds its share
    * - Encrypted WriteBack throughput in an integrity region, four cores,
        at least the 0.30 lines per cycle that integrity reads must reach
        (``to_wb_int_throughput``)
@@ -144,23 +133,19 @@ Missed targets
        needs three such requests. The next step is a data array that can be
        read and written in one cycle (two banks, or a 1R1W array)
    * - 450 MHz at the ASAP7 slow corner, full size (``make synth``)
-     - -377.8 ps on an ideal clock (+2.0 ps on the synthesis tool's layout
-       estimate), 751,676 cells and 136,200 registers, total negative slack
-       -131,406 ps, on the final RTL. The RTL two commits before it, which
-       differs only in the registered compares of the sequencer's poison
-       marks in the trackers and the data path, gave -135.9 ps
-     - The whole block is synthesized flat in one run of about six minutes
-       on eight cores. On the final RTL the groups that lead lie in units
-       that the last two commits did not change: the metadata pipeline's
-       stage 4 operation to its data RAM's write data (-377.8 ps), the root
-       counters' code words to each other (-316.7 ps) and the tracker
-       supply's free flags to the snoop engine's kept addresses (-158.8 ps).
-       The same groups were at -132.5 ps, -92.7 ps and -77.1 ps in the run
-       before, so synthesis moves them by over 200 ps for unchanged logic,
-       most likely by trading spare time for area against its layout
-       estimate, which each run meets. The next step is to shorten those
-       paths in the RTL (the metadata write data from stage 4, the root
-       code words' cross terms) so that they keep margin in every run
+     - -140.6 ps on an ideal clock (+8.0 ps on the synthesis tool's layout
+       estimate), 758,146 cells and 138,287 registers, total negative slack
+       -18,206 ps
+     - The whole block is synthesized flat in one run of four to seven
+       minutes on eight cores. The groups that lead are the data buffer's
+       held merge beats to its merge slot flags (-140.6 ps, through a net
+       of fan-out 314 and one of 64), the counter serializer's response
+       register to its lock unit (-120.4 ps) and the data buffer to the
+       tracker table (-118.0 ps). The synthesis meets its own layout
+       estimate and trades spare time for area, so paths of this depth
+       move by up to about 250 ps when unrelated logic changes. The next
+       step is to take the merge slot flags and the serializer's lock
+       inputs from registers
 
 Weaknesses
 ----------

@@ -93,12 +93,10 @@ run with ``CORE_UTILIZATION=30`` on the make command line instead of 40.
 The data path was run with ``HOLD_SLACK_MARGIN=30`` on the make command
 line, because with margins of 10 and 15 ps the hold repair left a path from
 a RAM macro's read data to its operation table 2.2 and 1.7 ps short at WC.
-The trackers' row is described below the table. The trackers,
-the data path, the request pipeline and the counter serializer were laid
-out on this release's final RTL. The other units contain none of this
-release's RTL changes. The snoop filter imports the pipeline's package,
-which gained fields that the filter does not use after the filter's routed
-netlist was proved equal to its RTL.
+The trackers' row is described below the table. The trackers, the request
+pipeline, the metadata cache, the region state, the tracker supply, the
+snoop filter and the registers were laid out on this release's final RTL.
+The other units contain none of this release's RTL changes.
 
 .. list-table::
    :header-rows: 1
@@ -140,13 +138,13 @@ netlist was proved equal to its RTL.
      - 75.55
      - passed
    * - ``nhn_req_pipe``
-     - 38,184 (0)
-     - 60.86
-     - 27.37
-     - 456.73
-     - 9.60
-     - 780.71
-     - 42.90
+     - 37,034 (0)
+     - 62.01
+     - 26.84
+     - 455.24
+     - 8.04
+     - 768.67
+     - 89.04
      - passed
    * - ``nhn_cry_if``
      - 14,864 (0)
@@ -185,13 +183,13 @@ netlist was proved equal to its RTL.
      - 54.43
      - passed
    * - ``nhn_txn``
-     - 414,114 (8)
-     - -12.01
-     - 28.80
-     - 434.71
-     - 13.85
-     - 117.04
-     - 138.46
+     - 456,215 (8)
+     - -60.45
+     - 10.81
+     - 421.55
+     - 9.95
+     - 273.73
+     - 93.35
      - failed
    * - ``nhn_port``
      - 10,019 (0)
@@ -221,13 +219,13 @@ netlist was proved equal to its RTL.
      - 47.95
      - passed
    * - ``nhn_regs``
-     - 7,029 (0)
-     - 544.28
-     - 57.11
-     - 687.36
-     - 8.80
-     - 1,294.21
-     - 57.11
+     - 7,125 (0)
+     - 547.60
+     - 61.19
+     - 696.07
+     - 8.87
+     - 1,278.35
+     - 61.19
      - passed
    * - ``nhn_evt_ctr``
      - 5,353 (0)
@@ -257,14 +255,13 @@ netlist was proved equal to its RTL.
      - 70.36
      - passed
 
-The trackers (``nhn_txn``) fail setup at WC. The row gives the run on the
-final RTL with ``HOLD_SLACK_MARGIN=15``, which misses setup by 12.0 ps on
-one path, from the wake input ``wake_ready_i``, with hold, recovery and
-removal met. The same run on the RTL one commit before, which differs only
-in how the trackers compare a sequencer mark, passed (19.9 ps at WC). The
-failing paths start at input ports, because the unit's clock tree has an
-insertion delay of about 500 ps, so the hold repair puts chains of buffers
-on inputs that launch from the port clock at 100 ps. The top-level glue (``nhn_top``, ``nhn_coh_sub``, ``nhn_mp_sub`` and the reset
+The trackers (``nhn_txn``) fail setup at WC. The row gives the run with
+``HOLD_SLACK_MARGIN=15``, which misses setup by 60.45 ps on a path from the
+input ``snp_timeout_i`` to a snoop deadline register, with hold, recovery
+and removal met. The failing paths start at input ports, because the
+unit's clock tree has an insertion delay of about 500 ps, so the hold
+repair puts chains of buffers on inputs that launch from the port clock at
+100 ps. The top-level glue (``nhn_top``, ``nhn_coh_sub``, ``nhn_mp_sub`` and the reset
 synchronizer) has not been laid out, so the wire from the synchronizer to
 the units' reset inputs is timed only by the units' input delay.
 

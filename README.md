@@ -135,14 +135,14 @@ weakness.
 | integrity streaming, four cores, counters cached, 60-cycle memory | at least 0.30 lines per cycle | 0.39 | `make test` (`mp_perf_int_stream`) |
 | encrypted WriteBacks, four cores, integrity region | at least the 0.30 lines per cycle of integrity reads | 0.158 (missed, see known issues) | `make test` (`to_wb_int_throughput`, a known failure) |
 | WriteUnique streaming from the DMA port, 60-cycle memory, some lines held by cores | no target | 0.314 lines per cycle in a plaintext region, 0.121 in an integrity region | `make test` (`perf_wu_stream_plain`, `perf_wu_stream_int`) |
-| page re-encryption, full size, 60-cycle memory, metadata cached | at most 900 cycles | 796 cycles | `make test` (`reenc_perf`) |
+| page re-encryption, full size, 60-cycle memory, metadata cached | at most 900 cycles | 795 cycles | `make test` (`reenc_perf`) |
 | page re-encryption after a metadata clean-and-invalidate, from the overflowing increment | at most 900 cycles | 819 cycles | `make test` (`to_reenc_cold`) |
-| reads of other pages during a page re-encryption, full size | at least 70% of normal throughput | 69% (missed; best 70.0% once, see known issues) | `make test` (`reenc_perf`, a known failure) |
+| reads of other pages during a page re-encryption, full size | at least 70% of normal throughput | 69% (missed, see known issues) | `make test` (`reenc_perf`, a known failure) |
 | fault campaign, 2,000 faults | at least 99.5% detected, logged and recovered | 2,012 of 2,012 (100.00%), every class and each of the 34 kinds caught, no miss, 576 s with eight shards at a time, on the RTL before the last two commits (the compares of the sequencer's poison marks); not repeated on the final RTL | `make faults` |
 | many snoop answers lost for good | grants and throughput as before the losses | 0.492 lines per cycle before and after 72 lost answers, at most one per core and tracker, and 0.492 from the other three cores after a core is fenced for two lost answers of one tracker | `make test` (`to_lost_snoops_per_tracker`, `to_lost_snoops`) |
 | first credit after reset release | after the 512-cycle clear | 516 cycles | `make test` (`smoke`) |
-| clock at the ASAP7 slow corner, full size | 450 MHz | missed: -377.8 ps on an ideal clock (+2.0 ps on the layout estimate), 751,676 cells, from one flat synthesis of the whole block in about six minutes on eight cores, on the final RTL; the leading paths lie in the metadata pipeline and the root counters, while the RTL two commits earlier gave -135.9 ps (see known issues) | `make synth` |
-| layout at the layout size (256 filter sets, 8 KiB metadata cache, RAM macros), unit by unit, ASAP7 WC and BC | every net routed, no router violation, no negative setup or hold slack at 450 MHz, routed netlist proved equal to the RTL | 15 of 16 units passed on the final RTL and constraints, each with every net routed, no router violation, the routed netlist proved equal and the recovery and removal checks of its reset timed and met. Missed: the trackers (setup -12.0 ps at WC on one path from an input port, with hold, recovery and removal met). No ECO was made: every unit that changed was laid out again. The top-level glue was not laid out (see `doc/layout.rst` and known issues) | `make pnr PNR_TOP=<unit>` |
+| clock at the ASAP7 slow corner, full size | 450 MHz | missed: -140.6 ps on an ideal clock (+8.0 ps on the layout estimate), 758,146 cells, from one flat synthesis of the whole block in four to seven minutes on eight cores; the leading paths lie in the data buffer and the counter serializer (see known issues) | `make synth` |
+| layout at the layout size (256 filter sets, 8 KiB metadata cache, RAM macros), unit by unit, ASAP7 WC and BC | every net routed, no router violation, no negative setup or hold slack at 450 MHz, routed netlist proved equal to the RTL | 15 of 16 units passed, each with every net routed, no router violation, the routed netlist proved equal and the recovery and removal checks of its reset timed and met. Missed: the trackers (setup -60.45 ps at WC on a path from an input port, with hold, recovery and removal met). No ECO was made: every unit that changed was laid out again. The top-level glue was not laid out (see `doc/layout.rst` and known issues) | `make pnr PNR_TOP=<unit>` |
 | smoke test on the netlist from unknown register values | passes, every control output known after reset | passed, every control output known in each of the 303 cycles after reset release, on the netlist of the whole block at the layout size (727,583 cells), synthesized from the RTL before the last two commits, which changed the compares of the sequencer's poison marks; not repeated on the final RTL | `make synth-layout`, `make gate` |
 | RTL line and branch coverage, top-level tests | at least 90% of lines and of branches, every cover point bin | passed: 99.0% of lines (5,685 of 5,742), 96.0% of branches (4,948 of 5,154), 97 of 97 bins, none excluded, over 209 top-level tests in one build (three known failures give no data), about 11.5 minutes on eight cores (see `doc/coverage.rst`) | `make coverage` (in `make ci`) |
 | formal proofs | each property proved, bounded ones with their depth | 14 of 14 passed in CI on eight cores: the grant bound, credit conservation, the tracker pool and the error unit's unique records proved by induction; one active tracker per line to depth 6, serializer order to depth 12 and the error unit's accounting to depth 14; every cover point reached (limits in known issues) | `make formal` |
