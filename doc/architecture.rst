@@ -664,8 +664,7 @@ Metadata cache pipeline
 
    Synthesized alone at the layout size (``make pnr-synth PNR_TOP=nhn_md``),
    the unit has -11.6 ps of slack on an ideal clock at 450 MHz. The worst
-   path runs from stage 4's valid flag to the counter field of the MSHR
-   that a walk answer goes to.
+   path runs from stage 4's valid flag to the MSHRs' counter registers.
 
    An uncorrectable tag found in stage 3 locks every encrypted region, and the
    lock reaches ``region_locked_i`` three cycles later through the error
