@@ -111,13 +111,13 @@ The other units contain none of this release's RTL changes.
      - Worst removal
      - Result
    * - ``nhn_md``
-     - 188,640 (5)
-     - 237.10
-     - 39.08
-     - 894.55
-     - 11.28
-     - 681.00
-     - 83.44
+     - 189,524 (5)
+     - 284.07
+     - 45.02
+     - 898.50
+     - 10.69
+     - 512.24
+     - 83.10
      - passed
    * - ``nhn_sf``
      - 18,806 (12)
@@ -156,13 +156,13 @@ The other units contain none of this release's RTL changes.
      - 40.90
      - passed
    * - ``nhn_mp_state``
-     - 39,049 (0)
-     - 237.78
-     - 47.87
-     - 543.11
-     - 19.77
-     - 616.16
-     - 110.59
+     - 39,808 (0)
+     - 286.78
+     - 42.69
+     - 567.41
+     - 17.91
+     - 562.50
+     - 132.73
      - passed
    * - ``nhn_mp_data``
      - 212,150 (18)
@@ -174,13 +174,13 @@ The other units contain none of this release's RTL changes.
      - 100.61
      - passed
    * - ``nhn_trk_supply``
-     - 4,600 (0)
-     - 380.12
-     - 39.54
-     - 720.11
-     - 5.48
-     - 1,172.37
-     - 54.43
+     - 5,105 (0)
+     - 252.19
+     - 41.14
+     - 683.07
+     - 5.35
+     - 1,237.78
+     - 80.63
      - passed
    * - ``nhn_txn``
      - 456,215 (8)
