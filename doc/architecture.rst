@@ -462,9 +462,9 @@ queue.
      - 1
      - 5
 
-The unit test ``mem_latency_seed8`` (``make test``) measures these against a
-fixed 60-cycle memory. SLVERR and DECERR are retried once from the ID's held
-address, ahead of new requests.
+The unit test ``mem_latency_seed8`` (``make test``) fails if the port adds
+more than these against a fixed 60-cycle memory. SLVERR and DECERR are
+retried once from the ID's held address, ahead of new requests.
 
 Memory protection
 -----------------
@@ -562,9 +562,7 @@ Tracker side of the data path
    the trackers leave from flops. A write's plaintext is fetched from the
    data buffer into a ring of four staging lines, which are loaded, fetched
    and encrypted in order, so that fetches overlap the engine requests of
-   earlier lines. The unit test ``mpdata_throughput_seed14`` measures 0.377
-   encrypted writes per cycle with a stand-in serializer, and
-   ``mpdata_ser_throughput_seed39`` 0.319 with the real one.
+   earlier lines.
 
 Operation table picks
    Every shared step (memory read and write, MAC request, plaintext fetch,
@@ -578,20 +576,14 @@ Operation table picks
    ``nhn_mp_pick``, a round-robin pick in two levels. It finds the lowest
    request of each group of eight entries, at or after the pointer and
    anywhere, then the lowest group, and moves the pointer past the winner,
-   which gives the same order as the common arbiter. Synthesis builds the
-   common arbiter's flat 64-wide encoder as a ripple chain of about 40
-   gates, which took 1.9 ns of the data path's worst path before this pick
-   replaced it. Its one-hot grant and a flag of the winner are built beside
-   the index, not from it. The table takes the done events, error reports
-   and fetches by the grant, and the delivery uses the flag for the zero
-   flag of its line. The pick is either shown at once (the done events,
-   error reports, fetch, decrypt, encrypt and delivery) or registered and
-   held until taken (memory and MAC requests).
-   In ``make pnr-synth PNR_TOP=nhn_mp_data`` every path between flops of
-   the data path meets 450 MHz on an ideal clock, the worst by 146 ps, where
-   the flat encoders missed by 363 ps. The paths that still miss in that run start at input
-   ports, which the unit on its own takes as arriving 666 ps into the cycle.
-   Known issues, under Missed targets, gives the figures.
+   which gives the same order as the common arbiter, whose flat 64-wide
+   encoder synthesis builds as a long ripple chain. Its one-hot grant and a
+   flag of the winner are built beside the index, not from it. The table
+   takes the done events, error reports and fetches by the grant, and the
+   delivery uses the flag for the zero flag of its line. The pick is either
+   shown at once (the done events, error reports, fetch, decrypt, encrypt
+   and delivery) or registered and held until taken (memory and MAC
+   requests).
 
 Counter serializer port
    ``ctr_req_t`` and ``ctr_rsp_t``, ``mac_req_t`` and ``mac_rsp_t``, each a
@@ -969,14 +961,6 @@ Serializer registers
    An increment sent in the cycle that its hot-page entry is taken for
    another page is not counted against it, so that the choice of an entry
    does not wait for the issue decision.
-
-   Synthesized alone at the layout size (``make pnr-synth
-   PNR_TOP=nhn_ctr_ser``), the unit has +89.7 ps of slack on an ideal clock
-   at 450 MHz. That worst path starts at the ``ctr_req`` input, which the
-   unit's constraints let arrive 666 ps into the cycle. Timed from register
-   to register on the same netlist, the worst path has +245.5 ps and lies in
-   the sequencer, and the serializer's own worst, from the registered
-   metadata answer to the data path answer register, has +250.5 ps.
 
 End of the sequence
    When every line operation has completed, the serializer sends
