@@ -33,15 +33,16 @@ Build
 -----
 
 The testbench's tasks call each other many levels deep, and the simulator
-inlines every task into its caller. In the earlier build this gave one
+inlines every task into its caller. Built that way, the testbench gave one
 function of about three million lines, which took about 35 minutes and
-18 GiB to compile without optimization. The build now compiles a copy of the
-testbench, made by ``dv/coverage/outline.awk``, in which each task carries
-the simulator's directive to stay out of line. The run dispatchers, and the
-two tasks that call the region state's epoch preset hook, stay inlined,
-because that hook triggers a nonblocking event, which the simulator accepts
-only inside a process. The generated C++ is split into functions of at most
-2,000 statements and files of 20,000, and compiled with ``-O1``.
+18 GiB to compile without optimization. The build therefore compiles a copy
+of the testbench, made by ``dv/coverage/outline.awk``, in which each task
+carries the simulator's directive to stay out of line. The run
+dispatchers, and the two tasks that call the region state's epoch preset
+hook, stay inlined, because that hook triggers a nonblocking event, which
+the simulator accepts only inside a process. The generated C++ is split
+into functions of at most 2,000 statements and files of 20,000, and
+compiled without optimization.
 
 Writing tests for both simulators
 ---------------------------------

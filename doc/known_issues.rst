@@ -70,20 +70,17 @@ Missed targets
      - Best figure
      - Reason and next step
    * - ``make model`` runs in under five minutes in all
-     - 7 minutes 56 seconds on two threads, with two runs side by side on
-       one thread each, on a shared machine at a load average between 4
-       and 7 (7 minutes 49 seconds in a second run). One run at a time on
-       both threads, without lost filter entries, took 9 minutes 28 seconds
-       on the same machine at a load average between 10 and 13
-     - The run takes about 940 s of processor time, so two threads cannot
-       bring it much under 7.8 minutes. Building the six checkers takes
-       about 300 s of it (20 s to generate and 50 s to compile each message
-       model checker at ``-O2``), and the single-thread liveness checks of
-       ``coherence-three`` and ``coherence-recovery`` about 160 s. A third
-       start state in the timeout and initialization checker for the
-       recovery run would save one build, about 35 s of the run. Meeting
-       the limit needs smaller configurations, which would leave out cases
-       that the runs reach today, or more threads
+     - 7 minutes 56 seconds and 938 s of processor time, on two threads
+       with two searches side by side, on a shared machine at a load average
+       between 4 and 7
+     - Two threads cannot bring 938 s of processor time much under 7.8
+       minutes. About 300 s of it builds the six checkers, and the liveness
+       checks at the end of ``coherence-three`` and ``coherence-recovery``
+       run on one thread. A third start state in the timeout and
+       initialization checker for the recovery run would save one build,
+       about 70 s of processor time. Meeting the limit needs smaller
+       configurations, which would leave out cases that the runs reach
+       today, or more threads
    * - Layout of the trackers (``make pnr PNR_TOP=nhn_txn``) with no
        negative setup, hold, recovery or removal slack at WC and BC
      - Setup -60.45 ps at WC, with hold, recovery and removal met, every
@@ -101,37 +98,34 @@ Missed targets
        its boundary
    * - Reads of other pages keep at least 70% of their throughput during a
        page re-encryption (``reenc_perf``)
-     - 69% (216 lines in the 796 cycles of the re-encryption, 0.271
-       against 0.391 lines per cycle), with the re-encryption in 795 cycles
-       against at most 900
-     - The sequencer holds up to 21 trackers during the re-encryption, and
-       a faster memory port speeds the stream without a re-encryption about
-       as much as the stream during one, so the share stays near 69%. The
+     - 69%, or 0.271 against 0.391 lines per cycle without a
+       re-encryption. The reads delivered 216 lines in the 796 cycles from
+       the overflowing write's last data beat until the test saw its write
+       response. The re-encryption itself took 795 cycles, from that data
+       beat to the write response
+     - The sequencer holds up to 21 trackers during the re-encryption. A
+       faster memory port speeds the stream without a re-encryption about as
+       much as the stream during one, so it leaves the share near 69%. The
        next step lies in the number of trackers that the ports keep while
        the sequencer holds its share
    * - Encrypted WriteBack throughput in an integrity region, four cores,
        at least the 0.30 lines per cycle that integrity reads must reach
        (``to_wb_int_throughput``)
-     - 0.158 lines per cycle (0.162 to 0.164 in the rounds after the first),
-       up from exactly one line per ten cycles (0.100) before the change
-       below, and 0.478 for the same traffic in plaintext. The data path
-       alone takes 0.319 with the real serializer
-       (``mpdata_ser_throughput_seed39``)
-     - One round was followed with probes from the trackers' writes through
-       the data path, the serializer and the metadata cache to the memory
-       port. Every write takes a key ID update, a minor counter increment
-       and a data MAC word from the serializer, which reach the metadata
-       cache through one client queue. The increment waited at the head of
-       that queue until its key ID update was answered (about nine cycles
-       through the metadata pipeline) and held every request behind it, so
-       the serializer took one increment per ten cycles. Such an increment
-       is now set aside while the requests behind it go on. The limit is now
-       the metadata pipeline itself: in a round it took a serializer request
-       in 47% of the cycles and refused issue in another 29% while stage 4
-       wrote its single-port tag or data array (read from the issue
-       condition, the split between the two was not measured), and a write
-       needs three such requests. The next step is a data array that can be
-       read and written in one cycle (two banks, or a 1R1W array)
+     - 0.158 lines per cycle (0.162 to 0.164 in the rounds after the
+       first), against 0.478 for the same traffic in a plaintext region. The
+       data path alone passes its own 0.30 check for encrypted writes with
+       the real serializer (``mpdata_ser_throughput_seed39``, ``make test``)
+     - Every write takes a key ID update, a minor counter increment and a
+       data MAC word from the serializer, which reach the metadata cache
+       through one client queue, so a write needs three metadata pipeline
+       issues. In one round followed with probes outside the make targets,
+       from the trackers' writes through the data path, the serializer and
+       the metadata cache to the memory port, the metadata pipeline took a
+       serializer request in 47% of the cycles and refused issue in another
+       29% while stage 4 wrote its single-port tag or data array (read from
+       the issue condition, the split between the two was not measured).
+       The next step is a data array that can be read and written in one
+       cycle (two banks, or a 1R1W array)
    * - 450 MHz at the ASAP7 slow corner, full size (``make synth``)
      - -140.6 ps on an ideal clock (+8.0 ps on the synthesis tool's layout
        estimate), 758,146 cells and 138,287 registers, total negative slack
@@ -212,9 +206,10 @@ Weaknesses
        is not built
    * - ``to_lost_snoops`` compares Retry counts of 256-line streams
      - Its margin of 5% of the requests lies inside the seed-to-seed
-       variation of a saturated stream's Retry count, which made
-       ``to_lost_snoops_per_tracker`` fail once in the coverage build before
-       its streams were lengthened. It passes in the simulator and in the coverage build
+       variation of a saturated stream's Retry count (83 to 208 Retry
+       answers in 24 runs of 256-line streams by hand, outside the make
+       targets and on earlier RTL). It passes in the simulator and in the
+       coverage build
    * - The specification leaves open whether dirty data forwarded to a
        read ordered before its region's initialization reaches DRAM
      - The block drops the write, as for every write of an initializing
@@ -306,7 +301,7 @@ Weaknesses
        read gets poison for it. Both fail safe
    * - A WriteUnique that snoops writes memory only once its snoops have
        settled
-     - It no longer writes in parallel with the snoops, so that a timeout
+     - It does not write in parallel with the snoops, so that a timeout
        with a silent core can still drop its data. The cost in throughput
        has not been measured
    * - A second fault of two or more bits on an epoch or root counter in
@@ -357,8 +352,8 @@ Weaknesses
      - It must not change while metadata is in use, as the interface
        specification requires
    * - The coherence subsystem wrapper's port list has no group comments
-     - It was written from the top level's declarations when the top level
-       was split
+     - Its ports stand in one list without labels, so the ports of each
+       unit are found by their names alone
    * - The testbench's APB master serves waiting tasks in no fixed order
      - A task that reads in a tight loop, such as the wait for the end of a
        region initialization, takes the bus again before a second task gets
@@ -372,15 +367,14 @@ Weaknesses
        against 60 ps for setup
      - Launch and capture of a hold check share one clock edge, so no
        jitter margin applies, and the layout times the real skew. With
-       60 ps the error unit ran out of hold buffers and still failed by
-       17 ps at BC
+       60 ps, ``make pnr PNR_TOP=nhn_err_unit`` ran out of hold buffers and
+       still failed hold by 17 ps at BC
    * - ``reenc_random`` at the layout size does not reach its second page
        re-encryption on every seed
      - On seed 3404 (``+define+NHN_LAYOUT``, not in a list) the second
        overflowing write is a WriteBack that the final flush sends after the
        test counts the re-encryptions, so the test stops with a set-up
-       message. Every data and counter check of that run passes. The same
-       seed fails the same way on the RTL before the last mends
+       message. Every data and counter check of that run passes
    * - The fault campaign's background lines can share the set of a filter
        fault at the layout size
      - The DMA agent's background lines fall in other sets at full size only.
@@ -392,10 +386,8 @@ Weaknesses
    * - The simulator compiles a macro that is not defined to nothing, with
        only a warning
      - A test module that uses a macro defined in another test module's file
-       can leave out a step without failing. One probe of the edge tests did
-       so while it was written (its SnpData was never sent) and was changed
-       before it was committed. ``run_tests.sh`` does not fail a test on
-       that warning
+       can leave out a step without failing, because ``run_tests.sh`` does
+       not fail a test on that warning
    * - No test sweeps a forward at the snoop timeout for a CleanUnique, a
        victim or a purge back-invalidation
      - The core model sends CleanUnique only for a line that it holds in S,

@@ -45,10 +45,11 @@ From clock tree synthesis on, the ports are timed against a virtual clock
 a unit's ports sit on the same clock tree as the unit's own flops, so they
 see the clock after an insertion delay too. Against an ideal port clock,
 each input would launch a whole tree ahead of the flops it feeds, and the
-hold repair ran out of buffers on units with many inputs (the crypto
-interface stopped at -80.9 ps at WC). The 100 ps is below the insertion
-delay of every unit laid out (about 90 to 570 ps). Before placement every
-clock is ideal, so ``make synth`` is unchanged.
+hold repair would run out of buffers on units with many inputs (on an
+ideal port clock, ``make pnr PNR_TOP=nhn_cry_if`` stopped at -80.9 ps at
+WC). The units laid out have insertion delays of about 90 to 570 ps, so the
+100 ps lies at the low end of that range. Before placement every clock is
+ideal, so ``make synth`` is unchanged.
 
 The block's reset input enters a two-flop synchronizer, so the path from
 ``rst_ni`` of ``nhn_top`` is false. Every unit takes the synchronizer's
@@ -255,15 +256,12 @@ The other units contain none of this release's RTL changes.
      - 70.36
      - passed
 
-The trackers (``nhn_txn``) fail setup at WC. The row gives the run with
-``HOLD_SLACK_MARGIN=15``, which misses setup by 60.45 ps on a path from the
-input ``snp_timeout_i`` to a snoop deadline register, with hold, recovery
-and removal met. The failing paths start at input ports, because the
-unit's clock tree has an insertion delay of about 500 ps, so the hold
-repair puts chains of buffers on inputs that launch from the port clock at
-100 ps. The top-level glue (``nhn_top``, ``nhn_coh_sub``, ``nhn_mp_sub`` and the reset
-synchronizer) has not been laid out, so the wire from the synchronizer to
-the units' reset inputs is timed only by the units' input delay.
+The trackers' row gives the run with ``HOLD_SLACK_MARGIN=15``, which fails
+setup at WC on a path from an input port. The known-issues list, under
+Missed targets, gives the path and its cause. The top-level glue
+(``nhn_top``, ``nhn_coh_sub``, ``nhn_mp_sub`` and the reset synchronizer)
+has not been laid out, so the wire from the synchronizer to the units'
+reset inputs is timed only by the units' input delay.
 
 The equivalence checker proves each routed netlist against the RTL with the
 registers matched freely and the RTL's power-up state chosen to suit, which

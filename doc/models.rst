@@ -61,42 +61,29 @@ searched side by side, each on one thread.
      - 1,834,135
      - 95 s, passed
 
-The times are one ``make model`` run with two threads on an 8-core machine
-shared with other jobs, at a load average between 4 and 7. It took 7
-minutes 56 seconds and 938 s of processor time, so it misses its five-minute
-limit (known issues). Make builds every checker before it starts the first
-search, and building the six took 157 s of the run, because generating
-each message model checker takes about 20 s and compiling it at ``-O2``
-about 50 s on one thread, while the two pipeline checkers take a few
-seconds. The checkers keep their states unpacked, which took 8 to 11% less
-processor time than packed states when three of the checkers were each run
-both ways, one after the other.
+The times are from one ``make model`` run with two threads on an 8-core
+machine shared with other jobs, at a load average between 4 and 7. The run
+misses its five-minute limit, and the known-issues list gives its time. Make
+builds every checker before it starts the first search. Building the six
+took 157 s of the run's elapsed time, two at a time, and about 300 s of its
+processor time, because generating each message model checker takes about
+20 s and compiling it at ``-O2`` about 50 s on one thread, while the two
+pipeline checkers take a few seconds. The checkers keep their states
+unpacked, which took 8 to 11% less processor time than packed states when
+three of the checkers were each run both ways by hand.
 
 Each search runs on one thread, two side by side, because rumur's liveness
 check at the end of a search runs on one thread whatever the checker's
-thread count. With one search at a time on both threads, as in earlier
-releases, the second thread has nothing to do during that check.
-``coherence-three`` then spent 91 s of its 159 s in it, and
-``coherence-recovery``, before it set ``LostEntries``, 58 s of its 94 s.
-That scheme took 9 minutes 28 seconds on the same machine at a load average
-between 10 and 13, and 10 minutes 34 seconds at a load average between 17
-and 21. The present scheme took 8 minutes 5 seconds in two runs without
-``LostEntries``, at load averages between 6 and 17.
+thread count, so a second thread of the same search would wait during that
+check.
 
 ``coherence-recovery`` sets ``LostEntries``, which lets the recovery clear
 read an entry as uncorrectable, as the rules for lost entries need (M25,
-M26). It then searches 1,080,738 states against 856,010 without, and its
-search on one thread took 164 s against 132 s. ``make model`` does not take
-longer for it (7 minutes 49 seconds in a second run), because the searches
-on the other thread, ``coherence-three`` and then ``pipeline-deep``, end
-last either way. Until the model held the set's poison flag, lost entries
-were left to runs by hand. Copies of the run with a rule taken out were run
-by hand as well. Without the lockdown for a fenced core it stops at M25
-after 120,258 states, and the model before it held the set's poison flag
-stops at M26 after 454,752 states. A flag that does not keep its earlier
-value during a recovery sequence passes (1,077,511 states), because an
-uncorrectable entry keeps its contents in the model, so the OR of the set's
-entries still holds its poison flag.
+M26). It then searches 1,080,738 states, against 856,010 in a run without
+it, and its search on one thread takes 164 s against 132 s. The whole of
+``make model`` does not take longer for it, because the searches on the
+other thread, ``coherence-three`` and then ``pipeline-deep``, end last
+either way.
 
 Both models end every run after a fixed number of requests. A run that ends
 with nothing outstanding may step forever, and rumur's deadlock check then
@@ -319,8 +306,7 @@ two lines of one set that is full, so a miss on one evicts the other. The
 outcome is the one the rules in the next section give. Where the resolved-by
 column says model, the model's check was stricter than the design needs and
 was corrected, and the test still holds. The last column names the top-level
-test, and the verification document says how the tests build each case and
-which of them fail today.
+test, and the verification document says how the tests build each case.
 
 .. list-table:: Message model
    :header-rows: 1
@@ -519,10 +505,8 @@ which of them fail today.
      - the clear removes A's entry without a mark, but because a core is
        fenced it locks down every region before the replay, so the replayed
        ReadOnce and every later read get poison instead of memory's older
-       line. Found by a run of ``coherence-recovery`` with
-       ``LostEntries=true``, which was then set only in runs by hand. The
-       same happens when the entry is found by a request to another line of
-       its set
+       line. The same happens when the entry is found by a request to
+       another line of its set
      - R29
      - ``cex_clear_lost_fenced_holder``
    * - M26
@@ -536,8 +520,7 @@ which of them fail today.
        keeps one flag per set outside the RAM's code words that tells
        whether the set held a poisoned entry when last written, so the
        clear locks down every region before the replay and the replayed
-       read gets poison. Found by the same run once M25 was resolved, and
-       closed in the model by its per-set flag
+       read gets poison
      - R29 (the per-set flag)
      - ``cex_clear_lost_poisoned_entry``, ``cex_clear_lost_beside_poisoned``
 
@@ -763,9 +746,11 @@ of the model. Those reverts were run by hand and are not part of
        stays in the set. The specification gives the rule in Recovery from
        an uncorrectable filter entry and Fenced cores.
      - ``coherence-recovery``, at M24, at M25 for the lockdown with a
-       fenced core and at M26 for the set's poison flag. A copy whose flag
-       drops its earlier value passes, because a lost entry keeps its
-       contents in the model
+       fenced core (after 120,258 states) and at M26 for the set's poison
+       flag (after 454,752 states). A copy whose flag drops its earlier
+       value passes (1,077,511 states), because a lost entry keeps its
+       contents in the model, so the OR of the set's entries still holds its
+       poison flag
    * - R30
      - A memory read that serves a request of the core that the entry
        listed as Unique holder at the decision gets poison while that core
@@ -780,5 +765,5 @@ of the model. Those reverts were run by hand and are not part of
 
 The message model's three-core run has at most two requests in flight and
 four requests, so it does not reach the case of R18, and its fault runs end
-after two to five requests. Both cases were found before those limits were
-set.
+after two to five requests. Both cases were found by runs without those
+limits.

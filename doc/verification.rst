@@ -265,9 +265,8 @@ these additions:
   where the set's first line, the poisoned one, sits. Core 2's read of the
   second line then writes the lost mark next to a valid entry that is not
   poisoned, and the test expects the same lock, record and refusals as M26.
-  The interface leaves the way free. That the poisoned line sits in way 0
-  was seen on the design before the per-set flag, where its mark was lost
-  at the clear.
+  The interface leaves the way free, and the test takes the poisoned line
+  to sit in way 0 without checking it.
 - ``cex_clear_poisoned_other_set`` poisons the line in the same way but
   breaks way 0 of another set, whose only line core 3 read before. That set
   held no poisoned entry when it was last written, so the clear locks
@@ -494,9 +493,8 @@ trackers of the internal reserve set aside, all of them must find a tracker
 and none may be answered Retry. The campaign runs the probe once on the fresh
 block before the first fault, where a Retry is an error of the testbench.
 
-A data write that fails twice is injected in the plaintext region only,
-because the campaign does not give the reference model the counter that
-such a write has taken in an encrypted region.
+A data write that fails twice is injected in the plaintext region only, for
+the reason that the known-issues list gives.
 
 The clear at the end of a recovery sequence locks every region when it reads
 an uncorrectable entry while a core is fenced, or in a set whose poison flag
@@ -532,16 +530,13 @@ the fault are those in effect when the clear starts. Such a fault is caught only
 The shards of the schedule never meet either case. A fault that fences a
 core ends with a reset, and a dropped answer's line is written whole before
 its fault ends, so no later filter fault finds a fence or a poisoned entry.
-The kinds of each shard follow from its number alone, and shards 96 and 99
-hold the most uncorrectable filter faults and dropped answers, with an
-uncorrectable filter fault after a drop. Both were run with the model that
-expected no lock and caught all 40 of their faults. Two directed shards
-(100 and 101) therefore give their kinds in order with ``+order`` and run the
-two set-up kinds of the table (three faults after a poisoned entry and two
-after a fence) among other filter faults and dropped answers. A fence by dropped answers takes as many drops as the
-block needs to give a core's snoops one tracker twice, because the
-specification leaves the tracker free, and the fault counts as missed if
-eight drops do not fence the core.
+The kinds of each shard follow from its number alone. Two directed shards
+(100 and 101) therefore give their kinds in order with ``+order`` and run
+the two set-up kinds of the table (three faults after a poisoned entry and
+two after a fence) among other filter faults and dropped answers. A fence
+by dropped answers takes as many drops as the block needs to give a core's
+snoops one tracker twice, because the specification leaves the tracker
+free, and the fault counts as missed if eight drops do not fence the core.
 
 Running the campaign
 ~~~~~~~~~~~~~~~~~~~~
@@ -564,8 +559,7 @@ check that failed, with the first mismatch found. Each shard ends with one
 ``FAULT SHARD`` line with its total.
 
 A shard simulates about 150,000 cycles and takes about a minute on one
-core. The whole campaign took 576 s with eight shards at a time (``make
-faults`` on eight cores), so it stays out of ``make test``.
+core, so the campaign of 102 shards stays out of ``make test``.
 
 Results
 ~~~~~~~
@@ -724,10 +718,8 @@ write-path figures. The sequences are in ``dv/tb/tb_to_tests.sv``.
        than there are trackers, FENCED must read 0, each lost answer must be
        one count in its line's record, and the four-core stream must keep
        the figures above. Its streams are 1,024 lines per core, because the
-       Retry count of a saturated stream varies from seed to seed by more
-       than 5% of 256 lines (83 to 208 Retry answers over 24 runs of
-       256-line streams on two states of the RTL, two of them over the
-       margin on the earlier state, and one over it in the coverage build)
+       Retry count of a saturated 256-line stream varies from seed to seed
+       by more than 5% of its requests (known issues)
    * - ``to_late_dirty``
      - The M owner answers SnpUnique with dirty data after the timeout, at
        the moment its tracker serves another line. The other line's reader
@@ -938,21 +930,8 @@ because a read takes its counter after its decision and a WriteUnique after
 its data.
 
 The requirements give no target for WriteUnique streaming, so the two
-``perf_wu_stream`` tests check data only and report their figure. The last
-run measured the figures below.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Measured
-     - Measured by
-   * - WriteUnique streaming from the DMA port, plaintext region
-     - 0.314 lines per cycle
-     - ``make test`` (``perf_wu_stream_plain``)
-   * - WriteUnique streaming from the DMA port, integrity region
-     - 0.121 lines per cycle
-     - ``make test`` (``perf_wu_stream_int``)
+``perf_wu_stream`` tests check data only and print their figure, which the
+README's results table gives.
 
 Meeting-point tests
 -------------------
@@ -1034,16 +1013,11 @@ TEST_JOBS=2 make test``.
        leaf must again be read once, and a tree MAC record with a count of one
        or more and the region's lock must follow
 
-The list holds 8 tests. Three of them failed when they were written
-(``meet_two_overflows``, ``meet_init_start_ignored`` and
-``meet_lock_wu_inflight``) and found three faults of the RTL: the page lock
-was released at the overflowing write's counter answer instead of after the
-write, REGION_INIT kept the fields of a write that starts no initialization,
-and a WriteUnique whose MAC write a new lock refused got Comp with ``err``
-although its data was in memory. In the last run of the list
-(``TEST_LISTS='dv/meet/tests.list' TEST_JOBS=2 make test``) all 8 passed.
-The data path unit test ``mpdata_locked_mac_write`` checks the last case
-alone: such a WriteUnique completes without error with its data in DRAM,
+The list holds 8 tests, and all 8 passed in the last run of the list
+(``TEST_LISTS='dv/meet/tests.list' TEST_JOBS=2 make test``). The data path
+unit test ``mpdata_locked_mac_write`` checks alone the case of
+``meet_lock_wu_inflight`` in which a new lock refuses a WriteUnique's MAC
+write. Such a WriteUnique completes without error with its data in DRAM,
 and without a lock the same MAC write failure fails the write.
 
 Edge tests
@@ -1501,14 +1475,13 @@ The requirements ask for three properties:
   6, with four lines, the data path cut away and every tracker flow allowed
   to finish in any cycle. It is bounded only.
 - The arrival order of counter increments is proved per line, bounded to
-  depth 12, in a run of its own (1,218 s at a load average of about 130).
-  Twelve cycles reach the lock of a page and the deferral of an overflow
-  behind another page's lock (the cover run reached it at step 10), but not
-  the release of parked and deferred increments after the rekey, which
-  needs about 24 cycles from reset. A deeper run did not finish on this machine.
-  The first run found that a later increment whose metadata answer fails
-  can be answered while the earlier one waits in the deferred queue. A
-  failed answer carries no counter, so the check leaves failed answers out.
+  depth 12, in a run of its own. Twelve cycles reach the lock of a page and
+  the deferral of an overflow behind another page's lock (the cover run
+  reached it at step 10), but not the release of parked and deferred
+  increments after the rekey, which needs about 24 cycles from reset. A deeper run did not finish on this
+  machine. The check leaves out failed answers, because a failed answer
+  carries no counter, and a later increment whose metadata answer fails can
+  be answered while the earlier one waits in the deferred queue.
   The order does not hold per counter line: an overflow that finds another
   page locked is deferred, and a later increment of another line of its
   page can reach the metadata and be answered first. The later increment
@@ -1520,21 +1493,20 @@ The requirements ask for three properties:
   pool fills only as transactions retire. It is proved with one retried
   request per port. At full size, where a port holds up to 16, the same
   bound (96 cycles with room) is an assertion of ``nhn_trk_supply_props``,
-  which the simulations check. ``nhn_trk_supply order`` still shows to
+  which the simulations check. ``nhn_trk_supply order`` also shows to
   depth 9 that the grants follow the FIFO order at full size.
 
 Credits, trackers and data buffer slots are meant to be conserved. The
 link credits are proved by ``nhn_credit slots``. The trackers are checked
 by ``nhn_trk_supply pool`` against the supply's ports, so a tracker that a
 snoop timeout returns, whenever it returns, counts as any other release.
-The supply now returns the sequencer's trackers a cycle late and keeps
-its limits in flops, so the proof carries a lemma for those limits. It
-passed in a run of its own (2,296 s at a load average of about 130). ``formal_top_snoop_timeout``
-and ``formal_top_victim_timeout`` run the supply's assertions through snoop
-timeouts in simulation. A data buffer slot belongs to
-the tracker of the same index, so it is conserved with the trackers and has
-no proof of its own. The link input's conservation is also the link's own
-assertion ``slots_conserved`` in simulation. The link output's side rests on
+The supply returns the sequencer's trackers a cycle late and keeps its
+limits in flops, so the proof carries a lemma for those limits.
+``formal_top_snoop_timeout`` and ``formal_top_victim_timeout`` run the
+supply's assertions through snoop timeouts in simulation. A data buffer
+slot belongs to the tracker of the same index, so it is conserved with the
+trackers and has no proof of its own. The link input's conservation is also
+the link's own assertion ``slots_conserved`` in simulation. The link output's side rests on
 the agent model of the proof, and in simulation the agents' models report a
 message that arrives without a credit.
 
