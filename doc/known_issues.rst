@@ -206,9 +206,7 @@ Weaknesses
        is not built
    * - ``to_lost_snoops`` compares Retry counts of 256-line streams
      - Its margin of 5% of the requests lies inside the seed-to-seed
-       variation of a saturated stream's Retry count (83 to 208 Retry
-       answers in 24 runs of 256-line streams by hand, outside the make
-       targets and on earlier RTL). It passes in the simulator and in the
+       variation of a saturated stream's Retry count. It passes in the simulator and in the
        coverage build
    * - The specification leaves open whether dirty data forwarded to a
        read ordered before its region's initialization reaches DRAM

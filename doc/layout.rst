@@ -45,9 +45,7 @@ From clock tree synthesis on, the ports are timed against a virtual clock
 a unit's ports sit on the same clock tree as the unit's own flops, so they
 see the clock after an insertion delay too. Against an ideal port clock,
 each input would launch a whole tree ahead of the flops it feeds, and the
-hold repair would run out of buffers on units with many inputs (on an
-ideal port clock, ``make pnr PNR_TOP=nhn_cry_if`` stopped at -80.9 ps at
-WC). The units laid out have insertion delays of about 90 to 570 ps, so the
+hold repair would run out of buffers on units with many inputs. The units laid out have insertion delays of about 90 to 570 ps, so the
 100 ps lies at the low end of that range. Before placement every clock is
 ideal, so ``make synth`` is unchanged.
 
