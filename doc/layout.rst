@@ -90,12 +90,12 @@ to its RTL. The pins of every unit take every track, and the crypto
 interface and the registers, whose dies are set by their pin count, were
 run with ``CORE_UTILIZATION=30`` on the make command line instead of 40.
 The data path was run with ``HOLD_SLACK_MARGIN=30`` on the make command
-line, because with margins of 10 and 15 ps the hold repair left a path from
-a RAM macro's read data to its operation table 2.2 and 1.7 ps short at WC.
-The trackers' row is described below the table. The trackers, the request
-pipeline, the metadata cache, the region state, the tracker supply, the
-snoop filter and the registers were laid out on this release's final RTL.
-The other units contain none of this release's RTL changes.
+line, because the hold repair of its paths from RAM read data needs that
+margin at WC. The trackers' row is described below the table. The
+trackers, the request pipeline, the metadata cache, the region state, the
+tracker supply, the snoop filter and the registers were laid out on the
+final RTL. The RTL of every other unit is the same as in its run, apart
+from types added to the packages that the unit does not use.
 
 .. list-table::
    :header-rows: 1
@@ -119,13 +119,13 @@ The other units contain none of this release's RTL changes.
      - 83.10
      - passed
    * - ``nhn_sf``
-     - 18,806 (12)
-     - 210.74
-     - 47.66
-     - 571.15
-     - 13.25
-     - 831.00
-     - 136.27
+     - 19,511 (12)
+     - 136.51
+     - 49.00
+     - 558.33
+     - 12.92
+     - 984.59
+     - 102.67
      - passed
    * - ``nhn_ctr_ser``
      - 50,320 (0)
