@@ -870,7 +870,11 @@ Line operations
    and stage D sends it to the error unit from registers and writes nothing.
    A tracker is marked (``cam_mark_o``) from the first cycle in which it owes
    its line a poison mark, and from its start when it is a WriteBack or
-   WriteUnique decided on a poisoned entry, until it is released. It keeps
+   WriteUnique decided on a poisoned entry. It stays marked until it is
+   released, or until its data write has completed without error while no
+   mark or repair of it is pending or in flight, because memory then holds
+   the new data under a matching MAC. A WriteUnique that holds its Comp
+   after such a write therefore no longer hides a MAC mismatch. It keeps
    its line in the CAM until its mark has passed stage D, so a check that
    comes before the mark, which nothing else orders, still sees the line as
    poisoned. A line whose read or write fails

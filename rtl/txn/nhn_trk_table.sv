@@ -88,6 +88,7 @@ module nhn_trk_table
   trk_mask_t                    mwr_want;
   trk_mask_t                    comp_go;
   trk_mask_t                    fin;
+  trk_mask_t                    written;
   err_kinds_t [NumTrackers-1:0] err_pick;
 
   // Lowest core that holds a victim line
@@ -354,7 +355,7 @@ module nhn_trk_table
         end
       end
 
-      // Keep the line marked from the first pending mark until release
+      // Mark the line from the first pending mark on
       n.marked = n.marked || n.mark_todo;
 
       // Release
@@ -441,9 +442,14 @@ module nhn_trk_table
 
   assign fin_o = fin;
 
+  // A tracker's line counts as marked until release, or until its data write has completed
+  // without error while no mark or repair of the tracker is pending or in flight. Memory then
+  // holds the new data under a matching MAC, and the filter or the table holds any mark left.
   always_comb begin
     for (int t = 0; t < NumTrackers; t++) begin
-      marked_o[t] = trk_q[t].marked;
+      written[t]  = trk_q[t].mwr_started && !trk_q[t].mwr_todo && !trk_q[t].mwr_busy &&
+          !trk_q[t].mwr_err && !trk_q[t].mark_todo && !trk_q[t].rep_todo && !trk_q[t].rep_busy;
+      marked_o[t] = trk_q[t].marked && !written[t];
     end
   end
 
@@ -509,18 +515,20 @@ module nhn_trk_table
     // line must be marked by then
     `NHN_ASSERT(
         failed_write_marked_next,
-        mwr_done_valid_i && mwr_done_i.err && mwr_done_i.slot == trk_idx_t'(t) |=> trk_q[t].marked,
+        mwr_done_valid_i && mwr_done_i.err && mwr_done_i.slot == trk_idx_t'(t) |=> marked_o[t],
         clk_i, rst_ni)
-    // A writer decided on a poisoned line keeps it marked, because its decision can remove the
-    // filter's mark
+    // A writer decided on a poisoned line marks it, because its decision can remove the filter's
+    // mark
     `NHN_ASSERT(poisoned_writer_marked,
-                alloc_valid_i && alloc_i.kind == AllocActive && alloc_i.trk == trk_idx_t'(t) && alloc_i.poison && (alloc_i.flow == FlowWriteUnique || alloc_i.flow == FlowWriteBack) |=> trk_q[t].marked,
+                alloc_valid_i && alloc_i.kind == AllocActive && alloc_i.trk == trk_idx_t'(t) && alloc_i.poison && (alloc_i.flow == FlowWriteUnique || alloc_i.flow == FlowWriteBack) |=> marked_o[t],
                 clk_i, rst_ni)
-    // A pending mark is covered, and the line stays marked until release
-    `NHN_ASSERT(mark_todo_marked, trk_q[t].mark_todo |-> trk_q[t].marked, clk_i, rst_ni)
+    // A pending mark is covered, and the line stays marked until release or until a good write's
+    // done event or a repair's end lets the mark go
+    `NHN_ASSERT(mark_todo_marked, trk_q[t].mark_todo |-> marked_o[t], clk_i, rst_ni)
     `NHN_ASSERT(marked_running, trk_q[t].marked |-> trk_q[t].run, clk_i, rst_ni)
-    `NHN_ASSERT(marked_until_release, trk_q[t].marked && !retire_i[t] |=> trk_q[t].marked, clk_i,
-                rst_ni)
+    `NHN_ASSERT(marked_until_written,
+                marked_o[t] && !retire_i[t] && !(mwr_done_valid_i && !mwr_done_i.err && mwr_done_i.slot == trk_idx_t'(t)) && !(repair_done_i && repair_done_trk_i == trk_idx_t'(t)) |=> marked_o[t],
+                clk_i, rst_ni)
     `NHN_ASSERT(
         removal_of_core,
         rep_want_o[t] && trk_q[t].rep_todo && trk_q[t].rep_remove |-> is_core_port(req_q[t].port),

@@ -85,8 +85,7 @@ package nhn_txn_pkg;
     s.snp_op = a.snp_op;
     s.grant = a.grant_state;
     s.poison = a.poison;
-    // A writer on a poisoned line has taken the mark out of the filter, so it keeps the line
-    // marked until release
+    // A writer on a poisoned line can have taken the mark out of the filter, so it marks the line
     s.marked = a.poison && (a.flow == FlowWriteUnique || a.flow == FlowWriteBack);
     s.need_ack = is_core_port(a.req.port) &&
         (a.req.op == ReqReadShared || a.req.op == ReqReadUnique || a.req.op == ReqCleanUnique);
