@@ -328,12 +328,17 @@ module nhn_txn_tb;
 
   // Trackers whose line is marked: a failed write's from the cycle after its
   // done event, a writer's on a poisoned line from the cycle after its
-  // allocation, every tracker's while it sends its mark, each until release
+  // allocation, every tracker's while it sends its mark. Each mark lasts until
+  // release, or until the cycle after a good write's done event once no
+  // repair or mark of the tracker is in flight.
   bit          mark_owed         [NumTrackers];
   bit          marked_seen       [NumTrackers];
   bit          mark_sent         [NumTrackers];
   bit          released_last     [NumTrackers];
   bit          poisoned_writer   [NumTrackers];
+  bit          written_well      [NumTrackers];
+  bit          repair_fly        [NumTrackers];
+  int unsigned written_cycles;
   int unsigned marked_lives;
   int unsigned marked_cycles;
   int unsigned writer_lives;
@@ -1108,17 +1113,24 @@ module nhn_txn_tb;
     end
   endtask
 
-  // Check the marked trackers against their failed writes, marks and releases
+  // Check the marked trackers against their failed writes, marks, good writes
+  // and releases
   task automatic observe_marked();
     for (int t = 0; t < NumTrackers; t++) begin
+      bit unmarked;
+      // A repair or mark in flight keeps the line marked past a good write
+      if (repair_valid && repair_trk == trk_idx_t'(t)) repair_fly[t] = 1'b1;
+      unmarked = written_well[t] && !repair_fly[t];
       if (released_last[t]) begin
         check(!cam_mark[t], $sformatf("tracker %0d still marked after its release", t));
         released_last[t] = 1'b0;
       end
-      check(!mark_owed[t] || cam_mark[t], $sformatf(
+      check(!mark_owed[t] || unmarked || cam_mark[t], $sformatf(
             "tracker %0d not marked after a failed write or on a poisoned line", t));
-      check(!marked_seen[t] || cam_mark[t], $sformatf(
-            "tracker %0d lost its mark before its release", t));
+      check(!marked_seen[t] || unmarked || cam_mark[t], $sformatf(
+            "tracker %0d lost its mark before its release or a good write", t));
+      check(!unmarked || !cam_mark[t], $sformatf("tracker %0d marked after its good write", t));
+      if (mark_owed[t] && unmarked && tb_cam[t]) written_cycles++;
       if (cam_mark[t]) begin
         check(tb_cam[t], $sformatf("tracker %0d marked outside the line CAM", t));
         marked_seen[t] = 1'b1;
@@ -1129,7 +1141,11 @@ module nhn_txn_tb;
         check(cam_mark[t], $sformatf("tracker %0d sends a mark while not marked", t));
         mark_sent[t] = 1'b1;
       end
-      if (mwr_done_valid && mwr_done.err && mwr_done.slot == trk_idx_t'(t)) mark_owed[t] = 1'b1;
+      if (repair_done && repair_done_trk == trk_idx_t'(t)) repair_fly[t] = 1'b0;
+      if (mwr_done_valid && mwr_done.slot == trk_idx_t'(t)) begin
+        if (mwr_done.err) mark_owed[t] = 1'b1;
+        else written_well[t] = 1'b1;
+      end
       if (trk_release[t]) begin
         check(!marked_seen[t] || mark_sent[t] || poisoned_writer[t], $sformatf(
               "tracker %0d released marked without sending a mark", t));
@@ -1139,6 +1155,8 @@ module nhn_txn_tb;
         marked_seen[t]     = 1'b0;
         mark_sent[t]       = 1'b0;
         poisoned_writer[t] = 1'b0;
+        written_well[t]    = 1'b0;
+        repair_fly[t]      = 1'b0;
         released_last[t]   = 1'b1;
       end
     end
@@ -1842,6 +1860,8 @@ module nhn_txn_tb;
       poisoned_writer[t]   = 1'b0;
       marked_seen[t]       = 1'b0;
       mark_sent[t]         = 1'b0;
+      written_well[t]      = 1'b0;
+      repair_fly[t]        = 1'b0;
       released_last[t]     = 1'b0;
       release_cycle[t]     = 0;
       repair_done_cycle[t] = 0;

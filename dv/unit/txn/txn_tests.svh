@@ -3211,21 +3211,30 @@ task automatic test_marked();
 endtask
 
 // A WriteUnique of any mask or a WriteBack that stage D found on a poisoned
-// line keeps the line marked from its allocation until release, whether its
-// write succeeds or not, because a full-mask WriteUnique and a WriteBack
-// remove the line's entry. Reads of a poisoned line and writers on other
-// lines are not marked. The WriteGo of port 4 is held for a while, so that
-// its full-mask WriteUnique stays active as it would behind a re-encryption.
+// line keeps the line marked from its allocation until its write completes
+// without error, or until release if it never writes well, because a
+// full-mask WriteUnique and a WriteBack remove the line's entry. Reads of a
+// poisoned line and writers on other lines are not marked. The WriteGo of
+// port 4 is held for a while, so that its full-mask WriteUnique stays active
+// and marked before its write, as it would behind a re-encryption. Port 0
+// takes the WriteGo of its full-mask WriteUnique on a poisoned line and then
+// stops taking responses, with the WriteGo of a second WriteUnique left in
+// the port's output register, so that the first one's Comp stays in its
+// tracker after a good write. That tracker must no longer be marked.
 task automatic test_poisoned_writers();
   trk_alloc_t  x;
   line_data_t  exp_a;
   line_data_t  exp_b;
   line_data_t  exp_e;
+  line_data_t  exp_v;
+  line_data_t  exp_w;
   line_data_t  wb_data;
   line_data_t  old_d;
   int unsigned lives_before;
   int unsigned writers_before;
   int unsigned cycles_before;
+  int unsigned written_before;
+  int unsigned start;
   mem[LineC]     = random_line();
   mem[LineD]     = random_line();
   mem[LineF]     = random_line();
@@ -3234,12 +3243,15 @@ task automatic test_poisoned_writers();
   lives_before   = marked_lives;
   writers_before = writer_lives;
   cycles_before  = marked_cycles;
+  written_before = written_cycles;
 
   $display("Full-mask WriteUnique on a poisoned line, its WriteGo held");
   hrsp_block[4] = 1'b1;
   write_unique(50, LineA, 4, 8'h51, '1, -1, StateI, '0, exp_a, 1'b1);
   $display("Partial WriteUnique on a poisoned line");
   write_unique(51, LineB, 5, 8'h52, random_mask(), -1, StateI, '0, exp_b, 1'b1);
+  $display("Full-mask WriteUnique on a poisoned line, its Comp to be held after the write");
+  write_unique(56, LineV, 0, 8'h57, '1, -1, StateI, '0, exp_v, 1'b1);
 
   $display("WriteBacks on poisoned lines, with valid data and flagged invalid");
   x        = mk_alloc(52, ReqWriteBack, LineC, 1, 8'h53, FlowWriteBack);
@@ -3259,27 +3271,50 @@ task automatic test_poisoned_writers();
   push_alloc(x);
   write_unique(55, LineE, 5, 8'h56, '1, -1, StateI, '0, exp_e);
 
+  $display("Port 0 stops taking responses after its first WriteGo");
+  start = cycle;
+  while (exp_wgo[0].exists(8'h57) && cycle - start < WatchdogCycles) wait_cycles(1);
+  hrsp_block[0] = 1'b1;
+  write_unique(57, LineW, 0, 8'h58, '1, -1, StateI, '0, exp_w);
+
   wait_cycles(80);
   check(release_cycle[50] == 0 && cam_valid[50] && cam_mark[50],
         "held WriteUnique on a poisoned line is not marked");
   check(!cam_mark[55], "WriteUnique on a line without poison is marked");
+
+  $display("Keep the Comp of port 0 for 40 cycles after its write");
+  start = cycle;
+  while (!mwr_done_cycle.exists(LineV) && cycle - start < WatchdogCycles) wait_cycles(1);
+  while (mwr_done_cycle.exists(LineV) && cycle < mwr_done_cycle[LineV] + 40) wait_cycles(1);
+  check(mwr_done_cycle.exists(LineV) && release_cycle[56] == 0 && cam_valid[56],
+        "WriteUnique on port 0 did not stay active after its write");
+  check(!cam_mark[56], "WriteUnique on a poisoned line still marked after its write");
   hrsp_block[4] = 1'b0;
+  hrsp_block[0] = 1'b0;
   drain();
 
   $display("%0d poisoned writers marked, %0d trackers marked, for %0d tracker cycles",
            writer_lives - writers_before, marked_lives - lives_before,
            marked_cycles - cycles_before);
-  check(writer_lives - writers_before == 4, $sformatf(
-        "%0d poisoned writers, expected 4", writer_lives - writers_before));
-  check(marked_lives - lives_before == 4, $sformatf(
-        "%0d trackers marked, expected 4", marked_lives - lives_before));
+  $display("%0d tracker cycles unmarked after a good write", written_cycles - written_before);
+  check(writer_lives - writers_before == 5, $sformatf(
+        "%0d poisoned writers, expected 5", writer_lives - writers_before));
+  check(marked_lives - lives_before == 5, $sformatf(
+        "%0d trackers marked, expected 5", marked_lives - lives_before));
   check(marked_cycles - cycles_before >= 80, "the held WriteUnique was not marked while held");
+  check(written_cycles - written_before >= 40,
+        "the WriteUnique with its Comp held was not seen unmarked after its write");
+  check(comp_cycle[0][8'h57] >= mwr_done_cycle[LineV] + 40,
+        "Comp of port 0 was not held after its write");
   check_mem(LineA, exp_a, "full-mask WriteUnique on a poisoned line");
   check_mem(LineB, exp_b, "partial WriteUnique on a poisoned line");
   check_mem(LineC, wb_data, "WriteBack on a poisoned line");
   check_mem(LineD, old_d, "invalid WriteBack data dropped");
   check_mem(LineE, exp_e, "full-mask WriteUnique");
-  check(reads_of(LineA) == 0 && reads_of(LineF) == 0, "memory read of a line that needs none");
+  check_mem(LineV, exp_v, "full-mask WriteUnique on a poisoned line, its Comp held");
+  check_mem(LineW, exp_w, "full-mask WriteUnique behind a held response");
+  check(reads_of(LineA) == 0 && reads_of(LineF) == 0 && reads_of(LineV) == 0,
+        "memory read of a line that needs none");
 endtask
 
 task automatic run_test(string name);
