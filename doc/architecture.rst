@@ -865,8 +865,8 @@ Line operations
    WriteUnique decided on a poisoned entry. It stays marked until it is
    released, or until its data write has completed without error while no
    mark or repair of it is pending or in flight, because memory then holds
-   the new data under a matching MAC. A WriteUnique that holds its Comp
-   after such a write therefore no longer hides a MAC mismatch. It keeps
+   the new data under a matching MAC, so a check of the line while the
+   WriteUnique still waits to send its Comp reports a mismatch. It keeps
    its line in the CAM until its mark has passed stage D, so a check that
    comes before the mark, which nothing else orders, still sees the line as
    poisoned. A line whose read or write fails
