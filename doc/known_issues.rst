@@ -279,6 +279,14 @@ Weaknesses
    * - The fault campaign does not withhold snoop credits
      - A snoop still waiting for its credit at the timeout is not injected,
        only responses that never arrive
+   * - A metadata clean-and-invalidate has been seen not to end after an
+       AXI error on a leaf counter line read
+     - In one fault campaign run, with fault timings that the present
+       schedule no longer gives, fault 10 of shard 15 (seed 9115) had core 0
+       write line ``0100b212`` of the integrity region and then run the
+       command with no other traffic, and the command was still running
+       100,000 cycles later. The cause was not found, and no test reproduces
+       it
    * - A metadata cache fault of the campaign flips bits in every word of
        the tag or data RAM at once
      - The specification does not give the word that holds a line, so one
