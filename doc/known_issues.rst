@@ -81,21 +81,6 @@ Missed targets
        about 70 s of processor time. Meeting the limit needs smaller
        configurations, which would leave out cases that the runs reach
        today, or more threads
-   * - Layout of the trackers (``make pnr PNR_TOP=nhn_txn``) with no
-       negative setup, hold, recovery or removal slack at WC and BC
-     - Setup -60.45 ps at WC, with hold, recovery and removal met, every
-       net routed, no router violation and the routed netlist proved
-       equal, 456,215 cells, with ``HOLD_SLACK_MARGIN=15``
-     - The failing path starts at an input port (``snp_timeout_i``, the
-       programmed snoop timeout) and ends at a snoop deadline register. The
-       unit's clock tree has an insertion delay of about 500 ps, while its
-       inputs are launched from the port clock at 100 ps, so the hold
-       repair puts chains of buffers on those inputs, which then miss
-       setup. In the whole block these inputs come from registers of other
-       units on the same tree. The next steps are to lay out the top level
-       with its reset synchronizer, so that the unit's inputs are timed from
-       the registers that drive them, and to register the unit's inputs at
-       its boundary
    * - Reads of other pages keep at least 70% of their throughput during a
        page re-encryption (``reenc_perf``)
      - 69%, or 0.271 against 0.391 lines per cycle without a
@@ -279,6 +264,17 @@ Weaknesses
    * - The fault campaign does not withhold snoop credits
      - A snoop still waiting for its credit at the timeout is not injected,
        only responses that never arrive
+   * - The trackers' layout meets setup at WC by 1.66 ps
+     - In ``make pnr PNR_TOP=nhn_txn`` with ``HOLD_SLACK_MARGIN=15``, the
+       worst path runs from the input ``adat_in_i`` to a register of the
+       data buffer. The unit's clock tree has an insertion delay of about
+       500 ps, while its inputs are launched from the port clock at 100 ps,
+       so the hold repair puts chains of buffers on those inputs, and a
+       small change of the unit can make such a path miss setup. In the
+       whole block these inputs come from registers of other units on the
+       same tree. Laying out the top level with its reset synchronizer, or
+       registering the unit's inputs at its boundary, would time them from
+       the registers that drive them
    * - A metadata clean-and-invalidate has been seen not to end after an
        AXI error on a leaf counter line read
      - In one fault campaign run, with fault timings that the present

@@ -91,7 +91,7 @@ interface and the registers, whose dies are set by their pin count, were
 run with ``CORE_UTILIZATION=30`` on the make command line instead of 40.
 The data path was run with ``HOLD_SLACK_MARGIN=30`` on the make command
 line, because the hold repair of its paths from RAM read data needs that
-margin at WC. The trackers' row is described below the table. The
+margin at WC. The trackers' run is described below the table. The
 trackers, the request pipeline, the metadata cache, the region state, the
 tracker supply, the snoop filter and the registers were laid out on the
 final RTL. The RTL of every other unit is the same as in its run, apart
@@ -182,14 +182,14 @@ from types added to the packages that the unit does not use.
      - 80.63
      - passed
    * - ``nhn_txn``
-     - 456,215 (8)
-     - -60.45
-     - 10.81
-     - 421.55
-     - 9.95
-     - 273.73
-     - 93.35
-     - failed
+     - 433,968 (8)
+     - 1.66
+     - 26.81
+     - 428.33
+     - 10.32
+     - 188.28
+     - 130.66
+     - passed
    * - ``nhn_port``
      - 10,019 (0)
      - 662.83
@@ -254,9 +254,10 @@ from types added to the packages that the unit does not use.
      - 70.36
      - passed
 
-The trackers' row gives the run with ``HOLD_SLACK_MARGIN=15``, which fails
-setup at WC on a path from an input port. The known-issues list, under
-Missed targets, gives the path and its cause. The top-level glue
+The trackers were run with ``HOLD_SLACK_MARGIN=15`` on the make command
+line. Their worst setup path at WC runs from the input ``adat_in_i`` to a
+register of the data buffer and has 1.66 ps to spare, and the known-issues
+list gives its cause. The top-level glue
 (``nhn_top``, ``nhn_coh_sub``, ``nhn_mp_sub`` and the reset synchronizer)
 has not been laid out, so the wire from the synchronizer to the units'
 reset inputs is timed only by the units' input delay.
