@@ -16,11 +16,10 @@ Features not built
    * - Layout of every unit (``make pnr PNR_TOP=<unit>``)
      - The whole block at the layout size is too large to lay out in one
        run here (730,052 cells), so it is laid out unit by unit, every unit
-       on the final constraints (``doc/layout.rst`` lists the results, and
-       Missed targets the trackers, which fail). The top-level glue and the
-       reset synchronizer have not been laid out, so the wire from the
-       synchronizer to the units' reset inputs is timed only through the
-       units' input delay
+       on the final constraints (``doc/layout.rst`` lists the results). The
+       top-level glue and the reset synchronizer have not been laid out, so
+       the wire from the synchronizer to the units' reset inputs is timed
+       only through the units' input delay
 
 Failing tests
 -------------
