@@ -111,19 +111,20 @@ Missed targets
        The next step is a data array that can be read and written in one
        cycle (two banks, or a 1R1W array)
    * - 450 MHz at the ASAP7 slow corner, full size (``make synth``)
-     - -140.6 ps on an ideal clock (+8.0 ps on the synthesis tool's layout
-       estimate), 758,146 cells and 138,287 registers, total negative slack
-       -18,206 ps
-     - The whole block is synthesized flat in one run of four to seven
-       minutes on eight cores. The groups that lead are the data buffer's
-       held merge beats to its merge slot flags (-140.6 ps, through a net
-       of fan-out 314 and one of 64), the counter serializer's response
-       register to its lock unit (-120.4 ps) and the data buffer to the
-       tracker table (-118.0 ps). The synthesis meets its own layout
-       estimate and trades spare time for area, so paths of this depth
-       move by up to about 250 ps when unrelated logic changes. The next
-       step is to take the merge slot flags and the serializer's lock
-       inputs from registers
+     - -183.4 ps on an ideal clock (+6.0 ps on the synthesis tool's layout
+       estimate), 757,548 cells and 138,351 registers, total negative slack
+       -19,443 ps
+     - The whole block is synthesized flat in one run of three to seven
+       minutes on eight cores. The groups that lead are the trackers' port
+       output register (``lock_valid_q`` of port 5) to the data path's
+       delivery masks (-183.4 ps over 31 cells, through nets of fan-out 29
+       and 57), the error unit's record clear register to its records
+       (-156.7 ps, through nets of fan-out 33 to 57) and the trackers' port
+       outputs to the memory port's read take (-119.5 ps). The synthesis
+       meets its own layout estimate and trades spare time for area, so
+       paths of this depth move by up to about 250 ps when unrelated logic
+       changes. The next step is to take the data path's delivery picks and
+       the error unit's record writes from registers
 
 Weaknesses
 ----------

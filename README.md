@@ -141,7 +141,7 @@ weakness.
 | fault campaign, 2,000 faults | at least 99.5% detected, logged and recovered | 2,012 of 2,012 (100.00%), every class and each of the 34 kinds caught, no miss, 576 s with eight shards at a time, on the RTL before the last two commits (the compares of the sequencer's poison marks); not repeated on the final RTL | `make faults` |
 | many snoop answers lost for good | grants and throughput as before the losses | 0.492 lines per cycle before and after 72 lost answers, at most one per core and tracker, and 0.492 from the other three cores after a core is fenced for two lost answers of one tracker | `make test` (`to_lost_snoops_per_tracker`, `to_lost_snoops`) |
 | first credit after reset release | after the 512-cycle clear | 516 cycles | `make test` (`smoke`) |
-| clock at the ASAP7 slow corner, full size | 450 MHz | missed: -140.6 ps on an ideal clock, 758,146 cells (see known issues) | `make synth` |
+| clock at the ASAP7 slow corner, full size | 450 MHz | missed: -183.4 ps on an ideal clock, 757,548 cells (see known issues) | `make synth` |
 | layout at the layout size (256 filter sets, 8 KiB metadata cache, RAM macros), unit by unit, ASAP7 WC and BC | every net routed, no router violation, no negative setup or hold slack at 450 MHz, routed netlist proved equal to the RTL | 16 of 16 units passed, each with every net routed, no router violation, the routed netlist proved equal and the recovery and removal checks of its reset timed and met. The trackers meet setup at WC by 1.66 ps (see known issues). No ECO was made: every unit that changed was laid out again. The top-level glue was not laid out (see `doc/layout.rst` and known issues) | `make pnr PNR_TOP=<unit>` |
 | smoke test on the netlist from unknown register values | passes, every control output known after reset | passed, every control output known in each of the 303 cycles after reset release, on the netlist of the whole block at the layout size (730,052 cells) | `make synth-layout`, `make gate` |
 | RTL line and branch coverage, top-level tests | at least 90% of lines and of branches, every cover point bin | passed: 99.0% of lines (5,685 of 5,742), 96.0% of branches (4,948 of 5,154), 97 of 97 bins, none excluded, over 209 top-level tests in one build (three known failures give no data), about 11.5 minutes on eight cores (see `doc/coverage.rst`) | `make coverage` (in `make ci`) |
