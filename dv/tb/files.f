@@ -26,5 +26,6 @@ tb_poison_tests.sv
 tb_poison_reenc_tests.sv
 tb_poison_parked_tests.sv
 tb_poison_order_tests.sv
+tb_poison_marked_tests.sv
 tb_cover.sv
 tb_top.sv

@@ -1450,6 +1450,7 @@ module tb_top;
   tb_poison_reenc_tests u_poison_reenc_tests ();
   tb_poison_parked_tests u_poison_parked_tests ();
   tb_poison_order_tests u_poison_order_tests ();
+  tb_poison_marked_tests u_poison_marked_tests ();
   tb_cover u_cover ();
 `endif
 
@@ -1511,6 +1512,8 @@ module tb_top;
       u_poison_parked_tests.run(test_name);
     end else if (u_poison_order_tests.has(test_name)) begin
       u_poison_order_tests.run(test_name);
+    end else if (u_poison_marked_tests.has(test_name)) begin
+      u_poison_marked_tests.run(test_name);
     end else begin
       u_tests.run(test_name);
     end
