@@ -1213,8 +1213,8 @@ re-encryption could not rewrite them. Such a line stays poisoned, and
 neither a partial WriteUnique of it nor a re-encryption of its page may
 raise a data MAC record, count DATA_MAC_FAIL or lock a key ID. The
 sequences are in ``dv/tb/tb_poison_tests.sv``,
-``dv/tb/tb_poison_reenc_tests.sv``, ``dv/tb/tb_poison_parked_tests.sv`` and
-``dv/tb/tb_poison_order_tests.sv``.
+``dv/tb/tb_poison_reenc_tests.sv``, ``dv/tb/tb_poison_parked_tests.sv``,
+``dv/tb/tb_poison_order_tests.sv`` and ``dv/tb/tb_poison_marked_tests.sv``.
 Every agent uses key ID 24, whose KEYID_POLICY bit is set, unless the table
 says otherwise. A failed write is a write whose AXI write gets SLVERR, and
 SLVERR again on its retry. You can run the list alone with
@@ -1337,6 +1337,16 @@ line must read as poison until a full-mask WriteUnique writes it.
        be locked. The WriteUnique must get Comp without ``err`` after the
        sequence's last line write, and L must then read back the written
        data and M its own
+   * - ``poison_marked_tamper_int``, ``poison_marked_clean_int``
+     - In an integrity region, L's write fails twice, a full-mask
+       WriteUnique W of L from the DMA port writes it while W's Comp waits
+       for a response credit behind two more WriteUniques of the port, and
+       the 128th WriteUnique of X follows W's write address or write
+       response. When L's ciphertext is changed in DRAM at W's write
+       response, the re-encryption must make one data MAC record of L with
+       key ID 24 and the debug port, count DATA_MAC_FAIL once and lock key
+       ID 24, and otherwise nothing may be recorded or locked and L must
+       read back W's data. W must get Comp without ``err``
 
 Whether the request for M is ordered before the page lock, and whether it
 still waits for its counter then, depends on timing, so the
