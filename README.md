@@ -41,7 +41,7 @@ written in SystemVerilog.
 | `doc/models.rst` | protocol and pipeline models |
 | `doc/design_review.rst` | review findings and what covers them |
 | `doc/known_issues.rst` | failing tests, missed targets, features not built |
-| `doc/coverage.rst` | line and branch coverage per unit and its gaps |
+| `doc/coverage.rst` | line and branch coverage, cover points and their gaps |
 | `include/nhn_regs.h` | register header for software |
 
 ## Building and testing
