@@ -15,7 +15,7 @@ Features not built
      - State
    * - Layout of every unit (``make pnr PNR_TOP=<unit>``)
      - The whole block at the layout size is too large to lay out in one
-       run here (730,052 cells), so it is laid out unit by unit, every unit
+       run here (731,003 cells), so it is laid out unit by unit, every unit
        on the final constraints (``doc/layout.rst`` lists the results). The
        top-level glue and the reset synchronizer have not been laid out, so
        the wire from the synchronizer to the units' reset inputs is timed

@@ -80,7 +80,7 @@ Results
 -------
 
 The whole block at the layout size is far past the 40,000 cells up to which
-the requirements lay a block out whole (730,052 cells after synthesis), so
+the requirements lay a block out whole (731,003 cells after synthesis), so
 it is laid out unit by unit. Each row gives what ``make pnr
 PNR_TOP=<unit>`` measured on the final RTL and constraints. Slacks are the
 worst of each corner in ps, the recovery and removal columns the worst of
@@ -282,7 +282,7 @@ leaves out the test modules and cover points that reach inside the design,
 so only the tests of ``dv/tb/tb_tests.sv`` run on a netlist. The filter RAM
 that one of those tests flips is absent from a netlist, so the stand-in
 gives it a task that fails the test if it is called. The target is not part
-of CI, because its synthesis (``make synth-layout``, 730,052 cells) takes
+of CI, because its synthesis (``make synth-layout``, 731,003 cells) takes
 about three minutes on eight cores. The smoke test passed on the netlist
 of the final RTL, with every control output known in each of the 303 cycles
 after reset release.
