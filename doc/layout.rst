@@ -45,10 +45,9 @@ From clock tree synthesis on, the ports are timed against a virtual clock
 a unit's ports sit on the same clock tree as the unit's own flops, so they
 see the clock after an insertion delay too. Against an ideal port clock,
 each input would launch a whole tree ahead of the flops it feeds, and the
-hold repair ran out of buffers on units with many inputs (the crypto
-interface stopped at -80.9 ps at WC). The 100 ps is below the insertion
-delay of every unit laid out (about 90 to 570 ps). Before placement every
-clock is ideal, so ``make synth`` is unchanged.
+hold repair would run out of buffers on units with many inputs. The units laid out have insertion delays of about 90 to 570 ps, so the
+100 ps lies at the low end of that range. Before placement every clock is
+ideal, so ``make synth`` is unchanged.
 
 The block's reset input enters a two-flop synchronizer, so the path from
 ``rst_ni`` of ``nhn_top`` is false. Every unit takes the synchronizer's
@@ -81,7 +80,7 @@ Results
 -------
 
 The whole block at the layout size is far past the 40,000 cells up to which
-the requirements lay a block out whole (730,052 cells after synthesis), so
+the requirements lay a block out whole (731,003 cells after synthesis), so
 it is laid out unit by unit. Each row gives what ``make pnr
 PNR_TOP=<unit>`` measured on the final RTL and constraints. Slacks are the
 worst of each corner in ps, the recovery and removal columns the worst of
@@ -91,12 +90,12 @@ to its RTL. The pins of every unit take every track, and the crypto
 interface and the registers, whose dies are set by their pin count, were
 run with ``CORE_UTILIZATION=30`` on the make command line instead of 40.
 The data path was run with ``HOLD_SLACK_MARGIN=30`` on the make command
-line, because with margins of 10 and 15 ps the hold repair left a path from
-a RAM macro's read data to its operation table 2.2 and 1.7 ps short at WC.
-The trackers' row is described below the table. The trackers, the request
-pipeline, the metadata cache, the region state, the tracker supply, the
-snoop filter and the registers were laid out on this release's final RTL.
-The other units contain none of this release's RTL changes.
+line, because the hold repair of its paths from RAM read data needs that
+margin at WC. The trackers' run is described below the table. The
+trackers, the request pipeline, the metadata cache, the region state, the
+tracker supply, the snoop filter and the registers were laid out on the
+final RTL. The RTL of every other unit is the same as in its run, apart
+from types added to the packages that the unit does not use.
 
 .. list-table::
    :header-rows: 1
@@ -120,13 +119,13 @@ The other units contain none of this release's RTL changes.
      - 83.10
      - passed
    * - ``nhn_sf``
-     - 18,806 (12)
-     - 210.74
-     - 47.66
-     - 571.15
-     - 13.25
-     - 831.00
-     - 136.27
+     - 19,511 (12)
+     - 136.51
+     - 49.00
+     - 558.33
+     - 12.92
+     - 984.59
+     - 102.67
      - passed
    * - ``nhn_ctr_ser``
      - 50,320 (0)
@@ -183,14 +182,14 @@ The other units contain none of this release's RTL changes.
      - 80.63
      - passed
    * - ``nhn_txn``
-     - 456,215 (8)
-     - -60.45
-     - 10.81
-     - 421.55
-     - 9.95
-     - 273.73
-     - 93.35
-     - failed
+     - 433,968 (8)
+     - 1.66
+     - 26.81
+     - 428.33
+     - 10.32
+     - 188.28
+     - 130.66
+     - passed
    * - ``nhn_port``
      - 10,019 (0)
      - 662.83
@@ -255,15 +254,13 @@ The other units contain none of this release's RTL changes.
      - 70.36
      - passed
 
-The trackers (``nhn_txn``) fail setup at WC. The row gives the run with
-``HOLD_SLACK_MARGIN=15``, which misses setup by 60.45 ps on a path from the
-input ``snp_timeout_i`` to a snoop deadline register, with hold, recovery
-and removal met. The failing paths start at input ports, because the
-unit's clock tree has an insertion delay of about 500 ps, so the hold
-repair puts chains of buffers on inputs that launch from the port clock at
-100 ps. The top-level glue (``nhn_top``, ``nhn_coh_sub``, ``nhn_mp_sub`` and the reset
-synchronizer) has not been laid out, so the wire from the synchronizer to
-the units' reset inputs is timed only by the units' input delay.
+The trackers were run with ``HOLD_SLACK_MARGIN=15`` on the make command
+line. Their worst setup path at WC runs from the input ``adat_in_i`` to a
+register of the data buffer and has 1.66 ps to spare, and the known-issues
+list gives its cause. The top-level glue
+(``nhn_top``, ``nhn_coh_sub``, ``nhn_mp_sub`` and the reset synchronizer)
+has not been laid out, so the wire from the synchronizer to the units'
+reset inputs is timed only by the units' input delay.
 
 The equivalence checker proves each routed netlist against the RTL with the
 registers matched freely and the RTL's power-up state chosen to suit, which
@@ -285,7 +282,7 @@ leaves out the test modules and cover points that reach inside the design,
 so only the tests of ``dv/tb/tb_tests.sv`` run on a netlist. The filter RAM
 that one of those tests flips is absent from a netlist, so the stand-in
 gives it a task that fails the test if it is called. The target is not part
-of CI, because its synthesis (``make synth-layout``, 730,052 cells) takes
+of CI, because its synthesis (``make synth-layout``, 731,003 cells) takes
 about three minutes on eight cores. The smoke test passed on the netlist
 of the final RTL, with every control output known in each of the 303 cycles
 after reset release.
