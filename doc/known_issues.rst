@@ -277,12 +277,13 @@ Weaknesses
        the registers that drive them
    * - A metadata clean-and-invalidate has been seen not to end after an
        AXI error on a leaf counter line read
-     - In one fault campaign run, with fault timings that the present
-       schedule no longer gives, fault 10 of shard 15 (seed 9115) had core 0
-       write line ``0100b212`` of the integrity region and then run the
-       command with no other traffic, and the command was still running
-       100,000 cycles later. The cause was not found, and no test reproduces
-       it
+     - In fault campaign runs with fault timings that the present schedule
+       no longer gives, the set-up of fault 10 of shard 15 (seed 9115) had
+       core 0 write line ``0100b212`` of the integrity region and then run
+       the command with no other traffic, and the command was still running
+       100,000 cycles later. Fault 11 of shard 24 (seed 9124) showed the same
+       after core 1 wrote line ``0100c22b``. The cause was not found, and no
+       test reproduces it
    * - A metadata cache fault of the campaign flips bits in every word of
        the tag or data RAM at once
      - The specification does not give the word that holds a line, so one

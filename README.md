@@ -138,7 +138,7 @@ weakness.
 | page re-encryption, full size, 60-cycle memory, metadata cached | at most 900 cycles | 795 cycles | `make test` (`reenc_perf`) |
 | page re-encryption after a metadata clean-and-invalidate, from the overflowing increment | at most 900 cycles | 819 cycles | `make test` (`to_reenc_cold`) |
 | reads of other pages during a page re-encryption, full size | at least 70% of normal throughput | 69% (missed, see known issues) | `make test` (`reenc_perf`, a known failure) |
-| fault campaign, 2,000 faults | at least 99.5% detected, logged and recovered | 2,012 of 2,012 (100.00%), every class and each of the 34 kinds caught, no miss, 576 s with eight shards at a time, on the RTL before the last two commits (the compares of the sequencer's poison marks); not repeated on the final RTL | `make faults` |
+| fault campaign, 2,000 faults | at least 99.5% detected, logged and recovered | 2,012 of 2,012 (100.00%), every class and each of the 34 kinds caught, no miss, 739 s with five shards at a time on eight cores | `make faults` |
 | many snoop answers lost for good | grants and throughput as before the losses | 0.492 lines per cycle before and after 72 lost answers, at most one per core and tracker, and 0.492 from the other three cores after a core is fenced for two lost answers of one tracker | `make test` (`to_lost_snoops_per_tracker`, `to_lost_snoops`) |
 | first credit after reset release | after the 512-cycle clear | 516 cycles | `make test` (`smoke`) |
 | clock at the ASAP7 slow corner, full size | 450 MHz | missed: -183.4 ps on an ideal clock, 757,548 cells (see known issues) | `make synth` |
