@@ -1289,18 +1289,18 @@ the top-level testbench with ``make test``.
        match the promised counts. Grants are assumed to answer Retries,
        which the order proof checks.
      - induction, k = 2
-     - 2,296 s alone
+     - 123 s
    * - ``nhn_trk_supply order``
      - Grants follow a reference FIFO of the Retries and no Retry is
        dropped. A retried request sees at most 80 grants to other ports, and
        a grant goes out in the cycle after a tracker is free for the queue.
        The pool properties also hold.
      - bounded, depth 9
-     - stopped at 900 s
+     - 49 s
    * - ``nhn_trk_supply reach``
      - A grant after three or more grants to other ports
      - cover, depth 10
-     - 158 s
+     - 4 s
    * - ``nhn_trk_grant bound``
      - A retried request gets its grant in one of the first
        NumPorts x MaxRetried cycles with room for a grant after its Retry,
@@ -1308,17 +1308,17 @@ the top-level testbench with ``make test``.
        input, so the bound holds whatever the pool does, and the proof runs
        with one retried request per port (a queue of six).
      - induction, k = 3
-     - 561 s
+     - 9 s
    * - ``nhn_trk_grant reach``
      - A grant in the last cycle with room that the bound allows
      - cover, depth 16
-     - 37 s
+     - 1 s
    * - ``nhn_ctr_ser reach``
      - Both increments answered, the later one parked while the page's
        line operations run, and the earlier one deferred behind another
        page's lock
-     - cover, depth 14
-     - stopped at 900 s
+     - cover, depth 20
+     - 39 s
    * - ``nhn_ctr_ser order``
      - Of two increments of one line, the later never gets its counter
        before the earlier is answered, through the page lock, the park
@@ -1327,7 +1327,7 @@ the top-level testbench with ``make test``.
        of two pages, starting from any value. The sequencer is cut, so it
        may finish in any cycle.
      - bounded, depth 12
-     - 1,218 s alone
+     - 23 s
    * - ``nhn_credit slots``
      - Every slot of a link input buffer is a credit owed, a credit on its
        way, a credit the agent holds or a message in the buffer, and the
@@ -1335,46 +1335,38 @@ the top-level testbench with ``make test``.
        is a credit the output holds, a message in the agent or a credit the
        agent owes, and the output never overruns it.
      - induction, k = 4
-     - 22 s
+     - 0 s
    * - ``nhn_credit reach``
      - A full link input buffer, and a full agent behind a waiting output
      - cover, depth 16
-     - 21 s
+     - 1 s
    * - ``nhn_txn lines``
      - At most one active tracker per line. A hand-over goes only to a
        waiter of the same line. Only active trackers retire.
      - bounded, depth 6
-     - stopped at 900 s
+     - 81 s
    * - ``nhn_txn reach``
      - A wait-list append and a victim, each in the cycle of a hand-over
      - cover, depth 8
-     - stopped at 900 s
+     - 62 s
    * - ``nhn_err_unit unique``
      - No two valid records share class and line
      - induction, k = 2
-     - stopped at 900 s
+     - 18 s
    * - ``nhn_err_unit account``
      - Every report is counted in a record or in ERR_OVERFLOW, or is still
        in the unit, and none is left in the unit seven quiet cycles later.
        One source sends reports.
      - bounded, depth 14
-     - stopped at 900 s
+     - 129 s
    * - ``nhn_err_unit reach``
      - ERR_OVERFLOW rising after a record merged a second report
      - cover, depth 24
-     - 199 s
+     - 2 s
 
-The times are from one ``make formal`` on the 8-core machine shared with
-other jobs at a load average of about 130, which took 1,466 s and failed,
-because nine proofs ran into their 15-minute limit. The grant bound, the
-credit proofs and four covers passed. In that run ``nhn_ctr_ser reach``
-reached the deferred increment at step 10 before its limit. The earlier
-release's run of the supply, transaction unit and error unit proofs, at a
-load average between 20 and 60, took 643 s with each proof in turn, and
-each passed then. ``make formal`` now runs the proofs side by side, so at a
-low load it takes about as long as its longest proof. It runs in
-``make ci``, where all 14 proofs passed in this release's run on a clean
-clone.
+The times are from the ``make formal`` step of one ``.ci/run`` on a clean
+clone of the final RTL, on eight cores with the proofs side by side, where
+all 14 passed. The step takes about as long as its longest proof.
 
 The supply's cover of its reserve edge (a new request taking a tracker while
 nine are free) is left out of ``nhn_trk_supply reach``. It needs 55 takes
