@@ -130,11 +130,11 @@ holds none in this release.
 Results
 -------
 
-The figures come from the coverage step of ``.ci/run`` on a clean clone of
-the release, on 8 cores. 212 top-level tests ran, none failed, and the
-three known failures (``reenc_perf``, ``to_wb_int_throughput`` and
-``state_poison_table_fence``) gave no data. The four lines of
-``dv/tb/tests.list`` that define the layout size were not run.
+The figures come from the coverage step of ``make ci``, run by ``.ci/run``
+on a clean clone of the final RTL, on 8 cores. Of the 237 top-level tests
+that ran, 234 passed, and the three known failures (``reenc_perf``,
+``to_wb_int_throughput`` and ``state_poison_table_fence``) gave no data. The four lines of ``dv/tb/tests.list`` that
+define the layout size were not run.
 
 .. list-table::
    :header-rows: 1
@@ -143,10 +143,10 @@ three known failures (``reenc_perf``, ``to_wb_int_throughput`` and
      - Covered
      - Gate
    * - RTL lines
-     - 99.0% (5,685 of 5,742)
+     - 99.0% (5,865 of 5,927)
      - 90%
    * - RTL branches
-     - 96.0% (4,948 of 5,154)
+     - 95.3% (5,009 of 5,256)
      - 90%
    * - Cover point bins
      - 97 of 97 hit, none excluded
@@ -155,9 +155,8 @@ three known failures (``reenc_perf``, ``to_wb_int_throughput`` and
 Run time and memory
 -------------------
 
-In that run on an otherwise idle machine the coverage step took about 11.5
-minutes, the build about two of them and the 212 tests the rest on 8 jobs.
-The build compiles
+In that run the coverage step took about 17 minutes, the build 127 s of
+them and the 237 tests the rest on 8 jobs. The build compiles
 without optimization and needs a few GB of memory at 8 compile jobs. On 2
 cores the step should take about three to four times as long, which this
 release has not measured.

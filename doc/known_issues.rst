@@ -68,6 +68,13 @@ Missed targets
    * - Target
      - Best figure
      - Reason and next step
+   * - CI (``.ci/run``) in about ten minutes
+     - 1,872 s (31 minutes) on eight cores for ``make ci`` on a clean clone:
+       about 1.5 minutes of lint, 6 of test, 4 of mutants, 2 of formal and
+       17 of coverage
+     - The coverage step runs every top-level test again on an instrumented
+       build, where a test takes about three times as long. Running it on a
+       subset of the tests, or beside the other steps, would shorten the run
    * - ``make model`` runs in under five minutes in all
      - 7 minutes 56 seconds and 938 s of processor time, on two threads
        with two searches side by side, on a shared machine at a load average

@@ -65,10 +65,10 @@ that runs each step and its version. The layout size is selected with the
 macro `NHN_LAYOUT` (256 snoop filter sets and an 8 KiB metadata cache), and
 `doc/layout.rst` describes the layout.
 
-On eight cores the whole `.ci/run` took 1,347 s (22 minutes) in its last
-run, on a clean clone with an empty home folder, and every step passed:
-lint, test (553 passed, with the two known failures), elab, mutants, formal
-and coverage. A two-core machine has not been measured.
+On eight cores `make ci`, run by `.ci/run` on a clean clone of the final
+RTL with an empty home folder, took 1,872 s (31 minutes), and every step
+passed: lint, test (583 passed, with the two known failures), elab,
+mutants, formal and coverage. A two-core machine has not been measured.
 
 ## Features
 
@@ -144,6 +144,6 @@ weakness.
 | clock at the ASAP7 slow corner, full size | 450 MHz | missed: -183.4 ps on an ideal clock, 757,548 cells (see known issues) | `make synth` |
 | layout at the layout size (256 filter sets, 8 KiB metadata cache, RAM macros), unit by unit, ASAP7 WC and BC | every net routed, no router violation, no negative setup or hold slack at 450 MHz, routed netlist proved equal to the RTL | 16 of 16 units passed, each with every net routed, no router violation, the routed netlist proved equal and the recovery and removal checks of its reset timed and met. The trackers meet setup at WC by 1.66 ps (see known issues). No ECO was made: every unit that changed was laid out again. The top-level glue was not laid out (see `doc/layout.rst` and known issues) | `make pnr PNR_TOP=<unit>` |
 | smoke test on the netlist from unknown register values | passes, every control output known after reset | passed, every control output known in each of the 303 cycles after reset release, on the netlist of the whole block at the layout size (731,003 cells) | `make synth-layout`, `make gate` |
-| RTL line and branch coverage, top-level tests | at least 90% of lines and of branches, every cover point bin | passed: 99.0% of lines (5,685 of 5,742), 96.0% of branches (4,948 of 5,154), 97 of 97 bins, none excluded, over 209 top-level tests in one build (three known failures give no data), about 11.5 minutes on eight cores (see `doc/coverage.rst`) | `make coverage` (in `make ci`) |
+| RTL line and branch coverage, top-level tests | at least 90% of lines and of branches, every cover point bin | passed: 99.0% of lines (5,865 of 5,927), 95.3% of branches (5,009 of 5,256), 97 of 97 bins, none excluded, over 234 top-level tests in one build (three known failures give no data), about 17 minutes on eight cores (see `doc/coverage.rst`) | `make coverage` (in `make ci`) |
 | formal proofs | each property proved, bounded ones with their depth | 14 of 14 passed in CI on eight cores: the grant bound, credit conservation, the tracker pool and the error unit's unique records proved by induction; one active tracker per line to depth 6, serializer order to depth 12 and the error unit's accounting to depth 14; every cover point reached (limits in known issues) | `make formal` |
 | one-line mutants | every row killed or proved equivalent, at most two waived | passed: 52 killed, 5 proved equivalent and 2 waived (30, 63) of 59 rows, on eight jobs (see `doc/verification.rst`) | `make mutants` |
