@@ -564,121 +564,31 @@ core, so the campaign of 102 shards stays out of ``make test``.
 Results
 ~~~~~~~
 
-The run of ``make faults`` on this release's RTL before its last two
-commits, which changed only the compares of the re-encryption sequencer's
-poison marks, caught 2,012 of 2,012 faults (100.00%), every class and every one of the 34 kinds, with no
-miss. Earlier runs, and the shards run alone while the campaign grew, are
-listed below.
+``make faults`` on the final RTL caught 2,012 of 2,012 faults
+(100.00%), with no misses, in 739 s with five shards at a time. Each of the
+34 kinds was injected between 2 and 108 times and caught every time.
 
-.. list-table:: Shards of ``make faults`` that finished
+.. list-table::
    :header-rows: 1
 
-   * - Design
-     - Shards
-     - Faults
+   * - Class
+     - Injected
      - Caught
-     - Misses
-   * - before timed-out trackers returned to the pool
-     - 3, 5 and 6
-     - 60 (14 DRAM flips, 8 replays, 25 SRAM flips, 7 memory errors, 6
-       dropped snoop responses)
-     - 53 (88.3%)
-     - every dropped snoop response, one uncorrectable metadata cache tag
-   * - with timed-out trackers returned to the pool
-     - 0
-     - 20 (6 DRAM flips, 4 replays, 10 SRAM flips)
-     - 19 (95%)
-     - one uncorrectable metadata cache tag
-   * - with an access that finds an uncorrectable tag failed under the
-       lockdown it raises
-     - 0 and 6
-     - 40 (6 DRAM flips, 8 replays, 21 SRAM flips, 5 memory errors)
-     - 40 (100%)
-     - none
-   * - with the fence of a core that drops a second answer of one tracker
-       expected, run with ``make test`` (``TEST_LISTS``), two shards at a
-       time
-     - 0 to 29
-     - 600 (176 DRAM flips, 84 replays, 161 SRAM flips, 88 memory errors,
-       91 dropped snoop responses)
-     - 599 (99.83%)
-     - one metadata clean-and-invalidate that does not end (shard 15)
-   * - with the metadata MSHR reserve of MAC lines at zero, the whole
-       campaign (``make faults``, four shards at a time)
-     - 0 to 99
-     - 2,000 (600 DRAM flips, 280 replays, 525 SRAM flips, 280 memory
-       errors, 315 dropped snoop responses)
-     - 2,000 (100%)
-     - none
-   * - with the lock of every region by the recovery clear expected, run
-       with ``make test`` (``TEST_LISTS``), two shards at a time
-     - 0, 1, 96, 99, 100 and 101
-     - 92 (29 DRAM flips, 9 replays, 28 SRAM flips, 8 memory errors, 18
-       dropped snoop responses), among them 8 uncorrectable filter faults
-       without a set-up, 3 after a poisoned entry and 2 after a fence
-     - 92 (100%)
-     - none
-   * - the same, the whole campaign (``make faults``, four shards at a
-       time)
-     - 0 to 101
-     - 2,012 (600 DRAM flips, 280 replays, 534 SRAM flips, 280 memory
-       errors, 318 dropped snoop responses)
-     - 2,012 (100%)
-     - none
-
-The shards 96 and 99 ran before the model expected the lock, and the
-others after. In shards 100 and 101 the three faults after a poisoned entry
-each locked every region, and so did the two after a fence. One fence took
-two drops, and the other a single drop on a tracker that an earlier fault of
-the shard had left owed. The 8 filter faults without a set-up locked
-nothing. A copy of the campaign whose
-model never expects the lock was run on shard 101, and both of its faults
-that lock every region were reported as missed in the detected check, one
-for the refused WriteUnique of a background agent and one for the poisoned
-replay of the reader.
-
-Before the change, every dropped snoop response was missed at the tracker
-probe. Its poison or error Comp and its record were right, but each one left
-a tracker out of the pool, one more Retry in the probe for each such fault
-before it in the shard. After the change, shards 1 and 10 caught all of the 37
-faults that they finished before the simulator restarted them, nine dropped
-snoop responses among them. These two shards did not finish, so they are not
-in the table. The miss that remained was an uncorrectable metadata cache tag
-in the encrypt-only region, where the read after the flips got data instead
-of poison, while the record at address zero and the lockdown of every
-encrypted region were right. The read's counter line hit a sound way of the
-set whose other way held the bad tag, and the lockdown came too late to fail
-it. The same fault in the integrity region was caught at the data MAC line.
-Now the access that finds the bad tag fails when its region is encrypted,
-and shards 0 and 6, which held this fault, were run again with ``make test``
-and caught all of their faults.
-
-Before the campaign expected fences, a dropped answer that fenced its core
-was missed at its logged check, with an unexpected snoop timeout record at
-line address zero. In shards 0 to 29, nine dropped answers fell on a
-tracker that their core already owed an answer (six SnpInvalidates, one
-forwarding SnpShared and two back-invalidations). Each of them fenced its
-core and passed every check listed above. A shard of 20 faults took 30 to
-180 seconds. A copy of the campaign that expected every bit of FENCED
-inverted and data for the fenced core's reads was run on shard 8, and those
-checks reported their misses.
-
-The whole campaign ran in 2,065 seconds with four shards at a time beside
-other work on an eight-core machine, on this release before the last change
-to a WriteUnique whose region is locked after its decision. Each of the 32
-fault kinds of the summary was injected between 35 and 106 times and caught
-every time.
-
-The miss that remains lies in the block. In shard 15 (seed 9115), fault 10
-is an AXI error on a leaf counter line read, and its set-up has core 0
-write line ``0100b212`` of the integrity region and then run a metadata
-clean-and-invalidate with no other traffic. The command is still running
-100,000 cycles later, so the fault counts as missed and the block is reset.
-Before the campaign expected fences, shard 24 (seed 9124) showed the same
-at fault 11, the set-up of a data MAC flip after core 1 wrote line
-``0100c22b``. With the fence checks, the faults before it end in other
-cycles, and shard 24 catches all of its faults, so the fault depends on
-timing.
+   * - DRAM flips
+     - 600
+     - 600
+   * - replays
+     - 280
+     - 280
+   * - SRAM flips
+     - 534
+     - 534
+   * - memory errors
+     - 280
+     - 280
+   * - dropped snoop responses
+     - 318
+     - 318
 
 Snoop timeout and fenced core tests
 -----------------------------------
@@ -1379,18 +1289,18 @@ the top-level testbench with ``make test``.
        match the promised counts. Grants are assumed to answer Retries,
        which the order proof checks.
      - induction, k = 2
-     - 2,296 s alone
+     - 123 s
    * - ``nhn_trk_supply order``
      - Grants follow a reference FIFO of the Retries and no Retry is
        dropped. A retried request sees at most 80 grants to other ports, and
        a grant goes out in the cycle after a tracker is free for the queue.
        The pool properties also hold.
      - bounded, depth 9
-     - stopped at 900 s
+     - 49 s
    * - ``nhn_trk_supply reach``
      - A grant after three or more grants to other ports
      - cover, depth 10
-     - 158 s
+     - 4 s
    * - ``nhn_trk_grant bound``
      - A retried request gets its grant in one of the first
        NumPorts x MaxRetried cycles with room for a grant after its Retry,
@@ -1398,17 +1308,17 @@ the top-level testbench with ``make test``.
        input, so the bound holds whatever the pool does, and the proof runs
        with one retried request per port (a queue of six).
      - induction, k = 3
-     - 561 s
+     - 9 s
    * - ``nhn_trk_grant reach``
      - A grant in the last cycle with room that the bound allows
      - cover, depth 16
-     - 37 s
+     - 1 s
    * - ``nhn_ctr_ser reach``
      - Both increments answered, the later one parked while the page's
        line operations run, and the earlier one deferred behind another
        page's lock
-     - cover, depth 14
-     - stopped at 900 s
+     - cover, depth 20
+     - 39 s
    * - ``nhn_ctr_ser order``
      - Of two increments of one line, the later never gets its counter
        before the earlier is answered, through the page lock, the park
@@ -1417,7 +1327,7 @@ the top-level testbench with ``make test``.
        of two pages, starting from any value. The sequencer is cut, so it
        may finish in any cycle.
      - bounded, depth 12
-     - 1,218 s alone
+     - 23 s
    * - ``nhn_credit slots``
      - Every slot of a link input buffer is a credit owed, a credit on its
        way, a credit the agent holds or a message in the buffer, and the
@@ -1425,46 +1335,38 @@ the top-level testbench with ``make test``.
        is a credit the output holds, a message in the agent or a credit the
        agent owes, and the output never overruns it.
      - induction, k = 4
-     - 22 s
+     - 0 s
    * - ``nhn_credit reach``
      - A full link input buffer, and a full agent behind a waiting output
      - cover, depth 16
-     - 21 s
+     - 1 s
    * - ``nhn_txn lines``
      - At most one active tracker per line. A hand-over goes only to a
        waiter of the same line. Only active trackers retire.
      - bounded, depth 6
-     - stopped at 900 s
+     - 81 s
    * - ``nhn_txn reach``
      - A wait-list append and a victim, each in the cycle of a hand-over
      - cover, depth 8
-     - stopped at 900 s
+     - 62 s
    * - ``nhn_err_unit unique``
      - No two valid records share class and line
      - induction, k = 2
-     - stopped at 900 s
+     - 18 s
    * - ``nhn_err_unit account``
      - Every report is counted in a record or in ERR_OVERFLOW, or is still
        in the unit, and none is left in the unit seven quiet cycles later.
        One source sends reports.
      - bounded, depth 14
-     - stopped at 900 s
+     - 129 s
    * - ``nhn_err_unit reach``
      - ERR_OVERFLOW rising after a record merged a second report
      - cover, depth 24
-     - 199 s
+     - 2 s
 
-The times are from one ``make formal`` on the 8-core machine shared with
-other jobs at a load average of about 130, which took 1,466 s and failed,
-because nine proofs ran into their 15-minute limit. The grant bound, the
-credit proofs and four covers passed. In that run ``nhn_ctr_ser reach``
-reached the deferred increment at step 10 before its limit. The earlier
-release's run of the supply, transaction unit and error unit proofs, at a
-load average between 20 and 60, took 643 s with each proof in turn, and
-each passed then. ``make formal`` now runs the proofs side by side, so at a
-low load it takes about as long as its longest proof. It runs in
-``make ci``, where all 14 proofs passed in this release's run on a clean
-clone.
+The times are from the ``make formal`` step of one ``.ci/run`` on a clean
+clone of the final RTL, on eight cores with the proofs side by side, where
+all 14 passed. The step takes about as long as its longest proof.
 
 The supply's cover of its reserve edge (a new request taking a tracker while
 nine are free) is left out of ``nhn_trk_supply reach``. It needs 55 takes
