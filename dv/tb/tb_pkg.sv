@@ -52,6 +52,7 @@ package tb_pkg;
   localparam int unsigned EvtDataWrite = 16;
   localparam int unsigned EvtMdRead = 17;
   localparam int unsigned EvtMdWrite = 18;
+  localparam int unsigned EvtDataMacFail = 25;
   localparam int unsigned EvtPoison = 27;
 
   // STATUS fields

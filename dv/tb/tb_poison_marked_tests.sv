@@ -8,7 +8,6 @@ module tb_poison_marked_tests;
   localparam int unsigned DrainLimit = 20000;
   localparam int unsigned ArrivalLimit = 4000;
   localparam int unsigned HoldLimit = 4000;
-  localparam int unsigned EvtDataMacFail = 25;
   localparam int unsigned ChHrsp = 1;
   localparam int unsigned HrspBuffer = 4;
 
@@ -39,12 +38,6 @@ module tb_poison_marked_tests;
     return tb_top.u_mp_tests.page_line(r, PageNumber, idx);
   endfunction
 
-  // AXI addresses below the metadata are data lines
-  function automatic bit data_line(axi_addr_t a, output line_addr_t line);
-    line = a[PhysAddrW-1:LineOffsetW];
-    return a < tb_ref_pkg::md_base;
-  endfunction
-
   // Traffic of the case while it runs
   bit watching;
   bit tamper;
@@ -69,7 +62,7 @@ module tb_poison_marked_tests;
       line_addr_t line;
 
       // W's write of L is the first in the window, and the re-encryption's comes later
-      if (tb_top.awvalid && tb_top.awready && data_line(
+      if (tb_top.awvalid && tb_top.awready && tb_ref_pkg::data_line(
               tb_top.awaddr, line
           ) && line == line_l) begin
         l_writes++;
@@ -94,7 +87,7 @@ module tb_poison_marked_tests;
       end
 
       // Reads of the page, which only the re-encryption issues in the window
-      if (tb_top.arvalid && tb_top.arready && data_line(
+      if (tb_top.arvalid && tb_top.arready && tb_ref_pkg::data_line(
               tb_top.araddr, line
           ) && line_page(
               line

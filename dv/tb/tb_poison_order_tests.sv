@@ -8,7 +8,6 @@ module tb_poison_order_tests;
   localparam int unsigned DrainLimit = 20000;
   localparam int unsigned ArrivalLimit = 4000;
   localparam int unsigned DecisionCycles = 20;
-  localparam int unsigned EvtDataMacFail = 25;
   localparam int unsigned AgentOutstanding = 24;
 
   // Lines of the page: L fails, M must still be served, X overflows
@@ -112,12 +111,6 @@ module tb_poison_order_tests;
     return set;
   endfunction
 
-  // AXI addresses below the metadata are data lines
-  function automatic bit data_line(axi_addr_t a, output line_addr_t line);
-    line = a[PhysAddrW-1:LineOffsetW];
-    return a < tb_ref_pkg::md_base;
-  endfunction
-
   // Lines whose writes fail twice, with the owner of each record
   owner_t failing[line_addr_t];
 
@@ -145,7 +138,7 @@ module tb_poison_order_tests;
 
       // Map write IDs to data lines
       if (tb_top.awvalid && tb_top.awready) begin
-        if (data_line(tb_top.awaddr, line)) write_line[tb_top.awid] = line;
+        if (tb_ref_pkg::data_line(tb_top.awaddr, line)) write_line[tb_top.awid] = line;
         else write_line.delete(tb_top.awid);
       end
 
@@ -167,7 +160,7 @@ module tb_poison_order_tests;
       end
 
       // Reads of L and M, which only the re-encryption issues in this window
-      if (tb_top.arvalid && tb_top.arready && data_line(tb_top.araddr, line)) begin
+      if (tb_top.arvalid && tb_top.arready && tb_ref_pkg::data_line(tb_top.araddr, line)) begin
         if (line == line_l) l_reads.push_back(cycle);
         if (line == line_m) m_reads.push_back(cycle);
       end

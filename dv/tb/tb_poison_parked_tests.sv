@@ -7,7 +7,6 @@ module tb_poison_parked_tests;
 
   localparam int unsigned DrainLimit = 20000;
   localparam int unsigned ArrivalLimit = 2000;
-  localparam int unsigned EvtDataMacFail = 25;
   localparam byte_mask_t MergeMask = 64'h00FF_00FF_00FF_00FF;
 
   // Lines of the page
@@ -47,12 +46,6 @@ module tb_poison_parked_tests;
     return tb_top.u_mp_tests.page_line(r, PageNumber, idx);
   endfunction
 
-  // AXI addresses below the metadata are data lines
-  function automatic bit data_line(axi_addr_t a, output line_addr_t line);
-    line = a[PhysAddrW-1:LineOffsetW];
-    return a < tb_ref_pkg::md_base;
-  endfunction
-
   // Traffic of the parked and the overflowing line while a case runs
   bit watching;
   line_addr_t parked;
@@ -74,11 +67,11 @@ module tb_poison_parked_tests;
 
       // Map AXI IDs to data lines
       if (tb_top.arvalid && tb_top.arready) begin
-        if (data_line(tb_top.araddr, line)) read_line[tb_top.arid] = line;
+        if (tb_ref_pkg::data_line(tb_top.araddr, line)) read_line[tb_top.arid] = line;
         else read_line.delete(tb_top.arid);
       end
       if (tb_top.awvalid && tb_top.awready) begin
-        if (data_line(tb_top.awaddr, line)) write_line[tb_top.awid] = line;
+        if (tb_ref_pkg::data_line(tb_top.awaddr, line)) write_line[tb_top.awid] = line;
         else write_line.delete(tb_top.awid);
       end
 

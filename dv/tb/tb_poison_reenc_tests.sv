@@ -14,7 +14,6 @@ module tb_poison_reenc_tests;
   localparam int unsigned LineWriteFails = 24;
   localparam int unsigned LineOther = 40;
   localparam int unsigned LineLast = 63;
-  localparam int unsigned EvtDataMacFail = 25;
 
   localparam keyid_t OtherKey = 6'd12;
 

@@ -10,7 +10,6 @@ module tb_poison_tests;
   localparam region_t RegionInt = 6'd6;
   localparam region_t RegionPlain = 6'd7;
   localparam keyid_t TenantKey = 6'd24;
-  localparam int unsigned EvtDataMacFail = 25;
   localparam int unsigned DrainLimit = 20000;
 
   // Lines of a page that a case uses

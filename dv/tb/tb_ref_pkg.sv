@@ -306,6 +306,12 @@ package tb_ref_pkg;
     if (mac_log[addr].size() > EncLogDepth) void'(mac_log[addr].pop_front());
   endfunction
 
+  // AXI addresses below the metadata are data lines
+  function automatic bit data_line(axi_addr_t a, output line_addr_t line);
+    line = a[PhysAddrW-1:LineOffsetW];
+    return a < md_base;
+  endfunction
+
   // A leaf counter line, key ID line or node reaches DRAM: it was MACed under TREE_KEYID, and a
   // leaf counter line or node never twice under one counter
   function automatic void md_write(axi_addr_t a, line_data_t data);
